@@ -20,12 +20,14 @@ segments:
 
 * ``n = min(L, max(1, ceil(N / 65536)))``; if then ``ceil(N / n) > 524288``,
   ``n = ceil(N / 524288)`` (segments beyond the lane count run one after another).
-* Every segment but the last holds ``4096 * ceil(ceil(N / 4096) / n)`` bytes; the last holds the
-  rest (it may be shorter, and is at least 1 byte when ``N > 0``). An empty job is one empty
-  segment.
 * Segment ``i`` is primed with ``P_i = min(prime_len, start_i)`` bytes that precede it in the
   source (segment 0 has ``P_0 = 0``). Priming bytes enter the hash table and history but produce
   no tokens.
+* Segments are balanced so that every lane does the same work, priming included:
+  ``U = 4096 * ceil((N + (n - 1) * p) / (4096 * n))`` with ``p = prime_len``; segment 0 holds
+  ``U`` bytes, segments ``1 .. n-2`` hold ``U - p`` bytes each, and the last segment holds the
+  rest. (With ``n > 1`` every segment starts at least 32 KiB into the source, so ``P_i = p`` for
+  ``i >= 1``.) An empty job is one empty segment.
 
 Each segment is compressed on its own (its own hash table, history and blocks), and the streams
 of the segments are concatenated in segment order. Every segment but the last ends with an empty

@@ -1,0 +1,75 @@
+Integration guide
+=================
+
+Top level
+---------
+
+``amp_cde_top`` (``rtl/top/amp_cde_top.sv``) has one parameter, ``Config``: 0 for the server
+configuration, 1 for bring-up (``doc/architecture.rst``, Configurations). File list:
+``rtl/amp_cde.f`` (dependency order, paths relative to the repository root).
+
+======================== ====== ===================================================================
+Port group               Clock  Notes
+======================== ====== ===================================================================
+``clk_i``, ``rst_ni``    core   500 MHz core and AXI clock; active-low reset, synchronized inside
+``reg_clk_i``,           reg    200 MHz register clock, asynchronous to ``clk_i``; its reset,
+``reg_rst_ni``                  synchronized inside
+``m_axi_*``              core   AXI4 manager: 256-bit data (128 in bring-up), 48-bit address,
+                                6-bit IDs, INCR bursts of 1 to 8 beats that never cross 4 KiB,
+                                up to 64 reads and 32 writes outstanding (8 and 4 in bring-up)
+``s_axil_*``             reg    AXI4-Lite subordinate, 32-bit data, 16-bit byte address
+``irq_o``                core   wired interrupt, active high, level: errors and counter overflow
+======================== ====== ===================================================================
+
+Port names follow the AMBA specifications, so that bus models and interconnect generators bind
+them by prefix. The AXI4 manager issues ``AxCACHE = 0011`` (normal, bufferable, non-cacheable)
+and ``AxPROT = 000``, never locked or exclusive accesses, and ``AxSIZE`` of the full bus width.
+
+Resets
+------
+
+Assert both resets together for at least 8 cycles of the slower clock. The block holds its
+AXI4 manager idle (no valid asserted) while ``rst_ni`` is low and for the cycles after it that
+the reset synchronizer takes. A reset while jobs run abandons them: outstanding AXI
+transactions must be completed or discarded by the interconnect's own reset.
+
+Memory traffic
+--------------
+
+Everything the block reads or writes goes through ``m_axi``: descriptors, sources, gather lists,
+destinations, completion records, MSI writes, trace records and context records. Read
+responses may return in any order across IDs; the block reorders them. ``RRESP`` or ``BRESP`` of
+SLVERR or DECERR ends the affected job with a status (``doc/descriptors.rst``, error codes) and
+the queue continues.
+
+Interrupts
+----------
+
+Completions are signalled by message-signaled writes: after the completion record of a job
+whose descriptor requests it, the block writes the queue's ``MSI_DATA`` (4 bytes) to its
+``MSI_ADDR`` (``doc/registers.rst``). ``irq_o`` signals errors (job errors, descriptor-fetch
+faults, doorbell overflows) and counter overflow; software reads ``IRQ_STATUS``, clears it by
+writing ones, and masks causes in ``IRQ_MASK``.
+
+Software flow
+-------------
+
+1. Allocate a ring of ``2**n`` 64-byte descriptors per queue; write ``RING_BASE`` and
+   ``RING_SIZE``; set ``MSI_ADDR``, ``MSI_DATA`` and ``MSI_CTRL``; enable the queue in ``QCTRL``.
+2. For each job: fill a descriptor at the tail index, advance the tail, write it to ``QTAIL``.
+3. Wait for the MSI or poll the completion record's flags byte (bit 7 set by the block).
+4. To stop a queue: ``QCTRL.drain`` (finish what was posted) or ``QCTRL.abort`` (end it now);
+   ``QSTATUS`` reports drained or aborted.
+
+``sw/amp_cde.h`` and ``sw/amp_cde.c`` implement these steps over a memory-mapped register
+pointer; ``sw/amp_cde_regs.h`` is generated from the register description.
+
+Synthesis
+---------
+
+``syn/`` holds the constraints (``constraint.sdc``: both clocks as asynchronous groups, 20% of
+the period of input and output delay on every port) and the flow settings (``config.mk``) for
+the stock OpenROAD flow on ASAP7. ``make synth SYNTH_TOP=<module> CONFIG=<0|1>`` synthesizes
+and reports pre-placement timing; ``make pnr`` runs the bring-up configuration to a routed
+design. RAMs larger than 4,096 bits map to the ASAP7 memory macros through ``amp_ram_1p`` and
+``amp_ram_2p`` when ``AMP_ASAP7_MACROS`` is defined, as the flow settings do.
