@@ -1,0 +1,135 @@
+# Amphora-CDE build. Targets:
+#   make lint    Verilator -Wall and slang on both configurations, Verible format and syntax
+#   make elab    Yosys reads the design in both configurations: no latch, loop, undriven or
+#                multiply driven net
+#   make test    every self-checking test (model, unit and top level), one summary line
+#   make run     put one file through amp_cde_top (see README.md for the options)
+#   make synth   ORFS synthesis and pre-placement timing at 500 MHz on ASAP7 (SYNTH_TOP, CONFIG)
+#   make formal  SymbiYosys proofs of the small control blocks
+#   make regs    regenerate the register header, tables and model from the SystemRDL source
+# Everything is built under build/ (override with BUILD=...).
+
+SHELL        := /bin/bash
+ROOT         := $(abspath .)
+BUILD        ?= $(ROOT)/build
+CONFIGS      := 0 1
+TOP          := amp_cde_top
+RTL_F        := $(ROOT)/rtl/amp_cde.f
+CHK_F        := $(ROOT)/dv/assertions/amp_chk.f
+JOBS         ?= $(shell nproc)
+PYTHON       ?= python3.11
+VENV         := $(BUILD)/venv
+PY           := $(VENV)/bin/python
+REQS         := $(ROOT)/dv/requirements.txt
+SV_FILES     := $(shell find rtl dv/assertions dv/formal dv/tb -name '*.sv' 2>/dev/null | sort)
+WAIVERS      := $(ROOT)/lint/verilator_waivers.vlt
+
+export TMPDIR := /tmp
+
+.PHONY: all lint elab test run synth pnr formal regs venv clean help
+
+all: lint elab test
+
+help:
+	@sed -n '1,12p' Makefile
+
+# ---------------------------------------------------------------------------------------------
+# Python environment (pinned versions in dv/requirements.txt)
+# ---------------------------------------------------------------------------------------------
+$(VENV)/.stamp: $(REQS)
+	$(PYTHON) -m venv $(VENV)
+	$(VENV)/bin/pip install --quiet --disable-pip-version-check -r $(REQS)
+	touch $@
+
+venv: $(VENV)/.stamp
+
+# ---------------------------------------------------------------------------------------------
+# Lint
+# ---------------------------------------------------------------------------------------------
+lint:
+	@set -e; for cfg in $(CONFIGS); do \
+	  echo "lint: verilator -Wall, Config=$$cfg"; \
+	  verilator --lint-only -Wall --top-module $(TOP) -GConfig=$$cfg \
+	    $(WAIVERS) -f $(RTL_F); \
+	  echo "lint: verilator -Wall with checkers bound, Config=$$cfg"; \
+	  verilator --lint-only -Wall --top-module $(TOP) -GConfig=$$cfg \
+	    $(WAIVERS) -f $(RTL_F) -f $(CHK_F); \
+	  echo "lint: slang, Config=$$cfg"; \
+	  slang --quiet --top $(TOP) -G Config=$$cfg -f $(RTL_F); \
+	done
+	@echo "lint: verible syntax and format ($(words $(SV_FILES)) files)"
+	@verible-verilog-syntax $(SV_FILES)
+	@verible-verilog-format --verify $(SV_FILES)
+	@echo "lint: passed"
+
+# ---------------------------------------------------------------------------------------------
+# Elaboration check in Yosys
+# ---------------------------------------------------------------------------------------------
+elab:
+	@mkdir -p $(BUILD)/elab
+	@set -e; for cfg in $(CONFIGS); do \
+	  echo "elab: yosys, Config=$$cfg"; \
+	  yosys -q -l $(BUILD)/elab/config$$cfg.log \
+	    -p "read_slang --ignore-assertions -G Config=$$cfg --top $(TOP) -f $(RTL_F)" \
+	    -s $(ROOT)/syn/elab.ys; \
+	done
+	@echo "elab: passed"
+
+# ---------------------------------------------------------------------------------------------
+# Tests
+# ---------------------------------------------------------------------------------------------
+test: venv
+	@mkdir -p $(BUILD)/test
+	cd $(ROOT) && AMP_BUILD=$(BUILD)/test $(PY) -m pytest dv/tests -n $(JOBS) -q \
+	  -p no:cacheprovider --junitxml=$(BUILD)/test/results.xml
+	@$(PY) $(ROOT)/dv/tests/report_figures.py $(BUILD)/test
+
+# ---------------------------------------------------------------------------------------------
+# The main job: one file through amp_cde_top
+# ---------------------------------------------------------------------------------------------
+OP     ?= compress
+FMT    ?= gzip
+LEVEL  ?= fast
+HUFF   ?= fixed
+LANES  ?= 1
+PRIME  ?= 0
+CONFIG ?= 0
+IN     ?= dv/tests/cases/text100k.txt
+OUT    ?= $(BUILD)/run/out.$(FMT)
+
+run: venv
+	@mkdir -p $(BUILD)/run
+	cd $(ROOT) && AMP_BUILD=$(BUILD)/run $(PY) dv/run_job.py --op $(OP) --fmt $(FMT) \
+	  --level $(LEVEL) --huff $(HUFF) --lanes $(LANES) --prime $(PRIME) --config $(CONFIG) \
+	  --in $(IN) --out $(OUT)
+
+# ---------------------------------------------------------------------------------------------
+# Synthesis and timing (outside CI)
+# ---------------------------------------------------------------------------------------------
+SYNTH_TOP ?= $(TOP)
+synth:
+	$(MAKE) -C syn synth DESIGN=$(SYNTH_TOP) CONFIG=$(CONFIG) BUILD=$(BUILD)/synth
+
+pnr:
+	$(MAKE) -C syn pnr DESIGN=$(TOP) CONFIG=1 BUILD=$(BUILD)/pnr
+
+# ---------------------------------------------------------------------------------------------
+# Formal proofs
+# ---------------------------------------------------------------------------------------------
+formal:
+	@mkdir -p $(BUILD)/formal
+	@set -e; for f in $(ROOT)/dv/formal/*.sby; do \
+	  echo "formal: $$(basename $$f)"; \
+	  (cd $(BUILD)/formal && sby -f $$f > /dev/null) || \
+	    { echo "formal: FAILED $$f"; exit 1; }; \
+	done
+	@echo "formal: passed"
+
+# ---------------------------------------------------------------------------------------------
+# Register map outputs (generated, committed)
+# ---------------------------------------------------------------------------------------------
+regs: venv
+	$(PY) rtl/regs/gen_regs_doc.py rtl/regs/amp_cde_regs.rdl
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,30 @@
+# Synthesis and layout on ASAP7 through the stock OpenROAD-flow-scripts ($(FLOW_HOME)).
+#   make synth DESIGN=<module> CONFIG=<0|1>   synthesis and pre-placement timing
+#   make pnr   DESIGN=amp_cde_top CONFIG=1    the whole flow to a routed design
+# A unit synthesized alone uses unit.sdc (one clock); the top uses constraint.sdc.
+FLOW_HOME ?= /opt/orfs/flow
+DESIGN    ?= amp_cde_top
+CONFIG    ?= 1
+ROOT      := $(abspath ..)
+BUILD     ?= $(ROOT)/build/synth
+WORK      := $(BUILD)/$(DESIGN)_c$(CONFIG)
+NPROC     := $(shell nproc)
+SDC       := $(if $(filter amp_cde_top,$(DESIGN)),constraint.sdc,unit.sdc)
+FILES     := $(shell sed -e 's|^|$(ROOT)/|' $(ROOT)/rtl/amp_cde.f | grep -v '^$(ROOT)/-f')
+FLOW      := $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath config.mk) \
+             DESIGN_NAME=$(DESIGN) AMP_CONFIG=$(CONFIG) AMP_SDC=$(SDC) \
+             AMP_SYN_DIR=$(abspath .) AMP_FILES="$(FILES)" AMP_MACROS="$(MACROS)" \
+             NUM_CORES=$(NPROC) WORK_HOME=$(WORK) TMPDIR=/tmp
+MACROS    ?=
+
+.PHONY: synth pnr
+
+synth:
+	mkdir -p $(WORK)
+	$(FLOW) synth
+	$(FLOW) run RUN_SCRIPT=$(abspath sta.tcl) RUN_LOG_NAME_STEM=sta_synth | tee $(WORK)/sta_synth.txt
+	@grep -E "^worst slack|^tns" $(WORK)/sta_synth.txt
+
+pnr:
+	mkdir -p $(WORK)
+	$(FLOW) finish
