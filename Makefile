@@ -59,7 +59,7 @@ lint:
 	done
 	@echo "lint: verible syntax and format ($(words $(SV_FILES)) files)"
 	@verible-verilog-syntax $(SV_FILES)
-	@verible-verilog-format --verify $(SV_FILES)
+	@verible-verilog-format --verify --inplace $(SV_FILES)
 	@echo "lint: passed"
 
 # ---------------------------------------------------------------------------------------------
@@ -120,7 +120,9 @@ formal:
 	@mkdir -p $(BUILD)/formal
 	@set -e; for f in $(ROOT)/dv/formal/*.sby; do \
 	  echo "formal: $$(basename $$f)"; \
-	  (cd $(BUILD)/formal && sby -f $$f > /dev/null) || \
+	  n=$$(basename $$f .sby); \
+	  (cd $(BUILD)/formal && AMP_ROOT=$(ROOT) sby -f --prefix $(BUILD)/formal/$$n $$f \
+	    > $(BUILD)/formal/$$n.log) || \
 	    { echo "formal: FAILED $$f"; exit 1; }; \
 	done
 	@echo "formal: passed"

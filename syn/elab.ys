@@ -3,6 +3,7 @@
 hierarchy -check -top amp_cde_top
 proc
 opt_clean
-# The clock-gate wrapper's latch is the only intended one; no unit instances it yet.
-select -assert-none t:$dlatch t:$adlatch t:$dlatchsr t:$sr
+# The clock-gate wrapper's latch is the only intended one; read_slang inlines the wrapper, so
+# its cells are recognised by their source file.
+select -assert-none t:$dlatch t:$adlatch %u t:$dlatchsr %u t:$sr %u a:src=*amp_clk_gate.sv* %d
 check -assert -noinit

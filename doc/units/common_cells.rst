@@ -1,0 +1,252 @@
+Common cells
+============
+
+The common cells in ``rtl/common/`` are the only place where the design holds FIFOs, pipeline
+registers, arbiters, credit counters, clock-domain and reset crossings, RAMs and clock gates.
+Every unit instantiates them by name with named port connections. The file list is
+``rtl/common/amp_common.f``; the bound checkers are listed in ``dv/assertions/amp_common_chk.f``
+and bound by module name from ``dv/assertions/amp_common_bind.sv``.
+
+Conventions
+-----------
+
+* Clock ``clk_i``; synchronous active-low reset ``rst_ni``. The only asynchronous reset is
+  the raw reset input of ``amp_rst_sync``.
+* Valid/ready channels: a transfer happens in a cycle where valid and ready are both high.
+  A producer keeps valid high and the payload stable until the transfer; the checkers assert
+  this on both sides of every cell.
+* Control state is reset; storage (FIFO entries, RAM words, payload registers) is not.
+* Parameters are checked at elaboration; an illegal value stops elaboration with ``$fatal``.
+
+Summary
+-------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 30 48
+
+   * - Cell
+     - Parameters
+     - Function and latency
+   * - ``amp_fifo_sync``
+     - ``Width`` (8), ``Depth`` (4, any value >= 1)
+     - Flop FIFO, first-word fall-through. Write to read port: 1 cycle. One write and one read
+       per cycle at every level.
+   * - ``amp_fifo_ram``
+     - ``Width`` (32), ``Depth`` (256, >= 2)
+     - FIFO in an ``amp_ram_2p`` with a two-entry output buffer. Write to read port: 3 cycles.
+       One write and one read per cycle at every level.
+   * - ``amp_reg_slice``
+     - ``Width`` (8)
+     - Pipeline register with skid buffer; all outputs registered. 1 cycle; full throughput.
+   * - ``amp_arb_rr``
+     - ``N`` (4)
+     - Round-robin arbiter; grant combinational, pointer moves on accept.
+   * - ``amp_arb_wrr``
+     - ``N`` (4), ``WeightW`` (4)
+     - Weighted round robin: up to ``weight_i[i]`` consecutive grants (0 counts as 1).
+   * - ``amp_credit_cnt``
+     - ``MaxCredits`` (8)
+     - Credit counter, starts full. Count registered (1 cycle).
+   * - ``amp_sync_2ff``
+     - ``Width`` (1), ``Stages`` (2)
+     - Per-bit flop synchronizer. ``Stages`` to ``Stages`` + 1 destination cycles.
+   * - ``amp_sync_pulse``
+     - none
+     - Toggle pulse synchronizer. 2 to 3 destination cycles.
+   * - ``amp_sync_handshake``
+     - ``ReqWidth`` (32), ``RspWidth`` (32)
+     - Four-phase request/response crossing, one transfer at a time.
+   * - ``amp_fifo_async``
+     - ``Width`` (8), ``Depth`` (8, power of two >= 2)
+     - Gray-pointer asynchronous FIFO. 2 to 3 read-clock cycles from write to read port.
+   * - ``amp_rst_sync``
+     - ``Stages`` (2)
+     - Reset synchronizer: asynchronous assertion, synchronous deassertion after ``Stages``
+       cycles.
+   * - ``amp_ram_1p``
+     - ``Words`` (256), ``DataW`` (32)
+     - One read/write port RAM, read latency 1.
+   * - ``amp_ram_2p``
+     - ``Words`` (64), ``DataW`` (32)
+     - One read and one write port, one clock, read latency 1.
+   * - ``amp_clk_gate``
+     - none
+     - Integrated clock gate with scan enable.
+
+Ports
+-----
+
+Widths: ``LevelW = $clog2(Depth+1)``, ``IdxW = $clog2(N)`` (1 when ``N`` is 1),
+``AddrW = $clog2(Words)`` (1 when ``Words`` is 1), ``CountW = $clog2(MaxCredits+1)``.
+
+``amp_fifo_sync`` and ``amp_fifo_ram`` (same ports)
+   ``clk_i``, ``rst_ni``; write ``wr_valid_i``, ``wr_ready_o``, ``wr_data_i[Width]``; read
+   ``rd_valid_o``, ``rd_ready_i``, ``rd_data_o[Width]``; status ``level_o[LevelW]``
+   (registered count of entries held).
+
+   ``wr_ready_o`` is high below ``Depth`` entries, and at ``Depth`` entries in a cycle where a
+   read happens. This keeps one transfer per cycle on each side, including ``Depth`` = 1, at
+   the cost of a combinational path from ``rd_ready_i`` to ``wr_ready_o``; an
+   ``amp_reg_slice`` breaks it where it is too long. ``amp_fifo_sync`` keeps its entries in
+   flops and suits small FIFOs (up to a few hundred bits); deep FIFOs use ``amp_fifo_ram``.
+   ``amp_fifo_ram`` starts a RAM read whenever the RAM holds an entry and the output buffer,
+   counting the read in flight, will have room; it never reads the entry written in the same
+   cycle.
+
+``amp_reg_slice``
+   ``clk_i``, ``rst_ni``; input ``in_valid_i``, ``in_ready_o``, ``in_data_i[Width]``; output
+   ``out_valid_o``, ``out_ready_i``, ``out_data_o[Width]``. ``in_ready_o`` is the inverse of the
+   skid-register valid flag; the skid register takes the word accepted in the cycle the
+   output stalls. Holds at most two words.
+
+``amp_arb_rr``
+   ``clk_i``, ``rst_ni``, ``req_i[N]``, ``grant_o[N]`` (one-hot), ``grant_idx_o[IdxW]``,
+   ``grant_valid_o`` (any request), ``accept_i`` (the granted request was taken this cycle).
+   The registered priority pointer is a thermometer mask; the grant is the lowest request at
+   or above the pointer, otherwise the lowest request. One parallel-prefix OR network of
+   log2(2N) levels over the vector {all requests, masked requests} finds it: the lowest set
+   bit lies in the lower half whenever a masked request exists. The grant path therefore grows
+   with log2(N), not N (intended up to ``N`` = 64 in one 2 ns cycle). On ``accept_i`` the mask
+   moves strictly above the granted index. A grant may change while not accepted. A requester
+   holding its request waits for at most ``N`` - 1 accepted grants to others.
+
+``amp_arb_wrr``
+   As ``amp_arb_rr`` plus ``weight_i[N][WeightW]`` (packed). The requester at the pointer keeps
+   it for up to its weight of consecutive accepted grants, then the pointer moves past it; a
+   requester that drops its request ends its turn. For each requester a flag, computed from
+   registers and ``weight_i`` only, says whether a grant now would leave it more turns; the
+   grant meets these flags in one AND-OR on the way into the registers, and none of this is
+   on the grant path. A requester holding its request waits for at most
+   (``N`` - 1) x (``2**WeightW`` - 1) accepted grants to others.
+
+``amp_credit_cnt``
+   ``clk_i``, ``rst_ni``, ``take_i`` (consume one), ``give_i`` (return one), ``avail_o``
+   (count > 0), ``count_o[CountW]``. Reset value ``MaxCredits``. Take and give together leave
+   the count unchanged. A take with no credit or a give with all credits present is a protocol
+   error (asserted by the checker); the counter saturates.
+
+``amp_sync_2ff``
+   ``clk_i``, ``rst_ni`` (destination domain), ``d_i[Width]``, ``q_o[Width]`` (reset 0).
+   Each bit is synchronized on its own: only for single bits, Gray-coded buses, or
+   quasi-static buses read after a synchronized qualifier. ``d_i`` comes straight from a flop.
+
+``amp_sync_pulse``
+   ``src_clk_i``, ``src_rst_ni``, ``src_pulse_i``; ``dst_clk_i``, ``dst_rst_ni``,
+   ``dst_pulse_o``. Each source pulse toggles a flop; each toggle edge seen in the destination
+   gives one pulse. Pulses must be at least three destination cycles plus one source cycle
+   apart.
+
+``amp_sync_handshake``
+   Source: ``src_clk_i``, ``src_rst_ni``, ``src_req_valid_i``, ``src_req_ready_o``,
+   ``src_req_data_i[ReqWidth]``, ``src_rsp_valid_o`` (one-cycle pulse),
+   ``src_rsp_data_o[RspWidth]``. Destination: ``dst_clk_i``, ``dst_rst_ni``,
+   ``dst_req_valid_o`` (held until ``dst_rsp_valid_i``), ``dst_req_data_o[ReqWidth]``,
+   ``dst_rsp_valid_i`` (one-cycle, only while ``dst_req_valid_o``), ``dst_rsp_data_i[RspWidth]``.
+   The request level and the acknowledge level each cross through an ``amp_sync_2ff``. The
+   payloads cross as plain register outputs: each payload register is written before its
+   control flop changes and held until the other side has seen the change through two flops.
+   The timing constraints must bound those paths by a maximum delay below two destination
+   cycles.
+   Latency: 2 to 3 destination cycles to ``dst_req_valid_o``; 3 to 4 source cycles from
+   ``dst_rsp_valid_i`` to ``src_rsp_valid_o``; 2 to 3 cycles per side to return to zero
+   before the next request is accepted.
+
+``amp_fifo_async``
+   Write: ``wr_clk_i``, ``wr_rst_ni``, ``wr_valid_i``, ``wr_ready_o``, ``wr_data_i[Width]``.
+   Read: ``rd_clk_i``, ``rd_rst_ni``, ``rd_valid_o``, ``rd_ready_i``, ``rd_data_o[Width]``.
+   Pointers are one bit wider than the address, Gray-coded, and cross through
+   ``amp_sync_2ff``. Full and empty use the synchronized (older) pointer of the other side
+   and so are conservative. Storage is in flops, written in the write domain and read in the
+   read domain. The timing constraints must bound the skew between the bits of each Gray
+   pointer, and the delay of the storage read paths, to less than one period of the receiving
+   clock.
+
+``amp_rst_sync``
+   ``clk_i``, ``rst_ni`` (raw, asynchronous), ``rst_no`` (synchronized). ``rst_no`` falls
+   with ``rst_ni`` without a clock and rises ``Stages`` clock edges after ``rst_ni`` rises.
+   This is the only cell with an asynchronous reset.
+
+``amp_ram_1p``
+   ``clk_i``, ``req_i``, ``we_i``, ``addr_i[AddrW]``, ``wdata_i[DataW]``, ``rdata_o[DataW]``.
+   ``req_i`` with ``we_i`` writes; ``req_i`` without ``we_i`` reads; ``rdata_o`` shows the read
+   word in the next cycle and holds it until the next read.
+
+``amp_ram_2p``
+   ``clk_i``; read ``rd_en_i``, ``rd_addr_i[AddrW]``, ``rd_data_o[DataW]``; write ``wr_en_i``,
+   ``wr_addr_i[AddrW]``, ``wr_data_i[DataW]``. Read latency 1; ``rd_data_o`` holds while
+   ``rd_en_i`` is low. A read of the address written in the same cycle returns the old word;
+   a user that needs the new word forwards it.
+
+``amp_clk_gate``
+   ``clk_i``, ``en_i``, ``test_en_i``, ``clk_o``. The enable (``en_i`` or ``test_en_i``) is
+   latched while ``clk_i`` is low. With ``AMP_ASAP7_CELLS`` defined the cell is the ASAP7
+   ``ICGx1_ASAP7_75t_R`` (pins ``CLK``, ``ENA``, ``SE``, ``GCLK``); otherwise a behavioural
+   latch and AND gate, the only intended latch in the design.
+
+RAM-to-macro mapping
+--------------------
+
+Without the ``AMP_ASAP7_MACROS`` define (simulation, lint, elaboration) both RAM wrappers are a
+behavioural array with a registered read. With the define:
+
+* An array of at most 4,096 bits (``Words`` x ``DataW``) stays a behavioural array, which
+  synthesis maps to flops.
+* A larger ``amp_ram_1p`` is tiled from the one-port ASAP7 macros ``fakeram7_256x256``,
+  ``fakeram7_64x256``, ``fakeram7_2048x39``, ``fakeram7_256x32``, ``fakeram7_256x34``,
+  ``fakeram7_128x64``, ``fakeram7_64x21``, ``fakeram7_64x25`` and ``fakeram7_64x28`` (pins
+  ``clk``, ``ce_in``, ``we_in``, ``addr_in``, ``wd_in``, ``rd_out``).
+* A larger ``amp_ram_2p`` is tiled from the one-read one-write macros ``fakeregfile_128x64``,
+  ``fakeregfile_64x64`` and ``fakeregfile_32x46`` (pins ``rclk``, ``ren_in``, ``raddr_in``,
+  ``rdata_out``, ``wclk``, ``wen_in``, ``waddr_in``, ``wdata_in``, ``wmask_in``; the write mask
+  is tied to all ones). The one-port macros cannot serve a read and a write in one cycle.
+* Choice of macro: a constant function computes, for each macro shape, the number of tiles,
+  ceil(``Words`` / depth) x ceil(``DataW`` / width), and the total macro area from the
+  Liberty area of the macro. Among the shapes needing at most 64 tiles it picks the least total
+  area, then the fewest tiles, then the first in the list above. When no shape fits in 64
+  tiles, elaboration stops with ``$fatal`` and a message asking for banking.
+* Tiling: width tiles sit side by side (the last one padded); depth tiles are selected by the
+  address bits above the tile address, and only the selected row is enabled. A registered row
+  index steers the output multiplexer, and a capture register holds the read word after the
+  read cycle, so the read-data behaviour is the same as the behavioural model.
+
+Examples of the rule, from the elaboration runs: ``amp_ram_1p`` 2048 x 128 maps to 32
+``fakeram7_256x32``; 300 x 40 to 10 ``fakeram7_64x21``; 32768 x 8 to 16 ``fakeram7_2048x39``;
+``amp_ram_2p`` 512 x 70 to 8 ``fakeregfile_128x64``; ``amp_fifo_ram`` 512 x 64 to 4
+``fakeregfile_128x64``.
+
+Read-during-write to one address in a ``fakeregfile`` macro is taken to return the old word,
+as the behavioural model does; the macro views do not state it.
+
+Checkers and proofs
+-------------------
+
+Checker modules in ``dv/assertions/`` (inputs only, concurrent SVA, ``disable iff (!rst_ni)``):
+
+* ``amp_fifo_sync_chk``, ``amp_fifo_ram_chk``: valid held and data stable on both ports, level
+  bound and level against a reference count, ready and valid against the level, and every word
+  read equal to the head of a scoreboard of the words written (no word lost, duplicated or
+  changed); for ``amp_fifo_ram`` also the prefetch latency.
+* ``amp_reg_slice_chk``: the same for the slice, with an occupancy of at most two words.
+* ``amp_arb_rr_chk``, ``amp_arb_wrr_chk``: grant one-hot and only to a requester, index and
+  valid consistent with the grant, accept only with a grant, the wait bounds given above;
+  for ``amp_arb_rr`` the accepted requester is not granted next cycle while another requests;
+  for ``amp_arb_wrr`` consecutive accepted grants to one requester, with another requesting,
+  stay within its weight.
+* ``amp_credit_cnt_chk``: no take when empty, no give when full, count bound, ``avail_o``
+  against the count, count against a reference count that starts full.
+* ``amp_fifo_async_chk``: valid held and data stable on both ports, no overflow or underflow,
+  and the scoreboard check across the two clocks (simulation only).
+* ``amp_sync_handshake_chk``: request held until accepted, one transfer outstanding, one
+  response pulse per request with the destination's response, destination request held until
+  the response, and the destination request data equal to the accepted source data.
+
+SymbiYosys proofs in ``dv/formal/`` (engine ``abc pdr``, unbounded) cover ``amp_fifo_sync``
+(``Depth`` 1, 3 and 4), ``amp_arb_rr`` (``N`` 1, 4 and 5), ``amp_arb_wrr`` (``N``/``WeightW``
+4/2, 3/2 and 2/3) and ``amp_credit_cnt`` (``MaxCredits`` 1, 5 and 8). Each proved property is
+also a concurrent assertion in the checker of the cell; the checkers' environment rules
+(accept only with a grant; no take when empty, no give when full) are assumptions in the
+proofs. The ``.sby`` files name their sources through the ``AMP_ROOT`` environment variable,
+the repository root, so that they run from any build folder::
+
+   AMP_ROOT=$(pwd) sby -f --prefix <build>/amp_arb_rr dv/formal/amp_arb_rr.sby

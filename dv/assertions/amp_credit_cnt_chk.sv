@@ -1,0 +1,39 @@
+// amp_credit_cnt_chk: checker for amp_credit_cnt, bound by module name.
+// Checks that no credit is taken while none is available and none is returned while all are
+// present, that the count stays within 0..MaxCredits, that avail_o matches it, and that the
+// count follows a reference count that starts full at reset. Inputs only.
+module amp_credit_cnt_chk #(
+    parameter int unsigned MaxCredits = 8
+) (
+    input logic                            clk_i,
+    input logic                            rst_ni,
+    input logic                            take_i,
+    input logic                            give_i,
+    input logic                            avail_o,
+    input logic [$clog2(MaxCredits+1)-1:0] count_o
+);
+
+  logic [31:0] ref_count_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      ref_count_q <= MaxCredits;
+    end else if (take_i && !give_i) begin
+      ref_count_q <= ref_count_q - 1;
+    end else if (give_i && !take_i) begin
+      ref_count_q <= ref_count_q + 1;
+    end
+  end
+
+  NoTakeEmpty_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) take_i |-> avail_o);
+  NoGiveFull_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) give_i |-> 32'(count_o) != MaxCredits);
+  CountMax_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(count_o) <= MaxCredits);
+  Avail_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) avail_o == (count_o != '0));
+  CountModel_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(count_o) == ref_count_q);
+
+endmodule

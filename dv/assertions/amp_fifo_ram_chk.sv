@@ -1,0 +1,86 @@
+// amp_fifo_ram_chk: protocol and data checker for amp_fifo_ram, bound by module name.
+// Checks the valid/ready rules on both ports, the level against a reference count, the write
+// ready against the level, the prefetch latency, and the order and value of every word read
+// against a scoreboard of the words written. Inputs only.
+module amp_fifo_ram_chk #(
+    parameter int unsigned Width = 32,
+    parameter int unsigned Depth = 256
+) (
+    input logic                       clk_i,
+    input logic                       rst_ni,
+    input logic                       wr_valid_i,
+    input logic                       wr_ready_o,
+    input logic [          Width-1:0] wr_data_i,
+    input logic                       rd_valid_o,
+    input logic                       rd_ready_i,
+    input logic [          Width-1:0] rd_data_o,
+    input logic [$clog2(Depth+1)-1:0] level_o
+);
+
+  // Scoreboard: a circular buffer larger than Depth, so an overflow shows as a level error.
+  localparam int unsigned SbAddrW = $clog2(Depth + 1);
+  localparam int unsigned SbDepth = 1 << SbAddrW;
+
+  logic             wr_fire;
+  logic             rd_fire;
+  logic [     31:0] sb_wr_cnt_q;
+  logic [     31:0] sb_rd_cnt_q;
+  logic [     31:0] sb_level;
+  logic [Width-1:0] sb_mem_q    [SbDepth];
+  logic [Width-1:0] sb_head;
+
+  assign wr_fire  = wr_valid_i && wr_ready_o;
+  assign rd_fire  = rd_valid_o && rd_ready_i;
+  assign sb_level = sb_wr_cnt_q - sb_rd_cnt_q;
+  assign sb_head  = sb_mem_q[sb_rd_cnt_q[SbAddrW-1:0]];
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      sb_wr_cnt_q <= '0;
+      sb_rd_cnt_q <= '0;
+    end else begin
+      if (wr_fire) sb_wr_cnt_q <= sb_wr_cnt_q + 1;
+      if (rd_fire) sb_rd_cnt_q <= sb_rd_cnt_q + 1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (wr_fire) sb_mem_q[sb_wr_cnt_q[SbAddrW-1:0]] <= wr_data_i;
+  end
+
+  // Write port: the producer holds valid and data until accepted
+  WrValidHeld_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) wr_valid_i && !wr_ready_o |=> wr_valid_i);
+  WrDataStable_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) wr_valid_i && !wr_ready_o |=> $stable(
+      wr_data_i
+  ));
+
+  // Read port: the FIFO holds valid and data until taken
+  RdValidHeld_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rd_valid_o && !rd_ready_i |=> rd_valid_o);
+  RdDataStable_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rd_valid_o && !rd_ready_i |=> $stable(
+      rd_data_o
+  ));
+
+  // Level and flags
+  LevelMax_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(level_o) <= Depth);
+  LevelModel_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(level_o) == sb_level);
+  RdValidLevel_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rd_valid_o |-> level_o != '0);
+  WrReadyLevel_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    wr_ready_o == ((32'(level_o) < Depth) || rd_fire));
+
+  // Prefetch: a held word reaches the read port within two more cycles
+  FwftLatency_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) level_o != '0 |-> ##[0:2] rd_valid_o);
+
+  // Data: every word read is the oldest word written and not yet read
+  RdDataOrder_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rd_valid_o |-> rd_data_o == sb_head);
+
+endmodule

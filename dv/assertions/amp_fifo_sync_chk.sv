@@ -1,0 +1,83 @@
+// amp_fifo_sync_chk: protocol and data checker for amp_fifo_sync, bound by module name.
+// Checks the valid/ready rules on both ports, the level against a reference count, the
+// ready/valid flags against the level, and the order and value of every word read against a
+// scoreboard of the words written (no word lost, duplicated or changed). Inputs only.
+module amp_fifo_sync_chk #(
+    parameter int unsigned Width = 8,
+    parameter int unsigned Depth = 4
+) (
+    input logic                       clk_i,
+    input logic                       rst_ni,
+    input logic                       wr_valid_i,
+    input logic                       wr_ready_o,
+    input logic [          Width-1:0] wr_data_i,
+    input logic                       rd_valid_o,
+    input logic                       rd_ready_i,
+    input logic [          Width-1:0] rd_data_o,
+    input logic [$clog2(Depth+1)-1:0] level_o
+);
+
+  // Scoreboard: a circular buffer larger than Depth, so an overflow shows as a level error.
+  localparam int unsigned SbAddrW = $clog2(Depth + 1);
+  localparam int unsigned SbDepth = 1 << SbAddrW;
+
+  logic               wr_fire;
+  logic               rd_fire;
+  logic [SbAddrW-1:0] sb_wr_ptr_q;
+  logic [SbAddrW-1:0] sb_rd_ptr_q;
+  logic [       31:0] sb_level_q;
+  logic [  Width-1:0] sb_mem_q    [SbDepth];
+  logic [  Width-1:0] sb_head;
+
+  assign wr_fire = wr_valid_i && wr_ready_o;
+  assign rd_fire = rd_valid_o && rd_ready_i;
+  assign sb_head = sb_mem_q[sb_rd_ptr_q];
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      sb_wr_ptr_q <= '0;
+      sb_rd_ptr_q <= '0;
+      sb_level_q  <= '0;
+    end else begin
+      if (wr_fire) sb_wr_ptr_q <= sb_wr_ptr_q + 1'b1;
+      if (rd_fire) sb_rd_ptr_q <= sb_rd_ptr_q + 1'b1;
+      sb_level_q <= sb_level_q + 32'(wr_fire) - 32'(rd_fire);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (wr_fire) sb_mem_q[sb_wr_ptr_q] <= wr_data_i;
+  end
+
+  // Write port: the producer holds valid and data until accepted
+  WrValidHeld_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) wr_valid_i && !wr_ready_o |=> wr_valid_i);
+  WrDataStable_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) wr_valid_i && !wr_ready_o |=> $stable(
+      wr_data_i
+  ));
+
+  // Read port: the FIFO holds valid and data until taken
+  RdValidHeld_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rd_valid_o && !rd_ready_i |=> rd_valid_o);
+  RdDataStable_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rd_valid_o && !rd_ready_i |=> $stable(
+      rd_data_o
+  ));
+
+  // Level and flags
+  LevelMax_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(level_o) <= Depth);
+  LevelModel_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(level_o) == sb_level_q);
+  RdValidLevel_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rd_valid_o == (level_o != '0));
+  WrReadyLevel_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    wr_ready_o == ((32'(level_o) < Depth) || rd_ready_i));
+
+  // Data: every word read is the oldest word written and not yet read
+  RdDataOrder_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rd_valid_o |-> rd_data_o == sb_head);
+
+endmodule

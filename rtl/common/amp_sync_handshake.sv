@@ -1,0 +1,178 @@
+// amp_sync_handshake: four-phase request/acknowledge crossing with request and response data.
+// Function: a request accepted on the source side raises src_req_q, which reaches the
+//   destination through an amp_sync_2ff; the destination presents it on dst_req_valid_o until
+//   dst_rsp_valid_i, then captures the response and raises dst_ack_q, which returns through a
+//   second amp_sync_2ff. The source captures the response, pulses src_rsp_valid_o and lowers
+//   its request; the destination lowers its acknowledge; the source waits for that before it
+//   accepts the next request. One transfer at a time, as the register interface needs.
+// Latency: 2 to 3 dst_clk_i cycles from accept to dst_req_valid_o, and 3 to 4 src_clk_i
+//   cycles from dst_rsp_valid_i to src_rsp_valid_o; the return to zero adds 2 to 3 per side.
+// Handshakes: src_req_valid_i/src_req_ready_o valid/ready; src_rsp_valid_o one-cycle pulse;
+//   dst_req_valid_o held until the one-cycle dst_rsp_valid_i, which is only allowed while
+//   dst_req_valid_o is high.
+// Hazards: the payloads cross as plain register outputs without synchronizers. This is safe
+//   because each payload register is written before its control flop toggles and is held until
+//   the other side has seen the toggle through two flops; only the synchronized control is
+//   sampled asynchronously. The timing constraints must bound the payload paths by a maximum
+//   delay below two destination cycles. Both resets must be asserted together.
+module amp_sync_handshake #(
+    parameter int unsigned ReqWidth = 32,
+    parameter int unsigned RspWidth = 32
+) (
+    // Source domain: request in, response out
+    input  logic                src_clk_i,
+    input  logic                src_rst_ni,
+    input  logic                src_req_valid_i,
+    output logic                src_req_ready_o,
+    input  logic [ReqWidth-1:0] src_req_data_i,
+    output logic                src_rsp_valid_o,
+    output logic [RspWidth-1:0] src_rsp_data_o,
+    // Destination domain: request out, response in
+    input  logic                dst_clk_i,
+    input  logic                dst_rst_ni,
+    output logic                dst_req_valid_o,
+    output logic [ReqWidth-1:0] dst_req_data_o,
+    input  logic                dst_rsp_valid_i,
+    input  logic [RspWidth-1:0] dst_rsp_data_i
+);
+
+  if (ReqWidth < 1 || RspWidth < 1) begin : gen_check_width
+    $fatal(1, "amp_sync_handshake: ReqWidth and RspWidth must be at least 1");
+  end
+
+  typedef enum logic [1:0] {
+    SrcIdle,
+    SrcReq,
+    SrcAckLow
+  } src_state_e;
+
+  src_state_e                src_state_q;
+  src_state_e                src_state_d;
+  logic                      src_req_q;
+  logic                      src_req_d;
+  logic                      src_rsp_valid_q;
+  logic                      src_ack_sync;
+  logic       [ReqWidth-1:0] src_req_data_q;
+  logic       [RspWidth-1:0] src_rsp_data_q;
+  logic                      src_req_fire;
+  logic                      src_rsp_fire;
+  logic                      dst_req_sync;
+  logic                      dst_ack_q;
+  logic                      dst_ack_d;
+  logic       [RspWidth-1:0] dst_rsp_data_q;
+  logic                      dst_rsp_fire;
+
+  // Source FSM
+  always_comb begin
+    src_state_d = src_state_q;
+    unique case (src_state_q)
+      // No transfer: accept a request
+      SrcIdle: begin
+        if (src_req_valid_i) src_state_d = SrcReq;
+      end
+      // Request raised: wait for the acknowledge
+      SrcReq: begin
+        if (src_ack_sync) src_state_d = SrcAckLow;
+      end
+      // Request lowered: wait for the acknowledge to fall before the next transfer
+      SrcAckLow: begin
+        if (!src_ack_sync) src_state_d = SrcIdle;
+      end
+      default: src_state_d = SrcIdle;
+    endcase
+  end
+
+  always_comb begin
+    src_req_ready_o = (src_state_q == SrcIdle);
+    src_req_fire    = src_req_valid_i && src_req_ready_o;
+    src_rsp_fire    = (src_state_q == SrcReq) && src_ack_sync;
+    src_req_d       = (src_state_d == SrcReq);
+  end
+
+  always_ff @(posedge src_clk_i) begin
+    if (!src_rst_ni) begin
+      src_state_q <= SrcIdle;
+    end else begin
+      src_state_q <= src_state_d;
+    end
+  end
+
+  // Request payload: written on accept, then held until the next accept, which comes only
+  // after the destination has lowered its acknowledge and so no longer reads it.
+  always_ff @(posedge src_clk_i) begin
+    if (src_req_fire) src_req_data_q <= src_req_data_i;
+  end
+
+  // Response payload, captured from the destination register once the acknowledge has passed
+  // the synchronizer (the register was written at least two source cycles before).
+  always_ff @(posedge src_clk_i) begin
+    if (src_rsp_fire) src_rsp_data_q <= dst_rsp_data_q;
+  end
+
+  // The request level has its own flop so that the synchronizer sees a glitch-free signal.
+  always_ff @(posedge src_clk_i) begin
+    if (!src_rst_ni) begin
+      src_req_q <= 1'b0;
+    end else begin
+      src_req_q <= src_req_d;
+    end
+  end
+
+  // The response pulse is delayed by one cycle to line up with the captured response.
+  always_ff @(posedge src_clk_i) begin
+    if (!src_rst_ni) begin
+      src_rsp_valid_q <= 1'b0;
+    end else begin
+      src_rsp_valid_q <= src_rsp_fire;
+    end
+  end
+
+  amp_sync_2ff #(
+      .Width (1),
+      .Stages(2)
+  ) u_sync_req (
+      .clk_i (dst_clk_i),
+      .rst_ni(dst_rst_ni),
+      .d_i   (src_req_q),
+      .q_o   (dst_req_sync)
+  );
+
+  amp_sync_2ff #(
+      .Width (1),
+      .Stages(2)
+  ) u_sync_ack (
+      .clk_i (src_clk_i),
+      .rst_ni(src_rst_ni),
+      .d_i   (dst_ack_q),
+      .q_o   (src_ack_sync)
+  );
+
+  // Destination: acknowledge rises with the response and falls after the request falls
+  always_comb begin
+    dst_req_valid_o = dst_req_sync && !dst_ack_q;
+    dst_rsp_fire    = dst_req_valid_o && dst_rsp_valid_i;
+    dst_ack_d       = dst_ack_q;
+    if (dst_rsp_fire) begin
+      dst_ack_d = 1'b1;
+    end else if (!dst_req_sync) begin
+      dst_ack_d = 1'b0;
+    end
+  end
+
+  always_ff @(posedge dst_clk_i) begin
+    if (!dst_rst_ni) begin
+      dst_ack_q <= 1'b0;
+    end else begin
+      dst_ack_q <= dst_ack_d;
+    end
+  end
+
+  always_ff @(posedge dst_clk_i) begin
+    if (dst_rsp_fire) dst_rsp_data_q <= dst_rsp_data_i;
+  end
+
+  assign dst_req_data_o  = src_req_data_q;
+  assign src_rsp_valid_o = src_rsp_valid_q;
+  assign src_rsp_data_o  = src_rsp_data_q;
+
+endmodule
