@@ -23,11 +23,15 @@ segments:
 * Segment ``i`` is primed with ``P_i = min(prime_len, start_i)`` bytes that precede it in the
   source (segment 0 has ``P_0 = 0``). Priming bytes enter the hash table and history but produce
   no tokens.
-* Segments are balanced so that every lane does the same work, priming included:
+* When ``n`` is at most the lane count, the segments run side by side and are balanced so
+  that every lane does the same work, priming included:
   ``U = 4096 * ceil((N + (n - 1) * p) / (4096 * n))`` with ``p = prime_len``; segment 0 holds
   ``U`` bytes, segments ``1 .. n-2`` hold ``U - p`` bytes each, and the last segment holds the
   rest. (With ``n > 1`` every segment starts at least 32 KiB into the source, so ``P_i = p`` for
-  ``i >= 1``.) An empty job is one empty segment.
+  ``i >= 1``.)
+* When ``n`` is above the lane count, the segments run one after another: every segment but
+  the last holds 524288 bytes and the last holds the rest.
+* An empty job is one empty segment.
 
 Each segment is compressed on its own (its own hash table, history and blocks), and the streams
 of the segments are concatenated in segment order. Every segment but the last ends with an empty

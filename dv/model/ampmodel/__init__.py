@@ -1,0 +1,15 @@
+"""Transaction-level reference model of Amphora-CDE.
+
+The model is the executable form of doc/compressed_output.rst and doc/descriptors.rst:
+descriptors and completion records (records), segment split (segment), match search and
+selection (tokenizer), block encoding and framing (deflate_enc), compress jobs (compress),
+inflate with error codes and bit offsets (inflate), checksums (checksum).
+"""
+
+from .compress import compress
+from .config import BRINGUP, CONFIGS, SERVER, get_config
+from .inflate import inflate
+from .records import ErrCode, Format, Huff, Level, Opcode
+
+__all__ = ["compress", "inflate", "get_config", "SERVER", "BRINGUP", "CONFIGS", "ErrCode",
+           "Format", "Huff", "Level", "Opcode"]

@@ -1,0 +1,75 @@
+"""Segment split and priming of a compress job (doc/compressed_output.rst, "Segments")."""
+
+from dataclasses import dataclass
+
+from .config import get_config
+
+SEG_SPLIT_BYTES = 65536  # a lane per started 64 KiB
+SEG_MAX_BYTES = 524288  # largest segment before more segments than lanes are made
+SEG_ALIGN_BYTES = 4096
+
+
+def _ceil_div(a: int, b: int) -> int:
+    return -(-a // b)
+
+
+@dataclass(frozen=True)
+class Segment:
+    """One contiguous piece of a compress job: source bytes ``start .. start+size-1``."""
+
+    index: int
+    start: int
+    size: int
+    prime: int  # P_i, bytes before ``start`` that prime the dictionary
+
+    @property
+    def first(self) -> bool:
+        return self.index == 0
+
+
+def segment_count(n_bytes: int, lanes: int, config="server") -> int:
+    """``n``: the number of segments of a job of ``n_bytes`` with descriptor ``lanes``."""
+    cfg = get_config(config)
+    lane_count = lanes if lanes else cfg.num_cmp_lanes
+    if lane_count > cfg.num_cmp_lanes:
+        raise ValueError(f"lanes {lanes} above the configuration's {cfg.num_cmp_lanes}")
+    n = min(lane_count, max(1, _ceil_div(n_bytes, SEG_SPLIT_BYTES)))
+    if _ceil_div(n_bytes, n) > SEG_MAX_BYTES:
+        n = _ceil_div(n_bytes, SEG_MAX_BYTES)
+    return n
+
+
+def split_segments(n_bytes: int, lanes: int, prime_len: int, config="server") -> list:
+    """The job's segments in order, with their priming lengths.
+
+    Raises ValueError if the specification's formulas give a segment of no bytes for a
+    non-empty job (that would be a fault in the definition, not in a design).
+    """
+    if n_bytes == 0:
+        return [Segment(0, 0, 0, 0)]
+    n = segment_count(n_bytes, lanes, config)
+    cfg = get_config(config)
+    lane_count = lanes if lanes else cfg.num_cmp_lanes
+    if n == 1:
+        sizes = [n_bytes]
+    elif n > lane_count:
+        # Sequential segments: full 512 KiB segments, the last holds the rest.
+        sizes = [SEG_MAX_BYTES] * (n - 1)
+        sizes.append(n_bytes - sum(sizes))
+    else:
+        # Side-by-side segments balanced for priming.
+        p = prime_len
+        unit = SEG_ALIGN_BYTES * _ceil_div(n_bytes + (n - 1) * p, SEG_ALIGN_BYTES * n)
+        sizes = [unit] + [unit - p] * (n - 2)
+        sizes.append(n_bytes - sum(sizes))
+    segments = []
+    start = 0
+    for index, size in enumerate(sizes):
+        if size < 1:
+            raise ValueError(
+                f"segment {index} of a {n_bytes}-byte job ({n} segments, prime {prime_len})"
+                f" would hold {size} bytes"
+            )
+        segments.append(Segment(index, start, size, min(prime_len, start)))
+        start += size
+    return segments

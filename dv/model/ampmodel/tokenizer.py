@@ -1,0 +1,188 @@
+"""Match search and match selection of one segment (doc/compressed_output.rst).
+
+The segment's input ``buf`` is its priming bytes followed by its own bytes: positions
+``0 .. P-1`` are priming, ``P .. E-1`` the segment, ``E = len(buf)``.
+
+``match_search`` runs the hash table window by window and gives, for every position, ``len(q)``
+and ``dist(q)`` as the page defines them, plus the bank-drop count. ``select_tokens`` walks the
+segment and emits the token list. Tokens are two parallel lists: ``tok_len`` (0 for a literal,
+else the match length) and ``tok_val`` (the literal byte, or the match distance).
+"""
+
+import sys
+from array import array
+
+from .config import get_config
+
+HASH_MULT = 0x9E3779B1
+POS_BITS = 20
+MIN_MATCH = 3
+MAX_MATCH = 258
+
+
+def window_values(buf: bytes, width: int) -> list:
+    """The ``width`` bytes that start at every position of ``buf``, each as a little-endian
+    integer (bytes at or past the end are zero), as a list indexed by position."""
+    end = len(buf)
+    code = {4: "I", 8: "Q"}[width]
+    padded = bytes(buf) + bytes(2 * width)
+    values = [0] * end
+    for k in range(width):
+        count = (end - k + width - 1) // width
+        if count <= 0:
+            continue
+        words = array(code)
+        words.frombytes(padded[k:k + count * width])
+        if sys.byteorder != "little":
+            words.byteswap()
+        values[k::width] = words.tolist()
+    return values
+
+
+def hash_values(buf: bytes, config="server", values=None) -> list:
+    """``h`` for every hashed position ``q`` (``q + 3 <= E``), as a list indexed by ``q``."""
+    cfg = get_config(config)
+    shift = 32 - (cfg.HE.bit_length() - 1)
+    if values is None:
+        values = window_values(buf, cfg.W)
+    hashed = max(0, len(buf) - 2)
+    return [((v & 0xFFFFFF) * HASH_MULT & 0xFFFFFFFF) >> shift for v in values[:hashed]]
+
+
+def match_search(buf: bytes, config="server", hashes=None):
+    """Run the hash table over ``buf``; return ``(lens, dists, bank_drops)``.
+
+    ``lens`` is a bytearray and ``dists`` a list, both of ``E`` entries; ``lens[q]`` is 0 where
+    ``q`` has no match of 3 or more (dropped, not hashed, no candidate, or too short).
+    """
+    cfg = get_config(config)
+    width = cfg.W
+    n_banks = cfg.NB
+    n_entries = cfg.HE
+    window = cfg.WIN
+    end = len(buf)
+    if end > (1 << POS_BITS):
+        raise ValueError("segment positions exceed the 20-bit position field")
+    hashed = max(0, end - 2)
+    # The W bytes that start at each position, as one little-endian integer; bytes at or past
+    # E are zero.
+    stored_at = window_values(buf, width)
+    if hashes is None:
+        hashes = hash_values(buf, cfg, stored_at)
+    # Buckets are indexed by h: bank h mod NB and row h div NB name exactly one bucket.
+    s0_pos = [-1] * n_entries
+    s0_val = [0] * n_entries
+    s1_pos = [-1] * n_entries
+    s1_val = [0] * n_entries
+    lens = bytearray(end)
+    dists = [0] * end
+    bank_mask = n_banks - 1
+    drops = 0
+    for w_start in range(0, hashed, width):
+        w_end = min(w_start + width, hashed)
+        taken = 0
+        for q in range(w_start, w_end):
+            h = hashes[q]
+            bank_bit = 1 << (h & bank_mask)
+            if taken & bank_bit:
+                drops += 1
+                continue
+            taken |= bank_bit
+            val = stored_at[q]
+            cap = end - q
+            if cap > width:
+                cap = width
+            best = 0
+            best_d = 0
+            p0 = s0_pos[h]
+            v0 = s0_val[h]
+            if p0 >= 0:
+                d = q - p0
+                if d <= window:
+                    x = v0 ^ val
+                    n = width if x == 0 else ((x & -x).bit_length() - 1) >> 3
+                    best = n if n < cap else cap
+                    best_d = d
+                p1 = s1_pos[h]
+                if p1 >= 0:
+                    d = q - p1
+                    if d <= window:
+                        x = s1_val[h] ^ val
+                        n = width if x == 0 else ((x & -x).bit_length() - 1) >> 3
+                        if n > cap:
+                            n = cap
+                        if n > best:
+                            best = n
+                            best_d = d
+            if best >= MIN_MATCH:
+                lens[q] = best
+                dists[q] = best_d
+            # Insertion: the new position goes to slot 0, the old slot 0 to slot 1. No other
+            # position of this window uses this bucket (one owner per bank and window).
+            s1_pos[h] = p0
+            s1_val[h] = v0
+            s0_pos[h] = q
+            s0_val[h] = val
+    return lens, dists, drops
+
+
+def select_tokens(buf: bytes, prime: int, lens, dists, level: int, config="server"):
+    """The match selector: return ``(tok_len, tok_val)`` for positions ``prime .. E-1``.
+
+    ``level`` 0 is fast (greedy), 1 default (one-position lazy evaluation).
+    """
+    cfg = get_config(config)
+    width = cfg.W
+    end = len(buf)
+    lazy = level == 1
+    tok_len = []
+    tok_val = []
+    add_len = tok_len.append
+    add_val = tok_val.append
+    cur = prime
+    while cur < end:
+        length = lens[cur]
+        dist = dists[cur]
+        if lazy and MIN_MATCH <= length < width and cur + 1 < end:
+            next_len = lens[cur + 1]
+            if next_len > length:
+                add_len(0)
+                add_val(buf[cur])
+                cur += 1
+                length = next_len
+                dist = dists[cur]
+        if length >= MIN_MATCH:
+            if length == width:
+                # Full-window match: extend through the history.
+                limit = min(MAX_MATCH, end - cur)
+                src = cur - dist
+                while length < limit and buf[cur + length] == buf[src + length]:
+                    length += 1
+            add_len(length)
+            add_val(dist)
+            cur += length
+        else:
+            add_len(0)
+            add_val(buf[cur])
+            cur += 1
+    return tok_len, tok_val
+
+
+def tokenize_segment(buf: bytes, prime: int, level: int, config="server"):
+    """Tokens of one segment and its statistics.
+
+    Returns ``(tok_len, tok_val, stats)`` where ``stats`` holds tokens, literals, matches,
+    bank_drops, hashed (positions hashed) and matched_bytes.
+    """
+    lens, dists, drops = match_search(buf, config)
+    tok_len, tok_val = select_tokens(buf, prime, lens, dists, level, config)
+    matches = len(tok_len) - tok_len.count(0)
+    stats = {
+        "tokens": len(tok_len),
+        "literals": len(tok_len) - matches,
+        "matches": matches,
+        "bank_drops": drops,
+        "hashed": max(0, len(buf) - 2),
+        "matched_bytes": sum(tok_len),
+    }
+    return tok_len, tok_val, stats

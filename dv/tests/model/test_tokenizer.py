@@ -1,0 +1,213 @@
+"""Match search and selection against the page's definition (doc/compressed_output.rst).
+
+The hash table is recomputed here by a separate, slow implementation that follows the page
+step by step (owners per window, reads of the table as it stood before the window, then the
+window's insertions, W stored bytes per slot), and the selector's output is checked against
+invariants computed from the input alone.
+"""
+
+import random
+
+import pytest
+
+from ampmodel import tokenizer
+from ampmodel.config import get_config
+from casefiles import case
+
+
+def reference_search(buf: bytes, cfg):
+    """Slow reference: returns (lens, dists, drops) per the page."""
+    width, banks, entries, window = cfg.W, cfg.NB, cfg.HE, cfg.WIN
+    end = len(buf)
+    log_he = entries.bit_length() - 1
+    table = {}  # (bank, row) -> [slot0, slot1], slot = (position, stored bytes)
+    lens = [0] * end
+    dists = [0] * end
+    drops = 0
+    for k in range(0, end, width):
+        owners = {}
+        for q in range(k, k + width):
+            if q + 3 > end:  # not hashed
+                continue
+            x = buf[q] + 256 * buf[q + 1] + 65536 * buf[q + 2]
+            h = ((x * 0x9E3779B1) % 2 ** 32) // 2 ** (32 - log_he)
+            bank, row = h % banks, h // banks
+            if bank in owners:
+                drops += 1
+            else:
+                owners[bank] = (q, row)
+        snapshot = {key: list(value) for key, value in table.items()}
+        for bank, (q, row) in owners.items():
+            slots = snapshot.get((bank, row), [None, None])
+            best_len, best_d = 0, 0
+            for slot in slots:
+                if slot is None:
+                    continue
+                pos, stored = slot
+                d = q - pos
+                if not 1 <= d <= window:
+                    continue
+                n = 0
+                while n < width and q + n < end and stored[n] == buf[q + n]:
+                    n += 1
+                if n > best_len:
+                    best_len, best_d = n, d
+            if best_len >= 3:
+                lens[q], dists[q] = best_len, best_d
+        for bank, (q, row) in owners.items():
+            stored = bytes(buf[q + i] if q + i < end else 0 for i in range(width))
+            old = table.get((bank, row), [None, None])
+            table[(bank, row)] = [(q, stored), old[0]]
+    return lens, dists, drops
+
+
+def sample_inputs():
+    rng = random.Random(11)
+    text = case("text100000.txt")
+    mix = case("mix512k.bin")
+    yield "text", text[:6000]
+    yield "mix", mix[40000:46000]
+    yield "runs", b"a" * 300 + b"ab" * 200 + b"abc" * 150 + bytes(500)
+    yield "small-alphabet", bytes(rng.choice(b"ab") for _ in range(3000))
+    yield "random", rng.randbytes(2000)
+    yield "tiny", b"abcabcab"
+    yield "two", b"ab"
+
+
+@pytest.mark.parametrize("config", ["server", "bringup"])
+def test_hash_table_matches_reference(config):
+    cfg = get_config(config)
+    compared = 0
+    for name, buf in sample_inputs():
+        lens, dists, drops = tokenizer.match_search(buf, cfg)
+        ref_lens, ref_dists, ref_drops = reference_search(buf, cfg)
+        assert drops == ref_drops, name
+        assert list(lens) == ref_lens, name
+        assert dists == ref_dists, name
+        compared += len(buf)
+    assert compared > 10000
+
+
+@pytest.mark.parametrize("config", ["server", "bringup"])
+def test_bank_drop_recount(config):
+    cfg = get_config(config)
+    buf = case("mix512k.bin")[:131072]
+    _, _, drops = tokenizer.match_search(buf, cfg)
+    shift = 32 - (cfg.HE.bit_length() - 1)
+    recount = 0
+    end = len(buf)
+    for k in range(0, end, cfg.W):
+        banks = []
+        for q in range(k, min(k + cfg.W, end - 2)):
+            x = int.from_bytes(buf[q:q + 3], "little")
+            banks.append((((x * 0x9E3779B1) & 0xFFFFFFFF) >> shift) % cfg.NB)
+        recount += len(banks) - len(set(banks))
+    assert drops == recount
+    assert drops > 0
+
+
+def check_tokens(buf, prime, tok_len, tok_val, lens, dists, level, cfg):
+    """Invariants of the selector's output; returns the number of lazy literals seen."""
+    end = len(buf)
+    cur = prime
+    lazy_literals = 0
+    for i, (length, val) in enumerate(zip(tok_len, tok_val)):
+        assert cur < end
+        if length == 0:
+            assert val == buf[cur]
+            if lens[cur] >= 3:
+                # A literal where a match starts: only the lazy step does that.
+                assert level == 1
+                assert lens[cur] < cfg.W and cur + 1 < end and lens[cur + 1] > lens[cur]
+                assert tok_len[i + 1] >= lens[cur + 1]
+                assert tok_val[i + 1] == dists[cur + 1]
+                lazy_literals += 1
+            cur += 1
+            continue
+        dist = val
+        assert 3 <= length <= 258
+        assert 1 <= dist <= cfg.WIN
+        assert dist <= cur  # within the segment's history, priming included
+        assert cur + length <= end
+        src = cur - dist
+        if dist >= length:
+            assert buf[cur:cur + length] == buf[src:src + length]
+        else:
+            # Overlapping copy: byte j equals byte j - dist.
+            assert buf[cur:cur + length] == (buf[src:cur] * (length // dist + 1))[:length]
+        assert lens[cur] >= 3 and dists[cur] == dist
+        if length > cfg.W:
+            assert lens[cur] == cfg.W
+        if lens[cur] == cfg.W and length < 258 and cur + length < end:
+            # The extension runs as far as the bytes match.
+            assert buf[cur + length] != buf[cur + length - dist]
+        if lens[cur] < cfg.W:
+            assert length == lens[cur]
+        cur += length
+    assert cur == end
+    return lazy_literals
+
+
+@pytest.mark.parametrize("config", ["server", "bringup"])
+@pytest.mark.parametrize("name", ["text100000.txt", "zeros70000.bin", "random50000.bin"])
+def test_selector_invariants(config, name):
+    cfg = get_config(config)
+    buf = case(name)
+    lens, dists, _ = tokenizer.match_search(buf, cfg)
+    for prime in (0, 1000):
+        for level in (0, 1):
+            tok_len, tok_val = tokenizer.select_tokens(buf, prime, lens, dists, level, cfg)
+            lazy = check_tokens(buf, prime, tok_len, tok_val, lens, dists, level, cfg)
+            if level == 0:
+                assert lazy == 0
+            elif name == "text100000.txt":
+                assert lazy > 0
+
+
+def test_selector_mix_with_priming():
+    cfg = get_config("server")
+    buf = case("mix512k.bin")[:200000]
+    lens, dists, _ = tokenizer.match_search(buf, cfg)
+    for level in (0, 1):
+        tok_len, tok_val = tokenizer.select_tokens(buf, 32768, lens, dists, level, cfg)
+        check_tokens(buf, 32768, tok_len, tok_val, lens, dists, level, cfg)
+
+
+def test_lazy_against_greedy():
+    cfg = get_config("server")
+    # "abcQ" and "bcdefghijklm" are seen first; at "abcdefghijklm" the position of 'a' has a
+    # 3-byte match and the next position an 8-byte one, so the lazy step takes a literal.
+    head = b"abcQ----bcdefghijklm----"
+    buf = head + b"abcdefghijklm" + b"#" * 8
+    cur = len(head)
+    ref_lens, ref_dists, _ = reference_search(buf, cfg)
+    assert ref_lens[cur] == 3 and ref_lens[cur + 1] == 8
+    lens, dists, _ = tokenizer.match_search(buf, cfg)
+    greedy = list(zip(*tokenizer.select_tokens(buf, 0, lens, dists, 0, cfg)))
+    lazy = list(zip(*tokenizer.select_tokens(buf, 0, lens, dists, 1, cfg)))
+    # Tokens before `cur` are literals in both.
+    assert greedy[:cur] == lazy[:cur] == [(0, b) for b in head]
+    assert greedy[cur] == (3, ref_dists[cur])
+    assert lazy[cur] == (0, ord("a"))
+    # After the literal: the 8-byte match extended through "bcdefghijklm" (12 bytes).
+    assert lazy[cur + 1] == (12, ref_dists[cur + 1])
+
+
+def test_full_window_extension_to_258():
+    cfg = get_config("server")
+    buf = bytes(1000)
+    lens, dists, _ = tokenizer.match_search(buf, cfg)
+    tok_len, tok_val = tokenizer.select_tokens(buf, 0, lens, dists, 0, cfg)
+    # Positions 0..7 have no earlier window; window 1 sees window 0's insertions.
+    assert tok_len[:8] == [0] * 8
+    assert max(tok_len) == 258
+    assert sum(tok_len[i] if tok_len[i] else 1 for i in range(len(tok_len))) == 1000
+
+
+def test_stats():
+    buf = case("text100000.txt")
+    tok_len, tok_val, stats = tokenizer.tokenize_segment(buf, 0, 1, "server")
+    assert stats["tokens"] == len(tok_len) == stats["literals"] + stats["matches"]
+    assert stats["literals"] == tok_len.count(0)
+    assert stats["matched_bytes"] + stats["literals"] == len(buf)
+    assert stats["hashed"] == len(buf) - 2
