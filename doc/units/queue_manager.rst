@@ -1,0 +1,262 @@
+Queue manager
+=============
+
+The queue manager (``rtl/qm/``, top module ``amp_qm``) runs the descriptor rings of the job
+queues: it takes doorbells, schedules the queues, fetches descriptors into a shared 16-entry
+descriptor cache, checks them, dispatches them to the compression path and the inflate path,
+and writes one completion record per descriptor, in descriptor order per queue, followed by the
+queue's message-signaled interrupt (MSI) where requested. Ring, descriptor and completion-record
+layouts are in ``doc/descriptors.rst``.
+
+Parameters
+----------
+
+========== =================================================================================
+Name       Meaning
+========== =================================================================================
+Config     configuration number (``amp_cfg_pkg``): ``NumQueues = num_queues(Config)`` (64
+           server, 4 bring-up), lane count and window for the descriptor checks, AXI data
+           width (checked against the width of ``desc_rd`` and ``cmpl_wr``)
+========== =================================================================================
+
+Fixed sizes: 16 cache slots (``amp_cfg_pkg::DescCacheEntries``), 4 doorbell records per queue,
+8 descriptor fetches outstanding, 8 completion-path writes outstanding.
+
+Interfaces
+----------
+
+================ ========================= =======================================================
+Port             Type                      Use
+================ ========================= =======================================================
+clk_i, rst_ni    clock, synchronous reset  core clock (500 MHz), active low
+csr              ``amp_csr_if.unit``       queue registers, ``RegQueueBase`` + 64 B per queue
+cycle_i[63:0]    input                     free-running core cycle counter; bits 31..0 stamp
+desc_rd          ``amp_rd_if.requester``   descriptor fetch (read DMA requester 0)
+cmpl_wr          ``amp_wr_if.requester``   completion records and MSI writes (write DMA
+                                           requester 0)
+cmp_job          ``amp_job_if.manager``    compression path: compress jobs
+inf_job          ``amp_job_if.manager``    inflate path: decompress jobs
+irq_job_err_o    output, one-cycle pulse   a completion record with status error was issued
+irq_fault_o      output, one-cycle pulse   a queue took a fault (see QSTATUS.fault)
+irq_db_ovf_o     output, one-cycle pulse   a doorbell was ignored as an overflow
+================ ========================= =======================================================
+
+Registers (per queue q, at ``RegQueueBase + 64 * q``)
+-----------------------------------------------------
+
+====== ============= ====== =============================================================
+Offset Name          Access Fields
+====== ============= ====== =============================================================
+0x00   RING_BASE_LO  RW     31..6 ring base bits 31..6 (bits 5..0 read zero)
+0x04   RING_BASE_HI  RW     15..0 ring base bits 47..32
+0x08   RING_SIZE     RW     3..0 log2 of the ring entries, 1 to 15; a write of 0 stores 1
+0x0C   QHEAD         RO     14..0 index of the next descriptor to fetch
+0x10   QTAIL         RW     14..0 tail index; a write is the doorbell
+0x14   QCTRL         RW     0 enable, 1 drain, 2 abort (write 1, reads 0), 8 priority class,
+                            19..16 weight (0 counts as 1)
+0x18   QSTATUS       RO/W1C 0 busy, 1 idle, 2 drained (read only); 3 aborted, 4 fault,
+                            5 doorbell overflow (sticky, write 1 to clear)
+0x1C   MSI_ADDR_LO   RW     31..2 MSI address bits 31..2
+0x20   MSI_ADDR_HI   RW     15..0 MSI address bits 47..32
+0x24   MSI_DATA      RW     31..0 value written by the MSI
+0x28   MSI_CTRL      RW     0 enable
+0x2C   QDONE_COUNT   RO     completion records written (write response OKAY), modulo 2**32
+====== ============= ====== =============================================================
+
+Offsets 0x30 to 0x3C, queue numbers at or above ``NumQueues`` and addresses outside the queue
+region answer with ``rsp.error``. Writes honour ``wstrb`` per byte. Writes to read-only
+registers are ignored. After reset every queue is disabled, ``RING_SIZE`` is 1 and the other
+registers are zero; the RAM-held registers are cleared by a sweep of ``NumQueues`` cycles after
+reset, during which register accesses wait.
+
+Status definitions: *busy* is set while a fetch of the queue is outstanding, a descriptor of the
+queue is in the cache, a completion write of the queue waits for its response, or an abort of
+the queue runs. *idle* is ``!busy`` with head equal to tail. *drained* is ``drain && idle``.
+
+Function
+--------
+
+Doorbells
+  A write of ``QTAIL`` with new tail T, old tail T0, head H and ring mask M is ignored, and
+  flagged in ``QSTATUS`` with an ``irq_db_ovf_o`` pulse, when T has bits above the ring size or
+  ``(T - H) & M < (T0 - H) & M`` (the tail would pass the head). A doorbell equal to T0 does
+  nothing. Doorbells are ignored while the queue drains or aborts. An accepted doorbell moves
+  the tail and appends a doorbell record {T, cycle} to the queue's record FIFO (4 records,
+  in RAM). Each descriptor's start stamp is the cycle of the record that covers it: the cycle
+  the register access reached the queue manager. With the record FIFO full, the newest record's
+  tail is extended and its stamp kept, so descriptors posted by that doorbell carry the earlier
+  doorbell's stamp (their latency reads longer, never shorter).
+
+Scheduler
+  A queue is ready when enabled, without fault or abort, head differs from tail and no fetch of
+  the queue is in progress. Two ``amp_arb_wrr`` arbiters, one per priority class, take the
+  ready queues of their class with the ``QCTRL`` weights; class 1 is granted strictly before
+  class 0. A grant is taken only when the fetch issue stage is empty, a cache slot is unreserved
+  and the fetch FIFO has room.
+
+Fetch
+  One read through ``desc_rd`` fetches k contiguous descriptors, k the least of: descriptors
+  posted, descriptors up to the ring's wrap, descriptors up to the end of the oldest doorbell
+  record, and unreserved cache slots (up to 16). The k slots are reserved at issue (credit
+  counter) and taken from the free list as the descriptors arrive, so the return stream never
+  stalls (``rsp_ready`` is constant 1). The head moves by k at issue. A fetch whose queue has
+  lost enable, taken a fault or started an abort while in the issue stage is dropped.
+
+Descriptor checks
+  Performed on each arriving descriptor, in the order of ``doc/descriptors.rst``:
+  BAD_OPCODE; for compress and decompress BAD_FORMAT; for compress BAD_LEVEL, BAD_HUFF,
+  BAD_LANES (above ``num_cmp_lanes``), BAD_PRIME (above 32768 or the configuration's window);
+  BAD_LENGTH (decompress with src_len 0, src_len of 2**29 or more); BAD_ADDR (bits 63..48 of
+  src_addr, dst_addr, cmpl_addr, and of ctx_addr for a stateful job; ctx_addr not 64-byte
+  aligned for a stateful job); BAD_FLAGS (undefined flag bits, reserved bytes not zero);
+  UNSUPPORTED (flags.gather, flags.first or flags.last, and compress with huff dynamic or
+  auto). A nop is checked only for its flags, reserved bytes and cmpl_addr. A failing
+  descriptor is marked done in the cache with its code and is not dispatched.
+
+Unusable completion address
+  A descriptor with cmpl_addr bits 63..48 set or cmpl_addr not 32-byte aligned cannot report.
+  It and the rest of its fetch are dropped, the head is set back to it, and the queue takes a
+  fault (``QSTATUS.fault``, ``irq_fault_o``). Descriptors before it complete normally.
+
+Fetch read error
+  An error response (``rsp_err``) ends the fetch: the descriptors delivered before it are kept,
+  the head is set back to the first descriptor not delivered, the unused slot reservations
+  return, and the queue takes a fault. Clearing the fault (write 1) lets the queue fetch again
+  from its head; an abort skips the descriptors.
+
+Descriptor cache
+  16 slots shared by all queues. A slot holds the descriptor (RAM, 512 bits), its completion
+  information (RAM: cmpl_addr, job_id, irq flag, start stamp), its engine result (RAM) and
+  flops: valid, done, dispatched, local result and code, queue, path, priority class, the link
+  to the queue's next slot and the list-head bit. Each queue keeps an ordered list of its slots
+  (tail slot pointer per queue, next pointer per slot); appends happen in descriptor order
+  because a queue has at most one fetch outstanding and the read DMA returns in order. An age
+  matrix orders the slots by arrival.
+
+Dispatch
+  For each path, the oldest undispatched slot of that path, class 1 before class 0, is read
+  from the descriptor RAM and loaded into the path's request register (``req_*``). The two
+  paths share the RAM read port and alternate. Nops are marked done at arrival and never
+  dispatched; their place in the queue's list makes them complete after every earlier
+  descriptor of the queue (the fence).
+
+Done
+  ``done_*`` of both paths are taken one per cycle (the two alternate when both are valid) and
+  written into the slot's result RAM and done bit.
+
+Completion
+  A slot may complete when it is valid, done and the head of its queue's list. A round-robin
+  arbiter (``amp_arb_rr``, 16 inputs) picks one; its slot is freed and its list advances in the
+  same cycle, so one slow job holds back only its own queue. The record (``amp_cmpl_t``) is
+  written as one command (``cmd_cap`` 32) and one 256-bit or two 128-bit data beats;
+  ``end_stamp`` is the cycle the command handshake completes. When the descriptor's irq flag
+  and ``MSI_CTRL.enable`` are set, after the record's ``done`` returns without error a second
+  command writes the 4 bytes of ``MSI_DATA`` to ``MSI_ADDR``. A record whose ``done`` reports an
+  error sets the queue's fault (no MSI); ``QDONE_COUNT`` counts records written without error.
+
+Enable, drain and abort
+  Clearing enable stops fetching; fetched descriptors run to completion. Drain ignores further
+  doorbells; the queue completes what was posted and then reads drained. Abort (one queue at a
+  time per cycle, any number pending): the head is set to the tail and the doorbell records are
+  dropped; every undispatched slot of the queue is marked done with ABORTED, as is every
+  descriptor of the queue that still arrives from an outstanding fetch; once no request of the
+  queue sits in a path's request register, both paths receive ``abort_valid`` with the queue;
+  jobs at an engine complete when the engine reports them (as ABORTED). When the queue has no
+  fetch, slot or completion write left, busy clears and ``QSTATUS.aborted`` is set.
+
+Pipeline at 2 ns
+----------------
+
+Fetch issue (one fetch in the issue stage at a time):
+
+* F0: arbiters grant; ring-base RAM and doorbell-record RAMs read; head, tail and size muxed.
+* F1: ``(T - H) & M``, ``2**size - H``, ``(record tail - H) & M`` (16-bit subtracts) and the
+  fetch address ``base + 64 * H`` (42-bit add) registered.
+* F2: each count saturated to 16, the least of them and the free credits; enable, fault and
+  abort checked again.
+* F3: request register (``req_valid``); on the handshake the head moves and the fetch is pushed
+  into the fetch FIFO.
+
+Arrival: A0 collects the beats of a descriptor (2 at 256 bits, 4 at 128 bits); A1 runs the
+checks on the registered descriptor and registers one flag per code; A2 picks the first code,
+allocates the lowest free slot, writes the RAMs and links the slot into its queue's list. The
+end of a fetch (last beat) is handled in A2 behind its last descriptor.
+
+Dispatch: D0 picks a slot (age matrix, 16x16) and reads the descriptor RAM; D1 loads the
+request register. Done: one register stage into the result RAM and done bit.
+
+Completion: C0 picks and frees a slot and reads its RAMs; C1 forms the record; the output stage
+sends command and data. MSI: M0 reads the MSI RAM, M1 forms the command and has priority over
+records at the output stage.
+
+No stage holds more than a 42-bit add, a 64-input arbiter with its muxes, or a RAM read and a
+small mux.
+
+Latency
+-------
+
+Counted in core cycles at the queue manager's ports, with no back-pressure:
+
+* doorbell register write to fetch ``req_valid``: 7 cycles (3 register-access stages, F0 to F3);
+* last beat of a descriptor to the cache: 3 cycles; to a path's ``req_valid``: 5 cycles;
+* ``done_valid`` to the completion ``cmd_valid``: 5 cycles (done register, C0, C1, output);
+* record ``done`` to the MSI ``cmd_valid``: 3 cycles.
+
+Throughput
+----------
+
+One fetch issue every 4 cycles, each of up to 16 descriptors; descriptor arrival at the read
+DMA's rate (one beat per cycle); one dispatch per path every 2 cycles; one engine result per
+cycle; one completion every 3 cycles, limited further by the write DMA (8 commands
+outstanding). Jobs run for hundreds of cycles or more, so none of these limits the engines.
+
+Handshakes
+----------
+
+All valid/ready pairs are AXI-style: a valid once raised stays until its handshake and its
+payload does not change meanwhile; no ready depends combinationally on the valid of the same
+channel, except ``done_ready`` of the two paths, which alternate when both are valid. The
+register bus takes one access at a time; the response follows the request by 3 cycles, more
+while a RAM read port is in use by the datapath (datapath reads have priority; each takes one
+cycle and none repeats every cycle).
+
+Hazards
+-------
+
+* List append and completion of the same queue in one cycle: when the completing slot is the
+  queue's only slot, the appended slot becomes the list head directly.
+* Head writes: fetch advance, fetch rewind (error) and abort never target one queue in the
+  same cycle except abort, which wins (a queue has one fetch at a time).
+* Doorbell records are popped when a fetch ends without error, not at issue, so a rewind finds
+  its record; the fetch reading the oldest record never races a doorbell that extends a
+  record, because a record is extended only when the FIFO is full (the newest record is then
+  not the oldest).
+* RAM read during write returns the old word: the ``QDONE_COUNT`` read-modify-write forwards
+  the value written in the previous cycle to a second increment of the same queue.
+* A slot freed in C0 may be re-allocated in the next cycle: C0 has read its RAMs, and the RAM
+  output holds until the next read.
+* An abort never cancels a raised ``req_valid`` (fetch or job): a fetch in F3 completes and its
+  descriptors complete as ABORTED; a job in a request register is at the engine, so the abort
+  pulse waits for its handshake.
+
+RAMs
+----
+
+All through ``amp_ram_2p`` (one read, one write port; one-cycle read):
+
+================== ============================ ========== ===========================
+RAM                Contents                     Words      Width (bits)
+================== ============================ ========== ===========================
+ring base          ring base bits 47..6         NumQueues  42
+MSI                MSI address 47..2, data      NumQueues  78
+done count         QDONE_COUNT                  NumQueues  32
+doorbell tail      record tail index            NumQueues*4 15
+doorbell stamp     record cycle stamp           NumQueues*4 32
+descriptor         descriptor                   16         512
+completion info    cmpl_addr 47..5, job_id,     16         108
+                   irq flag, start stamp
+result             ``amp_job_result_t``         16         136
+================== ============================ ========== ===========================
+
+Head, tail, enable, drain, class, weight, size, MSI enable, the sticky status bits and the
+per-queue list pointers are flops (about 3,900 flops with 64 queues).

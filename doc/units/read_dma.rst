@@ -1,0 +1,220 @@
+Read DMA
+========
+
+``rtl/rdma/amp_rdma.sv`` serves the byte-range reads of every read requester (descriptor fetch,
+one feeder per compression lane, one inflate lane each) over the AXI4 read channels. It cuts each
+range into INCR bursts, keeps up to ``MO`` bursts in flight under IDs from a free list, puts the
+returning beats into a reorder buffer keyed by ID, and returns each requester's ranges in
+request order as byte streams that start at bit 0 (``amp_rd_if``).
+
+Notation: ``D`` data bits (256 server, 128 bring-up), ``DB = D / 8`` bytes a beat (32, 16),
+``N`` requesters (``num_rd_requesters``: 7, 4), ``MO`` bursts in flight
+(``max_rd_outstanding``: 64, 8), ``BB = 8`` beats a burst at most (``AxiMaxBurstBeats``).
+
+Interfaces
+----------
+
+=================== ====================================================================
+Port                Meaning
+=================== ====================================================================
+``clk_i``           core clock, 500 MHz
+``rst_ni``          synchronous reset, active low
+``rd[N]``           ``amp_rd_if.dma`` array, ``DataW = D``; index 0 queue manager, then the
+                    compression feeders, then the inflate lanes
+``axi``             ``amp_axi_rd_if.manager``: AR and R channels, 6-bit IDs, 48-bit address
+=================== ====================================================================
+
+Parameters: ``Config`` (``amp_cfg_pkg``), ``NumReq`` (must equal
+``num_rd_requesters(Config)``; checked at elaboration).
+
+AR fields: ``arsize = log2(DB)``, ``arburst = INCR``, ``arcache = 0011`` (normal, non-cacheable,
+bufferable), ``arprot = 000``. ``rready`` is always high: every beat in flight has its place in
+the reorder buffer from the moment its burst is issued.
+
+Modules
+-------
+
+================== =====================================================================
+Module             Function
+================== =====================================================================
+``amp_rdma``       top: requester slices, AR arbiter and register slice, reorder-buffer read
+                   arbiter, idle
+``amp_rdma_split`` per requester: request FIFO, length stage, burst splitter, range FIFO
+``amp_rdma_rob``   R input register, reorder-buffer RAM, per-ID state, ID free list,
+                   ID release, per-requester ID counts and the ID reservation rule
+``amp_rdma_order`` per requester: burst order FIFO, beat credits, reorder-buffer read
+                   requests in order, error and abort drop
+``amp_rdma_align`` per requester: landing FIFO, realigner, response register
+================== =====================================================================
+
+Bursts
+------
+
+A range ``(addr, len)`` covers beat addresses ``addr / DB .. (addr + len - 1) / DB``. Bursts are
+cut at every ``BB``-beat aligned block (``BB * DB`` bytes: 256 B server, 128 B bring-up); 4 KiB
+is a multiple of that block, so no burst crosses a 4 KiB boundary. A burst is the part of the
+range inside one block: the first and last bursts of a range may be shorter than ``BB`` beats.
+``araddr`` is aligned to ``DB``; the unaligned start and end are handled by the realigner.
+
+Request path and issue, per requester (``amp_rdma_split``):
+
+======= ==================================================================================
+Stage   Work (2 ns each)
+======= ==================================================================================
+Q       request FIFO (``amp_fifo_sync``, 2 entries) takes ``req_addr, req_len``
+L       length register: ``len - 1`` (32-bit decrement), offset ``addr mod DB``, tail bytes
+        ``((len - 1) mod DB) + 1``, spill flag (carry of ``offset + (len - 1) mod DB``)
+S       splitter load: last beat address ``(addr + len - 1) / DB`` (48-bit add, upper 16 bits
+        as a carry-select increment); the range record (offset, tail, spill, sequence number)
+        enters the range FIFO (8 entries). Each following cycle the splitter offers one burst:
+        beat address ``cur``, length ``last - cur`` inside the block or ``BB - 1 - cur mod BB``,
+        and whether it is the last burst of the range (block index equality, 40 bits); a
+        granted burst advances ``cur`` to the next block (40-bit increment). The next range
+        loads in the cycle the last burst is granted, so bursts of consecutive ranges issue
+        back to back
+A       AR arbitration (``amp_arb_rr``, shared): one grant a cycle among the requesters whose
+        splitter offers a burst and that have at least ``BB`` beat credits, room in their burst
+        order FIFO and an ID under the reservation rule; the lowest free ID is taken; the AR
+        enters an ``amp_reg_slice``; the burst (ID, beats, sequence number, last of range)
+        enters the requester's burst order FIFO
+======= ==================================================================================
+
+From ``req_valid`` to ``arvalid``: 4 cycles (Q, L, S, A). One AR a cycle is sustained, from one
+requester or several.
+
+IDs, credits and the reservation rule
+-------------------------------------
+
+IDs ``0 .. MO - 1`` are kept as a busy vector; the free list is its complement and the lowest
+free ID is taken at each grant (a parallel-prefix priority pick over ``MO`` bits). An ID is busy
+from its AR grant until both its RLAST has been received and the requester's order logic has
+finished with the burst (read its last beat, or dropped it); then it is released, one ID a
+cycle (lowest first), which is not slower than one grant a cycle.
+
+Each requester owns a share of the reorder buffer counted in beats: ``SB = MO * BB / 2`` beats
+(256 server, 32 bring-up) of credit, taken by the burst's length at grant and returned when the
+burst leaves the order logic. Its burst order FIFO holds ``MO / 2`` bursts (32, 4). A requester
+that stops draining therefore holds at most half of the buffer; the other half stays available
+to the others.
+
+So that a requester that holds IDs without draining can never take the last IDs another
+requester needs to progress, every requester has one ID reserved: a requester that holds no ID
+may take any free ID; a requester that holds IDs may take one only while the free IDs
+outnumber the requesters that hold none.
+
+Throughput check, server, one active requester, memory returning a beat every cycle after 200
+cycles: a burst holds its credits for about 200 + 8 cycles (AR slice, R register, reorder
+buffer write and read), so one beat a cycle needs about 208 beats, 26 full bursts, of credit
+and IDs; the requester has 256 beats (32 bursts) of credit, 32 order-FIFO entries and up to
+58 IDs (64 less the 6 reserved), so the share is enough. The bring-up configuration, with 8
+IDs, is not sized for throughput.
+
+Reorder buffer (``amp_rdma_rob``)
+---------------------------------
+
+The buffer is one ``amp_ram_2p`` of ``MO * BB`` words of ``D`` bits (512 x 256 server, 64 x 128
+bring-up), addressed ``{ID, beat}``. Per-ID state is in flops: beats received (4 bits), RLAST
+seen, order logic done, owner requester, and the first error of the burst (RRESP and its beat
+index, 5 bits); the error state replaces a RRESP column in the RAM.
+
+======= ==================================================================================
+Stage   Work
+======= ==================================================================================
+R0      R input register (``rid``, ``rdata``, ``rresp``, ``rlast``); ``rready`` = 1
+R1      RAM write at ``{rid, received[rid]}``; received count, RLAST seen and error state
+        update (the first non-OKAY beat of a burst is recorded)
+======= ==================================================================================
+
+Read side, shared by all requesters:
+
+======= ==================================================================================
+Stage   Work
+======= ==================================================================================
+D0      each requester's order logic (``amp_rdma_order``) offers its next beat when the
+        head burst's beat has been received (``received[id] > beat``), it holds a landing
+        credit and it is not dropping; ``amp_arb_rr`` picks one requester; the RAM read
+        starts at ``{id, beat}`` and the beat's record (first and last of the range, error,
+        offset, tail, spill) is registered for that requester
+D1      RAM data out; the data and the record are written into the requester's landing FIFO
+        (``amp_fifo_sync``, 3 entries)
+D2      realigner (``amp_rdma_align``): rotation right by the offset (a 5-level byte
+        rotation network) and a one-level merge with the held previous rotated beat; the
+        response register loads ``rsp_data``, ``rsp_bytes``, ``rsp_last``, ``rsp_err``
+======= ==================================================================================
+
+A beat written in R1 is visible to D0 in the next cycle (the received count is a register), so
+the RAM is never read at the address written in the same cycle.
+
+Landing credits: a requester holds 3 credits, one per landing FIFO entry; a credit is taken at
+the D0 grant and returned when the realigner pops the FIFO. Take-to-reuse is 3 cycles, so one
+requester can take the RAM read port every cycle while its ``rsp_ready`` stays high; a requester
+that stops draining stops after 3 beats and never holds the read port, so the others' returns
+continue.
+
+From ``rvalid`` of a beat to ``rsp_valid``: 5 cycles when the range is aligned (R0, R1, D0, D1,
+D2), one beat more for the first beat of an unaligned range (the realigner needs its next beat).
+
+Realigner
+---------
+
+With offset ``o = addr mod DB``, input beat ``I_j`` rotated right by ``o`` bytes is ``R_j``; output
+beat ``k`` is ``R_k`` in bytes ``0 .. DB - o - 1`` and ``R_{k+1}`` in bytes ``DB - o .. DB - 1``.
+With ``o = 0`` the beats pass through. Otherwise the first beat of the range is only held, and
+every later beat emits one output. A range has ``n`` input beats and ``m = ceil(len / DB)``
+outputs; ``n = m + 1`` exactly when ``o + tail > DB`` (spill): the last input then emits the
+last output. Without spill (and ``n > 1``) the last output comes from the held beat alone in one
+more cycle, in which the realigner takes no input: one idle input cycle per such range.
+``rsp_bytes`` is ``DB`` on every beat but the last, and the tail on the last.
+
+Errors and abort
+----------------
+
+An error beat (RRESP SLVERR or DECERR, the first such beat of its burst) is delivered in order
+as one beat with ``rsp_err`` = RRESP, ``rsp_last`` = 1 and ``rsp_bytes`` = 0; the realigner's
+held beat is discarded. The order logic then drops, without reading, every burst of the same
+range (same sequence number) and tells the splitter, which stops issuing the range if it is
+still issuing it; bursts of the range already issued are drained and their IDs released after
+RLAST. Issue stops when the error beat reaches the head of the requester's order, not when it
+arrives.
+
+``abort`` (one cycle) sets the requester's abort state until it is idle: ``req_ready`` is low,
+the request FIFO, length register, splitter and range FIFO are emptied, every burst in the order
+FIFO is dropped (its ID is released once its RLAST has arrived), the landing FIFO is emptied and
+the response register is cleared in the next cycle. A beat accepted (``rsp_valid && rsp_ready``)
+in the cycle of the abort pulse counts as delivered before the abort. ``idle`` is a register:
+high when the requester has no queued request, no range in the splitter, no burst in its order
+FIFO, no ID held, no beat landing and no beat in the response register; it is high out of reset.
+
+Hazards and ordering
+--------------------
+
+* R beats of one ID arrive in order (AXI); beats of different IDs may interleave. The beat
+  index of a write is the ID's received count, so interleaving needs no other state.
+* An ID is allocated only when free and released only when busy, so allocation, R writes and
+  release never address the same ID in one cycle.
+* A range's record is pushed before its first burst, so the order logic always finds the
+  record of the burst at its head.
+* The error drop compares 4-bit range sequence numbers; at most 8 ranges are open per
+  requester, so two open ranges never share a number. A burst granted in the cycle the splitter
+  is told to stop carries the errored number and is dropped by the order logic.
+
+RAMs and ASAP7 mapping
+----------------------
+
+================= ===================== =================================================
+Array             Size                  Mapping (``amp_ram_2p``, ``AMP_ASAP7_MACROS``)
+================= ===================== =================================================
+reorder buffer    512 x 256 (131072 b)  16 x ``fakeregfile_128x64`` (4 rows, 4 columns)
+(bring-up)        64 x 128 (8192 b)     2 x ``fakeregfile_64x64`` (shape picked by area)
+================= ===================== =================================================
+
+All other storage is in flops: per requester the request FIFO (2 x 80 bits), range FIFO
+(8 x 16), burst order FIFO (32 x 14), landing FIFO (3 x ``D + 16``), held beat and response
+register (``D`` each); per ID about 16 bits of state.
+
+Checks
+------
+
+The bound checker (``dv/assertions``) is to cover: ``amp_rd_if`` and AXI handshake stability;
+credit counters within their range; one-hot grants; no AR with an ID already busy; no R beat
+for an ID that is not busy; landing FIFO never written when full.

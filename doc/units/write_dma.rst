@@ -1,0 +1,157 @@
+Write DMA
+=========
+
+``rtl/wdma/amp_wdma.sv`` writes the byte streams of every write requester (completion records
+and MSI, one encoder per compression lane, one copy engine per inflate lane) over the AXI4 write
+channels. It shifts each stream to its destination's byte offset, clips it at the capacity, cuts
+it into INCR bursts with WSTRB, interleaves the requesters at burst granularity, keeps up to
+``MW`` bursts awaiting B and reports each command once after its last write response
+(``amp_wr_if``).
+
+Notation: ``D`` data bits (256 server, 128 bring-up), ``DB = D / 8`` (32, 16), ``N`` requesters
+(``num_wr_requesters``: 7, 4), ``MW`` bursts awaiting B (``max_wr_outstanding``: 32, 4),
+``BB = 8`` beats a burst at most.
+
+Interfaces
+----------
+
+=================== ====================================================================
+Port                Meaning
+=================== ====================================================================
+``clk_i``           core clock, 500 MHz
+``rst_ni``          synchronous reset, active low
+``wr[N]``           ``amp_wr_if.dma`` array, ``DataW = D``; index 0 queue manager, then the
+                    compression encoders, then the inflate lanes
+``axi``             ``amp_axi_wr_if.manager``: AW, W and B channels
+=================== ====================================================================
+
+Parameters: ``Config``, ``NumReq`` (must equal ``num_wr_requesters(Config)``).
+
+AW fields: ``awid`` = requester index, ``awsize = log2(DB)``, ``awburst = INCR``,
+``awcache = 0011``, ``awprot = 000``. ``bready`` is always high.
+
+IDs: every burst of requester ``i`` carries ``awid = i``. AXI returns B of one ID in issue order,
+so each requester's responses come back in its own burst order and need no reorder table; the
+bursts of different requesters complete in any order. The number of bursts awaiting B, over all
+requesters, is held at ``MW`` by a credit counter.
+
+Modules
+-------
+
+================== =====================================================================
+Module             Function
+================== =====================================================================
+``amp_wdma``       top: requester slices, burst arbiter, AW register slice, W engine and W
+                   register slice, outstanding-burst credits, B decode
+``amp_wdma_pack``  per requester: command FIFO, capacity clip, packer, burst builder, beat
+                   staging FIFO, burst FIFO, command result FIFO
+``amp_wdma_resp``  per requester: burst-count records, B counting, error capture, done FIFO
+================== =====================================================================
+
+Per-requester pipeline (``amp_wdma_pack``)
+------------------------------------------
+
+======= ==================================================================================
+Stage   Work (2 ns each)
+======= ==================================================================================
+I       command FIFO (``amp_fifo_sync``, 2 entries); data input ``amp_reg_slice``
+C       capacity clip: at the first beat of a stream the command is loaded (beat address,
+        offset ``o = addr mod DB``, capacity left); each beat keeps ``k = min(dat_bytes,
+        capacity left)`` bytes (32-bit compare and subtract); a beat that offers more than it
+        keeps sets overflow; the beat is the stream's final memory beat when it has
+        ``dat_last``, or the capacity reaches 0, or a write error was reported for this command
+        (``k`` = 0 from then on); after the final memory beat the stream is accepted and dropped
+        up to ``dat_last``. At ``dat_last`` the command result (kept bytes, overflow) enters the
+        result FIFO.
+P       packer: rotation left by ``o`` bytes (5-level byte rotation network), merge with the
+        held previous rotated beat (bytes ``0 .. o - 1``), WSTRB from two thermometer masks of
+        ``o`` and ``o + k``; output register
+B       burst builder: the packed beat enters the staging FIFO (``amp_fifo_ram``, 16 beats);
+        the burst closes at the last beat of an 8-beat aligned block (256 B server, 128 B
+        bring-up; so never across 4 KiB) or at the final memory beat, and its record (beat
+        address, beats, end of command) enters the burst FIFO (4 entries)
+======= ==================================================================================
+
+Packing: output beat ``j`` holds the rotated beat ``j`` in bytes ``o .. DB - 1`` and the rotated
+beat ``j - 1`` in bytes ``0 .. o - 1``; the first output beat has no strobes below ``o``. When
+the final memory beat keeps more than ``DB - o`` bytes, one more output beat (its spill, from the
+held beat) follows in the next cycle, during which the packer takes no input. Beats with no
+strobe are not written; a stream that writes nothing (capacity 0, no data bytes, or all bytes
+beyond the capacity) closes with a burst record that carries no burst, only the end of command.
+
+Throughput: one beat a cycle from one requester. A full burst is granted one cycle after it
+closes and read from the staging FIFO from the next cycle while the next burst fills; the
+staging FIFO holds at most about 10 beats in that steady state.
+
+Issue (``amp_wdma``)
+--------------------
+
+======= ==================================================================================
+Stage   Work
+======= ==================================================================================
+G       ``amp_arb_rr`` among requesters whose burst FIFO head holds a burst, with the AW
+        slice and W command FIFO ready, an outstanding credit (``amp_credit_cnt`` of ``MW``)
+        and, for the command's last burst, room for its record; the AW enters an
+        ``amp_reg_slice``; ``(requester, beats)`` enters the W command FIFO (2 entries).
+        A burst FIFO head that carries only an end of command is retired by its requester
+        without a grant.
+W       the W engine streams the head W command's beats from that requester's staging FIFO
+        into the W ``amp_reg_slice``, ``wlast`` on the last; the next command follows without
+        an idle cycle
+======= ==================================================================================
+
+Ordering AW/W: a W command is written in the cycle its AW enters the AW slice, and the W engine
+reads it a cycle later, so the first W beat of a burst is presented at least one cycle after its
+AW is presented; W never precedes its AW. The AW may run ahead of W by up to the W command FIFO
+depth plus one.
+
+From the closing beat of a full burst in the burst builder to ``awvalid``: 2 cycles; to the first
+``wvalid``: 4 cycles.
+
+Responses (``amp_wdma_resp``)
+-----------------------------
+
+At the grant of a command's last burst (or at its end-only record) the number of bursts of the
+command enters that requester's record FIFO (4 entries). B responses with ``bid = i`` are counted
+per requester; when the count equals the head record's burst count, the command is done: the
+worst response of its bursts, the result FIFO head and the record give ``done_err``:
+``ErrWrSlverr`` or ``ErrWrDecerr`` (first error response of the command) before
+``ErrOutOverflow`` before ``ErrNone``; ``done_bytes`` is the bytes kept. The done report enters a
+4-entry ``amp_fifo_sync`` that drives ``done_*``. A B error is also sent to the packer: if the
+packer is still on that command (3-bit command sequence numbers), the rest of its stream is
+accepted and dropped.
+
+Commands in flight per requester (accepted and not yet reported) are held at 4 by a credit
+counter on ``cmd_ready``, so the record, result and done FIFOs never fill and the B channel is
+never stalled by a requester that does not take ``done``.
+
+Hazards and ordering
+--------------------
+
+* The capacity clip counts stream bytes, so no strobe is ever set at or past
+  ``cmd_addr + cmd_cap``; bursts are not lengthened past the final memory beat.
+* A command's bursts are granted in order and its record is written at the grant of its last
+  burst, before any of its B can arrive.
+* A B that arrives in the cycle a command is done belongs to the next command and is counted
+  for it.
+
+RAMs and ASAP7 mapping
+----------------------
+
+================= ======================== ==============================================
+Array             Size                     Mapping (``amp_ram_2p`` via ``amp_fifo_ram``)
+================= ======================== ==============================================
+staging, each     16 x ``D + DB`` bits     server 16 x 288 (4608 b): 7 x
+requester                                  ``fakeregfile_32x46``; bring-up 16 x 144
+                                           (2304 b): flops
+================= ======================== ==============================================
+
+Other storage is flops: per requester the command FIFO (2 x 80), the clip and packer registers
+(about 3 x ``D``), burst FIFO (4 x 48), result, record and done FIFOs (4 entries each).
+
+Checks
+------
+
+The bound checker is to cover: ``amp_wr_if`` and AXI handshake stability; no strobe at or past
+the capacity; W beats per burst equal ``awlen + 1``; outstanding credits within range; one-hot
+grants.

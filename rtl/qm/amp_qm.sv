@@ -1,0 +1,377 @@
+// amp_qm: queue manager of Amphora-CDE.
+// Function: runs num_queues(Config) descriptor rings: queue registers and doorbells
+//   (amp_qm_regs, amp_qm_ring), a two-class weighted round-robin scheduler (amp_qm_sched),
+//   descriptor fetch and checks into a shared 16-slot cache (amp_qm_fetch, amp_qm_cache),
+//   dispatch to the compression and inflate paths (amp_qm_dispatch), and completion records
+//   written in descriptor order per queue, each followed by the queue's MSI where requested
+//   (amp_qm_cmpl). doc/units/queue_manager.rst describes the pipeline, hazards and RAMs.
+// Latency: doorbell register write to the fetch request 7 cycles; last descriptor beat to a
+//   path's req_valid 5 cycles; engine done to the record command 5 cycles.
+// Handshakes: csr one access at a time; desc_rd, cmpl_wr and the job interfaces AXI-style;
+//   abort_valid one-cycle pulses; irq_* one-cycle pulses.
+module amp_qm #(
+    parameter int unsigned Config = amp_cfg_pkg::ConfigServer
+) (
+    // Clock and synchronous active-low reset
+    input  logic                      clk_i,
+    input  logic                      rst_ni,
+    // Queue registers (RegQueueBase, 64 B per queue)
+           amp_csr_if.unit            csr,
+    // Free-running cycle counter from the register block
+    input  logic               [63:0] cycle_i,
+    // Descriptor fetch (read DMA requester)
+           amp_rd_if.requester        desc_rd,
+    // Completion records and MSI writes (write DMA requester)
+           amp_wr_if.requester        cmpl_wr,
+    // Compression path and inflate path
+           amp_job_if.manager         cmp_job,
+           amp_job_if.manager         inf_job,
+    // Interrupt pulses to the global IRQ status
+    output logic                      irq_job_err_o,
+    output logic                      irq_fault_o,
+    output logic                      irq_db_ovf_o
+);
+
+  localparam int unsigned NumQueues = amp_cfg_pkg::num_queues(Config);
+  localparam int unsigned QIdxW = $clog2(NumQueues);
+  localparam int unsigned DataW = amp_cfg_pkg::axi_data_w(Config);
+  localparam int unsigned NumCmpLanes = amp_cfg_pkg::num_cmp_lanes(Config);
+  localparam int unsigned WindowBytes = amp_cfg_pkg::window_bytes(Config);
+  localparam int unsigned MaxPrime = (WindowBytes < amp_pkg::MaxPrimeBytes) ? WindowBytes :
+                                     amp_pkg::MaxPrimeBytes;
+
+  if (!amp_cfg_pkg::config_valid(Config)) begin : gen_check_config
+    $fatal(1, "amp_qm: unknown Config %0d", Config);
+  end
+  if (NumQueues < 2 || NumQueues > 64 || (NumQueues & (NumQueues - 1)) != 0) begin : gen_check_q
+    $fatal(1, "amp_qm: the queue count must be a power of two from 2 to 64");
+  end
+  if (desc_rd.DataW != DataW || cmpl_wr.DataW != DataW) begin : gen_check_w
+    $fatal(1, "amp_qm: desc_rd and cmpl_wr must carry the configuration's AXI data width");
+  end
+
+  // Queue state
+  logic                     [                    NumQueues-1:0]       q_enable;
+  logic                     [                    NumQueues-1:0]       q_prio;
+  logic                     [                    NumQueues-1:0][ 3:0] q_weight;
+  logic                     [                    NumQueues-1:0][ 3:0] q_size;
+  logic                     [                    NumQueues-1:0]       q_msi_en;
+  logic                     [                    NumQueues-1:0]       q_fault;
+  logic                     [                    NumQueues-1:0]       q_abort_busy;
+  logic                     [                    NumQueues-1:0]       q_abort_pend;
+  logic                     [                    NumQueues-1:0][14:0] head;
+  logic                     [                    NumQueues-1:0][14:0] tail;
+  logic                     [                    NumQueues-1:0]       fetch_busy;
+  logic                     [                    NumQueues-1:0]       list_busy;
+  logic                     [                    NumQueues-1:0]       cmpl_busy;
+  // Doorbells and aborts
+  logic                                                               db_valid;
+  logic                     [                        QIdxW-1:0]       db_queue;
+  logic                     [                             31:0]       db_value;
+  logic                     [                             31:0]       db_stamp;
+  logic                                                               db_ovf_valid;
+  logic                     [                        QIdxW-1:0]       db_ovf_queue;
+  logic                                                               abort_start_valid;
+  logic                     [                        QIdxW-1:0]       abort_start_queue;
+  logic                                                               abort_sent_valid;
+  logic                     [                        QIdxW-1:0]       abort_sent_queue;
+  // Faults and counts
+  logic                                                               fetch_fault_valid;
+  logic                     [                        QIdxW-1:0]       fetch_fault_queue;
+  logic                                                               cmpl_fault_valid;
+  logic                     [                        QIdxW-1:0]       cmpl_fault_queue;
+  logic                                                               cnt_inc_valid;
+  logic                     [                        QIdxW-1:0]       cnt_inc_queue;
+  // RAM read ports of the register block
+  logic                                                               ring_rd_en;
+  logic                     [                        QIdxW-1:0]       ring_rd_queue;
+  logic                     [                             41:0]       ring_base;
+  logic                                                               msi_rd_en;
+  logic                     [                        QIdxW-1:0]       msi_rd_queue;
+  logic                     [                             45:0]       msi_addr;
+  logic                     [                             31:0]       msi_data;
+  // Scheduler and ring
+  logic                                                               grant_valid;
+  logic                     [                        QIdxW-1:0]       grant_queue;
+  logic                                                               grant_accept;
+  logic                                                               rec_rd_en;
+  logic                     [                        QIdxW-1:0]       rec_rd_queue;
+  logic                                                               rec_valid;
+  logic                     [                             14:0]       rec_tail;
+  logic                     [                             31:0]       rec_stamp;
+  logic                                                               adv_valid;
+  logic                     [                        QIdxW-1:0]       adv_queue;
+  logic                     [                             14:0]       adv_head;
+  logic                                                               rew_valid;
+  logic                     [                        QIdxW-1:0]       rew_queue;
+  logic                     [                             14:0]       rew_head;
+  logic                                                               pop_rec_valid;
+  logic                     [                        QIdxW-1:0]       pop_rec_queue;
+  // Cache
+  logic                                                               alloc_valid;
+  logic                     [                        QIdxW-1:0]       alloc_queue;
+  amp_pkg::amp_desc_t                                                 alloc_desc;
+  logic                     [                             31:0]       alloc_stamp;
+  logic                                                               alloc_done;
+  amp_pkg::amp_err_e                                                  alloc_err;
+  logic                     [amp_cfg_pkg::DescCacheEntries-1:0]       sel_cmp;
+  logic                     [amp_cfg_pkg::DescCacheEntries-1:0]       sel_inf;
+  logic                     [amp_cfg_pkg::DescCacheEntries-1:0]       cmpl_cand;
+  logic                                                               disp_valid;
+  logic                     [          amp_pkg::CacheSlotW-1:0]       disp_slot;
+  amp_pkg::amp_desc_t                                                 disp_desc;
+  logic                     [                        QIdxW-1:0]       disp_queue;
+  logic                                                               done_valid;
+  logic                     [          amp_pkg::CacheSlotW-1:0]       done_slot;
+  amp_pkg::amp_job_result_t                                           done_result;
+  logic                                                               pop_valid;
+  logic                     [          amp_pkg::CacheSlotW-1:0]       pop_slot;
+  logic                     [                             47:5]       pop_cmpl_addr;
+  logic                     [                             31:0]       pop_job_id;
+  logic                                                               pop_irq;
+  logic                     [                             31:0]       pop_stamp;
+  amp_pkg::amp_job_result_t                                           pop_result;
+  logic                                                               pop_local;
+  amp_pkg::amp_err_e                                                  pop_local_err;
+  logic                     [                        QIdxW-1:0]       pop_queue;
+
+  // Stamps are the low 32 bits of the cycle counter.
+  logic                     [                             31:0]       stamp;
+  logic                                                               unused_cycle;
+  assign stamp        = cycle_i[31:0];
+  assign unused_cycle = ^cycle_i[63:32];
+
+  amp_qm_regs #(
+      .NumQueues(NumQueues)
+  ) u_regs (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .csr                (csr),
+      .stamp_i            (stamp),
+      .q_enable_o         (q_enable),
+      .q_prio_o           (q_prio),
+      .q_weight_o         (q_weight),
+      .q_size_o           (q_size),
+      .q_msi_en_o         (q_msi_en),
+      .q_fault_o          (q_fault),
+      .q_abort_busy_o     (q_abort_busy),
+      .q_abort_pend_o     (q_abort_pend),
+      .head_i             (head),
+      .tail_i             (tail),
+      .db_valid_o         (db_valid),
+      .db_queue_o         (db_queue),
+      .db_value_o         (db_value),
+      .db_stamp_o         (db_stamp),
+      .db_ovf_valid_i     (db_ovf_valid),
+      .db_ovf_queue_i     (db_ovf_queue),
+      .abort_start_valid_o(abort_start_valid),
+      .abort_start_queue_o(abort_start_queue),
+      .abort_sent_valid_i (abort_sent_valid),
+      .abort_sent_queue_i (abort_sent_queue),
+      .fetch_busy_i       (fetch_busy),
+      .list_busy_i        (list_busy),
+      .cmpl_busy_i        (cmpl_busy),
+      .fetch_fault_valid_i(fetch_fault_valid),
+      .fetch_fault_queue_i(fetch_fault_queue),
+      .cmpl_fault_valid_i (cmpl_fault_valid),
+      .cmpl_fault_queue_i (cmpl_fault_queue),
+      .ring_rd_en_i       (ring_rd_en),
+      .ring_rd_queue_i    (ring_rd_queue),
+      .ring_base_o        (ring_base),
+      .msi_rd_en_i        (msi_rd_en),
+      .msi_rd_queue_i     (msi_rd_queue),
+      .msi_addr_o         (msi_addr),
+      .msi_data_o         (msi_data),
+      .cnt_inc_valid_i    (cnt_inc_valid),
+      .cnt_inc_queue_i    (cnt_inc_queue),
+      .irq_fault_o        (irq_fault_o),
+      .irq_db_ovf_o       (irq_db_ovf_o)
+  );
+
+  amp_qm_ring #(
+      .NumQueues(NumQueues)
+  ) u_ring (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .db_valid_i         (db_valid),
+      .db_queue_i         (db_queue),
+      .db_value_i         (db_value),
+      .db_stamp_i         (db_stamp),
+      .db_ovf_valid_o     (db_ovf_valid),
+      .db_ovf_queue_o     (db_ovf_queue),
+      .q_size_i           (q_size),
+      .q_abort_busy_i     (q_abort_busy),
+      .abort_start_valid_i(abort_start_valid),
+      .abort_start_queue_i(abort_start_queue),
+      .rec_rd_en_i        (rec_rd_en),
+      .rec_rd_queue_i     (rec_rd_queue),
+      .rec_valid_o        (rec_valid),
+      .rec_tail_o         (rec_tail),
+      .rec_stamp_o        (rec_stamp),
+      .adv_valid_i        (adv_valid),
+      .adv_queue_i        (adv_queue),
+      .adv_head_i         (adv_head),
+      .rew_valid_i        (rew_valid),
+      .rew_queue_i        (rew_queue),
+      .rew_head_i         (rew_head),
+      .pop_valid_i        (pop_rec_valid),
+      .pop_queue_i        (pop_rec_queue),
+      .head_o             (head),
+      .tail_o             (tail)
+  );
+
+  amp_qm_sched #(
+      .NumQueues(NumQueues)
+  ) u_sched (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .q_enable_i    (q_enable),
+      .q_fault_i     (q_fault),
+      .q_abort_busy_i(q_abort_busy),
+      .q_prio_i      (q_prio),
+      .q_weight_i    (q_weight),
+      .head_i        (head),
+      .tail_i        (tail),
+      .fetch_busy_i  (fetch_busy),
+      .grant_valid_o (grant_valid),
+      .grant_queue_o (grant_queue),
+      .accept_i      (grant_accept)
+  );
+
+  amp_qm_fetch #(
+      .NumQueues  (NumQueues),
+      .DataW      (DataW),
+      .NumCmpLanes(NumCmpLanes),
+      .MaxPrime   (MaxPrime)
+  ) u_fetch (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .grant_valid_i  (grant_valid),
+      .grant_queue_i  (grant_queue),
+      .accept_o       (grant_accept),
+      .q_enable_i     (q_enable),
+      .q_fault_i      (q_fault),
+      .q_abort_busy_i (q_abort_busy),
+      .q_size_i       (q_size),
+      .head_i         (head),
+      .tail_i         (tail),
+      .ring_rd_en_o   (ring_rd_en),
+      .ring_rd_queue_o(ring_rd_queue),
+      .ring_base_i    (ring_base),
+      .rec_rd_en_o    (rec_rd_en),
+      .rec_rd_queue_o (rec_rd_queue),
+      .rec_valid_i    (rec_valid),
+      .rec_tail_i     (rec_tail),
+      .rec_stamp_i    (rec_stamp),
+      .adv_valid_o    (adv_valid),
+      .adv_queue_o    (adv_queue),
+      .adv_head_o     (adv_head),
+      .rew_valid_o    (rew_valid),
+      .rew_queue_o    (rew_queue),
+      .rew_head_o     (rew_head),
+      .pop_valid_o    (pop_rec_valid),
+      .pop_queue_o    (pop_rec_queue),
+      .desc_rd        (desc_rd),
+      .fetch_busy_o   (fetch_busy),
+      .fault_valid_o  (fetch_fault_valid),
+      .fault_queue_o  (fetch_fault_queue),
+      .alloc_valid_o  (alloc_valid),
+      .alloc_queue_o  (alloc_queue),
+      .alloc_desc_o   (alloc_desc),
+      .alloc_stamp_o  (alloc_stamp),
+      .alloc_done_o   (alloc_done),
+      .alloc_err_o    (alloc_err),
+      .slot_free_i    (pop_valid)
+  );
+
+  amp_qm_cache #(
+      .NumQueues(NumQueues)
+  ) u_cache (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .alloc_valid_i      (alloc_valid),
+      .alloc_queue_i      (alloc_queue),
+      .alloc_desc_i       (alloc_desc),
+      .alloc_stamp_i      (alloc_stamp),
+      .alloc_done_i       (alloc_done),
+      .alloc_err_i        (alloc_err),
+      .q_prio_i           (q_prio),
+      .abort_start_valid_i(abort_start_valid),
+      .abort_start_queue_i(abort_start_queue),
+      .sel_cmp_o          (sel_cmp),
+      .sel_inf_o          (sel_inf),
+      .disp_valid_i       (disp_valid),
+      .disp_slot_i        (disp_slot),
+      .disp_desc_o        (disp_desc),
+      .disp_queue_o       (disp_queue),
+      .done_valid_i       (done_valid),
+      .done_slot_i        (done_slot),
+      .done_result_i      (done_result),
+      .cmpl_cand_o        (cmpl_cand),
+      .pop_valid_i        (pop_valid),
+      .pop_slot_i         (pop_slot),
+      .pop_cmpl_addr_o    (pop_cmpl_addr),
+      .pop_job_id_o       (pop_job_id),
+      .pop_irq_o          (pop_irq),
+      .pop_stamp_o        (pop_stamp),
+      .pop_result_o       (pop_result),
+      .pop_local_o        (pop_local),
+      .pop_local_err_o    (pop_local_err),
+      .pop_queue_o        (pop_queue),
+      .list_busy_o        (list_busy)
+  );
+
+  amp_qm_dispatch #(
+      .NumQueues(NumQueues)
+  ) u_dispatch (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .sel_cmp_i         (sel_cmp),
+      .sel_inf_i         (sel_inf),
+      .disp_valid_o      (disp_valid),
+      .disp_slot_o       (disp_slot),
+      .disp_desc_i       (disp_desc),
+      .disp_queue_i      (disp_queue),
+      .done_valid_o      (done_valid),
+      .done_slot_o       (done_slot),
+      .done_result_o     (done_result),
+      .abort_pend_i      (q_abort_pend),
+      .abort_sent_valid_o(abort_sent_valid),
+      .abort_sent_queue_o(abort_sent_queue),
+      .cmp_job           (cmp_job),
+      .inf_job           (inf_job)
+  );
+
+  amp_qm_cmpl #(
+      .NumQueues(NumQueues),
+      .DataW    (DataW)
+  ) u_cmpl (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .stamp_i        (stamp),
+      .cand_i         (cmpl_cand),
+      .pop_valid_o    (pop_valid),
+      .pop_slot_o     (pop_slot),
+      .pop_cmpl_addr_i(pop_cmpl_addr),
+      .pop_job_id_i   (pop_job_id),
+      .pop_irq_i      (pop_irq),
+      .pop_stamp_i    (pop_stamp),
+      .pop_result_i   (pop_result),
+      .pop_local_i    (pop_local),
+      .pop_local_err_i(pop_local_err),
+      .pop_queue_i    (pop_queue),
+      .q_msi_en_i     (q_msi_en),
+      .msi_rd_en_o    (msi_rd_en),
+      .msi_rd_queue_o (msi_rd_queue),
+      .msi_addr_i     (msi_addr),
+      .msi_data_i     (msi_data),
+      .cnt_inc_valid_o(cnt_inc_valid),
+      .cnt_inc_queue_o(cnt_inc_queue),
+      .fault_valid_o  (cmpl_fault_valid),
+      .fault_queue_o  (cmpl_fault_queue),
+      .cmpl_busy_o    (cmpl_busy),
+      .cmpl_wr        (cmpl_wr),
+      .irq_job_err_o  (irq_job_err_o)
+  );
+
+endmodule

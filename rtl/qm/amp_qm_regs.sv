@@ -1,0 +1,573 @@
+// amp_qm_regs: queue registers of the queue manager, per-queue control and status flops, the
+//   RAM-held registers (ring base, MSI address and data, QDONE_COUNT) and abort sequencing.
+// Function: decodes register accesses at RegQueueBase + 64 B per queue, applies writes with
+//   their byte strobes, turns QTAIL writes into doorbell events and QCTRL.abort into an abort
+//   start, keeps the sticky status bits, counts records written per queue, and lends the read
+//   ports of the ring-base and MSI RAMs to the fetch and completion stages.
+// Latency: register access accepted in cycle n (S0), RAM read or flop select in S1 (n+1, later
+//   while a datapath read holds the RAM port), write and response in S2. Ring-base and MSI
+//   reads: data in the cycle after the read enable. QDONE_COUNT increments: read, add, write.
+// Handshakes: one register access at a time (req_valid held until rsp_valid). Datapath RAM
+//   reads have priority over register reads; none repeats every cycle. After reset a sweep of
+//   NumQueues cycles clears the RAM-held registers; register accesses wait for it.
+module amp_qm_regs #(
+    parameter int unsigned NumQueues = 64
+) (
+    // Clock and synchronous active-low reset
+    input  logic                                                               clk_i,
+    input  logic                                                               rst_ni,
+    // Register bus
+           amp_csr_if.unit                                                     csr,
+    // Cycle stamp for doorbells (cycle counter bits 31..0)
+    input  logic           [                                       31:0]       stamp_i,
+    // Per-queue configuration and status
+    output logic           [                              NumQueues-1:0]       q_enable_o,
+    output logic           [                              NumQueues-1:0]       q_prio_o,
+    output logic           [                              NumQueues-1:0][ 3:0] q_weight_o,
+    output logic           [                              NumQueues-1:0][ 3:0] q_size_o,
+    output logic           [                              NumQueues-1:0]       q_msi_en_o,
+    output logic           [                              NumQueues-1:0]       q_fault_o,
+    output logic           [                              NumQueues-1:0]       q_abort_busy_o,
+    output logic           [                              NumQueues-1:0]       q_abort_pend_o,
+    // Ring indices, for QHEAD, QTAIL and the idle status
+    input  logic           [                              NumQueues-1:0][14:0] head_i,
+    input  logic           [                              NumQueues-1:0][14:0] tail_i,
+    // Doorbell events to the ring state, overflow reports back
+    output logic                                                               db_valid_o,
+    output logic           [(NumQueues > 1 ? $clog2(NumQueues) : 1)-1:0]       db_queue_o,
+    output logic           [                                       31:0]       db_value_o,
+    output logic           [                                       31:0]       db_stamp_o,
+    input  logic                                                               db_ovf_valid_i,
+    input  logic           [(NumQueues > 1 ? $clog2(NumQueues) : 1)-1:0]       db_ovf_queue_i,
+    // Abort start (to ring, cache, fetch) and abort pulse sent (from dispatch)
+    output logic                                                               abort_start_valid_o,
+    output logic           [(NumQueues > 1 ? $clog2(NumQueues) : 1)-1:0]       abort_start_queue_o,
+    input  logic                                                               abort_sent_valid_i,
+    input  logic           [(NumQueues > 1 ? $clog2(NumQueues) : 1)-1:0]       abort_sent_queue_i,
+    // Activity of each queue in the other stages
+    input  logic           [                              NumQueues-1:0]       fetch_busy_i,
+    input  logic           [                              NumQueues-1:0]       list_busy_i,
+    input  logic           [                              NumQueues-1:0]       cmpl_busy_i,
+    // Fault events
+    input  logic                                                               fetch_fault_valid_i,
+    input  logic           [(NumQueues > 1 ? $clog2(NumQueues) : 1)-1:0]       fetch_fault_queue_i,
+    input  logic                                                               cmpl_fault_valid_i,
+    input  logic           [(NumQueues > 1 ? $clog2(NumQueues) : 1)-1:0]       cmpl_fault_queue_i,
+    // Ring-base RAM read port (fetch): base bits 47..6
+    input  logic                                                               ring_rd_en_i,
+    input  logic           [(NumQueues > 1 ? $clog2(NumQueues) : 1)-1:0]       ring_rd_queue_i,
+    output logic           [                                       41:0]       ring_base_o,
+    // MSI RAM read port (completion): address bits 47..2 and data
+    input  logic                                                               msi_rd_en_i,
+    input  logic           [(NumQueues > 1 ? $clog2(NumQueues) : 1)-1:0]       msi_rd_queue_i,
+    output logic           [                                       45:0]       msi_addr_o,
+    output logic           [                                       31:0]       msi_data_o,
+    // Record written without error: QDONE_COUNT increment
+    input  logic                                                               cnt_inc_valid_i,
+    input  logic           [(NumQueues > 1 ? $clog2(NumQueues) : 1)-1:0]       cnt_inc_queue_i,
+    // Interrupt pulses
+    output logic                                                               irq_fault_o,
+    output logic                                                               irq_db_ovf_o
+);
+
+  localparam int unsigned QIdxW = (NumQueues > 1) ? $clog2(NumQueues) : 1;
+  localparam int unsigned CsrAddrW = amp_pkg::CsrAddrW;
+  localparam int unsigned RingRamW = 42;
+  localparam int unsigned MsiRamW = 78;
+  localparam int unsigned CntW = 32;
+  localparam logic [CsrAddrW-1:0] RegionBytes = CsrAddrW'(NumQueues * amp_pkg::RegQueueStride);
+
+  // Register index: byte offset bits 5..2 within a queue's 64-byte block.
+  typedef enum logic [3:0] {
+    RegRingBaseLo = 4'd0,
+    RegRingBaseHi = 4'd1,
+    RegRingSize   = 4'd2,
+    RegQHead      = 4'd3,
+    RegQTail      = 4'd4,
+    RegQCtrl      = 4'd5,
+    RegQStatus    = 4'd6,
+    RegMsiAddrLo  = 4'd7,
+    RegMsiAddrHi  = 4'd8,
+    RegMsiData    = 4'd9,
+    RegMsiCtrl    = 4'd10,
+    RegQDoneCount = 4'd11
+  } qm_reg_e;
+
+  // Field positions.
+  localparam int unsigned CtrlEnableBit = 0;
+  localparam int unsigned CtrlDrainBit = 1;
+  localparam int unsigned CtrlAbortBit = 2;
+  localparam int unsigned CtrlPrioBit = 8;
+  localparam int unsigned CtrlWeightLsb = 16;
+  localparam int unsigned StatBusyBit = 0;
+  localparam int unsigned StatIdleBit = 1;
+  localparam int unsigned StatDrainedBit = 2;
+  localparam int unsigned StatAbortedBit = 3;
+  localparam int unsigned StatFaultBit = 4;
+  localparam int unsigned StatDbOvfBit = 5;
+
+  if (NumQueues < 1 || NumQueues > 64) begin : gen_check_queues
+    $fatal(1, "amp_qm_regs: NumQueues must be 1 to 64");
+  end
+  if (NumQueues * amp_pkg::RegQueueStride > 4096) begin : gen_check_region
+    $fatal(1, "amp_qm_regs: the queue registers must fit in 4 KiB");
+  end
+
+  // -----------------------------------------------------------------------------------------
+  // Reset sweep of the RAM-held registers
+  // -----------------------------------------------------------------------------------------
+  logic             init_q;
+  logic             init_d;
+  logic [QIdxW-1:0] init_idx_q;
+  logic [QIdxW-1:0] init_idx_d;
+
+  always_comb begin
+    init_idx_d = init_idx_q + 1'b1;
+    init_d     = init_q && (init_idx_q != QIdxW'(NumQueues - 1));
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      init_q <= 1'b1;
+    end else begin
+      init_q <= init_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      init_idx_q <= '0;
+    end else if (init_q) begin
+      init_idx_q <= init_idx_d;
+    end
+  end
+
+  // -----------------------------------------------------------------------------------------
+  // Access pipeline: S0 accept and decode, S1 RAM read / flop select, S2 write and respond
+  // -----------------------------------------------------------------------------------------
+  logic                   acc_busy_q;
+  logic                   acc_busy_d;
+  logic                   s0_accept;
+  logic    [CsrAddrW-1:0] s0_offset;
+  logic                   s0_in_region;
+
+  logic                   s1_valid_q;
+  logic                   s1_write_q;
+  logic                   s1_error_q;
+  logic    [   QIdxW-1:0] s1_queue_q;
+  qm_reg_e                s1_reg_q;
+  logic    [        31:0] s1_wdata_q;
+  logic    [         3:0] s1_wstrb_q;
+  logic    [        31:0] s1_stamp_q;
+  logic                   s1_adv;
+  logic                   s1_needs_ring;
+  logic                   s1_needs_msi;
+  logic                   s1_needs_cnt;
+  logic                   s1_port_free;
+  logic    [        31:0] s1_flop_rdata;
+
+  logic                   s2_valid_q;
+  logic                   s2_write_q;
+  logic                   s2_error_q;
+  logic    [   QIdxW-1:0] s2_queue_q;
+  qm_reg_e                s2_reg_q;
+  logic    [        31:0] s2_wdata_q;
+  logic    [         3:0] s2_wstrb_q;
+  logic    [        31:0] s2_stamp_q;
+  logic    [        31:0] s2_flop_rdata_q;
+  logic    [        31:0] s2_cur;
+  logic    [        31:0] s2_mask;
+  logic    [        31:0] s2_merged;
+  logic    [        31:0] s2_set;
+  logic                   s2_wr;
+
+  // A new access is taken only when none is in S1 or S2 and the reset sweep is over.
+  always_comb begin
+    s0_accept    = csr.req_valid && !acc_busy_q && !init_q;
+    s0_offset    = csr.req.addr - amp_pkg::RegQueueBase;
+    s0_in_region = (csr.req.addr >= amp_pkg::RegQueueBase) && (s0_offset < RegionBytes);
+    acc_busy_d   = acc_busy_q;
+    if (s0_accept) begin
+      acc_busy_d = 1'b1;
+    end else if (s2_valid_q) begin
+      acc_busy_d = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      acc_busy_q <= 1'b0;
+    end else begin
+      acc_busy_q <= acc_busy_d;
+    end
+  end
+
+  // S1 leaves when its RAM port is free this cycle (datapath reads first).
+  always_comb begin
+    s1_needs_ring = (s1_reg_q == RegRingBaseLo) || (s1_reg_q == RegRingBaseHi);
+    s1_needs_msi  = (s1_reg_q == RegMsiAddrLo) || (s1_reg_q == RegMsiAddrHi) ||
+                    (s1_reg_q == RegMsiData);
+    s1_needs_cnt = (s1_reg_q == RegQDoneCount);
+    s1_port_free  = !(s1_needs_ring && ring_rd_en_i) && !(s1_needs_msi && msi_rd_en_i) &&
+                    !(s1_needs_cnt && cnt_inc_valid_i);
+    s1_adv = s1_valid_q && (s1_error_q || s1_port_free);
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      s1_valid_q <= 1'b0;
+    end else if (s0_accept || s1_adv) begin
+      s1_valid_q <= s0_accept;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (s0_accept) begin
+      s1_write_q <= csr.req.write;
+      s1_error_q <= !s0_in_region || (s0_offset[5:2] > 4'(RegQDoneCount));
+      s1_queue_q <= s0_offset[6+:QIdxW];
+      s1_reg_q   <= qm_reg_e'(s0_offset[5:2]);
+      s1_wdata_q <= csr.req.wdata;
+      s1_wstrb_q <= csr.req.wstrb;
+      s1_stamp_q <= stamp_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      s2_valid_q <= 1'b0;
+    end else begin
+      s2_valid_q <= s1_adv;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (s1_adv) begin
+      s2_write_q      <= s1_write_q;
+      s2_error_q      <= s1_error_q;
+      s2_queue_q      <= s1_queue_q;
+      s2_reg_q        <= s1_reg_q;
+      s2_wdata_q      <= s1_wdata_q;
+      s2_wstrb_q      <= s1_wstrb_q;
+      s2_stamp_q      <= s1_stamp_q;
+      s2_flop_rdata_q <= s1_flop_rdata;
+    end
+  end
+
+  // -----------------------------------------------------------------------------------------
+  // Per-queue flops
+  // -----------------------------------------------------------------------------------------
+  logic [NumQueues-1:0]      enable_q;
+  logic [NumQueues-1:0]      enable_d;
+  logic [NumQueues-1:0]      drain_q;
+  logic [NumQueues-1:0]      drain_d;
+  logic [NumQueues-1:0]      prio_q;
+  logic [NumQueues-1:0]      prio_d;
+  logic [NumQueues-1:0][3:0] weight_q;
+  logic [NumQueues-1:0][3:0] weight_d;
+  logic [NumQueues-1:0][3:0] size_q;
+  logic [NumQueues-1:0][3:0] size_d;
+  logic [NumQueues-1:0]      msi_en_q;
+  logic [NumQueues-1:0]      msi_en_d;
+  logic [NumQueues-1:0]      fault_q;
+  logic [NumQueues-1:0]      fault_d;
+  logic [NumQueues-1:0]      aborted_q;
+  logic [NumQueues-1:0]      aborted_d;
+  logic [NumQueues-1:0]      db_ovf_q;
+  logic [NumQueues-1:0]      db_ovf_d;
+  logic [NumQueues-1:0]      abort_busy_q;
+  logic [NumQueues-1:0]      abort_busy_d;
+  logic [NumQueues-1:0]      abort_pend_q;
+  logic [NumQueues-1:0]      abort_pend_d;
+  logic [NumQueues-1:0]      busy_vec;
+  logic [NumQueues-1:0]      abort_done;
+  logic [NumQueues-1:0]      s2_sel;
+  logic [NumQueues-1:0]      fault_set;
+  logic                      abort_start;
+
+  always_comb begin
+    for (int unsigned q = 0; q < NumQueues; q++) begin
+      s2_sel[q] = (s2_queue_q == QIdxW'(q));
+    end
+    busy_vec   = fetch_busy_i | list_busy_i | cmpl_busy_i | abort_busy_q;
+    // An abort ends once its pulse is sent and the queue has nothing left anywhere.
+    abort_done = abort_busy_q & ~abort_pend_q & ~fetch_busy_i & ~list_busy_i & ~cmpl_busy_i;
+    s2_wr      = s2_valid_q && s2_write_q && !s2_error_q;
+  end
+
+  // Byte-strobe merge of the write data into the current value.
+  always_comb begin
+    for (int unsigned b = 0; b < 4; b++) begin
+      s2_mask[8*b+:8] = {8{s2_wstrb_q[b]}};
+    end
+    s2_merged = (s2_cur & ~s2_mask) | (s2_wdata_q & s2_mask);
+    s2_set    = s2_wdata_q & s2_mask;
+  end
+
+  // Configuration fields written through QCTRL, RING_SIZE and MSI_CTRL.
+  always_comb begin
+    enable_d = enable_q;
+    drain_d  = drain_q;
+    prio_d   = prio_q;
+    weight_d = weight_q;
+    size_d   = size_q;
+    msi_en_d = msi_en_q;
+    for (int unsigned q = 0; q < NumQueues; q++) begin
+      if (s2_wr && s2_sel[q] && (s2_reg_q == RegQCtrl)) begin
+        enable_d[q] = s2_merged[CtrlEnableBit];
+        drain_d[q]  = s2_merged[CtrlDrainBit];
+        prio_d[q]   = s2_merged[CtrlPrioBit];
+        weight_d[q] = s2_merged[CtrlWeightLsb+:4];
+      end
+      if (s2_wr && s2_sel[q] && (s2_reg_q == RegRingSize)) begin
+        size_d[q] = (s2_merged[3:0] == 4'd0) ? 4'd1 : s2_merged[3:0];
+      end
+      if (s2_wr && s2_sel[q] && (s2_reg_q == RegMsiCtrl)) begin
+        msi_en_d[q] = s2_merged[0];
+      end
+    end
+  end
+
+  // Abort start: a write of 1 to QCTRL.abort of a queue whose abort is not already running.
+  always_comb begin
+    abort_start         = s2_wr && (s2_reg_q == RegQCtrl) && s2_set[CtrlAbortBit] &&
+                          !abort_busy_q[s2_queue_q];
+    abort_start_valid_o = abort_start;
+    abort_start_queue_o = s2_queue_q;
+  end
+
+  always_comb begin
+    abort_busy_d = abort_busy_q;
+    abort_pend_d = abort_pend_q;
+    for (int unsigned q = 0; q < NumQueues; q++) begin
+      if (abort_start && s2_sel[q]) begin
+        abort_busy_d[q] = 1'b1;
+        abort_pend_d[q] = 1'b1;
+      end else begin
+        if (abort_done[q]) abort_busy_d[q] = 1'b0;
+        if (abort_sent_valid_i && (abort_sent_queue_i == QIdxW'(q))) abort_pend_d[q] = 1'b0;
+      end
+    end
+  end
+
+  // Sticky status: set by events, cleared by a write of 1 (an event in the same cycle wins).
+  always_comb begin
+    for (int unsigned q = 0; q < NumQueues; q++) begin
+      fault_set[q] = (fetch_fault_valid_i && (fetch_fault_queue_i == QIdxW'(q))) ||
+                     (cmpl_fault_valid_i && (cmpl_fault_queue_i == QIdxW'(q)));
+    end
+    fault_d   = fault_q;
+    aborted_d = aborted_q;
+    db_ovf_d  = db_ovf_q;
+    for (int unsigned q = 0; q < NumQueues; q++) begin
+      if (s2_wr && s2_sel[q] && (s2_reg_q == RegQStatus)) begin
+        if (s2_set[StatFaultBit]) fault_d[q] = 1'b0;
+        if (s2_set[StatAbortedBit]) aborted_d[q] = 1'b0;
+        if (s2_set[StatDbOvfBit]) db_ovf_d[q] = 1'b0;
+      end
+      if (abort_start && s2_sel[q]) aborted_d[q] = 1'b0;
+      if (fault_set[q]) fault_d[q] = 1'b1;
+      if (abort_done[q]) aborted_d[q] = 1'b1;
+      if (db_ovf_valid_i && (db_ovf_queue_i == QIdxW'(q))) db_ovf_d[q] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      enable_q     <= '0;
+      drain_q      <= '0;
+      prio_q       <= '0;
+      weight_q     <= '0;
+      size_q       <= {NumQueues{4'd1}};
+      msi_en_q     <= '0;
+      fault_q      <= '0;
+      aborted_q    <= '0;
+      db_ovf_q     <= '0;
+      abort_busy_q <= '0;
+      abort_pend_q <= '0;
+    end else begin
+      enable_q     <= enable_d;
+      drain_q      <= drain_d;
+      prio_q       <= prio_d;
+      weight_q     <= weight_d;
+      size_q       <= size_d;
+      msi_en_q     <= msi_en_d;
+      fault_q      <= fault_d;
+      aborted_q    <= aborted_d;
+      db_ovf_q     <= db_ovf_d;
+      abort_busy_q <= abort_busy_d;
+      abort_pend_q <= abort_pend_d;
+    end
+  end
+
+  always_comb begin
+    q_enable_o     = enable_q;
+    q_prio_o       = prio_q;
+    q_weight_o     = weight_q;
+    q_size_o       = size_q;
+    q_msi_en_o     = msi_en_q;
+    q_fault_o      = fault_q;
+    q_abort_busy_o = abort_busy_q;
+    q_abort_pend_o = abort_pend_q;
+  end
+
+  // Doorbell: ignored while the queue drains or aborts.
+  always_comb begin
+    db_valid_o = s2_wr && (s2_reg_q == RegQTail) && !drain_q[s2_queue_q] &&
+                 !abort_busy_q[s2_queue_q];
+    db_queue_o = s2_queue_q;
+    db_value_o = s2_merged;
+    db_stamp_o = s2_stamp_q;
+  end
+
+  always_comb begin
+    irq_fault_o  = fetch_fault_valid_i || cmpl_fault_valid_i;
+    irq_db_ovf_o = db_ovf_valid_i;
+  end
+
+  // Flop-held register values of the S1 queue, registered into S2.
+  always_comb begin
+    logic [31:0] status;
+    logic        busy;
+    logic        idle;
+    busy                   = busy_vec[s1_queue_q];
+    idle                   = !busy && (head_i[s1_queue_q] == tail_i[s1_queue_q]);
+    status                 = '0;
+    status[StatBusyBit]    = busy;
+    status[StatIdleBit]    = idle;
+    status[StatDrainedBit] = idle && drain_q[s1_queue_q];
+    status[StatAbortedBit] = aborted_q[s1_queue_q];
+    status[StatFaultBit]   = fault_q[s1_queue_q];
+    status[StatDbOvfBit]   = db_ovf_q[s1_queue_q];
+    s1_flop_rdata          = '0;
+    unique case (s1_reg_q)
+      RegRingSize: s1_flop_rdata[3:0] = size_q[s1_queue_q];
+      RegQHead:    s1_flop_rdata[14:0] = head_i[s1_queue_q];
+      RegQTail:    s1_flop_rdata[14:0] = tail_i[s1_queue_q];
+      RegQCtrl: begin
+        s1_flop_rdata[CtrlEnableBit]    = enable_q[s1_queue_q];
+        s1_flop_rdata[CtrlDrainBit]     = drain_q[s1_queue_q];
+        s1_flop_rdata[CtrlPrioBit]      = prio_q[s1_queue_q];
+        s1_flop_rdata[CtrlWeightLsb+:4] = weight_q[s1_queue_q];
+      end
+      RegQStatus:  s1_flop_rdata = status;
+      RegMsiCtrl:  s1_flop_rdata[0] = msi_en_q[s1_queue_q];
+      default:     s1_flop_rdata = '0;
+    endcase
+  end
+
+  // -----------------------------------------------------------------------------------------
+  // RAM-held registers
+  // -----------------------------------------------------------------------------------------
+  logic                ring_rd_en;
+  logic [   QIdxW-1:0] ring_rd_addr;
+  logic [RingRamW-1:0] ring_rd_data;
+  logic                ring_wr_en;
+  logic [   QIdxW-1:0] ring_wr_addr;
+  logic [RingRamW-1:0] ring_wr_data;
+  logic                msi_rd_en;
+  logic [   QIdxW-1:0] msi_rd_addr;
+  logic [ MsiRamW-1:0] msi_rd_data;
+  logic                msi_wr_en;
+  logic [   QIdxW-1:0] msi_wr_addr;
+  logic [ MsiRamW-1:0] msi_wr_data;
+  logic [    CntW-1:0] cnt_rd_data;
+  logic                s1_ram_rd;
+
+  // Read ports: the datapath user first, the register access when the port is free.
+  always_comb begin
+    s1_ram_rd    = s1_adv && !s1_error_q;
+    ring_rd_en   = ring_rd_en_i || (s1_ram_rd && s1_needs_ring);
+    ring_rd_addr = ring_rd_en_i ? ring_rd_queue_i : s1_queue_q;
+    msi_rd_en    = msi_rd_en_i || (s1_ram_rd && s1_needs_msi);
+    msi_rd_addr  = msi_rd_en_i ? msi_rd_queue_i : s1_queue_q;
+    ring_base_o  = ring_rd_data;
+    msi_addr_o   = msi_rd_data[77:32];
+    msi_data_o   = msi_rd_data[31:0];
+  end
+
+  // Current value of the S2 register: RAM word or flop value.
+  always_comb begin
+    unique case (s2_reg_q)
+      RegRingBaseLo: s2_cur = {ring_rd_data[25:0], 6'd0};
+      RegRingBaseHi: s2_cur = {16'd0, ring_rd_data[41:26]};
+      RegMsiAddrLo:  s2_cur = {msi_rd_data[61:32], 2'd0};
+      RegMsiAddrHi:  s2_cur = {16'd0, msi_rd_data[77:62]};
+      RegMsiData:    s2_cur = msi_rd_data[31:0];
+      RegQDoneCount: s2_cur = cnt_rd_data;
+      default:       s2_cur = s2_flop_rdata_q;
+    endcase
+  end
+
+  // RAM writes: the reset sweep, else a register write merged into the word read in S1.
+  always_comb begin
+    ring_wr_en = init_q || (s2_wr && ((s2_reg_q == RegRingBaseLo) || (s2_reg_q == RegRingBaseHi)));
+    ring_wr_addr = init_q ? init_idx_q : s2_queue_q;
+    ring_wr_data = ring_rd_data;
+    if (s2_reg_q == RegRingBaseLo) ring_wr_data[25:0] = s2_merged[31:6];
+    if (s2_reg_q == RegRingBaseHi) ring_wr_data[41:26] = s2_merged[15:0];
+    if (init_q) ring_wr_data = '0;
+  end
+
+  always_comb begin
+    msi_wr_en   = init_q || (s2_wr && ((s2_reg_q == RegMsiAddrLo) ||
+                                       (s2_reg_q == RegMsiAddrHi) || (s2_reg_q == RegMsiData)));
+    msi_wr_addr = init_q ? init_idx_q : s2_queue_q;
+    msi_wr_data = msi_rd_data;
+    if (s2_reg_q == RegMsiAddrLo) msi_wr_data[61:32] = s2_merged[31:2];
+    if (s2_reg_q == RegMsiAddrHi) msi_wr_data[77:62] = s2_merged[15:0];
+    if (s2_reg_q == RegMsiData) msi_wr_data[31:0] = s2_merged;
+    if (init_q) msi_wr_data = '0;
+  end
+
+  amp_ram_2p #(
+      .Words(NumQueues),
+      .DataW(RingRamW)
+  ) u_ring_ram (
+      .clk_i    (clk_i),
+      .rd_en_i  (ring_rd_en),
+      .rd_addr_i(ring_rd_addr),
+      .rd_data_o(ring_rd_data),
+      .wr_en_i  (ring_wr_en),
+      .wr_addr_i(ring_wr_addr),
+      .wr_data_i(ring_wr_data)
+  );
+
+  amp_ram_2p #(
+      .Words(NumQueues),
+      .DataW(MsiRamW)
+  ) u_msi_ram (
+      .clk_i    (clk_i),
+      .rd_en_i  (msi_rd_en),
+      .rd_addr_i(msi_rd_addr),
+      .rd_data_o(msi_rd_data),
+      .wr_en_i  (msi_wr_en),
+      .wr_addr_i(msi_wr_addr),
+      .wr_data_i(msi_wr_data)
+  );
+
+  // QDONE_COUNT: the register read takes the RAM port in a cycle without an increment.
+  amp_qm_cnt #(
+    .NumQueues(NumQueues)
+  ) u_cnt (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .init_i     (init_q),
+    .init_idx_i (init_idx_q),
+    .inc_valid_i(cnt_inc_valid_i),
+    .inc_queue_i(cnt_inc_queue_i),
+    .rd_en_i    (s1_ram_rd && s1_needs_cnt),
+    .rd_queue_i (s1_queue_q),
+    .rd_data_o  (cnt_rd_data)
+  );
+
+  // -----------------------------------------------------------------------------------------
+  // Response
+  // -----------------------------------------------------------------------------------------
+  always_comb begin
+    csr.rsp_valid = s2_valid_q;
+    csr.rsp.rdata = (s2_write_q || s2_error_q) ? '0 : s2_cur;
+    csr.rsp.error = s2_error_q;
+  end
+
+endmodule

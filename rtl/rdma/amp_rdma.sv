@@ -1,0 +1,312 @@
+// amp_rdma: read DMA. Serves byte-range reads of NumReq requesters over the AXI4 AR/R channels.
+// Function: per requester a request queue and burst splitter (amp_rdma_split), issue-order
+//   logic with beat credits (amp_rdma_order) and a realigner (amp_rdma_align); shared: one AR a
+//   cycle by round robin with IDs from a free list, an ID-keyed reorder buffer (amp_rdma_rob)
+//   read one beat a cycle by round robin among requesters that can take it. Bursts are INCR,
+//   at most 8 beats, bus-aligned, inside one 8-beat aligned block (so never across 4 KiB).
+//   abort drains a requester: queued ranges dropped, bursts in flight drained; idle follows.
+// Latency: req_valid to arvalid 4 cycles; rvalid to rsp_valid 5 cycles (aligned range).
+// Handshakes: amp_rd_if (AXI-style); AR through an amp_reg_slice; rready is always high.
+module amp_rdma #(
+    parameter int unsigned Config = amp_cfg_pkg::ConfigServer,
+    parameter int unsigned NumReq = amp_cfg_pkg::num_rd_requesters(Config)
+) (
+    // Clock and synchronous active-low reset
+    input logic                 clk_i,
+    input logic                 rst_ni,
+    // Requesters: queue manager, compression feeders, inflate lanes
+          amp_rd_if.dma         rd    [NumReq],
+    // AXI4 read channels
+          amp_axi_rd_if.manager axi
+);
+
+  localparam int unsigned DataW = amp_cfg_pkg::axi_data_w(Config);
+  localparam int unsigned DataBytes = DataW / 8;
+  localparam int unsigned OffW = $clog2(DataBytes);
+  localparam int unsigned TailW = OffW + 1;
+  localparam int unsigned AddrW = amp_cfg_pkg::AxiAddrW;
+  localparam int unsigned IdW = amp_cfg_pkg::AxiIdW;
+  localparam int unsigned MaxOut = amp_cfg_pkg::max_rd_outstanding(Config);
+  localparam int unsigned IdxW = $clog2(MaxOut);
+  localparam int unsigned BurstBeats = amp_cfg_pkg::AxiMaxBurstBeats;
+  localparam int unsigned BurstLenW = $clog2(BurstBeats);
+  localparam int unsigned CntW = $clog2(BurstBeats + 1);
+  localparam int unsigned RobAddrW = IdxW + BurstLenW;
+  localparam int unsigned BeatAddrW = AddrW - OffW;
+  localparam int unsigned SeqW = 4;
+  localparam int unsigned ReqIdxW = (NumReq > 1) ? $clog2(NumReq) : 1;
+  localparam int unsigned ArW = IdW + AddrW + amp_cfg_pkg::AxiLenW;
+  localparam logic [3:0] ArCache = 4'b0011;  // normal, non-cacheable, bufferable
+  localparam logic [2:0] ArProt = 3'b000;
+
+  if (!amp_cfg_pkg::config_valid(Config)) begin : gen_check_cfg
+    $fatal(1, "amp_rdma: unknown Config");
+  end
+  if (NumReq != amp_cfg_pkg::num_rd_requesters(Config)) begin : gen_check_req
+    $fatal(1, "amp_rdma: NumReq must equal num_rd_requesters(Config)");
+  end
+
+  // Per-requester signals
+  logic [   NumReq-1:0] flush;
+  logic [   NumReq-1:0] drain_q;
+  logic [   NumReq-1:0] idle_q;
+  logic [   NumReq-1:0] bst_valid;
+  logic [   NumReq-1:0] bst_grant;
+  logic [BeatAddrW-1:0] bst_addr      [NumReq];
+  logic [BurstLenW-1:0] bst_nbm1      [NumReq];
+  logic [   NumReq-1:0] bst_last;
+  logic [     SeqW-1:0] bst_seq       [NumReq];
+  logic [   NumReq-1:0] bst_room;
+  logic [   NumReq-1:0] crd_ok;
+  logic [   NumReq-1:0] cancel;
+  logic [     SeqW-1:0] cancel_seq    [NumReq];
+  logic [   NumReq-1:0] rng_valid;
+  logic [   NumReq-1:0] rng_ready;
+  logic [     OffW-1:0] rng_off       [NumReq];
+  logic [    TailW-1:0] rng_tail      [NumReq];
+  logic [   NumReq-1:0] rng_spill;
+  logic [   NumReq-1:0] rd_req;
+  logic [   NumReq-1:0] rd_grant;
+  logic [ RobAddrW-1:0] rd_addr       [NumReq];
+  logic [   NumReq-1:0] beat_first;
+  logic [   NumReq-1:0] beat_last;
+  logic [          1:0] beat_err      [NumReq];
+  logic [     OffW-1:0] beat_off      [NumReq];
+  logic [    TailW-1:0] beat_tail     [NumReq];
+  logic [   NumReq-1:0] beat_spill;
+  logic [   NumReq-1:0] land_ok;
+  logic [   NumReq-1:0] pop;
+  logic [     IdxW-1:0] pop_id        [NumReq];
+  logic [   NumReq-1:0] split_empty;
+  logic [   NumReq-1:0] order_empty;
+  logic [   NumReq-1:0] align_empty;
+  logic [   NumReq-1:0] held_zero;
+  logic [   NumReq-1:0] abort;
+  logic [   NumReq-1:0] all_empty;
+
+  // Shared signals
+  logic [   NumReq-1:0] alloc_ok;
+  logic [     IdxW-1:0] alloc_id;
+  logic [   NumReq-1:0] ar_req;
+  logic [   NumReq-1:0] ar_gnt;
+  logic [  ReqIdxW-1:0] ar_gnt_idx;
+  logic                 ar_gnt_valid;
+  logic                 ar_in_ready;
+  logic [      ArW-1:0] ar_in_data;
+  logic [      ArW-1:0] ar_out_data;
+  logic [   NumReq-1:0] rob_gnt;
+  logic [  ReqIdxW-1:0] rob_gnt_idx;
+  logic                 rob_gnt_valid;
+  logic [    DataW-1:0] rob_rd_data;
+  logic [     CntW-1:0] rcv_cnt       [MaxOut];
+  logic [          1:0] err_resp      [MaxOut];
+  logic [BurstLenW-1:0] err_beat      [MaxOut];
+
+  for (genvar r = 0; r < NumReq; r++) begin : gen_req
+    // Abort state: from the pulse until everything of the requester has drained
+    assign abort[r]     = rd[r].abort;
+    assign flush[r]     = drain_q[r] || abort[r];
+    assign all_empty[r] = split_empty[r] && order_empty[r] && align_empty[r] && held_zero[r];
+
+    always_ff @(posedge clk_i) begin
+      if (!rst_ni) begin
+        drain_q[r] <= 1'b0;
+      end else if (abort[r] || all_empty[r]) begin
+        drain_q[r] <= abort[r];
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (!rst_ni) begin
+        idle_q[r] <= 1'b1;
+      end else begin
+        idle_q[r] <= all_empty[r] && !abort[r];
+      end
+    end
+
+    assign rd[r].idle = idle_q[r];
+
+    amp_rdma_split #(
+        .Config(Config)
+    ) u_split (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .flush_i     (flush[r]),
+        .req_valid_i (rd[r].req_valid),
+        .req_ready_o (rd[r].req_ready),
+        .req_addr_i  (rd[r].req_addr),
+        .req_len_i   (rd[r].req_len),
+        .bst_valid_o (bst_valid[r]),
+        .bst_grant_i (bst_grant[r]),
+        .bst_addr_o  (bst_addr[r]),
+        .bst_nbm1_o  (bst_nbm1[r]),
+        .bst_last_o  (bst_last[r]),
+        .bst_seq_o   (bst_seq[r]),
+        .cancel_i    (cancel[r]),
+        .cancel_seq_i(cancel_seq[r]),
+        .rng_valid_o (rng_valid[r]),
+        .rng_ready_i (rng_ready[r]),
+        .rng_off_o   (rng_off[r]),
+        .rng_tail_o  (rng_tail[r]),
+        .rng_spill_o (rng_spill[r]),
+        .empty_o     (split_empty[r])
+    );
+
+    amp_rdma_order #(
+        .Config(Config)
+    ) u_order (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .flush_i     (flush[r]),
+        .bst_push_i  (bst_grant[r]),
+        .bst_id_i    (alloc_id),
+        .bst_nbm1_i  (bst_nbm1[r]),
+        .bst_seq_i   (bst_seq[r]),
+        .bst_last_i  (bst_last[r]),
+        .bst_room_o  (bst_room[r]),
+        .crd_ok_o    (crd_ok[r]),
+        .rng_valid_i (rng_valid[r]),
+        .rng_ready_o (rng_ready[r]),
+        .rng_off_i   (rng_off[r]),
+        .rng_tail_i  (rng_tail[r]),
+        .rng_spill_i (rng_spill[r]),
+        .rcv_cnt_i   (rcv_cnt),
+        .err_resp_i  (err_resp),
+        .err_beat_i  (err_beat),
+        .land_ok_i   (land_ok[r]),
+        .rd_req_o    (rd_req[r]),
+        .rd_grant_i  (rd_grant[r]),
+        .rd_addr_o   (rd_addr[r]),
+        .beat_first_o(beat_first[r]),
+        .beat_last_o (beat_last[r]),
+        .beat_err_o  (beat_err[r]),
+        .beat_off_o  (beat_off[r]),
+        .beat_tail_o (beat_tail[r]),
+        .beat_spill_o(beat_spill[r]),
+        .pop_o       (pop[r]),
+        .pop_id_o    (pop_id[r]),
+        .cancel_o    (cancel[r]),
+        .cancel_seq_o(cancel_seq[r]),
+        .empty_o     (order_empty[r])
+    );
+
+    amp_rdma_align #(
+        .Config(Config)
+    ) u_align (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .flush_i     (flush[r]),
+        .grant_i     (rd_grant[r]),
+        .beat_first_i(beat_first[r]),
+        .beat_last_i (beat_last[r]),
+        .beat_err_i  (beat_err[r]),
+        .beat_off_i  (beat_off[r]),
+        .beat_tail_i (beat_tail[r]),
+        .beat_spill_i(beat_spill[r]),
+        .land_ok_o   (land_ok[r]),
+        .ram_data_i  (rob_rd_data),
+        .rsp_valid_o (rd[r].rsp_valid),
+        .rsp_ready_i (rd[r].rsp_ready),
+        .rsp_data_o  (rd[r].rsp_data),
+        .rsp_bytes_o (rd[r].rsp_bytes),
+        .rsp_last_o  (rd[r].rsp_last),
+        .rsp_err_o   (rd[r].rsp_err),
+        .empty_o     (align_empty[r])
+    );
+  end
+
+  // AR issue: one burst a cycle among requesters with a burst, credits, order room and an ID
+  always_comb begin
+    for (int unsigned r = 0; r < NumReq; r++) begin
+      ar_req[r] = bst_valid[r] && crd_ok[r] && bst_room[r] && alloc_ok[r] && ar_in_ready;
+    end
+    bst_grant = ar_gnt & {NumReq{ar_gnt_valid}};
+  end
+
+  amp_arb_rr #(
+      .N(NumReq)
+  ) u_ar_arb (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .req_i        (ar_req),
+      .grant_o      (ar_gnt),
+      .grant_idx_o  (ar_gnt_idx),
+      .grant_valid_o(ar_gnt_valid),
+      .accept_i     (ar_gnt_valid)
+  );
+
+  always_comb begin
+    ar_in_data = {
+      IdW'(alloc_id),
+      bst_addr[ar_gnt_idx],
+      {OffW{1'b0}},
+      amp_cfg_pkg::AxiLenW'(bst_nbm1[ar_gnt_idx])
+    };
+  end
+
+  amp_reg_slice #(
+      .Width(ArW)
+  ) u_ar_slice (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (ar_gnt_valid),
+      .in_ready_o (ar_in_ready),
+      .in_data_i  (ar_in_data),
+      .out_valid_o(axi.arvalid),
+      .out_ready_i(axi.arready),
+      .out_data_o (ar_out_data)
+  );
+
+  always_comb begin
+    axi.arid    = ar_out_data[ArW-1-:IdW];
+    axi.araddr  = ar_out_data[amp_cfg_pkg::AxiLenW+:AddrW];
+    axi.arlen   = ar_out_data[amp_cfg_pkg::AxiLenW-1:0];
+    axi.arsize  = 3'(OffW);
+    axi.arburst = amp_pkg::AxiBurstIncr;
+    axi.arcache = ArCache;
+    axi.arprot  = ArProt;
+    axi.rready  = 1'b1;
+  end
+
+  // Reorder buffer and its read arbitration
+  amp_arb_rr #(
+      .N(NumReq)
+  ) u_rob_arb (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .req_i        (rd_req),
+      .grant_o      (rob_gnt),
+      .grant_idx_o  (rob_gnt_idx),
+      .grant_valid_o(rob_gnt_valid),
+      .accept_i     (rob_gnt_valid)
+  );
+
+  assign rd_grant = rob_gnt & {NumReq{rob_gnt_valid}};
+
+  amp_rdma_rob #(
+      .Config(Config),
+      .NumReq(NumReq)
+  ) u_rob (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .rvalid_i   (axi.rvalid),
+      .rid_i      (axi.rid),
+      .rdata_i    (axi.rdata),
+      .rresp_i    (axi.rresp),
+      .rlast_i    (axi.rlast),
+      .alloc_i    (ar_gnt_valid),
+      .alloc_req_i(ar_gnt_idx),
+      .alloc_id_o (alloc_id),
+      .alloc_ok_o (alloc_ok),
+      .pop_i      (pop),
+      .pop_id_i   (pop_id),
+      .rcv_cnt_o  (rcv_cnt),
+      .err_resp_o (err_resp),
+      .err_beat_o (err_beat),
+      .rd_en_i    (rob_gnt_valid),
+      .rd_addr_i  (rd_addr[rob_gnt_idx]),
+      .rd_data_o  (rob_rd_data),
+      .held_zero_o(held_zero)
+  );
+
+endmodule
