@@ -1,0 +1,89 @@
+CRC-32 and Adler-32 unit
+========================
+
+``rtl/feed/amp_cksum.sv`` computes the CRC-32 (gzip, RFC 1952 section 8: reflected generator
+0xEDB88320, initial value and final XOR 0xFFFFFFFF) and the Adler-32 (RFC 1950 section 8.2:
+modulus 65521, ``s1`` starting at 1, ``s2`` at 0, value ``s2 * 65536 + s1``) of one byte
+stream, taking up to ``Bytes`` bytes a cycle. The compression feeder uses ``Bytes = D/8``
+(32 in the server configuration, 16 in bring-up); the inflate path uses ``Bytes = 16``.
+
+Ports
+-----
+
+=============== ===== ==============================================================
+Port            Dir   Meaning
+=============== ===== ==============================================================
+``clk_i``       in    core clock
+``rst_ni``      in    synchronous active-low reset
+``clear_i``     in    start a new stream: discards data in flight, sets the initial values
+``in_valid_i``  in    a beat this cycle (no back-pressure: the unit takes every beat)
+``in_data_i``   in    ``Bytes * 8`` bits, byte 0 of the beat in bits 7..0
+``in_bytes_i``  in    bytes of the beat, 0 to ``Bytes``, packed from byte 0
+``crc_o``       out   CRC-32 of all bytes since ``clear_i``
+``adler_o``     out   Adler-32 of all bytes since ``clear_i``
+``busy_o``      out   a beat is in flight; the outputs are final when it is low
+=============== ===== ==============================================================
+
+A beat given together with ``clear_i`` is the first beat of the new stream. Any byte count is
+allowed on any beat (the inflate path's beats need not be full).
+
+Method
+------
+
+Both checksums are computed from the beat's bytes moved to the top of the beat: ``k`` bytes
+occupy byte lanes ``Bytes-k .. Bytes-1``, and the lanes below are zero. With that alignment the
+effect of each byte lane no longer depends on ``k``:
+
+* CRC-32 is linear over GF(2). With register state ``c`` the new state is
+  ``M**k c + sum_j T_j(b_j)``, where ``M`` is the 32x32 matrix of one zero byte and ``T_j`` the
+  fixed 8x32 matrix of a byte followed by ``Bytes-1-j`` zero bytes in a zero register. Zero
+  lanes contribute nothing. All matrices are computed at elaboration by constant functions;
+  each output bit is an XOR of the input bits its matrix row selects.
+* Adler-32: with sums ``s1``, ``s2`` before the beat, ``S = sum_j b_j`` and
+  ``WS = sum_j (Bytes - j) b_j`` (constant weights because of the alignment),
+  ``s1' = s1 + S`` and ``s2' = s2 + k * s1 + WS``, both modulo 65521. Reduction modulo
+  ``65521 = 2**16 - 15`` folds ``x = hi * 2**16 + lo`` to ``lo + 15 * hi`` and ends with one
+  conditional subtraction; no ``%`` operator.
+
+Pipeline at 2 ns
+----------------
+
+===== =================================================================================
+Stage Work
+===== =================================================================================
+1     input register (data, count, valid)
+2     right alignment: each byte lane a ``Bytes``:1 multiplexer (5 levels at 32)
+3     CRC: per-lane ``T_j`` products, XOR of groups of 8 lanes; Adler: ``S`` and ``WS`` of
+      groups of 8 lanes (constant weights as shift-add)
+4     CRC: XOR of the groups (data term); Adler: sum of the groups
+5     loop stage. CRC: ``c' = M**k c + data`` with ``M**k`` chosen as ``M**(b) M**(4a)``,
+      ``k = 4a + b`` (two matrix levels of 5 XOR levels each and a 9:1 and a 4:1
+      multiplexer). Adler ``s1``: ``s1 + S`` and ``s1 + S - 65521`` in parallel, one kept
+6     Adler: ``k * s1_before`` (6 by 16 bits) plus ``WS``
+7     Adler: fold ``lo + 15 * hi``
+8     Adler: conditional subtraction, giving the beat's ``s2`` term below 65521
+9     loop stage. Adler ``s2``: ``s2 + term`` and ``s2 + term - 65521`` in parallel, one kept
+===== =================================================================================
+
+Only stages 5 and 9 are loops (one 32-bit matrix product or one 17-bit add and select); the
+``s2`` loop uses the ``s1`` of the same beat from stage 5, delayed with the beat, so the two
+loops never wait on each other.
+
+Latency and throughput
+----------------------
+
+One beat a cycle, any byte count. The CRC is final 5 cycles after its last beat and the
+Adler-32 9 cycles after it; ``busy_o`` is high from ``in_valid_i`` until both are final.
+
+Hazards
+-------
+
+* ``clear_i`` empties the pipeline and sets the loop registers in the same cycle, so data of the
+  old stream in flight can never reach the new stream's values.
+* The loop registers change only on a valid beat, so idle cycles and zero-byte beats leave the
+  values unchanged.
+
+RAMs
+----
+
+None (flops only).

@@ -1,0 +1,250 @@
+// amp_cmp_path: compression path: segment scheduler and NumLanes compression lanes, each of
+//   feeder (with CRC-32/Adler-32), match-search lane, token buffer and encoder.
+// Function: takes compress jobs on `job`, reads each job's source through the lane's read
+//   requester rd[l] and writes its compressed stream through the lane's write requester wr[l]
+//   (doc/units/segment_scheduler.rst). Results: err_code (abort, read error, write error or
+//   ErrUnsupported), consumed (src_len on success), produced (bytes written), checksum
+//   (Adler-32 for zlib, CRC-32 otherwise). bank_drops_o[l] is the running count of lane l's
+//   hash-bank drops.
+// Latency: doorbell-independent; job to first read request 2 cycles; see the unit pages.
+// Handshakes: job per amp_job_if (abort: the lane's feeder cancels its reads, waits for the
+//   read DMA's idle and ends the segment early; the job reports ErrAborted); rd and wr per
+//   amp_rd_if and amp_wr_if.
+module amp_cmp_path #(
+    parameter  int unsigned Config   = amp_cfg_pkg::ConfigServer,
+    localparam int unsigned NumLanes = amp_cfg_pkg::num_cmp_lanes(Config)
+) (
+    // Clock and synchronous active-low reset
+    input  logic                                    clk_i,
+    input  logic                                    rst_ni,
+    // Jobs from the queue manager
+           amp_job_if.engine                        job,
+    // Read-DMA requesters, one per lane (AXI data width)
+           amp_rd_if.requester                      rd          [NumLanes],
+    // Write-DMA requesters, one per lane (AXI data width)
+           amp_wr_if.requester                      wr          [NumLanes],
+    // Hash-bank drop counts per lane (running, wrap)
+    output logic               [NumLanes-1:0][31:0] bank_drops_o,
+    // A job is in the path
+    output logic                                    busy_o
+);
+
+  import amp_pkg::*;
+
+  localparam int unsigned W = amp_cfg_pkg::lane_bytes(Config);
+  localparam int unsigned NumUnits = 4;
+  localparam int unsigned UnitFeeder = 0;
+  localparam int unsigned UnitLane = 1;
+  localparam int unsigned UnitTokBuf = 2;
+  localparam int unsigned UnitEncoder = 3;
+  localparam int unsigned CountW = $clog2(W + 1);
+  localparam int unsigned HistCountW = $clog2(amp_cfg_pkg::tok_buf_tokens(Config) + 2);
+
+  if (!amp_cfg_pkg::config_valid(Config)) begin : gen_check_config
+    $fatal(1, "amp_cmp_path: unknown Config");
+  end
+
+  logic     [NumLanes-1:0][NumUnits-1:0] seg_valid;
+  logic     [NumLanes-1:0][NumUnits-1:0] seg_ready;
+  amp_seg_t [NumLanes-1:0]               seg_cmd;
+  logic     [NumLanes-1:0]               lane_abort;
+  logic     [NumLanes-1:0]               enc_done_valid;
+  logic     [NumLanes-1:0]               enc_done_ready;
+  amp_err_e [NumLanes-1:0]               enc_done_err;
+  logic     [NumLanes-1:0][        31:0] enc_done_bytes;
+  logic     [NumLanes-1:0]               fd_done;
+  amp_err_e [NumLanes-1:0]               fd_err;
+  logic     [NumLanes-1:0][        31:0] fd_crc;
+  logic     [NumLanes-1:0][        31:0] fd_adler;
+  logic                                  sched_busy;
+
+  amp_seg_sched #(
+      .Config(Config)
+  ) u_sched (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .job             (job),
+      .seg_valid_o     (seg_valid),
+      .seg_ready_i     (seg_ready),
+      .seg_o           (seg_cmd),
+      .abort_o         (lane_abort),
+      .enc_done_valid_i(enc_done_valid),
+      .enc_done_ready_o(enc_done_ready),
+      .enc_done_err_i  (enc_done_err),
+      .enc_done_bytes_i(enc_done_bytes),
+      .fd_done_i       (fd_done),
+      .fd_err_i        (fd_err),
+      .fd_crc_i        (fd_crc),
+      .fd_adler_i      (fd_adler),
+      .busy_o          (sched_busy)
+  );
+
+  assign busy_o = sched_busy;
+
+  for (genvar l = 0; l < NumLanes; l++) begin : gen_lane
+    amp_seg_if seg_fd (
+        .clk_i (clk_i),
+        .rst_ni(rst_ni)
+    );
+    amp_seg_if seg_ln (
+        .clk_i (clk_i),
+        .rst_ni(rst_ni)
+    );
+    amp_seg_if seg_tb (
+        .clk_i (clk_i),
+        .rst_ni(rst_ni)
+    );
+    amp_seg_if seg_enc (
+        .clk_i (clk_i),
+        .rst_ni(rst_ni)
+    );
+    amp_strm_if #(
+        .Bytes(W),
+        .UserW(1)
+    ) lane_in (
+        .clk_i (clk_i),
+        .rst_ni(rst_ni)
+    );
+    amp_tok_if #(
+        .N(W)
+    ) lane_tok (
+        .clk_i (clk_i),
+        .rst_ni(rst_ni)
+    );
+    amp_tok_if #(
+        .N(W)
+    ) lit_tok (
+        .clk_i (clk_i),
+        .rst_ni(rst_ni)
+    );
+
+    // Command fork: one copy of the lane's command per unit.
+    assign seg_fd.valid              = seg_valid[l][UnitFeeder];
+    assign seg_fd.seg                = seg_cmd[l];
+    assign seg_ready[l][UnitFeeder]  = seg_fd.ready;
+    assign seg_ln.valid              = seg_valid[l][UnitLane];
+    assign seg_ln.seg                = seg_cmd[l];
+    assign seg_ready[l][UnitLane]    = seg_ln.ready;
+    assign seg_tb.valid              = seg_valid[l][UnitTokBuf];
+    assign seg_tb.seg                = seg_cmd[l];
+    assign seg_ready[l][UnitTokBuf]  = seg_tb.ready;
+    assign seg_enc.valid             = seg_valid[l][UnitEncoder];
+    assign seg_enc.seg               = seg_cmd[l];
+    assign seg_ready[l][UnitEncoder] = seg_enc.ready;
+
+    logic [      31:0] fd_bytes;
+    logic              fd_busy;
+    logic              lane_busy;
+    logic              tb_busy;
+    logic              enc_busy;
+    logic [CountW-1:0] lane_drops;
+    logic              unused_lane_status;
+
+    // Unit status outputs kept for the debug unit; not used in the path itself.
+    assign unused_lane_status = ^{fd_busy, lane_busy, tb_busy, enc_busy, lane_drops};
+
+    amp_feeder #(
+        .Config(Config)
+    ) u_feeder (
+        .clk_i     (clk_i),
+        .rst_ni    (rst_ni),
+        .seg       (seg_fd),
+        .abort_i   (lane_abort[l]),
+        .rd        (rd[l]),
+        .strm      (lane_in),
+        .lit       (lit_tok),
+        .done_o    (fd_done[l]),
+        .done_err_o(fd_err[l]),
+        .crc_o     (fd_crc[l]),
+        .adler_o   (fd_adler[l]),
+        .bytes_o   (fd_bytes),
+        .busy_o    (fd_busy)
+    );
+
+    amp_match_lane #(
+        .Config(Config)
+    ) u_lane (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .seg         (seg_ln),
+        .strm        (lane_in),
+        .tok         (lane_tok),
+        .drop_count_o(lane_drops),
+        .bank_drops_o(bank_drops_o[l]),
+        .busy_o      (lane_busy)
+    );
+
+    logic                               blk_valid;
+    logic                               blk_ready;
+    logic                               blk_seg_end;
+    logic                               row_valid;
+    logic                               row_ready;
+    amp_pkg::amp_tok_t [         W-1:0] row_tok;
+    logic              [    CountW-1:0] row_count;
+    logic                               row_blk_end;
+    logic                               row_seg_end;
+    logic              [HistCountW-1:0] hist_rd_data;
+    logic                               unused_hist;
+
+    // The histogram read port serves the Huffman table builder, which this build does not have.
+    assign unused_hist = ^hist_rd_data;
+
+    amp_tok_buf #(
+        .Config(Config)
+    ) u_tok_buf (
+        .clk_i         (clk_i),
+        .rst_ni        (rst_ni),
+        .seg           (seg_tb),
+        .tok           (lane_tok),
+        .lit           (lit_tok),
+        .blk_valid_o   (blk_valid),
+        .blk_ready_i   (blk_ready),
+        .blk_seg_end_o (blk_seg_end),
+        .row_valid_o   (row_valid),
+        .row_ready_i   (row_ready),
+        .row_tok_o     (row_tok),
+        .row_count_o   (row_count),
+        .row_blk_end_o (row_blk_end),
+        .row_seg_end_o (row_seg_end),
+        .hist_rd_en_i  (1'b0),
+        .hist_rd_set_i (1'b0),
+        .hist_rd_addr_i('0),
+        .hist_rd_data_o(hist_rd_data),
+        .busy_o        (tb_busy)
+    );
+
+    // Trailer: the feeder's checksums are final once its done level is up; a segment's tokens
+    // exist only after the feeder took the segment, so the encoder never sees the done level of
+    // the previous segment at its trailer.
+    logic [31:0] trl_checksum;
+
+    assign trl_checksum = (seg_cmd[l].format == FmtZlib) ? fd_adler[l] : fd_crc[l];
+
+    amp_encoder #(
+        .Config(Config)
+    ) u_encoder (
+        .clk_i         (clk_i),
+        .rst_ni        (rst_ni),
+        .seg           (seg_enc),
+        .blk_valid_i   (blk_valid),
+        .blk_ready_o   (blk_ready),
+        .blk_seg_end_i (blk_seg_end),
+        .row_valid_i   (row_valid),
+        .row_ready_o   (row_ready),
+        .row_tok_i     (row_tok),
+        .row_count_i   (row_count),
+        .row_blk_end_i (row_blk_end),
+        .row_seg_end_i (row_seg_end),
+        .trl_valid_i   (fd_done[l]),
+        .trl_checksum_i(trl_checksum),
+        .trl_isize_i   (fd_bytes),
+        .wr            (wr[l]),
+        .done_valid_o  (enc_done_valid[l]),
+        .done_ready_i  (enc_done_ready[l]),
+        .done_err_o    (enc_done_err[l]),
+        .done_bytes_o  (enc_done_bytes[l]),
+        .busy_o        (enc_busy)
+    );
+  end
+
+endmodule

@@ -1,0 +1,210 @@
+// amp_encoder: encoder and bit packer of one compression lane.
+// Function: turns the token buffer's block records and token rows of a segment into the
+//   segment's compressed bytes (doc/compressed_output.rst: fixed-Huffman and stored blocks,
+//   zlib and gzip header and trailer, empty stored block at a segment end) and writes them
+//   through the lane's write-DMA requester. amp_enc_seq issues one group of W slots a cycle;
+//   amp_enc_code looks up codes and extra bits; log2(W) amp_enc_merge levels join the slots;
+//   amp_enc_pack packs the bits into DataW-bit beats.
+// Latency: a token row reaches the write data port 5 + log2(W) cycles after it is taken.
+// Throughput: one row of W tokens (fixed) or W bytes (stored) a cycle; two extra cycles per
+//   block (header, end-of-block code).
+// Handshakes: seg, blk_*, row_*, wr and done_* are AXI-style; trl_valid_i is a level that
+//   stays high once the trailer values are final. The whole pipeline advances on one enable
+//   that the output FIFO's level gives.
+module amp_encoder #(
+    parameter  int unsigned Config = amp_cfg_pkg::ConfigServer,
+    localparam int unsigned W      = amp_cfg_pkg::lane_bytes(Config),
+    localparam int unsigned CountW = $clog2(W + 1)
+) (
+    // Clock and synchronous active-low reset
+    input  logic                            clk_i,
+    input  logic                            rst_ni,
+    // Segment command
+           amp_seg_if.dst                   seg,
+    // Block records from the token buffer
+    input  logic                            blk_valid_i,
+    output logic                            blk_ready_o,
+    input  logic                            blk_seg_end_i,
+    // Token rows from the token buffer
+    input  logic                            row_valid_i,
+    output logic                            row_ready_o,
+    input  amp_pkg::amp_tok_t  [     W-1:0] row_tok_i,
+    input  logic               [CountW-1:0] row_count_i,
+    input  logic                            row_blk_end_i,
+    input  logic                            row_seg_end_i,
+    // Trailer values: Adler-32 (zlib) or CRC-32 (gzip), source length modulo 2**32
+    input  logic                            trl_valid_i,
+    input  logic               [      31:0] trl_checksum_i,
+    input  logic               [      31:0] trl_isize_i,
+    // Write-DMA requester
+           amp_wr_if.requester              wr,
+    // Segment result
+    output logic                            done_valid_o,
+    input  logic                            done_ready_i,
+    output amp_pkg::amp_err_e               done_err_o,
+    output logic               [      31:0] done_bytes_o,
+    // Status
+    output logic                            busy_o
+);
+
+  import amp_enc_pkg::*;
+
+  localparam int unsigned DataW = amp_cfg_pkg::axi_data_w(Config);
+  localparam int unsigned GrpW = W * SlotW;
+  localparam int unsigned Levels = $clog2(W);
+
+  if (!amp_cfg_pkg::config_valid(Config)) begin : gen_check_config
+    $fatal(1, "amp_encoder: unknown Config");
+  end
+  if ((1 << Levels) != W) begin : gen_check_w
+    $fatal(1, "amp_encoder: lane width must be a power of two");
+  end
+
+  logic                                                 adv;
+
+  // Sequencer
+  logic                                                 grp_valid;
+  amp_grp_kind_e                                        grp_kind;
+  amp_pkg::amp_tok_t [W-1:0]                            grp_tok;
+  logic              [W-1:0]                            grp_slot_en;
+  logic              [W-1:0][                     31:0] grp_raw_val;
+  logic              [W-1:0][amp_enc_pkg::SlotLenW-1:0] grp_raw_len;
+  logic                                                 grp_align;
+  logic                                                 grp_flush;
+
+  amp_enc_seq #(
+      .Config(Config)
+  ) u_seq (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .adv_i         (adv),
+      .seg_valid_i   (seg.valid),
+      .seg_ready_o   (seg.ready),
+      .seg_i         (seg.seg),
+      .blk_valid_i   (blk_valid_i),
+      .blk_ready_o   (blk_ready_o),
+      .blk_seg_end_i (blk_seg_end_i),
+      .row_valid_i   (row_valid_i),
+      .row_ready_o   (row_ready_o),
+      .row_tok_i     (row_tok_i),
+      .row_count_i   (row_count_i),
+      .row_blk_end_i (row_blk_end_i),
+      .row_seg_end_i (row_seg_end_i),
+      .trl_valid_i   (trl_valid_i),
+      .trl_checksum_i(trl_checksum_i),
+      .trl_isize_i   (trl_isize_i),
+      .cmd_valid_o   (wr.cmd_valid),
+      .cmd_ready_i   (wr.cmd_ready),
+      .cmd_addr_o    (wr.cmd_addr),
+      .cmd_cap_o     (wr.cmd_cap),
+      .wdone_valid_i (wr.done_valid),
+      .wdone_ready_o (wr.done_ready),
+      .wdone_err_i   (wr.done_err),
+      .wdone_bytes_i (wr.done_bytes),
+      .grp_valid_o   (grp_valid),
+      .grp_kind_o    (grp_kind),
+      .grp_tok_o     (grp_tok),
+      .grp_slot_en_o (grp_slot_en),
+      .grp_raw_val_o (grp_raw_val),
+      .grp_raw_len_o (grp_raw_len),
+      .grp_align_o   (grp_align),
+      .grp_flush_o   (grp_flush),
+      .done_valid_o  (done_valid_o),
+      .done_ready_i  (done_ready_i),
+      .done_err_o    (done_err_o),
+      .done_bytes_o  (done_bytes_o),
+      .busy_o        (busy_o)
+  );
+
+  // Code look-up
+  logic                                    code_valid;
+  logic [W-1:0][                     31:0] code_field;
+  logic [W-1:0][amp_enc_pkg::SlotLenW-1:0] code_len;
+  logic                                    code_align;
+  logic                                    code_flush;
+
+  amp_enc_code #(
+      .Slots(W)
+  ) u_code (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .adv_i       (adv),
+      .in_valid_i  (grp_valid),
+      .in_kind_i   (grp_kind),
+      .in_tok_i    (grp_tok),
+      .in_slot_en_i(grp_slot_en),
+      .in_raw_val_i(grp_raw_val),
+      .in_raw_len_i(grp_raw_len),
+      .in_align_i  (grp_align),
+      .in_flush_i  (grp_flush),
+      .out_valid_o (code_valid),
+      .out_field_o (code_field),
+      .out_len_o   (code_len),
+      .out_align_o (code_align),
+      .out_flush_o (code_flush)
+  );
+
+  // Merge tree: level l holds W >> l fields of SlotW << l bits (GrpW bits in all).
+  logic                         lvl_valid[Levels+1];
+  logic [GrpW-1:0]              lvl_bits [Levels+1];
+  logic [   W-1:0][GrpLenW-1:0] lvl_len  [Levels+1];
+  logic                         lvl_align[Levels+1];
+  logic                         lvl_flush[Levels+1];
+
+  assign lvl_valid[0] = code_valid;
+  assign lvl_bits[0]  = code_field;
+  assign lvl_align[0] = code_align;
+  assign lvl_flush[0] = code_flush;
+
+  for (genvar s = 0; s < W; s++) begin : gen_len0
+    assign lvl_len[0][s] = GrpLenW'(code_len[s]);
+  end
+
+  for (genvar l = 0; l < Levels; l++) begin : gen_level
+    localparam int unsigned Num = W >> l;
+    logic [Num/2-1:0][GrpLenW-1:0] out_len;
+
+    amp_enc_merge #(
+        .Num (Num),
+        .InW (SlotW << l),
+        .LenW(GrpLenW)
+    ) u_merge (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .adv_i      (adv),
+        .in_valid_i (lvl_valid[l]),
+        .in_field_i (lvl_bits[l]),
+        .in_len_i   (lvl_len[l][Num-1:0]),
+        .in_align_i (lvl_align[l]),
+        .in_flush_i (lvl_flush[l]),
+        .out_valid_o(lvl_valid[l+1]),
+        .out_field_o(lvl_bits[l+1]),
+        .out_len_o  (out_len),
+        .out_align_o(lvl_align[l+1]),
+        .out_flush_o(lvl_flush[l+1])
+    );
+
+    assign lvl_len[l+1] = (W * GrpLenW)'(out_len);
+  end
+
+  // Bit accumulator and output beats
+  amp_enc_pack #(
+      .GrpW (GrpW),
+      .DataW(DataW)
+  ) u_pack (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .adv_o      (adv),
+      .in_valid_i (lvl_valid[Levels]),
+      .in_bits_i  (lvl_bits[Levels]),
+      .in_len_i   (lvl_len[Levels][0]),
+      .in_align_i (lvl_align[Levels]),
+      .in_flush_i (lvl_flush[Levels]),
+      .out_valid_o(wr.dat_valid),
+      .out_ready_i(wr.dat_ready),
+      .out_data_o (wr.dat_data),
+      .out_bytes_o(wr.dat_bytes),
+      .out_last_o (wr.dat_last)
+  );
+
+endmodule

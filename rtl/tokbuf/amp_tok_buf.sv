@@ -1,0 +1,413 @@
+// amp_tok_buf: token buffer of one compression lane (doc/units/token_buffer.rst).
+// Function: packs the segment's tokens (from the match-search lane, or the feeder's literal
+//   tokens for a stored segment) into rows of W tokens in two halves of TB tokens, one
+//   amp_ram_2p each; block k of the segment fills half k mod 2 from its first row. It issues
+//   one block record per fixed block, telling whether the block is the segment's last: at the
+//   segment command when seg_len <= TB (the tokens then cut through), else when the block
+//   closes (its TB-th token, or the segment end). Rows carry their count, block end and
+//   segment end. The segment's last row is written one cycle after the lane's last beat (its
+//   count may be 0), so every segment and block end has a row that marks it.
+// Latency: a row written in cycle n is at row_valid_o in cycle n+2.
+// Throughput: one beat of up to W tokens in and one row out a cycle; the input stalls only
+//   when both halves are full (or the block-record FIFO is full).
+// Handshakes: seg, tok, lit, blk_* and row_* are AXI-style. The next segment command is taken
+//   only after the row with row_seg_end_o has been taken.
+module amp_tok_buf #(
+    parameter  int unsigned Config     = amp_cfg_pkg::ConfigServer,
+    localparam int unsigned W          = amp_cfg_pkg::lane_bytes(Config),
+    localparam int unsigned CountW     = $clog2(W + 1),
+    localparam int unsigned HistCountW = $clog2(amp_cfg_pkg::tok_buf_tokens(Config) + 2)
+) (
+    // Clock and synchronous active-low reset
+    input  logic                               clk_i,
+    input  logic                               rst_ni,
+    // Segment command
+           amp_seg_if.dst                      seg,
+    // Tokens of the match-search lane, and literal tokens of a stored segment
+           amp_tok_if.dst                      tok,
+           amp_tok_if.dst                      lit,
+    // Block records to the encoder
+    output logic                               blk_valid_o,
+    input  logic                               blk_ready_i,
+    output logic                               blk_seg_end_o,
+    // Token rows to the encoder
+    output logic                               row_valid_o,
+    input  logic                               row_ready_i,
+    output amp_pkg::amp_tok_t [         W-1:0] row_tok_o,
+    output logic              [    CountW-1:0] row_count_o,
+    output logic                               row_blk_end_o,
+    output logic                               row_seg_end_o,
+    // Histogram read port (block k counts into set k mod 2)
+    input  logic                               hist_rd_en_i,
+    input  logic                               hist_rd_set_i,
+    input  logic              [           8:0] hist_rd_addr_i,
+    output logic              [HistCountW-1:0] hist_rd_data_o,
+    // Status
+    output logic                               busy_o
+);
+
+  import amp_pkg::*;
+
+  localparam int unsigned TB = amp_cfg_pkg::tok_buf_tokens(Config);
+  localparam int unsigned Rows = TB / W;
+  localparam int unsigned RowAW = $clog2(Rows);
+  localparam int unsigned PtrW = RowAW + 1;
+  localparam int unsigned CntW = PtrW + 1;
+  localparam int unsigned RowW = W * TokW + CountW + 2;
+  localparam int unsigned InBytesW = $clog2(W * MatchLenMax + 1);
+  localparam int unsigned BufDepth = 2;
+  localparam int unsigned BufLevelW = $clog2(BufDepth + 1);
+
+  if (!amp_cfg_pkg::config_valid(Config)) begin : gen_check_config
+    $fatal(1, "amp_tok_buf: unknown Config");
+  end
+  if ((TB % W) != 0 || (1 << RowAW) != Rows) begin : gen_check_rows
+    $fatal(1, "amp_tok_buf: TB / W must be a power of two");
+  end
+
+  typedef struct packed {
+    logic              seg_end;
+    logic              blk_end;
+    logic [CountW-1:0] count;
+    amp_tok_t [W-1:0]  tok;
+  } amp_row_t;
+
+  // Writer states.
+  typedef enum logic [2:0] {
+    WrIdle,
+    WrRun,
+    WrFlush,
+    WrWaitLast,
+    WrDrain
+  } amp_wr_state_e;
+
+  amp_wr_state_e                state_q;
+  amp_wr_state_e                state_d;
+  logic                         stored_q;
+  logic                         early_q;
+  logic                         early_d;
+  logic                         blk0_q;
+  logic                         blk0_d;
+  logic          [        31:0] remain_q;
+  logic          [        31:0] remain_d;
+  amp_tok_t      [       W-1:0] stg_q;
+  amp_tok_t      [       W-1:0] stg_d;
+  logic          [  CountW-1:0] stg_cnt_q;
+  logic          [  CountW-1:0] stg_cnt_d;
+  logic          [    PtrW-1:0] wr_ptr_q;
+  logic          [    PtrW-1:0] rd_ptr_q;
+  logic          [    CntW-1:0] row_cnt_q;
+  logic                         seg_fire;
+  logic                         seg_end_out;
+
+  // Selected token input.
+  logic                         in_valid;
+  logic                         in_ready;
+  amp_tok_t      [       W-1:0] in_tok;
+  logic          [  CountW-1:0] in_count;
+  logic          [InBytesW-1:0] in_bytes;
+  logic                         in_last;
+  logic                         in_fire;
+
+  always_comb begin
+    in_valid  = stored_q ? lit.valid : tok.valid;
+    in_tok    = stored_q ? lit.tok : tok.tok;
+    in_count  = stored_q ? lit.count : tok.count;
+    in_bytes  = stored_q ? lit.in_bytes : tok.in_bytes;
+    in_last   = stored_q ? lit.last : tok.last;
+    tok.ready = !stored_q && in_ready;
+    lit.ready = stored_q && in_ready;
+    in_fire   = in_valid && in_ready;
+  end
+
+  // Staged tokens followed by the beat's tokens.
+  logic     [CountW:0] total;
+  amp_tok_t [ 2*W-1:0] joined;
+  logic                row_full;
+  logic     [CountW:0] rest_cnt;
+  logic                half_end;
+  logic                more;
+  logic                final_blk;
+
+  always_comb begin
+    total = (CountW + 1)'(stg_cnt_q) + (CountW + 1)'(in_count);
+    for (int unsigned i = 0; i < 2 * W; i++) begin
+      joined[i] = '0;
+      if (i < W && (CountW + 1)'(i) < (CountW + 1)'(stg_cnt_q)) begin
+        joined[i] = stg_q[i];
+      end else if ((CountW + 1)'(i) < total) begin
+        joined[i] = in_tok[(CountW+1)'(i)-(CountW+1)'(stg_cnt_q)];
+      end
+    end
+    row_full  = (total >= (CountW + 1)'(W));
+    rest_cnt  = row_full ? total - (CountW + 1)'(W) : total;
+    half_end  = (wr_ptr_q[RowAW-1:0] == RowAW'(Rows - 1));
+    more      = (rest_cnt != '0);
+    final_blk = !more && (in_last || (32'(in_bytes) == remain_q));
+  end
+
+  // Row write, record push and next writer state.
+  logic     ram_wr_en;
+  amp_row_t ram_wr_row;
+  logic     rec_push;
+  logic     rec_seg_end;
+  logic     rec_ready;
+  logic     row_cnt_full;
+
+  always_comb begin
+    row_cnt_full = (row_cnt_q == CntW'(2 * Rows));
+    state_d      = state_q;
+    early_d      = early_q;
+    blk0_d       = blk0_q;
+    remain_d     = remain_q;
+    stg_d        = stg_q;
+    stg_cnt_d    = stg_cnt_q;
+    in_ready     = 1'b0;
+    ram_wr_en    = 1'b0;
+    ram_wr_row   = '0;
+    rec_push     = 1'b0;
+    rec_seg_end  = 1'b0;
+    seg.ready    = 1'b0;
+    unique case (state_q)
+      // Wait for a segment command; block 0's record goes out at once when it is the last.
+      WrIdle: begin
+        seg.ready = rec_ready;
+        if (seg.valid && rec_ready) begin
+          early_d   = (seg.seg.seg_len <= 32'(TB));
+          blk0_d    = 1'b1;
+          remain_d  = seg.seg.seg_len;
+          stg_cnt_d = '0;
+          rec_push  = (seg.seg.huff != HuffStored) && (seg.seg.seg_len <= 32'(TB));
+          rec_seg_end = 1'b1;
+          state_d   = WrRun;
+        end
+      end
+      // Take beats; write a row whenever W tokens are joined.
+      WrRun: begin
+        in_ready = !row_cnt_full && rec_ready;
+        ram_wr_row.tok = joined[W-1:0];
+        ram_wr_row.count = CountW'(W);
+        if (in_fire) begin
+          remain_d = remain_q - 32'(in_bytes);
+          for (int unsigned i = 0; i < W; i++) begin
+            stg_d[i] = row_full ? joined[W+i] : joined[i];
+          end
+          stg_cnt_d = CountW'(rest_cnt);
+          if (row_full) begin
+            ram_wr_en = 1'b1;
+            if (half_end) begin
+              ram_wr_row.blk_end = 1'b1;
+              ram_wr_row.seg_end = final_blk;
+              rec_push           = !stored_q && !(blk0_q && early_q);
+              rec_seg_end        = final_blk;
+              blk0_d             = 1'b0;
+            end
+          end
+          if (row_full && half_end && final_blk) begin
+            state_d = in_last ? WrDrain : WrWaitLast;
+          end else if (in_last) begin
+            state_d = WrFlush;
+          end
+        end
+      end
+      // Last row of the segment (its count may be 0): block end and segment end.
+      WrFlush: begin
+        ram_wr_row.tok     = stg_q;
+        ram_wr_row.count   = stg_cnt_q;
+        ram_wr_row.blk_end = 1'b1;
+        ram_wr_row.seg_end = 1'b1;
+        rec_seg_end        = 1'b1;
+        if (!row_cnt_full && rec_ready) begin
+          ram_wr_en = 1'b1;
+          // The record of a block other than an early block 0 goes out when the block closes.
+          rec_push  = !stored_q && !(blk0_q && early_q);
+          state_d   = WrDrain;
+        end
+      end
+      // The last block closed at a full half: take the lane's remaining (empty) beats.
+      WrWaitLast: begin
+        in_ready = 1'b1;
+        if (in_fire && in_last) state_d = WrDrain;
+      end
+      // Wait until the encoder has taken the segment's last row.
+      WrDrain: begin
+        if (seg_end_out) state_d = WrIdle;
+      end
+      default: state_d = WrIdle;
+    endcase
+  end
+
+  always_comb begin
+    seg_fire    = seg.valid && seg.ready;
+    seg_end_out = row_valid_o && row_ready_i && row_seg_end_o;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      state_q   <= WrIdle;
+      early_q   <= 1'b0;
+      blk0_q    <= 1'b0;
+      remain_q  <= '0;
+      stg_cnt_q <= '0;
+      stored_q  <= 1'b0;
+    end else begin
+      state_q   <= state_d;
+      early_q   <= early_d;
+      blk0_q    <= blk0_d;
+      remain_q  <= remain_d;
+      stg_cnt_q <= stg_cnt_d;
+      if (seg_fire) stored_q <= (seg.seg.huff == HuffStored);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (in_fire) stg_q <= stg_d;
+  end
+
+  // Block records (at most one per half is outstanding).
+  logic       unused_rec_level;
+  logic [1:0] rec_level;
+
+  amp_fifo_sync #(
+      .Width(1),
+      .Depth(2)
+  ) u_rec_fifo (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .wr_valid_i(rec_push),
+      .wr_ready_o(rec_ready),
+      .wr_data_i (rec_seg_end),
+      .rd_valid_o(blk_valid_o),
+      .rd_ready_i(blk_ready_i),
+      .rd_data_o (blk_seg_end_o),
+      .level_o   (rec_level)
+  );
+
+  assign unused_rec_level = ^rec_level;
+
+  // Histograms: token i of an accepted beat belongs to the current half, or to the next one
+  // when the beat closes the half and the token is past the row. A set is cleared when its
+  // block opens: set 0 at the segment command, the next set when a block closes as not last.
+  logic [W-1:0] hist_en;
+  logic [W-1:0] hist_set;
+  logic         hist_clr;
+  logic         hist_clr_set;
+  logic         cur_half;
+
+  always_comb begin
+    cur_half = wr_ptr_q[RowAW];
+    for (int unsigned i = 0; i < W; i++) begin
+      hist_en[i]  = (CountW'(i) < in_count);
+      hist_set[i] = cur_half;
+      if (row_full && half_end && ((CountW + 1)'(stg_cnt_q) + (CountW + 1)'(i) >=
+                                   (CountW + 1)'(W))) begin
+        hist_set[i] = !cur_half;
+      end
+    end
+    hist_clr = seg_fire || ((state_q == WrRun) && in_fire && row_full && half_end && !final_blk);
+    hist_clr_set = seg_fire ? 1'b0 : !cur_half;
+  end
+
+  amp_tok_hist #(
+      .Config(Config)
+  ) u_hist (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (in_fire && !stored_q && (state_q == WrRun)),
+      .in_tok_i   (in_tok),
+      .in_en_i    (hist_en),
+      .in_set_i   (hist_set),
+      .clr_valid_i(hist_clr),
+      .clr_set_i  (hist_clr_set),
+      .rd_en_i    (hist_rd_en_i),
+      .rd_set_i   (hist_rd_set_i),
+      .rd_addr_i  (hist_rd_addr_i),
+      .rd_data_o  (hist_rd_data_o)
+  );
+
+  // ---------------------------------------------------------------------------------------------
+  // Row storage: two halves, and the read side with a two-row output buffer.
+  // ---------------------------------------------------------------------------------------------
+  logic                           ram_rd_en;
+  logic                           rd_half_q;
+  logic                           rd_inflight_q;
+  logic [          1:0][RowW-1:0] ram_rd_data;
+  logic [BufLevelW-1:0]           buf_level;
+  logic [  BufLevelW:0]           buf_used;
+  logic                           row_pop;
+  logic                           unused_buf_ready;
+
+  for (genvar h = 0; h < 2; h++) begin : gen_half
+    amp_ram_2p #(
+        .Words(Rows),
+        .DataW(RowW)
+    ) u_ram (
+        .clk_i    (clk_i),
+        .rd_en_i  (ram_rd_en && (rd_ptr_q[RowAW] == 1'(h))),
+        .rd_addr_i(rd_ptr_q[RowAW-1:0]),
+        .rd_data_o(ram_rd_data[h]),
+        .wr_en_i  (ram_wr_en && (wr_ptr_q[RowAW] == 1'(h))),
+        .wr_addr_i(wr_ptr_q[RowAW-1:0]),
+        .wr_data_i(ram_wr_row)
+    );
+  end
+
+  // A row is read only when the row counter (updated the cycle after a write) shows it, so a
+  // row is never read in the cycle it is written.
+  always_comb begin
+    row_pop   = row_valid_o && row_ready_i;
+    buf_used  = (BufLevelW + 1)'(buf_level) + (BufLevelW + 1)'(rd_inflight_q);
+    ram_rd_en = (row_cnt_q != '0) && ((buf_used < (BufLevelW + 1)'(BufDepth)) || row_pop);
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      wr_ptr_q      <= '0;
+      rd_ptr_q      <= '0;
+      row_cnt_q     <= '0;
+      rd_inflight_q <= 1'b0;
+      rd_half_q     <= 1'b0;
+    end else begin
+      rd_inflight_q <= ram_rd_en;
+      if (ram_rd_en) rd_half_q <= rd_ptr_q[RowAW];
+      if (seg_fire) begin
+        wr_ptr_q <= '0;
+        rd_ptr_q <= '0;
+      end else begin
+        if (ram_wr_en) wr_ptr_q <= wr_ptr_q + 1'b1;
+        if (ram_rd_en) rd_ptr_q <= rd_ptr_q + 1'b1;
+      end
+      if (ram_wr_en && !ram_rd_en) begin
+        row_cnt_q <= row_cnt_q + 1'b1;
+      end else if (ram_rd_en && !ram_wr_en) begin
+        row_cnt_q <= row_cnt_q - 1'b1;
+      end
+    end
+  end
+
+  amp_row_t out_row;
+
+  amp_fifo_sync #(
+      .Width(RowW),
+      .Depth(BufDepth)
+  ) u_out_buf (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .wr_valid_i(rd_inflight_q),
+      .wr_ready_o(unused_buf_ready),
+      .wr_data_i (ram_rd_data[rd_half_q]),
+      .rd_valid_o(row_valid_o),
+      .rd_ready_i(row_ready_i),
+      .rd_data_o (out_row),
+      .level_o   (buf_level)
+  );
+
+  always_comb begin
+    row_tok_o     = out_row.tok;
+    row_count_o   = out_row.count;
+    row_blk_end_o = out_row.blk_end;
+    row_seg_end_o = out_row.seg_end;
+    busy_o        = (state_q != WrIdle);
+  end
+
+endmodule
