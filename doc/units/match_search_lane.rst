@@ -1,0 +1,193 @@
+Match-search lane
+=================
+
+``rtl/lane/amp_match_lane.sv`` and its sub-modules turn one segment's bytes, ``W`` a cycle, into
+the segment's LZ77 tokens exactly as ``doc/compressed_output.rst`` defines them. This page
+covers the search half (hashing, hash table, candidate compare); ``match_selector.rst`` covers
+the selector and the history buffer, which sit in the same lane.
+
+Notation as in ``compressed_output.rst``: ``W`` bytes a window (8 server, 4 bring-up), ``NB``
+banks (16, 4), ``HE`` buckets (4096, 512), ``R = HE / NB`` rows a bank (256, 128), ``WIN``
+window (32768, 4096). Window ``k`` holds positions ``kW .. kW+W-1``.
+
+Function
+--------
+
+* Hash every position ``q`` of a window with ``q + 3 <= E`` (the multiplicative hash of the
+  definition), giving bank ``b`` and row ``r``.
+* Per bank, the lowest hashed position of the window that maps to it owns it; every other
+  position of that bank is dropped and counted.
+* Each owner reads its bucket and inserts itself, in one cycle per window for all banks.
+* Compare both slots of each bucket with the owner's bytes and return the best candidate's
+  length and distance to each position (``len(q)``, ``dist(q)``).
+* Pass the window's lengths, distances and bytes to the selector.
+
+Interfaces
+----------
+
+=================== =============================================================================
+Port                Meaning
+=================== =============================================================================
+``clk_i, rst_ni``   core clock, synchronous active-low reset
+``seg``             ``amp_seg_if.dst``: segment command; the lane uses ``level`` and ``prime_len``
+``strm``            ``amp_strm_if.dst #(W)``: the segment's ``P + S`` bytes from the first priming
+                    byte, one window a beat, every beat full but the last (``last`` set, with its
+                    byte count; a beat of 0 bytes is allowed there). ``user[0]`` is not used: the
+                    lane counts positions and takes ``P`` from ``prime_len``
+``tok``             ``amp_tok_if.src #(W)``: the selected tokens in order, ``count`` per beat,
+                    ``in_bytes`` (sum of the beat's token lengths, a literal counting 1),
+                    ``last`` on the segment's final beat (it may carry 0 tokens)
+``drop_count_o``    positions dropped by bank conflicts in this cycle (0 to ``W - 1``)
+``bank_drops_o``    running 32-bit count of dropped positions, wraps, cleared by reset only
+``busy_o``          a segment is open or tokens are still in the lane
+=================== =============================================================================
+
+The lane takes a segment command only when it is idle (the previous segment's last beat has
+left the selector), so the segment's parameters are held in registers for the whole segment.
+Beats with no token are not sent, except the final one, which always is.
+
+Pipeline
+--------
+
+One window enters every cycle. Every stage register has the lane-wide enable ``adv``; a
+stage that holds no window carries a cleared valid bit.
+
+.. code-block:: text
+
+   strm -> F -> H1 -> H2 -> A -> T -> C1 -> C2 -> C3 -> S0 -> S1 -> S2 -> S3 -> S4 -> S5 -> tok
+                                |                                   |                 (FIFO)
+                        NB x 2 bucket RAMs                   history RAM (2 banks)
+                        live / newest flops                  last 2 windows (flops)
+
+   F .. C3: this page; S0 .. S5 and the history: match_selector.rst
+
+======= =========================================================================================
+Stage   Work in one 2 ns cycle
+======= =========================================================================================
+F       input register: a three-window shift register (windows ``k``, ``k+1``, ``k+2``) with a
+        valid bit per byte (byte valid = position below ``E``; bytes at or past ``E`` are 0x00).
+        Window ``k`` becomes a job when window ``k+2`` arrives, or during the three drain steps
+        after the ``last`` beat (the third drain step makes an end marker)
+H1      for each of the ``W`` positions: ``x = in[q] | in[q+1] << 8 | in[q+2] << 16``; three
+        products of one byte by ``0x9E3779B1``, each cut to the bits that reach bit 31 after
+        its shift by 0, 8, 16 (8 x 32-bit, 8 x 24-bit, 8 x 16-bit constant multiplies)
+H2      32-bit sum of the three products; ``h`` = top ``log2(HE)`` bits; bank = low
+        ``log2(NB)`` bits of ``h``, row = the rest; hashed = byte ``q + 2`` valid
+A       owner selection: for each bank a priority encoder over the ``W`` positions (lowest
+        hashed position wins); dropped = hashed and not owner; drop count (popcount).
+        Bank-indexed steering: each bank's request (valid, row, position, the owner's
+        ``2W + 1`` bytes and their valid bits) is a ``W``:1 multiplexer selected by that
+        bank's owner one-hot; each position keeps its bank number and owner flag for C3
+T       table access: each bank reads both ways at its row and writes one way at the same row
+        in the same cycle (next section); the row's live and newest bits are read and updated
+C1      per bank and way: ``2W + 1`` byte compares of the stored bytes with the owner's
+        bytes (each gated by the owner byte's valid bit); 20-bit distance ``d = q - c``
+C2      per bank and way: leading-equal count over ``W`` bytes (``len``) and over ``2W + 1``
+        bytes (``len2``); candidate = slot valid and ``d <= WIN``; best slot: greater
+        ``len``, slot 0 on a tie; lengths below 3 give 0; ``mlen = len2`` when ``len = W``
+        else ``len``; ``ext = (len2 = 2W + 1)``
+C3      return to positions: a position that owns bank ``b`` takes bank ``b``'s result (an
+        ``NB``:1 multiplexer on the position's bank number), any other position gets length 0
+======= =========================================================================================
+
+Latency, counted by stage with windows back to back and no stall: window ``k`` becomes a job
+in the cycle after the beat of window ``k+2`` is taken (the compare needs ``2W + 1`` bytes from
+each position); its results leave C3 7 cycles later; the selector holds it one more cycle for
+window ``k+1`` and adds 5 stages and the output FIFO (``match_selector.rst``). So the tokens of
+window ``k`` are on ``tok`` 15 cycles after the beat of window ``k+2`` is taken, and the tokens
+of the segment's last window 17 cycles after the ``last`` beat is taken (three drain steps).
+
+Throughput: one window (``W`` bytes) a cycle whenever ``strm.valid`` is high and the output is
+not stalled; no stage ever holds back a window for a conflict (conflicts drop positions, as
+the definition says).
+
+Hash table: double banks, read and write in one cycle
+-----------------------------------------------------
+
+Each of the ``NB`` banks is doubled: a bucket's two slots are kept in two separate RAMs of the
+bank (way 0 and way 1), each an ``amp_ram_2p`` (one read port, one write port) of ``R`` words
+of ``1 + 20 + (2W+1)*8`` bits (valid, position, ``2W + 1`` bytes). Two flop bits per row,
+outside the RAMs, complete the bucket: ``live`` (the row has been written in this segment) and
+``newest`` (which way holds slot 0).
+
+In stage T each bank with an owner does, in the same cycle, at the owner's row ``r``:
+
+* read both ways at ``r`` (the data arrive in C1), and register ``live[r]`` and
+  ``newest[r]``: slot 0 is way ``newest[r]``, slot 1 the other; both are invalid when
+  ``live[r]`` is 0;
+* write the new slot ``(1, q, in[q .. q+2W])`` into the way that does not hold slot 0 (the
+  older slot, which the insertion discards), make that way ``newest[r]`` and set
+  ``live[r] = 1``. A row that was not live takes the new slot in way 1 and valid 0 in way 0,
+  both in the same cycle (each way has its own write port).
+
+The insertion thus never needs the data it reads: which way to overwrite comes from the
+``newest`` flop, not from the RAM. The read of the row and the write of the same row issue
+together; ``amp_ram_2p`` returns the old word on a same-cycle read and write, which is exactly
+the bucket "as it stood after all insertions of earlier windows (never of its own window)".
+The next window's read, one cycle later, already sees the write, so no bucket write is ever in
+flight when a later window reads: the forwarding path that a read-modify-write table would
+need (read in one cycle, write after the compare) does not exist here. The ``newest`` and
+``live`` flops are written at the same clock edge and read by the next window's T stage.
+Each RAM sees one read and one write a cycle at the core clock; no RAM runs at a double-speed
+clock and no RAM is both read and written through one port.
+
+Writes are steered bank-indexed: each bank takes its one request from stage A (a ``W``:1
+multiplexer per bank, selected by the bank's owner one-hot), so there is no
+position-to-bank crossbar of ``W`` write requests. The compare also runs per bank (C1, C2),
+beside the RAM that produced the data; only a few result bits travel back to positions (C3).
+
+Table clear. The ``live`` bits are cleared in the cycle the lane takes a segment command;
+nothing else is cleared. The clear takes one cycle and is fully overlapped with the segment
+start: the first table access of the segment comes at least 6 cycles later (three beats into
+F, then H1, H2, A). There is no row sweep, because a row that is not live reads as empty and
+its first insertion writes both ways. The flops cost ``2 * HE`` bits a lane (8192 server, 1024
+bring-up) against a sweep of ``R`` cycles (256, 128) per segment that would otherwise have to
+precede, or be hidden before, the first access.
+
+Why ``2W + 1`` bytes a slot. The definition compares ``W`` bytes; the extra ``W + 1`` bytes give
+the first ``W + 1`` bytes of the extension of a full-window match without the history buffer.
+The selector then learns a match's distance two windows before its first history compare is
+due, so the history read address comes from a register and never from the selector's loop
+logic (``match_selector.rst``), and the first history compare of a match never falls on offset
+0 of a window, which keeps every beat within ``W`` tokens. Tokens are unchanged: ``len`` and
+the slot choice use only the first ``W`` bytes, and ``mlen`` is the definition's extension
+loop carried over the next ``W + 1`` bytes, which are the same input bytes the history would
+return (stored bytes at or past ``E`` are 0x00 and never compared, as the owner byte's valid
+bit gates each compare).
+
+Hazards
+-------
+
+* Two owners of one bucket in one window cannot happen: they would own the same bank.
+* Owners of the same bucket in consecutive windows: the later reads after the earlier write
+  (previous section). Windows separated by bubbles or stalls behave the same: the RAM holds
+  its read data while not read, and no stage moves without ``adv``.
+* Stall: ``adv`` is low when the output FIFO holds 3 or more of its 4 beats; no RAM is read or
+  written and no register loads while ``adv`` is low, so the tokens do not depend on
+  back-pressure. ``adv`` comes from the FIFO's level register, so ``tok.ready`` has no
+  combinational path into the lane.
+* Positions are 20 bits: ``P + S <= 32768 + 524288 < 2**20``.
+
+RAMs and ASAP7 mapping
+----------------------
+
+* Bucket ways, server: 32 RAMs of 256 x 157 (two per bank), each 6 ``fakeregfile_128x64``
+  (2 rows, 3 columns): 192 macros.
+* Bucket ways, bring-up: 8 RAMs of 128 x 93 (two per bank), each 2 ``fakeregfile_128x64``
+  (1 row, 2 columns): 16 macros.
+* History (selector), server: 2 RAMs of 2048 x 64, each 16 ``fakeregfile_128x64``: 32 macros.
+* History (selector), bring-up: 2 RAMs of 512 x 32, each 4 ``fakeregfile_128x64`` (32 of 64
+  bits used): 8 macros.
+* ``live`` and ``newest``: 2 x 4096 flops a lane (server), 2 x 512 (bring-up).
+
+The wrapper picks the shape with the least macro area among those within its 64-macro limit.
+All table RAMs need one read and one write a cycle, so they use the one-read one-write
+``fakeregfile`` macros.
+
+Definition notes
+----------------
+
+* A position that owns a bank but has no candidate, or whose bank is dropped, gets length 0;
+  the bank-drop count includes priming positions (they are hashed).
+* ``E`` is taken from the input stream (bytes received up to the ``last`` beat), so a
+  segment shortened by an abort ends where its input ends.

@@ -1,0 +1,128 @@
+// amp_lane_bank_arb: per-bank owner selection and bank-indexed request steering (stage A).
+// Function: for each bank, the lowest hashed position of the window with that bank owns it;
+//   the other hashed positions of the bank are dropped and counted. Each bank's request (row,
+//   position, the owner's 2W+1 bytes and their valid bits) is a W:1 multiplexer selected by the
+//   bank's owner one-hot, so no position-to-bank crossbar exists. Each position keeps its bank
+//   number and an owner flag for the return of the results.
+// Latency: one cycle. Handshakes: none; the registers load when adv_i is high.
+module amp_lane_bank_arb #(
+    parameter int unsigned Config = amp_cfg_pkg::ConfigServer,
+    localparam int unsigned W = amp_cfg_pkg::lane_bytes(Config),
+    localparam int unsigned NB = amp_cfg_pkg::hash_banks(Config),
+    localparam int unsigned HE = amp_cfg_pkg::hash_entries(Config),
+    localparam int unsigned BankW = $clog2(NB),
+    localparam int unsigned RowW = $clog2(HE) - BankW,
+    localparam int unsigned PosW = 20,
+    localparam int unsigned DropW = $clog2(W + 1),
+    localparam int unsigned OffW = $clog2(W),
+    localparam int unsigned SlotBytes = 2 * W + 1
+) (
+    // Clock and synchronous active-low reset
+    input  logic                                 clk_i,
+    input  logic                                 rst_ni,
+    // Lane-wide pipeline enable
+    input  logic                                 adv_i,
+    // Hashed window: hash results, position of offset 0, bytes of windows k .. k+2
+    input  logic                                 job_valid_i,
+    input  logic [    W-1:0]                     hashed_i,
+    input  logic [    W-1:0][    BankW-1:0]      bank_i,
+    input  logic [    W-1:0][     RowW-1:0]      row_i,
+    input  logic [ PosW-1:0]                     base_pos_i,    // multiple of W
+    input  logic [  3*W-1:0][          7:0]      ctx_i,
+    input  logic [  3*W-1:0]                     ctx_valid_i,
+    // Bank requests (registered)
+    output logic [   NB-1:0]                     req_o,
+    output logic [   NB-1:0][     RowW-1:0]      req_row_o,
+    output logic [   NB-1:0][     PosW-1:0]      req_pos_o,
+    output logic [   NB-1:0][SlotBytes-1:0][7:0] req_bytes_o,
+    output logic [   NB-1:0][SlotBytes-1:0]      req_bvalid_o,
+    // Per position: owner flag and bank (registered), for the result return
+    output logic [    W-1:0]                     own_o,
+    output logic [    W-1:0][    BankW-1:0]      own_bank_o,
+    // Positions dropped in this window (registered, 0 when no window)
+    output logic [DropW-1:0]                     drop_count_o
+);
+
+  // Owner one-hot per bank: position p owns bank b when it hashes to b and no lower hashed
+  // position does.
+  logic [NB-1:0][W-1:0] hit;
+  logic [NB-1:0][W-1:0] owner;
+  logic [NB-1:0]        taken;
+
+  always_comb begin
+    for (int unsigned b = 0; b < NB; b++) begin
+      taken[b] = 1'b0;
+      for (int unsigned p = 0; p < W; p++) begin
+        hit[b][p]   = job_valid_i && hashed_i[p] && (bank_i[p] == BankW'(b));
+        owner[b][p] = hit[b][p] && !taken[b];
+        taken[b]    = taken[b] || hit[b][p];
+      end
+    end
+  end
+
+  // Per position: owner flag and drop count
+  logic [    W-1:0] own_d;
+  logic [    W-1:0] drop_d;
+  logic [DropW-1:0] drop_count_d;
+
+  always_comb begin
+    own_d = '0;
+    for (int unsigned b = 0; b < NB; b++) begin
+      own_d = own_d | owner[b];
+    end
+    drop_d       = (job_valid_i ? hashed_i : '0) & ~own_d;
+    drop_count_d = '0;
+    for (int unsigned p = 0; p < W; p++) begin
+      drop_count_d = drop_count_d + DropW'(drop_d[p]);
+    end
+  end
+
+  // Bank-indexed steering: AND-OR of the positions' fields under each bank's owner one-hot
+  logic [NB-1:0][     RowW-1:0]      row_d;
+  logic [NB-1:0][     PosW-1:0]      pos_d;
+  logic [NB-1:0][SlotBytes-1:0][7:0] bytes_d;
+  logic [NB-1:0][SlotBytes-1:0]      bvalid_d;
+
+  always_comb begin
+    for (int unsigned b = 0; b < NB; b++) begin
+      row_d[b]    = '0;
+      pos_d[b]    = '0;
+      bytes_d[b]  = '0;
+      bvalid_d[b] = '0;
+      for (int unsigned p = 0; p < W; p++) begin
+        if (owner[b][p]) begin
+          row_d[b]    = row_d[b] | row_i[p];
+          pos_d[b]    = pos_d[b] | {base_pos_i[PosW-1:OffW], OffW'(p)};
+          bytes_d[b]  = bytes_d[b] | ctx_i[p+:SlotBytes];
+          bvalid_d[b] = bvalid_d[b] | ctx_valid_i[p+:SlotBytes];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      req_o        <= '0;
+      drop_count_o <= '0;
+    end else if (adv_i) begin
+      req_o        <= taken;
+      drop_count_o <= drop_count_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (adv_i) begin
+      req_row_o    <= row_d;
+      req_pos_o    <= pos_d;
+      req_bytes_o  <= bytes_d;
+      req_bvalid_o <= bvalid_d;
+      own_o        <= own_d;
+      own_bank_o   <= bank_i;
+    end
+  end
+
+  // Window positions are multiples of W: the low bits of the base are zero.
+  logic unused_base;
+  assign unused_base = ^base_pos_i[OffW-1:0];
+
+endmodule

@@ -1,0 +1,139 @@
+// amp_lane_table: hash table of one lane, NB banks of R rows, each bank two ways (stage T).
+// Function: a bucket's slots live in two one-read one-write RAMs (ways) of a bank; the flops
+//   live[r] (row written in this segment) and newest[r] (way holding slot 0) complete it. A
+//   bank request reads both ways at its row and, in the same cycle, writes the new slot
+//   {1, pos, bytes} into the older way (and valid 0 into the other way when the row was not
+//   live). The RAM returns the old word for a same-cycle read and write of one address, so the
+//   read sees the bucket before this window's insertion and the next window sees it after:
+//   no write is ever in flight when a later window reads. clear_i empties the table in one
+//   cycle (all live bits cleared).
+// Latency: way data, slot order and the request's owner fields are valid one cycle after the
+//   request (RAM read latency); they hold while adv_i is low.
+// Handshakes: none; RAMs are accessed and registers load only when adv_i is high.
+module amp_lane_table #(
+    parameter int unsigned Config = amp_cfg_pkg::ConfigServer,
+    localparam int unsigned W = amp_cfg_pkg::lane_bytes(Config),
+    localparam int unsigned NB = amp_cfg_pkg::hash_banks(Config),
+    localparam int unsigned HE = amp_cfg_pkg::hash_entries(Config),
+    localparam int unsigned BankW = $clog2(NB),
+    localparam int unsigned RowW = $clog2(HE) - BankW,
+    localparam int unsigned Rows = HE / NB,
+    localparam int unsigned PosW = 20,
+    localparam int unsigned SlotBytes = 2 * W + 1,
+    localparam int unsigned SlotW = 1 + PosW + SlotBytes * 8
+) (
+    // Clock and synchronous active-low reset
+    input  logic                                    clk_i,
+    input  logic                                    rst_ni,
+    // Lane-wide pipeline enable
+    input  logic                                    adv_i,
+    // Segment start: empty the table
+    input  logic                                    clear_i,
+    // Bank requests from the owner selection
+    input  logic [NB-1:0]                           req_i,
+    input  logic [NB-1:0][     RowW-1:0]            req_row_i,
+    input  logic [NB-1:0][     PosW-1:0]            req_pos_i,
+    input  logic [NB-1:0][SlotBytes-1:0][      7:0] req_bytes_i,
+    input  logic [NB-1:0][SlotBytes-1:0]            req_bvalid_i,
+    // Bucket read results, one cycle later: ways as stored, slot order, owner fields
+    output logic [NB-1:0]                           rd_req_o,
+    output logic [NB-1:0]                           rd_live_o,
+    output logic [NB-1:0]                           rd_newest_o,
+    output logic [NB-1:0][          1:0][SlotW-1:0] rd_way_o,
+    output logic [NB-1:0][     PosW-1:0]            rd_pos_o,
+    output logic [NB-1:0][SlotBytes-1:0][      7:0] rd_bytes_o,
+    output logic [NB-1:0][SlotBytes-1:0]            rd_bvalid_o
+);
+
+  if (Rows < 2 || (Rows & (Rows - 1)) != 0) begin : gen_check_rows
+    $fatal(1, "amp_lane_table: HE / NB must be a power of two of at least 2");
+  end
+
+  for (genvar b = 0; b < NB; b++) begin : gen_bank
+    logic [ Rows-1:0]            live_q;
+    logic [ Rows-1:0]            newest_q;
+    logic                        access;
+    logic                        row_live;
+    logic                        row_newest;
+    logic                        new_way;
+    logic [      1:0]            way_we;
+    logic [      1:0][SlotW-1:0] way_wdata;
+    logic [SlotW-1:0]            slot_new;
+
+    // Row state of the requested row; the way to overwrite is the one not holding slot 0,
+    // way 1 for a row not yet live (its other way is then written invalid).
+    always_comb begin
+      access     = adv_i && req_i[b];
+      row_live   = live_q[req_row_i[b]];
+      row_newest = newest_q[req_row_i[b]];
+      new_way    = row_live ? !row_newest : 1'b1;
+      slot_new   = {1'b1, req_pos_i[b], req_bytes_i[b]};
+    end
+
+    always_comb begin
+      for (int unsigned w = 0; w < 2; w++) begin
+        way_we[w]    = access && ((new_way == w[0]) || !row_live);
+        way_wdata[w] = (new_way == w[0]) ? slot_new : '0;
+      end
+    end
+
+    // Live bits: control state, reset and cleared at each segment start. Newest-way bits:
+    // meaningful only for live rows, so not reset.
+    logic [Rows-1:0] live_d;
+    logic [Rows-1:0] newest_d;
+    logic [Rows-1:0] row_onehot;
+
+    always_comb begin
+      row_onehot = Rows'(1) << req_row_i[b];
+      live_d     = clear_i ? '0 : (live_q | (access ? row_onehot : '0));
+      newest_d   = (newest_q & ~row_onehot) | (new_way ? row_onehot : '0);
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (!rst_ni) begin
+        live_q <= '0;
+      end else begin
+        live_q <= live_d;
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (access) newest_q <= newest_d;
+    end
+
+    for (genvar w = 0; w < 2; w++) begin : gen_way
+      amp_ram_2p #(
+          .Words(Rows),
+          .DataW(SlotW)
+      ) u_way_ram (
+          .clk_i    (clk_i),
+          .rd_en_i  (access),
+          .rd_addr_i(req_row_i[b]),
+          .rd_data_o(rd_way_o[b][w]),
+          .wr_en_i  (way_we[w]),
+          .wr_addr_i(req_row_i[b]),
+          .wr_data_i(way_wdata[w])
+      );
+    end
+
+    // Fields that travel beside the read data
+    always_ff @(posedge clk_i) begin
+      if (!rst_ni) begin
+        rd_req_o[b] <= 1'b0;
+      end else if (adv_i) begin
+        rd_req_o[b] <= req_i[b];
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (adv_i) begin
+        rd_live_o[b]   <= row_live;
+        rd_newest_o[b] <= row_live && row_newest;
+        rd_pos_o[b]    <= req_pos_i[b];
+        rd_bytes_o[b]  <= req_bytes_i[b];
+        rd_bvalid_o[b] <= req_bvalid_i[b];
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,493 @@
+// amp_match_lane: match-search lane and match selector of one compression lane.
+// Function: takes a segment's P + S bytes, one window of W bytes a beat, and emits its LZ77
+//   tokens as doc/compressed_output.rst defines them: hash of every position (amp_lane_hash),
+//   per-bank owner selection and bank-indexed steering (amp_lane_bank_arb), two-way bucket
+//   RAMs read and written in one cycle (amp_lane_table), candidate compare (amp_lane_compare),
+//   selection with lazy evaluation and extension through the history (amp_match_sel,
+//   amp_lane_history). The table is emptied in the cycle the segment command is taken.
+// Latency: window k's tokens are on tok 15 cycles after the beat of window k+2 is taken; the
+//   last window's tokens 17 cycles after the last beat is taken (three drain steps).
+// Throughput: one window a cycle. Handshakes: seg, strm and tok are AXI-style. A lane-wide
+//   enable stalls every stage when the 4-beat output FIFO holds 3 beats, so tok.ready only
+//   delays the tokens and never changes them. seg is taken only when the lane is idle.
+module amp_match_lane #(
+    parameter int unsigned Config = amp_cfg_pkg::ConfigServer,
+    localparam int unsigned W = amp_cfg_pkg::lane_bytes(Config),
+    localparam int unsigned DropW = $clog2(W + 1)
+) (
+    // Clock and synchronous active-low reset
+    input  logic                       clk_i,
+    input  logic                       rst_ni,
+    // Segment command
+           amp_seg_if.dst              seg,
+    // Input bytes, one window a beat (priming bytes first)
+           amp_strm_if.dst             strm,
+    // Selected tokens
+           amp_tok_if.src              tok,
+    // Bank-conflict drops: this cycle's count and the running count (wraps, reset only)
+    output logic           [DropW-1:0] drop_count_o,
+    output logic           [     31:0] bank_drops_o,
+    // A segment is open or tokens are still in the lane
+    output logic                       busy_o
+);
+
+  localparam int unsigned NB = amp_cfg_pkg::hash_banks(Config);
+  localparam int unsigned HE = amp_cfg_pkg::hash_entries(Config);
+  localparam int unsigned Win = amp_cfg_pkg::window_bytes(Config);
+  localparam int unsigned BankW = $clog2(NB);
+  localparam int unsigned RowW = $clog2(HE) - BankW;
+  localparam int unsigned PosW = 20;
+  localparam int unsigned WordW = $clog2(Win / W);
+  localparam int unsigned LenW = $clog2(W + 1);
+  localparam int unsigned SlotBytes = 2 * W + 1;
+  localparam int unsigned MlenW = $clog2(SlotBytes + 1);
+  localparam int unsigned DistW = amp_pkg::TokDistW;
+  localparam int unsigned CountW = $clog2(W + 1);
+  localparam int unsigned InBytesW = $clog2(W * amp_pkg::MatchLenMax + 1);
+  localparam int unsigned BeatW = W * amp_pkg::TokW + CountW + InBytesW + 1;
+  localparam int unsigned FifoDepth = 4;
+  localparam int unsigned FifoLevelW = $clog2(FifoDepth + 1);
+  localparam int unsigned SlotW = 1 + PosW + SlotBytes * 8;
+
+  if (!amp_cfg_pkg::config_valid(Config)) begin : gen_check_config
+    $fatal(1, "amp_match_lane: unknown Config");
+  end
+  if ((W & (W - 1)) != 0 || W < 4) begin : gen_check_w
+    $fatal(1, "amp_match_lane: W must be a power of two of at least 4");
+  end
+  if (strm.Bytes != W || tok.N != W) begin : gen_check_if
+    $fatal(1, "amp_match_lane: strm must carry W bytes a beat and tok W tokens a beat");
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Lane-wide enable and output FIFO
+  // ---------------------------------------------------------------------------------------
+  logic                               adv;
+  logic              [FifoLevelW-1:0] fifo_level;
+  logic                               beat_valid;
+  amp_pkg::amp_tok_t [         W-1:0] beat_tok;
+  logic              [    CountW-1:0] beat_count;
+  logic              [  InBytesW-1:0] beat_in_bytes;
+  logic                               beat_last;
+  logic              [     BeatW-1:0] fifo_rd_data;
+  logic                               fifo_wr_ready;
+
+  // The FIFO level is a register, so adv has no path from tok.ready.
+  assign adv = (fifo_level < FifoLevelW'(FifoDepth - 1));
+
+  amp_fifo_sync #(
+      .Width(BeatW),
+      .Depth(FifoDepth)
+  ) u_out_fifo (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .wr_valid_i(beat_valid),
+      .wr_ready_o(fifo_wr_ready),
+      .wr_data_i ({beat_last, beat_in_bytes, beat_count, beat_tok}),
+      .rd_valid_o(tok.valid),
+      .rd_ready_i(tok.ready),
+      .rd_data_o (fifo_rd_data),
+      .level_o   (fifo_level)
+  );
+
+  assign {tok.last, tok.in_bytes, tok.count, tok.tok} = fifo_rd_data;
+
+  // ---------------------------------------------------------------------------------------
+  // Segment control
+  // ---------------------------------------------------------------------------------------
+  typedef enum logic [1:0] {
+    StIdle,
+    StRun,
+    StDrain
+  } lane_state_e;
+
+  lane_state_e       state_q;
+  lane_state_e       state_d;
+  logic        [1:0] drain_q;
+  logic        [1:0] drain_d;
+  logic              seg_fire;
+  logic              beat_fire;
+  logic              shift;
+  logic              sel_busy_q;
+  logic              sel_busy_d;
+  logic              dflt_q;
+  logic              drain_end;
+
+  always_comb begin
+    seg.ready  = (state_q == StIdle) && !sel_busy_q;
+    seg_fire   = seg.valid && seg.ready;
+    strm.ready = (state_q == StRun) && adv;
+    beat_fire  = strm.valid && strm.ready;
+    shift      = beat_fire || ((state_q == StDrain) && adv);
+    drain_end  = (state_q == StDrain) && (drain_q == 2'd2);
+  end
+
+  always_comb begin
+    state_d = state_q;
+    drain_d = drain_q;
+    unique case (state_q)
+      // Waiting for a segment command; the previous segment has left the selector
+      StIdle: begin
+        if (seg_fire) state_d = StRun;
+      end
+      // Taking beats until the one with last
+      StRun: begin
+        drain_d = '0;
+        if (beat_fire && strm.last) state_d = StDrain;
+      end
+      // Three shifts without input: the last windows become jobs, then the end marker
+      StDrain: begin
+        if (adv) begin
+          drain_d = drain_q + 1'b1;
+          if (drain_end) state_d = StIdle;
+        end
+      end
+      default: state_d = StIdle;
+    endcase
+  end
+
+  // Selector busy from the segment command to the push of the segment's last beat
+  always_comb begin
+    sel_busy_d = sel_busy_q;
+    if (seg_fire) begin
+      sel_busy_d = 1'b1;
+    end else if (beat_valid && beat_last) begin
+      sel_busy_d = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      state_q    <= StIdle;
+      drain_q    <= '0;
+      sel_busy_q <= 1'b0;
+    end else begin
+      state_q    <= state_d;
+      drain_q    <= drain_d;
+      sel_busy_q <= sel_busy_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (seg_fire) dflt_q <= (seg.seg.level == amp_pkg::LevelDefault);
+  end
+
+  assign busy_o = (state_q != StIdle) || sel_busy_q || (fifo_level != '0);
+
+  // ---------------------------------------------------------------------------------------
+  // F: three-window shift register (index 0 = window k, 1 = k+1, 2 = k+2)
+  // ---------------------------------------------------------------------------------------
+  logic [     2:0][W-1:0][7:0] fw_bytes_q;
+  logic [     2:0][W-1:0][7:0] fw_bytes_d;
+  logic [     2:0][W-1:0]      fw_bvalid_q;
+  logic [     2:0][W-1:0]      fw_bvalid_d;
+  logic [   W-1:0][  7:0]      beat_bytes;
+  logic [   W-1:0]             beat_bvalid;
+  logic                        job_v_q;
+  logic                        job_v_d;
+  logic                        job_end_q;
+  logic [PosW-1:0]             job_pos_q;
+  logic [PosW-1:0]             next_pos_q;
+  logic [PosW-1:0]             next_pos_d;
+
+  // A window exists even when it holds no byte (an empty last beat); the end marker does not.
+  logic [     2:0]             fw_exists_q;
+  logic [     2:0]             fw_exists_d;
+
+  always_comb begin
+    fw_exists_d = {beat_fire, fw_exists_q[2], fw_exists_q[1]};
+  end
+
+  // Bytes at or past E are invalid and stored as 0x00.
+  always_comb begin
+    for (int unsigned i = 0; i < W; i++) begin
+      beat_bvalid[i] = beat_fire && (CountW'(i) < strm.bytes);
+      beat_bytes[i]  = beat_bvalid[i] ? strm.data[i*8+:8] : 8'h00;
+    end
+    fw_bytes_d  = {beat_bytes, fw_bytes_q[2], fw_bytes_q[1]};
+    fw_bvalid_d = {beat_bvalid, fw_bvalid_q[2], fw_bvalid_q[1]};
+    job_v_d     = shift && (fw_exists_q[1] || drain_end);
+    next_pos_d  = next_pos_q + ((job_v_d && !drain_end) ? PosW'(W) : '0);
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      fw_exists_q <= '0;
+      job_v_q     <= 1'b0;
+      next_pos_q  <= '0;
+    end else if (seg_fire) begin
+      fw_exists_q <= '0;
+      job_v_q     <= 1'b0;
+      next_pos_q  <= '0;
+    end else if (adv) begin
+      if (shift) fw_exists_q <= fw_exists_d;
+      job_v_q    <= job_v_d;
+      next_pos_q <= next_pos_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      fw_bvalid_q <= '0;
+    end else if (seg_fire) begin
+      fw_bvalid_q <= '0;
+    end else if (shift) begin
+      fw_bvalid_q <= fw_bvalid_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (shift) fw_bytes_q <= fw_bytes_d;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (adv) begin
+      job_end_q <= drain_end;
+      job_pos_q <= next_pos_q;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // H1, H2: hash; the job's context travels beside it
+  // ---------------------------------------------------------------------------------------
+  logic                         h2_v;
+  logic [W-1:0]                 h2_hashed;
+  logic [W-1:0][BankW-1:0]      h2_bank;
+  logic [W-1:0][ RowW-1:0]      h2_row;
+  logic [  1:0][  3*W-1:0][7:0] hctx_bytes_q;
+  logic [  1:0][  3*W-1:0]      hctx_bvalid_q;
+  logic [  1:0]                 hctx_end_q;
+  logic [  1:0][ PosW-1:0]      hctx_pos_q;
+
+  amp_lane_hash #(
+      .Config(Config)
+  ) u_hash (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .adv_i      (adv),
+      .job_valid_i(job_v_q),
+      .bytes_i    ({fw_bytes_q[1][1:0], fw_bytes_q[0]}),
+      .hashed_i   ({fw_bvalid_q[1][1:0], fw_bvalid_q[0][W-1:2]}),
+      .job_valid_o(h2_v),
+      .hashed_o   (h2_hashed),
+      .bank_o     (h2_bank),
+      .row_o      (h2_row)
+  );
+
+  always_ff @(posedge clk_i) begin
+    if (adv) begin
+      hctx_bytes_q  <= {hctx_bytes_q[0], fw_bytes_q};
+      hctx_bvalid_q <= {hctx_bvalid_q[0], fw_bvalid_q};
+      hctx_end_q    <= {hctx_end_q[0], job_end_q};
+      hctx_pos_q    <= {hctx_pos_q[0], job_pos_q};
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // A: owner selection and bank-indexed steering
+  // ---------------------------------------------------------------------------------------
+  logic [   NB-1:0]                     a_req;
+  logic [   NB-1:0][     RowW-1:0]      a_row;
+  logic [   NB-1:0][     PosW-1:0]      a_pos;
+  logic [   NB-1:0][SlotBytes-1:0][7:0] a_bytes;
+  logic [   NB-1:0][SlotBytes-1:0]      a_bvalid;
+  logic [    W-1:0]                     a_own;
+  logic [    W-1:0][    BankW-1:0]      a_own_bank;
+  logic [DropW-1:0]                     a_drop;
+
+  amp_lane_bank_arb #(
+      .Config(Config)
+  ) u_bank_arb (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .adv_i       (adv),
+      .job_valid_i (h2_v),
+      .hashed_i    (h2_hashed),
+      .bank_i      (h2_bank),
+      .row_i       (h2_row),
+      .base_pos_i  (hctx_pos_q[1]),
+      .ctx_i       (hctx_bytes_q[1]),
+      .ctx_valid_i (hctx_bvalid_q[1]),
+      .req_o       (a_req),
+      .req_row_o   (a_row),
+      .req_pos_o   (a_pos),
+      .req_bytes_o (a_bytes),
+      .req_bvalid_o(a_bvalid),
+      .own_o       (a_own),
+      .own_bank_o  (a_own_bank),
+      .drop_count_o(a_drop)
+  );
+
+  // ---------------------------------------------------------------------------------------
+  // T: table; C1-C3: compare. Valid, window fields and owner fields travel beside them.
+  // ---------------------------------------------------------------------------------------
+  logic [NB-1:0]                           t_req;
+  logic [NB-1:0]                           t_live;
+  logic [NB-1:0]                           t_newest;
+  logic [NB-1:0][          1:0][SlotW-1:0] t_way;
+  logic [NB-1:0][     PosW-1:0]            t_pos;
+  logic [NB-1:0][SlotBytes-1:0][      7:0] t_bytes;
+  logic [NB-1:0][SlotBytes-1:0]            t_bvalid;
+
+  amp_lane_table #(
+      .Config(Config)
+  ) u_table (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .adv_i       (adv),
+      .clear_i     (seg_fire),
+      .req_i       (a_req),
+      .req_row_i   (a_row),
+      .req_pos_i   (a_pos),
+      .req_bytes_i (a_bytes),
+      .req_bvalid_i(a_bvalid),
+      .rd_req_o    (t_req),
+      .rd_live_o   (t_live),
+      .rd_newest_o (t_newest),
+      .rd_way_o    (t_way),
+      .rd_pos_o    (t_pos),
+      .rd_bytes_o  (t_bytes),
+      .rd_bvalid_o (t_bvalid)
+  );
+
+  // Stage valid bits from A to C3 (index 0 = A ... 4 = C3)
+  logic [4:0]                   pv_q;
+  logic [4:0][W-1:0][      7:0] pw_bytes_q;
+  logic [4:0][W-1:0]            pw_bvalid_q;
+  logic [4:0]                   pw_end_q;
+  logic [2:0][W-1:0]            po_own_q;
+  logic [2:0][W-1:0][BankW-1:0] po_bank_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      pv_q <= '0;
+    end else if (adv) begin
+      pv_q <= {pv_q[3:0], h2_v};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (adv) begin
+      pw_bytes_q  <= {pw_bytes_q[3:0], hctx_bytes_q[1][W-1:0]};
+      pw_bvalid_q <= {pw_bvalid_q[3:0], hctx_bvalid_q[1][W-1:0]};
+      pw_end_q    <= {pw_end_q[3:0], hctx_end_q[1]};
+      po_own_q    <= {po_own_q[1:0], a_own};
+      po_bank_q   <= {po_bank_q[1:0], a_own_bank};
+    end
+  end
+
+  logic [W-1:0][ LenW-1:0] c3_len;
+  logic [W-1:0][MlenW-1:0] c3_mlen;
+  logic [W-1:0]            c3_ext;
+  logic [W-1:0][DistW-1:0] c3_dist;
+
+  amp_lane_compare #(
+      .Config(Config)
+  ) u_compare (
+      .clk_i      (clk_i),
+      .adv_i      (adv),
+      .rd_req_i   (t_req),
+      .rd_live_i  (t_live),
+      .rd_newest_i(t_newest),
+      .rd_way_i   (t_way),
+      .rd_pos_i   (t_pos),
+      .rd_bytes_i (t_bytes),
+      .rd_bvalid_i(t_bvalid),
+      .own_i      (po_own_q[2]),
+      .own_bank_i (po_bank_q[2]),
+      .len_o      (c3_len),
+      .mlen_o     (c3_mlen),
+      .ext_o      (c3_ext),
+      .dist_o     (c3_dist)
+  );
+
+  // ---------------------------------------------------------------------------------------
+  // Selector and history
+  // ---------------------------------------------------------------------------------------
+  logic                  hist_wr_en;
+  logic [WordW-1:0]      hist_wr_word;
+  logic [    W-1:0][7:0] hist_wr_data;
+  logic                  hist_rd_en;
+  logic [WordW-1:0]      hist_rd_word;
+  logic [  2*W-1:0][7:0] hist_pair;
+
+  amp_match_sel #(
+      .Config(Config)
+  ) u_sel (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .adv_i          (adv),
+      .seg_start_i    (seg_fire),
+      .prime_len_i    (seg.seg.prime_len),
+      .dflt_i         (dflt_q),
+      .win_valid_i    (pv_q[4]),
+      .win_end_i      (pw_end_q[4]),
+      .win_len_i      (c3_len),
+      .win_mlen_i     (c3_mlen),
+      .win_ext_i      (c3_ext),
+      .win_dist_i     (c3_dist),
+      .win_bytes_i    (pw_bytes_q[4]),
+      .win_bvalid_i   (pw_bvalid_q[4]),
+      .hist_wr_en_o   (hist_wr_en),
+      .hist_wr_word_o (hist_wr_word),
+      .hist_wr_data_o (hist_wr_data),
+      .hist_rd_en_o   (hist_rd_en),
+      .hist_rd_word_o (hist_rd_word),
+      .hist_pair_i    (hist_pair),
+      .beat_valid_o   (beat_valid),
+      .beat_tok_o     (beat_tok),
+      .beat_count_o   (beat_count),
+      .beat_in_bytes_o(beat_in_bytes),
+      .beat_last_o    (beat_last)
+  );
+
+  amp_lane_history #(
+      .Config(Config)
+  ) u_history (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .wr_en_i  (hist_wr_en),
+      .wr_word_i(hist_wr_word),
+      .wr_data_i(hist_wr_data),
+      .rd_en_i  (hist_rd_en),
+      .rd_word_i(hist_rd_word),
+      .rd_pair_o(hist_pair)
+  );
+
+  // ---------------------------------------------------------------------------------------
+  // Bank-drop counters
+  // ---------------------------------------------------------------------------------------
+  logic [31:0] bank_drops_q;
+
+  assign drop_count_o = (adv && pv_q[0]) ? a_drop : '0;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      bank_drops_q <= '0;
+    end else begin
+      bank_drops_q <= bank_drops_q + 32'(drop_count_o);
+    end
+  end
+
+  assign bank_drops_o = bank_drops_q;
+
+  // Fields of the segment command and stream that this unit does not use: the lane counts
+  // positions itself (so strm.user is redundant) and takes E from the stream. The FIFO's
+  // write ready is always high when a beat is pushed (adv guarantees room).
+  logic unused_inputs;
+  assign unused_inputs = ^{
+    fifo_wr_ready,
+    fw_exists_q[0],
+    seg.seg.tag,
+    seg.seg.format,
+    seg.seg.huff,
+    seg.seg.first,
+    seg.seg.last,
+    seg.seg.seg_len,
+    seg.seg.src_addr,
+    seg.seg.dst_addr,
+    seg.seg.dst_cap,
+    strm.user
+  };
+
+endmodule
