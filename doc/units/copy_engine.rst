@@ -1,0 +1,114 @@
+Copy engine
+===========
+
+``rtl/copy/`` holds one copy engine per inflate lane: ``amp_copy_engine`` (history, copy and
+replication, bypass, output checksum) and ``amp_copy_pack`` (packing to AXI width and the
+write-DMA requester).
+
+Function
+--------
+
+The engine takes the lane's commands in order and turns them into the output byte stream:
+
+* ``LIT``: 1 to 16 literal bytes (one byte from a Huffman block, up to 16 from a stored block);
+* ``COPY``: length 3 to 258, distance 1 to 32768, from the history of the last 32768 output
+  bytes;
+* ``END``: the end of the job's output; the packer sends the last beat.
+
+The stream goes to the lane's ``amp_wr_if`` at the AXI width, and 16 bytes a cycle to the
+checksum unit ``amp_cksum #(.Bytes(16))``. The history is 32 KiB per lane in both
+configurations (``amp_cfg_pkg::InflateHistBytes``).
+
+Interfaces
+----------
+
+================== ====================== ==================================================
+Port               Type                   Use
+================== ====================== ==================================================
+``clk_i, rst_ni``  in                     clock, synchronous active-low reset
+``start_i``        in                     new job: output position 0, checksum cleared
+``dst_addr_i``     in                     destination address (with ``start_i``)
+``dst_cap_i``      in                     destination capacity (with ``start_i``)
+``cmd_*``          valid/ready            commands from the lane's FIFO
+``idle_o``         out                    no command in the pipeline or the packer
+``crc_o``          out                    CRC-32 of the output so far
+``adler_o``        out                    Adler-32 of the output so far
+``ck_busy_o``      out                    checksum not final
+``done_*``         valid (pulse)          write finished: error and bytes written
+``wr``             ``amp_wr_if.requester`` destination writes
+================== ====================== ==================================================
+
+Pipeline
+--------
+
+===== =====================================================================================
+Stage Work
+===== =====================================================================================
+C0    takes a command; a copy is cut into chunks of up to 16 bytes, one a cycle. For a
+      chunk at output position ``P`` (kept here, 15 bits) the source is ``S = P - distance``;
+      the history words ``S / 16`` and ``S / 16 + 1`` are read, one from each bank. For each
+      of the 16 byte lanes the bypass selection is computed (from the tail register or from
+      the RAM, and the index), so that C1 only multiplexes
+C1    RAM data (two words, 32 bytes) rotated by ``S mod 16``; each lane takes the RAM byte or
+      the tail byte; the chunk goes to the assembly register, the tail register, the checksum
+      unit and the chunk FIFO (4 entries)
+Pack  the chunk FIFO is packed into beats of ``D/8`` bytes (see below)
+===== =====================================================================================
+
+Throughput: one command, or one 16-byte chunk of a copy, per cycle: a literal takes one cycle,
+a copy ``ceil(length / 16)`` cycles. C0 stops while the chunk FIFO level (a register) is above
+1, so the one chunk in C1 always has room; C1 never stalls.
+
+Latency: 2 cycles from a command to the chunk FIFO, one more to the packer.
+
+History RAMs
+------------
+
+Two banks of 1024 words of 16 bytes, even and odd words (word ``w`` in bank ``w mod 2`` at
+address ``w / 2``), each an ``amp_ram_2p`` of 1024 x 128 bits: one read and one write per cycle,
+read latency 1, a same-cycle read of a written address returns the old word. Any 16 bytes from
+any byte position lie in two consecutive words, which are in different banks, so a chunk needs
+one read of each bank. With ``AMP_ASAP7_MACROS`` each bank is tiled from ``fakeregfile_128x64``
+macros (8 rows by 2 columns, 16 macros a bank, 32 a lane): the one-port ``fakeram7`` macros
+cannot read and write in the same cycle.
+
+Writes are whole aligned words: the output bytes are gathered in the assembly register (the
+bytes of ``P`` rounded down to 16 up to ``P``), and a word is written when it is complete. A
+chunk of at most 16 bytes completes at most one word, so one write port per bank is enough
+(and there is no need for byte write enables, which the two-port macros' wrapper does not
+offer).
+
+Read-after-write hazard and the bypass
+--------------------------------------
+
+A read in C0 in cycle ``t`` does not see the word written by C1 in cycle ``t`` (same-cycle read
+returns old data), nor the bytes still in the assembly register. These bytes are always the
+last ``(P mod 16) + 16 <= 31`` bytes before the chunk's position. The tail register holds the
+last 32 output bytes (updated by C1 each cycle, so it already holds the previous chunk), and a
+byte lane whose source is at most 32 bytes back takes its byte from the tail register; every
+older byte is in a word written at least one cycle before the read.
+
+Replication: for a distance ``d < 16`` the chunk would read bytes it is itself producing. Lane
+``k`` of the chunk then takes tail byte ``d - (k mod d)`` back, which repeats the last ``d``
+bytes; ``k mod d`` comes from a constant table per lane (no modulo operator). Each later chunk
+of the same copy uses the same rule on the tail register, which by then holds the previous
+chunk. Distances 16 to 32 mix tail and RAM bytes lane by lane; larger distances read the RAM
+only.
+
+Packing and the write-DMA requester (``amp_copy_pack``)
+------------------------------------------------------
+
+An accumulation buffer of ``D/8 + 16`` bytes takes a chunk at its fill position while at most
+``D/8`` bytes are held after this cycle's beat. A full beat is sent only once more bytes are
+known to follow or ``END`` has arrived, so the last beat (``dat_last``) always carries at least
+one byte. The write command (``dst_addr``, ``dst_cap``) is sent just before the first beat; a
+job that produces no byte sends no command and waits for no done. After ``END`` the engine
+waits for ``done_valid`` and reports ``done_err`` and ``done_bytes`` to the lane.
+
+Context record
+--------------
+
+The history part of the context record of a stateful job (``doc/units/inflate_lane.rst``) is
+written from the two banks, oldest byte first, with the assembly register's bytes last; on
+restore the banks are written word by word and the position ``P`` and the tail register are set
+from the record. Not built yet.

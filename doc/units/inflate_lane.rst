@@ -1,0 +1,274 @@
+Inflate lane
+============
+
+``rtl/inflate/`` holds the decompression path: ``amp_inf_path`` (job dispatch to the lanes) and,
+per lane, ``amp_inf_lane`` with its input bit buffer, wrapper parser, decode loop and fixed-code
+table fill. Each lane owns one copy engine (``doc/units/copy_engine.rst``), one read-DMA
+requester and one write-DMA requester. The server configuration has two lanes, bring-up one.
+
+Function
+--------
+
+A lane takes one decompress job at a time: it reads ``src_len`` source bytes as one read-DMA
+range, parses the zlib (RFC 1950) or gzip (RFC 1952) wrapper or none (raw, RFC 1951), decodes
+Deflate blocks into literals and copies, hands them in order to the copy engine, checks the
+trailer against the checksum of the output and reports the result. The first error ends the
+job (the queue continues with its next job).
+
+Block types:
+
+* stored (``BTYPE = 00``): passed through at the copy engine's width of 16 bytes a cycle after
+  the ``LEN``/``NLEN`` check;
+* fixed Huffman (``BTYPE = 01``): decoded through the two-level lookup tables, filled with the
+  fixed code (RFC 1951, section 3.2.6) at the start of the block;
+* dynamic Huffman (``BTYPE = 10``): not built yet. The job completes with ``UNSUPPORTED``
+  (offset 0). Parsing ``HLIT``/``HDIST``/``HCLEN`` and the code lengths, and filling the same
+  tables from them, is the next piece of work (section "Dynamic tables" below gives the plan).
+
+Jobs with ``flags.gather`` set, and stateful jobs (exactly one of ``flags.first`` and
+``flags.last`` set), also complete with ``UNSUPPORTED`` (offset 0); a job with both or neither
+flag is a whole stream.
+
+Interfaces
+----------
+
+``amp_inf_path #(Config)``:
+
+================ =========================== ================================================
+Port             Type                        Use
+================ =========================== ================================================
+``clk_i``        in                          core clock, 500 MHz
+``rst_ni``       in                          synchronous active-low reset
+``job``          ``amp_job_if.engine``       decompress jobs, results, queue abort
+``rd[N]``        ``amp_rd_if.requester``     source reads, one per lane (``DataW = D``)
+``wr[N]``        ``amp_wr_if.requester``     destination writes, one per lane
+``lane_busy_o``  out ``[N-1:0]``             a lane holds a job (status, counters)
+================ =========================== ================================================
+
+``N = num_inf_lanes(Config)``; ``D = axi_data_w(Config)``.
+
+Dispatch: ``job.req_ready`` is high while some lane is idle; the job goes to the lowest-numbered
+idle lane. Lanes report done out of order through a round-robin arbiter (``amp_arb_rr``); the
+queue manager restores per-queue order. ``job.abort_valid`` is given to every lane; a lane whose
+job belongs to ``abort_queue`` ends it with ``ABORTED``.
+
+Result fields:
+
+* ``consumed``: on success, the bytes of the stream up to its end, the trailer included (raw:
+  up to the byte that holds the last bit of the final block). Bytes after the end are not
+  counted. On an error: ``err_bit_offset / 8`` rounded down (0 for the codes with offset 0).
+* ``produced``: destination bytes written (the write DMA's count).
+* ``checksum``: Adler-32 (zlib) or CRC-32 (raw, gzip) of the bytes produced.
+* ``err_code``, ``err_bit_offset``: the first error and its offset as listed in
+  ``doc/descriptors.rst``.
+
+Lane structure
+--------------
+
+::
+
+   rd ──> amp_inf_bitbuf ──window──> amp_inf_hdr (zlib/gzip header, byte-serial)
+            (ring of 2 beats)   └──> amp_inf_ctrl (block headers, stored, trailer, job FSM)
+                                └──> amp_inf_decode (lookup RAM, decode loop, token stages)
+                                          │ commands (FIFO, 8 entries)
+                                          v
+                                     amp_copy_engine ──> wr
+                                          └──> amp_cksum (output checksum)
+
+Input bit buffer (``amp_inf_bitbuf``)
+-------------------------------------
+
+A ring of two beat slots (``2 * D`` bits: 512 in the server configuration). A beat is written
+into the free slot as a whole; the ring pointer ``p`` (bit index, ``log2(2 * D)`` bits) and the
+count of valid bits ahead of it (``avail``) are registers. The window is the 64 bits from ``p``
+on, built as a 9-byte rotation selected by ``p / 8`` (6 multiplexer levels) followed by a bit
+shift by ``p mod 8`` (3 levels); a 16-byte view from the byte pointer serves stored blocks.
+A slot becomes free when ``p`` leaves it; ``rsp_ready`` is high while a slot is free, a
+registered condition. The absolute bit offset of ``p`` is ``{wraps, p}``, where ``wraps``
+counts ring wraps (the carry of the pointer add): no wide adder on the pointer path.
+``in_end`` is set once the range's last beat is in the ring: from then on ``avail`` is the
+exact number of source bits left.
+
+Wrapper parser (``amp_inf_hdr``) and trailer
+--------------------------------------------
+
+zlib: both header bytes from the window in one cycle. Checks in zlib's order: ``(CMF * 256 +
+FLG) mod 31`` (computed by folding base-32 digits, since ``32 = 1 mod 31``) gives ``HDR_CHECK``;
+``CM != 8`` ``HDR_METHOD``; ``CINFO > 7`` ``HDR_WINDOW``; ``FDICT`` ``HDR_DICT`` (offset 8).
+
+gzip: one header byte a cycle, with a byte-serial CRC-32 over the header bytes. ``ID1``/``ID2``
+(``HDR_CHECK``, offset 0), ``CM`` (``HDR_METHOD``, 16), ``FLG`` bits 5 to 7 (``HDR_FLAGS``, 24),
+``MTIME``, ``XFL``, ``OS``; then ``FEXTRA`` (``XLEN`` and ``XLEN`` bytes), ``FNAME`` and
+``FCOMMENT`` (zero-terminated), ``FHCRC`` (the low 16 bits of the CRC-32 of all earlier header
+bytes; ``HDR_CRC`` at the offset of the CRC16 field). Header parsing runs at one byte a cycle,
+which matters only for long optional fields.
+
+Trailer: after the final block the lane waits until the copy engine has taken every command and
+the checksum unit is idle, skips to the byte boundary and compares the Adler-32 (zlib,
+big-endian) or the CRC-32 and then ``ISIZE`` (gzip, little-endian, ``produced mod 2**32``) with
+the window. A mismatch gives ``DATA_CHECK`` or ``LENGTH_CHECK`` at the field's offset. A source
+that ends before the trailer or before the final block gives ``INPUT_END`` (offset
+``8 * src_len``).
+
+Two-level lookup tables
+-----------------------
+
+An entry (32 bits) is ``{kind[2:0], code_len[3:0], extra[3:0], total[4:0], value[15:0]}``:
+
+========= ==================================================================================
+kind      meaning of value
+========= ==================================================================================
+LIT       the literal byte
+LEN       length base (3 to 258); ``extra`` length extra bits
+DIST      distance base (1 to 24577); ``extra`` distance extra bits
+EOB       end of block
+SUB       offset of a second-level table; ``extra`` holds its index width
+BAD       a code that is not valid (286, 287, distances 30, 31, or absent from an incomplete
+          code)
+========= ==================================================================================
+
+``total = code_len + extra`` is stored so that the decode loop never adds them.
+
+* Literal/length table: root of 9 bits (512 entries) and second-level tables after it, in one
+  ``amp_ram_1p`` of 1024 x 32 bits. zlib's bound for a 9-bit root is 852 entries, so 1024
+  words hold every valid code. With ``AMP_ASAP7_MACROS`` the wrapper maps it to four
+  ``fakeram7_256x32`` macros (the least-area shape), with a 4:1 row multiplexer on the output.
+* Distance table: root of 6 bits (64 entries) in a register array with combinational read,
+  because the loop looks up the distance code in the same cycle as the literal/length entry
+  arrives (see below). The second-level distance tables (zlib's bound for a 6-bit root is 592
+  entries; 1024 x 32 in an ``amp_ram_1p``, four ``fakeram7_256x32``) are part of the dynamic
+  table work and not instantiated yet.
+
+The fixed code needs no second level (litlen codes of 7 to 9 bits, distance codes of 5 bits).
+``amp_inf_fixed_fill`` writes the 512 litlen root entries and the 64 distance root entries
+(576 cycles, one entry a cycle, each computed from its index by a small function of the
+bit-reversed index). A lane remembers that its tables hold the fixed code, so later fixed
+blocks of the same job start without a fill.
+
+Decode loop at 2 ns (``amp_inf_decode``)
+---------------------------------------
+
+The loop decodes one literal/length symbol and, when it is a length, its distance symbol per
+cycle. The work per cycle, from the registers at its start:
+
+1. The litlen entry ``E`` for position ``p`` is on the RAM output (``clk-to-q`` 218 ps for
+   ``fakeram7_256x32``, then the 4:1 row multiplexer). It was read in the previous cycle: the
+   table is read one symbol ahead (prefetch).
+2. In parallel, the window ``win = bits[p .. p+63]`` comes from the ring pointer register
+   (9 multiplexer levels, no dependency on the RAM).
+3. ``T1 = E.total`` (a field, no add). The distance root index is ``win[T1 +: 6]`` (a 21:1
+   multiplexer on 6 bits, 5 levels), and the distance root register array returns
+   ``D.kind`` and ``D.total`` (64:1, 6 levels).
+4. ``T = T1 + (E.kind == LEN ? D.total : 0)`` (6-bit add).
+5. The next litlen root index ``win[T +: 9]`` (49:1, 6 levels) is the RAM address for the
+   next symbol; ``p + T`` is the next pointer (9-bit add, in parallel with step 5).
+
+What keeps it within 2 ns: the code length and the extra-bit count are pre-added in the entry
+(``total``), so the loop has one small add; the window is made from registers in parallel with
+the RAM access; the distance root is in flops, so only one RAM read sits in the loop; the RAM
+address is taken straight from the window without an add (roots at offset 0); the wide adds
+(32-bit absolute bit offset, extra-bit values, length and distance values) and every check of
+the output count are in the token stages after the loop.
+
+The loop advances only when all of these hold; otherwise the RAM is not read and its output
+keeps the entry (the wrappers hold ``rdata`` while not reading):
+
+* the entry is valid (read with enough valid bits);
+* ``avail >= 57`` (a symbol and its distance take at most 15 + 5 + 15 + 13 = 48 bits, and the
+  prefetched index 9 more), or the input has ended;
+* the command FIFO level (a register) leaves room for the tokens in flight;
+* the entry kind is LIT, or LEN with a DIST distance root entry.
+
+Other kinds stop the loop: EOB (consumes its code and ends the block), SUB (a second-level
+lookup: the address ``offset + win[9 +: width]`` is added from registers in the next cycle, and
+the entry read then is processed as a root entry: two extra cycles for a long code), BAD, a
+distance root entry SUB (second level, dynamic work) or BAD, and at input end a symbol longer
+than the bits left (``INPUT_END``).
+
+Token stages (after the loop):
+
+===== =====================================================================================
+Stage Work
+===== =====================================================================================
+T1    extra-bit values from the saved window; length = base + extra, distance = base + extra
+      (16-bit adds); absolute offset of the symbol ``{wraps, p}`` and of the distance symbol
+      (32-bit add)
+T2    checks against registers: ``len > room`` (``room = dst_cap - produced``) gives
+      ``OUT_OVERFLOW``, ``distance > min(produced, 32768)`` gives ``DIST_TOO_FAR``; push of
+      the command; ``room`` and ``produced`` update
+===== =====================================================================================
+
+Errors found in the loop (``LITLEN_CODE`` at the symbol, ``DIST_CODE`` at the distance symbol,
+``INPUT_END``) travel through T1 and T2 as a token, so the first error in stream order is the
+one reported. After an error nothing more is pushed.
+
+Latency and throughput
+----------------------
+
+* Loop: one literal, or one length-distance pair, per cycle; two more cycles for a litlen
+  code longer than 9 bits (dynamic only).
+* Block start: 3 cycles for the header; 576 cycles for the fixed-table fill at the first
+  fixed block of a job; about 4 cycles from the loop start to the first command.
+* Stored data: 16 bytes a cycle.
+* Command FIFO to the copy engine: 8 entries; the loop stops at 4 (the level is registered and
+  two tokens can be in T1 and T2).
+
+Handshakes and hazards
+----------------------
+
+* Read DMA: one range per job, ``rsp_ready`` from the registered free-slot count. Bytes after
+  the stream's end are not needed: when the job ends before the range's last beat arrived, the
+  lane pulses ``abort`` and waits for ``idle`` before it reports.
+* An ``rsp_err`` beat ends the job with ``RD_SLVERR``/``RD_DECERR`` (offset 0).
+* The loop's prefetched read is correct because the loop only advances when at least 9 valid
+  bits stay beyond the symbol; at input end the bits beyond are not valid, and a symbol is only
+  accepted when its ``total`` fits in ``avail``.
+* The EOB stop waits for T1 and T2 to drain, so an error of an earlier symbol wins.
+* Abort: the lane stops the loop, flushes the token stages, ends the write stream, aborts the
+  read range, waits for ``idle`` and the write DMA's done, then reports ``ABORTED``.
+
+Dynamic tables (next piece of work)
+-----------------------------------
+
+``HLIT``/``HDIST``/``HCLEN`` and the code-length code are read through the window; the 19
+code-length code lengths fill a 7-bit lookup of 128 entries in flops; code lengths (with repeat
+symbols 16 to 18, ``BL_REPEAT``) go into a 320-entry length array. Counting codes per length
+gives oversubscribed and incomplete codes (``CL_SET``, ``LITLEN_SET``, ``DIST_SET``,
+``MISSING_EOB``). The fill then writes each code's root entries (``2**(9 - len)`` replicas) and
+the second-level tables, one entry per cycle, into the same RAM and the distance register
+array and RAM; a ping-pong pair of litlen RAMs would let the next block's tables fill while the
+current block decodes.
+
+Context record (stateful jobs, specified, not built)
+----------------------------------------------------
+
+The record at ``ctx_addr`` (64-byte aligned) is written at the end of a job with ``flags.first``
+and without ``flags.last``, and read at the start of a job with ``flags.last`` or neither
+flag of a stream in progress. Layout (little-endian):
+
+====== ====== ====================================================================
+Offset Bytes  Field
+====== ====== ====================================================================
+0      4      magic ``0x494e4643``
+4      4      state: block layer state (0 block header, 1 inside stored, 2 inside fixed,
+              3 inside dynamic, 4 trailer)
+8      4      bit position inside the first unread source byte (0 to 7) and the bits
+              still held, right-aligned (up to 24)
+12     4      stored bytes left in the current stored block
+16     4      output bytes so far (low 32 bits), for ``ISIZE`` and the history fill
+20     4      checksum so far (Adler-32 or CRC-32 register state)
+24     4      history bytes valid (0 to 32768)
+28     4      format and wrapper state (header done, final-block seen)
+32     32     reserved (zero)
+64     32768  history: the last 32768 output bytes, oldest first
+====== ====== ====================================================================
+
+A job stopped inside a Huffman block also saves that block's code lengths (320 bytes after the
+history) so its tables can be rebuilt. The checksum unit then needs a way to start from saved
+values (a load input), which ``amp_cksum`` does not have yet.
+
+Verification status
+-------------------
+
+What was run on this RTL is listed in the project's known-issues list and test plan; the unit
+tests are written from this page by another engineer.

@@ -1,0 +1,339 @@
+// amp_copy_engine: history, copies and output stream of one inflate lane.
+// Function: takes literal, copy and end commands in order. C0 cuts a copy into chunks of up
+//   to 16 bytes (one a cycle) and reads the two history words that hold the chunk's source;
+//   C1 builds the chunk from the RAM words and the tail register (the last 32 output bytes),
+//   which covers the bytes not yet visible in the RAM (the assembly register and the word
+//   written in the read's cycle) and replicates copies with a distance below 16. C1 writes
+//   whole aligned 16-byte words to two history banks (even and odd words, 32 KiB in all),
+//   feeds the checksum unit and the chunk FIFO; amp_copy_pack packs the chunks to AXI width.
+// Latency: command to chunk FIFO 2 cycles; one command or one copy chunk per cycle.
+// Handshakes: cmd_valid_i/cmd_ready_o AXI-style (first-word fall-through FIFO in front);
+//   C0 issues only while the chunk FIFO has room for the chunk in C1 and its own, so C1 never
+//   stalls. done_valid_o is a one-cycle pulse after the end command's write has completed.
+module amp_copy_engine
+  import amp_inf_pkg::*;
+#(
+    parameter int unsigned DataW = 256
+) (
+    // Clock and synchronous active-low reset
+    input  logic                      clk_i,
+    input  logic                      rst_ni,
+    // Job start: output position 0, checksum cleared, destination for the write
+    input  logic                      start_i,
+    input  logic               [47:0] dst_addr_i,
+    input  logic               [31:0] dst_cap_i,
+    // Commands
+    input  logic                      cmd_valid_i,
+    output logic                      cmd_ready_o,
+    input  amp_copy_cmd_t             cmd_i,
+    // Status and output checksum
+    output logic                      idle_o,
+    output logic               [31:0] crc_o,
+    output logic               [31:0] adler_o,
+    output logic                      ck_busy_o,
+    // End of the job's write
+    output logic                      done_valid_o,
+    output amp_pkg::amp_err_e         done_err_o,
+    output logic               [31:0] done_bytes_o,
+    // Destination writes
+           amp_wr_if.requester        wr
+);
+
+  localparam int unsigned HistBytes = amp_cfg_pkg::InflateHistBytes;
+  localparam int unsigned PosW = $clog2(HistBytes);
+  localparam int unsigned WordBytes = CopyBytes;
+  localparam int unsigned BankWords = HistBytes / (2 * WordBytes);
+  localparam int unsigned BankAddrW = $clog2(BankWords);
+  localparam int unsigned TailBytes = 32;
+  localparam int unsigned ChunkW = CopyBytes * 8 + CopyCntW + 1;
+  localparam int unsigned ChunkDepth = 4;
+
+  if (HistBytes != 32768 || CopyBytes != 16) begin : gen_check_sizes
+    $fatal(1, "amp_copy_engine: built for a 32 KiB history and 16-byte chunks");
+  end
+
+  // C0 state
+  logic                                    active_q;
+  logic         [                     8:0] rem_q;
+  logic         [                    15:0] dist_q;
+  logic         [                PosW-1:0] pos_q;
+  logic         [                     8:0] c0_len;
+  logic         [                    15:0] c0_dist;
+  logic         [            CopyCntW-1:0] c0_n;
+  logic                                    c0_copy;
+  logic                                    c0_have;
+  logic                                    c0_room;
+  logic                                    c0_issue;
+  logic                                    c0_last;
+  logic         [                PosW-1:0] c0_src;
+  logic         [                PosW-5:0] c0_word;
+  logic         [           BankAddrW-1:0] rd_addr_even;
+  logic         [           BankAddrW-1:0] rd_addr_odd;
+  logic         [           CopyBytes-1:0] c0_use_tail;
+  logic         [                     4:0] c0_tidx           [CopyBytes];
+
+  // C1 registers
+  logic                                    c1_vld_q;
+  amp_copy_op_e                            c1_op_q;
+  logic         [            CopyCntW-1:0] c1_n_q;
+  logic         [         CopyBytes*8-1:0] c1_lit_q;
+  logic         [           CopyBytes-1:0] c1_use_tail_q;
+  logic         [                     4:0] c1_tidx_q         [CopyBytes];
+  logic         [                     3:0] c1_sub_q;
+  logic                                    c1_odd_q;
+  logic         [                PosW-1:0] c1_pos_q;
+  logic         [         CopyBytes*8-1:0] rd_even;
+  logic         [         CopyBytes*8-1:0] rd_odd;
+  logic         [       2*CopyBytes*8-1:0] pair;
+  logic         [         CopyBytes*8-1:0] chunk;
+  logic         [         TailBytes*8-1:0] tail_q;
+  logic         [         TailBytes*8-1:0] tail_d;
+  logic         [         CopyBytes*8-1:0] asm_q;
+  logic         [         CopyBytes*8-1:0] asm_d;
+  logic         [       2*CopyBytes*8-1:0] merged;
+  logic                                    word_done;
+  logic                                    wr_even;
+  logic                                    wr_odd;
+  logic         [           BankAddrW-1:0] wr_addr;
+  logic                                    c1_data;
+
+  // Chunk FIFO
+  logic                                    chf_push;
+  logic         [              ChunkW-1:0] chf_wdata;
+  logic                                    chf_valid;
+  logic                                    chf_ready;
+  logic         [              ChunkW-1:0] chf_rdata;
+  logic         [$clog2(ChunkDepth+1)-1:0] chf_level;
+  logic                                    unused_chf_wready;
+  logic                                    pack_idle;
+
+  // ---------------------------------------------------------------------------------------
+  // C0: command, chunk length, source words, bypass selection
+  // ---------------------------------------------------------------------------------------
+  always_comb begin
+    c0_copy  = active_q || (cmd_i.op == CmdCopy);
+    c0_len   = active_q ? rem_q : cmd_i.data[8:0];
+    c0_dist  = active_q ? dist_q : cmd_i.data[31:16];
+    c0_have  = active_q || cmd_valid_i;
+    c0_room  = (chf_level <= 2);
+    c0_issue = c0_have && c0_room;
+    if (c0_copy) begin
+      c0_n    = (c0_len > 9'd16) ? CopyCntW'(16) : CopyCntW'(c0_len);
+      c0_last = (c0_len <= 9'd16);
+    end else begin
+      c0_n    = (cmd_i.op == CmdLit) ? cmd_i.bytes : '0;
+      c0_last = 1'b1;
+    end
+    cmd_ready_o = c0_issue && c0_last && !(active_q && !c0_copy);
+  end
+
+  // Source: the distance is taken modulo the history size (32768 is position 0 back)
+  always_comb begin
+    c0_src       = pos_q - c0_dist[PosW-1:0];
+    c0_word      = c0_src[PosW-1:4];
+    rd_addr_odd  = c0_word[PosW-5:1];
+    rd_addr_even = c0_word[PosW-5:1] + BankAddrW'(c0_word[0]);
+  end
+
+  // Bypass: lane k takes the tail byte when its source is at most 32 bytes back; a distance
+  // below 16 repeats the last d bytes (lane k takes the byte d - (k mod d) back).
+  for (genvar k = 0; k < CopyBytes; k++) begin : gen_bypass
+    logic [15:0] back;
+    always_comb begin
+      back = 16'd0;
+      if (c0_dist < 16'd16) begin
+        for (int unsigned d = 1; d < 16; d++) begin
+          if (c0_dist == 16'(d)) back = 16'(d - (k % d));
+        end
+      end else begin
+        back = c0_dist - 16'(k);
+      end
+      c0_use_tail[k] = (back <= 16'(TailBytes));
+      c0_tidx[k]     = 5'(TailBytes - 32'(back));
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || start_i) begin
+      active_q <= 1'b0;
+    end else if (c0_issue && c0_copy) begin
+      active_q <= !c0_last;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (c0_issue && c0_copy) begin
+      rem_q  <= c0_len - 9'(c0_n);
+      dist_q <= c0_dist;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || start_i) begin
+      pos_q <= '0;
+    end else if (c0_issue) begin
+      pos_q <= pos_q + PosW'(c0_n);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || start_i) begin
+      c1_vld_q <= 1'b0;
+    end else begin
+      c1_vld_q <= c0_issue;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (c0_issue) begin
+      c1_op_q       <= c0_copy ? CmdCopy : cmd_i.op;
+      c1_n_q        <= c0_n;
+      c1_lit_q      <= cmd_i.data;
+      c1_use_tail_q <= c0_use_tail;
+      c1_tidx_q     <= c0_tidx;
+      c1_sub_q      <= c0_src[3:0];
+      c1_odd_q      <= c0_word[0];
+      c1_pos_q      <= pos_q;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // History banks: word w in bank w mod 2 at address w / 2
+  // ---------------------------------------------------------------------------------------
+  amp_ram_2p #(
+      .Words(BankWords),
+      .DataW(CopyBytes * 8)
+  ) u_hist_even (
+      .clk_i    (clk_i),
+      .rd_en_i  (c0_issue && c0_copy),
+      .rd_addr_i(rd_addr_even),
+      .rd_data_o(rd_even),
+      .wr_en_i  (wr_even),
+      .wr_addr_i(wr_addr),
+      .wr_data_i(merged[CopyBytes*8-1:0])
+  );
+
+  amp_ram_2p #(
+      .Words(BankWords),
+      .DataW(CopyBytes * 8)
+  ) u_hist_odd (
+      .clk_i    (clk_i),
+      .rd_en_i  (c0_issue && c0_copy),
+      .rd_addr_i(rd_addr_odd),
+      .rd_data_o(rd_odd),
+      .wr_en_i  (wr_odd),
+      .wr_addr_i(wr_addr),
+      .wr_data_i(merged[CopyBytes*8-1:0])
+  );
+
+  // ---------------------------------------------------------------------------------------
+  // C1: chunk from RAM and tail, tail and assembly update, word write
+  // ---------------------------------------------------------------------------------------
+  always_comb begin
+    pair = c1_odd_q ? {rd_even, rd_odd} : {rd_odd, rd_even};
+    for (int unsigned k = 0; k < CopyBytes; k++) begin
+      logic [4:0] ram_idx;
+      ram_idx = 5'(c1_sub_q) + 5'(k);
+      if (c1_op_q != CmdCopy) begin
+        chunk[k*8+:8] = c1_lit_q[k*8+:8];
+      end else if (c1_use_tail_q[k]) begin
+        chunk[k*8+:8] = tail_q[c1_tidx_q[k]*8+:8];
+      end else begin
+        chunk[k*8+:8] = pair[ram_idx*8+:8];
+      end
+    end
+    c1_data = c1_vld_q && (c1_op_q != CmdEnd) && (c1_n_q != '0);
+  end
+
+  // Tail: the last 32 bytes of the old tail followed by the chunk
+  always_comb begin
+    logic [(TailBytes+CopyBytes)*8-1:0] cat;
+    cat    = {chunk, tail_q};
+    tail_d = cat[c1_n_q*8+:TailBytes*8];
+  end
+
+  // Assembly: bytes of the current word below the position, then the chunk
+  always_comb begin
+    logic [2*CopyBytes*8-1:0] placed;
+    logic [2*CopyBytes*8-1:0] keep_mask;
+    placed    = (2 * CopyBytes * 8)'(chunk) << (c1_pos_q[3:0] * 8);
+    keep_mask = ~((2 * CopyBytes * 8)'('1) << (c1_pos_q[3:0] * 8));
+    merged    = (keep_mask & (2 * CopyBytes * 8)'(asm_q)) | (~keep_mask & placed);
+    word_done = c1_data && ((5'(c1_pos_q[3:0]) + 5'(c1_n_q)) >= 5'd16);
+    asm_d     = word_done ? merged[2*CopyBytes*8-1:CopyBytes*8] : merged[CopyBytes*8-1:0];
+    wr_even   = word_done && !c1_pos_q[4];
+    wr_odd    = word_done && c1_pos_q[4];
+    wr_addr   = c1_pos_q[PosW-1:5];
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (c1_data) begin
+      tail_q <= tail_d;
+      asm_q  <= asm_d;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Chunk FIFO, packer and checksum
+  // ---------------------------------------------------------------------------------------
+  always_comb begin
+    chf_push  = c1_vld_q && (c1_data || c1_op_q == CmdEnd);
+    chf_wdata = {(c1_op_q == CmdEnd), c1_n_q, chunk};
+  end
+
+  amp_fifo_sync #(
+      .Width(ChunkW),
+      .Depth(ChunkDepth)
+  ) u_chunk_fifo (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni && !start_i),
+      .wr_valid_i(chf_push),
+      .wr_ready_o(unused_chf_wready),
+      .wr_data_i (chf_wdata),
+      .rd_valid_o(chf_valid),
+      .rd_ready_i(chf_ready),
+      .rd_data_o (chf_rdata),
+      .level_o   (chf_level)
+  );
+
+  amp_copy_pack #(
+      .DataW(DataW)
+  ) u_pack (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .start_i      (start_i),
+      .dst_addr_i   (dst_addr_i),
+      .dst_cap_i    (dst_cap_i),
+      .chunk_valid_i(chf_valid),
+      .chunk_ready_o(chf_ready),
+      .chunk_end_i  (chf_rdata[ChunkW-1]),
+      .chunk_bytes_i(chf_rdata[ChunkW-2-:CopyCntW]),
+      .chunk_data_i (chf_rdata[CopyBytes*8-1:0]),
+      .idle_o       (pack_idle),
+      .done_valid_o (done_valid_o),
+      .done_err_o   (done_err_o),
+      .done_bytes_o (done_bytes_o),
+      .wr           (wr)
+  );
+
+  amp_cksum #(
+      .Bytes(CopyBytes)
+  ) u_cksum (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .clear_i   (start_i),
+      .in_valid_i(c1_data),
+      .in_data_i (chunk),
+      .in_bytes_i(c1_n_q),
+      .crc_o     (crc_o),
+      .adler_o   (adler_o),
+      .busy_o    (ck_busy_o)
+  );
+
+  // Idle: no command being cut, no chunk in C1 (the packer may still hold bytes)
+  assign idle_o = !active_q && !c1_vld_q;
+
+  logic unused_pack_idle;
+  assign unused_pack_idle = pack_idle;
+
+endmodule

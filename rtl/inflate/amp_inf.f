@@ -1,0 +1,10 @@
+rtl/inflate/amp_inf_pkg.sv
+rtl/inflate/amp_inf_bitbuf.sv
+rtl/inflate/amp_inf_hdr.sv
+rtl/inflate/amp_inf_fixed_fill.sv
+rtl/inflate/amp_inf_decode.sv
+rtl/inflate/amp_inf_ctrl.sv
+rtl/copy/amp_copy_pack.sv
+rtl/copy/amp_copy_engine.sv
+rtl/inflate/amp_inf_lane.sv
+rtl/inflate/amp_inf_path.sv

@@ -1,0 +1,503 @@
+// amp_inf_ctrl: job and block-layer controller of an inflate lane.
+// Function: runs one decompress job: starts the read range, the header parser, block headers
+//   (BFINAL, BTYPE), stored blocks (LEN/NLEN check, up to 16 bytes a cycle to the copy
+//   engine), fixed-Huffman blocks (table fill once per job, then the decode loop), the
+//   trailer (Adler-32, or CRC-32 and ISIZE) and the end of the job: end marker to the copy
+//   engine, write done, read drain, result. Keeps the first error and its bit offset.
+//   Dynamic blocks, gather lists and stateful jobs complete with ErrUnsupported.
+// Latency: block header 1 cycle; stored block 2 cycles + 1 per 16 bytes; trailer after the
+//   copy engine and the checksum are idle (3 cycles of settle) + 1 cycle per field.
+// Handshakes: job_valid_i/job_ready_o and done_valid_o/done_ready_i AXI-style; rd_req_valid_o
+//   held until rd_req_ready_i. abort_i (one cycle) ends the job with ErrAborted.
+module amp_inf_ctrl
+  import amp_inf_pkg::*;
+#(
+    parameter int unsigned AvailW = 10
+) (
+    // Clock and synchronous active-low reset
+    input  logic                                       clk_i,
+    input  logic                                       rst_ni,
+    // Job
+    input  logic                                       job_valid_i,
+    output logic                                       job_ready_o,
+    input  amp_pkg::amp_desc_t                         job_desc_i,
+    input  logic                                       abort_i,
+    output logic                                       done_valid_o,
+    input  logic                                       done_ready_i,
+    output amp_pkg::amp_job_result_t                   result_o,
+    output logic                                       busy_o,
+    // Read range control
+    output logic                                       rd_req_valid_o,
+    input  logic                                       rd_req_ready_i,
+    output logic                                       rd_abort_o,
+    input  logic                                       rd_idle_i,
+    // Bit buffer
+    output logic                                       bb_clear_o,
+    input  logic                     [       WinW-1:0] win_i,
+    input  logic                     [          127:0] bytes_i,
+    input  logic                     [     AvailW-1:0] avail_i,
+    input  logic                                       in_end_i,
+    input  logic                     [           31:0] abs_i,
+    input  logic                     [            1:0] rd_err_i,
+    output logic                     [            7:0] adv_o,
+    // Header parser
+    output logic                                       hdr_start_o,
+    input  logic                                       hdr_done_i,
+    input  logic                                       hdr_err_i,
+    input  amp_pkg::amp_err_e                          hdr_err_code_i,
+    input  logic                     [           31:0] hdr_err_off_i,
+    // Fixed-table fill
+    output logic                                       fill_start_o,
+    input  logic                                       fill_done_i,
+    // Decode loop
+    output logic                                       dec_job_start_o,
+    output logic                                       dec_start_o,
+    output logic                                       dec_stop_o,
+    input  logic                                       dec_busy_i,
+    input  logic                                       dec_eob_i,
+    input  logic                                       dec_err_i,
+    input  amp_pkg::amp_err_e                          dec_err_code_i,
+    input  logic                     [           31:0] dec_err_off_i,
+    input  logic                     [           31:0] produced_i,
+    input  logic                     [           31:0] room_i,
+    output logic                                       chunk_valid_o,
+    output logic                     [   CopyCntW-1:0] chunk_bytes_o,
+    output logic                     [CopyBytes*8-1:0] chunk_data_o,
+    output logic                                       end_o,
+    input  logic                                       cmd_room_i,
+    input  logic                                       cmdq_empty_i,
+    // Copy engine
+    output logic                                       copy_start_o,
+    input  logic                                       copy_idle_i,
+    input  logic                     [           31:0] crc_i,
+    input  logic                     [           31:0] adler_i,
+    input  logic                                       ck_busy_i,
+    input  logic                                       copy_done_i,
+    input  amp_pkg::amp_err_e                          copy_done_err_i,
+    input  logic                     [           31:0] copy_done_bytes_i
+);
+
+  typedef enum logic [4:0] {
+    StIdle,
+    StCheck,
+    StStart,
+    StHdr,
+    StBhdr,
+    StSalign,
+    StSlen,
+    StScopy,
+    StFill,
+    StDecStart,
+    StDec,
+    StTdrain,
+    StTalign,
+    StTrail1,
+    StTrail2,
+    StFinish,
+    StWdone,
+    StRdDrain,
+    StCkWait,
+    StReport
+  } state_e;
+
+  localparam logic [1:0] BtypeStored = 2'd0;
+  localparam logic [1:0] BtypeFixed = 2'd1;
+  localparam logic [1:0] BtypeDynamic = 2'd2;
+
+  state_e                          state_q;
+  state_e                          state_d;
+  amp_pkg::amp_desc_t              desc_q;
+  logic                            bfinal_q;
+  logic                            bfinal_d;
+  logic                            fixed_loaded_q;
+  logic               [      15:0] srem_q;
+  logic               [      15:0] srem_d;
+  logic               [       1:0] settle_q;
+  logic                            rd_issued_q;
+  logic                            abort_sent_q;
+  logic                            err_q;
+  amp_pkg::amp_err_e               err_code_q;
+  logic               [      31:0] err_off_q;
+  logic                            fail;
+  amp_pkg::amp_err_e               fail_code;
+  logic               [      31:0] fail_off;
+  logic               [      31:0] consumed_q;
+  logic                            consumed_en;
+  logic               [      31:0] consumed_d;
+  logic               [      31:0] written_q;
+  amp_pkg::amp_err_e               wr_err_q;
+  logic                            job_run;
+  logic               [       2:0] pad_bits;
+  logic               [AvailW-4:0] avail_bytes;
+  logic               [       4:0] s_n;
+  logic                            drained;
+  logic               [      31:0] adler_be;
+
+  always_comb begin
+    job_run     = (state_q >= StCheck) && (state_q <= StTrail2);
+    pad_bits    = 3'(4'd8 - 4'(abs_i[2:0]));
+    avail_bytes = avail_i[AvailW-1:3];
+    drained     = cmdq_empty_i && copy_idle_i && !ck_busy_i && !dec_busy_i;
+    adler_be    = {win_i[7:0], win_i[15:8], win_i[23:16], win_i[31:24]};
+  end
+
+  // Stored bytes this cycle: up to 16, the block's rest, the bytes held and the room
+  always_comb begin
+    logic [15:0] n;
+    n = (srem_q > 16'd16) ? 16'd16 : srem_q;
+    if (16'(avail_bytes) < n) n = 16'(avail_bytes);
+    if (room_i < 32'(n)) n = 16'(room_i);
+    s_n = 5'(n);
+  end
+
+  // Next state, the first error of the job, and the bit buffer advance
+  always_comb begin
+    state_d         = state_q;
+    bfinal_d        = bfinal_q;
+    srem_d          = srem_q;
+    fail            = 1'b0;
+    fail_code       = amp_pkg::ErrNone;
+    fail_off        = '0;
+    adv_o           = 8'd0;
+    consumed_en     = 1'b0;
+    consumed_d      = abs_i >> 3;
+    job_ready_o     = 1'b0;
+    bb_clear_o      = 1'b0;
+    rd_req_valid_o  = 1'b0;
+    hdr_start_o     = 1'b0;
+    fill_start_o    = 1'b0;
+    dec_job_start_o = 1'b0;
+    dec_start_o     = 1'b0;
+    dec_stop_o      = 1'b0;
+    copy_start_o    = 1'b0;
+    chunk_valid_o   = 1'b0;
+    end_o           = 1'b0;
+    unique case (state_q)
+      // Waiting for a job
+      StIdle: begin
+        job_ready_o = 1'b1;
+        if (job_valid_i) state_d = StCheck;
+      end
+      // Features not built yet complete at once; otherwise reset the lane's units
+      StCheck: begin
+        bb_clear_o      = 1'b1;
+        dec_job_start_o = 1'b1;
+        copy_start_o    = 1'b1;
+        if (desc_q.flags[amp_pkg::FlagGatherBit] ||
+            (desc_q.flags[amp_pkg::FlagFirstBit] != desc_q.flags[amp_pkg::FlagLastBit])) begin
+          fail      = 1'b1;
+          fail_code = amp_pkg::ErrUnsupported;
+        end else begin
+          state_d = StStart;
+        end
+      end
+      // Source range request, header parser start
+      StStart: begin
+        rd_req_valid_o = 1'b1;
+        if (rd_req_ready_i) begin
+          hdr_start_o = 1'b1;
+          state_d     = StHdr;
+        end
+      end
+      // zlib or gzip header
+      StHdr: begin
+        if (hdr_err_i) begin
+          fail      = 1'b1;
+          fail_code = hdr_err_code_i;
+          fail_off  = hdr_err_off_i;
+        end else if (hdr_done_i) begin
+          state_d = StBhdr;
+        end
+      end
+      // Block header: BFINAL and BTYPE
+      StBhdr: begin
+        if (avail_i >= AvailW'(3)) begin
+          adv_o    = 8'd3;
+          bfinal_d = win_i[0];
+          unique case (win_i[2:1])
+            BtypeStored: state_d = StSalign;
+            BtypeFixed: begin
+              state_d      = fixed_loaded_q ? StDecStart : StFill;
+              fill_start_o = !fixed_loaded_q;
+            end
+            BtypeDynamic: begin
+              fail      = 1'b1;
+              fail_code = amp_pkg::ErrUnsupported;
+            end
+            default: begin
+              adv_o     = 8'd0;
+              fail      = 1'b1;
+              fail_code = amp_pkg::ErrBlockType;
+              fail_off  = abs_i;
+            end
+          endcase
+        end else if (in_end_i) begin
+          fail      = 1'b1;
+          fail_code = amp_pkg::ErrInputEnd;
+        end
+      end
+      // Stored block: skip to the byte boundary (the rest of the byte is in the buffer)
+      StSalign: begin
+        adv_o   = (abs_i[2:0] != 3'd0) ? 8'(pad_bits) : 8'd0;
+        state_d = StSlen;
+      end
+      // LEN and NLEN
+      StSlen: begin
+        if (avail_i >= AvailW'(32)) begin
+          if (win_i[15:0] != ~win_i[31:16]) begin
+            fail      = 1'b1;
+            fail_code = amp_pkg::ErrStoredLen;
+            fail_off  = abs_i;
+          end else begin
+            adv_o   = 8'd32;
+            srem_d  = win_i[15:0];
+            state_d = StScopy;
+          end
+        end else if (in_end_i) begin
+          fail      = 1'b1;
+          fail_code = amp_pkg::ErrInputEnd;
+        end
+      end
+      // Stored data to the copy engine
+      StScopy: begin
+        if (srem_q == 16'd0) begin
+          state_d = bfinal_q ? StTdrain : StBhdr;
+        end else if (room_i == 32'd0) begin
+          fail      = 1'b1;
+          fail_code = amp_pkg::ErrOutOverflow;
+          fail_off  = abs_i;
+        end else if (s_n != 5'd0) begin
+          if (cmd_room_i) begin
+            chunk_valid_o = 1'b1;
+            adv_o         = {s_n, 3'b000};
+            srem_d        = srem_q - 16'(s_n);
+          end
+        end else if (in_end_i) begin
+          fail      = 1'b1;
+          fail_code = amp_pkg::ErrInputEnd;
+        end
+      end
+      // Fixed code into the tables
+      StFill: begin
+        if (fill_done_i) state_d = StDecStart;
+      end
+      // Decode loop start
+      StDecStart: begin
+        dec_start_o = 1'b1;
+        state_d     = StDec;
+      end
+      // Decode until the end of block or an error, and the token stages drained
+      StDec: begin
+        if (!dec_busy_i) begin
+          if (dec_err_i) begin
+            fail      = 1'b1;
+            fail_code = dec_err_code_i;
+            fail_off  = dec_err_off_i;
+          end else if (dec_eob_i) begin
+            state_d = bfinal_q ? StTdrain : StBhdr;
+          end
+        end
+      end
+      // Trailer: every command through the copy engine, checksum final
+      StTdrain: begin
+        if (drained && settle_q == 2'd3) begin
+          state_d = (desc_q.format == amp_pkg::FmtRaw) ? StFinish : StTalign;
+          if (desc_q.format == amp_pkg::FmtRaw) begin
+            consumed_en = 1'b1;
+            consumed_d  = (abs_i + 32'd7) >> 3;
+          end
+        end
+      end
+      // Trailer starts at a byte boundary
+      StTalign: begin
+        adv_o   = (abs_i[2:0] != 3'd0) ? 8'(pad_bits) : 8'd0;
+        state_d = StTrail1;
+      end
+      // Adler-32 (zlib, big-endian) or CRC-32 (gzip, little-endian)
+      StTrail1: begin
+        if (avail_i >= AvailW'(32)) begin
+          adv_o = 8'd32;
+          if ((desc_q.format == amp_pkg::FmtZlib) ? (adler_be != adler_i) :
+              (win_i[31:0] != crc_i)) begin
+            fail      = 1'b1;
+            fail_code = amp_pkg::ErrDataCheck;
+            fail_off  = abs_i;
+          end else if (desc_q.format == amp_pkg::FmtZlib) begin
+            consumed_en = 1'b1;
+            consumed_d  = (abs_i >> 3) + 32'd4;
+            state_d     = StFinish;
+          end else begin
+            state_d = StTrail2;
+          end
+        end else if (in_end_i) begin
+          fail      = 1'b1;
+          fail_code = amp_pkg::ErrInputEnd;
+        end
+      end
+      // gzip ISIZE
+      StTrail2: begin
+        if (avail_i >= AvailW'(32)) begin
+          adv_o = 8'd32;
+          if (win_i[31:0] != produced_i) begin
+            fail      = 1'b1;
+            fail_code = amp_pkg::ErrLengthCheck;
+            fail_off  = abs_i;
+          end else begin
+            consumed_en = 1'b1;
+            consumed_d  = (abs_i >> 3) + 32'd4;
+            state_d     = StFinish;
+          end
+        end else if (in_end_i) begin
+          fail      = 1'b1;
+          fail_code = amp_pkg::ErrInputEnd;
+        end
+      end
+      // End marker to the copy engine after the commands already queued
+      StFinish: begin
+        dec_stop_o = 1'b1;
+        if (cmd_room_i) begin
+          end_o   = 1'b1;
+          state_d = StWdone;
+        end
+      end
+      // Write done (immediate when nothing was written)
+      StWdone: begin
+        if (copy_done_i) state_d = StRdDrain;
+      end
+      // Bytes of the range that were not needed: cancel and wait for the DMA's idle
+      StRdDrain: begin
+        if (!rd_issued_q || (abort_sent_q && rd_idle_i) || (in_end_i && rd_idle_i)) begin
+          state_d = StCkWait;
+        end
+      end
+      // Checksum of the bytes produced
+      StCkWait: begin
+        if (!ck_busy_i && settle_q == 2'd3) state_d = StReport;
+      end
+      // Result to the dispatcher
+      StReport: begin
+        if (done_ready_i) state_d = StIdle;
+      end
+      default: state_d = StIdle;
+    endcase
+    // Read errors and aborts end the job from any running state
+    if (job_run && state_q != StCheck && rd_err_i != 2'b00) begin
+      fail      = 1'b1;
+      fail_code = (rd_err_i == amp_pkg::RespDecerr) ? amp_pkg::ErrRdDecerr : amp_pkg::ErrRdSlverr;
+      fail_off  = '0;
+      adv_o     = 8'd0;
+    end else if (job_run && abort_i) begin
+      fail      = 1'b1;
+      fail_code = amp_pkg::ErrAborted;
+      fail_off  = '0;
+      adv_o     = 8'd0;
+    end
+    if (fail) begin
+      chunk_valid_o = 1'b0;
+      end_o         = 1'b0;
+      fill_start_o  = 1'b0;
+      state_d       = StFinish;
+      if (fail_code == amp_pkg::ErrInputEnd) fail_off = {desc_q.src_len[28:0], 3'b000};
+    end
+  end
+
+  // Window bits above the 32-bit fields, and descriptor fields other units use
+  logic unused_fields;
+  assign unused_fields = ^{win_i[WinW-1:32], desc_q};
+
+  assign chunk_bytes_o = CopyCntW'(s_n);
+  assign chunk_data_o  = bytes_i;
+  assign rd_abort_o    = (state_q == StRdDrain) && rd_issued_q && !in_end_i && !abort_sent_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      state_q <= StIdle;
+    end else begin
+      state_q <= state_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (state_q == StIdle && job_valid_i) desc_q <= job_desc_i;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (job_run) begin
+      bfinal_q <= bfinal_d;
+      srem_q   <= srem_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || state_q == StCheck) begin
+      fixed_loaded_q <= 1'b0;
+    end else if (fill_done_i) begin
+      fixed_loaded_q <= 1'b1;
+    end
+  end
+
+  // Settle count: the drain conditions must hold for three cycles (checksum pipeline entry)
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      settle_q <= '0;
+    end else if (!(state_q == StTdrain && drained) && !(state_q == StCkWait && !ck_busy_i)) begin
+      settle_q <= '0;
+    end else if (settle_q != 2'd3) begin
+      settle_q <= settle_q + 2'd1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || state_q == StIdle) begin
+      rd_issued_q  <= 1'b0;
+      abort_sent_q <= 1'b0;
+    end else begin
+      if (rd_req_valid_o && rd_req_ready_i) rd_issued_q <= 1'b1;
+      if (rd_abort_o) abort_sent_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || state_q == StIdle) begin
+      err_q <= 1'b0;
+    end else if (fail) begin
+      err_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (fail && !err_q) begin
+      err_code_q <= fail_code;
+      err_off_q  <= fail_off;
+    end else if (state_q == StWdone && copy_done_i && !err_q &&
+                 copy_done_err_i != amp_pkg::ErrNone) begin
+      err_code_q <= copy_done_err_i;
+      err_off_q  <= '0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (consumed_en) consumed_q <= consumed_d;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (state_q == StWdone && copy_done_i) begin
+      written_q <= copy_done_bytes_i;
+      wr_err_q  <= copy_done_err_i;
+    end
+  end
+
+  // Result
+  always_comb begin
+    logic failed;
+    failed                  = err_q || (wr_err_q != amp_pkg::ErrNone);
+    result_o.err_code       = failed ? err_code_q : amp_pkg::ErrNone;
+    result_o.err_bit_offset = failed ? err_off_q : '0;
+    result_o.consumed       = failed ? (err_off_q >> 3) : consumed_q;
+    result_o.produced       = written_q;
+    result_o.checksum       = (desc_q.format == amp_pkg::FmtZlib) ? adler_i : crc_i;
+    done_valid_o            = (state_q == StReport);
+    busy_o                  = (state_q != StIdle);
+  end
+
+endmodule

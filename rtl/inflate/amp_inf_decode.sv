@@ -1,0 +1,477 @@
+// amp_inf_decode: Huffman decode loop and token stages of an inflate lane.
+// Function: decodes one literal, or one length symbol with its distance symbol, per cycle from
+//   the bit buffer's window through the two-level lookup tables (litlen table in a 1-port RAM,
+//   read one symbol ahead; distance root in a register array read in the same cycle). Token
+//   stage T1 adds the extra-bit values, T2 checks them against the output count (room, history)
+//   and pushes copy-engine commands. Also pushes the lane's stored-data chunks and the end
+//   marker, so that every output byte is counted in one place. First error is kept.
+// Latency: start_i to the first lookup 1 cycle (with enough bits), lookup 1 cycle, T1 and T2
+//   one cycle each: a symbol is pushed 3 cycles after its entry is on the RAM output.
+// Handshakes: the loop advances only while cmd_room_i (a registered FIFO level compare) is
+//   high; commands are pushed without back-pressure (cmd_valid_o has no ready). chunk_valid_i
+//   and end_i are taken at once and must only come while the loop and the token stages are
+//   idle. Table writes (tbl_we_i) only while the loop is idle.
+module amp_inf_decode
+  import amp_inf_pkg::*;
+#(
+    parameter int unsigned AvailW = 10
+) (
+    // Clock and synchronous active-low reset
+    input  logic                                clk_i,
+    input  logic                                rst_ni,
+    // Job: clears counters and the error, sets the room to the destination capacity
+    input  logic                                job_start_i,
+    input  logic              [           31:0] dst_cap_i,
+    // Block control
+    input  logic                                start_i,
+    input  logic                                stop_i,
+    output logic                                busy_o,
+    output logic                                eob_o,
+    // Table write port
+    input  logic                                tbl_we_i,
+    input  logic                                tbl_dist_i,
+    input  logic              [   LitAddrW-1:0] tbl_addr_i,
+    input  amp_inf_entry_t                      tbl_data_i,
+    // Bit buffer
+    input  logic              [       WinW-1:0] win_i,
+    input  logic              [     AvailW-1:0] avail_i,
+    input  logic                                in_end_i,
+    input  logic              [           31:0] abs_i,
+    output logic              [            7:0] adv_o,
+    // Stored data and end marker from the lane controller
+    input  logic                                chunk_valid_i,
+    input  logic              [   CopyCntW-1:0] chunk_bytes_i,
+    input  logic              [CopyBytes*8-1:0] chunk_data_i,
+    input  logic                                end_i,
+    // Commands to the copy engine's FIFO
+    output logic                                cmd_valid_o,
+    output amp_copy_cmd_t                       cmd_o,
+    input  logic                                cmd_room_i,
+    // Output count and first error
+    output logic              [           31:0] produced_o,
+    output logic              [           31:0] room_o,
+    output logic                                err_valid_o,
+    output amp_pkg::amp_err_e                   err_code_o,
+    output logic              [           31:0] err_off_o
+);
+
+  localparam logic [16:0] HistMax = 17'(amp_cfg_pkg::InflateHistBytes);
+
+  typedef enum logic [1:0] {
+    TokLit  = 2'd0,
+    TokCopy = 2'd1,
+    TokEob  = 2'd2,
+    TokErr  = 2'd3
+  } tok_e;
+
+  // Loop state
+  logic                                 run_q;
+  logic                                 run_d;
+  logic                                 ent_vld_q;
+  logic                                 ent_vld_d;
+  logic                                 sub_pend_q;
+  logic              [             9:0] sub_base_q;
+  logic              [             3:0] sub_bits_q;
+  logic              [             5:0] sub_mask;
+  logic              [             5:0] sub_idx;
+  amp_inf_entry_t                       ent;
+  amp_inf_entry_t                       dent;
+  amp_inf_entry_t                       dist_root_q  [DistRootWords];
+  logic              [DistRootBits-1:0] dist_idx;
+  logic              [             5:0] tok_bits;
+  logic                                 avail_ok;
+  logic                                 fit_lit;
+  logic                                 fit_dcode;
+  logic                                 fit_all;
+  logic                                 go;
+  logic                                 consume;
+  logic                                 tok_emit;
+  logic                                 tok_stop;
+  logic                                 t2_push;
+  logic              [        WinW-1:0] win_t1;
+  logic              [ LitRootBits-1:0] win_next;
+  tok_e                                 tok_kind;
+  amp_pkg::amp_err_e                    tok_err;
+  logic                                 lookup_root;
+  logic                                 lookup_next;
+  logic                                 lookup_sub;
+  logic              [    LitAddrW-1:0] ram_addr;
+  logic                                 ram_req;
+  logic                                 lit_we;
+  logic              [      EntryW-1:0] ram_rdata;
+
+  // T1 and T2 registers
+  logic                                 t1_vld_q;
+  tok_e                                 t1_kind_q;
+  amp_pkg::amp_err_e                    t1_err_q;
+  amp_inf_entry_t                       t1_ent_q;
+  amp_inf_entry_t                       t1_dent_q;
+  logic              [        WinW-1:0] t1_win_q;
+  logic              [            31:0] t1_abs_q;
+  logic              [             4:0] t1_lbits_q;
+  logic              [            15:0] t1_ev;
+  logic              [            15:0] t1_dv;
+  logic              [             5:0] t1_dshift;
+  logic                                 t2_vld_q;
+  tok_e                                 t2_kind_q;
+  amp_pkg::amp_err_e                    t2_err_q;
+  logic              [             7:0] t2_lit_q;
+  logic              [             8:0] t2_len_q;
+  logic              [            16:0] t2_dist_q;
+  logic              [            31:0] t2_abs_q;
+  logic              [            31:0] t2_dabs_q;
+
+  // Counters and error
+  logic              [            31:0] produced_q;
+  logic              [            31:0] room_q;
+  logic              [            16:0] hist_q;
+  logic                                 err_q;
+  amp_pkg::amp_err_e                    err_code_q;
+  logic              [            31:0] err_off_q;
+  logic                                 eob_q;
+  logic                                 push;
+  logic              [             8:0] push_len;
+  logic                                 t2_over;
+  logic                                 t2_far;
+  logic                                 t2_fail;
+  amp_pkg::amp_err_e                    t2_fail_code;
+  logic              [            31:0] t2_fail_off;
+  logic              [            16:0] hist_sum;
+
+  // ---------------------------------------------------------------------------------------
+  // Lookup tables
+  // ---------------------------------------------------------------------------------------
+  amp_ram_1p #(
+      .Words(LitTableWords),
+      .DataW(EntryW)
+  ) u_lit_table (
+      .clk_i  (clk_i),
+      .req_i  (ram_req),
+      .we_i   (lit_we),
+      .addr_i (ram_addr),
+      .wdata_i(tbl_data_i),
+      .rdata_o(ram_rdata)
+  );
+
+  for (genvar i = 0; i < DistRootWords; i++) begin : gen_dist_root
+    logic root_we;
+    assign root_we = tbl_we_i && tbl_dist_i && (tbl_addr_i[DistRootBits-1:0] == i);
+    always_ff @(posedge clk_i) begin
+      if (root_we) dist_root_q[i] <= tbl_data_i;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Decode loop (one cycle): entry -> distance root -> bits of the token -> next index
+  // ---------------------------------------------------------------------------------------
+  always_comb begin
+    ent      = amp_inf_entry_t'(ram_rdata);
+    // The window after the litlen symbol (and its extra bits) is shifted once and then again
+    // by the distance bits: no adder between the RAM output and the next RAM address.
+    win_t1   = win_i >> ent.total;
+    dist_idx = win_t1[DistRootBits-1:0];
+    dent     = dist_root_q[dist_idx];
+    tok_bits = 6'(ent.total) + ((ent.kind == KindLen) ? 6'(dent.total) : 6'd0);
+    win_next = LitRootBits'(win_t1 >> ((ent.kind == KindLen) ? dent.total : 5'd0));
+  end
+
+  // Bits available: enough for the longest token and the prefetched index, or input ended.
+  // At input end a symbol is accepted only if it fits in the bits left.
+  always_comb begin
+    avail_ok  = (avail_i >= AvailW'(LoopMinAvail)) || in_end_i;
+    fit_lit   = (AvailW'(ent.total) <= avail_i);
+    fit_dcode = (AvailW'(6'(ent.total) + 6'(dent.code_len)) <= avail_i);
+    fit_all   = (AvailW'(tok_bits) <= avail_i);
+    go        = run_q && ent_vld_q && !sub_pend_q && avail_ok && cmd_room_i && !err_q;
+  end
+
+  // Advance: a literal, or a length with a distance root entry, moves the pointer by the
+  // token's bits; an end of block by its code. This path does not wait for the input-end
+  // checks: a token that does not fit in the bits left becomes an ErrInputEnd token and the
+  // job ends, so the pointer's value after it is never used.
+  always_comb begin
+    consume = go && ((ent.kind == KindLit) || (ent.kind == KindLen && dent.kind == KindDist));
+    if (consume) begin
+      adv_o = 8'(tok_bits);
+    end else if (go && ent.kind == KindEob) begin
+      adv_o = 8'(ent.code_len);
+    end else begin
+      adv_o = 8'd0;
+    end
+  end
+
+  // Token of the entry on the RAM output (into T1, off the advance path)
+  always_comb begin
+    tok_emit   = go && (ent.kind != KindSub);
+    lookup_sub = go && (ent.kind == KindSub);
+    tok_kind   = TokErr;
+    tok_err    = amp_pkg::ErrNone;
+    if (!fit_lit) begin
+      tok_err = amp_pkg::ErrInputEnd;
+    end else begin
+      unique case (ent.kind)
+        KindLit: tok_kind = TokLit;
+        KindLen: begin
+          if (!fit_dcode || (dent.kind == KindDist && !fit_all)) begin
+            tok_err = amp_pkg::ErrInputEnd;
+          end else if (dent.kind == KindDist) begin
+            tok_kind = TokCopy;
+          end else if (dent.kind == KindBad) begin
+            tok_err = amp_pkg::ErrDistCode;
+          end else begin
+            // Second-level distance tables come with dynamic blocks
+            tok_err = amp_pkg::ErrUnsupported;
+          end
+        end
+        KindEob: tok_kind = TokEob;
+        default: tok_err = amp_pkg::ErrLitLenCode;
+      endcase
+    end
+    // The loop stops at an end of block or an error token
+    tok_stop = tok_emit && (tok_kind == TokEob || tok_kind == TokErr);
+  end
+
+  // Second-level index: the bits after the root, as many as the table's width
+  always_comb begin
+    sub_mask = ~(6'h3f << sub_bits_q);
+    sub_idx  = win_i[LitRootBits+:6] & sub_mask;
+  end
+
+  // RAM address: the prefetch for the next symbol, a root lookup at the pointer (block start),
+  // a second-level lookup (offset added from registers), or a table write
+  always_comb begin
+    lookup_next = consume;
+    lookup_root = run_q && !ent_vld_q && !sub_pend_q && avail_ok && !err_q;
+    lit_we      = tbl_we_i && !tbl_dist_i;
+    ram_req     = lookup_next || lookup_root || sub_pend_q || lit_we;
+    if (lit_we) begin
+      ram_addr = tbl_addr_i;
+    end else if (sub_pend_q) begin
+      ram_addr = sub_base_q + LitAddrW'(sub_idx);
+    end else if (lookup_next) begin
+      ram_addr = LitAddrW'(win_next[LitRootBits-1:0]);
+    end else begin
+      ram_addr = LitAddrW'(win_i[LitRootBits-1:0]);
+    end
+  end
+
+  always_comb begin
+    run_d     = run_q;
+    ent_vld_d = ent_vld_q;
+    if (stop_i) begin
+      run_d     = 1'b0;
+      ent_vld_d = 1'b0;
+    end else if (start_i) begin
+      run_d     = 1'b1;
+      ent_vld_d = 1'b0;
+    end else if (tok_stop) begin
+      run_d     = 1'b0;
+      ent_vld_d = 1'b0;
+    end else if (lookup_sub) begin
+      ent_vld_d = 1'b0;
+    end else if (lookup_root || sub_pend_q) begin
+      ent_vld_d = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      run_q      <= 1'b0;
+      ent_vld_q  <= 1'b0;
+      sub_pend_q <= 1'b0;
+    end else begin
+      run_q      <= run_d && !err_q;
+      ent_vld_q  <= ent_vld_d;
+      sub_pend_q <= lookup_sub && !stop_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (lookup_sub) begin
+      sub_base_q <= ent.value[9:0];
+      sub_bits_q <= ent.extra;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // T1: extra-bit values, length and distance, distance-symbol offset
+  // ---------------------------------------------------------------------------------------
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || stop_i || start_i) begin
+      t1_vld_q <= 1'b0;
+    end else begin
+      t1_vld_q <= tok_emit;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (tok_emit) begin
+      t1_kind_q  <= tok_kind;
+      t1_err_q   <= tok_err;
+      t1_ent_q   <= ent;
+      t1_dent_q  <= dent;
+      t1_win_q   <= win_i;
+      t1_abs_q   <= abs_i;
+      t1_lbits_q <= ent.total;
+    end
+  end
+
+  always_comb begin
+    t1_ev     = 16'(t1_win_q >> t1_ent_q.code_len) & ~(16'hffff << t1_ent_q.extra);
+    t1_dshift = 6'(t1_lbits_q) + 6'(t1_dent_q.code_len);
+    t1_dv     = 16'(t1_win_q >> t1_dshift) & ~(16'hffff << t1_dent_q.extra);
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || stop_i || start_i) begin
+      t2_vld_q <= 1'b0;
+    end else begin
+      t2_vld_q <= t1_vld_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (t1_vld_q) begin
+      t2_kind_q <= t1_kind_q;
+      t2_err_q  <= t1_err_q;
+      t2_lit_q  <= t1_ent_q.value[7:0];
+      t2_len_q  <= t1_ent_q.value[8:0] + t1_ev[8:0];
+      t2_dist_q <= 17'(t1_dent_q.value) + 17'(t1_dv);
+      t2_abs_q  <= t1_abs_q;
+      t2_dabs_q <= t1_abs_q + 32'(t1_lbits_q);
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // T2: checks against the output count, command push
+  // ---------------------------------------------------------------------------------------
+  always_comb begin
+    push_len = (t2_kind_q == TokCopy) ? t2_len_q : 9'd1;
+    t2_over = (room_q < 32'(push_len));
+    t2_far = (t2_dist_q > hist_q);
+    t2_fail = 1'b0;
+    t2_fail_code = t2_err_q;
+    t2_fail_off = t2_abs_q;
+    if (t2_vld_q && !err_q) begin
+      unique case (t2_kind_q)
+        TokErr: begin
+          t2_fail = 1'b1;
+          if (t2_err_q == amp_pkg::ErrDistCode) t2_fail_off = t2_dabs_q;
+          if (t2_err_q == amp_pkg::ErrUnsupported) t2_fail_off = '0;
+        end
+        TokCopy: begin
+          if (t2_far) begin
+            t2_fail      = 1'b1;
+            t2_fail_code = amp_pkg::ErrDistTooFar;
+            t2_fail_off  = t2_dabs_q;
+          end else if (t2_over) begin
+            t2_fail      = 1'b1;
+            t2_fail_code = amp_pkg::ErrOutOverflow;
+          end
+        end
+        TokLit: begin
+          if (t2_over) begin
+            t2_fail      = 1'b1;
+            t2_fail_code = amp_pkg::ErrOutOverflow;
+          end
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  // Command: a decoded token, a stored chunk or the end marker
+  always_comb begin
+    cmd_o = '0;
+    cmd_o.op = CmdLit;
+    push = 1'b0;
+    // stop_i drops the token in T2, so that the lane's end marker is never lost behind it
+    t2_push = t2_vld_q && !stop_i && !err_q && !t2_fail &&
+              (t2_kind_q == TokLit || t2_kind_q == TokCopy);
+    if (t2_push) begin
+      push = 1'b1;
+      if (t2_kind_q == TokCopy) begin
+        cmd_o.op          = CmdCopy;
+        cmd_o.data[8:0]   = t2_len_q;
+        cmd_o.data[31:16] = t2_dist_q[15:0];
+      end else begin
+        cmd_o.bytes     = CopyCntW'(1);
+        cmd_o.data[7:0] = t2_lit_q;
+      end
+    end else if (chunk_valid_i) begin
+      push        = 1'b1;
+      cmd_o.bytes = chunk_bytes_i;
+      cmd_o.data  = chunk_data_i;
+    end else if (end_i) begin
+      push     = 1'b1;
+      cmd_o.op = CmdEnd;
+    end
+    cmd_valid_o = push;
+  end
+
+  // Output count: produced, room left, history bytes (saturating at the history size)
+  always_comb begin
+    logic [8:0] n;
+    n = (cmd_o.op == CmdCopy) ? cmd_o.data[8:0] : 9'(cmd_o.bytes);
+    if (cmd_o.op == CmdEnd) n = 9'd0;
+    hist_sum = hist_q + 17'(n);
+    if (hist_sum > HistMax) hist_sum = HistMax;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || job_start_i) begin
+      produced_q <= '0;
+      hist_q     <= '0;
+    end else if (push) begin
+      produced_q <= produced_q + ((cmd_o.op == CmdCopy) ? 32'(cmd_o.data[8:0]) : 32'(cmd_o.bytes));
+      hist_q     <= hist_sum;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      room_q <= '0;
+    end else if (job_start_i) begin
+      room_q <= dst_cap_i;
+    end else if (push) begin
+      room_q <= room_q - ((cmd_o.op == CmdCopy) ? 32'(cmd_o.data[8:0]) : 32'(cmd_o.bytes));
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || job_start_i) begin
+      err_q <= 1'b0;
+    end else if (t2_fail) begin
+      err_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (t2_fail) begin
+      err_code_q <= t2_fail_code;
+      err_off_q  <= t2_fail_off;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || start_i || job_start_i) begin
+      eob_q <= 1'b0;
+    end else if (t2_vld_q && t2_kind_q == TokEob && !err_q) begin
+      eob_q <= 1'b1;
+    end
+  end
+
+  // Fields the token stages do not use (kind, total of the saved entries; value bits above
+  // the length width)
+  logic unused_t1;
+  assign unused_t1 = ^{t1_ent_q.kind, t1_ent_q.total, t1_dent_q.kind, t1_dent_q.total, t1_ev[15:9]};
+
+  assign busy_o = run_q || t1_vld_q || t2_vld_q || sub_pend_q;
+  assign eob_o = eob_q;
+  assign produced_o = produced_q;
+  assign room_o = room_q;
+  assign err_valid_o = err_q;
+  assign err_code_o = err_code_q;
+  assign err_off_o = err_off_q;
+
+endmodule

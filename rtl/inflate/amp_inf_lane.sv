@@ -1,0 +1,305 @@
+// amp_inf_lane: one inflate lane with its copy engine.
+// Function: the lane controller, input bit buffer, header parser, fixed-table fill, decode loop,
+//   an 8-entry command FIFO and the copy engine. One job at a time; doc/units/inflate_lane.rst.
+// Latency: see the units: block header 1 cycle, one symbol (with its distance) per cycle in
+//   Huffman blocks, 16 bytes per cycle in stored blocks.
+// Handshakes: job_valid_i/job_ready_o and done_valid_o/done_ready_i AXI-style; abort_i is a
+//   one-cycle pulse already matched against the lane's job (by the dispatcher).
+module amp_inf_lane
+  import amp_inf_pkg::*;
+#(
+    parameter int unsigned DataW = 256
+) (
+    // Clock and synchronous active-low reset
+    input  logic                     clk_i,
+    input  logic                     rst_ni,
+    // Job from the dispatcher
+    input  logic                     job_valid_i,
+    output logic                     job_ready_o,
+    input  amp_pkg::amp_desc_t       job_desc_i,
+    input  amp_pkg::amp_job_tag_t    job_tag_i,
+    input  logic                     abort_i,
+    // Result
+    output logic                     done_valid_o,
+    input  logic                     done_ready_i,
+    output amp_pkg::amp_job_tag_t    done_tag_o,
+    output amp_pkg::amp_job_result_t done_result_o,
+    // Status
+    output logic                     busy_o,
+    // Source reads and destination writes
+           amp_rd_if.requester       rd,
+           amp_wr_if.requester       wr
+);
+
+  localparam int unsigned AvailW = $clog2(2 * DataW + 1);
+  localparam int unsigned CmdDepth = 8;
+  localparam int unsigned CmdLevelW = $clog2(CmdDepth + 1);
+  // Room for the tokens that can still be in the decode loop's T1 and T2 stages
+  localparam logic [CmdLevelW-1:0] CmdRoomLevel = CmdLevelW'(CmdDepth - 4);
+
+  // Bit buffer
+  logic                                    bb_clear;
+  logic                  [       WinW-1:0] win;
+  logic                  [          127:0] bb_bytes;
+  logic                  [     AvailW-1:0] avail;
+  logic                                    in_end;
+  logic                  [           31:0] abs_pos;
+  logic                  [            1:0] rd_err;
+  logic                  [            7:0] adv;
+  logic                  [            7:0] ctrl_adv;
+  logic                  [            7:0] hdr_adv;
+  logic                  [            7:0] dec_adv;
+  // Header parser
+  logic                                    hdr_start;
+  logic                                    hdr_done;
+  logic                                    hdr_err;
+  amp_pkg::amp_err_e                       hdr_err_code;
+  logic                  [           31:0] hdr_err_off;
+  // Table fill
+  logic                                    fill_start;
+  logic                                    fill_busy;
+  logic                                    fill_done;
+  logic                                    fill_we;
+  logic                                    fill_dist;
+  logic                  [   LitAddrW-1:0] fill_addr;
+  amp_inf_entry_t                          fill_data;
+  // Decode
+  logic                                    dec_job_start;
+  logic                                    dec_start;
+  logic                                    dec_stop;
+  logic                                    dec_busy;
+  logic                                    dec_eob;
+  logic                                    dec_err;
+  amp_pkg::amp_err_e                       dec_err_code;
+  logic                  [           31:0] dec_err_off;
+  logic                  [           31:0] produced;
+  logic                  [           31:0] room;
+  logic                                    chunk_valid;
+  logic                  [   CopyCntW-1:0] chunk_bytes;
+  logic                  [CopyBytes*8-1:0] chunk_data;
+  logic                                    end_push;
+  logic                                    cmd_push;
+  amp_copy_cmd_t                           cmd_wdata;
+  logic                                    cmd_room;
+  logic                                    cmdq_empty;
+  logic                                    cmdq_valid;
+  logic                                    cmdq_ready;
+  amp_copy_cmd_t                           cmdq_rdata;
+  logic                  [  CmdLevelW-1:0] cmdq_level;
+  logic                                    unused_cmdq_wready;
+  // Copy engine
+  logic                                    copy_start;
+  logic                                    copy_idle;
+  logic                  [           31:0] crc;
+  logic                  [           31:0] adler;
+  logic                                    ck_busy;
+  logic                                    copy_done;
+  amp_pkg::amp_err_e                       copy_done_err;
+  logic                  [           31:0] copy_done_bytes;
+  // Job
+  amp_pkg::amp_desc_t                      desc_q;
+  amp_pkg::amp_job_tag_t                   tag_q;
+  logic                                    job_take;
+
+  always_comb begin
+    job_take   = job_valid_i && job_ready_o;
+    adv        = ctrl_adv | hdr_adv | dec_adv;
+    cmd_room   = (cmdq_level <= CmdRoomLevel);
+    cmdq_empty = (cmdq_level == '0);
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (job_take) begin
+      desc_q <= job_desc_i;
+      tag_q  <= job_tag_i;
+    end
+  end
+
+  assign done_tag_o  = tag_q;
+  assign rd.req_addr = desc_q.src_addr[47:0];
+  assign rd.req_len  = desc_q.src_len;
+
+  amp_inf_ctrl #(
+      .AvailW(AvailW)
+  ) u_ctrl (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .job_valid_i      (job_valid_i),
+      .job_ready_o      (job_ready_o),
+      .job_desc_i       (job_desc_i),
+      .abort_i          (abort_i),
+      .done_valid_o     (done_valid_o),
+      .done_ready_i     (done_ready_i),
+      .result_o         (done_result_o),
+      .busy_o           (busy_o),
+      .rd_req_valid_o   (rd.req_valid),
+      .rd_req_ready_i   (rd.req_ready),
+      .rd_abort_o       (rd.abort),
+      .rd_idle_i        (rd.idle),
+      .bb_clear_o       (bb_clear),
+      .win_i            (win),
+      .bytes_i          (bb_bytes),
+      .avail_i          (avail),
+      .in_end_i         (in_end),
+      .abs_i            (abs_pos),
+      .rd_err_i         (rd_err),
+      .adv_o            (ctrl_adv),
+      .hdr_start_o      (hdr_start),
+      .hdr_done_i       (hdr_done),
+      .hdr_err_i        (hdr_err),
+      .hdr_err_code_i   (hdr_err_code),
+      .hdr_err_off_i    (hdr_err_off),
+      .fill_start_o     (fill_start),
+      .fill_done_i      (fill_done),
+      .dec_job_start_o  (dec_job_start),
+      .dec_start_o      (dec_start),
+      .dec_stop_o       (dec_stop),
+      .dec_busy_i       (dec_busy),
+      .dec_eob_i        (dec_eob),
+      .dec_err_i        (dec_err),
+      .dec_err_code_i   (dec_err_code),
+      .dec_err_off_i    (dec_err_off),
+      .produced_i       (produced),
+      .room_i           (room),
+      .chunk_valid_o    (chunk_valid),
+      .chunk_bytes_o    (chunk_bytes),
+      .chunk_data_o     (chunk_data),
+      .end_o            (end_push),
+      .cmd_room_i       (cmd_room),
+      .cmdq_empty_i     (cmdq_empty),
+      .copy_start_o     (copy_start),
+      .copy_idle_i      (copy_idle),
+      .crc_i            (crc),
+      .adler_i          (adler),
+      .ck_busy_i        (ck_busy),
+      .copy_done_i      (copy_done),
+      .copy_done_err_i  (copy_done_err),
+      .copy_done_bytes_i(copy_done_bytes)
+  );
+
+  amp_inf_bitbuf #(
+      .DataW(DataW)
+  ) u_bitbuf (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .clear_i   (bb_clear),
+      .in_valid_i(rd.rsp_valid),
+      .in_ready_o(rd.rsp_ready),
+      .in_data_i (rd.rsp_data),
+      .in_bytes_i(rd.rsp_bytes),
+      .in_last_i (rd.rsp_last),
+      .in_err_i  (rd.rsp_err),
+      .win_o     (win),
+      .bytes_o   (bb_bytes),
+      .avail_o   (avail),
+      .in_end_o  (in_end),
+      .abs_o     (abs_pos),
+      .rd_err_o  (rd_err),
+      .adv_i     (adv)
+  );
+
+  amp_inf_hdr #(
+      .AvailW(AvailW)
+  ) u_hdr (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .start_i   (hdr_start),
+      .format_i  (desc_q.format),
+      .done_o    (hdr_done),
+      .err_o     (hdr_err),
+      .err_code_o(hdr_err_code),
+      .err_off_o (hdr_err_off),
+      .win_i     (win),
+      .avail_i   (avail),
+      .in_end_i  (in_end),
+      .abs_i     (abs_pos),
+      .adv_o     (hdr_adv)
+  );
+
+  amp_inf_fixed_fill u_fill (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .start_i   (fill_start),
+      .busy_o    (fill_busy),
+      .done_o    (fill_done),
+      .tbl_we_o  (fill_we),
+      .tbl_dist_o(fill_dist),
+      .tbl_addr_o(fill_addr),
+      .tbl_data_o(fill_data)
+  );
+
+  amp_inf_decode #(
+      .AvailW(AvailW)
+  ) u_decode (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .job_start_i  (dec_job_start),
+      .dst_cap_i    (desc_q.dst_cap),
+      .start_i      (dec_start),
+      .stop_i       (dec_stop),
+      .busy_o       (dec_busy),
+      .eob_o        (dec_eob),
+      .tbl_we_i     (fill_we),
+      .tbl_dist_i   (fill_dist),
+      .tbl_addr_i   (fill_addr),
+      .tbl_data_i   (fill_data),
+      .win_i        (win),
+      .avail_i      (avail),
+      .in_end_i     (in_end),
+      .abs_i        (abs_pos),
+      .adv_o        (dec_adv),
+      .chunk_valid_i(chunk_valid),
+      .chunk_bytes_i(chunk_bytes),
+      .chunk_data_i (chunk_data),
+      .end_i        (end_push),
+      .cmd_valid_o  (cmd_push),
+      .cmd_o        (cmd_wdata),
+      .cmd_room_i   (cmd_room),
+      .produced_o   (produced),
+      .room_o       (room),
+      .err_valid_o  (dec_err),
+      .err_code_o   (dec_err_code),
+      .err_off_o    (dec_err_off)
+  );
+
+  amp_fifo_sync #(
+      .Width(CopyCmdW),
+      .Depth(CmdDepth)
+  ) u_cmd_fifo (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni && !copy_start),
+      .wr_valid_i(cmd_push),
+      .wr_ready_o(unused_cmdq_wready),
+      .wr_data_i (cmd_wdata),
+      .rd_valid_o(cmdq_valid),
+      .rd_ready_i(cmdq_ready),
+      .rd_data_o (cmdq_rdata),
+      .level_o   (cmdq_level)
+  );
+
+  amp_copy_engine #(
+      .DataW(DataW)
+  ) u_copy (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .start_i     (copy_start),
+      .dst_addr_i  (desc_q.dst_addr[47:0]),
+      .dst_cap_i   (desc_q.dst_cap),
+      .cmd_valid_i (cmdq_valid),
+      .cmd_ready_o (cmdq_ready),
+      .cmd_i       (cmdq_rdata),
+      .idle_o      (copy_idle),
+      .crc_o       (crc),
+      .adler_o     (adler),
+      .ck_busy_o   (ck_busy),
+      .done_valid_o(copy_done),
+      .done_err_o  (copy_done_err),
+      .done_bytes_o(copy_done_bytes),
+      .wr          (wr)
+  );
+
+  // Fill status (the controller waits for done) and descriptor fields the lane does not use
+  logic unused_lane;
+  assign unused_lane = ^{fill_busy, desc_q};
+
+endmodule

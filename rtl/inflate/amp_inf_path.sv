@@ -1,0 +1,106 @@
+// amp_inf_path: inflate path of Amphora-CDE: job dispatch to num_inf_lanes(Config) lanes.
+// Function: a decompress job from the queue manager goes to the lowest-numbered idle lane;
+//   lanes report results out of order through a round-robin arbiter; a queue abort is passed
+//   to each lane whose job belongs to the queue. Each lane has its own read-DMA and write-DMA
+//   requester (index i of rd[] and wr[] is lane i).
+// Latency: job accepted in the cycle a lane is idle; done one cycle after a lane reports
+//   (registered lane result, arbiter combinational on it).
+// Handshakes: amp_job_if (AXI-style req and done, one-cycle abort).
+module amp_inf_path #(
+    parameter int unsigned Config = amp_cfg_pkg::ConfigServer
+) (
+    // Clock and synchronous active-low reset
+    input logic clk_i,
+    input logic rst_ni,
+    // Jobs and results
+    amp_job_if.engine job,
+    // Source reads, one requester per lane
+    amp_rd_if.requester rd[amp_cfg_pkg::num_inf_lanes(Config)],
+    // Destination writes, one requester per lane
+    amp_wr_if.requester wr[amp_cfg_pkg::num_inf_lanes(Config)],
+    // Status: lane holds a job
+    output logic [amp_cfg_pkg::num_inf_lanes(Config)-1:0] lane_busy_o
+);
+
+  localparam int unsigned NumLanes = amp_cfg_pkg::num_inf_lanes(Config);
+  localparam int unsigned DataW = amp_cfg_pkg::axi_data_w(Config);
+  localparam int unsigned LaneIdxW = (NumLanes > 1) ? $clog2(NumLanes) : 1;
+
+  if (!amp_cfg_pkg::config_valid(Config)) begin : gen_check_config
+    $fatal(1, "amp_inf_path: unknown Config %0d", Config);
+  end
+
+  logic                     [NumLanes-1:0] lane_ready;
+  logic                     [NumLanes-1:0] lane_valid;
+  logic                     [NumLanes-1:0] lane_sel;
+  logic                     [NumLanes-1:0] lane_abort;
+  logic                     [NumLanes-1:0] done_valid;
+  logic                     [NumLanes-1:0] done_ready;
+  logic                     [NumLanes-1:0] done_grant;
+  logic                     [LaneIdxW-1:0] done_idx;
+  logic                                    done_any;
+  amp_pkg::amp_job_tag_t                   done_tag       [NumLanes];
+  amp_pkg::amp_job_result_t                done_result    [NumLanes];
+  logic                     [NumLanes-1:0] lane_busy;
+  logic                     [NumLanes-1:0] lane_queue_hit;
+
+  // Dispatch to the lowest-numbered ready lane
+  always_comb begin
+    lane_sel = '0;
+    for (int i = NumLanes - 1; i >= 0; i--) begin
+      if (lane_ready[i]) lane_sel = NumLanes'(1) << i;
+    end
+    lane_valid    = lane_sel & {NumLanes{job.req_valid}};
+    job.req_ready = |lane_ready;
+  end
+
+  // Abort: every lane whose job is of the queue
+  for (genvar i = 0; i < NumLanes; i++) begin : gen_abort
+    assign lane_queue_hit[i] = lane_busy[i] && (done_tag[i].queue == job.abort_queue);
+    assign lane_abort[i]     = job.abort_valid && lane_queue_hit[i];
+  end
+
+  for (genvar i = 0; i < NumLanes; i++) begin : gen_lane
+    amp_inf_lane #(
+        .DataW(DataW)
+    ) u_lane (
+        .clk_i        (clk_i),
+        .rst_ni       (rst_ni),
+        .job_valid_i  (lane_valid[i]),
+        .job_ready_o  (lane_ready[i]),
+        .job_desc_i   (job.req_desc),
+        .job_tag_i    (job.req_tag),
+        .abort_i      (lane_abort[i]),
+        .done_valid_o (done_valid[i]),
+        .done_ready_i (done_ready[i]),
+        .done_tag_o   (done_tag[i]),
+        .done_result_o(done_result[i]),
+        .busy_o       (lane_busy[i]),
+        .rd           (rd[i]),
+        .wr           (wr[i])
+    );
+  end
+
+  // Results: round robin over the lanes that report
+  amp_arb_rr #(
+      .N(NumLanes)
+  ) u_done_arb (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .req_i        (done_valid),
+      .grant_o      (done_grant),
+      .grant_idx_o  (done_idx),
+      .grant_valid_o(done_any),
+      .accept_i     (job.done_valid && job.done_ready)
+  );
+
+  always_comb begin
+    job.done_valid  = done_any;
+    job.done_tag    = done_tag[done_idx];
+    job.done_result = done_result[done_idx];
+    done_ready      = done_grant & {NumLanes{job.done_ready}};
+  end
+
+  assign lane_busy_o = lane_busy;
+
+endmodule
