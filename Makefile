@@ -70,8 +70,8 @@ elab:
 	@set -e; for cfg in $(CONFIGS); do \
 	  echo "elab: yosys, Config=$$cfg"; \
 	  yosys -q -l $(BUILD)/elab/config$$cfg.log \
-	    -p "read_slang --ignore-assertions -G Config=$$cfg --top $(TOP) -f $(RTL_F)" \
-	    -s $(ROOT)/syn/elab.ys; \
+	    -p "read_slang --ignore-assertions -G Config=$$cfg --top $(TOP) -f $(RTL_F); \
+	        script $(ROOT)/syn/elab.ys"; \
 	done
 	@echo "elab: passed"
 

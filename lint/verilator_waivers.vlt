@@ -11,3 +11,17 @@ lint_off -rule SYNCASYNCNET -file "*dv/assertions/amp_*_chk.sv" -match "*rst_n*"
 // from its declaration to mark the first step of a proof, where reset is assumed. The
 // harnesses are only read by the proof tools, never simulated or synthesized.
 lint_off -rule PROCASSINIT -file "*dv/formal/amp_*_fv.sv" -match "*'init_q'*"
+
+// Shared packages: their constants serve every unit and both configurations; a build or a
+// configuration that leaves one unused is not an error.
+lint_off -rule UNUSEDPARAM -file "*rtl/pkg/*.sv"
+
+// Interfaces carry clk_i and rst_ni for their monitor modports, which the bound protocol
+// checkers use; a build without the checkers does not read them.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/if/*.sv" -match "*'clk_i'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/if/*.sv" -match "*'rst_ni'*"
+
+// The records name their queue-index field `queue`, as doc/descriptors.rst does. Verilator
+// only notes that the name is also a common C++ word; its generated C++ mangles member names.
+lint_off -rule SYMRSVDWORD -file "*rtl/pkg/amp_pkg.sv" -match "*'queue'*"
+lint_off -rule SYMRSVDWORD -file "*rtl/if/amp_rd_if.sv" -match "*'abort'*"

@@ -1,0 +1,79 @@
+rtl/pkg/amp_cfg_pkg.sv
+rtl/pkg/amp_pkg.sv
+rtl/enc/amp_enc_pkg.sv
+rtl/inflate/amp_inf_pkg.sv
+rtl/if/amp_axi_rd_if.sv
+rtl/if/amp_axi_wr_if.sv
+rtl/if/amp_csr_if.sv
+rtl/if/amp_job_if.sv
+rtl/if/amp_rd_if.sv
+rtl/if/amp_seg_if.sv
+rtl/if/amp_strm_if.sv
+rtl/if/amp_tok_if.sv
+rtl/if/amp_wr_if.sv
+rtl/common/amp_sync_2ff.sv
+rtl/common/amp_rst_sync.sv
+rtl/common/amp_sync_pulse.sv
+rtl/common/amp_sync_handshake.sv
+rtl/common/amp_fifo_async.sv
+rtl/common/amp_ram_1p.sv
+rtl/common/amp_ram_2p.sv
+rtl/common/amp_fifo_sync.sv
+rtl/common/amp_fifo_ram.sv
+rtl/common/amp_reg_slice.sv
+rtl/common/amp_arb_rr.sv
+rtl/common/amp_arb_wrr.sv
+rtl/common/amp_credit_cnt.sv
+rtl/common/amp_clk_gate.sv
+rtl/cmp/amp_cmp_path.sv
+rtl/copy/amp_copy_engine.sv
+rtl/copy/amp_copy_pack.sv
+rtl/enc/amp_enc_code.sv
+rtl/enc/amp_enc_merge.sv
+rtl/enc/amp_enc_pack.sv
+rtl/enc/amp_enc_seq.sv
+rtl/enc/amp_encoder.sv
+rtl/feed/amp_cksum.sv
+rtl/feed/amp_feeder.sv
+rtl/feed/amp_seg_sched.sv
+rtl/inflate/amp_inf_bitbuf.sv
+rtl/inflate/amp_inf_ctrl.sv
+rtl/inflate/amp_inf_decode.sv
+rtl/inflate/amp_inf_fixed_fill.sv
+rtl/inflate/amp_inf_hdr.sv
+rtl/inflate/amp_inf_lane.sv
+rtl/inflate/amp_inf_path.sv
+rtl/lane/amp_lane_bank_arb.sv
+rtl/lane/amp_lane_compare.sv
+rtl/lane/amp_lane_hash.sv
+rtl/lane/amp_lane_history.sv
+rtl/lane/amp_lane_table.sv
+rtl/lane/amp_match_lane.sv
+rtl/lane/amp_match_sel.sv
+rtl/lane/amp_match_sel_plan.sv
+rtl/qm/amp_qm.sv
+rtl/qm/amp_qm_cache.sv
+rtl/qm/amp_qm_check.sv
+rtl/qm/amp_qm_cmpl.sv
+rtl/qm/amp_qm_cnt.sv
+rtl/qm/amp_qm_dispatch.sv
+rtl/qm/amp_qm_fetch.sv
+rtl/qm/amp_qm_regs.sv
+rtl/qm/amp_qm_ring.sv
+rtl/qm/amp_qm_sched.sv
+rtl/rdma/amp_rdma.sv
+rtl/rdma/amp_rdma_align.sv
+rtl/rdma/amp_rdma_order.sv
+rtl/rdma/amp_rdma_rob.sv
+rtl/rdma/amp_rdma_split.sv
+rtl/regs/amp_axil_sub.sv
+rtl/regs/amp_csr_status.sv
+rtl/regs/amp_reg_router.sv
+rtl/regs/amp_regs.sv
+rtl/regs/amp_regs_global.sv
+rtl/tokbuf/amp_tok_hist.sv
+rtl/tokbuf/amp_tok_buf.sv
+rtl/wdma/amp_wdma.sv
+rtl/wdma/amp_wdma_pack.sv
+rtl/wdma/amp_wdma_resp.sv
+rtl/top/amp_cde_top.sv

@@ -1,0 +1,390 @@
+// amp_cde_top: Amphora-CDE, a Deflate compression and decompression offload engine.
+// Function: descriptor rings in host memory, doorbells and registers on the AXI4-Lite port,
+//   all memory traffic (descriptors, sources, destinations, completion records, MSI writes) on
+//   the AXI4 manager port. Units: register block, queue manager, read DMA, write DMA,
+//   compression path (segment scheduler, feeders, match-search lanes, selectors, token buffers,
+//   encoders) and inflate path (inflate lanes, copy engines); doc/architecture.rst.
+// Config: 0 server, 1 bring-up (rtl/pkg/amp_cfg_pkg.sv); it sets every size below.
+// Clocks: clk_i (500 MHz) for the core and the AXI4 manager; reg_clk_i (200 MHz, asynchronous)
+//   for the AXI4-Lite subordinate. Each reset is synchronized to its clock here; the only
+//   crossing is the register access inside amp_regs.
+// Handshakes: AXI4 and AXI4-Lite (AMBA names, flat ports); irq_o is a level.
+module amp_cde_top #(
+    parameter int unsigned Config = amp_cfg_pkg::ConfigServer,
+    // Derived; not to be overridden.
+    localparam int unsigned AxiDataW = amp_cfg_pkg::axi_data_w(Config),
+    localparam int unsigned AxiStrbW = AxiDataW / 8,
+    localparam int unsigned AxiAddrW = amp_cfg_pkg::AxiAddrW,
+    localparam int unsigned AxiIdW = amp_cfg_pkg::AxiIdW,
+    localparam int unsigned AxilAddrW = amp_cfg_pkg::AxilAddrW,
+    localparam int unsigned AxilDataW = amp_cfg_pkg::AxilDataW
+) (
+    // Core and AXI clock, active-low reset
+    input  logic                   clk_i,
+    input  logic                   rst_ni,
+    // Register clock, active-low reset
+    input  logic                   reg_clk_i,
+    input  logic                   reg_rst_ni,
+    // AXI4 manager: write address channel
+    output logic [     AxiIdW-1:0] m_axi_awid,
+    output logic [   AxiAddrW-1:0] m_axi_awaddr,
+    output logic [            7:0] m_axi_awlen,
+    output logic [            2:0] m_axi_awsize,
+    output logic [            1:0] m_axi_awburst,
+    output logic                   m_axi_awlock,
+    output logic [            3:0] m_axi_awcache,
+    output logic [            2:0] m_axi_awprot,
+    output logic                   m_axi_awvalid,
+    input  logic                   m_axi_awready,
+    // AXI4 manager: write data channel
+    output logic [   AxiDataW-1:0] m_axi_wdata,
+    output logic [   AxiStrbW-1:0] m_axi_wstrb,
+    output logic                   m_axi_wlast,
+    output logic                   m_axi_wvalid,
+    input  logic                   m_axi_wready,
+    // AXI4 manager: write response channel
+    input  logic [     AxiIdW-1:0] m_axi_bid,
+    input  logic [            1:0] m_axi_bresp,
+    input  logic                   m_axi_bvalid,
+    output logic                   m_axi_bready,
+    // AXI4 manager: read address channel
+    output logic [     AxiIdW-1:0] m_axi_arid,
+    output logic [   AxiAddrW-1:0] m_axi_araddr,
+    output logic [            7:0] m_axi_arlen,
+    output logic [            2:0] m_axi_arsize,
+    output logic [            1:0] m_axi_arburst,
+    output logic                   m_axi_arlock,
+    output logic [            3:0] m_axi_arcache,
+    output logic [            2:0] m_axi_arprot,
+    output logic                   m_axi_arvalid,
+    input  logic                   m_axi_arready,
+    // AXI4 manager: read data channel
+    input  logic [     AxiIdW-1:0] m_axi_rid,
+    input  logic [   AxiDataW-1:0] m_axi_rdata,
+    input  logic [            1:0] m_axi_rresp,
+    input  logic                   m_axi_rlast,
+    input  logic                   m_axi_rvalid,
+    output logic                   m_axi_rready,
+    // AXI4-Lite subordinate (reg_clk_i): write address, data, response
+    input  logic [  AxilAddrW-1:0] s_axil_awaddr,
+    input  logic [            2:0] s_axil_awprot,
+    input  logic                   s_axil_awvalid,
+    output logic                   s_axil_awready,
+    input  logic [  AxilDataW-1:0] s_axil_wdata,
+    input  logic [AxilDataW/8-1:0] s_axil_wstrb,
+    input  logic                   s_axil_wvalid,
+    output logic                   s_axil_wready,
+    output logic [            1:0] s_axil_bresp,
+    output logic                   s_axil_bvalid,
+    input  logic                   s_axil_bready,
+    // AXI4-Lite subordinate (reg_clk_i): read address, data
+    input  logic [  AxilAddrW-1:0] s_axil_araddr,
+    input  logic [            2:0] s_axil_arprot,
+    input  logic                   s_axil_arvalid,
+    output logic                   s_axil_arready,
+    output logic [  AxilDataW-1:0] s_axil_rdata,
+    output logic [            1:0] s_axil_rresp,
+    output logic                   s_axil_rvalid,
+    input  logic                   s_axil_rready,
+    // Wired interrupt: errors and counter overflow
+    output logic                   irq_o
+);
+
+  localparam int unsigned NumCmpLanes = amp_cfg_pkg::num_cmp_lanes(Config);
+  localparam int unsigned NumInfLanes = amp_cfg_pkg::num_inf_lanes(Config);
+  localparam int unsigned NumRdReq = amp_cfg_pkg::num_rd_requesters(Config);
+  localparam int unsigned NumWrReq = amp_cfg_pkg::num_wr_requesters(Config);
+  // Requester indices on both DMAs: 0 the queue manager, then the compression lanes, then the
+  // inflate lanes.
+  localparam int unsigned ReqCmpFirst = 1;
+  localparam int unsigned ReqCmpLast = NumCmpLanes;
+  localparam int unsigned ReqInfFirst = NumCmpLanes + 1;
+  localparam int unsigned ReqInfLast = NumCmpLanes + NumInfLanes;
+  // Interrupt causes of the global IRQ_STATUS register.
+  localparam int unsigned IrqJobErr = 0;
+  localparam int unsigned IrqDescFault = 1;
+  localparam int unsigned IrqCounterOvf = 2;
+  localparam int unsigned IrqDoorbellOvf = 3;
+  localparam int unsigned NumIrqCauses = 4;
+
+  if (!amp_cfg_pkg::config_valid(Config)) begin : gen_check_config
+    $fatal(1, "amp_cde_top: Config must be 0 (server) or 1 (bring-up)");
+  end
+  if (NumRdReq != ReqInfLast + 1 || NumWrReq != ReqInfLast + 1) begin : gen_check_requesters
+    $fatal(1, "amp_cde_top: requester counts do not match the lane counts");
+  end
+
+  // -------------------------------------------------------------------------------------------
+  // Resets
+  // -------------------------------------------------------------------------------------------
+  logic rst_n;
+  logic reg_rst_n;
+
+  amp_rst_sync u_rst_sync_core (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(rst_n)
+  );
+
+  amp_rst_sync u_rst_sync_reg (
+      .clk_i (reg_clk_i),
+      .rst_ni(reg_rst_ni),
+      .rst_no(reg_rst_n)
+  );
+
+  // -------------------------------------------------------------------------------------------
+  // Unit interfaces
+  // -------------------------------------------------------------------------------------------
+  amp_csr_if u_cmp_csr (
+      .clk_i (clk_i),
+      .rst_ni(rst_n)
+  );
+  amp_csr_if u_inf_csr (
+      .clk_i (clk_i),
+      .rst_ni(rst_n)
+  );
+  amp_csr_if u_qm_csr (
+      .clk_i (clk_i),
+      .rst_ni(rst_n)
+  );
+  amp_csr_if u_dbg_csr (
+      .clk_i (clk_i),
+      .rst_ni(rst_n)
+  );
+
+  amp_job_if u_cmp_job (
+      .clk_i (clk_i),
+      .rst_ni(rst_n)
+  );
+  amp_job_if u_inf_job (
+      .clk_i (clk_i),
+      .rst_ni(rst_n)
+  );
+
+  amp_rd_if #(
+      .DataW(AxiDataW)
+  ) u_rd[NumRdReq] (
+      .clk_i (clk_i),
+      .rst_ni(rst_n)
+  );
+  amp_wr_if #(
+      .DataW(AxiDataW)
+  ) u_wr[NumWrReq] (
+      .clk_i (clk_i),
+      .rst_ni(rst_n)
+  );
+
+  amp_axi_rd_if #(
+      .AddrW(AxiAddrW),
+      .DataW(AxiDataW),
+      .IdW  (AxiIdW)
+  ) u_axi_rd (
+      .clk_i (clk_i),
+      .rst_ni(rst_n)
+  );
+  amp_axi_wr_if #(
+      .AddrW(AxiAddrW),
+      .DataW(AxiDataW),
+      .IdW  (AxiIdW)
+  ) u_axi_wr (
+      .clk_i (clk_i),
+      .rst_ni(rst_n)
+  );
+
+  logic [                   63:0] cycle;
+  logic [       NumIrqCauses-1:0] irq_set;
+  logic                           irq_job_err;
+  logic                           irq_fault;
+  logic                           irq_db_ovf;
+  logic                           ctrl_enable;
+  logic                           cmp_busy;
+  logic [        NumInfLanes-1:0] inf_lane_busy;
+  logic [NumCmpLanes-1:0][31:0] bank_drops;
+  logic [NumInfLanes-1:0][31:0] inf_status;
+
+  // -------------------------------------------------------------------------------------------
+  // Register block
+  // -------------------------------------------------------------------------------------------
+  always_comb begin
+    irq_set                 = '0;
+    irq_set[IrqJobErr]      = irq_job_err;
+    irq_set[IrqDescFault]   = irq_fault;
+    irq_set[IrqCounterOvf]  = 1'b0;
+    irq_set[IrqDoorbellOvf] = irq_db_ovf;
+  end
+
+  amp_regs #(
+      .Config      (Config),
+      .CmpPresent  (1'b1),
+      .InfPresent  (1'b1),
+      .QmPresent   (1'b1),
+      .DbgPresent  (1'b0)
+  ) u_regs (
+      .reg_clk_i      (reg_clk_i),
+      .reg_rst_ni     (reg_rst_n),
+      .s_axil_awaddr  (s_axil_awaddr),
+      .s_axil_awprot  (s_axil_awprot),
+      .s_axil_awvalid (s_axil_awvalid),
+      .s_axil_awready (s_axil_awready),
+      .s_axil_wdata   (s_axil_wdata),
+      .s_axil_wstrb   (s_axil_wstrb),
+      .s_axil_wvalid  (s_axil_wvalid),
+      .s_axil_wready  (s_axil_wready),
+      .s_axil_bresp   (s_axil_bresp),
+      .s_axil_bvalid  (s_axil_bvalid),
+      .s_axil_bready  (s_axil_bready),
+      .s_axil_araddr  (s_axil_araddr),
+      .s_axil_arprot  (s_axil_arprot),
+      .s_axil_arvalid (s_axil_arvalid),
+      .s_axil_arready (s_axil_arready),
+      .s_axil_rdata   (s_axil_rdata),
+      .s_axil_rresp   (s_axil_rresp),
+      .s_axil_rvalid  (s_axil_rvalid),
+      .s_axil_rready  (s_axil_rready),
+      .clk_i          (clk_i),
+      .rst_ni         (rst_n),
+      .cmp_csr        (u_cmp_csr),
+      .inf_csr        (u_inf_csr),
+      .qm_csr         (u_qm_csr),
+      .dbg_csr        (u_dbg_csr),
+      .cycle_o        (cycle),
+      .irq_set_i      (irq_set),
+      .irq_queue_i    ('0),
+      .status_busy_i  (cmp_busy || (|inf_lane_busy)),
+      .status_halted_i(1'b0),
+      .ctrl_enable_o  (ctrl_enable),
+      .irq_o          (irq_o)
+  );
+
+  // Compression and inflate status registers (HASH_BANK_DROP[lane], INF_STATUS[lane]).
+  amp_csr_status #(
+      .NumWords  (NumCmpLanes),
+      .RegionBits(8)
+  ) u_cmp_status (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_n),
+      .csr     (u_cmp_csr),
+      .status_i(bank_drops)
+  );
+
+  always_comb begin
+    for (int unsigned lane = 0; lane < NumInfLanes; lane++) begin
+      inf_status[lane] = {31'b0, inf_lane_busy[lane]};
+    end
+  end
+
+  amp_csr_status #(
+      .NumWords  (NumInfLanes),
+      .RegionBits(8)
+  ) u_inf_status (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_n),
+      .csr     (u_inf_csr),
+      .status_i(inf_status)
+  );
+
+  // -------------------------------------------------------------------------------------------
+  // Queue manager
+  // -------------------------------------------------------------------------------------------
+  amp_qm #(
+      .Config(Config)
+  ) u_qm (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_n),
+      .csr          (u_qm_csr),
+      .cycle_i      (cycle),
+      .desc_rd      (u_rd[0]),
+      .cmpl_wr      (u_wr[0]),
+      .cmp_job      (u_cmp_job),
+      .inf_job      (u_inf_job),
+      .irq_job_err_o(irq_job_err),
+      .irq_fault_o  (irq_fault),
+      .irq_db_ovf_o (irq_db_ovf)
+  );
+
+  // -------------------------------------------------------------------------------------------
+  // Compression and inflate paths
+  // -------------------------------------------------------------------------------------------
+  amp_cmp_path #(
+      .Config(Config)
+  ) u_cmp_path (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_n),
+      .job         (u_cmp_job),
+      .rd          (u_rd[ReqCmpFirst:ReqCmpLast]),
+      .wr          (u_wr[ReqCmpFirst:ReqCmpLast]),
+      .bank_drops_o(bank_drops),
+      .busy_o      (cmp_busy)
+  );
+
+  amp_inf_path #(
+      .Config(Config)
+  ) u_inf_path (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_n),
+      .job        (u_inf_job),
+      .rd         (u_rd[ReqInfFirst:ReqInfLast]),
+      .wr         (u_wr[ReqInfFirst:ReqInfLast]),
+      .lane_busy_o(inf_lane_busy)
+  );
+
+  // -------------------------------------------------------------------------------------------
+  // DMAs and the AXI4 manager port
+  // -------------------------------------------------------------------------------------------
+  amp_rdma #(
+      .Config(Config)
+  ) u_rdma (
+      .clk_i (clk_i),
+      .rst_ni(rst_n),
+      .rd    (u_rd),
+      .axi   (u_axi_rd)
+  );
+
+  amp_wdma #(
+      .Config(Config)
+  ) u_wdma (
+      .clk_i (clk_i),
+      .rst_ni(rst_n),
+      .wr    (u_wr),
+      .axi   (u_axi_wr)
+  );
+
+  // The manager never locks; every other field comes from the DMAs.
+  assign m_axi_awid          = u_axi_wr.awid;
+  assign m_axi_awaddr        = u_axi_wr.awaddr;
+  assign m_axi_awlen         = u_axi_wr.awlen;
+  assign m_axi_awsize        = u_axi_wr.awsize;
+  assign m_axi_awburst       = u_axi_wr.awburst;
+  assign m_axi_awlock        = 1'b0;
+  assign m_axi_awcache       = u_axi_wr.awcache;
+  assign m_axi_awprot        = u_axi_wr.awprot;
+  assign m_axi_awvalid       = u_axi_wr.awvalid;
+  assign u_axi_wr.awready    = m_axi_awready;
+  assign m_axi_wdata         = u_axi_wr.wdata;
+  assign m_axi_wstrb         = u_axi_wr.wstrb;
+  assign m_axi_wlast         = u_axi_wr.wlast;
+  assign m_axi_wvalid        = u_axi_wr.wvalid;
+  assign u_axi_wr.wready     = m_axi_wready;
+  assign u_axi_wr.bid        = m_axi_bid;
+  assign u_axi_wr.bresp      = m_axi_bresp;
+  assign u_axi_wr.bvalid     = m_axi_bvalid;
+  assign m_axi_bready        = u_axi_wr.bready;
+
+  assign m_axi_arid          = u_axi_rd.arid;
+  assign m_axi_araddr        = u_axi_rd.araddr;
+  assign m_axi_arlen         = u_axi_rd.arlen;
+  assign m_axi_arsize        = u_axi_rd.arsize;
+  assign m_axi_arburst       = u_axi_rd.arburst;
+  assign m_axi_arlock        = 1'b0;
+  assign m_axi_arcache       = u_axi_rd.arcache;
+  assign m_axi_arprot        = u_axi_rd.arprot;
+  assign m_axi_arvalid       = u_axi_rd.arvalid;
+  assign u_axi_rd.arready    = m_axi_arready;
+  assign u_axi_rd.rid        = m_axi_rid;
+  assign u_axi_rd.rdata      = m_axi_rdata;
+  assign u_axi_rd.rresp      = m_axi_rresp;
+  assign u_axi_rd.rlast      = m_axi_rlast;
+  assign u_axi_rd.rvalid     = m_axi_rvalid;
+  assign m_axi_rready        = u_axi_rd.rready;
+
+endmodule
