@@ -1,0 +1,84 @@
+"""Base of the top-level tests: environment, start-up, end checks and the failure report."""
+
+import traceback
+
+import cocotb
+from pyuvm import ConfigDB, uvm_test
+
+from amp_clocks import AmpClocks
+from amp_env import AmpEnv
+from amp_figures import AmpFigures
+from amp_job_seq import AmpJobSeq
+from amp_params import AmpParams
+from amp_setup_seq import AmpSetupSeq
+
+
+class AmpBaseTest(uvm_test):
+    """Builds the AmpEnv, starts clocks and reset, runs ``body()`` (the test's stimulus), waits
+    for every posted job and fails in the check phase on any scoreboard error, memory protocol
+    fault, exception or watchdog expiry, printing the seed and parameters."""
+
+    max_cycles = 400000  # per test; the watchdog's no-progress limit is separate
+    enable_dispatch = True  # write CTRL.ENABLE after reset
+
+    def build_phase(self):
+        self.params = AmpParams()
+        ConfigDB().set(None, "*", "DUT", cocotb.top)
+        ConfigDB().set(None, "*", "PARAMS", self.params)
+        self.env = AmpEnv("env", self)
+        self.figures = AmpFigures(self.params.build)
+        self.failure = None
+
+    def end_of_elaboration_phase(self):
+        self.env.watchdog.max_cycles = self.max_cycles
+        if self.params.get("watchdog"):
+            self.env.watchdog.limit = int(self.params.get("watchdog"))
+
+    async def body(self):
+        raise NotImplementedError
+
+    def queues(self, count: int):
+        """``count`` queue numbers spread over the configuration's queues (0 first, the last
+        queue last)."""
+        n = self.env.cfg.num_queues
+        count = min(count, n)
+        if count == 1:
+            return [0]
+        return sorted({round(i * (n - 1) / (count - 1)) for i in range(count)})
+
+    async def setup(self, queues, ring_log2=4, msi=True, prio=None, weight=1):
+        await AmpSetupSeq("setup", queues, ring_log2, msi, prio, weight).start(self.env.seqr)
+
+    async def post(self, jobs, together=False):
+        await AmpJobSeq("jobs", jobs, together).start(self.env.seqr)
+        return jobs
+
+    async def run_phase(self):
+        self.raise_objection()
+        try:
+            await self.env.start(self.enable_dispatch)
+            await self.body()
+            await self.env.wait_all(self.max_cycles)
+        except Exception:  # reported in the check phase with the seed
+            self.failure = traceback.format_exc()
+        finally:
+            self.drop_objection()
+
+    def check_phase(self):
+        problems = []
+        if self.failure:
+            problems.append(self.failure)
+        problems += self.env.cmpl_sb.errors
+        problems += self.env.data_sb.errors
+        problems += [f"host memory: {v}" for v in self.env.host.violations]
+        if self.env.watchdog.fired.is_set():
+            problems.append(self.env.watchdog.reason)
+        if problems:
+            head = (f"{type(self).__name__} FAILED at cycle {AmpClocks.cycle()}; seed "
+                    f"{self.params.seed}, parameters {self.params}")
+            self.logger.error(head)
+            for text in problems[:30]:
+                self.logger.error(text)
+            raise AssertionError(head + "\n" + "\n".join(str(p) for p in problems[:30]))
+        self.logger.info(f"{type(self).__name__} passed: {len(self.env.finished)} jobs, "
+                         f"{self.env.data_sb.checked} outputs checked, seed {self.params.seed}")

@@ -1,0 +1,101 @@
+"""The top-level environment of amp_cde_top."""
+
+import random
+
+from cocotb.triggers import Event, First, RisingEdge
+from pyuvm import ConfigDB, uvm_env, uvm_sequencer
+
+import ampmodel
+from amp_clocks import AmpClocks
+from amp_cmpl_scoreboard import AmpCmplScoreboard
+from amp_data_scoreboard import AmpDataScoreboard
+from amp_driver import AmpDriver
+from amp_host_mem import AmpHostMem
+from amp_mem_alloc import AmpMemAlloc
+from amp_predictor import AmpPredictor
+from amp_reg_agent import AmpRegAgent
+from amp_watchdog import AmpWatchdog
+from amp_write_monitor import AmpWriteMonitor
+
+
+class AmpEnv(uvm_env):
+    """Host memory (AxiRam) on m_axi, register agent on s_axil, driver and sequencer, write
+    monitor, completion and data scoreboards, cycle watchdog.
+
+    ConfigDB: "DUT" (the cocotb handle) and "PARAMS" (AmpParams) come from the test; the env
+    puts itself under "ENV" for its children."""
+
+    def build_phase(self):
+        self.dut = ConfigDB().get(self, "", "DUT")
+        self.params = ConfigDB().get(self, "", "PARAMS")
+        self.cfg = ampmodel.get_config(self.params.config)
+        self.rng = random.Random(self.params.seed)
+        self.keep_writes = bool(self.params.get("keep_writes", False))
+        ConfigDB().set(self, "*", "ENV", self)
+        self.clocks = AmpClocks(self.dut)
+        self.host = AmpHostMem(self.dut, self.dut.clk_i, self.dut.rst_ni,
+                               seed=self.params.seed)
+        self.host.max_burst_len = self.cfg.axi_max_burst_beats
+        self.alloc = AmpMemAlloc(self.rng)
+        self.predictor = AmpPredictor(self.cfg)
+        self.regs = AmpRegAgent("regs", self)
+        self.seqr = uvm_sequencer("seqr", self)
+        self.driver = AmpDriver("driver", self)
+        self.monitor = AmpWriteMonitor("monitor", self)
+        self.cmpl_sb = AmpCmplScoreboard("cmpl_sb", self)
+        self.data_sb = AmpDataScoreboard("data_sb", self)
+        self.watchdog = AmpWatchdog("watchdog", self)
+        self.finished = []
+        self.finish_event = Event()
+
+    def connect_phase(self):
+        self.driver.seq_item_port.connect(self.seqr.seq_item_export)
+        self.driver.exp_ap.connect(self.cmpl_sb.exp_fifo.analysis_export)
+        self.driver.exp_ap.connect(self.data_sb.exp_fifo.analysis_export)
+        self.monitor.ap.connect(self.cmpl_sb.wr_fifo.analysis_export)
+        self.monitor.ap.connect(self.data_sb.wr_fifo.analysis_export)
+        self.regs.watchdog = self.watchdog
+
+    def job_finished(self, exp):
+        self.finished.append(exp)
+        self.finish_event.set()
+
+    async def start(self, enable: bool = True):
+        """Clocks, reset and, with ``enable``, dispatch enable (CTRL.ENABLE)."""
+        await self.clocks.start()
+        await self.clocks.reset()
+        if enable:
+            await self.regs.write("CTRL", 1)
+
+    async def wait_for(self, predicate, what: str, max_cycles: int = 200000):
+        """Wait until ``predicate()`` holds, checking at each job completion and every 64
+        cycles; fails on the watchdog or after ``max_cycles``."""
+        start = AmpClocks.cycle()
+        tick = 0
+        while not predicate():
+            if self.watchdog.fired.is_set():
+                raise AssertionError(f"{self.watchdog.reason} while waiting for {what}")
+            if AmpClocks.cycle() - start > max_cycles:
+                raise AssertionError(f"{what}: not reached within {max_cycles} cycles")
+            self.finish_event.clear()
+            tick += 1
+            await First(self.finish_event.wait(), self.watchdog.fired.wait(),
+                        self._cycles(64))
+        return AmpClocks.cycle() - start
+
+    def _cycles(self, n):
+        from cocotb.triggers import ClockCycles
+        return ClockCycles(self.dut.clk_i, n)
+
+    async def wait_jobs(self, jobs, max_cycles: int = 200000):
+        exps = [j.expect for j in jobs]
+        return await self.wait_for(lambda: all(e.done.is_set() for e in exps),
+                                   f"completion of {len(exps)} jobs", max_cycles)
+
+    async def wait_all(self, max_cycles: int = 200000):
+        await RisingEdge(self.dut.clk_i)
+        return await self.wait_for(lambda: self._all_done(), "all posted jobs", max_cycles)
+
+    def _all_done(self):
+        self.cmpl_sb._take_expects()
+        return self.cmpl_sb.outstanding == 0

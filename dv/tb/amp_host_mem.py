@@ -1,0 +1,153 @@
+"""Host memory of the top-level testbench, on the AXI4 manager port of amp_cde_top."""
+
+import random
+
+from cocotbext.axi import AxiBus
+from cocotbext.axi.axi_ram import AxiRam
+from cocotbext.axi.memory import Memory
+
+from amp_mem_error import RESP_OKAY, AmpMemError
+from amp_mem_read import AmpMemRead
+from amp_mem_write import AmpMemWrite
+
+HOST_MEM_BYTES = 2 ** 48
+CHANNELS = ("ar", "r", "aw", "w", "b")
+
+
+class AmpHostMem(AxiRam):
+    """cocotbext-axi AxiRam (2**48 bytes, sparse) with a programmed read latency (fixed or
+    random per burst), a write-response latency, back-pressure on every channel and address
+    ranges that answer SLVERR or DECERR.
+
+    Listeners: ``write_listeners`` get every AmpAxiWrite at its last W beat;
+    ``read_listeners`` get every read burst (dict) at its AR. ``violations`` collects protocol
+    faults the memory sees (burst type and size, 4 KiB crossings, WLAST placement).
+    ``progress_count`` counts AXI events, for the watchdog.
+    """
+
+    def __init__(self, dut, clock, reset, seed: int = 1, size: int = HOST_MEM_BYTES):
+        Memory.__init__(self, size)
+        self.rng = random.Random(seed)
+        self.seed = seed
+        self.read_latency = (2, 2)
+        self.write_latency = (2, 2)
+        self.errors = []
+        self.write_listeners = []
+        self.read_listeners = []
+        self.violations = []
+        self.reads_in_flight = {}
+        self.progress_count = 0
+        self.max_reads_in_flight = 0
+        self.max_burst_len = 8
+        bus = AxiBus.from_prefix(dut, "m_axi")
+        self.write_if = AmpMemWrite(bus.write, clock, reset, False, mem=self.mem, host=self)
+        self.read_if = AmpMemRead(bus.read, clock, reset, False, mem=self.mem, host=self)
+
+    # Latency -------------------------------------------------------------------------------
+    def set_read_latency(self, lo: int, hi: int = None):
+        """Cycles from AR to the first R beat: ``lo`` fixed, or uniform in ``lo .. hi``."""
+        self.read_latency = (lo, lo if hi is None else hi)
+
+    def set_write_latency(self, lo: int, hi: int = None):
+        """Cycles from the last W beat of a burst to its B response."""
+        self.write_latency = (lo, lo if hi is None else hi)
+
+    def next_read_latency(self) -> int:
+        lo, hi = self.read_latency
+        return lo if lo == hi else self.rng.randint(lo, hi)
+
+    def next_write_latency(self) -> int:
+        lo, hi = self.write_latency
+        return lo if lo == hi else self.rng.randint(lo, hi)
+
+    # Back-pressure -------------------------------------------------------------------------
+    def set_backpressure(self, prob: float, seed: int = None, channels=CHANNELS):
+        """Pause each named channel in a random ``prob`` share of cycles (ready low on AR, AW
+        and W; valid held back on R and B). ``prob`` 0 removes the pauses."""
+        ports = {
+            "ar": self.read_if.ar_channel, "r": self.read_if.r_channel,
+            "aw": self.write_if.aw_channel, "w": self.write_if.w_channel,
+            "b": self.write_if.b_channel,
+        }
+        base = self.seed if seed is None else seed
+        for index, name in enumerate(channels):
+            if prob <= 0:
+                ports[name].clear_pause_generator()
+            else:
+                ports[name].set_pause_generator(self._pauses(prob, base * 16 + index))
+
+    @staticmethod
+    def _pauses(prob: float, seed: int):
+        rng = random.Random(seed)
+        while True:
+            yield rng.random() < prob
+
+    # Error responses -----------------------------------------------------------------------
+    def add_error(self, lo: int, hi: int, resp: int, channel: str = "read", beats=None,
+                  count=None) -> AmpMemError:
+        err = AmpMemError(lo, hi, resp, channel,
+                          None if beats is None else frozenset(beats), count)
+        self.errors.append(err)
+        return err
+
+    def clear_errors(self):
+        self.errors.clear()
+
+    def read_resps(self, burst) -> list:
+        """RRESP of each beat of a read burst."""
+        resps = [RESP_OKAY] * burst["len"]
+        lanes = self.read_if.byte_lanes
+        base = (burst["addr"] // lanes) * lanes
+        for err in self.errors:
+            hit = False
+            for n in range(burst["len"]):
+                if err.matches("read", base + n * lanes, n):
+                    resps[n] = err.resp
+                    hit = True
+            if hit:
+                err.hits += 1
+                err.cycles.append(burst["cycle"])
+        return resps
+
+    def write_resp(self, word_addr: int, beat: int) -> int:
+        for err in self.errors:
+            if err.matches("write", word_addr, beat):
+                err.hits += 1
+                return err.resp
+        return RESP_OKAY
+
+    # Observation ---------------------------------------------------------------------------
+    def progress(self):
+        self.progress_count += 1
+
+    def violation(self, text: str):
+        self.violations.append(text)
+
+    def check_burst(self, kind: str, burst: dict, lanes: int):
+        """Protocol checks the memory can make on an address phase (the SystemVerilog checker
+        makes them too; these catch a build without it)."""
+        size_ok = 2 ** burst["size"] == lanes
+        if burst["burst"] != 1:
+            self.violation(f"{kind} burst type {burst['burst']} (INCR only): {burst}")
+        if not size_ok:
+            self.violation(f"{kind} AxSIZE {burst['size']} is not the bus width: {burst}")
+        if not 1 <= burst["len"] <= self.max_burst_len:
+            self.violation(f"{kind} burst of {burst['len']} beats: {burst}")
+        first = burst["addr"] & ~(lanes - 1)
+        last = first + burst["len"] * lanes - 1
+        if first >> 12 != last >> 12:
+            self.violation(f"{kind} burst crosses a 4 KiB boundary: {burst}")
+
+    def note_read(self, burst: dict):
+        self.progress_count += 1
+        self.max_reads_in_flight = max(self.max_reads_in_flight, len(self.reads_in_flight))
+        for listener in self.read_listeners:
+            listener(burst)
+
+    def note_write(self, txn):
+        for listener in self.write_listeners:
+            listener(txn)
+
+    def reads_in_range(self, lo: int, hi: int) -> int:
+        """Read bursts in flight (AR taken, last beat not yet offered) that start in range."""
+        return sum(1 for b in self.reads_in_flight.values() if lo <= b["addr"] < hi)

@@ -1,0 +1,72 @@
+"""Expected results of a job from the reference model (dv/model/ampmodel)."""
+
+import ampmodel
+from ampmodel.compress import completion
+from ampmodel.records import (FLAG_FIRST, FLAG_GATHER, FLAG_IRQ, FLAG_LAST, ErrCode, Format,
+                              Huff, Opcode, make_desc, validate_desc)
+
+from amp_expect import STATUS_FIELDS, AmpExpect
+
+ZLIB_WBITS = {Format.RAW: -15, Format.ZLIB: 15, Format.GZIP: 31}
+
+
+def unsupported(desc: dict) -> bool:
+    """Descriptor features the build does not implement yet (doc/units/queue_manager.rst,
+    descriptor checks): gather, stateful jobs, and compress with huff dynamic or auto."""
+    if desc["flags"] & (FLAG_GATHER | FLAG_FIRST | FLAG_LAST):
+        return True
+    return desc["opcode"] == Opcode.COMPRESS and desc["huff"] in (Huff.DYNAMIC, Huff.AUTO)
+
+
+def cmpl_addr_unusable(desc: dict) -> bool:
+    return bool(desc["cmpl_addr"] >> 48) or desc["cmpl_addr"] % 32 != 0
+
+
+class AmpPredictor:
+    """Turns a job with its final descriptor into an AmpExpect."""
+
+    def __init__(self, config):
+        self.cfg = ampmodel.get_config(config)
+
+    def predict(self, job, desc: dict, queue_msi) -> AmpExpect:
+        exp = AmpExpect()
+        exp.job = job
+        exp.queue = job.queue
+        exp.cmpl_addr = desc["cmpl_addr"]
+        exp.dst_addr = desc["dst_addr"]
+        exp.dst_cap = desc["dst_cap"]
+        full = make_desc(**desc)
+        if cmpl_addr_unusable(full):
+            exp.record = None
+            return exp
+        err = validate_desc(full, self.cfg, unsupported)
+        if err:
+            exp.record = completion(full, err, queue=job.queue)
+        elif full["opcode"] == Opcode.NOP:
+            exp.record = completion(full, 0, queue=job.queue)
+        elif full["opcode"] == Opcode.COMPRESS:
+            out, rec, _ = ampmodel.compress(full, job.src, self.cfg, queue=job.queue)
+            exp.record = rec
+            exp.output = out
+            if not rec["err_code"]:
+                exp.inflate_to = job.src
+                exp.inflate_wbits = ZLIB_WBITS[Format(full["format"])]
+        else:
+            res = ampmodel.inflate(job.src, full["format"], full["dst_cap"])
+            exp.record = completion(full, res["err_code"], consumed=res["consumed"],
+                                    produced=res["produced"], checksum=res["checksum"],
+                                    err_bit_offset=res["err_bit_offset"], queue=job.queue)
+            exp.output = res["output"]
+        if job.expect_err is not None:
+            exp.record = completion(full, job.expect_err, queue=job.queue)
+            exp.output = None
+            exp.inflate_to = None
+        if job.check == "status":
+            exp.fields = STATUS_FIELDS + ("err_bit_offset",)
+            exp.output = None
+            exp.inflate_to = None
+        if full["flags"] & FLAG_IRQ and queue_msi is not None and queue_msi[2]:
+            exp.msi = (queue_msi[0], queue_msi[1])
+        if exp.record["err_code"] == ErrCode.NONE and full["opcode"] == Opcode.NOP:
+            exp.output = None
+        return exp

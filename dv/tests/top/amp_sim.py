@@ -1,0 +1,154 @@
+"""Builds amp_cde_top with cocotb_tools.runner and runs one cocotb test per simulation.
+
+One build per (configuration, assertion setting) under $AMP_BUILD (default /work/build/dv),
+shared by every test of a session and by parallel pytest workers (a file lock; a stamp of the
+sources and arguments skips a build that is up to date). Each test runs in its own simulation,
+so a failing concurrent assertion ($stop) fails that test and no other; a simulation that
+ends without a passing result (crash, $stop, time-out) fails.
+"""
+
+import fcntl
+import hashlib
+import json
+import os
+import sys
+from pathlib import Path
+
+import cocotb_tools.runner as cocotb_runner
+from cocotb_tools.runner import get_results, get_runner
+
+REPO = Path(__file__).resolve().parents[3]
+TB_DIR = REPO / "dv" / "tb"
+TC_DIR = Path(__file__).resolve().parent / "tc"
+MODEL_DIR = REPO / "dv" / "model"
+CASES_DIR = REPO / "dv" / "tests" / "cases"
+TOP = "amp_cde_top"
+RTL_F = Path(os.environ.get("AMP_RTL_F", REPO / "rtl" / "amp_cde.f"))
+CHK_F = Path(os.environ.get("AMP_CHK_F", REPO / "dv" / "assertions" / "amp_chk.f"))
+BUILD_JOBS = 2
+
+# Random initial state: every undefined bit and every initial value random per run.
+X_ARGS = ["--x-assign", "unique", "--x-initial", "unique"]
+WARN_ARGS = ["-Wno-fatal", "-Wno-lint", "-Wno-style", "-Wno-SYMRSVDWORD"]
+
+
+def build_root() -> Path:
+    return Path(os.environ.get("AMP_BUILD", "/work/build/dv"))
+
+
+def read_filelist(path: Path, base: Path = REPO) -> list:
+    """Source files of a .f list (paths relative to the repository root, ``-f`` nesting,
+    ``//`` and ``#`` comments); ``+incdir+`` and other options are returned as they are."""
+    out = []
+    if not path.is_file():
+        raise FileNotFoundError(f"file list {path} not found")
+    for raw in path.read_text().splitlines():
+        line = raw.split("//")[0].split("#")[0].strip()
+        if not line:
+            continue
+        if line.startswith("-f ") or line.startswith("-F "):
+            out += read_filelist(_resolve(line[3:].strip(), base), base)
+        elif line.startswith("+") or line.startswith("-"):
+            out.append(line)
+        else:
+            out.append(str(_resolve(line, base)))
+    return out
+
+
+def _resolve(name: str, base: Path) -> Path:
+    p = Path(name)
+    return p if p.is_absolute() else base / p
+
+
+def _stamp(items: list) -> str:
+    h = hashlib.sha256()
+    for item in items:
+        h.update(item.encode())
+        p = Path(item)
+        if p.is_file():
+            h.update(p.read_bytes())
+    return h.hexdigest()
+
+
+def build(config: int, asserts: bool = True) -> Path:
+    """Build (or reuse) the simulation of amp_cde_top for one configuration; returns its
+    folder. With ``asserts`` the protocol checkers of amp_chk.f are bound and assertions on."""
+    name = f"top_cfg{config}_{'assert' if asserts else 'noassert'}"
+    bdir = build_root() / name
+    bdir.mkdir(parents=True, exist_ok=True)
+    entries = read_filelist(RTL_F)
+    if asserts:
+        entries += read_filelist(CHK_F)
+    sources = [e for e in entries if not e.startswith(("+", "-"))]
+    opts = [e for e in entries if e.startswith(("+", "-"))]
+    args = X_ARGS + WARN_ARGS + opts + ([] if asserts else ["--no-assert"])
+    stamp = _stamp(sources + args + [str(config), sys.version])
+    with open(bdir / ".lock", "w") as lock:
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        stamp_file = bdir / ".stamp"
+        if stamp_file.is_file() and stamp_file.read_text() == stamp \
+                and (bdir / TOP).is_file():
+            return bdir
+        cocotb_runner.MAX_PARALLEL_BUILD_JOBS = BUILD_JOBS
+        runner = get_runner("verilator")
+        runner.build(
+            sources=sources,
+            hdl_toplevel=TOP,
+            parameters={"Config": config},
+            build_args=args,
+            build_dir=str(bdir),
+            timescale=("1ns", "1ps"),
+            always=True,
+        )
+        stamp_file.write_text(stamp)
+    return bdir
+
+
+def run(bdir: Path, module: str, testcase: str, params: dict, seed: int,
+        name: str = None) -> dict:
+    """Run one cocotb test (``testcase``, a pyuvm test class in dv/tests/top/tc/<module>.py)
+    in a fresh simulation with random initial state; fails unless it passed."""
+    for d in (TB_DIR, TC_DIR, MODEL_DIR, CASES_DIR):
+        if str(d) not in sys.path:
+            sys.path.insert(0, str(d))
+    label = name or f"{testcase}_{seed}"
+    tdir = bdir / "runs" / _safe(label)
+    tdir.mkdir(parents=True, exist_ok=True)
+    results = (tdir / "results.xml").resolve()
+    if results.exists():
+        results.unlink()
+    env = {
+        "AMP_PARAMS": json.dumps(dict(params, seed=seed)),
+        "AMP_BUILD": str(build_root()),
+        "PYTHONPATH": os.pathsep.join(str(d) for d in (TB_DIR, TC_DIR, MODEL_DIR, CASES_DIR)),
+    }
+    runner = get_runner("verilator")
+    plusargs = ["+verilator+rand+reset+2", f"+verilator+seed+{seed}"]
+    try:
+        runner.test(
+            test_module=module,
+            testcase=testcase,
+            hdl_toplevel=TOP,
+            hdl_toplevel_lang="verilog",
+            build_dir=str(bdir),
+            test_dir=str(tdir),
+            results_xml=str(results),
+            extra_env=env,
+            plusargs=plusargs,
+            seed=seed,
+            timescale=("1ns", "1ps"),
+        )
+    except SystemExit as exc:
+        raise AssertionError(f"{label}: simulation exited ({exc}); seed {seed}, log in {tdir}")
+    if not results.is_file():
+        raise AssertionError(f"{label}: no results (simulation crashed or stopped); seed {seed}"
+                             f", log in {tdir}")
+    total, failed = get_results(results)
+    if total < 1 or failed:
+        raise AssertionError(f"{label}: {failed} of {total} cocotb tests failed; seed {seed}, "
+                             f"parameters {params}; log in {tdir}")
+    return {"dir": tdir, "results": results}
+
+
+def _safe(text: str) -> str:
+    return "".join(c if c.isalnum() or c in "-_." else "_" for c in text)[:120]
