@@ -1,0 +1,185 @@
+"""Input bytes for the lane tests, built from the definition in doc/compressed_output.rst.
+
+Each function returns a list of ``(buf, prime, label)``: the bytes from the first priming byte,
+the priming length P and a name. Where a case must contain a construct (a 258-byte match at
+the window distance, bank conflicts, overlapping matches), the test checks with the reference
+model that the expected tokens contain it, so a case that misses its target fails rather than
+passing without testing it.
+"""
+
+from ampmodel.tokenizer import hash_values
+
+WORDS = ("the of and to in is that for it as with was on be by this are at from or an which "
+         "have not but had they you were their one all we can her has there been if more when "
+         "will would who so no deflate window match length distance literal block huffman "
+         "segment lane bank hash table history offset stream engine server").split()
+
+
+def rand_bytes(rng, n):
+    return bytes(rng.getrandbits(8) for _ in range(n))
+
+
+def low_entropy(rng, n, alphabet=4):
+    syms = rand_bytes(rng, alphabet)
+    return bytes(rng.choice(syms) for _ in range(n))
+
+
+def text_like(rng, n):
+    out = bytearray()
+    while len(out) < n:
+        word = rng.choice(WORDS)
+        if rng.random() < 0.1:
+            word = word.capitalize()
+        out += word.encode()
+        out += rng.choice((b" ", b" ", b" ", b", ", b". ", b"\n"))
+    return bytes(out[:n])
+
+
+def h3(triple, cfg):
+    """Hash value h of three bytes (the definition's multiplicative hash)."""
+    return hash_values(bytes(triple), cfg)[0]
+
+
+def mix(rng, cfg):
+    """Random, text-like, all-zero, low-entropy, short and around-W segments, and empty ones."""
+    w = cfg.W
+    cases = []
+    for n in (300, 1500):
+        cases.append((rand_bytes(rng, n), 0, f"random {n}"))
+        cases.append((text_like(rng, n), 0, f"text {n}"))
+    cases.append((text_like(rng, 2000), 64 + 3, "text primed 67"))
+    cases.append((bytes(700), 0, "zeros 700"))
+    cases.append((bytes(600), 40, "zeros primed 40"))
+    cases.append((low_entropy(rng, 900, 2), 0, "two symbols 900"))
+    cases.append((low_entropy(rng, 900, 5), 17, "five symbols primed 17"))
+    for n in range(1, 21):
+        prime = rng.choice((0, 0, rng.randrange(1, 3 * w + 1)))
+        gen = rng.choice((rand_bytes, low_entropy, text_like))
+        cases.append((gen(rng, prime + n), prime, f"short {n} primed {prime}"))
+    for k in (1, 2, 3, 5, 16):
+        for delta in (-1, 0, 1):
+            n = k * w + delta
+            if n <= 0:
+                continue
+            for prime in (0, w, w + 1 + rng.randrange(w - 1)):
+                cases.append((low_entropy(rng, prime + n, 3), prime,
+                              f"length {k}W{delta:+d} primed {prime}"))
+    cases.append((b"", 0, "empty"))
+    cases.append((text_like(rng, 2 * w + 3), 2 * w + 3, "priming only"))
+    return cases
+
+
+def window_match(rng, cfg, p0, dist, xlen, attempts=40):
+    """A segment primed with P = WIN bytes whose position ``q = p0 + dist`` (in the segment)
+    repeats the ``xlen`` bytes at ``p0`` (in the priming bytes). The bytes between are random,
+    adjusted so that no position between p0 and q uses p0's bucket and p0 and q own their
+    banks, so the bucket still holds p0 when q reads it."""
+    win = cfg.WIN
+    nb = cfg.NB
+    w = cfg.W
+    prime = win
+    q = p0 + dist
+    end = q + xlen + 40
+    for _ in range(attempts):
+        x = rand_bytes(rng, xlen)
+        buf = bytearray(rand_bytes(rng, end))
+        buf[p0:p0 + xlen] = x
+        buf[q:q + xlen] = x
+        if xlen < 258 + 1 and q + xlen < end:
+            # The byte after the copy differs, so the match ends exactly at xlen.
+            buf[q + xlen] = buf[p0 + xlen] ^ 0x5A
+        ht = h3(x[:3], cfg)
+        bt = ht % nb
+        protected = set(range(p0, p0 + xlen + 1)) | set(range(q, q + xlen + 1))
+        ok = False
+        for _ in range(200):
+            hashes = hash_values(bytes(buf), cfg)
+            bad = [j for j in range(p0 + 1, q) if hashes[j] == ht]
+            bad += [j for j in range(p0 - p0 % w, p0) if hashes[j] % nb == bt]
+            bad += [j for j in range(q - q % w, q) if hashes[j] % nb == bt]
+            if not bad:
+                ok = True
+                break
+            fixed = False
+            for j in bad:
+                for m in (j + 2, j + 1, j):
+                    if m not in protected:
+                        buf[m] = rng.getrandbits(8)
+                        fixed = True
+                        break
+            if not fixed:
+                break
+        if ok:
+            return bytes(buf), prime
+    raise RuntimeError("could not build the window-distance case")
+
+
+def bank_conflicts(rng, cfg, n_windows=160):
+    """Windows with two positions of one bank (different rows, and the same bucket), and a
+    bucket written by window k-1 and read by window k at the same or another offset, while
+    a second position of window k maps to the same bank."""
+    w = cfg.W
+    nb = cfg.NB
+    triples = [rand_bytes(rng, 3) for _ in range(64)]
+    by_bank = {}
+    for t in triples:
+        by_bank.setdefault(h3(t, cfg) % nb, []).append(t)
+    pairs = [(v[0], v[1]) for v in by_bank.values()
+             if len(v) > 1 and h3(v[0], cfg) != h3(v[1], cfg)]
+    buf = bytearray(rand_bytes(rng, (n_windows + 4) * w))
+
+    def put(pos, s):
+        buf[pos:pos + len(s)] = s
+
+    k = 1
+    while k < n_windows:
+        kind = k % 4
+        a, c = rng.choice(pairs)
+        base = k * w
+        if kind == 0:
+            # Two positions of window k, same bank, different rows.
+            put(base, a)
+            put(base + 3, c)
+        elif kind == 1:
+            # Same bucket twice in window k.
+            put(base, a)
+            put(base + 3, a)
+        elif kind == 2:
+            # Written by window k (offset o1), read by window k+1 at offset o2, and a second
+            # position of window k+1 maps to the same bank.
+            o1 = rng.randrange(w)
+            o2 = rng.randrange(w)
+            put(base + o1, a)
+            put(base + w + o2, a)
+            if o2 + 3 + 3 <= 2 * w and w >= 8:
+                put(base + w + o2 + 3, c)
+            k += 1
+        else:
+            # Written by window k, read by window k+1 at the same offset: distance W.
+            o = rng.randrange(w)
+            put(base + o, a)
+            put(base + w + o, a)
+            k += 1
+        k += 1
+    return [(bytes(buf), 0, "bank conflicts"),
+            (bytes(buf), 3 * w + 1, "bank conflicts primed")]
+
+
+def period_w(rng, cfg):
+    """Data of period W: every window reads the bucket the window before wrote."""
+    w = cfg.W
+    pat = rand_bytes(rng, w)
+    return [(pat * 90, 0, "period W"), (rand_bytes(rng, 5) + pat * 70, 2, "period W primed")]
+
+
+def overlaps(rng, cfg):
+    """For each distance 1 to 15: a run of a repeated d-byte pattern (overlapping copies)."""
+    cases = []
+    for d in range(1, 16):
+        pat = rand_bytes(rng, d)
+        run = (pat * (300 // d + 2))[:rng.randrange(40, 300)]
+        pre = rand_bytes(rng, rng.randrange(0, 2 * cfg.W + 3))
+        post = rand_bytes(rng, rng.randrange(0, 20))
+        prime = rng.choice((0, len(pre)))
+        cases.append((pre + run + post, prime, f"overlap distance {d}"))
+    return cases

@@ -1,0 +1,123 @@
+"""Base of the lane tests: environment, clock and reset, stimulus, cycle watchdog, end checks."""
+
+import traceback
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import ClockCycles, Event, First, RisingEdge
+from pyuvm import ConfigDB, uvm_test
+
+from ampmodel.config import get_config
+from ml_env import MlEnv
+from ml_seg_seq import MlSegSeq
+from unit_clock import PERIOD_PS, cycle
+from unit_params import UnitParams
+
+
+class MlBaseTest(uvm_test):
+    """Builds MlEnv for the configuration under test, resets the lane from random state, sends
+    ``cases()`` (a list of MlSegItem), waits until the scoreboard has compared every segment
+    and the lane is idle, then runs ``final_checks()``. Fails in the check phase on any
+    scoreboard or monitor error, exception, or watchdog expiry (more than ``cycle_limit()``
+    cycles), printing the seed and configuration."""
+
+    tok_stall = 0.0  # chance that tok.ready is low in a cycle
+
+    def build_phase(self):
+        self.params = UnitParams(type(self).__name__)
+        self.cfg = get_config(self.params.config)
+        self.rng = self.params.rng
+        self.dut = cocotb.top
+        ConfigDB().set(None, "*", "DUT", self.dut)
+        ConfigDB().set(None, "*", "W", self.cfg.W)
+        ConfigDB().set(None, "*", "RNG", self.rng)
+        ConfigDB().set(None, "*", "CONFIG", self.cfg)
+        ConfigDB().set(None, "*", "TOK_STALL", self.tok_stall)
+        self.env = MlEnv("env", self)
+        self.failure = None
+        self.items = []
+
+    def cases(self):
+        raise NotImplementedError
+
+    def cycle_limit(self):
+        total = sum(len(i.buf) for i in self.items)
+        slow = 1 + 4 * (self.tok_stall + max([i.gap for i in self.items] + [0]))
+        return 2000 + 40 * len(self.items) + int(slow * 2 * total / self.cfg.W)
+
+    def final_checks(self):
+        """Extra checks of a test after all segments; returns a list of problems."""
+        return []
+
+    async def reset(self):
+        dut = self.dut
+        dut.rst_ni.value = 0
+        dut.tok_ready_i.value = 1
+        Clock(dut.clk_i, PERIOD_PS, unit="ps").start(start_high=False)
+        await ClockCycles(dut.clk_i, 10)
+        dut.rst_ni.value = 1
+        await ClockCycles(dut.clk_i, 2)
+
+    async def body(self):
+        await self.reset()
+        seq = MlSegSeq("seq", self.items)
+        await seq.start(self.env.seqr)
+        sb = self.env.scoreboard
+        while sb.checked < len(self.items):
+            await RisingEdge(self.dut.clk_i)
+        for _ in range(8):
+            await RisingEdge(self.dut.clk_i)
+        if int(self.dut.busy_o.value):
+            raise AssertionError("busy_o still high 8 cycles after the last segment's tokens")
+
+    async def run_phase(self):
+        self.raise_objection()
+        self.items = self.cases()
+        limit = self.cycle_limit()
+        done = Event()
+        fired = Event()
+
+        async def run_body():
+            try:
+                await self.body()
+            except Exception:  # reported in the check phase with the seed
+                self.failure = traceback.format_exc()
+            done.set()
+
+        async def watchdog():
+            await ClockCycles(self.dut.clk_i, limit)
+            fired.set()
+
+        task = cocotb.start_soon(run_body())
+        wd = cocotb.start_soon(watchdog())
+        await First(done.wait(), fired.wait())
+        if not done.is_set():
+            task.cancel()
+            self.failure = (f"watchdog: {limit} cycles passed with "
+                            f"{self.env.scoreboard.checked} of {len(self.items)} segments "
+                            f"checked")
+        wd.cancel()
+        self.drop_objection()
+
+    def check_phase(self):
+        problems = []
+        if self.failure:
+            problems.append(self.failure)
+        problems += self.env.monitor.errors
+        problems += self.env.scoreboard.errors
+        if not self.failure:
+            try:
+                problems += self.final_checks()
+            except Exception:
+                problems.append(traceback.format_exc())
+        if self.env.scoreboard.checked == 0:
+            problems.append("no segment was checked")
+        if problems:
+            head = (f"{type(self).__name__} FAILED at cycle {cycle()}; {self.params}; "
+                    f"{len(problems)} problems")
+            self.logger.error(head)
+            for text in problems[:20]:
+                self.logger.error(text)
+            raise AssertionError(head + "\n" + "\n".join(str(p) for p in problems[:20]))
+        self.logger.info(f"{type(self).__name__} passed: {self.env.scoreboard.checked} "
+                         f"segments, {self.env.scoreboard.tokens} tokens, {self.params}")

@@ -1,0 +1,59 @@
+"""Lane test: 258-byte match at the window distance into primed history, bank conflicts,
+buckets written by one window and read by the next, overlapping matches at distances 1..15."""
+
+import pyuvm
+
+from ml_test_base import MlBaseTest
+from ml_cases import bank_conflicts, overlaps, period_w, window_match
+from ml_seg_item import LEVEL_DEFAULT, LEVEL_FAST, MlSegItem
+
+
+@pyuvm.test()
+class MlCornerTest(MlBaseTest):
+    """The corner cases of ``ml_cases`` at both levels. The final checks confirm from the
+    model's expected tokens that each case holds its construct: a (258, WIN) match in each
+    window-distance case and none at WIN + 1 in the case beyond the window, bank drops in the
+    conflict cases, and a match longer than its distance in each overlap case."""
+
+    def cases(self):
+        cfg = self.cfg
+        w = cfg.W
+        rng = self.rng
+        cases = []
+        buf, prime = window_match(rng, cfg, 0, cfg.WIN, 300)
+        cases.append((buf, prime, "258 at WIN from priming byte 0", "win"))
+        buf, prime = window_match(rng, cfg, 5 * w, cfg.WIN, 258)
+        cases.append((buf, prime, "258 at WIN, aligned start in the segment", "win"))
+        buf, prime = window_match(rng, cfg, 3 * w + 3, cfg.WIN, 270)
+        cases.append((buf, prime, "258 at WIN, unaligned start in the segment", "win"))
+        buf, prime = window_match(rng, cfg, 8, cfg.WIN + 1, 300)
+        cases.append((buf, prime, "copy at WIN + 1 (beyond the window)", "beyond"))
+        for buf, prime, label in bank_conflicts(rng, cfg) + period_w(rng, cfg):
+            cases.append((buf, prime, label, "drops" if "bank" in label else ""))
+        for buf, prime, label in overlaps(rng, cfg):
+            cases.append((buf, prime, label, "overlap"))
+        items = []
+        self.kinds = {}
+        for buf, prime, label, kind in cases:
+            for level in (LEVEL_FAST, LEVEL_DEFAULT):
+                item = MlSegItem(f"seg{len(items)}", buf, prime, level, label=label)
+                self.kinds[id(item)] = kind
+                items.append(item)
+        return items
+
+    def final_checks(self):
+        problems = []
+        win = self.cfg.WIN
+        for item, exp, _act in self.env.scoreboard.results:
+            kind = self.kinds[id(item)]
+            if kind == "win" and (1, 258, win) not in exp:
+                problems.append(f"{item}: stimulus has no (258, {win}) match in the model")
+            if kind == "beyond" and any(t[0] and t[2] > win for t in exp):
+                problems.append(f"{item}: model gives a match beyond the window")
+            if kind == "overlap" and not any(t[0] and t[1] > t[2] for t in exp):
+                problems.append(f"{item}: stimulus has no overlapping match in the model")
+            if kind == "drops":
+                _toks, drops = self.env.scoreboard.expected(item, self.cfg)
+                if drops == 0:
+                    problems.append(f"{item}: stimulus has no bank drop in the model")
+        return problems

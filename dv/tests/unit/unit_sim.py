@@ -1,0 +1,123 @@
+"""Build and run of the unit testbenches through cocotb_tools.runner on Verilator.
+
+One build per testbench and configuration, in $AMP_BUILD/unit/<bench>_cfg<n>, with
+assertions on and random initial state (--x-assign unique --x-initial unique, run with
++verilator+rand+reset+2 and a fixed seed). Each test module runs in its own simulator process,
+so a failing concurrent assertion (which stops Verilator) fails exactly that test; a run that
+writes no result, or whose log shows an assertion or error message, fails too.
+"""
+
+import fcntl
+import os
+import re
+import sys
+from pathlib import Path
+from xml.etree import ElementTree
+
+import cocotb_tools.runner as cocotb_runner
+
+UNIT = Path(__file__).resolve().parent
+REPO = UNIT.parents[2]
+BUILD_JOBS = 2
+FAIL_PATTERNS = re.compile(r"(%Error|Assertion failed|%Fatal| ERROR )")
+
+
+def build_root() -> Path:
+    return Path(os.environ.get("AMP_BUILD", REPO / "build")).resolve() / "unit"
+
+
+def file_list(path: str) -> list:
+    """Paths of a .f file list (one repository-relative path a line)."""
+    lines = (REPO / path).read_text().split()
+    return [REPO / line for line in lines if line and not line.startswith("//")]
+
+
+def unit_checkers(prefixes) -> list:
+    """Checker modules of the unit in dv/assertions (files starting with one of ``prefixes``),
+    the bind files last."""
+    found = sorted(p for p in (REPO / "dv" / "assertions").glob("*.sv")
+                   if p.name.startswith(tuple(prefixes)))
+    return [p for p in found if "bind" not in p.name] + [p for p in found if "bind" in p.name]
+
+
+def _python_path(bench_dir: Path):
+    for sub in (bench_dir, UNIT, REPO / "dv" / "model", REPO / "dv" / "tb"):
+        if str(sub) not in sys.path:
+            sys.path.insert(0, str(sub))
+
+
+def build(bench: str, top: str, sources: list, config: int) -> Path:
+    """Build ``top`` for ``config`` once per test run (shared by pytest-xdist workers)."""
+    out = build_root() / f"{bench}_cfg{config}"
+    out.mkdir(parents=True, exist_ok=True)
+    run_id = os.environ.get("PYTEST_XDIST_TESTRUNUID", f"pid{os.getpid()}")
+    stamp = out / "built.stamp"
+    with open(out / "build.lock", "w", encoding="utf-8") as lock:
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        if stamp.exists() and stamp.read_text() == run_id:
+            return out
+        if stamp.exists():
+            stamp.unlink()
+        cocotb_runner.MAX_PARALLEL_BUILD_JOBS = BUILD_JOBS
+        runner = cocotb_runner.get_runner("verilator")
+        runner.build(
+            sources=[str(s) for s in sources],
+            hdl_toplevel=top,
+            build_dir=str(out),
+            parameters={"Config": config},
+            build_args=["--assert", "--x-assign", "unique", "--x-initial", "unique",
+                        "-Wno-fatal", "-Wno-lint", "-Wno-style", "-Wno-MULTITOP"],
+            log_file=str(out / "build.log"),
+        )
+        stamp.write_text(run_id)
+    return out
+
+
+def run(bench: str, top: str, bench_dir: Path, config: int, module: str, seed: int):
+    """Run the cocotb test module ``module`` on the build of ``bench`` for ``config`` and fail
+    unless every test in it passed and the log is free of assertion and error messages."""
+    _python_path(bench_dir)
+    out = build_root() / f"{bench}_cfg{config}"
+    results = out / f"results_{module}.xml"
+    log = out / f"{module}.log"
+    for path in (results, log):
+        if path.exists():
+            path.unlink()
+    runner = cocotb_runner.get_runner("verilator")
+    try:
+        _run_test(runner, module, top, out, results, seed, config, log)
+    except RuntimeError as exc:  # the simulator exited with an error: report its messages
+        text = log.read_text(errors="replace") if log.exists() else ""
+        bad = [ln for ln in text.splitlines() if FAIL_PATTERNS.search(ln)]
+        raise AssertionError(f"{module}, config {config}, seed {seed} (log {log}): {exc}\n"
+                             + "\n".join(bad[:20])) from None
+    _check(module, config, seed, results, log)
+
+
+def _run_test(runner, module, top, out, results, seed, config, log):
+    runner.test(
+        test_module=module,
+        hdl_toplevel=top,
+        hdl_toplevel_lang="verilog",
+        build_dir=str(out),
+        test_dir=str(out),
+        results_xml=str(results),
+        seed=seed,
+        plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}"],
+        extra_env={"AMP_CONFIG": str(config), "AMP_SEED": str(seed),
+                   "AMP_BUILD": str(build_root().parent)},
+        log_file=str(log),
+    )
+
+
+def _check(module, config, seed, results, log):
+    where = f"{module}, config {config}, seed {seed} (log {log})"
+    assert results.is_file(), f"{where}: the simulation ended without a result"
+    cases = ElementTree.parse(results).getroot().findall(".//testcase")
+    assert cases, f"{where}: no test ran"
+    failed = [c.get("name") for c in cases
+              if c.find("failure") is not None or c.find("error") is not None]
+    text = log.read_text(errors="replace") if log.exists() else ""
+    bad_lines = [ln for ln in text.splitlines() if FAIL_PATTERNS.search(ln)]
+    assert not failed, f"{where}: failed {failed}\n" + "\n".join(bad_lines[:20])
+    assert not bad_lines, f"{where}: log reports\n" + "\n".join(bad_lines[:20])
