@@ -5,8 +5,10 @@ Amphora-CDE is a Deflate compression and decompression offload engine. Software 
 descriptors into ring queues in host memory and rings a doorbell register; the block reads the
 descriptor and the source through its AXI4 manager port, compresses or inflates, writes the
 result and a completion record to host memory, and signals completion with a message-signaled
-write. Raw Deflate (RFC 1951), zlib (RFC 1950) and gzip (RFC 1952) framing are handled in both
-directions.
+write. Raw Deflate, zlib and gzip framing are handled in both directions, as the DEFLATE
+Compressed Data Format Specification, the ZLIB Compressed Data Format Specification and the
+GZIP File Format Specification define them (cited below as the Deflate, zlib and gzip
+specifications).
 
 Block diagram
 -------------

@@ -7,6 +7,10 @@ them exactly. The match-search lane, the match selector, the encoder and the ref
 (``dv/model``) implement this definition; the model is the executable form of it, and the
 hardware must match it byte for byte.
 
+The Deflate, zlib and gzip specifications named below are the DEFLATE Compressed Data Format
+Specification, the ZLIB Compressed Data Format Specification and the GZIP File Format
+Specification.
+
 Notation: ``W`` is the lane width in bytes (8 in the server configuration, 4 in bring-up),
 ``NB`` the hash banks per lane (16, 4), ``HE`` the hash entries per lane (4096, 512), ``WIN`` the
 compression window (32768, 4096) and ``TB`` the tokens per token-buffer half (16384, 4096).
@@ -114,7 +118,7 @@ The tokens of a segment are cut into blocks of at most ``TB`` tokens (the end-of
 not counted): a block closes after its ``TB``-th token, and the last block of the segment holds
 the rest. ``huff`` chooses each block's coding:
 
-* ``fixed``: one fixed-Huffman block (``BTYPE = 01``, RFC 1951 section 3.2.6) per token block.
+* ``fixed``: one fixed-Huffman block (``BTYPE = 01``, Deflate specification, section 3.2.6) per token block.
 * ``stored``: the segment's bytes (not its tokens) in stored blocks of 65535 bytes, the last
   holding the rest; an empty segment that ends the stream is one empty stored block.
 * ``dynamic`` and ``auto``: defined with the Huffman table builder.
@@ -124,19 +128,19 @@ bits to the byte boundary. An empty job with ``huff = fixed`` is one fixed block
 end-of-block code (bytes ``03 00`` in raw form).
 
 Bits are packed least-significant first into bytes; Huffman codes are sent most-significant bit
-first, extra bits least-significant first (RFC 1951, section 3.1.1). Length and distance codes
-and extra bits follow RFC 1951, section 3.2.5.
+first, extra bits least-significant first (Deflate specification, section 3.1.1). Length and distance codes
+and extra bits follow the Deflate specification, section 3.2.5.
 
 Framing
 -------
 
 * raw: the Deflate stream alone.
-* zlib (RFC 1950, section 2.2): ``CMF = 0x78`` in the server configuration (``CINFO = 7``, 32 KiB
+* zlib (zlib specification, section 2.2): ``CMF = 0x78`` in the server configuration (``CINFO = 7``, 32 KiB
   window) and ``0x48`` in bring-up (``CINFO = 4``, 4 KiB window); ``FLG`` has ``FDICT = 0``,
   ``FLEVEL = 1`` for level fast and ``2`` for level default, and ``FCHECK`` that makes
   ``CMF * 256 + FLG`` a multiple of 31 (``78 5E`` and ``78 9C`` in the server configuration).
   The trailer is the Adler-32 of the source, most significant byte first.
-* gzip (RFC 1952, section 2.3): ``1F 8B 08 00``, ``MTIME = 0`` (4 bytes), ``XFL = 04`` for level
+* gzip (gzip specification, section 2.3): ``1F 8B 08 00``, ``MTIME = 0`` (4 bytes), ``XFL = 04`` for level
   fast and ``00`` for level default, ``OS = FF``. The trailer is the CRC-32 of the source and
   the source length modulo 2**32, each least significant byte first.
 

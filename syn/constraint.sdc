@@ -11,12 +11,29 @@ create_clock -name reg_clk -period $reg_period [get_ports reg_clk_i]
 # reset synchronizers, whose first flops are synchronizers (amp_sync_2ff, amp_rst_sync).
 set_clock_groups -asynchronous -group {core_clk} -group {reg_clk}
 
-set core_inputs [remove_from_collection [all_inputs] [get_ports {clk_i reg_clk_i}]]
-set reg_ports [get_ports {s_axil_* reg_rst_ni}]
-set core_ports [remove_from_collection $core_inputs $reg_ports]
+# Ports of the register domain: the AXI4-Lite subordinate and its reset; all others belong to
+# the core domain.
+set core_in {}
+set reg_in {}
+foreach port [all_inputs -no_clocks] {
+  set name [get_full_name $port]
+  if {[string match s_axil_* $name] || $name eq "reg_rst_ni"} {
+    lappend reg_in $port
+  } else {
+    lappend core_in $port
+  }
+}
+set core_out {}
+set reg_out {}
+foreach port [all_outputs] {
+  if {[string match s_axil_* [get_full_name $port]]} {
+    lappend reg_out $port
+  } else {
+    lappend core_out $port
+  }
+}
 
-set_input_delay [expr $core_period * $io_pct] -clock core_clk $core_ports
-set_input_delay [expr $reg_period * $io_pct] -clock reg_clk $reg_ports
-set_output_delay [expr $core_period * $io_pct] -clock core_clk \
-  [remove_from_collection [all_outputs] [get_ports s_axil_*]]
-set_output_delay [expr $reg_period * $io_pct] -clock reg_clk [get_ports s_axil_*]
+set_input_delay [expr $core_period * $io_pct] -clock core_clk $core_in
+set_input_delay [expr $reg_period * $io_pct] -clock reg_clk $reg_in
+set_output_delay [expr $core_period * $io_pct] -clock core_clk $core_out
+set_output_delay [expr $reg_period * $io_pct] -clock reg_clk $reg_out

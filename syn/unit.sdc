@@ -4,6 +4,5 @@ set core_period 2000
 set io_pct 0.2
 
 create_clock -name core_clk -period $core_period [get_ports clk_i]
-set_input_delay [expr $core_period * $io_pct] -clock core_clk \
-  [remove_from_collection [all_inputs] [get_ports clk_i]]
+set_input_delay [expr $core_period * $io_pct] -clock core_clk [all_inputs -no_clocks]
 set_output_delay [expr $core_period * $io_pct] -clock core_clk [all_outputs]

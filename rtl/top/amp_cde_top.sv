@@ -191,16 +191,18 @@ module amp_cde_top #(
       .rst_ni(rst_n)
   );
 
-  logic [                   63:0] cycle;
-  logic [       NumIrqCauses-1:0] irq_set;
-  logic                           irq_job_err;
-  logic                           irq_fault;
-  logic                           irq_db_ovf;
-  logic                           ctrl_enable;
-  logic                           cmp_busy;
-  logic [        NumInfLanes-1:0] inf_lane_busy;
-  logic [NumCmpLanes-1:0][31:0] bank_drops;
-  logic [NumInfLanes-1:0][31:0] inf_status;
+  logic [                  63:0]       cycle;
+  logic [      NumIrqCauses-1:0]       irq_set;
+  logic                                irq_job_err;
+  logic                                irq_fault;
+  logic                                irq_db_ovf;
+  logic                                ctrl_enable;
+  logic                                cmp_busy;
+  logic                                qm_busy;
+  logic [amp_pkg::QueueIdxW-1:0]       irq_queue;
+  logic [       NumInfLanes-1:0]       inf_lane_busy;
+  logic [       NumCmpLanes-1:0][31:0] bank_drops;
+  logic [       NumInfLanes-1:0][31:0] inf_status;
 
   // -------------------------------------------------------------------------------------------
   // Register block
@@ -214,11 +216,11 @@ module amp_cde_top #(
   end
 
   amp_regs #(
-      .Config      (Config),
-      .CmpPresent  (1'b1),
-      .InfPresent  (1'b1),
-      .QmPresent   (1'b1),
-      .DbgPresent  (1'b0)
+      .Config    (Config),
+      .CmpPresent(1'b1),
+      .InfPresent(1'b1),
+      .QmPresent (1'b1),
+      .DbgPresent(1'b0)
   ) u_regs (
       .reg_clk_i      (reg_clk_i),
       .reg_rst_ni     (reg_rst_n),
@@ -249,8 +251,8 @@ module amp_cde_top #(
       .dbg_csr        (u_dbg_csr),
       .cycle_o        (cycle),
       .irq_set_i      (irq_set),
-      .irq_queue_i    ('0),
-      .status_busy_i  (cmp_busy || (|inf_lane_busy)),
+      .irq_queue_i    (irq_queue),
+      .status_busy_i  (qm_busy || cmp_busy || (|inf_lane_busy)),
       .status_halted_i(1'b0),
       .ctrl_enable_o  (ctrl_enable),
       .irq_o          (irq_o)
@@ -297,9 +299,12 @@ module amp_cde_top #(
       .cmpl_wr      (u_wr[0]),
       .cmp_job      (u_cmp_job),
       .inf_job      (u_inf_job),
+      .ctrl_enable_i(ctrl_enable),
+      .busy_o       (qm_busy),
       .irq_job_err_o(irq_job_err),
       .irq_fault_o  (irq_fault),
-      .irq_db_ovf_o (irq_db_ovf)
+      .irq_db_ovf_o (irq_db_ovf),
+      .irq_queue_o  (irq_queue)
   );
 
   // -------------------------------------------------------------------------------------------
@@ -350,41 +355,41 @@ module amp_cde_top #(
   );
 
   // The manager never locks; every other field comes from the DMAs.
-  assign m_axi_awid          = u_axi_wr.awid;
-  assign m_axi_awaddr        = u_axi_wr.awaddr;
-  assign m_axi_awlen         = u_axi_wr.awlen;
-  assign m_axi_awsize        = u_axi_wr.awsize;
-  assign m_axi_awburst       = u_axi_wr.awburst;
-  assign m_axi_awlock        = 1'b0;
-  assign m_axi_awcache       = u_axi_wr.awcache;
-  assign m_axi_awprot        = u_axi_wr.awprot;
-  assign m_axi_awvalid       = u_axi_wr.awvalid;
-  assign u_axi_wr.awready    = m_axi_awready;
-  assign m_axi_wdata         = u_axi_wr.wdata;
-  assign m_axi_wstrb         = u_axi_wr.wstrb;
-  assign m_axi_wlast         = u_axi_wr.wlast;
-  assign m_axi_wvalid        = u_axi_wr.wvalid;
-  assign u_axi_wr.wready     = m_axi_wready;
-  assign u_axi_wr.bid        = m_axi_bid;
-  assign u_axi_wr.bresp      = m_axi_bresp;
-  assign u_axi_wr.bvalid     = m_axi_bvalid;
-  assign m_axi_bready        = u_axi_wr.bready;
+  assign m_axi_awid       = u_axi_wr.awid;
+  assign m_axi_awaddr     = u_axi_wr.awaddr;
+  assign m_axi_awlen      = u_axi_wr.awlen;
+  assign m_axi_awsize     = u_axi_wr.awsize;
+  assign m_axi_awburst    = u_axi_wr.awburst;
+  assign m_axi_awlock     = 1'b0;
+  assign m_axi_awcache    = u_axi_wr.awcache;
+  assign m_axi_awprot     = u_axi_wr.awprot;
+  assign m_axi_awvalid    = u_axi_wr.awvalid;
+  assign u_axi_wr.awready = m_axi_awready;
+  assign m_axi_wdata      = u_axi_wr.wdata;
+  assign m_axi_wstrb      = u_axi_wr.wstrb;
+  assign m_axi_wlast      = u_axi_wr.wlast;
+  assign m_axi_wvalid     = u_axi_wr.wvalid;
+  assign u_axi_wr.wready  = m_axi_wready;
+  assign u_axi_wr.bid     = m_axi_bid;
+  assign u_axi_wr.bresp   = m_axi_bresp;
+  assign u_axi_wr.bvalid  = m_axi_bvalid;
+  assign m_axi_bready     = u_axi_wr.bready;
 
-  assign m_axi_arid          = u_axi_rd.arid;
-  assign m_axi_araddr        = u_axi_rd.araddr;
-  assign m_axi_arlen         = u_axi_rd.arlen;
-  assign m_axi_arsize        = u_axi_rd.arsize;
-  assign m_axi_arburst       = u_axi_rd.arburst;
-  assign m_axi_arlock        = 1'b0;
-  assign m_axi_arcache       = u_axi_rd.arcache;
-  assign m_axi_arprot        = u_axi_rd.arprot;
-  assign m_axi_arvalid       = u_axi_rd.arvalid;
-  assign u_axi_rd.arready    = m_axi_arready;
-  assign u_axi_rd.rid        = m_axi_rid;
-  assign u_axi_rd.rdata      = m_axi_rdata;
-  assign u_axi_rd.rresp      = m_axi_rresp;
-  assign u_axi_rd.rlast      = m_axi_rlast;
-  assign u_axi_rd.rvalid     = m_axi_rvalid;
-  assign m_axi_rready        = u_axi_rd.rready;
+  assign m_axi_arid       = u_axi_rd.arid;
+  assign m_axi_araddr     = u_axi_rd.araddr;
+  assign m_axi_arlen      = u_axi_rd.arlen;
+  assign m_axi_arsize     = u_axi_rd.arsize;
+  assign m_axi_arburst    = u_axi_rd.arburst;
+  assign m_axi_arlock     = 1'b0;
+  assign m_axi_arcache    = u_axi_rd.arcache;
+  assign m_axi_arprot     = u_axi_rd.arprot;
+  assign m_axi_arvalid    = u_axi_rd.arvalid;
+  assign u_axi_rd.arready = m_axi_arready;
+  assign u_axi_rd.rid     = m_axi_rid;
+  assign u_axi_rd.rdata   = m_axi_rdata;
+  assign u_axi_rd.rresp   = m_axi_rresp;
+  assign u_axi_rd.rlast   = m_axi_rlast;
+  assign u_axi_rd.rvalid  = m_axi_rvalid;
+  assign m_axi_rready     = u_axi_rd.rready;
 
 endmodule
