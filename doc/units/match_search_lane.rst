@@ -2,9 +2,11 @@ Match-search lane
 =================
 
 ``rtl/lane/amp_match_lane.sv`` and its sub-modules turn one segment's bytes, ``W`` a cycle, into
-the segment's LZ77 tokens exactly as ``doc/compressed_output.rst`` defines them. This page
-covers the search half (hashing, hash table, candidate compare); ``match_selector.rst`` covers
-the selector and the history buffer, which sit in the same lane.
+the segment's LZ77 tokens exactly as ``doc/compressed_output.rst`` defines them.
+``amp_match_lane_flat`` is the same lane with flat ports (for unit synthesis and timing, and
+for integrations without SystemVerilog interfaces). This page covers the search half
+(hashing, hash table, candidate compare); ``match_selector.rst`` covers the selector and the
+history buffer, which sit in the same lane.
 
 Notation as in ``compressed_output.rst``: ``W`` bytes a window (8 server, 4 bring-up), ``NB``
 banks (16, 4), ``HE`` buckets (4096, 512), ``R = HE / NB`` rows a bank (256, 128), ``WIN``
@@ -17,7 +19,8 @@ Function
   definition), giving bank ``b`` and row ``r``.
 * Per bank, the lowest hashed position of the window that maps to it owns it; every other
   position of that bank is dropped and counted.
-* Each owner reads its bucket and inserts itself, in one cycle per window for all banks.
+* Each owner reads its bucket and inserts itself, one window a cycle for all banks (the
+  write follows the read by one cycle and is forwarded to the next window's read).
 * Compare both slots of each bucket with the owner's bytes and return the best candidate's
   length and distance to each position (``len(q)``, ``dist(q)``).
 * Pass the window's lengths, distances and bytes to the selector.
@@ -55,9 +58,11 @@ stage that holds no window carries a cleared valid bit.
 .. code-block:: text
 
    strm -> F -> H1 -> H2 -> A -> T -> C1 -> C2 -> C3 -> S0 -> S1 -> S2 -> S3 -> S4 -> S5 -> tok
-                                |                                   |                 (FIFO)
+                                |    ^                              |                 (FIFO)
+                                |    | forwarded word               |
                         NB x 2 bucket RAMs                   history RAM (2 banks)
                         live / newest flops                  last 2 windows (flops)
+                        NB write registers (write in T + 1)
 
    F .. C3: this page; S0 .. S5 and the history: match_selector.rst
 
@@ -78,10 +83,13 @@ A       owner selection: for each bank a priority encoder over the ``W`` positio
         Bank-indexed steering: each bank's request (valid, row, position, the owner's
         ``2W + 1`` bytes and their valid bits) is a ``W``:1 multiplexer selected by that
         bank's owner one-hot; each position keeps its bank number and owner flag for C3
-T       table access: each bank reads both ways at its row and writes one way at the same row
-        in the same cycle (next section); the row's live and newest bits are read and updated
-C1      per bank and way: ``2W + 1`` byte compares of the stored bytes with the owner's
-        bytes (each gated by the owner byte's valid bit); 20-bit distance ``d = q - c``
+T       table access: each bank reads both ways at its row; the row's live and newest bits are
+        read and updated; the insertion goes into the bank's write register, which writes the
+        RAM in the next cycle (next section)
+C1      per bank and way: the RAM word, or the forwarded word of the write register when
+        the previous window wrote the same row (next section); ``2W + 1`` byte compares of
+        the stored bytes with the owner's bytes (each gated by the owner byte's valid bit);
+        20-bit distance ``d = q - c``
 C2      per bank and way: leading-equal count over ``W`` bytes (``len``) and over ``2W + 1``
         bytes (``len2``); candidate = slot valid and ``d <= WIN``; best slot: greater
         ``len``, slot 0 on a tie; lengths below 3 give 0; ``mlen = len2`` when ``len = W``
@@ -99,7 +107,9 @@ of the segment's last window 17 cycles after the ``last`` beat is taken (three d
 
 Throughput: one window (``W`` bytes) a cycle whenever ``strm.valid`` is high and the output is
 not stalled; no stage ever holds back a window for a conflict (conflicts drop positions, as
-the definition says).
+the definition says). Between segments the lane is idle from the ``last`` beat until the
+segment's last token beat has been pushed into the output FIFO (about 17 cycles by the stage
+count above), because it takes a segment command only when idle.
 
 Hash table: double banks, read and write in one cycle
 -----------------------------------------------------
@@ -110,26 +120,33 @@ of ``1 + 20 + (2W+1)*8`` bits (valid, position, ``2W + 1`` bytes). Two flop bits
 outside the RAMs, complete the bucket: ``live`` (the row has been written in this segment) and
 ``newest`` (which way holds slot 0).
 
-In stage T each bank with an owner does, in the same cycle, at the owner's row ``r``:
+In stage T each bank with an owner does, at the owner's row ``r``:
 
 * read both ways at ``r`` (the data arrive in C1), and register ``live[r]`` and
   ``newest[r]``: slot 0 is way ``newest[r]``, slot 1 the other; both are invalid when
   ``live[r]`` is 0;
-* write the new slot ``(1, q, in[q .. q+2W])`` into the way that does not hold slot 0 (the
-  older slot, which the insertion discards), make that way ``newest[r]`` and set
-  ``live[r] = 1``. A row that was not live takes the new slot in way 1 and valid 0 in way 0,
-  both in the same cycle (each way has its own write port).
+* update the flops in the same cycle: make the way that does not hold slot 0 (the older slot,
+  which the insertion discards) ``newest[r]`` and set ``live[r] = 1``;
+* load the bank's write register with the new slot ``(1, q, in[q .. q+2W])``, the row and the
+  ways to write: the older way, and for a row that was not live also the other way, with
+  valid 0 (each way has its own write port). The register writes the RAMs in the next cycle,
+  whatever ``adv`` is then.
 
-The insertion thus never needs the data it reads: which way to overwrite comes from the
-``newest`` flop, not from the RAM. The read of the row and the write of the same row issue
-together; ``amp_ram_2p`` returns the old word on a same-cycle read and write, which is exactly
-the bucket "as it stood after all insertions of earlier windows (never of its own window)".
-The next window's read, one cycle later, already sees the write, so no bucket write is ever in
-flight when a later window reads: the forwarding path that a read-modify-write table would
-need (read in one cycle, write after the compare) does not exist here. The ``newest`` and
-``live`` flops are written at the same clock edge and read by the next window's T stage.
-Each RAM sees one read and one write a cycle at the core clock; no RAM runs at a double-speed
-clock and no RAM is both read and written through one port.
+So every RAM sees at most one read and one write a cycle at the core clock; no RAM runs at a
+double-speed clock and no RAM is both read and written through one port. The insertion never
+needs the data it reads: which way to overwrite comes from the ``newest`` flop, not from the
+RAM.
+
+Forwarding. The write of window ``k`` issues in the cycle in which window ``k + 1`` (when it
+follows without a bubble) reads. When window ``k + 1``'s owner of the bank reads the row that
+the write register is writing, the RAM's read of each written way is discarded and the write
+register's word for that way is taken instead (a row compare and a 2:1 multiplexer per way in
+front of C1; the forwarded words load with the read and hold while ``adv`` is low, as the RAM
+data do). Window ``k + 2`` and later read after the write has completed. So a bucket written
+by one window is always seen by the next window that reads it, and the RAMs' read-during-write
+behaviour never matters. The ``newest`` and ``live`` flops are written at the clock edge that
+ends the request's T cycle and are read by the next window's T stage; they need no
+forwarding.
 
 Writes are steered bank-indexed: each bank takes its one request from stage A (a ``W``:1
 multiplexer per bank, selected by the bank's owner one-hot), so there is no
@@ -159,13 +176,15 @@ Hazards
 -------
 
 * Two owners of one bucket in one window cannot happen: they would own the same bank.
-* Owners of the same bucket in consecutive windows: the later reads after the earlier write
-  (previous section). Windows separated by bubbles or stalls behave the same: the RAM holds
-  its read data while not read, and no stage moves without ``adv``.
-* Stall: ``adv`` is low when the output FIFO holds 3 or more of its 4 beats; no RAM is read or
-  written and no register loads while ``adv`` is low, so the tokens do not depend on
-  back-pressure. ``adv`` comes from the FIFO's level register, so ``tok.ready`` has no
-  combinational path into the lane.
+* Owners of the same bucket in consecutive windows: the later takes the forwarded word of the
+  earlier window's insertion (previous section). Windows separated by bubbles or stalls read
+  the RAM after the write has completed. Tested by the unit testbench's bank-conflict and
+  period-``W`` cases (``dv/tests/unit/test_match_lane.py``).
+* Stall: ``adv`` is low when the output FIFO holds 3 or more of its 4 beats; no RAM is read,
+  no request is made and no stage register loads while ``adv`` is low (only a write already
+  in the write register completes), so the tokens do not depend on back-pressure. ``adv``
+  comes from the FIFO's level register, so ``tok.ready`` has no combinational path into the
+  lane.
 * Positions are 20 bits: ``P + S <= 32768 + 524288 < 2**20``.
 
 RAMs and ASAP7 mapping
@@ -179,10 +198,40 @@ RAMs and ASAP7 mapping
 * History (selector), bring-up: 2 RAMs of 512 x 32, each 4 ``fakeregfile_128x64`` (32 of 64
   bits used): 8 macros.
 * ``live`` and ``newest``: 2 x 4096 flops a lane (server), 2 x 512 (bring-up).
+* Write and forwarding registers: per bank a slot word, a row and way bits for the write, and
+  a slot word and two way bits for the forwarded read (about 16 x 330 flops a lane, server).
 
 The wrapper picks the shape with the least macro area among those within its 64-macro limit.
 All table RAMs need one read and one write a cycle, so they use the one-read one-write
 ``fakeregfile`` macros.
+
+Timing
+------
+
+Pre-placement timing at the slow corner (500 MHz; ``syn/unit.sdc``: 20% of the period as delay
+on every input and output; ideal clocks, no wire load), measured on the whole lane by
+``make synth SYNTH_TOP=amp_match_lane_flat CONFIG=0 MACROS="<the RAM macros>"``: worst setup
+slack +493.6 ps, total negative slack 0. The worst paths are in the selector's S3 loop (the
+extension compare into the match length and distance registers, ``match_selector.rst``). Worst
+slack by stage of this page: H1 +681.5 ps, A +1009.8 ps, T (``live`` and ``newest`` flops)
++1087.1 ps, write and forwarding registers +1121.9 ps, C1 (RAM or forwarded word, byte compares
+and distance subtract) +658.8 ps; the history RAM's read enable +610.7 ps; the output FIFO
++700.4 ps. About 201,000 cells and 224 ``fakeregfile_128x64`` macros (89,259 square
+micrometres). Nothing is placed or routed at this point, so wire delays are not in these
+figures.
+
+Measured throughput
+-------------------
+
+From the repository root,
+``AMP_BUILD=<build folder> python -m pytest dv/tests/unit/test_match_lane.py`` runs, among the
+unit tests, ``ml_test_throughput``: a text-and-binary mix segment of ``2048 W`` bytes (chunks
+of about 2 KiB, alternately text-like and binary-like, with copies of earlier chunks) at level
+fast and at level default, and the same bytes primed with 1 KiB at level fast, with
+``tok.ready`` high and no input gap; the tokens are checked against the model as in every lane
+test. Sustained input rate from the first to the last accepted beat, lowest of the three: 8.0
+bytes a cycle in the server configuration (16,384 bytes in 2,048 cycles) and 4.0 bytes a cycle
+in bring-up (8,192 bytes in 2,048 cycles): one window every cycle, no idle cycle.
 
 Definition notes
 ----------------

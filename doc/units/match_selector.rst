@@ -127,3 +127,14 @@ RAM
 History: two ``amp_ram_2p`` (even and odd words) of ``WIN / (2W)`` words of ``8W`` bits: server
 2 x 2048 x 64 (16 ``fakeregfile_128x64`` each), bring-up 2 x 512 x 32 (4 each). One write
 (window ``c`` into bank ``c mod 2``) and one read per bank per cycle.
+
+Timing
+------
+
+Pre-placement timing at the slow corner (500 MHz, ``syn/unit.sdc``: 20% of the period as delay
+on every input and output), measured by
+``make synth SYNTH_TOP=amp_match_sel CONFIG=0 MACROS="<the RAM macros>"``: worst setup slack
++320.6 ps, on ``beat_in_bytes_o`` (the S5 sum of the token lengths, which goes straight into the
+lane's output FIFO); worst register-to-register path +769.1 ps (S3: the extension compare into
+the extended match's length); worst path from ``hist_pair_i`` +601.6 ps. About 16,400 cells.
+Inside the whole lane (``match_search_lane.rst``, Timing) the S3 loop is the lane's worst path.

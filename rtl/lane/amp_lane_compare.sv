@@ -49,12 +49,12 @@ module amp_lane_compare #(
     logic [SlotBytes:0] therm;
     logic [  MlenW-1:0] cnt;
     therm[0] = 1'b1;
-    for (int unsigned i = 0; i < SlotBytes; i++) begin
-      therm[i+1] = therm[i] && v[i] && (i < n);
+    for (int unsigned bit_idx = 0; bit_idx < SlotBytes; bit_idx++) begin
+      therm[bit_idx+1] = therm[bit_idx] && v[bit_idx] && (bit_idx < n);
     end
     cnt = '0;
-    for (int unsigned i = 1; i <= SlotBytes; i++) begin
-      if (therm[i] && !(i < SlotBytes && therm[i+1])) cnt = cnt | MlenW'(i);
+    for (int unsigned len = 1; len <= SlotBytes; len++) begin
+      if (therm[len] && !(len < SlotBytes && therm[len+1])) cnt = cnt | MlenW'(len);
     end
     return cnt;
   endfunction

@@ -1,15 +1,15 @@
 // amp_lane_table: hash table of one lane, NB banks of R rows, each bank two ways (stage T).
 // Function: a bucket's slots live in two one-read one-write RAMs (ways) of a bank; the flops
 //   live[r] (row written in this segment) and newest[r] (way holding slot 0) complete it. A
-//   bank request reads both ways at its row and, in the same cycle, writes the new slot
-//   {1, pos, bytes} into the older way (and valid 0 into the other way when the row was not
-//   live). The RAM returns the old word for a same-cycle read and write of one address, so the
-//   read sees the bucket before this window's insertion and the next window sees it after:
-//   no write is ever in flight when a later window reads. clear_i empties the table in one
-//   cycle (all live bits cleared).
+//   bank request reads both ways at its row; the new slot {1, pos, bytes} is written into the
+//   older way (and valid 0 into the other way when the row was not live) in the next cycle,
+//   from a write register. A request that reads the row whose write is in that register takes
+//   the register's word instead of the RAM's (forwarding), so the RAMs' read-during-write
+//   behaviour never matters. clear_i empties the table in one cycle (all live bits cleared).
 // Latency: way data, slot order and the request's owner fields are valid one cycle after the
 //   request (RAM read latency); they hold while adv_i is low.
-// Handshakes: none; RAMs are accessed and registers load only when adv_i is high.
+// Handshakes: none; reads and registers load only when adv_i is high; a registered write
+//   always issues in the cycle after its request.
 module amp_lane_table #(
     parameter int unsigned Config = amp_cfg_pkg::ConfigServer,
     localparam int unsigned W = amp_cfg_pkg::lane_bytes(Config),
@@ -50,15 +50,13 @@ module amp_lane_table #(
   end
 
   for (genvar b = 0; b < NB; b++) begin : gen_bank
-    logic [ Rows-1:0]            live_q;
-    logic [ Rows-1:0]            newest_q;
-    logic                        access;
-    logic                        row_live;
-    logic                        row_newest;
-    logic                        new_way;
-    logic [      1:0]            way_we;
-    logic [      1:0][SlotW-1:0] way_wdata;
-    logic [SlotW-1:0]            slot_new;
+    logic [ Rows-1:0] live_q;
+    logic [ Rows-1:0] newest_q;
+    logic             access;
+    logic             row_live;
+    logic             row_newest;
+    logic             new_way;
+    logic [SlotW-1:0] slot_new;
 
     // Row state of the requested row; the way to overwrite is the one not holding slot 0,
     // way 1 for a row not yet live (its other way is then written invalid).
@@ -70,15 +68,9 @@ module amp_lane_table #(
       slot_new   = {1'b1, req_pos_i[b], req_bytes_i[b]};
     end
 
-    always_comb begin
-      for (int unsigned w = 0; w < 2; w++) begin
-        way_we[w]    = access && ((new_way == w[0]) || !row_live);
-        way_wdata[w] = (new_way == w[0]) ? slot_new : '0;
-      end
-    end
-
     // Live bits: control state, reset and cleared at each segment start. Newest-way bits:
-    // meaningful only for live rows, so not reset.
+    // meaningful only for live rows, so not reset. Both change in the cycle of the request,
+    // so the next request of the row sees them at once.
     logic [Rows-1:0] live_d;
     logic [Rows-1:0] newest_d;
     logic [Rows-1:0] row_onehot;
@@ -101,6 +93,68 @@ module amp_lane_table #(
       if (access) newest_q <= newest_d;
     end
 
+    // Write register: the request's insertion, written one cycle later. wr_way_q[w] says that
+    // way w is written: the new way, and the other way too when the row was not live.
+    logic [      1:0] wr_way_q;
+    logic [      1:0] wr_way_d;
+    logic             wr_new_way_q;
+    logic [ RowW-1:0] wr_row_q;
+    logic [SlotW-1:0] wr_slot_q;
+
+    always_comb begin
+      for (int unsigned w = 0; w < 2; w++) begin
+        wr_way_d[w] = access && ((new_way == w[0]) || !row_live);
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (!rst_ni) begin
+        wr_way_q <= '0;
+      end else begin
+        wr_way_q <= wr_way_d;
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (access) begin
+        wr_new_way_q <= new_way;
+        wr_row_q     <= req_row_i[b];
+        wr_slot_q    <= slot_new;
+      end
+    end
+
+    // Forwarding: a request that reads the row being written in this cycle takes the write
+    // register's word for each written way (the RAM's read of that way is discarded). The
+    // forwarded slot loads with the request and holds while adv_i is low, like the RAM data.
+    logic [      1:0]            fwd_d;
+    logic [      1:0]            fwd_q;
+    logic                        fwd_new_way_q;
+    logic [SlotW-1:0]            fwd_slot_q;
+    logic [      1:0][SlotW-1:0] wr_word;
+    logic [      1:0][SlotW-1:0] ram_rdata;
+
+    always_comb begin
+      for (int unsigned w = 0; w < 2; w++) begin
+        wr_word[w] = (wr_new_way_q == w[0]) ? wr_slot_q : '0;
+        fwd_d[w]   = wr_way_q[w] && (wr_row_q == req_row_i[b]);
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (!rst_ni) begin
+        fwd_q <= '0;
+      end else if (access) begin
+        fwd_q <= fwd_d;
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (access) begin
+        fwd_new_way_q <= wr_new_way_q;
+        fwd_slot_q    <= wr_slot_q;
+      end
+    end
+
     for (genvar w = 0; w < 2; w++) begin : gen_way
       amp_ram_2p #(
           .Words(Rows),
@@ -109,11 +163,20 @@ module amp_lane_table #(
           .clk_i    (clk_i),
           .rd_en_i  (access),
           .rd_addr_i(req_row_i[b]),
-          .rd_data_o(rd_way_o[b][w]),
-          .wr_en_i  (way_we[w]),
-          .wr_addr_i(req_row_i[b]),
-          .wr_data_i(way_wdata[w])
+          .rd_data_o(ram_rdata[w]),
+          .wr_en_i  (wr_way_q[w]),
+          .wr_addr_i(wr_row_q),
+          .wr_data_i(wr_word[w])
       );
+
+      // A forwarded way holds the new slot, or valid 0 (first insertion of the row)
+      always_comb begin
+        if (!fwd_q[w]) begin
+          rd_way_o[b][w] = ram_rdata[w];
+        end else begin
+          rd_way_o[b][w] = (fwd_new_way_q == w[0]) ? fwd_slot_q : '0;
+        end
+      end
     end
 
     // Fields that travel beside the read data
