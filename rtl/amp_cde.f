@@ -77,3 +77,7 @@ rtl/wdma/amp_wdma.sv
 rtl/wdma/amp_wdma_pack.sv
 rtl/wdma/amp_wdma_resp.sv
 rtl/top/amp_cde_top.sv
+rtl/qm/amp_qm_flat.sv
+rtl/rdma/amp_rdma_flat.sv
+rtl/wdma/amp_wdma_flat.sv
+rtl/lane/amp_match_lane_flat.sv

@@ -19,6 +19,10 @@ Config     configuration number (``amp_cfg_pkg``): ``NumQueues = num_queues(Conf
            width (checked against the width of ``desc_rd`` and ``cmpl_wr``)
 ========== =================================================================================
 
+``amp_qm_flat`` instantiates ``amp_qm`` with flat ports (one group of ports per interface,
+named after its signals) for unit synthesis and timing and for integrations without
+SystemVerilog interfaces; it adds no logic.
+
 Fixed sizes: 16 cache slots (``amp_cfg_pkg::DescCacheEntries``), 4 doorbell records per queue,
 8 descriptor fetches outstanding, 8 completion-path writes outstanding.
 
@@ -39,6 +43,15 @@ inf_job          ``amp_job_if.manager``    inflate path: decompress jobs
 irq_job_err_o    output, one-cycle pulse   a completion record with status error was issued
 irq_fault_o      output, one-cycle pulse   a queue took a fault (see QSTATUS.fault)
 irq_db_ovf_o     output, one-cycle pulse   a doorbell was ignored as an overflow
+irq_queue_o[5:0] output                    queue of this cycle's ``irq_*`` pulse (for
+                                           ``IRQ_ERR_QUEUE``); with pulses of several causes in
+                                           one cycle, the queue of the first of job error, fetch
+                                           fault, completion fault, doorbell overflow
+ctrl_enable_i    input                     ``CTRL.ENABLE``: while low no fetch is issued and no
+                                           job is dispatched; an unconnected port reads 1
+busy_o           output, registered        a fetch, a descriptor in the cache (waiting, at an
+                                           engine or completing), a completion write or an
+                                           abort is in flight (for ``STATUS.BUSY``)
 ================ ========================= =======================================================
 
 Registers (per queue q, at ``RegQueueBase + 64 * q``)
@@ -88,7 +101,8 @@ Doorbells
   doorbell's stamp (their latency reads longer, never shorter).
 
 Scheduler
-  A queue is ready when enabled, without fault or abort, head differs from tail and no fetch of
+  A queue is ready when it and the block (``ctrl_enable_i``) are enabled, without fault or
+  abort, head differs from tail and no fetch of
   the queue is in progress. Two ``amp_arb_wrr`` arbiters, one per priority class, take the
   ready queues of their class with the ``QCTRL`` weights; class 1 is granted strictly before
   class 0. A grant is taken only when the fetch issue stage is empty, a cache slot is unreserved
@@ -136,7 +150,9 @@ Descriptor cache
 Dispatch
   For each path, the oldest undispatched slot of that path, class 1 before class 0, is read
   from the descriptor RAM and loaded into the path's request register (``req_*``). The two
-  paths share the RAM read port and alternate. Nops are marked done at arrival and never
+  paths share the RAM read port and alternate. No slot is picked while ``ctrl_enable_i`` is low;
+  a request already in a request register stays there until its handshake. Nops are marked done
+  at arrival and never
   dispatched; their place in the queue's list makes them complete after every earlier
   descriptor of the queue (the fence).
 
@@ -155,12 +171,18 @@ Completion
   error sets the queue's fault (no MSI); ``QDONE_COUNT`` counts records written without error.
 
 Enable, drain and abort
-  Clearing enable stops fetching; fetched descriptors run to completion. Drain ignores further
+  Clearing a queue's enable stops its fetching; fetched descriptors run to completion. Clearing
+  ``CTRL.ENABLE`` (``ctrl_enable_i``) stops fetching for every queue and stops dispatch; jobs at
+  the engines run to completion, and descriptors already fetched (nops, failed checks and
+  aborted descriptors included) complete as usual, except that jobs not yet dispatched wait. Drain ignores further
   doorbells; the queue completes what was posted and then reads drained. Abort (one queue at a
   time per cycle, any number pending): the head is set to the tail and the doorbell records are
   dropped; every undispatched slot of the queue is marked done with ABORTED, as is every
-  descriptor of the queue that still arrives from an outstanding fetch; once no request of the
-  queue sits in a path's request register, both paths receive ``abort_valid`` with the queue;
+  descriptor of the queue that still arrives from an outstanding fetch; both paths receive
+  ``abort_valid`` with the queue at once (an engine may hold ``req_ready`` low until its running
+  jobs end, so the pulse does not wait for a held request), and once more after the handshake of
+  a job of the queue that sat in the descriptor read stage or a request register at the first
+  pulse, so that the engine also ends the job it took late;
   jobs at an engine complete when the engine reports them (as ABORTED). When the queue has no
   fetch, slot or completion write left, busy clears and ``QSTATUS.aborted`` is set.
 
@@ -169,7 +191,9 @@ Pipeline at 2 ns
 
 Fetch issue (one fetch in the issue stage at a time):
 
-* F0: arbiters grant; ring-base RAM and doorbell-record RAMs read; head, tail and size muxed.
+* F0: arbiters grant; the grant (queue number) is registered.
+* G: ring-base RAM and doorbell-record RAMs read at the registered queue; head, tail and size
+  muxed.
 * F1: ``(T - H) & M``, ``2**size - H``, ``(record tail - H) & M`` (16-bit subtracts) and the
   fetch address ``base + 64 * H`` (42-bit add) registered.
 * F2: each count saturated to 16, the least of them and the free credits; enable, fault and
@@ -197,7 +221,8 @@ Latency
 
 Counted in core cycles at the queue manager's ports, with no back-pressure:
 
-* doorbell register write to fetch ``req_valid``: 7 cycles (3 register-access stages, F0 to F3);
+* doorbell register write to fetch ``req_valid``: 8 cycles (3 register-access stages, F0, G,
+  F1 to F3);
 * last beat of a descriptor to the cache: 3 cycles; to a path's ``req_valid``: 5 cycles;
 * ``done_valid`` to the completion ``cmd_valid``: 5 cycles (done register, C0, C1, output);
 * record ``done`` to the MSI ``cmd_valid``: 3 cycles.
@@ -205,7 +230,7 @@ Counted in core cycles at the queue manager's ports, with no back-pressure:
 Throughput
 ----------
 
-One fetch issue every 4 cycles, each of up to 16 descriptors; descriptor arrival at the read
+One fetch issue every 5 cycles, each of up to 16 descriptors; descriptor arrival at the read
 DMA's rate (one beat per cycle); one dispatch per path every 2 cycles; one engine result per
 cycle; one completion every 3 cycles, limited further by the write DMA (8 commands
 outstanding). Jobs run for hundreds of cycles or more, so none of these limits the engines.

@@ -45,6 +45,9 @@ Module             Function
 ``amp_rdma_order`` per requester: burst order FIFO, beat credits, reorder-buffer read
                    requests in order, error and abort drop
 ``amp_rdma_align`` per requester: landing FIFO, realigner, response register
+``amp_rdma_flat``  ``amp_rdma`` with flat ports (requester signals as vectors indexed by
+                   requester, AXI channels ``m_axi_*``), for unit synthesis and timing and
+                   for integrations without SystemVerilog interfaces; wires only
 ================== =====================================================================
 
 Bursts
@@ -218,3 +221,17 @@ Checks
 The bound checker (``dv/assertions``) is to cover: ``amp_rd_if`` and AXI handshake stability;
 credit counters within their range; one-hot grants; no AR with an ID already busy; no R beat
 for an ID that is not busy; landing FIFO never written when full.
+
+Timing
+------
+
+Pre-placement timing at the slow corner, 500 MHz, with 400 ps of delay on every port
+(``syn/unit.sdc``):
+
+* ``make synth SYNTH_TOP=amp_rdma_flat CONFIG=0``: worst slack +151 ps, total negative slack 0.
+  The worst path runs from a requester's burst order FIFO through the reorder-buffer state
+  lookup of its head burst, the read arbiter and the read-address multiplexer into the address
+  pins of the 16 reorder-buffer macros; about 540 ps of it is the unbuffered 16-macro fan-out of
+  the address, which placement buffers.
+
+The bring-up configuration was not synthesized alone.

@@ -46,6 +46,9 @@ Module             Function
 ``amp_wdma_pack``  per requester: command FIFO, capacity clip, packer, burst builder, beat
                    staging FIFO, burst FIFO, command result FIFO
 ``amp_wdma_resp``  per requester: burst-count records, B counting, error capture, done FIFO
+``amp_wdma_flat``  ``amp_wdma`` with flat ports (requester signals as vectors indexed by
+                   requester, AXI channels ``m_axi_*``), for unit synthesis and timing and
+                   for integrations without SystemVerilog interfaces; wires only
 ================== =====================================================================
 
 Per-requester pipeline (``amp_wdma_pack``)
@@ -123,7 +126,9 @@ accepted and dropped.
 
 Commands in flight per requester (accepted and not yet reported) are held at 4 by a credit
 counter on ``cmd_ready``, so the record, result and done FIFOs never fill and the B channel is
-never stalled by a requester that does not take ``done``.
+never stalled by a requester that does not take ``done``. The record FIFO's room, which gates the
+grant of a command's last burst, is taken from its registered level, so the grant does not
+depend on a read of the FIFO in the same cycle.
 
 Hazards and ordering
 --------------------

@@ -5,31 +5,37 @@
 //   dispatch to the compression and inflate paths (amp_qm_dispatch), and completion records
 //   written in descriptor order per queue, each followed by the queue's MSI where requested
 //   (amp_qm_cmpl). doc/units/queue_manager.rst describes the pipeline, hazards and RAMs.
-// Latency: doorbell register write to the fetch request 7 cycles; last descriptor beat to a
+// Latency: doorbell register write to the fetch request 8 cycles; last descriptor beat to a
 //   path's req_valid 5 cycles; engine done to the record command 5 cycles.
 // Handshakes: csr one access at a time; desc_rd, cmpl_wr and the job interfaces AXI-style;
-//   abort_valid one-cycle pulses; irq_* one-cycle pulses.
+//   abort_valid one-cycle pulses; irq_* one-cycle pulses, irq_queue_o valid with them.
+//   ctrl_enable_i low stops new fetches and dispatches; busy_o is registered.
 module amp_qm #(
     parameter int unsigned Config = amp_cfg_pkg::ConfigServer
 ) (
     // Clock and synchronous active-low reset
-    input  logic                      clk_i,
-    input  logic                      rst_ni,
+    input  logic                                        clk_i,
+    input  logic                                        rst_ni,
     // Queue registers (RegQueueBase, 64 B per queue)
-           amp_csr_if.unit            csr,
+           amp_csr_if.unit                              csr,
     // Free-running cycle counter from the register block
-    input  logic               [63:0] cycle_i,
+    input  logic               [                  63:0] cycle_i,
     // Descriptor fetch (read DMA requester)
-           amp_rd_if.requester        desc_rd,
+           amp_rd_if.requester                          desc_rd,
     // Completion records and MSI writes (write DMA requester)
-           amp_wr_if.requester        cmpl_wr,
+           amp_wr_if.requester                          cmpl_wr,
     // Compression path and inflate path
-           amp_job_if.manager         cmp_job,
-           amp_job_if.manager         inf_job,
-    // Interrupt pulses to the global IRQ status
-    output logic                      irq_job_err_o,
-    output logic                      irq_fault_o,
-    output logic                      irq_db_ovf_o
+           amp_job_if.manager                           cmp_job,
+           amp_job_if.manager                           inf_job,
+    // Block dispatch enable (CTRL.ENABLE); an unconnected port leaves dispatch enabled
+    input  logic                                        ctrl_enable_i = 1'b1,
+    // A fetch, a cached descriptor, a job, a completion write or an abort is in flight
+    output logic                                        busy_o,
+    // Interrupt pulses to the global IRQ status, with the queue of the pulse
+    output logic                                        irq_job_err_o,
+    output logic                                        irq_fault_o,
+    output logic                                        irq_db_ovf_o,
+    output logic               [amp_pkg::QueueIdxW-1:0] irq_queue_o
 );
 
   localparam int unsigned NumQueues = amp_cfg_pkg::num_queues(Config);
@@ -135,9 +141,41 @@ module amp_qm #(
   amp_pkg::amp_err_e                                                  pop_local_err;
   logic                     [                        QIdxW-1:0]       pop_queue;
 
+  logic                     [                    NumQueues-1:0]       q_run;
+  logic                     [                        QIdxW-1:0]       job_err_queue;
+  logic                     [                        QIdxW-1:0]       irq_queue;
+  logic                                                               busy_q;
+
+  // A queue fetches only while it and the block are enabled. CTRL.ENABLE comes from a register
+  // of the register block; its fan-out to the queue vector is one AND gate per queue.
+  assign q_run = q_enable & {NumQueues{ctrl_enable_i}};
+
+  // Block busy: registered OR of the per-queue activity, for STATUS.BUSY.
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      busy_q <= 1'b0;
+    end else begin
+      busy_q <= |{fetch_busy, list_busy, cmpl_busy, q_abort_busy};
+    end
+  end
+
+  assign busy_o = busy_q;
+
+  // Queue of this cycle's queue-related interrupt pulse (IRQ_ERR_QUEUE). Pulses of several
+  // causes in one cycle name the queue of the first of job error, fetch fault, completion
+  // fault and doorbell overflow.
+  always_comb begin
+    irq_queue = db_ovf_queue;
+    if (cmpl_fault_valid) irq_queue = cmpl_fault_queue;
+    if (fetch_fault_valid) irq_queue = fetch_fault_queue;
+    if (irq_job_err_o) irq_queue = job_err_queue;
+  end
+
+  assign irq_queue_o = amp_pkg::QueueIdxW'(irq_queue);
+
   // Stamps are the low 32 bits of the cycle counter.
-  logic                     [                             31:0]       stamp;
-  logic                                                               unused_cycle;
+  logic [31:0] stamp;
+  logic        unused_cycle;
   assign stamp        = cycle_i[31:0];
   assign unused_cycle = ^cycle_i[63:32];
 
@@ -225,7 +263,7 @@ module amp_qm #(
   ) u_sched (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
-      .q_enable_i    (q_enable),
+      .q_enable_i    (q_run),
       .q_fault_i     (q_fault),
       .q_abort_busy_i(q_abort_busy),
       .q_prio_i      (q_prio),
@@ -249,7 +287,7 @@ module amp_qm #(
       .grant_valid_i  (grant_valid),
       .grant_queue_i  (grant_queue),
       .accept_o       (grant_accept),
-      .q_enable_i     (q_enable),
+      .q_enable_i     (q_run),
       .q_fault_i      (q_fault),
       .q_abort_busy_i (q_abort_busy),
       .q_size_i       (q_size),
@@ -326,6 +364,7 @@ module amp_qm #(
   ) u_dispatch (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
+      .dispatch_en_i     (ctrl_enable_i),
       .sel_cmp_i         (sel_cmp),
       .sel_inf_i         (sel_inf),
       .disp_valid_o      (disp_valid),
@@ -371,7 +410,8 @@ module amp_qm #(
       .fault_queue_o  (cmpl_fault_queue),
       .cmpl_busy_o    (cmpl_busy),
       .cmpl_wr        (cmpl_wr),
-      .irq_job_err_o  (irq_job_err_o)
+      .irq_job_err_o  (irq_job_err_o),
+      .irq_queue_o    (job_err_queue)
   );
 
 endmodule

@@ -45,8 +45,9 @@ module amp_qm_cmpl #(
     output logic                     [                              NumQueues-1:0] cmpl_busy_o,
     // Write requester
            amp_wr_if.requester                                                     cmpl_wr,
-    // A record with status error was issued (one-cycle pulse)
-    output logic                                                                   irq_job_err_o
+    // A record with status error was issued (one-cycle pulse), and its queue
+    output logic                                                                   irq_job_err_o,
+    output logic                     [(NumQueues > 1 ? $clog2(NumQueues) : 1)-1:0] irq_queue_o
 );
 
   localparam int unsigned QIdxW = (NumQueues > 1) ? $clog2(NumQueues) : 1;
@@ -317,6 +318,7 @@ module amp_qm_cmpl #(
       cmpl_wr.dat_bytes = BytesW'(DataW / 8);
     end
     irq_job_err_o = cmd_fire && !out_is_msi_q && (rec_q.status == amp_pkg::CmplError);
+    irq_queue_o   = out_queue_q;
   end
 
   // -----------------------------------------------------------------------------------------

@@ -15,6 +15,8 @@ module amp_qm_dispatch #(
     // Clock and synchronous active-low reset
     input logic clk_i,
     input logic rst_ni,
+    // Block dispatch enable: no new request register load while low
+    input logic dispatch_en_i,
     // Cache: candidates, descriptor read and its data in the next cycle
     input logic [amp_cfg_pkg::DescCacheEntries-1:0] sel_cmp_i,
     input logic [amp_cfg_pkg::DescCacheEntries-1:0] sel_inf_i,
@@ -77,15 +79,18 @@ module amp_qm_dispatch #(
   logic                              cmp_fire;
   logic                              inf_fire;
 
-  // A path is served when its request register is empty and no read for it is in D1.
+  // A path is served when dispatch is enabled, its request register is empty and no read for
+  // it is in D1.
   always_comb begin
-    want_cmp     = (sel_cmp_i != '0) && !out_cmp_valid_q && !(d1_valid_q && d1_path_q == PathCmp);
-    want_inf     = (sel_inf_i != '0) && !out_inf_valid_q && !(d1_valid_q && d1_path_q == PathInf);
-    d0_go        = want_cmp || want_inf;
-    d0_path      = (want_cmp && (!want_inf || turn_q == PathCmp)) ? PathCmp : PathInf;
+    want_cmp     = dispatch_en_i && (sel_cmp_i != '0) && !out_cmp_valid_q &&
+                   !(d1_valid_q && d1_path_q == PathCmp);
+    want_inf     = dispatch_en_i && (sel_inf_i != '0) && !out_inf_valid_q &&
+                   !(d1_valid_q && d1_path_q == PathInf);
+    d0_go = want_cmp || want_inf;
+    d0_path = (want_cmp && (!want_inf || turn_q == PathCmp)) ? PathCmp : PathInf;
     disp_valid_o = d0_go;
-    disp_slot_o  = (d0_path == PathCmp) ? onehot_idx(sel_cmp_i) : onehot_idx(sel_inf_i);
-    turn_d       = turn_q;
+    disp_slot_o = (d0_path == PathCmp) ? onehot_idx(sel_cmp_i) : onehot_idx(sel_inf_i);
+    turn_d = turn_q;
     if (want_cmp && want_inf) turn_d = (d0_path == PathCmp) ? PathInf : PathCmp;
   end
 
@@ -215,8 +220,14 @@ module amp_qm_dispatch #(
           (out_cmp_valid_q && (out_cmp_tag_q.queue == amp_pkg::QueueIdxW'(q))) ||
           (out_inf_valid_q && (out_inf_tag_q.queue == amp_pkg::QueueIdxW'(q)));
     end
-    abort_cand = abort_pend_i | (again_q & ~held);
-    again_d    = again_q;
+  end
+
+  // The candidates depend only on registers and the held vector; the arbiter's grant feeds
+  // only again_d, which is registered, so no combinational path returns to the candidates.
+  assign abort_cand = abort_pend_i | (again_q & ~held);
+
+  always_comb begin
+    again_d = again_q;
     if (abort_any) again_d[abort_idx] = held[abort_idx];
   end
 

@@ -7,9 +7,9 @@
 //   for a nop, a failed check or an aborting queue, a local result. A read error or an
 //   unusable completion address ends the fetch: the head is set back to the first descriptor
 //   not taken, the unused credits return and the queue takes a fault.
-// Latency: issue F0 (grant, RAM reads) to F3 (req_valid): 3 cycles; one fetch in the issue
-//   stages at a time. Arrival: A0 collects beats, A1 checks, A2 allocates (last beat of a
-//   descriptor to the cache write: 2 cycles).
+// Latency: issue F0 (grant) to F3 (req_valid): 4 cycles (G registers the grant and reads the
+//   RAMs); one fetch in the issue stages at a time. Arrival: A0 collects beats, A1 checks, A2
+//   allocates (last beat of a descriptor to the cache write: 2 cycles).
 // Handshakes: desc_rd req AXI-style; rsp_ready is constant 1; up to FetchDepth fetches
 //   outstanding, in the fetch FIFO in request order (the read DMA returns in order).
 module amp_qm_fetch #(
@@ -113,9 +113,11 @@ module amp_qm_fetch #(
   logic       [$clog2(FetchDepth+1)-1:0] fifo_level;
 
   // -----------------------------------------------------------------------------------------
-  // Issue: F0 grant and RAM reads, F1 distances and address, F2 count, F3 request
+  // Issue: F0 grant, G RAM reads and muxes, F1 distances and address, F2 count, F3 request
   // -----------------------------------------------------------------------------------------
   logic                                  f0_go;
+  logic                                  g_valid_q;
+  logic       [               QIdxW-1:0] g_queue_q;
   logic                                  f1_valid_q;
   logic       [               QIdxW-1:0] f1_queue_q;
   logic       [                IdxW-1:0] f1_head_q;
@@ -148,32 +150,41 @@ module amp_qm_fetch #(
   logic                                  f3_fire;
 
   // One fetch in the issue stages at a time; a fetch needs a credit and a fetch FIFO entry.
+  // The grant is registered (G) before its queue indexes the RAMs and the per-queue muxes, so
+  // the 64-input arbiter and the 64-input muxes sit in different cycles.
   always_comb begin
-    f0_go           = grant_valid_i && !f1_valid_q && !f2_valid_q && !f3_valid_q &&
-                      (credits_q != '0) && (fifo_level < ($clog2(FetchDepth + 1))'(FetchDepth));
+    f0_go           = grant_valid_i && !g_valid_q && !f1_valid_q && !f2_valid_q &&
+                      !f3_valid_q && (credits_q != '0) &&
+                      (fifo_level < ($clog2(FetchDepth + 1))'(FetchDepth));
     accept_o = f0_go;
-    ring_rd_en_o = f0_go;
-    ring_rd_queue_o = grant_queue_i;
-    rec_rd_en_o = f0_go;
-    rec_rd_queue_o = grant_queue_i;
+    ring_rd_en_o = g_valid_q;
+    ring_rd_queue_o = g_queue_q;
+    rec_rd_en_o = g_valid_q;
+    rec_rd_queue_o = g_queue_q;
   end
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
+      g_valid_q  <= 1'b0;
       f1_valid_q <= 1'b0;
       f2_valid_q <= 1'b0;
     end else begin
-      f1_valid_q <= f0_go;
+      g_valid_q  <= f0_go;
+      f1_valid_q <= g_valid_q;
       f2_valid_q <= f1_valid_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (f0_go) begin
-      f1_queue_q <= grant_queue_i;
-      f1_head_q  <= head_i[grant_queue_i];
-      f1_tail_q  <= tail_i[grant_queue_i];
-      f1_mask_q  <= IdxW'((16'd1 << q_size_i[grant_queue_i]) - 16'd1);
+    if (f0_go) g_queue_q <= grant_queue_i;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (g_valid_q) begin
+      f1_queue_q <= g_queue_q;
+      f1_head_q  <= head_i[g_queue_q];
+      f1_tail_q  <= tail_i[g_queue_q];
+      f1_mask_q  <= IdxW'((16'd1 << q_size_i[g_queue_q]) - 16'd1);
     end
   end
 

@@ -70,7 +70,8 @@ module amp_wdma_resp #(
   logic              [                 DoneW-1:0] df_rd_data;
   amp_pkg::amp_err_e                              done_code;
   logic              [                  SeqW-1:0] done_seq_q;
-  logic              [$clog2(CmdsInFlight+1)-1:0] unused_rec_level;
+  logic              [$clog2(CmdsInFlight+1)-1:0] rec_level;
+  logic                                           unused_rec_wr_ready;
   logic              [$clog2(CmdsInFlight+1)-1:0] unused_df_level;
   logic              [$clog2(CmdsInFlight+1)-1:0] unused_crd_count;
 
@@ -106,13 +107,17 @@ module amp_wdma_resp #(
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
       .wr_valid_i(iss_end_i),
-      .wr_ready_o(rec_room_o),
+      .wr_ready_o(unused_rec_wr_ready),
       .wr_data_i (rec_nb),
       .rd_valid_o(rec_valid),
       .rd_ready_i(rec_pop),
       .rd_data_o (rec_head),
-      .level_o   (unused_rec_level)
+      .level_o   (rec_level)
   );
+
+  // Room from the registered level: the grant that writes a record then never depends on this
+  // cycle's read. Records never outnumber the commands in flight, so the FIFO does not fill.
+  assign rec_room_o = (rec_level != ($clog2(CmdsInFlight + 1))'(CmdsInFlight));
 
   // A command is done when all its B have been counted. A B in that same cycle belongs to the
   // next command (its bursts were issued after this command's record).
