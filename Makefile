@@ -81,8 +81,8 @@ elab:
 test: venv
 	@mkdir -p $(BUILD)/test
 	cd $(ROOT) && AMP_BUILD=$(BUILD)/test $(PY) -m pytest dv/tests -n $(JOBS) -q \
-	  -p no:cacheprovider --junitxml=$(BUILD)/test/results.xml
-	@$(PY) $(ROOT)/dv/tests/report_figures.py $(BUILD)/test
+	  -p no:cacheprovider --junitxml=$(BUILD)/test/results.xml; rc=$$?; \
+	  $(PY) $(ROOT)/dv/tests/report_figures.py $(BUILD)/test || rc=1; exit $$rc
 
 # ---------------------------------------------------------------------------------------------
 # The main job: one file through amp_cde_top
@@ -94,8 +94,8 @@ HUFF   ?= fixed
 LANES  ?= 1
 PRIME  ?= 0
 CONFIG ?= 0
-IN     ?= dv/tests/cases/text100k.txt
-OUT    ?= $(BUILD)/run/out.$(FMT)
+IN     ?= $(BUILD)/run/cases/text100000.txt
+OUT    ?= $(BUILD)/run/out.$(subst gzip,gz,$(FMT))
 
 run: venv
 	@mkdir -p $(BUILD)/run

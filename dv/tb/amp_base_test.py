@@ -53,9 +53,25 @@ class AmpBaseTest(uvm_test):
         await AmpJobSeq("jobs", jobs, together).start(self.env.seqr)
         return jobs
 
+    def apply_memory_params(self):
+        """Host-memory timing from the parameters: ``latency`` (read latency, and write
+        response latency unless ``wr_latency`` is given) and ``backpressure`` (share of paused
+        cycles on every AXI channel)."""
+        host = self.env.host
+        latency = self.params.get("latency")
+        if latency:
+            host.set_read_latency(int(latency))
+            host.set_write_latency(int(self.params.get("wr_latency", latency)))
+        elif self.params.get("wr_latency"):
+            host.set_write_latency(int(self.params.get("wr_latency")))
+        prob = float(self.params.get("backpressure", 0))
+        if prob:
+            host.set_backpressure(prob)
+
     async def run_phase(self):
         self.raise_objection()
         try:
+            self.apply_memory_params()
             await self.env.start(self.enable_dispatch)
             await self.body()
             await self.env.wait_all(self.max_cycles)

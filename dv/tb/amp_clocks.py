@@ -26,8 +26,15 @@ class AmpClocks:
         if self._started:
             return
         self._started = True
+        # A falling edge on both resets before the first clock edge: the reset synchronizers
+        # (asynchronous assertion) clear at once, whatever their random initial state, so no
+        # clock edge sees a synchronized reset that is high by chance.
+        self.dut.rst_ni.value = 1
+        self.dut.reg_rst_ni.value = 1
+        await Timer(1, unit="ps")
         self.dut.rst_ni.value = 0
         self.dut.reg_rst_ni.value = 0
+        await Timer(1, unit="ps")
         Clock(self.core_clk, CORE_PERIOD_PS, unit="ps").start(start_high=False)
         await Timer(REG_PHASE_PS, unit="ps")
         Clock(self.reg_clk, REG_PERIOD_PS, unit="ps").start(start_high=False)

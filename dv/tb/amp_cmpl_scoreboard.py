@@ -116,10 +116,47 @@ class AmpCmplScoreboard(uvm_scoreboard):
         if (rec["end_stamp"] - rec["start_stamp"]) & 0xFFFFFFFF > 1 << 31:
             self.error(f"{exp.describe()}: end_stamp {rec['end_stamp']} before start_stamp "
                        f"{rec['start_stamp']}")
+        self._stamps(exp, rec, txn)
         if exp.msi is None:
             self._finish(exp)
         else:
             self.msi_wait.setdefault(exp.queue, []).append(exp)
+
+    def _stamps(self, exp, rec, txn):
+        """The stamps against the testbench's cycles: the start stamp names a cycle between
+        the oldest open doorbell of the queue and the response of the job's own doorbell
+        write; the end stamp (the record's command handshake) is not after the record's AW.
+        The block's counter is 32 bits wide in the record; the offset range comes from
+        AmpEnv.calibrate_stamps."""
+        off = self.env.stamp_offset
+        if off is None:
+            self.error(f"{exp.describe()}: record stamps cannot be checked: the cycle counter "
+                       f"was not calibrated")
+            return
+        lo, hi = off
+        start = self._unwrap(rec["start_stamp"], txn.aw_cycle - lo)
+        end = self._unwrap(rec["end_stamp"], txn.aw_cycle - lo)
+        if exp.doorbell_done is not None and start + lo > exp.doorbell_done:
+            self.error(f"{exp.describe()}: start_stamp {rec['start_stamp']} is cycle "
+                       f"{start + lo} or later, after the doorbell write's response at "
+                       f"{exp.doorbell_done}")
+        if exp.stamp_floor is not None and start + hi < exp.stamp_floor:
+            self.error(f"{exp.describe()}: start_stamp {rec['start_stamp']} is cycle "
+                       f"{start + hi} or earlier, before the doorbell at {exp.stamp_floor}")
+        if end + lo > txn.aw_cycle:
+            self.error(f"{exp.describe()}: end_stamp {rec['end_stamp']} is cycle {end + lo} "
+                       f"or later, after the record's AW at {txn.aw_cycle}")
+        exp.stamp_cycles = (start + lo, start + hi, end + lo, end + hi)
+
+    @staticmethod
+    def _unwrap(stamp: int, near: int) -> int:
+        """The full counter value whose low 32 bits are ``stamp``, nearest ``near``."""
+        base = near - (near & 0xFFFFFFFF)
+        best = base + stamp
+        for cand in (best - (1 << 32), best + (1 << 32)):
+            if abs(cand - near) < abs(best - near):
+                best = cand
+        return best
 
     @staticmethod
     def _fmt(key, value):

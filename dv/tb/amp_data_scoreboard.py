@@ -85,6 +85,7 @@ class AmpDataScoreboard(uvm_scoreboard):
         if txn.aw_cycle <= self.last_b.get(exp.cmpl_addr, -1):
             self.error(f"{exp.describe()}: record written at cycle {txn.aw_cycle}, before the "
                        f"last data write response at {self.last_b[exp.cmpl_addr]}")
+        self._end_stamp(exp, txn)
         if exp.output is None:
             return
         rec = unpack_cmpl(txn.data())
@@ -104,6 +105,22 @@ class AmpDataScoreboard(uvm_scoreboard):
             if back != exp.inflate_to:
                 self.error(f"{exp.describe()}: Python's zlib inflates the output to "
                            f"{len(back)} bytes that are not the source")
+
+    def _end_stamp(self, exp, txn):
+        """The end stamp (the record's command handshake) comes after the job's last data
+        write response."""
+        last = self.last_b.get(exp.cmpl_addr)
+        off = self.env.stamp_offset
+        if last is None or off is None:
+            return
+        end = int.from_bytes(txn.data()[28:32], "little")
+        near = txn.aw_cycle - off[0]
+        full = near - (near & 0xFFFFFFFF) + end
+        if full > near + (1 << 31):
+            full -= 1 << 32
+        if full + off[1] < last:
+            self.error(f"{exp.describe()}: end_stamp {end} is cycle {full + off[1]} or earlier,"
+                       f" before the last data write response at {last}")
 
     def check_phase(self):
         self._take_expects()

@@ -126,7 +126,15 @@ class AmpDriver(uvm_driver):
 
     async def ring(self, q: int):
         state = self.queues[q]
+        # A doorbell record may carry an earlier doorbell's stamp when the queue's record FIFO
+        # is full (doc/units/queue_manager.rst): the floor of a start stamp is the oldest
+        # doorbell of the queue whose jobs are still open.
+        state.rung = [e for e in state.rung if not e.done.is_set()]
         cycle = await self.regs.doorbell(q, state.tail)
+        floor = min([cycle] + [e.doorbell_cycle for e in state.rung])
         for exp in state.waiting:
             exp.doorbell_cycle = cycle
+            exp.doorbell_done = self.regs.last_doorbell_done
+            exp.stamp_floor = floor
+        state.rung += state.waiting
         state.waiting = []

@@ -47,6 +47,8 @@ class AmpEnv(uvm_env):
         self.watchdog = AmpWatchdog("watchdog", self)
         self.finished = []
         self.finish_event = Event()
+        # Testbench cycle minus the block's cycle counter, as a range (calibrate_stamps).
+        self.stamp_offset = None
 
     def connect_phase(self):
         self.driver.seq_item_port.connect(self.seqr.seq_item_export)
@@ -61,11 +63,33 @@ class AmpEnv(uvm_env):
         self.finish_event.set()
 
     async def start(self, enable: bool = True):
-        """Clocks, reset and, with ``enable``, dispatch enable (CTRL.ENABLE)."""
+        """Clocks, reset, the stamp calibration and, with ``enable``, dispatch enable
+        (CTRL.ENABLE)."""
+        self.stamp_offset = None
         await self.clocks.start()
         await self.clocks.reset()
+        await self.calibrate_stamps()
         if enable:
             await self.regs.write("CTRL", 1)
+
+    async def calibrate_stamps(self, reads: int = 3):
+        """Learn the offset between the testbench's cycle count and the block's cycle counter
+        (CYCLE_LO, the counter that stamps completion records): each read's value was taken
+        between the cycle the read was issued and the cycle its response came back, so the
+        offset lies in the intersection of those ranges. The scoreboards check the record
+        stamps against the doorbell and write cycles through it."""
+        lo, hi = None, None
+        for _ in range(reads):
+            issue = AmpClocks.cycle()
+            value = await self.regs.read("CYCLE_LO")
+            done = AmpClocks.cycle()
+            r_lo, r_hi = issue - value, done - value
+            lo = r_lo if lo is None else max(lo, r_lo)
+            hi = r_hi if hi is None else min(hi, r_hi)
+        if lo > hi:
+            raise AssertionError(f"CYCLE_LO reads do not fit one free-running counter (offset "
+                                 f"range {lo} .. {hi})")
+        self.stamp_offset = (lo, hi)
 
     async def wait_for(self, predicate, what: str, max_cycles: int = 200000):
         """Wait until ``predicate()`` holds, checking at each job completion and every 64

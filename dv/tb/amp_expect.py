@@ -31,6 +31,8 @@ class AmpExpect(uvm_object):
         self.dst_cap = 0
         self.msi = None  # (addr, data) when an MSI must follow the record
         self.doorbell_cycle = None
+        self.doorbell_done = None  # cycle of the doorbell write's response
+        self.stamp_floor = None  # earliest cycle the start stamp may name
         self.observed = None
         self.record_txn = None
         self.msi_txn = None
@@ -45,4 +47,5 @@ class AmpExpect(uvm_object):
         return self.record_txn.w_cycle - self.doorbell_cycle
 
     def describe(self) -> str:
-        return f"q{self.queue}#{self.qseq} job_id 0x{self.job.desc.get('job_id', 0):x} {self.job}"
+        desc = getattr(self.job, "final_desc", None) or self.job.desc
+        return f"q{self.queue}#{self.qseq} job_id 0x{desc.get('job_id', 0):x} {self.job}"

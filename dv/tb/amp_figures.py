@@ -1,6 +1,7 @@
 """Measured figures: one JSON line per figure in $AMP_BUILD/figures/<name>.jsonl."""
 
 import json
+import time
 from pathlib import Path
 
 
@@ -22,7 +23,7 @@ class AmpFigures:
         else:
             met = value >= target
         fig = {"name": name, "value": value, "unit": unit, "target": target, "met": met,
-               "note": note}
+               "better": better, "note": note, "time": time.time()}
         self.dir.mkdir(parents=True, exist_ok=True)
         with open(self.dir / f"{name}.jsonl", "a", encoding="utf-8") as handle:
             handle.write(json.dumps(fig) + "\n")

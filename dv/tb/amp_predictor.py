@@ -10,12 +10,24 @@ from amp_expect import STATUS_FIELDS, AmpExpect
 ZLIB_WBITS = {Format.RAW: -15, Format.ZLIB: 15, Format.GZIP: 31}
 
 
-def unsupported(desc: dict) -> bool:
+SEG_SPLIT_BYTES = 65536
+SEG_MAX_BYTES = 524288
+
+
+def unsupported(desc: dict, cfg=None) -> bool:
     """Descriptor features the build does not implement yet (doc/units/queue_manager.rst,
-    descriptor checks): gather, stateful jobs, and compress with huff dynamic or auto."""
+    descriptor checks; doc/units/segment_scheduler.rst, "This build"): gather, stateful jobs,
+    compress with huff dynamic or auto, and compress jobs of more than one segment (two or more
+    lanes and over 64 KiB, or over 512 KiB)."""
     if desc["flags"] & (FLAG_GATHER | FLAG_FIRST | FLAG_LAST):
         return True
-    return desc["opcode"] == Opcode.COMPRESS and desc["huff"] in (Huff.DYNAMIC, Huff.AUTO)
+    if desc["opcode"] != Opcode.COMPRESS:
+        return False
+    if desc["huff"] in (Huff.DYNAMIC, Huff.AUTO):
+        return True
+    lanes = desc["lanes"] or (cfg.num_cmp_lanes if cfg is not None else 2)
+    n = desc["src_len"]
+    return (lanes >= 2 and n > SEG_SPLIT_BYTES) or n > SEG_MAX_BYTES
 
 
 def cmpl_addr_unusable(desc: dict) -> bool:
@@ -27,6 +39,12 @@ class AmpPredictor:
 
     def __init__(self, config):
         self.cfg = ampmodel.get_config(config)
+        # Set to False by a test that asks for a feature not built yet and wants the
+        # specification's result rather than UNSUPPORTED.
+        self.build_limits = True
+
+    def unsupported(self, desc: dict) -> bool:
+        return self.build_limits and unsupported(desc, self.cfg)
 
     def predict(self, job, desc: dict, queue_msi) -> AmpExpect:
         exp = AmpExpect()
@@ -39,7 +57,7 @@ class AmpPredictor:
         if cmpl_addr_unusable(full):
             exp.record = None
             return exp
-        err = validate_desc(full, self.cfg, unsupported)
+        err = validate_desc(full, self.cfg, self.unsupported)
         if err:
             exp.record = completion(full, err, queue=job.queue)
         elif full["opcode"] == Opcode.NOP:

@@ -14,6 +14,7 @@ class AmpQueueState:
     tail: int = 0
     posted: int = 0
     waiting: list = field(default_factory=list)  # expectations posted but not yet rung
+    rung: list = field(default_factory=list)  # expectations rung, perhaps not yet complete
 
     @property
     def ring_entries(self) -> int:

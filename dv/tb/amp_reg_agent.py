@@ -26,6 +26,7 @@ class AmpRegAgent(uvm_component):
         for part in (self.master.write_if, self.master.read_if):
             part.log.setLevel(logging.WARNING)
         self.accesses = 0
+        self.last_doorbell_done = None
 
     def _progress(self):
         self.accesses += 1
@@ -64,7 +65,10 @@ class AmpRegAgent(uvm_component):
         return resp
 
     async def doorbell(self, queue: int, tail: int) -> int:
-        """Write QTAIL[queue]; returns the core cycle at which the write was issued."""
+        """Write QTAIL[queue]; returns the core cycle at which the write was issued and keeps
+        the cycle of its response in ``last_doorbell_done`` (the write has reached the queue
+        manager by then)."""
         cycle = AmpClocks.cycle()
         await self.write("QTAIL", tail, queue)
+        self.last_doorbell_done = AmpClocks.cycle()
         return cycle

@@ -1,0 +1,59 @@
+"""The crafted compress-test inputs (dv/tests/cases/cmp_inputs.py) hold the cases they are
+named for, as the model sees them, in both configurations."""
+
+import pytest
+
+import ampmodel
+import cmp_inputs
+from ampmodel.tokenizer import hash_values, tokenize_segment
+
+CONFIGS = (ampmodel.SERVER, ampmodel.BRINGUP)
+
+
+@pytest.mark.parametrize("cfg", CONFIGS, ids=lambda c: c.name)
+@pytest.mark.parametrize("level", (0, 1))
+def test_far258_has_the_match(cfg, level):
+    data = cmp_inputs.make_input("far258", cfg)
+    tok_len, tok_val, _ = tokenize_segment(data, 0, level, cfg)
+    pos = 0
+    found = None
+    for length, value in zip(tok_len, tok_val):
+        if length == 258 and value == cfg.WIN:
+            found = pos
+        pos += length or 1
+    assert found == cfg.WIN, "no match of length 258 at distance WIN starting at WIN"
+
+
+@pytest.mark.parametrize("cfg", CONFIGS, ids=lambda c: c.name)
+def test_bank_updates_hit_one_bank_in_consecutive_windows(cfg):
+    data = cmp_inputs.make_input("bank_updates:3000", cfg)
+    hashes = hash_values(data, cfg)
+    firsts = [hashes[q] for q in range(0, len(hashes), cfg.W)]
+    assert all(h % cfg.NB == 0 for h in firsts)
+    rows = [h // cfg.NB for h in firsts]
+    same = sum(1 for a, b, c in zip(rows, rows[1:], rows[2:]) if a == b == c)
+    other = sum(1 for a, b in zip(rows, rows[1:]) if a != b)
+    assert same >= 10 and other >= 10, (same, other)
+    _, _, stats = tokenize_segment(data, 0, 0, cfg)
+    assert stats["matches"] > 100
+
+
+@pytest.mark.parametrize("size", (1, 2, 3, 4096, 16385))
+def test_literals_give_one_token_per_byte(size):
+    data = cmp_inputs.make_input(f"literals:{size}", ampmodel.SERVER)
+    assert len(data) == size
+    for level in (0, 1):
+        _, _, stats = tokenize_segment(data, 0, level, ampmodel.SERVER)
+        assert stats["tokens"] == size and stats["matches"] == 0
+
+
+@pytest.mark.parametrize("spec,size", (("empty", 0), ("one", 1), ("zeros:300", 300),
+                                       ("random:4K", 4096), ("text:700", 700),
+                                       ("period:3:200", 200), ("runs:1000", 1000)))
+def test_sizes(spec, size):
+    assert len(cmp_inputs.make_input(spec, ampmodel.SERVER)) == size
+
+
+def test_unknown_spec_fails():
+    with pytest.raises(ValueError):
+        cmp_inputs.make_input("nothing:3", ampmodel.SERVER)
