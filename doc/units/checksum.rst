@@ -56,9 +56,12 @@ Stage Work
 3     CRC: per-lane ``T_j`` products, XOR of groups of 8 lanes; Adler: ``S`` and ``WS`` of
       groups of 8 lanes (constant weights as shift-add)
 4     CRC: XOR of the groups (data term); Adler: sum of the groups
-5     loop stage. CRC: ``c' = M**k c + data`` with ``M**k`` chosen as ``M**(b) M**(4a)``,
-      ``k = 4a + b`` (two matrix levels of 5 XOR levels each and a 9:1 and a 4:1
-      multiplexer). Adler ``s1``: ``s1 + S`` and ``s1 + S - 65521`` in parallel, one kept
+5     loop stage. CRC: ``c' = M**k c + data`` with ``M**k = M**(b) M**(4a)``,
+      ``k = 4a + b``: the products ``M**(4a) c`` for every ``a`` (constant matrices, so
+      XOR trees of 5 levels) in parallel, one kept by a 9:1 multiplexer on the results,
+      then the four products ``M**(b)`` of it and a 4:1 multiplexer. Selecting results,
+      not matrices, builds no table of matrices. Adler ``s1``: ``s1 + S`` and
+      ``s1 + S - 65521`` in parallel, one kept
 6     Adler: ``k * s1_before`` (6 by 16 bits) plus ``WS``
 7     Adler: fold ``lo + 15 * hi``
 8     Adler: conditional subtraction, giving the beat's ``s2`` term below 65521
@@ -74,6 +77,22 @@ Latency and throughput
 
 One beat a cycle, any byte count. The CRC is final 5 cycles after its last beat and the
 Adler-32 9 cycles after it; ``busy_o`` is high from ``in_valid_i`` until both are final.
+
+Timing
+------
+
+Synthesis and pre-placement timing of the unit alone, server configuration, slow corner,
+2 ns clock with 20% of the period as input and output delay (``syn/unit.sdc``), measured with
+
+.. code-block:: text
+
+   make synth SYNTH_TOP=amp_cksum CONFIG=0 \
+     MACROS="fakeram7_128x64 fakeram7_2048x39 fakeram7_256x256 fakeram7_256x32 fakeram7_256x34 \
+     fakeram7_64x21 fakeram7_64x25 fakeram7_64x256 fakeram7_64x28 fakeregfile_128x64 \
+     fakeregfile_32x46 fakeregfile_64x64"
+
+(``Bytes = 32``): worst setup slack +918.8 ps, no failing path. The worst path is the CRC loop
+of stage 5 (``crc_q`` through the two matrix levels back to ``crc_q``).
 
 Hazards
 -------

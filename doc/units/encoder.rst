@@ -15,16 +15,20 @@ Interfaces
 ====================== ==============================================================
 Port                   Meaning
 ====================== ==============================================================
-``seg``                ``amp_seg_if.dst``: format, level, huff, first, last, seg_len,
-                       dst_addr, dst_cap
+``seg_*``              segment command: valid, ready, ``amp_seg_t`` (format, level,
+                       huff, first, last, seg_len, dst_addr, dst_cap)
 ``blk_*``, ``row_*``   block records and token rows from the token buffer
 ``trl_*``              trailer input: ``trl_valid_i``, ``trl_checksum_i`` (Adler-32 for
                        zlib, CRC-32 for gzip), ``trl_isize_i`` (source length modulo 2**32)
-``wr``                 ``amp_wr_if.requester``, data width ``D``
+``wr_*``               signals of ``amp_wr_if.requester``, data width ``D``
 ``done_*``             segment result: ``done_valid_o``, ``done_ready_i``, ``done_err_o``,
                        ``done_bytes_o`` (bytes written, from the write DMA)
 ``busy_o``             a segment is open
 ====================== ==============================================================
+
+The ports are flat signals named after the interface they carry (``wr_cmd_valid_o`` is
+``cmd_valid`` of ``amp_wr_if``), so that the encoder can be synthesized and timed alone;
+``amp_cmp_path`` connects them to the interface instances.
 
 Sequencer
 ---------
@@ -85,7 +89,7 @@ merge    ``log2(W)`` levels (3 server, 2 bring-up): pairs joined, ``a | b << len
          ``m`` shifts by at most ``32 * 2**(m-1)``
 pack     accumulator: alignment, ``acc | group << fill``, one ``D``-bit beat out when more
          than ``D`` bits are held (so between groups it holds 1 to ``D`` bits)
-out      four-entry output FIFO of beats; ``wr.dat_*`` comes from its head
+out      four-entry output FIFO of beats; ``wr_dat_*`` come from its head
 ======== ==========================================================================
 
 The whole pipeline advances together on one enable, high while the output FIFO holds at most
@@ -98,10 +102,26 @@ Latency: a token row reaches the output FIFO ``5 + log2(W)`` cycles after the se
 it. Throughput: one row of ``W`` tokens a cycle (fixed) or ``W`` bytes a cycle (stored); each
 block costs two extra cycles (header and end-of-block groups).
 
+Timing
+------
+
+Synthesis and pre-placement timing of the unit alone, server configuration, slow corner,
+2 ns clock with 20% of the period as input and output delay (``syn/unit.sdc``), measured with
+
+.. code-block:: text
+
+   make synth SYNTH_TOP=amp_encoder CONFIG=0 \
+     MACROS="fakeram7_128x64 fakeram7_2048x39 fakeram7_256x256 fakeram7_256x32 fakeram7_256x34 \
+     fakeram7_64x21 fakeram7_64x25 fakeram7_64x256 fakeram7_64x28 fakeregfile_128x64 \
+     fakeregfile_32x46 fakeregfile_64x64"
+
+worst setup slack +754.9 ps, no failing path. The worst path runs from the token buffer's
+``row_count_i`` through the stored-row arithmetic of the sequencer to ``row_ready_o``.
+
 Handshakes and hazards
 ----------------------
 
-* ``wr``: the command is issued before the first data beat and ``done`` is awaited before the
+* ``wr_*``: the command is issued before the first data beat and ``done`` is awaited before the
   segment result; commands of two segments never overlap.
 * The accumulator keeps every bit above its fill level at zero (slot fields are masked to their
   lengths), so alignment pads with zeros without a mask.

@@ -82,8 +82,9 @@ Scheduler function
 
 Result fields: ``err_code`` in priority ErrAborted, the read error (ErrRdSlverr, ErrRdDecerr),
 the write error (ErrOutOverflow, ErrWrSlverr, ErrWrDecerr), else ErrNone; ``consumed`` is
-``src_len``; ``produced`` is the write DMA's ``done_bytes``; ``checksum`` is the Adler-32 for
-zlib and the CRC-32 for raw and gzip; ``err_bit_offset`` is 0.
+``src_len`` (also after a write error or an overflow, which drop output, not input; 0 after an
+abort or a read error); ``produced`` is the write DMA's ``done_bytes``; ``checksum`` is the
+Adler-32 for zlib and the CRC-32 for raw and gzip; ``err_bit_offset`` is 0.
 
 Abort. ``job.abort_valid`` with queue ``q`` marks every lane whose job belongs to ``q`` as
 aborted (and an immediate result of ``q``). The mark is a level that the lane's feeder sees: it
@@ -134,10 +135,17 @@ Port                      Meaning                                               
 ``enc_done_*[l]``         encoder's segment result: error, bytes written              in
 ``fd_done_*[l]``          feeder's input ended, its error, CRC-32, Adler-32, bytes    in
 ``abort_o[l]``            lane l's job is aborted (level until the lane is free)      out
-``rd``                    ``amp_rd_if.requester``, AXI data width                     feeder
-``strm``                  ``amp_strm_if.src #(W)`` to the match-search lane           feeder
-``lit``                   ``amp_tok_if.src #(W)``: literal tokens of a stored segment feeder
+``seg_*``                 segment command (valid, ready, ``amp_seg_t``)              feeder
+``rd_*``                  signals of ``amp_rd_if.requester``, AXI data width          feeder
+``strm_*``                signals of ``amp_strm_if.src #(W)`` to the match-search     feeder
+                          lane
+``lit_*``                 signals of ``amp_tok_if.src #(W)``: literal tokens of a     feeder
+                          stored segment
 ========================= ========================================================== ========
+
+The feeder's ports are flat signals named after the interface they carry (``rd_req_valid_o``
+is ``req_valid`` of ``amp_rd_if``), so that the feeder can be synthesized and timed alone;
+``amp_cmp_path`` connects them to the interface instances.
 
 Pipeline, latency and throughput at 2 ns
 ----------------------------------------
@@ -151,6 +159,23 @@ Pipeline, latency and throughput at 2 ns
   configurations).
 * Each stage holds a compare or an adder of at most 32 bits, or one byte-multiplexer level of
   ``D/8`` inputs (5 levels of 2:1).
+
+Timing
+------
+
+Synthesis and pre-placement timing of the unit alone, server configuration, slow corner,
+2 ns clock with 20% of the period as input and output delay (``syn/unit.sdc``), measured with
+
+.. code-block:: text
+
+   make synth SYNTH_TOP=amp_feeder CONFIG=0 \
+     MACROS="fakeram7_128x64 fakeram7_2048x39 fakeram7_256x256 fakeram7_256x32 fakeram7_256x34 \
+     fakeram7_64x21 fakeram7_64x25 fakeram7_64x256 fakeram7_64x28 fakeregfile_128x64 \
+     fakeregfile_32x46 fakeregfile_64x64"
+
+gives the feeder (with its checksum unit) a worst setup slack of +465.9 ps, no failing path.
+The worst path is the segment range's start address (``src_addr + prime_len``, 48 bits) to
+``rd_req_addr_o``. The scheduler was not synthesized alone (its ``job`` port is an interface).
 
 Hazards and ordering
 --------------------

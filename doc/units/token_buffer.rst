@@ -16,9 +16,10 @@ Interfaces
 =================== ====================================================================
 Port                Meaning
 =================== ====================================================================
-``seg``             ``amp_seg_if.dst``: the lane's segment command (huff, seg_len)
-``tok``             ``amp_tok_if.dst #(W)``: tokens of the match-search lane
-``lit``             ``amp_tok_if.dst #(W)``: literal tokens from the feeder (stored segments)
+``seg_*``           the lane's segment command: valid, ready, ``amp_seg_t`` (huff, seg_len)
+``tok_*``           signals of ``amp_tok_if.dst #(W)``: tokens of the match-search lane
+``lit_*``           signals of ``amp_tok_if.dst #(W)``: literal tokens from the feeder (stored
+                    segments)
 ``blk_*``           block record to the encoder: ``blk_valid_o``, ``blk_ready_i``,
                     ``blk_seg_end_o`` (this block is the segment's last)
 ``row_*``           token rows to the encoder: ``row_valid_o``, ``row_ready_i``,
@@ -27,7 +28,9 @@ Port                Meaning
 ``busy_o``          a segment is open
 =================== ====================================================================
 
-The token input is taken from ``tok`` for fixed (and, later, dynamic) segments and from ``lit``
+The ports are flat signals named after the interface they carry, so that the buffer can be
+synthesized and timed alone; ``amp_cmp_path`` connects them to the interface instances. The
+token input is taken from ``tok_*`` for fixed (and, later, dynamic) segments and from ``lit_*``
 for stored segments; the other input is held not ready.
 
 Blocks and the last-block decision
@@ -39,9 +42,9 @@ its half. The fixed block header carries BFINAL, which depends on whether the bl
 segment's last, and the encoder sends the header before the block's tokens. The buffer issues
 the block record as soon as that is known:
 
-* Block 0 of a segment with ``seg_len <= TB``: at the segment command: every token covers at least one
-  byte, so the whole segment fits in one block. The tokens then go through to the encoder as they arrive (cut-through): this is
-  the path of the 4 KiB latency target.
+* Block 0 of a segment with ``seg_len <= TB``: at the segment command: every token covers at
+  least one byte, so the whole segment fits in one block. The tokens then go through to the
+  encoder as they arrive (cut-through): this is the path of the 4 KiB latency target.
 * Any other block: when it closes. A block closes at its ``TB``-th token, and is then the last
   when no token follows it in the same beat and the bytes counted so far (``in_bytes``) reach
   ``seg_len`` or the beat has ``last``; or it closes at the segment end (the lane's ``last``
@@ -60,36 +63,62 @@ Stage   Work
 ======= ==================================================================================
 write   the beat's tokens join the 0 to ``W-1`` tokens left from earlier beats (a ``W``:1
         multiplexer per row position); a full row, or the last partial row of a block, is
-        written to the current half's RAM with its count and flags; the rest stays staged
-read    the RAM row at the read pointer is read when the row count shows a row written in an
-        earlier cycle (``amp_ram_2p`` returns the old word for a same-cycle read and write)
-out     a two-entry output FIFO of rows, refilled ahead of use as in ``amp_fifo_ram``
+        loaded into the write register with its count, flags and half; the rest stays
+        staged
+wram    the write register writes the row into its half's RAM (the RAM ports see registers
+        only: every port fans out to all macros of a half)
+choose  a row is chosen for reading when the row count shows one and the output FIFO has
+        room for it and the rows in flight; the read register takes its address and half
+rram    the read register reads the RAM (``amp_ram_2p``, data the next cycle)
+out     a four-entry output FIFO of rows (two rows in the read stages, one row of margin),
+        so one row a cycle flows without the encoder's ready in the read choice
 ======= ==================================================================================
 
-Latency: a row written in cycle ``n`` is at the encoder input in cycle ``n + 2``. Tokens of a
+Latency: a row completed in cycle ``n`` is at the encoder input in cycle ``n + 4``. Tokens of a
 partial row wait in the staging register until the row fills or its block ends.
 
 Throughput: one beat of up to ``W`` tokens a cycle in, one row of ``W`` tokens a cycle out.
-The writer stalls (``tok.ready`` low) only when both halves are full.
+The writer stalls (``tok_ready_o`` low) only when both halves are full.
+
+Timing
+------
+
+Synthesis and pre-placement timing of the unit alone, server configuration, slow corner,
+2 ns clock with 20% of the period as input and output delay (``syn/unit.sdc``), measured with
+
+.. code-block:: text
+
+   make synth SYNTH_TOP=amp_tok_buf CONFIG=0 \
+     MACROS="fakeram7_128x64 fakeram7_2048x39 fakeram7_256x256 fakeram7_256x32 fakeram7_256x34 \
+     fakeram7_64x21 fakeram7_64x25 fakeram7_64x256 fakeram7_64x28 fakeregfile_128x64 \
+     fakeregfile_32x46 fakeregfile_64x64"
+
+worst setup slack +623.3 ps, no failing path (the 128 ``fakeregfile_128x64`` macros of the two
+halves included). The worst path is the read address register, which drives every macro of a
+half, back through its own load enable; before placement that net is not buffered.
 
 Handshakes and hazards
 ----------------------
 
-* ``tok``/``lit``: AXI-style; a beat is taken only when the row it may complete can be written
+* ``tok_*``/``lit_*``: AXI-style; a beat is taken only when the row it may complete can be written
   (row count below ``2 R``).
-* The row counter counts written rows minus rows handed to the read stage; a row is read only
-  in a cycle after its write, never in the cycle it is written.
+* The row counter counts a row from its entry into the write register (end of cycle ``n``) to
+  its choice for reading. The RAM write is at the end of cycle ``n + 1`` and the earliest read
+  at the end of cycle ``n + 2``, so a row is never read in the cycle it is written. A slot
+  freed by a read choice is written at the earliest two cycles later, after that read.
 * Block records go through a two-entry FIFO (at most one per half).
 * A segment ends for the buffer when the row with ``row_seg_end_o`` has left the output FIFO;
   only then is the next segment command taken, so two segments' rows never share a half.
 
-Histograms (not built)
-----------------------
+Histograms
+----------
 
-The literal/length (286 bins) and distance (30 bins) histograms of each block, updated with
-``W`` tokens a cycle (8 in the server configuration) with same-bin updates of one cycle merged
-before the increment, feed the Huffman table builder. They are not in this build; they will
-sit on the write stage and be read by the table builder when a block closes.
+``amp_tok_hist`` counts the literal/length (286 bins) and distance (30 bins) symbols of each
+block into one of two sets (block ``k`` into set ``k mod 2``), ``W`` tokens a cycle from the
+write stage (fixed segments only), with the tokens of one beat that fall in the same bin merged
+into one increment. A set is cleared (end-of-block bin 1, others 0) when its block opens. Its
+read port is for the Huffman table builder, which this build does not have; ``amp_cmp_path``
+ties it off.
 
 RAMs and ASAP7 mapping
 ----------------------

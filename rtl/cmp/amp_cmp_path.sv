@@ -3,9 +3,9 @@
 // Function: takes compress jobs on `job`, reads each job's source through the lane's read
 //   requester rd[l] and writes its compressed stream through the lane's write requester wr[l]
 //   (doc/units/segment_scheduler.rst). Results: err_code (abort, read error, write error or
-//   ErrUnsupported), consumed (src_len on success), produced (bytes written), checksum
-//   (Adler-32 for zlib, CRC-32 otherwise). bank_drops_o[l] is the running count of lane l's
-//   hash-bank drops.
+//   ErrUnsupported), consumed (src_len unless aborted or a read failed), produced (bytes
+//   written), checksum (Adler-32 for zlib, CRC-32 otherwise). bank_drops_o[l] is the running
+//   count of lane l's hash-bank drops.
 // Latency: doorbell-independent; job to first read request 2 cycles; see the unit pages.
 // Handshakes: job per amp_job_if (abort: the lane's feeder cancels its reads, waits for the
 //   read DMA's idle and ends the segment early; the job reports ErrAborted); rd and wr per
@@ -38,6 +38,7 @@ module amp_cmp_path #(
   localparam int unsigned UnitTokBuf = 2;
   localparam int unsigned UnitEncoder = 3;
   localparam int unsigned CountW = $clog2(W + 1);
+  localparam int unsigned InBytesW = $clog2(W * MatchLenMax + 1);
   localparam int unsigned HistCountW = $clog2(amp_cfg_pkg::tok_buf_tokens(Config) + 2);
 
   if (!amp_cfg_pkg::config_valid(Config)) begin : gen_check_config
@@ -111,12 +112,14 @@ module amp_cmp_path #(
         .clk_i (clk_i),
         .rst_ni(rst_ni)
     );
-    amp_tok_if #(
-        .N(W)
-    ) lit_tok (
-        .clk_i (clk_i),
-        .rst_ni(rst_ni)
-    );
+
+    // Literal tokens of a stored segment, feeder to token buffer (amp_tok_if signals).
+    logic                    lit_valid;
+    logic                    lit_ready;
+    amp_tok_t [       W-1:0] lit_tok;
+    logic     [  CountW-1:0] lit_count;
+    logic     [InBytesW-1:0] lit_in_bytes;
+    logic                    lit_last;
 
     // Command fork: one copy of the lane's command per unit.
     assign seg_fd.valid              = seg_valid[l][UnitFeeder];
@@ -146,19 +149,42 @@ module amp_cmp_path #(
     amp_feeder #(
         .Config(Config)
     ) u_feeder (
-        .clk_i     (clk_i),
-        .rst_ni    (rst_ni),
-        .seg       (seg_fd),
-        .abort_i   (lane_abort[l]),
-        .rd        (rd[l]),
-        .strm      (lane_in),
-        .lit       (lit_tok),
-        .done_o    (fd_done[l]),
-        .done_err_o(fd_err[l]),
-        .crc_o     (fd_crc[l]),
-        .adler_o   (fd_adler[l]),
-        .bytes_o   (fd_bytes),
-        .busy_o    (fd_busy)
+        .clk_i         (clk_i),
+        .rst_ni        (rst_ni),
+        .seg_valid_i   (seg_fd.valid),
+        .seg_ready_o   (seg_fd.ready),
+        .seg_i         (seg_fd.seg),
+        .abort_i       (lane_abort[l]),
+        .rd_req_valid_o(rd[l].req_valid),
+        .rd_req_ready_i(rd[l].req_ready),
+        .rd_req_addr_o (rd[l].req_addr),
+        .rd_req_len_o  (rd[l].req_len),
+        .rd_rsp_valid_i(rd[l].rsp_valid),
+        .rd_rsp_ready_o(rd[l].rsp_ready),
+        .rd_rsp_data_i (rd[l].rsp_data),
+        .rd_rsp_bytes_i(rd[l].rsp_bytes),
+        .rd_rsp_last_i (rd[l].rsp_last),
+        .rd_rsp_err_i  (rd[l].rsp_err),
+        .rd_abort_o    (rd[l].abort),
+        .rd_idle_i     (rd[l].idle),
+        .strm_valid_o  (lane_in.valid),
+        .strm_ready_i  (lane_in.ready),
+        .strm_data_o   (lane_in.data),
+        .strm_bytes_o  (lane_in.bytes),
+        .strm_last_o   (lane_in.last),
+        .strm_user_o   (lane_in.user),
+        .lit_valid_o   (lit_valid),
+        .lit_ready_i   (lit_ready),
+        .lit_tok_o     (lit_tok),
+        .lit_count_o   (lit_count),
+        .lit_in_bytes_o(lit_in_bytes),
+        .lit_last_o    (lit_last),
+        .done_o        (fd_done[l]),
+        .done_err_o    (fd_err[l]),
+        .crc_o         (fd_crc[l]),
+        .adler_o       (fd_adler[l]),
+        .bytes_o       (fd_bytes),
+        .busy_o        (fd_busy)
     );
 
     amp_match_lane #(
@@ -194,9 +220,21 @@ module amp_cmp_path #(
     ) u_tok_buf (
         .clk_i         (clk_i),
         .rst_ni        (rst_ni),
-        .seg           (seg_tb),
-        .tok           (lane_tok),
-        .lit           (lit_tok),
+        .seg_valid_i   (seg_tb.valid),
+        .seg_ready_o   (seg_tb.ready),
+        .seg_i         (seg_tb.seg),
+        .tok_valid_i   (lane_tok.valid),
+        .tok_ready_o   (lane_tok.ready),
+        .tok_i         (lane_tok.tok),
+        .tok_count_i   (lane_tok.count),
+        .tok_in_bytes_i(lane_tok.in_bytes),
+        .tok_last_i    (lane_tok.last),
+        .lit_valid_i   (lit_valid),
+        .lit_ready_o   (lit_ready),
+        .lit_tok_i     (lit_tok),
+        .lit_count_i   (lit_count),
+        .lit_in_bytes_i(lit_in_bytes),
+        .lit_last_i    (lit_last),
         .blk_valid_o   (blk_valid),
         .blk_ready_i   (blk_ready),
         .blk_seg_end_o (blk_seg_end),
@@ -223,27 +261,41 @@ module amp_cmp_path #(
     amp_encoder #(
         .Config(Config)
     ) u_encoder (
-        .clk_i         (clk_i),
-        .rst_ni        (rst_ni),
-        .seg           (seg_enc),
-        .blk_valid_i   (blk_valid),
-        .blk_ready_o   (blk_ready),
-        .blk_seg_end_i (blk_seg_end),
-        .row_valid_i   (row_valid),
-        .row_ready_o   (row_ready),
-        .row_tok_i     (row_tok),
-        .row_count_i   (row_count),
-        .row_blk_end_i (row_blk_end),
-        .row_seg_end_i (row_seg_end),
-        .trl_valid_i   (fd_done[l]),
-        .trl_checksum_i(trl_checksum),
-        .trl_isize_i   (fd_bytes),
-        .wr            (wr[l]),
-        .done_valid_o  (enc_done_valid[l]),
-        .done_ready_i  (enc_done_ready[l]),
-        .done_err_o    (enc_done_err[l]),
-        .done_bytes_o  (enc_done_bytes[l]),
-        .busy_o        (enc_busy)
+        .clk_i          (clk_i),
+        .rst_ni         (rst_ni),
+        .seg_valid_i    (seg_enc.valid),
+        .seg_ready_o    (seg_enc.ready),
+        .seg_i          (seg_enc.seg),
+        .blk_valid_i    (blk_valid),
+        .blk_ready_o    (blk_ready),
+        .blk_seg_end_i  (blk_seg_end),
+        .row_valid_i    (row_valid),
+        .row_ready_o    (row_ready),
+        .row_tok_i      (row_tok),
+        .row_count_i    (row_count),
+        .row_blk_end_i  (row_blk_end),
+        .row_seg_end_i  (row_seg_end),
+        .trl_valid_i    (fd_done[l]),
+        .trl_checksum_i (trl_checksum),
+        .trl_isize_i    (fd_bytes),
+        .wr_cmd_valid_o (wr[l].cmd_valid),
+        .wr_cmd_ready_i (wr[l].cmd_ready),
+        .wr_cmd_addr_o  (wr[l].cmd_addr),
+        .wr_cmd_cap_o   (wr[l].cmd_cap),
+        .wr_dat_valid_o (wr[l].dat_valid),
+        .wr_dat_ready_i (wr[l].dat_ready),
+        .wr_dat_data_o  (wr[l].dat_data),
+        .wr_dat_bytes_o (wr[l].dat_bytes),
+        .wr_dat_last_o  (wr[l].dat_last),
+        .wr_done_valid_i(wr[l].done_valid),
+        .wr_done_ready_o(wr[l].done_ready),
+        .wr_done_err_i  (wr[l].done_err),
+        .wr_done_bytes_i(wr[l].done_bytes),
+        .done_valid_o   (enc_done_valid[l]),
+        .done_ready_i   (enc_done_ready[l]),
+        .done_err_o     (enc_done_err[l]),
+        .done_bytes_o   (enc_done_bytes[l]),
+        .busy_o         (enc_busy)
     );
   end
 

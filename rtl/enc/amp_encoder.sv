@@ -8,48 +8,63 @@
 // Latency: a token row reaches the write data port 5 + log2(W) cycles after it is taken.
 // Throughput: one row of W tokens (fixed) or W bytes (stored) a cycle; two extra cycles per
 //   block (header, end-of-block code).
-// Handshakes: seg, blk_*, row_*, wr and done_* are AXI-style; trl_valid_i is a level that
-//   stays high once the trailer values are final. The whole pipeline advances on one enable
-//   that the output FIFO's level gives.
+// Handshakes: seg_*, blk_*, row_*, wr_* (the signals of amp_wr_if) and done_* are AXI-style;
+//   trl_valid_i is a level that stays high once the trailer values are final. The whole
+//   pipeline advances on one enable that the output FIFO's level gives.
 module amp_encoder #(
-    parameter  int unsigned Config = amp_cfg_pkg::ConfigServer,
-    localparam int unsigned W      = amp_cfg_pkg::lane_bytes(Config),
-    localparam int unsigned CountW = $clog2(W + 1)
+    parameter  int unsigned Config  = amp_cfg_pkg::ConfigServer,
+    localparam int unsigned W       = amp_cfg_pkg::lane_bytes(Config),
+    localparam int unsigned CountW  = $clog2(W + 1),
+    localparam int unsigned DataW   = amp_cfg_pkg::axi_data_w(Config),
+    localparam int unsigned DBytesW = $clog2(DataW / 8 + 1)
 ) (
     // Clock and synchronous active-low reset
-    input  logic                            clk_i,
-    input  logic                            rst_ni,
+    input  logic                                          clk_i,
+    input  logic                                          rst_ni,
     // Segment command
-           amp_seg_if.dst                   seg,
+    input  logic                                          seg_valid_i,
+    output logic                                          seg_ready_o,
+    input  amp_pkg::amp_seg_t                             seg_i,
     // Block records from the token buffer
-    input  logic                            blk_valid_i,
-    output logic                            blk_ready_o,
-    input  logic                            blk_seg_end_i,
+    input  logic                                          blk_valid_i,
+    output logic                                          blk_ready_o,
+    input  logic                                          blk_seg_end_i,
     // Token rows from the token buffer
-    input  logic                            row_valid_i,
-    output logic                            row_ready_o,
-    input  amp_pkg::amp_tok_t  [     W-1:0] row_tok_i,
-    input  logic               [CountW-1:0] row_count_i,
-    input  logic                            row_blk_end_i,
-    input  logic                            row_seg_end_i,
+    input  logic                                          row_valid_i,
+    output logic                                          row_ready_o,
+    input  amp_pkg::amp_tok_t [                    W-1:0] row_tok_i,
+    input  logic              [               CountW-1:0] row_count_i,
+    input  logic                                          row_blk_end_i,
+    input  logic                                          row_seg_end_i,
     // Trailer values: Adler-32 (zlib) or CRC-32 (gzip), source length modulo 2**32
-    input  logic                            trl_valid_i,
-    input  logic               [      31:0] trl_checksum_i,
-    input  logic               [      31:0] trl_isize_i,
-    // Write-DMA requester
-           amp_wr_if.requester              wr,
+    input  logic                                          trl_valid_i,
+    input  logic              [                     31:0] trl_checksum_i,
+    input  logic              [                     31:0] trl_isize_i,
+    // Write-DMA requester (amp_wr_if): command, data, completion
+    output logic                                          wr_cmd_valid_o,
+    input  logic                                          wr_cmd_ready_i,
+    output logic              [amp_cfg_pkg::AxiAddrW-1:0] wr_cmd_addr_o,
+    output logic              [                     31:0] wr_cmd_cap_o,
+    output logic                                          wr_dat_valid_o,
+    input  logic                                          wr_dat_ready_i,
+    output logic              [                DataW-1:0] wr_dat_data_o,
+    output logic              [              DBytesW-1:0] wr_dat_bytes_o,
+    output logic                                          wr_dat_last_o,
+    input  logic                                          wr_done_valid_i,
+    output logic                                          wr_done_ready_o,
+    input  amp_pkg::amp_err_e                             wr_done_err_i,
+    input  logic              [                     31:0] wr_done_bytes_i,
     // Segment result
-    output logic                            done_valid_o,
-    input  logic                            done_ready_i,
-    output amp_pkg::amp_err_e               done_err_o,
-    output logic               [      31:0] done_bytes_o,
+    output logic                                          done_valid_o,
+    input  logic                                          done_ready_i,
+    output amp_pkg::amp_err_e                             done_err_o,
+    output logic              [                     31:0] done_bytes_o,
     // Status
-    output logic                            busy_o
+    output logic                                          busy_o
 );
 
   import amp_enc_pkg::*;
 
-  localparam int unsigned DataW = amp_cfg_pkg::axi_data_w(Config);
   localparam int unsigned GrpW = W * SlotW;
   localparam int unsigned Levels = $clog2(W);
 
@@ -78,9 +93,9 @@ module amp_encoder #(
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .adv_i         (adv),
-      .seg_valid_i   (seg.valid),
-      .seg_ready_o   (seg.ready),
-      .seg_i         (seg.seg),
+      .seg_valid_i   (seg_valid_i),
+      .seg_ready_o   (seg_ready_o),
+      .seg_i         (seg_i),
       .blk_valid_i   (blk_valid_i),
       .blk_ready_o   (blk_ready_o),
       .blk_seg_end_i (blk_seg_end_i),
@@ -93,14 +108,14 @@ module amp_encoder #(
       .trl_valid_i   (trl_valid_i),
       .trl_checksum_i(trl_checksum_i),
       .trl_isize_i   (trl_isize_i),
-      .cmd_valid_o   (wr.cmd_valid),
-      .cmd_ready_i   (wr.cmd_ready),
-      .cmd_addr_o    (wr.cmd_addr),
-      .cmd_cap_o     (wr.cmd_cap),
-      .wdone_valid_i (wr.done_valid),
-      .wdone_ready_o (wr.done_ready),
-      .wdone_err_i   (wr.done_err),
-      .wdone_bytes_i (wr.done_bytes),
+      .cmd_valid_o   (wr_cmd_valid_o),
+      .cmd_ready_i   (wr_cmd_ready_i),
+      .cmd_addr_o    (wr_cmd_addr_o),
+      .cmd_cap_o     (wr_cmd_cap_o),
+      .wdone_valid_i (wr_done_valid_i),
+      .wdone_ready_o (wr_done_ready_o),
+      .wdone_err_i   (wr_done_err_i),
+      .wdone_bytes_i (wr_done_bytes_i),
       .grp_valid_o   (grp_valid),
       .grp_kind_o    (grp_kind),
       .grp_tok_o     (grp_tok),
@@ -200,11 +215,11 @@ module amp_encoder #(
       .in_len_i   (lvl_len[Levels][0]),
       .in_align_i (lvl_align[Levels]),
       .in_flush_i (lvl_flush[Levels]),
-      .out_valid_o(wr.dat_valid),
-      .out_ready_i(wr.dat_ready),
-      .out_data_o (wr.dat_data),
-      .out_bytes_o(wr.dat_bytes),
-      .out_last_o (wr.dat_last)
+      .out_valid_o(wr_dat_valid_o),
+      .out_ready_i(wr_dat_ready_i),
+      .out_data_o (wr_dat_data_o),
+      .out_bytes_o(wr_dat_bytes_o),
+      .out_last_o (wr_dat_last_o)
   );
 
 endmodule

@@ -218,21 +218,35 @@ module amp_cksum #(
   end
 
   // Stage 5, CRC loop: state' = M**(b) * M**(4a) * state + data term, k = 4a + b.
-  logic [     31:0] crc_q;
-  logic [     31:0] crc_d;
-  logic [     31:0] crc_quad;
-  logic [QuadW-1:0] st4_quad;
-  logic [      1:0] st4_rest;
+  logic [        31:0]       crc_q;
+  logic [        31:0]       crc_d;
+  logic [        31:0]       crc_quad;
+  logic [   QuadW-1:0]       st4_quad;
+  logic [         1:0]       st4_rest;
+
+  // Every power is a constant matrix, so each product is an XOR tree of the state bits; the
+  // beat's count selects one product (a multiplexer on the results, not on the matrices, so no
+  // table of matrices is built).
+  logic [NumQuads-1:0][31:0] quad_prod;
+  logic [         3:0][31:0] rest_prod;
 
   always_comb begin
     st4_quad = QuadW'(st4_bytes_q >> 2);
     st4_rest = st4_bytes_q[1:0];
-    for (int unsigned o = 0; o < 32; o++) begin
-      crc_quad[o] = ^(QuadRows[st4_quad][o] & crc_q);
+    for (int unsigned a = 0; a < NumQuads; a++) begin
+      for (int unsigned o = 0; o < 32; o++) quad_prod[a][o] = ^(QuadRows[a][o] & crc_q);
     end
-    for (int unsigned o = 0; o < 32; o++) begin
-      crc_d[o] = (^(ByteRows[st4_rest][o] & crc_quad)) ^ st4_crc_q[o];
+    crc_quad = '0;
+    for (int unsigned a = 0; a < NumQuads; a++) begin
+      if (st4_quad == QuadW'(a)) crc_quad = quad_prod[a];
     end
+  end
+
+  always_comb begin
+    for (int unsigned b = 0; b < 4; b++) begin
+      for (int unsigned o = 0; o < 32; o++) rest_prod[b][o] = ^(ByteRows[b][o] & crc_quad);
+    end
+    crc_d = rest_prod[st4_rest] ^ st4_crc_q;
   end
 
   always_ff @(posedge clk_i) begin

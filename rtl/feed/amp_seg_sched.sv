@@ -173,7 +173,9 @@ module amp_seg_sched #(
       end else begin
         res_d[l].err_code = enc_done_err_i[l];
       end
-      res_d[l].consumed = (res_d[l].err_code == ErrNone) ? seg_q[l].seg_len : '0;
+      // A write error or an overflow drops output, not input: the whole source was read.
+      // An abort or a read error cuts the input short, and then nothing counts as consumed.
+      res_d[l].consumed = (aborted_q[l] || (fd_err_i[l] != ErrNone)) ? '0 : seg_q[l].seg_len;
     end
 
     always_ff @(posedge clk_i) begin

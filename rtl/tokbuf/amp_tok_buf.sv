@@ -7,25 +7,40 @@
 //   closes (its TB-th token, or the segment end). Rows carry their count, block end and
 //   segment end. The segment's last row is written one cycle after the lane's last beat (its
 //   count may be 0), so every segment and block end has a row that marks it.
-// Latency: a row written in cycle n is at row_valid_o in cycle n+2.
+// Latency: a row completed in cycle n is at row_valid_o in cycle n+4 (register stages on both
+//   RAM ports, then the output FIFO).
 // Throughput: one beat of up to W tokens in and one row out a cycle; the input stalls only
 //   when both halves are full (or the block-record FIFO is full).
-// Handshakes: seg, tok, lit, blk_* and row_* are AXI-style. The next segment command is taken
-//   only after the row with row_seg_end_o has been taken.
+// Handshakes: seg_*, tok_*, lit_*, blk_* and row_* are AXI-style. The next segment command
+//   is taken only after the row with row_seg_end_o has been taken.
 module amp_tok_buf #(
     parameter  int unsigned Config     = amp_cfg_pkg::ConfigServer,
     localparam int unsigned W          = amp_cfg_pkg::lane_bytes(Config),
     localparam int unsigned CountW     = $clog2(W + 1),
+    localparam int unsigned InBytesW   = $clog2(W * amp_pkg::MatchLenMax + 1),
     localparam int unsigned HistCountW = $clog2(amp_cfg_pkg::tok_buf_tokens(Config) + 2)
 ) (
     // Clock and synchronous active-low reset
     input  logic                               clk_i,
     input  logic                               rst_ni,
     // Segment command
-           amp_seg_if.dst                      seg,
-    // Tokens of the match-search lane, and literal tokens of a stored segment
-           amp_tok_if.dst                      tok,
-           amp_tok_if.dst                      lit,
+    input  logic                               seg_valid_i,
+    output logic                               seg_ready_o,
+    input  amp_pkg::amp_seg_t                  seg_i,
+    // Tokens of the match-search lane (amp_tok_if, W tokens a beat)
+    input  logic                               tok_valid_i,
+    output logic                               tok_ready_o,
+    input  amp_pkg::amp_tok_t [         W-1:0] tok_i,
+    input  logic              [    CountW-1:0] tok_count_i,
+    input  logic              [  InBytesW-1:0] tok_in_bytes_i,
+    input  logic                               tok_last_i,
+    // Literal tokens of a stored segment from the feeder (amp_tok_if, W tokens a beat)
+    input  logic                               lit_valid_i,
+    output logic                               lit_ready_o,
+    input  amp_pkg::amp_tok_t [         W-1:0] lit_tok_i,
+    input  logic              [    CountW-1:0] lit_count_i,
+    input  logic              [  InBytesW-1:0] lit_in_bytes_i,
+    input  logic                               lit_last_i,
     // Block records to the encoder
     output logic                               blk_valid_o,
     input  logic                               blk_ready_i,
@@ -54,8 +69,7 @@ module amp_tok_buf #(
   localparam int unsigned PtrW = RowAW + 1;
   localparam int unsigned CntW = PtrW + 1;
   localparam int unsigned RowW = W * TokW + CountW + 2;
-  localparam int unsigned InBytesW = $clog2(W * MatchLenMax + 1);
-  localparam int unsigned BufDepth = 2;
+  localparam int unsigned BufDepth = 4;
   localparam int unsigned BufLevelW = $clog2(BufDepth + 1);
 
   if (!amp_cfg_pkg::config_valid(Config)) begin : gen_check_config
@@ -110,13 +124,13 @@ module amp_tok_buf #(
   logic                         in_fire;
 
   always_comb begin
-    in_valid  = stored_q ? lit.valid : tok.valid;
-    in_tok    = stored_q ? lit.tok : tok.tok;
-    in_count  = stored_q ? lit.count : tok.count;
-    in_bytes  = stored_q ? lit.in_bytes : tok.in_bytes;
-    in_last   = stored_q ? lit.last : tok.last;
-    tok.ready = !stored_q && in_ready;
-    lit.ready = stored_q && in_ready;
+    in_valid  = stored_q ? lit_valid_i : tok_valid_i;
+    in_tok    = stored_q ? lit_tok_i : tok_i;
+    in_count  = stored_q ? lit_count_i : tok_count_i;
+    in_bytes  = stored_q ? lit_in_bytes_i : tok_in_bytes_i;
+    in_last   = stored_q ? lit_last_i : tok_last_i;
+    tok_ready_o = !stored_q && in_ready;
+    lit_ready_o = stored_q && in_ready;
     in_fire   = in_valid && in_ready;
   end
 
@@ -146,46 +160,55 @@ module amp_tok_buf #(
     final_blk = !more && (in_last || (32'(in_bytes) == remain_q));
   end
 
+  logic rec_ready;
+  logic row_cnt_full;
+
+  // Input ready: a beat may complete a row (and close a block), so it is taken only when the
+  // row can be written and a block record pushed. It depends on state, never on the input.
+  always_comb begin
+    row_cnt_full = (row_cnt_q == CntW'(2 * Rows));
+    unique case (state_q)
+      WrRun:      in_ready = !row_cnt_full && rec_ready;
+      WrWaitLast: in_ready = 1'b1;
+      default:    in_ready = 1'b0;
+    endcase
+  end
+
   // Row write, record push and next writer state.
   logic     ram_wr_en;
   amp_row_t ram_wr_row;
   logic     rec_push;
   logic     rec_seg_end;
-  logic     rec_ready;
-  logic     row_cnt_full;
 
   always_comb begin
-    row_cnt_full = (row_cnt_q == CntW'(2 * Rows));
-    state_d      = state_q;
-    early_d      = early_q;
-    blk0_d       = blk0_q;
-    remain_d     = remain_q;
-    stg_d        = stg_q;
-    stg_cnt_d    = stg_cnt_q;
-    in_ready     = 1'b0;
-    ram_wr_en    = 1'b0;
-    ram_wr_row   = '0;
-    rec_push     = 1'b0;
-    rec_seg_end  = 1'b0;
-    seg.ready    = 1'b0;
+    state_d     = state_q;
+    early_d     = early_q;
+    blk0_d      = blk0_q;
+    remain_d    = remain_q;
+    stg_d       = stg_q;
+    stg_cnt_d   = stg_cnt_q;
+    ram_wr_en   = 1'b0;
+    ram_wr_row  = '0;
+    rec_push    = 1'b0;
+    rec_seg_end = 1'b0;
+    seg_ready_o = 1'b0;
     unique case (state_q)
       // Wait for a segment command; block 0's record goes out at once when it is the last.
       WrIdle: begin
-        seg.ready = rec_ready;
-        if (seg.valid && rec_ready) begin
-          early_d   = (seg.seg.seg_len <= 32'(TB));
+        seg_ready_o = rec_ready;
+        if (seg_valid_i && rec_ready) begin
+          early_d   = (seg_i.seg_len <= 32'(TB));
           blk0_d    = 1'b1;
-          remain_d  = seg.seg.seg_len;
+          remain_d  = seg_i.seg_len;
           stg_cnt_d = '0;
-          rec_push  = (seg.seg.huff != HuffStored) && (seg.seg.seg_len <= 32'(TB));
+          rec_push  = (seg_i.huff != HuffStored) && (seg_i.seg_len <= 32'(TB));
           rec_seg_end = 1'b1;
           state_d   = WrRun;
         end
       end
       // Take beats; write a row whenever W tokens are joined.
       WrRun: begin
-        in_ready = !row_cnt_full && rec_ready;
-        ram_wr_row.tok = joined[W-1:0];
+        ram_wr_row.tok   = joined[W-1:0];
         ram_wr_row.count = CountW'(W);
         if (in_fire) begin
           remain_d = remain_q - 32'(in_bytes);
@@ -226,7 +249,6 @@ module amp_tok_buf #(
       end
       // The last block closed at a full half: take the lane's remaining (empty) beats.
       WrWaitLast: begin
-        in_ready = 1'b1;
         if (in_fire && in_last) state_d = WrDrain;
       end
       // Wait until the encoder has taken the segment's last row.
@@ -237,8 +259,13 @@ module amp_tok_buf #(
     endcase
   end
 
+  // The buffer uses only huff and seg_len of the command.
+  logic unused_seg_fields;
+  assign unused_seg_fields = ^{seg_i.tag, seg_i.format, seg_i.level, seg_i.first, seg_i.last,
+                               seg_i.prime_len, seg_i.src_addr, seg_i.dst_addr, seg_i.dst_cap};
+
   always_comb begin
-    seg_fire    = seg.valid && seg.ready;
+    seg_fire    = seg_valid_i && seg_ready_o;
     seg_end_out = row_valid_o && row_ready_i && row_seg_end_o;
   end
 
@@ -256,7 +283,7 @@ module amp_tok_buf #(
       blk0_q    <= blk0_d;
       remain_q  <= remain_d;
       stg_cnt_q <= stg_cnt_d;
-      if (seg_fire) stored_q <= (seg.seg.huff == HuffStored);
+      if (seg_fire) stored_q <= (seg_i.huff == HuffStored);
     end
   end
 
@@ -326,16 +353,32 @@ module amp_tok_buf #(
   );
 
   // ---------------------------------------------------------------------------------------------
-  // Row storage: two halves, and the read side with a two-row output buffer.
+  // Row storage: two halves, with a register stage on each side of the RAMs.
+  //
+  // The RAM ports fan out to every macro of a half, so they are driven from registers only:
+  // a row chosen for writing in cycle n (ram_wr_en) is written from the write register at the
+  // end of cycle n+1; a row chosen for reading in cycle c (ram_rd_issue) is read from the
+  // read register at the end of cycle c+1 and enters the output FIFO in cycle c+2. The row
+  // counter counts a row from its choice for writing (end of n) to its choice for reading,
+  // so a row is read at the earliest at the end of cycle n+2, one cycle after its write:
+  // never in the cycle it is written. A freed slot is chosen for writing at the earliest in
+  // the cycle after its read was chosen and written one cycle later still, after its read.
+  // The output FIFO has room for the two rows in the read pipeline and one row more, which
+  // keeps one row a cycle flowing without looking at the encoder's ready.
   // ---------------------------------------------------------------------------------------------
-  logic                           ram_rd_en;
-  logic                           rd_half_q;
-  logic                           rd_inflight_q;
-  logic [          1:0][RowW-1:0] ram_rd_data;
-  logic [BufLevelW-1:0]           buf_level;
-  logic [  BufLevelW:0]           buf_used;
-  logic                           row_pop;
-  logic                           unused_buf_ready;
+  logic                               ram_rd_issue;
+  logic     [          1:0]           ram_rd_en_q;
+  logic     [    RowAW-1:0]           ram_rd_addr_q;
+  logic                               ram_rd_half_q;
+  logic                               rd_data_valid_q;
+  logic                               rd_data_half_q;
+  logic     [          1:0]           ram_wr_en_q;
+  logic     [    RowAW-1:0]           ram_wr_addr_q;
+  amp_row_t                           ram_wr_row_q;
+  logic     [          1:0][RowW-1:0] ram_rd_data;
+  logic     [BufLevelW-1:0]           buf_level;
+  logic     [  BufLevelW:0]           buf_used;
+  logic                               unused_buf_ready;
 
   for (genvar h = 0; h < 2; h++) begin : gen_half
     amp_ram_2p #(
@@ -343,46 +386,67 @@ module amp_tok_buf #(
         .DataW(RowW)
     ) u_ram (
         .clk_i    (clk_i),
-        .rd_en_i  (ram_rd_en && (rd_ptr_q[RowAW] == 1'(h))),
-        .rd_addr_i(rd_ptr_q[RowAW-1:0]),
+        .rd_en_i  (ram_rd_en_q[h]),
+        .rd_addr_i(ram_rd_addr_q),
         .rd_data_o(ram_rd_data[h]),
-        .wr_en_i  (ram_wr_en && (wr_ptr_q[RowAW] == 1'(h))),
-        .wr_addr_i(wr_ptr_q[RowAW-1:0]),
-        .wr_data_i(ram_wr_row)
+        .wr_en_i  (ram_wr_en_q[h]),
+        .wr_addr_i(ram_wr_addr_q),
+        .wr_data_i(ram_wr_row_q)
     );
   end
 
-  // A row is read only when the row counter (updated the cycle after a write) shows it, so a
-  // row is never read in the cycle it is written.
+  // Read choice: a row is counted, and the FIFO has room for it and the rows in flight.
   always_comb begin
-    row_pop   = row_valid_o && row_ready_i;
-    buf_used  = (BufLevelW + 1)'(buf_level) + (BufLevelW + 1)'(rd_inflight_q);
-    ram_rd_en = (row_cnt_q != '0) && ((buf_used < (BufLevelW + 1)'(BufDepth)) || row_pop);
+    buf_used = (BufLevelW + 1)'(buf_level) + (BufLevelW + 1)'(ram_rd_en_q != '0) +
+        (BufLevelW + 1)'(rd_data_valid_q);
+    ram_rd_issue = (row_cnt_q != '0) && (buf_used < (BufLevelW + 1)'(BufDepth));
   end
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      wr_ptr_q      <= '0;
-      rd_ptr_q      <= '0;
-      row_cnt_q     <= '0;
-      rd_inflight_q <= 1'b0;
-      rd_half_q     <= 1'b0;
+      wr_ptr_q        <= '0;
+      rd_ptr_q        <= '0;
+      row_cnt_q       <= '0;
+      ram_wr_en_q     <= '0;
+      ram_rd_en_q     <= '0;
+      rd_data_valid_q <= 1'b0;
     end else begin
-      rd_inflight_q <= ram_rd_en;
-      if (ram_rd_en) rd_half_q <= rd_ptr_q[RowAW];
+      ram_wr_en_q[0]  <= ram_wr_en && !wr_ptr_q[RowAW];
+      ram_wr_en_q[1]  <= ram_wr_en && wr_ptr_q[RowAW];
+      ram_rd_en_q[0]  <= ram_rd_issue && !rd_ptr_q[RowAW];
+      ram_rd_en_q[1]  <= ram_rd_issue && rd_ptr_q[RowAW];
+      rd_data_valid_q <= (ram_rd_en_q != '0);
       if (seg_fire) begin
         wr_ptr_q <= '0;
         rd_ptr_q <= '0;
       end else begin
         if (ram_wr_en) wr_ptr_q <= wr_ptr_q + 1'b1;
-        if (ram_rd_en) rd_ptr_q <= rd_ptr_q + 1'b1;
+        if (ram_rd_issue) rd_ptr_q <= rd_ptr_q + 1'b1;
       end
-      if (ram_wr_en && !ram_rd_en) begin
+      if (ram_wr_en && !ram_rd_issue) begin
         row_cnt_q <= row_cnt_q + 1'b1;
-      end else if (ram_rd_en && !ram_wr_en) begin
+      end else if (ram_rd_issue && !ram_wr_en) begin
         row_cnt_q <= row_cnt_q - 1'b1;
       end
     end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (ram_wr_en) begin
+      ram_wr_addr_q <= wr_ptr_q[RowAW-1:0];
+      ram_wr_row_q  <= ram_wr_row;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (ram_rd_issue) begin
+      ram_rd_addr_q <= rd_ptr_q[RowAW-1:0];
+      ram_rd_half_q <= rd_ptr_q[RowAW];
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (ram_rd_en_q != '0) rd_data_half_q <= ram_rd_half_q;
   end
 
   amp_row_t out_row;
@@ -393,9 +457,9 @@ module amp_tok_buf #(
   ) u_out_buf (
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
-      .wr_valid_i(rd_inflight_q),
+      .wr_valid_i(rd_data_valid_q),
       .wr_ready_o(unused_buf_ready),
-      .wr_data_i (ram_rd_data[rd_half_q]),
+      .wr_data_i (ram_rd_data[rd_data_half_q]),
       .rd_valid_o(row_valid_o),
       .rd_ready_i(row_ready_i),
       .rd_data_o (out_row),
