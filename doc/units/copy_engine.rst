@@ -11,8 +11,8 @@ Function
 The engine takes the lane's commands in order and turns them into the output byte stream:
 
 * ``LIT``: 1 to 16 literal bytes (one byte from a Huffman block, up to 16 from a stored block);
-* ``COPY``: length 3 to 258, distance 1 to 32768, from the history of the last 32768 output
-  bytes;
+* ``COPY``: length 3 to 258 (or fewer, 1 to 257, for a copy that the lane cut to the
+  destination's room), distance 1 to 32768, from the history of the last 32768 output bytes;
 * ``END``: the end of the job's output; the packer sends the last beat.
 
 The stream goes to the lane's ``amp_wr_if`` at the AXI width, and 16 bytes a cycle to the
@@ -35,7 +35,7 @@ Port               Type                   Use
 ``adler_o``        out                    Adler-32 of the output so far
 ``ck_busy_o``      out                    checksum not final
 ``done_*``         valid (pulse)          write finished: error and bytes written
-``wr``             ``amp_wr_if.requester`` destination writes
+``wr_*``           out/in                 destination writes: the signals of ``amp_wr_if``
 ================== ====================== ==================================================
 
 Pipeline
@@ -96,7 +96,7 @@ chunk. Distances 16 to 32 mix tail and RAM bytes lane by lane; larger distances 
 only.
 
 Packing and the write-DMA requester (``amp_copy_pack``)
-------------------------------------------------------
+-------------------------------------------------------
 
 An accumulation buffer of ``D/8 + 16`` bytes takes a chunk at its fill position while at most
 ``D/8`` bytes are held after this cycle's beat. A full beat is sent only once more bytes are
@@ -105,10 +105,37 @@ one byte. The write command (``dst_addr``, ``dst_cap``) is sent just before the 
 job that produces no byte sends no command and waits for no done. After ``END`` the engine
 waits for ``done_valid`` and reports ``done_err`` and ``done_bytes`` to the lane.
 
+Timing
+------
+
+Pre-placement timing at the slow corner and 500 MHz, 20% of the period of delay on every port,
+of the engine alone::
+
+   make synth SYNTH_TOP=amp_copy_engine CONFIG=0 MACROS="fakeregfile_128x64"
+
+and inside the lane (``doc/units/inflate_lane.rst``, section "Timing"), in both runs with
+``syn/unit.sdc`` naming the inputs as ``all_inputs -no_clocks`` (its ``remove_from_collection``
+form stops the flow before timing). Worst slack: +38.2 ps alone, +82.7 ps inside the lane,
+total negative slack 0 in both. The worst path is C1 in both: the history read (the
+``fakeregfile_128x64`` output and the wrappers' 8:1 row multiplexer), the rotation of the two
+words by ``S mod 16``, the tail or RAM select of each byte, the placement of the chunk at
+``P mod 16`` and the choice of the assembly register's next half. The tail register's update
+(the chunk appended at ``c1_n``) is a path of the same kind.
+
+This margin is too small to survive placement and wiring. The change to make: C0 computes, for
+each of the 32 bytes of the merged assembly word and for each of the 32 bytes of the next tail,
+which of the 32 RAM bytes, the 32 tail bytes or the literal feeds it (indices from ``P``,
+``S mod 16``, the distance and the chunk length, all known in C0) and registers one select per
+byte; C1 is then one multiplexer level per byte after the RAM, and the chunk in lane order is
+needed only by the checksum unit (whose input stage registers it).
+
 Context record
 --------------
 
-The history part of the context record of a stateful job (``doc/units/inflate_lane.rst``) is
-written from the two banks, oldest byte first, with the assembly register's bytes last; on
-restore the banks are written word by word and the position ``P`` and the tail register are set
-from the record. Not built yet.
+The history part of the context record of a stateful job (``doc/units/inflate_lane.rst``,
+offset 64, 32768 bytes, oldest byte first, the valid bytes at the end) is written from the two
+banks in position order from ``P`` (the oldest word first), with the assembly register's bytes
+last; on restore the banks are written word by word, and the position ``P``, the assembly
+register and the tail register (the last 32 bytes) are set from the record, so that a copy of
+the new job reaches back into the saved history unchanged. Not built yet: stateful jobs
+complete with ``UNSUPPORTED``.

@@ -10,17 +10,19 @@ Function
 --------
 
 A lane takes one decompress job at a time: it reads ``src_len`` source bytes as one read-DMA
-range, parses the zlib (RFC 1950) or gzip (RFC 1952) wrapper or none (raw, RFC 1951), decodes
-Deflate blocks into literals and copies, hands them in order to the copy engine, checks the
-trailer against the checksum of the output and reports the result. The first error ends the
-job (the queue continues with its next job).
+range, parses the zlib wrapper (ZLIB Compressed Data Format Specification), the gzip wrapper
+(GZIP File Format Specification) or none (raw Deflate), decodes Deflate blocks into literals
+and copies, hands them in order to the copy engine, checks the trailer against the checksum of
+the output and reports the result. The first error ends the job (the queue continues with its
+next job).
 
 Block types:
 
 * stored (``BTYPE = 00``): passed through at the copy engine's width of 16 bytes a cycle after
   the ``LEN``/``NLEN`` check;
 * fixed Huffman (``BTYPE = 01``): decoded through the two-level lookup tables, filled with the
-  fixed code (RFC 1951, section 3.2.6) at the start of the block;
+  fixed code (DEFLATE Compressed Data Format Specification, section 3.2.6) at the start of the
+  block;
 * dynamic Huffman (``BTYPE = 10``): not built yet. The job completes with ``UNSUPPORTED``
   (offset 0). Parsing ``HLIT``/``HDIST``/``HCLEN`` and the code lengths, and filling the same
   tables from them, is the next piece of work (section "Dynamic tables" below gives the plan).
@@ -47,6 +49,12 @@ Port             Type                        Use
 
 ``N = num_inf_lanes(Config)``; ``D = axi_data_w(Config)``.
 
+``amp_inf_lane #(DataW)`` and ``amp_copy_engine #(DataW)`` carry the requester sides of
+``amp_rd_if`` and ``amp_wr_if`` as flat ports (``rd_req_*``, ``rd_rsp_*``, ``rd_abort_o``,
+``rd_idle_i``; ``wr_cmd_*``, ``wr_dat_*``, ``wr_done_*``), which ``amp_inf_path`` connects to
+the interfaces: a lane is then also a synthesis top of its own (``make synth
+SYNTH_TOP=amp_inf_lane``, with the default ``DataW = 256`` of the server configuration).
+
 Dispatch: ``job.req_ready`` is high while some lane is idle; the job goes to the lowest-numbered
 idle lane. Lanes report done out of order through a round-robin arbiter (``amp_arb_rr``); the
 queue manager restores per-queue order. ``job.abort_valid`` is given to every lane; a lane whose
@@ -57,7 +65,9 @@ Result fields:
 * ``consumed``: on success, the bytes of the stream up to its end, the trailer included (raw:
   up to the byte that holds the last bit of the final block). Bytes after the end are not
   counted. On an error: ``err_bit_offset / 8`` rounded down (0 for the codes with offset 0).
-* ``produced``: destination bytes written (the write DMA's count).
+* ``produced``: destination bytes written (the write DMA's count). On ``OUT_OVERFLOW`` the
+  bytes up to the capacity are written, as zlib writes them before it reports the error: a
+  stored block's bytes up to the capacity, and the part of a copy that still fits.
 * ``checksum``: Adler-32 (zlib) or CRC-32 (raw, gzip) of the bytes produced.
 * ``err_code``, ``err_bit_offset``: the first error and its offset as listed in
   ``doc/descriptors.rst``.
@@ -193,14 +203,43 @@ Stage Work
 T1    extra-bit values from the saved window; length = base + extra, distance = base + extra
       (16-bit adds); absolute offset of the symbol ``{wraps, p}`` and of the distance symbol
       (32-bit add)
-T2    checks against registers: ``len > room`` (``room = dst_cap - produced``) gives
-      ``OUT_OVERFLOW``, ``distance > min(produced, 32768)`` gives ``DIST_TOO_FAR``; push of
-      the command; ``room`` and ``produced`` update
+T2    checks against registers: ``distance > min(produced, 32768)`` gives ``DIST_TOO_FAR``
+      (first), ``len > room`` (``room = dst_cap - produced``) gives ``OUT_OVERFLOW``; push of
+      the command (a copy that passes the capacity is cut to ``room`` bytes, none when
+      ``room`` is 0); ``room`` and ``produced`` update
 ===== =====================================================================================
 
 Errors found in the loop (``LITLEN_CODE`` at the symbol, ``DIST_CODE`` at the distance symbol,
 ``INPUT_END``) travel through T1 and T2 as a token, so the first error in stream order is the
 one reported. After an error nothing more is pushed.
+
+Timing
+------
+
+Pre-placement timing of the lane (with its copy engine) at the slow corner and 500 MHz, 20% of
+the period of delay on every port, measured by::
+
+   make synth SYNTH_TOP=amp_inf_lane CONFIG=0 MACROS="fakeram7_256x32 fakeregfile_128x64"
+
+(the two macros the lane's RAM wrappers use), with ``syn/unit.sdc`` naming the inputs as
+``all_inputs -no_clocks``: its ``remove_from_collection`` form stops the flow before timing.
+Worst slack +82.7 ps, total negative slack 0. By unit, the worst endpoint:
+
+============================================== ========== ==================================
+Path                                           Slack (ps) Logic
+============================================== ========== ==================================
+copy engine C1: history row select to the      +82.7      8:1 macro row multiplexer, byte
+assembly register                                         rotation, tail select, placement
+decode loop: litlen table output to the table  +195.1     entry, window shift by ``total``,
+address (the prefetch)                                    distance root, second shift,
+                                                          address multiplexer
+bit buffer: pointer and ``avail`` update       +301.6     the advance through one subtractor
+============================================== ========== ==================================
+
+The controller, header parser, table fill, packer and checksum unit have more than 500 ps of
+slack. The margin of the copy engine's C1 is too small to survive placement and wiring (the
+engine alone times at +38.2 ps): the change to make there is in ``doc/units/copy_engine.rst``
+(section "Timing").
 
 Latency and throughput
 ----------------------
@@ -209,7 +248,9 @@ Latency and throughput
   code longer than 9 bits (dynamic only).
 * Block start: 3 cycles for the header; 576 cycles for the fixed-table fill at the first
   fixed block of a job; about 4 cycles from the loop start to the first command.
-* Stored data: 16 bytes a cycle.
+* Stored data: 16 bytes a cycle. A stored block stops with ``OUT_OVERFLOW`` (at the offset of
+  the first byte that does not fit) only when the room is 0 and a byte of the block is held;
+  a source that ends there gives ``INPUT_END``, as in zlib.
 * Command FIFO to the copy engine: 8 entries; the loop stops at 4 (the level is registered and
   two tokens can be in T1 and T2).
 
@@ -230,42 +271,77 @@ Handshakes and hazards
 Dynamic tables (next piece of work)
 -----------------------------------
 
-``HLIT``/``HDIST``/``HCLEN`` and the code-length code are read through the window; the 19
-code-length code lengths fill a 7-bit lookup of 128 entries in flops; code lengths (with repeat
-symbols 16 to 18, ``BL_REPEAT``) go into a 320-entry length array. Counting codes per length
-gives oversubscribed and incomplete codes (``CL_SET``, ``LITLEN_SET``, ``DIST_SET``,
-``MISSING_EOB``). The fill then writes each code's root entries (``2**(9 - len)`` replicas) and
-the second-level tables, one entry per cycle, into the same RAM and the distance register
-array and RAM; a ping-pong pair of litlen RAMs would let the next block's tables fill while the
-current block decodes.
+Not built: a dynamic block completes with ``UNSUPPORTED``. The plan, in the order the header
+is read (DEFLATE Compressed Data Format Specification, section 3.2.7):
+
+1. ``HLIT``, ``HDIST``, ``HCLEN`` (14 bits) from the window; ``HLIT > 29`` or ``HDIST > 29``
+   gives ``TOO_MANY_SYMS`` at the block header.
+2. The ``HCLEN + 4`` code-length code lengths (at most 57 bits) in one cycle from the window.
+   Counts per length, the completeness check (``CL_SET`` when over-subscribed or incomplete;
+   an all-zero code decodes length 0 from one bit, as zlib does) and the canonical code of each
+   of the 19 symbols are registered over three cycles. A code-length symbol is then decoded
+   by 19 parallel compares of the window's low 7 bits with each symbol's bit-reversed code
+   (no table), one symbol a cycle, its repeat bits (16 to 18) taken from the same window.
+3. The lengths go into a 320-entry array, one a cycle (a repeat writes one length a cycle:
+   at most 316 cycles a block), with counts per length for the literal/length and the distance
+   part. ``BL_REPEAT`` at the repeat symbol (16 with no previous length, or a repeat past
+   ``HLIT + HDIST + 258``); then ``MISSING_EOB``, ``LITLEN_SET`` and ``DIST_SET`` at the block
+   header, the completeness checks taking one length a cycle (15 cycles).
+4. Fill, one table write a cycle. First ``next_code`` per length (section 3.2.2, step 2) and, by a
+   walk over the counts of the lengths above the root width in code order, each long-code
+   prefix's second-level width (zlib's rule: the smallest width that the codes under the
+   prefix fill) and offset; its ``SUB`` root entry is written. Then the symbols in index order:
+   code ``next_code[len]++``; a code of at most the root width writes its
+   ``2**(root - len)`` root replicas, a longer one reads its prefix's ``SUB`` entry and writes
+   its replicas into that second-level table. Codes absent from an incomplete code (allowed
+   only for one code of length 1) are ``BAD`` entries of length 1, as zlib takes one bit for
+   them.
+5. Distances: a root entry ``SUB`` (codes of 7 to 15 bits) stops the loop for one second-level
+   read in a distance RAM of 1024 x 32 bits (``amp_ram_1p``), two extra cycles for the pair.
+
+Fill time for a typical level-6 block: about 320 cycles of lengths and 512 + 64 root writes
+plus the second-level entries; a ping-pong pair of litlen RAMs would hide it behind the
+previous block's decode.
 
 Context record (stateful jobs, specified, not built)
 ----------------------------------------------------
 
-The record at ``ctx_addr`` (64-byte aligned) is written at the end of a job with ``flags.first``
-and without ``flags.last``, and read at the start of a job with ``flags.last`` or neither
-flag of a stream in progress. Layout (little-endian):
+A stateful stream is inflated by several jobs, each with a part of the source. A job with
+``flags.first`` and without ``flags.last`` starts the stream and writes the record at
+``ctx_addr`` (64-byte aligned) at its end; a job with ``flags.last`` and without ``flags.first``
+reads the record at its start and writes none; a job with both flags reads and writes none. A
+job that ends its source inside the stream (not an error for a stateful job that is not the
+last) stops at the last whole symbol: the bits of a symbol that its source does not complete
+stay in the record. Layout (little-endian):
 
-====== ====== ====================================================================
+====== ====== ==================================================================================
 Offset Bytes  Field
-====== ====== ====================================================================
+====== ====== ==================================================================================
 0      4      magic ``0x494e4643``
-4      4      state: block layer state (0 block header, 1 inside stored, 2 inside fixed,
-              3 inside dynamic, 4 trailer)
-8      4      bit position inside the first unread source byte (0 to 7) and the bits
-              still held, right-aligned (up to 24)
-12     4      stored bytes left in the current stored block
-16     4      output bytes so far (low 32 bits), for ``ISIZE`` and the history fill
-20     4      checksum so far (Adler-32 or CRC-32 register state)
-24     4      history bytes valid (0 to 32768)
-28     4      format and wrapper state (header done, final-block seen)
+4      1      block layer state: 0 block header, 1 inside a stored block, 2 inside a fixed
+              block, 3 inside a dynamic block, 4 trailer, 5 stream header
+5      1      flags: bit 0 the current block is the final one, bit 1 the stream header is done
+6      1      pending source bits: how many (0 to 63) of the next field are valid
+7      1      reserved (zero)
+8      8      pending source bits, right-aligned: the source bits after the last whole symbol
+              (at most 47 of a length, distance and their extra bits, plus the partial byte)
+16     4      stored bytes left in the current stored block
+20     4      output bytes so far (low 32 bits): ``ISIZE`` and the history fill
+24     4      checksum state: the CRC-32 register before its final inversion (raw, gzip) or
+              ``{s2, s1}`` of Adler-32 (zlib)
+28     4      history bytes valid (0 to 32768)
 32     32     reserved (zero)
-64     32768  history: the last 32768 output bytes, oldest first
-====== ====== ====================================================================
+64     32768  history: the last 32768 output bytes, oldest first (the valid ones at the end)
+32832  320    code lengths of the current dynamic block (``HLIT + 257`` literal/length lengths
+              then ``HDIST + 1`` distance lengths, one byte each; zero otherwise), from which the
+              lookup tables are filled again on restore
+====== ====== ==================================================================================
 
-A job stopped inside a Huffman block also saves that block's code lengths (320 bytes after the
-history) so its tables can be rebuilt. The checksum unit then needs a way to start from saved
-values (a load input), which ``amp_cksum`` does not have yet.
+On restore the lane loads the pending bits in front of the new source, the stored count, the
+output count and the checksum state; the copy engine loads the history
+(``doc/units/copy_engine.rst``). The checksum unit ``amp_cksum`` needs a load input for the saved
+state, which it does not have yet. The stateful jobs are not built: they complete with
+``UNSUPPORTED``.
 
 Verification status
 -------------------

@@ -10,33 +10,46 @@
 // Handshakes: cmd_valid_i/cmd_ready_o AXI-style (first-word fall-through FIFO in front);
 //   C0 issues only while the chunk FIFO has room for the chunk in C1 and its own, so C1 never
 //   stalls. done_valid_o is a one-cycle pulse after the end command's write has completed.
+//   wr_* is the requester side of amp_wr_if as flat ports.
 module amp_copy_engine
   import amp_inf_pkg::*;
 #(
     parameter int unsigned DataW = 256
 ) (
     // Clock and synchronous active-low reset
-    input  logic                      clk_i,
-    input  logic                      rst_ni,
+    input  logic                                      clk_i,
+    input  logic                                      rst_ni,
     // Job start: output position 0, checksum cleared, destination for the write
-    input  logic                      start_i,
-    input  logic               [47:0] dst_addr_i,
-    input  logic               [31:0] dst_cap_i,
+    input  logic                                      start_i,
+    input  logic              [                 47:0] dst_addr_i,
+    input  logic              [                 31:0] dst_cap_i,
     // Commands
-    input  logic                      cmd_valid_i,
-    output logic                      cmd_ready_o,
-    input  amp_copy_cmd_t             cmd_i,
+    input  logic                                      cmd_valid_i,
+    output logic                                      cmd_ready_o,
+    input  amp_copy_cmd_t                             cmd_i,
     // Status and output checksum
-    output logic                      idle_o,
-    output logic               [31:0] crc_o,
-    output logic               [31:0] adler_o,
-    output logic                      ck_busy_o,
+    output logic                                      idle_o,
+    output logic              [                 31:0] crc_o,
+    output logic              [                 31:0] adler_o,
+    output logic                                      ck_busy_o,
     // End of the job's write
-    output logic                      done_valid_o,
-    output amp_pkg::amp_err_e         done_err_o,
-    output logic               [31:0] done_bytes_o,
-    // Destination writes
-           amp_wr_if.requester        wr
+    output logic                                      done_valid_o,
+    output amp_pkg::amp_err_e                         done_err_o,
+    output logic              [                 31:0] done_bytes_o,
+    // Destination writes (write-DMA requester, amp_wr_if signals)
+    output logic                                      wr_cmd_valid_o,
+    input  logic                                      wr_cmd_ready_i,
+    output logic              [                 47:0] wr_cmd_addr_o,
+    output logic              [                 31:0] wr_cmd_cap_o,
+    output logic                                      wr_dat_valid_o,
+    input  logic                                      wr_dat_ready_i,
+    output logic              [            DataW-1:0] wr_dat_data_o,
+    output logic              [$clog2(DataW/8+1)-1:0] wr_dat_bytes_o,
+    output logic                                      wr_dat_last_o,
+    input  logic                                      wr_done_valid_i,
+    output logic                                      wr_done_ready_o,
+    input  amp_pkg::amp_err_e                         wr_done_err_i,
+    input  logic              [                 31:0] wr_done_bytes_i
 );
 
   localparam int unsigned HistBytes = amp_cfg_pkg::InflateHistBytes;
@@ -299,21 +312,33 @@ module amp_copy_engine
   amp_copy_pack #(
       .DataW(DataW)
   ) u_pack (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .start_i      (start_i),
-      .dst_addr_i   (dst_addr_i),
-      .dst_cap_i    (dst_cap_i),
-      .chunk_valid_i(chf_valid),
-      .chunk_ready_o(chf_ready),
-      .chunk_end_i  (chf_rdata[ChunkW-1]),
-      .chunk_bytes_i(chf_rdata[ChunkW-2-:CopyCntW]),
-      .chunk_data_i (chf_rdata[CopyBytes*8-1:0]),
-      .idle_o       (pack_idle),
-      .done_valid_o (done_valid_o),
-      .done_err_o   (done_err_o),
-      .done_bytes_o (done_bytes_o),
-      .wr           (wr)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .start_i        (start_i),
+      .dst_addr_i     (dst_addr_i),
+      .dst_cap_i      (dst_cap_i),
+      .chunk_valid_i  (chf_valid),
+      .chunk_ready_o  (chf_ready),
+      .chunk_end_i    (chf_rdata[ChunkW-1]),
+      .chunk_bytes_i  (chf_rdata[ChunkW-2-:CopyCntW]),
+      .chunk_data_i   (chf_rdata[CopyBytes*8-1:0]),
+      .idle_o         (pack_idle),
+      .done_valid_o   (done_valid_o),
+      .done_err_o     (done_err_o),
+      .done_bytes_o   (done_bytes_o),
+      .wr_cmd_valid_o (wr_cmd_valid_o),
+      .wr_cmd_ready_i (wr_cmd_ready_i),
+      .wr_cmd_addr_o  (wr_cmd_addr_o),
+      .wr_cmd_cap_o   (wr_cmd_cap_o),
+      .wr_dat_valid_o (wr_dat_valid_o),
+      .wr_dat_ready_i (wr_dat_ready_i),
+      .wr_dat_data_o  (wr_dat_data_o),
+      .wr_dat_bytes_o (wr_dat_bytes_o),
+      .wr_dat_last_o  (wr_dat_last_o),
+      .wr_done_valid_i(wr_done_valid_i),
+      .wr_done_ready_o(wr_done_ready_o),
+      .wr_done_err_i  (wr_done_err_i),
+      .wr_done_bytes_i(wr_done_bytes_i)
   );
 
   amp_cksum #(

@@ -87,9 +87,12 @@ module amp_inf_bitbuf #(
     end
   end
 
+  // The beat's bits are added first: adv_i comes late (from the decode loop's table read), so
+  // it passes one subtractor only
   always_comb begin
-    avail_d = avail_q - AvailW'(adv_i);
-    if (beat_store) avail_d = avail_d + AvailW'(beat_bits);
+    logic [AvailW-1:0] avail_in;
+    avail_in = beat_store ? (avail_q + AvailW'(beat_bits)) : avail_q;
+    avail_d  = avail_in - AvailW'(adv_i);
   end
 
   always_ff @(posedge clk_i) begin

@@ -262,7 +262,8 @@ module amp_inf_ctrl
       StScopy: begin
         if (srem_q == 16'd0) begin
           state_d = bfinal_q ? StTdrain : StBhdr;
-        end else if (room_i == 32'd0) begin
+        end else if (room_i == 32'd0 && avail_bytes != '0) begin
+          // Out of room with a byte still to write (a source that ends first is INPUT_END)
           fail      = 1'b1;
           fail_code = amp_pkg::ErrOutOverflow;
           fail_off  = abs_i;

@@ -386,13 +386,16 @@ module amp_inf_decode
     cmd_o.op = CmdLit;
     push = 1'b0;
     // stop_i drops the token in T2, so that the lane's end marker is never lost behind it
-    t2_push = t2_vld_q && !stop_i && !err_q && !t2_fail &&
-              (t2_kind_q == TokLit || t2_kind_q == TokCopy);
+    // A copy that passes the capacity is cut to the room left (its bytes up to the capacity
+    // are output, as zlib writes them before it reports the overflow)
+    t2_push = t2_vld_q && !stop_i && !err_q &&
+              ((t2_kind_q == TokLit && !t2_fail) ||
+               (t2_kind_q == TokCopy && !t2_far && room_q != '0));
     if (t2_push) begin
       push = 1'b1;
       if (t2_kind_q == TokCopy) begin
         cmd_o.op          = CmdCopy;
-        cmd_o.data[8:0]   = t2_len_q;
+        cmd_o.data[8:0]   = t2_over ? room_q[8:0] : t2_len_q;
         cmd_o.data[31:16] = t2_dist_q[15:0];
       end else begin
         cmd_o.bytes     = CopyCntW'(1);

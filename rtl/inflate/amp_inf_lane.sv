@@ -4,31 +4,57 @@
 // Latency: see the units: block header 1 cycle, one symbol (with its distance) per cycle in
 //   Huffman blocks, 16 bytes per cycle in stored blocks.
 // Handshakes: job_valid_i/job_ready_o and done_valid_o/done_ready_i AXI-style; abort_i is a
-//   one-cycle pulse already matched against the lane's job (by the dispatcher).
+//   one-cycle pulse already matched against the lane's job (by the dispatcher). rd_* and wr_*
+//   are the requester sides of amp_rd_if and amp_wr_if as flat ports (the inflate path
+//   connects the interfaces), so that the lane is also a synthesis top of its own.
 module amp_inf_lane
   import amp_inf_pkg::*;
 #(
     parameter int unsigned DataW = 256
 ) (
     // Clock and synchronous active-low reset
-    input  logic                     clk_i,
-    input  logic                     rst_ni,
+    input  logic                                             clk_i,
+    input  logic                                             rst_ni,
     // Job from the dispatcher
-    input  logic                     job_valid_i,
-    output logic                     job_ready_o,
-    input  amp_pkg::amp_desc_t       job_desc_i,
-    input  amp_pkg::amp_job_tag_t    job_tag_i,
-    input  logic                     abort_i,
+    input  logic                                             job_valid_i,
+    output logic                                             job_ready_o,
+    input  amp_pkg::amp_desc_t                               job_desc_i,
+    input  amp_pkg::amp_job_tag_t                            job_tag_i,
+    input  logic                                             abort_i,
     // Result
-    output logic                     done_valid_o,
-    input  logic                     done_ready_i,
-    output amp_pkg::amp_job_tag_t    done_tag_o,
-    output amp_pkg::amp_job_result_t done_result_o,
+    output logic                                             done_valid_o,
+    input  logic                                             done_ready_i,
+    output amp_pkg::amp_job_tag_t                            done_tag_o,
+    output amp_pkg::amp_job_result_t                         done_result_o,
     // Status
-    output logic                     busy_o,
-    // Source reads and destination writes
-           amp_rd_if.requester       rd,
-           amp_wr_if.requester       wr
+    output logic                                             busy_o,
+    // Source reads (read-DMA requester, amp_rd_if signals)
+    output logic                                             rd_req_valid_o,
+    input  logic                                             rd_req_ready_i,
+    output logic                     [                 47:0] rd_req_addr_o,
+    output logic                     [                 31:0] rd_req_len_o,
+    input  logic                                             rd_rsp_valid_i,
+    output logic                                             rd_rsp_ready_o,
+    input  logic                     [            DataW-1:0] rd_rsp_data_i,
+    input  logic                     [$clog2(DataW/8+1)-1:0] rd_rsp_bytes_i,
+    input  logic                                             rd_rsp_last_i,
+    input  logic                     [                  1:0] rd_rsp_err_i,
+    output logic                                             rd_abort_o,
+    input  logic                                             rd_idle_i,
+    // Destination writes (write-DMA requester, amp_wr_if signals)
+    output logic                                             wr_cmd_valid_o,
+    input  logic                                             wr_cmd_ready_i,
+    output logic                     [                 47:0] wr_cmd_addr_o,
+    output logic                     [                 31:0] wr_cmd_cap_o,
+    output logic                                             wr_dat_valid_o,
+    input  logic                                             wr_dat_ready_i,
+    output logic                     [            DataW-1:0] wr_dat_data_o,
+    output logic                     [$clog2(DataW/8+1)-1:0] wr_dat_bytes_o,
+    output logic                                             wr_dat_last_o,
+    input  logic                                             wr_done_valid_i,
+    output logic                                             wr_done_ready_o,
+    input  amp_pkg::amp_err_e                                wr_done_err_i,
+    input  logic                     [                 31:0] wr_done_bytes_i
 );
 
   localparam int unsigned AvailW = $clog2(2 * DataW + 1);
@@ -115,9 +141,9 @@ module amp_inf_lane
     end
   end
 
-  assign done_tag_o  = tag_q;
-  assign rd.req_addr = desc_q.src_addr[47:0];
-  assign rd.req_len  = desc_q.src_len;
+  assign done_tag_o = tag_q;
+  assign rd_req_addr_o = desc_q.src_addr[47:0];
+  assign rd_req_len_o = desc_q.src_len;
 
   amp_inf_ctrl #(
       .AvailW(AvailW)
@@ -132,10 +158,10 @@ module amp_inf_lane
       .done_ready_i     (done_ready_i),
       .result_o         (done_result_o),
       .busy_o           (busy_o),
-      .rd_req_valid_o   (rd.req_valid),
-      .rd_req_ready_i   (rd.req_ready),
-      .rd_abort_o       (rd.abort),
-      .rd_idle_i        (rd.idle),
+      .rd_req_valid_o   (rd_req_valid_o),
+      .rd_req_ready_i   (rd_req_ready_i),
+      .rd_abort_o       (rd_abort_o),
+      .rd_idle_i        (rd_idle_i),
       .bb_clear_o       (bb_clear),
       .win_i            (win),
       .bytes_i          (bb_bytes),
@@ -183,12 +209,12 @@ module amp_inf_lane
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
       .clear_i   (bb_clear),
-      .in_valid_i(rd.rsp_valid),
-      .in_ready_o(rd.rsp_ready),
-      .in_data_i (rd.rsp_data),
-      .in_bytes_i(rd.rsp_bytes),
-      .in_last_i (rd.rsp_last),
-      .in_err_i  (rd.rsp_err),
+      .in_valid_i(rd_rsp_valid_i),
+      .in_ready_o(rd_rsp_ready_o),
+      .in_data_i (rd_rsp_data_i),
+      .in_bytes_i(rd_rsp_bytes_i),
+      .in_last_i (rd_rsp_last_i),
+      .in_err_i  (rd_rsp_err_i),
       .win_o     (win),
       .bytes_o   (bb_bytes),
       .avail_o   (avail),
@@ -280,22 +306,34 @@ module amp_inf_lane
   amp_copy_engine #(
       .DataW(DataW)
   ) u_copy (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .start_i     (copy_start),
-      .dst_addr_i  (desc_q.dst_addr[47:0]),
-      .dst_cap_i   (desc_q.dst_cap),
-      .cmd_valid_i (cmdq_valid),
-      .cmd_ready_o (cmdq_ready),
-      .cmd_i       (cmdq_rdata),
-      .idle_o      (copy_idle),
-      .crc_o       (crc),
-      .adler_o     (adler),
-      .ck_busy_o   (ck_busy),
-      .done_valid_o(copy_done),
-      .done_err_o  (copy_done_err),
-      .done_bytes_o(copy_done_bytes),
-      .wr          (wr)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .start_i        (copy_start),
+      .dst_addr_i     (desc_q.dst_addr[47:0]),
+      .dst_cap_i      (desc_q.dst_cap),
+      .cmd_valid_i    (cmdq_valid),
+      .cmd_ready_o    (cmdq_ready),
+      .cmd_i          (cmdq_rdata),
+      .idle_o         (copy_idle),
+      .crc_o          (crc),
+      .adler_o        (adler),
+      .ck_busy_o      (ck_busy),
+      .done_valid_o   (copy_done),
+      .done_err_o     (copy_done_err),
+      .done_bytes_o   (copy_done_bytes),
+      .wr_cmd_valid_o (wr_cmd_valid_o),
+      .wr_cmd_ready_i (wr_cmd_ready_i),
+      .wr_cmd_addr_o  (wr_cmd_addr_o),
+      .wr_cmd_cap_o   (wr_cmd_cap_o),
+      .wr_dat_valid_o (wr_dat_valid_o),
+      .wr_dat_ready_i (wr_dat_ready_i),
+      .wr_dat_data_o  (wr_dat_data_o),
+      .wr_dat_bytes_o (wr_dat_bytes_o),
+      .wr_dat_last_o  (wr_dat_last_o),
+      .wr_done_valid_i(wr_done_valid_i),
+      .wr_done_ready_o(wr_done_ready_o),
+      .wr_done_err_i  (wr_done_err_i),
+      .wr_done_bytes_i(wr_done_bytes_i)
   );
 
   // Fill status (the controller waits for done) and descriptor fields the lane does not use

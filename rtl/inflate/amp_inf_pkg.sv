@@ -1,4 +1,4 @@
-// Inflate path definitions: lookup-table entry format, fixed-code tables of RFC 1951
+// Inflate path definitions: lookup-table entry format, fixed-code tables
 // (DEFLATE Compressed Data Format Specification, section 3.2.5 and 3.2.6) and the command
 // format from an inflate lane to its copy engine. doc/units/inflate_lane.rst describes them.
 package amp_inf_pkg;
@@ -55,7 +55,8 @@ package amp_inf_pkg;
 
   localparam int unsigned CopyCmdW = $bits(amp_copy_cmd_t);
 
-  // Length symbols 257..285: base and extra bits (RFC 1951, section 3.2.5).
+  // Length symbols 257..285: base and extra bits (DEFLATE Compressed Data Format
+  // Specification, section 3.2.5).
   function automatic logic [8:0] len_base(input logic [4:0] idx);
     logic [8:0] b;
     unique case (idx)
