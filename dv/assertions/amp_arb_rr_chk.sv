@@ -15,6 +15,22 @@ module amp_arb_rr_chk #(
     input logic                               accept_i
 );
 
+  // Checks start once the checker has seen its reset low at a clock edge: out of random
+  // initial state a reset that comes from a synchronizer may read high before its first
+  // clock edge, while the reference state here is not yet reset. (Verification code only:
+  // the armed flag is the one value set by an initial block.)
+  logic chk_armed_q;
+  logic chk_off;
+
+  initial chk_armed_q = 1'b0;
+
+  always @(posedge clk_i) begin
+    if (!rst_ni) chk_armed_q <= 1'b1;
+  end
+
+  assign chk_off = !rst_ni || !chk_armed_q;
+
+
   // Accepted grants to other requesters while requester i holds its request
   logic [N-1:0][31:0] wait_cnt_q;
 
@@ -28,23 +44,23 @@ module amp_arb_rr_chk #(
     end
 
     WaitBound_A :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) wait_cnt_q[i] <= N - 1);
+    assert property (@(posedge clk_i) disable iff (chk_off) wait_cnt_q[i] <= N - 1);
   end
 
   GrantOneHot_A :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(grant_o));
+  assert property (@(posedge clk_i) disable iff (chk_off) $onehot0(grant_o));
   GrantToRequester_A :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (grant_o & ~req_i) == '0);
+  assert property (@(posedge clk_i) disable iff (chk_off) (grant_o & ~req_i) == '0);
   GrantValid_A :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) grant_valid_o == (req_i != '0));
+  assert property (@(posedge clk_i) disable iff (chk_off) grant_valid_o == (req_i != '0));
   GrantWhenValid_A :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) grant_valid_o |-> grant_o != '0);
+  assert property (@(posedge clk_i) disable iff (chk_off) grant_valid_o |-> grant_o != '0);
   GrantIdx_A :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) grant_valid_o |-> grant_o[grant_idx_o]);
+  assert property (@(posedge clk_i) disable iff (chk_off) grant_valid_o |-> grant_o[grant_idx_o]);
   AcceptWithGrant_A :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) accept_i |-> grant_valid_o);
+  assert property (@(posedge clk_i) disable iff (chk_off) accept_i |-> grant_valid_o);
   Rotate_A :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) accept_i |=> ((req_i & ~$past(
+  assert property (@(posedge clk_i) disable iff (chk_off) accept_i |=> ((req_i & ~$past(
       grant_o
   )) == '0) || ((grant_o & $past(
       grant_o

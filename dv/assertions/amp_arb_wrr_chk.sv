@@ -18,6 +18,22 @@ module amp_arb_wrr_chk #(
     input logic                                            accept_i
 );
 
+  // Checks start once the checker has seen its reset low at a clock edge: out of random
+  // initial state a reset that comes from a synchronizer may read high before its first
+  // clock edge, while the reference state here is not yet reset. (Verification code only:
+  // the armed flag is the one value set by an initial block.)
+  logic chk_armed_q;
+  logic chk_off;
+
+  initial chk_armed_q = 1'b0;
+
+  always @(posedge clk_i) begin
+    if (!rst_ni) chk_armed_q <= 1'b1;
+  end
+
+  assign chk_off = !rst_ni || !chk_armed_q;
+
+
   localparam int unsigned MaxWeight = (1 << WeightW) - 1;
   localparam int unsigned WaitMax = (N - 1) * MaxWeight;
 
@@ -40,7 +56,7 @@ module amp_arb_wrr_chk #(
     end
 
     WaitBound_A :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) wait_cnt_q[i] <= WaitMax);
+    assert property (@(posedge clk_i) disable iff (chk_off) wait_cnt_q[i] <= WaitMax);
   end
 
   // Run: consecutive accepted grants to one requester, each with another requester present.
@@ -75,19 +91,19 @@ module amp_arb_wrr_chk #(
   end
 
   RunBound_A :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) run_cnt_q <= run_weight);
+  assert property (@(posedge clk_i) disable iff (chk_off) run_cnt_q <= run_weight);
 
   GrantOneHot_A :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(grant_o));
+  assert property (@(posedge clk_i) disable iff (chk_off) $onehot0(grant_o));
   GrantToRequester_A :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (grant_o & ~req_i) == '0);
+  assert property (@(posedge clk_i) disable iff (chk_off) (grant_o & ~req_i) == '0);
   GrantValid_A :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) grant_valid_o == (req_i != '0));
+  assert property (@(posedge clk_i) disable iff (chk_off) grant_valid_o == (req_i != '0));
   GrantWhenValid_A :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) grant_valid_o |-> grant_o != '0);
+  assert property (@(posedge clk_i) disable iff (chk_off) grant_valid_o |-> grant_o != '0);
   GrantIdx_A :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) grant_valid_o |-> grant_o[grant_idx_o]);
+  assert property (@(posedge clk_i) disable iff (chk_off) grant_valid_o |-> grant_o[grant_idx_o]);
   AcceptWithGrant_A :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) accept_i |-> grant_valid_o);
+  assert property (@(posedge clk_i) disable iff (chk_off) accept_i |-> grant_valid_o);
 
 endmodule

@@ -5,7 +5,9 @@
 // burst and only there (W beats per burst equal to AWLEN + 1, W may lead AW); reads and writes
 // outstanding within the configuration's limits; no valid while reset is held. Subordinate
 // side: R and B only for IDs in flight, RLAST on the last beat of the oldest burst of its ID,
-// valid held and payload stable on R and B. Inputs only.
+// valid held and payload stable on R and B. Read IDs: the read DMA takes each AR's ID from a
+// free list, so no AR carries an ID whose previous burst has not had its last beat. Inputs
+// only.
 module amp_axi4_mgr_chk #(
     parameter  int unsigned Config   = amp_cfg_pkg::ConfigServer,
     localparam int unsigned DataW    = amp_cfg_pkg::axi_data_w(Config),
@@ -78,13 +80,18 @@ module amp_axi4_mgr_chk #(
 
   // Handshakes
   // Checker reset: the port reset, taken asynchronously as the design's reset synchronizer
-  // takes it, released at the first clock edge after the port reset. Every check and
-  // reference counter uses it, so the port reset is never sampled synchronously here.
+  // takes it, released at the first clock edge after the port reset. Every reference counter
+  // uses it, so the port reset is never sampled synchronously here. The checks are off while
+  // either is low: out of random initial state the register may read high before the first
+  // clock edge of the reset, and the port reset is low from time 0.
   logic chk_rst_n;
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) chk_rst_n <= 1'b0;
     else chk_rst_n <= 1'b1;
   end
+
+  logic chk_off;
+  assign chk_off = !chk_rst_n || !rst_ni;
 
   logic aw_fire;
   logic w_fire;
@@ -225,10 +232,10 @@ module amp_axi4_mgr_chk #(
   // Manager side: handshakes
   // ---------------------------------------------------------------------------------------
   AwValidHeld_A :
-  assert property (@(posedge clk_i) disable iff (!chk_rst_n)
+  assert property (@(posedge clk_i) disable iff (chk_off)
     m_axi_awvalid && !m_axi_awready |=> m_axi_awvalid);
   AwStable_A :
-  assert property (@(posedge clk_i) disable iff (!chk_rst_n)
+  assert property (@(posedge clk_i) disable iff (chk_off)
     m_axi_awvalid && !m_axi_awready |=> $stable(
       {
         m_axi_awid,
@@ -242,18 +249,17 @@ module amp_axi4_mgr_chk #(
       }
   ));
   WValidHeld_A :
-  assert property (@(posedge clk_i) disable iff (!chk_rst_n)
+  assert property (@(posedge clk_i) disable iff (chk_off)
     m_axi_wvalid && !m_axi_wready |=> m_axi_wvalid);
   WStable_A :
-  assert property (@(posedge clk_i) disable iff (!chk_rst_n)
-    m_axi_wvalid && !m_axi_wready |=> $stable(
+  assert property (@(posedge clk_i) disable iff (chk_off) m_axi_wvalid && !m_axi_wready |=> $stable(
       {m_axi_wdata, m_axi_wstrb, m_axi_wlast}
   ));
   ArValidHeld_A :
-  assert property (@(posedge clk_i) disable iff (!chk_rst_n)
+  assert property (@(posedge clk_i) disable iff (chk_off)
     m_axi_arvalid && !m_axi_arready |=> m_axi_arvalid);
   ArStable_A :
-  assert property (@(posedge clk_i) disable iff (!chk_rst_n)
+  assert property (@(posedge clk_i) disable iff (chk_off)
     m_axi_arvalid && !m_axi_arready |=> $stable(
       {
         m_axi_arid,
@@ -269,62 +275,65 @@ module amp_axi4_mgr_chk #(
 
   // Manager side: burst shape
   AwIncr_A :
-  assert property (@(posedge clk_i) disable iff (!chk_rst_n)
+  assert property (@(posedge clk_i) disable iff (chk_off)
     m_axi_awvalid |-> m_axi_awburst == BurstIncr);
   ArIncr_A :
-  assert property (@(posedge clk_i) disable iff (!chk_rst_n)
+  assert property (@(posedge clk_i) disable iff (chk_off)
     m_axi_arvalid |-> m_axi_arburst == BurstIncr);
   AwLen_A :
-  assert property (@(posedge clk_i) disable iff (!chk_rst_n)
+  assert property (@(posedge clk_i) disable iff (chk_off)
     m_axi_awvalid |-> 32'(m_axi_awlen) < MaxBeats);
   ArLen_A :
-  assert property (@(posedge clk_i) disable iff (!chk_rst_n)
+  assert property (@(posedge clk_i) disable iff (chk_off)
     m_axi_arvalid |-> 32'(m_axi_arlen) < MaxBeats);
   AwSize_A :
-  assert property (@(posedge clk_i) disable iff (!chk_rst_n)
+  assert property (@(posedge clk_i) disable iff (chk_off)
     m_axi_awvalid |-> m_axi_awsize == BusSize);
   ArSize_A :
-  assert property (@(posedge clk_i) disable iff (!chk_rst_n)
+  assert property (@(posedge clk_i) disable iff (chk_off)
     m_axi_arvalid |-> m_axi_arsize == BusSize);
   Aw4k_A :
-  assert property (@(posedge clk_i) disable iff (!chk_rst_n) m_axi_awvalid |-> !crosses_4k(
+  assert property (@(posedge clk_i) disable iff (chk_off) m_axi_awvalid |-> !crosses_4k(
       m_axi_awaddr[11:0], m_axi_awlen
   ));
   Ar4k_A :
-  assert property (@(posedge clk_i) disable iff (!chk_rst_n) m_axi_arvalid |-> !crosses_4k(
+  assert property (@(posedge clk_i) disable iff (chk_off) m_axi_arvalid |-> !crosses_4k(
       m_axi_araddr[11:0], m_axi_arlen
   ));
   AwAttr_A :
-  assert property (@(posedge clk_i) disable iff (!chk_rst_n)
+  assert property (@(posedge clk_i) disable iff (chk_off)
     m_axi_awvalid |-> !m_axi_awlock && m_axi_awcache == CacheNormal && m_axi_awprot == 3'b000);
   ArAttr_A :
-  assert property (@(posedge clk_i) disable iff (!chk_rst_n)
+  assert property (@(posedge clk_i) disable iff (chk_off)
     m_axi_arvalid |-> !m_axi_arlock && m_axi_arcache == CacheNormal && m_axi_arprot == 3'b000);
 
   // Manager side: W bursts
   WLastPlace_A :
-  assert property (@(posedge clk_i) disable iff (!chk_rst_n) !w_last_wrong);
+  assert property (@(posedge clk_i) disable iff (chk_off) !w_last_wrong);
   WBeats_A :
-  assert property (@(posedge clk_i) disable iff (!chk_rst_n) !w_len_mismatch);
+  assert property (@(posedge clk_i) disable iff (chk_off) !w_len_mismatch);
   WRunLen_A :
-  assert property (@(posedge clk_i) disable iff (!chk_rst_n)
+  assert property (@(posedge clk_i) disable iff (chk_off)
     w_fire && !m_axi_wlast |-> 32'(w_beat_q) < MaxBeats - 1);
   WFifoRoom_A :
-  assert property (@(posedge clk_i) disable iff (!chk_rst_n)
+  assert property (@(posedge clk_i) disable iff (chk_off)
     32'(aw_level_q) < WFifoDepth && 32'(wb_level_q) < WFifoDepth);
 
   // Manager side: outstanding transactions
+  ArIdFree_A :
+  assert property (@(posedge clk_i) disable iff (chk_off)
+    ar_fire |-> rd_id_cnt_q[m_axi_arid] == '0);
   RdOutstanding_A :
-  assert property (@(posedge clk_i) disable iff (!chk_rst_n) 32'(rd_out_q) <= MaxRd);
+  assert property (@(posedge clk_i) disable iff (chk_off) 32'(rd_out_q) <= MaxRd);
   WrOutstanding_A :
-  assert property (@(posedge clk_i) disable iff (!chk_rst_n) 32'(wr_out_q) <= MaxWr);
+  assert property (@(posedge clk_i) disable iff (chk_off) 32'(wr_out_q) <= MaxWr);
 
   // Manager side: idle in reset, no unknown valid out of reset
   IdleInReset_A :
   assert property (@(posedge clk_i) (!chk_rst_n) [* 3] |->
     !m_axi_awvalid && !m_axi_wvalid && !m_axi_arvalid);
   ValidKnown_A :
-  assert property (@(posedge clk_i) disable iff (!chk_rst_n) !$isunknown(
+  assert property (@(posedge clk_i) disable iff (chk_off) !$isunknown(
       {m_axi_awvalid, m_axi_wvalid, m_axi_arvalid, m_axi_bready, m_axi_rready}
   ));
 
@@ -332,43 +341,41 @@ module amp_axi4_mgr_chk #(
   // Subordinate side
   // ---------------------------------------------------------------------------------------
   RIdInFlight_A :
-  assert property (@(posedge clk_i) disable iff (!chk_rst_n)
+  assert property (@(posedge clk_i) disable iff (chk_off)
     m_axi_rvalid |-> rd_id_cnt_q[m_axi_rid] != '0);
   BIdInFlight_A :
-  assert property (@(posedge clk_i) disable iff (!chk_rst_n)
+  assert property (@(posedge clk_i) disable iff (chk_off)
     m_axi_bvalid |-> wr_id_cnt_q[m_axi_bid] != '0);
   RLastPlace_A :
-  assert property (@(posedge clk_i) disable iff (!chk_rst_n)
+  assert property (@(posedge clk_i) disable iff (chk_off)
     r_fire |-> m_axi_rlast == (rd_head_beat == rd_head_len));
   RValidHeld_A :
-  assert property (@(posedge clk_i) disable iff (!chk_rst_n)
+  assert property (@(posedge clk_i) disable iff (chk_off)
     m_axi_rvalid && !m_axi_rready |=> m_axi_rvalid);
   RStable_A :
-  assert property (@(posedge clk_i) disable iff (!chk_rst_n)
-    m_axi_rvalid && !m_axi_rready |=> $stable(
+  assert property (@(posedge clk_i) disable iff (chk_off) m_axi_rvalid && !m_axi_rready |=> $stable(
       {m_axi_rid, m_axi_rdata, m_axi_rresp, m_axi_rlast}
   ));
   BValidHeld_A :
-  assert property (@(posedge clk_i) disable iff (!chk_rst_n)
+  assert property (@(posedge clk_i) disable iff (chk_off)
     m_axi_bvalid && !m_axi_bready |=> m_axi_bvalid);
   BStable_A :
-  assert property (@(posedge clk_i) disable iff (!chk_rst_n)
-    m_axi_bvalid && !m_axi_bready |=> $stable(
+  assert property (@(posedge clk_i) disable iff (chk_off) m_axi_bvalid && !m_axi_bready |=> $stable(
       {m_axi_bid, m_axi_bresp}
   ));
 
   // Cover points: a stalled burst of each channel, a full burst, both counts at their limits
   ArStall_C :
-  cover property (@(posedge clk_i) disable iff (!chk_rst_n) m_axi_arvalid && !m_axi_arready);
+  cover property (@(posedge clk_i) disable iff (chk_off) m_axi_arvalid && !m_axi_arready);
   AwStall_C :
-  cover property (@(posedge clk_i) disable iff (!chk_rst_n) m_axi_awvalid && !m_axi_awready);
+  cover property (@(posedge clk_i) disable iff (chk_off) m_axi_awvalid && !m_axi_awready);
   WStall_C :
-  cover property (@(posedge clk_i) disable iff (!chk_rst_n) m_axi_wvalid && !m_axi_wready);
+  cover property (@(posedge clk_i) disable iff (chk_off) m_axi_wvalid && !m_axi_wready);
   ArFull_C :
-  cover property (@(posedge clk_i) disable iff (!chk_rst_n) ar_fire && 32'(m_axi_arlen) == 7);
+  cover property (@(posedge clk_i) disable iff (chk_off) ar_fire && 32'(m_axi_arlen) == 7);
   RdLimit_C :
-  cover property (@(posedge clk_i) disable iff (!chk_rst_n) 32'(rd_out_q) == MaxRd);
+  cover property (@(posedge clk_i) disable iff (chk_off) 32'(rd_out_q) == MaxRd);
   WrLimit_C :
-  cover property (@(posedge clk_i) disable iff (!chk_rst_n) 32'(wr_out_q) == MaxWr);
+  cover property (@(posedge clk_i) disable iff (chk_off) 32'(wr_out_q) == MaxWr);
 
 endmodule

@@ -39,13 +39,18 @@ module amp_axil_sub_chk #(
   localparam logic [1:0] RespDecerr = 2'b11;
 
   // Checker reset: the port reset, taken asynchronously as the design's reset synchronizer
-  // takes it, released at the first clock edge after the port reset. Every check and
-  // reference counter uses it, so the port reset is never sampled synchronously here.
+  // takes it, released at the first clock edge after the port reset. Every reference counter
+  // uses it, so the port reset is never sampled synchronously here. The checks are off while
+  // either is low: out of random initial state the register may read high before the first
+  // clock edge of the reset, and the port reset is low from time 0.
   logic chk_rst_n;
   always_ff @(posedge reg_clk_i or negedge reg_rst_ni) begin
     if (!reg_rst_ni) chk_rst_n <= 1'b0;
     else chk_rst_n <= 1'b1;
   end
+
+  logic chk_off;
+  assign chk_off = !chk_rst_n || !reg_rst_ni;
 
   logic aw_fire;
   logic w_fire;
@@ -77,71 +82,70 @@ module amp_axil_sub_chk #(
 
   // Manager side
   AwValidHeld_A :
-  assert property (@(posedge reg_clk_i) disable iff (!chk_rst_n)
+  assert property (@(posedge reg_clk_i) disable iff (chk_off)
     s_axil_awvalid && !s_axil_awready |=> s_axil_awvalid);
   AwStable_A :
-  assert property (@(posedge reg_clk_i) disable iff (!chk_rst_n)
+  assert property (@(posedge reg_clk_i) disable iff (chk_off)
     s_axil_awvalid && !s_axil_awready |=> $stable(
       {s_axil_awaddr, s_axil_awprot}
   ));
   WValidHeld_A :
-  assert property (@(posedge reg_clk_i) disable iff (!chk_rst_n)
+  assert property (@(posedge reg_clk_i) disable iff (chk_off)
     s_axil_wvalid && !s_axil_wready |=> s_axil_wvalid);
   WStable_A :
-  assert property (@(posedge reg_clk_i) disable iff (!chk_rst_n)
+  assert property (@(posedge reg_clk_i) disable iff (chk_off)
     s_axil_wvalid && !s_axil_wready |=> $stable(
       {s_axil_wdata, s_axil_wstrb}
   ));
   ArValidHeld_A :
-  assert property (@(posedge reg_clk_i) disable iff (!chk_rst_n)
+  assert property (@(posedge reg_clk_i) disable iff (chk_off)
     s_axil_arvalid && !s_axil_arready |=> s_axil_arvalid);
   ArStable_A :
-  assert property (@(posedge reg_clk_i) disable iff (!chk_rst_n)
+  assert property (@(posedge reg_clk_i) disable iff (chk_off)
     s_axil_arvalid && !s_axil_arready |=> $stable(
       {s_axil_araddr, s_axil_arprot}
   ));
 
   // Subordinate side: responses held and stable
   BValidHeld_A :
-  assert property (@(posedge reg_clk_i) disable iff (!chk_rst_n)
+  assert property (@(posedge reg_clk_i) disable iff (chk_off)
     s_axil_bvalid && !s_axil_bready |=> s_axil_bvalid);
   BStable_A :
-  assert property (@(posedge reg_clk_i) disable iff (!chk_rst_n)
+  assert property (@(posedge reg_clk_i) disable iff (chk_off)
     s_axil_bvalid && !s_axil_bready |=> $stable(
       s_axil_bresp
   ));
   RValidHeld_A :
-  assert property (@(posedge reg_clk_i) disable iff (!chk_rst_n)
+  assert property (@(posedge reg_clk_i) disable iff (chk_off)
     s_axil_rvalid && !s_axil_rready |=> s_axil_rvalid);
   RStable_A :
-  assert property (@(posedge reg_clk_i) disable iff (!chk_rst_n)
+  assert property (@(posedge reg_clk_i) disable iff (chk_off)
     s_axil_rvalid && !s_axil_rready |=> $stable(
       {s_axil_rdata, s_axil_rresp}
   ));
 
   // Subordinate side: a response only after its request, one access of each kind at a time
   BAfterRequest_A :
-  assert property (@(posedge reg_clk_i) disable iff (!chk_rst_n)
+  assert property (@(posedge reg_clk_i) disable iff (chk_off)
     s_axil_bvalid |-> aw_out_q != '0 && w_out_q != '0);
   RAfterRequest_A :
-  assert property (@(posedge reg_clk_i) disable iff (!chk_rst_n) s_axil_rvalid |-> ar_out_q != '0);
+  assert property (@(posedge reg_clk_i) disable iff (chk_off) s_axil_rvalid |-> ar_out_q != '0);
   OneWrite_A :
-  assert property (@(posedge reg_clk_i) disable iff (!chk_rst_n)
-    aw_out_q <= 8'd1 && w_out_q <= 8'd1);
+  assert property (@(posedge reg_clk_i) disable iff (chk_off) aw_out_q <= 8'd1 && w_out_q <= 8'd1);
   OneRead_A :
-  assert property (@(posedge reg_clk_i) disable iff (!chk_rst_n) ar_out_q <= 8'd1);
+  assert property (@(posedge reg_clk_i) disable iff (chk_off) ar_out_q <= 8'd1);
   BNoDecerr_A :
-  assert property (@(posedge reg_clk_i) disable iff (!chk_rst_n)
+  assert property (@(posedge reg_clk_i) disable iff (chk_off)
     s_axil_bvalid |-> s_axil_bresp != RespDecerr);
   RNoDecerr_A :
-  assert property (@(posedge reg_clk_i) disable iff (!chk_rst_n)
+  assert property (@(posedge reg_clk_i) disable iff (chk_off)
     s_axil_rvalid |-> s_axil_rresp != RespDecerr);
 
   // Reset and unknown values
   IdleInReset_A :
   assert property (@(posedge reg_clk_i) (!chk_rst_n) [* 3] |-> !s_axil_bvalid && !s_axil_rvalid);
   ValidKnown_A :
-  assert property (@(posedge reg_clk_i) disable iff (!chk_rst_n) !$isunknown(
+  assert property (@(posedge reg_clk_i) disable iff (chk_off) !$isunknown(
       {
         s_axil_awvalid,
         s_axil_wvalid,
@@ -156,10 +160,10 @@ module amp_axil_sub_chk #(
 
   // Cover points: a read and a write answered, both in the same cycle
   WriteDone_C :
-  cover property (@(posedge reg_clk_i) disable iff (!chk_rst_n) b_fire);
+  cover property (@(posedge reg_clk_i) disable iff (chk_off) b_fire);
   ReadDone_C :
-  cover property (@(posedge reg_clk_i) disable iff (!chk_rst_n) r_fire);
+  cover property (@(posedge reg_clk_i) disable iff (chk_off) r_fire);
   BothPending_C :
-  cover property (@(posedge reg_clk_i) disable iff (!chk_rst_n) aw_out_q != '0 && ar_out_q != '0);
+  cover property (@(posedge reg_clk_i) disable iff (chk_off) aw_out_q != '0 && ar_out_q != '0);
 
 endmodule

@@ -13,6 +13,22 @@ module amp_credit_cnt_chk #(
     input logic [$clog2(MaxCredits+1)-1:0] count_o
 );
 
+  // Checks start once the checker has seen its reset low at a clock edge: out of random
+  // initial state a reset that comes from a synchronizer may read high before its first
+  // clock edge, while the reference state here is not yet reset. (Verification code only:
+  // the armed flag is the one value set by an initial block.)
+  logic chk_armed_q;
+  logic chk_off;
+
+  initial chk_armed_q = 1'b0;
+
+  always @(posedge clk_i) begin
+    if (!rst_ni) chk_armed_q <= 1'b1;
+  end
+
+  assign chk_off = !rst_ni || !chk_armed_q;
+
+
   logic [31:0] ref_count_q;
 
   always_ff @(posedge clk_i) begin
@@ -26,14 +42,14 @@ module amp_credit_cnt_chk #(
   end
 
   NoTakeEmpty_A :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) take_i |-> avail_o);
+  assert property (@(posedge clk_i) disable iff (chk_off) take_i |-> avail_o);
   NoGiveFull_A :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) give_i |-> 32'(count_o) != MaxCredits);
+  assert property (@(posedge clk_i) disable iff (chk_off) give_i |-> 32'(count_o) != MaxCredits);
   CountMax_A :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(count_o) <= MaxCredits);
+  assert property (@(posedge clk_i) disable iff (chk_off) 32'(count_o) <= MaxCredits);
   Avail_A :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) avail_o == (count_o != '0));
+  assert property (@(posedge clk_i) disable iff (chk_off) avail_o == (count_o != '0));
   CountModel_A :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(count_o) == ref_count_q);
+  assert property (@(posedge clk_i) disable iff (chk_off) 32'(count_o) == ref_count_q);
 
 endmodule

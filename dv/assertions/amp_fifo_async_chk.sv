@@ -19,6 +19,33 @@ module amp_fifo_async_chk #(
     input logic [Width-1:0] rd_data_o
 );
 
+  // Checks start once the checker has seen its reset low at a clock edge: out of random
+  // initial state a reset that comes from a synchronizer may read high before its first
+  // clock edge, while the reference state here is not yet reset. (Verification code only:
+  // the armed flag is the one value set by an initial block.)
+  logic wr_chk_armed_q;
+  logic wr_chk_off;
+
+  initial wr_chk_armed_q = 1'b0;
+
+  always @(posedge wr_clk_i) begin
+    if (!wr_rst_ni) wr_chk_armed_q <= 1'b1;
+  end
+
+  assign wr_chk_off = !wr_rst_ni || !wr_chk_armed_q;
+
+  logic rd_chk_armed_q;
+  logic rd_chk_off;
+
+  initial rd_chk_armed_q = 1'b0;
+
+  always @(posedge rd_clk_i) begin
+    if (!rd_rst_ni) rd_chk_armed_q <= 1'b1;
+  end
+
+  assign rd_chk_off = !rd_rst_ni || !rd_chk_armed_q;
+
+
   localparam int unsigned SbAddrW = $clog2(Depth) + 1;
   localparam int unsigned SbDepth = 1 << SbAddrW;
 
@@ -55,30 +82,30 @@ module amp_fifo_async_chk #(
 
   // Write domain
   WrValidHeld_A :
-  assert property (@(posedge wr_clk_i) disable iff (!wr_rst_ni)
+  assert property (@(posedge wr_clk_i) disable iff (wr_chk_off)
     wr_valid_i && !wr_ready_o |=> wr_valid_i);
   WrDataStable_A :
-  assert property (@(posedge wr_clk_i) disable iff (!wr_rst_ni)
+  assert property (@(posedge wr_clk_i) disable iff (wr_chk_off)
     wr_valid_i && !wr_ready_o |=> $stable(
       wr_data_i
   ));
   NoOverflow_A :
-  assert property (@(posedge wr_clk_i) disable iff (!wr_rst_ni) sb_wr_cnt_q - sb_rd_cnt_q <= Depth);
+  assert property (@(posedge wr_clk_i) disable iff (wr_chk_off) sb_wr_cnt_q - sb_rd_cnt_q <= Depth);
 
   // Read domain
   RdValidHeld_A :
-  assert property (@(posedge rd_clk_i) disable iff (!rd_rst_ni)
+  assert property (@(posedge rd_clk_i) disable iff (rd_chk_off)
     rd_valid_o && !rd_ready_i |=> rd_valid_o);
   RdDataStable_A :
-  assert property (@(posedge rd_clk_i) disable iff (!rd_rst_ni)
+  assert property (@(posedge rd_clk_i) disable iff (rd_chk_off)
     rd_valid_o && !rd_ready_i |=> $stable(
       rd_data_o
   ));
   NoUnderflow_A :
-  assert property (@(posedge rd_clk_i) disable iff (!rd_rst_ni)
+  assert property (@(posedge rd_clk_i) disable iff (rd_chk_off)
     rd_valid_o |-> sb_wr_cnt_q != sb_rd_cnt_q);
   RdDataOrder_A :
-  assert property (@(posedge rd_clk_i) disable iff (!rd_rst_ni)
+  assert property (@(posedge rd_clk_i) disable iff (rd_chk_off)
     rd_valid_o |-> rd_data_o == sb_head);
 
 endmodule

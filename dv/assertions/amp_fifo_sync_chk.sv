@@ -17,6 +17,22 @@ module amp_fifo_sync_chk #(
     input logic [$clog2(Depth+1)-1:0] level_o
 );
 
+  // Checks start once the checker has seen its reset low at a clock edge: out of random
+  // initial state a reset that comes from a synchronizer may read high before its first
+  // clock edge, while the reference state here is not yet reset. (Verification code only:
+  // the armed flag is the one value set by an initial block.)
+  logic chk_armed_q;
+  logic chk_off;
+
+  initial chk_armed_q = 1'b0;
+
+  always @(posedge clk_i) begin
+    if (!rst_ni) chk_armed_q <= 1'b1;
+  end
+
+  assign chk_off = !rst_ni || !chk_armed_q;
+
+
   // Scoreboard: a circular buffer larger than Depth, so an overflow shows as a level error.
   localparam int unsigned SbAddrW = $clog2(Depth + 1);
   localparam int unsigned SbDepth = 1 << SbAddrW;
@@ -51,33 +67,33 @@ module amp_fifo_sync_chk #(
 
   // Write port: the producer holds valid and data until accepted
   WrValidHeld_A :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) wr_valid_i && !wr_ready_o |=> wr_valid_i);
+  assert property (@(posedge clk_i) disable iff (chk_off) wr_valid_i && !wr_ready_o |=> wr_valid_i);
   WrDataStable_A :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) wr_valid_i && !wr_ready_o |=> $stable(
+  assert property (@(posedge clk_i) disable iff (chk_off) wr_valid_i && !wr_ready_o |=> $stable(
       wr_data_i
   ));
 
   // Read port: the FIFO holds valid and data until taken
   RdValidHeld_A :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) rd_valid_o && !rd_ready_i |=> rd_valid_o);
+  assert property (@(posedge clk_i) disable iff (chk_off) rd_valid_o && !rd_ready_i |=> rd_valid_o);
   RdDataStable_A :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) rd_valid_o && !rd_ready_i |=> $stable(
+  assert property (@(posedge clk_i) disable iff (chk_off) rd_valid_o && !rd_ready_i |=> $stable(
       rd_data_o
   ));
 
   // Level and flags
   LevelMax_A :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(level_o) <= Depth);
+  assert property (@(posedge clk_i) disable iff (chk_off) 32'(level_o) <= Depth);
   LevelModel_A :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(level_o) == sb_level_q);
+  assert property (@(posedge clk_i) disable iff (chk_off) 32'(level_o) == sb_level_q);
   RdValidLevel_A :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) rd_valid_o == (level_o != '0));
+  assert property (@(posedge clk_i) disable iff (chk_off) rd_valid_o == (level_o != '0));
   WrReadyLevel_A :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (chk_off)
     wr_ready_o == ((32'(level_o) < Depth) || rd_ready_i));
 
   // Data: every word read is the oldest word written and not yet read
   RdDataOrder_A :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) rd_valid_o |-> rd_data_o == sb_head);
+  assert property (@(posedge clk_i) disable iff (chk_off) rd_valid_o |-> rd_data_o == sb_head);
 
 endmodule

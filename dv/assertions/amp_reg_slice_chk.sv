@@ -15,6 +15,22 @@ module amp_reg_slice_chk #(
     input logic [Width-1:0] out_data_o
 );
 
+  // Checks start once the checker has seen its reset low at a clock edge: out of random
+  // initial state a reset that comes from a synchronizer may read high before its first
+  // clock edge, while the reference state here is not yet reset. (Verification code only:
+  // the armed flag is the one value set by an initial block.)
+  logic chk_armed_q;
+  logic chk_off;
+
+  initial chk_armed_q = 1'b0;
+
+  always @(posedge clk_i) begin
+    if (!rst_ni) chk_armed_q <= 1'b1;
+  end
+
+  assign chk_off = !rst_ni || !chk_armed_q;
+
+
   localparam int unsigned Capacity = 2;
   localparam int unsigned SbAddrW = 2;
   localparam int unsigned SbDepth = 1 << SbAddrW;
@@ -47,26 +63,26 @@ module amp_reg_slice_chk #(
   end
 
   InValidHeld_A :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) in_valid_i && !in_ready_o |=> in_valid_i);
+  assert property (@(posedge clk_i) disable iff (chk_off) in_valid_i && !in_ready_o |=> in_valid_i);
   InDataStable_A :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) in_valid_i && !in_ready_o |=> $stable(
+  assert property (@(posedge clk_i) disable iff (chk_off) in_valid_i && !in_ready_o |=> $stable(
       in_data_i
   ));
   OutValidHeld_A :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (chk_off)
     out_valid_o && !out_ready_i |=> out_valid_o);
   OutDataStable_A :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) out_valid_o && !out_ready_i |=> $stable(
+  assert property (@(posedge clk_i) disable iff (chk_off) out_valid_o && !out_ready_i |=> $stable(
       out_data_o
   ));
 
   Occupancy_A :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) sb_level <= Capacity);
+  assert property (@(posedge clk_i) disable iff (chk_off) sb_level <= Capacity);
   InReadyOccupancy_A :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) in_ready_o == (sb_level < Capacity));
+  assert property (@(posedge clk_i) disable iff (chk_off) in_ready_o == (sb_level < Capacity));
   OutValidOccupancy_A :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) out_valid_o == (sb_level != 0));
+  assert property (@(posedge clk_i) disable iff (chk_off) out_valid_o == (sb_level != 0));
   OutDataOrder_A :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) out_valid_o |-> out_data_o == sb_head);
+  assert property (@(posedge clk_i) disable iff (chk_off) out_valid_o |-> out_data_o == sb_head);
 
 endmodule

@@ -24,6 +24,33 @@ module amp_sync_handshake_chk #(
     input logic [RspWidth-1:0] dst_rsp_data_i
 );
 
+  // Checks start once the checker has seen its reset low at a clock edge: out of random
+  // initial state a reset that comes from a synchronizer may read high before its first
+  // clock edge, while the reference state here is not yet reset. (Verification code only:
+  // the armed flag is the one value set by an initial block.)
+  logic src_chk_armed_q;
+  logic src_chk_off;
+
+  initial src_chk_armed_q = 1'b0;
+
+  always @(posedge src_clk_i) begin
+    if (!src_rst_ni) src_chk_armed_q <= 1'b1;
+  end
+
+  assign src_chk_off = !src_rst_ni || !src_chk_armed_q;
+
+  logic dst_chk_armed_q;
+  logic dst_chk_off;
+
+  initial dst_chk_armed_q = 1'b0;
+
+  always @(posedge dst_clk_i) begin
+    if (!dst_rst_ni) dst_chk_armed_q <= 1'b1;
+  end
+
+  assign dst_chk_off = !dst_rst_ni || !dst_chk_armed_q;
+
+
   logic                src_req_fire;
   logic                src_outstanding_q;
   logic [ReqWidth-1:0] src_last_req_q;
@@ -68,49 +95,49 @@ module amp_sync_handshake_chk #(
 
   // Source domain
   SrcReqHeld_A :
-  assert property (@(posedge src_clk_i) disable iff (!src_rst_ni)
+  assert property (@(posedge src_clk_i) disable iff (src_chk_off)
     src_req_valid_i && !src_req_ready_o |=> src_req_valid_i);
   SrcReqStable_A :
-  assert property (@(posedge src_clk_i) disable iff (!src_rst_ni)
+  assert property (@(posedge src_clk_i) disable iff (src_chk_off)
     src_req_valid_i && !src_req_ready_o |=> $stable(
       src_req_data_i
   ));
   SrcOneOutstanding_A :
-  assert property (@(posedge src_clk_i) disable iff (!src_rst_ni)
+  assert property (@(posedge src_clk_i) disable iff (src_chk_off)
     src_req_fire |-> !src_outstanding_q);
   SrcRspOutstanding_A :
-  assert property (@(posedge src_clk_i) disable iff (!src_rst_ni)
+  assert property (@(posedge src_clk_i) disable iff (src_chk_off)
     src_rsp_valid_o |-> src_outstanding_q);
   SrcRspPulse_A :
-  assert property (@(posedge src_clk_i) disable iff (!src_rst_ni)
+  assert property (@(posedge src_clk_i) disable iff (src_chk_off)
     src_rsp_valid_o |=> !src_rsp_valid_o);
   SrcRspData_A :
-  assert property (@(posedge src_clk_i) disable iff (!src_rst_ni)
+  assert property (@(posedge src_clk_i) disable iff (src_chk_off)
     src_rsp_valid_o |-> src_rsp_data_o == dst_last_rsp_q);
   SrcRspCount_A :
-  assert property (@(posedge src_clk_i) disable iff (!src_rst_ni)
+  assert property (@(posedge src_clk_i) disable iff (src_chk_off)
     src_rsp_valid_o |-> dst_rsp_cnt_q == src_rsp_cnt_q + 1);
 
   // Destination domain
   DstReqHeld_A :
-  assert property (@(posedge dst_clk_i) disable iff (!dst_rst_ni)
+  assert property (@(posedge dst_clk_i) disable iff (dst_chk_off)
     dst_req_valid_o && !dst_rsp_valid_i |=> dst_req_valid_o);
   DstReqStable_A :
-  assert property (@(posedge dst_clk_i) disable iff (!dst_rst_ni)
+  assert property (@(posedge dst_clk_i) disable iff (dst_chk_off)
     dst_req_valid_o && !dst_rsp_valid_i |=> $stable(
       dst_req_data_o
   ));
   DstRspWithReq_A :
-  assert property (@(posedge dst_clk_i) disable iff (!dst_rst_ni)
+  assert property (@(posedge dst_clk_i) disable iff (dst_chk_off)
     dst_rsp_valid_i |-> dst_req_valid_o);
   DstRspPulse_A :
-  assert property (@(posedge dst_clk_i) disable iff (!dst_rst_ni)
+  assert property (@(posedge dst_clk_i) disable iff (dst_chk_off)
     dst_rsp_valid_i |=> !dst_rsp_valid_i);
   DstReqData_A :
-  assert property (@(posedge dst_clk_i) disable iff (!dst_rst_ni)
+  assert property (@(posedge dst_clk_i) disable iff (dst_chk_off)
     dst_req_valid_o |-> dst_req_data_o == src_last_req_q);
   DstRspCount_A :
-  assert property (@(posedge dst_clk_i) disable iff (!dst_rst_ni)
+  assert property (@(posedge dst_clk_i) disable iff (dst_chk_off)
     dst_rsp_valid_i |-> dst_rsp_cnt_q + 1 == src_req_cnt_q);
 
 endmodule
