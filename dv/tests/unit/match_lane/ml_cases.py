@@ -35,6 +35,40 @@ def text_like(rng, n):
     return bytes(out[:n])
 
 
+def binary_like(rng, n):
+    """Binary-like bytes: little-endian 32-bit records with small, slowly varying fields,
+    runs of zeros and stretches of random bytes."""
+    out = bytearray()
+    base = rng.getrandbits(16)
+    while len(out) < n:
+        kind = rng.random()
+        if kind < 0.5:
+            for _ in range(rng.randrange(4, 64)):
+                base = (base + rng.randrange(0, 9)) & 0xFFFFFF
+                out += base.to_bytes(4, "little")
+        elif kind < 0.7:
+            out += bytes(rng.randrange(4, 80))
+        else:
+            out += rand_bytes(rng, rng.randrange(16, 200))
+    return bytes(out[:n])
+
+
+def text_binary_mix(rng, n, chunk=2048):
+    """A text-and-binary mix: chunks of about ``chunk`` bytes, alternately text-like and
+    binary-like, with now and then a copy of an earlier chunk (long matches)."""
+    out = bytearray()
+    text = True
+    while len(out) < n:
+        size = rng.randrange(chunk // 2, 3 * chunk // 2)
+        if len(out) > chunk and rng.random() < 0.15:
+            start = rng.randrange(0, len(out) - chunk // 2)
+            out += out[start:start + size]
+        else:
+            out += text_like(rng, size) if text else binary_like(rng, size)
+            text = not text
+    return bytes(out[:n])
+
+
 def h3(triple, cfg):
     """Hash value h of three bytes (the definition's multiplicative hash)."""
     return hash_values(bytes(triple), cfg)[0]

@@ -3,6 +3,7 @@ buckets written by one window and read by the next, overlapping matches at dista
 
 import pyuvm
 
+from ml_cover import COVER_POINTS, bank_cover, merge
 from ml_test_base import MlBaseTest
 from ml_cases import bank_conflicts, overlaps, period_w, window_match
 from ml_seg_item import LEVEL_DEFAULT, LEVEL_FAST, MlSegItem
@@ -13,7 +14,10 @@ class MlCornerTest(MlBaseTest):
     """The corner cases of ``ml_cases`` at both levels. The final checks confirm from the
     model's expected tokens that each case holds its construct: a (258, WIN) match in each
     window-distance case and none at WIN + 1 in the case beyond the window, bank drops in the
-    conflict cases, and a match longer than its distance in each overlap case."""
+    conflict cases, and a match longer than its distance in each overlap case; and that the
+    conflict cases together reach every hash-table cover point of ``ml_cover`` (among them a
+    bucket written by one window and read by the next while a second position of the reading
+    window updates the same bank)."""
 
     def cases(self):
         cfg = self.cfg
@@ -44,6 +48,7 @@ class MlCornerTest(MlBaseTest):
     def final_checks(self):
         problems = []
         win = self.cfg.WIN
+        cover = {}
         for item, exp, _act in self.env.scoreboard.results:
             kind = self.kinds[id(item)]
             if kind == "win" and (1, 258, win) not in exp:
@@ -56,4 +61,8 @@ class MlCornerTest(MlBaseTest):
                 _toks, drops = self.env.scoreboard.expected(item, self.cfg)
                 if drops == 0:
                     problems.append(f"{item}: stimulus has no bank drop in the model")
+                merge(cover, bank_cover(item.buf, self.cfg))
+        self.logger.info(f"hash-table cover points of the conflict cases: {cover}")
+        problems += [f"cover point {name} not reached by the conflict cases"
+                     for name in COVER_POINTS if not cover.get(name)]
         return problems

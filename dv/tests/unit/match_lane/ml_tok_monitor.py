@@ -8,12 +8,14 @@ from unit_clock import cycle
 
 
 class MlTokMonitor(uvm_component):
-    """Each cycle: takes a beat when tok.valid and tok.ready, then sets tok.ready for the next
-    cycle (low with chance ``stall``, from ConfigDB "TOK_STALL"). Checks each beat's form
-    (count at most W, no empty beat but the last, in_bytes = sum of token lengths, literals with
-    distance 0, payload held while valid and not ready) and sums drop_count_o. At a beat with
-    ``last`` it writes the segment's result (tokens, drop sums, cycles) to ``ap``.
-    ``errors`` holds every protocol fault."""
+    """Each cycle out of reset: takes a beat when tok.valid and tok.ready, then sets tok.ready
+    for the next cycle (low with chance ``stall``, from ConfigDB "TOK_STALL"). Nothing is
+    sampled before the first cycle with rst_ni low, nor in any cycle with rst_ni low (the
+    outputs start from random state). Checks each beat's form (count at most W, no empty beat
+    but the last, in_bytes = sum of token lengths, literals with distance 0, payload held while
+    valid and not ready) and sums drop_count_o. At a beat with ``last`` it writes the
+    segment's result (tokens, drop sums, cycles) to ``ap``. ``errors`` holds every protocol
+    fault."""
 
     def build_phase(self):
         self.ap = uvm_analysis_port("ap", self)
@@ -40,8 +42,21 @@ class MlTokMonitor(uvm_component):
         drops = 0
         drops_at_start = None
         held = None
+        seen_reset = False
         while True:
             await RisingEdge(clk)
+            if not int(dut.rst_ni.value):
+                seen_reset = True
+                toks = []
+                beats = []
+                drops = 0
+                drops_at_start = None
+                held = None
+                ready = 1
+                dut.tok_ready_i.value = ready
+                continue
+            if not seen_reset:
+                continue
             if drops_at_start is None:
                 drops_at_start = int(dut.bank_drops_o.value)
             drops += int(dut.drop_count_o.value)

@@ -3,7 +3,9 @@
 //   DMA of configuration Config. Requester signals are flat vectors indexed by requester
 //   (requester i owns bits [i*Width +: Width]); the AXI4 manager channels are flat ports named
 //   m_axi_*. The ram_axi_* ports are not connected inside: they carry the AR and R channels
-//   between the testbench's latency and reorder model and the memory model behind it.
+//   between the testbench's latency and reorder model and the memory model behind it. The
+//   AXI4 manager checker (amp_axi4_mgr_chk) and one amp_rd_if checker per requester
+//   (amp_rd_if_chk) watch the DMA's ports; the checker's write channels are tied idle.
 // Latency: none added (wires only). Handshakes: those of amp_rd_if and AXI4, unchanged.
 module tb_rdma #(
     parameter int unsigned Config = amp_cfg_pkg::ConfigServer,
@@ -109,6 +111,27 @@ module tb_rdma #(
     assign rsp_err_o[i*2+:2]             = rd_if[i].rsp_err;
     assign rd_if[i].abort                = abort_i[i];
     assign idle_o[i]                     = rd_if[i].idle;
+
+    amp_rd_if_chk #(
+        .DataW(DataW),
+        .AddrW(AddrW),
+        .LenW (LenW)
+    ) u_rd_chk (
+        .clk_i    (clk_i),
+        .rst_ni   (dut_rst_n),
+        .req_valid(req_valid_i[i]),
+        .req_ready(req_ready_o[i]),
+        .req_addr (req_addr_i[i*AddrW+:AddrW]),
+        .req_len  (req_len_i[i*LenW+:LenW]),
+        .rsp_valid(rsp_valid_o[i]),
+        .rsp_ready(rsp_ready_i[i]),
+        .rsp_data (rsp_data_o[i*DataW+:DataW]),
+        .rsp_bytes(rsp_bytes_o[i*BytesW+:BytesW]),
+        .rsp_last (rsp_last_o[i]),
+        .rsp_err  (rsp_err_o[i*2+:2]),
+        .abort    (abort_i[i]),
+        .idle     (idle_o[i])
+    );
   end
 
   assign m_axi_arid     = axi_if.arid;
@@ -135,6 +158,48 @@ module tb_rdma #(
       .rst_ni(dut_rst_n),
       .rd    (rd_if),
       .axi   (axi_if)
+  );
+
+  amp_axi4_mgr_chk #(
+      .Config(Config)
+  ) u_axi_chk (
+      .clk_i        (clk_i),
+      .rst_ni       (dut_rst_n),
+      .m_axi_awid   ('0),
+      .m_axi_awaddr ('0),
+      .m_axi_awlen  ('0),
+      .m_axi_awsize ('0),
+      .m_axi_awburst('0),
+      .m_axi_awlock (1'b0),
+      .m_axi_awcache('0),
+      .m_axi_awprot ('0),
+      .m_axi_awvalid(1'b0),
+      .m_axi_awready(1'b0),
+      .m_axi_wdata  ('0),
+      .m_axi_wstrb  ('0),
+      .m_axi_wlast  (1'b0),
+      .m_axi_wvalid (1'b0),
+      .m_axi_wready (1'b0),
+      .m_axi_bid    ('0),
+      .m_axi_bresp  ('0),
+      .m_axi_bvalid (1'b0),
+      .m_axi_bready (1'b1),
+      .m_axi_arid   (m_axi_arid),
+      .m_axi_araddr (m_axi_araddr),
+      .m_axi_arlen  (m_axi_arlen),
+      .m_axi_arsize (m_axi_arsize),
+      .m_axi_arburst(m_axi_arburst),
+      .m_axi_arlock (1'b0),
+      .m_axi_arcache(m_axi_arcache),
+      .m_axi_arprot (m_axi_arprot),
+      .m_axi_arvalid(m_axi_arvalid),
+      .m_axi_arready(m_axi_arready),
+      .m_axi_rid    (m_axi_rid),
+      .m_axi_rdata  (m_axi_rdata),
+      .m_axi_rresp  (m_axi_rresp),
+      .m_axi_rlast  (m_axi_rlast),
+      .m_axi_rvalid (m_axi_rvalid),
+      .m_axi_rready (m_axi_rready)
   );
 
 endmodule
