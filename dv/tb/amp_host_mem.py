@@ -6,6 +6,7 @@ from cocotbext.axi import AxiBus
 from cocotbext.axi.axi_ram import AxiRam
 from cocotbext.axi.memory import Memory
 
+from amp_clocks import AmpClocks
 from amp_mem_error import RESP_OKAY, AmpMemError
 from amp_mem_read import AmpMemRead
 from amp_mem_write import AmpMemWrite
@@ -22,7 +23,8 @@ class AmpHostMem(AxiRam):
     Listeners: ``write_listeners`` get every AmpAxiWrite at its last W beat;
     ``read_listeners`` get every read burst (dict) at its AR. ``violations`` collects protocol
     faults the memory sees (burst type and size, 4 KiB crossings, WLAST placement).
-    ``progress_count`` counts AXI events, for the watchdog.
+    ``progress_count`` counts AXI events, for the watchdog. ``ar_log`` lists (cycle, ARID,
+    address) of every read burst, so a test can see IDs reused.
     """
 
     def __init__(self, dut, clock, reset, seed: int = 1, size: int = HOST_MEM_BYTES):
@@ -39,6 +41,8 @@ class AmpHostMem(AxiRam):
         self.progress_count = 0
         self.max_reads_in_flight = 0
         self.max_burst_len = 8
+        self.ar_log = []
+        self._wr_burst_errs = set()
         bus = AxiBus.from_prefix(dut, "m_axi")
         self.write_if = AmpMemWrite(bus.write, clock, reset, False, mem=self.mem, host=self)
         self.read_if = AmpMemRead(bus.read, clock, reset, False, mem=self.mem, host=self)
@@ -94,27 +98,41 @@ class AmpHostMem(AxiRam):
         self.errors.clear()
 
     def read_resps(self, burst) -> list:
-        """RRESP of each beat of a read burst."""
+        """RRESP of each beat of a read burst (called when the burst is answered)."""
         resps = [RESP_OKAY] * burst["len"]
         lanes = self.read_if.byte_lanes
         base = (burst["addr"] // lanes) * lanes
         for err in self.errors:
             hit = False
             for n in range(burst["len"]):
-                if err.matches("read", base + n * lanes, n):
+                if err.matches("read", base + n * lanes, n, hit):
                     resps[n] = err.resp
                     hit = True
             if hit:
                 err.hits += 1
                 err.cycles.append(burst["cycle"])
+                err.ids.append(burst["id"])
+                err.in_flight.append([b["addr"] for b in self.reads_in_flight.values()
+                                      if b is not burst])
         return resps
 
-    def write_resp(self, word_addr: int, beat: int) -> int:
+    def write_resp(self, word_addr: int, beat: int, awid: int = None) -> int:
+        """BRESP share of one W beat (beat 0 starts a burst); an error counts once a burst."""
+        if beat == 0:
+            self._wr_burst_errs = set()
+        resp = RESP_OKAY
         for err in self.errors:
-            if err.matches("write", word_addr, beat):
-                err.hits += 1
-                return err.resp
-        return RESP_OKAY
+            counted = id(err) in self._wr_burst_errs
+            if err.matches("write", word_addr, beat, counted):
+                if not counted:
+                    err.hits += 1
+                    err.cycles.append(AmpClocks.cycle())
+                    err.ids.append(awid)
+                    err.in_flight.append([b["addr"] for b in self.reads_in_flight.values()])
+                    self._wr_burst_errs.add(id(err))
+                if resp == RESP_OKAY:
+                    resp = err.resp
+        return resp
 
     # Observation ---------------------------------------------------------------------------
     def progress(self):
@@ -140,6 +158,7 @@ class AmpHostMem(AxiRam):
 
     def note_read(self, burst: dict):
         self.progress_count += 1
+        self.ar_log.append((burst["cycle"], burst["id"], burst["addr"]))
         self.max_reads_in_flight = max(self.max_reads_in_flight, len(self.reads_in_flight))
         for listener in self.read_listeners:
             listener(burst)

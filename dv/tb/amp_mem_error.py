@@ -12,8 +12,10 @@ class AmpMemError:
     """Beats whose address lies in ``lo .. hi - 1`` answer ``resp`` (SLVERR 2, DECERR 3).
 
     ``channel`` is "read" (RRESP) or "write" (BRESP). ``beats`` limits the error to those beat
-    indices inside a burst (None: every beat). ``count`` is how many bursts still take the error
-    (None: no limit); ``hits`` counts the bursts that took it, with their cycles in ``cycles``.
+    indices inside a burst (None: every beat). ``count`` is how many bursts take the error
+    (None: no limit); ``hits`` counts the bursts that took it. For each such burst ``cycles``
+    holds the cycle (read: AR, write: last W beat), ``ids`` its AXI ID and ``in_flight`` the
+    start addresses of the other read bursts in flight when it was answered.
     A write burst that takes an error is not written to memory.
     """
 
@@ -25,10 +27,14 @@ class AmpMemError:
     count: int = None
     hits: int = 0
     cycles: list = field(default_factory=list)
+    ids: list = field(default_factory=list)
+    in_flight: list = field(default_factory=list)
 
-    def matches(self, channel: str, addr: int, beat: int) -> bool:
+    def matches(self, channel: str, addr: int, beat: int, counted: bool = False) -> bool:
+        """Whether a beat takes the error; ``counted``: the beat's burst has already been
+        counted as a hit (so the count does not stop the rest of the burst)."""
         if channel != self.channel or not self.lo <= addr < self.hi:
             return False
         if self.beats is not None and beat not in self.beats:
             return False
-        return self.count is None or self.hits < self.count
+        return counted or self.count is None or self.hits < self.count

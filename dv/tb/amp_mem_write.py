@@ -75,7 +75,7 @@ class AmpMemWrite(AxiRamWrite):
                     elif not on and run_start is not None:
                         txn.ops.append((word_addr + run_start, data[run_start:i]))
                         run_start = None
-                beat_resp = self.host.write_resp(word_addr, n)
+                beat_resp = self.host.write_resp(word_addr, n, txn.awid)
                 if beat_resp != RESP_OKAY:
                     resp = beat_resp
                 if txn.burst != AxiBurstType.FIXED:

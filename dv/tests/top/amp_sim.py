@@ -15,7 +15,7 @@ import sys
 from pathlib import Path
 
 import cocotb_tools.runner as cocotb_runner
-from cocotb_tools.runner import get_results, get_runner
+from cocotb_tools.runner import get_results
 
 REPO = Path(__file__).resolve().parents[3]
 TB_DIR = REPO / "dv" / "tb"
@@ -26,10 +26,25 @@ TOP = "amp_cde_top"
 RTL_F = Path(os.environ.get("AMP_RTL_F", REPO / "rtl" / "amp_cde.f"))
 CHK_F = Path(os.environ.get("AMP_CHK_F", REPO / "dv" / "assertions" / "amp_chk.f"))
 BUILD_JOBS = 2
+PUBLIC_VLT = Path(__file__).resolve().parent / "amp_top_public.vlt"
 
 # Random initial state: every undefined bit and every initial value random per run.
 X_ARGS = ["--x-assign", "unique", "--x-initial", "unique"]
 WARN_ARGS = ["-Wno-fatal", "-Wno-lint", "-Wno-style", "-Wno-SYMRSVDWORD"]
+
+
+class PortsOnlyVerilator(cocotb_runner.Verilator):
+    """The cocotb Verilator runner without its ``--public-flat-rw``: amp_top_public.vlt makes
+    only the top-level ports visible to VPI."""
+
+    def _build_command(self):
+        cmds = super()._build_command()
+        cmds[0] = [arg for arg in cmds[0] if arg != "--public-flat-rw"]
+        return cmds
+
+
+def get_runner(_name: str = "verilator"):
+    return PortsOnlyVerilator()
 
 
 def build_root() -> Path:
@@ -82,6 +97,7 @@ def build(config: int, asserts: bool = True) -> Path:
     sources = [e for e in entries if not e.startswith(("+", "-"))]
     opts = [e for e in entries if e.startswith(("+", "-"))]
     args = X_ARGS + WARN_ARGS + opts + ([] if asserts else ["--no-assert"])
+    sources = [str(PUBLIC_VLT)] + sources
     stamp = _stamp(sources + args + [str(config), sys.version])
     with open(bdir / ".lock", "w") as lock:
         fcntl.flock(lock, fcntl.LOCK_EX)
@@ -138,7 +154,7 @@ def run(bdir: Path, module: str, testcase: str, params: dict, seed: int,
             seed=seed,
             timescale=("1ns", "1ps"),
         )
-    except SystemExit as exc:
+    except (SystemExit, RuntimeError) as exc:
         raise AssertionError(f"{label}: simulation exited ({exc}); seed {seed}, log in {tdir}")
     if not results.is_file():
         raise AssertionError(f"{label}: no results (simulation crashed or stopped); seed {seed}"
