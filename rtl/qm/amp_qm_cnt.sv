@@ -8,21 +8,21 @@
 //   rd_en_i (a read may miss an increment still in I1).
 // Handshakes: none; one increment per cycle at most.
 module amp_qm_cnt #(
-  parameter int unsigned NumQueues = 64
+    parameter int unsigned NumQueues = 64
 ) (
-  // Clock and synchronous active-low reset
-  input  logic                                               clk_i,
-  input  logic                                               rst_ni,
-  // Reset sweep
-  input  logic                                               init_i,
-  input  logic [(NumQueues > 1 ? $clog2(NumQueues) : 1)-1:0] init_idx_i,
-  // Increment
-  input  logic                                               inc_valid_i,
-  input  logic [(NumQueues > 1 ? $clog2(NumQueues) : 1)-1:0] inc_queue_i,
-  // Register read
-  input  logic                                               rd_en_i,
-  input  logic [(NumQueues > 1 ? $clog2(NumQueues) : 1)-1:0] rd_queue_i,
-  output logic [31:0]                                        rd_data_o
+    // Clock and synchronous active-low reset
+    input  logic                                               clk_i,
+    input  logic                                               rst_ni,
+    // Reset sweep
+    input  logic                                               init_i,
+    input  logic [(NumQueues > 1 ? $clog2(NumQueues) : 1)-1:0] init_idx_i,
+    // Increment
+    input  logic                                               inc_valid_i,
+    input  logic [(NumQueues > 1 ? $clog2(NumQueues) : 1)-1:0] inc_queue_i,
+    // Register read
+    input  logic                                               rd_en_i,
+    input  logic [(NumQueues > 1 ? $clog2(NumQueues) : 1)-1:0] rd_queue_i,
+    output logic [                                       31:0] rd_data_o
 );
 
   localparam int unsigned QIdxW = (NumQueues > 1) ? $clog2(NumQueues) : 1;
@@ -30,17 +30,17 @@ module amp_qm_cnt #(
 
   logic             ram_rd_en;
   logic [QIdxW-1:0] ram_rd_addr;
-  logic [CntW-1:0]  ram_rd_data;
+  logic [ CntW-1:0] ram_rd_data;
   logic             ram_wr_en;
   logic [QIdxW-1:0] ram_wr_addr;
-  logic [CntW-1:0]  ram_wr_data;
+  logic [ CntW-1:0] ram_wr_data;
   logic             inc1_valid_q;
   logic [QIdxW-1:0] inc1_queue_q;
   logic             inc2_valid_q;
   logic [QIdxW-1:0] inc2_queue_q;
-  logic [CntW-1:0]  inc2_value_q;
-  logic [CntW-1:0]  inc1_base;
-  logic [CntW-1:0]  inc1_value;
+  logic [ CntW-1:0] inc2_value_q;
+  logic [ CntW-1:0] inc1_base;
+  logic [ CntW-1:0] inc1_value;
 
   always_comb begin
     ram_rd_en   = inc_valid_i || rd_en_i;
@@ -75,16 +75,16 @@ module amp_qm_cnt #(
   end
 
   amp_ram_2p #(
-    .Words(NumQueues),
-    .DataW(CntW)
+      .Words(NumQueues),
+      .DataW(CntW)
   ) u_cnt_ram (
-    .clk_i    (clk_i),
-    .rd_en_i  (ram_rd_en),
-    .rd_addr_i(ram_rd_addr),
-    .rd_data_o(ram_rd_data),
-    .wr_en_i  (ram_wr_en),
-    .wr_addr_i(ram_wr_addr),
-    .wr_data_i(ram_wr_data)
+      .clk_i    (clk_i),
+      .rd_en_i  (ram_rd_en),
+      .rd_addr_i(ram_rd_addr),
+      .rd_data_o(ram_rd_data),
+      .wr_en_i  (ram_wr_en),
+      .wr_addr_i(ram_wr_addr),
+      .wr_data_i(ram_wr_data)
   );
 
 endmodule

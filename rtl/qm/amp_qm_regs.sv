@@ -548,17 +548,17 @@ module amp_qm_regs #(
 
   // QDONE_COUNT: the register read takes the RAM port in a cycle without an increment.
   amp_qm_cnt #(
-    .NumQueues(NumQueues)
+      .NumQueues(NumQueues)
   ) u_cnt (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .init_i     (init_q),
-    .init_idx_i (init_idx_q),
-    .inc_valid_i(cnt_inc_valid_i),
-    .inc_queue_i(cnt_inc_queue_i),
-    .rd_en_i    (s1_ram_rd && s1_needs_cnt),
-    .rd_queue_i (s1_queue_q),
-    .rd_data_o  (cnt_rd_data)
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .init_i     (init_q),
+      .init_idx_i (init_idx_q),
+      .inc_valid_i(cnt_inc_valid_i),
+      .inc_queue_i(cnt_inc_queue_i),
+      .rd_en_i    (s1_ram_rd && s1_needs_cnt),
+      .rd_queue_i (s1_queue_q),
+      .rd_data_o  (cnt_rd_data)
   );
 
   // -----------------------------------------------------------------------------------------
