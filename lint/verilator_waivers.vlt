@@ -25,3 +25,9 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/if/*.sv" -match "*'rst_ni'*"
 // only notes that the name is also a common C++ word; its generated C++ mangles member names.
 lint_off -rule SYMRSVDWORD -file "*rtl/pkg/amp_pkg.sv" -match "*'queue'*"
 lint_off -rule SYMRSVDWORD -file "*rtl/if/amp_rd_if.sv" -match "*'abort'*"
+
+// With the protocol checkers bound, the port resets are also sampled at a clock edge by the
+// checkers (to arm their checks once reset has been seen, out of random initial state), while
+// the design takes them only through its reset synchronizers. Verification code only.
+lint_off -rule SYNCASYNCNET -file "*rtl/top/amp_cde_top.sv" -match "*'rst_ni'*"
+lint_off -rule SYNCASYNCNET -file "*rtl/top/amp_cde_top.sv" -match "*'reg_rst_ni'*"

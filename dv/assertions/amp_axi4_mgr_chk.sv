@@ -90,8 +90,18 @@ module amp_axi4_mgr_chk #(
     else chk_rst_n <= 1'b1;
   end
 
+  // Out of random initial state chk_rst_n itself, and the port reset before the testbench
+  // drives it, may read high at the first clock edge: the checks also wait until the port
+  // reset has been seen low at a clock edge. (Verification code only: the armed flag is the
+  // one value set by an initial block.)
+  logic chk_armed_q;
+  initial chk_armed_q = 1'b0;
+  always @(posedge clk_i) begin
+    if (!rst_ni) chk_armed_q <= 1'b1;
+  end
+
   logic chk_off;
-  assign chk_off = !chk_rst_n || !rst_ni;
+  assign chk_off = !chk_rst_n || !rst_ni || !chk_armed_q;
 
   logic aw_fire;
   logic w_fire;
@@ -330,7 +340,7 @@ module amp_axi4_mgr_chk #(
 
   // Manager side: idle in reset, no unknown valid out of reset
   IdleInReset_A :
-  assert property (@(posedge clk_i) (!chk_rst_n) [* 3] |->
+  assert property (@(posedge clk_i) disable iff (!chk_armed_q) (!chk_rst_n) [* 3] |->
     !m_axi_awvalid && !m_axi_wvalid && !m_axi_arvalid);
   ValidKnown_A :
   assert property (@(posedge clk_i) disable iff (chk_off) !$isunknown(

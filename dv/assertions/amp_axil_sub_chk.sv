@@ -50,7 +50,17 @@ module amp_axil_sub_chk #(
   end
 
   logic chk_off;
-  assign chk_off = !chk_rst_n || !reg_rst_ni;
+  // Out of random initial state chk_rst_n itself, and the port reset before the testbench
+  // drives it, may read high at the first clock edge: the checks also wait until the port
+  // reset has been seen low at a clock edge. (Verification code only: the armed flag is the
+  // one value set by an initial block.)
+  logic chk_armed_q;
+  initial chk_armed_q = 1'b0;
+  always @(posedge reg_clk_i) begin
+    if (!reg_rst_ni) chk_armed_q <= 1'b1;
+  end
+
+  assign chk_off = !chk_rst_n || !reg_rst_ni || !chk_armed_q;
 
   logic aw_fire;
   logic w_fire;
@@ -143,7 +153,8 @@ module amp_axil_sub_chk #(
 
   // Reset and unknown values
   IdleInReset_A :
-  assert property (@(posedge reg_clk_i) (!chk_rst_n) [* 3] |-> !s_axil_bvalid && !s_axil_rvalid);
+  assert property (@(posedge reg_clk_i) disable iff (!chk_armed_q) (!chk_rst_n) [* 3] |->
+    !s_axil_bvalid && !s_axil_rvalid);
   ValidKnown_A :
   assert property (@(posedge reg_clk_i) disable iff (chk_off) !$isunknown(
       {

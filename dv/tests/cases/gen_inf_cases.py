@@ -13,6 +13,7 @@ tools.
 import json
 import shutil
 import subprocess
+import tempfile
 import sys
 import zlib
 from pathlib import Path
@@ -150,9 +151,11 @@ def tool_stream(tool: str, data: bytes, workdir: Path) -> bytes:
         raise FileNotFoundError(f"{argv[0]} is not installed (Debian packages gzip, pigz, "
                                 f"zopfli, libdeflate-tools)")
     workdir.mkdir(parents=True, exist_ok=True)
-    src = workdir / f"{tool}.in"
-    src.write_bytes(data)
-    res = subprocess.run(argv + [str(src)], capture_output=True, check=False, timeout=120)
+    # A folder of its own per call: parallel test processes make the same streams at once.
+    with tempfile.TemporaryDirectory(dir=workdir) as tmp:
+        src = Path(tmp) / f"{tool}.in"
+        src.write_bytes(data)
+        res = subprocess.run(argv + [str(src)], capture_output=True, check=False, timeout=120)
     if res.returncode != 0 or not res.stdout:
         raise RuntimeError(f"{' '.join(argv)} failed ({res.returncode}): "
                            f"{res.stderr.decode(errors='replace')[:200]}")

@@ -1,0 +1,111 @@
+# Amphora-CDE
+
+Amphora-CDE is a Deflate compression and decompression offload engine for server processors,
+written in SystemVerilog for 500 MHz on ASAP7. Software posts 64-byte descriptors into ring
+queues in host memory and rings a doorbell; the block reads the descriptor and the source
+through its AXI4 manager port, compresses or inflates raw Deflate, zlib or gzip, writes the
+result and a completion record to host memory and signals completion with a message-signaled
+write. The top module is `amp_cde_top` (`rtl/top/amp_cde_top.sv`).
+
+```
+            AXI4-Lite 32-bit (200 MHz)                               irq_o
+                      |                                                ^
+            +---------v----------+                                     |
+            | register block     |---------+-----------------+---------+
+            | AXI4-Lite sub, CDC |         |                 |
+            +--------------------+         v                 v
+  doorbells +---------------------------------------+  +-------------+
+ ---------->| queue manager: rings, descriptor      |  | debug, perf |
+            | cache, checks, per-queue completion   |  | (not built) |
+            | order, completion records, MSI        |  +-------------+
+            +------+----------------------+---------+
+                   v                      v
+  +--------------------------------+  +------------------------------+
+  | compression path               |  | inflate path                 |
+  | segment scheduler, feeders,    |  | inflate lanes (one symbol a  |
+  | CRC-32 / Adler-32,             |  | cycle, two-level tables),    |
+  | match-search lanes (8 B/cycle),|  | copy engines (16 B a cycle,  |
+  | match selectors, token buffers,|  | 32 KiB history)              |
+  | encoders and bit packers       |  |                              |
+  +---------+-------------+--------+  +--------+-------------+-------+
+            v             v                    v             v
+  +--------------------------------+  +------------------------------+
+  | read DMA: bursts, 4 KiB split, |  | write DMA: packing, WSTRB,   |
+  | ID reorder buffer, credits     |  | capacity, responses          |
+  +---------------+----------------+  +--------------+---------------+
+                  +-----------------+-----------------+
+                                    v
+                AXI4 manager: 256-bit data, 48-bit address, 6-bit IDs
+```
+
+## Features and configurations
+
+`amp_cde_top` takes one parameter, `Config`: 0 is the server configuration, 1 bring-up.
+
+| | server (0) | bring-up (1) |
+|---|---|---|
+| match-search lanes x bytes a cycle | 4 x 8 | 2 x 4 |
+| hash table per lane | 4096 entries, 16 banks | 512 entries, 4 banks |
+| compression window | 32 KiB | 4 KiB |
+| inflate lanes (32 KiB history each) | 2 | 1 |
+| queues | 64 | 4 |
+| AXI data width | 256 | 128 |
+| reads / writes outstanding | 64 / 32 | 8 / 4 |
+
+What the block does, unit by unit, is in `doc/architecture.rst` and `doc/units/`; the
+descriptor and completion record in `doc/descriptors.rst`; the register map in
+`doc/registers.rst`; the exact compressed output in `doc/compressed_output.rst`; how to
+integrate it in `doc/integration.rst`. Features of the specification that this release does
+not have yet, failing tests and missed targets are listed in `doc/known_issues.rst`.
+
+## Set-up and the two commands
+
+Needs Verilator 5, Yosys with `read_slang`, slang, Verible, Python 3.11 and, for the inflate
+tests, gzip, pigz, zopfli and libdeflate-gzip. `.ci/run` installs the Debian packages and the
+pinned Python packages (`dv/requirements.txt`, into `build/venv`) and runs lint, elab and test.
+
+Put one file through the simulated block (the default input is a generated text-and-binary
+case; the result goes to `build/run/`):
+
+```
+make run OP=compress FMT=gzip LEVEL=fast HUFF=fixed LANES=1 PRIME=0 IN=myfile OUT=myfile.gz
+make run OP=decompress FMT=zlib IN=myfile.zz OUT=myfile
+```
+
+Run every test (model, unit and top level) and print the measured figures:
+
+```
+make test
+```
+
+Other targets: `make lint`, `make elab`, `make formal`, `make synth SYNTH_TOP=<module>
+CONFIG=<0|1>`, `make regs` (see the Makefile's header).
+
+## Measured results
+
+Each figure names the make target that measured it; targets are the specification's.
+
+| figure (server configuration unless named) | measured | target | make target |
+|---|---|---|---|
+| 4 KiB compress, lanes=1, fixed, 100-cycle memory, doorbell to completion | 925 cycles | 1,200 | `make test` (test_top_compress_latency_4k) |
+| 512 KiB mix compress, lanes=1, fixed, fast, prime 0, 200-cycle reads | 7.7 B/cycle | 27 (lanes=4, dynamic, prime 8K: not built) | `make test` (test_top_compress_rate_mix512k) |
+| inflate, one lane, zlib level-6 fixed-Huffman streams, 200-cycle reads | 4.0 B/cycle | 3 | `make test` (test_top_inflate_perf) |
+| inflate, both lanes busy, same streams | 1.55 B/cycle per lane | 3 | `make test` (test_top_inflate_perf) |
+| inflate, bring-up's one lane, same streams | 2.9 B/cycle | 3 | `make test` (test_top_inflate_perf) |
+| match-search lane input rate, text-and-binary mix | 8.0 B/cycle (bring-up 4.0) | 8 (4) | `make test` (test_match_lane) |
+| nop, doorbell to completion record, 100-cycle memory | 146 cycles (bring-up 150) | none | `make test` (test_top_nop) |
+| bring-up top, worst setup slack before placement, 500 MHz, slow corner | +25.3 ps, 374,398 cells | 0 | `make synth SYNTH_TOP=amp_cde_top CONFIG=1` |
+| server units, worst setup slack before placement | +38.2 ps (copy engine) to +918.8 ps (checksum); each unit page | 0 | `make synth SYNTH_TOP=<unit> CONFIG=0` |
+
+The inflate figures are on fixed-Huffman streams because dynamic inflate is not built; the
+specification's inflate target is on zlib level-6 streams, which hold dynamic blocks. Missed
+and unmeasured targets are listed in `doc/known_issues.rst`. The bring-up synthesis figure
+was taken on the tree at the start of the current work and is being refreshed.
+
+## Layout
+
+`rtl/` (a folder per unit, `pkg/` shared definitions, `if/` interfaces, `common/` common cells,
+`amp_cde.f` the file list), `dv/` (`model/` reference model, `tb/` pyuvm environment,
+`tests/` model, unit and top-level tests with `cases/` and `fixtures/`, `assertions/` bound
+checkers, `formal/` proofs), `doc/`, `syn/` (SDC and flow settings), `lint/` (waivers, each
+with its reason), `sw/` (register header and driver).
