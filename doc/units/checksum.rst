@@ -1,8 +1,8 @@
 CRC-32 and Adler-32 unit
 ========================
 
-``rtl/feed/amp_cksum.sv`` computes the CRC-32 (gzip, RFC 1952 section 8: reflected generator
-0xEDB88320, initial value and final XOR 0xFFFFFFFF) and the Adler-32 (RFC 1950 section 8.2:
+``rtl/feed/amp_cksum.sv`` computes the CRC-32 (gzip specification, section 8: reflected generator
+0xEDB88320, initial value and final XOR 0xFFFFFFFF) and the Adler-32 (zlib specification, section 8.2:
 modulus 65521, ``s1`` starting at 1, ``s2`` at 0, value ``s2 * 65536 + s1``) of one byte
 stream, taking up to ``Bytes`` bytes a cycle. The compression feeder uses ``Bytes = D/8``
 (32 in the server configuration, 16 in bring-up); the inflate path uses ``Bytes = 16``.

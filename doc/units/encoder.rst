@@ -61,7 +61,7 @@ Then it waits for the write DMA's done and reports the segment result. A token-b
 still ends the segment (its stored ``LEN`` then overstates the bytes; the job reports
 ErrAborted).
 
-Code look-up (RFC 1951 sections 3.2.5 and 3.2.6)
+Code look-up (Deflate spec., sections 3.2.5 and 3.2.6)
 -------------------------------------------------
 
 * Literal ``v``: 8 bits ``0x30 + v`` (``v < 144``) or 9 bits ``0x190 + v - 144``.

@@ -2,6 +2,7 @@
 
 import json
 import os
+from pathlib import Path
 
 
 class AmpParams:
@@ -14,7 +15,8 @@ class AmpParams:
         self.values = dict(values)
         self.config = int(self.values.get("config", 0))
         self.seed = int(self.values.get("seed", 1))
-        self.build = os.environ.get("AMP_BUILD", "/work/build/dv")
+        self.build = os.environ.get(
+            "AMP_BUILD", str(Path(__file__).resolve().parents[2] / "build" / "dv"))
 
     def get(self, key, default=None):
         return self.values.get(key, default)

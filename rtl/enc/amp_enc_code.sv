@@ -1,4 +1,4 @@
-// amp_enc_code: code and extra-bit look-up for one group of W slots (RFC 1951, sections 3.2.5
+// amp_enc_code: code and extra-bit look-up for one group of W slots (Deflate spec., sections 3.2.5
 //   and 3.2.6, fixed Huffman codes).
 // Function: each enabled slot becomes one bit field in transmission order (least significant
 //   bit first) with its length: a fixed-coded literal (8 or 9 bits) or match (length code,

@@ -1,4 +1,4 @@
-// amp_cksum: CRC-32 (RFC 1952) and Adler-32 (RFC 1950) of a byte stream, up to Bytes bytes a
+// amp_cksum: CRC-32 (gzip spec.) and Adler-32 (zlib spec.) of a byte stream, up to Bytes bytes a
 //   cycle, any byte count on any beat.
 // Function: each beat's k bytes are moved to the top byte lanes (Bytes-k .. Bytes-1), which
 //   makes every lane's contribution independent of k: CRC state' = M**k * state + sum of fixed

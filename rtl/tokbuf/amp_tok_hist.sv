@@ -8,7 +8,7 @@
 //   every other bin of the set to 0.
 // Read port: rd_addr_i 0..285 reads literal/length bins, 286..315 distance bins of rd_set_i;
 //   the count is on rd_data_o the next cycle. A set is undefined until its first clear.
-// Pipeline: 1 input register, 2 symbol numbers (RFC 1951 section 3.2.5), 3 counters (decode,
+// Pipeline: 1 input register, 2 symbol numbers (Deflate spec., 3.2.5), 3 counters (decode,
 //   merge and add). Latency: a beat is counted 3 cycles after in_valid_i.
 // Handshakes: none; every in_valid_i beat is counted.
 module amp_tok_hist #(

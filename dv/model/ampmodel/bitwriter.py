@@ -1,4 +1,4 @@
-"""Bit packer: bits go least-significant first into bytes (RFC 1951, section 3.1.1)."""
+"""Bit packer: bits go least-significant first into bytes (Deflate spec., section 3.1.1)."""
 
 
 class BitWriter:

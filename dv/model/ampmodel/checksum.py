@@ -1,4 +1,4 @@
-"""CRC-32 (RFC 1952, section 8) and Adler-32 (RFC 1950, section 9).
+"""CRC-32 (gzip spec., section 8) and Adler-32 (zlib spec., section 9).
 
 ``crc32`` and ``adler32`` use Python's zlib; ``crc32_bitwise`` and ``adler32_bitwise`` are
 table-free forms written from the definitions, used to cross-check them.

@@ -1,5 +1,5 @@
 """Deflate block encoding and zlib/gzip framing (doc/compressed_output.rst, "Blocks",
-"Framing"; RFC 1951 sections 3.2.2 to 3.2.7, RFC 1950 section 2.2, RFC 1952 section 2.3).
+"Framing"; Deflate spec., 3.2.2 to 3.2.7; zlib spec., 2.2; gzip spec., 2.3).
 
 Tokens are the tokenizer's two parallel lists ``tok_len`` (0 for a literal) and ``tok_val``.
 The dynamic-block functions take given code lengths; choosing them is the table builder's job.
@@ -14,7 +14,7 @@ BTYPE_STORED = 0
 BTYPE_FIXED = 1
 BTYPE_DYNAMIC = 2
 
-# RFC 1951, section 3.2.5.
+# Deflate spec., section 3.2.5.
 LENGTH_BASE = (3, 4, 5, 6, 7, 8, 9, 10, 11, 13, 15, 17, 19, 23, 27, 31, 35, 43, 51, 59, 67, 83,
                99, 115, 131, 163, 195, 227, 258)
 LENGTH_EXTRA = (0, 0, 0, 0, 0, 0, 0, 0, 1, 1, 1, 1, 2, 2, 2, 2, 3, 3, 3, 3, 4, 4, 4, 4, 5, 5, 5,
@@ -23,10 +23,10 @@ DIST_BASE = (1, 2, 3, 4, 5, 7, 9, 13, 17, 25, 33, 49, 65, 97, 129, 193, 257, 385
              1025, 1537, 2049, 3073, 4097, 6145, 8193, 12289, 16385, 24577)
 DIST_EXTRA = (0, 0, 0, 0, 1, 1, 2, 2, 3, 3, 4, 4, 5, 5, 6, 6, 7, 7, 8, 8, 9, 9, 10, 10, 11, 11,
               12, 12, 13, 13)
-# Order of the code-length code lengths in a dynamic header (RFC 1951, section 3.2.7).
+# Order of the code-length code lengths in a dynamic header (Deflate spec., section 3.2.7).
 CL_ORDER = (16, 17, 18, 0, 8, 7, 9, 6, 10, 5, 11, 4, 12, 3, 13, 2, 14, 1, 15)
 
-# Fixed Huffman code lengths (RFC 1951, section 3.2.6).
+# Fixed Huffman code lengths (Deflate spec., section 3.2.6).
 FIXED_LITLEN_LENS = [8] * 144 + [9] * 112 + [7] * 24 + [8] * 8
 FIXED_DIST_LENS = [5] * 32
 
@@ -67,7 +67,7 @@ def dist_code(dist: int):
 
 
 def canonical_codes(lengths) -> list:
-    """Canonical Huffman codes for the given code lengths (RFC 1951, section 3.2.2).
+    """Canonical Huffman codes for the given code lengths (Deflate spec., section 3.2.2).
 
     Returns one code per symbol (0 where the length is 0). Raises ValueError if the lengths
     are over-subscribed.
@@ -224,7 +224,7 @@ def encode_stored_segment(bw: BitWriter, data: bytes, last_segment: bool) -> int
 
 
 # ------------------------------------------------------------------------------------------
-# Dynamic blocks from given code lengths (RFC 1951, section 3.2.7)
+# Dynamic blocks from given code lengths (Deflate spec., section 3.2.7)
 # ------------------------------------------------------------------------------------------
 
 

@@ -1,4 +1,4 @@
-"""Inflate of raw Deflate, zlib and gzip streams (RFC 1951, RFC 1950, RFC 1952), with the
+"""Inflate of raw Deflate, zlib and gzip streams (Deflate spec., zlib spec., gzip spec.), with the
 error codes and bit offsets of doc/descriptors.rst.
 
 Acceptance follows zlib: a code-length code must be complete (an all-zero one decodes every

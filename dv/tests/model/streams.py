@@ -2,7 +2,7 @@
 
 ``pack`` takes fields in stream order: ``(value, nbits)`` for a field sent least significant
 bit first, or ``("code", bits_string)`` for a Huffman code written as its bits in the order
-they are sent (most significant first, as RFC 1951 writes codes).
+they are sent (most significant first, as the Deflate specification writes codes).
 """
 
 
@@ -20,7 +20,7 @@ def pack(fields) -> bytes:
 
 
 def fixed_literal(byte: int):
-    """The fixed-Huffman code of a literal (RFC 1951, section 3.2.6)."""
+    """The fixed-Huffman code of a literal (Deflate spec., section 3.2.6)."""
     if byte < 144:
         return ("code", format(0x30 + byte, "08b"))
     return ("code", format(0x190 + byte - 144, "09b"))

@@ -10,7 +10,7 @@ def test_self_test():
 
 
 def test_check_values():
-    # CRC-32 check value of "123456789" (RFC 1952's CRC) and Adler-32 of "Wikipedia".
+    # CRC-32 check value of "123456789" (the gzip specification's CRC) and Adler-32 of "Wikipedia".
     assert checksum.crc32(b"123456789") == 0xCBF43926
     assert checksum.crc32_bitwise(b"123456789") == 0xCBF43926
     assert checksum.adler32(b"Wikipedia") == 0x11E60398

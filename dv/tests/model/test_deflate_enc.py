@@ -1,5 +1,5 @@
 """Block encoder pieces: canonical codes, code-length run-length coding and dynamic blocks
-written from given code lengths (RFC 1951, sections 3.2.2 and 3.2.7), checked with zlib."""
+written from given code lengths (Deflate spec., sections 3.2.2 and 3.2.7), checked with zlib."""
 
 import heapq
 import random
@@ -13,7 +13,7 @@ from casefiles import case
 
 
 def test_canonical_codes_rfc_example():
-    # RFC 1951, section 3.2.2: lengths (3, 3, 3, 3, 3, 2, 4, 4) for A..H.
+    # Deflate spec., section 3.2.2: lengths (3, 3, 3, 3, 3, 2, 4, 4) for A..H.
     codes = deflate_enc.canonical_codes([3, 3, 3, 3, 3, 2, 4, 4])
     assert codes == [0b010, 0b011, 0b100, 0b101, 0b110, 0b00, 0b1110, 0b1111]
     with pytest.raises(ValueError):

@@ -1,6 +1,6 @@
 """Builds amp_cde_top with cocotb_tools.runner and runs one cocotb test per simulation.
 
-One build per (configuration, assertion setting) under $AMP_BUILD (default /work/build/dv),
+One build per (configuration, assertion setting) under $AMP_BUILD (default build/dv),
 shared by every test of a session and by parallel pytest workers (a file lock; a stamp of the
 sources and arguments skips a build that is up to date). Each test runs in its own simulation,
 so a failing concurrent assertion ($stop) fails that test and no other; a simulation that
@@ -48,7 +48,7 @@ def get_runner(_name: str = "verilator"):
 
 
 def build_root() -> Path:
-    return Path(os.environ.get("AMP_BUILD", "/work/build/dv"))
+    return Path(os.environ.get("AMP_BUILD", REPO / "build" / "dv"))
 
 
 def read_filelist(path: Path, base: Path = REPO) -> list:
