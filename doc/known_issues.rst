@@ -94,14 +94,14 @@ Timing and layout
 -----------------
 
 * All slack figures are before placement (``make synth``): no wire delay and ideal clocks.
-  ``make pnr`` has not been run. The bring-up top synthesizes to about 374,000 cells, far past
+  ``make pnr`` has not been run. The bring-up top synthesizes to about 386,000 cells, far past
   the 40,000 at which the specification asks for a unit-by-unit layout; that flow is not set up.
 * The server top has not been synthesized as a whole: one server match lane alone is about
   201,000 cells, and the run does not fit the build time available here. Its units are timed
   one by one (unit pages).
 * The copy engine's assembly path has the least margin: +38.2 ps alone
-  (``make synth SYNTH_TOP=amp_copy_engine CONFIG=0``) and +25.3 ps inside the bring-up top
-  (``make synth SYNTH_TOP=amp_cde_top CONFIG=1``). Per-byte selects computed one stage earlier
+  (``make synth SYNTH_TOP=amp_copy_engine CONFIG=0``) and +112.2 ps, the worst path of the
+  bring-up top (``make synth SYNTH_TOP=amp_cde_top CONFIG=1``). Per-byte selects computed one stage earlier
   (described in ``doc/units/copy_engine.rst``) are not built; the path is unlikely to survive
   placement as it is.
 * The clock-gate wrapper maps to the ASAP7 ICG cell, which the platform marks don't-use for
