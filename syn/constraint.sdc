@@ -7,9 +7,15 @@ set io_pct 0.2
 create_clock -name core_clk -period $core_period [get_ports clk_i]
 create_clock -name reg_clk -period $reg_period [get_ports reg_clk_i]
 
-# The two clocks are asynchronous: the only crossing is the register access handshake and the
-# reset synchronizers, whose first flops are synchronizers (amp_sync_2ff, amp_rst_sync).
-set_clock_groups -asynchronous -group {core_clk} -group {reg_clk}
+# The two clocks are asynchronous. Every path between them belongs to the register crossing
+# (amp_sync_handshake: request fields held stable in a source register while the request and
+# acknowledge go through two-flop synchronizers) or to a reset synchronizer. Such a path is
+# bounded to one core period, so the held fields settle before the synchronized request is
+# seen two destination cycles later; hold is not checked across the clocks.
+set_max_delay $core_period -from [get_clocks reg_clk] -to [get_clocks core_clk]
+set_max_delay $core_period -from [get_clocks core_clk] -to [get_clocks reg_clk]
+set_false_path -hold -from [get_clocks reg_clk] -to [get_clocks core_clk]
+set_false_path -hold -from [get_clocks core_clk] -to [get_clocks reg_clk]
 
 # Ports of the register domain: the AXI4-Lite subordinate and its reset; all others belong to
 # the core domain.

@@ -152,6 +152,11 @@ module amp_cde_top #(
       .rst_ni(rst_n)
   );
 
+  // The debug and performance unit is not built: its register region answers from the map
+  // inside the router (DbgPresent = 0), and the unit side of its bus is tied off.
+  assign u_dbg_csr.rsp_valid = 1'b0;
+  assign u_dbg_csr.rsp       = '0;
+
   amp_job_if u_cmp_job (
       .clk_i (clk_i),
       .rst_ni(rst_n)
