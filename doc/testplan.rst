@@ -4,9 +4,9 @@ Test plan
 This plan lists the features of Amphora-CDE against the tests and cover points that check
 them, and the specification's verification corner cases against the tests that reach them.
 A feature with no test is marked *not yet covered*. The "Status" column says what was seen
-when this plan was last brought up to date: *pass* for a test that was run and passed in both
-configurations, *not run* for a test that exists but was not run for this plan (its result is
-in the output of ``make test``); "(unit)" marks a result of the unit test only.
+in the ``make test`` run of ``.ci/run`` for this release: *pass* for tests that were run and
+passed in both configurations, *xfail* for the expected failures that
+``doc/known_issues.rst`` lists; "(unit)" marks a result of the unit test only.
 
 Environment
 -----------
@@ -170,9 +170,8 @@ request, one access of each kind, ``r_decerr``, ``valid_in_reset``
 no DECERR
 ================================= =========================================================== ======
 
-With the checkers bound, ``test_top_nop`` passes in the server configuration (both memory
-latencies); the other top-level tests were not run with this version of the checkers for this
-plan.
+The checkers are bound in every top-level build; every top-level test of the ``.ci/run`` of
+this release ran with them and none of them fired.
 
 The checkers also hold cover properties (a stalled request on each channel, a full 8-beat
 read, reads and writes at their limits, AXI4-Lite reads and writes answered); Verilator
@@ -184,33 +183,33 @@ Features
 ========================== ================================================================ ========
 Feature                    Tests                                                            Status
 ========================== ================================================================ ========
-Descriptors, doorbells,    ``test_top_nop``, ``test_top_queues``                            not run
+Descriptors, doorbells,    ``test_top_nop``, ``test_top_queues``                            pass
 nop fences, completion
 order
-Registers, access types    ``test_top_regs``                                                not run
+Registers, access types    ``test_top_regs`` (debug-unit regions: xfail)                    pass
 Read DMA: gather,          ``test_rdma`` (four modules)                                     pass
 unaligned ranges, 4 KiB
 splits, reorder, credits,
 errors, abort
-Write DMA                  top-level compress and inflate tests only                        not run
-Segment split, priming     model: ``dv/tests/model/test_segment.py``; top level: not yet    not run
+Write DMA                  top-level compress and inflate tests only                        pass
+Segment split, priming     model: ``dv/tests/model/test_segment.py``; top level: not yet    pass
                            covered with several lanes
 Match search, bank drops,  ``test_match_lane``; top: ``test_top_compress_sizes``            pass
 selection (fast, default)                                                                   (unit)
-Token buffer, histograms   top-level compress tests only; histograms not yet covered        not run
+Token buffer, histograms   top-level compress tests only; histograms not yet covered        pass
 Huffman table builder,     not yet covered (model: ``test_deflate_enc.py``)                 --
 dynamic blocks, auto
-Encoder, framing (raw,     ``test_top_compress`` (fixed, stored)                            not run
+Encoder, framing (raw,     ``test_top_compress`` (fixed, stored)                            pass
 zlib, gzip)
-Inflate                    ``test_top_inflate``, ``test_top_inflate_mem``,                  not run
-                           ``test_top_errors``
-Copy engine; context save  overlapping copies: ``test_top_inflate``; contexts not yet       not run
+Inflate                    ``test_top_inflate``, ``test_top_inflate_mem``,                  pass
+                           ``test_top_errors`` (dynamic streams: xfail)
+Copy engine; context save  overlapping copies: ``test_top_inflate``; contexts not yet       pass
 and restore                covered
-Queue QoS, drain, abort    abort: ``test_top_errors_abort``; weighted round robin and       not run
+Queue QoS, drain, abort    abort: ``test_top_errors_abort``; weighted round robin and       pass
                            drain not yet covered
 Debug, counters, trace,    not yet covered                                                  --
 halt
-Reset under traffic        ``test_top_reset``                                               not run
+Reset under traffic        ``test_top_reset``                                               pass
 AXI4, AXI4-Lite protocol   checkers bound in every top-level build; ``test_chk_faults``     pass
 ========================== ================================================================ ========
 
@@ -244,7 +243,7 @@ reused
 
 Other verification requirements:
 
-* Output byte for byte equal to the model: top-level compress tests (not run here); the lane
+* Output byte for byte equal to the model: top-level compress tests; the lane
   unit test compares tokens, the lane's share of that output.
 * Every output inflates to its input with Python's zlib: top-level compress tests.
 * Every zlib stream at levels 0 to 9 with the default, filtered, Huffman-only, RLE and fixed
