@@ -80,9 +80,10 @@ B/cycle per lane, both lanes busy           blocks. On Z_FIXED level-6 streams o
                                             (``make test``, ``test_top_inflate_perf``): one
                                             lane 4.0 B/cycle (met), both lanes busy 1.55
                                             B/cycle per lane (missed), bring-up's lane 2.9
-                                            B/cycle (missed). The two-lane figure has not been
-                                            analysed: the memory model, which serves one
-                                            read burst at a time, may be the limit.
+                                            B/cycle (missed). The two lanes together give
+                                            3.2 B/cycle, less than one lane alone, so a shared
+                                            resource limits them (the write DMA's arbitration
+                                            or the host-memory model); not analysed yet.
 4 KiB compress, lanes = 1, 100-cycle        Fixed: met (README, ``test_top_compress_latency_4k``).
 memory                                      Dynamic (2,400 cycles): not built.
 Output size lanes = 4, prime 32 KiB,        Not measurable: multi-lane segmenting is not
