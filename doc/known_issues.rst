@@ -114,7 +114,7 @@ Timing and layout
 Verification and build
 ----------------------
 
-* ``make test`` took 8 minutes 18 seconds in ``.ci/run`` on an 8-core machine, within the
+* ``make test`` took 7 minutes 33 seconds in ``.ci/run`` on an 8-core machine, within the
   ten minutes CI aims at with little margin: the top-level simulation of the whole block in
   Verilator with cocotb runs at a few thousand cycles a second.
 * The top-level Verilator build exhausts memory in the bring-up configuration when every
