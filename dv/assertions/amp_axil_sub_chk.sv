@@ -39,27 +39,25 @@ module amp_axil_sub_chk #(
   localparam logic [1:0] RespDecerr = 2'b11;
 
   // Checker reset: the port reset, taken asynchronously as the design's reset synchronizer
-  // takes it, released at the first clock edge after the port reset. Every reference counter
-  // uses it, so the port reset is never sampled synchronously here. The checks are off while
-  // either is low: out of random initial state the register may read high before the first
-  // clock edge of the reset, and the port reset is low from time 0.
+  // takes it, released at the first clock edge after the port reset; every reference counter
+  // uses it. Out of random initial state this register, and the port reset before the
+  // testbench drives it, may read high at the first clock edge, so the checks also wait for
+  // the armed flag: the port reset seen low at a clock edge (the one synchronous use of the
+  // port reset here; verification code only, and the one value set by an initial block).
+  // The checks are off while any of the three says reset.
   logic chk_rst_n;
   always_ff @(posedge reg_clk_i or negedge reg_rst_ni) begin
     if (!reg_rst_ni) chk_rst_n <= 1'b0;
     else chk_rst_n <= 1'b1;
   end
 
-  logic chk_off;
-  // Out of random initial state chk_rst_n itself, and the port reset before the testbench
-  // drives it, may read high at the first clock edge: the checks also wait until the port
-  // reset has been seen low at a clock edge. (Verification code only: the armed flag is the
-  // one value set by an initial block.)
   logic chk_armed_q;
   initial chk_armed_q = 1'b0;
   always @(posedge reg_clk_i) begin
     if (!reg_rst_ni) chk_armed_q <= 1'b1;
   end
 
+  logic chk_off;
   assign chk_off = !chk_rst_n || !reg_rst_ni || !chk_armed_q;
 
   logic aw_fire;

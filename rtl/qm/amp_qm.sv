@@ -27,8 +27,8 @@ module amp_qm #(
     // Compression path and inflate path
            amp_job_if.manager                           cmp_job,
            amp_job_if.manager                           inf_job,
-    // Block dispatch enable (CTRL.ENABLE); an unconnected port leaves dispatch enabled
-    input  logic                                        ctrl_enable_i = 1'b1,
+    // Block dispatch enable (CTRL.ENABLE)
+    input  logic                                        ctrl_enable_i,
     // A fetch, a cached descriptor, a job, a completion write or an abort is in flight
     output logic                                        busy_o,
     // Interrupt pulses to the global IRQ status, with the queue of the pulse
