@@ -121,7 +121,10 @@ the rest. ``huff`` chooses each block's coding:
 * ``fixed``: one fixed-Huffman block (``BTYPE = 01``, Deflate specification, section 3.2.6) per token block.
 * ``stored``: the segment's bytes (not its tokens) in stored blocks of 65535 bytes, the last
   holding the rest; an empty segment that ends the stream is one empty stored block.
-* ``dynamic`` and ``auto``: defined with the Huffman table builder.
+* ``dynamic``: one dynamic-Huffman block (``BTYPE = 10``) per token block, with the codes of
+  the section "Dynamic codes" below.
+* ``auto``: per token block, the cheapest of a stored, a fixed and a dynamic coding of that
+  block, by the exact bit costs of the section "Block cost and the auto choice".
 
 The last block of the last segment has ``BFINAL = 1``; after it the stream is padded with zero
 bits to the byte boundary. An empty job with ``huff = fixed`` is one fixed block holding only the
@@ -130,6 +133,91 @@ end-of-block code (bytes ``03 00`` in raw form).
 Bits are packed least-significant first into bytes; Huffman codes are sent most-significant bit
 first, extra bits least-significant first (Deflate specification, section 3.1.1). Length and distance codes
 and extra bits follow the Deflate specification, section 3.2.5.
+
+Dynamic codes
+-------------
+
+The codes of a dynamic block depend only on the block's histograms. ``flit[s]`` (``s`` in
+0..285) counts the block's literals and length symbols, with ``flit[256] = 1`` for the
+end-of-block code; ``fdist[s]`` (0..29) counts its distance symbols (Deflate specification,
+section 3.2.5). The same procedure, ``build(f, n, Lmax)``, makes the literal/length code
+(``n = 286``, ``Lmax = 15``), the distance code (``n = 30``, ``Lmax = 15``) and the code-length
+code (``n = 19``, ``Lmax = 7``):
+
+1. **Symbols.** The symbols with ``f[s] > 0``. While there are fewer than two, the
+   lowest-numbered symbol not yet taken is added with frequency 0 (a block without matches
+   has distance symbols 0 and 1; a block of one distance symbol ``s`` adds 0, or 1 when
+   ``s = 0``).
+2. **Sort.** The taken symbols in ascending order of the key ``(f[s], s)``: by frequency, and
+   on equal frequencies by symbol number. Call them ``a[0] .. a[m-1]``.
+3. **Tree.** A Huffman tree by the two-queue method: queue A holds the sorted leaves, queue B
+   the internal nodes in the order they are made (initially empty). Repeat ``m - 1`` times:
+   take the lighter of the fronts of A and B, where a leaf is taken when its weight is less
+   than *or equal to* the node's (an empty queue is never taken), then take the lighter of the
+   fronts again by the same rule, and append to B a node whose weight is the sum of the two
+   and whose children are the two taken. The last node made is the root, at depth 0; every
+   other node and leaf lies one deeper than its parent. ``bits[d]`` counts the leaves at
+   depth ``d`` (``d`` at most 31: a block of at most 16,385 symbols has no deeper leaf).
+4. **Length limit** (the procedure of ITU-T T.81, Annex K.3, without its final step that
+   reserves the all-ones code). For ``i`` from 31 down to ``Lmax + 1``: while ``bits[i] > 0``,
+   let ``j`` be the largest index below ``i - 1`` with ``bits[j] > 0``, and do
+   ``bits[i] -= 2; bits[i-1] += 1; bits[j+1] += 2; bits[j] -= 1``. Each step keeps the sum of
+   ``bits[d] * 2**-d`` at 1, so the code stays complete.
+5. **Lengths.** Walking the sorted symbols from ``a[m-1]`` down to ``a[0]``, the first
+   ``bits[1]`` get length 1, the next ``bits[2]`` length 2, and so on up to ``Lmax``, so that
+   the least frequent symbols get the longest lengths. Symbols not taken have length 0.
+6. **Codes.** Canonical codes from the lengths (Deflate specification, section 3.2.2).
+
+A dynamic block is sent as (Deflate specification, section 3.2.7):
+
+* the 3-bit block header (``BFINAL``, ``BTYPE = 10``);
+* ``HLIT = nlit - 257`` and ``HDIST = ndist - 1``, where ``nlit`` is one more than the highest
+  literal/length symbol of non-zero length (at least 257, as symbol 256 always has a length)
+  and ``ndist`` one more than the highest distance symbol of non-zero length (at least 2, by
+  step 1);
+* the code lengths ``len_lit[0 .. nlit-1]`` followed by ``len_dist[0 .. ndist-1]`` as one
+  sequence, run-length coded as below (repeats may cross from the literal/length lengths into
+  the distance lengths);
+* the code-length code is ``build(fcl, 19, 7)``, where ``fcl[s]`` counts the uses of symbol
+  ``s`` (0 to 18) in the run-length coding;
+* ``HCLEN = ncl - 4``, where ``ncl`` is the number of code-length code lengths sent in the order
+  16, 17, 18, 0, 8, 7, 9, 6, 10, 5, 11, 4, 12, 3, 13, 2, 14, 1, 15 after the trailing zero
+  lengths of that order are dropped, and at least 4; then the ``ncl`` lengths, 3 bits each;
+* the run-length symbols, each as its code-length code followed by its extra bits (2 bits for
+  16, 3 for 17, 7 for 18);
+* the block's tokens and the end-of-block code with the literal/length and distance codes.
+
+Run-length coding of the length sequence: the sequence is cut into maximal runs of equal
+values. A run of ``r`` zeros becomes symbol 18 (``11 <= k <= 138`` zeros, extra ``k - 11``) as
+long as at least 11 zeros remain, taking ``k = min(remaining, 138)`` each time; then symbol 17
+(3 to 10 zeros, extra ``k - 3``) if at least 3 remain; then each remaining zero as symbol 0.
+A run of ``r`` copies of a non-zero length ``v`` becomes ``v`` once; then symbol 16 (3 to 6
+repeats of the previous length, extra ``k - 3``) as long as at least 3 copies remain, taking
+``k = min(remaining, 6)`` each time; then each remaining copy as ``v``.
+
+Block cost and the auto choice
+------------------------------
+
+For a token block whose tokens cover ``B`` source bytes and that starts at output bit
+position ``p`` (counted from the start of the segment's output, which is byte aligned), with
+``X`` the extra bits of its tokens (``sum flit[s] * extra_len(s) + sum fdist[s] *
+extra_dist(s)``, Deflate specification, section 3.2.5):
+
+* stored: pieces of ``min(65535, remaining)`` bytes, at least one piece (``B = 0`` is one
+  empty piece). The first piece costs ``3 + pad + 32 + 8 * b`` bits with ``pad = (5 - p) mod 8``
+  (the bits from ``p + 3`` up to the byte boundary); every further piece starts aligned and
+  costs ``3 + 5 + 32 + 8 * b``;
+* fixed: ``3 + sum flit[s] * fixed_lit_len(s) + sum fdist[s] * 5 + X``
+  (Deflate specification, section 3.2.6);
+* dynamic: ``3 + 5 + 5 + 4 + 3 * ncl + sum over the run-length symbols of (code-length code
+  length + extra bits) + sum flit[s] * len_lit[s] + sum fdist[s] * len_dist[s] + X``.
+
+Under ``huff = auto`` a block is coded stored when the stored cost is at most both others;
+otherwise fixed when the fixed cost is at most the dynamic cost; otherwise dynamic. A block
+coded stored under ``auto`` carries the block's ``B`` source bytes in its pieces, with
+``BFINAL = 1`` only on the last piece of the stream's last block. The next block starts at
+``p`` plus the chosen cost; ``p`` restarts at 0 at every segment (its header, if any, and the
+previous segment's closing empty stored block are whole bytes).
 
 Framing
 -------

@@ -5,6 +5,8 @@ rtl/inflate/amp_inf_pkg.sv
 rtl/if/amp_axi_rd_if.sv
 rtl/if/amp_axi_wr_if.sv
 rtl/if/amp_csr_if.sv
+rtl/if/amp_hist_if.sv
+rtl/if/amp_htab_if.sv
 rtl/if/amp_job_if.sv
 rtl/if/amp_rd_if.sv
 rtl/if/amp_seg_if.sv

@@ -72,6 +72,12 @@ package amp_cfg_pkg;
     return (cfg == ConfigBringup) ? 4096 : 16384;
   endfunction
 
+  // Histogram bins a beat from a token buffer to the Huffman table builder, and code-table
+  // entries a beat back to the encoder.
+  function automatic int unsigned hist_bins_per_beat(int unsigned cfg);
+    return config_valid(cfg) ? 8 : 0;
+  endfunction
+
   function automatic int unsigned max_rd_outstanding(int unsigned cfg);
     return (cfg == ConfigBringup) ? 8 : 64;
   endfunction

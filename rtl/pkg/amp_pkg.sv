@@ -197,6 +197,28 @@ package amp_pkg;
   localparam int unsigned TokW = $bits(amp_tok_t);
 
   // ---------------------------------------------------------------------------------------------
+  // Block histograms and dynamic code tables (doc/compressed_output.rst, "Dynamic codes").
+  // Bin b of a histogram read-out is literal/length symbol b for b < 286 and distance symbol
+  // b - 286 for 286 <= b < 316; code-table entries are numbered the same way.
+  // ---------------------------------------------------------------------------------------------
+  localparam int unsigned LitLenSyms = 286;
+  localparam int unsigned DistSyms = 30;
+  localparam int unsigned HistBins = LitLenSyms + DistSyms;
+  localparam int unsigned HistBinW = $clog2(HistBins);
+  localparam int unsigned HistFreqW = 15;  // up to 16,384 tokens and the end-of-block code
+  localparam int unsigned HuffCodeW = 15;  // longest literal/length or distance code
+  localparam int unsigned HuffLenW = 4;
+  localparam int unsigned BlockCostW = 32;  // block cost in bits
+  localparam int unsigned BlockBytesW = 32;  // source bytes covered by a token block
+
+  // Beat kinds of a code-table result (amp_htab_if).
+  typedef enum logic [1:0] {
+    HtabInfo = 2'd0,  // the block's coding and cost; the result's first beat
+    HtabCode = 2'd1,  // code-table entries, dynamic coding only
+    HtabHdr  = 2'd2   // dynamic header bits after BTYPE, dynamic coding only
+  } amp_htab_kind_e;
+
+  // ---------------------------------------------------------------------------------------------
   // AXI response codes
   // ---------------------------------------------------------------------------------------------
   typedef enum logic [1:0] {
