@@ -2,7 +2,8 @@
 
 The model is the executable form of doc/compressed_output.rst and doc/descriptors.rst:
 descriptors and completion records (records), segment split (segment), match search and
-selection (tokenizer), block encoding and framing (deflate_enc), compress jobs (compress),
+selection (tokenizer), block encoding and framing (deflate_enc), dynamic codes, block costs,
+the auto choice and the table builder's result beats (huffman), compress jobs (compress),
 inflate with error codes and bit offsets (inflate), checksums (checksum).
 """
 

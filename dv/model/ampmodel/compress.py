@@ -1,7 +1,7 @@
 """Compress job: descriptor and source bytes to output bytes, completion fields and
 statistics (doc/compressed_output.rst, doc/descriptors.rst)."""
 
-from . import deflate_enc
+from . import deflate_enc, huffman
 from .bitwriter import BitWriter
 from .checksum import adler32, checksum_for_format, crc32
 from .config import get_config
@@ -9,8 +9,6 @@ from .records import CMPL_FLAG_VALID, CmplStatus, ErrCode, Format, Huff, Opcode,
 from .records import validate_desc
 from .segment import split_segments
 from .tokenizer import tokenize_segment
-
-DYNAMIC_MSG = "dynamic table builder not specified yet"
 
 
 def completion(desc: dict, err_code: int = 0, consumed: int = 0, produced: int = 0,
@@ -53,8 +51,6 @@ def compress(desc_fields: dict, data: bytes, config="server", queue: int = 0):
     fmt = desc["format"]
     level = desc["level"]
     huff = desc["huff"]
-    if huff in (Huff.DYNAMIC, Huff.AUTO):
-        raise NotImplementedError(DYNAMIC_MSG)
 
     segments = split_segments(len(data), desc["lanes"], desc["prime_len"], cfg)
     bw = BitWriter()
@@ -74,8 +70,14 @@ def compress(desc_fields: dict, data: bytes, config="server", queue: int = 0):
             buf = data[seg.start - seg.prime:seg.start + seg.size]
             tok_len, tok_val, tstats = tokenize_segment(buf, seg.prime, level, cfg)
             entry.update(tstats)
-            entry["blocks"] = deflate_enc.encode_fixed_segment(bw, tok_len, tok_val, cfg.TB,
-                                                               last)
+            if huff == Huff.FIXED:
+                entry["blocks"] = deflate_enc.encode_fixed_segment(bw, tok_len, tok_val, cfg.TB,
+                                                                   last)
+            else:
+                plans = huffman.encode_huffman_segment(bw, own, tok_len, tok_val, cfg.TB, last,
+                                                       int(huff))
+                entry["blocks"] = len(plans)
+                entry["block_plans"] = plans
         entry["out_bytes"] = (bw.bit_length - start_bits) // 8
         seg_stats.append(entry)
     if fmt == Format.ZLIB:

@@ -147,12 +147,12 @@ def test_output_overflow():
     assert cmpl["err_code"] == 0 and out == full
 
 
-def test_descriptor_error_and_dynamic():
+def test_descriptor_error():
     out, cmpl, _ = run(b"abc", lanes=5)
     assert out == b"" and cmpl["err_code"] == ErrCode.BAD_LANES and cmpl["status"] == 1
     for huff in (2, 3):
-        with pytest.raises(NotImplementedError, match="dynamic table builder not specified"):
-            run(b"abc", huff=huff)
+        out, cmpl, _ = run(b"abc", huff=huff, lanes=5)
+        assert out == b"" and cmpl["err_code"] == ErrCode.BAD_LANES
 
 
 def test_match_258_at_32768_into_primed_history():
