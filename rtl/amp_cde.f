@@ -27,6 +27,7 @@ rtl/common/amp_arb_rr.sv
 rtl/common/amp_arb_wrr.sv
 rtl/common/amp_credit_cnt.sv
 rtl/common/amp_clk_gate.sv
+rtl/huff/amp_huff_builder.sv
 rtl/cmp/amp_cmp_path.sv
 rtl/copy/amp_copy_engine.sv
 rtl/copy/amp_copy_pack.sv
@@ -83,3 +84,4 @@ rtl/qm/amp_qm_flat.sv
 rtl/rdma/amp_rdma_flat.sv
 rtl/wdma/amp_wdma_flat.sv
 rtl/lane/amp_match_lane_flat.sv
+rtl/huff/amp_huff_builder_flat.sv
