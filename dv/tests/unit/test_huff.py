@@ -15,12 +15,19 @@ MODULES = ("hb_test_random", "hb_test_corner", "hb_test_auto", "hb_test_latency"
 SEEDS = {0: 21, 1: 22}
 
 
+def huff_sources(folder):
+    """The builder's files: packages first, the unit-synthesis wrapper left out."""
+    files = sorted(folder.glob("*.sv"))
+    pkgs = [f for f in files if f.name.endswith("_pkg.sv")]
+    return pkgs + [f for f in files if f not in pkgs and not f.name.endswith("_flat.sv")]
+
+
 def sources():
     r = unit_sim.REPO
     return ([r / "rtl/pkg/amp_cfg_pkg.sv", r / "rtl/pkg/amp_pkg.sv"]
             + [r / f"rtl/if/{n}.sv" for n in ("amp_hist_if", "amp_htab_if")]
             + unit_sim.file_list("rtl/common/amp_common.f")
-            + sorted((r / "rtl/huff").glob("*.sv"))
+            + huff_sources(r / "rtl/huff")
             + unit_sim.file_list("dv/assertions/amp_common_chk.f")
             + unit_sim.unit_checkers(("amp_huff",))
             + [BENCH_DIR / f"{TOP}.sv"])

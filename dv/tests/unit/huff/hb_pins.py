@@ -22,27 +22,30 @@ class HbPins:
         self.state = {name: [0] * lanes for name in
                       ("valid", "freq", "last", "mode", "first", "bytes", "ready")}
 
-    def set(self, lane, **values):
-        for name, value in values.items():
-            self.state[name][lane] = value
-        self.flush()
+    SIGNALS = {"valid": ("hist_valid_i", 1), "freq": ("hist_freq_i", None),
+               "last": ("hist_last_i", 1), "mode": ("hist_mode_i", 8),
+               "first": ("hist_blk_first_i", 1), "bytes": ("hist_blk_bytes_i", BYTES_W),
+               "ready": ("htab_ready_i", 1)}
 
-    def _pack(self, name, width):
+    def set(self, lane, **values):
+        """Set lane ``lane``'s inputs; only the vectors whose value changes are written."""
+        for name, value in values.items():
+            if self.state[name][lane] != value:
+                self.state[name][lane] = value
+                self._write(name)
+
+    def _write(self, name):
+        signal, width = self.SIGNALS[name]
+        width = width or self.k * FREQ_W
         word = 0
         for lane, value in enumerate(self.state[name]):
             word |= (value & ((1 << width) - 1)) << (lane * width)
-        return word
+        getattr(self.dut, signal).value = word
 
     def flush(self):
-        dut = self.dut
-        k = self.k
-        dut.hist_valid_i.value = self._pack("valid", 1)
-        dut.hist_freq_i.value = self._pack("freq", k * FREQ_W)
-        dut.hist_last_i.value = self._pack("last", 1)
-        dut.hist_mode_i.value = self._pack("mode", 8)
-        dut.hist_blk_first_i.value = self._pack("first", 1)
-        dut.hist_blk_bytes_i.value = self._pack("bytes", BYTES_W)
-        dut.htab_ready_i.value = self._pack("ready", 1)
+        """Write every input vector (after reset of the simulation's random state)."""
+        for name in self.SIGNALS:
+            self._write(name)
 
     def freq_word(self, freqs, beat):
         """The packed ``freq`` of beat ``beat`` of a histogram (bins past 315 zero)."""

@@ -13,8 +13,11 @@ class HbCornerTest(HbBaseTest):
     29, no distance code, all 286 and 30 bins equal, Fibonacci frequencies that need the
     15-bit limit, histograms whose code-length code needs the 7-bit limit, and a random
     complete code; each under dynamic and auto, spread over the lanes, which all run at once,
-    with htab.ready low in 20% of cycles. Afterwards the run must have seen a 15-bit and a
-    7-bit limit step (from the model's plans of the requests sent)."""
+    with htab.ready low in 20% of cycles. Afterwards the run must have seen a 7-bit limit step
+    and, in the server configuration, a 15-bit one (from the model's plans of the requests
+    sent). A tree deeper than 15 needs at least F(19) - 1 = 4180 symbols (Fibonacci weights
+    are the lightest that make a chain), more than a bring-up block of 4096 tokens and the
+    end-of-block code holds, so bring-up blocks never need the 15-bit limit."""
 
     htab_stall = 0.2
 
@@ -33,7 +36,8 @@ class HbCornerTest(HbBaseTest):
         recs = self.env.scoreboard.records
         plans = [plan for _, plan, _ in recs]
         problems = []
-        if not any(p.codes.lit.limit_steps for p in plans if p.choice == 2):
+        need_15 = self.cfg.TB + 1 >= 4180
+        if need_15 and not any(p.codes.lit.limit_steps for p in plans if p.choice == 2):
             problems.append("no dynamic result needed the 15-bit limit")
         if not any(p.codes.cl.limit_steps for p in plans if p.choice == 2):
             problems.append("no dynamic result needed the 7-bit limit")

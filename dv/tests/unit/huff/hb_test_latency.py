@@ -73,6 +73,8 @@ class HbLatencyTest(HbBaseTest):
             raise AssertionError("busy_o still high 8 cycles after the last result")
 
     def final_checks(self):
+        if self.env.scoreboard.errors:
+            return ["figures not written: the results differ from the model's"]
         recs = {id(item): act for item, _, act in self.env.scoreboard.records}
         name = self.cfg.name
         lat = []
