@@ -498,3 +498,26 @@ def test_htab_lane_bit_position():
         p += plan.cost
     _, plan = lane.request(hist0, huffman.AUTO, True, 3)
     assert plan.p == 0
+
+
+def test_job_without_matches():
+    # 256 distinct bytes once each: no match, so the distance code is the padding (symbols 0
+    # and 1, length 1 each, ndist = 2); the stream inflates.
+    data = bytes(range(256))
+    for huff in (2, 3):
+        out, _, stats = run(data, huff=huff)
+        assert zlib.decompress(out, -15) == data
+    tok_len, tok_val, _ = __import__("ampmodel.tokenizer").tokenizer.tokenize_segment(
+        data, 0, 0, "server")
+    assert not any(tok_len)
+    flit, fdist = huffman.block_histograms(tok_len, tok_val)
+    codes = huffman.dynamic_codes(flit, fdist)
+    assert codes.dist.taken == [0, 1] and codes.ndist == 2
+
+
+def test_htab_beats_not_dynamic():
+    # A fixed or stored choice is the HtabInfo beat alone, with last.
+    lane = huffman.HtabLaneModel(8)
+    beats, plan = lane.request(huff_hists.one_literal(200, 2), huffman.AUTO, True, 2)
+    assert plan.choice == huffman.FIXED and beats == [
+        {"kind": 0, "choice": 1, "cost": 3 + 2 * 9 + 7, "last": 1}]
