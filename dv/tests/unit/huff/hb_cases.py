@@ -6,11 +6,14 @@ inputs are picked by asking the reference model; the expected beats still come f
 model's HtabLaneModel in the scoreboard, and the property is checked again after the run.
 """
 
+import random
+
 import huff_hists as hh
 from ampmodel import huffman
 
 DYN = huffman.DYNAMIC
 AUTO = huffman.AUTO
+TIE_SEARCH_SEED = 151
 
 
 def literal_hist(rng, count, alphabet=256, base=0):
@@ -77,12 +80,15 @@ def stored_at_each_p(rng, tb):
 
 def ties(rng, tb):
     """Literal blocks whose costs tie (stored = fixed, stored = dynamic, fixed = dynamic, all
-    three) at some p, each after a prefix block that brings the lane to that p."""
+    three) at some p, each after a prefix block that brings the lane to that p. The search
+    runs on its own generator, seeded where it finds all four ties within 300 blocks (a tie
+    of fixed and dynamic is rare: about one block in 10,000 from other seeds)."""
     found = {}
+    search = random.Random(TIE_SEARCH_SEED)
     while len(found) < 4:
-        n = rng.randrange(1, 200)
-        alpha = rng.randrange(2, 257)
-        hist = literal_hist(rng, n, alpha, 256 - alpha)
+        n = search.randrange(1, 200)
+        alpha = search.randrange(2, 257)
+        hist = literal_hist(search, n, alpha, 256 - alpha)
         fc = huffman.fixed_cost(hist[:286], hist[286:])
         dc = huffman.dynamic_cost(hist[:286], hist[286:])
         for p in range(8):
