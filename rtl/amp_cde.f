@@ -27,6 +27,16 @@ rtl/common/amp_arb_rr.sv
 rtl/common/amp_arb_wrr.sv
 rtl/common/amp_credit_cnt.sv
 rtl/common/amp_clk_gate.sv
+rtl/huff/amp_huff_pkg.sv
+rtl/huff/amp_huff_sort.sv
+rtl/huff/amp_huff_tree.sv
+rtl/huff/amp_huff_limit.sv
+rtl/huff/amp_huff_readout.sv
+rtl/huff/amp_huff_lengths.sv
+rtl/huff/amp_huff_rle.sv
+rtl/huff/amp_huff_clbuild.sv
+rtl/huff/amp_huff_codes.sv
+rtl/huff/amp_huff_out.sv
 rtl/huff/amp_huff_builder.sv
 rtl/cmp/amp_cmp_path.sv
 rtl/copy/amp_copy_engine.sv

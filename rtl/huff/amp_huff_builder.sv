@@ -2,11 +2,20 @@
 // Function: for each block histogram from a lane's token buffer, builds the dynamic
 //   literal/length, distance and code-length codes, the exact stored, fixed and dynamic block
 //   costs, the coding (dynamic, or the cheapest under huff = auto) and, for a dynamic block,
-//   the code table and the header bits after BTYPE (doc/compressed_output.rst).
-// Port skeleton: the stages are not yet connected; no histogram is accepted.
-// Latency: see doc/units/huffman_builder.rst.
+//   the code table and the header bits after BTYPE (doc/compressed_output.rst, "Dynamic
+//   codes" and "Block cost and the auto choice"). Five stages, each serving one request while
+//   the others serve others: S1 arbiter, read-out and insertion sorter (amp_huff_readout,
+//   amp_huff_sort); S2 tree and level counts (amp_huff_tree); S3 length limit and lengths
+//   (amp_huff_lengths); S4 code table, run-length coding, code-length code and costs
+//   (amp_huff_codes); S5 result beats (amp_huff_out). Between stages, request records wait
+//   in two-entry FIFOs and per-symbol data in two-slot buffers; a stage starts a request only
+//   when the next buffer has a free slot. Requests pass every stage in arrival order, so each
+//   lane's results leave in the order of its histograms.
+// Latency and throughput: doc/units/huffman_builder.rst.
 // Handshakes: amp_hist_if and amp_htab_if, AXI-style valid/ready.
-module amp_huff_builder #(
+module amp_huff_builder
+  import amp_huff_pkg::*;
+#(
     parameter  int unsigned Config   = amp_cfg_pkg::ConfigServer,
     localparam int unsigned NumLanes = amp_cfg_pkg::num_cmp_lanes(Config),
     localparam int unsigned K        = amp_cfg_pkg::hist_bins_per_beat(Config)
@@ -22,26 +31,545 @@ module amp_huff_builder #(
     output logic           busy_o
 );
 
+  localparam int unsigned NumWords = (NumBins + K - 1) / K;
+  localparam int unsigned WordW = $clog2(NumWords);
+  localparam int unsigned EntryW = CodeW + LenW;
+  localparam int unsigned SlAddrW = $clog2(2 * NumBins);
+  localparam int unsigned CodeAddrW = $clog2(2 * NumWords);
+  localparam int unsigned RleAddrW = $clog2(2 * MaxRle);
+  localparam int unsigned KeyW = 1 + FreqW + BinW;
+
   if (!amp_cfg_pkg::config_valid(Config)) begin : gen_check_config
     $fatal(1, "amp_huff_builder: unknown Config %0d", Config);
   end
-
-  for (genvar l = 0; l < NumLanes; l++) begin : gen_lane
-    logic unused_hist;
-    assign hist[l].ready = 1'b0;
-    assign unused_hist = ^{clk_i, rst_ni, hist[l].valid, hist[l].freq, hist[l].last, hist[l].mode,
-                           hist[l].blk_first, hist[l].blk_bytes, htab[l].ready};
-    assign htab[l].valid = 1'b0;
-    assign htab[l].kind = amp_pkg::HtabInfo;
-    assign htab[l].choice = amp_pkg::HuffDynamic;
-    assign htab[l].cost = '0;
-    assign htab[l].code_rev = '0;
-    assign htab[l].code_len = '0;
-    assign htab[l].hdr_bits = '0;
-    assign htab[l].hdr_nbits = '0;
-    assign htab[l].last = 1'b0;
+  if (NumLanes > (1 << LaneW)) begin : gen_check_lanes
+    $fatal(1, "amp_huff_builder: at most %0d lanes", 1 << LaneW);
   end
 
-  assign busy_o = 1'b0;
+  // ---------------------------------------------------------------------------------------
+  // Lane interfaces as arrays
+  // ---------------------------------------------------------------------------------------
+  logic                    [NumLanes-1:0]                        hist_valid;
+  logic                    [NumLanes-1:0]                        hist_ready;
+  logic                    [NumLanes-1:0][     K-1:0][FreqW-1:0] hist_freq;
+  logic                    [NumLanes-1:0]                        hist_last;
+  amp_pkg::amp_huff_e      [NumLanes-1:0]                        hist_mode;
+  logic                    [NumLanes-1:0]                        hist_blk_first;
+  logic                    [NumLanes-1:0][BytesW-1:0]            hist_blk_bytes;
+  logic                    [NumLanes-1:0]                        htab_ready;
+
+  logic                                                          out_valid;
+  logic                                                          out_ready;
+  logic                    [   LaneW-1:0]                        out_lane;
+  amp_pkg::amp_htab_kind_e                                       out_kind;
+  amp_pkg::amp_huff_e                                            out_choice;
+  logic                    [   CostW-1:0]                        out_cost;
+  logic                    [       K-1:0][ CodeW-1:0]            out_code_rev;
+  logic                    [       K-1:0][  LenW-1:0]            out_code_len;
+  logic                    [        31:0]                        out_hdr_bits;
+  logic                    [         5:0]                        out_hdr_nbits;
+  logic                                                          out_last;
+
+  for (genvar l = 0; l < NumLanes; l++) begin : gen_lane
+    assign hist_valid[l]     = hist[l].valid;
+    assign hist[l].ready     = hist_ready[l];
+    assign hist_freq[l]      = hist[l].freq;
+    assign hist_last[l]      = hist[l].last;
+    assign hist_mode[l]      = hist[l].mode;
+    assign hist_blk_first[l] = hist[l].blk_first;
+    assign hist_blk_bytes[l] = hist[l].blk_bytes;
+
+    // Every lane sees the head beat; only the request's lane sees it valid.
+    assign htab[l].valid     = out_valid && (out_lane == LaneW'(l));
+    assign htab_ready[l]     = htab[l].ready;
+    assign htab[l].kind      = out_kind;
+    assign htab[l].choice    = out_choice;
+    assign htab[l].cost      = out_cost;
+    assign htab[l].code_rev  = out_code_rev;
+    assign htab[l].code_len  = out_code_len;
+    assign htab[l].hdr_bits  = out_hdr_bits;
+    assign htab[l].hdr_nbits = out_hdr_nbits;
+    assign htab[l].last      = out_last;
+  end
+
+  assign out_ready = htab_ready[out_lane[((NumLanes>1)?$clog2(NumLanes) : 1)-1:0]];
+
+  // ---------------------------------------------------------------------------------------
+  // S1: read-out and sorter
+  // ---------------------------------------------------------------------------------------
+  logic                      key_valid;
+  logic                      key_ready;
+  logic                      key_close;
+  logic          [FreqW-1:0] key_freq;
+  logic          [ BinW-1:0] key_sym;
+  logic                      ks_valid;
+  logic                      ks_ready;
+  logic          [ KeyW-1:0] ks_data;
+  logic                      s1_req_valid;
+  logic                      s1_req_ready;
+  amp_huff_req_t             s1_req;
+  logic                      readout_busy;
+  logic                      leaf_valid;
+  logic                      leaf_ready;
+  logic          [FreqW-1:0] leaf_freq;
+  logic          [ BinW-1:0] leaf_sym;
+  logic                      leaf_last;
+  logic                      sort_busy;
+  logic                      m1_valid;
+  logic                      m1_ready;
+  amp_huff_req_t             m1_req;
+  logic          [      1:0] m1_level;
+
+  amp_huff_readout #(
+      .NumLanes(NumLanes),
+      .K       (K)
+  ) u_readout (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .hist_valid_i    (hist_valid),
+      .hist_ready_o    (hist_ready),
+      .hist_freq_i     (hist_freq),
+      .hist_last_i     (hist_last),
+      .hist_mode_i     (hist_mode),
+      .hist_blk_first_i(hist_blk_first),
+      .hist_blk_bytes_i(hist_blk_bytes),
+      .key_valid_o     (key_valid),
+      .key_ready_i     (key_ready),
+      .key_close_o     (key_close),
+      .key_freq_o      (key_freq),
+      .key_sym_o       (key_sym),
+      .req_valid_o     (s1_req_valid),
+      .req_ready_i     (s1_req_ready),
+      .req_o           (s1_req),
+      .busy_o          (readout_busy)
+  );
+
+  // The key is registered before its broadcast to the sorter cells.
+  amp_reg_slice #(
+      .Width(KeyW)
+  ) u_key_slice (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (key_valid),
+      .in_ready_o (key_ready),
+      .in_data_i  ({key_close, key_freq, key_sym}),
+      .out_valid_o(ks_valid),
+      .out_ready_i(ks_ready),
+      .out_data_o (ks_data)
+  );
+
+  amp_huff_sort #(
+      .Cells(NumBins),
+      .FreqW(FreqW),
+      .SymW (BinW)
+  ) u_sort (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (ks_valid),
+      .in_ready_o (ks_ready),
+      .in_close_i (ks_data[KeyW-1]),
+      .in_freq_i  (ks_data[KeyW-2:BinW]),
+      .in_sym_i   (ks_data[BinW-1:0]),
+      .out_valid_o(leaf_valid),
+      .out_ready_i(leaf_ready),
+      .out_freq_o (leaf_freq),
+      .out_sym_o  (leaf_sym),
+      .out_last_o (leaf_last),
+      .busy_o     (sort_busy)
+  );
+
+  amp_fifo_sync #(
+      .Width($bits(amp_huff_req_t)),
+      .Depth(2)
+  ) u_m1 (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .wr_valid_i(s1_req_valid),
+      .wr_ready_o(s1_req_ready),
+      .wr_data_i (s1_req),
+      .rd_valid_o(m1_valid),
+      .rd_ready_i(m1_ready),
+      .rd_data_o (m1_req),
+      .level_o   (m1_level)
+  );
+
+  // ---------------------------------------------------------------------------------------
+  // S2: trees of the two codes, sorted leaves into the leaf RAM
+  // ---------------------------------------------------------------------------------------
+  typedef struct packed {
+    amp_huff_req_t req;
+    amp_huff_bits_t bits_lit;
+    amp_huff_bits_t bits_dist;
+    logic [CountW-1:0] m_lit;
+    logic [CountW-1:0] m_dist;
+  } m2_t;
+
+  logic                         tree_leaf_valid;
+  logic                         tree_leaf_ready;
+  logic                         sl_wr;
+  logic           [ CountW-1:0] sl_wr_idx;
+  logic           [  FreqW-1:0] sl_wr_freq;
+  logic           [   BinW-1:0] sl_wr_sym;
+  logic                         tree_res_valid;
+  logic                         tree_res_ready;
+  amp_huff_bits_t               tree_bits;
+  logic           [ CountW-1:0] tree_leaves;
+  logic                         tree_busy;
+  logic                         s2_code_q;  // tree in progress: 0 literal/length, 1 distance
+  logic                         s2_slot_q;
+  amp_huff_bits_t               s2_bits_lit_q;
+  logic           [ CountW-1:0] s2_m_lit_q;
+  logic                         m2_wr_valid;
+  logic                         m2_wr_ready;
+  m2_t                          m2_wr_data;
+  logic                         m2_valid;
+  logic                         m2_ready;
+  m2_t                          m2_data;
+  logic           [        1:0] m2_level;
+  logic           [SlAddrW-1:0] sl_wr_addr;
+
+  // A request's leaves enter only while its leaf-RAM slot is free (the stage two back done).
+  assign tree_leaf_valid = leaf_valid && (m2_level != 2'd2);
+  assign leaf_ready      = tree_leaf_ready && (m2_level != 2'd2);
+
+  amp_huff_tree #(
+      .MaxLeaves(LitBins),
+      .FreqW    (FreqW),
+      .SymW     (BinW),
+      .WeightW  (FreqW + 1),
+      .NumDepths(NumDepths),
+      .CountW   (CountW)
+  ) u_tree (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .leaf_valid_i(tree_leaf_valid),
+      .leaf_ready_o(tree_leaf_ready),
+      .leaf_freq_i (leaf_freq),
+      .leaf_sym_i  (leaf_sym),
+      .leaf_last_i (leaf_last),
+      .sl_valid_o  (sl_wr),
+      .sl_idx_o    (sl_wr_idx),
+      .sl_freq_o   (sl_wr_freq),
+      .sl_sym_o    (sl_wr_sym),
+      .res_valid_o (tree_res_valid),
+      .res_ready_i (tree_res_ready),
+      .res_bits_o  (tree_bits),
+      .res_leaves_o(tree_leaves),
+      .busy_o      (tree_busy)
+  );
+
+  // The literal/length result is held; the distance result completes the record.
+  always_comb begin
+    tree_res_ready       = !s2_code_q || (m1_valid && m2_wr_ready);
+    m2_wr_valid          = tree_res_valid && s2_code_q && m1_valid;
+    m1_ready             = m2_wr_valid && m2_wr_ready;
+    m2_wr_data.req       = m1_req;
+    m2_wr_data.bits_lit  = s2_bits_lit_q;
+    m2_wr_data.bits_dist = tree_bits;
+    m2_wr_data.m_lit     = s2_m_lit_q;
+    m2_wr_data.m_dist    = tree_leaves;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      s2_code_q <= 1'b0;
+      s2_slot_q <= 1'b0;
+    end else if (tree_res_valid && tree_res_ready) begin
+      s2_code_q <= !s2_code_q;
+      if (s2_code_q) s2_slot_q <= !s2_slot_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (tree_res_valid && !s2_code_q) begin
+      s2_bits_lit_q <= tree_bits;
+      s2_m_lit_q    <= tree_leaves;
+    end
+  end
+
+  amp_fifo_sync #(
+      .Width($bits(m2_t)),
+      .Depth(2)
+  ) u_m2 (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .wr_valid_i(m2_wr_valid),
+      .wr_ready_o(m2_wr_ready),
+      .wr_data_i (m2_wr_data),
+      .rd_valid_o(m2_valid),
+      .rd_ready_i(m2_ready),
+      .rd_data_o (m2_data),
+      .level_o   (m2_level)
+  );
+
+  // Sorted-leaf RAM: two request slots, each with the literal/length leaves at 0 and the
+  // distance leaves at 286.
+  function automatic logic [SlAddrW-1:0] sl_addr(input logic slot, input logic is_dist,
+                                                 input logic [CountW-1:0] idx);
+    return (slot ? SlAddrW'(NumBins) : '0) + (is_dist ? SlAddrW'(LitBins) : '0) + SlAddrW'(idx);
+  endfunction
+
+  logic                  sl_rd_en;
+  logic                  sl_rd_dist;
+  logic [    CountW-1:0] sl_rd_idx;
+  logic [FreqW+BinW-1:0] sl_rd_data;
+  logic                  s3_slot_q;
+
+  assign sl_wr_addr = sl_addr(s2_slot_q, s2_code_q, sl_wr_idx);
+
+  amp_ram_2p #(
+      .Words(2 * NumBins),
+      .DataW(FreqW + BinW)
+  ) u_sl_ram (
+      .clk_i    (clk_i),
+      .rd_en_i  (sl_rd_en),
+      .rd_addr_i(sl_addr(s3_slot_q, sl_rd_dist, sl_rd_idx)),
+      .rd_data_o(sl_rd_data),
+      .wr_en_i  (sl_wr),
+      .wr_addr_i(sl_wr_addr),
+      .wr_data_i({sl_wr_freq, sl_wr_sym})
+  );
+
+  // ---------------------------------------------------------------------------------------
+  // S3: length limit and lengths into the length buffer
+  // ---------------------------------------------------------------------------------------
+  typedef struct packed {
+    amp_huff_req_t req;
+    logic [CostW-1:0] data_cost;
+    logic [1:0][MaxLen:1][CodeW-1:0] next_code;
+  } m3_t;
+
+  logic            s3_in_valid;
+  logic            s3_in_ready;
+  logic            len_we;
+  logic [BinW-1:0] len_bin;
+  logic [LenW-1:0] len_val;
+  logic            s3_out_valid;
+  logic            s3_out_ready;
+  m3_t             s3_out;
+  logic            s3_busy;
+  logic            m3_valid;
+  logic            m3_ready;
+  m3_t             m3_data;
+  logic [     1:0] m3_level;
+
+  // A request starts only while its length-buffer slot is free.
+  assign s3_in_valid = m2_valid && (m3_level != 2'd2);
+  assign m2_ready    = s3_in_ready;
+
+  amp_huff_lengths u_lengths (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .in_valid_i     (s3_in_valid),
+      .in_ready_o     (s3_in_ready),
+      .in_req_i       (m2_data.req),
+      .in_bits_lit_i  (m2_data.bits_lit),
+      .in_bits_dist_i (m2_data.bits_dist),
+      .in_m_lit_i     (m2_data.m_lit),
+      .in_m_dist_i    (m2_data.m_dist),
+      .sl_rd_en_o     (sl_rd_en),
+      .sl_rd_dist_o   (sl_rd_dist),
+      .sl_rd_idx_o    (sl_rd_idx),
+      .sl_rd_sym_i    (sl_rd_data[BinW-1:0]),
+      .sl_rd_freq_i   (sl_rd_data[FreqW+BinW-1:BinW]),
+      .len_we_o       (len_we),
+      .len_bin_o      (len_bin),
+      .len_val_o      (len_val),
+      .out_valid_o    (s3_out_valid),
+      .out_ready_i    (s3_out_ready),
+      .out_req_o      (s3_out.req),
+      .out_data_cost_o(s3_out.data_cost),
+      .out_next_code_o(s3_out.next_code),
+      .busy_o         (s3_busy)
+  );
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) s3_slot_q <= 1'b0;
+    else if (s3_out_valid && s3_out_ready) s3_slot_q <= !s3_slot_q;
+  end
+
+  amp_fifo_sync #(
+      .Width($bits(m3_t)),
+      .Depth(2)
+  ) u_m3 (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .wr_valid_i(s3_out_valid),
+      .wr_ready_o(s3_out_ready),
+      .wr_data_i (s3_out),
+      .rd_valid_o(m3_valid),
+      .rd_ready_i(m3_ready),
+      .rd_data_o (m3_data),
+      .level_o   (m3_level)
+  );
+
+  // Length buffer: two slots of NumWords words of K lengths (flops). A slot is cleared when
+  // the code stage releases it, so lengths of symbols not taken read as zero.
+  logic [      1:0][NumWords-1:0][K-1:0][LenW-1:0] len_buf_q;
+  logic                                            s4_slot_q;
+  logic [WordW-1:0]                                len_rd_word;
+  logic [    K-1:0][    LenW-1:0]                  len_rd_data;
+  logic                                            s4_release;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      len_buf_q <= '0;
+    end else begin
+      if (s4_release) len_buf_q[s4_slot_q] <= '0;
+      if (len_we)
+        len_buf_q[s3_slot_q][len_bin[BinW-1:$clog2(K)]][len_bin[$clog2(K)-1:0]] <= len_val;
+    end
+  end
+
+  assign len_rd_data = (32'(len_rd_word) < NumWords) ? len_buf_q[s4_slot_q][len_rd_word] : '0;
+
+  // ---------------------------------------------------------------------------------------
+  // S4: code table, run-length symbols, code-length code, costs and choice
+  // ---------------------------------------------------------------------------------------
+  logic                                      s4_in_valid;
+  logic                                      s4_in_ready;
+  logic                                      code_we;
+  logic          [    WordW-1:0]             code_wr_word;
+  logic          [        K-1:0][EntryW-1:0] code_wr_data;
+  logic                                      rle_we;
+  logic          [  RleIdxW-1:0]             rle_wr_idx;
+  logic          [   ClSymW-1:0]             rle_wr_sym;
+  logic          [RleExtraW-1:0]             rle_wr_extra;
+  logic                                      s4_out_valid;
+  logic                                      s4_out_ready;
+  amp_huff_res_t                             s4_out;
+  logic                                      s4_busy;
+  logic                                      m4_valid;
+  logic                                      m4_ready;
+  amp_huff_res_t                             m4_data;
+  logic          [          1:0]             m4_level;
+  logic                                      s5_slot_q;
+
+  // A request starts only while its code-RAM and run-length-RAM slots are free.
+  assign s4_in_valid = m3_valid && (m4_level != 2'd2);
+  assign m3_ready    = s4_in_ready;
+  assign s4_release  = s4_in_ready;
+
+  amp_huff_codes #(
+      .NumLanes(NumLanes),
+      .K       (K)
+  ) u_codes (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .in_valid_i    (s4_in_valid),
+      .in_ready_o    (s4_in_ready),
+      .in_req_i      (m3_data.req),
+      .in_data_cost_i(m3_data.data_cost),
+      .in_next_code_i(m3_data.next_code),
+      .len_rd_word_o (len_rd_word),
+      .len_rd_data_i (len_rd_data),
+      .code_we_o     (code_we),
+      .code_addr_o   (code_wr_word),
+      .code_data_o   (code_wr_data),
+      .rle_we_o      (rle_we),
+      .rle_idx_o     (rle_wr_idx),
+      .rle_sym_o     (rle_wr_sym),
+      .rle_extra_o   (rle_wr_extra),
+      .out_valid_o   (s4_out_valid),
+      .out_ready_i   (s4_out_ready),
+      .out_res_o     (s4_out),
+      .busy_o        (s4_busy)
+  );
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) s4_slot_q <= 1'b0;
+    else if (s4_out_valid && s4_out_ready) s4_slot_q <= !s4_slot_q;
+  end
+
+  amp_fifo_sync #(
+      .Width($bits(amp_huff_res_t)),
+      .Depth(2)
+  ) u_m4 (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .wr_valid_i(s4_out_valid),
+      .wr_ready_o(s4_out_ready),
+      .wr_data_i (s4_out),
+      .rd_valid_o(m4_valid),
+      .rd_ready_i(m4_ready),
+      .rd_data_o (m4_data),
+      .level_o   (m4_level)
+  );
+
+  logic                                    code_rd_en;
+  logic [           WordW-1:0]             code_rd_word;
+  logic [               K-1:0][EntryW-1:0] code_rd_data;
+  logic                                    rle_rd_en;
+  logic [         RleIdxW-1:0]             rle_rd_idx;
+  logic [ClSymW+RleExtraW-1:0]             rle_rd_data;
+
+  amp_ram_2p #(
+      .Words(2 * NumWords),
+      .DataW(K * EntryW)
+  ) u_code_ram (
+      .clk_i    (clk_i),
+      .rd_en_i  (code_rd_en),
+      .rd_addr_i((s5_slot_q ? CodeAddrW'(NumWords) : '0) + CodeAddrW'(code_rd_word)),
+      .rd_data_o(code_rd_data),
+      .wr_en_i  (code_we),
+      .wr_addr_i((s4_slot_q ? CodeAddrW'(NumWords) : '0) + CodeAddrW'(code_wr_word)),
+      .wr_data_i(code_wr_data)
+  );
+
+  amp_ram_2p #(
+      .Words(2 * MaxRle),
+      .DataW(ClSymW + RleExtraW)
+  ) u_rle_ram (
+      .clk_i    (clk_i),
+      .rd_en_i  (rle_rd_en),
+      .rd_addr_i((s5_slot_q ? RleAddrW'(MaxRle) : '0) + RleAddrW'(rle_rd_idx)),
+      .rd_data_o(rle_rd_data),
+      .wr_en_i  (rle_we),
+      .wr_addr_i((s4_slot_q ? RleAddrW'(MaxRle) : '0) + RleAddrW'(rle_wr_idx)),
+      .wr_data_i({rle_wr_sym, rle_wr_extra})
+  );
+
+  // ---------------------------------------------------------------------------------------
+  // S5: result beats
+  // ---------------------------------------------------------------------------------------
+  logic s5_busy;
+
+  amp_huff_out #(
+      .K(K)
+  ) u_out (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .in_valid_i     (m4_valid),
+      .in_ready_o     (m4_ready),
+      .in_res_i       (m4_data),
+      .code_rd_en_o   (code_rd_en),
+      .code_rd_addr_o (code_rd_word),
+      .code_rd_data_i (code_rd_data),
+      .rle_rd_en_o    (rle_rd_en),
+      .rle_rd_idx_o   (rle_rd_idx),
+      .rle_rd_sym_i   (rle_rd_data[ClSymW+RleExtraW-1:RleExtraW]),
+      .rle_rd_extra_i (rle_rd_data[RleExtraW-1:0]),
+      .out_valid_o    (out_valid),
+      .out_ready_i    (out_ready),
+      .out_lane_o     (out_lane),
+      .out_kind_o     (out_kind),
+      .out_choice_o   (out_choice),
+      .out_cost_o     (out_cost),
+      .out_code_rev_o (out_code_rev),
+      .out_code_len_o (out_code_len),
+      .out_hdr_bits_o (out_hdr_bits),
+      .out_hdr_nbits_o(out_hdr_nbits),
+      .out_last_o     (out_last),
+      .busy_o         (s5_busy)
+  );
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) s5_slot_q <= 1'b0;
+    else if (m4_valid && m4_ready) s5_slot_q <= !s5_slot_q;
+  end
+
+  assign busy_o = readout_busy || ks_valid || sort_busy || (m1_level != '0) || tree_busy ||
+                  (m2_level != '0) || s3_busy || (m3_level != '0) || s4_busy ||
+                  (m4_level != '0) || s5_busy;
 
 endmodule

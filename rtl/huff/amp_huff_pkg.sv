@@ -26,12 +26,14 @@ package amp_huff_pkg;
   localparam int unsigned MaxRle = 320;  // run-length symbols of a block (at most 316)
   localparam int unsigned RleIdxW = 9;
   localparam int unsigned HdrFixedBits = 17;  // BTYPE header 3 + HLIT 5 + HDIST 5 + HCLEN 4
+  localparam int unsigned LaneW = 2;  // up to four compression lanes
 
   // Level counts of one code: bits[d] is the number of leaves at depth d.
   typedef logic [NumDepths-1:0][CountW-1:0] amp_huff_bits_t;
 
   // Request record: what later stages need of a histogram, filled in S1 and carried along.
   typedef struct packed {
+    logic [LaneW-1:0]  lane;        // lane that sent the histogram
     logic              lane_dyn;    // mode HuffDynamic: always the dynamic coding
     logic              blk_first;   // first block of its segment: p restarts at 0
     logic [BytesW-1:0] blk_bytes;   // source bytes of the block
@@ -40,6 +42,19 @@ package amp_huff_pkg;
     logic [BinW-1:0]   nlit;        // 257..286
     logic [BinW-1:0]   ndist;       // 2..30
   } amp_huff_req_t;
+
+  // Result of the code stage: coding, cost and what the output stage needs for the header.
+  typedef struct packed {
+    logic [LaneW-1:0]                lane;
+    amp_pkg::amp_huff_e              choice;
+    logic [CostW-1:0]                cost;
+    logic [BinW-1:0]                 nlit;
+    logic [BinW-1:0]                 ndist;
+    logic [ClSymW-1:0]               ncl;
+    logic [ClSyms-1:0][2:0]          cl_len;
+    logic [ClSyms-1:0][ClMaxLen-1:0] cl_code_rev;
+    logic [RleIdxW-1:0]              rle_count;
+  } amp_huff_res_t;
 
   // Extra bits of a bin: length symbols 265..284, distance symbols 4..29 (Deflate
   // specification, section 3.2.5). Shifts only: the bin is a signal.
