@@ -36,7 +36,7 @@ module amp_huff_builder
   localparam int unsigned EntryW = CodeW + LenW;
   localparam int unsigned SlAddrW = $clog2(2 * NumBins);
   localparam int unsigned CodeAddrW = $clog2(2 * NumWords);
-  localparam int unsigned RleAddrW = $clog2(2 * MaxRle);
+  localparam int unsigned RleAddrW = $clog2(2 * RleWords);
   localparam int unsigned KeyW = 1 + FreqW + BinW;
 
   if (!amp_cfg_pkg::config_valid(Config)) begin : gen_check_config
@@ -426,24 +426,23 @@ module amp_huff_builder
   // ---------------------------------------------------------------------------------------
   // S4: code table, run-length symbols, code-length code, costs and choice
   // ---------------------------------------------------------------------------------------
-  logic                                      s4_in_valid;
-  logic                                      s4_in_ready;
-  logic                                      code_we;
-  logic          [    WordW-1:0]             code_wr_word;
-  logic          [        K-1:0][EntryW-1:0] code_wr_data;
-  logic                                      rle_we;
-  logic          [  RleIdxW-1:0]             rle_wr_idx;
-  logic          [   ClSymW-1:0]             rle_wr_sym;
-  logic          [RleExtraW-1:0]             rle_wr_extra;
-  logic                                      s4_out_valid;
-  logic                                      s4_out_ready;
-  amp_huff_res_t                             s4_out;
-  logic                                      s4_busy;
-  logic                                      m4_valid;
-  logic                                      m4_ready;
-  amp_huff_res_t                             m4_data;
-  logic          [          1:0]             m4_level;
-  logic                                      s5_slot_q;
+  logic                                           s4_in_valid;
+  logic                                           s4_in_ready;
+  logic                                           code_we;
+  logic          [      WordW-1:0]                code_wr_word;
+  logic          [          K-1:0][   EntryW-1:0] code_wr_data;
+  logic                                           rle_we;
+  logic          [   RleWordW-1:0]                rle_wr_word;
+  logic          [RleWordSyms-1:0][RleEntryW-1:0] rle_wr_data;
+  logic                                           s4_out_valid;
+  logic                                           s4_out_ready;
+  amp_huff_res_t                                  s4_out;
+  logic                                           s4_busy;
+  logic                                           m4_valid;
+  logic                                           m4_ready;
+  amp_huff_res_t                                  m4_data;
+  logic          [            1:0]                m4_level;
+  logic                                           s5_slot_q;
 
   // A request starts only while its code-RAM and run-length-RAM slots are free.
   assign s4_in_valid = m3_valid && (m4_level != 2'd2);
@@ -467,9 +466,8 @@ module amp_huff_builder
       .code_addr_o   (code_wr_word),
       .code_data_o   (code_wr_data),
       .rle_we_o      (rle_we),
-      .rle_idx_o     (rle_wr_idx),
-      .rle_sym_o     (rle_wr_sym),
-      .rle_extra_o   (rle_wr_extra),
+      .rle_word_o    (rle_wr_word),
+      .rle_data_o    (rle_wr_data),
       .out_valid_o   (s4_out_valid),
       .out_ready_i   (s4_out_ready),
       .out_res_o     (s4_out),
@@ -496,12 +494,12 @@ module amp_huff_builder
       .level_o   (m4_level)
   );
 
-  logic                                    code_rd_en;
-  logic [           WordW-1:0]             code_rd_word;
-  logic [               K-1:0][EntryW-1:0] code_rd_data;
-  logic                                    rle_rd_en;
-  logic [         RleIdxW-1:0]             rle_rd_idx;
-  logic [ClSymW+RleExtraW-1:0]             rle_rd_data;
+  logic                                  code_rd_en;
+  logic [      WordW-1:0]                code_rd_word;
+  logic [          K-1:0][   EntryW-1:0] code_rd_data;
+  logic                                  rle_rd_en;
+  logic [   RleWordW-1:0]                rle_rd_word;
+  logic [RleWordSyms-1:0][RleEntryW-1:0] rle_rd_data;
 
   amp_ram_2p #(
       .Words(2 * NumWords),
@@ -517,16 +515,16 @@ module amp_huff_builder
   );
 
   amp_ram_2p #(
-      .Words(2 * MaxRle),
-      .DataW(ClSymW + RleExtraW)
+      .Words(2 * RleWords),
+      .DataW(RleWordSyms * RleEntryW)
   ) u_rle_ram (
       .clk_i    (clk_i),
       .rd_en_i  (rle_rd_en),
-      .rd_addr_i((s5_slot_q ? RleAddrW'(MaxRle) : '0) + RleAddrW'(rle_rd_idx)),
+      .rd_addr_i((s5_slot_q ? RleAddrW'(RleWords) : '0) + RleAddrW'(rle_rd_word)),
       .rd_data_o(rle_rd_data),
       .wr_en_i  (rle_we),
-      .wr_addr_i((s4_slot_q ? RleAddrW'(MaxRle) : '0) + RleAddrW'(rle_wr_idx)),
-      .wr_data_i({rle_wr_sym, rle_wr_extra})
+      .wr_addr_i((s4_slot_q ? RleAddrW'(RleWords) : '0) + RleAddrW'(rle_wr_word)),
+      .wr_data_i(rle_wr_data)
   );
 
   // ---------------------------------------------------------------------------------------
@@ -546,9 +544,8 @@ module amp_huff_builder
       .code_rd_addr_o (code_rd_word),
       .code_rd_data_i (code_rd_data),
       .rle_rd_en_o    (rle_rd_en),
-      .rle_rd_idx_o   (rle_rd_idx),
-      .rle_rd_sym_i   (rle_rd_data[ClSymW+RleExtraW-1:RleExtraW]),
-      .rle_rd_extra_i (rle_rd_data[RleExtraW-1:0]),
+      .rle_rd_word_o  (rle_rd_word),
+      .rle_rd_data_i  (rle_rd_data),
       .out_valid_o    (out_valid),
       .out_ready_i    (out_ready),
       .out_lane_o     (out_lane),

@@ -39,9 +39,8 @@ module amp_huff_codes
     output logic          [                      K-1:0][CodeW+LenW-1:0]            code_data_o,
     // Run-length RAM write
     output logic                                                                   rle_we_o,
-    output logic          [                RleIdxW-1:0]                            rle_idx_o,
-    output logic          [                 ClSymW-1:0]                            rle_sym_o,
-    output logic          [              RleExtraW-1:0]                            rle_extra_o,
+    output logic          [               RleWordW-1:0]                            rle_word_o,
+    output logic          [            RleWordSyms-1:0][ RleEntryW-1:0]            rle_data_o,
     // Result to the output stage
     output logic                                                                   out_valid_o,
     input  logic                                                                   out_ready_i,
@@ -105,9 +104,8 @@ module amp_huff_codes
       .code_addr_o     (code_addr_o),
       .code_data_o     (code_data_o),
       .rle_we_o        (rle_we_o),
-      .rle_idx_o       (rle_idx_o),
-      .rle_sym_o       (rle_sym_o),
-      .rle_extra_o     (rle_extra_o),
+      .rle_word_o      (rle_word_o),
+      .rle_data_o      (rle_data_o),
       .done_o          (rle_done),
       .fcl_o           (fcl),
       .rle_count_o     (rle_count),

@@ -25,6 +25,10 @@ package amp_huff_pkg;
   localparam int unsigned RleExtraW = 7;  // extra bits of a run-length symbol (18: 7 bits)
   localparam int unsigned MaxRle = 320;  // run-length symbols of a block (at most 316)
   localparam int unsigned RleIdxW = 9;
+  localparam int unsigned RleWordSyms = 4;  // run-length symbols a RAM word
+  localparam int unsigned RleWords = MaxRle / RleWordSyms;
+  localparam int unsigned RleWordW = $clog2(RleWords);
+  localparam int unsigned RleEntryW = ClSymW + RleExtraW;
   localparam int unsigned HdrFixedBits = 17;  // BTYPE header 3 + HLIT 5 + HDIST 5 + HCLEN 4
   localparam int unsigned LaneW = 2;  // up to four compression lanes
 

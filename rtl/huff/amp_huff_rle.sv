@@ -34,11 +34,10 @@ module amp_huff_rle
     output logic                                                          code_we_o,
     output logic [$clog2((NumBins+K-1)/K)-1:0]                            code_addr_o,
     output logic [                      K-1:0][CodeW+LenW-1:0]            code_data_o,
-    // Run-length RAM write: symbol and extra-bit value
+    // Run-length RAM write: a word of RleWordSyms symbols with their extra-bit values
     output logic                                                          rle_we_o,
-    output logic [                RleIdxW-1:0]                            rle_idx_o,
-    output logic [                 ClSymW-1:0]                            rle_sym_o,
-    output logic [              RleExtraW-1:0]                            rle_extra_o,
+    output logic [               RleWordW-1:0]                            rle_word_o,
+    output logic [            RleWordSyms-1:0][ RleEntryW-1:0]            rle_data_o,
     // Result
     output logic                                                          done_o,
     output logic [                 ClSyms-1:0][   ClFreqW-1:0]            fcl_o,
@@ -341,7 +340,7 @@ module amp_huff_rle
   // Done once the last run is queued and every run has been sent.
   always_ff @(posedge clk_i) begin
     if (!rst_ni) done_q <= 1'b0;
-    else done_q <= (scan_q == ScIdle) && !run_pop_valid && !em_busy && busy_q && !done_q;
+    else done_q <= done_cond;
   end
 
   always_ff @(posedge clk_i) begin
@@ -350,10 +349,25 @@ module amp_huff_rle
     else if (done_q) busy_q <= 1'b0;
   end
 
-  assign rle_we_o         = em_emit;
-  assign rle_idx_o        = rle_idx_q;
-  assign rle_sym_o        = em_sym;
-  assign rle_extra_o      = em_extra;
+  // Run-length words: symbols collect in a word register; a full word, or the last partial
+  // word when the request ends, is written with the symbol that completes it.
+  logic [RleWordSyms-1:0][RleEntryW-1:0] rle_word_q;
+  logic                                  done_cond;
+  localparam int unsigned RleSlotW = $clog2(RleWordSyms);
+
+  assign done_cond = (scan_q == ScIdle) && !run_pop_valid && !em_busy && busy_q && !done_q;
+
+  always_ff @(posedge clk_i) begin
+    if (em_emit) rle_word_q[rle_idx_q[RleSlotW-1:0]] <= {em_sym, em_extra};
+  end
+
+  always_comb begin
+    rle_data_o = rle_word_q;
+    if (em_emit) rle_data_o[rle_idx_q[RleSlotW-1:0]] = {em_sym, em_extra};
+    rle_word_o = RleWordW'(rle_idx_q >> RleSlotW);
+    rle_we_o   = (em_emit && (rle_idx_q[RleSlotW-1:0] == RleSlotW'(RleWordSyms - 1))) ||
+                 (done_cond && (rle_idx_q[RleSlotW-1:0] != '0));
+  end
   assign done_o           = done_q;
   assign fcl_o            = fcl_q;
   assign rle_count_o      = rle_idx_q;
