@@ -9,9 +9,11 @@ class HbReq(uvm_sequence_item):
     """316 bin frequencies (read-out order, bin 256 as the token buffer sends it), ``mode``
     (2 dynamic, 3 auto), ``blk_first`` and ``blk_bytes``, for lane ``lane``. ``gap`` is the
     chance that the driver leaves the read-out idle before a beat; ``label`` names the case in
-    failure messages. The driver records the cycles of the first and last accepted beats."""
+    failure messages; ``gen`` is its reset epoch. The driver records the cycles of the first and
+    last accepted beats."""
 
-    def __init__(self, name, lane, freqs, mode, blk_first, blk_bytes, gap=0.0, label=""):
+    def __init__(self, name, lane, freqs, mode, blk_first, blk_bytes, gap=0.0, label="",
+                 gen=0):
         super().__init__(name)
         if len(freqs) != 316:
             raise ValueError(f"{len(freqs)} bins")
@@ -22,6 +24,7 @@ class HbReq(uvm_sequence_item):
         self.blk_bytes = blk_bytes
         self.gap = gap
         self.label = label or name
+        self.gen = gen  # the reset epoch the request belongs to (hb_epoch)
         self.first_cycle = None
         self.last_cycle = None
 

@@ -16,8 +16,8 @@ class HbHtabMonitor(uvm_component):
     for the next cycle (low with chance ``stall``, ConfigDB "HTAB_STALL"). Nothing is sampled
     before the first cycle with rst_ni low. Checks that a beat's fields of its kind hold while
     valid and not ready and that valid does not fall before ready. A result ends at a beat
-    with ``last``; it goes to ``ap`` with its beats and their cycles. ``errors`` holds every
-    protocol fault."""
+    with ``last``; it goes to ``ap`` with its beats, their cycles and the reset epoch; a reset
+    drops a result in progress. ``errors`` holds every protocol fault."""
 
     def __init__(self, name, parent, lane):
         super().__init__(name, parent)
@@ -27,12 +27,14 @@ class HbHtabMonitor(uvm_component):
         self.ap = uvm_analysis_port("ap", self)
         self.errors = []
         self.results = 0
+        self.results_by_gen = {}
 
     def connect_phase(self):
         self.dut = ConfigDB().get(self, "", "DUT")
         self.pins = ConfigDB().get(self, "", "PINS")
         self.rng = ConfigDB().get(self, "", "RNG")
         self.stall = ConfigDB().get(self, "", "HTAB_STALL")
+        self.epoch = ConfigDB().get(self, "", "EPOCH")
 
     def error(self, text):
         self.errors.append(f"cycle {cycle()}, lane {self.lane}: {text}")
@@ -78,8 +80,10 @@ class HbHtabMonitor(uvm_component):
                 beats.append(beat)
                 cycles.append(cycle())
                 if beat["last"]:
-                    self.ap.write({"lane": lane, "beats": beats, "cycles": cycles})
+                    gen = self.epoch.gen
+                    self.ap.write({"lane": lane, "beats": beats, "cycles": cycles, "gen": gen})
                     self.results += 1
+                    self.results_by_gen[gen] = self.results_by_gen.get(gen, 0) + 1
                     beats, cycles = [], []
             elif valid:
                 held = beat

@@ -22,7 +22,8 @@ def comparable(beat):
 class HbScoreboard(uvm_component):
     """One expected and one observed FIFO per lane. The expected beats of a request come from
     the model's HtabLaneModel of that lane (which follows the bit position from blk_first and
-    the chosen costs), in request order. Compares beat for beat; ``errors`` holds every
+    the chosen costs), in request order; after a reset under traffic only the results and
+    requests of the new epoch are paired, with new lane models (hb_epoch). Compares beat for beat; ``errors`` holds every
     mismatch, ``checked`` counts results compared, ``records`` keeps (request, plan, result)
     for the tests' own checks."""
 
@@ -35,11 +36,14 @@ class HbScoreboard(uvm_component):
         self.act_fifo = [uvm_tlm_analysis_fifo(f"act_fifo{i}", self) for i in range(self.lanes)]
         self.errors = []
         self.checked = 0
+        self.checked_by_gen = {}
         self.records = []
 
     def connect_phase(self):
         self.k = ConfigDB().get(self, "", "K")
+        self.epoch = ConfigDB().get(self, "", "EPOCH")
         self.models = [HtabLaneModel(self.k) for _ in range(self.lanes)]
+        self.model_gen = [0] * self.lanes
 
     def compare(self, lane, item, act):
         exp_beats, plan = self.models[lane].request(item.freqs, item.mode, item.blk_first,
@@ -48,6 +52,7 @@ class HbScoreboard(uvm_component):
         want = [comparable(b) for b in exp_beats]
         self.records.append((item, plan, act))
         self.checked += 1
+        self.checked_by_gen[item.gen] = self.checked_by_gen.get(item.gen, 0) + 1
         if got == want:
             return
         bad = [i for i in range(min(len(got), len(want))) if got[i] != want[i]]
@@ -64,6 +69,13 @@ class HbScoreboard(uvm_component):
 
     async def lane_loop(self, lane):
         while True:
-            item = await self.exp_fifo[lane].get()
             act = await self.act_fifo[lane].get()
+            if act["gen"] != self.epoch.gen:
+                continue  # completed before the last reset: not compared
+            item = await self.exp_fifo[lane].get()
+            while item.gen != act["gen"]:
+                item = await self.exp_fifo[lane].get()
+            if self.model_gen[lane] != item.gen:
+                self.models[lane] = HtabLaneModel(self.k)
+                self.model_gen[lane] = item.gen
             self.compare(lane, item, act)

@@ -9,6 +9,7 @@ from pyuvm import ConfigDB, uvm_test
 
 from ampmodel.config import get_config
 from hb_env import HbEnv
+from hb_epoch import HbEpoch
 from hb_pins import HbPins
 from hb_seq import HbReqSeq
 from unit_clock import PERIOD_PS, cycle
@@ -35,6 +36,8 @@ class HbBaseTest(uvm_test):
         self.rng = self.params.rng
         self.dut = cocotb.top
         self.pins = HbPins(self.dut, self.lanes, K)
+        self.epoch = HbEpoch()
+        ConfigDB().set(None, "*", "EPOCH", self.epoch)
         ConfigDB().set(None, "*", "DUT", self.dut)
         ConfigDB().set(None, "*", "PINS", self.pins)
         ConfigDB().set(None, "*", "K", K)
