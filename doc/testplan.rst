@@ -35,6 +35,8 @@ Suite                                 Contents
 ``dv/tests/model``                    the reference model against its definitions and zlib
 ``dv/tests/unit/test_match_lane.py``  match-search lane and selector (``amp_match_lane``) against
                                       the model's tokenizer, token for token
+``dv/tests/unit/test_huff.py``        Huffman table builder (``amp_huff_builder``) against the
+                                      model's result beats
 ``dv/tests/unit/test_rdma.py``        read DMA (``amp_rdma``) against a Python memory image
 ``dv/tests/unit/test_chk_faults.py``  planted faults of the bus protocol checkers
 ``dv/tests/top/test_top_*.py``        ``amp_cde_top`` with the protocol checkers bound
@@ -92,6 +94,63 @@ Cover point                 Meaning
 Figure: ``lane_input_rate_server`` and ``lane_input_rate_bringup``, the lowest input rate of
 the three segments of ``ml_test_throughput`` in bytes a cycle from the first to the last
 accepted beat (target ``W``: 8 and 4), written to ``figures/`` by ``make test``.
+
+Huffman table builder unit test
+-------------------------------
+
+``tb_huff`` (``dv/tests/unit/huff``) connects every compression lane's histogram read-out
+(``amp_hist_if``) and code-table result (``amp_htab_if``) of ``amp_huff_builder`` to flat,
+lane-packed ports; a driver per lane sends histograms (``ceil(316 / K)`` beats, request fields
+held, optional idle cycles), a monitor per lane takes results under random ``htab.ready``
+back-pressure and checks that a stalled beat holds its fields and its valid. The scoreboard
+pairs each lane's results with its requests in order and compares every beat with
+``ampmodel.huffman.HtabLaneModel`` (which follows the lane's bit position ``p`` from
+``blk_first`` and the chosen costs): ``HtabInfo`` choice, cost and ``last``; ``HtabCode``
+lengths and, where the length is not 0, the bit-reversed code; ``HtabHdr`` bit count and its
+bits; bins past 315 must have length 0. Histograms come from ``dv/tests/cases/huff_hists.py``;
+where a case needs a property (a 7-bit limit, a stored choice at a given ``p``, a tie) the
+inputs are picked with the model and the property is checked again after the run. Every test
+has a cycle watchdog and ends with ``busy_o`` low; the common cells' checkers are bound.
+
+====================== ===================================================================== ======
+Test (module)          Stimulus and checks                                                   Status
+====================== ===================================================================== ======
+``hb_test_random``     random token blocks (1 to ``TB`` tokens, stored-candidate literal     pass
+                       blocks among them), dynamic and auto, ``blk_first`` at random, from
+                       all lanes at once; read-out idle before 20% of beats, ``htab.ready``
+                       low in 30% of cycles; auto must pick the cheapest of the three costs
+``hb_test_corner``     only the end-of-block code; one literal (two symbols); single         pass
+                       distance codes 0, 1 and 29; no distance code; all 286 and 30 bins
+                       equal; Fibonacci frequencies (15-bit limit, server); dyadic
+                       histograms whose code-length code needs the 7-bit limit; each under
+                       dynamic and auto, spread over the lanes
+``hb_test_auto``       a stored choice at each ``p mod 8`` (after a block that ends there);  pass
+                       the four ties (stored = fixed, stored = dynamic, fixed = dynamic,
+                       all three) at their ``p``; blocks of 65,534 to 131,071 bytes
+``hb_test_reset``      two resets under traffic (histograms in flight, results leaving),     pass
+                       then random requests that must all match fresh lane models, with no
+                       result left over from before the reset
+``hb_test_latency``    one request at a time on an idle builder (a 128-bin block, all bins   pass
+                       used, both limits, a full token block), then every lane sending
+                       six 128-bin blocks back to back; figures below
+====================== ===================================================================== ======
+
+Figures (``make test``, no target in the specification; they feed the 4 KiB dynamic
+compress target): ``builder_latency_128_<configuration>`` (first histogram beat taken to
+last result beat taken, one 128-bin dynamic block, idle builder, ``htab.ready`` high),
+``builder_latency_worst_<configuration>`` (the largest of the single requests) and
+``builder_issue_interval_<configuration>`` (cycles between results with all lanes requesting
+back to back).
+
+A stored choice for a block of 65,535 bytes or more is out of reach of a consistent histogram:
+with at most 16,384 tokens, the fixed cost is at most ``9 L + 31 M + 10`` bits (``L`` literals,
+``M`` matches; a match costs at most 8 + 5 + 5 + 13 bits), below the stored cost
+``8 B + 35`` for any ``B >= 65535`` that the tokens cover. ``hb_test_auto`` therefore checks
+the blocks around the 65,535-byte piece with a fixed or dynamic choice; the piece split itself
+is checked on the model (``test_huffman.py``, costs against written blocks). A tree deeper
+than 15 from Fibonacci weights (the lightest chain found) needs 4,180 symbols, more than a
+bring-up block (4,096 tokens and the end-of-block code) holds, so ``hb_test_corner`` asks for
+the 15-bit limit in the server configuration only.
 
 Read-DMA unit test
 ------------------

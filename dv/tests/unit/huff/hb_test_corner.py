@@ -15,9 +15,9 @@ class HbCornerTest(HbBaseTest):
     complete code; each under dynamic and auto, spread over the lanes, which all run at once,
     with htab.ready low in 20% of cycles. Afterwards the run must have seen a 7-bit limit step
     and, in the server configuration, a 15-bit one (from the model's plans of the requests
-    sent). A tree deeper than 15 needs at least F(19) - 1 = 4180 symbols (Fibonacci weights
-    are the lightest that make a chain), more than a bring-up block of 4096 tokens and the
-    end-of-block code holds, so bring-up blocks never need the 15-bit limit."""
+    sent). A tree deeper than 15 from Fibonacci weights (the lightest chain found) needs
+    F(19) - 1 = 4180 symbols, more than a bring-up block of 4096 tokens and the end-of-block
+    code holds, so the 15-bit limit is asked for in the server configuration only."""
 
     htab_stall = 0.2
 
