@@ -197,12 +197,15 @@ module amp_huff_builder
   // S2: trees of the two codes, sorted leaves into the leaf RAM
   // ---------------------------------------------------------------------------------------
   typedef struct packed {
-    amp_huff_req_t req;
-    amp_huff_bits_t bits_lit;
-    amp_huff_bits_t bits_dist;
-    logic [CountW-1:0] m_lit;
-    logic [CountW-1:0] m_dist;
-  } m2_t;
+    amp_huff_bits_t    bits;
+    logic [CountW-1:0] m;
+  } m2l_t;
+
+  typedef struct packed {
+    amp_huff_req_t     req;
+    amp_huff_bits_t    bits;
+    logic [CountW-1:0] m;
+  } m2d_t;
 
   logic                         tree_leaf_valid;
   logic                         tree_leaf_ready;
@@ -217,20 +220,27 @@ module amp_huff_builder
   logic                         tree_busy;
   logic                         s2_code_q;  // tree in progress: 0 literal/length, 1 distance
   logic                         s2_slot_q;
-  amp_huff_bits_t               s2_bits_lit_q;
-  logic           [ CountW-1:0] s2_m_lit_q;
-  logic                         m2_wr_valid;
-  logic                         m2_wr_ready;
-  m2_t                          m2_wr_data;
-  logic                         m2_valid;
+  logic                         leaf_hold;
+  logic                         m2l_wr_valid;
+  logic                         m2l_wr_ready;
+  m2l_t                         m2l_wr_data;
+  logic                         m2l_valid;
+  m2l_t                         m2l_data;
+  logic           [        1:0] m2l_level;
+  logic                         m2d_wr_valid;
+  logic                         m2d_wr_ready;
+  m2d_t                         m2d_wr_data;
+  logic                         m2d_valid;
+  m2d_t                         m2d_data;
+  logic           [        1:0] m2d_level;
   logic                         m2_ready;
-  m2_t                          m2_data;
-  logic           [        1:0] m2_level;
   logic           [SlAddrW-1:0] sl_wr_addr;
 
-  // A request's leaves enter only while its leaf-RAM slot is free (the stage two back done).
-  assign tree_leaf_valid = leaf_valid && (m2_level != 2'd2);
-  assign leaf_ready      = tree_leaf_ready && (m2_level != 2'd2);
+  // A request's leaves enter only while its leaf-RAM slot is free: the lengths stage has
+  // released the request two back (two literal/length results held means it has not).
+  assign leaf_hold       = !s2_code_q && (m2l_level == 2'd2);
+  assign tree_leaf_valid = leaf_valid && !leaf_hold;
+  assign leaf_ready      = tree_leaf_ready && !leaf_hold;
 
   amp_huff_tree #(
       .MaxLeaves(LitBins),
@@ -258,16 +268,18 @@ module amp_huff_builder
       .busy_o      (tree_busy)
   );
 
-  // The literal/length result is held; the distance result completes the record.
+  // The literal/length result goes on at once (the lengths stage starts on it); the distance
+  // result completes the record.
   always_comb begin
-    tree_res_ready       = !s2_code_q || (m1_valid && m2_wr_ready);
-    m2_wr_valid          = tree_res_valid && s2_code_q && m1_valid;
-    m1_ready             = m2_wr_valid && m2_wr_ready;
-    m2_wr_data.req       = m1_req;
-    m2_wr_data.bits_lit  = s2_bits_lit_q;
-    m2_wr_data.bits_dist = tree_bits;
-    m2_wr_data.m_lit     = s2_m_lit_q;
-    m2_wr_data.m_dist    = tree_leaves;
+    m2l_wr_valid     = tree_res_valid && !s2_code_q;
+    m2l_wr_data.bits = tree_bits;
+    m2l_wr_data.m    = tree_leaves;
+    m2d_wr_valid     = tree_res_valid && s2_code_q && m1_valid;
+    m2d_wr_data.req  = m1_req;
+    m2d_wr_data.bits = tree_bits;
+    m2d_wr_data.m    = tree_leaves;
+    tree_res_ready   = s2_code_q ? (m1_valid && m2d_wr_ready) : m2l_wr_ready;
+    m1_ready         = m2d_wr_valid && m2d_wr_ready;
   end
 
   always_ff @(posedge clk_i) begin
@@ -280,26 +292,34 @@ module amp_huff_builder
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (tree_res_valid && !s2_code_q) begin
-      s2_bits_lit_q <= tree_bits;
-      s2_m_lit_q    <= tree_leaves;
-    end
-  end
-
   amp_fifo_sync #(
-      .Width($bits(m2_t)),
+      .Width($bits(m2l_t)),
       .Depth(2)
-  ) u_m2 (
+  ) u_m2l (
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
-      .wr_valid_i(m2_wr_valid),
-      .wr_ready_o(m2_wr_ready),
-      .wr_data_i (m2_wr_data),
-      .rd_valid_o(m2_valid),
+      .wr_valid_i(m2l_wr_valid),
+      .wr_ready_o(m2l_wr_ready),
+      .wr_data_i (m2l_wr_data),
+      .rd_valid_o(m2l_valid),
       .rd_ready_i(m2_ready),
-      .rd_data_o (m2_data),
-      .level_o   (m2_level)
+      .rd_data_o (m2l_data),
+      .level_o   (m2l_level)
+  );
+
+  amp_fifo_sync #(
+      .Width($bits(m2d_t)),
+      .Depth(2)
+  ) u_m2d (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .wr_valid_i(m2d_wr_valid),
+      .wr_ready_o(m2d_wr_ready),
+      .wr_data_i (m2d_wr_data),
+      .rd_valid_o(m2d_valid),
+      .rd_ready_i(m2_ready),
+      .rd_data_o (m2d_data),
+      .level_o   (m2d_level)
   );
 
   // Sorted-leaf RAM: two request slots, each with the literal/length leaves at 0 and the
@@ -354,19 +374,21 @@ module amp_huff_builder
   logic [     1:0] m3_level;
 
   // A request starts only while its length-buffer slot is free.
-  assign s3_in_valid = m2_valid && (m3_level != 2'd2);
-  assign m2_ready    = s3_in_ready;
+  assign s3_lit_valid  = m2l_valid && (m3_level != 2'd2);
+  assign s3_dist_valid = m2d_valid;
+  assign m2_ready      = s3_in_ready;
 
   amp_huff_lengths u_lengths (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
-      .in_valid_i     (s3_in_valid),
+      .in_lit_valid_i (s3_lit_valid),
+      .in_bits_lit_i  (m2l_data.bits),
+      .in_m_lit_i     (m2l_data.m),
+      .in_dist_valid_i(s3_dist_valid),
+      .in_req_i       (m2d_data.req),
+      .in_bits_dist_i (m2d_data.bits),
+      .in_m_dist_i    (m2d_data.m),
       .in_ready_o     (s3_in_ready),
-      .in_req_i       (m2_data.req),
-      .in_bits_lit_i  (m2_data.bits_lit),
-      .in_bits_dist_i (m2_data.bits_dist),
-      .in_m_lit_i     (m2_data.m_lit),
-      .in_m_dist_i    (m2_data.m_dist),
       .sl_rd_en_o     (sl_rd_en),
       .sl_rd_dist_o   (sl_rd_dist),
       .sl_rd_idx_o    (sl_rd_idx),
@@ -566,7 +588,7 @@ module amp_huff_builder
   end
 
   assign busy_o = readout_busy || ks_valid || sort_busy || (m1_level != '0) || tree_busy ||
-                  (m2_level != '0) || s3_busy || (m3_level != '0) || s4_busy ||
+                  (m2l_level != '0) || (m2d_level != '0) || s3_busy || (m3_level != '0) || s4_busy ||
                   (m4_level != '0) || s5_busy;
 
 endmodule

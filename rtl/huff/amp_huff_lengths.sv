@@ -6,7 +6,8 @@
 //   to the length buffer at its bin and sum f * len is accumulated. Alongside the walk, the
 //   canonical first code of each length (Deflate specification, section 3.2.2) is computed,
 //   one length a cycle.
-// Latency: per code, limit (2 cycles plus one a step) then max(m, 15) + 3 cycles.
+// Latency: per code, limit (2 cycles plus one a step) then max(m, 15) + 3 cycles. The
+//   literal/length code starts as soon as its counts arrive, before the distance tree is done.
 // Handshakes: in_* and out_* valid/ready; the input is released with the output. sl_rd_* is
 //   a RAM read (data the next cycle); len_* a write strobe.
 module amp_huff_lengths
@@ -15,14 +16,16 @@ module amp_huff_lengths
     // Clock and synchronous active-low reset
     input  logic                                             clk_i,
     input  logic                                             rst_ni,
-    // Request from the tree stage: record, level counts and leaf counts of both codes
-    input  logic                                             in_valid_i,
-    output logic                                             in_ready_o,
-    input  amp_huff_req_t                                    in_req_i,
+    // From the tree stage: the literal/length code's level and leaf counts, then the
+    // distance code's with the request record (both taken together at the end)
+    input  logic                                             in_lit_valid_i,
     input  amp_huff_bits_t                                   in_bits_lit_i,
-    input  amp_huff_bits_t                                   in_bits_dist_i,
     input  logic           [CountW-1:0]                      in_m_lit_i,
+    input  logic                                             in_dist_valid_i,
+    input  amp_huff_req_t                                    in_req_i,
+    input  amp_huff_bits_t                                   in_bits_dist_i,
     input  logic           [CountW-1:0]                      in_m_dist_i,
+    output logic                                             in_ready_o,
     // Sorted-leaf read: code (0 literal/length, 1 distance) and position
     output logic                                             sl_rd_en_o,
     output logic                                             sl_rd_dist_o,
@@ -80,7 +83,8 @@ module amp_huff_lengths
   logic                                           lim_start_next;
 
   // The distance code's limit starts when the literal/length walk has drained.
-  assign lim_start_next = (state_q == StDrain) && !code_q && !rd_valid_q && !prod_valid_q;
+  assign lim_start_next = (state_q == StDrain) && !code_q && !rd_valid_q && !prod_valid_q &&
+                          in_dist_valid_i;
 
   // Limit of the current code.
   amp_huff_limit #(
@@ -108,7 +112,7 @@ module amp_huff_lengths
   end
 
   always_comb begin
-    lim_start = (state_q == StIdle && in_valid_i) || lim_start_next;
+    lim_start = (state_q == StIdle && in_lit_valid_i) || lim_start_next;
     issue     = (state_q == StWalk) && walk_issue_q;
     walk_done = (state_q == StWalk) && !walk_issue_q && !nc_busy_q;
     nc_code_d = (nc_code_q + (CodeW + 1)'(lb_q[nc_len_q-1'b1])) << 1;
@@ -117,10 +121,14 @@ module amp_huff_lengths
   always_comb begin
     state_d = state_q;
     unique case (state_q)
-      StIdle:  if (in_valid_i) state_d = StLimit;
+      StIdle:  if (in_lit_valid_i) state_d = StLimit;
       StLimit: if (lim_done) state_d = StWalk;
       StWalk:  if (walk_done) state_d = StDrain;
-      StDrain: if (!rd_valid_q && !prod_valid_q) state_d = code_q ? StOut : StLimit;
+      StDrain:
+      if (!rd_valid_q && !prod_valid_q) begin
+        if (code_q) state_d = StOut;
+        else if (in_dist_valid_i) state_d = StLimit;
+      end
       StOut:   if (out_ready_i) state_d = StIdle;
       default: state_d = StIdle;
     endcase
