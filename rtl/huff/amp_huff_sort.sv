@@ -7,11 +7,12 @@
 //   its results over the cells form a thermometer (sorted cells): a cell takes its left
 //   neighbour where its left neighbour's compare is set, the new key where only its own is,
 //   and keeps its key otherwise. No priority search, no carry chain across cells.
-//   Draining shifts every cell one place toward cell 0. The segment bit of each cell keeps
-//   the keys of the closed segment being drained ahead of the open segment's keys, so one
-//   segment drains while the next is inserted (insertion and drain in the same cycle).
-//   At most two segments are held: keys of a new segment wait until the segment two back is
-//   drained.
+//   Draining shifts every cell one place toward cell 0. The segment number of each cell (two
+//   bits, counting closes) keeps the keys of closed segments ahead of the open segment's
+//   keys, so closed segments drain while the next is inserted (insertion and drain in the same
+//   cycle). At most three segments are held (two closed, one open), so segment numbers never
+//   alias: keys of a new segment wait until the segment three back is drained. Insertion
+//   also waits while the last cell is full.
 // Latency: a closed segment's first key is at the output in the cycle after its close.
 // Handshakes: in_* and out_* are valid/ready. in_close_i marks a close command (no key).
 //   out_last_o marks the last key of a segment. in_ready_o does not depend on out_ready_i.
@@ -51,35 +52,34 @@ module amp_huff_sort #(
   } key_t;
 
   // Cell state: valid and segment bit are control (reset), the key is data.
-  logic [Cells-1:0] cell_valid_q;
-  logic [Cells-1:0] cell_valid_d;
-  logic [Cells-1:0] cell_seg_q;
-  logic [Cells-1:0] cell_seg_d;
-  key_t [Cells-1:0] cell_key_q;
-  key_t [Cells-1:0] cell_key_d;
-  logic [Cells-1:0] cell_we;
+  logic [Cells-1:0]      cell_valid_q;
+  logic [Cells-1:0]      cell_valid_d;
+  logic [Cells-1:0][1:0] cell_seg_q;
+  logic [Cells-1:0][1:0] cell_seg_d;
+  key_t [Cells-1:0]      cell_key_q;
+  key_t [Cells-1:0]      cell_key_d;
+  logic [Cells-1:0]      cell_we;
 
   // Segment bookkeeping: the open segment's bit and key count, the closed segments' counts.
-  logic             open_seg_q;
-  logic [ CntW-1:0] open_cnt_q;
-  logic [      1:0] closed_num_q;
-  logic [      1:0] closed_num_d;
-  logic [ CntW-1:0] closed_cnt_q [2];
-  logic [ CntW-1:0] closed_cnt_d [2];
+  logic [      1:0]      open_seg_q;
+  logic [ CntW-1:0]      open_cnt_q;
+  logic [      1:0]      closed_num_q;
+  logic [      1:0]      closed_num_d;
+  logic [ CntW-1:0]      closed_cnt_q [3];
+  logic [ CntW-1:0]      closed_cnt_d [3];
 
-  logic             ins_fire;
-  logic             close_fire;
-  logic             drain_fire;
-  logic             drain_end;
-  logic [Cells-1:0] cond;
-  logic [  Cells:0] cond_ext;
-  key_t             new_key;
+  logic                  ins_fire;
+  logic                  close_fire;
+  logic                  drain_fire;
+  logic                  drain_end;
+  logic [Cells-1:0]      cond;
+  logic [  Cells:0]      cond_ext;
+  key_t                  new_key;
 
-  // Handshakes. A key of a new segment waits while two closed segments are held (the older
-  // one has the open segment's bit); the last cell must be free (never reached when Cells
-  // covers the largest two adjacent segments).
+  // Handshakes. Keys and closes wait while three closed segments are held (the oldest one
+  // would share the open segment's number); a key also waits for a free last cell.
   always_comb begin
-    in_ready_o  = (closed_num_q != 2'd2) && (in_close_i || !cell_valid_q[Cells-1]);
+    in_ready_o  = (closed_num_q != 2'd3) && (in_close_i || !cell_valid_q[Cells-1]);
     ins_fire    = in_valid_i && in_ready_o && !in_close_i;
     close_fire  = in_valid_i && in_ready_o && in_close_i;
     out_valid_o = (closed_num_q != 2'd0);
@@ -140,20 +140,19 @@ module amp_huff_sort #(
     end
   end
 
-  // Closed-segment counts: a two-entry queue, head decremented by each drained key.
+  // Closed-segment counts: a three-entry queue, head decremented by each drained key.
   always_comb begin
-    closed_num_d    = closed_num_q;
-    closed_cnt_d[0] = closed_cnt_q[0];
-    closed_cnt_d[1] = closed_cnt_q[1];
+    closed_num_d = closed_num_q;
+    closed_cnt_d = closed_cnt_q;
     if (drain_fire) closed_cnt_d[0] = closed_cnt_q[0] - 1'b1;
     if (drain_end) begin
       closed_cnt_d[0] = closed_cnt_q[1];
+      closed_cnt_d[1] = closed_cnt_q[2];
       closed_num_d    = closed_num_d - 1'b1;
     end
     if (close_fire) begin
-      if (closed_num_d == 2'd0) closed_cnt_d[0] = open_cnt_q;
-      else closed_cnt_d[1] = open_cnt_q;
-      closed_num_d = closed_num_d + 1'b1;
+      closed_cnt_d[closed_num_d] = open_cnt_q;
+      closed_num_d               = closed_num_d + 1'b1;
     end
   end
 
@@ -185,7 +184,7 @@ module amp_huff_sort #(
       closed_cnt_q <= '{default: '0};
     end else begin
       if (close_fire) begin
-        open_seg_q <= !open_seg_q;
+        open_seg_q <= open_seg_q + 1'b1;
         open_cnt_q <= '0;
       end else if (ins_fire) begin
         open_cnt_q <= open_cnt_q + 1'b1;
