@@ -154,3 +154,7 @@ Structure found in review
 * ``HASH_BANK_DROP`` counts in 32 bits and wraps.
 * The selector's extension loop (``amp_match_sel``) is a one-cycle recurrence with about
   +320 ps before placement; the distance decode could be registered one-hot to shorten it.
+* The Huffman table builder passes every lane's results through one output queue in arrival
+  order: while one lane's encoder holds its result port, no other lane gets a result
+  (``hb_test_hold``: none in a 5,000-cycle hold of lane 0), so one slow encoder can stall the
+  dynamic coding of all lanes.

@@ -119,17 +119,21 @@ Test (module)          Stimulus and checks                                      
                        blocks among them), dynamic and auto, ``blk_first`` at random, from
                        all lanes at once; read-out idle before 20% of beats, ``htab.ready``
                        low in 30% of cycles; auto must pick the cheapest of the three costs
-``hb_test_corner``     only the end-of-block code; one literal (two symbols); single         pass
-                       distance codes 0, 1 and 29; no distance code; all 286 and 30 bins
-                       equal; Fibonacci frequencies (15-bit limit, server); dyadic
-                       histograms whose code-length code needs the 7-bit limit; each under
-                       dynamic and auto, spread over the lanes
+``hb_test_corner``     only the end-of-block code; one literal (two symbols; once and a      pass
+                       full block); single distance codes 0, 1 and 29; no distance code;
+                       all 286 and 30 bins equal; Fibonacci literal/length and distance
+                       frequencies (15-bit limits, server); dyadic histograms whose
+                       code-length code needs the 7-bit limit; a full block of the longest
+                       extra bits; each under dynamic and auto, spread over the lanes
 ``hb_test_auto``       a stored choice at each ``p mod 8`` (after a block that ends there);  pass
                        the four ties (stored = fixed, stored = dynamic, fixed = dynamic,
                        all three) at their ``p``; blocks of 65,534 to 131,071 bytes
 ``hb_test_reset``      two resets under traffic (histograms in flight, results leaving),     pass
                        then random requests that must all match fresh lane models, with no
                        result left over from before the reset
+``hb_test_hold``       lane 0's result port held off for 6,000 cycles while every lane      pass
+                       sends eight requests; all results must arrive and match (how many
+                       other-lane results pass the held lane is logged, not checked)
 ``hb_test_latency``    one request at a time on an idle builder (a 128-bin block, all bins   pass
                        used, both limits, a full token block), then every lane sending
                        six 128-bin blocks back to back; figures below

@@ -63,6 +63,29 @@ def fibonacci_litlen(count=21, tb=16384, matches=True):
     return hist
 
 
+def fibonacci_dist(tb=16384):
+    """Distance frequencies 1, 1, 2, 3, ... on distance symbols 0, 1, 2, ... (as many as fit
+    ``tb`` matches, at most 30), all matches of length symbol 257: a distance tree of depth
+    one less than the symbol count, past 15 from 17 symbols (server blocks)."""
+    count = DIST
+    while sum(fibonacci(count)) > tb:
+        count -= 1
+    hist = empty()
+    for sym, freq in enumerate(fibonacci(count)):
+        hist[LIT + sym] = freq
+    hist[257] = sum(fibonacci(count))
+    return hist
+
+
+def long_extras(tokens):
+    """``tokens`` matches of length symbol 284 (5 extra bits) at distance symbol 29 (13 extra
+    bits): the largest extra-bit count a block can have."""
+    hist = empty()
+    hist[284] = tokens
+    hist[LIT + 29] = tokens
+    return hist
+
+
 def random_code_lengths(rng, leaves, maxlen):
     """Depths of a random complete binary tree of ``leaves`` leaves, none deeper than
     ``maxlen``: leaves are split at random until there are enough."""

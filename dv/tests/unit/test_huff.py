@@ -11,7 +11,7 @@ BENCH = "huff"
 TOP = "tb_huff"
 BENCH_DIR = Path(__file__).resolve().parent / BENCH
 CASES = unit_sim.REPO / "dv" / "tests" / "cases"
-MODULES = ("hb_test_random", "hb_test_corner", "hb_test_auto", "hb_test_reset",
+MODULES = ("hb_test_random", "hb_test_corner", "hb_test_auto", "hb_test_reset", "hb_test_hold",
            "hb_test_latency")
 SEEDS = {0: 21, 1: 22}
 

@@ -35,7 +35,10 @@ def corner_hists(rng, tb):
            (hh.all_equal(1), 286 + 29 * 10, "all 286 and all 30 equal"),
            (literal_hist(rng, 3000), 3000, "no distance code, 256 literals"),
            (hh.fibonacci_litlen(21, tb), 0, "Fibonacci literal/length, one match"),
-           (hh.fibonacci_litlen(21, tb, matches=False), 0, "Fibonacci literals only")]
+           (hh.fibonacci_litlen(21, tb, matches=False), 0, "Fibonacci literals only"),
+           (hh.fibonacci_dist(tb), 0, "Fibonacci distances"),
+           (hh.one_literal(0, tb), tb, "one literal, a full block"),
+           (hh.long_extras(tb), tb * 227, "longest extra bits, a full block")]
     found = 0
     while found < 3:
         hist = hh.dyadic(rng, maxlen)

@@ -13,7 +13,8 @@ FIELDS = {HTAB_INFO: ("kind", "choice", "cost", "last"),
 
 class HbHtabMonitor(uvm_component):
     """Each cycle out of reset: takes a beat when htab.valid and htab.ready, then sets ready
-    for the next cycle (low with chance ``stall``, ConfigDB "HTAB_STALL"). Nothing is sampled
+    for the next cycle (low with chance ``stall``, ConfigDB "HTAB_STALL", and always low in the
+    lane's cycle window of ConfigDB "HTAB_HOLD", if it has one). Nothing is sampled
     before the first cycle with rst_ni low. Checks that a beat's fields of its kind hold while
     valid and not ready and that valid does not fall before ready. A result ends at a beat
     with ``last``; it goes to ``ap`` with its beats, their cycles and the reset epoch; a reset
@@ -35,6 +36,7 @@ class HbHtabMonitor(uvm_component):
         self.rng = ConfigDB().get(self, "", "RNG")
         self.stall = ConfigDB().get(self, "", "HTAB_STALL")
         self.epoch = ConfigDB().get(self, "", "EPOCH")
+        self.hold = ConfigDB().get(self, "", "HTAB_HOLD").get(self.lane)
 
     def error(self, text):
         self.errors.append(f"cycle {cycle()}, lane {self.lane}: {text}")
@@ -88,4 +90,6 @@ class HbHtabMonitor(uvm_component):
             elif valid:
                 held = beat
             ready = 0 if (self.stall and self.rng.random() < self.stall) else 1
+            if self.hold and self.hold[0] <= cycle() < self.hold[1]:
+                ready = 0
             pins.set(lane, ready=ready)

@@ -28,6 +28,7 @@ class HbBaseTest(uvm_test):
     and configuration."""
 
     htab_stall = 0.0  # chance that htab.ready is low in a cycle
+    htab_hold = {}  # lane: (first cycle, end cycle) of a window with htab.ready low
 
     def build_phase(self):
         self.params = UnitParams(type(self).__name__)
@@ -44,6 +45,7 @@ class HbBaseTest(uvm_test):
         ConfigDB().set(None, "*", "LANES", self.lanes)
         ConfigDB().set(None, "*", "RNG", self.rng)
         ConfigDB().set(None, "*", "HTAB_STALL", self.htab_stall)
+        ConfigDB().set(None, "*", "HTAB_HOLD", self.htab_hold)
         self.env = HbEnv("env", self)
         self.failure = None
         self.items = []

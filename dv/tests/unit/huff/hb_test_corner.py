@@ -9,10 +9,11 @@ from hb_test_base import HbBaseTest
 
 @pyuvm.test()
 class HbCornerTest(HbBaseTest):
-    """Only the end-of-block code, one literal (two symbols), single distance codes 0, 1 and
-    29, no distance code, all 286 and 30 bins equal, Fibonacci frequencies that need the
-    15-bit limit, histograms whose code-length code needs the 7-bit limit, and a random
-    complete code; each under dynamic and auto, spread over the lanes, which all run at once,
+    """Only the end-of-block code, one literal (two symbols; once, and a full block of it),
+    single distance codes 0, 1 and 29, no distance code, all 286 and 30 bins equal, Fibonacci
+    literal/length and distance frequencies that need the 15-bit limit, histograms whose
+    code-length code needs the 7-bit limit, a full block of the longest extra bits, and a
+    random complete code; each under dynamic and auto, spread over the lanes, which all run at once,
     with htab.ready low in 20% of cycles. Afterwards the run must have seen a 7-bit limit step
     and, in the server configuration, a 15-bit one (from the model's plans of the requests
     sent). A tree deeper than 15 from Fibonacci weights (the lightest chain found) needs
@@ -37,6 +38,8 @@ class HbCornerTest(HbBaseTest):
         plans = [plan for _, plan, _ in recs]
         problems = []
         need_15 = self.cfg.TB + 1 >= 4180
+        if need_15 and not any(p.codes.dist.limit_steps for p in plans if p.choice == 2):
+            problems.append("no dynamic result needed the 15-bit limit of the distance code")
         if need_15 and not any(p.codes.lit.limit_steps for p in plans if p.choice == 2):
             problems.append("no dynamic result needed the 15-bit limit")
         if not any(p.codes.cl.limit_steps for p in plans if p.choice == 2):
