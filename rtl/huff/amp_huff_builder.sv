@@ -57,6 +57,7 @@ module amp_huff_builder
   logic                    [NumLanes-1:0]                        hist_blk_first;
   logic                    [NumLanes-1:0][BytesW-1:0]            hist_blk_bytes;
   logic                    [NumLanes-1:0]                        htab_ready;
+  logic                    [NumLanes-1:0]                        htab_valid;
 
   logic                                                          out_valid;
   logic                                                          out_ready;
@@ -80,7 +81,8 @@ module amp_huff_builder
     assign hist_blk_bytes[l] = hist[l].blk_bytes;
 
     // Every lane sees the head beat; only the request's lane sees it valid.
-    assign htab[l].valid     = out_valid && (out_lane == LaneW'(l));
+    assign htab_valid[l]     = out_valid && (out_lane == LaneW'(l));
+    assign htab[l].valid     = htab_valid[l];
     assign htab_ready[l]     = htab[l].ready;
     assign htab[l].kind      = out_kind;
     assign htab[l].choice    = out_choice;
