@@ -13,29 +13,29 @@ module tb_huff #(
     localparam int unsigned LenVecW = K * amp_pkg::HuffLenW
 ) (
     // Clock and synchronous active-low reset
-    input  logic                                            clk_i,
-    input  logic                                            rst_ni,
+    input  logic                                          clk_i,
+    input  logic                                          rst_ni,
     // Histogram read-out, one per lane
-    input  logic [NumLanes-1:0]                             hist_valid_i,
-    output logic [NumLanes-1:0]                             hist_ready_o,
-    input  logic [NumLanes-1:0][              FreqVecW-1:0] hist_freq_i,
-    input  logic [NumLanes-1:0]                             hist_last_i,
-    input  logic [NumLanes-1:0][                       7:0] hist_mode_i,
-    input  logic [NumLanes-1:0]                             hist_blk_first_i,
-    input  logic [NumLanes-1:0][  amp_pkg::BlockBytesW-1:0] hist_blk_bytes_i,
+    input  logic [NumLanes-1:0]                           hist_valid_i,
+    output logic [NumLanes-1:0]                           hist_ready_o,
+    input  logic [NumLanes-1:0][            FreqVecW-1:0] hist_freq_i,
+    input  logic [NumLanes-1:0]                           hist_last_i,
+    input  logic [NumLanes-1:0][                     7:0] hist_mode_i,
+    input  logic [NumLanes-1:0]                           hist_blk_first_i,
+    input  logic [NumLanes-1:0][amp_pkg::BlockBytesW-1:0] hist_blk_bytes_i,
     // Code-table results, one per lane
-    output logic [NumLanes-1:0]                             htab_valid_o,
-    input  logic [NumLanes-1:0]                             htab_ready_i,
-    output logic [NumLanes-1:0][                       1:0] htab_kind_o,
-    output logic [NumLanes-1:0][                       7:0] htab_choice_o,
-    output logic [NumLanes-1:0][   amp_pkg::BlockCostW-1:0] htab_cost_o,
-    output logic [NumLanes-1:0][              CodeVecW-1:0] htab_code_rev_o,
-    output logic [NumLanes-1:0][               LenVecW-1:0] htab_code_len_o,
-    output logic [NumLanes-1:0][                      31:0] htab_hdr_bits_o,
-    output logic [NumLanes-1:0][                       5:0] htab_hdr_nbits_o,
-    output logic [NumLanes-1:0]                             htab_last_o,
+    output logic [NumLanes-1:0]                           htab_valid_o,
+    input  logic [NumLanes-1:0]                           htab_ready_i,
+    output logic [NumLanes-1:0][                     1:0] htab_kind_o,
+    output logic [NumLanes-1:0][                     7:0] htab_choice_o,
+    output logic [NumLanes-1:0][ amp_pkg::BlockCostW-1:0] htab_cost_o,
+    output logic [NumLanes-1:0][            CodeVecW-1:0] htab_code_rev_o,
+    output logic [NumLanes-1:0][             LenVecW-1:0] htab_code_len_o,
+    output logic [NumLanes-1:0][                    31:0] htab_hdr_bits_o,
+    output logic [NumLanes-1:0][                     5:0] htab_hdr_nbits_o,
+    output logic [NumLanes-1:0]                           htab_last_o,
     // Status
-    output logic                                            busy_o
+    output logic                                          busy_o
 );
 
   // Reset seen by the DUT: held low from time 0 until the testbench has asserted rst_ni at a
