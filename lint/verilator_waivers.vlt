@@ -15,6 +15,9 @@ lint_off -rule PROCASSINIT -file "*dv/formal/amp_*_fv.sv" -match "*'init_q'*"
 // Shared packages: their constants serve every unit and both configurations; a build or a
 // configuration that leaves one unused is not an error.
 lint_off -rule UNUSEDPARAM -file "*rtl/pkg/*.sv"
+// The table builder's package serves its stages; a top that does not yet instance the builder
+// leaves its constants unused.
+lint_off -rule UNUSEDPARAM -file "*rtl/huff/amp_huff_pkg.sv"
 
 // Interfaces carry clk_i and rst_ni for their monitor modports, which the bound protocol
 // checkers use; a build without the checkers does not read them.

@@ -361,7 +361,8 @@ module amp_huff_builder
     logic [1:0][MaxLen:1][CodeW-1:0] next_code;
   } m3_t;
 
-  logic            s3_in_valid;
+  logic            s3_lit_valid;
+  logic            s3_dist_valid;
   logic            s3_in_ready;
   logic            len_we;
   logic [BinW-1:0] len_bin;

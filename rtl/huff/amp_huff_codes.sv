@@ -53,6 +53,8 @@ module amp_huff_codes
     $fatal(1, "amp_huff_codes: NumLanes must lie in 1 .. %0d", 1 << LaneW);
   end
 
+  localparam int unsigned LaneIdxW = (NumLanes > 1) ? $clog2(NumLanes) : 1;
+
   typedef enum logic [2:0] {
     StIdle,  // waiting for a request
     StRle,   // code table and run-length symbols
@@ -61,33 +63,34 @@ module amp_huff_codes
     StOut    // result held until taken
   } state_e;
 
-  state_e                                         state_q;
-  state_e                                         state_d;
-  logic                                           rle_done;
-  logic                                           rle_busy;
-  logic               [ ClSyms-1:0][ ClFreqW-1:0] fcl;
-  logic               [RleIdxW-1:0]               rle_count;
-  logic               [  CostW-1:0]               rle_extra_bits;
-  logic                                           cl_done;
-  logic                                           cl_busy;
-  logic               [ ClSyms-1:0][         2:0] cl_len;
-  logic               [ ClSyms-1:0][ClMaxLen-1:0] cl_code_rev;
-  logic               [ ClSymW-1:0]               ncl;
-  logic               [  CostW-1:0]               cl_cost;
-  logic               [        2:0]               cost_step_q;
-  logic               [        2:0]               p_q            [NumLanes];
-  logic               [        2:0]               p_cur;
-  logic               [        2:0]               pad;
+  state_e                                          state_q;
+  state_e                                          state_d;
+  logic                                            rle_done;
+  logic                                            rle_busy;
+  logic               [  ClSyms-1:0][ ClFreqW-1:0] fcl;
+  logic               [ RleIdxW-1:0]               rle_count;
+  logic               [   CostW-1:0]               rle_extra_bits;
+  logic                                            cl_done;
+  logic                                            cl_busy;
+  logic               [  ClSyms-1:0][         2:0] cl_len;
+  logic               [  ClSyms-1:0][ClMaxLen-1:0] cl_code_rev;
+  logic               [  ClSymW-1:0]               ncl;
+  logic               [   CostW-1:0]               cl_cost;
+  logic               [         2:0]               cost_step_q;
+  logic               [         2:0]               p_q            [NumLanes];
+  logic               [         2:0]               p_cur;
+  logic               [         2:0]               pad;
+  logic               [LaneIdxW-1:0]               lane_idx;
   // Cost pipeline registers.
-  logic               [  CostW-1:0]               dyn_hdr_q;
-  logic               [  CostW-1:0]               dyn_data_q;
-  logic               [  CostW-1:0]               dyn_q;
-  logic               [       15:0]               pieces_q;
-  logic               [       16:0]               rest_q;
-  logic               [  CostW-1:0]               stored_base_q;
-  logic               [  CostW-1:0]               stored_q;
-  amp_pkg::amp_huff_e                             choice_q;
-  logic               [  CostW-1:0]               cost_q;
+  logic               [   CostW-1:0]               dyn_hdr_q;
+  logic               [   CostW-1:0]               dyn_data_q;
+  logic               [   CostW-1:0]               dyn_q;
+  logic               [        15:0]               pieces_q;
+  logic               [        16:0]               rest_q;
+  logic               [   CostW-1:0]               stored_base_q;
+  logic               [   CostW-1:0]               stored_q;
+  amp_pkg::amp_huff_e                              choice_q;
+  logic               [   CostW-1:0]               cost_q;
 
   amp_huff_rle #(
       .K(K)
@@ -96,7 +99,6 @@ module amp_huff_codes
       .rst_ni          (rst_ni),
       .start_i         (state_q == StIdle && in_valid_i),
       .nlit_i          (in_req_i.nlit),
-      .ndist_i         (in_req_i.ndist),
       .next_code_i     (in_next_code_i),
       .len_rd_word_o   (len_rd_word_o),
       .len_rd_data_i   (len_rd_data_i),
@@ -149,7 +151,8 @@ module amp_huff_codes
     end
   end
 
-  assign p_cur = in_req_i.blk_first ? 3'd0 : p_q[in_req_i.lane];
+  assign lane_idx = LaneIdxW'(in_req_i.lane);
+  assign p_cur    = in_req_i.blk_first ? 3'd0 : p_q[lane_idx];
   // Stored padding: the bits from p + 3 up to the byte boundary, (5 - p) mod 8.
   assign pad   = 3'd5 - p_cur;
 
@@ -204,7 +207,7 @@ module amp_huff_codes
     if (!rst_ni) begin
       for (int unsigned l = 0; l < NumLanes; l++) p_q[l] <= '0;
     end else if (state_q == StOut && out_ready_i) begin
-      p_q[in_req_i.lane] <= p_cur + cost_q[2:0];
+      p_q[lane_idx] <= p_cur + cost_q[2:0];
     end
   end
 

@@ -7,7 +7,6 @@ package amp_huff_pkg;
 
   localparam int unsigned NumBins = amp_pkg::HistBins;  // 316
   localparam int unsigned LitBins = amp_pkg::LitLenSyms;  // 286
-  localparam int unsigned DistBins = amp_pkg::DistSyms;  // 30
   localparam int unsigned BinW = amp_pkg::HistBinW;  // 9
   localparam int unsigned FreqW = amp_pkg::HistFreqW;  // 15
   localparam int unsigned CostW = amp_pkg::BlockCostW;  // 32
@@ -20,7 +19,6 @@ package amp_huff_pkg;
   localparam int unsigned ClSymW = 5;
   localparam int unsigned ClFreqW = 9;  // at most 316 run-length symbols
   localparam int unsigned NumDepths = 32;  // tree depths 0..31
-  localparam int unsigned DepthW = 5;
   localparam int unsigned CountW = 9;  // symbols of one code, up to 316
   localparam int unsigned RleExtraW = 7;  // extra bits of a run-length symbol (18: 7 bits)
   localparam int unsigned MaxRle = 320;  // run-length symbols of a block (at most 316)

@@ -63,47 +63,53 @@ module amp_huff_readout
     PhReq       // request record
   } phase_e;
 
-  phase_e                                  phase_q;
-  phase_e                                  phase_d;
-  logic          [    IdxW-1:0]            lane_q;
-  logic          [NumLanes-1:0]            grant;
-  logic          [    IdxW-1:0]            grant_idx;
-  logic                                    grant_valid;
-  logic                                    grant_take;
-  logic                                    beat_valid_q;
-  logic          [       K-1:0][FreqW-1:0] beat_freq_q;
-  logic          [       K-1:0]            beat_used_q;
-  logic          [   BeatW-1:0]            beat_idx_q;
-  logic                                    beat_last_q;
-  logic                                    got_last_q;  // last beat of the histogram taken
-  logic          [   BeatW-1:0]            beat_cnt_q;
-  logic          [       K-1:0]            lit_mask;
-  logic          [       K-1:0]            dist_mask;
-  logic          [       K-1:0]            eligible;
-  logic          [   SlotW-1:0]            slot;
-  logic          [       K-1:0]            slot_bit;
-  logic          [    BinW-1:0]            bin;
-  logic                                    key_fire;
-  logic                                    phase_done;
-  logic                                    beat_release;
-  logic                                    beat_load;
-  logic          [         1:0]            taken_q;  // taken symbols of the current code, up to 2
-  logic                                    sym0_q;  // symbol 0 of the current code taken
-  logic          [         1:0]            pad_q;
-  logic          [         1:0]            pads_needed;
-  logic          [    BinW-1:0]            hi_q;  // highest taken bin of the current code
-  logic          [    BinW-1:0]            code_base;
-  logic                                    pad_phase;
-  amp_huff_req_t                           req_q;
+  phase_e                           phase_q;
+  phase_e                           phase_d;
+  logic   [    IdxW-1:0]            lane_q;
+  logic   [NumLanes-1:0]            grant;
+  logic   [    IdxW-1:0]            grant_idx;
+  logic                             grant_valid;
+  logic                             grant_take;
+  logic                             beat_valid_q;
+  logic   [       K-1:0][FreqW-1:0] beat_freq_q;
+  logic   [       K-1:0]            beat_used_q;
+  logic   [   BeatW-1:0]            beat_idx_q;
+  logic                             beat_last_q;
+  logic                             got_last_q;  // last beat of the histogram taken
+  logic   [   BeatW-1:0]            beat_cnt_q;
+  logic   [       K-1:0]            lit_mask;
+  logic   [       K-1:0]            dist_mask;
+  logic   [       K-1:0]            eligible;
+  logic   [   SlotW-1:0]            slot;
+  logic   [       K-1:0]            slot_bit;
+  logic   [    BinW-1:0]            bin;
+  logic                             key_fire;
+  logic                             phase_done;
+  logic                             beat_release;
+  logic                             beat_load;
+  logic   [         1:0]            taken_q;  // taken symbols of the current code, up to 2
+  logic                             sym0_q;  // symbol 0 of the current code taken
+  logic   [         1:0]            pad_q;
+  logic   [         1:0]            pads_needed;
+  logic   [    BinW-1:0]            hi_q;  // highest taken bin of the current code
+  logic   [    BinW-1:0]            code_base;
+  logic                             pad_phase;
+  logic   [   LaneW-1:0]            req_lane_q;
+  logic                             req_dyn_q;
+  logic                             req_first_q;
+  logic   [  BytesW-1:0]            req_bytes_q;
+  logic   [    BinW-1:0]            req_nlit_q;
+  logic   [    BinW-1:0]            req_ndist_q;
+  logic   [         4:0]            fixed_weight;
   // Fixed-cost and extra-bit pipeline: key, then products, then sums.
-  logic                                    fx1_valid_q;
-  logic          [   FreqW-1:0]            fx1_freq_q;
-  logic          [    BinW-1:0]            fx1_bin_q;
-  logic                                    fx2_valid_q;
-  logic          [   FreqW+4:0]            fx2_fixed_q;
-  logic          [   FreqW+4:0]            fx2_extra_q;
-  logic          [   CostW-1:0]            fixed_sum_q;
-  logic          [   CostW-1:0]            extra_sum_q;
+  logic                             fx1_valid_q;
+  logic   [   FreqW-1:0]            fx1_freq_q;
+  logic   [    BinW-1:0]            fx1_bin_q;
+  logic                             fx2_valid_q;
+  logic   [   FreqW+4:0]            fx2_fixed_q;
+  logic   [   FreqW+4:0]            fx2_extra_q;
+  logic   [   CostW-1:0]            fixed_sum_q;
+  logic   [   CostW-1:0]            extra_sum_q;
 
   amp_arb_rr #(
       .N(NumLanes)
@@ -242,20 +248,23 @@ module amp_huff_readout
       hi_q <= '0;
     end
     if (beat_load && beat_cnt_q == '0) begin
-      req_q.lane      <= LaneW'(lane_q);
-      req_q.lane_dyn  <= (hist_mode_i[lane_q] == amp_pkg::HuffDynamic);
-      req_q.blk_first <= hist_blk_first_i[lane_q];
-      req_q.blk_bytes <= hist_blk_bytes_i[lane_q];
+      req_lane_q  <= LaneW'(lane_q);
+      req_dyn_q   <= (hist_mode_i[lane_q] == amp_pkg::HuffDynamic);
+      req_first_q <= hist_blk_first_i[lane_q];
+      req_bytes_q <= hist_blk_bytes_i[lane_q];
     end
     if (key_fire && key_close_o && phase_q == PhLitPad) begin
-      req_q.nlit <= (hi_q < BinW'(256)) ? BinW'(257) : hi_q + 1'b1;
+      req_nlit_q <= (hi_q < BinW'(256)) ? BinW'(257) : hi_q + 1'b1;
     end
     if (key_fire && key_close_o && phase_q == PhDistPad) begin
-      req_q.ndist <= (hi_q < BinW'(LitBins + 1)) ? BinW'(2) : hi_q - BinW'(LitBins - 1);
+      req_ndist_q <= (hi_q < BinW'(LitBins + 1)) ? BinW'(2) : hi_q - BinW'(LitBins - 1);
     end
   end
 
-  // Fixed cost and extra bits, one key a cycle.
+  // Fixed cost and extra bits, one key a cycle: f times (fixed length + extra bits), f times
+  // extra bits (at most 18 and 13).
+  assign fixed_weight = 5'(bin_fixed_len(fx1_bin_q)) + 5'(bin_extra(fx1_bin_q));
+
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       fx1_valid_q <= 1'b0;
@@ -272,7 +281,7 @@ module amp_huff_readout
       fx1_bin_q  <= bin;
     end
     if (fx1_valid_q) begin
-      fx2_fixed_q <= fx1_freq_q * (5'(bin_fixed_len(fx1_bin_q)) + 5'(bin_extra(fx1_bin_q)));
+      fx2_fixed_q <= fx1_freq_q * fixed_weight;
       fx2_extra_q <= fx1_freq_q * 5'(bin_extra(fx1_bin_q));
     end
     if (grant_take) begin
@@ -285,7 +294,12 @@ module amp_huff_readout
   end
 
   always_comb begin
-    req_o            = req_q;
+    req_o.lane       = req_lane_q;
+    req_o.lane_dyn   = req_dyn_q;
+    req_o.blk_first  = req_first_q;
+    req_o.blk_bytes  = req_bytes_q;
+    req_o.nlit       = req_nlit_q;
+    req_o.ndist      = req_ndist_q;
     req_o.fixed_cost = fixed_sum_q;
     req_o.extra_bits = extra_sum_q;
   end

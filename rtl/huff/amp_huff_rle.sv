@@ -25,7 +25,6 @@ module amp_huff_rle
     // Request: sequence lengths and the first codes of each length of both codes
     input  logic                                                          start_i,
     input  logic [                   BinW-1:0]                            nlit_i,
-    input  logic [                   BinW-1:0]                            ndist_i,
     input  logic [                        1:0][      MaxLen:1][CodeW-1:0] next_code_i,
     // Length buffer, one word of K lengths
     output logic [$clog2((NumBins+K-1)/K)-1:0]                            len_rd_word_o,
@@ -71,37 +70,39 @@ module amp_huff_rle
     ScLast   // last run queued
   } scan_e;
 
-  scan_e                                        scan_q;
-  scan_e                                        scan_d;
-  logic  [WordW-1:0]                            word_q;
-  logic  [    K-1:0]                            mask_q;
-  logic  [    K-1:0][      LenW-1:0]            lens_q;
-  logic  [    K-1:0][CodeW+LenW-1:0]            entries_q;
-  logic  [      1:0][      MaxLen:1][CodeW-1:0] nc_q;
-  logic  [ BinW-1:0]                            nlit_q;
-  logic  [ BinW-1:0]                            seq_next_q;  // sequence index after the last symbol
-  logic                                         run_active_q;
-  run_t                                         run_q;
-  logic  [SlotW-1:0]                            slot;
-  logic  [    K-1:0]                            slot_bit;
-  logic  [ BinW-1:0]                            bin;
-  logic                                         is_dist;
-  logic  [ LenW-1:0]                            value;
-  logic  [CodeW-1:0]                            code;
-  logic  [ BinW-1:0]                            seq;
-  logic  [ BinW-1:0]                            gap;
-  logic                                         run_extend;
-  logic                                         need_push;
-  logic                                         sym_take;
-  logic                                         word_end;
-  logic                                         last_word;
-  logic  [    K-1:0]                            load_mask;
-  logic                                         run_push;
-  run_t                                         run_push_data;
-  logic                                         run_fifo_ready;
-  logic                                         run_pop_valid;
-  logic                                         run_pop;
-  run_t                                         run_pop_data;
+  scan_e scan_q;
+  scan_e scan_d;
+  logic [WordW-1:0] word_q;
+  logic [K-1:0] mask_q;
+  logic [K-1:0][LenW-1:0] lens_q;
+  logic [K-1:0][CodeW+LenW-1:0] entries_q;
+  logic [1:0][MaxLen:1][CodeW-1:0] nc_q;
+  logic [BinW-1:0] nlit_q;
+  logic [BinW-1:0] seq_next_q;  // sequence index after the last symbol
+  logic run_active_q;
+  run_t run_q;
+  logic [SlotW-1:0] slot;
+  logic [K-1:0] slot_bit;
+  logic [BinW-1:0] bin;
+  logic is_dist;
+  logic [LenW-1:0] value;
+  logic [CodeW-1:0] code;
+  logic [BinW-1:0] seq;
+  logic [BinW-1:0] gap;
+  logic run_extend;
+  logic need_push;
+  logic sym_take;
+  logic word_end;
+  logic last_word;
+  logic [K-1:0] load_mask;
+  logic run_push;
+  run_t run_push_data;
+  logic run_fifo_ready;
+  logic run_pop_valid;
+  logic run_pop;
+  logic [2:0] run_fifo_level;  // not used: the push waits for ready
+  logic unused_run_fifo_level;
+  run_t run_pop_data;
 
   // Lowest taken slot of the word (K-input priority encoder).
   always_comb begin
@@ -227,30 +228,35 @@ module amp_huff_rle
       .rd_valid_o(run_pop_valid),
       .rd_ready_i(run_pop),
       .rd_data_o (run_pop_data),
-      .level_o   ()
+      .level_o   (run_fifo_level)
   );
 
   // ---------------------------------------------------------------------------------------
   // Emitter: one run-length symbol a cycle
   // ---------------------------------------------------------------------------------------
-  logic [     BinW-1:0]              em_zeros_q;
-  logic                              em_value_q;  // value still to send
-  logic [     LenW-1:0]              em_v_q;
-  logic [     BinW-1:0]              em_rem_q;  // copies left after the value
-  logic                              em_busy;
-  logic                              em_emit;
-  logic [   ClSymW-1:0]              em_sym;
-  logic [RleExtraW-1:0]              em_extra;
-  logic [          2:0]              em_extra_n;
-  logic [     BinW-1:0]              em_zeros_d;
-  logic                              em_value_d;
-  logic [     BinW-1:0]              em_rem_d;
-  logic                              em_last;
-  logic [  RleIdxW-1:0]              rle_idx_q;
-  logic [   ClSyms-1:0][ClFreqW-1:0] fcl_q;
-  logic [    CostW-1:0]              extra_sum_q;
-  logic                              done_q;
-  logic                              busy_q;
+  logic [       BinW-1:0]                em_zeros_q;
+  logic                                  em_value_q;  // value still to send
+  logic [       LenW-1:0]                em_v_q;
+  logic [       BinW-1:0]                em_rem_q;  // copies left after the value
+  logic                                  em_busy;
+  logic                                  em_emit;
+  logic [     ClSymW-1:0]                em_sym;
+  logic [  RleExtraW-1:0]                em_extra;
+  logic [            2:0]                em_extra_n;
+  logic [       BinW-1:0]                em_zeros_d;
+  logic                                  em_value_d;
+  logic [       BinW-1:0]                em_rem_d;
+  logic                                  em_last;
+  logic [    RleIdxW-1:0]                rle_idx_q;
+  logic [     ClSyms-1:0][  ClFreqW-1:0] fcl_q;
+  logic [      CostW-1:0]                extra_sum_q;
+  logic                                  done_q;
+  logic                                  busy_q;
+  logic [RleWordSyms-1:0][RleEntryW-1:0] rle_word_q;
+  logic                                  done_cond;
+  localparam int unsigned RleSlotW = $clog2(RleWordSyms);
+
+  assign unused_run_fifo_level = ^run_fifo_level;
 
   always_comb begin
     em_busy    = (em_zeros_q != '0) || em_value_q || (em_rem_q != '0);
@@ -351,9 +357,6 @@ module amp_huff_rle
 
   // Run-length words: symbols collect in a word register; a full word, or the last partial
   // word when the request ends, is written with the symbol that completes it.
-  logic [RleWordSyms-1:0][RleEntryW-1:0] rle_word_q;
-  logic                                  done_cond;
-  localparam int unsigned RleSlotW = $clog2(RleWordSyms);
 
   assign done_cond = (scan_q == ScIdle) && !run_pop_valid && !em_busy && busy_q && !done_q;
 

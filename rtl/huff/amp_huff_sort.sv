@@ -178,7 +178,7 @@ module amp_huff_sort #(
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      open_seg_q   <= 1'b0;
+      open_seg_q   <= '0;
       open_cnt_q   <= '0;
       closed_num_q <= '0;
       closed_cnt_q <= '{default: '0};

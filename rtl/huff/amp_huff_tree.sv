@@ -131,7 +131,7 @@ module amp_huff_tree #(
 
   // Leaf input: the FIFO takes leaves of the current tree only.
   always_comb begin
-    leaf_ready_o = (state_q == StBuild) && !a_last_q && (a_cnt_q < AFifoDepth);
+    leaf_ready_o = (state_q == StBuild) && !a_last_q && (32'(a_cnt_q) < AFifoDepth);
     leaf_fire    = leaf_valid_i && leaf_ready_o;
     sl_valid_o   = leaf_fire;
     sl_idx_o     = leaves_q;
