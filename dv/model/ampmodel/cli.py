@@ -15,6 +15,7 @@ from .records import ErrCode, Format, Huff, Level, Opcode, make_desc
 
 _FMT = {"raw": Format.RAW, "zlib": Format.ZLIB, "gzip": Format.GZIP}
 _LEVEL = {"fast": Level.FAST, "default": Level.DEFAULT}
+_CODING = {Huff.STORED: "stored", Huff.FIXED: "fixed", Huff.DYNAMIC: "dynamic"}
 _HUFF = {"stored": Huff.STORED, "fixed": Huff.FIXED, "dynamic": Huff.DYNAMIC, "auto": Huff.AUTO}
 
 
@@ -60,7 +61,11 @@ def main(argv=None) -> int:
         output, cmpl, stats = compress(desc, data, cfg)
         _print_fields(cmpl)
         for seg in stats["segments"]:
-            print("segment " + " ".join(f"{k}={v}" for k, v in seg.items()))
+            print("segment " + " ".join(f"{k}={v}" for k, v in seg.items()
+                                        if k != "block_plans"))
+            for i, plan in enumerate(seg.get("block_plans", [])):
+                print(f"  block {i}: coding={_CODING[plan['choice']]} cost={plan['cost']} "
+                      f"p={plan['p']} bytes={plan['bytes']} tokens={plan['tokens']}")
         print(" ".join(f"{k}={stats[k]}" for k in ("tokens", "literals", "matches",
                                                     "bank_drops", "blocks") if k in stats))
     else:
