@@ -521,3 +521,31 @@ def test_htab_beats_not_dynamic():
     beats, plan = lane.request(huff_hists.one_literal(200, 2), huffman.AUTO, True, 2)
     assert plan.choice == huffman.FIXED and beats == [
         {"kind": 0, "choice": 1, "cost": 3 + 2 * 9 + 7, "last": 1}]
+
+
+def test_lane_model_follows_the_job():
+    # The beats function, fed a job's token-block histograms in order (blk_first on each
+    # segment's first block), gives the same choices, costs and bit positions as the compress
+    # path, which writes the stream zlib inflates.
+    from ampmodel import tokenizer
+    from ampmodel.config import get_config
+    from ampmodel.segment import split_segments
+    rng = random.Random(2)
+    text = case("text100000.txt")
+    data = text[:50000] + rng.randbytes(20000) + text[50000:100000]  # two segments
+    for config in ("server", "bringup"):
+        cfg = get_config(config)
+        out, _, stats = run(data, huff=3, lanes=2, prime=1024, config=config)
+        assert zlib.decompress(out, -15) == data
+        lane = huffman.HtabLaneModel(8)
+        assert len(stats["segments"]) == 2
+        for seg, seg_stats in zip(split_segments(len(data), 2, 1024, cfg), stats["segments"]):
+            buf = data[seg.start - seg.prime:seg.start + seg.size]
+            tok_len, tok_val, _ = tokenizer.tokenize_segment(buf, seg.prime, 0, cfg)
+            for i, plan in enumerate(seg_stats["block_plans"]):
+                blk = slice(i * cfg.TB, (i + 1) * cfg.TB)
+                flit, fdist = huffman.block_histograms(tok_len[blk], tok_val[blk])
+                beats, lplan = lane.request(flit + fdist, huffman.AUTO, i == 0, plan["bytes"])
+                assert (lplan.choice, lplan.cost, lplan.p) == (plan["choice"], plan["cost"],
+                                                               plan["p"])
+                assert beats[0]["choice"] == plan["choice"]
