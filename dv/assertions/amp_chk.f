@@ -11,4 +11,5 @@ dv/assertions/amp_axi4_mgr_chk.sv
 dv/assertions/amp_axil_sub_chk.sv
 dv/assertions/amp_top_bind.sv
 dv/assertions/amp_huff_chk.sv
+dv/assertions/amp_huff_out_chk.sv
 dv/assertions/amp_huff_bind.sv

@@ -1,22 +1,17 @@
-// amp_huff_bind: binds amp_huff_chk to every amp_huff_builder, by module name. Internal
-// signals of the stages are taken by hierarchical name from the bound instance.
+// amp_huff_bind: binds the table builder's checkers by module name: amp_huff_chk to every
+// amp_huff_builder (internal signals of its stages by hierarchical name) and
+// amp_huff_out_chk to every lane's amp_huff_out.
 
 bind amp_huff_builder amp_huff_chk #(
-    .NumLanes(NumLanes),
-    .K       (K)
+    .NumLanes(NumLanes)
 ) u_amp_huff_chk (
     .clk_i          (clk_i),
     .rst_ni         (rst_ni),
     .hist_ready     (hist_ready),
-    .htab_valid     (htab_valid),
-    .htab_ready     (htab_ready),
-    .out_kind       (out_kind),
-    .out_choice     (out_choice),
-    .out_cost       (out_cost),
-    .out_hdr_bits   (out_hdr_bits),
-    .out_hdr_nbits  (out_hdr_nbits),
-    .out_last       (out_last),
-    .out_code       ({out_code_rev, out_code_len}),
+    .code_rd_req    (code_rd_req),
+    .code_rd_gnt    (code_rd_gnt),
+    .rle_rd_req     (rle_rd_req),
+    .rle_rd_gnt     (rle_rd_gnt),
     .sort_out_valid (u_sort.out_valid_o),
     .sort_head_valid(u_sort.cell_valid_q[0]),
     .sort_head_seg  (u_sort.cell_seg_q[0]),
@@ -25,7 +20,26 @@ bind amp_huff_builder amp_huff_chk #(
     .sort_drain_fire(u_sort.drain_fire),
     .sort_last_valid(u_sort.cell_valid_q[amp_huff_pkg::NumBins-1]),
     .tree_b_cnt     (32'(u_tree.b_cnt_q)),
-    .tree_b_depth   (32'(amp_huff_pkg::LitBins / 2 + 1)),
-    .fifo_wr_valid  ({u_out.beat_wr_valid, u_out.field_wr_valid}),
-    .fifo_wr_ready  ({u_out.beat_wr_ready, u_out.field_wr_ready})
+    .tree_b_depth   (32'(amp_huff_pkg::LitBins / 2 + 1))
+);
+
+bind amp_huff_out amp_huff_out_chk #(
+    .K(K)
+) u_amp_huff_out_chk (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .out_valid_o    (out_valid_o),
+    .out_ready_i    (out_ready_i),
+    .out_kind_o     (out_kind_o),
+    .out_choice_o   (out_choice_o),
+    .out_cost_o     (out_cost_o),
+    .out_code_rev_o (out_code_rev_o),
+    .out_code_len_o (out_code_len_o),
+    .out_hdr_bits_o (out_hdr_bits_o),
+    .out_hdr_nbits_o(out_hdr_nbits_o),
+    .out_last_o     (out_last_o),
+    .beat_wr_valid  (beat_wr_valid),
+    .beat_wr_ready  (beat_wr_ready),
+    .field_wr_valid (field_wr_valid),
+    .field_wr_ready (field_wr_ready)
 );

@@ -35,9 +35,10 @@ module amp_huff_builder
   localparam int unsigned WordW = $clog2(NumWords);
   localparam int unsigned EntryW = CodeW + LenW;
   localparam int unsigned SlAddrW = $clog2(2 * NumBins);
-  localparam int unsigned CodeAddrW = $clog2(2 * NumWords);
-  localparam int unsigned RleAddrW = $clog2(2 * RleWords);
+  localparam int unsigned CodeAddrW = $clog2(2 * NumLanes * NumWords);
+  localparam int unsigned RleAddrW = $clog2(2 * NumLanes * RleWords);
   localparam int unsigned KeyW = 1 + FreqW + BinW;
+  localparam int unsigned LaneIdxW = (NumLanes > 1) ? $clog2(NumLanes) : 1;
 
   if (!amp_cfg_pkg::config_valid(Config)) begin : gen_check_config
     $fatal(1, "amp_huff_builder: unknown Config %0d", Config);
@@ -59,17 +60,14 @@ module amp_huff_builder
   logic                    [NumLanes-1:0]                        htab_ready;
   logic                    [NumLanes-1:0]                        htab_valid;
 
-  logic                                                          out_valid;
-  logic                                                          out_ready;
-  logic                    [   LaneW-1:0]                        out_lane;
-  amp_pkg::amp_htab_kind_e                                       out_kind;
-  amp_pkg::amp_huff_e                                            out_choice;
-  logic                    [   CostW-1:0]                        out_cost;
-  logic                    [       K-1:0][ CodeW-1:0]            out_code_rev;
-  logic                    [       K-1:0][  LenW-1:0]            out_code_len;
-  logic                    [        31:0]                        out_hdr_bits;
-  logic                    [         5:0]                        out_hdr_nbits;
-  logic                                                          out_last;
+  amp_pkg::amp_htab_kind_e [NumLanes-1:0]                        out_kind;
+  amp_pkg::amp_huff_e      [NumLanes-1:0]                        out_choice;
+  logic                    [NumLanes-1:0][ CostW-1:0]            out_cost;
+  logic                    [NumLanes-1:0][     K-1:0][CodeW-1:0] out_code_rev;
+  logic                    [NumLanes-1:0][     K-1:0][ LenW-1:0] out_code_len;
+  logic                    [NumLanes-1:0][      31:0]            out_hdr_bits;
+  logic                    [NumLanes-1:0][       5:0]            out_hdr_nbits;
+  logic                    [NumLanes-1:0]                        out_last;
 
   for (genvar l = 0; l < NumLanes; l++) begin : gen_lane
     assign hist_valid[l]     = hist[l].valid;
@@ -80,21 +78,17 @@ module amp_huff_builder
     assign hist_blk_first[l] = hist[l].blk_first;
     assign hist_blk_bytes[l] = hist[l].blk_bytes;
 
-    // Every lane sees the head beat; only the request's lane sees it valid.
-    assign htab_valid[l]     = out_valid && (out_lane == LaneW'(l));
     assign htab[l].valid     = htab_valid[l];
     assign htab_ready[l]     = htab[l].ready;
-    assign htab[l].kind      = out_kind;
-    assign htab[l].choice    = out_choice;
-    assign htab[l].cost      = out_cost;
-    assign htab[l].code_rev  = out_code_rev;
-    assign htab[l].code_len  = out_code_len;
-    assign htab[l].hdr_bits  = out_hdr_bits;
-    assign htab[l].hdr_nbits = out_hdr_nbits;
-    assign htab[l].last      = out_last;
+    assign htab[l].kind      = out_kind[l];
+    assign htab[l].choice    = out_choice[l];
+    assign htab[l].cost      = out_cost[l];
+    assign htab[l].code_rev  = out_code_rev[l];
+    assign htab[l].code_len  = out_code_len[l];
+    assign htab[l].hdr_bits  = out_hdr_bits[l];
+    assign htab[l].hdr_nbits = out_hdr_nbits[l];
+    assign htab[l].last      = out_last[l];
   end
-
-  assign out_ready = htab_ready[out_lane[((NumLanes>1)?$clog2(NumLanes) : 1)-1:0]];
 
   // ---------------------------------------------------------------------------------------
   // S1: read-out and sorter
@@ -463,14 +457,22 @@ module amp_huff_builder
   logic                                           s4_out_ready;
   amp_huff_res_t                                  s4_out;
   logic                                           s4_busy;
-  logic                                           m4_valid;
-  logic                                           m4_ready;
-  amp_huff_res_t                                  m4_data;
-  logic          [            1:0]                m4_level;
-  logic                                           s5_slot_q;
+  logic          [   LaneIdxW-1:0]                s4_lane;
+  logic          [   LaneIdxW-1:0]                next_lane;
+  logic          [   NumLanes-1:0]                res_wr_ready;
+  logic          [   NumLanes-1:0]                res_valid;
+  logic          [   NumLanes-1:0]                res_ready;
+  amp_huff_res_t [   NumLanes-1:0]                res_data;
+  logic          [   NumLanes-1:0][          1:0] res_level;
+  logic          [   NumLanes-1:0]                wr_slot_q;  // code/run-length slot S4 writes
+  logic          [   NumLanes-1:0]                rd_slot_q;  // slot the lane's output reads
 
-  // A request starts only while its code-RAM and run-length-RAM slots are free.
-  assign s4_in_valid = m3_valid && (m4_level != 2'd2);
+  // A request starts only while its lane has a free result slot. Each lane has two: the
+  // result being sent and the next one (a lane may send a histogram before its previous
+  // result has left); a lane's token buffer has no third block closed before the first is
+  // taken, so a lane waiting for a slot holds back only requests that follow its own.
+  assign next_lane   = LaneIdxW'(m3_data.req.lane);
+  assign s4_in_valid = m3_valid && (res_level[next_lane] != 2'd2);
   assign m3_ready    = s4_in_ready;
   assign s4_release  = s4_in_ready;
 
@@ -499,99 +501,157 @@ module amp_huff_builder
       .busy_o        (s4_busy)
   );
 
+  assign s4_lane      = LaneIdxW'(m3_data.req.lane);
+  assign s4_out_ready = res_wr_ready[s4_lane];
+
   always_ff @(posedge clk_i) begin
     if (!rst_ni) s4_slot_q <= 1'b0;
     else if (s4_out_valid && s4_out_ready) s4_slot_q <= !s4_slot_q;
   end
 
-  amp_fifo_sync #(
-      .Width($bits(amp_huff_res_t)),
-      .Depth(2)
-  ) u_m4 (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .wr_valid_i(s4_out_valid),
-      .wr_ready_o(s4_out_ready),
-      .wr_data_i (s4_out),
-      .rd_valid_o(m4_valid),
-      .rd_ready_i(m4_ready),
-      .rd_data_o (m4_data),
-      .level_o   (m4_level)
+  // Result slots of each lane: S4 writes one while the lane's output stage reads the other.
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      wr_slot_q <= '0;
+      rd_slot_q <= '0;
+    end else begin
+      if (s4_out_valid && s4_out_ready) wr_slot_q[s4_lane] <= !wr_slot_q[s4_lane];
+      for (int unsigned l = 0; l < NumLanes; l++) begin
+        if (res_valid[l] && res_ready[l]) rd_slot_q[l] <= !rd_slot_q[l];
+      end
+    end
+  end
+
+  for (genvar l = 0; l < NumLanes; l++) begin : gen_res
+    amp_fifo_sync #(
+        .Width($bits(amp_huff_res_t)),
+        .Depth(2)
+    ) u_res (
+        .clk_i     (clk_i),
+        .rst_ni    (rst_ni),
+        .wr_valid_i(s4_out_valid && (s4_lane == LaneIdxW'(l))),
+        .wr_ready_o(res_wr_ready[l]),
+        .wr_data_i (s4_out),
+        .rd_valid_o(res_valid[l]),
+        .rd_ready_i(res_ready[l]),
+        .rd_data_o (res_data[l]),
+        .level_o   (res_level[l])
+    );
+  end
+
+  // Code and run-length RAMs: a region per lane and slot, at (2 lane + slot) times the
+  // region size (a constant multiply).
+  function automatic logic [CodeAddrW-1:0] code_addr(
+      input logic [LaneIdxW-1:0] lane, input logic slot, input logic [WordW-1:0] word);
+    return CodeAddrW'({lane, slot}) * CodeAddrW'(NumWords) + CodeAddrW'(word);
+  endfunction
+
+  function automatic logic [RleAddrW-1:0] rle_addr(
+      input logic [LaneIdxW-1:0] lane, input logic slot, input logic [RleWordW-1:0] word);
+    return RleAddrW'({lane, slot}) * RleAddrW'(RleWords) + RleAddrW'(word);
+  endfunction
+
+  logic [   NumLanes-1:0]                code_rd_req;
+  logic [   NumLanes-1:0]                code_rd_gnt;
+  logic [   LaneIdxW-1:0]                code_rd_lane;
+  logic                                  code_rd_any;
+  logic [   NumLanes-1:0][    WordW-1:0] code_rd_word;
+  logic [          K-1:0][   EntryW-1:0] code_rd_data;
+  logic [   NumLanes-1:0]                rle_rd_req;
+  logic [   NumLanes-1:0]                rle_rd_gnt;
+  logic [   LaneIdxW-1:0]                rle_rd_lane;
+  logic                                  rle_rd_any;
+  logic [   NumLanes-1:0][ RleWordW-1:0] rle_rd_word;
+  logic [RleWordSyms-1:0][RleEntryW-1:0] rle_rd_data;
+  logic [   NumLanes-1:0]                s5_busy;
+
+  // One read a cycle per RAM, round robin over the lanes' output stages.
+  amp_arb_rr #(
+      .N(NumLanes)
+  ) u_code_arb (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .req_i        (code_rd_req),
+      .grant_o      (code_rd_gnt),
+      .grant_idx_o  (code_rd_lane),
+      .grant_valid_o(code_rd_any),
+      .accept_i     (code_rd_any)
   );
 
-  logic                                  code_rd_en;
-  logic [      WordW-1:0]                code_rd_word;
-  logic [          K-1:0][   EntryW-1:0] code_rd_data;
-  logic                                  rle_rd_en;
-  logic [   RleWordW-1:0]                rle_rd_word;
-  logic [RleWordSyms-1:0][RleEntryW-1:0] rle_rd_data;
+  amp_arb_rr #(
+      .N(NumLanes)
+  ) u_rle_arb (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .req_i        (rle_rd_req),
+      .grant_o      (rle_rd_gnt),
+      .grant_idx_o  (rle_rd_lane),
+      .grant_valid_o(rle_rd_any),
+      .accept_i     (rle_rd_any)
+  );
 
   amp_ram_2p #(
-      .Words(2 * NumWords),
+      .Words(2 * NumLanes * NumWords),
       .DataW(K * EntryW)
   ) u_code_ram (
       .clk_i    (clk_i),
-      .rd_en_i  (code_rd_en),
-      .rd_addr_i((s5_slot_q ? CodeAddrW'(NumWords) : '0) + CodeAddrW'(code_rd_word)),
+      .rd_en_i  (code_rd_any),
+      .rd_addr_i(code_addr(code_rd_lane, rd_slot_q[code_rd_lane], code_rd_word[code_rd_lane])),
       .rd_data_o(code_rd_data),
       .wr_en_i  (code_we),
-      .wr_addr_i((s4_slot_q ? CodeAddrW'(NumWords) : '0) + CodeAddrW'(code_wr_word)),
+      .wr_addr_i(code_addr(s4_lane, wr_slot_q[s4_lane], code_wr_word)),
       .wr_data_i(code_wr_data)
   );
 
   amp_ram_2p #(
-      .Words(2 * RleWords),
+      .Words(2 * NumLanes * RleWords),
       .DataW(RleWordSyms * RleEntryW)
   ) u_rle_ram (
       .clk_i    (clk_i),
-      .rd_en_i  (rle_rd_en),
-      .rd_addr_i((s5_slot_q ? RleAddrW'(RleWords) : '0) + RleAddrW'(rle_rd_word)),
+      .rd_en_i  (rle_rd_any),
+      .rd_addr_i(rle_addr(rle_rd_lane, rd_slot_q[rle_rd_lane], rle_rd_word[rle_rd_lane])),
       .rd_data_o(rle_rd_data),
       .wr_en_i  (rle_we),
-      .wr_addr_i((s4_slot_q ? RleAddrW'(RleWords) : '0) + RleAddrW'(rle_wr_word)),
+      .wr_addr_i(rle_addr(s4_lane, wr_slot_q[s4_lane], rle_wr_word)),
       .wr_data_i(rle_wr_data)
   );
 
   // ---------------------------------------------------------------------------------------
-  // S5: result beats
+  // S5: result beats, one output stage per lane
   // ---------------------------------------------------------------------------------------
-  logic s5_busy;
-
-  amp_huff_out #(
-      .K(K)
-  ) u_out (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .in_valid_i     (m4_valid),
-      .in_ready_o     (m4_ready),
-      .in_res_i       (m4_data),
-      .code_rd_en_o   (code_rd_en),
-      .code_rd_addr_o (code_rd_word),
-      .code_rd_data_i (code_rd_data),
-      .rle_rd_en_o    (rle_rd_en),
-      .rle_rd_word_o  (rle_rd_word),
-      .rle_rd_data_i  (rle_rd_data),
-      .out_valid_o    (out_valid),
-      .out_ready_i    (out_ready),
-      .out_lane_o     (out_lane),
-      .out_kind_o     (out_kind),
-      .out_choice_o   (out_choice),
-      .out_cost_o     (out_cost),
-      .out_code_rev_o (out_code_rev),
-      .out_code_len_o (out_code_len),
-      .out_hdr_bits_o (out_hdr_bits),
-      .out_hdr_nbits_o(out_hdr_nbits),
-      .out_last_o     (out_last),
-      .busy_o         (s5_busy)
-  );
-
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) s5_slot_q <= 1'b0;
-    else if (m4_valid && m4_ready) s5_slot_q <= !s5_slot_q;
+  for (genvar l = 0; l < NumLanes; l++) begin : gen_out
+    amp_huff_out #(
+        .K(K)
+    ) u_out (
+        .clk_i          (clk_i),
+        .rst_ni         (rst_ni),
+        .in_valid_i     (res_valid[l]),
+        .in_ready_o     (res_ready[l]),
+        .in_res_i       (res_data[l]),
+        .code_rd_en_o   (code_rd_req[l]),
+        .code_rd_gnt_i  (code_rd_gnt[l]),
+        .code_rd_addr_o (code_rd_word[l]),
+        .code_rd_data_i (code_rd_data),
+        .rle_rd_en_o    (rle_rd_req[l]),
+        .rle_rd_gnt_i   (rle_rd_gnt[l]),
+        .rle_rd_word_o  (rle_rd_word[l]),
+        .rle_rd_data_i  (rle_rd_data),
+        .out_valid_o    (htab_valid[l]),
+        .out_ready_i    (htab_ready[l]),
+        .out_kind_o     (out_kind[l]),
+        .out_choice_o   (out_choice[l]),
+        .out_cost_o     (out_cost[l]),
+        .out_code_rev_o (out_code_rev[l]),
+        .out_code_len_o (out_code_len[l]),
+        .out_hdr_bits_o (out_hdr_bits[l]),
+        .out_hdr_nbits_o(out_hdr_nbits[l]),
+        .out_last_o     (out_last[l]),
+        .busy_o         (s5_busy[l])
+    );
   end
 
   assign busy_o = readout_busy || ks_valid || sort_busy || (m1_level != '0) || tree_busy ||
-                  (m2l_level != '0) || (m2d_level != '0) || s3_busy || (m3_level != '0) || s4_busy ||
-                  (m4_level != '0) || s5_busy;
+                  (m2l_level != '0) || (m2d_level != '0) || s3_busy || (m3_level != '0) ||
+                  s4_busy || (s4_out_valid) || (res_valid != '0) || (s5_busy != '0);
 
 endmodule

@@ -1,5 +1,7 @@
-// amp_huff_out: stage S5 of the Huffman table builder: the result beats of each request.
-// Function: for each result, in order: the HtabInfo beat (choice, cost; last unless dynamic);
+// amp_huff_out: stage S5 of the Huffman table builder: the result beats of one lane (one
+//   instance per lane, so a lane whose encoder holds its result port stalls no other lane).
+// Function: for each result of the lane, in order: the HtabInfo beat (choice, cost; last
+//   unless dynamic);
 //   for a dynamic block the ceil(316 / K) HtabCode beats read from the code RAM, then the
 //   header bits after BTYPE in 32-bit HtabHdr beats. The header is built from bit fields:
 //   HLIT, HDIST, HCLEN (14 bits); the code-length code lengths in transmission order (3 bits
@@ -7,13 +9,14 @@
 //   bit-reversed code-length codes and extra bits joined (at most 56 bits). Fields wait in a
 //   four-entry FIFO; the accumulator takes one when it holds at most 40 bits and gives out a
 //   beat when it holds more than 32, so every beat but the last has 32 bits and the rest,
-//   1 to 32 bits, is the last beat. Beats wait in a FIFO whose head goes to the request's
-//   lane.
+//   1 to 32 bits, is the last beat. Beats wait in a FIFO whose head is the lane's result
+//   port. The code and run-length RAMs are shared by the lanes' instances: each read is a
+//   request that an arbiter outside grants, one lane a cycle per RAM.
 // Latency: the info beat 2 cycles after the result; one code beat a cycle; header beats at
 //   one a cycle once the first fields are in (about three cycles after the last code beat).
 // Handshakes: in_* valid/ready (taken after the last beat is queued); out_* valid/ready, the
-//   head of the beat FIFO. RAM reads return data the next cycle; a read is issued only when
-//   the FIFO it feeds has room for what it returns.
+//   head of the beat FIFO. A RAM read is requested only when the FIFO it feeds has room for
+//   what it returns; a granted read returns data the next cycle.
 module amp_huff_out
   import amp_huff_pkg::*;
 #(
@@ -26,18 +29,19 @@ module amp_huff_out
     input  logic                                                                  in_valid_i,
     output logic                                                                  in_ready_o,
     input  amp_huff_res_t                                                         in_res_i,
-    // Code RAM read (data the next cycle)
+    // Code RAM read request and its grant (data the next cycle)
     output logic                                                                  code_rd_en_o,
+    input  logic                                                                  code_rd_gnt_i,
     output logic                    [$clog2((NumBins+K-1)/K)-1:0]                 code_rd_addr_o,
     input  logic                    [                      K-1:0][CodeW+LenW-1:0] code_rd_data_i,
-    // Run-length RAM read (data the next cycle)
+    // Run-length RAM read request and its grant (data the next cycle)
     output logic                                                                  rle_rd_en_o,
+    input  logic                                                                  rle_rd_gnt_i,
     output logic                    [               RleWordW-1:0]                 rle_rd_word_o,
     input  logic                    [            RleWordSyms-1:0][ RleEntryW-1:0] rle_rd_data_i,
-    // Result beats, to lane out_lane_o
+    // Result beats of the lane
     output logic                                                                  out_valid_o,
     input  logic                                                                  out_ready_i,
-    output logic                    [                  LaneW-1:0]                 out_lane_o,
     output amp_pkg::amp_htab_kind_e                                               out_kind_o,
     output amp_pkg::amp_huff_e                                                    out_choice_o,
     output logic                    [                  CostW-1:0]                 out_cost_o,
@@ -71,7 +75,6 @@ module amp_huff_out
 
   // Queued beat: the payload holds the code entries, {choice, cost} or {nbits, bits}.
   typedef struct packed {
-    logic [LaneW-1:0]        lane;
     amp_pkg::amp_htab_kind_e kind;
     logic                    last;
     logic [PayW-1:0]         pay;
@@ -260,9 +263,8 @@ module amp_huff_out
 
   // Beats into the beat FIFO: info, a code word, or a header beat.
   always_comb begin
-    beat_wr_valid     = 1'b0;
-    beat_wr_data      = '0;
-    beat_wr_data.lane = in_res_i.lane;
+    beat_wr_valid = 1'b0;
+    beat_wr_data  = '0;
     if (state_q == StInfo && beat_room) begin
       beat_wr_valid          = 1'b1;
       beat_wr_data.kind      = amp_pkg::HtabInfo;
@@ -290,11 +292,11 @@ module amp_huff_out
     unique case (state_q)
       StIdle:  if (in_valid_i) state_d = StInfo;
       StInfo:  if (beat_room) state_d = (in_res_i.choice == amp_pkg::HuffDynamic) ? StCode : StIdle;
-      StCode:  if (beat_room && word_q == WordW'(NumWords - 1)) state_d = StTop;
+      StCode:  if (code_rd_gnt_i && beat_room && word_q == WordW'(NumWords - 1)) state_d = StTop;
       StTop:   if (field_room) state_d = StCl0;
       StCl0:   if (field_room) state_d = StCl1;
       StCl1:   if (field_room) state_d = (rle_words == '0) ? StFlush : StRle;
-      StRle:   if (field_room && rle_word_q == rle_words - 1'b1) state_d = StFlush;
+      StRle:   if (rle_rd_gnt_i && field_room && rle_word_q == rle_words - 1'b1) state_d = StFlush;
       StFlush: if (flush) state_d = StIdle;
       default: state_d = StIdle;
     endcase
@@ -307,8 +309,8 @@ module amp_huff_out
       rle_pend_q  <= 1'b0;
     end else begin
       state_q     <= state_d;
-      code_pend_q <= code_rd_en_o;
-      rle_pend_q  <= rle_rd_en_o;
+      code_pend_q <= code_rd_en_o && code_rd_gnt_i;
+      rle_pend_q  <= rle_rd_en_o && rle_rd_gnt_i;
     end
   end
 
@@ -317,10 +319,10 @@ module amp_huff_out
       word_q     <= '0;
       rle_word_q <= '0;
     end else begin
-      if (code_rd_en_o) word_q <= word_q + 1'b1;
-      if (rle_rd_en_o) rle_word_q <= rle_word_q + 1'b1;
+      if (code_rd_en_o && code_rd_gnt_i) word_q <= word_q + 1'b1;
+      if (rle_rd_en_o && rle_rd_gnt_i) rle_word_q <= rle_word_q + 1'b1;
     end
-    if (rle_rd_en_o) rle_pend_word_q <= rle_word_q;
+    if (rle_rd_en_o && rle_rd_gnt_i) rle_pend_word_q <= rle_word_q;
   end
 
   assign code_rd_en_o   = (state_q == StCode) && beat_room;
@@ -346,7 +348,6 @@ module amp_huff_out
   // Head of the beat FIFO, decoded by kind (fields of other kinds read as zero).
   always_comb begin
     out_valid_o     = beat_rd_valid;
-    out_lane_o      = beat_rd_data.lane;
     out_kind_o      = beat_rd_data.kind;
     out_last_o      = beat_rd_data.last;
     out_choice_o    = amp_pkg::HuffStored;
@@ -371,8 +372,9 @@ module amp_huff_out
   end
 
   // The FIFOs are written only with room counted ahead; their ready outputs are not needed.
+  // The lane of the result is this instance's own (the record is routed by it).
   logic unused_ready;
-  assign unused_ready = beat_wr_ready ^ field_wr_ready;
+  assign unused_ready = beat_wr_ready ^ field_wr_ready ^ (^in_res_i.lane);
 
   assign in_ready_o   = done;
   assign busy_o       = (state_q != StIdle) || beat_rd_valid;
