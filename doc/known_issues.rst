@@ -154,7 +154,8 @@ Structure found in review
 * ``HASH_BANK_DROP`` counts in 32 bits and wraps.
 * The selector's extension loop (``amp_match_sel``) is a one-cycle recurrence with about
   +320 ps before placement; the distance decode could be registered one-hot to shorten it.
-* The Huffman table builder passes every lane's results through one output queue in arrival
-  order: while one lane's encoder holds its result port, no other lane gets a result
-  (``hb_test_hold``: none in a 5,000-cycle hold of lane 0), so one slow encoder can stall the
-  dynamic coding of all lanes.
+* Huffman table builder: while one lane's encoder holds its result port, the other lanes get
+  only a few results and then stall (``hb_test_hold``, 5,000 cycles of lane 0 held: 2 results
+  a lane in the server configuration where about 16 could leave, 1 in bring-up), apparently
+  because the shared stages go on taking the held lane's histograms after its two result
+  slots are full; the read-out arbiter could skip a lane with no free slot.

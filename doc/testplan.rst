@@ -132,8 +132,8 @@ Test (module)          Stimulus and checks                                      
                        then random requests that must all match fresh lane models, with no
                        result left over from before the reset
 ``hb_test_hold``       lane 0's result port held off for 6,000 cycles while every lane      pass
-                       sends eight requests; all results must arrive and match (how many
-                       other-lane results pass the held lane is logged, not checked)
+                       sends eight requests; all results must arrive and match, and every
+                       other lane must get a result during the hold (the count is logged)
 ``hb_test_latency``    one request at a time on an idle builder (a 128-bin block, all bins   pass
                        used, both limits, a full token block), then every lane sending
                        six 128-bin blocks back to back; figures below

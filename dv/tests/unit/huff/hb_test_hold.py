@@ -13,9 +13,10 @@ HOLD = (200, 6200)  # cycles with lane 0's htab.ready low
 class HbHoldTest(HbBaseTest):
     """Every lane sends eight random requests back to back while lane 0 takes no result
     beat from cycle 200 to 6200 (its encoder busy); afterwards every result of every lane
-    must arrive and equal the model's. The results the other lanes receive inside the window
-    are logged (the specification does not ask the lanes' results to pass each other, so the
-    count is not checked)."""
+    must arrive and equal the model's, and every other lane must have received at least one
+    result inside the window (after its first 1,000 cycles): one encoder that holds its result
+    port must not stall the dynamic coding of the others, or the lanes' combined compress rate
+    would follow the slowest lane."""
 
     htab_hold = {0: HOLD}
 
@@ -39,4 +40,7 @@ class HbHoldTest(HbBaseTest):
                 inside[item.lane] = inside.get(item.lane, 0) + 1
         self.logger.info(f"results of lanes 1.. completed while lane 0 was held (from cycle "
                          f"{HOLD[0] + 1000} to {HOLD[1]}): {inside}")
+        missing = [lane for lane in range(1, self.lanes) if not inside.get(lane)]
+        if missing:
+            return [f"lanes {missing} got no result while lane 0 held its result port"]
         return []
