@@ -157,6 +157,6 @@ Structure found in review
 * Huffman table builder: while one lane's encoder holds its result port, the other lanes get
   only a few results and then stall (``hb_test_hold``, 5,000 cycles of lane 0 held: 2 results
   a lane, 6 in all, in the server configuration, where the 303-cycle issue interval would let
-  about 16 leave; 1 in bring-up), apparently
-  because the shared stages go on taking the held lane's histograms after its two result
-  slots are full; the read-out arbiter could skip a lane with no free slot.
+  about 16 leave; 1 in bring-up), apparently because the shared stages go on taking the held
+  lane's histograms after its two result slots are full; the read-out arbiter could skip a
+  lane with no free slot.
