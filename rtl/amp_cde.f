@@ -73,6 +73,7 @@ rtl/regs/amp_csr_status.sv
 rtl/regs/amp_reg_router.sv
 rtl/regs/amp_regs.sv
 rtl/regs/amp_regs_global.sv
+rtl/tokbuf/amp_tok_hist_slot.sv
 rtl/tokbuf/amp_tok_hist.sv
 rtl/tokbuf/amp_tok_buf.sv
 rtl/wdma/amp_wdma.sv
@@ -83,3 +84,4 @@ rtl/qm/amp_qm_flat.sv
 rtl/rdma/amp_rdma_flat.sv
 rtl/wdma/amp_wdma_flat.sv
 rtl/lane/amp_match_lane_flat.sv
+rtl/tokbuf/amp_tok_buf_flat.sv

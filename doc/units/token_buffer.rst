@@ -5,10 +5,16 @@ Token buffer
 the lane's tokens into rows of ``W`` tokens, holds them in two halves of ``TB`` tokens
 (ping-pong: one half fills while the other is read), cuts the segment's token blocks at ``TB``
 tokens as ``doc/compressed_output.rst`` requires, and tells the encoder, for each block, whether
-it is the segment's last block before the encoder needs the block header.
+it is the segment's last block and how many source bytes it covers. For dynamic and auto
+segments it counts each block's literal/length and distance histograms and streams them, once
+the block has closed, to the Huffman table builder. Submodules: ``amp_tok_hist`` (histograms:
+counting, block lock, read-out) and ``amp_tok_hist_slot`` (one sub-histogram RAM with its
+read-modify-write pipeline).
 
 Notation: ``W`` tokens per beat (8, 4), ``TB`` tokens per half (16384 server, 4096 bring-up),
-``R = TB / W`` rows per half (2048, 1024), token width 26 bits (``amp_pkg::amp_tok_t``).
+``R = TB / W`` rows per half (2048, 1024), token width 26 bits (``amp_pkg::amp_tok_t``), ``K``
+histogram bins a read-out beat (``amp_cfg_pkg::hist_bins_per_beat``, 8), ``NB = 40`` read-out
+beats (316 bins in ``ceil(316 / K)`` beats).
 
 Interfaces
 ----------
@@ -21,37 +27,54 @@ Port                Meaning
 ``lit_*``           signals of ``amp_tok_if.dst #(W)``: literal tokens from the feeder (stored
                     segments)
 ``blk_*``           block record to the encoder: ``blk_valid_o``, ``blk_ready_i``,
-                    ``blk_seg_end_o`` (this block is the segment's last)
+                    ``blk_seg_end_o`` (this block is the segment's last), ``blk_bytes_o``
+                    (source bytes covered by the block's tokens)
 ``row_*``           token rows to the encoder: ``row_valid_o``, ``row_ready_i``,
                     ``row_tok_o[W]``, ``row_count_o`` (0 to W), ``row_blk_end_o`` (last row of
                     a block), ``row_seg_end_o`` (last row of the segment)
+``hist``            ``amp_hist_if.src #(K)``: histogram read-out of a closed dynamic or auto
+                    block to the Huffman table builder
 ``busy_o``          a segment is open
 =================== ====================================================================
 
-The ports are flat signals named after the interface they carry, so that the buffer can be
-synthesized and timed alone; ``amp_cmp_path`` connects them to the interface instances. The
-token input is taken from ``tok_*`` for fixed (and, later, dynamic) segments and from ``lit_*``
-for stored segments; the other input is held not ready.
+The ports other than ``hist`` are flat signals named after the interface they carry;
+``amp_cmp_path`` connects them to the interface instances. ``amp_tok_buf_flat`` gives ``hist``
+flat ports too (``hist_valid_o``, ``hist_ready_i``, ``hist_freq_o``, ``hist_last_o``,
+``hist_mode_o``, ``hist_blk_first_o``, ``hist_blk_bytes_o``), so that the buffer can be
+synthesized and timed alone. The token input is taken from ``tok_*`` for fixed, dynamic and
+auto segments and from ``lit_*`` for stored segments; the other input is held not ready.
+
+``blk_bytes_o`` is the sum of the lengths of the block's tokens (1 for a literal, the length
+for a match), so the encoder can re-read the bytes of a block chosen stored under auto. For the
+cut-through block 0 of a fixed segment (below) the record leaves before the tokens and carries
+``seg_len``.
 
 Blocks and the last-block decision
 ----------------------------------
 
 Block ``k`` of a segment is the tokens ``k * TB .. k * TB + TB - 1``; it fills half ``k mod 2``
 from its first row, so every block starts at a half boundary and every block but the last fills
-its half. The fixed block header carries BFINAL, which depends on whether the block is the
-segment's last, and the encoder sends the header before the block's tokens. The buffer issues
-the block record as soon as that is known:
+its half. The block header carries BFINAL, which depends on whether the block is the segment's
+last, and the encoder sends the header before the block's tokens. The buffer issues the block
+record as soon as that is known and, for dynamic and auto blocks, the block's histograms are
+complete:
 
-* Block 0 of a segment with ``seg_len <= TB``: at the segment command: every token covers at
-  least one byte, so the whole segment fits in one block. The tokens then go through to the
+* Block 0 of a fixed segment with ``seg_len <= TB``: at the segment command: every token covers
+  at least one byte, so the whole segment fits in one block. The tokens then go through to the
   encoder as they arrive (cut-through): this is the path of the 4 KiB latency target.
-* Any other block: when it closes. A block closes at its ``TB``-th token, and is then the last
-  when no token follows it in the same beat and the bytes counted so far (``in_bytes``) reach
-  ``seg_len`` or the beat has ``last``; or it closes at the segment end (the lane's ``last``
-  beat), and is then the last. The encoder reads the block after its record; meanwhile the next
-  block fills the other half.
+* Any other block of a fixed segment: when it closes. A block closes at its ``TB``-th token, and
+  is then the last when no token follows it in the same beat and the bytes counted so far
+  (``in_bytes``) reach ``seg_len`` or the beat has ``last``; or it closes at the segment end
+  (the lane's ``last`` beat), and is then the last. The record leaves three cycles after the
+  close, when the block's byte count is summed. The encoder reads the block after its record;
+  meanwhile the next block fills the other half.
+* Every block of a dynamic or auto segment (block 0 included, whatever ``seg_len``): no
+  cut-through, since the code table needs the whole histogram. The block closes as above; its
+  histogram request is offered on ``hist`` after the close, and its record is released in the
+  cycle its request is first offered (never earlier).
 * When the lane's ``last`` beat arrives after a block closed as not last (an input shortened by
-  an abort or a read error), an empty last block is opened: one row with ``count = 0``.
+  an abort or a read error), an empty last block is opened: one row with ``count = 0``; under
+  dynamic and auto its histogram holds only the end-of-block code.
 * Stored segments use no block records (the encoder cuts stored blocks of 65535 bytes itself);
   their rows flow through both halves in turn.
 
@@ -66,7 +89,8 @@ write   the beat's tokens join the 0 to ``W-1`` tokens left from earlier beats (
         loaded into the write register with its count, flags and half; the rest stays
         staged
 wram    the write register writes the row into its half's RAM (the RAM ports see registers
-        only: every port fans out to all macros of a half)
+        only: every port fans out to all macros of a half); the histogram unit decodes the
+        row's symbols from the same register
 choose  a row is chosen for reading when the row count shows one and the output FIFO has
         room for it and the rows in flight; the read register takes its address and half
 rram    the read register reads the RAM (``amp_ram_2p``, data the next cycle)
@@ -78,47 +102,116 @@ Latency: a row completed in cycle ``n`` is at the encoder input in cycle ``n + 4
 partial row wait in the staging register until the row fills or its block ends.
 
 Throughput: one beat of up to ``W`` tokens a cycle in, one row of ``W`` tokens a cycle out.
-The writer stalls (``tok_ready_o`` low) only when both halves are full.
-
-Timing
-------
-
-Synthesis and pre-placement timing of the unit alone, server configuration, slow corner,
-2 ns clock with 20% of the period as input and output delay (``syn/unit.sdc``), measured with
-
-.. code-block:: text
-
-   make synth SYNTH_TOP=amp_tok_buf CONFIG=0 \
-     MACROS="fakeram7_128x64 fakeram7_2048x39 fakeram7_256x256 fakeram7_256x32 fakeram7_256x34 \
-     fakeram7_64x21 fakeram7_64x25 fakeram7_64x256 fakeram7_64x28 fakeregfile_128x64 \
-     fakeregfile_32x46 fakeregfile_64x64"
-
-worst setup slack +623.3 ps, no failing path (the 128 ``fakeregfile_128x64`` macros of the two
-halves included). The worst path is the read address register, which drives every macro of a
-half, back through its own load enable; before placement that net is not buffered.
-
-Handshakes and hazards
-----------------------
-
-* ``tok_*``/``lit_*``: AXI-style; a beat is taken only when the row it may complete can be written
-  (row count below ``2 R``).
-* The row counter counts a row from its entry into the write register (end of cycle ``n``) to
-  its choice for reading. The RAM write is at the end of cycle ``n + 1`` and the earliest read
-  at the end of cycle ``n + 2``, so a row is never read in the cycle it is written. A slot
-  freed by a read choice is written at the earliest two cycles later, after that read.
-* Block records go through a two-entry FIFO (at most one per half).
-* A segment ends for the buffer when the row with ``row_seg_end_o`` has left the output FIFO;
-  only then is the next segment command taken, so two segments' rows never share a half.
+The writer stalls (``tok_ready_o`` low) when both halves are full, in the ``NB`` cycles in which
+the histogram read-out of a dynamic or auto block takes the sub-histogram RAM ports (below),
+and when a dynamic or auto block would close while the previous block's histogram is still
+locked.
 
 Histograms
 ----------
 
-``amp_tok_hist`` counts the literal/length (286 bins) and distance (30 bins) symbols of each
-block into one of two sets (block ``k`` into set ``k mod 2``), ``W`` tokens a cycle from the
-write stage (fixed segments only), with the tokens of one beat that fall in the same bin merged
-into one increment. A set is cleared (end-of-block bin 1, others 0) when its block opens. Its
-read port is for the Huffman table builder, which this build does not have; ``amp_cmp_path``
-ties it off.
+Function. For every block of a dynamic or auto segment, ``flit[0..285]`` counts the
+literal/length symbols of its tokens with ``flit[256] = 1`` (end of block), and
+``fdist[0..29]`` the distance symbols of its matches (Deflate specification, section 3.2.5).
+Fixed and stored segments are not counted. The counts are taken from the rows in the write
+register, ``W`` tokens a cycle, so every row, and with it every histogram update, belongs to
+exactly one block.
+
+Organisation. The literal/length alphabet and the distance alphabet are counted in different
+ways, each the cheaper for its size:
+
+* Literal/length: ``W`` sub-histograms, one per row position ``i``, each in its own
+  ``amp_ram_2p`` (``amp_tok_hist_slot``). Token ``i`` of a row updates only sub-histogram
+  ``i``, so the ``W`` tokens of a row never contend, however many fall in the same bin; the
+  sub-histograms are merged (summed) at read-out. Row position ``i`` holds at most ``R``
+  tokens of a block, so a sub-histogram count has ``SW = clog2(R + 1)`` bits (12, 11). A RAM
+  word holds ``K`` consecutive bins (``K * SW`` bits: 96, 88), so a read-out beat reads one word
+  of every sub-histogram. The RAM holds two sets (address ``{set, word}``, ``set = k mod 2``
+  for block ``k``, words 0 to ``NB - 1`` of each set), so the next block counts while the
+  closed one waits for the builder. Each update is a read-modify-write: read the word, add one
+  to the token's bin, write the word back two cycles after the read. The two updates just
+  ahead of a read may hit its word and are not yet in the RAM (the one ahead is written a
+  cycle after the read, the one two ahead in the cycle of the read, whose data a macro leaves
+  undefined): their new words are forwarded from the write register and from a register of
+  the last written word, the newer first, so the RAM's data is never used in either case.
+* Distance: one counting set of 30 counters of ``HistFreqW`` (15) bits in flops. The ``W``
+  tokens of a row that fall in one bin are merged into one increment (per bin the number of the
+  row's matches with that symbol) before the add, so same-bin collisions cost nothing. When a
+  block closes, the counts including its last row go into a 30-counter snapshot and the
+  counting set restarts from 0 for the next block.
+
+Counting pipeline (cycle ``n``: a row is chosen for writing):
+
+===== ==========================================================================================
+Cycle Work
+===== ==========================================================================================
+n+1   write register: literal/length symbol, distance symbol and byte length of each token
+      (registered)
+n+2   sub-histogram RAM read of word ``{set, sym / K}``; forwarding compares against the two
+      updates ahead; per distance bin the merged increment; the row's byte sum
+n+3   RAM data, forwarded word, bin plus one into the write register; distance counters
+      (snapshot at the close); block byte count (request and record at the close)
+n+4   RAM write
+===== ==========================================================================================
+
+Read-out. While a block's histograms are locked, the read-out issues one word index a cycle,
+0 to ``NB - 1``, in cycles in which the writer writes no row (the read-out has priority: the
+writer's ready is low in the cycle of each issue). A word index goes down the same pipeline as
+a row, so it reads word ``{set, index}`` of all ``W`` sub-histograms at ``n+2``, takes the
+forwarded words at ``n+3`` and writes the word back as zero at ``n+4`` (clear on read: a set is
+all zero again when its next block opens). The ``W`` words are summed per bin by a pipelined
+adder tree, one level a cycle (the first at ``n+3``; three levels for ``W = 8``, two for
+``W = 4``); the last stage puts in the distance snapshot for bins 286 to 315, 1 for bin 256 and
+0 for bins 316 to 319, and writes the beat into an eight-entry output FIFO that drives
+``hist``. The read-out issues only against a credit of that FIFO (eight, one per entry,
+returned when a beat is taken), so a beat is never dropped and the builder's ready never
+reaches the writer's ready. A beat issued in cycle ``n`` is offered in cycle ``n + 7`` (server)
+or ``n + 6`` (bring-up); with ready high, the ``NB`` beats follow one a cycle, so a histogram
+takes ``NB + 7`` cycles from its close to its last beat. Each histogram takes the writer's
+cycles exactly ``NB`` times, whatever the builder's ready.
+
+Request fields, held over all beats: ``mode`` = the segment's huff, ``blk_first`` = block 0 of
+the segment, ``blk_bytes`` = the block's byte count (as ``blk_bytes_o``).
+
+Lock and release. A block's histograms are locked from the cycle its last row is chosen (the
+close) until the handshake of its last beat. While locked: its sub-histogram set is written
+only by its own read-out (the next block counts into the other set), its distance snapshot and
+request fields do not change, and the next dynamic or auto block may not close: the writer
+holds a beat that would complete the next block's last row (``tok_ready_o`` low at the last row
+of a half) and the segment's last row, until the release. The counts are therefore never
+cleared or overwritten while the builder reads them, and at most one block is locked at a time.
+The next segment command is taken only when no block is locked.
+
+Reset. The sub-histogram RAMs are not reset: after reset the unit writes zeros to both sets
+(``2 * NB`` cycles, one word of every sub-histogram a cycle), and the first segment command is
+taken after that.
+
+Handshakes and hazards
+----------------------
+
+* ``tok_*``/``lit_*``: AXI-style; a beat is taken only when the row it may complete can be
+  written (row count below ``2 R``), its block record can be pushed, the read-out does not take
+  the cycle, and, when the row would close a dynamic or auto block, no block is locked. Ready
+  depends on state only, never on the input.
+* The row counter counts a row from its entry into the write register (end of cycle ``n``) to
+  its choice for reading. The RAM write is at the end of cycle ``n + 1`` and the earliest read
+  at the end of cycle ``n + 2``, so a row is never read in the cycle it is written. A slot
+  freed by a read choice is written at the earliest two cycles later, after that read.
+* Block records go through a two-entry FIFO (at most one per half), their byte counts through a
+  second two-entry FIFO filled at the segment command (cut-through), three cycles after the
+  close (fixed) or when the histogram request is first offered (dynamic, auto); a record
+  leaves when both are there.
+* ``hist``: AXI-style; ``valid`` is held until ``ready``, with the beat and the request fields
+  stable. The builder must take every request to its last beat: the segment ends only then.
+* A segment ends for the buffer when the row with ``row_seg_end_o`` has left the output FIFO;
+  only then is the next segment command taken, so two segments' rows never share a half.
+
+``dv/assertions/amp_tok_buf_chk.sv`` (bound by ``amp_tok_buf_bind.sv``) checks the ``hist``
+handshake (valid held, beat and request fields stable, ``NB`` beats with ``last`` on the final
+one, no beat while unlocked), the lock (no block closes while one is locked, no counted row
+enters the locked set after its closing row, the request fields do not change while locked),
+that the read-out never takes a cycle in which a row is written, and that the byte-count FIFO
+is never written when full.
 
 RAMs and ASAP7 mapping
 ----------------------
@@ -128,3 +221,27 @@ block end, segment end): server 2048 x 214, bring-up 1024 x 109. With ``AMP_ASAP
 wrapper tiles them from ``fakeregfile_128x64``: 16 x 4 = 64 macros per half in the server
 configuration (the wrapper's limit), 8 x 2 = 16 per half in bring-up. Two ports are needed
 because a cut-through block is written and read in the same half at once.
+
+Each literal/length sub-histogram is one ``amp_ram_2p`` of 128 words (two sets of 64 word
+addresses, 40 used) of ``K * SW`` bits: 128 x 96 server, 128 x 88 bring-up, each two
+``fakeregfile_128x64``: 16 macros in the server configuration, 8 in bring-up. Two ports are
+needed because a read-modify-write reads one word and writes another in the same cycle.
+
+Synthesis figures
+-----------------
+
+Synthesis of the unit alone, slow corner, 2 ns clock with 20% of the period as input and output
+delay (``syn/unit.sdc``), measured with
+
+.. code-block:: text
+
+   make synth SYNTH_TOP=<top> CONFIG=<0|1> \
+     MACROS="fakeram7_128x64 fakeram7_2048x39 fakeram7_256x256 fakeram7_256x32 fakeram7_256x34 \
+     fakeram7_64x21 fakeram7_64x25 fakeram7_64x256 fakeram7_64x28 fakeregfile_128x64 \
+     fakeregfile_32x46 fakeregfile_64x64"
+
+with ``<top>`` = ``amp_tok_buf`` for the earlier organisation (flat ports, two sets of 316
+counters in flops, no read-out) and ``amp_tok_buf_flat`` for this one. Cells are standard
+cells, flops included; macros are RAM macros.
+
+FIGURES

@@ -10,3 +10,5 @@ dv/assertions/amp_common_bind.sv
 dv/assertions/amp_axi4_mgr_chk.sv
 dv/assertions/amp_axil_sub_chk.sv
 dv/assertions/amp_top_bind.sv
+dv/assertions/amp_tok_buf_chk.sv
+dv/assertions/amp_tok_buf_bind.sv

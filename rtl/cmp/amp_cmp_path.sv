@@ -39,7 +39,6 @@ module amp_cmp_path #(
   localparam int unsigned UnitEncoder = 3;
   localparam int unsigned CountW = $clog2(W + 1);
   localparam int unsigned InBytesW = $clog2(W * MatchLenMax + 1);
-  localparam int unsigned HistCountW = $clog2(amp_cfg_pkg::tok_buf_tokens(Config) + 2);
 
   if (!amp_cfg_pkg::config_valid(Config)) begin : gen_check_config
     $fatal(1, "amp_cmp_path: unknown Config");
@@ -200,20 +199,31 @@ module amp_cmp_path #(
         .busy_o      (lane_busy)
     );
 
-    logic                               blk_valid;
-    logic                               blk_ready;
-    logic                               blk_seg_end;
-    logic                               row_valid;
-    logic                               row_ready;
-    amp_pkg::amp_tok_t [         W-1:0] row_tok;
-    logic              [    CountW-1:0] row_count;
-    logic                               row_blk_end;
-    logic                               row_seg_end;
-    logic              [HistCountW-1:0] hist_rd_data;
-    logic                               unused_hist;
+    logic                           blk_valid;
+    logic                           blk_ready;
+    logic                           blk_seg_end;
+    logic                           row_valid;
+    logic                           row_ready;
+    amp_pkg::amp_tok_t [     W-1:0] row_tok;
+    logic              [CountW-1:0] row_count;
+    logic                           row_blk_end;
+    logic                           row_seg_end;
 
-    // The histogram read port serves the Huffman table builder, which this build does not have.
-    assign unused_hist = ^hist_rd_data;
+    // The histogram read-out serves the Huffman table builder, which this build does not have;
+    // no fixed or stored segment makes a request. The fixed encoder needs no block byte count.
+    amp_hist_if #(
+        .K(amp_cfg_pkg::hist_bins_per_beat(Config))
+    ) tb_hist (
+        .clk_i (clk_i),
+        .rst_ni(rst_ni)
+    );
+
+    logic [BlockBytesW-1:0] blk_bytes;
+    logic                   unused_hist;
+
+    assign tb_hist.ready = 1'b0;
+    assign unused_hist = ^{tb_hist.valid, tb_hist.freq, tb_hist.last, tb_hist.mode,
+                           tb_hist.blk_first, tb_hist.blk_bytes, blk_bytes};
 
     amp_tok_buf #(
         .Config(Config)
@@ -238,16 +248,14 @@ module amp_cmp_path #(
         .blk_valid_o   (blk_valid),
         .blk_ready_i   (blk_ready),
         .blk_seg_end_o (blk_seg_end),
+        .blk_bytes_o   (blk_bytes),
         .row_valid_o   (row_valid),
         .row_ready_i   (row_ready),
         .row_tok_o     (row_tok),
         .row_count_o   (row_count),
         .row_blk_end_o (row_blk_end),
         .row_seg_end_o (row_seg_end),
-        .hist_rd_en_i  (1'b0),
-        .hist_rd_set_i (1'b0),
-        .hist_rd_addr_i('0),
-        .hist_rd_data_o(hist_rd_data),
+        .hist          (tb_hist),
         .busy_o        (tb_busy)
     );
 

@@ -1,64 +1,64 @@
 // amp_tok_buf: token buffer of one compression lane (doc/units/token_buffer.rst).
 // Function: packs the segment's tokens (from the match-search lane, or the feeder's literal
 //   tokens for a stored segment) into rows of W tokens in two halves of TB tokens, one
-//   amp_ram_2p each; block k of the segment fills half k mod 2 from its first row. It issues
-//   one block record per fixed block, telling whether the block is the segment's last: at the
-//   segment command when seg_len <= TB (the tokens then cut through), else when the block
-//   closes (its TB-th token, or the segment end). Rows carry their count, block end and
-//   segment end. The segment's last row is written one cycle after the lane's last beat (its
-//   count may be 0), so every segment and block end has a row that marks it.
+//   amp_ram_2p each; block k of the segment fills half k mod 2 from its first row. One block
+//   record per fixed, dynamic or auto block tells whether the block is the segment's last and
+//   its source bytes: at the segment command for a fixed segment with seg_len <= TB (its
+//   tokens then cut through), else once the block has closed (its TB-th token, or the segment
+//   end) and, for dynamic and auto blocks, its histogram request is offered on hist
+//   (amp_tok_hist). Rows carry their count, block end and segment end; the segment's last row
+//   is written one cycle after the lane's last beat (its count may be 0).
 // Latency: a row completed in cycle n is at row_valid_o in cycle n+4 (register stages on both
 //   RAM ports, then the output FIFO).
-// Throughput: one beat of up to W tokens in and one row out a cycle; the input stalls only
-//   when both halves are full (or the block-record FIFO is full).
-// Handshakes: seg_*, tok_*, lit_*, blk_* and row_* are AXI-style. The next segment command
-//   is taken only after the row with row_seg_end_o has been taken.
+// Throughput: one beat of up to W tokens in and one row out a cycle; the input stalls when
+//   both halves are full, the block-record FIFO is full, the histogram read-out takes the
+//   cycle, or a dynamic or auto block would close while the previous one is locked.
+// Handshakes: seg_*, tok_*, lit_*, blk_*, row_* and hist are AXI-style. The next segment
+//   command is taken only after the row with row_seg_end_o has been taken and no histogram is
+//   locked.
 module amp_tok_buf #(
-    parameter  int unsigned Config     = amp_cfg_pkg::ConfigServer,
-    localparam int unsigned W          = amp_cfg_pkg::lane_bytes(Config),
-    localparam int unsigned CountW     = $clog2(W + 1),
-    localparam int unsigned InBytesW   = $clog2(W * amp_pkg::MatchLenMax + 1),
-    localparam int unsigned HistCountW = $clog2(amp_cfg_pkg::tok_buf_tokens(Config) + 2)
+    parameter  int unsigned Config   = amp_cfg_pkg::ConfigServer,
+    localparam int unsigned W        = amp_cfg_pkg::lane_bytes(Config),
+    localparam int unsigned CountW   = $clog2(W + 1),
+    localparam int unsigned InBytesW = $clog2(W * amp_pkg::MatchLenMax + 1)
 ) (
     // Clock and synchronous active-low reset
-    input  logic                               clk_i,
-    input  logic                               rst_ni,
+    input  logic                                         clk_i,
+    input  logic                                         rst_ni,
     // Segment command
-    input  logic                               seg_valid_i,
-    output logic                               seg_ready_o,
-    input  amp_pkg::amp_seg_t                  seg_i,
+    input  logic                                         seg_valid_i,
+    output logic                                         seg_ready_o,
+    input  amp_pkg::amp_seg_t                            seg_i,
     // Tokens of the match-search lane (amp_tok_if, W tokens a beat)
-    input  logic                               tok_valid_i,
-    output logic                               tok_ready_o,
-    input  amp_pkg::amp_tok_t [         W-1:0] tok_i,
-    input  logic              [    CountW-1:0] tok_count_i,
-    input  logic              [  InBytesW-1:0] tok_in_bytes_i,
-    input  logic                               tok_last_i,
+    input  logic                                         tok_valid_i,
+    output logic                                         tok_ready_o,
+    input  amp_pkg::amp_tok_t [                   W-1:0] tok_i,
+    input  logic              [              CountW-1:0] tok_count_i,
+    input  logic              [            InBytesW-1:0] tok_in_bytes_i,
+    input  logic                                         tok_last_i,
     // Literal tokens of a stored segment from the feeder (amp_tok_if, W tokens a beat)
-    input  logic                               lit_valid_i,
-    output logic                               lit_ready_o,
-    input  amp_pkg::amp_tok_t [         W-1:0] lit_tok_i,
-    input  logic              [    CountW-1:0] lit_count_i,
-    input  logic              [  InBytesW-1:0] lit_in_bytes_i,
-    input  logic                               lit_last_i,
+    input  logic                                         lit_valid_i,
+    output logic                                         lit_ready_o,
+    input  amp_pkg::amp_tok_t [                   W-1:0] lit_tok_i,
+    input  logic              [              CountW-1:0] lit_count_i,
+    input  logic              [            InBytesW-1:0] lit_in_bytes_i,
+    input  logic                                         lit_last_i,
     // Block records to the encoder
-    output logic                               blk_valid_o,
-    input  logic                               blk_ready_i,
-    output logic                               blk_seg_end_o,
+    output logic                                         blk_valid_o,
+    input  logic                                         blk_ready_i,
+    output logic                                         blk_seg_end_o,
+    output logic              [amp_pkg::BlockBytesW-1:0] blk_bytes_o,
     // Token rows to the encoder
-    output logic                               row_valid_o,
-    input  logic                               row_ready_i,
-    output amp_pkg::amp_tok_t [         W-1:0] row_tok_o,
-    output logic              [    CountW-1:0] row_count_o,
-    output logic                               row_blk_end_o,
-    output logic                               row_seg_end_o,
-    // Histogram read port (block k counts into set k mod 2)
-    input  logic                               hist_rd_en_i,
-    input  logic                               hist_rd_set_i,
-    input  logic              [           8:0] hist_rd_addr_i,
-    output logic              [HistCountW-1:0] hist_rd_data_o,
+    output logic                                         row_valid_o,
+    input  logic                                         row_ready_i,
+    output amp_pkg::amp_tok_t [                   W-1:0] row_tok_o,
+    output logic              [              CountW-1:0] row_count_o,
+    output logic                                         row_blk_end_o,
+    output logic                                         row_seg_end_o,
+    // Histogram read-out of closed dynamic and auto blocks to the Huffman table builder
+           amp_hist_if.src                               hist,
     // Status
-    output logic                               busy_o
+    output logic                                         busy_o
 );
 
   import amp_pkg::*;
@@ -98,6 +98,8 @@ module amp_tok_buf #(
   amp_wr_state_e                state_q;
   amp_wr_state_e                state_d;
   logic                         stored_q;
+  logic                         hist_on_q;
+  amp_huff_e                    mode_q;
   logic                         early_q;
   logic                         early_d;
   logic                         blk0_q;
@@ -162,13 +164,20 @@ module amp_tok_buf #(
 
   logic rec_ready;
   logic row_cnt_full;
+  logic hist_take;
+  logic hist_ready;
+  logic hist_lock;
+  logic close_wait;
 
   // Input ready: a beat may complete a row (and close a block), so it is taken only when the
-  // row can be written and a block record pushed. It depends on state, never on the input.
+  // row can be written and a block record pushed, the histogram read-out does not take the
+  // cycle, and a dynamic or auto block may close (no block locked) if the row is a half's last.
+  // It depends on state, never on the input.
   always_comb begin
     row_cnt_full = (row_cnt_q == CntW'(2 * Rows));
+    close_wait   = hist_on_q && hist_lock;
     unique case (state_q)
-      WrRun:      in_ready = !row_cnt_full && rec_ready;
+      WrRun:      in_ready = !row_cnt_full && rec_ready && !hist_take && !(half_end && close_wait);
       WrWaitLast: in_ready = 1'b1;
       default:    in_ready = 1'b0;
     endcase
@@ -193,15 +202,16 @@ module amp_tok_buf #(
     rec_seg_end = 1'b0;
     seg_ready_o = 1'b0;
     unique case (state_q)
-      // Wait for a segment command; block 0's record goes out at once when it is the last.
+      // Wait for a segment command; block 0's record of a fixed segment goes out at once when
+      // it is the last (cut-through). Dynamic and auto blocks wait for their histograms.
       WrIdle: begin
-        seg_ready_o = rec_ready;
-        if (seg_valid_i && rec_ready) begin
-          early_d   = (seg_i.seg_len <= 32'(TB));
+        seg_ready_o = rec_ready && hist_ready && !hist_lock;
+        if (seg_valid_i && seg_ready_o) begin
+          early_d   = (seg_i.huff == HuffFixed) && (seg_i.seg_len <= 32'(TB));
           blk0_d    = 1'b1;
           remain_d  = seg_i.seg_len;
           stg_cnt_d = '0;
-          rec_push  = (seg_i.huff != HuffStored) && (seg_i.seg_len <= 32'(TB));
+          rec_push  = (seg_i.huff == HuffFixed) && (seg_i.seg_len <= 32'(TB));
           rec_seg_end = 1'b1;
           state_d   = WrRun;
         end
@@ -240,7 +250,7 @@ module amp_tok_buf #(
         ram_wr_row.blk_end = 1'b1;
         ram_wr_row.seg_end = 1'b1;
         rec_seg_end        = 1'b1;
-        if (!row_cnt_full && rec_ready) begin
+        if (!row_cnt_full && rec_ready && !hist_take && !close_wait) begin
           ram_wr_en = 1'b1;
           // The record of a block other than an early block 0 goes out when the block closes.
           rec_push  = !stored_q && !(blk0_q && early_q);
@@ -277,23 +287,53 @@ module amp_tok_buf #(
       remain_q  <= '0;
       stg_cnt_q <= '0;
       stored_q  <= 1'b0;
+      hist_on_q <= 1'b0;
     end else begin
       state_q   <= state_d;
       early_q   <= early_d;
       blk0_q    <= blk0_d;
       remain_q  <= remain_d;
       stg_cnt_q <= stg_cnt_d;
-      if (seg_fire) stored_q <= (seg_i.huff == HuffStored);
+      if (seg_fire) begin
+        stored_q  <= (seg_i.huff == HuffStored);
+        hist_on_q <= (seg_i.huff == HuffDynamic) || (seg_i.huff == HuffAuto);
+      end
     end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (seg_fire) mode_q <= seg_i.huff;
   end
 
   always_ff @(posedge clk_i) begin
     if (in_fire) stg_q <= stg_d;
   end
 
-  // Block records (at most one per half is outstanding).
-  logic       unused_rec_level;
-  logic [1:0] rec_level;
+  // Block records (at most one per half is outstanding) and their byte counts. A record is
+  // pushed when it is decided (segment command or close); its byte count at the segment
+  // command (cut-through block 0: seg_len), when the closed block's count is summed (fixed), or
+  // when the block's histogram request is first offered (dynamic, auto). Counts never outrun
+  // records, so the count FIFO always has room; a record leaves when both are there.
+  logic                   rec_valid;
+  logic                   rec_seg_end_q;
+  logic [            1:0] rec_level;
+  logic                   bytes_valid;
+  logic                   bytes_push;
+  logic [BlockBytesW-1:0] bytes_push_data;
+  logic                   hist_bytes_valid;
+  logic [BlockBytesW-1:0] hist_bytes;
+  logic                   bytes_wr_ready;
+  logic [            1:0] bytes_level;
+  logic                   blk_fire;
+  logic                   unused_fifo_status;
+
+  always_comb begin
+    bytes_push      = (seg_fire && rec_push) || hist_bytes_valid;
+    bytes_push_data = (seg_fire && rec_push) ? seg_i.seg_len : hist_bytes;
+    blk_valid_o     = rec_valid && bytes_valid;
+    blk_fire        = blk_valid_o && blk_ready_i;
+    blk_seg_end_o   = rec_seg_end_q;
+  end
 
   amp_fifo_sync #(
       .Width(1),
@@ -304,52 +344,70 @@ module amp_tok_buf #(
       .wr_valid_i(rec_push),
       .wr_ready_o(rec_ready),
       .wr_data_i (rec_seg_end),
-      .rd_valid_o(blk_valid_o),
-      .rd_ready_i(blk_ready_i),
-      .rd_data_o (blk_seg_end_o),
+      .rd_valid_o(rec_valid),
+      .rd_ready_i(blk_fire),
+      .rd_data_o (rec_seg_end_q),
       .level_o   (rec_level)
   );
 
-  assign unused_rec_level = ^rec_level;
+  amp_fifo_sync #(
+      .Width(BlockBytesW),
+      .Depth(2)
+  ) u_bytes_fifo (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .wr_valid_i(bytes_push),
+      .wr_ready_o(bytes_wr_ready),
+      .wr_data_i (bytes_push_data),
+      .rd_valid_o(bytes_valid),
+      .rd_ready_i(blk_fire),
+      .rd_data_o (blk_bytes_o),
+      .level_o   (bytes_level)
+  );
 
-  // Histograms: token i of an accepted beat belongs to the current half, or to the next one
-  // when the beat closes the half and the token is past the row. A set is cleared when its
-  // block opens: set 0 at the segment command, the next set when a block closes as not last.
-  logic [W-1:0] hist_en;
-  logic [W-1:0] hist_set;
-  logic         hist_clr;
-  logic         hist_clr_set;
-  logic         cur_half;
+  assign unused_fifo_status = ^{rec_level, bytes_level, bytes_wr_ready};
+
+  // Histograms of dynamic and auto blocks, counted from the rows in the write register. A
+  // block closes (and its histograms lock) when its last row is chosen; its byte count is
+  // summed for every block with a record decided at its close.
+  logic     [1:0] ram_wr_en_q;
+  amp_row_t       ram_wr_row_q;
+  logic           wr_bytes_en;
+  logic           wr_bytes_en_q;
+  logic           hist_close;
 
   always_comb begin
-    cur_half = wr_ptr_q[RowAW];
-    for (int unsigned i = 0; i < W; i++) begin
-      hist_en[i]  = (CountW'(i) < in_count);
-      hist_set[i] = cur_half;
-      if (row_full && half_end && ((CountW + 1)'(stg_cnt_q) + (CountW + 1)'(i) >=
-                                   (CountW + 1)'(W))) begin
-        hist_set[i] = !cur_half;
-      end
-    end
-    hist_clr = seg_fire || ((state_q == WrRun) && in_fire && row_full && half_end && !final_blk);
-    hist_clr_set = seg_fire ? 1'b0 : !cur_half;
+    wr_bytes_en = !stored_q && !(blk0_q && early_q);
+    hist_close  = ram_wr_en && ram_wr_row.blk_end && hist_on_q;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (ram_wr_en) wr_bytes_en_q <= wr_bytes_en;
   end
 
   amp_tok_hist #(
       .Config(Config)
   ) u_hist (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (in_fire && !stored_q && (state_q == WrRun)),
-      .in_tok_i   (in_tok),
-      .in_en_i    (hist_en),
-      .in_set_i   (hist_set),
-      .clr_valid_i(hist_clr),
-      .clr_set_i  (hist_clr_set),
-      .rd_en_i    (hist_rd_en_i),
-      .rd_set_i   (hist_rd_set_i),
-      .rd_addr_i  (hist_rd_addr_i),
-      .rd_data_o  (hist_rd_data_o)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .seg_start_i   (seg_fire),
+      .close_i       (hist_close),
+      .close_set_i   (wr_ptr_q[RowAW]),
+      .close_first_i (blk0_q),
+      .close_mode_i  (mode_q),
+      .row_valid_i   (ram_wr_en_q != '0),
+      .row_tok_i     (ram_wr_row_q.tok),
+      .row_count_i   (ram_wr_row_q.count),
+      .row_set_i     (ram_wr_en_q[1]),
+      .row_blk_end_i (ram_wr_row_q.blk_end),
+      .row_count_en_i(hist_on_q),
+      .row_bytes_en_i(wr_bytes_en_q),
+      .take_o        (hist_take),
+      .ready_o       (hist_ready),
+      .lock_o        (hist_lock),
+      .bytes_valid_o (hist_bytes_valid),
+      .bytes_o       (hist_bytes),
+      .hist          (hist)
   );
 
   // ---------------------------------------------------------------------------------------------
@@ -366,19 +424,17 @@ module amp_tok_buf #(
   // The output FIFO has room for the two rows in the read pipeline and one row more, which
   // keeps one row a cycle flowing without looking at the encoder's ready.
   // ---------------------------------------------------------------------------------------------
-  logic                               ram_rd_issue;
-  logic     [          1:0]           ram_rd_en_q;
-  logic     [    RowAW-1:0]           ram_rd_addr_q;
-  logic                               ram_rd_half_q;
-  logic                               rd_data_valid_q;
-  logic                               rd_data_half_q;
-  logic     [          1:0]           ram_wr_en_q;
-  logic     [    RowAW-1:0]           ram_wr_addr_q;
-  amp_row_t                           ram_wr_row_q;
-  logic     [          1:0][RowW-1:0] ram_rd_data;
-  logic     [BufLevelW-1:0]           buf_level;
-  logic     [  BufLevelW:0]           buf_used;
-  logic                               unused_buf_ready;
+  logic                           ram_rd_issue;
+  logic [          1:0]           ram_rd_en_q;
+  logic [    RowAW-1:0]           ram_rd_addr_q;
+  logic                           ram_rd_half_q;
+  logic                           rd_data_valid_q;
+  logic                           rd_data_half_q;
+  logic [    RowAW-1:0]           ram_wr_addr_q;
+  logic [          1:0][RowW-1:0] ram_rd_data;
+  logic [BufLevelW-1:0]           buf_level;
+  logic [  BufLevelW:0]           buf_used;
+  logic                           unused_buf_ready;
 
   for (genvar h = 0; h < 2; h++) begin : gen_half
     amp_ram_2p #(

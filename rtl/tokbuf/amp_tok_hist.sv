@@ -1,47 +1,88 @@
-// amp_tok_hist: literal/length and distance histograms of the token buffer's blocks.
-// Function: two sets of counters (block k counts into set k mod 2): 286 literal/length bins
-//   and 30 distance bins of CountBits bits each. Up to W tokens a cycle are counted; tokens of
-//   one beat that fall in the same bin are merged before the add (the increment of a bin is
-//   the number of the beat's tokens in it), so same-bin collisions cost nothing. Each token
-//   names its set, so a beat that crosses a block boundary counts into both. A clear of a set
-//   (when its block opens) travels with the beats and sets bin 256 (end of block) to 1 and
-//   every other bin of the set to 0.
-// Read port: rd_addr_i 0..285 reads literal/length bins, 286..315 distance bins of rd_set_i;
-//   the count is on rd_data_o the next cycle. A set is undefined until its first clear.
-// Pipeline: 1 input register, 2 symbol numbers (Deflate spec., 3.2.5), 3 counters (decode,
-//   merge and add). Latency: a beat is counted 3 cycles after in_valid_i.
-// Handshakes: none; every in_valid_i beat is counted.
+// amp_tok_hist: block histograms of the token buffer and their read-out to the table builder.
+// Function: counts the literal/length and distance symbols of the rows of dynamic and auto
+//   blocks, W tokens a cycle from the buffer's write register: literal/length in W
+//   sub-histograms (amp_tok_hist_slot, one per row position, two sets: block k in set k mod 2),
+//   distance in one flop counting set with same-bin collisions of a row merged, copied into a
+//   snapshot when the block closes. Sums each block's token lengths (its source bytes). A
+//   closed dynamic or auto block is locked (close_i) until the last beat of its histogram has
+//   been taken; meanwhile its read-out takes cycles from the writer (take_o), one word index a
+//   cycle against the credits of the output FIFO, reads and clears word {set, index} of all
+//   sub-histograms, sums them in a pipelined adder tree, adds the distance snapshot (bins 286
+//   to 315) and bin 256 = 1, and offers the beat on hist (doc/units/token_buffer.rst).
+// Latency: row in the write register in cycle n+1 (chosen in n): sub-histogram read n+2,
+//   update n+3, write n+4; distance counters and byte count at n+3. Read-out word issued in
+//   cycle n: beat offered in n+4+Levels (log2 W adder levels). After reset, 2**AddrW cycles
+//   of RAM clearing (ready_o low).
+// Handshakes: hist is AXI-style; take_o depends on registers only; close_i is only raised
+//   while lock_o is low; bytes_o is a push (the record FIFO always has room for it).
 module amp_tok_hist #(
-    parameter  int unsigned Config    = amp_cfg_pkg::ConfigServer,
-    localparam int unsigned W         = amp_cfg_pkg::lane_bytes(Config),
-    localparam int unsigned CountBits = $clog2(amp_cfg_pkg::tok_buf_tokens(Config) + 2),
-    localparam int unsigned AddrW     = 9
+    parameter  int unsigned Config = amp_cfg_pkg::ConfigServer,
+    localparam int unsigned W      = amp_cfg_pkg::lane_bytes(Config),
+    localparam int unsigned CountW = $clog2(W + 1)
 ) (
     // Clock and synchronous active-low reset
-    input  logic                              clk_i,
-    input  logic                              rst_ni,
-    // Tokens and their sets
-    input  logic                              in_valid_i,
-    input  amp_pkg::amp_tok_t [        W-1:0] in_tok_i,
-    input  logic              [        W-1:0] in_en_i,
-    input  logic              [        W-1:0] in_set_i,
-    // Clear of one set (applied before the beat of the same cycle)
-    input  logic                              clr_valid_i,
-    input  logic                              clr_set_i,
-    // Read port
-    input  logic                              rd_en_i,
-    input  logic                              rd_set_i,
-    input  logic              [    AddrW-1:0] rd_addr_i,
-    output logic              [CountBits-1:0] rd_data_o
+    input  logic                                          clk_i,
+    input  logic                                          rst_ni,
+    // Segment start: clears the distance counters and the byte count
+    input  logic                                          seg_start_i,
+    // Close of a dynamic or auto block: its last row is chosen for writing this cycle
+    input  logic                                          close_i,
+    input  logic                                          close_set_i,
+    input  logic                                          close_first_i,
+    input  amp_pkg::amp_huff_e                            close_mode_i,
+    // Row in the buffer's write register
+    input  logic                                          row_valid_i,
+    input  amp_pkg::amp_tok_t  [                   W-1:0] row_tok_i,
+    input  logic               [              CountW-1:0] row_count_i,
+    input  logic                                          row_set_i,
+    input  logic                                          row_blk_end_i,
+    input  logic                                          row_count_en_i,
+    input  logic                                          row_bytes_en_i,
+    // The read-out or the reset clearing takes this cycle: no row may be chosen in it
+    output logic                                          take_o,
+    // Status: RAMs cleared after reset; a block is locked
+    output logic                                          ready_o,
+    output logic                                          lock_o,
+    // Byte count of a closed block, for its record
+    output logic                                          bytes_valid_o,
+    output logic               [amp_pkg::BlockBytesW-1:0] bytes_o,
+    // Histogram read-out to the Huffman table builder
+           amp_hist_if.src                                hist
 );
 
+  import amp_pkg::*;
+
+  localparam int unsigned K = amp_cfg_pkg::hist_bins_per_beat(Config);
+  localparam int unsigned Rows = amp_cfg_pkg::tok_buf_tokens(Config) / W;
   localparam int unsigned LitLenBins = 286;
   localparam int unsigned DistBins = 30;
   localparam int unsigned EobSym = 256;
+  localparam int unsigned NumBins = LitLenBins + DistBins;
+  localparam int unsigned NumBeats = (NumBins + K - 1) / K;
+  localparam int unsigned BinW = $clog2(K);
+  localparam int unsigned BeatW = $clog2(NumBeats);
+  localparam int unsigned AddrW = BeatW + 1;
+  localparam int unsigned SubW = $clog2(Rows + 1);
+  localparam int unsigned WordW = K * SubW;
+  localparam int unsigned Levels = $clog2(W);
   localparam int unsigned IncW = $clog2(W + 1);
+  localparam int unsigned LenW = 9;
+  localparam int unsigned RowBytesW = $clog2(W * MatchLenMax + 1);
+  localparam int unsigned FifoDepth = 8;
+  localparam int unsigned CredW = $clog2(FifoDepth + 1);
+  localparam int unsigned BeatBits = K * HistFreqW + 1;
 
   if (!amp_cfg_pkg::config_valid(Config)) begin : gen_check_config
     $fatal(1, "amp_tok_hist: unknown Config");
+  end
+  if (W < 2 || (1 << Levels) != W) begin : gen_check_w
+    $fatal(1, "amp_tok_hist: W must be a power of two of at least 2");
+  end
+  if (K < 2 || (1 << BinW) != K) begin : gen_check_k
+    $fatal(1, "amp_tok_hist: K must be a power of two of at least 2");
+  end
+  if (Rows * W + 2 > (1 << HistFreqW) || Rows >= (1 << SubW)) begin : gen_check_counts
+    $fatal(1, "amp_tok_hist: counts do not fit HistFreqW");
   end
 
   // Literal/length symbol of a token, and distance symbol of a match.
@@ -49,7 +90,7 @@ module amp_tok_hist #(
     logic [7:0] u;
     int unsigned m;
     if (!is_match) return {1'b0, len_lit[7:0]};
-    if (len_lit == 9'(amp_pkg::MatchLenMax)) return 9'd285;
+    if (len_lit == 9'(MatchLenMax)) return 9'd285;
     u = 8'(len_lit - 9'd3);
     if (u < 8'd8) return 9'd257 + 9'(u);
     m = 0;
@@ -67,142 +108,451 @@ module amp_tok_hist #(
     return 5'(2 * (m - 1) + 2) + 5'(u[m-1]);
   endfunction
 
-  // Stage 1: input register.
-  logic                      st1_valid_q;
-  amp_pkg::amp_tok_t [W-1:0] st1_tok_q;
-  logic              [W-1:0] st1_en_q;
-  logic              [W-1:0] st1_set_q;
-  logic                      st1_clr_q;
-  logic                      st1_clr_set_q;
+  // ---------------------------------------------------------------------------------------------
+  // Lock, read-out issue and reset clearing.
+  //
+  // The lock is taken when a block's last row is chosen (cycle n) and released at the handshake
+  // of its last beat; the writer lets no further dynamic or auto block close meanwhile, so the
+  // request fields, the distance snapshot and the locked set change only for this block. The
+  // read-out issues from n+1, one word a cycle while a credit is left; its first operation
+  // follows the block's last row down the slot pipeline, whose forwarding gives it that row's
+  // update. A credit is one entry of the output FIFO, taken at the issue and returned when the
+  // builder takes a beat, so an issued word always finds room.
+  // ---------------------------------------------------------------------------------------------
+  logic                        lock_q;
+  logic                        req_set_q;
+  logic                        req_first_q;
+  amp_huff_e                   req_mode_q;
+  logic      [BlockBytesW-1:0] req_bytes_q;
+  logic                        offered_q;
+  logic                        rdo_busy_q;
+  logic      [      BeatW-1:0] rdo_beat_q;
+  logic      [      CredW-1:0] cred_q;
+  logic                        clr_busy_q;
+  logic      [      AddrW-1:0] clr_addr_q;
+  logic                        rdo_issue;
+  logic                        hist_pop;
+  logic                        release_lock;
+  logic                        fifo_rd_last;
+
+  always_comb begin
+    rdo_issue    = rdo_busy_q && (cred_q != '0);
+    hist_pop     = hist.valid && hist.ready;
+    release_lock = hist_pop && fifo_rd_last;
+    take_o       = rdo_issue || clr_busy_q;
+    ready_o      = !clr_busy_q;
+    lock_o       = lock_q;
+  end
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      st1_valid_q <= 1'b0;
-      st1_clr_q   <= 1'b0;
+      lock_q     <= 1'b0;
+      offered_q  <= 1'b0;
+      rdo_busy_q <= 1'b0;
+      rdo_beat_q <= '0;
+      cred_q     <= CredW'(FifoDepth);
+      clr_busy_q <= 1'b1;
+      clr_addr_q <= '0;
     end else begin
-      st1_valid_q <= in_valid_i;
-      st1_clr_q   <= clr_valid_i;
+      if (close_i) begin
+        lock_q     <= 1'b1;
+        rdo_busy_q <= 1'b1;
+        rdo_beat_q <= '0;
+      end else begin
+        if (release_lock) lock_q <= 1'b0;
+        if (rdo_issue) begin
+          rdo_beat_q <= rdo_beat_q + 1'b1;
+          if (rdo_beat_q == BeatW'(NumBeats - 1)) rdo_busy_q <= 1'b0;
+        end
+      end
+      if (release_lock) begin
+        offered_q <= 1'b0;
+      end else if (hist.valid) begin
+        offered_q <= 1'b1;
+      end
+      cred_q <= cred_q - CredW'(rdo_issue) + CredW'(hist_pop);
+      if (clr_busy_q) begin
+        clr_addr_q <= clr_addr_q + 1'b1;
+        if (clr_addr_q == '1) clr_busy_q <= 1'b0;
+      end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (in_valid_i) begin
-      st1_tok_q <= in_tok_i;
-      st1_en_q  <= in_en_i;
-      st1_set_q <= in_set_i;
+    if (close_i) begin
+      req_set_q   <= close_set_i;
+      req_first_q <= close_first_i;
+      req_mode_q  <= close_mode_i;
+    end
+  end
+
+  // Operation register: the word issued in the previous cycle (read-out or clearing). Its
+  // cycle carries no row, so it has the slot pipeline to itself.
+  logic             op_valid_q;
+  logic             op_rdo_q;
+  logic [AddrW-1:0] op_addr_q;
+  logic             op_last_q;
+  logic [BeatW-1:0] op_beat_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      op_valid_q <= 1'b0;
+    end else begin
+      op_valid_q <= take_o;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (clr_valid_i) st1_clr_set_q <= clr_set_i;
+    if (take_o) begin
+      op_rdo_q  <= rdo_issue;
+      op_addr_q <= rdo_issue ? {req_set_q, rdo_beat_q} : clr_addr_q;
+      op_beat_q <= rdo_beat_q;
+      op_last_q <= (rdo_beat_q == BeatW'(NumBeats - 1));
+    end
   end
 
-  // Stage 2: symbol numbers; a token is counted in set s when its enable and set match.
-  logic                st2_valid_q;
-  logic [W-1:0][  8:0] st2_lsym_q;
-  logic [W-1:0][  4:0] st2_dsym_q;
-  logic [  1:0][W-1:0] st2_len_en_q;
-  logic [  1:0][W-1:0] st2_dist_en_q;
-  logic                st2_clr_q;
-  logic                st2_clr_set_q;
-  logic [W-1:0][  8:0] st2_lsym_d;
-  logic [W-1:0][  4:0] st2_dsym_d;
-  logic [  1:0][W-1:0] st2_len_en_d;
-  logic [  1:0][W-1:0] st2_dist_en_d;
+  // ---------------------------------------------------------------------------------------------
+  // Literal/length sub-histograms (cycle n+1: symbols into the slots' operation registers).
+  // ---------------------------------------------------------------------------------------------
+  logic [W-1:0]            tok_en;
+  logic [W-1:0][      8:0] lsym;
+  logic [W-1:0]            slot_valid;
+  logic [W-1:0][AddrW-1:0] slot_addr;
+  logic [W-1:0][ BinW-1:0] slot_bin;
+  logic [W-1:0]            word_valid;
+  logic [W-1:0][WordW-1:0] word;
 
   always_comb begin
     for (int unsigned i = 0; i < W; i++) begin
-      st2_lsym_d[i] = litlen_sym(st1_tok_q[i].is_match, st1_tok_q[i].len_lit);
-      st2_dsym_d[i] = dist_sym(st1_tok_q[i].distance);
-      for (int unsigned s = 0; s < 2; s++) begin
-        st2_len_en_d[s][i]  = st1_valid_q && st1_en_q[i] && (st1_set_q[i] == 1'(s));
-        st2_dist_en_d[s][i] = st2_len_en_d[s][i] && st1_tok_q[i].is_match;
-      end
+      tok_en[i]     = row_valid_i && (CountW'(i) < row_count_i);
+      lsym[i]       = litlen_sym(row_tok_i[i].is_match, row_tok_i[i].len_lit);
+      slot_valid[i] = op_valid_q || (tok_en[i] && row_count_en_i);
+      slot_addr[i]  = op_valid_q ? op_addr_q : {row_set_i, BeatW'(lsym[i] >> BinW)};
+      slot_bin[i]   = BinW'(lsym[i]);
     end
   end
+
+  for (genvar i = 0; i < W; i++) begin : gen_slot
+    amp_tok_hist_slot #(
+        .K    (K),
+        .SubW (SubW),
+        .AddrW(AddrW)
+    ) u_slot (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .op_valid_i  (slot_valid[i]),
+        .op_inc_i    (!op_valid_q),
+        .op_addr_i   (slot_addr[i]),
+        .op_bin_i    (slot_bin[i]),
+        .word_valid_o(word_valid[i]),
+        .word_o      (word[i])
+    );
+  end
+
+  // The read-out word of the operation register reaches the slots' M stage two cycles later.
+  logic             cap_a_valid_q;
+  logic             cap_m_valid_q;
+  logic [BeatW-1:0] cap_a_beat_q;
+  logic [BeatW-1:0] cap_m_beat_q;
+  logic             cap_a_last_q;
+  logic             cap_m_last_q;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      st2_valid_q <= 1'b0;
-      st2_clr_q   <= 1'b0;
+      cap_a_valid_q <= 1'b0;
+      cap_m_valid_q <= 1'b0;
     end else begin
-      st2_valid_q <= st1_valid_q;
-      st2_clr_q   <= st1_clr_q;
+      cap_a_valid_q <= op_valid_q && op_rdo_q;
+      cap_m_valid_q <= cap_a_valid_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (st1_valid_q) begin
-      st2_lsym_q    <= st2_lsym_d;
-      st2_dsym_q    <= st2_dsym_d;
-      st2_len_en_q  <= st2_len_en_d;
-      st2_dist_en_q <= st2_dist_en_d;
+    if (op_valid_q) begin
+      cap_a_beat_q <= op_beat_q;
+      cap_a_last_q <= op_last_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (st1_clr_q) st2_clr_set_q <= st1_clr_set_q;
-  end
-
-  // Stage 3: per bin, the number of the beat's tokens in it (merged increment), then the add.
-  // A clear of the set replaces the old count; the beat of the same cycle still counts.
-  // Counters are not reset: the clear at the opening of a block defines them before use.
-  logic [CountBits-1:0] len_cnt [2][LitLenBins];
-  logic [CountBits-1:0] dist_cnt[2][  DistBins];
-
-  for (genvar s = 0; s < 2; s++) begin : gen_set
-    logic clr_this;
-    assign clr_this = st2_clr_q && (st2_clr_set_q == 1'(s));
-
-    for (genvar b = 0; b < LitLenBins; b++) begin : gen_len_bin
-      logic [     IncW-1:0] inc;
-      logic [CountBits-1:0] cnt_q;
-      logic [CountBits-1:0] cnt_d;
-      always_comb begin
-        inc = '0;
-        for (int unsigned i = 0; i < W; i++) begin
-          inc = inc + IncW'(st2_valid_q && st2_len_en_q[s][i] && (st2_lsym_q[i] == 9'(b)));
-        end
-        cnt_d = (clr_this ? CountBits'(b == EobSym) : cnt_q) + CountBits'(inc);
-      end
-      always_ff @(posedge clk_i) begin
-        if (clr_this || (inc != '0)) cnt_q <= cnt_d;
-      end
-      assign len_cnt[s][b] = cnt_q;
-    end
-
-    for (genvar b = 0; b < DistBins; b++) begin : gen_dist_bin
-      logic [     IncW-1:0] inc;
-      logic [CountBits-1:0] cnt_q;
-      logic [CountBits-1:0] cnt_d;
-      always_comb begin
-        inc = '0;
-        for (int unsigned i = 0; i < W; i++) begin
-          inc = inc + IncW'(st2_valid_q && st2_dist_en_q[s][i] && (st2_dsym_q[i] == 5'(b)));
-        end
-        cnt_d = (clr_this ? '0 : cnt_q) + CountBits'(inc);
-      end
-      always_ff @(posedge clk_i) begin
-        if (clr_this || (inc != '0)) cnt_q <= cnt_d;
-      end
-      assign dist_cnt[s][b] = cnt_q;
+    if (cap_a_valid_q) begin
+      cap_m_beat_q <= cap_a_beat_q;
+      cap_m_last_q <= cap_a_last_q;
     end
   end
 
-  // Read port.
-  logic [CountBits-1:0] rd_data_d;
+  // ---------------------------------------------------------------------------------------------
+  // Distance counters: n+1 symbols, n+2 merged increment per bin, n+3 add (snapshot at close).
+  // ---------------------------------------------------------------------------------------------
+  logic                               dst_a_valid_q;
+  logic                               dst_a_close_q;
+  logic [       W-1:0]                dst_a_en_q;
+  logic [       W-1:0][          4:0] dst_a_sym_q;
+  logic                               dst_m_valid_q;
+  logic                               dst_m_close_q;
+  logic [DistBins-1:0][     IncW-1:0] dst_m_inc_q;
+  logic [DistBins-1:0][     IncW-1:0] dst_inc;
+  logic [DistBins-1:0][HistFreqW-1:0] dst_cnt_q;
+  logic [DistBins-1:0][HistFreqW-1:0] dst_snap_q;
+  logic [DistBins-1:0][HistFreqW-1:0] dst_sum;
+  logic                               dst_row;
+
+  assign dst_row = row_valid_i && row_count_en_i;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      dst_a_valid_q <= 1'b0;
+      dst_m_valid_q <= 1'b0;
+    end else begin
+      dst_a_valid_q <= dst_row;
+      dst_m_valid_q <= dst_a_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (dst_row) begin
+      dst_a_close_q <= row_blk_end_i;
+      for (int unsigned i = 0; i < W; i++) begin
+        dst_a_en_q[i]  <= tok_en[i] && row_tok_i[i].is_match;
+        dst_a_sym_q[i] <= dist_sym(row_tok_i[i].distance);
+      end
+    end
+  end
 
   always_comb begin
-    rd_data_d = '0;
-    if (rd_addr_i < AddrW'(LitLenBins)) begin
-      rd_data_d = len_cnt[rd_set_i][rd_addr_i];
-    end else if (rd_addr_i < AddrW'(LitLenBins + DistBins)) begin
-      rd_data_d = dist_cnt[rd_set_i][5'(rd_addr_i-AddrW'(LitLenBins))];
+    for (int unsigned b = 0; b < DistBins; b++) begin
+      dst_inc[b] = '0;
+      for (int unsigned i = 0; i < W; i++) begin
+        dst_inc[b] = dst_inc[b] + IncW'(dst_a_en_q[i] && (dst_a_sym_q[i] == 5'(b)));
+      end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (rd_en_i) rd_data_o <= rd_data_d;
+    if (dst_a_valid_q) begin
+      dst_m_close_q <= dst_a_close_q;
+      dst_m_inc_q   <= dst_inc;
+    end
+  end
+
+  always_comb begin
+    for (int unsigned b = 0; b < DistBins; b++) begin
+      dst_sum[b] = dst_cnt_q[b] + HistFreqW'(dst_m_inc_q[b]);
+    end
+  end
+
+  // The counting set restarts at every segment start and after every close; no row is in
+  // flight at a segment start.
+  always_ff @(posedge clk_i) begin
+    if (seg_start_i || (dst_m_valid_q && dst_m_close_q)) begin
+      dst_cnt_q <= '0;
+    end else if (dst_m_valid_q) begin
+      dst_cnt_q <= dst_sum;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (dst_m_valid_q && dst_m_close_q) dst_snap_q <= dst_sum;
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Block byte count: n+1 token lengths, n+2 row sum, n+3 accumulate; at the close the count
+  // goes to the record (fixed block) or into the request (dynamic or auto block).
+  // ---------------------------------------------------------------------------------------------
+  logic                             byt_a_valid_q;
+  logic                             byt_a_close_q;
+  logic                             byt_a_hist_q;
+  logic [          W-1:0][LenW-1:0] byt_a_len_q;
+  logic                             byt_m_valid_q;
+  logic                             byt_m_close_q;
+  logic                             byt_m_hist_q;
+  logic [  RowBytesW-1:0]           byt_m_sum_q;
+  logic [  RowBytesW-1:0]           byt_row_sum;
+  logic [BlockBytesW-1:0]           byt_acc_q;
+  logic [BlockBytesW-1:0]           byt_blk;
+  logic                             byt_row;
+  logic                             byt_fixed_push;
+  logic                             byt_hist_push;
+
+  assign byt_row = row_valid_i && row_bytes_en_i;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      byt_a_valid_q <= 1'b0;
+      byt_m_valid_q <= 1'b0;
+    end else begin
+      byt_a_valid_q <= byt_row;
+      byt_m_valid_q <= byt_a_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (byt_row) begin
+      byt_a_close_q <= row_blk_end_i;
+      byt_a_hist_q  <= row_count_en_i;
+      for (int unsigned i = 0; i < W; i++) begin
+        byt_a_len_q[i] <= !tok_en[i] ? '0 : row_tok_i[i].is_match ? row_tok_i[i].len_lit : 9'd1;
+      end
+    end
+  end
+
+  always_comb begin
+    byt_row_sum = '0;
+    for (int unsigned i = 0; i < W; i++) begin
+      byt_row_sum = byt_row_sum + RowBytesW'(byt_a_len_q[i]);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (byt_a_valid_q) begin
+      byt_m_close_q <= byt_a_close_q;
+      byt_m_hist_q  <= byt_a_hist_q;
+      byt_m_sum_q   <= byt_row_sum;
+    end
+  end
+
+  always_comb begin
+    byt_blk        = byt_acc_q + BlockBytesW'(byt_m_sum_q);
+    byt_fixed_push = byt_m_valid_q && byt_m_close_q && !byt_m_hist_q;
+    // A dynamic or auto block's record leaves when its request is first offered.
+    byt_hist_push  = hist.valid && !offered_q;
+    bytes_valid_o  = byt_fixed_push || byt_hist_push;
+    bytes_o        = byt_hist_push ? req_bytes_q : byt_blk;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (seg_start_i || (byt_m_valid_q && byt_m_close_q)) begin
+      byt_acc_q <= '0;
+    end else if (byt_m_valid_q) begin
+      byt_acc_q <= byt_blk;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (byt_m_valid_q && byt_m_close_q && byt_m_hist_q) req_bytes_q <= byt_blk;
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Read-out adder tree: level 1 adds pairs of sub-histogram words in the slots' M stage, each
+  // further level halves the number of sums; the last stage puts in the distance snapshot,
+  // the end-of-block bin and the padding, and writes the output FIFO.
+  // ---------------------------------------------------------------------------------------------
+  logic [    K-1:0][HistFreqW-1:0] root_sum;
+  logic                            root_valid;
+  logic [BeatW-1:0]                root_beat;
+  logic                            root_last;
+
+  for (genvar l = 1; l <= Levels; l++) begin : gen_level
+    localparam int unsigned Nodes = W >> l;
+    logic                                   valid_q;
+    logic [BeatW-1:0]                       beat_q;
+    logic                                   last_q;
+    logic [Nodes-1:0][K-1:0][HistFreqW-1:0] sum_q;
+    logic [Nodes-1:0][K-1:0][HistFreqW-1:0] sum_d;
+    logic                                   in_valid;
+    logic [BeatW-1:0]                       in_beat;
+    logic                                   in_last;
+
+    if (l == 1) begin : gen_first
+      assign in_valid = cap_m_valid_q;
+      assign in_beat  = cap_m_beat_q;
+      assign in_last  = cap_m_last_q;
+      always_comb begin
+        for (int unsigned p = 0; p < Nodes; p++) begin
+          for (int unsigned b = 0; b < K; b++) begin
+            sum_d[p][b] = HistFreqW'(word[2*p][b*SubW+:SubW]) +
+                HistFreqW'(word[2*p+1][b*SubW+:SubW]);
+          end
+        end
+      end
+    end else begin : gen_next
+      assign in_valid = gen_level[l-1].valid_q;
+      assign in_beat  = gen_level[l-1].beat_q;
+      assign in_last  = gen_level[l-1].last_q;
+      always_comb begin
+        for (int unsigned p = 0; p < Nodes; p++) begin
+          for (int unsigned b = 0; b < K; b++) begin
+            sum_d[p][b] = gen_level[l-1].sum_q[2*p][b] + gen_level[l-1].sum_q[2*p+1][b];
+          end
+        end
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (!rst_ni) begin
+        valid_q <= 1'b0;
+      end else begin
+        valid_q <= in_valid;
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (in_valid) begin
+        beat_q <= in_beat;
+        last_q <= in_last;
+        sum_q  <= sum_d;
+      end
+    end
+  end
+
+  assign root_valid = gen_level[Levels].valid_q;
+  assign root_beat  = gen_level[Levels].beat_q;
+  assign root_last  = gen_level[Levels].last_q;
+  assign root_sum   = gen_level[Levels].sum_q[0];
+
+  // Bin beat * K + b of the beat: literal/length sum, 1 for end of block, distance snapshot,
+  // or 0 past the last bin.
+  logic [K-1:0][HistFreqW-1:0] beat_freq;
+
+  always_comb begin
+    for (int unsigned b = 0; b < K; b++) begin
+      logic [BeatW+BinW-1:0] bin;
+      bin = {root_beat, BinW'(b)};
+      beat_freq[b] = '0;
+      if (32'(bin) == EobSym) begin
+        beat_freq[b] = HistFreqW'(1);
+      end else if (32'(bin) < LitLenBins) begin
+        beat_freq[b] = root_sum[b];
+      end else begin
+        for (int unsigned d = 0; d < DistBins; d++) begin
+          if (32'(bin) == LitLenBins + d) beat_freq[b] = dst_snap_q[d];
+        end
+      end
+    end
+  end
+
+  logic                                          fifo_wr_ready;
+  logic [           BeatBits-1:0]                fifo_rd_data;
+  logic [                  K-1:0][HistFreqW-1:0] fifo_rd_freq;
+  logic [$clog2(FifoDepth+1)-1:0]                fifo_level;
+  logic                                          unused_fifo;
+
+  amp_fifo_sync #(
+      .Width(BeatBits),
+      .Depth(FifoDepth)
+  ) u_out_fifo (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .wr_valid_i(root_valid),
+      .wr_ready_o(fifo_wr_ready),
+      .wr_data_i ({root_last, beat_freq}),
+      .rd_valid_o(hist.valid),
+      .rd_ready_i(hist.ready),
+      .rd_data_o (fifo_rd_data),
+      .level_o   (fifo_level)
+  );
+
+  // Credits keep the FIFO from overflowing (checked by the bound checker).
+  assign unused_fifo = ^{fifo_wr_ready, fifo_level, word_valid};
+
+  always_comb begin
+    fifo_rd_last   = fifo_rd_data[BeatBits-1];
+    fifo_rd_freq   = fifo_rd_data[BeatBits-2:0];
+    hist.freq      = fifo_rd_freq;
+    hist.last      = fifo_rd_last;
+    hist.mode      = req_mode_q;
+    hist.blk_first = req_first_q;
+    hist.blk_bytes = req_bytes_q;
   end
 
 endmodule

@@ -1,0 +1,111 @@
+// amp_tok_buf_flat: amp_tok_buf with flat ports, for unit synthesis and timing and for
+//   integrations that do not use SystemVerilog interfaces.
+// Function: instantiates the token buffer of configuration Config; the histogram read-out
+//   interface (amp_hist_if) becomes the hist_* ports, named after its signals; every other port
+//   is amp_tok_buf's, unchanged.
+// Latency: none added (wires only).
+// Handshakes: those of amp_tok_buf, unchanged.
+module amp_tok_buf_flat #(
+    parameter  int unsigned Config   = amp_cfg_pkg::ConfigServer,
+    localparam int unsigned W        = amp_cfg_pkg::lane_bytes(Config),
+    localparam int unsigned K        = amp_cfg_pkg::hist_bins_per_beat(Config),
+    localparam int unsigned CountW   = $clog2(W + 1),
+    localparam int unsigned InBytesW = $clog2(W * amp_pkg::MatchLenMax + 1)
+) (
+    // Clock and synchronous active-low reset
+    input  logic                                                                  clk_i,
+    input  logic                                                                  rst_ni,
+    // Segment command
+    input  logic                                                                  seg_valid_i,
+    output logic                                                                  seg_ready_o,
+    input  amp_pkg::amp_seg_t                                                     seg_i,
+    // Tokens of the match-search lane
+    input  logic                                                                  tok_valid_i,
+    output logic                                                                  tok_ready_o,
+    input  amp_pkg::amp_tok_t  [                   W-1:0]                         tok_i,
+    input  logic               [              CountW-1:0]                         tok_count_i,
+    input  logic               [            InBytesW-1:0]                         tok_in_bytes_i,
+    input  logic                                                                  tok_last_i,
+    // Literal tokens of a stored segment from the feeder
+    input  logic                                                                  lit_valid_i,
+    output logic                                                                  lit_ready_o,
+    input  amp_pkg::amp_tok_t  [                   W-1:0]                         lit_tok_i,
+    input  logic               [              CountW-1:0]                         lit_count_i,
+    input  logic               [            InBytesW-1:0]                         lit_in_bytes_i,
+    input  logic                                                                  lit_last_i,
+    // Block records to the encoder
+    output logic                                                                  blk_valid_o,
+    input  logic                                                                  blk_ready_i,
+    output logic                                                                  blk_seg_end_o,
+    output logic               [amp_pkg::BlockBytesW-1:0]                         blk_bytes_o,
+    // Token rows to the encoder
+    output logic                                                                  row_valid_o,
+    input  logic                                                                  row_ready_i,
+    output amp_pkg::amp_tok_t  [                   W-1:0]                         row_tok_o,
+    output logic               [              CountW-1:0]                         row_count_o,
+    output logic                                                                  row_blk_end_o,
+    output logic                                                                  row_seg_end_o,
+    // Histogram read-out (amp_hist_if, K bins a beat)
+    output logic                                                                  hist_valid_o,
+    input  logic                                                                  hist_ready_i,
+    output logic               [                   K-1:0][amp_pkg::HistFreqW-1:0] hist_freq_o,
+    output logic                                                                  hist_last_o,
+    output amp_pkg::amp_huff_e                                                    hist_mode_o,
+    output logic                                                                  hist_blk_first_o,
+    output logic               [amp_pkg::BlockBytesW-1:0]                         hist_blk_bytes_o,
+    // Status
+    output logic                                                                  busy_o
+);
+
+  amp_hist_if #(
+      .K(K)
+  ) hist_if (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni)
+  );
+
+  amp_tok_buf #(
+      .Config(Config)
+  ) u_tok_buf (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .seg_valid_i   (seg_valid_i),
+      .seg_ready_o   (seg_ready_o),
+      .seg_i         (seg_i),
+      .tok_valid_i   (tok_valid_i),
+      .tok_ready_o   (tok_ready_o),
+      .tok_i         (tok_i),
+      .tok_count_i   (tok_count_i),
+      .tok_in_bytes_i(tok_in_bytes_i),
+      .tok_last_i    (tok_last_i),
+      .lit_valid_i   (lit_valid_i),
+      .lit_ready_o   (lit_ready_o),
+      .lit_tok_i     (lit_tok_i),
+      .lit_count_i   (lit_count_i),
+      .lit_in_bytes_i(lit_in_bytes_i),
+      .lit_last_i    (lit_last_i),
+      .blk_valid_o   (blk_valid_o),
+      .blk_ready_i   (blk_ready_i),
+      .blk_seg_end_o (blk_seg_end_o),
+      .blk_bytes_o   (blk_bytes_o),
+      .row_valid_o   (row_valid_o),
+      .row_ready_i   (row_ready_i),
+      .row_tok_o     (row_tok_o),
+      .row_count_o   (row_count_o),
+      .row_blk_end_o (row_blk_end_o),
+      .row_seg_end_o (row_seg_end_o),
+      .hist          (hist_if),
+      .busy_o        (busy_o)
+  );
+
+  always_comb begin
+    hist_valid_o     = hist_if.valid;
+    hist_if.ready    = hist_ready_i;
+    hist_freq_o      = hist_if.freq;
+    hist_last_o      = hist_if.last;
+    hist_mode_o      = hist_if.mode;
+    hist_blk_first_o = hist_if.blk_first;
+    hist_blk_bytes_o = hist_if.blk_bytes;
+  end
+
+endmodule
