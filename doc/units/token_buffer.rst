@@ -166,8 +166,9 @@ adder tree, one level a cycle (the first at ``n+3``; three levels for ``W = 8``,
 ``hist``. The read-out issues only against a credit of that FIFO (eight, one per entry,
 returned when a beat is taken), so a beat is never dropped and the builder's ready never
 reaches the writer's ready. A beat issued in cycle ``n`` is offered in cycle ``n + 7`` (server)
-or ``n + 6`` (bring-up); with ready high, the ``NB`` beats follow one a cycle, so a histogram
-takes ``NB + 7`` cycles from its close to its last beat. Each histogram takes the writer's
+or ``n + 6`` (bring-up); with ready high, the ``NB`` beats follow one a cycle, so the first
+beat is offered 8 cycles after the close (bring-up 7) and the last beat is taken ``NB + 7``
+cycles after it (bring-up ``NB + 6``: 47 and 46 cycles). Each histogram takes the writer's
 cycles exactly ``NB`` times, whatever the builder's ready.
 
 Request fields, held over all beats: ``mode`` = the segment's huff, ``blk_first`` = block 0 of
@@ -240,8 +241,45 @@ delay (``syn/unit.sdc``), measured with
      fakeram7_64x21 fakeram7_64x25 fakeram7_64x256 fakeram7_64x28 fakeregfile_128x64 \
      fakeregfile_32x46 fakeregfile_64x64"
 
-with ``<top>`` = ``amp_tok_buf`` for the earlier organisation (flat ports, two sets of 316
-counters in flops, no read-out) and ``amp_tok_buf_flat`` for this one. Cells are standard
-cells, flops included; macros are RAM macros.
+with ``<top>`` = ``amp_tok_buf_flat``. "Before" was measured with ``<top>`` = ``amp_tok_buf`` on
+the unit's previous organisation (flat ports, fixed segments counted into two sets of 316
+counters in flops, no read-out); "after" is the organisation above with the read-out. Cells
+and area are the synthesis report's totals, flops and macros included.
 
-FIGURES
+=============================== ============ ============ ============ ============
+Figure                          server,      server,      bring-up,    bring-up,
+                                before       after        before       after
+=============================== ============ ============ ============ ============
+cells (flops, macros incl.)     141,154      59,184       82,103       30,408
+flops                           11,701       7,557        9,408        4,759
+``fakeregfile_128x64`` macros   128          144          32           40
+total area (um2)                52,500       47,200       19,500       15,200
+worst setup slack (ps)          +623.3       +623.3       +932.3       +904.7
+=============================== ============ ============ ============ ============
+
+In the server configuration the row storage keeps its 128 macros and the sub-histograms add
+16; in bring-up 32 and 8.
+
+Where the flops of the histogram unit are (from the register widths, server; bring-up in
+brackets): sub-histogram pipelines about 230 (210) per row position, mostly the write and
+last-written word registers used for forwarding; distance counting set and snapshot 900;
+adder tree 840 (360); output FIFO 968; the rest (merged increments, byte count, request,
+lock and credit state) about 300. The histogram's share fell from about 9,800 flops (two
+counting sets of 4,740 bits and their increment logic) to these, and the logic from one
+comparator and adder per bin and token position (``286 * W`` comparators per set) to ``W``
+read-modify-write pipelines, 30 merged distance counters and the adder tree.
+
+Alternatives considered and not built: one literal/length counting set in flops with a
+snapshot RAM keeps the ``286 * W`` comparators of one set (about half the earlier logic) and
+needs a 40-cycle copy per block during which the next block cannot count; counters in one
+RAM with read-modify-write forwarding need ``W`` read and ``W`` write ports for ``W`` tokens a
+cycle, which the two-port macros do not have. The per-position sub-histograms avoid both. For the
+distance alphabet (30 bins) per-position sub-histograms of two sets would be 720 bits each,
+below the 4,096-bit macro threshold, so 5,760 flops in the server configuration: more than
+its merged counting set and snapshot (900). Figures of the alternatives were not measured.
+
+No failing path in either configuration. The server configuration's worst path is unchanged:
+the row RAMs' read address register, which drives every macro of a half, back through its own
+load enable (before placement that net is not buffered). In bring-up the worst paths are port
+paths that the I/O delays of ``syn/unit.sdc`` dominate, for example ``blk_ready_i`` through the
+record FIFO's full-and-read ready to ``tok_ready_o``.
