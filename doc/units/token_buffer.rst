@@ -183,9 +183,9 @@ of a half) and the segment's last row, until the release. The counts are therefo
 cleared or overwritten while the builder reads them, and at most one block is locked at a time.
 The next segment command is taken only when no block is locked.
 
-Reset. The sub-histogram RAMs are not reset: after reset the unit writes zeros to both sets
-(``2 * NB`` cycles, one word of every sub-histogram a cycle), and the first segment command is
-taken after that.
+Reset. The sub-histogram RAMs are not reset: after reset the unit writes zeros to all 128
+words (128 cycles, one word of every sub-histogram a cycle, through the same pipeline), and the
+first segment command is taken after that.
 
 Handshakes and hazards
 ----------------------
