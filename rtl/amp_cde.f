@@ -84,6 +84,7 @@ rtl/regs/amp_csr_status.sv
 rtl/regs/amp_reg_router.sv
 rtl/regs/amp_regs.sv
 rtl/regs/amp_regs_global.sv
+rtl/tokbuf/amp_tok_hist_slot.sv
 rtl/tokbuf/amp_tok_hist.sv
 rtl/tokbuf/amp_tok_buf.sv
 rtl/wdma/amp_wdma.sv
@@ -95,3 +96,4 @@ rtl/rdma/amp_rdma_flat.sv
 rtl/wdma/amp_wdma_flat.sv
 rtl/lane/amp_match_lane_flat.sv
 rtl/huff/amp_huff_builder_flat.sv
+rtl/tokbuf/amp_tok_buf_flat.sv

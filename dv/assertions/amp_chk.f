@@ -13,3 +13,5 @@ dv/assertions/amp_top_bind.sv
 dv/assertions/amp_huff_chk.sv
 dv/assertions/amp_huff_out_chk.sv
 dv/assertions/amp_huff_bind.sv
+dv/assertions/amp_tok_buf_chk.sv
+dv/assertions/amp_tok_buf_bind.sv
