@@ -30,6 +30,8 @@ rtl/common/amp_clk_gate.sv
 rtl/cmp/amp_cmp_path.sv
 rtl/copy/amp_copy_engine.sv
 rtl/copy/amp_copy_pack.sv
+rtl/enc/amp_enc_tab.sv
+rtl/enc/amp_enc_rrd.sv
 rtl/enc/amp_enc_code.sv
 rtl/enc/amp_enc_merge.sv
 rtl/enc/amp_enc_pack.sv
@@ -83,3 +85,4 @@ rtl/qm/amp_qm_flat.sv
 rtl/rdma/amp_rdma_flat.sv
 rtl/wdma/amp_wdma_flat.sv
 rtl/lane/amp_match_lane_flat.sv
+rtl/enc/amp_encoder_flat.sv

@@ -19,8 +19,10 @@ module amp_cmp_path #(
     input  logic                                    rst_ni,
     // Jobs from the queue manager
            amp_job_if.engine                        job,
-    // Read-DMA requesters, one per lane (AXI data width)
+    // Read-DMA requesters, one per lane (AXI data width): the feeders' source reads
            amp_rd_if.requester                      rd          [NumLanes],
+    // Read-DMA requesters, one per lane: the encoders' source re-read (stored under auto)
+           amp_rd_if.requester                      rd_reread   [NumLanes],
     // Write-DMA requesters, one per lane (AXI data width)
            amp_wr_if.requester                      wr          [NumLanes],
     // Hash-bank drop counts per lane (running, wrap)
@@ -255,8 +257,29 @@ module amp_cmp_path #(
     // exist only after the feeder took the segment, so the encoder never sees the done level of
     // the previous segment at its trailer.
     logic [31:0] trl_checksum;
+    logic [31:0] blk_bytes;
 
-    assign trl_checksum = (seg_cmd[l].format == FmtZlib) ? fd_adler[l] : fd_crc[l];
+    // The Huffman table builder is not in this build: no code-table results, and no block
+    // needs its byte count (dynamic and auto jobs are refused by the scheduler).
+    amp_htab_if #(
+        .K(amp_cfg_pkg::hist_bins_per_beat(Config))
+    ) htab (
+        .clk_i (clk_i),
+        .rst_ni(rst_ni)
+    );
+
+    assign htab.valid     = 1'b0;
+    assign htab.kind      = amp_pkg::HtabInfo;
+    assign htab.choice    = HuffFixed;
+    assign htab.cost      = '0;
+    assign htab.code_rev  = '0;
+    assign htab.code_len  = '0;
+    assign htab.hdr_bits  = '0;
+    assign htab.hdr_nbits = '0;
+    assign htab.last      = 1'b0;
+    assign blk_bytes      = '0;
+
+    assign trl_checksum   = (seg_cmd[l].format == FmtZlib) ? fd_adler[l] : fd_crc[l];
 
     amp_encoder #(
         .Config(Config)
@@ -269,12 +292,26 @@ module amp_cmp_path #(
         .blk_valid_i    (blk_valid),
         .blk_ready_o    (blk_ready),
         .blk_seg_end_i  (blk_seg_end),
+        .blk_bytes_i    (blk_bytes),
         .row_valid_i    (row_valid),
         .row_ready_o    (row_ready),
         .row_tok_i      (row_tok),
         .row_count_i    (row_count),
         .row_blk_end_i  (row_blk_end),
         .row_seg_end_i  (row_seg_end),
+        .htab           (htab),
+        .rd_req_valid_o (rd_reread[l].req_valid),
+        .rd_req_ready_i (rd_reread[l].req_ready),
+        .rd_req_addr_o  (rd_reread[l].req_addr),
+        .rd_req_len_o   (rd_reread[l].req_len),
+        .rd_rsp_valid_i (rd_reread[l].rsp_valid),
+        .rd_rsp_ready_o (rd_reread[l].rsp_ready),
+        .rd_rsp_data_i  (rd_reread[l].rsp_data),
+        .rd_rsp_bytes_i (rd_reread[l].rsp_bytes),
+        .rd_rsp_last_i  (rd_reread[l].rsp_last),
+        .rd_rsp_err_i   (rd_reread[l].rsp_err),
+        .rd_abort_o     (rd_reread[l].abort),
+        .rd_idle_i      (rd_reread[l].idle),
         .trl_valid_i    (fd_done[l]),
         .trl_checksum_i (trl_checksum),
         .trl_isize_i    (fd_bytes),

@@ -1,20 +1,26 @@
 // amp_enc_seq: segment sequencer of the encoder.
 // Function: for each segment command opens the write (dst_addr, dst_cap), then issues one slot
 //   group a cycle into the code and packing pipeline, in the order doc/compressed_output.rst
-//   defines: zlib or gzip header (first segment), fixed blocks (3-bit header with BFINAL, the
-//   block's token rows, end-of-block code) or stored blocks of up to 65535 bytes (3-bit
-//   header, aligned LEN/NLEN, the bytes), then the empty stored block (not the last segment)
-//   or the aligned zlib/gzip trailer (last segment), then the flush group. It then waits for
-//   the write DMA's done and reports the segment result.
+//   defines: zlib or gzip header (first segment); per token block its coding (fixed: 3-bit
+//   header, rows, end-of-block code; dynamic: 3-bit header, the builder's header rows, rows
+//   and end-of-block code with table set use_sel; stored under huff=auto: the block's source
+//   bytes re-read in pieces of up to 65535 bytes while its rows are dropped), or for a stored
+//   segment stored blocks of up to 65535 bytes of the feeder's literal rows; then the empty
+//   stored block (not the last segment) or the aligned zlib/gzip trailer (last segment), then
+//   the flush group. It then waits for the write DMA's done and reports the segment result.
+// Blocks of a dynamic or auto segment start when both the token buffer's block record and the
+//   builder's coding of the block are there (both come in block order).
 // A token row with row_seg_end_i ends the segment's data in every state, so an input that was
 //   cut short (abort, read error) still ends the segment.
 // Latency: a row taken in cycle n is in the group register in cycle n+1.
-// Handshakes: seg, blk, row, cmd, wdone and done are AXI-style; a group is issued, and a row or
-//   block record taken, only in a cycle with adv_i high. trl_valid_i is a level.
+// Handshakes: seg, blk, row, info, hdr, rr_cmd, rr_rsp, cmd, wdone and done are AXI-style; a
+//   group is issued only in a cycle with adv_i high. trl_valid_i is a level.
 module amp_enc_seq #(
-    parameter  int unsigned Config = amp_cfg_pkg::ConfigServer,
-    localparam int unsigned W      = amp_cfg_pkg::lane_bytes(Config),
-    localparam int unsigned CountW = $clog2(W + 1)
+    parameter  int unsigned Config  = amp_cfg_pkg::ConfigServer,
+    localparam int unsigned W       = amp_cfg_pkg::lane_bytes(Config),
+    localparam int unsigned CountW  = $clog2(W + 1),
+    localparam int unsigned DataW   = amp_cfg_pkg::axi_data_w(Config),
+    localparam int unsigned DBytesW = $clog2(DataW / 8 + 1)
 ) (
     // Clock and synchronous active-low reset
     input logic clk_i,
@@ -29,6 +35,7 @@ module amp_enc_seq #(
     input logic blk_valid_i,
     output logic blk_ready_o,
     input logic blk_seg_end_i,
+    input logic [31:0] blk_bytes_i,
     // Token rows from the token buffer
     input logic row_valid_i,
     output logic row_ready_o,
@@ -36,6 +43,28 @@ module amp_enc_seq #(
     input logic [CountW-1:0] row_count_i,
     input logic row_blk_end_i,
     input logic row_seg_end_i,
+    // Block codings, header rows and table sets (amp_enc_tab)
+    input logic info_valid_i,
+    output logic info_ready_o,
+    input amp_pkg::amp_huff_e info_choice_i,
+    input logic hdr_valid_i,
+    output logic hdr_ready_o,
+    input logic [W-1:0][31:0] hdr_bits_i,
+    input logic [CountW-1:0] hdr_count_i,
+    input logic hdr_end_i,
+    input logic [5:0] hdr_last_nbits_i,
+    input logic [1:0] set_full_i,
+    // Source re-read of a block stored under huff=auto: range command and returned bytes
+    output logic rr_cmd_valid_o,
+    input logic rr_cmd_ready_i,
+    output logic [amp_cfg_pkg::AxiAddrW-1:0] rr_cmd_addr_o,
+    output logic [31:0] rr_cmd_len_o,
+    input logic rr_rsp_valid_i,
+    output logic rr_rsp_ready_o,
+    input logic [DataW-1:0] rr_rsp_data_i,
+    input logic [DBytesW-1:0] rr_rsp_bytes_i,
+    input logic rr_rsp_last_i,
+    input logic [1:0] rr_rsp_err_i,
     // Trailer values (level)
     input logic trl_valid_i,
     input logic [31:0] trl_checksum_i,
@@ -56,6 +85,8 @@ module amp_enc_seq #(
     output logic [W-1:0] grp_slot_en_o,
     output logic [W-1:0][31:0] grp_raw_val_o,
     output logic [W-1:0][amp_enc_pkg::SlotLenW-1:0] grp_raw_len_o,
+    output logic grp_set_o,
+    output logic grp_rel_o,
     output logic grp_align_o,
     output logic grp_flush_o,
     // Segment result
@@ -71,10 +102,14 @@ module amp_enc_seq #(
   import amp_enc_pkg::*;
 
   localparam int unsigned StoredMax = 65535;
+  localparam int unsigned AddrW = amp_cfg_pkg::AxiAddrW;
   localparam logic [7:0] ZlibCmf = 8'(((($clog2(amp_cfg_pkg::window_bytes(Config)) - 8) << 4) | 8));
 
   if (W < 4) begin : gen_check_w
     $fatal(1, "amp_enc_seq: a gzip header needs at least 4 slots per group");
+  end
+  if (W * 32 != DataW) begin : gen_check_rr
+    $fatal(1, "amp_enc_seq: a re-read beat must fill one group of 32-bit fields");
   end
 
   // zlib FLG: FLEVEL in bits 7..6, FDICT 0, FCHECK making CMF * 256 + FLG a multiple of 31.
@@ -86,14 +121,23 @@ module amp_enc_seq #(
 
   localparam logic [7:0] ZlibFlgFast = zlib_flg(1);
   localparam logic [7:0] ZlibFlgDefault = zlib_flg(2);
+  localparam amp_tok_t EobTok = '{is_match: 1'b0, len_lit: 9'd256, distance: '0};
 
   typedef enum logic [4:0] {
     StIdle,
     StCmd,
     StHdr,
-    StBlkHdr,
+    StBlk,
+    StFixHdr,
+    StDynSet,
+    StDynHdr,
     StTok,
     StEob,
+    StAutoCmd,
+    StAStHdr,
+    StAStLen,
+    StAStData,
+    StAStEnd,
     StStHdr,
     StStLen,
     StStData,
@@ -107,286 +151,330 @@ module amp_enc_seq #(
     StDone
   } amp_seq_state_e;
 
-  amp_seq_state_e                                         state_q;
-  amp_seq_state_e                                         state_d;
-  amp_seg_t                                               seg_q;
-  logic           [      31:0]                            seg_rem_q;
-  logic           [      31:0]                            seg_rem_d;
-  logic           [      15:0]                            blk_rem_q;
-  logic           [      15:0]                            blk_rem_d;
-  logic           [CountW-1:0]                            row_off_q;
-  logic           [CountW-1:0]                            row_off_d;
-  logic                                                   seg_end_q;
-  logic                                                   seg_end_d;
-  amp_err_e                                               err_q;
-  logic           [      31:0]                            bytes_q;
-  logic                                                   seg_fire;
-  logic                                                   wdone_fire;
+  amp_seq_state_e              state_q;
+  amp_seq_state_e              state_d;
+  amp_seg_t                    seg_q;
+  logic                        tok_seg;  // fixed segment: block records only
+  logic                        seg_fire;
+  logic                        go;
+  logic                        issue;
 
-  // Group being issued this cycle
-  logic                                                   issue;
-  amp_grp_kind_e                                          kind_d;
-  logic           [     W-1:0]                            slot_en_d;
-  logic           [     W-1:0][                     31:0] raw_val_d;
-  logic           [     W-1:0][amp_enc_pkg::SlotLenW-1:0] raw_len_d;
-  logic                                                   align_d;
-  logic                                                   flush_d;
+  // Segment and block state
+  logic           [      31:0] seg_rem_q;
+  logic           [      15:0] blk_rem_q;
+  logic           [CountW-1:0] row_off_q;
+  logic                        seg_end_q;
+  logic                        blk_last_q;
+  logic           [      31:0] blk_bytes_q;
+  logic                        dyn_q;
+  logic                        use_sel_q;
+  logic                        drop_q;
+  logic           [      31:0] src_off_q;
+  logic           [ AddrW-1:0] src_base_q;
+  amp_err_e                    err_q;
+  amp_err_e                    rd_err_q;
+  logic           [      31:0] bytes_q;
 
-  // Stored-block arithmetic
-  logic           [      15:0]                            st_len;
-  logic                                                   st_final;
-  logic           [CountW-1:0]                            st_avail;
-  logic           [CountW-1:0]                            st_take;
-  logic           [       W:0]                            st_take_mask;
-  logic                                                   st_row_done;
+  // ---------------------------------------------------------------------------------------------
+  // Stored-block arithmetic: pieces of min(65535, remaining) bytes. For a stored segment
+  // seg_rem_q counts the segment's bytes; for a block stored under auto, the block's bytes.
+  // ---------------------------------------------------------------------------------------------
+  logic           [      15:0] st_len;
+  logic                        st_more;
+  logic           [CountW-1:0] st_avail;
+  logic           [CountW-1:0] st_take;
+  logic           [       W:0] st_take_mask;
+  logic                        st_row_done;
 
   always_comb begin
-    st_len       = (seg_rem_q > 32'(StoredMax)) ? 16'(StoredMax) : seg_rem_q[15:0];
-    st_final     = seg_q.last && (seg_rem_q <= 32'(StoredMax));
+    st_more      = (seg_rem_q > 32'(StoredMax));
+    st_len       = st_more ? 16'(StoredMax) : seg_rem_q[15:0];
     st_avail     = row_count_i - row_off_q;
     st_take      = (blk_rem_q < 16'(st_avail)) ? CountW'(blk_rem_q) : st_avail;
     st_take_mask = ((W + 1)'(1) << st_take) - (W + 1)'(1);
     st_row_done  = (st_take == st_avail);
   end
 
-  // Header, trailer and block-header fields.
+  // ---------------------------------------------------------------------------------------------
+  // Header, trailer and block-header fields
+  // ---------------------------------------------------------------------------------------------
   logic [15:0] zlib_hdr;
   logic [ 7:0] gzip_xfl;
   logic [31:0] adler_be;
+  logic        bfinal_blk;
 
   always_comb begin
+    tok_seg = (seg_q.huff == HuffFixed);
     zlib_hdr = {(seg_q.level == LevelFast) ? ZlibFlgFast : ZlibFlgDefault, ZlibCmf};
     gzip_xfl = (seg_q.level == LevelFast) ? 8'h04 : 8'h00;
+    bfinal_blk = seg_q.last && blk_last_q;
     adler_be = {
       trl_checksum_i[7:0], trl_checksum_i[15:8], trl_checksum_i[23:16], trl_checksum_i[31:24]
     };
   end
 
-  // Next state, group contents and handshakes.
+  // ---------------------------------------------------------------------------------------------
+  // Progress: go is high when the current state's action completes this cycle
+  // ---------------------------------------------------------------------------------------------
   always_comb begin
-    state_d       = state_q;
-    seg_rem_d     = seg_rem_q;
-    blk_rem_d     = blk_rem_q;
-    row_off_d     = row_off_q;
-    seg_end_d     = seg_end_q;
-    issue         = 1'b0;
-    kind_d        = GrpRaw;
-    slot_en_d     = '0;
-    raw_val_d     = '0;
-    raw_len_d     = '0;
-    align_d       = 1'b0;
-    flush_d       = 1'b0;
-    seg_ready_o   = 1'b0;
-    blk_ready_o   = 1'b0;
-    row_ready_o   = 1'b0;
-    cmd_valid_o   = 1'b0;
-    wdone_ready_o = 1'b0;
-    done_valid_o  = 1'b0;
     unique case (state_q)
-      // Wait for a segment command.
-      StIdle: begin
-        seg_ready_o = 1'b1;
-        if (seg_valid_i) state_d = StCmd;
-      end
-      // Open the write.
-      StCmd: begin
-        cmd_valid_o = 1'b1;
-        seg_rem_d   = seg_q.seg_len;
-        row_off_d   = '0;
-        seg_end_d   = 1'b0;
-        if (cmd_ready_i) state_d = StHdr;
-      end
-      // zlib or gzip header of the first segment.
-      StHdr: begin
-        kind_d = GrpRaw;
-        if (seg_q.first && (seg_q.format == FmtZlib)) begin
-          slot_en_d    = W'(1);
-          raw_val_d[0] = 32'(zlib_hdr);
-          raw_len_d[0] = 6'd16;
-        end else if (seg_q.first && (seg_q.format == FmtGzip)) begin
-          slot_en_d    = W'(7);
-          raw_val_d[0] = 32'h0008_8B1F;
-          raw_len_d[0] = 6'd32;
-          raw_val_d[1] = 32'h0000_0000;
-          raw_len_d[1] = 6'd32;
-          raw_val_d[2] = {16'h0000, 8'hFF, gzip_xfl};
-          raw_len_d[2] = 6'd16;
-        end
-        if (adv_i) begin
-          issue   = (slot_en_d != '0);
-          state_d = (seg_q.huff == HuffStored) ? StStHdr : StBlkHdr;
-        end
-      end
-      // Fixed block header: BFINAL, BTYPE = 01.
-      StBlkHdr: begin
-        kind_d       = GrpRaw;
-        slot_en_d    = W'(1);
-        raw_val_d[0] = {29'd0, 2'b01, seg_q.last && blk_seg_end_i};
-        raw_len_d[0] = 6'd3;
-        if (adv_i && blk_valid_i) begin
-          issue       = 1'b1;
-          blk_ready_o = 1'b1;
-          state_d     = StTok;
-        end
-      end
-      // Token rows of a fixed block.
-      StTok: begin
-        kind_d    = GrpFixed;
-        slot_en_d = W'(((W + 1)'(1) << row_count_i) - (W + 1)'(1));
-        if (adv_i && row_valid_i) begin
-          issue       = 1'b1;
-          row_ready_o = 1'b1;
-          seg_end_d   = row_seg_end_i;
-          if (row_blk_end_i || row_seg_end_i) state_d = StEob;
-        end
-      end
-      // End-of-block code (7 zero bits).
-      StEob: begin
-        kind_d       = GrpRaw;
-        slot_en_d    = W'(1);
-        raw_len_d[0] = 6'd7;
-        if (adv_i) begin
-          issue   = 1'b1;
-          state_d = seg_end_q ? StSegEnd : StBlkHdr;
-        end
-      end
-      // Stored block header: BFINAL, BTYPE = 00.
-      StStHdr: begin
-        kind_d       = GrpRaw;
-        slot_en_d    = W'(1);
-        raw_val_d[0] = {31'd0, st_final};
-        raw_len_d[0] = 6'd3;
-        if (adv_i) begin
-          issue     = 1'b1;
-          blk_rem_d = st_len;
-          state_d   = StStLen;
-        end
-      end
-      // LEN and NLEN after alignment to a byte.
-      StStLen: begin
-        kind_d       = GrpRaw;
-        slot_en_d    = W'(1);
-        raw_val_d[0] = {~blk_rem_q, blk_rem_q};
-        raw_len_d[0] = 6'd32;
-        align_d      = 1'b1;
-        if (adv_i) begin
-          issue   = 1'b1;
-          state_d = StStData;
-        end
-      end
-      // Bytes of a stored block; a row may be split at the 65535-byte boundary.
-      StStData: begin
-        kind_d    = GrpStored;
-        slot_en_d = W'(st_take_mask << row_off_q);
-        if (blk_rem_q == '0) begin
-          state_d = (seg_rem_q == '0) ? StStDrain : StStHdr;
-        end else if (adv_i && row_valid_i) begin
-          issue     = 1'b1;
-          blk_rem_d = blk_rem_q - 16'(st_take);
-          seg_rem_d = seg_rem_q - 32'(st_take);
-          row_off_d = row_off_q + st_take;
-          if (st_row_done) begin
-            row_ready_o = 1'b1;
-            row_off_d   = '0;
-            if (row_seg_end_i) state_d = StSegEnd;
-          end
-        end
-      end
-      // Take the rows left up to the segment end (the empty row of an empty segment).
-      StStDrain: begin
-        if (row_valid_i) begin
-          row_ready_o = 1'b1;
-          if (row_seg_end_i) state_d = StSegEnd;
-        end
-      end
-      // Segment end: empty stored block, trailer or flush.
-      StSegEnd: begin
-        if (!seg_q.last) begin
-          state_d = StEmptyHdr;
-        end else if (seg_q.format == FmtRaw) begin
-          state_d = StFlush;
-        end else begin
-          state_d = StTrl;
-        end
-      end
-      // Empty stored block header: BFINAL = 0, BTYPE = 00.
-      StEmptyHdr: begin
-        kind_d       = GrpRaw;
-        slot_en_d    = W'(1);
-        raw_len_d[0] = 6'd3;
-        if (adv_i) begin
-          issue   = 1'b1;
-          state_d = StEmptyLen;
-        end
-      end
-      // LEN = 0x0000, NLEN = 0xFFFF after alignment.
-      StEmptyLen: begin
-        kind_d       = GrpRaw;
-        slot_en_d    = W'(1);
-        raw_val_d[0] = 32'hFFFF_0000;
-        raw_len_d[0] = 6'd32;
-        align_d      = 1'b1;
-        if (adv_i) begin
-          issue   = 1'b1;
-          state_d = StFlush;
-        end
-      end
-      // zlib trailer (Adler-32, most significant byte first) or gzip trailer (CRC-32, ISIZE).
-      StTrl: begin
-        kind_d       = GrpRaw;
-        align_d      = 1'b1;
-        slot_en_d    = (seg_q.format == FmtGzip) ? W'(3) : W'(1);
-        raw_val_d[0] = (seg_q.format == FmtGzip) ? trl_checksum_i : adler_be;
-        raw_len_d[0] = 6'd32;
-        raw_val_d[1] = trl_isize_i;
-        raw_len_d[1] = 6'd32;
-        if (adv_i && trl_valid_i) begin
-          issue   = 1'b1;
-          state_d = StFlush;
-        end
-      end
-      // Flush: align and send the rest as the last beat.
-      StFlush: begin
-        kind_d  = GrpRaw;
-        align_d = 1'b1;
-        flush_d = 1'b1;
-        if (adv_i) begin
-          issue   = 1'b1;
-          state_d = StWait;
-        end
-      end
-      // Wait for the write DMA's done.
-      StWait: begin
-        wdone_ready_o = 1'b1;
-        if (wdone_valid_i) state_d = StDone;
-      end
-      // Report the segment result.
-      StDone: begin
-        done_valid_o = 1'b1;
-        if (done_ready_i) state_d = StIdle;
-      end
-      default: state_d = StIdle;
+      StIdle:    go = seg_valid_i;
+      StCmd:     go = cmd_ready_i;
+      StBlk:     go = tok_seg ? (adv_i && blk_valid_i) : (blk_valid_i && info_valid_i);
+      StDynSet:  go = adv_i && set_full_i[use_sel_q];
+      StDynHdr:  go = adv_i && hdr_valid_i;
+      StTok:     go = adv_i && row_valid_i;
+      StAutoCmd: go = (blk_bytes_q == '0) || rr_cmd_ready_i;
+      StAStData: go = adv_i && rr_rsp_valid_i;
+      StAStEnd:  go = !drop_q;
+      StStData:  go = (blk_rem_q == '0) || (adv_i && row_valid_i);
+      StStDrain: go = row_valid_i;
+      StSegEnd:  go = 1'b1;
+      StTrl:     go = adv_i && trl_valid_i;
+      StWait:    go = wdone_valid_i;
+      StDone:    go = done_ready_i;
+      default:   go = adv_i;  // header, block-header, length and flush groups
     endcase
   end
 
+  // ---------------------------------------------------------------------------------------------
+  // Next state
+  // ---------------------------------------------------------------------------------------------
   always_comb begin
-    seg_fire   = seg_valid_i && seg_ready_o;
-    wdone_fire = wdone_valid_i && wdone_ready_o;
+    state_d = state_q;
+    if (go) begin
+      unique case (state_q)
+        StIdle:     state_d = StCmd;
+        StCmd:      state_d = StHdr;
+        StHdr:      state_d = (seg_q.huff == HuffStored) ? StStHdr : StBlk;
+        StBlk: begin
+          if (tok_seg || (info_choice_i == HuffFixed)) begin
+            state_d = tok_seg ? StTok : StFixHdr;
+          end else if (info_choice_i == HuffDynamic) begin
+            state_d = StDynSet;
+          end else begin
+            state_d = StAutoCmd;
+          end
+        end
+        StFixHdr:   state_d = StTok;
+        StDynSet:   state_d = StDynHdr;
+        StDynHdr:   if (hdr_end_i) state_d = StTok;
+        StTok:      if (row_blk_end_i || row_seg_end_i) state_d = StEob;
+        StEob:      state_d = seg_end_q ? StSegEnd : StBlk;
+        StAutoCmd:  state_d = StAStHdr;
+        StAStHdr:   state_d = StAStLen;
+        StAStLen:   state_d = (blk_rem_q == '0) ? StAStEnd : StAStData;
+        StAStData: begin
+          if (rr_rsp_last_i) state_d = (seg_rem_q == 32'(blk_rem_q)) ? StAStEnd : StAStHdr;
+        end
+        StAStEnd:   state_d = seg_end_q ? StSegEnd : StBlk;
+        StStHdr:    state_d = StStLen;
+        StStLen:    state_d = StStData;
+        StStData: begin
+          if (blk_rem_q == '0) begin
+            state_d = (seg_rem_q == '0) ? StStDrain : StStHdr;
+          end else if (st_row_done && row_seg_end_i) begin
+            state_d = StSegEnd;
+          end
+        end
+        StStDrain:  if (row_seg_end_i) state_d = StSegEnd;
+        StSegEnd: begin
+          if (!seg_q.last) begin
+            state_d = StEmptyHdr;
+          end else begin
+            state_d = (seg_q.format == FmtRaw) ? StFlush : StTrl;
+          end
+        end
+        StEmptyHdr: state_d = StEmptyLen;
+        StEmptyLen: state_d = StFlush;
+        StTrl:      state_d = StFlush;
+        StFlush:    state_d = StWait;
+        StWait:     state_d = StDone;
+        StDone:     state_d = StIdle;
+        default:    state_d = StIdle;
+      endcase
+    end
   end
 
+  // ---------------------------------------------------------------------------------------------
+  // Group contents of each issuing state
+  // ---------------------------------------------------------------------------------------------
+  amp_grp_kind_e                       kind_d;
+  amp_tok_t      [W-1:0]               tok_d;
+  logic          [W-1:0]               slot_en_d;
+  logic          [W-1:0][        31:0] raw_val_d;
+  logic          [W-1:0][SlotLenW-1:0] raw_len_d;
+  logic                                align_d;
+  logic                                flush_d;
+  logic                                rel_d;
+  logic                                issuing;
+
+  always_comb begin
+    kind_d    = GrpRaw;
+    tok_d     = row_tok_i;
+    slot_en_d = '0;
+    raw_val_d = '0;
+    raw_len_d = '0;
+    align_d   = 1'b0;
+    flush_d   = 1'b0;
+    rel_d     = 1'b0;
+    issuing   = 1'b1;
+    unique case (state_q)
+      // zlib or gzip header of the first segment.
+      StHdr: begin
+        if (seg_q.first && (seg_q.format == FmtZlib)) begin
+          slot_en_d    = W'(1);
+          raw_val_d[0] = 32'(zlib_hdr);
+          raw_len_d[0] = SlotLenW'(16);
+        end else if (seg_q.first && (seg_q.format == FmtGzip)) begin
+          slot_en_d    = W'(7);
+          raw_val_d[0] = 32'h0008_8B1F;
+          raw_len_d[0] = SlotLenW'(32);
+          raw_val_d[1] = 32'h0000_0000;
+          raw_len_d[1] = SlotLenW'(32);
+          raw_val_d[2] = {16'h0000, 8'hFF, gzip_xfl};
+          raw_len_d[2] = SlotLenW'(16);
+        end
+        issuing = (slot_en_d != '0);
+      end
+      // Fixed block header, BTYPE = 01: in a fixed segment with the block record.
+      StBlk: begin
+        slot_en_d    = W'(1);
+        raw_val_d[0] = {29'd0, 2'b01, seg_q.last && blk_seg_end_i};
+        raw_len_d[0] = SlotLenW'(3);
+        issuing      = tok_seg;
+      end
+      StFixHdr: begin
+        slot_en_d    = W'(1);
+        raw_val_d[0] = {29'd0, 2'b01, bfinal_blk};
+        raw_len_d[0] = SlotLenW'(3);
+      end
+      // Dynamic block header, BTYPE = 10, then the builder's header bits.
+      StDynSet: begin
+        slot_en_d    = W'(1);
+        raw_val_d[0] = {29'd0, 2'b10, bfinal_blk};
+        raw_len_d[0] = SlotLenW'(3);
+      end
+      StDynHdr: begin
+        slot_en_d = W'(((W + 1)'(1) << hdr_count_i) - (W + 1)'(1));
+        raw_val_d = hdr_bits_i;
+        for (int unsigned s = 0; s < W; s++) begin
+          raw_len_d[s] = SlotLenW'(32);
+          if (hdr_end_i && (hdr_count_i == CountW'(s + 1))) raw_len_d[s] = hdr_last_nbits_i;
+        end
+      end
+      // Token rows of a fixed or dynamic block.
+      StTok: begin
+        kind_d    = dyn_q ? GrpDyn : GrpFixed;
+        slot_en_d = W'(((W + 1)'(1) << row_count_i) - (W + 1)'(1));
+      end
+      // End-of-block code: 7 zero bits (fixed) or symbol 256 from the tables (dynamic); the
+      // dynamic one releases the block's table set as it passes the table read.
+      StEob: begin
+        slot_en_d = W'(1);
+        if (dyn_q) begin
+          kind_d   = GrpDyn;
+          tok_d[0] = EobTok;
+          rel_d    = 1'b1;
+        end else begin
+          raw_len_d[0] = SlotLenW'(7);
+        end
+      end
+      // Stored header: BFINAL, BTYPE = 00; then LEN and NLEN after alignment to a byte.
+      StAStHdr, StStHdr: begin
+        slot_en_d    = W'(1);
+        raw_val_d[0] = {31'd0, seg_q.last && !st_more && ((state_q == StStHdr) || blk_last_q)};
+        raw_len_d[0] = SlotLenW'(3);
+      end
+      StAStLen, StStLen: begin
+        slot_en_d    = W'(1);
+        raw_val_d[0] = {~blk_rem_q, blk_rem_q};
+        raw_len_d[0] = SlotLenW'(32);
+        align_d      = 1'b1;
+      end
+      // Re-read bytes of a block stored under auto: one beat is W 32-bit fields.
+      StAStData: begin
+        raw_val_d = rr_rsp_data_i;
+        for (int unsigned s = 0; s < W; s++) begin
+          if (32'(rr_rsp_bytes_i) >= 4 * (s + 1)) begin
+            raw_len_d[s] = SlotLenW'(32);
+          end else if (32'(rr_rsp_bytes_i) > 4 * s) begin
+            raw_len_d[s] = SlotLenW'({rr_rsp_bytes_i[1:0], 3'b000});
+          end
+          slot_en_d[s] = (raw_len_d[s] != '0);
+        end
+      end
+      // Bytes of a stored segment; a row may be split at the 65535-byte boundary.
+      StStData: begin
+        kind_d    = GrpStored;
+        slot_en_d = W'(st_take_mask << row_off_q);
+        issuing   = (blk_rem_q != '0);
+      end
+      // Empty stored block: header 000, then LEN = 0x0000, NLEN = 0xFFFF after alignment.
+      StEmptyHdr: begin
+        slot_en_d    = W'(1);
+        raw_len_d[0] = SlotLenW'(3);
+      end
+      StEmptyLen: begin
+        slot_en_d    = W'(1);
+        raw_val_d[0] = 32'hFFFF_0000;
+        raw_len_d[0] = SlotLenW'(32);
+        align_d      = 1'b1;
+      end
+      // zlib trailer (Adler-32, most significant byte first) or gzip (CRC-32, ISIZE).
+      StTrl: begin
+        align_d      = 1'b1;
+        slot_en_d    = (seg_q.format == FmtGzip) ? W'(3) : W'(1);
+        raw_val_d[0] = (seg_q.format == FmtGzip) ? trl_checksum_i : adler_be;
+        raw_len_d[0] = SlotLenW'(32);
+        raw_val_d[1] = trl_isize_i;
+        raw_len_d[1] = SlotLenW'(32);
+      end
+      // Flush: align and send the rest as the last beat.
+      StFlush: begin
+        align_d = 1'b1;
+        flush_d = 1'b1;
+      end
+      default: issuing = 1'b0;
+    endcase
+    issue = go && issuing;
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Handshakes
+  // ---------------------------------------------------------------------------------------------
+  logic row_fire;
+  logic drop_fire;
+
+  always_comb begin
+    seg_ready_o    = (state_q == StIdle);
+    cmd_valid_o    = (state_q == StCmd);
+    blk_ready_o    = (state_q == StBlk) && go;
+    info_ready_o   = (state_q == StBlk) && go && !tok_seg;
+    hdr_ready_o    = (state_q == StDynHdr) && go;
+    rr_cmd_valid_o = (state_q == StAutoCmd) && (blk_bytes_q != '0);
+    rr_rsp_ready_o = (state_q == StAStData) && adv_i;
+    wdone_ready_o  = (state_q == StWait);
+    done_valid_o   = (state_q == StDone);
+    unique case (state_q)
+      StTok:     row_ready_o = go;
+      StStData:  row_ready_o = go && (blk_rem_q != '0) && st_row_done;
+      StStDrain: row_ready_o = go;
+      default:   row_ready_o = drop_q && row_valid_i;
+    endcase
+    row_fire  = row_valid_i && row_ready_o;
+    drop_fire = drop_q && row_fire;
+    seg_fire  = seg_valid_i && seg_ready_o;
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Registers
+  // ---------------------------------------------------------------------------------------------
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      state_q   <= StIdle;
-      seg_rem_q <= '0;
-      blk_rem_q <= '0;
-      row_off_q <= '0;
-      seg_end_q <= 1'b0;
+      state_q <= StIdle;
     end else begin
-      state_q   <= state_d;
-      seg_rem_q <= seg_rem_d;
-      blk_rem_q <= blk_rem_d;
-      row_off_q <= row_off_d;
-      seg_end_q <= seg_end_d;
+      state_q <= state_d;
     end
   end
 
@@ -394,10 +482,104 @@ module amp_enc_seq #(
     if (seg_fire) seg_q <= seg_i;
   end
 
+  // Stored byte counts: segment (or auto block) remainder, piece remainder, row offset.
   always_ff @(posedge clk_i) begin
-    if (wdone_fire) begin
+    if (!rst_ni) begin
+      seg_rem_q <= '0;
+      blk_rem_q <= '0;
+      row_off_q <= '0;
+    end else if (go) begin
+      unique case (state_q)
+        StCmd: begin
+          seg_rem_q <= seg_q.seg_len;
+          row_off_q <= '0;
+        end
+        StAutoCmd: seg_rem_q <= blk_bytes_q;
+        StAStHdr, StStHdr: blk_rem_q <= st_len;
+        StAStData: if (rr_rsp_last_i) seg_rem_q <= seg_rem_q - 32'(blk_rem_q);
+        StStData: begin
+          if (blk_rem_q != '0) begin
+            blk_rem_q <= blk_rem_q - 16'(st_take);
+            seg_rem_q <= seg_rem_q - 32'(st_take);
+            row_off_q <= st_row_done ? '0 : row_off_q + st_take;
+          end
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  // Block record, coding and table set.
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      dyn_q     <= 1'b0;
+      use_sel_q <= 1'b0;
+    end else if (go) begin
+      if (state_q == StBlk) dyn_q <= !tok_seg && (info_choice_i == HuffDynamic);
+      if (state_q == StEob && dyn_q) use_sel_q <= !use_sel_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (go && (state_q == StBlk)) begin
+      blk_last_q  <= blk_seg_end_i;
+      blk_bytes_q <= blk_bytes_i;
+    end
+  end
+
+  // Segment end seen on a row; rows of a block stored under auto are dropped.
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      seg_end_q <= 1'b0;
+      drop_q    <= 1'b0;
+    end else begin
+      if (state_q == StCmd) begin
+        seg_end_q <= 1'b0;
+      end else if (row_fire && (state_q == StTok || drop_q)) begin
+        seg_end_q <= row_seg_end_i;
+      end
+      if (go && (state_q == StBlk) && !tok_seg && (info_choice_i == HuffStored)) begin
+        drop_q <= 1'b1;
+      end else if (drop_fire && (row_blk_end_i || row_seg_end_i)) begin
+        drop_q <= 1'b0;
+      end
+    end
+  end
+
+  // Source offset of the current block within the segment, and the re-read base address.
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      src_off_q <= '0;
+    end else if (state_q == StCmd) begin
+      src_off_q <= '0;
+    end else if (go && (state_q == StEob || state_q == StAStEnd)) begin
+      src_off_q <= src_off_q + blk_bytes_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (state_q == StCmd) src_base_q <= seg_q.src_addr[AddrW-1:0] + AddrW'(seg_q.prime_len);
+  end
+
+  assign rr_cmd_addr_o = src_base_q + AddrW'(src_off_q);
+  assign rr_cmd_len_o  = blk_bytes_q;
+
+  // Results: the write DMA's, and the first read error of a re-read.
+  always_ff @(posedge clk_i) begin
+    if (wdone_valid_i && wdone_ready_o) begin
       err_q   <= wdone_err_i;
       bytes_q <= wdone_bytes_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      rd_err_q <= ErrNone;
+    end else if (state_q == StCmd) begin
+      rd_err_q <= ErrNone;
+    end else if (rr_rsp_valid_i && rr_rsp_ready_o && (rd_err_q == ErrNone)) begin
+      if (rr_rsp_err_i == RespSlverr) rd_err_q <= ErrRdSlverr;
+      if (rr_rsp_err_i == RespDecerr) rd_err_q <= ErrRdDecerr;
     end
   end
 
@@ -413,10 +595,12 @@ module amp_enc_seq #(
   always_ff @(posedge clk_i) begin
     if (issue) begin
       grp_kind_o    <= kind_d;
-      grp_tok_o     <= row_tok_i;
+      grp_tok_o     <= tok_d;
       grp_slot_en_o <= slot_en_d;
       grp_raw_val_o <= raw_val_d;
       grp_raw_len_o <= raw_len_d;
+      grp_set_o     <= use_sel_q;
+      grp_rel_o     <= rel_d;
       grp_align_o   <= align_d;
       grp_flush_o   <= flush_d;
     end
@@ -425,13 +609,12 @@ module amp_enc_seq #(
   // Fields of the command that the encoder does not use (the feeder and scheduler do), and
   // address bits above the AXI address width (zero by the descriptor checks).
   logic unused_seg_fields;
-  assign unused_seg_fields = ^{seg_q.tag, seg_q.prime_len, seg_q.src_addr,
-                               seg_q.dst_addr[63:amp_cfg_pkg::AxiAddrW]};
+  assign unused_seg_fields = ^{seg_q.tag, seg_q.src_addr[63:AddrW], seg_q.dst_addr[63:AddrW]};
 
   always_comb begin
-    cmd_addr_o   = seg_q.dst_addr[amp_cfg_pkg::AxiAddrW-1:0];
+    cmd_addr_o   = seg_q.dst_addr[AddrW-1:0];
     cmd_cap_o    = seg_q.dst_cap;
-    done_err_o   = err_q;
+    done_err_o   = (rd_err_q != ErrNone) ? rd_err_q : err_q;
     done_bytes_o = bytes_q;
     busy_o       = (state_q != StIdle);
   end

@@ -1,16 +1,17 @@
-// amp_encoder: encoder and bit packer of one compression lane.
+// amp_encoder: encoder and bit packer of one compression lane (doc/units/encoder.rst).
 // Function: turns the token buffer's block records and token rows of a segment into the
-//   segment's compressed bytes (doc/compressed_output.rst: fixed-Huffman and stored blocks,
-//   zlib and gzip header and trailer, empty stored block at a segment end) and writes them
-//   through the lane's write-DMA requester. amp_enc_seq issues one group of W slots a cycle;
-//   amp_enc_code looks up codes and extra bits; log2(W) amp_enc_merge levels join the slots;
-//   amp_enc_pack packs the bits into DataW-bit beats.
-// Latency: a token row reaches the write data port 5 + log2(W) cycles after it is taken.
-// Throughput: one row of W tokens (fixed) or W bytes (stored) a cycle; two extra cycles per
-//   block (header, end-of-block code).
-// Handshakes: seg_*, blk_*, row_*, wr_* (the signals of amp_wr_if) and done_* are AXI-style;
-//   trl_valid_i is a level that stays high once the trailer values are final. The whole
-//   pipeline advances on one enable that the output FIFO's level gives.
+//   segment's compressed bytes (doc/compressed_output.rst: fixed, dynamic and stored blocks,
+//   the huff=auto choice of the builder, zlib and gzip header and trailer, empty stored block
+//   at a segment end) and writes them through the lane's write-DMA requester. amp_enc_tab
+//   loads the builder's code tables and header bits; amp_enc_seq issues one group of W slots
+//   a cycle; amp_enc_code looks up codes and extra bits; log2(W) amp_enc_merge levels join
+//   the slots; amp_enc_pack packs the bits into DataW-bit beats. amp_enc_rrd re-reads the
+//   source of a block stored under huff=auto through the lane's second read requester.
+// Latency: a token row reaches the write data port 9 + log2(W) cycles after it is taken.
+// Throughput: one row of W tokens a cycle (fixed, dynamic), W bytes (stored segment) or one
+//   read beat (stored under auto); output one DataW-bit beat a cycle.
+// Handshakes: seg_*, blk_*, row_*, htab, rd_* (amp_rd_if), wr_* (amp_wr_if) and done_* are
+//   AXI-style; trl_valid_i is a level that stays high once the trailer values are final.
 module amp_encoder #(
     parameter  int unsigned Config  = amp_cfg_pkg::ConfigServer,
     localparam int unsigned W       = amp_cfg_pkg::lane_bytes(Config),
@@ -29,6 +30,7 @@ module amp_encoder #(
     input  logic                                          blk_valid_i,
     output logic                                          blk_ready_o,
     input  logic                                          blk_seg_end_i,
+    input  logic              [                     31:0] blk_bytes_i,
     // Token rows from the token buffer
     input  logic                                          row_valid_i,
     output logic                                          row_ready_o,
@@ -36,6 +38,21 @@ module amp_encoder #(
     input  logic              [               CountW-1:0] row_count_i,
     input  logic                                          row_blk_end_i,
     input  logic                                          row_seg_end_i,
+    // Code-table results of the Huffman table builder
+           amp_htab_if.dst                                htab,
+    // Read-DMA requester (amp_rd_if) of the source re-read: request, data return, cancel
+    output logic                                          rd_req_valid_o,
+    input  logic                                          rd_req_ready_i,
+    output logic              [amp_cfg_pkg::AxiAddrW-1:0] rd_req_addr_o,
+    output logic              [                     31:0] rd_req_len_o,
+    input  logic                                          rd_rsp_valid_i,
+    output logic                                          rd_rsp_ready_o,
+    input  logic              [                DataW-1:0] rd_rsp_data_i,
+    input  logic              [              DBytesW-1:0] rd_rsp_bytes_i,
+    input  logic                                          rd_rsp_last_i,
+    input  logic              [                      1:0] rd_rsp_err_i,
+    output logic                                          rd_abort_o,
+    input  logic                                          rd_idle_i,
     // Trailer values: Adler-32 (zlib) or CRC-32 (gzip), source length modulo 2**32
     input  logic                                          trl_valid_i,
     input  logic              [                     31:0] trl_checksum_i,
@@ -75,7 +92,77 @@ module amp_encoder #(
     $fatal(1, "amp_encoder: lane width must be a power of two");
   end
 
-  logic                                                 adv;
+  logic                                              adv;
+
+  // Code tables, header rows and block codings
+  logic                                              info_valid;
+  logic                                              info_ready;
+  amp_pkg::amp_huff_e                                info_choice;
+  logic                                              hdr_valid;
+  logic                                              hdr_ready;
+  logic               [     W-1:0][      31:0]       hdr_bits;
+  logic               [CountW-1:0]                   hdr_count;
+  logic                                              hdr_end;
+  logic               [       5:0]                   hdr_last_nbits;
+  logic               [       1:0]                   set_full;
+  logic                                              rel;
+  logic                                              rel_set;
+  logic                                              lit_rd_en;
+  logic               [     W-1:0][       6:0]       lit_rd_addr;
+  logic               [     W-1:0][      63:0]       lit_rd_row;
+  logic               [       1:0][HiSyms-1:0][15:0] hi_tab;
+  logic               [       1:0][HiSyms-1:0][15:0] dist_tab;
+
+  amp_enc_tab #(
+      .Config(Config)
+  ) u_tab (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .htab            (htab),
+      .info_valid_o    (info_valid),
+      .info_ready_i    (info_ready),
+      .info_choice_o   (info_choice),
+      .hdr_valid_o     (hdr_valid),
+      .hdr_ready_i     (hdr_ready),
+      .hdr_bits_o      (hdr_bits),
+      .hdr_count_o     (hdr_count),
+      .hdr_end_o       (hdr_end),
+      .hdr_last_nbits_o(hdr_last_nbits),
+      .set_full_o      (set_full),
+      .rel_i           (rel),
+      .rel_set_i       (rel_set),
+      .lit_rd_en_i     (lit_rd_en),
+      .lit_rd_addr_i   (lit_rd_addr),
+      .lit_rd_row_o    (lit_rd_row),
+      .hi_tab_o        (hi_tab),
+      .dist_tab_o      (dist_tab)
+  );
+
+  // Source re-read of blocks stored under huff=auto
+  logic                             rr_cmd_valid;
+  logic                             rr_cmd_ready;
+  logic [amp_cfg_pkg::AxiAddrW-1:0] rr_cmd_addr;
+  logic [                     31:0] rr_cmd_len;
+  logic                             unused_rd_idle;
+
+  amp_enc_rrd u_rrd (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .cmd_valid_i(rr_cmd_valid),
+      .cmd_ready_o(rr_cmd_ready),
+      .cmd_addr_i (rr_cmd_addr),
+      .cmd_len_i  (rr_cmd_len),
+      .req_valid_o(rd_req_valid_o),
+      .req_ready_i(rd_req_ready_i),
+      .req_addr_o (rd_req_addr_o),
+      .req_len_o  (rd_req_len_o)
+  );
+
+  // A re-read always runs to its end: the sequencer takes every piece it asked for, also when
+  // the job is aborted (the segment then still ends at its last token row), so the requester
+  // never cancels and needs no idle indication.
+  assign rd_abort_o     = 1'b0;
+  assign unused_rd_idle = rd_idle_i;
 
   // Sequencer
   logic                                                 grp_valid;
@@ -84,56 +171,81 @@ module amp_encoder #(
   logic              [W-1:0]                            grp_slot_en;
   logic              [W-1:0][                     31:0] grp_raw_val;
   logic              [W-1:0][amp_enc_pkg::SlotLenW-1:0] grp_raw_len;
+  logic                                                 grp_set;
+  logic                                                 grp_rel;
   logic                                                 grp_align;
   logic                                                 grp_flush;
 
   amp_enc_seq #(
       .Config(Config)
   ) u_seq (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .adv_i         (adv),
-      .seg_valid_i   (seg_valid_i),
-      .seg_ready_o   (seg_ready_o),
-      .seg_i         (seg_i),
-      .blk_valid_i   (blk_valid_i),
-      .blk_ready_o   (blk_ready_o),
-      .blk_seg_end_i (blk_seg_end_i),
-      .row_valid_i   (row_valid_i),
-      .row_ready_o   (row_ready_o),
-      .row_tok_i     (row_tok_i),
-      .row_count_i   (row_count_i),
-      .row_blk_end_i (row_blk_end_i),
-      .row_seg_end_i (row_seg_end_i),
-      .trl_valid_i   (trl_valid_i),
-      .trl_checksum_i(trl_checksum_i),
-      .trl_isize_i   (trl_isize_i),
-      .cmd_valid_o   (wr_cmd_valid_o),
-      .cmd_ready_i   (wr_cmd_ready_i),
-      .cmd_addr_o    (wr_cmd_addr_o),
-      .cmd_cap_o     (wr_cmd_cap_o),
-      .wdone_valid_i (wr_done_valid_i),
-      .wdone_ready_o (wr_done_ready_o),
-      .wdone_err_i   (wr_done_err_i),
-      .wdone_bytes_i (wr_done_bytes_i),
-      .grp_valid_o   (grp_valid),
-      .grp_kind_o    (grp_kind),
-      .grp_tok_o     (grp_tok),
-      .grp_slot_en_o (grp_slot_en),
-      .grp_raw_val_o (grp_raw_val),
-      .grp_raw_len_o (grp_raw_len),
-      .grp_align_o   (grp_align),
-      .grp_flush_o   (grp_flush),
-      .done_valid_o  (done_valid_o),
-      .done_ready_i  (done_ready_i),
-      .done_err_o    (done_err_o),
-      .done_bytes_o  (done_bytes_o),
-      .busy_o        (busy_o)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .adv_i           (adv),
+      .seg_valid_i     (seg_valid_i),
+      .seg_ready_o     (seg_ready_o),
+      .seg_i           (seg_i),
+      .blk_valid_i     (blk_valid_i),
+      .blk_ready_o     (blk_ready_o),
+      .blk_seg_end_i   (blk_seg_end_i),
+      .blk_bytes_i     (blk_bytes_i),
+      .row_valid_i     (row_valid_i),
+      .row_ready_o     (row_ready_o),
+      .row_tok_i       (row_tok_i),
+      .row_count_i     (row_count_i),
+      .row_blk_end_i   (row_blk_end_i),
+      .row_seg_end_i   (row_seg_end_i),
+      .info_valid_i    (info_valid),
+      .info_ready_o    (info_ready),
+      .info_choice_i   (info_choice),
+      .hdr_valid_i     (hdr_valid),
+      .hdr_ready_o     (hdr_ready),
+      .hdr_bits_i      (hdr_bits),
+      .hdr_count_i     (hdr_count),
+      .hdr_end_i       (hdr_end),
+      .hdr_last_nbits_i(hdr_last_nbits),
+      .set_full_i      (set_full),
+      .rr_cmd_valid_o  (rr_cmd_valid),
+      .rr_cmd_ready_i  (rr_cmd_ready),
+      .rr_cmd_addr_o   (rr_cmd_addr),
+      .rr_cmd_len_o    (rr_cmd_len),
+      .rr_rsp_valid_i  (rd_rsp_valid_i),
+      .rr_rsp_ready_o  (rd_rsp_ready_o),
+      .rr_rsp_data_i   (rd_rsp_data_i),
+      .rr_rsp_bytes_i  (rd_rsp_bytes_i),
+      .rr_rsp_last_i   (rd_rsp_last_i),
+      .rr_rsp_err_i    (rd_rsp_err_i),
+      .trl_valid_i     (trl_valid_i),
+      .trl_checksum_i  (trl_checksum_i),
+      .trl_isize_i     (trl_isize_i),
+      .cmd_valid_o     (wr_cmd_valid_o),
+      .cmd_ready_i     (wr_cmd_ready_i),
+      .cmd_addr_o      (wr_cmd_addr_o),
+      .cmd_cap_o       (wr_cmd_cap_o),
+      .wdone_valid_i   (wr_done_valid_i),
+      .wdone_ready_o   (wr_done_ready_o),
+      .wdone_err_i     (wr_done_err_i),
+      .wdone_bytes_i   (wr_done_bytes_i),
+      .grp_valid_o     (grp_valid),
+      .grp_kind_o      (grp_kind),
+      .grp_tok_o       (grp_tok),
+      .grp_slot_en_o   (grp_slot_en),
+      .grp_raw_val_o   (grp_raw_val),
+      .grp_raw_len_o   (grp_raw_len),
+      .grp_set_o       (grp_set),
+      .grp_rel_o       (grp_rel),
+      .grp_align_o     (grp_align),
+      .grp_flush_o     (grp_flush),
+      .done_valid_o    (done_valid_o),
+      .done_ready_i    (done_ready_i),
+      .done_err_o      (done_err_o),
+      .done_bytes_o    (done_bytes_o),
+      .busy_o          (busy_o)
   );
 
   // Code look-up
   logic                                    code_valid;
-  logic [W-1:0][                     31:0] code_field;
+  logic [W-1:0][                SlotW-1:0] code_field;
   logic [W-1:0][amp_enc_pkg::SlotLenW-1:0] code_len;
   logic                                    code_align;
   logic                                    code_flush;
@@ -141,22 +253,31 @@ module amp_encoder #(
   amp_enc_code #(
       .Slots(W)
   ) u_code (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .adv_i       (adv),
-      .in_valid_i  (grp_valid),
-      .in_kind_i   (grp_kind),
-      .in_tok_i    (grp_tok),
-      .in_slot_en_i(grp_slot_en),
-      .in_raw_val_i(grp_raw_val),
-      .in_raw_len_i(grp_raw_len),
-      .in_align_i  (grp_align),
-      .in_flush_i  (grp_flush),
-      .out_valid_o (code_valid),
-      .out_field_o (code_field),
-      .out_len_o   (code_len),
-      .out_align_o (code_align),
-      .out_flush_o (code_flush)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .adv_i        (adv),
+      .in_valid_i   (grp_valid),
+      .in_kind_i    (grp_kind),
+      .in_tok_i     (grp_tok),
+      .in_slot_en_i (grp_slot_en),
+      .in_raw_val_i (grp_raw_val),
+      .in_raw_len_i (grp_raw_len),
+      .in_set_i     (grp_set),
+      .in_rel_i     (grp_rel),
+      .in_align_i   (grp_align),
+      .in_flush_i   (grp_flush),
+      .lit_rd_en_o  (lit_rd_en),
+      .lit_rd_addr_o(lit_rd_addr),
+      .lit_rd_row_i (lit_rd_row),
+      .hi_tab_i     (hi_tab),
+      .dist_tab_i   (dist_tab),
+      .rel_o        (rel),
+      .rel_set_o    (rel_set),
+      .out_valid_o  (code_valid),
+      .out_field_o  (code_field),
+      .out_len_o    (code_len),
+      .out_align_o  (code_align),
+      .out_flush_o  (code_flush)
   );
 
   // Merge tree: level l holds W >> l fields of SlotW << l bits (GrpW bits in all).

@@ -95,9 +95,10 @@ package amp_cfg_pkg;
     return (cfg == ConfigBringup) ? 256 : 512;
   endfunction
 
-  // Read-DMA requesters: descriptor fetch, one feeder per compression lane, one per inflate lane.
+  // Read-DMA requesters: descriptor fetch, one feeder per compression lane, one per inflate lane,
+  // then one encoder per compression lane (source re-read of blocks stored under huff=auto).
   function automatic int unsigned num_rd_requesters(int unsigned cfg);
-    return 1 + num_cmp_lanes(cfg) + num_inf_lanes(cfg);
+    return 1 + 2 * num_cmp_lanes(cfg) + num_inf_lanes(cfg);
   endfunction
 
   // Write-DMA requesters: completion records and MSI, one encoder per compression lane, one

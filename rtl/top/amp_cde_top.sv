@@ -95,11 +95,13 @@ module amp_cde_top #(
   localparam int unsigned NumRdReq = amp_cfg_pkg::num_rd_requesters(Config);
   localparam int unsigned NumWrReq = amp_cfg_pkg::num_wr_requesters(Config);
   // Requester indices on both DMAs: 0 the queue manager, then the compression lanes, then the
-  // inflate lanes.
+  // inflate lanes; the read DMA has after them the encoders' source re-read requesters.
   localparam int unsigned ReqCmpFirst = 1;
   localparam int unsigned ReqCmpLast = NumCmpLanes;
   localparam int unsigned ReqInfFirst = NumCmpLanes + 1;
   localparam int unsigned ReqInfLast = NumCmpLanes + NumInfLanes;
+  localparam int unsigned ReqRereadFirst = ReqInfLast + 1;
+  localparam int unsigned ReqRereadLast = ReqInfLast + NumCmpLanes;
   // Interrupt causes of the global IRQ_STATUS register.
   localparam int unsigned IrqJobErr = 0;
   localparam int unsigned IrqDescFault = 1;
@@ -110,7 +112,7 @@ module amp_cde_top #(
   if (!amp_cfg_pkg::config_valid(Config)) begin : gen_check_config
     $fatal(1, "amp_cde_top: Config must be 0 (server) or 1 (bring-up)");
   end
-  if (NumRdReq != ReqInfLast + 1 || NumWrReq != ReqInfLast + 1) begin : gen_check_requesters
+  if (NumRdReq != ReqRereadLast + 1 || NumWrReq != ReqInfLast + 1) begin : gen_check_requesters
     $fatal(1, "amp_cde_top: requester counts do not match the lane counts");
   end
 
@@ -322,6 +324,7 @@ module amp_cde_top #(
       .rst_ni      (rst_n),
       .job         (u_cmp_job),
       .rd          (u_rd[ReqCmpFirst:ReqCmpLast]),
+      .rd_reread   (u_rd[ReqRereadFirst:ReqRereadLast]),
       .wr          (u_wr[ReqCmpFirst:ReqCmpLast]),
       .bank_drops_o(bank_drops),
       .busy_o      (cmp_busy)

@@ -1,0 +1,159 @@
+// amp_encoder_flat: amp_encoder with flat ports, for unit synthesis and timing and for
+//   integrations that do not use SystemVerilog interfaces.
+// Function: instantiates the encoder of configuration Config; the code-table result port
+//   (amp_htab_if) becomes the htab_* ports named after its signals, the other ports are those
+//   of amp_encoder.
+// Latency: none added (wires only).
+// Handshakes: those of amp_encoder and amp_htab_if, unchanged.
+module amp_encoder_flat #(
+    parameter  int unsigned Config  = amp_cfg_pkg::ConfigServer,
+    localparam int unsigned W       = amp_cfg_pkg::lane_bytes(Config),
+    localparam int unsigned CountW  = $clog2(W + 1),
+    localparam int unsigned DataW   = amp_cfg_pkg::axi_data_w(Config),
+    localparam int unsigned DBytesW = $clog2(DataW / 8 + 1),
+    localparam int unsigned K       = amp_cfg_pkg::hist_bins_per_beat(Config)
+) (
+    // Clock and synchronous active-low reset
+    input logic clk_i,
+    input logic rst_ni,
+    // Segment command
+    input logic seg_valid_i,
+    output logic seg_ready_o,
+    input amp_pkg::amp_seg_t seg_i,
+    // Block records from the token buffer
+    input logic blk_valid_i,
+    output logic blk_ready_o,
+    input logic blk_seg_end_i,
+    input logic [31:0] blk_bytes_i,
+    // Token rows from the token buffer
+    input logic row_valid_i,
+    output logic row_ready_o,
+    input amp_pkg::amp_tok_t [W-1:0] row_tok_i,
+    input logic [CountW-1:0] row_count_i,
+    input logic row_blk_end_i,
+    input logic row_seg_end_i,
+    // Code-table results of the Huffman table builder (amp_htab_if)
+    input logic htab_valid_i,
+    output logic htab_ready_o,
+    input amp_pkg::amp_htab_kind_e htab_kind_i,
+    input amp_pkg::amp_huff_e htab_choice_i,
+    input logic [amp_pkg::BlockCostW-1:0] htab_cost_i,
+    input logic [K-1:0][amp_pkg::HuffCodeW-1:0] htab_code_rev_i,
+    input logic [K-1:0][amp_pkg::HuffLenW-1:0] htab_code_len_i,
+    input logic [31:0] htab_hdr_bits_i,
+    input logic [5:0] htab_hdr_nbits_i,
+    input logic htab_last_i,
+    // Read-DMA requester (amp_rd_if) of the source re-read: request, data return, cancel
+    output logic rd_req_valid_o,
+    input logic rd_req_ready_i,
+    output logic [amp_cfg_pkg::AxiAddrW-1:0] rd_req_addr_o,
+    output logic [31:0] rd_req_len_o,
+    input logic rd_rsp_valid_i,
+    output logic rd_rsp_ready_o,
+    input logic [DataW-1:0] rd_rsp_data_i,
+    input logic [DBytesW-1:0] rd_rsp_bytes_i,
+    input logic rd_rsp_last_i,
+    input logic [1:0] rd_rsp_err_i,
+    output logic rd_abort_o,
+    input logic rd_idle_i,
+    // Trailer values: Adler-32 (zlib) or CRC-32 (gzip), source length modulo 2**32
+    input logic trl_valid_i,
+    input logic [31:0] trl_checksum_i,
+    input logic [31:0] trl_isize_i,
+    // Write-DMA requester (amp_wr_if): command, data, completion
+    output logic wr_cmd_valid_o,
+    input logic wr_cmd_ready_i,
+    output logic [amp_cfg_pkg::AxiAddrW-1:0] wr_cmd_addr_o,
+    output logic [31:0] wr_cmd_cap_o,
+    output logic wr_dat_valid_o,
+    input logic wr_dat_ready_i,
+    output logic [DataW-1:0] wr_dat_data_o,
+    output logic [DBytesW-1:0] wr_dat_bytes_o,
+    output logic wr_dat_last_o,
+    input logic wr_done_valid_i,
+    output logic wr_done_ready_o,
+    input amp_pkg::amp_err_e wr_done_err_i,
+    input logic [31:0] wr_done_bytes_i,
+    // Segment result
+    output logic done_valid_o,
+    input logic done_ready_i,
+    output amp_pkg::amp_err_e done_err_o,
+    output logic [31:0] done_bytes_o,
+    // Status
+    output logic busy_o
+
+);
+
+  amp_htab_if #(
+      .K(K)
+  ) htab_if (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni)
+  );
+
+  assign htab_if.valid     = htab_valid_i;
+  assign htab_ready_o      = htab_if.ready;
+  assign htab_if.kind      = htab_kind_i;
+  assign htab_if.choice    = htab_choice_i;
+  assign htab_if.cost      = htab_cost_i;
+  assign htab_if.code_rev  = htab_code_rev_i;
+  assign htab_if.code_len  = htab_code_len_i;
+  assign htab_if.hdr_bits  = htab_hdr_bits_i;
+  assign htab_if.hdr_nbits = htab_hdr_nbits_i;
+  assign htab_if.last      = htab_last_i;
+
+  amp_encoder #(
+      .Config(Config)
+  ) u_encoder (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .seg_valid_i(seg_valid_i),
+      .seg_ready_o(seg_ready_o),
+      .seg_i(seg_i),
+      .blk_valid_i(blk_valid_i),
+      .blk_ready_o(blk_ready_o),
+      .blk_seg_end_i(blk_seg_end_i),
+      .blk_bytes_i(blk_bytes_i),
+      .row_valid_i(row_valid_i),
+      .row_ready_o(row_ready_o),
+      .row_tok_i(row_tok_i),
+      .row_count_i(row_count_i),
+      .row_blk_end_i(row_blk_end_i),
+      .row_seg_end_i(row_seg_end_i),
+      .htab(htab_if),
+      .rd_req_valid_o(rd_req_valid_o),
+      .rd_req_ready_i(rd_req_ready_i),
+      .rd_req_addr_o(rd_req_addr_o),
+      .rd_req_len_o(rd_req_len_o),
+      .rd_rsp_valid_i(rd_rsp_valid_i),
+      .rd_rsp_ready_o(rd_rsp_ready_o),
+      .rd_rsp_data_i(rd_rsp_data_i),
+      .rd_rsp_bytes_i(rd_rsp_bytes_i),
+      .rd_rsp_last_i(rd_rsp_last_i),
+      .rd_rsp_err_i(rd_rsp_err_i),
+      .rd_abort_o(rd_abort_o),
+      .rd_idle_i(rd_idle_i),
+      .trl_valid_i(trl_valid_i),
+      .trl_checksum_i(trl_checksum_i),
+      .trl_isize_i(trl_isize_i),
+      .wr_cmd_valid_o(wr_cmd_valid_o),
+      .wr_cmd_ready_i(wr_cmd_ready_i),
+      .wr_cmd_addr_o(wr_cmd_addr_o),
+      .wr_cmd_cap_o(wr_cmd_cap_o),
+      .wr_dat_valid_o(wr_dat_valid_o),
+      .wr_dat_ready_i(wr_dat_ready_i),
+      .wr_dat_data_o(wr_dat_data_o),
+      .wr_dat_bytes_o(wr_dat_bytes_o),
+      .wr_dat_last_o(wr_dat_last_o),
+      .wr_done_valid_i(wr_done_valid_i),
+      .wr_done_ready_o(wr_done_ready_o),
+      .wr_done_err_i(wr_done_err_i),
+      .wr_done_bytes_i(wr_done_bytes_i),
+      .done_valid_o(done_valid_o),
+      .done_ready_i(done_ready_i),
+      .done_err_o(done_err_o),
+      .done_bytes_o(done_bytes_o),
+      .busy_o(busy_o)
+  );
+
+endmodule
