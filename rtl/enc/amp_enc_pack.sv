@@ -225,15 +225,15 @@ module amp_enc_pack #(
     adv_o = (bank_level[0] < BankLevelW'(BankDepth)) && (bank_level[1] < BankLevelW'(BankDepth));
     emit0 = adv_o && p2_valid_q && (p2_nbeats_q != 2'd0);
     emit1 = adv_o && p2_valid_q && (p2_nbeats_q == 2'd2);
-    bank_we = '0;
-    bank_we[wsel_q] = emit0;
-    bank_we[!wsel_q] = emit1;
-    bank_wdata[wsel_q] = beat0;
-    bank_wdata[!wsel_q] = beat1;
-    bank_re = '0;
-    bank_re[rsel_q] = out_ready_i;
-    out_valid_o = bank_valid[rsel_q];
-    {out_last_o, out_bytes_o, out_data_o} = bank_rdata[rsel_q];
+    // Beat 0 goes to bank wsel_q, beat 1 to the other; reads take bank rsel_q.
+    bank_we[0] = wsel_q ? emit1 : emit0;
+    bank_we[1] = wsel_q ? emit0 : emit1;
+    bank_wdata[0] = wsel_q ? beat1 : beat0;
+    bank_wdata[1] = wsel_q ? beat0 : beat1;
+    bank_re[0] = !rsel_q && out_ready_i;
+    bank_re[1] = rsel_q && out_ready_i;
+    out_valid_o = rsel_q ? bank_valid[1] : bank_valid[0];
+    {out_last_o, out_bytes_o, out_data_o} = rsel_q ? bank_rdata[1] : bank_rdata[0];
   end
 
   always_ff @(posedge clk_i) begin

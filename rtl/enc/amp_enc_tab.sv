@@ -60,11 +60,12 @@ module amp_enc_tab #(
   localparam int unsigned CodeBeats = (HistBins + K - 1) / K;
   localparam int unsigned BeatW = $clog2(CodeBeats);
   localparam int unsigned RamRows = 128;
-  // A header has at most 14 + 19 * 3 + 316 * 7 bits (every length sent alone with a code of
-  // at most 7 bits is the longest case: a repeat symbol costs less per length it covers).
-  localparam int unsigned MaxHdrBits = 14 + 19 * 3 + HistBins * 7;
-  localparam int unsigned MaxHdrBeats = (MaxHdrBits + 31) / 32;
-  localparam int unsigned HdrRows = (MaxHdrBeats + W - 1) / W;
+  // A header has at most 14 + 19 * 3 + 316 * 7 bits, 72 beats (every length sent alone with a
+  // code of at most 7 bits is the longest case: a repeat symbol costs less per length it
+  // covers). The FIFO holds 64 beats (a power-of-two row count, so that its array stays within
+  // the flow's flop-array limit) and the staging row W more: a whole header in the server
+  // configuration; in bring-up the longest headers wait for the sequencer for up to 4 beats.
+  localparam int unsigned HdrRows = 64 / W;
   localparam int unsigned HdrRowW = W * 32 + CountW + 1 + 6;
   localparam int unsigned InfoW = $bits(amp_huff_e);
 

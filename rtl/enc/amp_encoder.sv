@@ -7,7 +7,7 @@
 //   a cycle; amp_enc_code looks up codes and extra bits; log2(W) amp_enc_merge levels join
 //   the slots; amp_enc_pack packs the bits into DataW-bit beats. amp_enc_rrd re-reads the
 //   source of a block stored under huff=auto through the lane's second read requester.
-// Latency: a token row reaches the write data port 9 + log2(W) cycles after it is taken.
+// Latency: a token row reaches the write data port 8 + log2(W) cycles after it is taken.
 // Throughput: one row of W tokens a cycle (fixed, dynamic), W bytes (stored segment) or one
 //   read beat (stored under auto); output one DataW-bit beat a cycle.
 // Handshakes: seg_*, blk_*, row_*, htab, rd_* (amp_rd_if), wr_* (amp_wr_if) and done_* are
