@@ -8,7 +8,7 @@ returning beats into a reorder buffer keyed by ID, and returns each requester's 
 request order as byte streams that start at bit 0 (``amp_rd_if``).
 
 Notation: ``D`` data bits (256 server, 128 bring-up), ``DB = D / 8`` bytes a beat (32, 16),
-``N`` requesters (``num_rd_requesters``: 7, 4), ``MO`` bursts in flight
+``N`` requesters (``num_rd_requesters``: 11, 6), ``MO`` bursts in flight
 (``max_rd_outstanding``: 64, 8), ``BB = 8`` beats a burst at most (``AxiMaxBurstBeats``).
 
 Interfaces
@@ -20,7 +20,8 @@ Port                Meaning
 ``clk_i``           core clock, 500 MHz
 ``rst_ni``          synchronous reset, active low
 ``rd[N]``           ``amp_rd_if.dma`` array, ``DataW = D``; index 0 queue manager, then the
-                    compression feeders, then the inflate lanes
+                    compression feeders, then the inflate lanes, then the encoders' source
+                    re-read (blocks stored under ``huff = auto``), one a compression lane
 ``axi``             ``amp_axi_rd_if.manager``: AR and R channels, 6-bit IDs, 48-bit address
 =================== ====================================================================
 

@@ -82,7 +82,35 @@ module amp_cmp_path #(
       .busy_o          (sched_busy)
   );
 
-  assign busy_o = sched_busy;
+  // Huffman table builder, shared by the lanes: histograms from the token buffers, code-table
+  // results to the encoders.
+  localparam int unsigned K = amp_cfg_pkg::hist_bins_per_beat(Config);
+
+  amp_hist_if #(
+      .K(K)
+  ) hist[NumLanes] (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni)
+  );
+  amp_htab_if #(
+      .K(K)
+  ) htab[NumLanes] (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni)
+  );
+  logic huff_busy;
+
+  amp_huff_builder #(
+      .Config(Config)
+  ) u_huff (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .hist  (hist),
+      .htab  (htab),
+      .busy_o(huff_busy)
+  );
+
+  assign busy_o = sched_busy || huff_busy;
 
   for (genvar l = 0; l < NumLanes; l++) begin : gen_lane
     amp_seg_if seg_fd (
@@ -214,8 +242,14 @@ module amp_cmp_path #(
     logic              [HistCountW-1:0] hist_rd_data;
     logic                               unused_hist;
 
-    // The histogram read port serves the Huffman table builder, which this build does not have.
-    assign unused_hist = ^hist_rd_data;
+    // The histogram read port of this token buffer is not yet the builder's amp_hist_if.
+    assign unused_hist       = ^{hist_rd_data, hist[l].ready};
+    assign hist[l].valid     = 1'b0;
+    assign hist[l].freq      = '0;
+    assign hist[l].last      = 1'b0;
+    assign hist[l].mode      = HuffDynamic;
+    assign hist[l].blk_first = 1'b0;
+    assign hist[l].blk_bytes = '0;
 
     amp_tok_buf #(
         .Config(Config)
@@ -259,27 +293,10 @@ module amp_cmp_path #(
     logic [31:0] trl_checksum;
     logic [31:0] blk_bytes;
 
-    // The Huffman table builder is not in this build: no code-table results, and no block
-    // needs its byte count (dynamic and auto jobs are refused by the scheduler).
-    amp_htab_if #(
-        .K(amp_cfg_pkg::hist_bins_per_beat(Config))
-    ) htab (
-        .clk_i (clk_i),
-        .rst_ni(rst_ni)
-    );
+    // Byte counts of token blocks come with the token buffer's histogram read-out.
+    assign blk_bytes = '0;
 
-    assign htab.valid     = 1'b0;
-    assign htab.kind      = amp_pkg::HtabInfo;
-    assign htab.choice    = HuffFixed;
-    assign htab.cost      = '0;
-    assign htab.code_rev  = '0;
-    assign htab.code_len  = '0;
-    assign htab.hdr_bits  = '0;
-    assign htab.hdr_nbits = '0;
-    assign htab.last      = 1'b0;
-    assign blk_bytes      = '0;
-
-    assign trl_checksum   = (seg_cmd[l].format == FmtZlib) ? fd_adler[l] : fd_crc[l];
+    assign trl_checksum = (seg_cmd[l].format == FmtZlib) ? fd_adler[l] : fd_crc[l];
 
     amp_encoder #(
         .Config(Config)
@@ -299,7 +316,7 @@ module amp_cmp_path #(
         .row_count_i    (row_count),
         .row_blk_end_i  (row_blk_end),
         .row_seg_end_i  (row_seg_end),
-        .htab           (htab),
+        .htab           (htab[l]),
         .rd_req_valid_o (rd_reread[l].req_valid),
         .rd_req_ready_i (rd_reread[l].req_ready),
         .rd_req_addr_o  (rd_reread[l].req_addr),
