@@ -86,6 +86,7 @@ rtl/regs/amp_csr_status.sv
 rtl/regs/amp_reg_router.sv
 rtl/regs/amp_regs.sv
 rtl/regs/amp_regs_global.sv
+rtl/tokbuf/amp_tok_hist_slot.sv
 rtl/tokbuf/amp_tok_hist.sv
 rtl/tokbuf/amp_tok_buf.sv
 rtl/wdma/amp_wdma.sv
@@ -98,3 +99,4 @@ rtl/wdma/amp_wdma_flat.sv
 rtl/lane/amp_match_lane_flat.sv
 rtl/enc/amp_encoder_flat.sv
 rtl/huff/amp_huff_builder_flat.sv
+rtl/tokbuf/amp_tok_buf_flat.sv

@@ -14,3 +14,5 @@ dv/assertions/amp_rd_if_chk.sv
 dv/assertions/amp_enc_chk.sv
 dv/assertions/amp_enc_tab_chk.sv
 dv/assertions/amp_enc_bind.sv
+dv/assertions/amp_tok_buf_chk.sv
+dv/assertions/amp_tok_buf_bind.sv

@@ -41,7 +41,6 @@ module amp_cmp_path #(
   localparam int unsigned UnitEncoder = 3;
   localparam int unsigned CountW = $clog2(W + 1);
   localparam int unsigned InBytesW = $clog2(W * MatchLenMax + 1);
-  localparam int unsigned HistCountW = $clog2(amp_cfg_pkg::tok_buf_tokens(Config) + 2);
 
   if (!amp_cfg_pkg::config_valid(Config)) begin : gen_check_config
     $fatal(1, "amp_cmp_path: unknown Config");
@@ -230,26 +229,17 @@ module amp_cmp_path #(
         .busy_o      (lane_busy)
     );
 
-    logic                               blk_valid;
-    logic                               blk_ready;
-    logic                               blk_seg_end;
-    logic                               row_valid;
-    logic                               row_ready;
-    amp_pkg::amp_tok_t [         W-1:0] row_tok;
-    logic              [    CountW-1:0] row_count;
-    logic                               row_blk_end;
-    logic                               row_seg_end;
-    logic              [HistCountW-1:0] hist_rd_data;
-    logic                               unused_hist;
+    logic                           blk_valid;
+    logic                           blk_ready;
+    logic                           blk_seg_end;
+    logic                           row_valid;
+    logic                           row_ready;
+    amp_pkg::amp_tok_t [     W-1:0] row_tok;
+    logic              [CountW-1:0] row_count;
+    logic                           row_blk_end;
+    logic                           row_seg_end;
+    logic              [      31:0] blk_bytes;
 
-    // The histogram read port of this token buffer is not yet the builder's amp_hist_if.
-    assign unused_hist       = ^{hist_rd_data, hist[l].ready};
-    assign hist[l].valid     = 1'b0;
-    assign hist[l].freq      = '0;
-    assign hist[l].last      = 1'b0;
-    assign hist[l].mode      = HuffDynamic;
-    assign hist[l].blk_first = 1'b0;
-    assign hist[l].blk_bytes = '0;
 
     amp_tok_buf #(
         .Config(Config)
@@ -274,16 +264,14 @@ module amp_cmp_path #(
         .blk_valid_o   (blk_valid),
         .blk_ready_i   (blk_ready),
         .blk_seg_end_o (blk_seg_end),
+        .blk_bytes_o   (blk_bytes),
         .row_valid_o   (row_valid),
         .row_ready_i   (row_ready),
         .row_tok_o     (row_tok),
         .row_count_o   (row_count),
         .row_blk_end_o (row_blk_end),
         .row_seg_end_o (row_seg_end),
-        .hist_rd_en_i  (1'b0),
-        .hist_rd_set_i (1'b0),
-        .hist_rd_addr_i('0),
-        .hist_rd_data_o(hist_rd_data),
+        .hist          (hist[l]),
         .busy_o        (tb_busy)
     );
 
@@ -291,10 +279,6 @@ module amp_cmp_path #(
     // exist only after the feeder took the segment, so the encoder never sees the done level of
     // the previous segment at its trailer.
     logic [31:0] trl_checksum;
-    logic [31:0] blk_bytes;
-
-    // Byte counts of token blocks come with the token buffer's histogram read-out.
-    assign blk_bytes = '0;
 
     assign trl_checksum = (seg_cmd[l].format == FmtZlib) ? fd_adler[l] : fd_crc[l];
 
