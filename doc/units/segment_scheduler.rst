@@ -44,7 +44,6 @@ manager restores per-queue order). A job is completed at once, without reading i
 ``ErrUnsupported`` (0x0A) when:
 
 * it needs more than one segment: ``L >= 2`` and ``N > 65536``, or ``N > 524288``;
-* ``huff`` is dynamic or auto (the Huffman table builder is not in this build);
 * ``flags.gather`` is set (the feeder does not read gather lists yet).
 
 Multi-segment jobs will use the same interfaces. What follows from here on in this section is

@@ -1,7 +1,7 @@
 // amp_seg_sched: segment scheduler of the compression path (doc/units/segment_scheduler.rst).
 // Function: takes compress jobs from the queue manager. A job that this build does not run
-//   (more than one segment by the split rule, huff dynamic or auto, a gather list, or not a
-//   compress opcode) completes at once with ErrUnsupported. Any other job goes whole to the
+//   (more than one segment by the split rule, a gather list, or not a compress opcode)
+//   completes at once with ErrUnsupported. Any other job goes whole to the
 //   lowest-numbered free lane as one segment command (first, last, no priming), which a fork
 //   offers to each unit of the lane on its own valid/ready pair (the match-search lane gets no
 //   command for a stored job). A lane's job completes when its encoder reports done and its
@@ -89,7 +89,6 @@ module amp_seg_sched #(
     multi_seg   = ((lanes_eff >= 8'd2) && (job.req_desc.src_len > SegSplitBytes)) ||
                   (job.req_desc.src_len > SegMaxBytes);
     unsupported = multi_seg || (job.req_desc.opcode != OpCompress) ||
-                  (job.req_desc.huff == HuffDynamic) || (job.req_desc.huff == HuffAuto) ||
                   job.req_desc.flags[FlagGatherBit];
     job.req_ready = unsupported ? !imm_valid_q : any_free;
     req_fire = job.req_valid && job.req_ready;

@@ -3,8 +3,7 @@
 //   one flag per error code, in the order of their precedence, plus whether the completion
 //   address is unusable (no record can be written: the queue takes a fault instead). A nop is
 //   checked only for its flags, reserved bytes and completion address. This build reports
-//   UNSUPPORTED for the gather flag, the stateful flags (first, last) and compress with huff
-//   dynamic or auto.
+//   UNSUPPORTED for the gather flag and the stateful flags (first, last).
 // Latency: combinational; the fetch registers the flags (stage A1) and picks the first (A2).
 // Handshakes: none.
 module amp_qm_check #(
@@ -77,9 +76,7 @@ module amp_qm_check #(
     err_flags_o[ChkFlags]  = ((desc_i.flags & ~amp_pkg::FlagsDefinedMask) != '0) ||
                              (desc_i.reserved0 != '0) || (desc_i.reserved1 != '0) ||
                              (desc_i.reserved2 != '0);
-    err_flags_o[ChkUnsupported] = is_job && (gather || stateful ||
-                                  (is_cmp && ((huff == 8'(amp_pkg::HuffDynamic)) ||
-                                              (huff == 8'(amp_pkg::HuffAuto)))));
+    err_flags_o[ChkUnsupported] = is_job && (gather || stateful);
     cmpl_bad_o = cmpl_bad;
   end
 
