@@ -4,6 +4,7 @@
 #                multiply driven net
 #   make test    every self-checking test (model, unit and top level), one summary line
 #   make run     put one file through amp_cde_top (see README.md for the options)
+#   make ratio   compressed sizes from the reference model beside zlib (CORPUS, HUFF)
 #   make synth   ORFS synthesis and pre-placement timing at 500 MHz on ASAP7 (SYNTH_TOP, CONFIG)
 #   make formal  SymbiYosys proofs of the small control blocks
 #   make regs    regenerate the register header, tables and model from the SystemRDL source
@@ -26,7 +27,7 @@ WAIVERS      := $(ROOT)/lint/verilator_waivers.vlt
 
 export TMPDIR := /tmp
 
-.PHONY: all lint elab test run synth pnr formal regs venv clean help
+.PHONY: all lint elab test run ratio synth pnr formal regs venv clean help
 
 all: lint elab test
 
@@ -102,6 +103,17 @@ run: venv
 	cd $(ROOT) && AMP_BUILD=$(BUILD)/run $(PY) dv/run_job.py --op $(OP) --fmt $(FMT) \
 	  --level $(LEVEL) --huff $(HUFF) --lanes $(LANES) --prime $(PRIME) --config $(CONFIG) \
 	  --in $(IN) --out $(OUT)
+
+# ---------------------------------------------------------------------------------------------
+# Compression ratio from the reference model: CORPUS (files or folders, default the generated
+# cases), HUFF auto (default here) or fixed
+# ---------------------------------------------------------------------------------------------
+CORPUS ?=
+RATIO_HUFF := $(if $(filter command line environment,$(origin HUFF)),$(HUFF),auto)
+
+ratio: venv
+	cd $(ROOT) && $(PY) dv/ratio.py --huff $(RATIO_HUFF) --config $(CONFIG) \
+	  --cases $(BUILD)/ratio/cases $(CORPUS)
 
 # ---------------------------------------------------------------------------------------------
 # Synthesis and timing (outside CI)

@@ -12,7 +12,14 @@ name:
 * ``far258``: a match of length 258 at distance exactly WIN (the configuration's window) in
   one segment (see ``far_match``);
 * ``bank_updates:N``: windows whose first positions hit one hash bank in consecutive windows,
-  same and different rows (see ``bank_updates``).
+  same and different rows (see ``bank_updates``);
+* ``all256:N``: every byte value, in rounds of a shuffled order, some rounds repeated (see
+  ``all_bytes``);
+* ``mix:N``: the first N bytes of a text-and-binary mix like gen_cases's mix512k.bin;
+* ``deep_code``: literals only, whose histogram makes an unlimited Huffman code deeper than 15
+  bits (server configuration; see ``deep_code``);
+* ``three_codings``: one segment of three token blocks for which ``huff = auto`` picks dynamic,
+  stored and fixed coding in turn (see ``three_codings``).
 
 Every byte comes from gen_cases's fixed xorshift64* sequence, so inputs do not depend on the
 Python version. Sizes may be written with a K suffix (1024 bytes).
@@ -111,6 +118,113 @@ def literals(size: int, seed: int = 3) -> bytes:
     return bytes(out[:size])
 
 
+def all_bytes(size: int, seed: int = 256) -> bytes:
+    """Rounds of the 256 byte values, each round in a new shuffled order; every third round
+    repeats the round before it (a long match at distance 256). The first 256 bytes hold every
+    value once."""
+    rng = gen_cases._Xorshift(seed)
+    out = bytearray()
+    last = b""
+    k = 0
+    while len(out) < size:
+        if k % 3 == 2:
+            piece = last
+        else:
+            order = list(range(256))
+            for i in range(255, 0, -1):
+                j = rng.below(i + 1)
+                order[i], order[j] = order[j], order[i]
+            piece = bytes(order)
+        out += piece
+        last = piece
+        k += 1
+    return bytes(out[:size])
+
+
+def _distinct_trigrams(counts: dict, seed: int) -> bytes:
+    """The bytes of ``counts`` (byte value -> number of occurrences) in an order in which no
+    three-byte string repeats, so that the match search finds no match and every byte is a
+    literal token. Picks the next byte at random, weighted by what is left of each value, and
+    starts again from the next seed when no value fits."""
+    for attempt in range(64):
+        rng = gen_cases._Xorshift(seed + attempt)
+        left = dict(counts)
+        out = bytearray()
+        seen = set()
+        total = sum(left.values())
+        while total:
+            values = [v for v, n in left.items() if n]
+            pick = rng.below(total)
+            for first, v in enumerate(values):
+                pick -= left[v]
+                if pick < 0:
+                    break
+            order = values[first:] + values[:first]
+            fit = [v for v in order if len(out) < 2 or (out[-2], out[-1], v) not in seen]
+            if not fit:
+                break
+            v = fit[0]
+            if len(out) >= 2:
+                seen.add((out[-2], out[-1], v))
+            out.append(v)
+            left[v] -= 1
+            total -= 1
+        if not total:
+            return bytes(out)
+    raise RuntimeError("distinct_trigrams: no order found")
+
+
+# deep_code: a Fibonacci chain of 11 literal counts (1, 2, 3, 5, ... 144: with the end-of-block
+# code, a subtree of weight 377 and depth 11) beside 31 values of 380 to 410 occurrences each.
+# The 32 nodes of near-equal weight form a balanced tree of depth 5, so the chain's two
+# deepest leaves lie at depth 16. About 12,700 bytes: one token block in the server
+# configuration (the bring-up block of 4K tokens is too small for a code this deep).
+DEEP_CHAIN = (1, 2, 3, 5, 8, 13, 21, 34, 55, 89, 144)
+DEEP_HEAVY = 31
+
+
+def deep_code(seed: int = 15) -> bytes:
+    rng = gen_cases._Xorshift(seed)
+    counts = {}
+    for i, n in enumerate(DEEP_CHAIN):
+        counts[0x30 + i] = n
+    for i in range(DEEP_HEAVY):
+        counts[0x80 + i] = 380 + rng.below(31)
+    return _distinct_trigrams(counts, seed)
+
+
+def three_codings(config) -> bytes:
+    """Text that makes a little more than one token block, random bytes that fill the second
+    block exactly and a short repetitive tail as the third block: under huff = auto the model
+    codes them dynamic, stored and fixed. The block cuts are found with the model's
+    tokenizer (one token per random byte, so the random part's length moves the second cut
+    nearly token for token)."""
+    from ampmodel.tokenizer import tokenize_segment
+    tb = config.TB
+    text = gen_cases._text(gen_cases._Xorshift(tb + 5), 4 * tb)
+    tok_len = tokenize_segment(text, 0, 0, config)[0]
+    covered = sum(n or 1 for n in tok_len[:tb + 40])
+    text = text[:covered]
+    random = gen_cases._Xorshift(tb + 3).raw(2 * tb)
+    tail = b"abcabcabcabcabcabcabcabcabcabc"
+    size = tb - 40
+    for _ in range(8):
+        data = text + random[:size] + tail
+        tok_len = tokenize_segment(data, 0, 0, config)[0]
+        cut = sum(n or 1 for n in tok_len[:2 * tb])
+        if cut == len(text) + size:
+            return data
+        # Random bytes are nearly all literals (a few make chance matches of 3 bytes): grow
+        # or shrink the random part by the tokens missing before the tail.
+        pos = 0
+        count = 0
+        while pos < len(text) + size:
+            pos += tok_len[count] or 1
+            count += 1
+        size += 2 * tb - count
+    raise RuntimeError("three_codings: the second block cut does not meet the tail")
+
+
 def make_input(spec: str, config) -> bytes:
     """The bytes of one input spec (module docstring) for a configuration (ampmodel Config)."""
     kind, _, rest = spec.partition(":")
@@ -144,4 +258,13 @@ def make_input(spec: str, config) -> bytes:
         return far_match(config.WIN, config.HE)
     if kind == "bank_updates":
         return bank_updates(_size(rest), config.W, config.NB, config.HE)
+    if kind == "all256":
+        return all_bytes(_size(rest))
+    if kind == "mix":
+        n = _size(rest)
+        return gen_cases._mix(gen_cases._Xorshift(n + 17), n)
+    if kind == "deep_code":
+        return deep_code()
+    if kind == "three_codings":
+        return three_codings(config)
     raise ValueError(f"unknown input spec {spec!r}")

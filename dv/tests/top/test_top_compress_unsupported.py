@@ -1,17 +1,22 @@
 """Compress jobs this build does not support complete with UNSUPPORTED (doc/descriptors.rst,
 descriptor checks; doc/units/segment_scheduler.rst, "This build"), and the queue goes on; a
-job asking for all lanes that fits one segment compresses normally. The real feature, dynamic
-Huffman coding matched to the model, is asked for too and is an expected failure."""
+job asking for all lanes that fits one segment compresses normally. huff = dynamic and auto
+are among them while the build does not code them (cmp_huff.DYNAMIC_BUILT); once it does,
+the same jobs must compress. Dynamic Huffman coding matched to the model is asked for too
+(an expected failure while it is not built)."""
 
 import pytest
 
 import amp_sim
+import cmp_huff
+
+DYN_CODE = "NONE" if cmp_huff.DYNAMIC_BUILT else "UNSUPPORTED"
 
 
 def unsupported_jobs(lanes_max):
     return [
-        {"input": "text:1000", "huff": "dynamic", "expect_code": "UNSUPPORTED"},
-        {"input": "text:1000", "huff": "auto", "fmt": "zlib", "expect_code": "UNSUPPORTED"},
+        {"input": "text:1000", "huff": "dynamic", "expect_code": DYN_CODE},
+        {"input": "text:1000", "huff": "auto", "fmt": "zlib", "expect_code": DYN_CODE},
         {"input": "text:500", "fmt": "gzip"},
         {"input": "zeros:65537", "lanes": 2, "expect_code": "UNSUPPORTED"},
         {"input": "zeros:70000", "lanes": 0, "fmt": "gzip", "expect_code": "UNSUPPORTED"},
@@ -29,13 +34,9 @@ def test_top_compress_unsupported(top_build, config):
                 name=f"cmp_unsupported_cfg{config}")
 
 
-@pytest.mark.xfail(strict=False, reason="huff=dynamic: the Huffman table builder is not built "
-                   "(the block answers UNSUPPORTED) and the reference model has no dynamic "
-                   "table definition yet (doc/compressed_output.rst, Blocks)")
+@cmp_huff.xfail_unbuilt
 @pytest.mark.parametrize("config", (0,), ids=("cfg0",))
 def test_top_compress_dynamic(top_build, config):
-    jobs = [{"input": "text:4096", "huff": "dynamic", "fmt": "zlib", "expect_code": "NONE"},
-            {"input": "text:4096", "huff": "auto", "fmt": "gzip", "expect_code": "NONE"}]
-    params = {"config": config, "jobs": jobs, "build_limits": False}
-    amp_sim.run(top_build(config), "tc_cmp_jobs", "TcCmpJobs", params, seed=64 + config,
-                name=f"cmp_dynamic_cfg{config}")
+    jobs = [{"input": "text:4096", "huff": "dynamic", "fmt": "zlib", "expect_code": DYN_CODE},
+            {"input": "text:4096", "huff": "auto", "fmt": "gzip", "expect_code": DYN_CODE}]
+    cmp_huff.run_jobs(top_build, config, jobs, f"cmp_dynamic_cfg{config}", seed=64 + config)

@@ -2,11 +2,13 @@
 
 import pyuvm
 
+import ampmodel
+import amp_stream_parse as sp
 import cmp_inputs
-from ampmodel.records import ErrCode
+from ampmodel.records import ErrCode, Opcode, make_desc
 from ampmodel.tokenizer import tokenize_segment
 from amp_base_test import AmpBaseTest
-from amp_job import AmpJob
+from amp_job import FORMATS, HUFFS, LEVELS, AmpJob
 
 
 @pyuvm.test()
@@ -24,6 +26,16 @@ class TcCmpJobs(AmpBaseTest):
     one with ``expect_code`` (an ErrCode name) checks that the model expects that completion
     code. With ``build_limits`` false the expectations ignore this build's UNSUPPORTED limits
     (a test of a feature not built yet).
+
+    A job with ``stream`` (a dict) checks the model's output stream for that job, parsed by
+    amp_stream_parse (not by the model), so that a case really holds what it is built for:
+    ``btypes`` the exact list of block types, ``all`` one type for every block, ``deep`` a
+    dynamic block whose histogram gives an unlimited Huffman code deeper than 15 bits and
+    whose header limits it to exactly 15, ``dist_codes`` the number of distance symbols every
+    dynamic block uses (0 or 1: its header then sends two distance codes of length 1),
+    ``length_symbol`` a length symbol that some block uses. Every dynamic block of such a
+    stream must also send complete codes within 15 bits (7 for the code-length code). The
+    block must match that stream byte for byte, so the check holds for the block's output too.
     """
 
     max_cycles = 3_000_000
@@ -35,6 +47,8 @@ class TcCmpJobs(AmpBaseTest):
             data = cmp_inputs.make_input(spec["input"], cfg)
             if "require_match" in spec:
                 self.require_match(spec, data)
+            if "stream" in spec:
+                self.check_stream(spec, data)
             q = queues[spec.get("queue", i) % len(queues)]
             job = AmpJob(f"cmp{i}_{spec['input']}", op="compress", queue=q, src=data,
                          fmt=spec.get("fmt", "raw"), level=spec.get("level", "fast"),
@@ -56,6 +70,62 @@ class TcCmpJobs(AmpBaseTest):
         if not any(n == length and d == dist for n, d in zip(tok_len, tok_val)):
             raise AssertionError(f"input {spec['input']}: the model's tokens have no match of "
                                  f"length {length} at distance {dist}")
+
+    def check_stream(self, spec, data):
+        cfg = self.env.cfg
+        fmt = spec.get("fmt", "raw")
+        desc = make_desc(opcode=Opcode.COMPRESS, format=FORMATS[fmt],
+                         level=LEVELS[spec.get("level", "fast")],
+                         huff=HUFFS[spec.get("huff", "fixed")], lanes=spec.get("lanes", 1),
+                         prime_len=spec.get("prime", 0), src_len=len(data),
+                         dst_cap=2 * len(data) + 4096)
+        out, rec, _ = ampmodel.compress(desc, data, cfg)
+        where = f"input {spec['input']} ({fmt}, huff {spec.get('huff', 'fixed')})"
+        if rec["err_code"]:
+            raise AssertionError(f"{where}: the model answers {ErrCode(rec['err_code']).name}")
+        blocks = sp.parse_blocks(out, fmt)
+        types = [b.btype for b in blocks]
+        want = spec["stream"]
+        problems = []
+        for blk in blocks:
+            if blk.btype != "dynamic":
+                continue
+            if blk.max_len > 15 or max(blk.cl_lens) > 7:
+                problems.append(f"{blk}: a code longer than 15 bits (7 for code lengths)")
+            if not (sp.kraft_complete(blk.lit_lens) and sp.kraft_complete(blk.cl_lens)
+                    and sp.kraft_complete(blk.dist_lens)):
+                problems.append(f"{blk}: an incomplete code")
+        if "btypes" in want and types != list(want["btypes"]):
+            problems.append(f"block types {types}, want {list(want['btypes'])}")
+        if "all" in want and set(types) != {want["all"]}:
+            problems.append(f"block types {types}, want every block {want['all']}")
+        dyn = [b for b in blocks if b.btype == "dynamic"]
+        if want.get("deep"):
+            deep = [b for b in dyn if max(sp.huffman_depth(b.lit_hist),
+                                          sp.huffman_depth(b.dist_hist)) > 15]
+            if not deep:
+                problems.append("no dynamic block whose unlimited Huffman code is deeper "
+                                "than 15 bits")
+            elif any(b.max_len != 15 for b in deep):
+                problems.append("a block deeper than 15 bits unlimited is not sent with "
+                                "15-bit codes")
+        if "dist_codes" in want:
+            if not dyn:
+                problems.append("no dynamic block")
+            for blk in dyn:
+                used = sum(1 for n in blk.dist_hist if n)
+                sent = sorted(n for n in blk.dist_lens if n)
+                if used != want["dist_codes"] or sent != [1, 1]:
+                    problems.append(f"{blk}: {used} distance symbols used, lengths {sent} "
+                                    f"sent; want {want['dist_codes']} used and [1, 1]")
+        if "length_symbol" in want:
+            sym = want["length_symbol"]
+            if not any(b.lit_hist[sym] for b in blocks if b.btype != "stored"):
+                problems.append(f"no block uses length symbol {sym}")
+        if problems:
+            raise AssertionError(f"{where}: the model's stream misses the case: "
+                                 + "; ".join(problems))
+        self.logger.info(f"{where}: stream holds the case, blocks {types}")
 
     def check_code(self, job):
         want = job.spec.get("expect_code")
