@@ -203,11 +203,11 @@ def three_codings(config) -> bytes:
     tb = config.TB
     text = gen_cases._text(gen_cases._Xorshift(tb + 5), 4 * tb)
     tok_len = tokenize_segment(text, 0, 0, config)[0]
-    covered = sum(n or 1 for n in tok_len[:tb + 40])
+    covered = sum(n or 1 for n in tok_len[:tb + 4])
     text = text[:covered]
     random = gen_cases._Xorshift(tb + 3).raw(2 * tb)
     tail = b"abcabcabcabcabcabcabcabcabcabc"
-    size = tb - 40
+    size = tb - 4
     for _ in range(8):
         data = text + random[:size] + tail
         tok_len = tokenize_segment(data, 0, 0, config)[0]

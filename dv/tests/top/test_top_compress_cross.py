@@ -76,10 +76,14 @@ def job_spec(row) -> dict:
     elif size.startswith("tb"):
         tokens = TB[config] + {"tb-1": -1, "tb": 0, "tb+1": 1}[size]
         spec["input"] = f"literals:{tokens}"
-        blocks = -(-tokens // TB[config])
-        # Literal tokens of random bytes: auto codes them stored.
-        btype = "stored" if huff == "auto" else huff
-        spec["stream"] = {"btypes": [btype] * blocks}
+        full, rest = divmod(tokens, TB[config])
+        if huff == "auto":
+            # Literal tokens of random bytes: auto codes a block of them stored, and a
+            # block of one literal fixed.
+            btypes = ["stored"] * full + ["fixed"] * (rest == 1) + ["stored"] * (rest > 1)
+        else:
+            btypes = [huff] * (full + (rest > 0))
+        spec["stream"] = {"btypes": btypes}
     else:
         n = WIN[config] + {"win-1": -1, "win": 0, "win+1": 1}.get(size, 0) \
             if size.startswith("win") else int(size)
