@@ -19,9 +19,8 @@ Multi-lane segmenting with priming          Not built. A compress job that needs
                                             ``doc/units/segment_scheduler.rst``.
 Huffman table builder (dynamic and auto)    Not built. ``huff = dynamic`` and ``huff = auto``
                                             compress jobs complete with ``UNSUPPORTED``. The
-                                            reference model has no definition of the dynamic
-                                            tables yet either (its code-length and RLE policy
-                                            is fixed together with the builder).
+                                            reference model codes them
+                                            (``doc/compressed_output.rst``).
 Dynamic-Huffman inflate                     Not built. A stream with a dynamic block completes
                                             with ``UNSUPPORTED`` at that block. The two-level
                                             table structure is in place (fixed blocks decode
@@ -54,7 +53,11 @@ Tests that fail or are expected to fail
 =================================================== ===========================================
 Test                                                Reason
 =================================================== ===========================================
-``test_top_compress_dynamic``                       xfail: the table builder is not built.
+``test_top_compress_dynamic``,                      xfail: dynamic and auto coding are not
+``test_top_compress_cross[*-dynamic]``,             built; the jobs' ``UNSUPPORTED`` answer is
+``[*-auto]``, ``test_top_compress_cross_512k``,     checked, then the test fails with
+``test_top_compress_dyn[*]``,                       ``FeatureMissing``.
+``test_top_compress_latency_4k_dynamic``
 ``test_top_inflate[*-dynamic]`` (zlib default,      xfail: dynamic inflate is not built; each
 filtered, Huffman-only and RLE strategies, other    stream completes with ``UNSUPPORTED``.
 writers, fixtures)
@@ -85,7 +88,15 @@ B/cycle per lane, both lanes busy           blocks. On Z_FIXED level-6 streams o
                                             resource limits them (the write DMA's arbitration
                                             or the host-memory model); not analysed yet.
 4 KiB compress, lanes = 1, 100-cycle        Fixed: met (README, ``test_top_compress_latency_4k``).
-memory                                      Dynamic (2,400 cycles): not built.
+memory                                      Dynamic (2,400 cycles): not built
+                                            (``test_top_compress_latency_4k_dynamic``).
+Compressed size, ``huff = auto`` (design    Missed on the model, which is bit-exact to the
+aims: level fast at most 105% of zlib       block (``make ratio``): on the Calgary corpus (18
+level 1, level default at most zlib level   files, 3,251,493 bytes) fast 107.0% and default
+1)                                          103.9% of zlib level 1; on the generated cases
+                                            (``dv/tests/cases/gen_cases.py``) 102.8% and
+                                            101.7%. The two-deep hash chain and one-position
+                                            lazy step find fewer and shorter matches than zlib.
 Output size lanes = 4, prime 32 KiB,        Not measurable: multi-lane segmenting is not
 within 3% of lanes = 1                      built.
 Counters and trace under 1% loss            Not measurable: the performance unit is not built.

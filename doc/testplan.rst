@@ -177,6 +177,104 @@ The checkers also hold cover properties (a stalled request on each channel, a fu
 read, reads and writes at their limits, AXI4-Lite reads and writes answered); Verilator
 coverage of them is not yet collected (the coverage target is not yet built).
 
+Compress tests: dynamic and auto Huffman coding
+-----------------------------------------------
+
+``test_top_compress_cross.py``, ``test_top_compress_dyn.py`` and the dynamic latency figure run
+compress jobs through ``amp_cde_top`` (``tc_cmp_jobs``, lanes = 1). Every output is compared
+byte for byte with the reference model and inflated by Python's zlib. A job with a ``stream``
+check also walks the model's stream with ``dv/tb/amp_stream_parse.py`` (a parser independent of
+the model) and fails unless the stream holds the case's construct (block types, a 15-bit
+limit, distance codes, a length code); every dynamic block so walked must send complete codes
+of at most 15 bits (7 for the code-length code). Because the block must match the model byte
+for byte, the construct is then in the block's output too.
+
+While the build answers ``UNSUPPORTED`` to ``huff = dynamic`` and ``auto`` (``cmp_huff.py``
+reads this from ``amp_predictor.unsupported``), the same tests run, their scoreboards check that
+answer and every fixed job against the model, and the test then fails with ``FeatureMissing``,
+the only failure its xfail mark accepts.
+
+The cross (``test_top_compress_cross``, 33 jobs in six simulations by configuration and huff)
+covers format (raw, zlib, gzip) x level (fast, default) x huff (fixed, dynamic, auto) x size
+x configuration pairwise: every pair of values of any two factors is in at least one job, which
+the module checks when it is collected. Sizes: 0, 1, 3, 257, 258; ``WIN - 1``, ``WIN``,
+``WIN + 1`` (32 KiB server, 4 KiB bring-up); ``TB - 1``, ``TB``, ``TB + 1`` literal tokens
+(16K server, 4K bring-up). Data kinds text, random, runs, all 256 byte values and the
+text-and-binary mix are taken in turn. The jobs (format/level/huff/configuration, input):
+
+======== =====================================================================================
+Size     Jobs
+======== =====================================================================================
+0        raw/fast/fixed/0 ``empty``; zlib/default/dynamic/1 ``empty``; gzip/default/auto/0
+         ``empty`` (fixed block)
+1        raw/fast/dynamic/1 ``one``; zlib/fast/auto/0 ``one`` (fixed block);
+         gzip/default/fixed/1 ``one``
+3        raw/default/auto/0 ``text:3``; zlib/fast/fixed/1 ``random:3``;
+         gzip/fast/dynamic/0 ``runs:3``
+257      raw/default/fixed/1 ``all256:257``; zlib/default/dynamic/0 ``mix:257``;
+         gzip/fast/auto/1 ``text:257``
+258      raw/fast/dynamic/0 ``random:258``; zlib/default/auto/1 ``runs:258``;
+         gzip/default/fixed/0 ``all256:258``
+WIN - 1  raw/fast/auto/1 ``mix:4095``; zlib/fast/fixed/0 ``text:32767``;
+         gzip/default/dynamic/1 ``random:4095``
+WIN      raw/default/fixed/0 ``runs:32768``; zlib/fast/dynamic/1 ``all256:4096``;
+         gzip/fast/auto/0 ``mix:32768``
+WIN + 1  raw/default/dynamic/1 ``text:4097``; zlib/default/auto/0 ``random:32769`` (all
+         stored); gzip/fast/fixed/1 ``runs:4097``
+TB - 1   raw/fast/auto/0 ``literals:16383`` (stored); zlib/default/fixed/1 ``literals:4095``;
+         gzip/default/dynamic/0 ``literals:16383`` (one dynamic block)
+TB       raw/fast/fixed/1 ``literals:4096`` (one block); zlib/fast/dynamic/0
+         ``literals:16384`` (one block); gzip/default/auto/1 ``literals:4096`` (stored)
+TB + 1   raw/default/dynamic/0 ``literals:16385`` (two blocks); zlib/fast/auto/1
+         ``literals:4097`` (stored, then a one-literal fixed block); gzip/fast/fixed/0
+         ``literals:16385`` (two blocks)
+512 KiB  gzip/fast/dynamic/0 ``mix512k.bin`` (``test_top_compress_cross_512k``, 20-cycle
+         memory; server only)
+======== =====================================================================================
+
+The block types in brackets are checked. Not in the cross: three-way combinations (for
+example every format with every huff in each configuration), and sizes between those listed.
+
+``test_top_compress_dyn`` (one simulation per case):
+
+========================= ======================================================== ========
+Case                      Stimulus and checks                                      Status
+========================= ======================================================== ========
+``kinds_dynamic_*``,      text, random, runs, all 256 byte values and the mix      xfail
+``kinds_auto_*``          (5,000 and 6,000 bytes) under dynamic and auto, both
+                          configurations, formats and levels in turn; random
+                          under auto must be all stored blocks; fixed on
+                          ``all256`` and ``mix``
+``zeros_*``               zlib of 65,521 zero bytes (Adler-32 ``s2`` reaches the   xfail
+                          modulus), dynamic and auto; raw 499 zero bytes, fixed
+                          and dynamic: length symbol 284 used, one distance
+                          symbol
+``dist_codes_*``          a 12-byte period (one distance symbol other than 0) and  xfail
+                          literals only (none): the block uses that many distance
+                          symbols and sends two distance codes of length 1
+``deep_code_server``      ``deep_code``: a literal histogram of a Fibonacci chain  xfail
+                          beside 31 near-equal counts, whose unlimited Huffman
+                          code is 16 bits deep; the block must send 15-bit codes,
+                          complete; dynamic, and auto (which must pick dynamic).
+                          Server only: the bring-up block of 4K tokens cannot
+                          hold such a histogram
+``auto_each_*``           auto picks stored (20,000 random bytes), fixed (5        xfail
+                          bytes), dynamic (4 KiB text), and all three in one
+                          stream, block after block (``three_codings``)
+``backpressure_*``,       dynamic and auto jobs with 30% / 40% paused cycles on    xfail
+``latency200_*``          every channel and unaligned buffers, and with
+                          200-cycle memory: the same bytes as the model
+========================= ======================================================== ========
+
+Figure: ``cmp_4k_dynamic_latency_server`` (``test_top_compress_latency_4k_dynamic``): the
+4 KiB text job of ``cmp_4k_fixed_latency_server`` with ``huff = dynamic``, measured in the same
+``make test`` run (target 2,400 cycles from doorbell to completion; fixed: 1,200).
+
+``make ratio`` (``dv/ratio.py``) prints the model's sizes (bit-exact to the block) at level
+fast and default, ``huff = auto``, beside zlib levels 1 and 6, per file and in total, with the
+design's aims (fast at most 105% of zlib level 1, default at most zlib level 1); ``HUFF=fixed``
+compares with zlib's ``Z_FIXED`` strategy. It is not part of ``make test``.
+
 Features
 --------
 
@@ -197,10 +295,10 @@ Segment split, priming     model: ``dv/tests/model/test_segment.py``; top level:
 Match search, bank drops,  ``test_match_lane``; top: ``test_top_compress_sizes``            pass
 selection (fast, default)                                                                   (unit)
 Token buffer, histograms   top-level compress tests only; histograms not yet covered        pass
-Huffman table builder,     not yet covered (model: ``test_deflate_enc.py``)                 --
-dynamic blocks, auto
-Encoder, framing (raw,     ``test_top_compress`` (fixed, stored)                            pass
-zlib, gzip)
+Huffman table builder,     top: ``test_top_compress_cross``, ``test_top_compress_dyn``;     xfail
+dynamic blocks, auto       model: ``test_huffman.py``
+Encoder, framing (raw,     ``test_top_compress`` (fixed, stored); fixed jobs of             pass
+zlib, gzip)                ``test_top_compress_cross`` (dynamic and auto: xfail)
 Inflate                    ``test_top_inflate``, ``test_top_inflate_mem``,                  pass
                            ``test_top_errors`` (dynamic streams: xfail)
 Copy engine; context save  overlapping copies: ``test_top_inflate``; contexts not yet       pass
@@ -228,10 +326,10 @@ segment boundary into      segment: ``test_top_compress_sizes`` (``far258_*``); 
 primed history             segments of a multi-lane job: not yet covered
 overlapping copies at      inflate: ``test_top_inflate``; compress side: ``ml_test_corner``  pass
 distances 1 to 15          (matches longer than their distance, distances 1 to 15)          (unit)
-histograms that push a     compress: not yet covered (dynamic Huffman not yet built);       --
-code past 15 bits, or      inflate of a single distance code: fixture
-leave a single distance    ``libdeflate_singleton_offset_code.raw`` in ``test_top_inflate``
-code
+histograms that push a     compress: ``test_top_compress_dyn`` (``deep_code_server``,       xfail
+code past 15 bits, or      ``dist_codes_*``, ``zeros_*``); inflate of a single distance
+leave a single distance    code: fixture ``libdeflate_singleton_offset_code.raw`` in
+code                       ``test_top_inflate``
 two hash updates to a bank ``ml_test_corner``, cover point ``reread_with_conflict``; top:   pass
 in the cycle it is read    ``test_top_compress_sizes`` (``bank_updates_*``)                 (unit)
 a queue abort or AXI error unit: ``rd_test_error``, ``rd_test_abort``; top:                 pass
@@ -256,7 +354,8 @@ Other verification requirements:
 Not yet covered
 ---------------
 
-* Dynamic Huffman coding, the table builder, code-length limits and ``huff = auto``.
+* A code-length code pushed past 7 bits at the top level (the compress tests check only
+  that it stays within 7 bits).
 * A 258-byte match at distance 32768 across the segments of a multi-lane job.
 * Histograms of the token buffer (no unit test; the top level checks them only through the
   output).
