@@ -185,9 +185,10 @@ compress jobs through ``amp_cde_top`` (``tc_cmp_jobs``, lanes = 1). Every output
 byte for byte with the reference model and inflated by Python's zlib. A job with a ``stream``
 check also walks the model's stream with ``dv/tb/amp_stream_parse.py`` (a parser independent of
 the model) and fails unless the stream holds the case's construct (block types, a 15-bit
-limit, distance codes, a length code); every dynamic block so walked must send complete codes
-of at most 15 bits (7 for the code-length code). Because the block must match the model byte
-for byte, the construct is then in the block's output too.
+limit, a 7-bit limit of the code-length code, distance codes, a length code); every dynamic
+block so walked must send complete codes of at most 15 bits (7 for the code-length code).
+Because the block must match the model byte for byte, the construct is then in the block's
+output too.
 
 While the build answers ``UNSUPPORTED`` to ``huff = dynamic`` and ``auto`` (``cmp_huff.py``
 reads this from ``amp_predictor.unsupported``), the same tests run, their scoreboards check that
@@ -258,6 +259,10 @@ Case                      Stimulus and checks                                   
                           complete; dynamic, and auto (which must pick dynamic).
                           Server only: the bring-up block of 4K tokens cannot
                           hold such a histogram
+``deep_cl_code_bringup``, ``deep_cl_code``: literals whose code lengths spread     xfail
+``deep_code_server``      over 4 to 11 bits in no order; the code-length code's
+                          unlimited tree is 9 deep and must be sent within 7
+                          bits, complete; both configurations
 ``auto_each_*``           auto picks stored (20,000 random bytes), fixed (5        xfail
                           bytes), dynamic (4 KiB text), and all three in one
                           stream, block after block (``three_codings``)
@@ -354,8 +359,6 @@ Other verification requirements:
 Not yet covered
 ---------------
 
-* A code-length code pushed past 7 bits at the top level (the compress tests check only
-  that it stays within 7 bits).
 * A 258-byte match at distance 32768 across the segments of a multi-lane job.
 * Histograms of the token buffer (no unit test; the top level checks them only through the
   output).

@@ -44,6 +44,7 @@ class Block:
         self.lit_lens = []
         self.dist_lens = []
         self.cl_lens = []
+        self.cl_hist = [0] * 19
 
     @property
     def max_len(self) -> int:
@@ -160,6 +161,7 @@ def _dynamic_header(bits: _Bits, blk: Block):
     seq = []
     while len(seq) < hlit + hdist:
         sym = _symbol(bits, table)
+        blk.cl_hist[sym] += 1
         if sym < 16:
             seq.append(sym)
         elif sym == 16:

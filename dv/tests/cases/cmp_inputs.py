@@ -18,6 +18,9 @@ name:
 * ``mix:N``: the first N bytes of a text-and-binary mix like gen_cases's mix512k.bin;
 * ``deep_code``: literals only, whose histogram makes an unlimited Huffman code deeper than 15
   bits (server configuration; see ``deep_code``);
+* ``deep_cl_code``: literals only, whose code lengths spread over 4 to 11 bits in no order, so
+  that the code-length code's histogram makes an unlimited code deeper than 7 bits (see
+  ``deep_cl_code``);
 * ``three_codings``: one segment of three token blocks for which ``huff = auto`` picks dynamic,
   stored and fixed coding in turn (see ``three_codings``).
 
@@ -193,6 +196,33 @@ def deep_code(seed: int = 15) -> bytes:
     return _distinct_trigrams(counts, seed)
 
 
+def deep_cl_code(leaves: int = 220, maxlen: int = 11, seed: int = 18) -> bytes:
+    """Literals only with the frequencies ``2 ** (maxlen - depth)`` of the leaves of a random
+    complete binary tree (leaves split at random, none shallower than 4 or deeper than
+    ``maxlen``) on random byte values, one deepest leaf left for the end-of-block code. The
+    code lengths then follow the tree and vary from byte value to byte value, and the
+    run-length coding of them uses the code-length symbols unevenly. 2,047 bytes: one token
+    block in both configurations."""
+    for attempt in range(256):
+        rng = gen_cases._Xorshift(seed + attempt)
+        depths = [0]
+        while len(depths) < leaves:
+            open_leaves = [i for i, d in enumerate(depths) if d < maxlen]
+            depth = depths.pop(open_leaves[rng.below(len(open_leaves))])
+            depths += [depth + 1, depth + 1]
+        if maxlen in depths and min(depths) >= 4:
+            break
+    else:
+        raise RuntimeError("deep_cl_code: no tree found")
+    depths.remove(maxlen)
+    values = list(range(256))
+    for i in range(255, 0, -1):
+        j = rng.below(i + 1)
+        values[i], values[j] = values[j], values[i]
+    counts = {v: 1 << (maxlen - d) for v, d in zip(values, depths)}
+    return _distinct_trigrams(counts, seed)
+
+
 def three_codings(config) -> bytes:
     """Text that makes a little more than one token block, random bytes that fill the second
     block exactly and a short repetitive tail as the third block: under huff = auto the model
@@ -265,6 +295,8 @@ def make_input(spec: str, config) -> bytes:
         return gen_cases._mix(gen_cases._Xorshift(n + 17), n)
     if kind == "deep_code":
         return deep_code()
+    if kind == "deep_cl_code":
+        return deep_cl_code(*(int(x) for x in rest.split(":") if x))
     if kind == "three_codings":
         return three_codings(config)
     raise ValueError(f"unknown input spec {spec!r}")

@@ -61,12 +61,19 @@ CASES = {
                                {"input": "literals:1000", "huff": "dynamic", "fmt": "gzip",
                                 "stream": {"dist_codes": 0}}], {}),
     # A literal histogram whose unlimited Huffman code is 16 bits deep: the block's codes
-    # are limited to 15 (server only: the bring-up token block is too small for it).
+    # are limited to 15 (server only: the bring-up token block is too small for it); and
+    # one whose code-length code is limited to 7.
     "deep_code_server": (0, [{"input": "deep_code", "huff": "dynamic",
                               "stream": {"deep": True}},
                              {"input": "deep_code", "huff": "auto", "fmt": "zlib",
                               "level": "default",
-                              "stream": {"deep": True, "btypes": ["dynamic"]}}], {}),
+                              "stream": {"deep": True, "btypes": ["dynamic"]}},
+                             {"input": "deep_cl_code", "huff": "dynamic", "fmt": "gzip",
+                              "stream": {"deep_cl": True}}], {}),
+    # Code lengths spread over 4 to 11 bits in no order: the code-length code's unlimited
+    # tree is 9 deep and is limited to 7.
+    "deep_cl_code_bringup": (1, [{"input": "deep_cl_code", "huff": "dynamic",
+                                  "level": "default", "stream": {"deep_cl": True}}], {}),
     # auto picks each coding: random -> stored, five bytes -> fixed, text -> dynamic; and
     # all three in one stream, block after block.
     "auto_each_server": (0, [{"input": "random:20000", "huff": "auto", "fmt": "gzip",

@@ -31,7 +31,8 @@ class TcCmpJobs(AmpBaseTest):
     amp_stream_parse (not by the model), so that a case really holds what it is built for:
     ``btypes`` the exact list of block types, ``all`` one type for every block, ``deep`` a
     dynamic block whose histogram gives an unlimited Huffman code deeper than 15 bits and
-    whose header limits it to exactly 15, ``dist_codes`` the number of distance symbols every
+    whose header limits it to exactly 15, ``deep_cl`` the same for the code-length code
+    (deeper than 7 bits unlimited, sent with 7-bit codes), ``dist_codes`` the number of distance symbols every
     dynamic block uses (0 or 1: its header then sends two distance codes of length 1),
     ``length_symbol`` a length symbol that some block uses. Every dynamic block of such a
     stream must also send complete codes within 15 bits (7 for the code-length code). The
@@ -109,6 +110,14 @@ class TcCmpJobs(AmpBaseTest):
             elif any(b.max_len != 15 for b in deep):
                 problems.append("a block deeper than 15 bits unlimited is not sent with "
                                 "15-bit codes")
+        if want.get("deep_cl"):
+            deep = [b for b in dyn if sp.huffman_depth(b.cl_hist) > 7]
+            if not deep:
+                problems.append("no dynamic block whose unlimited code-length code is deeper "
+                                "than 7 bits")
+            elif any(max(b.cl_lens) != 7 for b in deep):
+                problems.append("a block whose code-length code is deeper than 7 bits "
+                                "unlimited is not sent with 7-bit codes")
         if "dist_codes" in want:
             if not dyn:
                 problems.append("no dynamic block")
