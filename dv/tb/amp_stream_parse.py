@@ -207,3 +207,58 @@ def huffman_depth(freqs) -> int:
         heapq.heappush(heap, (f1 + f2, serial, max(d1, d2) + 1))
         serial += 1
     return heap[0][2]
+
+
+def case_problems(blocks, want: dict) -> list:
+    """What a stream's blocks lack of the checks in ``want`` (an empty list when nothing):
+    ``btypes`` the exact list of block types; ``all`` one type for every block; ``deep`` a
+    dynamic block whose histogram gives an unlimited Huffman code deeper than 15 bits, sent
+    with codes of exactly 15 at most; ``deep_cl`` the same for the code-length code (deeper
+    than 7 bits unlimited, sent with 7); ``dist_codes`` the number of distance symbols every
+    dynamic block uses (0 or 1: its header then sends two distance codes of length 1);
+    ``length_symbol`` a length symbol that some block uses. Every dynamic block must also
+    send complete codes within 15 bits (7 for the code-length code)."""
+    problems = []
+    types = [b.btype for b in blocks]
+    dyn = [b for b in blocks if b.btype == "dynamic"]
+    for blk in dyn:
+        if blk.max_len > 15 or max(blk.cl_lens) > 7:
+            problems.append(f"{blk}: a code longer than 15 bits (7 for code lengths)")
+        if not (kraft_complete(blk.lit_lens) and kraft_complete(blk.cl_lens)
+                and kraft_complete(blk.dist_lens)):
+            problems.append(f"{blk}: an incomplete code")
+    if "btypes" in want and types != list(want["btypes"]):
+        problems.append(f"block types {types}, want {list(want['btypes'])}")
+    if "all" in want and set(types) != {want["all"]}:
+        problems.append(f"block types {types}, want every block {want['all']}")
+    if want.get("deep"):
+        deep = [b for b in dyn
+                if max(huffman_depth(b.lit_hist), huffman_depth(b.dist_hist)) > 15]
+        if not deep:
+            problems.append("no dynamic block whose unlimited Huffman code is deeper than 15 "
+                            "bits")
+        elif any(b.max_len != 15 for b in deep):
+            problems.append("a block deeper than 15 bits unlimited is not sent with 15-bit "
+                            "codes")
+    if want.get("deep_cl"):
+        deep = [b for b in dyn if huffman_depth(b.cl_hist) > 7]
+        if not deep:
+            problems.append("no dynamic block whose unlimited code-length code is deeper "
+                            "than 7 bits")
+        elif any(max(b.cl_lens) != 7 for b in deep):
+            problems.append("a block whose code-length code is deeper than 7 bits unlimited "
+                            "is not sent with 7-bit codes")
+    if "dist_codes" in want:
+        if not dyn:
+            problems.append("no dynamic block")
+        for blk in dyn:
+            used = sum(1 for n in blk.dist_hist if n)
+            sent = sorted(n for n in blk.dist_lens if n)
+            if used != want["dist_codes"] or sent != [1, 1]:
+                problems.append(f"{blk}: {used} distance symbols used, lengths {sent} sent; "
+                                f"want {want['dist_codes']} used and [1, 1]")
+    if "length_symbol" in want:
+        sym = want["length_symbol"]
+        if not any(b.lit_hist[sym] for b in blocks if b.btype != "stored"):
+            problems.append(f"no block uses length symbol {sym}")
+    return problems

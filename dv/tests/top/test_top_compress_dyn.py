@@ -49,7 +49,8 @@ CASES = {
                            "stream": {"length_symbol": 284}},
                           {"input": "zeros:499", "huff": "dynamic", "level": "default",
                            "stream": {"length_symbol": 284, "dist_codes": 1}}], {}),
-    # Distance codes: one symbol other than 0 (a period of 12 bytes, longer than a lane window), none (literals only).
+    # Distance codes: one symbol other than 0 (a period of 12 bytes, longer than a lane
+    # window, so that every match has distance 12), none (literals only).
     "dist_codes_server": (0, [{"input": "period:12:3000", "huff": "dynamic", "fmt": "gzip",
                                "stream": {"dist_codes": 1}},
                               {"input": "literals:1000", "huff": "dynamic", "fmt": "zlib",

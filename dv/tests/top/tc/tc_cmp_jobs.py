@@ -27,16 +27,10 @@ class TcCmpJobs(AmpBaseTest):
     code. With ``build_limits`` false the expectations ignore this build's UNSUPPORTED limits
     (a test of a feature not built yet).
 
-    A job with ``stream`` (a dict) checks the model's output stream for that job, parsed by
-    amp_stream_parse (not by the model), so that a case really holds what it is built for:
-    ``btypes`` the exact list of block types, ``all`` one type for every block, ``deep`` a
-    dynamic block whose histogram gives an unlimited Huffman code deeper than 15 bits and
-    whose header limits it to exactly 15, ``deep_cl`` the same for the code-length code
-    (deeper than 7 bits unlimited, sent with 7-bit codes), ``dist_codes`` the number of distance symbols every
-    dynamic block uses (0 or 1: its header then sends two distance codes of length 1),
-    ``length_symbol`` a length symbol that some block uses. Every dynamic block of such a
-    stream must also send complete codes within 15 bits (7 for the code-length code). The
-    block must match that stream byte for byte, so the check holds for the block's output too.
+    A job with ``stream`` (a dict of checks, amp_stream_parse.case_problems) checks the
+    model's output stream for that job, parsed by amp_stream_parse (not by the model), so
+    that a case really holds what it is built for. The block must match that stream byte for
+    byte, so the check holds for the block's output too.
     """
 
     max_cycles = 3_000_000
@@ -85,56 +79,12 @@ class TcCmpJobs(AmpBaseTest):
         if rec["err_code"]:
             raise AssertionError(f"{where}: the model answers {ErrCode(rec['err_code']).name}")
         blocks = sp.parse_blocks(out, fmt)
-        types = [b.btype for b in blocks]
-        want = spec["stream"]
-        problems = []
-        for blk in blocks:
-            if blk.btype != "dynamic":
-                continue
-            if blk.max_len > 15 or max(blk.cl_lens) > 7:
-                problems.append(f"{blk}: a code longer than 15 bits (7 for code lengths)")
-            if not (sp.kraft_complete(blk.lit_lens) and sp.kraft_complete(blk.cl_lens)
-                    and sp.kraft_complete(blk.dist_lens)):
-                problems.append(f"{blk}: an incomplete code")
-        if "btypes" in want and types != list(want["btypes"]):
-            problems.append(f"block types {types}, want {list(want['btypes'])}")
-        if "all" in want and set(types) != {want["all"]}:
-            problems.append(f"block types {types}, want every block {want['all']}")
-        dyn = [b for b in blocks if b.btype == "dynamic"]
-        if want.get("deep"):
-            deep = [b for b in dyn if max(sp.huffman_depth(b.lit_hist),
-                                          sp.huffman_depth(b.dist_hist)) > 15]
-            if not deep:
-                problems.append("no dynamic block whose unlimited Huffman code is deeper "
-                                "than 15 bits")
-            elif any(b.max_len != 15 for b in deep):
-                problems.append("a block deeper than 15 bits unlimited is not sent with "
-                                "15-bit codes")
-        if want.get("deep_cl"):
-            deep = [b for b in dyn if sp.huffman_depth(b.cl_hist) > 7]
-            if not deep:
-                problems.append("no dynamic block whose unlimited code-length code is deeper "
-                                "than 7 bits")
-            elif any(max(b.cl_lens) != 7 for b in deep):
-                problems.append("a block whose code-length code is deeper than 7 bits "
-                                "unlimited is not sent with 7-bit codes")
-        if "dist_codes" in want:
-            if not dyn:
-                problems.append("no dynamic block")
-            for blk in dyn:
-                used = sum(1 for n in blk.dist_hist if n)
-                sent = sorted(n for n in blk.dist_lens if n)
-                if used != want["dist_codes"] or sent != [1, 1]:
-                    problems.append(f"{blk}: {used} distance symbols used, lengths {sent} "
-                                    f"sent; want {want['dist_codes']} used and [1, 1]")
-        if "length_symbol" in want:
-            sym = want["length_symbol"]
-            if not any(b.lit_hist[sym] for b in blocks if b.btype != "stored"):
-                problems.append(f"no block uses length symbol {sym}")
+        problems = sp.case_problems(blocks, spec["stream"])
         if problems:
             raise AssertionError(f"{where}: the model's stream misses the case: "
                                  + "; ".join(problems))
-        self.logger.info(f"{where}: stream holds the case, blocks {types}")
+        self.logger.info(f"{where}: stream holds the case, blocks "
+                         f"{[b.btype for b in blocks]}")
 
     def check_code(self, job):
         want = job.spec.get("expect_code")
