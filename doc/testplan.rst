@@ -266,6 +266,8 @@ Case                      Stimulus and checks                                   
 ``auto_each_*``           auto picks stored (20,000 random bytes), fixed (5        xfail
                           bytes), dynamic (4 KiB text), and all three in one
                           stream, block after block (``three_codings``)
+``blocks_bringup``        40,000 bytes of the mix, dynamic (five dynamic blocks,   xfail
+                          each with its own codes) and auto
 ``backpressure_*``,       dynamic and auto jobs with 30% / 40% paused cycles on    xfail
 ``latency200_*``          every channel and unaligned buffers, and with
                           200-cycle memory: the same bytes as the model

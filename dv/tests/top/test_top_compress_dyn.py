@@ -89,6 +89,11 @@ CASES = {
                                "stream": {"btypes": ["dynamic", "stored", "fixed"]}},
                               {"input": "three_codings", "huff": "auto", "fmt": "zlib",
                                "level": "default"}], {}),
+    # Several token blocks in a row, each with its own codes (bring-up: 4K-token blocks; the
+    # server's are in the 512 KiB job of the cross).
+    "blocks_bringup": (1, [{"input": "mix:40000", "huff": "dynamic", "fmt": "gzip",
+                            "stream": {"all": "dynamic"}},
+                           {"input": "mix:40000", "huff": "auto", "level": "default"}], {}),
     # Memory timing: the same bytes whatever the latency and back-pressure.
     "backpressure_server": (0, [{"input": "text:5000", "huff": "dynamic", "fmt": "zlib",
                                  "src_offset": 13, "dst_offset": 7},
