@@ -3,7 +3,7 @@
 import ampmodel
 from ampmodel.compress import completion
 from ampmodel.records import (FLAG_FIRST, FLAG_GATHER, FLAG_IRQ, FLAG_LAST, ErrCode, Format,
-                              Huff, Opcode, make_desc, validate_desc)
+                              Opcode, make_desc, validate_desc)
 
 from amp_expect import STATUS_FIELDS, AmpExpect
 
@@ -17,14 +17,12 @@ SEG_MAX_BYTES = 524288
 def unsupported(desc: dict, cfg=None) -> bool:
     """Descriptor features the build does not implement yet (doc/units/queue_manager.rst,
     descriptor checks; doc/units/segment_scheduler.rst, "This build"): gather, stateful jobs,
-    compress with huff dynamic or auto, and compress jobs of more than one segment (two or more
-    lanes and over 64 KiB, or over 512 KiB)."""
+    and compress jobs of more than one segment (two or more lanes and over 64 KiB, or over
+    512 KiB)."""
     if desc["flags"] & (FLAG_GATHER | FLAG_FIRST | FLAG_LAST):
         return True
     if desc["opcode"] != Opcode.COMPRESS:
         return False
-    if desc["huff"] in (Huff.DYNAMIC, Huff.AUTO):
-        return True
     lanes = desc["lanes"] or (cfg.num_cmp_lanes if cfg is not None else 2)
     n = desc["src_len"]
     return (lanes >= 2 and n > SEG_SPLIT_BYTES) or n > SEG_MAX_BYTES
