@@ -29,7 +29,7 @@ Interfaces
 ====================== ==============================================================
 Port                   Meaning
 ====================== ==============================================================
-``seg_*``              segment command: valid, ready, ``amp_seg_t`` (format, level,
+``seg``                ``amp_seg_if.dst``: segment command, ``amp_seg_t`` (format, level,
                        huff, first, last, prime_len, seg_len, src_addr, dst_addr,
                        dst_cap)
 ``blk_*``              block records from the token buffer: ``blk_seg_end_i`` (the
@@ -39,17 +39,19 @@ Port                   Meaning
                        segment end
 ``htab``               ``amp_htab_if.dst #(K)``: the builder's result for each block of a
                        dynamic or auto segment, in block order
-``rd_*``               signals of ``amp_rd_if.requester``, data width ``D``: source re-read
+``rd``                 ``amp_rd_if.requester``, data width ``D``: source re-read
 ``trl_*``              trailer input: ``trl_valid_i``, ``trl_checksum_i`` (Adler-32 for
                        zlib, CRC-32 for gzip), ``trl_isize_i`` (source length modulo 2**32)
-``wr_*``               signals of ``amp_wr_if.requester``, data width ``D``
+``wr``                 ``amp_wr_if.requester``, data width ``D``: compressed output
 ``done_*``             segment result: ``done_valid_o``, ``done_ready_i``, ``done_err_o``,
                        ``done_bytes_o`` (bytes written, from the write DMA)
 ``busy_o``             a segment is open
 ====================== ==============================================================
 
-The DMA ports are flat signals named after the interface they carry (``wr_cmd_valid_o`` is
-``cmd_valid`` of ``amp_wr_if``); ``amp_cmp_path`` connects them to the interface instances.
+The token buffer's block records and rows, the trailer values and the segment result are flat
+signals (the token buffer and the scheduler have flat ports). ``amp_encoder_flat`` gives every
+interface port as flat signals named after the interface's (``wr_cmd_valid_o`` is ``cmd_valid``
+of ``amp_wr_if``), for unit synthesis.
 ``done_err_o`` is the first read error of a re-read (``ErrRdSlverr``, ``ErrRdDecerr``) if there
 was one, else the write DMA's result.
 
@@ -231,7 +233,7 @@ merge tree and packer (about 5,500), the header FIFO and staging row (2,400), th
 Handshakes and hazards
 ----------------------
 
-* ``wr_*``: the command is issued before the first data beat and ``done`` is awaited before the
+* ``wr``: the command is issued before the first data beat and ``done`` is awaited before the
   segment result; commands of two segments never overlap.
 * ``htab``: every block record of a dynamic or auto segment is matched by one builder result,
   in block order; the encoder takes ``HtabInfo`` while its coding FIFO has room, code beats
@@ -247,10 +249,10 @@ Handshakes and hazards
   while nothing is held (out of reset, after a flush).
 * The flush emits the rest, rounded up to whole bytes, as the beat with ``dat_last``; since at
   least one bit is always held, the last beat has at least one byte.
-* Re-read (``rd_*``): one range per stored piece, so each returned range is one piece. An error
+* Re-read (``rd``): one range per stored piece, so each returned range is one piece. An error
   beat ends its piece early; the piece's ``LEN`` then overstates the bytes and the segment
-  result reports the read error. The re-read is never cancelled (``rd_abort_o`` stays low): a
-  job abort cuts the token input short, not the re-read, which runs to its end. ``rd_idle_i``
+  result reports the read error. The re-read is never cancelled (``rd.abort`` stays low): a
+  job abort cuts the token input short, not the re-read, which runs to its end. ``rd.idle``
   is not needed.
 * Checkers (``dv/assertions/amp_enc_chk.sv``, ``amp_enc_tab_chk.sv``, bound in
   ``amp_enc_bind.sv``, with ``amp_rd_if_chk`` on the re-read port): valid/ready rules of

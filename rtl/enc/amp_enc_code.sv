@@ -109,6 +109,11 @@ module amp_enc_code #(
     return r;
   endfunction
 
+  // Low len bits set (len 0 .. 32).
+  function automatic logic [31:0] raw_mask(input logic [SlotLenW-1:0] len);
+    return 32'((33'(1) << len) - 33'(1));
+  endfunction
+
   // u = length - 3 and distance - 1; extra-bit counts from the leading-one positions.
   function automatic amp_match_syms_t match_syms(input logic [8:0] len,
                                                  input logic [15:0] distance);
@@ -221,8 +226,10 @@ module amp_enc_code #(
       st1_parts_d[s] = '0;
       if (in_slot_en_i[s]) begin
         unique case (in_kind_i)
+          // Raw fields are masked to their length: the bytes of a re-read beat past its
+          // byte count are not defined, and the packer needs every bit above a length zero.
           GrpRaw: begin
-            st1_parts_d[s].a_val = in_raw_val_i[s];
+            st1_parts_d[s].a_val = in_raw_val_i[s] & raw_mask(in_raw_len_i[s]);
             st1_parts_d[s].a_len = in_raw_len_i[s];
           end
           GrpStored: begin

@@ -10,74 +10,48 @@
 // Latency: a token row reaches the write data port 8 + log2(W) cycles after it is taken.
 // Throughput: one row of W tokens a cycle (fixed, dynamic), W bytes (stored segment) or one
 //   read beat (stored under auto); output one DataW-bit beat a cycle.
-// Handshakes: seg_*, blk_*, row_*, htab, rd_* (amp_rd_if), wr_* (amp_wr_if) and done_* are
+// Handshakes: seg, blk_*, row_*, htab, rd (amp_rd_if), wr (amp_wr_if) and done_* are
 //   AXI-style; trl_valid_i is a level that stays high once the trailer values are final.
 module amp_encoder #(
-    parameter  int unsigned Config  = amp_cfg_pkg::ConfigServer,
-    localparam int unsigned W       = amp_cfg_pkg::lane_bytes(Config),
-    localparam int unsigned CountW  = $clog2(W + 1),
-    localparam int unsigned DataW   = amp_cfg_pkg::axi_data_w(Config),
-    localparam int unsigned DBytesW = $clog2(DataW / 8 + 1)
+    parameter  int unsigned Config = amp_cfg_pkg::ConfigServer,
+    localparam int unsigned W      = amp_cfg_pkg::lane_bytes(Config),
+    localparam int unsigned CountW = $clog2(W + 1),
+    localparam int unsigned DataW  = amp_cfg_pkg::axi_data_w(Config)
 ) (
     // Clock and synchronous active-low reset
-    input  logic                                          clk_i,
-    input  logic                                          rst_ni,
+    input  logic                            clk_i,
+    input  logic                            rst_ni,
     // Segment command
-    input  logic                                          seg_valid_i,
-    output logic                                          seg_ready_o,
-    input  amp_pkg::amp_seg_t                             seg_i,
+           amp_seg_if.dst                   seg,
     // Block records from the token buffer
-    input  logic                                          blk_valid_i,
-    output logic                                          blk_ready_o,
-    input  logic                                          blk_seg_end_i,
-    input  logic              [                     31:0] blk_bytes_i,
+    input  logic                            blk_valid_i,
+    output logic                            blk_ready_o,
+    input  logic                            blk_seg_end_i,
+    input  logic               [      31:0] blk_bytes_i,
     // Token rows from the token buffer
-    input  logic                                          row_valid_i,
-    output logic                                          row_ready_o,
-    input  amp_pkg::amp_tok_t [                    W-1:0] row_tok_i,
-    input  logic              [               CountW-1:0] row_count_i,
-    input  logic                                          row_blk_end_i,
-    input  logic                                          row_seg_end_i,
+    input  logic                            row_valid_i,
+    output logic                            row_ready_o,
+    input  amp_pkg::amp_tok_t  [     W-1:0] row_tok_i,
+    input  logic               [CountW-1:0] row_count_i,
+    input  logic                            row_blk_end_i,
+    input  logic                            row_seg_end_i,
     // Code-table results of the Huffman table builder
-           amp_htab_if.dst                                htab,
-    // Read-DMA requester (amp_rd_if) of the source re-read: request, data return, cancel
-    output logic                                          rd_req_valid_o,
-    input  logic                                          rd_req_ready_i,
-    output logic              [amp_cfg_pkg::AxiAddrW-1:0] rd_req_addr_o,
-    output logic              [                     31:0] rd_req_len_o,
-    input  logic                                          rd_rsp_valid_i,
-    output logic                                          rd_rsp_ready_o,
-    input  logic              [                DataW-1:0] rd_rsp_data_i,
-    input  logic              [              DBytesW-1:0] rd_rsp_bytes_i,
-    input  logic                                          rd_rsp_last_i,
-    input  logic              [                      1:0] rd_rsp_err_i,
-    output logic                                          rd_abort_o,
-    input  logic                                          rd_idle_i,
+           amp_htab_if.dst                  htab,
+    // Read-DMA requester of the source re-read
+           amp_rd_if.requester              rd,
     // Trailer values: Adler-32 (zlib) or CRC-32 (gzip), source length modulo 2**32
-    input  logic                                          trl_valid_i,
-    input  logic              [                     31:0] trl_checksum_i,
-    input  logic              [                     31:0] trl_isize_i,
-    // Write-DMA requester (amp_wr_if): command, data, completion
-    output logic                                          wr_cmd_valid_o,
-    input  logic                                          wr_cmd_ready_i,
-    output logic              [amp_cfg_pkg::AxiAddrW-1:0] wr_cmd_addr_o,
-    output logic              [                     31:0] wr_cmd_cap_o,
-    output logic                                          wr_dat_valid_o,
-    input  logic                                          wr_dat_ready_i,
-    output logic              [                DataW-1:0] wr_dat_data_o,
-    output logic              [              DBytesW-1:0] wr_dat_bytes_o,
-    output logic                                          wr_dat_last_o,
-    input  logic                                          wr_done_valid_i,
-    output logic                                          wr_done_ready_o,
-    input  amp_pkg::amp_err_e                             wr_done_err_i,
-    input  logic              [                     31:0] wr_done_bytes_i,
+    input  logic                            trl_valid_i,
+    input  logic               [      31:0] trl_checksum_i,
+    input  logic               [      31:0] trl_isize_i,
+    // Write-DMA requester: command, data, completion
+           amp_wr_if.requester              wr,
     // Segment result
-    output logic                                          done_valid_o,
-    input  logic                                          done_ready_i,
-    output amp_pkg::amp_err_e                             done_err_o,
-    output logic              [                     31:0] done_bytes_o,
+    output logic                            done_valid_o,
+    input  logic                            done_ready_i,
+    output amp_pkg::amp_err_e               done_err_o,
+    output logic               [      31:0] done_bytes_o,
     // Status
-    output logic                                          busy_o
+    output logic                            busy_o
 );
 
   import amp_enc_pkg::*;
@@ -152,17 +126,17 @@ module amp_encoder #(
       .cmd_ready_o(rr_cmd_ready),
       .cmd_addr_i (rr_cmd_addr),
       .cmd_len_i  (rr_cmd_len),
-      .req_valid_o(rd_req_valid_o),
-      .req_ready_i(rd_req_ready_i),
-      .req_addr_o (rd_req_addr_o),
-      .req_len_o  (rd_req_len_o)
+      .req_valid_o(rd.req_valid),
+      .req_ready_i(rd.req_ready),
+      .req_addr_o (rd.req_addr),
+      .req_len_o  (rd.req_len)
   );
 
   // A re-read always runs to its end: the sequencer takes every piece it asked for, also when
   // the job is aborted (the segment then still ends at its last token row), so the requester
   // never cancels and needs no idle indication.
-  assign rd_abort_o     = 1'b0;
-  assign unused_rd_idle = rd_idle_i;
+  assign rd.abort       = 1'b0;
+  assign unused_rd_idle = rd.idle;
 
   // Sequencer
   logic                                                 grp_valid;
@@ -182,9 +156,9 @@ module amp_encoder #(
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .adv_i           (adv),
-      .seg_valid_i     (seg_valid_i),
-      .seg_ready_o     (seg_ready_o),
-      .seg_i           (seg_i),
+      .seg_valid_i     (seg.valid),
+      .seg_ready_o     (seg.ready),
+      .seg_i           (seg.seg),
       .blk_valid_i     (blk_valid_i),
       .blk_ready_o     (blk_ready_o),
       .blk_seg_end_i   (blk_seg_end_i),
@@ -209,23 +183,23 @@ module amp_encoder #(
       .rr_cmd_ready_i  (rr_cmd_ready),
       .rr_cmd_addr_o   (rr_cmd_addr),
       .rr_cmd_len_o    (rr_cmd_len),
-      .rr_rsp_valid_i  (rd_rsp_valid_i),
-      .rr_rsp_ready_o  (rd_rsp_ready_o),
-      .rr_rsp_data_i   (rd_rsp_data_i),
-      .rr_rsp_bytes_i  (rd_rsp_bytes_i),
-      .rr_rsp_last_i   (rd_rsp_last_i),
-      .rr_rsp_err_i    (rd_rsp_err_i),
+      .rr_rsp_valid_i  (rd.rsp_valid),
+      .rr_rsp_ready_o  (rd.rsp_ready),
+      .rr_rsp_data_i   (rd.rsp_data),
+      .rr_rsp_bytes_i  (rd.rsp_bytes),
+      .rr_rsp_last_i   (rd.rsp_last),
+      .rr_rsp_err_i    (rd.rsp_err),
       .trl_valid_i     (trl_valid_i),
       .trl_checksum_i  (trl_checksum_i),
       .trl_isize_i     (trl_isize_i),
-      .cmd_valid_o     (wr_cmd_valid_o),
-      .cmd_ready_i     (wr_cmd_ready_i),
-      .cmd_addr_o      (wr_cmd_addr_o),
-      .cmd_cap_o       (wr_cmd_cap_o),
-      .wdone_valid_i   (wr_done_valid_i),
-      .wdone_ready_o   (wr_done_ready_o),
-      .wdone_err_i     (wr_done_err_i),
-      .wdone_bytes_i   (wr_done_bytes_i),
+      .cmd_valid_o     (wr.cmd_valid),
+      .cmd_ready_i     (wr.cmd_ready),
+      .cmd_addr_o      (wr.cmd_addr),
+      .cmd_cap_o       (wr.cmd_cap),
+      .wdone_valid_i   (wr.done_valid),
+      .wdone_ready_o   (wr.done_ready),
+      .wdone_err_i     (wr.done_err),
+      .wdone_bytes_i   (wr.done_bytes),
       .grp_valid_o     (grp_valid),
       .grp_kind_o      (grp_kind),
       .grp_tok_o       (grp_tok),
@@ -336,11 +310,11 @@ module amp_encoder #(
       .in_len_i   (lvl_len[Levels][0]),
       .in_align_i (lvl_align[Levels]),
       .in_flush_i (lvl_flush[Levels]),
-      .out_valid_o(wr_dat_valid_o),
-      .out_ready_i(wr_dat_ready_i),
-      .out_data_o (wr_dat_data_o),
-      .out_bytes_o(wr_dat_bytes_o),
-      .out_last_o (wr_dat_last_o)
+      .out_valid_o(wr.dat_valid),
+      .out_ready_i(wr.dat_ready),
+      .out_data_o (wr.dat_data),
+      .out_bytes_o(wr.dat_bytes),
+      .out_last_o (wr.dat_last)
   );
 
 endmodule

@@ -1,8 +1,9 @@
 // amp_encoder_flat: amp_encoder with flat ports, for unit synthesis and timing and for
 //   integrations that do not use SystemVerilog interfaces.
-// Function: instantiates the encoder of configuration Config; the code-table result port
-//   (amp_htab_if) becomes the htab_* ports named after its signals, the other ports are those
-//   of amp_encoder.
+// Function: instantiates the encoder of configuration Config; each interface port becomes a
+//   group of ports named after its signals: seg_* (amp_seg_if), htab_* (amp_htab_if), rd_*
+//   (amp_rd_if, requester side) and wr_* (amp_wr_if, requester side); the other ports are
+//   those of amp_encoder.
 // Latency: none added (wires only).
 // Handshakes: those of amp_encoder and amp_htab_if, unchanged.
 module amp_encoder_flat #(
@@ -102,14 +103,62 @@ module amp_encoder_flat #(
   assign htab_if.hdr_nbits = htab_hdr_nbits_i;
   assign htab_if.last      = htab_last_i;
 
+  amp_seg_if seg_if (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni)
+  );
+
+  assign seg_if.valid = seg_valid_i;
+  assign seg_ready_o  = seg_if.ready;
+  assign seg_if.seg   = seg_i;
+
+  amp_rd_if #(
+      .DataW(DataW)
+  ) rd_if (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni)
+  );
+
+  assign rd_req_valid_o  = rd_if.req_valid;
+  assign rd_if.req_ready = rd_req_ready_i;
+  assign rd_req_addr_o   = rd_if.req_addr;
+  assign rd_req_len_o    = rd_if.req_len;
+  assign rd_if.rsp_valid = rd_rsp_valid_i;
+  assign rd_rsp_ready_o  = rd_if.rsp_ready;
+  assign rd_if.rsp_data  = rd_rsp_data_i;
+  assign rd_if.rsp_bytes = rd_rsp_bytes_i;
+  assign rd_if.rsp_last  = rd_rsp_last_i;
+  assign rd_if.rsp_err   = rd_rsp_err_i;
+  assign rd_abort_o      = rd_if.abort;
+  assign rd_if.idle      = rd_idle_i;
+
+  amp_wr_if #(
+      .DataW(DataW)
+  ) wr_if (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni)
+  );
+
+  assign wr_cmd_valid_o   = wr_if.cmd_valid;
+  assign wr_if.cmd_ready  = wr_cmd_ready_i;
+  assign wr_cmd_addr_o    = wr_if.cmd_addr;
+  assign wr_cmd_cap_o     = wr_if.cmd_cap;
+  assign wr_dat_valid_o   = wr_if.dat_valid;
+  assign wr_if.dat_ready  = wr_dat_ready_i;
+  assign wr_dat_data_o    = wr_if.dat_data;
+  assign wr_dat_bytes_o   = wr_if.dat_bytes;
+  assign wr_dat_last_o    = wr_if.dat_last;
+  assign wr_if.done_valid = wr_done_valid_i;
+  assign wr_done_ready_o  = wr_if.done_ready;
+  assign wr_if.done_err   = wr_done_err_i;
+  assign wr_if.done_bytes = wr_done_bytes_i;
+
   amp_encoder #(
       .Config(Config)
   ) u_encoder (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
-      .seg_valid_i(seg_valid_i),
-      .seg_ready_o(seg_ready_o),
-      .seg_i(seg_i),
+      .seg(seg_if),
       .blk_valid_i(blk_valid_i),
       .blk_ready_o(blk_ready_o),
       .blk_seg_end_i(blk_seg_end_i),
@@ -121,34 +170,11 @@ module amp_encoder_flat #(
       .row_blk_end_i(row_blk_end_i),
       .row_seg_end_i(row_seg_end_i),
       .htab(htab_if),
-      .rd_req_valid_o(rd_req_valid_o),
-      .rd_req_ready_i(rd_req_ready_i),
-      .rd_req_addr_o(rd_req_addr_o),
-      .rd_req_len_o(rd_req_len_o),
-      .rd_rsp_valid_i(rd_rsp_valid_i),
-      .rd_rsp_ready_o(rd_rsp_ready_o),
-      .rd_rsp_data_i(rd_rsp_data_i),
-      .rd_rsp_bytes_i(rd_rsp_bytes_i),
-      .rd_rsp_last_i(rd_rsp_last_i),
-      .rd_rsp_err_i(rd_rsp_err_i),
-      .rd_abort_o(rd_abort_o),
-      .rd_idle_i(rd_idle_i),
+      .rd(rd_if),
       .trl_valid_i(trl_valid_i),
       .trl_checksum_i(trl_checksum_i),
       .trl_isize_i(trl_isize_i),
-      .wr_cmd_valid_o(wr_cmd_valid_o),
-      .wr_cmd_ready_i(wr_cmd_ready_i),
-      .wr_cmd_addr_o(wr_cmd_addr_o),
-      .wr_cmd_cap_o(wr_cmd_cap_o),
-      .wr_dat_valid_o(wr_dat_valid_o),
-      .wr_dat_ready_i(wr_dat_ready_i),
-      .wr_dat_data_o(wr_dat_data_o),
-      .wr_dat_bytes_o(wr_dat_bytes_o),
-      .wr_dat_last_o(wr_dat_last_o),
-      .wr_done_valid_i(wr_done_valid_i),
-      .wr_done_ready_o(wr_done_ready_o),
-      .wr_done_err_i(wr_done_err_i),
-      .wr_done_bytes_i(wr_done_bytes_i),
+      .wr(wr_if),
       .done_valid_o(done_valid_o),
       .done_ready_i(done_ready_i),
       .done_err_o(done_err_o),
