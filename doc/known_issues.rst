@@ -17,10 +17,6 @@ Multi-lane segmenting with priming          Not built. A compress job that needs
                                             512 KiB) completes with ``UNSUPPORTED`` (0x0A)
                                             without reading its source. The design is in
                                             ``doc/units/segment_scheduler.rst``.
-Huffman table builder (dynamic and auto)    Not built. ``huff = dynamic`` and ``huff = auto``
-                                            compress jobs complete with ``UNSUPPORTED``. The
-                                            reference model codes them
-                                            (``doc/compressed_output.rst``).
 Dynamic-Huffman inflate                     Not built. A stream with a dynamic block completes
                                             with ``UNSUPPORTED`` at that block. The two-level
                                             table structure is in place (fixed blocks decode
@@ -131,8 +127,10 @@ Verification and build
 * The top-level Verilator build exhausts memory in the bring-up configuration when every
   variable of ``amp_cde_top`` is public to VPI; the build exposes only the top ports
   (``dv/tests/top/amp_top_public.vlt``).
-* The compression path's internal handshakes (segment command, token, block and row) carry no
-  bound checkers yet; the AXI4, AXI4-Lite, read-requester and common-cell checkers are bound.
+* The compression path's segment command, token, block and row handshakes carry no bound
+  checkers yet; the AXI4, AXI4-Lite, read-requester, common-cell, token-buffer read-out,
+  table-builder and encoder (code-table results, table sets, re-read, write data) checkers are
+  bound.
 * The checkers' cover properties are not collected into a coverage report; the coverage,
   formal-in-CI and mutant targets of the specification are added once every unit runs at the
   top level.
@@ -142,12 +140,23 @@ Verification and build
 Structure found in review
 -------------------------
 
-* The encoder, feeder, token buffer, inflate lane and copy engine take their DMA and stream
+* The feeder, token buffer, inflate lane and copy engine take their DMA and stream
   connections as flat ports (wired to the interfaces inside ``amp_cmp_path`` and
   ``amp_inf_path``), because a unit synthesized alone cannot have interface ports. The queue
   manager, the DMAs and the match lane keep interface ports and have flat-port wrappers
   (``*_flat.sv``) for synthesis instead; the units are to be brought to the second form.
-* ``amp_enc_seq`` has one long next-state block that should be split by function.
+* The encoder takes the token buffer's rows and the trailer values, and gives its result, as
+  flat ports (its segment, code-table, re-read and write ports are interfaces, flat in
+  ``amp_encoder_flat``).
+* The read DMA raises a requester's ``idle`` while that requester's last beat is still offered
+  (``rsp_valid`` high, waiting for ``rsp_ready``): ``amp_rd_if_chk``'s ``IdleNoBeat_A`` fired on
+  the encoder's re-read port, whose beats wait for the encoder's pipeline. The encoder does not
+  use ``idle``, so its binding of the checker holds ``idle`` low; the feeders and inflate lanes
+  wait for ``idle`` only after an abort, when no beat is offered.
+* The encoder's source re-read of a block stored under ``huff = auto`` is not cancelled by a
+  job abort: it runs to its end (the segment still ends at the token buffer's last row).
+* The encoder uses only the choice of each builder result, not its cost: no check compares the
+  bits written for a block with the builder's cost.
 * A match lane takes a new segment only when empty, which idles it about 17 cycles between
   segments.
 * ``amp_axil_sub`` can change its request (read or write choice) while the crossing's

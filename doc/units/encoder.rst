@@ -174,8 +174,9 @@ Stage    Work
 ======== ==========================================================================
 seq      group register (tokens, or raw fields; slot range; align; flush; table set)
 code 1   per slot: leading-one position of ``L - 3`` and ``d - 1``, symbol numbers, extra
-         values (masks); fixed codes; the literal RAM copies are read (address from the
-         group register)
+         values (masks); fixed codes; raw fields masked to their length (the bytes of a
+         re-read beat past its count are undefined); the literal RAM copies are read
+         (address from the group register)
 code 2   per slot: literal entry from the RAM row, flop-table entries (60:1 multiplexers),
          entry decode (highest set bit)
 code 3   per slot: parts joined into one field of up to 48 bits and its length (three shifts
