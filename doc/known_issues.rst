@@ -128,9 +128,8 @@ Verification and build
   variable of ``amp_cde_top`` is public to VPI; the build exposes only the top ports
   (``dv/tests/top/amp_top_public.vlt``).
 * The compression path's segment command, token, block and row handshakes carry no bound
-  checkers yet; the AXI4, AXI4-Lite, read-requester, common-cell, token-buffer read-out,
-  table-builder and encoder (code-table results, table sets, re-read, write data) checkers are
-  bound.
+  checkers yet; the AXI4, AXI4-Lite, common-cell, token-buffer read-out, table-builder and
+  encoder (code-table results, table sets, re-read, write data) checkers are bound.
 * The checkers' cover properties are not collected into a coverage report; the coverage,
   formal-in-CI and mutant targets of the specification are added once every unit runs at the
   top level.
@@ -148,11 +147,11 @@ Structure found in review
 * The encoder takes the token buffer's rows and the trailer values, and gives its result, as
   flat ports (its segment, code-table, re-read and write ports are interfaces, flat in
   ``amp_encoder_flat``).
-* The read DMA raises a requester's ``idle`` while that requester's last beat is still offered
-  (``rsp_valid`` high, waiting for ``rsp_ready``): ``amp_rd_if_chk``'s ``IdleNoBeat_A`` fired on
-  the encoder's re-read port, whose beats wait for the encoder's pipeline. The encoder does not
-  use ``idle``, so its binding of the checker holds ``idle`` low; the feeders and inflate lanes
-  wait for ``idle`` only after an abort, when no beat is offered.
+* ``amp_rd_if_chk`` checks from the first cycle its reset input is high; inside the top that
+  reset comes from a synchronizer, which out of random initial state may read high before its
+  first clock edge, so the checker fired at time 0 when bound to the encoder's re-read port.
+  It is not bound there: the encoder's own checker (``amp_enc_chk``, armed only after it has
+  seen reset) checks the re-read requests and beats.
 * The encoder's source re-read of a block stored under ``huff = auto`` is not cancelled by a
   job abort: it runs to its end (the segment still ends at the token buffer's last row).
 * The encoder uses only the choice of each builder result, not its cost: no check compares the

@@ -256,10 +256,10 @@ Handshakes and hazards
   job abort cuts the token input short, not the re-read, which runs to its end. ``rd.idle``
   is not needed.
 * Checkers (``dv/assertions/amp_enc_chk.sv``, ``amp_enc_tab_chk.sv``, bound in
-  ``amp_enc_bind.sv``, with ``amp_rd_if_chk`` on the re-read port): valid/ready rules of
-  ``htab``, the order and kinds of its beats, block record and coding taken together,
-  re-read pieces of 1 to 65535 bytes, write beats, writes only into free table sets, releases
-  of full sets, dynamic groups only with their set loaded.
+  ``amp_enc_bind.sv``): valid/ready rules of ``htab``, the order and kinds of its beats, block
+  record and coding taken together, re-read requests (pieces of 1 to 65535 bytes) and beats,
+  write beats, writes only into free table sets, releases of full sets, dynamic groups only
+  with their set loaded.
 
 RAMs
 ----

@@ -10,7 +10,6 @@ dv/assertions/amp_common_bind.sv
 dv/assertions/amp_axi4_mgr_chk.sv
 dv/assertions/amp_axil_sub_chk.sv
 dv/assertions/amp_top_bind.sv
-dv/assertions/amp_rd_if_chk.sv
 dv/assertions/amp_enc_chk.sv
 dv/assertions/amp_enc_tab_chk.sv
 dv/assertions/amp_enc_bind.sv

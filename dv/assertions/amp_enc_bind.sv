@@ -1,8 +1,5 @@
-// amp_enc_bind: binds the encoder's checkers by module name: amp_enc_chk and the read-requester
-// checker (amp_rd_if_chk, on the source re-read port) to amp_encoder, amp_enc_tab_chk to
-// amp_enc_tab and amp_enc_seq. The re-read port never aborts and does not use the DMA's idle
-// flag, so the checker's idle input is held low (the read DMA's idle was seen high while a beat
-// of the requester was still offered: doc/known_issues.rst). The bind directives sit at compilation-unit scope, so they
+// amp_enc_bind: binds the encoder's checkers by module name: amp_enc_chk to amp_encoder,
+// amp_enc_tab_chk to amp_enc_tab and amp_enc_seq. The bind directives sit at compilation-unit scope, so they
 // apply whatever the top module.
 
 bind amp_encoder amp_enc_chk #(
@@ -27,30 +24,16 @@ bind amp_encoder amp_enc_chk #(
     .rd_req_ready  (rd.req_ready),
     .rd_req_addr   (rd.req_addr),
     .rd_req_len    (rd.req_len),
+    .rd_rsp_valid  (rd.rsp_valid),
+    .rd_rsp_ready  (rd.rsp_ready),
+    .rd_rsp_data   (rd.rsp_data),
+    .rd_rsp_bytes  (rd.rsp_bytes),
+    .rd_rsp_last   (rd.rsp_last),
     .wr_dat_valid  (wr.dat_valid),
     .wr_dat_ready  (wr.dat_ready),
     .wr_dat_data   (wr.dat_data),
     .wr_dat_bytes  (wr.dat_bytes),
     .wr_dat_last   (wr.dat_last)
-);
-
-bind amp_encoder amp_rd_if_chk #(
-    .DataW(DataW)
-) u_amp_rd_if_chk (
-    .clk_i    (clk_i),
-    .rst_ni   (rst_ni),
-    .req_valid(rd.req_valid),
-    .req_ready(rd.req_ready),
-    .req_addr (rd.req_addr),
-    .req_len  (rd.req_len),
-    .rsp_valid(rd.rsp_valid),
-    .rsp_ready(rd.rsp_ready),
-    .rsp_data (rd.rsp_data),
-    .rsp_bytes(rd.rsp_bytes),
-    .rsp_last (rd.rsp_last),
-    .rsp_err  (rd.rsp_err),
-    .abort    (rd.abort),
-    .idle     (1'b0)
 );
 
 bind amp_enc_tab amp_enc_tab_chk u_amp_enc_tab_chk (

@@ -3,8 +3,9 @@
 // result: HtabInfo first, with `last` exactly when the choice is not dynamic and a choice of
 // stored, fixed or dynamic; for a dynamic block ceil(316 / K) HtabCode beats, then HtabHdr
 // beats of 32 bits each but the last (1 to 32 bits, with `last`). Block records: a dynamic
-// or auto block is taken together with its coding. Re-read requests: valid held with a stable
-// request, and every request one stored piece of 1 to 65535 bytes. Write data: valid held with
+// or auto block is taken together with its coding. Re-read: valid held with a stable request,
+// every request one stored piece of 1 to 65535 bytes; returned beats held while stalled, full
+// but the last of a range. Write data: valid held with
 // a stable beat, a full beat unless it is the last, at least one byte in the last.
 // Inputs only.
 module amp_enc_chk #(
@@ -35,6 +36,11 @@ module amp_enc_chk #(
     input logic rd_req_ready,
     input logic [amp_cfg_pkg::AxiAddrW-1:0] rd_req_addr,
     input logic [31:0] rd_req_len,
+    input logic rd_rsp_valid,
+    input logic rd_rsp_ready,
+    input logic [DataW-1:0] rd_rsp_data,
+    input logic [BytesW-1:0] rd_rsp_bytes,
+    input logic rd_rsp_last,
     // Write data
     input logic wr_dat_valid,
     input logic wr_dat_ready,
@@ -116,6 +122,16 @@ module amp_enc_chk #(
     rd_req_valid && !rd_req_ready |=> rd_req_valid && $stable(
       {rd_req_addr, rd_req_len}
   ));
+  RdRspHeld_A :
+  assert property (@(posedge clk_i) disable iff (chk_off)
+    rd_rsp_valid && !rd_rsp_ready |=> rd_rsp_valid &&
+    $stable(
+      {rd_rsp_data, rd_rsp_bytes, rd_rsp_last}
+  ));
+  RdRspBytes_A :
+  assert property (@(posedge clk_i) disable iff (chk_off)
+    rd_rsp_valid |-> 32'(rd_rsp_bytes) <= DataW / 8 && (rd_rsp_last ||
+    32'(rd_rsp_bytes) == DataW / 8));
   RdReqPiece_A :
   assert property (@(posedge clk_i) disable iff (chk_off)
     rd_req_valid |-> rd_req_len != '0 && rd_req_len <= 32'd65535);
