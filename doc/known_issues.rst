@@ -17,11 +17,6 @@ Multi-lane segmenting with priming          Not built. A compress job that needs
                                             512 KiB) completes with ``UNSUPPORTED`` (0x0A)
                                             without reading its source. The design is in
                                             ``doc/units/segment_scheduler.rst``.
-Huffman table builder (dynamic and auto)    Not built. ``huff = dynamic`` and ``huff = auto``
-                                            compress jobs complete with ``UNSUPPORTED``. The
-                                            reference model has no definition of the dynamic
-                                            tables yet either (its code-length and RLE policy
-                                            is fixed together with the builder).
 Dynamic-Huffman inflate                     Not built. A stream with a dynamic block completes
                                             with ``UNSUPPORTED`` at that block. The two-level
                                             table structure is in place (fixed blocks decode
@@ -54,7 +49,11 @@ Tests that fail or are expected to fail
 =================================================== ===========================================
 Test                                                Reason
 =================================================== ===========================================
-``test_top_compress_dynamic``                       xfail: the table builder is not built.
+``test_top_compress_dynamic``,                      xfail: dynamic and auto coding are not
+``test_top_compress_cross[*-dynamic]``,             built; the jobs' ``UNSUPPORTED`` answer is
+``[*-auto]``, ``test_top_compress_cross_512k``,     checked, then the test fails with
+``test_top_compress_dyn[*]``,                       ``FeatureMissing``.
+``test_top_compress_latency_4k_dynamic``
 ``test_top_inflate[*-dynamic]`` (zlib default,      xfail: dynamic inflate is not built; each
 filtered, Huffman-only and RLE strategies, other    stream completes with ``UNSUPPORTED``.
 writers, fixtures)
@@ -85,7 +84,15 @@ B/cycle per lane, both lanes busy           blocks. On Z_FIXED level-6 streams o
                                             resource limits them (the write DMA's arbitration
                                             or the host-memory model); not analysed yet.
 4 KiB compress, lanes = 1, 100-cycle        Fixed: met (README, ``test_top_compress_latency_4k``).
-memory                                      Dynamic (2,400 cycles): not built.
+memory                                      Dynamic (2,400 cycles): not built
+                                            (``test_top_compress_latency_4k_dynamic``).
+Compressed size, ``huff = auto`` (design    Missed on the model, which is bit-exact to the
+aims: level fast at most 105% of zlib       block (``make ratio``): on the Calgary corpus (18
+level 1, level default at most zlib level   files, 3,251,493 bytes) fast 107.0% and default
+1)                                          103.9% of zlib level 1; on the generated cases
+                                            (``dv/tests/cases/gen_cases.py``) 102.8% and
+                                            101.7%. The two-deep hash chain and one-position
+                                            lazy step find fewer and shorter matches than zlib.
 Output size lanes = 4, prime 32 KiB,        Not measurable: multi-lane segmenting is not
 within 3% of lanes = 1                      built.
 Counters and trace under 1% loss            Not measurable: the performance unit is not built.
@@ -120,8 +127,9 @@ Verification and build
 * The top-level Verilator build exhausts memory in the bring-up configuration when every
   variable of ``amp_cde_top`` is public to VPI; the build exposes only the top ports
   (``dv/tests/top/amp_top_public.vlt``).
-* The compression path's internal handshakes (segment command, token, block and row) carry no
-  bound checkers yet; the AXI4, AXI4-Lite, read-requester and common-cell checkers are bound.
+* The compression path's segment command, token, block and row handshakes carry no bound
+  checkers yet; the AXI4, AXI4-Lite, common-cell, token-buffer read-out, table-builder and
+  encoder (code-table results, table sets, re-read, write data) checkers are bound.
 * The checkers' cover properties are not collected into a coverage report; the coverage,
   formal-in-CI and mutant targets of the specification are added once every unit runs at the
   top level.
@@ -131,12 +139,23 @@ Verification and build
 Structure found in review
 -------------------------
 
-* The encoder, feeder, token buffer, inflate lane and copy engine take their DMA and stream
+* The feeder, token buffer, inflate lane and copy engine take their DMA and stream
   connections as flat ports (wired to the interfaces inside ``amp_cmp_path`` and
   ``amp_inf_path``), because a unit synthesized alone cannot have interface ports. The queue
   manager, the DMAs and the match lane keep interface ports and have flat-port wrappers
   (``*_flat.sv``) for synthesis instead; the units are to be brought to the second form.
-* ``amp_enc_seq`` has one long next-state block that should be split by function.
+* The encoder takes the token buffer's rows and the trailer values, and gives its result, as
+  flat ports (its segment, code-table, re-read and write ports are interfaces, flat in
+  ``amp_encoder_flat``).
+* ``amp_rd_if_chk`` checks from the first cycle its reset input is high; inside the top that
+  reset comes from a synchronizer, which out of random initial state may read high before its
+  first clock edge, so the checker fired at time 0 when bound to the encoder's re-read port.
+  It is not bound there: the encoder's own checker (``amp_enc_chk``, armed only after it has
+  seen reset) checks the re-read requests and beats.
+* The encoder's source re-read of a block stored under ``huff = auto`` is not cancelled by a
+  job abort: it runs to its end (the segment still ends at the token buffer's last row).
+* The encoder uses only the choice of each builder result, not its cost: no check compares the
+  bits written for a block with the builder's cost.
 * A match lane takes a new segment only when empty, which idles it about 17 cycles between
   segments.
 * ``amp_axil_sub`` can change its request (read or write choice) while the crossing's

@@ -41,6 +41,8 @@ rtl/huff/amp_huff_builder.sv
 rtl/cmp/amp_cmp_path.sv
 rtl/copy/amp_copy_engine.sv
 rtl/copy/amp_copy_pack.sv
+rtl/enc/amp_enc_tab.sv
+rtl/enc/amp_enc_rrd.sv
 rtl/enc/amp_enc_code.sv
 rtl/enc/amp_enc_merge.sv
 rtl/enc/amp_enc_pack.sv
@@ -95,5 +97,6 @@ rtl/qm/amp_qm_flat.sv
 rtl/rdma/amp_rdma_flat.sv
 rtl/wdma/amp_wdma_flat.sv
 rtl/lane/amp_match_lane_flat.sv
+rtl/enc/amp_encoder_flat.sv
 rtl/huff/amp_huff_builder_flat.sv
 rtl/tokbuf/amp_tok_buf_flat.sv

@@ -19,8 +19,10 @@ module amp_cmp_path #(
     input  logic                                    rst_ni,
     // Jobs from the queue manager
            amp_job_if.engine                        job,
-    // Read-DMA requesters, one per lane (AXI data width)
+    // Read-DMA requesters, one per lane (AXI data width): the feeders' source reads
            amp_rd_if.requester                      rd          [NumLanes],
+    // Read-DMA requesters, one per lane: the encoders' source re-read (stored under auto)
+           amp_rd_if.requester                      rd_reread   [NumLanes],
     // Write-DMA requesters, one per lane (AXI data width)
            amp_wr_if.requester                      wr          [NumLanes],
     // Hash-bank drop counts per lane (running, wrap)
@@ -79,7 +81,35 @@ module amp_cmp_path #(
       .busy_o          (sched_busy)
   );
 
-  assign busy_o = sched_busy;
+  // Huffman table builder, shared by the lanes: histograms from the token buffers, code-table
+  // results to the encoders.
+  localparam int unsigned K = amp_cfg_pkg::hist_bins_per_beat(Config);
+
+  amp_hist_if #(
+      .K(K)
+  ) hist[NumLanes] (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni)
+  );
+  amp_htab_if #(
+      .K(K)
+  ) htab[NumLanes] (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni)
+  );
+  logic huff_busy;
+
+  amp_huff_builder #(
+      .Config(Config)
+  ) u_huff (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .hist  (hist),
+      .htab  (htab),
+      .busy_o(huff_busy)
+  );
+
+  assign busy_o = sched_busy || huff_busy;
 
   for (genvar l = 0; l < NumLanes; l++) begin : gen_lane
     amp_seg_if seg_fd (
@@ -208,22 +238,8 @@ module amp_cmp_path #(
     logic              [CountW-1:0] row_count;
     logic                           row_blk_end;
     logic                           row_seg_end;
+    logic              [      31:0] blk_bytes;
 
-    // The histogram read-out serves the Huffman table builder, which this build does not have;
-    // no fixed or stored segment makes a request. The fixed encoder needs no block byte count.
-    amp_hist_if #(
-        .K(amp_cfg_pkg::hist_bins_per_beat(Config))
-    ) tb_hist (
-        .clk_i (clk_i),
-        .rst_ni(rst_ni)
-    );
-
-    logic [BlockBytesW-1:0] blk_bytes;
-    logic                   unused_hist;
-
-    assign tb_hist.ready = 1'b0;
-    assign unused_hist = ^{tb_hist.valid, tb_hist.freq, tb_hist.last, tb_hist.mode,
-                           tb_hist.blk_first, tb_hist.blk_bytes, blk_bytes};
 
     amp_tok_buf #(
         .Config(Config)
@@ -255,7 +271,7 @@ module amp_cmp_path #(
         .row_count_o   (row_count),
         .row_blk_end_o (row_blk_end),
         .row_seg_end_o (row_seg_end),
-        .hist          (tb_hist),
+        .hist          (hist[l]),
         .busy_o        (tb_busy)
     );
 
@@ -269,41 +285,30 @@ module amp_cmp_path #(
     amp_encoder #(
         .Config(Config)
     ) u_encoder (
-        .clk_i          (clk_i),
-        .rst_ni         (rst_ni),
-        .seg_valid_i    (seg_enc.valid),
-        .seg_ready_o    (seg_enc.ready),
-        .seg_i          (seg_enc.seg),
-        .blk_valid_i    (blk_valid),
-        .blk_ready_o    (blk_ready),
-        .blk_seg_end_i  (blk_seg_end),
-        .row_valid_i    (row_valid),
-        .row_ready_o    (row_ready),
-        .row_tok_i      (row_tok),
-        .row_count_i    (row_count),
-        .row_blk_end_i  (row_blk_end),
-        .row_seg_end_i  (row_seg_end),
-        .trl_valid_i    (fd_done[l]),
-        .trl_checksum_i (trl_checksum),
-        .trl_isize_i    (fd_bytes),
-        .wr_cmd_valid_o (wr[l].cmd_valid),
-        .wr_cmd_ready_i (wr[l].cmd_ready),
-        .wr_cmd_addr_o  (wr[l].cmd_addr),
-        .wr_cmd_cap_o   (wr[l].cmd_cap),
-        .wr_dat_valid_o (wr[l].dat_valid),
-        .wr_dat_ready_i (wr[l].dat_ready),
-        .wr_dat_data_o  (wr[l].dat_data),
-        .wr_dat_bytes_o (wr[l].dat_bytes),
-        .wr_dat_last_o  (wr[l].dat_last),
-        .wr_done_valid_i(wr[l].done_valid),
-        .wr_done_ready_o(wr[l].done_ready),
-        .wr_done_err_i  (wr[l].done_err),
-        .wr_done_bytes_i(wr[l].done_bytes),
-        .done_valid_o   (enc_done_valid[l]),
-        .done_ready_i   (enc_done_ready[l]),
-        .done_err_o     (enc_done_err[l]),
-        .done_bytes_o   (enc_done_bytes[l]),
-        .busy_o         (enc_busy)
+        .clk_i         (clk_i),
+        .rst_ni        (rst_ni),
+        .seg           (seg_enc),
+        .blk_valid_i   (blk_valid),
+        .blk_ready_o   (blk_ready),
+        .blk_seg_end_i (blk_seg_end),
+        .blk_bytes_i   (blk_bytes),
+        .row_valid_i   (row_valid),
+        .row_ready_o   (row_ready),
+        .row_tok_i     (row_tok),
+        .row_count_i   (row_count),
+        .row_blk_end_i (row_blk_end),
+        .row_seg_end_i (row_seg_end),
+        .htab          (htab[l]),
+        .rd            (rd_reread[l]),
+        .trl_valid_i   (fd_done[l]),
+        .trl_checksum_i(trl_checksum),
+        .trl_isize_i   (fd_bytes),
+        .wr            (wr[l]),
+        .done_valid_o  (enc_done_valid[l]),
+        .done_ready_i  (enc_done_ready[l]),
+        .done_err_o    (enc_done_err[l]),
+        .done_bytes_o  (enc_done_bytes[l]),
+        .busy_o        (enc_busy)
     );
   end
 

@@ -2,11 +2,13 @@
 
 import pyuvm
 
+import ampmodel
+import amp_stream_parse as sp
 import cmp_inputs
-from ampmodel.records import ErrCode
+from ampmodel.records import ErrCode, Opcode, make_desc
 from ampmodel.tokenizer import tokenize_segment
 from amp_base_test import AmpBaseTest
-from amp_job import AmpJob
+from amp_job import FORMATS, HUFFS, LEVELS, AmpJob
 
 
 @pyuvm.test()
@@ -24,6 +26,11 @@ class TcCmpJobs(AmpBaseTest):
     one with ``expect_code`` (an ErrCode name) checks that the model expects that completion
     code. With ``build_limits`` false the expectations ignore this build's UNSUPPORTED limits
     (a test of a feature not built yet).
+
+    A job with ``stream`` (a dict of checks, amp_stream_parse.case_problems) checks the
+    model's output stream for that job, parsed by amp_stream_parse (not by the model), so
+    that a case really holds what it is built for. The block must match that stream byte for
+    byte, so the check holds for the block's output too.
     """
 
     max_cycles = 3_000_000
@@ -35,6 +42,8 @@ class TcCmpJobs(AmpBaseTest):
             data = cmp_inputs.make_input(spec["input"], cfg)
             if "require_match" in spec:
                 self.require_match(spec, data)
+            if "stream" in spec:
+                self.check_stream(spec, data)
             q = queues[spec.get("queue", i) % len(queues)]
             job = AmpJob(f"cmp{i}_{spec['input']}", op="compress", queue=q, src=data,
                          fmt=spec.get("fmt", "raw"), level=spec.get("level", "fast"),
@@ -56,6 +65,26 @@ class TcCmpJobs(AmpBaseTest):
         if not any(n == length and d == dist for n, d in zip(tok_len, tok_val)):
             raise AssertionError(f"input {spec['input']}: the model's tokens have no match of "
                                  f"length {length} at distance {dist}")
+
+    def check_stream(self, spec, data):
+        cfg = self.env.cfg
+        fmt = spec.get("fmt", "raw")
+        desc = make_desc(opcode=Opcode.COMPRESS, format=FORMATS[fmt],
+                         level=LEVELS[spec.get("level", "fast")],
+                         huff=HUFFS[spec.get("huff", "fixed")], lanes=spec.get("lanes", 1),
+                         prime_len=spec.get("prime", 0), src_len=len(data),
+                         dst_cap=2 * len(data) + 4096)
+        out, rec, _ = ampmodel.compress(desc, data, cfg)
+        where = f"input {spec['input']} ({fmt}, huff {spec.get('huff', 'fixed')})"
+        if rec["err_code"]:
+            raise AssertionError(f"{where}: the model answers {ErrCode(rec['err_code']).name}")
+        blocks = sp.parse_blocks(out, fmt)
+        problems = sp.case_problems(blocks, spec["stream"])
+        if problems:
+            raise AssertionError(f"{where}: the model's stream misses the case: "
+                                 + "; ".join(problems))
+        self.logger.info(f"{where}: stream holds the case, blocks "
+                         f"{[b.btype for b in blocks]}")
 
     def check_code(self, job):
         want = job.spec.get("expect_code")
