@@ -458,6 +458,10 @@ module amp_huff_builder
   amp_huff_res_t                                  s4_out;
   logic                                           s4_busy;
   logic          [   LaneIdxW-1:0]                s4_lane;
+  logic          [   LaneIdxW-1:0]                s4_b_lane;
+  logic          [      LaneW-1:0]                s4_b_lane_full;
+  logic                                           s4_a_done;
+  logic                                           s4_b_valid;
   logic          [   LaneIdxW-1:0]                next_lane;
   logic          [   NumLanes-1:0]                res_wr_ready;
   logic          [   NumLanes-1:0]                res_valid;
@@ -469,12 +473,14 @@ module amp_huff_builder
 
   // A request starts only while its lane has a free result slot. Each lane has two: the
   // result being sent and the next one (a lane may send a histogram before its previous
-  // result has left); a lane's token buffer has no third block closed before the first is
-  // taken, so a lane waiting for a slot holds back only requests that follow its own.
-  assign next_lane   = LaneIdxW'(m3_data.req.lane);
-  assign s4_in_valid = m3_valid && (res_level[next_lane] != 2'd2);
-  assign m3_ready    = s4_in_ready;
-  assign s4_release  = s4_in_ready;
+  // result has left), counting a result of the lane in part B of the stage; a lane's token
+  // buffer closes no third block before its encoder takes the first, so at the top a lane
+  // never waits for a slot.
+  assign next_lane = LaneIdxW'(m3_data.req.lane);
+  assign s4_in_valid = m3_valid && (32'(res_level[next_lane]) +
+                                    32'(s4_b_valid && (s4_b_lane == next_lane)) < 2);
+  assign m3_ready = s4_in_ready;
+  assign s4_release = s4_in_ready;
 
   amp_huff_codes #(
       .NumLanes(NumLanes),
@@ -495,18 +501,27 @@ module amp_huff_builder
       .rle_we_o      (rle_we),
       .rle_word_o    (rle_wr_word),
       .rle_data_o    (rle_wr_data),
+      .a_done_o      (s4_a_done),
+      .b_valid_o     (s4_b_valid),
+      .b_lane_o      (s4_b_lane_full),
       .out_valid_o   (s4_out_valid),
       .out_ready_i   (s4_out_ready),
       .out_res_o     (s4_out),
       .busy_o        (s4_busy)
   );
 
-  assign s4_lane      = LaneIdxW'(m3_data.req.lane);
-  assign s4_out_ready = res_wr_ready[s4_lane];
+  // Part A of S4 writes the RAMs for the request at the head of the record FIFO; part B
+  // holds the request before it.
+  assign s4_lane   = LaneIdxW'(m3_data.req.lane);
+  assign s4_b_lane = LaneIdxW'(s4_b_lane_full);
+  // A configuration with fewer than four lanes leaves the upper lane bits unused.
+  logic unused_b_lane;
+  assign unused_b_lane = ^s4_b_lane_full;
+  assign s4_out_ready  = res_wr_ready[s4_b_lane];
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) s4_slot_q <= 1'b0;
-    else if (s4_out_valid && s4_out_ready) s4_slot_q <= !s4_slot_q;
+    else if (s4_a_done) s4_slot_q <= !s4_slot_q;
   end
 
   // Result slots of each lane: S4 writes one while the lane's output stage reads the other.
@@ -515,7 +530,7 @@ module amp_huff_builder
       wr_slot_q <= '0;
       rd_slot_q <= '0;
     end else begin
-      if (s4_out_valid && s4_out_ready) wr_slot_q[s4_lane] <= !wr_slot_q[s4_lane];
+      if (s4_a_done) wr_slot_q[s4_lane] <= !wr_slot_q[s4_lane];
       for (int unsigned l = 0; l < NumLanes; l++) begin
         if (res_valid[l] && res_ready[l]) rd_slot_q[l] <= !rd_slot_q[l];
       end
@@ -529,7 +544,7 @@ module amp_huff_builder
     ) u_res (
         .clk_i     (clk_i),
         .rst_ni    (rst_ni),
-        .wr_valid_i(s4_out_valid && (s4_lane == LaneIdxW'(l))),
+        .wr_valid_i(s4_out_valid && (s4_b_lane == LaneIdxW'(l))),
         .wr_ready_o(res_wr_ready[l]),
         .wr_data_i (s4_out),
         .rd_valid_o(res_valid[l]),

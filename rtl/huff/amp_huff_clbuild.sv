@@ -7,7 +7,7 @@
 //   of lengths in the transmission order 16, 17, 18, 0, 8, ... up to the last non-zero one,
 //   at least 4.
 // Latency: about 19 + m + depths + limit steps + m + 19 + 6 cycles (under 110).
-// Handshakes: start_i while idle (fcl_i held until done_o); done_o pulses when the outputs
+// Handshakes: start_i while idle (fcl_i is taken at the start); done_o pulses when the outputs
 //   hold the result, which stays until the next start.
 module amp_huff_clbuild
   import amp_huff_pkg::*;
@@ -42,6 +42,7 @@ module amp_huff_clbuild
   } state_e;
 
   state_e                               state_q;
+  logic   [   ClSyms-1:0][ ClFreqW-1:0] fcl_q;  // counts taken at the start
   state_e                               state_d;
   logic   [   ClSymW-1:0]               sym_q;  // symbol offered (insert) or coded (codes)
   logic   [ ClCountW-1:0]               taken_q;
@@ -97,10 +98,10 @@ module amp_huff_clbuild
     pads_needed = (taken_q >= ClCountW'(2)) ? 2'd0 : 2'd2 - 2'(taken_q);
     in_valid    = 1'b0;
     in_close    = 1'b0;
-    in_freq     = fcl_i[sym_q];
+    in_freq     = fcl_q[sym_q];
     in_sym      = sym_q;
     if (state_q == StInsert) begin
-      in_valid = (fcl_i[sym_q] != '0);
+      in_valid = (fcl_q[sym_q] != '0);
     end else if (state_q == StPad) begin
       in_valid = 1'b1;
       in_freq  = '0;
@@ -233,6 +234,10 @@ module amp_huff_clbuild
   always_ff @(posedge clk_i) begin
     if (!rst_ni) state_q <= StIdle;
     else state_q <= state_d;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (state_q == StIdle && start_i) fcl_q <= fcl_i;
   end
 
   // Insertion, pads and the code assignment share the symbol counter.

@@ -1,7 +1,9 @@
 // amp_huff_codes: stage S4 of the Huffman table builder: code table, run-length coding, the
-//   code-length code, the three block costs and the choice.
-// Function: amp_huff_rle writes the request's code words and run-length symbols and counts
-//   fcl; amp_huff_clbuild then builds the code-length code. The costs
+//   code-length code, the three block costs and the choice; two parts, each serving a
+//   different request.
+// Function: part A runs amp_huff_rle, which writes the request's code words and run-length
+//   symbols and counts fcl, and then hands the request to part B and takes the next one.
+//   Part B builds the code-length code (amp_huff_clbuild) and the costs
 //   (doc/compressed_output.rst, "Block cost and the auto choice"), in four register stages of
 //   at most one 32-bit add each:
 //     dynamic = 17 + 3 ncl + sum fcl * cl_len + extra bits of the run-length symbols
@@ -11,10 +13,12 @@
 //               pieces = max(1, ceil(B / 65535)) from B = q * 65536 + r = q * 65535 + (q + r)
 //   Under auto: stored when at most both others, else fixed when at most dynamic, else
 //   dynamic; mode dynamic always takes dynamic. Per lane, p (mod 8) restarts at 0 on the
-//   segment's first block and advances by the chosen cost, in request order.
-// Latency: code walk, then the code-length code, then 5 cycles.
-// Handshakes: in_* and out_* valid/ready; the input (and the length-buffer slot) is released
-//   with the output.
+//   segment's first block and advances by the chosen cost, in request order (part B serves
+//   requests in order).
+// Latency: part A the code walk; part B the code-length code, then 5 cycles.
+// Handshakes: in_* valid/ready (the input, with its length-buffer slot, is released when part
+//   A hands the request on; a_done_o marks that cycle and a_lane_o its lane); out_*
+//   valid/ready. b_valid_o and b_lane_o show the request held in part B.
 module amp_huff_codes
   import amp_huff_pkg::*;
 #(
@@ -41,6 +45,10 @@ module amp_huff_codes
     output logic                                                                   rle_we_o,
     output logic          [               RleWordW-1:0]                            rle_word_o,
     output logic          [            RleWordSyms-1:0][ RleEntryW-1:0]            rle_data_o,
+    // Part A done with a request (its RAM slot is written), and part B's request
+    output logic                                                                   a_done_o,
+    output logic                                                                   b_valid_o,
+    output logic          [                  LaneW-1:0]                            b_lane_o,
     // Result to the output stage
     output logic                                                                   out_valid_o,
     input  logic                                                                   out_ready_i,
@@ -55,16 +63,24 @@ module amp_huff_codes
 
   localparam int unsigned LaneIdxW = (NumLanes > 1) ? $clog2(NumLanes) : 1;
 
-  typedef enum logic [2:0] {
-    StIdle,  // waiting for a request
-    StRle,   // code table and run-length symbols
-    StCl,    // code-length code
-    StCost,  // cost register stages
-    StOut    // result held until taken
-  } state_e;
+  typedef enum logic [1:0] {
+    AIdle,  // waiting for a request
+    ARle,   // code table and run-length symbols
+    AHand   // waiting for part B to take the request
+  } a_state_e;
 
-  state_e                                          state_q;
-  state_e                                          state_d;
+  typedef enum logic [1:0] {
+    BIdle,  // no request
+    BCl,    // code-length code
+    BCost,  // cost register stages
+    BOut    // result held until taken
+  } b_state_e;
+
+  a_state_e                                        a_state_q;
+  a_state_e                                        a_state_d;
+  b_state_e                                        b_state_q;
+  b_state_e                                        b_state_d;
+  logic                                            hand;
   logic                                            rle_done;
   logic                                            rle_busy;
   logic               [  ClSyms-1:0][ ClFreqW-1:0] fcl;
@@ -76,6 +92,11 @@ module amp_huff_codes
   logic               [  ClSyms-1:0][ClMaxLen-1:0] cl_code_rev;
   logic               [  ClSymW-1:0]               ncl;
   logic               [   CostW-1:0]               cl_cost;
+  // Part B's request.
+  amp_huff_req_t                                   b_req_q;
+  logic               [   CostW-1:0]               b_data_cost_q;
+  logic               [ RleIdxW-1:0]               b_rle_count_q;
+  logic               [   CostW-1:0]               b_rle_extra_q;
   logic               [         2:0]               cost_step_q;
   logic               [         2:0]               p_q            [NumLanes];
   logic               [         2:0]               p_cur;
@@ -92,12 +113,15 @@ module amp_huff_codes
   amp_pkg::amp_huff_e                              choice_q;
   logic               [   CostW-1:0]               cost_q;
 
+  // -------------------------------------------------------------------------------------
+  // Part A: code table and run-length symbols
+  // -------------------------------------------------------------------------------------
   amp_huff_rle #(
       .K(K)
   ) u_rle (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
-      .start_i         (state_q == StIdle && in_valid_i),
+      .start_i         (a_state_q == AIdle && in_valid_i),
       .nlit_i          (in_req_i.nlit),
       .next_code_i     (in_next_code_i),
       .len_rd_word_o   (len_rd_word_o),
@@ -115,10 +139,31 @@ module amp_huff_codes
       .busy_o          (rle_busy)
   );
 
+  // The request moves to part B when the walk is done and part B is free.
+  assign hand = (a_state_q == AHand || (a_state_q == ARle && rle_done)) && (b_state_q == BIdle);
+
+  always_comb begin
+    a_state_d = a_state_q;
+    unique case (a_state_q)
+      AIdle:   if (in_valid_i) a_state_d = ARle;
+      ARle:    if (rle_done) a_state_d = hand ? AIdle : AHand;
+      AHand:   if (hand) a_state_d = AIdle;
+      default: a_state_d = AIdle;
+    endcase
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) a_state_q <= AIdle;
+    else a_state_q <= a_state_d;
+  end
+
+  // -------------------------------------------------------------------------------------
+  // Part B: code-length code, costs and choice
+  // -------------------------------------------------------------------------------------
   amp_huff_clbuild u_clbuild (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
-      .start_i      (state_q == StRle && rle_done),
+      .start_i      (hand),
       .fcl_i        (fcl),
       .done_o       (cl_done),
       .cl_len_o     (cl_len),
@@ -128,45 +173,53 @@ module amp_huff_codes
       .busy_o       (cl_busy)
   );
 
+  always_ff @(posedge clk_i) begin
+    if (hand) begin
+      b_req_q       <= in_req_i;
+      b_data_cost_q <= in_data_cost_i;
+      b_rle_count_q <= rle_count;
+      b_rle_extra_q <= rle_extra_bits;
+    end
+  end
+
   always_comb begin
-    state_d = state_q;
-    unique case (state_q)
-      StIdle:  if (in_valid_i) state_d = StRle;
-      StRle:   if (rle_done) state_d = StCl;
-      StCl:    if (cl_done) state_d = StCost;
-      StCost:  if (cost_step_q == 3'd4) state_d = StOut;
-      StOut:   if (out_ready_i) state_d = StIdle;
-      default: state_d = StIdle;
+    b_state_d = b_state_q;
+    unique case (b_state_q)
+      BIdle:   if (hand) b_state_d = BCl;
+      BCl:     if (cl_done) b_state_d = BCost;
+      BCost:   if (cost_step_q == 3'd4) b_state_d = BOut;
+      BOut:    if (out_ready_i) b_state_d = BIdle;
+      default: b_state_d = BIdle;
     endcase
   end
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      state_q     <= StIdle;
+      b_state_q   <= BIdle;
       cost_step_q <= '0;
     end else begin
-      state_q <= state_d;
-      if (state_q == StCost) cost_step_q <= cost_step_q + 1'b1;
+      b_state_q <= b_state_d;
+      if (b_state_q == BCost) cost_step_q <= cost_step_q + 1'b1;
       else cost_step_q <= '0;
     end
   end
 
-  assign lane_idx = LaneIdxW'(in_req_i.lane);
-  assign p_cur    = in_req_i.blk_first ? 3'd0 : p_q[lane_idx];
+  assign lane_idx = LaneIdxW'(b_req_q.lane);
+  assign p_cur    = b_req_q.blk_first ? 3'd0 : p_q[lane_idx];
   // Stored padding: the bits from p + 3 up to the byte boundary, (5 - p) mod 8.
-  assign pad   = 3'd5 - p_cur;
+  assign pad      = 3'd5 - p_cur;
 
   // Cost stages. Step 0: header part of the dynamic cost, data part, stored piece count from
   // B = q * 65536 + r. Step 1: dynamic sum; piece-count correction. Step 2: stored base.
   // Step 3: stored cost. Step 4: choice.
   always_ff @(posedge clk_i) begin
-    if (state_q == StCost) begin
+    if (b_state_q == BCost) begin
       unique case (cost_step_q)
         3'd0: begin
-          dyn_hdr_q <= CostW'(HdrFixedBits) + CostW'(ncl) * CostW'(3) + cl_cost + rle_extra_bits;
-          dyn_data_q <= in_data_cost_i + in_req_i.extra_bits;
-          pieces_q <= in_req_i.blk_bytes[31:16];
-          rest_q <= 17'(in_req_i.blk_bytes[15:0]) + 17'(in_req_i.blk_bytes[31:16]);
+          dyn_hdr_q <= CostW'(HdrFixedBits) + CostW'(ncl) * CostW'(3) + cl_cost + b_rle_extra_q;
+          dyn_data_q <= b_data_cost_q + b_req_q.extra_bits;
+          pieces_q <= b_req_q.blk_bytes[31:16];
+          rest_q <= 17'(b_req_q.blk_bytes[15:0]) + 17'(b_req_q.blk_bytes[31:16]);
         end
         3'd1: begin
           dyn_q <= dyn_hdr_q + dyn_data_q;
@@ -176,7 +229,7 @@ module amp_huff_codes
           end
         end
         3'd2: begin
-          stored_base_q <= CostW'(35) + CostW'(pad) + (in_req_i.blk_bytes << 3);
+          stored_base_q <= CostW'(35) + CostW'(pad) + (b_req_q.blk_bytes << 3);
           if (rest_q != '0) pieces_q <= pieces_q + 1'b1;
         end
         3'd3: begin
@@ -184,15 +237,15 @@ module amp_huff_codes
                       ((pieces_q == '0) ? '0 : CostW'(pieces_q - 1'b1) * CostW'(40));
         end
         default: begin
-          if (in_req_i.lane_dyn) begin
+          if (b_req_q.lane_dyn) begin
             choice_q <= amp_pkg::HuffDynamic;
             cost_q   <= dyn_q;
-          end else if (stored_q <= in_req_i.fixed_cost && stored_q <= dyn_q) begin
+          end else if (stored_q <= b_req_q.fixed_cost && stored_q <= dyn_q) begin
             choice_q <= amp_pkg::HuffStored;
             cost_q   <= stored_q;
-          end else if (in_req_i.fixed_cost <= dyn_q) begin
+          end else if (b_req_q.fixed_cost <= dyn_q) begin
             choice_q <= amp_pkg::HuffFixed;
-            cost_q   <= in_req_i.fixed_cost;
+            cost_q   <= b_req_q.fixed_cost;
           end else begin
             choice_q <= amp_pkg::HuffDynamic;
             cost_q   <= dyn_q;
@@ -206,25 +259,28 @@ module amp_huff_codes
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       for (int unsigned l = 0; l < NumLanes; l++) p_q[l] <= '0;
-    end else if (state_q == StOut && out_ready_i) begin
+    end else if (b_state_q == BOut && out_ready_i) begin
       p_q[lane_idx] <= p_cur + cost_q[2:0];
     end
   end
 
   always_comb begin
-    out_res_o.lane        = in_req_i.lane;
+    out_res_o.lane        = b_req_q.lane;
     out_res_o.choice      = choice_q;
     out_res_o.cost        = cost_q;
-    out_res_o.nlit        = in_req_i.nlit;
-    out_res_o.ndist       = in_req_i.ndist;
+    out_res_o.nlit        = b_req_q.nlit;
+    out_res_o.ndist       = b_req_q.ndist;
     out_res_o.ncl         = ncl;
     out_res_o.cl_len      = cl_len;
     out_res_o.cl_code_rev = cl_code_rev;
-    out_res_o.rle_count   = rle_count;
+    out_res_o.rle_count   = b_rle_count_q;
   end
 
-  assign out_valid_o = (state_q == StOut);
-  assign in_ready_o  = (state_q == StOut) && out_ready_i;
-  assign busy_o      = (state_q != StIdle) || rle_busy || cl_busy;
+  assign out_valid_o = (b_state_q == BOut);
+  assign in_ready_o  = hand;
+  assign a_done_o    = hand;
+  assign b_valid_o   = (b_state_q != BIdle);
+  assign b_lane_o    = b_req_q.lane;
+  assign busy_o      = (a_state_q != AIdle) || (b_state_q != BIdle) || rle_busy || cl_busy;
 
 endmodule
