@@ -197,12 +197,16 @@ Dispatch, segment split, first source data     ~215     200-cycle latency, burst
 Search: (512 KiB + 3 x 8 KiB) / 32 B a cycle   16,768   balanced segments: every lane does
                                                         16,768 cycles of 8-byte windows; the
                                                         read channel carries 32 B a cycle
-Last blocks: 4 table builds                    ~1,100   builder pipelined by stage, 500-cycle
-                                                        latency, a new table every 200 cycles
+Last blocks: 4 table builds                    ~1,520   builder latency 847, then a new table
+                                                        every 223 (128-bin blocks, measured
+                                                        by the builder's unit test); blocks
+                                                        with every bin used: latency 1,526,
+                                                        a table every ~455 (~2,900)
 Last block encode (8 tokens a cycle)           ~600     about 4K tokens in a last block
 Staging drain, last write responses            ~300     overlaps with encoding of later lanes
 Completion record and MSI                      ~30      one write each, responses
-Total                                          ~19,230  within 19,418 (about 1% margin)
+Total                                          ~19,650  over 19,418 by ~1% (more with fuller
+                                                        last blocks): see known issues
 ============================================== ======== =====================================
 
 The margin is thin. It rests on three choices: segments balanced so that the primed lanes get
@@ -231,11 +235,12 @@ Search, 4096 bytes at 8 a cycle                512      512         one lane
 Token buffer                                   cut-through buffered    fixed codes need no
                                                                     table; dynamic waits for
                                                                     the block
-Table build                                    0        ~500        builder latency
+Table build                                    0        ~850        builder latency, measured
+                                                                    (128-bin block)
 Encode                                         overlap  ~200        8 tokens a cycle
 Last write responses                           ~110     ~110        100-cycle write response
 Completion record                              ~110     ~110        issued after the last B
-Total                                          ~960     ~1,660
+Total                                          ~960     ~2,010
 ============================================== ======== =========== ==========================
 
 **Output size, lanes = 4 with prime 32 KiB, within 3% of lanes = 1.** Each later segment

@@ -154,3 +154,24 @@ Structure found in review
 * ``HASH_BANK_DROP`` counts in 32 bits and wraps.
 * The selector's extension loop (``amp_match_sel``) is a one-cycle recurrence with about
   +320 ps before placement; the distance decode could be registered one-hot to shorten it.
+* Huffman table builder (``doc/units/huffman_builder.rst``), built as a unit and not yet
+  instanced at the top:
+
+  * Its issue interval is 222.8 cycles a table for 128-bin blocks (``make test``,
+    ``hb_test_latency``) and about 455 for blocks with every bin used (a probe outside the
+    project; the unit test does not measure it). The tree stage receives one sorted leaf a
+    cycle and its merges of two leaves wait for them, so a code of ``m`` symbols takes up to
+    ``1.5 m`` cycles; four last-block builds then take about 1,520 cycles (128-bin blocks) to
+    2,900 (full blocks) instead of the 1,100 that the 27 B/cycle budget of
+    ``doc/architecture.rst`` assumed, which puts that budget about 1% over its target. A
+    sorter that gives out two keys a cycle would bring the tree stage to ``m`` cycles.
+  * Its area is over the specification's aim for a unit that is laid out on its own (see the
+    unit page): the 316-cell insertion sorter alone holds about 8,500 flops, and the stage
+    buffers, the tree's queue and node arrays and the length buffer are flops. A smaller
+    sorter (runs of 64 keys merged) or a sorter without symbol numbers (symbols recovered
+    from the histogram by rank) would shrink it; neither is built.
+  * Results of one lane pass another lane's held result port only while each lane has at most
+    two results in the builder (its two result slots); a lane's token buffer, with two halves,
+    cannot close a third block before its encoder takes the first, so the limit is not
+    reached at the top. In the unit test, which sends a lane's requests without that limit,
+    the other lanes get two results each during a long hold of lane 0 (``hb_test_hold``).

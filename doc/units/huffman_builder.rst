@@ -13,6 +13,14 @@ Notation: ``NL`` compression lanes (4 server, 2 bring-up), ``K`` bins a beat (8 
 ``m`` taken symbols of one code (after padding to two), ``U`` taken symbols of a block
 (``m_lit + m_dist``), ``R`` run-length symbols of a block.
 
+Files: ``amp_huff_pkg`` (widths, request records, bin constants), ``amp_huff_readout`` (S1
+arbiter and read-out), ``amp_huff_sort`` (insertion sorter), ``amp_huff_tree`` (S2),
+``amp_huff_limit`` (length limit), ``amp_huff_lengths`` (S3), ``amp_huff_rle``,
+``amp_huff_clbuild`` and ``amp_huff_codes`` (S4), ``amp_huff_out`` (S5, one per lane),
+``amp_huff_builder`` (stages, buffers, RAMs), ``amp_huff_builder_flat`` (flat ports, unit
+synthesis only). Checkers: ``dv/assertions/amp_huff_chk.sv`` and ``amp_huff_out_chk.sv``,
+bound from ``amp_huff_bind.sv``.
+
 Interfaces
 ----------
 
@@ -28,27 +36,31 @@ Port                Meaning
                     ``HtabInfo`` (choice and cost; ``last`` unless dynamic), then for a dynamic
                     block ``ceil(316 / K)`` ``HtabCode`` beats (bit-reversed codes and lengths in
                     bin order) and the ``HtabHdr`` beats (32 header bits a beat, first bit in bit
-                    0, the last beat 1 to 32 bits with ``last``)
+                    0, the last beat 1 to 32 bits with ``last``). Fields of the other beat kinds
+                    read as zero.
 ``busy_o``          a histogram is being received or a request is in the pipeline
 =================== ===========================================================================
 
 Results to one lane leave in the order of that lane's histograms; a lane may send its next
-histogram before its previous result has left. ``amp_huff_builder_flat`` wraps the unit with
-flat ports for unit synthesis only.
+histogram before its previous result has left. Each lane has its own output stage, so a lane
+whose encoder holds ``htab.ready`` low delays only its own results: the other lanes' results
+pass it (a shared output queue would let one encoder that waits for another lane's segment,
+for example on a full output staging buffer, stop the results that lane needs).
 
 The histogram is taken as sent: bin 256 (end-of-block) is expected to be 1, as the token buffer
 sends it, and is not forced. The builder keeps, per lane, the output bit position ``p`` modulo 8
 of the next block: it restarts at 0 on ``blk_first`` and advances by the chosen cost of each
 block, in the order of the lane's histograms. Only ``p mod 8`` enters a cost (the stored
-padding), so three bits a lane suffice.
+padding), so three bits a lane suffice. Frequencies are assumed to describe a block of the
+specification (at most 16,385 symbols a code): node weights are 16 bits and tree depths at
+most 31.
 
 Pipeline
 --------
 
-Every stage serves one request while the stages before and after it serve others; each stage
-hands its results over in its own buffer (two slots, so a stage never waits for the next one to
-finish reading unless both slots are full). Requests pass every stage in arrival order, so the
-results to each lane keep that lane's order without reordering.
+Every stage serves one request while the stages before and after it serve others; requests
+pass S1 to S4 in arrival order, each stage handing its results over in its own two-slot buffer
+and starting a request only when the next buffer has a free slot.
 
 =========== =====================================================================================
 Stage       Work
@@ -56,74 +68,109 @@ Stage       Work
 S1 read-out round-robin arbiter over the lanes with a request (``amp_arb_rr``; held for the
             ``ceil(316/K)`` beats of one histogram, rotated at its last beat, so a waiting lane
             waits for at most ``NL - 1`` histograms). A beat register; the non-zero bins of the
-            beat are taken one a cycle, lowest bin first (8-bit priority encoder), zero bins
+            beat are taken one a cycle, lowest bin first (K-input priority encoder), zero bins
             skipped; the literal/length code is padded to two symbols at the boundary to the
-            distance bins and the distance code after the last bin. Each taken key ``(f, s)``
-            enters the insertion sorter; the fixed cost and the extra bits ``X`` are accumulated
-            from the same keys (``f`` times a constant of the bin, one product a cycle, then a
-            32-bit add).
+            distance bins and the distance code after the last bin, each code then closed.
+            Each taken key ``(f, s)`` goes through a register slice to the sorter; the fixed cost
+            and the extra bits ``X`` are accumulated from the same keys (``f`` times a constant
+            of the bin, one product a cycle, then a 32-bit add).
 S1 sorter   ``amp_huff_sort``: 316 cells, kept in ascending order of ``(f, s)``. The key is
             broadcast to all cells; each cell compares it with its own key (15-bit
             ``f_new < f_cell``: keys enter in ascending symbol order, so equal frequencies keep
             arrival order, which is the ``s`` tie rule) and takes its left neighbour, the new key
-            or its own key, so the thermometer of compare results inserts the key in one cycle
-            without any priority search. The codes of a block are sorted as two segments
-            (literal/length, distance); a closed segment drains from cell 0, one key a cycle,
-            while the next segment is inserted behind it (a segment bit in each cell keeps the
-            keys of the draining segment in front).
+            or its own key; the compare results form a thermometer, so the key is inserted in
+            one cycle without any priority search. Each code is a segment; closed segments
+            drain from cell 0, one key a cycle, while the next segment is inserted behind them
+            (a two-bit segment number in each cell keeps older keys in front; up to three
+            segments are held, so the next request's literal/length keys enter while the
+            previous request drains).
 S2 tree     ``amp_huff_tree``: the two-queue tree, one node a cycle (queue A: the sorted leaves
-            from the sorter, queue B: a register array of node weights; the lighter two of the
-            fronts, a leaf on equal weight). For every node it records ``C[j]``, the nodes of
-            queue B taken before node ``j`` was made. Depth counts then take one cycle a tree
-            level, not one a node: nodes are taken from queue B in the order they are made, so
-            the nodes of one depth are a contiguous range in the reverse order of making (the
-            reverse order is breadth first), and with ``e_d`` the internal nodes at depths up to
-            ``d``, ``e_0 = 1``, ``e_{d+1} = (m - 1) - C[m - 1 - e_d]`` and
-            ``bits[d+1] = 2 (e_d - e_{d-1}) - (e_{d+1} - e_d)``. The sorted leaves ``(s, f)`` are
-            written to a two-slot RAM for S3.
+            in a four-entry FIFO, queue B: a 144-entry register array of node weights; the
+            lighter two of the fronts, a leaf on equal weight). For every node it records
+            ``C[j]``, the nodes of queue B taken before node ``j`` was made. Depth counts then
+            take one cycle a tree level, not one a node: nodes leave queue B in the order they
+            were made, so the reverse order of making is breadth first and the internal nodes
+            of one depth are a contiguous range in it; with ``e_d`` the internal nodes at
+            depths up to ``d`` and ``n = m - 1``, ``e_0 = 1``, ``e_{d+1} = n - C[n - e_d]`` and
+            ``bits[d+1] = 2 (e_d - e_{d-1}) - (e_{d+1} - e_d)``. The sorted leaves ``(s, f)`` go
+            to a two-slot RAM for S3. The literal/length counts go on as soon as that tree is
+            done, so S3 starts while S2 builds the distance tree.
 S3 lengths  ``amp_huff_lengths``: the length limit (``amp_huff_limit``, one step a cycle: the
-            deepest non-zero level ``i`` is a register that moves down when ``bits[i]`` reaches
-            0, and ``j`` is a priority encoder over the 32 level counts below ``i - 1``), then
-            the walk over the sorted leaves from ``a[m-1]`` down, one a cycle: length of each
-            symbol into a two-slot length buffer (flops, 8 lengths a word), ``sum f * len``
-            accumulated, and the canonical ``next_code`` of each length (one length a cycle,
-            alongside the walk).
-S4 codes    ``amp_huff_rle``: one walk over the lengths in bin order, one taken symbol a cycle,
-            8 bins a word, zero lengths skipped within a word: the canonical code of each taken
-            symbol (``next_code[len]`` and its increment; bit-reversed), written a word of ``K``
-            entries at a time into the code RAM; the runs of the concatenated length sequence
-            (value, repeat count, zeros before it) into a run FIFO, from which the run-length
-            symbols (16, 17, 18 and plain lengths, with their extra bits) are made one a cycle
-            into the run-length RAM, counting ``fcl``. Then ``amp_huff_clbuild`` builds the
-            code-length code with the same sorter, tree and limit (19 symbols, ``Lmax = 7``),
-            finds ``ncl`` and the code-length codes, and ``amp_huff_choice`` adds the costs,
-            chooses and advances the lane's ``p``.
-S5 output   ``amp_huff_out``: the ``HtabInfo`` beat, then for a dynamic block the code words
-            from the code RAM and the header bits (HLIT, HDIST, HCLEN, the code-length code
-            lengths, then each run-length symbol's code and extra bits from the run-length RAM)
-            packed into 32-bit beats; a small FIFO before the lanes, whose head goes to the
-            interface of the request's lane.
+            deepest non-zero level ``i`` is a register that moves up when ``bits[i]`` reaches 0,
+            and ``j`` is a priority encoder over the 32 level counts below ``i - 1``), then the
+            walk over the sorted leaves from ``a[m-1]`` down, one a cycle (RAM read, then the
+            length write and the product ``f * len``), and the canonical first code of each
+            length, one length a cycle alongside the walk. Lengths go to a two-slot length
+            buffer (flops, ``K`` lengths a word, cleared as S4 releases a slot).
+S4 codes    two parts, each serving a different request. Part A, ``amp_huff_rle``: a scanner
+            walks the lengths in bin order, one taken symbol a cycle (``K``-input priority
+            encoder in a word, one cycle for an empty word): the canonical code of each taken
+            symbol (``next_code[len]`` and its increment, bit-reversed), written ``K`` entries
+            a word into the code RAM; the runs of the concatenated length sequence (zeros
+            before, value, repeat count) into a four-entry run FIFO, from which the emitter
+            makes the run-length symbols (16, 17, 18 and plain lengths, with their extra bits)
+            one a cycle, four a word into the run-length RAM, counting ``fcl``. Part B, taking
+            the request from part A, builds the code-length code (``amp_huff_clbuild``: a
+            19-cell sorter, a tree and a limit of the same modules, ``Lmax = 7``, then its
+            lengths, its codes in symbol order and ``ncl``), adds the costs in four register
+            stages, chooses, and advances the lane's ``p``.
+S5 output   ``amp_huff_out``, one per lane, each with two result slots in the code and
+            run-length RAMs and a two-entry record FIFO: the ``HtabInfo`` beat, then for a
+            dynamic block the code words, then the header: HLIT, HDIST, HCLEN (14 bits), the
+            code-length code lengths (two fields), and one field per run-length RAM word (four
+            symbols' codes and extra bits joined, at most 56 bits) through a four-entry field
+            FIFO into a 96-bit accumulator that gives out a 32-bit beat whenever it holds more
+            than 32 bits. The lanes' RAM reads are arbitrated round robin, one a cycle per RAM.
 =========== =====================================================================================
 
-Stage times (cycles, per request)
----------------------------------
+Timing at 2 ns: no stage holds more than one 15- or 16-bit compare before a small multiplexer
+(sorter cells, tree picks), one 16-bit add (node weight), a register-array read and two 9-bit
+subtracts (level walk), a 32-input priority encoder (limit), or a 32-bit add (costs, read-out
+sums). The sorter's key is registered before its broadcast to the 316 cells.
 
-============ ================================= ===================================================
-Stage        Time                              Worst histogram (all 316 bins used)
-============ ================================= ===================================================
-S1           ``max(ceil(316/K), U) + 4``       320
-S2           ``U + 2 x (levels + 3)``          about 380
-S3           ``U + limit steps + 40``          about 400
-S4           ``max(U + words, R) + CL build``  about 420 (CL build about 100)
-S5           ``1 + ceil(316/K) + R``           about 360
-============ ================================= ===================================================
+Stage times (cycles a request)
+------------------------------
 
-The issue interval is the slowest stage's time, under 500 cycles for the worst histogram, the
-specification's figure for the builder. Latency, first histogram beat in to last result beat
-out, is the sum of the stages, less the overlap of S1's read-out with S2's tree (the first
-segment drains while the second is inserted): estimated at about 950 cycles for a block of 128
-literal/length and 30 distance symbols, within the 1,000 cycles that the 4 KiB dynamic target
-needs. Measured figures replace these estimates below once the unit testbench runs.
+Cycle counts of each stage, by construction (``W`` words with no taken symbol):
+
+============ =================================================== ==============================
+Stage        Time                                                Worst histogram (316 bins)
+============ =================================================== ==============================
+S1           ``max(ceil(316/K), U) + pads + 2 closes + 3``       about 320
+S2           ``m`` to ``1.5 m`` a code (leaves arrive one a      about 450
+             cycle; merges of two leaves wait for them), plus
+             one cycle a depth and 3 a code
+S3           a code: limit steps + 3, then ``max(m, 15) + 3``    about 340
+S4           part A ``max(U + W, R) + 4``; part B about 80       about 330
+             (code-length code, costs), overlapping the next
+             request's part A
+S5           ``2 + ceil(316/K) + header beats + 3``              about 120
+============ =================================================== ==============================
+
+The issue interval is the slowest stage's time: S2 for a histogram with every bin used.
+
+Measured
+--------
+
+Measured with the unit testbench (``dv/tests/unit/test_huff.py``, ``hb_test_latency``, run
+through ``make test``; all twelve tests of that file pass), ``htab.ready`` high:
+
+======================================================== =============== ===============
+Figure                                                   server          bring-up
+======================================================== =============== ===============
+latency, first histogram beat to last result beat, one   847 cycles      844 cycles
+block of about 128 used bins on an idle builder
+largest latency of its eight single hard cases (a        1,553 cycles    1,560 cycles
+code-length code past 7 bits; all 316 bins used: 1,526)
+issue interval, every lane sending 128-bin blocks back   222.8 cycles    222.7 cycles
+to back (cycles between results)
+======================================================== =============== ===============
+
+The 128-bin latency is within the 1,000 cycles that the 4 KiB dynamic compress target needs.
+The issue interval for the worst histogram (all 316 bins used, every lane back to back) is not
+measured by the unit testbench; a probe outside the project (the same RTL, 24 such requests on
+four lanes) measured 449 to 462 cycles between requests, within the specification's 500; the
+tree stage is then the slowest.
 
 Storage
 -------
@@ -131,14 +178,32 @@ Storage
 ========================= =============================== ===============================
 Array                     Size                            Implementation
 ========================= =============================== ===============================
-sorter cells              316 x (15 + 9 + 2) bits         flops (a shift array)
-queue B, ``C[j]``         143 x 15, 285 x 9 bits          flops
-sorted leaves (S2 to S3)  2 x 316 x 24 bits               ``amp_ram_2p`` (macro)
+sorter cells              316 x (15 + 9 + 2 + 1) bits     flops (a shift array)
+queue B, ``C[j]``         144 x 16, 285 x 9 bits          flops
+sorted leaves (S2 to S3)  2 x 316 x 24 bits               ``amp_ram_2p`` (macros)
 length buffer (S3 to S4)  2 x 40 x 32 bits                flops
-code table (S4 to S5)     2 x 40 x (K x 19) bits          ``amp_ram_2p`` (macro)
-run-length symbols        2 x 320 x 12 bits               ``amp_ram_2p`` (macro)
+code table (S4 to S5)     2 x NL x 40 x (K x 19) bits     ``amp_ram_2p`` (macros)
+run-length symbols        2 x NL x 80 x (4 x 12) bits     ``amp_ram_2p`` (macros)
 code-length code          19-cell sorter, 19 leaves       flops
 ========================= =============================== ===============================
+
+Synthesis
+---------
+
+See the section "Synthesis figures" below for what ``make synth`` measured.
+
+Hazards
+-------
+
+* Slots: a stage writes request ``k``'s per-symbol data into slot ``k mod 2`` of its output
+  buffer only when the next stage has released request ``k - 2`` (the record FIFO between
+  them holds fewer than two records); the code and run-length slots are per lane, and S4's
+  part A starts a request only while its lane has fewer than two results in part B and in its
+  output stage's record FIFO together.
+* The RAMs are never read at an address written in the same cycle (a slot is read only after
+  its writer has finished it), so their read-during-write behaviour does not matter.
+* S5 issues a RAM read only when the FIFO it feeds has room for what it returns, counting the
+  read in flight; the beat and field FIFOs are therefore never written full (checked).
 
 Ambiguities and readings
 ------------------------
