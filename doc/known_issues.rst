@@ -165,11 +165,14 @@ Structure found in review
     2,900 (full blocks) instead of the 1,100 that the 27 B/cycle budget of
     ``doc/architecture.rst`` assumed, which puts that budget about 1% over its target. A
     sorter that gives out two keys a cycle would bring the tree stage to ``m`` cycles.
-  * Its area is over the specification's aim for a unit that is laid out on its own (see the
-    unit page): the 316-cell insertion sorter alone holds about 8,500 flops, and the stage
-    buffers, the tree's queue and node arrays and the length buffer are flops. A smaller
-    sorter (runs of 64 keys merged) or a sorter without symbol numbers (symbols recovered
-    from the histogram by rank) would shrink it; neither is built.
+  * Its area, 194,928 cells with 30,187 flops and 19 register-file macros
+    (``make synth SYNTH_TOP=amp_huff_builder_flat CONFIG=0``, +459.5 ps before placement),
+    is far over the specification's aim of well under 60,000 cells for a unit laid out on
+    its own. The 316-cell insertion sorter is the largest part (about 75,000 generic gates
+    alone); the four per-lane output stages, the stage record FIFOs and the flop arrays of
+    the tree and the length buffer make most of the rest. A smaller sorter (runs of 64 keys
+    merged), a sorter without symbol numbers (symbols found from the histogram by rank), and
+    output stages that share their packer would shrink it; none is built.
   * Results of one lane pass another lane's held result port only while each lane has at most
     two results in the builder (its two result slots); a lane's token buffer, with two halves,
     cannot close a third block before its encoder takes the first, so the limit is not

@@ -190,7 +190,33 @@ code-length code          19-cell sorter, 19 leaves       flops
 Synthesis
 ---------
 
-See the section "Synthesis figures" below for what ``make synth`` measured.
+Synthesis and pre-placement timing of the unit alone, server configuration, slow corner, 2 ns
+clock with 20% of the period as input and output delay (``syn/unit.sdc``), measured with
+
+.. code-block:: text
+
+   make synth SYNTH_TOP=amp_huff_builder_flat CONFIG=0 \
+     MACROS="fakeram7_128x64 fakeram7_2048x39 fakeram7_256x256 fakeram7_256x32 fakeram7_256x34 \
+     fakeram7_64x21 fakeram7_64x25 fakeram7_64x256 fakeram7_64x28 fakeregfile_128x64 \
+     fakeregfile_32x46 fakeregfile_64x64"
+
+======================== ==========================================================
+Figure                   Value
+======================== ==========================================================
+cells                    194,928 (area 32,025 square micrometres, macros included)
+flops                    30,187
+macros                   19 fakeregfile_128x64 (sorted leaves 5, code table 9,
+                         run-length symbols 5); area 5,230 square micrometres
+worst setup slack        +459.5 ps, no failing path (ends in the tree's node queue:
+                         the two picks, the 16-bit add of the new node's weight)
+======================== ==========================================================
+
+This is far over the specification's aim for a unit laid out on its own (well under 60,000
+cells): see ``doc/known_issues.rst``. The 316-cell sorter is the largest part (a generic Yosys
+mapping of ``amp_huff_sort`` alone has 75,407 gates, 8,500 of them flops); the four per-lane
+output stages, the two-entry record FIFOs between the stages and the flop arrays of the tree
+and the length buffer make most of the rest. The same flow on the design with one shared
+output stage and an undivided code stage gave 158,040 cells and +391.7 ps.
 
 Hazards
 -------
