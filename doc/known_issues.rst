@@ -173,9 +173,26 @@ Structure found in review
 * ``HASH_BANK_DROP`` counts in 32 bits and wraps.
 * The selector's extension loop (``amp_match_sel``) is a one-cycle recurrence with about
   +320 ps before placement; the distance decode could be registered one-hot to shorten it.
-* Huffman table builder: while one lane's encoder holds its result port, the other lanes get
-  only a few results and then stall (``hb_test_hold``, 5,000 cycles of lane 0 held: 2 results
-  a lane, 6 in all, in the server configuration, where the 303-cycle issue interval would let
-  about 16 leave; 1 in bring-up), apparently because the shared stages go on taking the held
-  lane's histograms after its two result slots are full; the read-out arbiter could skip a
-  lane with no free slot.
+* Huffman table builder (``doc/units/huffman_builder.rst``):
+
+  * Its issue interval is 222.8 cycles a table for 128-bin blocks (``make test``,
+    ``hb_test_latency``) and about 455 for blocks with every bin used (a probe outside the
+    project; the unit test does not measure it). The tree stage receives one sorted leaf a
+    cycle and its merges of two leaves wait for them, so a code of ``m`` symbols takes up to
+    ``1.5 m`` cycles; four last-block builds then take about 1,520 cycles (128-bin blocks) to
+    2,900 (full blocks) instead of the 1,100 that the 27 B/cycle budget of
+    ``doc/architecture.rst`` assumed, which puts that budget about 1% over its target. A
+    sorter that gives out two keys a cycle would bring the tree stage to ``m`` cycles.
+  * Its area, 194,928 cells with 30,187 flops and 19 register-file macros
+    (``make synth SYNTH_TOP=amp_huff_builder_flat CONFIG=0``, +459.5 ps before placement),
+    is far over the specification's aim of well under 60,000 cells for a unit laid out on
+    its own. The 316-cell insertion sorter is the largest part (about 75,000 generic gates
+    alone); the four per-lane output stages, the stage record FIFOs and the flop arrays of
+    the tree and the length buffer make most of the rest. A smaller sorter (runs of 64 keys
+    merged), a sorter without symbol numbers (symbols found from the histogram by rank), and
+    output stages that share their packer would shrink it; none is built.
+  * Results of one lane pass another lane's held result port only while each lane has at most
+    two results in the builder (its two result slots); a lane's token buffer, with two halves,
+    cannot close a third block before its encoder takes the first, so the limit is not
+    reached at the top. In the unit test, which sends a lane's requests without that limit,
+    the other lanes get two results each during a long hold of lane 0 (``hb_test_hold``).
