@@ -103,13 +103,22 @@ W       the W engine streams the head W command's beats from that requester's st
         an idle cycle
 ======= ==================================================================================
 
-Ordering AW/W: a W command is written in the cycle its AW enters the AW slice, and the W engine
-reads it a cycle later, so the first W beat of a burst is presented at least one cycle after its
-AW is presented; W never precedes its AW. The AW may run ahead of W by up to the W command FIFO
-depth plus one.
+Ordering AW/W: the W engine never waits for ``awready``. A W command is written in the cycle
+its AW enters the AW slice, and the W engine reads it a cycle later, so the W beats of each burst
+follow the grant, in the order of the AWs, whether or not the subordinate has accepted the AW: a
+subordinate that holds ``awready`` low until it sees ``wvalid`` (which the AXI specification
+allows, section A3.3.1, "Dependencies between channel handshake signals") does not deadlock the
+port. W may lead AW on the bus, by at most the two bursts that the AW slice can hold (a grant
+needs room in the AW slice); AW may run ahead of W by up to the W command FIFO depth plus one.
+Each burst takes its outstanding credit at the grant, so W beats never belong to more than
+``MW`` bursts awaiting B.
 
 From the closing beat of a full burst in the burst builder to ``awvalid``: 2 cycles; to the first
-``wvalid``: 4 cycles.
+``wvalid``: 3 cycles (independent of ``awready``).
+
+Observable: with a host memory that raises ``awready`` only after ``wvalid`` (or after the
+burst's ``wlast``), writes complete; the AXI4 checker's W-to-AW length pairing accepts W that
+leads AW.
 
 Responses (``amp_wdma_resp``)
 -----------------------------

@@ -5,10 +5,10 @@
 //   granularity, AW through a register slice, a W engine that streams each granted burst from
 //   the requester's staging FIFO, and at most max_wr_outstanding(Config) bursts awaiting B.
 //   Every burst of requester i carries AWID i, so each requester's B return in its issue order.
-// Latency: closing beat of a burst to awvalid 2 cycles; AW handshake to the burst's first wvalid
-//   2 cycles at the earliest; last B of a command to done_valid 3 cycles.
-// Handshakes: amp_wr_if (AXI-style); a burst's W beats are presented only after its AW
-//   handshake; bready is always high.
+// Latency: closing beat of a burst to awvalid 2 cycles and to its first wvalid 3 cycles; last B
+//   of a command to done_valid 3 cycles.
+// Handshakes: amp_wr_if (AXI-style); W never waits for AWREADY: a burst's W beats follow its
+//   grant, in grant (AW) order, whether or not its AW has been accepted; bready is always high.
 module amp_wdma #(
     parameter int unsigned Config = amp_cfg_pkg::ConfigServer,
     parameter int unsigned NumReq = amp_cfg_pkg::num_wr_requesters(Config)
@@ -37,7 +37,6 @@ module amp_wdma #(
   localparam int unsigned WcW = ReqIdxW + BurstLenW;
   localparam int unsigned WcDepth = 2;
   localparam int unsigned WW = DataW + DataBytes + 1;
-  localparam int unsigned AheadW = $clog2(WcDepth + 2);
   localparam logic [3:0] AwCache = 4'b0011;  // normal, non-cacheable, bufferable
   localparam logic [2:0] AwProt = 3'b000;
 
@@ -88,10 +87,6 @@ module amp_wdma #(
   logic [        BurstLenW-1:0] wc_nbm1;
   logic [$clog2(WcDepth+1)-1:0] unused_wc_level;
   logic [        BurstLenW-1:0] w_cnt_q;
-  logic [           AheadW-1:0] aw_ahead_q;
-  logic [           AheadW-1:0] aw_ahead_d;
-  logic                         aw_acc;
-  logic                         w_start;
   logic                         w_may;
   logic                         w_last;
   logic                         w_fire;
@@ -236,7 +231,11 @@ module amp_wdma #(
       .count_o(unused_out_count)
   );
 
-  // W engine: the granted bursts in grant order, each from its requester's staging FIFO
+  // W engine: the granted bursts in grant order, each from its requester's staging FIFO. The
+  // W command is written at the grant, in the cycle the AW enters the AW slice, so W follows AW
+  // order and never waits for AWREADY (a subordinate may hold AWREADY until it sees WVALID). W
+  // can lead AW on the bus by the bursts the AW slice holds (2) and no more: a grant needs room
+  // in the AW slice. Each W beat belongs to a burst that holds an outstanding credit.
   amp_fifo_sync #(
       .Width(WcW),
       .Depth(WcDepth)
@@ -256,29 +255,13 @@ module amp_wdma #(
     wc_req  = wc_data[WcW-1-:ReqIdxW];
     wc_nbm1 = wc_data[BurstLenW-1:0];
     w_last  = (w_cnt_q == wc_nbm1);
-    w_may   = wc_valid && w_in_ready && ((w_cnt_q != '0) || (aw_ahead_q != '0));
+    w_may   = wc_valid && w_in_ready;
     w_fire  = w_may && sg_valid[wc_req];
-    w_start = w_fire && (w_cnt_q == '0);
     wc_pop  = w_fire && w_last;
     for (int unsigned r = 0; r < NumReq; r++) begin
       sg_ready[r] = w_may && (wc_req == ReqIdxW'(r));
     end
     w_in_data = {sg_data[wc_req], sg_strb[wc_req], w_last};
-  end
-
-  // AWs accepted whose bursts have not started on W: a burst's first W beat enters the W slice
-  // only after its AW handshake, so W never precedes its AW on the bus.
-  always_comb begin
-    aw_acc     = axi.awvalid && axi.awready;
-    aw_ahead_d = aw_ahead_q + AheadW'(aw_acc) - AheadW'(w_start);
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      aw_ahead_q <= '0;
-    end else begin
-      aw_ahead_q <= aw_ahead_d;
-    end
   end
 
   always_ff @(posedge clk_i) begin
