@@ -87,7 +87,8 @@ Interrupts and the cycle counter
 --------------------------------
 
 IRQ_STATUS collects the causes of the wired interrupt ``irq_o`` (level, core clock domain):
-a completion with error status, a descriptor-fetch or completion-write fault that stopped a
+a completion with error status (set once the record's write response has returned, so the
+record is in memory when the interrupt is seen), a descriptor-fetch or completion-write fault that stopped a
 queue, a performance counter wrap, and an ignored doorbell. ``irq_o`` is high while a cause is
 set and its IRQ_MASK bit is 0; every cause is masked after reset. IRQ_ERR_QUEUE names the queue
 of the first queue-related cause. Completions themselves are signalled by each queue's

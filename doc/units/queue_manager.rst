@@ -40,7 +40,9 @@ cmpl_wr          ``amp_wr_if.requester``   completion records and MSI writes (wr
                                            requester 0)
 cmp_job          ``amp_job_if.manager``    compression path: compress jobs
 inf_job          ``amp_job_if.manager``    inflate path: decompress jobs
-irq_job_err_o    output, one-cycle pulse   a completion record with status error was issued
+irq_job_err_o    output, one-cycle pulse   a completion record with status error was written:
+                                           pulsed at the record's done report (its write
+                                           response, OKAY), never at its command
 irq_fault_o      output, one-cycle pulse   a queue took a fault (see QSTATUS.fault)
 irq_db_ovf_o     output, one-cycle pulse   a doorbell was ignored as an overflow
 irq_queue_o[5:0] output                    queue of this cycle's ``irq_*`` pulse (for
@@ -169,6 +171,11 @@ Completion
   and ``MSI_CTRL.enable`` are set, after the record's ``done`` returns without error a second
   command writes the 4 bytes of ``MSI_DATA`` to ``MSI_ADDR``. A record whose ``done`` reports an
   error sets the queue's fault (no MSI); ``QDONE_COUNT`` counts records written without error.
+  ``irq_job_err_o`` for a record with status error pulses in the cycle of that record's
+  ``done`` handshake, when ``done_err`` is OKAY: software that takes the interrupt finds the
+  record in memory. A record whose own write fails raises the fault (``irq_fault_o``) instead.
+  Observable at the top: ``irq_o`` (with ``IRQ_MASK.JOB_ERR`` 0) rises no earlier than the
+  B response of the record's write; with the B channel held, ``IRQ_STATUS.JOB_ERR`` stays 0.
 
 Enable, drain and abort
   Clearing a queue's enable stops its fetching; fetched descriptors run to completion. Clearing
@@ -225,6 +232,9 @@ Counted in core cycles at the queue manager's ports, with no back-pressure:
   F1 to F3);
 * last beat of a descriptor to the cache: 3 cycles; to a path's ``req_valid``: 5 cycles;
 * ``done_valid`` to the completion ``cmd_valid``: 5 cycles (done register, C0, C1, output);
+* record ``done`` to ``irq_job_err_o``: 0 cycles (same cycle); the write DMA's ``done`` follows
+  the record's B response by 3 cycles, and ``IRQ_STATUS`` and ``irq_o`` are registered once more
+  in the register block;
 * record ``done`` to the MSI ``cmd_valid``: 3 cycles.
 
 Throughput

@@ -6,8 +6,10 @@
 //   order) is matched in the done FIFO: a record written without error counts in QDONE_COUNT
 //   and, when the descriptor asked for it and the queue's MSI is enabled, queues the MSI (4
 //   bytes of MSI_DATA to MSI_ADDR), which has priority at the output; a write error sets the
-//   queue's fault.
-// Latency: pop (C0) to cmd_valid: 3 cycles; record done to MSI cmd_valid: 3 cycles.
+//   queue's fault. The error interrupt of a record with status error pulses at that record's
+//   done report (its last write response, OKAY), never earlier.
+// Latency: pop (C0) to cmd_valid: 3 cycles; record done to MSI cmd_valid: 3 cycles; record
+//   done to irq_job_err_o: 0 cycles (same cycle as the done handshake).
 // Handshakes: cmpl_wr cmd then data, AXI-style; at most DoneDepth commands wait for their done
 //   report. done_ready is low only while the MSI FIFO is full.
 module amp_qm_cmpl #(
@@ -73,6 +75,7 @@ module amp_qm_cmpl #(
   typedef struct packed {
     logic             is_msi;
     logic             msi_need;
+    logic             job_err;
     logic [QIdxW-1:0] qnum;
   } pend_ent_t;
 
@@ -213,6 +216,7 @@ module amp_qm_cmpl #(
   qm_out_e                             out_state_d;
   logic                                out_is_msi_q;
   logic                                out_msi_need_q;
+  logic                                out_job_err_q;
   logic      [              QIdxW-1:0] out_queue_q;
   logic      [                   47:0] out_addr_q;
   logic      [              BeatW-1:0] out_beat_q;
@@ -299,6 +303,7 @@ module amp_qm_cmpl #(
     if (out_load) begin
       out_is_msi_q   <= msi_valid_q;
       out_msi_need_q <= msi_valid_q ? 1'b0 : rec_msi_need_q;
+      out_job_err_q  <= !msi_valid_q && (rec_q.status == amp_pkg::CmplError);
       out_queue_q    <= msi_valid_q ? msi_queue_q : rec_queue_q;
       out_addr_q     <= msi_valid_q ? {msi_addr_q, 2'd0} : {rec_addr_q, 5'd0};
     end
@@ -317,8 +322,6 @@ module amp_qm_cmpl #(
       cmpl_wr.dat_data  = rec_q[out_beat_q*DataW+:DataW];
       cmpl_wr.dat_bytes = BytesW'(DataW / 8);
     end
-    irq_job_err_o = cmd_fire && !out_is_msi_q && (rec_q.status == amp_pkg::CmplError);
-    irq_queue_o   = out_queue_q;
   end
 
   // -----------------------------------------------------------------------------------------
@@ -327,6 +330,7 @@ module amp_qm_cmpl #(
   always_comb begin
     pend_wr_ent.is_msi   = out_is_msi_q;
     pend_wr_ent.msi_need = out_msi_need_q;
+    pend_wr_ent.job_err  = out_job_err_q;
     pend_wr_ent.qnum     = out_queue_q;
   end
 
@@ -356,6 +360,10 @@ module amp_qm_cmpl #(
     cnt_inc_queue_o    = pend_rd_ent.qnum;
     fault_valid_o      = done_fire && !ok;
     fault_queue_o      = pend_rd_ent.qnum;
+    // The error interrupt waits for the record's write response: software that takes it finds
+    // the record in memory. A record whose write fails raises the queue fault instead.
+    irq_job_err_o      = done_fire && !pend_rd_ent.is_msi && pend_rd_ent.job_err && ok;
+    irq_queue_o        = pend_rd_ent.qnum;
   end
 
   // -----------------------------------------------------------------------------------------
