@@ -28,7 +28,11 @@ and ``AxPROT = 000``, never locked or exclusive accesses, and ``AxSIZE`` of the 
 Resets
 ------
 
-Assert both resets together for at least 8 cycles of the slower clock. The block holds its
+Assert both resets together for at least 8 cycles of the slower clock. Either reset may also
+be asserted alone: the register block neither replays nor mismatches a register access across
+a reset of either domain (an access in flight is answered with its own response or SLVERR, and
+is performed at most once; ``doc/registers.rst``, *Resets*). A core reset alone abandons the
+running jobs as below; a register reset alone abandons only the AXI4-Lite transfer in flight. The block holds its
 AXI4 manager idle (no valid asserted) while ``rst_ni`` is low and for the cycles after it that
 the reset synchronizer takes. A reset while jobs run abandons them: outstanding AXI
 transactions must be completed or discarded by the interconnect's own reset.
@@ -71,5 +75,8 @@ Synthesis
 the period of input and output delay on every port) and the flow settings (``config.mk``) for
 the stock OpenROAD flow on ASAP7. ``make synth SYNTH_TOP=<module> CONFIG=<0|1>`` synthesizes
 and reports pre-placement timing; ``make pnr`` runs the bring-up configuration to a routed
-design. RAMs larger than 4,096 bits map to the ASAP7 memory macros through ``amp_ram_1p`` and
+design. The paths between the two clocks are bounded by ``set_max_delay -ignore_clock_latency``
+(one core period); the synchronizer flops are found by name (the chain register of
+``amp_sync_2ff`` and ``amp_rst_sync`` is ``sync_q``, a name no other register uses) and the
+path between two stages of a chain is bounded to 20% of the core period. RAMs larger than 4,096 bits map to the ASAP7 memory macros through ``amp_ram_1p`` and
 ``amp_ram_2p`` when ``AMP_ASAP7_MACROS`` is defined, as the flow settings do.

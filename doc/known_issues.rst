@@ -107,9 +107,11 @@ Timing and layout
   placement as it is.
 * The clock-gate wrapper maps to the ASAP7 ICG cell, which the platform marks don't-use for
   synthesis; no clock gate is instanced yet.
-* The paths between the two clocks are bounded to one core period by ``set_max_delay`` in
-  ``syn/constraint.sdc``; this was checked by a timing run on the synthesized bring-up top
-  (worst crossing slack +1,821 ps before placement), not in a ``make synth`` run of its own.
+* The paths between the two clocks are bounded to one core period by ``set_max_delay
+  -ignore_clock_latency`` in ``syn/constraint.sdc``, and the stages of each synchronizer to
+  20% of it. The commands were checked with OpenSTA on ``amp_axil_sub`` synthesized alone by
+  Yosys to the ASAP7 slow-corner cells (crossing slack +1,827 ps, stage-to-stage +254 ps),
+  not in a ``make synth`` or ``make pnr`` run of the top.
 
 Verification and build
 ----------------------
@@ -139,14 +141,6 @@ Structure found in review
 * ``amp_enc_seq`` has one long next-state block that should be split by function.
 * A match lane takes a new segment only when empty, which idles it about 17 cycles between
   segments.
-* ``amp_axil_sub`` can change its request (read or write choice) while the crossing's
-  request is high and not yet acknowledged; it works because the crossing samples at the
-  handshake, but the choice should be registered and held.
-* ``amp_reg_router``: after a unit time-out, a late response of that unit can be taken as the
-  answer to the next access to it; the late response should be dropped.
-* The two resets are synchronized separately: a core-only reset during a register access
-  replays the held request afterwards. ``doc/integration.rst`` asks for both resets together;
-  nothing in the block enforces it.
 * Each hash-table slot stores 2W+1 bytes of the candidate (about 1.3 Mbit per server lane,
   192 register-file macros), which dominates the lane's area.
 * The position width of the match lane (20 bits) is a literal in four files with no check

@@ -61,7 +61,9 @@ An access is answered with SLVERR (BRESP or RRESP ``0b10``) when
 - its address lies inside a region but holds no register (for example 0x002C, or offsets 0x30
   to 0x3F of a queue), or belongs to a lane, queue or counter that the configuration does not
   have;
-- the unit that owns the region does not answer within 64 core cycles;
+- the unit that owns the region does not answer within 256 core cycles (time-out), or still
+  owes the answer to an earlier access of yours that timed out (below);
+- the core clock domain was reset while the access was in flight (below);
 - it reads DBG_WIN_DATA while the block is not halted, or past the end of the selected target.
 
 A read answered with SLVERR returns 0; a write answered with SLVERR changes nothing. DECERR is
@@ -76,7 +78,35 @@ strobes, through a four-phase request/acknowledge handshake (``amp_sync_handshak
 core clock domain (``clk_i``, 500 MHz). There the router (``amp_reg_router``) registers the
 access, decodes its region and hands it to the unit's ``amp_csr_if`` port; the unit's answer
 returns the same way and completes the B or R transfer. A read and a write that wait together
-are served in turn.
+are served in turn. The subordinate chooses between a waiting read and a waiting write once and
+copies the chosen access into a request register, which holds it unchanged until the crossing
+has delivered it: the choice and the payload never change while the request waits.
+
+Time-out. The router gives each unit port its own request register, held from the hand-over
+until the unit answers. When a unit has not answered within 256 core cycles the access is
+answered SLVERR, but the unit's request stays up; its late answer is dropped when it comes,
+and until then every access routed to that unit is answered SLVERR at once without reaching
+it. A late answer is therefore never taken as the answer to a later access. Other units are
+served meanwhile.
+
+Resets. ``rst_ni`` (core) and ``reg_rst_ni`` (register) may be asserted apart; the register
+block guarantees that no access is performed twice and that every response belongs to its own
+access:
+
+- Core-domain reset while an access is in flight: the access is answered SLVERR (read data 0)
+  and is not performed again after the reset. It may or may not have taken effect before the
+  reset; the reset clears the core-domain registers anyway. An access handed to the crossing
+  while the core domain is in reset is answered SLVERR in the same way.
+- Register-domain reset while an access is in flight: the AXI4-Lite transfer is abandoned
+  (the subordinate's channels reset); the access in the core domain, if it has started there,
+  completes and its answer is dropped. The first access after the reset waits until that
+  answer is in, then runs normally.
+- Without a reset in flight, an access takes effect exactly once.
+
+Observable: a test can reset either domain at any point of a register access and check that
+the answer is the access's own (a read of a register just written returns the written value)
+or SLVERR, and that no write is repeated (for example, ``QTAIL`` written once moves the tail
+once, and a W1C write is not applied after the reset to a newly set bit).
 
 Accesses therefore complete in the order they are served, one at a time: a write has taken
 effect in its unit before its BVALID, and a later read sees it. With the clocks at 200 and

@@ -108,6 +108,7 @@ bind amp_sync_handshake amp_sync_handshake_chk #(
     .src_req_data_i (src_req_data_i),
     .src_rsp_valid_o(src_rsp_valid_o),
     .src_rsp_data_o (src_rsp_data_o),
+    .src_rsp_abort_o(src_rsp_abort_o),
     .dst_clk_i      (dst_clk_i),
     .dst_rst_ni     (dst_rst_ni),
     .dst_req_valid_o(dst_req_valid_o),

@@ -7,6 +7,8 @@
 // This is the only cell with an asynchronous reset: the chain must clear while clk_i may be
 //   stopped, and its release must be synchronous so that all flops leave reset in one cycle.
 //   The first flop can go metastable on release; the later flops resolve it.
+// Naming: the chain register is sync_q, a name no other register uses: the timing constraints
+//   find the synchronizer flops by it.
 module amp_rst_sync #(
     parameter int unsigned Stages = 2
 ) (

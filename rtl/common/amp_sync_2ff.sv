@@ -7,6 +7,8 @@
 // Hazards: the first flop may go metastable; the later flops give it Stages - 1 cycles to
 //   settle. d_i must come straight from a flop of the source domain (no logic in front), and
 //   the layout keeps the chain flops next to each other.
+// Naming: the chain register is sync_q, a name no other register uses: the timing constraints
+//   find the synchronizer flops by it.
 module amp_sync_2ff #(
     parameter int unsigned Width  = 1,
     parameter int unsigned Stages = 2

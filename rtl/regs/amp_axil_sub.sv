@@ -1,16 +1,19 @@
 // amp_axil_sub: AXI4-Lite subordinate in the register clock domain, one access at a time.
 // Function: AW, W and AR each land in a holding register (AW and W in either order). A write
-//   with both halves held, or a held read, is sent as {write, addr, wdata, wstrb} through
-//   amp_sync_handshake to the core clock domain; the core's answer returns as BRESP or RRESP
-//   OKAY, or SLVERR when the core reports an error. When a read and a write both wait, they
-//   are served in turn. Address bits 1:0 and AxPROT are ignored.
-// Latency: about 4 reg_clk_i cycles plus 4 clk_i cycles plus the core's answer time from the
+//   with both halves held, or a held read, is chosen and copied into the request register
+//   {write, addr, wdata, wstrb}, which holds it unchanged while amp_sync_handshake carries it
+//   to the core clock domain; the core's answer returns as BRESP or RRESP OKAY, or SLVERR when
+//   the core reports an error or the core domain was reset during the access. When a read and
+//   a write both wait, they are served in turn. Address bits 1:0 and AxPROT are ignored.
+// Latency: about 5 reg_clk_i cycles plus 4 clk_i cycles plus the core's answer time from the
 //   last address or data beat to BVALID or RVALID; the handshake's return to zero adds about
 //   3 cycles of each clock before the next access starts.
 // Handshakes: AXI4-Lite valid/ready on all five channels. AWREADY, WREADY and ARREADY depend
 //   only on their own holding register being empty, never on a valid. Core side:
-//   core_req_valid_o is held with a stable core_req_o until the one-cycle core_rsp_valid_i.
-// Resets: reg_rst_ni and rst_ni are synchronous to their clocks and asserted together.
+//   core_req_valid_o is held with a stable core_req_o until the one-cycle core_rsp_valid_i
+//   (it may fall early after a reset of the register domain; amp_sync_handshake).
+// Resets: reg_rst_ni and rst_ni are synchronous to their clocks and may be asserted apart: an
+//   access is never replayed, and its answer is its own or SLVERR (amp_sync_handshake).
 module amp_axil_sub (
     // Register clock domain (200 MHz)
     input  logic                                                 reg_clk_i,
@@ -65,8 +68,9 @@ module amp_axil_sub (
     $fatal(1, "amp_axil_sub: register bus address width must match the AXI4-Lite port");
   end
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     StIdle,
+    StOffer,
     StWait,
     StRspB,
     StRspR
@@ -94,12 +98,16 @@ module amp_axil_sub (
   logic                                  wr_pending;
   logic                                  rd_pending;
   logic                                  pick_write;
+  logic                                  req_load;
   logic                                  src_req_valid;
   logic                                  src_req_ready;
   logic                                  src_req_fire;
-  amp_pkg::amp_csr_req_t                 src_req;
+  amp_pkg::amp_csr_req_t                 src_req_q;
+  amp_pkg::amp_csr_req_t                 src_req_d;
   logic                                  src_rsp_valid;
   amp_pkg::amp_csr_rsp_t                 src_rsp;
+  logic                                  src_rsp_abort;
+  logic                                  rsp_error;
   logic                  [     ReqW-1:0] core_req_bits;
   logic                                  unused_axil;
 
@@ -119,8 +127,8 @@ module amp_axil_sub (
     ar_fire        = s_axil_arvalid && s_axil_arready;
   end
 
-  // A held request leaves its register when the handshake takes it. A new beat can only be
-  // taken while the register is empty, so take and release never meet in one cycle.
+  // A held request leaves its register when it is copied into the request register. A new beat
+  // can only be taken while the register is empty, so take and release never meet in a cycle.
   always_comb begin
     aw_held_d = aw_held_q;
     w_held_d  = w_held_q;
@@ -128,11 +136,11 @@ module amp_axil_sub (
     if (aw_fire) aw_held_d = 1'b1;
     if (w_fire) w_held_d = 1'b1;
     if (ar_fire) ar_held_d = 1'b1;
-    if (src_req_fire && pick_write) begin
+    if (req_load && pick_write) begin
       aw_held_d = 1'b0;
       w_held_d  = 1'b0;
     end
-    if (src_req_fire && !pick_write) ar_held_d = 1'b0;
+    if (req_load && !pick_write) ar_held_d = 1'b0;
   end
 
   always_ff @(posedge reg_clk_i) begin
@@ -164,13 +172,16 @@ module amp_axil_sub (
   end
 
   // ---------------------------------------------------------------------------------------------
-  // Request selection
+  // Request selection: the choice of read or write is made once, in StIdle, and registered with
+  // its payload; the crossing is offered only the registered request, so neither the choice
+  // nor the payload can change while the request waits for the crossing.
   // ---------------------------------------------------------------------------------------------
   always_comb begin
     wr_pending    = aw_held_q && w_held_q;
     rd_pending    = ar_held_q;
     pick_write    = wr_pending && (!rd_pending || !last_write_q);
-    src_req_valid = (state_q == StIdle) && (wr_pending || rd_pending);
+    req_load      = (state_q == StIdle) && (wr_pending || rd_pending);
+    src_req_valid = (state_q == StOffer);
   end
 
   // A statement of its own: the crossing computes ready and its own fire in one block, and a
@@ -178,15 +189,20 @@ module amp_axil_sub (
   assign src_req_fire = src_req_valid && src_req_ready;
 
   always_comb begin
-    src_req.write = pick_write;
-    src_req.addr  = {(pick_write ? aw_addr_q : ar_addr_q), {WordOffsetW{1'b0}}};
-    src_req.wdata = pick_write ? w_data_q : '0;
-    src_req.wstrb = pick_write ? w_strb_q : '0;
+    src_req_d.write = pick_write;
+    src_req_d.addr  = {(pick_write ? aw_addr_q : ar_addr_q), {WordOffsetW{1'b0}}};
+    src_req_d.wdata = pick_write ? w_data_q : '0;
+    src_req_d.wstrb = pick_write ? w_strb_q : '0;
   end
 
+  always_ff @(posedge reg_clk_i) begin
+    if (req_load) src_req_q <= src_req_d;
+  end
+
+  // The kind of the access in flight is last_write_q from the load to the response.
   always_comb begin
     last_write_d = last_write_q;
-    if (src_req_fire) last_write_d = pick_write;
+    if (req_load) last_write_d = pick_write;
   end
 
   always_ff @(posedge reg_clk_i) begin
@@ -203,8 +219,12 @@ module amp_axil_sub (
   always_comb begin
     state_d = state_q;
     unique case (state_q)
-      // No access in flight: hand the selected request to the crossing
+      // No access in flight: choose and register the next request
       StIdle: begin
+        if (req_load) state_d = StOffer;
+      end
+      // Registered request offered to the crossing
+      StOffer: begin
         if (src_req_fire) state_d = StWait;
       end
       // Access in the core domain: wait for its answer; the kind of access is last_write_q
@@ -233,11 +253,13 @@ module amp_axil_sub (
 
   // The crossing keeps its response register stable until the next access is answered, which
   // cannot happen before this FSM is back in StIdle: B and R read it directly.
+  // An access in flight across a reset of the core domain is answered SLVERR (read data 0).
   always_comb begin
+    rsp_error     = src_rsp.error || src_rsp_abort;
     s_axil_bvalid = (state_q == StRspB);
-    s_axil_bresp  = src_rsp.error ? amp_pkg::RespSlverr : amp_pkg::RespOkay;
+    s_axil_bresp  = rsp_error ? amp_pkg::RespSlverr : amp_pkg::RespOkay;
     s_axil_rvalid = (state_q == StRspR);
-    s_axil_rresp  = src_rsp.error ? amp_pkg::RespSlverr : amp_pkg::RespOkay;
+    s_axil_rresp  = rsp_error ? amp_pkg::RespSlverr : amp_pkg::RespOkay;
     s_axil_rdata  = src_rsp.rdata;
   end
 
@@ -252,9 +274,10 @@ module amp_axil_sub (
       .src_rst_ni     (reg_rst_ni),
       .src_req_valid_i(src_req_valid),
       .src_req_ready_o(src_req_ready),
-      .src_req_data_i (src_req),
+      .src_req_data_i (src_req_q),
       .src_rsp_valid_o(src_rsp_valid),
       .src_rsp_data_o (src_rsp),
+      .src_rsp_abort_o(src_rsp_abort),
       .dst_clk_i      (clk_i),
       .dst_rst_ni     (rst_ni),
       .dst_req_valid_o(core_req_valid_o),

@@ -2,17 +2,21 @@
 // Function: takes the access from the clock-domain crossing, registers it, decodes the region
 //   (amp_pkg::Reg*Base) and presents it to one unit port: global registers, compression path,
 //   inflate path, queue manager, or the performance and debug unit (counters, trace and debug
-//   regions). It returns the unit's answer; a unit that does not answer within TimeoutCycles
-//   cycles gets SLVERR, and an address outside every region gets SLVERR. A unit whose Present
+//   regions). It returns the unit's answer; an access whose unit does not answer within
+//   TimeoutCycles cycles is answered SLVERR, and an address outside every region gets SLVERR.
+//   Each unit port has its own request register, held until the unit answers, also past a
+//   time-out: the late answer is then dropped, and accesses to that unit are answered SLVERR
+//   without reaching it until it has answered. A unit whose Present
 //   parameter is 0 is answered here from the map: registers read their reset value 0, writes
 //   are accepted and dropped, and addresses inside the region that hold no register get SLVERR.
 // Latency: 2 cycles from req_valid_i to the unit's req_valid, 1 cycle from its rsp_valid to
 //   rsp_valid_o; 3 cycles for an absent unit or an unmapped address.
-// Handshakes: req_valid_i held with a stable req_i until the one-cycle rsp_valid_o, and low in
-//   the cycle after it (amp_sync_handshake's destination side). Unit ports follow amp_csr_if:
-//   req_valid held until the unit's one-cycle rsp_valid, dropped the cycle after it.
-// Hazards: after a time-out the unit's request is withdrawn; a unit answering later than that
-//   is out of specification and its late rsp_valid is ignored outside StBusy.
+// Handshakes: req_valid_i sampled once, in StIdle (amp_sync_handshake's destination side,
+//   which may drop it early after a register-domain reset and then drops the answer); one
+//   rsp_valid_o per access taken. Unit ports follow amp_csr_if: req_valid held with a stable
+//   req until the unit's one-cycle rsp_valid, dropped the cycle after it, never withdrawn.
+// Hazards: a late answer is never taken for a later access: the unit's request stays up until
+//   that answer, and no other access reaches the unit meanwhile.
 module amp_reg_router #(
     parameter int unsigned TimeoutCycles = 64,
     parameter bit          CmpPresent    = 1'b1,
@@ -112,6 +116,12 @@ module amp_reg_router #(
   state_e                               state_d;
   amp_pkg::amp_csr_req_t                req_q;
   logic                                 req_en;
+  // Per-unit request registers: held from the hand-over to the unit's answer
+  logic                  [NumUnits-1:0] unit_busy_q;
+  logic                  [NumUnits-1:0] unit_busy_d;
+  amp_pkg::amp_csr_req_t                unit_req_q     [NumUnits];
+  logic                  [NumUnits-1:0] unit_load;
+  logic                                 unit_held;
   logic                  [NumUnits-1:0] sel_q;
   logic                  [NumUnits-1:0] sel_d;
   logic                                 sel_en;
@@ -172,6 +182,8 @@ module amp_reg_router #(
     region_hit[UnitDbg]    = in_perf || in_trace || in_debug;
     region_mapped          = |region_hit;
     goes_to_unit           = |(region_hit & UnitPresent);
+    // The unit still owes the answer to an access that timed out
+    unit_held              = |(region_hit & UnitPresent & unit_busy_q);
   end
 
   // Offsets inside each region, for the answers of absent units.
@@ -201,17 +213,40 @@ module amp_reg_router #(
   // ---------------------------------------------------------------------------------------------
   // Unit ports
   // ---------------------------------------------------------------------------------------------
+  // A unit's request register is loaded at the hand-over and held until the unit answers.
   always_comb begin
-    global_csr.req_valid = (state_q == StBusy) && sel_q[UnitGlobal];
-    cmp_csr.req_valid    = (state_q == StBusy) && sel_q[UnitCmp];
-    inf_csr.req_valid    = (state_q == StBusy) && sel_q[UnitInf];
-    qm_csr.req_valid     = (state_q == StBusy) && sel_q[UnitQm];
-    dbg_csr.req_valid    = (state_q == StBusy) && sel_q[UnitDbg];
-    global_csr.req       = req_q;
-    cmp_csr.req          = req_q;
-    inf_csr.req          = req_q;
-    qm_csr.req           = req_q;
-    dbg_csr.req          = req_q;
+    unit_load = '0;
+    if (state_q == StDecode && goes_to_unit && !unit_held) begin
+      unit_load = region_hit & UnitPresent;
+    end
+    unit_busy_d = (unit_busy_q & ~unit_rsp_valid) | unit_load;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      unit_busy_q <= '0;
+    end else begin
+      unit_busy_q <= unit_busy_d;
+    end
+  end
+
+  for (genvar u = 0; u < NumUnits; u++) begin : gen_unit_req
+    always_ff @(posedge clk_i) begin
+      if (unit_load[u]) unit_req_q[u] <= req_q;
+    end
+  end
+
+  always_comb begin
+    global_csr.req_valid = unit_busy_q[UnitGlobal];
+    cmp_csr.req_valid    = unit_busy_q[UnitCmp];
+    inf_csr.req_valid    = unit_busy_q[UnitInf];
+    qm_csr.req_valid     = unit_busy_q[UnitQm];
+    dbg_csr.req_valid    = unit_busy_q[UnitDbg];
+    global_csr.req       = unit_req_q[UnitGlobal];
+    cmp_csr.req          = unit_req_q[UnitCmp];
+    inf_csr.req          = unit_req_q[UnitInf];
+    qm_csr.req           = unit_req_q[UnitQm];
+    dbg_csr.req          = unit_req_q[UnitDbg];
   end
 
   always_comb begin
@@ -247,9 +282,10 @@ module amp_reg_router #(
       StIdle: begin
         if (req_valid_i) state_d = StDecode;
       end
-      // Access registered: hand it to its unit, or answer it here
+      // Access registered: hand it to its unit, or answer it here (also when the unit still
+      // owes the answer to a timed-out access)
       StDecode: begin
-        state_d = goes_to_unit ? StBusy : StRsp;
+        state_d = (goes_to_unit && !unit_held) ? StBusy : StRsp;
       end
       // Unit holds the access: wait for its answer or the time-out
       StBusy: begin
@@ -273,7 +309,7 @@ module amp_reg_router #(
 
   // Unit select, set in StDecode and held while the unit works.
   assign sel_en = (state_q == StDecode);
-  assign sel_d  = goes_to_unit ? region_hit : '0;
+  assign sel_d  = (goes_to_unit && !unit_held) ? region_hit : '0;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -309,6 +345,9 @@ module amp_reg_router #(
     if (state_q == StDecode && !goes_to_unit) begin
       rsp_en      = 1'b1;
       rsp_d.error = !region_mapped || !stub_reg_hit;
+    end else if (state_q == StDecode && unit_held) begin
+      rsp_en      = 1'b1;
+      rsp_d.error = 1'b1;
     end else if (state_q == StBusy && sel_rsp_valid) begin
       rsp_en = 1'b1;
       rsp_d  = sel_rsp;
