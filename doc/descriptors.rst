@@ -15,6 +15,15 @@ fetch. Indices count modulo the ring size; software keeps at most ``2**RING_SIZE
 descriptors posted. A doorbell that moves the tail by more than that is ignored and flagged in
 the queue's status.
 
+Reuse of a ring slot. Software may write a new descriptor into a ring slot once the completion
+record of the descriptor it held has been written (the record's flags byte has bit 7 set), or,
+after an abort, once ``QSTATUS.ABORTED`` is set; the job's source, destination and context
+buffers may be reused at the same point. ``QHEAD`` passing the slot is not enough: the head
+moves when the fetch is issued, before the descriptor has been read from memory, and moves back
+to the first descriptor not read after a fetch error (the descriptor is then read again once
+the fault is cleared). While a queue drains or aborts, a ``QTAIL`` write that moves the tail
+is dropped and sets ``QSTATUS.DB_DROP``.
+
 Descriptor (64 bytes)
 ---------------------
 
@@ -41,9 +50,11 @@ Offset Bytes Field          Meaning
 54     10    reserved       must be zero
 ====== ===== ============== ===========================================================
 
-A nop carries only opcode, flags, cmpl_addr and job_id: it completes after every earlier job of
-its queue has completed (a fence), and its record's stamps measure the queue's latency from the
-doorbell to the completion write.
+A nop carries only opcode, flags, cmpl_addr and job_id. It is a fence in both directions: it
+completes after every earlier job of its queue has completed, and no later job of its queue is
+dispatched to an engine (and so reads its source) before the nop's completion record has been
+issued. Its record's stamps measure the queue's latency from the doorbell to the completion
+write.
 
 Gather list: ``gather_count`` entries of 16 bytes at ``src_addr``: address (8 bytes), length
 (4 bytes), reserved (4 bytes). Entries are read in order and their bytes form the source.

@@ -410,7 +410,7 @@ Queue manager registers (``QM``, 0x1000)
      - 1:1
      - RW
      - 0x0
-     - Finish the posted jobs and take no further doorbell; QSTATUS.DRAINED is set when the last one has completed.
+     - Finish the posted jobs and take no further doorbell (a doorbell written meanwhile is dropped and sets QSTATUS.DB_DROP); QSTATUS.DRAINED is set when the last one has completed.
    * -
      - ABORT
      - 2:2
@@ -428,7 +428,7 @@ Queue manager registers (``QM``, 0x1000)
      - 19:16
      - RW
      - 0x0
-     - Weighted round-robin weight inside the class, in grants per round; 0 counts as 1.
+     - Weight inside the class, in job dispatches per round (deficit round robin counted in descriptors); 0 counts as 1.
    * - 0x1018 + 0x40*n
      - **QUEUE[n].QSTATUS**
      - 31:0
@@ -471,6 +471,18 @@ Queue manager registers (``QM``, 0x1000)
      - W1C
      - 0x0
      - A doorbell was ignored (see QTAIL). Sticky.
+   * -
+     - DB_DROP
+     - 6:6
+     - W1C
+     - 0x0
+     - A doorbell that moved the tail was dropped because the queue was draining or aborting. Sticky.
+   * -
+     - SLOTS
+     - 12:8
+     - RO
+     - 0x0
+     - Descriptor-cache slots the queue holds (reserved for its fetch or occupied), 0 to the per-queue cap of 8.
    * - 0x101C + 0x40*n
      - **QUEUE[n].MSI_ADDR_LO**
      - 31:0

@@ -267,6 +267,14 @@ typedef struct __attribute__ ((__packed__)) {
 #define AMP_QUEUE_REGS__QSTATUS__DB_OVF_bp 5
 #define AMP_QUEUE_REGS__QSTATUS__DB_OVF_bw 1
 #define AMP_QUEUE_REGS__QSTATUS__DB_OVF_reset 0x0
+#define AMP_QUEUE_REGS__QSTATUS__DB_DROP_bm 0x40
+#define AMP_QUEUE_REGS__QSTATUS__DB_DROP_bp 6
+#define AMP_QUEUE_REGS__QSTATUS__DB_DROP_bw 1
+#define AMP_QUEUE_REGS__QSTATUS__DB_DROP_reset 0x0
+#define AMP_QUEUE_REGS__QSTATUS__SLOTS_bm 0x1f00
+#define AMP_QUEUE_REGS__QSTATUS__SLOTS_bp 8
+#define AMP_QUEUE_REGS__QSTATUS__SLOTS_bw 5
+#define AMP_QUEUE_REGS__QSTATUS__SLOTS_reset 0x0
 
 // reg - amp_queue_regs::MSI_ADDR_LO
 #define AMP_QUEUE_REGS__MSI_ADDR_LO__ZERO_bm 0x3

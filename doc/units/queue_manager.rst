@@ -23,8 +23,9 @@ Config     configuration number (``amp_cfg_pkg``): ``NumQueues = num_queues(Conf
 named after its signals) for unit synthesis and timing and for integrations without
 SystemVerilog interfaces; it adds no logic.
 
-Fixed sizes: 16 cache slots (``amp_cfg_pkg::DescCacheEntries``), 4 doorbell records per queue,
-8 descriptor fetches outstanding, 8 completion-path writes outstanding.
+Fixed sizes: 16 cache slots (``amp_cfg_pkg::DescCacheEntries``), at most 8 of them held by one
+queue (``QueueSlotCap``), 4 that only class 1 may take (``HiReservedSlots``), 4 doorbell records
+per queue, 8 descriptor fetches outstanding, 8 completion-path writes outstanding.
 
 Interfaces
 ----------
@@ -68,9 +69,10 @@ Offset Name          Access Fields
 0x0C   QHEAD         RO     14..0 index of the next descriptor to fetch
 0x10   QTAIL         RW     14..0 tail index; a write is the doorbell
 0x14   QCTRL         RW     0 enable, 1 drain, 2 abort (write 1, reads 0), 8 priority class,
-                            19..16 weight (0 counts as 1)
+                            19..16 weight in dispatches per round (0 counts as 1)
 0x18   QSTATUS       RO/W1C 0 busy, 1 idle, 2 drained (read only); 3 aborted, 4 fault,
-                            5 doorbell overflow (sticky, write 1 to clear)
+                            5 doorbell overflow, 6 doorbell dropped (sticky, write 1 to
+                            clear); 12..8 cache slots held (read only)
 0x1C   MSI_ADDR_LO   RW     31..2 MSI address bits 31..2
 0x20   MSI_ADDR_HI   RW     15..0 MSI address bits 47..32
 0x24   MSI_DATA      RW     31..0 value written by the MSI
@@ -104,16 +106,21 @@ Doorbells
 
 Scheduler
   A queue is ready when it and the block (``ctrl_enable_i``) are enabled, without fault or
-  abort, head differs from tail and no fetch of
-  the queue is in progress. Two ``amp_arb_wrr`` arbiters, one per priority class, take the
-  ready queues of their class with the ``QCTRL`` weights; class 1 is granted strictly before
-  class 0. A grant is taken only when the fetch issue stage is empty, a cache slot is unreserved
-  and the fetch FIFO has room.
+  abort, head differs from tail, no fetch of the queue is in progress and it holds fewer than
+  ``QueueSlotCap`` (8) cache slots. Two ``amp_arb_rr`` arbiters, one per priority class, take
+  the ready queues of their class; class 1 is granted strictly before class 0. A grant is taken
+  only when the fetch issue stage is empty and the fetch FIFO has room, a class-1 grant when a
+  cache slot is unreserved, a class-0 grant when more than ``HiReservedSlots`` (4) are. The
+  weights act at dispatch (*Fairness*): a fetch grant is not a share of the engines, and a
+  granted queue is not ready again until its fetch has returned.
 
 Fetch
   One read through ``desc_rd`` fetches k contiguous descriptors, k the least of: descriptors
   posted, descriptors up to the ring's wrap, descriptors up to the end of the oldest doorbell
-  record, and unreserved cache slots (up to 16). The k slots are reserved at issue (credit
+  record, the queue's room under its cap (8 less the slots it holds), and the unreserved cache
+  slots of its class (all of them for class 1, those beyond the 4 reserved for class 0). The
+  slots a queue holds are counted per queue: plus k at issue, minus the unused reservations at
+  the end of the fetch, minus one for each of its slots freed by a completion. The k slots are reserved at issue (credit
   counter) and taken from the free list as the descriptors arrive, so the return stream never
   stalls (``rsp_ready`` is constant 1). The head moves by k at issue. A fetch whose queue has
   lost enable, taken a fault or started an abort while in the issue stage is dropped.
@@ -150,13 +157,25 @@ Descriptor cache
   matrix orders the slots by arrival.
 
 Dispatch
-  For each path, the oldest undispatched slot of that path, class 1 before class 0, is read
-  from the descriptor RAM and loaded into the path's request register (``req_*``). The two
-  paths share the RAM read port and alternate. No slot is picked while ``ctrl_enable_i`` is low;
-  a request already in a request register stays there until its handshake. Nops are marked done
-  at arrival and never
-  dispatched; their place in the queue's list makes them complete after every earlier
-  descriptor of the queue (the fence).
+  For each path, a slot is picked among the undispatched, unfenced slots of that path: class 1
+  before class 0; inside the class, the slots of queues that have dispatches left in the
+  current round before the others (*Fairness*); among those, the oldest. It is read from the
+  descriptor RAM and loaded into the path's request register (``req_*``). The two paths share
+  the RAM read port and alternate; one slot is picked every other cycle, because the cycle
+  after a pick charges it to its queue's round and the next pick must see the charge. No slot
+  is picked while ``ctrl_enable_i`` is low; a request already in a request register stays
+  there until its handshake.
+
+Nop fence
+  Nops are marked done at arrival and never dispatched; their place in the queue's list makes
+  them complete after every earlier descriptor of the queue. Each slot also keeps its fence
+  depth, the number of nops of its queue in the cache that arrived before it (counted at
+  allocation); the pop of a nop, which completes in queue order, lowers the depth of every slot
+  of its queue by one. A slot with a depth above 0 is not dispatched. So a job behind a nop
+  starts only after every job before the nop has completed and the nop's record has been
+  issued (popped). Observable at the top: the first source read of a job posted behind a nop
+  comes after the write of the nop's completion record (AW to its ``cmpl_addr``), and after the
+  records of all earlier jobs of the queue.
 
 Done
   ``done_*`` of both paths are taken one per cycle (the two alternate when both are valid) and
@@ -181,8 +200,11 @@ Enable, drain and abort
   Clearing a queue's enable stops its fetching; fetched descriptors run to completion. Clearing
   ``CTRL.ENABLE`` (``ctrl_enable_i``) stops fetching for every queue and stops dispatch; jobs at
   the engines run to completion, and descriptors already fetched (nops, failed checks and
-  aborted descriptors included) complete as usual, except that jobs not yet dispatched wait. Drain ignores further
-  doorbells; the queue completes what was posted and then reads drained. Abort (one queue at a
+  aborted descriptors included) complete as usual, except that jobs not yet dispatched wait.
+  Drain drops further doorbells: a ``QTAIL`` write that would move the tail while the queue
+  drains (or aborts) changes nothing and sets ``QSTATUS.DB_DROP`` (sticky, write 1 to clear; no
+  interrupt), so software learns that those descriptors were not taken. The queue completes
+  what was posted and then reads drained. Abort (one queue at a
   time per cycle, any number pending): the head is set to the tail and the doorbell records are
   dropped; every undispatched slot of the queue is marked done with ABORTED, as is every
   descriptor of the queue that still arrives from an outstanding fetch; both paths receive
@@ -192,6 +214,49 @@ Enable, drain and abort
   pulse, so that the engine also ends the job it took late;
   jobs at an engine complete when the engine reports them (as ABORTED). When the queue has no
   fetch, slot or completion write left, busy clears and ``QSTATUS.aborted`` is set.
+
+Fairness
+--------
+
+The descriptor cache and the engines are shared by all queues; three mechanisms keep one queue
+or one class from holding them.
+
+Per-queue cap
+  A queue holds at most ``QueueSlotCap`` = 8 of the 16 slots (reserved for its fetch or in the
+  cache until its record is popped). A long job, or a queue whose jobs wait behind it, holds
+  at most half of the cache; the other queues keep at least 8 slots. ``QSTATUS.SLOTS`` reads a
+  queue's count.
+
+Reserved slots
+  ``HiReservedSlots`` = 4 slots are taken only by class-1 fetches: a class-0 fetch takes a
+  grant only while more than 4 slots are unreserved, and never more than the unreserved slots
+  above 4. A flood of class-0 jobs therefore leaves 4 slots for class 1, and dispatch takes
+  class 1 first, so a class-1 job waits for at most the engine it needs to finish its current
+  job (jobs are not preempted), never for the class-0 backlog.
+
+Weights (deficit round robin, counted in descriptors)
+  Each queue q has a count of dispatches left in the current round of its class. A pick of a
+  slot of q charges one (one descriptor) to q. When no offered slot of a class belongs to a
+  queue with dispatches left, the pick starts a new round: every queue of the class gets its
+  weight ``w_q`` (``QCTRL.WEIGHT``, 0 counting as 1) and then the pick is charged. Queues with
+  nothing to dispatch do not hold a round open.
+
+Bound. Take queues of one class whose jobs go to one path and which stay backlogged at that
+path (at each pick each has an undispatched, unfenced descriptor in the cache). Every round
+then gives each of them exactly ``w_q`` dispatches, so over any stretch of ``D`` dispatches of
+the class, queue q has ``D_q`` with ``|D_q - D * w_q / W| <= 2 * w_q`` (``W`` the sum of their
+weights; at most 30), that is ``w_q / W`` of the class's dispatches to within two rounds' share.
+A queue stays backlogged only if its cap leaves it a waiting descriptor: with 8 slots a queue
+can keep up to 7 jobs at the engines or completing and one waiting. A queue whose jobs also go
+to the other path may see its round restarted by picks of that path, which only adds to its
+dispatches. A weight or class written while a round runs applies from the next round; a class
+change applies to descriptors fetched after it.
+
+Observable: with weights 1, 2 and 4 on three backlogged queues of one class and equal jobs,
+their completion counts over a window stand as 1 : 2 : 4 within the bound above (the engines
+start jobs in dispatch order); a class-1 job posted under a class-0 flood completes within one
+class-0 job time plus its own; ``QSTATUS.SLOTS`` never exceeds 8, and class-0 queues together
+never hold more than 12.
 
 Pipeline at 2 ns
 ----------------
@@ -213,8 +278,10 @@ checks on the registered descriptor and registers one flag per code; A2 picks th
 allocates the lowest free slot, writes the RAMs and links the slot into its queue's list. The
 end of a fetch (last beat) is handled in A2 behind its last descriptor.
 
-Dispatch: D0 picks a slot (age matrix, 16x16) and reads the descriptor RAM; D1 loads the
-request register. Done: one register stage into the result RAM and done bit.
+Dispatch: D0 picks a slot (age matrix, 16x16, over the slots eligible in the round) and reads
+the descriptor RAM; D1 loads the request register, and the cache charges the pick to its queue
+(refill of the class's counts when the pick starts a round, one 64-way select of the queue's
+count). No pick in D1. Done: one register stage into the result RAM and done bit.
 
 Completion: C0 picks and frees a slot and reads its RAMs; C1 forms the record; the output stage
 sends command and data. MSI: M0 reads the MSI RAM, M1 forms the command and has priority over
@@ -240,8 +307,9 @@ Counted in core cycles at the queue manager's ports, with no back-pressure:
 Throughput
 ----------
 
-One fetch issue every 5 cycles, each of up to 16 descriptors; descriptor arrival at the read
-DMA's rate (one beat per cycle); one dispatch per path every 2 cycles; one engine result per
+One fetch issue every 5 cycles, each of up to 16 descriptors (8 for one queue); descriptor
+arrival at the read DMA's rate (one beat per cycle); one dispatch every 2 cycles over both
+paths; one engine result per
 cycle; one completion every 3 cycles, limited further by the write DMA (8 commands
 outstanding). Jobs run for hundreds of cycles or more, so none of these limits the engines.
 
@@ -293,5 +361,6 @@ completion info    cmpl_addr 47..5, job_id,     16         108
 result             ``amp_job_result_t``         16         136
 ================== ============================ ========== ===========================
 
-Head, tail, enable, drain, class, weight, size, MSI enable, the sticky status bits and the
-per-queue list pointers are flops (about 3,900 flops with 64 queues).
+Head, tail, enable, drain, class, weight, size, MSI enable, the sticky status bits, the
+per-queue list pointers, the per-queue slot counts (5 bits) and round counts (4 bits) are flops
+(about 4,600 flops with 64 queues).

@@ -7,6 +7,9 @@ dv/assertions/amp_credit_cnt_chk.sv
 dv/assertions/amp_fifo_async_chk.sv
 dv/assertions/amp_sync_handshake_chk.sv
 dv/assertions/amp_common_bind.sv
+dv/assertions/amp_qm_cache_chk.sv
+dv/assertions/amp_qm_fetch_chk.sv
+dv/assertions/amp_qm_bind.sv
 dv/assertions/amp_axi4_mgr_chk.sv
 dv/assertions/amp_axil_sub_chk.sv
 dv/assertions/amp_top_bind.sv

@@ -45,6 +45,10 @@ module amp_qm #(
   localparam int unsigned WindowBytes = amp_cfg_pkg::window_bytes(Config);
   localparam int unsigned MaxPrime = (WindowBytes < amp_pkg::MaxPrimeBytes) ? WindowBytes :
                                      amp_pkg::MaxPrimeBytes;
+  // Descriptor-cache slots one queue may hold, and slots that only class 1 may take
+  // (doc/units/queue_manager.rst, Fairness).
+  localparam int unsigned QueueSlotCap = 8;
+  localparam int unsigned HiReservedSlots = 4;
 
   if (!amp_cfg_pkg::config_valid(Config)) begin : gen_check_config
     $fatal(1, "amp_qm: unknown Config %0d", Config);
@@ -100,6 +104,9 @@ module amp_qm #(
   logic                                                               grant_valid;
   logic                     [                        QIdxW-1:0]       grant_queue;
   logic                                                               grant_accept;
+  logic                                                               grant_hi;
+  logic                     [                    NumQueues-1:0][ 4:0] q_slots;
+  logic                     [                    NumQueues-1:0]       q_full;
   logic                                                               rec_rd_en;
   logic                     [                        QIdxW-1:0]       rec_rd_queue;
   logic                                                               rec_valid;
@@ -209,6 +216,7 @@ module amp_qm #(
       .fetch_busy_i       (fetch_busy),
       .list_busy_i        (list_busy),
       .cmpl_busy_i        (cmpl_busy),
+      .q_slots_i          (q_slots),
       .fetch_fault_valid_i(fetch_fault_valid),
       .fetch_fault_queue_i(fetch_fault_queue),
       .cmpl_fault_valid_i (cmpl_fault_valid),
@@ -267,12 +275,13 @@ module amp_qm #(
       .q_fault_i     (q_fault),
       .q_abort_busy_i(q_abort_busy),
       .q_prio_i      (q_prio),
-      .q_weight_i    (q_weight),
       .head_i        (head),
       .tail_i        (tail),
       .fetch_busy_i  (fetch_busy),
+      .q_full_i      (q_full),
       .grant_valid_o (grant_valid),
       .grant_queue_o (grant_queue),
+      .grant_hi_o    (grant_hi),
       .accept_i      (grant_accept)
   );
 
@@ -280,12 +289,15 @@ module amp_qm #(
       .NumQueues  (NumQueues),
       .DataW      (DataW),
       .NumCmpLanes(NumCmpLanes),
-      .MaxPrime   (MaxPrime)
+      .MaxPrime   (MaxPrime),
+      .SlotCap    (QueueSlotCap),
+      .HiReserved (HiReservedSlots)
   ) u_fetch (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .grant_valid_i  (grant_valid),
       .grant_queue_i  (grant_queue),
+      .grant_hi_i     (grant_hi),
       .accept_o       (grant_accept),
       .q_enable_i     (q_run),
       .q_fault_i      (q_fault),
@@ -319,7 +331,10 @@ module amp_qm #(
       .alloc_stamp_o  (alloc_stamp),
       .alloc_done_o   (alloc_done),
       .alloc_err_o    (alloc_err),
-      .slot_free_i    (pop_valid)
+      .slot_free_i    (pop_valid),
+      .free_queue_i   (pop_queue),
+      .q_slots_o      (q_slots),
+      .q_full_o       (q_full)
   );
 
   amp_qm_cache #(
@@ -334,6 +349,7 @@ module amp_qm #(
       .alloc_done_i       (alloc_done),
       .alloc_err_i        (alloc_err),
       .q_prio_i           (q_prio),
+      .q_weight_i         (q_weight),
       .abort_start_valid_i(abort_start_valid),
       .abort_start_queue_i(abort_start_queue),
       .sel_cmp_o          (sel_cmp),

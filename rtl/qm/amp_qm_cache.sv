@@ -1,12 +1,15 @@
 // amp_qm_cache: shared descriptor cache of the queue manager (16 slots).
 // Function: allocates the lowest free slot to each arriving descriptor, keeps the descriptor,
 //   its completion information and its engine result in RAMs, links the slot behind its
-//   queue's last slot (per-queue ordered list), orders slots by arrival (age matrix) and
-//   offers per path the oldest undispatched slot, class 1 first. It marks slots done (engine
-//   result or local result) and marks undispatched slots of an aborting queue done with
-//   ABORTED. A slot may complete when valid, done and the head of its queue's list; a pop
-//   frees it and makes its successor the list head.
-// Latency: allocation, done and pop take effect at the end of their cycle. Descriptor read
+//   queue's last slot (per-queue ordered list) and orders slots by arrival (age matrix). Per
+//   path it offers the oldest dispatchable slot, class 1 first; inside a class, slots of
+//   queues with dispatches left in the current round (deficit, in descriptors, refilled to
+//   the QCTRL weights when no offered slot has any) come first. A slot behind a nop of its
+//   queue is not dispatchable until that nop has completed (fence). It marks slots done and
+//   marks undispatched slots of an aborting queue done with ABORTED. A slot may complete when
+//   valid, done and the head of its queue's list; a pop frees it.
+// Latency: allocation, done and pop take effect at the end of their cycle; a dispatch charges
+//   its queue's deficit in the next cycle, in which no dispatch may follow. Descriptor read
 //   (disp_valid_i) and completion read (pop_valid_i): data in the next cycle.
 // Handshakes: none; the fetch allocates only with a reserved credit, so a free slot exists.
 //   Hazard: an append and the pop of the same queue's only slot in one cycle make the
@@ -25,6 +28,7 @@ module amp_qm_cache #(
     input logic alloc_done_i,
     input amp_pkg::amp_err_e alloc_err_i,
     input logic [NumQueues-1:0] q_prio_i,
+    input logic [NumQueues-1:0][3:0] q_weight_i,
     // Abort start: sweep of the queue's undispatched slots
     input logic abort_start_valid_i,
     input logic [(NumQueues > 1 ? $clog2(NumQueues) : 1)-1:0] abort_start_queue_i,
@@ -60,6 +64,10 @@ module amp_qm_cache #(
   localparam int unsigned SlotW = amp_pkg::CacheSlotW;
   localparam int unsigned InfoW = 43 + 32 + 1 + 32;
   localparam int unsigned ResW = $bits(amp_pkg::amp_job_result_t);
+  // Nops ahead of a slot in its queue: at most every other slot.
+  localparam int unsigned FenceW = SlotW;
+  localparam int unsigned WeightW = 4;
+  localparam int unsigned NopCntW = SlotW + 1;
 
   if (Slots != (1 << SlotW)) begin : gen_check_slots
     $fatal(1, "amp_qm_cache: the slot count must be a power of two");
@@ -80,6 +88,7 @@ module amp_qm_cache #(
   logic [Slots-1:0][QIdxW-1:0] queue_d;
   logic [Slots-1:0] is_cmp_q;
   logic [Slots-1:0] is_cmp_d;
+  logic [Slots-1:0] nop_d;
   logic [Slots-1:0] is_inf_q;
   logic [Slots-1:0] is_inf_d;
   logic [Slots-1:0] prio_q;
@@ -92,6 +101,26 @@ module amp_qm_cache #(
   logic [Slots-1:0] is_head_d;
   logic [Slots-1:0][Slots-1:0] older_q;  // older_q[i][j]: slot i arrived before slot j
   logic [Slots-1:0][Slots-1:0] older_d;
+  // Fence: the slot is a nop; nops of the slot's queue ahead of it in the cache
+  logic [Slots-1:0] nop_q;
+  logic [Slots-1:0][FenceW-1:0] fence_q;
+  logic [Slots-1:0][FenceW-1:0] fence_d;
+  logic [Slots-1:0] fenced;
+  logic [NopCntW-1:0] alloc_nops;
+  logic pop_is_nop;
+  // Round: dispatches left per queue; slot eligible (its queue has dispatches left)
+  logic [NumQueues-1:0][WeightW-1:0] rem_q;
+  logic [NumQueues-1:0][WeightW-1:0] rem_d;
+  logic [NumQueues-1:0][WeightW-1:0] w_eff;
+  logic [Slots-1:0] elig_q;
+  logic [Slots-1:0] elig_d;
+  // Dispatch charged in the next cycle: its queue, class, and whether it opened a new round
+  logic ev_valid_q;
+  logic [QIdxW-1:0] ev_queue_q;
+  logic ev_class_q;
+  logic ev_refill_q;
+  logic [WeightW-1:0] ev_base;
+  logic ev_exhaust;
   // Per-queue list tail
   logic [NumQueues-1:0][SlotW-1:0] qtail_q;
   logic [NumQueues-1:0][SlotW-1:0] qtail_d;
@@ -121,6 +150,95 @@ module amp_qm_cache #(
     alloc_link    = qbusy_q[alloc_queue_i] && !(pop_last && (pop_queue == alloc_queue_i));
     alloc_aborted = abort_start_valid_i && (abort_start_queue_i == alloc_queue_i);
     alloc_opcode  = alloc_desc_i.opcode;
+    pop_is_nop    = pop_valid_i && nop_q[pop_slot_i];
+  end
+
+  // Nops of the allocating queue still in the cache (a nop popped in this cycle not counted).
+  always_comb begin
+    alloc_nops = '0;
+    for (int unsigned s = 0; s < Slots; s++) begin
+      if (valid_q[s] && nop_q[s] && (queue_q[s] == alloc_queue_i) &&
+          !(pop_valid_i && (pop_slot_i == SlotW'(s)))) begin
+        alloc_nops = alloc_nops + 1'b1;
+      end
+    end
+  end
+
+  // Fence depth: a nop's pop (nops complete in queue order, so it is the oldest of its queue)
+  // releases one level of every slot of its queue; a new slot waits behind all of its queue's
+  // nops in the cache.
+  always_comb begin
+    fence_d = fence_q;
+    for (int unsigned s = 0; s < Slots; s++) begin
+      if (pop_is_nop && valid_q[s] && (queue_q[s] == pop_queue) && (fence_q[s] != '0)) begin
+        fence_d[s] = fence_q[s] - 1'b1;
+      end
+      if (alloc_valid_i && (alloc_slot == SlotW'(s))) begin
+        fence_d[s] = FenceW'(alloc_nops);
+      end
+      fenced[s] = (fence_q[s] != '0);
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Round of dispatches per class. A dispatch of slot s (queue q, class c) is charged in the
+  // next cycle: when s was chosen although not eligible (no offered slot of its class was), a
+  // new round starts and every queue of class c gets its weight; then q's count drops by one,
+  // and at zero q's slots stop being eligible.
+  // ---------------------------------------------------------------------------------------------
+  always_comb begin
+    for (int unsigned q = 0; q < NumQueues; q++) begin
+      w_eff[q] = (q_weight_i[q] == '0) ? WeightW'(1) : q_weight_i[q];
+    end
+    ev_base    = ev_refill_q ? w_eff[ev_queue_q] : rem_q[ev_queue_q];
+    ev_exhaust = ev_valid_q && (ev_base <= WeightW'(1));
+  end
+
+  always_comb begin
+    rem_d = rem_q;
+    if (ev_valid_q) begin
+      for (int unsigned q = 0; q < NumQueues; q++) begin
+        if (ev_refill_q && (q_prio_i[q] == ev_class_q)) rem_d[q] = w_eff[q];
+      end
+      rem_d[ev_queue_q] = (ev_base == '0) ? '0 : ev_base - 1'b1;
+    end
+  end
+
+  always_comb begin
+    elig_d = elig_q;
+    for (int unsigned s = 0; s < Slots; s++) begin
+      if (ev_valid_q && ev_refill_q && (prio_q[s] == ev_class_q)) elig_d[s] = 1'b1;
+      if (ev_exhaust && (queue_q[s] == ev_queue_q)) elig_d[s] = 1'b0;
+      if (alloc_valid_i && (alloc_slot == SlotW'(s))) begin
+        elig_d[s] = (rem_d[alloc_queue_i] != '0);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      ev_valid_q <= 1'b0;
+    end else begin
+      ev_valid_q <= disp_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (disp_valid_i) begin
+      ev_queue_q  <= queue_q[disp_slot_i];
+      ev_class_q  <= prio_q[disp_slot_i];
+      ev_refill_q <= !elig_q[disp_slot_i];
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      rem_q  <= '0;
+      elig_q <= '0;
+    end else begin
+      rem_q  <= rem_d;
+      elig_q <= elig_d;
+    end
   end
 
   // Slot state: allocation, dispatch, engine done, abort sweep, pop.
@@ -132,6 +250,7 @@ module amp_qm_cache #(
     local_err_d = local_err_q;
     queue_d     = queue_q;
     is_cmp_d    = is_cmp_q;
+    nop_d       = nop_q;
     is_inf_d    = is_inf_q;
     prio_d      = prio_q;
     for (int unsigned s = 0; s < Slots; s++) begin
@@ -153,6 +272,7 @@ module amp_qm_cache #(
         local_err_d[s] = alloc_aborted ? amp_pkg::ErrAborted : alloc_err_i;
         queue_d[s]     = alloc_queue_i;
         is_cmp_d[s]    = (alloc_opcode == amp_pkg::OpCompress);
+        nop_d[s]       = (alloc_opcode == amp_pkg::OpNop);
         is_inf_d[s]    = (alloc_opcode == amp_pkg::OpDecompress);
         prio_d[s]      = q_prio_i[alloc_queue_i];
       end
@@ -207,6 +327,7 @@ module amp_qm_cache #(
       has_next_q <= '0;
       is_head_q  <= '0;
       qbusy_q    <= '0;
+      fence_q    <= '0;
     end else begin
       valid_q    <= valid_d;
       done_q     <= done_d;
@@ -215,6 +336,7 @@ module amp_qm_cache #(
       has_next_q <= has_next_d;
       is_head_q  <= is_head_d;
       qbusy_q    <= qbusy_d;
+      fence_q    <= fence_d;
     end
   end
 
@@ -227,6 +349,7 @@ module amp_qm_cache #(
   always_ff @(posedge clk_i) begin
     if (alloc_valid_i) begin
       queue_q  <= queue_d;
+      nop_q    <= nop_d;
       is_cmp_q <= is_cmp_d;
       is_inf_q <= is_inf_d;
       prio_q   <= prio_d;
@@ -237,14 +360,17 @@ module amp_qm_cache #(
   end
 
   // -----------------------------------------------------------------------------------------
-  // Dispatch candidates: oldest undispatched slot per path, class 1 first
+  // Dispatch candidates: per path the oldest open, unfenced slot; class 1 first; inside the
+  // class the slots of queues with dispatches left in the round, or all when none has any
+  // (that dispatch starts a new round).
   // -----------------------------------------------------------------------------------------
-  function automatic logic [Slots-1:0] oldest(input logic [Slots-1:0] cand,
-                                              input logic [Slots-1:0] prio,
-                                              input logic [Slots-1:0][Slots-1:0] older);
+  function automatic logic [Slots-1:0] oldest(
+      input logic [Slots-1:0] cand, input logic [Slots-1:0] prio, input logic [Slots-1:0] elig,
+      input logic [Slots-1:0][Slots-1:0] older);
     logic [Slots-1:0] pool;
     logic [Slots-1:0] sel;
     pool = ((cand & prio) != '0) ? (cand & prio) : cand;
+    pool = ((pool & elig) != '0) ? (pool & elig) : pool;
     for (int unsigned i = 0; i < Slots; i++) begin
       logic any_older;
       any_older = 1'b0;
@@ -258,9 +384,9 @@ module amp_qm_cache #(
 
   always_comb begin
     logic [Slots-1:0] open;
-    open        = valid_q & ~done_q & ~disp_q;
-    sel_cmp_o   = oldest(open & is_cmp_q, prio_q, older_q);
-    sel_inf_o   = oldest(open & is_inf_q, prio_q, older_q);
+    open        = valid_q & ~done_q & ~disp_q & ~fenced;
+    sel_cmp_o   = oldest(open & is_cmp_q, prio_q, elig_q, older_q);
+    sel_inf_o   = oldest(open & is_inf_q, prio_q, elig_q, older_q);
     cmpl_cand_o = valid_q & done_q & is_head_q;
     list_busy_o = qbusy_q;
   end

@@ -5,7 +5,7 @@
 //   cycle (the paths alternate when both are valid) and registers them into the cache. Sends
 //   the abort of a pending queue to both paths at once, and once more after the handshake of
 //   a job of that queue that sat in the descriptor read stage or a request register.
-// Latency: D0 (slot pick, RAM read) to req_valid: 2 cycles; done handshake to the cache's done
+// Latency: D0 (slot pick, RAM read) to req_valid: 2 cycles, one D0 every other cycle; done handshake to the cache's done
 //   bit: 1 cycle; abort pick to abort_valid: 1 cycle.
 // Handshakes: req and done AXI-style; done_ready of one path is low only while the other path
 //   has a done and the turn. abort_valid is a one-cycle pulse on both paths at once.
@@ -79,18 +79,17 @@ module amp_qm_dispatch #(
   logic                              cmp_fire;
   logic                              inf_fire;
 
-  // A path is served when dispatch is enabled, its request register is empty and no read for
-  // it is in D1.
+  // A path is served when dispatch is enabled and its request register is empty. No slot is
+  // picked while a read is in D1: the cache charges the D1 dispatch to its queue's round in
+  // that cycle, and the next pick must see the charge (one dispatch every other cycle).
   always_comb begin
-    want_cmp     = dispatch_en_i && (sel_cmp_i != '0) && !out_cmp_valid_q &&
-                   !(d1_valid_q && d1_path_q == PathCmp);
-    want_inf     = dispatch_en_i && (sel_inf_i != '0) && !out_inf_valid_q &&
-                   !(d1_valid_q && d1_path_q == PathInf);
-    d0_go = want_cmp || want_inf;
-    d0_path = (want_cmp && (!want_inf || turn_q == PathCmp)) ? PathCmp : PathInf;
+    want_cmp     = dispatch_en_i && (sel_cmp_i != '0) && !out_cmp_valid_q && !d1_valid_q;
+    want_inf     = dispatch_en_i && (sel_inf_i != '0) && !out_inf_valid_q && !d1_valid_q;
+    d0_go        = want_cmp || want_inf;
+    d0_path      = (want_cmp && (!want_inf || turn_q == PathCmp)) ? PathCmp : PathInf;
     disp_valid_o = d0_go;
-    disp_slot_o = (d0_path == PathCmp) ? onehot_idx(sel_cmp_i) : onehot_idx(sel_inf_i);
-    turn_d = turn_q;
+    disp_slot_o  = (d0_path == PathCmp) ? onehot_idx(sel_cmp_i) : onehot_idx(sel_inf_i);
+    turn_d       = turn_q;
     if (want_cmp && want_inf) turn_d = (d0_path == PathCmp) ? PathInf : PathCmp;
   end
 

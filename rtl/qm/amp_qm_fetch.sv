@@ -1,8 +1,10 @@
 // amp_qm_fetch: descriptor fetch, arrival and checks of the queue manager.
 // Function: takes a scheduler grant, reads the queue's ring base and oldest doorbell record,
 //   and requests k contiguous descriptors through desc_rd (k the least of posted, up to the
-//   wrap, up to the record's tail and free cache credits, at most 16). Credits reserve cache
-//   slots at issue, so the return stream is never stalled. Arriving beats are collected into
+//   wrap, up to the record's tail, the queue's room under its slot cap, and the free cache
+//   credits of its class: a class-0 fetch leaves HiReserved credits free). Credits reserve
+//   cache slots at issue, so the return stream is never stalled. Slots held per queue (reserved
+//   or in the cache) are counted; a queue at its cap is not ready. Arriving beats are collected into
 //   descriptors, checked (amp_qm_check) and handed to the cache with their start stamp and,
 //   for a nop, a failed check or an aborting queue, a local result. A read error or an
 //   unusable completion address ends the fetch: the head is set back to the first descriptor
@@ -16,7 +18,9 @@ module amp_qm_fetch #(
     parameter int unsigned NumQueues   = 64,
     parameter int unsigned DataW       = 256,
     parameter int unsigned NumCmpLanes = 4,
-    parameter int unsigned MaxPrime    = 32768
+    parameter int unsigned MaxPrime    = 32768,
+    parameter int unsigned SlotCap     = 8,
+    parameter int unsigned HiReserved  = 4
 ) (
     // Clock and synchronous active-low reset
     input  logic                                                                   clk_i,
@@ -24,6 +28,7 @@ module amp_qm_fetch #(
     // Scheduler grant
     input  logic                                                                   grant_valid_i,
     input  logic               [(NumQueues > 1 ? $clog2(NumQueues) : 1)-1:0]       grant_queue_i,
+    input  logic                                                                   grant_hi_i,
     output logic                                                                   accept_o,
     // Queue state
     input  logic               [                              NumQueues-1:0]       q_enable_i,
@@ -65,8 +70,12 @@ module amp_qm_fetch #(
     output logic               [                                       31:0]       alloc_stamp_o,
     output logic                                                                   alloc_done_o,
     output amp_pkg::amp_err_e                                                      alloc_err_o,
-    // A cache slot was freed (credit return)
-    input  logic                                                                   slot_free_i
+    // A cache slot was freed (credit return); its queue in the next cycle
+    input  logic                                                                   slot_free_i,
+    input  logic               [(NumQueues > 1 ? $clog2(NumQueues) : 1)-1:0]       free_queue_i,
+    // Slots held per queue (QSTATUS.SLOTS), and queues at their cap
+    output logic               [                              NumQueues-1:0][ 4:0] q_slots_o,
+    output logic               [                              NumQueues-1:0]       q_full_o
 );
 
   localparam int unsigned QIdxW = (NumQueues > 1) ? $clog2(NumQueues) : 1;
@@ -76,9 +85,14 @@ module amp_qm_fetch #(
   localparam int unsigned FetchDepth = 8;
   localparam int unsigned Beats = amp_pkg::DescW / DataW;
   localparam int unsigned BeatW = (Beats > 1) ? $clog2(Beats) : 1;
+  localparam int unsigned QSlotW = 5;
 
   if (DataW != 128 && DataW != 256) begin : gen_check_dataw
     $fatal(1, "amp_qm_fetch: DataW must be 128 or 256");
+  end
+  if (SlotCap < 1 || SlotCap > Slots || HiReserved >= Slots || Slots >= (1 << QSlotW))
+  begin : gen_check_caps
+    $fatal(1, "amp_qm_fetch: need 1 <= SlotCap <= cache slots and HiReserved < cache slots");
   end
 
   // Fetch FIFO entry: one outstanding descriptor read.
@@ -101,60 +115,73 @@ module amp_qm_fetch #(
     return (a < b) ? a : b;
   endfunction
 
-  logic       [               CredW-1:0] credits_q;
-  logic       [               CredW-1:0] credits_d;
-  logic       [           NumQueues-1:0] fetch_busy_q;
-  logic       [           NumQueues-1:0] fetch_busy_d;
-  logic                                  fifo_wr_ready;
-  logic                                  fifo_rd_valid;
-  logic                                  fifo_rd_ready;
-  fetch_ent_t                            fifo_wr_ent;
-  fetch_ent_t                            fifo_rd_ent;
-  logic       [$clog2(FetchDepth+1)-1:0] fifo_level;
+  logic       [               CredW-1:0]             credits_q;
+  logic       [               CredW-1:0]             credits_d;
+  logic       [           NumQueues-1:0]             fetch_busy_q;
+  logic       [           NumQueues-1:0]             fetch_busy_d;
+  logic                                              fifo_wr_ready;
+  logic                                              fifo_rd_valid;
+  logic                                              fifo_rd_ready;
+  fetch_ent_t                                        fifo_wr_ent;
+  fetch_ent_t                                        fifo_rd_ent;
+  logic       [$clog2(FetchDepth+1)-1:0]             fifo_level;
 
   // -----------------------------------------------------------------------------------------
   // Issue: F0 grant, G RAM reads and muxes, F1 distances and address, F2 count, F3 request
   // -----------------------------------------------------------------------------------------
-  logic                                  f0_go;
-  logic                                  g_valid_q;
-  logic       [               QIdxW-1:0] g_queue_q;
-  logic                                  f1_valid_q;
-  logic       [               QIdxW-1:0] f1_queue_q;
-  logic       [                IdxW-1:0] f1_head_q;
-  logic       [                IdxW-1:0] f1_tail_q;
-  logic       [                IdxW-1:0] f1_mask_q;
-  logic                                  f2_valid_q;
-  logic       [               QIdxW-1:0] f2_queue_q;
-  logic       [                IdxW-1:0] f2_head_q;
-  logic       [                IdxW-1:0] f2_mask_q;
-  logic       [                  IdxW:0] f2_avail_q;
-  logic       [                  IdxW:0] f2_to_wrap_q;
-  logic       [                  IdxW:0] f2_rec_left_q;
-  logic       [                    41:0] f2_addr_q;
-  logic       [                    31:0] f2_stamp_q;
-  logic                                  f2_rec_valid_q;
-  logic       [                IdxW-1:0] f2_rec_tail_q;
-  logic       [               CredW-1:0] f2_count;
-  logic                                  f2_cancel;
-  logic                                  f2_issue;
-  logic                                  f3_valid_q;
-  logic       [               QIdxW-1:0] f3_queue_q;
-  logic       [                IdxW-1:0] f3_head_q;
-  logic       [                IdxW-1:0] f3_mask_q;
-  logic       [               CredW-1:0] f3_count_q;
-  logic       [                    41:0] f3_addr_q;
-  logic       [                    31:0] f3_stamp_q;
-  logic                                  f3_rec_valid_q;
-  logic       [                IdxW-1:0] f3_rec_tail_q;
-  logic       [                IdxW-1:0] f3_new_head;
-  logic                                  f3_fire;
+  logic                                              f0_go;
+  logic                                              f0_class_ok;
+  logic                                              g_valid_q;
+  logic       [               QIdxW-1:0]             g_queue_q;
+  logic                                              g_hi_q;
+  logic                                              f1_hi_q;
+  logic       [              QSlotW-1:0]             f1_room_q;
+  logic                                              f2_hi_q;
+  logic       [              QSlotW-1:0]             f2_room_q;
+  logic       [               CredW-1:0]             f2_credits;
+  logic       [           NumQueues-1:0][QSlotW-1:0] qslots_q;
+  logic       [           NumQueues-1:0][QSlotW-1:0] qslots_d;
+  logic                                              freed_q;
+  logic                                              f1_valid_q;
+  logic       [               QIdxW-1:0]             f1_queue_q;
+  logic       [                IdxW-1:0]             f1_head_q;
+  logic       [                IdxW-1:0]             f1_tail_q;
+  logic       [                IdxW-1:0]             f1_mask_q;
+  logic                                              f2_valid_q;
+  logic       [               QIdxW-1:0]             f2_queue_q;
+  logic       [                IdxW-1:0]             f2_head_q;
+  logic       [                IdxW-1:0]             f2_mask_q;
+  logic       [                  IdxW:0]             f2_avail_q;
+  logic       [                  IdxW:0]             f2_to_wrap_q;
+  logic       [                  IdxW:0]             f2_rec_left_q;
+  logic       [                    41:0]             f2_addr_q;
+  logic       [                    31:0]             f2_stamp_q;
+  logic                                              f2_rec_valid_q;
+  logic       [                IdxW-1:0]             f2_rec_tail_q;
+  logic       [               CredW-1:0]             f2_count;
+  logic                                              f2_cancel;
+  logic                                              f2_issue;
+  logic                                              f3_valid_q;
+  logic       [               QIdxW-1:0]             f3_queue_q;
+  logic       [                IdxW-1:0]             f3_head_q;
+  logic       [                IdxW-1:0]             f3_mask_q;
+  logic       [               CredW-1:0]             f3_count_q;
+  logic       [                    41:0]             f3_addr_q;
+  logic       [                    31:0]             f3_stamp_q;
+  logic                                              f3_rec_valid_q;
+  logic       [                IdxW-1:0]             f3_rec_tail_q;
+  logic       [                IdxW-1:0]             f3_new_head;
+  logic                                              f3_fire;
 
   // One fetch in the issue stages at a time; a fetch needs a credit and a fetch FIFO entry.
   // The grant is registered (G) before its queue indexes the RAMs and the per-queue muxes, so
   // the 64-input arbiter and the 64-input muxes sit in different cycles.
+  // A class-0 grant is taken only while more than HiReserved credits are free, so class 1
+  // always finds HiReserved slots.
   always_comb begin
+    f0_class_ok = grant_hi_i ? (credits_q != '0) : (credits_q > CredW'(HiReserved));
     f0_go           = grant_valid_i && !g_valid_q && !f1_valid_q && !f2_valid_q &&
-                      !f3_valid_q && (credits_q != '0) &&
+                      !f3_valid_q && f0_class_ok &&
                       (fifo_level < ($clog2(FetchDepth + 1))'(FetchDepth));
     accept_o = f0_go;
     ring_rd_en_o = g_valid_q;
@@ -176,15 +203,23 @@ module amp_qm_fetch #(
   end
 
   always_ff @(posedge clk_i) begin
-    if (f0_go) g_queue_q <= grant_queue_i;
+    if (f0_go) begin
+      g_queue_q <= grant_queue_i;
+      g_hi_q    <= grant_hi_i;
+    end
   end
 
   always_ff @(posedge clk_i) begin
     if (g_valid_q) begin
       f1_queue_q <= g_queue_q;
-      f1_head_q  <= head_i[g_queue_q];
-      f1_tail_q  <= tail_i[g_queue_q];
-      f1_mask_q  <= IdxW'((16'd1 << q_size_i[g_queue_q]) - 16'd1);
+      f1_head_q <= head_i[g_queue_q];
+      f1_tail_q <= tail_i[g_queue_q];
+      f1_mask_q <= IdxW'((16'd1 << q_size_i[g_queue_q]) - 16'd1);
+      f1_hi_q <= g_hi_q;
+      // The queue's own fetch is the only one that adds to its count, and none is
+      // outstanding: the room can only grow until F2.
+      f1_room_q  <= (qslots_q[g_queue_q] >= QSlotW'(SlotCap)) ? '0 :
+                    QSlotW'(SlotCap) - qslots_q[g_queue_q];
     end
   end
 
@@ -203,17 +238,25 @@ module amp_qm_fetch #(
       f2_stamp_q <= rec_stamp_i;
       f2_rec_valid_q <= rec_valid_i;
       f2_rec_tail_q <= rec_tail_i;
+      f2_hi_q <= f1_hi_q;
+      f2_room_q <= f1_room_q;
     end
   end
 
-  // F2: the least count, checked against the queue state once more.
+  // F2: the least count, checked against the queue state once more. Class 0 counts only the
+  // credits above the reserve.
   always_comb begin
+    if (f2_hi_q) begin
+      f2_credits = credits_q;
+    end else begin
+      f2_credits = (credits_q > CredW'(HiReserved)) ? credits_q - CredW'(HiReserved) : '0;
+    end
     f2_count = min2(
       min2(
-        sat_slots(f2_avail_q), sat_slots(f2_to_wrap_q)
+        min2(sat_slots(f2_avail_q), sat_slots(f2_to_wrap_q)), sat_slots(f2_rec_left_q)
       ),
       min2(
-        sat_slots(f2_rec_left_q), credits_q)
+        f2_credits, CredW'(f2_room_q))
     );
     f2_cancel = f2_valid_q && (!q_enable_i[f2_queue_q] || q_fault_i[f2_queue_q] ||
                                q_abort_busy_i[f2_queue_q] || (f2_count == '0));
@@ -483,6 +526,39 @@ module amp_qm_fetch #(
   end
 
   assign fetch_busy_o = fetch_busy_q;
+
+  // Slots held per queue: reserved at issue, unused reservations returned at the end of the
+  // fetch, one less for each slot of the queue freed (counted in the cycle after the pop,
+  // when the freed slot's queue is known: the count is high by one for a cycle, never low).
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      freed_q <= 1'b0;
+    end else begin
+      freed_q <= slot_free_i;
+    end
+  end
+
+  always_comb begin
+    for (int unsigned q = 0; q < NumQueues; q++) begin
+      logic [QSlotW-1:0] add;
+      logic [QSlotW-1:0] sub;
+      add = (f3_fire && (f3_queue_q == QIdxW'(q))) ? QSlotW'(f3_count_q) : '0;
+      sub = (a2_valid_q && a2_last_q && (a2_ent_q.qnum == QIdxW'(q))) ? QSlotW'(a2_return) : '0;
+      sub = sub + QSlotW'(freed_q && (free_queue_i == QIdxW'(q)));
+      qslots_d[q] = qslots_q[q] + add - sub;
+      q_full_o[q] = (qslots_q[q] >= QSlotW'(SlotCap));
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      qslots_q <= '0;
+    end else begin
+      qslots_q <= qslots_d;
+    end
+  end
+
+  assign q_slots_o = qslots_q;
 
   // Beat byte counts are implied by the 64-byte ranges; FIFO space is checked at F0.
   logic unused_rd;

@@ -48,6 +48,8 @@ module amp_qm_regs #(
     input  logic           [                              NumQueues-1:0]       fetch_busy_i,
     input  logic           [                              NumQueues-1:0]       list_busy_i,
     input  logic           [                              NumQueues-1:0]       cmpl_busy_i,
+    // Cache slots held per queue (QSTATUS.SLOTS)
+    input  logic           [                              NumQueues-1:0][ 4:0] q_slots_i,
     // Fault events
     input  logic                                                               fetch_fault_valid_i,
     input  logic           [(NumQueues > 1 ? $clog2(NumQueues) : 1)-1:0]       fetch_fault_queue_i,
@@ -105,6 +107,8 @@ module amp_qm_regs #(
   localparam int unsigned StatAbortedBit = 3;
   localparam int unsigned StatFaultBit = 4;
   localparam int unsigned StatDbOvfBit = 5;
+  localparam int unsigned StatDbDropBit = 6;
+  localparam int unsigned StatSlotsLsb = 8;
 
   if (NumQueues < 1 || NumQueues > 64) begin : gen_check_queues
     $fatal(1, "amp_qm_regs: NumQueues must be 1 to 64");
@@ -275,6 +279,10 @@ module amp_qm_regs #(
   logic [NumQueues-1:0]      aborted_d;
   logic [NumQueues-1:0]      db_ovf_q;
   logic [NumQueues-1:0]      db_ovf_d;
+  logic [NumQueues-1:0]      db_drop_q;
+  logic [NumQueues-1:0]      db_drop_d;
+  logic                      db_write;
+  logic                      db_dropped;
   logic [NumQueues-1:0]      abort_busy_q;
   logic [NumQueues-1:0]      abort_busy_d;
   logic [NumQueues-1:0]      abort_pend_q;
@@ -359,16 +367,19 @@ module amp_qm_regs #(
     fault_d   = fault_q;
     aborted_d = aborted_q;
     db_ovf_d  = db_ovf_q;
+    db_drop_d = db_drop_q;
     for (int unsigned q = 0; q < NumQueues; q++) begin
       if (s2_wr && s2_sel[q] && (s2_reg_q == RegQStatus)) begin
         if (s2_set[StatFaultBit]) fault_d[q] = 1'b0;
         if (s2_set[StatAbortedBit]) aborted_d[q] = 1'b0;
         if (s2_set[StatDbOvfBit]) db_ovf_d[q] = 1'b0;
+        if (s2_set[StatDbDropBit]) db_drop_d[q] = 1'b0;
       end
       if (abort_start && s2_sel[q]) aborted_d[q] = 1'b0;
       if (fault_set[q]) fault_d[q] = 1'b1;
       if (abort_done[q]) aborted_d[q] = 1'b1;
       if (db_ovf_valid_i && (db_ovf_queue_i == QIdxW'(q))) db_ovf_d[q] = 1'b1;
+      if (db_dropped && s2_sel[q]) db_drop_d[q] = 1'b1;
     end
   end
 
@@ -383,6 +394,7 @@ module amp_qm_regs #(
       fault_q      <= '0;
       aborted_q    <= '0;
       db_ovf_q     <= '0;
+      db_drop_q    <= '0;
       abort_busy_q <= '0;
       abort_pend_q <= '0;
     end else begin
@@ -395,6 +407,7 @@ module amp_qm_regs #(
       fault_q      <= fault_d;
       aborted_q    <= aborted_d;
       db_ovf_q     <= db_ovf_d;
+      db_drop_q    <= db_drop_d;
       abort_busy_q <= abort_busy_d;
       abort_pend_q <= abort_pend_d;
     end
@@ -411,10 +424,13 @@ module amp_qm_regs #(
     q_abort_pend_o = abort_pend_q;
   end
 
-  // Doorbell: ignored while the queue drains or aborts.
+  // Doorbell: dropped while the queue drains or aborts, and reported in QSTATUS.DB_DROP (a
+  // write that leaves the tail where it is drops nothing).
   always_comb begin
-    db_valid_o = s2_wr && (s2_reg_q == RegQTail) && !drain_q[s2_queue_q] &&
-                 !abort_busy_q[s2_queue_q];
+    db_write = s2_wr && (s2_reg_q == RegQTail);
+    db_dropped = db_write && (drain_q[s2_queue_q] || abort_busy_q[s2_queue_q]) &&
+                 (s2_merged[14:0] != tail_i[s2_queue_q]);
+    db_valid_o = db_write && !drain_q[s2_queue_q] && !abort_busy_q[s2_queue_q];
     db_queue_o = s2_queue_q;
     db_value_o = s2_merged;
     db_stamp_o = s2_stamp_q;
@@ -430,16 +446,18 @@ module amp_qm_regs #(
     logic [31:0] status;
     logic        busy;
     logic        idle;
-    busy                   = busy_vec[s1_queue_q];
-    idle                   = !busy && (head_i[s1_queue_q] == tail_i[s1_queue_q]);
-    status                 = '0;
-    status[StatBusyBit]    = busy;
-    status[StatIdleBit]    = idle;
-    status[StatDrainedBit] = idle && drain_q[s1_queue_q];
-    status[StatAbortedBit] = aborted_q[s1_queue_q];
-    status[StatFaultBit]   = fault_q[s1_queue_q];
-    status[StatDbOvfBit]   = db_ovf_q[s1_queue_q];
-    s1_flop_rdata          = '0;
+    busy                    = busy_vec[s1_queue_q];
+    idle                    = !busy && (head_i[s1_queue_q] == tail_i[s1_queue_q]);
+    status                  = '0;
+    status[StatBusyBit]     = busy;
+    status[StatIdleBit]     = idle;
+    status[StatDrainedBit]  = idle && drain_q[s1_queue_q];
+    status[StatAbortedBit]  = aborted_q[s1_queue_q];
+    status[StatFaultBit]    = fault_q[s1_queue_q];
+    status[StatDbOvfBit]    = db_ovf_q[s1_queue_q];
+    status[StatDbDropBit]   = db_drop_q[s1_queue_q];
+    status[StatSlotsLsb+:5] = q_slots_i[s1_queue_q];
+    s1_flop_rdata           = '0;
     unique case (s1_reg_q)
       RegRingSize: s1_flop_rdata[3:0] = size_q[s1_queue_q];
       RegQHead:    s1_flop_rdata[14:0] = head_i[s1_queue_q];

@@ -1,8 +1,10 @@
 // amp_qm_sched: queue scheduler of the queue manager.
 // Function: a queue is ready when it is enabled, has no fault and no abort running, its head
-//   differs from its tail and no fetch of it is in progress. One weighted round-robin arbiter
-//   per priority class (amp_arb_wrr, QCTRL weights) picks among the ready queues of its class;
-//   class 1 is granted strictly before class 0. Only the arbiter of the granted class moves.
+//   differs from its tail, no fetch of it is in progress and it holds fewer cache slots than
+//   its cap. One round-robin arbiter per priority class picks among the ready queues of its
+//   class; class 1 is granted strictly before class 0. Only the arbiter of the granted class
+//   moves. (The QCTRL weights act at dispatch, amp_qm_cache: a fetch grant is not a share of
+//   the engines, and a queue is not ready again while its fetch is outstanding.)
 // Latency: grant_valid_o and grant_queue_o are combinational from the registered queue state;
 //   the arbiter pointers move in the cycle after accept_i.
 // Handshakes: accept_i only while grant_valid_o is high (the fetch issue stage takes the
@@ -18,18 +20,18 @@ module amp_qm_sched #(
     input  logic [                              NumQueues-1:0]       q_fault_i,
     input  logic [                              NumQueues-1:0]       q_abort_busy_i,
     input  logic [                              NumQueues-1:0]       q_prio_i,
-    input  logic [                              NumQueues-1:0][ 3:0] q_weight_i,
     input  logic [                              NumQueues-1:0][14:0] head_i,
     input  logic [                              NumQueues-1:0][14:0] tail_i,
     input  logic [                              NumQueues-1:0]       fetch_busy_i,
-    // Grant to the fetch issue stage
+    input  logic [                              NumQueues-1:0]       q_full_i,
+    // Grant to the fetch issue stage, and its class (1: high)
     output logic                                                     grant_valid_o,
     output logic [(NumQueues > 1 ? $clog2(NumQueues) : 1)-1:0]       grant_queue_o,
+    output logic                                                     grant_hi_o,
     input  logic                                                     accept_i
 );
 
   localparam int unsigned QIdxW = (NumQueues > 1) ? $clog2(NumQueues) : 1;
-  localparam int unsigned WeightW = 4;
 
   logic [NumQueues-1:0] ready;
   logic [NumQueues-1:0] ready_hi;
@@ -46,34 +48,30 @@ module amp_qm_sched #(
   always_comb begin
     for (int unsigned q = 0; q < NumQueues; q++) begin
       ready[q] = q_enable_i[q] && !q_fault_i[q] && !q_abort_busy_i[q] && !fetch_busy_i[q] &&
-                 (head_i[q] != tail_i[q]);
+                 !q_full_i[q] && (head_i[q] != tail_i[q]);
     end
     ready_hi = ready & q_prio_i;
     ready_lo = ready & ~q_prio_i;
   end
 
-  amp_arb_wrr #(
-      .N      (NumQueues),
-      .WeightW(WeightW)
+  amp_arb_rr #(
+      .N(NumQueues)
   ) u_arb_hi (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .req_i        (ready_hi),
-      .weight_i     (q_weight_i),
       .grant_o      (grant_hi),
       .grant_idx_o  (grant_idx_hi),
       .grant_valid_o(grant_valid_hi),
       .accept_i     (accept_hi)
   );
 
-  amp_arb_wrr #(
-      .N      (NumQueues),
-      .WeightW(WeightW)
+  amp_arb_rr #(
+      .N(NumQueues)
   ) u_arb_lo (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .req_i        (ready_lo),
-      .weight_i     (q_weight_i),
       .grant_o      (grant_lo),
       .grant_idx_o  (grant_idx_lo),
       .grant_valid_o(grant_valid_lo),
@@ -84,6 +82,7 @@ module amp_qm_sched #(
   always_comb begin
     grant_valid_o = grant_valid_hi || grant_valid_lo;
     grant_queue_o = grant_valid_hi ? grant_idx_hi : grant_idx_lo;
+    grant_hi_o    = grant_valid_hi;
     accept_hi     = accept_i && grant_valid_hi;
     accept_lo     = accept_i && !grant_valid_hi && grant_valid_lo;
   end

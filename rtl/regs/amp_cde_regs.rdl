@@ -293,16 +293,17 @@ regfile amp_queue_regs {
     ctl_f ENABLE[0:0] = 0;
     ENABLE->desc = "The queue takes doorbells and dispatches jobs.";
     ctl_f DRAIN[1:1] = 0;
-    DRAIN->desc = "Finish the posted jobs and take no further doorbell; QSTATUS.DRAINED
-      is set when the last one has completed.";
+    DRAIN->desc = "Finish the posted jobs and take no further doorbell (a doorbell written
+      meanwhile is dropped and sets QSTATUS.DB_DROP); QSTATUS.DRAINED is set when the last one
+      has completed.";
     cmd_f ABORT[2:2] = 0;
     ABORT->desc = "Write 1: end the queue's jobs in flight with error ABORTED,
       discard its fetched descriptors and disable it; QSTATUS.ABORTED is set when done.";
     field {sw = rw; hw = r; encode = amp_prio_class_e;} PRIO[8:8] = 0;
     PRIO->desc = "Priority class.";
     ctl_f WEIGHT[19:16] = 0;
-    WEIGHT->desc = "Weighted round-robin weight inside the class, in grants per round; 0
-      counts as 1.";
+    WEIGHT->desc = "Weight inside the class, in job dispatches per round (deficit round robin
+      counted in descriptors); 0 counts as 1.";
   } QCTRL @ 0x14;
 
   reg {
@@ -322,6 +323,12 @@ regfile amp_queue_regs {
       queue has stopped. Sticky.";
     w1c_f DB_OVF[5:5] = 0;
     DB_OVF->desc = "A doorbell was ignored (see QTAIL). Sticky.";
+    w1c_f DB_DROP[6:6] = 0;
+    DB_DROP->desc = "A doorbell that moved the tail was dropped because the queue was
+      draining or aborting. Sticky.";
+    sts_f SLOTS[12:8] = 0;
+    SLOTS->desc = "Descriptor-cache slots the queue holds (reserved for its fetch or occupied),
+      0 to the per-queue cap of 8.";
   } QSTATUS @ 0x18;
 
   reg {
