@@ -41,9 +41,9 @@ Module             Function
                    arbiter, idle
 ``amp_rdma_split`` per requester: request FIFO, length stage, burst splitter, range FIFO
 ``amp_rdma_rob``   R input register, reorder-buffer RAM, per-ID state, ID free list,
-                   ID release, per-requester ID counts and the ID reservation rule
-``amp_rdma_order`` per requester: burst order FIFO, beat credits, reorder-buffer read
-                   requests in order, error and abort drop
+                   ID release, per-requester ID counts, the ID cap and the guaranteed IDs
+``amp_rdma_order`` per requester: burst order FIFO, reorder-buffer read requests in order,
+                   error and abort drop
 ``amp_rdma_align`` per requester: landing FIFO, realigner, response register
 ``amp_rdma_flat``  ``amp_rdma`` with flat ports (requester signals as vectors indexed by
                    requester, AXI channels ``m_axi_*``), for unit synthesis and timing and
@@ -76,8 +76,8 @@ S       splitter load: last beat address ``(addr + len - 1) / DB`` (48-bit add, 
         loads in the cycle the last burst is granted, so bursts of consecutive ranges issue
         back to back
 A       AR arbitration (``amp_arb_rr``, shared): one grant a cycle among the requesters whose
-        splitter offers a burst and that have at least ``BB`` beat credits, room in their burst
-        order FIFO and an ID under the reservation rule; the lowest free ID is taken; the AR
+        splitter offers a burst and that have room in their burst order FIFO and an ID under
+        the ID rule; the lowest free ID is taken; the AR
         enters an ``amp_reg_slice``; the burst (ID, beats, sequence number, last of range)
         enters the requester's burst order FIFO
 ======= ==================================================================================
@@ -85,8 +85,8 @@ A       AR arbitration (``amp_arb_rr``, shared): one grant a cycle among the req
 From ``req_valid`` to ``arvalid``: 4 cycles (Q, L, S, A). One AR a cycle is sustained, from one
 requester or several.
 
-IDs, credits and the reservation rule
--------------------------------------
+IDs, the ID cap and the guaranteed IDs
+--------------------------------------
 
 IDs ``0 .. MO - 1`` are kept as a busy vector; the free list is its complement and the lowest
 free ID is taken at each grant (a parallel-prefix priority pick over ``MO`` bits). An ID is busy
@@ -94,23 +94,35 @@ from its AR grant until both its RLAST has been received and the requester's ord
 finished with the burst (read its last beat, or dropped it); then it is released, one ID a
 cycle (lowest first), which is not slower than one grant a cycle.
 
-Each requester owns a share of the reorder buffer counted in beats: ``SB = MO * BB / 2`` beats
-(256 server, 32 bring-up) of credit, taken by the burst's length at grant and returned when the
-burst leaves the order logic. Its burst order FIFO holds ``MO / 2`` bursts (32, 4). A requester
-that stops draining therefore holds at most half of the buffer; the other half stays available
-to the others.
+The reorder buffer is addressed by ID, ``BB`` beats an ID whatever the burst's length, so a
+requester's share of the buffer is the IDs it holds. Two limits apply per requester:
 
-So that a requester that holds IDs without draining can never take the last IDs another
-requester needs to progress, every requester has one ID reserved: a requester that holds no ID
-may take any free ID; a requester that holds IDs may take one only while the free IDs
-outnumber the requesters that hold none.
+* Cap: a requester holds at most ``IdCap = MO / 2`` IDs (32 server, 4 bring-up); its burst
+  order FIFO has as many entries.
+* Guaranteed minimum: every requester may always hold ``IdMin = MO / (2 N)`` IDs, bounded to
+  1 .. 4 (4 server with 7 requesters, 2 with 11; 1 bring-up), checked at elaboration
+  (``N * IdMin <= MO``). The IDs owed are ``sum over r of max(0, IdMin - held[r])``. A
+  requester below ``IdMin`` may take any free ID; one at or above ``IdMin`` may take one only
+  while the free IDs outnumber the IDs owed. Since every other take leaves ``free >= owed``,
+  a requester below its minimum always finds a free ID.
+
+So k requesters that stop draining hold together at most ``MO - (N - k) * IdMin`` IDs, each
+at most ``IdCap``: with the server's 7 requesters two stalled ones hold at most
+``64 - 5 * 4 = 44`` IDs (before, 59), and every other requester keeps at least 4 IDs (32 beats)
+in flight. The rule depends only on ``MO`` and ``N``
+(``NumReq``), so it follows a change of the requester count.
+
+The per-requester beat credits of earlier releases are gone: they were sized at the burst
+order FIFO's capacity (``MO / 2`` full bursts) and so never limited anything; the ID cap is the
+share. Observable: ``arid`` values in flight per requester (each requester's bursts can be told
+by address) never exceed ``IdCap``; with two requesters back-pressured (``rsp_ready`` low) the
+others still have at least ``IdMin`` bursts outstanding each and complete their ranges.
 
 Throughput check, server, one active requester, memory returning a beat every cycle after 200
-cycles: a burst holds its credits for about 200 + 8 cycles (AR slice, R register, reorder
-buffer write and read), so one beat a cycle needs about 208 beats, 26 full bursts, of credit
-and IDs; the requester has 256 beats (32 bursts) of credit, 32 order-FIFO entries and up to
-58 IDs (64 less the 6 reserved), so the share is enough. The bring-up configuration, with 8
-IDs, is not sized for throughput.
+cycles: a burst holds its ID for about 200 + 8 cycles (AR slice, R register, reorder buffer
+write and read), so one beat a cycle needs about 208 beats, 26 full bursts in flight; the
+requester may hold 32 IDs, so the cap is enough. The bring-up configuration, with 8 IDs, is not
+sized for throughput.
 
 Reorder buffer (``amp_rdma_rob``)
 ---------------------------------
@@ -220,7 +232,10 @@ Checks
 
 The bound checker (``dv/assertions``) is to cover: ``amp_rd_if`` and AXI handshake stability;
 credit counters within their range; one-hot grants; no AR with an ID already busy; no R beat
-for an ID that is not busy; landing FIFO never written when full.
+for an ID that is not busy; landing FIFO never written when full. Bound now:
+``amp_rdma_rob_chk`` (``dv/assertions/amp_rdma_bind.sv``): IDs held per requester within
+``IdCap``, free IDs never below the IDs owed, a requester below ``IdMin`` always allowed an ID,
+allocation only when allowed, held and free IDs adding up to ``MO``.
 
 Timing
 ------

@@ -1,8 +1,9 @@
 // amp_rdma: read DMA. Serves byte-range reads of NumReq requesters over the AXI4 AR/R channels.
 // Function: per requester a request queue and burst splitter (amp_rdma_split), issue-order
-//   logic with beat credits (amp_rdma_order) and a realigner (amp_rdma_align); shared: one AR a
+//   logic (amp_rdma_order) and a realigner (amp_rdma_align); shared: one AR a
 //   cycle by round robin with IDs from a free list, an ID-keyed reorder buffer (amp_rdma_rob)
-//   read one beat a cycle by round robin among requesters that can take it. Bursts are INCR,
+//   read one beat a cycle by round robin among requesters that can take it. Each requester
+//   holds at most IdCap IDs and is guaranteed IdMin of them (amp_rdma_rob). Bursts are INCR,
 //   at most 8 beats, bus-aligned, inside one 8-beat aligned block (so never across 4 KiB).
 //   abort drains a requester: queued ranges dropped, bursts in flight drained; idle follows.
 // Latency: req_valid to arvalid 4 cycles; rvalid to rsp_valid 5 cycles (aligned range).
@@ -57,7 +58,6 @@ module amp_rdma #(
   logic [   NumReq-1:0] bst_last;
   logic [     SeqW-1:0] bst_seq       [NumReq];
   logic [   NumReq-1:0] bst_room;
-  logic [   NumReq-1:0] crd_ok;
   logic [   NumReq-1:0] cancel;
   logic [     SeqW-1:0] cancel_seq    [NumReq];
   logic [   NumReq-1:0] rng_valid;
@@ -164,7 +164,6 @@ module amp_rdma #(
         .bst_seq_i   (bst_seq[r]),
         .bst_last_i  (bst_last[r]),
         .bst_room_o  (bst_room[r]),
-        .crd_ok_o    (crd_ok[r]),
         .rng_valid_i (rng_valid[r]),
         .rng_ready_o (rng_ready[r]),
         .rng_off_i   (rng_off[r]),
@@ -215,10 +214,11 @@ module amp_rdma #(
     );
   end
 
-  // AR issue: one burst a cycle among requesters with a burst, credits, order room and an ID
+  // AR issue: one burst a cycle among requesters with a burst, order room and an ID (under
+  // the per-requester cap and the guaranteed minimum of the others, amp_rdma_rob)
   always_comb begin
     for (int unsigned r = 0; r < NumReq; r++) begin
-      ar_req[r] = bst_valid[r] && crd_ok[r] && bst_room[r] && alloc_ok[r] && ar_in_ready;
+      ar_req[r] = bst_valid[r] && bst_room[r] && alloc_ok[r] && ar_in_ready;
     end
     bst_grant = ar_gnt & {NumReq{ar_gnt_valid}};
   end

@@ -1,7 +1,6 @@
 // amp_rdma_order: request-order read-out of one requester's bursts from the reorder buffer.
-// Function: keeps the requester's issued bursts in issue order (burst FIFO) and its beat
-//   credits (its share of the reorder buffer, taken by a burst's length at issue, returned when
-//   the burst leaves this FIFO). Offers the head burst's next beat for a reorder-buffer read
+// Function: keeps the requester's issued bursts in issue order (burst FIFO; its share of the
+//   reorder buffer is the IDs it holds, capped in amp_rdma_rob). Offers the head burst's next beat for a reorder-buffer read
 //   once the beat has arrived and a landing credit is free, with the beat's record (first and
 //   last beat of the range, error, offset, tail, spill). The first error beat of a burst ends
 //   its range: the remaining bursts of that range (same sequence number) are dropped unread
@@ -35,7 +34,6 @@ module amp_rdma_order #(
     input  logic [     SeqW-1:0] bst_seq_i,
     input  logic                 bst_last_i,
     output logic                 bst_room_o,
-    output logic                 crd_ok_o,
     // Range records from the splitter
     input  logic                 rng_valid_i,
     output logic                 rng_ready_o,
@@ -69,8 +67,6 @@ module amp_rdma_order #(
 );
 
   localparam int unsigned BurstDepth = MaxOut / 2;
-  localparam int unsigned ShareBeats = BurstDepth * BurstBeats;
-  localparam int unsigned CrdW = $clog2(ShareBeats + 1);
   localparam int unsigned BstW = IdxW + BurstLenW + SeqW + 1;
 
   if (BurstDepth < 1) begin : gen_check_depth
@@ -105,8 +101,6 @@ module amp_rdma_order #(
   logic                            end_burst;
   logic                            range_end;
 
-  logic [                CrdW-1:0] crd_q;
-  logic [                CrdW-1:0] crd_d;
 
   amp_fifo_sync #(
       .Width(BstW),
@@ -226,26 +220,6 @@ module amp_rdma_order #(
     beat_off_o   = rng_off_i;
     beat_tail_o  = rng_tail_i;
     beat_spill_o = rng_spill_i;
-  end
-
-  // Beat credits: a burst takes its length at issue and gives it back when it leaves
-  always_comb begin
-    crd_d = crd_q;
-    if (bst_push_i) begin
-      crd_d = crd_d - CrdW'(bst_nbm1_i) - CrdW'(1);
-    end
-    if (pop_o) begin
-      crd_d = crd_d + CrdW'(head_nbm1) + CrdW'(1);
-    end
-    crd_ok_o = (crd_q >= CrdW'(BurstBeats));
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      crd_q <= CrdW'(ShareBeats);
-    end else begin
-      crd_q <= crd_d;
-    end
   end
 
   assign empty_o = !bf_rd_valid;

@@ -3,9 +3,9 @@
 //   {rid, beats received so far for rid} and keeps per ID: busy, beats received, RLAST seen,
 //   order logic done, owner, and the burst's first error (RRESP and beat index). Offers the
 //   lowest free ID; releases one finished ID a cycle (RLAST seen and order logic done). Counts
-//   the IDs each requester holds and applies the reservation rule: a requester that holds none
-//   may take any free ID, one that holds some only while the free IDs outnumber the requesters
-//   that hold none.
+//   the IDs each requester holds and applies the ID rule: a requester holds at most IdCap IDs;
+//   each is guaranteed IdMin: one below IdMin may take any free ID, one at or above it only
+//   while the free IDs outnumber the IDs still owed to the requesters below IdMin.
 // Latency: R beat registered in cycle n, written in n+1 and counted from n+2.
 // Handshakes: alloc_i only when the granted requester's alloc_ok_o is high; pop_i once per
 //   burst; rd_en_i reads the RAM (data in the next cycle).
@@ -52,7 +52,11 @@ module amp_rdma_rob #(
 );
 
   localparam int unsigned HeldW = $clog2(MaxOut + 1);
-  localparam int unsigned ReqCntW = $clog2(NumReq + 1);
+  // IDs one requester may hold (its share of the reorder buffer: 8 beats an ID), and IDs each
+  // is guaranteed: MaxOut / (2 NumReq), 1 to 4.
+  localparam int unsigned IdCap = MaxOut / 2;
+  localparam int unsigned IdMinRaw = MaxOut / (2 * NumReq);
+  localparam int unsigned IdMin = (IdMinRaw < 1) ? 1 : ((IdMinRaw > 4) ? 4 : IdMinRaw);
 
   if (!amp_cfg_pkg::config_valid(Config)) begin : gen_check_cfg
     $fatal(1, "amp_rdma_rob: unknown Config");
@@ -60,8 +64,8 @@ module amp_rdma_rob #(
   if (MaxOut > (1 << IdW) || (1 << IdxW) != MaxOut) begin : gen_check_ids
     $fatal(1, "amp_rdma_rob: max_rd_outstanding must be a power of two within the ID space");
   end
-  if (NumReq >= MaxOut) begin : gen_check_req
-    $fatal(1, "amp_rdma_rob: the reservation rule needs more IDs than requesters");
+  if (NumReq * IdMin > MaxOut || IdMin > IdCap) begin : gen_check_req
+    $fatal(1, "amp_rdma_rob: the guaranteed IDs of all requesters exceed the IDs");
   end
 
   // Lowest set bit of a vector, one-hot (bit i set when vec[i] and no lower bit is set).
@@ -114,7 +118,7 @@ module amp_rdma_rob #(
   logic [    HeldW-1:0] free_cnt_q;
   logic [    HeldW-1:0] free_cnt_d;
   logic [    HeldW-1:0] held_q          [NumReq];
-  logic [  ReqCntW-1:0] deficit;
+  logic [    HeldW-1:0] owed;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -286,14 +290,17 @@ module amp_rdma_rob #(
     assign held_zero_o[r] = (held_q[r] == '0);
   end
 
-  // Reservation rule
+  // ID rule. owed: IDs the requesters below IdMin may still claim. Invariant: free >= owed
+  // (a requester at or above IdMin takes only while free > owed; one below takes one of its
+  // own owed IDs), so a requester below IdMin always finds a free ID.
   always_comb begin
-    deficit = '0;
+    owed = '0;
     for (int unsigned r = 0; r < NumReq; r++) begin
-      deficit = deficit + ReqCntW'(held_zero_o[r]);
+      if (held_q[r] < HeldW'(IdMin)) owed = owed + (HeldW'(IdMin) - held_q[r]);
     end
     for (int unsigned r = 0; r < NumReq; r++) begin
-      alloc_ok_o[r] = (free_cnt_q != '0) && (held_zero_o[r] || (free_cnt_q > HeldW'(deficit)));
+      alloc_ok_o[r] = (free_cnt_q != '0) && (held_q[r] < HeldW'(IdCap)) &&
+                      ((held_q[r] < HeldW'(IdMin)) || (free_cnt_q > owed));
     end
   end
 

@@ -1,0 +1,68 @@
+// amp_rdma_rob_chk: checker for the ID cap and the guaranteed IDs of amp_rdma_rob, bound by
+// module name to its internal signals. No requester holds more than IdCap IDs; the free IDs
+// never fall below the IDs still owed to requesters below IdMin (so a requester below IdMin
+// always finds a free ID, and may take it); an ID is allocated only to a requester whose alloc_ok_o is high;
+// the held counts and the free count add up to MaxOut. Inputs only.
+module amp_rdma_rob_chk #(
+    parameter int unsigned NumReq  = 7,
+    parameter int unsigned MaxOut  = 64,
+    parameter int unsigned HeldW   = 7,
+    parameter int unsigned ReqIdxW = 3,
+    parameter int unsigned IdCap   = 32,
+    parameter int unsigned IdMin   = 4
+) (
+    input logic               clk_i,
+    input logic               rst_ni,
+    input logic [  HeldW-1:0] held_q     [NumReq],
+    input logic [  HeldW-1:0] free_cnt_q,
+    input logic [  HeldW-1:0] owed,
+    input logic               alloc_i,
+    input logic [ReqIdxW-1:0] alloc_req_i,
+    input logic [ NumReq-1:0] alloc_ok_o
+);
+
+  // Checks start once the checker has seen its reset low at a clock edge (random initial
+  // state). Verification code only: the armed flag is the one value set by an initial block.
+  logic chk_armed_q;
+  logic chk_off;
+
+  initial chk_armed_q = 1'b0;
+
+  always @(posedge clk_i) begin
+    if (!rst_ni) chk_armed_q <= 1'b1;
+  end
+
+  assign chk_off = !rst_ni || !chk_armed_q;
+
+  logic        [NumReq-1:0] cap_ok;
+  logic        [NumReq-1:0] cap_at;
+  logic        [NumReq-1:0] min_ok;
+  int unsigned              held_sum;
+
+  always_comb begin
+    held_sum = 0;
+    for (int unsigned r = 0; r < NumReq; r++) begin
+      cap_ok[r] = (32'(held_q[r]) <= IdCap);
+      cap_at[r] = (32'(held_q[r]) == IdCap);
+      min_ok[r] = (32'(held_q[r]) >= IdMin) || alloc_ok_o[r];
+      held_sum  = held_sum + 32'(held_q[r]);
+    end
+  end
+
+  IdCap_A :
+  assert property (@(posedge clk_i) disable iff (chk_off) &cap_ok);
+  FreeCoversOwed_A :
+  assert property (@(posedge clk_i) disable iff (chk_off) free_cnt_q >= owed);
+  MinGuaranteed_A :
+  assert property (@(posedge clk_i) disable iff (chk_off) &min_ok);
+  AllocOk_A :
+  assert property (@(posedge clk_i) disable iff (chk_off) alloc_i |-> alloc_ok_o[alloc_req_i]);
+  IdsAddUp_A :
+  assert property (@(posedge clk_i) disable iff (chk_off) held_sum + 32'(free_cnt_q) == MaxOut);
+
+  CapReached_C :
+  cover property (@(posedge clk_i) disable iff (chk_off) |cap_at);
+  OwedLimits_C :
+  cover property (@(posedge clk_i) disable iff (chk_off) free_cnt_q == owed && owed != '0);
+
+endmodule
