@@ -28,7 +28,8 @@ Parameters: ``Config`` (``amp_cfg_pkg``), ``NumReq`` (must equal
 ``num_rd_requesters(Config)``; checked at elaboration).
 
 AR fields: ``arsize = log2(DB)``, ``arburst = INCR``, ``arcache = 0011`` (normal, non-cacheable,
-bufferable), ``arprot = 000``. ``rready`` is always high: every beat in flight has its place in
+bufferable), ``arprot = 000``. ``arvalid`` is the AR slice's valid ANDed with the unit's reset
+(asynchronous assertion), so no AR is taken from the moment reset is asserted. ``rready`` is always high: every beat in flight has its place in
 the reorder buffer from the moment its burst is issued.
 
 Modules

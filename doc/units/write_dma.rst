@@ -28,7 +28,10 @@ Port                Meaning
 Parameters: ``Config``, ``NumReq`` (must equal ``num_wr_requesters(Config)``).
 
 AW fields: ``awid`` = requester index, ``awsize = log2(DB)``, ``awburst = INCR``,
-``awcache = 0011``, ``awprot = 000``. ``bready`` is always high.
+``awcache = 0011``, ``awprot = 000``. ``bready`` is always high. ``awvalid`` and ``wvalid`` are
+the register-slice valids ANDed with the unit's reset, which the reset synchronizer asserts
+asynchronously: from the moment reset is asserted no burst can be taken, not only from the next
+clock edge (a W beat taken at that edge would land in memory after the reset).
 
 IDs: every burst of requester ``i`` carries ``awid = i``. AXI returns B of one ID in issue order,
 so each requester's responses come back in its own burst order and need no reorder table; the

@@ -94,6 +94,7 @@ module amp_rdma #(
   logic                 ar_in_ready;
   logic [      ArW-1:0] ar_in_data;
   logic [      ArW-1:0] ar_out_data;
+  logic                 ar_out_valid;
   logic [   NumReq-1:0] rob_gnt;
   logic [  ReqIdxW-1:0] rob_gnt_idx;
   logic                 rob_gnt_valid;
@@ -252,12 +253,15 @@ module amp_rdma #(
       .in_valid_i (ar_gnt_valid),
       .in_ready_o (ar_in_ready),
       .in_data_i  (ar_in_data),
-      .out_valid_o(axi.arvalid),
+      .out_valid_o(ar_out_valid),
       .out_ready_i(axi.arready),
       .out_data_o (ar_out_data)
   );
 
+  // ARVALID is gated with the reset, whose assertion is asynchronous: no burst can be taken
+  // from the moment reset is asserted (AXI specification, reset).
   always_comb begin
+    axi.arvalid = ar_out_valid && rst_ni;
     axi.arid    = ar_out_data[ArW-1-:IdW];
     axi.araddr  = ar_out_data[amp_cfg_pkg::AxiLenW+:AddrW];
     axi.arlen   = ar_out_data[amp_cfg_pkg::AxiLenW-1:0];

@@ -79,6 +79,8 @@ module amp_wdma #(
   logic                         aw_in_ready;
   logic [              AwW-1:0] aw_in_data;
   logic [              AwW-1:0] aw_out_data;
+  logic                         aw_out_valid;
+  logic                         w_out_valid;
   logic                         wc_wr_ready;
   logic                         wc_valid;
   logic                         wc_pop;
@@ -205,10 +207,18 @@ module amp_wdma #(
       .in_valid_i (aw_gnt_valid),
       .in_ready_o (aw_in_ready),
       .in_data_i  (aw_in_data),
-      .out_valid_o(axi.awvalid),
+      .out_valid_o(aw_out_valid),
       .out_ready_i(axi.awready),
       .out_data_o (aw_out_data)
   );
+
+  // The bus valids are gated with the reset, whose assertion is asynchronous: no AWVALID or
+  // WVALID is seen from the moment reset is asserted, not only from the next clock edge, so a
+  // burst can never be taken while the block resets (AXI specification, reset).
+  always_comb begin
+    axi.awvalid = aw_out_valid && rst_ni;
+    axi.wvalid  = w_out_valid && rst_ni;
+  end
 
   always_comb begin
     axi.awid    = aw_out_data[AwW-1-:IdW];
@@ -280,7 +290,7 @@ module amp_wdma #(
       .in_valid_i (w_fire),
       .in_ready_o (w_in_ready),
       .in_data_i  (w_in_data),
-      .out_valid_o(axi.wvalid),
+      .out_valid_o(w_out_valid),
       .out_ready_i(axi.wready),
       .out_data_o (w_out_data)
   );
