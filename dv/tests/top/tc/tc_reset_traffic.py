@@ -6,6 +6,7 @@ import pyuvm
 
 import gen_inf_cases
 from amp_base_test import AmpBaseTest
+from amp_clocks import AmpClocks
 from amp_dst_guard import AmpDstGuard
 from amp_job import AmpJob
 from amp_mem_alloc import AmpMemAlloc
@@ -42,7 +43,9 @@ class TcResetTraffic(AmpBaseTest):
         return out
 
     def _on_write(self, txn):
-        if not self.abandoned:
+        # A burst whose last W beat is taken at the clock edge where the reset is decided was
+        # taken before the reset, which is asserted after that edge: it does not follow it.
+        if not self.abandoned or txn.w_cycle <= self.reset_cycle:
             return
         for addr, chunk in txn.ops:
             for lo, hi, name in self.abandoned:
@@ -71,6 +74,7 @@ class TcResetTraffic(AmpBaseTest):
         host.set_backpressure(0.2)
         self.abandoned = []
         self.late_writes = []
+        self.reset_cycle = 0
         host.write_listeners.append(self._on_write)
         queues = self.queues(2)
         await self.setup(queues, ring_log2=4)
@@ -84,6 +88,7 @@ class TcResetTraffic(AmpBaseTest):
                                and host.reads_in_flight, "first output of the jobs", 100000)
             await env.clocks.cycles(delay)
             in_flight = len(host.reads_in_flight)
+            self.reset_cycle = AmpClocks.cycle()
             done = sum(1 for j in jobs if j.expect.done.is_set())
             for job in jobs:
                 desc = job.final_desc
