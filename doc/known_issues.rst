@@ -146,5 +146,16 @@ Structure found in review
 * The position width of the match lane (20 bits) is a literal in four files with no check
   against the segment length; it is safe for segments of up to 512 KiB plus priming only.
 * ``HASH_BANK_DROP`` counts in 32 bits and wraps.
+* The queue manager keeps its per-queue state (head, tail, size, class, weight, enables, sticky
+  status, list tails, slot and round counts) in flops, and several arrays under 4,096 bits
+  behind ``amp_ram_2p`` (ring base, done count, doorbell tails, cache info and result) map to
+  flops too; moving the per-queue state into RAM (with a per-queue ready bit kept in flops for
+  the scheduler) is not done.
+* The bring-up write DMA has one 16-beat staging FIFO per requester (four of 16 x 144 bits, in
+  flops); one shared staging RAM, which needs a write arbiter in front of it, is not built.
+* Queue fairness: the dispatch round of a class is shared by the two paths, so picks of one
+  path can restart the round of queues whose jobs go to the other (they then get more than
+  their weight, never less); the weight bound of ``doc/units/queue_manager.rst`` holds for
+  queues whose jobs go to one path. One dispatch every other cycle over both paths.
 * The selector's extension loop (``amp_match_sel``) is a one-cycle recurrence with about
   +320 ps before placement; the distance decode could be registered one-hot to shorten it.

@@ -140,9 +140,10 @@ Widths: ``LevelW = $clog2(Depth+1)``, ``IdxW = $clog2(N)`` (1 when ``N`` is 1),
 ``amp_sync_handshake``
    Source: ``src_clk_i``, ``src_rst_ni``, ``src_req_valid_i``, ``src_req_ready_o``,
    ``src_req_data_i[ReqWidth]``, ``src_rsp_valid_o`` (one-cycle pulse),
-   ``src_rsp_data_o[RspWidth]``. Destination: ``dst_clk_i``, ``dst_rst_ni``,
-   ``dst_req_valid_o`` (held until ``dst_rsp_valid_i``), ``dst_req_data_o[ReqWidth]``,
-   ``dst_rsp_valid_i`` (one-cycle, only while ``dst_req_valid_o``), ``dst_rsp_data_i[RspWidth]``.
+   ``src_rsp_data_o[RspWidth]``, ``src_rsp_abort_o`` (with the pulse). Destination:
+   ``dst_clk_i``, ``dst_rst_ni``, ``dst_req_valid_o`` (held until ``dst_rsp_valid_i``, except
+   after a source reset), ``dst_req_data_o[ReqWidth]``, ``dst_rsp_valid_i`` (one-cycle, once per
+   request presented), ``dst_rsp_data_i[RspWidth]``.
    The request level and the acknowledge level each cross through an ``amp_sync_2ff``. The
    payloads cross as plain register outputs: each payload register is written before its
    control flop changes and held until the other side has seen the change through two flops.
@@ -151,6 +152,13 @@ Widths: ``LevelW = $clog2(Depth+1)``, ``IdxW = $clog2(N)`` (1 when ``N`` is 1),
    Latency: 2 to 3 destination cycles to ``dst_req_valid_o``; 3 to 4 source cycles from
    ``dst_rsp_valid_i`` to ``src_rsp_valid_o``; 2 to 3 cycles per side to return to zero
    before the next request is accepted.
+   Resets apart: each side waits 3 cycles after its reset for the synchronizers to refill.
+   The destination presents no request that is already high when it leaves reset: it answers
+   it with ``src_rsp_abort_o`` (response data 0), so a destination reset never replays a
+   request. A source reset makes the source wait for the acknowledge to fall before its first
+   request; a request that falls while the consumer holds it (source reset) is orphaned: its
+   answer is dropped and no request is presented until it has come. So every response is its
+   own request's, or an abort.
 
 ``amp_fifo_async``
    Write: ``wr_clk_i``, ``wr_rst_ni``, ``wr_valid_i``, ``wr_ready_o``, ``wr_data_i[Width]``.
@@ -238,8 +246,11 @@ Checker modules in ``dv/assertions/`` (inputs only, concurrent SVA, ``disable if
 * ``amp_fifo_async_chk``: valid held and data stable on both ports, no overflow or underflow,
   and the scoreboard check across the two clocks (simulation only).
 * ``amp_sync_handshake_chk``: request held until accepted, one transfer outstanding, one
-  response pulse per request with the destination's response, destination request held until
-  the response, and the destination request data equal to the accepted source data.
+  response pulse per request, a response without abort equal to the destination's answer to
+  that same request, destination request held until the response (unless the source has
+  reset), the destination request data equal to the latest accepted source data, and no
+  request presented twice, across resets of either side alone (the request numbers linking
+  the sides are cleared only by a reset of both).
 
 SymbiYosys proofs in ``dv/formal/`` (engine ``abc pdr``, unbounded) cover ``amp_fifo_sync``
 (``Depth`` 1, 3 and 4), ``amp_arb_rr`` (``N`` 1, 4 and 5), ``amp_arb_wrr`` (``N``/``WeightW``

@@ -364,3 +364,22 @@ result             ``amp_job_result_t``         16         136
 Head, tail, enable, drain, class, weight, size, MSI enable, the sticky status bits, the
 per-queue list pointers, the per-queue slot counts (5 bits) and round counts (4 bits) are flops
 (about 4,600 flops with 64 queues).
+
+Synthesis
+---------
+
+``make synth SYNTH_TOP=amp_qm_flat CONFIG=0 MACROS="<the RAM macros>"`` (the list of
+``doc/units/checksum.rst``), pre-placement, slow corner, 2 ns clock with 20% of the period as
+input and output delay (``syn/unit.sdc``):
+
+================================= ============ ========== ======================================
+Release                           Cells        Flops      Macros; worst setup slack
+================================= ============ ========== ======================================
+before the fairness rework        136,475      23,179     2 ``fakeregfile_128x64``, 16
+                                                          ``fakeregfile_32x46``; +576.3 ps
+with caps, reserve, rounds, fence 148,039      23,930     the same macros; +465.8 ps
+================================= ============ ========== ======================================
+
+The worst path now runs from a slot's fence depth through the dispatch pick (class, round and
+age-matrix select), the picked slot's index and its queue select into the register that
+charges the pick to the queue's round. The bring-up configuration was not synthesized alone.
