@@ -244,10 +244,15 @@ Timing
 Pre-placement timing at the slow corner, 500 MHz, with 400 ps of delay on every port
 (``syn/unit.sdc``):
 
-* ``make synth SYNTH_TOP=amp_rdma_flat CONFIG=0``: worst slack +151 ps, total negative slack 0.
-  The worst path runs from a requester's burst order FIFO through the reorder-buffer state
+* ``make synth SYNTH_TOP=amp_rdma_flat CONFIG=0 MACROS="<the RAM macros>"`` before the ID
+  cap: 116,932 cells, 17,823 flops, 16 ``fakeregfile_128x64``; worst slack +151.4 ps, total
+  negative slack 0. With the ID cap and minimum and without the beat credits: 115,669 cells,
+  17,760 flops, the same macros; worst slack +186.2 ps (from a requester's held-ID count
+  through the ID rule, the AR arbiter and the splitter's request FIFO to ``req_ready``). In
+  the earlier run the worst path ran from a requester's burst order FIFO through the reorder-buffer state
   lookup of its head burst, the read arbiter and the read-address multiplexer into the address
   pins of the 16 reorder-buffer macros; about 540 ps of it is the unbuffered 16-macro fan-out of
   the address, which placement buffers.
+* The write DMA (``amp_wdma_flat``) was not synthesized for this release.
 
 The bring-up configuration was not synthesized alone.
