@@ -2,11 +2,13 @@
 
 import random
 
+import cocotb
 from cocotbext.axi import AxiBus
 from cocotbext.axi.axi_ram import AxiRam
 from cocotbext.axi.memory import Memory
 
 from amp_clocks import AmpClocks
+from amp_mem_aw_hold import AmpMemAwHold
 from amp_mem_error import RESP_OKAY, AmpMemError
 from amp_mem_read import AmpMemRead
 from amp_mem_write import AmpMemWrite
@@ -85,6 +87,13 @@ class AmpHostMem(AxiRam):
         rng = random.Random(seed)
         while True:
             yield rng.random() < prob
+
+    def set_aw_hold(self, mode: str) -> AmpMemAwHold:
+        """Hold AWREADY of each burst until its W has been seen (``mode`` "wvalid": its
+        first WVALID; "wlast": its last W beat taken); see AmpMemAwHold."""
+        self.aw_hold = AmpMemAwHold(self.write_if, mode)
+        self.aw_hold.start(cocotb.start_soon)
+        return self.aw_hold
 
     # Error responses -----------------------------------------------------------------------
     def add_error(self, lo: int, hi: int, resp: int, channel: str = "read", beats=None,
