@@ -1,0 +1,11 @@
+"""Reset of either clock domain under register traffic."""
+
+import pytest
+
+import amp_sim
+
+
+@pytest.mark.parametrize("config", (1, 0))
+def test_top_jobpath_reg_reset(top_build, config):
+    amp_sim.run(top_build(config), "tc_jp_reg_reset", "TcJpRegReset", {"config": config},
+                seed=151 + config, name=f"jp_reg_reset_cfg{config}")
