@@ -9,7 +9,8 @@ import unit_sim
 BENCH = "rdma"
 TOP = "tb_rdma"
 BENCH_DIR = Path(__file__).resolve().parent / BENCH
-MODULES = ("rd_test_random", "rd_test_credit", "rd_test_error", "rd_test_abort")
+MODULES = ("rd_test_random", "rd_test_credit", "rd_test_error", "rd_test_abort",
+           "rd_test_idcap")
 SEEDS = {0: 41, 1: 42}
 
 

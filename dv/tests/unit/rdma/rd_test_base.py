@@ -169,6 +169,20 @@ class RdBaseTest(uvm_test):
         wd.cancel()
         self.drop_objection()
 
+    def id_counter_checks(self):
+        """At the end (every requester idle, no burst in flight) the reorder buffer's ID
+        counters are back at their reset values: no ID held by any requester, all ``MO`` IDs
+        free (doc/units/read_dma.rst, *IDs, the ID cap and the guaranteed IDs*)."""
+        rob = self.dut.u_rdma.u_rob
+        mo = self.cfg.max_rd_outstanding
+        held = [int(rob.held_q[i].value) for i in range(self.n)]
+        free = int(rob.free_cnt_q.value)
+        busy = int(rob.busy_q.value)
+        if any(held) or free != mo or busy:
+            return [f"ID counters not at their reset values at the end: held per requester "
+                    f"{held}, free {free} (want {mo}), busy IDs {busy:#x}"]
+        return []
+
     def check_phase(self):
         problems = []
         if self.failure:
@@ -186,6 +200,8 @@ class RdBaseTest(uvm_test):
                 problems.append(traceback.format_exc())
         if sb.ranges == 0:
             problems.append("no range was checked")
+        if not self.failure:
+            problems += self.id_counter_checks()
         mem = self.env.mem
         summary = (f"{sb.ranges} ranges, {sb.beats} beats, {sb.err_ranges} ended by an error, "
                    f"{sb.aborted} cancelled; {mem.ar_count} bursts, at most "

@@ -1,0 +1,126 @@
+"""Read-DMA test: per-requester ID cap and the guaranteed minimum of every requester."""
+
+from cocotb.triggers import RisingEdge
+import pyuvm
+
+from rd_item import KIND_RANGE, RdItem
+from rd_test_base import REGION_BASE, REGION_STRIDE, RdBaseTest
+from unit_clock import cycle
+
+STALLED = (1, 2)
+SECOND_START = 2500  # cycles: requester 2 asks once requester 1 alone has filled its cap
+OTHERS_START = 4000
+HOLD_LIMIT = 50000
+
+
+def id_limits(mo: int, n: int):
+    """IdCap = MO / 2 and IdMin = MO / (2 N) bounded to 1 .. 4 (doc/units/read_dma.rst,
+    *IDs, the ID cap and the guaranteed IDs*)."""
+    return mo // 2, min(4, max(1, mo // (2 * n)))
+
+
+@pyuvm.test()
+class RdIdCapTest(RdBaseTest):
+    """Requesters 1 and 2 hold rsp_ready low from the start and ask for 24 KiB each (far more
+    bursts than the cap); requester 1 asks first and alone, requester 2 after
+    ``SECOND_START`` cycles, every other requester after ``OTHERS_START`` cycles for 4 KiB
+    ranges. The memory answers 300 to 400 cycles after each AR, so IDs stay busy.
+
+    A held requester takes no beat, so every burst issued for it keeps its ID: its ARs count
+    the IDs it holds. Checked (doc/units/read_dma.rst): requester 1 alone reaches exactly
+    IdCap IDs (MO / 2) and never more; each held requester stays within IdCap; the two held
+    together within MO - (N - 2) * IdMin; every other requester has at least IdMin bursts in
+    flight at once and ends all its ranges while the two are held; once released, the two
+    receive all their data in order (scoreboard)."""
+
+    latency = (300, 400)
+    cycle_limit = 120000
+
+    def plan(self):
+        self.cap, self.idmin = id_limits(self.cfg.max_rd_outstanding, self.n)
+        plans = {}
+        for i in range(self.n):
+            base = self.fill(i, size=0x10000 if i not in STALLED else 0x8000)
+            if i == STALLED[0]:
+                plans[i] = [RdItem("held1", KIND_RANGE, addr=base + 3, length=24576)]
+            elif i == STALLED[1]:
+                plans[i] = [self.delay(SECOND_START),
+                            RdItem("held2", KIND_RANGE, addr=base + 40, length=24576)]
+            else:
+                plans[i] = [self.delay(OTHERS_START)] + [
+                    RdItem(f"req{i}.{k}", KIND_RANGE, addr=base + 4096 * k + 7 * i,
+                           length=4096) for k in range(3)]
+        self.others = [i for i in range(self.n) if i not in STALLED]
+        self.others_ranges = 3 * len(self.others)
+        return plans
+
+    def owner(self, addr):
+        return (addr - REGION_BASE) // REGION_STRIDE
+
+    async def control(self):
+        mon = self.env.monitor
+        mem = self.env.mem
+        for i in STALLED:
+            mon[i].hold = True
+        start = cycle()
+        self.alone_max = None
+        self.held_max = dict.fromkeys(STALLED, 0)
+        self.pair_max = 0
+        self.other_max = dict.fromkeys(self.others, 0)
+        issued = dict.fromkeys(range(self.n), 0)
+        seen = 0
+        while True:
+            await RisingEdge(self.dut.clk_i)
+            now = cycle() - start
+            for _, _, addr, _ in mem.ar_log[seen:]:
+                issued[self.owner(addr)] += 1
+            seen = len(mem.ar_log)
+            for i in STALLED:
+                self.held_max[i] = max(self.held_max[i], issued[i])
+            self.pair_max = max(self.pair_max, sum(issued[i] for i in STALLED))
+            if now == SECOND_START - 10:
+                self.alone_max = issued[STALLED[0]]
+            flying = dict.fromkeys(range(self.n), 0)
+            for burst in mem.in_flight.values():
+                flying[self.owner(burst.addr)] += 1
+            for i in self.others:
+                self.other_max[i] = max(self.other_max[i], flying[i])
+            done = sum(mon[i].ranges_done for i in self.others)
+            if done >= self.others_ranges or now > HOLD_LIMIT:
+                break
+        self.others_done = done
+        self.held_beats = sum(len(mon[i].beats) for i in STALLED)
+        self.held_cycles = cycle() - start
+        for i in STALLED:
+            mon[i].hold = False
+
+    def final_checks(self):
+        problems = []
+        mo = self.cfg.max_rd_outstanding
+        pair_bound = mo - (self.n - 2) * self.idmin
+        self.logger.info(f"IdCap {self.cap}, IdMin {self.idmin}: requester {STALLED[0]} alone "
+                         f"held {self.alone_max} IDs; held IDs at most {self.held_max}, the "
+                         f"two together {self.pair_max} (bound {pair_bound}); others' bursts "
+                         f"in flight at most {self.other_max}; others ended "
+                         f"{self.others_done} of {self.others_ranges} ranges in "
+                         f"{self.held_cycles} cycles")
+        if self.alone_max != self.cap:
+            problems.append(f"requester {STALLED[0]}, held and alone, holds {self.alone_max} "
+                            f"IDs; the cap is {self.cap}")
+        for i, held in self.held_max.items():
+            if held > self.cap:
+                problems.append(f"held requester {i} holds {held} IDs, over the cap "
+                                f"{self.cap}")
+        if self.pair_max > pair_bound:
+            problems.append(f"the two held requesters hold {self.pair_max} IDs, over "
+                            f"MO - (N - 2) * IdMin = {pair_bound}")
+        for i, most in self.other_max.items():
+            if most < self.idmin:
+                problems.append(f"requester {i} never had {self.idmin} bursts in flight "
+                                f"(at most {most}) while {STALLED} were held")
+        if self.others_done < self.others_ranges:
+            problems.append(f"with {STALLED} held the others ended only {self.others_done} of "
+                            f"{self.others_ranges} ranges in {self.held_cycles} cycles")
+        if self.held_beats:
+            problems.append(f"held requesters took {self.held_beats} beats with rsp_ready low")
+        return problems
