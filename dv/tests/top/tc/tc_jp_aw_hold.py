@@ -18,7 +18,7 @@ class TcJpAwHold(AmpBaseTest):
     "Ordering AW/W"). Compress jobs in the three framings, decompress jobs and nops on two
     queues, with unaligned destinations and outputs of several bursts, must complete with
     every record, MSI and output checked against the model; the write channels must have
-    carried W ahead of AW. A write DMA whose W waits for AWREADY makes no progress here and
+    carried W ahead of AW. ``hold`` "none" runs the same jobs under the plain memory. A write DMA whose W waits for AWREADY makes no progress here and
     the cycle watchdog ends the test."""
 
     max_cycles = 300000
@@ -26,7 +26,8 @@ class TcJpAwHold(AmpBaseTest):
     async def body(self):
         rng = random.Random(self.params.seed)
         env = self.env
-        hold = env.host.set_aw_hold(self.params.get("hold", "wvalid"))
+        mode = self.params.get("hold", "wvalid")
+        hold = env.host.set_aw_hold(mode) if mode != "none" else None
         env.host.set_write_latency(2, 20)
         qa, qb = self.queues(2)
         await self.setup([qa, qb], ring_log2=4)
@@ -49,6 +50,8 @@ class TcJpAwHold(AmpBaseTest):
         await self.post(jobs, together=True)
         await env.wait_jobs(jobs, max_cycles=200000)
         self.logger.info(str(hold))
+        if hold is None:  # "none": the same jobs under the plain memory, as a control
+            return
         if hold.w_lead_max < 1:
             raise AssertionError(f"no W burst was seen before its AW: the hold mode was not "
                                  f"exercised ({hold})")

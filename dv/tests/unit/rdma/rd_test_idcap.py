@@ -8,9 +8,10 @@ from rd_test_base import REGION_BASE, REGION_STRIDE, RdBaseTest
 from unit_clock import cycle
 
 STALLED = (1, 2)
-SECOND_START = 2500  # cycles: requester 2 asks once requester 1 alone has filled its cap
-OTHERS_START = 4000
-HOLD_LIMIT = 50000
+SECOND_START = 600  # cycles: requester 2 asks once requester 1 alone has filled its cap
+OTHERS_START = 1200
+HOLD_LIMIT = 30000
+BURST_BEATS = 8
 
 
 def id_limits(mo: int, n: int):
@@ -21,10 +22,11 @@ def id_limits(mo: int, n: int):
 
 @pyuvm.test()
 class RdIdCapTest(RdBaseTest):
-    """Requesters 1 and 2 hold rsp_ready low from the start and ask for 24 KiB each (far more
-    bursts than the cap); requester 1 asks first and alone, requester 2 after
-    ``SECOND_START`` cycles, every other requester after ``OTHERS_START`` cycles for 4 KiB
-    ranges. The memory answers 300 to 400 cycles after each AR, so IDs stay busy.
+    """Requesters 1 and 2 hold rsp_ready low from the start and ask for IdCap + 8 full bursts
+    each (more than the cap); requester 1 asks first and alone, requester 2 after
+    ``SECOND_START`` cycles, every other requester after ``OTHERS_START`` cycles for three
+    ranges of at least 4 and 4 * IdMin bursts. The memory answers 150 to 200 cycles after
+    each AR, so IDs stay busy.
 
     A held requester takes no beat, so every burst issued for it keeps its ID: its ARs count
     the IDs it holds. Checked (doc/units/read_dma.rst): requester 1 alone reaches exactly
@@ -33,23 +35,26 @@ class RdIdCapTest(RdBaseTest):
     flight at once and ends all its ranges while the two are held; once released, the two
     receive all their data in order (scoreboard)."""
 
-    latency = (300, 400)
-    cycle_limit = 120000
+    latency = (150, 200)
+    cycle_limit = 60000
 
     def plan(self):
         self.cap, self.idmin = id_limits(self.cfg.max_rd_outstanding, self.n)
+        block = BURST_BEATS * self.db
+        held_len = (self.cap + 8) * block  # more bursts than the cap
+        other_len = max(4, 4 * self.idmin) * block  # enough bursts to have IdMin in flight
         plans = {}
         for i in range(self.n):
             base = self.fill(i, size=0x10000 if i not in STALLED else 0x8000)
             if i == STALLED[0]:
-                plans[i] = [RdItem("held1", KIND_RANGE, addr=base + 3, length=24576)]
+                plans[i] = [RdItem("held1", KIND_RANGE, addr=base + 3, length=held_len)]
             elif i == STALLED[1]:
                 plans[i] = [self.delay(SECOND_START),
-                            RdItem("held2", KIND_RANGE, addr=base + 40, length=24576)]
+                            RdItem("held2", KIND_RANGE, addr=base + 40, length=held_len)]
             else:
                 plans[i] = [self.delay(OTHERS_START)] + [
-                    RdItem(f"req{i}.{k}", KIND_RANGE, addr=base + 4096 * k + 7 * i,
-                           length=4096) for k in range(3)]
+                    RdItem(f"req{i}.{k}", KIND_RANGE, addr=base + 8192 * k + 7 * i,
+                           length=other_len) for k in range(3)]
         self.others = [i for i in range(self.n) if i not in STALLED]
         self.others_ranges = 3 * len(self.others)
         return plans
