@@ -125,13 +125,80 @@ Test (module)      Stimulus and checks                                          
                    cycles after their requests, while bursts are in flight and freed IDs
                    are taken by other requesters; no beat of an aborted range may arrive
                    after the abort
+``rd_test_idcap``  requesters 1 and 2 hold ``rsp_ready`` low and ask IdCap + 8 bursts each,   pass
+                   the others 3 ranges; 150 to 200-cycle memory: requester 1 alone holds
+                   ``IdCap`` IDs, each held requester at most ``IdCap``, the two together
+                   at most ``MO - (N - 2) IdMin``; every other requester has ``IdMin``
+                   bursts in flight and ends its ranges while the two are held
 ================== ========================================================================= ======
 
 Checked per beat: data from the image, ``rsp_bytes`` (the bus width but on the last beat),
 ``rsp_last``; for a range with an error beat at input beat ``j``: ``j`` beats (``j - 1`` when the
 range starts unaligned) and then one beat with the RRESP, ``rsp_last`` and no bytes.
 Each test prints the number of bursts, the largest number in flight and the ranges ended by
-an error or cancelled. Throughput of the read DMA is not measured by these tests.
+an error or cancelled. At the end of every test the reorder buffer's ID counters must be at
+their reset values (no ID held by any requester, ``MO`` free, no ID busy). Throughput of the read DMA is not measured by these tests.
+
+Job-path tests
+--------------
+
+Top-level tests of the queue manager, the two DMAs and the register block
+(``dv/tests/top/test_top_jobpath_*.py``, test classes ``tc/tc_jp_*.py``), in both
+configurations; expected values from the model (records, outputs) and from the unit pages'
+stated bounds. Dispatch order is taken from each job's first source read
+(``dv/tb/amp_dispatch_log.py``); ``QSTATUS.SLOTS`` totals only from two equal consecutive
+sweeps (``dv/tb/amp_slot_poll.py``). Status: each of these tests run alone, in both
+configurations, on this release's design; *xfail* as listed in ``doc/known_issues.rst``.
+
+====================================== ============================================================ ======
+Test                                   Stimulus and checks                                          Status
+====================================== ============================================================ ======
+``test_top_jobpath_aw_hold[wvalid]``   host memory holds AWREADY of each burst until it has seen    pass
+                                       the burst's first WVALID (``AmpHostMem.set_aw_hold``);
+                                       compress (raw, zlib, gzip), decompress and nop jobs on two
+                                       queues, unaligned destinations; records, MSI and outputs
+                                       against the model; W must have led AW; cycle watchdog of
+                                       5,000 cycles
+``test_top_jobpath_aw_hold[wlast]``    as above, AWREADY only after the burst's last W beat (W of a pass
+                                       whole burst before its AW)
+``test_top_jobpath_irq_order``         ``irq_o`` (JOB_ERR unmasked) rises after the B handshake of  pass
+                                       the failing job's record (BAD_OPCODE; a zlib stream with a
+                                       bad Adler-32, with data writes first), monitored with cycle
+                                       stamps; with B held 3,000 cycles ``irq_o`` stays low and
+                                       ``IRQ_STATUS.JOB_ERR`` reads 0; ``IRQ_ERR_QUEUE``; no rise
+                                       for jobs without error
+``test_top_jobpath_qm[weights]``       class-0 queues with weights 1, 2, 4, 15/26/44 equal          xfail
+                                       decompress jobs at once: in every window of the backlogged
+                                       stretch (at least 49 dispatches) ``|D_q - D w_q / W| <= 2
+                                       w_q``; ``QSTATUS.SLOTS`` at most 8 a queue, 12 in all
+``test_top_jobpath_qm[prio]``          class-1 decompress job under a flood of class-0 jobs on      xfail
+                                       three queues: latency at most one class-0 job time plus its
+                                       own plus 150 cycles; at most one class-0 start per engine
+                                       between its doorbell and its start (server: pass)
+``test_top_jobpath_qm[cap]``           a long compress job and 10 nops on queue A, 31 jobs on two   pass
+                                       other queues: all of them complete before A's long job; A's
+                                       ``QSTATUS.SLOTS`` reaches 8 and never more; 12 in all
+``test_top_jobpath_qm[fence]``         long job, job, nop, two jobs, nop, job on one queue: each    xfail
+                                       job behind a nop reads its source after the AW of the nop's
+                                       record and of every earlier record; another queue is served
+                                       meanwhile
+``test_top_jobpath_qm[drain]``         doorbells written while draining: ``QSTATUS.DB_DROP`` set,   pass
+                                       no DB_OVF or interrupt, tail unchanged, no record of the
+                                       dropped descriptors, then IDLE and DRAINED; W1C clears it; a
+                                       QTAIL write that does not move the tail leaves it clear;
+                                       after drain is cleared the jobs run
+``test_top_jobpath_qm[ring_wrap]``     20 nop, compress and decompress jobs a queue on two 4-entry  pass
+                                       rings (five wraps), at most 3 posted, a slot reused only
+                                       after its record; order per queue; QHEAD, QTAIL and
+                                       QDONE_COUNT at the end
+``test_top_jobpath_reg_reset``         8 trials per domain: core or register reset held 10 register pass
+                                       cycles while a write, read or write-1-to-clear is in flight;
+                                       answers are the access's own or SLVERR (read data 0); no
+                                       write performed after a core reset; after a register reset
+                                       a new write reads back at once and 500 cycles later, a
+                                       DB_OVF set after the reset stays set; ID, VERSION and
+                                       RING_SIZE read their own values after every trial
+====================================== ============================================================ ======
 
 Bus protocol checkers
 ---------------------
@@ -191,7 +258,8 @@ Read DMA: gather,          ``test_rdma`` (four modules)                         
 unaligned ranges, 4 KiB
 splits, reorder, credits,
 errors, abort
-Write DMA                  top-level compress and inflate tests only                        pass
+Write DMA                  top-level compress and inflate tests; W before AW:               pass
+                           ``test_top_jobpath_aw_hold``
 Segment split, priming     model: ``dv/tests/model/test_segment.py``; top level: not yet    pass
                            covered with several lanes
 Match search, bank drops,  ``test_match_lane``; top: ``test_top_compress_sizes``            pass
@@ -205,11 +273,14 @@ Inflate                    ``test_top_inflate``, ``test_top_inflate_mem``,      
                            ``test_top_errors`` (dynamic streams: xfail)
 Copy engine; context save  overlapping copies: ``test_top_inflate``; contexts not yet       pass
 and restore                covered
-Queue QoS, drain, abort    abort: ``test_top_errors_abort``; weighted round robin and       pass
-                           drain not yet covered
+Queue QoS, drain, abort    abort: ``test_top_errors_abort``; cap, drain, ring wrap,         pass
+                           class-1 latency (server): ``test_top_jobpath_qm``; weights,
+                           class-1 latency (bring-up), nop fence timing: xfail
 Debug, counters, trace,    not yet covered                                                  --
 halt
-Reset under traffic        ``test_top_reset``                                               pass
+Reset under traffic        ``test_top_reset``; either domain alone under register traffic:  pass
+                           ``test_top_jobpath_reg_reset``
+Error interrupt order      ``test_top_jobpath_irq_order``                                   pass
 AXI4, AXI4-Lite protocol   checkers bound in every top-level build; ``test_chk_faults``     pass
 ========================== ================================================================ ========
 
@@ -260,6 +331,6 @@ Not yet covered
 * A 258-byte match at distance 32768 across the segments of a multi-lane job.
 * Histograms of the token buffer (no unit test; the top level checks them only through the
   output).
-* Queue weighted round robin, drain, stateful contexts, debug and trace.
+* Stateful contexts, debug and trace.
 * Read-DMA throughput at 200-cycle latency (no figure).
 * Collected coverage of the checkers' cover properties and of the RTL lines and branches.

@@ -32,7 +32,7 @@ class TcJpQmPrio(AmpBaseTest):
         low, high = queues[:3], queues[3]
         await self.setup(low, ring_log2=5)
         await self.setup([high], ring_log2=4, prio={high: 1})
-        data = gen_inf_cases.case("text100000.txt")[20000:21500]
+        data = gen_inf_cases.case("text100000.txt")[20000:20600]
         stream = gen_inf_cases.zlib_stream(data, 6, "fixed", "raw")
         flood = [AmpJob(f"low_q{q}_{i}", op="decompress", queue=q, fmt="raw", src=stream,
                         irq=False) for i in range(FLOOD_JOBS) for q in low]

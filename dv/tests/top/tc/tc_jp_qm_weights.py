@@ -9,7 +9,7 @@ from amp_job import AmpJob
 from amp_slot_poll import AmpSlotPoll
 
 WEIGHTS = (1, 2, 4)
-JOBS = (12, 22, 40)  # per queue: enough that all three stay backlogged for about 56 dispatches
+JOBS = (15, 26, 44)  # per queue: enough that all three stay backlogged for about 60 dispatches
 WARMUP = 8  # dispatches before every queue's first fetch has surely landed in the cache
 
 
@@ -50,7 +50,7 @@ class TcJpQmWeights(AmpBaseTest):
         queues = self.queues(3)
         for q, w in zip(queues, WEIGHTS):
             await self.setup([q], ring_log2=6, weight=w)
-        data = gen_inf_cases.case("text100000.txt")[10000:10600]
+        data = gen_inf_cases.case("text100000.txt")[10000:10200]
         stream = gen_inf_cases.zlib_stream(data, 6, "fixed", "raw")
         jobs = {q: [AmpJob(f"q{q}_{i}", op="decompress", queue=q, fmt="raw", src=stream,
                            irq=False)
