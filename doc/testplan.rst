@@ -254,9 +254,9 @@ Descriptors, doorbells,    ``test_top_nop``, ``test_top_queues``                
 nop fences, completion
 order
 Registers, access types    ``test_top_regs`` (debug-unit regions: xfail)                    pass
-Read DMA: gather,          ``test_rdma`` (four modules)                                     pass
-unaligned ranges, 4 KiB
-splits, reorder, credits,
+Read DMA: gather,          ``test_rdma`` (five modules; ID cap and guaranteed minimum:      pass
+unaligned ranges, 4 KiB    ``rd_test_idcap``)
+splits, reorder, ID caps,
 errors, abort
 Write DMA                  top-level compress and inflate tests; W before AW:               pass
                            ``test_top_jobpath_aw_hold``
