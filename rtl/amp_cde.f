@@ -41,7 +41,9 @@ rtl/feed/amp_seg_sched.sv
 rtl/inflate/amp_inf_bitbuf.sv
 rtl/inflate/amp_inf_ctrl.sv
 rtl/inflate/amp_inf_decode.sv
-rtl/inflate/amp_inf_fixed_fill.sv
+rtl/inflate/amp_inf_cl_dec.sv
+rtl/inflate/amp_inf_dyn_hdr.sv
+rtl/inflate/amp_inf_fill.sv
 rtl/inflate/amp_inf_hdr.sv
 rtl/inflate/amp_inf_lane.sv
 rtl/inflate/amp_inf_path.sv

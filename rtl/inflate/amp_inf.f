@@ -1,7 +1,9 @@
 rtl/inflate/amp_inf_pkg.sv
 rtl/inflate/amp_inf_bitbuf.sv
 rtl/inflate/amp_inf_hdr.sv
-rtl/inflate/amp_inf_fixed_fill.sv
+rtl/inflate/amp_inf_cl_dec.sv
+rtl/inflate/amp_inf_dyn_hdr.sv
+rtl/inflate/amp_inf_fill.sv
 rtl/inflate/amp_inf_decode.sv
 rtl/inflate/amp_inf_ctrl.sv
 rtl/copy/amp_copy_pack.sv

@@ -1,10 +1,11 @@
 // amp_inf_ctrl: job and block-layer controller of an inflate lane.
 // Function: runs one decompress job: starts the read range, the header parser, block headers
 //   (BFINAL, BTYPE), stored blocks (LEN/NLEN check, up to 16 bytes a cycle to the copy
-//   engine), fixed-Huffman blocks (table fill once per job, then the decode loop), the
-//   trailer (Adler-32, or CRC-32 and ISIZE) and the end of the job: end marker to the copy
-//   engine, write done, read drain, result. Keeps the first error and its bit offset.
-//   Dynamic blocks, gather lists and stateful jobs complete with ErrUnsupported.
+//   engine), fixed-Huffman blocks (tables filled with the fixed code unless they still hold
+//   it, from an earlier block or job), dynamic blocks (header parse, table fill), the decode
+//   loop, the trailer (Adler-32, or CRC-32 and ISIZE) and the end of the job: end marker to
+//   the copy engine, write done, read drain, result. Keeps the first error and its bit
+//   offset. Gather lists and stateful jobs complete with ErrUnsupported.
 // Latency: block header 1 cycle; stored block 2 cycles + 1 per 16 bytes; trailer after the
 //   copy engine and the checksum are idle (3 cycles of settle) + 1 cycle per field.
 // Handshakes: job_valid_i/job_ready_o and done_valid_o/done_ready_i AXI-style; rd_req_valid_o
@@ -46,8 +47,16 @@ module amp_inf_ctrl
     input  logic                                       hdr_err_i,
     input  amp_pkg::amp_err_e                          hdr_err_code_i,
     input  logic                     [           31:0] hdr_err_off_i,
-    // Fixed-table fill
+    // Dynamic block header parser
+    output logic                                       dyn_start_o,
+    input  logic                                       dyn_done_i,
+    input  logic                                       dyn_err_i,
+    input  amp_pkg::amp_err_e                          dyn_err_code_i,
+    input  logic                     [           31:0] dyn_err_off_i,
+    // Table fill (fixed code, or the dynamic header's lengths); clear ends a parse and a fill
     output logic                                       fill_start_o,
+    output logic                                       fill_fixed_o,
+    output logic                                       fill_clear_o,
     input  logic                                       fill_done_i,
     // Decode loop
     output logic                                       dec_job_start_o,
@@ -86,6 +95,7 @@ module amp_inf_ctrl
     StSalign,
     StSlen,
     StScopy,
+    StDyn,
     StFill,
     StDecStart,
     StDec,
@@ -110,6 +120,7 @@ module amp_inf_ctrl
   logic                            bfinal_q;
   logic                            bfinal_d;
   logic                            fixed_loaded_q;
+  logic                            fill_fixed_q;
   logic               [      15:0] srem_q;
   logic               [      15:0] srem_d;
   logic               [       1:0] settle_q;
@@ -166,6 +177,9 @@ module amp_inf_ctrl
     rd_req_valid_o  = 1'b0;
     hdr_start_o     = 1'b0;
     fill_start_o    = 1'b0;
+    fill_fixed_o    = 1'b0;
+    fill_clear_o    = 1'b0;
+    dyn_start_o     = 1'b0;
     dec_job_start_o = 1'b0;
     dec_start_o     = 1'b0;
     dec_stop_o      = 1'b0;
@@ -181,6 +195,7 @@ module amp_inf_ctrl
       // Features not built yet complete at once; otherwise reset the lane's units
       StCheck: begin
         bb_clear_o      = 1'b1;
+        fill_clear_o    = 1'b1;
         dec_job_start_o = 1'b1;
         copy_start_o    = 1'b1;
         if (desc_q.flags[amp_pkg::FlagGatherBit] ||
@@ -219,10 +234,11 @@ module amp_inf_ctrl
             BtypeFixed: begin
               state_d      = fixed_loaded_q ? StDecStart : StFill;
               fill_start_o = !fixed_loaded_q;
+              fill_fixed_o = 1'b1;
             end
             BtypeDynamic: begin
-              fail      = 1'b1;
-              fail_code = amp_pkg::ErrUnsupported;
+              state_d     = StDyn;
+              dyn_start_o = 1'b1;
             end
             default: begin
               adv_o     = 8'd0;
@@ -278,7 +294,18 @@ module amp_inf_ctrl
           fail_code = amp_pkg::ErrInputEnd;
         end
       end
-      // Fixed code into the tables
+      // Dynamic block header: HLIT, HDIST, HCLEN, code lengths, code checks
+      StDyn: begin
+        if (dyn_err_i) begin
+          fail      = 1'b1;
+          fail_code = dyn_err_code_i;
+          fail_off  = dyn_err_off_i;
+        end else if (dyn_done_i) begin
+          fill_start_o = 1'b1;
+          state_d      = StFill;
+        end
+      end
+      // Codes into the tables
       StFill: begin
         if (fill_done_i) state_d = StDecStart;
       end
@@ -429,11 +456,17 @@ module amp_inf_ctrl
     end
   end
 
+  // The tables keep the fixed code across blocks and jobs until another fill starts (a fill
+  // that a job's end stops leaves them undefined: the flag was cleared at its start)
   always_ff @(posedge clk_i) begin
-    if (!rst_ni || state_q == StCheck) begin
+    if (!rst_ni) begin
       fixed_loaded_q <= 1'b0;
-    end else if (fill_done_i) begin
-      fixed_loaded_q <= 1'b1;
+      fill_fixed_q   <= 1'b0;
+    end else if (fill_start_o) begin
+      fixed_loaded_q <= 1'b0;
+      fill_fixed_q   <= fill_fixed_o;
+    end else if (fill_done_i && state_q == StFill) begin
+      fixed_loaded_q <= fill_fixed_q;
     end
   end
 

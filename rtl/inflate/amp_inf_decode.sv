@@ -17,42 +17,53 @@ module amp_inf_decode
     parameter int unsigned AvailW = 10
 ) (
     // Clock and synchronous active-low reset
-    input  logic                                clk_i,
-    input  logic                                rst_ni,
+    input  logic                                 clk_i,
+    input  logic                                 rst_ni,
     // Job: clears counters and the error, sets the room to the destination capacity
-    input  logic                                job_start_i,
-    input  logic              [           31:0] dst_cap_i,
+    input  logic                                 job_start_i,
+    input  logic              [            31:0] dst_cap_i,
     // Block control
-    input  logic                                start_i,
-    input  logic                                stop_i,
-    output logic                                busy_o,
-    output logic                                eob_o,
-    // Table write port
-    input  logic                                tbl_we_i,
-    input  logic                                tbl_dist_i,
-    input  logic              [   LitAddrW-1:0] tbl_addr_i,
-    input  amp_inf_entry_t                      tbl_data_i,
+    input  logic                                 start_i,
+    input  logic                                 stop_i,
+    output logic                                 busy_o,
+    output logic                                 eob_o,
+    // Table writes (from the fills): litlen root (one index, or the four banks of one word
+    // for a code of at most 7 bits), litlen second level, distance root (every replica of the
+    // index's low len bits; clear sets all to BAD of length 1), distance second level
+    input  logic                                 lit_root_we_i,
+    input  logic              [ LitRootBits-1:0] lit_root_idx_i,
+    input  logic              [             3:0] lit_root_len_i,
+    input  logic                                 lit_sub_we_i,
+    input  logic              [    LitAddrW-1:0] lit_sub_addr_i,
+    input  amp_inf_entry_t                       lit_data_i,
+    input  logic                                 dist_clear_i,
+    input  logic                                 dist_root_we_i,
+    input  logic              [DistRootBits-1:0] dist_root_idx_i,
+    input  logic              [             3:0] dist_root_len_i,
+    input  logic                                 dist_sub_we_i,
+    input  logic              [   DistAddrW-1:0] dist_sub_addr_i,
+    input  amp_inf_entry_t                       dist_data_i,
     // Bit buffer
-    input  logic              [       WinW-1:0] win_i,
-    input  logic              [     AvailW-1:0] avail_i,
-    input  logic                                in_end_i,
-    input  logic              [           31:0] abs_i,
-    output logic              [            7:0] adv_o,
+    input  logic              [        WinW-1:0] win_i,
+    input  logic              [      AvailW-1:0] avail_i,
+    input  logic                                 in_end_i,
+    input  logic              [            31:0] abs_i,
+    output logic              [             7:0] adv_o,
     // Stored data and end marker from the lane controller
-    input  logic                                chunk_valid_i,
-    input  logic              [   CopyCntW-1:0] chunk_bytes_i,
-    input  logic              [CopyBytes*8-1:0] chunk_data_i,
-    input  logic                                end_i,
+    input  logic                                 chunk_valid_i,
+    input  logic              [    CopyCntW-1:0] chunk_bytes_i,
+    input  logic              [ CopyBytes*8-1:0] chunk_data_i,
+    input  logic                                 end_i,
     // Commands to the copy engine's FIFO
-    output logic                                cmd_valid_o,
-    output amp_copy_cmd_t                       cmd_o,
-    input  logic                                cmd_room_i,
+    output logic                                 cmd_valid_o,
+    output amp_copy_cmd_t                        cmd_o,
+    input  logic                                 cmd_room_i,
     // Output count and first error
-    output logic              [           31:0] produced_o,
-    output logic              [           31:0] room_o,
-    output logic                                err_valid_o,
-    output amp_pkg::amp_err_e                   err_code_o,
-    output logic              [           31:0] err_off_o
+    output logic              [            31:0] produced_o,
+    output logic              [            31:0] room_o,
+    output logic                                 err_valid_o,
+    output amp_pkg::amp_err_e                    err_code_o,
+    output logic              [            31:0] err_off_o
 );
 
   localparam logic [16:0] HistMax = 17'(amp_cfg_pkg::InflateHistBytes);
@@ -97,8 +108,23 @@ module amp_inf_decode
   logic                                 lookup_sub;
   logic              [    LitAddrW-1:0] ram_addr;
   logic                                 ram_req;
-  logic                                 lit_we;
   logic              [      EntryW-1:0] ram_rdata;
+  logic              [    LitBanks-1:0] bank_we;
+  logic              [LitBankAddrW-1:0] bank_waddr;
+  logic              [LitBankAddrW-1:0] bank_addr;
+  logic              [      EntryW-1:0] bank_rdata   [     LitBanks];
+  logic              [             1:0] rd_bank_q;
+  // Distance second level
+  amp_inf_entry_t                       droot;
+  logic                                 dsub_start;
+  logic                                 dsub_pend_q;
+  logic                                 dsub_vld_q;
+  logic              [   DistAddrW-1:0] dsub_base_q;
+  logic              [             3:0] dsub_bits_q;
+  logic              [             8:0] dsub_win_q;
+  logic              [   DistAddrW-1:0] dsub_addr;
+  logic                                 dsub_req;
+  logic              [      EntryW-1:0] dsub_rdata;
 
   // T1 and T2 registers
   logic                                 t1_vld_q;
@@ -141,25 +167,90 @@ module amp_inf_decode
   // ---------------------------------------------------------------------------------------
   // Lookup tables
   // ---------------------------------------------------------------------------------------
-  amp_ram_1p #(
-      .Words(LitTableWords),
-      .DataW(EntryW)
-  ) u_lit_table (
-      .clk_i  (clk_i),
-      .req_i  (ram_req),
-      .we_i   (lit_we),
-      .addr_i (ram_addr),
-      .wdata_i(tbl_data_i),
-      .rdata_o(ram_rdata)
-  );
+  // Litlen table: four banks; every bank is read with the same word address and the bank of
+  // the read is selected after the RAM (a registered select, as a macro row multiplexer).
+  // Writes: a root code of at most 7 bits writes one word in all four banks (its replicas
+  // 128 apart), an 8-bit code two banks, a 9-bit code and a second-level entry one.
+  always_comb begin
+    bank_we    = '0;
+    bank_waddr = '0;
+    if (lit_root_we_i) begin
+      bank_waddr = {1'b0, lit_root_idx_i[6:0]};
+      for (int unsigned b = 0; b < LitBanks; b++) begin
+        if (lit_root_len_i <= 4'd7) begin
+          bank_we[b] = 1'b1;
+        end else if (lit_root_len_i == 4'd8) begin
+          bank_we[b] = (b[0] == lit_root_idx_i[7]);
+        end else begin
+          bank_we[b] = (2'(b) == lit_root_idx_i[8:7]);
+        end
+      end
+    end else if (lit_sub_we_i) begin
+      bank_waddr = {lit_sub_addr_i[9], lit_sub_addr_i[6:0]};
+      for (int unsigned b = 0; b < LitBanks; b++) begin
+        bank_we[b] = (2'(b) == lit_sub_addr_i[8:7]);
+      end
+    end
+    bank_addr = (bank_we != '0) ? bank_waddr : {ram_addr[9], ram_addr[6:0]};
+  end
 
+  for (genvar b = 0; b < LitBanks; b++) begin : gen_bank
+    amp_ram_1p #(
+        .Words(LitBankWords),
+        .DataW(EntryW)
+    ) u_lit_table (
+        .clk_i  (clk_i),
+        .req_i  (ram_req || bank_we[b]),
+        .we_i   (bank_we[b]),
+        .addr_i (bank_addr),
+        .wdata_i(lit_data_i),
+        .rdata_o(bank_rdata[b])
+    );
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (ram_req) rd_bank_q <= ram_addr[8:7];
+  end
+
+  assign ram_rdata = bank_rdata[rd_bank_q];
+
+  // Distance root: flops, read in the loop's cycle; a write sets every replica at once
   for (genvar i = 0; i < DistRootWords; i++) begin : gen_dist_root
     logic root_we;
-    assign root_we = tbl_we_i && tbl_dist_i && (tbl_addr_i[DistRootBits-1:0] == i);
+    assign root_we = dist_root_we_i &&
+        (((DistRootBits'(i) ^ dist_root_idx_i) & ~(6'h3f << dist_root_len_i)) == '0);
     always_ff @(posedge clk_i) begin
-      if (root_we) dist_root_q[i] <= tbl_data_i;
+      if (dist_clear_i) begin
+        dist_root_q[i] <= '{
+            kind: KindBad,
+            code_len: 4'd1,
+            extra: 4'd0,
+            total: 5'd1,
+            value: 16'd0
+        };
+      end else if (root_we) begin
+        dist_root_q[i] <= dist_data_i;
+      end
     end
   end
+
+  // Distance second level: one read per long distance code, two cycles after the root entry
+  always_comb begin
+    dsub_addr = dsub_base_q | DistAddrW'(dsub_win_q & 9'(~(9'h1ff << dsub_bits_q)));
+    dsub_req  = dsub_pend_q || dist_sub_we_i;
+  end
+
+  amp_ram_1p #(
+      .Words(DistSubWords),
+      .DataW(EntryW)
+  ) u_dist_table (
+      .clk_i  (clk_i),
+      .req_i  (dsub_req),
+      .we_i   (dist_sub_we_i),
+      .addr_i (dist_sub_we_i ? dist_sub_addr_i : dsub_addr),
+      .wdata_i(dist_data_i),
+      .rdata_o(dsub_rdata)
+  );
 
   // ---------------------------------------------------------------------------------------
   // Decode loop (one cycle): entry -> distance root -> bits of the token -> next index
@@ -170,7 +261,8 @@ module amp_inf_decode
     // by the distance bits: no adder between the RAM output and the next RAM address.
     win_t1   = win_i >> ent.total;
     dist_idx = win_t1[DistRootBits-1:0];
-    dent     = dist_root_q[dist_idx];
+    droot    = dist_root_q[dist_idx];
+    dent     = dsub_vld_q ? amp_inf_entry_t'(dsub_rdata) : droot;
     tok_bits = 6'(ent.total) + ((ent.kind == KindLen) ? 6'(dent.total) : 6'd0);
     win_next = LitRootBits'(win_t1 >> ((ent.kind == KindLen) ? dent.total : 5'd0));
   end
@@ -178,11 +270,11 @@ module amp_inf_decode
   // Bits available: enough for the longest token and the prefetched index, or input ended.
   // At input end a symbol is accepted only if it fits in the bits left.
   always_comb begin
-    avail_ok  = (avail_i >= AvailW'(LoopMinAvail)) || in_end_i;
-    fit_lit   = (AvailW'(ent.total) <= avail_i);
+    avail_ok = (avail_i >= AvailW'(LoopMinAvail)) || in_end_i;
+    fit_lit = (AvailW'(ent.total) <= avail_i);
     fit_dcode = (AvailW'(6'(ent.total) + 6'(dent.code_len)) <= avail_i);
-    fit_all   = (AvailW'(tok_bits) <= avail_i);
-    go        = run_q && ent_vld_q && !sub_pend_q && avail_ok && cmd_room_i && !err_q;
+    fit_all = (AvailW'(tok_bits) <= avail_i);
+    go = run_q && ent_vld_q && !sub_pend_q && !dsub_pend_q && avail_ok && cmd_room_i && !err_q;
   end
 
   // Advance: a literal, or a length with a distance root entry, moves the pointer by the
@@ -202,7 +294,9 @@ module amp_inf_decode
 
   // Token of the entry on the RAM output (into T1, off the advance path)
   always_comb begin
-    tok_emit   = go && (ent.kind != KindSub);
+    // A length whose distance code is longer than the root reads the second level first
+    dsub_start = go && (ent.kind == KindLen) && fit_lit && !dsub_vld_q && (droot.kind == KindSub);
+    tok_emit   = go && (ent.kind != KindSub) && !dsub_start;
     lookup_sub = go && (ent.kind == KindSub);
     tok_kind   = TokErr;
     tok_err    = amp_pkg::ErrNone;
@@ -216,11 +310,8 @@ module amp_inf_decode
             tok_err = amp_pkg::ErrInputEnd;
           end else if (dent.kind == KindDist) begin
             tok_kind = TokCopy;
-          end else if (dent.kind == KindBad) begin
-            tok_err = amp_pkg::ErrDistCode;
           end else begin
-            // Second-level distance tables come with dynamic blocks
-            tok_err = amp_pkg::ErrUnsupported;
+            tok_err = amp_pkg::ErrDistCode;
           end
         end
         KindEob: tok_kind = TokEob;
@@ -231,7 +322,8 @@ module amp_inf_decode
     tok_stop = tok_emit && (tok_kind == TokEob || tok_kind == TokErr);
   end
 
-  // Second-level index: the bits after the root, as many as the table's width
+  // Second-level index: the bits after the root, as many as the table's width. The table is
+  // aligned to its size, so the index is ORed into its offset (no adder).
   always_comb begin
     sub_mask = ~(6'h3f << sub_bits_q);
     sub_idx  = win_i[LitRootBits+:6] & sub_mask;
@@ -242,12 +334,9 @@ module amp_inf_decode
   always_comb begin
     lookup_next = consume;
     lookup_root = run_q && !ent_vld_q && !sub_pend_q && avail_ok && !err_q;
-    lit_we      = tbl_we_i && !tbl_dist_i;
-    ram_req     = lookup_next || lookup_root || sub_pend_q || lit_we;
-    if (lit_we) begin
-      ram_addr = tbl_addr_i;
-    end else if (sub_pend_q) begin
-      ram_addr = sub_base_q + LitAddrW'(sub_idx);
+    ram_req     = lookup_next || lookup_root || sub_pend_q;
+    if (sub_pend_q) begin
+      ram_addr = sub_base_q | LitAddrW'(sub_idx);
     end else if (lookup_next) begin
       ram_addr = LitAddrW'(win_next[LitRootBits-1:0]);
     end else begin
@@ -290,6 +379,30 @@ module amp_inf_decode
     if (lookup_sub) begin
       sub_base_q <= ent.value[9:0];
       sub_bits_q <= ent.extra;
+    end
+  end
+
+  // Distance second level: the read is issued the cycle after the root entry was seen (from
+  // registers), its entry replaces the root entry the cycle after; the loop holds meanwhile
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || stop_i || start_i) begin
+      dsub_pend_q <= 1'b0;
+      dsub_vld_q  <= 1'b0;
+    end else begin
+      dsub_pend_q <= dsub_start;
+      if (dsub_pend_q) begin
+        dsub_vld_q <= 1'b1;
+      end else if (go) begin
+        dsub_vld_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (dsub_start) begin
+      dsub_base_q <= droot.value[DistAddrW-1:0];
+      dsub_bits_q <= droot.extra;
+      dsub_win_q  <= win_t1[DistRootBits+:9];
     end
   end
 
@@ -469,7 +582,7 @@ module amp_inf_decode
   logic unused_t1;
   assign unused_t1 = ^{t1_ent_q.kind, t1_ent_q.total, t1_dent_q.kind, t1_dent_q.total, t1_ev[15:9]};
 
-  assign busy_o = run_q || t1_vld_q || t2_vld_q || sub_pend_q;
+  assign busy_o = run_q || t1_vld_q || t2_vld_q || sub_pend_q || dsub_pend_q;
   assign eob_o = eob_q;
   assign produced_o = produced_q;
   assign room_o = room_q;

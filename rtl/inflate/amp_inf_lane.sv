@@ -1,6 +1,6 @@
 // amp_inf_lane: one inflate lane with its copy engine.
-// Function: the lane controller, input bit buffer, header parser, fixed-table fill, decode loop,
-//   an 8-entry command FIFO and the copy engine. One job at a time; doc/units/inflate_lane.rst.
+// Function: the lane controller, input bit buffer, header parser, dynamic block header parser,
+//   table fills (litlen, distance), decode loop, an 8-entry command FIFO and the copy engine. One job at a time; doc/units/inflate_lane.rst.
 // Latency: see the units: block header 1 cycle, one symbol (with its distance) per cycle in
 //   Huffman blocks, 16 bytes per cycle in stored blocks.
 // Handshakes: job_valid_i/job_ready_o and done_valid_o/done_ready_i AXI-style; abort_i is a
@@ -64,72 +64,106 @@ module amp_inf_lane
   localparam logic [CmdLevelW-1:0] CmdRoomLevel = CmdLevelW'(CmdDepth - 4);
 
   // Bit buffer
-  logic                                    bb_clear;
-  logic                  [       WinW-1:0] win;
-  logic                  [          127:0] bb_bytes;
-  logic                  [     AvailW-1:0] avail;
-  logic                                    in_end;
-  logic                  [           31:0] abs_pos;
-  logic                  [            1:0] rd_err;
-  logic                  [            7:0] adv;
-  logic                  [            7:0] ctrl_adv;
-  logic                  [            7:0] hdr_adv;
-  logic                  [            7:0] dec_adv;
+  logic                                     bb_clear;
+  logic                  [        WinW-1:0] win;
+  logic                  [           127:0] bb_bytes;
+  logic                  [      AvailW-1:0] avail;
+  logic                                     in_end;
+  logic                  [            31:0] abs_pos;
+  logic                  [             1:0] rd_err;
+  logic                  [             7:0] adv;
+  logic                  [             7:0] ctrl_adv;
+  logic                  [             7:0] hdr_adv;
+  logic                  [             7:0] dec_adv;
+  logic                  [             7:0] dyn_adv;
   // Header parser
-  logic                                    hdr_start;
-  logic                                    hdr_done;
-  logic                                    hdr_err;
-  amp_pkg::amp_err_e                       hdr_err_code;
-  logic                  [           31:0] hdr_err_off;
+  logic                                     hdr_start;
+  logic                                     hdr_done;
+  logic                                     hdr_err;
+  amp_pkg::amp_err_e                        hdr_err_code;
+  logic                  [            31:0] hdr_err_off;
+  // Dynamic header
+  logic                                     dyn_start;
+  logic                                     dyn_done;
+  logic                                     dyn_err;
+  amp_pkg::amp_err_e                        dyn_err_code;
+  logic                  [            31:0] dyn_err_off;
+  logic                  [     LenIdxW-1:0] dyn_nlen;
+  logic                  [     LenIdxW-1:0] dyn_ndist;
+  amp_inf_next_t                            dyn_lit_next;
+  amp_inf_next_t                            dyn_dist_next;
+  logic                                     dyn_lit_single;
+  logic                  [             3:0] dyn_lit_len;
+  logic                  [             3:0] dyn_dist_len;
   // Table fill
-  logic                                    fill_start;
-  logic                                    fill_busy;
-  logic                                    fill_done;
-  logic                                    fill_we;
-  logic                                    fill_dist;
-  logic                  [   LitAddrW-1:0] fill_addr;
-  amp_inf_entry_t                          fill_data;
+  logic                                     fill_start;
+  logic                                     fill_fixed;
+  logic                                     fill_clear;
+  logic                                     fill_done;
+  logic                                     fill_fixed_q;
+  logic                                     lit_fill_busy;
+  logic                                     lit_fill_done;
+  logic                                     lit_fill_done_q;
+  logic                  [     LenIdxW-1:0] lit_fill_sym;
+  logic                  [             3:0] lit_fill_len;
+  logic                                     lit_root_we;
+  logic                  [ LitRootBits-1:0] lit_root_idx;
+  logic                  [             3:0] lit_root_len;
+  logic                                     lit_sub_we;
+  logic                  [    LitAddrW-1:0] lit_sub_addr;
+  amp_inf_entry_t                           lit_data;
+  logic                                     dist_fill_busy;
+  logic                                     dist_fill_done;
+  logic                                     dist_fill_done_q;
+  logic                  [     LenIdxW-1:0] dist_fill_sym;
+  logic                  [             3:0] dist_fill_len;
+  logic                                     dist_root_we;
+  logic                  [DistRootBits-1:0] dist_root_idx;
+  logic                  [             3:0] dist_root_len;
+  logic                                     dist_sub_we;
+  logic                  [   DistAddrW-1:0] dist_sub_addr;
+  amp_inf_entry_t                           dist_data;
   // Decode
-  logic                                    dec_job_start;
-  logic                                    dec_start;
-  logic                                    dec_stop;
-  logic                                    dec_busy;
-  logic                                    dec_eob;
-  logic                                    dec_err;
-  amp_pkg::amp_err_e                       dec_err_code;
-  logic                  [           31:0] dec_err_off;
-  logic                  [           31:0] produced;
-  logic                  [           31:0] room;
-  logic                                    chunk_valid;
-  logic                  [   CopyCntW-1:0] chunk_bytes;
-  logic                  [CopyBytes*8-1:0] chunk_data;
-  logic                                    end_push;
-  logic                                    cmd_push;
-  amp_copy_cmd_t                           cmd_wdata;
-  logic                                    cmd_room;
-  logic                                    cmdq_empty;
-  logic                                    cmdq_valid;
-  logic                                    cmdq_ready;
-  amp_copy_cmd_t                           cmdq_rdata;
-  logic                  [  CmdLevelW-1:0] cmdq_level;
-  logic                                    unused_cmdq_wready;
+  logic                                     dec_job_start;
+  logic                                     dec_start;
+  logic                                     dec_stop;
+  logic                                     dec_busy;
+  logic                                     dec_eob;
+  logic                                     dec_err;
+  amp_pkg::amp_err_e                        dec_err_code;
+  logic                  [            31:0] dec_err_off;
+  logic                  [            31:0] produced;
+  logic                  [            31:0] room;
+  logic                                     chunk_valid;
+  logic                  [    CopyCntW-1:0] chunk_bytes;
+  logic                  [ CopyBytes*8-1:0] chunk_data;
+  logic                                     end_push;
+  logic                                     cmd_push;
+  amp_copy_cmd_t                            cmd_wdata;
+  logic                                     cmd_room;
+  logic                                     cmdq_empty;
+  logic                                     cmdq_valid;
+  logic                                     cmdq_ready;
+  amp_copy_cmd_t                            cmdq_rdata;
+  logic                  [   CmdLevelW-1:0] cmdq_level;
+  logic                                     unused_cmdq_wready;
   // Copy engine
-  logic                                    copy_start;
-  logic                                    copy_idle;
-  logic                  [           31:0] crc;
-  logic                  [           31:0] adler;
-  logic                                    ck_busy;
-  logic                                    copy_done;
-  amp_pkg::amp_err_e                       copy_done_err;
-  logic                  [           31:0] copy_done_bytes;
+  logic                                     copy_start;
+  logic                                     copy_idle;
+  logic                  [            31:0] crc;
+  logic                  [            31:0] adler;
+  logic                                     ck_busy;
+  logic                                     copy_done;
+  amp_pkg::amp_err_e                        copy_done_err;
+  logic                  [            31:0] copy_done_bytes;
   // Job
-  amp_pkg::amp_desc_t                      desc_q;
-  amp_pkg::amp_job_tag_t                   tag_q;
-  logic                                    job_take;
+  amp_pkg::amp_desc_t                       desc_q;
+  amp_pkg::amp_job_tag_t                    tag_q;
+  logic                                     job_take;
 
   always_comb begin
     job_take   = job_valid_i && job_ready_o;
-    adv        = ctrl_adv | hdr_adv | dec_adv;
+    adv        = ctrl_adv | hdr_adv | dyn_adv | dec_adv;
     cmd_room   = (cmdq_level <= CmdRoomLevel);
     cmdq_empty = (cmdq_level == '0);
   end
@@ -175,7 +209,14 @@ module amp_inf_lane
       .hdr_err_i        (hdr_err),
       .hdr_err_code_i   (hdr_err_code),
       .hdr_err_off_i    (hdr_err_off),
+      .dyn_start_o      (dyn_start),
+      .dyn_done_i       (dyn_done),
+      .dyn_err_i        (dyn_err),
+      .dyn_err_code_i   (dyn_err_code),
+      .dyn_err_off_i    (dyn_err_off),
       .fill_start_o     (fill_start),
+      .fill_fixed_o     (fill_fixed),
+      .fill_clear_o     (fill_clear),
       .fill_done_i      (fill_done),
       .dec_job_start_o  (dec_job_start),
       .dec_start_o      (dec_start),
@@ -242,50 +283,149 @@ module amp_inf_lane
       .adv_o     (hdr_adv)
   );
 
-  amp_inf_fixed_fill u_fill (
+  amp_inf_dyn_hdr #(
+      .AvailW(AvailW)
+  ) u_dyn_hdr (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .start_i     (dyn_start),
+      .clear_i     (fill_clear),
+      .hdr_off_i   (abs_pos),
+      .done_o      (dyn_done),
+      .err_o       (dyn_err),
+      .err_code_o  (dyn_err_code),
+      .err_off_o   (dyn_err_off),
+      .win_i       (win),
+      .avail_i     (avail),
+      .in_end_i    (in_end),
+      .abs_i       (abs_pos),
+      .adv_o       (dyn_adv),
+      .nlen_o      (dyn_nlen),
+      .ndist_o     (dyn_ndist),
+      .lit_next_o  (dyn_lit_next),
+      .dist_next_o (dyn_dist_next),
+      .lit_single_o(dyn_lit_single),
+      .lit_idx_i   (lit_fill_sym),
+      .lit_len_o   (dyn_lit_len),
+      .dist_idx_i  (dyn_nlen + dist_fill_sym),
+      .dist_len_o  (dyn_dist_len)
+  );
+
+  // Fill sources: the fixed code's lengths, or the dynamic header's
+  always_ff @(posedge clk_i) begin
+    if (fill_start) fill_fixed_q <= fill_fixed;
+  end
+
+  always_comb begin
+    lit_fill_len  = fill_fixed_q ? fixed_lit_len(lit_fill_sym) : dyn_lit_len;
+    dist_fill_len = fill_fixed_q ? 4'd5 : dyn_dist_len;
+  end
+
+  amp_inf_fill #(
+      .RootBits(LitRootBits),
+      .SubAddrW(LitAddrW),
+      .IsDist  (1'b0),
+      .Banked  (1'b1)
+  ) u_lit_fill (
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
       .start_i   (fill_start),
-      .busy_o    (fill_busy),
-      .done_o    (fill_done),
-      .tbl_we_o  (fill_we),
-      .tbl_dist_o(fill_dist),
-      .tbl_addr_o(fill_addr),
-      .tbl_data_o(fill_data)
+      .clear_i   (fill_clear),
+      .nsym_i    (fill_fixed ? LenIdxW'(FixedLitSyms) : dyn_nlen),
+      .next_i    (fill_fixed ? fixed_lit_next() : dyn_lit_next),
+      .single_i  (!fill_fixed && dyn_lit_single),
+      .busy_o    (lit_fill_busy),
+      .done_o    (lit_fill_done),
+      .sym_o     (lit_fill_sym),
+      .len_i     (lit_fill_len),
+      .root_we_o (lit_root_we),
+      .root_idx_o(lit_root_idx),
+      .root_len_o(lit_root_len),
+      .sub_we_o  (lit_sub_we),
+      .sub_addr_o(lit_sub_addr),
+      .data_o    (lit_data)
   );
+
+  amp_inf_fill #(
+      .RootBits(DistRootBits),
+      .SubAddrW(DistAddrW),
+      .IsDist  (1'b1),
+      .Banked  (1'b0)
+  ) u_dist_fill (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .start_i   (fill_start),
+      .clear_i   (fill_clear),
+      .nsym_i    (fill_fixed ? LenIdxW'(FixedDistSyms) : dyn_ndist),
+      .next_i    (fill_fixed ? fixed_dist_next() : dyn_dist_next),
+      .single_i  (1'b0),
+      .busy_o    (dist_fill_busy),
+      .done_o    (dist_fill_done),
+      .sym_o     (dist_fill_sym),
+      .len_i     (dist_fill_len),
+      .root_we_o (dist_root_we),
+      .root_idx_o(dist_root_idx),
+      .root_len_o(dist_root_len),
+      .sub_we_o  (dist_sub_we),
+      .sub_addr_o(dist_sub_addr),
+      .data_o    (dist_data)
+  );
+
+  // Both fills done (in either order)
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || fill_start || fill_clear) begin
+      lit_fill_done_q  <= 1'b0;
+      dist_fill_done_q <= 1'b0;
+    end else begin
+      if (lit_fill_done) lit_fill_done_q <= 1'b1;
+      if (dist_fill_done) dist_fill_done_q <= 1'b1;
+    end
+  end
+
+  assign fill_done = (lit_fill_done || lit_fill_done_q) && (dist_fill_done || dist_fill_done_q) &&
+      !(lit_fill_done_q && dist_fill_done_q);
 
   amp_inf_decode #(
       .AvailW(AvailW)
   ) u_decode (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .job_start_i  (dec_job_start),
-      .dst_cap_i    (desc_q.dst_cap),
-      .start_i      (dec_start),
-      .stop_i       (dec_stop),
-      .busy_o       (dec_busy),
-      .eob_o        (dec_eob),
-      .tbl_we_i     (fill_we),
-      .tbl_dist_i   (fill_dist),
-      .tbl_addr_i   (fill_addr),
-      .tbl_data_i   (fill_data),
-      .win_i        (win),
-      .avail_i      (avail),
-      .in_end_i     (in_end),
-      .abs_i        (abs_pos),
-      .adv_o        (dec_adv),
-      .chunk_valid_i(chunk_valid),
-      .chunk_bytes_i(chunk_bytes),
-      .chunk_data_i (chunk_data),
-      .end_i        (end_push),
-      .cmd_valid_o  (cmd_push),
-      .cmd_o        (cmd_wdata),
-      .cmd_room_i   (cmd_room),
-      .produced_o   (produced),
-      .room_o       (room),
-      .err_valid_o  (dec_err),
-      .err_code_o   (dec_err_code),
-      .err_off_o    (dec_err_off)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .job_start_i    (dec_job_start),
+      .dst_cap_i      (desc_q.dst_cap),
+      .start_i        (dec_start),
+      .stop_i         (dec_stop),
+      .busy_o         (dec_busy),
+      .eob_o          (dec_eob),
+      .lit_root_we_i  (lit_root_we),
+      .lit_root_idx_i (lit_root_idx),
+      .lit_root_len_i (lit_root_len),
+      .lit_sub_we_i   (lit_sub_we),
+      .lit_sub_addr_i (lit_sub_addr),
+      .lit_data_i     (lit_data),
+      .dist_clear_i   (fill_start),
+      .dist_root_we_i (dist_root_we),
+      .dist_root_idx_i(dist_root_idx),
+      .dist_root_len_i(dist_root_len),
+      .dist_sub_we_i  (dist_sub_we),
+      .dist_sub_addr_i(dist_sub_addr),
+      .dist_data_i    (dist_data),
+      .win_i          (win),
+      .avail_i        (avail),
+      .in_end_i       (in_end),
+      .abs_i          (abs_pos),
+      .adv_o          (dec_adv),
+      .chunk_valid_i  (chunk_valid),
+      .chunk_bytes_i  (chunk_bytes),
+      .chunk_data_i   (chunk_data),
+      .end_i          (end_push),
+      .cmd_valid_o    (cmd_push),
+      .cmd_o          (cmd_wdata),
+      .cmd_room_i     (cmd_room),
+      .produced_o     (produced),
+      .room_o         (room),
+      .err_valid_o    (dec_err),
+      .err_code_o     (dec_err_code),
+      .err_off_o      (dec_err_off)
   );
 
   amp_fifo_sync #(
@@ -338,6 +478,6 @@ module amp_inf_lane
 
   // Fill status (the controller waits for done) and descriptor fields the lane does not use
   logic unused_lane;
-  assign unused_lane = ^{fill_busy, desc_q};
+  assign unused_lane = ^{lit_fill_busy, dist_fill_busy, desc_q};
 
 endmodule

@@ -9,6 +9,30 @@ package amp_inf_pkg;
   localparam int unsigned DistRootBits = 6;
   localparam int unsigned DistRootWords = 64;
   localparam int unsigned LitAddrW = $clog2(LitTableWords);
+  // The litlen table is four banks of 256 words: table address a is word {a[9], a[6:0]} of
+  // bank a[8:7], so a root code's replicas (stride 2**len) fall in all banks with one word
+  // address, and the root (a < 512) and the second-level region (a >= 512) share the banks.
+  localparam int unsigned LitBanks = 4;
+  localparam int unsigned LitBankWords = LitTableWords / LitBanks;
+  localparam int unsigned LitBankAddrW = $clog2(LitBankWords);
+  // Second-level distance tables: one RAM, tables aligned below the top.
+  localparam int unsigned DistSubWords = 1024;
+  localparam int unsigned DistAddrW = $clog2(DistSubWords);
+
+  // Code lengths (DEFLATE Compressed Data Format Specification, section 3.2.7).
+  localparam int unsigned MaxCodeBits = 15;
+  localparam int unsigned ClSyms = 19;
+  localparam int unsigned ClMaxBits = 7;
+  localparam int unsigned MaxLitSyms = 286;
+  localparam int unsigned MaxDistSyms = 30;
+  localparam int unsigned MaxLens = MaxLitSyms + MaxDistSyms;
+  localparam int unsigned LenIdxW = 9;
+  // Fixed code: 288 literal/length and 32 distance symbols
+  localparam int unsigned FixedLitSyms = 288;
+  localparam int unsigned FixedDistSyms = 32;
+  // Next code of each length (index 1 to 15) of a canonical code; bit 15 set at the end
+  localparam int unsigned NextCodeW = MaxCodeBits + 1;
+  typedef logic [MaxCodeBits:1][NextCodeW-1:0] amp_inf_next_t;
 
   // Largest bits of one litlen symbol with its distance: 15 + 5 + 15 + 13.
   localparam int unsigned MaxTokenBits = 48;
@@ -119,6 +143,64 @@ package amp_inf_pkg;
 
   function automatic logic [3:0] dist_extra(input logic [4:0] sym);
     return (sym < 5'd4) ? 4'd0 : 4'((sym >> 1) - 5'd1);
+  endfunction
+
+  // Order of the code-length code lengths in the block header
+  function automatic logic [4:0] cl_order(input int unsigned i);
+    logic [4:0] s;
+    unique case (i)
+      0: s = 5'd16;
+      1: s = 5'd17;
+      2: s = 5'd18;
+      3: s = 5'd0;
+      4: s = 5'd8;
+      5: s = 5'd7;
+      6: s = 5'd9;
+      7: s = 5'd6;
+      8: s = 5'd10;
+      9: s = 5'd5;
+      10: s = 5'd11;
+      11: s = 5'd4;
+      12: s = 5'd12;
+      13: s = 5'd3;
+      14: s = 5'd13;
+      15: s = 5'd2;
+      16: s = 5'd14;
+      17: s = 5'd1;
+      default: s = 5'd15;
+    endcase
+    return s;
+  endfunction
+
+  // Fixed code lengths (section 3.2.6)
+  function automatic logic [3:0] fixed_lit_len(input logic [LenIdxW-1:0] sym);
+    logic [3:0] l;
+    if (sym < 9'd144) begin
+      l = 4'd8;
+    end else if (sym < 9'd256) begin
+      l = 4'd9;
+    end else if (sym < 9'd280) begin
+      l = 4'd7;
+    end else begin
+      l = 4'd8;
+    end
+    return l;
+  endfunction
+
+  // Next codes of the fixed code: litlen 7 bits from 0, 8 bits from 48, 9 bits from 400;
+  // distances 5 bits from 0; 2**len above the longest length
+  function automatic amp_inf_next_t fixed_lit_next();
+    amp_inf_next_t n;
+    for (int unsigned l = 1; l <= MaxCodeBits; l++) n[l] = (l > 9) ? NextCodeW'(1 << l) : '0;
+    n[8] = NextCodeW'(48);
+    n[9] = NextCodeW'(400);
+    return n;
+  endfunction
+
+  function automatic amp_inf_next_t fixed_dist_next();
+    amp_inf_next_t n;
+    for (int unsigned l = 1; l <= MaxCodeBits; l++) n[l] = (l > 5) ? NextCodeW'(1 << l) : '0;
+    return n;
   endfunction
 
   // Entry of a litlen symbol 0..287 with a code of code_len bits.
