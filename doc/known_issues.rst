@@ -22,11 +22,10 @@ Huffman table builder (dynamic and auto)    Not built. ``huff = dynamic`` and ``
                                             reference model has no definition of the dynamic
                                             tables yet either (its code-length and RLE policy
                                             is fixed together with the builder).
-Dynamic-Huffman inflate                     Not built. A stream with a dynamic block completes
-                                            with ``UNSUPPORTED`` at that block. The two-level
-                                            table structure is in place (fixed blocks decode
-                                            through it); the header decoder and table fill are
-                                            planned in ``doc/units/inflate_lane.rst``.
+Inflate read requests per lane              Not capped to what the lane needs: a lane asks for
+                                            its whole source range and its bit buffer takes
+                                            two beats, so the read DMA's per-requester credits
+                                            alone bound its outstanding reads.
 Source gather                               Specified in ``doc/descriptors.rst``; a descriptor
                                             with ``flags.gather`` completes with
                                             ``UNSUPPORTED``.
@@ -42,8 +41,6 @@ Debug and performance unit                  Not built: counters, snapshot and fr
                                             answer from the map (registers read 0, writes are
                                             dropped), as ``doc/registers.rst`` says.
 Counter-overflow interrupt cause            Tied to 0 until the performance unit exists.
-``INF_STATUS.LAST_ERR``                     Reads 0: the inflate path reports only each lane's
-                                            busy flag to the status register.
 Hash-bank drop count                        Readable in ``HASH_BANK_DROP[lane]``; the
                                             performance unit's event select is not built.
 =========================================== ==================================================

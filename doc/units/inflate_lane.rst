@@ -2,8 +2,8 @@ Inflate lane
 ============
 
 ``rtl/inflate/`` holds the decompression path: ``amp_inf_path`` (job dispatch to the lanes) and,
-per lane, ``amp_inf_lane`` with its input bit buffer, wrapper parser, decode loop and fixed-code
-table fill. Each lane owns one copy engine (``doc/units/copy_engine.rst``), one read-DMA
+per lane, ``amp_inf_lane`` with its input bit buffer, wrapper parser, dynamic block header
+parser, table fills and decode loop. Each lane owns one copy engine (``doc/units/copy_engine.rst``), one read-DMA
 requester and one write-DMA requester. The server configuration has two lanes, bring-up one.
 
 Function
@@ -21,11 +21,12 @@ Block types:
 * stored (``BTYPE = 00``): passed through at the copy engine's width of 16 bytes a cycle after
   the ``LEN``/``NLEN`` check;
 * fixed Huffman (``BTYPE = 01``): decoded through the two-level lookup tables, filled with the
-  fixed code (DEFLATE Compressed Data Format Specification, section 3.2.6) at the start of the
-  block;
-* dynamic Huffman (``BTYPE = 10``): not built yet. The job completes with ``UNSUPPORTED``
-  (offset 0). Parsing ``HLIT``/``HDIST``/``HCLEN`` and the code lengths, and filling the same
-  tables from them, is the next piece of work (section "Dynamic tables" below gives the plan).
+  fixed code (DEFLATE Compressed Data Format Specification, section 3.2.6) unless they still
+  hold it from an earlier block or job;
+* dynamic Huffman (``BTYPE = 10``): the header (section 3.2.7) is parsed by
+  ``amp_inf_dyn_hdr`` and the same tables are filled from its code lengths by two
+  ``amp_inf_fill`` units (literal/length and distance, in parallel); then the block is decoded
+  as a fixed one.
 
 Jobs with ``flags.gather`` set, and stateful jobs (exactly one of ``flags.first`` and
 ``flags.last`` set), also complete with ``UNSUPPORTED`` (offset 0); a job with both or neither
@@ -79,7 +80,11 @@ Lane structure
 
    rd ──> amp_inf_bitbuf ──window──> amp_inf_hdr (zlib/gzip header, byte-serial)
             (ring of 2 beats)   └──> amp_inf_ctrl (block headers, stored, trailer, job FSM)
-                                └──> amp_inf_decode (lookup RAM, decode loop, token stages)
+                                └──> amp_inf_dyn_hdr (dynamic header, code lengths, checks)
+                                          │ lengths, first codes
+                                          v
+                                     amp_inf_fill x2 (litlen, distance) ──table writes──┐
+                                └──> amp_inf_decode (lookup RAMs, decode loop, token stages)
                                           │ commands (FIFO, 8 entries)
                                           v
                                      amp_copy_engine ──> wr
@@ -132,44 +137,152 @@ LIT       the literal byte
 LEN       length base (3 to 258); ``extra`` length extra bits
 DIST      distance base (1 to 24577); ``extra`` distance extra bits
 EOB       end of block
-SUB       offset of a second-level table; ``extra`` holds its index width
+SUB       offset of a second-level table (aligned to its size); ``extra`` its index width
 BAD       a code that is not valid (286, 287, distances 30, 31, or absent from an incomplete
-          code)
+          code: length 1, as zlib takes one bit for it)
 ========= ==================================================================================
 
-``total = code_len + extra`` is stored so that the decode loop never adds them.
+``total = code_len + extra`` is stored so that the decode loop never adds them; ``code_len`` of
+a second-level entry is the whole code length.
 
-* Literal/length table: root of 9 bits (512 entries) and second-level tables after it, in one
-  ``amp_ram_1p`` of 1024 x 32 bits. zlib's bound for a 9-bit root is 852 entries, so 1024
-  words hold every valid code. With ``AMP_ASAP7_MACROS`` the wrapper maps it to four
-  ``fakeram7_256x32`` macros (the least-area shape), with a 4:1 row multiplexer on the output.
+* Literal/length table: root of 9 bits (512 entries) and second-level tables, 1024 words of 32
+  bits in four banks of 256 words (``amp_ram_1p`` each; with ``AMP_ASAP7_MACROS`` one
+  ``fakeram7_256x32`` a bank). Table address ``a`` (10 bits) is word ``{a[9], a[6:0]}`` of bank
+  ``a[8:7]``: bit-selects, no adder. A read reads every bank at the same word and the bank
+  of the read is selected after the RAM by a registered select (the place of the macro row
+  multiplexer of a single RAM). zlib's bound for a 9-bit root is 852 entries, so the 512
+  words of the second-level region (``a >= 512``) hold every valid code.
 * Distance table: root of 6 bits (64 entries) in a register array with combinational read,
   because the loop looks up the distance code in the same cycle as the literal/length entry
-  arrives (see below). The second-level distance tables (zlib's bound for a 6-bit root is 592
-  entries; 1024 x 32 in an ``amp_ram_1p``, four ``fakeram7_256x32``) are part of the dynamic
-  table work and not instantiated yet.
+  arrives (see below); second-level tables in an ``amp_ram_1p`` of 1024 x 32 bits (one
+  ``fakeram7_256x32`` row per 256 words): zlib's bound for a 6-bit root is 592 entries, 528
+  of them second level.
 
-The fixed code needs no second level (litlen codes of 7 to 9 bits, distance codes of 5 bits).
-``amp_inf_fixed_fill`` writes the 512 litlen root entries and the 64 distance root entries
-(576 cycles, one entry a cycle, each computed from its index by a small function of the
-bit-reversed index). A lane remembers that its tables hold the fixed code, so later fixed
-blocks of the same job start without a fill.
+Second-level tables are aligned to their size, so that a second-level address is the table's
+offset ORed with the index bits. Placement (both tables): the second-level table of root prefix
+``P`` (the first root-width code bits, read as a number) has width ``w(P)`` = the longest code
+under ``P`` minus the root width; in a canonical code longer codes have larger code values, so
+``w`` does not decrease with ``P``. The tables are placed downwards from the top of the region
+(1024) in decreasing ``P``: each lies below tables at least as wide, so every offset is a
+multiple of its size. With ``F(L)`` = the first prefix that holds a code of ``L`` bits or more
+(the first code of length ``L``, shifted right by ``L`` - root; the region's end when there is
+none), the prefixes of width ``w`` are ``F(root + w)`` to ``F(root + w + 1) - 1``, and
+
+``offset(P) = base[w] + P * 2**w``,  ``base[w] = 1024 - C[w] - F(root + w + 1) * 2**w``,
+
+where ``C[w]`` is the size of the wider tables. This is the width zlib gives such a table (the
+smallest width that the codes from the table's first code fill), so the sizes, and zlib's
+bounds, are the same; only the order differs. The fill computes ``base[w]`` once per table, one
+width a cycle from the widest (6 cycles litlen, 9 distance).
+
+Dynamic block header (``amp_inf_dyn_hdr``)
+------------------------------------------
+
+In the order the header is read (DEFLATE Compressed Data Format Specification, section 3.2.7):
+
+1. ``HLIT``, ``HDIST``, ``HCLEN`` (14 bits) from the window in one cycle. ``HLIT > 29`` or
+   ``HDIST > 29`` gives ``TOO_MANY_SYMS`` at the block header.
+2. The ``HCLEN + 4`` code-length code lengths (at most 57 bits) in one cycle, into the 19
+   symbols in the header's order.
+3. Two cycles: the counts per length; then the completeness check (``CL_SET`` when the code is
+   over-subscribed or incomplete; an all-zero code decodes length 0 from one bit, as zlib's
+   table does) and each symbol's canonical code, registered in stream order (first code bit in
+   bit 0) with a mask of its length and its bit count with the repeat's extra bits (2, 3, 7).
+4. The literal/length and distance lengths, two symbols a cycle. A code-length symbol is found
+   by 19 parallel compares of 7 window bits with each symbol's code (``amp_inf_cl_dec``, no
+   table); the decoder is instantiated at offset 0 and at every offset 1 to 14 where the second
+   symbol of the cycle can start, and the first symbol's bit count selects the second's
+   decoder. The second symbol is taken when the first raises no error and does not end the
+   lengths, and (at input end) both fit in the bits left. One write stage writes each symbol's
+   run (1 length, or a repeat of 3 to 138) into the 316-entry length array in one cycle (every
+   entry compares its position with the run's start and end), across the border from the
+   literal/length into the distance lengths too, and adds the run's part on each side of the
+   border to the counts per length of the two codes. ``BL_REPEAT`` at the repeat symbol: 16
+   with no previous length, or a run past ``HLIT + HDIST + 258``. A 16 that follows a repeat
+   of zeros repeats 0.
+5. A walk over the lengths 1 to 15, one a cycle for both codes: the code space left (negative:
+   over-subscribed) and the first code of each length (section 3.2.2, step 2).
+6. Checks, in zlib's order, at the block header: ``MISSING_EOB`` (length of symbol 256 is 0),
+   ``LITLEN_SET``, ``DIST_SET``. An incomplete code is accepted only as one code of length 1;
+   an all-zero distance code is accepted (every distance it decodes is ``DIST_CODE``).
+
+A field that passes the source's end gives ``INPUT_END`` before its value is judged, as in
+zlib: the 14 header bits, the code-length code lengths, a length symbol or its extra bits (a
+symbol that does not fit is decoded again the next cycle as the first of its cycle, where its
+bit count is compared with the bits left; a symbol decoded from bits beyond the end is longer
+than the bits left, because the code is prefix-free).
+
+Cycles from the block header to the fill start: ``22 + ceil(S / 2)`` with ``S`` the number
+of code-length symbols (at most 316), while the bit buffer holds 28 bits or the input has
+ended.
+
+Table fill (``amp_inf_fill``)
+-----------------------------
+
+One unit per table (litlen: root 9 bits, banked; distance: root 6 bits, flop root), both
+started together, for the fixed code (its lengths and first codes are constants) and for a
+dynamic block (lengths and first codes from the header parser). Pipeline:
+
+===== =====================================================================================
+Stage Work
+===== =====================================================================================
+S0    one symbol a cycle in index order; its length from the length array (a symbol of
+      length 0 writes nothing)
+S1    code = next code of its length (incremented), bit-reversed into stream order
+S2    a long code: the width of its prefix's table (compares of the prefix with ``F``) and
+      its offset (one add); the write count
+W     the code's writes, one a cycle
+===== =====================================================================================
+
+Writes of one code:
+
+* a code of ``len`` <= root bits: the replicas at ``code | j << len``. Litlen: for ``len`` <=
+  7 the replicas 128 apart are the same word of the four banks, so a write sets four (one
+  cycle for 7 bits, ``2**(7 - len)`` cycles for shorter codes); 8 bits: two banks; 9 bits:
+  one. Distance: every replica in one cycle (each root register compares its index with the
+  code's low ``len`` bits);
+* a longer code: ``2**(w - (len - root))`` second-level replicas, one a cycle, and before them,
+  for the first code of a prefix (its bits after the prefix are zero: in a complete code the
+  codes under a prefix start at its boundary), the prefix's ``SUB`` root entry;
+* a single code of length 1 (litlen; only EOB can be such a code): the absent code 1 as
+  ``BAD`` entries of length 1 (64 cycles). The distance root is set to ``BAD`` of length 1 at
+  the fill start, which covers an absent distance code and an all-zero distance code.
+
+Cycles of a fill: 6 (litlen) or 9 (distance) of set-up, then ``N`` (288 and 32 for the fixed
+code, ``HLIT + 257`` and ``HDIST + 1`` for a dynamic block) plus, per code, its write cycles
+beyond the first, plus 4 for the pipeline. Litlen bound: ``6 + 286 + 64 + 340 + 4 = 700``
+(at most 64 extra root cycles, since the root has 128 words per bank; at most 340 second-level
+entries and one ``SUB`` entry per second-level table); distance: ``9 + 30 + 528 + 4``, in
+parallel. The fixed code takes 298 cycles (every code 7 to 9 bits: one cycle each), once: the
+tables keep it across blocks and jobs until a dynamic block's fill starts.
+
+Computed with these formulas (not measured; the lane's unit test measures them) for the 19
+blocks of the Calgary corpus files book1, geo, obj2 and paper1 compressed by zlib at level 6:
+header 85 to 176 cycles (116 to 309 code-length symbols), litlen fill 380 to 402, distance
+fill 49 to 163 (in parallel); together 3.0% to 4.3% of the block's decode at one symbol a
+cycle. The next
+block's header can only be parsed after the current block's end-of-block code, so a second
+table set would not hide the fill.
 
 Decode loop at 2 ns (``amp_inf_decode``)
 ---------------------------------------
 
-The loop decodes one literal/length symbol and, when it is a length, its distance symbol per
-cycle. The work per cycle, from the registers at its start:
+The loop decodes per cycle one literal/length symbol and, when it is a length, its distance
+symbol, or when it is a literal and the next code is a literal of at most 6 bits, that second
+literal too. The work per cycle, from the registers at its start:
 
 1. The litlen entry ``E`` for position ``p`` is on the RAM output (``clk-to-q`` 218 ps for
-   ``fakeram7_256x32``, then the 4:1 row multiplexer). It was read in the previous cycle: the
+   ``fakeram7_256x32``, then the 4:1 bank multiplexer). It was read in the previous cycle: the
    table is read one symbol ahead (prefetch).
 2. In parallel, the window ``win = bits[p .. p+63]`` comes from the ring pointer register
    (9 multiplexer levels, no dependency on the RAM).
-3. ``T1 = E.total`` (a field, no add). The distance root index is ``win[T1 +: 6]`` (a 21:1
-   multiplexer on 6 bits, 5 levels), and the distance root register array returns
-   ``D.kind`` and ``D.total`` (64:1, 6 levels).
-4. ``T = T1 + (E.kind == LEN ? D.total : 0)`` (6-bit add).
+3. ``T1 = E.total`` (a field, no add). The index ``win[T1 +: 6]`` (a 21:1 multiplexer on 6
+   bits, 5 levels) reads two register arrays of 64 entries (64:1, 6 levels): the distance
+   root (``D.kind``, ``D.total``) and the short-literal table ``S`` (the litlen codes of at
+   most 6 bits: valid for a literal, its byte and code length).
+4. ``T = T1 + (E.kind == LEN ? D.total : pair ? S.len : 0)`` (6-bit add), where ``pair =
+   E.kind == LIT and S.valid`` (not at input end, where a pair's bits would need a check
+   against the bits left).
 5. The next litlen root index ``win[T +: 9]`` (49:1, 6 levels) is the RAM address for the
    next symbol; ``p + T`` is the next pointer (9-bit add, in parallel with step 5).
 
@@ -187,13 +300,22 @@ keeps the entry (the wrappers hold ``rdata`` while not reading):
 * ``avail >= 57`` (a symbol and its distance take at most 15 + 5 + 15 + 13 = 48 bits, and the
   prefetched index 9 more), or the input has ended;
 * the command FIFO level (a register) leaves room for the tokens in flight;
-* the entry kind is LIT, or LEN with a DIST distance root entry.
+* the entry kind is LIT, or LEN with a DIST distance entry.
 
 Other kinds stop the loop: EOB (consumes its code and ends the block), SUB (a second-level
-lookup: the address ``offset + win[9 +: width]`` is added from registers in the next cycle, and
-the entry read then is processed as a root entry: two extra cycles for a long code), BAD, a
-distance root entry SUB (second level, dynamic work) or BAD, and at input end a symbol longer
-than the bits left (``INPUT_END``).
+lookup: the address ``offset | win[9 +: width]`` is formed from registers in the next cycle,
+and the entry read then is processed as a root entry: two extra cycles for a long code), BAD,
+and at input end a symbol longer than the bits left (``INPUT_END``). A LEN whose distance root
+entry is SUB (a distance code of 7 to 15 bits) holds the loop for two cycles: the cycle after,
+the distance RAM is read at ``offset | win[T1 + 6 +: width]`` (the index bits registered in the
+first cycle), and in the next the RAM's entry takes the root entry's place in steps 3 to 5.
+
+The short-literal table is written with the litlen root: every root write of a code of at most
+6 bits also sets its replicas in ``S`` (all in one cycle), and a fill start clears it. This
+pairs two literals without a second pass over the root table (a root entry holding two
+literals would need each root entry and the entry its bits lead to, two reads a root word).
+In text, the most frequent literals have codes of at most 6 bits, so literal runs decode at
+more than one byte a cycle; a fixed block has no such codes and decodes one literal a cycle.
 
 Token stages (after the loop):
 
@@ -206,7 +328,8 @@ T1    extra-bit values from the saved window; length = base + extra, distance = 
 T2    checks against registers: ``distance > min(produced, 32768)`` gives ``DIST_TOO_FAR``
       (first), ``len > room`` (``room = dst_cap - produced``) gives ``OUT_OVERFLOW``; push of
       the command (a copy that passes the capacity is cut to ``room`` bytes, none when
-      ``room`` is 0); ``room`` and ``produced`` update
+      ``room`` is 0; a literal pair with room for one writes the first, and the overflow is at
+      the second's offset); ``room`` and ``produced`` update
 ===== =====================================================================================
 
 Errors found in the loop (``LITLEN_CODE`` at the symbol, ``DIST_CODE`` at the distance symbol,
@@ -244,10 +367,12 @@ engine alone times at +38.2 ps): the change to make there is in ``doc/units/copy
 Latency and throughput
 ----------------------
 
-* Loop: one literal, or one length-distance pair, per cycle; two more cycles for a litlen
-  code longer than 9 bits (dynamic only).
-* Block start: 3 cycles for the header; 576 cycles for the fixed-table fill at the first
-  fixed block of a job; about 4 cycles from the loop start to the first command.
+* Loop: one literal, two literals (the second of at most 6 bits), or one length-distance pair,
+  per cycle; two more cycles for a litlen code longer than 9 bits, two more for a distance
+  code longer than 6 bits (dynamic codes only).
+* Block start: 3 cycles for the block header; a fixed block: 298 cycles of table fill unless
+  the tables hold the fixed code (from an earlier block or job); a dynamic block: header and
+  fill as in the sections above; about 4 cycles from the loop start to the first command.
 * Stored data: 16 bytes a cycle. A stored block stops with ``OUT_OVERFLOW`` (at the offset of
   the first byte that does not fit) only when the room is 0 and a byte of the block is held;
   a source that ends there gives ``INPUT_END``, as in zlib.
@@ -267,41 +392,6 @@ Handshakes and hazards
 * The EOB stop waits for T1 and T2 to drain, so an error of an earlier symbol wins.
 * Abort: the lane stops the loop, flushes the token stages, ends the write stream, aborts the
   read range, waits for ``idle`` and the write DMA's done, then reports ``ABORTED``.
-
-Dynamic tables (next piece of work)
------------------------------------
-
-Not built: a dynamic block completes with ``UNSUPPORTED``. The plan, in the order the header
-is read (DEFLATE Compressed Data Format Specification, section 3.2.7):
-
-1. ``HLIT``, ``HDIST``, ``HCLEN`` (14 bits) from the window; ``HLIT > 29`` or ``HDIST > 29``
-   gives ``TOO_MANY_SYMS`` at the block header.
-2. The ``HCLEN + 4`` code-length code lengths (at most 57 bits) in one cycle from the window.
-   Counts per length, the completeness check (``CL_SET`` when over-subscribed or incomplete;
-   an all-zero code decodes length 0 from one bit, as zlib does) and the canonical code of each
-   of the 19 symbols are registered over three cycles. A code-length symbol is then decoded
-   by 19 parallel compares of the window's low 7 bits with each symbol's bit-reversed code
-   (no table), one symbol a cycle, its repeat bits (16 to 18) taken from the same window.
-3. The lengths go into a 320-entry array, one a cycle (a repeat writes one length a cycle:
-   at most 316 cycles a block), with counts per length for the literal/length and the distance
-   part. ``BL_REPEAT`` at the repeat symbol (16 with no previous length, or a repeat past
-   ``HLIT + HDIST + 258``); then ``MISSING_EOB``, ``LITLEN_SET`` and ``DIST_SET`` at the block
-   header, the completeness checks taking one length a cycle (15 cycles).
-4. Fill, one table write a cycle. First ``next_code`` per length (section 3.2.2, step 2) and, by a
-   walk over the counts of the lengths above the root width in code order, each long-code
-   prefix's second-level width (zlib's rule: the smallest width that the codes under the
-   prefix fill) and offset; its ``SUB`` root entry is written. Then the symbols in index order:
-   code ``next_code[len]++``; a code of at most the root width writes its
-   ``2**(root - len)`` root replicas, a longer one reads its prefix's ``SUB`` entry and writes
-   its replicas into that second-level table. Codes absent from an incomplete code (allowed
-   only for one code of length 1) are ``BAD`` entries of length 1, as zlib takes one bit for
-   them.
-5. Distances: a root entry ``SUB`` (codes of 7 to 15 bits) stops the loop for one second-level
-   read in a distance RAM of 1024 x 32 bits (``amp_ram_1p``), two extra cycles for the pair.
-
-Fill time for a typical level-6 block: about 320 cycles of lengths and 512 + 64 root writes
-plus the second-level entries; a ping-pong pair of litlen RAMs would hide it behind the
-previous block's decode.
 
 Context record (stateful jobs, specified, not built)
 ----------------------------------------------------

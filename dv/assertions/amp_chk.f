@@ -9,4 +9,7 @@ dv/assertions/amp_sync_handshake_chk.sv
 dv/assertions/amp_common_bind.sv
 dv/assertions/amp_axi4_mgr_chk.sv
 dv/assertions/amp_axil_sub_chk.sv
+dv/assertions/amp_inf_fill_chk.sv
+dv/assertions/amp_inf_dyn_hdr_chk.sv
+dv/assertions/amp_inf_bind.sv
 dv/assertions/amp_top_bind.sv

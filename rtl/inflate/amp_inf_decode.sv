@@ -36,7 +36,7 @@ module amp_inf_decode
     input  logic                                 lit_sub_we_i,
     input  logic              [    LitAddrW-1:0] lit_sub_addr_i,
     input  amp_inf_entry_t                       lit_data_i,
-    input  logic                                 dist_clear_i,
+    input  logic                                 tbl_clear_i,
     input  logic                                 dist_root_we_i,
     input  logic              [DistRootBits-1:0] dist_root_idx_i,
     input  logic              [             3:0] dist_root_len_i,
@@ -87,7 +87,7 @@ module amp_inf_decode
   logic              [             5:0] sub_idx;
   amp_inf_entry_t                       ent;
   amp_inf_entry_t                       dent;
-  amp_inf_entry_t                       dist_root_q  [DistRootWords];
+  amp_inf_entry_t                       dist_root_q [DistRootWords];
   logic              [DistRootBits-1:0] dist_idx;
   logic              [             5:0] tok_bits;
   logic                                 avail_ok;
@@ -112,57 +112,72 @@ module amp_inf_decode
   logic              [    LitBanks-1:0] bank_we;
   logic              [LitBankAddrW-1:0] bank_waddr;
   logic              [LitBankAddrW-1:0] bank_addr;
-  logic              [      EntryW-1:0] bank_rdata   [     LitBanks];
+  logic              [      EntryW-1:0] bank_rdata  [     LitBanks];
   logic              [             1:0] rd_bank_q;
+  // Second literal: short litlen codes (at most 6 bits) in registers, read like the
+  // distance root
+  typedef struct packed {
+    logic       vld;
+    logic [2:0] len;
+    logic [7:0] lit;
+  } short_lit_t;
+  short_lit_t                        lit_short_q  [DistRootWords];
+  short_lit_t                        lshort;
+  logic                              pair;
+  logic              [          4:0] second_bits;
   // Distance second level
-  amp_inf_entry_t                       droot;
-  logic                                 dsub_start;
-  logic                                 dsub_pend_q;
-  logic                                 dsub_vld_q;
-  logic              [   DistAddrW-1:0] dsub_base_q;
-  logic              [             3:0] dsub_bits_q;
-  logic              [             8:0] dsub_win_q;
-  logic              [   DistAddrW-1:0] dsub_addr;
-  logic                                 dsub_req;
-  logic              [      EntryW-1:0] dsub_rdata;
+  amp_inf_entry_t                    droot;
+  logic                              dsub_start;
+  logic                              dsub_pend_q;
+  logic                              dsub_vld_q;
+  logic              [DistAddrW-1:0] dsub_base_q;
+  logic              [          3:0] dsub_bits_q;
+  logic              [          8:0] dsub_win_q;
+  logic              [DistAddrW-1:0] dsub_addr;
+  logic                              dsub_req;
+  logic              [   EntryW-1:0] dsub_rdata;
 
   // T1 and T2 registers
-  logic                                 t1_vld_q;
-  tok_e                                 t1_kind_q;
-  amp_pkg::amp_err_e                    t1_err_q;
-  amp_inf_entry_t                       t1_ent_q;
-  amp_inf_entry_t                       t1_dent_q;
-  logic              [        WinW-1:0] t1_win_q;
-  logic              [            31:0] t1_abs_q;
-  logic              [             4:0] t1_lbits_q;
-  logic              [            15:0] t1_ev;
-  logic              [            15:0] t1_dv;
-  logic              [             5:0] t1_dshift;
-  logic                                 t2_vld_q;
-  tok_e                                 t2_kind_q;
-  amp_pkg::amp_err_e                    t2_err_q;
-  logic              [             7:0] t2_lit_q;
-  logic              [             8:0] t2_len_q;
-  logic              [            16:0] t2_dist_q;
-  logic              [            31:0] t2_abs_q;
-  logic              [            31:0] t2_dabs_q;
+  logic                              t1_vld_q;
+  tok_e                              t1_kind_q;
+  amp_pkg::amp_err_e                 t1_err_q;
+  amp_inf_entry_t                    t1_ent_q;
+  amp_inf_entry_t                    t1_dent_q;
+  logic              [     WinW-1:0] t1_win_q;
+  logic              [         31:0] t1_abs_q;
+  logic              [          4:0] t1_lbits_q;
+  logic                              t1_pair_q;
+  logic              [          7:0] t1_lit2_q;
+  logic                              t2_pair_q;
+  logic              [          7:0] t2_lit2_q;
+  logic              [         15:0] t1_ev;
+  logic              [         15:0] t1_dv;
+  logic              [          5:0] t1_dshift;
+  logic                              t2_vld_q;
+  tok_e                              t2_kind_q;
+  amp_pkg::amp_err_e                 t2_err_q;
+  logic              [          7:0] t2_lit_q;
+  logic              [          8:0] t2_len_q;
+  logic              [         16:0] t2_dist_q;
+  logic              [         31:0] t2_abs_q;
+  logic              [         31:0] t2_dabs_q;
 
   // Counters and error
-  logic              [            31:0] produced_q;
-  logic              [            31:0] room_q;
-  logic              [            16:0] hist_q;
-  logic                                 err_q;
-  amp_pkg::amp_err_e                    err_code_q;
-  logic              [            31:0] err_off_q;
-  logic                                 eob_q;
-  logic                                 push;
-  logic              [             8:0] push_len;
-  logic                                 t2_over;
-  logic                                 t2_far;
-  logic                                 t2_fail;
-  amp_pkg::amp_err_e                    t2_fail_code;
-  logic              [            31:0] t2_fail_off;
-  logic              [            16:0] hist_sum;
+  logic              [         31:0] produced_q;
+  logic              [         31:0] room_q;
+  logic              [         16:0] hist_q;
+  logic                              err_q;
+  amp_pkg::amp_err_e                 err_code_q;
+  logic              [         31:0] err_off_q;
+  logic                              eob_q;
+  logic                              push;
+  logic              [          8:0] push_len;
+  logic                              t2_over;
+  logic                              t2_far;
+  logic                              t2_fail;
+  amp_pkg::amp_err_e                 t2_fail_code;
+  logic              [         31:0] t2_fail_off;
+  logic              [         16:0] hist_sum;
 
   // ---------------------------------------------------------------------------------------
   // Lookup tables
@@ -220,7 +235,7 @@ module amp_inf_decode
     assign root_we = dist_root_we_i &&
         (((DistRootBits'(i) ^ dist_root_idx_i) & ~(6'h3f << dist_root_len_i)) == '0);
     always_ff @(posedge clk_i) begin
-      if (dist_clear_i) begin
+      if (tbl_clear_i) begin
         dist_root_q[i] <= '{
             kind: KindBad,
             code_len: 4'd1,
@@ -230,6 +245,28 @@ module amp_inf_decode
         };
       end else if (root_we) begin
         dist_root_q[i] <= dist_data_i;
+      end
+    end
+  end
+
+  // Short litlen codes: every root write of a code of at most 6 bits also sets its replicas
+  // here (a literal is marked valid; any other kind is not paired)
+  for (genvar i = 0; i < DistRootWords; i++) begin : gen_lit_short
+    logic short_we;
+    assign short_we = lit_root_we_i && (lit_root_len_i <= 4'(DistRootBits)) &&
+        (((DistRootBits'(i) ^ lit_root_idx_i[DistRootBits-1:0]) &
+          ~(6'h3f << lit_root_len_i)) == '0);
+    always_ff @(posedge clk_i) begin
+      if (!rst_ni || tbl_clear_i) begin
+        lit_short_q[i].vld <= 1'b0;
+      end else if (short_we) begin
+        lit_short_q[i].vld <= (lit_data_i.kind == KindLit);
+      end
+    end
+    always_ff @(posedge clk_i) begin
+      if (short_we) begin
+        lit_short_q[i].len <= lit_data_i.code_len[2:0];
+        lit_short_q[i].lit <= lit_data_i.value[7:0];
       end
     end
   end
@@ -256,15 +293,20 @@ module amp_inf_decode
   // Decode loop (one cycle): entry -> distance root -> bits of the token -> next index
   // ---------------------------------------------------------------------------------------
   always_comb begin
-    ent      = amp_inf_entry_t'(ram_rdata);
+    ent         = amp_inf_entry_t'(ram_rdata);
     // The window after the litlen symbol (and its extra bits) is shifted once and then again
     // by the distance bits: no adder between the RAM output and the next RAM address.
-    win_t1   = win_i >> ent.total;
-    dist_idx = win_t1[DistRootBits-1:0];
-    droot    = dist_root_q[dist_idx];
-    dent     = dsub_vld_q ? amp_inf_entry_t'(dsub_rdata) : droot;
-    tok_bits = 6'(ent.total) + ((ent.kind == KindLen) ? 6'(dent.total) : 6'd0);
-    win_next = LitRootBits'(win_t1 >> ((ent.kind == KindLen) ? dent.total : 5'd0));
+    win_t1      = win_i >> ent.total;
+    dist_idx    = win_t1[DistRootBits-1:0];
+    droot       = dist_root_q[dist_idx];
+    lshort      = lit_short_q[dist_idx];
+    dent        = dsub_vld_q ? amp_inf_entry_t'(dsub_rdata) : droot;
+    // A literal followed by a short literal code is taken as a pair (not at input end, where
+    // the pair's bits are not checked against the bits left)
+    pair        = (ent.kind == KindLit) && lshort.vld && !in_end_i;
+    second_bits = (ent.kind == KindLen) ? dent.total : pair ? 5'(lshort.len) : 5'd0;
+    tok_bits    = 6'(ent.total) + 6'(second_bits);
+    win_next    = LitRootBits'(win_t1 >> second_bits);
   end
 
   // Bits available: enough for the longest token and the prefetched index, or input ended.
@@ -426,6 +468,8 @@ module amp_inf_decode
       t1_win_q   <= win_i;
       t1_abs_q   <= abs_i;
       t1_lbits_q <= ent.total;
+      t1_pair_q  <= pair;
+      t1_lit2_q  <= lshort.lit;
     end
   end
 
@@ -448,6 +492,8 @@ module amp_inf_decode
       t2_kind_q <= t1_kind_q;
       t2_err_q  <= t1_err_q;
       t2_lit_q  <= t1_ent_q.value[7:0];
+      t2_pair_q <= t1_pair_q;
+      t2_lit2_q <= t1_lit2_q;
       t2_len_q  <= t1_ent_q.value[8:0] + t1_ev[8:0];
       t2_dist_q <= 17'(t1_dent_q.value) + 17'(t1_dv);
       t2_abs_q  <= t1_abs_q;
@@ -459,7 +505,7 @@ module amp_inf_decode
   // T2: checks against the output count, command push
   // ---------------------------------------------------------------------------------------
   always_comb begin
-    push_len = (t2_kind_q == TokCopy) ? t2_len_q : 9'd1;
+    push_len = (t2_kind_q == TokCopy) ? t2_len_q : t2_pair_q ? 9'd2 : 9'd1;
     t2_over = (room_q < 32'(push_len));
     t2_far = (t2_dist_q > hist_q);
     t2_fail = 1'b0;
@@ -483,9 +529,11 @@ module amp_inf_decode
           end
         end
         TokLit: begin
+          // A pair with room for one: the first literal is written, the second overflows
           if (t2_over) begin
             t2_fail      = 1'b1;
             t2_fail_code = amp_pkg::ErrOutOverflow;
+            if (room_q != '0) t2_fail_off = t2_dabs_q;
           end
         end
         default: ;
@@ -502,7 +550,7 @@ module amp_inf_decode
     // A copy that passes the capacity is cut to the room left (its bytes up to the capacity
     // are output, as zlib writes them before it reports the overflow)
     t2_push = t2_vld_q && !stop_i && !err_q &&
-              ((t2_kind_q == TokLit && !t2_fail) ||
+              ((t2_kind_q == TokLit && room_q != '0) ||
                (t2_kind_q == TokCopy && !t2_far && room_q != '0));
     if (t2_push) begin
       push = 1'b1;
@@ -511,8 +559,9 @@ module amp_inf_decode
         cmd_o.data[8:0]   = t2_over ? room_q[8:0] : t2_len_q;
         cmd_o.data[31:16] = t2_dist_q[15:0];
       end else begin
-        cmd_o.bytes     = CopyCntW'(1);
-        cmd_o.data[7:0] = t2_lit_q;
+        cmd_o.bytes      = (t2_pair_q && !t2_over) ? CopyCntW'(2) : CopyCntW'(1);
+        cmd_o.data[7:0]  = t2_lit_q;
+        cmd_o.data[15:8] = t2_lit2_q;
       end
     end else if (chunk_valid_i) begin
       push        = 1'b1;

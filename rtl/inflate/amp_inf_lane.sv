@@ -402,7 +402,7 @@ module amp_inf_lane
       .lit_sub_we_i   (lit_sub_we),
       .lit_sub_addr_i (lit_sub_addr),
       .lit_data_i     (lit_data),
-      .dist_clear_i   (fill_start),
+      .tbl_clear_i    (fill_start),
       .dist_root_we_i (dist_root_we),
       .dist_root_idx_i(dist_root_idx),
       .dist_root_len_i(dist_root_len),

@@ -2,7 +2,7 @@
 // Function: a decompress job from the queue manager goes to the lowest-numbered idle lane;
 //   lanes report results out of order through a round-robin arbiter; a queue abort is passed
 //   to each lane whose job belongs to the queue. Each lane has its own read-DMA and write-DMA
-//   requester (index i of rd[] and wr[] is lane i).
+//   requester (index i of rd[] and wr[] is lane i). Keeps each lane's last error code.
 // Latency: job accepted in the cycle a lane is idle; done one cycle after a lane reports
 //   (registered lane result, arbiter combinational on it).
 // Handshakes: amp_job_if (AXI-style req and done, one-cycle abort).
@@ -18,8 +18,9 @@ module amp_inf_path #(
     amp_rd_if.requester rd[amp_cfg_pkg::num_inf_lanes(Config)],
     // Destination writes, one requester per lane
     amp_wr_if.requester wr[amp_cfg_pkg::num_inf_lanes(Config)],
-    // Status: lane holds a job
-    output logic [amp_cfg_pkg::num_inf_lanes(Config)-1:0] lane_busy_o
+    // Status: lane holds a job; error code of the lane's last job that ended in error
+    output logic [amp_cfg_pkg::num_inf_lanes(Config)-1:0] lane_busy_o,
+    output logic [amp_cfg_pkg::num_inf_lanes(Config)-1:0][7:0] lane_last_err_o
 );
 
   localparam int unsigned NumLanes = amp_cfg_pkg::num_inf_lanes(Config);
@@ -122,6 +123,18 @@ module amp_inf_path #(
     job.done_tag    = done_tag[done_idx];
     job.done_result = done_result[done_idx];
     done_ready      = done_grant & {NumLanes{job.done_ready}};
+  end
+
+  // Last error per lane (INF_STATUS.LAST_ERR), taken when the result is accepted
+  for (genvar i = 0; i < NumLanes; i++) begin : gen_last_err
+    always_ff @(posedge clk_i) begin
+      if (!rst_ni) begin
+        lane_last_err_o[i] <= 8'(amp_pkg::ErrNone);
+      end else if (done_valid[i] && done_ready[i] &&
+                   done_result[i].err_code != amp_pkg::ErrNone) begin
+        lane_last_err_o[i] <= 8'(done_result[i].err_code);
+      end
+    end
   end
 
   assign lane_busy_o = lane_busy;

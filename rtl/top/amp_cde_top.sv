@@ -206,6 +206,7 @@ module amp_cde_top #(
   logic                                qm_busy;
   logic [amp_pkg::QueueIdxW-1:0]       irq_queue;
   logic [       NumInfLanes-1:0]       inf_lane_busy;
+  logic [       NumInfLanes-1:0][ 7:0] inf_last_err;
   logic [       NumCmpLanes-1:0][31:0] bank_drops;
   logic [       NumInfLanes-1:0][31:0] inf_status;
 
@@ -276,7 +277,7 @@ module amp_cde_top #(
 
   always_comb begin
     for (int unsigned lane = 0; lane < NumInfLanes; lane++) begin
-      inf_status[lane] = {31'b0, inf_lane_busy[lane]};
+      inf_status[lane] = {16'b0, inf_last_err[lane], 7'b0, inf_lane_busy[lane]};
     end
   end
 
@@ -330,12 +331,13 @@ module amp_cde_top #(
   amp_inf_path #(
       .Config(Config)
   ) u_inf_path (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_n),
-      .job        (u_inf_job),
-      .rd         (u_rd[ReqInfFirst:ReqInfLast]),
-      .wr         (u_wr[ReqInfFirst:ReqInfLast]),
-      .lane_busy_o(inf_lane_busy)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_n),
+      .job            (u_inf_job),
+      .rd             (u_rd[ReqInfFirst:ReqInfLast]),
+      .wr             (u_wr[ReqInfFirst:ReqInfLast]),
+      .lane_busy_o    (inf_lane_busy),
+      .lane_last_err_o(inf_last_err)
   );
 
   // -------------------------------------------------------------------------------------------

@@ -1,0 +1,30 @@
+// amp_inf_bind: binds the inflate lane's checkers (amp_inf_fill_chk, amp_inf_dyn_hdr_chk) to
+// every instance, by module name.
+
+bind amp_inf_fill amp_inf_fill_chk #(
+    .RootBits(RootBits),
+    .SubAddrW(SubAddrW)
+) u_amp_inf_fill_chk (
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .start_i   (start_i),
+    .clear_i   (clear_i),
+    .busy_o    (busy_o),
+    .done_o    (done_o),
+    .root_we_o (root_we_o),
+    .sub_we_o  (sub_we_o),
+    .sub_addr_o(sub_addr_o)
+);
+
+bind amp_inf_dyn_hdr amp_inf_dyn_hdr_chk #(
+    .AvailW(AvailW)
+) u_amp_inf_dyn_hdr_chk (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .start_i(start_i),
+    .clear_i(clear_i),
+    .done_o (done_o),
+    .err_o  (err_o),
+    .avail_i(avail_i),
+    .adv_o  (adv_o)
+);
