@@ -52,10 +52,11 @@ Tests that fail or are expected to fail
 Test                                                Reason
 =================================================== ===========================================
 ``test_top_compress_dynamic``                       xfail: the table builder is not built.
-``test_top_inflate[*-dynamic]`` (zlib default,      xfail: dynamic inflate is not built; each
-filtered, Huffman-only and RLE strategies, other    stream completes with ``UNSUPPORTED``.
-writers, fixtures)
-``test_top_errors`` (corrupted dynamic streams)      xfail: same reason.
+``test_top_inflate[*-dynamic]`` (zlib default,      Marked xfail (not strict) from before dynamic
+filtered, Huffman-only and RLE strategies, other    inflate was built; they now report XPASS
+writers, fixtures)                                  (server configuration, ``pytest``); the
+                                                    marks are to be removed with the tests.
+``test_top_errors`` (corrupted dynamic streams)      Same marks.
 ``test_top_regs[PERF-*]``, ``[TRACE-*]``,           xfail: the debug and performance unit is
 ``[DBG-*]``                                         not built; its regions read 0 and drop
                                                     writes, so the read-write checks fail.

@@ -46,12 +46,18 @@ Stage Work
 ===== =====================================================================================
 C0    takes a command; a copy is cut into chunks of up to 16 bytes, one a cycle. For a
       chunk at output position ``P`` (kept here, 15 bits) the source is ``S = P - distance``;
-      the history words ``S / 16`` and ``S / 16 + 1`` are read, one from each bank. For each
-      of the 16 byte lanes the bypass selection is computed (from the tail register or from
-      the RAM, and the index), so that C1 only multiplexes
-C1    RAM data (two words, 32 bytes) rotated by ``S mod 16``; each lane takes the RAM byte or
-      the tail byte; the chunk goes to the assembly register, the tail register, the checksum
-      unit and the chunk FIFO (4 entries)
+      the history words ``S / 16`` and ``S / 16 + 1`` are read, one from each bank. C0
+      computes where each byte C1 produces comes from: for each of the 16 chunk lanes the
+      bypass selection (tail register or RAM, and the tail index); from these, for each of
+      the 32 bytes of the merged assembly word and each of the 32 bytes of the next tail,
+      whether it is kept (assembly bytes below ``P mod 16``), a tail byte (and which) or a
+      RAM byte; and three rotation amounts
+C1    the RAM pair (32 bytes as read, even word first; a literal in its place) is rotated
+      three times, by ``S mod 32`` (the chunk in lane order), ``S mod 32 - P mod 16`` (the
+      chunk placed in the assembly word) and ``S mod 32 + n`` (the chunk placed at the end
+      of the tail); each produced byte is then one select of kept, tail or rotated byte. The
+      chunk goes to the checksum unit and the chunk FIFO (4 entries), the merged word to the
+      history write and the assembly register, the next tail to the tail register
 Pack  the chunk FIFO is packed into beats of ``D/8`` bytes (see below)
 ===== =====================================================================================
 
@@ -59,7 +65,9 @@ Throughput: one command, or one 16-byte chunk of a copy, per cycle: a literal ta
 a copy ``ceil(length / 16)`` cycles. C0 stops while the chunk FIFO level (a register) is above
 1, so the one chunk in C1 always has room; C1 never stalls.
 
-Latency: 2 cycles from a command to the chunk FIFO, one more to the packer.
+Latency: 2 cycles from a command to the chunk FIFO, one more to the packer. A literal command
+carries 1 to 16 bytes (the lane sends two for a literal pair, up to 16 for stored data), so
+literal runs pass at more than one byte a cycle.
 
 History RAMs
 ------------
@@ -122,12 +130,12 @@ words by ``S mod 16``, the tail or RAM select of each byte, the placement of the
 ``P mod 16`` and the choice of the assembly register's next half. The tail register's update
 (the chunk appended at ``c1_n``) is a path of the same kind.
 
-This margin is too small to survive placement and wiring. The change to make: C0 computes, for
-each of the 32 bytes of the merged assembly word and for each of the 32 bytes of the next tail,
-which of the 32 RAM bytes, the 32 tail bytes or the literal feeds it (indices from ``P``,
-``S mod 16``, the distance and the chunk length, all known in C0) and registers one select per
-byte; C1 is then one multiplexer level per byte after the RAM, and the chunk in lane order is
-needed only by the checksum unit (whose input stage registers it).
+The figures above are of the earlier C1, which rotated the RAM pair by ``S mod 16`` for the
+chunk, chose tail or RAM per lane and then placed the chunk at ``P mod 16`` (a second 16:1
+byte multiplexer) and chose the assembly register's next half. C1 now has, after the RAM, the
+five levels of one 32-byte rotation and two of select: the selects are registered in C0 (its
+indices come from ``P``, ``S``, the distance and the chunk length, all known there), and the
+swap of the even and odd word is part of the rotation amount.
 
 Context record
 --------------

@@ -199,7 +199,12 @@ In the order the header is read (DEFLATE Compressed Data Format Specification, s
    literal/length into the distance lengths too, and adds the run's part on each side of the
    border to the counts per length of the two codes. ``BL_REPEAT`` at the repeat symbol: 16
    with no previous length, or a run past ``HLIT + HDIST + 258``. A 16 that follows a repeat
-   of zeros repeats 0.
+   of zeros repeats 0. Timing of this loop: the bit-buffer advance is the first symbol's bit
+   count, or the second's end (its offset plus its bit count, added at every offset in
+   parallel with the decode), chosen by whether the first symbol ends the lengths (a compare
+   of its count with the lengths left); it does not wait for the repeat checks, since a
+   repeat error ends the job and the pointer after it is not used. The position of each run
+   is kept in the write stage.
 5. A walk over the lengths 1 to 15, one a cycle for both codes: the code space left (negative:
    over-subscribed) and the first code of each length (section 3.2.2, step 2).
 6. Checks, in zlib's order, at the block header: ``MISSING_EOB`` (length of symbol 256 is 0),

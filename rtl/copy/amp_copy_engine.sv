@@ -1,11 +1,13 @@
 // amp_copy_engine: history, copies and output stream of one inflate lane.
 // Function: takes literal, copy and end commands in order. C0 cuts a copy into chunks of up
-//   to 16 bytes (one a cycle) and reads the two history words that hold the chunk's source;
-//   C1 builds the chunk from the RAM words and the tail register (the last 32 output bytes),
-//   which covers the bytes not yet visible in the RAM (the assembly register and the word
-//   written in the read's cycle) and replicates copies with a distance below 16. C1 writes
-//   whole aligned 16-byte words to two history banks (even and odd words, 32 KiB in all),
-//   feeds the checksum unit and the chunk FIFO; amp_copy_pack packs the chunks to AXI width.
+//   to 16 bytes (one a cycle), reads the two history words that hold the chunk's source and
+//   computes, for every byte C1 produces, where it comes from. C1 builds the chunk, the next
+//   assembly word and the next tail (the last 32 output bytes) from the RAM words, rotated by
+//   amounts C0 computed, and the tail register, which covers the bytes not yet visible in the
+//   RAM (the assembly register and the word written in the read's cycle) and replicates copies
+//   with a distance below 16. C1 writes whole aligned 16-byte words to two history banks (even
+//   and odd words, 32 KiB in all), feeds the checksum unit and the chunk FIFO; amp_copy_pack
+//   packs the chunks to AXI width.
 // Latency: command to chunk FIFO 2 cycles; one command or one copy chunk per cycle.
 // Handshakes: cmd_valid_i/cmd_ready_o AXI-style (first-word fall-through FIFO in front);
 //   C0 issues only while the chunk FIFO has room for the chunk in C1 and its own, so C1 never
@@ -83,7 +85,14 @@ module amp_copy_engine
   logic         [           BankAddrW-1:0] rd_addr_even;
   logic         [           BankAddrW-1:0] rd_addr_odd;
   logic         [           CopyBytes-1:0] c0_use_tail;
-  logic         [                     4:0] c0_tidx           [CopyBytes];
+  logic         [                     4:0] c0_tidx           [  CopyBytes];
+  logic         [                     4:0] c0_base;
+  logic         [         2*CopyBytes-1:0] c0_m_tail;
+  logic         [                     4:0] c0_m_tidx         [2*CopyBytes];
+  logic         [           CopyBytes-1:0] c0_m_keep;
+  logic         [           TailBytes-1:0] c0_t_tail;
+  logic         [                     4:0] c0_t_tidx         [  TailBytes];
+  logic                                    c0_word_done;
 
   // C1 registers
   logic                                    c1_vld_q;
@@ -91,13 +100,23 @@ module amp_copy_engine
   logic         [            CopyCntW-1:0] c1_n_q;
   logic         [         CopyBytes*8-1:0] c1_lit_q;
   logic         [           CopyBytes-1:0] c1_use_tail_q;
-  logic         [                     4:0] c1_tidx_q         [CopyBytes];
-  logic         [                     3:0] c1_sub_q;
-  logic                                    c1_odd_q;
-  logic         [                PosW-1:0] c1_pos_q;
+  logic         [                     4:0] c1_tidx_q         [  CopyBytes];
+  logic         [                     4:0] c1_rot_chunk_q;
+  logic         [                     4:0] c1_rot_merge_q;
+  logic         [                     4:0] c1_rot_tail_q;
+  logic         [         2*CopyBytes-1:0] c1_m_tail_q;
+  logic         [                     4:0] c1_m_tidx_q       [2*CopyBytes];
+  logic         [           CopyBytes-1:0] c1_m_keep_q;
+  logic         [           TailBytes-1:0] c1_t_tail_q;
+  logic         [                     4:0] c1_t_tidx_q       [  TailBytes];
+  logic                                    c1_word_done_q;
+  logic         [                PosW-1:4] c1_pos_q;
   logic         [         CopyBytes*8-1:0] rd_even;
   logic         [         CopyBytes*8-1:0] rd_odd;
-  logic         [       2*CopyBytes*8-1:0] pair;
+  logic         [       2*CopyBytes*8-1:0] src;
+  logic         [       2*CopyBytes*8-1:0] rot_chunk;
+  logic         [       2*CopyBytes*8-1:0] rot_merge;
+  logic         [       2*CopyBytes*8-1:0] rot_tail;
   logic         [         CopyBytes*8-1:0] chunk;
   logic         [         TailBytes*8-1:0] tail_q;
   logic         [         TailBytes*8-1:0] tail_d;
@@ -166,6 +185,41 @@ module amp_copy_engine
     end
   end
 
+  // Per-byte sources of C1, from the chunk's lanes: the RAM pair (or the literal, lane k at
+  // byte k) is rotated by base = S mod 32 for the chunk in lane order, by base - P mod 16 for
+  // the merged assembly word (lane k at byte P mod 16 + k) and by base + n for the next tail
+  // (lane k at byte k + 32 - n); the bypass selects move with the lanes. A literal chunk has
+  // base 0 and no bypass.
+  always_comb begin
+    logic [4:0] pos4;
+    logic [4:0] n5;
+    pos4         = 5'(pos_q[3:0]);
+    n5           = 5'(c0_n);
+    c0_base      = c0_copy ? c0_src[4:0] : 5'd0;
+    c0_word_done = (pos4 + n5) >= 5'd16;
+    for (int unsigned j = 0; j < 2 * CopyBytes; j++) begin
+      logic [4:0] k;
+      k            = 5'(j) - pos4;
+      c0_m_tail[j] = c0_copy && (k < 5'(CopyBytes)) && c0_use_tail[k[3:0]];
+      c0_m_tidx[j] = c0_tidx[k[3:0]];
+    end
+    for (int unsigned j = 0; j < CopyBytes; j++) c0_m_keep[j] = (5'(j) < pos4);
+    for (int unsigned i = 0; i < TailBytes; i++) begin
+      logic [5:0] at;
+      logic [3:0] k;
+      at = 6'(i) + 6'(n5);
+      k  = 4'(at - 6'd32);
+      if (at < 6'd32) begin
+        // Old tail byte, shifted by the chunk's length
+        c0_t_tail[i] = 1'b1;
+        c0_t_tidx[i] = at[4:0];
+      end else begin
+        c0_t_tail[i] = c0_copy && c0_use_tail[k];
+        c0_t_tidx[i] = c0_tidx[k];
+      end
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (!rst_ni || start_i) begin
       active_q <= 1'b0;
@@ -199,14 +253,21 @@ module amp_copy_engine
 
   always_ff @(posedge clk_i) begin
     if (c0_issue) begin
-      c1_op_q       <= c0_copy ? CmdCopy : cmd_i.op;
-      c1_n_q        <= c0_n;
-      c1_lit_q      <= cmd_i.data;
-      c1_use_tail_q <= c0_use_tail;
-      c1_tidx_q     <= c0_tidx;
-      c1_sub_q      <= c0_src[3:0];
-      c1_odd_q      <= c0_word[0];
-      c1_pos_q      <= pos_q;
+      c1_op_q        <= c0_copy ? CmdCopy : cmd_i.op;
+      c1_n_q         <= c0_n;
+      c1_lit_q       <= cmd_i.data;
+      c1_use_tail_q  <= c0_copy ? c0_use_tail : '0;
+      c1_tidx_q      <= c0_tidx;
+      c1_rot_chunk_q <= c0_base;
+      c1_rot_merge_q <= c0_base - 5'(pos_q[3:0]);
+      c1_rot_tail_q  <= c0_base + 5'(c0_n);
+      c1_m_tail_q    <= c0_m_tail;
+      c1_m_tidx_q    <= c0_m_tidx;
+      c1_m_keep_q    <= c0_m_keep;
+      c1_t_tail_q    <= c0_t_tail;
+      c1_t_tidx_q    <= c0_t_tidx;
+      c1_word_done_q <= c0_word_done;
+      c1_pos_q       <= pos_q[PosW-1:4];
     end
   end
 
@@ -240,40 +301,51 @@ module amp_copy_engine
   );
 
   // ---------------------------------------------------------------------------------------
-  // C1: chunk from RAM and tail, tail and assembly update, word write
+  // C1: three rotations of the RAM pair (or the literal) and one select per byte
   // ---------------------------------------------------------------------------------------
+  function automatic logic [2*CopyBytes*8-1:0] rot_bytes(input logic [2*CopyBytes*8-1:0] v,
+                                                         input logic [4:0] amount);
+    logic [2*CopyBytes*8-1:0] r;
+    r = v;
+    for (int unsigned b = 0; b < 5; b++) begin
+      if (amount[b]) r = (r >> (8 << b)) | (r << (2 * CopyBytes * 8 - (8 << b)));
+    end
+    return r;
+  endfunction
+
   always_comb begin
-    pair = c1_odd_q ? {rd_even, rd_odd} : {rd_odd, rd_even};
+    // Raw pair: byte r of the even word is r, of the odd word 16 + r; the rotation by
+    // S mod 32 brings the source's first byte to byte 0 whichever bank holds it
+    src       = (c1_op_q == CmdCopy) ? {rd_odd, rd_even} : (2 * CopyBytes * 8)'(c1_lit_q);
+    rot_chunk = rot_bytes(src, c1_rot_chunk_q);
+    rot_merge = rot_bytes(src, c1_rot_merge_q);
+    rot_tail  = rot_bytes(src, c1_rot_tail_q);
     for (int unsigned k = 0; k < CopyBytes; k++) begin
-      logic [4:0] ram_idx;
-      ram_idx = 5'(c1_sub_q) + 5'(k);
-      if (c1_op_q != CmdCopy) begin
-        chunk[k*8+:8] = c1_lit_q[k*8+:8];
-      end else if (c1_use_tail_q[k]) begin
-        chunk[k*8+:8] = tail_q[c1_tidx_q[k]*8+:8];
-      end else begin
-        chunk[k*8+:8] = pair[ram_idx*8+:8];
-      end
+      chunk[k*8+:8] = c1_use_tail_q[k] ? tail_q[c1_tidx_q[k]*8+:8] : rot_chunk[k*8+:8];
     end
     c1_data = c1_vld_q && (c1_op_q != CmdEnd) && (c1_n_q != '0);
   end
 
-  // Tail: the last 32 bytes of the old tail followed by the chunk
+  // Tail: the old tail shifted by the chunk's length, then the chunk
   always_comb begin
-    logic [(TailBytes+CopyBytes)*8-1:0] cat;
-    cat    = {chunk, tail_q};
-    tail_d = cat[c1_n_q*8+:TailBytes*8];
+    for (int unsigned i = 0; i < TailBytes; i++) begin
+      tail_d[i*8+:8] = c1_t_tail_q[i] ? tail_q[c1_t_tidx_q[i]*8+:8] : rot_tail[i*8+:8];
+    end
   end
 
   // Assembly: bytes of the current word below the position, then the chunk
   always_comb begin
-    logic [2*CopyBytes*8-1:0] placed;
-    logic [2*CopyBytes*8-1:0] keep_mask;
-    placed    = (2 * CopyBytes * 8)'(chunk) << (c1_pos_q[3:0] * 8);
-    keep_mask = ~((2 * CopyBytes * 8)'('1) << (c1_pos_q[3:0] * 8));
-    merged    = (keep_mask & (2 * CopyBytes * 8)'(asm_q)) | (~keep_mask & placed);
-    word_done = c1_data && ((5'(c1_pos_q[3:0]) + 5'(c1_n_q)) >= 5'd16);
-    asm_d     = word_done ? merged[2*CopyBytes*8-1:CopyBytes*8] : merged[CopyBytes*8-1:0];
+    for (int unsigned j = 0; j < 2 * CopyBytes; j++) begin
+      if (j < CopyBytes && c1_m_keep_q[j]) begin
+        merged[j*8+:8] = asm_q[j*8+:8];
+      end else if (c1_m_tail_q[j]) begin
+        merged[j*8+:8] = tail_q[c1_m_tidx_q[j]*8+:8];
+      end else begin
+        merged[j*8+:8] = rot_merge[j*8+:8];
+      end
+    end
+    word_done = c1_data && c1_word_done_q;
+    asm_d     = c1_word_done_q ? merged[2*CopyBytes*8-1:CopyBytes*8] : merged[CopyBytes*8-1:0];
     wr_even   = word_done && !c1_pos_q[4];
     wr_odd    = word_done && c1_pos_q[4];
     wr_addr   = c1_pos_q[PosW-1:5];

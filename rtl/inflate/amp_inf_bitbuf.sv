@@ -53,6 +53,7 @@ module amp_inf_bitbuf #(
   logic [       PtrW-1:0] ptr_d;
   logic                   ptr_carry;
   logic [      WrapW-1:0] wraps_q;
+  logic [      WrapW-1:0] wraps_inc;
   logic [     AvailW-1:0] avail_q;
   logic [     AvailW-1:0] avail_d;
   logic                   end_q;
@@ -77,6 +78,8 @@ module amp_inf_bitbuf #(
     {ptr_carry, ptr_d} = {1'b0, ptr_q} + (PtrW + 1)'(adv_i);
     slot_leave         = (ptr_d[PtrW-1] != ptr_q[PtrW-1]);
   end
+
+  assign wraps_inc = wraps_q + WrapW'(1);
 
   always_comb begin
     used_d = used_q;
@@ -103,7 +106,8 @@ module amp_inf_bitbuf #(
       used_q  <= '0;
     end else begin
       ptr_q   <= ptr_d;
-      wraps_q <= wraps_q + WrapW'(ptr_carry);
+      // The carry comes late (from the advance): the incremented count is ready before it
+      wraps_q <= ptr_carry ? wraps_inc : wraps_q;
       avail_q <= avail_d;
       used_q  <= used_d;
     end

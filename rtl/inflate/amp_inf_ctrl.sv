@@ -408,23 +408,26 @@ module amp_inf_ctrl
       end
       default: state_d = StIdle;
     endcase
-    // Read errors and aborts end the job from any running state
+    // Read errors and aborts end the job from any running state. Every other error comes from
+    // a branch of the case above that starts nothing, so only these two gate the starts and
+    // the stored chunk (the window compares of the other errors stay off those paths).
     if (job_run && state_q != StCheck && rd_err_i != 2'b00) begin
       fail      = 1'b1;
       fail_code = (rd_err_i == amp_pkg::RespDecerr) ? amp_pkg::ErrRdDecerr : amp_pkg::ErrRdSlverr;
       fail_off  = '0;
-      adv_o     = 8'd0;
     end else if (job_run && abort_i) begin
       fail      = 1'b1;
       fail_code = amp_pkg::ErrAborted;
       fail_off  = '0;
-      adv_o     = 8'd0;
+    end
+    if (job_run && (rd_err_i != 2'b00 || abort_i) && state_q != StCheck) begin
+      adv_o         = 8'd0;
+      chunk_valid_o = 1'b0;
+      fill_start_o  = 1'b0;
+      dyn_start_o   = 1'b0;
     end
     if (fail) begin
-      chunk_valid_o = 1'b0;
-      end_o         = 1'b0;
-      fill_start_o  = 1'b0;
-      state_d       = StFinish;
+      state_d = StFinish;
       if (fail_code == amp_pkg::ErrInputEnd) fail_off = {desc_q.src_len[28:0], 3'b000};
     end
   end

@@ -90,7 +90,12 @@ module amp_inf_dyn_hdr
   logic              [   ClSyms-1:0][          3:0] cl_nbits_d;
   // Length decode loop
   logic              [  LenIdxW-1:0]                rem_q;
-  logic              [  LenIdxW-1:0]                idx_q;
+  logic                                             first_q;
+  logic              [  LenIdxW-1:0]                w_pos_q;
+  logic                                             more1;
+  logic              [          4:0]                adv_lens;
+  logic              [  Offsets-1:0][          4:0] dec_tot;
+  logic              [  Offsets-1:0]                dec_fit;
   logic              [          3:0]                prev_q;
   logic              [  Offsets-1:0][          4:0] dec_sym;
   logic              [  Offsets-1:0][          3:0] dec_nbits;
@@ -105,7 +110,6 @@ module amp_inf_dyn_hdr
   logic                                             end1;
   logic              [          3:0]                bits1;
   logic              [          4:0]                sym2;
-  logic              [          3:0]                bits2;
   logic              [          7:0]                cnt1;
   logic              [          7:0]                cnt2;
   logic              [          3:0]                val1;
@@ -115,7 +119,6 @@ module amp_inf_dyn_hdr
   // Write stage
   logic                                             w_vld1_q;
   logic                                             w_vld2_q;
-  logic              [  LenIdxW-1:0]                w_start_q;
   logic              [          7:0]                w_cnt1_q;
   logic              [          7:0]                w_cnt2_q;
   logic              [          3:0]                w_val1_q;
@@ -218,28 +221,37 @@ module amp_inf_dyn_hdr
     );
   end
 
+  // Bits of a second symbol that starts at offset k, and whether they fit (at input end)
+  for (genvar k = 0; k < Offsets; k++) begin : gen_tot
+    assign dec_tot[k] = 5'(k) + 5'(dec_nbits[k]);
+    assign dec_fit[k] = (AvailW'(dec_tot[k]) <= avail_i);
+  end
+
   // Two symbols a cycle: the second is taken when the first needs no more lengths, raises no
   // error and both fit in the bits left at input end. A symbol that does not fit is decoded
-  // again the next cycle as the first, where it gives INPUT_END.
+  // again the next cycle as the first, where it gives INPUT_END. The advance does not wait
+  // for the repeat checks: a repeat error ends the job, so the pointer after it is not used.
   always_comb begin
-    lens_go = (state_q == StLens) && ((avail_i >= AvailW'(LensMinAvail)) || in_end_i);
-    bits1 = dec_nbits[0];
-    cnt1 = dec_count[0];
-    fit1 = (AvailW'(bits1) <= avail_i);
-    val1 = (dec_sym[0] < 5'd16) ? dec_sym[0][3:0] : (dec_sym[0] == 5'd16) ? prev_q : 4'd0;
-    rem1 = rem_q - LenIdxW'(cnt1);
-    end1 = lens_go && !fit1;
-    bad1    = lens_go && fit1 &&
-              (((dec_sym[0] == 5'd16) && (idx_q == '0)) || (LenIdxW'(cnt1) > rem_q));
-    take1 = lens_go && fit1 && !bad1;
-    sym2 = dec_sym[bits1];
-    bits2 = dec_nbits[bits1];
-    cnt2 = dec_count[bits1];
-    fit2 = (AvailW'(5'(bits1) + 5'(bits2)) <= avail_i);
-    val2 = (sym2 < 5'd16) ? sym2[3:0] : (sym2 == 5'd16) ? val1 : 4'd0;
-    bad2 = take1 && (rem1 != '0) && fit2 && (LenIdxW'(cnt2) > rem1);
-    take2 = take1 && (rem1 != '0) && fit2 && !bad2;
-    rem_d = rem1 - (take2 ? LenIdxW'(cnt2) : '0);
+    lens_go  = (state_q == StLens) && ((avail_i >= AvailW'(LensMinAvail)) || in_end_i);
+    bits1    = dec_nbits[0];
+    cnt1     = dec_count[0];
+    fit1     = (AvailW'(bits1) <= avail_i);
+    more1    = (LenIdxW'(cnt1) != rem_q);
+    sym2     = dec_sym[bits1];
+    cnt2     = dec_count[bits1];
+    fit2     = dec_fit[bits1];
+    take1    = lens_go && fit1;
+    take2    = take1 && more1 && fit2;
+    adv_lens = take1 ? (take2 ? dec_tot[bits1] : 5'(bits1)) : 5'd0;
+    val1     = (dec_sym[0] < 5'd16) ? dec_sym[0][3:0] : (dec_sym[0] == 5'd16) ? prev_q : 4'd0;
+    val2     = (sym2 < 5'd16) ? sym2[3:0] : (sym2 == 5'd16) ? val1 : 4'd0;
+    rem1     = rem_q - LenIdxW'(cnt1);
+    rem_d    = rem1 - (take2 ? LenIdxW'(cnt2) : '0);
+    // Errors (the first symbol's first): input end, repeat 16 with no length, a run past the
+    // lengths
+    end1     = lens_go && !fit1;
+    bad1     = take1 && (((dec_sym[0] == 5'd16) && first_q) || (LenIdxW'(cnt1) > rem_q));
+    bad2     = take2 && (LenIdxW'(cnt2) > rem1);
   end
 
   // ---------------------------------------------------------------------------------------
@@ -294,11 +306,11 @@ module amp_inf_dyn_hdr
           fail      = 1'b1;
           fail_code = amp_pkg::ErrBlRepeat;
           fail_off  = abs_i;
-          fail_add  = bad2 ? bits1 : 4'd0;
+          fail_add  = bad1 ? 4'd0 : bits1;
         end else if (take1) begin
-          adv_o = 8'(bits1) + (take2 ? 8'(bits2) : 8'd0);
           if (rem_d == '0) state_d = StDrain;
         end
+        adv_o = 8'(adv_lens);
       end
       StDrain:   state_d = StWalk;
       StWalk:    if (walk_q == 4'(MaxCodeBits)) state_d = StCheck;
@@ -386,13 +398,13 @@ module amp_inf_dyn_hdr
   // Loop position: lengths left, lengths so far, the last length (for repeat 16)
   always_ff @(posedge clk_i) begin
     if (state_q == StClens) begin
-      rem_q  <= nlen_q + ndist_q;
-      idx_q  <= '0;
-      prev_q <= '0;
-    end else if (take1 && !bad2) begin
-      rem_q  <= rem_d;
-      idx_q  <= idx_q + LenIdxW'(cnt1) + (take2 ? LenIdxW'(cnt2) : '0);
-      prev_q <= take2 ? val2 : val1;
+      rem_q   <= nlen_q + ndist_q;
+      first_q <= 1'b1;
+      prev_q  <= '0;
+    end else if (take1) begin
+      rem_q   <= rem_d;
+      first_q <= 1'b0;
+      prev_q  <= take2 ? val2 : val1;
     end
   end
 
@@ -404,28 +416,35 @@ module amp_inf_dyn_hdr
       w_vld1_q <= 1'b0;
       w_vld2_q <= 1'b0;
     end else begin
-      w_vld1_q <= take1 && !bad2 && !clear_i;
+      w_vld1_q <= take1 && !clear_i;
       w_vld2_q <= take2 && !clear_i;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (take1) begin
-      w_start_q <= idx_q;
-      w_cnt1_q  <= cnt1;
-      w_cnt2_q  <= take2 ? cnt2 : 8'd0;
-      w_val1_q  <= val1;
-      w_val2_q  <= val2;
+      w_cnt1_q <= cnt1;
+      w_cnt2_q <= take2 ? cnt2 : 8'd0;
+      w_val1_q <= val1;
+      w_val2_q <= val2;
+    end
+  end
+
+  // Position of the next run (the lengths written so far)
+  always_ff @(posedge clk_i) begin
+    if (state_q == StClens) begin
+      w_pos_q <= '0;
+    end else if (w_vld1_q) begin
+      w_pos_q <= w_end2;
     end
   end
 
   // Run ends, and the part of each run that lies in the litlen lengths
   always_comb begin
-    w_end1 = w_start_q + LenIdxW'(w_cnt1_q);
-    w_end2 = w_end1 + LenIdxW'(w_cnt2_q);
-    w_lit1  = (w_start_q >= nlen_q) ? '0 : (w_end1 <= nlen_q) ? LenIdxW'(w_cnt1_q) :
-              nlen_q - w_start_q;
-    w_lit2 = (w_end1 >= nlen_q) ? '0 : (w_end2 <= nlen_q) ? LenIdxW'(w_cnt2_q) : nlen_q - w_end1;
+    w_end1  = w_pos_q + LenIdxW'(w_cnt1_q);
+    w_end2  = w_end1 + LenIdxW'(w_cnt2_q);
+    w_lit1  = (w_pos_q >= nlen_q) ? '0 : (w_end1 <= nlen_q) ? LenIdxW'(w_cnt1_q) : nlen_q - w_pos_q;
+    w_lit2  = (w_end1 >= nlen_q) ? '0 : (w_end2 <= nlen_q) ? LenIdxW'(w_cnt2_q) : nlen_q - w_end1;
     w_dist1 = LenIdxW'(w_cnt1_q) - w_lit1;
     w_dist2 = LenIdxW'(w_cnt2_q) - w_lit2;
   end
@@ -433,7 +452,7 @@ module amp_inf_dyn_hdr
   for (genvar i = 0; i < MaxLens; i++) begin : gen_len
     logic in1;
     logic in2;
-    assign in1 = w_vld1_q && (LenIdxW'(i) >= w_start_q) && (LenIdxW'(i) < w_end1);
+    assign in1 = w_vld1_q && (LenIdxW'(i) >= w_pos_q) && (LenIdxW'(i) < w_end1);
     assign in2 = w_vld2_q && (LenIdxW'(i) >= w_end1) && (LenIdxW'(i) < w_end2);
     always_ff @(posedge clk_i) begin
       if (in1 || in2) len_q[i] <= in1 ? w_val1_q : w_val2_q;

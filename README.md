@@ -22,8 +22,9 @@ write. The top module is `amp_cde_top` (`rtl/top/amp_cde_top.sv`).
                    v                      v
   +--------------------------------+  +------------------------------+
   | compression path               |  | inflate path                 |
-  | segment scheduler, feeders,    |  | inflate lanes (one symbol a  |
-  | CRC-32 / Adler-32,             |  | cycle, two-level tables),    |
+  | segment scheduler, feeders,    |  | inflate lanes (fixed and     |
+  | CRC-32 / Adler-32,             |  | dynamic codes, two-level     |
+  |                                |  | tables, 1-2 symbols a cycle),|
   | match-search lanes (8 B/cycle),|  | copy engines (16 B a cycle,  |
   | match selectors, token buffers,|  | 32 KiB history)              |
   | encoders and bit packers       |  |                              |
