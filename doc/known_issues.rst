@@ -22,6 +22,13 @@ Huffman table builder (dynamic and auto)    Not built. ``huff = dynamic`` and ``
                                             reference model has no definition of the dynamic
                                             tables yet either (its code-length and RLE policy
                                             is fixed together with the builder).
+Inflate table fill: zero lengths           The fill takes one symbol a cycle, those of length
+                                            0 too (about 150 of a text block's 286): a
+                                            find-first-set over a mask of the non-zero lengths
+                                            would halve a typical fill.
+Inflate: literal pairs                      Only a second literal code of at most 6 bits is
+                                            paired, never at input end, and never in a fixed
+                                            block (whose literal codes have 8 or 9 bits).
 Inflate read requests per lane              Not capped to what the lane needs: a lane asks for
                                             its whole source range and its bit buffer takes
                                             two beats, so the read DMA's per-requester credits
@@ -73,8 +80,10 @@ Target (server configuration)               State
                                             7.7 B/cycle (``make test``,
                                             ``test_top_compress_rate_mix512k``). Needs
                                             multi-lane segmenting and the table builder.
-Inflate of zlib level-6 streams at >= 3     Not measurable: level-6 streams hold dynamic
-B/cycle per lane, both lanes busy           blocks. On Z_FIXED level-6 streams of the mix
+Inflate of zlib level-6 streams at >= 3     Not measured: dynamic blocks now inflate, but
+B/cycle per lane, both lanes busy           ``test_top_inflate_perf`` still measures Z_FIXED
+                                            streams (not run again on this RTL). On Z_FIXED
+                                            level-6 streams of the mix
                                             (``make test``, ``test_top_inflate_perf``): one
                                             lane 4.0 B/cycle (met), both lanes busy 1.55
                                             B/cycle per lane (missed), bring-up's lane 2.9
@@ -98,11 +107,15 @@ Timing and layout
 * The server top has not been synthesized as a whole: one server match lane alone is about
   201,000 cells, and the run does not fit the build time available here. Its units are timed
   one by one (unit pages).
-* The copy engine's assembly path has the least margin: +38.2 ps alone
-  (``make synth SYNTH_TOP=amp_copy_engine CONFIG=0``) and +112.2 ps, the worst path of the
-  bring-up top (``make synth SYNTH_TOP=amp_cde_top CONFIG=1``). Per-byte selects computed one stage earlier
-  (described in ``doc/units/copy_engine.rst``) are not built; the path is unlikely to survive
-  placement as it is.
+* The inflate lane misses 2 ns before placement: worst slack -54.6 ps, total -582.2 ps
+  (``make synth SYNTH_TOP=amp_inf_lane CONFIG=0``), on paths that start at the bit buffer's
+  window: the dynamic header's next state, the decode loop's stop (``run_q``) and the wrap
+  count. The changes to make are listed in ``doc/units/inflate_lane.rst`` (section "Timing");
+  they are not built.
+* The copy engine's assembly path, formerly the least margin (+38.2 ps), has +410.0 ps alone
+  since C0 computes its per-byte selects (``make synth SYNTH_TOP=amp_copy_engine CONFIG=0``,
+  ``doc/units/copy_engine.rst``); the bring-up top's figure (+112.2 ps on that path) is from
+  before the change and was not run again.
 * The clock-gate wrapper maps to the ASAP7 ICG cell, which the platform marks don't-use for
   synthesis; no clock gate is instanced yet.
 * The paths between the two clocks are bounded to one core period by ``set_max_delay`` in

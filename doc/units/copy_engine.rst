@@ -122,20 +122,19 @@ of the engine alone::
    make synth SYNTH_TOP=amp_copy_engine CONFIG=0 MACROS="fakeregfile_128x64"
 
 and inside the lane (``doc/units/inflate_lane.rst``, section "Timing"), in both runs with
-``syn/unit.sdc`` naming the inputs as ``all_inputs -no_clocks`` (its ``remove_from_collection``
-form stops the flow before timing). Worst slack: +38.2 ps alone, +82.7 ps inside the lane,
-total negative slack 0 in both. The worst path is C1 in both: the history read (the
-``fakeregfile_128x64`` output and the wrappers' 8:1 row multiplexer), the rotation of the two
-words by ``S mod 16``, the tail or RAM select of each byte, the placement of the chunk at
-``P mod 16`` and the choice of the assembly register's next half. The tail register's update
-(the chunk appended at ``c1_n``) is a path of the same kind.
+``syn/unit.sdc`` (every input and output has 20% of the period of delay).
 
-The figures above are of the earlier C1, which rotated the RAM pair by ``S mod 16`` for the
-chunk, chose tail or RAM per lane and then placed the chunk at ``P mod 16`` (a second 16:1
-byte multiplexer) and chose the assembly register's next half. C1 now has, after the RAM, the
-five levels of one 32-byte rotation and two of select: the selects are registered in C0 (its
+Engine alone: worst slack +164.3 ps, total negative slack 0; 67,404 cells (16,162 um2 with
+the macros), 3,442 flops, 32 ``fakeregfile_128x64`` macros (the two history banks). The worst
+path is from the ``cmd_i`` input port (its 400 ps of input delay) through the source address
+``P - distance`` to the history read address, a path that inside the lane starts at the
+command FIFO's register. C1's worst endpoint, the assembly register, has +410.0 ps: after the
+history read (the macro output and the wrapper's 8:1 row multiplexer) there are the five
+levels of one 32-byte rotation and two of select; the selects are registered in C0 (their
 indices come from ``P``, ``S``, the distance and the chunk length, all known there), and the
-swap of the even and odd word is part of the rotation amount.
+swap of the even and odd word is part of the rotation amount. The earlier C1, which rotated
+the pair by ``S mod 16``, chose tail or RAM per lane, then placed the chunk at ``P mod 16``
+with a second byte multiplexer and chose the assembly register's next half, had +38.2 ps.
 
 Context record
 --------------

@@ -349,25 +349,49 @@ the period of delay on every port, measured by::
 
    make synth SYNTH_TOP=amp_inf_lane CONFIG=0 MACROS="fakeram7_256x32 fakeregfile_128x64"
 
-(the two macros the lane's RAM wrappers use), with ``syn/unit.sdc`` naming the inputs as
-``all_inputs -no_clocks``: its ``remove_from_collection`` form stops the flow before timing.
-Worst slack +82.7 ps, total negative slack 0. By unit, the worst endpoint:
+(the two macros the lane's RAM wrappers use), on the RTL with the dynamic header, the table
+fills, the literal pairs and the copy engine's C0 selects: **worst slack -54.6 ps, total
+negative slack -582.2 ps** (the specification's 2 ns are not met yet); 149,767 cells (29,392
+um2 with the macros), 12,575 flops, 8 ``fakeram7_256x32`` (the four litlen banks and the
+distance second level) and 32 ``fakeregfile_128x64`` (the history). By unit, the worst
+endpoint:
 
 ============================================== ========== ==================================
 Path                                           Slack (ps) Logic
 ============================================== ========== ==================================
-copy engine C1: history row select to the      +82.7      8:1 macro row multiplexer, byte
-assembly register                                         rotation, tail select, placement
-decode loop: litlen table output to the table  +195.1     entry, window shift by ``total``,
-address (the prefetch)                                    distance root, second shift,
-                                                          address multiplexer
-bit buffer: pointer and ``avail`` update       +301.6     the advance through one subtractor
+dynamic header: window to the parser state     -54.6      decode of the first length symbol,
+                                                          its count against the lengths
+                                                          left, the repeat checks, next state
+decode loop: window and table output to        -39.7      entry, window shift, distance root
+``run_q`` (and ``ent_vld_q`` -0.8, T1 token               and short literal, the input-end
+kind +10.2)                                               fit compares, token kind, stop
+bit buffer: window to the wrap count            -35.0     the advance of the header parser
+                                                          through the pointer add and carry
+decode loop: table output to the table          +33.7     entry, shift by ``total``, distance
+address (the prefetch)                                    root or short literal, second
+                                                          shift, address multiplexer
+copy engine C1 (assembly register)             +345.7     one rotation and two selects
 ============================================== ========== ==================================
 
-The controller, header parser, table fill, packer and checksum unit have more than 500 ps of
-slack. The margin of the copy engine's C1 is too small to survive placement and wiring (the
-engine alone times at +38.2 ps): the change to make there is in ``doc/units/copy_engine.rst``
-(section "Timing").
+The controller, wrapper parser, table fills, packer and checksum unit have more than 240 ps of
+slack. The window (9 multiplexer levels from the ring pointer) arrives at about 500 ps, later
+than the table output, and now feeds the 15 code-length decoders as well, so the paths that
+start at the window are the long ones. The changes to make, none of them run yet:
+
+* dynamic header: stop the loop on a registered "no lengths left" (the last cycle's count
+  of lengths left, compared in the next cycle), and register the repeat errors one cycle
+  before they change the state (the loop does not advance while one is pending); one cycle
+  more per header;
+* decode loop: take the input-end fit compares out of the one-cycle stop decision (below
+  57 bits at input end, decide a symbol in two cycles); keep the stop of an end-of-block or
+  invalid code in the cycle;
+* bit buffer: a second copy of the window for the decode loop and the header parser, so that
+  the fan-out of one does not load the other.
+
+The distance root look-up is not precomputed per code length: the index ``win[T1 +: 6]``
+is made from the window, and the window arrives after the table output, so selecting among
+lookups precomputed from the window for each ``T1`` leaves the window's path as long as it
+is (window, 64:1 look-up, select) while it costs 21 look-ups of the 64-entry arrays.
 
 Latency and throughput
 ----------------------

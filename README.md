@@ -96,10 +96,10 @@ Each figure names the make target that measured it; targets are the specificatio
 | match-search lane input rate, text-and-binary mix | 8.0 B/cycle (bring-up 4.0) | 8 (4) | `make test` (test_match_lane) |
 | nop, doorbell to completion record, 100-cycle memory | 146 cycles (bring-up 150) | none | `make test` (test_top_nop) |
 | bring-up top, worst setup slack before placement, 500 MHz, slow corner | +112.2 ps (copy engine), 385,817 cells, 95,205 um2 | 0 | `make synth SYNTH_TOP=amp_cde_top CONFIG=1` |
-| server units, worst setup slack before placement | +38.2 ps (copy engine) to +918.8 ps (checksum); each unit page | 0 | `make synth SYNTH_TOP=<unit> CONFIG=0` |
+| server units, worst setup slack before placement | -54.6 ps (inflate lane, `doc/known_issues.rst`) to +918.8 ps (checksum); each unit page | 0 | `make synth SYNTH_TOP=<unit> CONFIG=0` |
 
-The inflate figures are on fixed-Huffman streams because dynamic inflate is not built; the
-specification's inflate target is on zlib level-6 streams, which hold dynamic blocks. Missed
+The inflate figures are on fixed-Huffman streams (the test's streams); the specification's
+inflate target is on zlib level-6 streams, which hold dynamic blocks. Missed
 and unmeasured targets are listed in `doc/known_issues.rst`. Slack figures are before
 placement (no wire delay, ideal clocks); `make pnr` has not been run.
 
