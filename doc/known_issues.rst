@@ -22,7 +22,7 @@ Huffman table builder (dynamic and auto)    Not built. ``huff = dynamic`` and ``
                                             reference model has no definition of the dynamic
                                             tables yet either (its code-length and RLE policy
                                             is fixed together with the builder).
-Inflate table fill: zero lengths           The fill takes one symbol a cycle, those of length
+Inflate table fill: zero lengths            The fill takes one symbol a cycle, those of length
                                             0 too (about 150 of a text block's 286): a
                                             find-first-set over a mask of the non-zero lengths
                                             would halve a typical fill.

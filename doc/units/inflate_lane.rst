@@ -37,16 +37,18 @@ Interfaces
 
 ``amp_inf_path #(Config)``:
 
-================ =========================== ================================================
-Port             Type                        Use
-================ =========================== ================================================
-``clk_i``        in                          core clock, 500 MHz
-``rst_ni``       in                          synchronous active-low reset
-``job``          ``amp_job_if.engine``       decompress jobs, results, queue abort
-``rd[N]``        ``amp_rd_if.requester``     source reads, one per lane (``DataW = D``)
-``wr[N]``        ``amp_wr_if.requester``     destination writes, one per lane
-``lane_busy_o``  out ``[N-1:0]``             a lane holds a job (status, counters)
-================ =========================== ================================================
+==================== =========================== ==================================================
+Port                 Type                        Use
+==================== =========================== ==================================================
+``clk_i``            in                          core clock, 500 MHz
+``rst_ni``           in                          synchronous active-low reset
+``job``              ``amp_job_if.engine``       decompress jobs, results, queue abort
+``rd[N]``            ``amp_rd_if.requester``     source reads, one per lane (``DataW = D``)
+``wr[N]``            ``amp_wr_if.requester``     destination writes, one per lane
+``lane_busy_o``      out ``[N-1:0]``             a lane holds a job (status, counters)
+``lane_last_err_o``  out ``[N-1:0][7:0]``        error code of the lane's last job that ended
+                                                 in error (``INF_STATUS.LAST_ERR``), 0 after reset
+==================== =========================== ==================================================
 
 ``N = num_inf_lanes(Config)``; ``D = axi_data_w(Config)``.
 
@@ -270,7 +272,7 @@ block's header can only be parsed after the current block's end-of-block code, s
 table set would not hide the fill.
 
 Decode loop at 2 ns (``amp_inf_decode``)
----------------------------------------
+----------------------------------------
 
 The loop decodes per cycle one literal/length symbol and, when it is a length, its distance
 symbol, or when it is a literal and the next code is a literal of at most 6 bits, that second
