@@ -46,12 +46,18 @@ Stage Work
 ===== =====================================================================================
 C0    takes a command; a copy is cut into chunks of up to 16 bytes, one a cycle. For a
       chunk at output position ``P`` (kept here, 15 bits) the source is ``S = P - distance``;
-      the history words ``S / 16`` and ``S / 16 + 1`` are read, one from each bank. For each
-      of the 16 byte lanes the bypass selection is computed (from the tail register or from
-      the RAM, and the index), so that C1 only multiplexes
-C1    RAM data (two words, 32 bytes) rotated by ``S mod 16``; each lane takes the RAM byte or
-      the tail byte; the chunk goes to the assembly register, the tail register, the checksum
-      unit and the chunk FIFO (4 entries)
+      the history words ``S / 16`` and ``S / 16 + 1`` are read, one from each bank. C0
+      computes where each byte C1 produces comes from: for each of the 16 chunk lanes the
+      bypass selection (tail register or RAM, and the tail index); from these, for each of
+      the 32 bytes of the merged assembly word and each of the 32 bytes of the next tail,
+      whether it is kept (assembly bytes below ``P mod 16``), a tail byte (and which) or a
+      RAM byte; and three rotation amounts
+C1    the RAM pair (32 bytes as read, even word first; a literal in its place) is rotated
+      three times, by ``S mod 32`` (the chunk in lane order), ``S mod 32 - P mod 16`` (the
+      chunk placed in the assembly word) and ``S mod 32 + n`` (the chunk placed at the end
+      of the tail); each produced byte is then one select of kept, tail or rotated byte. The
+      chunk goes to the checksum unit and the chunk FIFO (4 entries), the merged word to the
+      history write and the assembly register, the next tail to the tail register
 Pack  the chunk FIFO is packed into beats of ``D/8`` bytes (see below)
 ===== =====================================================================================
 
@@ -59,7 +65,9 @@ Throughput: one command, or one 16-byte chunk of a copy, per cycle: a literal ta
 a copy ``ceil(length / 16)`` cycles. C0 stops while the chunk FIFO level (a register) is above
 1, so the one chunk in C1 always has room; C1 never stalls.
 
-Latency: 2 cycles from a command to the chunk FIFO, one more to the packer.
+Latency: 2 cycles from a command to the chunk FIFO, one more to the packer. A literal command
+carries 1 to 16 bytes (the lane sends two for a literal pair, up to 16 for stored data), so
+literal runs pass at more than one byte a cycle.
 
 History RAMs
 ------------
@@ -114,20 +122,19 @@ of the engine alone::
    make synth SYNTH_TOP=amp_copy_engine CONFIG=0 MACROS="fakeregfile_128x64"
 
 and inside the lane (``doc/units/inflate_lane.rst``, section "Timing"), in both runs with
-``syn/unit.sdc`` naming the inputs as ``all_inputs -no_clocks`` (its ``remove_from_collection``
-form stops the flow before timing). Worst slack: +38.2 ps alone, +82.7 ps inside the lane,
-total negative slack 0 in both. The worst path is C1 in both: the history read (the
-``fakeregfile_128x64`` output and the wrappers' 8:1 row multiplexer), the rotation of the two
-words by ``S mod 16``, the tail or RAM select of each byte, the placement of the chunk at
-``P mod 16`` and the choice of the assembly register's next half. The tail register's update
-(the chunk appended at ``c1_n``) is a path of the same kind.
+``syn/unit.sdc`` (every input and output has 20% of the period of delay).
 
-This margin is too small to survive placement and wiring. The change to make: C0 computes, for
-each of the 32 bytes of the merged assembly word and for each of the 32 bytes of the next tail,
-which of the 32 RAM bytes, the 32 tail bytes or the literal feeds it (indices from ``P``,
-``S mod 16``, the distance and the chunk length, all known in C0) and registers one select per
-byte; C1 is then one multiplexer level per byte after the RAM, and the chunk in lane order is
-needed only by the checksum unit (whose input stage registers it).
+Engine alone: worst slack +164.3 ps, total negative slack 0; 67,404 cells (16,162 um2 with
+the macros), 3,442 flops, 32 ``fakeregfile_128x64`` macros (the two history banks). The worst
+path is from the ``cmd_i`` input port (its 400 ps of input delay) through the source address
+``P - distance`` to the history read address, a path that inside the lane starts at the
+command FIFO's register. C1's worst endpoint, the assembly register, has +410.0 ps: after the
+history read (the macro output and the wrapper's 8:1 row multiplexer) there are the five
+levels of one 32-byte rotation and two of select; the selects are registered in C0 (their
+indices come from ``P``, ``S``, the distance and the chunk length, all known there), and the
+swap of the even and odd word is part of the rotation amount. The earlier C1, which rotated
+the pair by ``S mod 16``, chose tail or RAM per lane, then placed the chunk at ``P mod 16``
+with a second byte multiplexer and chose the assembly register's next half, had +38.2 ps.
 
 Context record
 --------------
