@@ -10,7 +10,9 @@ trailer or stored length). Inputs are slices of the cases of gen_cases.py.
 tools.
 """
 
+import heapq
 import json
+import random
 import shutil
 import subprocess
 import tempfile
@@ -19,9 +21,10 @@ import zlib
 from pathlib import Path
 
 import gen_cases
-from ampmodel.deflate_enc import DIST_BASE, DIST_EXTRA, LENGTH_BASE, LENGTH_EXTRA
+from ampmodel.deflate_enc import (DIST_BASE, DIST_EXTRA, FIXED_LITLEN_LENS, LENGTH_BASE,
+                                  LENGTH_EXTRA)
 from ampmodel.inflate import _Run
-from ampmodel.records import Format
+from ampmodel.records import ErrCode, Format
 
 FORMATS = {"raw": Format.RAW, "zlib": Format.ZLIB, "gzip": Format.GZIP}
 WBITS = {"raw": -15, "zlib": 15, "gzip": 31}
@@ -66,33 +69,42 @@ def matrix_input(level: int, strategy: str, fmt: str, size: int = 600) -> bytes:
     return bytes(size // 4) + text[:size // 2] + bytes(size // 4)
 
 
-def zlib_stream(data: bytes, level: int, strategy: str, fmt: str) -> bytes:
-    """``data`` compressed by Python's zlib in format ``fmt`` (raw, zlib, gzip)."""
-    comp = zlib.compressobj(level, zlib.DEFLATED, WBITS[fmt], 8, STRATEGIES[strategy])
+def zlib_stream(data: bytes, level: int, strategy: str, fmt: str, mem_level: int = 8) -> bytes:
+    """``data`` compressed by Python's zlib in format ``fmt`` (raw, zlib, gzip); a smaller
+    ``mem_level`` makes shorter blocks (zlib ends a block after 2 ** (mem_level + 6)
+    symbols)."""
+    comp = zlib.compressobj(level, zlib.DEFLATED, WBITS[fmt], mem_level, STRATEGIES[strategy])
     return comp.compress(data) + comp.flush()
 
 
 class _TypeRun(_Run):
-    """The model's inflate, noting the type of each block whose header it starts to parse."""
+    """The model's inflate, noting the type and the header's bit offset of each block whose
+    header it starts to parse, and the bit offset where each Huffman block's symbols start."""
 
     def __init__(self, *args):
         super().__init__(*args)
         self.types = []
+        self.starts = []
+        self.symbols_at = []
         self._in_dynamic = False
 
     def stored_block(self):
         self.types.append(BTYPE_STORED)
+        self.starts.append(self.pos - 3)
         return super().stored_block()
 
     def dynamic_header(self, header):
         self.types.append(BTYPE_DYNAMIC)
+        self.starts.append(header)
         self._in_dynamic = True
         return super().dynamic_header(header)
 
     def huffman_block(self, *tables):
         if not self._in_dynamic:
             self.types.append(BTYPE_FIXED)
+            self.starts.append(self.pos - 3)
         self._in_dynamic = False
+        self.symbols_at.append(self.pos)
         return super().huffman_block(*tables)
 
 
@@ -104,6 +116,16 @@ def block_types(stream: bytes, fmt: str) -> list:
     except Exception:  # a bad stream: the types found up to the error
         pass
     return run.types
+
+
+def block_layout(stream: bytes, fmt: str) -> list:
+    """(BTYPE, header bit offset) of every block of a stream, as far as the model parses it."""
+    run = _TypeRun(bytes(stream), FORMATS[fmt], None, b"")
+    try:
+        run.stream()
+    except Exception:  # a bad stream: the blocks found up to the error
+        pass
+    return list(zip(run.types, run.starts))
 
 
 def has_dynamic(stream: bytes, fmt: str) -> bool:
@@ -306,6 +328,573 @@ def flip_bit(stream: bytes, bit: int) -> bytes:
     data = bytearray(stream)
     data[bit // 8] ^= 1 << (bit % 8)
     return bytes(data)
+
+
+# Dynamic Huffman blocks, valid and deliberately bad ------------------------------------------
+# (Deflate Compressed Data Format Specification, sections 3.2.2 and 3.2.7.)
+
+CL_ORDER = (16, 17, 18, 0, 8, 7, 9, 6, 10, 5, 11, 4, 12, 3, 13, 2, 14, 1, 15)
+CL_EXTRA = {16: 2, 17: 3, 18: 7}
+MAX_CODE_BITS = 15
+MAX_CL_BITS = 7
+
+
+def code_lengths(freqs, limit: int = MAX_CODE_BITS) -> list:
+    """Huffman code lengths of ``freqs`` (a list; zero frequency gives length 0), at most
+    ``limit`` bits, complete when two or more symbols are used; one used symbol gets length
+    1 (a single code, which inflate accepts incomplete)."""
+    used = [s for s, f in enumerate(freqs) if f]
+    lengths = [0] * len(freqs)
+    if not used:
+        return lengths
+    if len(used) == 1:
+        lengths[used[0]] = 1
+        return lengths
+    heap = [(freqs[s], s, (s,)) for s in used]
+    heapq.heapify(heap)
+    tie = len(freqs)
+    while len(heap) > 1:
+        fa, _, a = heapq.heappop(heap)
+        fb, _, b = heapq.heappop(heap)
+        for s in a + b:
+            lengths[s] += 1
+        tie += 1
+        heapq.heappush(heap, (fa + fb, tie, a + b))
+    # Limit: clamp, then lengthen the deepest codes below the limit until the Kraft sum fits,
+    # then shorten codes while the sum stays within one (the code is complete again).
+    unit = 1 << limit
+    for s in used:
+        lengths[s] = min(lengths[s], limit)
+    kraft = sum(unit >> lengths[s] for s in used)
+    while kraft > unit:
+        s = max((s for s in used if lengths[s] < limit), key=lambda x: (lengths[x], -freqs[x]))
+        kraft -= unit >> (lengths[s] + 1)
+        lengths[s] += 1
+    for s in sorted(used, key=lambda x: -freqs[x]):
+        while lengths[s] > 1 and kraft + (unit >> lengths[s]) <= unit:
+            kraft += unit >> lengths[s]
+            lengths[s] -= 1
+    return lengths
+
+
+def canonical(lengths) -> list:
+    """The canonical code of each symbol (section 3.2.2); 0 for length 0."""
+    count = [0] * (MAX_CODE_BITS + 2)
+    for n in lengths:
+        count[n] += 1
+    count[0] = 0
+    nxt = [0] * (MAX_CODE_BITS + 2)
+    code = 0
+    for bits in range(1, MAX_CODE_BITS + 1):
+        code = (code + count[bits - 1]) << 1
+        nxt[bits] = code
+    out = []
+    for n in lengths:
+        out.append(nxt[n] if n else 0)
+        if n:
+            nxt[n] += 1
+    return out
+
+
+def rle_lengths(lengths) -> list:
+    """Code-length symbols (sym, extra value) for ``lengths``: runs of zeros as 17 or 18, runs
+    of one non-zero length as that length and then 16s."""
+    out = []
+    i = 0
+    while i < len(lengths):
+        value = lengths[i]
+        run = 1
+        while i + run < len(lengths) and lengths[i + run] == value:
+            run += 1
+        i += run
+        if value == 0:
+            while run >= 11:
+                n = min(run, 138)
+                out.append((18, n - 11))
+                run -= n
+            if run >= 3:
+                out.append((17, run - 3))
+                run = 0
+            out += [(0, 0)] * run
+            continue
+        out.append((value, 0))
+        run -= 1
+        while run >= 3:
+            n = min(run, 6)
+            out.append((16, n - 3))
+            run -= n
+        out += [(value, 0)] * run
+    return out
+
+
+def _item_symbols(items):
+    """(litlen symbol, distance symbol or None) of each item of a Huffman block."""
+    for item in items:
+        if isinstance(item, int):
+            yield item, None
+        elif item[0] == "sym":
+            yield item[1], None
+        elif item[0] == "dsym":
+            yield 257, item[1]
+        elif item[0] == "draw":
+            yield 257, -1
+        else:
+            length, dist = item
+            lidx = 28 if length == 258 else max(i for i in range(28) if LENGTH_BASE[i] <= length)
+            yield 257 + lidx, max(i for i in range(30) if DIST_BASE[i] <= dist)
+
+
+def dynamic_block(items, final: bool = True, w: BitWriter = None, lit_lens=None,
+                  dist_lens=None, cl_syms=None, cl_lens=None, hlit=None, hdist=None,
+                  hclen=None, eob: bool = True) -> BitWriter:
+    """A dynamic-Huffman block of ``items`` (as for fixed_block, and ("draw", value, n): a
+    length-3 symbol followed by ``n`` raw bits where its distance code goes). The codes are
+    made from the items' symbol counts unless ``lit_lens`` / ``dist_lens`` give them (lists
+    of 257 to 288 and 1 to 32 lengths). The header can be made wrong on purpose: ``cl_syms``
+    replaces the code-length symbols (a list of (symbol, extra value)), ``cl_lens`` the 19
+    code-length code lengths (in symbol order), ``hlit`` / ``hdist`` / ``hclen`` the counts
+    written. A code-length, literal/length or distance symbol without a code is written as
+    one 0 bit (the decoder has stopped before it). ``eob=False`` leaves out the end-of-block
+    code."""
+    w = w or BitWriter()
+    syms = list(_item_symbols(items))
+    if lit_lens is None:
+        freqs = [0] * 286
+        freqs[256] = 1
+        for lsym, _ in syms:
+            freqs[lsym] += 1
+        top = max(i for i, f in enumerate(freqs) if f)
+        lit_lens = code_lengths(freqs[:max(257, top + 1)])
+    if dist_lens is None:
+        freqs = [0] * 30
+        for _, dsym in syms:
+            if dsym is not None and dsym >= 0:
+                freqs[dsym] += 1
+        top = max([i for i, f in enumerate(freqs) if f] + [0])
+        dist_lens = code_lengths(freqs[:top + 1])
+    if cl_syms is None:
+        cl_syms = rle_lengths(list(lit_lens) + list(dist_lens))
+    if cl_lens is None:
+        freqs = [0] * 19
+        for sym, _ in cl_syms:
+            freqs[sym] += 1
+        cl_lens = code_lengths(freqs, MAX_CL_BITS)
+    if hclen is None:
+        hclen = max([i for i in range(19) if cl_lens[CL_ORDER[i]]] + [3]) + 1 - 4
+    w.bits(1 if final else 0, 1)
+    w.bits(BTYPE_DYNAMIC, 2)
+    w.bits(len(lit_lens) - 257 if hlit is None else hlit, 5)
+    w.bits(len(dist_lens) - 1 if hdist is None else hdist, 5)
+    w.bits(hclen, 4)
+    for i in range(hclen + 4):
+        w.bits(cl_lens[CL_ORDER[i]], 3)
+    cl_codes = canonical(cl_lens)
+    for sym, extra in cl_syms:
+        if cl_lens[sym]:
+            w.code(cl_codes[sym], cl_lens[sym])
+        else:
+            w.bits(0, 1)
+        if sym in CL_EXTRA:
+            w.bits(extra, CL_EXTRA[sym])
+    lit_codes = canonical(lit_lens)
+    dist_codes = canonical(dist_lens)
+
+    def lit(sym):
+        if sym < len(lit_lens) and lit_lens[sym]:
+            w.code(lit_codes[sym], lit_lens[sym])
+        else:
+            w.bits(0, 1)
+
+    def dist(sym):
+        if sym < len(dist_lens) and dist_lens[sym]:
+            w.code(dist_codes[sym], dist_lens[sym])
+        else:
+            w.bits(0, 1)
+
+    for item, (lsym, dsym) in zip(items, syms):
+        lit(lsym)
+        if dsym is None:
+            continue
+        if isinstance(item, tuple) and item[0] == "dsym":
+            dist(dsym)
+            continue
+        if isinstance(item, tuple) and item[0] == "draw":
+            w.bits(item[1], item[2])
+            continue
+        length, distance = item
+        lidx = lsym - 257
+        w.bits(length - LENGTH_BASE[lidx], LENGTH_EXTRA[lidx])
+        dist(dsym)
+        w.bits(distance - DIST_BASE[dsym], DIST_EXTRA[dsym])
+    if eob:
+        lit(256)
+    return w
+
+
+def long_code_lengths() -> tuple:
+    """Literal/length and distance lengths with codes of every length 1 to 15: the literals
+    'a'..'o' (lengths 1 to 14 and 15), end-of-block and length 3 at 15 bits; the distance code
+    the same with distance codes 0 to 15."""
+    lit = [0] * 258
+    order = list(range(ord("a"), ord("a") + 13)) + [256, 257, ord("n")]
+    for i, sym in enumerate(order):
+        lit[sym] = min(i + 1, 15)
+    # lengths 1..13 for 'a'..'m', 14 for EOB, 15 for 257 and 'n': complete.
+    dist = [0] * 16
+    for i in range(14):
+        dist[i] = i + 1
+    dist[14] = 15
+    dist[15] = 15
+    return lit, dist
+
+
+def _wrap_raw(w: BitWriter, data, fmt: str) -> bytes:
+    return wrap(w.getbytes(), data, fmt)
+
+
+def dynamic_valid_set() -> list:
+    """Valid dynamic blocks of unusual shape from the bit writer: codes of 15 bits (second
+    level tables, long distance codes), the largest counts (HLIT 29, HDIST 29, HCLEN 15),
+    a single literal/length code, a single distance code, no distance code, repeats that
+    span the two code-length lists, several dynamic blocks with different codes, and dynamic
+    blocks mixed with fixed and stored ones."""
+    text = case("text100000.txt")
+    out = []
+    lit, dist = long_code_lengths()
+    # Distances 97, 129 and 200 (codes 13 to 15, the last two of 15 bits) reach into a stored
+    # block of 400 bytes before the dynamic one.
+    items = [ord(c) for c in "abcnnmlk"] + [(3, 1), ord("n"), (3, 97), (3, 129), (3, 200)]
+    items += [ord("a")] * 5 + [ord("n"), (3, 2)]
+    w = BitWriter()
+    stored_block(text[:400], final=False, w=w)
+    dynamic_block(items, lit_lens=lit, dist_lens=dist, w=w)
+    data = expand(list(text[:400]) + items)
+    for fmt in FORMATS:
+        out.append(entry(f"dyn_15bit_codes_{fmt}", fmt, _wrap_raw(w, data, fmt), data))
+    # Every literal/length and distance symbol present (HLIT 29, HDIST 29), after a stored
+    # history of 32768 bytes so that every distance is in reach.
+    hist = text[50000:82768]
+    items = list(range(256))
+    for lidx in range(29):
+        length = LENGTH_BASE[lidx] if lidx < 28 else 258
+        items.append((length, DIST_BASE[lidx]))
+    items += [(3, DIST_BASE[29] + 5), (258, 32768), (100, 32768 - 1000)]
+    w = BitWriter()
+    stored_block(hist[:16384], final=False, w=w)
+    stored_block(hist[16384:], final=False, w=w)
+    dynamic_block(items, w=w)
+    data = expand(list(hist) + items)
+    for fmt in ("raw", "gzip"):
+        out.append(entry(f"dyn_all_symbols_{fmt}", fmt, _wrap_raw(w, data, fmt), data))
+    # A single literal/length code (end-of-block only, length 1), in a stream of 3 blocks.
+    w = BitWriter()
+    fixed_block(list(b"one "), final=False, w=w)
+    dynamic_block([], final=False, w=w, lit_lens=[0] * 256 + [1], dist_lens=[0])
+    dynamic_block(list(b"two"), final=True, w=w)
+    out.append(entry("dyn_eob_only_code", "zlib", _wrap_raw(w, b"one two", "zlib"), b"one two"))
+    # A single distance code of length 1 (symbol 3, distance 4) used several times.
+    items = list(b"wxyz") + [(4, 4), (10, 4), (258, 4)]
+    lens = [0] * 286
+    for sym in list(b"wxyz") + [256, 257 + 1, 257 + 7, 257 + 28]:
+        lens[sym] = 3  # 8 codes of 3 bits: complete
+    w = dynamic_block(items, lit_lens=lens, dist_lens=[0, 0, 0, 1])
+    out.append(entry("dyn_single_distance_code", "raw", w.getbytes(), expand(items)))
+    # No distance code (HDIST 0, length 0): literals only.
+    items = list(text[2000:2600])
+    w = dynamic_block(items, dist_lens=[0])
+    out.append(entry("dyn_no_distance_code", "gzip", _wrap_raw(w, text[2000:2600], "gzip"),
+                     text[2000:2600]))
+    # Runs of code lengths across the end of the literal/length lengths: a 16 that repeats
+    # the last literal/length length into the distance lengths, and an 18 of zeros from one
+    # list into the other.
+    lit = _lens([(s, 5) for s in range(225, 257)], 257)
+    dist = [5] * 28 + [4, 4]
+    items = [225 + (i * 7) % 31 for i in range(300)]
+    w = dynamic_block(items, lit_lens=lit, dist_lens=dist)
+    out.append(entry("dyn_repeat16_spans_lists", "raw", w.getbytes(), bytes(items)))
+    lit = _lens([(s, 5) for s in range(31)] + [(256, 5)], 286)
+    dist = [0] * 10 + [4] * 12 + [5] * 8
+    items = [(i * 11) % 31 for i in range(300)]
+    w = dynamic_block(items, lit_lens=lit, dist_lens=dist)
+    out.append(entry("dyn_repeat18_spans_lists", "zlib", _wrap_raw(w, bytes(items), "zlib"),
+                     bytes(items)))
+    # Three dynamic blocks with different codes, then fixed, stored, dynamic.
+    w = BitWriter()
+    parts = [text[3000:3400], case("random50000.bin")[:200] + text[100:300],
+             bytes(300) + text[:50]]
+    data = b""
+    for part in parts:
+        items = _lz_items(part, data)
+        dynamic_block(items, final=False, w=w)
+        data += part
+    fixed_block(list(text[5000:5100]), final=False, w=w)
+    stored_block(text[6000:6050], final=False, w=w)
+    last = text[7000:7500]
+    data += text[5000:5100] + text[6000:6050]
+    dynamic_block(_lz_items(last, data), final=True, w=w)
+    data += last
+    for fmt in FORMATS:
+        out.append(entry(f"dyn_blocks_mixed_{fmt}", fmt, _wrap_raw(w, data, fmt), data))
+    for item in out:
+        if zlib.decompress(item["stream"], WBITS[item["fmt"]]) != item["data"]:
+            raise RuntimeError(f"{item['name']}: Python's zlib does not inflate the stream "
+                               f"to its original")
+    return out
+
+
+def _lz_items(data: bytes, history: bytes) -> list:
+    """Greedy LZ77 items of ``data`` (3-byte hash, one candidate, within 32 KiB)."""
+    buf = history[-32768:] + data
+    start = len(buf) - len(data)
+    last = {}
+    items = []
+    for i in range(0, start - 2):
+        last[buf[i:i + 3]] = i
+    i = start
+    while i < len(buf):
+        key = buf[i:i + 3]
+        cand = last.get(key) if len(key) == 3 else None
+        if len(key) == 3:
+            last[key] = i
+        if cand is not None and i - cand <= 32768:
+            n = 3
+            while i + n < len(buf) and n < 258 and buf[cand + n] == buf[i + n]:
+                n += 1
+            items.append((n, i - cand))
+            for j in range(i + 1, min(i + n, len(buf) - 2)):
+                last[buf[j:j + 3]] = j
+            i += n
+        else:
+            items.append(buf[i])
+            i += 1
+    return items
+
+
+def model_inflate(stream: bytes, fmt: str, dst_cap=None) -> dict:
+    from ampmodel.inflate import inflate
+    return inflate(stream, FORMATS[fmt], dst_cap)
+
+
+def _lens(pairs, size) -> list:
+    """``size`` lengths, zero but for the (symbol, length) pairs."""
+    out = [0] * size
+    for sym, n in pairs:
+        out[sym] = n
+    return out
+
+
+def dynamic_error_set() -> list:
+    """Every dynamic-header error class, from the bit writer, as raw, zlib and gzip streams
+    and after a first block (the error's offset is then not 0). Each entry carries
+    ``want``: the error code the case is made for, which the model must give (checked by
+    gen_inf_cases.check_wanted)."""
+    text = case("text100000.txt")
+    lits = list(b"abcdefgh")
+    # A complete 4-bit literal/length code on 'a'..'o' and end-of-block.
+    good_lit = _lens([(s, 4) for s in range(ord("a"), ord("a") + 15)] + [(256, 4)], 257)
+    good_dist = _lens([(0, 1), (1, 1)], 2)
+    cases = []
+
+    def add(name, want, **kw):
+        cases.append((name, want, kw))
+
+    add("too_many_hlit30", ErrCode.TOO_MANY_SYMS, hlit=30, lit_lens=good_lit + [0] * 30,
+        dist_lens=good_dist)
+    add("too_many_hlit31", ErrCode.TOO_MANY_SYMS, hlit=31, lit_lens=good_lit + [0] * 31,
+        dist_lens=good_dist)
+    add("too_many_hdist30", ErrCode.TOO_MANY_SYMS, hdist=30, lit_lens=good_lit,
+        dist_lens=good_dist + [0] * 29)
+    add("too_many_hdist31", ErrCode.TOO_MANY_SYMS, hdist=31, lit_lens=good_lit,
+        dist_lens=good_dist + [0] * 30)
+    # Code-length code: over-subscribed, over by 2**-7, incomplete, one code of length 1.
+    cl_over = [0] * 19
+    for s in (4, 0, 16):
+        cl_over[s] = 1
+    add("cl_over_3x1", ErrCode.CL_SET, cl_lens=cl_over, lit_lens=good_lit,
+        dist_lens=good_dist)
+    cl_over7 = [0] * 19
+    for s, n in ((4, 1), (0, 2), (18, 2), (1, 7)):
+        cl_over7[s] = n
+    add("cl_over_2pow-7", ErrCode.CL_SET, cl_lens=cl_over7, lit_lens=good_lit,
+        dist_lens=good_dist)
+    cl_inc = [0] * 19
+    for s, n in ((4, 2), (0, 2), (18, 2)):
+        cl_inc[s] = n
+    add("cl_incomplete", ErrCode.CL_SET, cl_lens=cl_inc, lit_lens=good_lit,
+        dist_lens=good_dist)
+    cl_one = [0] * 19
+    cl_one[4] = 1
+    add("cl_single_code", ErrCode.CL_SET, cl_lens=cl_one, lit_lens=good_lit,
+        dist_lens=good_dist)
+    cl_7 = [0] * 19
+    for s, n in ((4, 1), (0, 2), (18, 3), (1, 4), (2, 5), (3, 6), (5, 7)):
+        cl_7[s] = n
+    add("cl_incomplete_by_2pow-7", ErrCode.CL_SET, cl_lens=cl_7, lit_lens=good_lit,
+        dist_lens=good_dist)
+    # An all-zero code-length code decodes every length as 0: no end-of-block code.
+    add("cl_all_zero", ErrCode.MISSING_EOB, cl_lens=[0] * 19, lit_lens=good_lit,
+        dist_lens=good_dist, hclen=15, cl_syms=[(0, 0)] * 259)
+    # Bit-length repeats: 16 first, and 16, 17, 18 past HLIT + HDIST lengths.
+    body = rle_lengths(good_lit + good_dist)
+    add("repeat16_first", ErrCode.BL_REPEAT, cl_syms=[(16, 0)] + body, lit_lens=good_lit,
+        dist_lens=good_dist)
+    add("repeat16_past_end", ErrCode.BL_REPEAT, cl_syms=body[:-2] + [(1, 0), (16, 3)],
+        lit_lens=good_lit, dist_lens=good_dist)
+    add("repeat17_past_end", ErrCode.BL_REPEAT, cl_syms=body[:-2] + [(17, 0)],
+        lit_lens=good_lit, dist_lens=good_dist)
+    add("repeat18_past_end", ErrCode.BL_REPEAT, cl_syms=body[:-2] + [(18, 127)],
+        lit_lens=good_lit, dist_lens=good_dist)
+    add("repeat18_past_end_by_1", ErrCode.BL_REPEAT,
+        cl_syms=rle_lengths(good_lit)[:-1] + [(18, 0)], lit_lens=good_lit, dist_lens=[0] * 9)
+    # No end-of-block code; literal/length code over-subscribed, incomplete, single code of
+    # length 2; distance code over-subscribed and incomplete.
+    add("missing_eob", ErrCode.MISSING_EOB,
+        lit_lens=_lens([(s, 4) for s in range(ord("a"), ord("a") + 16)], 257),
+        dist_lens=good_dist)
+    add("litlen_over", ErrCode.LITLEN_SET, lit_lens=good_lit[:ord("z")] + [4] + good_lit[
+        ord("z") + 1:], dist_lens=good_dist)
+    add("litlen_over_2pow-15", ErrCode.LITLEN_SET,
+        lit_lens=_lens([(ord("a"), 1), (ord("b"), 2), (256, 2), (ord("c"), 15)], 257),
+        dist_lens=good_dist)
+    add("litlen_incomplete", ErrCode.LITLEN_SET,
+        lit_lens=_lens([(s, 4) for s in range(ord("a"), ord("a") + 14)] + [(256, 4)], 257),
+        dist_lens=good_dist)
+    add("litlen_single_len2", ErrCode.LITLEN_SET, lit_lens=_lens([(256, 2)], 257),
+        dist_lens=good_dist)
+    add("dist_over", ErrCode.DIST_SET, lit_lens=good_lit, dist_lens=[1, 1, 1])
+    add("dist_incomplete", ErrCode.DIST_SET, lit_lens=good_lit, dist_lens=[1, 2])
+    add("dist_single_len2", ErrCode.DIST_SET, lit_lens=good_lit, dist_lens=[0, 2])
+    add("dist_incomplete_15bit", ErrCode.DIST_SET, lit_lens=good_lit,
+        dist_lens=[1, 2, 3, 4, 5, 6, 7, 8, 9, 10, 11, 12, 13, 14, 15])
+    # Symbols absent from an incomplete single code, and a distance with no distance code.
+    add("litlen_code_absent", ErrCode.LITLEN_CODE, lit_lens=_lens([(256, 1)], 257),
+        dist_lens=[0], items=[("sym", 300)])
+    # A distance code of one symbol (1, code 0): the bit 1 is not a code.
+    add("dist_code_absent", ErrCode.DIST_CODE, dist_lens=[0, 1], items=lits + [("draw", 1, 1)],
+        lit_lens=_lens([(s, 4) for s in range(ord("a"), ord("a") + 14)] + [(256, 4), (257, 4)],
+                       258))
+    add("dist_code_empty", ErrCode.DIST_CODE, dist_lens=[0], items=lits + [("dsym", 0)])
+    out = []
+    for name, want, kw in cases:
+        items = kw.pop("items", lits)
+        for variant in ("raw", "zlib", "gzip_after_block"):
+            w = BitWriter()
+            fmt = variant
+            if variant == "gzip_after_block":
+                fmt = "gzip"
+                fixed_block(lits, final=False, w=w)
+            if items and items[-1] == ("sym", 300):
+                # the single code (0) is end-of-block: a bit 1 is not a code
+                dynamic_block([], w=w, eob=False, **kw)
+                w.bits(1, 1)
+                w.bits(0, 7)
+            else:
+                dynamic_block(items, w=w, **kw)
+            out.append(entry(f"dynerr_{name}_{variant}", fmt, wrap(w.getbytes(), b"", fmt),
+                             want=int(want)))
+    # Truncated headers: a valid dynamic stream cut inside HLIT/HDIST/HCLEN, the code-length
+    # code lengths, the code-length symbols and the first symbol.
+    part = text[9000:9400]
+    w = dynamic_block(_lz_items(part, b""))
+    raw = w.getbytes()
+    for nbits in (3, 9, 16, 30, 45, 70, 100, 160, 240):
+        cut = nbits // 8 + 1
+        out.append(entry(f"dynerr_truncated_at_byte{cut}", "raw", raw[:cut],
+                         want=int(ErrCode.INPUT_END)))
+    return out
+
+
+def check_wanted(items: list) -> list:
+    """Entries whose model result is not the error code they were made for."""
+    bad = []
+    for item in items:
+        if "want" not in item:
+            continue
+        res = model_inflate(item["stream"], item["fmt"], item.get("dst_cap"))
+        if res["err_code"] != item["want"]:
+            bad.append(f"{item['name']}: the model gives 0x{res['err_code']:02x}, the case is "
+                       f"made for 0x{item['want']:02x}")
+    return bad
+
+
+def corrupt_dynamic_set(count: int = 40, seed: int = 2027) -> list:
+    """Dynamic-Huffman streams with random faults on a fixed seed: one to three flipped bits
+    (half of them inside the first block's header), or a truncation (half inside the
+    header). Bases: Python's zlib at levels 1, 6 and 9 (raw, zlib, gzip) and the bit
+    writer's 15-bit-code stream. The expected result of each is the model's."""
+    rng = random.Random(seed)
+    text = case("text100000.txt")
+    bases = [("z6raw", "raw", zlib_stream(text[11000:12500], 6, "default", "raw")),
+             ("z1zlib", "zlib", zlib_stream(text_binary_mix(1200, 7000), 1, "default",
+                                            "zlib")),
+             ("z9gzip", "gzip", zlib_stream(text[30000:31000], 9, "filtered", "gzip")),
+             ("zhuff", "raw", zlib_stream(text[40000:40800], 6, "huffman", "raw"))]
+    bases.append(("long", "raw", dynamic_valid_set()[0]["stream"]))
+    out = []
+    for k in range(count):
+        label, fmt, stream = bases[k % len(bases)]
+        head = {"raw": 0, "zlib": 16, "gzip": 80}[fmt]
+        head_end = head + 8 * min(len(stream) // 2, 70)
+        if k % 4 == 3:
+            cut_bit = rng.randrange(head, head_end) if k % 8 == 3 else rng.randrange(
+                head, 8 * len(stream))
+            cut = max(1, cut_bit // 8)
+            out.append(entry(f"dyncorrupt_{k}_{label}_cut{cut}", fmt, stream[:cut]))
+            continue
+        data = stream
+        flips = []
+        for _ in range(1 + k % 3):
+            bit = rng.randrange(head, head_end) if k % 2 == 0 else rng.randrange(
+                head, 8 * len(stream))
+            flips.append(bit)
+            data = flip_bit(data, bit)
+        out.append(entry(f"dyncorrupt_{k}_{label}_flip{'_'.join(map(str, flips))}", fmt,
+                         data))
+    return out
+
+
+def symbols_of(stream: bytes, fmt: str) -> int:
+    """The number of literal and length symbols (end-of-block not counted) in the Huffman
+    blocks of a valid stream, counted by a decoder of its own (section 3.2.5 to 3.2.7)."""
+    run = _Run(bytes(stream), FORMATS[fmt], None, b"")
+    count = [0]
+    orig = run.huffman_block
+
+    def counting(ltab, lmax, dtab, dmax):
+        start = run.pos
+        orig(ltab, lmax, dtab, dmax)
+        end = run.pos
+        pos = start
+        src = run.src
+        while pos < end:
+            peek = (int.from_bytes(src[pos >> 3:(pos >> 3) + 3], "little") >> (pos & 7)) & (
+                (1 << lmax) - 1)
+            ent = ltab[peek]
+            pos += ent & 15
+            sym = ent >> 4
+            if sym == 256:
+                break
+            count[0] += 1
+            if sym > 256:
+                pos += LENGTH_EXTRA[sym - 257]
+                peek = (int.from_bytes(src[pos >> 3:(pos >> 3) + 3], "little") >> (pos & 7)) & (
+                    (1 << dmax) - 1)
+                dent = dtab[peek]
+                pos += (dent & 15) + DIST_EXTRA[dent >> 4]
+    run.huffman_block = counting
+    run.stream()
+    return count[0]
+
+
+def literal_heavy(size: int, seed: int) -> bytes:
+    """``size`` bytes drawn independently from a skewed distribution over 256 values: Huffman
+    coding pays, matches are rare, so zlib's level 6 writes dynamic blocks of mostly
+    literals."""
+    rng = random.Random(seed)
+    weights = [1.0 / (1 + i) ** 1.1 for i in range(256)]
+    perm = list(range(256))
+    rng.shuffle(perm)
+    return bytes(rng.choices(perm, weights, k=size))
 
 
 # Stream sets of the top-level inflate tests -------------------------------------------------
@@ -543,7 +1132,9 @@ def overflow_set() -> list:
 def named_set(name: str, workdir: Path) -> list:
     """A stream set by name: basic, zlib_<strategy>, tools (writers' outputs under
     ``workdir``), fixtures, copies, headers, corrupt_bits (flipped bits and truncations),
-    corrupt_fields (trailers, stored lengths, codes, headers), overflow."""
+    corrupt_fields (trailers, stored lengths, codes, headers), overflow, dynamic_valid,
+    table_reuse, dynamic_errors (every dynamic-header error class), dynamic_corrupt (random
+    faults in dynamic streams)."""
     if name == "basic":
         return basic_set()
     if name.startswith("zlib_"):
@@ -562,7 +1153,47 @@ def named_set(name: str, workdir: Path) -> list:
         return [i for i in corrupt_set() if not i["name"].startswith(("flip_", "trunc_"))]
     if name == "overflow":
         return overflow_set()
+    if name == "dynamic_valid":
+        return dynamic_valid_set()
+    if name == "table_reuse":
+        return table_reuse_set()
+    if name == "dynamic_errors":
+        return dynamic_error_set()
+    if name == "dynamic_corrupt":
+        return corrupt_dynamic_set()
     raise KeyError(f"no stream set {name}")
+
+
+def table_reuse_set() -> list:
+    """Jobs to run one after another on one lane, so that each starts with the tables the
+    one before left: fixed after dynamic, dynamic after fixed, two dynamic jobs with
+    different codes, a dynamic block whose code lengths are those of the fixed code (but
+    for symbols 284 and 285, of 7 bits, as 286 codes cannot fill the fixed code's space),
+    then a fixed block in the same job and a fixed job after it. Every item is one job."""
+    text = case("text100000.txt")
+    fixed_a = zlib_stream(text[100:600], 6, "fixed", "raw")
+    dyn_a = zlib_stream(text[1000:1600], 6, "default", "raw")
+    dyn_b = zlib_stream(text_binary_mix(700, 3000), 6, "huffman", "zlib")
+    fixed_b = zlib_stream(text[2000:2300], 1, "fixed", "zlib")
+    w = BitWriter()
+    part = text[4000:4400]
+    near_fixed = FIXED_LITLEN_LENS[:284] + [7, 7]
+    dynamic_block(_lz_items(part, b""), final=False, w=w, lit_lens=near_fixed,
+                  dist_lens=[5] * 28 + [4, 4])
+    fixed_block(list(text[4400:4500]), final=True, w=w)
+    as_fixed = w.getbytes()
+    as_fixed_data = part + text[4400:4500]
+    seq = [("fixed_a", "raw", fixed_a, text[100:600]),
+           ("dyn_a", "raw", dyn_a, text[1000:1600]),
+           ("fixed_a_again", "raw", fixed_a, text[100:600]),
+           ("fixed_b", "zlib", fixed_b, text[2000:2300]),
+           ("dyn_b", "zlib", dyn_b, text_binary_mix(700, 3000)),
+           ("dyn_a_again", "raw", dyn_a, text[1000:1600]),
+           ("dyn_fixed_lengths", "raw", as_fixed, as_fixed_data),
+           ("fixed_b_again", "zlib", fixed_b, text[2000:2300]),
+           ("dyn_b_again", "zlib", dyn_b, text_binary_mix(700, 3000))]
+    return [entry(f"reuse_{i}_{name}", fmt, stream, data)
+            for i, (name, fmt, stream, data) in enumerate(seq)]
 
 
 def split(items: list, dynamic: bool) -> list:

@@ -1,6 +1,8 @@
 """Decompress jobs over a set of streams; every record and output checked against the model."""
 
+import json
 import random
+from pathlib import Path
 
 import pyuvm
 
@@ -9,6 +11,8 @@ from amp_axi_write import AmpAxiWrite
 from amp_base_test import AmpBaseTest
 from amp_dst_guard import AmpDstGuard
 from amp_job import AmpJob
+from ampmodel.records import ErrCode
+from tc_inf_unsupported import check_unsupported
 
 
 @pyuvm.test()
@@ -22,11 +26,14 @@ class TcInfStreams(AmpBaseTest):
     scoreboard).
 
     Parameters: ``set_file``; ``latency``, ``wr_latency`` and ``backpressure`` (applied by the
-    base test); ``rd_latency_range`` ([lo, hi]: a random read latency per burst); ``batch`` (streams posted
-    before waiting, default 8); ``follow``: each stream job is followed on its queue by a job
-    on a small valid stream, which must complete normally (after an error, the queue and the
-    lane go on); ``selftest``: at the end, planted writes show that the out-of-buffer checks
-    report."""
+    base test); ``rd_latency_range`` ([lo, hi]: a random read latency per burst); ``batch``
+    (streams posted before waiting, default 8); ``follow``: each stream job is followed on its
+    queue by a job on a small valid stream, which must complete normally (after an error, the
+    queue and the lane go on); ``selftest``: at the end, planted writes show that the out-of-buffer checks
+    report; ``unsupported_ok``: a job on a stream with a dynamic Huffman block may instead
+    complete with UNSUPPORTED, which is then checked in full (check_unsupported) and counted;
+    ``result_file``: where the count and the names of such jobs are written (JSON), for the
+    pytest side to mark the test as an expected failure."""
 
     max_cycles = 3_000_000
 
@@ -43,6 +50,9 @@ class TcInfStreams(AmpBaseTest):
         guard = AmpDstGuard(host)
         batch = int(self.params.get("batch", 8))
         follow = bool(self.params.get("follow"))
+        unsupported_ok = bool(self.params.get("unsupported_ok"))
+        self.unsupported = []
+        self.unsupported_ids = set()
         follow_data = gen_inf_cases.case("text100000.txt")[60000:60300]
         follow_stream = gen_inf_cases.zlib_stream(follow_data, 6, "fixed", "zlib")
         jobs = []
@@ -70,8 +80,15 @@ class TcInfStreams(AmpBaseTest):
                                          f"stream to its original")
             await self.env.wait_jobs(part, max_cycles=600000)
             jobs += part
+            for job, item in zip(stream_jobs, items[start:start + batch]):
+                rec = job.expect.observed
+                if (unsupported_ok and item["dynamic"] and rec is not None
+                        and rec["err_code"] == ErrCode.UNSUPPORTED):
+                    self._unsupported(job, item)
             for job in part:
-                for text in guard.check(job):
+                answered = job.expect.observed if id(job) in self.unsupported_ids else None
+                for text in guard.check(job, None if answered is None
+                                        else answered["produced"]):
                     self.env.data_sb.error(text)
                 exp = job.expect
                 rec = exp.observed
@@ -82,9 +99,18 @@ class TcInfStreams(AmpBaseTest):
                 for job in part[1::2]:
                     if job.expect.output != follow_data:
                         raise AssertionError(f"{job}: the model's output is not the original")
-        self.logger.info(f"{len(jobs)} jobs, {guard.data_writes} data bursts")
+        self.logger.info(f"{len(jobs)} jobs, {guard.data_writes} data bursts, "
+                         f"{len(self.unsupported)} answered UNSUPPORTED")
+        if self.params.get("result_file"):
+            Path(self.params.get("result_file")).write_text(json.dumps(
+                {"jobs": len(items), "unsupported": self.unsupported}))
         if self.params.get("selftest"):
             self.check_the_checks(guard, jobs[0])
+
+    def _unsupported(self, job, item):
+        check_unsupported(self.env, job, item["fmt"])
+        self.unsupported.append(item["name"])
+        self.unsupported_ids.add(id(job))
 
     def check_the_checks(self, guard, job):
         """Offers the data scoreboard and the guard a write past the end of a finished job's
