@@ -481,6 +481,8 @@ def dynamic_block(items, final: bool = True, w: BitWriter = None, lit_lens=None,
         cl_lens = code_lengths(freqs, MAX_CL_BITS)
     if hclen is None:
         hclen = max([i for i in range(19) if cl_lens[CL_ORDER[i]]] + [3]) + 1 - 4
+    # Bit offsets of the header, of each code-length symbol and of each distance code.
+    w.marks = {"header": w.nbits, "cl": [], "dist": []}
     w.bits(1 if final else 0, 1)
     w.bits(BTYPE_DYNAMIC, 2)
     w.bits(len(lit_lens) - 257 if hlit is None else hlit, 5)
@@ -490,6 +492,7 @@ def dynamic_block(items, final: bool = True, w: BitWriter = None, lit_lens=None,
         w.bits(cl_lens[CL_ORDER[i]], 3)
     cl_codes = canonical(cl_lens)
     for sym, extra in cl_syms:
+        w.marks["cl"].append(w.nbits)
         if cl_lens[sym]:
             w.code(cl_codes[sym], cl_lens[sym])
         else:
@@ -506,6 +509,7 @@ def dynamic_block(items, final: bool = True, w: BitWriter = None, lit_lens=None,
             w.bits(0, 1)
 
     def dist(sym):
+        w.marks["dist"].append(w.nbits)
         if sym < len(dist_lens) and dist_lens[sym]:
             w.code(dist_codes[sym], dist_lens[sym])
         else:
@@ -519,6 +523,7 @@ def dynamic_block(items, final: bool = True, w: BitWriter = None, lit_lens=None,
             dist(dsym)
             continue
         if isinstance(item, tuple) and item[0] == "draw":
+            w.marks["dist"].append(w.nbits)
             w.bits(item[1], item[2])
             continue
         length, distance = item
@@ -783,15 +788,23 @@ def dynamic_error_set() -> list:
             if variant == "gzip_after_block":
                 fmt = "gzip"
                 fixed_block(lits, final=False, w=w)
+            base = {"raw": 0, "zlib": 16, "gzip": 80}[fmt]
             if items and items[-1] == ("sym", 300):
                 # the single code (0) is end-of-block: a bit 1 is not a code
                 dynamic_block([], w=w, eob=False, **kw)
+                at = w.nbits
                 w.bits(1, 1)
                 w.bits(0, 7)
             else:
                 dynamic_block(items, w=w, **kw)
+                if want == ErrCode.BL_REPEAT:
+                    at = w.marks["cl"][0 if name == "repeat16_first" else -1]
+                elif want == ErrCode.DIST_CODE:
+                    at = w.marks["dist"][-1]
+                else:
+                    at = w.marks["header"]
             out.append(entry(f"dynerr_{name}_{variant}", fmt, wrap(w.getbytes(), b"", fmt),
-                             want=int(want)))
+                             want=int(want), want_offset=base + at))
     # Truncated headers: a valid dynamic stream cut inside HLIT/HDIST/HCLEN, the code-length
     # code lengths, the code-length symbols and the first symbol.
     part = text[9000:9400]
@@ -800,12 +813,29 @@ def dynamic_error_set() -> list:
     for nbits in (3, 9, 16, 30, 45, 70, 100, 160, 240):
         cut = nbits // 8 + 1
         out.append(entry(f"dynerr_truncated_at_byte{cut}", "raw", raw[:cut],
-                         want=int(ErrCode.INPUT_END)))
+                         want=int(ErrCode.INPUT_END), want_offset=8 * cut))
     return out
 
 
+# zlib's message for each error class that a case can be made for (the zlib specification
+# names no classes; these are zlib's own, see doc/descriptors.rst).
+ZLIB_MESSAGES = {
+    ErrCode.TOO_MANY_SYMS: "too many length or distance symbols",
+    ErrCode.CL_SET: "invalid code lengths set",
+    ErrCode.BL_REPEAT: "invalid bit length repeat",
+    ErrCode.MISSING_EOB: "invalid code -- missing end-of-block",
+    ErrCode.LITLEN_SET: "invalid literal/lengths set",
+    ErrCode.DIST_SET: "invalid distances set",
+    ErrCode.LITLEN_CODE: "invalid literal/length code",
+    ErrCode.DIST_CODE: "invalid distance code",
+    ErrCode.INPUT_END: "incomplete or truncated stream",
+}
+
+
 def check_wanted(items: list) -> list:
-    """Entries whose model result is not the error code they were made for."""
+    """Entries made for an error (``want``, and ``want_offset`` where the writer knows the
+    bit offset) that the model or Python's zlib does not answer as made: the model's code and
+    offset, and zlib's message for the class."""
     bad = []
     for item in items:
         if "want" not in item:
@@ -814,6 +844,17 @@ def check_wanted(items: list) -> list:
         if res["err_code"] != item["want"]:
             bad.append(f"{item['name']}: the model gives 0x{res['err_code']:02x}, the case is "
                        f"made for 0x{item['want']:02x}")
+        elif item.get("want_offset") is not None and res["err_bit_offset"] != item[
+                "want_offset"]:
+            bad.append(f"{item['name']}: the model gives bit offset {res['err_bit_offset']}, "
+                       f"the case is made for {item['want_offset']}")
+        try:
+            zlib.decompress(item["stream"], WBITS[item["fmt"]])
+            said = "no error"
+        except zlib.error as err:
+            said = str(err)
+        if ZLIB_MESSAGES[ErrCode(item["want"])] not in said:
+            bad.append(f"{item['name']}: Python's zlib says {said!r}")
     return bad
 
 
