@@ -36,6 +36,8 @@ Suite                                 Contents
 ``dv/tests/unit/test_match_lane.py``  match-search lane and selector (``amp_match_lane``) against
                                       the model's tokenizer, token for token
 ``dv/tests/unit/test_rdma.py``        read DMA (``amp_rdma``) against a Python memory image
+``dv/tests/unit/test_inflate*.py``    inflate lane with its copy engine (``amp_inf_lane``) against
+                                      the model and Python's zlib
 ``dv/tests/unit/test_chk_faults.py``  planted faults of the bus protocol checkers
 ``dv/tests/top/test_top_*.py``        ``amp_cde_top`` with the protocol checkers bound
 ===================================== ===========================================================
@@ -133,6 +135,39 @@ range starts unaligned) and then one beat with the RRESP, ``rsp_last`` and no by
 Each test prints the number of bursts, the largest number in flight and the ranges ended by
 an error or cancelled. Throughput of the read DMA is not measured by these tests.
 
+Inflate-lane unit test
+----------------------
+
+``tb_inf_lane`` (``dv/tests/unit/inflate``) drives one ``amp_inf_lane`` at the bus width of the
+configuration (256 bits server, 128 bring-up) with decompress jobs, one at a time. The
+source memory (``inf_src_mem.py``) serves the lane's read range (a first-beat latency, idle
+beats, abort); the destination (``inf_dst_sink.py``) takes the write command and data as the
+write DMA does (bytes past the capacity dropped, ``OUT_OVERFLOW`` in the done report) with
+``dat_ready`` stalls. Each job's result (error code, consumed, produced, checksum, error bit
+offset) and written bytes must be the model's, and a valid stream's output the original
+(checked with Python's zlib). Two probes of the harness (the input buffer's bit position and
+the decode loop's start) time every dynamic block from its header's first bit to the decode
+start. Every job has a cycle limit (a hang fails) and ``busy_o`` must fall at the end.
+
+====================== ===================================================================== ======
+Test (module)          Stimulus                                                              Status
+====================== ===================================================================== ======
+``inf_test_streams``   Python's zlib at levels 1, 6, 9 in every strategy and format; the     xfail
+                       bit writer's valid dynamic shapes (15-bit codes, every symbol, single
+                       codes, no distance code, repeats across the two length lists, mixed
+                       block types); every dynamic-header error class; the dynamic fixtures;
+                       a dynamic stream cut by its capacity
+``inf_test_stall``     every other stream of the above with idle source beats (30%), a       xfail
+                       40-cycle first beat and ``dat_ready`` low in 30% of cycles
+``inf_test_tables``    zlib streams of many dynamic blocks (short blocks from a small        xfail
+                       ``memLevel``; level 9 on 32 KiB): header and table-build cycles per
+                       block, worst and mean
+====================== ===================================================================== ======
+
+Figures: ``inf_dyn_header_cycles_worst_<configuration>`` and ``_mean_`` (cycles from a dynamic
+block's first header bit to its decode start; the specification gives no target), written to
+``figures/`` by ``make test``.
+
 Bus protocol checkers
 ---------------------
 
@@ -201,8 +236,15 @@ Huffman table builder,     not yet covered (model: ``test_deflate_enc.py``)     
 dynamic blocks, auto
 Encoder, framing (raw,     ``test_top_compress`` (fixed, stored)                            pass
 zlib, gzip)
-Inflate                    ``test_top_inflate``, ``test_top_inflate_mem``,                  pass
-                           ``test_top_errors`` (dynamic streams: xfail)
+Inflate: stored, fixed     ``test_top_inflate``, ``test_top_inflate_mem``,                  pass
+                           ``test_top_errors`` (static groups)
+Inflate: dynamic blocks    ``test_top_inflate`` (dynamic groups: the zlib matrix, other     xfail
+                           writers, fixtures, ``dynamic_valid``, ``table_reuse``);
+                           ``test_top_errors`` (``dynamic_errors``: every dynamic-header
+                           error class from the bit writer of ``gen_inf_cases.py``, with
+                           the bit offset each is made for; ``dynamic_corrupt``: 40
+                           random faults on a fixed seed; flips and truncations of
+                           ``corrupt_bits``); unit: ``test_inflate_lane``
 Copy engine; context save  overlapping copies: ``test_top_inflate``; contexts not yet       pass
 and restore                covered
 Queue QoS, drain, abort    abort: ``test_top_errors_abort``; weighted round robin and       pass
@@ -247,11 +289,29 @@ Other verification requirements:
   unit test compares tokens, the lane's share of that output.
 * Every output inflates to its input with Python's zlib: top-level compress tests.
 * Every zlib stream at levels 0 to 9 with the default, filtered, Huffman-only, RLE and fixed
-  strategies, raw, zlib and gzip: ``test_top_inflate``; model: ``test_inflate_zlib.py``.
+  strategies, raw, zlib and gzip: ``test_top_inflate`` (``zlib_<strategy>`` sets, 150 streams
+  in the server configuration, the default and fixed strategies in bring-up); the other
+  writers (gzip, pigz, zopfli, libdeflate) in the ``tools`` set; model:
+  ``test_inflate_zlib.py``. A stream with a dynamic block may still answer ``UNSUPPORTED``
+  where ``doc/known_issues.rst`` says so: the answer is then checked (status, offset 0, the
+  bytes written the start of the model's output, their checksum) and the test is reported
+  as an expected failure naming the streams; every other job must match the model.
+* Streams from other implementations' test suites (``dv/tests/fixtures``, sources in its
+  README): the model against each source's stated result and Python's zlib
+  (``test_inflate_fixtures.py``), the block against the model (``fixtures`` set).
+* Faults: random bit flips and truncations of dynamic streams on fixed seeds
+  (``dynamic_corrupt``), each checked against the model, with the cycle watchdog (no hang)
+  and the destination guard (``dv/tb/amp_dst_guard.py``: no byte written past the bytes
+  produced).
 * Protocol checkers bound on both bus ports: ``amp_top_bind.sv``, with ``test_chk_faults``
   showing that each rule can fire.
 * Throughput and latency in cycles: lane input rate (above); top-level figures in
-  ``test_top_compress_figures`` and ``test_top_inflate_perf``.
+  ``test_top_compress_figures`` and ``test_top_inflate_perf``: the same two zlib level-6
+  streams on one lane alone and on both lanes at once (``inflate_rate_<kind>_1lane_*`` and
+  ``_2lanes_*``, kinds ``l6`` the text-and-binary mix with dynamic blocks, the
+  specification's case, ``l6fixed`` the same data with fixed blocks, ``literal`` data of under
+  1.5 bytes a symbol), 200-cycle reads, each job's rate in the figure's note; dynamic-block
+  header cycles in the inflate-lane unit test.
 
 Not yet covered
 ---------------
