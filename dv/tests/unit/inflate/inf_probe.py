@@ -20,19 +20,19 @@ class InfProbe(uvm_component):
     def clear(self):
         self.positions = []
         self.dec_starts = []
+        self.last = None  # the next cycle records the position as it is
 
     async def run_phase(self):
         dut = self.dut
-        last = None
         while True:
             await RisingEdge(dut.clk_i)
             if not int(dut.rst_ni.value):
-                last = None
+                self.last = None
                 continue
             pos = int(dut.probe_bit_pos_o.value)
-            if pos != last:
+            if pos != self.last:
                 self.positions.append((cycle(), pos))
-                last = pos
+                self.last = pos
             if int(dut.probe_dec_start_o.value):
                 self.dec_starts.append(cycle())
 
