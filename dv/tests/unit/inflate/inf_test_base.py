@@ -20,8 +20,7 @@ from unit_params import UnitParams
 
 ERR_UNSUPPORTED = 0x0A
 BTYPE_DYNAMIC = 2
-# While dynamic inflate was not complete, a dynamic stream could answer UNSUPPORTED (see the
-# class); the lane now decodes every stream of these tests, so no such answer is accepted.
+# Accept a checked UNSUPPORTED answer on a dynamic stream (see the class).
 PENDING = False
 SRC_BASE = 0x10_0000_0000
 DST_BASE = 0x20_0000_0000
