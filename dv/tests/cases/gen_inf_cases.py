@@ -553,6 +553,32 @@ def long_code_lengths() -> tuple:
     return lit, dist
 
 
+# Codes per length (index 0 unused) of the literal/length code of 286 symbols with the most
+# table entries for a 9-bit root, and of the distance code of 30 symbols for a 6-bit root.
+ENOUGH_COUNTS = ((0, 1, 1, 1, 0, 0, 0, 0, 0, 0, 13, 193, 73, 1, 1, 2),
+                 (0, 1, 1, 1, 0, 0, 0, 13, 5, 1, 0, 3, 1, 1, 1, 2))
+
+
+def lengths_from_counts(counts, nsym: int, rng) -> list:
+    """``nsym`` code lengths with ``counts[n]`` codes of n bits, on symbols in random order."""
+    lens = [n for n, c in enumerate(counts) for _ in range(c)]
+    lens += [0] * (nsym - len(lens))
+    rng.shuffle(lens)
+    return lens
+
+
+def table_words(lengths, root: int) -> int:
+    """Entries of a two-level table with a ``root``-bit root: the root, and for each root
+    prefix of longer codes a second-level table as wide as its longest code needs."""
+    codes = canonical(lengths)
+    widest = {}
+    for n, code in zip(lengths, codes):
+        if n > root:
+            prefix = code >> (n - root)
+            widest[prefix] = max(widest.get(prefix, 0), n - root)
+    return (1 << root) + sum(1 << w for w in widest.values())
+
+
 def _wrap_raw(w: BitWriter, data, fmt: str) -> bytes:
     return wrap(w.getbytes(), data, fmt)
 
@@ -589,8 +615,21 @@ def dynamic_valid_set() -> list:
     stored_block(hist[16384:], final=False, w=w)
     dynamic_block(items, w=w)
     data = expand(list(hist) + items)
-    for fmt in ("raw", "gzip"):
-        out.append(entry(f"dyn_all_symbols_{fmt}", fmt, _wrap_raw(w, data, fmt), data))
+    out.append(entry("dyn_all_symbols_raw", "raw", _wrap_raw(w, data, "raw"), data))
+    # The same symbols with the codes of the largest two-level tables: 852 literal/length
+    # entries for a 9-bit root and 592 distance entries for a 6-bit root, the bounds zlib
+    # gives for these roots (lengths per bit count from ENOUGH_COUNTS, spread over the
+    # symbols on a fixed seed).
+    rng = random.Random(852)
+    lit_lens = lengths_from_counts(ENOUGH_COUNTS[0], 286, rng)
+    dist_lens = lengths_from_counts(ENOUGH_COUNTS[1], 30, rng)
+    if (table_words(lit_lens, 9), table_words(dist_lens, 6)) != (852, 592):
+        raise RuntimeError("the largest-table codes do not give 852 and 592 entries")
+    w = BitWriter()
+    stored_block(hist[:16384], final=False, w=w)
+    stored_block(hist[16384:], final=False, w=w)
+    dynamic_block(items, w=w, lit_lens=lit_lens, dist_lens=dist_lens)
+    out.append(entry("dyn_largest_tables_gzip", "gzip", _wrap_raw(w, data, "gzip"), data))
     # A single literal/length code (end-of-block only, length 1), in a stream of 3 blocks.
     w = BitWriter()
     fixed_block(list(b"one "), final=False, w=w)

@@ -31,12 +31,10 @@ import gen_inf_cases  # noqa: E402
 # Added to every seed: AMP_SEED_OFFSET=n reruns the same tests on other seeds.
 SEED_OFFSET = int(os.environ.get("AMP_SEED_OFFSET", "0"))
 
-# Stream sets whose dynamic group may still answer UNSUPPORTED (doc/known_issues.rst).
-DYNAMIC_PENDING = frozenset({
-    "basic", "zlib_default", "zlib_filtered", "zlib_huffman", "zlib_rle", "zlib_fixed",
-    "tools", "fixtures", "copies", "headers", "dynamic_valid", "table_reuse",
-    "corrupt_bits", "corrupt_fields", "overflow", "dynamic_errors", "dynamic_corrupt",
-    "perf_l6", "perf_literal"})
+# Stream sets whose dynamic group may still answer UNSUPPORTED (doc/known_issues.rst); the
+# perf_<kind> names are those of test_top_inflate_perf. Empty: every dynamic stream of every
+# set must be inflated as the model does.
+DYNAMIC_PENDING = frozenset()
 
 
 def tools_dir() -> Path:

@@ -140,6 +140,9 @@ class TcInfPerf(AmpBaseTest):
         spans = [self.span([j]) for j in alone]
         rate = round(sum(s[0] for s in spans) / sum(s[1] for s in spans), 3)
         job_rates = ", ".join(f"{s[0] / s[1]:.3f}" for s in spans)
+        symbols = sum(len(d) / p for d, _, p in streams)
+        what += (f"; {symbols / sum(s[1] for s in spans):.3f} literal/length symbols a cycle "
+                 f"on one lane")
         self.figures.write(f"inflate_rate_{kind}_1lane_{cfg}", rate, "B/cycle",
                            target=TARGET_BYTES_PER_CYCLE if kind == "l6" else None,
                            better="high",

@@ -19,7 +19,7 @@ def covering_streams() -> list:
             items.append(g.entry(f"zlib_{strategy}_l{level}_{fmt}", fmt,
                                  g.zlib_stream(data, level, strategy, fmt), data))
     items += [i for i in g.dynamic_valid_set() if not i["name"].startswith(
-        ("dyn_all_symbols_gzip", "dyn_15bit_codes_zlib", "dyn_blocks_mixed_zlib"))]
+        ("dyn_15bit_codes_zlib", "dyn_blocks_mixed_zlib"))]
     items += [i for i in g.dynamic_error_set()
               if i["name"].endswith(("_raw", "_gzip_after_block")) or "truncated" in i["name"]]
     items += g.split(g.fixtures_set(), True)
