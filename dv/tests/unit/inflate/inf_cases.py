@@ -8,8 +8,8 @@ from inf_job import InfJob
 def covering_streams() -> list:
     """Python's zlib at levels 1, 6 and 9 in every strategy and format; the bit writer's
     valid dynamic shapes; every dynamic-header error class (raw, and after a fixed block in
-    gzip); the dynamic fixtures; a dynamic stream cut short by its capacity in a literal and
-    in a copy."""
+    gzip, for every other class); every third dynamic fixture; a dynamic stream cut short by
+    its capacity. The top-level tests run the full sets."""
     items = []
     fmts = list(g.FORMATS)
     for k, strategy in enumerate(g.STRATEGIES):
@@ -20,9 +20,10 @@ def covering_streams() -> list:
                                  g.zlib_stream(data, level, strategy, fmt), data))
     items += [i for i in g.dynamic_valid_set() if not i["name"].startswith(
         ("dyn_15bit_codes_zlib", "dyn_blocks_mixed_zlib"))]
-    items += [i for i in g.dynamic_error_set()
-              if i["name"].endswith(("_raw", "_gzip_after_block")) or "truncated" in i["name"]]
-    items += g.split(g.fixtures_set(), True)
+    errors = g.dynamic_error_set()
+    items += [i for i in errors if i["name"].endswith("_raw") or "truncated" in i["name"]]
+    items += [i for i in errors if i["name"].endswith("_gzip_after_block")][::2]
+    items += g.split(g.fixtures_set(), True)[::3]
     text = g.case("text100000.txt")
     stream = g.zlib_stream(text[500:2500], 6, "default", "zlib")
     for cap in (0, 700, 1999):

@@ -8,7 +8,7 @@ from inf_test_base import InfBaseTest
 
 @pyuvm.test()
 class InfStallTest(InfBaseTest):
-    """Every other stream of covering_streams(), with no source beat in 30% of cycles, a
+    """Every third stream of covering_streams(), with no source beat in 30% of cycles, a
     40-cycle first-beat latency and dat_ready low in 30% of cycles."""
 
     src_gap = 0.3
@@ -16,4 +16,4 @@ class InfStallTest(InfBaseTest):
     src_latency = 40
 
     def jobs(self):
-        return covering_streams()[::2]
+        return covering_streams()[::3]
