@@ -52,10 +52,6 @@ Tests that fail or are expected to fail
 Test                                                Reason
 =================================================== ===========================================
 ``test_top_compress_dynamic``                       xfail: the table builder is not built.
-``test_top_inflate[*-dynamic]`` (zlib default,      xfail: dynamic inflate is not built; each
-filtered, Huffman-only and RLE strategies, other    stream completes with ``UNSUPPORTED``.
-writers, fixtures)
-``test_top_errors`` (corrupted dynamic streams)      xfail: same reason.
 ``test_top_regs[PERF-*]``, ``[TRACE-*]``,           xfail: the debug and performance unit is
 ``[DBG-*]``                                         not built; its regions read 0 and drop
                                                     writes, so the read-write checks fail.
@@ -72,15 +68,23 @@ Target (server configuration)               State
                                             7.7 B/cycle (``make test``,
                                             ``test_top_compress_rate_mix512k``). Needs
                                             multi-lane segmenting and the table builder.
-Inflate of zlib level-6 streams at >= 3     Not measurable: level-6 streams hold dynamic
-B/cycle per lane, both lanes busy           blocks. On Z_FIXED level-6 streams of the mix
-                                            (``make test``, ``test_top_inflate_perf``): one
-                                            lane 4.0 B/cycle (met), both lanes busy 1.55
-                                            B/cycle per lane (missed), bring-up's lane 2.9
-                                            B/cycle (missed). The two lanes together give
-                                            3.2 B/cycle, less than one lane alone, so a shared
-                                            resource limits them (the write DMA's arbitration
-                                            or the host-memory model); not analysed yet.
+Inflate of zlib level-6 streams at >= 3     Met in the server configuration (``make test``,
+B/cycle per lane, both lanes busy           ``test_top_inflate_perf[cfg0-l6]``, two 16 KiB
+                                            streams of the mix, 200-cycle reads): both lanes
+                                            busy 3.10 B/cycle per lane, the same two streams
+                                            on one lane alone 3.67. Each job's own rate is
+                                            within 3% of its rate alone (4.34 and 3.11 against
+                                            4.34 and 3.18): the two-lane figure is set by the
+                                            slower stream. The earlier two-lane figure (1.55)
+                                            compared other streams than the one-lane figure.
+                                            Bring-up's one lane (8 KiB streams): 2.81 B/cycle.
+Inflate of literal-heavy streams            Measured, no target of its own: zlib level 6 on
+                                            data of 1.28 bytes a symbol, 1.18 B/cycle on one
+                                            lane, 0.92 literal/length symbols a cycle from
+                                            doorbell to record (``make test``,
+                                            ``test_top_inflate_perf[cfg0-literal]``); its
+                                            literals' codes are mostly longer than the 6 bits
+                                            that the lane pairs.
 4 KiB compress, lanes = 1, 100-cycle        Fixed: met (README, ``test_top_compress_latency_4k``).
 memory                                      Dynamic (2,400 cycles): not built.
 Output size lanes = 4, prime 32 KiB,        Not measurable: multi-lane segmenting is not

@@ -152,14 +152,15 @@ start. Every job has a cycle limit (a hang fails) and ``busy_o`` must fall at th
 ====================== ===================================================================== ======
 Test (module)          Stimulus                                                              Status
 ====================== ===================================================================== ======
-``inf_test_streams``   Python's zlib at levels 1, 6, 9 in every strategy and format; the     xfail
+``inf_test_streams``   Python's zlib at levels 1, 6, 9 in every strategy and format; the     pass
                        bit writer's valid dynamic shapes (15-bit codes, every symbol, single
                        codes, no distance code, repeats across the two length lists, mixed
                        block types); every dynamic-header error class; the dynamic fixtures;
-                       a dynamic stream cut by its capacity
-``inf_test_stall``     every other stream of the above with idle source beats (30%), a       xfail
+                       a dynamic stream cut by its capacity; the largest two-level tables
+                       (852 literal/length and 592 distance entries)
+``inf_test_stall``     every third stream of the above with idle source beats (30%), a       pass
                        40-cycle first beat and ``dat_ready`` low in 30% of cycles
-``inf_test_tables``    zlib streams of many dynamic blocks (short blocks from a small        xfail
+``inf_test_tables``    zlib streams of many dynamic blocks (short blocks from a small        pass
                        ``memLevel``; level 9 on 32 KiB): header and table-build cycles per
                        block, worst and mean
 ====================== ===================================================================== ======
@@ -238,7 +239,7 @@ Encoder, framing (raw,     ``test_top_compress`` (fixed, stored)                
 zlib, gzip)
 Inflate: stored, fixed     ``test_top_inflate``, ``test_top_inflate_mem``,                  pass
                            ``test_top_errors`` (static groups)
-Inflate: dynamic blocks    ``test_top_inflate`` (dynamic groups: the zlib matrix, other     xfail
+Inflate: dynamic blocks    ``test_top_inflate`` (dynamic groups: the zlib matrix, other     pass
                            writers, fixtures, ``dynamic_valid``, ``table_reuse``);
                            ``test_top_errors`` (``dynamic_errors``: every dynamic-header
                            error class from the bit writer of ``gen_inf_cases.py``, with
@@ -292,10 +293,11 @@ Other verification requirements:
   strategies, raw, zlib and gzip: ``test_top_inflate`` (``zlib_<strategy>`` sets, 150 streams
   in the server configuration, the default and fixed strategies in bring-up); the other
   writers (gzip, pigz, zopfli, libdeflate) in the ``tools`` set; model:
-  ``test_inflate_zlib.py``. A stream with a dynamic block may still answer ``UNSUPPORTED``
-  where ``doc/known_issues.rst`` says so: the answer is then checked (status, offset 0, the
-  bytes written the start of the model's output, their checksum) and the test is reported
-  as an expected failure naming the streams; every other job must match the model.
+  ``test_inflate_zlib.py``. Every stream must match the model; a set named in
+  ``DYNAMIC_PENDING`` (``test_top_inflate.py``, empty in this release) may instead answer
+  ``UNSUPPORTED`` on a dynamic stream, which is then checked (status, offset 0, the bytes
+  written the start of the model's output, their checksum) and reported as an expected
+  failure naming the streams.
 * Streams from other implementations' test suites (``dv/tests/fixtures``, sources in its
   README): the model against each source's stated result and Python's zlib
   (``test_inflate_fixtures.py``), the block against the model (``fixtures`` set).

@@ -7,8 +7,8 @@
 //   the input buffer and the decode loop's start pulse.
 // Latency: none added (wires only). Handshakes: those of the lane, unchanged.
 module tb_inf_lane #(
-    parameter int unsigned Config = amp_cfg_pkg::ConfigServer,
-    localparam int unsigned DataW = amp_cfg_pkg::axi_data_w(Config),
+    parameter  int unsigned Config = amp_cfg_pkg::ConfigServer,
+    localparam int unsigned DataW  = amp_cfg_pkg::axi_data_w(Config),
     localparam int unsigned BytesW = $clog2(DataW / 8 + 1)
 ) (
     // Clock and synchronous active-low reset
