@@ -161,7 +161,7 @@ Test (module)          Stimulus                                                 
 ``inf_test_stall``     every third stream of the above with idle source beats (30%), a       pass
                        40-cycle first beat and ``dat_ready`` low in 30% of cycles
 ``inf_test_tables``    zlib streams of many dynamic blocks (short blocks from a small        pass
-                       ``memLevel``; level 9 on 32 KiB): header and table-build cycles per
+                       ``memLevel``; level 9 on 16 KiB): header and table-build cycles per
                        block, worst and mean
 ====================== ===================================================================== ======
 

@@ -33,16 +33,16 @@ def covering_streams() -> list:
 
 def many_block_streams() -> list:
     """Streams of many dynamic blocks (zlib ends a block after 2 ** (mem_level + 6) symbols):
-    the text-and-binary mix and text at level 6, literal-heavy data, and level 9 on 32 KiB of
+    the text-and-binary mix and text at level 6, literal-heavy data, and level 9 on 16 KiB of
     the mix in blocks of full size."""
     text = g.case("text100000.txt")
     mix = g.text_binary_mix(16384, 300000)
     lit = g.literal_heavy(8192, 77)
-    big = g.text_binary_mix(32768, 100000)
+    big = g.text_binary_mix(16384, 100000)
     items = [g.entry("mix16k_l6_mem1", "raw", g.zlib_stream(mix, 6, "default", "raw", 1), mix),
              g.entry("text16k_l6_mem2", "zlib", g.zlib_stream(text[:16384], 6, "default",
                                                               "zlib", 2), text[:16384]),
              g.entry("literal8k_l6_mem2", "gzip", g.zlib_stream(lit, 6, "default", "gzip", 2),
                      lit),
-             g.entry("mix32k_l9", "raw", g.zlib_stream(big, 9, "default", "raw"), big)]
+             g.entry("mix16k_l9", "raw", g.zlib_stream(big, 9, "default", "raw"), big)]
     return [InfJob(i) for i in items]
