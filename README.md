@@ -90,17 +90,16 @@ Each figure names the make target that measured it; targets are the specificatio
 |---|---|---|---|
 | 4 KiB compress, lanes=1, fixed, 100-cycle memory, doorbell to completion | 925 cycles | 1,200 | `make test` (test_top_compress_latency_4k) |
 | 512 KiB mix compress, lanes=1, fixed, fast, prime 0, 200-cycle reads | 7.7 B/cycle | 27 (lanes=4, dynamic, prime 8K: not built) | `make test` (test_top_compress_rate_mix512k) |
-| inflate, one lane, zlib level-6 fixed-Huffman streams, 200-cycle reads | 4.0 B/cycle | 3 | `make test` (test_top_inflate_perf) |
-| inflate, both lanes busy, same streams | 1.55 B/cycle per lane | 3 | `make test` (test_top_inflate_perf) |
-| inflate, bring-up's one lane, same streams | 2.9 B/cycle | 3 | `make test` (test_top_inflate_perf) |
+| inflate, both lanes busy, zlib level-6 streams of the mix, 200-cycle reads | 3.10 B/cycle per lane | 3 | `make test` (test_top_inflate_perf[cfg0-l6]) |
+| inflate, one lane alone, the same streams | 3.67 B/cycle (bring-up 2.81) | 3 (both lanes busy) | `make test` (test_top_inflate_perf) |
+| inflate, one lane, literal-heavy level-6 streams (1.28 B a symbol) | 1.18 B/cycle | none | `make test` (test_top_inflate_perf[cfg0-literal]) |
+| inflate lane, dynamic block header and table build, worst / mean of 63 blocks | 462 / 423 cycles | none | `make test` (test_inflate_lane) |
 | match-search lane input rate, text-and-binary mix | 8.0 B/cycle (bring-up 4.0) | 8 (4) | `make test` (test_match_lane) |
 | nop, doorbell to completion record, 100-cycle memory | 146 cycles (bring-up 150) | none | `make test` (test_top_nop) |
 | bring-up top, worst setup slack before placement, 500 MHz, slow corner | +112.2 ps (copy engine), 385,817 cells, 95,205 um2 | 0 | `make synth SYNTH_TOP=amp_cde_top CONFIG=1` |
 | server units, worst setup slack before placement | +38.2 ps (copy engine) to +918.8 ps (checksum); each unit page | 0 | `make synth SYNTH_TOP=<unit> CONFIG=0` |
 
-The inflate figures are on fixed-Huffman streams because dynamic inflate is not built; the
-specification's inflate target is on zlib level-6 streams, which hold dynamic blocks. Missed
-and unmeasured targets are listed in `doc/known_issues.rst`. Slack figures are before
+Missed and unmeasured targets are listed in `doc/known_issues.rst`. Slack figures are before
 placement (no wire delay, ideal clocks); `make pnr` has not been run.
 
 ## Layout
