@@ -17,10 +17,9 @@ Multi-lane segmenting with priming          Not built. A compress job that needs
                                             512 KiB) completes with ``UNSUPPORTED`` (0x0A)
                                             without reading its source. The design is in
                                             ``doc/units/segment_scheduler.rst``.
-Huffman table builder (dynamic and auto)    Not built. ``huff = dynamic`` and ``huff = auto``
-                                            compress jobs complete with ``UNSUPPORTED``. The
-                                            reference model codes them
-                                            (``doc/compressed_output.rst``).
+Huffman table builder (dynamic and auto)    Built: ``huff = dynamic`` and ``huff = auto`` jobs
+                                            are coded; ``auto`` corrupts blocks after a stored
+                                            block (below, tests that fail).
 Dynamic-Huffman inflate                     Not built. A stream with a dynamic block completes
                                             with ``UNSUPPORTED`` at that block. The two-level
                                             table structure is in place (fixed blocks decode
@@ -53,11 +52,20 @@ Tests that fail or are expected to fail
 =================================================== ===========================================
 Test                                                Reason
 =================================================== ===========================================
-``test_top_compress_dynamic``,                      xfail: dynamic and auto coding are not
-``test_top_compress_cross[*-dynamic]``,             built; the jobs' ``UNSUPPORTED`` answer is
-``[*-auto]``, ``test_top_compress_cross_512k``,     checked, then the test fails with
-``test_top_compress_dyn[*]``,                       ``FeatureMissing``.
-``test_top_compress_latency_4k_dynamic``
+``test_top_compress_cross[cfg0-auto]``,             xfail: data corruption under ``huff = auto``.
+``test_top_compress_dyn[auto_each_server]``,        A block stored after the first token block
+``[auto_each_bringup]``, and the auto jobs of       carries the wrong source bytes (20,000 and
+``test_top_compress_cross[cfg1-auto]``              32,769 random bytes, server: from the first
+                                                    byte of the second stored block), and the
+                                                    fixed block after a stored one the wrong
+                                                    literals (``three_codings``: ``abc`` sent as
+                                                    ``83 86 83``); zlib inflates both to wrong
+                                                    bytes.
+``test_top_compress_cross[cfg1-fixed]``,            xfail: ``amp_rd_if_chk`` on an encoder's
+``[cfg1-auto]``,                                    source re-read port (``RspBytes_A``,
+``test_top_compress_dyn[kinds_dynamic_bringup]``    ``IdleNoBeat_A``) fires at time 0 from the
+                                                    random initial state of these seeds
+                                                    (104, 106, 123; bring-up), before any job.
 ``test_top_inflate[*-dynamic]`` (zlib default,      xfail: dynamic inflate is not built; each
 filtered, Huffman-only and RLE strategies, other    stream completes with ``UNSUPPORTED``.
 writers, fixtures)
@@ -88,8 +96,10 @@ B/cycle per lane, both lanes busy           blocks. On Z_FIXED level-6 streams o
                                             resource limits them (the write DMA's arbitration
                                             or the host-memory model); not analysed yet.
 4 KiB compress, lanes = 1, 100-cycle        Fixed: met (README, ``test_top_compress_latency_4k``).
-memory                                      Dynamic (2,400 cycles): not built
-                                            (``test_top_compress_latency_4k_dynamic``).
+memory                                      Dynamic: 1,603 cycles, met (target 2,400;
+                                            ``make test``,
+                                            ``test_top_compress_latency_4k_dynamic``; fixed 929
+                                            in the same run).
 Compressed size, ``huff = auto`` (design    Missed on the model, which is bit-exact to the
 aims: level fast at most 105% of zlib       block (``make ratio``): on the Calgary corpus (18
 level 1, level default at most zlib level   files, 3,251,493 bytes) fast 107.0% and default
