@@ -78,14 +78,10 @@ def check_options(args, size: int):
                      huff=HUFFS[args.huff], lanes=args.lanes, prime_len=args.prime,
                      src_len=size)
     if unsupported(desc, cfg):
-        why = []
-        if args.huff in ("dynamic", "auto"):
-            why.append(f"--huff {args.huff} (the Huffman table builder is not built)")
-        else:
-            why.append(f"a {size}-byte job with --lanes {args.lanes} needs more than one "
-                       f"segment (multi-segment jobs are not built: use --lanes 1 and at most "
-                       f"524288 bytes, or at most 65536 bytes)")
-        raise SystemExit("run: not supported by this build: " + "; ".join(why))
+        raise SystemExit(f"run: not supported by this build: a {size}-byte job with --lanes "
+                         f"{args.lanes} needs more than one segment (multi-segment jobs are "
+                         f"not built: use --lanes 1 and at most 524288 bytes, or at most 65536 "
+                         f"bytes)")
 
 
 def main(argv=None) -> int:
