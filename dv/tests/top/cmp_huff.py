@@ -39,10 +39,8 @@ xfail_unbuilt = pytest.mark.xfail(
 
 
 # Failures seen on the RTL of this release, each listed in doc/known_issues.rst.
-RRD_AT_RESET = ("the source re-read port checker of an encoder (amp_rd_if_chk) fires in the "
-                "first cycle from random initial state (this seed)")
-AUTO_STORED = ("a block stored under auto after the first token block carries the wrong "
-               "source bytes, and a fixed block after a stored one the wrong literals")
+RRD_AT_RESET = ("the source re-read port checker of an encoder (amp_rd_if_chk, RspBytes_A) "
+                "fires at time 0 from the random initial state of this seed")
 
 
 def known_fail(reason: str):

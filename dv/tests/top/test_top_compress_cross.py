@@ -97,9 +97,8 @@ def job_spec(row) -> dict:
 
 
 # Groups that fail on this release's RTL (doc/known_issues.rst).
-KNOWN_FAIL = {(0, "auto"): cmp_huff.AUTO_STORED,
-              (1, "fixed"): cmp_huff.RRD_AT_RESET,
-              (1, "auto"): cmp_huff.RRD_AT_RESET + "; " + cmp_huff.AUTO_STORED}
+KNOWN_FAIL = {(1, "fixed"): cmp_huff.RRD_AT_RESET,
+              (1, "auto"): cmp_huff.RRD_AT_RESET}
 
 
 def _marks(config, huff):

@@ -116,9 +116,7 @@ CASES = {
 
 
 # Cases that fail on this release's RTL (doc/known_issues.rst).
-KNOWN_FAIL = {"auto_each_server": cmp_huff.AUTO_STORED,
-              "auto_each_bringup": cmp_huff.AUTO_STORED,
-              "kinds_dynamic_bringup": cmp_huff.RRD_AT_RESET}
+KNOWN_FAIL = {"kinds_dynamic_bringup": cmp_huff.RRD_AT_RESET}
 
 
 def _param(name):
