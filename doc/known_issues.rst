@@ -17,9 +17,6 @@ Multi-lane segmenting with priming          Not built. A compress job that needs
                                             512 KiB) completes with ``UNSUPPORTED`` (0x0A)
                                             without reading its source. The design is in
                                             ``doc/units/segment_scheduler.rst``.
-Huffman table builder (dynamic and auto)    Built: ``huff = dynamic`` and ``huff = auto`` jobs
-                                            are coded; ``auto`` corrupts blocks after a stored
-                                            block (below, tests that fail).
 Dynamic-Huffman inflate                     Not built. A stream with a dynamic block completes
                                             with ``UNSUPPORTED`` at that block. The two-level
                                             table structure is in place (fixed blocks decode
@@ -52,20 +49,11 @@ Tests that fail or are expected to fail
 =================================================== ===========================================
 Test                                                Reason
 =================================================== ===========================================
-``test_top_compress_cross[cfg0-auto]``,             xfail: data corruption under ``huff = auto``.
-``test_top_compress_dyn[auto_each_server]``,        A block stored after the first token block
-``[auto_each_bringup]``, and the auto jobs of       carries the wrong source bytes (20,000 and
-``test_top_compress_cross[cfg1-auto]``              32,769 random bytes, server: from the first
-                                                    byte of the second stored block), and the
-                                                    fixed block after a stored one the wrong
-                                                    literals (``three_codings``: ``abc`` sent as
-                                                    ``83 86 83``); zlib inflates both to wrong
-                                                    bytes.
 ``test_top_compress_cross[cfg1-fixed]``,            xfail: ``amp_rd_if_chk`` on an encoder's
-``[cfg1-auto]``,                                    source re-read port (``RspBytes_A``,
-``test_top_compress_dyn[kinds_dynamic_bringup]``    ``IdleNoBeat_A``) fires at time 0 from the
-                                                    random initial state of these seeds
-                                                    (104, 106, 123; bring-up), before any job.
+``[cfg1-auto]``,                                    source re-read port (``RspBytes_A``) fires
+``test_top_compress_dyn[kinds_dynamic_bringup]``    in the first cycle (time 0), from the random
+                                                    initial state of these seeds (104, 106,
+                                                    123; bring-up), before any job.
 ``test_top_inflate[*-dynamic]`` (zlib default,      xfail: dynamic inflate is not built; each
 filtered, Huffman-only and RLE strategies, other    stream completes with ``UNSUPPORTED``.
 writers, fixtures)
@@ -85,7 +73,7 @@ Target (server configuration)               State
 (lanes = 4, dynamic, prime 8 KiB)           Lanes = 1, fixed, fast, prime 0, 200-cycle reads:
                                             7.7 B/cycle (``make test``,
                                             ``test_top_compress_rate_mix512k``). Needs
-                                            multi-lane segmenting and the table builder.
+                                            multi-lane segmenting.
 Inflate of zlib level-6 streams at >= 3     Not measurable: level-6 streams hold dynamic
 B/cycle per lane, both lanes busy           blocks. On Z_FIXED level-6 streams of the mix
                                             (``make test``, ``test_top_inflate_perf``): one
@@ -105,8 +93,8 @@ aims: level fast at most 105% of zlib       block (``make ratio``): on the Calga
 level 1, level default at most zlib level   files, 3,251,493 bytes) fast 107.0% and default
 1)                                          103.9% of zlib level 1; on the generated cases
                                             (``dv/tests/cases/gen_cases.py``) 102.8% and
-                                            101.7%. The two-deep hash chain and one-position
-                                            lazy step find fewer and shorter matches than zlib.
+                                            101.7%. Not analysed; the two-deep hash chain
+                                            is the likely limit.
 Output size lanes = 4, prime 32 KiB,        Not measurable: multi-lane segmenting is not
 within 3% of lanes = 1                      built.
 Counters and trace under 1% loss            Not measurable: the performance unit is not built.
@@ -141,8 +129,9 @@ Verification and build
 * The top-level Verilator build exhausts memory in the bring-up configuration when every
   variable of ``amp_cde_top`` is public to VPI; the build exposes only the top ports
   (``dv/tests/top/amp_top_public.vlt``).
-* The compression path's internal handshakes (segment command, token, block and row) carry no
-  bound checkers yet; the AXI4, AXI4-Lite, read-requester and common-cell checkers are bound.
+* The compression path's segment command, token, block and row handshakes carry no bound
+  checkers yet; the AXI4, AXI4-Lite, common-cell, token-buffer read-out, table-builder and
+  encoder (code-table results, table sets, re-read, write data) checkers are bound.
 * The checkers' cover properties are not collected into a coverage report; the coverage,
   formal-in-CI and mutant targets of the specification are added once every unit runs at the
   top level.
@@ -152,12 +141,23 @@ Verification and build
 Structure found in review
 -------------------------
 
-* The encoder, feeder, token buffer, inflate lane and copy engine take their DMA and stream
+* The feeder, token buffer, inflate lane and copy engine take their DMA and stream
   connections as flat ports (wired to the interfaces inside ``amp_cmp_path`` and
   ``amp_inf_path``), because a unit synthesized alone cannot have interface ports. The queue
   manager, the DMAs and the match lane keep interface ports and have flat-port wrappers
   (``*_flat.sv``) for synthesis instead; the units are to be brought to the second form.
-* ``amp_enc_seq`` has one long next-state block that should be split by function.
+* The encoder takes the token buffer's rows and the trailer values, and gives its result, as
+  flat ports (its segment, code-table, re-read and write ports are interfaces, flat in
+  ``amp_encoder_flat``).
+* ``amp_rd_if_chk`` checks from the first cycle its reset input is high; inside the top that
+  reset comes from a synchronizer, which out of random initial state may read high before its
+  first clock edge, so the checker fired at time 0 when bound to the encoder's re-read port.
+  It is not bound there: the encoder's own checker (``amp_enc_chk``, armed only after it has
+  seen reset) checks the re-read requests and beats.
+* The encoder's source re-read of a block stored under ``huff = auto`` is not cancelled by a
+  job abort: it runs to its end (the segment still ends at the token buffer's last row).
+* The encoder uses only the choice of each builder result, not its cost: no check compares the
+  bits written for a block with the builder's cost.
 * A match lane takes a new segment only when empty, which idles it about 17 cycles between
   segments.
 * ``amp_axil_sub`` can change its request (read or write choice) while the crossing's

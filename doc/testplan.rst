@@ -236,9 +236,9 @@ TB + 1   raw/default/dynamic/0 ``literals:16385`` (two blocks); zlib/fast/auto/1
          memory; server only)
 ======== =====================================================================================
 
-Status: ``cfg0-fixed``, ``cfg0-dynamic``, ``cfg1-dynamic`` and the 512 KiB job pass;
-``cfg0-auto``, ``cfg1-fixed`` and ``cfg1-auto`` are xfail (``doc/known_issues.rst``: auto's
-stored blocks; the re-read port checker at time 0 in bring-up).
+Status: ``cfg0-fixed``, ``cfg0-dynamic``, ``cfg0-auto``, ``cfg1-dynamic`` and the 512 KiB
+job pass; ``cfg1-fixed`` and ``cfg1-auto`` are xfail (``doc/known_issues.rst``: the re-read
+port checker fires at time 0 with their seeds, before any job).
 
 The block types in brackets are checked. Not in the cross: three-way combinations (for
 example every format with every huff in each configuration), and sizes between those listed.
@@ -270,7 +270,7 @@ Case                      Stimulus and checks                                   
 ``deep_code_server``      over 4 to 11 bits in no order; the code-length code's
                           unlimited tree is 9 deep and must be sent within 7
                           bits, complete; both configurations
-``auto_each_*``           auto picks stored (20,000 random bytes), fixed (5        xfail
+``auto_each_*``           auto picks stored (20,000 random bytes), fixed (5        pass
                           bytes), dynamic (4 KiB text), and all three in one
                           stream, block after block (``three_codings``)
 ``blocks_bringup``        40,000 bytes of the mix, dynamic (five dynamic blocks,   pass
@@ -313,7 +313,7 @@ Match search, bank drops,  ``test_match_lane``; top: ``test_top_compress_sizes``
 selection (fast, default)                                                                   (unit)
 Token buffer, histograms   top-level compress tests only; histograms not yet covered        pass
 Huffman table builder,     top: ``test_top_compress_cross``, ``test_top_compress_dyn``      pass
-dynamic blocks, auto       (auto after a stored block: xfail); model: ``test_huffman.py``
+dynamic blocks, auto       (bring-up: two xfail, see above); model: ``test_huffman.py``
 Encoder, framing (raw,     ``test_top_compress`` (fixed, stored) and                        pass
 zlib, gzip)                ``test_top_compress_cross`` (fixed, dynamic, auto)
 Inflate                    ``test_top_inflate``, ``test_top_inflate_mem``,                  pass

@@ -174,8 +174,9 @@ Stage    Work
 ======== ==========================================================================
 seq      group register (tokens, or raw fields; slot range; align; flush; table set)
 code 1   per slot: leading-one position of ``L - 3`` and ``d - 1``, symbol numbers, extra
-         values (masks); fixed codes; the literal RAM copies are read (address from the
-         group register)
+         values (masks); fixed codes; raw fields masked to their length (the bytes of a
+         re-read beat past its count are undefined); the literal RAM copies are read
+         (address from the group register)
 code 2   per slot: literal entry from the RAM row, flop-table entries (60:1 multiplexers),
          entry decode (highest set bit)
 code 3   per slot: parts joined into one field of up to 48 bits and its length (three shifts
@@ -255,10 +256,10 @@ Handshakes and hazards
   job abort cuts the token input short, not the re-read, which runs to its end. ``rd.idle``
   is not needed.
 * Checkers (``dv/assertions/amp_enc_chk.sv``, ``amp_enc_tab_chk.sv``, bound in
-  ``amp_enc_bind.sv``, with ``amp_rd_if_chk`` on the re-read port): valid/ready rules of
-  ``htab``, the order and kinds of its beats, block record and coding taken together,
-  re-read pieces of 1 to 65535 bytes, write beats, writes only into free table sets, releases
-  of full sets, dynamic groups only with their set loaded.
+  ``amp_enc_bind.sv``): valid/ready rules of ``htab``, the order and kinds of its beats, block
+  record and coding taken together, re-read requests (pieces of 1 to 65535 bytes) and beats,
+  write beats, writes only into free table sets, releases of full sets, dynamic groups only
+  with their set loaded.
 
 RAMs
 ----
