@@ -49,11 +49,6 @@ Tests that fail or are expected to fail
 =================================================== ===========================================
 Test                                                Reason
 =================================================== ===========================================
-``test_top_compress_cross[cfg1-fixed]``,            xfail: ``amp_rd_if_chk`` on an encoder's
-``[cfg1-auto]``,                                    source re-read port (``RspBytes_A``) fires
-``test_top_compress_dyn[kinds_dynamic_bringup]``    in the first cycle (time 0), from the random
-                                                    initial state of these seeds (104, 106,
-                                                    123; bring-up), before any job.
 ``test_top_inflate[*-dynamic]`` (zlib default,      xfail: dynamic inflate is not built; each
 filtered, Huffman-only and RLE strategies, other    stream completes with ``UNSUPPORTED``.
 writers, fixtures)

@@ -236,9 +236,7 @@ TB + 1   raw/default/dynamic/0 ``literals:16385`` (two blocks); zlib/fast/auto/1
          memory; server only)
 ======== =====================================================================================
 
-Status: ``cfg0-fixed``, ``cfg0-dynamic``, ``cfg0-auto``, ``cfg1-dynamic`` and the 512 KiB
-job pass; ``cfg1-fixed`` and ``cfg1-auto`` are xfail (``doc/known_issues.rst``: the re-read
-port checker fires at time 0 with their seeds, before any job).
+Status: all six groups and the 512 KiB job pass.
 
 The block types in brackets are checked. Not in the cross: three-way combinations (for
 example every format with every huff in each configuration), and sizes between those listed.
@@ -248,7 +246,7 @@ example every format with every huff in each configuration), and sizes between t
 ========================= ======================================================== ========
 Case                      Stimulus and checks                                      Status
 ========================= ======================================================== ========
-``kinds_dynamic_*``,      text, random, runs, all 256 byte values and the mix      pass [1]_
+``kinds_dynamic_*``,      text, random, runs, all 256 byte values and the mix      pass
 ``kinds_auto_*``          (5,000 and 6,000 bytes) under dynamic and auto, both
                           configurations, formats and levels in turn; random
                           under auto must be all stored blocks; fixed on
@@ -280,9 +278,6 @@ Case                      Stimulus and checks                                   
                           200-cycle memory: the same bytes as the model
 ========================= ======================================================== ========
 
-.. [1] ``kinds_dynamic_bringup``: xfail (``doc/known_issues.rst``: the re-read port checker
-   fires at time 0 with this seed); ``kinds_dynamic_server`` and both ``kinds_auto_*``: pass.
-
 Figure: ``cmp_4k_dynamic_latency_server`` (``test_top_compress_latency_4k_dynamic``): the
 4 KiB text job of ``cmp_4k_fixed_latency_server`` with ``huff = dynamic``, measured in the same
 ``make test`` run (target 2,400 cycles from doorbell to completion; fixed: 1,200).
@@ -313,7 +308,7 @@ Match search, bank drops,  ``test_match_lane``; top: ``test_top_compress_sizes``
 selection (fast, default)                                                                   (unit)
 Token buffer, histograms   top-level compress tests only; histograms not yet covered        pass
 Huffman table builder,     top: ``test_top_compress_cross``, ``test_top_compress_dyn``      pass
-dynamic blocks, auto       (bring-up: two xfail, see above); model: ``test_huffman.py``
+dynamic blocks, auto       model: ``test_huffman.py``
 Encoder, framing (raw,     ``test_top_compress`` (fixed, stored) and                        pass
 zlib, gzip)                ``test_top_compress_cross`` (fixed, dynamic, auto)
 Inflate                    ``test_top_inflate``, ``test_top_inflate_mem``,                  pass

@@ -38,16 +38,6 @@ xfail_unbuilt = pytest.mark.xfail(
            "(doc/known_issues.rst)")
 
 
-# Failures seen on the RTL of this release, each listed in doc/known_issues.rst.
-RRD_AT_RESET = ("the source re-read port checker of an encoder (amp_rd_if_chk, RspBytes_A) "
-                "fires at time 0 from the random initial state of this seed")
-
-
-def known_fail(reason: str):
-    """The xfail mark of a test that fails on this release's RTL (doc/known_issues.rst)."""
-    return pytest.mark.xfail(strict=False, reason=reason)
-
-
 def uses_dynamic(jobs) -> bool:
     return any(job.get("huff", "fixed") in ("dynamic", "auto") for job in jobs)
 

@@ -96,20 +96,8 @@ def job_spec(row) -> dict:
     return spec
 
 
-# Groups that fail on this release's RTL (doc/known_issues.rst).
-KNOWN_FAIL = {(1, "fixed"): cmp_huff.RRD_AT_RESET,
-              (1, "auto"): cmp_huff.RRD_AT_RESET}
-
-
-def _marks(config, huff):
-    if not cmp_huff.DYNAMIC_BUILT:
-        return () if huff == "fixed" else cmp_huff.xfail_unbuilt
-    if (config, huff) in KNOWN_FAIL:
-        return cmp_huff.known_fail(KNOWN_FAIL[(config, huff)])
-    return ()
-
-
-GROUPS = [pytest.param(c, h, id=f"cfg{c}-{h}", marks=_marks(c, h))
+GROUPS = [pytest.param(c, h, id=f"cfg{c}-{h}",
+                       marks=() if h == "fixed" else cmp_huff.xfail_unbuilt)
           for c in CONFIGS for h in HUFFS]
 
 

@@ -115,19 +115,8 @@ CASES = {
 }
 
 
-# Cases that fail on this release's RTL (doc/known_issues.rst).
-KNOWN_FAIL = {"kinds_dynamic_bringup": cmp_huff.RRD_AT_RESET}
-
-
-def _param(name):
-    marks = ()
-    if cmp_huff.DYNAMIC_BUILT and name in KNOWN_FAIL:
-        marks = cmp_huff.known_fail(KNOWN_FAIL[name])
-    return pytest.param(name, id=name, marks=marks)
-
-
 @cmp_huff.xfail_unbuilt
-@pytest.mark.parametrize("name", [_param(n) for n in CASES])
+@pytest.mark.parametrize("name", tuple(CASES))
 def test_top_compress_dyn(top_build, name):
     config, jobs, extra = CASES[name]
     cmp_huff.run_jobs(top_build, config, jobs, f"cmp_dyn_{name}",
