@@ -90,7 +90,7 @@ Target (server configuration)               State
 (lanes = 4, dynamic, prime 8 KiB)           Lanes = 1, fixed, fast, prime 0, 200-cycle reads:
                                             7.7 B/cycle (``make test``,
                                             ``test_top_compress_rate_mix512k``). Needs
-                                            multi-lane segmenting and the table builder.
+                                            multi-lane segmenting.
 Inflate of zlib level-6 streams at >= 3     Met in the server configuration (``make test``,
 B/cycle per lane, both lanes busy           ``test_top_inflate_perf[cfg0-l6]``, two 16 KiB
                                             streams of the mix, 200-cycle reads): both lanes
@@ -109,15 +109,17 @@ Inflate of literal-heavy streams            Measured, no target of its own: zlib
                                             literals' codes are mostly longer than the 6 bits
                                             that the lane pairs.
 4 KiB compress, lanes = 1, 100-cycle        Fixed: met (README, ``test_top_compress_latency_4k``).
-memory                                      Dynamic (2,400 cycles): not built
-                                            (``test_top_compress_latency_4k_dynamic``).
+memory                                      Dynamic: 1,603 cycles, met (target 2,400;
+                                            ``make test``,
+                                            ``test_top_compress_latency_4k_dynamic``; fixed 929
+                                            in the same run).
 Compressed size, ``huff = auto`` (design    Missed on the model, which is bit-exact to the
 aims: level fast at most 105% of zlib       block (``make ratio``): on the Calgary corpus (18
 level 1, level default at most zlib level   files, 3,251,493 bytes) fast 107.0% and default
 1)                                          103.9% of zlib level 1; on the generated cases
                                             (``dv/tests/cases/gen_cases.py``) 102.8% and
-                                            101.7%. The two-deep hash chain and one-position
-                                            lazy step find fewer and shorter matches than zlib.
+                                            101.7%. Not analysed; the two-deep hash chain
+                                            is the likely limit.
 Output size lanes = 4, prime 32 KiB,        Not measurable: multi-lane segmenting is not
 within 3% of lanes = 1                      built.
 Counters and trace under 1% loss            Not measurable: the performance unit is not built.
