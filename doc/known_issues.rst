@@ -49,11 +49,6 @@ Tests that fail or are expected to fail
 =================================================== ===========================================
 Test                                                Reason
 =================================================== ===========================================
-``test_top_compress_dynamic``,                      xfail: dynamic and auto coding are not
-``test_top_compress_cross[*-dynamic]``,             built; the jobs' ``UNSUPPORTED`` answer is
-``[*-auto]``, ``test_top_compress_cross_512k``,     checked, then the test fails with
-``test_top_compress_dyn[*]``,                       ``FeatureMissing``.
-``test_top_compress_latency_4k_dynamic``
 ``test_top_inflate[*-dynamic]`` (zlib default,      xfail: dynamic inflate is not built; each
 filtered, Huffman-only and RLE strategies, other    stream completes with ``UNSUPPORTED``.
 writers, fixtures)
@@ -84,8 +79,9 @@ B/cycle per lane, both lanes busy           blocks. On Z_FIXED level-6 streams o
                                             resource limits them (the write DMA's arbitration
                                             or the host-memory model); not analysed yet.
 4 KiB compress, lanes = 1, 100-cycle        Fixed: met (README, ``test_top_compress_latency_4k``).
-memory                                      Dynamic (2,400 cycles): not built
-                                            (``test_top_compress_latency_4k_dynamic``).
+memory                                      Dynamic: met, 1,603 cycles against 2,400
+                                            (``make test``,
+                                            ``test_top_compress_latency_4k_dynamic``).
 Compressed size, ``huff = auto`` (design    Missed on the model, which is bit-exact to the
 aims: level fast at most 105% of zlib       block (``make ratio``): on the Calgary corpus (18
 level 1, level default at most zlib level   files, 3,251,493 bytes) fast 107.0% and default

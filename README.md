@@ -87,7 +87,8 @@ Each figure names the make target that measured it; targets are the specificatio
 
 | figure (server configuration unless named) | measured | target | make target |
 |---|---|---|---|
-| 4 KiB compress, lanes=1, fixed, 100-cycle memory, doorbell to completion | 925 cycles | 1,200 | `make test` (test_top_compress_latency_4k) |
+| 4 KiB compress, lanes=1, fixed, 100-cycle memory, doorbell to completion | 929 cycles | 1,200 | `make test` (test_top_compress_latency_4k) |
+| 4 KiB compress, lanes=1, dynamic, 100-cycle memory, doorbell to completion | 1,603 cycles | 2,400 | `make test` (test_top_compress_latency_4k_dynamic) |
 | 512 KiB mix compress, lanes=1, fixed, fast, prime 0, 200-cycle reads | 7.7 B/cycle | 27 (lanes=4, dynamic, prime 8K: not built) | `make test` (test_top_compress_rate_mix512k) |
 | inflate, one lane, zlib level-6 fixed-Huffman streams, 200-cycle reads | 4.0 B/cycle | 3 | `make test` (test_top_inflate_perf) |
 | inflate, both lanes busy, same streams | 1.55 B/cycle per lane | 3 | `make test` (test_top_inflate_perf) |
