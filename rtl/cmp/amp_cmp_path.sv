@@ -1,7 +1,10 @@
-// amp_cmp_path: compression path: segment scheduler and NumLanes compression lanes, each of
-//   feeder (with CRC-32/Adler-32), match-search lane, token buffer and encoder.
+// amp_cmp_path: compression path: segment scheduler, NumLanes compression lanes, each of
+//   feeder (with CRC-32/Adler-32), match-search lane, token buffer and encoder, and the
+//   Huffman table builder that the lanes share (histograms from the token buffers, code-table
+//   results to the encoders).
 // Function: takes compress jobs on `job`, reads each job's source through the lane's read
-//   requester rd[l] and writes its compressed stream through the lane's write requester wr[l]
+//   requester rd[l], re-reads the source of blocks stored under huff=auto through rd_reread[l]
+//   and writes its compressed stream through the lane's write requester wr[l]
 //   (doc/units/segment_scheduler.rst). Results: err_code (abort, read error, write error or
 //   ErrUnsupported), consumed (src_len unless aborted or a read failed), produced (bytes
 //   written), checksum (Adler-32 for zlib, CRC-32 otherwise). bank_drops_o[l] is the running
