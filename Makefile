@@ -21,7 +21,7 @@ PYTHON       ?= python3.11
 VENV         := $(BUILD)/venv
 PY           := $(VENV)/bin/python
 REQS         := $(ROOT)/dv/requirements.txt
-SV_FILES     := $(shell find rtl dv/assertions dv/formal dv/tb dv/tests -name '*.sv' 2>/dev/null | sort)
+SV_FILES     := $(shell find rtl dv/assertions dv/formal dv/models dv/tb dv/tests -name '*.sv' 2>/dev/null | sort)
 WAIVERS      := $(ROOT)/lint/verilator_waivers.vlt
 
 export TMPDIR := /tmp
