@@ -5,6 +5,10 @@ assertions on and random initial state (--x-assign unique --x-initial unique, ru
 +verilator+rand+reset+2 and a fixed seed). Each test module runs in its own simulator process,
 so a failing concurrent assertion (which stops Verilator) fails exactly that test; a run that
 writes no result, or whose log shows an assertion or error message, fails too.
+
+Macro branch: with ``macros`` (default: the environment variable AMP_MACROS=1) the build
+defines AMP_ASAP7_MACROS, so that RAM wrappers over 4,096 bits tile the ASAP7 macros, and adds
+their simulation models (dv/models/amp_macro_models.f); it lives in <bench>_cfg<n>_macros.
 """
 
 import fcntl
@@ -20,10 +24,21 @@ UNIT = Path(__file__).resolve().parent
 REPO = UNIT.parents[2]
 BUILD_JOBS = 2
 FAIL_PATTERNS = re.compile(r"(%Error|Assertion failed|%Fatal| ERROR )")
+MACRO_MODELS_F = "dv/models/amp_macro_models.f"
 
 
 def build_root() -> Path:
     return Path(os.environ.get("AMP_BUILD", REPO / "build")).resolve() / "unit"
+
+
+def macros_default(macros=None) -> bool:
+    """``macros`` if given, otherwise whether the environment asks for the macro branch."""
+    return os.environ.get("AMP_MACROS", "0") == "1" if macros is None else bool(macros)
+
+
+def build_dir(bench: str, config: int, macros=None) -> Path:
+    suffix = "_macros" if macros_default(macros) else ""
+    return build_root() / f"{bench}_cfg{config}{suffix}"
 
 
 def file_list(path: str) -> list:
@@ -46,9 +61,15 @@ def _python_path(bench_dir: Path):
             sys.path.insert(0, str(sub))
 
 
-def build(bench: str, top: str, sources: list, config: int) -> Path:
-    """Build ``top`` for ``config`` once per test run (shared by pytest-xdist workers)."""
-    out = build_root() / f"{bench}_cfg{config}"
+def build(bench: str, top: str, sources: list, config: int, macros=None) -> Path:
+    """Build ``top`` for ``config`` once per test run (shared by pytest-xdist workers); with
+    ``macros`` (see the module text) on the macro branch of the RAM wrappers."""
+    macros = macros_default(macros)
+    out = build_dir(bench, config, macros)
+    defines = []
+    if macros:
+        sources = list(sources) + file_list(MACRO_MODELS_F)
+        defines = ["+define+AMP_ASAP7_MACROS"]
     out.mkdir(parents=True, exist_ok=True)
     run_id = os.environ.get("PYTEST_XDIST_TESTRUNUID", f"pid{os.getpid()}")
     stamp = out / "built.stamp"
@@ -66,18 +87,20 @@ def build(bench: str, top: str, sources: list, config: int) -> Path:
             build_dir=str(out),
             parameters={"Config": config},
             build_args=["--assert", "--x-assign", "unique", "--x-initial", "unique",
-                        "-Wno-fatal", "-Wno-lint", "-Wno-style", "-Wno-MULTITOP"],
+                        "-Wno-fatal", "-Wno-lint", "-Wno-style", "-Wno-MULTITOP"] + defines,
             log_file=str(out / "build.log"),
         )
         stamp.write_text(run_id)
     return out
 
 
-def run(bench: str, top: str, bench_dir: Path, config: int, module: str, seed: int):
-    """Run the cocotb test module ``module`` on the build of ``bench`` for ``config`` and fail
-    unless every test in it passed and the log is free of assertion and error messages."""
+def run(bench: str, top: str, bench_dir: Path, config: int, module: str, seed: int,
+        macros=None):
+    """Run the cocotb test module ``module`` on the build of ``bench`` for ``config`` (on the
+    macro branch with ``macros``) and fail unless every test in it passed and the log is free
+    of assertion and error messages."""
     _python_path(bench_dir)
-    out = build_root() / f"{bench}_cfg{config}"
+    out = build_dir(bench, config, macros)
     results = out / f"results_{module}.xml"
     log = out / f"{module}.log"
     for path in (results, log):
