@@ -11,15 +11,20 @@ WORK      := $(BUILD)/$(DESIGN)_c$(CONFIG)
 NPROC     := $(shell nproc)
 SDC       := $(if $(filter amp_cde_top,$(DESIGN)),constraint.sdc,unit.sdc)
 FILES     := $(shell sed -e 's|^|$(ROOT)/|' $(ROOT)/rtl/amp_cde.f | grep -v '^$(ROOT)/-f')
+# ASAP7 RAM macros given to the flow: by default every macro that the RAM wrappers can
+# instantiate, read from their instances; an unused macro costs nothing.
+MACROS    ?= $(sort $(shell grep -ohE '(fakeram7|fakeregfile)_[0-9]+x[0-9]+ u_macro' \
+               $(ROOT)/rtl/common/amp_ram_1p.sv $(ROOT)/rtl/common/amp_ram_2p.sv | \
+               sed 's/ u_macro//'))
 FLOW      := $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath config.mk) \
              DESIGN_NAME=$(DESIGN) AMP_CONFIG=$(CONFIG) AMP_SDC=$(SDC) \
              AMP_SYN_DIR=$(abspath .) AMP_FILES="$(FILES)" AMP_MACROS="$(MACROS)" \
              NUM_CORES=$(NPROC) WORK_HOME=$(WORK) TMPDIR=/tmp
-MACROS    ?=
 
 .PHONY: synth pnr
 
 synth:
+	@test -n "$(MACROS)" || { echo "synth: no RAM macros found in the RAM wrappers"; exit 1; }
 	mkdir -p $(WORK)
 	$(FLOW) synth
 	$(FLOW) run RUN_SCRIPT=$(abspath sta.tcl) RUN_LOG_NAME_STEM=sta_synth | tee $(WORK)/sta_synth.txt
