@@ -10,8 +10,10 @@
 // Behaviour that the macro views leave open is made unknown, so that a user depending on it
 //   fails in simulation:
 //   - read-during-write: a read of the word written at the same edge returns an unknown word
-//     (neither the old nor the new one). The edges count as the same when wclk is high at the
-//     rclk edge, which is exact for the one clock that the RAM wrappers connect to both pins;
+//     (neither the old nor the new one). The model takes rclk and wclk to be one clock, as the
+//     RAM wrappers connect them: a read collides when the write inputs at its rclk edge
+//     (wen_in, waddr_in) name its word. Sampling those inputs, not wclk, keeps the check free
+//     of races between the two clock pins in an event-driven simulator;
 //   - after an rclk edge without a read, rdata_out changes to an unknown word (no held output).
 //   Contents start unknown. An unknown word is random under Verilator (two-state) and X in a
 //   four-state simulator.
@@ -58,7 +60,7 @@ module amp_macro_2p_model #(
     if (wen_in) mem_q[waddr_in] <= (mem_q[waddr_in] & ~wmask_in) | (wdata_in & wmask_in);
   end
 
-  assign rd_collide = wclk && wen_in && (waddr_in == raddr_in);
+  assign rd_collide = wen_in && (waddr_in == raddr_in);
 
   always_ff @(posedge rclk) begin
     if (ren_in && !rd_collide) rdata_out <= mem_q[raddr_in];
