@@ -5,6 +5,10 @@ shared by every test of a session and by parallel pytest workers (a file lock; a
 sources and arguments skips a build that is up to date). Each test runs in its own simulation,
 so a failing concurrent assertion ($stop) fails that test and no other; a simulation that
 ends without a passing result (crash, $stop, time-out) fails.
+
+Macro branch: with ``macros`` (default: the environment variable AMP_MACROS=1) the build
+defines AMP_ASAP7_MACROS, so that RAM wrappers over 4,096 bits tile the ASAP7 macros, and adds
+their simulation models (dv/models/amp_macro_models.f); its folder name ends in _macros.
 """
 
 import fcntl
@@ -27,6 +31,7 @@ RTL_F = Path(os.environ.get("AMP_RTL_F", REPO / "rtl" / "amp_cde.f"))
 CHK_F = Path(os.environ.get("AMP_CHK_F", REPO / "dv" / "assertions" / "amp_chk.f"))
 BUILD_JOBS = 2
 PUBLIC_VLT = Path(__file__).resolve().parent / "amp_top_public.vlt"
+MACRO_MODELS_F = REPO / "dv" / "models" / "amp_macro_models.f"
 
 # Random initial state: every undefined bit and every initial value random per run.
 X_ARGS = ["--x-assign", "unique", "--x-initial", "unique"]
@@ -85,15 +90,25 @@ def _stamp(items: list) -> str:
     return h.hexdigest()
 
 
-def build(config: int, asserts: bool = True) -> Path:
+def macros_default(macros=None) -> bool:
+    """``macros`` if given, otherwise whether the environment asks for the macro branch."""
+    return os.environ.get("AMP_MACROS", "0") == "1" if macros is None else bool(macros)
+
+
+def build(config: int, asserts: bool = True, macros=None) -> Path:
     """Build (or reuse) the simulation of amp_cde_top for one configuration; returns its
-    folder. With ``asserts`` the protocol checkers of amp_chk.f are bound and assertions on."""
+    folder. With ``asserts`` the protocol checkers of amp_chk.f are bound and assertions on;
+    with ``macros`` (see the module text) the RAM wrappers take their macro branch."""
+    macros = macros_default(macros)
     name = f"top_cfg{config}_{'assert' if asserts else 'noassert'}"
+    name += "_macros" if macros else ""
     bdir = build_root() / name
     bdir.mkdir(parents=True, exist_ok=True)
     entries = read_filelist(RTL_F)
     if asserts:
         entries += read_filelist(CHK_F)
+    if macros:
+        entries += read_filelist(MACRO_MODELS_F) + ["+define+AMP_ASAP7_MACROS"]
     sources = [e for e in entries if not e.startswith(("+", "-"))]
     opts = [e for e in entries if e.startswith(("+", "-"))]
     args = X_ARGS + WARN_ARGS + opts + ([] if asserts else ["--no-assert"])
