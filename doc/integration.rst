@@ -72,4 +72,6 @@ the period of input and output delay on every port) and the flow settings (``con
 the stock OpenROAD flow on ASAP7. ``make synth SYNTH_TOP=<module> CONFIG=<0|1>`` synthesizes
 and reports pre-placement timing; ``make pnr`` runs the bring-up configuration to a routed
 design. RAMs larger than 4,096 bits map to the ASAP7 memory macros through ``amp_ram_1p`` and
-``amp_ram_2p`` when ``AMP_ASAP7_MACROS`` is defined, as the flow settings do.
+``amp_ram_2p`` when ``AMP_ASAP7_MACROS`` is defined, as the flow settings do; a simulation of
+that mapping takes the macro models in ``dv/models/amp_macro_models.f``
+(``doc/units/common_cells.rst``).

@@ -34,7 +34,12 @@ Suite                                 Contents
 ===================================== ===========================================================
 ``dv/tests/model``                    the reference model against its definitions and zlib
 ``dv/tests/unit/test_match_lane.py``  match-search lane and selector (``amp_match_lane``) against
-                                      the model's tokenizer, token for token
+                                      the model's tokenizer, token for token;
+                                      ``test_match_lane_macros.py`` runs the same tests on the
+                                      RAM wrappers' macro branch with the macro models
+                                      (``doc/units/common_cells.rst``), as
+                                      ``dv/tests/top/test_top_macros.py`` does for a compress
+                                      and two inflate job sets
 ``dv/tests/unit/test_rdma.py``        read DMA (``amp_rdma``) against a Python memory image
 ``dv/tests/unit/test_chk_faults.py``  planted faults of the bus protocol checkers
 ``dv/tests/top/test_top_*.py``        ``amp_cde_top`` with the protocol checkers bound

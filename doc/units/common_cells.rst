@@ -175,8 +175,10 @@ Widths: ``LevelW = $clog2(Depth+1)``, ``IdxW = $clog2(N)`` (1 when ``N`` is 1),
 ``amp_ram_2p``
    ``clk_i``; read ``rd_en_i``, ``rd_addr_i[AddrW]``, ``rd_data_o[DataW]``; write ``wr_en_i``,
    ``wr_addr_i[AddrW]``, ``wr_data_i[DataW]``. Read latency 1; ``rd_data_o`` holds while
-   ``rd_en_i`` is low. A read of the address written in the same cycle returns the old word;
-   a user that needs the new word forwards it.
+   ``rd_en_i`` is low. A read of the address written in the same cycle is undefined: the
+   behavioural array returns the old word, the macros' views state nothing, and the macro
+   models return an unknown word (see below). A user never depends on that word: it does not
+   read the address being written, or it discards or replaces (forwards) the word read.
 
 ``amp_clk_gate``
    ``clk_i``, ``en_i``, ``test_en_i``, ``clk_o``. The enable (``en_i`` or ``test_en_i``) is
@@ -215,8 +217,56 @@ Examples of the rule, from the elaboration runs: ``amp_ram_1p`` 2048 x 128 maps 
 ``amp_ram_2p`` 512 x 70 to 8 ``fakeregfile_128x64``; ``amp_fifo_ram`` 512 x 64 to 4
 ``fakeregfile_128x64``.
 
-Read-during-write to one address in a ``fakeregfile`` macro is taken to return the old word,
-as the behavioural model does; the macro views do not state it.
+The flow's synthesis (``make synth``) names every macro that the wrappers instantiate by default,
+read from the wrappers' instances in ``syn/Makefile``; ``MACROS=...`` overrides the list, and
+an unused macro costs nothing.
+
+Simulation of the macro branch
+------------------------------
+
+``dv/models/`` holds one behavioural model per macro that the wrappers instantiate, written
+from the pin lists and timing arcs of the macros' LEF and Liberty views (the platform's
+Verilog views are not used), with the file list ``dv/models/amp_macro_models.f``. They are
+simulation only: they are in no RTL file list, are not linted with the RTL (only Verible
+formats and parses them), and never reach synthesis, which takes the LEF and Liberty views.
+Each macro module (``fakeram7_256x32``, ``fakeregfile_128x64``, ...) has the macro's pins and
+instantiates one of two models:
+
+* ``amp_macro_1p_model`` (the ``fakeram7`` macros): every input is timed to the rising edge of
+  ``clk`` and ``rd_out`` is launched from it. ``ce_in`` with ``we_in`` writes ``wd_in``;
+  ``ce_in`` without ``we_in`` reads. ``rd_out`` carries the read word for one cycle.
+* ``amp_macro_2p_model`` (the ``fakeregfile`` macros): the write inputs are timed to ``wclk``,
+  the read inputs to ``rclk``, ``rdata_out`` is launched from ``rclk``. ``wen_in`` writes the
+  bits of ``wdata_in`` that ``wmask_in`` selects; ``ren_in`` reads. ``rdata_out`` carries the
+  read word for one cycle.
+
+What the views leave open the models make unknown, so that a design that depends on it fails
+in simulation: a read of the word written at the same edge (read-during-write) returns an
+unknown word, neither the old nor the new one; after an edge with no read (and, in the one-port
+macro, after a write) the read data changes to an unknown word, so nothing may rely on the
+macro holding its output or writing through; the contents start unknown. An unknown word is
+random under Verilator (two-state, a fresh value from ``$urandom`` each time) and X in a
+four-state simulator. The two-port model takes ``rclk`` and ``wclk`` to be one clock, as
+``amp_ram_2p`` connects them: a read collides when the write inputs present at its ``rclk``
+edge (``wen_in``, ``waddr_in``) name its word; sampling those inputs rather than ``wclk``
+keeps the check free of races between the two clock pins. The models compile in Verilator and
+in Icarus (the wrappers' macro branch itself needs Verilator or a simulator of the same
+SystemVerilog support).
+
+Running the tests on the macro branch: the unit-bench runner (``dv/tests/unit/unit_sim.py``)
+and the top-level harness (``dv/tests/top/amp_sim.py``) build with ``+define+AMP_ASAP7_MACROS``
+and the model list when the environment sets ``AMP_MACROS=1`` (build folders end in
+``_macros``), for example::
+
+   AMP_MACROS=1 AMP_BUILD=$(pwd)/build/test build/venv/bin/python -m pytest \
+       dv/tests/unit/test_match_lane.py -n 2
+
+Without it every test builds the behavioural arrays, as before. ``make test`` runs, on the
+macro branch in both configurations, the match-lane unit tests
+(``dv/tests/unit/test_match_lane_macros.py``, the four test modules of ``test_match_lane`` on
+its seeds) and ``dv/tests/top/test_top_macros.py`` (the zlib, fixed-Huffman, level-default
+compress jobs of ``test_top_compress`` and the static-block inflate sets ``basic`` and
+``copies`` of ``test_top_inflate``).
 
 Checkers and proofs
 -------------------

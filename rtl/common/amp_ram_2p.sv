@@ -1,8 +1,9 @@
 // amp_ram_2p: two-port synchronous RAM wrapper, one read port and one write port, one clock.
 // Function: Words words of DataW bits. wr_en_i writes wr_data_i at wr_addr_i; rd_en_i reads
 //   rd_addr_i. rd_data_o holds the last read word while rd_en_i is low. A read of the address
-//   written in the same cycle returns the OLD word; a user that needs the new word forwards
-//   it around the RAM itself.
+//   written in the same cycle is undefined (the behavioural array returns the old word, the
+//   macros leave it open): a user never depends on that word, and forwards the new word
+//   around the RAM itself where it needs it.
 // Latency: read data on rd_data_o in the cycle after rd_en_i.
 // Handshakes: none; one read and one write per cycle, every cycle.
 // Technology mapping: with AMP_ASAP7_MACROS defined, an array of more than FlopMaxBits bits
@@ -10,9 +11,8 @@
 //   macros cannot read and write in one cycle). A constant function picks, among the shapes
 //   needing at most MaxTiles macros, the one with the least total macro area; tiles and
 //   output multiplexer as in amp_ram_1p. Elaboration stops with an error when no shape fits
-//   in MaxTiles macros. Read-during-write to one address through a
-//   macro is taken to return the old word, as in the behavioural model. Smaller arrays, and
-//   all arrays without the define, use the behavioural array below (flops in synthesis).
+//   in MaxTiles macros. Smaller arrays, and all arrays without the define, use the
+//   behavioural array below (flops in synthesis).
 module amp_ram_2p #(
     parameter int unsigned Words = 64,
     parameter int unsigned DataW = 32

@@ -107,5 +107,6 @@ placement (no wire delay, ideal clocks); `make pnr` has not been run.
 `rtl/` (a folder per unit, `pkg/` shared definitions, `if/` interfaces, `common/` common cells,
 `amp_cde.f` the file list), `dv/` (`model/` reference model, `tb/` pyuvm environment,
 `tests/` model, unit and top-level tests with `cases/` and `fixtures/`, `assertions/` bound
-checkers, `formal/` proofs), `doc/`, `syn/` (SDC and flow settings), `lint/` (waivers, each
-with its reason), `sw/` (register header and driver).
+checkers, `formal/` proofs, `models/` simulation models of the ASAP7 RAM macros), `doc/`,
+`syn/` (SDC and flow settings), `lint/` (waivers, each with its reason), `sw/` (register header
+and driver).
