@@ -127,6 +127,12 @@ Verification and build
   top level.
 * The read DMA's throughput at 200-cycle latency is not measured: cocotbext-axi's AxiRam
   serves one burst at a time, so such a figure would measure the memory model.
+* The macro-branch tests (``test_match_lane_macros``, ``test_top_macros``) count no cover
+  point for a read-during-write collision or a read after an idle cycle in a macro model: they
+  show that their job sets pass with the models' unknown words, not that every RAM user's
+  collision path was reached. They add two top-level builds (both configurations) to
+  ``make test``. The match-lane throughput test writes its figure on both branches to the same
+  figure file; the values are the same (the wrappers are cycle-identical on both branches).
 
 Structure found in review
 -------------------------
@@ -151,6 +157,9 @@ Structure found in review
   192 register-file macros), which dominates the lane's area.
 * The position width of the match lane (20 bits) is a literal in four files with no check
   against the segment length; it is safe for segments of up to 512 KiB plus priming only.
+* ``amp_lane_history``'s header says that a read and a write of one word in one cycle return
+  the old word; ``amp_ram_2p`` leaves that word undefined (the macros do), so the header
+  should say that the reader never uses it. The match-lane tests pass on the macro branch.
 * ``HASH_BANK_DROP`` counts in 32 bits and wraps.
 * The selector's extension loop (``amp_match_sel``) is a one-cycle recurrence with about
   +320 ps before placement; the distance decode could be registered one-hot to shorten it.
