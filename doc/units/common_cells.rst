@@ -250,8 +250,8 @@ four-state simulator. The two-port model takes ``rclk`` and ``wclk`` to be one c
 ``amp_ram_2p`` connects them: a read collides when the write inputs present at its ``rclk``
 edge (``wen_in``, ``waddr_in``) name its word; sampling those inputs rather than ``wclk``
 keeps the check free of races between the two clock pins. The models compile in Verilator and
-in Icarus (the wrappers' macro branch itself needs Verilator or a simulator of the same
-SystemVerilog support).
+in Icarus; the wrappers' macro branch does not compile in Icarus, which takes no variable index
+into the packed array of row outputs, and is simulated in Verilator.
 
 Running the tests on the macro branch: the unit-bench runner (``dv/tests/unit/unit_sim.py``)
 and the top-level harness (``dv/tests/top/amp_sim.py``) build with ``+define+AMP_ASAP7_MACROS``
@@ -261,12 +261,14 @@ and the model list when the environment sets ``AMP_MACROS=1`` (build folders end
    AMP_MACROS=1 AMP_BUILD=$(pwd)/build/test build/venv/bin/python -m pytest \
        dv/tests/unit/test_match_lane.py -n 2
 
-Without it every test builds the behavioural arrays, as before. ``make test`` runs, on the
+Without it every test builds the behavioural arrays. ``make test`` runs, on the
 macro branch in both configurations, the match-lane unit tests
 (``dv/tests/unit/test_match_lane_macros.py``, the four test modules of ``test_match_lane`` on
 its seeds) and ``dv/tests/top/test_top_macros.py`` (the zlib, fixed-Huffman, level-default
 compress jobs of ``test_top_compress`` and the static-block inflate sets ``basic`` and
-``copies`` of ``test_top_inflate``).
+``copies`` of ``test_top_inflate``). All 14 passed with the models above (8 unit, 6
+top-level); the lane's throughput figures on the macro branch are those of the behavioural
+branch (2,048 cycles for 16,384 bytes, server; 2,048 for 8,192, bring-up).
 
 Checkers and proofs
 -------------------
