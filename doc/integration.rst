@@ -78,5 +78,7 @@ and reports pre-placement timing; ``make pnr`` runs the bring-up configuration t
 design. The paths between the two clocks are bounded by ``set_max_delay -ignore_clock_latency``
 (one core period); the synchronizer flops are found by name (the chain register of
 ``amp_sync_2ff`` and ``amp_rst_sync`` is ``sync_q``, a name no other register uses) and the
-path between two stages of a chain is bounded to 20% of the core period. RAMs larger than 4,096 bits map to the ASAP7 memory macros through ``amp_ram_1p`` and
-``amp_ram_2p`` when ``AMP_ASAP7_MACROS`` is defined, as the flow settings do.
+path between two stages of a chain is bounded to 20% of the core period. RAMs larger than
+4,096 bits map to the ASAP7 memory macros through ``amp_ram_1p`` and ``amp_ram_2p`` when
+``AMP_ASAP7_MACROS`` is defined, as the flow settings do; a simulation of that mapping takes
+the macro models in ``dv/models/amp_macro_models.f`` (``doc/units/common_cells.rst``).
