@@ -6,6 +6,7 @@
 #   make run     put one file through amp_cde_top (see README.md for the options)
 #   make ratio   compressed sizes from the reference model beside zlib (CORPUS, HUFF)
 #   make synth   ORFS synthesis and pre-placement timing at 500 MHz on ASAP7 (SYNTH_TOP, CONFIG)
+#   make pnr     the stock flow to routed layouts, bring-up units one by one, and the check
 #   make formal  SymbiYosys proofs of the small control blocks
 #   make regs    regenerate the register header, tables and model from the SystemRDL source
 # Everything is built under build/ (override with BUILD=...).
@@ -122,8 +123,16 @@ SYNTH_TOP ?= $(TOP)
 synth:
 	$(MAKE) -C syn synth DESIGN=$(SYNTH_TOP) CONFIG=$(CONFIG) BUILD=$(BUILD)/synth
 
+# The bring-up configuration, unit by unit from one config.mk and unit.sdc (a repeated unit
+# once); the register block, the segment scheduler and the two path wrappers have interface
+# ports and no flat wrapper yet, so they are not laid out (doc/known_issues.rst).
+PNR_UNITS ?= amp_qm_flat amp_rdma_flat amp_wdma_flat amp_feeder amp_match_lane_flat \
+             amp_tok_buf_flat amp_huff_builder_flat amp_encoder_flat amp_inf_lane
 pnr:
-	$(MAKE) -C syn pnr DESIGN=$(TOP) CONFIG=1 BUILD=$(BUILD)/pnr
+	@set -e; for u in $(PNR_UNITS); do \
+	  $(MAKE) -C syn pnr DESIGN=$$u CONFIG=1 BUILD=$(BUILD)/pnr; \
+	done
+	python3 $(ROOT)/syn/pnr_check.py $(BUILD)/pnr 1 $(PNR_UNITS)
 
 # ---------------------------------------------------------------------------------------------
 # Formal proofs

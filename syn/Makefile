@@ -1,6 +1,6 @@
 # Synthesis and layout on ASAP7 through the stock OpenROAD-flow-scripts ($(FLOW_HOME)).
 #   make synth DESIGN=<module> CONFIG=<0|1>   synthesis and pre-placement timing
-#   make pnr   DESIGN=amp_cde_top CONFIG=1    the whole flow to a routed design
+#   make pnr   DESIGN=<module> CONFIG=1       the whole flow to a routed design (one unit)
 # A unit synthesized alone uses unit.sdc (one clock); the top uses constraint.sdc.
 FLOW_HOME ?= /opt/orfs/flow
 DESIGN    ?= amp_cde_top
