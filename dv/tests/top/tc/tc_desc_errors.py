@@ -42,8 +42,8 @@ class TcDescErrors(AmpBaseTest):
             ("UNSUPPORTED", AmpJob("first", flags=FLAG_FIRST, ctx_addr=0x45_0000_0000, **c)),
             ("UNSUPPORTED", AmpJob("last_d", op="decompress", fmt="raw", src=b"\x03\x00",
                                    flags=FLAG_LAST, ctx_addr=0x45_0000_0040)),
-            ("UNSUPPORTED", AmpJob("dynamic", huff="dynamic", **c)),
-            ("UNSUPPORTED", AmpJob("auto", huff="auto", **c)),
+            ("NONE", AmpJob("dynamic", huff="dynamic", **c)),
+            ("NONE", AmpJob("auto", huff="auto", **c)),
             ("BAD_ADDR", AmpJob("bad_ctx", flags=FLAG_FIRST, ctx_addr=0x45_0000_0020, **c)),
         ]
 
