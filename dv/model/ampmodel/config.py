@@ -56,7 +56,8 @@ class Config:
 
     @property
     def num_rd_requesters(self) -> int:
-        return 1 + self.num_cmp_lanes + self.num_inf_lanes
+        # Descriptor fetch, the feeders, the inflate lanes, then the encoders' source re-read.
+        return 1 + 2 * self.num_cmp_lanes + self.num_inf_lanes
 
     @property
     def num_wr_requesters(self) -> int:
