@@ -223,13 +223,13 @@ input and output delay (``syn/unit.sdc``), measured with
      fakeram7_64x21 fakeram7_64x25 fakeram7_64x256 fakeram7_64x28 fakeregfile_128x64 \
      fakeregfile_32x46 fakeregfile_64x64"
 
-worst setup slack +710.5 ps, no failing path; 93,506 cells, 11,739 flops, 8 macros
-(``fakeregfile_128x64``, the literal-table copies), cell area 14,042 um2 (macros included). The
+worst setup slack +819.6 ps, no failing path; 103,243 cells, 11,739 flops, 8 macros
+(``fakeregfile_128x64``, the literal-table copies), cell area 14,903 um2 (macros included). The
 worst path runs from the token buffer's ``row_count_i`` through the stored-row arithmetic of
-the sequencer to ``seg_rem_q``; the packer's shifts, the merge tree and the table read
-multiplexers have more slack. The largest flop groups: pipeline registers of the code stages,
-merge tree and packer (about 5,500), the header FIFO and staging row (2,400), the output FIFO
-(1,050), the flop tables (1,920). Not run: the bring-up configuration, placement.
+the sequencer to ``row_ready_o`` (port to port); the packer's shifts, the merge tree and the
+table read multiplexers have more slack. The largest flop groups: pipeline registers of the
+code stages, merge tree and packer (about 5,500), the header FIFO and staging row (2,400), the
+output FIFO (1,050), the flop tables (1,920). Not run: the bring-up configuration, placement.
 
 Handshakes and hazards
 ----------------------
