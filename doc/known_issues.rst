@@ -81,16 +81,15 @@ Target (server configuration)               State
                                             ``test_top_compress_rate_mix512k``). Needs
                                             multi-lane segmenting and the table builder.
 Inflate of zlib level-6 streams at >= 3     Not measured: dynamic blocks now inflate, but
-B/cycle per lane, both lanes busy           ``test_top_inflate_perf`` still measures Z_FIXED
-                                            streams (not run again on this RTL). On Z_FIXED
-                                            level-6 streams of the mix
-                                            (``make test``, ``test_top_inflate_perf``): one
-                                            lane 4.0 B/cycle (met), both lanes busy 1.55
-                                            B/cycle per lane (missed), bring-up's lane 2.9
-                                            B/cycle (missed). The two lanes together give
-                                            3.2 B/cycle, less than one lane alone, so a shared
-                                            resource limits them (the write DMA's arbitration
-                                            or the host-memory model); not analysed yet.
+B/cycle per lane, both lanes busy           ``test_top_inflate_perf`` measures Z_FIXED
+                                            level-6 streams of the mix (``make test``,
+                                            ``test_top_inflate_perf``): one lane 4.47 B/cycle
+                                            (met), both lanes busy 1.64 B/cycle per lane
+                                            (missed), bring-up's lane 3.38 B/cycle (met). The
+                                            two lanes together give 3.3 B/cycle, less than one
+                                            lane alone, so a shared resource limits them (the
+                                            write DMA's arbitration or the host-memory model);
+                                            not analysed yet.
 4 KiB compress, lanes = 1, 100-cycle        Fixed: met (README, ``test_top_compress_latency_4k``).
 memory                                      Dynamic (2,400 cycles): not built.
 Output size lanes = 4, prime 32 KiB,        Not measurable: multi-lane segmenting is not

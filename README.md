@@ -90,9 +90,9 @@ Each figure names the make target that measured it; targets are the specificatio
 |---|---|---|---|
 | 4 KiB compress, lanes=1, fixed, 100-cycle memory, doorbell to completion | 925 cycles | 1,200 | `make test` (test_top_compress_latency_4k) |
 | 512 KiB mix compress, lanes=1, fixed, fast, prime 0, 200-cycle reads | 7.7 B/cycle | 27 (lanes=4, dynamic, prime 8K: not built) | `make test` (test_top_compress_rate_mix512k) |
-| inflate, one lane, zlib level-6 fixed-Huffman streams, 200-cycle reads | 4.0 B/cycle | 3 | `make test` (test_top_inflate_perf) |
-| inflate, both lanes busy, same streams | 1.55 B/cycle per lane | 3 | `make test` (test_top_inflate_perf) |
-| inflate, bring-up's one lane, same streams | 2.9 B/cycle | 3 | `make test` (test_top_inflate_perf) |
+| inflate, one lane, zlib level-6 fixed-Huffman streams, 200-cycle reads | 4.47 B/cycle | 3 | `make test` (test_top_inflate_perf) |
+| inflate, both lanes busy, same streams | 1.64 B/cycle per lane | 3 | `make test` (test_top_inflate_perf) |
+| inflate, bring-up's one lane, same streams | 3.38 B/cycle | 3 | `make test` (test_top_inflate_perf) |
 | match-search lane input rate, text-and-binary mix | 8.0 B/cycle (bring-up 4.0) | 8 (4) | `make test` (test_match_lane) |
 | nop, doorbell to completion record, 100-cycle memory | 146 cycles (bring-up 150) | none | `make test` (test_top_nop) |
 | bring-up top, worst setup slack before placement, 500 MHz, slow corner | +112.2 ps (copy engine), 385,817 cells, 95,205 um2 | 0 | `make synth SYNTH_TOP=amp_cde_top CONFIG=1` |
