@@ -53,7 +53,13 @@ class TcErrAbort(AmpBaseTest):
 
         def victim_reads():
             return host.reads_in_range(src - 64, src + len(stream))
-        await env.wait_for(lambda: victim_reads() >= 4 and guard.high.get(id(victim)),
+        # Abort with several of the victim's bursts in flight: four, or as many as one
+        # requester may hold while the read DMA keeps each other requester's guaranteed ID
+        # (three of the eight IDs in the bring-up configuration, doc/units/read_dma.rst).
+        in_flight_wanted = min(4, env.cfg.max_rd_outstanding
+                               - (env.cfg.num_rd_requesters - 1))
+        await env.wait_for(lambda: victim_reads() >= in_flight_wanted
+                           and guard.high.get(id(victim)),
                            "the victim's reads in flight and its first output", 100000)
         in_flight = victim_reads()
         ids_at_abort = {b["id"] for b in host.reads_in_flight.values()
