@@ -26,8 +26,8 @@ Inflate: literal pairs                      Only a second literal code of at mos
                                             block (whose literal codes have 8 or 9 bits).
 Inflate read requests per lane              Not capped to what the lane needs: a lane asks for
                                             its whole source range and its bit buffer takes
-                                            two beats, so the read DMA's per-requester credits
-                                            alone bound its outstanding reads.
+                                            two beats, so the read DMA's per-requester ID cap
+                                            alone bounds its outstanding reads.
 Source gather                               Specified in ``doc/descriptors.rst``; a descriptor
                                             with ``flags.gather`` completes with
                                             ``UNSUPPORTED``.
@@ -88,7 +88,7 @@ Target (server configuration)               State
 =========================================== ==================================================
 512 KiB compress at >= 27 B/cycle           Missed; the measured set-up is not the target's.
 (lanes = 4, dynamic, prime 8 KiB)           Lanes = 1, fixed, fast, prime 0, 200-cycle reads:
-                                            7.7 B/cycle (``make test``,
+                                            7.71 B/cycle (``make test``,
                                             ``test_top_compress_rate_mix512k``). Needs
                                             multi-lane segmenting.
 Inflate of zlib level-6 streams at >= 3     Met in the server configuration (``make test``,
@@ -109,9 +109,9 @@ Inflate of literal-heavy streams            Measured, no target of its own: zlib
                                             literals' codes are mostly longer than the 6 bits
                                             that the lane pairs.
 4 KiB compress, lanes = 1, 100-cycle        Fixed: met (README, ``test_top_compress_latency_4k``).
-memory                                      Dynamic: 1,603 cycles, met (target 2,400;
+memory                                      Dynamic: 1,605 cycles, met (target 2,400;
                                             ``make test``,
-                                            ``test_top_compress_latency_4k_dynamic``; fixed 929
+                                            ``test_top_compress_latency_4k_dynamic``; fixed 931
                                             in the same run).
 Compressed size, ``huff = auto`` (design    Missed on the model, which is bit-exact to the
 aims: level fast at most 105% of zlib       block (``make ratio``): on the Calgary corpus (18
@@ -128,17 +128,31 @@ Counters and trace under 1% loss            Not measurable: the performance unit
 Timing and layout
 -----------------
 
-* All slack figures are before placement (``make synth``): no wire delay and ideal clocks.
-  ``make pnr`` has not been run. The bring-up top synthesizes to about 386,000 cells, far past
-  the 40,000 at which the specification asks for a unit-by-unit layout; that flow is not set up.
+* Slack figures are before placement (``make synth``) unless named: no wire delay and ideal
+  clocks. ``make pnr`` lays the bring-up units out one by one from one ``config.mk`` and
+  ``unit.sdc`` and checks router DRC and setup and hold slack from the flow's metrics
+  (``syn/pnr_check.py``); it has not been run to its end. One unit was taken through the flow
+  alone (``make -C syn pnr DESIGN=amp_copy_engine CONFIG=1``, on the copy engine as it was
+  before its per-byte selects moved a stage earlier): after global routing the worst setup
+  slack was +66.7 ps (fmax 517 MHz) with no hold violation; detailed routing was stopped at
+  10% after 40 minutes, when it held 12.5 GB of memory on a machine shared with other builds.
+  Units over 40,000 cells (the Huffman table builder, the match lane, the inflate lane, the
+  encoder, the queue manager and both DMAs in the server configuration) are not expected to
+  route on this machine as they are. The register block, the segment scheduler and the two
+  path wrappers have interface ports and no flat wrapper, so ``make pnr`` does not lay them
+  out, and the netlist and Icarus checks of the release sign-off are not set up.
 * The server top has not been synthesized as a whole: one server match lane alone is about
   201,000 cells, and the run does not fit the build time available here. Its units are timed
   one by one (unit pages).
 * The inflate lane misses 2 ns before placement: worst slack -54.6 ps, total -582.2 ps
   (``make synth SYNTH_TOP=amp_inf_lane CONFIG=0``), on paths that start at the bit buffer's
   window: the dynamic header's next state, the decode loop's stop (``run_q``) and the wrap
-  count. The changes to make are listed in ``doc/units/inflate_lane.rst`` (section "Timing");
-  they are not built.
+  count. A second attempt built the three changes of ``doc/units/inflate_lane.rst`` (section
+  "Timing": the header loop stopped on a registered count, the input-end checks registered, a
+  second window for the decode loop): those three paths then passed, but the worst slack
+  became -90.8 ps (total -2,771 ps) on the bit buffer's ``avail`` count and pointers, which hang
+  off the header's late advance, so it was not taken; -54.6 ps is the best figure. The lane
+  still needs its advance decided from registers.
 * The copy engine's assembly path, formerly the least margin (+38.2 ps), has +410.0 ps alone
   since C0 computes its per-byte selects (``make synth SYNTH_TOP=amp_copy_engine CONFIG=0``,
   ``doc/units/copy_engine.rst``); the bring-up top's figure (+112.2 ps on that path) is from
@@ -154,9 +168,14 @@ Timing and layout
 Verification and build
 ----------------------
 
-* ``make test`` took 7 minutes 33 seconds in ``.ci/run`` on an 8-core machine, within the
-  ten minutes CI aims at with little margin: the top-level simulation of the whole block in
-  Verilator with cocotb runs at a few thousand cycles a second.
+* ``make test`` is over the ten minutes CI aims at: 555 tests took 27 minutes with six
+  workers on an 8-core machine shared with other builds (before the macro-branch tests were
+  added). The top-level simulation of the whole block in Verilator with cocotb runs at a few
+  thousand cycles a second, and the unit benches of the read DMA, the table builder and the
+  inflate lane build their own models.
+* The token buffer's histograms have no unit test of their own: a wrong count changes the
+  dynamic codes, which the top-level dynamic and auto tests compare byte for byte with the
+  reference model, so they are covered there, not in isolation.
 * The top-level Verilator build exhausts memory in the bring-up configuration when every
   variable of ``amp_cde_top`` is public to VPI; the build exposes only the top ports
   (``dv/tests/top/amp_top_public.vlt``).
@@ -230,8 +249,8 @@ Structure found in review
     sorter that gives out two keys a cycle would bring the tree stage to ``m`` cycles.
   * Its area, 194,928 cells with 30,187 flops and 19 register-file macros
     (``make synth SYNTH_TOP=amp_huff_builder_flat CONFIG=0``, +459.5 ps before placement),
-    is far over the specification's aim of well under 60,000 cells for a unit laid out on
-    its own. The 316-cell insertion sorter is the largest part (about 75,000 generic gates
+    is far over the 40,000 cells past which the specification lays a design out unit by
+    unit, and too large to route on this machine. The 316-cell insertion sorter is the largest part (about 75,000 generic gates
     alone); the four per-lane output stages, the stage record FIFOs and the flop arrays of
     the tree and the length buffer make most of the rest. A smaller sorter (runs of 64 keys
     merged), a sorter without symbol numbers (symbols found from the histogram by rank), and

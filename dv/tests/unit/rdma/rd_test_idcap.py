@@ -109,9 +109,12 @@ class RdIdCapTest(RdBaseTest):
                          f"in flight at most {self.other_max}; others ended "
                          f"{self.others_done} of {self.others_ranges} ranges in "
                          f"{self.held_cycles} cycles")
-        if self.alone_max != self.cap:
+        # Alone, a requester reaches the cap unless the other requesters' guaranteed minimums
+        # leave fewer IDs: MO - (N - 1) * IdMin (bring-up: 8 - 5 * 1 = 3).
+        alone_bound = min(self.cap, mo - (self.n - 1) * self.idmin)
+        if self.alone_max != alone_bound:
             problems.append(f"requester {STALLED[0]}, held and alone, holds {self.alone_max} "
-                            f"IDs; the cap is {self.cap}")
+                            f"IDs; the bound is {alone_bound} (cap {self.cap})")
         for i, held in self.held_max.items():
             if held > self.cap:
                 problems.append(f"held requester {i} holds {held} IDs, over the cap "

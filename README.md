@@ -27,6 +27,7 @@ write. The top module is `amp_cde_top` (`rtl/top/amp_cde_top.sv`).
   |                                |  | tables, 1-2 symbols a cycle),|
   | match-search lanes (8 B/cycle),|  | copy engines (16 B a cycle,  |
   | match selectors, token buffers,|  | 32 KiB history)              |
+  | Huffman table builder (shared),|  |                              |
   | encoders and bit packers       |  |                              |
   +---------+-------------+--------+  +--------+-------------+-------+
             v             v                    v             v
@@ -52,6 +53,16 @@ write. The top module is `amp_cde_top` (`rtl/top/amp_cde_top.sv`).
 | queues | 64 | 4 |
 | AXI data width | 256 | 128 |
 | reads / writes outstanding | 64 / 32 | 8 / 4 |
+
+Features of this release: raw Deflate, zlib and gzip in both directions; compression with
+stored, fixed, dynamic and auto coding (the cheapest of the three by exact bit cost, block by
+block), levels fast (greedy) and default (one-position lazy evaluation), one lane a job; a
+shared Huffman table builder (sort, length-limited canonical codes, code-length run-length
+coding, exact costs); inflate of stored, fixed and dynamic blocks with every error class and
+the bit offset of the first bad symbol; 64 rings in two classes with weighted round robin by
+descriptors, per-queue cache caps, nop fences, enable, drain and abort; message-signaled
+completions after the last write response. Not built yet: multi-lane segmenting with priming,
+gather, stateful jobs, the debug and performance unit (`doc/known_issues.rst`).
 
 What the block does, unit by unit, is in `doc/architecture.rst` and `doc/units/`; the
 descriptor and completion record in `doc/descriptors.rst`; the register map in
@@ -80,28 +91,37 @@ make test
 ```
 
 Other targets: `make lint`, `make elab`, `make formal`, `make synth SYNTH_TOP=<module>
-CONFIG=<0|1>`, `make regs` (see the Makefile's header).
+CONFIG=<0|1>`, `make pnr`, `make ratio [CORPUS=dir] [HUFF=fixed]` (the reference model's
+compressed sizes beside Python's zlib levels 1 and 6, measured in the same run), `make regs`
+(see the Makefile's header).
 
 ## Measured results
 
-Each figure names the make target that measured it; targets are the specification's.
+Each figure names the make target that measured it; targets are the specification's. Cycle
+figures are from one `make test` run of this release (its figure report); the inflate-lane
+slack is from before the last timing change of that unit (`doc/known_issues.rst`).
 
 | figure (server configuration unless named) | measured | target | make target |
 |---|---|---|---|
-| 4 KiB compress, lanes=1, fixed, 100-cycle memory, doorbell to completion | 929 cycles | 1,200 | `make test` (test_top_compress_latency_4k) |
-| 4 KiB compress, lanes=1, dynamic, 100-cycle memory, doorbell to completion | 1,603 cycles | 2,400 | `make test` (test_top_compress_latency_4k_dynamic) |
-| 512 KiB mix compress, lanes=1, fixed, fast, prime 0, 200-cycle reads | 7.7 B/cycle | 27 (lanes=4, dynamic, prime 8K: not built) | `make test` (test_top_compress_rate_mix512k) |
+| 4 KiB compress, lanes=1, fixed, 100-cycle memory, doorbell to completion | 931 cycles | 1,200 | `make test` (test_top_compress_latency_4k) |
+| 4 KiB compress, lanes=1, dynamic, same run and memory | 1,605 cycles | 2,400 | `make test` (test_top_compress_latency_4k_dynamic) |
+| 512 KiB mix compress, lanes=1, fixed, fast, prime 0, 200-cycle reads | 7.71 B/cycle | 27 (lanes=4, dynamic, prime 8K: multi-lane segmenting not built) | `make test` (test_top_compress_rate_mix512k) |
+| compressed size, huff=auto, lanes=1, Calgary corpus (18 files, 3,251,493 B, not part of the project), share of zlib level 1 | fast 107.0%, default 103.9% | design aims 105%, 100% | `make ratio CORPUS=<folder>` |
+| the same on the project's generated cases | fast 102.8%, default 101.7% | design aims 105%, 100% | `make ratio` |
 | inflate, both lanes busy, zlib level-6 streams of the mix, 200-cycle reads | 3.10 B/cycle per lane | 3 | `make test` (test_top_inflate_perf[cfg0-l6]) |
-| inflate, one lane alone, the same streams | 3.67 B/cycle (bring-up 2.81) | 3 (both lanes busy) | `make test` (test_top_inflate_perf) |
+| inflate, one lane alone, the same streams | 3.67 B/cycle (bring-up 2.78) | 3 (both lanes busy) | `make test` (test_top_inflate_perf) |
 | inflate, one lane, literal-heavy level-6 streams (1.28 B a symbol) | 1.18 B/cycle | none | `make test` (test_top_inflate_perf[cfg0-literal]) |
 | inflate lane, dynamic block header and table build, worst / mean of 63 blocks | 462 / 423 cycles | none | `make test` (test_inflate_lane) |
+| Huffman table builder, first histogram beat to last result beat, 128-bin block / worst case | 847 / 1,553 cycles | none | `make test` (test_huff, hb_test_latency) |
+| Huffman table builder, issue interval, all lanes back to back, 128-bin blocks | 222.8 cycles a table | none | `make test` (test_huff, hb_test_latency) |
 | match-search lane input rate, text-and-binary mix | 8.0 B/cycle (bring-up 4.0) | 8 (4) | `make test` (test_match_lane) |
-| nop, doorbell to completion record, 100-cycle memory | 146 cycles (bring-up 150) | none | `make test` (test_top_nop) |
-| bring-up top, worst setup slack before placement, 500 MHz, slow corner | +112.2 ps (copy engine), 385,817 cells, 95,205 um2 | 0 | `make synth SYNTH_TOP=amp_cde_top CONFIG=1` |
-| server units, worst setup slack before placement | -54.6 ps (inflate lane, `doc/known_issues.rst`) to +918.8 ps (checksum); each unit page | 0 | `make synth SYNTH_TOP=<unit> CONFIG=0` |
+| nop, doorbell to completion record, 100-cycle memory | 149 cycles (bring-up 152) | none | `make test` (test_top_nop) |
+| server units, worst setup slack before placement, 500 MHz, slow corner | -54.6 ps (inflate lane) to +918.8 ps (checksum); each unit page | 0 | `make synth SYNTH_TOP=<unit> CONFIG=0` |
+| copy engine, bring-up, placed and globally routed (earlier revision of the unit) | setup +66.7 ps, no hold violation; detailed routing not finished | 0 | `make -C syn pnr DESIGN=amp_copy_engine CONFIG=1` |
 
 Missed and unmeasured targets are listed in `doc/known_issues.rst`. Slack figures are before
-placement (no wire delay, ideal clocks); `make pnr` has not been run.
+placement (no wire delay, ideal clocks) unless named; `make pnr` (the bring-up units one by one)
+has not been run to its end.
 
 ## Layout
 
