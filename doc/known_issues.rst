@@ -62,28 +62,6 @@ writers, fixtures)
 ``test_top_regs[PERF-*]``, ``[TRACE-*]``,           xfail: the debug and performance unit is
 ``[DBG-*]``                                         not built; its regions read 0 and drop
                                                     writes, so the read-write checks fail.
-``test_top_jobpath_qm[*-weights]``                  xfail: three class-0 queues of weights 1, 2
-                                                    and 4, all with descriptors posted, are
-                                                    dispatched about 1:2:2 for the first 30 to 40
-                                                    dispatches and stay outside the page's bound
-                                                    of 2 w_q (both configurations: 11, 21 or 22,
-                                                    29 of about 61 dispatches): the fetch gives cache slots without
-                                                    regard to weight, the weight-1 queue keeps 8
-                                                    of the class's 12, and the weight-4 queue has
-                                                    about 2 descriptors to dispatch in a round.
-``test_top_jobpath_qm[1-prio]``                     xfail: with one inflate lane (bring-up) a
-                                                    class-1 job posted under a class-0 flood waits
-                                                    for the running class-0 job and for the one
-                                                    already in the path's request register, two
-                                                    class-0 job times (2,882 cycles against the
-                                                    bound of 2,098), not the one that
-                                                    ``doc/units/queue_manager.rst`` states. The
-                                                    server configuration (two lanes) meets it.
-``test_top_jobpath_qm[*-fence]``                    xfail: a job behind a nop reads its source
-                                                    after the earlier jobs' records but up to 4
-                                                    cycles before (or in the cycle of) the AW of
-                                                    the nop's own record, where the queue-manager
-                                                    page says after it.
 =================================================== ===========================================
 
 Targets

@@ -167,18 +167,18 @@ Test                                   Stimulus and checks                      
                                        stamps; with B held 3,000 cycles ``irq_o`` stays low and
                                        ``IRQ_STATUS.JOB_ERR`` reads 0; ``IRQ_ERR_QUEUE``; no rise
                                        for jobs without error
-``test_top_jobpath_qm[weights]``       class-0 queues with weights 1, 2, 4, 15/26/44 equal          xfail
+``test_top_jobpath_qm[weights]``       class-0 queues with weights 1, 2, 4, 15/26/44 equal          pass
                                        decompress jobs at once: in every window of the backlogged
                                        stretch (at least 49 dispatches) ``|D_q - D w_q / W| <= 2
                                        w_q``; ``QSTATUS.SLOTS`` at most 8 a queue, 12 in all
-``test_top_jobpath_qm[prio]``          class-1 decompress job under a flood of class-0 jobs on      xfail
+``test_top_jobpath_qm[prio]``          class-1 decompress job under a flood of class-0 jobs on      pass
                                        three queues: latency at most one class-0 job time plus its
                                        own plus 150 cycles; at most one class-0 start per engine
-                                       between its doorbell and its start (server: pass)
+                                       between its doorbell and its start
 ``test_top_jobpath_qm[cap]``           a long compress job and 10 nops on queue A, 31 jobs on two   pass
                                        other queues: all of them complete before A's long job; A's
                                        ``QSTATUS.SLOTS`` reaches 8 and never more; 12 in all
-``test_top_jobpath_qm[fence]``         long job, job, nop, two jobs, nop, job on one queue: each    xfail
+``test_top_jobpath_qm[fence]``         long job, job, nop, two jobs, nop, job on one queue: each    pass
                                        job behind a nop reads its source after the AW of the nop's
                                        record and of every earlier record; another queue is served
                                        meanwhile
@@ -274,8 +274,8 @@ Inflate                    ``test_top_inflate``, ``test_top_inflate_mem``,      
 Copy engine; context save  overlapping copies: ``test_top_inflate``; contexts not yet       pass
 and restore                covered
 Queue QoS, drain, abort    abort: ``test_top_errors_abort``; cap, drain, ring wrap,         pass
-                           class-1 latency (server): ``test_top_jobpath_qm``; weights,
-                           class-1 latency (bring-up), nop fence timing: xfail
+                           class-1 latency, weights, nop fence timing:
+                           ``test_top_jobpath_qm``
 Debug, counters, trace,    not yet covered                                                  --
 halt
 Reset under traffic        ``test_top_reset``; either domain alone under register traffic:  pass

@@ -107,20 +107,28 @@ Doorbells
 Scheduler
   A queue is ready when it and the block (``ctrl_enable_i``) are enabled, without fault or
   abort, head differs from tail, no fetch of the queue is in progress and it holds fewer than
-  ``QueueSlotCap`` (8) cache slots. Two ``amp_arb_rr`` arbiters, one per priority class, take
-  the ready queues of their class; class 1 is granted strictly before class 0. A grant is taken
-  only when the fetch issue stage is empty and the fetch FIFO has room, a class-1 grant when a
-  cache slot is unreserved, a class-0 grant when more than ``HiReservedSlots`` (4) are. The
-  weights act at dispatch (*Fairness*): a fetch grant is not a share of the engines, and a
-  granted queue is not ready again until its fetch has returned.
+  ``QueueSlotCap`` (8) cache slots. A queue is *short* when it holds fewer waiting
+  descriptors (reserved for its fetch or in the cache, not yet dispatched) than its weight
+  ``w_q``. Two ``amp_arb_rr`` arbiters, one per priority class, take the ready queues of their
+  class, only the short ones when any ready queue of the class is short; class 1 is granted
+  strictly before class 0. A grant is taken only when the fetch issue stage is empty and the
+  fetch FIFO has room, a class-1 grant when a cache slot is unreserved, a class-0 grant when
+  more than ``HiReservedSlots`` (4) are. So the fetch follows the weights: a queue that the
+  dispatch drains by ``w_q`` a round gets the freed slots before queues that already hold a
+  round's worth, and a queue of weight 1 cannot keep most of its class's slots while a queue
+  of weight 4 runs dry. A granted queue is not ready again until its fetch has returned.
 
 Fetch
   One read through ``desc_rd`` fetches k contiguous descriptors, k the least of: descriptors
   posted, descriptors up to the ring's wrap, descriptors up to the end of the oldest doorbell
-  record, the queue's room under its cap (8 less the slots it holds), and the unreserved cache
-  slots of its class (all of them for class 1, those beyond the 4 reserved for class 0). The
-  slots a queue holds are counted per queue: plus k at issue, minus the unused reservations at
-  the end of the fetch, minus one for each of its slots freed by a completion. The k slots are reserved at issue (credit
+  record, the queue's room under its cap (8 less the slots it holds), for a short queue's
+  grant its room under ``2 * w_q`` waiting descriptors (two rounds' worth, so that one short
+  queue does not take the slots of the others), and the unreserved cache slots of its class
+  (all of them for class 1, those beyond the 4 reserved for class 0). The slots a queue holds
+  are counted per queue: plus k at issue, minus the unused reservations at the end of the
+  fetch, minus one for each of its slots freed by a completion. The waiting descriptors are
+  counted the same way, except that a slot leaves the count at its dispatch (or at its free
+  when it was never dispatched: nop, failed check, abort). The k slots are reserved at issue (credit
   counter) and taken from the free list as the descriptors arrive, so the return stream never
   stalls (``rsp_ready`` is constant 1). The head moves by k at issue. A fetch whose queue has
   lost enable, taken a fault or started an abort while in the issue stage is dropped.
@@ -162,20 +170,28 @@ Dispatch
   current round before the others (*Fairness*); among those, the oldest. It is read from the
   descriptor RAM and loaded into the path's request register (``req_*``). The two paths share
   the RAM read port and alternate; one slot is picked every other cycle, because the cycle
-  after a pick charges it to its queue's round and the next pick must see the charge. No slot
-  is picked while ``ctrl_enable_i`` is low; a request already in a request register stays
-  there until its handshake.
+  after a pick charges it to its queue's round and the next pick must see the charge. A slot
+  is picked for a path only when its request register is empty and the path's ``req_ready``
+  was high in the previous cycle without a handshake (the engine has a free lane): the
+  choice is made when the engine can take the job, not ahead of it, so a class-1 job that
+  arrives while the engines are busy is the next one started, rather than waiting behind a
+  class-0 job already held in the request register. The engines' ``req_ready`` does not
+  depend on ``req_valid``; the cost is 3 cycles from a free lane to ``req_valid``. No slot is
+  picked while ``ctrl_enable_i`` is low; a request already in a request register stays there
+  until its handshake.
 
 Nop fence
   Nops are marked done at arrival and never dispatched; their place in the queue's list makes
-  them complete after every earlier descriptor of the queue. Each slot also keeps its fence
-  depth, the number of nops of its queue in the cache that arrived before it (counted at
-  allocation); the pop of a nop, which completes in queue order, lowers the depth of every slot
-  of its queue by one. A slot with a depth above 0 is not dispatched. So a job behind a nop
-  starts only after every job before the nop has completed and the nop's record has been
-  issued (popped). Observable at the top: the first source read of a job posted behind a nop
-  comes after the write of the nop's completion record (AW to its ``cmpl_addr``), and after the
-  records of all earlier jobs of the queue.
+  them complete after every earlier descriptor of the queue. A nop is complete when its
+  record is written: each queue counts its nops whose record has not yet been written (up at
+  the nop's arrival, down at the ``done`` report of its record, with or without error). Each
+  slot keeps its fence depth, that count for its queue at its allocation; the ``done`` of a
+  nop's record, which comes in queue order, lowers the depth of every slot of its queue by
+  one. A slot with a depth above 0 is not dispatched. So a job behind a nop starts only after
+  every job before the nop has completed and the nop's record has been written (its write
+  response). Observable at the top: the first source read of a job posted behind a nop comes
+  after the write of the nop's completion record (after its B response, so after the AW to
+  its ``cmpl_addr``), and after the records of all earlier jobs of the queue.
 
 Done
   ``done_*`` of both paths are taken one per cycle (the two alternate when both are valid) and
@@ -235,7 +251,9 @@ Reserved slots
   job (jobs are not preempted), never for the class-0 backlog.
 
 Weights (deficit round robin, counted in descriptors)
-  Each queue q has a count of dispatches left in the current round of its class. A pick of a
+  The fetch gives cache slots to the short queues of a class first (*Scheduler*), so each
+  backlogged queue keeps about a round's worth (``w_q``) of waiting descriptors. Each queue q
+  has a count of dispatches left in the current round of its class. A pick of a
   slot of q charges one (one descriptor) to q. When no offered slot of a class belongs to a
   queue with dispatches left, the pick starts a new round: every queue of the class gets its
   weight ``w_q`` (``QCTRL.WEIGHT``, 0 counting as 1) and then the pick is charged. Queues with
@@ -246,8 +264,10 @@ path (at each pick each has an undispatched, unfenced descriptor in the cache). 
 then gives each of them exactly ``w_q`` dispatches, so over any stretch of ``D`` dispatches of
 the class, queue q has ``D_q`` with ``|D_q - D * w_q / W| <= 2 * w_q`` (``W`` the sum of their
 weights; at most 30), that is ``w_q / W`` of the class's dispatches to within two rounds' share.
-A queue stays backlogged only if its cap leaves it a waiting descriptor: with 8 slots a queue
-can keep up to 7 jobs at the engines or completing and one waiting. A queue whose jobs also go
+A queue stays backlogged only if its cap leaves it a waiting descriptor (with 8 slots a queue
+can keep up to 7 jobs at the engines or completing and one waiting) and the class's slots
+hold a round's worth for every queue: the sum of the weights, plus the jobs at the engines
+and completing, within the class's slots (12 for class 0, 16 for class 1). A queue whose jobs also go
 to the other path may see its round restarted by picks of that path, which only adds to its
 dispatches. A weight or class written while a round runs applies from the next round; a class
 change applies to descriptors fetched after it.
@@ -263,13 +283,15 @@ Pipeline at 2 ns
 
 Fetch issue (one fetch in the issue stage at a time):
 
-* F0: arbiters grant; the grant (queue number) is registered.
+* F0: short-first selects and arbiters grant; the grant (queue number, short flag) is
+  registered.
 * G: ring-base RAM and doorbell-record RAMs read at the registered queue; head, tail and size
   muxed.
 * F1: ``(T - H) & M``, ``2**size - H``, ``(record tail - H) & M`` (16-bit subtracts) and the
   fetch address ``base + 64 * H`` (42-bit add) registered.
-* F2: each count saturated to 16, the least of them and the free credits; enable, fault and
-  abort checked again.
+* F2: each count saturated to 16, the least of them, the room under the cap (or under the
+  short queue's ``2 * w_q``, chosen in G) and the free credits; enable, fault and abort
+  checked again.
 * F3: request register (``req_valid``); on the handshake the head moves and the fetch is pushed
   into the fetch FIFO.
 
@@ -362,5 +384,6 @@ result             ``amp_job_result_t``         16         136
 ================== ============================ ========== ===========================
 
 Head, tail, enable, drain, class, weight, size, MSI enable, the sticky status bits, the
-per-queue list pointers, the per-queue slot counts (5 bits) and round counts (4 bits) are flops
-(about 4,600 flops with 64 queues).
+per-queue list pointers, the per-queue slot counts and waiting counts (5 bits each), short
+flags, round counts (4 bits) and pending-nop counts (5 bits) are flops (about 5,300 flops with
+64 queues).

@@ -1,6 +1,7 @@
 // amp_qm_cache_chk: checker for the fairness and fence state of amp_qm_cache, bound by module
 // name to its internal signals. Fence: the fence depth of every cached slot equals the number
-// of nops of its queue that arrived before it and are still cached, and no fenced slot is
+// of nops of its queue that arrived before it and are still cached plus those of its queue
+// whose records are being written (pending nops not in the cache), and no fenced slot is
 // dispatched. Round: a dispatch never follows in the cycle its predecessor is charged, the
 // dispatches left per queue never exceed 15, and a slot's eligibility equals its queue having
 // dispatches left (while the queue's class is the slot's). Inputs only.
@@ -21,6 +22,7 @@ module amp_qm_cache_chk #(
     input logic [    Slots-1:0]            elig_q,
     input logic [NumQueues-1:0][      3:0] rem_q,
     input logic [NumQueues-1:0]            q_prio_i,
+    input logic [NumQueues-1:0][  SlotW:0] nop_pend_q,
     input logic                            disp_valid_i,
     input logic [    SlotW-1:0]            disp_slot_i,
     input logic                            ev_valid_q
@@ -45,13 +47,17 @@ module amp_qm_cache_chk #(
   always_comb begin
     for (int unsigned s = 0; s < Slots; s++) begin
       int unsigned ahead;
-      ahead = 0;
+      int unsigned cached;
+      ahead  = 0;
+      cached = 0;
       for (int unsigned t = 0; t < Slots; t++) begin
-        if (valid_q[t] && nop_q[t] && (queue_q[t] == queue_q[s]) && older_q[t][s]) begin
-          ahead++;
+        if (valid_q[t] && nop_q[t] && (queue_q[t] == queue_q[s])) begin
+          cached++;
+          if (older_q[t][s]) ahead++;
         end
       end
-      fence_ok[s] = !valid_q[s] || nop_q[s] || (32'(fence_q[s]) == ahead);
+      fence_ok[s] = !valid_q[s] || nop_q[s] ||
+                    (32'(fence_q[s]) + cached == ahead + 32'(nop_pend_q[queue_q[s]]));
       elig_ok[s]  = !valid_q[s] || (prio_q[s] != q_prio_i[queue_q[s]]) ||
                     (elig_q[s] == (rem_q[queue_q[s]] != '0));
     end

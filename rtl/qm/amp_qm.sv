@@ -145,6 +145,14 @@ module amp_qm #(
   logic                     [                             31:0]       pop_stamp;
   amp_pkg::amp_job_result_t                                           pop_result;
   logic                                                               pop_local;
+  logic                                                               pop_nop;
+  logic                                                               start_valid;
+  logic                     [                        QIdxW-1:0]       start_queue;
+  logic                                                               undisp_free;
+  logic                     [                    NumQueues-1:0]       q_short;
+  logic                                                               grant_short;
+  logic                                                               nop_done_valid;
+  logic                     [                        QIdxW-1:0]       nop_done_queue;
   amp_pkg::amp_err_e                                                  pop_local_err;
   logic                     [                        QIdxW-1:0]       pop_queue;
 
@@ -279,9 +287,11 @@ module amp_qm #(
       .tail_i        (tail),
       .fetch_busy_i  (fetch_busy),
       .q_full_i      (q_full),
+      .q_short_i     (q_short),
       .grant_valid_o (grant_valid),
       .grant_queue_o (grant_queue),
       .grant_hi_o    (grant_hi),
+      .grant_short_o (grant_short),
       .accept_i      (grant_accept)
   );
 
@@ -298,11 +308,13 @@ module amp_qm #(
       .grant_valid_i  (grant_valid),
       .grant_queue_i  (grant_queue),
       .grant_hi_i     (grant_hi),
+      .grant_short_i  (grant_short),
       .accept_o       (grant_accept),
       .q_enable_i     (q_run),
       .q_fault_i      (q_fault),
       .q_abort_busy_i (q_abort_busy),
       .q_size_i       (q_size),
+      .q_weight_i     (q_weight),
       .head_i         (head),
       .tail_i         (tail),
       .ring_rd_en_o   (ring_rd_en),
@@ -333,6 +345,11 @@ module amp_qm #(
       .alloc_err_o    (alloc_err),
       .slot_free_i    (pop_valid),
       .free_queue_i   (pop_queue),
+      .start_valid_i  (start_valid),
+      .start_queue_i  (start_queue),
+      .undisp_free_i  (undisp_free),
+      .undisp_queue_i (pop_queue),
+      .q_short_o      (q_short),
       .q_slots_o      (q_slots),
       .q_full_o       (q_full)
   );
@@ -358,6 +375,9 @@ module amp_qm #(
       .disp_slot_i        (disp_slot),
       .disp_desc_o        (disp_desc),
       .disp_queue_o       (disp_queue),
+      .start_valid_o      (start_valid),
+      .start_queue_o      (start_queue),
+      .undisp_free_o      (undisp_free),
       .done_valid_i       (done_valid),
       .done_slot_i        (done_slot),
       .done_result_i      (done_result),
@@ -370,6 +390,9 @@ module amp_qm #(
       .pop_stamp_o        (pop_stamp),
       .pop_result_o       (pop_result),
       .pop_local_o        (pop_local),
+      .pop_nop_o          (pop_nop),
+      .nop_done_valid_i   (nop_done_valid),
+      .nop_done_queue_i   (nop_done_queue),
       .pop_local_err_o    (pop_local_err),
       .pop_queue_o        (pop_queue),
       .list_busy_o        (list_busy)
@@ -401,33 +424,36 @@ module amp_qm #(
       .NumQueues(NumQueues),
       .DataW    (DataW)
   ) u_cmpl (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .stamp_i        (stamp),
-      .cand_i         (cmpl_cand),
-      .pop_valid_o    (pop_valid),
-      .pop_slot_o     (pop_slot),
-      .pop_cmpl_addr_i(pop_cmpl_addr),
-      .pop_job_id_i   (pop_job_id),
-      .pop_irq_i      (pop_irq),
-      .pop_stamp_i    (pop_stamp),
-      .pop_result_i   (pop_result),
-      .pop_local_i    (pop_local),
-      .pop_local_err_i(pop_local_err),
-      .pop_queue_i    (pop_queue),
-      .q_msi_en_i     (q_msi_en),
-      .msi_rd_en_o    (msi_rd_en),
-      .msi_rd_queue_o (msi_rd_queue),
-      .msi_addr_i     (msi_addr),
-      .msi_data_i     (msi_data),
-      .cnt_inc_valid_o(cnt_inc_valid),
-      .cnt_inc_queue_o(cnt_inc_queue),
-      .fault_valid_o  (cmpl_fault_valid),
-      .fault_queue_o  (cmpl_fault_queue),
-      .cmpl_busy_o    (cmpl_busy),
-      .cmpl_wr        (cmpl_wr),
-      .irq_job_err_o  (irq_job_err_o),
-      .irq_queue_o    (job_err_queue)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .stamp_i         (stamp),
+      .cand_i          (cmpl_cand),
+      .pop_valid_o     (pop_valid),
+      .pop_slot_o      (pop_slot),
+      .pop_cmpl_addr_i (pop_cmpl_addr),
+      .pop_job_id_i    (pop_job_id),
+      .pop_irq_i       (pop_irq),
+      .pop_stamp_i     (pop_stamp),
+      .pop_result_i    (pop_result),
+      .pop_local_i     (pop_local),
+      .pop_nop_i       (pop_nop),
+      .nop_done_valid_o(nop_done_valid),
+      .nop_done_queue_o(nop_done_queue),
+      .pop_local_err_i (pop_local_err),
+      .pop_queue_i     (pop_queue),
+      .q_msi_en_i      (q_msi_en),
+      .msi_rd_en_o     (msi_rd_en),
+      .msi_rd_queue_o  (msi_rd_queue),
+      .msi_addr_i      (msi_addr),
+      .msi_data_i      (msi_data),
+      .cnt_inc_valid_o (cnt_inc_valid),
+      .cnt_inc_queue_o (cnt_inc_queue),
+      .fault_valid_o   (cmpl_fault_valid),
+      .fault_queue_o   (cmpl_fault_queue),
+      .cmpl_busy_o     (cmpl_busy),
+      .cmpl_wr         (cmpl_wr),
+      .irq_job_err_o   (irq_job_err_o),
+      .irq_queue_o     (job_err_queue)
   );
 
 endmodule

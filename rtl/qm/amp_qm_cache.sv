@@ -5,9 +5,9 @@
 //   path it offers the oldest dispatchable slot, class 1 first; inside a class, slots of
 //   queues with dispatches left in the current round (deficit, in descriptors, refilled to
 //   the QCTRL weights when no offered slot has any) come first. A slot behind a nop of its
-//   queue is not dispatchable until that nop has completed (fence). It marks slots done and
-//   marks undispatched slots of an aborting queue done with ABORTED. A slot may complete when
-//   valid, done and the head of its queue's list; a pop frees it.
+//   queue is not dispatchable until that nop's record has been written (fence). It marks
+//   slots done and marks undispatched slots of an aborting queue done with ABORTED. A slot may
+//   complete when valid, done and the head of its queue's list; a pop frees it.
 // Latency: allocation, done and pop take effect at the end of their cycle; a dispatch charges
 //   its queue's deficit in the next cycle, in which no dispatch may follow. Descriptor read
 //   (disp_valid_i) and completion read (pop_valid_i): data in the next cycle.
@@ -39,6 +39,10 @@ module amp_qm_cache #(
     input logic [amp_pkg::CacheSlotW-1:0] disp_slot_i,
     output amp_pkg::amp_desc_t disp_desc_o,
     output logic [(NumQueues > 1 ? $clog2(NumQueues) : 1)-1:0] disp_queue_o,
+    // A slot left the waiting state (dispatch charged, or a free of a slot never dispatched)
+    output logic start_valid_o,
+    output logic [(NumQueues > 1 ? $clog2(NumQueues) : 1)-1:0] start_queue_o,
+    output logic undisp_free_o,
     // Engine result
     input logic done_valid_i,
     input logic [amp_pkg::CacheSlotW-1:0] done_slot_i,
@@ -53,8 +57,12 @@ module amp_qm_cache #(
     output logic [31:0] pop_stamp_o,
     output amp_pkg::amp_job_result_t pop_result_o,
     output logic pop_local_o,
+    output logic pop_nop_o,
     output amp_pkg::amp_err_e pop_local_err_o,
     output logic [(NumQueues > 1 ? $clog2(NumQueues) : 1)-1:0] pop_queue_o,
+    // Completion record of a nop written (done report, any response), and its queue
+    input logic nop_done_valid_i,
+    input logic [(NumQueues > 1 ? $clog2(NumQueues) : 1)-1:0] nop_done_queue_i,
     // The queue has slots in the cache
     output logic [NumQueues-1:0] list_busy_o
 );
@@ -64,9 +72,11 @@ module amp_qm_cache #(
   localparam int unsigned SlotW = amp_pkg::CacheSlotW;
   localparam int unsigned InfoW = 43 + 32 + 1 + 32;
   localparam int unsigned ResW = $bits(amp_pkg::amp_job_result_t);
-  // Nops ahead of a slot in its queue: at most every other slot.
+  // Nops ahead of a slot in its queue: at most 7 in the cache (the slot cap) and 8 whose
+  // records are being written (the completion's done FIFO), so 15.
   localparam int unsigned FenceW = SlotW;
   localparam int unsigned WeightW = 4;
+  // Nops of a queue not yet written: at most 8 in the cache and 8 being written.
   localparam int unsigned NopCntW = SlotW + 1;
 
   if (Slots != (1 << SlotW)) begin : gen_check_slots
@@ -106,8 +116,10 @@ module amp_qm_cache #(
   logic [Slots-1:0][FenceW-1:0] fence_q;
   logic [Slots-1:0][FenceW-1:0] fence_d;
   logic [Slots-1:0] fenced;
+  logic [NumQueues-1:0][NopCntW-1:0] nop_pend_q;
+  logic [NumQueues-1:0][NopCntW-1:0] nop_pend_d;
   logic [NopCntW-1:0] alloc_nops;
-  logic pop_is_nop;
+  logic alloc_is_nop;
   // Round: dispatches left per queue; slot eligible (its queue has dispatches left)
   logic [NumQueues-1:0][WeightW-1:0] rem_q;
   logic [NumQueues-1:0][WeightW-1:0] rem_d;
@@ -150,27 +162,44 @@ module amp_qm_cache #(
     alloc_link    = qbusy_q[alloc_queue_i] && !(pop_last && (pop_queue == alloc_queue_i));
     alloc_aborted = abort_start_valid_i && (abort_start_queue_i == alloc_queue_i);
     alloc_opcode  = alloc_desc_i.opcode;
-    pop_is_nop    = pop_valid_i && nop_q[pop_slot_i];
+    alloc_is_nop  = alloc_valid_i && (alloc_desc_i.opcode == amp_pkg::OpNop);
   end
 
-  // Nops of the allocating queue still in the cache (a nop popped in this cycle not counted).
+  // Nops per queue whose completion record is not yet written: counted at allocation, and
+  // down at the record's done report. A slot allocated behind them waits for all of them (a
+  // record written in this cycle not counted).
   always_comb begin
-    alloc_nops = '0;
-    for (int unsigned s = 0; s < Slots; s++) begin
-      if (valid_q[s] && nop_q[s] && (queue_q[s] == alloc_queue_i) &&
-          !(pop_valid_i && (pop_slot_i == SlotW'(s)))) begin
-        alloc_nops = alloc_nops + 1'b1;
-      end
+    nop_pend_d = nop_pend_q;
+    for (int unsigned q = 0; q < NumQueues; q++) begin
+      logic inc;
+      logic dec;
+      inc = alloc_is_nop && (alloc_queue_i == QIdxW'(q));
+      dec = nop_done_valid_i && (nop_done_queue_i == QIdxW'(q));
+      if (inc && !dec) nop_pend_d[q] = nop_pend_q[q] + 1'b1;
+      if (dec && !inc) nop_pend_d[q] = nop_pend_q[q] - 1'b1;
+    end
+    alloc_nops = nop_pend_q[alloc_queue_i];
+    if (nop_done_valid_i && (nop_done_queue_i == alloc_queue_i)) alloc_nops = alloc_nops - 1'b1;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      nop_pend_q <= '0;
+    end else begin
+      nop_pend_q <= nop_pend_d;
     end
   end
 
-  // Fence depth: a nop's pop (nops complete in queue order, so it is the oldest of its queue)
-  // releases one level of every slot of its queue; a new slot waits behind all of its queue's
-  // nops in the cache.
+  // Fence depth: the done report of a nop's record (nops complete in queue order, and a slot
+  // behind a nop cannot complete before it, so the written nop is ahead of every fenced slot
+  // of its queue) releases one level of every slot of its queue. Released at the record's
+  // done report, not at its pop, so the job behind the nop reads its source only after the
+  // nop's record has been written.
   always_comb begin
     fence_d = fence_q;
     for (int unsigned s = 0; s < Slots; s++) begin
-      if (pop_is_nop && valid_q[s] && (queue_q[s] == pop_queue) && (fence_q[s] != '0)) begin
+      if (nop_done_valid_i && valid_q[s] && (queue_q[s] == nop_done_queue_i) &&
+          (fence_q[s] != '0)) begin
         fence_d[s] = fence_q[s] - 1'b1;
       end
       if (alloc_valid_i && (alloc_slot == SlotW'(s))) begin
@@ -452,6 +481,7 @@ module amp_qm_cache #(
   always_ff @(posedge clk_i) begin
     if (pop_valid_i) begin
       pop_local_o     <= local_q[pop_slot_i];
+      pop_nop_o       <= nop_q[pop_slot_i];
       pop_local_err_o <= local_err_q[pop_slot_i];
       pop_queue_o     <= pop_queue;
     end
@@ -460,5 +490,18 @@ module amp_qm_cache #(
   always_ff @(posedge clk_i) begin
     if (disp_valid_i) disp_queue_o <= queue_q[disp_slot_i];
   end
+
+  // Waiting-count events for the fetch: the dispatch as it is charged, and the free of a slot
+  // never dispatched in the cycle after its pop (its queue is pop_queue_o then).
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      undisp_free_o <= 1'b0;
+    end else begin
+      undisp_free_o <= pop_valid_i && !disp_q[pop_slot_i];
+    end
+  end
+
+  assign start_valid_o = ev_valid_q;
+  assign start_queue_o = ev_queue_q;
 
 endmodule

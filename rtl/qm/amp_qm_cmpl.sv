@@ -31,6 +31,7 @@ module amp_qm_cmpl #(
     input  logic                     [                                       31:0] pop_stamp_i,
     input  amp_pkg::amp_job_result_t                                               pop_result_i,
     input  logic                                                                   pop_local_i,
+    input  logic                                                                   pop_nop_i,
     input  amp_pkg::amp_err_e                                                      pop_local_err_i,
     input  logic                     [(NumQueues > 1 ? $clog2(NumQueues) : 1)-1:0] pop_queue_i,
     // Queue MSI enables and the MSI RAM read port (data in the next cycle)
@@ -45,6 +46,9 @@ module amp_qm_cmpl #(
     output logic                                                                   fault_valid_o,
     output logic                     [(NumQueues > 1 ? $clog2(NumQueues) : 1)-1:0] fault_queue_o,
     output logic                     [                              NumQueues-1:0] cmpl_busy_o,
+    // A nop's record was written (done report, with or without error): releases its fence
+    output logic                                                                   nop_done_valid_o,
+    output logic                     [(NumQueues > 1 ? $clog2(NumQueues) : 1)-1:0] nop_done_queue_o,
     // Write requester
            amp_wr_if.requester                                                     cmpl_wr,
     // A record with status error was issued (one-cycle pulse), and its queue
@@ -76,6 +80,7 @@ module amp_qm_cmpl #(
     logic             is_msi;
     logic             msi_need;
     logic             job_err;
+    logic             is_nop;
     logic [QIdxW-1:0] qnum;
   } pend_ent_t;
 
@@ -93,6 +98,7 @@ module amp_qm_cmpl #(
   amp_pkg::amp_cmpl_t                           rec_d;
   logic               [                   47:5] rec_addr_q;
   logic                                         rec_msi_need_q;
+  logic                                         rec_nop_q;
   logic               [              QIdxW-1:0] rec_queue_q;
   logic                                         rec_take;
 
@@ -217,6 +223,7 @@ module amp_qm_cmpl #(
   logic                                out_is_msi_q;
   logic                                out_msi_need_q;
   logic                                out_job_err_q;
+  logic                                out_nop_q;
   logic      [              QIdxW-1:0] out_queue_q;
   logic      [                   47:0] out_addr_q;
   logic      [              BeatW-1:0] out_beat_q;
@@ -248,6 +255,7 @@ module amp_qm_cmpl #(
       rec_addr_q     <= pop_cmpl_addr_i;
       rec_msi_need_q <= pop_irq_i && q_msi_en_i[pop_queue_i];
       rec_queue_q    <= pop_queue_i;
+      rec_nop_q      <= pop_nop_i;
     end else if (cmd_fire && !out_is_msi_q) begin
       rec_q.end_stamp <= stamp_i;
     end
@@ -304,6 +312,7 @@ module amp_qm_cmpl #(
       out_is_msi_q   <= msi_valid_q;
       out_msi_need_q <= msi_valid_q ? 1'b0 : rec_msi_need_q;
       out_job_err_q  <= !msi_valid_q && (rec_q.status == amp_pkg::CmplError);
+      out_nop_q      <= !msi_valid_q && rec_nop_q;
       out_queue_q    <= msi_valid_q ? msi_queue_q : rec_queue_q;
       out_addr_q     <= msi_valid_q ? {msi_addr_q, 2'd0} : {rec_addr_q, 5'd0};
     end
@@ -331,6 +340,7 @@ module amp_qm_cmpl #(
     pend_wr_ent.is_msi   = out_is_msi_q;
     pend_wr_ent.msi_need = out_msi_need_q;
     pend_wr_ent.job_err  = out_job_err_q;
+    pend_wr_ent.is_nop   = out_nop_q;
     pend_wr_ent.qnum     = out_queue_q;
   end
 
@@ -360,6 +370,8 @@ module amp_qm_cmpl #(
     cnt_inc_queue_o    = pend_rd_ent.qnum;
     fault_valid_o      = done_fire && !ok;
     fault_queue_o      = pend_rd_ent.qnum;
+    nop_done_valid_o   = done_fire && !pend_rd_ent.is_msi && pend_rd_ent.is_nop;
+    nop_done_queue_o   = pend_rd_ent.qnum;
     // The error interrupt waits for the record's write response: software that takes it finds
     // the record in memory. A record whose write fails raises the queue fault instead.
     irq_job_err_o      = done_fire && !pend_rd_ent.is_msi && pend_rd_ent.job_err && ok;

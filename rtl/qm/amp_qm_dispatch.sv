@@ -1,12 +1,14 @@
 // amp_qm_dispatch: job dispatch, engine results and abort pulses of the queue manager.
-// Function: for each path (compression, inflate) takes the cache's oldest candidate slot,
-//   reads its descriptor (the two paths share the RAM read port and alternate) and holds it
-//   in the path's request register until req_ready. Takes the engines' done reports one per
-//   cycle (the paths alternate when both are valid) and registers them into the cache. Sends
-//   the abort of a pending queue to both paths at once, and once more after the handshake of
-//   a job of that queue that sat in the descriptor read stage or a request register.
-// Latency: D0 (slot pick, RAM read) to req_valid: 2 cycles, one D0 every other cycle; done handshake to the cache's done
-//   bit: 1 cycle; abort pick to abort_valid: 1 cycle.
+// Function: for each path (compression, inflate) whose engine can take a job, takes the
+//   cache's candidate slot, reads its descriptor (the two paths share the RAM read port and
+//   alternate) and holds it in the path's request register until req_ready. Takes the
+//   engines' done reports one per cycle (the paths alternate when both are valid) and
+//   registers them into the cache. Sends the abort of a pending queue to both paths at once,
+//   and once more after the handshake of a job of that queue that sat in the descriptor read
+//   stage or a request register.
+// Latency: engine req_ready to D0 (slot pick, RAM read): 1 cycle; D0 to req_valid: 2 cycles,
+//   one D0 every other cycle; done handshake to the cache's done bit: 1 cycle; abort pick to
+//   abort_valid: 1 cycle.
 // Handshakes: req and done AXI-style; done_ready of one path is low only while the other path
 //   has a done and the turn. abort_valid is a one-cycle pulse on both paths at once.
 module amp_qm_dispatch #(
@@ -78,18 +80,23 @@ module amp_qm_dispatch #(
   logic                              load_inf;
   logic                              cmp_fire;
   logic                              inf_fire;
+  logic                              cmp_ready_q;
+  logic                              inf_ready_q;
 
-  // A path is served when dispatch is enabled and its request register is empty. No slot is
+  // A path is served when dispatch is enabled, its request register is empty and its engine
+  // showed req_ready in the previous cycle without a handshake: the slot is chosen only when
+  // the engine can take it, so a job of class 1 that arrives while the engines are busy is
+  // not queued behind a class-0 job already waiting in the request register. No slot is
   // picked while a read is in D1: the cache charges the D1 dispatch to its queue's round in
   // that cycle, and the next pick must see the charge (one dispatch every other cycle).
   always_comb begin
-    want_cmp     = dispatch_en_i && (sel_cmp_i != '0) && !out_cmp_valid_q && !d1_valid_q;
-    want_inf     = dispatch_en_i && (sel_inf_i != '0) && !out_inf_valid_q && !d1_valid_q;
-    d0_go        = want_cmp || want_inf;
-    d0_path      = (want_cmp && (!want_inf || turn_q == PathCmp)) ? PathCmp : PathInf;
+    want_cmp = dispatch_en_i && (sel_cmp_i != '0) && !out_cmp_valid_q && !d1_valid_q && cmp_ready_q;
+    want_inf = dispatch_en_i && (sel_inf_i != '0) && !out_inf_valid_q && !d1_valid_q && inf_ready_q;
+    d0_go = want_cmp || want_inf;
+    d0_path = (want_cmp && (!want_inf || turn_q == PathCmp)) ? PathCmp : PathInf;
     disp_valid_o = d0_go;
-    disp_slot_o  = (d0_path == PathCmp) ? onehot_idx(sel_cmp_i) : onehot_idx(sel_inf_i);
-    turn_d       = turn_q;
+    disp_slot_o = (d0_path == PathCmp) ? onehot_idx(sel_cmp_i) : onehot_idx(sel_inf_i);
+    turn_d = turn_q;
     if (want_cmp && want_inf) turn_d = (d0_path == PathCmp) ? PathInf : PathCmp;
   end
 
@@ -117,6 +124,19 @@ module amp_qm_dispatch #(
     load_inf     = d1_valid_q && (d1_path_q == PathInf);
     cmp_fire     = out_cmp_valid_q && cmp_job.req_ready;
     inf_fire     = out_inf_valid_q && inf_job.req_ready;
+  end
+
+  // Engine readiness, registered (the engines' req_ready does not depend on req_valid). A
+  // handshake takes the engine's free capacity, so readiness is seen again only from the
+  // cycle after it.
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      cmp_ready_q <= 1'b0;
+      inf_ready_q <= 1'b0;
+    end else begin
+      cmp_ready_q <= cmp_job.req_ready && !cmp_fire;
+      inf_ready_q <= inf_job.req_ready && !inf_fire;
+    end
   end
 
   always_ff @(posedge clk_i) begin

@@ -1,10 +1,12 @@
 // amp_qm_fetch: descriptor fetch, arrival and checks of the queue manager.
 // Function: takes a scheduler grant, reads the queue's ring base and oldest doorbell record,
 //   and requests k contiguous descriptors through desc_rd (k the least of posted, up to the
-//   wrap, up to the record's tail, the queue's room under its slot cap, and the free cache
-//   credits of its class: a class-0 fetch leaves HiReserved credits free). Credits reserve
-//   cache slots at issue, so the return stream is never stalled. Slots held per queue (reserved
-//   or in the cache) are counted; a queue at its cap is not ready. Arriving beats are collected into
+//   wrap, up to the record's tail, the queue's room under its slot cap, for a queue short of
+//   waiting descriptors its room under twice its weight, and the free credits of its class: a
+//   class-0 fetch leaves HiReserved credits free). Credits reserve cache slots at issue, so
+//   the return stream is never stalled. Slots held and waiting (undispatched) descriptors are
+//   counted per queue; a queue at its cap is not ready, one below its weight is short. Arriving
+//   beats are collected into
 //   descriptors, checked (amp_qm_check) and handed to the cache with their start stamp and,
 //   for a nop, a failed check or an aborting queue, a local result. A read error or an
 //   unusable completion address ends the fetch: the head is set back to the first descriptor
@@ -29,12 +31,14 @@ module amp_qm_fetch #(
     input  logic                                                                   grant_valid_i,
     input  logic               [(NumQueues > 1 ? $clog2(NumQueues) : 1)-1:0]       grant_queue_i,
     input  logic                                                                   grant_hi_i,
+    input  logic                                                                   grant_short_i,
     output logic                                                                   accept_o,
     // Queue state
     input  logic               [                              NumQueues-1:0]       q_enable_i,
     input  logic               [                              NumQueues-1:0]       q_fault_i,
     input  logic               [                              NumQueues-1:0]       q_abort_busy_i,
     input  logic               [                              NumQueues-1:0][ 3:0] q_size_i,
+    input  logic               [                              NumQueues-1:0][ 3:0] q_weight_i,
     input  logic               [                              NumQueues-1:0][14:0] head_i,
     input  logic               [                              NumQueues-1:0][14:0] tail_i,
     // Ring-base RAM read (data in the next cycle): base bits 47..6
@@ -73,6 +77,13 @@ module amp_qm_fetch #(
     // A cache slot was freed (credit return); its queue in the next cycle
     input  logic                                                                   slot_free_i,
     input  logic               [(NumQueues > 1 ? $clog2(NumQueues) : 1)-1:0]       free_queue_i,
+    // A slot of the queue left the waiting state: dispatched, or freed undispatched
+    input  logic                                                                   start_valid_i,
+    input  logic               [(NumQueues > 1 ? $clog2(NumQueues) : 1)-1:0]       start_queue_i,
+    input  logic                                                                   undisp_free_i,
+    input  logic               [(NumQueues > 1 ? $clog2(NumQueues) : 1)-1:0]       undisp_queue_i,
+    // Queues holding fewer waiting descriptors than their weight (fetched first)
+    output logic               [                              NumQueues-1:0]       q_short_o,
     // Slots held per queue (QSTATUS.SLOTS), and queues at their cap
     output logic               [                              NumQueues-1:0][ 4:0] q_slots_o,
     output logic               [                              NumQueues-1:0]       q_full_o
@@ -134,6 +145,14 @@ module amp_qm_fetch #(
   logic                                              g_valid_q;
   logic       [               QIdxW-1:0]             g_queue_q;
   logic                                              g_hi_q;
+  logic                                              g_short_q;
+  logic       [           NumQueues-1:0][QSlotW-1:0] qwait_q;
+  logic       [           NumQueues-1:0][QSlotW-1:0] qwait_d;
+  logic       [           NumQueues-1:0]             short_q;
+  logic       [           NumQueues-1:0]             short_d;
+  logic       [           NumQueues-1:0][QSlotW-1:0] wait_limit;
+  logic       [              QSlotW-1:0]             g_cap_room;
+  logic       [              QSlotW-1:0]             g_wait_room;
   logic                                              f1_hi_q;
   logic       [              QSlotW-1:0]             f1_room_q;
   logic                                              f2_hi_q;
@@ -206,6 +225,7 @@ module amp_qm_fetch #(
     if (f0_go) begin
       g_queue_q <= grant_queue_i;
       g_hi_q    <= grant_hi_i;
+      g_short_q <= grant_short_i;
     end
   end
 
@@ -216,11 +236,20 @@ module amp_qm_fetch #(
       f1_tail_q <= tail_i[g_queue_q];
       f1_mask_q <= IdxW'((16'd1 << q_size_i[g_queue_q]) - 16'd1);
       f1_hi_q <= g_hi_q;
-      // The queue's own fetch is the only one that adds to its count, and none is
+      // The queue's own fetch is the only one that adds to its counts, and none is
       // outstanding: the room can only grow until F2.
-      f1_room_q  <= (qslots_q[g_queue_q] >= QSlotW'(SlotCap)) ? '0 :
-                    QSlotW'(SlotCap) - qslots_q[g_queue_q];
+      f1_room_q <= (g_short_q && (g_wait_room < g_cap_room)) ? g_wait_room : g_cap_room;
     end
+  end
+
+  // Room under the slot cap, and for a grant of a queue short of waiting descriptors, room
+  // up to twice its weight in waiting descriptors: a short queue's fetch takes no more than
+  // about two rounds' worth, so that the other short queues of its class find slots.
+  always_comb begin
+    g_cap_room  = (qslots_q[g_queue_q] >= QSlotW'(SlotCap)) ? '0 :
+                  QSlotW'(SlotCap) - qslots_q[g_queue_q];
+    g_wait_room = (qwait_q[g_queue_q] >= wait_limit[g_queue_q]) ? '0 :
+                  wait_limit[g_queue_q] - qwait_q[g_queue_q];
   end
 
   // F1: posted descriptors, descriptors before the wrap, descriptors up to the record's tail
@@ -559,6 +588,40 @@ module amp_qm_fetch #(
   end
 
   assign q_slots_o = qslots_q;
+
+  // Waiting descriptors per queue (reserved or in the cache, not dispatched): like the slot
+  // count, but down at the dispatch of a slot (or at the free of a slot never dispatched:
+  // nop, failed check, abort) instead of at its free. A queue holding fewer than its weight
+  // is short: the scheduler fetches for the short queues of a class first, so the cache
+  // slots go where the deficit round robin of the dispatch needs them (a queue of weight w
+  // dispatches w a round). The flag is registered from the next count.
+  always_comb begin
+    for (int unsigned q = 0; q < NumQueues; q++) begin
+      logic [QSlotW-1:0] add;
+      logic [QSlotW-1:0] sub;
+      logic [QSlotW-1:0] weight;
+      weight = (q_weight_i[q] == '0) ? QSlotW'(1) : QSlotW'(q_weight_i[q]);
+      wait_limit[q] = weight << 1;
+      add = (f3_fire && (f3_queue_q == QIdxW'(q))) ? QSlotW'(f3_count_q) : '0;
+      sub = (a2_valid_q && a2_last_q && (a2_ent_q.qnum == QIdxW'(q))) ? QSlotW'(a2_return) : '0;
+      sub = sub + QSlotW'(start_valid_i && (start_queue_i == QIdxW'(q)));
+      sub = sub + QSlotW'(undisp_free_i && (undisp_queue_i == QIdxW'(q)));
+      qwait_d[q] = qwait_q[q] + add - sub;
+      short_d[q] = (qwait_d[q] < weight);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      qwait_q <= '0;
+      short_q <= '1;
+    end else begin
+      qwait_q <= qwait_d;
+      short_q <= short_d;
+    end
+  end
+
+  assign q_short_o = short_q;
 
   // Beat byte counts are implied by the 64-byte ranges; FIFO space is checked at F0.
   logic unused_rd;

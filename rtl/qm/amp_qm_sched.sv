@@ -2,9 +2,10 @@
 // Function: a queue is ready when it is enabled, has no fault and no abort running, its head
 //   differs from its tail, no fetch of it is in progress and it holds fewer cache slots than
 //   its cap. One round-robin arbiter per priority class picks among the ready queues of its
-//   class; class 1 is granted strictly before class 0. Only the arbiter of the granted class
-//   moves. (The QCTRL weights act at dispatch, amp_qm_cache: a fetch grant is not a share of
-//   the engines, and a queue is not ready again while its fetch is outstanding.)
+//   class, among those short of waiting descriptors (fewer than their weight) when there are
+//   any; class 1 is granted strictly before class 0. Only the arbiter of the granted class
+//   moves. (The QCTRL weights act at dispatch, amp_qm_cache; the short flags give the slots
+//   to the queues that the dispatch round needs.)
 // Latency: grant_valid_o and grant_queue_o are combinational from the registered queue state;
 //   the arbiter pointers move in the cycle after accept_i.
 // Handshakes: accept_i only while grant_valid_o is high (the fetch issue stage takes the
@@ -24,10 +25,12 @@ module amp_qm_sched #(
     input  logic [                              NumQueues-1:0][14:0] tail_i,
     input  logic [                              NumQueues-1:0]       fetch_busy_i,
     input  logic [                              NumQueues-1:0]       q_full_i,
+    input  logic [                              NumQueues-1:0]       q_short_i,
     // Grant to the fetch issue stage, and its class (1: high)
     output logic                                                     grant_valid_o,
     output logic [(NumQueues > 1 ? $clog2(NumQueues) : 1)-1:0]       grant_queue_o,
     output logic                                                     grant_hi_o,
+    output logic                                                     grant_short_o,
     input  logic                                                     accept_i
 );
 
@@ -36,6 +39,10 @@ module amp_qm_sched #(
   logic [NumQueues-1:0] ready;
   logic [NumQueues-1:0] ready_hi;
   logic [NumQueues-1:0] ready_lo;
+  logic [NumQueues-1:0] short_hi;
+  logic [NumQueues-1:0] short_lo;
+  logic [NumQueues-1:0] req_hi;
+  logic [NumQueues-1:0] req_lo;
   logic [NumQueues-1:0] grant_hi;
   logic [NumQueues-1:0] grant_lo;
   logic [    QIdxW-1:0] grant_idx_hi;
@@ -52,6 +59,11 @@ module amp_qm_sched #(
     end
     ready_hi = ready & q_prio_i;
     ready_lo = ready & ~q_prio_i;
+    short_hi = ready_hi & q_short_i;
+    short_lo = ready_lo & q_short_i;
+    // Inside a class, queues short of waiting descriptors first (fetch follows the weights).
+    req_hi   = (short_hi != '0) ? short_hi : ready_hi;
+    req_lo   = (short_lo != '0) ? short_lo : ready_lo;
   end
 
   amp_arb_rr #(
@@ -59,7 +71,7 @@ module amp_qm_sched #(
   ) u_arb_hi (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
-      .req_i        (ready_hi),
+      .req_i        (req_hi),
       .grant_o      (grant_hi),
       .grant_idx_o  (grant_idx_hi),
       .grant_valid_o(grant_valid_hi),
@@ -71,7 +83,7 @@ module amp_qm_sched #(
   ) u_arb_lo (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
-      .req_i        (ready_lo),
+      .req_i        (req_lo),
       .grant_o      (grant_lo),
       .grant_idx_o  (grant_idx_lo),
       .grant_valid_o(grant_valid_lo),
@@ -83,6 +95,7 @@ module amp_qm_sched #(
     grant_valid_o = grant_valid_hi || grant_valid_lo;
     grant_queue_o = grant_valid_hi ? grant_idx_hi : grant_idx_lo;
     grant_hi_o    = grant_valid_hi;
+    grant_short_o = grant_valid_hi ? (short_hi != '0) : (short_lo != '0);
     accept_hi     = accept_i && grant_valid_hi;
     accept_lo     = accept_i && !grant_valid_hi && grant_valid_lo;
   end
