@@ -319,7 +319,12 @@ Counted in core cycles at the queue manager's ports, with no back-pressure:
 
 * doorbell register write to fetch ``req_valid``: 8 cycles (3 register-access stages, F0, G,
   F1 to F3);
-* last beat of a descriptor to the cache: 3 cycles; to a path's ``req_valid``: 5 cycles;
+* last beat of a descriptor to the cache: 3 cycles; to a path's ``req_valid``: 5 cycles (the
+  path's engine ready);
+* a path's ``req_ready`` rising with its request register empty (a lane freed) to
+  ``req_valid`` of the next job: 3 cycles (registered ready, D0, D1);
+* a nop record's ``done`` to the fence release of the jobs behind it: 1 cycle (they are
+  dispatchable in the next cycle);
 * ``done_valid`` to the completion ``cmd_valid``: 5 cycles (done register, C0, C1, output);
 * record ``done`` to ``irq_job_err_o``: 0 cycles (same cycle); the write DMA's ``done`` follows
   the record's B response by 3 cycles, and ``IRQ_STATUS`` and ``irq_o`` are registered once more
