@@ -146,9 +146,11 @@ Timing and layout
 Verification and build
 ----------------------
 
-* ``make test`` is over the ten minutes CI aims at: 555 tests took 27 minutes with six
-  workers on an 8-core machine shared with other builds (before the macro-branch tests were
-  added). The top-level simulation of the whole block in Verilator with cocotb runs at a few
+* ``make test`` is far over the ten minutes CI aims at: in ``.ci/run`` on an 8-core machine
+  its 569 tests took 29 minutes 15 seconds (the whole run 36 minutes), and the last part of it
+  is the two macro-branch top-level builds, which run with two compile jobs each. On a 2-core
+  machine the run is estimated, not measured, at about an hour, inside CI's 120 minutes with
+  little margin. The top-level simulation of the whole block in Verilator with cocotb runs at a few
   thousand cycles a second, and the unit benches of the read DMA, the table builder and the
   inflate lane build their own models.
 * The token buffer's histograms have no unit test of their own: a wrong count changes the

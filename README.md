@@ -98,7 +98,8 @@ compressed sizes beside Python's zlib levels 1 and 6, measured in the same run),
 ## Measured results
 
 Each figure names the make target that measured it; targets are the specification's. Cycle
-figures are from one `make test` run of this release (its figure report); the inflate-lane
+figures are from the `make test` run of this release's `.ci/run` (its figure report: 563
+passed, 6 expected failures, the debug unit's register regions); the inflate-lane
 slack is from before the last timing change of that unit (`doc/known_issues.rst`).
 
 | figure (server configuration unless named) | measured | target | make target |
