@@ -8,14 +8,14 @@ from pathlib import Path
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, Event, First, RisingEdge
+from cocotb.triggers import ClockCycles, RisingEdge
 from pyuvm import ConfigDB, uvm_test
 
 from ampmodel.config import get_config
 from amp_figures import AmpFigures
 from inf_env import InfEnv
 from inf_job import FMT_CODES, RESULT_FIELDS
-from unit_clock import PERIOD_PS, cycle
+from unit_clock import PERIOD_PS, cycle, run_with_watchdog
 from unit_params import UnitParams
 
 ERR_UNSUPPORTED = 0x0A
@@ -204,28 +204,12 @@ class InfBaseTest(uvm_test):
         self.job_list = self.jobs()
         limit = sum(4000 + 30 * len(j.stream) + 2 * len(j.model["output"])
                     for j in self.job_list) + 1000
-        done = Event()
-        fired = Event()
-
-        async def run_body():
-            try:
-                await self.body()
-            except Exception:  # reported in the check phase with the seed
-                self.failure = traceback.format_exc()
-            done.set()
-
-        async def watchdog():
-            await ClockCycles(self.dut.clk_i, limit)
-            fired.set()
-
-        task = cocotb.start_soon(run_body())
-        wd = cocotb.start_soon(watchdog())
-        await First(done.wait(), fired.wait())
-        if not done.is_set():
-            task.cancel()
+        finished, error = await run_with_watchdog(self.dut.clk_i, limit, self.body)
+        if error:
+            self.failure = error
+        if not finished:
             self.failure = (f"watchdog: {limit} cycles passed with {len(self.done_jobs)} of "
                             f"{len(self.job_list)} jobs done")
-        wd.cancel()
         self.drop_objection()
 
     def check_phase(self):

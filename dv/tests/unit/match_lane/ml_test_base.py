@@ -4,13 +4,13 @@ import traceback
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, Event, First, RisingEdge
+from cocotb.triggers import ClockCycles, RisingEdge
 from pyuvm import ConfigDB, uvm_test
 
 from ampmodel.config import get_config
 from ml_env import MlEnv
 from ml_seg_seq import MlSegSeq
-from unit_clock import PERIOD_PS, cycle
+from unit_clock import PERIOD_PS, cycle, run_with_watchdog
 from unit_params import UnitParams
 
 
@@ -74,29 +74,13 @@ class MlBaseTest(uvm_test):
         self.raise_objection()
         self.items = self.cases()
         limit = self.cycle_limit()
-        done = Event()
-        fired = Event()
-
-        async def run_body():
-            try:
-                await self.body()
-            except Exception:  # reported in the check phase with the seed
-                self.failure = traceback.format_exc()
-            done.set()
-
-        async def watchdog():
-            await ClockCycles(self.dut.clk_i, limit)
-            fired.set()
-
-        task = cocotb.start_soon(run_body())
-        wd = cocotb.start_soon(watchdog())
-        await First(done.wait(), fired.wait())
-        if not done.is_set():
-            task.cancel()
+        finished, error = await run_with_watchdog(self.dut.clk_i, limit, self.body)
+        if error:
+            self.failure = error
+        if not finished:
             self.failure = (f"watchdog: {limit} cycles passed with "
                             f"{self.env.scoreboard.checked} of {len(self.items)} segments "
                             f"checked")
-        wd.cancel()
         self.drop_objection()
 
     def check_phase(self):

@@ -5,7 +5,7 @@ import traceback
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, Event, First, RisingEdge
+from cocotb.triggers import ClockCycles, RisingEdge
 from pyuvm import ConfigDB, uvm_test
 
 from ampmodel.config import get_config
@@ -14,7 +14,7 @@ from rd_item import KIND_DELAY, KIND_RANGE, RdItem
 from rd_mem_image import RdMemImage
 from rd_pins import RdPins
 from rd_seq import RdSeq
-from unit_clock import PERIOD_PS, cycle
+from unit_clock import PERIOD_PS, cycle, run_with_watchdog
 from unit_params import UnitParams
 
 REGION_BASE = 0x0000_1000_0000
@@ -143,30 +143,14 @@ class RdBaseTest(uvm_test):
 
     async def run_phase(self):
         self.raise_objection()
-        done = Event()
-        fired = Event()
-
-        async def run_body():
-            try:
-                await self.body()
-            except Exception:  # reported in the check phase with the seed
-                self.failure = traceback.format_exc()
-            done.set()
-
-        async def watchdog():
-            await ClockCycles(self.dut.clk_i, self.cycle_limit)
-            fired.set()
-
-        task = cocotb.start_soon(run_body())
-        wd = cocotb.start_soon(watchdog())
-        await First(done.wait(), fired.wait())
-        if not done.is_set():
-            task.cancel()
+        finished, error = await run_with_watchdog(self.dut.clk_i, self.cycle_limit, self.body)
+        if error:
+            self.failure = error
+        if not finished:
             busy = [i for i in range(self.n) if not self.pins.bit(self.dut.idle_o, i)]
             self.failure = (f"watchdog: {self.cycle_limit} cycles passed; requesters not idle "
                             f"{busy}, bursts in flight {sorted(self.env.mem.in_flight)}, "
                             f"ranges ended {[m.ranges_done for m in self.env.monitor]}")
-        wd.cancel()
         self.drop_objection()
 
     def id_counter_checks(self):
