@@ -15,14 +15,15 @@ window (32768, 4096). Window ``k`` holds positions ``kW .. kW+W-1``.
 Function
 --------
 
-* Hash every position ``q`` of a window with ``q + 3 <= E`` (the multiplicative hash of the
-  definition), giving bank ``b`` and row ``r``.
-* Per bank, the lowest hashed position of the window that maps to it owns it; every other
-  position of that bank is dropped and counted.
+* Hash every position ``q`` of a window with ``q + 4 <= E`` (the four-byte multiplicative
+  hash of the definition), giving bank ``b`` and row ``r``.
+* Per bank, the lowest hashed position of the window that maps to it owns it; another hashed
+  position of that bank with the owner's row shares the owner's read; every other position
+  of that bank is dropped and counted.
 * Each owner reads its bucket and inserts itself, one window a cycle for all banks (the
   write follows the read by one cycle and is forwarded to the next window's read).
-* Compare both slots of each bucket with the owner's bytes and return the best candidate's
-  length and distance to each position (``len(q)``, ``dist(q)``).
+* Each looking-up position (owner or sharer) compares both slots of its bank's bucket with
+  its own bytes and gets the best candidate's length and distance (``len(q)``, ``dist(q)``).
 * Pass the window's lengths, distances and bytes to the selector.
 
 Interfaces
@@ -40,7 +41,8 @@ Port                Meaning
 ``tok``             ``amp_tok_if.src #(W)``: the selected tokens in order, ``count`` per beat,
                     ``in_bytes`` (sum of the beat's token lengths, a literal counting 1),
                     ``last`` on the segment's final beat (it may carry 0 tokens)
-``drop_count_o``    positions dropped by bank conflicts in this cycle (0 to ``W - 1``)
+``drop_count_o``    positions dropped by bank conflicts in this cycle (0 to ``W - 1``; a
+                    position sharing its owner's read is not dropped)
 ``bank_drops_o``    running 32-bit count of dropped positions, wraps, cleared by reset only
 ``busy_o``          a segment is open or tokens are still in the lane
 =================== =============================================================================
@@ -73,29 +75,34 @@ F       input register: a three-window shift register (windows ``k``, ``k+1``, `
         valid bit per byte (byte valid = position below ``E``; bytes at or past ``E`` are 0x00).
         Window ``k`` becomes a job when window ``k+2`` arrives, or during the three drain steps
         after the ``last`` beat (the third drain step makes an end marker)
-H1      for each of the ``W`` positions: ``x = in[q] | in[q+1] << 8 | in[q+2] << 16``; three
-        products of one byte by ``0x9E3779B1``, each cut to the bits that reach bit 31 after
-        its shift by 0, 8, 16 (8 x 32-bit, 8 x 24-bit, 8 x 16-bit constant multiplies)
-H2      32-bit sum of the three products; ``h`` = top ``log2(HE)`` bits; bank = low
-        ``log2(NB)`` bits of ``h``, row = the rest; hashed = byte ``q + 2`` valid
+H1      for each of the ``W`` positions: ``x = in[q] | in[q+1] << 8 | in[q+2] << 16 |
+        in[q+3] << 24``; four products of one byte by ``0x9E3779B1``, each cut to the bits
+        that reach bit 31 after its shift by 0, 8, 16, 24 (8 x 32-bit, 8 x 24-bit, 8 x
+        16-bit, 8 x 8-bit constant multiplies)
+H2      32-bit sum of the four products; ``h`` = top ``log2(HE)`` bits; bank = low
+        ``log2(NB)`` bits of ``h``, row = the rest; hashed = byte ``q + 3`` valid
 A       owner selection: for each bank a priority encoder over the ``W`` positions (lowest
-        hashed position wins); dropped = hashed and not owner; drop count (popcount).
-        Bank-indexed steering: each bank's request (valid, row, position, the owner's
-        ``2W + 1`` bytes and their valid bits) is a ``W``:1 multiplexer selected by that
-        bank's owner one-hot; each position keeps its bank number and owner flag for C3
+        hashed position wins). Bank-indexed steering: each bank's request (valid, row,
+        position, the owner's ``2W + 1`` bytes, 0x00 at or past ``E``) is a ``W``:1
+        multiplexer selected by that bank's owner one-hot. Shared reads: a hashed position
+        that does not own its bank looks up when its row equals the row steered to its bank
+        (an ``NB``:1 multiplexer of the row and a row compare per position); dropped =
+        hashed and neither owner nor sharer; drop count (popcount). Each position keeps its
+        bank number and look-up flag for C1
 T       table access: each bank reads both ways at its row; the row's live and newest bits are
         read and updated; the insertion goes into the bank's write register, which writes the
         RAM in the next cycle (next section)
 C1      per bank and way: the RAM word, or the forwarded word of the write register when
-        the previous window wrote the same row (next section); ``2W + 1`` byte compares of
-        the stored bytes with the owner's bytes (each gated by the owner byte's valid bit);
-        20-bit distance ``d = q - c``
-C2      per bank and way: leading-equal count over ``W`` bytes (``len``) and over ``2W + 1``
-        bytes (``len2``); candidate = slot valid and ``d <= WIN``; best slot: greater
-        ``len``, slot 0 on a tie; lengths below 3 give 0; ``mlen = len2`` when ``len = W``
-        else ``len``; ``ext = (len2 = 2W + 1)``
-C3      return to positions: a position that owns bank ``b`` takes bank ``b``'s result (an
-        ``NB``:1 multiplexer on the position's bank number), any other position gets length 0
+        the previous window wrote the same row (next section). Per position: its bank's two
+        way words (an ``NB``:1 AND-OR on the position's bank number), ``2W + 1`` byte
+        compares of the stored bytes with the position's own bytes ``in[q .. q+2W]`` (each
+        gated by that byte's valid bit), 20-bit distance ``d = q - c``; the window's bytes
+        of windows ``k .. k+2`` and its position travel from A to C1 beside the request
+C2      per position and way: leading-equal count over ``W`` bytes (``len``) and over
+        ``2W + 1`` bytes (``len2``); candidate = slot valid and ``d <= WIN``; best slot:
+        greater ``len``, slot 0 on a tie; lengths below 3 give 0; ``mlen = len2`` when
+        ``len = W`` else ``len``; ``ext = (len2 = 2W + 1)``
+C3      a position that neither owns nor shares its bank gets length 0
 ======= =========================================================================================
 
 Latency, counted by stage with windows back to back and no stall: window ``k`` becomes a job
@@ -150,8 +157,9 @@ forwarding.
 
 Writes are steered bank-indexed: each bank takes its one request from stage A (a ``W``:1
 multiplexer per bank, selected by the bank's owner one-hot), so there is no
-position-to-bank crossbar of ``W`` write requests. The compare also runs per bank (C1, C2),
-beside the RAM that produced the data; only a few result bits travel back to positions (C3).
+position-to-bank crossbar of ``W`` write requests. The compare runs per position (C1, C2): each
+position takes its bank's two way words through an ``NB``:1 multiplexer, because a sharer
+compares the owner's bucket with its own bytes.
 
 Table clear. The ``live`` bits are cleared in the cycle the lane takes a segment command;
 nothing else is cleared. The clear takes one cycle and is fully overlapped with the segment
@@ -175,7 +183,9 @@ bit gates each compare).
 Hazards
 -------
 
-* Two owners of one bucket in one window cannot happen: they would own the same bank.
+* Two owners of one bucket in one window cannot happen: they would own the same bank. A
+  sharer reads the bucket as its owner does (before the owner's insertion), because both take
+  the same read data; the owner's insertion is seen from the next window on.
 * Owners of the same bucket in consecutive windows: the later takes the forwarded word of the
   earlier window's insertion (previous section). Windows separated by bubbles or stalls read
   the RAM after the write has completed. Tested by the unit testbench's bank-conflict and
@@ -236,7 +246,7 @@ in bring-up (8,192 bytes in 2,048 cycles): one window every cycle, no idle cycle
 Definition notes
 ----------------
 
-* A position that owns a bank but has no candidate, or whose bank is dropped, gets length 0;
-  the bank-drop count includes priming positions (they are hashed).
+* A position that owns or shares a bank but has no candidate, or that is dropped, gets length
+  0; the bank-drop count includes priming positions (they are hashed).
 * ``E`` is taken from the input stream (bytes received up to the ``last`` beat), so a
   segment shortened by an abort ends where its input ends.

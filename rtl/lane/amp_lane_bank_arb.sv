@@ -1,9 +1,11 @@
-// amp_lane_bank_arb: per-bank owner selection and bank-indexed request steering (stage A).
-// Function: for each bank, the lowest hashed position of the window with that bank owns it;
-//   the other hashed positions of the bank are dropped and counted. Each bank's request (row,
-//   position, the owner's 2W+1 bytes and their valid bits) is a W:1 multiplexer selected by the
-//   bank's owner one-hot, so no position-to-bank crossbar exists. Each position keeps its bank
-//   number and an owner flag for the return of the results.
+// amp_lane_bank_arb: per-bank owner selection, shared reads and bank-indexed steering (stage A).
+// Function: for each bank, the lowest hashed position of the window with that bank owns it.
+//   Another hashed position of the bank whose row equals the owner's row shares the owner's
+//   read (it looks up the same bucket and does not insert); the other hashed positions of the
+//   bank are dropped and counted. Each bank's request (row, position, the owner's 2W+1 bytes,
+//   0x00 at or past E) is a W:1 multiplexer selected by the bank's owner one-hot, so no
+//   position-to-bank crossbar exists. Each position keeps its bank number and a look-up flag
+//   (owner or sharer) for the compare.
 // Latency: one cycle. Handshakes: none; the registers load when adv_i is high.
 module amp_lane_bank_arb #(
     parameter int unsigned Config = amp_cfg_pkg::ConfigServer,
@@ -22,23 +24,21 @@ module amp_lane_bank_arb #(
     input  logic                                 rst_ni,
     // Lane-wide pipeline enable
     input  logic                                 adv_i,
-    // Hashed window: hash results, position of offset 0, bytes of windows k .. k+2
+    // Hashed window: hash results, position of offset 0, bytes of windows k .. k+2 (0x00 at or past E)
     input  logic                                 job_valid_i,
     input  logic [    W-1:0]                     hashed_i,
     input  logic [    W-1:0][    BankW-1:0]      bank_i,
     input  logic [    W-1:0][     RowW-1:0]      row_i,
     input  logic [ PosW-1:0]                     base_pos_i,    // multiple of W
     input  logic [  3*W-1:0][          7:0]      ctx_i,
-    input  logic [  3*W-1:0]                     ctx_valid_i,
     // Bank requests (registered)
     output logic [   NB-1:0]                     req_o,
     output logic [   NB-1:0][     RowW-1:0]      req_row_o,
     output logic [   NB-1:0][     PosW-1:0]      req_pos_o,
     output logic [   NB-1:0][SlotBytes-1:0][7:0] req_bytes_o,
-    output logic [   NB-1:0][SlotBytes-1:0]      req_bvalid_o,
-    // Per position: owner flag and bank (registered), for the result return
-    output logic [    W-1:0]                     own_o,
-    output logic [    W-1:0][    BankW-1:0]      own_bank_o,
+    // Per position: look-up flag (owner or sharer) and bank (registered), for the compare
+    output logic [    W-1:0]                     lookup_o,
+    output logic [    W-1:0][    BankW-1:0]      lookup_bank_o,
     // Positions dropped in this window (registered, 0 when no window)
     output logic [DropW-1:0]                     drop_count_o
 );
@@ -60,8 +60,31 @@ module amp_lane_bank_arb #(
     end
   end
 
-  // Per position: owner flag and drop count
+  // Bank-indexed steering: AND-OR of the positions' fields under each bank's owner one-hot
+  logic [NB-1:0][     RowW-1:0]      row_d;
+  logic [NB-1:0][     PosW-1:0]      pos_d;
+  logic [NB-1:0][SlotBytes-1:0][7:0] bytes_d;
+
+  always_comb begin
+    for (int unsigned b = 0; b < NB; b++) begin
+      row_d[b]    = '0;
+      pos_d[b]    = '0;
+      bytes_d[b]  = '0;
+      for (int unsigned p = 0; p < W; p++) begin
+        if (owner[b][p]) begin
+          row_d[b]    = row_d[b] | row_i[p];
+          pos_d[b]    = pos_d[b] | {base_pos_i[PosW-1:OffW], OffW'(p)};
+          bytes_d[b]  = bytes_d[b] | ctx_i[p+:SlotBytes];
+        end
+      end
+    end
+  end
+
+  // Per position: owner flag, shared read (same bank and row as the bank's owner) and drop
+  // count. A sharer's row is compared with the owner's row as steered to its bank.
   logic [    W-1:0] own_d;
+  logic [    W-1:0] share_d;
+  logic [    W-1:0] lookup_d;
   logic [    W-1:0] drop_d;
   logic [DropW-1:0] drop_count_d;
 
@@ -70,33 +93,14 @@ module amp_lane_bank_arb #(
     for (int unsigned b = 0; b < NB; b++) begin
       own_d = own_d | owner[b];
     end
-    drop_d       = (job_valid_i ? hashed_i : '0) & ~own_d;
+    for (int unsigned p = 0; p < W; p++) begin
+      share_d[p] = job_valid_i && hashed_i[p] && !own_d[p] && (row_d[bank_i[p]] == row_i[p]);
+    end
+    lookup_d     = own_d | share_d;
+    drop_d       = (job_valid_i ? hashed_i : '0) & ~lookup_d;
     drop_count_d = '0;
     for (int unsigned p = 0; p < W; p++) begin
       drop_count_d = drop_count_d + DropW'(drop_d[p]);
-    end
-  end
-
-  // Bank-indexed steering: AND-OR of the positions' fields under each bank's owner one-hot
-  logic [NB-1:0][     RowW-1:0]      row_d;
-  logic [NB-1:0][     PosW-1:0]      pos_d;
-  logic [NB-1:0][SlotBytes-1:0][7:0] bytes_d;
-  logic [NB-1:0][SlotBytes-1:0]      bvalid_d;
-
-  always_comb begin
-    for (int unsigned b = 0; b < NB; b++) begin
-      row_d[b]    = '0;
-      pos_d[b]    = '0;
-      bytes_d[b]  = '0;
-      bvalid_d[b] = '0;
-      for (int unsigned p = 0; p < W; p++) begin
-        if (owner[b][p]) begin
-          row_d[b]    = row_d[b] | row_i[p];
-          pos_d[b]    = pos_d[b] | {base_pos_i[PosW-1:OffW], OffW'(p)};
-          bytes_d[b]  = bytes_d[b] | ctx_i[p+:SlotBytes];
-          bvalid_d[b] = bvalid_d[b] | ctx_valid_i[p+:SlotBytes];
-        end
-      end
     end
   end
 
@@ -115,9 +119,8 @@ module amp_lane_bank_arb #(
       req_row_o    <= row_d;
       req_pos_o    <= pos_d;
       req_bytes_o  <= bytes_d;
-      req_bvalid_o <= bvalid_d;
-      own_o        <= own_d;
-      own_bank_o   <= bank_i;
+      lookup_o     <= lookup_d;
+      lookup_bank_o <= bank_i;
     end
   end
 

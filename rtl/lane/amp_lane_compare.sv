@@ -1,10 +1,11 @@
-// amp_lane_compare: candidate compare of the bucket slots and return to positions.
-// Function: C1: per bank and way, 2W+1 byte compares of the stored bytes with the owner's bytes
-//   (each gated by the owner byte's valid bit, i.e. position below E) and the 20-bit distance.
-//   C2: per bank, candidate = slot valid and distance <= WIN; len = leading equal bytes over W,
-//   len2 over 2W+1; best slot = greater len, slot 0 on a tie; len below 3 gives 0; mlen = len2
-//   when len = W, else len; ext = (mlen = 2W+1). C3: each owner position takes its bank's
-//   result, other positions get length 0.
+// amp_lane_compare: candidate compare of the bucket slots, per position of the window.
+// Function: C1: each looking-up position (owner or sharer of its bank) selects its bank's two
+//   way words (an NB:1 AND-OR under the position's bank), compares the stored 2W+1 bytes with
+//   its own bytes (each gated by the byte's valid bit, i.e. position below E) and forms the
+//   20-bit distance. C2: candidate = slot valid and distance <= WIN; len = leading equal bytes
+//   over W, len2 over 2W+1; best slot = greater len, slot 0 on a tie; len below 3 gives 0;
+//   mlen = len2 when len = W, else len; ext = (mlen = 2W+1). C3: positions that do not look
+//   up get length 0.
 // Latency: three cycles from the table's read data. Handshakes: none; loads when adv_i is high.
 module amp_lane_compare #(
     parameter int unsigned Config = amp_cfg_pkg::ConfigServer,
@@ -13,6 +14,7 @@ module amp_lane_compare #(
     localparam int unsigned Win = amp_cfg_pkg::window_bytes(Config),
     localparam int unsigned BankW = $clog2(NB),
     localparam int unsigned PosW = 20,
+    localparam int unsigned OffW = $clog2(W),
     localparam int unsigned SlotBytes = 2 * W + 1,
     localparam int unsigned SlotW = 1 + PosW + SlotBytes * 8,
     localparam int unsigned LenW = $clog2(W + 1),
@@ -28,17 +30,18 @@ module amp_lane_compare #(
     input  logic [NB-1:0]                           rd_live_i,
     input  logic [NB-1:0]                           rd_newest_i,
     input  logic [NB-1:0][          1:0][SlotW-1:0] rd_way_i,
-    input  logic [NB-1:0][     PosW-1:0]            rd_pos_i,
-    input  logic [NB-1:0][SlotBytes-1:0][      7:0] rd_bytes_i,
-    input  logic [NB-1:0][SlotBytes-1:0]            rd_bvalid_i,
-    // Owner flag and bank of each position, aligned with the C3 stage input
-    input  logic [ W-1:0]                           own_i,
-    input  logic [ W-1:0][    BankW-1:0]            own_bank_i,
+    // The window, aligned with the read results: position of offset 0 (a multiple of W), the
+    // bytes of windows k .. k+2 and their valid bits, each position's look-up flag and bank
+    input  logic [PosW-1:0]                         base_pos_i,
+    input  logic [ 3*W-1:0][          7:0]          ctx_i,
+    input  logic [ 3*W-1:0]                         ctx_valid_i,
+    input  logic [   W-1:0]                         lookup_i,
+    input  logic [   W-1:0][    BankW-1:0]          lookup_bank_i,
     // Per position results (registered at C3)
-    output logic [ W-1:0][     LenW-1:0]            len_o,
-    output logic [ W-1:0][    MlenW-1:0]            mlen_o,
-    output logic [ W-1:0]                           ext_o,
-    output logic [ W-1:0][    DistW-1:0]            dist_o
+    output logic [   W-1:0][         LenW-1:0]      len_o,
+    output logic [   W-1:0][        MlenW-1:0]      mlen_o,
+    output logic [   W-1:0]                         ext_o,
+    output logic [   W-1:0][        DistW-1:0]      dist_o
 );
 
   localparam int unsigned MinMatch = amp_pkg::MatchLenMin;
@@ -59,22 +62,44 @@ module amp_lane_compare #(
     return cnt;
   endfunction
 
-  // C1: byte compares and distances
-  logic [NB-1:0][1:0][SlotBytes-1:0] eq_d;
-  logic [NB-1:0][1:0][     PosW-1:0] dist_d;
-  logic [NB-1:0][1:0]                svalid_d;
-  logic [NB-1:0][1:0][SlotBytes-1:0] eq_q;
-  logic [NB-1:0][1:0][     PosW-1:0] dist_q;
-  logic [NB-1:0][1:0]                svalid_q;
-  logic [NB-1:0]                     newest_q;
+  // C1: per position, the bank's way words, byte compares and distances
+  logic [W-1:0][1:0][    SlotW-1:0] pway;
+  logic [W-1:0]                     pnewest;
+  logic [W-1:0][1:0][SlotBytes-1:0] eq_d;
+  logic [W-1:0][1:0][     PosW-1:0] dist_d;
+  logic [W-1:0][1:0]                svalid_d;
+  logic [W-1:0][1:0][SlotBytes-1:0] eq_q;
+  logic [W-1:0][1:0][     PosW-1:0] dist_q;
+  logic [W-1:0][1:0]                svalid_q;
+  logic [W-1:0]                     newest_q;
+  logic [W-1:0]                     lookup1_q;
+
+  // A position's bank was read in this window (its owner made the request), so the slot
+  // valid bits of an unread bank never reach a looking-up position.
+  always_comb begin
+    for (int unsigned p = 0; p < W; p++) begin
+      pway[p]     = '0;
+      pnewest[p]  = 1'b0;
+      svalid_d[p] = '0;
+      for (int unsigned b = 0; b < NB; b++) begin
+        if (lookup_bank_i[p] == BankW'(b)) begin
+          pway[p]     = pway[p] | rd_way_i[b];
+          pnewest[p]  = pnewest[p] | rd_newest_i[b];
+          for (int unsigned w = 0; w < 2; w++) begin
+            svalid_d[p][w] = svalid_d[p][w]
+                | (rd_req_i[b] && rd_live_i[b] && rd_way_i[b][w][SlotW-1]);
+          end
+        end
+      end
+    end
+  end
 
   always_comb begin
-    for (int unsigned b = 0; b < NB; b++) begin
+    for (int unsigned p = 0; p < W; p++) begin
       for (int unsigned w = 0; w < 2; w++) begin
-        svalid_d[b][w] = rd_req_i[b] && rd_live_i[b] && rd_way_i[b][w][SlotW-1];
-        dist_d[b][w]   = rd_pos_i[b] - rd_way_i[b][w][SlotW-2-:PosW];
+        dist_d[p][w] = {base_pos_i[PosW-1:OffW], OffW'(p)} - pway[p][w][SlotW-2-:PosW];
         for (int unsigned i = 0; i < SlotBytes; i++) begin
-          eq_d[b][w][i] = rd_bvalid_i[b][i] && (rd_way_i[b][w][i*8+:8] == rd_bytes_i[b][i]);
+          eq_d[p][w][i] = ctx_valid_i[p+i] && (pway[p][w][i*8+:8] == ctx_i[p+i]);
         end
       end
     end
@@ -82,77 +107,78 @@ module amp_lane_compare #(
 
   always_ff @(posedge clk_i) begin
     if (adv_i) begin
-      eq_q     <= eq_d;
-      dist_q   <= dist_d;
-      svalid_q <= svalid_d;
-      newest_q <= rd_newest_i;
+      eq_q      <= eq_d;
+      dist_q    <= dist_d;
+      svalid_q  <= svalid_d;
+      newest_q  <= pnewest;
+      lookup1_q <= lookup_i;
     end
   end
 
-  // C2: lengths, candidate checks, best slot per bank
-  logic [NB-1:0][      1:0][ LenW-1:0] slen;
-  logic [NB-1:0][      1:0][MlenW-1:0] slen2;
-  logic [NB-1:0][ LenW-1:0]            blen_d;
-  logic [NB-1:0][MlenW-1:0]            bmlen_d;
-  logic [NB-1:0]                       bext_d;
-  logic [NB-1:0][DistW-1:0]            bdist_d;
-  logic [NB-1:0][ LenW-1:0]            blen_q;
-  logic [NB-1:0][MlenW-1:0]            bmlen_q;
-  logic [NB-1:0]                       bext_q;
-  logic [NB-1:0][DistW-1:0]            bdist_q;
+  // C2: lengths, candidate checks, best slot per position
+  logic [W-1:0][      1:0][ LenW-1:0] slen;
+  logic [W-1:0][      1:0][MlenW-1:0] slen2;
+  logic [W-1:0][ LenW-1:0]            blen_d;
+  logic [W-1:0][MlenW-1:0]            bmlen_d;
+  logic [W-1:0]                       bext_d;
+  logic [W-1:0][DistW-1:0]            bdist_d;
+  logic [W-1:0][ LenW-1:0]            blen_q;
+  logic [W-1:0][MlenW-1:0]            bmlen_q;
+  logic [W-1:0]                       bext_q;
+  logic [W-1:0][DistW-1:0]            bdist_q;
+  logic [W-1:0]                       lookup2_q;
 
   always_comb begin
-    for (int unsigned b = 0; b < NB; b++) begin
+    for (int unsigned p = 0; p < W; p++) begin
       for (int unsigned w = 0; w < 2; w++) begin
         logic cand;
-        cand        = svalid_q[b][w] && (dist_q[b][w] <= PosW'(Win));
-        slen[b][w]  = cand ? LenW'(lead_ones(eq_q[b][w], W)) : '0;
-        slen2[b][w] = cand ? lead_ones(eq_q[b][w], SlotBytes) : '0;
+        cand        = svalid_q[p][w] && (dist_q[p][w] <= PosW'(Win));
+        slen[p][w]  = cand ? LenW'(lead_ones(eq_q[p][w], W)) : '0;
+        slen2[p][w] = cand ? lead_ones(eq_q[p][w], SlotBytes) : '0;
       end
     end
   end
 
   always_comb begin
-    for (int unsigned b = 0; b < NB; b++) begin
+    for (int unsigned p = 0; p < W; p++) begin
       logic s0;
       logic s1;
       logic pick;
-      s0   = newest_q[b];
-      s1   = !newest_q[b];
-      pick = (slen[b][s1] > slen[b][s0]) ? s1 : s0;
-      if (slen[b][pick] < LenW'(MinMatch)) begin
-        blen_d[b]  = '0;
-        bmlen_d[b] = '0;
+      s0   = newest_q[p];
+      s1   = !newest_q[p];
+      pick = (slen[p][s1] > slen[p][s0]) ? s1 : s0;
+      if (slen[p][pick] < LenW'(MinMatch)) begin
+        blen_d[p]  = '0;
+        bmlen_d[p] = '0;
       end else begin
-        blen_d[b]  = slen[b][pick];
-        bmlen_d[b] = (slen[b][pick] == LenW'(W)) ? slen2[b][pick] : MlenW'(slen[b][pick]);
+        blen_d[p]  = slen[p][pick];
+        bmlen_d[p] = (slen[p][pick] == LenW'(W)) ? slen2[p][pick] : MlenW'(slen[p][pick]);
       end
-      bext_d[b]  = (bmlen_d[b] == MlenW'(SlotBytes));
-      bdist_d[b] = dist_q[b][pick][DistW-1:0];
+      bext_d[p]  = (bmlen_d[p] == MlenW'(SlotBytes));
+      bdist_d[p] = dist_q[p][pick][DistW-1:0];
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (adv_i) begin
-      blen_q  <= blen_d;
-      bmlen_q <= bmlen_d;
-      bext_q  <= bext_d;
-      bdist_q <= bdist_d;
+      blen_q    <= blen_d;
+      bmlen_q   <= bmlen_d;
+      bext_q    <= bext_d;
+      bdist_q   <= bdist_d;
+      lookup2_q <= lookup1_q;
     end
   end
 
-  // C3: return to positions; only an owner position has a result
+  // C3: only a looking-up position has a result
   logic [W-1:0][ LenW-1:0] len_d;
   logic [W-1:0][MlenW-1:0] mlen_d;
   logic [W-1:0]            ext_d;
-  logic [W-1:0][DistW-1:0] dist_pd;
 
   always_comb begin
     for (int unsigned p = 0; p < W; p++) begin
-      len_d[p]   = own_i[p] ? blen_q[own_bank_i[p]] : '0;
-      mlen_d[p]  = own_i[p] ? bmlen_q[own_bank_i[p]] : '0;
-      ext_d[p]   = own_i[p] && bext_q[own_bank_i[p]];
-      dist_pd[p] = bdist_q[own_bank_i[p]];
+      len_d[p]  = lookup2_q[p] ? blen_q[p] : '0;
+      mlen_d[p] = lookup2_q[p] ? bmlen_q[p] : '0;
+      ext_d[p]  = lookup2_q[p] && bext_q[p];
     end
   end
 
@@ -161,8 +187,12 @@ module amp_lane_compare #(
       len_o  <= len_d;
       mlen_o <= mlen_d;
       ext_o  <= ext_d;
-      dist_o <= dist_pd;
+      dist_o <= bdist_q;
     end
   end
+
+  // Window positions are multiples of W: the low bits of the base are zero.
+  logic unused_base;
+  assign unused_base = ^base_pos_i[OffW-1:0];
 
 endmodule

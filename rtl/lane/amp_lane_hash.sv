@@ -1,8 +1,8 @@
 // amp_lane_hash: multiplicative hash of the W positions of one window.
-// Function: for each position p of the window, x = b[p] | b[p+1] << 8 | b[p+2] << 16 and
-//   h = ((x * 0x9E3779B1) mod 2**32) >> (32 - log2(HE)); bank = h mod NB, row = h div NB.
-//   A position is hashed when byte p+2 is valid (position + 3 <= E).
-// Latency: two cycles (H1: three byte-by-constant products; H2: their 32-bit sum).
+// Function: for each position p of the window, x = b[p] | b[p+1] << 8 | b[p+2] << 16 |
+//   b[p+3] << 24 and h = ((x * 0x9E3779B1) mod 2**32) >> (32 - log2(HE)); bank = h mod NB,
+//   row = h div NB. A position is hashed when byte p+3 is valid (position + 4 <= E).
+// Latency: two cycles (H1: four byte-by-constant products; H2: their 32-bit sum).
 // Handshakes: none; the registers load when adv_i is high (lane-wide enable).
 module amp_lane_hash #(
     parameter int unsigned Config = amp_cfg_pkg::ConfigServer,
@@ -18,10 +18,10 @@ module amp_lane_hash #(
     input  logic                    rst_ni,
     // Lane-wide pipeline enable
     input  logic                    adv_i,
-    // Window bytes 0 .. W+1 (the next window's first two bytes included); hashed_i[p]: byte
-    // p+2 is valid (position p + 3 <= E)
+    // Window bytes 0 .. W+2 (the next window's first three bytes included); hashed_i[p]: byte
+    // p+3 is valid (position p + 4 <= E)
     input  logic                    job_valid_i,
-    input  logic [W+1:0][      7:0] bytes_i,
+    input  logic [W+2:0][      7:0] bytes_i,
     input  logic [W-1:0]            hashed_i,
     // Hash of every position, two cycles later
     output logic                    job_valid_o,
@@ -40,9 +40,11 @@ module amp_lane_hash #(
   logic [W-1:0][31:0] prod0_d;
   logic [W-1:0][23:0] prod1_d;
   logic [W-1:0][15:0] prod2_d;
+  logic [W-1:0][ 7:0] prod3_d;
   logic [W-1:0][31:0] prod0_q;
   logic [W-1:0][23:0] prod1_q;
   logic [W-1:0][15:0] prod2_q;
+  logic [W-1:0][ 7:0] prod3_q;
   logic [W-1:0]       hashed1_q;
   logic               valid1_q;
 
@@ -51,6 +53,7 @@ module amp_lane_hash #(
       prod0_d[p] = 32'(bytes_i[p]) * HashMul;
       prod1_d[p] = 24'(32'(bytes_i[p+1]) * HashMul);
       prod2_d[p] = 16'(32'(bytes_i[p+2]) * HashMul);
+      prod3_d[p] = 8'(32'(bytes_i[p+3]) * HashMul);
     end
   end
 
@@ -67,6 +70,7 @@ module amp_lane_hash #(
       prod0_q   <= prod0_d;
       prod1_q   <= prod1_d;
       prod2_q   <= prod2_d;
+      prod3_q   <= prod3_d;
       hashed1_q <= hashed_i;
     end
   end
@@ -80,7 +84,8 @@ module amp_lane_hash #(
 
   always_comb begin
     for (int unsigned p = 0; p < W; p++) begin
-      sum_d[p]  = prod0_q[p] + {prod1_q[p], 8'h00} + {prod2_q[p], 16'h0000};
+      sum_d[p]  = prod0_q[p] + {prod1_q[p], 8'h00} + {prod2_q[p], 16'h0000}
+                + {prod3_q[p], 24'h00_0000};
       hash_d[p] = sum_d[p][31-:HashW];
     end
   end

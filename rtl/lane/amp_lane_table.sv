@@ -6,8 +6,8 @@
 //   from a write register. A request that reads the row whose write is in that register takes
 //   the register's word instead of the RAM's (forwarding), so the RAMs' read-during-write
 //   behaviour never matters. clear_i empties the table in one cycle (all live bits cleared).
-// Latency: way data, slot order and the request's owner fields are valid one cycle after the
-//   request (RAM read latency); they hold while adv_i is low.
+// Latency: way data and slot order are valid one cycle after the request (RAM read latency);
+//   they hold while adv_i is low.
 // Handshakes: none; reads and registers load only when adv_i is high; a registered write
 //   always issues in the cycle after its request.
 module amp_lane_table #(
@@ -34,15 +34,11 @@ module amp_lane_table #(
     input  logic [NB-1:0][     RowW-1:0]            req_row_i,
     input  logic [NB-1:0][     PosW-1:0]            req_pos_i,
     input  logic [NB-1:0][SlotBytes-1:0][      7:0] req_bytes_i,
-    input  logic [NB-1:0][SlotBytes-1:0]            req_bvalid_i,
-    // Bucket read results, one cycle later: ways as stored, slot order, owner fields
+    // Bucket read results, one cycle later: ways as stored, slot order
     output logic [NB-1:0]                           rd_req_o,
     output logic [NB-1:0]                           rd_live_o,
     output logic [NB-1:0]                           rd_newest_o,
-    output logic [NB-1:0][          1:0][SlotW-1:0] rd_way_o,
-    output logic [NB-1:0][     PosW-1:0]            rd_pos_o,
-    output logic [NB-1:0][SlotBytes-1:0][      7:0] rd_bytes_o,
-    output logic [NB-1:0][SlotBytes-1:0]            rd_bvalid_o
+    output logic [NB-1:0][          1:0][SlotW-1:0] rd_way_o
 );
 
   if (Rows < 2 || (Rows & (Rows - 1)) != 0) begin : gen_check_rows
@@ -192,9 +188,6 @@ module amp_lane_table #(
       if (adv_i) begin
         rd_live_o[b]   <= row_live;
         rd_newest_o[b] <= row_live && row_newest;
-        rd_pos_o[b]    <= req_pos_i[b];
-        rd_bytes_o[b]  <= req_bytes_i[b];
-        rd_bvalid_o[b] <= req_bvalid_i[b];
       end
     end
   end

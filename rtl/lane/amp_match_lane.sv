@@ -266,8 +266,8 @@ module amp_match_lane #(
       .rst_ni     (rst_ni),
       .adv_i      (adv),
       .job_valid_i(job_v_q),
-      .bytes_i    ({fw_bytes_q[1][1:0], fw_bytes_q[0]}),
-      .hashed_i   ({fw_bvalid_q[1][1:0], fw_bvalid_q[0][W-1:2]}),
+      .bytes_i    ({fw_bytes_q[1][2:0], fw_bytes_q[0]}),
+      .hashed_i   ({fw_bvalid_q[1][2:0], fw_bvalid_q[0][W-1:3]}),
       .job_valid_o(h2_v),
       .hashed_o   (h2_hashed),
       .bank_o     (h2_bank),
@@ -290,9 +290,8 @@ module amp_match_lane #(
   logic [   NB-1:0][     RowW-1:0]      a_row;
   logic [   NB-1:0][     PosW-1:0]      a_pos;
   logic [   NB-1:0][SlotBytes-1:0][7:0] a_bytes;
-  logic [   NB-1:0][SlotBytes-1:0]      a_bvalid;
-  logic [    W-1:0]                     a_own;
-  logic [    W-1:0][    BankW-1:0]      a_own_bank;
+  logic [    W-1:0]                     a_lookup;
+  logic [    W-1:0][    BankW-1:0]      a_lookup_bank;
   logic [DropW-1:0]                     a_drop;
 
   amp_lane_bank_arb #(
@@ -307,14 +306,12 @@ module amp_match_lane #(
       .row_i       (h2_row),
       .base_pos_i  (hctx_pos_q[1]),
       .ctx_i       (hctx_bytes_q[1]),
-      .ctx_valid_i (hctx_bvalid_q[1]),
       .req_o       (a_req),
       .req_row_o   (a_row),
       .req_pos_o   (a_pos),
       .req_bytes_o (a_bytes),
-      .req_bvalid_o(a_bvalid),
-      .own_o       (a_own),
-      .own_bank_o  (a_own_bank),
+      .lookup_o     (a_lookup),
+      .lookup_bank_o(a_lookup_bank),
       .drop_count_o(a_drop)
   );
 
@@ -325,9 +322,6 @@ module amp_match_lane #(
   logic [NB-1:0]                           t_live;
   logic [NB-1:0]                           t_newest;
   logic [NB-1:0][          1:0][SlotW-1:0] t_way;
-  logic [NB-1:0][     PosW-1:0]            t_pos;
-  logic [NB-1:0][SlotBytes-1:0][      7:0] t_bytes;
-  logic [NB-1:0][SlotBytes-1:0]            t_bvalid;
 
   amp_lane_table #(
       .Config(Config)
@@ -340,23 +334,24 @@ module amp_match_lane #(
       .req_row_i   (a_row),
       .req_pos_i   (a_pos),
       .req_bytes_i (a_bytes),
-      .req_bvalid_i(a_bvalid),
       .rd_req_o    (t_req),
       .rd_live_o   (t_live),
       .rd_newest_o (t_newest),
-      .rd_way_o    (t_way),
-      .rd_pos_o    (t_pos),
-      .rd_bytes_o  (t_bytes),
-      .rd_bvalid_o (t_bvalid)
+      .rd_way_o    (t_way)
   );
 
-  // Stage valid bits from A to C3 (index 0 = A ... 4 = C3)
-  logic [4:0]                   pv_q;
-  logic [4:0][W-1:0][      7:0] pw_bytes_q;
-  logic [4:0][W-1:0]            pw_bvalid_q;
-  logic [4:0]                   pw_end_q;
-  logic [2:0][W-1:0]            po_own_q;
-  logic [2:0][W-1:0][BankW-1:0] po_bank_q;
+  // Stage valid bits from A to C3 (index 0 = A ... 4 = C3). The compare takes the window's
+  // bytes of windows k .. k+2, its position and the look-up fields with the read data (C1);
+  // from there on only window k's bytes travel on to the selector (index 0 = C1 ... 2 = C3).
+  logic [4:0]                     pv_q;
+  logic [1:0][3*W-1:0][      7:0] cw_bytes_q;
+  logic [1:0][3*W-1:0]            cw_bvalid_q;
+  logic [1:0][ PosW-1:0]          cw_pos_q;
+  logic [2:0][  W-1:0][      7:0] pw_bytes_q;
+  logic [2:0][  W-1:0]            pw_bvalid_q;
+  logic [4:0]                     pw_end_q;
+  logic [  W-1:0]                 po_lookup_q;
+  logic [  W-1:0][BankW-1:0]      po_bank_q;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -368,11 +363,14 @@ module amp_match_lane #(
 
   always_ff @(posedge clk_i) begin
     if (adv) begin
-      pw_bytes_q  <= {pw_bytes_q[3:0], hctx_bytes_q[1][W-1:0]};
-      pw_bvalid_q <= {pw_bvalid_q[3:0], hctx_bvalid_q[1][W-1:0]};
+      cw_bytes_q  <= {cw_bytes_q[0], hctx_bytes_q[1]};
+      cw_bvalid_q <= {cw_bvalid_q[0], hctx_bvalid_q[1]};
+      cw_pos_q    <= {cw_pos_q[0], hctx_pos_q[1]};
+      pw_bytes_q  <= {pw_bytes_q[1:0], cw_bytes_q[1][W-1:0]};
+      pw_bvalid_q <= {pw_bvalid_q[1:0], cw_bvalid_q[1][W-1:0]};
       pw_end_q    <= {pw_end_q[3:0], hctx_end_q[1]};
-      po_own_q    <= {po_own_q[1:0], a_own};
-      po_bank_q   <= {po_bank_q[1:0], a_own_bank};
+      po_lookup_q <= a_lookup;
+      po_bank_q   <= a_lookup_bank;
     end
   end
 
@@ -390,11 +388,11 @@ module amp_match_lane #(
       .rd_live_i  (t_live),
       .rd_newest_i(t_newest),
       .rd_way_i   (t_way),
-      .rd_pos_i   (t_pos),
-      .rd_bytes_i (t_bytes),
-      .rd_bvalid_i(t_bvalid),
-      .own_i      (po_own_q[2]),
-      .own_bank_i (po_bank_q[2]),
+      .base_pos_i (cw_pos_q[1]),
+      .ctx_i      (cw_bytes_q[1]),
+      .ctx_valid_i(cw_bvalid_q[1]),
+      .lookup_i   (po_lookup_q),
+      .lookup_bank_i(po_bank_q),
       .len_o      (c3_len),
       .mlen_o     (c3_mlen),
       .ext_o      (c3_ext),
@@ -426,8 +424,8 @@ module amp_match_lane #(
       .win_mlen_i     (c3_mlen),
       .win_ext_i      (c3_ext),
       .win_dist_i     (c3_dist),
-      .win_bytes_i    (pw_bytes_q[4]),
-      .win_bvalid_i   (pw_bvalid_q[4]),
+      .win_bytes_i    (pw_bytes_q[2]),
+      .win_bvalid_i   (pw_bvalid_q[2]),
       .hist_wr_en_o   (hist_wr_en),
       .hist_wr_word_o (hist_wr_word),
       .hist_wr_data_o (hist_wr_data),
