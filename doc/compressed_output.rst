@@ -57,34 +57,53 @@ Each lane has ``HE`` buckets in ``NB`` banks of ``HE / NB`` rows. A bucket holds
 that start at that position. The table is empty (all slots invalid) at the start of every
 segment.
 
-For every position ``q`` with ``q + 3 <= E`` (a *hashed* position):
+For every position ``q`` with ``q + 4 <= E`` (a *hashed* position):
 
-* ``x = in[q] | in[q+1] << 8 | in[q+2] << 16``;
+* ``x = in[q] | in[q+1] << 8 | in[q+2] << 16 | in[q+3] << 24``;
   ``h = ((x * 0x9E3779B1) mod 2**32) >> (32 - log2(HE))``;
   bank ``b = h mod NB``, row ``r = h div NB``.
 
-Positions with ``q + 3 > E`` are not hashed: no look-up and no insertion.
+Positions with ``q + 4 > E`` (the last three positions of a segment, or all of a segment of
+fewer than four positions) are not hashed: no look-up and no insertion.
 
-Bank conflicts. In each window, for each bank, the hashed position of the window with the
-lowest ``q`` whose bank is ``b`` owns bank ``b`` for that window; every other hashed position of
-the window that maps to ``b`` is *dropped*: it neither looks up nor inserts, and it adds one to
-the lane's bank-drop count.
+Owners, shared reads and drops. In each window, for each bank ``b``, the hashed position of
+the window with the lowest ``q`` whose bank is ``b`` *owns* bank ``b`` for that window; let
+``r`` be its row. Every other hashed position of the window whose bank is ``b``:
 
-Look-up and insertion. Every owning position ``q`` reads its bucket ``(b, r)`` as it stood after
-all insertions of earlier windows (never of its own window), and then the bucket becomes
-``slot 0 = (valid, q, in[q .. q+W-1])``, ``slot 1 = old slot 0``. Bytes at or past ``E`` are
-stored as 0x00. When two owning positions of different windows use the same bucket, the later
-window sees the earlier window's insertion (the hardware forwards writes still in flight).
+* *shares* the owner's read when its row is ``r`` (it has the owner's bucket): it looks up the
+  same bucket contents as the owner and gets its own candidates and length from them (section
+  "Match length at a position"), but it does not insert;
+* is *dropped* when its row is not ``r``: it neither looks up nor inserts, and it adds one to
+  the lane's bank-drop count.
+
+So in a run of one byte value, where every position of a window hashes to one bucket, every
+position of the window looks up and only the first inserts.
+
+Look-up and insertion. Every owning or sharing position ``q`` reads its bucket ``(b, r)`` as it
+stood after all insertions of earlier windows (never of its own window). After the window the
+owner's bucket becomes ``slot 0 = (valid, q_owner, in[q_owner .. q_owner+W-1])``,
+``slot 1 = old slot 0``; a sharing position changes nothing. Bytes at or past ``E`` are stored
+as 0x00. When two owning positions of different windows use the same bucket, the later window
+sees the earlier window's insertion (the hardware forwards writes still in flight).
+
+A consequence of the four-byte hash: two positions whose first three bytes agree and whose
+fourth bytes differ never have the same ``h`` in either configuration (their ``x`` differ by
+``k * 2**24`` with ``0 < |k| < 256``; as the multiplier is odd, the product changes in bits 24
+to 31 and nowhere else, and ``h`` holds all of those bits since ``log2(HE) >= 8``). A
+candidate whose first three stored bytes match and whose fourth does not therefore never
+meets its bucket, and as a hashed position has at least four bytes before ``E``, no position
+gets ``len(q) = 3``. The rules below still allow length 3; the model and the hardware compute
+it the same way.
 
 Match length at a position
 --------------------------
 
-For an owning position ``q`` and a valid slot with position ``c``, the distance is
-``d = q - c``. The slot is a candidate when ``1 <= d <= WIN``. Its length is the number of
-leading indices ``i`` in ``0 .. W-1`` with ``q + i < E`` and ``stored[i] == in[q+i]``, stopping
-at the first index that fails. The best candidate is the one with the greater length; on equal
+For an owning or sharing position ``q`` and a valid slot with position ``c`` of the bucket that
+``q`` read, the distance is ``d = q - c``. The slot is a candidate when ``1 <= d <= WIN``. Its
+length is the number of leading indices ``i`` in ``0 .. W-1`` with ``q + i < E`` and
+``stored[i] == in[q+i]``, stopping at the first index that fails. The best candidate is the one with the greater length; on equal
 lengths, slot 0. ``len(q)`` is the best candidate's length and ``dist(q)`` its distance; when
-``q`` is dropped, not hashed, has no candidate, or ``len(q) < 3``, ``len(q) = 0``.
+``q`` is dropped, not hashed, has no candidate, or its best length is below 3, ``len(q) = 0``.
 
 Match selection
 ---------------
@@ -108,8 +127,11 @@ The selector walks the segment from ``cur = P``:
        else:
            emit literal in[cur]; cur += 1
 
-Level fast is greedy (no lazy step). Every position is hashed and inserted whatever the
-selector does, so the table's contents never depend on the level.
+Level fast is greedy (no lazy step). Look-ups, insertions and drops follow the section "Hash
+table" whatever the selector does, so the table's contents never depend on the level. As no
+position has ``len(q) = 3``, the lazy step needs ``W > 4``: in the bring-up configuration
+(``W = 4``) every match is a full-window match and level default gives the tokens of level
+fast.
 
 Blocks
 ------

@@ -4,7 +4,8 @@ The segment's input ``buf`` is its priming bytes followed by its own bytes: posi
 ``0 .. P-1`` are priming, ``P .. E-1`` the segment, ``E = len(buf)``.
 
 ``match_search`` runs the hash table window by window and gives, for every position, ``len(q)``
-and ``dist(q)`` as the page defines them, plus the bank-drop count. ``select_tokens`` walks the
+and ``dist(q)`` as the page defines them (four-byte hash, one owner per bank and window, shared
+reads of the owner's bucket), plus the bank-drop count. ``select_tokens`` walks the
 segment and emits the token list. Tokens are two parallel lists: ``tok_len`` (0 for a literal,
 else the match length) and ``tok_val`` (the literal byte, or the match distance).
 """
@@ -18,6 +19,8 @@ HASH_MULT = 0x9E3779B1
 POS_BITS = 20
 MIN_MATCH = 3
 MAX_MATCH = 258
+HASH_BYTES = 4
+HASH_MASK = (1 << (8 * HASH_BYTES)) - 1
 
 
 def window_values(buf: bytes, width: int) -> list:
@@ -39,14 +42,19 @@ def window_values(buf: bytes, width: int) -> list:
     return values
 
 
+def hashed_count(end: int) -> int:
+    """The number of hashed positions of a segment of ``end`` positions (``q + 4 <= E``)."""
+    return max(0, end - (HASH_BYTES - 1))
+
+
 def hash_values(buf: bytes, config="server", values=None) -> list:
-    """``h`` for every hashed position ``q`` (``q + 3 <= E``), as a list indexed by ``q``."""
+    """``h`` for every hashed position ``q`` (``q + 4 <= E``), as a list indexed by ``q``."""
     cfg = get_config(config)
     shift = 32 - (cfg.HE.bit_length() - 1)
     if values is None:
         values = window_values(buf, cfg.W)
-    hashed = max(0, len(buf) - 2)
-    return [((v & 0xFFFFFF) * HASH_MULT & 0xFFFFFFFF) >> shift for v in values[:hashed]]
+    hashed = hashed_count(len(buf))
+    return [((v & HASH_MASK) * HASH_MULT & 0xFFFFFFFF) >> shift for v in values[:hashed]]
 
 
 def match_search(buf: bytes, config="server", hashes=None):
@@ -63,7 +71,7 @@ def match_search(buf: bytes, config="server", hashes=None):
     end = len(buf)
     if end > (1 << POS_BITS):
         raise ValueError("segment positions exceed the 20-bit position field")
-    hashed = max(0, end - 2)
+    hashed = hashed_count(end)
     # The W bytes that start at each position, as one little-endian integer; bytes at or past
     # E are zero.
     stored_at = window_values(buf, width)
@@ -80,49 +88,55 @@ def match_search(buf: bytes, config="server", hashes=None):
     drops = 0
     for w_start in range(0, hashed, width):
         w_end = min(w_start + width, hashed)
-        taken = 0
+        # Owner of each bank in this window: bank -> (h, slot 0, slot 1 as read), the bucket
+        # as it stood after the insertions of earlier windows.
+        reads = {}
         for q in range(w_start, w_end):
             h = hashes[q]
-            bank_bit = 1 << (h & bank_mask)
-            if taken & bank_bit:
+            bank = h & bank_mask
+            read = reads.get(bank)
+            if read is None:
+                read = (h, s0_pos[h], s0_val[h], s1_pos[h], s1_val[h])
+                reads[bank] = read
+                # Insertion: the owner goes to slot 0, the old slot 0 to slot 1. Later
+                # positions of this window that share the bucket use `read`, not the table.
+                s1_pos[h] = read[1]
+                s1_val[h] = read[2]
+                s0_pos[h] = q
+                s0_val[h] = stored_at[q]
+            elif read[0] != h:
+                # Same bank, another row: dropped.
                 drops += 1
                 continue
-            taken |= bank_bit
+            # Owner, or a position sharing the owner's read: its own candidates and length.
+            _, p0, v0, p1, v1 = read
+            if p0 < 0:
+                continue
             val = stored_at[q]
             cap = end - q
             if cap > width:
                 cap = width
             best = 0
             best_d = 0
-            p0 = s0_pos[h]
-            v0 = s0_val[h]
-            if p0 >= 0:
-                d = q - p0
+            d = q - p0
+            if d <= window:
+                x = v0 ^ val
+                n = width if x == 0 else ((x & -x).bit_length() - 1) >> 3
+                best = n if n < cap else cap
+                best_d = d
+            if p1 >= 0:
+                d = q - p1
                 if d <= window:
-                    x = v0 ^ val
+                    x = v1 ^ val
                     n = width if x == 0 else ((x & -x).bit_length() - 1) >> 3
-                    best = n if n < cap else cap
-                    best_d = d
-                p1 = s1_pos[h]
-                if p1 >= 0:
-                    d = q - p1
-                    if d <= window:
-                        x = s1_val[h] ^ val
-                        n = width if x == 0 else ((x & -x).bit_length() - 1) >> 3
-                        if n > cap:
-                            n = cap
-                        if n > best:
-                            best = n
-                            best_d = d
+                    if n > cap:
+                        n = cap
+                    if n > best:
+                        best = n
+                        best_d = d
             if best >= MIN_MATCH:
                 lens[q] = best
                 dists[q] = best_d
-            # Insertion: the new position goes to slot 0, the old slot 0 to slot 1. No other
-            # position of this window uses this bucket (one owner per bank and window).
-            s1_pos[h] = p0
-            s1_val[h] = v0
-            s0_pos[h] = q
-            s0_val[h] = val
     return lens, dists, drops
 
 
@@ -182,7 +196,7 @@ def tokenize_segment(buf: bytes, prime: int, level: int, config="server"):
         "literals": len(tok_len) - matches,
         "matches": matches,
         "bank_drops": drops,
-        "hashed": max(0, len(buf) - 2),
+        "hashed": hashed_count(len(buf)),
         "matched_bytes": sum(tok_len),
     }
     return tok_len, tok_val, stats

@@ -43,11 +43,11 @@ def _size(text: str) -> int:
     return int(text)
 
 
-def _hash(b0: int, b1: int, b2: int, hash_entries: int) -> int:
-    """The bucket index ``h`` of a position whose first three bytes are b0, b1, b2
+def _hash(b0: int, b1: int, b2: int, b3: int, hash_entries: int) -> int:
+    """The bucket index ``h`` of a position whose first four bytes are b0, b1, b2, b3
     (doc/compressed_output.rst, "Hash table")."""
     shift = 32 - (hash_entries.bit_length() - 1)
-    x = b0 | b1 << 8 | b2 << 16
+    x = b0 | b1 << 8 | b2 << 16 | b3 << 24
     return ((x * HASH_MULT) & 0xFFFFFFFF) >> shift
 
 
@@ -62,19 +62,19 @@ def far_match(window: int, hash_entries: int, seed: int = 258) -> bytes:
     tail = MAX_MATCH + 8
     full = bytearray(rng.raw(window))
     full += full[:tail]
-    h0 = _hash(full[0], full[1], full[2], hash_entries)
+    h0 = _hash(*full[0:4], hash_entries)
     for _ in range(256):
         clash = [q for q in range(1, window)
-                 if _hash(full[q], full[q + 1], full[q + 2], hash_entries) == h0]
+                 if _hash(*full[q:q + 4], hash_entries) == h0]
         if not clash:
             return bytes(full)
         for q in clash:
-            # Redraw a byte of the clashing trigram that is not byte 0 (it must stay).
+            # Redraw a byte of the clashing four bytes that is not byte 0 (it must stay).
             pos = q if q < window else q - 1
             full[pos] = rng.below(256)
             if pos < tail:
                 full[window + pos] = full[pos]
-        h0 = _hash(full[0], full[1], full[2], hash_entries)
+        h0 = _hash(*full[0:4], hash_entries)
     raise RuntimeError("far_match: could not clear the bucket of position 0")
 
 
@@ -88,19 +88,19 @@ def bank_updates(size: int, width: int, banks: int, hash_entries: int,
     rows = hash_entries // banks
     by_row = {}
     while len(by_row) < min(rows, 8):
-        tri = (rng.below(256), rng.below(256), rng.below(256))
-        h = _hash(*tri, hash_entries)
+        head = (rng.below(256), rng.below(256), rng.below(256), rng.below(256))
+        h = _hash(*head, hash_entries)
         if h % banks == 0:
-            by_row.setdefault(h // banks, tri)
+            by_row.setdefault(h // banks, head)
     row_list = sorted(by_row)
     # Row per window: the same row three times, alternating rows, new rows.
     pattern = [0, 0, 0, 1, 0, 1, 2, 2, 3, 0, 3, 4, 5, 4, 5, 6, 7, 6]
-    tails = [rng.raw(width - 3) for _ in range(4)]
+    tails = [rng.raw(width - 4) for _ in range(4)]
     out = bytearray()
     k = 0
     while len(out) < size:
         row = row_list[pattern[k % len(pattern)] % len(row_list)]
-        tail = tails[(k // 3) % len(tails)] if k % 5 else rng.raw(width - 3)
+        tail = tails[(k // 3) % len(tails)] if k % 5 else rng.raw(width - 4)
         out += bytes(by_row[row]) + tail
         k += 1
     return bytes(out[:size])

@@ -35,7 +35,8 @@ def test_bank_updates_hit_one_bank_in_consecutive_windows(cfg):
     other = sum(1 for a, b in zip(rows, rows[1:]) if a != b)
     assert same >= 10 and other >= 10, (same, other)
     _, _, stats = tokenize_segment(data, 0, 0, cfg)
-    assert stats["matches"] > 100
+    # Bring-up windows are the four hashed bytes alone: repeated windows make few long matches.
+    assert stats["matches"] > 50 and stats["matched_bytes"] > len(data) // 2, stats
 
 
 @pytest.mark.parametrize("size", (1, 2, 3, 4096, 16385))

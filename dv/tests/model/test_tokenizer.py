@@ -1,8 +1,9 @@
 """Match search and selection against the page's definition (doc/compressed_output.rst).
 
 The hash table is recomputed here by a separate, slow implementation that follows the page
-step by step (owners per window, reads of the table as it stood before the window, then the
-window's insertions, W stored bytes per slot), and the selector's output is checked against
+step by step (four-byte hash, owners per window, positions of the owner's row sharing its read,
+other rows of the bank dropped, reads of the table as it stood before the window, then the
+owners' insertions, W stored bytes per slot), and the selector's output is checked against
 invariants computed from the input alone.
 """
 
@@ -15,29 +16,38 @@ from ampmodel.config import get_config
 from casefiles import case
 
 
+def page_hash(buf: bytes, q: int, cfg) -> int:
+    """``h`` of hashed position ``q`` by the page's formula."""
+    log_he = cfg.HE.bit_length() - 1
+    x = buf[q] + 256 * buf[q + 1] + 65536 * buf[q + 2] + 16777216 * buf[q + 3]
+    return ((x * 0x9E3779B1) % 2 ** 32) // 2 ** (32 - log_he)
+
+
 def reference_search(buf: bytes, cfg):
     """Slow reference: returns (lens, dists, drops) per the page."""
-    width, banks, entries, window = cfg.W, cfg.NB, cfg.HE, cfg.WIN
+    width, banks, window = cfg.W, cfg.NB, cfg.WIN
     end = len(buf)
-    log_he = entries.bit_length() - 1
     table = {}  # (bank, row) -> [slot0, slot1], slot = (position, stored bytes)
     lens = [0] * end
     dists = [0] * end
     drops = 0
     for k in range(0, end, width):
         owners = {}
+        readers = []  # (q, bank, row): owners and the positions that share their read
         for q in range(k, k + width):
-            if q + 3 > end:  # not hashed
+            if q + 4 > end:  # not hashed
                 continue
-            x = buf[q] + 256 * buf[q + 1] + 65536 * buf[q + 2]
-            h = ((x * 0x9E3779B1) % 2 ** 32) // 2 ** (32 - log_he)
+            h = page_hash(buf, q, cfg)
             bank, row = h % banks, h // banks
-            if bank in owners:
-                drops += 1
-            else:
+            if bank not in owners:
                 owners[bank] = (q, row)
+                readers.append((q, bank, row))
+            elif owners[bank][1] == row:
+                readers.append((q, bank, row))
+            else:
+                drops += 1
         snapshot = {key: list(value) for key, value in table.items()}
-        for bank, (q, row) in owners.items():
+        for q, bank, row in readers:
             slots = snapshot.get((bank, row), [None, None])
             best_len, best_d = 0, 0
             for slot in slots:
@@ -71,6 +81,8 @@ def sample_inputs():
     yield "small-alphabet", bytes(rng.choice(b"ab") for _ in range(3000))
     yield "random", rng.randbytes(2000)
     yield "tiny", b"abcabcab"
+    yield "four", b"abab"
+    yield "three", b"aaa"
     yield "two", b"ab"
 
 
@@ -93,17 +105,63 @@ def test_bank_drop_recount(config):
     cfg = get_config(config)
     buf = case("mix512k.bin")[:131072]
     _, _, drops = tokenizer.match_search(buf, cfg)
-    shift = 32 - (cfg.HE.bit_length() - 1)
     recount = 0
+    shared = 0
     end = len(buf)
     for k in range(0, end, cfg.W):
-        banks = []
-        for q in range(k, min(k + cfg.W, end - 2)):
-            x = int.from_bytes(buf[q:q + 3], "little")
-            banks.append((((x * 0x9E3779B1) & 0xFFFFFFFF) >> shift) % cfg.NB)
-        recount += len(banks) - len(set(banks))
+        owner_row = {}
+        for q in range(k, min(k + cfg.W, end - 3)):
+            h = page_hash(buf, q, cfg)
+            bank, row = h % cfg.NB, h // cfg.NB
+            if bank not in owner_row:
+                owner_row[bank] = row
+            elif owner_row[bank] == row:
+                shared += 1
+            else:
+                recount += 1
     assert drops == recount
-    assert drops > 0
+    assert drops > 0 and shared > 0
+
+
+@pytest.mark.parametrize("config", ["server", "bringup"])
+def test_run_gives_back_to_back_258(config):
+    """A run of one byte value: every position of a window shares the owner's bucket, so from
+    the second window on every position has a full-window match at distance W to 2W - 1 and
+    the selector emits 258-byte matches back to back."""
+    cfg = get_config(config)
+    buf = b"a" * 100000
+    lens, dists, drops = tokenizer.match_search(buf, cfg)
+    assert drops == 0
+    assert all(n == cfg.W for n in lens[cfg.W:len(buf) - cfg.W + 1])
+    for level in (0, 1):
+        tok_len, tok_val = tokenizer.select_tokens(buf, 0, lens, dists, level, cfg)
+        assert tok_len[:cfg.W] == [0] * cfg.W
+        body = tok_len[cfg.W:]
+        full = (len(buf) - cfg.W) // 258
+        assert body[:full] == [258] * full
+        assert sum(n or 1 for n in tok_len) == len(buf)
+        assert len(tok_len) <= cfg.W + full + 4
+
+
+@pytest.mark.parametrize("config", ["server", "bringup"])
+def test_no_three_byte_collision(config):
+    """No two four-byte values that agree in their first three bytes share ``h`` (the page's
+    consequence of the four-byte hash), checked for every fourth-byte difference from a sample
+    of first three bytes; and no position of a large input gets ``len(q) = 3``."""
+    cfg = get_config(config)
+    log_he = cfg.HE.bit_length() - 1
+    rng = random.Random(3)
+    for _ in range(64):
+        low = rng.randrange(1 << 24)
+        seen = {}
+        for top in range(256):
+            x = low | top << 24
+            h = ((x * 0x9E3779B1) % 2 ** 32) // 2 ** (32 - log_he)
+            assert h not in seen, (low, top, seen.get(h))
+            seen[h] = top
+    lens, _, _ = tokenizer.match_search(case("text100000.txt"), cfg)
+    assert 3 not in lens
+    assert max(lens) == cfg.W
 
 
 def check_tokens(buf, prime, tok_len, tok_val, lens, dists, level, cfg):
@@ -158,7 +216,8 @@ def test_selector_invariants(config, name):
         for level in (0, 1):
             tok_len, tok_val = tokenizer.select_tokens(buf, prime, lens, dists, level, cfg)
             lazy = check_tokens(buf, prime, tok_len, tok_val, lens, dists, level, cfg)
-            if level == 0:
+            if level == 0 or cfg.W == 4:
+                # Bring-up: no position has len(q) = 3, so 3 <= L < W never holds.
                 assert lazy == 0
             elif name == "text100000.txt":
                 assert lazy > 0
@@ -175,19 +234,19 @@ def test_selector_mix_with_priming():
 
 def test_lazy_against_greedy():
     cfg = get_config("server")
-    # "abcQ" and "bcdefghijklm" are seen first; at "abcdefghijklm" the position of 'a' has a
-    # 3-byte match and the next position an 8-byte one, so the lazy step takes a literal.
-    head = b"abcQ----bcdefghijklm----"
+    # "abcdQ" and "bcdefghijklm" are seen first; at "abcdefghijklm" the position of 'a' has a
+    # 4-byte match and the next position an 8-byte one, so the lazy step takes a literal.
+    head = b"abcdQ---bcdefghijklm----"
     buf = head + b"abcdefghijklm" + b"#" * 8
     cur = len(head)
     ref_lens, ref_dists, _ = reference_search(buf, cfg)
-    assert ref_lens[cur] == 3 and ref_lens[cur + 1] == 8
+    assert ref_lens[cur] == 4 and ref_lens[cur + 1] == 8
     lens, dists, _ = tokenizer.match_search(buf, cfg)
     greedy = list(zip(*tokenizer.select_tokens(buf, 0, lens, dists, 0, cfg)))
     lazy = list(zip(*tokenizer.select_tokens(buf, 0, lens, dists, 1, cfg)))
     # Tokens before `cur` are literals in both.
     assert greedy[:cur] == lazy[:cur] == [(0, b) for b in head]
-    assert greedy[cur] == (3, ref_dists[cur])
+    assert greedy[cur] == (4, ref_dists[cur])
     assert lazy[cur] == (0, ord("a"))
     # After the literal: the 8-byte match extended through "bcdefghijklm" (12 bytes).
     assert lazy[cur + 1] == (12, ref_dists[cur + 1])
@@ -210,4 +269,4 @@ def test_stats():
     assert stats["tokens"] == len(tok_len) == stats["literals"] + stats["matches"]
     assert stats["literals"] == tok_len.count(0)
     assert stats["matched_bytes"] + stats["literals"] == len(buf)
-    assert stats["hashed"] == len(buf) - 2
+    assert stats["hashed"] == len(buf) - 3
