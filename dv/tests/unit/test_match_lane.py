@@ -9,7 +9,8 @@ import unit_sim
 BENCH = "match_lane"
 TOP = "tb_match_lane"
 BENCH_DIR = Path(__file__).resolve().parent / BENCH
-MODULES = ("ml_test_mix", "ml_test_corner", "ml_test_stall", "ml_test_throughput")
+MODULES = ("ml_test_mix", "ml_test_corner", "ml_test_stall", "ml_test_throughput",
+           "ml_test_rules")
 SEEDS = {0: 11, 1: 12}
 
 

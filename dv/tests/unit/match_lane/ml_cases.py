@@ -69,9 +69,25 @@ def text_binary_mix(rng, n, chunk=2048):
     return bytes(out[:n])
 
 
-def h3(triple, cfg):
-    """Hash value h of three bytes (the definition's multiplicative hash)."""
-    return hash_values(bytes(triple), cfg)[0]
+def h4(quad, cfg):
+    """Hash value h of four bytes (the definition's multiplicative hash)."""
+    return hash_values(bytes(quad), cfg)[0]
+
+
+def pair_string(rng, cfg, k, same_row):
+    """``k + 4`` bytes whose positions 0 and ``k`` hash to one bank: to one bucket (the same
+    four bytes, period ``k``) when ``same_row``, else to two rows of the bank."""
+    if same_row:
+        unit = rand_bytes(rng, k)
+        return (unit * (k + 4))[:k + 4]
+    nb = cfg.NB
+    for _ in range(100 * nb):
+        s = rand_bytes(rng, k + 4)
+        h0 = h4(s[:4], cfg)
+        hk = h4(s[k:], cfg)
+        if h0 % nb == hk % nb and h0 != hk:
+            return s
+    raise RuntimeError("pair_string: no two rows of one bank found")
 
 
 def mix(rng, cfg):
@@ -122,7 +138,7 @@ def window_match(rng, cfg, p0, dist, xlen, attempts=40):
         if xlen < 258 + 1 and q + xlen < end:
             # The byte after the copy differs, so the match ends exactly at xlen.
             buf[q + xlen] = buf[p0 + xlen] ^ 0x5A
-        ht = h3(x[:3], cfg)
+        ht = h4(x[:4], cfg)
         bt = ht % nb
         protected = set(range(p0, p0 + xlen + 1)) | set(range(q, q + xlen + 1))
         ok = False
@@ -149,52 +165,45 @@ def window_match(rng, cfg, p0, dist, xlen, attempts=40):
 
 
 def bank_conflicts(rng, cfg, n_windows=160):
-    """Windows with two positions of one bank (different rows, and the same bucket), and a
-    bucket written by window k-1 and read by window k at the same or another offset, while
-    a second position of window k maps to the same bank."""
+    """Windows with two positions of one bank: in two rows (the later one is dropped) and in
+    one bucket (the later one shares the owner's read); a bucket written by window k-1 and read
+    by window k, alone, with a second position of window k sharing that read, or with a second
+    position of that bank dropped; a bucket read again at distance W. The bytes between are
+    random (more conflicts of every kind)."""
     w = cfg.W
-    nb = cfg.NB
-    triples = [rand_bytes(rng, 3) for _ in range(64)]
-    by_bank = {}
-    for t in triples:
-        by_bank.setdefault(h3(t, cfg) % nb, []).append(t)
-    pairs = [(v[0], v[1]) for v in by_bank.values()
-             if len(v) > 1 and h3(v[0], cfg) != h3(v[1], cfg)]
     buf = bytearray(rand_bytes(rng, (n_windows + 4) * w))
 
     def put(pos, s):
         buf[pos:pos + len(s)] = s
 
     k = 1
+    construct = 0
     while k < n_windows:
-        kind = k % 4
-        a, c = rng.choice(pairs)
+        kind = construct % 5
+        construct += 1
         base = k * w
-        if kind == 0:
-            # Two positions of window k, same bank, different rows.
-            put(base, a)
-            put(base + 3, c)
-        elif kind == 1:
-            # Same bucket twice in window k.
-            put(base, a)
-            put(base + 3, a)
-        elif kind == 2:
-            # Written by window k (offset o1), read by window k+1 at offset o2, and a second
-            # position of window k+1 maps to the same bank.
-            o1 = rng.randrange(w)
-            o2 = rng.randrange(w)
-            put(base + o1, a)
-            put(base + w + o2, a)
-            if o2 + 3 + 3 <= 2 * w and w >= 8:
-                put(base + w + o2 + 3, c)
+        gap = rng.randrange(1, w)
+        off = rng.randrange(w - gap)
+        if kind in (0, 1):
+            # Two positions of window k, `gap` apart: two rows of one bank, or one bucket.
+            put(base + off, pair_string(rng, cfg, gap, kind == 1))
+        elif kind in (2, 3):
+            # Window k writes the first string's bucket at a random offset; window k+1 reads
+            # it at `off` while the position `gap` later shares the read or is dropped.
+            s = pair_string(rng, cfg, gap, kind == 2)
+            put(base + rng.randrange(max(1, w + off - 3)), s[:4])
+            put(base + w + off, s)
             k += 1
         else:
             # Written by window k, read by window k+1 at the same offset: distance W.
             o = rng.randrange(w)
+            a = rand_bytes(rng, 4)
             put(base + o, a)
             put(base + w + o, a)
             k += 1
-        k += 1
+        # A window of random bytes after each construct: its strings may reach 3 bytes into
+        # the next window.
+        k += 2
     return [(bytes(buf), 0, "bank conflicts"),
             (bytes(buf), 3 * w + 1, "bank conflicts primed")]
 
@@ -216,4 +225,80 @@ def overlaps(rng, cfg):
         post = rand_bytes(rng, rng.randrange(0, 20))
         prime = rng.choice((0, len(pre)))
         cases.append((pre + run + post, prime, f"overlap distance {d}"))
+    return cases
+
+
+def runs(rng, cfg):
+    """Runs where several positions of a window share the owner's bucket: 100,000 bytes of one
+    value, and runs of period 2, 3, W - 1 and W + 1 at every start offset within a window,
+    primed and not, between random bytes."""
+    w = cfg.W
+    cases = [(b"a" * 100000, 0, "run of 100000 a")]
+    for period in (2, 3, w - 1, w + 1):
+        for start in range(w):
+            unit = rand_bytes(rng, period)
+            run = (unit * (400 // period + 2))[:rng.randrange(3 * w, 400)]
+            pre = rand_bytes(rng, w + start)
+            post = rand_bytes(rng, rng.randrange(0, 2 * w))
+            prime = rng.choice((0, rng.randrange(1, len(pre) + 1)))
+            cases.append((pre + run + post, prime, f"run period {period} at offset {start}"))
+    return cases
+
+
+def near_three(rng, cfg, plants=40):
+    """Random bytes in which ``plants`` positions repeat the first three bytes of an earlier
+    position with a different fourth byte, at distances from 1 to 200 (and WIN), so that a
+    three-byte match exists in the bytes but, by the four-byte hash, the two positions never
+    meet in one bucket. Returns the case and the planted positions (in the segment's
+    coordinates)."""
+    w = cfg.W
+    buf = bytearray(rand_bytes(rng, 64 + plants * 260))
+    planted = []
+    pos = 16
+    for i in range(plants):
+        dist = cfg.WIN if i == plants - 1 else rng.randrange(4, 200)
+        if pos + dist + 8 > len(buf):
+            buf += rand_bytes(rng, pos + dist + 8 - len(buf))
+        head = rand_bytes(rng, 3)
+        buf[pos:pos + 3] = head
+        buf[pos + dist:pos + dist + 3] = head
+        buf[pos + dist + 3] = buf[pos + 3] ^ (1 + rng.randrange(255))
+        planted.append(pos + dist)
+        pos += dist + 8 + rng.randrange(w)
+    return (bytes(buf), 0, "three-byte repeats, fourth byte differs"), planted
+
+
+def segment_tails(rng, cfg, attempts=50):
+    """For every residue of E mod W: a segment whose last three bytes repeat the first three
+    bytes of an earlier position followed by 0x00 (a lane that hashed the unhashed last
+    positions with zero padding would find a 3-byte match there), and a segment whose last
+    four bytes repeat an earlier four-byte string (a 4-byte match at the last hashed position
+    E - 4, found by the model). Returns ``(buf, prime, label, kind)`` with kind ``trap`` or
+    ``last4``."""
+    from ampmodel.tokenizer import tokenize_segment
+    w = cfg.W
+    cases = []
+    for residue in range(w):
+        size = 12 * w + residue
+        head = rand_bytes(rng, 3)
+        buf = bytearray(rand_bytes(rng, size))
+        buf[w + 1:w + 5] = head + b"\x00"
+        buf[size - 3:] = head
+        cases.append((bytes(buf), 0, f"unhashed tail, E mod W = {residue}", "trap"))
+        for _ in range(attempts):
+            buf = bytearray(rand_bytes(rng, size))
+            quad = rand_bytes(rng, 4)
+            src = rng.randrange(w, 5 * w)
+            buf[src:src + 4] = quad
+            buf[src + 4] = rng.getrandbits(8)
+            buf[size - 4:] = quad
+            if buf[src - 1] == buf[size - 5]:
+                continue
+            tok_len, tok_val, _ = tokenize_segment(bytes(buf), 0, 0, cfg)
+            if tok_len[-1] == 4 and tok_val[-1] == size - 4 - src:
+                cases.append((bytes(buf), 0, f"match at E - 4, E mod W = {residue}",
+                              "last4"))
+                break
+        else:
+            raise RuntimeError("segment_tails: no case with a match at E - 4")
     return cases

@@ -1,0 +1,91 @@
+"""Lane test: the hash-table rules of doc/compressed_output.rst, "Hash table": shared reads
+of the owner's bucket (runs), drops of other rows of a bank, the four-byte hash (three-byte
+repeats that must not match) and the unhashed last three positions of a segment."""
+
+import pyuvm
+
+from ml_cover import bank_cover, merge
+from ml_test_base import MlBaseTest
+from ml_cases import bank_conflicts, near_three, runs, segment_tails
+from ml_seg_item import LEVEL_DEFAULT, LEVEL_FAST, MlSegItem
+
+SHARE_POINTS = ("conflict_same_bucket", "share_reread", "share_with_match", "share_and_drop",
+                "conflict_other_row")
+
+
+@pyuvm.test()
+class MlRulesTest(MlBaseTest):
+    """The cases of ``ml_cases.runs``, ``near_three``, ``segment_tails`` and a short
+    ``bank_conflicts`` segment at both levels (the 100,000-byte run at both levels too). The
+    final checks confirm from the model's expected tokens that each case holds its construct:
+    the run of 100,000 bytes is W literals and then 258-byte matches back to back; no planted
+    three-byte repeat is a match start and no expected match anywhere is 3 bytes long; the
+    last three positions of each trap segment are literals and each E - 4 case ends with a
+    4-byte match; the conflict segment has bank drops; and the run and conflict cases reach
+    the shared-read cover points of ``ml_cover``."""
+
+    def cases(self):
+        cfg = self.cfg
+        rng = self.rng
+        cases = [(buf, prime, label, "run") for buf, prime, label in runs(rng, cfg)]
+        near, self.planted = near_three(rng, cfg)
+        cases.append(near + ("near3",))
+        cases += segment_tails(rng, cfg)
+        cases += [(buf, prime, label, "drops")
+                  for buf, prime, label in bank_conflicts(rng, cfg, 40)[:1]]
+        items = []
+        self.kinds = {}
+        for buf, prime, label, kind in cases:
+            for level in (LEVEL_FAST, LEVEL_DEFAULT):
+                item = MlSegItem(f"seg{len(items)}", buf, prime, level, label=label)
+                self.kinds[id(item)] = kind
+                items.append(item)
+        return items
+
+    def final_checks(self):
+        problems = []
+        w = self.cfg.W
+        cover = {}
+        for item, exp, _act in self.env.scoreboard.results:
+            kind = self.kinds[id(item)]
+            starts = {}
+            pos = item.prime
+            for tok in exp:
+                starts[pos] = tok
+                pos += tok[1] if tok[0] else 1
+            if any(t[0] and t[1] == 3 for t in exp):
+                problems.append(f"{item}: the model gives a 3-byte match")
+            if kind == "run":
+                merge(cover, bank_cover(item.buf, self.cfg))
+            if item.label.startswith("run of 100000"):
+                full = (len(item.buf) - w) // 258
+                shape = [t[0] for t in exp[:w]] == [0] * w
+                shape = shape and all(t[:2] == (1, 258) for t in exp[w:w + full])
+                self.logger.info(f"{item}: model tokens {len(exp)}: {w} literals, "
+                                 f"{sum(1 for t in exp if t[0] and t[1] == 258)} matches of "
+                                 f"258, last {exp[-1]}")
+                if not shape:
+                    problems.append(f"{item}: model tokens are not W literals and then "
+                                    f"258-byte matches back to back")
+            if kind == "near3":
+                for q in self.planted:
+                    if q not in starts or starts[q][0]:
+                        problems.append(f"{item}: planted position {q} is not a literal in "
+                                        f"the model")
+            if kind == "trap":
+                end = len(item.buf)
+                if any(starts.get(q, (0,))[0] for q in range(end - 3, end)):
+                    problems.append(f"{item}: a match starts in the last three positions")
+                if sum(t[1] if t[0] else 1 for t in exp[-3:]) != 3:
+                    problems.append(f"{item}: the last three positions are not literals")
+            if kind == "last4" and not (exp[-1][0] and exp[-1][1] == 4):
+                problems.append(f"{item}: the model does not end with a 4-byte match")
+            if kind == "drops":
+                _toks, drops = self.env.scoreboard.expected(item, self.cfg)
+                if drops == 0:
+                    problems.append(f"{item}: stimulus has no bank drop in the model")
+                merge(cover, bank_cover(item.buf, self.cfg))
+        self.logger.info(f"hash-table cover points of the run and conflict cases: {cover}")
+        problems += [f"cover point {name} not reached by the run and conflict cases"
+                     for name in SHARE_POINTS if not cover.get(name)]
+        return problems
