@@ -64,6 +64,13 @@ def _check_pairs(rows):
 _check_pairs(CROSS)
 
 
+def auto_literal_btypes(tokens: int, tb: int) -> list:
+    """Block types under auto of ``tokens`` literal tokens of random bytes: a block of them
+    is coded stored, and a block of one literal fixed."""
+    full, rest = divmod(tokens, tb)
+    return ["stored"] * full + ["fixed"] * (rest == 1) + ["stored"] * (rest > 1)
+
+
 def job_spec(row) -> dict:
     """The TcCmpJobs spec of one cross job, with the block types it must have where the size
     decides them."""
@@ -76,12 +83,10 @@ def job_spec(row) -> dict:
     elif size.startswith("tb"):
         tokens = TB[config] + {"tb-1": -1, "tb": 0, "tb+1": 1}[size]
         spec["input"] = f"literals:{tokens}"
-        full, rest = divmod(tokens, TB[config])
         if huff == "auto":
-            # Literal tokens of random bytes: auto codes a block of them stored, and a
-            # block of one literal fixed.
-            btypes = ["stored"] * full + ["fixed"] * (rest == 1) + ["stored"] * (rest > 1)
+            btypes = auto_literal_btypes(tokens, TB[config])
         else:
+            full, rest = divmod(tokens, TB[config])
             btypes = [huff] * (full + (rest > 0))
         spec["stream"] = {"btypes": btypes}
     else:
@@ -89,7 +94,8 @@ def job_spec(row) -> dict:
             if size.startswith("win") else int(size)
         spec["input"] = f"{row['kind']}:{n}"
         if huff == "auto" and row["kind"] == "random" and n >= 257:
-            spec["stream"] = {"all": "stored"}
+            # Random bytes hold no four-byte repeat: one literal token a byte.
+            spec["stream"] = {"btypes": auto_literal_btypes(n, TB[config])}
     if huff == "auto" and size in ("0", "1"):
         # An end-of-block code alone, or one literal and it: fixed is the cheapest.
         spec["stream"] = {"btypes": ["fixed"]}

@@ -36,18 +36,19 @@ CASES = {
                                  {"input": "mix:5000"}], {}),
     "kinds_auto_bringup": (1, kinds("auto", 5000), {}),
     # Adler-32: 65,521 zero bytes take s2 exactly to the modulus. Length code 284 (lengths
-    # 227 to 257) from 499 zero bytes, fixed and dynamic: one distance symbol.
+    # 227 to 257) from 499 zero bytes (fixed) and from 248 (dynamic: W literals and one match
+    # at distance W, so one distance symbol; longer runs also match at W + 2).
     "zeros_server": (0, [{"input": "zeros:65521", "fmt": "zlib", "huff": "dynamic",
                           "level": "default"},
                          {"input": "zeros:65521", "fmt": "zlib", "huff": "auto"},
                          {"input": "zeros:499", "huff": "fixed",
                           "stream": {"length_symbol": 284}},
-                         {"input": "zeros:499", "huff": "dynamic",
+                         {"input": "zeros:248", "huff": "dynamic",
                           "stream": {"length_symbol": 284, "dist_codes": 1}}], {}),
     "zeros_bringup": (1, [{"input": "zeros:65521", "fmt": "zlib", "huff": "dynamic"},
                           {"input": "zeros:499", "huff": "fixed",
                            "stream": {"length_symbol": 284}},
-                          {"input": "zeros:499", "huff": "dynamic", "level": "default",
+                          {"input": "zeros:248", "huff": "dynamic", "level": "default",
                            "stream": {"length_symbol": 284, "dist_codes": 1}}], {}),
     # Distance codes: one symbol other than 0 (a period of 12 bytes, longer than a lane
     # window, so that every match has distance 12), none (literals only).
