@@ -48,7 +48,8 @@ Port                Meaning
 =================== =============================================================================
 
 The lane takes a segment command only when it is idle (the previous segment's last beat has
-left the selector), so the segment's parameters are held in registers for the whole segment.
+left the selector) and its hash table is ready (not sweeping, section "Hash table"), so the
+segment's parameters are held in registers for the whole segment.
 Beats with no token are not sent, except the final one, which always is.
 
 Pipeline
@@ -62,9 +63,9 @@ stage that holds no window carries a cleared valid bit.
    strm -> F -> H1 -> H2 -> A -> T -> C1 -> C2 -> C3 -> S0 -> S1 -> S2 -> S3 -> S4 -> S5 -> tok
                                 |    ^                              |                 (FIFO)
                                 |    | forwarded word               |
-                        NB x 2 bucket RAMs                   history RAM (2 banks)
-                        live / newest flops                  last 2 windows (flops)
-                        NB write registers (write in T + 1)
+                        NB bucket RAMs (row = epoch,         history RAM (2 banks)
+                        slot 0, slot 1)                      last 2 windows (flops)
+                        write of the row in T + 1
 
    F .. C3: this page; S0 .. S5 and the history: match_selector.rst
 
@@ -82,22 +83,21 @@ H1      for each of the ``W`` positions: ``x = in[q] | in[q+1] << 8 | in[q+2] <<
 H2      32-bit sum of the four products; ``h`` = top ``log2(HE)`` bits; bank = low
         ``log2(NB)`` bits of ``h``, row = the rest; hashed = byte ``q + 3`` valid
 A       owner selection: for each bank a priority encoder over the ``W`` positions (lowest
-        hashed position wins). Bank-indexed steering: each bank's request (valid, row,
-        position, the owner's ``2W + 1`` bytes, 0x00 at or past ``E``) is a ``W``:1
-        multiplexer selected by that bank's owner one-hot. Shared reads: a hashed position
+        hashed position wins). Bank-indexed steering: each bank's request (valid, row and
+        the owner's offset in the window) is a ``W``:1 multiplexer selected by that bank's
+        owner one-hot. Shared reads: a hashed position
         that does not own its bank looks up when its row equals the row steered to its bank
         (an ``NB``:1 multiplexer of the row and a row compare per position); dropped =
         hashed and neither owner nor sharer; drop count (popcount). Each position keeps its
         bank number and look-up flag for C1
-T       table access: each bank reads both ways at its row; the row's live and newest bits are
-        read and updated; the insertion goes into the bank's write register, which writes the
-        RAM in the next cycle (next section)
-C1      per bank and way: the RAM word, or the forwarded word of the write register when
-        the previous window wrote the same row (next section). Per position: its bank's two
-        way words (an ``NB``:1 AND-OR on the position's bank number), ``2W + 1`` byte
-        compares of the stored bytes with the position's own bytes ``in[q .. q+2W]`` (each
-        gated by that byte's valid bit), 20-bit distance ``d = q - c``; the window's bytes
-        of windows ``k .. k+2`` and its position travel from A to C1 beside the request
+T       table access: each bank reads its row (both slots and the row's epoch)
+C1      per bank: the RAM row, or the forwarded row when the previous window wrote the same
+        row in this cycle; the row's slots are valid when its epoch is the current one; the
+        bank writes the updated row (next section). Per position: its bank's two slots (an
+        ``NB``:1 AND-OR on the position's bank number), ``2W + 1`` byte compares of the
+        stored bytes with the position's own bytes ``in[q .. q+2W]`` (each gated by that
+        byte's valid bit), 20-bit distance ``d = q - c``; the window's bytes of windows
+        ``k .. k+2`` and its position travel from A to C1 beside the request
 C2      per position and way: leading-equal count over ``W`` bytes (``len``) and over
         ``2W + 1`` bytes (``len2``); candidate = slot valid and ``d <= WIN``; best slot:
         greater ``len``, slot 0 on a tie; lengths below 3 give 0; ``mlen = len2`` when
@@ -121,53 +121,56 @@ count above), because it takes a segment command only when idle.
 Hash table: double banks, read and write in one cycle
 -----------------------------------------------------
 
-Each of the ``NB`` banks is doubled: a bucket's two slots are kept in two separate RAMs of the
-bank (way 0 and way 1), each an ``amp_ram_2p`` (one read port, one write port) of ``R`` words
-of ``1 + 20 + (2W+1)*8`` bits (valid, position, ``2W + 1`` bytes). Two flop bits per row,
-outside the RAMs, complete the bucket: ``live`` (the row has been written in this segment) and
-``newest`` (which way holds slot 0).
+Each of the ``NB`` banks is one ``amp_ram_2p`` (one read port and one write port, used in the
+same cycle) of ``R`` rows; a row is a whole bucket:
 
-In stage T each bank with an owner does, at the owner's row ``r``:
+=============== ========= ======================================================================
+Field           Bits      Meaning
+=============== ========= ======================================================================
+``epoch``       7         the segment that last wrote the row; the row is empty unless it equals
+                          the table's current epoch (0 is never current)
+``s1_valid``    1         slot 1 holds a position
+``s1``          20 + 8S   slot 1: position and ``S = 2W + 1`` bytes
+``s0``          20 + 8S   slot 0 (newest): position and bytes; valid whenever the row is current
+=============== ========= ======================================================================
 
-* read both ways at ``r`` (the data arrive in C1), and register ``live[r]`` and
-  ``newest[r]``: slot 0 is way ``newest[r]``, slot 1 the other; both are invalid when
-  ``live[r]`` is 0;
-* update the flops in the same cycle: make the way that does not hold slot 0 (the older slot,
-  which the insertion discards) ``newest[r]`` and set ``live[r] = 1``;
-* load the bank's write register with the new slot ``(1, q, in[q .. q+2W])``, the row and the
-  ways to write: the older way, and for a row that was not live also the other way, with
-  valid 0 (each way has its own write port). The register writes the RAMs in the next cycle,
-  whatever ``adv`` is then.
+That is 320 bits a row in the server configuration and 192 in bring-up (``S`` = 17 and 9).
 
-So every RAM sees at most one read and one write a cycle at the core clock; no RAM runs at a
-double-speed clock and no RAM is both read and written through one port. The insertion never
-needs the data it reads: which way to overwrite comes from the ``newest`` flop, not from the
-RAM.
+Each bank with an owner does, at the owner's row ``r``:
+
+* T: read row ``r`` (the data arrive in C1).
+* C1: take the RAM's row, or the forwarded row (below); its slots are valid when its epoch is
+  current; write row ``r`` with the current epoch, slot 0 = the owner (position, and the
+  ``2W + 1`` bytes cut from the lane's window at the owner's offset), slot 1 = the old slot 0,
+  ``s1_valid`` = the old row was current. The write issues in the cycle after the read,
+  whatever ``adv`` is then; the window and the read data it uses hold while ``adv`` is low.
+
+So every RAM sees at most one read and one write a cycle at the core clock, and no RAM runs at
+a double-speed clock. Slot 0 and slot 1 keep fixed places in the row, so no flag says which
+is newer, and an empty row needs no flag either: its epoch is old.
 
 Forwarding. The write of window ``k`` issues in the cycle in which window ``k + 1`` (when it
-follows without a bubble) reads. When window ``k + 1``'s owner of the bank reads the row that
-the write register is writing, the RAM's read of each written way is discarded and the write
-register's word for that way is taken instead (a row compare and a 2:1 multiplexer per way in
-front of C1; the forwarded words load with the read and hold while ``adv`` is low, as the RAM
-data do). Window ``k + 2`` and later read after the write has completed. So a bucket written
-by one window is always seen by the next window that reads it, and the RAMs' read-during-write
-behaviour never matters. The ``newest`` and ``live`` flops are written at the clock edge that
-ends the request's T cycle and are read by the next window's T stage; they need no
-forwarding.
+follows without a bubble) reads. When window ``k + 1``'s owner of the bank reads the row that is
+being written, the bank registers the written row in that cycle and takes it instead of the
+RAM's read in C1 (a row compare and a 2:1 multiplexer per bank; the flag and the row load
+with the read and hold while ``adv`` is low, as the RAM data do). Window ``k + 2`` and later
+read after the write has completed. So a bucket written by one window is always seen by the
+next window that reads it, and the RAMs' read-during-write behaviour never matters.
 
-Writes are steered bank-indexed: each bank takes its one request from stage A (a ``W``:1
-multiplexer per bank, selected by the bank's owner one-hot), so there is no
-position-to-bank crossbar of ``W`` write requests. The compare runs per position (C1, C2): each
-position takes its bank's two way words through an ``NB``:1 multiplexer, because a sharer
-compares the owner's bucket with its own bytes.
+Writes are steered bank-indexed: each bank takes its one request (row and owner offset) from
+stage A (a ``W``:1 multiplexer per bank, selected by the bank's owner one-hot), so there is no
+position-to-bank crossbar of ``W`` write requests. The window's bytes travel once per lane from
+A to C1, and each bank cuts its owner's ``2W + 1`` bytes from them when it writes. The compare
+runs per position (C1, C2): each position takes its bank's two slots through an ``NB``:1
+multiplexer, because a sharer compares the owner's bucket with its own bytes.
 
-Table clear. The ``live`` bits are cleared in the cycle the lane takes a segment command;
-nothing else is cleared. The clear takes one cycle and is fully overlapped with the segment
-start: the first table access of the segment comes at least 6 cycles later (three beats into
-F, then H1, H2, A). There is no row sweep, because a row that is not live reads as empty and
-its first insertion writes both ways. The flops cost ``2 * HE`` bits a lane (8192 server, 1024
-bring-up) against a sweep of ``R`` cycles (256, 128) per segment that would otherwise have to
-precede, or be hidden before, the first access.
+Table clear. A segment start only increments the table's epoch (7 bits), so the rows written
+by earlier segments read as empty from the next access on; nothing else is cleared. The
+epochs run 1 to 127. After reset, and when the lane is idle with epoch 127 used, the table
+sweeps: it writes every row of every bank with epoch 0, one row a cycle (``R`` cycles: 256
+server, 128 bring-up), with ``seg.ready`` low, then starts again at epoch 1. A sweep costs
+``R`` cycles every 127 segments; it never changes a token. The RAMs' contents after power-up
+are never used: the first segment starts after the reset sweep.
 
 Why ``2W + 1`` bytes a slot. The definition compares ``W`` bytes; the extra ``W + 1`` bytes give
 the first ``W + 1`` bytes of the extension of a full-window match without the history buffer.
@@ -186,13 +189,13 @@ Hazards
 * Two owners of one bucket in one window cannot happen: they would own the same bank. A
   sharer reads the bucket as its owner does (before the owner's insertion), because both take
   the same read data; the owner's insertion is seen from the next window on.
-* Owners of the same bucket in consecutive windows: the later takes the forwarded word of the
+* Owners of the same bucket in consecutive windows: the later takes the forwarded row of the
   earlier window's insertion (previous section). Windows separated by bubbles or stalls read
   the RAM after the write has completed. Tested by the unit testbench's bank-conflict and
   period-``W`` cases (``dv/tests/unit/test_match_lane.py``).
 * Stall: ``adv`` is low when the output FIFO holds 3 or more of its 4 beats; no RAM is read,
-  no request is made and no stage register loads while ``adv`` is low (only a write already
-  in the write register completes), so the tokens do not depend on back-pressure. ``adv``
+  no request is made and no stage register loads while ``adv`` is low (only the write of the
+  previous cycle's request completes), so the tokens do not depend on back-pressure. ``adv``
   comes from the FIFO's level register, so ``tok.ready`` has no combinational path into the
   lane.
 * Positions are 20 bits: ``P + S <= 32768 + 524288 < 2**20``.
@@ -200,16 +203,15 @@ Hazards
 RAMs and ASAP7 mapping
 ----------------------
 
-* Bucket ways, server: 32 RAMs of 256 x 157 (two per bank), each 6 ``fakeregfile_128x64``
-  (2 rows, 3 columns): 192 macros.
-* Bucket ways, bring-up: 8 RAMs of 128 x 93 (two per bank), each 2 ``fakeregfile_128x64``
-  (1 row, 2 columns): 16 macros.
+* Buckets, server: 16 RAMs of 256 x 320 (one per bank), each 10 ``fakeregfile_128x64``
+  (2 rows, 5 columns): 160 macros.
+* Buckets, bring-up: 4 RAMs of 128 x 192, each 3 ``fakeregfile_128x64`` (1 row, 3 columns):
+  12 macros.
 * History (selector), server: 2 RAMs of 2048 x 64, each 16 ``fakeregfile_128x64``: 32 macros.
 * History (selector), bring-up: 2 RAMs of 512 x 32, each 4 ``fakeregfile_128x64`` (32 of 64
   bits used): 8 macros.
-* ``live`` and ``newest``: 2 x 4096 flops a lane (server), 2 x 512 (bring-up).
-* Write and forwarding registers: per bank a slot word, a row and way bits for the write, and
-  a slot word and two way bits for the forwarded read (about 16 x 330 flops a lane, server).
+* Per bank registers: the pending write's row and owner offset, the forwarding flag and one
+  forwarded row (320 bits server, 192 bring-up).
 
 The wrapper picks the shape with the least macro area among those within its 64-macro limit.
 All table RAMs need one read and one write a cycle, so they use the one-read one-write
@@ -218,8 +220,10 @@ All table RAMs need one read and one write a cycle, so they use the one-read one
 Timing
 ------
 
-Pre-placement timing at the slow corner (500 MHz; ``syn/unit.sdc``: 20% of the period as delay
-on every input and output; ideal clocks, no wire load), measured on the whole lane by
+The figures below were measured before the bucket rows, the epoch and the shared reads; they
+have not been measured again (known issues). Pre-placement timing at the slow corner (500
+MHz; ``syn/unit.sdc``: 20% of the period as delay on every input and output; ideal clocks,
+no wire load), measured on the whole lane by
 ``make synth SYNTH_TOP=amp_match_lane_flat CONFIG=0 MACROS="<the RAM macros>"``: worst setup
 slack +493.6 ps, total negative slack 0. The worst paths are in the selector's S3 loop (the
 extension compare into the match length and distance registers, ``match_selector.rst``). Worst

@@ -2,10 +2,10 @@
 // Function: for each bank, the lowest hashed position of the window with that bank owns it.
 //   Another hashed position of the bank whose row equals the owner's row shares the owner's
 //   read (it looks up the same bucket and does not insert); the other hashed positions of the
-//   bank are dropped and counted. Each bank's request (row, position, the owner's 2W+1 bytes,
-//   0x00 at or past E) is a W:1 multiplexer selected by the bank's owner one-hot, so no
-//   position-to-bank crossbar exists. Each position keeps its bank number and a look-up flag
-//   (owner or sharer) for the compare.
+//   bank are dropped and counted. Each bank's request (row and the owner's offset in the
+//   window; the table cuts the owner's bytes from the lane's window) is a W:1 multiplexer
+//   selected by the bank's owner one-hot, so no position-to-bank crossbar exists. Each
+//   position keeps its bank number and a look-up flag (owner or sharer) for the compare.
 // Latency: one cycle. Handshakes: none; the registers load when adv_i is high.
 module amp_lane_bank_arb #(
     parameter int unsigned Config = amp_cfg_pkg::ConfigServer,
@@ -14,33 +14,28 @@ module amp_lane_bank_arb #(
     localparam int unsigned HE = amp_cfg_pkg::hash_entries(Config),
     localparam int unsigned BankW = $clog2(NB),
     localparam int unsigned RowW = $clog2(HE) - BankW,
-    localparam int unsigned PosW = 20,
     localparam int unsigned DropW = $clog2(W + 1),
-    localparam int unsigned OffW = $clog2(W),
-    localparam int unsigned SlotBytes = 2 * W + 1
+    localparam int unsigned OffW = $clog2(W)
 ) (
     // Clock and synchronous active-low reset
-    input  logic                                 clk_i,
-    input  logic                                 rst_ni,
+    input  logic                        clk_i,
+    input  logic                        rst_ni,
     // Lane-wide pipeline enable
-    input  logic                                 adv_i,
-    // Hashed window: hash results, position of offset 0, bytes of windows k .. k+2 (0x00 at or past E)
-    input  logic                                 job_valid_i,
-    input  logic [    W-1:0]                     hashed_i,
-    input  logic [    W-1:0][    BankW-1:0]      bank_i,
-    input  logic [    W-1:0][     RowW-1:0]      row_i,
-    input  logic [ PosW-1:0]                     base_pos_i,    // multiple of W
-    input  logic [  3*W-1:0][          7:0]      ctx_i,
-    // Bank requests (registered)
-    output logic [   NB-1:0]                     req_o,
-    output logic [   NB-1:0][     RowW-1:0]      req_row_o,
-    output logic [   NB-1:0][     PosW-1:0]      req_pos_o,
-    output logic [   NB-1:0][SlotBytes-1:0][7:0] req_bytes_o,
+    input  logic                        adv_i,
+    // Hashed window: hash results
+    input  logic                        job_valid_i,
+    input  logic [    W-1:0]            hashed_i,
+    input  logic [    W-1:0][BankW-1:0] bank_i,
+    input  logic [    W-1:0][ RowW-1:0] row_i,
+    // Bank requests (registered): row and the owner's offset in the window
+    output logic [   NB-1:0]            req_o,
+    output logic [   NB-1:0][ RowW-1:0] req_row_o,
+    output logic [   NB-1:0][ OffW-1:0] req_off_o,
     // Per position: look-up flag (owner or sharer) and bank (registered), for the compare
-    output logic [    W-1:0]                     lookup_o,
-    output logic [    W-1:0][    BankW-1:0]      lookup_bank_o,
+    output logic [    W-1:0]            lookup_o,
+    output logic [    W-1:0][BankW-1:0] lookup_bank_o,
     // Positions dropped in this window (registered, 0 when no window)
-    output logic [DropW-1:0]                     drop_count_o
+    output logic [DropW-1:0]            drop_count_o
 );
 
   // Owner one-hot per bank: position p owns bank b when it hashes to b and no lower hashed
@@ -61,20 +56,17 @@ module amp_lane_bank_arb #(
   end
 
   // Bank-indexed steering: AND-OR of the positions' fields under each bank's owner one-hot
-  logic [NB-1:0][     RowW-1:0]      row_d;
-  logic [NB-1:0][     PosW-1:0]      pos_d;
-  logic [NB-1:0][SlotBytes-1:0][7:0] bytes_d;
+  logic [NB-1:0][RowW-1:0] row_d;
+  logic [NB-1:0][OffW-1:0] off_d;
 
   always_comb begin
     for (int unsigned b = 0; b < NB; b++) begin
-      row_d[b]    = '0;
-      pos_d[b]    = '0;
-      bytes_d[b]  = '0;
+      row_d[b] = '0;
+      off_d[b] = '0;
       for (int unsigned p = 0; p < W; p++) begin
         if (owner[b][p]) begin
-          row_d[b]    = row_d[b] | row_i[p];
-          pos_d[b]    = pos_d[b] | {base_pos_i[PosW-1:OffW], OffW'(p)};
-          bytes_d[b]  = bytes_d[b] | ctx_i[p+:SlotBytes];
+          row_d[b] = row_d[b] | row_i[p];
+          off_d[b] = off_d[b] | OffW'(p);
         end
       end
     end
@@ -116,16 +108,11 @@ module amp_lane_bank_arb #(
 
   always_ff @(posedge clk_i) begin
     if (adv_i) begin
-      req_row_o    <= row_d;
-      req_pos_o    <= pos_d;
-      req_bytes_o  <= bytes_d;
-      lookup_o     <= lookup_d;
+      req_row_o     <= row_d;
+      req_off_o     <= off_d;
+      lookup_o      <= lookup_d;
       lookup_bank_o <= bank_i;
     end
   end
-
-  // Window positions are multiples of W: the low bits of the base are zero.
-  logic unused_base;
-  assign unused_base = ^base_pos_i[OffW-1:0];
 
 endmodule

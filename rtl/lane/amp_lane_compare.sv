@@ -1,6 +1,6 @@
 // amp_lane_compare: candidate compare of the bucket slots, per position of the window.
 // Function: C1: each looking-up position (owner or sharer of its bank) selects its bank's two
-//   way words (an NB:1 AND-OR under the position's bank), compares the stored 2W+1 bytes with
+//   slots (an NB:1 AND-OR under the position's bank), compares the stored 2W+1 bytes with
 //   its own bytes (each gated by the byte's valid bit, i.e. position below E) and forms the
 //   20-bit distance. C2: candidate = slot valid and distance <= WIN; len = leading equal bytes
 //   over W, len2 over 2W+1; best slot = greater len, slot 0 on a tie; len below 3 gives 0;
@@ -22,26 +22,25 @@ module amp_lane_compare #(
     localparam int unsigned DistW = amp_pkg::TokDistW
 ) (
     // Clock
-    input  logic                                    clk_i,
+    input  logic                                  clk_i,
     // Lane-wide pipeline enable
-    input  logic                                    adv_i,
-    // Bucket read results from the table (valid one cycle after the table request)
-    input  logic [NB-1:0]                           rd_req_i,
-    input  logic [NB-1:0]                           rd_live_i,
-    input  logic [NB-1:0]                           rd_newest_i,
-    input  logic [NB-1:0][          1:0][SlotW-1:0] rd_way_i,
+    input  logic                                  adv_i,
+    // Bucket read results from the table (valid one cycle after the table request): slot 0
+    // and slot 1 as {valid, position, bytes}
+    input  logic [  NB-1:0]                       rd_req_i,
+    input  logic [  NB-1:0][      1:0][SlotW-1:0] rd_slot_i,
     // The window, aligned with the read results: position of offset 0 (a multiple of W), the
     // bytes of windows k .. k+2 and their valid bits, each position's look-up flag and bank
-    input  logic [PosW-1:0]                         base_pos_i,
-    input  logic [ 3*W-1:0][          7:0]          ctx_i,
-    input  logic [ 3*W-1:0]                         ctx_valid_i,
-    input  logic [   W-1:0]                         lookup_i,
-    input  logic [   W-1:0][    BankW-1:0]          lookup_bank_i,
+    input  logic [PosW-1:0]                       base_pos_i,
+    input  logic [ 3*W-1:0][      7:0]            ctx_i,
+    input  logic [ 3*W-1:0]                       ctx_valid_i,
+    input  logic [   W-1:0]                       lookup_i,
+    input  logic [   W-1:0][BankW-1:0]            lookup_bank_i,
     // Per position results (registered at C3)
-    output logic [   W-1:0][         LenW-1:0]      len_o,
-    output logic [   W-1:0][        MlenW-1:0]      mlen_o,
-    output logic [   W-1:0]                         ext_o,
-    output logic [   W-1:0][        DistW-1:0]      dist_o
+    output logic [   W-1:0][ LenW-1:0]            len_o,
+    output logic [   W-1:0][MlenW-1:0]            mlen_o,
+    output logic [   W-1:0]                       ext_o,
+    output logic [   W-1:0][DistW-1:0]            dist_o
 );
 
   localparam int unsigned MinMatch = amp_pkg::MatchLenMin;
@@ -62,16 +61,14 @@ module amp_lane_compare #(
     return cnt;
   endfunction
 
-  // C1: per position, the bank's way words, byte compares and distances
+  // C1: per position, the bank's slots, byte compares and distances
   logic [W-1:0][1:0][    SlotW-1:0] pway;
-  logic [W-1:0]                     pnewest;
   logic [W-1:0][1:0][SlotBytes-1:0] eq_d;
   logic [W-1:0][1:0][     PosW-1:0] dist_d;
   logic [W-1:0][1:0]                svalid_d;
   logic [W-1:0][1:0][SlotBytes-1:0] eq_q;
   logic [W-1:0][1:0][     PosW-1:0] dist_q;
   logic [W-1:0][1:0]                svalid_q;
-  logic [W-1:0]                     newest_q;
   logic [W-1:0]                     lookup1_q;
 
   // A position's bank was read in this window (its owner made the request), so the slot
@@ -79,15 +76,12 @@ module amp_lane_compare #(
   always_comb begin
     for (int unsigned p = 0; p < W; p++) begin
       pway[p]     = '0;
-      pnewest[p]  = 1'b0;
       svalid_d[p] = '0;
       for (int unsigned b = 0; b < NB; b++) begin
         if (lookup_bank_i[p] == BankW'(b)) begin
-          pway[p]     = pway[p] | rd_way_i[b];
-          pnewest[p]  = pnewest[p] | rd_newest_i[b];
+          pway[p] = pway[p] | rd_slot_i[b];
           for (int unsigned w = 0; w < 2; w++) begin
-            svalid_d[p][w] = svalid_d[p][w]
-                | (rd_req_i[b] && rd_live_i[b] && rd_way_i[b][w][SlotW-1]);
+            svalid_d[p][w] = svalid_d[p][w] | (rd_req_i[b] && rd_slot_i[b][w][SlotW-1]);
           end
         end
       end
@@ -110,7 +104,6 @@ module amp_lane_compare #(
       eq_q      <= eq_d;
       dist_q    <= dist_d;
       svalid_q  <= svalid_d;
-      newest_q  <= pnewest;
       lookup1_q <= lookup_i;
     end
   end
@@ -141,12 +134,8 @@ module amp_lane_compare #(
 
   always_comb begin
     for (int unsigned p = 0; p < W; p++) begin
-      logic s0;
-      logic s1;
       logic pick;
-      s0   = newest_q[p];
-      s1   = !newest_q[p];
-      pick = (slen[p][s1] > slen[p][s0]) ? s1 : s0;
+      pick = (slen[p][1] > slen[p][0]);
       if (slen[p][pick] < LenW'(MinMatch)) begin
         blen_d[p]  = '0;
         bmlen_d[p] = '0;

@@ -37,6 +37,7 @@ module amp_match_lane #(
   localparam int unsigned BankW = $clog2(NB);
   localparam int unsigned RowW = $clog2(HE) - BankW;
   localparam int unsigned PosW = 20;
+  localparam int unsigned OffW = $clog2(W);
   localparam int unsigned WordW = $clog2(Win / W);
   localparam int unsigned LenW = $clog2(W + 1);
   localparam int unsigned SlotBytes = 2 * W + 1;
@@ -112,9 +113,12 @@ module amp_match_lane #(
   logic              sel_busy_d;
   logic              dflt_q;
   logic              drain_end;
+  logic              lane_idle;
+  logic              table_ready;
 
   always_comb begin
-    seg.ready  = (state_q == StIdle) && !sel_busy_q;
+    lane_idle  = (state_q == StIdle) && !sel_busy_q;
+    seg.ready  = lane_idle && table_ready;
     seg_fire   = seg.valid && seg.ready;
     strm.ready = (state_q == StRun) && adv;
     beat_fire  = strm.valid && strm.ready;
@@ -286,72 +290,68 @@ module amp_match_lane #(
   // ---------------------------------------------------------------------------------------
   // A: owner selection and bank-indexed steering
   // ---------------------------------------------------------------------------------------
-  logic [   NB-1:0]                     a_req;
-  logic [   NB-1:0][     RowW-1:0]      a_row;
-  logic [   NB-1:0][     PosW-1:0]      a_pos;
-  logic [   NB-1:0][SlotBytes-1:0][7:0] a_bytes;
-  logic [    W-1:0]                     a_lookup;
-  logic [    W-1:0][    BankW-1:0]      a_lookup_bank;
-  logic [DropW-1:0]                     a_drop;
+  logic [   NB-1:0]            a_req;
+  logic [   NB-1:0][ RowW-1:0] a_row;
+  logic [   NB-1:0][ OffW-1:0] a_off;
+  logic [    W-1:0]            a_lookup;
+  logic [    W-1:0][BankW-1:0] a_lookup_bank;
+  logic [DropW-1:0]            a_drop;
 
   amp_lane_bank_arb #(
       .Config(Config)
   ) u_bank_arb (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .adv_i       (adv),
-      .job_valid_i (h2_v),
-      .hashed_i    (h2_hashed),
-      .bank_i      (h2_bank),
-      .row_i       (h2_row),
-      .base_pos_i  (hctx_pos_q[1]),
-      .ctx_i       (hctx_bytes_q[1]),
-      .req_o       (a_req),
-      .req_row_o   (a_row),
-      .req_pos_o   (a_pos),
-      .req_bytes_o (a_bytes),
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .adv_i        (adv),
+      .job_valid_i  (h2_v),
+      .hashed_i     (h2_hashed),
+      .bank_i       (h2_bank),
+      .row_i        (h2_row),
+      .req_o        (a_req),
+      .req_row_o    (a_row),
+      .req_off_o    (a_off),
       .lookup_o     (a_lookup),
       .lookup_bank_o(a_lookup_bank),
-      .drop_count_o(a_drop)
+      .drop_count_o (a_drop)
   );
 
   // ---------------------------------------------------------------------------------------
   // T: table; C1-C3: compare. Valid, window fields and owner fields travel beside them.
   // ---------------------------------------------------------------------------------------
-  logic [NB-1:0]                           t_req;
-  logic [NB-1:0]                           t_live;
-  logic [NB-1:0]                           t_newest;
-  logic [NB-1:0][          1:0][SlotW-1:0] t_way;
+  // Stage valid bits from A to C3 (index 0 = A ... 4 = C3). The compare takes the window's
+  // bytes of windows k .. k+2, its position and the look-up fields with the read data (C1);
+  // from there on only window k's bytes travel on to the selector (index 0 = C1 ... 2 = C3).
+  logic [   4:0]                       pv_q;
+  logic [   1:0][  3*W-1:0][      7:0] cw_bytes_q;
+  logic [   1:0][  3*W-1:0]            cw_bvalid_q;
+  logic [   1:0][ PosW-1:0]            cw_pos_q;
+  logic [   2:0][    W-1:0][      7:0] pw_bytes_q;
+  logic [   2:0][    W-1:0]            pw_bvalid_q;
+  logic [   4:0]                       pw_end_q;
+  logic [ W-1:0]                       po_lookup_q;
+  logic [ W-1:0][BankW-1:0]            po_bank_q;
+
+  logic [NB-1:0]                       t_req;
+  logic [NB-1:0][      1:0][SlotW-1:0] t_slot;
 
   amp_lane_table #(
       .Config(Config)
   ) u_table (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .adv_i       (adv),
-      .clear_i     (seg_fire),
-      .req_i       (a_req),
-      .req_row_i   (a_row),
-      .req_pos_i   (a_pos),
-      .req_bytes_i (a_bytes),
-      .rd_req_o    (t_req),
-      .rd_live_o   (t_live),
-      .rd_newest_o (t_newest),
-      .rd_way_o    (t_way)
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .adv_i      (adv),
+      .idle_i     (lane_idle),
+      .ready_o    (table_ready),
+      .seg_start_i(seg_fire),
+      .req_i      (a_req),
+      .req_row_i  (a_row),
+      .req_off_i  (a_off),
+      .win_pos_i  (cw_pos_q[1]),
+      .win_bytes_i(cw_bytes_q[1]),
+      .rd_req_o   (t_req),
+      .rd_slot_o  (t_slot)
   );
 
-  // Stage valid bits from A to C3 (index 0 = A ... 4 = C3). The compare takes the window's
-  // bytes of windows k .. k+2, its position and the look-up fields with the read data (C1);
-  // from there on only window k's bytes travel on to the selector (index 0 = C1 ... 2 = C3).
-  logic [4:0]                     pv_q;
-  logic [1:0][3*W-1:0][      7:0] cw_bytes_q;
-  logic [1:0][3*W-1:0]            cw_bvalid_q;
-  logic [1:0][ PosW-1:0]          cw_pos_q;
-  logic [2:0][  W-1:0][      7:0] pw_bytes_q;
-  logic [2:0][  W-1:0]            pw_bvalid_q;
-  logic [4:0]                     pw_end_q;
-  logic [  W-1:0]                 po_lookup_q;
-  logic [  W-1:0][BankW-1:0]      po_bank_q;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -382,21 +382,19 @@ module amp_match_lane #(
   amp_lane_compare #(
       .Config(Config)
   ) u_compare (
-      .clk_i      (clk_i),
-      .adv_i      (adv),
-      .rd_req_i   (t_req),
-      .rd_live_i  (t_live),
-      .rd_newest_i(t_newest),
-      .rd_way_i   (t_way),
-      .base_pos_i (cw_pos_q[1]),
-      .ctx_i      (cw_bytes_q[1]),
-      .ctx_valid_i(cw_bvalid_q[1]),
-      .lookup_i   (po_lookup_q),
+      .clk_i        (clk_i),
+      .adv_i        (adv),
+      .rd_req_i     (t_req),
+      .rd_slot_i    (t_slot),
+      .base_pos_i   (cw_pos_q[1]),
+      .ctx_i        (cw_bytes_q[1]),
+      .ctx_valid_i  (cw_bvalid_q[1]),
+      .lookup_i     (po_lookup_q),
       .lookup_bank_i(po_bank_q),
-      .len_o      (c3_len),
-      .mlen_o     (c3_mlen),
-      .ext_o      (c3_ext),
-      .dist_o     (c3_dist)
+      .len_o        (c3_len),
+      .mlen_o       (c3_mlen),
+      .ext_o        (c3_ext),
+      .dist_o       (c3_dist)
   );
 
   // ---------------------------------------------------------------------------------------
