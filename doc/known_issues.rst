@@ -196,8 +196,23 @@ Structure found in review
   bits written for a block with the builder's cost.
 * A match lane takes a new segment only when empty, which idles it about 17 cycles between
   segments.
-* Each hash-table slot stores 2W+1 bytes of the candidate (about 1.3 Mbit per server lane,
-  192 register-file macros), which dominates the lane's area.
+* A server match lane has 128 ``fakeregfile_128x64`` macros (96 for the hash table: 16 rows of
+  256 x 192 bits; 32 for the history), bring-up 16 (8 and 8), counted on the elaborated lane
+  (Yosys ``read_slang`` with ``AMP_ASAP7_MACROS`` and the macros as black boxes, then
+  ``hierarchy`` and ``stat`` on ``amp_match_lane_flat``), not from a synthesis report; with
+  its token buffer a lane is still over the aim of about 100 macros. The lane's cells, flops
+  and timing after the bucket rows, epochs, shared reads and one-byte slot extension have not
+  been measured (``make synth`` not run); the figures in its unit pages are older.
+* The selector's history read for the first window of an extended match takes its address
+  from the loop's choice of exit (RAM data, extension compare, entry choice, address), since a
+  slot holds only ``W + 1`` bytes; the path is not timed.
+* The hash table sweeps itself (writes every row empty) for 256 cycles (128 in bring-up) after
+  reset and after every 127 segments, with ``seg.ready`` low.
+* The match-lane stall test (``ml_test_stall``, bring-up) fails on the drop counts: its monitor
+  gives the drops of a cycle to the segment whose last token beat has not yet been taken, but
+  the lane may already hash the next segment while that beat waits in the output FIFO under
+  back-pressure (tokens and the running count agree with the model; the sums of two
+  neighbouring segments are swapped by one or two drops).
 * The position width of the match lane (20 bits) is a literal in four files with no check
   against the segment length; it is safe for segments of up to 512 KiB plus priming only.
 * ``amp_lane_history``'s header says that a read and a write of one word in one cycle return

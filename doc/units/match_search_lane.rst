@@ -94,19 +94,19 @@ T       table access: each bank reads its row (both slots and the row's epoch)
 C1      per bank: the RAM row, or the forwarded row when the previous window wrote the same
         row in this cycle; the row's slots are valid when its epoch is the current one; the
         bank writes the updated row (next section). Per position: its bank's two slots (an
-        ``NB``:1 AND-OR on the position's bank number), ``2W + 1`` byte compares of the
-        stored bytes with the position's own bytes ``in[q .. q+2W]`` (each gated by that
+        ``NB``:1 AND-OR on the position's bank number), ``W + 1`` byte compares of the
+        stored bytes with the position's own bytes ``in[q .. q+W]`` (each gated by that
         byte's valid bit), 20-bit distance ``d = q - c``; the window's bytes of windows
         ``k .. k+2`` and its position travel from A to C1 beside the request
 C2      per position and way: leading-equal count over ``W`` bytes (``len``) and over
-        ``2W + 1`` bytes (``len2``); candidate = slot valid and ``d <= WIN``; best slot:
+        ``W + 1`` bytes (``len2``); candidate = slot valid and ``d <= WIN``; best slot:
         greater ``len``, slot 0 on a tie; lengths below 3 give 0; ``mlen = len2`` when
-        ``len = W`` else ``len``; ``ext = (len2 = 2W + 1)``
+        ``len = W`` else ``len``; ``ext = (len2 = W + 1)``
 C3      a position that neither owns nor shares its bank gets length 0
 ======= =========================================================================================
 
 Latency, counted by stage with windows back to back and no stall: window ``k`` becomes a job
-in the cycle after the beat of window ``k+2`` is taken (the compare needs ``2W + 1`` bytes from
+in the cycle after the beat of window ``k+2`` is taken (the hash needs ``W + 3`` bytes from
 each position); its results leave C3 7 cycles later; the selector holds it one more cycle for
 window ``k+1`` and adds 5 stages and the output FIFO (``match_selector.rst``). So the tokens of
 window ``k`` are on ``tok`` 15 cycles after the beat of window ``k+2`` is taken, and the tokens
@@ -130,18 +130,19 @@ Field           Bits      Meaning
 ``epoch``       7         the segment that last wrote the row; the row is empty unless it equals
                           the table's current epoch (0 is never current)
 ``s1_valid``    1         slot 1 holds a position
-``s1``          20 + 8S   slot 1: position and ``S = 2W + 1`` bytes
+``s1``          20 + 8S   slot 1: position and ``S = W + 1`` bytes
 ``s0``          20 + 8S   slot 0 (newest): position and bytes; valid whenever the row is current
 =============== ========= ======================================================================
 
-That is 320 bits a row in the server configuration and 192 in bring-up (``S`` = 17 and 9).
+That is 192 bits a row in the server configuration and 128 in bring-up (``S`` = 9 and 5),
+exactly three and two macro columns.
 
 Each bank with an owner does, at the owner's row ``r``:
 
 * T: read row ``r`` (the data arrive in C1).
 * C1: take the RAM's row, or the forwarded row (below); its slots are valid when its epoch is
   current; write row ``r`` with the current epoch, slot 0 = the owner (position, and the
-  ``2W + 1`` bytes cut from the lane's window at the owner's offset), slot 1 = the old slot 0,
+  ``W + 1`` bytes cut from the lane's window at the owner's offset), slot 1 = the old slot 0,
   ``s1_valid`` = the old row was current. The write issues in the cycle after the read,
   whatever ``adv`` is then; the window and the read data it uses hold while ``adv`` is low.
 
@@ -160,7 +161,7 @@ next window that reads it, and the RAMs' read-during-write behaviour never matte
 Writes are steered bank-indexed: each bank takes its one request (row and owner offset) from
 stage A (a ``W``:1 multiplexer per bank, selected by the bank's owner one-hot), so there is no
 position-to-bank crossbar of ``W`` write requests. The window's bytes travel once per lane from
-A to C1, and each bank cuts its owner's ``2W + 1`` bytes from them when it writes. The compare
+A to C1, and each bank cuts its owner's ``W + 1`` bytes from them when it writes. The compare
 runs per position (C1, C2): each position takes its bank's two slots through an ``NB``:1
 multiplexer, because a sharer compares the owner's bucket with its own bytes.
 
@@ -172,16 +173,15 @@ server, 128 bring-up), with ``seg.ready`` low, then starts again at epoch 1. A s
 ``R`` cycles every 127 segments; it never changes a token. The RAMs' contents after power-up
 are never used: the first segment starts after the reset sweep.
 
-Why ``2W + 1`` bytes a slot. The definition compares ``W`` bytes; the extra ``W + 1`` bytes give
-the first ``W + 1`` bytes of the extension of a full-window match without the history buffer.
-The selector then learns a match's distance two windows before its first history compare is
-due, so the history read address comes from a register and never from the selector's loop
-logic (``match_selector.rst``), and the first history compare of a match never falls on offset
-0 of a window, which keeps every beat within ``W`` tokens. Tokens are unchanged: ``len`` and
-the slot choice use only the first ``W`` bytes, and ``mlen`` is the definition's extension
-loop carried over the next ``W + 1`` bytes, which are the same input bytes the history would
-return (stored bytes at or past ``E`` are 0x00 and never compared, as the owner byte's valid
-bit gates each compare).
+Why ``W + 1`` bytes a slot. The definition compares ``W`` bytes; the one extra byte is the first
+byte of the extension of a full-window match. The selector then knows, in the window where a
+full-window match starts, whether the byte after its first ``W`` bytes still matches; the
+match's first history compare is in the next window, from offset 1 on (offset ``W``, the next
+window's byte 0, for a match at offset ``W - 1``), never at offset 0, which keeps every beat
+within ``W`` tokens (``match_selector.rst``). Tokens are unchanged: ``len`` and the slot choice
+use only the first ``W`` bytes, and ``mlen`` is the definition's extension loop carried one
+byte further, on the same input byte the history would return (stored bytes at or past ``E``
+are 0x00 and never compared, as the position byte's valid bit gates each compare).
 
 Hazards
 -------
@@ -203,15 +203,15 @@ Hazards
 RAMs and ASAP7 mapping
 ----------------------
 
-* Buckets, server: 16 RAMs of 256 x 320 (one per bank), each 10 ``fakeregfile_128x64``
-  (2 rows, 5 columns): 160 macros.
-* Buckets, bring-up: 4 RAMs of 128 x 192, each 3 ``fakeregfile_128x64`` (1 row, 3 columns):
-  12 macros.
+* Buckets, server: 16 RAMs of 256 x 192 (one per bank), each 6 ``fakeregfile_128x64``
+  (2 rows, 3 columns): 96 macros.
+* Buckets, bring-up: 4 RAMs of 128 x 128, each 2 ``fakeregfile_128x64`` (1 row, 2 columns):
+  8 macros.
 * History (selector), server: 2 RAMs of 2048 x 64, each 16 ``fakeregfile_128x64``: 32 macros.
 * History (selector), bring-up: 2 RAMs of 512 x 32, each 4 ``fakeregfile_128x64`` (32 of 64
   bits used): 8 macros.
 * Per bank registers: the pending write's row and owner offset, the forwarding flag and one
-  forwarded row (320 bits server, 192 bring-up).
+  forwarded row (192 bits server, 128 bring-up).
 
 The wrapper picks the shape with the least macro area among those within its 64-macro limit.
 All table RAMs need one read and one write a cycle, so they use the one-read one-write

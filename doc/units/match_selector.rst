@@ -9,9 +9,9 @@ up to 258 bytes. It takes one window of ``W`` positions a cycle from the match-s
 (``match_search_lane.rst``) and never falls below that rate.
 
 Input per window ``k`` (from the lane's C3 stage): for each offset ``o``: ``len`` (0, or 3 to
-``W``), ``mlen`` (``len``, or ``W`` to ``2W + 1`` when ``len = W``: the match after the
-extension over the next ``W + 1`` bytes, which the bucket slot holds), ``ext``
-(``mlen = 2W + 1``: the extension goes on in the history), ``dist``, the byte and its valid
+``W``), ``mlen`` (``len``, or ``W`` to ``W + 1`` when ``len = W``: the match after the
+extension over the next byte, which the bucket slot holds), ``ext``
+(``mlen = W + 1``: the extension goes on in the history), ``dist``, the byte and its valid
 bit; and an end marker after the segment's last window.
 
 Tokens and slots
@@ -39,9 +39,9 @@ Decision point ``p`` (a position where the pseudocode's loop body starts) in sta
 * match: ``len[p] >= 3``: match at ``p`` of ``mlen[p]``.
 * literal otherwise.
 
-A match at ``m`` with ``ext[m]`` covers ``m .. m+2W`` and goes on in window ``k + 2`` at offset
-``m + 1`` in state "extend" (offset ``W`` when ``m = W - 1``: the window itself is covered and
-only byte 0 of the next one is compared). Any other match or literal gives the next decision
+A match at ``m`` with ``ext[m]`` covers ``m .. m+W`` and goes on in window ``k + 1`` at offset
+``m + 1`` in state "extend" (offset ``W`` when ``m = W - 1``: window ``k + 1`` is covered and
+only byte 0 of the one after is compared). Any other match or literal gives the next decision
 point ``p + length``, in this window, the next, or the one after (then the next window is
 covered and skipped). The states entering a window are therefore: normal at offset ``e`` (0 to
 ``W-1``), forced (offset 0), extend at offset ``e`` (1 to ``W`` in the first history window,
@@ -58,8 +58,8 @@ Stage   Work in one 2 ns cycle
 S0      holds window ``k`` until window ``k+1`` (or the end marker) arrives, to give ``len`` of
         offset 0 of ``k+1`` to the lazy test
 S1      plan, per offset: the decision (lazy, match, literal), the slot tokens, the next
-        decision point (one-hot) or the window exit; per offset ``m``: the extend exit (skip 1,
-        offset ``m + 1``, ``D = dist[m]``, the history word ``k + 2 - ceil(D / W)``, the byte
+        decision point (one-hot) or the window exit; per offset ``m``: the extend exit (no skip,
+        offset ``m + 1``, ``D = dist[m]``, the history word ``k + 1 - ceil(D / W)``, the byte
         rotation ``-D mod W``, register source when ``D <= 2W``)
 S2      chain tables, for every entry (offsets 0 to ``W-1``, forced, none): the decision points
         reached (a ``W``-step ripple: reached[p] = entry or a reached point whose next is p),
@@ -68,7 +68,8 @@ S2      chain tables, for every entry (offsets 0 to ``W-1``, forced, none): the 
 S3      loop: from the state registers pick the entry and the exit (a ``W+2``:1 multiplexer);
         in state extend first run the extension compare (below); write window ``k`` to the
         history; issue the history read for the next window when the state is extend
-        (speculative: the match may stop) or the one-window skip before extend
+        (speculative: the match may stop) or when the chosen exit is extend (a match that
+        starts in this window)
 S4      slot tokens (literal or match values), the extended match's token, prefix counts
 S5      compaction: output token ``i`` is the slot whose prefix count is ``i`` (AND-OR);
         ``count``, ``in_bytes`` (sum of token lengths); push into the output FIFO when
@@ -102,12 +103,13 @@ in S3 (priming windows too); a word read for window ``c`` in the cycle S3 holds 
 ``c - 1``'s write replaces.
 
 Read timing. The read for window ``c`` issues when S3 holds the window before it: for the
-first history window of a match (skip state before it), from the exit registers written when
-the match was chosen a window earlier; for each further window, speculatively at the next
-word whenever the state is extend (unused if the match stops). The address is always a
-register plus a small increment, never an output of the loop logic.
+first history window of a match, in the cycle the loop chooses the match, at the word of the
+chosen exit (the entry's AND-OR of the S2 exit words, so the read address is an output of the
+loop logic: RAM data of an extension, compare, entry choice, then the address); for each
+further window, speculatively at the next word whenever the state is extend (unused if the
+match stops), from a register plus one.
 
-Lengths of at most 258: ``L`` starts at ``2W + 1`` and the cap stops it at 258 exactly.
+Lengths of at most 258: ``L`` starts at ``W + 1`` and the cap stops it at 258 exactly.
 Distances: ``dist`` is 1 to ``WIN`` (16 bits; 32768 fits as ``0x8000``).
 
 Handshakes and hazards
@@ -131,6 +133,8 @@ History: two ``amp_ram_2p`` (even and odd words) of ``WIN / (2W)`` words of ``8W
 Timing
 ------
 
+The figures below were measured before the history read of a match's first window came from
+the loop (one-byte slot extension); they have not been measured again (known issues).
 Pre-placement timing at the slow corner (500 MHz, ``syn/unit.sdc``: 20% of the period as delay
 on every input and output), measured by
 ``make synth SYNTH_TOP=amp_match_sel CONFIG=0 MACROS="<the RAM macros>"``: worst setup slack

@@ -1,10 +1,10 @@
 // amp_lane_compare: candidate compare of the bucket slots, per position of the window.
 // Function: C1: each looking-up position (owner or sharer of its bank) selects its bank's two
-//   slots (an NB:1 AND-OR under the position's bank), compares the stored 2W+1 bytes with
+//   slots (an NB:1 AND-OR under the position's bank), compares the stored W+1 bytes with
 //   its own bytes (each gated by the byte's valid bit, i.e. position below E) and forms the
 //   20-bit distance. C2: candidate = slot valid and distance <= WIN; len = leading equal bytes
-//   over W, len2 over 2W+1; best slot = greater len, slot 0 on a tie; len below 3 gives 0;
-//   mlen = len2 when len = W, else len; ext = (mlen = 2W+1). C3: positions that do not look
+//   over W, len2 over W+1; best slot = greater len, slot 0 on a tie; len below 3 gives 0;
+//   mlen = len2 when len = W, else len; ext = (mlen = W+1). C3: positions that do not look
 //   up get length 0.
 // Latency: three cycles from the table's read data. Handshakes: none; loads when adv_i is high.
 module amp_lane_compare #(
@@ -15,7 +15,7 @@ module amp_lane_compare #(
     localparam int unsigned BankW = $clog2(NB),
     localparam int unsigned PosW = 20,
     localparam int unsigned OffW = $clog2(W),
-    localparam int unsigned SlotBytes = 2 * W + 1,
+    localparam int unsigned SlotBytes = W + 1,
     localparam int unsigned SlotW = 1 + PosW + SlotBytes * 8,
     localparam int unsigned LenW = $clog2(W + 1),
     localparam int unsigned MlenW = $clog2(SlotBytes + 1),

@@ -21,7 +21,7 @@ module amp_lane_table #(
     localparam int unsigned Rows = HE / NB,
     localparam int unsigned OffW = $clog2(W),
     localparam int unsigned PosW = 20,
-    localparam int unsigned SlotBytes = 2 * W + 1,
+    localparam int unsigned SlotBytes = W + 1,
     localparam int unsigned SlotW = 1 + PosW + SlotBytes * 8
 ) (
     // Clock and synchronous active-low reset

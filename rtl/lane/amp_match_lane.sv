@@ -40,7 +40,7 @@ module amp_match_lane #(
   localparam int unsigned OffW = $clog2(W);
   localparam int unsigned WordW = $clog2(Win / W);
   localparam int unsigned LenW = $clog2(W + 1);
-  localparam int unsigned SlotBytes = 2 * W + 1;
+  localparam int unsigned SlotBytes = W + 1;
   localparam int unsigned MlenW = $clog2(SlotBytes + 1);
   localparam int unsigned DistW = amp_pkg::TokDistW;
   localparam int unsigned CountW = $clog2(W + 1);

@@ -16,7 +16,7 @@ module amp_match_sel #(
     localparam int unsigned OffW = $clog2(W),
     localparam int unsigned WordW = $clog2(Win / W),
     localparam int unsigned LenW = $clog2(W + 1),
-    localparam int unsigned MlenW = $clog2(2 * W + 2),
+    localparam int unsigned MlenW = $clog2(W + 2),
     localparam int unsigned DistW = amp_pkg::TokDistW,
     localparam int unsigned TokLenW = amp_pkg::TokLenW,
     localparam int unsigned CountW = $clog2(W + 1),
@@ -63,7 +63,7 @@ module amp_match_sel #(
   localparam int unsigned MaxLen = amp_pkg::MatchLenMax;
   localparam int unsigned Slots = W + 1;
   localparam int unsigned SlotCntW = $clog2(Slots + 1);
-  localparam int unsigned SlotBytes = 2 * W + 1;
+  localparam int unsigned SlotBytes = W + 1;
 
   // ---------------------------------------------------------------------------------------
   // S0: hold window k until k+1 or the end marker arrives
@@ -403,14 +403,19 @@ module amp_match_sel #(
     end
   end
 
-  // History: write this window; read the next window's words when it will be in extend mode
-  // (first window after the skip, or the next word while extending, used only if it goes on)
+  // History: write this window; read the next window's words when it may be in extend mode:
+  // the first window of a match chosen in this window (its word from the chosen exit), or
+  // the next word while extending (used only if the match goes on). An extend exit never
+  // skips a window, so the first history window of a match is the next one.
+  logic new_extend;
+
   always_comb begin
+    new_extend     = !in_skip && !ext_cont && (sel_mode == ModeExtend);
     hist_wr_en_o   = fire;
     hist_wr_word_o = s12_widx_q[1];
     hist_wr_data_o = cur_bytes;
-    hist_rd_en_o   = fire && (st_mode_q == ModeExtend) && (st_skip_q <= SkipW'(1));
-    hist_rd_word_o = in_skip ? st_word_q : st_word_q + 1'b1;
+    hist_rd_en_o   = fire && (in_extend || new_extend);
+    hist_rd_word_o = new_extend ? sel_word : st_word_q + 1'b1;
   end
 
   // S3 output register

@@ -17,7 +17,7 @@ module amp_match_sel_plan #(
     localparam int unsigned OffW = $clog2(W),
     localparam int unsigned WordW = $clog2(Win / W),
     localparam int unsigned LenW = $clog2(W + 1),
-    localparam int unsigned MlenW = $clog2(2 * W + 2),
+    localparam int unsigned MlenW = $clog2(W + 2),
     localparam int unsigned DistW = amp_pkg::TokDistW,
     localparam int unsigned Entries = W + 1
 ) (
@@ -72,7 +72,7 @@ module amp_match_sel_plan #(
   } plan_t;
 
   // Extend exit fields of a match at offset m of this window: its history compare is in
-  // window widx + 2, reading word (widx + 2) - ceil(D / W).
+  // window widx + 1, reading word (widx + 1) - ceil(D / W).
   logic [W-1:0][WordW-1:0] ext_word;
   logic [W-1:0][ OffW-1:0] ext_rot;
   logic [W-1:0]            ext_regsrc;
@@ -81,7 +81,7 @@ module amp_match_sel_plan #(
   always_comb begin
     for (int unsigned m = 0; m < W; m++) begin
       dist_up[m]    = {1'b0, dist_i[m]} + (DistW + 1)'(W - 1);
-      ext_word[m]   = widx_i + WordW'(2) - dist_up[m][OffW+:WordW];
+      ext_word[m]   = widx_i + WordW'(1) - dist_up[m][OffW+:WordW];
       ext_rot[m]    = OffW'(0) - dist_i[m][OffW-1:0];
       ext_regsrc[m] = (dist_i[m] <= DistW'(2 * W));
     end
@@ -104,13 +104,13 @@ module amp_match_sel_plan #(
     return r;
   endfunction
 
-  // A match at m with all 2W+1 slot bytes equal covers m .. m+2W; its history compare starts
-  // in window widx + 2 at offset m + 1 (offset W: only byte 0 of the window after).
+  // A match at m with all W+1 slot bytes equal covers m .. m+W; its history compare starts
+  // in window widx + 1 at offset m + 1 (offset W: only byte 0 of the window after).
   function automatic plan_t plan_extend(input plan_t pl, input int unsigned m);
     plan_t r;
     r             = pl;
     r.exit_valid  = 1'b1;
-    r.exit_skip   = 1'b1;
+    r.exit_skip   = 1'b0;
     r.exit_mode   = ModeExtend;
     r.exit_off    = (OffW + 1)'(m + 1);
     r.exit_dist   = dist_i[m];
