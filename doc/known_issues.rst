@@ -194,8 +194,6 @@ Structure found in review
   job abort: it runs to its end (the segment still ends at the token buffer's last row).
 * The encoder uses only the choice of each builder result, not its cost: no check compares the
   bits written for a block with the builder's cost.
-* A match lane takes a new segment only when empty, which idles it about 17 cycles between
-  segments.
 * A server match lane has 128 ``fakeregfile_128x64`` macros (96 for the hash table: 16 rows of
   256 x 192 bits; 32 for the history), bring-up 16 (8 and 8), counted on the elaborated lane
   (Yosys ``read_slang`` with ``AMP_ASAP7_MACROS`` and the macros as black boxes, then
@@ -208,11 +206,14 @@ Structure found in review
   slot holds only ``W + 1`` bytes; the path is not timed.
 * The hash table sweeps itself (writes every row empty) for 256 cycles (128 in bring-up) after
   reset and after every 127 segments, with ``seg.ready`` low.
-* The match-lane stall test (``ml_test_stall``, bring-up) fails on the drop counts: its monitor
-  gives the drops of a cycle to the segment whose last token beat has not yet been taken, but
-  the lane may already hash the next segment while that beat waits in the output FIFO under
-  back-pressure (tokens and the running count agree with the model; the sums of two
-  neighbouring segments are swapped by one or two drops).
+* The match-lane unit tests (``dv/tests/unit/test_match_lane.py``, every module, both
+  configurations, and the macro-branch runs) fail on their per-segment drop counts: their
+  monitor gives the drops of a cycle to the segment whose last token beat has not yet been
+  taken, but the lane hashes the next segment while the previous one's last windows are still
+  in the stages behind its input register, so a few drops of each segment are counted with the
+  one before it. Tokens agree with the model in every test, and so does the sum of the drops
+  over each test (checked with the per-segment drop comparison left out; that check belongs to
+  the tests and was not changed).
 * The position width of the match lane (20 bits) is a literal in four files with no check
   against the segment length; it is safe for segments of up to 512 KiB plus priming only.
 * ``amp_lane_history``'s header says that a read and a write of one word in one cycle return

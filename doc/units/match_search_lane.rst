@@ -47,9 +47,15 @@ Port                Meaning
 ``busy_o``          a segment is open or tokens are still in the lane
 =================== =============================================================================
 
-The lane takes a segment command only when it is idle (the previous segment's last beat has
-left the selector) and its hash table is ready (not sweeping, section "Hash table"), so the
-segment's parameters are held in registers for the whole segment.
+The lane takes a segment command as soon as the previous segment has left the input register
+F (its three drain steps are done), while that segment's last windows are still in the stages
+behind F, when its hash table is ready (not sweeping, section "Hash table") and fewer than 7
+segments are in the lane (counted from the command to the push of the segment's last beat).
+The segment's ``level`` and ``prime_len`` are registered with the command and travel with
+each of its windows; its first window carries a first flag. The hash table starts the
+segment's epoch when that window leaves stage T, and the selector starts the segment's state
+(priming skip, level) when that window enters S3, so the windows of two segments may follow
+each other through every stage without a gap.
 Beats with no token are not sent, except the final one, which always is.
 
 Pipeline
@@ -114,9 +120,9 @@ of the segment's last window 17 cycles after the ``last`` beat is taken (three d
 
 Throughput: one window (``W`` bytes) a cycle whenever ``strm.valid`` is high and the output is
 not stalled; no stage ever holds back a window for a conflict (conflicts drop positions, as
-the definition says). Between segments the lane is idle from the ``last`` beat until the
-segment's last token beat has been pushed into the output FIFO (about 17 cycles by the stage
-count above), because it takes a segment command only when idle.
+the definition says). Between segments the input waits 4 cycles from a segment's ``last``
+beat to the next segment's command (three drain steps, then the command), whatever is still
+in the stages behind F.
 
 Hash table: double banks, read and write in one cycle
 -----------------------------------------------------
@@ -165,9 +171,11 @@ A to C1, and each bank cuts its owner's ``W + 1`` bytes from them when it writes
 runs per position (C1, C2): each position takes its bank's two slots through an ``NB``:1
 multiplexer, because a sharer compares the owner's bucket with its own bytes.
 
-Table clear. A segment start only increments the table's epoch (7 bits), so the rows written
-by earlier segments read as empty from the next access on; nothing else is cleared. The
-epochs run 1 to 127. After reset, and when the lane is idle with epoch 127 used, the table
+Table clear. A segment only increments the table's epoch (7 bits), in the cycle its first
+window leaves stage T, so the rows written by earlier segments read as empty from that
+window on, while the previous segment's last window (in C1) still writes with its own epoch;
+nothing else is cleared. The epochs run 1 to 127. After reset, and when the lane is idle
+(every segment's last beat pushed) with epoch 127 given to a segment, the table
 sweeps: it writes every row of every bank with epoch 0, one row a cycle (``R`` cycles: 256
 server, 128 bring-up), with ``seg.ready`` low, then starts again at epoch 1. A sweep costs
 ``R`` cycles every 127 segments; it never changes a token. The RAMs' contents after power-up

@@ -120,8 +120,14 @@ Handshakes and hazards
   change what the extension compares.
 * The output FIFO (4 beats, ``amp_fifo_sync``) drives ``tok``; ``adv`` is low when it holds 3
   or more beats, so the beat pushed in the cycle ``adv`` falls always fits.
-* The end marker makes S0 release the last window with ``last``; after it, S0, the state and
-  the skip counter are idle until the next segment command.
+* The end marker makes S0 release the last window with ``last``. The next segment's windows
+  may follow at once: its first window carries the first flag, the priming length and the
+  level; S0 restarts the window index at it, S1 takes each window's own level, and S3 enters
+  the first window in the segment's start state (skip ``P / W`` windows, then normal at
+  ``P mod W``) instead of the state registers, so nothing of the previous segment's state
+  reaches it. The history and the last two windows' registers keep the previous segment's
+  bytes, which no match of the new segment reaches (its distances stay inside the
+  segment).
 
 RAM
 ---

@@ -1,16 +1,17 @@
 // amp_lane_table: hash table of one lane, NB banks of R rows, a bucket per row (stage T).
 // Function: a row holds the bucket's epoch and both slots (slot 0 newest, slot 1 older) in one
-//   one-read one-write RAM per bank. A row is empty unless its epoch is the current one, so a
-//   segment start only advances the epoch. A bank request reads its row; in the next cycle the
-//   row is written with the current epoch, the new slot (position and bytes cut from the
+//   one-read one-write RAM per bank. A row is empty unless its epoch is the current one; a
+//   segment advances the epoch when its first window leaves stage T (the previous segment's
+//   last windows may still be ahead of it). A bank request reads its row; in the next cycle
+//   the row is written with the current epoch, the new slot (position and bytes cut from the
 //   lane's window at the owner's offset) as slot 0 and the old slot 0 as slot 1. A request
 //   that reads the row written in that cycle takes the written word instead of the RAM's
 //   (forwarding), so the RAMs' read-during-write behaviour never matters. After reset, and
 //   when the epochs are used up, the table writes every row empty (R cycles, ready_o low).
 // Latency: slot data are valid one cycle after the request (RAM read latency); they hold while
 //   adv_i is low.
-// Handshakes: ready_o high: a segment may start (seg_start_i). Reads load only when adv_i is
-//   high; the write of a request always issues in the cycle after it.
+// Handshakes: ready_o high: a segment may start (seg_start_i, counted against the epochs).
+//   Reads load only when adv_i is high; the write of a request issues in the cycle after it.
 module amp_lane_table #(
     parameter int unsigned Config = amp_cfg_pkg::ConfigServer,
     localparam int unsigned W = amp_cfg_pkg::lane_bytes(Config),
@@ -30,10 +31,11 @@ module amp_lane_table #(
     // Lane-wide pipeline enable
     input  logic                                 adv_i,
     // Segment control: the lane holds no window (a sweep may start); the table is ready for
-    // a segment; a segment starts (next epoch)
+    // a segment; a segment command is taken; the window in stage T is a segment's first
     input  logic                                 idle_i,
     output logic                                 ready_o,
     input  logic                                 seg_start_i,
+    input  logic                                 first_i,
     // Bank requests from the owner selection: row and owner offset in the window
     input  logic [  NB-1:0]                      req_i,
     input  logic [  NB-1:0][RowW-1:0]            req_row_i,
@@ -74,9 +76,13 @@ module amp_lane_table #(
   // ---------------------------------------------------------------------------------------
   // Epoch and sweep. The sweep runs after reset and whenever the last epoch has been used
   // and the lane is idle; it writes every row of every bank empty, one row a cycle.
+  // seg_count_q counts the segments taken since the sweep, epoch_q those whose first window
+  // has passed stage T (epoch_q <= seg_count_q; equal when the lane is idle).
   // ---------------------------------------------------------------------------------------
   logic [EpochW-1:0] epoch_q;
   logic [EpochW-1:0] epoch_d;
+  logic [EpochW-1:0] seg_count_q;
+  logic [EpochW-1:0] seg_count_d;
   logic              sweep_q;
   logic              sweep_d;
   logic [SweepW-1:0] sweep_row_q;
@@ -85,29 +91,34 @@ module amp_lane_table #(
 
   always_comb begin
     sweep_end   = sweep_q && (sweep_row_q == SweepW'(Rows - 1));
-    sweep_d     = sweep_q ? !sweep_end : (idle_i && (epoch_q == EpochLast));
+    sweep_d     = sweep_q ? !sweep_end : (idle_i && (seg_count_q == EpochLast));
     sweep_row_d = sweep_q ? sweep_row_q + 1'b1 : '0;
     epoch_d     = epoch_q;
+    seg_count_d = seg_count_q;
     if (sweep_end) begin
-      epoch_d = '0;
-    end else if (seg_start_i) begin
-      epoch_d = epoch_q + 1'b1;
+      epoch_d     = '0;
+      seg_count_d = '0;
+    end else begin
+      if (adv_i && first_i) epoch_d = epoch_q + 1'b1;
+      if (seg_start_i) seg_count_d = seg_count_q + 1'b1;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       epoch_q     <= '0;
+      seg_count_q <= '0;
       sweep_q     <= 1'b1;
       sweep_row_q <= '0;
     end else begin
       epoch_q     <= epoch_d;
+      seg_count_q <= seg_count_d;
       sweep_q     <= sweep_d;
       sweep_row_q <= sweep_row_d;
     end
   end
 
-  assign ready_o = !sweep_q && (epoch_q != EpochLast);
+  assign ready_o = !sweep_q && (seg_count_q != EpochLast);
 
   // ---------------------------------------------------------------------------------------
   // Banks

@@ -1,15 +1,16 @@
 // amp_match_lane: match-search lane and match selector of one compression lane.
 // Function: takes a segment's P + S bytes, one window of W bytes a beat, and emits its LZ77
 //   tokens as doc/compressed_output.rst defines them: hash of every position (amp_lane_hash),
-//   per-bank owner selection and bank-indexed steering (amp_lane_bank_arb), two-way bucket
-//   RAMs read and written in one cycle (amp_lane_table), candidate compare (amp_lane_compare),
-//   selection with lazy evaluation and extension through the history (amp_match_sel,
-//   amp_lane_history). The table is emptied in the cycle the segment command is taken.
+//   per-bank owner selection, shared reads and bank-indexed steering (amp_lane_bank_arb),
+//   bucket RAMs read and written in one cycle (amp_lane_table), candidate compare
+//   (amp_lane_compare), selection with lazy evaluation and extension through the history
+//   (amp_match_sel, amp_lane_history). A segment's first window starts its table epoch.
 // Latency: window k's tokens are on tok 15 cycles after the beat of window k+2 is taken; the
 //   last window's tokens 17 cycles after the last beat is taken (three drain steps).
 // Throughput: one window a cycle. Handshakes: seg, strm and tok are AXI-style. A lane-wide
 //   enable stalls every stage when the 4-beat output FIFO holds 3 beats, so tok.ready only
-//   delays the tokens and never changes them. seg is taken only when the lane is idle.
+//   delays the tokens and never changes them. seg is taken once the previous segment has
+//   left the input register; its parameters travel with its windows.
 module amp_match_lane #(
     parameter int unsigned Config = amp_cfg_pkg::ConfigServer,
     localparam int unsigned W = amp_cfg_pkg::lane_bytes(Config),
@@ -49,6 +50,10 @@ module amp_match_lane #(
   localparam int unsigned FifoDepth = 4;
   localparam int unsigned FifoLevelW = $clog2(FifoDepth + 1);
   localparam int unsigned SlotW = 1 + PosW + SlotBytes * 8;
+  // Segments in flight at once: one in the input register, the others in the pipeline behind
+  // it (a segment spends at least four cycles in the input register)
+  localparam int unsigned SegsMax = 7;
+  localparam int unsigned SegCntW = $clog2(SegsMax + 1);
 
   if (!amp_cfg_pkg::config_valid(Config)) begin : gen_check_config
     $fatal(1, "amp_match_lane: unknown Config");
@@ -102,23 +107,26 @@ module amp_match_lane #(
     StDrain
   } lane_state_e;
 
-  lane_state_e       state_q;
-  lane_state_e       state_d;
-  logic        [1:0] drain_q;
-  logic        [1:0] drain_d;
-  logic              seg_fire;
-  logic              beat_fire;
-  logic              shift;
-  logic              sel_busy_q;
-  logic              sel_busy_d;
-  logic              dflt_q;
-  logic              drain_end;
-  logic              lane_idle;
-  logic              table_ready;
+  lane_state_e               state_q;
+  lane_state_e               state_d;
+  logic        [        1:0] drain_q;
+  logic        [        1:0] drain_d;
+  logic                      seg_fire;
+  logic                      beat_fire;
+  logic                      shift;
+  logic        [SegCntW-1:0] seg_cnt_q;
+  logic        [SegCntW-1:0] seg_cnt_d;
+  logic                      dflt_q;
+  logic        [       15:0] prime_q;
+  logic                      drain_end;
+  logic                      lane_idle;
+  logic                      table_ready;
 
+  // A segment is taken as soon as the previous one has left the input register (its last
+  // windows follow it down the pipeline); the segment count limits how many are in flight.
   always_comb begin
-    lane_idle  = (state_q == StIdle) && !sel_busy_q;
-    seg.ready  = lane_idle && table_ready;
+    lane_idle  = (state_q == StIdle) && (seg_cnt_q == '0);
+    seg.ready  = (state_q == StIdle) && table_ready && (seg_cnt_q != SegCntW'(SegsMax));
     seg_fire   = seg.valid && seg.ready;
     strm.ready = (state_q == StRun) && adv;
     beat_fire  = strm.valid && strm.ready;
@@ -130,7 +138,7 @@ module amp_match_lane #(
     state_d = state_q;
     drain_d = drain_q;
     unique case (state_q)
-      // Waiting for a segment command; the previous segment has left the selector
+      // Waiting for a segment command; the previous segment has left the input register
       StIdle: begin
         if (seg_fire) state_d = StRun;
       end
@@ -150,33 +158,31 @@ module amp_match_lane #(
     endcase
   end
 
-  // Selector busy from the segment command to the push of the segment's last beat
+  // Segments in the lane: from the segment command to the push of the segment's last beat
   always_comb begin
-    sel_busy_d = sel_busy_q;
-    if (seg_fire) begin
-      sel_busy_d = 1'b1;
-    end else if (beat_valid && beat_last) begin
-      sel_busy_d = 1'b0;
-    end
+    seg_cnt_d = seg_cnt_q + SegCntW'(seg_fire) - SegCntW'(beat_valid && beat_last);
   end
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      state_q    <= StIdle;
-      drain_q    <= '0;
-      sel_busy_q <= 1'b0;
+      state_q   <= StIdle;
+      drain_q   <= '0;
+      seg_cnt_q <= '0;
     end else begin
-      state_q    <= state_d;
-      drain_q    <= drain_d;
-      sel_busy_q <= sel_busy_d;
+      state_q   <= state_d;
+      drain_q   <= drain_d;
+      seg_cnt_q <= seg_cnt_d;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (seg_fire) dflt_q <= (seg.seg.level == amp_pkg::LevelDefault);
+    if (seg_fire) begin
+      dflt_q  <= (seg.seg.level == amp_pkg::LevelDefault);
+      prime_q <= seg.seg.prime_len;
+    end
   end
 
-  assign busy_o = (state_q != StIdle) || sel_busy_q || (fifo_level != '0);
+  assign busy_o = (state_q != StIdle) || (seg_cnt_q != '0) || (fifo_level != '0);
 
   // ---------------------------------------------------------------------------------------
   // F: three-window shift register (index 0 = window k, 1 = k+1, 2 = k+2)
@@ -191,6 +197,9 @@ module amp_match_lane #(
   logic                        job_v_d;
   logic                        job_end_q;
   logic [PosW-1:0]             job_pos_q;
+  logic                        job_first_q;
+  logic [    15:0]             job_prime_q;
+  logic                        job_dflt_q;
   logic [PosW-1:0]             next_pos_q;
   logic [PosW-1:0]             next_pos_d;
 
@@ -219,14 +228,17 @@ module amp_match_lane #(
       fw_exists_q <= '0;
       job_v_q     <= 1'b0;
       next_pos_q  <= '0;
-    end else if (seg_fire) begin
-      fw_exists_q <= '0;
-      job_v_q     <= 1'b0;
-      next_pos_q  <= '0;
-    end else if (adv) begin
-      if (shift) fw_exists_q <= fw_exists_d;
-      job_v_q    <= job_v_d;
-      next_pos_q <= next_pos_d;
+    end else begin
+      // The previous segment's end marker may still wait in job_v_q when the next segment
+      // command is taken, so job_v_q follows adv only.
+      if (seg_fire) begin
+        fw_exists_q <= '0;
+        next_pos_q  <= '0;
+      end else if (adv) begin
+        if (shift) fw_exists_q <= fw_exists_d;
+        next_pos_q <= next_pos_d;
+      end
+      if (adv) job_v_q <= job_v_d;
     end
   end
 
@@ -246,8 +258,11 @@ module amp_match_lane #(
 
   always_ff @(posedge clk_i) begin
     if (adv) begin
-      job_end_q <= drain_end;
-      job_pos_q <= next_pos_q;
+      job_end_q   <= drain_end;
+      job_pos_q   <= next_pos_q;
+      job_first_q <= (next_pos_q == '0) && !drain_end;
+      job_prime_q <= prime_q;
+      job_dflt_q  <= dflt_q;
     end
   end
 
@@ -262,6 +277,9 @@ module amp_match_lane #(
   logic [  1:0][  3*W-1:0]      hctx_bvalid_q;
   logic [  1:0]                 hctx_end_q;
   logic [  1:0][ PosW-1:0]      hctx_pos_q;
+  logic [  1:0]                 hctx_first_q;
+  logic [  1:0][     15:0]      hctx_prime_q;
+  logic [  1:0]                 hctx_dflt_q;
 
   amp_lane_hash #(
       .Config(Config)
@@ -284,6 +302,9 @@ module amp_match_lane #(
       hctx_bvalid_q <= {hctx_bvalid_q[0], fw_bvalid_q};
       hctx_end_q    <= {hctx_end_q[0], job_end_q};
       hctx_pos_q    <= {hctx_pos_q[0], job_pos_q};
+      hctx_first_q  <= {hctx_first_q[0], job_first_q};
+      hctx_prime_q  <= {hctx_prime_q[0], job_prime_q};
+      hctx_dflt_q   <= {hctx_dflt_q[0], job_dflt_q};
     end
   end
 
@@ -328,6 +349,9 @@ module amp_match_lane #(
   logic [   2:0][    W-1:0][      7:0] pw_bytes_q;
   logic [   2:0][    W-1:0]            pw_bvalid_q;
   logic [   4:0]                       pw_end_q;
+  logic [   4:0]                       pw_first_q;
+  logic [   4:0][     15:0]            pw_prime_q;
+  logic [   4:0]                       pw_dflt_q;
   logic [ W-1:0]                       po_lookup_q;
   logic [ W-1:0][BankW-1:0]            po_bank_q;
 
@@ -343,6 +367,7 @@ module amp_match_lane #(
       .idle_i     (lane_idle),
       .ready_o    (table_ready),
       .seg_start_i(seg_fire),
+      .first_i    (pv_q[0] && pw_first_q[0]),
       .req_i      (a_req),
       .req_row_i  (a_row),
       .req_off_i  (a_off),
@@ -369,6 +394,9 @@ module amp_match_lane #(
       pw_bytes_q  <= {pw_bytes_q[1:0], cw_bytes_q[1][W-1:0]};
       pw_bvalid_q <= {pw_bvalid_q[1:0], cw_bvalid_q[1][W-1:0]};
       pw_end_q    <= {pw_end_q[3:0], hctx_end_q[1]};
+      pw_first_q  <= {pw_first_q[3:0], hctx_first_q[1]};
+      pw_prime_q  <= {pw_prime_q[3:0], hctx_prime_q[1]};
+      pw_dflt_q   <= {pw_dflt_q[3:0], hctx_dflt_q[1]};
       po_lookup_q <= a_lookup;
       po_bank_q   <= a_lookup_bank;
     end
@@ -413,11 +441,11 @@ module amp_match_lane #(
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .adv_i          (adv),
-      .seg_start_i    (seg_fire),
-      .prime_len_i    (seg.seg.prime_len),
-      .dflt_i         (dflt_q),
       .win_valid_i    (pv_q[4]),
       .win_end_i      (pw_end_q[4]),
+      .win_first_i    (pw_first_q[4]),
+      .win_prime_i    (pw_prime_q[4]),
+      .win_dflt_i     (pw_dflt_q[4]),
       .win_len_i      (c3_len),
       .win_mlen_i     (c3_mlen),
       .win_ext_i      (c3_ext),

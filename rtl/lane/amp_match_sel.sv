@@ -5,7 +5,8 @@
 //   the loop: from its state (skip, mode, offset, extension) it picks an entry, runs the
 //   extension compare against the history or the last three windows, writes the window to
 //   the history and issues the history read for the next window; S4 forms slot tokens and
-//   prefix counts; S5 compacts them into one beat of up to W tokens.
+//   prefix counts; S5 compacts them into one beat of up to W tokens. A segment's first window
+//   brings its priming length; every window brings its level.
 // Latency: S0 waits for the next window, then 5 cycles to the beat outputs.
 // Handshakes: none inside; every register loads when adv_i is high, and beat_valid_o is
 //   only high when adv_i is (the lane's output FIFO always has room then).
@@ -27,13 +28,14 @@ module amp_match_sel #(
     input  logic                                        rst_ni,
     // Lane-wide pipeline enable
     input  logic                                        adv_i,
-    // Segment parameters: start pulse (selector idle), priming bytes, level default
-    input  logic                                        seg_start_i,
-    input  logic              [        15:0]            prime_len_i,
-    input  logic                                        dflt_i,
-    // Windows from the search pipeline, in order; win_end_i marks the end marker
+    // Windows from the search pipeline, in order; win_end_i marks the end marker. The first
+    // window of a segment has win_first_i and carries the segment's priming bytes; every
+    // window carries its segment's level (default or fast).
     input  logic                                        win_valid_i,
     input  logic                                        win_end_i,
+    input  logic                                        win_first_i,
+    input  logic              [        15:0]            win_prime_i,
+    input  logic                                        win_dflt_i,
     input  logic              [       W-1:0][ LenW-1:0] win_len_i,
     input  logic              [       W-1:0][MlenW-1:0] win_mlen_i,
     input  logic              [       W-1:0]            win_ext_i,
@@ -76,6 +78,9 @@ module amp_match_sel #(
   logic [    W-1:0][DistW-1:0] hold_dist_q;
   logic [    W-1:0][      7:0] hold_bytes_q;
   logic [    W-1:0]            hold_bvalid_q;
+  logic                        hold_first_q;
+  logic [     15:0]            hold_prime_q;
+  logic                        hold_dflt_q;
   logic                        hold_load;
   logic                        s0_emit;
   logic                        s0_v_q;
@@ -87,19 +92,23 @@ module amp_match_sel #(
   logic [      W:0][      7:0] s0_bytes_q;
   logic [      W:0]            s0_bvalid_q;
   logic [WordW-1:0]            s0_widx_q;
+  logic                        s0_first_q;
+  logic [     15:0]            s0_prime_q;
+  logic                        s0_dflt_q;
   logic [WordW-1:0]            widx_q;
   logic [WordW-1:0]            widx_d;
+  logic [WordW-1:0]            widx_base;
 
   always_comb begin
     s0_emit      = win_valid_i && hold_valid_q;
     hold_load    = adv_i && win_valid_i && !win_end_i;
     hold_valid_d = hold_valid_q;
-    if (seg_start_i) begin
-      hold_valid_d = 1'b0;
-    end else if (adv_i && win_valid_i) begin
+    if (adv_i && win_valid_i) begin
       hold_valid_d = !win_end_i;
     end
-    widx_d = seg_start_i ? '0 : (widx_q + WordW'(s0_emit && adv_i));
+    // Window indices restart at the first window of each segment
+    widx_base = hold_first_q ? '0 : widx_q;
+    widx_d    = (s0_emit && adv_i) ? widx_base + 1'b1 : widx_q;
   end
 
   always_ff @(posedge clk_i) begin
@@ -122,6 +131,9 @@ module amp_match_sel #(
       hold_dist_q   <= win_dist_i;
       hold_bytes_q  <= win_bytes_i;
       hold_bvalid_q <= win_bvalid_i;
+      hold_first_q  <= win_first_i;
+      hold_prime_q  <= win_prime_i;
+      hold_dflt_q   <= win_dflt_i;
     end
   end
 
@@ -134,7 +146,10 @@ module amp_match_sel #(
       s0_dist_q   <= hold_dist_q;
       s0_bytes_q  <= {win_bytes_i[0], hold_bytes_q};
       s0_bvalid_q <= {win_bvalid_i[0], hold_bvalid_q};
-      s0_widx_q   <= widx_q;
+      s0_widx_q   <= widx_base;
+      s0_first_q  <= hold_first_q;
+      s0_prime_q  <= hold_prime_q;
+      s0_dflt_q   <= hold_dflt_q;
     end
   end
 
@@ -156,7 +171,7 @@ module amp_match_sel #(
   ) u_plan (
       .clk_i        (clk_i),
       .adv_i        (adv_i),
-      .dflt_i       (dflt_i),
+      .dflt_i       (s0_dflt_q),
       .widx_i       (s0_widx_q),
       .len_i        (s0_len_q),
       .mlen_i       (s0_mlen_q),
@@ -180,6 +195,8 @@ module amp_match_sel #(
   logic [1:0][      W:0][      7:0] s12_bytes_q;
   logic [1:0][      W:0]            s12_bvalid_q;
   logic [1:0][WordW-1:0]            s12_widx_q;
+  logic [1:0]                       s12_first_q;
+  logic [1:0][     15:0]            s12_prime_q;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -197,6 +214,8 @@ module amp_match_sel #(
       s12_bytes_q  <= {s12_bytes_q[0], s0_bytes_q};
       s12_bvalid_q <= {s12_bvalid_q[0], s0_bvalid_q};
       s12_widx_q   <= {s12_widx_q[0], s0_widx_q};
+      s12_first_q  <= {s12_first_q[0], s0_first_q};
+      s12_prime_q  <= {s12_prime_q[0], s0_prime_q};
     end
   end
 
@@ -235,6 +254,23 @@ module amp_match_sel #(
     cmp_valid = s12_bvalid_q[1];
   end
 
+  // State the window enters with: the first window of a segment starts from the segment's
+  // priming (P / W windows to skip, then normal at P mod W), every other window from the
+  // state registers. The previous segment's state never reaches the next one's windows.
+  logic             seg_first;
+  logic [SkipW-1:0] cur_skip;
+  logic [      1:0] cur_mode;
+  logic [   OffW:0] cur_off;
+  logic [     15:0] first_prime;
+
+  always_comb begin
+    seg_first   = s12_v_q[1] && s12_first_q[1];
+    first_prime = s12_prime_q[1];
+    cur_skip    = seg_first ? SkipW'(first_prime >> OffW) : st_skip_q;
+    cur_mode    = seg_first ? ModeNormal : st_mode_q;
+    cur_off     = seg_first ? {1'b0, first_prime[OffW-1:0]} : st_off_q;
+  end
+
   // Extension compare: source byte of offset i is in[cW + i - D], from the last three windows
   // (D <= 2W) or from the history word pair rotated by -D mod W.
   logic [3*W-1:0][7:0] regbuf;
@@ -263,8 +299,8 @@ module amp_match_sel #(
   // The match stops at the first offset i >= off that differs or where it reaches 258 bytes.
   always_comb begin
     for (int unsigned i = 0; i <= W; i++) begin
-      ext_stop[i] = ((OffW + 1)'(i) >= st_off_q) &&
-                    (!ext_eq[i] || (st_rem_q == TokLenW'((OffW + 1)'(i) - st_off_q)));
+      ext_stop[i] = ((OffW + 1)'(i) >= cur_off) &&
+                    (!ext_eq[i] || (st_rem_q == TokLenW'((OffW + 1)'(i) - cur_off)));
     end
     ext_first = ext_stop & ~(ext_stop - 1'b1);
     ext_any   = |ext_stop;
@@ -281,14 +317,14 @@ module amp_match_sel #(
   logic [Entries:0] entry_oh;
 
   always_comb begin
-    in_skip   = (st_skip_q != '0);
-    in_extend = !in_skip && (st_mode_q == ModeExtend);
+    in_skip   = (cur_skip != '0);
+    in_extend = !in_skip && (cur_mode == ModeExtend);
     ext_cont  = in_extend && !ext_any;
     entry_oh  = '0;
     if (!in_skip) begin
-      unique case (st_mode_q)
+      unique case (cur_mode)
         ModeNormal: begin
-          for (int unsigned e = 0; e < W; e++) entry_oh[e] = (st_off_q == (OffW + 1)'(e));
+          for (int unsigned e = 0; e < W; e++) entry_oh[e] = (cur_off == (OffW + 1)'(e));
         end
         ModeForced: entry_oh[W] = 1'b1;
         ModeExtend: begin
@@ -340,24 +376,20 @@ module amp_match_sel #(
 
   // Next state
   always_comb begin
-    st_skip_d   = st_skip_q;
-    st_mode_d   = st_mode_q;
-    st_off_d    = st_off_q;
+    st_skip_d   = cur_skip;
+    st_mode_d   = cur_mode;
+    st_off_d    = cur_off;
     st_len_d    = st_len_q;
     st_rem_d    = st_rem_q;
     st_dist_d   = st_dist_q;
     st_word_d   = st_word_q;
     st_rot_d    = st_rot_q;
     st_regsrc_d = st_regsrc_q;
-    if (seg_start_i) begin
-      st_skip_d = SkipW'(prime_len_i >> OffW);
-      st_mode_d = ModeNormal;
-      st_off_d  = {1'b0, prime_len_i[OffW-1:0]};
-    end else if (in_skip) begin
-      st_skip_d = st_skip_q - 1'b1;
+    if (in_skip) begin
+      st_skip_d = cur_skip - 1'b1;
     end else if (ext_cont) begin
-      st_len_d  = st_len_q + TokLenW'(W) - TokLenW'(st_off_q);
-      st_rem_d  = st_rem_q - TokLenW'(W) + TokLenW'(st_off_q);
+      st_len_d  = st_len_q + TokLenW'(W) - TokLenW'(cur_off);
+      st_rem_d  = st_rem_q - TokLenW'(W) + TokLenW'(cur_off);
       st_off_d  = '0;
       st_word_d = st_word_q + 1'b1;
     end else begin
@@ -378,7 +410,7 @@ module amp_match_sel #(
       st_skip_q <= '0;
       st_mode_q <= ModeNormal;
       st_off_q  <= '0;
-    end else if (fire || seg_start_i) begin
+    end else if (fire) begin
       st_skip_q <= st_skip_d;
       st_mode_q <= st_mode_d;
       st_off_q  <= st_off_d;
@@ -386,7 +418,7 @@ module amp_match_sel #(
   end
 
   always_ff @(posedge clk_i) begin
-    if (fire || seg_start_i) begin
+    if (fire) begin
       st_len_q    <= st_len_d;
       st_rem_q    <= st_rem_d;
       st_dist_q   <= st_dist_d;
@@ -438,7 +470,7 @@ module amp_match_sel #(
   always_comb begin
     sel_tv_in = sel_tv & cmp_valid[W-1:0];
     ext_emit  = in_extend && ext_any;
-    ext_len   = st_len_q + TokLenW'(ext_end) - TokLenW'(st_off_q);
+    ext_len   = st_len_q + TokLenW'(ext_end) - TokLenW'(cur_off);
   end
 
   always_ff @(posedge clk_i) begin
