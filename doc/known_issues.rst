@@ -56,6 +56,12 @@ Test                                                Reason
 ``test_top_regs[PERF-*]``, ``[TRACE-*]``,           xfail: the debug and performance unit is
 ``[DBG-*]``                                         not built; its regions read 0 and drop
                                                     writes, so the read-write checks fail.
+``test_match_lane``, ``test_match_lane_macros``     Fail while the match-search lane's RTL
+(every module, ``ml_test_rules`` among them) and    implements the earlier hash-table rules
+the top-level compress tests                        (three-byte hash, every other position of
+                                                    an owned bank dropped): they compare with
+                                                    the model of the four-byte hash and shared
+                                                    reads (``doc/compressed_output.rst``).
 =================================================== ===========================================
 
 Targets
@@ -91,13 +97,24 @@ memory                                      Dynamic: 1,605 cycles, met (target 2
                                             ``make test``,
                                             ``test_top_compress_latency_4k_dynamic``; fixed 931
                                             in the same run).
-Compressed size, ``huff = auto`` (design    Missed on the model, which is bit-exact to the
-aims: level fast at most 105% of zlib       block (``make ratio``): on the Calgary corpus (18
-level 1, level default at most zlib level   files, 3,251,493 bytes) fast 107.0% and default
-1)                                          103.9% of zlib level 1; on the generated cases
-                                            (``dv/tests/cases/gen_cases.py``) 102.8% and
-                                            101.7%. Not analysed; the two-deep hash chain
-                                            is the likely limit.
+Compressed size, ``huff = auto`` (design    Met on the model (``make ratio``), with the
+aims: level fast at most 105% of zlib       four-byte hash and shared reads of
+level 1, level default at most zlib level   ``doc/compressed_output.rst``: on the Calgary
+1); ``huff = fixed`` (design aims: level    corpus (18 files, 3,251,493 bytes) fast 100.3%
+fast at most zlib level 1 with Z_FIXED,     and default 98.7% of zlib level 1; on the
+level default at most 95% of it)            generated cases (``dv/tests/cases/gen_cases.py``)
+                                            98.9% and 98.3%. With fixed codes
+                                            (``make ratio HUFF=fixed``) missed: Calgary fast
+                                            101.7% and default 99.8% of zlib level 1 with
+                                            Z_FIXED, generated cases 101.4% and 100.1%. The
+                                            figures are the block's only where the lane RTL
+                                            implements the same rules (``test_match_lane``).
+                                            The bring-up configuration (4 KiB window, 512
+                                            entries) gives 112.5% (auto, both levels) and
+                                            124.0% (fixed) on the Calgary corpus
+                                            (``make ratio CONFIG=1``). 16 banks drop 17% of
+                                            the hashed positions of the Calgary corpus at
+                                            level fast.
 Output size lanes = 4, prime 32 KiB,        Not measurable: multi-lane segmenting is not
 within 3% of lanes = 1                      built.
 Counters and trace under 1% loss            Not measurable: the performance unit is not built.
@@ -196,6 +213,12 @@ Structure found in review
   bits written for a block with the builder's cost.
 * A match lane takes a new segment only when empty, which idles it about 17 cycles between
   segments.
+* With the four-byte hash no position gets a match of length 3 (``doc/compressed_output.rst``,
+  "Hash table"): the selector's length-3 cases never occur, a three-byte repeat is coded as
+  literals, and in the bring-up configuration (``W = 4``) every match is a full-window match,
+  so level default gives the tokens of level fast and the lazy step is never taken there. A
+  lane test of a 3-byte match found through a four-byte hash collision cannot be built for the
+  same reason; ``ml_test_rules`` checks instead that three-byte repeats stay literals.
 * Each hash-table slot stores 2W+1 bytes of the candidate (about 1.3 Mbit per server lane,
   192 register-file macros), which dominates the lane's area.
 * The position width of the match lane (20 bits) is a literal in four files with no check

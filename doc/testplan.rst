@@ -64,38 +64,59 @@ end.
 ====================== ===================================================================== ======
 Test (module)          Stimulus                                                              Status
 ====================== ===================================================================== ======
-``ml_test_mix``        random, text-like, all-zero, low-entropy, short (1 to 20 bytes) and   pass
+``ml_test_mix``        random, text-like, all-zero, low-entropy, short (1 to 20 bytes) and   fail
                        around-``W`` lengths, primed and not, empty segments, a segment of
                        priming only; segments ending on a full beat or with an extra beat
                        of 0 bytes; levels fast and default
-``ml_test_corner``     258-byte match at distance ``WIN`` from the priming bytes (``WIN``    pass
+``ml_test_corner``     258-byte match at distance ``WIN`` from the priming bytes (``WIN``    fail
                        32768 server, 4096 bring-up), a copy at ``WIN + 1``; bank conflicts;
                        data of period ``W``; overlapping matches at distances 1 to 15; both
                        levels
-``ml_test_stall``      mixed and corner cases (one 258-byte match at ``WIN`` among them)     pass
+``ml_test_stall``      mixed and corner cases (one 258-byte match at ``WIN`` among them)     fail
                        with ``tok.ready`` low in 40% of cycles and the input idle before
                        30% of beats
-``ml_test_throughput`` 16 KiB (server) / 8 KiB (bring-up) text-and-binary mix at both        pass
+``ml_test_throughput`` 16 KiB (server) / 8 KiB (bring-up) text-and-binary mix at both        fail
                        levels and primed with 1 KiB, ``tok.ready`` high; measures the
                        sustained input rate
+``ml_test_rules``      the hash-table rules: 100,000 bytes of one value (every position of   fail
+                       a window shares the owner's bucket: the model gives ``W`` literals,
+                       387 matches of 258 and one of 146 (server) or 150 (bring-up), 396
+                       and 392 tokens); runs of period 2, 3, ``W - 1`` and ``W + 1`` at
+                       every offset of a window; 40 three-byte repeats whose fourth byte
+                       differs (no match); for every ``E mod W`` a segment whose unhashed
+                       last three bytes repeat an earlier string followed by 0x00, and one
+                       that ends in a 4-byte match at ``E - 4``; a conflict segment; both
+                       levels
 ====================== ===================================================================== ======
+
+Every module compares with the model of the four-byte hash and shared reads; all five were
+run in both configurations on a lane RTL of the earlier rules and fail there on token and
+bank-drop differences (``doc/known_issues.rst``), none on its construct or cover checks. A
+match of exactly 3 bytes through a four-byte hash collision cannot be built
+(``doc/compressed_output.rst``, "Hash table"); the test checks that no expected match in any
+of its cases is 3 bytes long.
 
 Each corner case checks with the model that its expected tokens hold the construct it is
 built for (a ``(258, WIN)`` match, no match beyond ``WIN``, a bank drop, a match longer than its
 distance), so a case that misses its target fails instead of passing without testing it.
 
 Cover points of the hash table (``match_lane/ml_cover.py``), counted from the definition for
-the conflict cases of ``ml_test_corner``, which fails if any is not reached:
+the conflict cases of ``ml_test_corner``, which fails if any is not reached (``ml_test_rules``
+requires the shared-read points and ``conflict_other_row`` of its run and conflict cases):
 
 =========================== ===================================================================
 Cover point                 Meaning
 =========================== ===================================================================
-``conflict_other_row``      two hashed positions of a window in one bank, different rows
-``conflict_same_bucket``    two hashed positions of a window in one bucket
+``conflict_other_row``      a hashed position dropped: its bank's owner has another row
+``conflict_same_bucket``    a hashed position sharing the read of its bank's owner
 ``conflict_three``          three or more hashed positions of a window in one bank
 ``reread_next_window``      a bucket written by window ``k - 1`` and read by window ``k``
-``reread_with_conflict``    as above, while a second position of window ``k`` updates the same
+``reread_with_conflict``    as above, while a second position of window ``k`` maps to the same
                             bank: two hash updates to a bank in the cycle it is read
+``share_reread``            a sharing position of window ``k`` whose bucket window ``k - 1``
+                            wrote (the forwarded write reaches the sharing position)
+``share_with_match``        a sharing position with a match of 3 bytes or more
+``share_and_drop``          one bank of one window with a sharing and a dropped position
 =========================== ===================================================================
 
 Figure: ``lane_input_rate_server`` and ``lane_input_rate_bringup``, the lowest input rate of
@@ -476,7 +497,7 @@ Write DMA                  top-level compress and inflate tests; W before AW:   
                            ``test_top_jobpath_aw_hold``
 Segment split, priming     model: ``dv/tests/model/test_segment.py``; top level: not yet    pass
                            covered with several lanes
-Match search, bank drops,  ``test_match_lane``; top: ``test_top_compress_sizes``            pass
+Match search, bank drops,  ``test_match_lane``; top: ``test_top_compress_sizes``            fail
 selection (fast, default)                                                                   (unit)
 Token buffer, histograms   top-level compress tests only; histograms not yet covered        pass
 Huffman table builder,     top: ``test_top_compress_cross``, ``test_top_compress_dyn``      pass
@@ -513,7 +534,7 @@ The corner cases of the specification's verification requirements:
 ========================== ================================================================ ========
 Corner case                Tests                                                            Status
 ========================== ================================================================ ========
-a match of length 258 at   lane: ``ml_test_corner`` (the match starts at the segment's      pass
+a match of length 258 at   lane: ``ml_test_corner`` (the match starts at the segment's      fail
 distance exactly 32768     first position and its source is in the priming bytes,           (unit)
 that reaches back across a ``P = WIN``; 4096 in bring-up) and ``ml_test_stall``; top, one
 segment boundary into      segment: ``test_top_compress_sizes`` (``far258_*``); across the
@@ -524,7 +545,7 @@ histograms that push a     compress: ``test_top_compress_dyn`` (``deep_code_serv
 code past 15 bits, or      ``dist_codes_*``, ``zeros_*``); inflate of a single distance
 leave a single distance    code: fixture ``libdeflate_singleton_offset_code.raw`` in
 code                       ``test_top_inflate``
-two hash updates to a bank ``ml_test_corner``, cover point ``reread_with_conflict``; top:   pass
+two hash updates to a bank ``ml_test_corner``, cover point ``reread_with_conflict``; top:   fail
 in the cycle it is read    ``test_top_compress_sizes`` (``bank_updates_*``)                 (unit)
 a queue abort or AXI error unit: ``rd_test_error``, ``rd_test_abort``; top:                 pass
 while the aborted job's    ``test_top_errors_abort``, ``test_top_errors_axi``               (unit)

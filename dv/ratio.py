@@ -9,7 +9,8 @@ at level fast and level default, lanes = 1, beside Python's zlib at levels 1 and
 Deflate, 32 KiB window) measured in the same run, then the totals. With --huff auto (the
 default) the design's aims are printed beside the figures: level fast no larger than 105% of
 zlib level 1, level default no larger than zlib level 1. With --huff fixed the comparison is
-zlib with the Z_FIXED strategy (fixed Huffman blocks only), for which no aim is stated.
+zlib with the Z_FIXED strategy (fixed Huffman blocks only), and the aims are level fast no
+larger than zlib level 1 and level default no larger than 95% of it.
 Exits non-zero when there is no file or the model fails.
 """
 
@@ -28,6 +29,8 @@ from ampmodel.records import Format, Huff, Level, Opcode, make_desc  # noqa: E40
 
 AIM_FAST = 1.05  # level fast against zlib level 1, huff = auto
 AIM_DEFAULT = 1.00  # level default against zlib level 1, huff = auto
+AIM_FIXED_FAST = 1.00  # level fast against zlib level 1 with Z_FIXED, huff = fixed
+AIM_FIXED_DEFAULT = 0.95  # level default against the same, huff = fixed
 
 
 def corpus(paths, cases: Path) -> list:
@@ -95,6 +98,8 @@ def main(argv=None) -> int:
             f"{'zlib-6':>9s} {'fast/z1':>8s} {'dflt/z1':>8s}")
     if huff == Huff.AUTO:
         head += "  aims (fast <= 105% z1, default <= z1)"
+    else:
+        head += "  aims (fast <= z1, default <= 95% z1)"
     print(head)
     total = [0] * 5
     for path in files:
@@ -118,8 +123,9 @@ def line(name: str, row, huff) -> str:
     size, fast, default, z1, z6 = row
     text = (f"{name[:24]:24s} {size:9d} {fast:9d} {default:9d} {z1:9d} {z6:9d} "
             f"{pct(fast, z1):>8s} {pct(default, z1):>8s}")
-    if huff == Huff.AUTO:
-        text += f"  fast {aim(fast, z1, AIM_FAST)}, default {aim(default, z1, AIM_DEFAULT)}"
+    limits = (AIM_FAST, AIM_DEFAULT) if huff == Huff.AUTO else (AIM_FIXED_FAST,
+                                                                 AIM_FIXED_DEFAULT)
+    text += f"  fast {aim(fast, z1, limits[0])}, default {aim(default, z1, limits[1])}"
     return text
 
 

@@ -8,7 +8,9 @@ from cocotb.triggers import ClockCycles, RisingEdge
 from pyuvm import ConfigDB, uvm_test
 
 from ampmodel.config import get_config
+from ml_cover import bank_cover, merge
 from ml_env import MlEnv
+from ml_seg_item import LEVEL_DEFAULT, LEVEL_FAST, MlSegItem
 from ml_seg_seq import MlSegSeq
 from unit_clock import PERIOD_PS, cycle, run_with_watchdog
 from unit_params import UnitParams
@@ -40,6 +42,18 @@ class MlBaseTest(uvm_test):
     def cases(self):
         raise NotImplementedError
 
+    def items_at_both_levels(self, cases):
+        """MlSegItems of ``(buf, prime, label, kind)`` cases at level fast and level default;
+        ``self.kinds`` maps each item's id to its kind, for ``final_checks``."""
+        items = []
+        self.kinds = {}
+        for buf, prime, label, kind in cases:
+            for level in (LEVEL_FAST, LEVEL_DEFAULT):
+                item = MlSegItem(f"seg{len(items)}", buf, prime, level, label=label)
+                self.kinds[id(item)] = kind
+                items.append(item)
+        return items
+
     def cycle_limit(self):
         total = sum(len(i.buf) for i in self.items)
         slow = 1 + 4 * (self.tok_stall + max([i.gap for i in self.items] + [0]))
@@ -48,6 +62,20 @@ class MlBaseTest(uvm_test):
     def final_checks(self):
         """Extra checks of a test after all segments; returns a list of problems."""
         return []
+
+    def add_cover(self, item, cover, need_drops):
+        """Adds the hash-table cover counts of ``item``'s bytes to ``cover``; with
+        ``need_drops``, returns a problem if the model gives the item no bank drop."""
+        merge(cover, bank_cover(item.buf, self.cfg))
+        if need_drops and self.env.scoreboard.expected(item, self.cfg)[1] == 0:
+            return [f"{item}: stimulus has no bank drop in the model"]
+        return []
+
+    def cover_missing(self, cover, points, cases):
+        """A problem for each of ``points`` that ``cover`` (counted over ``cases``) lacks."""
+        self.logger.info(f"hash-table cover points of the {cases}: {cover}")
+        return [f"cover point {name} not reached by the {cases}"
+                for name in points if not cover.get(name)]
 
     async def reset(self):
         dut = self.dut

@@ -3,10 +3,9 @@ buckets written by one window and read by the next, overlapping matches at dista
 
 import pyuvm
 
-from ml_cover import COVER_POINTS, bank_cover, merge
+from ml_cover import COVER_POINTS
 from ml_test_base import MlBaseTest
 from ml_cases import bank_conflicts, overlaps, period_w, window_match
-from ml_seg_item import LEVEL_DEFAULT, LEVEL_FAST, MlSegItem
 
 
 @pyuvm.test()
@@ -36,14 +35,7 @@ class MlCornerTest(MlBaseTest):
             cases.append((buf, prime, label, "drops" if "bank" in label else ""))
         for buf, prime, label in overlaps(rng, cfg):
             cases.append((buf, prime, label, "overlap"))
-        items = []
-        self.kinds = {}
-        for buf, prime, label, kind in cases:
-            for level in (LEVEL_FAST, LEVEL_DEFAULT):
-                item = MlSegItem(f"seg{len(items)}", buf, prime, level, label=label)
-                self.kinds[id(item)] = kind
-                items.append(item)
-        return items
+        return self.items_at_both_levels(cases)
 
     def final_checks(self):
         problems = []
@@ -58,11 +50,6 @@ class MlCornerTest(MlBaseTest):
             if kind == "overlap" and not any(t[0] and t[1] > t[2] for t in exp):
                 problems.append(f"{item}: stimulus has no overlapping match in the model")
             if kind == "drops":
-                _toks, drops = self.env.scoreboard.expected(item, self.cfg)
-                if drops == 0:
-                    problems.append(f"{item}: stimulus has no bank drop in the model")
-                merge(cover, bank_cover(item.buf, self.cfg))
-        self.logger.info(f"hash-table cover points of the conflict cases: {cover}")
-        problems += [f"cover point {name} not reached by the conflict cases"
-                     for name in COVER_POINTS if not cover.get(name)]
+                problems += self.add_cover(item, cover, True)
+        problems += self.cover_missing(cover, COVER_POINTS, "conflict cases")
         return problems

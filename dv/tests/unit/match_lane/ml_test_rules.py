@@ -4,10 +4,8 @@ repeats that must not match) and the unhashed last three positions of a segment.
 
 import pyuvm
 
-from ml_cover import bank_cover, merge
 from ml_test_base import MlBaseTest
 from ml_cases import bank_conflicts, near_three, runs, segment_tails
-from ml_seg_item import LEVEL_DEFAULT, LEVEL_FAST, MlSegItem
 
 SHARE_POINTS = ("conflict_same_bucket", "share_reread", "share_with_match", "share_and_drop",
                 "conflict_other_row")
@@ -33,14 +31,7 @@ class MlRulesTest(MlBaseTest):
         cases += segment_tails(rng, cfg)
         cases += [(buf, prime, label, "drops")
                   for buf, prime, label in bank_conflicts(rng, cfg, 40)[:1]]
-        items = []
-        self.kinds = {}
-        for buf, prime, label, kind in cases:
-            for level in (LEVEL_FAST, LEVEL_DEFAULT):
-                item = MlSegItem(f"seg{len(items)}", buf, prime, level, label=label)
-                self.kinds[id(item)] = kind
-                items.append(item)
-        return items
+        return self.items_at_both_levels(cases)
 
     def final_checks(self):
         problems = []
@@ -56,7 +47,7 @@ class MlRulesTest(MlBaseTest):
             if any(t[0] and t[1] == 3 for t in exp):
                 problems.append(f"{item}: the model gives a 3-byte match")
             if kind == "run":
-                merge(cover, bank_cover(item.buf, self.cfg))
+                problems += self.add_cover(item, cover, False)
             if item.label.startswith("run of 100000"):
                 full = (len(item.buf) - w) // 258
                 shape = [t[0] for t in exp[:w]] == [0] * w
@@ -81,11 +72,6 @@ class MlRulesTest(MlBaseTest):
             if kind == "last4" and not (exp[-1][0] and exp[-1][1] == 4):
                 problems.append(f"{item}: the model does not end with a 4-byte match")
             if kind == "drops":
-                _toks, drops = self.env.scoreboard.expected(item, self.cfg)
-                if drops == 0:
-                    problems.append(f"{item}: stimulus has no bank drop in the model")
-                merge(cover, bank_cover(item.buf, self.cfg))
-        self.logger.info(f"hash-table cover points of the run and conflict cases: {cover}")
-        problems += [f"cover point {name} not reached by the run and conflict cases"
-                     for name in SHARE_POINTS if not cover.get(name)]
+                problems += self.add_cover(item, cover, True)
+        problems += self.cover_missing(cover, SHARE_POINTS, "run and conflict cases")
         return problems
