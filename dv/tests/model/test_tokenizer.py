@@ -78,6 +78,10 @@ def sample_inputs():
     yield "text", text[:6000]
     yield "mix", mix[40000:46000]
     yield "runs", b"a" * 300 + b"ab" * 200 + b"abc" * 150 + bytes(500)
+    yield "periods", b"".join(rng.randbytes(p) * (120 // p) + rng.randbytes(9)
+                              for p in (2, 3, 5, 7, 9))
+    yield "three-byte repeats", b"".join(b"qrs" + bytes([c]) + rng.randbytes(5)
+                                         for c in range(64))
     yield "small-alphabet", bytes(rng.choice(b"ab") for _ in range(3000))
     yield "random", rng.randbytes(2000)
     yield "tiny", b"abcabcab"
