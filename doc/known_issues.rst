@@ -106,15 +106,16 @@ level default at most 95% of it)            generated cases (``dv/tests/cases/ge
                                             98.9% and 98.3%. With fixed codes
                                             (``make ratio HUFF=fixed``) missed: Calgary fast
                                             101.7% and default 99.8% of zlib level 1 with
-                                            Z_FIXED, generated cases 101.4% and 100.1%. The
+                                            Z_FIXED, generated cases 101.4% and 100.1%; the
+                                            worst file is geo (binary records, 112.3% at
+                                            fast), where zlib's 3-byte matches pay and the
+                                            four-byte hash finds none. The
                                             figures are the block's only where the lane RTL
                                             implements the same rules (``test_match_lane``).
                                             The bring-up configuration (4 KiB window, 512
                                             entries) gives 112.5% (auto, both levels) and
                                             124.0% (fixed) on the Calgary corpus
-                                            (``make ratio CONFIG=1``). 16 banks drop 17% of
-                                            the hashed positions of the Calgary corpus at
-                                            level fast.
+                                            (``make ratio CONFIG=1``).
 Output size lanes = 4, prime 32 KiB,        Not measurable: multi-lane segmenting is not
 within 3% of lanes = 1                      built.
 Counters and trace under 1% loss            Not measurable: the performance unit is not built.
