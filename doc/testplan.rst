@@ -55,11 +55,15 @@ Match-search lane unit test
 ``tb_match_lane`` (``dv/tests/unit/match_lane``) drives one lane of the configuration with
 segment commands and byte streams and takes its token stream. The scoreboard compares every
 segment's tokens with ``ampmodel.tokenizer.tokenize_segment`` for the same bytes, priming
-length, level and configuration, and the bank-drop count (sum of ``drop_count_o`` and the change
-of ``bank_drops_o``) with the model's. The token monitor checks each beat's form (at most ``W``
-tokens, no empty beat but the last, ``in_bytes`` equal to the tokens' lengths, literals with
-distance 0, a beat held while not taken) and the base test checks that ``busy_o`` falls at the
-end.
+length, level and configuration, and the bank-drop count with the model's: ``drop_count_o``
+carries no segment tag, so each cycle's drops go to a segment whose span (command accepted to
+last token beat) holds that cycle, the earliest one still short of its model count first, and
+every segment must get exactly its count with none left over (exact per segment where spans
+do not overlap; the pass line logs the drops that fell in cycles of two segments); the sum of
+``drop_count_o`` must equal the change of ``bank_drops_o`` over each segment. The token
+monitor checks each beat's form (at most ``W`` tokens, no empty beat but the last,
+``in_bytes`` equal to the tokens' lengths, literals with distance 0, a beat held while not
+taken) and the base test checks that ``busy_o`` falls at the end.
 
 ====================== ===================================================================== ======
 Test (module)          Stimulus                                                              Status

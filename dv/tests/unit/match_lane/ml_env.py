@@ -20,3 +20,4 @@ class MlEnv(uvm_env):
         self.driver.seq_item_port.connect(self.seqr.seq_item_export)
         self.driver.ap.connect(self.scoreboard.exp_fifo.analysis_export)
         self.monitor.ap.connect(self.scoreboard.act_fifo.analysis_export)
+        self.scoreboard.drop_log = self.monitor.drop_log

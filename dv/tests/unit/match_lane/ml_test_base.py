@@ -112,6 +112,7 @@ class MlBaseTest(uvm_test):
         self.drop_objection()
 
     def check_phase(self):
+        self.env.scoreboard.check_drops()
         problems = []
         if self.failure:
             problems.append(self.failure)
@@ -131,5 +132,7 @@ class MlBaseTest(uvm_test):
             for text in problems[:20]:
                 self.logger.error(text)
             raise AssertionError(head + "\n" + "\n".join(str(p) for p in problems[:20]))
-        self.logger.info(f"{type(self).__name__} passed: {self.env.scoreboard.checked} "
-                         f"segments, {self.env.scoreboard.tokens} tokens, {self.params}")
+        sb = self.env.scoreboard
+        self.logger.info(f"{type(self).__name__} passed: {sb.checked} segments, {sb.tokens} "
+                         f"tokens, {sum(exp for _i, exp, _s, _e in sb.drop_expect)} bank "
+                         f"drops ({sb.shared_drops} in cycles of two segments), {self.params}")

@@ -13,14 +13,15 @@ class MlTokMonitor(uvm_component):
     sampled before the first cycle with rst_ni low, nor in any cycle with rst_ni low (the
     outputs start from random state). Checks each beat's form (count at most W, no empty beat
     but the last, in_bytes = sum of token lengths, literals with distance 0, payload held while
-    valid and not ready) and sums drop_count_o. At a beat with ``last`` it writes the
-    segment's result (tokens, drop sums, cycles) to ``ap``. ``errors`` holds every protocol
-    fault."""
+    valid and not ready), sums drop_count_o and logs each cycle with drops in ``drop_log``
+    (cycle, count). At a beat with ``last`` it writes the segment's result (tokens, drop sums,
+    cycles) to ``ap``. ``errors`` holds every protocol fault."""
 
     def build_phase(self):
         self.ap = uvm_analysis_port("ap", self)
         self.errors = []
         self.segments = 0
+        self.drop_log = []
 
     def connect_phase(self):
         self.dut = ConfigDB().get(self, "", "DUT")
@@ -51,6 +52,7 @@ class MlTokMonitor(uvm_component):
                 beats = []
                 drops = 0
                 drops_at_start = None
+                del self.drop_log[:]
                 held = None
                 ready = 1
                 dut.tok_ready_i.value = ready
@@ -59,7 +61,10 @@ class MlTokMonitor(uvm_component):
                 continue
             if drops_at_start is None:
                 drops_at_start = int(dut.bank_drops_o.value)
-            drops += int(dut.drop_count_o.value)
+            dropped = int(dut.drop_count_o.value)
+            if dropped:
+                drops += dropped
+                self.drop_log.append((cycle(), dropped))
             valid = int(dut.tok_valid_o.value)
             if valid:
                 payload = (int(dut.tok_data_o.value), int(dut.tok_count_o.value),
