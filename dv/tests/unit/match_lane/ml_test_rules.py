@@ -14,7 +14,7 @@ SHARE_POINTS = ("conflict_same_bucket", "share_reread", "share_with_match", "sha
 @pyuvm.test()
 class MlRulesTest(MlBaseTest):
     """The cases of ``ml_cases.runs``, ``near_three``, ``segment_tails`` and a short
-    ``bank_conflicts`` segment at both levels (the 100,000-byte run at both levels too). The
+    ``bank_conflicts`` segment, each at both levels. The
     final checks confirm from the model's expected tokens that each case holds its construct:
     the run of 100,000 bytes is W literals and then 258-byte matches back to back; no planted
     three-byte repeat is a match start and no expected match anywhere is 3 bytes long; the
