@@ -224,14 +224,6 @@ Structure found in review
   slot holds only ``W + 1`` bytes; the path is not timed.
 * The hash table sweeps itself (writes every row empty) for 256 cycles (128 in bring-up) after
   reset and after every 127 segments, with ``seg.ready`` low.
-* The match-lane unit tests (``dv/tests/unit/test_match_lane.py``, every module, both
-  configurations, and the macro-branch runs) fail on their per-segment drop counts: their
-  monitor gives the drops of a cycle to the segment whose last token beat has not yet been
-  taken, but the lane hashes the next segment while the previous one's last windows are still
-  in the stages behind its input register, so a few drops of each segment are counted with the
-  one before it. Tokens agree with the model in every test, and so does the sum of the drops
-  over each test (checked with the per-segment drop comparison left out; that check belongs to
-  the tests and was not changed).
 * With the four-byte hash no position gets a match of length 3 (``doc/compressed_output.rst``,
   "Hash table"): the selector's length-3 cases never occur, a three-byte repeat is coded as
   literals, and in the bring-up configuration (``W = 4``) every match is a full-window match,

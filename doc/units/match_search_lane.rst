@@ -41,9 +41,11 @@ Port                Meaning
 ``tok``             ``amp_tok_if.src #(W)``: the selected tokens in order, ``count`` per beat,
                     ``in_bytes`` (sum of the beat's token lengths, a literal counting 1),
                     ``last`` on the segment's final beat (it may carry 0 tokens)
-``drop_count_o``    positions dropped by bank conflicts in this cycle (0 to ``W - 1``; a
-                    position sharing its owner's read is not dropped)
-``bank_drops_o``    running 32-bit count of dropped positions, wraps, cleared by reset only
+``drop_count_o``    positions dropped by bank conflicts in one cycle (0 to ``W - 1``; a
+                    position sharing its owner's read is not dropped), registered: it shows
+                    the count of the cycle before
+``bank_drops_o``    running 32-bit count of dropped positions, wraps, cleared by reset only;
+                    in every cycle it includes that cycle's ``drop_count_o``
 ``busy_o``          a segment is open or tokens are still in the lane
 =================== =============================================================================
 

@@ -25,7 +25,8 @@ module amp_match_lane #(
            amp_strm_if.dst             strm,
     // Selected tokens
            amp_tok_if.src              tok,
-    // Bank-conflict drops: this cycle's count and the running count (wraps, reset only)
+    // Bank-conflict drops: a cycle's count and the running count that includes it (both
+    // registered; the running count wraps and is cleared by reset only)
     output logic           [DropW-1:0] drop_count_o,
     output logic           [     31:0] bank_drops_o,
     // A segment is open or tokens are still in the lane
@@ -481,18 +482,25 @@ module amp_match_lane #(
   // ---------------------------------------------------------------------------------------
   // Bank-drop counters
   // ---------------------------------------------------------------------------------------
-  logic [31:0] bank_drops_q;
+  // Both outputs are registered from the same count, so in every cycle bank_drops_o already
+  // holds the drop_count_o of that cycle.
+  logic [DropW-1:0] drop_now;
+  logic [DropW-1:0] drop_count_q;
+  logic [     31:0] bank_drops_q;
 
-  assign drop_count_o = (adv && pv_q[0]) ? a_drop : '0;
+  assign drop_now = (adv && pv_q[0]) ? a_drop : '0;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
+      drop_count_q <= '0;
       bank_drops_q <= '0;
     end else begin
-      bank_drops_q <= bank_drops_q + 32'(drop_count_o);
+      drop_count_q <= drop_now;
+      bank_drops_q <= bank_drops_q + 32'(drop_now);
     end
   end
 
+  assign drop_count_o = drop_count_q;
   assign bank_drops_o = bank_drops_q;
 
   // Fields of the segment command and stream that this unit does not use: the lane counts
