@@ -216,7 +216,8 @@ Structure found in review
   256 x 192 bits; 32 for the history), bring-up 16 (8 and 8), counted on the elaborated lane
   (Yosys ``read_slang`` with ``AMP_ASAP7_MACROS`` and the macros as black boxes, then
   ``hierarchy`` and ``stat`` on ``amp_match_lane_flat``), not from a synthesis report; with
-  its token buffer a lane is still over the aim of about 100 macros. The lane's cells, flops
+  its token buffer a lane is still over the aim of about 100 macros. Register bits counted
+  the same way (after ``proc``, ``stat -width``): 13,080 a server lane, 31,173 before. The lane's cells, flops
   and timing after the bucket rows, epochs, shared reads and one-byte slot extension have not
   been measured (``make synth`` not run); the figures in its unit pages are older.
 * The selector's history read for the first window of an extended match takes its address

@@ -223,6 +223,13 @@ RAMs and ASAP7 mapping
 * Per bank registers: the pending write's row and owner offset, the forwarding flag and one
   forwarded row (192 bits server, 128 bring-up).
 
+Counted on the elaborated lane, not from a synthesis report: Yosys ``read_slang
+--ignore-assertions -D AMP_ASAP7_MACROS`` of ``amp_match_lane_flat`` with the register-file
+macros as black boxes, then ``hierarchy`` and ``stat`` give 128 ``fakeregfile_128x64`` a server
+lane and 16 in bring-up (224 and 24 before the bucket rows and the ``W + 1``-byte slots); after
+``proc``, ``stat -width`` gives 13,080 register bits a server lane (31,173 before). The token
+buffer's macros are not in these counts.
+
 The wrapper picks the shape with the least macro area among those within its 64-macro limit.
 All table RAMs need one read and one write a cycle, so they use the one-read one-write
 ``fakeregfile`` macros.
