@@ -93,7 +93,7 @@ Inflate of literal-heavy streams            Measured, no target of its own: zlib
                                             literals' codes are mostly longer than the 6 bits
                                             that the lane pairs.
 4 KiB compress, lanes = 1, 100-cycle        Fixed: met (README, ``test_top_compress_latency_4k``).
-memory                                      Dynamic: 1,605 cycles, met (target 2,400;
+memory                                      Dynamic: 1,622 cycles, met (target 2,400;
                                             ``make test``,
                                             ``test_top_compress_latency_4k_dynamic``; fixed 931
                                             in the same run).
