@@ -1,7 +1,8 @@
 // amp_lane_hash: multiplicative hash of the W positions of one window.
-// Function: for each position p of the window, x = b[p] | b[p+1] << 8 | b[p+2] << 16 |
-//   b[p+3] << 24 and h = ((x * 0x9E3779B1) mod 2**32) >> (32 - log2(HE)); bank = h mod NB,
-//   row = h div NB. A position is hashed when byte p+3 is valid (position + 4 <= E).
+// Function: for each position p of the window, x = b[p] | b[p+1] << 8 | b[p+2] << 16, with
+//   b[p+3] << 24 added when four_i is high (level default), and
+//   h = ((x * 0x9E3779B1) mod 2**32) >> (32 - log2(HE)); bank = h mod NB, row = h div NB.
+//   hashed_i says which positions are hashed (position + 3 or + 4 <= E, by the caller).
 // Latency: two cycles (H1: four byte-by-constant products; H2: their 32-bit sum).
 // Handshakes: none; the registers load when adv_i is high (lane-wide enable).
 module amp_lane_hash #(
@@ -21,6 +22,7 @@ module amp_lane_hash #(
     // Window bytes 0 .. W+2 (the next window's first three bytes included); hashed_i[p]: byte
     // p+3 is valid (position p + 4 <= E)
     input  logic                    job_valid_i,
+    input  logic                    four_i,
     input  logic [W+2:0][      7:0] bytes_i,
     input  logic [W-1:0]            hashed_i,
     // Hash of every position, two cycles later
@@ -53,7 +55,7 @@ module amp_lane_hash #(
       prod0_d[p] = 32'(bytes_i[p]) * HashMul;
       prod1_d[p] = 24'(32'(bytes_i[p+1]) * HashMul);
       prod2_d[p] = 16'(32'(bytes_i[p+2]) * HashMul);
-      prod3_d[p] = 8'(32'(bytes_i[p+3]) * HashMul);
+      prod3_d[p] = four_i ? 8'(32'(bytes_i[p+3]) * HashMul) : '0;
     end
   end
 

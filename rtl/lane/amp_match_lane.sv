@@ -282,6 +282,13 @@ module amp_match_lane #(
   logic [  1:0][     15:0]      hctx_prime_q;
   logic [  1:0]                 hctx_dflt_q;
 
+  // Hashed positions: q + 4 <= E at level default (four-byte hash), q + 3 <= E at level fast
+  // (three-byte hash), that is the position's fourth or third byte is valid.
+  logic [W-1:0]                 hash_ok;
+
+  assign hash_ok = job_dflt_q ? {fw_bvalid_q[1][2:0], fw_bvalid_q[0][W-1:3]} :
+                                {fw_bvalid_q[1][1:0], fw_bvalid_q[0][W-1:2]};
+
   amp_lane_hash #(
       .Config(Config)
   ) u_hash (
@@ -289,8 +296,9 @@ module amp_match_lane #(
       .rst_ni     (rst_ni),
       .adv_i      (adv),
       .job_valid_i(job_v_q),
+      .four_i     (job_dflt_q),
       .bytes_i    ({fw_bytes_q[1][2:0], fw_bytes_q[0]}),
-      .hashed_i   ({fw_bvalid_q[1][2:0], fw_bvalid_q[0][W-1:3]}),
+      .hashed_i   (hash_ok),
       .job_valid_o(h2_v),
       .hashed_o   (h2_hashed),
       .bank_o     (h2_bank),
