@@ -14,13 +14,13 @@ SHARE_POINTS = ("conflict_same_bucket", "share_reread", "share_with_match", "sha
 @pyuvm.test()
 class MlRulesTest(MlBaseTest):
     """The cases of ``ml_cases.runs``, ``near_three``, ``segment_tails`` and a short
-    ``bank_conflicts`` segment at both levels (the 100,000-byte run at both levels too). The
-    final checks confirm from the model's expected tokens that each case holds its construct:
-    the run of 100,000 bytes is W literals and then 258-byte matches back to back; no planted
-    three-byte repeat is a match start and no expected match anywhere is 3 bytes long; the
-    last three positions of each trap segment are literals and each E - 4 case ends with a
-    4-byte match; the conflict segment has bank drops; and the run and conflict cases reach
-    the shared-read cover points of ``ml_cover``."""
+    ``bank_conflicts`` segment, each at both levels. The final checks confirm from the model's
+    expected tokens that each case holds its construct: the run of 100,000 bytes is W literals
+    and then 258-byte matches back to back; no planted three-byte repeat is a match start and
+    no expected match anywhere is 3 bytes long; the last three positions of each trap segment
+    are literals and each E - 4 case ends with a 4-byte match; the conflict segment has bank
+    drops; and the run and conflict cases reach the shared-read cover points of
+    ``ml_cover``."""
 
     def cases(self):
         cfg = self.cfg
