@@ -57,14 +57,16 @@ Each lane has ``HE`` buckets in ``NB`` banks of ``HE / NB`` rows. A bucket holds
 that start at that position. The table is empty (all slots invalid) at the start of every
 segment.
 
-For every position ``q`` with ``q + 4 <= E`` (a *hashed* position):
+The hash covers ``K`` bytes, chosen by the descriptor's level: ``K = 3`` at level fast and
+``K = 4`` at level default. For every position ``q`` with ``q + K <= E`` (a *hashed* position):
 
-* ``x = in[q] | in[q+1] << 8 | in[q+2] << 16 | in[q+3] << 24``;
-  ``h = ((x * 0x9E3779B1) mod 2**32) >> (32 - log2(HE))``;
+* level fast: ``x = in[q] | in[q+1] << 8 | in[q+2] << 16``;
+* level default: ``x = in[q] | in[q+1] << 8 | in[q+2] << 16 | in[q+3] << 24``;
+* at both levels ``h = ((x * 0x9E3779B1) mod 2**32) >> (32 - log2(HE))``;
   bank ``b = h mod NB``, row ``r = h div NB``.
 
-Positions with ``q + 4 > E`` (the last three positions of a segment, or all of a segment of
-fewer than four positions) are not hashed: no look-up and no insertion.
+Positions with ``q + K > E`` (the last ``K - 1`` positions of a segment, or all of a segment of
+fewer than ``K`` positions) are not hashed: no look-up and no insertion.
 
 Owners, shared reads and drops. In each window, for each bank ``b``, the hashed position of
 the window with the lowest ``q`` whose bank is ``b`` *owns* bank ``b`` for that window; let
@@ -86,14 +88,15 @@ owner's bucket becomes ``slot 0 = (valid, q_owner, in[q_owner .. q_owner+W-1])``
 as 0x00. When two owning positions of different windows use the same bucket, the later window
 sees the earlier window's insertion (the hardware forwards writes still in flight).
 
-A consequence of the four-byte hash: two positions whose first three bytes agree and whose
-fourth bytes differ never have the same ``h`` in either configuration (their ``x`` differ by
-``k * 2**24`` with ``0 < |k| < 256``; as the multiplier is odd, the product changes in bits 24
-to 31 and nowhere else, and ``h`` holds all of those bits since ``log2(HE) >= 8``). A
-candidate whose first three stored bytes match and whose fourth does not therefore never
-meets its bucket, and as a hashed position has at least four bytes before ``E``, no position
-gets ``len(q) = 3``. The rules below still allow length 3; the model and the hardware compute
-it the same way.
+A consequence of the four-byte hash at level default: two positions whose first three bytes
+agree and whose fourth bytes differ never have the same ``h`` in either configuration (their
+``x`` differ by ``k * 2**24`` with ``0 < |k| < 256``; as the multiplier is odd, the product
+changes in bits 24 to 31 and nowhere else, and ``h`` holds all of those bits since
+``log2(HE) >= 8``). A candidate whose first three stored bytes match and whose fourth does not
+therefore never meets its bucket, and as a hashed position has at least four bytes before
+``E``, no position gets ``len(q) = 3`` at level default. At level fast the three-byte hash puts
+every earlier position with the same first three bytes in the same bucket, so lengths 3 to 258
+are found (length code 257, length 3, among them). The rules below are the same at both levels.
 
 Match length at a position
 --------------------------
@@ -128,10 +131,10 @@ The selector walks the segment from ``cur = P``:
            emit literal in[cur]; cur += 1
 
 Level fast is greedy (no lazy step). Look-ups, insertions and drops follow the section "Hash
-table" whatever the selector does, so the table's contents never depend on the level. As no
-position has ``len(q) = 3``, the lazy step needs ``W > 4``: in the bring-up configuration
-(``W = 4``) every match is a full-window match and level default gives the tokens of level
-fast.
+table" whatever the selector does: the table's contents depend on the level only through the
+hash width ``K``, never on the tokens chosen. As no position has ``len(q) = 3`` at level
+default, the lazy step needs ``W > 4``: in the bring-up configuration (``W = 4``) every match at
+level default is a full-window match and the lazy step never applies.
 
 Blocks
 ------

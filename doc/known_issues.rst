@@ -214,12 +214,10 @@ Structure found in review
   bits written for a block with the builder's cost.
 * A match lane takes a new segment only when empty, which idles it about 17 cycles between
   segments.
-* With the four-byte hash no position gets a match of length 3 (``doc/compressed_output.rst``,
-  "Hash table"): the selector's length-3 cases never occur, a three-byte repeat is coded as
-  literals, and in the bring-up configuration (``W = 4``) every match is a full-window match,
-  so level default gives the tokens of level fast and the lazy step is never taken there. A
-  lane test of a 3-byte match found through a four-byte hash collision cannot be built for the
-  same reason; ``ml_test_rules`` checks instead that three-byte repeats stay literals.
+* At level default (four-byte hash) no position gets a match of length 3
+  (``doc/compressed_output.rst``, "Hash table"): a three-byte repeat is coded as literals, and in
+  the bring-up configuration (``W = 4``) every match at level default is a full-window match, so
+  the lazy step is never taken there. Lengths 3 are found at level fast only.
 * Each hash-table slot stores 2W+1 bytes of the candidate (about 1.3 Mbit per server lane,
   192 register-file macros), which dominates the lane's area.
 * The position width of the match lane (20 bits) is a literal in four files with no check

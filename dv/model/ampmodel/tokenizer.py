@@ -4,8 +4,9 @@ The segment's input ``buf`` is its priming bytes followed by its own bytes: posi
 ``0 .. P-1`` are priming, ``P .. E-1`` the segment, ``E = len(buf)``.
 
 ``match_search`` runs the hash table window by window and gives, for every position, ``len(q)``
-and ``dist(q)`` as the page defines them (four-byte hash, one owner per bank and window, shared
-reads of the owner's bucket), plus the bank-drop count. ``select_tokens`` walks the
+and ``dist(q)`` as the page defines them (a three-byte hash at level fast and a four-byte hash at
+level default, one owner per bank and window, shared reads of the owner's bucket), plus the
+bank-drop count. ``select_tokens`` walks the
 segment and emits the token list. Tokens are two parallel lists: ``tok_len`` (0 for a literal,
 else the match length) and ``tok_val`` (the literal byte, or the match distance).
 """
@@ -19,8 +20,17 @@ HASH_MULT = 0x9E3779B1
 POS_BITS = 20
 MIN_MATCH = 3
 MAX_MATCH = 258
-HASH_BYTES = 4
-HASH_MASK = (1 << (8 * HASH_BYTES)) - 1
+LEVEL_FAST = 0
+LEVEL_DEFAULT = 1
+# Bytes that the hash covers at each level: a position q is hashed when q + bytes <= E.
+HASH_BYTES = {LEVEL_FAST: 3, LEVEL_DEFAULT: 4}
+
+
+def hash_bytes(level: int) -> int:
+    """The hash width in bytes at ``level`` (0 fast, 1 default)."""
+    if level not in HASH_BYTES:
+        raise ValueError(f"level {level} is neither fast (0) nor default (1)")
+    return HASH_BYTES[level]
 
 
 def window_values(buf: bytes, width: int) -> list:
@@ -42,23 +52,25 @@ def window_values(buf: bytes, width: int) -> list:
     return values
 
 
-def hashed_count(end: int) -> int:
-    """The number of hashed positions of a segment of ``end`` positions (``q + 4 <= E``)."""
-    return max(0, end - (HASH_BYTES - 1))
+def hashed_count(end: int, *, level: int) -> int:
+    """The number of hashed positions of a segment of ``end`` positions at ``level``
+    (``q + 3 <= E`` at level fast, ``q + 4 <= E`` at level default)."""
+    return max(0, end - (hash_bytes(level) - 1))
 
 
-def hash_values(buf: bytes, config="server", values=None) -> list:
-    """``h`` for every hashed position ``q`` (``q + 4 <= E``), as a list indexed by ``q``."""
+def hash_values(buf: bytes, config="server", values=None, *, level: int) -> list:
+    """``h`` for every position ``q`` hashed at ``level``, as a list indexed by ``q``."""
     cfg = get_config(config)
     shift = 32 - (cfg.HE.bit_length() - 1)
     if values is None:
         values = window_values(buf, cfg.W)
-    hashed = hashed_count(len(buf))
-    return [((v & HASH_MASK) * HASH_MULT & 0xFFFFFFFF) >> shift for v in values[:hashed]]
+    hashed = hashed_count(len(buf), level=level)
+    mask = (1 << (8 * hash_bytes(level))) - 1
+    return [((v & mask) * HASH_MULT & 0xFFFFFFFF) >> shift for v in values[:hashed]]
 
 
-def match_search(buf: bytes, config="server", hashes=None):
-    """Run the hash table over ``buf``; return ``(lens, dists, bank_drops)``.
+def match_search(buf: bytes, config="server", hashes=None, *, level: int):
+    """Run the hash table over ``buf`` at ``level``; return ``(lens, dists, bank_drops)``.
 
     ``lens`` is a bytearray and ``dists`` a list, both of ``E`` entries; ``lens[q]`` is 0 where
     ``q`` has no match of 3 or more (dropped, not hashed, no candidate, or too short).
@@ -71,12 +83,12 @@ def match_search(buf: bytes, config="server", hashes=None):
     end = len(buf)
     if end > (1 << POS_BITS):
         raise ValueError("segment positions exceed the 20-bit position field")
-    hashed = hashed_count(end)
+    hashed = hashed_count(end, level=level)
     # The W bytes that start at each position, as one little-endian integer; bytes at or past
     # E are zero.
     stored_at = window_values(buf, width)
     if hashes is None:
-        hashes = hash_values(buf, cfg, stored_at)
+        hashes = hash_values(buf, cfg, stored_at, level=level)
     # Buckets are indexed by h: bank h mod NB and row h div NB name exactly one bucket.
     s0_pos = [-1] * n_entries
     s0_val = [0] * n_entries
@@ -148,7 +160,7 @@ def select_tokens(buf: bytes, prime: int, lens, dists, level: int, config="serve
     cfg = get_config(config)
     width = cfg.W
     end = len(buf)
-    lazy = level == 1
+    lazy = level == LEVEL_DEFAULT
     tok_len = []
     tok_val = []
     add_len = tok_len.append
@@ -188,7 +200,7 @@ def tokenize_segment(buf: bytes, prime: int, level: int, config="server"):
     Returns ``(tok_len, tok_val, stats)`` where ``stats`` holds tokens, literals, matches,
     bank_drops, hashed (positions hashed) and matched_bytes.
     """
-    lens, dists, drops = match_search(buf, config)
+    lens, dists, drops = match_search(buf, config, level=level)
     tok_len, tok_val = select_tokens(buf, prime, lens, dists, level, config)
     matches = len(tok_len) - tok_len.count(0)
     stats = {
@@ -196,7 +208,7 @@ def tokenize_segment(buf: bytes, prime: int, level: int, config="server"):
         "literals": len(tok_len) - matches,
         "matches": matches,
         "bank_drops": drops,
-        "hashed": hashed_count(len(buf)),
+        "hashed": hashed_count(len(buf), level=level),
         "matched_bytes": sum(tok_len),
     }
     return tok_len, tok_val, stats

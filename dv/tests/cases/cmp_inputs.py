@@ -43,12 +43,21 @@ def _size(text: str) -> int:
     return int(text)
 
 
-def _hash(b0: int, b1: int, b2: int, b3: int, hash_entries: int) -> int:
-    """The bucket index ``h`` of a position whose first four bytes are b0, b1, b2, b3
-    (doc/compressed_output.rst, "Hash table")."""
+# Bytes hashed at level fast and at level default (doc/compressed_output.rst, "Hash table").
+HASH_WIDTHS = (3, 4)
+
+
+def _hash(head, hash_entries: int) -> int:
+    """The bucket index ``h`` of a position whose first bytes are ``head`` (three bytes at
+    level fast, four at level default; doc/compressed_output.rst, "Hash table")."""
     shift = 32 - (hash_entries.bit_length() - 1)
-    x = b0 | b1 << 8 | b2 << 16 | b3 << 24
+    x = int.from_bytes(bytes(head), "little")
     return ((x * HASH_MULT) & 0xFFFFFFFF) >> shift
+
+
+def _hashes(full, q: int, hash_entries: int) -> tuple:
+    """``h`` of position ``q`` at both levels."""
+    return tuple(_hash(full[q:q + n], hash_entries) for n in HASH_WIDTHS)
 
 
 def far_match(window: int, hash_entries: int, seed: int = 258) -> bytes:
@@ -56,16 +65,16 @@ def far_match(window: int, hash_entries: int, seed: int = 258) -> bytes:
 
     Position ``window`` repeats position 0, so its best match is length 258 at distance
     ``window`` exactly, provided position 0's bucket still holds position 0 then. Filler bytes
-    whose position hashes into that bucket are redrawn until no position from 1 to
-    ``window - 1`` does (the repeat's copy of the head is kept equal to the head)."""
+    whose position hashes into that bucket, at either level, are redrawn until no position
+    from 1 to ``window - 1`` does (the repeat's copy of the head is kept equal to the head)."""
     rng = gen_cases._Xorshift(seed)
     tail = MAX_MATCH + 8
     full = bytearray(rng.raw(window))
     full += full[:tail]
-    h0 = _hash(*full[0:4], hash_entries)
+    h0 = _hashes(full, 0, hash_entries)
     for _ in range(256):
         clash = [q for q in range(1, window)
-                 if _hash(*full[q:q + 4], hash_entries) == h0]
+                 if any(h == g for h, g in zip(_hashes(full, q, hash_entries), h0))]
         if not clash:
             return bytes(full)
         for q in clash:
@@ -74,24 +83,28 @@ def far_match(window: int, hash_entries: int, seed: int = 258) -> bytes:
             full[pos] = rng.below(256)
             if pos < tail:
                 full[window + pos] = full[pos]
-        h0 = _hash(*full[0:4], hash_entries)
+        h0 = _hashes(full, 0, hash_entries)
     raise RuntimeError("far_match: could not clear the bucket of position 0")
 
 
 def bank_updates(size: int, width: int, banks: int, hash_entries: int,
                  seed: int = 16) -> bytes:
     """Windows of ``width`` bytes whose first position (which always owns its bank) hashes to
-    bank 0, with rows chosen so that a window reads bank 0 while the insertions of the two
-    windows before it, into the same row or another row, are still in flight. The rest of each
-    window repeats a few earlier windows' bytes, so the forwarded entries give matches."""
+    bank 0 at both levels, with rows chosen so that a window reads bank 0 while the insertions
+    of the two windows before it, into the same row or another row, are still in flight (each
+    head has a row of its own at each level). The rest of each window repeats a few earlier
+    windows' bytes, so the forwarded entries give matches."""
     rng = gen_cases._Xorshift(seed)
     rows = hash_entries // banks
     by_row = {}
+    rows_fast = set()
     while len(by_row) < min(rows, 8):
         head = (rng.below(256), rng.below(256), rng.below(256), rng.below(256))
-        h = _hash(*head, hash_entries)
-        if h % banks == 0:
-            by_row.setdefault(h // banks, head)
+        h_fast, h = _hashes(head, 0, hash_entries)
+        if h % banks == 0 and h_fast % banks == 0 and h_fast // banks not in rows_fast \
+                and h // banks not in by_row:
+            by_row[h // banks] = head
+            rows_fast.add(h_fast // banks)
     row_list = sorted(by_row)
     # Row per window: the same row three times, alternating rows, new rows.
     pattern = [0, 0, 0, 1, 0, 1, 2, 2, 3, 0, 3, 4, 5, 4, 5, 6, 7, 6]

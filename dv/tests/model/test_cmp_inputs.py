@@ -25,16 +25,17 @@ def test_far258_has_the_match(cfg, level):
 
 
 @pytest.mark.parametrize("cfg", CONFIGS, ids=lambda c: c.name)
-def test_bank_updates_hit_one_bank_in_consecutive_windows(cfg):
+@pytest.mark.parametrize("level", (0, 1))
+def test_bank_updates_hit_one_bank_in_consecutive_windows(cfg, level):
     data = cmp_inputs.make_input("bank_updates:3000", cfg)
-    hashes = hash_values(data, cfg)
+    hashes = hash_values(data, cfg, level=level)
     firsts = [hashes[q] for q in range(0, len(hashes), cfg.W)]
     assert all(h % cfg.NB == 0 for h in firsts)
     rows = [h // cfg.NB for h in firsts]
     same = sum(1 for a, b, c in zip(rows, rows[1:], rows[2:]) if a == b == c)
     other = sum(1 for a, b in zip(rows, rows[1:]) if a != b)
     assert same >= 10 and other >= 10, (same, other)
-    _, _, stats = tokenize_segment(data, 0, 0, cfg)
+    _, _, stats = tokenize_segment(data, 0, level, cfg)
     # Bring-up windows are the four hashed bytes alone: repeated windows make few long matches.
     assert stats["matches"] > 50 and stats["matched_bytes"] > len(data) // 2, stats
 
