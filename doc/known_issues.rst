@@ -57,11 +57,15 @@ Test                                                Reason
 ``[DBG-*]``                                         not built; its regions read 0 and drop
                                                     writes, so the read-write checks fail.
 ``test_match_lane``, ``test_match_lane_macros``     Fail while the match-search lane's RTL
-(every module, ``ml_test_rules`` among them) and    implements the earlier hash-table rules
-the top-level compress tests                        (three-byte hash, every other position of
-                                                    an owned bank dropped): they compare with
-                                                    the model of the four-byte hash and shared
-                                                    reads (``doc/compressed_output.rst``).
+(every module, ``ml_test_rules`` among them) and    implements other hash-table rules: they
+the top-level compress tests                        compare with the model of the hash width
+                                                    by level (three bytes at level fast, four
+                                                    at level default) and shared reads
+                                                    (``doc/compressed_output.rst``). Their
+                                                    case builders and construct checks were
+                                                    run against the model alone; the lane
+                                                    tests were not run against a lane RTL of
+                                                    the hash width by level.
 =================================================== ===========================================
 
 Targets

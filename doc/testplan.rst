@@ -87,18 +87,19 @@ Test (module)          Stimulus                                                 
                        387 matches of 258 and one of 146 (server) or 150 (bring-up), 396
                        and 392 tokens); runs of period 2, 3, ``W - 1`` and ``W + 1`` at
                        every offset of a window; 40 three-byte repeats whose fourth byte
-                       differs (no match); for every ``E mod W`` a segment whose unhashed
-                       last three bytes repeat an earlier string followed by 0x00, and one
-                       that ends in a 4-byte match at ``E - 4``; a conflict segment; both
-                       levels
+                       differs (no match at level default, 3-byte matches at level fast);
+                       one exact 3-byte match (length code 257) at level fast that is
+                       literals at level default; for every ``E mod W`` a segment whose last
+                       three bytes repeat an earlier string followed by 0x00, and one that
+                       ends in a 4-byte match at ``E - 4``; a conflict segment; both levels
 ====================== ===================================================================== ======
 
-Every module compares with the model of the four-byte hash and shared reads; all five were
-run in both configurations on a lane RTL of the earlier rules and fail there on token and
-bank-drop differences (``doc/known_issues.rst``), none on its construct or cover checks. A
-match of exactly 3 bytes through a four-byte hash collision cannot be built
-(``doc/compressed_output.rst``, "Hash table"); the test checks that no expected match in any
-of its cases is 3 bytes long.
+Every module compares with the model of the hash width by level (three bytes at level fast,
+four at level default) and shared reads. The case builders and construct checks of the rules,
+corner, stall and mix modules were run against the model alone, in both configurations; the
+modules were not run against a lane RTL of these rules (``doc/known_issues.rst``). At level
+default no match of exactly 3 bytes can be found (``doc/compressed_output.rst``, "Hash
+table"), and the rules test checks that no expected match of its cases is 3 bytes long there.
 
 Each corner case checks with the model that its expected tokens hold the construct it is
 built for (a ``(258, WIN)`` match, no match beyond ``WIN``, a bank drop, a match longer than its

@@ -21,8 +21,9 @@ name:
 * ``deep_cl_code``: literals only, whose code lengths spread over 4 to 11 bits in no order, so
   that the code-length code's histogram makes an unlimited code deeper than 7 bits (see
   ``deep_cl_code``);
-* ``three_codings``: one segment of three token blocks for which ``huff = auto`` picks dynamic,
-  stored and fixed coding in turn (see ``three_codings``).
+* ``three_codings`` or ``three_codings:default``: one segment of three token blocks for which
+  ``huff = auto`` picks dynamic, stored and fixed coding in turn at level fast, or at level
+  default (see ``three_codings``).
 
 Every byte comes from gen_cases's fixed xorshift64* sequence, so inputs do not depend on the
 Python version. Sizes may be written with a K suffix (1024 bytes).
@@ -236,16 +237,17 @@ def deep_cl_code(leaves: int = 220, maxlen: int = 11, seed: int = 18) -> bytes:
     return _distinct_trigrams(counts, seed)
 
 
-def three_codings(config) -> bytes:
+def three_codings(config, level: int = 0) -> bytes:
     """Text that makes a little more than one token block, random bytes that fill the second
     block exactly and a short repetitive tail as the third block: under huff = auto the model
-    codes them dynamic, stored and fixed. The block cuts are found with the model's
+    codes them dynamic, stored and fixed at ``level`` (0 fast, 1 default: the tokens, and so
+    the block cuts, depend on the level). The block cuts are found with the model's
     tokenizer (one token per random byte, so the random part's length moves the second cut
     nearly token for token)."""
     from ampmodel.tokenizer import tokenize_segment
     tb = config.TB
     text = gen_cases._text(gen_cases._Xorshift(tb + 5), 4 * tb)
-    tok_len = tokenize_segment(text, 0, 0, config)[0]
+    tok_len = tokenize_segment(text, 0, level, config)[0]
     covered = sum(n or 1 for n in tok_len[:tb + 4])
     text = text[:covered]
     random = gen_cases._Xorshift(tb + 3).raw(2 * tb)
@@ -253,7 +255,7 @@ def three_codings(config) -> bytes:
     size = tb - 4
     for _ in range(8):
         data = text + random[:size] + tail
-        tok_len = tokenize_segment(data, 0, 0, config)[0]
+        tok_len = tokenize_segment(data, 0, level, config)[0]
         cut = sum(n or 1 for n in tok_len[:2 * tb])
         if cut == len(text) + size:
             return data
@@ -311,5 +313,5 @@ def make_input(spec: str, config) -> bytes:
     if kind == "deep_cl_code":
         return deep_cl_code(*(int(x) for x in rest.split(":") if x))
     if kind == "three_codings":
-        return three_codings(config)
+        return three_codings(config, {"": 0, "default": 1}[rest])
     raise ValueError(f"unknown input spec {spec!r}")

@@ -1,11 +1,18 @@
 """The crafted compress-test inputs (dv/tests/cases/cmp_inputs.py) hold the cases they are
 named for, as the model sees them, in both configurations."""
 
+import sys
+from pathlib import Path
+
 import pytest
 
 import ampmodel
 import cmp_inputs
+from ampmodel.records import Format, Huff, Opcode, make_desc
 from ampmodel.tokenizer import hash_values, tokenize_segment
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "tb"))
+import amp_stream_parse  # noqa: E402
 
 CONFIGS = (ampmodel.SERVER, ampmodel.BRINGUP)
 
@@ -59,3 +66,17 @@ def test_sizes(spec, size):
 def test_unknown_spec_fails():
     with pytest.raises(ValueError):
         cmp_inputs.make_input("nothing:3", ampmodel.SERVER)
+
+
+@pytest.mark.parametrize("cfg", CONFIGS, ids=lambda c: c.name)
+@pytest.mark.parametrize("level", (0, 1))
+def test_three_codings_at_each_level(cfg, level):
+    """The input built for a level gives the dynamic, stored and fixed blocks under auto at
+    that level (its tokens, and so its block cuts, depend on the level)."""
+    data = cmp_inputs.make_input("three_codings" + (":default" if level else ""), cfg)
+    desc = make_desc(opcode=Opcode.COMPRESS, format=Format.RAW, level=level, huff=Huff.AUTO,
+                     lanes=1, src_len=len(data), dst_cap=2 * len(data) + 4096)
+    out, rec, _ = ampmodel.compress(desc, data, cfg)
+    assert rec["err_code"] == 0
+    blocks = amp_stream_parse.parse_blocks(out, "raw")
+    assert [b.btype for b in blocks] == ["dynamic", "stored", "fixed"]

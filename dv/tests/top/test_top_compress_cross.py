@@ -11,6 +11,9 @@ import itertools
 import pytest
 
 import cmp_huff
+import ampmodel  # noqa: E402 (cmp_huff puts the model and the cases on the path)
+import cmp_inputs  # noqa: E402
+from ampmodel.tokenizer import tokenize_segment  # noqa: E402
 
 FORMATS = ("raw", "zlib", "gzip")
 LEVELS = ("fast", "default")
@@ -65,10 +68,19 @@ _check_pairs(CROSS)
 
 
 def auto_literal_btypes(tokens: int, tb: int) -> list:
-    """Block types under auto of ``tokens`` literal tokens of random bytes: a block of them
-    is coded stored, and a block of one literal fixed."""
+    """Block types under auto of ``tokens`` tokens of random bytes (literals, and at level
+    fast a few three-byte matches): a block of them is coded stored, and a block of one
+    literal fixed."""
     full, rest = divmod(tokens, tb)
     return ["stored"] * full + ["fixed"] * (rest == 1) + ["stored"] * (rest > 1)
+
+
+def model_tokens(spec, config) -> int:
+    """The reference model's token count for the input of one job at its level."""
+    cfg = ampmodel.SERVER if config == 0 else ampmodel.BRINGUP
+    data = cmp_inputs.make_input(spec["input"], cfg)
+    level = LEVELS.index(spec["level"])
+    return len(tokenize_segment(data, 0, level, cfg)[0])
 
 
 def job_spec(row) -> dict:
@@ -94,8 +106,11 @@ def job_spec(row) -> dict:
             if size.startswith("win") else int(size)
         spec["input"] = f"{row['kind']}:{n}"
         if huff == "auto" and row["kind"] == "random" and n >= 257:
-            # Random bytes hold no four-byte repeat: one literal token a byte.
-            spec["stream"] = {"btypes": auto_literal_btypes(n, TB[config])}
+            # Random bytes: literal tokens, but for the chance three-byte repeats that level
+            # fast codes as matches; the token count, which places the block cuts, comes from
+            # the model at the job's level.
+            spec["stream"] = {"btypes": auto_literal_btypes(model_tokens(spec, config),
+                                                            TB[config])}
     if huff == "auto" and size in ("0", "1"):
         # An end-of-block code alone, or one literal and it: fixed is the cheapest.
         spec["stream"] = {"btypes": ["fixed"]}

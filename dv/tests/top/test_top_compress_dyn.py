@@ -88,8 +88,9 @@ CASES = {
                               "stream": {"btypes": ["dynamic", "stored", "fixed"]}}], {}),
     "auto_each_bringup": (1, [{"input": "three_codings", "huff": "auto",
                                "stream": {"btypes": ["dynamic", "stored", "fixed"]}},
-                              {"input": "three_codings", "huff": "auto", "fmt": "zlib",
-                               "level": "default"}], {}),
+                              {"input": "three_codings:default", "huff": "auto",
+                               "fmt": "zlib", "level": "default",
+                               "stream": {"btypes": ["dynamic", "stored", "fixed"]}}], {}),
     # Several token blocks in a row, each with its own codes (bring-up: 4K-token blocks; the
     # server's are in the 512 KiB job of the cross).
     "blocks_bringup": (1, [{"input": "mix:40000", "huff": "dynamic", "fmt": "gzip",

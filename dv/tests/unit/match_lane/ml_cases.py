@@ -4,10 +4,13 @@ Each function returns a list of ``(buf, prime, label)``: the bytes from the firs
 the priming length P and a name. Where a case must contain a construct (a 258-byte match at
 the window distance, bank conflicts, overlapping matches), the test checks with the reference
 model that the expected tokens contain it, so a case that misses its target fails rather than
-passing without testing it.
+passing without testing it. Every case runs at both levels, so where a construct depends on
+the hash (three bytes at level fast, four at level default) it is built for both widths.
 """
 
-from ampmodel.tokenizer import hash_values
+from ampmodel.tokenizer import LEVEL_DEFAULT, LEVEL_FAST, hash_values
+
+LEVELS = (LEVEL_FAST, LEVEL_DEFAULT)
 
 WORDS = ("the of and to in is that for it as with was on be by this are at from or an which "
          "have not but had they you were their one all we can her has there been if more when "
@@ -69,23 +72,23 @@ def text_binary_mix(rng, n, chunk=2048):
     return bytes(out[:n])
 
 
-def h4(quad, cfg):
-    """Hash value h of four bytes (the definition's multiplicative hash)."""
-    return hash_values(bytes(quad), cfg)[0]
+def head_hashes(quad, cfg):
+    """Hash values h of the position at the start of four bytes, at level fast and default."""
+    return [hash_values(bytes(quad), cfg, level=level)[0] for level in LEVELS]
 
 
 def pair_string(rng, cfg, k, same_row):
-    """``k + 4`` bytes whose positions 0 and ``k`` hash to one bank: to one bucket (the same
-    four bytes, period ``k``) when ``same_row``, else to two rows of the bank."""
+    """``k + 4`` bytes whose positions 0 and ``k`` hash to one bank at both levels: to one
+    bucket (the same four bytes, period ``k``) when ``same_row``, else to two rows of the
+    bank."""
     if same_row:
         unit = rand_bytes(rng, k)
         return (unit * (k + 4))[:k + 4]
     nb = cfg.NB
-    for _ in range(100 * nb):
+    for _ in range(100 * nb * nb):
         s = rand_bytes(rng, k + 4)
-        h0 = h4(s[:4], cfg)
-        hk = h4(s[k:], cfg)
-        if h0 % nb == hk % nb and h0 != hk:
+        if all(h0 % nb == hk % nb and h0 != hk
+               for h0, hk in zip(head_hashes(s[:4], cfg), head_hashes(s[k:], cfg))):
             return s
     raise RuntimeError("pair_string: no two rows of one bank found")
 
@@ -122,8 +125,8 @@ def mix(rng, cfg):
 def window_match(rng, cfg, p0, dist, xlen, attempts=40):
     """A segment primed with P = WIN bytes whose position ``q = p0 + dist`` (in the segment)
     repeats the ``xlen`` bytes at ``p0`` (in the priming bytes). The bytes between are random,
-    adjusted so that no position between p0 and q uses p0's bucket and p0 and q own their
-    banks, so the bucket still holds p0 when q reads it."""
+    adjusted so that, at both levels, no position between p0 and q uses p0's bucket and p0 and
+    q own their banks, so the bucket still holds p0 when q reads it."""
     win = cfg.WIN
     nb = cfg.NB
     w = cfg.W
@@ -138,15 +141,17 @@ def window_match(rng, cfg, p0, dist, xlen, attempts=40):
         if xlen < 258 + 1 and q + xlen < end:
             # The byte after the copy differs, so the match ends exactly at xlen.
             buf[q + xlen] = buf[p0 + xlen] ^ 0x5A
-        ht = h4(x[:4], cfg)
-        bt = ht % nb
+        heads = head_hashes(x[:4], cfg)
         protected = set(range(p0, p0 + xlen + 1)) | set(range(q, q + xlen + 1))
         ok = False
         for _ in range(200):
-            hashes = hash_values(bytes(buf), cfg)
-            bad = [j for j in range(p0 + 1, q) if hashes[j] == ht]
-            bad += [j for j in range(p0 - p0 % w, p0) if hashes[j] % nb == bt]
-            bad += [j for j in range(q - q % w, q) if hashes[j] % nb == bt]
+            bad = []
+            for level, ht in zip(LEVELS, heads):
+                bt = ht % nb
+                hashes = hash_values(bytes(buf), cfg, level=level)
+                bad += [j for j in range(p0 + 1, q) if hashes[j] == ht]
+                bad += [j for j in range(p0 - p0 % w, p0) if hashes[j] % nb == bt]
+                bad += [j for j in range(q - q % w, q) if hashes[j] % nb == bt]
             if not bad:
                 ok = True
                 break
@@ -248,9 +253,10 @@ def runs(rng, cfg):
 def near_three(rng, cfg, plants=40):
     """Random bytes in which ``plants`` positions repeat the first three bytes of an earlier
     position with a different fourth byte, at distances from 1 to 200 (and WIN), so that a
-    three-byte match exists in the bytes but, by the four-byte hash, the two positions never
-    meet in one bucket. Returns the case and the planted positions (in the segment's
-    coordinates)."""
+    three-byte match exists in the bytes: at level default, by the four-byte hash, the two
+    positions never meet in one bucket; at level fast they share one (a match of length 3
+    unless the later position is dropped). Returns the case and the planted positions (in the
+    segment's coordinates)."""
     w = cfg.W
     buf = bytearray(rand_bytes(rng, 64 + plants * 260))
     planted = []
@@ -268,13 +274,40 @@ def near_three(rng, cfg, plants=40):
     return (bytes(buf), 0, "three-byte repeats, fourth byte differs"), planted
 
 
+def exact_three(rng, cfg, attempts=50):
+    """A segment of random bytes in which position ``q`` repeats the three bytes at ``q - d``
+    (``d`` from 5 to 40) with a different fourth byte and no other three-byte string repeats:
+    at level fast the model gives exactly one match, of length 3 (length code 257) at
+    distance ``d``; at level default only literals. Returns ``(buf, prime, label, kind)``
+    with kind ``exact3``, and ``q``."""
+    from ampmodel.tokenizer import tokenize_segment
+    w = cfg.W
+    for _ in range(attempts):
+        dist = rng.randrange(5, 41)
+        q = rng.randrange(2 * w, 4 * w) + dist
+        buf = bytearray(rand_bytes(rng, q + 3 * w + rng.randrange(w)))
+        buf[q:q + 3] = buf[q - dist:q - dist + 3]
+        if buf[q + 3] == buf[q - dist + 3]:
+            buf[q + 3] ^= 0x5A
+        trigrams = [bytes(buf[j:j + 3]) for j in range(len(buf) - 2)]
+        if len(set(trigrams)) != len(trigrams) - 1:
+            continue
+        fast = tokenize_segment(bytes(buf), 0, LEVEL_FAST, cfg)[:2]
+        default = tokenize_segment(bytes(buf), 0, LEVEL_DEFAULT, cfg)[0]
+        if fast[0] == [0] * q + [3] + [0] * (len(buf) - q - 3) and fast[1][q] == dist \
+                and default == [0] * len(buf):
+            return (bytes(buf), 0, f"exact 3-byte match at distance {dist}", "exact3"), q
+    raise RuntimeError("exact_three: no case with one 3-byte match at level fast")
+
+
 def segment_tails(rng, cfg, attempts=50):
     """For every residue of E mod W: a segment whose last three bytes repeat the first three
     bytes of an earlier position followed by 0x00 (a lane that hashed the unhashed last
-    positions with zero padding would find a 3-byte match there), and a segment whose last
-    four bytes repeat an earlier four-byte string (a 4-byte match at the last hashed position
-    E - 4, found by the model). Returns ``(buf, prime, label, kind)`` with kind ``trap`` or
-    ``last4``."""
+    positions with zero padding would find a match there at level default, or one longer than
+    the 3 bytes that remain at level fast), and a segment whose last four bytes repeat an
+    earlier four-byte string (a 4-byte match at ``E - 4``, the last position hashed at level
+    default, found by the model at both levels). Returns ``(buf, prime, label, kind)`` with
+    kind ``trap`` or ``last4``."""
     from ampmodel.tokenizer import tokenize_segment
     w = cfg.W
     cases = []
@@ -294,8 +327,8 @@ def segment_tails(rng, cfg, attempts=50):
             buf[size - 4:] = quad
             if buf[src - 1] == buf[size - 5]:
                 continue
-            tok_len, tok_val, _ = tokenize_segment(bytes(buf), 0, 0, cfg)
-            if tok_len[-1] == 4 and tok_val[-1] == size - 4 - src:
+            ends = [tokenize_segment(bytes(buf), 0, level, cfg)[:2] for level in LEVELS]
+            if all(t_len[-1] == 4 and t_val[-1] == size - 4 - src for t_len, t_val in ends):
                 cases.append((bytes(buf), 0, f"match at E - 4, E mod W = {residue}",
                               "last4"))
                 break

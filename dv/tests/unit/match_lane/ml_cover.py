@@ -16,10 +16,11 @@ COVER_POINTS = (
 )
 
 
-def bank_cover(buf: bytes, cfg) -> dict:
-    """Counts of each cover point of ``COVER_POINTS`` in one segment's input ``buf``."""
-    hashes = hash_values(buf, cfg)
-    lens = match_search(buf, cfg, hashes)[0]
+def bank_cover(buf: bytes, cfg, level: int) -> dict:
+    """Counts of each cover point of ``COVER_POINTS`` in one segment's input ``buf`` at
+    ``level`` (the hash width depends on it)."""
+    hashes = hash_values(buf, cfg, level=level)
+    lens = match_search(buf, cfg, hashes, level=level)[0]
     w = cfg.W
     nb = cfg.NB
     counts = dict.fromkeys(COVER_POINTS, 0)

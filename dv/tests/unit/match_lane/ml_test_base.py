@@ -66,7 +66,7 @@ class MlBaseTest(uvm_test):
     def add_cover(self, item, cover, need_drops):
         """Adds the hash-table cover counts of ``item``'s bytes to ``cover``; with
         ``need_drops``, returns a problem if the model gives the item no bank drop."""
-        merge(cover, bank_cover(item.buf, self.cfg))
+        merge(cover, bank_cover(item.buf, self.cfg, item.level))
         if need_drops and self.env.scoreboard.expected(item, self.cfg)[1] == 0:
             return [f"{item}: stimulus has no bank drop in the model"]
         return []
