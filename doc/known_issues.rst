@@ -101,25 +101,31 @@ memory                                      Dynamic: 1,605 cycles, met (target 2
                                             ``make test``,
                                             ``test_top_compress_latency_4k_dynamic``; fixed 931
                                             in the same run).
-Compressed size, ``huff = auto`` (design    Met on the model (``make ratio``), with the
-aims: level fast at most 105% of zlib       four-byte hash and shared reads of
+Compressed size, ``huff = auto`` (design    On the model (``make ratio``), with the hash
+aims: level fast at most 105% of zlib       width by level and shared reads of
 level 1, level default at most zlib level   ``doc/compressed_output.rst``: on the Calgary
-1); ``huff = fixed`` (design aims: level    corpus (18 files, 3,251,493 bytes) fast 100.3%
-fast at most zlib level 1 with Z_FIXED,     and default 98.7% of zlib level 1; on the
-level default at most 95% of it)            generated cases (``dv/tests/cases/gen_cases.py``)
-                                            98.9% and 98.3%. With fixed codes
+1); ``huff = fixed`` (design aims: level    corpus (18 files, 3,251,493 bytes) fast 106.7%
+fast at most zlib level 1 with Z_FIXED,     (missed) and default 98.7% (met) of zlib level
+level default at most 95% of it)            1; on the generated cases
+                                            (``dv/tests/cases/gen_cases.py``) 102.6% and
+                                            98.3% (both met). With fixed codes
                                             (``make ratio HUFF=fixed``) missed: Calgary fast
-                                            101.7% and default 99.8% of zlib level 1 with
-                                            Z_FIXED, generated cases 101.4% and 100.1%; the
-                                            worst file is geo (binary records, 112.3% at
-                                            fast), where zlib's 3-byte matches pay and the
-                                            four-byte hash finds none. The
-                                            figures are the block's only where the lane RTL
-                                            implements the same rules (``test_match_lane``).
-                                            The bring-up configuration (4 KiB window, 512
-                                            entries) gives 112.5% (auto, both levels) and
-                                            124.0% (fixed) on the Calgary corpus
-                                            (``make ratio CONFIG=1``).
+                                            107.3% and default 99.8% of zlib level 1 with
+                                            Z_FIXED, generated cases 106.1% and 100.1%. The
+                                            three-byte hash of level fast finds lengths 3
+                                            (geo, binary records, fell from 112.3% to 103.2%
+                                            with fixed codes) but costs text about 6 points
+                                            against the four-byte hash (Calgary fast was
+                                            100.3% auto and 101.7% fixed with it); the worst
+                                            files at fast are now paper2, progl and book2
+                                            (109.0% to 109.3% fixed). The figures are the
+                                            block's only where the lane RTL implements the
+                                            same rules (``test_match_lane``). The bring-up
+                                            configuration (4 KiB window, 512 entries) gives
+                                            116.4% fast and 112.5% default (auto), 122.4%
+                                            and 124.0% (fixed) on the Calgary corpus, and
+                                            105.6%, 102.9%, 114.1% and 113.0% on the
+                                            generated cases (``make ratio CONFIG=1``).
 Output size lanes = 4, prime 32 KiB,        Not measurable: multi-lane segmenting is not
 within 3% of lanes = 1                      built.
 Counters and trace under 1% loss            Not measurable: the performance unit is not built.

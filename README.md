@@ -107,10 +107,10 @@ slack is from before the last timing change of that unit (`doc/known_issues.rst`
 | 4 KiB compress, lanes=1, fixed, 100-cycle memory, doorbell to completion | 931 cycles | 1,200 | `make test` (test_top_compress_latency_4k) |
 | 4 KiB compress, lanes=1, dynamic, same run and memory | 1,605 cycles | 2,400 | `make test` (test_top_compress_latency_4k_dynamic) |
 | 512 KiB mix compress, lanes=1, fixed, fast, prime 0, 200-cycle reads | 7.71 B/cycle | 27 (lanes=4, dynamic, prime 8K: multi-lane segmenting not built) | `make test` (test_top_compress_rate_mix512k) |
-| compressed size, huff=auto, lanes=1, Calgary corpus (18 files, 3,251,493 B, not part of the project), share of zlib level 1 | fast 100.3%, default 98.7% | design aims 105%, 100% | `make ratio CORPUS=<folder>` |
-| the same on the project's generated cases | fast 98.9%, default 98.3% | design aims 105%, 100% | `make ratio` |
-| compressed size, huff=fixed, lanes=1, Calgary corpus, share of zlib level 1 with Z_FIXED | fast 101.7%, default 99.8% | design aims 100%, 95% | `make ratio CORPUS=<folder> HUFF=fixed` |
-| the same on the project's generated cases | fast 101.4%, default 100.1% | design aims 100%, 95% | `make ratio HUFF=fixed` |
+| compressed size, huff=auto, lanes=1, Calgary corpus (18 files, 3,251,493 B, not part of the project), share of zlib level 1 | fast 106.7%, default 98.7% (bring-up 116.4%, 112.5%) | design aims 105%, 100% | `make ratio CORPUS=<folder>` (`CONFIG=1`) |
+| the same on the project's generated cases | fast 102.6%, default 98.3% (bring-up 105.6%, 102.9%) | design aims 105%, 100% | `make ratio` (`CONFIG=1`) |
+| compressed size, huff=fixed, lanes=1, Calgary corpus, share of zlib level 1 with Z_FIXED | fast 107.3%, default 99.8% (bring-up 122.4%, 124.0%) | design aims 100%, 95% | `make ratio CORPUS=<folder> HUFF=fixed` (`CONFIG=1`) |
+| the same on the project's generated cases | fast 106.1%, default 100.1% (bring-up 114.1%, 113.0%) | design aims 100%, 95% | `make ratio HUFF=fixed` (`CONFIG=1`) |
 | inflate, both lanes busy, zlib level-6 streams of the mix, 200-cycle reads | 3.10 B/cycle per lane | 3 | `make test` (test_top_inflate_perf[cfg0-l6]) |
 | inflate, one lane alone, the same streams | 3.67 B/cycle (bring-up 2.78) | 3 (both lanes busy) | `make test` (test_top_inflate_perf) |
 | inflate, one lane, literal-heavy level-6 streams (1.28 B a symbol) | 1.18 B/cycle | none | `make test` (test_top_inflate_perf[cfg0-literal]) |
