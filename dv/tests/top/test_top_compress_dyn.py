@@ -20,6 +20,9 @@ def kinds(huff, size, fmts=("raw", "zlib", "gzip")):
                "level": ("fast", "default")[i % 2]}
         if huff == "auto" and kind == "random":
             job["stream"] = {"all": "stored"}
+        if kind == "text" and job["level"] == "fast":
+            # Level fast hashes three bytes: text has matches of exactly 3 (length code 257).
+            job["stream"] = {"length_symbol": 257}
         jobs.append(job)
     return jobs
 
