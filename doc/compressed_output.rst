@@ -95,8 +95,9 @@ changes in bits 24 to 31 and nowhere else, and ``h`` holds all of those bits sin
 ``log2(HE) >= 8``). A candidate whose first three stored bytes match and whose fourth does not
 therefore never meets its bucket, and as a hashed position has at least four bytes before
 ``E``, no position gets ``len(q) = 3`` at level default. At level fast the three-byte hash puts
-every earlier position with the same first three bytes in the same bucket, so lengths 3 to 258
-are found (length code 257, length 3, among them). The rules below are the same at both levels.
+every earlier position with the same first three bytes in the same bucket, so matches of every
+length from 3 to 258 can be found (length 3, length code 257, among them). The rules below are
+the same at both levels.
 
 Match length at a position
 --------------------------
