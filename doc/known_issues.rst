@@ -228,6 +228,11 @@ Structure found in review
   (``doc/compressed_output.rst``, "Hash table"): a three-byte repeat is coded as literals, and in
   the bring-up configuration (``W = 4``) every match at level default is a full-window match, so
   the lazy step is never taken there. Lengths 3 are found at level fast only.
+* ``doc/units/match_search_lane.rst`` still hashes three bytes at every level; the output
+  definition chooses the hash width by level, and the lane page and RTL are to follow it.
+* The level-fast figures of the rules test's three-byte repeats are loose: about half of the
+  planted repeats are found (the others are dropped by bank conflicts), and the test asks for a
+  quarter.
 * Each hash-table slot stores 2W+1 bytes of the candidate (about 1.3 Mbit per server lane,
   192 register-file macros), which dominates the lane's area.
 * The position width of the match lane (20 bits) is a literal in four files with no check
