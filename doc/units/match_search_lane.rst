@@ -15,8 +15,9 @@ window (32768, 4096). Window ``k`` holds positions ``kW .. kW+W-1``.
 Function
 --------
 
-* Hash every position ``q`` of a window with ``q + 4 <= E`` (the four-byte multiplicative
-  hash of the definition), giving bank ``b`` and row ``r``.
+* Hash every position ``q`` of a window with ``q + K <= E`` (the multiplicative hash of the
+  definition over ``K`` bytes: ``K = 3`` at level fast, ``K = 4`` at level default), giving
+  bank ``b`` and row ``r``.
 * Per bank, the lowest hashed position of the window that maps to it owns it; another hashed
   position of that bank with the owner's row shares the owner's read; every other position
   of that bank is dropped and counted.
@@ -84,12 +85,13 @@ F       input register: a three-window shift register (windows ``k``, ``k+1``, `
         valid bit per byte (byte valid = position below ``E``; bytes at or past ``E`` are 0x00).
         Window ``k`` becomes a job when window ``k+2`` arrives, or during the three drain steps
         after the ``last`` beat (the third drain step makes an end marker)
-H1      for each of the ``W`` positions: ``x = in[q] | in[q+1] << 8 | in[q+2] << 16 |
-        in[q+3] << 24``; four products of one byte by ``0x9E3779B1``, each cut to the bits
+H1      for each of the ``W`` positions: ``x = in[q] | in[q+1] << 8 | in[q+2] << 16``, with
+        ``in[q+3] << 24`` at level default (the fourth product forced to 0 at level fast,
+        from the level that travels with the window); four products of one byte by ``0x9E3779B1``, each cut to the bits
         that reach bit 31 after its shift by 0, 8, 16, 24 (8 x 32-bit, 8 x 24-bit, 8 x
         16-bit, 8 x 8-bit constant multiplies)
 H2      32-bit sum of the four products; ``h`` = top ``log2(HE)`` bits; bank = low
-        ``log2(NB)`` bits of ``h``, row = the rest; hashed = byte ``q + 3`` valid
+        ``log2(NB)`` bits of ``h``, row = the rest; hashed = byte ``q + K - 1`` valid (chosen in F by the level)
 A       owner selection: for each bank a priority encoder over the ``W`` positions (lowest
         hashed position wins). Bank-indexed steering: each bank's request (valid, row and
         the owner's offset in the window) is a ``W``:1 multiplexer selected by that bank's

@@ -21,8 +21,9 @@ name:
 * ``deep_cl_code``: literals only, whose code lengths spread over 4 to 11 bits in no order, so
   that the code-length code's histogram makes an unlimited code deeper than 7 bits (see
   ``deep_cl_code``);
-* ``three_codings``: one segment of three token blocks for which ``huff = auto`` picks dynamic,
-  stored and fixed coding in turn (see ``three_codings``).
+* ``three_codings`` or ``three_codings:default``: one segment of three token blocks for which
+  ``huff = auto`` picks dynamic, stored and fixed coding in turn at level fast, or at level
+  default (see ``three_codings``).
 
 Every byte comes from gen_cases's fixed xorshift64* sequence, so inputs do not depend on the
 Python version. Sizes may be written with a K suffix (1024 bytes).
@@ -43,12 +44,21 @@ def _size(text: str) -> int:
     return int(text)
 
 
-def _hash(b0: int, b1: int, b2: int, b3: int, hash_entries: int) -> int:
-    """The bucket index ``h`` of a position whose first four bytes are b0, b1, b2, b3
-    (doc/compressed_output.rst, "Hash table")."""
+# Bytes hashed at level fast and at level default (doc/compressed_output.rst, "Hash table").
+HASH_WIDTHS = (3, 4)
+
+
+def _hash(head, hash_entries: int) -> int:
+    """The bucket index ``h`` of a position whose first bytes are ``head`` (three bytes at
+    level fast, four at level default; doc/compressed_output.rst, "Hash table")."""
     shift = 32 - (hash_entries.bit_length() - 1)
-    x = b0 | b1 << 8 | b2 << 16 | b3 << 24
+    x = int.from_bytes(bytes(head), "little")
     return ((x * HASH_MULT) & 0xFFFFFFFF) >> shift
+
+
+def _hashes(full, q: int, hash_entries: int) -> tuple:
+    """``h`` of position ``q`` at both levels."""
+    return tuple(_hash(full[q:q + n], hash_entries) for n in HASH_WIDTHS)
 
 
 def far_match(window: int, hash_entries: int, seed: int = 258) -> bytes:
@@ -56,16 +66,16 @@ def far_match(window: int, hash_entries: int, seed: int = 258) -> bytes:
 
     Position ``window`` repeats position 0, so its best match is length 258 at distance
     ``window`` exactly, provided position 0's bucket still holds position 0 then. Filler bytes
-    whose position hashes into that bucket are redrawn until no position from 1 to
-    ``window - 1`` does (the repeat's copy of the head is kept equal to the head)."""
+    whose position hashes into that bucket, at either level, are redrawn until no position
+    from 1 to ``window - 1`` does (the repeat's copy of the head is kept equal to the head)."""
     rng = gen_cases._Xorshift(seed)
     tail = MAX_MATCH + 8
     full = bytearray(rng.raw(window))
     full += full[:tail]
-    h0 = _hash(*full[0:4], hash_entries)
+    h0 = _hashes(full, 0, hash_entries)
     for _ in range(256):
         clash = [q for q in range(1, window)
-                 if _hash(*full[q:q + 4], hash_entries) == h0]
+                 if any(h == g for h, g in zip(_hashes(full, q, hash_entries), h0))]
         if not clash:
             return bytes(full)
         for q in clash:
@@ -74,24 +84,28 @@ def far_match(window: int, hash_entries: int, seed: int = 258) -> bytes:
             full[pos] = rng.below(256)
             if pos < tail:
                 full[window + pos] = full[pos]
-        h0 = _hash(*full[0:4], hash_entries)
+        h0 = _hashes(full, 0, hash_entries)
     raise RuntimeError("far_match: could not clear the bucket of position 0")
 
 
 def bank_updates(size: int, width: int, banks: int, hash_entries: int,
                  seed: int = 16) -> bytes:
     """Windows of ``width`` bytes whose first position (which always owns its bank) hashes to
-    bank 0, with rows chosen so that a window reads bank 0 while the insertions of the two
-    windows before it, into the same row or another row, are still in flight. The rest of each
-    window repeats a few earlier windows' bytes, so the forwarded entries give matches."""
+    bank 0 at both levels, with rows chosen so that a window reads bank 0 while the insertions
+    of the two windows before it, into the same row or another row, are still in flight (each
+    head has a row of its own at each level). The rest of each window repeats a few earlier
+    windows' bytes, so the forwarded entries give matches."""
     rng = gen_cases._Xorshift(seed)
     rows = hash_entries // banks
     by_row = {}
+    rows_fast = set()
     while len(by_row) < min(rows, 8):
         head = (rng.below(256), rng.below(256), rng.below(256), rng.below(256))
-        h = _hash(*head, hash_entries)
-        if h % banks == 0:
-            by_row.setdefault(h // banks, head)
+        h_fast, h = _hashes(head, 0, hash_entries)
+        if h % banks == 0 and h_fast % banks == 0 and h_fast // banks not in rows_fast \
+                and h // banks not in by_row:
+            by_row[h // banks] = head
+            rows_fast.add(h_fast // banks)
     row_list = sorted(by_row)
     # Row per window: the same row three times, alternating rows, new rows.
     pattern = [0, 0, 0, 1, 0, 1, 2, 2, 3, 0, 3, 4, 5, 4, 5, 6, 7, 6]
@@ -223,16 +237,17 @@ def deep_cl_code(leaves: int = 220, maxlen: int = 11, seed: int = 18) -> bytes:
     return _distinct_trigrams(counts, seed)
 
 
-def three_codings(config) -> bytes:
+def three_codings(config, level: int = 0) -> bytes:
     """Text that makes a little more than one token block, random bytes that fill the second
     block exactly and a short repetitive tail as the third block: under huff = auto the model
-    codes them dynamic, stored and fixed. The block cuts are found with the model's
+    codes them dynamic, stored and fixed at ``level`` (0 fast, 1 default: the tokens, and so
+    the block cuts, depend on the level). The block cuts are found with the model's
     tokenizer (one token per random byte, so the random part's length moves the second cut
     nearly token for token)."""
     from ampmodel.tokenizer import tokenize_segment
     tb = config.TB
     text = gen_cases._text(gen_cases._Xorshift(tb + 5), 4 * tb)
-    tok_len = tokenize_segment(text, 0, 0, config)[0]
+    tok_len = tokenize_segment(text, 0, level, config)[0]
     covered = sum(n or 1 for n in tok_len[:tb + 4])
     text = text[:covered]
     random = gen_cases._Xorshift(tb + 3).raw(2 * tb)
@@ -240,7 +255,7 @@ def three_codings(config) -> bytes:
     size = tb - 4
     for _ in range(8):
         data = text + random[:size] + tail
-        tok_len = tokenize_segment(data, 0, 0, config)[0]
+        tok_len = tokenize_segment(data, 0, level, config)[0]
         cut = sum(n or 1 for n in tok_len[:2 * tb])
         if cut == len(text) + size:
             return data
@@ -298,5 +313,5 @@ def make_input(spec: str, config) -> bytes:
     if kind == "deep_cl_code":
         return deep_cl_code(*(int(x) for x in rest.split(":") if x))
     if kind == "three_codings":
-        return three_codings(config)
+        return three_codings(config, {"": 0, "default": 1}[rest])
     raise ValueError(f"unknown input spec {spec!r}")

@@ -1,11 +1,18 @@
 """The crafted compress-test inputs (dv/tests/cases/cmp_inputs.py) hold the cases they are
 named for, as the model sees them, in both configurations."""
 
+import sys
+from pathlib import Path
+
 import pytest
 
 import ampmodel
 import cmp_inputs
+from ampmodel.records import Format, Huff, Opcode, make_desc
 from ampmodel.tokenizer import hash_values, tokenize_segment
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "tb"))
+import amp_stream_parse  # noqa: E402
 
 CONFIGS = (ampmodel.SERVER, ampmodel.BRINGUP)
 
@@ -25,16 +32,17 @@ def test_far258_has_the_match(cfg, level):
 
 
 @pytest.mark.parametrize("cfg", CONFIGS, ids=lambda c: c.name)
-def test_bank_updates_hit_one_bank_in_consecutive_windows(cfg):
+@pytest.mark.parametrize("level", (0, 1))
+def test_bank_updates_hit_one_bank_in_consecutive_windows(cfg, level):
     data = cmp_inputs.make_input("bank_updates:3000", cfg)
-    hashes = hash_values(data, cfg)
+    hashes = hash_values(data, cfg, level=level)
     firsts = [hashes[q] for q in range(0, len(hashes), cfg.W)]
     assert all(h % cfg.NB == 0 for h in firsts)
     rows = [h // cfg.NB for h in firsts]
     same = sum(1 for a, b, c in zip(rows, rows[1:], rows[2:]) if a == b == c)
     other = sum(1 for a, b in zip(rows, rows[1:]) if a != b)
     assert same >= 10 and other >= 10, (same, other)
-    _, _, stats = tokenize_segment(data, 0, 0, cfg)
+    _, _, stats = tokenize_segment(data, 0, level, cfg)
     # Bring-up windows are the four hashed bytes alone: repeated windows make few long matches.
     assert stats["matches"] > 50 and stats["matched_bytes"] > len(data) // 2, stats
 
@@ -58,3 +66,17 @@ def test_sizes(spec, size):
 def test_unknown_spec_fails():
     with pytest.raises(ValueError):
         cmp_inputs.make_input("nothing:3", ampmodel.SERVER)
+
+
+@pytest.mark.parametrize("cfg", CONFIGS, ids=lambda c: c.name)
+@pytest.mark.parametrize("level", (0, 1))
+def test_three_codings_at_each_level(cfg, level):
+    """The input built for a level gives the dynamic, stored and fixed blocks under auto at
+    that level (its tokens, and so its block cuts, depend on the level)."""
+    data = cmp_inputs.make_input("three_codings" + (":default" if level else ""), cfg)
+    desc = make_desc(opcode=Opcode.COMPRESS, format=Format.RAW, level=level, huff=Huff.AUTO,
+                     lanes=1, src_len=len(data), dst_cap=2 * len(data) + 4096)
+    out, rec, _ = ampmodel.compress(desc, data, cfg)
+    assert rec["err_code"] == 0
+    blocks = amp_stream_parse.parse_blocks(out, "raw")
+    assert [b.btype for b in blocks] == ["dynamic", "stored", "fixed"]
