@@ -36,15 +36,16 @@ Offset Bytes Field          Meaning
 3      1     huff           compress: 0 stored, 1 fixed, 2 dynamic, 3 auto (cheapest)
 4      1     lanes          compress: match-search lanes, 1 to the configuration's count;
                             0 means all
-5      1     flags          bit 0 first, bit 1 last (stateful streams), bit 2 gather,
-                            bit 3 irq (send the queue's MSI after the completion record)
+5      1     flags          bit 0 first, bit 1 last, bit 4 middle (stateful streams, see
+                            below), bit 2 gather, bit 3 irq (send the queue's MSI after
+                            the completion record)
 6      2     prime_len      compress: dictionary priming bytes per segment, 0 to 32768
 8      8     src_addr       source buffer, or the gather list when flags.gather is set
 16     4     src_len        source bytes (the sum of the gather list's lengths)
 20     4     dst_cap        destination capacity in bytes
 24     8     dst_addr       destination buffer
 32     8     cmpl_addr      completion record address, 32-byte aligned
-40     8     ctx_addr       context record of a stateful job (flags first/last), 64-byte aligned
+40     8     ctx_addr       context record of a stateful job, 64-byte aligned
 48     4     job_id         software tag, returned in the completion record
 52     2     gather_count   gather-list entries when flags.gather is set
 54     10    reserved       must be zero
@@ -60,6 +61,44 @@ Gather list: ``gather_count`` entries of 16 bytes at ``src_addr``: address (8 by
 (4 bytes), reserved (4 bytes). Entries are read in order and their bytes form the source.
 
 Address fields use 48 bits; bits 63..48 must be zero.
+
+Stateful streams
+----------------
+
+A decompress stream may be split into jobs, each with a part of the source, that share one
+context record at ``ctx_addr`` (section "Context record" below). The flags mark the job:
+
+=========================== ========================================================
+flags bits 4, 1, 0          job
+(middle, last, first)
+=========================== ========================================================
+0, 0, 0 or 0, 1, 1          stateless: the whole stream in one job, no context record
+                            (as in every earlier release)
+0, 0, 1                     first job of a stream: writes the record, reads none
+1, 0, 0                     middle job: reads the record, writes it
+0, 1, 0                     last job: reads the record, checks the trailer, closes the
+                            record
+1, x, 1 or 1, 1, x          ``BAD_FLAGS``
+=========================== ========================================================
+
+The jobs of one stream are posted in order on one queue; the engine runs them in that order,
+on either inflate lane: a middle or last job whose ``ctx_addr`` is the record of a job still
+running waits for that job's end before it starts. Compress has no stateful mode: a compress
+job with exactly one of first and last completes with ``UNSUPPORTED``; the middle bit on a
+compress job or a nop is ``BAD_FLAGS``.
+
+A first or middle job whose source ends inside the stream (before the end of the final block,
+or inside the zlib or gzip trailer) is not an error: it writes all the output it could decode,
+saves the stream's state in the record and completes with status 0, ``consumed = src_len``.
+A job of any kind that reaches the end of the stream (the trailer checked) completes as a
+stateless job does and closes the record. The last job checks the trailer: Adler-32 (zlib),
+CRC-32 and ``ISIZE`` (gzip) over the output of the whole stream; its source ending inside the
+stream gives ``INPUT_END``.
+
+Completion record of a stateful job: ``consumed``, ``produced`` and the bit offsets count this
+job's source and destination only (an error in source bits that an earlier job passed on
+through the record reports offset 0); ``checksum`` is the running checksum of the whole
+stream's output so far.
 
 Descriptor checks
 -----------------
@@ -78,9 +117,13 @@ Code                        Condition
 ``0x06 BAD_PRIME``          compress: prime_len above 32768, or above the window (bring-up)
 ``0x07 BAD_LENGTH``         decompress with src_len 0; src_len of 2**29 or more
 ``0x08 BAD_ADDR``           address bits 63..48 set; cmpl_addr not 32-byte aligned; ctx_addr
-                            not 64-byte aligned for a stateful job
-``0x09 BAD_FLAGS``          undefined flag bits, or reserved bytes not zero
-``0x0A UNSUPPORTED``        a defined feature that this build does not implement yet
+                            not 64-byte aligned, or its bits 63..48 set, for a stateful
+                            decompress job (first, middle or last)
+``0x09 BAD_FLAGS``          undefined flag bits (bits 7..5), the middle bit with first or
+                            last, the middle bit on a compress job or a nop, or reserved
+                            bytes not zero
+``0x0A UNSUPPORTED``        a defined feature that this build does not implement yet: the
+                            gather flag; first or last alone on a compress job
 =========================== ================================================================
 
 A descriptor whose cmpl_addr itself is unusable cannot report: the queue stops, its status shows
@@ -153,7 +196,11 @@ Code   Name                Condition (zlib's message, where one)    Bit offset r
                            CRC-32 trailer
 0x32   LENGTH_CHECK        "incorrect length check": gzip ISIZE     the ISIZE field
 0x33   INPUT_END           source ended before the final block or   8 * src_len
-                           the trailer
+                           the trailer (stateless or last job)
+0x34   CTX_INVALID         middle or last job: the context record   0
+                           fails a check of section "Context
+                           record" (corrupt, closed, or of another
+                           queue or format); nothing is written
 ====== =================== ======================================= ==========================
 
 Codes 0x01 to 0x0A are the descriptor checks above (offset 0). Inflate follows zlib's rules:
@@ -161,5 +208,89 @@ an incomplete literal/length or distance code is accepted only when it is a sing
 length 1, and an all-zero distance code is accepted (a block with no matches); bytes after the
 end of a zlib stream or the gzip trailer are not an error and are not counted as consumed.
 
-The context record of stateful jobs (history, bit position, checksum) is specified with the copy
-engine (``doc/units/copy_engine.rst``).
+Context record
+--------------
+
+34,880 bytes (545 blocks of 64) at ``ctx_addr``, 64-byte aligned, little-endian, owned by the
+engine from the doorbell of a stateful job to its completion record. Software allocates it and
+needs to initialize nothing: a first job writes every field that a later job reads. The
+save and restore sequences and their cycle costs are in ``doc/units/inflate_lane.rst``
+(section "Stateful jobs") and ``doc/units/copy_engine.rst`` (section "Context record").
+
+Header (bytes 0 to 63):
+
+====== ===== ================== ===================================================================
+Offset Bytes Field              Meaning
+====== ===== ================== ===================================================================
+0      4     magic              ``0x494E4643``
+4      1     open               1: an open stream that the next middle or last job continues;
+                                0: closed (the stream ended, a job of it failed)
+5      1     format             the stream's format (descriptor byte 1)
+6      1     queue              queue of the job that wrote the record
+7      1     resume             where decoding continues: 0 stream header, 1 block header,
+                                2 stored-block data, 3 fixed-Huffman block data, 4 dynamic-block
+                                data, 5 trailer
+8      1     block_flags        bit 0: BFINAL of the current block (resume 2 to 4)
+9      1     reserved           zero
+10     2     tail_bytes         bytes held in the tail field, 0 to 1024
+12     2     tail_lead_bits     the resume point is bit ``tail_lead_bits`` of the tail field's
+                                first byte (0 to 255, below ``8 * tail_bytes`` unless both are 0)
+14     2     stored_left        resume 2: bytes of the stored block still to copy
+16     2     replay_bytes       resume 4: bytes held in the replay field, 0 to 1024
+18     2     replay_lead_bits   resume 4: the dynamic header (its first bit, HLIT) starts at
+                                bit ``replay_lead_bits`` of the replay field (0 to 255)
+20     4     hist_valid         history bytes held, ``min(32768, output so far)``
+24     4     out_total          output bytes of the stream so far, modulo ``2**32`` (gzip
+                                ``ISIZE``)
+28     4     checksum           Adler-32 (zlib) or CRC-32 (raw, gzip) of the output so far, as a
+                                completion record carries it
+32     28    reserved           zero
+60     4     check              bitwise NOT of the XOR of the 32-bit words at offsets 0 to 56
+====== ===== ================== ===================================================================
+
+Data fields:
+
+====== ===== ================== ===================================================================
+Offset Bytes Field              Meaning
+====== ===== ================== ===================================================================
+64     32768 history            the last ``hist_valid`` output bytes of the stream, oldest first,
+                                ending at byte 32831 (the bytes before them are not written)
+32832  1024  replay             resume 4: ``replay_bytes`` source bytes from byte 32832 that hold
+                                the current block's dynamic header, from which the lookup tables
+                                are built again
+33856  1024  tail               the source bits not yet decoded: ``tail_bytes`` bytes ending at
+                                byte 34879 (right-aligned), the first of them at bit
+                                ``tail_lead_bits`` of byte ``34880 - tail_bytes``
+====== ===== ================== ===================================================================
+
+The tail holds every source bit from the resume point to the end of the job's source (with up
+to one read beat of earlier bytes in front of it). The resume point is the start of the first
+unit that the source does not complete:
+
+* the stream header (resume 0): the stream's first bit (the zlib or gzip header is parsed again
+  from the tail);
+* a block header of 3 bits, a stored block's ``LEN``/``NLEN``, or a dynamic block's header
+  (resume 1): the block header's first bit (BFINAL);
+* stored data (resume 2): the next byte of the block;
+* Huffman-coded data (resume 3, 4): the first bit of the first literal/length code not decoded
+  (a length code and its distance code and extra bits are decoded as one unit);
+* the trailer (resume 5): its first byte.
+
+So a tail longer than 1024 bytes arises only from a stream header (gzip ``FEXTRA``, ``FNAME``,
+``FCOMMENT``) of over about 1,000 bytes that a job's source does not complete: such a job
+completes with ``UNSUPPORTED`` and closes the record. A dynamic header takes at most 563 bytes.
+
+Checks of a middle or last job, before anything is decoded or written (any failing check
+gives ``CTX_INVALID`` with offset 0, ``consumed`` and ``produced`` 0, and the job writes
+neither its destination nor the record): ``magic``; ``open`` = 1; ``format`` = the descriptor's
+format; ``queue`` = the job's queue; ``check``; ``resume`` <= 5; ``tail_bytes`` <= 1024 and
+``tail_lead_bits`` within it; ``replay_bytes`` <= 1024 when ``resume`` = 4;
+``hist_valid`` <= 32768. The history, replay and tail bytes are not covered by ``check``: a
+corrupt history byte gives wrong output bytes (never a write outside the destination or a
+hang), a corrupt replay or tail gives the error that such a source would give.
+
+Writes of a stateful job at its end, after its destination writes have completed and before
+its completion record: a job that saves writes the history, replay (resume 4), tail and
+header fields, the header last; a job that reaches the end of the stream, or fails with any
+code but ``CTX_INVALID`` and ``ABORTED``, writes the 64-byte header with ``open`` = 0 (a later
+middle or last job then gets ``CTX_INVALID``). An aborted job writes no record.

@@ -139,10 +139,41 @@ with a second byte multiplexer and chose the assembly register's next half, had 
 Context record
 --------------
 
-The history part of the context record of a stateful job (``doc/units/inflate_lane.rst``,
-offset 64, 32768 bytes, oldest byte first, the valid bytes at the end) is written from the two
-banks in position order from ``P`` (the oldest word first), with the assembly register's bytes
-last; on restore the banks are written word by word, and the position ``P``, the assembly
-register and the tail register (the last 32 bytes) are set from the record, so that a copy of
-the new job reaches back into the saved history unchanged. Not built yet: stateful jobs
-complete with ``UNSUPPORTED``.
+The copy engine's part of a stateful job (``doc/descriptors.rst``, section "Context record";
+``doc/units/inflate_lane.rst``, section "Stateful jobs"): it writes the history back into the
+history RAMs on restore, reads it out on save, and carries every write of the record.
+
+Command modes. Each command carries a mode besides its kind:
+
+========= ===============================================================================
+Mode      Effect
+========= ===============================================================================
+OUT       the normal mode: history written, position ``P`` advanced, output to the packer
+          and the checksum unit
+HIST      history only: written to the history RAMs (and the assembly and tail registers)
+          and ``P`` advanced, not sent to the packer or the checksum unit; used for the
+          history of a restore (literal commands of up to 16 bytes)
+RAW       output only: sent to the packer, not to the checksum unit; the history RAMs, the
+          assembly and tail registers and ``P`` are left unchanged. A RAW literal carries up
+          to 16 bytes (the replay, tail and header fields of a save); a RAW copy of length
+          ``n`` <= 16 and distance ``d`` >= ``n`` reads the ``n`` bytes from ``P - d`` (through
+          the same RAM read and tail-register bypass as a copy) and sends them out: the
+          history read-back of a save, ``d`` from ``hist_valid`` down to 16
+========= ===============================================================================
+
+Write streams. ``start_i`` opens the job's destination write (``P`` 0, checksum cleared, as
+before); ``wopen_i`` with ``wopen_addr_i`` and ``wopen_cap_i`` opens a further write on the
+same requester without touching the history, ``P`` or the checksum, once the previous write's
+done has been reported. Every write ends with an ``END`` command and its ``done_*`` report.
+A save is four such writes after the destination's (``doc/units/inflate_lane.rst``).
+
+Checksum load. ``ck_load_i`` (one cycle, while no chunk is in flight) sets the checksum unit's
+state from ``ck_load_crc_i`` (the CRC-32 of the output so far, as ``crc_o`` gives it) and
+``ck_load_adler_i``; the output that follows continues both checksums (``amp_cksum``'s
+``load_i``).
+
+Cycle costs: a HIST literal of 16 bytes or a RAW copy of 16 bytes takes one cycle, as any
+command; the restore of ``H`` history bytes takes ``ceil(H / 16)`` cycles and the read-back the
+same, plus the packer's beat rate (``D/8`` bytes a cycle). A position ``P`` after a restore is
+``H mod 32768``; copies of the new job reach back ``d`` <= ``H`` (the decode loop's history
+bound) into the restored bytes, as in one job.

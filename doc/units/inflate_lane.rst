@@ -28,9 +28,9 @@ Block types:
   ``amp_inf_fill`` units (literal/length and distance, in parallel); then the block is decoded
   as a fixed one.
 
-Jobs with ``flags.gather`` set, and stateful jobs (exactly one of ``flags.first`` and
-``flags.last`` set), also complete with ``UNSUPPORTED`` (offset 0); a job with both or neither
-flag is a whole stream.
+Jobs with ``flags.gather`` set complete with ``UNSUPPORTED`` (offset 0). Stateful jobs (first,
+middle and last jobs of one stream, ``doc/descriptors.rst``) save and restore the stream's state
+through the context record (section "Stateful jobs" below).
 
 Interfaces
 ----------
@@ -424,45 +424,83 @@ Handshakes and hazards
 * Abort: the lane stops the loop, flushes the token stages, ends the write stream, aborts the
   read range, waits for ``idle`` and the write DMA's done, then reports ``ABORTED``.
 
-Context record (stateful jobs, specified, not built)
-----------------------------------------------------
+Stateful jobs
+-------------
 
-A stateful stream is inflated by several jobs, each with a part of the source. A job with
-``flags.first`` and without ``flags.last`` starts the stream and writes the record at
-``ctx_addr`` (64-byte aligned) at its end; a job with ``flags.last`` and without ``flags.first``
-reads the record at its start and writes none; a job with both flags reads and writes none. A
-job that ends its source inside the stream (not an error for a stateful job that is not the
-last) stops at the last whole symbol: the bits of a symbol that its source does not complete
-stay in the record. Layout (little-endian):
+The flag encoding, the context record's layout, its checks and the resume points are in
+``doc/descriptors.rst`` (sections "Stateful streams" and "Context record"). ``R = 34880`` is
+the record's size, ``D`` the read and write beat width in bits.
 
-====== ====== ==================================================================================
-Offset Bytes  Field
-====== ====== ==================================================================================
-0      4      magic ``0x494e4643``
-4      1      block layer state: 0 block header, 1 inside a stored block, 2 inside a fixed
-              block, 3 inside a dynamic block, 4 trailer, 5 stream header
-5      1      flags: bit 0 the current block is the final one, bit 1 the stream header is done
-6      1      pending source bits: how many (0 to 63) of the next field are valid
-7      1      reserved (zero)
-8      8      pending source bits, right-aligned: the source bits after the last whole symbol
-              (at most 47 of a length, distance and their extra bits, plus the partial byte)
-16     4      stored bytes left in the current stored block
-20     4      output bytes so far (low 32 bits): ``ISIZE`` and the history fill
-24     4      checksum state: the CRC-32 register before its final inversion (raw, gzip) or
-              ``{s2, s1}`` of Adler-32 (zlib)
-28     4      history bytes valid (0 to 32768)
-32     32     reserved (zero)
-64     32768  history: the last 32768 output bytes, oldest first (the valid ones at the end)
-32832  320    code lengths of the current dynamic block (``HLIT + 257`` literal/length lengths
-              then ``HDIST + 1`` distance lengths, one byte each; zero otherwise), from which the
-              lookup tables are filled again on restore
-====== ====== ==================================================================================
+Source stream of a job. A first job reads its source as today. A middle or last job requests
+two ranges at its start, the whole record (``R`` bytes, a multiple of 64, so every beat of it
+is full) and then its source; both pass through the bit buffer as one bit stream, in which the
+source's bit 0 is at stream bit ``8 * R``. The lane drops ``rsp_last`` of the record's range
+(``in_end`` comes only from the source's last beat) and reads the record in order:
 
-On restore the lane loads the pending bits in front of the new source, the stored count, the
-output count and the checksum state; the copy engine loads the history
-(``doc/units/copy_engine.rst``). The checksum unit ``amp_cksum`` needs a load input for the saved
-state, which it does not have yet. The stateful jobs are not built: they complete with
-``UNSUPPORTED``.
+1. Header: 8 cycles of 64 window bits into the header registers, then one cycle of checks.
+   A failing check aborts both ranges and ends the job with ``CTX_INVALID``: no command
+   reaches the copy engine, so no write is issued.
+2. Checksum and counts: the checksum unit is loaded with ``checksum`` (Adler-32 ``{s2, s1}``,
+   or the CRC-32 register ``~checksum``); the stream's output count starts at ``out_total``.
+3. History: the ``32768 - hist_valid`` bytes before the valid ones are skipped, then the
+   ``hist_valid`` bytes go to the copy engine as history-only literal commands (16 bytes a
+   cycle, written to the history RAMs, not to the destination or the checksum); the decode
+   loop's history count (the ``DIST_TOO_FAR`` bound) counts them.
+4. Resume 4: a skip to stream bit ``8 * 32832 + replay_lead_bits``, the dynamic header parsed
+   from there by ``amp_inf_dyn_hdr`` and the tables filled as for any dynamic block (the
+   header was valid when it was first parsed; a corrupt replay gives that header's error).
+   Resume 3: the tables are filled with the fixed code unless they hold it.
+5. A skip to the resume point, stream bit ``8 * (R - tail_bytes) + tail_lead_bits``; then the
+   lane's state from ``resume``: the header parser (0), a block header (1), stored data with
+   ``stored_left`` bytes left and BFINAL (2), the decode loop with BFINAL (3, 4), the trailer
+   at a byte boundary (5). Decoding continues from the tail into the job's source.
+
+A skip advances the bit buffer by up to 128 bits a cycle.
+
+Source capture. Every beat that the bit buffer takes is also written, at its stream beat
+index, into a capture buffer of 2 KiB (``amp_ram_2p``, ``16384 / D`` words of ``D`` bits).
+When a dynamic header ends (``amp_inf_dyn_hdr`` done), the beats from the one that holds the
+header's first bit to the one that holds its last are copied, one a cycle, into a replay
+buffer of 1 KiB (``amp_ram_2p``, ``8192 / D`` words); a header spans at most ``4 + 563 * 8 / D``
+beats, and the capture buffer, which takes at most one beat a cycle, overwrites a beat only
+``16384 / D`` beats later, so the copy always reads beats that are still there. The lane keeps
+the stream bit offset of the last resume point (at each block header, stored byte, decoded
+symbol and trailer start) and of the current dynamic header's first bit.
+
+Save. A first or middle job whose source ends at a resume point with an incomplete unit (the
+states that give ``INPUT_END`` in a stateless job) stops there, without an error:
+
+1. The commands already given drain through the copy engine, the end marker closes the
+   destination write, and its done is awaited (as at every job's end).
+2. Four writes through the copy engine's write requester (``doc/units/copy_engine.rst``,
+   section "Context record"), each opened with its address and size and ended with its done:
+   the history (``hist_valid`` bytes read back from the history RAMs, to ``ctx_addr + 32832 -
+   hist_valid``); for resume 4 the replay buffer's beats (``replay_bytes``, to ``ctx_addr +
+   32832``); the capture buffer's beats from the one that holds the resume point to the
+   source's last (``tail_bytes``, to ``ctx_addr + R - tail_bytes``); the header (64 bytes, to
+   ``ctx_addr``), last, so the record is open only once the rest is in memory.
+3. The read range is drained, and the result is reported with status 0,
+   ``consumed = src_len`` and the bytes written to the destination.
+
+A job that ends the stream, or fails, writes only the header with ``open = 0`` (not for
+``CTX_INVALID`` or ``ABORTED``). A tail over 1024 bytes gives ``UNSUPPORTED`` (and the closed
+header).
+
+Order of the jobs of one stream. ``amp_inf_path`` holds back (``job.req_ready`` low) a middle
+or last job whose ``ctx_addr`` equals that of a stateful job running on a lane, until that job
+has reported; the record's writes have their write responses before the lane reports, so the
+next job reads the saved record. Jobs of one stream may therefore run on either lane in turn.
+
+Cycle costs, design bounds at one beat a cycle from the read DMA and the write DMA taking a
+beat a cycle (``H = hist_valid``; the tests measure them):
+
+* restore: ``8 + 1`` header cycles, ``2048`` cycles of history skip and load (16 bytes a
+  cycle whatever ``H``), up to ``2 * 1024 / 16 = 128`` cycles of replay and tail skip, plus for
+  resume 4 the dynamic header parse and table fill of ``doc/units/inflate_lane.rst`` above;
+  about 2,200 cycles, plus the read latency of the record's first beat;
+* save: ``ceil(H / 16)`` cycles of history read-back (at most 2048), ``replay_bytes / 16`` and
+  ``tail_bytes / 16`` cycles (at most 64 each), 4 header cycles, plus four write-response
+  latencies (the writes are sequential); about 2,200 cycles plus four write latencies.
 
 Verification status
 -------------------
