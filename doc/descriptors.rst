@@ -117,8 +117,8 @@ Code                        Condition
 ``0x06 BAD_PRIME``          compress: prime_len above 32768, or above the window (bring-up)
 ``0x07 BAD_LENGTH``         decompress with src_len 0; src_len of 2**29 or more
 ``0x08 BAD_ADDR``           address bits 63..48 set; cmpl_addr not 32-byte aligned; ctx_addr
-                            not 64-byte aligned, or its bits 63..48 set, for a stateful
-                            decompress job (first, middle or last)
+                            not 64-byte aligned, or its bits 63..48 set, for a job with
+                            exactly one of first, last and middle
 ``0x09 BAD_FLAGS``          undefined flag bits (bits 7..5), the middle bit with first or
                             last, the middle bit on a compress job or a nop, or reserved
                             bytes not zero
@@ -234,7 +234,7 @@ Offset Bytes Field              Meaning
 9      1     reserved           zero
 10     2     tail_bytes         bytes held in the tail field, 0 to 1024
 12     2     tail_lead_bits     the resume point is bit ``tail_lead_bits`` of the tail field's
-                                first byte (0 to 255, below ``8 * tail_bytes`` unless both are 0)
+                                first byte (0 to 255, at most ``8 * tail_bytes``)
 14     2     stored_left        resume 2: bytes of the stored block still to copy
 16     2     replay_bytes       resume 4: bytes held in the replay field, 0 to 1024
 18     2     replay_lead_bits   resume 4: the dynamic header (its first bit, HLIT) starts at
@@ -284,7 +284,7 @@ Checks of a middle or last job, before anything is decoded or written (any faili
 gives ``CTX_INVALID`` with offset 0, ``consumed`` and ``produced`` 0, and the job writes
 neither its destination nor the record): ``magic``; ``open`` = 1; ``format`` = the descriptor's
 format; ``queue`` = the job's queue; ``check``; ``resume`` <= 5; ``tail_bytes`` <= 1024 and
-``tail_lead_bits`` within it; ``replay_bytes`` <= 1024 when ``resume`` = 4;
+``tail_lead_bits`` <= ``8 * tail_bytes``; ``replay_bytes`` <= 1024 when ``resume`` = 4;
 ``hist_valid`` <= 32768. The history, replay and tail bytes are not covered by ``check``: a
 corrupt history byte gives wrong output bytes (never a write outside the destination or a
 hang), a corrupt replay or tail gives the error that such a source would give.

@@ -53,6 +53,7 @@ rtl/feed/amp_feeder.sv
 rtl/feed/amp_seg_sched.sv
 rtl/inflate/amp_inf_bitbuf.sv
 rtl/inflate/amp_inf_ctrl.sv
+rtl/inflate/amp_inf_ctx.sv
 rtl/inflate/amp_inf_decode.sv
 rtl/inflate/amp_inf_cl_dec.sv
 rtl/inflate/amp_inf_dyn_hdr.sv

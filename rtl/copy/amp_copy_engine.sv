@@ -7,7 +7,10 @@
 //   RAM (the assembly register and the word written in the read's cycle) and replicates copies
 //   with a distance below 16. C1 writes whole aligned 16-byte words to two history banks (even
 //   and odd words, 32 KiB in all), feeds the checksum unit and the chunk FIFO; amp_copy_pack
-//   packs the chunks to AXI width.
+//   packs the chunks to AXI width. Command modes: OUT (history and output), HIST (history
+//   only: a context restore), RAW (output only, history and position unchanged: the writes of
+//   a context save, a RAW copy reads the history back). wopen_i opens a further write (the
+//   context record's) after the previous one's done; ck_load_i loads the checksum state.
 // Latency: command to chunk FIFO 2 cycles; one command or one copy chunk per cycle.
 // Handshakes: cmd_valid_i/cmd_ready_o AXI-style (first-word fall-through FIFO in front);
 //   C0 issues only while the chunk FIFO has room for the chunk in C1 and its own, so C1 never
@@ -25,6 +28,14 @@ module amp_copy_engine
     input  logic                                      start_i,
     input  logic              [                 47:0] dst_addr_i,
     input  logic              [                 31:0] dst_cap_i,
+    // Further write on the same requester (history, position and checksum kept)
+    input  logic                                      wopen_i,
+    input  logic              [                 47:0] wopen_addr_i,
+    input  logic              [                 31:0] wopen_cap_i,
+    // Checksum state load (continued stream), with no chunk in flight
+    input  logic                                      ck_load_i,
+    input  logic              [                 31:0] ck_load_crc_i,
+    input  logic              [                 31:0] ck_load_adler_i,
     // Commands
     input  logic                                      cmd_valid_i,
     output logic                                      cmd_ready_o,
@@ -68,82 +79,91 @@ module amp_copy_engine
   end
 
   // C0 state
-  logic                                    active_q;
-  logic         [                     8:0] rem_q;
-  logic         [                    15:0] dist_q;
-  logic         [                PosW-1:0] pos_q;
-  logic         [                     8:0] c0_len;
-  logic         [                    15:0] c0_dist;
-  logic         [            CopyCntW-1:0] c0_n;
-  logic                                    c0_copy;
-  logic                                    c0_have;
-  logic                                    c0_room;
-  logic                                    c0_issue;
-  logic                                    c0_last;
-  logic         [                PosW-1:0] c0_src;
-  logic         [                PosW-5:0] c0_word;
-  logic         [           BankAddrW-1:0] rd_addr_even;
-  logic         [           BankAddrW-1:0] rd_addr_odd;
-  logic         [           CopyBytes-1:0] c0_use_tail;
-  logic         [                     4:0] c0_tidx           [  CopyBytes];
-  logic         [                     4:0] c0_base;
-  logic         [         2*CopyBytes-1:0] c0_m_tail;
-  logic         [                     4:0] c0_m_tidx         [2*CopyBytes];
-  logic         [           CopyBytes-1:0] c0_m_keep;
-  logic         [           TailBytes-1:0] c0_t_tail;
-  logic         [                     4:0] c0_t_tidx         [  TailBytes];
-  logic                                    c0_word_done;
+  logic                                      active_q;
+  amp_copy_mode_e                            mode_q;
+  amp_copy_mode_e                            c0_mode;
+  logic           [                     8:0] rem_q;
+  logic           [                    15:0] dist_q;
+  logic           [                PosW-1:0] pos_q;
+  logic           [                     8:0] c0_len;
+  logic           [                    15:0] c0_dist;
+  logic           [            CopyCntW-1:0] c0_n;
+  logic                                      c0_copy;
+  logic                                      c0_have;
+  logic                                      c0_room;
+  logic                                      c0_issue;
+  logic                                      c0_last;
+  logic           [                PosW-1:0] c0_src;
+  logic           [                PosW-5:0] c0_word;
+  logic           [           BankAddrW-1:0] rd_addr_even;
+  logic           [           BankAddrW-1:0] rd_addr_odd;
+  logic           [           CopyBytes-1:0] c0_use_tail;
+  logic           [                     4:0] c0_tidx           [  CopyBytes];
+  logic           [                     4:0] c0_base;
+  logic           [         2*CopyBytes-1:0] c0_m_tail;
+  logic           [                     4:0] c0_m_tidx         [2*CopyBytes];
+  logic           [           CopyBytes-1:0] c0_m_keep;
+  logic           [           TailBytes-1:0] c0_t_tail;
+  logic           [                     4:0] c0_t_tidx         [  TailBytes];
+  logic                                      c0_word_done;
 
   // C1 registers
-  logic                                    c1_vld_q;
-  amp_copy_op_e                            c1_op_q;
-  logic         [            CopyCntW-1:0] c1_n_q;
-  logic         [         CopyBytes*8-1:0] c1_lit_q;
-  logic         [           CopyBytes-1:0] c1_use_tail_q;
-  logic         [                     4:0] c1_tidx_q         [  CopyBytes];
-  logic         [                     4:0] c1_rot_chunk_q;
-  logic         [                     4:0] c1_rot_merge_q;
-  logic         [                     4:0] c1_rot_tail_q;
-  logic         [         2*CopyBytes-1:0] c1_m_tail_q;
-  logic         [                     4:0] c1_m_tidx_q       [2*CopyBytes];
-  logic         [           CopyBytes-1:0] c1_m_keep_q;
-  logic         [           TailBytes-1:0] c1_t_tail_q;
-  logic         [                     4:0] c1_t_tidx_q       [  TailBytes];
-  logic                                    c1_word_done_q;
-  logic         [                PosW-1:4] c1_pos_q;
-  logic         [         CopyBytes*8-1:0] rd_even;
-  logic         [         CopyBytes*8-1:0] rd_odd;
-  logic         [       2*CopyBytes*8-1:0] src;
-  logic         [       2*CopyBytes*8-1:0] rot_chunk;
-  logic         [       2*CopyBytes*8-1:0] rot_merge;
-  logic         [       2*CopyBytes*8-1:0] rot_tail;
-  logic         [         CopyBytes*8-1:0] chunk;
-  logic         [         TailBytes*8-1:0] tail_q;
-  logic         [         TailBytes*8-1:0] tail_d;
-  logic         [         CopyBytes*8-1:0] asm_q;
-  logic         [         CopyBytes*8-1:0] asm_d;
-  logic         [       2*CopyBytes*8-1:0] merged;
-  logic                                    word_done;
-  logic                                    wr_even;
-  logic                                    wr_odd;
-  logic         [           BankAddrW-1:0] wr_addr;
-  logic                                    c1_data;
+  logic                                      c1_vld_q;
+  amp_copy_op_e                              c1_op_q;
+  logic           [            CopyCntW-1:0] c1_n_q;
+  logic           [         CopyBytes*8-1:0] c1_lit_q;
+  amp_copy_mode_e                            c1_mode_q;
+  logic                                      c1_hist;
+  logic                                      c1_out;
+  logic           [           CopyBytes-1:0] c1_use_tail_q;
+  logic           [                     4:0] c1_tidx_q         [  CopyBytes];
+  logic           [                     4:0] c1_rot_chunk_q;
+  logic           [                     4:0] c1_rot_merge_q;
+  logic           [                     4:0] c1_rot_tail_q;
+  logic           [         2*CopyBytes-1:0] c1_m_tail_q;
+  logic           [                     4:0] c1_m_tidx_q       [2*CopyBytes];
+  logic           [           CopyBytes-1:0] c1_m_keep_q;
+  logic           [           TailBytes-1:0] c1_t_tail_q;
+  logic           [                     4:0] c1_t_tidx_q       [  TailBytes];
+  logic                                      c1_word_done_q;
+  logic           [                PosW-1:4] c1_pos_q;
+  logic           [         CopyBytes*8-1:0] rd_even;
+  logic           [         CopyBytes*8-1:0] rd_odd;
+  logic           [       2*CopyBytes*8-1:0] src;
+  logic           [       2*CopyBytes*8-1:0] rot_chunk;
+  logic           [       2*CopyBytes*8-1:0] rot_merge;
+  logic           [       2*CopyBytes*8-1:0] rot_tail;
+  logic           [         CopyBytes*8-1:0] chunk;
+  logic           [         TailBytes*8-1:0] tail_q;
+  logic           [         TailBytes*8-1:0] tail_d;
+  logic           [         CopyBytes*8-1:0] asm_q;
+  logic           [         CopyBytes*8-1:0] asm_d;
+  logic           [       2*CopyBytes*8-1:0] merged;
+  logic                                      word_done;
+  logic                                      wr_even;
+  logic                                      wr_odd;
+  logic           [           BankAddrW-1:0] wr_addr;
+  logic                                      c1_data;
 
   // Chunk FIFO
-  logic                                    chf_push;
-  logic         [              ChunkW-1:0] chf_wdata;
-  logic                                    chf_valid;
-  logic                                    chf_ready;
-  logic         [              ChunkW-1:0] chf_rdata;
-  logic         [$clog2(ChunkDepth+1)-1:0] chf_level;
-  logic                                    unused_chf_wready;
-  logic                                    pack_idle;
+  logic                                      chf_push;
+  logic           [              ChunkW-1:0] chf_wdata;
+  logic                                      chf_valid;
+  logic                                      chf_ready;
+  logic           [              ChunkW-1:0] chf_rdata;
+  logic           [$clog2(ChunkDepth+1)-1:0] chf_level;
+  logic                                      unused_chf_wready;
+  logic                                      pack_idle;
+  logic                                      pack_start;
+  logic           [                    47:0] waddr_q;
+  logic           [                    31:0] wcap_q;
 
   // ---------------------------------------------------------------------------------------
   // C0: command, chunk length, source words, bypass selection
   // ---------------------------------------------------------------------------------------
   always_comb begin
     c0_copy  = active_q || (cmd_i.op == CmdCopy);
+    c0_mode  = active_q ? mode_q : cmd_i.mode;
     c0_len   = active_q ? rem_q : cmd_i.data[8:0];
     c0_dist  = active_q ? dist_q : cmd_i.data[31:16];
     c0_have  = active_q || cmd_valid_i;
@@ -159,7 +179,8 @@ module amp_copy_engine
     cmd_ready_o = c0_issue && c0_last && !(active_q && !c0_copy);
   end
 
-  // Source: the distance is taken modulo the history size (32768 is position 0 back)
+  // Source: a RAW copy reads from the position without moving it (one chunk a command). The
+  // distance is taken modulo the history size (32768 is position 0 back)
   always_comb begin
     c0_src       = pos_q - c0_dist[PosW-1:0];
     c0_word      = c0_src[PosW-1:4];
@@ -232,13 +253,14 @@ module amp_copy_engine
     if (c0_issue && c0_copy) begin
       rem_q  <= c0_len - 9'(c0_n);
       dist_q <= c0_dist;
+      mode_q <= c0_mode;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni || start_i) begin
       pos_q <= '0;
-    end else if (c0_issue) begin
+    end else if (c0_issue && c0_mode != ModeRaw) begin
       pos_q <= pos_q + PosW'(c0_n);
     end
   end
@@ -254,6 +276,7 @@ module amp_copy_engine
   always_ff @(posedge clk_i) begin
     if (c0_issue) begin
       c1_op_q        <= c0_copy ? CmdCopy : cmd_i.op;
+      c1_mode_q      <= c0_mode;
       c1_n_q         <= c0_n;
       c1_lit_q       <= cmd_i.data;
       c1_use_tail_q  <= c0_copy ? c0_use_tail : '0;
@@ -324,6 +347,9 @@ module amp_copy_engine
       chunk[k*8+:8] = c1_use_tail_q[k] ? tail_q[c1_tidx_q[k]*8+:8] : rot_chunk[k*8+:8];
     end
     c1_data = c1_vld_q && (c1_op_q != CmdEnd) && (c1_n_q != '0);
+    // HIST: history, assembly and tail only; RAW: chunk FIFO only
+    c1_hist = c1_data && (c1_mode_q != ModeRaw);
+    c1_out  = c1_data && (c1_mode_q != ModeHist);
   end
 
   // Tail: the old tail shifted by the chunk's length, then the chunk
@@ -344,7 +370,7 @@ module amp_copy_engine
         merged[j*8+:8] = rot_merge[j*8+:8];
       end
     end
-    word_done = c1_data && c1_word_done_q;
+    word_done = c1_hist && c1_word_done_q;
     asm_d     = c1_word_done_q ? merged[2*CopyBytes*8-1:CopyBytes*8] : merged[CopyBytes*8-1:0];
     wr_even   = word_done && !c1_pos_q[4];
     wr_odd    = word_done && c1_pos_q[4];
@@ -352,7 +378,7 @@ module amp_copy_engine
   end
 
   always_ff @(posedge clk_i) begin
-    if (c1_data) begin
+    if (c1_hist) begin
       tail_q <= tail_d;
       asm_q  <= asm_d;
     end
@@ -362,7 +388,7 @@ module amp_copy_engine
   // Chunk FIFO, packer and checksum
   // ---------------------------------------------------------------------------------------
   always_comb begin
-    chf_push  = c1_vld_q && (c1_data || c1_op_q == CmdEnd);
+    chf_push  = c1_vld_q && (c1_out || c1_op_q == CmdEnd);
     chf_wdata = {(c1_op_q == CmdEnd), c1_n_q, chunk};
   end
 
@@ -381,14 +407,25 @@ module amp_copy_engine
       .level_o   (chf_level)
   );
 
+  // Write address and capacity: the destination at the job's start, the record's at a further
+  // write (held for the packer's command)
+  assign pack_start = start_i || wopen_i;
+
+  always_ff @(posedge clk_i) begin
+    if (pack_start) begin
+      waddr_q <= start_i ? dst_addr_i : wopen_addr_i;
+      wcap_q  <= start_i ? dst_cap_i : wopen_cap_i;
+    end
+  end
+
   amp_copy_pack #(
       .DataW(DataW)
   ) u_pack (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
-      .start_i        (start_i),
-      .dst_addr_i     (dst_addr_i),
-      .dst_cap_i      (dst_cap_i),
+      .start_i        (pack_start),
+      .dst_addr_i     (waddr_q),
+      .dst_cap_i      (wcap_q),
       .chunk_valid_i  (chf_valid),
       .chunk_ready_o  (chf_ready),
       .chunk_end_i    (chf_rdata[ChunkW-1]),
@@ -416,15 +453,18 @@ module amp_copy_engine
   amp_cksum #(
       .Bytes(CopyBytes)
   ) u_cksum (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .clear_i   (start_i),
-      .in_valid_i(c1_data),
-      .in_data_i (chunk),
-      .in_bytes_i(c1_n_q),
-      .crc_o     (crc_o),
-      .adler_o   (adler_o),
-      .busy_o    (ck_busy_o)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .clear_i     (start_i),
+      .load_i      (ck_load_i),
+      .load_crc_i  (ck_load_crc_i),
+      .load_adler_i(ck_load_adler_i),
+      .in_valid_i  (c1_data && c1_mode_q == ModeOut),
+      .in_data_i   (chunk),
+      .in_bytes_i  (c1_n_q),
+      .crc_o       (crc_o),
+      .adler_o     (adler_o),
+      .busy_o      (ck_busy_o)
   );
 
   // Idle: no command being cut, no chunk in C1 (the packer may still hold bytes)

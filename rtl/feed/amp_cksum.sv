@@ -10,7 +10,9 @@
 // Latency: crc_o is final 5 cycles and adler_o 9 cycles after the last beat; busy_o is high
 //   from in_valid_i until both are final.
 // Handshakes: none. Every in_valid_i beat is taken. clear_i discards the beats in flight and
-//   sets the initial values; a beat given with clear_i belongs to the new stream.
+//   sets the initial values; a beat given with clear_i belongs to the new stream. load_i (no
+//   beat in flight, not with clear_i) sets the state that continues a stream whose checksums
+//   so far are load_crc_i and load_adler_i (unconnected: no load).
 module amp_cksum #(
     parameter int unsigned Bytes = 32
 ) (
@@ -19,6 +21,10 @@ module amp_cksum #(
     input  logic                       rst_ni,
     // Stream control
     input  logic                       clear_i,
+    // State load: continue a stream from its checksums so far
+    input  logic                       load_i = 1'b0,
+    input  logic [               31:0] load_crc_i = 32'h0,
+    input  logic [               31:0] load_adler_i = 32'h1,
     // Byte input, packed from bit 0
     input  logic                       in_valid_i,
     input  logic [        Bytes*8-1:0] in_data_i,
@@ -254,6 +260,8 @@ module amp_cksum #(
       crc_q <= CrcInit;
     end else if (clear_i) begin
       crc_q <= CrcInit;
+    end else if (load_i) begin
+      crc_q <= ~load_crc_i;
     end else if (vld_q[4]) begin
       crc_q <= crc_d;
     end
@@ -274,6 +282,8 @@ module amp_cksum #(
       s1_q <= 16'd1;
     end else if (clear_i) begin
       s1_q <= 16'd1;
+    end else if (load_i) begin
+      s1_q <= load_adler_i[15:0];
     end else if (vld_q[4]) begin
       s1_q <= s1_d;
     end
@@ -344,6 +354,8 @@ module amp_cksum #(
       s2_q <= 16'd0;
     end else if (clear_i) begin
       s2_q <= 16'd0;
+    end else if (load_i) begin
+      s2_q <= load_adler_i[31:16];
     end else if (vld_q[8]) begin
       s2_q <= s2_d;
     end

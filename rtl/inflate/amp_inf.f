@@ -6,6 +6,7 @@ rtl/inflate/amp_inf_dyn_hdr.sv
 rtl/inflate/amp_inf_fill.sv
 rtl/inflate/amp_inf_decode.sv
 rtl/inflate/amp_inf_ctrl.sv
+rtl/inflate/amp_inf_ctx.sv
 rtl/copy/amp_copy_pack.sv
 rtl/copy/amp_copy_engine.sv
 rtl/inflate/amp_inf_lane.sv

@@ -5,7 +5,10 @@
 //   it, from an earlier block or job), dynamic blocks (header parse, table fill), the decode
 //   loop, the trailer (Adler-32, or CRC-32 and ISIZE) and the end of the job: end marker to
 //   the copy engine, write done, read drain, result. Keeps the first error and its bit
-//   offset. Gather lists and stateful jobs complete with ErrUnsupported.
+//   offset. Stateful jobs: a middle or last job reads the context record in front of its
+//   source (header, history to the copy engine, replay of a dynamic header, skip to the
+//   resume point); a first or middle job whose source ends inside the stream saves the
+//   record through amp_inf_ctx. Gather lists complete with ErrUnsupported.
 // Latency: block header 1 cycle; stored block 2 cycles + 1 per 16 bytes; trailer after the
 //   copy engine and the checksum are idle (3 cycles of settle) + 1 cycle per field.
 // Handshakes: job_valid_i/job_ready_o and done_valid_o/done_ready_i AXI-style; rd_req_valid_o
@@ -29,6 +32,7 @@ module amp_inf_ctrl
     output logic                                       busy_o,
     // Read range control
     output logic                                       rd_req_valid_o,
+    output logic                                       rd_req_rec_o,
     input  logic                                       rd_req_ready_i,
     output logic                                       rd_abort_o,
     input  logic                                       rd_idle_i,
@@ -70,6 +74,7 @@ module amp_inf_ctrl
     input  logic                     [           31:0] produced_i,
     input  logic                     [           31:0] room_i,
     output logic                                       chunk_valid_o,
+    output amp_copy_mode_e                             chunk_mode_o,
     output logic                     [   CopyCntW-1:0] chunk_bytes_o,
     output logic                     [CopyBytes*8-1:0] chunk_data_o,
     output logic                                       end_o,
@@ -83,13 +88,46 @@ module amp_inf_ctrl
     input  logic                                       ck_busy_i,
     input  logic                                       copy_done_i,
     input  amp_pkg::amp_err_e                          copy_done_err_i,
-    input  logic                     [           31:0] copy_done_bytes_i
+    input  logic                     [           31:0] copy_done_bytes_i,
+    output logic                                       ck_load_o,
+    // Context record unit: restore fields, dynamic header capture, save
+    output logic                                       fld_we_o,
+    input  logic                                       rec_ok_i,
+    input  logic                     [            2:0] rec_resume_i,
+    input  logic                                       rec_bfinal_i,
+    input  logic                     [           15:0] rec_tail_bytes_i,
+    input  logic                     [            7:0] rec_tail_lead_i,
+    input  logic                     [           15:0] rec_srem_i,
+    input  logic                     [            7:0] rec_replay_lead_i,
+    input  logic                     [           16:0] rec_hist_i,
+    input  logic                     [           31:0] rec_total_i,
+    output logic                                       dyn_begin_o,
+    output logic                     [           31:0] dyn_begin_abs_o,
+    output logic                                       dyn_end_o,
+    output logic                                       save_start_o,
+    output logic                                       save_open_o,
+    output logic                     [            2:0] sv_resume_o,
+    output logic                                       sv_bfinal_o,
+    output logic                     [           15:0] sv_srem_o,
+    output logic                     [           31:0] sv_rp_o,
+    output logic                     [           31:0] sv_end_bytes_o,
+    output logic                     [           31:0] sv_total_o,
+    input  logic                                       tail_fits_i,
+    input  logic                                       save_done_i,
+    input  amp_pkg::amp_err_e                          save_err_i
 );
 
   typedef enum logic [4:0] {
     StIdle,
     StCheck,
+    StRecReq,
     StStart,
+    StFields,
+    StCtxChk,
+    StSkip,
+    StHload,
+    StReplay,
+    StHdrGo,
     StHdr,
     StBhdr,
     StSalign,
@@ -105,6 +143,8 @@ module amp_inf_ctrl
     StTrail2,
     StFinish,
     StWdone,
+    StSaveGo,
+    StSaveWait,
     StRdDrain,
     StCkWait,
     StReport
@@ -113,6 +153,18 @@ module amp_inf_ctrl
   localparam logic [1:0] BtypeStored = 2'd0;
   localparam logic [1:0] BtypeFixed = 2'd1;
   localparam logic [1:0] BtypeDynamic = 2'd2;
+  // Context record (doc/descriptors.rst): size, history end, replay field, stream bit offset
+  // of the source in a restored job, resume codes
+  localparam logic [31:0] RecordBytes = 32'd34880;
+  localparam logic [31:0] PrefixBits = RecordBytes << 3;
+  localparam logic [31:0] HistEndBits = 32'd32832 << 3;
+  localparam logic [31:0] ReplayBits = 32'd32832 << 3;
+  localparam logic [2:0] ResumeHeader = 3'd0;
+  localparam logic [2:0] ResumeBlock = 3'd1;
+  localparam logic [2:0] ResumeStored = 3'd2;
+  localparam logic [2:0] ResumeFixed = 3'd3;
+  localparam logic [2:0] ResumeDynamic = 3'd4;
+  localparam logic [2:0] ResumeTrailer = 3'd5;
 
   state_e                          state_q;
   state_e                          state_d;
@@ -143,6 +195,42 @@ module amp_inf_ctrl
   logic               [       4:0] s_n;
   logic                            drained;
   logic               [      31:0] adler_be;
+  // Stateful jobs
+  logic                            st_first;
+  logic                            st_middle;
+  logic                            st_last;
+  logic                            stateful;
+  logic                            restore;
+  logic                            save_ok;
+  logic                            save_now;
+  logic                            save_pend_q;
+  logic                            ctx_bad_q;
+  logic                            aborted_q;
+  logic               [       2:0] resume_now;
+  logic               [      31:0] rp_now;
+  logic               [       2:0] sv_resume_q;
+  logic               [      31:0] sv_rp_q;
+  logic               [      31:0] rp_hdr_q;
+  logic               [      31:0] bh_abs_q;
+  logic                            btype_dyn_q;
+  logic                            btype_dyn_d;
+  logic                            rs_pend_q;
+  logic                            rs_pend_d;
+  logic               [       3:0] fld_cnt_q;
+  logic               [      31:0] skip_to_q;
+  logic               [      31:0] skip_to_d;
+  state_e                          skip_next_q;
+  state_e                          skip_next_d;
+  logic                            skip_set;
+  logic               [      31:0] skip_rem;
+  logic               [      31:0] tail_abs;
+  logic               [      16:0] hleft_q;
+  logic               [      16:0] hleft_d;
+  logic               [       4:0] h_n;
+  logic               [      31:0] total_base_q;
+  logic                            dyn_done_q;
+  logic                            late_err;
+  amp_pkg::amp_err_e               late_code;
 
   always_comb begin
     job_run     = (state_q >= StCheck) && (state_q <= StTrail2);
@@ -150,6 +238,59 @@ module amp_inf_ctrl
     avail_bytes = avail_i[AvailW-1:3];
     drained     = cmdq_empty_i && copy_idle_i && !ck_busy_i && !dec_busy_i;
     adler_be    = {win_i[7:0], win_i[15:8], win_i[23:16], win_i[31:24]};
+  end
+
+  // Job kind (doc/descriptors.rst, "Stateful streams"); the queue manager has rejected the
+  // other combinations
+  always_comb begin
+    st_first  = desc_q.flags[amp_pkg::FlagFirstBit] && !desc_q.flags[amp_pkg::FlagLastBit];
+    st_last   = desc_q.flags[amp_pkg::FlagLastBit] && !desc_q.flags[amp_pkg::FlagFirstBit];
+    st_middle = desc_q.flags[amp_pkg::FlagMiddleBit];
+    stateful  = st_first || st_middle || st_last;
+    restore   = st_middle || st_last;
+    save_ok   = st_first || st_middle;
+    // Resume point of the tail: the bit offset in the stream where the record's tail starts
+    tail_abs  = ((RecordBytes - 32'(rec_tail_bytes_i)) << 3) + 32'(rec_tail_lead_i);
+    skip_rem  = skip_to_q - abs_i;
+  end
+
+  // History bytes to the copy engine this cycle: up to 16, the rest, the bytes held
+  always_comb begin
+    logic [16:0] n;
+    n = (hleft_q > 17'd16) ? 17'd16 : hleft_q;
+    if (17'(avail_bytes) < n) n = 17'(avail_bytes);
+    h_n = 5'(n);
+  end
+
+  // Resume point and state of a source that ends inside the stream: the start of the unit
+  // that the source does not complete (doc/descriptors.rst, "Context record")
+  always_comb begin
+    resume_now = ResumeBlock;
+    rp_now     = bh_abs_q;
+    unique case (state_q)
+      StBhdr:  rp_now = abs_i;
+      StHdr: begin
+        resume_now = ResumeHeader;
+        rp_now     = rp_hdr_q;
+      end
+      StScopy: begin
+        resume_now = ResumeStored;
+        rp_now     = abs_i;
+      end
+      StDec: begin
+        resume_now = btype_dyn_q ? ResumeDynamic : ResumeFixed;
+        rp_now     = dec_err_off_i;
+      end
+      StTrail1: begin
+        resume_now = ResumeTrailer;
+        rp_now     = abs_i;
+      end
+      StTrail2: begin
+        resume_now = ResumeTrailer;
+        rp_now     = abs_i - 32'd32;
+      end
+      default: ;
+    endcase
   end
 
   // Stored bytes this cycle: up to 16, the block's rest, the bytes held and the room
@@ -178,6 +319,21 @@ module amp_inf_ctrl
     hdr_start_o     = 1'b0;
     fill_start_o    = 1'b0;
     fill_fixed_o    = 1'b0;
+    rd_req_rec_o    = 1'b0;
+    fld_we_o        = 1'b0;
+    ck_load_o       = 1'b0;
+    chunk_mode_o    = ModeOut;
+    dyn_begin_o     = 1'b0;
+    dyn_begin_abs_o = abs_i + 32'd3;
+    save_start_o    = 1'b0;
+    skip_set        = 1'b0;
+    skip_to_d       = skip_to_q;
+    skip_next_d     = skip_next_q;
+    hleft_d         = hleft_q;
+    rs_pend_d       = rs_pend_q;
+    btype_dyn_d     = btype_dyn_q;
+    late_err        = 1'b0;
+    late_code       = amp_pkg::ErrNone;
     fill_clear_o    = 1'b0;
     dyn_start_o     = 1'b0;
     dec_job_start_o = 1'b0;
@@ -198,21 +354,109 @@ module amp_inf_ctrl
         fill_clear_o    = 1'b1;
         dec_job_start_o = 1'b1;
         copy_start_o    = 1'b1;
-        if (desc_q.flags[amp_pkg::FlagGatherBit] ||
-            (desc_q.flags[amp_pkg::FlagFirstBit] != desc_q.flags[amp_pkg::FlagLastBit])) begin
+        if (desc_q.flags[amp_pkg::FlagGatherBit]) begin
           fail      = 1'b1;
           fail_code = amp_pkg::ErrUnsupported;
         end else begin
-          state_d = StStart;
+          state_d = restore ? StRecReq : StStart;
         end
       end
-      // Source range request, header parser start
+      // Context record range in front of the source (middle and last jobs)
+      StRecReq: begin
+        rd_req_valid_o = 1'b1;
+        rd_req_rec_o   = 1'b1;
+        if (rd_req_ready_i) state_d = StStart;
+      end
+      // Source range request, header parser start (or the record's header first)
       StStart: begin
         rd_req_valid_o = 1'b1;
         if (rd_req_ready_i) begin
-          hdr_start_o = 1'b1;
-          state_d     = StHdr;
+          hdr_start_o = !restore;
+          state_d     = restore ? StFields : StHdr;
         end
+      end
+      // Record header: eight 64-bit words
+      StFields: begin
+        if (avail_i >= AvailW'(64)) begin
+          adv_o    = 8'd64;
+          fld_we_o = 1'b1;
+          if (fld_cnt_q == 4'd7) state_d = StCtxChk;
+        end
+      end
+      // Record checks; checksum and counts of the stream so far; skip to the history
+      StCtxChk: begin
+        if (!rec_ok_i) begin
+          fail      = 1'b1;
+          fail_code = amp_pkg::ErrCtxInvalid;
+        end else begin
+          ck_load_o   = 1'b1;
+          bfinal_d    = rec_bfinal_i;
+          srem_d      = rec_srem_i;
+          btype_dyn_d = (rec_resume_i == ResumeDynamic);
+          hleft_d     = rec_hist_i;
+          rs_pend_d   = 1'b1;
+          skip_set    = 1'b1;
+          skip_to_d   = HistEndBits - (32'(rec_hist_i) << 3);
+          skip_next_d = StHload;
+          state_d     = StSkip;
+        end
+      end
+      // Skip to a bit offset of the record, up to 128 bits a cycle (a record whose fields
+      // put it behind the pointer is not decoded)
+      StSkip: begin
+        if (abs_i > skip_to_q) begin
+          fail      = 1'b1;
+          fail_code = amp_pkg::ErrCtxInvalid;
+        end else if (skip_rem == 32'd0) begin
+          state_d = skip_next_q;
+          if (skip_next_q == StScopy && srem_q == 16'd0) state_d = StBhdr;
+        end else begin
+          adv_o = (skip_rem > 32'd128) ? 8'd128 : 8'(skip_rem);
+          if (AvailW'(adv_o) > avail_i) adv_o = 8'(avail_i);
+        end
+      end
+      // History bytes to the copy engine (history only), then the tables of the block
+      StHload: begin
+        if (hleft_q == 17'd0) begin
+          skip_set  = 1'b1;
+          skip_to_d = tail_abs;
+          state_d   = StSkip;
+          unique case (rec_resume_i)
+            ResumeHeader:  skip_next_d = StHdrGo;
+            ResumeStored:  skip_next_d = StScopy;
+            ResumeFixed:   skip_next_d = StDecStart;
+            ResumeDynamic: skip_next_d = StDecStart;
+            ResumeTrailer: skip_next_d = StTrail1;
+            default:       skip_next_d = StBhdr;
+          endcase
+          if (rec_resume_i == ResumeDynamic) begin
+            skip_to_d   = ReplayBits + 32'(rec_replay_lead_i);
+            skip_next_d = StReplay;
+          end else if (rec_resume_i == ResumeFixed && !fixed_loaded_q) begin
+            state_d      = StFill;
+            fill_start_o = 1'b1;
+            fill_fixed_o = 1'b1;
+          end else begin
+            rs_pend_d = 1'b0;
+          end
+        end else if (h_n != 5'd0 && cmd_room_i) begin
+          chunk_valid_o = 1'b1;
+          chunk_mode_o  = ModeHist;
+          adv_o         = {h_n, 3'b000};
+          hleft_d       = hleft_q - 17'(h_n);
+        end
+      end
+      // The current block's dynamic header from the replay field
+      StReplay: begin
+        dyn_start_o     = 1'b1;
+        dyn_begin_o     = 1'b1;
+        dyn_begin_abs_o = abs_i;
+        state_d         = StDyn;
+      end
+      // Stream header from the tail
+      StHdrGo: begin
+        hdr_start_o = 1'b1;
+        state_d     = StHdr;
       end
       // zlib or gzip header
       StHdr: begin
@@ -235,10 +479,13 @@ module amp_inf_ctrl
               state_d      = fixed_loaded_q ? StDecStart : StFill;
               fill_start_o = !fixed_loaded_q;
               fill_fixed_o = 1'b1;
+              btype_dyn_d  = 1'b0;
             end
             BtypeDynamic: begin
               state_d     = StDyn;
               dyn_start_o = 1'b1;
+              dyn_begin_o = 1'b1;
+              btype_dyn_d = 1'b1;
             end
             default: begin
               adv_o     = 8'd0;
@@ -305,9 +552,17 @@ module amp_inf_ctrl
           state_d      = StFill;
         end
       end
-      // Codes into the tables
+      // Codes into the tables; on a restore, then the skip to the resume point
       StFill: begin
-        if (fill_done_i) state_d = StDecStart;
+        if (fill_done_i) begin
+          state_d = StDecStart;
+          if (rs_pend_q) begin
+            rs_pend_d = 1'b0;
+            skip_set  = 1'b1;
+            skip_to_d = tail_abs;
+            state_d   = StSkip;
+          end
+        end
       end
       // Decode loop start
       StDecStart: begin
@@ -366,7 +621,7 @@ module amp_inf_ctrl
       StTrail2: begin
         if (avail_i >= AvailW'(32)) begin
           adv_o = 8'd32;
-          if (win_i[31:0] != produced_i) begin
+          if (win_i[31:0] != total_base_q + produced_i) begin
             fail      = 1'b1;
             fail_code = amp_pkg::ErrLengthCheck;
             fail_off  = abs_i;
@@ -388,9 +643,31 @@ module amp_inf_ctrl
           state_d = StWdone;
         end
       end
-      // Write done (immediate when nothing was written)
+      // Write done (immediate when nothing was written); a stateful job then writes its
+      // record (not after CTX_INVALID or an abort)
       StWdone: begin
-        if (copy_done_i) state_d = StRdDrain;
+        if (copy_done_i) state_d = (stateful && !ctx_bad_q && !aborted_q) ? StSaveGo : StRdDrain;
+      end
+      // Open record when the source ended inside the stream and the tail fits; closed record
+      // otherwise
+      StSaveGo: begin
+        if (!ck_busy_i) begin
+          save_start_o = 1'b1;
+          state_d      = StSaveWait;
+          if (save_pend_q && !tail_fits_i) begin
+            late_err  = 1'b1;
+            late_code = amp_pkg::ErrUnsupported;
+          end
+        end
+      end
+      StSaveWait: begin
+        if (save_done_i) begin
+          state_d = StRdDrain;
+          if (save_err_i != amp_pkg::ErrNone) begin
+            late_err  = 1'b1;
+            late_code = save_err_i;
+          end
+        end
       end
       // Bytes of the range that were not needed: cancel and wait for the DMA's idle
       StRdDrain: begin
@@ -426,6 +703,9 @@ module amp_inf_ctrl
       fill_start_o  = 1'b0;
       dyn_start_o   = 1'b0;
     end
+    // A first or middle job whose source ends inside the stream saves the record instead
+    // (not while a restore is still rebuilding the state)
+    save_now = fail && (fail_code == amp_pkg::ErrInputEnd) && save_ok && !rs_pend_q;
     if (fail) begin
       state_d = StFinish;
       if (fail_code == amp_pkg::ErrInputEnd) fail_off = {desc_q.src_len[28:0], 3'b000};
@@ -436,7 +716,7 @@ module amp_inf_ctrl
   logic unused_fields;
   assign unused_fields = ^{win_i[WinW-1:32], desc_q};
 
-  assign chunk_bytes_o = CopyCntW'(s_n);
+  assign chunk_bytes_o = CopyCntW'((state_q == StHload) ? h_n : s_n);
   assign chunk_data_o  = bytes_i;
   assign rd_abort_o    = (state_q == StRdDrain) && rd_issued_q && !in_end_i && !abort_sent_q;
 
@@ -497,21 +777,78 @@ module amp_inf_ctrl
   always_ff @(posedge clk_i) begin
     if (!rst_ni || state_q == StIdle) begin
       err_q <= 1'b0;
-    end else if (fail) begin
+    end else if ((fail && !save_now) || late_err) begin
       err_q <= 1'b1;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (fail && !err_q) begin
+    if (fail && !save_now && !err_q) begin
       err_code_q <= fail_code;
       err_off_q  <= fail_off;
     end else if (state_q == StWdone && copy_done_i && !err_q &&
                  copy_done_err_i != amp_pkg::ErrNone) begin
       err_code_q <= copy_done_err_i;
       err_off_q  <= '0;
+    end else if (late_err && !err_q && wr_err_q == amp_pkg::ErrNone) begin
+      err_code_q <= late_code;
+      err_off_q  <= '0;
     end
   end
+
+  // Stateful job state: record header count, skips, history bytes left, restore pending,
+  // block type, stream output before this job, resume points, save decision
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || state_q == StCheck) begin
+      fld_cnt_q    <= '0;
+      rs_pend_q    <= 1'b0;
+      save_pend_q  <= 1'b0;
+      ctx_bad_q    <= 1'b0;
+      aborted_q    <= 1'b0;
+      total_base_q <= '0;
+      dyn_done_q   <= 1'b0;
+    end else begin
+      if (fld_we_o) fld_cnt_q <= fld_cnt_q + 4'd1;
+      rs_pend_q  <= rs_pend_d;
+      dyn_done_q <= (state_q == StDyn) && dyn_done_i && !dyn_err_i;
+      if (save_now && !err_q) save_pend_q <= 1'b1;
+      if (fail && !save_now && !err_q && fail_code == amp_pkg::ErrCtxInvalid) ctx_bad_q <= 1'b1;
+      if (fail && fail_code == amp_pkg::ErrAborted) aborted_q <= 1'b1;
+      if (state_q == StCtxChk && rec_ok_i) total_base_q <= rec_total_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (skip_set) begin
+      skip_to_q   <= skip_to_d;
+      skip_next_q <= skip_next_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (job_run) begin
+      hleft_q     <= hleft_d;
+      btype_dyn_q <= btype_dyn_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (hdr_start_o) rp_hdr_q <= abs_i;
+    if (state_q == StBhdr) bh_abs_q <= abs_i;
+    if (save_now && !err_q) begin
+      sv_resume_q <= resume_now;
+      sv_rp_q     <= rp_now;
+    end
+  end
+
+  assign dyn_end_o      = dyn_done_q;
+  assign save_open_o    = save_pend_q && tail_fits_i && !err_q && (wr_err_q == amp_pkg::ErrNone);
+  assign sv_resume_o    = sv_resume_q;
+  assign sv_bfinal_o    = bfinal_q;
+  assign sv_srem_o      = srem_q;
+  assign sv_rp_o        = sv_rp_q;
+  assign sv_end_bytes_o = (restore ? RecordBytes : 32'd0) + desc_q.src_len;
+  assign sv_total_o     = total_base_q + produced_i;
 
   always_ff @(posedge clk_i) begin
     if (consumed_en) consumed_q <= consumed_d;
@@ -524,13 +861,23 @@ module amp_inf_ctrl
     end
   end
 
-  // Result
+  // Result. A restored job counts offsets from its own source: the record's bits in front of
+  // it are taken off (an error in them reports offset 0).
   always_comb begin
-    logic failed;
-    failed                  = err_q || (wr_err_q != amp_pkg::ErrNone);
+    logic        failed;
+    logic [31:0] off;
+    logic [31:0] used;
+    failed = err_q || (wr_err_q != amp_pkg::ErrNone);
+    off    = err_off_q;
+    used   = consumed_q;
+    if (restore && err_code_q != amp_pkg::ErrInputEnd) begin
+      off = (err_off_q > PrefixBits) ? (err_off_q - PrefixBits) : '0;
+    end
+    if (restore) used = (consumed_q > RecordBytes) ? (consumed_q - RecordBytes) : '0;
+    if (save_pend_q) used = desc_q.src_len;
     result_o.err_code       = failed ? err_code_q : amp_pkg::ErrNone;
-    result_o.err_bit_offset = failed ? err_off_q : '0;
-    result_o.consumed       = failed ? (err_off_q >> 3) : consumed_q;
+    result_o.err_bit_offset = failed ? off : '0;
+    result_o.consumed       = failed ? (off >> 3) : used;
     result_o.produced       = written_q;
     result_o.checksum       = (desc_q.format == amp_pkg::FmtZlib) ? adler_i : crc_i;
     done_valid_o            = (state_q == StReport);

@@ -4,7 +4,9 @@
 //   read one symbol ahead; distance root in a register array read in the same cycle). Token
 //   stage T1 adds the extra-bit values, T2 checks them against the output count (room, history)
 //   and pushes copy-engine commands. Also pushes the lane's stored-data chunks and the end
-//   marker, so that every output byte is counted in one place. First error is kept.
+//   marker, so that every output byte is counted in one place (a chunk's mode says whether it
+//   counts as output, as history only, or neither: doc/units/copy_engine.rst). First error
+//   is kept.
 // Latency: start_i to the first lookup 1 cycle (with enough bits), lookup 1 cycle, T1 and T2
 //   one cycle each: a symbol is pushed 3 cycles after its entry is on the RAM output.
 // Handshakes: the loop advances only while cmd_room_i (a registered FIFO level compare) is
@@ -49,8 +51,10 @@ module amp_inf_decode
     input  logic                                 in_end_i,
     input  logic              [            31:0] abs_i,
     output logic              [             7:0] adv_o,
-    // Stored data and end marker from the lane controller
+    // Stored data, context record commands and end marker from the lane controller
     input  logic                                 chunk_valid_i,
+    input  amp_copy_op_e                         chunk_op_i,
+    input  amp_copy_mode_e                       chunk_mode_i,
     input  logic              [    CopyCntW-1:0] chunk_bytes_i,
     input  logic              [ CopyBytes*8-1:0] chunk_data_i,
     input  logic                                 end_i,
@@ -61,6 +65,7 @@ module amp_inf_decode
     // Output count and first error
     output logic              [            31:0] produced_o,
     output logic              [            31:0] room_o,
+    output logic              [            16:0] hist_o,
     output logic                                 err_valid_o,
     output amp_pkg::amp_err_e                    err_code_o,
     output logic              [            31:0] err_off_o
@@ -178,6 +183,8 @@ module amp_inf_decode
   amp_pkg::amp_err_e                 t2_fail_code;
   logic              [         31:0] t2_fail_off;
   logic              [         16:0] hist_sum;
+  logic                              push_out;
+  logic                              push_hist;
 
   // ---------------------------------------------------------------------------------------
   // Lookup tables
@@ -565,6 +572,8 @@ module amp_inf_decode
       end
     end else if (chunk_valid_i) begin
       push        = 1'b1;
+      cmd_o.op    = chunk_op_i;
+      cmd_o.mode  = chunk_mode_i;
       cmd_o.bytes = chunk_bytes_i;
       cmd_o.data  = chunk_data_i;
     end else if (end_i) begin
@@ -574,22 +583,31 @@ module amp_inf_decode
     cmd_valid_o = push;
   end
 
-  // Output count: produced, room left, history bytes (saturating at the history size)
+  // Output count: produced, room left (OUT commands), history bytes (OUT and HIST commands,
+  // saturating at the history size)
   always_comb begin
     logic [8:0] n;
     n = (cmd_o.op == CmdCopy) ? cmd_o.data[8:0] : 9'(cmd_o.bytes);
     if (cmd_o.op == CmdEnd) n = 9'd0;
     hist_sum = hist_q + 17'(n);
     if (hist_sum > HistMax) hist_sum = HistMax;
+    push_out  = push && (cmd_o.mode == ModeOut);
+    push_hist = push && (cmd_o.mode != ModeRaw);
   end
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni || job_start_i) begin
       produced_q <= '0;
-      hist_q     <= '0;
-    end else if (push) begin
+    end else if (push_out) begin
       produced_q <= produced_q + ((cmd_o.op == CmdCopy) ? 32'(cmd_o.data[8:0]) : 32'(cmd_o.bytes));
-      hist_q     <= hist_sum;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || job_start_i) begin
+      hist_q <= '0;
+    end else if (push_hist) begin
+      hist_q <= hist_sum;
     end
   end
 
@@ -598,7 +616,7 @@ module amp_inf_decode
       room_q <= '0;
     end else if (job_start_i) begin
       room_q <= dst_cap_i;
-    end else if (push) begin
+    end else if (push_out) begin
       room_q <= room_q - ((cmd_o.op == CmdCopy) ? 32'(cmd_o.data[8:0]) : 32'(cmd_o.bytes));
     end
   end
@@ -635,6 +653,7 @@ module amp_inf_decode
   assign eob_o = eob_q;
   assign produced_o = produced_q;
   assign room_o = room_q;
+  assign hist_o = hist_q;
   assign err_valid_o = err_q;
   assign err_code_o = err_code_q;
   assign err_off_o = err_off_q;

@@ -1,6 +1,7 @@
 // amp_inf_lane: one inflate lane with its copy engine.
 // Function: the lane controller, input bit buffer, header parser, dynamic block header parser,
-//   table fills (litlen, distance), decode loop, an 8-entry command FIFO and the copy engine. One job at a time; doc/units/inflate_lane.rst.
+//   table fills (litlen, distance), decode loop, an 8-entry command FIFO, the copy engine and
+//   the context record unit (stateful jobs). One job at a time; doc/units/inflate_lane.rst.
 // Latency: see the units: block header 1 cycle, one symbol (with its distance) per cycle in
 //   Huffman blocks, 16 bytes per cycle in stored blocks.
 // Handshakes: job_valid_i/job_ready_o and done_valid_o/done_ready_i AXI-style; abort_i is a
@@ -26,8 +27,10 @@ module amp_inf_lane
     input  logic                                             done_ready_i,
     output amp_pkg::amp_job_tag_t                            done_tag_o,
     output amp_pkg::amp_job_result_t                         done_result_o,
-    // Status
+    // Status; the context record of the stateful job the lane holds (job order of a stream)
     output logic                                             busy_o,
+    output logic                                             ctx_busy_o,
+    output logic                     [                 47:0] ctx_addr_o,
     // Source reads (read-DMA requester, amp_rd_if signals)
     output logic                                             rd_req_valid_o,
     input  logic                                             rd_req_ready_i,
@@ -135,6 +138,8 @@ module amp_inf_lane
   logic                  [            31:0] produced;
   logic                  [            31:0] room;
   logic                                     chunk_valid;
+  amp_copy_op_e                             chunk_op;
+  amp_copy_mode_e                           chunk_mode;
   logic                  [    CopyCntW-1:0] chunk_bytes;
   logic                  [ CopyBytes*8-1:0] chunk_data;
   logic                                     end_push;
@@ -150,8 +155,8 @@ module amp_inf_lane
   // Copy engine
   logic                                     copy_start;
   logic                                     copy_idle;
-  logic                  [            31:0] crc;
-  logic                  [            31:0] adler;
+  logic                  [            31:0] out_crc;
+  logic                  [            31:0] out_adler;
   logic                                     ck_busy;
   logic                                     copy_done;
   amp_pkg::amp_err_e                        copy_done_err;
@@ -160,6 +165,53 @@ module amp_inf_lane
   amp_pkg::amp_desc_t                       desc_q;
   amp_pkg::amp_job_tag_t                    tag_q;
   logic                                     job_take;
+  // Stateful jobs
+  logic                                     rd_rec;
+  logic                                     rec_open_q;
+  logic                                     bb_in_last;
+  logic                                     beat_take;
+  logic                                     ctrl_chunk_valid;
+  amp_copy_mode_e                           ctrl_chunk_mode;
+  logic                  [    CopyCntW-1:0] ctrl_chunk_bytes;
+  logic                  [ CopyBytes*8-1:0] ctrl_chunk_data;
+  logic                                     ctrl_end;
+  logic                                     ctx_cmd_valid;
+  amp_copy_op_e                             ctx_cmd_op;
+  logic                  [    CopyCntW-1:0] ctx_cmd_bytes;
+  logic                  [ CopyBytes*8-1:0] ctx_cmd_data;
+  logic                                     ctx_end;
+  logic                                     ck_load;
+  logic                  [            16:0] dec_hist;
+  logic                                     fld_we;
+  logic                                     rec_ok;
+  logic                  [             2:0] rec_resume;
+  logic                                     rec_bfinal;
+  logic                  [            15:0] rec_tail_bytes;
+  logic                  [             7:0] rec_tail_lead;
+  logic                  [            15:0] rec_srem;
+  logic                  [             7:0] rec_replay_lead;
+  logic                  [            16:0] rec_hist;
+  logic                  [            31:0] rec_total;
+  logic                  [            31:0] rec_cksum;
+  logic                                     dyn_begin;
+  logic                  [            31:0] dyn_begin_abs;
+  logic                                     dyn_end;
+  logic                                     save_start;
+  logic                                     save_open;
+  logic                  [             2:0] sv_resume;
+  logic                                     sv_bfinal;
+  logic                  [            15:0] sv_srem;
+  logic                  [            31:0] sv_rp;
+  logic                  [            31:0] sv_end_bytes;
+  logic                  [            31:0] sv_total;
+  logic                                     tail_fits;
+  logic                  [            31:0] sv_cksum;
+  logic                                     save_busy;
+  logic                                     save_done;
+  amp_pkg::amp_err_e                        save_err;
+  logic                                     wopen;
+  logic                  [            47:0] wopen_addr;
+  logic                  [            31:0] wopen_cap;
 
   always_comb begin
     job_take   = job_valid_i && job_ready_o;
@@ -176,8 +228,40 @@ module amp_inf_lane
   end
 
   assign done_tag_o = tag_q;
-  assign rd_req_addr_o = desc_q.src_addr[47:0];
-  assign rd_req_len_o = desc_q.src_len;
+  // Source range, or the context record's range in front of it (a middle or last job)
+  assign rd_req_addr_o = rd_rec ? desc_q.ctx_addr[47:0] : desc_q.src_addr[47:0];
+  assign rd_req_len_o = rd_rec ? 32'(amp_cfg_pkg::InflateHistBytes + 2112) : desc_q.src_len;
+
+  // The record's range is not the end of the bit stream: its last beat does not set in_end
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || bb_clear) begin
+      rec_open_q <= 1'b0;
+    end else if (rd_req_valid_o && rd_req_ready_i && rd_rec) begin
+      rec_open_q <= 1'b1;
+    end else if (rd_rsp_valid_i && rd_rsp_ready_o && rd_rsp_last_i) begin
+      rec_open_q <= 1'b0;
+    end
+  end
+
+  assign bb_in_last = rd_rsp_last_i && !rec_open_q;
+  assign sv_cksum = (desc_q.format == amp_pkg::FmtZlib) ? out_adler : out_crc;
+  assign beat_take = rd_rsp_valid_i && rd_rsp_ready_o && (rd_rsp_err_i == 2'b00);
+
+  // A stateful job on this lane: a middle or last job of the same record waits for its end
+  assign ctx_busy_o = busy_o && (desc_q.flags[amp_pkg::FlagFirstBit] !=
+                                 desc_q.flags[amp_pkg::FlagLastBit] ||
+                                 desc_q.flags[amp_pkg::FlagMiddleBit]);
+  assign ctx_addr_o = desc_q.ctx_addr[47:0];
+
+  // Commands: the controller's stored data and history, or the record unit's save writes
+  always_comb begin
+    chunk_valid = ctrl_chunk_valid || ctx_cmd_valid;
+    chunk_op    = ctx_cmd_valid ? ctx_cmd_op : CmdLit;
+    chunk_mode  = ctx_cmd_valid ? ModeRaw : ctrl_chunk_mode;
+    chunk_bytes = ctx_cmd_valid ? ctx_cmd_bytes : ctrl_chunk_bytes;
+    chunk_data  = ctx_cmd_valid ? ctx_cmd_data : ctrl_chunk_data;
+    end_push    = ctrl_end || ctx_end;
+  end
 
   amp_inf_ctrl #(
       .AvailW(AvailW)
@@ -193,6 +277,7 @@ module amp_inf_lane
       .result_o         (done_result_o),
       .busy_o           (busy_o),
       .rd_req_valid_o   (rd_req_valid_o),
+      .rd_req_rec_o     (rd_rec),
       .rd_req_ready_i   (rd_req_ready_i),
       .rd_abort_o       (rd_abort_o),
       .rd_idle_i        (rd_idle_i),
@@ -228,20 +313,100 @@ module amp_inf_lane
       .dec_err_off_i    (dec_err_off),
       .produced_i       (produced),
       .room_i           (room),
-      .chunk_valid_o    (chunk_valid),
-      .chunk_bytes_o    (chunk_bytes),
-      .chunk_data_o     (chunk_data),
-      .end_o            (end_push),
+      .chunk_valid_o    (ctrl_chunk_valid),
+      .chunk_mode_o     (ctrl_chunk_mode),
+      .chunk_bytes_o    (ctrl_chunk_bytes),
+      .chunk_data_o     (ctrl_chunk_data),
+      .end_o            (ctrl_end),
       .cmd_room_i       (cmd_room),
       .cmdq_empty_i     (cmdq_empty),
       .copy_start_o     (copy_start),
       .copy_idle_i      (copy_idle),
-      .crc_i            (crc),
-      .adler_i          (adler),
+      .crc_i            (out_crc),
+      .adler_i          (out_adler),
       .ck_busy_i        (ck_busy),
       .copy_done_i      (copy_done),
       .copy_done_err_i  (copy_done_err),
-      .copy_done_bytes_i(copy_done_bytes)
+      .copy_done_bytes_i(copy_done_bytes),
+      .ck_load_o        (ck_load),
+      .fld_we_o         (fld_we),
+      .rec_ok_i         (rec_ok),
+      .rec_resume_i     (rec_resume),
+      .rec_bfinal_i     (rec_bfinal),
+      .rec_tail_bytes_i (rec_tail_bytes),
+      .rec_tail_lead_i  (rec_tail_lead),
+      .rec_srem_i       (rec_srem),
+      .rec_replay_lead_i(rec_replay_lead),
+      .rec_hist_i       (rec_hist),
+      .rec_total_i      (rec_total),
+      .dyn_begin_o      (dyn_begin),
+      .dyn_begin_abs_o  (dyn_begin_abs),
+      .dyn_end_o        (dyn_end),
+      .save_start_o     (save_start),
+      .save_open_o      (save_open),
+      .sv_resume_o      (sv_resume),
+      .sv_bfinal_o      (sv_bfinal),
+      .sv_srem_o        (sv_srem),
+      .sv_rp_o          (sv_rp),
+      .sv_end_bytes_o   (sv_end_bytes),
+      .sv_total_o       (sv_total),
+      .tail_fits_i      (tail_fits),
+      .save_done_i      (save_done),
+      .save_err_i       (save_err)
+  );
+
+  amp_inf_ctx #(
+      .DataW(DataW)
+  ) u_ctx (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .job_start_i      (bb_clear),
+      .format_i         (8'(desc_q.format)),
+      .queue_i          (8'(tag_q.queue)),
+      .ctx_addr_i       (desc_q.ctx_addr[47:0]),
+      .beat_valid_i     (beat_take),
+      .beat_data_i      (rd_rsp_data_i),
+      .dyn_begin_i      (dyn_begin),
+      .dyn_begin_abs_i  (dyn_begin_abs),
+      .dyn_end_i        (dyn_end),
+      .dyn_end_abs_i    (abs_pos),
+      .fld_we_i         (fld_we),
+      .fld_word_i       (win[63:0]),
+      .rec_ok_o         (rec_ok),
+      .rec_resume_o     (rec_resume),
+      .rec_bfinal_o     (rec_bfinal),
+      .rec_tail_bytes_o (rec_tail_bytes),
+      .rec_tail_lead_o  (rec_tail_lead),
+      .rec_srem_o       (rec_srem),
+      .rec_replay_lead_o(rec_replay_lead),
+      .rec_hist_o       (rec_hist),
+      .rec_total_o      (rec_total),
+      .rec_cksum_o      (rec_cksum),
+      .save_start_i     (save_start),
+      .save_open_i      (save_open),
+      .sv_resume_i      (sv_resume),
+      .sv_bfinal_i      (sv_bfinal),
+      .sv_srem_i        (sv_srem),
+      .sv_rp_i          (sv_rp),
+      .sv_end_bytes_i   (sv_end_bytes),
+      .sv_hist_i        (dec_hist),
+      .sv_total_i       (sv_total),
+      .sv_cksum_i       (sv_cksum),
+      .tail_fits_o      (tail_fits),
+      .save_busy_o      (save_busy),
+      .save_done_o      (save_done),
+      .save_err_o       (save_err),
+      .cmd_valid_o      (ctx_cmd_valid),
+      .cmd_op_o         (ctx_cmd_op),
+      .cmd_bytes_o      (ctx_cmd_bytes),
+      .cmd_data_o       (ctx_cmd_data),
+      .end_o            (ctx_end),
+      .cmd_room_i       (cmd_room),
+      .wopen_o          (wopen),
+      .wopen_addr_o     (wopen_addr),
+      .wopen_cap_o      (wopen_cap),
+      .copy_done_i      (copy_done),
+      .copy_done_err_i  (copy_done_err)
   );
 
   amp_inf_bitbuf #(
@@ -254,7 +419,7 @@ module amp_inf_lane
       .in_ready_o(rd_rsp_ready_o),
       .in_data_i (rd_rsp_data_i),
       .in_bytes_i(rd_rsp_bytes_i),
-      .in_last_i (rd_rsp_last_i),
+      .in_last_i (bb_in_last),
       .in_err_i  (rd_rsp_err_i),
       .win_o     (win),
       .bytes_o   (bb_bytes),
@@ -415,6 +580,8 @@ module amp_inf_lane
       .abs_i          (abs_pos),
       .adv_o          (dec_adv),
       .chunk_valid_i  (chunk_valid),
+      .chunk_op_i     (chunk_op),
+      .chunk_mode_i   (chunk_mode),
       .chunk_bytes_i  (chunk_bytes),
       .chunk_data_i   (chunk_data),
       .end_i          (end_push),
@@ -423,6 +590,7 @@ module amp_inf_lane
       .cmd_room_i     (cmd_room),
       .produced_o     (produced),
       .room_o         (room),
+      .hist_o         (dec_hist),
       .err_valid_o    (dec_err),
       .err_code_o     (dec_err_code),
       .err_off_o      (dec_err_off)
@@ -451,12 +619,18 @@ module amp_inf_lane
       .start_i        (copy_start),
       .dst_addr_i     (desc_q.dst_addr[47:0]),
       .dst_cap_i      (desc_q.dst_cap),
+      .wopen_i        (wopen),
+      .wopen_addr_i   (wopen_addr),
+      .wopen_cap_i    (wopen_cap),
+      .ck_load_i      (ck_load),
+      .ck_load_crc_i  (rec_cksum),
+      .ck_load_adler_i(rec_cksum),
       .cmd_valid_i    (cmdq_valid),
       .cmd_ready_o    (cmdq_ready),
       .cmd_i          (cmdq_rdata),
       .idle_o         (copy_idle),
-      .crc_o          (crc),
-      .adler_o        (adler),
+      .crc_o          (out_crc),
+      .adler_o        (out_adler),
       .ck_busy_o      (ck_busy),
       .done_valid_o   (copy_done),
       .done_err_o     (copy_done_err),
@@ -478,6 +652,6 @@ module amp_inf_lane
 
   // Fill status (the controller waits for done) and descriptor fields the lane does not use
   logic unused_lane;
-  assign unused_lane = ^{lit_fill_busy, dist_fill_busy, desc_q};
+  assign unused_lane = ^{lit_fill_busy, dist_fill_busy, desc_q, save_busy};
 
 endmodule

@@ -2,7 +2,9 @@
 // Function: a decompress job from the queue manager goes to the lowest-numbered idle lane;
 //   lanes report results out of order through a round-robin arbiter; a queue abort is passed
 //   to each lane whose job belongs to the queue. Each lane has its own read-DMA and write-DMA
-//   requester (index i of rd[] and wr[] is lane i). Keeps each lane's last error code.
+//   requester (index i of rd[] and wr[] is lane i). Keeps each lane's last error code. A
+//   middle or last job of a stateful stream waits while a lane runs a stateful job with the
+//   same context record, so the jobs of one stream run in order on either lane.
 // Latency: job accepted in the cycle a lane is idle; done one cycle after a lane reports
 //   (registered lane result, arbiter combinational on it).
 // Handshakes: amp_job_if (AXI-style req and done, one-cycle abort).
@@ -44,6 +46,22 @@ module amp_inf_path #(
   amp_pkg::amp_job_result_t                done_result    [NumLanes];
   logic                     [NumLanes-1:0] lane_busy;
   logic                     [NumLanes-1:0] lane_queue_hit;
+  logic                     [NumLanes-1:0] lane_ctx_busy;
+  logic                     [        47:0] lane_ctx_addr  [NumLanes];
+  logic                     [NumLanes-1:0] ctx_hit;
+  logic                                    req_reads_ctx;
+  logic                                    req_hold;
+
+  // A job that reads a record (middle or last) must not pass the job that writes it
+  always_comb begin
+    req_reads_ctx = job.req_desc.flags[amp_pkg::FlagMiddleBit] ||
+                    (job.req_desc.flags[amp_pkg::FlagLastBit] &&
+                     !job.req_desc.flags[amp_pkg::FlagFirstBit]);
+    for (int unsigned i = 0; i < NumLanes; i++) begin
+      ctx_hit[i] = lane_ctx_busy[i] && (lane_ctx_addr[i] == job.req_desc.ctx_addr[47:0]);
+    end
+    req_hold = req_reads_ctx && (ctx_hit != '0);
+  end
 
   // Dispatch to the lowest-numbered ready lane
   always_comb begin
@@ -51,8 +69,8 @@ module amp_inf_path #(
     for (int i = NumLanes - 1; i >= 0; i--) begin
       if (lane_ready[i]) lane_sel = NumLanes'(1) << i;
     end
-    lane_valid    = lane_sel & {NumLanes{job.req_valid}};
-    job.req_ready = |lane_ready;
+    lane_valid    = lane_sel & {NumLanes{job.req_valid && !req_hold}};
+    job.req_ready = |lane_ready && !req_hold;
   end
 
   // Abort: every lane whose job is of the queue
@@ -77,6 +95,8 @@ module amp_inf_path #(
         .done_tag_o     (done_tag[i]),
         .done_result_o  (done_result[i]),
         .busy_o         (lane_busy[i]),
+        .ctx_busy_o     (lane_ctx_busy[i]),
+        .ctx_addr_o     (lane_ctx_addr[i]),
         .rd_req_valid_o (rd[i].req_valid),
         .rd_req_ready_i (rd[i].req_ready),
         .rd_req_addr_o  (rd[i].req_addr),

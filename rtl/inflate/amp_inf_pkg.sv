@@ -70,8 +70,18 @@ package amp_inf_pkg;
   localparam int unsigned CopyBytes = amp_cfg_pkg::CopyBytesPerCycle;
   localparam int unsigned CopyCntW = $clog2(CopyBytes + 1);
 
+  // Command modes (doc/units/copy_engine.rst, "Context record"): OUT writes the history and
+  // the output (the normal mode), HIST only the history (a restore), RAW only the output and
+  // leaves the history and the output position unchanged (the writes of a save).
+  typedef enum logic [1:0] {
+    ModeOut  = 2'd0,
+    ModeHist = 2'd1,
+    ModeRaw  = 2'd2
+  } amp_copy_mode_e;
+
   // CmdLit: bytes 1..16 in data. CmdCopy: length in data[8:0], distance in data[31:16].
   typedef struct packed {
+    amp_copy_mode_e         mode;
     amp_copy_op_e           op;
     logic [CopyCntW-1:0]    bytes;
     logic [CopyBytes*8-1:0] data;

@@ -50,7 +50,8 @@ package amp_pkg;
   localparam int unsigned FlagLastBit = 1;  // last job of a stateful stream
   localparam int unsigned FlagGatherBit = 2;  // src_addr points to a gather list
   localparam int unsigned FlagIrqBit = 3;  // send the queue's MSI after the completion record
-  localparam logic [7:0] FlagsDefinedMask = 8'h0f;
+  localparam int unsigned FlagMiddleBit = 4;  // middle job of a stateful stream
+  localparam logic [7:0] FlagsDefinedMask = 8'h1f;
 
   typedef struct packed {
     logic [31:0] reserved2;     // bytes 60..63, must be zero
@@ -120,7 +121,9 @@ package amp_pkg;
     // Inflate: trailer and input.
     ErrDataCheck   = 8'h31,
     ErrLengthCheck = 8'h32,
-    ErrInputEnd    = 8'h33
+    ErrInputEnd    = 8'h33,
+    // Inflate: stateful jobs.
+    ErrCtxInvalid  = 8'h34
   } amp_err_e;
 
   typedef enum logic [7:0] {

@@ -2,8 +2,10 @@
 // Function: evaluates every descriptor check of the specification in parallel and reports
 //   one flag per error code, in the order of their precedence, plus whether the completion
 //   address is unusable (no record can be written: the queue takes a fault instead). A nop is
-//   checked only for its flags, reserved bytes and completion address. This build reports
-//   UNSUPPORTED for the gather flag and the stateful flags (first, last).
+//   checked only for its flags, reserved bytes and completion address. Stateful jobs (first,
+//   middle or last) need a usable ctx_addr; the middle flag is defined for
+//   decompress only. This build reports UNSUPPORTED for the gather flag and for first or last
+//   alone on a compress job.
 // Latency: combinational; the fetch registers the flags (stage A1) and picks the first (A2).
 // Handshakes: none.
 module amp_qm_check #(
@@ -40,22 +42,32 @@ module amp_qm_check #(
   logic       is_cmp;
   logic       is_dec;
   logic       is_job;
+  logic       first;
+  logic       last;
+  logic       middle;
   logic       stateful;
+  logic       bad_middle;
   logic       gather;
   logic       cmpl_bad;
 
   always_comb begin
-    opcode   = desc_i.opcode;
-    format   = desc_i.format;
-    level    = desc_i.level;
-    huff     = desc_i.huff;
-    is_cmp   = (opcode == 8'(amp_pkg::OpCompress));
-    is_dec   = (opcode == 8'(amp_pkg::OpDecompress));
-    is_job   = is_cmp || is_dec;
-    is_nop_o = (opcode == 8'(amp_pkg::OpNop));
-    stateful = desc_i.flags[amp_pkg::FlagFirstBit] || desc_i.flags[amp_pkg::FlagLastBit];
-    gather   = desc_i.flags[amp_pkg::FlagGatherBit];
-    cmpl_bad = (desc_i.cmpl_addr[63:48] != '0) || (desc_i.cmpl_addr[4:0] != '0);
+    opcode     = desc_i.opcode;
+    format     = desc_i.format;
+    level      = desc_i.level;
+    huff       = desc_i.huff;
+    is_cmp     = (opcode == 8'(amp_pkg::OpCompress));
+    is_dec     = (opcode == 8'(amp_pkg::OpDecompress));
+    is_job     = is_cmp || is_dec;
+    is_nop_o   = (opcode == 8'(amp_pkg::OpNop));
+    first      = desc_i.flags[amp_pkg::FlagFirstBit];
+    last       = desc_i.flags[amp_pkg::FlagLastBit];
+    middle     = desc_i.flags[amp_pkg::FlagMiddleBit];
+    // Exactly one of first, last and middle marks a job of a stateful stream
+    stateful   = (first != last) || middle;
+    // The middle flag alone, and only on a decompress job
+    bad_middle = middle && (first || last || !is_dec);
+    gather     = desc_i.flags[amp_pkg::FlagGatherBit];
+    cmpl_bad   = (desc_i.cmpl_addr[63:48] != '0) || (desc_i.cmpl_addr[4:0] != '0);
   end
 
   always_comb begin
@@ -73,10 +85,10 @@ module amp_qm_check #(
                                          (desc_i.dst_addr[63:48] != '0))) ||
                              (is_job && stateful && ((desc_i.ctx_addr[63:48] != '0) ||
                                                      (desc_i.ctx_addr[5:0] != '0)));
-    err_flags_o[ChkFlags]  = ((desc_i.flags & ~amp_pkg::FlagsDefinedMask) != '0) ||
+    err_flags_o[ChkFlags]  = ((desc_i.flags & ~amp_pkg::FlagsDefinedMask) != '0) || bad_middle ||
                              (desc_i.reserved0 != '0) || (desc_i.reserved1 != '0) ||
                              (desc_i.reserved2 != '0);
-    err_flags_o[ChkUnsupported] = is_job && (gather || stateful);
+    err_flags_o[ChkUnsupported] = is_job && (gather || (is_cmp && stateful));
     cmpl_bad_o = cmpl_bad;
   end
 
