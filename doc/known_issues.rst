@@ -31,12 +31,35 @@ Inflate read requests per lane              Not capped to what the lane needs: a
 Source gather                               Specified in ``doc/descriptors.rst``; a descriptor
                                             with ``flags.gather`` completes with
                                             ``UNSUPPORTED``.
-Stateful jobs and the context record        Specified in the inflate-lane and copy-engine
-                                            pages; jobs with ``flags.first``/``flags.last``
-                                            complete with ``UNSUPPORTED``. The descriptor's
-                                            first/last flags cannot mark the middle job of a
-                                            stream of three or more jobs: the flag encoding is
-                                            to be revised with the feature.
+Stateful jobs: stream header over 1 KiB     A first or middle job whose source ends inside a
+                                            zlib or gzip header (``FEXTRA``, ``FNAME``,
+                                            ``FCOMMENT``) whose tail would pass the record's
+                                            1024-byte tail field completes with
+                                            ``UNSUPPORTED`` and closes the record: the header
+                                            parser's state is not saved, only source bytes.
+Stateful jobs: record coverage              The check word covers the 64-byte header only; a
+                                            corrupt history, replay or tail byte gives wrong
+                                            output or that source's error, not CTX_INVALID.
+Stateful jobs: restore cost                 A restore always reads the whole 34,880-byte
+                                            record and passes the history part at 16 bytes a
+                                            cycle (skip or load), about 2,100 cycles whatever
+                                            ``hist_valid``; reading only the valid history
+                                            would make early jobs of a stream cheaper.
+Stateful jobs: save writes                  The four writes of a save (history, replay, tail,
+                                            header) are sequential, each waiting for its
+                                            write responses; the replay and tail beats take
+                                            ``D / 128 + 2`` cycles each.
+Stateful jobs: dispatch hold                A middle or last job whose record is in use by a
+                                            running job holds the inflate path's job input,
+                                            so a job of another queue behind it waits too.
+Stateful jobs: aborted job                  An aborted stateful job writes no record: the
+                                            record stays as the previous job left it (open),
+                                            and software that goes on with the stream after
+                                            an abort gets output without the aborted part.
+Stateful jobs: bit offsets near 512 MiB     A restored job counts stream bits from the
+                                            record's first byte in a 32-bit offset: a source
+                                            within 34,880 bytes of the 2**29-byte limit would
+                                            wrap it.
 Debug and performance unit                  Not built: counters, snapshot and freeze, job trace
                                             ring, on-chip event trace, halt, step and the debug
                                             window. The PERF, TRACE and DBG register regions

@@ -498,9 +498,11 @@ beat a cycle (``H = hist_valid``; the tests measure them):
   cycle whatever ``H``), up to ``2 * 1024 / 16 = 128`` cycles of replay and tail skip, plus for
   resume 4 the dynamic header parse and table fill of ``doc/units/inflate_lane.rst`` above;
   about 2,200 cycles, plus the read latency of the record's first beat;
-* save: ``ceil(H / 16)`` cycles of history read-back (at most 2048), ``replay_bytes / 16`` and
-  ``tail_bytes / 16`` cycles (at most 64 each), 4 header cycles, plus four write-response
-  latencies (the writes are sequential); about 2,200 cycles plus four write latencies.
+* save: ``ceil(H / 16)`` cycles of history read-back (at most 2048); for the replay and the
+  tail ``D / 128 + 2`` cycles per beat of ``D`` bits (a buffer read, its load, one command per
+  16 bytes: at most 128 cycles each, server and bring-up alike), 4 header cycles, plus four
+  write-response latencies (the writes are sequential); about 2,300 cycles plus four write
+  latencies.
 
 Verification status
 -------------------

@@ -155,10 +155,10 @@ module amp_inf_ctrl
   localparam logic [1:0] BtypeDynamic = 2'd2;
   // Context record (doc/descriptors.rst): size, history end, replay field, stream bit offset
   // of the source in a restored job, resume codes
-  localparam logic [31:0] RecordBytes = 32'd34880;
+  localparam logic [31:0] RecordBytes = 32'(CtxRecordBytes);
   localparam logic [31:0] PrefixBits = RecordBytes << 3;
-  localparam logic [31:0] HistEndBits = 32'd32832 << 3;
-  localparam logic [31:0] ReplayBits = 32'd32832 << 3;
+  localparam logic [31:0] HistEndBits = 32'(CtxHistEnd) << 3;
+  localparam logic [31:0] ReplayBits = 32'(CtxHistEnd) << 3;
   localparam logic [2:0] ResumeHeader = 3'd0;
   localparam logic [2:0] ResumeBlock = 3'd1;
   localparam logic [2:0] ResumeStored = 3'd2;
@@ -557,10 +557,11 @@ module amp_inf_ctrl
         if (fill_done_i) begin
           state_d = StDecStart;
           if (rs_pend_q) begin
-            rs_pend_d = 1'b0;
-            skip_set  = 1'b1;
-            skip_to_d = tail_abs;
-            state_d   = StSkip;
+            rs_pend_d   = 1'b0;
+            skip_set    = 1'b1;
+            skip_to_d   = tail_abs;
+            skip_next_d = StDecStart;
+            state_d     = StSkip;
           end
         end
       end

@@ -84,9 +84,9 @@ module amp_inf_ctx
   localparam int unsigned PieceW = (Pieces > 1) ? $clog2(Pieces) : 1;
   // Record layout (doc/descriptors.rst)
   localparam logic [31:0] CtxMagic = 32'h494E_4643;
-  localparam logic [47:0] OffHistEnd = 48'd32832;
-  localparam logic [47:0] OffReplay = 48'd32832;
-  localparam logic [47:0] RecordBytes = 48'd34880;
+  localparam logic [47:0] OffHistEnd = 48'(CtxHistEnd);
+  localparam logic [47:0] OffReplay = 48'(CtxHistEnd);
+  localparam logic [47:0] RecordBytes = 48'(CtxRecordBytes);
   localparam logic [31:0] MaxFieldBytes = 32'd1024;
   localparam logic [2:0] ResumeDynamic = 3'd4;
   localparam logic [2:0] ResumeMax = 3'd5;

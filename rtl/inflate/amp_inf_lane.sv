@@ -230,7 +230,7 @@ module amp_inf_lane
   assign done_tag_o = tag_q;
   // Source range, or the context record's range in front of it (a middle or last job)
   assign rd_req_addr_o = rd_rec ? desc_q.ctx_addr[47:0] : desc_q.src_addr[47:0];
-  assign rd_req_len_o = rd_rec ? 32'(amp_cfg_pkg::InflateHistBytes + 2112) : desc_q.src_len;
+  assign rd_req_len_o = rd_rec ? 32'(CtxRecordBytes) : desc_q.src_len;
 
   // The record's range is not the end of the bit stream: its last beat does not set in_end
   always_ff @(posedge clk_i) begin

@@ -70,6 +70,11 @@ package amp_inf_pkg;
   localparam int unsigned CopyBytes = amp_cfg_pkg::CopyBytesPerCycle;
   localparam int unsigned CopyCntW = $clog2(CopyBytes + 1);
 
+  // Context record of stateful jobs (doc/descriptors.rst, "Context record"): its size, and the
+  // byte offset of the end of the history field (the replay field's start)
+  localparam int unsigned CtxRecordBytes = 34880;
+  localparam int unsigned CtxHistEnd = 32832;
+
   // Command modes (doc/units/copy_engine.rst, "Context record"): OUT writes the history and
   // the output (the normal mode), HIST only the history (a restore), RAW only the output and
   // leaves the history and the output position unchanged (the writes of a save).
