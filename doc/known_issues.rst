@@ -60,6 +60,11 @@ Stateful jobs: bit offsets near 512 MiB     A restored job counts stream bits fr
                                             record's first byte in a 32-bit offset: a source
                                             within 34,880 bytes of the 2**29-byte limit would
                                             wrap it.
+Inflate controller size                     ``amp_inf_ctrl`` has grown to about 890 lines
+                                            with the restore states (record header, skips,
+                                            history load, replay): past the coding standard's
+                                            600 lines of logic; the restore sequence is to
+                                            move into a module of its own.
 Debug and performance unit                  Not built: counters, snapshot and freeze, job trace
                                             ring, on-chip event trace, halt, step and the debug
                                             window. The PERF, TRACE and DBG register regions

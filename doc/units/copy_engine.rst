@@ -29,7 +29,9 @@ Port               Type                   Use
 ``start_i``        in                     new job: output position 0, checksum cleared
 ``dst_addr_i``     in                     destination address (with ``start_i``)
 ``dst_cap_i``      in                     destination capacity (with ``start_i``)
-``cmd_*``          valid/ready            commands from the lane's FIFO
+``wopen_*``        in                     a further write (context record): address, capacity
+``ck_load_*``      in                     checksum state load: CRC-32 and Adler-32 so far
+``cmd_*``          valid/ready            commands from the lane's FIFO (kind, mode, data)
 ``idle_o``         out                    no command in the pipeline or the packer
 ``crc_o``          out                    CRC-32 of the output so far
 ``adler_o``        out                    Adler-32 of the output so far

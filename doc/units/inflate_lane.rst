@@ -58,8 +58,9 @@ Port                 Type                        Use
 the interfaces: a lane is then also a synthesis top of its own (``make synth
 SYNTH_TOP=amp_inf_lane``, with the default ``DataW = 256`` of the server configuration).
 
-Dispatch: ``job.req_ready`` is high while some lane is idle; the job goes to the lowest-numbered
-idle lane. Lanes report done out of order through a round-robin arbiter (``amp_arb_rr``); the
+Dispatch: ``job.req_ready`` is high while some lane is idle (and the job is not a middle or
+last job whose context record a lane's running job uses: ``ctx_busy_o``, ``ctx_addr_o`` of
+each lane); the job goes to the lowest-numbered idle lane. Lanes report done out of order through a round-robin arbiter (``amp_arb_rr``); the
 queue manager restores per-queue order. ``job.abort_valid`` is given to every lane; a lane whose
 job belongs to ``abort_queue`` ends it with ``ABORTED``.
 
@@ -89,8 +90,9 @@ Lane structure
                                 └──> amp_inf_decode (lookup RAMs, decode loop, token stages)
                                           │ commands (FIFO, 8 entries)
                                           v
-                                     amp_copy_engine ──> wr
+                                     amp_copy_engine ──> wr (destination, context record)
                                           └──> amp_cksum (output checksum)
+   rd beats ──> amp_inf_ctx (capture and replay buffers, record header, save writes)
 
 Input bit buffer (``amp_inf_bitbuf``)
 -------------------------------------
@@ -508,4 +510,6 @@ Verification status
 -------------------
 
 What was run on this RTL is listed in the project's known-issues list and test plan; the unit
-tests are written from this page by another engineer.
+tests are written from this page by another engineer. The stateful jobs' cycle costs above are
+the design's bounds; the top-level stateful tests measure them (``make test``,
+``test_top_inflate_state_figure``).
