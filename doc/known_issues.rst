@@ -48,7 +48,11 @@ Stateful jobs: restore cost                 A restore always reads the whole 34,
 Stateful jobs: save writes                  The four writes of a save (history, replay, tail,
                                             header) are sequential, each waiting for its
                                             write responses; the replay and tail beats take
-                                            ``D / 128 + 2`` cycles each.
+                                            ``D / 128 + 2`` cycles each. Measured save of a
+                                            full history: 7,090 cycles against a bound of
+                                            about 2,300 plus four write latencies
+                                            (``test_top_inflate_state_figure``), cause not
+                                            analysed.
 Stateful jobs: dispatch hold                A middle or last job whose record is in use by a
                                             running job holds the inflate path's job input,
                                             so a job of another queue behind it waits too.

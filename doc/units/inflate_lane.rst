@@ -506,6 +506,12 @@ beat a cycle (``H = hist_valid``; the tests measure them):
   write-response latencies (the writes are sequential); about 2,300 cycles plus four write
   latencies.
 
+Measured (``make test``, ``test_top_inflate_state_figure``: a middle job, 32,768 history
+bytes, resume 4, 200-cycle memory, server configuration): restore 3,083 cycles, save 7,090
+cycles. The save is far above the bound: its writes ran at about 5 bytes a cycle, which is
+not analysed yet (the write DMA's outstanding writes per requester at 200-cycle responses
+are the likely limit).
+
 Verification status
 -------------------
 
