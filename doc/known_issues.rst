@@ -85,6 +85,14 @@ Tests that fail or are expected to fail
 =================================================== ===========================================
 Test                                                Reason
 =================================================== ===========================================
+``test_top_inflate_state_lanes``                    fails on this RTL: the odd jobs' first
+                                                    source reads come after the filler job on
+                                                    lane 0 has ended, because a middle job
+                                                    reads its 34,880-byte record before its
+                                                    source (about 2,000 cycles at 200-cycle
+                                                    memory); the jobs' outputs and records
+                                                    are right. Which lane ran them is not
+                                                    yet confirmed.
 ``test_top_regs[PERF-*]``, ``[TRACE-*]``,           xfail: the debug and performance unit is
 ``[DBG-*]``                                         not built; its regions read 0 and drop
                                                     writes, so the read-write checks fail.
