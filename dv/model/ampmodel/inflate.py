@@ -18,6 +18,14 @@ from .records import ErrCode, Format
 HIST_BYTES = 32768
 MAX_BITS = 15
 
+# Where a run is: the context record's resume field (doc/descriptors.rst, "Context record").
+LAYER_HEADER = 0
+LAYER_BLOCK_HEADER = 1
+LAYER_STORED = 2
+LAYER_FIXED = 3
+LAYER_DYNAMIC = 4
+LAYER_TRAILER = 5
+
 # Table-build results.
 CODE_OK = 0
 CODE_OVER = 1
@@ -137,6 +145,18 @@ class _Run:
         self.consumed = 0
         self.blocks = 0
         self.final_bit = None
+        # Where the run is, for a stateful job's context record (context.py): the layer
+        # (LAYER_* above), the final-block flag, the stored bytes left, the code lengths and the
+        # header's bit range (from HLIT to the first symbol) of the current dynamic block, the
+        # bit where the unit that the source did not complete starts (``mark``, the resume
+        # point) and, inside a Huffman block, which field of the symbol was cut.
+        self.layer = LAYER_HEADER
+        self.final = 0
+        self.stored_left = 0
+        self.dyn_lens = None
+        self.dyn_span = None
+        self.mark = 0
+        self.cut_phase = None
 
     # -- bit access -----------------------------------------------------------------------
 
@@ -191,6 +211,8 @@ class _Run:
             self.gzip_header()
         self.deflate()
         self.pos = (self.pos + 7) & ~7
+        self.layer = LAYER_TRAILER
+        self.mark = self.pos
         if self.fmt == Format.ZLIB:
             at = self.pos
             value = self.bits(32)
@@ -257,16 +279,24 @@ class _Run:
     def deflate(self) -> None:
         while True:
             header = self.pos
+            self.layer = LAYER_BLOCK_HEADER
+            self.mark = header
+            self.dyn_lens = None
+            self.dyn_span = None
             final = self.bits(1)
             btype = self.bits(2)
+            self.final = final
             self.blocks += 1
             if btype == 0:
                 self.stored_block()
             elif btype == 1:
                 (ltab, lmax), (dtab, dmax) = fixed_tables()
+                self.layer = LAYER_FIXED
                 self.huffman_block(ltab, lmax, dtab, dmax)
             elif btype == 2:
                 (ltab, lmax), (dtab, dmax) = self.dynamic_header(header)
+                self.dyn_span = (header + 3, self.pos)
+                self.layer = LAYER_DYNAMIC
                 self.huffman_block(ltab, lmax, dtab, dmax)
             else:
                 raise InflateError(ErrCode.BLOCK_TYPE, header, "BTYPE 3")
@@ -283,15 +313,21 @@ class _Run:
             raise InflateError(ErrCode.STORED_LEN, len_at, "LEN/NLEN")
         start = self.pos >> 3
         avail = len(self.data) - start
+        self.layer = LAYER_STORED
+        self.stored_left = length
+        self.mark = self.pos
         room = self.room()
         if room is not None and room < length and room < avail:
             self.out += self.data[start:start + room]
             raise InflateError(ErrCode.OUT_OVERFLOW, self.pos + 8 * room, "stored byte")
         if avail < length:
             self.out += self.data[start:start + avail]
+            self.stored_left = length - avail
+            self.mark = self.total
             self.end()
         self.out += self.data[start:start + length]
         self.pos += 8 * length
+        self.stored_left = 0
 
     def dynamic_header(self, header: int):
         nlen = self.bits(5) + 257
@@ -334,6 +370,7 @@ class _Run:
             lens.extend([value] * copy)
         lit_lens = lens[:nlen]
         dist_lens = lens[nlen:]
+        self.dyn_lens = list(lens)
         if lit_lens[256] == 0:
             raise InflateError(ErrCode.MISSING_EOB, header, "no end-of-block code")
         kind = code_kind(lit_lens)
@@ -353,9 +390,12 @@ class _Run:
         dmask = (1 << dmax) - 1
         from_bytes = int.from_bytes
         pos = self.pos
+        sym_at = pos
+        phase = "litlen"
         try:
             while True:
                 sym_at = pos
+                phase = "litlen"
                 first = pos >> 3
                 entry = ltab[(from_bytes(src[first:first + 3], "little") >> (pos & 7)) & lmask]
                 if entry < 0:
@@ -376,6 +416,7 @@ class _Run:
                 if sym >= 286:
                     raise InflateError(ErrCode.LITLEN_CODE, sym_at, f"symbol {sym}")
                 idx = sym - 257
+                phase = "length_extra"
                 length = LENGTH_BASE[idx]
                 nbits = LENGTH_EXTRA[idx]
                 if nbits:
@@ -386,6 +427,7 @@ class _Run:
                         (1 << nbits) - 1)
                     pos += nbits
                 dist_at = pos
+                phase = "dist"
                 first = pos >> 3
                 entry = dtab[(from_bytes(src[first:first + 3], "little") >> (pos & 7)) & dmask]
                 if entry < 0:
@@ -398,6 +440,7 @@ class _Run:
                 dsym = entry >> 4
                 if dsym >= 30:
                     raise InflateError(ErrCode.DIST_CODE, dist_at, f"distance code {dsym}")
+                phase = "dist_extra"
                 dist = DIST_BASE[dsym]
                 nbits = DIST_EXTRA[dsym]
                 if nbits:
@@ -422,3 +465,5 @@ class _Run:
                     raise InflateError(ErrCode.OUT_OVERFLOW, sym_at, "match")
         finally:
             self.pos = pos
+            self.mark = sym_at
+            self.cut_phase = phase

@@ -3,18 +3,20 @@ completion record's fields (doc/descriptors.rst). Cycle stamps are left zero."""
 
 from .compress import completion, compress
 from .config import get_config
+from .context import StreamState, stateful_job
 from .inflate import inflate
-from .records import ErrCode, Opcode, desc_defaults, is_stateful, validate_desc
-
-STATEFUL_MSG = "stateful jobs: the context record is specified with the copy engine"
+from .records import ErrCode, Opcode, desc_defaults, is_stateful, stateful_position
+from .records import validate_desc
 
 
 def run_job(desc_fields: dict, source: bytes, config="server", queue: int = 0,
-            unsupported=None):
+            unsupported=None, stream: StreamState = None):
     """Run one job on its source bytes (the gather list already resolved).
 
     Returns ``(output, completion_fields, stats)``; ``stats`` is the compress statistics, or
-    for a decompress job the inflate result without its output.
+    for a decompress job the inflate result without its output. A stateful decompress job
+    (first, middle or last) needs ``stream``, the model's state of its stream, which the job
+    advances; a middle or last job on a stream that is not open completes with CTX_INVALID.
     """
     cfg = get_config(config)
     desc = desc_defaults()
@@ -25,14 +27,22 @@ def run_job(desc_fields: dict, source: bytes, config="server", queue: int = 0,
     opcode = desc["opcode"]
     if opcode == Opcode.NOP:
         return b"", completion(desc, queue=queue), {}
-    if is_stateful(desc):
-        raise NotImplementedError(STATEFUL_MSG)
     source = bytes(source)
     if len(source) != desc["src_len"]:
         raise ValueError(f"src_len {desc['src_len']} but {len(source)} source bytes given")
     if opcode == Opcode.COMPRESS:
         return compress(desc, source, cfg, queue)
-    result = inflate(source, desc["format"], desc["dst_cap"])
+    if is_stateful(desc):
+        if stream is None:
+            raise ValueError("a stateful job needs the model's state of its stream")
+        position = stateful_position(desc["flags"])
+        if position == "first":
+            stream.start(desc["format"], queue)
+        elif not stream.open or stream.fmt != desc["format"] or stream.queue != queue:
+            return b"", completion(desc, ErrCode.CTX_INVALID, queue=queue), {}
+        result = stateful_job(stream, source, position == "last", desc["dst_cap"])
+    else:
+        result = inflate(source, desc["format"], desc["dst_cap"])
     cmpl = completion(desc, result["err_code"], consumed=result["consumed"],
                       produced=result["produced"], checksum=result["checksum"],
                       err_bit_offset=result["err_bit_offset"], queue=queue)
@@ -40,4 +50,4 @@ def run_job(desc_fields: dict, source: bytes, config="server", queue: int = 0,
     return result["output"], cmpl, stats
 
 
-__all__ = ["run_job", "ErrCode"]
+__all__ = ["run_job", "ErrCode", "StreamState"]

@@ -21,7 +21,13 @@ FLAG_FIRST = 1 << 0
 FLAG_LAST = 1 << 1
 FLAG_GATHER = 1 << 2
 FLAG_IRQ = 1 << 3
-FLAGS_DEFINED_MASK = 0x0F
+FLAG_MIDDLE = 1 << 4
+FLAGS_DEFINED_MASK = 0x1F
+# The place of a decompress job in a stateful stream, by flags (middle, last, first); any other
+# combination of the three bits is BAD_FLAGS.
+STATEFUL_FLAGS = {"whole": 0, "first": FLAG_FIRST, "middle": FLAG_MIDDLE, "last": FLAG_LAST}
+_STATEFUL_BY_BITS = {0: "whole", FLAG_FIRST | FLAG_LAST: "whole", FLAG_FIRST: "first",
+                     FLAG_MIDDLE: "middle", FLAG_LAST: "last"}
 # Completion record flags (byte 3): bit 7 is set in every record the block writes.
 CMPL_FLAG_VALID = 1 << 7
 
@@ -65,6 +71,7 @@ ErrCode = IntEnum(
         "DATA_CHECK": 0x31,
         "LENGTH_CHECK": 0x32,
         "INPUT_END": 0x33,
+        "CTX_INVALID": 0x34,
     },
 )
 
@@ -107,6 +114,7 @@ SV_ERR_NAME = {
     0x31: "ErrDataCheck",
     0x32: "ErrLengthCheck",
     0x33: "ErrInputEnd",
+    0x34: "ErrCtxInvalid",
 }
 
 DESC_BYTES = 64
@@ -210,9 +218,22 @@ def unpack_cmpl(raw: bytes) -> dict:
     return dict(zip((name for name, _ in _CMPL_FIELDS), _CMPL_STRUCT.unpack(raw)))
 
 
+def stateful_flags(position: str) -> int:
+    """The flag bits of a job's place in a stateful stream: "whole" (stateless), "first",
+    "middle" or "last"."""
+    return STATEFUL_FLAGS[position]
+
+
+def stateful_position(flags: int):
+    """"whole", "first", "middle" or "last" from the flags byte, or None for a combination that
+    is BAD_FLAGS (the middle bit with first or last)."""
+    return _STATEFUL_BY_BITS.get(flags & (FLAG_FIRST | FLAG_LAST | FLAG_MIDDLE))
+
+
 def is_stateful(fields: dict) -> bool:
-    """A job is stateful when flags.first or flags.last is set."""
-    return bool(fields.get("flags", 0) & (FLAG_FIRST | FLAG_LAST))
+    """A job is stateful when its flags mark it the first, a middle or the last job of a
+    stream."""
+    return stateful_position(fields.get("flags", 0)) in ("first", "middle", "last")
 
 
 def validate_desc(fields: dict, config="server", unsupported=None) -> int:
@@ -253,12 +274,18 @@ def validate_desc(fields: dict, config="server", unsupported=None) -> int:
             return ErrCode.BAD_ADDR
     if full["cmpl_addr"] % 32:
         return ErrCode.BAD_ADDR
-    if not is_nop and is_stateful(full) and full["ctx_addr"] % 64:
+    position = stateful_position(full["flags"])
+    if opcode == Opcode.DECOMPRESS and position in ("first", "middle", "last") \
+            and full["ctx_addr"] % 64:
         return ErrCode.BAD_ADDR
     if full["flags"] & ~FLAGS_DEFINED_MASK & 0xFF:
         return ErrCode.BAD_FLAGS
+    if position is None or (position == "middle" and opcode != Opcode.DECOMPRESS):
+        return ErrCode.BAD_FLAGS
     if any(bytes(full["reserved"])):
         return ErrCode.BAD_FLAGS
+    if is_cmp and position in ("first", "last"):
+        return ErrCode.UNSUPPORTED
     if unsupported is not None and unsupported(full):
         return ErrCode.UNSUPPORTED
     return ErrCode.NONE

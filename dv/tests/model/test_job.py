@@ -41,5 +41,6 @@ def test_compress_job_and_checks():
     assert cmpl["err_code"] == ErrCode.BAD_LENGTH
     _, cmpl, _ = run_job(make_desc(opcode=5), b"")
     assert cmpl["err_code"] == ErrCode.BAD_OPCODE
-    with pytest.raises(NotImplementedError):
+    # A stateful job needs the model's state of its stream.
+    with pytest.raises(ValueError):
         run_job(make_desc(opcode=2, format=0, src_len=1, flags=1, ctx_addr=0x40), b"\x03")

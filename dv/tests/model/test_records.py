@@ -53,7 +53,8 @@ def test_error_code_values():
               "HDR_DICT": 0x25, "BLOCK_TYPE": 0x26, "STORED_LEN": 0x27, "TOO_MANY_SYMS": 0x28,
               "CL_SET": 0x29, "BL_REPEAT": 0x2A, "MISSING_EOB": 0x2B, "LITLEN_SET": 0x2C,
               "DIST_SET": 0x2D, "LITLEN_CODE": 0x2E, "DIST_CODE": 0x2F, "DIST_TOO_FAR": 0x30,
-              "DATA_CHECK": 0x31, "LENGTH_CHECK": 0x32, "INPUT_END": 0x33}
+              "DATA_CHECK": 0x31, "LENGTH_CHECK": 0x32, "INPUT_END": 0x33,
+              "CTX_INVALID": 0x34}
     for name, value in expect.items():
         assert ErrCode[name] == value
         assert records.SV_ERR_NAME[value].startswith("Err")
@@ -88,9 +89,12 @@ GOOD_CMP = dict(opcode=1, format=1, level=1, huff=1, lanes=1, prime_len=0, src_l
     ({"cmpl_addr": 0x3010}, ErrCode.BAD_ADDR),
     ({"cmpl_addr": 0x3020}, 0),
     ({"ctx_addr": 0x20}, 0),
-    ({"ctx_addr": 0x20, "flags": 1}, ErrCode.BAD_ADDR),
-    ({"ctx_addr": 0x40, "flags": 2}, 0),
+    # Compress has no stateful mode: first or last alone is UNSUPPORTED, ctx_addr unchecked.
+    ({"ctx_addr": 0x20, "flags": 1}, ErrCode.UNSUPPORTED),
+    ({"ctx_addr": 0x40, "flags": 2}, ErrCode.UNSUPPORTED),
+    ({"ctx_addr": 0x20, "flags": 3}, 0),
     ({"flags": 0x10}, ErrCode.BAD_FLAGS),
+    ({"flags": 0x20}, ErrCode.BAD_FLAGS),
     ({"flags": 0x10, "cmpl_addr": 0x3001}, ErrCode.BAD_ADDR),
     ({"reserved": b"\x00" * 9 + b"\x01"}, ErrCode.BAD_FLAGS),
 ])
