@@ -96,6 +96,7 @@ HUFF   ?= fixed
 LANES  ?= 1
 PRIME  ?= 0
 CONFIG ?= 0
+CHUNK  ?=
 IN     ?= $(BUILD)/run/cases/text100000.txt
 OUT    ?= $(BUILD)/run/out.$(subst gzip,gz,$(FMT))
 
@@ -103,7 +104,7 @@ run: venv
 	@mkdir -p $(BUILD)/run
 	cd $(ROOT) && AMP_BUILD=$(BUILD)/run $(PY) dv/run_job.py --op $(OP) --fmt $(FMT) \
 	  --level $(LEVEL) --huff $(HUFF) --lanes $(LANES) --prime $(PRIME) --config $(CONFIG) \
-	  --in $(IN) --out $(OUT)
+	  --in $(IN) --out $(OUT) $(if $(CHUNK),--chunk $(CHUNK))
 
 # ---------------------------------------------------------------------------------------------
 # Compression ratio from the reference model: CORPUS (files or folders, default the generated

@@ -5,11 +5,16 @@
 
 Builds (or reuses) the Verilator simulation of the configuration under $AMP_BUILD, runs the job
 through the top-level testbench (host memory, register agent, the scoreboards that check it
-against the reference model and Python's zlib), writes the destination bytes to OUT and prints
-the completion record, the core cycles from the doorbell write to the completion record, the
-input bytes per cycle and the ratio. Options this build does not support stop with a message
-before the simulation. An input named like a generated case (dv/tests/cases/gen_cases.py) that
-does not exist yet is generated first.
+against the reference model and Python's zlib) and writes the destination bytes to OUT. With
+--chunk n a decompress input goes as stateful jobs of n source bytes on one context record
+(first, middle, last), each after the one before, and their outputs, concatenated, are checked
+against Python's zlib. For every job it prints the completion record as the block wrote it
+(status, error code and bit offset, consumed, produced, checksum; the model's value beside a
+field that differs), the bytes written (a failed job's partial output), the core cycles from
+the doorbell write to the completion record and the consumed and produced bytes per cycle,
+then the totals and every problem the checks found. A job that fails, answers UNSUPPORTED or
+differs from the model is reported like any other; the exit status is then 1. An input named
+like a generated case (dv/tests/cases/gen_cases.py) that does not exist yet is generated first.
 """
 
 import argparse
@@ -23,11 +28,9 @@ for sub in ("dv/tests/top", "dv/tb", "dv/model", "dv/tests/cases"):
     sys.path.insert(0, str(REPO / sub))
 
 import amp_sim  # noqa: E402
-import ampmodel  # noqa: E402
 import gen_cases  # noqa: E402
 from amp_job import FORMATS, HUFFS, LEVELS  # noqa: E402
-from amp_predictor import unsupported  # noqa: E402
-from ampmodel.records import ErrCode, make_desc  # noqa: E402
+from ampmodel.records import ErrCode  # noqa: E402
 
 DEFAULT_CASE = "text100000.txt"
 
@@ -47,6 +50,8 @@ def parse(argv):
     ap.add_argument("--cap", type=int, default=None, help="dst_cap (default: from the size)")
     ap.add_argument("--latency", type=int, default=100, help="memory latency in cycles")
     ap.add_argument("--seed", type=int, default=1)
+    ap.add_argument("--chunk", type=int, default=None,
+                    help="decompress: post the stream as stateful jobs of CHUNK source bytes")
     return ap.parse_args(argv)
 
 
@@ -61,27 +66,81 @@ def input_path(arg, build: Path) -> Path:
     return path
 
 
-def check_options(args, size: int):
-    """Stop with a message on an option the specification or this build rejects."""
-    cfg = ampmodel.get_config(args.config)
-    if args.op == "decompress":
-        if size == 0:
-            raise SystemExit("run: decompress of an empty input (BAD_LENGTH)")
+def check_options(args):
+    """Stop with a message on an option that no descriptor can carry; every other choice,
+    one that the specification or this build rejects included, goes to the block, whose
+    answer is reported."""
+    if not 0 <= args.lanes <= 255:
+        raise SystemExit(f"run: --lanes {args.lanes}: the descriptor's lanes field is one byte")
+    if not 0 <= args.prime <= 65535:
+        raise SystemExit(f"run: --prime {args.prime}: the descriptor's prime_len field is two "
+                         f"bytes")
+    if args.chunk is not None and (args.op != "decompress" or args.chunk <= 0):
+        raise SystemExit("run: --chunk n takes a decompress job and n of at least 1")
+
+
+def print_job(job: dict):
+    """One job's result as the block wrote it, and the model's fields where they differ."""
+    rec = job["record"]
+    print(f"run: job {job['name']}: {job['src_bytes']} source bytes")
+    if rec is None:
+        print(f"  no completion record; {job['written']} bytes written to the destination")
         return
-    if not 0 <= args.lanes <= cfg.num_cmp_lanes:
-        raise SystemExit(f"run: --lanes {args.lanes}: the {cfg.name} configuration has "
-                         f"{cfg.num_cmp_lanes} lanes (0 means all)")
-    if not 0 <= args.prime <= cfg.max_prime:
-        raise SystemExit(f"run: --prime {args.prime}: 0 to {cfg.max_prime} in the {cfg.name} "
-                         f"configuration")
-    desc = make_desc(opcode=1, format=FORMATS[args.fmt], level=LEVELS[args.level],
-                     huff=HUFFS[args.huff], lanes=args.lanes, prime_len=args.prime,
-                     src_len=size)
-    if unsupported(desc, cfg):
-        raise SystemExit(f"run: not supported by this build: a {size}-byte job with --lanes "
-                         f"{args.lanes} needs more than one segment (multi-segment jobs are "
-                         f"not built: use --lanes 1 and at most 524288 bytes, or at most 65536 "
-                         f"bytes)")
+    model = job.get("model") or {}
+    for key in ("status", "err_code", "err_bit_offset", "consumed", "produced", "checksum",
+                "job_id", "queue", "start_stamp", "end_stamp"):
+        text = _field(key, rec[key])
+        if key in model and model[key] != rec[key] and key not in ("start_stamp", "end_stamp"):
+            text += f"   (model: {_field(key, model[key])})"
+        print(f"  {key:16s} {text}")
+    if rec["status"]:
+        print(f"  partial output   {job['written']} bytes")
+    cycles = job["cycles"]
+    if cycles:
+        print(f"  cycles           {cycles} from the doorbell write to the completion record")
+        print(f"  rate             {rec['consumed'] / cycles:.3f} consumed bytes a cycle, "
+              f"{rec['produced'] / cycles:.3f} produced bytes a cycle")
+
+
+def _field(key, value):
+    if key == "err_code":
+        name = ErrCode(value).name if value in ErrCode._value2member_map_ else "?"
+        return f"0x{value:02x} {name}"
+    if key == "checksum":
+        return f"0x{value:08x}"
+    return str(value)
+
+
+def report(res: dict, out: Path, op: str) -> int:
+    """Prints every job and the totals; returns the exit status (0: every job succeeded and
+    matched the model)."""
+    jobs = res["jobs"]
+    for job in jobs:
+        print_job(job)
+    recs = [j["record"] for j in jobs if j["record"] is not None]
+    consumed = sum(r["consumed"] for r in recs)
+    produced = sum(r["produced"] for r in recs)
+    cycles = sum(j["cycles"] or 0 for j in jobs)
+    if len(jobs) > 1:
+        print(f"run: {len(jobs)} jobs, {consumed} bytes consumed, {produced} produced, "
+              f"{cycles} cycles from each doorbell to its record, added")
+    if cycles:
+        print(f"run: {consumed / cycles:.3f} consumed bytes per cycle")
+        print(f"run: {produced / cycles:.3f} produced bytes per cycle")
+    if consumed and produced:
+        if op == "compress":
+            print(f"run: ratio {produced / consumed:.4f} (output / consumed bytes)")
+        else:
+            print(f"run: ratio {consumed / produced:.4f} (consumed / output bytes)")
+    print(f"run: wrote {res['out_bytes']} B to {out}")
+    for text in res["problems"]:
+        print(f"run: check: {text}")
+    failed = len(recs) < len(jobs) or any(r["status"] for r in recs)
+    if res["problems"]:
+        print(f"run: {len(res['problems'])} problems found by the checks (above)")
+    elif failed:
+        print("run: the block reported an error (as the reference model predicts)")
+    return 1 if failed or res["problems"] else 0
 
 
 def main(argv=None) -> int:
@@ -91,7 +150,7 @@ def main(argv=None) -> int:
     build.mkdir(parents=True, exist_ok=True)
     inp = input_path(args.inp, build)
     data_len = inp.stat().st_size
-    check_options(args, data_len)
+    check_options(args)
     out = Path(args.out) if args.out else build / f"out.{args.fmt}"
     out = out.resolve()
     out.parent.mkdir(parents=True, exist_ok=True)
@@ -101,38 +160,26 @@ def main(argv=None) -> int:
     params = {"config": args.config, "op": args.op, "fmt": args.fmt, "level": args.level,
               "huff": args.huff, "lanes": args.lanes, "prime": args.prime,
               "dst_cap": args.cap, "latency": args.latency, "in": str(inp.resolve()),
-              "out": str(out), "summary": str(summary), "watchdog": 200000}
+              "out": str(out), "summary": str(summary), "watchdog": 200000,
+              "chunk": args.chunk}
     print(f"run: building amp_cde_top, Config={args.config} (reused when up to date)")
     bdir = amp_sim.build(args.config, True)
-    print(f"run: {args.op} {inp} ({data_len} B) on amp_cde_top, {args.latency}-cycle memory")
+    how = f" as stateful jobs of {args.chunk} source bytes" if args.chunk else ""
+    print(f"run: {args.op} {inp} ({data_len} B){how} on amp_cde_top, {args.latency}-cycle "
+          f"memory")
+    failure = None
     try:
         amp_sim.run(bdir, "tc_cmp_run", "TcCmpRun", params, seed=args.seed, name="run_job")
     except AssertionError as err:
-        print(f"run: FAILED: {err}")
+        failure = err
+    if not summary.is_file():
+        print(f"run: FAILED before any job was posted: {failure}")
         return 1
-    res = json.loads(summary.read_text())
-    rec = res["record"]
-    for key, value in rec.items():
-        if key == "err_code":
-            name = ErrCode(value).name if value in ErrCode._value2member_map_ else "?"
-            print(f"  {key:16s} 0x{value:02x} {name}")
-        elif key == "checksum":
-            print(f"  {key:16s} 0x{value:08x}")
-        else:
-            print(f"  {key:16s} {value}")
-    cycles = res["cycles"]
-    print(f"run: {cycles} cycles from the doorbell write to the completion record")
-    if cycles:
-        print(f"run: {res['in_bytes'] / cycles:.3f} input bytes per cycle")
-        if args.op == "decompress":
-            print(f"run: {res['out_bytes'] / cycles:.3f} output bytes per cycle")
-    if args.op == "compress" and res["in_bytes"]:
-        print(f"run: ratio {res['out_bytes'] / res['in_bytes']:.4f} (output / input bytes)")
-    elif res["in_bytes"]:
-        print(f"run: ratio {res['in_bytes'] / max(1, res['out_bytes']):.4f} (input / output "
-              f"bytes)")
-    print(f"run: wrote {res['out_bytes']} B to {out}")
-    return 0 if rec["err_code"] == 0 else 1
+    status = report(json.loads(summary.read_text()), out, args.op)
+    if failure is not None and status == 0:
+        print(f"run: FAILED: {failure}")
+        status = 1
+    return status
 
 
 if __name__ == "__main__":

@@ -2,8 +2,9 @@
 
 import ampmodel
 from ampmodel.compress import completion
-from ampmodel.records import (FLAG_FIRST, FLAG_GATHER, FLAG_IRQ, FLAG_LAST, ErrCode, Format,
-                              Opcode, make_desc, validate_desc)
+from ampmodel.job import run_job
+from ampmodel.records import (FLAG_GATHER, FLAG_IRQ, ErrCode, Format, Opcode, make_desc,
+                              stateful_position, validate_desc)
 
 from amp_expect import STATUS_FIELDS, AmpExpect
 
@@ -16,10 +17,9 @@ SEG_MAX_BYTES = 524288
 
 def unsupported(desc: dict, cfg=None) -> bool:
     """Descriptor features the build does not implement yet (doc/units/queue_manager.rst,
-    descriptor checks; doc/units/segment_scheduler.rst, "This build"): gather, stateful jobs,
-    and compress jobs of more than one segment (two or more lanes and over 64 KiB, or over
-    512 KiB)."""
-    if desc["flags"] & (FLAG_GATHER | FLAG_FIRST | FLAG_LAST):
+    descriptor checks; doc/units/segment_scheduler.rst, "This build"): gather, and compress
+    jobs of more than one segment (two or more lanes and over 64 KiB, or over 512 KiB)."""
+    if desc["flags"] & FLAG_GATHER:
         return True
     if desc["opcode"] != Opcode.COMPRESS:
         return False
@@ -67,6 +67,8 @@ class AmpPredictor:
             if not rec["err_code"]:
                 exp.inflate_to = job.src
                 exp.inflate_wbits = ZLIB_WBITS[Format(full["format"])]
+        elif stateful_position(full["flags"]) != "whole" and job.expect_err is None:
+            exp.output, exp.record = self.stateful(job, full)
         else:
             res = ampmodel.inflate(job.src, full["format"], full["dst_cap"])
             exp.record = completion(full, res["err_code"], consumed=res["consumed"],
@@ -86,3 +88,13 @@ class AmpPredictor:
         if exp.record["err_code"] == ErrCode.NONE and full["opcode"] == Opcode.NOP:
             exp.output = None
         return exp
+
+    def stateful(self, job, desc: dict):
+        """A stateful decompress job: the model's state of its stream (``job.stream``, an
+        ampmodel.context.StreamState shared by the stream's jobs, predicted in posting
+        order) advances by the job's source. Returns (output, record)."""
+        state = getattr(job, "stream", None)
+        if state is None:
+            raise ValueError(f"{job}: a stateful job needs job.stream (StreamState)")
+        out, rec, _ = run_job(desc, job.src, self.cfg, job.queue, stream=state)
+        return out, rec

@@ -225,7 +225,7 @@ def record_problems(raw: bytes, want: dict) -> list:
                         f"last {len(want['history'])} output bytes (first at {first})")
     tail_bytes = got["tail_bytes"]
     lead = got["tail_lead_bits"]
-    if tail_bytes > CTX_FIELD_MAX or (tail_bytes or lead) and lead >= 8 * tail_bytes:
+    if tail_bytes > CTX_FIELD_MAX or lead > 8 * tail_bytes:
         problems.append(f"tail_bytes {tail_bytes} with tail_lead_bits {lead}")
     elif 8 * tail_bytes - lead != want["tail_nbits"]:
         problems.append(f"the tail holds {8 * tail_bytes - lead} bits from its lead bit, the "

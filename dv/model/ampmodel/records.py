@@ -275,8 +275,7 @@ def validate_desc(fields: dict, config="server", unsupported=None) -> int:
     if full["cmpl_addr"] % 32:
         return ErrCode.BAD_ADDR
     position = stateful_position(full["flags"])
-    if opcode == Opcode.DECOMPRESS and position in ("first", "middle", "last") \
-            and full["ctx_addr"] % 64:
+    if not is_nop and position in ("first", "middle", "last") and full["ctx_addr"] % 64:
         return ErrCode.BAD_ADDR
     if full["flags"] & ~FLAGS_DEFINED_MASK & 0xFF:
         return ErrCode.BAD_FLAGS

@@ -62,7 +62,8 @@ def test_flag_encoding():
     assert validate_desc(_desc(0x03, b"x", 0, ctx=0x1020)) == 0  # stateless: not checked
     assert validate_desc(_desc(0x20, b"x", 0)) == ErrCode.BAD_FLAGS
     cmp_desc = dict(opcode=1, format=1, lanes=1, src_len=10, dst_cap=100, cmpl_addr=0x40)
-    assert validate_desc(make_desc(**cmp_desc, flags=0x01, ctx_addr=0x20)) == ErrCode.UNSUPPORTED
+    assert validate_desc(make_desc(**cmp_desc, flags=0x01, ctx_addr=0x20)) == ErrCode.BAD_ADDR
+    assert validate_desc(make_desc(**cmp_desc, flags=0x01, ctx_addr=0x40)) == ErrCode.UNSUPPORTED
     assert validate_desc(make_desc(**cmp_desc, flags=0x02)) == ErrCode.UNSUPPORTED
     assert validate_desc(make_desc(**cmp_desc, flags=0x10)) == ErrCode.BAD_FLAGS
     assert validate_desc(make_desc(opcode=0, flags=0x10, cmpl_addr=0x40)) == ErrCode.BAD_FLAGS

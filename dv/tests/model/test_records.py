@@ -89,8 +89,9 @@ GOOD_CMP = dict(opcode=1, format=1, level=1, huff=1, lanes=1, prime_len=0, src_l
     ({"cmpl_addr": 0x3010}, ErrCode.BAD_ADDR),
     ({"cmpl_addr": 0x3020}, 0),
     ({"ctx_addr": 0x20}, 0),
-    # Compress has no stateful mode: first or last alone is UNSUPPORTED, ctx_addr unchecked.
-    ({"ctx_addr": 0x20, "flags": 1}, ErrCode.UNSUPPORTED),
+    # Compress has no stateful mode: first or last alone is UNSUPPORTED (after the ctx_addr
+    # check of a job with one of first, middle and last).
+    ({"ctx_addr": 0x20, "flags": 1}, ErrCode.BAD_ADDR),
     ({"ctx_addr": 0x40, "flags": 2}, ErrCode.UNSUPPORTED),
     ({"ctx_addr": 0x20, "flags": 3}, 0),
     ({"flags": 0x10}, ErrCode.BAD_FLAGS),

@@ -1,21 +1,35 @@
-"""One job on one file through amp_cde_top, for dv/run_job.py (make run)."""
+"""One file through amp_cde_top as one job, or as stateful decompress jobs, for dv/run_job.py
+(make run)."""
 
 import json
+import zlib
 from pathlib import Path
 
 import pyuvm
 
 from amp_base_test import AmpBaseTest
-from amp_job import AmpJob
+from amp_dst_guard import AmpDstGuard
+from amp_job import FORMATS, AmpJob
+from ampmodel.context import StreamState
+from ampmodel.records import stateful_flags
+
+ZLIB_WBITS = {"raw": -15, "zlib": 15, "gzip": 31}
 
 
 @pyuvm.test()
 class TcCmpRun(AmpBaseTest):
     """Posts one compress or decompress job on the bytes of parameter ``in`` with the
     descriptor fields of the parameters (``op``, ``fmt``, ``level``, ``huff``, ``lanes``,
-    ``prime``, ``dst_cap``), with ``latency``-cycle memory. The scoreboards check it against
-    the reference model and Python's zlib as in every test; the destination bytes go to
-    ``out`` and the record, cycles and counts to ``summary`` (JSON)."""
+    ``prime``, ``dst_cap``), with ``latency``-cycle memory. With ``chunk`` (decompress only)
+    the source goes as stateful jobs of ``chunk`` bytes (first, middle, last) on one context
+    record, each posted after the record of the one before; their outputs, concatenated, are
+    checked against Python's zlib.
+
+    The scoreboards check every job against the reference model as in every test. Whatever
+    the outcome (a job that fails, answers UNSUPPORTED, differs from the model or never
+    completes), ``summary`` (JSON) receives each job's record as the block wrote it (or None),
+    its cycles, the bytes it wrote, and the problems found; the destination bytes go to
+    ``out``. The test itself fails on any problem, as every test does."""
 
     max_cycles = 20_000_000
 
@@ -24,22 +38,97 @@ class TcCmpRun(AmpBaseTest):
         self.env.watchdog.max_cycles = self.max_cycles
         await self.setup([0], msi=False)
         data = Path(p["in"]).read_bytes()
-        kwargs = {}
-        if p.get("dst_cap") is not None:
-            kwargs["dst_cap"] = int(p["dst_cap"])
-        if p["op"] == "compress":
-            job = AmpJob("run", op="compress", src=data, fmt=p["fmt"], level=p["level"],
-                         huff=p["huff"], lanes=int(p["lanes"]), prime=int(p["prime"]),
-                         irq=False, **kwargs)
-        else:
-            job = AmpJob("run", op="decompress", src=data, fmt=p["fmt"], irq=False, **kwargs)
+        self.guard = AmpDstGuard(self.env.host)
+        self.jobs = []
+        self.extra = []
+        try:
+            if p["op"] == "compress":
+                await self.run_one(self.compress_job(p, data))
+            elif p.get("chunk"):
+                await self.run_chunks(p, data, int(p["chunk"]))
+            else:
+                await self.run_one(AmpJob("run", op="decompress", src=data, fmt=p["fmt"],
+                                          irq=False, **self.cap_kwargs(p)))
+        except Exception as exc:  # reported in the summary, then by the base test
+            self.extra.append(f"{type(exc).__name__}: {exc}")
+            raise
+        finally:
+            self.write_summary(p, data)
+
+    @staticmethod
+    def cap_kwargs(p):
+        return {"dst_cap": int(p["dst_cap"])} if p.get("dst_cap") is not None else {}
+
+    def compress_job(self, p, data):
+        return AmpJob("run", op="compress", src=data, fmt=p["fmt"], level=p["level"],
+                      huff=p["huff"], lanes=int(p["lanes"]), prime=int(p["prime"]), irq=False,
+                      **self.cap_kwargs(p))
+
+    async def run_one(self, job):
+        self.jobs.append(job)
+        self.guard.watch([job])
         await self.post([job])
         await self.env.wait_jobs([job], self.max_cycles)
+
+    async def run_chunks(self, p, data, chunk):
+        """The stateful jobs of one stream: one context record, each job after the last."""
+        if chunk <= 0:
+            raise AssertionError(f"chunk {chunk}: a stateful job takes at least one byte")
+        parts = [data[i:i + chunk] for i in range(0, len(data), chunk)] or [b""]
+        ctx = self.env.alloc.alloc("ctx", 65536, 64)
+        state = StreamState(FORMATS[p["fmt"]])
+        for i, part in enumerate(parts):
+            position = "whole" if len(parts) == 1 else (
+                "first" if i == 0 else "last" if i == len(parts) - 1 else "middle")
+            job = AmpJob(f"run{i}", op="decompress", src=part, fmt=p["fmt"], irq=False,
+                         flags=stateful_flags(position), ctx_addr=ctx,
+                         dst_cap=int(p.get("dst_cap") or max(4096, 8 * chunk)))
+            job.stream = state
+            await self.run_one(job)
+            if job.expect.observed is None or job.expect.observed["status"]:
+                break
+        got = b"".join(self.output_of(j) for j in self.jobs)
+        try:
+            want = zlib.decompress(data, ZLIB_WBITS[p["fmt"]])
+        except zlib.error as err:
+            self.extra.append(f"Python's zlib cannot inflate the input: {err}")
+            return
+        if got != want:
+            first = next((i for i, (a, b) in enumerate(zip(got, want)) if a != b),
+                         min(len(got), len(want)))
+            self.extra.append(f"the jobs' outputs, {len(got)} bytes, differ from Python's zlib's"
+                              f" {len(want)} at byte {first}")
+            self.env.data_sb.error(self.extra[-1])
+
+    def output_of(self, job) -> bytes:
+        """The bytes a job wrote: its record's produced bytes, or, without a record, up to the
+        highest byte it wrote."""
         exp = job.expect
+        if exp is None:
+            return b""
         rec = exp.observed
-        out = self.env.host.read(exp.dst_addr, min(rec["produced"], exp.dst_cap))
-        Path(p["out"]).write_bytes(bytes(out))
-        summary = {"record": rec, "cycles": exp.latency, "in_bytes": len(data),
-                   "out_bytes": len(out), "doorbell_cycle": exp.doorbell_cycle,
-                   "record_cycle": exp.record_txn.w_cycle}
+        if rec is not None:
+            size = min(rec["produced"], exp.dst_cap)
+        else:
+            high = self.guard.high.get(id(job))
+            size = 0 if high is None else high - exp.dst_addr
+        return bytes(self.env.host.read(exp.dst_addr, size))
+
+    def write_summary(self, p, data):
+        jobs = []
+        outputs = []
+        for job in self.jobs:
+            exp = job.expect
+            out = self.output_of(job)
+            outputs.append(out)
+            jobs.append({"name": job.get_name(), "record": exp.observed if exp else None,
+                         "model": exp.record if exp else None, "cycles": exp.latency
+                         if exp else None, "src_bytes": len(job.src), "written": len(out)})
+        Path(p["out"]).write_bytes(b"".join(outputs))
+        problems = list(self.env.cmpl_sb.errors) + list(self.env.data_sb.errors)
+        if self.env.watchdog.fired.is_set():
+            problems.append(self.env.watchdog.reason)
+        problems += [t for t in self.extra if t not in problems]
+        summary = {"jobs": jobs, "in_bytes": len(data), "out_bytes": sum(map(len, outputs)),
+                   "problems": problems}
         Path(p["summary"]).write_text(json.dumps(summary, indent=1))

@@ -2,7 +2,8 @@
 
 import pyuvm
 
-from ampmodel.records import FLAG_FIRST, FLAG_GATHER, FLAG_LAST, ErrCode
+from ampmodel.context import StreamState
+from ampmodel.records import FLAG_FIRST, FLAG_GATHER, FLAG_LAST, FLAG_MIDDLE, ErrCode
 from amp_base_test import AmpBaseTest
 from amp_job import AmpJob
 
@@ -40,12 +41,25 @@ class TcDescErrors(AmpBaseTest):
             ("BAD_FLAGS", AmpJob("bad_nop_reserved", op="nop", reserved=b"\x01" + b"\x00" * 9)),
             ("UNSUPPORTED", AmpJob("gather", flags=FLAG_GATHER, gather_count=1, **c)),
             ("UNSUPPORTED", AmpJob("first", flags=FLAG_FIRST, ctx_addr=0x45_0000_0000, **c)),
-            ("UNSUPPORTED", AmpJob("last_d", op="decompress", fmt="raw", src=b"\x03\x00",
-                                   flags=FLAG_LAST, ctx_addr=0x45_0000_0040)),
+            ("CTX_INVALID", self.stateful(AmpJob("last_d", op="decompress", fmt="raw",
+                                                 src=b"\x03\x00", flags=FLAG_LAST,
+                                                 ctx_addr=self.env.alloc.alloc("ctx", 64)))),
+            ("BAD_FLAGS", AmpJob("middle_first_d", op="decompress", fmt="raw", src=b"\x03\x00",
+                                 flags=FLAG_MIDDLE | FLAG_FIRST, ctx_addr=0x45_0000_0040)),
+            ("BAD_FLAGS", AmpJob("middle_nop", op="nop", flags=FLAG_MIDDLE)),
             ("NONE", AmpJob("dynamic", huff="dynamic", **c)),
             ("NONE", AmpJob("auto", huff="auto", **c)),
-            ("BAD_ADDR", AmpJob("bad_ctx", flags=FLAG_FIRST, ctx_addr=0x45_0000_0020, **c)),
+            ("BAD_ADDR", AmpJob("bad_ctx", op="decompress", fmt="raw", src=b"\x03\x00",
+                                flags=FLAG_FIRST, ctx_addr=0x45_0000_0020)),
+            ("BAD_ADDR", AmpJob("cmp_ctx", flags=FLAG_LAST, ctx_addr=0x45_0000_0020, **c)),
         ]
+
+    @staticmethod
+    def stateful(job):
+        """A middle or last job on a context record that no job has written: the model's
+        stream is not open (CTX_INVALID)."""
+        job.stream = StreamState(job.desc["format"], job.queue)
+        return job
 
     async def body(self):
         queues = self.queues(2)

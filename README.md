@@ -82,7 +82,18 @@ case; the result goes to `build/run/`):
 ```
 make run OP=compress FMT=gzip LEVEL=fast HUFF=fixed LANES=1 PRIME=0 IN=myfile OUT=myfile.gz
 make run OP=decompress FMT=zlib IN=myfile.zz OUT=myfile
+make run OP=decompress FMT=zlib IN=myfile.zz OUT=myfile CHUNK=4096
 ```
+
+`CHUNK=n` posts the stream as stateful decompress jobs of `n` source bytes (first, middle and
+last jobs on one context record, each after the one before) and checks their outputs,
+concatenated, against Python's zlib. For every job `make run` prints the completion record as
+the block wrote it (status, error code and bit offset, consumed, produced, checksum), the bytes
+it wrote (a failed job's partial output), the cycles from its doorbell write to its completion
+record and its consumed and produced bytes per cycle; then the totals, and every difference
+from the reference model or zlib that the checks found, beside the model's value. A job that
+fails, answers `UNSUPPORTED` or differs from the model is reported in the same way (the exit
+status is then 1); `OUT` holds the bytes the jobs wrote.
 
 Run every test (model, unit and top level) and print the measured figures:
 
