@@ -492,8 +492,8 @@ Inflate: dynamic blocks    ``test_top_inflate`` (dynamic groups: the zlib matrix
                            the bit offset each is made for; ``dynamic_corrupt``: 40
                            random faults on a fixed seed; flips and truncations of
                            ``corrupt_bits``); unit: ``test_inflate_lane``
-Copy engine; context save  overlapping copies: ``test_top_inflate``; contexts not yet       pass
-and restore                covered
+Copy engine; context save  overlapping copies: ``test_top_inflate``; stateful jobs:         see
+and restore                ``test_top_inflate_state`` (section "Stateful decompress tests") below
 Queue QoS, drain, abort    abort: ``test_top_errors_abort``; cap, drain, ring wrap,         pass
                            class-1 latency, weights, nop fence timing:
                            ``test_top_jobpath_qm``
@@ -504,6 +504,50 @@ Reset under traffic        ``test_top_reset``; either domain alone under registe
 Error interrupt order      ``test_top_jobpath_irq_order``                                   pass
 AXI4, AXI4-Lite protocol   checkers bound in every top-level build; ``test_chk_faults``     pass
 ========================== ================================================================ ========
+
+Stateful decompress tests
+-------------------------
+
+``test_top_inflate_state.py`` (``tc_inf_state``) and the model's ``test_context.py`` check the
+stateful streams of ``doc/descriptors.rst`` (sections "Stateful streams" and "Context record").
+Expected results come from ``ampmodel.context``: the model inflates the source of a stream's
+jobs so far, so a job's output is what that inflate writes beyond the jobs before it, with the
+job's consumed, produced, running checksum and bit offset; every record and output is
+compared by the scoreboards, each stream's outputs, concatenated, must be Python's zlib's
+inflate of the whole stream, no job writes past its produced bytes, and every write into the
+context-record region lies in a posted record. After each job the record in host memory is
+compared with the model's: the header fields (magic, open, format, queue, resume point,
+BFINAL, stored bytes left, history count, output count, checksum, check word), the history
+bytes, the tail's bits from its lead bit (exactly the source bits from the resume point to the
+job's end) and, at resume 4, the replay's bits (the current dynamic header).
+
+Streams (``dv/tests/cases/gen_state_cases.py``): Python's zlib in raw, zlib and gzip form at
+levels 0, 1, 6 and 9, default and fixed strategies, on a text and a binary input, and a stored,
+a fixed and a dynamic block in one stream from the project's bit writer; each cut into 1 to 8
+jobs at random bytes on a fixed seed, and each cut at chosen places (checked against the model
+when the cases are made): inside the zlib or gzip header, inside a dynamic block header, inside
+a stored block's ``LEN``/``NLEN`` and inside its data, after a length code before its distance
+is complete, and inside the trailer.
+
+===================================== =================================================== ========
+Test                                  Stimulus                                            Status
+===================================== =================================================== ========
+``test_top_inflate_state_cuts``       the 22 cut cases, four streams at a time on queues  see
+(server in two halves, bring-up)      of their own, one job of each open stream a round   below
+``test_top_inflate_state_one_queue``  four streams interleaved on one queue, every job    see
+                                      posted at once (the engine orders the jobs of one   below
+                                      record)
+``test_top_inflate_state_lanes``      a stream whose odd jobs start while a long job of   see
+                                      another queue holds lane 0 (so they run on lane 1)  below
+``test_top_inflate_state_reject``     middle jobs on a record with a corrupt header byte, see
+                                      a random header, a record never written, the record below
+                                      from another queue, a closed record: CTX_INVALID,
+                                      nothing written to the destination or the record;
+                                      the stream then goes on to its end
+``test_top_inflate_state_figure``     cycles to restore and save a context with 32 KiB of see
+                                      history (figures ``inflate_ctx_restore_cycles``,    below
+                                      ``inflate_ctx_save_cycles``)
+===================================== =================================================== ========
 
 Verification corner cases
 -------------------------
@@ -570,6 +614,6 @@ Not yet covered
 * A 258-byte match at distance 32768 across the segments of a multi-lane job.
 * Histograms of the token buffer (no unit test; the top level checks them only through the
   output).
-* Stateful contexts, debug and trace.
+* Debug and trace.
 * Read-DMA throughput at 200-cycle latency (no figure).
 * Collected coverage of the checkers' cover properties and of the RTL lines and branches.

@@ -23,8 +23,8 @@ import gen_state_cases  # noqa: E402
 # Added to every seed: AMP_SEED_OFFSET=n reruns the same tests on other seeds.
 SEED_OFFSET = int(os.environ.get("AMP_SEED_OFFSET", "0"))
 CASE_COUNT = len(gen_state_cases.cut_cases())
-# The cut cases in two halves on the server (two tests that run in parallel), whole on
-# bring-up.
+# The cut cases in two halves on the server (two tests that run in parallel); on bring-up
+# (one lane) the cases with cuts placed on purpose.
 SPLITS = {0: ((0, CASE_COUNT // 2), (CASE_COUNT // 2, CASE_COUNT)), 1: ((0, CASE_COUNT),)}
 
 
@@ -44,7 +44,7 @@ def run(top_build, config: int, name: str, seed: int, **params):
 @pytest.mark.parametrize("config,first,last", _cut_params())
 def test_top_inflate_state_cuts(top_build, config, first, last):
     run(top_build, config, f"inf_state_cuts_cfg{config}_{first}", 301 + config + first,
-        mode="cuts", first=first, last=last, streams=4)
+        mode="cuts", first=first, last=last, streams=4, purpose_only=config == 1)
 
 
 def test_top_inflate_state_one_queue(top_build):

@@ -10,7 +10,7 @@ import pyuvm
 from amp_base_test import AmpBaseTest
 from amp_dst_guard import AmpDstGuard
 from amp_job import FORMATS, AmpJob
-from ampmodel.context import StreamState
+from ampmodel.context import CTX_BYTES, StreamState
 from ampmodel.records import stateful_flags
 
 ZLIB_WBITS = {"raw": -15, "zlib": 15, "gzip": 31}
@@ -75,25 +75,27 @@ class TcCmpRun(AmpBaseTest):
         if chunk <= 0:
             raise AssertionError(f"chunk {chunk}: a stateful job takes at least one byte")
         parts = [data[i:i + chunk] for i in range(0, len(data), chunk)] or [b""]
-        ctx = self.env.alloc.alloc("ctx", 65536, 64)
+        ctx = self.env.alloc.alloc("ctx", CTX_BYTES, 64)
         state = StreamState(FORMATS[p["fmt"]])
+        try:
+            want = zlib.decompress(data, ZLIB_WBITS[p["fmt"]])
+        except zlib.error as err:
+            want = None
+            self.extra.append(f"Python's zlib cannot inflate the input: {err}")
+        # Each job's capacity: the whole stream's output (any job's output is part of it).
+        cap = int(p["dst_cap"]) if p.get("dst_cap") is not None else (
+            len(want) + 64 if want is not None else 8 * chunk + 4096)
         for i, part in enumerate(parts):
             position = "whole" if len(parts) == 1 else (
                 "first" if i == 0 else "last" if i == len(parts) - 1 else "middle")
             job = AmpJob(f"run{i}", op="decompress", src=part, fmt=p["fmt"], irq=False,
-                         flags=stateful_flags(position), ctx_addr=ctx,
-                         dst_cap=int(p.get("dst_cap") or max(4096, 8 * chunk)))
+                         flags=stateful_flags(position), ctx_addr=ctx, dst_cap=cap)
             job.stream = state
             await self.run_one(job)
             if job.expect.observed is None or job.expect.observed["status"]:
                 break
         got = b"".join(self.output_of(j) for j in self.jobs)
-        try:
-            want = zlib.decompress(data, ZLIB_WBITS[p["fmt"]])
-        except zlib.error as err:
-            self.extra.append(f"Python's zlib cannot inflate the input: {err}")
-            return
-        if got != want:
+        if want is not None and got != want:
             first = next((i for i, (a, b) in enumerate(zip(got, want)) if a != b),
                          min(len(got), len(want)))
             self.extra.append(f"the jobs' outputs, {len(got)} bytes, differ from Python's zlib's"

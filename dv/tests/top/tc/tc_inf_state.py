@@ -59,7 +59,8 @@ class TcInfState(AmpBaseTest):
     """Stateful decompress jobs (doc/descriptors.rst, doc/units/inflate_lane.rst, "Context
     record"). ``mode``:
 
-    * "cuts": the cases ``first`` to ``last`` (exclusive) of gen_state_cases.cut_cases(): every
+    * "cuts": the cases ``first`` to ``last`` (exclusive) of gen_state_cases.cut_cases()
+      (``purpose_only``: those with cuts placed on purpose): every
       stream on a queue of its own, ``streams`` at a time, their jobs posted in rounds (one job
       of each open stream, then the records awaited), so that streams interleave over the
       queues and the lanes. ``one_queue``: every stream on queue 0, interleaved there;
@@ -147,7 +148,8 @@ class TcInfState(AmpBaseTest):
         for job in jobs:
             self.ctx_ranges.append((job.desc["ctx_addr"], job.desc["ctx_addr"] + CTX_BYTES))
         await self.post(jobs)
-        wants = [expected_record(job.stream) for job in jobs]
+        wants = [expected_record(job.stream) if getattr(job, "stream", None) else None
+                 for job in jobs]
         await self.env.wait_jobs(jobs, max_cycles=800000)
         self.check_guard(jobs)
         return wants
@@ -159,6 +161,8 @@ class TcInfState(AmpBaseTest):
         first = int(self.params.get("first", 0))
         last = int(self.params.get("last", len(cases)))
         cases = cases[first:last]
+        if self.params.get("purpose_only"):
+            cases = [c for c in cases if c["kinds"]]
         if not cases:
             raise AssertionError(f"no cut cases in [{first}, {last})")
         one_queue = bool(self.params.get("one_queue"))
