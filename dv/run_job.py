@@ -29,8 +29,8 @@ for sub in ("dv/tests/top", "dv/tb", "dv/model", "dv/tests/cases"):
 
 import amp_sim  # noqa: E402
 import gen_cases  # noqa: E402
+from amp_cmpl_scoreboard import AmpCmplScoreboard  # noqa: E402
 from amp_job import FORMATS, HUFFS, LEVELS  # noqa: E402
-from ampmodel.records import ErrCode  # noqa: E402
 
 DEFAULT_CASE = "text100000.txt"
 
@@ -89,9 +89,9 @@ def print_job(job: dict):
     model = job.get("model") or {}
     for key in ("status", "err_code", "err_bit_offset", "consumed", "produced", "checksum",
                 "job_id", "queue", "start_stamp", "end_stamp"):
-        text = _field(key, rec[key])
+        text = AmpCmplScoreboard._fmt(key, rec[key])
         if key in model and model[key] != rec[key] and key not in ("start_stamp", "end_stamp"):
-            text += f"   (model: {_field(key, model[key])})"
+            text += f"   (model: {AmpCmplScoreboard._fmt(key, model[key])})"
         print(f"  {key:16s} {text}")
     if rec["status"]:
         print(f"  partial output   {job['written']} bytes")
@@ -100,15 +100,6 @@ def print_job(job: dict):
         print(f"  cycles           {cycles} from the doorbell write to the completion record")
         print(f"  rate             {rec['consumed'] / cycles:.3f} consumed bytes a cycle, "
               f"{rec['produced'] / cycles:.3f} produced bytes a cycle")
-
-
-def _field(key, value):
-    if key == "err_code":
-        name = ErrCode(value).name if value in ErrCode._value2member_map_ else "?"
-        return f"0x{value:02x} {name}"
-    if key == "checksum":
-        return f"0x{value:08x}"
-    return str(value)
 
 
 def report(res: dict, out: Path, op: str) -> int:
