@@ -56,6 +56,19 @@ Test                                                Reason
 ``test_top_regs[PERF-*]``, ``[TRACE-*]``,           xfail: the debug and performance unit is
 ``[DBG-*]``                                         not built; its regions read 0 and drop
                                                     writes, so the read-write checks fail.
+``test_top_inflate_state_cuts[*-dynamic]``,         xfail: a middle or last job that resumes
+``test_top_inflate_state_lanes[dynamic]``,          inside a dynamic block (resume 4, the
+``test_top_inflate_state_reject[*-dynamic]``,       block's header replayed from the record)
+``test_top_inflate_state_figure[default]``          completes with ``CL_SET`` instead of
+                                                    decoding on, and the record is then closed,
+                                                    so the stream's later jobs get
+                                                    ``CTX_INVALID``; in the figure case (4
+                                                    source bytes inside a dynamic block after
+                                                    32 KiB of output) the middle job completes
+                                                    ``UNSUPPORTED``. The first jobs' records,
+                                                    replay included, match the model. The
+                                                    dynamic save and restore figure is
+                                                    therefore not measured.
 =================================================== ===========================================
 
 Targets
@@ -173,6 +186,20 @@ Verification and build
   collision path was reached. They add two top-level builds (both configurations) to
   ``make test``. The match-lane throughput test writes its figure on both branches to the same
   figure file; the values are the same (the wrappers are cycle-identical on both branches).
+
+* The checksum field of a ``CTX_INVALID`` completion record is not specified
+  (``doc/descriptors.rst`` gives offset, consumed and produced 0); the stateful tests do not
+  check it.
+* The stateful tests post a stream's jobs in rounds (each job after the record of the one
+  before) except ``test_top_inflate_state_one_queue``, which posts every job at once on one
+  queue; the engine's hold-back of a job whose record is in use on the other lane is
+  exercised there and in ``test_top_inflate_state_lanes`` only.
+* A stateful job whose tail would exceed 1,024 bytes (a gzip header of over about 1,000
+  bytes cut by a job) is specified to complete ``UNSUPPORTED``; no test posts one.
+* The save and restore figures are measured from the host side: restore from the middle job's
+  first read of its record to its first write of the record (this includes decoding the job's
+  4 source bytes and its destination write), save from that write to the last record write's
+  response.
 
 Structure found in review
 -------------------------

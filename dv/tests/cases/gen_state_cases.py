@@ -125,17 +125,20 @@ def streams() -> list:
 
 def cut_cases(seed: int = 2029) -> list:
     """Every stream with random cuts, and each stream with its purpose cuts (one case per
-    stream holding all of them, a cut of each kind in its own job)."""
+    stream holding all of them, a cut of each kind in its own job); ``dynamic`` says whether
+    the stream has a dynamic Huffman block."""
     rng = random.Random(seed)
     cases = []
     for name, fmt, data, stream in streams():
+        dynamic = gen_inf_cases.has_dynamic(stream, fmt)
         cases.append({"name": f"{name}_random", "fmt": fmt, "data": data, "stream": stream,
-                      "cuts": random_cuts(len(stream), rng), "kinds": {}})
+                      "cuts": random_cuts(len(stream), rng), "kinds": {}, "dynamic": dynamic})
         purpose = purpose_cuts(stream, fmt)
         if purpose:
             cuts = sorted(set(purpose.values()))
             cases.append({"name": f"{name}_purpose", "fmt": fmt, "data": data,
-                          "stream": stream, "cuts": cuts, "kinds": purpose})
+                          "stream": stream, "cuts": cuts, "kinds": purpose,
+                          "dynamic": dynamic})
     return cases
 
 

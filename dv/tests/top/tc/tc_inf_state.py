@@ -60,7 +60,8 @@ class TcInfState(AmpBaseTest):
     record"). ``mode``:
 
     * "cuts": the cases ``first`` to ``last`` (exclusive) of gen_state_cases.cut_cases()
-      (``purpose_only``: those with cuts placed on purpose): every
+      (``purpose_only``: those with cuts placed on purpose; ``group``: "static" the streams
+      with stored and fixed blocks only, "dynamic" those with a dynamic block): every
       stream on a queue of its own, ``streams`` at a time, their jobs posted in rounds (one job
       of each open stream, then the records awaited), so that streams interleave over the
       queues and the lanes. ``one_queue``: every stream on queue 0, interleaved there;
@@ -68,8 +69,9 @@ class TcInfState(AmpBaseTest):
       record).
     * "lanes" (two inflate lanes): one stream whose odd jobs are posted while a long job of
       another queue holds lane 0, so that they run on lane 1 and the even ones on lane 0
-      (the lowest-numbered idle lane takes a job); checked from the order of first source
-      reads and records.
+      (the lowest-numbered idle lane takes a job); checked from the cycle of each odd job's
+      first record read, which must fall between the long job's first source read and its
+      completion record.
     * "reject": middle jobs on a record whose header was corrupted after the stream's first
       job (one byte changed, the whole header random), on a record that no job has written,
       on the record from another queue, and after the stream's last job (closed): each
@@ -163,6 +165,9 @@ class TcInfState(AmpBaseTest):
         cases = cases[first:last]
         if self.params.get("purpose_only"):
             cases = [c for c in cases if c["kinds"]]
+        group = self.params.get("group")
+        if group:
+            cases = [c for c in cases if c["dynamic"] == (group == "dynamic")]
         if not cases:
             raise AssertionError(f"no cut cases in [{first}, {last})")
         one_queue = bool(self.params.get("one_queue"))
@@ -207,12 +212,12 @@ class TcInfState(AmpBaseTest):
         if self.env.cfg.num_inf_lanes < 2:
             raise AssertionError("the lanes mode needs two inflate lanes")
         await self.setup([0, 1], ring_log2=5)
-        case = next(c for c in gen_state_cases.cut_cases()
-                    if c["name"] == "zlib_l6_default_text_random")
+        name = self.params.get("stream", "zlib_l6_default_text_random")
+        case = next(c for c in gen_state_cases.cut_cases() if c["name"] == name)
         stream = Stream(self, case, 0)
         log = AmpDispatchLog(self.env.host)
-        # Literals of fixed codes on random bytes: about one output byte a cycle.
-        filler_data = gen_state_cases.gen_inf_cases.case("random50000.bin")[:8000]
+        # Literals of fixed codes on random bytes: a long job at one or two bytes a cycle.
+        filler_data = gen_state_cases.gen_inf_cases.case("random50000.bin")[:40000]
         filler_stream = gen_state_cases.gen_inf_cases.zlib_stream(filler_data, 1, "fixed",
                                                                    "zlib")
         while not stream.done():
@@ -225,12 +230,18 @@ class TcInfState(AmpBaseTest):
                 await self.env.wait_for(lambda: log.started(filler) is not None,
                                         "the filler's first source read", 100000)
             job = stream.job()
-            log.watch([job])
+            ctx_reads = []
+            self.env.host.read_listeners.append(
+                lambda b, lo=stream.ctx: ctx_reads.append(b["cycle"])
+                if lo <= b["addr"] < lo + CTX_BYTES else None)
             await self.post_round([job])
+            self.env.host.read_listeners.pop()
             want = expected_record(job.stream)
             if odd:
                 await self.env.wait_jobs([filler], 800000)
-                started = log.started(job)
+                # A middle or last job reads its record first: its first record read is its
+                # start on a lane.
+                started = min(ctx_reads) if ctx_reads else None
                 if started is None or started >= filler.expect.record_txn.aw_cycle:
                     self.problems.append(f"{job.get_name()}: did not start while the filler "
                                          f"held lane 0 (first read {started}, filler record "
@@ -244,8 +255,8 @@ class TcInfState(AmpBaseTest):
         was; a valid job after it on its queue completes normally."""
         queues = self.queues(2)
         await self.setup(queues, ring_log2=5)
-        case = next(c for c in gen_state_cases.cut_cases()
-                    if c["name"] == "gzip_l6_default_text_random")
+        name = self.params.get("stream", "gzip_l6_default_text_random")
+        case = next(c for c in gen_state_cases.cut_cases() if c["name"] == name)
         stream = Stream(self, case, queues[0])
         await self.post_round([stream.job()])
         saved = bytes(self.env.host.read(stream.ctx, CTX_BYTES))
@@ -309,13 +320,15 @@ class TcInfState(AmpBaseTest):
 
     async def run_figure(self):
         """Cycles to restore and save a context with a full history: a middle job of 4 bytes
-        inside a dynamic block after 32 KiB of output. Restore: from the job's first read of
+        inside a Huffman block after 32 KiB of output (``strategy`` "default": a dynamic
+        block, resume 4; "fixed": a fixed block, resume 3). Restore: from the job's first read of
         its record to its first write of the record (an upper bound: it includes decoding
         the job's 4 bytes and its destination write); save: from that first record write to
         the last record write's response."""
         await self.setup([0], ring_log2=4)
         data = gen_state_cases.gen_inf_cases.case("text100000.txt")[:40000]
-        stream_bytes = gen_state_cases.gen_inf_cases.zlib_stream(data, 6, "default", "zlib")
+        strategy = self.params.get("strategy", "default")
+        stream_bytes = gen_state_cases.gen_inf_cases.zlib_stream(data, 6, strategy, "zlib")
         cut = len(stream_bytes) * 9 // 10
         case = {"name": "figure", "fmt": "zlib", "data": data, "stream": stream_bytes,
                 "cuts": [cut, cut + 4]}
@@ -343,9 +356,12 @@ class TcInfState(AmpBaseTest):
         if not reads or not writes:
             raise AssertionError(f"the middle job made {len(reads)} record reads and "
                                  f"{len(writes)} record writes")
+        if self.problems or self.env.cmpl_sb.errors or self.env.data_sb.errors:
+            raise AssertionError("no figure: the jobs did not complete as the model says")
         restore = min(w[0] for w in writes) - min(reads)
         save = max(w[1] for w in writes) - min(w[0] for w in writes)
         note = (f"middle job, 32768 history bytes, resume {want['resume']}, "
                 f"{self.params.get('latency')}-cycle memory")
-        self.figures.write("inflate_ctx_restore_cycles", restore, "cycles", note=note)
-        self.figures.write("inflate_ctx_save_cycles", save, "cycles", note=note)
+        self.figures.write(f"inflate_ctx_restore_cycles_{strategy}", restore, "cycles",
+                           note=note)
+        self.figures.write(f"inflate_ctx_save_cycles_{strategy}", save, "cycles", note=note)
