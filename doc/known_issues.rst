@@ -196,6 +196,10 @@ Verification and build
   exercised there and in ``test_top_inflate_state_lanes`` only.
 * A stateful job whose tail would exceed 1,024 bytes (a gzip header of over about 1,000
   bytes cut by a job) is specified to complete ``UNSUPPORTED``; no test posts one.
+* Saving a context with 32 KiB of history took 6,419 cycles with 200-cycle memory
+  (``test_top_inflate_state_figure[fixed]``), about twice the design bound of the inflate-lane
+  page (about 2,200 cycles plus four write latencies); restoring it took 2,646 cycles (bound
+  about 2,400 plus the decode of the job's source). Not analysed.
 * The save and restore figures are measured from the host side: restore from the middle job's
   first read of its record to its first write of the record (this includes decoding the job's
   4 source bytes and its destination write), save from that write to the last record write's

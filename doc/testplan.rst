@@ -492,8 +492,9 @@ Inflate: dynamic blocks    ``test_top_inflate`` (dynamic groups: the zlib matrix
                            the bit offset each is made for; ``dynamic_corrupt``: 40
                            random faults on a fixed seed; flips and truncations of
                            ``corrupt_bits``); unit: ``test_inflate_lane``
-Copy engine; context save  overlapping copies: ``test_top_inflate``; stateful jobs:         see
-and restore                ``test_top_inflate_state`` (section "Stateful decompress tests") below
+Copy engine; context save  overlapping copies: ``test_top_inflate``; stateful jobs:         pass;
+and restore                ``test_top_inflate_state`` (section "Stateful decompress tests")    dynamic:
+                                                                                            xfail
 Queue QoS, drain, abort    abort: ``test_top_errors_abort``; cap, drain, ring wrap,         pass
                            class-1 latency, weights, nop fence timing:
                            ``test_top_jobpath_qm``
@@ -532,22 +533,37 @@ is complete, and inside the trailer.
 ===================================== =================================================== ========
 Test                                  Stimulus                                            Status
 ===================================== =================================================== ========
-``test_top_inflate_state_cuts``       the 22 cut cases, four streams at a time on queues  see
-(server in two halves, bring-up)      of their own, one job of each open stream a round   below
-``test_top_inflate_state_one_queue``  four streams interleaved on one queue, every job    see
-                                      posted at once (the engine orders the jobs of one   below
-                                      record)
-``test_top_inflate_state_lanes``      a stream whose odd jobs start while a long job of   see
-                                      another queue holds lane 0 (so they run on lane 1)  below
-``test_top_inflate_state_reject``     middle jobs on a record with a corrupt header byte, see
-                                      a random header, a record never written, the record below
-                                      from another queue, a closed record: CTX_INVALID,
-                                      nothing written to the destination or the record;
+``test_top_inflate_state_cuts``       the cut cases, four streams at a time on queues of  static:
+(``cfg0``/``cfg1`` x ``static``/      their own, one job of each open stream a round;     pass;
+``dynamic``)                          ``static`` the streams of stored and fixed blocks,  dynamic:
+                                      ``dynamic`` those with a dynamic block; bring-up    xfail
+                                      (one lane) the cases cut on purpose
+``test_top_inflate_state_one_queue``  the six static streams interleaved on one queue,    pass
+                                      every job posted at once (the engine orders the
+                                      jobs of one record)
+``test_top_inflate_state_lanes``      a stream whose odd jobs start (first record read)   static:
+(``static``, ``dynamic``)             while a long job of another queue holds lane 0, so  pass;
+                                      that they run on lane 1, the even ones on lane 0    dynamic:
+                                                                                          xfail
+``test_top_inflate_state_reject``     middle jobs on a record with a corrupt header byte, static:
+(``cfg0``/``cfg1`` x ``static``/      a random header, a record never written, the record pass;
+``dynamic``)                          from another queue, a closed record: CTX_INVALID,   dynamic:
+                                      nothing written to the destination or the record;   xfail
                                       the stream then goes on to its end
-``test_top_inflate_state_figure``     cycles to restore and save a context with 32 KiB of see
-                                      history (figures ``inflate_ctx_restore_cycles``,    below
-                                      ``inflate_ctx_save_cycles``)
+``test_top_inflate_state_figure``     cycles to restore and save a context with 32 KiB of fixed:
+(``fixed``, ``default``)              history, 200-cycle memory (figures                  pass;
+                                      ``inflate_ctx_restore_cycles_<strategy>``,          default:
+                                      ``inflate_ctx_save_cycles_<strategy>``)             xfail
+``test_top_queues[desc_errors-*]``    the descriptor checks of the stateful flags: the    pass
+                                      middle bit with first, on a nop, a misaligned
+                                      ``ctx_addr``, a compress job with first or last, a
+                                      last job on a record never written (CTX_INVALID)
 ===================================== =================================================== ========
+
+The expected failures (``doc/known_issues.rst``): a job that resumes inside a dynamic block
+completes with ``CL_SET``, so every stream with a dynamic block cut inside it fails from its
+second job on. The statuses of this section come from runs of these test files alone on the
+merge of the stateful inflate RTL (``pytest`` with two workers), not from a ``make test`` run.
 
 Verification corner cases
 -------------------------

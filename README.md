@@ -124,6 +124,8 @@ slack is from before the last timing change of that unit (`doc/known_issues.rst`
 | inflate, one lane alone, the same streams | 3.67 B/cycle (bring-up 2.78) | 3 (both lanes busy) | `make test` (test_top_inflate_perf) |
 | inflate, one lane, literal-heavy level-6 streams (1.28 B a symbol) | 1.18 B/cycle | none | `make test` (test_top_inflate_perf[cfg0-literal]) |
 | inflate lane, dynamic block header and table build, worst / mean of 63 blocks | 462 / 423 cycles | none | `make test` (test_inflate_lane) |
+| stateful inflate, restore of a context with 32 KiB of history (middle job, fixed block), 200-cycle memory, from the record's first read to its first write | 2,646 cycles | none (design bound about 2,400) | `make test` (test_top_inflate_state_figure[fixed], run alone) |
+| stateful inflate, save of the same context, from the record's first write to the last write response | 6,419 cycles | none (design bound about 3,000) | `make test` (test_top_inflate_state_figure[fixed], run alone) |
 | Huffman table builder, first histogram beat to last result beat, 128-bin block / worst case | 847 / 1,553 cycles | none | `make test` (test_huff, hb_test_latency) |
 | Huffman table builder, issue interval, all lanes back to back, 128-bin blocks | 222.8 cycles a table | none | `make test` (test_huff, hb_test_latency) |
 | match-search lane input rate, text-and-binary mix | 8.0 B/cycle (bring-up 4.0) | 8 (4) | `make test` (test_match_lane) |
