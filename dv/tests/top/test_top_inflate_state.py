@@ -12,18 +12,10 @@ the record) completes with CL_SET.
 """
 
 import os
-import sys
-from pathlib import Path
 
 import pytest
 
-HERE = Path(__file__).resolve().parent
-REPO = HERE.parents[2]
-for _d in (REPO / "dv" / "model", REPO / "dv" / "tests" / "cases"):
-    if str(_d) not in sys.path:
-        sys.path.insert(0, str(_d))
-
-import amp_sim  # noqa: E402
+import amp_sim
 
 # Added to every seed: AMP_SEED_OFFSET=n reruns the same tests on other seeds.
 SEED_OFFSET = int(os.environ.get("AMP_SEED_OFFSET", "0"))
