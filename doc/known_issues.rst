@@ -59,8 +59,12 @@ Test                                                Reason
 ``test_top_inflate_state_cuts[*-dynamic]``,         xfail: a middle or last job that resumes
 ``test_top_inflate_state_lanes[dynamic]``,          inside a dynamic block (resume 4, the
 ``test_top_inflate_state_reject[*-dynamic]``,       block's header replayed from the record)
-``test_top_inflate_state_figure[default]``          completes with ``CL_SET`` instead of
-                                                    decoding on, and the record is then closed,
+``test_top_inflate_state_figure[default]``          completes with a dynamic-header error
+                                                    (``CL_SET`` in the tests,
+                                                    ``TOO_MANY_SYMS`` in a ``make run
+                                                    CHUNK=3000`` of a zlib level-6 stream)
+                                                    instead of decoding on, and the record is
+                                                    then closed,
                                                     so the stream's later jobs get
                                                     ``CTX_INVALID``; in the figure case (4
                                                     source bytes inside a dynamic block after

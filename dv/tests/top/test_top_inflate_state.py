@@ -8,7 +8,7 @@ with no open stream; the cycles to save and restore a context (figures).
 Streams with a dynamic Huffman block and streams with stored and fixed blocks only are run as
 separate tests. The dynamic ones are expected failures (DYNAMIC_XFAIL, doc/known_issues.rst):
 a middle or last job that resumes inside a dynamic block (resume 4, the header replayed from
-the record) completes with CL_SET.
+the record) completes with a dynamic-header error (CL_SET).
 """
 
 import os
@@ -20,8 +20,9 @@ import amp_sim
 # Added to every seed: AMP_SEED_OFFSET=n reruns the same tests on other seeds.
 SEED_OFFSET = int(os.environ.get("AMP_SEED_OFFSET", "0"))
 DYNAMIC_XFAIL = pytest.mark.xfail(
-    reason="a job that resumes inside a dynamic block (resume 4) completes with CL_SET, and "
-           "the record is then closed (doc/known_issues.rst)", strict=False)
+    reason="a job that resumes inside a dynamic block (resume 4) completes with a "
+           "dynamic-header error (CL_SET), and the record is then closed "
+           "(doc/known_issues.rst)", strict=False)
 GROUPS = ("static", "dynamic")
 
 
