@@ -95,7 +95,10 @@ Test                                                Reason
                                                     ``UNSUPPORTED``. The first jobs' records,
                                                     replay included, match the model. The
                                                     dynamic save and restore figure is
-                                                    therefore not measured.
+                                                    therefore not measured. Seen before the
+                                                    inflate lane's last change (the restore's
+                                                    skip after the table fill), which was not
+                                                    run with these tests.
 =================================================== ===========================================
 
 Targets

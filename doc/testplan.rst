@@ -562,8 +562,11 @@ Test                                  Stimulus                                  
 
 The expected failures (``doc/known_issues.rst``): a job that resumes inside a dynamic block
 completes with ``CL_SET``, so every stream with a dynamic block cut inside it fails from its
-second job on. The statuses of this section come from runs of these test files alone on the
-merge of the stateful inflate RTL (``pytest`` with two workers), not from a ``make test`` run.
+second job on. The statuses of this section come from runs of these test files alone
+(``pytest`` with two workers), not from a ``make test`` run, on the stateful inflate RTL before
+its last change (the restore's skip after the table fill goes to the decode loop), which is
+merged but was not run with these tests: the dynamic tests' xfail marks are not strict, so a
+fix shows as XPASS.
 
 Verification corner cases
 -------------------------
