@@ -96,16 +96,26 @@ Test                                                Reason
 ``test_top_regs[PERF-*]``, ``[TRACE-*]``,           xfail: the debug and performance unit is
 ``[DBG-*]``                                         not built; its regions read 0 and drop
                                                     writes, so the read-write checks fail.
-``test_match_lane``, ``test_match_lane_macros``     Fail while the match-search lane's RTL
-(every module, ``ml_test_rules`` among them) and    implements other hash-table rules: they
-the top-level compress tests                        compare with the model of the hash width
-                                                    by level (three bytes at level fast, four
-                                                    at level default) and shared reads
-                                                    (``doc/compressed_output.rst``). Their
-                                                    case builders and construct checks were
-                                                    run against the model alone; the lane
-                                                    tests were not run against a lane RTL of
-                                                    the hash width by level.
+``test_top_inflate_state_cuts[*-dynamic]``,         xfail: a middle or last job that resumes
+``test_top_inflate_state_lanes[dynamic]``,          inside a dynamic block (resume 4, the
+``test_top_inflate_state_reject[*-dynamic]``,       block's header replayed from the record)
+``test_top_inflate_state_figure[default]``          completes with a dynamic-header error
+                                                    (``CL_SET`` in the tests,
+                                                    ``TOO_MANY_SYMS`` in a ``make run
+                                                    CHUNK=3000`` of a zlib level-6 stream)
+                                                    instead of decoding on, and the record is
+                                                    then closed,
+                                                    so the stream's later jobs get
+                                                    ``CTX_INVALID``; in the figure case (4
+                                                    source bytes inside a dynamic block after
+                                                    32 KiB of output) the middle job completes
+                                                    ``UNSUPPORTED``. The first jobs' records,
+                                                    replay included, match the model. The
+                                                    dynamic save and restore figure is
+                                                    therefore not measured. Seen before the
+                                                    inflate lane's last change (the restore's
+                                                    skip after the table fill), which was not
+                                                    run with these tests.
 =================================================== ===========================================
 
 Targets
@@ -241,6 +251,24 @@ Verification and build
   collision path was reached. They add two top-level builds (both configurations) to
   ``make test``. The match-lane throughput test writes its figure on both branches to the same
   figure file; the values are the same (the wrappers are cycle-identical on both branches).
+
+* The checksum field of a ``CTX_INVALID`` completion record is not specified
+  (``doc/descriptors.rst`` gives offset, consumed and produced 0); the stateful tests do not
+  check it.
+* The stateful tests post a stream's jobs in rounds (each job after the record of the one
+  before) except ``test_top_inflate_state_one_queue``, which posts every job at once on one
+  queue; the engine's hold-back of a job whose record is in use on the other lane is
+  exercised there and in ``test_top_inflate_state_lanes`` only.
+* A stateful job whose tail would exceed 1,024 bytes (a gzip header of over about 1,000
+  bytes cut by a job) is specified to complete ``UNSUPPORTED``; no test posts one.
+* Saving a context with 32 KiB of history took 6,419 cycles with 200-cycle memory
+  (``test_top_inflate_state_figure[fixed]``), about twice the design bound of the inflate-lane
+  page (about 2,200 cycles plus four write latencies); restoring it took 2,646 cycles (bound
+  about 2,400 plus the decode of the job's source). Not analysed.
+* The save and restore figures are measured from the host side: restore from the middle job's
+  first read of its record to its first write of the record (this includes decoding the job's
+  4 source bytes and its destination write), save from that write to the last record write's
+  response.
 
 Structure found in review
 -------------------------
