@@ -106,3 +106,95 @@ RAMs
 ----
 
 None (flops only).
+
+Checksum combine
+================
+
+``rtl/feed/amp_cksum_comb.sv`` computes the checksums of a concatenation ``A || B`` from the
+checksums of its parts and the length of ``B``, without the bytes. The segment scheduler uses it
+to build a job's CRC-32 and Adler-32 from its segments, in segment order, while the lanes run.
+
+Function
+--------
+
+With ``n = len(B)`` (0 to ``2**32 - 1`` bytes) and all values in their final form (CRC-32 after
+the final XOR, Adler-32 as ``s2 * 65536 + s1``):
+
+* CRC-32: ``crc(A || B) = (crc(A) * x**(8 n) mod P) xor crc(B)``, the product carry-less in the
+  reflected representation of the generator ``P`` (0xEDB88320), where ``x**0`` is 0x80000000.
+  The pre- and post-conditioning XORs of both parts cancel, so no correction term is needed.
+* Adler-32, with ``r = n mod 65521`` and ``(s1a, s2a)``, ``(s1b, s2b)`` the halves of the parts:
+  ``s1 = (s1a + s1b - 1) mod 65521`` and ``s2 = (s2a + s2b + r * (s1a - 1)) mod 65521``.
+
+The empty stream (CRC-32 0x00000000, Adler-32 0x00000001) is the identity on either side: a
+running combine starts from it. Adler-32 inputs must have both halves below 65521 (every value
+that an Adler-32 computation gives); for other inputs the Adler-32 result is unspecified. Any
+32-bit CRC-32 input is allowed.
+
+Ports
+-----
+
+=================== ===== ==========================================================
+Port                Dir   Meaning
+=================== ===== ==========================================================
+``clk_i``           in    core clock
+``rst_ni``          in    synchronous active-low reset
+``clear_i``         in    drops the combine in progress and a result not yet taken
+``req_valid_i``     in    a combine request
+``req_ready_o``     out   the unit takes a request (high only when idle)
+``req_crc_a_i``     in    32 bits, CRC-32 of ``A``
+``req_adler_a_i``   in    32 bits, Adler-32 of ``A``
+``req_crc_b_i``     in    32 bits, CRC-32 of ``B``
+``req_adler_b_i``   in    32 bits, Adler-32 of ``B``
+``req_len_b_i``     in    32 bits, length of ``B`` in bytes
+``res_valid_o``     out   the result is valid; held until taken
+``res_ready_i``     in    the result is taken
+``res_crc_o``       out   32 bits, CRC-32 of ``A || B``
+``res_adler_o``     out   32 bits, Adler-32 of ``A || B``
+=================== ===== ==========================================================
+
+Both checksums are computed for every request; the user keeps the one its format needs.
+
+Handshake and latency
+---------------------
+
+* A request is taken in a cycle with ``req_valid_i`` and ``req_ready_o`` both high. Its fields
+  are sampled in that cycle only.
+* ``req_ready_o`` is high when no combine is in progress and no result is held, and low from
+  the cycle after a request is taken until the cycle after its result is taken. One combine is
+  in flight at a time.
+* A request taken in cycle ``t`` gives ``res_valid_o`` high from cycle ``t + 33`` on, for every
+  length and value (fixed latency). ``res_crc_o`` and ``res_adler_o`` are stable while
+  ``res_valid_o`` is high. The result is taken in a cycle with ``res_valid_o`` and
+  ``res_ready_i`` both high; ``res_valid_o`` is low in the next cycle and ``req_ready_o`` high.
+* ``clear_i`` returns the unit to idle in the next cycle (``req_ready_o`` high, ``res_valid_o``
+  low); a request offered together with ``clear_i`` is not taken.
+* Throughput: one combine per 34 cycles when results are taken at once. A job needs one combine
+  per segment after the first, and segments are at least 64 KiB apart, so the unit is never the
+  limit.
+
+Method and pipeline at 2 ns
+---------------------------
+
+* CRC-32: a constant table ``T[k] = x**(8 * 2**k) mod P`` for ``k = 0 .. 31``, computed at
+  elaboration by a constant function (repeated squaring from ``x**8``). Over 32 cycles the
+  accumulator, loaded with ``crc(A)``, is multiplied by ``T[k]`` in cycle ``k`` when bit ``k`` of
+  ``n`` is set, and kept otherwise. Each step is one carry-less 32x32 product and its reduction
+  modulo ``P`` (an AND plane and two XOR trees of about 6 levels each). ``crc(B)`` is XORed in
+  at the output.
+* Adler-32, in the same 32 cycles: ``r`` by folding ``n`` twice (``2**16 = 15 mod 65521``) and
+  one conditional subtraction; ``s1a - 1`` modulo 65521; the 16x16 product ``r * (s1a - 1)`` in
+  its own stage; two folds and a conditional subtraction of the product; the sums of the halves,
+  each reduced by conditional subtractions. No ``%`` or ``/`` operator.
+
+Storage: flops only (about 300: the request fields, the accumulator, the Adler stages and a
+5-bit step counter). No RAM.
+
+Use in the segment scheduler
+----------------------------
+
+The scheduler keeps, per job in flight, the running checksums and length of the job's bytes up
+to the last segment combined. When segment ``i`` ends (in any order), its checksums wait in the
+job table; they are combined in segment order as soon as all earlier segments are combined. The
+job's final CRC-32 (or Adler-32) and ISIZE (the job's length modulo ``2**32``) reach the last
+segment's encoder on its trailer port before it writes the trailer.
