@@ -49,6 +49,7 @@ rtl/enc/amp_enc_pack.sv
 rtl/enc/amp_enc_seq.sv
 rtl/enc/amp_encoder.sv
 rtl/feed/amp_cksum.sv
+rtl/feed/amp_cksum_comb.sv
 rtl/feed/amp_feeder.sv
 rtl/feed/amp_seg_sched.sv
 rtl/inflate/amp_inf_bitbuf.sv
