@@ -16,70 +16,146 @@ configuration's compression lanes (4, 2).
 Segment split
 -------------
 
-For a job of ``N`` source bytes and ``L`` lanes (descriptor ``lanes``; 0 is ``NL``) the number
-of segments and their bounds are those of ``doc/compressed_output.rst``:
+For a job of ``N`` source bytes, ``L`` lanes (descriptor ``lanes``; 0 is ``NL``) and priming
+``p`` (descriptor ``prime_len``) the number of segments and their bounds are those of
+``doc/compressed_output.rst`` ("Segments"):
 
-* ``n = min(L, max(1, ceil(N / 65536)))``; when ``ceil(N / n) > 524288``,
-  ``n = ceil(N / 524288)``.
-* Segments ``0 .. n-2`` hold ``4096 * ceil(ceil(N / 4096) / n)`` bytes each; segment ``n-1``
-  holds the rest. ``start_i`` is the sum of the lengths before segment ``i``.
-* Segment ``i`` is primed with ``P_i = min(prime_len, start_i)`` bytes; ``P_0 = 0``.
+* ``n = min(L, max(1, ceil(N / 65536)))``; when ``ceil(N / n) > 524288`` (that is,
+  ``N > n * 524288``), ``n = ceil(N / 524288)`` and the segments are *sequential*.
+* Side by side (``n <= L``): ``U = 4096 * ceil((N + (n - 1) * p) / (4096 * n))``; segment 0
+  holds ``U`` bytes, segments ``1 .. n-2`` hold ``U - p`` bytes, the last segment the rest.
+* Sequential (``n > L``): every segment but the last holds 524288 bytes, the last the rest.
+* ``start_i`` is the sum of the lengths before segment ``i``; segment ``i`` is primed with
+  ``P_i = min(p, start_i)`` bytes (``P_0 = 0``).
 
-The divisions are by constants or by ``n`` (1 to 4 lanes and, beyond the lane count, at most
-``ceil(2**29 / 524288) = 1024`` segments). The segment length is computed once per job, in a
-few cycles, by comparing ``ceil(N / 4096)`` with ``n`` times a candidate (shift and add), not
-by a divider.
+A job with ``n = 1`` (at most 65536 bytes, or one lane and at most 524288 bytes) goes whole to
+one free lane, as one segment command with ``first = last = 1`` and ``prime_len = 0``. A job
+with ``n >= 2`` goes to the job layer. A job is completed at once, without reading its source,
+with ``ErrUnsupported`` (0x0A) only when ``flags.gather`` is set (the feeder does not read
+gather lists yet).
+
+The split is computed once per job by ``rtl/feed/amp_seg_split.sv`` without a divider
+operator: ``ceil(N / 65536)`` and ``ceil(N / 524288)`` are shifts, ``N > n * 524288`` a
+compare with a shifted ``n``, ``(n - 1) * p`` a 3-bit by 16-bit product, and
+``ceil(M / n)`` with ``M = ceil((N + (n - 1) * p) / 4096)`` (below ``2**21``) a restoring
+divider that produces one quotient bit a cycle (21 cycles). The split takes 26 cycles.
 
 Each segment command (``amp_pkg::amp_seg_t``) carries the job tag, format, level, huff,
 ``first`` (segment 0: the zlib or gzip header), ``last`` (segment ``n-1``: BFINAL and the
 trailer), ``prime_len = P_i``, ``seg_len``, ``src_addr = src + start_i - P_i`` (the first
-priming byte), and the destination of the segment's compressed bytes.
+priming byte), and ``dst_addr`` and ``dst_cap`` of the segment's output (below). Every segment
+but the last ends with the byte-aligned empty stored block (the encoder's ``last = 0`` path),
+so the segments' outputs concatenate into one stream.
 
-This build
-----------
+Job layer
+---------
 
-This build gives every job whole to one free lane: ``n = 1``, ``first = last = 1``,
-``prime_len = 0``. Jobs run in parallel, one per free lane, and complete out of order (the queue
-manager restores per-queue order). A job is completed at once, without reading its source, with
-``ErrUnsupported`` (0x0A) when:
+``rtl/feed/amp_seg_job.sv`` holds one multi-segment job at a time (the job table has one
+entry; whole jobs run beside it on the other lanes, one per lane, as before). A second
+multi-segment job waits at the intake until the first one's result is taken, and jobs behind
+it in the queue manager's dispatch order wait with it.
 
-* it needs more than one segment: ``L >= 2`` and ``N > 65536``, or ``N > 524288``;
-* ``flags.gather`` is set (the feeder does not read gather lists yet).
+* Dispatch. Segments are offered in order, one at a time, to the lane layer, which gives the
+  offer to the lowest-numbered free lane; while a segment is offered, no whole job is taken,
+  so segments are not starved by small jobs. A segment is offered when fewer than ``L`` lanes
+  run segments of the job, its write limit is known (below), and it is fewer than ``NL``
+  segments past the oldest segment that is not yet final and combined. Side-by-side segments
+  thus start on ``n`` lanes about 70 cycles apart (one placement computation each), and
+  sequential segments start whenever a lane of the job frees.
+* Segment slots. Segment ``i`` holds slot ``i mod NL`` (``NL`` is 4 or 2, a power of two)
+  from its dispatch until it is final and its checksum is combined. A slot holds: staged or in
+  place, the staging base, ``seg_len``, the bytes written, the CRC-32 and Adler-32 of the
+  segment and the segment index (about 200 flops a slot).
+* Checksums. When the feeder of a lane that runs slot ``s`` shows its done level (only after
+  that feeder took the command, so a level left from its previous segment is never taken), its
+  CRC-32 and Adler-32 are copied into the slot. The combine unit
+  (``rtl/feed/amp_cksum_comb.sv``, ``doc/units/checksum.rst``) folds the slots into the job's
+  running values in segment order, starting from the empty stream's values (CRC-32 0, Adler-32
+  1). Once all ``n`` segments are combined, the job layer's trailer level goes high, with the
+  checksum of the job's format and ISIZE ``= N mod 2**32``; the lane that runs the last
+  segment passes them to its encoder's trailer port (``trl_*``).
+* Segment end. A lane's segment ends when its encoder reports done (after the last write
+  response) and its feeder's input ended; the lane layer passes the segment's own error (read
+  error, else the encoder's write error or overflow) and the bytes written to the job layer,
+  one lane a cycle, and frees the lane.
+* Errors and abort. A segment's error, a failed move, or a queue abort of the job's queue sets
+  the job's stop level: the lane layer marks every lane of the job aborted (the feeder's abort
+  path: it cancels its reads, waits for the read DMA's idle and ends the segment early), no
+  further segment is dispatched and no move is started. The job keeps the error of the lowest
+  segment index (stream order); a lane stopped by the job's stop reports no error of its own.
+  The result waits until no lane runs a segment of the job and the mover is idle, so nothing
+  is written after the result. A stopped job's last segment gets its trailer level at once
+  (its stream is not valid and the job reports the error).
+* Result. ``err_code``: ErrAborted after a queue abort, else the first error in stream order,
+  else ErrNone. ``consumed``: ``N``, or 0 after an abort or a read error. ``produced``: the
+  final stream length (the sum of the final segments' bytes). ``checksum``: the combined
+  Adler-32 (zlib) or CRC-32 (raw, gzip). The result joins the done arbiter beside the lanes'
+  and the immediate results.
 
-Multi-segment jobs will use the same interfaces. What follows from here on in this section is
-the design for them; it is not built:
+Output placement
+----------------
 
-* Destinations. Each segment's output size is unknown until it ends, and the output must be one
-  contiguous stream. Segment 0 writes at ``dst_addr``; segment ``i > 0`` writes into a staging
-  area and is moved behind segment ``i-1`` once that segment's size is known. The staging rule
-  is left to the table-builder release; the command already carries ``dst_addr`` and
-  ``dst_cap`` per segment.
-* Checksum. Each lane's checksum unit covers its own segment. The scheduler combines them in
-  segment order: Adler-32 with ``s1 = s1a + s1b - 1`` and
-  ``s2 = s2a + s2b + len_b * (s1a - 1)`` modulo 65521 (a few-cycle shift-add multiply and the
-  folding reduction of ``doc/units/checksum.rst``), CRC-32 by multiplying the first CRC by
-  ``x**(8 * len_b)`` modulo the generator (square-and-multiply over the bits of ``len_b``, one
-  32-bit carry-less product a cycle) and adding the second. The result reaches the encoder of
-  the last segment on its trailer port before its trailer.
-* Segments beyond the lane count run when a lane of the job frees.
+Segments run side by side but must land contiguously, and a segment's output size is known only
+when it ends. The scheme uses the destination buffer itself for staging, so it needs no on-chip
+staging RAM, and a move in memory where a segment could not start in place:
+
+* Staging bases: ``B_0 = dst``, ``B_i = dst + floor(cap * start_i / N)`` rounded down to 32
+  bytes for ``i >= 1``, and ``B_n = dst + cap``. Segment ``i``'s write limit is ``B_{i+1}``.
+  The bases are computed by ``amp_seg_split`` one at a time, a shift-add multiply and a
+  restoring divide of 32 steps each (65 cycles), while the previous segment is offered.
+* Final ends: ``F_0 = dst``; ``F_{i+1} = F_i + size_i`` once segment ``i`` is final.
+* In place: a segment whose predecessors are all final when it is dispatched (segment 0
+  always) writes at ``F_i`` with capacity ``B_{i+1} - F_i``; it is final when it ends.
+* Staged: any other segment writes at ``B_i`` with capacity ``B_{i+1} - B_i``. Once segment
+  ``i-1`` is final and segment ``i`` has ended, the mover (``rtl/feed/amp_seg_mover.sv``, one
+  read requester and one write requester of its own, the last ones of the DMAs' lists) copies
+  ``[B_i, B_i + size_i)`` to ``F_i`` and the segment is final. Since ``F_i <= B_i`` and the
+  copy runs in increasing address order with every write beat formed from read data that has
+  already returned, no byte is overwritten before it was read.
+* Bounds: every write of a segment lies in ``[F_i or B_i, B_{i+1})`` and every move in
+  ``[F_i, B_{i+1})``, so nothing is written outside ``[dst, dst + cap)``. A segment that
+  exceeds its limit ends with ErrOutOverflow (the write DMA's capacity clip) and the job with
+  it. A job whose output would fit in ``cap`` as a whole can still overflow when one segment
+  exceeds its share ``B_{i+1} - B_i`` (about ``cap * len_i / N``, less up to 31 bytes of
+  rounding). Incompressible input therefore needs ``cap`` above its stored size by a margin for
+  every segment (its block headers, the 5-byte empty stored block and 32 bytes of rounding),
+  not only for the stream as a whole; this is listed in ``doc/known_issues.rst``.
+
+Storage: no RAM. The job entry (descriptor fields, split, dispatch and final registers, about
+400 flops), ``NL`` slots of about 200 flops, the combine unit (about 300 flops) and the mover
+(about 150 flops).
+
+Cycle cost of the moves. A move of ``b`` bytes takes about ``b / (D/8)`` cycles after the
+read latency (the read and write channels run together, one beat each a cycle). Segment ``i``'s
+move starts after segment ``i-1`` is final, so the moves are in series at the end of the job.
+Worst case, incompressible data on four lanes (stored output about the size of the input): the
+four segments end at about the same time ``T = N / (4 W)`` cycles, and segments 1 to 3 are
+moved one after another, ``3/4 N`` bytes at 32 B a cycle: for ``N = 512 KiB`` that is about
+12,300 cycles plus three read latencies after ``T = 16,384`` cycles, so the job takes about 1.75
+times as long as without moves. For text at a ratio of 0.35 the moves add about 4,300 cycles
+(about 26%). This is a cost of this scheme that the throughput target has to carry; it was
+computed here, not measured.
 
 Scheduler function
 ------------------
 
-#. Intake: ``job.req_ready`` is high when a lane is free and its command fork is empty, or when
-   the job will complete at once and the immediate-result register is empty. The checks above
-   are one compare level on the descriptor and add no cycle.
-#. Dispatch: the lowest-numbered free lane takes the job. Its command fork presents the segment
+#. Intake: ``job.req_ready`` is high, for a whole job, when a lane is free and the job layer
+   offers no segment; for a multi-segment job, when the job layer is idle; for a job that
+   completes at once, when the immediate-result register is empty. The checks above are one
+   compare level on the descriptor and add no cycle.
+#. Dispatch: the lowest-numbered free lane takes the job layer's segment or the whole job. Its command fork presents the segment
    command to the lane's feeder, match-search lane, token buffer and encoder, each on its own
    ``amp_seg_if`` (valid held until that unit's ready; a unit that has taken it is not offered
    it again). With ``huff = stored`` the match-search lane gets no command (see the feeder).
-#. Completion: a lane's job is complete when its encoder reports done (the write DMA's done for
-   the segment, after the last write response) and its feeder reports its input ended and the
-   checksum final. The lane's result goes to a pending-result register; a round-robin arbiter
-   (``amp_arb_rr``) over the lanes and the immediate-result register loads the registered
-   ``job.done_*`` output. The lane is free again when its result is taken.
+#. Completion: a lane's segment is complete when its encoder reports done (the write DMA's
+   done for the segment, after the last write response) and its feeder reports its input ended
+   and the checksum final. The lane's result goes to a pending-result register. A whole job's
+   result, the job layer's result and the immediate-result register meet in a round-robin
+   arbiter (``amp_arb_rr``) that loads the registered ``job.done_*`` output; a segment of a
+   multi-segment job goes to the job layer instead (one lane a cycle, lowest first). The lane
+   is free again when its result is taken.
 
-Result fields: ``err_code`` in priority ErrAborted, the read error (ErrRdSlverr, ErrRdDecerr),
+Result fields of a whole job: ``err_code`` in priority ErrAborted, the read error (ErrRdSlverr, ErrRdDecerr),
 the write error (ErrOutOverflow, ErrWrSlverr, ErrWrDecerr), else ErrNone; ``consumed`` is
 ``src_len`` (also after a write error or an overflow, which drop output, not input; 0 after an
 abort or a read error); ``produced`` is the write DMA's ``done_bytes``; ``checksum`` is the
@@ -133,7 +209,9 @@ Port                      Meaning                                               
 ``seg_fd/lane/tb/enc[l]`` ``amp_seg_if.src``: segment command to each unit of lane l  sched
 ``enc_done_*[l]``         encoder's segment result: error, bytes written              in
 ``fd_done_*[l]``          feeder's input ended, its error, CRC-32, Adler-32, bytes    in
-``abort_o[l]``            lane l's job is aborted (level until the lane is free)      out
+``abort_o[l]``            lane l's job is aborted or stopped (level until free)       out
+``trl_*[l]``              trailer level, checksum and ISIZE for lane l's encoder      out
+``mv_rd``, ``mv_wr``      ``amp_rd_if`` / ``amp_wr_if`` requesters of the mover       sched
 ``seg_*``                 segment command (valid, ready, ``amp_seg_t``)              feeder
 ``rd_*``                  signals of ``amp_rd_if.requester``, AXI data width          feeder
 ``strm_*``                signals of ``amp_strm_if.src #(W)`` to the match-search     feeder
@@ -152,6 +230,14 @@ Pipeline, latency and throughput at 2 ns
 * Scheduler: descriptor to segment command valid 1 cycle (the command is registered in the
   fork); result to ``done_valid`` 2 cycles (pending register, output register). One job is
   accepted per cycle while lanes are free.
+* Job layer: descriptor to the first segment offer about 95 cycles (split 26, first
+  staging limit 65, state changes), then one segment offer per placement computation (65
+  cycles) while lanes are free. Each combine takes 33 cycles and runs while the lanes work; the
+  last combine (of the last segment) runs after that segment's feeder ends, before its
+  encoder's trailer. The job result is ready 1 cycle after the last segment is final.
+* Each stage of the split, placement, combine and mover logic holds one add, compare or
+  subtract of at most 33 bits, or the 16x16 multiply of the Adler-32 combine; the CRC-32
+  combine step is one carry-less 32x32 product and its reduction.
 * Feeder: segment command to the first read request 1 cycle; read beat to lane beat 1 cycle
   (accumulator register). Sustained ``W`` bytes a cycle to the lane while the read DMA supplies
   ``W`` bytes a cycle on average (one ``D``-bit beat every ``D / (8 W) = 4`` cycles in both
@@ -187,8 +273,16 @@ Hazards and ordering
   the feeder took that segment's command, so it never reads the previous segment's checksum.
 * The abort mark is a level, so an abort that arrives before the feeder took the command is not
   lost: the feeder then issues no read and ends the lane input at once.
+* The job layer takes a lane's checksums only after that lane's feeder took the segment's
+  command, because the feeder's done level of its previous segment stays up until then.
+* A slot is reused only after its segment is final and combined, and segments retire in order,
+  so a slot's values are never overwritten while a combine or a move reads them.
+* The mover reads ``[B_i, B_i + size_i)`` and writes ``[F_i, F_i + size_i)`` with
+  ``F_i <= B_i``; each write beat is the read beat itself, passed on after it returned, so a
+  write never reaches a byte that has not been read.
 
 RAMs
 ----
 
-None: the accumulator (``2 * D/8`` bytes) and the command registers are flops.
+None: the accumulator (``2 * D/8`` bytes), the command registers, the job entry and its
+``NL`` slots are flops (see "Output placement" for their size).
