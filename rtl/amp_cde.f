@@ -51,6 +51,9 @@ rtl/enc/amp_encoder.sv
 rtl/feed/amp_cksum.sv
 rtl/feed/amp_cksum_comb.sv
 rtl/feed/amp_feeder.sv
+rtl/feed/amp_seg_split.sv
+rtl/feed/amp_seg_mover.sv
+rtl/feed/amp_seg_job.sv
 rtl/feed/amp_seg_sched.sv
 rtl/inflate/amp_inf_bitbuf.sv
 rtl/inflate/amp_inf_ctrl.sv

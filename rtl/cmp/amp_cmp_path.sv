@@ -2,13 +2,13 @@
 //   feeder (with CRC-32/Adler-32), match-search lane, token buffer and encoder, and the
 //   Huffman table builder that the lanes share (histograms from the token buffers, code-table
 //   results to the encoders).
-// Function: takes compress jobs on `job`, reads each job's source through the lane's read
+// Function: takes compress jobs on `job`, reads each segment's source through the lane's read
 //   requester rd[l], re-reads the source of blocks stored under huff=auto through rd_reread[l]
-//   and writes its compressed stream through the lane's write requester wr[l]
-//   (doc/units/segment_scheduler.rst). Results: err_code (abort, read error, write error or
-//   ErrUnsupported), consumed (src_len unless aborted or a read failed), produced (bytes
-//   written), checksum (Adler-32 for zlib, CRC-32 otherwise). bank_drops_o[l] is the running
-//   count of lane l's hash-bank drops.
+//   and writes its compressed stream through the lane's write requester wr[l]; the scheduler
+//   moves staged segment output through rd_move and wr_move (doc/units/segment_scheduler.rst).
+//   Results: err_code (abort, read error, write error or ErrUnsupported), consumed (src_len
+//   unless aborted or a read failed), produced (final stream length), checksum (Adler-32 for
+//   zlib, CRC-32 otherwise). bank_drops_o[l] is the running count of lane l's hash-bank drops.
 // Latency: doorbell-independent; job to first read request 2 cycles; see the unit pages.
 // Handshakes: job per amp_job_if (abort: the lane's feeder cancels its reads, waits for the
 //   read DMA's idle and ends the segment early; the job reports ErrAborted); rd and wr per
@@ -28,6 +28,9 @@ module amp_cmp_path #(
            amp_rd_if.requester                      rd_reread   [NumLanes],
     // Write-DMA requesters, one per lane (AXI data width)
            amp_wr_if.requester                      wr          [NumLanes],
+    // Read-DMA and write-DMA requesters of the scheduler's output mover
+           amp_rd_if.requester                      rd_move,
+           amp_wr_if.requester                      wr_move,
     // Hash-bank drop counts per lane (running, wrap)
     output logic               [NumLanes-1:0][31:0] bank_drops_o,
     // A job is in the path
@@ -61,6 +64,10 @@ module amp_cmp_path #(
   amp_err_e [NumLanes-1:0]               fd_err;
   logic     [NumLanes-1:0][        31:0] fd_crc;
   logic     [NumLanes-1:0][        31:0] fd_adler;
+  logic     [NumLanes-1:0][        31:0] fd_bytes;
+  logic     [NumLanes-1:0]               trl_valid;
+  logic     [NumLanes-1:0][        31:0] trl_checksum;
+  logic     [NumLanes-1:0][        31:0] trl_isize;
   logic                                  sched_busy;
 
   amp_seg_sched #(
@@ -81,6 +88,12 @@ module amp_cmp_path #(
       .fd_err_i        (fd_err),
       .fd_crc_i        (fd_crc),
       .fd_adler_i      (fd_adler),
+      .fd_bytes_i      (fd_bytes),
+      .trl_valid_o     (trl_valid),
+      .trl_checksum_o  (trl_checksum),
+      .trl_isize_o     (trl_isize),
+      .mv_rd           (rd_move),
+      .mv_wr           (wr_move),
       .busy_o          (sched_busy)
   );
 
@@ -167,7 +180,6 @@ module amp_cmp_path #(
     assign seg_enc.seg               = seg_cmd[l];
     assign seg_ready[l][UnitEncoder] = seg_enc.ready;
 
-    logic [      31:0] fd_bytes;
     logic              fd_busy;
     logic              lane_busy;
     logic              tb_busy;
@@ -215,7 +227,7 @@ module amp_cmp_path #(
         .done_err_o    (fd_err[l]),
         .crc_o         (fd_crc[l]),
         .adler_o       (fd_adler[l]),
-        .bytes_o       (fd_bytes),
+        .bytes_o       (fd_bytes[l]),
         .busy_o        (fd_busy)
     );
 
@@ -278,13 +290,9 @@ module amp_cmp_path #(
         .busy_o        (tb_busy)
     );
 
-    // Trailer: the feeder's checksums are final once its done level is up; a segment's tokens
-    // exist only after the feeder took the segment, so the encoder never sees the done level of
-    // the previous segment at its trailer.
-    logic [31:0] trl_checksum;
-
-    assign trl_checksum = (seg_cmd[l].format == FmtZlib) ? fd_adler[l] : fd_crc[l];
-
+    // Trailer: the scheduler's values for the lane (the feeder's checksums for a whole job,
+    // the combined ones for a job's last segment); a segment's tokens exist only after the
+    // feeder took the segment, so the encoder never sees the previous segment's values.
     amp_encoder #(
         .Config(Config)
     ) u_encoder (
@@ -303,9 +311,9 @@ module amp_cmp_path #(
         .row_seg_end_i (row_seg_end),
         .htab          (htab[l]),
         .rd            (rd_reread[l]),
-        .trl_valid_i   (fd_done[l]),
-        .trl_checksum_i(trl_checksum),
-        .trl_isize_i   (fd_bytes),
+        .trl_valid_i   (trl_valid[l]),
+        .trl_checksum_i(trl_checksum[l]),
+        .trl_isize_i   (trl_isize[l]),
         .wr            (wr[l]),
         .done_valid_o  (enc_done_valid[l]),
         .done_ready_i  (enc_done_ready[l]),

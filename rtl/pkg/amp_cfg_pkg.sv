@@ -96,15 +96,16 @@ package amp_cfg_pkg;
   endfunction
 
   // Read-DMA requesters: descriptor fetch, one feeder per compression lane, one per inflate lane,
-  // then one encoder per compression lane (source re-read of blocks stored under huff=auto).
+  // then one encoder per compression lane (source re-read of blocks stored under huff=auto),
+  // then the segment scheduler's output mover.
   function automatic int unsigned num_rd_requesters(int unsigned cfg);
-    return 1 + 2 * num_cmp_lanes(cfg) + num_inf_lanes(cfg);
+    return 1 + 2 * num_cmp_lanes(cfg) + num_inf_lanes(cfg) + 1;
   endfunction
 
   // Write-DMA requesters: completion records and MSI, one encoder per compression lane, one
-  // copy engine per inflate lane.
+  // copy engine per inflate lane, then the segment scheduler's output mover.
   function automatic int unsigned num_wr_requesters(int unsigned cfg);
-    return 1 + num_cmp_lanes(cfg) + num_inf_lanes(cfg);
+    return 1 + num_cmp_lanes(cfg) + num_inf_lanes(cfg) + 1;
   endfunction
 
 endpackage

@@ -102,6 +102,10 @@ module amp_cde_top #(
   localparam int unsigned ReqInfLast = NumCmpLanes + NumInfLanes;
   localparam int unsigned ReqRereadFirst = ReqInfLast + 1;
   localparam int unsigned ReqRereadLast = ReqInfLast + NumCmpLanes;
+  // The segment scheduler's output mover: after the re-read requesters on the read DMA, after
+  // the inflate lanes on the write DMA.
+  localparam int unsigned ReqMoveRd = ReqRereadLast + 1;
+  localparam int unsigned ReqMoveWr = ReqInfLast + 1;
   // Interrupt causes of the global IRQ_STATUS register.
   localparam int unsigned IrqJobErr = 0;
   localparam int unsigned IrqDescFault = 1;
@@ -112,7 +116,7 @@ module amp_cde_top #(
   if (!amp_cfg_pkg::config_valid(Config)) begin : gen_check_config
     $fatal(1, "amp_cde_top: Config must be 0 (server) or 1 (bring-up)");
   end
-  if (NumRdReq != ReqRereadLast + 1 || NumWrReq != ReqInfLast + 1) begin : gen_check_requesters
+  if (NumRdReq != ReqMoveRd + 1 || NumWrReq != ReqMoveWr + 1) begin : gen_check_requesters
     $fatal(1, "amp_cde_top: requester counts do not match the lane counts");
   end
 
@@ -327,6 +331,8 @@ module amp_cde_top #(
       .rd          (u_rd[ReqCmpFirst:ReqCmpLast]),
       .rd_reread   (u_rd[ReqRereadFirst:ReqRereadLast]),
       .wr          (u_wr[ReqCmpFirst:ReqCmpLast]),
+      .rd_move     (u_rd[ReqMoveRd]),
+      .wr_move     (u_wr[ReqMoveWr]),
       .bank_drops_o(bank_drops),
       .busy_o      (cmp_busy)
   );

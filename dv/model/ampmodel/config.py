@@ -56,12 +56,14 @@ class Config:
 
     @property
     def num_rd_requesters(self) -> int:
-        # Descriptor fetch, the feeders, the inflate lanes, then the encoders' source re-read.
-        return 1 + 2 * self.num_cmp_lanes + self.num_inf_lanes
+        # Descriptor fetch, the feeders, the inflate lanes, the encoders' source re-read, then
+        # the segment scheduler's output mover.
+        return 1 + 2 * self.num_cmp_lanes + self.num_inf_lanes + 1
 
     @property
     def num_wr_requesters(self) -> int:
-        return 1 + self.num_cmp_lanes + self.num_inf_lanes
+        # Completion records, the encoders, the inflate lanes, then the output mover.
+        return 1 + self.num_cmp_lanes + self.num_inf_lanes + 1
 
     @property
     def max_prime(self) -> int:

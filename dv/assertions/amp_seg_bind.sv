@@ -1,0 +1,43 @@
+// amp_seg_bind: binds the segment scheduler's job-layer checkers by module name:
+// amp_seg_job_chk to amp_seg_job, amp_cksum_comb_chk to amp_cksum_comb. The bind directives
+// sit at compilation-unit scope, so they apply whatever the top module.
+
+bind amp_seg_job amp_seg_job_chk #(
+    .IdxW  (IdxW),
+    .LanesW(LanesW),
+    .AddrW (AddrW)
+) u_amp_seg_job_chk (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .run         (state_q == JbRun),
+    .seg_fire    (seg_fire),
+    .seg_dst_addr(seg_o.dst_addr),
+    .seg_dst_cap (seg_o.dst_cap),
+    .dst         (dst_q),
+    .cap         (cap_q),
+    .mv_fire     (mv_cmd_valid && mv_cmd_ready),
+    .mv_src      (dst_q + AddrW'(sl_base_q[fin_slot])),
+    .mv_dst      (dst_q + AddrW'(final_off_q)),
+    .mv_len      (sl_bytes_q[fin_slot]),
+    .mv_busy     (mv_busy_q),
+    .active      (active_q),
+    .lanes       (lanes_q),
+    .disp_idx    (disp_idx_q),
+    .fin_idx     (fin_idx_q),
+    .comb_idx    (comb_idx_q),
+    .count       (count),
+    .res_valid   (res_valid_o),
+    .res_ready   (res_ready_i)
+);
+
+bind amp_cksum_comb amp_cksum_comb_chk u_amp_cksum_comb_chk (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .clear_i    (clear_i),
+    .req_valid_i(req_valid_i),
+    .req_ready_o(req_ready_o),
+    .res_valid_o(res_valid_o),
+    .res_ready_i(res_ready_i),
+    .res_crc_o  (res_crc_o),
+    .res_adler_o(res_adler_o)
+);

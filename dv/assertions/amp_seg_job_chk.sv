@@ -1,0 +1,74 @@
+// amp_seg_job_chk: checker for amp_seg_job and its checksum combine and mover, bound by module
+// name (amp_seg_bind.sv). Checks that every segment command and every move stays inside the
+// job's destination [dst, dst + cap), that a move never writes above the bytes it reads, that
+// the job's lane count, dispatch, final and combine indices keep their order, and that the
+// result and the combine's result are held until taken and come with no lane or move active.
+// Inputs only.
+module amp_seg_job_chk #(
+    parameter int unsigned IdxW   = 14,
+    parameter int unsigned LanesW = 3,
+    parameter int unsigned AddrW  = 48
+) (
+    input logic              clk_i,
+    input logic              rst_ni,
+    input logic              run,
+    input logic              seg_fire,
+    input logic [      63:0] seg_dst_addr,
+    input logic [      31:0] seg_dst_cap,
+    input logic [ AddrW-1:0] dst,
+    input logic [      31:0] cap,
+    input logic              mv_fire,
+    input logic [ AddrW-1:0] mv_src,
+    input logic [ AddrW-1:0] mv_dst,
+    input logic [      31:0] mv_len,
+    input logic              mv_busy,
+    input logic [LanesW-1:0] active,
+    input logic [LanesW-1:0] lanes,
+    input logic [  IdxW-1:0] disp_idx,
+    input logic [  IdxW-1:0] fin_idx,
+    input logic [  IdxW-1:0] comb_idx,
+    input logic [  IdxW-1:0] count,
+    input logic              res_valid,
+    input logic              res_ready
+);
+
+  // Checks start once the checker has seen its reset low at a clock edge (random initial
+  // state; verification code only: the armed flag is the one value set by an initial block).
+  logic chk_armed_q;
+  logic chk_off;
+
+  initial chk_armed_q = 1'b0;
+
+  always @(posedge clk_i) begin
+    if (!rst_ni) chk_armed_q <= 1'b1;
+  end
+
+  assign chk_off = !rst_ni || !chk_armed_q;
+
+  logic [64:0] dst_end;
+  logic [64:0] seg_end;
+  logic [64:0] mv_src_end;
+
+  assign dst_end    = 65'(dst) + 65'(cap);
+  assign seg_end    = 65'(seg_dst_addr) + 65'(seg_dst_cap);
+  assign mv_src_end = 65'(mv_src) + 65'(mv_len);
+
+  SegInDst_A :
+  assert property (@(posedge clk_i) disable iff (chk_off)
+                   seg_fire |-> (seg_dst_addr >= 64'(dst)) && (seg_end <= dst_end));
+  MoveDown_A :
+  assert property (@(posedge clk_i) disable iff (chk_off) mv_fire |-> mv_dst <= mv_src);
+  MoveInDst_A :
+  assert property (@(posedge clk_i) disable iff (chk_off)
+                   mv_fire |-> (mv_dst >= dst) && (mv_src_end <= dst_end) && (mv_len != '0));
+  ActiveMax_A :
+  assert property (@(posedge clk_i) disable iff (chk_off) active <= lanes);
+  IndexOrder_A :
+  assert property (@(posedge clk_i) disable iff (chk_off)
+                   run |-> (fin_idx <= disp_idx) && (comb_idx <= disp_idx) && (disp_idx <= count));
+  ResHold_A :
+  assert property (@(posedge clk_i) disable iff (chk_off) res_valid && !res_ready |=> res_valid);
+  ResIdle_A :
+  assert property (@(posedge clk_i) disable iff (chk_off) res_valid |-> (active == '0) && !mv_busy);
+
+endmodule

@@ -1,0 +1,584 @@
+// amp_seg_job: job layer of the segment scheduler: one multi-segment compress job at a time
+//   (doc/units/segment_scheduler.rst, "Job layer" and "Output placement").
+// Function: splits the job (amp_seg_split), offers its segments in order to the lane layer
+//   (at most L lanes of the job at once and NumLanes segments between the oldest one not yet
+//   final and the next), places each segment's output in place or in a staging area, moves
+//   staged output down behind its predecessor (amp_seg_mover), combines the segments'
+//   checksums in segment order (amp_cksum_comb) for the last segment's trailer, and reports
+//   the job's result: consumed, produced (final stream length), the first error in stream
+//   order, or ErrAborted. An error or an abort stops the job's lanes (stop_o) and waits until
+//   they and the mover are idle before the result.
+// Latency: job to first segment offer 33 + 65 cycles (split, first staging limit).
+// Handshakes: new_*, seg_*, res_* are AXI-style; fin_valid_i is always taken; lane status
+//   inputs and trl_* are levels.
+module amp_seg_job #(
+    parameter  int unsigned Config   = amp_cfg_pkg::ConfigServer,
+    localparam int unsigned NumLanes = amp_cfg_pkg::num_cmp_lanes(Config),
+    localparam int unsigned SlotW    = (NumLanes > 1) ? $clog2(NumLanes) : 1,
+    localparam int unsigned AddrW    = amp_cfg_pkg::AxiAddrW
+) (
+    // Clock and synchronous active-low reset
+    input  logic                                                         clk_i,
+    input  logic                                                         rst_ni,
+    // Multi-segment job intake
+    input  logic                                                         new_valid_i,
+    output logic                                                         new_ready_o,
+    input  amp_pkg::amp_job_tag_t                                        new_tag_i,
+    input  amp_pkg::amp_desc_t                                           new_desc_i,
+    input  logic                     [                   7:0]            new_lanes_i,
+    // Queue abort
+    input  logic                                                         abort_valid_i,
+    input  logic                     [amp_pkg::QueueIdxW-1:0]            abort_queue_i,
+    // Segment offer (taken by a free lane) and the slot it occupies
+    output logic                                                         seg_valid_o,
+    input  logic                                                         seg_ready_i,
+    output amp_pkg::amp_seg_t                                            seg_o,
+    output logic                     [             SlotW-1:0]            seg_slot_o,
+    // Lane status: lane runs a segment of the job (its feeder took the command), slot, feeder
+    input  logic                     [          NumLanes-1:0]            lane_job_i,
+    input  logic                     [          NumLanes-1:0][SlotW-1:0] lane_slot_i,
+    input  logic                     [          NumLanes-1:0]            fd_done_i,
+    input  logic                     [          NumLanes-1:0][     31:0] fd_crc_i,
+    input  logic                     [          NumLanes-1:0][     31:0] fd_adler_i,
+    // Segment end: slot, the segment's own error, bytes written
+    input  logic                                                         fin_valid_i,
+    input  logic                     [             SlotW-1:0]            fin_slot_i,
+    input  amp_pkg::amp_err_e                                            fin_err_i,
+    input  logic                     [                  31:0]            fin_bytes_i,
+    // Stop of the job's lanes (level)
+    output logic                                                         stop_o,
+    // Trailer values for the last segment (level once final)
+    output logic                                                         trl_valid_o,
+    output logic                     [                  31:0]            trl_checksum_o,
+    output logic                     [                  31:0]            trl_isize_o,
+    // Job result
+    output logic                                                         res_valid_o,
+    input  logic                                                         res_ready_i,
+    output amp_pkg::amp_job_tag_t                                        res_tag_o,
+    output amp_pkg::amp_job_result_t                                     res_o,
+    // Mover's read-DMA and write-DMA requesters
+           amp_rd_if.requester                                           mv_rd,
+           amp_wr_if.requester                                           mv_wr,
+    // Status
+    output logic                                                         busy_o
+);
+
+  import amp_pkg::*;
+
+  localparam int unsigned IdxW = 14;
+  localparam int unsigned LanesW = $clog2(NumLanes + 1);
+  localparam logic [31:0] SeqSegBytes = 32'd524288;
+
+  if (!amp_cfg_pkg::config_valid(Config)) begin : gen_check_config
+    $fatal(1, "amp_seg_job: unknown Config");
+  end
+  if ((NumLanes & (NumLanes - 1)) != 0 || NumLanes < 2) begin : gen_check_lanes
+    $fatal(1, "amp_seg_job: the lane count must be a power of two, at least 2");
+  end
+
+  typedef enum logic [1:0] {
+    JbIdle,
+    JbSplit,
+    JbRun,
+    JbDone
+  } amp_jb_state_e;
+
+  amp_jb_state_e              state_q;
+  amp_jb_state_e              state_d;
+  amp_job_tag_t               tag_q;
+  amp_format_e                fmt_q;
+  amp_level_e                 level_q;
+  amp_huff_e                  huff_q;
+  logic          [ AddrW-1:0] src_q;
+  logic          [      31:0] len_q;
+  logic          [ AddrW-1:0] dst_q;
+  logic          [      31:0] cap_q;
+  logic          [      15:0] prime_q;
+  logic          [LanesW-1:0] lanes_q;
+  logic                       new_fire;
+  logic                       split_start;
+  logic                       split_busy;
+  logic                       split_done;
+  logic          [  IdxW-1:0] count;
+  logic                       seq;
+  logic          [      31:0] unit;
+  logic                       run_start;
+  logic                       split_started_q;
+  logic                       job_end;
+
+  // ---------------------------------------------------------------------------------------------
+  // Job state
+  // ---------------------------------------------------------------------------------------------
+  always_comb begin
+    new_ready_o = (state_q == JbIdle);
+    new_fire    = new_valid_i && new_ready_o;
+    split_start = (state_q == JbSplit) && !split_started_q;
+    run_start   = (state_q == JbSplit) && split_started_q && split_done && !split_busy;
+  end
+
+  always_comb begin
+    state_d = state_q;
+    unique case (state_q)
+      JbIdle:  if (new_fire) state_d = JbSplit;
+      JbSplit: if (run_start) state_d = JbRun;
+      JbRun:   if (job_end) state_d = JbDone;
+      JbDone:  if (res_ready_i) state_d = JbIdle;
+      default: state_d = JbIdle;
+    endcase
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      state_q <= JbIdle;
+    end else begin
+      state_q <= state_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (new_fire) begin
+      tag_q   <= new_tag_i;
+      fmt_q   <= new_desc_i.format;
+      level_q <= new_desc_i.level;
+      huff_q  <= new_desc_i.huff;
+      src_q   <= new_desc_i.src_addr[AddrW-1:0];
+      len_q   <= new_desc_i.src_len;
+      dst_q   <= new_desc_i.dst_addr[AddrW-1:0];
+      cap_q   <= new_desc_i.dst_cap;
+      prime_q <= new_desc_i.prime_len;
+      lanes_q <= LanesW'(new_lanes_i);
+    end
+  end
+
+  // The split is started once; its done flag is cleared by that start.
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      split_started_q <= 1'b0;
+    end else if (new_fire) begin
+      split_started_q <= 1'b0;
+    end else if (split_start) begin
+      split_started_q <= 1'b1;
+    end
+  end
+
+  logic        place_req_valid;
+  logic        place_req_ready;
+  logic [31:0] place_start;
+  logic        place_valid;
+  logic [31:0] place_offset;
+
+  amp_seg_split #(
+      .MaxLanes(NumLanes)
+  ) u_split (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .split_start_i    (split_start),
+      .split_len_i      (len_q),
+      .split_lanes_i    (lanes_q),
+      .split_prime_i    (prime_q),
+      .split_busy_o     (split_busy),
+      .split_done_o     (split_done),
+      .split_count_o    (count),
+      .split_seq_o      (seq),
+      .split_unit_o     (unit),
+      .place_req_valid_i(place_req_valid),
+      .place_req_ready_o(place_req_ready),
+      .place_start_i    (place_start),
+      .place_cap_i      (cap_q),
+      .place_len_i      (len_q),
+      .place_valid_o    (place_valid),
+      .place_offset_o   (place_offset)
+  );
+
+  // ---------------------------------------------------------------------------------------------
+  // Stop: a queue abort or the first error of a segment or a move
+  // ---------------------------------------------------------------------------------------------
+  logic                aborted_q;
+  logic                err_seen_q;
+  amp_err_e            err_q;
+  logic     [IdxW-1:0] err_idx_q;
+  logic                err_new;
+  amp_err_e            err_new_code;
+  logic     [IdxW-1:0] err_new_idx;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      aborted_q  <= 1'b0;
+      err_seen_q <= 1'b0;
+    end else if (new_fire) begin
+      aborted_q  <= 1'b0;
+      err_seen_q <= 1'b0;
+    end else begin
+      if (abort_valid_i && (state_q == JbSplit || state_q == JbRun) &&
+          (tag_q.queue == abort_queue_i)) begin
+        aborted_q <= 1'b1;
+      end
+      if (err_new) err_seen_q <= 1'b1;
+    end
+  end
+
+  // The error of the lowest segment index is kept (stream order).
+  always_ff @(posedge clk_i) begin
+    if (err_new && (!err_seen_q || (err_new_idx < err_idx_q))) begin
+      err_q     <= err_new_code;
+      err_idx_q <= err_new_idx;
+    end
+  end
+
+  assign stop_o = aborted_q || err_seen_q;
+
+  // ---------------------------------------------------------------------------------------------
+  // Dispatch: segment disp_idx starts at disp_start; its staging base is base_q and its write
+  // limit lim_q (offsets from dst). lim_q is computed for the segment after it while it waits.
+  // ---------------------------------------------------------------------------------------------
+  logic [  IdxW-1:0] disp_idx_q;
+  logic [      31:0] disp_start_q;
+  logic [      31:0] lim_start_q;
+  logic [      31:0] base_q;
+  logic [      31:0] lim_q;
+  logic              lim_valid_q;
+  logic              place_pend_q;
+  logic              place_wait_q;
+  logic [LanesW-1:0] active_q;
+  logic [  IdxW-1:0] fin_idx_q;
+  logic [  IdxW-1:0] comb_idx_q;
+  logic [      31:0] final_off_q;
+  logic              seg_fire;
+  logic              disp_first;
+  logic              disp_last;
+  logic              disp_in_place;
+  logic [  IdxW-1:0] retire_idx;
+  logic [      31:0] next_size;
+  logic [      31:0] disp_size;
+  logic              place_capture;
+  logic              lane_end;
+
+  always_comb begin
+    retire_idx = (fin_idx_q < comb_idx_q) ? fin_idx_q : comb_idx_q;
+    disp_first = (disp_idx_q == '0);
+    disp_last = (disp_idx_q == count - 1'b1);
+    disp_in_place = (disp_idx_q == fin_idx_q);
+    // Size of a segment that is not the last: U for segment 0 and U - p after it (side by
+    // side), 512 KiB each (sequential).
+    next_size = seq ? SeqSegBytes : unit - 32'(prime_q);
+    disp_size = disp_last ? len_q - disp_start_q : (disp_first || seq) ? unit : next_size;
+    seg_valid_o   = (state_q == JbRun) && !stop_o && (disp_idx_q < count) && lim_valid_q &&
+                    (active_q < lanes_q) && (disp_idx_q < retire_idx + IdxW'(NumLanes));
+    seg_fire = seg_valid_o && seg_ready_i;
+    seg_slot_o = disp_idx_q[SlotW-1:0];
+    place_req_valid = place_pend_q;
+    place_start = lim_start_q;
+    place_capture = place_wait_q && !place_pend_q && place_valid;
+    lane_end = fin_valid_i;
+  end
+
+  always_comb begin
+    seg_o           = '0;
+    seg_o.tag       = tag_q;
+    seg_o.format    = fmt_q;
+    seg_o.level     = level_q;
+    seg_o.huff      = huff_q;
+    seg_o.first     = disp_first;
+    seg_o.last      = disp_last;
+    seg_o.prime_len = (32'(prime_q) < disp_start_q) ? prime_q : disp_start_q[15:0];
+    seg_o.seg_len   = disp_size;
+    seg_o.src_addr  = 64'(src_q) + 64'(disp_start_q) - 64'(seg_o.prime_len);
+    if (disp_in_place) begin
+      seg_o.dst_addr = 64'(dst_q) + 64'(final_off_q);
+      seg_o.dst_cap  = lim_q - final_off_q;
+    end else begin
+      seg_o.dst_addr = 64'(dst_q) + 64'(base_q);
+      seg_o.dst_cap  = lim_q - base_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      lim_valid_q  <= 1'b0;
+      place_pend_q <= 1'b0;
+      place_wait_q <= 1'b0;
+      active_q     <= '0;
+    end else if (run_start) begin
+      // Segment 0's limit is the staging base of segment 1.
+      lim_valid_q  <= 1'b0;
+      place_pend_q <= 1'b1;
+      place_wait_q <= 1'b1;
+      active_q     <= '0;
+    end else begin
+      active_q <= active_q + LanesW'(seg_fire) - LanesW'(lane_end);
+      if (place_req_valid && place_req_ready) place_pend_q <= 1'b0;
+      if (place_capture) begin
+        place_wait_q <= 1'b0;
+        lim_valid_q  <= 1'b1;
+      end
+      if (seg_fire) begin
+        if (disp_idx_q + IdxW'(2) < count) begin
+          lim_valid_q  <= 1'b0;
+          place_pend_q <= 1'b1;
+          place_wait_q <= 1'b1;
+        end else begin
+          lim_valid_q <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (run_start) begin
+      disp_idx_q   <= '0;
+      disp_start_q <= '0;
+      base_q       <= '0;
+      lim_start_q  <= unit;
+    end else begin
+      if (place_capture) lim_q <= place_offset;
+      if (seg_fire) begin
+        disp_idx_q   <= disp_idx_q + 1'b1;
+        disp_start_q <= lim_start_q;
+        base_q       <= lim_q;
+        lim_start_q  <= lim_start_q + next_size;
+        if (!(disp_idx_q + IdxW'(2) < count)) lim_q <= cap_q;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Segment slots: segment i uses slot i mod NumLanes from its dispatch until it is final and
+  // its checksum combined (retire_idx passes it)
+  // ---------------------------------------------------------------------------------------------
+  logic [NumLanes-1:0]           sl_staged_q;
+  logic [NumLanes-1:0][    31:0] sl_base_q;
+  logic [NumLanes-1:0][    31:0] sl_len_q;
+  logic [NumLanes-1:0]           sl_done_q;
+  logic [NumLanes-1:0][    31:0] sl_bytes_q;
+  logic [NumLanes-1:0]           sl_ck_q;
+  logic [NumLanes-1:0][    31:0] sl_crc_q;
+  logic [NumLanes-1:0][    31:0] sl_adler_q;
+  logic [NumLanes-1:0][IdxW-1:0] sl_idx_q;
+  logic [NumLanes-1:0]           sl_ck_take;
+  logic [NumLanes-1:0][    31:0] sl_ck_crc;
+  logic [NumLanes-1:0][    31:0] sl_ck_adler;
+
+  // Checksum capture: the lane running the slot's segment has its feeder done level.
+  always_comb begin
+    for (int unsigned s = 0; s < NumLanes; s++) begin
+      sl_ck_take[s]  = 1'b0;
+      sl_ck_crc[s]   = '0;
+      sl_ck_adler[s] = '0;
+      for (int unsigned l = 0; l < NumLanes; l++) begin
+        if (lane_job_i[l] && (lane_slot_i[l] == SlotW'(s)) && fd_done_i[l]) begin
+          sl_ck_take[s]  = !sl_ck_q[s];
+          sl_ck_crc[s]   = fd_crc_i[l];
+          sl_ck_adler[s] = fd_adler_i[l];
+        end
+      end
+    end
+  end
+
+  for (genvar s = 0; s < NumLanes; s++) begin : gen_slot
+    logic disp_here;
+    logic fin_here;
+
+    assign disp_here = seg_fire && (seg_slot_o == SlotW'(s));
+    assign fin_here  = fin_valid_i && (fin_slot_i == SlotW'(s));
+
+    always_ff @(posedge clk_i) begin
+      if (!rst_ni) begin
+        sl_done_q[s] <= 1'b0;
+        sl_ck_q[s]   <= 1'b0;
+      end else if (disp_here) begin
+        sl_done_q[s] <= 1'b0;
+        sl_ck_q[s]   <= 1'b0;
+      end else begin
+        if (fin_here) sl_done_q[s] <= 1'b1;
+        if (sl_ck_take[s]) sl_ck_q[s] <= 1'b1;
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (disp_here) begin
+        sl_staged_q[s] <= !disp_in_place;
+        sl_base_q[s]   <= base_q;
+        sl_len_q[s]    <= disp_size;
+        sl_idx_q[s]    <= disp_idx_q;
+      end
+      if (fin_here) sl_bytes_q[s] <= fin_bytes_i;
+      if (sl_ck_take[s]) begin
+        sl_crc_q[s]   <= sl_ck_crc[s];
+        sl_adler_q[s] <= sl_ck_adler[s];
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Checksum combine in segment order
+  // ---------------------------------------------------------------------------------------------
+  logic [SlotW-1:0] comb_slot;
+  logic             comb_req_valid;
+  logic             comb_req_ready;
+  logic             comb_res_valid;
+  logic [     31:0] comb_res_crc;
+  logic [     31:0] comb_res_adler;
+  logic [     31:0] run_crc_q;
+  logic [     31:0] run_adler_q;
+  logic             comb_all;
+
+  always_comb begin
+    comb_slot      = comb_idx_q[SlotW-1:0];
+    comb_req_valid = (state_q == JbRun) && (comb_idx_q < disp_idx_q) && sl_ck_q[comb_slot];
+    comb_all       = (comb_idx_q == count);
+  end
+
+  amp_cksum_comb u_comb (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .clear_i      (run_start),
+      .req_valid_i  (comb_req_valid),
+      .req_ready_o  (comb_req_ready),
+      .req_crc_a_i  (run_crc_q),
+      .req_adler_a_i(run_adler_q),
+      .req_crc_b_i  (sl_crc_q[comb_slot]),
+      .req_adler_b_i(sl_adler_q[comb_slot]),
+      .req_len_b_i  (sl_len_q[comb_slot]),
+      .res_valid_o  (comb_res_valid),
+      .res_ready_i  (1'b1),
+      .res_crc_o    (comb_res_crc),
+      .res_adler_o  (comb_res_adler)
+  );
+
+  always_ff @(posedge clk_i) begin
+    if (run_start) begin
+      comb_idx_q  <= '0;
+      run_crc_q   <= 32'h0000_0000;
+      run_adler_q <= 32'h0000_0001;
+    end else if (comb_res_valid) begin
+      comb_idx_q  <= comb_idx_q + 1'b1;
+      run_crc_q   <= comb_res_crc;
+      run_adler_q <= comb_res_adler;
+    end
+  end
+
+  // A stopped job's last segment may never get its combined value: its trailer is released
+  // anyway (the stream is not valid then and the job reports the error).
+  always_comb begin
+    trl_valid_o    = comb_all || stop_o;
+    trl_checksum_o = (fmt_q == FmtZlib) ? run_adler_q : run_crc_q;
+    trl_isize_o    = len_q;
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Final placement: segment fin_idx becomes final when it ended in place, or when its staged
+  // output was moved down to final_off
+  // ---------------------------------------------------------------------------------------------
+  logic     [SlotW-1:0] fin_slot;
+  logic                 fin_ready;
+  logic                 fin_direct;
+  logic                 mv_cmd_valid;
+  logic                 mv_cmd_ready;
+  logic                 mv_done_valid;
+  amp_err_e             mv_done_err;
+  logic                 mv_busy_q;
+  logic                 fin_step;
+
+  always_comb begin
+    fin_slot = fin_idx_q[SlotW-1:0];
+    fin_ready = (state_q == JbRun) && (fin_idx_q < disp_idx_q) && sl_done_q[fin_slot] && !mv_busy_q;
+    fin_direct = !sl_staged_q[fin_slot] || (sl_bytes_q[fin_slot] == '0);
+    mv_cmd_valid = fin_ready && !fin_direct && !stop_o;
+    fin_step = (fin_ready && fin_direct && !stop_o) || (mv_done_valid && (mv_done_err == ErrNone));
+  end
+
+  amp_seg_mover u_mover (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .cmd_valid_i (mv_cmd_valid),
+      .cmd_ready_o (mv_cmd_ready),
+      .cmd_src_i   (dst_q + AddrW'(sl_base_q[fin_slot])),
+      .cmd_dst_i   (dst_q + AddrW'(final_off_q)),
+      .cmd_len_i   (sl_bytes_q[fin_slot]),
+      .done_valid_o(mv_done_valid),
+      .done_ready_i(1'b1),
+      .done_err_o  (mv_done_err),
+      .rd          (mv_rd),
+      .wr          (mv_wr)
+  );
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      mv_busy_q <= 1'b0;
+    end else if (mv_cmd_valid && mv_cmd_ready) begin
+      mv_busy_q <= 1'b1;
+    end else if (mv_done_valid) begin
+      mv_busy_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (run_start) begin
+      fin_idx_q   <= '0;
+      final_off_q <= '0;
+    end else if (fin_step) begin
+      fin_idx_q   <= fin_idx_q + 1'b1;
+      final_off_q <= final_off_q + sl_bytes_q[fin_slot];
+    end
+  end
+
+  // Errors: a segment's own error at its end, or a failed move of segment fin_idx.
+  always_comb begin
+    err_new      = 1'b0;
+    err_new_code = ErrNone;
+    err_new_idx  = '0;
+    if (mv_done_valid && (mv_done_err != ErrNone)) begin
+      err_new      = 1'b1;
+      err_new_code = mv_done_err;
+      err_new_idx  = fin_idx_q;
+    end else if (fin_valid_i && (fin_err_i != ErrNone)) begin
+      err_new      = 1'b1;
+      err_new_code = fin_err_i;
+      err_new_idx  = sl_idx_q[fin_slot_i];
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Job end and result
+  // ---------------------------------------------------------------------------------------------
+  amp_job_result_t res_q;
+  amp_job_result_t res_d;
+  logic            read_failed;
+  logic            job_final;
+  logic            job_stopped;
+
+  always_comb begin
+    job_final            = (fin_idx_q == count) && comb_all;
+    job_stopped          = stop_o && (active_q == '0) && !mv_busy_q && !mv_done_valid;
+    job_end              = (state_q == JbRun) && (job_final || job_stopped);
+    read_failed          = err_seen_q && ((err_q == ErrRdSlverr) || (err_q == ErrRdDecerr));
+    res_d                = '0;
+    res_d.err_code       = aborted_q ? ErrAborted : (err_seen_q ? err_q : ErrNone);
+    res_d.consumed       = (aborted_q || read_failed) ? '0 : len_q;
+    res_d.produced       = final_off_q;
+    res_d.checksum       = trl_checksum_o;
+    res_d.err_bit_offset = '0;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (job_end) res_q <= res_d;
+  end
+
+  always_comb begin
+    res_valid_o = (state_q == JbDone);
+    res_tag_o   = tag_q;
+    res_o       = res_q;
+    busy_o      = (state_q != JbIdle);
+  end
+
+  // Descriptor fields the job layer does not use (the lane layer and the queue manager do),
+  // and lane counts above the configuration's (rejected by the descriptor check).
+  logic unused_job;
+  assign unused_job = ^{comb_req_ready, new_desc_i.reserved2, new_desc_i.reserved1,
+                        new_desc_i.reserved0, new_desc_i.gather_count, new_desc_i.job_id,
+                        new_desc_i.ctx_addr, new_desc_i.cmpl_addr, new_desc_i.flags,
+                        new_desc_i.lanes, new_desc_i.opcode, new_desc_i.src_addr[63:AddrW],
+                        new_desc_i.dst_addr[63:AddrW], new_lanes_i[7:LanesW]};
+
+endmodule
