@@ -16,16 +16,9 @@ SEG_MAX_BYTES = 524288
 
 def unsupported(desc: dict, cfg=None) -> bool:
     """Descriptor features the build does not implement yet (doc/units/queue_manager.rst,
-    descriptor checks; doc/units/segment_scheduler.rst, "This build"): gather, stateful jobs,
-    and compress jobs of more than one segment (two or more lanes and over 64 KiB, or over
-    512 KiB)."""
-    if desc["flags"] & (FLAG_GATHER | FLAG_FIRST | FLAG_LAST):
-        return True
-    if desc["opcode"] != Opcode.COMPRESS:
-        return False
-    lanes = desc["lanes"] or (cfg.num_cmp_lanes if cfg is not None else 2)
-    n = desc["src_len"]
-    return (lanes >= 2 and n > SEG_SPLIT_BYTES) or n > SEG_MAX_BYTES
+    descriptor checks; doc/units/segment_scheduler.rst, "This build"): gather and stateful
+    jobs."""
+    return bool(desc["flags"] & (FLAG_GATHER | FLAG_FIRST | FLAG_LAST))
 
 
 def cmpl_addr_unusable(desc: dict) -> bool:
