@@ -12,11 +12,27 @@ Features not built
 =========================================== ==================================================
 Feature                                     State and reason
 =========================================== ==================================================
-Multi-lane segmenting with priming          Not built. A compress job that needs more than one
-                                            segment (``lanes >= 2`` and over 64 KiB, or over
-                                            512 KiB) completes with ``UNSUPPORTED`` (0x0A)
-                                            without reading its source. The design is in
-                                            ``doc/units/segment_scheduler.rst``.
+Multi-lane segmenting with priming          Built (``doc/units/segment_scheduler.rst``): split,
+                                            priming, staging and moves, checksum combine. One
+                                            multi-segment job runs at a time: a second one,
+                                            and the jobs behind it in dispatch order, wait for
+                                            its result (a one-entry job table). No top-level
+                                            test of it exists yet; the existing test
+                                            ``test_top_compress_unsupported`` still expects
+                                            ``UNSUPPORTED`` for three multi-segment jobs and
+                                            fails until it is brought to the build.
+Multi-segment output share                  A segment may only write up to the next segment's
+                                            staging base (``cap * start / N``): a job whose
+                                            stream fits in ``cap`` can still end with
+                                            ``ErrOutOverflow`` when one segment exceeds its
+                                            share (incompressible input with ``cap`` close
+                                            to the stored size).
+Multi-segment moves in series               A staged segment is moved only after its
+                                            predecessor is final, so the moves run one after
+                                            another at the end of a side-by-side job (worst
+                                            case about 1.75 times the job's time on
+                                            incompressible data on four lanes, computed in
+                                            the unit page, not measured).
 Inflate table fill: zero lengths            The fill takes one symbol a cycle, those of length
                                             0 too (about 150 of a text block's 286): a
                                             find-first-set over a mask of the non-zero lengths
@@ -98,8 +114,14 @@ level 1, level default at most zlib level   files, 3,251,493 bytes) fast 107.0% 
                                             (``dv/tests/cases/gen_cases.py``) 102.8% and
                                             101.7%. Not analysed; the two-deep hash chain
                                             is the likely limit.
-Output size lanes = 4, prime 32 KiB,        Not measurable: multi-lane segmenting is not
-within 3% of lanes = 1                      built.
+Output size lanes = 4, prime 32 KiB,        Met on the reference model, which the design
+within 3% of lanes = 1                      matches byte for byte: ``mix512k.bin``, level
+                                            fast, fixed codes, 333,786 bytes with lanes = 4
+                                            and prime 32 KiB against 333,770 with lanes = 1
+                                            (+0.005%; prime 8 KiB +0.015%, prime 0 +0.14%).
+                                            Computed with ``ampmodel.compress`` directly: no
+                                            make target measures it yet, and no top-level
+                                            run of it was made.
 Counters and trace under 1% loss            Not measurable: the performance unit is not built.
 =========================================== ==================================================
 

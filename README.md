@@ -56,13 +56,15 @@ write. The top module is `amp_cde_top` (`rtl/top/amp_cde_top.sv`).
 
 Features of this release: raw Deflate, zlib and gzip in both directions; compression with
 stored, fixed, dynamic and auto coding (the cheapest of the three by exact bit cost, block by
-block), levels fast (greedy) and default (one-position lazy evaluation), one lane a job; a
+block), levels fast (greedy) and default (one-position lazy evaluation), jobs over 64 KiB
+split into primed segments on up to four lanes (staged in the destination and moved into
+place, checksums combined in hardware), smaller jobs whole to free lanes; a
 shared Huffman table builder (sort, length-limited canonical codes, code-length run-length
 coding, exact costs); inflate of stored, fixed and dynamic blocks with every error class and
 the bit offset of the first bad symbol; 64 rings in two classes with weighted round robin by
 descriptors, per-queue cache caps, nop fences, enable, drain and abort; message-signaled
-completions after the last write response. Not built yet: multi-lane segmenting with priming,
-gather, stateful jobs, the debug and performance unit (`doc/known_issues.rst`).
+completions after the last write response. Not built yet: gather, stateful jobs, the debug
+and performance unit (`doc/known_issues.rst`).
 
 What the block does, unit by unit, is in `doc/architecture.rst` and `doc/units/`; the
 descriptor and completion record in `doc/descriptors.rst`; the register map in
