@@ -136,6 +136,19 @@ times as long as without moves. For text at a ratio of 0.35 the moves add about 
 (about 26%). This is a cost of this scheme that the throughput target has to carry; it was
 computed here, not measured.
 
+What was run
+------------
+
+No committed test covers the job layer yet (its tests are written from this page and the
+reference model by others). Run so far, by ``make run`` (``dv/run_job.py``, whose scoreboards
+compare the output byte for byte with the reference model and inflate it with Python's zlib):
+the bring-up configuration, 200,000 bytes of English text, zlib, level fast, fixed codes,
+100-cycle memory, with ``LANES=2 PRIME=4096`` (two side-by-side segments, the second staged and
+moved, Adler-32 combined): passed, 92,674 cycles; the same job with ``LANES=1`` (one segment)
+94,302 cycles. At this memory latency the bring-up configuration's read and write DMA limits
+(8 reads and 4 writes outstanding, 128-bit data) bound the rate near 2.1 B/cycle, so the second
+lane adds little there.
+
 Scheduler function
 ------------------
 
