@@ -80,11 +80,17 @@ Targets
 =========================================== ==================================================
 Target (server configuration)               State
 =========================================== ==================================================
-512 KiB compress at >= 27 B/cycle           Missed; the measured set-up is not the target's.
-(lanes = 4, dynamic, prime 8 KiB)           Lanes = 1, fixed, fast, prime 0, 200-cycle reads:
-                                            7.71 B/cycle (``make test``,
-                                            ``test_top_compress_rate_mix512k``). Needs
-                                            multi-lane segmenting.
+512 KiB compress at >= 27 B/cycle           Missed. Lanes = 4, fixed codes (not dynamic),
+(lanes = 4, dynamic, prime 8 KiB)           fast, prime 8 KiB, 200-cycle memory: 17.0 B/cycle
+                                            (524,288 bytes in 30,845 cycles, output checked
+                                            against the model and zlib), measured by the
+                                            rate test case (``tc_cmp_rate``) run by hand with
+                                            ``lanes=4 prime=8192``; ``make test``'s
+                                            ``test_top_compress_rate_mix512k`` still
+                                            measures lanes = 1 (7.71 B/cycle). The moves of
+                                            three staged segments in series (about 250 KB
+                                            at 32 B a cycle) take about a quarter of the
+                                            time; the rest is not analysed.
 Inflate of zlib level-6 streams at >= 3     Met in the server configuration (``make test``,
 B/cycle per lane, both lanes busy           ``test_top_inflate_perf[cfg0-l6]``, two 16 KiB
                                             streams of the mix, 200-cycle reads): both lanes

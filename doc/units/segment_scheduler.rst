@@ -147,7 +147,11 @@ the bring-up configuration, 200,000 bytes of English text, zlib, level fast, fix
 moved, Adler-32 combined): passed, 92,674 cycles; the same job with ``LANES=1`` (one segment)
 94,302 cycles. At this memory latency the bring-up configuration's read and write DMA limits
 (8 reads and 4 writes outstanding, 128-bit data) bound the rate near 2.1 B/cycle, so the second
-lane adds little there.
+lane adds little there. The server configuration, the 512 KiB mix (``mix512k.bin``), level
+fast, fixed codes, ``lanes=4 prime=8192``, 200-cycle memory, through the rate test case
+(``tc_cmp_rate``, run by hand with those parameters): passed (output checked against the model
+and zlib), 30,845 cycles, 17.0 B/cycle, 333,837 bytes out. Errors, aborts and sequential
+segments were run only on a bench of the job layer alone that is not part of the project.
 
 Scheduler function
 ------------------

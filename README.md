@@ -108,7 +108,8 @@ slack is from before the last timing change of that unit (`doc/known_issues.rst`
 |---|---|---|---|
 | 4 KiB compress, lanes=1, fixed, 100-cycle memory, doorbell to completion | 931 cycles | 1,200 | `make test` (test_top_compress_latency_4k) |
 | 4 KiB compress, lanes=1, dynamic, same run and memory | 1,605 cycles | 2,400 | `make test` (test_top_compress_latency_4k_dynamic) |
-| 512 KiB mix compress, lanes=1, fixed, fast, prime 0, 200-cycle reads | 7.71 B/cycle | 27 (lanes=4, dynamic, prime 8K: multi-lane segmenting not built) | `make test` (test_top_compress_rate_mix512k) |
+| 512 KiB mix compress, lanes=1, fixed, fast, prime 0, 200-cycle reads | 7.71 B/cycle | 27 (lanes=4, dynamic, prime 8K) | `make test` (test_top_compress_rate_mix512k) |
+| 512 KiB mix compress, lanes=4, fixed, fast, prime 8K, 200-cycle memory | 17.0 B/cycle | 27 (lanes=4, dynamic, prime 8K) | rate test case tc_cmp_rate run by hand with lanes=4 prime=8192 (no make target yet) |
 | compressed size, huff=auto, lanes=1, Calgary corpus (18 files, 3,251,493 B, not part of the project), share of zlib level 1 | fast 107.0%, default 103.9% | design aims 105%, 100% | `make ratio CORPUS=<folder>` |
 | the same on the project's generated cases | fast 102.8%, default 101.7% | design aims 105%, 100% | `make ratio` |
 | inflate, both lanes busy, zlib level-6 streams of the mix, 200-cycle reads | 3.10 B/cycle per lane | 3 | `make test` (test_top_inflate_perf[cfg0-l6]) |
