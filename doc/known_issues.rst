@@ -190,6 +190,14 @@ Verification and build
 * The compression path's segment command, token, block and row handshakes carry no bound
   checkers yet; the AXI4, AXI4-Lite, common-cell, token-buffer read-out, table-builder and
   encoder (code-table results, table sets, re-read, write data) checkers are bound.
+* The segment scheduler's job layer (``amp_seg_job``, ``amp_seg_split``, ``amp_seg_mover``,
+  ``amp_cksum_comb``) was not synthesized or timed. Likely long paths: the segment command's
+  addresses (``src + start - P`` and ``dst + offset``, 64-bit adds) feed the lane fork
+  register in the same cycle, and the CRC-32 combine step (a 32:1 choice of a constant, a
+  carry-less 32x32 product and its reduction) is one cycle.
+* The job layer has checkers (destination bounds of every segment and move, index order,
+  result and combine handshakes) but no committed test; its error, abort and sequential paths
+  ran only on a bench outside the project.
 * The checkers' cover properties are not collected into a coverage report; the coverage,
   formal-in-CI and mutant targets of the specification are added once every unit runs at the
   top level.
