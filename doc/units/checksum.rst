@@ -198,3 +198,10 @@ to the last segment combined. When segment ``i`` ends (in any order), its checks
 job table; they are combined in segment order as soon as all earlier segments are combined. The
 job's final CRC-32 (or Adler-32) and ISIZE (the job's length modulo ``2**32``) reach the last
 segment's encoder on its trailer port before it writes the trailer.
+
+What was run: the combine unit was checked on a bench outside the project against Python's
+zlib (CRC-32 and Adler-32 of 60 concatenations of random bytes, and 200 random checksum pairs
+with lengths up to ``2**32 - 1`` against a software combine), latency 33 cycles on every
+request; and inside the top level by the multi-segment jobs listed in
+``doc/units/segment_scheduler.rst`` ("What was run"). It has no committed test yet and was not
+synthesized.
