@@ -12,11 +12,27 @@ Features not built
 =========================================== ==================================================
 Feature                                     State and reason
 =========================================== ==================================================
-Multi-lane segmenting with priming          Not built. A compress job that needs more than one
-                                            segment (``lanes >= 2`` and over 64 KiB, or over
-                                            512 KiB) completes with ``UNSUPPORTED`` (0x0A)
-                                            without reading its source. The design is in
-                                            ``doc/units/segment_scheduler.rst``.
+Multi-lane segmenting with priming          Built (``doc/units/segment_scheduler.rst``): split,
+                                            priming, staging and moves, checksum combine. One
+                                            multi-segment job runs at a time: a second one,
+                                            and the jobs behind it in dispatch order, wait for
+                                            its result (a one-entry job table). No top-level
+                                            test of it exists yet; the existing test
+                                            ``test_top_compress_unsupported`` still expects
+                                            ``UNSUPPORTED`` for three multi-segment jobs and
+                                            fails until it is brought to the build.
+Multi-segment output share                  A segment may only write up to the next segment's
+                                            staging base (``cap * start / N``): a job whose
+                                            stream fits in ``cap`` can still end with
+                                            ``ErrOutOverflow`` when one segment exceeds its
+                                            share (incompressible input with ``cap`` close
+                                            to the stored size).
+Multi-segment moves in series               A staged segment is moved only after its
+                                            predecessor is final, so the moves run one after
+                                            another at the end of a side-by-side job (worst
+                                            case about 1.75 times the job's time on
+                                            incompressible data on four lanes, computed in
+                                            the unit page, not measured).
 Inflate table fill: zero lengths            The fill takes one symbol a cycle, those of length
                                             0 too (about 150 of a text block's 286): a
                                             find-first-set over a mask of the non-zero lengths
@@ -124,11 +140,17 @@ Targets
 =========================================== ==================================================
 Target (server configuration)               State
 =========================================== ==================================================
-512 KiB compress at >= 27 B/cycle           Missed; the measured set-up is not the target's.
-(lanes = 4, dynamic, prime 8 KiB)           Lanes = 1, fixed, fast, prime 0, 200-cycle reads:
-                                            7.71 B/cycle (``make test``,
-                                            ``test_top_compress_rate_mix512k``). Needs
-                                            multi-lane segmenting.
+512 KiB compress at >= 27 B/cycle           Missed. Lanes = 4, fixed codes (not dynamic),
+(lanes = 4, dynamic, prime 8 KiB)           fast, prime 8 KiB, 200-cycle memory: 17.0 B/cycle
+                                            (524,288 bytes in 30,845 cycles, output checked
+                                            against the model and zlib), measured by the
+                                            rate test case (``tc_cmp_rate``) run by hand with
+                                            ``lanes=4 prime=8192``; ``make test``'s
+                                            ``test_top_compress_rate_mix512k`` still
+                                            measures lanes = 1 (7.71 B/cycle). The moves of
+                                            three staged segments in series (about 250 KB
+                                            at 32 B a cycle) take about a quarter of the
+                                            time; the rest is not analysed.
 Inflate of zlib level-6 streams at >= 3     Met in the server configuration (``make test``,
 B/cycle per lane, both lanes busy           ``test_top_inflate_perf[cfg0-l6]``, two 16 KiB
                                             streams of the mix, 200-cycle reads): both lanes
@@ -176,8 +198,14 @@ level default at most 95% of it)            1; on the generated cases
                                             and 124.0% (fixed) on the Calgary corpus, and
                                             105.6%, 102.9%, 114.1% and 113.0% on the
                                             generated cases (``make ratio CONFIG=1``).
-Output size lanes = 4, prime 32 KiB,        Not measurable: multi-lane segmenting is not
-within 3% of lanes = 1                      built.
+Output size lanes = 4, prime 32 KiB,        Met on the reference model, which the design
+within 3% of lanes = 1                      matches byte for byte: ``mix512k.bin``, level
+                                            fast, fixed codes, 333,786 bytes with lanes = 4
+                                            and prime 32 KiB against 333,770 with lanes = 1
+                                            (+0.005%; prime 8 KiB +0.015%, prime 0 +0.14%).
+                                            Computed with ``ampmodel.compress`` directly: no
+                                            make target measures it yet, and no top-level
+                                            run of it was made.
 Counters and trace under 1% loss            Not measurable: the performance unit is not built.
 =========================================== ==================================================
 
@@ -240,6 +268,14 @@ Verification and build
 * The compression path's segment command, token, block and row handshakes carry no bound
   checkers yet; the AXI4, AXI4-Lite, common-cell, token-buffer read-out, table-builder and
   encoder (code-table results, table sets, re-read, write data) checkers are bound.
+* The segment scheduler's job layer (``amp_seg_job``, ``amp_seg_split``, ``amp_seg_mover``,
+  ``amp_cksum_comb``) was not synthesized or timed. Likely long paths: the segment command's
+  addresses (``src + start - P`` and ``dst + offset``, 64-bit adds) feed the lane fork
+  register in the same cycle, and the CRC-32 combine step (a 32:1 choice of a constant, a
+  carry-less 32x32 product and its reduction) is one cycle.
+* The job layer has checkers (destination bounds of every segment and move, index order,
+  result and combine handshakes) but no committed test; its error, abort and sequential paths
+  ran only on a bench outside the project.
 * The checkers' cover properties are not collected into a coverage report; the coverage,
   formal-in-CI and mutant targets of the specification are added once every unit runs at the
   top level.

@@ -11,21 +11,13 @@ from amp_expect import STATUS_FIELDS, AmpExpect
 ZLIB_WBITS = {Format.RAW: -15, Format.ZLIB: 15, Format.GZIP: 31}
 
 
-SEG_SPLIT_BYTES = 65536
-SEG_MAX_BYTES = 524288
 
 
 def unsupported(desc: dict, cfg=None) -> bool:
     """Descriptor features the build does not implement yet (doc/units/queue_manager.rst,
-    descriptor checks; doc/units/segment_scheduler.rst, "This build"): gather, and compress
-    jobs of more than one segment (two or more lanes and over 64 KiB, or over 512 KiB)."""
-    if desc["flags"] & FLAG_GATHER:
-        return True
-    if desc["opcode"] != Opcode.COMPRESS:
-        return False
-    lanes = desc["lanes"] or (cfg.num_cmp_lanes if cfg is not None else 2)
-    n = desc["src_len"]
-    return (lanes >= 2 and n > SEG_SPLIT_BYTES) or n > SEG_MAX_BYTES
+    descriptor checks; doc/units/segment_scheduler.rst): gather. A stateful compress job is
+    UNSUPPORTED by the descriptor checks of the model itself."""
+    return bool(desc["flags"] & FLAG_GATHER)
 
 
 def cmpl_addr_unusable(desc: dict) -> bool:

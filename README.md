@@ -56,13 +56,15 @@ write. The top module is `amp_cde_top` (`rtl/top/amp_cde_top.sv`).
 
 Features of this release: raw Deflate, zlib and gzip in both directions; compression with
 stored, fixed, dynamic and auto coding (the cheapest of the three by exact bit cost, block by
-block), levels fast (greedy) and default (one-position lazy evaluation), one lane a job; a
+block), levels fast (greedy) and default (one-position lazy evaluation), jobs over 64 KiB
+split into primed segments on up to four lanes (staged in the destination and moved into
+place, checksums combined in hardware), smaller jobs whole to free lanes; a
 shared Huffman table builder (sort, length-limited canonical codes, code-length run-length
 coding, exact costs); inflate of stored, fixed and dynamic blocks with every error class and
 the bit offset of the first bad symbol; 64 rings in two classes with weighted round robin by
 descriptors, per-queue cache caps, nop fences, enable, drain and abort; message-signaled
-completions after the last write response. Not built yet: multi-lane segmenting with priming,
-gather, stateful jobs, the debug and performance unit (`doc/known_issues.rst`).
+completions after the last write response. Not built yet: gather, stateful jobs, the debug
+and performance unit (`doc/known_issues.rst`).
 
 What the block does, unit by unit, is in `doc/architecture.rst` and `doc/units/`; the
 descriptor and completion record in `doc/descriptors.rst`; the register map in
@@ -117,7 +119,8 @@ slack is from before the last timing change of that unit (`doc/known_issues.rst`
 |---|---|---|---|
 | 4 KiB compress, lanes=1, fixed, 100-cycle memory, doorbell to completion | 931 cycles | 1,200 | `make test` (test_top_compress_latency_4k) |
 | 4 KiB compress, lanes=1, dynamic, same run and memory | 1,622 cycles | 2,400 | `make test` (test_top_compress_latency_4k_dynamic) |
-| 512 KiB mix compress, lanes=1, fixed, fast, prime 0, 200-cycle reads | 7.71 B/cycle | 27 (lanes=4, dynamic, prime 8K: multi-lane segmenting not built) | `make test` (test_top_compress_rate_mix512k) |
+| 512 KiB mix compress, lanes=1, fixed, fast, prime 0, 200-cycle reads | 7.71 B/cycle | 27 (lanes=4, dynamic, prime 8K) | `make test` (test_top_compress_rate_mix512k) |
+| 512 KiB mix compress, lanes=4, fixed, fast, prime 8K, 200-cycle memory | 17.0 B/cycle | 27 (lanes=4, dynamic, prime 8K) | rate test case tc_cmp_rate run by hand with lanes=4 prime=8192 (no make target yet) |
 | compressed size, huff=auto, lanes=1, Calgary corpus (18 files, 3,251,493 B, not part of the project), share of zlib level 1 | fast 106.7%, default 98.7% (bring-up 116.4%, 112.5%) | design aims 105%, 100% | `make ratio CORPUS=<folder>` (`CONFIG=1`) |
 | the same on the project's generated cases | fast 102.6%, default 98.3% (bring-up 105.6%, 102.9%) | design aims 105%, 100% | `make ratio` (`CONFIG=1`) |
 | compressed size, huff=fixed, lanes=1, Calgary corpus, share of zlib level 1 with Z_FIXED | fast 107.3%, default 99.8% (bring-up 122.4%, 124.0%) | design aims 100%, 95% | `make ratio CORPUS=<folder> HUFF=fixed` (`CONFIG=1`) |
