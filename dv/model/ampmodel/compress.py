@@ -7,7 +7,7 @@ from .checksum import adler32, checksum_for_format, crc32
 from .config import get_config
 from .records import CMPL_FLAG_VALID, CmplStatus, ErrCode, Format, Huff, Opcode, desc_defaults
 from .records import validate_desc
-from .segment import split_segments
+from .segment import split_segments, staging_overflow
 from .tokenizer import tokenize_segment
 
 
@@ -79,6 +79,7 @@ def compress(desc_fields: dict, data: bytes, config="server", queue: int = 0):
                 entry["blocks"] = len(plans)
                 entry["block_plans"] = plans
         entry["out_bytes"] = (bw.bit_length - start_bits) // 8
+        entry["start_byte"] = 0 if seg.index == 0 else start_bits // 8
         seg_stats.append(entry)
     if fmt == Format.ZLIB:
         bw.write_bytes(deflate_enc.zlib_trailer(adler32(data)))
@@ -91,6 +92,12 @@ def compress(desc_fields: dict, data: bytes, config="server", queue: int = 0):
         totals[key] = sum(s.get(key, 0) for s in seg_stats)
     stats = {"segments": seg_stats, **totals}
     err_code = 0
+    # Output placement (segment.py): each segment's bytes must fit its staging slot. Only the
+    # status and error code of a staging overflow are specified; its output is cut as below.
+    ends = [s["start_byte"] for s in seg_stats[1:]] + [len(output)]
+    out_sizes = [end - s["start_byte"] for s, end in zip(seg_stats, ends)]
+    if staging_overflow(len(data), desc["dst_cap"], segments, out_sizes) is not None:
+        err_code = ErrCode.OUT_OVERFLOW
     if len(output) > desc["dst_cap"]:
         output = output[:desc["dst_cap"]]
         err_code = ErrCode.OUT_OVERFLOW

@@ -73,3 +73,32 @@ def split_segments(n_bytes: int, lanes: int, prime_len: int, config="server") ->
         segments.append(Segment(index, start, size, min(prime_len, start)))
         start += size
     return segments
+
+
+# Output placement. Segment 0 writes at dst; segment i >= 1 is written to a staging slot
+# inside the destination buffer and moved down behind segment i-1 once that one's size is
+# known. Slot i starts at dst + floor(cap * start_i / N), rounded down to STAGE_ALIGN_BYTES
+# from dst, and ends where slot i+1 starts (the last slot at dst + cap), so every slot lies
+# inside [dst, dst + cap).
+STAGE_ALIGN_BYTES = 32
+
+
+def staging_slots(n_bytes: int, dst_cap: int, segments: list) -> list:
+    """``(offset, size)`` in the destination buffer of each segment's staging slot."""
+    starts = [0]
+    for seg in segments[1:]:
+        off = dst_cap * seg.start // n_bytes
+        starts.append(off - off % STAGE_ALIGN_BYTES)
+    ends = starts[1:] + [dst_cap]
+    return [(lo, hi - lo) for lo, hi in zip(starts, ends)]
+
+
+def staging_overflow(n_bytes: int, dst_cap: int, segments: list, out_sizes: list):
+    """Index of the first segment (in stream order) whose compressed bytes, ``out_sizes[i]``
+    (the header in segment 0, the trailer in the last), do not fit its staging slot; None
+    when all fit. With one segment this is the plain capacity check."""
+    for index, ((_, size), out) in enumerate(zip(staging_slots(n_bytes, dst_cap, segments),
+                                                 out_sizes)):
+        if out > size:
+            return index
+    return None
