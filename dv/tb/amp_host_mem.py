@@ -3,7 +3,7 @@
 import random
 
 import cocotb
-from cocotbext.axi import AxiBus
+from cocotbext.axi import AxiBus, AxiReadBus
 from cocotbext.axi.axi_ram import AxiRam
 from cocotbext.axi.memory import Memory
 
@@ -26,10 +26,16 @@ class AmpHostMem(AxiRam):
     ``read_listeners`` get every read burst (dict) at its AR. ``violations`` collects protocol
     faults the memory sees (burst type and size, 4 KiB crossings, WLAST placement).
     ``progress_count`` counts AXI events, for the watchdog. ``ar_log`` lists (cycle, ARID,
-    address) of every read burst, so a test can see IDs reused.
+    address) of every read burst, so a test can see IDs reused; ``r_log`` lists (cycle, ARID,
+    AR sequence number) of every burst in the order its R beats start.
+
+    ``set_read_reorder`` returns due bursts of different IDs in random order, also at a fixed
+    latency; ``set_max_reads`` holds ARREADY low while that many bursts are in flight. With
+    ``read_only`` only the AR and R channels are connected (a bench without write channels).
     """
 
-    def __init__(self, dut, clock, reset, seed: int = 1, size: int = HOST_MEM_BYTES):
+    def __init__(self, dut, clock, reset, seed: int = 1, size: int = HOST_MEM_BYTES,
+                 prefix: str = "m_axi", read_only: bool = False):
         Memory.__init__(self, size)
         self.rng = random.Random(seed)
         self.seed = seed
@@ -44,10 +50,19 @@ class AmpHostMem(AxiRam):
         self.max_reads_in_flight = 0
         self.max_burst_len = 8
         self.ar_log = []
+        self.r_log = []
         self._wr_burst_errs = set()
-        bus = AxiBus.from_prefix(dut, "m_axi")
-        self.write_if = AmpMemWrite(bus.write, clock, reset, False, mem=self.mem, host=self)
-        self.read_if = AmpMemRead(bus.read, clock, reset, False, mem=self.mem, host=self)
+        self.read_reorder = False
+        self.max_reads = None
+        self._ar_random = None
+        if read_only:
+            self.write_if = None
+            read_bus = AxiReadBus.from_prefix(dut, prefix)
+        else:
+            bus = AxiBus.from_prefix(dut, prefix)
+            self.write_if = AmpMemWrite(bus.write, clock, reset, False, mem=self.mem, host=self)
+            read_bus = bus.read
+        self.read_if = AmpMemRead(read_bus, clock, reset, False, mem=self.mem, host=self)
 
     # Latency -------------------------------------------------------------------------------
     def set_read_latency(self, lo: int, hi: int = None):
@@ -66,18 +81,55 @@ class AmpHostMem(AxiRam):
         lo, hi = self.write_latency
         return lo if lo == hi else self.rng.randint(lo, hi)
 
+    # Ordering and reads in flight -----------------------------------------------------------
+    def set_read_reorder(self, on: bool = True):
+        """With ``on``, each time the R channel can take a burst, one of the bursts whose
+        latency has passed is picked at random among those that are the oldest of their ID
+        (bursts of one ID stay in order). The R channel then queues at most two beats ahead,
+        so that due bursts wait for the channel and the pick has a choice; it still sends a
+        beat every cycle while bursts are due."""
+        self.read_reorder = on
+        self.read_if.r_channel.queue_occupancy_limit = 2 if on else -1
+
+    def set_max_reads(self, count: int = None):
+        """Hold ARREADY low while ``count`` read bursts are in flight (None: no limit)."""
+        self.max_reads = count
+        self._apply_ar_pause()
+
+    def _reads_full(self) -> bool:
+        # The pause takes effect at the next clock edge and an AR taken there is counted one
+        # cycle later: keep two places for the bursts that can still arrive meanwhile.
+        taken = len(self.reads_in_flight) + self.read_if.ar_channel.count()
+        return self.max_reads is not None and taken + 2 > self.max_reads
+
+    def _ar_pauses(self):
+        while True:
+            random_pause = next(self._ar_random) if self._ar_random is not None else False
+            yield random_pause or self._reads_full()
+
+    def _apply_ar_pause(self):
+        channel = self.read_if.ar_channel
+        if self.max_reads is None and self._ar_random is None:
+            channel.clear_pause_generator()
+        else:
+            channel.set_pause_generator(self._ar_pauses())
+
     # Back-pressure -------------------------------------------------------------------------
     def set_backpressure(self, prob: float, seed: int = None, channels=CHANNELS):
         """Pause each named channel in a random ``prob`` share of cycles (ready low on AR, AW
         and W; valid held back on R and B). ``prob`` 0 removes the pauses."""
-        ports = {
-            "ar": self.read_if.ar_channel, "r": self.read_if.r_channel,
-            "aw": self.write_if.aw_channel, "w": self.write_if.w_channel,
-            "b": self.write_if.b_channel,
-        }
+        ports = {"r": self.read_if.r_channel}
+        if self.write_if is not None:
+            ports.update({"aw": self.write_if.aw_channel, "w": self.write_if.w_channel,
+                          "b": self.write_if.b_channel})
         base = self.seed if seed is None else seed
         for index, name in enumerate(channels):
-            if prob <= 0:
+            if name == "ar":
+                self._ar_random = self._pauses(prob, base * 16 + index) if prob > 0 else None
+                self._apply_ar_pause()
+            elif name not in ports:
+                continue
+            elif prob <= 0:
                 ports[name].clear_pause_generator()
             else:
                 ports[name].set_pause_generator(self._pauses(prob, base * 16 + index))

@@ -18,7 +18,9 @@ class AmpMemRead(AxiRamRead):
     Every AR is taken at once (no limit on reads in flight), stamped, and answered when its
     latency has passed: the first R beat is offered ``latency`` core cycles after the AR
     handshake. Bursts of one ID keep their order; bursts of different IDs return in order of
-    their due cycles, so a random latency returns them out of order across IDs.
+    their due cycles, so a random latency returns them out of order across IDs; with the host
+    memory's ``read_reorder`` the due bursts of different IDs leave in random order (see
+    AmpHostMem.set_read_reorder).
     """
 
     def __init__(self, bus, clock, reset, reset_active_level, mem, host):
@@ -77,9 +79,26 @@ class AmpMemRead(AxiRamRead):
                 self._wake.clear()
                 await First(ClockCycles(self.clock, due - now), self._wake.wait())
                 continue
-            _, seq, burst = heapq.heappop(self._pending)
+            if self.host.read_reorder:
+                entry = self._pick_due(now)
+                self._pending.remove(entry)
+                heapq.heapify(self._pending)
+            else:
+                entry = heapq.heappop(self._pending)
+            _, seq, burst = entry
+            self.host.r_log.append((now, burst["id"], seq))
             await self._send_burst(burst)
             self.host.reads_in_flight.pop(seq, None)
+
+    def _pick_due(self, now: int):
+        """A random due burst among those that are the oldest pending burst of their ID."""
+        oldest = {}
+        for entry in self._pending:
+            burst_id = entry[2]["id"]
+            if burst_id not in oldest or entry[1] < oldest[burst_id][1]:
+                oldest[burst_id] = entry
+        due = sorted(e for e in oldest.values() if e[0] <= now)
+        return due[self.host.rng.randrange(len(due))]
 
     async def _send_burst(self, burst):
         num_bytes = 2 ** burst["size"]
