@@ -28,12 +28,12 @@ class RrRateTest(uvm_test):
     """The host memory answers every read 200 cycles after its AR, with due bursts of
     different IDs returned in random order and at most the configuration's reads in flight.
     Requester 0 reads READ_BYTES from one request; then requesters 0 to 3 read a quarter of
-    SHARED_BYTES each, at once. Every requester takes its data every cycle. Checks: the bytes returned are the
-    memory's, in order; the memory saw no more bursts in flight than allowed and returned
-    some bursts out of AR order (only possible while more bursts are due than the R channel
-    sends, so it is counted over the whole test); the rate (bytes / cycles from the first request handshake to the
-    last data beat) is written as a figure of the read DMA (no target: the AXI data width
-    bounds it, 32 B/cycle in the server configuration)."""
+    SHARED_BYTES each, at once. Every requester takes its data every cycle. Checks: the bytes
+    returned are the memory's, in order; the memory saw no more bursts in flight than allowed
+    and returned some bursts out of AR order (only possible while more bursts are due than the
+    R channel sends, so it is counted over the whole test); the rate (bytes / cycles from the
+    first request handshake to the last data beat) is written as a figure of the read DMA (no
+    target: the AXI data width bounds it, 32 B/cycle in the server configuration)."""
 
     def build_phase(self):
         self.params = UnitParams(type(self).__name__)
@@ -111,7 +111,8 @@ class RrRateTest(uvm_test):
         out_of_order = sum(1 for a, b in zip(seqs, seqs[1:]) if b < a)
         rate = round(total / cycles, 3)
         self.out_of_order += out_of_order
-        self.figures.write(f"rdma_read_{round(total / 1024)}k_{name}_{self.cfg.name}", rate, "B/cycle",
+        label = f"rdma_read_{round(total / 1024)}k_{name}_{self.cfg.name}"
+        self.figures.write(label, rate, "B/cycle",
                            note=f"{total} B in {cycles} cycles, {LATENCY}-cycle reads, "
                                 f"{host.max_reads} bursts in flight at most, bursts returned "
                                 f"out of order ({out_of_order} of {len(seqs)} out of AR order);"
