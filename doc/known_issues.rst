@@ -16,7 +16,8 @@ Multi-lane segmenting with priming          Not built. A compress job that needs
                                             segment (``lanes >= 2`` and over 64 KiB, or over
                                             512 KiB) completes with ``UNSUPPORTED`` (0x0A)
                                             without reading its source. The design is in
-                                            ``doc/units/segment_scheduler.rst``.
+                                            ``doc/units/segment_scheduler.rst``; its tests
+                                            (``test_top_segments*``) are expected failures.
 Inflate table fill: zero lengths            The fill takes one symbol a cycle, those of length
                                             0 too (about 150 of a text block's 286): a
                                             find-first-set over a mask of the non-zero lengths
@@ -56,6 +57,15 @@ Test                                                Reason
 ``test_top_regs[PERF-*]``, ``[TRACE-*]``,           xfail: the debug and performance unit is
 ``[DBG-*]``                                         not built; its regions read 0 and drop
                                                     writes, so the read-write checks fail.
+``test_top_segments_lanes``, ``_edges``, ``_1m``,   xfail: multi-lane segmenting is not
+``_far_match``, ``_errors``, ``_rate_512k``         built; their multi-segment jobs complete
+                                                    with ``UNSUPPORTED`` instead of the
+                                                    model's output or error. The mark lifts
+                                                    when ``amp_predictor.unsupported`` stops
+                                                    listing multi-segment jobs.
+``test_cksum_comb[cc_test_*]``                      xfail: ``rtl/feed/amp_cksum_comb.sv`` is
+                                                    not in this release; the mark lifts when
+                                                    the file exists.
 =================================================== ===========================================
 
 Targets
@@ -165,8 +175,27 @@ Verification and build
 * The checkers' cover properties are not collected into a coverage report; the coverage,
   formal-in-CI and mutant targets of the specification are added once every unit runs at the
   top level.
-* The read DMA's throughput at 200-cycle latency is not measured: cocotbext-axi's AxiRam
-  serves one burst at a time, so such a figure would measure the memory model.
+* The read DMA's rate against the host memory (200-cycle reads, out of order across IDs) is
+  measured by ``test_rdma_rate`` with the DMA's unit harness, not at the top level. In the
+  bring-up configuration one requester alone reads at 1.80 B/cycle (64 KiB, ``make test``,
+  ``test_rdma_rate[1]``): its share of the eight reads in flight, about three bursts of
+  128 bytes per 200-cycle round trip; the server figure is 31.26 B/cycle of 32.
+* The host memory's out-of-order return happens only while more read bursts are due than the
+  R channel sends; with few bursts in flight (bring-up, one requester) they return in order.
+* The multi-segment tests (``test_top_segments*``) were run only against this release, where
+  multi-segment jobs answer ``UNSUPPORTED``: the error, abort and overflow checks after the
+  first mismatch and the rate figure have not yet run against a build that segments.
+* Staging slots (``dv/model/ampmodel/segment.py``): slot ``i`` starts at
+  ``dst + floor(cap * start_i / N)`` with the offset rounded down to 32 bytes. Whether the
+  rounding is of the offset or of the address is not yet written in the segment scheduler's
+  page; the overflow tests use 32-byte aligned buffers, where both readings agree. After a
+  staging overflow only the status and error code are specified; the model cuts its output
+  at the capacity as for one segment, and the tests check the status only.
+* The abort and read-error tests of multi-segment jobs show that the other lanes stop by the
+  share of the source the job read (under 60%, bring-up 80%), not by a cycle bound.
+* The checksum-combine unit bench was checked against a behavioural stand-in of its unit
+  page only; the combine's cycle counts beyond the page's (33-cycle latency, 34-cycle issue)
+  are not measured.
 * The macro-branch tests (``test_match_lane_macros``, ``test_top_macros``) count no cover
   point for a read-during-write collision or a read after an idle cycle in a macro model: they
   show that their job sets pass with the models' unknown words, not that every RAM user's

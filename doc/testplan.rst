@@ -43,6 +43,9 @@ Suite                                 Contents
 ``dv/tests/unit/test_huff.py``        Huffman table builder (``amp_huff_builder``) against the
                                       model's result beats
 ``dv/tests/unit/test_rdma.py``        read DMA (``amp_rdma``) against a Python memory image
+``dv/tests/unit/test_rdma_rate.py``   read DMA against the testbench host memory: rate figures
+``dv/tests/unit/test_cksum_comb.py``  CRC-32 and Adler-32 combine (``amp_cksum_comb``) against
+                                      Python's zlib and the model's combine
 ``dv/tests/unit/test_inflate*.py``    inflate lane with its copy engine (``amp_inf_lane``) against
                                       the model and Python's zlib
 ``dv/tests/unit/test_chk_faults.py``  planted faults of the bus protocol checkers
@@ -304,6 +307,111 @@ Figures: ``inf_dyn_header_cycles_worst_<configuration>`` and ``_mean_`` (cycles 
 block's first header bit to its decode start; the specification gives no target), written to
 ``figures/`` by ``make test``.
 
+Multi-segment compress tests
+----------------------------
+
+``dv/tests/top/test_top_segments.py`` runs compress jobs of more than one segment
+(``doc/compressed_output.rst``, "Segments") through ``amp_cde_top``. Each output must equal
+the model's byte for byte and inflate with Python's zlib, which checks the zlib trailer's
+Adler-32 and the gzip trailer's CRC-32 and ISIZE of the whole job; every record field
+(consumed, produced, checksum, status) is compared with the model. The expectations are the
+specification's, not this build's limits, so while multi-segment jobs complete with
+``UNSUPPORTED`` every test but the first is an expected failure (``xfail_unbuilt``, decided
+from ``amp_predictor.unsupported``; the mark goes when that statement stops listing
+multi-segment jobs). The status column is that of this file's run on this release.
+
+=============================== ============================================================ ======
+Test                            Stimulus and checks                                          Status
+=============================== ============================================================ ======
+``test_top_segments_cases``     the model alone: each lanes job below has one segment per    pass
+                                lane; segment 1 of the far-match case starts with the
+                                258-byte match at ``WIN`` at level fast and default (no
+                                simulation, no mark)
+``test_top_segments_lanes``     lanes 2, 3, 4 and 0 (server), 2 and 0 (bring-up); one job    xfail
+                                per prime (0, 1 KiB, 8 KiB, 32 KiB; bring-up 0, 1 KiB, 4
+                                KiB), each just past the size that gives one segment per
+                                lane; formats and codings (fixed, dynamic, auto) rotated;
+                                100-cycle memory, 20% back-pressure, or all jobs at once on
+                                two queues with a small job among them
+``test_top_segments_edges``     65536 and 65537 bytes on two lanes, 131073 on three, 524288  xfail
+                                and 524289 on one lane (two segments one after the other,
+                                the second of one byte primed with 32 KiB)
+``test_top_segments_1m``        1 MiB on one lane (two 512 KiB segments)                     xfail
+``test_top_segments_far_match`` the corner case (``dv/tests/cases/seg_cases.py``): two       xfail
+                                lanes, ``prime = WIN``; segment 1 starts with a match of 258
+                                at distance exactly ``WIN`` into its priming bytes; gzip
+                                dynamic fast and zlib fixed default; both configurations
+``test_top_segments_errors``    ``tc_seg_errors``: SLVERR inside segment 2's own bytes       xfail
+                                (bring-up: segment 1): the job ends with ``RD_SLVERR``,
+                                reads less than 60% (bring-up 80%) of its source ranges, and
+                                the queue goes on; abort once reads of three segments are in
+                                flight (``ABORTED``, ``QSTATUS.ABORTED``, the queue goes
+                                on); caps from the model's staging slots: the second or the
+                                first segment too large for its slot although the whole
+                                output fits the cap (``OUT_OVERFLOW``), and all slots just
+                                large enough (full check); 4 KiB guard bytes on each side of
+                                every buffer must be unchanged
+``test_top_segments_rate_512k`` ``tc_seg_rate``: the specification's figure (below)          xfail
+=============================== ============================================================ ======
+
+Figure: ``cmp_512k_mix_rate_lanes4_server`` (``test_top_segments_rate_512k``): 512 KiB of the
+mix, lanes=4, level fast, huff dynamic, prime 8 KiB, gzip, input bytes per cycle from the
+doorbell to the completion record (target 27); 200-cycle reads returned out of order across
+IDs with at most 64 in flight, 200-cycle write responses. Not written while the job answers
+``UNSUPPORTED``.
+
+Host memory and read-DMA rate
+-----------------------------
+
+The top-level host memory (``dv/tb/amp_host_mem.py``) is cocotbext-axi's ``AxiRam`` memory with
+its read and write sides replaced: every AR is taken at once and answered after a programmed
+latency (fixed or random per burst), bursts of one ID in order; ``set_read_reorder`` returns
+the due bursts of different IDs in random order also at a fixed latency, ``set_max_reads``
+holds ARREADY low at a number of bursts in flight, ``set_backpressure`` pauses any channel,
+write responses have their own latency, and address ranges can answer SLVERR or DECERR. A
+read-only form serves unit benches with read channels only.
+
+``test_rdma_rate`` (``dv/tests/unit/rdma_rate``) puts the read DMA's harness (``tb_rdma``)
+on it with 200-cycle reads, reordering and the configuration's reads in flight: one requester
+reads 512 KiB (64 KiB in bring-up, whose eight reads in flight make a long read slow to
+simulate) and four requesters read 128 KiB (16 KiB) together. The bytes must be the memory's
+and some bursts must have returned out of AR order. Figures (no target: the bus width bounds
+them): ``rdma_read_512k_one_requester_server``, ``rdma_read_128k_four_requesters_server``,
+``rdma_read_64k_one_requester_bringup``, ``rdma_read_16k_four_requesters_bringup``.
+
+Checksum combine unit test
+--------------------------
+
+``test_cksum_comb`` drives ``amp_cksum_comb`` (``doc/units/checksum.rst``, "Checksum
+combine") through a pass-through harness (``dv/tests/unit/cksum``). Expected values come from
+Python's zlib over the concatenated bytes, or, for lengths of B too long to hash, from the
+model's ``crc32_combine`` and ``adler32_combine`` (``dv/model/ampmodel/checksum.py``, written
+from the checksum definitions of the zlib and gzip specifications), which the same file checks
+against zlib up to 2**24 bytes. The monitor checks the handshake rules of the unit page:
+``req_ready`` low from the cycle after a request until the cycle after its result is taken,
+the result first valid exactly 33 cycles after the request, held and stable until taken, and
+idle in the cycle after ``clear_i``.
+
+====================== ===================================================================== ======
+Test (module)          Stimulus                                                              Status
+====================== ===================================================================== ======
+``cc_test_values``     lengths of B 0, 1, 2, 31 to 33, 65520 to 65522, 2**16, 2**16 + 1,     xfail
+                       2**20 (zlib); 2**29, 2**29 + 65521, 65521**2, 2**31, 2**32 - 1
+                       (model); empty A, empty A and B; all-0xFF and zero parts that wrap
+                       both Adler-32 sums; halves at 0 and 65520
+``cc_test_b2b``        60 random requests back to back, results taken at once: one request   xfail
+                       taken every 34 cycles; 60 more with ``res_ready`` low in half of the
+                       cycles
+``cc_test_clear``      20 requests, each cleared 1 to 40 cycles after it was taken (during   xfail
+                       the combine or while its result is held), then a request whose result
+                       must be its own
+====================== ===================================================================== ======
+
+The unit is not in this release (``rtl/feed/amp_cksum_comb.sv`` absent): the three modules are
+expected failures, decided from the file's presence. They were run against a behavioural
+stand-in of the unit page (not committed), which passed them and failed them with a latency of
+34, a wrong Adler-32 at the longest length and a ``clear_i`` that is ignored.
+
 Bus protocol checkers
 ---------------------
 
@@ -474,8 +582,8 @@ splits, reorder, ID caps,
 errors, abort
 Write DMA                  top-level compress and inflate tests; W before AW:               pass
                            ``test_top_jobpath_aw_hold``
-Segment split, priming     model: ``dv/tests/model/test_segment.py``; top level: not yet    pass
-                           covered with several lanes
+Segment split, priming     model: ``dv/tests/model/test_segment.py``; top level:            pass
+                           ``test_top_segments*`` (xfail: segmenting not built)
 Match search, bank drops,  ``test_match_lane``; top: ``test_top_compress_sizes``            pass
 selection (fast, default)                                                                   (unit)
 Token buffer, histograms   top-level compress tests only; histograms not yet covered        pass
@@ -517,7 +625,8 @@ a match of length 258 at   lane: ``ml_test_corner`` (the match starts at the seg
 distance exactly 32768     first position and its source is in the priming bytes,           (unit)
 that reaches back across a ``P = WIN``; 4096 in bring-up) and ``ml_test_stall``; top, one
 segment boundary into      segment: ``test_top_compress_sizes`` (``far258_*``); across the
-primed history             segments of a multi-lane job: not yet covered
+primed history             segments of a multi-lane job: ``test_top_segments_far_match``
+                           (xfail: multi-lane segmenting not built)
 overlapping copies at      inflate: ``test_top_inflate``; compress side: ``ml_test_corner``  pass
 distances 1 to 15          (matches longer than their distance, distances 1 to 15)          (unit)
 histograms that push a     compress: ``test_top_compress_dyn`` (``deep_code_server``,       pass
@@ -567,9 +676,9 @@ Other verification requirements:
 Not yet covered
 ---------------
 
-* A 258-byte match at distance 32768 across the segments of a multi-lane job.
+* A 258-byte match at distance 32768 across the segments of a multi-lane job: the test
+  exists (``test_top_segments_far_match``) and fails until segmenting is built.
 * Histograms of the token buffer (no unit test; the top level checks them only through the
   output).
 * Stateful contexts, debug and trace.
-* Read-DMA throughput at 200-cycle latency (no figure).
 * Collected coverage of the checkers' cover properties and of the RTL lines and branches.

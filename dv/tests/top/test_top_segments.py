@@ -1,0 +1,176 @@
+"""Multi-segment compress jobs (doc/compressed_output.rst, "Segments"; doc/units/
+segment_scheduler.rst): lanes 2, 3, 4 and 0 with prime 0 to 32 KiB, job sizes at the split
+edges, the three codings and the three formats, the match of length 258 at distance WIN across
+a segment boundary into primed history, errors and staging limits, and the 512 KiB four-lane
+rate figure.
+
+Every output is compared byte for byte with the reference model's and inflated by Python's
+zlib (which checks the zlib and gzip trailers: the job's combined Adler-32, CRC-32 and
+ISIZE); every completion record field (consumed, produced, checksum, status) is checked
+against the model. The expectations are the specification's (``build_limits`` off), so while
+the build answers multi-segment jobs with UNSUPPORTED these tests fail, and are marked as
+expected failures by ``xfail_unbuilt``, decided from the testbench's statement of the build's
+limits (amp_predictor.unsupported). Once that statement no longer lists multi-segment jobs,
+the mark is gone and the tests must pass.
+"""
+
+import sys
+
+import pytest
+
+import amp_sim
+
+for _d in (amp_sim.TB_DIR, amp_sim.MODEL_DIR, amp_sim.CASES_DIR):
+    if str(_d) not in sys.path:
+        sys.path.insert(0, str(_d))
+
+import ampmodel  # noqa: E402
+import seg_cases  # noqa: E402
+from amp_predictor import unsupported  # noqa: E402
+from ampmodel.records import Opcode, make_desc  # noqa: E402
+from ampmodel.segment import split_segments  # noqa: E402
+
+SEGMENTS_BUILT = not unsupported(make_desc(opcode=Opcode.COMPRESS, lanes=2, src_len=65537))
+
+xfail_unbuilt = pytest.mark.xfail(
+    not SEGMENTS_BUILT, strict=True,
+    reason="multi-lane segmenting is not built: jobs of more than one segment complete with "
+           "UNSUPPORTED (doc/known_issues.rst)")
+
+# (fmt, huff) rotated over the jobs of a test, so that every lanes value sees each format and
+# each coding.
+CODINGS = (("raw", "fixed"), ("zlib", "dynamic"), ("gzip", "auto"), ("gzip", "dynamic"))
+PRIMES = {0: (0, 1024, 8192, 32768), 1: (0, 1024, 4096)}
+# Smallest job with n segments: n started 64 KiB units (doc/compressed_output.rst).
+MIN_BYTES = {1: 1, 2: 65537, 3: 131073, 4: 196609}
+
+
+def _segments(config: int, size: int, lanes: int, prime: int) -> int:
+    return len(split_segments(size, lanes, prime, ampmodel.get_config(config)))
+
+
+def lane_jobs(config: int, lanes: int) -> list:
+    cfg = ampmodel.get_config(config)
+    want = lanes or cfg.num_cmp_lanes
+    jobs = []
+    for k, prime in enumerate(PRIMES[config]):
+        size = MIN_BYTES[want] + 12345 * k
+        fmt, huff = CODINGS[(k + lanes) % len(CODINGS)]
+        jobs.append({"input": f"mix:{size}", "fmt": fmt, "huff": huff, "lanes": lanes,
+                     "prime": prime, "level": "default" if k == 1 else "fast",
+                     "queue": k % 2, "src_offset": 7 * k, "dst_offset": 5 * k})
+        if _segments(config, size, lanes, prime) != want:
+            raise AssertionError(f"{size} bytes on lanes {lanes}: not {want} segments")
+    return jobs
+
+
+LANE_CASES = [pytest.param(0, lanes, {"latency": 100}, id=f"cfg0-lanes{lanes}")
+              for lanes in (2, 3)]
+LANE_CASES += [pytest.param(0, 4, {"backpressure": 0.2}, id="cfg0-lanes4")]
+LANE_CASES += [pytest.param(0, 0, {"together": True, "queues": 2}, id="cfg0-lanes0")]
+LANE_CASES += [pytest.param(1, 2, {"latency": 100}, id="cfg1-lanes2"),
+               pytest.param(1, 0, {"together": True, "queues": 2}, id="cfg1-lanes0")]
+
+
+def test_top_segments_cases():
+    """The inputs hold what the tests below are built for, by the model alone (no simulation,
+    so no expected-failure mark hides a case that went wrong): each lanes job has one segment
+    per lane, and segment 1 of the far-match job starts with the 258-byte match at WIN."""
+    for case in LANE_CASES:
+        config, lanes, _ = case.values
+        lane_jobs(config, lanes)
+    for config in (0, 1):
+        cfg = ampmodel.get_config(config)
+        data = seg_cases.boundary_far_match(cfg)
+        for level in (0, 1):
+            seg_cases.expect_boundary_match(data, cfg, 2, cfg.WIN, level)
+
+
+@xfail_unbuilt
+@pytest.mark.parametrize("config,lanes,extra", LANE_CASES)
+def test_top_segments_lanes(top_build, config, lanes, extra):
+    """One job per prime length, each just past the size that gives one segment per lane;
+    with ``together`` all jobs at once on two queues (two or more multi-lane jobs in flight),
+    with a small single-segment job of another queue among them."""
+    jobs = lane_jobs(config, lanes)
+    if extra.get("together"):
+        jobs.append({"input": "text:3000", "lanes": 1, "queue": 1, "fmt": "zlib"})
+    params = dict(extra, config=config, jobs=jobs, build_limits=False)
+    amp_sim.run(top_build(config), "tc_cmp_jobs", "TcCmpJobs", params, seed=171 + lanes,
+                name=f"seg_lanes{lanes}_cfg{config}")
+
+
+EDGE_JOBS = [
+    {"input": "mix:65536", "lanes": 2, "prime": 8192, "fmt": "gzip"},
+    {"input": "mix:65537", "lanes": 2, "prime": 8192, "fmt": "zlib", "huff": "dynamic"},
+    {"input": "mix:131073", "lanes": 3, "prime": 1024, "fmt": "raw", "huff": "auto"},
+    {"input": "mix:524288", "lanes": 1, "prime": 32768, "fmt": "raw", "huff": "fixed"},
+    {"input": "mix:524289", "lanes": 1, "prime": 32768, "fmt": "gzip", "huff": "dynamic"},
+]
+
+
+@xfail_unbuilt
+def test_top_segments_edges(top_build):
+    """Sizes at the split edges (server): 65536 and 65537 bytes on two lanes (one segment,
+    then two), 131073 on three, 524288 and 524289 on one lane (one segment, then two segments
+    one after the other, the second of one byte primed with 32 KiB)."""
+    params = {"config": 0, "jobs": EDGE_JOBS, "build_limits": False}
+    amp_sim.run(top_build(0), "tc_cmp_jobs", "TcCmpJobs", params, seed=181,
+                name="seg_edges_cfg0")
+
+
+@xfail_unbuilt
+def test_top_segments_1m(top_build):
+    """One 1 MiB job on one lane (two 512 KiB segments one after the other), zlib, fixed."""
+    jobs = [{"input": "mix:1048576", "lanes": 1, "prime": 8192, "fmt": "zlib"}]
+    amp_sim.run(top_build(0), "tc_cmp_jobs", "TcCmpJobs",
+                {"config": 0, "jobs": jobs, "build_limits": False}, seed=182,
+                name="seg_1m_cfg0")
+
+
+@xfail_unbuilt
+@pytest.mark.parametrize("config", (0, 1), ids=("cfg0", "cfg1"))
+def test_top_segments_far_match(top_build, config, tmp_path):
+    """The corner case: segment 1 of a two-lane job primed with WIN bytes starts with a match
+    of length 258 at distance exactly WIN (32768 server, 4096 bring-up) into its primed
+    history; checked in the model's tokens before the run, then at level fast and default."""
+    cfg = ampmodel.get_config(config)
+    data = seg_cases.boundary_far_match(cfg)
+    for level in (0, 1):
+        seg_cases.expect_boundary_match(data, cfg, 2, cfg.WIN, level)
+    path = tmp_path / "far258_boundary.bin"
+    path.write_bytes(data)
+    jobs = [{"input": f"file:{path}", "lanes": 2, "prime": cfg.WIN, "fmt": "gzip",
+             "huff": "dynamic"},
+            {"input": f"file:{path}", "lanes": 2, "prime": cfg.WIN, "fmt": "zlib",
+             "huff": "fixed", "level": "default"}]
+    amp_sim.run(top_build(config), "tc_cmp_jobs", "TcCmpJobs",
+                {"config": config, "jobs": jobs, "build_limits": False}, seed=183 + config,
+                name=f"seg_far258_cfg{config}")
+
+
+ERROR_CASES = [pytest.param(0, "read_err", {}, id="cfg0-read_err"),
+               pytest.param(0, "abort", {}, id="cfg0-abort"),
+               pytest.param(0, "overflow", {}, id="cfg0-overflow"),
+               pytest.param(1, "read_err", {"lanes": 2, "prime": 4096, "size": 200000,
+                                            "err_seg": 1, "stop_share": 0.8},
+                            id="cfg1-read_err"),
+               pytest.param(1, "overflow", {}, id="cfg1-overflow")]
+
+
+@xfail_unbuilt
+@pytest.mark.parametrize("config,case,extra", ERROR_CASES)
+def test_top_segments_errors(top_build, config, case, extra):
+    """Read error in segment 2 (bring-up: segment 1 of two), abort with three lanes of the job
+    reading, and staging-slot overflow with guard bytes (tc_seg_errors.py)."""
+    params = dict(extra, config=config, case=case)
+    amp_sim.run(top_build(config), "tc_seg_errors", "TcSegErrors", params,
+                seed=191 + config, name=f"seg_err_{case}_cfg{config}")
+
+
+@xfail_unbuilt
+def test_top_segments_rate_512k(top_build):
+    """The specification's figure: 512 KiB of the mix, lanes=4, fast, dynamic, prime 8K,
+    200-cycle reads out of order across IDs; written to the figure report."""
+    amp_sim.run(top_build(0), "tc_seg_rate", "TcSegRate", {"config": 0}, seed=199,
+                name="seg_rate_512k_cfg0")
