@@ -1,16 +1,22 @@
 """Compress jobs this build does not support complete with UNSUPPORTED (doc/descriptors.rst,
 descriptor checks; doc/units/segment_scheduler.rst, "This build"), and the queue goes on; a
-job asking for all lanes that fits one segment compresses normally. huff = dynamic and auto
-are among them while the build does not code them (cmp_huff.DYNAMIC_BUILT); once it does,
-the same jobs must compress. Dynamic Huffman coding matched to the model is asked for too
+job asking for all lanes that fits one segment compresses normally. Jobs of more than one
+segment are among them while the testbench's statement of the build's limits
+(amp_predictor.unsupported) lists them; once it does not, the same jobs must compress.
+huff = dynamic and auto are among them while the build does not code them
+(cmp_huff.DYNAMIC_BUILT); once it does, the same jobs must compress. Dynamic Huffman coding matched to the model is asked for too
 (an expected failure while it is not built)."""
 
 import pytest
 
 import amp_sim
 import cmp_huff
+from amp_predictor import unsupported
+from ampmodel.records import Opcode, make_desc
 
 DYN_CODE = "NONE" if cmp_huff.DYNAMIC_BUILT else "UNSUPPORTED"
+SEG_CODE = ("UNSUPPORTED" if unsupported(make_desc(opcode=Opcode.COMPRESS, lanes=2,
+                                                   src_len=65537)) else "NONE")
 
 
 def unsupported_jobs(lanes_max):
@@ -18,9 +24,9 @@ def unsupported_jobs(lanes_max):
         {"input": "text:1000", "huff": "dynamic", "expect_code": DYN_CODE},
         {"input": "text:1000", "huff": "auto", "fmt": "zlib", "expect_code": DYN_CODE},
         {"input": "text:500", "fmt": "gzip"},
-        {"input": "zeros:65537", "lanes": 2, "expect_code": "UNSUPPORTED"},
-        {"input": "zeros:70000", "lanes": 0, "fmt": "gzip", "expect_code": "UNSUPPORTED"},
-        {"input": "zeros:524289", "lanes": 1, "expect_code": "UNSUPPORTED"},
+        {"input": "zeros:65537", "lanes": 2, "expect_code": SEG_CODE},
+        {"input": "zeros:70000", "lanes": 0, "fmt": "gzip", "expect_code": SEG_CODE},
+        {"input": "zeros:524289", "lanes": 1, "expect_code": SEG_CODE},
         {"input": "text:2000", "lanes": lanes_max, "fmt": "zlib", "expect_code": "NONE"},
         {"input": "text:2000", "lanes": 0, "level": "default", "expect_code": "NONE"},
         {"input": "zeros:65536", "lanes": 2, "huff": "stored", "expect_code": "NONE"},
