@@ -96,7 +96,9 @@ def compress(desc_fields: dict, data: bytes, config="server", queue: int = 0):
     # status and error code of a staging overflow are specified; its output is cut as below.
     ends = [s["start_byte"] for s in seg_stats[1:]] + [len(output)]
     out_sizes = [end - s["start_byte"] for s, end in zip(seg_stats, ends)]
-    if staging_overflow(len(data), desc["dst_cap"], segments, out_sizes) is not None:
+    lane_count = desc["lanes"] or cfg.num_cmp_lanes
+    if staging_overflow(len(data), desc["dst_cap"], segments, out_sizes,
+                        lane_count) is not None:
         err_code = ErrCode.OUT_OVERFLOW
     if len(output) > desc["dst_cap"]:
         output = output[:desc["dst_cap"]]

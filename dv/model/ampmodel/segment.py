@@ -75,16 +75,18 @@ def split_segments(n_bytes: int, lanes: int, prime_len: int, config="server") ->
     return segments
 
 
-# Output placement. Segment 0 writes at dst; segment i >= 1 is written to a staging slot
-# inside the destination buffer and moved down behind segment i-1 once that one's size is
-# known. Slot i starts at dst + floor(cap * start_i / N), rounded down to STAGE_ALIGN_BYTES
-# from dst, and ends where slot i+1 starts (the last slot at dst + cap), so every slot lies
-# inside [dst, dst + cap).
+# Output placement (doc/units/segment_scheduler.rst, "Output placement"). Staging bases:
+# B_0 = dst, B_i = dst + floor(cap * start_i / N) rounded down to STAGE_ALIGN_BYTES for
+# i >= 1, B_n = dst + cap. A segment whose predecessors are all final when it is dispatched
+# writes in place at F_i (the end of its predecessor) with limit B_{i+1}; any other segment is
+# staged at B_i with limit B_{i+1}. Every write lies inside [dst, dst + cap).
 STAGE_ALIGN_BYTES = 32
 
 
 def staging_slots(n_bytes: int, dst_cap: int, segments: list) -> list:
-    """``(offset, size)`` in the destination buffer of each segment's staging slot."""
+    """``(offset, size)`` in the destination buffer of each segment's staging slot
+    ``[B_i, B_{i+1})``, as offsets from dst. The offset is rounded; the unit page does not say
+    whether the offset or the address is, and for a 32-byte aligned dst the two agree."""
     starts = [0]
     for seg in segments[1:]:
         off = dst_cap * seg.start // n_bytes
@@ -93,12 +95,24 @@ def staging_slots(n_bytes: int, dst_cap: int, segments: list) -> list:
     return [(lo, hi - lo) for lo, hi in zip(starts, ends)]
 
 
-def staging_overflow(n_bytes: int, dst_cap: int, segments: list, out_sizes: list):
+def staging_overflow(n_bytes: int, dst_cap: int, segments: list, out_sizes: list,
+                     lane_count: int):
     """Index of the first segment (in stream order) whose compressed bytes, ``out_sizes[i]``
-    (the header in segment 0, the trailer in the last), do not fit its staging slot; None
-    when all fit. With one segment this is the plain capacity check."""
-    for index, ((_, size), out) in enumerate(zip(staging_slots(n_bytes, dst_cap, segments),
-                                                 out_sizes)):
-        if out > size:
+    (the header in segment 0, the trailer in the last), pass its write limit; None when all
+    fit. Segment 0 always writes in place. With one lane every segment is dispatched after its
+    predecessor is final, so it writes in place and only its end is limited. With more lanes
+    the model takes every later segment as staged: side by side that is what happens (a
+    segment is dispatched about 70 cycles after the one before, long before that one ends);
+    for segments beyond the lane count it depends on timing, and staged is the stricter case.
+    With one segment this is the plain capacity check."""
+    slots = staging_slots(n_bytes, dst_cap, segments)
+    end = 0
+    for index, ((base, size), out) in enumerate(zip(slots, out_sizes)):
+        limit = base + size
+        if index == 0 or lane_count == 1:
+            end += out
+            if end > limit:
+                return index
+        elif out > size:
             return index
     return None
