@@ -410,7 +410,9 @@ Test (module)          Stimulus                                                 
 The unit is not in this release (``rtl/feed/amp_cksum_comb.sv`` absent): the three modules are
 expected failures, decided from the file's presence. They were run against a behavioural
 stand-in of the unit page (not committed), which passed them and failed them with a latency of
-34, a wrong Adler-32 at the longest length and a ``clear_i`` that is ignored.
+34, a wrong Adler-32 at the longest length and a ``clear_i`` that is ignored, and against the
+unit's first RTL, which passed all three (it holds ``req_ready_o`` low in a cycle with
+``clear_i``, which the monitor allows: no request is taken then).
 
 Bus protocol checkers
 ---------------------

@@ -11,7 +11,8 @@ LATENCY = 33  # request taken in cycle t: res_valid_o high from t + 33 (the unit
 class CcMonitor(uvm_component):
     """Samples the ports every cycle (after the falling edge's inputs have settled) and
     checks doc/units/checksum.rst, "Handshake and latency": ``req_ready_o`` low from the
-    cycle after a take until the cycle after its result is taken, one combine in flight,
+    cycle after a take until the cycle after its result is taken (then high, unless
+    ``clear_i`` is high in that cycle), one combine in flight,
     ``res_valid_o`` first high exactly LATENCY cycles after the take and held with stable
     values until taken, nothing after a ``clear_i`` (idle in the next cycle, a request offered
     with it not taken). Each taken result is written to ``ap`` as (request fields, CRC,
@@ -49,7 +50,9 @@ class CcMonitor(uvm_component):
             if after_clear and (res_v or not req_r):
                 self.error(f"not idle the cycle after clear_i (req_ready {req_r}, res_valid "
                            f"{res_v})")
-            if after_result and not req_r:
+            # In a cycle with clear_i no request is taken whatever req_ready_o shows, so the
+            # unit may hold it low then.
+            if after_result and not req_r and not clear:
                 self.error("req_ready_o low in the cycle after a result was taken")
             if pending is not None and req_r:
                 self.error("req_ready_o high while a combine is in progress or held")
