@@ -9,7 +9,7 @@ import ampmodel
 import cmp_inputs
 import seg_cases
 from ampmodel.records import ErrCode, Opcode, make_desc
-from ampmodel.segment import split_segments, staging_slots
+from ampmodel.segment import split_segments, staging_overflow, staging_slots
 from amp_base_test import AmpBaseTest
 from amp_job import FORMATS, HUFFS, AmpJob
 
@@ -30,9 +30,9 @@ class TcSegErrors(AmpBaseTest):
       QSTATUS.ABORTED set; after it is cleared the next job of the queue completes normally.
     * "overflow": jobs with dst_cap chosen from the model's staging slots (segment.py): one
       whose second segment does not fit its slot although the whole output would fit the
-      capacity, one whose first segment does not fit, and one whose slots all fit with
-      little room (a full check). Guard bytes around each buffer, and the buffer itself,
-      are filled before the job; the guards must be unchanged after it.
+      capacity, one whose first segment does not fit, one with the smallest cap at which all
+      fit (a full check) and one with a byte less. Guard bytes around each buffer, and the
+      buffer itself, are filled before the job; the guards must be unchanged after it.
 
     Every job's record is checked against the model by the completion scoreboard (status
     fields only for the failed and aborted jobs, whose counts depend on timing); every data
@@ -132,32 +132,51 @@ class TcSegErrors(AmpBaseTest):
         await env.wait_jobs([after], max_cycles=1_000_000)
 
     def overflow_jobs(self, qa):
-        """(job, expected error) of the overflow case, caps from the model's slots."""
+        """(job, expected error) of the overflow case, caps from the model's staging slots
+        (ampmodel.segment.staging_overflow): the second segment too large for its slot, the
+        first too large for its own, both with a cap the whole output fits; the smallest cap
+        at which every segment fits its slot (full check), and one byte less."""
         cfg = self.env.cfg
         size = 131072
+        lanes = 2
+        prime = 1024
+        segs = split_segments(size, lanes, prime, cfg)
+        cases = (("second_slot", seg_cases.skewed(size), "second"),
+                 ("first_slot", seg_cases.skewed(size)[::-1], "first"),
+                 ("tight_fit", cmp_inputs.make_input(f"mix:{size}", cfg), "fit"))
         jobs = []
-        for name, data, mode in (("second_slot", seg_cases.skewed(size), "second"),
-                                 ("first_slot", seg_cases.skewed(size)[::-1], "first"),
-                                 ("tight_fit", cmp_inputs.make_input(f"mix:{size}", cfg),
-                                  "fit")):
+        for name, data, mode in cases:
             desc = make_desc(opcode=Opcode.COMPRESS, format=FORMATS["gzip"],
-                             huff=HUFFS["auto"], lanes=2, prime_len=1024, src_len=size,
+                             huff=HUFFS["auto"], lanes=lanes, prime_len=prime, src_len=size,
                              dst_cap=1 << 22)
             out, _, stats = ampmodel.compress(desc, data, cfg)
             ends = [s["start_byte"] for s in stats["segments"][1:]] + [len(out)]
             sizes = [e - s["start_byte"] for s, e in zip(stats["segments"], ends)]
-            segs = split_segments(size, 2, 1024, cfg)
-            cap = 2 * max(sizes) + 64 if mode == "fit" else len(out) + 64
-            slots = staging_slots(size, cap, segs)
-            want = ErrCode.NONE if mode == "fit" else ErrCode.OUT_OVERFLOW
-            self.logger.info(f"{name}: segment outputs {sizes}, cap {cap}, slots {slots}")
-            over = [i for i, ((_, room), n) in enumerate(zip(slots, sizes)) if n > room]
-            if (mode == "fit") != (not over) or len(out) > cap:
-                raise AssertionError(f"{name}: the case does not hold (slots {slots}, outputs "
-                                     f"{sizes}, cap {cap})")
-            job = self.job(name, data, qa, fmt="gzip", huff="auto", lanes=2, prime=1024,
-                           dst_cap=cap, check="full" if mode == "fit" else "status")
-            jobs.append((job, want))
+
+            def first_over(cap):
+                return staging_overflow(size, cap, segs, sizes, lanes)
+            if mode == "fit":
+                cap = len(out)
+                while first_over(cap) is not None:
+                    cap += 1
+                caps = [(f"{name}", cap, None), (f"{name}_less_1", cap - 1, "any")]
+            else:
+                cap = len(out) + 64
+                caps = [(name, cap, 1 if mode == "second" else 0)]
+            for label, cap, over in caps:
+                got = first_over(cap)
+                holds = got is None if over is None else (got is not None and
+                                                          over in ("any", got))
+                self.logger.info(f"{label}: segment outputs {sizes}, cap {cap}, slots "
+                                 f"{staging_slots(size, cap, segs)}, first overflow {got}")
+                if not holds or len(out) > cap and over != "any":
+                    raise AssertionError(f"{label}: the case does not hold (outputs {sizes}, "
+                                         f"cap {cap}, first overflow {got})")
+                want = ErrCode.NONE if over is None else ErrCode.OUT_OVERFLOW
+                job = self.job(label, data, qa, fmt="gzip", huff="auto", lanes=lanes,
+                               prime=prime, dst_cap=cap,
+                               check="full" if over is None else "status")
+                jobs.append((job, want))
         return jobs
 
     async def overflow(self, qa):
