@@ -16,8 +16,7 @@ Multi-lane segmenting with priming          Not built. A compress job that needs
                                             segment (``lanes >= 2`` and over 64 KiB, or over
                                             512 KiB) completes with ``UNSUPPORTED`` (0x0A)
                                             without reading its source. The design is in
-                                            ``doc/units/segment_scheduler.rst``; its tests
-                                            (``test_top_segments*``) are expected failures.
+                                            ``doc/units/segment_scheduler.rst``.
 Inflate table fill: zero lengths            The fill takes one symbol a cycle, those of length
                                             0 too (about 150 of a text block's 286): a
                                             find-first-set over a mask of the non-zero lengths
@@ -57,15 +56,6 @@ Test                                                Reason
 ``test_top_regs[PERF-*]``, ``[TRACE-*]``,           xfail: the debug and performance unit is
 ``[DBG-*]``                                         not built; its regions read 0 and drop
                                                     writes, so the read-write checks fail.
-``test_top_segments_lanes``, ``_edges``, ``_1m``,   xfail: multi-lane segmenting is not
-``_far_match``, ``_errors``, ``_rate_512k``         built; their multi-segment jobs complete
-                                                    with ``UNSUPPORTED`` instead of the
-                                                    model's output or error. The mark lifts
-                                                    when ``amp_predictor.unsupported`` stops
-                                                    listing multi-segment jobs.
-``test_cksum_comb[cc_test_*]``                      xfail: ``rtl/feed/amp_cksum_comb.sv`` is
-                                                    not in this release; the mark lifts when
-                                                    the file exists.
 =================================================== ===========================================
 
 Targets
@@ -74,11 +64,13 @@ Targets
 =========================================== ==================================================
 Target (server configuration)               State
 =========================================== ==================================================
-512 KiB compress at >= 27 B/cycle           Missed; the measured set-up is not the target's.
-(lanes = 4, dynamic, prime 8 KiB)           Lanes = 1, fixed, fast, prime 0, 200-cycle reads:
-                                            7.71 B/cycle (``make test``,
-                                            ``test_top_compress_rate_mix512k``). Needs
-                                            multi-lane segmenting.
+512 KiB compress at >= 27 B/cycle           Missed: 16.53 B/cycle in the target's set-up
+(lanes = 4, dynamic, prime 8 KiB)           (lanes = 4, dynamic, fast, prime 8 KiB, gzip,
+                                            200-cycle reads out of order across IDs,
+                                            31,718 cycles from doorbell to record;
+                                            ``make test``, ``test_top_segments_rate_512k``).
+                                            Not analysed yet. Lanes = 1, fixed, prime 0:
+                                            7.71 B/cycle (``test_top_compress_rate_mix512k``).
 Inflate of zlib level-6 streams at >= 3     Met in the server configuration (``make test``,
 B/cycle per lane, both lanes busy           ``test_top_inflate_perf[cfg0-l6]``, two 16 KiB
                                             streams of the mix, 200-cycle reads): both lanes
@@ -182,9 +174,9 @@ Verification and build
   128 bytes per 200-cycle round trip; the server figure is 31.26 B/cycle of 32.
 * The host memory's out-of-order return happens only while more read bursts are due than the
   R channel sends; with few bursts in flight (bring-up, one requester) they return in order.
-* The multi-segment tests (``test_top_segments*``) were run only against this release, where
-  multi-segment jobs answer ``UNSUPPORTED``: the error, abort and overflow checks after the
-  first mismatch and the rate figure have not yet run against a build that segments.
+* The multi-segment tests (``test_top_segments*``) add about 23 minutes of simulation on a
+  loaded 8-core machine (the 1 MiB and split-edge jobs the longest), far past what
+  ``make test`` can carry in its ten-minute aim; they are not yet trimmed.
 * Staging slots (``dv/model/ampmodel/segment.py``): slot ``i`` starts at
   ``dst + floor(cap * start_i / N)`` with the offset rounded down to 32 bytes. Whether the
   rounding is of the offset or of the address is not yet written in the segment scheduler's
@@ -193,9 +185,13 @@ Verification and build
   at the capacity as for one segment, and the tests check the status only.
 * The abort and read-error tests of multi-segment jobs show that the other lanes stop by the
   share of the source the job read (under 60%, bring-up 80%), not by a cycle bound.
-* The checksum-combine unit bench was checked against a behavioural stand-in of its unit
-  page only; the combine's cycle counts beyond the page's (33-cycle latency, 34-cycle issue)
-  are not measured.
+* The checksum-combine unit bench runs one configuration (the unit has no parameter) and
+  checks the unit page's fixed cycle counts (33-cycle latency, 34-cycle issue) rather than
+  measuring them as a figure.
+* Staging overflow of segments beyond the lane count (jobs over 512 KiB on two or more lanes)
+  depends on timing: such a segment writes in place if its predecessors are final when it is
+  dispatched. The model takes it as staged (the stricter limit); no test has a cap near that
+  limit.
 * The macro-branch tests (``test_match_lane_macros``, ``test_top_macros``) count no cover
   point for a read-during-write collision or a read after an idle cycle in a macro model: they
   show that their job sets pass with the models' unknown words, not that every RAM user's

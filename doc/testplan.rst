@@ -315,10 +315,11 @@ Multi-segment compress tests
 the model's byte for byte and inflate with Python's zlib, which checks the zlib trailer's
 Adler-32 and the gzip trailer's CRC-32 and ISIZE of the whole job; every record field
 (consumed, produced, checksum, status) is compared with the model. The expectations are the
-specification's, not this build's limits, so while multi-segment jobs complete with
-``UNSUPPORTED`` every test but the first is an expected failure (``xfail_unbuilt``, decided
-from ``amp_predictor.unsupported``; the mark goes when that statement stops listing
-multi-segment jobs). The status column is that of this file's run on this release.
+specification's, not a build's limits: a build whose testbench statement of its limits
+(``amp_predictor.unsupported``) lists multi-segment jobs marks these tests as expected
+failures (``xfail_unbuilt``); this release's does not. The status column is that of this
+file's run (``pytest -n 2``) on this release: server configuration all pass; bring-up see
+the report of the run.
 
 =============================== ============================================================ ======
 Test                            Stimulus and checks                                          Status
@@ -327,21 +328,21 @@ Test                            Stimulus and checks                             
                                 lane; segment 1 of the far-match case starts with the
                                 258-byte match at ``WIN`` at level fast and default (no
                                 simulation, no mark)
-``test_top_segments_lanes``     lanes 2, 3, 4 and 0 (server), 2 and 0 (bring-up); one job    xfail
+``test_top_segments_lanes``     lanes 2, 3, 4 and 0 (server), 2 and 0 (bring-up); one job    pass
                                 per prime (0, 1 KiB, 8 KiB, 32 KiB; bring-up 0, 1 KiB, 4
                                 KiB), each just past the size that gives one segment per
                                 lane; formats and codings (fixed, dynamic, auto) rotated;
                                 100-cycle memory, 20% back-pressure, or all jobs at once on
                                 two queues with a small job among them
-``test_top_segments_edges``     65536 and 65537 bytes on two lanes, 131073 on three, 524288  xfail
+``test_top_segments_edges``     65536 and 65537 bytes on two lanes, 131073 on three, 524288  pass
                                 and 524289 on one lane (two segments one after the other,
                                 the second of one byte primed with 32 KiB)
-``test_top_segments_1m``        1 MiB on one lane (two 512 KiB segments)                     xfail
-``test_top_segments_far_match`` the corner case (``dv/tests/cases/seg_cases.py``): two       xfail
+``test_top_segments_1m``        1 MiB on one lane (two 512 KiB segments)                     pass
+``test_top_segments_far_match`` the corner case (``dv/tests/cases/seg_cases.py``): two       pass
                                 lanes, ``prime = WIN``; segment 1 starts with a match of 258
                                 at distance exactly ``WIN`` into its priming bytes; gzip
                                 dynamic fast and zlib fixed default; both configurations
-``test_top_segments_errors``    ``tc_seg_errors``: SLVERR inside segment 2's own bytes       xfail
+``test_top_segments_errors``    ``tc_seg_errors``: SLVERR inside segment 2's own bytes       pass
                                 (bring-up: segment 1): the job ends with ``RD_SLVERR``,
                                 reads less than 60% (bring-up 80%) of its source ranges, and
                                 the queue goes on; abort once reads of three segments are in
@@ -351,14 +352,14 @@ Test                            Stimulus and checks                             
                                 output fits the cap (``OUT_OVERFLOW``), and all slots just
                                 large enough (full check); 4 KiB guard bytes on each side of
                                 every buffer must be unchanged
-``test_top_segments_rate_512k`` ``tc_seg_rate``: the specification's figure (below)          xfail
+``test_top_segments_rate_512k`` ``tc_seg_rate``: the specification's figure (below)          pass
 =============================== ============================================================ ======
 
 Figure: ``cmp_512k_mix_rate_lanes4_server`` (``test_top_segments_rate_512k``): 512 KiB of the
 mix, lanes=4, level fast, huff dynamic, prime 8 KiB, gzip, input bytes per cycle from the
 doorbell to the completion record (target 27); 200-cycle reads returned out of order across
-IDs with at most 64 in flight, 200-cycle write responses. Not written while the job answers
-``UNSUPPORTED``.
+IDs with at most 64 in flight, 200-cycle write responses. Measured: 16.53 B/cycle (31,718
+cycles), target missed.
 
 Host memory and read-DMA rate
 -----------------------------
@@ -395,24 +396,23 @@ idle in the cycle after ``clear_i``.
 ====================== ===================================================================== ======
 Test (module)          Stimulus                                                              Status
 ====================== ===================================================================== ======
-``cc_test_values``     lengths of B 0, 1, 2, 31 to 33, 65520 to 65522, 2**16, 2**16 + 1,     xfail
+``cc_test_values``     lengths of B 0, 1, 2, 31 to 33, 65520 to 65522, 2**16, 2**16 + 1,     pass
                        2**20 (zlib); 2**29, 2**29 + 65521, 65521**2, 2**31, 2**32 - 1
                        (model); empty A, empty A and B; all-0xFF and zero parts that wrap
                        both Adler-32 sums; halves at 0 and 65520
-``cc_test_b2b``        60 random requests back to back, results taken at once: one request   xfail
+``cc_test_b2b``        60 random requests back to back, results taken at once: one request   pass
                        taken every 34 cycles; 60 more with ``res_ready`` low in half of the
                        cycles
-``cc_test_clear``      20 requests, each cleared 1 to 40 cycles after it was taken (during   xfail
+``cc_test_clear``      20 requests, each cleared 1 to 40 cycles after it was taken (during   pass
                        the combine or while its result is held), then a request whose result
                        must be its own
 ====================== ===================================================================== ======
 
-The unit is not in this release (``rtl/feed/amp_cksum_comb.sv`` absent): the three modules are
-expected failures, decided from the file's presence. They were run against a behavioural
-stand-in of the unit page (not committed), which passed them and failed them with a latency of
-34, a wrong Adler-32 at the longest length and a ``clear_i`` that is ignored, and against the
-unit's first RTL, which passed all three (it holds ``req_ready_o`` low in a cycle with
-``clear_i``, which the monitor allows: no request is taken then).
+Without ``rtl/feed/amp_cksum_comb.sv`` the three modules are expected failures, decided from
+the file's presence. They were also run against a behavioural stand-in of the unit page (not
+committed), which passed them and failed them with a latency of 34, a wrong Adler-32 at the
+longest length and a ``clear_i`` that is ignored. The unit holds ``req_ready_o`` low in a
+cycle with ``clear_i``, which the monitor allows (no request is taken then).
 
 Bus protocol checkers
 ---------------------
@@ -585,7 +585,7 @@ errors, abort
 Write DMA                  top-level compress and inflate tests; W before AW:               pass
                            ``test_top_jobpath_aw_hold``
 Segment split, priming     model: ``dv/tests/model/test_segment.py``; top level:            pass
-                           ``test_top_segments*`` (xfail: segmenting not built)
+                           ``test_top_segments*``
 Match search, bank drops,  ``test_match_lane``; top: ``test_top_compress_sizes``            pass
 selection (fast, default)                                                                   (unit)
 Token buffer, histograms   top-level compress tests only; histograms not yet covered        pass
@@ -628,7 +628,6 @@ distance exactly 32768     first position and its source is in the priming bytes
 that reaches back across a ``P = WIN``; 4096 in bring-up) and ``ml_test_stall``; top, one
 segment boundary into      segment: ``test_top_compress_sizes`` (``far258_*``); across the
 primed history             segments of a multi-lane job: ``test_top_segments_far_match``
-                           (xfail: multi-lane segmenting not built)
 overlapping copies at      inflate: ``test_top_inflate``; compress side: ``ml_test_corner``  pass
 distances 1 to 15          (matches longer than their distance, distances 1 to 15)          (unit)
 histograms that push a     compress: ``test_top_compress_dyn`` (``deep_code_server``,       pass
@@ -678,8 +677,6 @@ Other verification requirements:
 Not yet covered
 ---------------
 
-* A 258-byte match at distance 32768 across the segments of a multi-lane job: the test
-  exists (``test_top_segments_far_match``) and fails until segmenting is built.
 * Histograms of the token buffer (no unit test; the top level checks them only through the
   output).
 * Stateful contexts, debug and trace.
