@@ -169,9 +169,10 @@ Verification and build
   top level.
 * The read DMA's rate against the host memory (200-cycle reads, out of order across IDs) is
   measured by ``test_rdma_rate`` with the DMA's unit harness, not at the top level. In the
-  bring-up configuration one requester alone reads at 1.80 B/cycle (64 KiB, ``make test``,
-  ``test_rdma_rate[1]``): its share of the eight reads in flight, about three bursts of
-  128 bytes per 200-cycle round trip; the server figure is 31.26 B/cycle of 32.
+  bring-up configuration one requester alone reads at 1.20 B/cycle (64 KiB, ``make test``,
+  ``test_rdma_rate[1]``; 1.80 before the output mover's read requester was added): its share
+  of the eight reads in flight, about two bursts of 128 bytes per 200-cycle round trip, is
+  what the other requesters' guaranteed IDs leave. The server figure is 31.26 B/cycle of 32.
 * The host memory's out-of-order return happens only while more read bursts are due than the
   R channel sends; with few bursts in flight (bring-up, one requester) they return in order.
 * The multi-segment tests (``test_top_segments*``) add about 23 minutes of simulation on a
