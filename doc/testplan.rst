@@ -318,8 +318,7 @@ Adler-32 and the gzip trailer's CRC-32 and ISIZE of the whole job; every record 
 specification's, not a build's limits: a build whose testbench statement of its limits
 (``amp_predictor.unsupported``) lists multi-segment jobs marks these tests as expected
 failures (``xfail_unbuilt``); this release's does not. The status column is that of this
-file's run (``pytest -n 2``) on this release: server configuration all pass; bring-up see
-the report of the run.
+file's run (``pytest -n 2``) on this release, both configurations.
 
 =============================== ============================================================ ======
 Test                            Stimulus and checks                                          Status
