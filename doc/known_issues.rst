@@ -140,17 +140,13 @@ Targets
 =========================================== ==================================================
 Target (server configuration)               State
 =========================================== ==================================================
-512 KiB compress at >= 27 B/cycle           Missed. Lanes = 4, fixed codes (not dynamic),
-(lanes = 4, dynamic, prime 8 KiB)           fast, prime 8 KiB, 200-cycle memory: 17.0 B/cycle
-                                            (524,288 bytes in 30,845 cycles, output checked
-                                            against the model and zlib), measured by the
-                                            rate test case (``tc_cmp_rate``) run by hand with
-                                            ``lanes=4 prime=8192``; ``make test``'s
-                                            ``test_top_compress_rate_mix512k`` still
-                                            measures lanes = 1 (7.71 B/cycle). The moves of
-                                            three staged segments in series (about 250 KB
-                                            at 32 B a cycle) take about a quarter of the
-                                            time; the rest is not analysed.
+512 KiB compress at >= 27 B/cycle           Missed: 16.53 B/cycle in the target's set-up
+(lanes = 4, dynamic, prime 8 KiB)           (lanes = 4, dynamic, fast, prime 8 KiB, gzip,
+                                            200-cycle reads out of order across IDs,
+                                            31,718 cycles from doorbell to record;
+                                            ``make test``, ``test_top_segments_rate_512k``).
+                                            Not analysed yet. Lanes = 1, fixed, prime 0:
+                                            7.71 B/cycle (``test_top_compress_rate_mix512k``).
 Inflate of zlib level-6 streams at >= 3     Met in the server configuration (``make test``,
 B/cycle per lane, both lanes busy           ``test_top_inflate_perf[cfg0-l6]``, two 16 KiB
                                             streams of the mix, 200-cycle reads): both lanes
@@ -279,8 +275,32 @@ Verification and build
 * The checkers' cover properties are not collected into a coverage report; the coverage,
   formal-in-CI and mutant targets of the specification are added once every unit runs at the
   top level.
-* The read DMA's throughput at 200-cycle latency is not measured: cocotbext-axi's AxiRam
-  serves one burst at a time, so such a figure would measure the memory model.
+* The read DMA's rate against the host memory (200-cycle reads, out of order across IDs) is
+  measured by ``test_rdma_rate`` with the DMA's unit harness, not at the top level. In the
+  bring-up configuration one requester alone reads at 1.20 B/cycle (64 KiB, ``make test``,
+  ``test_rdma_rate[1]``; 1.80 before the output mover's read requester was added): its share
+  of the eight reads in flight, about two bursts of 128 bytes per 200-cycle round trip, is
+  what the other requesters' guaranteed IDs leave. The server figure is 31.26 B/cycle of 32.
+* The host memory's out-of-order return happens only while more read bursts are due than the
+  R channel sends; with few bursts in flight (bring-up, one requester) they return in order.
+* The multi-segment tests (``test_top_segments*``) add about 23 minutes of simulation on a
+  loaded 8-core machine (the 1 MiB and split-edge jobs the longest), far past what
+  ``make test`` can carry in its ten-minute aim; they are not yet trimmed.
+* Staging slots (``dv/model/ampmodel/segment.py``): slot ``i`` starts at
+  ``dst + floor(cap * start_i / N)`` with the offset rounded down to 32 bytes. Whether the
+  rounding is of the offset or of the address is not yet written in the segment scheduler's
+  page; the overflow tests use 32-byte aligned buffers, where both readings agree. After a
+  staging overflow only the status and error code are specified; the model cuts its output
+  at the capacity as for one segment, and the tests check the status only.
+* The abort and read-error tests of multi-segment jobs show that the other lanes stop by the
+  share of the source the job read (under 60%, bring-up 80%), not by a cycle bound.
+* The checksum-combine unit bench runs one configuration (the unit has no parameter) and
+  checks the unit page's fixed cycle counts (33-cycle latency, 34-cycle issue) rather than
+  measuring them as a figure.
+* Staging overflow of segments beyond the lane count (jobs over 512 KiB on two or more lanes)
+  depends on timing: such a segment writes in place if its predecessors are final when it is
+  dispatched. The model takes it as staged (the stricter limit); no test has a cap near that
+  limit.
 * The macro-branch tests (``test_match_lane_macros``, ``test_top_macros``) count no cover
   point for a read-during-write collision or a read after an idle cycle in a macro model: they
   show that their job sets pass with the models' unknown words, not that every RAM user's
