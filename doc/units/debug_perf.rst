@@ -1,0 +1,265 @@
+Debug and performance unit
+==========================
+
+``rtl/dbg/amp_dbg.sv`` answers the ``PERF``, ``TRACE`` and ``DBG`` register regions
+(``doc/registers.rst``). It holds the event counters, writes one trace record per completed job
+to a ring in host memory, keeps the on-chip event trace, and halts and steps the queue
+manager's dispatch. It observes the other units through event structures that they register
+next to their source (``amp_pkg::amp_qm_evt_t``, ``amp_cmp_evt_t``, ``amp_inf_evt_t``) and
+through the AXI4 channels at the top level; it never stalls any of them.
+
+Notation: ``C`` counters (``num_perf_counters``: 48 server, 8 bring-up), ``T`` on-chip trace
+entries (``trace_entries``: 512, 256), ``L`` compression lanes (4, 2), ``I`` inflate lanes
+(2, 1), ``D`` AXI data bits (256, 128).
+
+Modules
+-------
+
+==================== ======================================================================
+Module               Function
+==================== ======================================================================
+``amp_dbg``          top: register decode and answers, control registers, halt and step
+                     control; instantiates the modules below
+``amp_dbg_events``   event fan-in: registers the unit event structures and the AXI4 taps,
+                     measures read latency per ID, flattens everything into one vector of
+                     per-cycle increments (the *source* list below)
+``amp_dbg_cnt``      C counters: per-counter source select, 64-bit count in two 32-bit
+                     stages, snapshot, freeze, clear, preload, overflow flags
+``amp_dbg_trace``    on-chip event trace: event capture, trigger, T x 64-bit RAM, read-back
+``amp_dbg_ring``     job trace ring: per-slot dispatch table, record FIFO, write requester
+==================== ======================================================================
+
+Interfaces
+----------
+
+==================== ======================================================================
+Port                 Meaning
+==================== ======================================================================
+``clk_i``, ``rst_ni`` core clock (500 MHz), synchronous reset, active low
+``csr``              ``amp_csr_if.unit``: the PERF, TRACE and DBG regions (the router sends
+                     every address of the three regions here)
+``cycle_i``          free-running cycle counter of the register block
+``qm_evt_i``         ``amp_qm_evt_t`` from ``amp_qm``: doorbells, dispatches (one per path),
+                     completions taken for their record, descriptor-cache full
+``cmp_evt_i``        ``amp_cmp_evt_t`` from ``amp_cmp_path``: per lane bytes, tokens, match
+                     length bins, bank drops, blocks by coding, stalls
+``inf_evt_i``        ``amp_inf_evt_t`` from ``amp_inf_path``: per lane bytes in and out,
+                     stalls
+``axi_rd``, ``axi_wr`` ``amp_axi_rd_if.monitor``, ``amp_axi_wr_if.monitor``: the manager port
+``ring_wr``          ``amp_wr_if.requester``: the trace ring's write requester, the last index
+                     of the write DMA (``num_wr_requesters``)
+``halt_o``           to ``amp_qm``: dispatch no new job
+``step_o``           to ``amp_qm``: one-cycle pulse, let one job be dispatched while halted
+``engines_idle_i``   no job in the compression path or an inflate lane
+``qm_disp_idle_i``   no job between the descriptor cache and the engines' request handshake
+``halted_o``         DBG_STATUS.HALTED, also STATUS.HALTED of the global registers
+``cnt_ovf_o``        level: some PERF_OVF bit is set (IRQ_STATUS.CNT_OVF cause)
+==================== ======================================================================
+
+Performance counters
+--------------------
+
+Each counter ``n < C`` has its event select PERF_SEL[n] (EVENT, LANE, SUB). A write of
+PERF_SEL[n] converts (EVENT, LANE, SUB) once into a source index and sets the counter to 0;
+a selection that names a lane, stage or bin the configuration lacks, or an undefined EVENT,
+selects source 0 (counts nothing) and reads back as written.
+
+Sources, their increment per cycle and where they are tapped (all taps are registered in the
+unit that owns the signal, then again in ``amp_dbg_events``):
+
+====================== ============================================================ =========
+EVENT (LANE, SUB)      Counts, per cycle                                            Tap
+====================== ============================================================ =========
+NONE                   0                                                            --
+CYCLES                 1                                                            --
+DOORBELLS              1 per doorbell the queue manager accepts (QTAIL write that   qm
+                       moves a tail; ignored doorbells are not counted)
+JOBS_DONE              1 per completion the queue manager takes for its record      qm
+                       (nop and locally ended jobs included)
+JOB_ERRORS             1 per such completion with an error code                     qm
+DESC_CACHE_FULL        1 while every descriptor-cache slot holds a descriptor        qm
+CMP_BYTES_IN (l)       source bytes on the feeder-to-search stream of lane l        cmp
+                       (segment bytes, priming bytes excluded)
+CMP_BYTES_OUT (l)      bytes on lane l's write requester data handshake              cmp
+TOKENS_LIT (l)         literal tokens on lane l's token stream (selector output)     cmp
+TOKENS_MATCH (l)       match tokens on that stream                                   cmp
+MATCH_LEN_BIN (l, b)   match tokens on that stream with a length in bin b (the      cmp
+                       bins of the register map)
+HASH_BANK_DROP (l)     candidates lane l dropped to bank conflicts (the same count   cmp
+                       as HASH_BANK_DROP[l] of the CMP region)
+BLOCKS_STORED (l)      code-table answers (HtabInfo beat) for lane l choosing        cmp
+BLOCKS_FIXED (l)       stored, fixed or dynamic coding; one per token block that
+BLOCKS_DYNAMIC (l)     goes through the table builder
+INF_BYTES_IN (i)       bytes on inflate lane i's read data handshake                 inf
+INF_BYTES_OUT (i)      bytes on inflate lane i's write data handshake                inf
+INF_SYMBOLS (i)        not tapped: counts 0 (``doc/known_issues.rst``)               --
+INF_BLOCKS (i)         not tapped: counts 0                                          --
+STALL (l, 0) feeder    lane l's feeder-to-search stream valid and not ready           cmp
+STALL (l, 1) search    not tapped (inside the match-search lane): counts 0            --
+STALL (l, 2) selector  lane l's token stream valid and not ready                     cmp
+STALL (l, 3) tok. buf. lane l's token-row stream (buffer to encoder) valid, not ready cmp
+STALL (l, 4) builder   lane l's code-table stream valid and not ready                cmp
+STALL (l, 5) encoder   lane l's write data valid and not ready                       cmp
+STALL (i, 6) decode    not tapped (inside the inflate lane): counts 0                 --
+STALL (i, 7) copy      inflate lane i's write data valid and not ready               inf
+AXI_RD_BEATS           R beats taken (RVALID and RREADY)                             top
+AXI_WR_BEATS           W beats taken (WVALID and WREADY)                             top
+AXI_RD_LAT_BIN (b)     read bursts whose first R beat came in latency bin b          top
+AXI_RD_ERRORS          R beats with RLAST and RRESP SLVERR or DECERR                 top
+AXI_WR_ERRORS          B responses SLVERR or DECERR                                  top
+====================== ============================================================ =========
+
+Read latency: the AR handshake writes the low 16 bits of the cycle counter into a 64 x 16 RAM
+at ARID; the first R beat of a burst (the first beat of its ID after the previous RLAST of that
+ID) reads the stamp, and the difference picks the bin one cycle later. The read DMA never has
+two bursts of one ID outstanding, so one stamp per ID suffices; a latency of 65,536 cycles or
+more wraps and lands in a lower bin.
+
+Counting. A counter counts its source while PERF_CTRL.ENABLE is 1 and FREEZE is 0; the
+increments of each cycle are summed without back-pressure (nothing is sampled, nothing waits).
+Pipeline from the event to the count: the source unit's register, the fan-in register, the
+select register (one per counter, a multiplexer over the source vector by the stored index),
+the low-half add (32 bits plus the increment, carry registered) and the high-half add of the
+carry in the next cycle. An event is therefore in the counter 5 cycles after its handshake;
+ENABLE, FREEZE and CLEAR act on the select stage, so an event within 3 cycles of a change of
+ENABLE or FREEZE can fall on either side of it.
+
+Snapshot. PERF_CTRL.SNAPSHOT copies every counter (both halves and the pending carry) in the
+same cycle into its snapshot; PERF_CNT[n].LO and HI read the snapshot (HI adds the copied
+carry). The snapshot is taken after the pending increments of the cycle of the write, so two
+reads of one snapshot always agree, and a snapshot never mixes halves of different cycles.
+
+Preload. A write of PERF_CNT[n].LO or PERF_CNT[n].HI loads that half of the live counter
+(reads still return the snapshot); this lets software and tests place a counter next to its
+wrap. CLEAR sets every live counter to 0; a PERF_SEL write sets its own counter to 0.
+
+Overflow. When a counter passes from 2**64 - 1 to 0, its PERF_OVF bit is set (W1C). While any
+PERF_OVF bit is set the unit raises the CNT_OVF cause of IRQ_STATUS (a level: software clears
+PERF_OVF, then IRQ_STATUS.CNT_OVF).
+
+Storage: counters and snapshots are flops (C x 64 bits each, 3,072 bits in the server
+configuration, below the macro threshold); the per-counter source indices are 7 bits each.
+
+Job trace ring
+--------------
+
+With TRACE_CTRL.RING_EN set, the unit writes one 32-byte record for each completion that the
+queue manager takes for its completion record, to ``TRACE_RING_BASE + 32 * head``, and then
+advances TRACE_RING_HEAD.IDX, wrapping at ``2**LOG2_ENTRIES`` (LOG2_ENTRIES 0 to 16). The
+ring is written in completion-record order (per queue the descriptor order). Record layout
+(little-endian, byte offsets):
+
+======= ======= ===================================================================
+Bytes   Field   Meaning
+======= ======= ===================================================================
+0       queue   queue index
+1       opcode  0 nop, 1 compress, 2 decompress as dispatched; 0xFF: the job never
+                reached an engine (ended by the descriptor checks or an abort)
+2       status  0 OK, 1 error (as the completion record)
+3       err     error code (as the completion record)
+4..7    job_id  the descriptor's job_id
+8..11   start   cycle the doorbell was seen (the completion record's start stamp)
+12..15  disp    cycle the engine took the job (0 when opcode is 0 or 0xFF)
+16..19  end     cycle the queue manager took the completion for its record (a few cycles
+                before the completion record's end stamp)
+20..23  consumed source bytes consumed (as the completion record)
+24..27  produced bytes written (as the completion record)
+28..31  seq     records offered since RING_EN was set, this one included, dropped ones too
+======= ======= ===================================================================
+
+Write path: records wait in a 4-entry FIFO; each goes out as one write command of 32 bytes
+(one beat of 256 bits, or two of 128) on the ring's requester. Completions never wait for the
+ring: when the FIFO is full the record is dropped, TRACE_RING_HEAD.DROPS counts it (saturating
+at 65,535) and ``seq`` shows the gap. A ring write that ends in a write error is not retried.
+The head advances at each write command; TRACE_RING_BASE and SIZE are sampled when a command
+is issued and should be written while RING_EN is 0.
+
+On-chip event trace
+-------------------
+
+A T x 64-bit RAM (``amp_ram_2p``; 4 KiB in the server configuration) records events while
+TRACE_CTRL.ENABLE is 1. Events: doorbells, dispatches (each path), completions taken for their
+record, AXI4 error responses, halts and steps. Each event is captured into a holding register
+of its kind; one entry is written a cycle, the kinds in fixed priority (AXI error, completion,
+dispatch to compression, dispatch to inflate, doorbell, debug). An event that finds its holding
+register still full is lost and counted in TRACE_STATUS.DROPS (saturating at 255).
+
+Entry format (bit ranges of the 64-bit entry):
+
+======== ======= ======================================================================
+Bits     Field   Meaning
+======== ======= ======================================================================
+63:60    kind    1 doorbell, 2 dispatch, 3 completion, 4 AXI error, 5 halted, 6 step
+59       trig    this entry is the event that fired the trigger
+58       path    dispatch: 0 compression path, 1 inflate path; AXI error: 0 read, 1 write
+57:52    queue   queue index (doorbell, dispatch, completion); 0 otherwise
+51:44    code    dispatch: opcode; completion: error code; AXI error: the response (2 or 3)
+43:20    value   doorbell: new tail bits 23:0; dispatch and completion: job_id bits 23:0;
+                 AXI error: the ID
+19:0     stamp   cycle counter bits 19:0 when the event was seen by the unit
+======== ======= ======================================================================
+
+Trigger (TRACE_TRIG): TRIG_NONE records continuously, overwriting the oldest entries, and never
+stops. TRIG_QUEUE fires on a doorbell of queue VALUE[5:0], TRIG_JOB_ID on the dispatch of a job
+whose job_id bits 23:0 equal VALUE, TRIG_ERROR on a completion with error code VALUE[7:0] (any
+error code when VALUE is 0). Before the trigger the trace records continuously; the trigger
+entry is marked, TRACE_STATUS.TRIGGERED is set, and after TRACE_CTRL.POST_DEPTH more entries the
+trace stops (TRACE_STATUS.STOPPED). The RAM then holds the trigger entry, POST_DEPTH entries after
+it and up to ``T - 1 - POST_DEPTH`` entries before it (the pre-trigger depth); a POST_DEPTH of
+``T - 1`` or more leaves no pre-trigger entry. Writing TRACE_CTRL with ENABLE going from 0 to 1
+restarts the trace: WR_IDX, WRAPPED, TRIGGERED, STOPPED and DROPS return to 0.
+
+Read-back: a read of TRACE_RD_DATA_LO reads entry TRACE_RD_IDX (modulo T) from the RAM and
+latches bits 63:32 for TRACE_RD_DATA_HI. Read the trace while it is stopped or disabled; a read
+of the entry being written in the same cycle returns either entry. The oldest entry is at
+WR_IDX once WRAPPED is set, else at 0.
+
+Halt and step
+-------------
+
+DBG_HALT.MODE = HALT_JOB: the queue manager's dispatch loads no new job into its request
+registers (``halt_o``); jobs already in the engines or waiting in a request register run to
+their end and their completions are written. DBG_STATUS.HALTED (WHERE = WHERE_JOB) and
+STATUS.HALTED are 1 once nothing is between the descriptor cache and the engines and the
+engines are idle. Doorbells, descriptor fetches and completion records go on while halted.
+
+DBG_STEP (written 1 while MODE is HALT_JOB) lets exactly one job be picked for dispatch (a
+credit in ``amp_qm_dispatch`` that the next pick consumes); HALTED drops while that job runs and
+returns when it has ended. A step while no job is ready waits for the next one. Writing
+HALT_NONE resumes dispatch. Halting does not change what a job computes: the output of a halted
+and resumed run equals that of an unhalted run; only the stamps move.
+
+HALT_BLOCK (halt every lane at its next Deflate block boundary) is not built: it acts as
+HALT_JOB and WHERE reads WHERE_JOB (``doc/known_issues.rst``). The unit writes a trace entry of
+kind 5 when HALTED rises and of kind 6 for each step.
+
+Debug window
+------------
+
+DBG_WIN_SEL and DBG_WIN_ADDR read back as written. The read ports into the hash tables,
+histograms, code tables and inflate history are not built: every read of DBG_WIN_DATA answers
+SLVERR (the map's answer for a read while not halted or past the end of a target, every target
+having no readable words yet).
+
+Register answers
+----------------
+
+The unit answers each access one or two cycles after the router's request (two for
+TRACE_RD_DATA_LO, whose RAM read takes a cycle). Counter registers of counters ``n >= C`` and
+addresses of the regions that hold no register answer SLVERR.
+
+Latency and throughput
+----------------------
+
+- Event to counter: 5 cycles; every event of every cycle is counted.
+- Completion to ring write command: 3 cycles when the FIFO is empty and the requester ready.
+- Event to trace entry: 3 cycles when its holding register wins; one entry a cycle.
+- Halt: dispatch stops at the next pick (the request already in D1 still loads);
+  ``halt_o`` is registered.
+- The unit adds no back-pressure to any unit; its only traffic is the ring's 32-byte writes
+  (one per job), which share the write DMA with the other requesters. Target (specification):
+  counters and trace enabled, under 1% throughput loss.
+
+What was run: ``make lint``, ``make elab``, and the existing register and job-path tests
+(``test_top_regs.py``, ``test_top_jobpath_*.py``). The unit's own tests and the throughput
+loss figure are not measured by the designer.
