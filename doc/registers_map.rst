@@ -634,25 +634,25 @@ Performance counters (``PERF``, 0x2000)
    * - 0x2200 + 0x8*n
      - **PERF_CNT[n].LO**
      - 31:0
-     - RO
+     - RW
      - 0x00000000
-     - Snapshot of counter n, bits 31:0. Implemented by the performance and debug unit.
+     - Read: snapshot of counter n, bits 31:0. Write: loads bits 31:0 of the live counter (the snapshot is unchanged). Implemented by the performance and debug unit.
    * -
      - CNT
      - 31:0
-     - RO
+     - RW
      - 0x0
      - -
    * - 0x2204 + 0x8*n
      - **PERF_CNT[n].HI**
      - 31:0
-     - RO
+     - RW
      - 0x00000000
-     - Snapshot of counter n, bits 63:32. Implemented by the performance and debug unit.
+     - Read: snapshot of counter n, bits 63:32. Write: loads bits 63:32 of the live counter (the snapshot is unchanged). Implemented by the performance and debug unit.
    * -
      - CNT
      - 31:0
-     - RO
+     - RW
      - 0x0
      - -
 
@@ -682,13 +682,19 @@ Per-job trace records written to a ring in host memory, and the on-chip event tr
      - 0:0
      - RW
      - 0x0
-     - On-chip event trace records events once triggered.
+     - On-chip event trace records events; a write that sets it from 0 restarts the trace.
    * -
      - RING_EN
      - 1:1
      - RW
      - 0x0
      - Write one trace record per completed job to the trace ring in host memory.
+   * -
+     - POST_DEPTH
+     - 25:16
+     - RW
+     - 0x0
+     - Entries the on-chip trace writes after the trigger entry before it stops; the entries before them are the pre-trigger depth.
    * - 0x2804
      - **TRACE_TRIG**
      - 31:0
@@ -700,7 +706,7 @@ Per-job trace records written to a ring in host memory, and the on-chip event tr
      - 1:0
      - RW
      - 0x0
-     - Trigger kind. TRIG_NONE = 0: No trigger: the trace records from the moment it is enabled. TRIG_QUEUE = 1: Trigger on the first doorbell of queue VALUE[5:0]. TRIG_JOB_ID = 2: Trigger on the dispatch of the job whose job_id bits 23:0 equal VALUE. TRIG_ERROR = 3: Trigger on the first completion with error code VALUE[7:0], or on any error when VALUE is 0.
+     - Trigger kind. TRIG_NONE = 0: No trigger: the trace records continuously and never stops. TRIG_QUEUE = 1: Trigger on the first doorbell of queue VALUE[5:0]. TRIG_JOB_ID = 2: Trigger on the dispatch of the job whose job_id bits 23:0 equal VALUE. TRIG_ERROR = 3: Trigger on the first completion with error code VALUE[7:0], or on any error when VALUE is 0.
    * -
      - VALUE
      - 31:8
@@ -761,6 +767,12 @@ Per-job trace records written to a ring in host memory, and the on-chip event tr
      - RO
      - 0x0
      - -
+   * -
+     - DROPS
+     - 31:16
+     - RO
+     - 0x0
+     - Records dropped because the ring's write FIFO was full (saturates).
    * - 0x2818
      - **TRACE_RD_IDX**
      - 31:0
@@ -821,6 +833,18 @@ Per-job trace records written to a ring in host memory, and the on-chip event tr
      - RO
      - 0x0
      - The trigger has fired since ENABLE was set.
+   * -
+     - STOPPED
+     - 18:18
+     - RO
+     - 0x0
+     - POST_DEPTH entries followed the trigger entry: the trace has stopped.
+   * -
+     - DROPS
+     - 31:24
+     - RO
+     - 0x0
+     - Events lost because their holding register was full (saturates).
 
 Debug (``DBG``, 0x3000)
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -860,7 +884,7 @@ Halt at a job or block boundary, single-block step, and reads of internal memori
      - 0:0
      - W1P
      - 0x0
-     - Write 1 while halted at a block boundary: run one more Deflate block in each halted lane, then halt again.
+     - Write 1 while halted: at a job boundary, dispatch one more job, then halt again; at a block boundary, run one more Deflate block in each halted lane, then halt again.
    * - 0x3008
      - **DBG_STATUS**
      - 31:0

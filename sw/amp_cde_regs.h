@@ -407,6 +407,10 @@ typedef struct __attribute__ ((__packed__)) {
 #define AMP_TRACE_REGS__TRACE_CTRL__RING_EN_bp 1
 #define AMP_TRACE_REGS__TRACE_CTRL__RING_EN_bw 1
 #define AMP_TRACE_REGS__TRACE_CTRL__RING_EN_reset 0x0
+#define AMP_TRACE_REGS__TRACE_CTRL__POST_DEPTH_bm 0x3ff0000
+#define AMP_TRACE_REGS__TRACE_CTRL__POST_DEPTH_bp 16
+#define AMP_TRACE_REGS__TRACE_CTRL__POST_DEPTH_bw 10
+#define AMP_TRACE_REGS__TRACE_CTRL__POST_DEPTH_reset 0x0
 
 // reg - amp_trace_regs::TRACE_TRIG
 #define AMP_TRACE_REGS__TRACE_TRIG__KIND_bm 0x3
@@ -445,6 +449,10 @@ typedef struct __attribute__ ((__packed__)) {
 #define AMP_TRACE_REGS__TRACE_RING_HEAD__IDX_bp 0
 #define AMP_TRACE_REGS__TRACE_RING_HEAD__IDX_bw 16
 #define AMP_TRACE_REGS__TRACE_RING_HEAD__IDX_reset 0x0
+#define AMP_TRACE_REGS__TRACE_RING_HEAD__DROPS_bm 0xffff0000
+#define AMP_TRACE_REGS__TRACE_RING_HEAD__DROPS_bp 16
+#define AMP_TRACE_REGS__TRACE_RING_HEAD__DROPS_bw 16
+#define AMP_TRACE_REGS__TRACE_RING_HEAD__DROPS_reset 0x0
 
 // reg - amp_trace_regs::TRACE_RD_IDX
 #define AMP_TRACE_REGS__TRACE_RD_IDX__IDX_bm 0x3ff
@@ -477,6 +485,14 @@ typedef struct __attribute__ ((__packed__)) {
 #define AMP_TRACE_REGS__TRACE_STATUS__TRIGGERED_bp 17
 #define AMP_TRACE_REGS__TRACE_STATUS__TRIGGERED_bw 1
 #define AMP_TRACE_REGS__TRACE_STATUS__TRIGGERED_reset 0x0
+#define AMP_TRACE_REGS__TRACE_STATUS__STOPPED_bm 0x40000
+#define AMP_TRACE_REGS__TRACE_STATUS__STOPPED_bp 18
+#define AMP_TRACE_REGS__TRACE_STATUS__STOPPED_bw 1
+#define AMP_TRACE_REGS__TRACE_STATUS__STOPPED_reset 0x0
+#define AMP_TRACE_REGS__TRACE_STATUS__DROPS_bm 0xff000000
+#define AMP_TRACE_REGS__TRACE_STATUS__DROPS_bp 24
+#define AMP_TRACE_REGS__TRACE_STATUS__DROPS_bw 8
+#define AMP_TRACE_REGS__TRACE_STATUS__DROPS_reset 0x0
 
 // addrmap - amp_trace_regs
 typedef struct __attribute__ ((__packed__)) {

@@ -51,7 +51,7 @@ enum amp_prio_class_e {
 };
 
 enum amp_trig_kind_e {
-  TRIG_NONE = 2'd0 {desc = "No trigger: the trace records from the moment it is enabled.";};
+  TRIG_NONE = 2'd0 {desc = "No trigger: the trace records continuously and never stops.";};
   TRIG_QUEUE = 2'd1 {desc = "Trigger on the first doorbell of queue VALUE[5:0].";};
   TRIG_JOB_ID = 2'd2 {desc = "Trigger on the dispatch of the job whose job_id bits 23:0 equal
     VALUE.";};
@@ -378,12 +378,14 @@ regfile amp_perf_cnt_regs {
   desc = "Snapshot of one 64-bit counter. Implemented by the performance and debug unit.";
   default regwidth = 32;
   reg {
-    desc = "Snapshot of counter n, bits 31:0. Implemented by the performance and debug unit.";
-    sts_f CNT[31:0] = 0;
+    desc = "Read: snapshot of counter n, bits 31:0. Write: loads bits 31:0 of the live counter
+      (the snapshot is unchanged). Implemented by the performance and debug unit.";
+    field {sw = rw; hw = rw;} CNT[31:0] = 0;
   } LO @ 0x0;
   reg {
-    desc = "Snapshot of counter n, bits 63:32. Implemented by the performance and debug unit.";
-    sts_f CNT[31:0] = 0;
+    desc = "Read: snapshot of counter n, bits 63:32. Write: loads bits 63:32 of the live counter
+      (the snapshot is unchanged). Implemented by the performance and debug unit.";
+    field {sw = rw; hw = rw;} CNT[31:0] = 0;
   } HI @ 0x4;
 };
 
@@ -441,10 +443,14 @@ addrmap amp_trace_regs {
   reg {
     desc = "Trace control. Implemented by the performance and debug unit.";
     ctl_f ENABLE[0:0] = 0;
-    ENABLE->desc = "On-chip event trace records events once triggered.";
+    ENABLE->desc = "On-chip event trace records events; a write that sets it
+      from 0 restarts the trace.";
     ctl_f RING_EN[1:1] = 0;
     RING_EN->desc = "Write one trace record per completed job to the trace
       ring in host memory.";
+    ctl_f POST_DEPTH[25:16] = 0;
+    POST_DEPTH->desc = "Entries the on-chip trace writes after the trigger
+      entry before it stops; the entries before them are the pre-trigger depth.";
   } TRACE_CTRL @ 0x00;
 
   reg {
@@ -481,6 +487,9 @@ addrmap amp_trace_regs {
     desc = "Trace ring head: index of the next record the unit writes; wraps at the ring size.
       Implemented by the performance and debug unit.";
     sts_f IDX[15:0] = 0;
+    sts_f DROPS[31:16] = 0;
+    DROPS->desc = "Records dropped because the ring's write FIFO was full
+      (saturates).";
   } TRACE_RING_HEAD @ 0x14;
 
   reg {
@@ -510,6 +519,12 @@ addrmap amp_trace_regs {
     WRAPPED->desc = "The trace has written every entry at least once.";
     sts_f TRIGGERED[17:17] = 0;
     TRIGGERED->desc = "The trigger has fired since ENABLE was set.";
+    sts_f STOPPED[18:18] = 0;
+    STOPPED->desc = "POST_DEPTH entries followed the trigger entry: the trace
+      has stopped.";
+    sts_f DROPS[31:24] = 0;
+    DROPS->desc = "Events lost because their holding register was full
+      (saturates).";
   } TRACE_STATUS @ 0x24;
 };
 
@@ -532,8 +547,9 @@ addrmap amp_dbg_regs {
   reg {
     desc = "Single step. Implemented by the performance and debug unit.";
     cmd_f STEP[0:0] = 0;
-    STEP->desc = "Write 1 while halted at a block boundary: run one more
-      Deflate block in each halted lane, then halt again.";
+    STEP->desc = "Write 1 while halted: at a job boundary, dispatch one more
+      job, then halt again; at a block boundary, run one more Deflate block in each halted
+      lane, then halt again.";
   } DBG_STEP @ 0x04;
 
   reg {
