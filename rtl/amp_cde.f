@@ -28,6 +28,7 @@ rtl/common/amp_arb_wrr.sv
 rtl/common/amp_credit_cnt.sv
 rtl/common/amp_clk_gate.sv
 rtl/huff/amp_huff_pkg.sv
+rtl/dbg/amp_dbg_pkg.sv
 rtl/huff/amp_huff_sort.sv
 rtl/huff/amp_huff_tree.sv
 rtl/huff/amp_huff_limit.sv
@@ -94,6 +95,11 @@ rtl/tokbuf/amp_tok_buf.sv
 rtl/wdma/amp_wdma.sv
 rtl/wdma/amp_wdma_pack.sv
 rtl/wdma/amp_wdma_resp.sv
+rtl/dbg/amp_dbg_events.sv
+rtl/dbg/amp_dbg_cnt.sv
+rtl/dbg/amp_dbg_trace.sv
+rtl/dbg/amp_dbg_ring.sv
+rtl/dbg/amp_dbg.sv
 rtl/top/amp_cde_top.sv
 rtl/qm/amp_qm_flat.sv
 rtl/rdma/amp_rdma_flat.sv

@@ -105,7 +105,7 @@ STALL (i, 7) copy      inflate lane i's write data valid and not ready          
 AXI_RD_BEATS           R beats taken (RVALID and RREADY)                             top
 AXI_WR_BEATS           W beats taken (WVALID and WREADY)                             top
 AXI_RD_LAT_BIN (b)     read bursts whose first R beat came in latency bin b          top
-AXI_RD_ERRORS          R beats with RLAST and RRESP SLVERR or DECERR                 top
+AXI_RD_ERRORS          R beats with RRESP SLVERR or DECERR                           top
 AXI_WR_ERRORS          B responses SLVERR or DECERR                                  top
 ====================== ============================================================ =========
 

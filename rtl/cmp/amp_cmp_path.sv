@@ -18,20 +18,22 @@ module amp_cmp_path #(
     localparam int unsigned NumLanes = amp_cfg_pkg::num_cmp_lanes(Config)
 ) (
     // Clock and synchronous active-low reset
-    input  logic                                    clk_i,
-    input  logic                                    rst_ni,
+    input  logic                                       clk_i,
+    input  logic                                       rst_ni,
     // Jobs from the queue manager
-           amp_job_if.engine                        job,
+           amp_job_if.engine                           job,
     // Read-DMA requesters, one per lane (AXI data width): the feeders' source reads
-           amp_rd_if.requester                      rd          [NumLanes],
+           amp_rd_if.requester                         rd          [NumLanes],
     // Read-DMA requesters, one per lane: the encoders' source re-read (stored under auto)
-           amp_rd_if.requester                      rd_reread   [NumLanes],
+           amp_rd_if.requester                         rd_reread   [NumLanes],
     // Write-DMA requesters, one per lane (AXI data width)
-           amp_wr_if.requester                      wr          [NumLanes],
+           amp_wr_if.requester                         wr          [NumLanes],
     // Hash-bank drop counts per lane (running, wrap)
-    output logic               [NumLanes-1:0][31:0] bank_drops_o,
+    output logic                  [NumLanes-1:0][31:0] bank_drops_o,
     // A job is in the path
-    output logic                                    busy_o
+    output logic                                       busy_o,
+    // Debug and performance unit: per-lane events, registered (lanes past NumLanes are 0)
+    output amp_pkg::amp_cmp_evt_t                      dbg_evt_o
 );
 
   import amp_pkg::*;
@@ -48,6 +50,23 @@ module amp_cmp_path #(
   if (!amp_cfg_pkg::config_valid(Config)) begin : gen_check_config
     $fatal(1, "amp_cmp_path: unknown Config");
   end
+  if (NumLanes > EvtCmpLanes || W >= (1 << EvtTokW)) begin : gen_check_evt
+    $fatal(1, "amp_cmp_path: lanes or lane width exceed the debug event structure");
+  end
+
+  // MATCH_LEN_BIN bin of a match length: 3, 4, 5-8, 9-16, 17-32, 33-64, 65-128, 129-258.
+  function automatic logic [2:0] len_bin(input logic [TokLenW-1:0] len);
+    logic [2:0] bin;
+    bin = 3'd7;
+    if (len <= TokLenW'(128)) bin = 3'd6;
+    if (len <= TokLenW'(64)) bin = 3'd5;
+    if (len <= TokLenW'(32)) bin = 3'd4;
+    if (len <= TokLenW'(16)) bin = 3'd3;
+    if (len <= TokLenW'(8)) bin = 3'd2;
+    if (len <= TokLenW'(4)) bin = 3'd1;
+    if (len <= TokLenW'(3)) bin = 3'd0;
+    return bin;
+  endfunction
 
   logic     [NumLanes-1:0][NumUnits-1:0] seg_valid;
   logic     [NumLanes-1:0][NumUnits-1:0] seg_ready;
@@ -176,7 +195,7 @@ module amp_cmp_path #(
     logic              unused_lane_status;
 
     // Unit status outputs kept for the debug unit; not used in the path itself.
-    assign unused_lane_status = ^{fd_busy, lane_busy, tb_busy, enc_busy, lane_drops};
+    assign unused_lane_status = ^{fd_busy, lane_busy, tb_busy, enc_busy};
 
     amp_feeder #(
         .Config(Config)
@@ -313,6 +332,56 @@ module amp_cmp_path #(
         .done_bytes_o  (enc_done_bytes[l]),
         .busy_o        (enc_busy)
     );
+
+    // Debug events of the lane, from the handshakes between its units (debug_perf.rst).
+    amp_cmp_lane_evt_t evt_d;
+    amp_cmp_lane_evt_t evt_q;
+
+    always_comb begin
+      logic tok_fire;
+      tok_fire = lane_tok.valid && lane_tok.ready;
+      evt_d    = '0;
+      if (lane_in.valid && lane_in.ready && !lane_in.user[0]) begin
+        evt_d.bytes_in = EvtBytesW'(lane_in.bytes);
+      end
+      if (wr[l].dat_valid && wr[l].dat_ready) evt_d.bytes_out = EvtBytesW'(wr[l].dat_bytes);
+      for (int unsigned t = 0; t < W; t++) begin
+        if (tok_fire && CountW'(t) < lane_tok.count) begin
+          if (lane_tok.tok[t].is_match) begin
+            evt_d.tok_match = evt_d.tok_match + 1'b1;
+            evt_d.len_bin[len_bin(lane_tok.tok[t].len_lit)] =
+                evt_d.len_bin[len_bin(lane_tok.tok[t].len_lit)] + 1'b1;
+          end else begin
+            evt_d.tok_lit = evt_d.tok_lit + 1'b1;
+          end
+        end
+      end
+      evt_d.bank_drops = EvtTokW'(lane_drops);
+      if (htab[l].valid && htab[l].ready && htab[l].kind == HtabInfo) begin
+        evt_d.blk_stored  = (htab[l].choice == HuffStored);
+        evt_d.blk_fixed   = (htab[l].choice == HuffFixed);
+        evt_d.blk_dynamic = (htab[l].choice == HuffDynamic);
+      end
+      evt_d.stall[0] = lane_in.valid && !lane_in.ready;
+      evt_d.stall[2] = lane_tok.valid && !lane_tok.ready;
+      evt_d.stall[3] = row_valid && !row_ready;
+      evt_d.stall[4] = htab[l].valid && !htab[l].ready;
+      evt_d.stall[5] = wr[l].dat_valid && !wr[l].dat_ready;
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (!rst_ni) begin
+        evt_q <= '0;
+      end else begin
+        evt_q <= evt_d;
+      end
+    end
+
+    assign dbg_evt_o[l] = evt_q;
+  end
+
+  for (genvar l = NumLanes; l < EvtCmpLanes; l++) begin : gen_no_lane_evt
+    assign dbg_evt_o[l] = '0;
   end
 
 endmodule

@@ -20,7 +20,9 @@ module amp_inf_path #(
     amp_wr_if.requester wr[amp_cfg_pkg::num_inf_lanes(Config)],
     // Status: lane holds a job; error code of the lane's last job that ended in error
     output logic [amp_cfg_pkg::num_inf_lanes(Config)-1:0] lane_busy_o,
-    output logic [amp_cfg_pkg::num_inf_lanes(Config)-1:0][7:0] lane_last_err_o
+    output logic [amp_cfg_pkg::num_inf_lanes(Config)-1:0][7:0] lane_last_err_o,
+    // Debug and performance unit: per-lane events, registered (lanes past NumLanes are 0)
+    output amp_pkg::amp_inf_evt_t dbg_evt_o
 );
 
   localparam int unsigned NumLanes = amp_cfg_pkg::num_inf_lanes(Config);
@@ -138,5 +140,37 @@ module amp_inf_path #(
   end
 
   assign lane_busy_o = lane_busy;
+
+  // Debug events of each lane, from its DMA handshakes (doc/units/debug_perf.rst).
+  if (NumLanes > amp_pkg::EvtInfLanes) begin : gen_check_evt
+    $fatal(1, "amp_inf_path: more lanes than the debug event structure holds");
+  end
+
+  for (genvar i = 0; i < amp_pkg::EvtInfLanes; i++) begin : gen_evt
+    if (i < NumLanes) begin : gen_lane_evt
+      amp_pkg::amp_inf_lane_evt_t evt_d;
+
+      always_comb begin
+        evt_d = '0;
+        if (rd[i].rsp_valid && rd[i].rsp_ready) begin
+          evt_d.bytes_in = amp_pkg::EvtBytesW'(rd[i].rsp_bytes);
+        end
+        if (wr[i].dat_valid && wr[i].dat_ready) begin
+          evt_d.bytes_out = amp_pkg::EvtBytesW'(wr[i].dat_bytes);
+        end
+        evt_d.stall_copy = wr[i].dat_valid && !wr[i].dat_ready;
+      end
+
+      always_ff @(posedge clk_i) begin
+        if (!rst_ni) begin
+          dbg_evt_o[i] <= '0;
+        end else begin
+          dbg_evt_o[i] <= evt_d;
+        end
+      end
+    end else begin : gen_no_lane_evt
+      assign dbg_evt_o[i] = '0;
+    end
+  end
 
 endmodule

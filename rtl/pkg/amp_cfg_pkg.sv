@@ -102,9 +102,9 @@ package amp_cfg_pkg;
   endfunction
 
   // Write-DMA requesters: completion records and MSI, one encoder per compression lane, one
-  // copy engine per inflate lane.
+  // copy engine per inflate lane, then the debug unit's job trace ring.
   function automatic int unsigned num_wr_requesters(int unsigned cfg);
-    return 1 + num_cmp_lanes(cfg) + num_inf_lanes(cfg);
+    return 1 + num_cmp_lanes(cfg) + num_inf_lanes(cfg) + 1;
   endfunction
 
 endpackage

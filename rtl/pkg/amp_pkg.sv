@@ -261,4 +261,66 @@ package amp_pkg;
   localparam logic [31:0] BlockId = 32'h414d_5043;  // "AMPC"
   localparam logic [31:0] BlockVersion = 32'h0001_0000;
 
+  // ---------------------------------------------------------------------------------------------
+  // Debug and performance unit: events that the units register next to their source, one
+  // structure per unit, sized for the largest configuration (doc/units/debug_perf.rst).
+  // ---------------------------------------------------------------------------------------------
+  localparam int unsigned EvtCmpLanes = 4;  // compression lanes of the largest configuration
+  localparam int unsigned EvtInfLanes = 2;  // inflate lanes of the largest configuration
+  localparam int unsigned EvtLenBins = 8;  // match-length bins of MATCH_LEN_BIN
+  localparam int unsigned EvtTokW = 4;  // tokens a beat, up to 8
+  localparam int unsigned EvtBytesW = 6;  // bytes a beat, up to 32
+  localparam int unsigned EvtCmpStalls = 6;  // STALL stages 0 to 5 of a compression lane
+
+  typedef struct packed {
+    logic [EvtLenBins-1:0][EvtTokW-1:0] len_bin;      // match tokens per length bin
+    logic [EvtBytesW-1:0]               bytes_in;     // segment bytes into the match search
+    logic [EvtBytesW-1:0]               bytes_out;    // bytes on the write requester
+    logic [EvtTokW-1:0]                 tok_lit;      // literal tokens
+    logic [EvtTokW-1:0]                 tok_match;    // match tokens
+    logic [EvtTokW-1:0]                 bank_drops;   // candidates lost to bank conflicts
+    logic                               blk_stored;   // code-table answer: stored block
+    logic                               blk_fixed;    // code-table answer: fixed block
+    logic                               blk_dynamic;  // code-table answer: dynamic block
+    logic [EvtCmpStalls-1:0]            stall;        // stage valid and not ready, by SUB
+  } amp_cmp_lane_evt_t;
+
+  typedef amp_cmp_lane_evt_t [EvtCmpLanes-1:0] amp_cmp_evt_t;
+
+  typedef struct packed {
+    logic [EvtBytesW-1:0] bytes_in;    // bytes on the read requester's data handshake
+    logic [EvtBytesW-1:0] bytes_out;   // bytes on the write requester's data handshake
+    logic                 stall_copy;  // write data valid and not ready (STALL SUB 7)
+  } amp_inf_lane_evt_t;
+
+  typedef amp_inf_lane_evt_t [EvtInfLanes-1:0] amp_inf_evt_t;
+
+  // A job taken by an engine (request handshake of one path).
+  typedef struct packed {
+    logic         valid;
+    amp_job_tag_t tag;
+    amp_opcode_e  opcode;
+    logic [31:0]  job_id;
+  } amp_disp_evt_t;
+
+  typedef struct packed {
+    logic                  db_valid;       // doorbell accepted
+    logic [QueueIdxW-1:0]  db_queue;
+    logic [23:0]           db_tail;        // new tail index, bits 23:0
+    amp_disp_evt_t         disp_cmp;       // job taken by the compression path
+    amp_disp_evt_t         disp_inf;       // job taken by the inflate path
+    logic                  cmpl_valid;     // completion taken for its record (fields below)
+    logic [QueueIdxW-1:0]  cmpl_queue;
+    logic [CacheSlotW-1:0] cmpl_slot;
+    logic                  cmpl_nop;       // the job is a nop
+    logic                  cmpl_local;     // ended in the queue manager, never dispatched
+    amp_err_e              cmpl_err;
+    logic [31:0]           cmpl_job_id;
+    logic [31:0]           cmpl_start;     // doorbell stamp
+    logic [31:0]           cmpl_consumed;
+    logic [31:0]           cmpl_produced;
+    logic                  cache_full;     // every descriptor-cache slot in use
+    logic                  disp_idle;      // no job between the cache and the engines
+  } amp_qm_evt_t;
+
 endpackage

@@ -14,28 +14,32 @@ module amp_qm #(
     parameter int unsigned Config = amp_cfg_pkg::ConfigServer
 ) (
     // Clock and synchronous active-low reset
-    input  logic                                        clk_i,
-    input  logic                                        rst_ni,
+    input  logic                                          clk_i,
+    input  logic                                          rst_ni,
     // Queue registers (RegQueueBase, 64 B per queue)
-           amp_csr_if.unit                              csr,
+           amp_csr_if.unit                                csr,
     // Free-running cycle counter from the register block
-    input  logic               [                  63:0] cycle_i,
+    input  logic                 [                  63:0] cycle_i,
     // Descriptor fetch (read DMA requester)
-           amp_rd_if.requester                          desc_rd,
+           amp_rd_if.requester                            desc_rd,
     // Completion records and MSI writes (write DMA requester)
-           amp_wr_if.requester                          cmpl_wr,
+           amp_wr_if.requester                            cmpl_wr,
     // Compression path and inflate path
-           amp_job_if.manager                           cmp_job,
-           amp_job_if.manager                           inf_job,
+           amp_job_if.manager                             cmp_job,
+           amp_job_if.manager                             inf_job,
     // Block dispatch enable (CTRL.ENABLE)
-    input  logic                                        ctrl_enable_i,
+    input  logic                                          ctrl_enable_i,
     // A fetch, a cached descriptor, a job, a completion write or an abort is in flight
-    output logic                                        busy_o,
+    output logic                                          busy_o,
     // Interrupt pulses to the global IRQ status, with the queue of the pulse
-    output logic                                        irq_job_err_o,
-    output logic                                        irq_fault_o,
-    output logic                                        irq_db_ovf_o,
-    output logic               [amp_pkg::QueueIdxW-1:0] irq_queue_o
+    output logic                                          irq_job_err_o,
+    output logic                                          irq_fault_o,
+    output logic                                          irq_db_ovf_o,
+    output logic                 [amp_pkg::QueueIdxW-1:0] irq_queue_o,
+    // Debug and performance unit: dispatch halt and step, registered events
+    input  logic                                          dbg_halt_i,
+    input  logic                                          dbg_step_i,
+    output amp_pkg::amp_qm_evt_t                          dbg_evt_o
 );
 
   localparam int unsigned NumQueues = amp_cfg_pkg::num_queues(Config);
@@ -155,6 +159,7 @@ module amp_qm #(
   logic                     [                        QIdxW-1:0]       nop_done_queue;
   amp_pkg::amp_err_e                                                  pop_local_err;
   logic                     [                        QIdxW-1:0]       pop_queue;
+  logic                                                               disp_idle;
 
   logic                     [                    NumQueues-1:0]       q_run;
   logic                     [                        QIdxW-1:0]       job_err_queue;
@@ -417,7 +422,10 @@ module amp_qm #(
       .abort_sent_valid_o(abort_sent_valid),
       .abort_sent_queue_o(abort_sent_queue),
       .cmp_job           (cmp_job),
-      .inf_job           (inf_job)
+      .inf_job           (inf_job),
+      .halt_i            (dbg_halt_i),
+      .step_i            (dbg_step_i),
+      .idle_o            (disp_idle)
   );
 
   amp_qm_cmpl #(
@@ -455,5 +463,68 @@ module amp_qm #(
       .irq_job_err_o   (irq_job_err_o),
       .irq_queue_o     (job_err_queue)
   );
+
+  // -------------------------------------------------------------------------------------------
+  // Debug events, registered here (doc/units/debug_perf.rst). A popped slot's contents are
+  // read in the cycle after the pop, as amp_qm_cmpl reads them. Cache occupancy counts
+  // allocations and pops: a pop is the only way a slot is freed.
+  // -------------------------------------------------------------------------------------------
+  localparam int unsigned OccW = $clog2(amp_cfg_pkg::DescCacheEntries + 1);
+
+  logic                                           evt_pop_q;
+  logic                 [amp_pkg::CacheSlotW-1:0] evt_pop_slot_q;
+  logic                 [               OccW-1:0] evt_occ_q;
+  logic                 [               OccW-1:0] evt_occ_d;
+  amp_pkg::amp_qm_evt_t                           evt_d;
+  amp_pkg::amp_qm_evt_t                           evt_q;
+
+  always_comb begin
+    evt_occ_d = evt_occ_q + OccW'(alloc_valid) - OccW'(pop_valid);
+  end
+
+  always_comb begin
+    evt_d                 = '0;
+    evt_d.db_valid        = db_valid;
+    evt_d.db_queue        = amp_pkg::QueueIdxW'(db_queue);
+    evt_d.db_tail         = db_value[23:0];
+    evt_d.disp_cmp.valid  = cmp_job.req_valid && cmp_job.req_ready;
+    evt_d.disp_cmp.tag    = cmp_job.req_tag;
+    evt_d.disp_cmp.opcode = cmp_job.req_desc.opcode;
+    evt_d.disp_cmp.job_id = cmp_job.req_desc.job_id;
+    evt_d.disp_inf.valid  = inf_job.req_valid && inf_job.req_ready;
+    evt_d.disp_inf.tag    = inf_job.req_tag;
+    evt_d.disp_inf.opcode = inf_job.req_desc.opcode;
+    evt_d.disp_inf.job_id = inf_job.req_desc.job_id;
+    evt_d.cmpl_valid      = evt_pop_q;
+    evt_d.cmpl_queue      = amp_pkg::QueueIdxW'(pop_queue);
+    evt_d.cmpl_slot       = evt_pop_slot_q;
+    evt_d.cmpl_nop        = pop_nop;
+    evt_d.cmpl_local      = pop_local;
+    evt_d.cmpl_err        = pop_local ? pop_local_err : pop_result.err_code;
+    evt_d.cmpl_job_id     = pop_job_id;
+    evt_d.cmpl_start      = pop_stamp;
+    evt_d.cmpl_consumed   = pop_local ? '0 : pop_result.consumed;
+    evt_d.cmpl_produced   = pop_local ? '0 : pop_result.produced;
+    evt_d.cache_full      = (evt_occ_q == OccW'(amp_cfg_pkg::DescCacheEntries));
+    evt_d.disp_idle       = disp_idle;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      evt_pop_q <= 1'b0;
+      evt_occ_q <= '0;
+      evt_q     <= '0;
+    end else begin
+      evt_pop_q <= pop_valid;
+      evt_occ_q <= evt_occ_d;
+      evt_q     <= evt_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (pop_valid) evt_pop_slot_q <= pop_slot;
+  end
+
+  assign dbg_evt_o = evt_q;
 
 endmodule

@@ -9,6 +9,7 @@
 // Latency: engine req_ready to D0 (slot pick, RAM read): 1 cycle; D0 to req_valid: 2 cycles,
 //   one D0 every other cycle; done handshake to the cache's done bit: 1 cycle; abort pick to
 //   abort_valid: 1 cycle.
+// Debug: halt_i stops the pick (D0); each step_i pulse allows one pick while halted.
 // Handshakes: req and done AXI-style; done_ready of one path is low only while the other path
 //   has a done and the turn. abort_valid is a one-cycle pulse on both paths at once.
 module amp_qm_dispatch #(
@@ -36,7 +37,12 @@ module amp_qm_dispatch #(
     output logic [(NumQueues > 1 ? $clog2(NumQueues) : 1)-1:0] abort_sent_queue_o,
     // Engine paths
     amp_job_if.manager cmp_job,
-    amp_job_if.manager inf_job
+    amp_job_if.manager inf_job,
+    // Debug halt at a job boundary: no slot is picked while halt_i is high, except one pick
+    // after each step_i pulse; idle_o: no job in D1 or a request register, no step pending
+    input logic halt_i,
+    input logic step_i,
+    output logic idle_o
 );
 
   localparam int unsigned QIdxW = (NumQueues > 1) ? $clog2(NumQueues) : 1;
@@ -89,9 +95,25 @@ module amp_qm_dispatch #(
   // not queued behind a class-0 job already waiting in the request register. No slot is
   // picked while a read is in D1: the cache charges the D1 dispatch to its queue's round in
   // that cycle, and the next pick must see the charge (one dispatch every other cycle).
+  // Debug halt: a step grants one pick; the credit is taken by that pick (D0), so a step lets
+  // exactly one job through however long it waits for a candidate.
+  logic                              pick_en;
+  logic                              step_credit_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      step_credit_q <= 1'b0;
+    end else if (step_i || d0_go) begin
+      step_credit_q <= step_i || (step_credit_q && !d0_go);
+    end
+  end
+
+  assign pick_en = dispatch_en_i && (!halt_i || step_credit_q);
+  assign idle_o  = !d1_valid_q && !out_cmp_valid_q && !out_inf_valid_q && !step_credit_q;
+
   always_comb begin
-    want_cmp = dispatch_en_i && (sel_cmp_i != '0) && !out_cmp_valid_q && !d1_valid_q && cmp_ready_q;
-    want_inf = dispatch_en_i && (sel_inf_i != '0) && !out_inf_valid_q && !d1_valid_q && inf_ready_q;
+    want_cmp = pick_en && (sel_cmp_i != '0) && !out_cmp_valid_q && !d1_valid_q && cmp_ready_q;
+    want_inf = pick_en && (sel_inf_i != '0) && !out_inf_valid_q && !d1_valid_q && inf_ready_q;
     d0_go = want_cmp || want_inf;
     d0_path = (want_cmp && (!want_inf || turn_q == PathCmp)) ? PathCmp : PathInf;
     disp_valid_o = d0_go;

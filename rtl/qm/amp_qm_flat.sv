@@ -78,7 +78,11 @@ module amp_qm_flat #(
     output logic                                  irq_job_err_o,
     output logic                                  irq_fault_o,
     output logic                                  irq_db_ovf_o,
-    output logic                     [ QIdxW-1:0] irq_queue_o
+    output logic                     [ QIdxW-1:0] irq_queue_o,
+    // Debug and performance unit: dispatch halt and step, registered events
+    input  logic                                  dbg_halt_i,
+    input  logic                                  dbg_step_i,
+    output amp_pkg::amp_qm_evt_t                  dbg_evt_o
 );
 
   amp_csr_if u_csr (
@@ -189,7 +193,10 @@ module amp_qm_flat #(
       .irq_job_err_o(irq_job_err_o),
       .irq_fault_o  (irq_fault_o),
       .irq_db_ovf_o (irq_db_ovf_o),
-      .irq_queue_o  (irq_queue_o)
+      .irq_queue_o  (irq_queue_o),
+      .dbg_halt_i   (dbg_halt_i),
+      .dbg_step_i   (dbg_step_i),
+      .dbg_evt_o    (dbg_evt_o)
   );
 
 endmodule

@@ -3,7 +3,8 @@
 //   all memory traffic (descriptors, sources, destinations, completion records, MSI writes) on
 //   the AXI4 manager port. Units: register block, queue manager, read DMA, write DMA,
 //   compression path (segment scheduler, feeders, match-search lanes, selectors, token buffers,
-//   encoders) and inflate path (inflate lanes, copy engines); doc/architecture.rst.
+//   encoders), inflate path (inflate lanes, copy engines) and the debug and performance unit;
+//   doc/architecture.rst.
 // Config: 0 server, 1 bring-up (rtl/pkg/amp_cfg_pkg.sv); it sets every size below.
 // Clocks: clk_i (500 MHz) for the core and the AXI4 manager; reg_clk_i (200 MHz, asynchronous)
 //   for the AXI4-Lite subordinate. Each reset is synchronized to its clock here; the only
@@ -102,6 +103,8 @@ module amp_cde_top #(
   localparam int unsigned ReqInfLast = NumCmpLanes + NumInfLanes;
   localparam int unsigned ReqRereadFirst = ReqInfLast + 1;
   localparam int unsigned ReqRereadLast = ReqInfLast + NumCmpLanes;
+  // Write requester of the debug unit's job trace ring: the last one.
+  localparam int unsigned ReqTraceRing = NumWrReq - 1;
   // Interrupt causes of the global IRQ_STATUS register.
   localparam int unsigned IrqJobErr = 0;
   localparam int unsigned IrqDescFault = 1;
@@ -112,7 +115,7 @@ module amp_cde_top #(
   if (!amp_cfg_pkg::config_valid(Config)) begin : gen_check_config
     $fatal(1, "amp_cde_top: Config must be 0 (server) or 1 (bring-up)");
   end
-  if (NumRdReq != ReqRereadLast + 1 || NumWrReq != ReqInfLast + 1) begin : gen_check_requesters
+  if (NumRdReq != ReqRereadLast + 1 || NumWrReq != ReqInfLast + 2) begin : gen_check_requesters
     $fatal(1, "amp_cde_top: requester counts do not match the lane counts");
   end
 
@@ -154,11 +157,6 @@ module amp_cde_top #(
       .rst_ni(rst_n)
   );
 
-  // The debug and performance unit is not built: its register region answers from the map
-  // inside the router (DbgPresent = 0), and the unit side of its bus is tied off.
-  assign u_dbg_csr.rsp_valid = 1'b0;
-  assign u_dbg_csr.rsp       = '0;
-
   amp_job_if u_cmp_job (
       .clk_i (clk_i),
       .rst_ni(rst_n)
@@ -198,19 +196,28 @@ module amp_cde_top #(
       .rst_ni(rst_n)
   );
 
-  logic [                  63:0]       cycle;
-  logic [      NumIrqCauses-1:0]       irq_set;
-  logic                                irq_job_err;
-  logic                                irq_fault;
-  logic                                irq_db_ovf;
-  logic                                ctrl_enable;
-  logic                                cmp_busy;
-  logic                                qm_busy;
-  logic [amp_pkg::QueueIdxW-1:0]       irq_queue;
-  logic [       NumInfLanes-1:0]       inf_lane_busy;
-  logic [       NumInfLanes-1:0][ 7:0] inf_last_err;
-  logic [       NumCmpLanes-1:0][31:0] bank_drops;
-  logic [       NumInfLanes-1:0][31:0] inf_status;
+  logic                  [                  63:0]       cycle;
+  logic                  [      NumIrqCauses-1:0]       irq_set;
+  logic                                                 irq_job_err;
+  logic                                                 irq_fault;
+  logic                                                 irq_db_ovf;
+  logic                                                 ctrl_enable;
+  logic                                                 cmp_busy;
+  logic                                                 qm_busy;
+  logic                  [amp_pkg::QueueIdxW-1:0]       irq_queue;
+  logic                  [       NumInfLanes-1:0]       inf_lane_busy;
+  logic                  [       NumInfLanes-1:0][ 7:0] inf_last_err;
+  logic                  [       NumCmpLanes-1:0][31:0] bank_drops;
+  logic                  [       NumInfLanes-1:0][31:0] inf_status;
+
+  // Debug and performance unit: events, halt and step, status
+  amp_pkg::amp_qm_evt_t                                 qm_evt;
+  amp_pkg::amp_cmp_evt_t                                cmp_evt;
+  amp_pkg::amp_inf_evt_t                                inf_evt;
+  logic                                                 dbg_halt;
+  logic                                                 dbg_step;
+  logic                                                 dbg_halted;
+  logic                                                 dbg_cnt_ovf;
 
   // -------------------------------------------------------------------------------------------
   // Register block
@@ -219,7 +226,7 @@ module amp_cde_top #(
     irq_set                 = '0;
     irq_set[IrqJobErr]      = irq_job_err;
     irq_set[IrqDescFault]   = irq_fault;
-    irq_set[IrqCounterOvf]  = 1'b0;
+    irq_set[IrqCounterOvf]  = dbg_cnt_ovf;
     irq_set[IrqDoorbellOvf] = irq_db_ovf;
   end
 
@@ -228,7 +235,7 @@ module amp_cde_top #(
       .CmpPresent(1'b1),
       .InfPresent(1'b1),
       .QmPresent (1'b1),
-      .DbgPresent(1'b0)
+      .DbgPresent(1'b1)
   ) u_regs (
       .reg_clk_i      (reg_clk_i),
       .reg_rst_ni     (reg_rst_n),
@@ -261,7 +268,7 @@ module amp_cde_top #(
       .irq_set_i      (irq_set),
       .irq_queue_i    (irq_queue),
       .status_busy_i  (qm_busy || cmp_busy || (|inf_lane_busy)),
-      .status_halted_i(1'b0),
+      .status_halted_i(dbg_halted),
       .ctrl_enable_o  (ctrl_enable),
       .irq_o          (irq_o)
   );
@@ -312,7 +319,10 @@ module amp_cde_top #(
       .irq_job_err_o(irq_job_err),
       .irq_fault_o  (irq_fault),
       .irq_db_ovf_o (irq_db_ovf),
-      .irq_queue_o  (irq_queue)
+      .irq_queue_o  (irq_queue),
+      .dbg_halt_i   (dbg_halt),
+      .dbg_step_i   (dbg_step),
+      .dbg_evt_o    (qm_evt)
   );
 
   // -------------------------------------------------------------------------------------------
@@ -328,7 +338,8 @@ module amp_cde_top #(
       .rd_reread   (u_rd[ReqRereadFirst:ReqRereadLast]),
       .wr          (u_wr[ReqCmpFirst:ReqCmpLast]),
       .bank_drops_o(bank_drops),
-      .busy_o      (cmp_busy)
+      .busy_o      (cmp_busy),
+      .dbg_evt_o   (cmp_evt)
   );
 
   amp_inf_path #(
@@ -340,7 +351,31 @@ module amp_cde_top #(
       .rd             (u_rd[ReqInfFirst:ReqInfLast]),
       .wr             (u_wr[ReqInfFirst:ReqInfLast]),
       .lane_busy_o    (inf_lane_busy),
-      .lane_last_err_o(inf_last_err)
+      .lane_last_err_o(inf_last_err),
+      .dbg_evt_o      (inf_evt)
+  );
+
+  // -------------------------------------------------------------------------------------------
+  // Debug and performance unit
+  // -------------------------------------------------------------------------------------------
+  amp_dbg #(
+      .Config(Config)
+  ) u_dbg (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_n),
+      .csr           (u_dbg_csr),
+      .cycle_i       (cycle),
+      .qm_evt_i      (qm_evt),
+      .cmp_evt_i     (cmp_evt),
+      .inf_evt_i     (inf_evt),
+      .axi_rd        (u_axi_rd),
+      .axi_wr        (u_axi_wr),
+      .ring_wr       (u_wr[ReqTraceRing]),
+      .halt_o        (dbg_halt),
+      .step_o        (dbg_step),
+      .engines_idle_i(!cmp_busy && !(|inf_lane_busy)),
+      .halted_o      (dbg_halted),
+      .cnt_ovf_o     (dbg_cnt_ovf)
   );
 
   // -------------------------------------------------------------------------------------------

@@ -61,7 +61,8 @@ class Config:
 
     @property
     def num_wr_requesters(self) -> int:
-        return 1 + self.num_cmp_lanes + self.num_inf_lanes
+        # Completion records, the encoders, the inflate lanes, then the job trace ring.
+        return 1 + self.num_cmp_lanes + self.num_inf_lanes + 1
 
     @property
     def max_prime(self) -> int:
