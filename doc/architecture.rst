@@ -85,8 +85,9 @@ Inflate lane (x2)           headers, two-level decode tables, one symbol a cycle
                             error detection with bit offsets (``inflate_lane.rst``)
 Copy engine (x2)            32 KiB history, 16 B a cycle copies with replication and bypass,
                             context save and restore (``copy_engine.rst``)
-Debug and performance       48 counters, job trace ring, 4 KiB event trace, halt and step,
-                            debug window
+Debug and performance       48 counters over events of every unit, job trace ring, 4 KiB event
+                            trace with triggers, halt and step at job boundaries; the debug
+                            window's read ports are not built (``debug_perf.rst``)
 Common cells                FIFOs, slices, arbiters, credits, synchronizers, RAM and clock-gate
                             wrappers (``common_cells.rst``)
 =========================== ====================================================================

@@ -37,14 +37,27 @@ Stateful jobs and the context record        Specified in the inflate-lane and co
                                             first/last flags cannot mark the middle job of a
                                             stream of three or more jobs: the flag encoding is
                                             to be revised with the feature.
-Debug and performance unit                  Not built: counters, snapshot and freeze, job trace
-                                            ring, on-chip event trace, halt, step and the debug
-                                            window. The PERF, TRACE and DBG register regions
-                                            answer from the map (registers read 0, writes are
-                                            dropped), as ``doc/registers.rst`` says.
-Counter-overflow interrupt cause            Tied to 0 until the performance unit exists.
-Hash-bank drop count                        Readable in ``HASH_BANK_DROP[lane]``; the
-                                            performance unit's event select is not built.
+Debug window                                Not built: the read ports into the hash tables,
+                                            histograms, code tables and inflate history; every
+                                            DBG_WIN_DATA read answers SLVERR
+                                            (``doc/units/debug_perf.rst``).
+Halt at a block boundary, block step        Not built: HALT_BLOCK halts at the next job
+                                            boundary like HALT_JOB (WHERE reads WHERE_JOB), and
+                                            DBG_STEP lets one job go; the lanes have no block
+                                            hold.
+Counter sources not tapped                  INF_SYMBOLS, INF_BLOCKS, STALL stage 1 (match
+                                            search) and stage 6 (inflate decode) count 0: their
+                                            handshakes are inside the match-search and inflate
+                                            lanes, which have no event port yet.
+Blocks by coding                            BLOCKS_STORED, _FIXED and _DYNAMIC count the table
+                                            builder's answers, so blocks of segments whose
+                                            coding the descriptor fixes (huff stored or fixed)
+                                            are not counted.
+Trace ring record opcode                    The queue manager keeps no opcode for a job ended
+                                            before dispatch: its record says 0xFF.
+Counter select area                         Each of the 48 counters has its own 128-to-1
+                                            multiplexer of 6-bit increments (about 36,000
+                                            two-input multiplexers); not synthesized yet.
 =========================================== ==================================================
 
 Tests that fail or are expected to fail
@@ -53,9 +66,9 @@ Tests that fail or are expected to fail
 =================================================== ===========================================
 Test                                                Reason
 =================================================== ===========================================
-``test_top_regs[PERF-*]``, ``[TRACE-*]``,           xfail: the debug and performance unit is
-``[DBG-*]``                                         not built; its regions read 0 and drop
-                                                    writes, so the read-write checks fail.
+``test_top_regs[PERF-*]``, ``[TRACE-*]``,           xfail (not strict), kept until the unit's
+``[DBG-*]``                                         own register tests replace the marks; the
+                                                    unit now answers these regions.
 =================================================== ===========================================
 
 Targets
@@ -100,7 +113,9 @@ level 1, level default at most zlib level   files, 3,251,493 bytes) fast 107.0% 
                                             is the likely limit.
 Output size lanes = 4, prime 32 KiB,        Not measurable: multi-lane segmenting is not
 within 3% of lanes = 1                      built.
-Counters and trace under 1% loss            Not measurable: the performance unit is not built.
+Counters and trace under 1% loss            Not measured: the unit adds no back-pressure and
+                                            writes 32 bytes a job to the trace ring; no run
+                                            compares the benchmarks with it on and off yet.
 =========================================== ==================================================
 
 Timing and layout

@@ -636,7 +636,7 @@ Performance counters (``PERF``, 0x2000)
      - 31:0
      - RW
      - 0x00000000
-     - Read: snapshot of counter n, bits 31:0. Write: loads bits 31:0 of the live counter (the snapshot is unchanged). Implemented by the performance and debug unit.
+     - Read: snapshot of counter n, bits 31:0. Write: loads bits 31:0 of the live counter and of the snapshot. Implemented by the performance and debug unit.
    * -
      - CNT
      - 31:0
@@ -648,7 +648,7 @@ Performance counters (``PERF``, 0x2000)
      - 31:0
      - RW
      - 0x00000000
-     - Read: snapshot of counter n, bits 63:32. Write: loads bits 63:32 of the live counter (the snapshot is unchanged). Implemented by the performance and debug unit.
+     - Read: snapshot of counter n, bits 63:32. Write: loads bits 63:32 of the live counter and of the snapshot. Implemented by the performance and debug unit.
    * -
      - CNT
      - 31:0

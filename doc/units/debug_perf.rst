@@ -40,7 +40,8 @@ Port                 Meaning
                      every address of the three regions here)
 ``cycle_i``          free-running cycle counter of the register block
 ``qm_evt_i``         ``amp_qm_evt_t`` from ``amp_qm``: doorbells, dispatches (one per path),
-                     completions taken for their record, descriptor-cache full
+                     completions taken for their record, descriptor-cache full, dispatch
+                     idle (nothing between the descriptor cache and the engines)
 ``cmp_evt_i``        ``amp_cmp_evt_t`` from ``amp_cmp_path``: per lane bytes, tokens, match
                      length bins, bank drops, blocks by coding, stalls
 ``inf_evt_i``        ``amp_inf_evt_t`` from ``amp_inf_path``: per lane bytes in and out,
@@ -51,7 +52,6 @@ Port                 Meaning
 ``halt_o``           to ``amp_qm``: dispatch no new job
 ``step_o``           to ``amp_qm``: one-cycle pulse, let one job be dispatched while halted
 ``engines_idle_i``   no job in the compression path or an inflate lane
-``qm_disp_idle_i``   no job between the descriptor cache and the engines' request handshake
 ``halted_o``         DBG_STATUS.HALTED, also STATUS.HALTED of the global registers
 ``cnt_ovf_o``        level: some PERF_OVF bit is set (IRQ_STATUS.CNT_OVF cause)
 ==================== ======================================================================
@@ -89,7 +89,8 @@ HASH_BANK_DROP (l)     candidates lane l dropped to bank conflicts (the same cou
                        as HASH_BANK_DROP[l] of the CMP region)
 BLOCKS_STORED (l)      code-table answers (HtabInfo beat) for lane l choosing        cmp
 BLOCKS_FIXED (l)       stored, fixed or dynamic coding; one per token block that
-BLOCKS_DYNAMIC (l)     goes through the table builder
+BLOCKS_DYNAMIC (l)     goes through the table builder (huff auto or dynamic; blocks
+                       of huff stored or fixed segments are not counted)
 INF_BYTES_IN (i)       bytes on inflate lane i's read data handshake                 inf
 INF_BYTES_OUT (i)      bytes on inflate lane i's write data handshake                inf
 INF_SYMBOLS (i)        not tapped: counts 0 (``doc/known_issues.rst``)               --
@@ -129,9 +130,10 @@ same cycle into its snapshot; PERF_CNT[n].LO and HI read the snapshot (HI adds t
 carry). The snapshot is taken after the pending increments of the cycle of the write, so two
 reads of one snapshot always agree, and a snapshot never mixes halves of different cycles.
 
-Preload. A write of PERF_CNT[n].LO or PERF_CNT[n].HI loads that half of the live counter
-(reads still return the snapshot); this lets software and tests place a counter next to its
-wrap. CLEAR sets every live counter to 0; a PERF_SEL write sets its own counter to 0.
+Preload. A write of PERF_CNT[n].LO or PERF_CNT[n].HI loads that half of the live counter and
+of its snapshot (so the register reads back as written until the next snapshot); this lets
+software and tests place a counter next to its wrap. A snapshot in the same cycle wins over
+the snapshot's load. CLEAR sets every live counter to 0; a PERF_SEL write sets its own counter to 0.
 
 Overflow. When a counter passes from 2**64 - 1 to 0, its PERF_OVF bit is set (W1C). While any
 PERF_OVF bit is set the unit raises the CNT_OVF cause of IRQ_STATUS (a level: software clears
@@ -172,7 +174,8 @@ Write path: records wait in a 4-entry FIFO; each goes out as one write command o
 ring: when the FIFO is full the record is dropped, TRACE_RING_HEAD.DROPS counts it (saturating
 at 65,535) and ``seq`` shows the gap. A ring write that ends in a write error is not retried.
 The head advances at each write command; TRACE_RING_BASE and SIZE are sampled when a command
-is issued and should be written while RING_EN is 0.
+is issued and should be written while RING_EN is 0. A TRACE_CTRL write that sets RING_EN from 0
+restarts the ring: head, ``seq`` and DROPS return to 0.
 
 On-chip event trace
 -------------------
@@ -252,7 +255,8 @@ Latency and throughput
 ----------------------
 
 - Event to counter: 5 cycles; every event of every cycle is counted.
-- Completion to ring write command: 3 cycles when the FIFO is empty and the requester ready.
+- Completion taken by the queue manager to the ring's write command: 5 cycles when the FIFO
+  is empty.
 - Event to trace entry: 3 cycles when its holding register wins; one entry a cycle.
 - Halt: dispatch stops at the next pick (the request already in D1 still loads);
   ``halt_o`` is registered.

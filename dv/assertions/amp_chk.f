@@ -26,3 +26,5 @@ dv/assertions/amp_tok_buf_bind.sv
 dv/assertions/amp_enc_chk.sv
 dv/assertions/amp_enc_tab_chk.sv
 dv/assertions/amp_enc_bind.sv
+dv/assertions/amp_dbg_chk.sv
+dv/assertions/amp_dbg_bind.sv

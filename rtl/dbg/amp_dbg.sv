@@ -470,7 +470,7 @@ module amp_dbg #(
   assign halted_rise = idle_now && idle_q && !halted_q;
   assign halt_o      = (halt_mode_q != HaltNone);
   assign step_o      = step_q;
-  assign halted_o    = halted_q;
+  assign halted_o    = halted_q && halt_o;
   assign cnt_ovf_o   = |ovf;
 
   // -------------------------------------------------------------------------------------------
@@ -528,7 +528,7 @@ module amp_dbg #(
     if (in_debug) begin
       unique case (debug_off)
         DbgHalt:    a_word = {30'b0, halt_mode_q};
-        DbgStatus:  a_word = {29'b0, halted_q ? WhereJob : WhereNone, halted_q};
+        DbgStatus:  a_word = {29'b0, halted_o ? WhereJob : WhereNone, halted_o};
         DbgWinSel:  a_word = {20'b0, win_lane_q, 5'b0, win_target_q};
         DbgWinAddr: a_word = {8'b0, win_addr_q};
         default:    a_word = '0;

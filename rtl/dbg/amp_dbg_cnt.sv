@@ -4,7 +4,7 @@
 //   registers its carry, the high half adds the carry one cycle later. Snapshot copies every
 //   counter (halves and pending carry) at once; the read port returns a snapshot with the
 //   carry added to the high half. clear_i zeroes every counter, a select write zeroes its own,
-//   load_i sets one half of one live counter. A high half that wraps sets the counter's
+//   load_i sets one half of one live counter and of its snapshot. A high half that wraps sets the counter's
 //   overflow flag (cleared by ovf_clr_i, a set in the same cycle wins).
 // Latency: increment to count: select register, then low half (1 cycle), high half (1 more);
 //   rd_en_i to rd_lo_o/rd_hi_o: 1 cycle (rd_hi_o adds the carry combinationally).
@@ -119,6 +119,11 @@ module amp_dbg_cnt #(
         snap_lo_q[c]    <= lo_q;
         snap_hi_q[c]    <= hi_q;
         snap_carry_q[c] <= carry_q;
+      end else if (load_lo) begin
+        snap_lo_q[c] <= load_data_i;
+      end else if (load_hi) begin
+        snap_hi_q[c]    <= load_data_i;
+        snap_carry_q[c] <= 1'b0;
       end
     end
   end

@@ -140,27 +140,14 @@ module amp_dbg_events #(
 
   // Bin 0 below 64 cycles, bin k (1 to 6) from 2**(k+5) to 2**(k+6)-1, bin 7 4096 or more.
   always_comb begin
+    logic [$clog2(LatBins)-1:0] bin;
     lat_cycles = lat_now_q - lat_stamp;
-    lat_bin_d  = '0;
-    if (lat_rd_q) begin
-      if (lat_cycles >= LatStampW'(4096)) begin
-        lat_bin_d[7] = 1'b1;
-      end else if (lat_cycles >= LatStampW'(2048)) begin
-        lat_bin_d[6] = 1'b1;
-      end else if (lat_cycles >= LatStampW'(1024)) begin
-        lat_bin_d[5] = 1'b1;
-      end else if (lat_cycles >= LatStampW'(512)) begin
-        lat_bin_d[4] = 1'b1;
-      end else if (lat_cycles >= LatStampW'(256)) begin
-        lat_bin_d[3] = 1'b1;
-      end else if (lat_cycles >= LatStampW'(128)) begin
-        lat_bin_d[2] = 1'b1;
-      end else if (lat_cycles >= LatStampW'(64)) begin
-        lat_bin_d[1] = 1'b1;
-      end else begin
-        lat_bin_d[0] = 1'b1;
-      end
+    bin        = '0;
+    for (int unsigned k = 1; k < LatBins; k++) begin
+      if (lat_cycles >= LatStampW'(32 << k)) bin = $clog2(LatBins)'(k);
     end
+    lat_bin_d = '0;
+    if (lat_rd_q) lat_bin_d[bin] = 1'b1;
   end
 
   // -------------------------------------------------------------------------------------------

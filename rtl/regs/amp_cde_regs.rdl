@@ -379,12 +379,12 @@ regfile amp_perf_cnt_regs {
   default regwidth = 32;
   reg {
     desc = "Read: snapshot of counter n, bits 31:0. Write: loads bits 31:0 of the live counter
-      (the snapshot is unchanged). Implemented by the performance and debug unit.";
+      and of the snapshot. Implemented by the performance and debug unit.";
     field {sw = rw; hw = rw;} CNT[31:0] = 0;
   } LO @ 0x0;
   reg {
     desc = "Read: snapshot of counter n, bits 63:32. Write: loads bits 63:32 of the live counter
-      (the snapshot is unchanged). Implemented by the performance and debug unit.";
+      and of the snapshot. Implemented by the performance and debug unit.";
     field {sw = rw; hw = rw;} CNT[31:0] = 0;
   } HI @ 0x4;
 };

@@ -16,7 +16,7 @@ write. The top module is `amp_cde_top` (`rtl/top/amp_cde_top.sv`).
             +--------------------+         v                 v
   doorbells +---------------------------------------+  +-------------+
  ---------->| queue manager: rings, descriptor      |  | debug, perf |
-            | cache, checks, per-queue completion   |  | (not built) |
+            | cache, checks, per-queue completion   |  | trace, halt |
             | order, completion records, MSI        |  +-------------+
             +------+----------------------+---------+
                    v                      v
@@ -61,8 +61,10 @@ shared Huffman table builder (sort, length-limited canonical codes, code-length 
 coding, exact costs); inflate of stored, fixed and dynamic blocks with every error class and
 the bit offset of the first bad symbol; 64 rings in two classes with weighted round robin by
 descriptors, per-queue cache caps, nop fences, enable, drain and abort; message-signaled
-completions after the last write response. Not built yet: multi-lane segmenting with priming,
-gather, stateful jobs, the debug and performance unit (`doc/known_issues.rst`).
+completions after the last write response; the debug and performance unit (counters with
+event select, snapshot and freeze, the job trace ring, the on-chip event trace with triggers,
+halt and step at job boundaries). Not built yet: multi-lane segmenting with priming, gather,
+stateful jobs, halt at block boundaries and the debug window's reads (`doc/known_issues.rst`).
 
 What the block does, unit by unit, is in `doc/architecture.rst` and `doc/units/`; the
 descriptor and completion record in `doc/descriptors.rst`; the register map in
