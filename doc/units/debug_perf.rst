@@ -32,29 +32,29 @@ Module               Function
 Interfaces
 ----------
 
-==================== ======================================================================
-Port                 Meaning
-==================== ======================================================================
-``clk_i``, ``rst_ni`` core clock (500 MHz), synchronous reset, active low
-``csr``              ``amp_csr_if.unit``: the PERF, TRACE and DBG regions (the router sends
-                     every address of the three regions here)
-``cycle_i``          free-running cycle counter of the register block
-``qm_evt_i``         ``amp_qm_evt_t`` from ``amp_qm``: doorbells, dispatches (one per path),
-                     completions taken for their record, descriptor-cache full, dispatch
-                     idle (nothing between the descriptor cache and the engines)
-``cmp_evt_i``        ``amp_cmp_evt_t`` from ``amp_cmp_path``: per lane bytes, tokens, match
-                     length bins, bank drops, blocks by coding, stalls
-``inf_evt_i``        ``amp_inf_evt_t`` from ``amp_inf_path``: per lane bytes in and out,
-                     stalls
-``axi_rd``, ``axi_wr`` ``amp_axi_rd_if.monitor``, ``amp_axi_wr_if.monitor``: the manager port
-``ring_wr``          ``amp_wr_if.requester``: the trace ring's write requester, the last index
-                     of the write DMA (``num_wr_requesters``)
-``halt_o``           to ``amp_qm``: dispatch no new job
-``step_o``           to ``amp_qm``: one-cycle pulse, let one job be dispatched while halted
-``engines_idle_i``   no job in the compression path or an inflate lane
-``halted_o``         DBG_STATUS.HALTED, also STATUS.HALTED of the global registers
-``cnt_ovf_o``        level: some PERF_OVF bit is set (IRQ_STATUS.CNT_OVF cause)
-==================== ======================================================================
+======================== ======================================================================
+Port                     Meaning
+======================== ======================================================================
+``clk_i``, ``rst_ni``    core clock (500 MHz), synchronous reset, active low
+``csr``                  ``amp_csr_if.unit``: the PERF, TRACE and DBG regions (the router sends
+                         every address of the three regions here)
+``cycle_i``              free-running cycle counter of the register block
+``qm_evt_i``             ``amp_qm_evt_t`` from ``amp_qm``: doorbells, dispatches (one per path),
+                         completions taken for their record, descriptor-cache full, dispatch
+                         idle (nothing between the descriptor cache and the engines)
+``cmp_evt_i``            ``amp_cmp_evt_t`` from ``amp_cmp_path``: per lane bytes, tokens, match
+                         length bins, bank drops, blocks by coding, stalls
+``inf_evt_i``            ``amp_inf_evt_t`` from ``amp_inf_path``: per lane bytes in and out,
+                         stalls
+``axi_rd``, ``axi_wr``   ``amp_axi_rd_if.monitor``, ``amp_axi_wr_if.monitor``: the manager port
+``ring_wr``              ``amp_wr_if.requester``: the trace ring's write requester, the last index
+                         of the write DMA (``num_wr_requesters``)
+``halt_o``               to ``amp_qm``: dispatch no new job
+``step_o``               to ``amp_qm``: one-cycle pulse, let one job be dispatched while halted
+``engines_idle_i``       no job in the compression path or an inflate lane
+``halted_o``             DBG_STATUS.HALTED, also STATUS.HALTED of the global registers
+``cnt_ovf_o``            level: some PERF_OVF bit is set (IRQ_STATUS.CNT_OVF cause)
+======================== ======================================================================
 
 Performance counters
 --------------------
@@ -67,48 +67,48 @@ selects source 0 (counts nothing) and reads back as written.
 Sources, their increment per cycle and where they are tapped (all taps are registered in the
 unit that owns the signal, then again in ``amp_dbg_events``):
 
-====================== ============================================================ =========
-EVENT (LANE, SUB)      Counts, per cycle                                            Tap
-====================== ============================================================ =========
-NONE                   0                                                            --
-CYCLES                 1                                                            --
-DOORBELLS              1 per doorbell the queue manager accepts (QTAIL write that   qm
+====================== ================================================================ ====
+EVENT (LANE, SUB)      Counts, per cycle                                                Tap
+====================== ================================================================ ====
+NONE                   0                                                                --
+CYCLES                 1                                                                --
+DOORBELLS              1 per doorbell the queue manager accepts (QTAIL write that       qm
                        moves a tail; ignored doorbells are not counted)
-JOBS_DONE              1 per completion the queue manager takes for its record      qm
+JOBS_DONE              1 per completion the queue manager takes for its record          qm
                        (nop and locally ended jobs included)
-JOB_ERRORS             1 per such completion with an error code                     qm
-DESC_CACHE_FULL        1 while every descriptor-cache slot holds a descriptor        qm
-CMP_BYTES_IN (l)       source bytes on the feeder-to-search stream of lane l        cmp
+JOB_ERRORS             1 per such completion with an error code                         qm
+DESC_CACHE_FULL        1 while every descriptor-cache slot holds a descriptor           qm
+CMP_BYTES_IN (l)       source bytes on the feeder-to-search stream of lane l            cmp
                        (segment bytes, priming bytes excluded)
-CMP_BYTES_OUT (l)      bytes on lane l's write requester data handshake              cmp
-TOKENS_LIT (l)         literal tokens on lane l's token stream (selector output)     cmp
-TOKENS_MATCH (l)       match tokens on that stream                                   cmp
-MATCH_LEN_BIN (l, b)   match tokens on that stream with a length in bin b (the      cmp
+CMP_BYTES_OUT (l)      bytes on lane l's write requester data handshake                 cmp
+TOKENS_LIT (l)         literal tokens on lane l's token stream (selector output)        cmp
+TOKENS_MATCH (l)       match tokens on that stream                                      cmp
+MATCH_LEN_BIN (l, b)   match tokens on that stream with a length in bin b (the          cmp
                        bins of the register map)
-HASH_BANK_DROP (l)     candidates lane l dropped to bank conflicts (the same count   cmp
+HASH_BANK_DROP (l)     candidates lane l dropped to bank conflicts (the same count      cmp
                        as HASH_BANK_DROP[l] of the CMP region)
-BLOCKS_STORED (l)      code-table answers (HtabInfo beat) for lane l choosing        cmp
+BLOCKS_STORED (l)      code-table answers (HtabInfo beat) for lane l choosing           cmp
 BLOCKS_FIXED (l)       stored, fixed or dynamic coding; one per token block that
 BLOCKS_DYNAMIC (l)     goes through the table builder (huff auto or dynamic; blocks
                        of huff stored or fixed segments are not counted)
-INF_BYTES_IN (i)       bytes on inflate lane i's read data handshake                 inf
-INF_BYTES_OUT (i)      bytes on inflate lane i's write data handshake                inf
-INF_SYMBOLS (i)        not tapped: counts 0 (``doc/known_issues.rst``)               --
-INF_BLOCKS (i)         not tapped: counts 0                                          --
-STALL (l, 0) feeder    lane l's feeder-to-search stream valid and not ready           cmp
-STALL (l, 1) search    not tapped (inside the match-search lane): counts 0            --
-STALL (l, 2) selector  lane l's token stream valid and not ready                     cmp
-STALL (l, 3) tok. buf. lane l's token-row stream (buffer to encoder) valid, not ready cmp
-STALL (l, 4) builder   lane l's code-table stream valid and not ready                cmp
-STALL (l, 5) encoder   lane l's write data valid and not ready                       cmp
-STALL (i, 6) decode    not tapped (inside the inflate lane): counts 0                 --
-STALL (i, 7) copy      inflate lane i's write data valid and not ready               inf
-AXI_RD_BEATS           R beats taken (RVALID and RREADY)                             top
-AXI_WR_BEATS           W beats taken (WVALID and WREADY)                             top
-AXI_RD_LAT_BIN (b)     read bursts whose first R beat came in latency bin b          top
-AXI_RD_ERRORS          R beats with RRESP SLVERR or DECERR                           top
-AXI_WR_ERRORS          B responses SLVERR or DECERR                                  top
-====================== ============================================================ =========
+INF_BYTES_IN (i)       bytes on inflate lane i's read data handshake                    inf
+INF_BYTES_OUT (i)      bytes on inflate lane i's write data handshake                   inf
+INF_SYMBOLS (i)        not tapped: counts 0 (``doc/known_issues.rst``)                  --
+INF_BLOCKS (i)         not tapped: counts 0                                             --
+STALL (l, 0) feeder    lane l's feeder-to-search stream valid and not ready             cmp
+STALL (l, 1) search    not tapped (inside the match-search lane): counts 0              --
+STALL (l, 2) selector  lane l's token stream valid and not ready                        cmp
+STALL (l, 3) tok. buf. lane l's token-row stream (buffer to encoder) valid, not ready   cmp
+STALL (l, 4) builder   lane l's code-table stream valid and not ready                   cmp
+STALL (l, 5) encoder   lane l's write data valid and not ready                          cmp
+STALL (i, 6) decode    not tapped (inside the inflate lane): counts 0                   --
+STALL (i, 7) copy      inflate lane i's write data valid and not ready                  inf
+AXI_RD_BEATS           R beats taken (RVALID and RREADY)                                top
+AXI_WR_BEATS           W beats taken (WVALID and WREADY)                                top
+AXI_RD_LAT_BIN (b)     read bursts whose first R beat came in latency bin b             top
+AXI_RD_ERRORS          R beats with RRESP SLVERR or DECERR                              top
+AXI_WR_ERRORS          B responses SLVERR or DECERR                                     top
+====================== ================================================================ ====
 
 Read latency: the AR handshake writes the low 16 bits of the cycle counter into a 64 x 16 RAM
 at ARID; the first R beat of a burst (the first beat of its ID after the previous RLAST of that
@@ -151,23 +151,23 @@ advances TRACE_RING_HEAD.IDX, wrapping at ``2**LOG2_ENTRIES`` (LOG2_ENTRIES 0 to
 ring is written in completion-record order (per queue the descriptor order). Record layout
 (little-endian, byte offsets):
 
-======= ======= ===================================================================
-Bytes   Field   Meaning
-======= ======= ===================================================================
-0       queue   queue index
-1       opcode  0 nop, 1 compress, 2 decompress as dispatched; 0xFF: the job never
-                reached an engine (ended by the descriptor checks or an abort)
-2       status  0 OK, 1 error (as the completion record)
-3       err     error code (as the completion record)
-4..7    job_id  the descriptor's job_id
-8..11   start   cycle the doorbell was seen (the completion record's start stamp)
-12..15  disp    cycle the engine took the job (0 when opcode is 0 or 0xFF)
-16..19  end     cycle the queue manager took the completion for its record (a few cycles
-                before the completion record's end stamp)
+======= ======== ===========================================================================
+Bytes   Field    Meaning
+======= ======== ===========================================================================
+0       queue    queue index
+1       opcode   0 nop, 1 compress, 2 decompress as dispatched; 0xFF: the job never
+                 reached an engine (ended by the descriptor checks or an abort)
+2       status   0 OK, 1 error (as the completion record)
+3       err      error code (as the completion record)
+4..7    job_id   the descriptor's job_id
+8..11   start    cycle the doorbell was seen (the completion record's start stamp)
+12..15  disp     cycle the engine took the job (0 when opcode is 0 or 0xFF)
+16..19  end      cycle the queue manager took the completion for its record (a few cycles
+                 before the completion record's end stamp)
 20..23  consumed source bytes consumed (as the completion record)
 24..27  produced bytes written (as the completion record)
-28..31  seq     records offered since RING_EN was set, this one included, dropped ones too
-======= ======= ===================================================================
+28..31  seq      records offered since RING_EN was set, this one included, dropped ones too
+======= ======== ===========================================================================
 
 Write path: records wait in a 4-entry FIFO; each goes out as one write command of 32 bytes
 (one beat of 256 bits, or two of 128) on the ring's requester. Completions never wait for the
@@ -247,9 +247,26 @@ having no readable words yet).
 Register answers
 ----------------
 
-The unit answers each access one or two cycles after the router's request (two for
-TRACE_RD_DATA_LO, whose RAM read takes a cycle). Counter registers of counters ``n >= C`` and
-addresses of the regions that hold no register answer SLVERR.
+The unit answers each access 2 cycles after the router's request (the counter snapshot and
+trace RAM reads take the first of them); writes act in the cycle after the request. Counter
+registers of counters ``n >= C`` and addresses of the regions that hold no register answer
+SLVERR.
+
+Storage
+-------
+
+=============================== ===================================== =======================
+Array                           Size (server; bring-up)               Kind
+=============================== ===================================== =======================
+counters, snapshots             48 x 64 and 48 x 65 bits; 8 x 64,     flops (each array below
+                                8 x 65                                the macro threshold)
+source indices, PERF_SEL words  48 x 7, 48 x 16 bits                  flops
+source vector                   128 x 6 bits                          flops (fan-in register)
+on-chip trace                   512 x 64 bits (4 KiB); 256 x 64       ``amp_ram_2p`` (macro)
+read-latency stamps             64 x 16 bits                          ``amp_ram_2p`` (flops)
+ring FIFO                       4 x 256 bits                          ``amp_fifo_sync`` flops
+per-slot dispatch table         16 x 40 bits                          flops
+=============================== ===================================== =======================
 
 Latency and throughput
 ----------------------
