@@ -213,8 +213,9 @@ it and up to ``T - 1 - POST_DEPTH`` entries before it (the pre-trigger depth); a
 restarts the trace: WR_IDX, WRAPPED, TRIGGERED, STOPPED and DROPS return to 0.
 
 Read-back: a read of TRACE_RD_DATA_LO reads entry TRACE_RD_IDX (modulo T) from the RAM and
-latches bits 63:32 for TRACE_RD_DATA_HI. Read the trace while it is stopped or disabled; a read
-of the entry being written in the same cycle returns either entry. The oldest entry is at
+latches bits 63:32 for TRACE_RD_DATA_HI. An entry not written since reset or the last restart
+reads 0. Read the trace while it is stopped or disabled; a read of the entry being written in
+the same cycle returns either entry. The oldest entry is at
 WR_IDX once WRAPPED is set, else at 0.
 
 Halt and step

@@ -9,7 +9,7 @@
 //   rd_data_o: 1 cycle.
 // Handshakes: none; events are never stalled. restart_i (one cycle) empties the trace.
 // Hazards: a read of the entry written in the same cycle returns either entry; read while
-//   stopped or disabled.
+//   stopped or disabled. Entries not written since reset or the last restart read 0.
 module amp_dbg_trace #(
     parameter  int unsigned Entries = 512,
     localparam int unsigned IdxW    = $clog2(Entries),
@@ -254,6 +254,20 @@ module amp_dbg_trace #(
     end
   end
 
+  // An entry not written since reset or the last restart reads 0 (the RAM itself is not reset).
+  logic [63:0] ram_rd_data;
+  logic        rd_written_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      rd_written_q <= 1'b0;
+    end else if (rd_en_i) begin
+      rd_written_q <= wrapped_q || (rd_idx_i < wr_idx_q);
+    end
+  end
+
+  assign rd_data_o = rd_written_q ? ram_rd_data : '0;
+
   amp_ram_2p #(
       .Words(Entries),
       .DataW(64)
@@ -261,7 +275,7 @@ module amp_dbg_trace #(
       .clk_i    (clk_i),
       .rd_en_i  (rd_en_i),
       .rd_addr_i(rd_idx_i),
-      .rd_data_o(rd_data_o),
+      .rd_data_o(ram_rd_data),
       .wr_en_i  (wr_en),
       .wr_addr_i(wr_idx_q),
       .wr_data_i(wr_entry)
