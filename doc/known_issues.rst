@@ -68,7 +68,11 @@ Test                                                Reason
 =================================================== ===========================================
 ``test_top_regs[PERF-*]``, ``[TRACE-*]``,           xfail (not strict), kept until the unit's
 ``[DBG-*]``                                         own register tests replace the marks; the
-                                                    unit now answers these regions.
+                                                    unit now answers these regions. ``[DBG-*]``
+                                                    still fails: DBG_WIN_DATA answers SLVERR
+                                                    while not halted, as the map says (and
+                                                    always, the window not being built), where
+                                                    the generic check expects OKAY.
 =================================================== ===========================================
 
 Targets
