@@ -85,14 +85,27 @@ Inflate controller size                     ``amp_inf_ctrl`` has grown to about 
                                             history load, replay): past the coding standard's
                                             600 lines of logic; the restore sequence is to
                                             move into a module of its own.
-Debug and performance unit                  Not built: counters, snapshot and freeze, job trace
-                                            ring, on-chip event trace, halt, step and the debug
-                                            window. The PERF, TRACE and DBG register regions
-                                            answer from the map (registers read 0, writes are
-                                            dropped), as ``doc/registers.rst`` says.
-Counter-overflow interrupt cause            Tied to 0 until the performance unit exists.
-Hash-bank drop count                        Readable in ``HASH_BANK_DROP[lane]``; the
-                                            performance unit's event select is not built.
+Debug window                                Not built: the read ports into the hash tables,
+                                            histograms, code tables and inflate history; every
+                                            DBG_WIN_DATA read answers SLVERR
+                                            (``doc/units/debug_perf.rst``).
+Halt at a block boundary, block step        Not built: HALT_BLOCK halts at the next job
+                                            boundary like HALT_JOB (WHERE reads WHERE_JOB), and
+                                            DBG_STEP lets one job go; the lanes have no block
+                                            hold.
+Counter sources not tapped                  INF_SYMBOLS, INF_BLOCKS, STALL stage 1 (match
+                                            search) and stage 6 (inflate decode) count 0: their
+                                            handshakes are inside the match-search and inflate
+                                            lanes, which have no event port yet.
+Blocks by coding                            BLOCKS_STORED, _FIXED and _DYNAMIC count the table
+                                            builder's answers, so blocks of segments whose
+                                            coding the descriptor fixes (huff stored or fixed)
+                                            are not counted.
+Trace ring record opcode                    The queue manager keeps no opcode for a job ended
+                                            before dispatch: its record says 0xFF.
+Counter select area                         Each of the 48 counters has its own 128-to-1
+                                            multiplexer of 6-bit increments (about 36,000
+                                            two-input multiplexers); not synthesized yet.
 =========================================== ==================================================
 
 Tests that fail or are expected to fail
@@ -109,9 +122,13 @@ Test                                                Reason
                                                     memory); the jobs' outputs and records
                                                     are right. Which lane ran them is not
                                                     yet confirmed.
-``test_top_regs[PERF-*]``, ``[TRACE-*]``,           xfail: the debug and performance unit is
-``[DBG-*]``                                         not built; its regions read 0 and drop
-                                                    writes, so the read-write checks fail.
+``test_top_regs[PERF-*]``, ``[TRACE-*]``,           xfail (not strict), kept until the unit's
+``[DBG-*]``                                         own register tests replace the marks; the
+                                                    unit now answers these regions. ``[DBG-*]``
+                                                    still fails: DBG_WIN_DATA answers SLVERR
+                                                    while not halted, as the map says (and
+                                                    always, the window not being built), where
+                                                    the generic check expects OKAY.
 ``test_top_inflate_state_cuts[*-dynamic]``,         xfail: a middle or last job that resumes
 ``test_top_inflate_state_lanes[dynamic]``,          inside a dynamic block (resume 4, the
 ``test_top_inflate_state_reject[*-dynamic]``,       block's header replayed from the record)
@@ -202,7 +219,9 @@ within 3% of lanes = 1                      matches byte for byte: ``mix512k.bin
                                             Computed with ``ampmodel.compress`` directly: no
                                             make target measures it yet, and no top-level
                                             run of it was made.
-Counters and trace under 1% loss            Not measurable: the performance unit is not built.
+Counters and trace under 1% loss            Not measured: the unit adds no back-pressure and
+                                            writes 32 bytes a job to the trace ring; no run
+                                            compares the benchmarks with it on and off yet.
 =========================================== ==================================================
 
 Timing and layout

@@ -103,9 +103,10 @@ package amp_cfg_pkg;
   endfunction
 
   // Write-DMA requesters: completion records and MSI, one encoder per compression lane, one
-  // copy engine per inflate lane, then the segment scheduler's output mover.
+  // copy engine per inflate lane, the segment scheduler's output mover, then the debug unit's
+  // job trace ring.
   function automatic int unsigned num_wr_requesters(int unsigned cfg);
-    return 1 + num_cmp_lanes(cfg) + num_inf_lanes(cfg) + 1;
+    return 1 + num_cmp_lanes(cfg) + num_inf_lanes(cfg) + 2;
   endfunction
 
 endpackage

@@ -62,8 +62,9 @@ class Config:
 
     @property
     def num_wr_requesters(self) -> int:
-        # Completion records, the encoders, the inflate lanes, then the output mover.
-        return 1 + self.num_cmp_lanes + self.num_inf_lanes + 1
+        # Completion records, the encoders, the inflate lanes, the output mover, then the job
+        # trace ring.
+        return 1 + self.num_cmp_lanes + self.num_inf_lanes + 2
 
     @property
     def max_prime(self) -> int:
