@@ -149,5 +149,7 @@ def test_configurations():
     assert (BRINGUP.max_rd_outstanding, BRINGUP.max_wr_outstanding) == (8, 4)
     assert (SERVER.num_perf_counters, BRINGUP.num_perf_counters) == (48, 8)
     assert (SERVER.trace_entries, BRINGUP.trace_entries) == (512, 256)
-    assert SERVER.num_rd_requesters == 11 and BRINGUP.num_wr_requesters == 5
+    # Read: descriptors, feeders, inflate lanes, re-reads, mover; write: records, encoders,
+    # inflate lanes, mover, job trace ring.
+    assert SERVER.num_rd_requesters == 12 and BRINGUP.num_wr_requesters == 6
     assert SERVER.inflate_hist_bytes == BRINGUP.inflate_hist_bytes == 32768
