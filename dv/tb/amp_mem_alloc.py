@@ -7,6 +7,7 @@ REGIONS = {
     "cmpl": 0x43_0000_0000,
     "msi": 0x44_0000_0000,
     "ctx": 0x45_0000_0000,
+    "trace": 0x46_0000_0000,
 }
 REGION_BYTES = 0x1_0000_0000
 GUARD_BYTES = 4096

@@ -8,12 +8,13 @@ from amp_mem_alloc import AmpMemAlloc
 class AmpWriteMonitor(uvm_monitor):
     """Publishes each write burst that the host memory takes (AmpAxiWrite, with AW, last-W
     and B cycles) on ``ap``, with ``kind`` "cmpl" for bursts into the completion-record region,
-    "msi" for the MSI region and "data" for anything else. Keeps counts per kind and the MSI
-    bursts in ``msi_log`` (queue order checks use the cycles)."""
+    "msi" for the MSI region, "trace" for the job trace ring's region and "data" for anything
+    else. Keeps counts per kind and the MSI bursts in ``msi_log`` (queue order checks use the
+    cycles)."""
 
     def build_phase(self):
         self.ap = uvm_analysis_port("ap", self)
-        self.counts = {"cmpl": 0, "msi": 0, "data": 0}
+        self.counts = {"cmpl": 0, "msi": 0, "trace": 0, "data": 0}
         self.msi_log = []
         self.writes = []
 
@@ -24,7 +25,7 @@ class AmpWriteMonitor(uvm_monitor):
 
     def _on_write(self, txn):
         region = AmpMemAlloc.region_of(txn.addr)
-        txn.kind = region if region in ("cmpl", "msi") else "data"
+        txn.kind = region if region in ("cmpl", "msi", "trace") else "data"
         self.counts[txn.kind] += 1
         if txn.kind == "msi":
             self.msi_log.append(txn)
