@@ -194,3 +194,35 @@ def queue_counts(records, doorbells: int) -> Counter:
     errors = sum(1 for r in records if r["status"] != CmplStatus.OK)
     return +Counter({("DOORBELLS", 0): doorbells, ("JOBS_DONE", 0): len(records),
                      ("JOB_ERRORS", 0): errors})
+
+
+# Job trace record and on-chip trace entry (doc/units/debug_perf.rst) ------------------------
+
+TRACE_RECORD_BYTES = 32
+TRACE_OPCODE_NOT_RUN = 0xFF  # the job never reached an engine
+_RECORD_FIELDS = (("queue", 0, 1), ("opcode", 1, 1), ("status", 2, 1), ("err", 3, 1),
+                  ("job_id", 4, 4), ("start", 8, 4), ("disp", 12, 4), ("end", 16, 4),
+                  ("consumed", 20, 4), ("produced", 24, 4), ("seq", 28, 4))
+
+ENTRY_KINDS = {1: "doorbell", 2: "dispatch", 3: "completion", 4: "axi_error", 5: "halted",
+               6: "step"}
+_ENTRY_FIELDS = (("kind", 60, 4), ("trig", 59, 1), ("path", 58, 1), ("queue", 52, 6),
+                 ("code", 44, 8), ("value", 20, 24), ("stamp", 0, 20))
+ENTRY_STAMP_BITS = 20
+ENTRY_VALUE_BITS = 24
+
+
+def unpack_trace_record(raw: bytes) -> dict:
+    """Fields of one 32-byte job trace record (little-endian)."""
+    if len(raw) != TRACE_RECORD_BYTES:
+        raise ValueError(f"a trace record is {TRACE_RECORD_BYTES} bytes, not {len(raw)}")
+    return {name: int.from_bytes(raw[off:off + size], "little")
+            for name, off, size in _RECORD_FIELDS}
+
+
+def unpack_trace_entry(word: int) -> dict:
+    """Fields of one 64-bit on-chip trace entry; ``kind`` by name (or the number if
+    undefined)."""
+    out = {name: (word >> lsb) & ((1 << width) - 1) for name, lsb, width in _ENTRY_FIELDS}
+    out["kind"] = ENTRY_KINDS.get(out["kind"], out["kind"])
+    return out

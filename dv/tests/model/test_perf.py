@@ -175,3 +175,19 @@ def test_queue_counts():
     assert counts[("DOORBELLS", 0)] == 2
     assert counts[("JOBS_DONE", 0)] == 3
     assert counts[("JOB_ERRORS", 0)] == 1
+
+
+@pytest.mark.parametrize("strategy", ("default", "fixed"))
+def test_inflate_symbols_against_own_decoder(strategy):
+    """INF_SYMBOLS against the symbol count of gen_inf_cases' own decoder, which leaves out
+    the end-of-block codes: one more per Huffman block."""
+    import gen_inf_cases
+    data = _mixed(20000, 11)
+    stream = gen_inf_cases.zlib_stream(data, 6, strategy, "zlib")
+    counts = perf.inflate_counts(stream, Format.ZLIB)
+    walk = perf.decode_counts(stream, Format.ZLIB)
+    assert walk["fixed"] + walk["dynamic"] >= 1
+    assert counts[("INF_SYMBOLS", 0)] == (gen_inf_cases.symbols_of(stream, "zlib")
+                                          + walk["fixed"] + walk["dynamic"])
+    if strategy == "fixed":
+        assert walk["dynamic"] == 0 and walk["fixed"] >= 1

@@ -4,12 +4,7 @@ import pytest
 
 import amp_sim
 
-# The debug and performance unit is not built: its regions answer from the map with registers
-# that read 0 and drop writes (doc/registers.rst), so their read-write checks fail until it is
-# (doc/known_issues.rst).
-NOT_BUILT = pytest.mark.xfail(strict=False, reason="debug and performance unit not built")
-REGIONS = ("GLOBAL", "CMP", "INF", "QM") + tuple(
-    pytest.param(r, marks=NOT_BUILT) for r in ("PERF", "TRACE", "DBG"))
+REGIONS = ("GLOBAL", "CMP", "INF", "QM", "PERF", "TRACE", "DBG")
 
 
 @pytest.mark.parametrize("config", (0, 1))

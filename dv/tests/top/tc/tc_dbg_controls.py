@@ -5,6 +5,7 @@ import pyuvm
 from cocotb.triggers import RisingEdge
 
 from amp_clocks import AmpClocks
+from amp_job import AmpJob
 from tc_dbg_base import AmpDbgTest, known_compress_input
 
 IDLE_CYCLES = 2000
@@ -28,11 +29,15 @@ class TcDbgControls(AmpDbgTest):
     - A PERF_SEL write sets its counter to 0 and leaves the other counters alone.
     - NONE counts nothing; a 64-bit count's upper half is 0 this early.
 
-    Overflow (``overflow``): no counter can be made to wrap through the map (PERF_CNT is
-    read-only and a PERF_SEL write sets the counter to 0; a 64-bit count of CYCLES wraps after
-    2**64 cycles), so this part checks that no overflow is reported without a wrap: PERF_OVF
-    reads 0 after traffic, writing 1s to PERF_OVF leaves it 0, IRQ_STATUS.CNT_OVF stays 0,
-    and with CNT_OVF unmasked ``irq_o`` stays low."""
+    Preload and overflow (``overflow``; doc/units/debug_perf.rst: a PERF_CNT write loads
+    that half of the live counter): no overflow is reported without a wrap (PERF_OVF 0, writing
+    1s leaves it 0, IRQ_STATUS.CNT_OVF 0, ``irq_o`` low with CNT_OVF unmasked); a preload
+    leaves the snapshot alone until the next snapshot; a CYCLES count preloaded below a 32-bit
+    boundary carries into the upper half; a DOORBELLS count preloaded to 2**64 - 1 wraps to 0
+    at one doorbell and sets its PERF_OVF bit (a counter in each PERF_OVF word the
+    configuration has), which raises IRQ_STATUS.CNT_OVF and, unmasked, ``irq_o``;
+    IRQ_STATUS.CNT_OVF written 1 while PERF_OVF is set stays set; PERF_OVF cleared, then
+    CNT_OVF, and ``irq_o`` falls. A CYCLES count preloaded 1,000 below the wrap wraps too."""
 
     async def read_cnts(self, count=4) -> list:
         return [await self.counter(n) for n in range(count)]
@@ -50,7 +55,7 @@ class TcDbgControls(AmpDbgTest):
         await self.check_clear()
         await self.check_select_resets()
         if self.params.get("overflow"):
-            await self.check_no_overflow()
+            await self.check_overflow()
         self.finish()
 
     async def check_disabled(self):
@@ -121,24 +126,96 @@ class TcDbgControls(AmpDbgTest):
         if values[0] < IDLE_CYCLES:
             self.fail(f"counter 0 changed by the PERF_SEL write of counter 1: {values[0]}")
 
-    async def check_no_overflow(self):
+    async def irq_level(self) -> int:
+        await RisingEdge(self.env.dut.clk_i)
+        return int(self.env.dut.irq_o.value)
+
+    async def set_mask(self, cnt_ovf: int):
         regs = self.env.regs
-        n_ovf = -(-self.env.cfg.num_perf_counters // 32)
         await regs.write("IRQ_MASK", regs.map.pack("IRQ_MASK", JOB_ERR=1, DESC_FAULT=1,
-                                                   CNT_OVF=0, DB_OVF=1))
-        job = self.compress_job("traffic", 0, known_compress_input(self.env.cfg)[:1024],
-                                huff="fixed", level="fast")
+                                                   CNT_OVF=cnt_ovf, DB_OVF=1))
+
+    async def cnt_ovf(self) -> int:
+        regs = self.env.regs
+        return regs.map.field("IRQ_STATUS", "CNT_OVF", await regs.read("IRQ_STATUS"))
+
+    async def preload(self, n: int, value: int):
+        regs = self.env.regs
+        await regs.write("PERF_CNT[n].LO", value & 0xFFFFFFFF, n)
+        await regs.write("PERF_CNT[n].HI", value >> 32, n)
+
+    async def nop(self, name: str):
+        await self.run_jobs([AmpJob(name, op="nop", queue=0)])
+
+    async def check_overflow(self):
+        regs = self.env.regs
+        cfg = self.env.cfg
+        n_ovf = -(-cfg.num_perf_counters // 32)
+        await self.set_mask(0)
+        job = self.compress_job("traffic", 0, known_compress_input(cfg)[:1024], huff="fixed",
+                                level="fast")
         await self.run_jobs([job])
         for i in range(n_ovf):
-            value = await regs.read("PERF_OVF", i)
-            self.expect_eq(f"PERF_OVF[{i}] without a wrap", value, 0)
+            self.expect_eq(f"PERF_OVF[{i}] without a wrap", await regs.read("PERF_OVF", i), 0)
             await regs.write("PERF_OVF", 0xFFFFFFFF, i)
             self.expect_eq(f"PERF_OVF[{i}] after writing 1s", await regs.read("PERF_OVF", i), 0)
-        status = await regs.read("IRQ_STATUS")
-        self.expect_eq("IRQ_STATUS.CNT_OVF without a wrap",
-                       regs.map.field("IRQ_STATUS", "CNT_OVF", status), 0)
-        await RisingEdge(self.env.dut.clk_i)
-        if int(self.env.dut.irq_o.value) and not status:
-            self.fail("irq_o high with no IRQ_STATUS cause")
-        await regs.write("IRQ_MASK", regs.map.pack("IRQ_MASK", JOB_ERR=1, DESC_FAULT=1,
-                                                   CNT_OVF=1, DB_OVF=1))
+        self.expect_eq("IRQ_STATUS.CNT_OVF without a wrap", await self.cnt_ovf(), 0)
+        self.expect_eq("irq_o without a cause", await self.irq_level(), 0)
+        # Doorbell counters, one in each PERF_OVF word, preloaded to the last value.
+        wraps = [2] + ([cfg.num_perf_counters - 8] if n_ovf > 1 else [])
+        await self.perf_ctrl(enable=0)
+        for n in wraps:
+            await self.select(n, "DOORBELLS")
+        await self.select(0, "CYCLES")
+        before = await self.snapshot_counters(cfg.num_perf_counters)
+        for n in wraps:
+            await self.preload(n, (1 << 64) - 1)
+        await self.preload(0, 5 << 32 | 0xFFFFFF00)
+        self.expect_eq("PERF_CNT after preloads, no snapshot",
+                       [await self.counter(n) for n in range(cfg.num_perf_counters)], before)
+        loaded = await self.snapshot_counters(cfg.num_perf_counters)
+        for n in wraps:
+            self.expect_eq(f"counter {n} after a preload of 2**64-1", loaded[n], (1 << 64) - 1)
+        self.expect_eq("CYCLES preloaded while disabled", loaded[0], 5 << 32 | 0xFFFFFF00)
+        await self.perf_ctrl(enable=1)
+        await self.env.clocks.cycles(1000)
+        self.expect_eq("PERF_OVF[0] before the doorbell", await regs.read("PERF_OVF", 0), 0)
+        await self.nop("wrap_doorbell")
+        await self.env.clocks.cycles(100)
+        after = await self.snapshot_counters(cfg.num_perf_counters, enable=1)
+        for n in wraps:
+            self.expect_eq(f"counter {n} after one doorbell from 2**64-1", after[n], 0)
+        if after[0] >> 32 != 6:
+            self.fail(f"CYCLES preloaded at 0x5_FFFFFF00 did not carry: {after[0]:#x}")
+        ovf = [await regs.read("PERF_OVF", i) for i in range(n_ovf)]
+        want = [0] * n_ovf
+        for n in wraps:
+            want[n // 32] |= 1 << (n % 32)
+        self.expect_eq("PERF_OVF after the wraps", [hex(v) for v in ovf], [hex(v) for v in want])
+        self.expect_eq("IRQ_STATUS.CNT_OVF after a wrap", await self.cnt_ovf(), 1)
+        self.expect_eq("irq_o with CNT_OVF unmasked", await self.irq_level(), 1)
+        await self.set_mask(1)
+        self.expect_eq("irq_o with CNT_OVF masked", await self.irq_level(), 0)
+        await self.set_mask(0)
+        await regs.write("IRQ_STATUS", regs.map.pack("IRQ_STATUS", CNT_OVF=1))
+        self.expect_eq("CNT_OVF cleared while PERF_OVF is set", await self.cnt_ovf(), 1)
+        for i in range(n_ovf):
+            await regs.write("PERF_OVF", want[i], i)
+            self.expect_eq(f"PERF_OVF[{i}] after W1C", await regs.read("PERF_OVF", i), 0)
+        await regs.write("IRQ_STATUS", regs.map.pack("IRQ_STATUS", CNT_OVF=1))
+        self.expect_eq("CNT_OVF after PERF_OVF and CNT_OVF cleared", await self.cnt_ovf(), 0)
+        self.expect_eq("irq_o after the clears", await self.irq_level(), 0)
+        # CYCLES preloaded 1,000 below the wrap.
+        await self.perf_ctrl(enable=0)
+        await self.preload(0, (1 << 64) - 1000)
+        await self.perf_ctrl(enable=1)
+        await self.env.clocks.cycles(3000)
+        wrapped = await self.snapshot_counters(1, enable=1)
+        if not 0 < wrapped[0] < 3000:
+            self.fail(f"CYCLES preloaded 1000 below the wrap reads {wrapped[0]:#x} 3000 cycles "
+                      f"later")
+        self.expect_eq("PERF_OVF[0] bit 0 after the CYCLES wrap",
+                       (await regs.read("PERF_OVF", 0)) & 1, 1)
+        await regs.write("PERF_OVF", 1, 0)
+        await regs.write("IRQ_STATUS", regs.map.pack("IRQ_STATUS", CNT_OVF=1))
+        await self.set_mask(1)

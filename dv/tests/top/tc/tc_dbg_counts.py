@@ -1,6 +1,9 @@
 """Performance counters against the model's counts of a known compress and a known inflate
 job, and the bus counts against the testbench's own count of the bus."""
 
+import json
+from pathlib import Path
+
 import pyuvm
 
 from ampmodel import perf
@@ -30,7 +33,11 @@ class TcDbgCounts(AmpDbgTest):
     JOBS_DONE 2, JOB_ERRORS 1; AXI_RD_BEATS and AXI_WR_BEATS equal the beats the host memory
     served and took in the run; AXI_RD_LAT_BIN of the programmed read latency's bin equals the
     read bursts of the run and every other bin is 0; no AXI error; each stall count and
-    DESC_CACHE_FULL at most CYCLES of the same run."""
+    DESC_CACHE_FULL at most CYCLES of the same run.
+
+    ``untapped``: events that the unit does not count yet (doc/known_issues.rst). Their
+    counts are compared all the same; a mismatch does not fail the simulation but is written
+    to ``result_file``, and the pytest side reports the test as an expected failure."""
 
     def build_selections(self):
         cfg = self.env.cfg
@@ -97,6 +104,9 @@ class TcDbgCounts(AmpDbgTest):
             counts = await self.measure(batch, action)
             runs.append((batch, counts, dict(self.bus)))
         self.check(runs, model, lanes)
+        if self.params.get("result_file"):
+            Path(self.params["result_file"]).write_text(
+                json.dumps({"untapped_misses": self.untapped_misses}))
         self.finish()
 
     def check(self, runs, model, lanes):
@@ -106,12 +116,19 @@ class TcDbgCounts(AmpDbgTest):
             for (ev, lane, sub), value in counts.items():
                 if ev in perf.CMP_EVENTS or ev in perf.INF_EVENTS:
                     totals.setdefault((ev, sub), []).append((lane, value))
+        untapped = set(self.params.get("untapped", ()))
+        self.untapped_misses = []
         for (ev, sub), per_lane in totals.items():
             got = sum(v for _, v in per_lane)
             want = model.get((ev, sub), 0)
-            if got != want:
-                self.fail(f"{ev} SUB {sub}: lanes {dict(per_lane)} add up to {got}, model "
-                          f"{want}")
+            if got == want:
+                continue
+            text = f"{ev} SUB {sub}: lanes {dict(per_lane)} add up to {got}, model {want}"
+            if ev in untapped:
+                self.logger.warning(f"not counted yet: {text}")
+                self.untapped_misses.append(text)
+            else:
+                self.fail(text)
         for ev in ("CMP_BYTES_IN", "INF_BYTES_IN"):
             if (ev, 0) in totals:
                 busy = [lane for lane, v in totals[(ev, 0)] if v]

@@ -7,10 +7,19 @@ from amp_clocks import AmpClocks
 
 RESP_OKAY = 0
 RESP_SLVERR = 2
-# Registers whose write has a side effect beyond the register: tested by the job tests.
-SIDE_EFFECT = {"QM.QUEUE[n].QTAIL"}
-# Free-running or latched values: not compared with a reset value.
-LIVE = {"GLOBAL.CYCLE_LO", "GLOBAL.CYCLE_HI"}
+# Registers whose write has a side effect beyond the register: tested by the job tests, and
+# the counter preload (a write loads the live counter, a read returns the snapshot) by the
+# debug unit's tests.
+SIDE_EFFECT = {"QM.QUEUE[n].QTAIL", "PERF.PERF_CNT[n].LO", "PERF.PERF_CNT[n].HI"}
+# Free-running or latched values: not compared with a reset value (the on-chip trace RAM is
+# not reset; its entries are read by the debug unit's tests).
+LIVE = {"GLOBAL.CYCLE_LO", "GLOBAL.CYCLE_HI", "TRACE.TRACE_RD_DATA_LO",
+        "TRACE.TRACE_RD_DATA_HI"}
+# Registers that answer SLVERR with data 0 while the block is not halted.
+HALTED_ONLY = {"DBG.DBG_WIN_DATA"}
+# Absent instances that must answer SLVERR (doc/registers.rst: counters the configuration
+# does not have); other absent instances may read 0 while their unit is not built.
+ABSENT_SLVERR = ("PERF.PERF_SEL", "PERF.PERF_CNT")
 UNMAPPED = (0x002C, 0x0030, 0x00FC, 0x0300, 0x0FFC, 0x1030, 0x103C, 0x4000, 0x8000, 0xFFFC)
 
 
@@ -31,7 +40,9 @@ class TcRegs(AmpBaseTest):
     ring, doc/units/queue_manager.rst); then writes each RW field with two patterns and reads it
     back, writes RO registers and checks they do not change, checks that W1P fields read 0 and
     that unmapped addresses answer SLVERR with data 0. Instances that the configuration lacks
-    must answer SLVERR, or read 0 while their unit is not built (doc/registers.rst)."""
+    must answer SLVERR, or read 0 while their unit is not built (doc/registers.rst); absent
+    counters answer SLVERR. DBG_WIN_DATA answers SLVERR with data 0 while not halted, and a
+    write to it is answered OKAY (a read-only register)."""
 
     max_cycles = 3_000_000
     enable_dispatch = False
@@ -100,10 +111,18 @@ class TcRegs(AmpBaseTest):
         value, resp = await self.env.regs.read_addr(addr)
         name = f"{path}{list(index)} @0x{addr:04x}"
         if not self.present(path, index):
-            if not (resp == RESP_SLVERR or (resp == RESP_OKAY and value == 0)):
+            if path.startswith(ABSENT_SLVERR) and resp != RESP_SLVERR:
+                self.fail(f"{name}: absent counter answered {resp} (data {value:#x}), want "
+                          f"SLVERR")
+            elif not (resp == RESP_SLVERR or (resp == RESP_OKAY and value == 0)):
                 self.fail(f"{name}: absent in this configuration, read {value:#x} resp {resp}")
             elif resp == RESP_SLVERR and value != 0:
                 self.fail(f"{name}: SLVERR read returned {value:#x}, not 0")
+            return
+        if path in HALTED_ONLY:
+            if resp != RESP_SLVERR or value != 0:
+                self.fail(f"{name}: read while not halted answered {resp} data {value:#x}, "
+                          f"want SLVERR and 0")
             return
         if resp != RESP_OKAY:
             self.fail(f"{name}: read answered {resp}")
@@ -118,6 +137,11 @@ class TcRegs(AmpBaseTest):
         if path in SIDE_EFFECT or path in LIVE or not self.present(path, index):
             return
         regs = self.env.regs
+        if path in HALTED_ONLY:
+            resp = await regs.write_addr(addr, 0xFFFFFFFF)
+            if resp != RESP_OKAY:
+                self.fail(f"{path} @0x{addr:04x}: write answered {resp}, want OKAY")
+            return
         reg = regs.map.regs[path]
         name = f"{path}{list(index)} @0x{addr:04x}"
         rw_mask = 0
