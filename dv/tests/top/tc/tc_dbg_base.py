@@ -75,14 +75,14 @@ class AmpDbgTest(AmpBaseTest):
 
     async def select(self, n: int, event: str, lane: int = 0, sub: int = 0):
         regs = self.env.regs
-        await regs.write("PERF_SEL", regs.map.pack("PERF_SEL", EVENT=self.event(event),
+        await regs.write("PERF_SEL[n]", regs.map.pack("PERF_SEL[n]", EVENT=self.event(event),
                                                    LANE=lane, SUB=sub), n)
 
     async def counter(self, n: int) -> int:
         """PERF_CNT[n] (the last snapshot), low half first."""
         regs = self.env.regs
-        lo = await regs.read("PERF_CNT[n].LO", n)
-        hi = await regs.read("PERF_CNT[n].HI", n)
+        lo = await regs.read("PERF.PERF_CNT[n].LO", n)
+        hi = await regs.read("PERF.PERF_CNT[n].HI", n)
         return hi << 32 | lo
 
     async def snapshot_counters(self, count: int, enable=0, freeze=0) -> list:

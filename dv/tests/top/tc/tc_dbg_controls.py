@@ -141,8 +141,8 @@ class TcDbgControls(AmpDbgTest):
 
     async def preload(self, n: int, value: int):
         regs = self.env.regs
-        await regs.write("PERF_CNT[n].LO", value & 0xFFFFFFFF, n)
-        await regs.write("PERF_CNT[n].HI", value >> 32, n)
+        await regs.write("PERF.PERF_CNT[n].LO", value & 0xFFFFFFFF, n)
+        await regs.write("PERF.PERF_CNT[n].HI", value >> 32, n)
 
     async def nop(self, name: str):
         await self.run_jobs([AmpJob(name, op="nop", queue=0)])
@@ -156,9 +156,9 @@ class TcDbgControls(AmpDbgTest):
                                 level="fast")
         await self.run_jobs([job])
         for i in range(n_ovf):
-            self.expect_eq(f"PERF_OVF[{i}] without a wrap", await regs.read("PERF_OVF", i), 0)
-            await regs.write("PERF_OVF", 0xFFFFFFFF, i)
-            self.expect_eq(f"PERF_OVF[{i}] after writing 1s", await regs.read("PERF_OVF", i), 0)
+            self.expect_eq(f"PERF_OVF[{i}] without a wrap", await regs.read("PERF_OVF[n]", i), 0)
+            await regs.write("PERF_OVF[n]", 0xFFFFFFFF, i)
+            self.expect_eq(f"PERF_OVF[{i}] after writing 1s", await regs.read("PERF_OVF[n]", i), 0)
         self.expect_eq("IRQ_STATUS.CNT_OVF without a wrap", await self.cnt_ovf(), 0)
         self.expect_eq("irq_o without a cause", await self.irq_level(), 0)
         # Doorbell counters, one in each PERF_OVF word, preloaded to the last value.
@@ -179,7 +179,7 @@ class TcDbgControls(AmpDbgTest):
         self.expect_eq("CYCLES preloaded while disabled", loaded[0], 5 << 32 | 0xFFFFFF00)
         await self.perf_ctrl(enable=1)
         await self.env.clocks.cycles(1000)
-        self.expect_eq("PERF_OVF[0] before the doorbell", await regs.read("PERF_OVF", 0), 0)
+        self.expect_eq("PERF_OVF[0] before the doorbell", await regs.read("PERF_OVF[n]", 0), 0)
         await self.nop("wrap_doorbell")
         await self.env.clocks.cycles(100)
         after = await self.snapshot_counters(cfg.num_perf_counters, enable=1)
@@ -187,7 +187,7 @@ class TcDbgControls(AmpDbgTest):
             self.expect_eq(f"counter {n} after one doorbell from 2**64-1", after[n], 0)
         if after[0] >> 32 != 6:
             self.fail(f"CYCLES preloaded at 0x5_FFFFFF00 did not carry: {after[0]:#x}")
-        ovf = [await regs.read("PERF_OVF", i) for i in range(n_ovf)]
+        ovf = [await regs.read("PERF_OVF[n]", i) for i in range(n_ovf)]
         want = [0] * n_ovf
         for n in wraps:
             want[n // 32] |= 1 << (n % 32)
@@ -200,8 +200,8 @@ class TcDbgControls(AmpDbgTest):
         await regs.write("IRQ_STATUS", regs.map.pack("IRQ_STATUS", CNT_OVF=1))
         self.expect_eq("CNT_OVF cleared while PERF_OVF is set", await self.cnt_ovf(), 1)
         for i in range(n_ovf):
-            await regs.write("PERF_OVF", want[i], i)
-            self.expect_eq(f"PERF_OVF[{i}] after W1C", await regs.read("PERF_OVF", i), 0)
+            await regs.write("PERF_OVF[n]", want[i], i)
+            self.expect_eq(f"PERF_OVF[{i}] after W1C", await regs.read("PERF_OVF[n]", i), 0)
         await regs.write("IRQ_STATUS", regs.map.pack("IRQ_STATUS", CNT_OVF=1))
         self.expect_eq("CNT_OVF after PERF_OVF and CNT_OVF cleared", await self.cnt_ovf(), 0)
         self.expect_eq("irq_o after the clears", await self.irq_level(), 0)
@@ -215,7 +215,7 @@ class TcDbgControls(AmpDbgTest):
             self.fail(f"CYCLES preloaded 1000 below the wrap reads {wrapped[0]:#x} 3000 cycles "
                       f"later")
         self.expect_eq("PERF_OVF[0] bit 0 after the CYCLES wrap",
-                       (await regs.read("PERF_OVF", 0)) & 1, 1)
-        await regs.write("PERF_OVF", 1, 0)
+                       (await regs.read("PERF_OVF[n]", 0)) & 1, 1)
+        await regs.write("PERF_OVF[n]", 1, 0)
         await regs.write("IRQ_STATUS", regs.map.pack("IRQ_STATUS", CNT_OVF=1))
         await self.set_mask(1)

@@ -2,13 +2,17 @@
 job, and the bus counts against the testbench's own count of the bus."""
 
 import json
+from collections import deque
 from pathlib import Path
 
+import cocotb
 import pyuvm
+from cocotb.triggers import RisingEdge
 
 from ampmodel import perf
 from ampmodel.records import ErrCode, Format
 from tc_dbg_base import AmpDbgTest, known_compress_input, known_inflate_stream
+from amp_clocks import AmpClocks
 from amp_job import AmpJob
 
 READ_LATENCY = 100
@@ -31,8 +35,10 @@ class TcDbgCounts(AmpDbgTest):
     Checks, per (event, sub): the sum over lanes equals the model's count of the known job
     (ampmodel.perf), and only one lane counts bytes (one job, one segment); DOORBELLS 2,
     JOBS_DONE 2, JOB_ERRORS 1; AXI_RD_BEATS and AXI_WR_BEATS equal the beats the host memory
-    served and took in the run; AXI_RD_LAT_BIN of the programmed read latency's bin equals the
-    read bursts of the run and every other bin is 0; no AXI error; each stall count and
+    served and took in the run; AXI_RD_LAT_BIN per bin equals the read bursts whose latency
+    from the AR handshake to the first R beat, measured on the port by the test, falls in the
+    bin (a burst within one cycle of a bin edge may count in either bin); no AXI error; each
+    stall count and
     DESC_CACHE_FULL at most CYCLES of the same run.
 
     ``untapped``: events that the unit does not count yet (doc/known_issues.rst). Their
@@ -65,6 +71,28 @@ class TcDbgCounts(AmpDbgTest):
     def on_write(self, txn):
         self.bus["wr_beats"] += txn.beats
 
+    async def watch_reads(self):
+        """Read latency of every burst on the port: AR handshake to its first R beat."""
+        dut = self.env.dut
+        ar_cycles = {}
+        in_burst = {}
+        while True:
+            await RisingEdge(dut.clk_i)
+            now = AmpClocks.cycle()
+            if int(dut.m_axi_arvalid.value) and int(dut.m_axi_arready.value):
+                ar_cycles.setdefault(int(dut.m_axi_arid.value), deque()).append(now)
+            if int(dut.m_axi_rvalid.value) and int(dut.m_axi_rready.value):
+                rid = int(dut.m_axi_rid.value)
+                if not in_burst.get(rid):
+                    queue = ar_cycles.get(rid)
+                    if not queue:
+                        self.fail(f"R beat of ID {rid} at cycle {now} with no AR waiting")
+                    else:
+                        self.latencies.append(now - queue.popleft())
+                    in_burst[rid] = True
+                if int(dut.m_axi_rlast.value):
+                    in_burst[rid] = False
+
     def make_pair(self, queue):
         if self.params.get("job", "compress") == "compress":
             known = self.compress_job("known_compress", queue, self.cmp_data)
@@ -79,6 +107,8 @@ class TcDbgCounts(AmpDbgTest):
         env = self.env
         env.host.set_read_latency(READ_LATENCY)
         self.bus = {"rd_bursts": 0, "rd_beats": 0, "wr_beats": 0}
+        self.latencies = []
+        cocotb.start_soon(self.watch_reads())
         env.host.read_listeners.append(self.on_read)
         env.host.write_listeners.append(self.on_write)
         await self.setup([0], ring_log2=4)
@@ -95,6 +125,7 @@ class TcDbgCounts(AmpDbgTest):
         async def action():
             for key in self.bus:
                 self.bus[key] = 0
+            self.latencies = []
             await self.run_jobs(self.make_pair(0))
 
         # Each run counts CYCLES beside its selections, in a slot of a lane group's size.
@@ -102,10 +133,10 @@ class TcDbgCounts(AmpDbgTest):
         for first in range(0, len(sels), per_run):
             batch = sels[first:first + per_run] + [("CYCLES", 0, 0)]
             counts = await self.measure(batch, action)
-            runs.append((batch, counts, dict(self.bus)))
+            runs.append((batch, counts, dict(self.bus, latencies=list(self.latencies))))
         self.check(runs, model, lanes)
         if self.params.get("result_file"):
-            Path(self.params["result_file"]).write_text(
+            Path(self.params.get("result_file")).write_text(
                 json.dumps({"untapped_misses": self.untapped_misses}))
         self.finish()
 
@@ -137,19 +168,39 @@ class TcDbgCounts(AmpDbgTest):
         self.logger.info(f"{len(totals)} per-lane counts over {lanes} lanes checked in "
                          f"{len(runs)} runs")
 
+    def check_latency_bins(self, get, bus):
+        if ("AXI_RD_LAT_BIN", 0) not in get:
+            return
+        lats = bus["latencies"]
+        if len(lats) != bus["rd_bursts"]:
+            self.fail(f"{len(lats)} first R beats seen for {bus['rd_bursts']} read bursts")
+        sure = [0] * perf.LAT_BINS
+        either = [0] * perf.LAT_BINS
+        for lat in lats:
+            bins = {perf.latency_bin(max(0, lat + d)) for d in (-1, 0, 1)}
+            if len(bins) == 1:
+                sure[bins.pop()] += 1
+            else:
+                for b in bins:
+                    either[b] += 1
+        got = [get[("AXI_RD_LAT_BIN", b)] for b in LAT_BINS]
+        if sum(got) != len(lats) or any(not sure[b] <= got[b] <= sure[b] + either[b]
+                                        for b in LAT_BINS):
+            self.fail(f"AXI_RD_LAT_BIN {got}, want {sure} (+ up to {either} within a cycle of "
+                      f"a bin edge) from latencies {sorted(lats)}")
+
     def check_run(self, batch, counts, bus):
         get = {(ev, sub): v for (ev, lane, sub), v in counts.items() if lane == 0}
         cycles = get.get(("CYCLES", 0))
         want = {("DOORBELLS", 0): 2, ("JOBS_DONE", 0): 2, ("JOB_ERRORS", 0): 1,
                 ("AXI_RD_BEATS", 0): bus["rd_beats"], ("AXI_WR_BEATS", 0): bus["wr_beats"],
                 ("AXI_RD_ERRORS", 0): 0, ("AXI_WR_ERRORS", 0): 0}
-        lat_bin = perf.latency_bin(READ_LATENCY)
-        for b in LAT_BINS:
-            want[("AXI_RD_LAT_BIN", b)] = bus["rd_bursts"] if b == lat_bin else 0
         for key, value in want.items():
             if key in get and get[key] != value:
                 self.fail(f"{key[0]} SUB {key[1]}: {get[key]}, want {value} (testbench "
-                          f"count of the run: {bus})")
+                          f"count of the run: {bus['rd_bursts']} read bursts, "
+                          f"{bus['rd_beats']} R beats, {bus['wr_beats']} W beats)")
+        self.check_latency_bins(get, bus)
         if cycles is None:
             return
         if not cycles:

@@ -71,7 +71,7 @@ class TcDbgHalt(AmpDbgTest):
         else:
             await self.halt_job()
         if self.params.get("result_file"):
-            Path(self.params["result_file"]).write_text(json.dumps({"window": self.window}))
+            Path(self.params.get("result_file")).write_text(json.dumps({"window": self.window}))
         self.finish()
 
     async def held(self, jobs, what) -> bool:

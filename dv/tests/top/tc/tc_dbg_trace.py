@@ -205,6 +205,8 @@ class TcDbgTrace(AmpDbgTest):
             if g["trig"] != want_trig:
                 self.fail(f"{what}: trig {g['trig']}, want {want_trig}")
             self.check_stamp(what, g, e)
+        self.logger.info(f"{len(got)} trace entries compared: {[g['kind'] for g in got]}, "
+                         f"trigger at {trigger_at}")
         mask = (1 << perf.ENTRY_STAMP_BITS) - 1
         for i in range(1, len(got)):
             if (got[i]["stamp"] - got[i - 1]["stamp"]) & mask > mask // 2:
