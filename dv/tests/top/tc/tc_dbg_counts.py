@@ -169,7 +169,10 @@ class TcDbgCounts(AmpDbgTest):
                          f"{len(runs)} runs")
 
     def check_latency_bins(self, get, bus):
-        if ("AXI_RD_LAT_BIN", 0) not in get:
+        """The bins of this run (with fewer counters than bins, a run holds some of them):
+        each within its sure and edge counts; all of them add up to the bursts."""
+        present = [b for b in LAT_BINS if ("AXI_RD_LAT_BIN", b) in get]
+        if not present:
             return
         lats = bus["latencies"]
         if len(lats) != bus["rd_bursts"]:
@@ -183,9 +186,10 @@ class TcDbgCounts(AmpDbgTest):
             else:
                 for b in bins:
                     either[b] += 1
-        got = [get[("AXI_RD_LAT_BIN", b)] for b in LAT_BINS]
-        if sum(got) != len(lats) or any(not sure[b] <= got[b] <= sure[b] + either[b]
-                                        for b in LAT_BINS):
+        got = {b: get[("AXI_RD_LAT_BIN", b)] for b in present}
+        whole = len(present) == perf.LAT_BINS
+        if (whole and sum(got.values()) != len(lats)) or any(
+                not sure[b] <= got[b] <= sure[b] + either[b] for b in present):
             self.fail(f"AXI_RD_LAT_BIN {got}, want {sure} (+ up to {either} within a cycle of "
                       f"a bin edge) from latencies {sorted(lats)}")
 
