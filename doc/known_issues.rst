@@ -53,9 +53,18 @@ Tests that fail or are expected to fail
 =================================================== ===========================================
 Test                                                Reason
 =================================================== ===========================================
-``test_top_regs[PERF-*]``, ``[TRACE-*]``,           xfail: the debug and performance unit is
-``[DBG-*]``                                         not built; its regions read 0 and drop
-                                                    writes, so the read-write checks fail.
+``test_top_dbg_counts[cfg0-inflate]``,              xfail: INF_SYMBOLS and INF_BLOCKS are not
+``[cfg1-inflate]``                                  counted (the unit page: not tapped); the
+                                                    model counts 786 symbols and 3 blocks of
+                                                    the known job, the counters 0. Every other
+                                                    inflate and bus count matches.
+``test_top_dbg_halt_job[compress]``, ``[inflate]``  xfail: DBG_WIN_DATA answers SLVERR while
+                                                    halted (the window's read ports are not
+                                                    built). Halt, step and resume pass, with
+                                                    outputs equal to the unhalted run's.
+``test_top_dbg_halt_block[compress]``,              xfail: HALT_BLOCK is not built; it acts as
+``[inflate]``                                       HALT_JOB, so DBG_STATUS never reads
+                                                    WHERE_BLOCK and no block is stepped.
 =================================================== ===========================================
 
 Targets
@@ -100,7 +109,16 @@ level 1, level default at most zlib level   files, 3,251,493 bytes) fast 107.0% 
                                             is the likely limit.
 Output size lanes = 4, prime 32 KiB,        Not measurable: multi-lane segmenting is not
 within 3% of lanes = 1                      built.
-Counters and trace under 1% loss            Not measurable: the performance unit is not built.
+Counters and trace under 1% loss            Met on smaller jobs than the benchmarks: with
+                                            every counter selected and enabled, the on-chip
+                                            trace recording and the trace ring written,
+                                            against both off in the same run, 0.017% more
+                                            cycles for a 64 KiB compress of the mix (lanes 1,
+                                            fast, dynamic) and 0.055% for a 32 KiB zlib
+                                            level-6 inflate, 200-cycle memory (``make test``,
+                                            ``test_top_dbg_cost``). The 512 KiB compress and
+                                            the two-lane inflate benchmarks are not run with
+                                            them on.
 =========================================== ==================================================
 
 Timing and layout
@@ -146,6 +164,16 @@ Timing and layout
 Verification and build
 ----------------------
 
+* The debug unit's tests (``test_top_dbg.py``): a counter wrap is reached only through the
+  preload (a PERF_CNT write), not by counting; the job trace ring is not tested with a full
+  record FIFO (DROPS), with a write error on the ring, or with two jobs completing in one
+  cycle; the on-chip trace is not tested with AXI-error, halt and step entries, with
+  TRACE_STATUS.DROPS above 0, or with POST_DEPTH of ``T - 1`` or more; STALL counts are
+  checked only against CYCLES of the same run, DESC_CACHE_FULL likewise. The model counts
+  BLOCKS_STORED, FIXED and DYNAMIC as the blocks a lane emits (the register map), the unit
+  page as the table builder's answers: they differ for ``huff = fixed`` and ``stored`` jobs,
+  for stored blocks split at 65,535 bytes and for the empty stored block that closes a
+  segment; the counter tests use one dynamic segment, where both agree.
 * ``make test`` is far over the ten minutes CI aims at: in ``.ci/run`` on an 8-core machine
   its 569 tests took 29 minutes 15 seconds (the whole run 36 minutes), and the last part of it
   is the two macro-branch top-level builds, which run with two compile jobs each. On a 2-core

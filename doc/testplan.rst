@@ -453,6 +453,73 @@ Figure: ``cmp_4k_dynamic_latency_server`` (``test_top_compress_latency_4k_dynami
 4 KiB text job of ``cmp_4k_fixed_latency_server`` with ``huff = dynamic``, measured in the same
 ``make test`` run (target 2,400 cycles from doorbell to completion; fixed: 1,200).
 
+Debug and performance unit tests
+--------------------------------
+
+``dv/tests/top/test_top_dbg.py`` (tests in ``dv/tests/top/tc/tc_dbg_*.py``), from
+``doc/registers.rst`` and ``doc/units/debug_perf.rst``. Expected counts come from the model
+(``ampmodel.perf``: the compress counts from the tokens of each segment and the coding of its
+blocks, the inflate counts from the model's inflate of the stream), the bus counts from the
+test's own count of the AXI4 handshakes, and every record and output from the scoreboards as
+in any top-level test. ``dv/tests/model/test_perf.py`` checks the model's counts against the
+bins of PERF_SEL, the token sums, a walk of the output stream, streams of Python's zlib of
+known structure (Huffman-only, level 0 with a full flush) and the symbol count of
+``gen_inf_cases``' own decoder.
+
+======================================== ============================================================ ======
+Test                                     Checks                                                       Status
+======================================== ============================================================ ======
+``test_top_dbg_counts[*-compress]``      every compression-lane event on every lane (bytes in and     pass
+                                         out, literal and match tokens, the eight match-length
+                                         bins, bank drops, blocks by coding, six stall stages),
+                                         runs of a known 6 KiB raw dynamic job and a BAD_LEVEL job
+                                         as the counters allow: per event the sum over lanes equals
+                                         the model's count, one lane counts bytes; DOORBELLS 2,
+                                         JOBS_DONE 2, JOB_ERRORS 1; AXI_RD_BEATS, AXI_WR_BEATS and
+                                         the eight AXI_RD_LAT_BIN bins against the port's own
+                                         handshakes; no AXI error; stalls at most CYCLES
+``test_top_dbg_counts[*-inflate]``       the same for the inflate-lane events on a zlib level-6       xfail
+                                         stream with a full flush (INF_SYMBOLS and INF_BLOCKS are
+                                         compared, and reported, apart)
+``test_top_dbg_controls``                ENABLE, snapshot (held until the next), FREEZE over a job,   pass
+                                         CLEAR (also under FREEZE), PERF_SEL setting its counter
+                                         to 0, NONE; CYCLES against the test's cycle count; no
+                                         overflow without a wrap; preload of each half; a carry
+                                         into the upper half; DOORBELLS from 2**64-1 to 0 in each
+                                         PERF_OVF word, IRQ_STATUS.CNT_OVF and ``irq_o``, CNT_OVF
+                                         held while PERF_OVF is set, W1C order; CYCLES wrap
+``test_top_dbg_ring``                    six jobs of every kind on two queues into a 4-record ring:   pass
+                                         every field against the descriptor and completion record,
+                                         stamps, seq, the wrap, TRACE_RING_HEAD, memory holding
+                                         the newest records, RING_EN off and on (seq from 1)
+``test_top_dbg_trace[queue]``,           TRACE_TRIG on queue, job_id 0x2a (not 0x29 or 0x12a), error  pass
+``[job_id]``, ``[error]``,               code BAD_LEVEL (not BAD_FLAGS), any error: not fired by
+``[error_any]``                          the jobs before, fired by the right event, the only marked
+                                         entry, POST_DEPTH entries after it, then stopped; every
+                                         entry (kind, queue, code, value, path, stamp) against the
+                                         jobs in order; TRACE_RD_DATA_HI latch rule; restart
+``test_top_dbg_trace[none]``             bring-up: nops until the 256 entries wrap; neither           pass
+                                         triggered nor stopped; the newest 256 events in order
+``test_top_dbg_halt_job[compress]``,     HALT_JOB while idle (DBG_STATUS, STATUS.HALTED); two jobs    xfail
+``[inflate]``                            held; DBG_STEP releases exactly one; halted again; resume;
+                                         both outputs equal the unhalted run's; DBG_WIN_DATA read
+                                         while halted (OKAY by the map; SLVERR in this build) and
+                                         SLVERR while running
+``test_top_dbg_halt_block[compress]``,   HALT_BLOCK on a job of three or more blocks: WHERE_BLOCK,    xfail
+``[inflate]``                            one block a DBG_STEP, output equal to the unhalted run's
+``test_top_dbg_cost``                    the figure below                                             pass
+``test_top_regs[PERF-*]``,               every register of the regions; counters 8 to 47 of           pass
+``[TRACE-*]``, ``[DBG-*]``               bring-up answer SLVERR; PERF_CNT writes (preload) and the
+                                         trace read-back tested above
+======================================== ============================================================ ======
+
+Figures: ``dbg_trace_on_loss_compress_server`` and ``dbg_trace_on_loss_inflate_server``
+(``test_top_dbg_cost``): the cycles from doorbell to completion record of a 64 KiB compress
+(lanes 1, fast, dynamic) and a 32 KiB zlib level-6 inflate of the mix, 200-cycle memory, with
+every counter selected and enabled, the on-chip trace recording (TRIG_NONE) and the trace ring
+written, against the mean of a run before and a run after with all of them off, in one
+simulation (target under 1%).
+
 ``make ratio`` (``dv/ratio.py``) prints the model's sizes (bit-exact to the block) at level
 fast and default, ``huff = auto``, beside zlib levels 1 and 6, per file and in total, with the
 design's aims (fast at most 105% of zlib level 1, default at most zlib level 1); ``HUFF=fixed``
@@ -467,7 +534,8 @@ Feature                    Tests                                                
 Descriptors, doorbells,    ``test_top_nop``, ``test_top_queues``                            pass
 nop fences, completion
 order
-Registers, access types    ``test_top_regs`` (debug-unit regions: xfail)                    pass
+Registers, access types    ``test_top_regs`` (every region; counters a configuration lacks  pass
+                           answer SLVERR; DBG_WIN_DATA SLVERR while not halted)
 Read DMA: gather,          ``test_rdma`` (five modules; ID cap and guaranteed minimum:      pass
 unaligned ranges, 4 KiB    ``rd_test_idcap``)
 splits, reorder, ID caps,
@@ -497,8 +565,8 @@ and restore                covered
 Queue QoS, drain, abort    abort: ``test_top_errors_abort``; cap, drain, ring wrap,         pass
                            class-1 latency, weights, nop fence timing:
                            ``test_top_jobpath_qm``
-Debug, counters, trace,    not yet covered                                                  --
-halt
+Debug, counters, trace,    ``test_top_dbg``, ``test_top_regs`` (above); model:              pass,
+halt                       ``test_perf.py``                                                 xfail
 Reset under traffic        ``test_top_reset``; either domain alone under register traffic:  pass
                            ``test_top_jobpath_reg_reset``
 Error interrupt order      ``test_top_jobpath_irq_order``                                   pass
@@ -570,6 +638,8 @@ Not yet covered
 * A 258-byte match at distance 32768 across the segments of a multi-lane job.
 * Histograms of the token buffer (no unit test; the top level checks them only through the
   output).
-* Stateful contexts, debug and trace.
+* Stateful contexts.
+* Debug-window reads of the hash tables, histograms, code tables and history, and halt at a
+  block boundary (not built: the tests are xfail).
 * Read-DMA throughput at 200-cycle latency (no figure).
 * Collected coverage of the checkers' cover properties and of the RTL lines and branches.
