@@ -85,8 +85,12 @@ class AmpDbgTest(AmpBaseTest):
         hi = await regs.read("PERF.PERF_CNT[n].HI", n)
         return hi << 32 | lo
 
-    async def snapshot_counters(self, count: int, enable=0, freeze=0) -> list:
+    async def snapshot_counters(self, count: int, enable=0, freeze=0, read=None):
+        """Take a snapshot; return counters 0 to count-1 as a list, or with ``read`` those
+        counters as a dict by index."""
         await self.perf_ctrl(enable=enable, freeze=freeze, snapshot=1)
+        if read is not None:
+            return {n: await self.counter(n) for n in read}
         return [await self.counter(n) for n in range(count)]
 
     async def measure(self, selections, action) -> dict:

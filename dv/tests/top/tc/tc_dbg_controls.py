@@ -167,13 +167,15 @@ class TcDbgControls(AmpDbgTest):
         for n in wraps:
             await self.select(n, "DOORBELLS")
         await self.select(0, "CYCLES")
-        before = await self.snapshot_counters(cfg.num_perf_counters)
+        # The counters this part uses, read by index (the others are not read).
+        used = [0] + wraps
+        before = await self.snapshot_counters(cfg.num_perf_counters, read=used)
         for n in wraps:
             await self.preload(n, (1 << 64) - 1)
         await self.preload(0, 5 << 32 | 0xFFFFFF00)
         self.expect_eq("PERF_CNT after preloads, no snapshot",
-                       [await self.counter(n) for n in range(cfg.num_perf_counters)], before)
-        loaded = await self.snapshot_counters(cfg.num_perf_counters)
+                       {n: await self.counter(n) for n in used}, before)
+        loaded = await self.snapshot_counters(cfg.num_perf_counters, read=used)
         for n in wraps:
             self.expect_eq(f"counter {n} after a preload of 2**64-1", loaded[n], (1 << 64) - 1)
         self.expect_eq("CYCLES preloaded while disabled", loaded[0], 5 << 32 | 0xFFFFFF00)
@@ -182,7 +184,7 @@ class TcDbgControls(AmpDbgTest):
         self.expect_eq("PERF_OVF[0] before the doorbell", await regs.read("PERF_OVF[n]", 0), 0)
         await self.nop("wrap_doorbell")
         await self.env.clocks.cycles(100)
-        after = await self.snapshot_counters(cfg.num_perf_counters, enable=1)
+        after = await self.snapshot_counters(cfg.num_perf_counters, enable=1, read=used)
         for n in wraps:
             self.expect_eq(f"counter {n} after one doorbell from 2**64-1", after[n], 0)
         if after[0] >> 32 != 6:
