@@ -29,13 +29,13 @@ class TcDbgControls(AmpDbgTest):
     - A PERF_SEL write sets its counter to 0 and leaves the other counters alone.
     - NONE counts nothing; a 64-bit count's upper half is 0 this early.
 
-    Preload and overflow (``overflow``; doc/units/debug_perf.rst: a PERF_CNT write loads
-    that half of the live counter): no overflow is reported without a wrap (PERF_OVF 0, writing
-    1s leaves it 0, IRQ_STATUS.CNT_OVF 0, ``irq_o`` low with CNT_OVF unmasked); a preload
-    leaves the snapshot alone until the next snapshot; a CYCLES count preloaded below a 32-bit
-    boundary carries into the upper half; a DOORBELLS count preloaded to 2**64 - 1 wraps to 0
-    at one doorbell and sets its PERF_OVF bit (a counter in each PERF_OVF word the
-    configuration has), which raises IRQ_STATUS.CNT_OVF and, unmasked, ``irq_o``;
+    Preload and overflow (``overflow``; a PERF_CNT write loads that half of the live
+    counter and of its snapshot, doc/registers.rst): no overflow is reported without a wrap
+    (PERF_OVF 0, writing 1s leaves it 0, IRQ_STATUS.CNT_OVF 0, ``irq_o`` low with CNT_OVF
+    unmasked); PERF_CNT reads a preload back before any snapshot; a CYCLES count preloaded
+    below a 32-bit boundary carries into the upper half; a DOORBELLS count preloaded to
+    2**64 - 1 wraps to 0 at one doorbell and sets its PERF_OVF bit (a counter in each PERF_OVF
+    word the configuration has), which raises IRQ_STATUS.CNT_OVF and, unmasked, ``irq_o``;
     IRQ_STATUS.CNT_OVF written 1 while PERF_OVF is set stays set; PERF_OVF cleared, then
     CNT_OVF, and ``irq_o`` falls. A CYCLES count preloaded 1,000 below the wrap wraps too."""
 
@@ -173,8 +173,13 @@ class TcDbgControls(AmpDbgTest):
         for n in wraps:
             await self.preload(n, (1 << 64) - 1)
         await self.preload(0, 5 << 32 | 0xFFFFFF00)
+        # A preload also loads the snapshot: PERF_CNT reads it back before any snapshot.
+        want = dict({n: (1 << 64) - 1 for n in wraps}, **{0: 5 << 32 | 0xFFFFFF00})
         self.expect_eq("PERF_CNT after preloads, no snapshot",
-                       {n: await self.counter(n) for n in used}, before)
+                       {n: hex(await self.counter(n)) for n in used},
+                       {n: hex(v) for n, v in want.items()})
+        if before == want:
+            self.fail("counters read the preload values before the preload")
         loaded = await self.snapshot_counters(cfg.num_perf_counters, read=used)
         for n in wraps:
             self.expect_eq(f"counter {n} after a preload of 2**64-1", loaded[n], (1 << 64) - 1)

@@ -33,7 +33,7 @@ class TcDbgRing(AmpDbgTest):
     checked-out job), end is at most END_SLACK cycles before the record's end stamp; seq counts
     1 to 6; TRACE_RING_HEAD.IDX is 6 mod the ring size and DROPS 0; host memory holds the
     newest records. With RING_EN cleared a job writes no record and the head stays; set again,
-    the next record's seq is 1."""
+    the ring restarts: the next record goes to slot 0 with seq 1."""
 
     def on_write(self, txn):
         if txn.kind == "trace":
@@ -146,5 +146,12 @@ class TcDbgRing(AmpDbgTest):
         if len(self.ring_writes) != before + 1:
             self.fail(f"{len(self.ring_writes) - before} ring writes after RING_EN set again")
             return
-        rec = perf.unpack_trace_record(self.ring_writes[-1].data())
+        txn = self.ring_writes[-1]
+        if txn.byte_span() != (self.ring[0], self.ring[0] + perf.TRACE_RECORD_BYTES):
+            self.fail(f"first record after RING_EN set again at {txn.byte_span()}, not slot 0 "
+                      f"(setting RING_EN from 0 restarts the ring)")
+        rec = perf.unpack_trace_record(txn.data())
         self.check_record("first record after RING_EN set again", rec, job, 1)
+        head = await regs.read("TRACE_RING_HEAD")
+        self.expect_eq("TRACE_RING_HEAD.IDX after one record of the restarted ring",
+                       regs.map.field("TRACE_RING_HEAD", "IDX", head), 1)
