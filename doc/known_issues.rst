@@ -182,11 +182,12 @@ Verification and build
   record FIFO (DROPS), with a write error on the ring, or with two jobs completing in one
   cycle; the on-chip trace is not tested with AXI-error, halt and step entries, with
   TRACE_STATUS.DROPS above 0, or with POST_DEPTH of ``T - 1`` or more; STALL counts are
-  checked only against CYCLES of the same run, DESC_CACHE_FULL likewise. The model counts
-  BLOCKS_STORED, FIXED and DYNAMIC as the blocks a lane emits (the register map), the unit
-  page as the table builder's answers: they differ for ``huff = fixed`` and ``stored`` jobs,
-  for stored blocks split at 65,535 bytes and for the empty stored block that closes a
-  segment; the counter tests use one dynamic segment, where both agree.
+  checked only against CYCLES of the same run, DESC_CACHE_FULL likewise. The model
+  (``ampmodel.perf``) counts BLOCKS_STORED, FIXED and DYNAMIC as the blocks a lane emits (the
+  register map's words), the unit as the table builder's answers (above, "Blocks by coding"):
+  they also differ for stored blocks split at 65,535 bytes and for the empty stored block that
+  closes a segment. The counter tests use one dynamic segment, where both agree, so the
+  difference is not tested.
 * ``make test`` is far over the ten minutes CI aims at: in ``.ci/run`` on an 8-core machine
   its 569 tests took 29 minutes 15 seconds (the whole run 36 minutes), and the last part of it
   is the two macro-branch top-level builds, which run with two compile jobs each. On a 2-core

@@ -491,7 +491,7 @@ Test                                     Checks                                 
 ``test_top_dbg_ring``                    six jobs of every kind on two queues into a 4-record ring:   pass
                                          every field against the descriptor and completion record,
                                          stamps, seq, the wrap, TRACE_RING_HEAD, memory holding
-                                         the newest records, RING_EN off and on (seq from 1)
+                                         the newest records, RING_EN off, then on: slot 0, seq 1
 ``test_top_dbg_trace[queue]``,           TRACE_TRIG on queue, job_id 0x2a (not 0x29 or 0x12a), error  pass
 ``[job_id]``, ``[error]``,               code BAD_LEVEL (not BAD_FLAGS), any error: not fired by
 ``[error_any]``                          the jobs before, fired by the right event, the only marked
