@@ -174,7 +174,8 @@ class TcDbgControls(AmpDbgTest):
             await self.preload(n, (1 << 64) - 1)
         await self.preload(0, 5 << 32 | 0xFFFFFF00)
         # A preload also loads the snapshot: PERF_CNT reads it back before any snapshot.
-        want = dict({n: (1 << 64) - 1 for n in wraps}, **{0: 5 << 32 | 0xFFFFFF00})
+        want = {n: (1 << 64) - 1 for n in wraps}
+        want[0] = 5 << 32 | 0xFFFFFF00
         self.expect_eq("PERF_CNT after preloads, no snapshot",
                        {n: hex(await self.counter(n)) for n in used},
                        {n: hex(v) for n, v in want.items()})
