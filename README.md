@@ -118,6 +118,7 @@ slack is from before the last timing change of that unit (`doc/known_issues.rst`
 | Huffman table builder, first histogram beat to last result beat, 128-bin block / worst case | 847 / 1,553 cycles | none | `make test` (test_huff, hb_test_latency) |
 | Huffman table builder, issue interval, all lanes back to back, 128-bin blocks | 222.8 cycles a table | none | `make test` (test_huff, hb_test_latency) |
 | match-search lane input rate, text-and-binary mix | 8.0 B/cycle (bring-up 4.0) | 8 (4) | `make test` (test_match_lane) |
+| counters and trace on against off, same run: 64 KiB compress (lanes=1, fast, dynamic) / 32 KiB zlib level-6 inflate of the mix, 200-cycle memory | +0.017% / +0.055% cycles | under 1% loss | `make test` (test_top_dbg_cost) |
 | nop, doorbell to completion record, 100-cycle memory | 149 cycles (bring-up 152) | none | `make test` (test_top_nop) |
 | server units, worst setup slack before placement, 500 MHz, slow corner | -54.6 ps (inflate lane) to +918.8 ps (checksum); each unit page | 0 | `make synth SYNTH_TOP=<unit> CONFIG=0` |
 | copy engine, bring-up, placed and globally routed (earlier revision of the unit) | setup +66.7 ps, no hold violation; detailed routing not finished | 0 | `make -C syn pnr DESIGN=amp_copy_engine CONFIG=1` |
