@@ -122,13 +122,18 @@ Test                                                Reason
                                                     memory); the jobs' outputs and records
                                                     are right. Which lane ran them is not
                                                     yet confirmed.
-``test_top_regs[PERF-*]``, ``[TRACE-*]``,           xfail (not strict), kept until the unit's
-``[DBG-*]``                                         own register tests replace the marks; the
-                                                    unit now answers these regions. ``[DBG-*]``
-                                                    still fails: DBG_WIN_DATA answers SLVERR
-                                                    while not halted, as the map says (and
-                                                    always, the window not being built), where
-                                                    the generic check expects OKAY.
+``test_top_dbg_counts[cfg0-inflate]``,              xfail: INF_SYMBOLS and INF_BLOCKS are not
+``[cfg1-inflate]``                                  counted (the unit page: not tapped); the
+                                                    model counts 786 symbols and 3 blocks of
+                                                    the known job, the counters 0. Every other
+                                                    inflate and bus count matches.
+``test_top_dbg_halt_job[compress]``, ``[inflate]``  xfail: DBG_WIN_DATA answers SLVERR while
+                                                    halted (the window's read ports are not
+                                                    built). Halt, step and resume pass, with
+                                                    outputs equal to the unhalted run's.
+``test_top_dbg_halt_block[compress]``,              xfail: HALT_BLOCK is not built; it acts as
+``[inflate]``                                       HALT_JOB, so DBG_STATUS never reads
+                                                    WHERE_BLOCK and no block is stepped.
 ``test_top_inflate_state_cuts[*-dynamic]``,         xfail: a middle or last job that resumes
 ``test_top_inflate_state_lanes[dynamic]``,          inside a dynamic block (resume 4, the
 ``test_top_inflate_state_reject[*-dynamic]``,       block's header replayed from the record)
@@ -219,9 +224,16 @@ within 3% of lanes = 1                      matches byte for byte: ``mix512k.bin
                                             Computed with ``ampmodel.compress`` directly: no
                                             make target measures it yet, and no top-level
                                             run of it was made.
-Counters and trace under 1% loss            Not measured: the unit adds no back-pressure and
-                                            writes 32 bytes a job to the trace ring; no run
-                                            compares the benchmarks with it on and off yet.
+Counters and trace under 1% loss            Met on smaller jobs than the benchmarks: with
+                                            every counter selected and enabled, the on-chip
+                                            trace recording and the trace ring written,
+                                            against both off in the same run, 0.017% more
+                                            cycles for a 64 KiB compress of the mix (lanes 1,
+                                            fast, dynamic) and 0.055% for a 32 KiB zlib
+                                            level-6 inflate, 200-cycle memory (``make test``,
+                                            ``test_top_dbg_cost``). The 512 KiB compress and
+                                            the two-lane inflate benchmarks are not run with
+                                            them on.
 =========================================== ==================================================
 
 Timing and layout
@@ -267,6 +279,17 @@ Timing and layout
 Verification and build
 ----------------------
 
+* The debug unit's tests (``test_top_dbg.py``): a counter wrap is reached only through the
+  preload (a PERF_CNT write), not by counting; the job trace ring is not tested with a full
+  record FIFO (DROPS), with a write error on the ring, or with two jobs completing in one
+  cycle; the on-chip trace is not tested with AXI-error, halt and step entries, with
+  TRACE_STATUS.DROPS above 0, or with POST_DEPTH of ``T - 1`` or more; STALL counts are
+  checked only against CYCLES of the same run, DESC_CACHE_FULL likewise. The model
+  (``ampmodel.perf``) counts BLOCKS_STORED, FIXED and DYNAMIC as the blocks a lane emits (the
+  register map's words), the unit as the table builder's answers (above, "Blocks by coding"):
+  they also differ for stored blocks split at 65,535 bytes and for the empty stored block that
+  closes a segment. The counter tests use one dynamic segment, where both agree, so the
+  difference is not tested.
 * ``make test`` is far over the ten minutes CI aims at: in ``.ci/run`` on an 8-core machine
   its 569 tests took 29 minutes 15 seconds (the whole run 36 minutes), and the last part of it
   is the two macro-branch top-level builds, which run with two compile jobs each. On a 2-core
