@@ -92,6 +92,7 @@ rtl/tokbuf/amp_tok_hist_slot.sv
 rtl/tokbuf/amp_tok_hist.sv
 rtl/tokbuf/amp_tok_buf.sv
 rtl/wdma/amp_wdma.sv
+rtl/wdma/amp_wdma_stage.sv
 rtl/wdma/amp_wdma_pack.sv
 rtl/wdma/amp_wdma_resp.sv
 rtl/top/amp_cde_top.sv

@@ -44,10 +44,12 @@ Modules
 ================== =====================================================================
 Module             Function
 ================== =====================================================================
-``amp_wdma``       top: requester slices, burst arbiter, AW register slice, W engine and W
-                   register slice, outstanding-burst credits, B decode
-``amp_wdma_pack``  per requester: command FIFO, capacity clip, packer, burst builder, beat
-                   staging FIFO, burst FIFO, command result FIFO
+``amp_wdma``       top: requester slices, burst arbiter, AW register slice, W engine,
+                   outstanding-burst credits, B decode
+``amp_wdma_pack``  per requester: command FIFO, capacity clip, packer, burst builder, burst
+                   FIFO, command result FIFO
+``amp_wdma_stage`` shared: the staging RAM, a region of 16 beats per requester, its write
+                   arbiter and its read port with a three-beat output buffer that drives W
 ``amp_wdma_resp``  per requester: burst-count records, B counting, error capture, done FIFO
 ``amp_wdma_flat``  ``amp_wdma`` with flat ports (requester signals as vectors indexed by
                    requester, AXI channels ``m_axi_*``), for unit synthesis and timing and
@@ -72,8 +74,8 @@ C       capacity clip: at the first beat of a stream the command is loaded (beat
 P       packer: rotation left by ``o`` bytes (5-level byte rotation network), merge with the
         held previous rotated beat (bytes ``0 .. o - 1``), WSTRB from two thermometer masks of
         ``o`` and ``o + k``; output register
-B       burst builder: the packed beat enters the staging FIFO (``amp_fifo_ram``, 16 beats);
-        the burst closes at the last beat of an 8-beat aligned block (256 B server, 128 B
+B       burst builder: the packed beat is offered to the shared staging RAM and taken when
+        its write arbiter grants this requester; the burst closes at the last beat of an 8-beat aligned block (256 B server, 128 B
         bring-up; so never across 4 KiB) or at the final memory beat, and its record (beat
         address, beats, end of command) enters the burst FIFO (4 entries)
 ======= ==================================================================================
@@ -85,9 +87,35 @@ held beat) follows in the next cycle, during which the packer takes no input. Be
 strobe are not written; a stream that writes nothing (capacity 0, no data bytes, or all bytes
 beyond the capacity) closes with a burst record that carries no burst, only the end of command.
 
-Throughput: one beat a cycle from one requester. A full burst is granted one cycle after it
-closes and read from the staging FIFO from the next cycle while the next burst fills; the
-staging FIFO holds at most about 10 beats in that steady state.
+Throughput: one beat a cycle from one requester, and one beat a cycle over all requesters
+together, which is the AXI W channel's rate. A full burst is granted one cycle after it closes
+and read from its staging region from the next cycle while the next burst fills; a region holds
+at most about 10 beats in that steady state.
+
+Shared staging (``amp_wdma_stage``)
+-----------------------------------
+
+One ``amp_ram_2p`` of ``NR x 16`` words of ``D + DB`` bits (``NR`` requesters; address
+``{requester, pointer}``) holds every requester's staged beats, each requester's region a FIFO
+of 16 beats with its write pointer, read pointer and two counts in flops: beats granted and not
+yet read (room) and beats written and not yet read (readable).
+
+* Write: an ``amp_arb_rr`` grants one of the requesters that offer a beat and have room; the
+  packer's output register is the offer (its valid comes from registers and does not depend on
+  the grant, and a beat is offered only when the burst FIFO can take the record it closes, so a
+  taken beat always advances the packer). The granted beat is registered and written in the
+  next cycle.
+* Read: the W engine names the region of the head W command; a read starts when that region
+  holds a written beat and the three-beat output buffer, counting the read in flight, has
+  room. The buffer drives ``wvalid``, ``wdata``, ``wstrb`` and
+  ``wlast``.
+* One write and one read a cycle carry the whole write DMA: the W channel takes at most one
+  beat a cycle. A requester waits for the write arbiter only while others offer beats in the
+  same cycles; every beat of a granted burst has been taken at or before the cycle its burst
+  record entered the burst FIFO, so the W engine never waits on a packer.
+* A region is read only at beats written in earlier cycles, so the RAM's read-during-write
+  behaviour does not matter. The bound checker (``amp_wdma_stage_chk``) checks the one-hot
+  grant, offers held until taken, region bounds and reads of held beats only.
 
 Issue (``amp_wdma``)
 --------------------
@@ -101,8 +129,8 @@ G       ``amp_arb_rr`` among requesters whose burst FIFO head holds a burst, wit
         ``amp_reg_slice``; ``(requester, beats)`` enters the W command FIFO (2 entries).
         A burst FIFO head that carries only an end of command is retired by its requester
         without a grant.
-W       the W engine streams the head W command's beats from that requester's staging FIFO
-        into the W ``amp_reg_slice``, ``wlast`` on the last; the next command follows without
+W       the W engine reads the head W command's beats from that requester's staging region
+        into the staging output buffer, ``wlast`` on the last; the next command follows without
         an idle cycle
 ======= ==================================================================================
 
@@ -117,7 +145,7 @@ Each burst takes its outstanding credit at the grant, so W beats never belong to
 ``MW`` bursts awaiting B.
 
 From the closing beat of a full burst in the burst builder to ``awvalid``: 2 cycles; to the first
-``wvalid``: 3 cycles (independent of ``awready``).
+``wvalid``: 4 cycles (independent of ``awready``).
 
 Observable: with a host memory that raises ``awready`` only after ``wvalid`` (or after the
 burst's ``wlast``), writes complete; the AXI4 checker's W-to-AW length pairing accepts W that
@@ -156,12 +184,17 @@ RAMs and ASAP7 mapping
 ----------------------
 
 ================= ======================== ==============================================
-Array             Size                     Mapping (``amp_ram_2p`` via ``amp_fifo_ram``)
+Array             Size                     Mapping (``amp_ram_2p``)
 ================= ======================== ==============================================
-staging, each     16 x ``D + DB`` bits     server 16 x 288 (4608 b): 7 x
-requester                                  ``fakeregfile_32x46``; bring-up 16 x 144
-                                           (2304 b): flops
+staging, shared   ``NR x 16`` x ``D + DB`` server (7 requesters) 112 x 288 (32,256 b),
+                  bits                     bring-up (4 requesters) 64 x 144 (9,216 b):
+                                           ``fakeregfile`` tiles chosen by the wrapper
+                                           (least macro area)
 ================= ======================== ==============================================
+
+Before the staging was shared, each requester had its own 16-beat FIFO: seven macro sets in
+the server configuration and, in bring-up, four 16 x 144 arrays under the 4,096-bit threshold,
+about half of the unit's 100,000 cells in flops.
 
 Other storage is flops: per requester the command FIFO (2 x 80), the clip and packer registers
 (about 3 x ``D``), burst FIFO (4 x 48), result, record and done FIFOs (4 entries each).

@@ -12,6 +12,8 @@ dv/assertions/amp_qm_fetch_chk.sv
 dv/assertions/amp_qm_bind.sv
 dv/assertions/amp_rdma_rob_chk.sv
 dv/assertions/amp_rdma_bind.sv
+dv/assertions/amp_wdma_stage_chk.sv
+dv/assertions/amp_wdma_bind.sv
 dv/assertions/amp_axi4_mgr_chk.sv
 dv/assertions/amp_axil_sub_chk.sv
 dv/assertions/amp_inf_fill_chk.sv

@@ -1,11 +1,12 @@
 // amp_wdma: write DMA. Writes the byte streams of NumReq requesters over the AXI4 AW/W/B
 //   channels.
 // Function: per requester a packer with capacity clip and burst builder (amp_wdma_pack) and
-//   response tracking (amp_wdma_resp). Shared: round robin among requesters at burst
-//   granularity, AW through a register slice, a W engine that streams each granted burst from
-//   the requester's staging FIFO, and at most max_wr_outstanding(Config) bursts awaiting B.
-//   Every burst of requester i carries AWID i, so each requester's B return in its issue order.
-// Latency: closing beat of a burst to awvalid 2 cycles and to its first wvalid 3 cycles; last B
+//   response tracking (amp_wdma_resp). Shared: one staging RAM with a region per requester
+//   (amp_wdma_stage), round robin among requesters at burst granularity, AW through a register
+//   slice, a W engine that streams each granted burst from its requester's region, and at most
+//   max_wr_outstanding(Config) bursts awaiting B. Every burst of requester i carries AWID i, so
+//   each requester's B return in its issue order.
+// Latency: closing beat of a burst to awvalid 2 cycles and to its first wvalid 4 cycles; last B
 //   of a command to done_valid 3 cycles.
 // Handshakes: amp_wr_if (AXI-style); W never waits for AWREADY: a burst's W beats follow its
 //   grant, in grant (AW) order, whether or not its AW has been accepted; bready is always high.
@@ -36,7 +37,6 @@ module amp_wdma #(
   localparam int unsigned AwW = IdW + AddrW + amp_cfg_pkg::AxiLenW;
   localparam int unsigned WcW = ReqIdxW + BurstLenW;
   localparam int unsigned WcDepth = 2;
-  localparam int unsigned WW = DataW + DataBytes + 1;
   localparam logic [3:0] AwCache = 4'b0011;  // normal, non-cacheable, bufferable
   localparam logic [2:0] AwProt = 3'b000;
 
@@ -89,12 +89,8 @@ module amp_wdma #(
   logic [        BurstLenW-1:0] wc_nbm1;
   logic [$clog2(WcDepth+1)-1:0] unused_wc_level;
   logic [        BurstLenW-1:0] w_cnt_q;
-  logic                         w_may;
   logic                         w_last;
   logic                         w_fire;
-  logic                         w_in_ready;
-  logic [               WW-1:0] w_in_data;
-  logic [               WW-1:0] w_out_data;
   logic                         out_avail;
   logic [ $clog2(MaxOut+1)-1:0] unused_out_count;
   logic                         b_valid_q;
@@ -241,11 +237,14 @@ module amp_wdma #(
       .count_o(unused_out_count)
   );
 
-  // W engine: the granted bursts in grant order, each from its requester's staging FIFO. The
-  // W command is written at the grant, in the cycle the AW enters the AW slice, so W follows AW
-  // order and never waits for AWREADY (a subordinate may hold AWREADY until it sees WVALID). W
-  // can lead AW on the bus by the bursts the AW slice holds (2) and no more: a grant needs room
-  // in the AW slice. Each W beat belongs to a burst that holds an outstanding credit.
+  // W engine: the granted bursts in grant order, each read beat by beat from its requester's
+  // staging region. The W command is written at the grant, in the cycle the AW enters the AW
+  // slice, so W follows AW order and never waits for AWREADY (a subordinate may hold AWREADY
+  // until it sees WVALID). W can lead AW on the bus by the bursts the AW slice holds (2) and no
+  // more: a grant needs room in the AW slice. Each W beat belongs to a burst that holds an
+  // outstanding credit. Every beat of a granted burst was taken by the staging RAM at or before
+  // the cycle its burst record entered the burst FIFO, so a granted burst's beats arrive in its
+  // region within two cycles and the read never waits on its requester's packer.
   amp_fifo_sync #(
       .Width(WcW),
       .Depth(WcDepth)
@@ -265,13 +264,7 @@ module amp_wdma #(
     wc_req  = wc_data[WcW-1-:ReqIdxW];
     wc_nbm1 = wc_data[BurstLenW-1:0];
     w_last  = (w_cnt_q == wc_nbm1);
-    w_may   = wc_valid && w_in_ready;
-    w_fire  = w_may && sg_valid[wc_req];
     wc_pop  = w_fire && w_last;
-    for (int unsigned r = 0; r < NumReq; r++) begin
-      sg_ready[r] = w_may && (wc_req == ReqIdxW'(r));
-    end
-    w_in_data = {sg_data[wc_req], sg_strb[wc_req], w_last};
   end
 
   always_ff @(posedge clk_i) begin
@@ -282,25 +275,28 @@ module amp_wdma #(
     end
   end
 
-  amp_reg_slice #(
-      .Width(WW)
-  ) u_w_slice (
+  amp_wdma_stage #(
+      .Config(Config),
+      .NumReq(NumReq)
+  ) u_stage (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .in_valid_i (w_fire),
-      .in_ready_o (w_in_ready),
-      .in_data_i  (w_in_data),
+      .in_valid_i (sg_valid),
+      .in_ready_o (sg_ready),
+      .in_data_i  (sg_data),
+      .in_strb_i  (sg_strb),
+      .rd_valid_i (wc_valid),
+      .rd_req_i   (wc_req),
+      .rd_last_i  (w_last),
+      .rd_take_o  (w_fire),
       .out_valid_o(w_out_valid),
       .out_ready_i(axi.wready),
-      .out_data_o (w_out_data)
+      .out_data_o (axi.wdata),
+      .out_strb_o (axi.wstrb),
+      .out_last_o (axi.wlast)
   );
 
-  always_comb begin
-    axi.wdata  = w_out_data[WW-1-:DataW];
-    axi.wstrb  = w_out_data[DataBytes:1];
-    axi.wlast  = w_out_data[0];
-    axi.bready = 1'b1;
-  end
+  assign axi.bready = 1'b1;
 
   // B input register
   always_ff @(posedge clk_i) begin

@@ -2,14 +2,16 @@
 // Function: takes commands (FIFO of 2) and their packed byte streams; clips each stream at the
 //   command's capacity (overflow when bytes are offered past it) or at a reported write error;
 //   rotates each beat left to the destination's byte offset, merges it with the previous beat
-//   and computes WSTRB; writes the beats into a 16-beat staging FIFO and cuts them into bursts
-//   of one 8-beat aligned block at most (never across 4 KiB). Each burst record, and an
-//   end-of-command record, enters the burst FIFO; the kept bytes and the overflow flag of each
-//   command enter the result FIFO at dat_last.
-// Latency: data input slice 1, clip 1, packer 1: a beat enters the staging FIFO 3 cycles after
-//   its dat handshake; the spill beat of a stream's end one cycle later.
-// Handshakes: cmd_*, dat_*, bf_*, res_*, sg_* are valid/ready (AXI-style); cmd_room_i gates
-//   cmd_ready_o (commands in flight); err_drop_i is a pulse with the errored command's number.
+//   and computes WSTRB; offers the beats to the shared staging RAM (amp_wdma_stage) and cuts
+//   them into bursts of one 8-beat aligned block at most (never across 4 KiB). Each burst
+//   record, and an end-of-command record, enters the burst FIFO in the cycle its last beat is
+//   taken; the kept bytes and the overflow flag of each command enter the result FIFO at
+//   dat_last.
+// Latency: data input slice 1, clip 1, packer 1: a beat is offered on sg_* 3 cycles after its
+//   dat handshake; the spill beat of a stream's end one cycle later.
+// Handshakes: cmd_*, dat_*, bf_*, res_*, sg_* are valid/ready (AXI-style); sg_valid_o comes
+//   from registers and does not depend on sg_ready_i; cmd_room_i gates cmd_ready_o (commands in
+//   flight); err_drop_i is a pulse with the errored command's number.
 module amp_wdma_pack #(
     parameter int unsigned Config = amp_cfg_pkg::ConfigServer,
     localparam int unsigned DataW = amp_cfg_pkg::axi_data_w(Config),
@@ -62,10 +64,9 @@ module amp_wdma_pack #(
   localparam int unsigned CmdDepth = 2;
   localparam int unsigned CmdW = AddrW + LenW;
   localparam int unsigned InW = DataW + BytesW + 1;
-  localparam int unsigned StageDepth = 2 * amp_cfg_pkg::AxiMaxBurstBeats;
-  localparam int unsigned StageW = DataW + DataBytes;
   localparam int unsigned BurstDepth = 4;
   localparam int unsigned BfW = BeatAddrW + BurstLenW + 2;
+  localparam int unsigned BfLevelW = $clog2(BurstDepth + 1);
   localparam int unsigned ResDepth = 4;
   localparam int unsigned ResW = LenW + 1;
 
@@ -74,99 +75,98 @@ module amp_wdma_pack #(
   end
 
   // Command FIFO and data input slice
-  logic                            cf_valid;
-  logic                            cf_ready;
-  logic [                CmdW-1:0] cf_data;
-  logic                            in_valid;
-  logic                            in_ready;
-  logic [                 InW-1:0] in_data;
-  logic [               DataW-1:0] in_beat;
-  logic [              BytesW-1:0] in_bytes;
-  logic                            in_last;
-  logic [  $clog2(CmdDepth+1)-1:0] unused_cf_level;
+  logic                          cf_valid;
+  logic                          cf_ready;
+  logic [              CmdW-1:0] cf_data;
+  logic                          in_valid;
+  logic                          in_ready;
+  logic [               InW-1:0] in_data;
+  logic [             DataW-1:0] in_beat;
+  logic [            BytesW-1:0] in_bytes;
+  logic                          in_last;
+  logic [$clog2(CmdDepth+1)-1:0] unused_cf_level;
 
   // Stage C: the open command and the clip
-  logic                            c_open_q;
-  logic                            c_open_d;
-  logic                            c_load;
-  logic                            c_mem_q;
-  logic                            c_mem_d;
-  logic                            c_drop_q;
-  logic                            c_drop_d;
-  logic                            c_first_q;
-  logic [           BeatAddrW-1:0] c_baddr_q;
-  logic [                OffW-1:0] c_off_q;
-  logic [                LenW-1:0] c_cap_q;
-  logic [                LenW-1:0] c_kept_q;
-  logic                            c_ovf_q;
-  logic [                SeqW-1:0] c_seq_q;
-  logic                            c_fire;
-  logic                            c_to_p;
-  logic                            cap_big;
-  logic [              BytesW-1:0] keep;
-  logic                            over;
-  logic                            cap_hit;
-  logic                            final_beat;
-  logic                            res_wr_ready;
-  logic [  $clog2(ResDepth+1)-1:0] unused_res_level;
+  logic                          c_open_q;
+  logic                          c_open_d;
+  logic                          c_load;
+  logic                          c_mem_q;
+  logic                          c_mem_d;
+  logic                          c_drop_q;
+  logic                          c_drop_d;
+  logic                          c_first_q;
+  logic [         BeatAddrW-1:0] c_baddr_q;
+  logic [              OffW-1:0] c_off_q;
+  logic [              LenW-1:0] c_cap_q;
+  logic [              LenW-1:0] c_kept_q;
+  logic                          c_ovf_q;
+  logic [              SeqW-1:0] c_seq_q;
+  logic                          c_fire;
+  logic                          c_to_p;
+  logic                          cap_big;
+  logic [            BytesW-1:0] keep;
+  logic                          over;
+  logic                          cap_hit;
+  logic                          final_beat;
+  logic                          res_wr_ready;
+  logic [$clog2(ResDepth+1)-1:0] unused_res_level;
 
   // Stage P register (clipped beat)
-  logic                            p_valid_q;
-  logic                            p_valid_d;
-  logic [               DataW-1:0] p_data_q;
-  logic [              BytesW-1:0] p_keep_q;
-  logic                            p_first_q;
-  logic                            p_final_q;
-  logic [                OffW-1:0] p_off_q;
-  logic [           BeatAddrW-1:0] p_baddr_q;
-  logic                            p_take;
+  logic                          p_valid_q;
+  logic                          p_valid_d;
+  logic [             DataW-1:0] p_data_q;
+  logic [            BytesW-1:0] p_keep_q;
+  logic                          p_first_q;
+  logic                          p_final_q;
+  logic [              OffW-1:0] p_off_q;
+  logic [         BeatAddrW-1:0] p_baddr_q;
+  logic                          p_take;
 
   // Packer state and output register
-  logic [               DataW-1:0] rot;
-  logic [               DataW-1:0] held_q;
-  logic [           DataBytes-1:0] hi_bytes;
-  logic [               DataW-1:0] hi_bits;
-  logic [                BytesW:0] end_pos;
-  logic [           DataBytes-1:0] upto_end;
-  logic [           DataBytes-1:0] main_strb;
-  logic                            spill;
-  logic                            spill_q;
-  logic                            spill_d;
-  logic [           DataBytes-1:0] spill_strb_q;
-  logic [           DataBytes-1:0] spill_strb;
-  logic [           BeatAddrW-1:0] next_baddr_q;
-  logic [           BeatAddrW-1:0] main_baddr;
-  logic                            pk_en;
-  logic                            o_free;
-  logic                            o_load;
-  logic                            o_valid_q;
-  logic                            o_valid_d;
-  logic [               DataW-1:0] o_data_d;
-  logic [               DataW-1:0] o_data_q;
-  logic [           DataBytes-1:0] o_strb_d;
-  logic [           DataBytes-1:0] o_strb_q;
-  logic [           BeatAddrW-1:0] o_baddr_d;
-  logic [           BeatAddrW-1:0] o_baddr_q;
-  logic                            o_end_d;
-  logic                            o_end_q;
-  logic                            o_beat_q;
-  logic                            o_beat_d;
+  logic [             DataW-1:0] rot;
+  logic [             DataW-1:0] held_q;
+  logic [         DataBytes-1:0] hi_bytes;
+  logic [             DataW-1:0] hi_bits;
+  logic [              BytesW:0] end_pos;
+  logic [         DataBytes-1:0] upto_end;
+  logic [         DataBytes-1:0] main_strb;
+  logic                          spill;
+  logic                          spill_q;
+  logic                          spill_d;
+  logic [         DataBytes-1:0] spill_strb_q;
+  logic [         DataBytes-1:0] spill_strb;
+  logic [         BeatAddrW-1:0] next_baddr_q;
+  logic [         BeatAddrW-1:0] main_baddr;
+  logic                          pk_en;
+  logic                          o_free;
+  logic                          o_load;
+  logic                          o_valid_q;
+  logic                          o_valid_d;
+  logic [             DataW-1:0] o_data_d;
+  logic [             DataW-1:0] o_data_q;
+  logic [         DataBytes-1:0] o_strb_d;
+  logic [         DataBytes-1:0] o_strb_q;
+  logic [         BeatAddrW-1:0] o_baddr_d;
+  logic [         BeatAddrW-1:0] o_baddr_q;
+  logic                          o_end_d;
+  logic                          o_end_q;
+  logic                          o_beat_q;
+  logic                          o_beat_d;
 
   // Burst builder
-  logic                            bb_open_q;
-  logic                            bb_open_d;
-  logic [           BeatAddrW-1:0] bb_start_q;
-  logic [           BurstLenW-1:0] bb_cnt_q;
-  logic [           BurstLenW-1:0] bb_cnt_d;
-  logic                            bb_start_en;
-  logic                            bb_close;
-  logic                            o_adv;
-  logic                            sg_wr_ready;
-  logic                            bf_wr_ready;
-  logic [                 BfW-1:0] bf_wr_data;
-  logic [                 BfW-1:0] bf_rd_data;
-  logic [$clog2(StageDepth+1)-1:0] unused_sg_level;
-  logic [$clog2(BurstDepth+1)-1:0] unused_bf_level;
+  logic                          bb_open_q;
+  logic                          bb_open_d;
+  logic [         BeatAddrW-1:0] bb_start_q;
+  logic [         BurstLenW-1:0] bb_cnt_q;
+  logic [         BurstLenW-1:0] bb_cnt_d;
+  logic                          bb_start_en;
+  logic                          bb_close;
+  logic                          o_adv;
+  logic                          bf_room;
+  logic                          unused_bf_wr_ready;
+  logic [               BfW-1:0] bf_wr_data;
+  logic [               BfW-1:0] bf_rd_data;
+  logic [          BfLevelW-1:0] bf_level;
 
   // ---------------------------------------------------------------------------------------------
   // Inputs
@@ -449,11 +449,17 @@ module amp_wdma_pack #(
 
   // ---------------------------------------------------------------------------------------------
   // Burst builder: a burst closes at the last beat of an 8-beat aligned block or at the end of
-  // the command; an end with no beat closes the open burst, or records the end alone.
+  // the command; an end with no beat closes the open burst, or records the end alone. A beat is
+  // offered to the staging RAM only when the burst FIFO has room for the record it closes, so a
+  // taken beat always advances the output register. The room is the FIFO's registered level,
+  // not its write ready, which depends on a read in the same cycle and through it on the AW
+  // arbiter and the W channel: the offer thus comes from registers alone, and it stays up until
+  // taken (the level falls only by reads while the beat waits).
   // ---------------------------------------------------------------------------------------------
   always_comb begin
     bb_close = o_beat_q ? ((&o_baddr_q[BurstLenW-1:0]) || o_end_q) : o_end_q;
-    o_adv    = o_valid_q && (!o_beat_q || sg_wr_ready) && (!bb_close || bf_wr_ready);
+    bf_room  = !bb_close || (bf_level != BfLevelW'(BurstDepth));
+    o_adv    = o_valid_q && bf_room && (!o_beat_q || sg_ready_i);
     bb_start_en = o_adv && o_beat_q && !bb_open_q;
     bb_cnt_d = bb_open_q ? bb_cnt_q + BurstLenW'(1) : '0;
     bb_open_d = bb_open_q;
@@ -488,20 +494,11 @@ module amp_wdma_pack #(
     if (o_adv && o_beat_q) bb_cnt_q <= bb_cnt_d;
   end
 
-  amp_fifo_ram #(
-      .Width(StageW),
-      .Depth(StageDepth)
-  ) u_stage (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .wr_valid_i(o_adv && o_beat_q),
-      .wr_ready_o(sg_wr_ready),
-      .wr_data_i ({o_data_q, o_strb_q}),
-      .rd_valid_o(sg_valid_o),
-      .rd_ready_i(sg_ready_i),
-      .rd_data_o ({sg_data_o, sg_strb_o}),
-      .level_o   (unused_sg_level)
-  );
+  always_comb begin
+    sg_valid_o = o_valid_q && o_beat_q && bf_room;
+    sg_data_o  = o_data_q;
+    sg_strb_o  = o_strb_q;
+  end
 
   amp_fifo_sync #(
       .Width(BfW),
@@ -510,12 +507,12 @@ module amp_wdma_pack #(
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
       .wr_valid_i(o_adv && bb_close),
-      .wr_ready_o(bf_wr_ready),
+      .wr_ready_o(unused_bf_wr_ready),
       .wr_data_i (bf_wr_data),
       .rd_valid_o(bf_valid_o),
       .rd_ready_i(bf_ready_i),
       .rd_data_o (bf_rd_data),
-      .level_o   (unused_bf_level)
+      .level_o   (bf_level)
   );
 
   always_comb begin
