@@ -419,8 +419,12 @@ Structure found in review
   behind ``amp_ram_2p`` (ring base, done count, doorbell tails, cache info and result) map to
   flops too; moving the per-queue state into RAM (with a per-queue ready bit kept in flops for
   the scheduler) is not done.
-* The bring-up write DMA has one 16-beat staging FIFO per requester (four of 16 x 144 bits, in
-  flops); one shared staging RAM, which needs a write arbiter in front of it, is not built.
+* The write DMA's staging is one RAM shared by all requesters (``doc/units/write_dma.rst``):
+  its cells, flops and macros have not been measured with ``make synth`` since the change
+  (server 144 x 288 bits and bring-up 96 x 144 bits with the mover and the trace ring, tiled
+  by the wrapper). All requesters together write one beat a cycle into it, the W channel's
+  rate; a requester waits for the write arbiter only while others offer beats in the same
+  cycles.
 * Queue fairness: the dispatch round of a class is shared by the two paths, so picks of one
   path can restart the round of queues whose jobs go to the other (they then get more than
   their weight, never less); the weight bound of ``doc/units/queue_manager.rst`` holds for
