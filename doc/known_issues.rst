@@ -13,14 +13,11 @@ Features not built
 Feature                                     State and reason
 =========================================== ==================================================
 Multi-lane segmenting with priming          Built (``doc/units/segment_scheduler.rst``): split,
-                                            priming, staging and moves, checksum combine. One
+                                            priming, staging and moves, checksum combine,
+                                            tested by ``test_top_segments``. One
                                             multi-segment job runs at a time: a second one,
                                             and the jobs behind it in dispatch order, wait for
-                                            its result (a one-entry job table). No top-level
-                                            test of it exists yet; the existing test
-                                            ``test_top_compress_unsupported`` still expects
-                                            ``UNSUPPORTED`` for three multi-segment jobs and
-                                            fails until it is brought to the build.
+                                            its result (a one-entry job table).
 Multi-segment output share                  A segment may only write up to the next segment's
                                             staging base (``cap * start / N``): a job whose
                                             stream fits in ``cap`` can still end with
@@ -114,14 +111,6 @@ Tests that fail or are expected to fail
 =================================================== ===========================================
 Test                                                Reason
 =================================================== ===========================================
-``test_top_inflate_state_lanes``                    fails on this RTL: the odd jobs' first
-                                                    source reads come after the filler job on
-                                                    lane 0 has ended, because a middle job
-                                                    reads its 34,880-byte record before its
-                                                    source (about 2,000 cycles at 200-cycle
-                                                    memory); the jobs' outputs and records
-                                                    are right. Which lane ran them is not
-                                                    yet confirmed.
 ``test_top_dbg_counts[cfg0-inflate]``,              xfail: INF_SYMBOLS and INF_BLOCKS are not
 ``[cfg1-inflate]``                                  counted (the unit page: not tapped); the
                                                     model counts 786 symbols and 3 blocks of
@@ -134,26 +123,6 @@ Test                                                Reason
 ``test_top_dbg_halt_block[compress]``,              xfail: HALT_BLOCK is not built; it acts as
 ``[inflate]``                                       HALT_JOB, so DBG_STATUS never reads
                                                     WHERE_BLOCK and no block is stepped.
-``test_top_inflate_state_cuts[*-dynamic]``,         xfail: a middle or last job that resumes
-``test_top_inflate_state_lanes[dynamic]``,          inside a dynamic block (resume 4, the
-``test_top_inflate_state_reject[*-dynamic]``,       block's header replayed from the record)
-``test_top_inflate_state_figure[default]``          completes with a dynamic-header error
-                                                    (``CL_SET`` in the tests,
-                                                    ``TOO_MANY_SYMS`` in a ``make run
-                                                    CHUNK=3000`` of a zlib level-6 stream)
-                                                    instead of decoding on, and the record is
-                                                    then closed,
-                                                    so the stream's later jobs get
-                                                    ``CTX_INVALID``; in the figure case (4
-                                                    source bytes inside a dynamic block after
-                                                    32 KiB of output) the middle job completes
-                                                    ``UNSUPPORTED``. The first jobs' records,
-                                                    replay included, match the model. The
-                                                    dynamic save and restore figure is
-                                                    therefore not measured. Seen before the
-                                                    inflate lane's last change (the restore's
-                                                    skip after the table fill), which was not
-                                                    run with these tests.
 =================================================== ===========================================
 
 Targets

@@ -6,9 +6,7 @@ jobs of one stream on both inflate lanes in turn; a corrupt context record and a
 with no open stream; the cycles to save and restore a context (figures).
 
 Streams with a dynamic Huffman block and streams with stored and fixed blocks only are run as
-separate tests. The dynamic ones are expected failures (DYNAMIC_XFAIL, doc/known_issues.rst):
-a middle or last job that resumes inside a dynamic block (resume 4, the header replayed from
-the record) completes with a dynamic-header error (CL_SET).
+separate tests.
 """
 
 import os
@@ -19,19 +17,11 @@ import amp_sim
 
 # Added to every seed: AMP_SEED_OFFSET=n reruns the same tests on other seeds.
 SEED_OFFSET = int(os.environ.get("AMP_SEED_OFFSET", "0"))
-DYNAMIC_XFAIL = pytest.mark.xfail(
-    reason="a job that resumes inside a dynamic block (resume 4) completes with a "
-           "dynamic-header error (CL_SET), and the record is then closed "
-           "(doc/known_issues.rst)", strict=False)
 GROUPS = ("static", "dynamic")
 
 
-def _marks(group):
-    return [DYNAMIC_XFAIL] if group == "dynamic" else []
-
-
 def _cut_params():
-    return [pytest.param(config, group, id=f"cfg{config}-{group}", marks=_marks(group))
+    return [pytest.param(config, group, id=f"cfg{config}-{group}")
             for config in (0, 1) for group in GROUPS]
 
 
@@ -59,7 +49,7 @@ LANE_STREAMS = {"static": "gzip_l6_fixed_text_purpose",
                 "dynamic": "zlib_l6_default_text_random"}
 
 
-@pytest.mark.parametrize("group", [pytest.param(g, marks=_marks(g)) for g in GROUPS])
+@pytest.mark.parametrize("group", GROUPS)
 def test_top_inflate_state_lanes(top_build, group):
     run(top_build, 0, f"inf_state_lanes_{group}", 313 + GROUPS.index(group), mode="lanes",
         stream=LANE_STREAMS[group])
@@ -70,14 +60,13 @@ REJECT_STREAMS = {"static": "gzip_l6_fixed_text_purpose",
 
 
 @pytest.mark.parametrize("config,group", [
-    pytest.param(c, g, id=f"cfg{c}-{g}", marks=_marks(g)) for c in (0, 1) for g in GROUPS])
+    pytest.param(c, g, id=f"cfg{c}-{g}") for c in (0, 1) for g in GROUPS])
 def test_top_inflate_state_reject(top_build, config, group):
     run(top_build, config, f"inf_state_reject_cfg{config}_{group}",
         317 + config + 2 * GROUPS.index(group), mode="reject", stream=REJECT_STREAMS[group])
 
 
-@pytest.mark.parametrize("strategy", [
-    pytest.param("fixed"), pytest.param("default", marks=DYNAMIC_XFAIL)])
+@pytest.mark.parametrize("strategy", ["fixed", "default"])
 def test_top_inflate_state_figure(top_build, strategy):
     run(top_build, 0, f"inf_state_figure_{strategy}", 321, mode="figure", latency=200,
         strategy=strategy)
