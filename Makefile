@@ -4,7 +4,7 @@
 #                multiply driven net
 #   make test    every self-checking test (model, unit and top level), one summary line
 #   make run     put one file through amp_cde_top (see README.md for the options)
-#   make ratio   compressed sizes from the reference model beside zlib (CORPUS, HUFF)
+#   make ratio   compressed sizes from the reference model beside zlib (CORPUS, HUFF, SEGMENTS)
 #   make synth   ORFS synthesis and pre-placement timing at 500 MHz on ASAP7 (SYNTH_TOP, CONFIG)
 #   make pnr     the stock flow to routed layouts, bring-up units one by one, and the check
 #   make formal  SymbiYosys proofs of the small control blocks
@@ -114,7 +114,7 @@ CORPUS ?=
 RATIO_HUFF := $(if $(filter command line environment,$(origin HUFF)),$(HUFF),auto)
 
 ratio: venv
-	cd $(ROOT) && $(PY) dv/ratio.py --huff $(RATIO_HUFF) --config $(CONFIG) \
+	cd $(ROOT) && $(PY) dv/ratio.py --huff $(RATIO_HUFF) --config $(CONFIG) $(if $(SEGMENTS),--segments) \
 	  --cases $(BUILD)/ratio/cases $(CORPUS)
 
 # ---------------------------------------------------------------------------------------------

@@ -186,13 +186,12 @@ level default at most 95% of it)            1; on the generated cases
                                             105.6%, 102.9%, 114.1% and 113.0% on the
                                             generated cases (``make ratio CONFIG=1``).
 Output size lanes = 4, prime 32 KiB,        Met on the reference model, which the design
-within 3% of lanes = 1                      matches byte for byte: ``mix512k.bin``, level
-                                            fast, fixed codes, 333,786 bytes with lanes = 4
-                                            and prime 32 KiB against 333,770 with lanes = 1
-                                            (+0.005%; prime 8 KiB +0.015%, prime 0 +0.14%).
-                                            Computed with ``ampmodel.compress`` directly: no
-                                            make target measures it yet, and no top-level
-                                            run of it was made.
+within 3% of lanes = 1                      matches byte for byte: on the Calgary corpus, level
+                                            fast, huff = auto, 1,328,715 bytes with lanes = 4
+                                            and prime 32 KiB against 1,328,830 with lanes = 1
+                                            in the same run (100.0%, every file within
+                                            0.2%; ``make ratio CORPUS=<folder> SEGMENTS=1``).
+                                            No top-level run compares the two.
 Counters and trace under 1% loss            Met on smaller jobs than the benchmarks: with
                                             every counter selected and enabled, the on-chip
                                             trace recording and the trace ring written,

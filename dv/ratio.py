@@ -1,6 +1,7 @@
 """Compression ratio of the design on a corpus (make ratio), from the reference model.
 
-    python dv/ratio.py [--huff auto|fixed] [--config 0|1] [--cases DIR] [FILE_OR_DIR ...]
+    python dv/ratio.py [--huff auto|fixed] [--config 0|1] [--segments] [--cases DIR]
+                       [FILE_OR_DIR ...]
 
 The model is bit-exact to the RTL (the top-level tests check it byte for byte), so the sizes
 are the block's. For every file (the files named, the files of the folders named, or without
@@ -11,6 +12,8 @@ default) the design's aims are printed beside the figures: level fast no larger 
 zlib level 1, level default no larger than zlib level 1. With --huff fixed the comparison is
 zlib with the Z_FIXED strategy (fixed Huffman blocks only), and the aims are level fast no
 larger than zlib level 1 and level default no larger than 95% of it.
+With --segments it also prints, per file and in total, the size at level fast with all lanes
+of the configuration and prime 32 KiB beside lanes = 1 (the specification's target: within 3%).
 Exits non-zero when there is no file or the model fails.
 """
 
@@ -31,6 +34,8 @@ AIM_FAST = 1.05  # level fast against zlib level 1, huff = auto
 AIM_DEFAULT = 1.00  # level default against zlib level 1, huff = auto
 AIM_FIXED_FAST = 1.00  # level fast against zlib level 1 with Z_FIXED, huff = fixed
 AIM_FIXED_DEFAULT = 0.95  # level default against the same, huff = fixed
+SEG_LIMIT = 1.03  # lanes = all and prime 32 KiB against lanes = 1 (specification's target)
+SEG_PRIME = 32768
 
 
 def corpus(paths, cases: Path) -> list:
@@ -55,9 +60,11 @@ def corpus(paths, cases: Path) -> list:
     return files
 
 
-def model_size(data: bytes, level: int, huff: int, config) -> int:
+def model_size(data: bytes, level: int, huff: int, config, lanes: int = 1,
+               prime: int = 0) -> int:
     desc = make_desc(opcode=Opcode.COMPRESS, format=Format.RAW, level=level, huff=huff,
-                     lanes=1, src_len=len(data), dst_cap=2 * len(data) + 4096)
+                     lanes=lanes, prime_len=prime, src_len=len(data),
+                     dst_cap=2 * len(data) + 4096)
     out, rec, _ = ampmodel.compress(desc, data, config)
     if rec["err_code"]:
         raise RuntimeError(f"the model answers error 0x{rec['err_code']:02x}")
@@ -83,6 +90,8 @@ def main(argv=None) -> int:
     ap = argparse.ArgumentParser(prog="ratio.py", description=__doc__.splitlines()[0])
     ap.add_argument("--huff", choices=("auto", "fixed"), default="auto")
     ap.add_argument("--config", type=int, choices=(0, 1), default=0)
+    ap.add_argument("--segments", action="store_true",
+                    help="also lanes = all, prime 32 KiB beside lanes = 1 at level fast")
     ap.add_argument("--cases", default=str(REPO / "build" / "ratio" / "cases"),
                     help="folder for the generated cases (when no corpus is named)")
     ap.add_argument("paths", nargs="*", help="files or folders (default: generated cases)")
@@ -116,6 +125,27 @@ def main(argv=None) -> int:
         total = [t + v for t, v in zip(total, row)]
         print(line(path.name, row, huff))
     print(line("total", total, huff))
+    if args.segments:
+        return segments(files, huff, cfg)
+    return 0
+
+
+def segments(files, huff: int, cfg) -> int:
+    """Level fast, lanes = all of the configuration with prime 32 KiB, beside lanes = 1."""
+    lanes = cfg.num_cmp_lanes
+    print(f"segments: level fast, lanes={lanes} prime={SEG_PRIME} beside lanes=1 "
+          f"(target: at most {100 * SEG_LIMIT:.0f}% of lanes=1)")
+    one_total = many_total = 0
+    for path in files:
+        data = path.read_bytes()
+        one = model_size(data, Level.FAST, huff, cfg)
+        many = model_size(data, Level.FAST, huff, cfg, lanes, SEG_PRIME)
+        one_total += one
+        many_total += many
+        print(f"{path.name[:24]:24s} {len(data):9d} {one:9d} {many:9d} {pct(many, one):>8s}")
+    met = "met" if many_total <= SEG_LIMIT * one_total else "missed"
+    print(f"{'total':24s} {'':9s} {one_total:9d} {many_total:9d} "
+          f"{pct(many_total, one_total):>8s}  {met}")
     return 0
 
 

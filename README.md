@@ -128,6 +128,7 @@ slack is from before the last timing change of that unit (`doc/known_issues.rst`
 | the same on the project's generated cases | fast 102.6%, default 98.3% (bring-up 105.6%, 102.9%) | design aims 105%, 100% | `make ratio` (`CONFIG=1`) |
 | compressed size, huff=fixed, lanes=1, Calgary corpus, share of zlib level 1 with Z_FIXED | fast 107.3%, default 99.8% (bring-up 122.4%, 124.0%) | design aims 100%, 95% | `make ratio CORPUS=<folder> HUFF=fixed` (`CONFIG=1`) |
 | the same on the project's generated cases | fast 106.1%, default 100.1% (bring-up 114.1%, 113.0%) | design aims 100%, 95% | `make ratio HUFF=fixed` (`CONFIG=1`) |
+| compressed size, lanes=4 and prime 32 KiB against lanes=1, level fast, huff=auto, Calgary corpus (same run) | 100.0% (1,328,715 B against 1,328,830 B) | within 3% | `make ratio CORPUS=<folder> SEGMENTS=1` |
 | inflate, both lanes busy, zlib level-6 streams of the mix, 200-cycle reads | 3.10 B/cycle per lane | 3 | `make test` (test_top_inflate_perf[cfg0-l6]) |
 | inflate, one lane alone, the same streams | 3.67 B/cycle (bring-up 2.78) | 3 (both lanes busy) | `make test` (test_top_inflate_perf) |
 | inflate, one lane, literal-heavy level-6 streams (1.28 B a symbol) | 1.18 B/cycle | none | `make test` (test_top_inflate_perf[cfg0-literal]) |
