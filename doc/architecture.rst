@@ -120,12 +120,15 @@ Data flow of a compress job
 7. The write DMA writes the bytes; after the last write response the queue manager writes the
    completion record (in per-queue order) and then the MSI.
 
-Segments of a multi-lane job must land contiguously, in segment order. Segment 0 streams
-straight to ``dst_addr``. A later segment's start is known only when the segments before it
-have their sizes, which the table builder's exact block costs give as soon as their last block
-is built; until then the lane's encoder writes into an output staging buffer of 64 KiB
-(server) and drains it once its start address is known. A lane whose staging buffer fills
-stalls (the output is unchanged; only time is lost).
+Segments of a multi-lane job must land contiguously, in segment order, and a segment's size is
+known only when it ends. Segment 0 writes at ``dst_addr``. A later segment that starts while
+its predecessors run writes into a staging slot inside the destination buffer itself (its
+share of ``dst_cap``, proportional to its source bytes); once its predecessor is final, the
+scheduler's mover copies it down behind that predecessor with its own read and write
+requesters. A segment whose predecessors are final when it starts writes in place. Nothing is
+written outside ``[dst_addr, dst_addr + dst_cap)`` and no on-chip staging RAM is needed; the
+cost is the moves' bandwidth at the end of the job (``doc/units/segment_scheduler.rst``,
+"Output placement").
 
 Data flow of a decompress job
 -----------------------------
@@ -204,15 +207,20 @@ Last blocks: 4 table builds                    ~1,520   builder latency 847, the
                                                         with every bin used: latency 1,526,
                                                         a table every ~455 (~2,900)
 Last block encode (8 tokens a cycle)           ~600     about 4K tokens in a last block
-Staging drain, last write responses            ~300     overlaps with encoding of later lanes
+Moves of segments 1 to 3, in series           ~5,500   about 3/4 of the output (about 240 KB
+                                                        at level fast) read and written again
+                                                        at 32 B a cycle after the segments end
 Completion record and MSI                      ~30      one write each, responses
-Total                                          ~19,650  over 19,418 by ~1% (more with fuller
-                                                        last blocks): see known issues
+Total                                          ~25,000  over 19,418: the moves and the last
+                                                        blocks do not fit; measured 31,718
+                                                        (16.53 B/cycle), see known issues
 ============================================== ======== =====================================
 
-The margin is thin. It rests on three choices: segments balanced so that the primed lanes get
-fewer bytes (all lanes finish together), a table builder pipelined so that four last-block
-builds overlap, and output staging so that no segment waits for its predecessor to write.
+The budget rests on three choices: segments balanced so that the primed lanes get fewer bytes
+(all lanes finish together), a table builder pipelined so that four last-block builds overlap,
+and output placement that lets no segment wait for its predecessor to write. The third is
+built with moves in memory, whose series at the job's end the budget cannot carry; overlapping
+them with the segments (a move that follows its segment's writes) is not built.
 The read channel must stay near 32 bytes a cycle: at 200 cycles of latency that is 200 beats,
 25 bursts of 8, in flight, within the 64 outstanding reads.
 
