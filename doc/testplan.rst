@@ -71,21 +71,21 @@ taken) and the base test checks that ``busy_o`` falls at the end.
 ====================== ===================================================================== ======
 Test (module)          Stimulus                                                              Status
 ====================== ===================================================================== ======
-``ml_test_mix``        random, text-like, all-zero, low-entropy, short (1 to 20 bytes) and   fail
+``ml_test_mix``        random, text-like, all-zero, low-entropy, short (1 to 20 bytes) and   pass
                        around-``W`` lengths, primed and not, empty segments, a segment of
                        priming only; segments ending on a full beat or with an extra beat
                        of 0 bytes; levels fast and default
-``ml_test_corner``     258-byte match at distance ``WIN`` from the priming bytes (``WIN``    fail
+``ml_test_corner``     258-byte match at distance ``WIN`` from the priming bytes (``WIN``    pass
                        32768 server, 4096 bring-up), a copy at ``WIN + 1``; bank conflicts;
                        data of period ``W``; overlapping matches at distances 1 to 15; both
                        levels
-``ml_test_stall``      mixed and corner cases (one 258-byte match at ``WIN`` among them)     fail
+``ml_test_stall``      mixed and corner cases (one 258-byte match at ``WIN`` among them)     pass
                        with ``tok.ready`` low in 40% of cycles and the input idle before
                        30% of beats
-``ml_test_throughput`` 16 KiB (server) / 8 KiB (bring-up) text-and-binary mix at both        fail
+``ml_test_throughput`` 16 KiB (server) / 8 KiB (bring-up) text-and-binary mix at both        pass
                        levels and primed with 1 KiB, ``tok.ready`` high; measures the
                        sustained input rate
-``ml_test_rules``      the hash-table rules: 100,000 bytes of one value (every position of   fail
+``ml_test_rules``      the hash-table rules: 100,000 bytes of one value (every position of   pass
                        a window shares the owner's bucket: the model gives ``W`` literals,
                        387 matches of 258 and one of 146 (server) or 150 (bring-up), 396
                        and 392 tokens); runs of period 2, 3, ``W - 1`` and ``W + 1`` at
@@ -695,9 +695,8 @@ Inflate: dynamic blocks    ``test_top_inflate`` (dynamic groups: the zlib matrix
                            the bit offset each is made for; ``dynamic_corrupt``: 40
                            random faults on a fixed seed; flips and truncations of
                            ``corrupt_bits``); unit: ``test_inflate_lane``
-Copy engine; context save  overlapping copies: ``test_top_inflate``; stateful jobs:         pass;
-and restore                ``test_top_inflate_state`` (section "Stateful decompress tests")    dynamic:
-                                                                                            xfail
+Copy engine; context save  overlapping copies: ``test_top_inflate``; stateful jobs:         pass
+and restore                ``test_top_inflate_state`` (section "Stateful decompress tests")
 Queue QoS, drain, abort    abort: ``test_top_errors_abort``; cap, drain, ring wrap,         pass
                            class-1 latency, weights, nop fence timing:
                            ``test_top_jobpath_qm``
@@ -736,40 +735,35 @@ is complete, and inside the trailer.
 ===================================== =================================================== ========
 Test                                  Stimulus                                            Status
 ===================================== =================================================== ========
-``test_top_inflate_state_cuts``       the cut cases, four streams at a time on queues of  static:
-(``cfg0``/``cfg1`` x ``static``/      their own, one job of each open stream a round;     pass;
-``dynamic``)                          ``static`` the streams of stored and fixed blocks,  dynamic:
-                                      ``dynamic`` those with a dynamic block; bring-up    xfail
+``test_top_inflate_state_cuts``       the cut cases, four streams at a time on queues of  pass
+(``cfg0``/``cfg1`` x ``static``/      their own, one job of each open stream a round;
+``dynamic``)                          ``static`` the streams of stored and fixed blocks,
+                                      ``dynamic`` those with a dynamic block; bring-up
                                       (one lane) the cases cut on purpose
 ``test_top_inflate_state_one_queue``  the six static streams interleaved on one queue,    pass
                                       every job posted at once (the engine orders the
                                       jobs of one record)
-``test_top_inflate_state_lanes``      a stream whose odd jobs start (first record read)   static:
-(``static``, ``dynamic``)             while a long job of another queue holds lane 0, so  pass;
-                                      that they run on lane 1, the even ones on lane 0    dynamic:
-                                                                                          xfail
-``test_top_inflate_state_reject``     middle jobs on a record with a corrupt header byte, static:
-(``cfg0``/``cfg1`` x ``static``/      a random header, a record never written, the record pass;
-``dynamic``)                          from another queue, a closed record: CTX_INVALID,   dynamic:
-                                      nothing written to the destination or the record;   xfail
+``test_top_inflate_state_lanes``      a stream whose odd jobs start (first record read)   pass
+(``static``, ``dynamic``)             while a long job of another queue holds lane 0, so
+                                      that they run on lane 1, the even ones on lane 0
+``test_top_inflate_state_reject``     middle jobs on a record with a corrupt header byte, pass
+(``cfg0``/``cfg1`` x ``static``/      a random header, a record never written, the record
+``dynamic``)                          from another queue, a closed record: CTX_INVALID,
+                                      nothing written to the destination or the record;
                                       the stream then goes on to its end
-``test_top_inflate_state_figure``     cycles to restore and save a context with 32 KiB of fixed:
-(``fixed``, ``default``)              history, 200-cycle memory (figures                  pass;
-                                      ``inflate_ctx_restore_cycles_<strategy>``,          default:
-                                      ``inflate_ctx_save_cycles_<strategy>``)             xfail
+``test_top_inflate_state_figure``     cycles to restore and save a context with 32 KiB of pass
+(``fixed``, ``default``)              history, 200-cycle memory (figures
+                                      ``inflate_ctx_restore_cycles_<strategy>``,
+                                      ``inflate_ctx_save_cycles_<strategy>``)
 ``test_top_queues[desc_errors-*]``    the descriptor checks of the stateful flags: the    pass
                                       middle bit with first, on a nop, a misaligned
                                       ``ctx_addr``, a compress job with first or last, a
                                       last job on a record never written (CTX_INVALID)
 ===================================== =================================================== ========
 
-The expected failures (``doc/known_issues.rst``): a job that resumes inside a dynamic block
-completes with ``CL_SET``, so every stream with a dynamic block cut inside it fails from its
-second job on. The statuses of this section come from runs of these test files alone
-(``pytest`` with two workers), not from a ``make test`` run, on the stateful inflate RTL before
-its last change (the restore's skip after the table fill goes to the decode loop), which is
-merged but was not run with these tests: the dynamic tests' xfail marks are not strict, so a
-fix shows as XPASS.
+The statuses of this section are those of the ``make test`` run on the integrated build (the
+dynamic-block cases passed there once the restore's skip after the table fill went to the
+decode loop, and their expected-failure marks were then removed).
 
 Verification corner cases
 -------------------------
@@ -779,7 +773,7 @@ The corner cases of the specification's verification requirements:
 ========================== ================================================================ ========
 Corner case                Tests                                                            Status
 ========================== ================================================================ ========
-a match of length 258 at   lane: ``ml_test_corner`` (the match starts at the segment's      fail
+a match of length 258 at   lane: ``ml_test_corner`` (the match starts at the segment's      pass
 distance exactly 32768     first position and its source is in the priming bytes,           (unit)
 that reaches back across a ``P = WIN``; 4096 in bring-up) and ``ml_test_stall``; top, one
 segment boundary into      segment: ``test_top_compress_sizes`` (``far258_*``); across the
@@ -790,7 +784,7 @@ histograms that push a     compress: ``test_top_compress_dyn`` (``deep_code_serv
 code past 15 bits, or      ``dist_codes_*``, ``zeros_*``); inflate of a single distance
 leave a single distance    code: fixture ``libdeflate_singleton_offset_code.raw`` in
 code                       ``test_top_inflate``
-two hash updates to a bank ``ml_test_corner``, cover point ``reread_with_conflict``; top:   fail
+two hash updates to a bank ``ml_test_corner``, cover point ``reread_with_conflict``; top:   pass
 in the cycle it is read    ``test_top_compress_sizes`` (``bank_updates_*``)                 (unit)
 a queue abort or AXI error unit: ``rd_test_error``, ``rd_test_abort``; top:                 pass
 while the aborted job's    ``test_top_errors_abort``, ``test_top_errors_axi``               (unit)
