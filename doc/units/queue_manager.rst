@@ -139,9 +139,9 @@ Descriptor checks
   BAD_LANES (above ``num_cmp_lanes``), BAD_PRIME (above 32768 or the configuration's window);
   BAD_LENGTH (decompress with src_len 0, src_len of 2**29 or more); BAD_ADDR (bits 63..48 of
   src_addr, dst_addr, cmpl_addr, and of ctx_addr for a stateful job; ctx_addr not 64-byte
-  aligned for a stateful job); BAD_FLAGS (undefined flag bits, reserved bytes not zero);
-  UNSUPPORTED (flags.gather, flags.first or flags.last, and compress with huff dynamic or
-  auto). A nop is checked only for its flags, reserved bytes and cmpl_addr. A failing
+  aligned for a stateful job); BAD_FLAGS (undefined flag bits, the middle bit with first or
+  last or on a compress job or a nop, reserved bytes not zero); UNSUPPORTED (flags.gather,
+  and first or last alone on a compress job; ``doc/descriptors.rst``). A nop is checked only for its flags, reserved bytes and cmpl_addr. A failing
   descriptor is marked done in the cache with its code and is not dispatched.
 
 Unusable completion address
