@@ -220,9 +220,20 @@ Timing and layout
   route on this machine as they are. The register block, the segment scheduler and the two
   path wrappers have interface ports and no flat wrapper, so ``make pnr`` does not lay them
   out, and the netlist and Icarus checks of the release sign-off are not set up.
-* The server top has not been synthesized as a whole: one server match lane alone is about
-  201,000 cells, and the run does not fit the build time available here. Its units are timed
-  one by one (unit pages).
+* The server top was synthesized once as a whole (``make synth SYNTH_TOP=amp_cde_top
+  CONFIG=0`` with ``SYNTH_HIERARCHICAL=1`` in the environment, about 3 hours 10 minutes on 8
+  cores), on the RTL as it stood before this release's changes to the match-search lane, the
+  segment scheduler, the write DMA, the stateful inflate and the debug unit, so its figures
+  are not those of this release: 2,559,586 cells, 792,255 um2 (16% in sequential cells), 1,686
+  RAM macros (1,605 ``fakeregfile_128x64``, 65 ``fakeregfile_32x46``, 16 ``fakeram7_256x32``).
+  Worst setup slack before placement -1,761.5 ps, total -9,993,064 ps: the worst path is the
+  core reset synchronizer's output, whose fanout of 911 is not buffered before placement,
+  into the register crossing's synchronizer under its 400 ps bound, and most of the total is
+  that reset's fanout; the worst core-clock data paths (-756.6 ps, -744.5 ps, -743.1 ps) run
+  from the inflate lane's bit-buffer pointer through the decoder back into its wrap count,
+  across the module boundaries that hierarchical synthesis keeps (flattened, the lane alone
+  gives -54.6 ps, next item). Neither is fixed yet; the run was not repeated on this
+  release's RTL, which does not fit the build time available.
 * The inflate lane misses 2 ns before placement: worst slack -54.6 ps, total -582.2 ps
   (``make synth SYNTH_TOP=amp_inf_lane CONFIG=0``), on paths that start at the bit buffer's
   window: the dynamic header's next state, the decode loop's stop (``run_q``) and the wrap

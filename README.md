@@ -141,6 +141,7 @@ slack is from before the last timing change of that unit (`doc/known_issues.rst`
 | counters and trace on against off, same run: 64 KiB compress (lanes=1, fast, dynamic) / 32 KiB zlib level-6 inflate of the mix, 200-cycle memory | +0.017% / +0.055% cycles | under 1% loss | `make test` (test_top_dbg_cost) |
 | nop, doorbell to completion record, 100-cycle memory | 149 cycles (bring-up 152) | none | `make test` (test_top_nop) |
 | server units, worst setup slack before placement, 500 MHz, slow corner | -54.6 ps (inflate lane) to +918.8 ps (checksum); each unit page | 0 | `make synth SYNTH_TOP=<unit> CONFIG=0` |
+| server top as a whole, hierarchical synthesis, RTL before this release's lane, scheduler, write-DMA, stateful and debug changes | 2,559,586 cells, 1,686 RAM macros, 792,255 um2; worst setup slack -1,761.5 ps (core reset fanout, unbuffered before placement), worst core-clock data path -756.6 ps (inflate lane) | 0 | `make synth SYNTH_TOP=amp_cde_top CONFIG=0` with `SYNTH_HIERARCHICAL=1` |
 | copy engine, bring-up, placed and globally routed (earlier revision of the unit) | setup +66.7 ps, no hold violation; detailed routing not finished | 0 | `make -C syn pnr DESIGN=amp_copy_engine CONFIG=1` |
 
 Missed and unmeasured targets are listed in `doc/known_issues.rst`. Slack figures are before
