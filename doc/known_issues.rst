@@ -147,7 +147,13 @@ B/cycle per lane, both lanes busy           ``test_top_inflate_perf[cfg0-l6]``, 
                                             4.34 and 3.18): the two-lane figure is set by the
                                             slower stream. The earlier two-lane figure (1.55)
                                             compared other streams than the one-lane figure.
-                                            Bring-up's one lane (8 KiB streams): 2.81 B/cycle.
+                                            Bring-up's one lane (8 KiB streams): 2.39 B/cycle,
+                                            down from 2.81 before the output mover and the
+                                            trace ring took their requesters: its 8 reads in
+                                            flight are shared by more requesters, each with
+                                            its guaranteed ID (a one-requester read there
+                                            fell from 1.80 to 1.20 B/cycle,
+                                            ``test_rdma_rate``); not analysed further.
 Inflate of literal-heavy streams            Measured, no target of its own: zlib level 6 on
                                             data of 1.28 bytes a symbol, 1.18 B/cycle on one
                                             lane, 0.92 literal/length symbols a cycle from
@@ -156,9 +162,9 @@ Inflate of literal-heavy streams            Measured, no target of its own: zlib
                                             literals' codes are mostly longer than the 6 bits
                                             that the lane pairs.
 4 KiB compress, lanes = 1, 100-cycle        Fixed: met (README, ``test_top_compress_latency_4k``).
-memory                                      Dynamic: 1,622 cycles, met (target 2,400;
+memory                                      Dynamic: 1,605 cycles, met (target 2,400;
                                             ``make test``,
-                                            ``test_top_compress_latency_4k_dynamic``; fixed 931
+                                            ``test_top_compress_latency_4k_dynamic``; fixed 934
                                             in the same run).
 Compressed size, ``huff = auto`` (design    On the model (``make ratio``), with the hash
 aims: level fast at most 105% of zlib       width by level and shared reads of
@@ -270,12 +276,14 @@ Verification and build
   closes a segment. The counter tests use one dynamic segment, where both agree, so the
   difference is not tested.
 * ``make test`` is far over the ten minutes CI aims at: in ``.ci/run`` on an 8-core machine
-  its 569 tests took 29 minutes 15 seconds (the whole run 36 minutes), and the last part of it
-  is the two macro-branch top-level builds, which run with two compile jobs each. On a 2-core
-  machine the run is estimated, not measured, at about an hour, inside CI's 120 minutes with
-  little margin. The top-level simulation of the whole block in Verilator with cocotb runs at a few
-  thousand cycles a second, and the unit benches of the read DMA, the table builder and the
-  inflate lane build their own models.
+  its 691 tests took 29 minutes 41 seconds (126 minutes of CPU; the whole run 34 minutes
+  28 seconds). On a 2-core machine the run is estimated, not measured, at about 70 to 80
+  minutes (the CPU time over two cores plus the top-level builds, which then run side by
+  side with fewer tests), inside CI's 120 minutes with little margin. The largest parts are
+  the four top-level builds (both configurations, with and without the macro models), the
+  multi-segment tests (``test_top_segments``, about 1,400 s of simulation on a loaded
+  machine), the stateful tests and the debug-unit tests. The top-level simulation of the whole
+  block in Verilator with cocotb runs at a few thousand cycles a second.
 * The token buffer's histograms have no unit test of their own: a wrong count changes the
   dynamic codes, which the top-level dynamic and auto tests compare byte for byte with the
   reference model, so they are covered there, not in isolation.

@@ -114,31 +114,31 @@ compressed sizes beside Python's zlib levels 1 and 6, measured in the same run),
 ## Measured results
 
 Each figure names the make target that measured it; targets are the specification's. Cycle
-figures are from the `make test` run of this release's `.ci/run` (its figure report: 563
-passed, 6 expected failures, the debug unit's register regions); the inflate-lane
-slack is from before the last timing change of that unit (`doc/known_issues.rst`).
+figures are from the `make test` run of this release's `.ci/run` (its figure report: 685
+passed, 6 expected failures, the debug unit's parts not built); the inflate-lane slack is from
+before the last timing change of that unit (`doc/known_issues.rst`).
 
 | figure (server configuration unless named) | measured | target | make target |
 |---|---|---|---|
-| 4 KiB compress, lanes=1, fixed, 100-cycle memory, doorbell to completion | 931 cycles | 1,200 | `make test` (test_top_compress_latency_4k) |
-| 4 KiB compress, lanes=1, dynamic, same run and memory | 1,622 cycles | 2,400 | `make test` (test_top_compress_latency_4k_dynamic) |
+| 4 KiB compress, lanes=1, fixed, 100-cycle memory, doorbell to completion | 934 cycles | 1,200 | `make test` (test_top_compress_latency_4k) |
+| 4 KiB compress, lanes=1, dynamic, same run and memory | 1,605 cycles | 2,400 | `make test` (test_top_compress_latency_4k_dynamic) |
 | 512 KiB mix compress, lanes=1, fixed, fast, prime 0, 200-cycle reads | 7.71 B/cycle | 27 (lanes=4, dynamic, prime 8K) | `make test` (test_top_compress_rate_mix512k) |
-| 512 KiB mix compress, lanes=4, dynamic, fast, prime 8K, gzip, 200-cycle reads out of order | 16.53 B/cycle | 27 | `make test` (test_top_segments_rate_512k) |
+| 512 KiB mix compress, lanes=4, dynamic, fast, prime 8K, gzip, 200-cycle reads out of order | 16.55 B/cycle | 27 | `make test` (test_top_segments_rate_512k) |
 | compressed size, huff=auto, lanes=1, Calgary corpus (18 files, 3,251,493 B, not part of the project), share of zlib level 1 | fast 106.7%, default 98.7% (bring-up 116.4%, 112.5%) | design aims 105%, 100% | `make ratio CORPUS=<folder>` (`CONFIG=1`) |
 | the same on the project's generated cases | fast 102.6%, default 98.3% (bring-up 105.6%, 102.9%) | design aims 105%, 100% | `make ratio` (`CONFIG=1`) |
 | compressed size, huff=fixed, lanes=1, Calgary corpus, share of zlib level 1 with Z_FIXED | fast 107.3%, default 99.8% (bring-up 122.4%, 124.0%) | design aims 100%, 95% | `make ratio CORPUS=<folder> HUFF=fixed` (`CONFIG=1`) |
 | the same on the project's generated cases | fast 106.1%, default 100.1% (bring-up 114.1%, 113.0%) | design aims 100%, 95% | `make ratio HUFF=fixed` (`CONFIG=1`) |
 | compressed size, lanes=4 and prime 32 KiB against lanes=1, level fast, huff=auto, Calgary corpus (same run) | 100.0% (1,328,715 B against 1,328,830 B) | within 3% | `make ratio CORPUS=<folder> SEGMENTS=1` |
 | inflate, both lanes busy, zlib level-6 streams of the mix, 200-cycle reads | 3.10 B/cycle per lane | 3 | `make test` (test_top_inflate_perf[cfg0-l6]) |
-| inflate, one lane alone, the same streams | 3.67 B/cycle (bring-up 2.78) | 3 (both lanes busy) | `make test` (test_top_inflate_perf) |
+| inflate, one lane alone, the same streams | 3.67 B/cycle (bring-up 2.39) | 3 (both lanes busy) | `make test` (test_top_inflate_perf) |
 | inflate, one lane, literal-heavy level-6 streams (1.28 B a symbol) | 1.18 B/cycle | none | `make test` (test_top_inflate_perf[cfg0-literal]) |
 | inflate lane, dynamic block header and table build, worst / mean of 63 blocks | 462 / 423 cycles | none | `make test` (test_inflate_lane) |
-| stateful inflate, restore of a context with 32 KiB of history (middle job, fixed block), 200-cycle memory, from the record's first read to its first write | 2,646 cycles | none (design bound about 2,400) | `make test` (test_top_inflate_state_figure[fixed], run alone) |
-| stateful inflate, save of the same context, from the record's first write to the last write response | 6,419 cycles | none (design bound about 3,000) | `make test` (test_top_inflate_state_figure[fixed], run alone) |
+| stateful inflate, restore of a context with 32 KiB of history (middle job, fixed block), 200-cycle memory, from the record's first read to its first write | 2,647 cycles (dynamic block: 3,084) | none (design bound about 2,400) | `make test` (test_top_inflate_state_figure) |
+| stateful inflate, save of the same context, from the record's first write to the last write response | 6,422 cycles (dynamic block: 7,096) | none (design bound about 3,000) | `make test` (test_top_inflate_state_figure) |
 | Huffman table builder, first histogram beat to last result beat, 128-bin block / worst case | 847 / 1,553 cycles | none | `make test` (test_huff, hb_test_latency) |
 | Huffman table builder, issue interval, all lanes back to back, 128-bin blocks | 222.8 cycles a table | none | `make test` (test_huff, hb_test_latency) |
 | match-search lane input rate, text-and-binary mix | 8.0 B/cycle (bring-up 4.0) | 8 (4) | `make test` (test_match_lane) |
-| counters and trace on against off, same run: 64 KiB compress (lanes=1, fast, dynamic) / 32 KiB zlib level-6 inflate of the mix, 200-cycle memory | +0.017% / +0.055% cycles | under 1% loss | `make test` (test_top_dbg_cost) |
+| counters and trace on against off, same run: 64 KiB compress (lanes=1, fast, dynamic) / 32 KiB zlib level-6 inflate of the mix, 200-cycle memory | +0.016% / +0.042% cycles | under 1% loss | `make test` (test_top_dbg_cost) |
 | nop, doorbell to completion record, 100-cycle memory | 149 cycles (bring-up 152) | none | `make test` (test_top_nop) |
 | server units, worst setup slack before placement, 500 MHz, slow corner | -54.6 ps (inflate lane) to +918.8 ps (checksum); each unit page | 0 | `make synth SYNTH_TOP=<unit> CONFIG=0` |
 | server top as a whole, hierarchical synthesis, RTL before this release's lane, scheduler, write-DMA, stateful and debug changes | 2,559,586 cells, 1,686 RAM macros, 792,255 um2; worst setup slack -1,761.5 ps (core reset fanout, unbuffered before placement), worst core-clock data path -756.6 ps (inflate lane) | 0 | `make synth SYNTH_TOP=amp_cde_top CONFIG=0` with `SYNTH_HIERARCHICAL=1` |
