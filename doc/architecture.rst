@@ -207,7 +207,7 @@ Last blocks: 4 table builds                    ~1,520   builder latency 847, the
                                                         with every bin used: latency 1,526,
                                                         a table every ~455 (~2,900)
 Last block encode (8 tokens a cycle)           ~600     about 4K tokens in a last block
-Moves of segments 1 to 3, in series           ~5,500   about 3/4 of the output (about 240 KB
+Moves of segments 1 to 3, in series            ~5,500   about 3/4 of the output (about 240 KB
                                                         at level fast) read and written again
                                                         at 32 B a cycle after the segments end
 Completion record and MSI                      ~30      one write each, responses
@@ -241,7 +241,7 @@ Stage                                          fixed    dynamic     Basis
 Doorbell to descriptor in the cache            ~115     ~115        one read, 100 cycles
 Dispatch and first source data                 ~110     ~110        100-cycle latency
 Search, 4096 bytes at 8 a cycle                512      512         one lane
-Token buffer                                   cut-through buffered    fixed codes need no
+Token buffer                                   streamed buffered    fixed codes need no
                                                                     table; dynamic waits for
                                                                     the block
 Table build                                    0        ~850        builder latency, measured

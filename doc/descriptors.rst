@@ -187,8 +187,9 @@ Code   Name                Condition (zlib's message, where one)    Bit offset r
 0x2B   MISSING_EOB         "invalid code -- missing end-of-block"   the block header
 0x2C   LITLEN_SET          "invalid literal/lengths set"            the block header
 0x2D   DIST_SET            "invalid distances set"                  the block header
-0x2E   LITLEN_CODE         "invalid literal/length code": 286, 287, the symbol
-                           or a code absent from an incomplete code
+0x2E   LITLEN_CODE         "invalid literal/length code": 286,     the symbol
+                           287, or a code absent from an
+                           incomplete code
 0x2F   DIST_CODE           "invalid distance code": 30, 31, or      the distance symbol
                            absent from an incomplete code
 0x30   DIST_TOO_FAR        "invalid distance too far back"          the distance symbol

@@ -167,7 +167,7 @@ Test (module)          Stimulus and checks                                      
 ``hb_test_reset``      two resets under traffic (histograms in flight, results leaving),     pass
                        then random requests that must all match fresh lane models, with no
                        result left over from before the reset
-``hb_test_hold``       lane 0's result port held off for 6,000 cycles while every lane      pass
+``hb_test_hold``       lane 0's result port held off for 6,000 cycles while every lane       pass
                        sends eight requests; all results must arrive and match, and every
                        other lane must get a result during the hold (the count is logged)
 ``hb_test_latency``    one request at a time on an idle builder (a 128-bin block, all bins   pass

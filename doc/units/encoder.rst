@@ -7,18 +7,18 @@ requester. It codes each block fixed, dynamic (with the Huffman table builder's 
 header) or, under ``huff = auto``, as the builder chose, stored blocks included, whose source
 bytes it re-reads through the lane's second read-DMA requester. Submodules:
 
-================= ===========================================================================
-Module            Function
-================= ===========================================================================
-``amp_enc_tab``   code-table results of the builder: block codings, two table sets (literal
-                  RAM copies and flop tables), header rows
-``amp_enc_seq``   segment sequencer: headers, blocks, trailers; one slot group a cycle
-``amp_enc_rrd``   source re-read requests of blocks stored under auto, one per stored piece
-``amp_enc_code``  code and extra-bit look-up, three stages
-``amp_enc_merge`` one level of the bit-field merge tree
-``amp_enc_pack``  bit accumulator, output beats, output FIFO
+==================== =========================================================================
+Module               Function
+==================== =========================================================================
+``amp_enc_tab``      code-table results of the builder: block codings, two table sets (literal
+                     RAM copies and flop tables), header rows
+``amp_enc_seq``      segment sequencer: headers, blocks, trailers; one slot group a cycle
+``amp_enc_rrd``      source re-read requests of blocks stored under auto, one per stored piece
+``amp_enc_code``     code and extra-bit look-up, three stages
+``amp_enc_merge``    one level of the bit-field merge tree
+``amp_enc_pack``     bit accumulator, output beats, output FIFO
 ``amp_encoder_flat`` the encoder with flat ports (``htab_*``), for unit synthesis only
-================= ===========================================================================
+==================== =========================================================================
 
 Notation: ``W`` tokens per row (8, 4), ``D`` AXI data width in bits (256, 128), ``K`` code-table
 entries a beat (8 in both configurations), ``TB`` tokens per block (16384, 4096).

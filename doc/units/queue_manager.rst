@@ -374,32 +374,21 @@ RAMs
 
 All through ``amp_ram_2p`` (one read, one write port; one-cycle read):
 
-================== ============================ ========== ===========================
-RAM                Contents                     Words      Width (bits)
-================== ============================ ========== ===========================
-ring base          ring base bits 47..6         NumQueues  42
-MSI                MSI address 47..2, data      NumQueues  78
-done count         QDONE_COUNT                  NumQueues  32
+================== ============================ =========== ==========================
+RAM                Contents                     Words       Width (bits)
+================== ============================ =========== ==========================
+ring base          ring base bits 47..6         NumQueues   42
+MSI                MSI address 47..2, data      NumQueues   78
+done count         QDONE_COUNT                  NumQueues   32
 doorbell tail      record tail index            NumQueues*4 15
 doorbell stamp     record cycle stamp           NumQueues*4 32
-descriptor         descriptor                   16         512
-completion info    cmpl_addr 47..5, job_id,     16         108
+descriptor         descriptor                   16          512
+completion info    cmpl_addr 47..5, job_id,     16          108
                    irq flag, start stamp
-result             ``amp_job_result_t``         16         136
-================== ============================ ========== ===========================
+result             ``amp_job_result_t``         16          136
+================== ============================ =========== ==========================
 
 Head, tail, enable, drain, class, weight, size, MSI enable, the sticky status bits, the
-Release                           Cells        Flops      Macros; worst setup slack
-================================= ============ ========== ======================================
-before the fairness rework        136,475      23,179     2 ``fakeregfile_128x64``, 16
-                                                          ``fakeregfile_32x46``; +576.3 ps
-with caps, reserve, rounds, fence 148,039      23,930     the same macros; +465.8 ps
-================================= ============ ========== ======================================
-
-The worst path now runs from a slot's fence depth through the dispatch pick (class, round and
-age-matrix select), the picked slot's index and its queue select into the register that
-charges the pick to the queue's round. The bring-up configuration was not synthesized alone.
-=======
 per-queue list pointers, the per-queue slot counts and waiting counts (5 bits each), short
 flags, round counts (4 bits) and pending-nop counts (5 bits) are flops (about 5,300 flops with
 64 queues).
@@ -411,4 +400,14 @@ Synthesis
 ``doc/units/checksum.rst``), pre-placement, slow corner, 2 ns clock with 20% of the period as
 input and output delay (``syn/unit.sdc``):
 
-================================= ============ ========== ===============================
+================================= ============ ========== ======================================
+Release                           Cells        Flops      Macros; worst setup slack
+================================= ============ ========== ======================================
+before the fairness rework        136,475      23,179     2 ``fakeregfile_128x64``, 16
+                                                          ``fakeregfile_32x46``; +576.3 ps
+with caps, reserve, rounds, fence 148,039      23,930     the same macros; +465.8 ps
+================================= ============ ========== ======================================
+
+The worst path now runs from a slot's fence depth through the dispatch pick (class, round and
+age-matrix select), the picked slot's index and its queue select into the register that
+charges the pick to the queue's round. The bring-up configuration was not synthesized alone.
