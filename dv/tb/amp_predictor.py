@@ -11,8 +11,6 @@ from amp_expect import STATUS_FIELDS, AmpExpect
 ZLIB_WBITS = {Format.RAW: -15, Format.ZLIB: 15, Format.GZIP: 31}
 
 
-
-
 def unsupported(desc: dict, cfg=None) -> bool:
     """Descriptor features the build does not implement yet (doc/units/queue_manager.rst,
     descriptor checks; doc/units/segment_scheduler.rst): gather. A stateful compress job is

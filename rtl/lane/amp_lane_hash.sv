@@ -19,8 +19,9 @@ module amp_lane_hash #(
     input  logic                    rst_ni,
     // Lane-wide pipeline enable
     input  logic                    adv_i,
-    // Window bytes 0 .. W+2 (the next window's first three bytes included); hashed_i[p]: byte
-    // p+3 is valid (position p + 4 <= E)
+    // Window bytes 0 .. W+2 (the next window's first three bytes included); four_i: hash four
+    // bytes (level default), else three; hashed_i[p]: position p is hashed (p + 4 <= E with
+    // four_i, p + 3 <= E without)
     input  logic                    job_valid_i,
     input  logic                    four_i,
     input  logic [W+2:0][      7:0] bytes_i,

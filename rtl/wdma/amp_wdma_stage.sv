@@ -82,7 +82,6 @@ module amp_wdma_stage #(
   logic                 ram_wr_en_q;
   logic [ RamAddrW-1:0] ram_wr_addr_q;
   logic [    BeatW-1:0] ram_wr_data_q;
-  logic [  ReqIdxW-1:0] ram_wr_req_q;
 
   // Read side
   logic                 ram_rd_en;
@@ -131,7 +130,6 @@ module amp_wdma_stage #(
     if (wr_gnt_valid) begin
       ram_wr_addr_q <= {wr_gnt_idx, wr_ptr_q[wr_gnt_idx]};
       ram_wr_data_q <= {in_data_i[wr_gnt_idx], in_strb_i[wr_gnt_idx]};
-      ram_wr_req_q  <= wr_gnt_idx;
     end
   end
 
@@ -156,7 +154,8 @@ module amp_wdma_stage #(
   for (genvar r = 0; r < NumReq; r++) begin : gen_region
     logic landed;
 
-    assign landed = ram_wr_en_q && (ram_wr_req_q == ReqIdxW'(r));
+    // The region of the beat being written is the upper part of its RAM address.
+    assign landed = ram_wr_en_q && (ram_wr_addr_q[RamAddrW-1-:ReqIdxW] == ReqIdxW'(r));
 
     always_ff @(posedge clk_i) begin
       if (!rst_ni) begin
@@ -204,10 +203,10 @@ module amp_wdma_stage #(
   ) u_ram (
       .clk_i    (clk_i),
       .rd_en_i  (ram_rd_en),
-      .rd_addr_i(RamAddrW'(ram_rd_addr)),
+      .rd_addr_i(ram_rd_addr),
       .rd_data_o(ram_rd_data),
       .wr_en_i  (ram_wr_en_q),
-      .wr_addr_i(RamAddrW'(ram_wr_addr_q)),
+      .wr_addr_i(ram_wr_addr_q),
       .wr_data_i(ram_wr_data_q)
   );
 
