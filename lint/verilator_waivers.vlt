@@ -34,3 +34,7 @@ lint_off -rule SYMRSVDWORD -file "*rtl/if/amp_rd_if.sv" -match "*'abort'*"
 // the design takes them only through its reset synchronizers. Verification code only.
 lint_off -rule SYNCASYNCNET -file "*rtl/top/amp_cde_top.sv" -match "*'rst_ni'*"
 lint_off -rule SYNCASYNCNET -file "*rtl/top/amp_cde_top.sv" -match "*'reg_rst_ni'*"
+
+// Debug window and block-hold interfaces: until the debug unit drives and reads them, the top
+// ties their requester side off and nothing reads the answers. Removed once amp_dbg connects.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/if/amp_dbg_*_if.sv"

@@ -5,6 +5,8 @@ rtl/inflate/amp_inf_pkg.sv
 rtl/if/amp_axi_rd_if.sv
 rtl/if/amp_axi_wr_if.sv
 rtl/if/amp_csr_if.sv
+rtl/if/amp_dbg_blk_if.sv
+rtl/if/amp_dbg_win_if.sv
 rtl/if/amp_hist_if.sv
 rtl/if/amp_htab_if.sv
 rtl/if/amp_job_if.sv
@@ -101,6 +103,7 @@ rtl/wdma/amp_wdma.sv
 rtl/wdma/amp_wdma_stage.sv
 rtl/wdma/amp_wdma_pack.sv
 rtl/wdma/amp_wdma_resp.sv
+rtl/dbg/amp_dbg_win_none.sv
 rtl/dbg/amp_dbg_events.sv
 rtl/dbg/amp_dbg_cnt.sv
 rtl/dbg/amp_dbg_trace.sv

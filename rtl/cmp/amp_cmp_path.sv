@@ -36,7 +36,13 @@ module amp_cmp_path #(
     // A job is in the path
     output logic                                       busy_o,
     // Debug and performance unit: per-lane events, registered (lanes past NumLanes are 0)
-    output amp_pkg::amp_cmp_evt_t                      dbg_evt_o
+    output amp_pkg::amp_cmp_evt_t                      dbg_evt_o,
+    // Debug window targets per lane: hash table, histograms, code tables
+           amp_dbg_win_if.tgt                          win_hash    [NumLanes],
+           amp_dbg_win_if.tgt                          win_hist    [NumLanes],
+           amp_dbg_win_if.tgt                          win_codes   [NumLanes],
+    // Block-boundary hold and step per lane
+           amp_dbg_blk_if.lane                         blk         [NumLanes]
 );
 
   import amp_pkg::*;
@@ -390,6 +396,32 @@ module amp_cmp_path #(
 
   for (genvar l = NumLanes; l < EvtCmpLanes; l++) begin : gen_no_lane_evt
     assign dbg_evt_o[l] = '0;
+  end
+
+  // -------------------------------------------------------------------------------------------
+  // Debug window and block hold: storages without a read port answer past-the-end; a lane
+  // without a block hold never reports itself held.
+  // -------------------------------------------------------------------------------------------
+  for (genvar l = 0; l < NumLanes; l++) begin : gen_dbg
+    amp_dbg_win_none u_win_hash_none (
+        .clk_i (clk_i),
+        .rst_ni(rst_ni),
+        .win   (win_hash[l])
+    );
+
+    amp_dbg_win_none u_win_hist_none (
+        .clk_i (clk_i),
+        .rst_ni(rst_ni),
+        .win   (win_hist[l])
+    );
+
+    amp_dbg_win_none u_win_codes_none (
+        .clk_i (clk_i),
+        .rst_ni(rst_ni),
+        .win   (win_codes[l])
+    );
+
+    assign blk[l].held = 1'b0;
   end
 
 endmodule

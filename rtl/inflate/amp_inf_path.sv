@@ -24,7 +24,11 @@ module amp_inf_path #(
     output logic [amp_cfg_pkg::num_inf_lanes(Config)-1:0] lane_busy_o,
     output logic [amp_cfg_pkg::num_inf_lanes(Config)-1:0][7:0] lane_last_err_o,
     // Debug and performance unit: per-lane events, registered (lanes past NumLanes are 0)
-    output amp_pkg::amp_inf_evt_t dbg_evt_o
+    output amp_pkg::amp_inf_evt_t dbg_evt_o,
+    // Debug window target per lane: the copy engine's history
+    amp_dbg_win_if.tgt win_hist[amp_cfg_pkg::num_inf_lanes(Config)],
+    // Block-boundary hold and step per lane
+    amp_dbg_blk_if.lane blk[amp_cfg_pkg::num_inf_lanes(Config)]
 );
 
   localparam int unsigned NumLanes = amp_cfg_pkg::num_inf_lanes(Config);
@@ -191,6 +195,20 @@ module amp_inf_path #(
     end else begin : gen_no_lane_evt
       assign dbg_evt_o[i] = '0;
     end
+  end
+
+  // -------------------------------------------------------------------------------------------
+  // Debug window and block hold: a history without a read port answers past-the-end; a lane
+  // without a block hold never reports itself held.
+  // -------------------------------------------------------------------------------------------
+  for (genvar i = 0; i < NumLanes; i++) begin : gen_dbg
+    amp_dbg_win_none u_win_hist_none (
+        .clk_i (clk_i),
+        .rst_ni(rst_ni),
+        .win   (win_hist[i])
+    );
+
+    assign blk[i].held = 1'b0;
   end
 
 endmodule

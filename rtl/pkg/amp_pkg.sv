@@ -274,6 +274,8 @@ package amp_pkg;
   localparam int unsigned EvtTokW = 4;  // tokens a beat, up to 8
   localparam int unsigned EvtBytesW = 6;  // bytes a beat, up to 32
   localparam int unsigned EvtCmpStalls = 6;  // STALL stages 0 to 5 of a compression lane
+  localparam int unsigned EvtInfSymW = 2;  // literal/length symbols a cycle, up to 2
+  localparam int unsigned DbgWinAddrW = 24;  // debug window word address (DBG_WIN_ADDR.ADDR)
 
   typedef struct packed {
     logic [EvtLenBins-1:0][EvtTokW-1:0] len_bin;      // match tokens per length bin
@@ -291,9 +293,12 @@ package amp_pkg;
   typedef amp_cmp_lane_evt_t [EvtCmpLanes-1:0] amp_cmp_evt_t;
 
   typedef struct packed {
-    logic [EvtBytesW-1:0] bytes_in;    // bytes on the read requester's data handshake
-    logic [EvtBytesW-1:0] bytes_out;   // bytes on the write requester's data handshake
-    logic                 stall_copy;  // write data valid and not ready (STALL SUB 7)
+    logic [EvtBytesW-1:0]  bytes_in;      // bytes on the read requester's data handshake
+    logic [EvtBytesW-1:0]  bytes_out;     // bytes on the write requester's data handshake
+    logic                  stall_copy;    // write data valid and not ready (STALL SUB 7)
+    logic [EvtInfSymW-1:0] symbols;       // literal/length symbols decoded (INF_SYMBOLS)
+    logic                  block_end;     // end-of-block code or stored block end (INF_BLOCKS)
+    logic                  stall_decode;  // decoder has a symbol and the copy engine no room
   } amp_inf_lane_evt_t;
 
   typedef amp_inf_lane_evt_t [EvtInfLanes-1:0] amp_inf_evt_t;

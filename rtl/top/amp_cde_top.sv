@@ -222,6 +222,32 @@ module amp_cde_top #(
   logic                                                 dbg_halted;
   logic                                                 dbg_cnt_ovf;
 
+  // Debug window targets and block holds of the lanes
+  amp_dbg_win_if u_win_cmp_hash[NumCmpLanes] (
+      .clk_i (clk_i),
+      .rst_ni(rst_n)
+  );
+  amp_dbg_win_if u_win_cmp_hist[NumCmpLanes] (
+      .clk_i (clk_i),
+      .rst_ni(rst_n)
+  );
+  amp_dbg_win_if u_win_cmp_codes[NumCmpLanes] (
+      .clk_i (clk_i),
+      .rst_ni(rst_n)
+  );
+  amp_dbg_win_if u_win_inf_hist[NumInfLanes] (
+      .clk_i (clk_i),
+      .rst_ni(rst_n)
+  );
+  amp_dbg_blk_if u_blk_cmp[NumCmpLanes] (
+      .clk_i (clk_i),
+      .rst_ni(rst_n)
+  );
+  amp_dbg_blk_if u_blk_inf[NumInfLanes] (
+      .clk_i (clk_i),
+      .rst_ni(rst_n)
+  );
+
   // -------------------------------------------------------------------------------------------
   // Register block
   // -------------------------------------------------------------------------------------------
@@ -344,7 +370,11 @@ module amp_cde_top #(
       .wr_move     (u_wr[ReqMoveWr]),
       .bank_drops_o(bank_drops),
       .busy_o      (cmp_busy),
-      .dbg_evt_o   (cmp_evt)
+      .dbg_evt_o   (cmp_evt),
+      .win_hash    (u_win_cmp_hash),
+      .win_hist    (u_win_cmp_hist),
+      .win_codes   (u_win_cmp_codes),
+      .blk         (u_blk_cmp)
   );
 
   amp_inf_path #(
@@ -357,8 +387,28 @@ module amp_cde_top #(
       .wr             (u_wr[ReqInfFirst:ReqInfLast]),
       .lane_busy_o    (inf_lane_busy),
       .lane_last_err_o(inf_last_err),
-      .dbg_evt_o      (inf_evt)
+      .dbg_evt_o      (inf_evt),
+      .win_hist       (u_win_inf_hist),
+      .blk            (u_blk_inf)
   );
+
+  // The debug unit does not drive the window reads and block holds yet.
+  for (genvar l = 0; l < NumCmpLanes; l++) begin : gen_dbg_cmp_tie
+    assign u_win_cmp_hash[l].req_valid = 1'b0;
+    assign u_win_cmp_hash[l].req_addr = '0;
+    assign u_win_cmp_hist[l].req_valid = 1'b0;
+    assign u_win_cmp_hist[l].req_addr = '0;
+    assign u_win_cmp_codes[l].req_valid = 1'b0;
+    assign u_win_cmp_codes[l].req_addr = '0;
+    assign u_blk_cmp[l].hold = 1'b0;
+    assign u_blk_cmp[l].step = 1'b0;
+  end
+  for (genvar i = 0; i < NumInfLanes; i++) begin : gen_dbg_inf_tie
+    assign u_win_inf_hist[i].req_valid = 1'b0;
+    assign u_win_inf_hist[i].req_addr = '0;
+    assign u_blk_inf[i].hold = 1'b0;
+    assign u_blk_inf[i].step = 1'b0;
+  end
 
   // -------------------------------------------------------------------------------------------
   // Debug and performance unit

@@ -1,0 +1,21 @@
+// Block-boundary hold of one lane (doc/units/debug_perf.rst, "Halt and step"). While hold is
+// high the lane finishes the Deflate block it is in and then starts no new block: a compression
+// lane's token buffer accepts no token of the next block, an inflate lane parses no next block
+// header. held is high while the lane stands at such a boundary (or is idle) with everything of
+// the finished block passed on. A one-cycle step pulse while held lets exactly one more block
+// go; held falls while it runs and rises again at its end. Dropping hold resumes the lane.
+// Holding never changes what the lane computes, only when.
+interface amp_dbg_blk_if (
+    input logic clk_i,
+    input logic rst_ni
+);
+  logic hold;  // stop at the next block boundary
+  logic step;  // one-cycle pulse: let one block go while held
+  logic held;  // standing at a block boundary, or idle
+
+  modport ctrl(output hold, output step, input held);
+
+  modport lane(input hold, input step, output held);
+
+  modport monitor(input clk_i, input rst_ni, input hold, input step, input held);
+endinterface
