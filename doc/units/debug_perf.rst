@@ -27,6 +27,12 @@ Module               Function
                      stages, snapshot, freeze, clear, preload, overflow flags
 ``amp_dbg_trace``    on-chip event trace: event capture, trigger, T x 64-bit RAM, read-back
 ``amp_dbg_ring``     job trace ring: per-slot dispatch table, record FIFO, write requester
+``amp_dbg_halt``     halt and step: the dispatch halt, the lanes' block holds and steps,
+                     DBG_STATUS (HALTED, WHERE)
+``amp_dbg_win``      debug window: target select, one read at a time through the selected
+                     target's read port, the answer for DBG_WIN_DATA
+``amp_dbg_win_none`` window target of a storage without a read port: answers every read with
+                     ``rsp_err``
 ==================== ======================================================================
 
 Interfaces
@@ -52,6 +58,13 @@ Port                     Meaning
 ``halt_o``               to ``amp_qm``: dispatch no new job
 ``step_o``               to ``amp_qm``: one-cycle pulse, let one job be dispatched while halted
 ``engines_idle_i``       no job in the compression path or an inflate lane
+``win_cmp_hash[L]``,     ``amp_dbg_win_if.req``: window read ports into compression lane l's
+``win_cmp_hist[L]``,     hash table (WIN_HASH), histograms (WIN_HIST) and code tables
+``win_cmp_codes[L]``     (WIN_CODES)
+``win_inf_hist[I]``      ``amp_dbg_win_if.req``: window read port into inflate lane i's history
+                         (WIN_INF_HIST)
+``blk_cmp[L]``,          ``amp_dbg_blk_if.ctrl``: block-boundary hold and step of each
+``blk_inf[I]``           compression lane (at its token buffer) and each inflate lane
 ``halted_o``             DBG_STATUS.HALTED, also STATUS.HALTED of the global registers
 ``cnt_ovf_o``            level: some PERF_OVF bit is set (IRQ_STATUS.CNT_OVF cause)
 ======================== ======================================================================
@@ -93,15 +106,18 @@ BLOCKS_DYNAMIC (l)     goes through the table builder (huff auto or dynamic; blo
                        of huff stored or fixed segments are not counted)
 INF_BYTES_IN (i)       bytes on inflate lane i's read data handshake                    inf
 INF_BYTES_OUT (i)      bytes on inflate lane i's write data handshake                   inf
-INF_SYMBOLS (i)        not tapped: counts 0 (``doc/known_issues.rst``)                  --
-INF_BLOCKS (i)         not tapped: counts 0                                             --
+INF_SYMBOLS (i)        literal/length symbols inflate lane i decodes (0 to 2 a cycle,   inf
+                       the end-of-block code included; stored bytes are not symbols)
+INF_BLOCKS (i)         blocks inflate lane i ends (end-of-block code, or the end of a   inf
+                       stored block's bytes)
 STALL (l, 0) feeder    lane l's feeder-to-search stream valid and not ready             cmp
-STALL (l, 1) search    not tapped (inside the match-search lane): counts 0              --
+STALL (l, 1) search    lane l's match search has a window and the selector no room      cmp
 STALL (l, 2) selector  lane l's token stream valid and not ready                        cmp
 STALL (l, 3) tok. buf. lane l's token-row stream (buffer to encoder) valid, not ready   cmp
 STALL (l, 4) builder   lane l's code-table stream valid and not ready                   cmp
 STALL (l, 5) encoder   lane l's write data valid and not ready                          cmp
-STALL (i, 6) decode    not tapped (inside the inflate lane): counts 0                   --
+STALL (i, 6) decode    inflate lane i's decoder has a symbol and the copy engine no     inf
+                       room
 STALL (i, 7) copy      inflate lane i's write data valid and not ready                  inf
 AXI_RD_BEATS           R beats taken (RVALID and RREADY)                                top
 AXI_WR_BEATS           W beats taken (WVALID and WREADY)                                top
@@ -221,6 +237,9 @@ WR_IDX once WRAPPED is set, else at 0.
 Halt and step
 -------------
 
+``amp_dbg_halt`` drives the queue manager's dispatch halt (``halt_o``, ``step_o``) and every
+lane's ``amp_dbg_blk_if.ctrl`` (``hold``, ``step``; ``held`` back), and computes DBG_STATUS.
+
 DBG_HALT.MODE = HALT_JOB: the queue manager's dispatch loads no new job into its request
 registers (``halt_o``); jobs already in the engines or waiting in a request register run to
 their end and their completions are written. DBG_STATUS.HALTED (WHERE = WHERE_JOB) and
@@ -229,27 +248,73 @@ engines are idle. Doorbells, descriptor fetches and completion records go on whi
 
 DBG_STEP (written 1 while MODE is HALT_JOB) lets exactly one job be picked for dispatch (a
 credit in ``amp_qm_dispatch`` that the next pick consumes); HALTED drops while that job runs and
-returns when it has ended. A step while no job is ready waits for the next one. Writing
-HALT_NONE resumes dispatch. Halting does not change what a job computes: the output of a halted
-and resumed run equals that of an unhalted run; only the stamps move.
+returns when it has ended. A step while no job is ready waits for the next one.
 
-HALT_BLOCK (halt every lane at its next Deflate block boundary) is not built: it acts as
-HALT_JOB and WHERE reads WHERE_JOB (``doc/known_issues.rst``). The unit writes a trace entry of
-kind 5 when HALTED rises and of kind 6 for each step.
+DBG_HALT.MODE = HALT_BLOCK: ``hold`` is 1 on every compression lane (held at its token buffer:
+no token of the next block is taken) and every inflate lane (no next block header is parsed).
+Each lane finishes the Deflate block it is in and stands before its next block; a lane with no
+job is held, and a job that reaches a held lane stands before its first block. The queue
+manager's dispatch is not halted by HALT_BLOCK, so that a job posted while HALT_BLOCK is set
+reaches its lane; DBG_STATUS.HALTED (WHERE = WHERE_BLOCK) and STATUS.HALTED are 1 once every
+lane's ``held`` is 1 and the dispatch holds no job in hand-over (nothing between the descriptor
+cache and the engines, the ``disp_idle`` event of ``amp_qm``). A job that the queue manager
+dispatches while the block is halted drops HALTED until it stands before its first block.
+
+DBG_STEP (written 1 while MODE is HALT_BLOCK) sends a one-cycle ``step`` to every lane whose
+``held`` is 1 in that cycle; each such lane runs one more block and holds again at its end. A
+lane with no job keeps the step for the first block of its next job; dropping ``hold`` clears
+a step not yet used. A lane still running its block when the step comes gets none. A step
+written while MODE is HALT_NONE does nothing.
+
+HALTED is computed from the condition above for its mode, required in 4 cycles in a row, and
+restarts its count at every step, so that a lane's ``held`` has up to 3 cycles to fall after a
+step and a job in its hand-over between the dispatch and an engine never shows as a halt.
+Writing HALT_NONE resumes: ``halt_o`` and every ``hold`` fall in the cycle after the write.
+Halting does not change what a job computes: the output of a halted and resumed run equals
+that of an unhalted run; only the stamps move.
+
+Trace entries: kind 5 when HALTED rises, kind 6 for each step; the ``code`` field holds the
+mode (1 job, 2 block).
 
 Debug window
 ------------
 
-DBG_WIN_SEL and DBG_WIN_ADDR read back as written. The read ports into the hash tables,
-histograms, code tables and inflate history are not built: every read of DBG_WIN_DATA answers
-SLVERR (the map's answer for a read while not halted or past the end of a target, every target
-having no readable words yet).
+``amp_dbg_win`` reads one 32-bit word of a unit's storage through that unit's
+``amp_dbg_win_if`` port. DBG_WIN_SEL (TARGET, LANE) selects the port and DBG_WIN_ADDR the word
+address inside it; both read back as written. Targets:
+
+============= ================================= =============================================
+TARGET        Port                              Word layout
+============= ================================= =============================================
+WIN_HASH      ``win_cmp_hash[LANE]``            ``doc/units/match_search_lane.rst``
+WIN_HIST      ``win_cmp_hist[LANE]``            ``doc/units/token_buffer.rst``
+WIN_CODES     ``win_cmp_codes[LANE]``           ``doc/units/encoder.rst``, "Code-table window"
+WIN_INF_HIST  ``win_inf_hist[LANE]``            ``doc/units/inflate_lane.rst``
+============= ================================= =============================================
+
+A read of DBG_WIN_DATA:
+
+- answers SLVERR at once (2 cycles, like any register) while DBG_STATUS.HALTED is 0, for a
+  TARGET above 3, and for a LANE at or past the target's lane count (``L`` or ``I``);
+- otherwise raises ``req_valid`` with ``req_addr`` = DBG_WIN_ADDR.ADDR on the selected port
+  until ``req_ready``, waits for the port's one ``rsp_valid`` and answers: SLVERR for
+  ``rsp_err`` (an address past the end of the target), else OKAY with ``rsp_data``.
+
+One read is outstanding at a time (the register port carries one access at a time, and the
+next access is not taken before the window's answer). The answer time is the target's: the
+register router's time-out (256 core cycles) answers SLVERR for a target that takes longer,
+and the unit still takes the late answer before it takes another access, so a late answer is
+never given to a later read. A target serves reads only while its owner is idle or held; it may
+hold ``req_ready`` low while its own traffic needs the storage. A target whose read port is not
+built is answered by ``amp_dbg_win_none`` inside its path (SLVERR for every word).
 
 Register answers
 ----------------
 
 The unit answers each access 2 cycles after the router's request (the counter snapshot and
-trace RAM reads take the first of them); writes act in the cycle after the request. Counter
+trace RAM reads take the first of them), except a DBG_WIN_DATA read that goes to a target (its
+answer waits for the target's, see "Debug window"); writes act in the cycle after the
+request. Counter
 registers of counters ``n >= C`` and addresses of the regions that hold no register answer
 SLVERR.
 
@@ -277,7 +342,10 @@ Latency and throughput
   is empty.
 - Event to trace entry: 3 cycles when its holding register wins; one entry a cycle.
 - Halt: dispatch stops at the next pick (the request already in D1 still loads);
-  ``halt_o`` is registered.
+  ``halt_o`` is registered. HALT_BLOCK: ``hold`` rises in the cycle after the DBG_HALT write;
+  HALTED 5 cycles after the last lane's ``held`` and the dispatch's idle both hold.
+- Step: ``step`` is a one-cycle pulse in the cycle after the DBG_STEP write.
+- Window read: 3 cycles plus the target's answer time (request to ``rsp_valid``).
 - The unit adds no back-pressure to any unit; its only traffic is the ring's 32-byte writes
   (one per job), which share the write DMA with the other requesters. Target (specification):
   counters and trace enabled, under 1% throughput loss.

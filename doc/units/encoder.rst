@@ -14,6 +14,7 @@ Module               Function
                      RAM copies and flop tables), header rows
 ``amp_enc_seq``      segment sequencer: headers, blocks, trailers; one slot group a cycle
 ``amp_enc_rrd``      source re-read requests of blocks stored under auto, one per stored piece
+``amp_enc_win``      code-table window: debug reads of the last loaded table set
 ``amp_enc_code``     code and extra-bit look-up, three stages
 ``amp_enc_merge``    one level of the bit-field merge tree
 ``amp_enc_pack``     bit accumulator, output beats, output FIFO
@@ -46,6 +47,7 @@ Port                   Meaning
 ``done_*``             segment result: ``done_valid_o``, ``done_ready_i``, ``done_err_o``,
                        ``done_bytes_o`` (bytes written, from the write DMA)
 ``busy_o``             a segment is open
+``win``                ``amp_dbg_win_if.tgt``: debug-window reads of the code tables
 ====================== ==============================================================
 
 The token buffer's block records and rows, the trailer values and the segment result are flat
@@ -148,6 +150,31 @@ two cycles); the read port of slot ``s`` is addressed from the group register.
 The header FIFO holds 64 beats plus the staging row: a whole header (at most
 ``14 + 3 * 19 + 7 * 316`` bits, 72 beats) in the server configuration; in bring-up the longest
 headers make the builder wait until the sequencer takes the first rows.
+
+Code-table window (``amp_enc_win``)
+-----------------------------------
+
+The encoder's ``win`` port (``amp_dbg_win_if.tgt``, the path's ``win_codes[l]``) is the
+debug window's WIN_CODES target (``doc/units/debug_perf.rst``, "Debug window"). It reads the
+table set that was loaded last (the codes of the lane's latest dynamic block; the set stays
+readable after its release until the next dynamic block's codes overwrite it). Words:
+
+================ ===============================================================================
+Word address     Contents
+================ ===============================================================================
+0 .. 285         literal/length symbol ``a``: bits 14:0 its code bit-reversed (the first bit
+                 sent in bit 0, bits at and above the length 0), bits 19:16 the code length
+                 (0: the symbol has no code), bits 31:20 and 15 zero
+286 .. 315       distance symbol ``a - 286``, in the same form
+316 and above    past the end: ``rsp_err``
+================ ===============================================================================
+
+Literals 0..255 are read through the read port of the slot-0 literal RAM copy, in a cycle when
+the code look-up does not read it (``req_ready`` is low while it does); bins 256..285 and the
+distance bins are read from the flop tables. The answer (``rsp_valid``) comes 2 cycles after
+the request is taken. Before the lane's first dynamic block since reset the words are the RAM's
+and flops' unwritten contents. Reading changes nothing the encoder codes: the code look-up
+has priority on the shared read port.
 
 Code look-up (Deflate spec., sections 3.2.5 to 3.2.7)
 -----------------------------------------------------
