@@ -29,12 +29,15 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/if/*.sv" -match "*'rst_ni'*"
 lint_off -rule SYMRSVDWORD -file "*rtl/pkg/amp_pkg.sv" -match "*'queue'*"
 lint_off -rule SYMRSVDWORD -file "*rtl/if/amp_rd_if.sv" -match "*'abort'*"
 
+// Block hold and step: the debug unit drives them, but a path whose lanes have no block hold
+// yet ties held to 0 in its gen_dbg block and leaves hold and step unread. Removed once every
+// lane takes them.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/if/amp_dbg_blk_if.sv" -match "*'hold'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/if/amp_dbg_blk_if.sv" -match "*'step'*"
+
 // With the protocol checkers bound, the port resets are also sampled at a clock edge by the
 // checkers (to arm their checks once reset has been seen, out of random initial state), while
 // the design takes them only through its reset synchronizers. Verification code only.
 lint_off -rule SYNCASYNCNET -file "*rtl/top/amp_cde_top.sv" -match "*'rst_ni'*"
 lint_off -rule SYNCASYNCNET -file "*rtl/top/amp_cde_top.sv" -match "*'reg_rst_ni'*"
 
-// Debug window and block-hold interfaces: until the debug unit drives and reads them, the top
-// ties their requester side off and nothing reads the answers. Removed once amp_dbg connects.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/if/amp_dbg_*_if.sv"

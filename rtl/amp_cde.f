@@ -104,6 +104,8 @@ rtl/wdma/amp_wdma_stage.sv
 rtl/wdma/amp_wdma_pack.sv
 rtl/wdma/amp_wdma_resp.sv
 rtl/dbg/amp_dbg_win_none.sv
+rtl/dbg/amp_dbg_win.sv
+rtl/dbg/amp_dbg_halt.sv
 rtl/dbg/amp_dbg_events.sv
 rtl/dbg/amp_dbg_cnt.sv
 rtl/dbg/amp_dbg_trace.sv

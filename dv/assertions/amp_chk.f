@@ -32,4 +32,6 @@ dv/assertions/amp_seg_job_chk.sv
 dv/assertions/amp_cksum_comb_chk.sv
 dv/assertions/amp_seg_bind.sv
 dv/assertions/amp_dbg_chk.sv
+dv/assertions/amp_dbg_win_chk.sv
+dv/assertions/amp_dbg_halt_chk.sv
 dv/assertions/amp_dbg_bind.sv

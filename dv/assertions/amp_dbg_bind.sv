@@ -1,5 +1,6 @@
 // amp_dbg_bind: binds amp_dbg_chk to amp_dbg, by module name, on its register port, its trace
-// ring requester and its halt outputs.
+// ring requester and its halt outputs; amp_dbg_win_chk to the debug window's requester and
+// amp_dbg_halt_chk to the halt and step control.
 
 bind amp_dbg amp_dbg_chk u_amp_dbg_chk (
     .clk_i        (clk_i),
@@ -13,5 +14,30 @@ bind amp_dbg amp_dbg_chk u_amp_dbg_chk (
     .dat_ready    (ring_wr.dat_ready),
     .dat_last     (ring_wr.dat_last),
     .halt_o       (halt_o),
+    .blk_hold     (blk_hold),
     .halted_o     (halted_o)
+);
+
+bind amp_dbg_win amp_dbg_win_chk #(
+    .NumPorts(NumPorts),
+    .AddrW   (AddrW)
+) u_amp_dbg_win_chk (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .req_valid_o(req_valid_o),
+    .req_ready_i(req_ready_i),
+    .req_addr_o (req_addr_o),
+    .rsp_valid_i(rsp_valid_i)
+);
+
+bind amp_dbg_halt amp_dbg_halt_chk #(
+    .NumLanes(NumLanes)
+) u_amp_dbg_halt_chk (
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .halt_o    (halt_o),
+    .step_o    (step_o),
+    .blk_hold_o(blk_hold_o),
+    .blk_step_o(blk_step_o),
+    .halted_o  (halted_o)
 );

@@ -1,7 +1,7 @@
 // amp_dbg_chk: checker of the debug and performance unit, bound by module name to amp_dbg.
 // Register port: one answer per request, only while the request is up, never two in a row.
 // Trace ring requester: command and data valid are held until ready with stable payload.
-// Halt: the unit reports halted only while it holds the dispatch. Inputs only.
+// Halt: the unit reports halted only while it holds the dispatch or the lanes. Inputs only.
 module amp_dbg_chk (
     input logic        clk_i,
     input logic        rst_ni,
@@ -17,6 +17,7 @@ module amp_dbg_chk (
     input logic        dat_last,
     // Halt
     input logic        halt_o,
+    input logic        blk_hold,
     input logic        halted_o
 );
 
@@ -48,6 +49,6 @@ module amp_dbg_chk (
   CmdDatApart_A :
   assert property (@(posedge clk_i) disable iff (chk_off) !(cmd_valid && dat_valid));
   HaltedHolds_A :
-  assert property (@(posedge clk_i) disable iff (chk_off) halted_o |-> halt_o);
+  assert property (@(posedge clk_i) disable iff (chk_off) halted_o |-> halt_o || blk_hold);
 
 endmodule

@@ -1,10 +1,12 @@
 // amp_dbg: debug and performance unit of Amphora-CDE (doc/units/debug_perf.rst).
 // Function: answers the PERF, TRACE and DBG register regions; holds the performance counters
 //   (amp_dbg_cnt) over the event fan-in (amp_dbg_events), the on-chip event trace
-//   (amp_dbg_trace) and the job trace ring (amp_dbg_ring, write requester ring_wr); halts the
-//   queue manager's dispatch at a job boundary and steps it one job at a time.
-// Latency: a register access is answered 2 cycles after req_valid; register writes act in the
-//   cycle after the request; halt_o and step_o are registered.
+//   (amp_dbg_trace) and the job trace ring (amp_dbg_ring, write requester ring_wr); halts at
+//   a job or block boundary and steps (amp_dbg_halt); reads the units' storage through the
+//   debug window (amp_dbg_win, one read at a time).
+// Latency: a register access is answered 2 cycles after req_valid, a DBG_WIN_DATA read that
+//   goes to a target 3 cycles after the target's answer; register writes act in the cycle
+//   after the request; halt_o, step_o and the lanes' hold and step are registered.
 // Handshakes: csr per amp_csr_if (one rsp_valid per request, req_valid dropped in the cycle
 //   after it); ring_wr per amp_wr_if; the event inputs are sampled every cycle and never
 //   stalled.
@@ -31,6 +33,15 @@ module amp_dbg #(
     output logic                         halt_o,
     output logic                         step_o,
     input  logic                         engines_idle_i,
+    // Block-boundary hold and step of each compression and inflate lane
+           amp_dbg_blk_if.ctrl           blk_cmp       [amp_cfg_pkg::num_cmp_lanes(Config)],
+           amp_dbg_blk_if.ctrl           blk_inf       [amp_cfg_pkg::num_inf_lanes(Config)],
+    // Debug window read ports: compression lanes' hash tables, histograms, code tables;
+    // inflate lanes' histories
+           amp_dbg_win_if.req            win_cmp_hash  [amp_cfg_pkg::num_cmp_lanes(Config)],
+           amp_dbg_win_if.req            win_cmp_hist  [amp_cfg_pkg::num_cmp_lanes(Config)],
+           amp_dbg_win_if.req            win_cmp_codes [amp_cfg_pkg::num_cmp_lanes(Config)],
+           amp_dbg_win_if.req            win_inf_hist  [amp_cfg_pkg::num_inf_lanes(Config)],
     // Status: halted (DBG_STATUS.HALTED, STATUS.HALTED), counter overflow (IRQ cause, level)
     output logic                         halted_o,
     output logic                         cnt_ovf_o
@@ -71,10 +82,14 @@ module amp_dbg #(
   localparam logic [11:0] DbgWinSel = 12'h00c;
   localparam logic [11:0] DbgWinAddr = 12'h010;
   localparam logic [11:0] DbgWinData = 12'h014;
-  // DBG_HALT.MODE and DBG_STATUS.WHERE encodings
+  // DBG_HALT.MODE and DBG_WIN_SEL.TARGET encodings
   localparam logic [1:0] HaltNone = 2'd0;
-  localparam logic [1:0] WhereNone = 2'd0;
-  localparam logic [1:0] WhereJob = 2'd1;
+  localparam logic [2:0] WinHash = 3'd0;
+  localparam logic [2:0] WinHist = 3'd1;
+  localparam logic [2:0] WinCodes = 3'd2;
+  localparam logic [2:0] WinInfHist = 3'd3;
+  localparam int unsigned NumWinPorts = 3 * NumCmpLanes + NumInfLanes;
+  localparam int unsigned NumBlkLanes = NumCmpLanes + NumInfLanes;
 
   if (!amp_cfg_pkg::config_valid(Config)) begin : gen_check_config
     $fatal(1, "amp_dbg: unknown Config");
@@ -92,6 +107,7 @@ module amp_dbg #(
   // Access decode (cycle A: req_valid and not yet answered)
   // -------------------------------------------------------------------------------------------
   logic        busy_q;
+  logic        win_busy;
   logic        start;
   logic        wr;
   logic        rd;
@@ -110,7 +126,7 @@ module amp_dbg #(
   logic        hit;
 
   always_comb begin
-    start     = csr.req_valid && !busy_q;
+    start     = csr.req_valid && !busy_q && !win_busy;
     wr        = start && csr.req.write;
     rd        = start && !csr.req.write;
     wmask     = strb_mask(csr.req.wstrb);
@@ -258,7 +274,6 @@ module amp_dbg #(
   logic               clear_q;
   logic               trace_restart_q;
   logic               ring_restart_q;
-  logic               step_q;
   logic               sel_wr_q;
   logic [CntIdxW-1:0] sel_idx_q;
   logic [SrcIdxW-1:0] sel_src_q;
@@ -284,7 +299,6 @@ module amp_dbg #(
       clear_q         <= 1'b0;
       trace_restart_q <= 1'b0;
       ring_restart_q  <= 1'b0;
-      step_q          <= 1'b0;
       sel_wr_q        <= 1'b0;
       load_q          <= 1'b0;
       ovf_clr_q       <= '0;
@@ -293,7 +307,6 @@ module amp_dbg #(
       clear_q         <= wr_perf_ctrl && ctrl_new[3];
       trace_restart_q <= wr_trace_ctrl && ctrl_new[0] && !trace_en_q;
       ring_restart_q  <= wr_trace_ctrl && ctrl_new[1] && !ring_en_q;
-      step_q          <= wr_step && wmask[0] && wdata[0] && (halt_mode_q != HaltNone);
       sel_wr_q        <= wr && sel_hit;
       load_q          <= wr && cnt_hit;
       ovf_clr_q       <= ovf_clr_d[NumCnt-1:0];
@@ -349,6 +362,7 @@ module amp_dbg #(
   logic                                                     trace_rd_en;
   logic                                                     halted_q;
   logic                                                     halted_rise;
+  logic                                                     step_evt;
 
   amp_dbg_events #(
       .Config(Config)
@@ -420,7 +434,8 @@ module amp_dbg #(
       .wr_err_id_i  (wr_err_id),
       .wr_err_resp_i(wr_err_resp),
       .halted_i     (halted_rise),
-      .step_i       (step_q),
+      .step_i       (step_evt),
+      .mode_i       (halt_mode_q),
       .rd_en_i      (trace_rd_en),
       .rd_idx_i     (trace_rd_idx_q[TraceIdxW-1:0]),
       .rd_data_o    (trace_rd_data),
@@ -448,30 +463,126 @@ module amp_dbg #(
   );
 
   // -------------------------------------------------------------------------------------------
-  // Halt and step. HALT_BLOCK is not built and halts at a job boundary like HALT_JOB. The
-  // block is halted once the dispatch has been idle and the engines empty for two cycles in a
-  // row, so that a job in its hand-over between the two never shows as a halt.
+  // Halt and step (amp_dbg_halt): the dispatch halt, the lanes' block holds and steps
   // -------------------------------------------------------------------------------------------
-  logic idle_q;
-  logic idle_now;
+  logic [NumBlkLanes-1:0] blk_held;
+  logic [NumBlkLanes-1:0] blk_step;
+  logic                   blk_hold;
+  logic [            1:0] halt_where;
 
-  assign idle_now = (halt_mode_q != HaltNone) && qm_evt_i.disp_idle && engines_idle_i;
-
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      idle_q   <= 1'b0;
-      halted_q <= 1'b0;
-    end else begin
-      idle_q   <= idle_now;
-      halted_q <= idle_now && idle_q;
-    end
+  for (genvar l = 0; l < NumCmpLanes; l++) begin : gen_blk_cmp
+    assign blk_cmp[l].hold = blk_hold;
+    assign blk_cmp[l].step = blk_step[l];
+    assign blk_held[l]     = blk_cmp[l].held;
   end
 
-  assign halted_rise = idle_now && idle_q && !halted_q;
-  assign halt_o      = (halt_mode_q != HaltNone);
-  assign step_o      = step_q;
-  assign halted_o    = halted_q && halt_o;
-  assign cnt_ovf_o   = |ovf;
+  for (genvar i = 0; i < NumInfLanes; i++) begin : gen_blk_inf
+    assign blk_inf[i].hold         = blk_hold;
+    assign blk_inf[i].step         = blk_step[NumCmpLanes+i];
+    assign blk_held[NumCmpLanes+i] = blk_inf[i].held;
+  end
+
+  amp_dbg_halt #(
+      .NumLanes(NumBlkLanes)
+  ) u_halt (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .mode_i        (halt_mode_q),
+      .step_req_i    (wr_step && wmask[0] && wdata[0]),
+      .disp_idle_i   (qm_evt_i.disp_idle),
+      .engines_idle_i(engines_idle_i),
+      .halt_o        (halt_o),
+      .step_o        (step_o),
+      .blk_hold_o    (blk_hold),
+      .blk_step_o    (blk_step),
+      .blk_held_i    (blk_held),
+      .halted_o      (halted_q),
+      .where_o       (halt_where),
+      .halted_rise_o (halted_rise),
+      .step_evt_o    (step_evt)
+  );
+
+  assign halted_o  = halted_q;
+  assign cnt_ovf_o = |ovf;
+
+  // -------------------------------------------------------------------------------------------
+  // Debug window (amp_dbg_win): a DBG_WIN_DATA read while halted, of a target and lane that
+  // the configuration has, goes to the target; any other answers SLVERR from the decode.
+  // -------------------------------------------------------------------------------------------
+  logic                                  win_rd;
+  logic                                  win_sel_ok;
+  logic                                  win_start;
+  logic                                  win_done;
+  logic                                  win_err;
+  logic [                    31:0]       win_data;
+  logic [         NumWinPorts-1:0]       win_req_valid;
+  logic [         NumWinPorts-1:0]       win_req_ready;
+  logic [amp_pkg::DbgWinAddrW-1:0]       win_req_addr;
+  logic [         NumWinPorts-1:0]       win_rsp_valid;
+  logic [         NumWinPorts-1:0]       win_rsp_err;
+  logic [         NumWinPorts-1:0][31:0] win_rsp_data;
+
+  always_comb begin
+    win_rd = rd && in_debug && debug_off == DbgWinData;
+    unique case (win_target_q)
+      WinHash, WinHist, WinCodes: win_sel_ok = 32'(win_lane_q) < NumCmpLanes;
+      WinInfHist:                 win_sel_ok = 32'(win_lane_q) < NumInfLanes;
+      default:                    win_sel_ok = 1'b0;
+    endcase
+    win_start = win_rd && win_sel_ok && halted_o;
+  end
+
+  for (genvar l = 0; l < NumCmpLanes; l++) begin : gen_win_cmp
+    assign win_cmp_hash[l].req_valid      = win_req_valid[l];
+    assign win_cmp_hash[l].req_addr       = win_req_addr;
+    assign win_req_ready[l]               = win_cmp_hash[l].req_ready;
+    assign win_rsp_valid[l]               = win_cmp_hash[l].rsp_valid;
+    assign win_rsp_err[l]                 = win_cmp_hash[l].rsp_err;
+    assign win_rsp_data[l]                = win_cmp_hash[l].rsp_data;
+    assign win_cmp_hist[l].req_valid      = win_req_valid[NumCmpLanes+l];
+    assign win_cmp_hist[l].req_addr       = win_req_addr;
+    assign win_req_ready[NumCmpLanes+l]   = win_cmp_hist[l].req_ready;
+    assign win_rsp_valid[NumCmpLanes+l]   = win_cmp_hist[l].rsp_valid;
+    assign win_rsp_err[NumCmpLanes+l]     = win_cmp_hist[l].rsp_err;
+    assign win_rsp_data[NumCmpLanes+l]    = win_cmp_hist[l].rsp_data;
+    assign win_cmp_codes[l].req_valid     = win_req_valid[2*NumCmpLanes+l];
+    assign win_cmp_codes[l].req_addr      = win_req_addr;
+    assign win_req_ready[2*NumCmpLanes+l] = win_cmp_codes[l].req_ready;
+    assign win_rsp_valid[2*NumCmpLanes+l] = win_cmp_codes[l].rsp_valid;
+    assign win_rsp_err[2*NumCmpLanes+l]   = win_cmp_codes[l].rsp_err;
+    assign win_rsp_data[2*NumCmpLanes+l]  = win_cmp_codes[l].rsp_data;
+  end
+
+  for (genvar i = 0; i < NumInfLanes; i++) begin : gen_win_inf
+    assign win_inf_hist[i].req_valid      = win_req_valid[3*NumCmpLanes+i];
+    assign win_inf_hist[i].req_addr       = win_req_addr;
+    assign win_req_ready[3*NumCmpLanes+i] = win_inf_hist[i].req_ready;
+    assign win_rsp_valid[3*NumCmpLanes+i] = win_inf_hist[i].rsp_valid;
+    assign win_rsp_err[3*NumCmpLanes+i]   = win_inf_hist[i].rsp_err;
+    assign win_rsp_data[3*NumCmpLanes+i]  = win_inf_hist[i].rsp_data;
+  end
+
+  amp_dbg_win #(
+      .NumCmpLanes(NumCmpLanes),
+      .NumInfLanes(NumInfLanes)
+  ) u_win (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .start_i    (win_start),
+      .target_i   (win_target_q),
+      .lane_i     (win_lane_q),
+      .addr_i     (win_addr_q),
+      .busy_o     (win_busy),
+      .done_o     (win_done),
+      .err_o      (win_err),
+      .data_o     (win_data),
+      .req_valid_o(win_req_valid),
+      .req_ready_i(win_req_ready),
+      .req_addr_o (win_req_addr),
+      .rsp_valid_i(win_rsp_valid),
+      .rsp_err_i  (win_rsp_err),
+      .rsp_data_i (win_rsp_data)
+  );
 
   // -------------------------------------------------------------------------------------------
   // Read data (cycle B, after the counter and trace RAM reads) and the answer (cycle C)
@@ -528,14 +639,14 @@ module amp_dbg #(
     if (in_debug) begin
       unique case (debug_off)
         DbgHalt:    a_word = {30'b0, halt_mode_q};
-        DbgStatus:  a_word = {29'b0, halted_o ? WhereJob : WhereNone, halted_o};
+        DbgStatus:  a_word = {29'b0, halt_where, halted_o};
         DbgWinSel:  a_word = {20'b0, win_lane_q, 5'b0, win_target_q};
         DbgWinAddr: a_word = {8'b0, win_addr_q};
         default:    a_word = '0;
       endcase
     end
-    // The debug window's read ports are not built: DBG_WIN_DATA reads answer SLVERR.
-    a_error = !hit || (rd && in_debug && debug_off == DbgWinData);
+    // A DBG_WIN_DATA read that does not go to a target answers SLVERR.
+    a_error = !hit || (win_rd && !win_start);
   end
 
   always_ff @(posedge clk_i) begin
@@ -545,8 +656,8 @@ module amp_dbg #(
       rsp_valid_q <= 1'b0;
     end else begin
       busy_q      <= csr.req_valid && (busy_q || start);
-      b_valid_q   <= start;
-      rsp_valid_q <= b_valid_q;
+      b_valid_q   <= start && !win_start;
+      rsp_valid_q <= b_valid_q || win_done;
     end
   end
 
@@ -570,8 +681,13 @@ module amp_dbg #(
     end
   end
 
+  // The window's answer and the register pipeline's never meet: the window's read is the
+  // only access outstanding until it answers.
   always_ff @(posedge clk_i) begin
-    if (b_valid_q) begin
+    if (win_done) begin
+      rsp_q.error <= win_err;
+      rsp_q.rdata <= win_err ? '0 : win_data;
+    end else if (b_valid_q) begin
       rsp_q.error <= b_error_q;
       rsp_q.rdata <= '0;
       if (!b_write_q && !b_error_q) begin

@@ -191,11 +191,13 @@ module amp_dbg_events #(
         src_d[SrcCmpBase+SrcCmpStride*l+CmpStall+s] = IncW'(cmp_evt_i[l].stall[s]);
       end
     end
-    // Inflate symbols, blocks and decode stalls are not tapped: their sources stay 0.
     for (int unsigned i = 0; i < amp_pkg::EvtInfLanes; i++) begin
-      src_d[SrcInfBase+SrcInfStride*i+InfBytesIn]   = inf_evt_i[i].bytes_in;
-      src_d[SrcInfBase+SrcInfStride*i+InfBytesOut]  = inf_evt_i[i].bytes_out;
-      src_d[SrcInfBase+SrcInfStride*i+InfStallCopy] = IncW'(inf_evt_i[i].stall_copy);
+      src_d[SrcInfBase+SrcInfStride*i+InfBytesIn]     = inf_evt_i[i].bytes_in;
+      src_d[SrcInfBase+SrcInfStride*i+InfBytesOut]    = inf_evt_i[i].bytes_out;
+      src_d[SrcInfBase+SrcInfStride*i+InfSymbols]     = IncW'(inf_evt_i[i].symbols);
+      src_d[SrcInfBase+SrcInfStride*i+InfBlocks]      = IncW'(inf_evt_i[i].block_end);
+      src_d[SrcInfBase+SrcInfStride*i+InfStallDecode] = IncW'(inf_evt_i[i].stall_decode);
+      src_d[SrcInfBase+SrcInfStride*i+InfStallCopy]   = IncW'(inf_evt_i[i].stall_copy);
     end
   end
 

@@ -34,8 +34,10 @@ module amp_dbg_trace #(
     input  logic                              wr_err_i,
     input  logic                 [AxiIdW-1:0] wr_err_id_i,
     input  logic                 [       1:0] wr_err_resp_i,
+    // Halt and step events, with the halt mode for their code field
     input  logic                              halted_i,
     input  logic                              step_i,
+    input  logic                 [       1:0] mode_i,
     // Read-back
     input  logic                              rd_en_i,
     input  logic                 [  IdxW-1:0] rd_idx_i,
@@ -141,6 +143,7 @@ module amp_dbg_trace #(
     // Halt and step
     ev_valid[HoldDebug] = halted_i || step_i;
     ev_entry[HoldDebug].kind = step_i ? KindStep : KindHalted;
+    ev_entry[HoldDebug].code = 8'(mode_i);
   end
 
   // -------------------------------------------------------------------------------------------

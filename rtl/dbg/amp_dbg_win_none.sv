@@ -11,6 +11,10 @@ module amp_dbg_win_none (
 );
 
   logic rsp_pending_q;
+  logic unused_addr;
+
+  // Every address is past the end: the address is not needed.
+  assign unused_addr   = ^win.req_addr;
 
   assign win.req_ready = !rsp_pending_q;
   assign win.rsp_valid = rsp_pending_q;

@@ -392,24 +392,6 @@ module amp_cde_top #(
       .blk            (u_blk_inf)
   );
 
-  // The debug unit does not drive the window reads and block holds yet.
-  for (genvar l = 0; l < NumCmpLanes; l++) begin : gen_dbg_cmp_tie
-    assign u_win_cmp_hash[l].req_valid = 1'b0;
-    assign u_win_cmp_hash[l].req_addr = '0;
-    assign u_win_cmp_hist[l].req_valid = 1'b0;
-    assign u_win_cmp_hist[l].req_addr = '0;
-    assign u_win_cmp_codes[l].req_valid = 1'b0;
-    assign u_win_cmp_codes[l].req_addr = '0;
-    assign u_blk_cmp[l].hold = 1'b0;
-    assign u_blk_cmp[l].step = 1'b0;
-  end
-  for (genvar i = 0; i < NumInfLanes; i++) begin : gen_dbg_inf_tie
-    assign u_win_inf_hist[i].req_valid = 1'b0;
-    assign u_win_inf_hist[i].req_addr = '0;
-    assign u_blk_inf[i].hold = 1'b0;
-    assign u_blk_inf[i].step = 1'b0;
-  end
-
   // -------------------------------------------------------------------------------------------
   // Debug and performance unit
   // -------------------------------------------------------------------------------------------
@@ -429,6 +411,12 @@ module amp_cde_top #(
       .halt_o        (dbg_halt),
       .step_o        (dbg_step),
       .engines_idle_i(!cmp_busy && !(|inf_lane_busy)),
+      .blk_cmp       (u_blk_cmp),
+      .blk_inf       (u_blk_inf),
+      .win_cmp_hash  (u_win_cmp_hash),
+      .win_cmp_hist  (u_win_cmp_hist),
+      .win_cmp_codes (u_win_cmp_codes),
+      .win_inf_hist  (u_win_inf_hist),
       .halted_o      (dbg_halted),
       .cnt_ovf_o     (dbg_cnt_ovf)
   );
