@@ -50,6 +50,7 @@ rtl/enc/amp_enc_code.sv
 rtl/enc/amp_enc_merge.sv
 rtl/enc/amp_enc_pack.sv
 rtl/enc/amp_enc_seq.sv
+rtl/enc/amp_enc_win.sv
 rtl/enc/amp_encoder.sv
 rtl/feed/amp_cksum.sv
 rtl/feed/amp_cksum_comb.sv

@@ -344,7 +344,8 @@ module amp_cmp_path #(
         .done_ready_i  (enc_done_ready[l]),
         .done_err_o    (enc_done_err[l]),
         .done_bytes_o  (enc_done_bytes[l]),
-        .busy_o        (enc_busy)
+        .busy_o        (enc_busy),
+        .win           (win_codes[l])
     );
 
     // Debug events of the lane, from the handshakes between its units (debug_perf.rst).
@@ -413,12 +414,6 @@ module amp_cmp_path #(
         .clk_i (clk_i),
         .rst_ni(rst_ni),
         .win   (win_hist[l])
-    );
-
-    amp_dbg_win_none u_win_codes_none (
-        .clk_i (clk_i),
-        .rst_ni(rst_ni),
-        .win   (win_codes[l])
     );
 
     assign blk[l].held = 1'b0;

@@ -11,6 +11,9 @@
 //   and decodes the entries; stage 3 joins the parts of each slot (shifts of at most 35 bits).
 // Table release: rel_o is raised when a group marked in_rel_i (a dynamic block's end-of-block
 //   code) leaves stage 1 for stage 2, the last cycle in which its block's tables are read.
+// Literal RAM sharing: lit_row_used_o is high while the RAM copies' held output belongs to the
+//   group in stage 1 (a dynamic group), so that another reader of a copy (the code-table
+//   window) reads only while neither it nor lit_rd_en_o is high.
 // Latency: 3 cycles of adv_i. Handshakes: none; all stages load when adv_i is high.
 module amp_enc_code #(
     parameter int unsigned Slots = 8
@@ -34,6 +37,7 @@ module amp_enc_code #(
     // Literal table copies (read data 1 cycle after the enable) and flop tables
     output logic                                                                    lit_rd_en_o,
     output logic                       [Slots-1:0][                      6:0]       lit_rd_addr_o,
+    output logic                                                                    lit_row_used_o,
     input  logic                       [Slots-1:0][                     63:0]       lit_rd_row_i,
     input  logic                       [      1:0][  amp_enc_pkg::HiSyms-1:0][15:0] hi_tab_i,
     input  logic                       [      1:0][  amp_enc_pkg::HiSyms-1:0][15:0] dist_tab_i,
@@ -216,6 +220,7 @@ module amp_enc_code #(
   amp_parts_t [Slots-1:0] st1_parts_q;
   amp_parts_t [Slots-1:0] st1_parts_d;
   logic                   st1_valid_q;
+  logic                   st1_dyn_q;
   logic                   st1_set_q;
   logic                   st1_rel_q;
   logic                   st1_align_q;
@@ -262,10 +267,14 @@ module amp_enc_code #(
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       st1_valid_q <= 1'b0;
+      st1_dyn_q   <= 1'b0;
     end else if (adv_i) begin
       st1_valid_q <= in_valid_i;
+      st1_dyn_q   <= in_valid_i && (in_kind_i == GrpDyn);
     end
   end
+
+  assign lit_row_used_o = st1_dyn_q;
 
   always_ff @(posedge clk_i) begin
     if (adv_i) begin

@@ -9,6 +9,9 @@
 //   rows of W 32-bit fields in a FIFO that holds one whole header.
 // Set protocol: a set is loaded only while free; it becomes full after its last code beat and
 //   free again on rel_i, which the pipeline raises once the block's last table read is done.
+// Window: win_rd_en_i reads row win_rd_addr_i of literal copy 0 (on lit_rd_row_o[0]) in a
+//   cycle without lit_rd_en_i; ld_set_o is the set being loaded next (the other one was loaded
+//   last).
 // Latency: a table set is full 1 cycle after its last HtabCode beat; a header row is at
 //   hdr_valid_o 1 cycle after its last beat. RAM read data 1 cycle after lit_rd_en_i.
 // Throughput: one HtabCode beat every K/4 cycles for literal beats (one RAM row a cycle),
@@ -44,6 +47,10 @@ module amp_enc_tab #(
     input  logic                                                           lit_rd_en_i,
     input  logic               [     W-1:0][                    6:0]       lit_rd_addr_i,
     output logic               [     W-1:0][                   63:0]       lit_rd_row_o,
+    // Code-table window: a read of literal copy 0 while lit_rd_en_i is low; set loaded next
+    input  logic                                                           win_rd_en_i,
+    input  logic               [       6:0]                                win_rd_addr_i,
+    output logic                                                           ld_set_o,
     // Tables of bins 256..285 and of the distance bins, both sets
     output logic               [       1:0][amp_enc_pkg::HiSyms-1:0][15:0] hi_tab_o,
     output logic               [       1:0][amp_enc_pkg::HiSyms-1:0][15:0] dist_tab_o
@@ -250,14 +257,29 @@ module amp_enc_tab #(
     end
   end
 
+  // Read port of each copy: copy 0 also serves the window in cycles without a look-up read.
+  logic [W-1:0]      ram_rd_en;
+  logic [W-1:0][6:0] ram_rd_addr;
+
+  always_comb begin
+    ram_rd_en   = {W{lit_rd_en_i}};
+    ram_rd_addr = lit_rd_addr_i;
+    if (!lit_rd_en_i && win_rd_en_i) begin
+      ram_rd_en[0]   = 1'b1;
+      ram_rd_addr[0] = win_rd_addr_i;
+    end
+  end
+
+  assign ld_set_o = ld_sel_q;
+
   for (genvar s = 0; s < W; s++) begin : gen_lit_ram
     amp_ram_2p #(
         .Words(RamRows),
         .DataW(64)
     ) u_lit_ram (
         .clk_i    (clk_i),
-        .rd_en_i  (lit_rd_en_i),
-        .rd_addr_i(lit_rd_addr_i[s]),
+        .rd_en_i  (ram_rd_en[s]),
+        .rd_addr_i(ram_rd_addr[s]),
         .rd_data_o(lit_rd_row_o[s]),
         .wr_en_i  (ram_we_q),
         .wr_addr_i(ram_waddr_q),

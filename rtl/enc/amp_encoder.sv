@@ -51,7 +51,9 @@ module amp_encoder #(
     output amp_pkg::amp_err_e               done_err_o,
     output logic               [      31:0] done_bytes_o,
     // Status
-    output logic                            busy_o
+    output logic                            busy_o,
+    // Code-table window (debug reads)
+           amp_dbg_win_if.tgt               win
 );
 
   import amp_enc_pkg::*;
@@ -84,6 +86,10 @@ module amp_encoder #(
   logic                                              lit_rd_en;
   logic               [     W-1:0][       6:0]       lit_rd_addr;
   logic               [     W-1:0][      63:0]       lit_rd_row;
+  logic                                              lit_row_used;
+  logic                                              win_rd_en;
+  logic               [       6:0]                   win_rd_addr;
+  logic                                              ld_set;
   logic               [       1:0][HiSyms-1:0][15:0] hi_tab;
   logic               [       1:0][HiSyms-1:0][15:0] dist_tab;
 
@@ -108,6 +114,9 @@ module amp_encoder #(
       .lit_rd_en_i     (lit_rd_en),
       .lit_rd_addr_i   (lit_rd_addr),
       .lit_rd_row_o    (lit_rd_row),
+      .win_rd_en_i     (win_rd_en),
+      .win_rd_addr_i   (win_rd_addr),
+      .ld_set_o        (ld_set),
       .hi_tab_o        (hi_tab),
       .dist_tab_o      (dist_tab)
   );
@@ -227,31 +236,47 @@ module amp_encoder #(
   amp_enc_code #(
       .Slots(W)
   ) u_code (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .adv_i        (adv),
-      .in_valid_i   (grp_valid),
-      .in_kind_i    (grp_kind),
-      .in_tok_i     (grp_tok),
-      .in_slot_en_i (grp_slot_en),
-      .in_raw_val_i (grp_raw_val),
-      .in_raw_len_i (grp_raw_len),
-      .in_set_i     (grp_set),
-      .in_rel_i     (grp_rel),
-      .in_align_i   (grp_align),
-      .in_flush_i   (grp_flush),
-      .lit_rd_en_o  (lit_rd_en),
-      .lit_rd_addr_o(lit_rd_addr),
-      .lit_rd_row_i (lit_rd_row),
-      .hi_tab_i     (hi_tab),
-      .dist_tab_i   (dist_tab),
-      .rel_o        (rel),
-      .rel_set_o    (rel_set),
-      .out_valid_o  (code_valid),
-      .out_field_o  (code_field),
-      .out_len_o    (code_len),
-      .out_align_o  (code_align),
-      .out_flush_o  (code_flush)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .adv_i         (adv),
+      .in_valid_i    (grp_valid),
+      .in_kind_i     (grp_kind),
+      .in_tok_i      (grp_tok),
+      .in_slot_en_i  (grp_slot_en),
+      .in_raw_val_i  (grp_raw_val),
+      .in_raw_len_i  (grp_raw_len),
+      .in_set_i      (grp_set),
+      .in_rel_i      (grp_rel),
+      .in_align_i    (grp_align),
+      .in_flush_i    (grp_flush),
+      .lit_rd_en_o   (lit_rd_en),
+      .lit_rd_addr_o (lit_rd_addr),
+      .lit_row_used_o(lit_row_used),
+      .lit_rd_row_i  (lit_rd_row),
+      .hi_tab_i      (hi_tab),
+      .dist_tab_i    (dist_tab),
+      .rel_o         (rel),
+      .rel_set_o     (rel_set),
+      .out_valid_o   (code_valid),
+      .out_field_o   (code_field),
+      .out_len_o     (code_len),
+      .out_align_o   (code_align),
+      .out_flush_o   (code_flush)
+  );
+
+  // Code-table window: debug reads of the set loaded last
+  amp_enc_win u_win (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .win           (win),
+      .lit_rd_en_i   (lit_rd_en),
+      .lit_row_used_i(lit_row_used),
+      .rd_en_o       (win_rd_en),
+      .rd_addr_o     (win_rd_addr),
+      .rd_row_i      (lit_rd_row[0]),
+      .hi_tab_i      (hi_tab),
+      .dist_tab_i    (dist_tab),
+      .ld_set_i      (ld_set)
   );
 
   // Merge tree: level l holds W >> l fields of SlotW << l bits (GrpW bits in all).

@@ -81,9 +81,27 @@ module amp_encoder_flat #(
     output amp_pkg::amp_err_e done_err_o,
     output logic [31:0] done_bytes_o,
     // Status
-    output logic busy_o
-
+    output logic busy_o,
+    // Code-table window (amp_dbg_win_if)
+    input logic win_req_valid_i,
+    output logic win_req_ready_o,
+    input logic [amp_pkg::DbgWinAddrW-1:0] win_req_addr_i,
+    output logic win_rsp_valid_o,
+    output logic win_rsp_err_o,
+    output logic [31:0] win_rsp_data_o
 );
+
+  amp_dbg_win_if win_if (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni)
+  );
+
+  assign win_if.req_valid = win_req_valid_i;
+  assign win_req_ready_o  = win_if.req_ready;
+  assign win_if.req_addr  = win_req_addr_i;
+  assign win_rsp_valid_o  = win_if.rsp_valid;
+  assign win_rsp_err_o    = win_if.rsp_err;
+  assign win_rsp_data_o   = win_if.rsp_data;
 
   amp_htab_if #(
       .K(K)
@@ -170,6 +188,7 @@ module amp_encoder_flat #(
       .row_blk_end_i(row_blk_end_i),
       .row_seg_end_i(row_seg_end_i),
       .htab(htab_if),
+      .win(win_if),
       .rd(rd_if),
       .trl_valid_i(trl_valid_i),
       .trl_checksum_i(trl_checksum_i),
