@@ -82,18 +82,43 @@ Inflate controller size                     ``amp_inf_ctrl`` has grown to about 
                                             history load, replay): past the coding standard's
                                             600 lines of logic; the restore sequence is to
                                             move into a module of its own.
-Debug window                                Not built: the read ports into the hash tables,
-                                            histograms, code tables and inflate history; every
-                                            DBG_WIN_DATA read answers SLVERR
-                                            (``doc/units/debug_perf.rst``).
-Halt at a block boundary, block step        Not built: HALT_BLOCK halts at the next job
-                                            boundary like HALT_JOB (WHERE reads WHERE_JOB), and
-                                            DBG_STEP lets one job go; the lanes have no block
-                                            hold.
-Counter sources not tapped                  INF_SYMBOLS, INF_BLOCKS, STALL stage 1 (match
-                                            search) and stage 6 (inflate decode) count 0: their
-                                            handshakes are inside the match-search and inflate
-                                            lanes, which have no event port yet.
+Debug window targets                        The debug unit's window requester and the
+                                            encoder's code-table target (WIN_CODES) are built;
+                                            the hash-table, histogram and inflate-history read
+                                            ports are not, and their paths answer every read
+                                            with ``rsp_err`` (``amp_dbg_win_none``), so
+                                            DBG_WIN_DATA of WIN_HASH, WIN_HIST and WIN_INF_HIST
+                                            answers SLVERR.
+WIN_CODES not tested                        No test reads the code-table window: the halt tests
+                                            read WIN_HASH and WIN_INF_HIST only. Its word layout
+                                            (``doc/units/encoder.rst``) is checked by lint and
+                                            elaboration, not by simulation.
+Halt at a block boundary, lane side         The debug unit drives every lane's hold and step
+                                            and reads held, but no lane has a block hold yet:
+                                            both paths tie held to 0, so HALT_BLOCK never reads
+                                            HALTED and no block is stepped. The lint waiver for
+                                            ``hold`` and ``step`` of ``amp_dbg_blk_if`` stays
+                                            until the lanes read them.
+HALT_BLOCK leaves dispatch running          A job the queue manager dispatches while the block
+                                            is halted at block boundaries drops HALTED until it
+                                            stands before its first block; a window read of its
+                                            lane may wait for that lane's ``req_ready``.
+Block step kept by idle lanes               A step reaches every held lane, idle ones too; an
+                                            idle lane keeps it for the first block of its next
+                                            job until hold drops, so such a job's first block
+                                            runs without a step of its own.
+Window read held past the router time-out   A target that keeps ``req_ready`` low (its owner
+                                            busy, e.g. after HALT_NONE while the read waits)
+                                            gets the read answered SLVERR by the router after
+                                            256 cycles; the debug unit stays busy, and the
+                                            router answers its other registers SLVERR, until
+                                            the target has answered.
+Counter sources driven 0                    INF_SYMBOLS, INF_BLOCKS, STALL stage 1 (match
+                                            search) and stage 6 (inflate decode) are tapped in
+                                            the debug unit, but the inflate lane's ``symbols``,
+                                            ``block_end`` and ``stall_decode`` and the
+                                            compression path's ``stall[1]`` are driven 0 until
+                                            those lanes drive them, so the counts are 0.
 Blocks by coding                            BLOCKS_STORED, _FIXED and _DYNAMIC count the table
                                             builder's answers, so blocks of segments whose
                                             coding the descriptor fixes (huff stored or fixed)
@@ -120,9 +145,16 @@ Test                                                Reason
                                                     halted (the window's read ports are not
                                                     built). Halt, step and resume pass, with
                                                     outputs equal to the unhalted run's.
-``test_top_dbg_halt_block[compress]``,              xfail: HALT_BLOCK is not built; it acts as
-``[inflate]``                                       HALT_JOB, so DBG_STATUS never reads
-                                                    WHERE_BLOCK and no block is stepped.
+``test_top_dbg_halt_block[compress]``,              xfail: the lanes have no block hold yet
+``[inflate]``                                       (held tied to 0), so DBG_STATUS never reads
+                                                    WHERE_BLOCK and no block is stepped. Once
+                                                    the lanes hold: after the last step the
+                                                    test polls DBG_STATUS while the last block
+                                                    runs, and a lane that has gone idle is held,
+                                                    so the poll can see HALTED after the record
+                                                    and report it as written while halted when
+                                                    that block takes longer than the 200 cycles
+                                                    the test waits.
 =================================================== ===========================================
 
 Targets

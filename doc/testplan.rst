@@ -829,6 +829,7 @@ Not yet covered
 
 * Histograms of the token buffer (no unit test; the top level checks them only through the
   output).
-* Debug-window reads of the hash tables, histograms, code tables and history, and halt at a
-  block boundary (not built: the tests are xfail).
+* Debug-window reads of the hash tables, histograms and history (their read ports are not
+  built: the tests are xfail), of the code tables (built, not read by any test), and halt at a
+  block boundary (the lanes have no block hold yet: the tests are xfail).
 * Collected coverage of the checkers' cover properties and of the RTL lines and branches.

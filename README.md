@@ -66,8 +66,10 @@ descriptors, per-queue cache caps, nop fences, enable, drain and abort; message-
 completions after the last write response; stateful decompress (first, middle and last jobs
 through a context record in host memory); the debug and performance unit (counters with event
 select, snapshot and freeze, the job trace ring, the on-chip event trace with triggers, halt
-and step at job boundaries). Not built yet: gather, halt at block boundaries and the debug
-window's reads (`doc/known_issues.rst`).
+and step at job boundaries, the block-boundary hold and step of every lane and the debug
+window's requester, with the encoder's code tables readable). Not built yet: gather, the
+lanes' block holds and the window's hash-table, histogram and history targets
+(`doc/known_issues.rst`).
 
 What the block does, unit by unit, is in `doc/architecture.rst` and `doc/units/`; the
 descriptor and completion record in `doc/descriptors.rst`; the register map in
