@@ -136,14 +136,14 @@ Tests that fail or are expected to fail
 =================================================== ===========================================
 Test                                                Reason
 =================================================== ===========================================
-``test_top_dbg_counts[cfg0-inflate]``,              xfail: INF_SYMBOLS and INF_BLOCKS are not
-``[cfg1-inflate]``                                  counted (the unit page: not tapped); the
+``test_top_dbg_counts[cfg0-inflate]``,              xfail: INF_SYMBOLS and INF_BLOCKS count 0
+``[cfg1-inflate]``                                  (tapped, but driven 0 by the lane); the
                                                     model counts 786 symbols and 3 blocks of
                                                     the known job, the counters 0. Every other
                                                     inflate and bus count matches.
 ``test_top_dbg_halt_job[compress]``, ``[inflate]``  xfail: DBG_WIN_DATA answers SLVERR while
-                                                    halted (the window's read ports are not
-                                                    built). Halt, step and resume pass, with
+                                                    halted (the WIN_HASH and WIN_INF_HIST read
+                                                    ports are not built). Halt, step and resume pass, with
                                                     outputs equal to the unhalted run's.
 ``test_top_dbg_halt_block[compress]``,              xfail: the lanes have no block hold yet
 ``[inflate]``                                       (held tied to 0), so DBG_STATUS never reads
