@@ -24,10 +24,10 @@ bind amp_dbg_win amp_dbg_win_chk #(
 ) u_amp_dbg_win_chk (
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
-    .req_valid_o(req_valid_o),
-    .req_ready_i(req_ready_i),
-    .req_addr_o (req_addr_o),
-    .rsp_valid_i(rsp_valid_i)
+    .req_valid_o(req_valid),
+    .req_ready_i(req_ready),
+    .req_addr_o (req_addr),
+    .rsp_valid_i(rsp_valid)
 );
 
 bind amp_dbg_halt amp_dbg_halt_chk #(

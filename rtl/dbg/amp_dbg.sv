@@ -82,13 +82,8 @@ module amp_dbg #(
   localparam logic [11:0] DbgWinSel = 12'h00c;
   localparam logic [11:0] DbgWinAddr = 12'h010;
   localparam logic [11:0] DbgWinData = 12'h014;
-  // DBG_HALT.MODE and DBG_WIN_SEL.TARGET encodings
+  // DBG_HALT.MODE encoding
   localparam logic [1:0] HaltNone = 2'd0;
-  localparam logic [2:0] WinHash = 3'd0;
-  localparam logic [2:0] WinHist = 3'd1;
-  localparam logic [2:0] WinCodes = 3'd2;
-  localparam logic [2:0] WinInfHist = 3'd3;
-  localparam int unsigned NumWinPorts = 3 * NumCmpLanes + NumInfLanes;
   localparam int unsigned NumBlkLanes = NumCmpLanes + NumInfLanes;
 
   if (!amp_cfg_pkg::config_valid(Config)) begin : gen_check_config
@@ -509,79 +504,35 @@ module amp_dbg #(
   // Debug window (amp_dbg_win): a DBG_WIN_DATA read while halted, of a target and lane that
   // the configuration has, goes to the target; any other answers SLVERR from the decode.
   // -------------------------------------------------------------------------------------------
-  logic                                  win_rd;
-  logic                                  win_sel_ok;
-  logic                                  win_start;
-  logic                                  win_done;
-  logic                                  win_err;
-  logic [                    31:0]       win_data;
-  logic [         NumWinPorts-1:0]       win_req_valid;
-  logic [         NumWinPorts-1:0]       win_req_ready;
-  logic [amp_pkg::DbgWinAddrW-1:0]       win_req_addr;
-  logic [         NumWinPorts-1:0]       win_rsp_valid;
-  logic [         NumWinPorts-1:0]       win_rsp_err;
-  logic [         NumWinPorts-1:0][31:0] win_rsp_data;
+  logic        win_rd;
+  logic        win_sel_ok;
+  logic        win_start;
+  logic        win_done;
+  logic        win_err;
+  logic [31:0] win_data;
 
-  always_comb begin
-    win_rd = rd && in_debug && debug_off == DbgWinData;
-    unique case (win_target_q)
-      WinHash, WinHist, WinCodes: win_sel_ok = 32'(win_lane_q) < NumCmpLanes;
-      WinInfHist:                 win_sel_ok = 32'(win_lane_q) < NumInfLanes;
-      default:                    win_sel_ok = 1'b0;
-    endcase
-    win_start = win_rd && win_sel_ok && halted_o;
-  end
-
-  for (genvar l = 0; l < NumCmpLanes; l++) begin : gen_win_cmp
-    assign win_cmp_hash[l].req_valid      = win_req_valid[l];
-    assign win_cmp_hash[l].req_addr       = win_req_addr;
-    assign win_req_ready[l]               = win_cmp_hash[l].req_ready;
-    assign win_rsp_valid[l]               = win_cmp_hash[l].rsp_valid;
-    assign win_rsp_err[l]                 = win_cmp_hash[l].rsp_err;
-    assign win_rsp_data[l]                = win_cmp_hash[l].rsp_data;
-    assign win_cmp_hist[l].req_valid      = win_req_valid[NumCmpLanes+l];
-    assign win_cmp_hist[l].req_addr       = win_req_addr;
-    assign win_req_ready[NumCmpLanes+l]   = win_cmp_hist[l].req_ready;
-    assign win_rsp_valid[NumCmpLanes+l]   = win_cmp_hist[l].rsp_valid;
-    assign win_rsp_err[NumCmpLanes+l]     = win_cmp_hist[l].rsp_err;
-    assign win_rsp_data[NumCmpLanes+l]    = win_cmp_hist[l].rsp_data;
-    assign win_cmp_codes[l].req_valid     = win_req_valid[2*NumCmpLanes+l];
-    assign win_cmp_codes[l].req_addr      = win_req_addr;
-    assign win_req_ready[2*NumCmpLanes+l] = win_cmp_codes[l].req_ready;
-    assign win_rsp_valid[2*NumCmpLanes+l] = win_cmp_codes[l].rsp_valid;
-    assign win_rsp_err[2*NumCmpLanes+l]   = win_cmp_codes[l].rsp_err;
-    assign win_rsp_data[2*NumCmpLanes+l]  = win_cmp_codes[l].rsp_data;
-  end
-
-  for (genvar i = 0; i < NumInfLanes; i++) begin : gen_win_inf
-    assign win_inf_hist[i].req_valid      = win_req_valid[3*NumCmpLanes+i];
-    assign win_inf_hist[i].req_addr       = win_req_addr;
-    assign win_req_ready[3*NumCmpLanes+i] = win_inf_hist[i].req_ready;
-    assign win_rsp_valid[3*NumCmpLanes+i] = win_inf_hist[i].rsp_valid;
-    assign win_rsp_err[3*NumCmpLanes+i]   = win_inf_hist[i].rsp_err;
-    assign win_rsp_data[3*NumCmpLanes+i]  = win_inf_hist[i].rsp_data;
-  end
+  assign win_rd    = rd && in_debug && debug_off == DbgWinData;
+  assign win_start = win_rd && win_sel_ok && halted_o;
 
   amp_dbg_win #(
       .NumCmpLanes(NumCmpLanes),
       .NumInfLanes(NumInfLanes)
   ) u_win (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .start_i    (win_start),
-      .target_i   (win_target_q),
-      .lane_i     (win_lane_q),
-      .addr_i     (win_addr_q),
-      .busy_o     (win_busy),
-      .done_o     (win_done),
-      .err_o      (win_err),
-      .data_o     (win_data),
-      .req_valid_o(win_req_valid),
-      .req_ready_i(win_req_ready),
-      .req_addr_o (win_req_addr),
-      .rsp_valid_i(win_rsp_valid),
-      .rsp_err_i  (win_rsp_err),
-      .rsp_data_i (win_rsp_data)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .start_i      (win_start),
+      .target_i     (win_target_q),
+      .lane_i       (win_lane_q),
+      .addr_i       (win_addr_q),
+      .sel_ok_o     (win_sel_ok),
+      .busy_o       (win_busy),
+      .done_o       (win_done),
+      .err_o        (win_err),
+      .data_o       (win_data),
+      .win_cmp_hash (win_cmp_hash),
+      .win_cmp_hist (win_cmp_hist),
+      .win_cmp_codes(win_cmp_codes),
+      .win_inf_hist (win_inf_hist)
   );
 
   // -------------------------------------------------------------------------------------------

@@ -1,12 +1,15 @@
 // amp_dbg_win: debug-window requester of the debug and performance unit.
-// Function: a DBG_WIN_DATA read that may go to a target (halted, TARGET and LANE inside the
-//   configuration) raises req_valid with the word address on the selected port of the flat
-//   target vectors (compression hash tables, histograms, code tables, then inflate histories)
-//   until req_ready, then waits for that port's rsp_valid and returns the word or the error.
+// Function: sel_ok_o tells whether DBG_WIN_SEL names a target and lane of the configuration;
+//   a DBG_WIN_DATA read that goes to a target (start_i: halted and sel_ok_o) raises req_valid
+//   with the word address on the selected port (compression hash tables, histograms, code
+//   tables, inflate histories) until req_ready, then waits for that port's rsp_valid and
+//   returns the word or the error.
 // Latency: the request one cycle after start_i; done_o one cycle after the target's rsp_valid.
 // Handshakes: one read outstanding (busy_o from start_i to done_o); each port per
 //   amp_dbg_win_if (req_valid held with a stable address until req_ready, one rsp_valid per
-//   request taken); done_o is a one-cycle pulse with err_o and data_o.
+//   request taken); done_o is a one-cycle pulse with err_o and data_o. The ports are
+//   flattened into vectors (hash[l] at l, hist[l] at L + l, codes[l] at 2L + l, inflate
+//   history[i] at 3L + i) for the selection and the bound checker.
 module amp_dbg_win #(
     parameter int unsigned NumCmpLanes = 4,
     parameter int unsigned NumInfLanes = 2,
@@ -14,26 +17,24 @@ module amp_dbg_win #(
     localparam int unsigned AddrW = amp_pkg::DbgWinAddrW
 ) (
     // Clock and synchronous active-low reset
-    input  logic                      clk_i,
-    input  logic                      rst_ni,
+    input  logic                          clk_i,
+    input  logic                          rst_ni,
     // Read request from the register decode: DBG_WIN_SEL and DBG_WIN_ADDR
-    input  logic                      start_i,
-    input  logic [         2:0]       target_i,
-    input  logic [         3:0]       lane_i,
-    input  logic [   AddrW-1:0]       addr_i,
-    output logic                      busy_o,
+    input  logic                          start_i,
+    input  logic              [      2:0] target_i,
+    input  logic              [      3:0] lane_i,
+    input  logic              [AddrW-1:0] addr_i,
+    output logic                          sel_ok_o,
+    output logic                          busy_o,
     // Answer
-    output logic                      done_o,
-    output logic                      err_o,
-    output logic [        31:0]       data_o,
-    // Target ports, flat: hash[l] at l, hist[l] at L + l, codes[l] at 2L + l, inf hist[i] at
-    // 3L + i
-    output logic [NumPorts-1:0]       req_valid_o,
-    input  logic [NumPorts-1:0]       req_ready_i,
-    output logic [   AddrW-1:0]       req_addr_o,
-    input  logic [NumPorts-1:0]       rsp_valid_i,
-    input  logic [NumPorts-1:0]       rsp_err_i,
-    input  logic [NumPorts-1:0][31:0] rsp_data_i
+    output logic                          done_o,
+    output logic                          err_o,
+    output logic              [     31:0] data_o,
+    // Target ports
+           amp_dbg_win_if.req             win_cmp_hash [NumCmpLanes],
+           amp_dbg_win_if.req             win_cmp_hist [NumCmpLanes],
+           amp_dbg_win_if.req             win_cmp_codes[NumCmpLanes],
+           amp_dbg_win_if.req             win_inf_hist [NumInfLanes]
 );
 
   // DBG_WIN_SEL.TARGET encodings (register map)
@@ -46,6 +47,52 @@ module amp_dbg_win #(
   if (NumCmpLanes < 1 || NumCmpLanes > 16 || NumInfLanes < 1 || NumInfLanes > 16)
   begin : gen_check_lanes
     $fatal(1, "amp_dbg_win: lane counts outside DBG_WIN_SEL.LANE");
+  end
+
+  logic [NumPorts-1:0]       req_valid;
+  logic [NumPorts-1:0]       req_ready;
+  logic [   AddrW-1:0]       req_addr;
+  logic [NumPorts-1:0]       rsp_valid;
+  logic [NumPorts-1:0]       rsp_err;
+  logic [NumPorts-1:0][31:0] rsp_data;
+
+  for (genvar l = 0; l < NumCmpLanes; l++) begin : gen_port_cmp
+    assign win_cmp_hash[l].req_valid  = req_valid[l];
+    assign win_cmp_hash[l].req_addr   = req_addr;
+    assign req_ready[l]               = win_cmp_hash[l].req_ready;
+    assign rsp_valid[l]               = win_cmp_hash[l].rsp_valid;
+    assign rsp_err[l]                 = win_cmp_hash[l].rsp_err;
+    assign rsp_data[l]                = win_cmp_hash[l].rsp_data;
+    assign win_cmp_hist[l].req_valid  = req_valid[NumCmpLanes+l];
+    assign win_cmp_hist[l].req_addr   = req_addr;
+    assign req_ready[NumCmpLanes+l]   = win_cmp_hist[l].req_ready;
+    assign rsp_valid[NumCmpLanes+l]   = win_cmp_hist[l].rsp_valid;
+    assign rsp_err[NumCmpLanes+l]     = win_cmp_hist[l].rsp_err;
+    assign rsp_data[NumCmpLanes+l]    = win_cmp_hist[l].rsp_data;
+    assign win_cmp_codes[l].req_valid = req_valid[2*NumCmpLanes+l];
+    assign win_cmp_codes[l].req_addr  = req_addr;
+    assign req_ready[2*NumCmpLanes+l] = win_cmp_codes[l].req_ready;
+    assign rsp_valid[2*NumCmpLanes+l] = win_cmp_codes[l].rsp_valid;
+    assign rsp_err[2*NumCmpLanes+l]   = win_cmp_codes[l].rsp_err;
+    assign rsp_data[2*NumCmpLanes+l]  = win_cmp_codes[l].rsp_data;
+  end
+
+  for (genvar i = 0; i < NumInfLanes; i++) begin : gen_port_inf
+    assign win_inf_hist[i].req_valid  = req_valid[3*NumCmpLanes+i];
+    assign win_inf_hist[i].req_addr   = req_addr;
+    assign req_ready[3*NumCmpLanes+i] = win_inf_hist[i].req_ready;
+    assign rsp_valid[3*NumCmpLanes+i] = win_inf_hist[i].rsp_valid;
+    assign rsp_err[3*NumCmpLanes+i]   = win_inf_hist[i].rsp_err;
+    assign rsp_data[3*NumCmpLanes+i]  = win_inf_hist[i].rsp_data;
+  end
+
+  // A target and lane that the configuration has
+  always_comb begin
+    unique case (target_i)
+      WinHash, WinHist, WinCodes: sel_ok_o = 32'(lane_i) < NumCmpLanes;
+      WinInfHist:                 sel_ok_o = 32'(lane_i) < NumInfLanes;
+      default:                    sel_ok_o = 1'b0;
+    endcase
   end
 
   typedef enum logic [1:0] {
@@ -62,7 +109,7 @@ module amp_dbg_win #(
   logic                       sel_ready;
   logic                       sel_rsp;
 
-  // Port of the selection; the caller has checked TARGET and LANE against the configuration.
+  // Port of the selection; start_i comes only with sel_ok_o.
   always_comb begin
     port_d = '0;
     unique case (target_i)
@@ -74,8 +121,8 @@ module amp_dbg_win #(
     endcase
   end
 
-  assign sel_ready = req_ready_i[port_q];
-  assign sel_rsp   = rsp_valid_i[port_q];
+  assign sel_ready = req_ready[port_q];
+  assign sel_rsp   = rsp_valid[port_q];
 
   always_comb begin
     state_d = state_q;
@@ -104,11 +151,11 @@ module amp_dbg_win #(
 
   // Request on the selected port only.
   always_comb begin
-    req_valid_o = '0;
-    if (state_q == StReq) req_valid_o[port_q] = 1'b1;
+    req_valid = '0;
+    if (state_q == StReq) req_valid[port_q] = 1'b1;
   end
 
-  assign req_addr_o = addr_q;
+  assign req_addr = addr_q;
 
   // Answer register: the selected port's response, one cycle after it.
   logic        done_q;
@@ -125,8 +172,8 @@ module amp_dbg_win #(
 
   always_ff @(posedge clk_i) begin
     if (state_q == StRsp && sel_rsp) begin
-      err_q  <= rsp_err_i[port_q];
-      data_q <= rsp_data_i[port_q];
+      err_q  <= rsp_err[port_q];
+      data_q <= rsp_data[port_q];
     end
   end
 
