@@ -352,4 +352,10 @@ Latency and throughput
 
 What was run: ``make lint``, ``make elab``, and the existing register and job-path tests
 (``test_top_regs.py``, ``test_top_jobpath_*.py``). The unit's own tests and the throughput
-loss figure are not measured by the designer.
+loss figure are not measured by the designer. With the window requester, the block hold
+control and the inflate taps: ``make lint`` (Verilator with and without the checkers, slang,
+Verible) and ``make elab`` on both configurations, and ``test_top_dbg.py`` and
+``test_top_regs.py`` in the bring-up configuration (11 passed; the HALT_BLOCK and inflate
+counter tests xfail, the lanes' side being tied off). The window's behaviour with a real target
+of a lane (hash table, histograms, history) and HALT_BLOCK with lanes that hold have not been
+simulated: those units' ports are tied off on this side.
