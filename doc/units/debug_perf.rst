@@ -212,7 +212,8 @@ Bits     Field   Meaning
 59       trig    this entry is the event that fired the trigger
 58       path    dispatch: 0 compression path, 1 inflate path; AXI error: 0 read, 1 write
 57:52    queue   queue index (doorbell, dispatch, completion); 0 otherwise
-51:44    code    dispatch: opcode; completion: error code; AXI error: the response (2 or 3)
+51:44    code    dispatch: opcode; completion: error code; AXI error: the response (2 or 3);
+                 halted and step: DBG_HALT.MODE (1 job, 2 block)
 43:20    value   doorbell: new tail bits 23:0; dispatch and completion: job_id bits 23:0;
                  AXI error: the ID
 19:0     stamp   cycle counter bits 19:0 when the event was seen by the unit
