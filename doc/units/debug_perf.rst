@@ -357,6 +357,10 @@ loss figure are not measured by the designer. With the window requester, the blo
 control and the inflate taps: ``make lint`` (Verilator with and without the checkers, slang,
 Verible) and ``make elab`` on both configurations, and ``test_top_dbg.py`` and
 ``test_top_regs.py`` in the bring-up configuration (11 passed; the HALT_BLOCK and inflate
-counter tests xfail, the lanes' side being tied off). The window's behaviour with a real target
+counter tests xfail, the lanes' side being tied off), and the halt-at-job test case
+(``tc_dbg_halt``, compress and inflate) in the bring-up configuration, which the suite runs
+in the server configuration only: halt, step and resume passed with outputs equal to the
+unhalted run's, the window answering SLVERR for the tied-off targets. The server-configuration
+tests were not run after these changes. The window's behaviour with a real target
 of a lane (hash table, histograms, history) and HALT_BLOCK with lanes that hold have not been
 simulated: those units' ports are tied off on this side.
