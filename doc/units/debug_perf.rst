@@ -360,7 +360,8 @@ Verible) and ``make elab`` on both configurations, and ``test_top_dbg.py`` and
 counter tests xfail, the lanes' side being tied off), and the halt-at-job test case
 (``tc_dbg_halt``, compress and inflate) in the bring-up configuration, which the suite runs
 in the server configuration only: halt, step and resume passed with outputs equal to the
-unhalted run's, the window answering SLVERR for the tied-off targets. The server-configuration
-tests were not run after these changes. The window's behaviour with a real target
+unhalted run's, the window answering SLVERR for the tied-off targets. In the server
+configuration the same two files: 15 passed, 3 xfail (the inflate counter test, and the two
+halt-at-job tests, whose window reads of WIN_HASH and WIN_INF_HIST answer SLVERR). The window's behaviour with a real target
 of a lane (hash table, histograms, history) and HALT_BLOCK with lanes that hold have not been
 simulated: those units' ports are tied off on this side.

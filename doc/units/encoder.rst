@@ -176,8 +176,8 @@ the request is taken. Before the lane's first dynamic block since reset the word
 and flops' unwritten contents. Reading changes nothing the encoder codes: the code look-up
 has priority on the shared read port.
 
-What was run: lint and elaboration of both configurations; the existing top-level debug tests
-in the bring-up configuration (the window is idle in them). No test of the suite reads the
+What was run: lint and elaboration of both configurations; the existing top-level debug and register
+tests in both configurations (the window is idle in them). No test of the suite reads the
 window (``doc/known_issues.rst``); the designer read all 316 words and word 316 once after a
 dynamic compress job in the bring-up configuration, outside the suite: every code canonical
 for its lengths, both Kraft sums 1, SLVERR past the end.
