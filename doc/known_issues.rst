@@ -82,18 +82,20 @@ Inflate controller size                     ``amp_inf_ctrl`` has grown to about 
                                             history load, replay): past the coding standard's
                                             600 lines of logic; the restore sequence is to
                                             move into a module of its own.
-Debug window                                Not built: the read ports into the hash tables,
-                                            histograms, code tables and inflate history; every
-                                            DBG_WIN_DATA read answers SLVERR
-                                            (``doc/units/debug_perf.rst``).
+Debug window                                Not built: the read ports into the histograms,
+                                            code tables and inflate history; every DBG_WIN_DATA
+                                            read answers SLVERR (``doc/units/debug_perf.rst``).
+                                            The compression lanes' hash tables have their read
+                                            port (``doc/units/match_search_lane.rst``, "Debug
+                                            window"), not yet wired to the debug unit.
 Halt at a block boundary, block step        Not built: HALT_BLOCK halts at the next job
                                             boundary like HALT_JOB (WHERE reads WHERE_JOB), and
                                             DBG_STEP lets one job go; the lanes have no block
                                             hold.
-Counter sources not tapped                  INF_SYMBOLS, INF_BLOCKS, STALL stage 1 (match
-                                            search) and stage 6 (inflate decode) count 0: their
-                                            handshakes are inside the match-search and inflate
-                                            lanes, which have no event port yet.
+Counter sources not tapped                  INF_SYMBOLS, INF_BLOCKS and STALL stage 6 (inflate
+                                            decode) count 0: their handshakes are inside the
+                                            inflate lane, which has no event port yet. STALL
+                                            stage 1 (match search) is the lane's ``stall_o``.
 Blocks by coding                            BLOCKS_STORED, _FIXED and _DYNAMIC count the table
                                             builder's answers, so blocks of segments whose
                                             coding the descriptor fixes (huff stored or fixed)
@@ -380,12 +382,28 @@ Structure found in review
   (Yosys ``read_slang`` with ``AMP_ASAP7_MACROS`` and the macros as black boxes, then
   ``hierarchy`` and ``stat`` on ``amp_match_lane_flat``), not from a synthesis report; with
   its token buffer a lane is still over the aim of about 100 macros. Register bits counted
-  the same way (after ``proc``, ``stat -width``): 13,080 a server lane, 31,173 before. The lane's cells, flops
-  and timing after the bucket rows, epochs, shared reads and one-byte slot extension have not
-  been measured (``make synth`` not run); the figures in its unit pages are older.
-* The selector's history read for the first window of an extended match takes its address
-  from the loop's choice of exit (RAM data, extension compare, entry choice, address), since a
-  slot holds only ``W + 1`` bytes; the path is not timed.
+  the same way (after ``proc``, ``stat -width``): 13,080 a server lane, 31,173 before, and
+  more since the free-running pipeline (17-beat output FIFO, bank request registers). The
+  server lane's cells, flops and timing since the bucket rows, epochs, shared reads, one-byte
+  slot extension and free-running pipeline have not been measured; the bring-up lane's are in
+  ``doc/units/match_search_lane.rst`` ("Timing").
+* The selector's history read data are not registered before its loop, and the read address
+  of a match's first history window comes from the loop's choice of exit (RAM data, extension
+  compare, entry choice, address): with a register on the read data the first history window
+  of a match chosen after an extension stops in the same window would need its word one cycle
+  before the choice (``doc/units/match_selector.rst``, "Extension through the history").
+* The lane's output FIFO holds a beat for every window in flight (17 beats of 225 bits in the
+  server configuration, 3,825 flops a lane) so that the pipeline never stalls; a shorter FIFO
+  would lose a window a cycle.
+* Each stage register of the lane loads with its own stage's valid bit, which fans out to all
+  registers of that stage (up to about 600 bits in the window context stages); its buffering is
+  not measured after placement.
+* The hash-table debug window (``win_hash``) is checked only by the lane's bound checker; no
+  test reads it (the unit testbench ties its request low), and the top level ties the debug
+  side off.
+* STALL stage 1 counts the cycles a window is offered while the lane runs out of output
+  credits; a window waiting between segments (drain steps, segment command) counts in stage 0
+  only.
 * The hash table sweeps itself (writes every row empty) for 256 cycles (128 in bring-up) after
   reset and after every 127 segments, with ``seg.ready`` low.
 * At level default (four-byte hash) no position gets a match of length 3
@@ -395,11 +413,6 @@ Structure found in review
 * The level-fast figures of the rules test's three-byte repeats are loose: about half of the
   planted repeats are found (the others are dropped by bank conflicts), and the test asks for a
   quarter.
-* The position width of the match lane (20 bits) is a literal in four files with no check
-  against the segment length; it is safe for segments of up to 512 KiB plus priming only.
-* ``amp_lane_history``'s header says that a read and a write of one word in one cycle return
-  the old word; ``amp_ram_2p`` leaves that word undefined (the macros do), so the header
-  should say that the reader never uses it. The match-lane tests pass on the macro branch.
 * ``HASH_BANK_DROP`` counts in 32 bits and wraps.
 * The queue manager keeps its per-queue state (head, tail, size, class, weight, enables, sticky
   status, list tails, slot and round counts) in flops, and several arrays under 4,096 bits

@@ -48,6 +48,11 @@ Port                Meaning
 ``bank_drops_o``    running 32-bit count of dropped positions, wraps, cleared by reset only;
                     in every cycle it includes that cycle's ``drop_count_o``
 ``busy_o``          a segment is open or tokens are still in the lane
+``stall_o``         search-stage stall (the debug unit's STALL stage 1): a window is offered on
+                    ``strm`` while a segment runs and the lane has no output credit for it
+                    (section "Pipeline"); combinational from ``strm.valid`` and registers
+``win_hash``        ``amp_dbg_win_if.tgt``: reads of the hash table's rows (section "Debug
+                    window")
 =================== =============================================================================
 
 The lane takes a segment command as soon as the previous segment has left the input register
@@ -56,7 +61,7 @@ behind F, when its hash table is ready (not sweeping, section "Hash table") and 
 segments are in the lane (counted from the command to the push of the segment's last beat).
 The segment's ``level`` and ``prime_len`` are registered with the command and travel with
 each of its windows; its first window carries a first flag. The hash table starts the
-segment's epoch when that window leaves stage T, and the selector starts the segment's state
+segment's epoch when that window leaves stage B, and the selector starts the segment's state
 (priming skip, level) when that window enters S3, so the windows of two segments may follow
 each other through every stage without a gap.
 Beats with no token are not sent, except the final one, which always is.
@@ -64,17 +69,32 @@ Beats with no token are not sent, except the final one, which always is.
 Pipeline
 --------
 
-One window enters every cycle. Every stage register has the lane-wide enable ``adv``; a
-stage that holds no window carries a cleared valid bit.
+One window enters every cycle. The pipeline never stalls: behind the input register F no
+stage waits for another, and each stage's registers load when a window enters the stage (its
+valid bit), so no enable reaches more than one stage. A stage that holds no window carries a
+cleared valid bit.
+
+Credits. The output FIFO (``amp_fifo_sync``, ``FifoDepth`` = 17 beats) has a credit per beat
+(``amp_credit_cnt``). A window takes a credit when it leaves F as a job (the shift that makes
+window ``k + 1`` the next job, on an input beat or a drain step); the end marker takes none.
+Every window pushes exactly one beat at S5, also one with no token, so the FIFO always has
+room and S5 never waits. The FIFO's read side drops beats with no token, except a segment's
+last, without showing them on ``tok``, and each beat that leaves (shown or dropped) returns
+its credit. ``strm.ready`` and the drain steps wait only for a credit, from registers, so
+``tok.ready`` has no combinational path into the lane. The depth is the credit loop: the
+credit register, job register to the selector's input (H1, H2, A, B, C1, C2, C3 and the
+compare's output: 8), the selector's wait for the next window (1), S0 to S5 (5), the FIFO (1)
+and the credit register again (1); with fewer beats the lane would not take a window every
+cycle. ``stall_o`` is high while a window waits on ``strm`` for a credit during a segment.
 
 .. code-block:: text
 
-   strm -> F -> H1 -> H2 -> A -> T -> C1 -> C2 -> C3 -> S0 -> S1 -> S2 -> S3 -> S4 -> S5 -> tok
-                                |    ^                              |                 (FIFO)
+   strm -> F -> H1 -> H2 -> A -> B -> C1 -> C2 -> C3 -> S0 -> S1 -> S2 -> S3 -> S4 -> S5 -> FIFO
+          (credit)              |    ^                              |                 -> tok
                                 |    | forwarded word               |
                         NB bucket RAMs (row = epoch,         history RAM (2 banks)
                         slot 0, slot 1)                      last 2 windows (flops)
-                        write of the row in T + 1
+                        read in B, write of the row in C1
 
    F .. C3: this page; S0 .. S5 and the history: match_selector.rst
 
@@ -95,19 +115,22 @@ H2      32-bit sum of the four products; ``h`` = top ``log2(HE)`` bits; bank = l
 A       owner selection: for each bank a priority encoder over the ``W`` positions (lowest
         hashed position wins). Bank-indexed steering: each bank's request (valid, row and
         the owner's offset in the window) is a ``W``:1 multiplexer selected by that bank's
-        owner one-hot. Shared reads: a hashed position
+        owner one-hot (registered at the arbiter). Shared reads: a hashed position
         that does not own its bank looks up when its row equals the row steered to its bank
         (an ``NB``:1 multiplexer of the row and a row compare per position); dropped =
         hashed and neither owner nor sharer; drop count (popcount). Each position keeps its
         bank number and look-up flag for C1
-T       table access: each bank reads its row (both slots and the row's epoch)
+B       bank request registers: each bank registers its request (valid, row, owner offset)
+        beside its RAM and reads its row (both slots and the row's epoch) from that register,
+        so the RAM's address and enable come from a local register and the arbiter's outputs
+        have a whole cycle to cross the lane to the banks
 C1      per bank: the RAM row, or the forwarded row when the previous window wrote the same
         row in this cycle; the row's slots are valid when its epoch is the current one; the
         bank writes the updated row (next section). Per position: its bank's two slots (an
         ``NB``:1 AND-OR on the position's bank number), ``W + 1`` byte compares of the
         stored bytes with the position's own bytes ``in[q .. q+W]`` (each gated by that
-        byte's valid bit), 20-bit distance ``d = q - c``; the window's bytes of windows
-        ``k .. k+2`` and its position travel from A to C1 beside the request
+        byte's valid bit), ``LanePosW``-bit distance ``d = q - c``; the window's bytes of
+        windows ``k .. k+2`` and its position travel from H1 to C1 beside the request
 C2      per position and way: leading-equal count over ``W`` bytes (``len``) and over
         ``W + 1`` bytes (``len2``); candidate = slot valid and ``d <= WIN``; best slot:
         greater ``len``, slot 0 on a tie; lengths below 3 give 0; ``mlen = len2`` when
@@ -115,18 +138,18 @@ C2      per position and way: leading-equal count over ``W`` bytes (``len``) and
 C3      a position that neither owns nor shares its bank gets length 0
 ======= =========================================================================================
 
-Latency, counted by stage with windows back to back and no stall: window ``k`` becomes a job
-in the cycle after the beat of window ``k+2`` is taken (the hash needs ``W + 3`` bytes from
-each position); its results leave C3 7 cycles later; the selector holds it one more cycle for
-window ``k+1`` and adds 5 stages and the output FIFO (``match_selector.rst``). So the tokens of
-window ``k`` are on ``tok`` 15 cycles after the beat of window ``k+2`` is taken, and the tokens
-of the segment's last window 17 cycles after the ``last`` beat is taken (three drain steps).
+Latency, counted by stage with windows back to back: window ``k`` becomes a job in the cycle
+after the beat of window ``k+2`` is taken (the hash needs ``W + 3`` bytes from each position);
+its results leave C3 8 cycles later; the selector holds it one more cycle for window ``k+1``
+and adds 5 stages and the output FIFO (``match_selector.rst``). So the tokens of window ``k``
+are on ``tok`` 16 cycles after the beat of window ``k+2`` is taken, and the tokens of the
+segment's last window 18 cycles after the ``last`` beat is taken (three drain steps).
 
-Throughput: one window (``W`` bytes) a cycle whenever ``strm.valid`` is high and the output is
-not stalled; no stage ever holds back a window for a conflict (conflicts drop positions, as
-the definition says). Between segments the input waits 4 cycles from a segment's ``last``
-beat to the next segment's command (three drain steps, then the command), whatever is still
-in the stages behind F.
+Throughput: one window (``W`` bytes) a cycle whenever ``strm.valid`` is high and ``tok`` is not
+back-pressured for long enough to use up the 17 credits; no stage ever holds back a window for
+a conflict (conflicts drop positions, as the definition says). Between segments the input
+waits 4 cycles from a segment's ``last`` beat to the next segment's command (three drain
+steps, then the command), whatever is still in the stages behind F.
 
 Hash table: double banks, read and write in one cycle
 -----------------------------------------------------
@@ -149,12 +172,11 @@ exactly three and two macro columns.
 
 Each bank with an owner does, at the owner's row ``r``:
 
-* T: read row ``r`` (the data arrive in C1).
+* B: read row ``r`` from the bank's request register (the data arrive in C1).
 * C1: take the RAM's row, or the forwarded row (below); its slots are valid when its epoch is
   current; write row ``r`` with the current epoch, slot 0 = the owner (position, and the
   ``W + 1`` bytes cut from the lane's window at the owner's offset), slot 1 = the old slot 0,
-  ``s1_valid`` = the old row was current. The write issues in the cycle after the read,
-  whatever ``adv`` is then; the window and the read data it uses hold while ``adv`` is low.
+  ``s1_valid`` = the old row was current. The write issues in the cycle after the read.
 
 So every RAM sees at most one read and one write a cycle at the core clock, and no RAM runs at
 a double-speed clock. Slot 0 and slot 1 keep fixed places in the row, so no flag says which
@@ -164,7 +186,7 @@ Forwarding. The write of window ``k`` issues in the cycle in which window ``k + 
 follows without a bubble) reads. When window ``k + 1``'s owner of the bank reads the row that is
 being written, the bank registers the written row in that cycle and takes it instead of the
 RAM's read in C1 (a row compare and a 2:1 multiplexer per bank; the flag and the row load
-with the read and hold while ``adv`` is low, as the RAM data do). Window ``k + 2`` and later
+with the read). Window ``k + 2`` and later
 read after the write has completed. So a bucket written by one window is always seen by the
 next window that reads it, and the RAMs' read-during-write behaviour never matters.
 
@@ -176,7 +198,7 @@ runs per position (C1, C2): each position takes its bank's two slots through an 
 multiplexer, because a sharer compares the owner's bucket with its own bytes.
 
 Table clear. A segment only increments the table's epoch (7 bits), in the cycle its first
-window leaves stage T, so the rows written by earlier segments read as empty from that
+window leaves stage B, so the rows written by earlier segments read as empty from that
 window on, while the previous segment's last window (in C1) still writes with its own epoch;
 nothing else is cleared. The epochs run 1 to 127. After reset, and when the lane is idle
 (every segment's last beat pushed) with epoch 127 given to a segment, the table
@@ -205,12 +227,52 @@ Hazards
   earlier window's insertion (previous section). Windows separated by bubbles or stalls read
   the RAM after the write has completed. Tested by the unit testbench's bank-conflict and
   period-``W`` cases (``dv/tests/unit/test_match_lane.py``).
-* Stall: ``adv`` is low when the output FIFO holds 3 or more of its 4 beats; no RAM is read,
-  no request is made and no stage register loads while ``adv`` is low (only the write of the
-  previous cycle's request completes), so the tokens do not depend on back-pressure. ``adv``
-  comes from the FIFO's level register, so ``tok.ready`` has no combinational path into the
-  lane.
-* Positions are 20 bits: ``P + S <= 32768 + 524288 < 2**20``.
+* Back-pressure: a window enters the search stages only with an output credit, and from there
+  it moves one stage a cycle to the FIFO, so the tokens do not depend on back-pressure or on
+  input gaps (a gap is a cycle with no window in a stage). The table's rows are used in the
+  cycle after their read; the history's read word is used when the next window reaches S3,
+  after any gap, and the RAM wrapper holds it while no read issues (``match_selector.rst``).
+* Positions are ``amp_pkg::LanePosW`` = 20 bits. ``amp_match_lane`` checks at elaboration
+  that ``2**LanePosW`` covers the longest segment with the most priming and a window of
+  rounding (``SegBytesMax + MaxPrimeBytes + W = 524288 + 32768 + W``); the table, the compare
+  and the slot layout take the same parameter.
+
+Debug window
+------------
+
+``win_hash`` (``amp_dbg_win_if.tgt``; the debug unit's target WIN_HASH of the lane) reads the
+hash table's rows as 32-bit words. A request is taken when no other is outstanding; it is
+served in the first cycle in which the RAMs' read port is free: no bank request in B, no row
+write (a window in C1) and no sweep. The debug read then reads the addressed bank's row, and
+the word is answered two cycles later (three cycles after the request is taken, when the
+lane is idle). While windows pass every cycle the read waits; when the lane is idle (no
+segment) or held at a block boundary (the token buffer takes no beat, so the lane runs out of
+credits and its stages empty) it is served at once. The read never meets a write of the same
+row, and nothing of the lane reads a RAM's output in the cycle after it, so it changes no
+token.
+
+Word address ``a = (bank * R + row) * RW + word``, with ``RW`` = 16 words a row in the server
+configuration and 8 in bring-up (the row's words rounded up to a power of two); an address of
+``NB * R * RW`` or more (65,536 server, 4,096 bring-up) answers ``rsp_err``. Words of a row:
+
+======= ===================================================================================
+Word    Bits
+======= ===================================================================================
+0       6:0 the row's epoch; 8 the row's slot 1 valid field; 16 row current (its epoch is
+        the table's epoch, so its slots hold positions of the running or last segment);
+        30:24 the table's epoch; other bits 0
+1       slot 0 (newest): 31 slot valid (the row is current); 19:0 the position
+2 ..    slot 0's ``S = W + 1`` bytes, four to a word, byte 0 (the byte at the position) in
+        bits 7:0: words 2 to 4 server (byte 8 alone in word 4), words 2 to 3 bring-up
+next    slot 1 (older), the same layout: words 5 to 8 server, 4 to 6 bring-up; bit 31 of
+        its first word is the row being current and its slot 1 valid field set
+rest    0 (words 9 to 15 server, 7 bring-up)
+======= ===================================================================================
+
+What was run: the bound checker (``dv/assertions/amp_lane_chk.sv``: one answer per taken
+request, none without, the request held with its address until taken, the debug read only in
+a cycle without a bank request, row write or sweep) in the lane's unit tests, which make no
+debug read. No test reads the window yet (``doc/known_issues.rst``).
 
 RAMs and ASAP7 mapping
 ----------------------
@@ -222,8 +284,10 @@ RAMs and ASAP7 mapping
 * History (selector), server: 2 RAMs of 2048 x 64, each 16 ``fakeregfile_128x64``: 32 macros.
 * History (selector), bring-up: 2 RAMs of 512 x 32, each 4 ``fakeregfile_128x64`` (32 of 64
   bits used): 8 macros.
-* Per bank registers: the pending write's row and owner offset, the forwarding flag and one
-  forwarded row (192 bits server, 128 bring-up).
+* Per bank registers: the request (B), the pending write's row and owner offset, the
+  forwarding flag and one forwarded row (192 bits server, 128 bring-up).
+* Output FIFO: 17 beats of ``W`` tokens with count, input bytes and last (225 bits server, 3,825
+  bits; 119 bits bring-up, 2,023 bits), flops (below the macro threshold of 4,096 bits).
 
 Counted on the elaborated lane, not from a synthesis report: Yosys ``read_slang
 --ignore-assertions -D AMP_ASAP7_MACROS`` of ``amp_match_lane_flat`` with the register-file

@@ -72,8 +72,9 @@ S3      loop: from the state registers pick the entry and the exit (a ``W+2``:1 
         starts in this window)
 S4      slot tokens (literal or match values), the extended match's token, prefix counts
 S5      compaction: output token ``i`` is the slot whose prefix count is ``i`` (AND-OR);
-        ``count``, ``in_bytes`` (sum of token lengths); push into the output FIFO when
-        ``count > 0`` or the beat is the segment's last
+        ``count``, ``in_bytes`` (sum of token lengths); push into the output FIFO, for
+        every window (the FIFO's read side drops a beat with no token unless it is the
+        segment's last)
 ======= =========================================================================================
 
 Only S3 is a loop (its state feeds itself); everything the loop needs from a window (the exit
@@ -109,17 +110,34 @@ loop logic: RAM data of an extension, compare, entry choice, then the address); 
 further window, speculatively at the next word whenever the state is extend (unused if the
 match stops), from a register plus one.
 
+Why the read data are not registered before the loop. A register on the history's read data
+puts two cycles between a read and its use, so the read for window ``c`` would issue when S3
+holds window ``c - 2``. For the first history window of a match that is one cycle before the
+loop chooses the match, and when an extension stops inside window ``c - 1`` and a new match
+with an extension starts after it in the same window, the chosen match (so its distance and
+word) depends on that window's own extension compare: the read address cannot come from a
+register without a second read port per possible entry (up to ``W``), a bubble in S3 (the
+pipeline does not stall) or a change of the selection rules (the rules are fixed by
+``compressed_output.rst``). So the loop keeps the history's read data, and its read address,
+in one cycle: RAM data, rotation, extension compare, stop, entry, the exit's word, the RAM
+address. Only the case above uses the whole path; in every other window the entry comes from
+the state registers. Measured in "Timing" below (``doc/known_issues.rst``).
+
 Lengths of at most 258: ``L`` starts at ``W + 1`` and the cap stops it at 258 exactly.
 Distances: ``dist`` is 1 to ``WIN`` (16 bits; 32768 fits as ``0x8000``).
 
 Handshakes and hazards
 ----------------------
 
-* The selector runs on the lane's ``adv``; the history RAM is read and written only in cycles
-  where S3 moves a window, and holds its read data otherwise, so bubbles and stalls do not
-  change what the extension compares.
-* The output FIFO (4 beats, ``amp_fifo_sync``) drives ``tok``; ``adv`` is low when it holds 3
-  or more beats, so the beat pushed in the cycle ``adv`` falls always fits.
+* The selector never stalls: each stage's registers load when a window enters the stage, and
+  a cycle without a window (a gap in the input) leaves the stage's state as it was. The
+  history RAM is read and written only in cycles where S3 takes a window, and holds its read
+  data otherwise, so gaps do not change what the extension compares.
+* S5 pushes one beat for every window into the lane's output FIFO (17 beats,
+  ``amp_fifo_sync``), also a beat with no token; the lane's credits reserve a FIFO entry for
+  every window before it enters the search stages, so the push always fits, and the FIFO's
+  read side drops the beats with no token except a segment's last
+  (``match_search_lane.rst``, "Pipeline").
 * The end marker makes S0 release the last window with ``last``. The next segment's windows
   may follow at once: its first window carries the first flag, the priming length and the
   level; S0 restarts the window index at it, S1 takes each window's own level, and S3 enters

@@ -210,6 +210,7 @@ module amp_cmp_path #(
     logic              tb_busy;
     logic              enc_busy;
     logic [CountW-1:0] lane_drops;
+    logic              lane_stall;
     logic              unused_lane_status;
 
     // Unit status outputs kept for the debug unit; not used in the path itself.
@@ -266,7 +267,9 @@ module amp_cmp_path #(
         .tok         (lane_tok),
         .drop_count_o(lane_drops),
         .bank_drops_o(bank_drops_o[l]),
-        .busy_o      (lane_busy)
+        .busy_o      (lane_busy),
+        .stall_o     (lane_stall),
+        .win_hash    (win_hash[l])
     );
 
     logic                           blk_valid;
@@ -377,6 +380,7 @@ module amp_cmp_path #(
         evt_d.blk_dynamic = (htab[l].choice == HuffDynamic);
       end
       evt_d.stall[0] = lane_in.valid && !lane_in.ready;
+      evt_d.stall[1] = lane_stall;
       evt_d.stall[2] = lane_tok.valid && !lane_tok.ready;
       evt_d.stall[3] = row_valid && !row_ready;
       evt_d.stall[4] = htab[l].valid && !htab[l].ready;
@@ -403,12 +407,7 @@ module amp_cmp_path #(
   // without a block hold never reports itself held.
   // -------------------------------------------------------------------------------------------
   for (genvar l = 0; l < NumLanes; l++) begin : gen_dbg
-    amp_dbg_win_none u_win_hash_none (
-        .clk_i (clk_i),
-        .rst_ni(rst_ni),
-        .win   (win_hash[l])
-    );
-
+    // win_hash[l] is served by the match-search lane (gen_lane[l].u_lane).
     amp_dbg_win_none u_win_hist_none (
         .clk_i (clk_i),
         .rst_ni(rst_ni),

@@ -6,7 +6,8 @@
 //   window; the table cuts the owner's bytes from the lane's window) is a W:1 multiplexer
 //   selected by the bank's owner one-hot, so no position-to-bank crossbar exists. Each
 //   position keeps its bank number and a look-up flag (owner or sharer) for the compare.
-// Latency: one cycle. Handshakes: none; the registers load when adv_i is high.
+// Latency: one cycle. Handshakes: none; the request and drop registers load every cycle (no
+//   request and no drop without a window), the others with a window.
 module amp_lane_bank_arb #(
     parameter int unsigned Config = amp_cfg_pkg::ConfigServer,
     localparam int unsigned W = amp_cfg_pkg::lane_bytes(Config),
@@ -20,8 +21,6 @@ module amp_lane_bank_arb #(
     // Clock and synchronous active-low reset
     input  logic                        clk_i,
     input  logic                        rst_ni,
-    // Lane-wide pipeline enable
-    input  logic                        adv_i,
     // Hashed window: hash results
     input  logic                        job_valid_i,
     input  logic [    W-1:0]            hashed_i,
@@ -100,14 +99,14 @@ module amp_lane_bank_arb #(
     if (!rst_ni) begin
       req_o        <= '0;
       drop_count_o <= '0;
-    end else if (adv_i) begin
+    end else begin
       req_o        <= taken;
       drop_count_o <= drop_count_d;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (adv_i) begin
+    if (job_valid_i) begin
       req_row_o     <= row_d;
       req_off_o     <= off_d;
       lookup_o      <= lookup_d;

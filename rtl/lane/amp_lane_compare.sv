@@ -6,14 +6,15 @@
 //   over W, len2 over W+1; best slot = greater len, slot 0 on a tie; len below 3 gives 0;
 //   mlen = len2 when len = W, else len; ext = (mlen = W+1). C3: positions that do not look
 //   up get length 0.
-// Latency: three cycles from the table's read data. Handshakes: none; loads when adv_i is high.
+// Latency: three cycles from the table's read data. Handshakes: none; each stage's registers
+//   load when a window is in the stage before them (valid_i, c2_valid_i, c3_valid_i).
 module amp_lane_compare #(
     parameter int unsigned Config = amp_cfg_pkg::ConfigServer,
     localparam int unsigned W = amp_cfg_pkg::lane_bytes(Config),
     localparam int unsigned NB = amp_cfg_pkg::hash_banks(Config),
     localparam int unsigned Win = amp_cfg_pkg::window_bytes(Config),
     localparam int unsigned BankW = $clog2(NB),
-    localparam int unsigned PosW = 20,
+    localparam int unsigned PosW = amp_pkg::LanePosW,
     localparam int unsigned OffW = $clog2(W),
     localparam int unsigned SlotBytes = W + 1,
     localparam int unsigned SlotW = 1 + PosW + SlotBytes * 8,
@@ -23,8 +24,10 @@ module amp_lane_compare #(
 ) (
     // Clock
     input  logic                                  clk_i,
-    // Lane-wide pipeline enable
-    input  logic                                  adv_i,
+    // A window is in C1 (with the read data), in C2, in C3
+    input  logic                                  valid_i,
+    input  logic                                  c2_valid_i,
+    input  logic                                  c3_valid_i,
     // Bucket read results from the table (valid one cycle after the table request): slot 0
     // and slot 1 as {valid, position, bytes}
     input  logic [  NB-1:0]                       rd_req_i,
@@ -100,7 +103,7 @@ module amp_lane_compare #(
   end
 
   always_ff @(posedge clk_i) begin
-    if (adv_i) begin
+    if (valid_i) begin
       eq_q      <= eq_d;
       dist_q    <= dist_d;
       svalid_q  <= svalid_d;
@@ -149,7 +152,7 @@ module amp_lane_compare #(
   end
 
   always_ff @(posedge clk_i) begin
-    if (adv_i) begin
+    if (c2_valid_i) begin
       blen_q    <= blen_d;
       bmlen_q   <= bmlen_d;
       bext_q    <= bext_d;
@@ -172,7 +175,7 @@ module amp_lane_compare #(
   end
 
   always_ff @(posedge clk_i) begin
-    if (adv_i) begin
+    if (c3_valid_i) begin
       len_o  <= len_d;
       mlen_o <= mlen_d;
       ext_o  <= ext_d;

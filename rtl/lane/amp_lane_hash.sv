@@ -4,7 +4,7 @@
 //   h = ((x * 0x9E3779B1) mod 2**32) >> (32 - log2(HE)); bank = h mod NB, row = h div NB.
 //   hashed_i says which positions are hashed (position + 3 or + 4 <= E, by the caller).
 // Latency: two cycles (H1: four byte-by-constant products; H2: their 32-bit sum).
-// Handshakes: none; the registers load when adv_i is high (lane-wide enable).
+// Handshakes: none; each stage's registers load when a window enters it.
 module amp_lane_hash #(
     parameter int unsigned Config = amp_cfg_pkg::ConfigServer,
     localparam int unsigned W = amp_cfg_pkg::lane_bytes(Config),
@@ -17,8 +17,6 @@ module amp_lane_hash #(
     // Clock and synchronous active-low reset
     input  logic                    clk_i,
     input  logic                    rst_ni,
-    // Lane-wide pipeline enable
-    input  logic                    adv_i,
     // Window bytes 0 .. W+2 (the next window's first three bytes included); four_i: hash four
     // bytes (level default), else three; hashed_i[p]: position p is hashed (p + 4 <= E with
     // four_i, p + 3 <= E without)
@@ -63,13 +61,13 @@ module amp_lane_hash #(
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       valid1_q <= 1'b0;
-    end else if (adv_i) begin
+    end else begin
       valid1_q <= job_valid_i;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (adv_i) begin
+    if (job_valid_i) begin
       prod0_q   <= prod0_d;
       prod1_q   <= prod1_d;
       prod2_q   <= prod2_d;
@@ -96,13 +94,13 @@ module amp_lane_hash #(
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       valid2_q <= 1'b0;
-    end else if (adv_i) begin
+    end else begin
       valid2_q <= valid1_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (adv_i) begin
+    if (valid1_q) begin
       hash_q    <= hash_d;
       hashed2_q <= hashed1_q;
     end

@@ -4,7 +4,8 @@
 //   half, by reading one word from each bank in the same cycle; any W bytes starting inside
 //   word A can then be cut from the pair by the reader.
 // Latency: read pair valid one cycle after rd_en_i; it holds until the next read. A read and a
-//   write of one word in one cycle return the old word (the reader never needs the new one).
+//   write of one word in one cycle leave the read word undefined; the reader never reads the
+//   word being written (doc/units/match_selector.rst).
 // Handshakes: none; one read and one write a cycle.
 module amp_lane_history #(
     parameter int unsigned Config = amp_cfg_pkg::ConfigServer,

@@ -5,32 +5,37 @@
 //   bucket RAMs read and written in one cycle (amp_lane_table), candidate compare
 //   (amp_lane_compare), selection with lazy evaluation and extension through the history
 //   (amp_match_sel, amp_lane_history). A segment's first window starts its table epoch.
-// Latency: window k's tokens are on tok 15 cycles after the beat of window k+2 is taken; the
-//   last window's tokens 17 cycles after the last beat is taken (three drain steps).
-// Throughput: one window a cycle. Handshakes: seg, strm and tok are AXI-style. A lane-wide
-//   enable stalls every stage when the 4-beat output FIFO holds 3 beats, so tok.ready only
-//   delays the tokens and never changes them. seg is taken once the previous segment has
-//   left the input register; its parameters travel with its windows.
+// Latency: window k's tokens are on tok 16 cycles after the beat of window k+2 is taken; the
+//   last window's tokens 18 cycles after the last beat is taken (three drain steps).
+// Throughput: one window a cycle. Handshakes: seg, strm and tok are AXI-style. The pipeline
+//   never stalls: a window leaves the input register only with a credit of the output FIFO,
+//   which holds a beat for every window in flight, so tok.ready only delays the tokens. seg is
+//   taken once the previous segment has left the input register. win_hash reads the hash
+//   table in cycles when no window uses its read port (amp_dbg_win_if).
 module amp_match_lane #(
     parameter int unsigned Config = amp_cfg_pkg::ConfigServer,
     localparam int unsigned W = amp_cfg_pkg::lane_bytes(Config),
     localparam int unsigned DropW = $clog2(W + 1)
 ) (
     // Clock and synchronous active-low reset
-    input  logic                       clk_i,
-    input  logic                       rst_ni,
+    input  logic                          clk_i,
+    input  logic                          rst_ni,
     // Segment command
-           amp_seg_if.dst              seg,
+           amp_seg_if.dst                 seg,
     // Input bytes, one window a beat (priming bytes first)
-           amp_strm_if.dst             strm,
+           amp_strm_if.dst                strm,
     // Selected tokens
-           amp_tok_if.src              tok,
+           amp_tok_if.src                 tok,
     // Bank-conflict drops: a cycle's count and the running count that includes it (both
     // registered; the running count wraps and is cleared by reset only)
-    output logic           [DropW-1:0] drop_count_o,
-    output logic           [     31:0] bank_drops_o,
+    output logic              [DropW-1:0] drop_count_o,
+    output logic              [     31:0] bank_drops_o,
     // A segment is open or tokens are still in the lane
-    output logic                       busy_o
+    output logic                          busy_o,
+    // Search-stage stall: an input window waits and the lane has no output credit for it
+    output logic                          stall_o,
+    // Debug window: hash-table words (layout in doc/units/match_search_lane.rst)
+           amp_dbg_win_if.tgt             win_hash
 );
 
   localparam int unsigned NB = amp_cfg_pkg::hash_banks(Config);
@@ -38,7 +43,7 @@ module amp_match_lane #(
   localparam int unsigned Win = amp_cfg_pkg::window_bytes(Config);
   localparam int unsigned BankW = $clog2(NB);
   localparam int unsigned RowW = $clog2(HE) - BankW;
-  localparam int unsigned PosW = 20;
+  localparam int unsigned PosW = amp_pkg::LanePosW;
   localparam int unsigned OffW = $clog2(W);
   localparam int unsigned WordW = $clog2(Win / W);
   localparam int unsigned LenW = $clog2(W + 1);
@@ -48,7 +53,12 @@ module amp_match_lane #(
   localparam int unsigned CountW = $clog2(W + 1);
   localparam int unsigned InBytesW = $clog2(W * amp_pkg::MatchLenMax + 1);
   localparam int unsigned BeatW = W * amp_pkg::TokW + CountW + InBytesW + 1;
-  localparam int unsigned FifoDepth = 4;
+  // Credit loop of the output FIFO, in cycles from the shift that makes a window a job to the
+  // cycle its returned credit can be taken again: the credit register (1), job register to
+  // the selector's input (H1, H2, A, B, C1, C2, C3: 7, and the compare's output register: 1),
+  // the selector's wait for the next window (1), S0 to S5 (5), the FIFO (1) and the credit
+  // register again (1). A FIFO of that depth takes one window every cycle.
+  localparam int unsigned FifoDepth = 1 + 7 + 1 + 1 + 5 + 1 + 1;
   localparam int unsigned FifoLevelW = $clog2(FifoDepth + 1);
   localparam int unsigned SlotW = 1 + PosW + SlotBytes * 8;
   // Segments in flight at once: one in the input register, the others in the pipeline behind
@@ -65,22 +75,34 @@ module amp_match_lane #(
   if (strm.Bytes != W || tok.N != W) begin : gen_check_if
     $fatal(1, "amp_match_lane: strm must carry W bytes a beat and tok W tokens a beat");
   end
+  // Positions run from 0 to the end of the last window of the longest segment with the most
+  // priming, rounded up to a whole window.
+  localparam longint unsigned PosSpan =
+      64'(amp_pkg::SegBytesMax) + 64'(amp_pkg::MaxPrimeBytes) + 64'(W);
+  if ((64'(1) << PosW) < PosSpan) begin : gen_check_pos
+    $fatal(1, "amp_match_lane: LanePosW too small for the longest segment and its priming");
+  end
 
   // ---------------------------------------------------------------------------------------
-  // Lane-wide enable and output FIFO
+  // Output FIFO and its credits. Every window that becomes a job takes a credit and pushes
+  // exactly one beat at S5 (one with no token too); the FIFO's read side drops the beats with
+  // no token except the segment's last. So the FIFO never overflows and no stage waits.
   // ---------------------------------------------------------------------------------------
-  logic                               adv;
-  logic              [FifoLevelW-1:0] fifo_level;
   logic                               beat_valid;
   amp_pkg::amp_tok_t [         W-1:0] beat_tok;
   logic              [    CountW-1:0] beat_count;
   logic              [  InBytesW-1:0] beat_in_bytes;
   logic                               beat_last;
   logic              [     BeatW-1:0] fifo_rd_data;
+  logic                               fifo_rd_valid;
+  logic                               fifo_rd_ready;
   logic                               fifo_wr_ready;
-
-  // The FIFO level is a register, so adv has no path from tok.ready.
-  assign adv = (fifo_level < FifoLevelW'(FifoDepth - 1));
+  logic              [FifoLevelW-1:0] fifo_level;
+  logic                               head_empty;
+  logic                               credit_take;
+  logic                               credit_give;
+  logic                               credit_avail;
+  logic              [FifoLevelW-1:0] credit_count;
 
   amp_fifo_sync #(
       .Width(BeatW),
@@ -91,13 +113,31 @@ module amp_match_lane #(
       .wr_valid_i(beat_valid),
       .wr_ready_o(fifo_wr_ready),
       .wr_data_i ({beat_last, beat_in_bytes, beat_count, beat_tok}),
-      .rd_valid_o(tok.valid),
-      .rd_ready_i(tok.ready),
+      .rd_valid_o(fifo_rd_valid),
+      .rd_ready_i(fifo_rd_ready),
       .rd_data_o (fifo_rd_data),
       .level_o   (fifo_level)
   );
 
   assign {tok.last, tok.in_bytes, tok.count, tok.tok} = fifo_rd_data;
+
+  always_comb begin
+    head_empty    = (tok.count == '0) && !tok.last;
+    tok.valid     = fifo_rd_valid && !head_empty;
+    fifo_rd_ready = tok.ready || head_empty;
+    credit_give   = fifo_rd_valid && fifo_rd_ready;
+  end
+
+  amp_credit_cnt #(
+      .MaxCredits(FifoDepth)
+  ) u_out_credits (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .take_i (credit_take),
+      .give_i (credit_give),
+      .avail_o(credit_avail),
+      .count_o(credit_count)
+  );
 
   // ---------------------------------------------------------------------------------------
   // Segment control
@@ -115,6 +155,8 @@ module amp_match_lane #(
   logic                      seg_fire;
   logic                      beat_fire;
   logic                      shift;
+  logic                      shift_ok;
+  logic                      drain_step;
   logic        [SegCntW-1:0] seg_cnt_q;
   logic        [SegCntW-1:0] seg_cnt_d;
   logic                      dflt_q;
@@ -123,16 +165,25 @@ module amp_match_lane #(
   logic                      lane_idle;
   logic                      table_ready;
 
+  // A window exists even when it holds no byte (an empty last beat); the end marker does not.
+  // fw_exists_q[1] set: the next shift makes window k+1 a job, which needs an output credit.
+  logic        [        2:0] fw_exists_q;
+  logic        [        2:0] fw_exists_d;
+
   // A segment is taken as soon as the previous one has left the input register (its last
   // windows follow it down the pipeline); the segment count limits how many are in flight.
   always_comb begin
-    lane_idle  = (state_q == StIdle) && (seg_cnt_q == '0);
-    seg.ready  = (state_q == StIdle) && table_ready && (seg_cnt_q != SegCntW'(SegsMax));
-    seg_fire   = seg.valid && seg.ready;
-    strm.ready = (state_q == StRun) && adv;
-    beat_fire  = strm.valid && strm.ready;
-    shift      = beat_fire || ((state_q == StDrain) && adv);
-    drain_end  = (state_q == StDrain) && (drain_q == 2'd2);
+    lane_idle   = (state_q == StIdle) && (seg_cnt_q == '0);
+    seg.ready   = (state_q == StIdle) && table_ready && (seg_cnt_q != SegCntW'(SegsMax));
+    seg_fire    = seg.valid && seg.ready;
+    shift_ok    = !fw_exists_q[1] || credit_avail;
+    strm.ready  = (state_q == StRun) && shift_ok;
+    beat_fire   = strm.valid && strm.ready;
+    drain_step  = (state_q == StDrain) && shift_ok;
+    shift       = beat_fire || drain_step;
+    drain_end   = drain_step && (drain_q == 2'd2);
+    credit_take = shift && fw_exists_q[1];
+    stall_o     = strm.valid && (state_q == StRun) && !shift_ok;
   end
 
   always_comb begin
@@ -150,7 +201,7 @@ module amp_match_lane #(
       end
       // Three shifts without input: the last windows become jobs, then the end marker
       StDrain: begin
-        if (adv) begin
+        if (drain_step) begin
           drain_d = drain_q + 1'b1;
           if (drain_end) state_d = StIdle;
         end
@@ -204,10 +255,6 @@ module amp_match_lane #(
   logic [PosW-1:0]             next_pos_q;
   logic [PosW-1:0]             next_pos_d;
 
-  // A window exists even when it holds no byte (an empty last beat); the end marker does not.
-  logic [     2:0]             fw_exists_q;
-  logic [     2:0]             fw_exists_d;
-
   always_comb begin
     fw_exists_d = {beat_fire, fw_exists_q[2], fw_exists_q[1]};
   end
@@ -224,22 +271,22 @@ module amp_match_lane #(
     next_pos_d  = next_pos_q + ((job_v_d && !drain_end) ? PosW'(W) : '0);
   end
 
+  // The previous segment's end marker may still be in job_v_q when the next segment command
+  // is taken; it leaves in that cycle, as every job does.
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       fw_exists_q <= '0;
       job_v_q     <= 1'b0;
       next_pos_q  <= '0;
     end else begin
-      // The previous segment's end marker may still wait in job_v_q when the next segment
-      // command is taken, so job_v_q follows adv only.
       if (seg_fire) begin
         fw_exists_q <= '0;
         next_pos_q  <= '0;
-      end else if (adv) begin
+      end else begin
         if (shift) fw_exists_q <= fw_exists_d;
         next_pos_q <= next_pos_d;
       end
-      if (adv) job_v_q <= job_v_d;
+      job_v_q <= job_v_d;
     end
   end
 
@@ -258,7 +305,7 @@ module amp_match_lane #(
   end
 
   always_ff @(posedge clk_i) begin
-    if (adv) begin
+    if (job_v_d) begin
       job_end_q   <= drain_end;
       job_pos_q   <= next_pos_q;
       job_first_q <= (next_pos_q == '0) && !drain_end;
@@ -268,23 +315,91 @@ module amp_match_lane #(
   end
 
   // ---------------------------------------------------------------------------------------
-  // H1, H2: hash; the job's context travels beside it
+  // Window context beside the search stages. Index 0 = H1, 1 = H2, 2 = A, 3 = B (bank
+  // request registers), 4 = C1 (read data), 5 = C2, 6 = C3, 7 = the compare's output
+  // (selector input). Each index loads when its window arrives (its valid bit's set), so no
+  // enable reaches more than one stage. The bytes of windows k .. k+2 and the position travel
+  // to C1; from C2 on only window k's bytes.
   // ---------------------------------------------------------------------------------------
-  logic                         h2_v;
-  logic [W-1:0]                 h2_hashed;
-  logic [W-1:0][BankW-1:0]      h2_bank;
-  logic [W-1:0][ RowW-1:0]      h2_row;
-  logic [  1:0][  3*W-1:0][7:0] hctx_bytes_q;
-  logic [  1:0][  3*W-1:0]      hctx_bvalid_q;
-  logic [  1:0]                 hctx_end_q;
-  logic [  1:0][ PosW-1:0]      hctx_pos_q;
-  logic [  1:0]                 hctx_first_q;
-  logic [  1:0][     15:0]      hctx_prime_q;
-  logic [  1:0]                 hctx_dflt_q;
+  localparam int unsigned CtxStages = 8;
+  localparam int unsigned CtxC1 = 4;
+  localparam int unsigned CtxNarrow = CtxStages - CtxC1 - 1;
+
+  logic [CtxStages-1:0]                sv_q;
+  logic [CtxStages-1:0]                sv_load;
+  logic [      CtxC1:0][ 3*W-1:0][7:0] cx_bytes_q;
+  logic [      CtxC1:0][ 3*W-1:0]      cx_bvalid_q;
+  logic [      CtxC1:0][PosW-1:0]      cx_pos_q;
+  logic [CtxNarrow-1:0][   W-1:0][7:0] nx_bytes_q;
+  logic [CtxNarrow-1:0][   W-1:0]      nx_bvalid_q;
+  logic [CtxStages-1:0]                sx_end_q;
+  logic [CtxStages-1:0]                sx_first_q;
+  logic [CtxStages-1:0][    15:0]      sx_prime_q;
+  logic [CtxStages-1:0]                sx_dflt_q;
+
+  assign sv_load = {sv_q[CtxStages-2:0], job_v_q};
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      sv_q <= '0;
+    end else begin
+      sv_q <= sv_load;
+    end
+  end
+
+  for (genvar i = 0; i < CtxStages; i++) begin : gen_ctx
+    always_ff @(posedge clk_i) begin
+      if (sv_load[i]) begin
+        sx_end_q[i]   <= (i == 0) ? job_end_q : sx_end_q[i-1];
+        sx_first_q[i] <= (i == 0) ? job_first_q : sx_first_q[i-1];
+        sx_prime_q[i] <= (i == 0) ? job_prime_q : sx_prime_q[i-1];
+        sx_dflt_q[i]  <= (i == 0) ? job_dflt_q : sx_dflt_q[i-1];
+      end
+    end
+    if (i == 0) begin : gen_wide_first
+      always_ff @(posedge clk_i) begin
+        if (sv_load[i]) begin
+          cx_bytes_q[i]  <= fw_bytes_q;
+          cx_bvalid_q[i] <= fw_bvalid_q;
+          cx_pos_q[i]    <= job_pos_q;
+        end
+      end
+    end else if (i <= CtxC1) begin : gen_wide
+      always_ff @(posedge clk_i) begin
+        if (sv_load[i]) begin
+          cx_bytes_q[i]  <= cx_bytes_q[i-1];
+          cx_bvalid_q[i] <= cx_bvalid_q[i-1];
+          cx_pos_q[i]    <= cx_pos_q[i-1];
+        end
+      end
+    end else if (i == CtxC1 + 1) begin : gen_narrow_first
+      always_ff @(posedge clk_i) begin
+        if (sv_load[i]) begin
+          nx_bytes_q[i-CtxC1-1]  <= cx_bytes_q[CtxC1][W-1:0];
+          nx_bvalid_q[i-CtxC1-1] <= cx_bvalid_q[CtxC1][W-1:0];
+        end
+      end
+    end else begin : gen_narrow
+      always_ff @(posedge clk_i) begin
+        if (sv_load[i]) begin
+          nx_bytes_q[i-CtxC1-1]  <= nx_bytes_q[i-CtxC1-2];
+          nx_bvalid_q[i-CtxC1-1] <= nx_bvalid_q[i-CtxC1-2];
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // H1, H2: hash
+  // ---------------------------------------------------------------------------------------
+  logic                    h2_v;
+  logic [W-1:0]            h2_hashed;
+  logic [W-1:0][BankW-1:0] h2_bank;
+  logic [W-1:0][ RowW-1:0] h2_row;
 
   // Hashed positions: q + 4 <= E at level default (four-byte hash), q + 3 <= E at level fast
   // (three-byte hash), that is the position's fourth or third byte is valid.
-  logic [W-1:0]                 hash_ok;
+  logic [W-1:0]            hash_ok;
 
   assign hash_ok = job_dflt_q ? {fw_bvalid_q[1][2:0], fw_bvalid_q[0][W-1:3]} :
                                 {fw_bvalid_q[1][1:0], fw_bvalid_q[0][W-1:2]};
@@ -294,7 +409,6 @@ module amp_match_lane #(
   ) u_hash (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .adv_i      (adv),
       .job_valid_i(job_v_q),
       .four_i     (job_dflt_q),
       .bytes_i    ({fw_bytes_q[1][2:0], fw_bytes_q[0]}),
@@ -304,18 +418,6 @@ module amp_match_lane #(
       .bank_o     (h2_bank),
       .row_o      (h2_row)
   );
-
-  always_ff @(posedge clk_i) begin
-    if (adv) begin
-      hctx_bytes_q  <= {hctx_bytes_q[0], fw_bytes_q};
-      hctx_bvalid_q <= {hctx_bvalid_q[0], fw_bvalid_q};
-      hctx_end_q    <= {hctx_end_q[0], job_end_q};
-      hctx_pos_q    <= {hctx_pos_q[0], job_pos_q};
-      hctx_first_q  <= {hctx_first_q[0], job_first_q};
-      hctx_prime_q  <= {hctx_prime_q[0], job_prime_q};
-      hctx_dflt_q   <= {hctx_dflt_q[0], job_dflt_q};
-    end
-  end
 
   // ---------------------------------------------------------------------------------------
   // A: owner selection and bank-indexed steering
@@ -332,7 +434,6 @@ module amp_match_lane #(
   ) u_bank_arb (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
-      .adv_i        (adv),
       .job_valid_i  (h2_v),
       .hashed_i     (h2_hashed),
       .bank_i       (h2_bank),
@@ -346,68 +447,41 @@ module amp_match_lane #(
   );
 
   // ---------------------------------------------------------------------------------------
-  // T: table; C1-C3: compare. Valid, window fields and owner fields travel beside them.
+  // B: bank request registers (in the table, beside each bank's RAM); the RAMs read in B.
+  // C1-C3: compare. The look-up fields of the positions travel from A to C1.
   // ---------------------------------------------------------------------------------------
-  // Stage valid bits from A to C3 (index 0 = A ... 4 = C3). The compare takes the window's
-  // bytes of windows k .. k+2, its position and the look-up fields with the read data (C1);
-  // from there on only window k's bytes travel on to the selector (index 0 = C1 ... 2 = C3).
-  logic [   4:0]                       pv_q;
-  logic [   1:0][  3*W-1:0][      7:0] cw_bytes_q;
-  logic [   1:0][  3*W-1:0]            cw_bvalid_q;
-  logic [   1:0][ PosW-1:0]            cw_pos_q;
-  logic [   2:0][    W-1:0][      7:0] pw_bytes_q;
-  logic [   2:0][    W-1:0]            pw_bvalid_q;
-  logic [   4:0]                       pw_end_q;
-  logic [   4:0]                       pw_first_q;
-  logic [   4:0][     15:0]            pw_prime_q;
-  logic [   4:0]                       pw_dflt_q;
-  logic [ W-1:0]                       po_lookup_q;
-  logic [ W-1:0][BankW-1:0]            po_bank_q;
-
-  logic [NB-1:0]                       t_req;
-  logic [NB-1:0][      1:0][SlotW-1:0] t_slot;
+  logic [   1:0][W-1:0]            lk_lookup_q;
+  logic [   1:0][W-1:0][BankW-1:0] lk_bank_q;
+  logic [NB-1:0]                   t_req;
+  logic [NB-1:0][  1:0][SlotW-1:0] t_slot;
 
   amp_lane_table #(
       .Config(Config)
   ) u_table (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .adv_i      (adv),
       .idle_i     (lane_idle),
       .ready_o    (table_ready),
       .seg_start_i(seg_fire),
-      .first_i    (pv_q[0] && pw_first_q[0]),
+      .first_i    (sv_q[3] && sx_first_q[3]),
       .req_i      (a_req),
       .req_row_i  (a_row),
       .req_off_i  (a_off),
-      .win_pos_i  (cw_pos_q[1]),
-      .win_bytes_i(cw_bytes_q[1]),
+      .win_pos_i  (cx_pos_q[CtxC1]),
+      .win_bytes_i(cx_bytes_q[CtxC1]),
       .rd_req_o   (t_req),
-      .rd_slot_o  (t_slot)
+      .rd_slot_o  (t_slot),
+      .win        (win_hash)
   );
 
-
   always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      pv_q <= '0;
-    end else if (adv) begin
-      pv_q <= {pv_q[3:0], h2_v};
+    if (sv_q[2]) begin
+      lk_lookup_q[0] <= a_lookup;
+      lk_bank_q[0]   <= a_lookup_bank;
     end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (adv) begin
-      cw_bytes_q  <= {cw_bytes_q[0], hctx_bytes_q[1]};
-      cw_bvalid_q <= {cw_bvalid_q[0], hctx_bvalid_q[1]};
-      cw_pos_q    <= {cw_pos_q[0], hctx_pos_q[1]};
-      pw_bytes_q  <= {pw_bytes_q[1:0], cw_bytes_q[1][W-1:0]};
-      pw_bvalid_q <= {pw_bvalid_q[1:0], cw_bvalid_q[1][W-1:0]};
-      pw_end_q    <= {pw_end_q[3:0], hctx_end_q[1]};
-      pw_first_q  <= {pw_first_q[3:0], hctx_first_q[1]};
-      pw_prime_q  <= {pw_prime_q[3:0], hctx_prime_q[1]};
-      pw_dflt_q   <= {pw_dflt_q[3:0], hctx_dflt_q[1]};
-      po_lookup_q <= a_lookup;
-      po_bank_q   <= a_lookup_bank;
+    if (sv_q[3]) begin
+      lk_lookup_q[1] <= lk_lookup_q[0];
+      lk_bank_q[1]   <= lk_bank_q[0];
     end
   end
 
@@ -420,14 +494,16 @@ module amp_match_lane #(
       .Config(Config)
   ) u_compare (
       .clk_i        (clk_i),
-      .adv_i        (adv),
+      .valid_i      (sv_q[CtxC1]),
+      .c2_valid_i   (sv_q[CtxC1+1]),
+      .c3_valid_i   (sv_q[CtxC1+2]),
       .rd_req_i     (t_req),
       .rd_slot_i    (t_slot),
-      .base_pos_i   (cw_pos_q[1]),
-      .ctx_i        (cw_bytes_q[1]),
-      .ctx_valid_i  (cw_bvalid_q[1]),
-      .lookup_i     (po_lookup_q),
-      .lookup_bank_i(po_bank_q),
+      .base_pos_i   (cx_pos_q[CtxC1]),
+      .ctx_i        (cx_bytes_q[CtxC1]),
+      .ctx_valid_i  (cx_bvalid_q[CtxC1]),
+      .lookup_i     (lk_lookup_q[1]),
+      .lookup_bank_i(lk_bank_q[1]),
       .len_o        (c3_len),
       .mlen_o       (c3_mlen),
       .ext_o        (c3_ext),
@@ -449,18 +525,17 @@ module amp_match_lane #(
   ) u_sel (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
-      .adv_i          (adv),
-      .win_valid_i    (pv_q[4]),
-      .win_end_i      (pw_end_q[4]),
-      .win_first_i    (pw_first_q[4]),
-      .win_prime_i    (pw_prime_q[4]),
-      .win_dflt_i     (pw_dflt_q[4]),
+      .win_valid_i    (sv_q[CtxStages-1]),
+      .win_end_i      (sx_end_q[CtxStages-1]),
+      .win_first_i    (sx_first_q[CtxStages-1]),
+      .win_prime_i    (sx_prime_q[CtxStages-1]),
+      .win_dflt_i     (sx_dflt_q[CtxStages-1]),
       .win_len_i      (c3_len),
       .win_mlen_i     (c3_mlen),
       .win_ext_i      (c3_ext),
       .win_dist_i     (c3_dist),
-      .win_bytes_i    (pw_bytes_q[2]),
-      .win_bvalid_i   (pw_bvalid_q[2]),
+      .win_bytes_i    (nx_bytes_q[CtxNarrow-1]),
+      .win_bvalid_i   (nx_bvalid_q[CtxNarrow-1]),
       .hist_wr_en_o   (hist_wr_en),
       .hist_wr_word_o (hist_wr_word),
       .hist_wr_data_o (hist_wr_data),
@@ -490,21 +565,18 @@ module amp_match_lane #(
   // ---------------------------------------------------------------------------------------
   // Bank-drop counters
   // ---------------------------------------------------------------------------------------
-  // Both outputs are registered from the same count, so in every cycle bank_drops_o already
-  // holds the drop_count_o of that cycle.
-  logic [DropW-1:0] drop_now;
+  // Both outputs are registered from the same count (0 in a cycle without a window), so in
+  // every cycle bank_drops_o already holds the drop_count_o of that cycle.
   logic [DropW-1:0] drop_count_q;
   logic [     31:0] bank_drops_q;
-
-  assign drop_now = (adv && pv_q[0]) ? a_drop : '0;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       drop_count_q <= '0;
       bank_drops_q <= '0;
     end else begin
-      drop_count_q <= drop_now;
-      bank_drops_q <= bank_drops_q + 32'(drop_now);
+      drop_count_q <= a_drop;
+      bank_drops_q <= bank_drops_q + 32'(a_drop);
     end
   end
 
@@ -513,10 +585,12 @@ module amp_match_lane #(
 
   // Fields of the segment command and stream that this unit does not use: the lane counts
   // positions itself (so strm.user is redundant) and takes E from the stream. The FIFO's
-  // write ready is always high when a beat is pushed (adv guarantees room).
+  // write ready is always high when a beat is pushed (the credits guarantee room); the
+  // credit count is only for the checker.
   logic unused_inputs;
   assign unused_inputs = ^{
     fifo_wr_ready,
+    credit_count,
     fw_exists_q[0],
     seg.seg.tag,
     seg.seg.format,

@@ -3,7 +3,8 @@
 // Function: instantiates the match-search lane of configuration Config; each interface of
 //   amp_match_lane becomes a group of ports named after its signals (seg_*, strm_*, tok_*).
 //   The segment command carries only the fields the lane uses: level (default or fast) and
-//   prime_len; the stream's user field is not used by the lane and has no port.
+//   prime_len; the stream's user field is not used by the lane and has no port. The debug
+//   window's read port of the hash table becomes the win_* ports.
 // Latency: none added (wires only).
 // Handshakes: those of amp_seg_if, amp_strm_if and amp_tok_if, unchanged.
 module amp_match_lane_flat #(
@@ -12,7 +13,8 @@ module amp_match_lane_flat #(
     localparam int unsigned BytesW = $clog2(W + 1),
     localparam int unsigned CountW = $clog2(W + 1),
     localparam int unsigned InBytesW = $clog2(W * amp_pkg::MatchLenMax + 1),
-    localparam int unsigned DropW = $clog2(W + 1)
+    localparam int unsigned DropW = $clog2(W + 1),
+    localparam int unsigned DbgAddrW = amp_pkg::DbgWinAddrW
 ) (
     // Clock and synchronous active-low reset
     input  logic                               clk_i,
@@ -39,7 +41,16 @@ module amp_match_lane_flat #(
     output logic                [   DropW-1:0] drop_count_o,
     output logic                [        31:0] bank_drops_o,
     // A segment is open or tokens are still in the lane
-    output logic                               busy_o
+    output logic                               busy_o,
+    // Search-stage stall: an input window waits and the lane has no output credit for it
+    output logic                               stall_o,
+    // Debug window reads of the hash table (amp_dbg_win_if)
+    input  logic                               win_req_valid_i,
+    output logic                               win_req_ready_o,
+    input  logic                [DbgAddrW-1:0] win_req_addr_i,
+    output logic                               win_rsp_valid_o,
+    output logic                               win_rsp_err_o,
+    output logic                [        31:0] win_rsp_data_o
 );
 
   amp_seg_if seg_if (
@@ -61,6 +72,18 @@ module amp_match_lane_flat #(
       .clk_i (clk_i),
       .rst_ni(rst_ni)
   );
+
+  amp_dbg_win_if win_if (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni)
+  );
+
+  assign win_if.req_valid = win_req_valid_i;
+  assign win_req_ready_o  = win_if.req_ready;
+  assign win_if.req_addr  = win_req_addr_i;
+  assign win_rsp_valid_o  = win_if.rsp_valid;
+  assign win_rsp_err_o    = win_if.rsp_err;
+  assign win_rsp_data_o   = win_if.rsp_data;
 
   // Segment command: only the fields the lane uses are driven.
   always_comb begin
@@ -96,7 +119,9 @@ module amp_match_lane_flat #(
       .tok         (tok_if),
       .drop_count_o(drop_count_o),
       .bank_drops_o(bank_drops_o),
-      .busy_o      (busy_o)
+      .busy_o      (busy_o),
+      .stall_o     (stall_o),
+      .win_hash    (win_if)
   );
 
 endmodule

@@ -8,8 +8,8 @@
 //   prefix counts; S5 compacts them into one beat of up to W tokens. A segment's first window
 //   brings its priming length; every window brings its level.
 // Latency: S0 waits for the next window, then 5 cycles to the beat outputs.
-// Handshakes: none inside; every register loads when adv_i is high, and beat_valid_o is
-//   only high when adv_i is (the lane's output FIFO always has room then).
+// Handshakes: none inside; a stage's registers load when a window enters it, and S5 gives one
+//   beat for every window, with or without tokens (the lane's output FIFO has room for it).
 module amp_match_sel #(
     parameter int unsigned Config = amp_cfg_pkg::ConfigServer,
     localparam int unsigned W = amp_cfg_pkg::lane_bytes(Config),
@@ -26,8 +26,6 @@ module amp_match_sel #(
     // Clock and synchronous active-low reset
     input  logic                                        clk_i,
     input  logic                                        rst_ni,
-    // Lane-wide pipeline enable
-    input  logic                                        adv_i,
     // Windows from the search pipeline, in order; win_end_i marks the end marker. The first
     // window of a segment has win_first_i and carries the segment's priming bytes; every
     // window carries its segment's level (default or fast).
@@ -101,14 +99,14 @@ module amp_match_sel #(
 
   always_comb begin
     s0_emit      = win_valid_i && hold_valid_q;
-    hold_load    = adv_i && win_valid_i && !win_end_i;
+    hold_load    = win_valid_i && !win_end_i;
     hold_valid_d = hold_valid_q;
-    if (adv_i && win_valid_i) begin
+    if (win_valid_i) begin
       hold_valid_d = !win_end_i;
     end
     // Window indices restart at the first window of each segment
     widx_base = hold_first_q ? '0 : widx_q;
-    widx_d    = (s0_emit && adv_i) ? widx_base + 1'b1 : widx_q;
+    widx_d    = s0_emit ? widx_base + 1'b1 : widx_q;
   end
 
   always_ff @(posedge clk_i) begin
@@ -119,7 +117,7 @@ module amp_match_sel #(
     end else begin
       hold_valid_q <= hold_valid_d;
       widx_q       <= widx_d;
-      if (adv_i) s0_v_q <= s0_emit;
+      s0_v_q       <= s0_emit;
     end
   end
 
@@ -138,7 +136,7 @@ module amp_match_sel #(
   end
 
   always_ff @(posedge clk_i) begin
-    if (adv_i && s0_emit) begin
+    if (s0_emit) begin
       s0_last_q   <= win_end_i;
       s0_len_q    <= {win_len_i[0], hold_len_q};
       s0_mlen_q   <= hold_mlen_q;
@@ -165,12 +163,14 @@ module amp_match_sel #(
   logic [Entries-1:0][WordW-1:0] tab_word;
   logic [Entries-1:0][ OffW-1:0] tab_rot;
   logic [Entries-1:0]            tab_regsrc;
+  logic [        1:0]            s12_v_q;
 
   amp_match_sel_plan #(
       .Config(Config)
   ) u_plan (
       .clk_i        (clk_i),
-      .adv_i        (adv_i),
+      .s1_en_i      (s0_v_q),
+      .s2_en_i      (s12_v_q[0]),
       .dflt_i       (s0_dflt_q),
       .widx_i       (s0_widx_q),
       .len_i        (s0_len_q),
@@ -188,7 +188,6 @@ module amp_match_sel #(
       .exit_regsrc_o(tab_regsrc)
   );
 
-  logic [1:0]                       s12_v_q;
   logic [1:0]                       s12_last_q;
   logic [1:0][    W-1:0][MlenW-1:0] s12_mlen_q;
   logic [1:0][    W-1:0][DistW-1:0] s12_dist_q;
@@ -201,21 +200,31 @@ module amp_match_sel #(
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       s12_v_q <= '0;
-    end else if (adv_i) begin
+    end else begin
       s12_v_q <= {s12_v_q[0], s0_v_q};
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (adv_i) begin
-      s12_last_q   <= {s12_last_q[0], s0_last_q};
-      s12_mlen_q   <= {s12_mlen_q[0], s0_mlen_q};
-      s12_dist_q   <= {s12_dist_q[0], s0_dist_q};
-      s12_bytes_q  <= {s12_bytes_q[0], s0_bytes_q};
-      s12_bvalid_q <= {s12_bvalid_q[0], s0_bvalid_q};
-      s12_widx_q   <= {s12_widx_q[0], s0_widx_q};
-      s12_first_q  <= {s12_first_q[0], s0_first_q};
-      s12_prime_q  <= {s12_prime_q[0], s0_prime_q};
+    if (s0_v_q) begin
+      s12_last_q[0]   <= s0_last_q;
+      s12_mlen_q[0]   <= s0_mlen_q;
+      s12_dist_q[0]   <= s0_dist_q;
+      s12_bytes_q[0]  <= s0_bytes_q;
+      s12_bvalid_q[0] <= s0_bvalid_q;
+      s12_widx_q[0]   <= s0_widx_q;
+      s12_first_q[0]  <= s0_first_q;
+      s12_prime_q[0]  <= s0_prime_q;
+    end
+    if (s12_v_q[0]) begin
+      s12_last_q[1]   <= s12_last_q[0];
+      s12_mlen_q[1]   <= s12_mlen_q[0];
+      s12_dist_q[1]   <= s12_dist_q[0];
+      s12_bytes_q[1]  <= s12_bytes_q[0];
+      s12_bvalid_q[1] <= s12_bvalid_q[0];
+      s12_widx_q[1]   <= s12_widx_q[0];
+      s12_first_q[1]  <= s12_first_q[0];
+      s12_prime_q[1]  <= s12_prime_q[0];
     end
   end
 
@@ -248,7 +257,7 @@ module amp_match_sel #(
   logic                    st_regsrc_d;
 
   always_comb begin
-    fire      = adv_i && s12_v_q[1];
+    fire      = s12_v_q[1];
     cur_bytes = s12_bytes_q[1][W-1:0];
     cmp_cur   = s12_bytes_q[1];
     cmp_valid = s12_bvalid_q[1];
@@ -476,7 +485,7 @@ module amp_match_sel #(
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       s3_v_q <= 1'b0;
-    end else if (adv_i) begin
+    end else begin
       s3_v_q <= fire;
     end
   end
@@ -540,13 +549,13 @@ module amp_match_sel #(
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       s4_v_q <= 1'b0;
-    end else if (adv_i) begin
+    end else begin
       s4_v_q <= s3_v_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (adv_i && s3_v_q) begin
+    if (s3_v_q) begin
       slot_tok_q <= slot_tok_d;
       slot_v_q   <= slot_v_d;
       slot_len_q <= slot_len_d;
@@ -580,7 +589,7 @@ module amp_match_sel #(
     end
   end
 
-  assign beat_valid_o    = adv_i && s4_v_q && ((beat_count_full != '0) || s4_last_q);
+  assign beat_valid_o    = s4_v_q;
   assign beat_count_o    = CountW'(beat_count_full);
   assign beat_in_bytes_o = beat_in_bytes;
   assign beat_last_o     = s4_last_q;

@@ -9,7 +9,8 @@
 // Exit state: skip (one whole window covered first), mode (normal, forced, extend), offset,
 //   and for extend: distance, history word of the first compare window, byte rotation
 //   (-D mod W) and register source (D <= 2W).
-// Latency: two cycles. Handshakes: none; loads when adv_i is high.
+// Latency: two cycles. Handshakes: none; S1 loads with s1_en_i, S2 with s2_en_i (a window
+//   enters the stage).
 module amp_match_sel_plan #(
     parameter int unsigned Config = amp_cfg_pkg::ConfigServer,
     localparam int unsigned W = amp_cfg_pkg::lane_bytes(Config),
@@ -23,8 +24,9 @@ module amp_match_sel_plan #(
 ) (
     // Clock
     input  logic                          clk_i,
-    // Lane-wide pipeline enable
-    input  logic                          adv_i,
+    // A window enters S1, S2
+    input  logic                          s1_en_i,
+    input  logic                          s2_en_i,
     // Window: level default, window index, per offset results (len of offset W = next window)
     input  logic                          dflt_i,
     input  logic [  WordW-1:0]            widx_i,
@@ -172,7 +174,7 @@ module amp_match_sel_plan #(
   end
 
   always_ff @(posedge clk_i) begin
-    if (adv_i) begin
+    if (s1_en_i) begin
       plan_q   <= plan_d;
       forced_q <= forced_d;
     end
@@ -225,7 +227,7 @@ module amp_match_sel_plan #(
   end
 
   always_ff @(posedge clk_i) begin
-    if (adv_i) begin
+    if (s2_en_i) begin
       tok_valid_o <= tv_d;
       tok_match_o <= tm_d;
       for (int unsigned e = 0; e < Entries; e++) begin

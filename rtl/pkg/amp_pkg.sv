@@ -20,6 +20,11 @@ package amp_pkg;
   localparam int unsigned MatchLenMin = 3;
   localparam int unsigned MatchLenMax = 258;
   localparam int unsigned DeflateWindowBytes = 32768;
+  // Longest segment a compression lane takes (doc/compressed_output.rst, "Segments") and
+  // the width of the lane's byte positions, which count a segment's priming and segment bytes
+  // (checked at elaboration in amp_match_lane).
+  localparam int unsigned SegBytesMax = 524288;
+  localparam int unsigned LanePosW = 20;
 
   typedef enum logic [7:0] {
     OpNop        = 8'd0,

@@ -17,7 +17,8 @@ SEEDS = {0: 11, 1: 12}
 def sources():
     r = unit_sim.REPO
     return ([r / "rtl/pkg/amp_cfg_pkg.sv", r / "rtl/pkg/amp_pkg.sv"]
-            + [r / f"rtl/if/{n}.sv" for n in ("amp_seg_if", "amp_strm_if", "amp_tok_if")]
+            + [r / f"rtl/if/{n}.sv" for n in ("amp_seg_if", "amp_strm_if", "amp_tok_if",
+                                                 "amp_dbg_win_if")]
             + unit_sim.file_list("rtl/common/amp_common.f")
             + sorted((r / "rtl/lane").glob("*.sv"))
             + unit_sim.file_list("dv/assertions/amp_common_chk.f")

@@ -101,6 +101,15 @@ module tb_match_lane #(
   assign tok_in_bytes_o = tok_if.in_bytes;
   assign tok_last_o     = tok_if.last;
 
+  // The hash table's debug window is not read by these tests.
+  amp_dbg_win_if win_if (
+      .clk_i (clk_i),
+      .rst_ni(dut_rst_n)
+  );
+
+  assign win_if.req_valid = 1'b0;
+  assign win_if.req_addr  = '0;
+
   amp_match_lane #(
       .Config(Config)
   ) u_lane (
@@ -111,7 +120,9 @@ module tb_match_lane #(
       .tok         (tok_if),
       .drop_count_o(drop_count_o),
       .bank_drops_o(bank_drops_o),
-      .busy_o      (busy_o)
+      .busy_o      (busy_o),
+      .stall_o     (),
+      .win_hash    (win_if)
   );
 
 endmodule
