@@ -396,7 +396,7 @@ Structure found in review
   server configuration, 3,825 flops a lane) so that the pipeline never stalls; a shorter FIFO
   would lose a window a cycle.
 * Each stage register of the lane loads with its own stage's valid bit, which fans out to all
-  registers of that stage (up to about 600 bits in the window context stages); its buffering is
+  registers of that stage (several hundred bits in the wide stages); its buffering is
   not measured after placement.
 * The hash-table debug window (``win_hash``) is checked only by the lane's bound checker; no
   test reads it (the unit testbench ties its request low), and the top level ties the debug

@@ -99,8 +99,11 @@ Test (module)          Stimulus                                                 
 
 Every module compares with the model of the hash width by level (three bytes at level fast,
 four at level default) and shared reads. The case builders and construct checks of the rules,
-corner, stall and mix modules were run against the model alone, in both configurations; the
-modules were not run against a lane RTL of these rules (``doc/known_issues.rst``). At level
+corner, stall and mix modules were run against the model alone, in both configurations. On
+the free-running lane (output credits, bank request registers) all five modules pass in both
+configurations, on the behavioural RAMs (``test_match_lane``, 10 of 10) and on the macro
+models (``test_match_lane_macros``, 10 of 10). No module reads the hash table's debug window
+(``doc/known_issues.rst``). At level
 default no match of exactly 3 bytes can be found (``doc/compressed_output.rst``, "Hash
 table"), and the rules test checks that no expected match of its cases is 3 bytes long there.
 

@@ -224,7 +224,7 @@ Hazards
   sharer reads the bucket as its owner does (before the owner's insertion), because both take
   the same read data; the owner's insertion is seen from the next window on.
 * Owners of the same bucket in consecutive windows: the later takes the forwarded row of the
-  earlier window's insertion (previous section). Windows separated by bubbles or stalls read
+  earlier window's insertion (previous section). Windows separated by input gaps read
   the RAM after the write has completed. Tested by the unit testbench's bank-conflict and
   period-``W`` cases (``dv/tests/unit/test_match_lane.py``).
 * Back-pressure: a window enters the search stages only with an output credit, and from there
@@ -303,8 +303,20 @@ All table RAMs need one read and one write a cycle, so they use the one-read one
 Timing
 ------
 
-The figures below were measured before the bucket rows, the epoch and the shared reads; they
-have not been measured again (known issues). Pre-placement timing at the slow corner (500
+Bring-up lane, free-running pipeline (this page as it stands), measured by
+``make synth SYNTH_TOP=amp_match_lane_flat CONFIG=1`` (pre-placement timing at the slow
+corner, 500 MHz, ``syn/unit.sdc``; ideal clocks, no wire load): 41,085 cells, 6,293 flops
+(``DFFHQx4``), 16 ``fakeregfile_128x64`` macros (8 for the hash table, 8 for the history),
+9,972 square micrometres; worst setup slack +632.2 ps, total negative slack 0. The five worst
+paths all run from the history RAM's read data through the selector's S3 loop (rotation,
+extension compare, stop, entry choice, the next read's enable) into the history RAM's read
+enable (``match_selector.rst``, "Extension through the history"); no path of the search
+stages or of the output FIFO and its credits is among them. The server lane was not
+synthesized again (its ``W = 8`` makes that loop longer).
+
+The figures below are for the server lane, measured before the bucket rows, the epoch, the
+shared reads and the free-running pipeline; they have not been measured again (known
+issues). Pre-placement timing at the slow corner (500
 MHz; ``syn/unit.sdc``: 20% of the period as delay on every input and output; ideal clocks,
 no wire load), measured on the whole lane by
 ``make synth SYNTH_TOP=amp_match_lane_flat CONFIG=0 MACROS="<the RAM macros>"``: worst setup

@@ -157,6 +157,11 @@ History: two ``amp_ram_2p`` (even and odd words) of ``WIN / (2W)`` words of ``8W
 Timing
 ------
 
+In the bring-up lane (``make synth SYNTH_TOP=amp_match_lane_flat CONFIG=1``, free-running
+pipeline) the S3 loop is the worst path: history RAM read data (218 ps from the clock) to the
+history RAM's read enable, arriving at 1,317.8 ps, worst setup slack +632.2 ps before
+placement (``match_search_lane.rst``, "Timing"). The server selector was not measured again.
+
 The figures below were measured before the history read of a match's first window came from
 the loop (one-byte slot extension); they have not been measured again (known issues).
 Pre-placement timing at the slow corner (500 MHz, ``syn/unit.sdc``: 20% of the period as delay
