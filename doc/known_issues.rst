@@ -164,9 +164,9 @@ Inflate of literal-heavy streams            Measured, no target of its own: zlib
                                             literals' codes are mostly longer than the 6 bits
                                             that the lane pairs.
 4 KiB compress, lanes = 1, 100-cycle        Fixed: met (README, ``test_top_compress_latency_4k``).
-memory                                      Dynamic: 1,605 cycles, met (target 2,400;
+memory                                      Dynamic: 1,606 cycles, met (target 2,400;
                                             ``make test``,
-                                            ``test_top_compress_latency_4k_dynamic``; fixed 934
+                                            ``test_top_compress_latency_4k_dynamic``; fixed 935
                                             in the same run).
 Compressed size, ``huff = auto`` (design    On the model (``make ratio``), with the hash
 aims: level fast at most 105% of zlib       width by level and shared reads of

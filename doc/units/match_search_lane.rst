@@ -259,7 +259,8 @@ configuration and 8 in bring-up (the row's words rounded up to a power of two); 
 Word    Bits
 ======= ===================================================================================
 0       6:0 the row's epoch; 8 the row's slot 1 valid field; 16 row current (its epoch is
-        the table's epoch, so its slots hold positions of the running or last segment);
+        the table's epoch and not 0, so its slots hold positions of the running or last
+        segment);
         30:24 the table's epoch; other bits 0
 1       slot 0 (newest): 31 slot valid (the row is current); 19:0 the position
 2 ..    slot 0's ``S = W + 1`` bytes, four to a word, byte 0 (the byte at the position) in

@@ -309,9 +309,10 @@ module amp_lane_table #(
 
   // ---------------------------------------------------------------------------------------
   // Debug answer: the read row of the addressed bank cut into 32-bit words. Word 0: epoch
-  // (bits 6:0), slot 1 valid field (8), row current (16), the table's epoch (30:24). Then per
-  // slot (0, then 1): {slot valid (31), position (PosW-1:0)} and the slot's bytes, four to a
-  // word from byte 0 in bits 7:0. Words past these read 0.
+  // (bits 6:0), slot 1 valid field (8), row current (16: the row's epoch is the table's, which
+  // is not 0), the table's epoch (30:24). Then per slot (0, then 1): {slot valid (31),
+  // position (PosW-1:0)} and the slot's bytes, four to a word from byte 0 in bits 7:0. Words
+  // past these read 0.
   // ---------------------------------------------------------------------------------------
   row_t                            dbg_row;
   logic [RowWords-1:0][      31:0] dbg_words;
@@ -322,7 +323,7 @@ module amp_lane_table #(
 
   always_comb begin
     dbg_row           = ram_row[dbg_bank_q];
-    dbg_current       = (dbg_row.epoch == epoch_q);
+    dbg_current       = (dbg_row.epoch == epoch_q) && (epoch_q != '0);
     dbg_entry[0]      = dbg_row.s0;
     dbg_entry[1]      = dbg_row.s1;
     dbg_slot_valid[0] = dbg_current;
