@@ -35,3 +35,5 @@ dv/assertions/amp_dbg_chk.sv
 dv/assertions/amp_dbg_win_chk.sv
 dv/assertions/amp_dbg_halt_chk.sv
 dv/assertions/amp_dbg_bind.sv
+dv/assertions/amp_lane_chk.sv
+dv/assertions/amp_lane_bind.sv
