@@ -49,6 +49,7 @@ ErrCode = IntEnum(
         "RD_DECERR": 0x11,
         "WR_SLVERR": 0x12,
         "WR_DECERR": 0x13,
+        "GATHER_LIST": 0x14,
         "ABORTED": 0x18,
         "OUT_OVERFLOW": 0x19,
         "HDR_CHECK": 0x20,
@@ -92,6 +93,7 @@ SV_ERR_NAME = {
     0x11: "ErrRdDecerr",
     0x12: "ErrWrSlverr",
     0x13: "ErrWrDecerr",
+    0x14: "ErrGatherList",
     0x18: "ErrAborted",
     0x19: "ErrOutOverflow",
     0x20: "ErrHdrCheck",
@@ -267,6 +269,8 @@ def validate_desc(fields: dict, config="server", unsupported=None) -> int:
         if opcode == Opcode.DECOMPRESS and full["src_len"] == 0:
             return ErrCode.BAD_LENGTH
         if full["src_len"] >= SRC_LEN_LIMIT:
+            return ErrCode.BAD_LENGTH
+        if full["flags"] & FLAG_GATHER and full["gather_count"] == 0:
             return ErrCode.BAD_LENGTH
     addr_fields = ("cmpl_addr",) if is_nop else ("src_addr", "dst_addr", "cmpl_addr", "ctx_addr")
     for name in addr_fields:
