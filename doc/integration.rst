@@ -65,8 +65,13 @@ Software flow
 4. To stop a queue: ``QCTRL.drain`` (finish what was posted) or ``QCTRL.abort`` (end it now);
    ``QSTATUS`` reports drained or aborted.
 
-``sw/amp_cde.h`` and ``sw/amp_cde.c`` implement these steps over a memory-mapped register
-pointer; ``sw/amp_cde_regs.h`` is generated from the register description.
+``sw/amp_cde.h`` and ``sw/amp_cde.c`` implement these steps, and descriptors of every job
+type, gather lists, stateful streams, the counters, the trace and the debug registers, over
+platform hooks (``struct amp_cde_bus``: register reads and writes, device-memory reads and
+writes, a wait); ``amp_cde_mmio_bus()`` gives the hooks of a memory-mapped window with memory
+coherent with the block. ``sw/amp_cde_regs.h`` is generated from the register description.
+``make test`` compiles the driver with ``-std=c11 -Wall -Wextra -Werror`` and runs it against
+the simulated block (``test_top_driver``).
 
 Synthesis
 ---------

@@ -643,6 +643,14 @@ Test                                     Checks                                 
 ``test_top_dbg_halt_block[compress]``,   HALT_BLOCK on a job of three or more blocks: WHERE_BLOCK,    xfail
 ``[inflate]``                            one block a DBG_STEP, output equal to the unhalted run's
 ``test_top_dbg_cost``                    the figure below                                             pass
+``test_top_dbg_halt_window[*-inflate]``  HALT_JOB after a job: WIN_INF_HIST of the lane that ran a     xfail
+                                         7,001-byte inflate holds its last 4 KiB of output (ring
+                                         position ``n mod 32768``, the partial newest word too);
+                                         word 8192 SLVERR; SLVERR after HALT_NONE; a second run
+``test_top_dbg_halt_window[*-compress]`` the same for WIN_CODES after a raw dynamic compress: words   xfail
+                                         0 to 315 equal the canonical codes and lengths of the
+                                         model's last dynamic block (parsed by
+                                         ``amp_stream_parse``); word 316 SLVERR
 ``test_top_regs[PERF-*]``,               every register of the regions; counters 8 to 47 of           pass
 ``[TRACE-*]``, ``[DBG-*]``               bring-up answer SLVERR; PERF_CNT writes (preload) and the
                                          trace read-back tested above
@@ -659,6 +667,54 @@ simulation (target under 1%).
 fast and default, ``huff = auto``, beside zlib levels 1 and 6, per file and in total, with the
 design's aims (fast at most 105% of zlib level 1, default at most zlib level 1); ``HUFF=fixed``
 compares with zlib's ``Z_FIXED`` strategy. It is not part of ``make test``.
+
+Driver, gather and inflate read tests
+-------------------------------------
+
+Written from ``doc/descriptors.rst``, ``doc/units/gather.rst``, ``doc/units/inflate_lane.rst``
+and ``doc/registers.rst``; expected values from the model (``ampmodel.gather`` resolves a
+gather list into the source the model compresses or inflates) and Python's zlib.
+
+====================================== ============================================================ ======
+Test                                   Checks                                                       Status
+====================================== ============================================================ ======
+``test_top_driver_builds``             ``sw/amp_cde.c`` compiles with ``-std=c11 -Wall -Wextra      pass
+                                       -Werror`` into a shared library
+``test_top_driver[cfg*]``              the C driver, loaded with ctypes in a cocotb bridge thread   see
+                                       with the testbench's register and memory hooks: init and     below
+                                       CAPS, two queues with MSIs, compress (zlib dynamic, gzip
+                                       fixed default, raw auto), decompress, nop, BAD_LEVEL, a
+                                       first/middle/last stateful stream on one context record,
+                                       HALT_JOB with one DBG_STEP and resume; every record and
+                                       output against the model, the record the driver returns
+                                       equal to the block's; counters (doorbells, jobs, errors,
+                                       compress bytes in, inflate bytes in and out, summed over
+                                       lanes) against the model; one trace-ring record per job;
+                                       the job_id 0x2a trigger
+``test_top_driver_gather[cfg*]``       the same with gather lists written by                        xfail
+                                       ``amp_cde_desc_gather`` for a compress, a decompress and
+                                       each job of the stateful stream
+``test_top_gather[cfg*-*]``            one element, 7 elements of 1 to 4,097 bytes with zero-length  xfail
+                                       ones, 100 elements with zero-length first, middle and last,
+                                       entries past the last byte used (one with a bad address);
+                                       compress one lane (fixed, dynamic, auto) and two lanes in
+                                       segments with priming; decompress (zlib levels 0, 1, 6);
+                                       list SLVERR, element SLVERR, a list short of the source
+                                       (compress and decompress: GATHER_LIST), an entry address
+                                       with bit 48 (GATHER_LIST), gather_count 0 (BAD_LENGTH),
+                                       each followed by the good job
+``test_top_inflate_reads[cfg*-*]``     every inflate lane busy, 200-cycle reads, write              xfail
+                                       back-pressure, a stateful last job reading its record:
+                                       each job's bursts in flight on the AXI port at most the
+                                       page's cap C (2 C at odd source offsets), its bytes at
+                                       most C (K + one beat)
+``test_inflate_fill[0]``, ``[1]``      unit: dynamic headers with mostly zero litlen lengths        xfail
+                                       (text, digits, four letters) and almost none (the mix,
+                                       literal-heavy data): cycles from the header to the decode
+                                       start at most the page's bound for that header (parse
+                                       ``22 + ceil(S / 2)``, the longer fill with the zero-length
+                                       skip, plus one) and at most 881
+====================================== ============================================================ ======
 
 Features
 --------

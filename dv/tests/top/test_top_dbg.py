@@ -99,3 +99,17 @@ def test_top_dbg_cost(top_build):
     amp_sim.run(top_build(0), "tc_dbg_cost", "TcDbgCost",
                 {"config": 0, "cmp_bytes": 65536, "inf_bytes": 32768},
                 seed=SEED_OFFSET + 351, name="dbg_cost_cfg0")
+
+
+@pytest.mark.xfail(strict=False, reason="the debug window's read ports into the inflate history "
+                   "and the code tables are not built: every window read answers SLVERR "
+                   "(doc/known_issues.rst)")
+@pytest.mark.parametrize("job", ("inflate", "compress"))
+@pytest.mark.parametrize("config", CONFIGS)
+def test_top_dbg_halt_window(top_build, config, job):
+    """Window contents while halted: inflate history against the job's output, code tables
+    against the model's last dynamic block (tc_dbg_halt_window.TcDbgHaltWindow)."""
+    amp_sim.run(top_build(config), "tc_dbg_halt_window", "TcDbgHaltWindow",
+                {"config": config, "job": job},
+                seed=SEED_OFFSET + 361 + config + 2 * (job == "compress"),
+                name=f"dbg_halt_window_{job}_cfg{config}")

@@ -47,7 +47,8 @@ class TcDriver(AmpBaseTest):
     default, raw auto), a decompress job on a Python zlib stream, a nop, a descriptor that
     fails its checks (BAD_LEVEL), a stateful stream of three jobs (first, middle, last) on one
     context record, and the job with job_id 0x2a. With ``gather`` it also posts a compress
-    and a decompress job whose sources are gather lists written by amp_cde_desc_gather. With
+    and a decompress job whose sources are gather lists written by amp_cde_desc_gather, and
+    each job of the stateful stream takes a list of its own part. With
     ``halt`` it halts at a job boundary (DBG_HALT = HALT_JOB), posts two jobs, steps one
     through with DBG_STEP and resumes.
 
@@ -158,8 +159,9 @@ class TcDriver(AmpBaseTest):
 
     def gather_desc(self, drv, job, desc, data):
         """Move the source of ``desc`` into a gather list of elements at odd addresses."""
-        cuts = sorted(self.rng.sample(range(1, len(data)), 6))
-        bounds = [0] + cuts[:3] + [cuts[3]] * 2 + cuts[4:] + [len(data)]
+        cuts = sorted(self.rng.sample(range(1, len(data)), min(6, len(data) - 1)))
+        # One cut twice: a zero-length element.
+        bounds = [0] + cuts[:1] + cuts + [len(data)]
         pieces = [data[a:b] for a, b in zip(bounds, bounds[1:])]
         entries = (GatherEntry * len(pieces))()
         for k, piece in enumerate(pieces):
@@ -254,10 +256,12 @@ class TcDriver(AmpBaseTest):
         ctx = self.env.alloc.alloc("ctx", CTX_BYTES, 64)
         state = StreamState(Format.GZIP, ring.queue)
         out = b""
-        for k, (pos, part) in enumerate(zip(("first", "middle", "last"), parts)):
+        for pos, part in zip(("first", "middle", "last"), parts):
             job, desc = self.decompress(drv, f"stream_{pos}", ring.queue, part, "gzip",
                                         len(data) + 64)
             drv.call("amp_cde_desc_stream", ctypes.byref(desc), POS[pos], ctx)
+            if self.params.get("gather"):
+                self.gather_desc(drv, job, desc, part)
             job.stream = state
             full = self.post(drv, job, desc, ring)
             self.jobs.append(job)
