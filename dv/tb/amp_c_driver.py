@@ -7,7 +7,7 @@ import os
 import subprocess
 from pathlib import Path
 
-import cocotb
+from cocotb.task import bridge, resume
 from cocotb.triggers import ClockCycles
 
 REPO = Path(__file__).resolve().parents[2]
@@ -136,7 +136,7 @@ class AmpCDriver:
     # Hooks (bridge thread) -----------------------------------------------------------------
     def _reg_read(self, _ctx, offset, value):
         try:
-            data, resp = cocotb.resume(self.regs.read_addr)(int(offset))
+            data, resp = resume(self.regs.read_addr)(int(offset))
             value[0] = data
             self.accesses.append(("read", int(offset), data, resp))
             return 1 if resp else 0
@@ -147,7 +147,7 @@ class AmpCDriver:
     def _reg_write(self, _ctx, offset, value):
         try:
             issue = self.cycle()
-            resp = cocotb.resume(self.regs.write_addr)(int(offset), int(value))
+            resp = resume(self.regs.write_addr)(int(offset), int(value))
             self.accesses.append(("write", int(offset), int(value), resp))
             if self.on_reg_write is not None:
                 self.on_reg_write(int(offset), int(value), issue, self.cycle())
@@ -170,7 +170,7 @@ class AmpCDriver:
 
     def _wait(self, _ctx, cycles):
         try:
-            cocotb.resume(self._cycles)(max(1, int(cycles)))
+            resume(self._cycles)(max(1, int(cycles)))
         except BaseException as exc:
             self.faults.append(f"wait: {exc!r}")
 
@@ -188,4 +188,4 @@ class AmpCDriver:
 
     async def run(self, fn):
         """Run ``fn(self)`` in a bridge thread; returns its result."""
-        return await cocotb.bridge(fn)(self)
+        return await bridge(fn)(self)

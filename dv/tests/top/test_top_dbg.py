@@ -113,3 +113,14 @@ def test_top_dbg_halt_window(top_build, config, job):
                 {"config": config, "job": job},
                 seed=SEED_OFFSET + 361 + config + 2 * (job == "compress"),
                 name=f"dbg_halt_window_{job}_cfg{config}")
+
+
+@pytest.mark.xfail(strict=False, reason="HALT_BLOCK and the histogram and code-table windows are "
+                   "not built or not connected to the debug unit (doc/known_issues.rst)")
+@pytest.mark.parametrize("config", CONFIGS)
+def test_top_dbg_halt_block_window(top_build, config):
+    """Histograms and code tables of each closed block at the block boundaries of a compress
+    job (tc_dbg_halt_window.TcDbgHaltWindow, ``where`` block)."""
+    amp_sim.run(top_build(config), "tc_dbg_halt_window", "TcDbgHaltWindow",
+                {"config": config, "job": "compress", "where": "block"},
+                seed=SEED_OFFSET + 371 + config, name=f"dbg_halt_block_window_cfg{config}")

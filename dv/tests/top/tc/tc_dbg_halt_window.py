@@ -5,6 +5,7 @@ doc/units/copy_engine.rst and doc/units/encoder.rst, their window layouts)."""
 import pyuvm
 
 import amp_stream_parse as sp
+import cmp_inputs
 from ampmodel import compress as model_compress
 from ampmodel.records import Format, Huff, Level, Opcode, make_desc
 from tc_dbg_base import RESP_OKAY, RESP_SLVERR, AmpDbgTest, known_compress_input, \
@@ -20,6 +21,9 @@ CODE_MASK = 0x7FFF
 LEN_SHIFT = 16
 # Output bytes of the inflate job: not a multiple of 4, so the newest word is partial.
 INF_BYTES = 7001
+# Token blocks of the block-boundary compress job, and the most steps it may take.
+BLOCKS = 3
+MAX_STEPS = 12
 
 
 def canonical_codes(lens) -> list:
@@ -70,7 +74,62 @@ class TcDbgHaltWindow(AmpDbgTest):
       answers SLVERR.
 
     After HALT_NONE every window read answers SLVERR and a second run of the job gives the
-    same output."""
+    same output.
+
+    With ``where`` "block" (compress only): HALT_BLOCK is set before a dynamic job of BLOCKS
+    token blocks of literals; at each halt after the first (the lane stands after block
+    ``h - 1``, the last closed block, which closed under hold) WIN_HIST of the lane must hold
+    that block's literal/length and distance counts (bin 256 reads 1; the counts of the
+    model's block, parsed from its output by amp_stream_parse) and WIN_CODES its codes; then
+    DBG_STEP runs the next block. The output is checked by the scoreboards."""
+
+    def block_expect(self, data: bytes):
+        """Per dynamic block of the model's output: (WIN_HIST words, WIN_CODES words)."""
+        desc = make_desc(opcode=Opcode.COMPRESS, format=Format.RAW, level=Level.FAST,
+                         huff=Huff.DYNAMIC, lanes=1, src_len=len(data),
+                         dst_cap=2 * len(data) + 4096)
+        out, rec, _ = model_compress(desc, data, self.env.cfg)
+        blocks = [b for b in sp.parse_blocks(out, "raw") if b.btype == "dynamic"]
+        result = []
+        for blk in blocks:
+            hist = list(blk.lit_hist) + list(blk.dist_hist)
+            # The most frequent bin first: it picks the lane.
+            order = sorted(range(CODE_WORDS), key=lambda a: -hist[a])
+            result.append(({a: hist[a] for a in order},
+                           code_words(blk.lit_lens, blk.dist_lens)))
+        return result
+
+    async def halt_blocks(self):
+        cfg = self.env.cfg
+        data = cmp_inputs.make_input(f"literals:{BLOCKS * cfg.TB - cfg.TB // 2}", cfg)
+        expect = self.block_expect(data)
+        if len(expect) < 2:
+            raise AssertionError(f"the block-boundary job has {len(expect)} dynamic blocks")
+        job = self.compress_job("block_window", 0, data, huff="dynamic", level="fast")
+        await self.set_halt("HALT_BLOCK")
+        await self.post([job])
+        checked = 0
+        lane = None
+        for halt in range(MAX_STEPS):
+            if job.expect.done.is_set():
+                break
+            if not await self.wait_halted("WHERE_BLOCK", f"block boundary {halt}"):
+                break
+            if 1 <= halt <= len(expect) and not job.expect.done.is_set():
+                hist, codes = expect[halt - 1]
+                lanes = [lane] if lane is not None else range(cfg.num_cmp_lanes)
+                found = await self.window_lane_among("WIN_HIST", lanes, hist)
+                if found:
+                    lane = found[0]
+                    await self.window_lane_among("WIN_CODES", [lane],
+                                                 {a: codes[a] for a in range(CODE_WORDS)})
+                checked += 1
+            await self.step()
+        await self.set_halt("HALT_NONE")
+        await self.env.wait_jobs([job], self.max_cycles)
+        if not checked:
+            self.fail("no block boundary of the job was reached with a closed block")
+        self.logger.info(f"window checked at {checked} block boundaries, lane {lane}")
 
     async def win_read(self, target: str, lane: int, addr: int):
         regs = self.env.regs
@@ -80,12 +139,15 @@ class TcDbgHaltWindow(AmpDbgTest):
         return await regs.read_addr(regs.map.addr("DBG_WIN_DATA"))
 
     async def window_lane(self, target: str, lanes: int, want: dict, masks: dict = None):
-        """The lane whose words at the addresses of ``want`` equal it (under ``masks``); the
-        first address of ``want`` picks the candidates."""
+        return await self.window_lane_among(target, range(lanes), want, masks)
+
+    async def window_lane_among(self, target: str, lanes, want: dict, masks: dict = None):
+        """The lanes (of ``lanes``) whose words at the addresses of ``want`` equal it (under
+        ``masks``); the first address of ``want`` picks the candidates."""
         masks = masks or {}
         first = next(iter(want))
         found = []
-        for lane in range(lanes):
+        for lane in lanes:
             value, resp = await self.win_read(target, lane, first)
             if resp != RESP_OKAY:
                 self.fail(f"{target} lane {lane} word {first} answered {resp} while halted")
@@ -139,6 +201,10 @@ class TcDbgHaltWindow(AmpDbgTest):
         self.errors = []
         cfg = self.env.cfg
         await self.setup([0], ring_log2=3)
+        if self.params.get("where") == "block":
+            await self.halt_blocks()
+            self.finish()
+            return
         inflate = self.params.get("job", "inflate") == "inflate"
         if inflate:
             data, stream = known_inflate_stream(INF_BYTES, seed=41)

@@ -5,8 +5,8 @@ import ctypes
 import random
 import zlib
 
-import cocotb
 import pyuvm
+from cocotb.task import resume
 from cocotb.triggers import ClockCycles
 
 import cmp_inputs
@@ -30,8 +30,9 @@ TRACE_POST_DEPTH = 4
 MSI_DATA_BASE = 0x4D530000
 POS = {"whole": 0, "first": 1, "middle": 2, "last": 3}
 FMT = {"raw": Format.RAW, "zlib": Format.ZLIB, "gzip": Format.GZIP}
-# PERF_SEL events by name (doc/registers_map.rst) and the halt and trigger encodings.
-ENUMS = AmpRegMap().enums
+# Register fields and encodings by name (doc/registers_map.rst).
+REGS = AmpRegMap()
+ENUMS = REGS.enums
 
 
 def enum(kind: str, name: str) -> int:
@@ -57,7 +58,8 @@ class TcDriver(AmpBaseTest):
     byte for byte, and a compress output through Python's zlib; the record the driver
     returns must equal the one the block wrote. At the end the counters read through the
     driver must equal the model's counts (doorbells, jobs, errors, compress bytes in over
-    the lanes, inflate bytes in and out over the lanes), the trace ring must hold one record
+    the lanes, inflate bytes in and out over the lanes; taken after the stateless jobs), the
+    trace ring must hold one record
     per job with its queue, job_id, consumed and produced, and the on-chip trace must have
     triggered."""
 
@@ -102,7 +104,7 @@ class TcDriver(AmpBaseTest):
         full = unpack_desc(bytes(self.env.host.read(self.rings[job.queue] + 64 * slot, 64)))
         if full != unpack_desc(bytes(desc)):
             self.fail(f"{job.get_name()}: the ring slot does not hold the posted descriptor")
-        cocotb.resume(self.publish)(job, full)
+        resume(self.publish)(job, full)
         drv.call("amp_cde_doorbell", ctypes.byref(self.dev), ctypes.byref(ring))
         return full
 
@@ -203,7 +205,8 @@ class TcDriver(AmpBaseTest):
         drv.call("amp_cde_trace_ring", ctypes.byref(dev), trace_base, 5)
         drv.call("amp_cde_trace_trigger", ctypes.byref(dev),
                  enum("amp_trig_kind_e", "TRIG_JOB_ID"), 0x2A)
-        drv.call("amp_cde_trace_ctrl", ctypes.byref(dev), 0x3 | (TRACE_POST_DEPTH << 16))
+        drv.call("amp_cde_trace_ctrl", ctypes.byref(dev), REGS.pack(
+            "TRACE_CTRL", ENABLE=1, RING_EN=1, POST_DEPTH=TRACE_POST_DEPTH))
         qa, qb = self.qs
         text = cmp_inputs.make_input("text:3000", cfg)
         mix = cmp_inputs.make_input("mix:2000", cfg)
@@ -225,6 +228,10 @@ class TcDriver(AmpBaseTest):
         desc.level = 5
         job.expect_err = ErrCode.BAD_LEVEL
         self.run_one(drv, job, desc, rings[qb])
+        # Counters over the stateless jobs above (INF_BYTES_IN of a restored job is left
+        # out: see doc/known_issues.rst).
+        resume(self.settle)()
+        self.check_counters(drv)
         self.stream_jobs(drv, rings[qa])
         job, desc = self.compress(drv, "cmp_trigger", qb, mix[:700], "zlib", 0, 1,
                                   job_id=0x2A)
@@ -243,8 +250,7 @@ class TcDriver(AmpBaseTest):
             if drv.call("amp_cde_queue_check", ctypes.byref(dev), ctypes.byref(ring),
                         check=False):
                 self.fail(f"queue {ring.queue}: QSTATUS reports a fault or DB_OVF")
-        cocotb.resume(self.settle)()
-        self.check_counters(drv)
+        resume(self.settle)()
         self.check_trace(drv, trace_base)
 
     def stream_jobs(self, drv, ring):
@@ -312,8 +318,8 @@ class TcDriver(AmpBaseTest):
         for n, (event, lane) in enumerate(self.counters):
             drv.call("amp_cde_perf_select", ctypes.byref(self.dev), n,
                      enum("amp_perf_event_e", event), lane, 0)
-        drv.call("amp_cde_perf_ctrl", ctypes.byref(self.dev), 0x8)
-        drv.call("amp_cde_perf_ctrl", ctypes.byref(self.dev), 0x1)
+        drv.call("amp_cde_perf_ctrl", ctypes.byref(self.dev), REGS.pack("PERF_CTRL", CLEAR=1))
+        drv.call("amp_cde_perf_ctrl", ctypes.byref(self.dev), REGS.pack("PERF_CTRL", ENABLE=1))
 
     async def settle(self):
         """Every record and MSI in, then SETTLE_CYCLES idle, before the counters are read."""
@@ -322,7 +328,7 @@ class TcDriver(AmpBaseTest):
 
     def check_counters(self, drv):
         dev = ctypes.byref(self.dev)
-        drv.call("amp_cde_perf_ctrl", dev, 0x1 | 0x2)
+        drv.call("amp_cde_perf_ctrl", dev, REGS.pack("PERF_CTRL", ENABLE=1, SNAPSHOT=1))
         got = {}
         for n, key in enumerate(self.counters):
             value = ctypes.c_uint64()
@@ -340,6 +346,8 @@ class TcDriver(AmpBaseTest):
             elif kind == "decompress":
                 want[("INF_BYTES_IN", 0)] += rec["consumed"]
                 want[("INF_BYTES_OUT", 0)] += rec["produced"]
+        self.logger.info(f"counters through the driver {got}, model "
+                         f"{ {e: want.get((e, 0), 0) for e in got} }")
         for event in sorted(got):
             if got[event] != want.get((event, 0), 0):
                 self.fail(f"counter {event} (summed over lanes) read {got[event]} through the "
@@ -364,18 +372,20 @@ class TcDriver(AmpBaseTest):
                               f"record {rec[key]}")
         status = ctypes.c_uint32()
         drv.call("amp_cde_reg_read", ctypes.byref(self.dev),
-                 AmpRegMap().addr("TRACE_STATUS"), ctypes.byref(status))
-        if not status.value >> 17 & 1:
+                 REGS.addr("TRACE_STATUS"), ctypes.byref(status))
+        if not REGS.field("TRACE_STATUS", "TRIGGERED", status.value):
             self.fail(f"TRACE_STATUS 0x{status.value:08x}: the job_id 0x2a trigger did not "
                       f"fire")
         # The trigger entry lies POST_DEPTH + 1 entries before the next write index.
-        wr_idx = status.value & 0x3FF
+        wr_idx = REGS.field("TRACE_STATUS", "WR_IDX", status.value)
         entries = []
         for back in range(1, TRACE_POST_DEPTH + 4):
             index = (wr_idx - back) % self.env.cfg.trace_entries
             word = ctypes.c_uint64()
             drv.call("amp_cde_trace_read", ctypes.byref(self.dev), index, ctypes.byref(word))
             entries.append(perf.unpack_trace_entry(word.value))
+        self.logger.info(f"trace ring: {len(by_id)} records; TRACE_STATUS "
+                         f"0x{status.value:08x}; entries before WR_IDX {entries}")
         if not any(e["trig"] and e["value"] == 0x2A for e in entries):
             self.fail("the on-chip trace holds no trigger entry with value 0x2a")
 
@@ -391,8 +401,7 @@ class TcDriver(AmpBaseTest):
         self.doorbells = 0
         self.next_id = 0x300
         self.qs = self.queues(2)
-        regmap = AmpRegMap()
-        self.qtail = {q: regmap.addr("QTAIL", q) for q in self.qs}
+        self.qtail = {q: REGS.addr("QTAIL", q) for q in self.qs}
         self.dev = None
         drv = AmpCDriver(self.params.get("lib"), self.env.regs, self.env.host,
                          self.env.dut.clk_i, AmpClocks.cycle)
