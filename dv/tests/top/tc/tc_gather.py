@@ -161,7 +161,8 @@ class TcGather(AmpBaseTest):
         for job in done:
             exp = job.expect
             rec = exp.observed
-            if getattr(job, "original", None) is not None and exp.output != job.original:
+            if job.expect_err is None and getattr(job, "original", None) is not None \
+                    and exp.output != job.original:
                 raise AssertionError(f"{job.get_name()}: the model does not inflate the "
                                      f"stream to its original")
             problems = guard.check(job)
