@@ -123,6 +123,27 @@ Test                                                Reason
 ``test_top_dbg_halt_block[compress]``,              xfail: HALT_BLOCK is not built; it acts as
 ``[inflate]``                                       HALT_JOB, so DBG_STATUS never reads
                                                     WHERE_BLOCK and no block is stepped.
+``test_top_gather[*]`` (8),                         xfail: source gather is not built; every
+``test_top_driver_gather[cfg0]``, ``[cfg1]``        gather descriptor completes with
+                                                    UNSUPPORTED (tests written from
+                                                    ``doc/descriptors.rst`` and
+                                                    ``doc/units/gather.rst``).
+``test_top_inflate_reads[*]`` (4)                   xfail: the read cap of
+                                                    ``doc/units/inflate_lane.rst`` is not
+                                                    built; a stored-block job was seen with 9
+                                                    bursts (4,096 bytes) in flight against a
+                                                    cap of 4 (1,152 bytes).
+``test_inflate_fill[0]``, ``[1]``                   xfail (from the test itself): the
+                                                    zero-length skip is not built; all 56
+                                                    headers are above the page's bound with
+                                                    the skip (for example 430 cycles against
+                                                    201), every one within the bound without
+                                                    it. Once the skip lands, the xfail branch
+                                                    of the test is to become a failure.
+``test_top_dbg_halt_window[*]`` (4),                xfail: the window's read ports into the
+``test_top_dbg_halt_block_window[*]`` (2)           inflate history, histograms and code
+                                                    tables answer SLVERR (tie-offs); HALT_BLOCK
+                                                    acts as HALT_JOB.
 =================================================== ===========================================
 
 Targets
@@ -441,3 +462,29 @@ Structure found in review
     cannot close a third block before its encoder takes the first, so the limit is not
     reached at the top. In the unit test, which sends a lane's requests without that limit,
     the other lanes get two results each during a long hold of lane 0 (``hb_test_hold``).
+
+Verification of the driver, gather, inflate reads and debug window
+-------------------------------------------------------------------
+
+* ``test_top_driver`` runs the C driver with the testbench's hooks: its memory hooks write host
+  memory while the simulation is paused, so no memory ordering or barrier of a real platform
+  is exercised, and ``amp_cde_mmio_bus()`` (the memory-mapped hooks) is compiled but run by no
+  test. The driver waits by polling the record; no test waits on the MSI through the driver.
+* INF_BYTES_IN is "source bytes consumed" in the register map and "bytes on the read
+  requester's data handshake" in the inflate-lane page; for a middle or last stateful job
+  (which reads its context record) and for bytes read past a stream's end the two differ. The
+  driver test compares the counters only over stateless jobs.
+* The read-cap test counts bursts on the AXI port from AR to the last R beat; a lane's credit
+  lasts until the lane takes the chunk's last beat from the read DMA, later, so the test checks
+  a necessary condition of the cap, not the lane's credit count itself. Reads are told apart
+  by the job's source and context-record address ranges.
+* The fill-bound test computes the page's per-header bound in the test (``inf_fill_bound``)
+  from the header's fields; against the current lane (no skip) it was exact on some headers
+  and never below the measurement (0 to 53 cycles above).
+* The window tests pick the lane that ran a one-lane job by its contents (which lane takes a
+  job is not specified); WIN_HIST is checked only at block boundaries reached under
+  HALT_BLOCK, where the token buffer's page says its counts are exact. WIN_HASH is not tested.
+* Gather: a decompress whose list is shorter than ``src_len`` but whose stream ends before the
+  missing bytes is not tested (whether the lane reads the missing part is timing-dependent),
+  nor DECERR on a list, an abort during a gather job, or the rate with short elements.
+
