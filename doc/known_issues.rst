@@ -128,7 +128,7 @@ Test                                                Reason
                                                     UNSUPPORTED (tests written from
                                                     ``doc/descriptors.rst`` and
                                                     ``doc/units/gather.rst``).
-``test_top_inflate_reads[*]`` (4)                   xfail: the read cap of
+``test_top_inflate_reads[cfg0-*]`` (2)              xfail: the read cap of
                                                     ``doc/units/inflate_lane.rst`` is not
                                                     built; a stored-block job was seen with 9
                                                     bursts (4,096 bytes) in flight against a
@@ -477,7 +477,10 @@ Verification of the driver, gather, inflate reads and debug window
 * The read-cap test counts bursts on the AXI port from AR to the last R beat; a lane's credit
   lasts until the lane takes the chunk's last beat from the read DMA, later, so the test checks
   a necessary condition of the cap, not the lane's credit count itself. Reads are told apart
-  by the job's source and context-record address ranges.
+  by the job's source and context-record address ranges. It runs in the server configuration
+  only: the bring-up cap (8 chunks of one burst) equals that configuration's 8 reads
+  outstanding on the whole port, so the bus cannot show a lane passing it (a first run on the
+  uncapped lane passed there, which is why it was taken out).
 * The fill-bound test computes the page's per-header bound in the test (``inf_fill_bound``)
   from the header's fields; against the current lane (no skip) it was exact on some headers
   and never below the measurement (0 to 53 cycles above).

@@ -703,7 +703,7 @@ Test                                   Checks                                   
                                        (compress and decompress: GATHER_LIST), an entry address
                                        with bit 48 (GATHER_LIST), gather_count 0 (BAD_LENGTH),
                                        each followed by the good job
-``test_top_inflate_reads[cfg*-*]``     every inflate lane busy, 200-cycle reads, write              xfail
+``test_top_inflate_reads[cfg0-*]``     server: every inflate lane busy, 200-cycle reads, write      xfail
                                        back-pressure, a stateful last job reading its record:
                                        each job's bursts in flight on the AXI port at most the
                                        page's cap C (2 C at odd source offsets), its bytes at

@@ -77,6 +77,7 @@ class TcDriver(AmpBaseTest):
         state["posted"] += 1
         job.expect = exp
         job.final_desc = full
+        job.desc = {k: v for k, v in full.items() if k != "reserved"}
         self.env.driver.exp_ap.write(exp)
         self.waiting.setdefault(job.queue, []).append(exp)
 
