@@ -134,10 +134,10 @@ Test                                                Reason
                                                     bursts (4,096 bytes) in flight against a
                                                     cap of 4 (1,152 bytes).
 ``test_inflate_fill[0]``, ``[1]``                   xfail (from the test itself): the
-                                                    zero-length skip is not built; all 56
+                                                    zero-length skip is not built; all 39
                                                     headers are above the page's bound with
-                                                    the skip (for example 430 cycles against
-                                                    201), every one within the bound without
+                                                    the skip (for example 426 cycles against
+                                                    197), every one within the bound without
                                                     it. Once the skip lands, the xfail branch
                                                     of the test is to become a failure.
 ``test_top_dbg_halt_window[*]`` (4),                xfail: the window's read ports into the

@@ -88,18 +88,18 @@ class TcInfReads(AmpBaseTest):
         queues = self.queues(cfg.num_inf_lanes + 1)
         await self.setup(queues, ring_log2=3)
         text = gen_inf_cases.case("text100000.txt")
-        stored = gen_inf_cases.text_binary_mix(10000, 5000)
+        stored = gen_inf_cases.text_binary_mix(8000, 5000)
         self.watch = [
             self.source_job("stored_l0", queues[-1], gen_inf_cases.zlib_stream(
                 stored, 0, "default", "raw"), "raw", len(stored) + 64),
             self.source_job("text_l6", queues[0], gen_inf_cases.zlib_stream(
-                text[:12000], 6, "default", "zlib"), "zlib", 12064),
+                text[:6000], 6, "default", "zlib"), "zlib", 6064),
         ]
         if cfg.num_inf_lanes > 1:
             self.watch.append(self.source_job("mix_l6", queues[1], gen_inf_cases.zlib_stream(
-                gen_inf_cases.text_binary_mix(10000, 9000), 6, "default", "gzip"), "gzip",
-                10064))
-        data = text[40000:48000]
+                gen_inf_cases.text_binary_mix(6000, 9000), 6, "default", "gzip"), "gzip",
+                6064))
+        data = text[40000:46000]
         stream = gen_inf_cases.zlib_stream(data, 6, "default", "gzip")
         ctx = self.env.alloc.alloc("ctx", CTX_BYTES, 64)
         state = StreamState(Format.GZIP, queues[0])

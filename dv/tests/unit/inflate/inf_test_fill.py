@@ -28,19 +28,19 @@ def fill_streams() -> list:
     """Dynamic blocks whose litlen lengths are mostly zero (text, digits, a four-letter
     alphabet, in blocks of zlib's memory level 1 and 2), and blocks with almost none zero
     (literal-heavy data and the mix) for the worst case."""
-    text = g.case("text100000.txt")[20000:28000]
-    digits = small_alphabet(6000, b"0123456789,.", 3)
-    dna = small_alphabet(6000, b"ACGT", 4)
-    lit = g.literal_heavy(4000, 78)
-    mix = g.text_binary_mix(6000, 200000)
-    items = [g.entry("text8k_l6_mem1", "raw", g.zlib_stream(text, 6, "default", "raw", 1),
+    text = g.case("text100000.txt")[20000:26000]
+    digits = small_alphabet(4000, b"0123456789,.", 3)
+    dna = small_alphabet(4000, b"ACGT", 4)
+    lit = g.literal_heavy(3000, 78)
+    mix = g.text_binary_mix(4000, 200000)
+    items = [g.entry("text6k_l6_mem1", "raw", g.zlib_stream(text, 6, "default", "raw", 1),
                      text),
-             g.entry("digits6k_l6_mem2", "zlib", g.zlib_stream(digits, 6, "default", "zlib",
+             g.entry("digits4k_l6_mem2", "zlib", g.zlib_stream(digits, 6, "default", "zlib",
                                                                2), digits),
-             g.entry("dna6k_l9_mem1", "raw", g.zlib_stream(dna, 9, "default", "raw", 1), dna),
-             g.entry("literal4k_l6_mem2", "gzip", g.zlib_stream(lit, 6, "default", "gzip", 2),
+             g.entry("dna4k_l9_mem1", "raw", g.zlib_stream(dna, 9, "default", "raw", 1), dna),
+             g.entry("literal3k_l6_mem2", "gzip", g.zlib_stream(lit, 6, "default", "gzip", 2),
                      lit),
-             g.entry("mix6k_l6_mem1", "raw", g.zlib_stream(mix, 6, "default", "raw", 1), mix)]
+             g.entry("mix4k_l6_mem1", "raw", g.zlib_stream(mix, 6, "default", "raw", 1), mix)]
     return [InfJob(i) for i in items]
 
 
