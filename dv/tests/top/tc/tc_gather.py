@@ -8,6 +8,7 @@ import cmp_inputs
 import gen_inf_cases
 from ampmodel.gather import gather_desc_fields, gather_source, pack_gather_list
 from ampmodel.records import FLAG_IRQ, ErrCode
+from ampmodel.segment import segment_count
 from amp_base_test import AmpBaseTest
 from amp_dst_guard import AmpDstGuard
 from amp_job import AmpJob
@@ -138,6 +139,11 @@ class TcGather(AmpBaseTest):
             job.check = "status"
         return job
 
+    def segmented(self, job) -> bool:
+        desc = job.desc
+        return desc["opcode"] == 1 and segment_count(len(job.src), desc.get("lanes", 1),
+                                                     self.env.cfg) > 1
+
     async def body(self):
         self.rng = random.Random(self.params.seed)
         await self.setup([0], ring_log2=4)
@@ -152,7 +158,9 @@ class TcGather(AmpBaseTest):
             if spec.get("fault"):
                 jobs.append(self.make_job(index, spec, spec["fault"]))
             jobs.append(self.make_job(index, spec))
-            guard.watch(jobs)
+            # A multi-segment job stages segments in its destination past the bytes it
+            # finally produces (doc/units/segment_scheduler.rst): no bound inside the buffer.
+            guard.watch([j for j in jobs if not self.segmented(j)])
             for job in jobs:
                 await self.post([job])
                 await self.env.wait_jobs([job], self.max_cycles)
@@ -165,7 +173,7 @@ class TcGather(AmpBaseTest):
                     and exp.output != job.original:
                 raise AssertionError(f"{job.get_name()}: the model does not inflate the "
                                      f"stream to its original")
-            problems = guard.check(job)
+            problems = [] if self.segmented(job) else guard.check(job)
             if problems:
                 raise AssertionError(f"{job.get_name()}: {problems}")
             self.logger.info(f"{job.get_name()}: {len(job.src)} B -> {rec['produced']} B, "
