@@ -680,8 +680,8 @@ Test                                   Checks                                   
 ====================================== ============================================================ ======
 ``test_top_driver_builds``             ``sw/amp_cde.c`` compiles with ``-std=c11 -Wall -Wextra      pass
                                        -Werror`` into a shared library
-``test_top_driver[cfg*]``              the C driver, loaded with ctypes in a cocotb bridge thread   see
-                                       with the testbench's register and memory hooks: init and     below
+``test_top_driver[cfg*]``              the C driver, loaded with ctypes in a cocotb bridge thread   pass
+                                       with the testbench's register and memory hooks: init and
                                        CAPS, two queues with MSIs, compress (zlib dynamic, gzip
                                        fixed default, raw auto), decompress, nop, BAD_LEVEL, a
                                        first/middle/last stateful stream on one context record,
