@@ -487,6 +487,10 @@ Verification of the driver, gather, inflate reads and debug window
 * The window tests pick the lane that ran a one-lane job by its contents (which lane takes a
   job is not specified); WIN_HIST is checked only at block boundaries reached under
   HALT_BLOCK, where the token buffer's page says its counts are exact. WIN_HASH is not tested.
+* Gather with a stateful middle or last job: the gather page lets the job's first read range
+  (the context record) pass untranslated and translates every later range, while the inflate
+  lane's page requests the record in chunks of one burst, so all chunks of the record but the
+  first would be taken as source ranges. ``test_top_driver_gather`` posts such jobs.
 * Gather: a decompress whose list is shorter than ``src_len`` but whose stream ends before the
   missing bytes is not tested (whether the lane reads the missing part is timing-dependent),
   nor DECERR on a list, an abort during a gather job, or the rate with short elements.
