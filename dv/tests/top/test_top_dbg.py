@@ -99,3 +99,28 @@ def test_top_dbg_cost(top_build):
     amp_sim.run(top_build(0), "tc_dbg_cost", "TcDbgCost",
                 {"config": 0, "cmp_bytes": 65536, "inf_bytes": 32768},
                 seed=SEED_OFFSET + 351, name="dbg_cost_cfg0")
+
+
+@pytest.mark.xfail(strict=False, reason="the debug window's read ports into the inflate history "
+                   "and the code tables are not built: every window read answers SLVERR "
+                   "(doc/known_issues.rst)")
+@pytest.mark.parametrize("job", ("inflate", "compress"))
+@pytest.mark.parametrize("config", CONFIGS)
+def test_top_dbg_halt_window(top_build, config, job):
+    """Window contents while halted: inflate history against the job's output, code tables
+    against the model's last dynamic block (tc_dbg_halt_window.TcDbgHaltWindow)."""
+    amp_sim.run(top_build(config), "tc_dbg_halt_window", "TcDbgHaltWindow",
+                {"config": config, "job": job},
+                seed=SEED_OFFSET + 361 + config + 2 * (job == "compress"),
+                name=f"dbg_halt_window_{job}_cfg{config}")
+
+
+@pytest.mark.xfail(strict=False, reason="HALT_BLOCK and the histogram and code-table windows are "
+                   "not built or not connected to the debug unit (doc/known_issues.rst)")
+@pytest.mark.parametrize("config", CONFIGS)
+def test_top_dbg_halt_block_window(top_build, config):
+    """Histograms and code tables of each closed block at the block boundaries of a compress
+    job (tc_dbg_halt_window.TcDbgHaltWindow, ``where`` block)."""
+    amp_sim.run(top_build(config), "tc_dbg_halt_window", "TcDbgHaltWindow",
+                {"config": config, "job": "compress", "where": "block"},
+                seed=SEED_OFFSET + 371 + config, name=f"dbg_halt_block_window_cfg{config}")
