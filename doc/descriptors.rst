@@ -57,10 +57,40 @@ dispatched to an engine (and so reads its source) before the nop's completion re
 issued. Its record's stamps measure the queue's latency from the doorbell to the completion
 write.
 
-Gather list: ``gather_count`` entries of 16 bytes at ``src_addr``: address (8 bytes), length
-(4 bytes), reserved (4 bytes). Entries are read in order and their bytes form the source.
-
 Address fields use 48 bits; bits 63..48 must be zero.
+
+Gather list
+-----------
+
+With ``flags.gather`` set, ``src_addr`` is the address of a gather list of ``gather_count``
+entries (1 to 65535) of 16 bytes each, read in order:
+
+====== ===== ========== =============================================================
+Offset Bytes Field      Meaning
+====== ===== ========== =============================================================
+0      8     address    first byte of the element, any alignment; bits 63..48 zero
+8      4     length     bytes of the element, any value, 0 included
+12     4     reserved   not read by this release; software writes zero
+====== ===== ========== =============================================================
+
+The source of the job is the elements' bytes in list order: elements of length 0 add no
+bytes, and logical offset 0 is the first byte of the first element that has any. ``src_len`` is the number of source bytes the
+job uses and must not exceed the sum of the lengths; entries past the last byte used are
+ignored (they may be read). The list itself may have any byte alignment and may lie anywhere
+the block can read; it and the elements are read while the job runs, so software must not
+change them before the job's completion record. Compress and decompress, multi-segment
+compress jobs and the jobs of a stateful stream (each with a list of its own part of the
+stream) take gather lists; the output is byte for byte that of the same job on the same
+bytes stored contiguously. How the read DMA's requesters walk the list is in
+``doc/units/gather.rst``.
+
+A gather job ends with an error:
+
+* ``BAD_LENGTH`` (descriptor check): ``gather_count`` is 0;
+* ``RD_SLVERR`` or ``RD_DECERR``: a read of the list or of an element's bytes answered with
+  that response;
+* ``GATHER_LIST``: the job reads past the end of the list's elements (the lengths sum to less
+  than the bytes read), or an entry that the job reaches has address bits 63..48 set.
 
 Stateful streams
 ----------------
@@ -115,15 +145,16 @@ Code                        Condition
 ``0x04 BAD_HUFF``           compress: huff above 3
 ``0x05 BAD_LANES``          compress: lanes above the configuration's lane count
 ``0x06 BAD_PRIME``          compress: prime_len above 32768, or above the window (bring-up)
-``0x07 BAD_LENGTH``         decompress with src_len 0; src_len of 2**29 or more
+``0x07 BAD_LENGTH``         decompress with src_len 0; src_len of 2**29 or more; a job with
+                            flags.gather and gather_count 0
 ``0x08 BAD_ADDR``           address bits 63..48 set; cmpl_addr not 32-byte aligned; ctx_addr
                             not 64-byte aligned, or its bits 63..48 set, for a job with
                             exactly one of first, last and middle
 ``0x09 BAD_FLAGS``          undefined flag bits (bits 7..5), the middle bit with first or
                             last, the middle bit on a compress job or a nop, or reserved
                             bytes not zero
-``0x0A UNSUPPORTED``        a defined feature that this build does not implement yet: the
-                            gather flag; first or last alone on a compress job
+``0x0A UNSUPPORTED``        a defined feature that this build does not implement yet: first
+                            or last alone on a compress job
 =========================== ================================================================
 
 A descriptor whose cmpl_addr itself is unusable cannot report: the queue stops, its status shows
@@ -163,10 +194,16 @@ the symbol's first bit.
 ====== =================== ======================================= ==========================
 Code   Name                Condition (zlib's message, where one)    Bit offset reported
 ====== =================== ======================================= ==========================
-0x10   RD_SLVERR           RRESP SLVERR on a source read            0
-0x11   RD_DECERR           RRESP DECERR on a source read            0
+0x10   RD_SLVERR           RRESP SLVERR on a source read (or a      0
+                           read of the gather list)
+0x11   RD_DECERR           RRESP DECERR on a source read (or a      0
+                           read of the gather list)
 0x12   WR_SLVERR           BRESP SLVERR on a destination write      0
 0x13   WR_DECERR           BRESP DECERR on a destination write      0
+0x14   GATHER_LIST         gather job: a read past the end of the   0
+                           list's elements, or an entry address
+                           with bits 63..48 set (section "Gather
+                           list")
 0x18   ABORTED             queue abort while the job ran            0
 0x19   OUT_OVERFLOW        output would pass dst_cap                decompress: the symbol
 0x20   HDR_CHECK           "incorrect header check": zlib FCHECK,   0
