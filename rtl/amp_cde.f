@@ -2,6 +2,7 @@ rtl/pkg/amp_cfg_pkg.sv
 rtl/pkg/amp_pkg.sv
 rtl/enc/amp_enc_pkg.sv
 rtl/inflate/amp_inf_pkg.sv
+rtl/gather/amp_gather_pkg.sv
 rtl/if/amp_axi_rd_if.sv
 rtl/if/amp_axi_wr_if.sv
 rtl/if/amp_csr_if.sv
@@ -91,6 +92,10 @@ rtl/rdma/amp_rdma_align.sv
 rtl/rdma/amp_rdma_order.sv
 rtl/rdma/amp_rdma_rob.sv
 rtl/rdma/amp_rdma_split.sv
+rtl/gather/amp_gather_walk.sv
+rtl/gather/amp_gather_pack.sv
+rtl/gather/amp_gather.sv
+rtl/gather/amp_gather_jobs.sv
 rtl/regs/amp_axil_sub.sv
 rtl/regs/amp_csr_status.sv
 rtl/regs/amp_reg_router.sv

@@ -50,13 +50,17 @@ untranslated; every later range of the job is a source range.
 Job information
 ---------------
 
-* Compression path: ``amp_gather_jobs`` keeps, per descriptor-cache slot (16), the gather
-  flag, the list address (48 bits) and ``gather_count`` of the job in that slot, written when
-  the path accepts the job (``job.req_valid && job.req_ready``). When a lane's feeder (or
-  encoder) takes a segment command, its translator loads the entry of the command's
-  ``tag.slot``. A slot is reused only after its job's completion, so the entry outlives every
-  read of the job.
-* Inflate path: a lane's translator loads the descriptor's fields when the lane takes the job.
+``amp_gather_jobs`` sits in each path on the job interface from the queue manager. It keeps,
+per descriptor-cache slot (16), the gather flag, the list address (48 bits), ``gather_count``
+and whether the job's first range passes untranslated (a middle job, or a last job without
+first), written when the path accepts the job (``job.req_valid && job.req_ready``).
+
+* Compression path: when a lane's feeder (or encoder) takes a segment command, its translator
+  loads the entry of the command's ``tag.slot``.
+* Inflate path: a lane's translator loads the entry when the lane takes the job, in the cycle
+  of the intake (the descriptor's values are passed on directly in that cycle).
+
+A slot is reused only after its job's completion, so an entry outlives every read of its job.
 
 A translator loads its job information only while it is idle (the requester has received the
 end of all its ranges, or has aborted and seen ``idle``); loading resets its walk.
@@ -66,11 +70,22 @@ Gather list reads
 
 The translator reads the list itself, through the same downstream port as the data: list
 beats and data beats come back in request order on the one requester. It keeps an entry
-buffer of 8 list beats (16 entries server, 8 bring-up) and reads ahead: whenever 4 beats of the
-buffer are neither used nor promised to a read in flight, and entries remain, it asks for the
-next ``min(4 * EPB, entries left)`` entries (a range of ``16 * k`` bytes at
-``src_addr + 16 * fetched``). List reads take priority over data pieces at the downstream
-request register. The read DMA returns each list range packed from byte 0, so entry ``j`` of a
+buffer of 8 list beats (16 entries server, 8 bring-up) and, from the job's first source range
+on, reads ahead: whenever 4 beats of the buffer are neither used nor promised to a read in
+flight, and entries remain, it asks for the next ``min(4 * EPB, entries left)`` entries (a
+range of ``16 * k`` bytes at ``src_addr + 16 * fetched``). List reads take priority over data
+pieces at the downstream request register. The first element of a job is therefore available
+one read latency after its first range arrives.
+
+List reads still in flight when a job ends (read ahead past the last entry used) return after
+the next job has loaded. Each list read's order record carries a one-bit walk generation; a
+load moves to the other generation when the ending job issued list reads, and list beats of
+another generation than the current one are dropped. This is enough because a load happens
+only after the requester has received every beat of its ranges, and those came after every
+earlier job's records, so only the ending job's list reads can be in flight at a load; a job
+that reads nothing issues no list read. A job without the gather flag whose translator still
+holds such records waits (``req_ready`` low) until they have returned, and then passes
+through. The read DMA returns each list range packed from byte 0, so entry ``j`` of a
 range is bytes ``16 j .. 16 j + 15`` of its stream whatever the list's alignment: the list
 needs no alignment.
 
@@ -216,9 +231,12 @@ Storage
 -------
 
 All flops, no RAM (each array is below the 4,096-bit macro threshold): per translator the entry
-buffer (8 x ``D`` bits), order FIFO (16 x 5), request register (81 bits), re-packer hold and
-response register (``D`` each) and the walker (about 200 bits); ``amp_gather_jobs`` 16 x 66
-bits.
+buffer (8 x ``EPB x 81 + 2`` bits: address, address check, length), order FIFO (16 x 6),
+request register (80 bits), re-packer hold and response register (``D`` each, plus 11 bits)
+and the walker (about 450 bits); about 2,400 flops a translator in the server configuration,
+1,500 in bring-up. ``amp_gather_jobs``: 16 x 66 bits and a bad-list bit a slot. The server
+configuration has 10 translators (4 feeders, 4 encoder re-reads, 2 inflate lanes), bring-up
+5.
 
 Checks
 ------

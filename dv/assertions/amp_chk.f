@@ -33,3 +33,5 @@ dv/assertions/amp_cksum_comb_chk.sv
 dv/assertions/amp_seg_bind.sv
 dv/assertions/amp_dbg_chk.sv
 dv/assertions/amp_dbg_bind.sv
+dv/assertions/amp_gather_chk.sv
+dv/assertions/amp_gather_bind.sv

@@ -2,13 +2,14 @@
 //   feeder (with CRC-32/Adler-32), match-search lane, token buffer and encoder, and the
 //   Huffman table builder that the lanes share (histograms from the token buffers, code-table
 //   results to the encoders).
-// Function: takes compress jobs on `job`, reads each segment's source through the lane's read
-//   requester rd[l], re-reads the source of blocks stored under huff=auto through rd_reread[l]
-//   and writes its compressed stream through the lane's write requester wr[l]; the scheduler
-//   moves staged segment output through rd_move and wr_move (doc/units/segment_scheduler.rst).
-//   Results: err_code (abort, read error, write error or ErrUnsupported), consumed (src_len
-//   unless aborted or a read failed), produced (final stream length), checksum (Adler-32 for
-//   zlib, CRC-32 otherwise). bank_drops_o[l] is the running count of lane l's hash-bank drops.
+// Function: takes compress jobs on `job_qm`, reads each segment's source through the lane's
+//   read requester rd_dma[l], re-reads the source of blocks stored under huff=auto through
+//   rd_reread_dma[l] (each through a gather translator, doc/units/gather.rst) and writes its
+//   compressed stream through the lane's write requester wr[l]; the scheduler moves staged
+//   segment output through rd_move and wr_move (doc/units/segment_scheduler.rst). Results:
+//   err_code (abort, read error, bad gather list, write error or ErrUnsupported), consumed
+//   (src_len unless aborted or a read failed), produced (final stream length), checksum
+//   (Adler-32 for zlib, CRC-32 otherwise). bank_drops_o[l]: lane l's hash-bank drops.
 // Latency: doorbell-independent; job to first read request 2 cycles; see the unit pages.
 // Handshakes: job per amp_job_if (abort: the lane's feeder cancels its reads, waits for the
 //   read DMA's idle and ends the segment early; the job reports ErrAborted); rd and wr per
@@ -21,11 +22,11 @@ module amp_cmp_path #(
     input  logic                                       clk_i,
     input  logic                                       rst_ni,
     // Jobs from the queue manager
-           amp_job_if.engine                           job,
+           amp_job_if.engine                           job_qm,
     // Read-DMA requesters, one per lane (AXI data width): the feeders' source reads
-           amp_rd_if.requester                         rd          [NumLanes],
+           amp_rd_if.requester                         rd_dma      [NumLanes],
     // Read-DMA requesters, one per lane: the encoders' source re-read (stored under auto)
-           amp_rd_if.requester                         rd_reread   [NumLanes],
+           amp_rd_if.requester                         rd_reread_dma[NumLanes],
     // Write-DMA requesters, one per lane (AXI data width)
            amp_wr_if.requester                         wr          [NumLanes],
     // Read-DMA and write-DMA requesters of the scheduler's output mover
@@ -94,6 +95,27 @@ module amp_cmp_path #(
   logic     [NumLanes-1:0][        31:0] trl_checksum;
   logic     [NumLanes-1:0][        31:0] trl_isize;
   logic                                  sched_busy;
+
+  // Source gather (doc/units/gather.rst): the jobs as the units see them (gather flag taken
+  // off), and the feeders' and encoders' read ports before their gather translators.
+  localparam int unsigned DataW = amp_cfg_pkg::axi_data_w(Config);
+
+  amp_job_if job (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni)
+  );
+  amp_rd_if #(
+      .DataW(DataW)
+  ) rd[NumLanes] (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni)
+  );
+  amp_rd_if #(
+      .DataW(DataW)
+  ) rd_reread[NumLanes] (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni)
+  );
 
   amp_seg_sched #(
       .Config(Config)
@@ -396,6 +418,59 @@ module amp_cmp_path #(
 
   for (genvar l = NumLanes; l < EvtCmpLanes; l++) begin : gen_no_lane_evt
     assign dbg_evt_o[l] = '0;
+  end
+
+  // -------------------------------------------------------------------------------------------
+  // Source gather: one translator per feeder and per encoder re-read, loaded with the job's
+  // gather information when the unit takes the segment command.
+  // -------------------------------------------------------------------------------------------
+  logic                            [2*NumLanes-1:0]                         gth_take;
+  logic                            [2*NumLanes-1:0][amp_pkg::CacheSlotW-1:0] gth_slot;
+  amp_gather_pkg::amp_gather_cfg_t [2*NumLanes-1:0]                         gth_cfg;
+  logic                            [2*NumLanes-1:0]                         gth_err;
+
+  amp_gather_jobs #(
+      .NumReq(2 * NumLanes)
+  ) u_gather_jobs (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .job_in (job_qm),
+      .job_out(job),
+      .take_i (gth_take),
+      .slot_i (gth_slot),
+      .cfg_o  (gth_cfg),
+      .gerr_i (gth_err)
+  );
+
+  for (genvar l = 0; l < NumLanes; l++) begin : gen_gather
+    assign gth_take[l] = seg_valid[l][UnitFeeder] && seg_ready[l][UnitFeeder];
+    assign gth_take[NumLanes+l] = seg_valid[l][UnitEncoder] && seg_ready[l][UnitEncoder];
+    assign gth_slot[l] = seg_cmd[l].tag.slot;
+    assign gth_slot[NumLanes+l] = seg_cmd[l].tag.slot;
+
+    amp_gather #(
+        .DataW(DataW)
+    ) u_gather_fd (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .cfg_load_i  (gth_take[l]),
+        .cfg_i       (gth_cfg[l]),
+        .up          (rd[l]),
+        .dn          (rd_dma[l]),
+        .gather_err_o(gth_err[l])
+    );
+
+    amp_gather #(
+        .DataW(DataW)
+    ) u_gather_rr (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .cfg_load_i  (gth_take[NumLanes+l]),
+        .cfg_i       (gth_cfg[NumLanes+l]),
+        .up          (rd_reread[l]),
+        .dn          (rd_reread_dma[l]),
+        .gather_err_o(gth_err[NumLanes+l])
+    );
   end
 
   // -------------------------------------------------------------------------------------------

@@ -2,7 +2,8 @@
 // Function: a decompress job from the queue manager goes to the lowest-numbered idle lane;
 //   lanes report results out of order through a round-robin arbiter; a queue abort is passed
 //   to each lane whose job belongs to the queue. Each lane has its own read-DMA and write-DMA
-//   requester (index i of rd[] and wr[] is lane i). Keeps each lane's last error code. A
+//   requester (index i of rd_dma[] and wr[] is lane i; source reads through a gather
+//   translator, doc/units/gather.rst). Keeps each lane's last error code. A
 //   middle or last job of a stateful stream waits while a lane runs a stateful job with the
 //   same context record, so the jobs of one stream run in order on either lane.
 // Latency: job accepted in the cycle a lane is idle; done one cycle after a lane reports
@@ -15,9 +16,9 @@ module amp_inf_path #(
     input logic clk_i,
     input logic rst_ni,
     // Jobs and results
-    amp_job_if.engine job,
+    amp_job_if.engine job_qm,
     // Source reads, one requester per lane
-    amp_rd_if.requester rd[amp_cfg_pkg::num_inf_lanes(Config)],
+    amp_rd_if.requester rd_dma[amp_cfg_pkg::num_inf_lanes(Config)],
     // Destination writes, one requester per lane
     amp_wr_if.requester wr[amp_cfg_pkg::num_inf_lanes(Config)],
     // Status: lane holds a job; error code of the lane's last job that ended in error
@@ -57,6 +58,55 @@ module amp_inf_path #(
   logic                     [NumLanes-1:0] ctx_hit;
   logic                                    req_reads_ctx;
   logic                                    req_hold;
+
+  // -------------------------------------------------------------------------------------------
+  // Source gather (doc/units/gather.rst): the jobs as the lanes see them (gather flag taken
+  // off); each lane's source reads pass its gather translator, loaded when the lane takes a job.
+  // -------------------------------------------------------------------------------------------
+  amp_job_if job (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni)
+  );
+  amp_rd_if #(
+      .DataW(DataW)
+  ) rd[NumLanes] (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni)
+  );
+  logic                            [NumLanes-1:0]                         gth_take;
+  logic                            [NumLanes-1:0][amp_pkg::CacheSlotW-1:0] gth_slot;
+  amp_gather_pkg::amp_gather_cfg_t [NumLanes-1:0]                         gth_cfg;
+  logic                            [NumLanes-1:0]                         gth_err;
+
+  amp_gather_jobs #(
+      .NumReq(NumLanes)
+  ) u_gather_jobs (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .job_in (job_qm),
+      .job_out(job),
+      .take_i (gth_take),
+      .slot_i (gth_slot),
+      .cfg_o  (gth_cfg),
+      .gerr_i (gth_err)
+  );
+
+  for (genvar i = 0; i < NumLanes; i++) begin : gen_gather
+    assign gth_take[i] = lane_valid[i] && lane_ready[i];
+    assign gth_slot[i] = job.req_tag.slot;
+
+    amp_gather #(
+        .DataW(DataW)
+    ) u_gather (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .cfg_load_i  (gth_take[i]),
+        .cfg_i       (gth_cfg[i]),
+        .up          (rd[i]),
+        .dn          (rd_dma[i]),
+        .gather_err_o(gth_err[i])
+    );
+  end
 
   // A job that reads a record (middle or last) must not pass the job that writes it
   always_comb begin

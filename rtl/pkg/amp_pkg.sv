@@ -96,6 +96,7 @@ package amp_pkg;
     ErrRdDecerr    = 8'h11,
     ErrWrSlverr    = 8'h12,
     ErrWrDecerr    = 8'h13,
+    ErrGatherList  = 8'h14,  // gather job: read past the list's elements, or a bad entry
     // Job control.
     ErrAborted     = 8'h18,
     ErrOutOverflow = 8'h19,

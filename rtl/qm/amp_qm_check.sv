@@ -4,8 +4,8 @@
 //   address is unusable (no record can be written: the queue takes a fault instead). A nop is
 //   checked only for its flags, reserved bytes and completion address. Stateful jobs (first,
 //   middle or last) need a usable ctx_addr; the middle flag is defined for
-//   decompress only. This build reports UNSUPPORTED for the gather flag and for first or last
-//   alone on a compress job.
+//   decompress only. A gather job needs a non-empty list (BAD_LENGTH otherwise). This build
+//   reports UNSUPPORTED for first or last alone on a compress job.
 // Latency: combinational; the fetch registers the flags (stage A1) and picks the first (A2).
 // Handshakes: none.
 module amp_qm_check #(
@@ -79,7 +79,8 @@ module amp_qm_check #(
     err_flags_o[ChkLanes] = is_cmp && (32'(desc_i.lanes) > NumCmpLanes);
     err_flags_o[ChkPrime] = is_cmp && (32'(desc_i.prime_len) > MaxPrime);
     err_flags_o[ChkLength] = is_job && ((is_dec && (desc_i.src_len == '0)) ||
-                                        (desc_i.src_len >= MaxSrcLen));
+                                        (desc_i.src_len >= MaxSrcLen) ||
+                                        (gather && (desc_i.gather_count == '0)));
     err_flags_o[ChkAddr]   = cmpl_bad ||
                              (is_job && ((desc_i.src_addr[63:48] != '0) ||
                                          (desc_i.dst_addr[63:48] != '0))) ||
@@ -88,13 +89,13 @@ module amp_qm_check #(
     err_flags_o[ChkFlags]  = ((desc_i.flags & ~amp_pkg::FlagsDefinedMask) != '0) || bad_middle ||
                              (desc_i.reserved0 != '0) || (desc_i.reserved1 != '0) ||
                              (desc_i.reserved2 != '0);
-    err_flags_o[ChkUnsupported] = is_job && (gather || (is_cmp && stateful));
+    err_flags_o[ChkUnsupported] = is_job && is_cmp && stateful;
     cmpl_bad_o = cmpl_bad;
   end
 
   // Fields a check does not look at: the engines use them.
   logic unused_fields;
-  assign unused_fields = ^{desc_i.job_id, desc_i.gather_count, desc_i.dst_cap,
+  assign unused_fields = ^{desc_i.job_id, desc_i.dst_cap,
                            desc_i.src_addr[47:0], desc_i.dst_addr[47:0],
                            desc_i.cmpl_addr[47:5], desc_i.ctx_addr[47:6]};
 

@@ -362,9 +362,9 @@ module amp_cde_top #(
   ) u_cmp_path (
       .clk_i       (clk_i),
       .rst_ni      (rst_n),
-      .job         (u_cmp_job),
-      .rd          (u_rd[ReqCmpFirst:ReqCmpLast]),
-      .rd_reread   (u_rd[ReqRereadFirst:ReqRereadLast]),
+      .job_qm      (u_cmp_job),
+      .rd_dma      (u_rd[ReqCmpFirst:ReqCmpLast]),
+      .rd_reread_dma(u_rd[ReqRereadFirst:ReqRereadLast]),
       .wr          (u_wr[ReqCmpFirst:ReqCmpLast]),
       .rd_move     (u_rd[ReqMoveRd]),
       .wr_move     (u_wr[ReqMoveWr]),
@@ -382,8 +382,8 @@ module amp_cde_top #(
   ) u_inf_path (
       .clk_i          (clk_i),
       .rst_ni         (rst_n),
-      .job            (u_inf_job),
-      .rd             (u_rd[ReqInfFirst:ReqInfLast]),
+      .job_qm         (u_inf_job),
+      .rd_dma         (u_rd[ReqInfFirst:ReqInfLast]),
       .wr             (u_wr[ReqInfFirst:ReqInfLast]),
       .lane_busy_o    (inf_lane_busy),
       .lane_last_err_o(inf_last_err),
