@@ -66,6 +66,8 @@ Queue manager               64 rings, doorbells, descriptor fetch and cache, val
 Read DMA                    byte ranges to INCR bursts, 4 KiB splits, up to 64 bursts in
                             flight, ID-keyed reorder buffer, per-requester credits, realignment
                             (``read_dma.rst``)
+Source gather               one translator per source requester: gather-list reads, element
+                            walk, re-packing to the beats of a contiguous source (``gather.rst``)
 Write DMA                   byte streams to unaligned destinations with WSTRB, capacity
                             enforcement, up to 32 bursts awaiting responses (``write_dma.rst``)
 Segment scheduler, feeder   segment split and priming, source reads, width conversion to the

@@ -41,9 +41,39 @@ Inflate read requests per lane              Not capped to what the lane needs: a
                                             its whole source range and its bit buffer takes
                                             two beats, so the read DMA's per-requester ID cap
                                             alone bounds its outstanding reads.
-Source gather                               Specified in ``doc/descriptors.rst``; a descriptor
-                                            with ``flags.gather`` completes with
-                                            ``UNSUPPORTED``.
+Source gather: list start                   Built (``doc/units/gather.rst``). A translator
+                                            reads the list only from the job's first source
+                                            range on, so every gather job, and every segment
+                                            of a multi-segment one, waits one read latency
+                                            for its first entries; a read at job load would
+                                            need a longer walk generation than one bit.
+Source gather: segments walk from entry 0   Each segment of a multi-segment gather job, and
+                                            each encoder re-read port, walks the list from
+                                            its first entry: a later segment reads the list
+                                            entries before its start and passes over them
+                                            at 2 cycles each (not measured).
+Source gather: short elements               The walker takes about 4 cycles per element (2
+                                            per element passed over) and list reads share
+                                            the response stream: elements shorter than about
+                                            four data beats read below one beat a cycle (not
+                                            measured).
+Source gather: element end past 2**48       An element whose address plus length passes
+                                            2**48 is not rejected; its reads wrap.
+Source gather: inflate last error           ``INF_STATUS.LAST_ERR`` shows ``RD_SLVERR`` for
+                                            a job that completes with ``GATHER_LIST``: the
+                                            lane's own result, before the path replaces
+                                            the code.
+Source gather: flops                        About 2,400 flops a translator in the server
+                                            configuration (entry buffer, re-packer hold and
+                                            response register), ten translators; not
+                                            synthesized yet.
+Source gather: model and tests              The reference model has no ``GATHER_LIST`` code,
+                                            no ``BAD_LENGTH`` check of an empty list and
+                                            still calls a gather job ``UNSUPPORTED`` (the
+                                            predictor's build limits); the descriptor-check
+                                            test (``test_top_queues``, ``desc_errors``)
+                                            still expects ``UNSUPPORTED`` for its gather
+                                            descriptor.
 Stateful jobs: stream header over 1 KiB     A first or middle job whose source ends inside a
                                             zlib or gzip header (``FEXTRA``, ``FNAME``,
                                             ``FCOMMENT``) whose tail would pass the record's

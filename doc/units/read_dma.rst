@@ -7,6 +7,12 @@ range into INCR bursts, keeps up to ``MO`` bursts in flight under IDs from a fre
 returning beats into a reorder buffer keyed by ID, and returns each requester's ranges in
 request order as byte streams that start at bit 0 (``amp_rd_if``).
 
+The read DMA itself reads physical byte ranges only. Source gather (``flags.gather``) is done
+in front of it: each source requester of the compression and inflate paths reaches its
+``rd[r]`` port through a gather translator (``doc/units/gather.rst``) that reads the gather
+list through the same port and cuts the requester's logical ranges into one range per element
+piece; for a job without the flag the translator passes the port through unchanged.
+
 Notation: ``D`` data bits (256 server, 128 bring-up), ``DB = D / 8`` bytes a beat (32, 16),
 ``N`` requesters (``num_rd_requesters``: 11, 6), ``MO`` bursts in flight
 (``max_rd_outstanding``: 64, 8), ``BB = 8`` beats a burst at most (``AxiMaxBurstBeats``).

@@ -79,12 +79,13 @@ module amp_gather_chk #(
     !bypass && dn_req_valid && !dn_req_ready && !up_abort |=> dn_req_valid);
   DnReqStable_A :
   assert property (@(posedge clk_i) disable iff (chk_off)
-    !bypass && dn_req_valid && !dn_req_ready && !up_abort |=> $stable({dn_req_addr, dn_req_len}));
+    !bypass && dn_req_valid && !dn_req_ready && !up_abort |=> $stable(
+      {dn_req_addr, dn_req_len}
+  ));
   DnReqLen_A :
   assert property (@(posedge clk_i) disable iff (chk_off) dn_req_valid |-> dn_req_len != '0);
   DnRspHasRecord_A :
-  assert property (@(posedge clk_i) disable iff (chk_off)
-    !bypass && dn_rsp_valid |-> ord_valid);
+  assert property (@(posedge clk_i) disable iff (chk_off) !bypass && dn_rsp_valid |-> ord_valid);
 
   OrdPush_A :
   assert property (@(posedge clk_i) disable iff (chk_off) ord_wr_valid |-> ord_wr_ready);

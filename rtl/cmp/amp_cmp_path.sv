@@ -4,7 +4,7 @@
 //   results to the encoders).
 // Function: takes compress jobs on `job_qm`, reads each segment's source through the lane's
 //   read requester rd_dma[l], re-reads the source of blocks stored under huff=auto through
-//   rd_reread_dma[l] (each through a gather translator, doc/units/gather.rst) and writes its
+//   reread_dma[l] (each through a gather translator, doc/units/gather.rst) and writes its
 //   compressed stream through the lane's write requester wr[l]; the scheduler moves staged
 //   segment output through rd_move and wr_move (doc/units/segment_scheduler.rst). Results:
 //   err_code (abort, read error, bad gather list, write error or ErrUnsupported), consumed
@@ -26,7 +26,7 @@ module amp_cmp_path #(
     // Read-DMA requesters, one per lane (AXI data width): the feeders' source reads
            amp_rd_if.requester                         rd_dma      [NumLanes],
     // Read-DMA requesters, one per lane: the encoders' source re-read (stored under auto)
-           amp_rd_if.requester                         rd_reread_dma[NumLanes],
+           amp_rd_if.requester                         reread_dma  [NumLanes],
     // Write-DMA requesters, one per lane (AXI data width)
            amp_wr_if.requester                         wr          [NumLanes],
     // Read-DMA and write-DMA requesters of the scheduler's output mover
@@ -424,10 +424,10 @@ module amp_cmp_path #(
   // Source gather: one translator per feeder and per encoder re-read, loaded with the job's
   // gather information when the unit takes the segment command.
   // -------------------------------------------------------------------------------------------
-  logic                            [2*NumLanes-1:0]                         gth_take;
+  logic                            [2*NumLanes-1:0]                          gth_take;
   logic                            [2*NumLanes-1:0][amp_pkg::CacheSlotW-1:0] gth_slot;
-  amp_gather_pkg::amp_gather_cfg_t [2*NumLanes-1:0]                         gth_cfg;
-  logic                            [2*NumLanes-1:0]                         gth_err;
+  amp_gather_pkg::amp_gather_cfg_t [2*NumLanes-1:0]                          gth_cfg;
+  logic                            [2*NumLanes-1:0]                          gth_err;
 
   amp_gather_jobs #(
       .NumReq(2 * NumLanes)
@@ -468,7 +468,7 @@ module amp_cmp_path #(
         .cfg_load_i  (gth_take[NumLanes+l]),
         .cfg_i       (gth_cfg[NumLanes+l]),
         .up          (rd_reread[l]),
-        .dn          (rd_reread_dma[l]),
+        .dn          (reread_dma[l]),
         .gather_err_o(gth_err[NumLanes+l])
     );
   end

@@ -44,56 +44,56 @@ module amp_gather #(
     $fatal(1, "amp_gather: order FIFO depth %0d below 2", OrdDepth);
   end
 
-  logic                           gather_q;
-  logic                           gen_q;
-  logic                           abort_hold_q;
-  logic                           core_rst_n;
-  logic                           core_empty;
-  logic                           bypass;
+  logic                                          gather_q;
+  logic                                          gen_q;
+  logic                                          abort_hold_q;
+  logic                                          core_rst_n;
+  logic                                          core_empty;
+  logic                                          bypass;
   // Walker
-  logic                           walk_req_valid;
-  logic                           walk_req_ready;
-  logic                           list_valid;
-  logic [amp_gather_pkg::AddrW-1:0] list_addr;
-  logic [                   31:0] list_len;
-  logic                           list_grant;
-  logic                           issue_valid;
-  logic                           issue_err;
-  logic [                    1:0] issue_code;
-  logic [amp_gather_pkg::AddrW-1:0] issue_addr;
-  logic [                   31:0] issue_len;
-  logic                           issue_last;
-  logic                           issue_grant;
-  logic                           list_used;
-  logic                           walk_busy;
-  logic                           ent_wr;
-  logic [               CntW-1:0] ent_wr_cnt;
-  amp_gather_entry_t [Epb-1:0]    ent_wr_data;
-  logic                           lerr;
-  logic [                    1:0] lerr_code;
+  logic                                          walk_req_valid;
+  logic                                          walk_req_ready;
+  logic                                          list_valid;
+  logic              [amp_gather_pkg::AddrW-1:0] list_addr;
+  logic              [                     31:0] list_len;
+  logic                                          list_grant;
+  logic                                          issue_valid;
+  logic                                          issue_err;
+  logic              [                      1:0] issue_code;
+  logic              [amp_gather_pkg::AddrW-1:0] issue_addr;
+  logic              [                     31:0] issue_len;
+  logic                                          issue_last;
+  logic                                          issue_grant;
+  logic                                          list_used;
+  logic                                          walk_busy;
+  logic                                          ent_wr;
+  logic              [                 CntW-1:0] ent_wr_cnt;
+  amp_gather_entry_t [                  Epb-1:0] ent_wr_data;
+  logic                                          lerr;
+  logic              [                      1:0] lerr_code;
   // Downstream request register
-  logic                           rq_valid_q;
-  logic [amp_gather_pkg::AddrW-1:0] rq_addr_q;
-  logic [                   31:0] rq_len_q;
-  logic                           rq_free;
-  logic                           rq_load;
+  logic                                          rq_valid_q;
+  logic              [amp_gather_pkg::AddrW-1:0] rq_addr_q;
+  logic              [                     31:0] rq_len_q;
+  logic                                          rq_free;
+  logic                                          rq_load;
   // Order FIFO
-  logic                           ord_wr_valid;
-  logic                           ord_wr_ready;
-  amp_gather_ord_t                ord_wr_data;
-  logic                           ord_valid;
-  logic                           ord_pop;
-  logic [               OrdW-1:0] ord_rd_data;
-  amp_gather_ord_t                ord_head;
-  logic [$clog2(OrdDepth+1)-1:0]  ord_level;
+  logic                                          ord_wr_valid;
+  logic                                          ord_wr_ready;
+  amp_gather_ord_t                               ord_wr_data;
+  logic                                          ord_valid;
+  logic                                          ord_pop;
+  logic              [                 OrdW-1:0] ord_rd_data;
+  amp_gather_ord_t                               ord_head;
+  logic              [   $clog2(OrdDepth+1)-1:0] ord_level;
   // Response side
-  logic                           pk_dn_ready;
-  logic                           pk_valid;
-  logic [              DataW-1:0] pk_data;
-  logic [             BytesW-1:0] pk_bytes;
-  logic                           pk_last;
-  logic [                    1:0] pk_err;
-  logic                           pk_busy;
+  logic                                          pk_dn_ready;
+  logic                                          pk_valid;
+  logic              [                DataW-1:0] pk_data;
+  logic              [               BytesW-1:0] pk_bytes;
+  logic                                          pk_last;
+  logic              [                      1:0] pk_err;
+  logic                                          pk_busy;
 
   // ------------------------------------------------------------------------------------------
   // Job mode, walk generation, abort hold
@@ -179,17 +179,16 @@ module amp_gather #(
   // Issue: list reads first, then pieces and error markers; one order record each
   // ------------------------------------------------------------------------------------------
   always_comb begin
-    rq_free     = !rq_valid_q || dn.req_ready;
-    list_grant  = list_valid && rq_free && ord_wr_ready && !up.abort;
-    issue_grant = issue_valid && !list_valid && ord_wr_ready && (issue_err || rq_free) &&
-                  !up.abort;
-    rq_load     = list_grant || (issue_grant && !issue_err);
+    rq_free = !rq_valid_q || dn.req_ready;
+    list_grant = list_valid && rq_free && ord_wr_ready && !up.abort;
+    issue_grant = issue_valid && !list_valid && ord_wr_ready && (issue_err || rq_free) && !up.abort;
+    rq_load = list_grant || (issue_grant && !issue_err);
 
-    ord_wr_valid     = list_grant || issue_grant;
+    ord_wr_valid = list_grant || issue_grant;
     ord_wr_data.kind = list_grant ? OrdList : (issue_err ? OrdErr : OrdData);
     ord_wr_data.last = !list_grant && issue_last;
-    ord_wr_data.err  = issue_code;
-    ord_wr_data.gen  = gen_q;
+    ord_wr_data.err = issue_code;
+    ord_wr_data.gen = gen_q;
   end
 
   always_ff @(posedge clk_i) begin

@@ -16,18 +16,17 @@ module amp_gather_jobs #(
     parameter int unsigned NumReq = 8
 ) (
     // Clock and synchronous active-low reset
-    input  logic                                                 clk_i,
-    input  logic                                                 rst_ni,
+    input  logic                                                                  clk_i,
+    input  logic                                                                  rst_ni,
     // Jobs from the queue manager, and to the path's engines
-           amp_job_if.engine                                     job_in,
-           amp_job_if.manager                                    job_out,
+           amp_job_if.engine                                                      job_in,
+           amp_job_if.manager                                                     job_out,
     // Per requester: command taken, its job's cache slot, the job's gather information
-    input  logic                            [        NumReq-1:0] take_i,
-    input  logic                            [        NumReq-1:0][amp_pkg::CacheSlotW-1:0]
-                                                                 slot_i,
-    output amp_gather_pkg::amp_gather_cfg_t [        NumReq-1:0] cfg_o,
+    input  logic                            [NumReq-1:0]                          take_i,
+    input  logic                            [NumReq-1:0][amp_pkg::CacheSlotW-1:0] slot_i,
+    output amp_gather_pkg::amp_gather_cfg_t [NumReq-1:0]                          cfg_o,
     // Per requester: its translator found a bad list (level until its next load)
-    input  logic                            [        NumReq-1:0] gerr_i
+    input  logic                            [NumReq-1:0]                          gerr_i
 );
 
   import amp_gather_pkg::*;
@@ -39,40 +38,40 @@ module amp_gather_jobs #(
     $fatal(1, "amp_gather_jobs: NumReq must be at least 1");
   end
 
-  amp_gather_cfg_t [NumSlots-1:0]             slot_cfg_q;
-  logic            [NumSlots-1:0]             slot_bad_q;
-  logic            [NumSlots-1:0]             slot_bad_set;
-  logic            [  NumReq-1:0][ SlotW-1:0] req_slot_q;
-  logic            [  NumReq-1:0]             gerr_q;
-  logic                                       intake;
-  amp_gather_cfg_t                            in_cfg;
-  logic            [ SlotW-1:0]               in_slot;
-  logic            [ SlotW-1:0]               done_slot;
+  amp_gather_cfg_t [NumSlots-1:0]            slot_cfg_q;
+  logic            [NumSlots-1:0]            slot_bad_q;
+  logic            [NumSlots-1:0]            slot_bad_set;
+  logic            [  NumReq-1:0][SlotW-1:0] req_slot_q;
+  logic            [  NumReq-1:0]            gerr_q;
+  logic                                      intake;
+  amp_gather_cfg_t                           in_cfg;
+  logic            [   SlotW-1:0]            in_slot;
+  logic            [   SlotW-1:0]            done_slot;
 
   // ------------------------------------------------------------------------------------------
   // Requests: through, with the gather flag cleared for the scheduler
   // ------------------------------------------------------------------------------------------
   always_comb begin
     job_out.req_valid = job_in.req_valid;
-    job_in.req_ready  = job_out.req_ready;
-    job_out.req_desc  = job_in.req_desc;
+    job_in.req_ready = job_out.req_ready;
+    job_out.req_desc = job_in.req_desc;
     job_out.req_desc.flags[amp_pkg::FlagGatherBit] = 1'b0;
-    job_out.req_tag   = job_in.req_tag;
+    job_out.req_tag = job_in.req_tag;
     job_out.abort_valid = job_in.abort_valid;
     job_out.abort_queue = job_in.abort_queue;
-    intake  = job_in.req_valid && job_out.req_ready;
+    intake = job_in.req_valid && job_out.req_ready;
     in_slot = job_in.req_tag.slot;
   end
 
   // A job that reads a context record (middle, or last alone) asks for the record's range
   // first: that range is not a source range.
   always_comb begin
-    in_cfg.gather     = job_in.req_desc.flags[amp_pkg::FlagGatherBit];
+    in_cfg.gather = job_in.req_desc.flags[amp_pkg::FlagGatherBit];
     in_cfg.pass_first = job_in.req_desc.flags[amp_pkg::FlagMiddleBit] ||
                         (job_in.req_desc.flags[amp_pkg::FlagLastBit] &&
                          !job_in.req_desc.flags[amp_pkg::FlagFirstBit]);
-    in_cfg.list_addr  = job_in.req_desc.src_addr[AddrW-1:0];
-    in_cfg.count      = job_in.req_desc.gather_count;
+    in_cfg.list_addr = job_in.req_desc.src_addr[AddrW-1:0];
+    in_cfg.count = job_in.req_desc.gather_count;
   end
 
   always_ff @(posedge clk_i) begin

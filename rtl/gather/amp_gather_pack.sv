@@ -19,40 +19,40 @@ module amp_gather_pack #(
     localparam int unsigned CntW      = $clog2(Epb + 1)
 ) (
     // Clock and synchronous active-low reset
-    input  logic                                        clk_i,
-    input  logic                                        rst_ni,
+    input  logic                                           clk_i,
+    input  logic                                           rst_ni,
     // Abort: empty the re-packer and the response register; job load: forget a list error
-    input  logic                                        flush_i,
-    input  logic                                        load_i,
+    input  logic                                           flush_i,
+    input  logic                                           load_i,
     // Current walk generation
-    input  logic                                        gen_i,
+    input  logic                                           gen_i,
     // Order FIFO head
-    input  logic                                        ord_valid_i,
-    input  amp_gather_pkg::amp_gather_ord_t             ord_i,
-    output logic                                        ord_pop_o,
+    input  logic                                           ord_valid_i,
+    input  amp_gather_pkg::amp_gather_ord_t                ord_i,
+    output logic                                           ord_pop_o,
     // Downstream responses (read DMA)
-    input  logic                                        dn_rsp_valid_i,
-    output logic                                        dn_rsp_ready_o,
-    input  logic                            [DataW-1:0] dn_rsp_data_i,
-    input  logic                            [BytesW-1:0] dn_rsp_bytes_i,
-    input  logic                                        dn_rsp_last_i,
-    input  logic                            [      1:0] dn_rsp_err_i,
+    input  logic                                           dn_rsp_valid_i,
+    output logic                                           dn_rsp_ready_o,
+    input  logic                              [ DataW-1:0] dn_rsp_data_i,
+    input  logic                              [BytesW-1:0] dn_rsp_bytes_i,
+    input  logic                                           dn_rsp_last_i,
+    input  logic                              [       1:0] dn_rsp_err_i,
     // Entry-buffer writes
-    output logic                                        ent_wr_o,
-    output logic                            [ CntW-1:0] ent_wr_cnt_o,
-    output amp_gather_pkg::amp_gather_entry_t [Epb-1:0] ent_wr_data_o,
+    output logic                                           ent_wr_o,
+    output logic                              [  CntW-1:0] ent_wr_cnt_o,
+    output amp_gather_pkg::amp_gather_entry_t [   Epb-1:0] ent_wr_data_o,
     // List read error (level until the next load or abort), with its response code
-    output logic                                        lerr_o,
-    output logic                            [      1:0] lerr_code_o,
+    output logic                                           lerr_o,
+    output logic                              [       1:0] lerr_code_o,
     // Responses to the requester
-    output logic                                        rsp_valid_o,
-    input  logic                                        rsp_ready_i,
-    output logic                            [DataW-1:0] rsp_data_o,
-    output logic                            [BytesW-1:0] rsp_bytes_o,
-    output logic                                        rsp_last_o,
-    output logic                            [      1:0] rsp_err_o,
+    output logic                                           rsp_valid_o,
+    input  logic                                           rsp_ready_i,
+    output logic                              [ DataW-1:0] rsp_data_o,
+    output logic                              [BytesW-1:0] rsp_bytes_o,
+    output logic                                           rsp_last_o,
+    output logic                              [       1:0] rsp_err_o,
     // Holds bytes, a pending rest or a response
-    output logic                                        busy_o
+    output logic                                           busy_o
 );
 
   import amp_gather_pkg::*;

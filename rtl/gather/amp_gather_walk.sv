@@ -21,41 +21,41 @@ module amp_gather_walk #(
     localparam int unsigned AddrW      = amp_gather_pkg::AddrW
 ) (
     // Clock and synchronous active-low reset
-    input  logic                                             clk_i,
-    input  logic                                             rst_ni,
+    input  logic                                          clk_i,
+    input  logic                                          rst_ni,
     // Job information (load_i one cycle, while idle) and abort (one cycle)
-    input  logic                                             load_i,
-    input  amp_gather_pkg::amp_gather_cfg_t                  cfg_i,
-    input  logic                                             abort_i,
+    input  logic                                          load_i,
+    input  amp_gather_pkg::amp_gather_cfg_t               cfg_i,
+    input  logic                                          abort_i,
     // Requester ranges (logical addresses)
-    input  logic                                             req_valid_i,
-    output logic                                             req_ready_o,
-    input  logic                            [ AddrW-1:0]     req_addr_i,
-    input  logic                            [      31:0]     req_len_i,
+    input  logic                                          req_valid_i,
+    output logic                                          req_ready_o,
+    input  logic                              [AddrW-1:0] req_addr_i,
+    input  logic                              [     31:0] req_len_i,
     // List read request
-    output logic                                             list_valid_o,
-    output logic                            [ AddrW-1:0]     list_addr_o,
-    output logic                            [      31:0]     list_len_o,
-    input  logic                                             list_grant_i,
+    output logic                                          list_valid_o,
+    output logic                              [AddrW-1:0] list_addr_o,
+    output logic                              [     31:0] list_len_o,
+    input  logic                                          list_grant_i,
     // Piece or error marker
-    output logic                                             issue_valid_o,
-    output logic                                             issue_err_o,
-    output logic                            [       1:0]     issue_code_o,
-    output logic                            [ AddrW-1:0]     issue_addr_o,
-    output logic                            [      31:0]     issue_len_o,
-    output logic                                             issue_last_o,
-    input  logic                                             issue_grant_i,
+    output logic                                          issue_valid_o,
+    output logic                                          issue_err_o,
+    output logic                              [      1:0] issue_code_o,
+    output logic                              [AddrW-1:0] issue_addr_o,
+    output logic                              [     31:0] issue_len_o,
+    output logic                                          issue_last_o,
+    input  logic                                          issue_grant_i,
     // List beats from the response side (current walk generation only)
-    input  logic                                             ent_wr_i,
-    input  logic                            [  CntW-1:0]     ent_wr_cnt_i,
-    input  amp_gather_pkg::amp_gather_entry_t [Epb-1:0]      ent_wr_data_i,
+    input  logic                                          ent_wr_i,
+    input  logic                              [ CntW-1:0] ent_wr_cnt_i,
+    input  amp_gather_pkg::amp_gather_entry_t [  Epb-1:0] ent_wr_data_i,
     // List read error seen by the response side (level), with its response code
-    input  logic                                             lerr_i,
-    input  logic                            [       1:0]     lerr_code_i,
+    input  logic                                          lerr_i,
+    input  logic                              [      1:0] lerr_code_i,
     // Status
-    output logic                                             gather_err_o,
-    output logic                                             list_used_o,
-    output logic                                             busy_o
+    output logic                                          gather_err_o,
+    output logic                                          list_used_o,
+    output logic                                          busy_o
 );
 
   import amp_gather_pkg::*;
@@ -86,66 +86,66 @@ module amp_gather_walk #(
     StErr
   } walk_state_e;
 
-  walk_state_e                          state_q;
-  walk_state_e                          state_d;
+  walk_state_e                                state_q;
+  walk_state_e                                state_d;
 
   // Job information
-  logic        [           AddrW-1:0] base_q;
-  logic        [     EntryCountW-1:0] count_q;
-  logic                               pass_pend_q;
+  logic              [             AddrW-1:0] base_q;
+  logic              [       EntryCountW-1:0] count_q;
+  logic                                       pass_pend_q;
   // List fetch
-  logic                               fetch_on_q;
-  logic        [     EntryCountW-1:0] fetch_left_q;
-  logic        [           AddrW-1:0] list_addr_q;
-  logic        [        BeatCntW-1:0] committed_q;
-  logic        [        BeatCntW-1:0] lbeats_out_q;
-  logic                               list_used_q;
+  logic                                       fetch_on_q;
+  logic              [       EntryCountW-1:0] fetch_left_q;
+  logic              [             AddrW-1:0] list_addr_q;
+  logic              [          BeatCntW-1:0] committed_q;
+  logic              [          BeatCntW-1:0] lbeats_out_q;
+  logic                                       list_used_q;
   // Walk
-  logic                               have_q;
-  logic        [            PosW-1:0] e_start_q;
-  logic        [            PosW-1:0] e_end_q;
-  logic        [           AddrW-1:0] e_addr_q;
-  logic        [           AddrW-1:0] off_q;
-  logic        [                31:0] len_q;
-  logic        [            PosW-1:0] pos_q;
-  logic        [            PosW-1:0] rend_q;
-  logic        [                31:0] d_q;
-  logic        [            PosW-1:0] rem_e_q;
-  logic        [            PosW-1:0] rem_r_q;
-  logic        [           AddrW-1:0] pa_q;
-  logic        [                31:0] plen_q;
-  logic                               plast_q;
-  logic                               pedone_q;
-  logic                               pass_q;
-  logic                               err_q;
-  logic        [                 1:0] code_q;
-  logic                               gerr_q;
-  logic        [            SubW-1:0] sub_q;
+  logic                                       have_q;
+  logic              [              PosW-1:0] e_start_q;
+  logic              [              PosW-1:0] e_end_q;
+  logic              [             AddrW-1:0] e_addr_q;
+  logic              [             AddrW-1:0] off_q;
+  logic              [                  31:0] len_q;
+  logic              [              PosW-1:0] pos_q;
+  logic              [              PosW-1:0] rend_q;
+  logic              [                  31:0] d_q;
+  logic              [              PosW-1:0] rem_e_q;
+  logic              [              PosW-1:0] rem_r_q;
+  logic              [             AddrW-1:0] pa_q;
+  logic              [                  31:0] plen_q;
+  logic                                       plast_q;
+  logic                                       pedone_q;
+  logic                                       pass_q;
+  logic                                       err_q;
+  logic              [                   1:0] code_q;
+  logic                                       gerr_q;
+  logic              [              SubW-1:0] sub_q;
 
   // Per-cycle decisions
-  logic                               init;
-  logic                               req_fire;
-  logic                               rewalk_go;
-  logic                               load_take;
-  logic                               load_bad;
-  logic                               exhausted;
-  logic                               set_err;
-  logic                               set_gerr;
-  logic        [                 1:0] set_code;
-  logic                               pass_over;
-  logic                               piece_done;
-  logic        [EntryCountW-1:0]      chunk_entries;
-  logic        [        BeatCntW-1:0] chunk_beats;
-  logic                               ent_clear;
-  logic                               ent_rst_n;
-  logic                               ent_valid;
-  logic                               ent_wr_ready;
-  logic                               ent_pop;
-  logic        [        EntFifoW-1:0] ent_rd_data;
-  logic        [            CntW-1:0] ent_cnt;
-  amp_gather_entry_t [Epb-1:0]        ent_beat;
-  amp_gather_entry_t                  ent_head;
-  logic        [$clog2(EntBeats+1)-1:0] ent_level;
+  logic                                       init;
+  logic                                       req_fire;
+  logic                                       rewalk_go;
+  logic                                       load_take;
+  logic                                       load_bad;
+  logic                                       exhausted;
+  logic                                       set_err;
+  logic                                       set_gerr;
+  logic              [                   1:0] set_code;
+  logic                                       pass_over;
+  logic                                       piece_done;
+  logic              [       EntryCountW-1:0] chunk_entries;
+  logic              [          BeatCntW-1:0] chunk_beats;
+  logic                                       ent_clear;
+  logic                                       ent_rst_n;
+  logic                                       ent_valid;
+  logic                                       ent_wr_ready;
+  logic                                       ent_pop;
+  logic              [          EntFifoW-1:0] ent_rd_data;
+  logic              [              CntW-1:0] ent_cnt;
+  amp_gather_entry_t [               Epb-1:0] ent_beat;
+  amp_gather_entry_t                          ent_head;
+  logic              [$clog2(EntBeats+1)-1:0] ent_level;
 
   // ------------------------------------------------------------------------------------------
   // Entry buffer: list beats in order, one to Epb entries each. Space for every list beat in
@@ -196,17 +196,16 @@ module amp_gather_walk #(
   // Walk decisions
   // ------------------------------------------------------------------------------------------
   always_comb begin
-    init       = load_i || abort_i;
+    init        = load_i || abort_i;
     req_ready_o = (state_q == StIdle) && !init;
-    req_fire   = req_valid_i && req_ready_o;
-    rewalk_go  = (state_q == StRewalk) && !lerr_i && (lbeats_out_q == '0);
-    load_take  = (state_q == StLoad) && ent_valid;
-    load_bad   = ent_head.addr_bad;
-    exhausted  = (state_q == StLoad) && !ent_valid && (fetch_left_q == '0) &&
-                 (lbeats_out_q == '0);
-    pass_over  = (state_q == StCmp) && (e_end_q <= pos_q);
-    piece_done = (state_q == StIssue) && issue_grant_i;
-    ent_clear  = init || rewalk_go;
+    req_fire    = req_valid_i && req_ready_o;
+    rewalk_go   = (state_q == StRewalk) && !lerr_i && (lbeats_out_q == '0);
+    load_take   = (state_q == StLoad) && ent_valid;
+    load_bad    = ent_head.addr_bad;
+    exhausted   = (state_q == StLoad) && !ent_valid && (fetch_left_q == '0) && (lbeats_out_q == '0);
+    pass_over   = (state_q == StCmp) && (e_end_q <= pos_q);
+    piece_done  = (state_q == StIssue) && issue_grant_i;
+    ent_clear   = init || rewalk_go;
   end
 
   // Errors: a bad list (gather error) or a list read error, found where an entry is needed.

@@ -73,10 +73,10 @@ module amp_inf_path #(
       .clk_i (clk_i),
       .rst_ni(rst_ni)
   );
-  logic                            [NumLanes-1:0]                         gth_take;
+  logic                            [NumLanes-1:0]                          gth_take;
   logic                            [NumLanes-1:0][amp_pkg::CacheSlotW-1:0] gth_slot;
-  amp_gather_pkg::amp_gather_cfg_t [NumLanes-1:0]                         gth_cfg;
-  logic                            [NumLanes-1:0]                         gth_err;
+  amp_gather_pkg::amp_gather_cfg_t [NumLanes-1:0]                          gth_cfg;
+  logic                            [NumLanes-1:0]                          gth_err;
 
   amp_gather_jobs #(
       .NumReq(NumLanes)

@@ -364,7 +364,7 @@ module amp_cde_top #(
       .rst_ni      (rst_n),
       .job_qm      (u_cmp_job),
       .rd_dma      (u_rd[ReqCmpFirst:ReqCmpLast]),
-      .rd_reread_dma(u_rd[ReqRereadFirst:ReqRereadLast]),
+      .reread_dma  (u_rd[ReqRereadFirst:ReqRereadLast]),
       .wr          (u_wr[ReqCmpFirst:ReqCmpLast]),
       .rd_move     (u_rd[ReqMoveRd]),
       .wr_move     (u_wr[ReqMoveWr]),
