@@ -671,10 +671,14 @@ nop fences, completion
 order
 Registers, access types    ``test_top_regs`` (every region; counters a configuration lacks  pass
                            answer SLVERR; DBG_WIN_DATA SLVERR while not halted)
-Read DMA: gather,          ``test_rdma`` (five modules; ID cap and guaranteed minimum:      pass
-unaligned ranges, 4 KiB    ``rd_test_idcap``)
-splits, reorder, ID caps,
-errors, abort
+Read DMA: unaligned        ``test_rdma`` (five modules; ID cap and guaranteed minimum:      pass
+ranges, 4 KiB splits,      ``rd_test_idcap``)
+reorder, ID caps, errors,
+abort
+Source gather              top level, compress and decompress, both configurations: 1 to    not yet
+                           many elements, odd alignments and lengths, zero-length elements,
+                           a list that is too short, a bad entry address, a list read error
+                           (``doc/units/gather.rst``; tests to be written)
 Write DMA                  top-level compress and inflate tests; W before AW:               pass
                            ``test_top_jobpath_aw_hold``
 Segment split, priming     model: ``dv/tests/model/test_segment.py``; top level:            pass

@@ -66,8 +66,9 @@ descriptors, per-queue cache caps, nop fences, enable, drain and abort; message-
 completions after the last write response; stateful decompress (first, middle and last jobs
 through a context record in host memory); the debug and performance unit (counters with event
 select, snapshot and freeze, the job trace ring, the on-chip event trace with triggers, halt
-and step at job boundaries). Not built yet: gather, halt at block boundaries and the debug
-window's reads (`doc/known_issues.rst`).
+and step at job boundaries); source gather lists for compress and decompress
+(`doc/units/gather.rst`). Not built yet: halt at block boundaries and the debug window's reads
+(`doc/known_issues.rst`).
 
 What the block does, unit by unit, is in `doc/architecture.rst` and `doc/units/`; the
 descriptor and completion record in `doc/descriptors.rst`; the register map in
