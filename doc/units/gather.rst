@@ -256,5 +256,17 @@ from its own first byte), and its context-record range passes untranslated.
 What was run
 ------------
 
-See the end of this page after the RTL lands; the tests of gather are written from this page
-and ``doc/descriptors.rst`` by others.
+No committed test covers gather yet: its tests are written from this page and
+``doc/descriptors.rst`` by others. Run so far, on a bench of the designer's own that is not part
+of the project (top level, bring-up configuration, checkers bound, every output compared byte
+for byte with the reference model on the same bytes and inflated by Python's zlib): compress
+raw/fixed (7 elements, one of length 0, every element and the list at odd addresses), zlib
+dynamic (a zero-length element, then one element), gzip ``huff=auto`` on random data (stored
+blocks re-read through the encoder's translator), a 1-byte source; decompress of a zlib
+stream in 8 elements; a first and a last job of one stateful stream, each with its own list
+(the record's range passing untranslated); a list 10 and 5 bytes short (compress and
+decompress: ``GATHER_LIST``), an entry with address bit 50 set (``GATHER_LIST``), DECERR on
+list entry 25 of 30 and on entry 0 (``RD_DECERR``), SLVERR on an element (``RD_SLVERR``), and a
+job without gather after them: all passed. The server configuration and a multi-segment gather
+job were not run (the build did not finish in time). No throughput figure was measured.
+Synthesis was not run.
