@@ -267,6 +267,7 @@ stream in 8 elements; a first and a last job of one stateful stream, each with i
 (the record's range passing untranslated); a list 10 and 5 bytes short (compress and
 decompress: ``GATHER_LIST``), an entry with address bit 50 set (``GATHER_LIST``), DECERR on
 list entry 25 of 30 and on entry 0 (``RD_DECERR``), SLVERR on an element (``RD_SLVERR``), and a
-job without gather after them: all passed. The server configuration and a multi-segment gather
-job were not run (the build did not finish in time). No throughput figure was measured.
-Synthesis was not run.
+job without gather after them: all passed. The same cases in the server configuration, and
+there a multi-segment compress job (150,000 bytes of text in 40 elements, zlib, fixed codes,
+four lanes, 4 KiB priming): all passed. No throughput figure was measured. Synthesis was not
+run.
