@@ -153,6 +153,16 @@ Test                                                Reason
 ``test_top_dbg_halt_block[compress]``,              xfail: HALT_BLOCK is not built; it acts as
 ``[inflate]``                                       HALT_JOB, so DBG_STATUS never reads
                                                     WHERE_BLOCK and no block is stepped.
+``test_top_queues[desc_errors-0]``, ``[-1]``        fail: its gather descriptor (flags.gather,
+                                                    ``gather_count`` 1, ``src_addr`` at
+                                                    source bytes, not a list) is expected to
+                                                    complete ``UNSUPPORTED`` (the predictor's
+                                                    build limits); gather is now built, so the
+                                                    block reads those bytes as a list entry and
+                                                    completes ``GATHER_LIST``. Every other
+                                                    descriptor check of the test matches. The
+                                                    expectation and the model are to follow
+                                                    ``doc/descriptors.rst``, "Gather list".
 =================================================== ===========================================
 
 Targets
