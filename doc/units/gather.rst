@@ -257,7 +257,7 @@ What was run
 ------------
 
 No committed test covers gather yet: its tests are written from this page and
-``doc/descriptors.rst`` by others. Run so far, on a bench of the designer's own that is not part
+``doc/descriptors.rst`` by others. Run so far, on a bench that is not part
 of the project (top level, bring-up configuration, checkers bound, every output compared byte
 for byte with the reference model on the same bytes and inflated by Python's zlib): compress
 raw/fixed (7 elements, one of length 0, every element and the list at odd addresses), zlib
