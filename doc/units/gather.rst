@@ -119,9 +119,9 @@ ISSUE    the piece enters the downstream request register (when free) and its re
          the piece length; the range is done, or the element is: back to LOAD
 ======== ===========================================================================
 
-So a range inside one element costs I, E, CMP, ADDR, ISSUE: from ``req_valid`` to the
-downstream ``req_valid`` 6 cycles (the request register adds one), after which the read DMA's
-own 4 cycles follow. Each further element of a range costs LOAD, CMP, ADDR, ISSUE (4 cycles),
+So a range inside one element costs I, E, CMP, ADDR, ISSUE: from the cycle the range is
+taken to the downstream ``req_valid`` 5 cycles (ISSUE loads the request register), after
+which the read DMA's own 4 cycles follow. Each further element of a range costs LOAD, CMP, ADDR, ISSUE (4 cycles),
 and each element passed over LOAD and CMP (2 cycles). The walker runs ahead of the data: it
 issues pieces as long as the read DMA takes requests, without waiting for their data.
 
@@ -241,10 +241,14 @@ configuration has 10 translators (4 feeders, 4 encoder re-reads, 2 inflate lanes
 Checks
 ------
 
-Bound checker ``amp_gather_chk`` (``dv/assertions``): ``amp_rd_if`` handshake stability on both
-sides of each translator, order FIFO never pushed when full nor popped when empty, entry buffer
-never written beyond the space reserved, one error marker per requester range after an error,
-``up.rsp_valid`` never high while the translator is aborting.
+Bound checker ``amp_gather_chk`` (``dv/assertions``, bound to every ``amp_gather``): on the
+requester side, a response held until taken with a stable beat (an abort may clear it), full
+beats but the last, an error beat last and empty, no beat in the cycle after an abort or while
+``idle``; on the DMA side, a request held until taken with a stable payload (an abort may clear
+it), no request of length 0, no response beat without an order record for it; the order FIFO
+pushed only with room and popped only when it holds a record; the entry buffer written only
+with room, its reserved beats within its depth, and the list beats in flight within the
+reserved ones.
 
 Multi-segment jobs and stateful streams
 ---------------------------------------
