@@ -73,14 +73,14 @@ Offset Bytes Field      Meaning
 12     4     reserved   not read by this release; software writes zero
 ====== ===== ========== =============================================================
 
-The source of the job is the elements' bytes in list order: elements of length 0 add no
-bytes, and logical offset 0 is the first byte of the first element that has any. ``src_len`` is the number of source bytes the
-job uses and must not exceed the sum of the lengths; entries past the last byte used are
-ignored (they may be read). The list itself may have any byte alignment and may lie anywhere
-the block can read; it and the elements are read while the job runs, so software must not
-change them before the job's completion record. Compress and decompress, multi-segment
-compress jobs and the jobs of a stateful stream (each with a list of its own part of the
-stream) take gather lists; the output is byte for byte that of the same job on the same
+The source of the job is the elements' bytes in list order: elements of length 0 add no bytes,
+and logical offset 0 is the first byte of the first element that has any. ``src_len`` is the
+number of source bytes the job uses and must not exceed the sum of the lengths; entries past the
+last byte used are ignored (they may be read). The list itself may have any byte alignment and
+may lie anywhere the block can read; it and the elements are read while the job runs, so
+software must not change them before the job's completion record. Compress and decompress,
+multi-segment compress jobs and the jobs of a stateful stream (each with a list of its own part
+of the stream) take gather lists; the output is byte for byte that of the same job on the same
 bytes stored contiguously. How the read DMA's requesters walk the list is in
 ``doc/units/gather.rst``.
 

@@ -119,11 +119,11 @@ ISSUE    the piece enters the downstream request register (when free) and its re
          the piece length; the range is done, or the element is: back to LOAD
 ======== ===========================================================================
 
-So a range inside one element costs I, E, CMP, ADDR, ISSUE: from the cycle the range is
-taken to the downstream ``req_valid`` 5 cycles (ISSUE loads the request register), after
-which the read DMA's own 4 cycles follow. Each further element of a range costs LOAD, CMP, ADDR, ISSUE (4 cycles),
-and each element passed over LOAD and CMP (2 cycles). The walker runs ahead of the data: it
-issues pieces as long as the read DMA takes requests, without waiting for their data.
+So a range inside one element costs I, E, CMP, ADDR, ISSUE: from the cycle the range is taken to
+the downstream ``req_valid`` 5 cycles (ISSUE loads the request register), after which the read
+DMA's own 4 cycles follow. Each further element of a range costs LOAD, CMP, ADDR, ISSUE (4
+cycles), and each element passed over LOAD and CMP (2 cycles). The walker runs ahead of the
+data: it issues pieces as long as the read DMA takes requests, without waiting for their data.
 
 Sequential ranges continue from the current element without walking again (the feeder's
 priming range and segment range, the encoder's block re-reads in increasing order, the
