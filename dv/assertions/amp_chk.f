@@ -37,3 +37,5 @@ dv/assertions/amp_dbg_halt_chk.sv
 dv/assertions/amp_dbg_bind.sv
 dv/assertions/amp_lane_chk.sv
 dv/assertions/amp_lane_bind.sv
+dv/assertions/amp_gather_chk.sv
+dv/assertions/amp_gather_bind.sv
