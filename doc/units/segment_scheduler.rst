@@ -103,15 +103,29 @@ staging RAM, and a move in memory where a segment could not start in place:
   bytes for ``i >= 1``, and ``B_n = dst + cap``. Segment ``i``'s write limit is ``B_{i+1}``.
   The bases are computed by ``amp_seg_split`` one at a time, a shift-add multiply and a
   restoring divide of 32 steps each (65 cycles), while the previous segment is offered.
-* Final ends: ``F_0 = dst``; ``F_{i+1} = F_i + size_i`` once segment ``i`` is final.
+* Final ends: ``F_0 = dst``; ``F_{i+1} = F_i + size_i``, known as soon as segments ``0 .. i``
+  have ended (their sizes are known), whether or not their moves are done.
 * In place: a segment whose predecessors are all final when it is dispatched (segment 0
   always) writes at ``F_i`` with capacity ``B_{i+1} - F_i``; it is final when it ends.
 * Staged: any other segment writes at ``B_i`` with capacity ``B_{i+1} - B_i``. Once segment
-  ``i-1`` is final and segment ``i`` has ended, the mover (``rtl/feed/amp_seg_mover.sv``, one
-  read requester and one write requester of its own, the last ones of the DMAs' lists) copies
-  ``[B_i, B_i + size_i)`` to ``F_i`` and the segment is final. Since ``F_i <= B_i`` and the
-  copy runs in increasing address order with every write beat formed from read data that has
-  already returned, no byte is overwritten before it was read.
+  ``i`` and every segment before it have ended, so that ``F_i`` is known, the mover
+  (``rtl/feed/amp_seg_mover.sv``, one read requester and one write requester of its own, the
+  last ones of the DMAs' lists) is given the move of ``[B_i, B_i + size_i)`` to ``F_i``; it
+  does not wait for the moves of earlier segments. The segment is final when its move is done.
+  Since ``F_i <= B_i`` and the copy runs in increasing address order with every write beat
+  formed from read data that has already returned, no byte of a move is overwritten before it
+  was read.
+* Several moves in flight: the mover takes a new move once both DMAs took the previous one's
+  read range and write command (up to ``NL`` moves), so the read DMA keeps the mover's
+  bursts back to back across moves (up to its per-requester ID limit in flight) and the
+  moves run at the read port's rate with no latency between them. Move ``i + 1`` writes
+  ``[F_{i+1}, F_{i+2})``, which can lie over the source ``[B_i, B_i + size_i)`` of move ``i``
+  (``F_{i+1} = F_i + size_i <= B_i + size_i``). The read DMA returns one requester's ranges in
+  request order, so the mover sees move ``i + 1``'s first byte only after the last byte of
+  move ``i`` has returned, and every write beat of move ``i + 1`` is formed from its own read
+  data: no byte of move ``i`` is overwritten before it was read. The moves write
+  ``[F_i, F_{i+1})``, below the staging slot ``[B_{i+1}, ...)`` of any segment still running,
+  and read only slots of ended segments, so they never meet a lane's writes.
 * Bounds: every write of a segment lies in ``[F_i or B_i, B_{i+1})`` and every move in
   ``[F_i, B_{i+1})``, so nothing is written outside ``[dst, dst + cap)``. A segment that
   exceeds its limit ends with ErrOutOverflow (the write DMA's capacity clip) and the job with

@@ -1,8 +1,9 @@
 // amp_seg_job_chk: checker for amp_seg_job and its checksum combine and mover, bound by module
 // name (amp_seg_bind.sv). Checks that every segment command and every move stays inside the
 // job's destination [dst, dst + cap), that a move never writes above the bytes it reads, that
-// the job's lane count, dispatch, final and combine indices keep their order, and that the
-// result and the combine's result are held until taken and come with no lane or move active.
+// the job's lane count, dispatch, placement, final and combine indices keep their order, and
+// that the result and the combine's result are held until taken and come with no lane or move
+// active.
 // Inputs only.
 module amp_seg_job_chk #(
     parameter int unsigned IdxW   = 14,
@@ -26,6 +27,7 @@ module amp_seg_job_chk #(
     input logic [LanesW-1:0] lanes,
     input logic [  IdxW-1:0] disp_idx,
     input logic [  IdxW-1:0] fin_idx,
+    input logic [  IdxW-1:0] plc_idx,
     input logic [  IdxW-1:0] comb_idx,
     input logic [  IdxW-1:0] count,
     input logic              res_valid,
@@ -65,7 +67,8 @@ module amp_seg_job_chk #(
   assert property (@(posedge clk_i) disable iff (chk_off) active <= lanes);
   IndexOrder_A :
   assert property (@(posedge clk_i) disable iff (chk_off)
-                   run |-> (fin_idx <= disp_idx) && (comb_idx <= disp_idx) && (disp_idx <= count));
+                   run |-> (fin_idx <= plc_idx) && (plc_idx <= disp_idx) &&
+                          (comb_idx <= disp_idx) && (disp_idx <= count));
   ResHold_A :
   assert property (@(posedge clk_i) disable iff (chk_off) res_valid && !res_ready |=> res_valid);
   ResIdle_A :

@@ -3,8 +3,9 @@
 // Function: splits the job (amp_seg_split), offers its segments in order to the lane layer
 //   (at most L lanes of the job at once and NumLanes segments between the oldest one not yet
 //   final and the next), places each segment's output in place or in a staging area, moves
-//   staged output down behind its predecessor (amp_seg_mover), combines the segments'
-//   checksums in segment order (amp_cksum_comb) for the last segment's trailer, and reports
+//   staged output down behind its predecessor as soon as every earlier segment has ended
+//   (amp_seg_mover, several moves in flight), combines the segments' checksums in segment
+//   order (amp_cksum_comb) for the last segment's trailer, and reports
 //   the job's result: consumed, produced (final stream length), the first error in stream
 //   order, or ErrAborted. An error or an abort stops the job's lanes (stop_o) and waits until
 //   they and the mover are idle before the result.
@@ -232,27 +233,35 @@ module amp_seg_job #(
   // Dispatch: segment disp_idx starts at disp_start; its staging base is base_q and its write
   // limit lim_q (offsets from dst). lim_q is computed for the segment after it while it waits.
   // ---------------------------------------------------------------------------------------------
-  logic [  IdxW-1:0] disp_idx_q;
-  logic [      31:0] disp_start_q;
-  logic [      31:0] lim_start_q;
-  logic [      31:0] base_q;
-  logic [      31:0] lim_q;
-  logic              lim_valid_q;
-  logic              place_pend_q;
-  logic              place_wait_q;
-  logic [LanesW-1:0] active_q;
-  logic [  IdxW-1:0] fin_idx_q;
-  logic [  IdxW-1:0] comb_idx_q;
-  logic [      31:0] final_off_q;
-  logic              seg_fire;
-  logic              disp_first;
-  logic              disp_last;
-  logic              disp_in_place;
-  logic [  IdxW-1:0] retire_idx;
-  logic [      31:0] next_size;
-  logic [      31:0] disp_size;
-  logic              place_capture;
-  logic              lane_end;
+  logic     [  IdxW-1:0] disp_idx_q;
+  logic     [      31:0] disp_start_q;
+  logic     [      31:0] lim_start_q;
+  logic     [      31:0] base_q;
+  logic     [      31:0] lim_q;
+  logic                  lim_valid_q;
+  logic                  place_pend_q;
+  logic                  place_wait_q;
+  logic     [LanesW-1:0] active_q;
+  logic     [  IdxW-1:0] fin_idx_q;
+  logic     [  IdxW-1:0] plc_idx_q;
+  logic     [      31:0] plc_off_q;
+  logic     [  IdxW-1:0] comb_idx_q;
+  logic                  seg_fire;
+  logic                  seg_offer;
+  logic                  seg_change;
+  logic                  seg_cur_q;
+  amp_seg_t              seg_d;
+  amp_seg_t              seg_q;
+  logic                  plc_step;
+  logic                  fin_step;
+  logic                  disp_first;
+  logic                  disp_last;
+  logic                  disp_in_place;
+  logic     [  IdxW-1:0] retire_idx;
+  logic     [      31:0] next_size;
+  logic     [      31:0] disp_size;
+  logic                  place_capture;
+  logic                  lane_end;
 
   always_comb begin
     retire_idx = (fin_idx_q < comb_idx_q) ? fin_idx_q : comb_idx_q;
@@ -263,8 +272,9 @@ module amp_seg_job #(
     // side), 512 KiB each (sequential).
     next_size = seq ? SeqSegBytes : unit - 32'(prime_q);
     disp_size = disp_last ? len_q - disp_start_q : (disp_first || seq) ? unit : next_size;
-    seg_valid_o   = (state_q == JbRun) && !stop_o && (disp_idx_q < count) && lim_valid_q &&
-                    (active_q < lanes_q) && (disp_idx_q < retire_idx + IdxW'(NumLanes));
+    seg_offer = (state_q == JbRun) && !stop_o && (disp_idx_q < count) && lim_valid_q &&
+                (active_q < lanes_q) && (disp_idx_q < retire_idx + IdxW'(NumLanes));
+    seg_valid_o = seg_offer && seg_cur_q;
     seg_fire = seg_valid_o && seg_ready_i;
     seg_slot_o = disp_idx_q[SlotW-1:0];
     place_req_valid = place_pend_q;
@@ -273,25 +283,44 @@ module amp_seg_job #(
     lane_end = fin_valid_i;
   end
 
+  // The command is registered (its address adds stay out of the lane layer's fork register):
+  // seg_q is loaded in every cycle it may be stale, that is after any change of the registers
+  // that seg_d depends on, and the offer waits for a current seg_q.
   always_comb begin
-    seg_o           = '0;
-    seg_o.tag       = tag_q;
-    seg_o.format    = fmt_q;
-    seg_o.level     = level_q;
-    seg_o.huff      = huff_q;
-    seg_o.first     = disp_first;
-    seg_o.last      = disp_last;
-    seg_o.prime_len = (32'(prime_q) < disp_start_q) ? prime_q : disp_start_q[15:0];
-    seg_o.seg_len   = disp_size;
-    seg_o.src_addr  = 64'(src_q) + 64'(disp_start_q) - 64'(seg_o.prime_len);
+    seg_d           = '0;
+    seg_d.tag       = tag_q;
+    seg_d.format    = fmt_q;
+    seg_d.level     = level_q;
+    seg_d.huff      = huff_q;
+    seg_d.first     = disp_first;
+    seg_d.last      = disp_last;
+    seg_d.prime_len = (32'(prime_q) < disp_start_q) ? prime_q : disp_start_q[15:0];
+    seg_d.seg_len   = disp_size;
+    seg_d.src_addr  = 64'(src_q) + 64'(disp_start_q) - 64'(seg_d.prime_len);
     if (disp_in_place) begin
-      seg_o.dst_addr = 64'(dst_q) + 64'(final_off_q);
-      seg_o.dst_cap  = lim_q - final_off_q;
+      seg_d.dst_addr = 64'(dst_q) + 64'(plc_off_q);
+      seg_d.dst_cap  = lim_q - plc_off_q;
     end else begin
-      seg_o.dst_addr = 64'(dst_q) + 64'(base_q);
-      seg_o.dst_cap  = lim_q - base_q;
+      seg_d.dst_addr = 64'(dst_q) + 64'(base_q);
+      seg_d.dst_cap  = lim_q - base_q;
     end
   end
+
+  assign seg_change = new_fire || run_start || seg_fire || place_capture || plc_step || fin_step;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      seg_cur_q <= 1'b0;
+    end else begin
+      seg_cur_q <= !seg_change;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!seg_cur_q) seg_q <= seg_d;
+  end
+
+  assign seg_o = seg_q;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -467,59 +496,73 @@ module amp_seg_job #(
   end
 
   // ---------------------------------------------------------------------------------------------
-  // Final placement: segment fin_idx becomes final when it ended in place, or when its staged
-  // output was moved down to final_off
+  // Placement and final state. plc_idx walks the segments in order as they end: its final end
+  // F (plc_off) is known once every earlier segment has ended, so a staged segment's move is
+  // issued then, without waiting for the moves before it; the mover keeps several moves in
+  // flight. fin_idx follows: a segment is final when it ended in place (or empty), or when its
+  // move is done (moves finish in order, so the mover's next result is fin_idx's).
   // ---------------------------------------------------------------------------------------------
+  logic     [SlotW-1:0] plc_slot;
+  logic                 plc_ready;
+  logic                 plc_direct;
   logic     [SlotW-1:0] fin_slot;
-  logic                 fin_ready;
   logic                 fin_direct;
   logic                 mv_cmd_valid;
   logic                 mv_cmd_ready;
   logic                 mv_done_valid;
+  logic                 mv_done_ready;
+  logic                 mv_done_fire;
   amp_err_e             mv_done_err;
-  logic                 mv_busy_q;
-  logic                 fin_step;
+  logic                 mv_busy;
 
   always_comb begin
+    plc_slot = plc_idx_q[SlotW-1:0];
+    plc_ready = (state_q == JbRun) && !stop_o && (plc_idx_q < disp_idx_q) && sl_done_q[plc_slot];
+    plc_direct = !sl_staged_q[plc_slot] || (sl_bytes_q[plc_slot] == '0);
+    mv_cmd_valid = plc_ready && !plc_direct;
+    plc_step = plc_ready && (plc_direct || mv_cmd_ready);
     fin_slot = fin_idx_q[SlotW-1:0];
-    fin_ready = (state_q == JbRun) && (fin_idx_q < disp_idx_q) && sl_done_q[fin_slot] && !mv_busy_q;
     fin_direct = !sl_staged_q[fin_slot] || (sl_bytes_q[fin_slot] == '0);
-    mv_cmd_valid = fin_ready && !fin_direct && !stop_o;
-    fin_step = (fin_ready && fin_direct && !stop_o) || (mv_done_valid && (mv_done_err == ErrNone));
+    // After a stop the results of the moves still in flight are drained, whatever fin_idx.
+    mv_done_ready = stop_o || ((fin_idx_q < plc_idx_q) && !fin_direct);
+    mv_done_fire = mv_done_valid && mv_done_ready;
+    fin_step      = ((fin_idx_q < plc_idx_q) && fin_direct && !stop_o) ||
+                    (mv_done_fire && (mv_done_err == ErrNone));
   end
 
-  amp_seg_mover u_mover (
+  amp_seg_mover #(
+      .MaxMoves(NumLanes)
+  ) u_mover (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .cmd_valid_i (mv_cmd_valid),
       .cmd_ready_o (mv_cmd_ready),
-      .cmd_src_i   (dst_q + AddrW'(sl_base_q[fin_slot])),
-      .cmd_dst_i   (dst_q + AddrW'(final_off_q)),
-      .cmd_len_i   (sl_bytes_q[fin_slot]),
+      .cmd_src_i   (dst_q + AddrW'(sl_base_q[plc_slot])),
+      .cmd_dst_i   (dst_q + AddrW'(plc_off_q)),
+      .cmd_len_i   (sl_bytes_q[plc_slot]),
       .done_valid_o(mv_done_valid),
-      .done_ready_i(1'b1),
+      .done_ready_i(mv_done_ready),
       .done_err_o  (mv_done_err),
+      .busy_o      (mv_busy),
       .rd          (mv_rd),
       .wr          (mv_wr)
   );
 
   always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      mv_busy_q <= 1'b0;
-    end else if (mv_cmd_valid && mv_cmd_ready) begin
-      mv_busy_q <= 1'b1;
-    end else if (mv_done_valid) begin
-      mv_busy_q <= 1'b0;
+    if (run_start) begin
+      plc_idx_q <= '0;
+      plc_off_q <= '0;
+    end else if (plc_step) begin
+      plc_idx_q <= plc_idx_q + 1'b1;
+      plc_off_q <= plc_off_q + sl_bytes_q[plc_slot];
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (run_start) begin
-      fin_idx_q   <= '0;
-      final_off_q <= '0;
+      fin_idx_q <= '0;
     end else if (fin_step) begin
-      fin_idx_q   <= fin_idx_q + 1'b1;
-      final_off_q <= final_off_q + sl_bytes_q[fin_slot];
+      fin_idx_q <= fin_idx_q + 1'b1;
     end
   end
 
@@ -528,7 +571,7 @@ module amp_seg_job #(
     err_new      = 1'b0;
     err_new_code = ErrNone;
     err_new_idx  = '0;
-    if (mv_done_valid && (mv_done_err != ErrNone)) begin
+    if (mv_done_fire && (mv_done_err != ErrNone)) begin
       err_new      = 1'b1;
       err_new_code = mv_done_err;
       err_new_idx  = fin_idx_q;
@@ -550,13 +593,13 @@ module amp_seg_job #(
 
   always_comb begin
     job_final            = (fin_idx_q == count) && comb_all;
-    job_stopped          = stop_o && (active_q == '0) && !mv_busy_q && !mv_done_valid;
+    job_stopped          = stop_o && (active_q == '0) && !mv_busy;
     job_end              = (state_q == JbRun) && (job_final || job_stopped);
     read_failed          = err_seen_q && ((err_q == ErrRdSlverr) || (err_q == ErrRdDecerr));
     res_d                = '0;
     res_d.err_code       = aborted_q ? ErrAborted : (err_seen_q ? err_q : ErrNone);
     res_d.consumed       = (aborted_q || read_failed) ? '0 : len_q;
-    res_d.produced       = final_off_q;
+    res_d.produced       = plc_off_q;
     res_d.checksum       = trl_checksum_o;
     res_d.err_bit_offset = '0;
   end

@@ -1,31 +1,39 @@
-// amp_seg_mover: in-memory move of a staged segment's output down to its final place
+// amp_seg_mover: in-memory moves of staged segment output down to its final place
 //   (doc/units/segment_scheduler.rst, "Output placement").
-// Function: for a move command (src, dst, len) with dst <= src, requests the read range
-//   [src, src + len) and opens the write [dst, dst + len) (capacity len), then passes every
-//   read beat on as a write beat. A write beat exists only after its read data returned, and
-//   both run in increasing address order, so a byte is never overwritten before it was read.
-//   A read error ends the write with an empty last beat; the move then reports the read error,
-//   otherwise the write's result.
-// Latency: command to read request and write command 1 cycle; a read beat is offered to the
-//   write DMA in the cycle it arrives (no register in between).
+// Function: each move command (src, dst, len) with dst <= src requests the read range
+//   [src, src + len) and opens the write [dst, dst + len) (capacity len); every read beat is
+//   passed on as a write beat. Up to MaxMoves moves are in flight, their reads queued in the
+//   read DMA and their writes in the write DMA; both return in command order. Hazard: a later
+//   move writes over the source of the move before it; its write beats are formed from its own
+//   read data, which the read DMA delivers only after every beat of the earlier ranges, so no
+//   byte is overwritten before it was read. A read error ends that move's write with an empty
+//   last beat and the move reports the read error, otherwise its write's result.
+// Latency: command to read request and write command 1 cycle; the next command is taken once
+//   both DMAs took the previous one; a read beat is offered to the write DMA in the cycle it
+//   arrives; write done to done_valid_o in the same cycle.
 // Throughput: one DataW beat a cycle in each direction.
-// Handshakes: cmd_*, done_*, rd (amp_rd_if) and wr (amp_wr_if) are AXI-style.
+// Handshakes: cmd_*, done_*, rd (amp_rd_if) and wr (amp_wr_if) are AXI-style; results in
+//   command order.
 module amp_seg_mover #(
-    localparam int unsigned AddrW = amp_cfg_pkg::AxiAddrW
+    parameter  int unsigned MaxMoves = 4,
+    localparam int unsigned AddrW    = amp_cfg_pkg::AxiAddrW,
+    localparam int unsigned CountW   = $clog2(MaxMoves + 1)
 ) (
     // Clock and synchronous active-low reset
     input  logic                           clk_i,
     input  logic                           rst_ni,
-    // Move command
+    // Move commands
     input  logic                           cmd_valid_i,
     output logic                           cmd_ready_o,
     input  logic               [AddrW-1:0] cmd_src_i,
     input  logic               [AddrW-1:0] cmd_dst_i,
     input  logic               [     31:0] cmd_len_i,
-    // Move result
+    // Move results, in command order
     output logic                           done_valid_o,
     input  logic                           done_ready_i,
     output amp_pkg::amp_err_e              done_err_o,
+    // Moves in flight (taken, result not yet taken)
+    output logic                           busy_o,
     // Read-DMA and write-DMA requesters
            amp_rd_if.requester             rd,
            amp_wr_if.requester             wr
@@ -33,90 +41,51 @@ module amp_seg_mover #(
 
   import amp_pkg::*;
 
-  typedef enum logic [2:0] {
-    MvIdle,
-    MvIssue,
-    MvData,
-    MvWait,
-    MvDone
-  } amp_mv_state_e;
+  if (MaxMoves < 1) begin : gen_check_moves
+    $fatal(1, "amp_seg_mover: MaxMoves must be at least 1");
+  end
 
-  amp_mv_state_e             state_q;
-  amp_mv_state_e             state_d;
-  logic                      rd_pend_q;
-  logic                      wr_pend_q;
-  logic          [AddrW-1:0] src_q;
-  logic          [AddrW-1:0] dst_q;
-  logic          [     31:0] len_q;
-  amp_err_e                  err_q;
-  logic                      cmd_fire;
-  logic                      rd_fire;
-  logic                      wr_fire;
-  logic                      beat_fire;
-  logic                      rsp_bad;
+  logic                  rd_pend_q;
+  logic                  wr_pend_q;
+  logic     [ AddrW-1:0] src_q;
+  logic     [ AddrW-1:0] dst_q;
+  logic     [      31:0] len_q;
+  logic     [CountW-1:0] moves_q;
+  logic                  cmd_fire;
+  logic                  rd_fire;
+  logic                  wr_fire;
+  logic                  beat_fire;
+  logic                  rsp_bad;
+  logic                  range_end;
+  logic                  done_fire;
+  amp_err_e              beat_err;
+  amp_err_e              range_err_q;
+  amp_err_e              range_err;
 
+  // ---------------------------------------------------------------------------------------------
+  // Issue: one command is held in the request registers until both DMAs took it
+  // ---------------------------------------------------------------------------------------------
   always_comb begin
-    cmd_ready_o  = (state_q == MvIdle);
+    cmd_ready_o  = !rd_pend_q && !wr_pend_q && (moves_q < CountW'(MaxMoves));
     cmd_fire     = cmd_valid_i && cmd_ready_o;
-    rd.req_valid = (state_q == MvIssue) && rd_pend_q;
+    rd.req_valid = rd_pend_q;
     rd.req_addr  = src_q;
     rd.req_len   = len_q;
     rd_fire      = rd.req_valid && rd.req_ready;
-    wr.cmd_valid = (state_q == MvIssue) && wr_pend_q;
+    wr.cmd_valid = wr_pend_q;
     wr.cmd_addr  = dst_q;
     wr.cmd_cap   = len_q;
     wr_fire      = wr.cmd_valid && wr.cmd_ready;
     rd.abort     = 1'b0;
   end
 
-  // Data: read beats straight to the write stream; the write command is queued ahead of its
-  // data, so the read data never waits for it.
-  always_comb begin
-    rsp_bad       = (rd.rsp_err != RespOkay);
-    wr.dat_valid  = (state_q == MvData) && rd.rsp_valid;
-    wr.dat_data   = rd.rsp_data;
-    wr.dat_bytes  = rsp_bad ? '0 : rd.rsp_bytes;
-    wr.dat_last   = rd.rsp_last;
-    rd.rsp_ready  = (state_q == MvData) && wr.dat_ready;
-    beat_fire     = wr.dat_valid && wr.dat_ready;
-    wr.done_ready = (state_q == MvWait);
-    done_valid_o  = (state_q == MvDone);
-    done_err_o    = err_q;
-  end
-
-  always_comb begin
-    state_d = state_q;
-    unique case (state_q)
-      MvIdle:  if (cmd_fire) state_d = MvIssue;
-      MvIssue: if ((!rd_pend_q || rd_fire) && (!wr_pend_q || wr_fire)) state_d = MvData;
-      MvData:  if (beat_fire && rd.rsp_last) state_d = MvWait;
-      MvWait:  if (wr.done_valid) state_d = MvDone;
-      MvDone:  if (done_ready_i) state_d = MvIdle;
-      default: state_d = MvIdle;
-    endcase
-  end
-
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      state_q   <= MvIdle;
       rd_pend_q <= 1'b0;
       wr_pend_q <= 1'b0;
-      err_q     <= ErrNone;
     end else begin
-      state_q <= state_d;
-      if (cmd_fire) begin
-        rd_pend_q <= 1'b1;
-        wr_pend_q <= 1'b1;
-        err_q     <= ErrNone;
-      end else begin
-        if (rd_fire) rd_pend_q <= 1'b0;
-        if (wr_fire) wr_pend_q <= 1'b0;
-        if (beat_fire && rsp_bad && (err_q == ErrNone)) begin
-          err_q <= (rd.rsp_err == RespDecerr) ? ErrRdDecerr : ErrRdSlverr;
-        end else if ((state_q == MvWait) && wr.done_valid && (err_q == ErrNone)) begin
-          err_q <= wr.done_err;
-        end
-      end
+      rd_pend_q <= cmd_fire || (rd_pend_q && !rd_fire);
+      wr_pend_q <= cmd_fire || (wr_pend_q && !wr_fire);
     end
   end
 
@@ -128,7 +97,82 @@ module amp_seg_mover #(
     end
   end
 
-  logic unused_wr;
-  assign unused_wr = ^{wr.done_bytes, rd.idle};
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      moves_q <= '0;
+    end else begin
+      moves_q <= moves_q + CountW'(cmd_fire) - CountW'(done_fire);
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Data: read beats straight to the write stream. A write command is taken by the write DMA
+  // no later than its read request, so its data never waits for it beyond the DMA's own
+  // command queue.
+  // ---------------------------------------------------------------------------------------------
+  always_comb begin
+    rsp_bad      = (rd.rsp_err != RespOkay);
+    beat_err     = (rd.rsp_err == RespDecerr) ? ErrRdDecerr : ErrRdSlverr;
+    wr.dat_valid = rd.rsp_valid;
+    wr.dat_data  = rd.rsp_data;
+    wr.dat_bytes = rsp_bad ? '0 : rd.rsp_bytes;
+    wr.dat_last  = rd.rsp_last;
+    rd.rsp_ready = wr.dat_ready;
+    beat_fire    = wr.dat_valid && wr.dat_ready;
+    range_end    = beat_fire && rd.rsp_last;
+  end
+
+  // First read error of the range in progress.
+  always_comb begin
+    range_err = range_err_q;
+    if (beat_fire && rsp_bad && (range_err_q == ErrNone)) range_err = beat_err;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      range_err_q <= ErrNone;
+    end else if (range_end) begin
+      range_err_q <= ErrNone;
+    end else begin
+      range_err_q <= range_err;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Results: the read error of each finished range waits for its write's done report
+  // ---------------------------------------------------------------------------------------------
+  logic                              ef_ready;
+  logic                              ef_valid;
+  logic     [  $bits(amp_err_e)-1:0] ef_data;
+  amp_err_e                          ef_err;
+  logic     [$clog2(MaxMoves+1)-1:0] ef_level;
+  logic                              unused_ef;
+
+  amp_fifo_sync #(
+      .Width($bits(amp_err_e)),
+      .Depth(MaxMoves)
+  ) u_err_fifo (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .wr_valid_i(range_end),
+      .wr_ready_o(ef_ready),
+      .wr_data_i (range_err),
+      .rd_valid_o(ef_valid),
+      .rd_ready_i(done_fire),
+      .rd_data_o (ef_data),
+      .level_o   (ef_level)
+  );
+
+  always_comb begin
+    ef_err        = amp_err_e'(ef_data);
+    done_valid_o  = wr.done_valid && ef_valid;
+    wr.done_ready = done_ready_i && ef_valid;
+    done_fire     = done_valid_o && done_ready_i;
+    done_err_o    = (ef_err != ErrNone) ? ef_err : wr.done_err;
+    busy_o        = (moves_q != '0);
+  end
+
+  // The FIFO holds one entry per move in flight, so it never refuses a range end.
+  assign unused_ef = ^{ef_ready, ef_level, wr.done_bytes, rd.idle};
 
 endmodule
