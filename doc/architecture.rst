@@ -207,20 +207,23 @@ Last blocks: 4 table builds                    ~1,520   builder latency 847, the
                                                         with every bin used: latency 1,526,
                                                         a table every ~455 (~2,900)
 Last block encode (8 tokens a cycle)           ~600     about 4K tokens in a last block
-Moves of segments 1 to 3, in series            ~5,500   about 3/4 of the output (about 240 KB
-                                                        at level fast) read and written again
-                                                        at 32 B a cycle after the segments end
+Moves of segments 1 to 3, back to back         ~7,500   about 3/4 of the output (239,362 B
+                                                        at level fast, dynamic) read and
+                                                        written again at 32 B a cycle once
+                                                        segments 0 and 1 have ended
 Completion record and MSI                      ~30      one write each, responses
-Total                                          ~25,000  over 19,418: the moves and the last
-                                                        blocks do not fit; measured 31,718
-                                                        (16.53 B/cycle), see known issues
+Total                                          ~27,000  over 19,418: the moves and the last
+                                                        blocks do not fit; measured 30,439
+                                                        (17.22 B/cycle), see known issues
 ============================================== ======== =====================================
 
 The budget rests on three choices: segments balanced so that the primed lanes get fewer bytes
 (all lanes finish together), a table builder pipelined so that four last-block builds overlap,
 and output placement that lets no segment wait for its predecessor to write. The third is
-built with moves in memory, whose series at the job's end the budget cannot carry; overlapping
-them with the segments (a move that follows its segment's writes) is not built.
+built with moves in memory, which the budget cannot carry: the source, the priming and the
+moved bytes all cross the 32 B a cycle read port, a bound of 24,633 cycles (21.3 B/cycle) for
+this job, and the moves can start only once segments 0 and 1 have ended
+(``doc/units/segment_scheduler.rst``, "Cycle budget of the four-lane job").
 The read channel must stay near 32 bytes a cycle: at 200 cycles of latency that is 200 beats,
 25 bursts of 8, in flight, within the 64 outstanding reads.
 

@@ -24,12 +24,14 @@ Multi-segment output share                  A segment may only write up to the n
                                             ``ErrOutOverflow`` when one segment exceeds its
                                             share (incompressible input with ``cap`` close
                                             to the stored size).
-Multi-segment moves in series               A staged segment is moved only after its
-                                            predecessor is final, so the moves run one after
-                                            another at the end of a side-by-side job (worst
-                                            case about 1.75 times the job's time on
-                                            incompressible data on four lanes, computed in
-                                            the unit page, not measured).
+Multi-segment moves: lanes' tail            The moves of a side-by-side job start only once
+                                            segments 0 and 1 have both ended (their final
+                                            ends are not known before) and then run at the
+                                            read port's rate; the port idles for the 4,400
+                                            cycles of the lanes' last blocks before that.
+                                            Moving the acknowledged part of a running segment
+                                            needs a per-requester count of acknowledged bytes
+                                            from the write DMA (not built).
 Inflate table fill: zero lengths            The fill takes one symbol a cycle, those of length
                                             0 too (about 150 of a text block's 286): a
                                             find-first-set over a mask of the non-zero lengths
@@ -131,12 +133,22 @@ Targets
 =========================================== ==================================================
 Target (server configuration)               State
 =========================================== ==================================================
-512 KiB compress at >= 27 B/cycle           Missed: 16.53 B/cycle in the target's set-up
+512 KiB compress at >= 27 B/cycle           Missed: 17.22 B/cycle in the target's set-up
 (lanes = 4, dynamic, prime 8 KiB)           (lanes = 4, dynamic, fast, prime 8 KiB, gzip,
                                             200-cycle reads out of order across IDs,
-                                            31,718 cycles from doorbell to record;
-                                            ``make test``, ``test_top_segments_rate_512k``).
-                                            Not analysed yet. Lanes = 1, fixed, prime 0:
+                                            30,439 cycles from doorbell to record;
+                                            ``make test``, ``test_top_segments_rate_512k``;
+                                            16.55 before the moves overlapped). Cause
+                                            (``doc/units/segment_scheduler.rst``, "Cycle
+                                            budget of the four-lane job"): the source,
+                                            priming and the 239,362 moved bytes all cross
+                                            the 32 B/cycle read port, a bound of 24,633
+                                            cycles (21.3 B/cycle) for this scheme; the rest
+                                            is the 4,400-cycle tail of the lanes' last
+                                            blocks (table builder, encoder at 8 tokens a
+                                            cycle) before the moves can start. 27 B/cycle
+                                            needs at most 72,512 moved bytes (a quarter of
+                                            the output). Lanes = 1, fixed, prime 0:
                                             7.71 B/cycle (``test_top_compress_rate_mix512k``).
 Inflate of zlib level-6 streams at >= 3     Met in the server configuration (``make test``,
 B/cycle per lane, both lanes busy           ``test_top_inflate_perf[cfg0-l6]``, two 16 KiB
@@ -294,10 +306,11 @@ Verification and build
   checkers yet; the AXI4, AXI4-Lite, common-cell, token-buffer read-out, table-builder and
   encoder (code-table results, table sets, re-read, write data) checkers are bound.
 * The segment scheduler's job layer (``amp_seg_job``, ``amp_seg_split``, ``amp_seg_mover``,
-  ``amp_cksum_comb``) was not synthesized or timed. Likely long paths: the segment command's
-  addresses (``src + start - P`` and ``dst + offset``, 64-bit adds) feed the lane fork
-  register in the same cycle, and the CRC-32 combine step (a 32:1 choice of a constant, a
-  carry-less 32x32 product and its reduction) is one cycle.
+  ``amp_cksum_comb``) was not synthesized or timed. The segment command's address adds now end
+  in the job layer's own command register; likely long paths left: the CRC-32 combine step (a
+  32:1 choice of a constant, a carry-less 32x32 product and its reduction) is one cycle, and
+  the mover's command addresses (``dst`` plus a slot's base or the final offset, 48-bit adds
+  after a 4:1 slot choice) go into its request registers in the same cycle.
 * The job layer has checkers (destination bounds of every segment and move, index order,
   result and combine handshakes) but no committed test; its error, abort and sequential paths
   ran only on a bench outside the project.

@@ -383,7 +383,7 @@ Test                            Stimulus and checks                             
 Figure: ``cmp_512k_mix_rate_lanes4_server`` (``test_top_segments_rate_512k``): 512 KiB of the
 mix, lanes=4, level fast, huff dynamic, prime 8 KiB, gzip, input bytes per cycle from the
 doorbell to the completion record (target 27); 200-cycle reads returned out of order across
-IDs with at most 64 in flight, 200-cycle write responses. Measured: 16.53 B/cycle (31,718
+IDs with at most 64 in flight, 200-cycle write responses. Measured: 17.22 B/cycle (30,439
 cycles), target missed.
 
 Host memory and read-DMA rate

@@ -140,32 +140,99 @@ Storage: no RAM. The job entry (descriptor fields, split, dispatch and final reg
 (about 150 flops).
 
 Cycle cost of the moves. A move of ``b`` bytes takes about ``b / (D/8)`` cycles after the
-read latency (the read and write channels run together, one beat each a cycle). Segment ``i``'s
-move starts after segment ``i-1`` is final, so the moves are in series at the end of the job.
-Worst case, incompressible data on four lanes (stored output about the size of the input): the
-four segments end at about the same time ``T = N / (4 W)`` cycles, and segments 1 to 3 are
-moved one after another, ``3/4 N`` bytes at 32 B a cycle: for ``N = 512 KiB`` that is about
-12,300 cycles plus three read latencies after ``T = 16,384`` cycles, so the job takes about 1.75
-times as long as without moves. For text at a ratio of 0.35 the moves add about 4,300 cycles
-(about 26%). This is a cost of this scheme that the throughput target has to carry; it was
-computed here, not measured.
+read latency (the read and write channels run together, one beat each a cycle). The moves of
+a side-by-side job start once segment 0 and segment 1 have both ended and then run back to
+back. Worst case, incompressible data on four lanes (stored output about the size of the
+input): the four segments end at about the same time ``T = N / (4 W)`` cycles and ``3/4 N``
+bytes are moved at 32 B a cycle: for ``N = 512 KiB`` about 12,300 cycles after
+``T = 16,384``, so the job takes about 1.75 times as long as without moves (computed, not
+measured).
+
+Cycle budget of the four-lane job
+---------------------------------
+
+The specification's figure: 512 KiB of the mix (``mix512k.bin``), ``lanes = 4``, level fast,
+``huff = dynamic``, prime 8 KiB, gzip, 200-cycle reads returned out of order across IDs,
+200-cycle write responses; cycles from the doorbell write to the completion record's last
+beat (``test_top_segments_rate_512k``). The split gives segments of 139,264, 131,072, 131,072
+and 122,880 bytes, the last three primed with 8,192 bytes; the model's output is 295,079
+bytes, of which segments 1 to 3 (239,362 bytes, 81%) are staged and moved. The timeline below
+was taken from the host memory's read and write logs of that run (a monitor in a bench of
+its own, not part of the project); cycles from the doorbell.
+
+Bound. Every source and priming byte and every staged byte moved crosses the 32 B a cycle
+read port once: ``(524,288 + 3 * 8,192 + 239,362) / 32 = 24,633`` cycles, 21.3 B/cycle, before
+any latency. The target, 27 B/cycle (19,418 cycles), leaves room on the read port for at most
+``19,418 * 32 - 548,864 = 72,512`` moved bytes, a quarter of this job's output: with three of
+four segments staged in memory the target cannot be met by this placement scheme, whatever
+the timing of the moves.
+
+============================================ ============= ============= =======================
+Phase                                        before        after         Basis
+============================================ ============= ============= =======================
+Doorbell to the first source read            340           340           descriptor fetch
+                                                                         (200-cycle read), split
+                                                                         26, first staging limit
+                                                                         65, feeder
+Segments 1 to 3 dispatched                   +65 each      +65 each      one staging limit each
+Search: source reads at the port's rate      340-17,847    341-17,848    17,152 beats (548,864
+                                                                         B); the read port
+                                                                         carries about 1,000
+                                                                         beats every 1,000
+                                                                         cycles from 1,500 to
+                                                                         17,800
+Segment ends (encoder's last write           21,191;       21,192;       3,300 to 4,400 cycles
+response), segments 0 to 3                   22,301;       22,302;       after the search: each
+                                             22,020;       22,021;       lane's last one or two
+                                             21,213        21,214        blocks wait for the
+                                                                         shared table builder
+                                                                         and encode at 8 tokens
+                                                                         a cycle (segment 1:
+                                                                         83,675 tokens, its last
+                                                                         full block alone 2,048
+                                                                         cycles)
+Moves, 239,362 bytes (first read to last     22,314-31,452 22,315-30,219 before: one move at a
+write beat)                                  (26.2 B/cycle (30.3 B/cycle time, each after the
+                                             on average,   with the read previous one's write
+                                             three gaps of port busy     responses; after: all
+                                             400 to 500    every cycle)  three issued when
+                                             cycles)                     segment 1 ends, back to
+                                                                         back
+Completion record                            31,673        30,439        200 cycles after the
+                                                                         last move's
+                                                                         write responses
+============================================ ============= ============= =======================
+
+Read port over the job (before): busy about 24,600 of 31,673 cycles (78%); idle in the first
+1,500 cycles (descriptor, split, the lanes' first reads), for 4,400 cycles between the end of
+the search and the first move (the lanes' last blocks), and between the moves. After: the gaps
+between the moves are gone (1,234 cycles saved, 16.55 to 17.22 B/cycle); what remains is the
+tail of the lanes' last blocks, in which the read port idles because no move can start before
+segments 0 and 1 have both ended (``F_1`` and ``F_2`` are not known before), and the moves
+themselves (7,904 cycles at the port's rate).
+
+What would come closer to the bound, not built: (1) moves of a segment that is still running:
+once its predecessors have ended, the part of its output whose write responses have returned
+can be moved while it writes the rest; this needs the write DMA to report, per requester,
+the bytes acknowledged so far, and would hide most of segment 1's 1,100 cycles past segment
+0's end; (2) a shorter tail in the lanes' last blocks (the table builder and the encoder,
+``doc/units/huffman_builder.rst``, ``doc/units/encoder.rst``): with no tail at all the job
+would take about 17,900 + 7,500 + 600 = 26,000 cycles (20.2 B/cycle). Reaching 27 B/cycle
+needs fewer moved bytes: on-chip staging of the segments' output (about 240 KB for this job)
+or a placement that writes most of every segment in place.
 
 What was run
 ------------
 
-No committed test covers the job layer yet (its tests are written from this page and the
-reference model by others). Run so far, by ``make run`` (``dv/run_job.py``, whose scoreboards
-compare the output byte for byte with the reference model and inflate it with Python's zlib):
-the bring-up configuration, 200,000 bytes of English text, zlib, level fast, fixed codes,
-100-cycle memory, with ``LANES=2 PRIME=4096`` (two side-by-side segments, the second staged and
-moved, Adler-32 combined): passed, 92,674 cycles; the same job with ``LANES=1`` (one segment)
-94,302 cycles. At this memory latency the bring-up configuration's read and write DMA limits
-(8 reads and 4 writes outstanding, 128-bit data) bound the rate near 2.1 B/cycle, so the second
-lane adds little there. The server configuration, the 512 KiB mix (``mix512k.bin``), level
-fast, fixed codes, ``lanes=4 prime=8192``, 200-cycle memory, through the rate test case
-(``tc_cmp_rate``, run by hand with those parameters): passed (output checked against the model
-and zlib), 30,845 cycles, 17.0 B/cycle, 333,837 bytes out. Errors, aborts and sequential
-segments were run only on a bench of the job layer alone that is not part of the project.
+By the multi-segment tests written from this page and the model
+(``dv/tests/top/test_top_segments.py``, ``doc/testplan.rst``): lanes 2, 3, 4 and 0 (server),
+2 and 0 (bring-up), the split edges, 1 MiB on one lane, the far-match corner case in both
+configurations, a read error in a later segment, an abort, staging-slot overflow, and the
+512 KiB rate figure: 17 passed with the moves issued as described above (every output
+compared byte for byte with the model and inflated by Python's zlib). The rate figure before
+this change was 16.553 B/cycle (31,673 cycles), after it 17.224 B/cycle (30,439 cycles), the
+same test and seed. The timeline above comes from one run of the same job with a monitor of
+the host memory's logs that is not part of the project.
 
 Scheduler function
 ------------------
@@ -263,7 +330,12 @@ Pipeline, latency and throughput at 2 ns
   accepted per cycle while lanes are free.
 * Job layer: descriptor to the first segment offer about 95 cycles (split 26, first
   staging limit 65, state changes), then one segment offer per placement computation (65
-  cycles) while lanes are free. Each combine takes 33 cycles and runs while the lanes work; the
+  cycles) while lanes are free. The segment command is a register (``seg_q``): it is loaded
+  in the cycle after any change of the values it is made of and offered from the cycle after
+  that, so the address adds of ``src_addr`` and ``dst_addr`` end in a register of their own,
+  not in the lane layer's fork register. A staged segment's move is given to the mover in the
+  cycle after it and its predecessors have ended (one move a cycle while the mover takes
+  them); a move's result is taken in the cycle its write is done. Each combine takes 33 cycles and runs while the lanes work; the
   last combine (of the last segment) runs after that segment's feeder ends, before its
   encoder's trailer. The job result is ready 1 cycle after the last segment is final.
 * Each stage of the split, placement, combine and mover logic holds one add, compare or
