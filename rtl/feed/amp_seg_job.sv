@@ -5,11 +5,12 @@
 //   final and the next), places each segment's output in place or in a staging area, moves
 //   staged output down behind its predecessor as soon as every earlier segment has ended
 //   (amp_seg_mover, several moves in flight), combines the segments' checksums in segment
-//   order (amp_cksum_comb) for the last segment's trailer, and reports
-//   the job's result: consumed, produced (final stream length), the first error in stream
-//   order, or ErrAborted. An error or an abort stops the job's lanes (stop_o) and waits until
-//   they and the mover are idle before the result.
-// Latency: job to first segment offer 33 + 65 cycles (split, first staging limit).
+//   order (amp_cksum_comb) for the last segment's trailer, and reports the job's result:
+//   consumed, produced (final stream length), the first error in stream order, or ErrAborted.
+//   An error or an abort stops the job's lanes (stop_o) and waits until they and the mover
+//   are idle before the result.
+// Latency: job to first segment offer 33 + 65 + 2 cycles (split, first staging limit, command
+//   register).
 // Handshakes: new_*, seg_*, res_* are AXI-style; fin_valid_i is always taken; lane status
 //   inputs and trl_* are levels.
 module amp_seg_job #(
