@@ -123,9 +123,9 @@ Data flow of a compress job
 Segments of a multi-lane job must land contiguously, in segment order, and a segment's size is
 known only when it ends. Segment 0 writes at ``dst_addr``. A later segment that starts while
 its predecessors run writes into a staging slot inside the destination buffer itself (its
-share of ``dst_cap``, proportional to its source bytes); once its predecessor is final, the
-scheduler's mover copies it down behind that predecessor with its own read and write
-requesters. A segment whose predecessors are final when it starts writes in place. Nothing is
+share of ``dst_cap``, proportional to its source bytes); once it and every segment before it
+have ended, the scheduler's mover copies it down behind its predecessor with its own read and
+write requesters, several moves in flight. A segment whose predecessors are final when it starts writes in place. Nothing is
 written outside ``[dst_addr, dst_addr + dst_cap)`` and no on-chip staging RAM is needed; the
 cost is the moves' bandwidth at the end of the job (``doc/units/segment_scheduler.rst``,
 "Output placement").
