@@ -311,9 +311,11 @@ Verification and build
   32:1 choice of a constant, a carry-less 32x32 product and its reduction) is one cycle, and
   the mover's command addresses (``dst`` plus a slot's base or the final offset, 48-bit adds
   after a 4:1 slot choice) go into its request registers in the same cycle.
-* The job layer has checkers (destination bounds of every segment and move, index order,
-  result and combine handshakes) but no committed test; its error, abort and sequential paths
-  ran only on a bench outside the project.
+* The job layer's checkers (destination bounds of every segment and move, index order,
+  result and combine handshakes) do not check that a move's write starts only after the read
+  data of the moves before it returned (the overlap rule of several moves in flight); that
+  rule rests on the read DMA's in-order return per requester, and ``test_top_segments``
+  checks its outcome byte for byte.
 * The checkers' cover properties are not collected into a coverage report; the coverage,
   formal-in-CI and mutant targets of the specification are added once every unit runs at the
   top level.
