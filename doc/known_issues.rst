@@ -32,6 +32,13 @@ Multi-segment moves: lanes' tail            The moves of a side-by-side job star
                                             Moving the acknowledged part of a running segment
                                             needs a per-requester count of acknowledged bytes
                                             from the write DMA (not built).
+Sequential segments staged                  With more segments than lanes, the next segment
+                                            is offered in the cycle after a lane of the job
+                                            frees, before the ended segment is placed and
+                                            final (two to three cycles later), so it is
+                                            staged and moved (up to 512 KiB each) where it
+                                            could have written in place; found by reading
+                                            the RTL, not measured.
 Inflate table fill: zero lengths            The fill takes one symbol a cycle, those of length
                                             0 too (about 150 of a text block's 286): a
                                             find-first-set over a mask of the non-zero lengths
