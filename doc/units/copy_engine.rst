@@ -105,6 +105,27 @@ of the same copy uses the same rule on the tail register, which by then holds th
 chunk. Distances 16 to 32 mix tail and RAM bytes lane by lane; larger distances read the RAM
 only.
 
+Debug window (``amp_dbg_win_if.tgt``, path port ``win_hist[i]``)
+-----------------------------------------------------------------
+
+The debug unit reads the history through the window (``doc/units/debug_perf.rst``, section
+"Debug window"). Word address ``k`` (32 bits each) holds history bytes ``4k`` to ``4k + 3``,
+byte ``4k`` in bits 7:0. History byte ``b`` is the byte of the history RAMs at ring position
+``b`` (``0 <= b < 32768``): address 0 is the RAMs' first byte (row 0 of the even bank), not
+the oldest byte. Output byte ``n`` of the lane's stream (counted since the job start, or since
+the restored history's first byte) is at ring position ``n mod 32768``, so the newest byte is
+at ``(P - 1) mod 32768`` and, once 32,768 bytes have been written, the oldest at ``P``.
+Addresses ``k >= 8192`` answer ``rsp_err``. Bytes never written since reset read whatever the
+RAMs hold (the history is not cleared: neither by reset nor by a job start); the bytes of
+the current partial word, still in the assembly register, are answered from it.
+
+Timing: a request is taken (``req_ready``) in a cycle in which the lane allows window reads
+(idle or held: ``win_en_i``) and C0 issues no history read; it reads word ``k / 4`` of the
+16-byte history (bank ``(k / 4) mod 2``, row ``k / 8``) and answers one cycle later with
+``rsp_valid`` and the four bytes (the assembly register's bytes replace those below ``P`` in
+the word that holds ``P``). A request while the lane runs waits until it is held or idle.
+One request at a time, as the interface allows.
+
 Packing and the write-DMA requester (``amp_copy_pack``)
 -------------------------------------------------------
 

@@ -257,13 +257,33 @@ Writes of one code:
   ``BAD`` entries of length 1 (64 cycles). The distance root is set to ``BAD`` of length 1 at
   the fill start, which covers an absent distance code and an all-zero distance code.
 
-Cycles of a fill: 6 (litlen) or 9 (distance) of set-up, then ``N`` (288 and 32 for the fixed
-code, ``HLIT + 257`` and ``HDIST + 1`` for a dynamic block) plus, per code, its write cycles
-beyond the first, plus 4 for the pipeline. Litlen bound: ``6 + 286 + 64 + 340 + 4 = 700``
-(at most 64 extra root cycles, since the root has 128 words per bank; at most 340 second-level
-entries and one ``SUB`` entry per second-level table); distance: ``9 + 30 + 528 + 4``, in
-parallel. The fixed code takes 298 cycles (every code 7 to 9 bits: one cycle each), once: the
-tables keep it across blocks and jobs until a dynamic block's fill starts.
+Zero lengths are skipped (litlen table). S0 takes the symbols in groups of 16 (symbol
+``16 g`` to ``16 g + 15``): the header parser gives a mask of the group's non-zero lengths
+(``amp_inf_dyn_hdr``, one OR of the four length bits per entry, 16 of them selected by the
+group index from a register), S0 keeps the bits of the current group not yet taken in a
+register and takes the lowest of them each cycle (a 16-bit find-first-set, four levels); the
+symbol index is ``{g, first set bit}`` and its length is read as before. When the last set
+bit of a group is taken, the next group's mask is loaded in the same cycle; a group with no
+non-zero length left costs one cycle. Symbols at or past ``N`` are masked off. The fixed
+code has no zero length, and the distance table takes every symbol (its mask is all ones
+below ``N``), so both run one symbol a cycle as before.
+
+Cycles of a fill: 6 (litlen) or 9 (distance) of set-up, then the symbol cycles, plus, per code,
+its write cycles beyond the first, plus 4 for the pipeline. Symbol cycles: litlen ``Z + E``,
+with ``Z`` the number of non-zero lengths among the ``N = HLIT + 257`` symbols and ``E`` the
+number of groups of 16 that hold none (at most ``ceil(N / 16) = 18``; a group with a non-zero
+length costs no cycle of its own), never more than ``N``; distance ``N`` (``HDIST + 1``); the
+fixed code 288 and 32. Litlen bound: ``6 + 286 + 64 + 340 + 4 = 700`` (all lengths non-zero;
+at most 64 extra root cycles, since the root has 128 words per bank; at most 340
+second-level entries and one ``SUB`` entry per second-level table); distance: ``9 + 30 + 528
++ 4``, in parallel. The fixed code takes 298 cycles (every code 7 to 9 bits: one cycle each),
+once: the tables keep it across blocks and jobs until a dynamic block's fill starts.
+
+Per block header (the header parse, then both fills in parallel; the block's decode starts
+when the longer fill ends): worst ``22 + ceil(316 / 2) + 700 + 1 = 881`` cycles (316
+code-length symbols, every litlen length non-zero, the longest second-level tables); a typical
+text block (about 140 of its 286 litlen lengths zero) saves the zero lengths' cycles, about
+130 of the 380 to 402 litlen fill cycles computed below without the skip.
 
 Computed with these formulas (not measured; the lane's unit test measures them) for the 19
 blocks of the Calgary corpus files book1, geo, obj2 and paper1 compressed by zlib at level 6:
@@ -415,9 +435,11 @@ Latency and throughput
 Handshakes and hazards
 ----------------------
 
-* Read DMA: one range per job, ``rsp_ready`` from the registered free-slot count. Bytes after
-  the stream's end are not needed: when the job ends before the range's last beat arrived, the
-  lane pulses ``abort`` and waits for ``idle`` before it reports.
+* Read DMA: the lane's ranges (the source, and the context record in front of it for a
+  middle or last job) are requested in chunks (``amp_inf_rdreq``), ``rsp_ready`` from the bit
+  buffer's registered free-slot count. Bytes after the stream's end are not needed: when the
+  job ends before the last chunk's last beat arrived, the lane stops requesting, pulses
+  ``abort`` and waits for ``idle`` before it reports.
 * An ``rsp_err`` beat ends the job with ``RD_SLVERR``/``RD_DECERR`` (offset 0).
 * The loop's prefetched read is correct because the loop only advances when at least 9 valid
   bits stay beyond the symbol; at input end the bits beyond are not valid, and a symbol is only
@@ -425,6 +447,91 @@ Handshakes and hazards
 * The EOB stop waits for T1 and T2 to drain, so an error of an earlier symbol wins.
 * Abort: the lane stops the loop, flushes the token stages, ends the write stream, aborts the
   read range, waits for ``idle`` and the write DMA's done, then reports ``ABORTED``.
+
+Source reads and their cap (``amp_inf_rdreq``)
+----------------------------------------------
+
+A lane keeps only the reads it needs in flight, so that a lane that stalls (an output
+back-pressured by the write DMA, a long table fill) holds few of the read DMA's IDs and
+little of its reorder buffer. Each range the controller asks for is cut into chunks of ``K =
+8 * D / 8`` bytes (one 8-beat burst: 256 bytes server, 128 bring-up), counted from the range's
+start, so every chunk but the range's last is a whole number of beats and the bit buffer
+sees the same beat stream as from one range. A chunk is requested (``req_valid``) only while
+the lane's credit count is below the cap ``C = amp_cfg_pkg::inf_rd_chunks(Config)``; a
+credit is taken at the request handshake and returned when the bit buffer takes the chunk's
+last beat (``rsp_last``, an error beat included). The bytes requested and not yet taken by
+the lane are therefore at most ``C * K``.
+
+========== ===== ======= ================ ==============================================
+Config     ``K`` ``C``   ``C * K`` bytes  Reason
+========== ===== ======= ================ ==============================================
+server     256   4       1,024            ``(C - 1) * K = 768`` bytes are always ahead of
+                                          the chunk being consumed: at 200-cycle reads
+                                          3.8 bytes a cycle of source, above the decode
+                                          loop's source rate on compressed data (about 1
+                                          to 2 bytes a cycle); stored blocks pass at that
+                                          rate instead of 16 bytes a cycle
+bring-up   128   8       1,024            the same bytes ahead as server, in the narrower
+                                          bursts of its 128-bit port
+========== ===== ======= ================ ==============================================
+
+Rules (tested at the top level by counting each lane's outstanding reads):
+
+* at no time does a lane have more than ``C`` chunk requests accepted whose last beat it has
+  not taken;
+* chunk ``j`` of a range starts at byte ``j * K`` of the range and is ``K`` bytes long, the
+  last one the rest;
+* the controller's range request is accepted when the previous range has been fully requested
+  (its last chunk issued): the record's chunks precede the source's;
+* only the source's last chunk ends the input (``in_end``); the lane stops requesting when the
+  job ends, fails or is aborted, and cancels what is in flight with ``abort``.
+
+The inflate rate with the cap, against the uncapped lane (``make test``,
+``test_top_inflate_perf``, both configurations) is in the project's README.
+
+Debug events
+------------
+
+``amp_inf_path`` registers per lane, each cycle, the fields of ``amp_pkg::amp_inf_lane_evt_t``
+(``doc/units/debug_perf.rst`` counts them; ``doc/registers_map.rst``, PERF_SEL):
+
+================ ==========================================================================
+Field            Counts, per cycle
+================ ==========================================================================
+``bytes_in``     bytes on the read-requester data handshake (INF_BYTES_IN)
+``bytes_out``    bytes on the write-requester data handshake (INF_BYTES_OUT)
+``symbols``      literal/length symbols the decode loop consumed in the cycle: 1 for a
+                 literal, 2 for a literal pair, 1 for a length (its distance symbol is not
+                 counted), 1 for an end-of-block code (INF_SYMBOLS); 0 to 2. A symbol that
+                 ends the job with an error is not counted
+``block_end``    1 in the cycle a Deflate block ends: the end-of-block code is consumed, or
+                 the last byte of a stored block is passed (an empty stored block: its
+                 ``LEN``/``NLEN`` cycle) (INF_BLOCKS); a block that ends in an error is not
+                 counted
+``stall_decode`` 1 while the decode loop holds a valid entry that it would consume but the
+                 command FIFO to the copy engine has no room (STALL SUB 6)
+``stall_copy``   1 while the copy engine's write data is valid and not ready (STALL SUB 7)
+================ ==========================================================================
+
+A restored job's history load, replayed header and skips count no symbol and no block.
+
+Block-boundary hold (``amp_dbg_blk_if.lane``, path port ``blk[i]``)
+-------------------------------------------------------------------
+
+While ``hold`` is 1, a lane that has ended a block (end-of-block code consumed, or a stored
+block's last byte passed) and is not at the final block parses no next block header: the
+controller waits in its block-header state. ``held`` is 1 while the lane is idle, or stands
+there with every command of the ended block through the copy engine (command FIFO empty, copy
+engine and checksum idle): every byte of the block is then in the history RAMs and has been
+handed to the packer. The packer keeps a partial beat (and the beat before it) until the next
+block's bytes or the job's end arrive, because every beat but the last of a write must be full
+(``amp_wr_if``); those bytes reach the write DMA after the hold ends. A one-cycle ``step``
+while ``held`` lets the lane parse one block header and decode that block; ``held`` falls in
+the next cycle and rises again at the block's end. A ``step`` while the lane is idle or not
+held is ignored. Dropping ``hold`` resumes the lane at once. The first block of a job starts
+without a step (the job start is not a block end), and the final block's end leads to the
+trailer and the job's end (idle, held). Holding changes only when the lane works, never what
+it writes: the command stream to the copy engine is the same.
 
 Stateful jobs
 -------------
