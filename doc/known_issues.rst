@@ -30,17 +30,18 @@ Multi-segment moves in series               A staged segment is moved only after
                                             case about 1.75 times the job's time on
                                             incompressible data on four lanes, computed in
                                             the unit page, not measured).
-Inflate table fill: zero lengths            The fill takes one symbol a cycle, those of length
-                                            0 too (about 150 of a text block's 286): a
-                                            find-first-set over a mask of the non-zero lengths
-                                            would halve a typical fill.
+Inflate table fill: distance zero lengths   The litlen fill skips zero lengths; the distance
+                                            fill still takes every one of its at most 30
+                                            symbols a cycle (it runs beside the longer litlen
+                                            fill, so the block start rarely waits for it).
 Inflate: literal pairs                      Only a second literal code of at most 6 bits is
                                             paired, never at input end, and never in a fixed
                                             block (whose literal codes have 8 or 9 bits).
-Inflate read requests per lane              Not capped to what the lane needs: a lane asks for
-                                            its whole source range and its bit buffer takes
-                                            two beats, so the read DMA's per-requester ID cap
-                                            alone bounds its outstanding reads.
+Inflate read cap and stored blocks          A lane keeps at most 1 KiB of chunk reads in
+                                            flight (``doc/units/inflate_lane.rst``, "Source
+                                            reads"): at 200-cycle reads a stored block passes
+                                            at about 3.8 bytes a cycle, not 16; a source at an
+                                            unaligned address costs one more burst a chunk.
 Source gather                               Specified in ``doc/descriptors.rst``; a descriptor
                                             with ``flags.gather`` completes with
                                             ``UNSUPPORTED``.
@@ -77,23 +78,39 @@ Stateful jobs: bit offsets near 512 MiB     A restored job counts stream bits fr
                                             record's first byte in a 32-bit offset: a source
                                             within 34,880 bytes of the 2**29-byte limit would
                                             wrap it.
-Inflate controller size                     ``amp_inf_ctrl`` has grown to about 890 lines
-                                            with the restore states (record header, skips,
-                                            history load, replay): past the coding standard's
-                                            600 lines of logic; the restore sequence is to
-                                            move into a module of its own.
+Inflate controller size                     The restore sequence (record header, check,
+                                            skips, history load) is in ``amp_inf_restore``;
+                                            ``amp_inf_ctrl`` still has about 650 lines of
+                                            logic (900 with ports and declarations), with the
+                                            block hold: past the coding standard's 600. The
+                                            save decision and the result are the next parts
+                                            to move out.
 Debug window                                Not built: the read ports into the hash tables,
-                                            histograms, code tables and inflate history; every
-                                            DBG_WIN_DATA read answers SLVERR
-                                            (``doc/units/debug_perf.rst``).
-Halt at a block boundary, block step        Not built: HALT_BLOCK halts at the next job
-                                            boundary like HALT_JOB (WHERE reads WHERE_JOB), and
-                                            DBG_STEP lets one job go; the lanes have no block
-                                            hold.
+                                            histograms and code tables, and the debug unit's
+                                            side; every DBG_WIN_DATA read answers SLVERR
+                                            (``doc/units/debug_perf.rst``). The inflate
+                                            history's read port is built (``win_hist[i]`` of
+                                            ``amp_inf_path``, ``doc/units/copy_engine.rst``).
+Halt at a block boundary, block step        Not built in the debug unit: HALT_BLOCK halts at
+                                            the next job boundary like HALT_JOB (WHERE reads
+                                            WHERE_JOB), and DBG_STEP lets one job go. The
+                                            inflate lanes take their block hold and step
+                                            (``blk[i]`` of ``amp_inf_path``); the debug unit
+                                            does not drive them yet.
+Inflate block hold and the packer           While an inflate lane is held at a block boundary
+                                            the copy engine's packer keeps the block's last
+                                            partial beat (up to ``D/8 + 15`` bytes), because
+                                            every beat but a write's last must be full; those
+                                            bytes reach memory only after the hold ends.
+Inflate history window: bytes never written The history RAMs are not cleared, so a debug-window
+                                            read of history bytes that no job has written
+                                            answers what the RAMs hold, not 0.
 Counter sources not tapped                  INF_SYMBOLS, INF_BLOCKS, STALL stage 1 (match
-                                            search) and stage 6 (inflate decode) count 0: their
-                                            handshakes are inside the match-search and inflate
-                                            lanes, which have no event port yet.
+                                            search) and stage 6 (inflate decode) count 0: the
+                                            match-search lane has no event port yet, and the
+                                            debug unit does not yet count the inflate path's
+                                            ``symbols``, ``block_end`` and ``stall_decode``
+                                            event fields, which the lanes now drive.
 Blocks by coding                            BLOCKS_STORED, _FIXED and _DYNAMIC count the table
                                             builder's answers, so blocks of segments whose
                                             coding the descriptor fixes (huff stored or fixed)

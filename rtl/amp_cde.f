@@ -60,6 +60,8 @@ rtl/feed/amp_seg_job.sv
 rtl/feed/amp_seg_sched.sv
 rtl/inflate/amp_inf_bitbuf.sv
 rtl/inflate/amp_inf_ctrl.sv
+rtl/inflate/amp_inf_rdreq.sv
+rtl/inflate/amp_inf_restore.sv
 rtl/inflate/amp_inf_ctx.sv
 rtl/inflate/amp_inf_decode.sv
 rtl/inflate/amp_inf_cl_dec.sv

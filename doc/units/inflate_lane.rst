@@ -83,6 +83,7 @@ Lane structure
 
    rd ──> amp_inf_bitbuf ──window──> amp_inf_hdr (zlib/gzip header, byte-serial)
             (ring of 2 beats)   └──> amp_inf_ctrl (block headers, stored, trailer, job FSM)
+                                          +-- amp_inf_restore (record header, history, skips)
                                 └──> amp_inf_dyn_hdr (dynamic header, code lengths, checks)
                                           │ lengths, first codes
                                           v
@@ -93,6 +94,7 @@ Lane structure
                                      amp_copy_engine ──> wr (destination, context record)
                                           └──> amp_cksum (output checksum)
    rd beats ──> amp_inf_ctx (capture and replay buffers, record header, save writes)
+   amp_inf_rdreq: the source and record reads in chunks under the read cap
 
 Input bit buffer (``amp_inf_bitbuf``)
 -------------------------------------
@@ -282,8 +284,12 @@ once: the tables keep it across blocks and jobs until a dynamic block's fill sta
 Per block header (the header parse, then both fills in parallel; the block's decode starts
 when the longer fill ends): worst ``22 + ceil(316 / 2) + 700 + 1 = 881`` cycles (316
 code-length symbols, every litlen length non-zero, the longest second-level tables); a typical
-text block (about 140 of its 286 litlen lengths zero) saves the zero lengths' cycles, about
-130 of the 380 to 402 litlen fill cycles computed below without the skip.
+block saves the zero lengths' cycles: for the 19 dynamic blocks of the Calgary corpus files
+book1, geo, obj2 and paper1 compressed by zlib at level 6, the litlen symbol cycles ``Z + E``
+are 97 to 284 (mean 166) against ``N`` = 270 to 286 (mean 276) without the skip, a saving of
+2 to 178 cycles (mean 111) of the 380 to 402 litlen fill cycles computed below (computed from
+the blocks' code lengths with these formulas, not measured; ``E`` counted over all groups,
+an upper bound).
 
 Computed with these formulas (not measured; the lane's unit test measures them) for the 19
 blocks of the Calgary corpus files book1, geo, obj2 and paper1 compressed by zlib at level 6:
@@ -544,7 +550,9 @@ Source stream of a job. A first job reads its source as today. A middle or last 
 two ranges at its start, the whole record (``R`` bytes, a multiple of 64, so every beat of it
 is full) and then its source; both pass through the bit buffer as one bit stream, in which the
 source's bit 0 is at stream bit ``8 * R``. The lane drops ``rsp_last`` of the record's range
-(``in_end`` comes only from the source's last beat) and reads the record in order:
+(``in_end`` comes only from the source's last chunk) and reads the record in order
+(``amp_inf_restore``, a unit of the controller that drives the bit buffer and the command
+path while the controller is in its restore state):
 
 1. Header: 8 cycles of 64 window bits into the header registers, then one cycle of checks.
    A failing check aborts both ranges and ends the job with ``CTX_INVALID``: no command

@@ -1,5 +1,5 @@
-// amp_inf_bind: binds the inflate lane's checkers (amp_inf_fill_chk, amp_inf_dyn_hdr_chk) to
-// every instance, by module name.
+// amp_inf_bind: binds the inflate lane's checkers (amp_inf_fill_chk, amp_inf_dyn_hdr_chk,
+// amp_inf_rdreq_chk) to every instance, by module name.
 
 bind amp_inf_fill amp_inf_fill_chk #(
     .RootBits(RootBits),
@@ -27,4 +27,20 @@ bind amp_inf_dyn_hdr amp_inf_dyn_hdr_chk #(
     .err_o  (err_o),
     .avail_i(avail_i),
     .adv_o  (adv_o)
+);
+
+bind amp_inf_rdreq amp_inf_rdreq_chk #(
+    .Chunks(Chunks)
+) u_amp_inf_rdreq_chk (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .clear_i    (clear_i),
+    .req_valid_o(req_valid_o),
+    .req_ready_i(req_ready_i),
+    .req_addr_o (req_addr_o),
+    .req_len_o  (req_len_o),
+    .rsp_take_i (rsp_take_i),
+    .rsp_last_i (rsp_last_i),
+    .in_last_o  (in_last_o),
+    .credits_o  (credits_o)
 );

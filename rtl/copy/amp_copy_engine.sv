@@ -15,54 +15,64 @@
 // Handshakes: cmd_valid_i/cmd_ready_o AXI-style (first-word fall-through FIFO in front);
 //   C0 issues only while the chunk FIFO has room for the chunk in C1 and its own, so C1 never
 //   stalls. done_valid_o is a one-cycle pulse after the end command's write has completed.
-//   wr_* is the requester side of amp_wr_if as flat ports.
+//   wr_* is the requester side of amp_wr_if as flat ports. win_* (debug window): a request is
+//   taken in a cycle with win_en_i and no C0 history read, answered one cycle later.
 module amp_copy_engine
   import amp_inf_pkg::*;
 #(
     parameter int unsigned DataW = 256
 ) (
     // Clock and synchronous active-low reset
-    input  logic                                      clk_i,
-    input  logic                                      rst_ni,
+    input  logic                                         clk_i,
+    input  logic                                         rst_ni,
     // Job start: output position 0, checksum cleared, destination for the write
-    input  logic                                      start_i,
-    input  logic              [                 47:0] dst_addr_i,
-    input  logic              [                 31:0] dst_cap_i,
+    input  logic                                         start_i,
+    input  logic              [                    47:0] dst_addr_i,
+    input  logic              [                    31:0] dst_cap_i,
     // Further write on the same requester (history, position and checksum kept)
-    input  logic                                      wopen_i,
-    input  logic              [                 47:0] wopen_addr_i,
-    input  logic              [                 31:0] wopen_cap_i,
+    input  logic                                         wopen_i,
+    input  logic              [                    47:0] wopen_addr_i,
+    input  logic              [                    31:0] wopen_cap_i,
     // Checksum state load (continued stream), with no chunk in flight
-    input  logic                                      ck_load_i,
-    input  logic              [                 31:0] ck_load_crc_i,
-    input  logic              [                 31:0] ck_load_adler_i,
+    input  logic                                         ck_load_i,
+    input  logic              [                    31:0] ck_load_crc_i,
+    input  logic              [                    31:0] ck_load_adler_i,
     // Commands
-    input  logic                                      cmd_valid_i,
-    output logic                                      cmd_ready_o,
-    input  amp_copy_cmd_t                             cmd_i,
+    input  logic                                         cmd_valid_i,
+    output logic                                         cmd_ready_o,
+    input  amp_copy_cmd_t                                cmd_i,
     // Status and output checksum
-    output logic                                      idle_o,
-    output logic              [                 31:0] crc_o,
-    output logic              [                 31:0] adler_o,
-    output logic                                      ck_busy_o,
+    output logic                                         idle_o,
+    output logic              [                    31:0] crc_o,
+    output logic              [                    31:0] adler_o,
+    output logic                                         ck_busy_o,
     // End of the job's write
-    output logic                                      done_valid_o,
-    output amp_pkg::amp_err_e                         done_err_o,
-    output logic              [                 31:0] done_bytes_o,
+    output logic                                         done_valid_o,
+    output amp_pkg::amp_err_e                            done_err_o,
+    output logic              [                    31:0] done_bytes_o,
     // Destination writes (write-DMA requester, amp_wr_if signals)
-    output logic                                      wr_cmd_valid_o,
-    input  logic                                      wr_cmd_ready_i,
-    output logic              [                 47:0] wr_cmd_addr_o,
-    output logic              [                 31:0] wr_cmd_cap_o,
-    output logic                                      wr_dat_valid_o,
-    input  logic                                      wr_dat_ready_i,
-    output logic              [            DataW-1:0] wr_dat_data_o,
-    output logic              [$clog2(DataW/8+1)-1:0] wr_dat_bytes_o,
-    output logic                                      wr_dat_last_o,
-    input  logic                                      wr_done_valid_i,
-    output logic                                      wr_done_ready_o,
-    input  amp_pkg::amp_err_e                         wr_done_err_i,
-    input  logic              [                 31:0] wr_done_bytes_i
+    output logic                                         wr_cmd_valid_o,
+    input  logic                                         wr_cmd_ready_i,
+    output logic              [                    47:0] wr_cmd_addr_o,
+    output logic              [                    31:0] wr_cmd_cap_o,
+    output logic                                         wr_dat_valid_o,
+    input  logic                                         wr_dat_ready_i,
+    output logic              [               DataW-1:0] wr_dat_data_o,
+    output logic              [   $clog2(DataW/8+1)-1:0] wr_dat_bytes_o,
+    output logic                                         wr_dat_last_o,
+    input  logic                                         wr_done_valid_i,
+    output logic                                         wr_done_ready_o,
+    input  amp_pkg::amp_err_e                            wr_done_err_i,
+    input  logic              [                    31:0] wr_done_bytes_i,
+    // Debug window into the history (amp_dbg_win_if target signals), served while the lane
+    // allows it (win_en_i: idle or held at a block boundary)
+    input  logic                                         win_en_i,
+    input  logic                                         win_req_valid_i,
+    output logic                                         win_req_ready_o,
+    input  logic              [amp_pkg::DbgWinAddrW-1:0] win_req_addr_i,
+    output logic                                         win_rsp_valid_o,
+    output logic                                         win_rsp_err_o,
+    output logic              [                    31:0] win_rsp_data_o
 );
 
   localparam int unsigned HistBytes = amp_cfg_pkg::InflateHistBytes;
@@ -73,6 +83,9 @@ module amp_copy_engine
   localparam int unsigned TailBytes = 32;
   localparam int unsigned ChunkW = CopyBytes * 8 + CopyCntW + 1;
   localparam int unsigned ChunkDepth = 4;
+  // Debug window: 32-bit words of the history
+  localparam int unsigned WinWords = HistBytes / 4;
+  localparam int unsigned WinIdxW = $clog2(WinWords);
 
   if (HistBytes != 32768 || CopyBytes != 16) begin : gen_check_sizes
     $fatal(1, "amp_copy_engine: built for a 32 KiB history and 16-byte chunks");
@@ -157,6 +170,17 @@ module amp_copy_engine
   logic                                      pack_start;
   logic           [                    47:0] waddr_q;
   logic           [                    31:0] wcap_q;
+  // Debug window
+  logic                                      hist_rd;
+  logic                                      win_take;
+  logic                                      win_hit;
+  logic           [             WinIdxW-1:0] win_idx;
+  logic           [                     3:0] win_keep;
+  logic                                      win_vld_q;
+  logic                                      win_err_q;
+  logic                                      win_bank_q;
+  logic           [                     1:0] win_lane_q;
+  logic           [                     3:0] win_keep_q;
 
   // ---------------------------------------------------------------------------------------
   // C0: command, chunk length, source words, bypass selection
@@ -186,6 +210,56 @@ module amp_copy_engine
     c0_word      = c0_src[PosW-1:4];
     rd_addr_odd  = c0_word[PosW-5:1];
     rd_addr_even = c0_word[PosW-5:1] + BankAddrW'(c0_word[0]);
+    // A window read uses a cycle without a copy read: both banks at the word's row
+    if (win_take) begin
+      rd_addr_odd  = win_idx[WinIdxW-1:3];
+      rd_addr_even = win_idx[WinIdxW-1:3];
+    end
+    hist_rd = (c0_issue && c0_copy) || (win_take && win_hit);
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Debug window: word k = history bytes 4k .. 4k + 3 at ring positions (row 0 of the even
+  // bank first). The bytes of the partial word below P are still in the assembly register.
+  // ---------------------------------------------------------------------------------------
+  always_comb begin
+    win_req_ready_o = win_en_i && !(c0_issue && c0_copy);
+    win_take        = win_req_valid_i && win_req_ready_o;
+    win_hit         = (win_req_addr_i < amp_pkg::DbgWinAddrW'(WinWords));
+    win_idx         = win_req_addr_i[WinIdxW-1:0];
+    for (int unsigned b = 0; b < 4; b++) begin
+      win_keep[b] = (win_idx[WinIdxW-1:2] == pos_q[PosW-1:4]) &&
+                    ({win_idx[1:0], 2'(b)} < pos_q[3:0]);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      win_vld_q <= 1'b0;
+    end else begin
+      win_vld_q <= win_take;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (win_take) begin
+      win_err_q  <= !win_hit;
+      win_bank_q <= win_idx[2];
+      win_lane_q <= win_idx[1:0];
+      win_keep_q <= win_keep;
+    end
+  end
+
+  always_comb begin
+    logic [CopyBytes*8-1:0] word;
+    word = win_bank_q ? rd_odd : rd_even;
+    for (int unsigned b = 0; b < 4; b++) begin
+      win_rsp_data_o[b*8+:8] = win_keep_q[b] ? asm_q[(4*win_lane_q+b)*8+:8] :
+                                               word[(4*win_lane_q+b)*8+:8];
+    end
+    if (win_err_q) win_rsp_data_o = '0;
+    win_rsp_valid_o = win_vld_q;
+    win_rsp_err_o   = win_vld_q && win_err_q;
   end
 
   // Bypass: lane k takes the tail byte when its source is at most 32 bytes back; a distance
@@ -302,7 +376,7 @@ module amp_copy_engine
       .DataW(CopyBytes * 8)
   ) u_hist_even (
       .clk_i    (clk_i),
-      .rd_en_i  (c0_issue && c0_copy),
+      .rd_en_i  (hist_rd),
       .rd_addr_i(rd_addr_even),
       .rd_data_o(rd_even),
       .wr_en_i  (wr_even),
@@ -315,7 +389,7 @@ module amp_copy_engine
       .DataW(CopyBytes * 8)
   ) u_hist_odd (
       .clk_i    (clk_i),
-      .rd_en_i  (c0_issue && c0_copy),
+      .rd_en_i  (hist_rd),
       .rd_addr_i(rd_addr_odd),
       .rd_data_o(rd_odd),
       .wr_en_i  (wr_odd),

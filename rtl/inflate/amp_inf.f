@@ -5,6 +5,8 @@ rtl/inflate/amp_inf_cl_dec.sv
 rtl/inflate/amp_inf_dyn_hdr.sv
 rtl/inflate/amp_inf_fill.sv
 rtl/inflate/amp_inf_decode.sv
+rtl/inflate/amp_inf_rdreq.sv
+rtl/inflate/amp_inf_restore.sv
 rtl/inflate/amp_inf_ctrl.sv
 rtl/inflate/amp_inf_ctx.sv
 rtl/copy/amp_copy_pack.sv

@@ -12,7 +12,8 @@
 // Latency: block header 1 cycle; stored block 2 cycles + 1 per 16 bytes; trailer after the
 //   copy engine and the checksum are idle (3 cycles of settle) + 1 cycle per field.
 // Handshakes: job_valid_i/job_ready_o and done_valid_o/done_ready_i AXI-style; rd_req_valid_o
-//   held until rd_req_ready_i. abort_i (one cycle) ends the job with ErrAborted.
+//   (a range, cut into chunks by amp_inf_rdreq) held until rd_req_ready_i; rd_run_o allows
+//   chunk requests while the job runs. abort_i (one cycle) ends the job with ErrAborted.
 module amp_inf_ctrl
   import amp_inf_pkg::*;
 #(
@@ -34,6 +35,8 @@ module amp_inf_ctrl
     output logic                                       rd_req_valid_o,
     output logic                                       rd_req_rec_o,
     input  logic                                       rd_req_ready_i,
+    output logic                                       rd_run_o,
+    input  logic                                       rd_req_pend_i,
     output logic                                       rd_abort_o,
     input  logic                                       rd_idle_i,
     // Bit buffer
@@ -114,7 +117,12 @@ module amp_inf_ctrl
     output logic                     [           31:0] sv_total_o,
     input  logic                                       tail_fits_i,
     input  logic                                       save_done_i,
-    input  amp_pkg::amp_err_e                          save_err_i
+    input  amp_pkg::amp_err_e                          save_err_i,
+    // Block-boundary hold and step (amp_dbg_blk_if.lane); stored block end (debug event)
+    input  logic                                       hold_i,
+    input  logic                                       step_i,
+    output logic                                       held_o,
+    output logic                                       stored_end_o
 );
 
   typedef enum logic [4:0] {
@@ -122,10 +130,7 @@ module amp_inf_ctrl
     StCheck,
     StRecReq,
     StStart,
-    StFields,
-    StCtxChk,
-    StSkip,
-    StHload,
+    StRestore,
     StReplay,
     StHdrGo,
     StHdr,
@@ -153,84 +158,83 @@ module amp_inf_ctrl
   localparam logic [1:0] BtypeStored = 2'd0;
   localparam logic [1:0] BtypeFixed = 2'd1;
   localparam logic [1:0] BtypeDynamic = 2'd2;
-  // Context record (doc/descriptors.rst): size, history end, replay field, stream bit offset
-  // of the source in a restored job, resume codes
+  // Context record (doc/descriptors.rst): size, stream bit offset of the source in a restored
+  // job
   localparam logic [31:0] RecordBytes = 32'(CtxRecordBytes);
   localparam logic [31:0] PrefixBits = RecordBytes << 3;
-  localparam logic [31:0] HistEndBits = 32'(CtxHistEnd) << 3;
-  localparam logic [31:0] ReplayBits = 32'(CtxHistEnd) << 3;
-  localparam logic [2:0] ResumeHeader = 3'd0;
-  localparam logic [2:0] ResumeBlock = 3'd1;
-  localparam logic [2:0] ResumeStored = 3'd2;
-  localparam logic [2:0] ResumeFixed = 3'd3;
-  localparam logic [2:0] ResumeDynamic = 3'd4;
-  localparam logic [2:0] ResumeTrailer = 3'd5;
 
-  state_e                          state_q;
-  state_e                          state_d;
-  amp_pkg::amp_desc_t              desc_q;
-  logic                            bfinal_q;
-  logic                            bfinal_d;
-  logic                            fixed_loaded_q;
-  logic                            fill_fixed_q;
-  logic               [      15:0] srem_q;
-  logic               [      15:0] srem_d;
-  logic               [       1:0] settle_q;
-  logic                            rd_issued_q;
-  logic                            abort_sent_q;
-  logic                            err_q;
-  amp_pkg::amp_err_e               err_code_q;
-  logic               [      31:0] err_off_q;
-  logic                            fail;
-  amp_pkg::amp_err_e               fail_code;
-  logic               [      31:0] fail_off;
-  logic               [      31:0] consumed_q;
-  logic                            consumed_en;
-  logic               [      31:0] consumed_d;
-  logic               [      31:0] written_q;
-  amp_pkg::amp_err_e               wr_err_q;
-  logic                            job_run;
-  logic               [       2:0] pad_bits;
-  logic               [AvailW-4:0] avail_bytes;
-  logic               [       4:0] s_n;
-  logic                            drained;
-  logic               [      31:0] adler_be;
+  state_e                            state_q;
+  state_e                            state_d;
+  amp_pkg::amp_desc_t                desc_q;
+  logic                              bfinal_q;
+  logic                              bfinal_d;
+  logic                              fixed_loaded_q;
+  logic                              fill_fixed_q;
+  logic               [        15:0] srem_q;
+  logic               [        15:0] srem_d;
+  logic               [         1:0] settle_q;
+  logic                              rd_issued_q;
+  logic                              abort_sent_q;
+  logic                              err_q;
+  amp_pkg::amp_err_e                 err_code_q;
+  logic               [        31:0] err_off_q;
+  logic                              fail;
+  amp_pkg::amp_err_e                 fail_code;
+  logic               [        31:0] fail_off;
+  logic               [        31:0] consumed_q;
+  logic                              consumed_en;
+  logic               [        31:0] consumed_d;
+  logic               [        31:0] written_q;
+  amp_pkg::amp_err_e                 wr_err_q;
+  logic                              job_run;
+  logic               [         2:0] pad_bits;
+  logic               [  AvailW-4:0] avail_bytes;
+  logic               [         4:0] s_n;
+  logic                              drained;
+  logic               [        31:0] adler_be;
   // Stateful jobs
-  logic                            st_first;
-  logic                            st_middle;
-  logic                            st_last;
-  logic                            stateful;
-  logic                            restore;
-  logic                            save_ok;
-  logic                            save_now;
-  logic                            save_pend_q;
-  logic                            ctx_bad_q;
-  logic                            aborted_q;
-  logic               [       2:0] resume_now;
-  logic               [      31:0] rp_now;
-  logic               [       2:0] sv_resume_q;
-  logic               [      31:0] sv_rp_q;
-  logic               [      31:0] rp_hdr_q;
-  logic               [      31:0] bh_abs_q;
-  logic                            btype_dyn_q;
-  logic                            btype_dyn_d;
-  logic                            rs_pend_q;
-  logic                            rs_pend_d;
-  logic               [       3:0] fld_cnt_q;
-  logic               [      31:0] skip_to_q;
-  logic               [      31:0] skip_to_d;
-  state_e                          skip_next_q;
-  state_e                          skip_next_d;
-  logic                            skip_set;
-  logic               [      31:0] skip_rem;
-  logic               [      31:0] tail_abs;
-  logic               [      16:0] hleft_q;
-  logic               [      16:0] hleft_d;
-  logic               [       4:0] h_n;
-  logic               [      31:0] total_base_q;
-  logic                            dyn_done_q;
-  logic                            late_err;
-  amp_pkg::amp_err_e               late_code;
+  logic                              st_first;
+  logic                              st_middle;
+  logic                              st_last;
+  logic                              stateful;
+  logic                              restore;
+  logic                              save_ok;
+  logic                              save_now;
+  logic                              save_pend_q;
+  logic                              ctx_bad_q;
+  logic                              aborted_q;
+  logic               [         2:0] resume_now;
+  logic               [        31:0] rp_now;
+  logic               [         2:0] sv_resume_q;
+  logic               [        31:0] sv_rp_q;
+  logic               [        31:0] rp_hdr_q;
+  logic               [        31:0] bh_abs_q;
+  logic                              btype_dyn_q;
+  logic                              btype_dyn_d;
+  logic                              rs_pend_q;
+  logic                              rs_pend_d;
+  // Restore sequence (amp_inf_restore)
+  logic                              rs_run;
+  logic                              rs_start;
+  logic                              rs_tail;
+  logic               [         7:0] rs_adv;
+  logic                              rs_fld_we;
+  logic                              rs_hist_valid;
+  logic               [CopyCntW-1:0] rs_hist_bytes;
+  logic                              rs_ck_load;
+  logic                              rs_chk_ok;
+  logic                              rs_fail;
+  logic                              rs_done;
+  amp_inf_rs_next_e                  rs_next;
+  logic               [        31:0] total_base_q;
+  logic                              dyn_done_q;
+  logic                              late_err;
+  amp_pkg::amp_err_e                 late_code;
+  // Block-boundary hold: at a block end, a step pending, waiting for the hold
+  logic                              bnd_q;
+  logic                              bnd_set;
+  logic                              step_q;
+  logic                              bnd_wait;
 
   always_comb begin
     job_run     = (state_q >= StCheck) && (state_q <= StTrail2);
@@ -249,18 +253,41 @@ module amp_inf_ctrl
     stateful  = st_first || st_middle || st_last;
     restore   = st_middle || st_last;
     save_ok   = st_first || st_middle;
-    // Resume point of the tail: the bit offset in the stream where the record's tail starts
-    tail_abs  = ((RecordBytes - 32'(rec_tail_bytes_i)) << 3) + 32'(rec_tail_lead_i);
-    skip_rem  = skip_to_q - abs_i;
   end
 
-  // History bytes to the copy engine this cycle: up to 16, the rest, the bytes held
-  always_comb begin
-    logic [16:0] n;
-    n = (hleft_q > 17'd16) ? 17'd16 : hleft_q;
-    if (17'(avail_bytes) < n) n = 17'(avail_bytes);
-    h_n = 5'(n);
-  end
+  // Restore of a middle or last job: record header, history, skips (the controller's restore
+  // state hands the bit buffer and the command path to it)
+  assign rs_run = (state_q == StRestore) && (rd_err_i == 2'b00) && !abort_i;
+
+  amp_inf_restore #(
+      .AvailW(AvailW)
+  ) u_restore (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .clear_i          (state_q == StCheck),
+      .run_i            (rs_run),
+      .start_i          (rs_start),
+      .tail_i           (rs_tail),
+      .fixed_loaded_i   (fixed_loaded_q),
+      .avail_i          (avail_i),
+      .abs_i            (abs_i),
+      .adv_o            (rs_adv),
+      .fld_we_o         (rs_fld_we),
+      .rec_ok_i         (rec_ok_i),
+      .rec_resume_i     (rec_resume_i),
+      .rec_tail_bytes_i (rec_tail_bytes_i),
+      .rec_tail_lead_i  (rec_tail_lead_i),
+      .rec_replay_lead_i(rec_replay_lead_i),
+      .rec_hist_i       (rec_hist_i),
+      .hist_valid_o     (rs_hist_valid),
+      .hist_bytes_o     (rs_hist_bytes),
+      .cmd_room_i       (cmd_room_i),
+      .ck_load_o        (rs_ck_load),
+      .chk_ok_o         (rs_chk_ok),
+      .fail_o           (rs_fail),
+      .done_o           (rs_done),
+      .next_o           (rs_next)
+  );
 
   // Resume point and state of a source that ends inside the stream: the start of the unit
   // that the source does not complete (doc/descriptors.rst, "Context record")
@@ -302,6 +329,28 @@ module amp_inf_ctrl
     s_n = 5'(n);
   end
 
+  // Block-boundary hold: after a block end the next header waits while hold is set and no
+  // step is pending; held once every command of the ended block is through the copy engine
+  always_comb begin
+    bnd_wait     = bnd_q && hold_i && !step_q;
+    held_o       = (state_q == StIdle) || (state_q == StBhdr && bnd_wait && drained);
+    stored_end_o = (state_q == StScopy) && (srem_q == 16'd0);
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || state_q == StIdle) begin
+      bnd_q  <= 1'b0;
+      step_q <= 1'b0;
+    end else if (state_q == StBhdr && !bnd_wait) begin
+      // The header is parsed from this cycle on (or the job ends): the step is used
+      bnd_q  <= 1'b0;
+      step_q <= 1'b0;
+    end else begin
+      if (bnd_set) bnd_q <= 1'b1;
+      if (step_i && held_o && state_q == StBhdr) step_q <= 1'b1;
+    end
+  end
+
   // Next state, the first error of the job, and the bit buffer advance
   always_comb begin
     state_d         = state_q;
@@ -326,14 +375,13 @@ module amp_inf_ctrl
     dyn_begin_o     = 1'b0;
     dyn_begin_abs_o = abs_i + 32'd3;
     save_start_o    = 1'b0;
-    skip_set        = 1'b0;
-    skip_to_d       = skip_to_q;
-    skip_next_d     = skip_next_q;
-    hleft_d         = hleft_q;
+    rs_start        = 1'b0;
+    rs_tail         = 1'b0;
     rs_pend_d       = rs_pend_q;
     btype_dyn_d     = btype_dyn_q;
     late_err        = 1'b0;
     late_code       = amp_pkg::ErrNone;
+    bnd_set         = 1'b0;
     fill_clear_o    = 1'b0;
     dyn_start_o     = 1'b0;
     dec_job_start_o = 1'b0;
@@ -367,83 +415,50 @@ module amp_inf_ctrl
         rd_req_rec_o   = 1'b1;
         if (rd_req_ready_i) state_d = StStart;
       end
-      // Source range request, header parser start (or the record's header first)
+      // Source range request, header parser start (or the record's restore first)
       StStart: begin
         rd_req_valid_o = 1'b1;
         if (rd_req_ready_i) begin
           hdr_start_o = !restore;
-          state_d     = restore ? StFields : StHdr;
+          rs_start    = restore;
+          state_d     = restore ? StRestore : StHdr;
         end
       end
-      // Record header: eight 64-bit words
-      StFields: begin
-        if (avail_i >= AvailW'(64)) begin
-          adv_o    = 8'd64;
-          fld_we_o = 1'b1;
-          if (fld_cnt_q == 4'd7) state_d = StCtxChk;
-        end
-      end
-      // Record checks; checksum and counts of the stream so far; skip to the history
-      StCtxChk: begin
-        if (!rec_ok_i) begin
+      // Restore: record header, checks, history, skip to the resume point (amp_inf_restore);
+      // then the state of the resume point, or the tables of its block first
+      StRestore: begin
+        adv_o         = rs_adv;
+        fld_we_o      = rs_fld_we;
+        ck_load_o     = rs_ck_load;
+        chunk_valid_o = rs_hist_valid;
+        chunk_mode_o  = ModeHist;
+        if (rs_fail) begin
           fail      = 1'b1;
           fail_code = amp_pkg::ErrCtxInvalid;
-        end else begin
-          ck_load_o   = 1'b1;
+        end else if (rs_chk_ok) begin
           bfinal_d    = rec_bfinal_i;
           srem_d      = rec_srem_i;
           btype_dyn_d = (rec_resume_i == ResumeDynamic);
-          hleft_d     = rec_hist_i;
           rs_pend_d   = 1'b1;
-          skip_set    = 1'b1;
-          skip_to_d   = HistEndBits - (32'(rec_hist_i) << 3);
-          skip_next_d = StHload;
-          state_d     = StSkip;
-        end
-      end
-      // Skip to a bit offset of the record, up to 128 bits a cycle (a record whose fields
-      // put it behind the pointer is not decoded)
-      StSkip: begin
-        if (abs_i > skip_to_q) begin
-          fail      = 1'b1;
-          fail_code = amp_pkg::ErrCtxInvalid;
-        end else if (skip_rem == 32'd0) begin
-          state_d = skip_next_q;
-          if (skip_next_q == StScopy && srem_q == 16'd0) state_d = StBhdr;
-        end else begin
-          adv_o = (skip_rem > 32'd128) ? 8'd128 : 8'(skip_rem);
-          if (AvailW'(adv_o) > avail_i) adv_o = 8'(avail_i);
-        end
-      end
-      // History bytes to the copy engine (history only), then the tables of the block
-      StHload: begin
-        if (hleft_q == 17'd0) begin
-          skip_set  = 1'b1;
-          skip_to_d = tail_abs;
-          state_d   = StSkip;
-          unique case (rec_resume_i)
-            ResumeHeader:  skip_next_d = StHdrGo;
-            ResumeStored:  skip_next_d = StScopy;
-            ResumeFixed:   skip_next_d = StDecStart;
-            ResumeDynamic: skip_next_d = StDecStart;
-            ResumeTrailer: skip_next_d = StTrail1;
-            default:       skip_next_d = StBhdr;
+        end else if (rs_done) begin
+          rs_pend_d = 1'b0;
+          unique case (rs_next)
+            RsNextReplay: begin
+              rs_pend_d = 1'b1;
+              state_d   = StReplay;
+            end
+            RsNextFixedFill: begin
+              rs_pend_d    = 1'b1;
+              state_d      = StFill;
+              fill_start_o = 1'b1;
+              fill_fixed_o = 1'b1;
+            end
+            RsNextHeader:  state_d = StHdrGo;
+            RsNextStored:  state_d = (srem_q == 16'd0) ? StBhdr : StScopy;
+            RsNextDecode:  state_d = StDecStart;
+            RsNextTrailer: state_d = StTrail1;
+            default:       state_d = StBhdr;
           endcase
-          if (rec_resume_i == ResumeDynamic) begin
-            skip_to_d   = ReplayBits + 32'(rec_replay_lead_i);
-            skip_next_d = StReplay;
-          end else if (rec_resume_i == ResumeFixed && !fixed_loaded_q) begin
-            state_d      = StFill;
-            fill_start_o = 1'b1;
-            fill_fixed_o = 1'b1;
-          end else begin
-            rs_pend_d = 1'b0;
-          end
-        end else if (h_n != 5'd0 && cmd_room_i) begin
-          chunk_valid_o = 1'b1;
-          chunk_mode_o  = ModeHist;
-          adv_o         = {h_n, 3'b000};
-          hleft_d       = hleft_q - 17'(h_n);
         end
       end
       // The current block's dynamic header from the replay field
@@ -468,9 +483,11 @@ module amp_inf_ctrl
           state_d = StBhdr;
         end
       end
-      // Block header: BFINAL and BTYPE
+      // Block header: BFINAL and BTYPE (after a block end, not while held)
       StBhdr: begin
-        if (avail_i >= AvailW'(3)) begin
+        if (bnd_wait) begin
+          state_d = StBhdr;
+        end else if (avail_i >= AvailW'(3)) begin
           adv_o    = 8'd3;
           bfinal_d = win_i[0];
           unique case (win_i[2:1])
@@ -525,6 +542,7 @@ module amp_inf_ctrl
       StScopy: begin
         if (srem_q == 16'd0) begin
           state_d = bfinal_q ? StTdrain : StBhdr;
+          bnd_set = !bfinal_q;
         end else if (room_i == 32'd0 && avail_bytes != '0) begin
           // Out of room with a byte still to write (a source that ends first is INPUT_END)
           fail      = 1'b1;
@@ -557,11 +575,9 @@ module amp_inf_ctrl
         if (fill_done_i) begin
           state_d = StDecStart;
           if (rs_pend_q) begin
-            rs_pend_d   = 1'b0;
-            skip_set    = 1'b1;
-            skip_to_d   = tail_abs;
-            skip_next_d = StDecStart;
-            state_d     = StSkip;
+            rs_pend_d = 1'b0;
+            rs_tail   = 1'b1;
+            state_d   = StRestore;
           end
         end
       end
@@ -579,6 +595,7 @@ module amp_inf_ctrl
             fail_off  = dec_err_off_i;
           end else if (dec_eob_i) begin
             state_d = bfinal_q ? StTdrain : StBhdr;
+            bnd_set = !bfinal_q;
           end
         end
       end
@@ -717,9 +734,12 @@ module amp_inf_ctrl
   logic unused_fields;
   assign unused_fields = ^{win_i[WinW-1:32], desc_q};
 
-  assign chunk_bytes_o = CopyCntW'((state_q == StHload) ? h_n : s_n);
-  assign chunk_data_o  = bytes_i;
-  assign rd_abort_o    = (state_q == StRdDrain) && rd_issued_q && !in_end_i && !abort_sent_q;
+  assign chunk_bytes_o = (state_q == StRestore) ? rs_hist_bytes : CopyCntW'(s_n);
+  assign chunk_data_o = bytes_i;
+  assign rd_run_o = job_run;
+  // The cancel waits for a chunk request still waiting for the read DMA
+  assign rd_abort_o    = (state_q == StRdDrain) && rd_issued_q && !in_end_i && !abort_sent_q &&
+      !rd_req_pend_i;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -801,7 +821,6 @@ module amp_inf_ctrl
   // block type, stream output before this job, resume points, save decision
   always_ff @(posedge clk_i) begin
     if (!rst_ni || state_q == StCheck) begin
-      fld_cnt_q    <= '0;
       rs_pend_q    <= 1'b0;
       save_pend_q  <= 1'b0;
       ctx_bad_q    <= 1'b0;
@@ -809,26 +828,17 @@ module amp_inf_ctrl
       total_base_q <= '0;
       dyn_done_q   <= 1'b0;
     end else begin
-      if (fld_we_o) fld_cnt_q <= fld_cnt_q + 4'd1;
       rs_pend_q  <= rs_pend_d;
       dyn_done_q <= (state_q == StDyn) && dyn_done_i && !dyn_err_i;
       if (save_now && !err_q) save_pend_q <= 1'b1;
       if (fail && !save_now && !err_q && fail_code == amp_pkg::ErrCtxInvalid) ctx_bad_q <= 1'b1;
       if (fail && fail_code == amp_pkg::ErrAborted) aborted_q <= 1'b1;
-      if (state_q == StCtxChk && rec_ok_i) total_base_q <= rec_total_i;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (skip_set) begin
-      skip_to_q   <= skip_to_d;
-      skip_next_q <= skip_next_d;
+      if (state_q == StRestore && rs_chk_ok) total_base_q <= rec_total_i;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (job_run) begin
-      hleft_q     <= hleft_d;
       btype_dyn_q <= btype_dyn_d;
     end
   end

@@ -88,8 +88,7 @@ module amp_inf_ctx
   localparam logic [47:0] OffReplay = 48'(CtxHistEnd);
   localparam logic [47:0] RecordBytes = 48'(CtxRecordBytes);
   localparam logic [31:0] MaxFieldBytes = 32'd1024;
-  localparam logic [2:0] ResumeDynamic = 3'd4;
-  localparam logic [2:0] ResumeMax = 3'd5;
+  localparam logic [2:0] ResumeMax = ResumeTrailer;
 
   if (DataW != 128 && DataW != 256) begin : gen_check_width
     $fatal(1, "amp_inf_ctx: DataW must be 128 or 256");

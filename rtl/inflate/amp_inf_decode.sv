@@ -68,7 +68,12 @@ module amp_inf_decode
     output logic              [            16:0] hist_o,
     output logic                                 err_valid_o,
     output amp_pkg::amp_err_e                    err_code_o,
-    output logic              [            31:0] err_off_o
+    output logic              [            31:0] err_off_o,
+    // Debug events: literal/length symbols passed by T2 (0 to 2), end-of-block code passed,
+    // loop held by the command FIFO's room
+    output logic              [             1:0] evt_symbols_o,
+    output logic                                 evt_eob_o,
+    output logic                                 evt_stall_o
 );
 
   localparam logic [16:0] HistMax = 17'(amp_cfg_pkg::InflateHistBytes);
@@ -642,6 +647,19 @@ module amp_inf_decode
     end else if (t2_vld_q && t2_kind_q == TokEob && !err_q) begin
       eob_q <= 1'b1;
     end
+  end
+
+  // Debug events. A token counts when T2 passes it without an error: a literal (two for a
+  // pair), a length (its distance symbol is not a literal/length symbol), an end of block.
+  always_comb begin
+    logic t2_ok;
+    t2_ok = t2_vld_q && !stop_i && !err_q && !t2_fail;
+    evt_symbols_o = 2'd0;
+    if (t2_ok && t2_kind_q == TokLit) evt_symbols_o = t2_pair_q ? 2'd2 : 2'd1;
+    if (t2_ok && (t2_kind_q == TokCopy || t2_kind_q == TokEob)) evt_symbols_o = 2'd1;
+    evt_eob_o = t2_ok && (t2_kind_q == TokEob);
+    evt_stall_o = run_q && ent_vld_q && !sub_pend_q && !dsub_pend_q && avail_ok && !err_q &&
+                  !cmd_room_i;
   end
 
   // Fields the token stages do not use (kind, total of the saved entries; value bits above

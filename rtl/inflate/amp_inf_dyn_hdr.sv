@@ -42,6 +42,9 @@ module amp_inf_dyn_hdr
     // Length array read ports (position: litlen symbol, or nlen + distance symbol)
     input  logic              [          LenIdxW-1:0] lit_idx_i,
     output logic              [                  3:0] lit_len_o,
+    // Non-zero lengths of the litlen symbols 16 g to 16 g + 15 (the fill's zero skip)
+    input  logic              [          LenGrpW-1:0] lit_grp_i,
+    output logic              [       LenGrpSyms-1:0] lit_nz_o,
     input  logic              [          LenIdxW-1:0] dist_idx_i,
     output logic              [                  3:0] dist_len_o
 );
@@ -541,6 +544,14 @@ module amp_inf_dyn_hdr
   assign dist_next_o  = dist_next_q;
   assign lit_single_o = lit_single;
   assign lit_len_o    = len_q[lit_idx_i];
-  assign dist_len_o   = len_q[dist_idx_i];
+
+  always_comb begin
+    for (int unsigned b = 0; b < LenGrpSyms; b++) begin
+      logic [LenIdxW-1:0] at;
+      at          = {lit_grp_i, LenGrpBits'(b)};
+      lit_nz_o[b] = (32'(at) < MaxLens) && (len_q[at] != 4'd0);
+    end
+  end
+  assign dist_len_o = len_q[dist_idx_i];
 
 endmodule

@@ -1,7 +1,9 @@
 // amp_inf_fill: fills one two-level lookup table (literal/length or distance) from code
 //   lengths (DEFLATE Compressed Data Format Specification, section 3.2.2).
-// Function: the symbols are taken in index order, one a cycle: code = next code of its length
-//   (incremented), bit-reversed into stream order. A code of at most RootBits bits writes its
+// Function: the symbols with a non-zero length are taken in index order, one a cycle (groups
+//   of 16 with a mask of their non-zero lengths, nz_i, and a find-first-set; a group with
+//   none costs one cycle): code = next code of its length (incremented), bit-reversed into
+//   stream order. A code of at most RootBits bits writes its
 //   root replicas (index = code in stream order, stride 2**len): a banked root takes four a
 //   cycle, a flop root all in one write. A longer code writes its replicas in the second-level
 //   table of its root prefix P, and the first code of a prefix (low code bits zero) also writes
@@ -10,7 +12,8 @@
 //   decrease downwards and every table is aligned to its size: offset(P) = base[w] + (P << w),
 //   with base[w] computed once per fill from the first prefix of each length. single_i adds
 //   the absent code of a single length-1 code as BAD entries of length 1.
-// Latency: MaxSub cycles of set-up, then one cycle per symbol, plus one per extra write cycle
+// Latency: MaxSub cycles of set-up, then one cycle per symbol of non-zero length and one per
+//   group of 16 without one (reached after the set-up), plus one per extra write cycle
 //   (a banked root code shorter than RootBits-2 bits, a long code's replicas and SUB entry),
 //   plus 4 cycles of pipeline; done_o pulses after the last write.
 // Handshakes: start_i only while idle; clear_i stops a fill. The table is written on the
@@ -24,27 +27,29 @@ module amp_inf_fill
     parameter bit          Banked   = 1'b1
 ) (
     // Clock and synchronous active-low reset
-    input  logic                          clk_i,
-    input  logic                          rst_ni,
+    input  logic                            clk_i,
+    input  logic                            rst_ni,
     // Control
-    input  logic                          start_i,
-    input  logic                          clear_i,
-    input  logic           [ LenIdxW-1:0] nsym_i,
-    input  amp_inf_next_t                 next_i,
-    input  logic                          single_i,
-    output logic                          busy_o,
-    output logic                          done_o,
-    // Code lengths
-    output logic           [ LenIdxW-1:0] sym_o,
-    input  logic           [         3:0] len_i,
+    input  logic                            start_i,
+    input  logic                            clear_i,
+    input  logic           [   LenIdxW-1:0] nsym_i,
+    input  amp_inf_next_t                   next_i,
+    input  logic                            single_i,
+    output logic                            busy_o,
+    output logic                            done_o,
+    // Code lengths: the length of symbol sym_o; the non-zero lengths of group grp_o
+    output logic           [   LenIdxW-1:0] sym_o,
+    input  logic           [           3:0] len_i,
+    output logic           [   LenGrpW-1:0] grp_o,
+    input  logic           [LenGrpSyms-1:0] nz_i,
     // Table writes: a root index with its code length (all replicas of the index's low len
     // bits, or on a banked root the four of one word), or a second-level address
-    output logic                          root_we_o,
-    output logic           [RootBits-1:0] root_idx_o,
-    output logic           [         3:0] root_len_o,
-    output logic                          sub_we_o,
-    output logic           [SubAddrW-1:0] sub_addr_o,
-    output amp_inf_entry_t                data_o
+    output logic                            root_we_o,
+    output logic           [  RootBits-1:0] root_idx_o,
+    output logic           [           3:0] root_len_o,
+    output logic                            sub_we_o,
+    output logic           [  SubAddrW-1:0] sub_addr_o,
+    output amp_inf_entry_t                  data_o
 );
 
   localparam int unsigned MaxSub = MaxCodeBits - RootBits;
@@ -68,11 +73,23 @@ module amp_inf_fill
   logic           [       MaxSub:1][      PW-1:0] first_q;
   logic           [       MaxSub:1][SubAddrW-1:0] base_q;
   amp_inf_next_t                                  next_q;
-  logic           [    LenIdxW-1:0]               sym_q;
   logic           [    LenIdxW-1:0]               nsym_q;
+  logic           [    LenGrpW-1:0]               last_grp_q;
   logic                                           single_q;
   logic                                           phantom_q;
   logic                                           src_done;
+  // S0: group being taken, its non-zero lengths not yet taken, the next group to load
+  logic           [    LenGrpW-1:0]               grp_q;
+  logic           [ LenGrpSyms-1:0]               pend_q;
+  logic           [    LenGrpW-1:0]               gnext_q;
+  logic                                           grp_end_q;
+  logic           [ LenGrpSyms-1:0]               grp_mask;
+  logic           [ LenGrpSyms-1:0]               pend_rest;
+  logic           [ LenGrpBits-1:0]               pend_first;
+  logic                                           pend_have;
+  logic                                           grp_load;
+  logic                                           take_phantom;
+  logic           [    LenIdxW-1:0]               s0_sym;
   // S1: symbol and length; S2: code in stream order; W: writes
   logic                                           s1_vld_q;
   logic           [    LenIdxW-1:0]               s1_sym_q;
@@ -154,41 +171,65 @@ module amp_inf_fill
   end
 
   // ---------------------------------------------------------------------------------------
-  // S0: one symbol a cycle; zero lengths are skipped; the absent code of a single code last
+  // S0: the lowest non-zero length of the current group a cycle (zero lengths skipped); the
+  // next group's mask is loaded when the last one is taken, or at once for a group with none;
+  // the absent code of a single code last
   // ---------------------------------------------------------------------------------------
   always_comb begin
-    src_done = (sym_q == nsym_q) && !(single_q && !phantom_q);
-    s0_take  = (state_q == StRun) && !src_done && s1_free;
+    pend_have  = (pend_q != '0);
+    pend_first = '0;
+    for (int i = LenGrpSyms - 1; i >= 0; i--) begin
+      if (pend_q[i]) pend_first = LenGrpBits'(i);
+    end
+    pend_rest = pend_q & ~(LenGrpSyms'(1) << pend_first);
+    // Symbols at or past nsym are not taken
+    for (int unsigned b = 0; b < LenGrpSyms; b++) begin
+      grp_mask[b] = nz_i[b] && ({gnext_q, LenGrpBits'(b)} < nsym_q);
+    end
+    src_done = !pend_have && grp_end_q && !(single_q && !phantom_q);
+    take_phantom = !pend_have && grp_end_q && single_q && !phantom_q;
+    s0_take = (state_q == StRun) && (pend_have || take_phantom) && s1_free;
+    // Load the next group: none pending (also during the set-up), or its last bit taken
+    grp_load = (state_q != StIdle) && !grp_end_q && (!pend_have || (s0_take && pend_rest == '0));
+    s0_sym = take_phantom ? nsym_q : {grp_q, pend_first};
   end
 
   always_ff @(posedge clk_i) begin
     if (start_i) begin
-      sym_q     <= '0;
-      phantom_q <= 1'b0;
-    end else if (s0_take) begin
-      if (sym_q != nsym_q) begin
-        sym_q <= sym_q + LenIdxW'(1);
-      end else begin
-        phantom_q <= 1'b1;
+      pend_q     <= '0;
+      gnext_q    <= '0;
+      grp_end_q  <= 1'b0;
+      phantom_q  <= 1'b0;
+      last_grp_q <= LenGrpW'((nsym_i - LenIdxW'(1)) >> LenGrpBits);
+    end else begin
+      if (grp_load) begin
+        pend_q    <= grp_mask;
+        grp_q     <= gnext_q;
+        gnext_q   <= gnext_q + LenGrpW'(1);
+        grp_end_q <= (gnext_q == last_grp_q);
+      end else if (s0_take && pend_have) begin
+        pend_q <= pend_rest;
       end
+      if (s0_take && take_phantom) phantom_q <= 1'b1;
     end
   end
 
-  assign sym_o = sym_q;
+  assign sym_o = s0_sym;
+  assign grp_o = gnext_q;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni || clear_i || start_i) begin
       s1_vld_q <= 1'b0;
     end else if (s1_free) begin
-      s1_vld_q <= s0_take && ((sym_q == nsym_q) || (len_i != 4'd0));
+      s1_vld_q <= s0_take && (take_phantom || (len_i != 4'd0));
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (s0_take) begin
-      s1_sym_q <= sym_q;
-      s1_bad_q <= (sym_q == nsym_q);
-      s1_len_q <= (sym_q == nsym_q) ? 4'd1 : len_i;
+      s1_sym_q <= s0_sym;
+      s1_bad_q <= take_phantom;
+      s1_len_q <= take_phantom ? 4'd1 : len_i;
     end
   end
 

@@ -7,57 +7,74 @@
 // Handshakes: job_valid_i/job_ready_o and done_valid_o/done_ready_i AXI-style; abort_i is a
 //   one-cycle pulse already matched against the lane's job (by the dispatcher). rd_* and wr_*
 //   are the requester sides of amp_rd_if and amp_wr_if as flat ports (the inflate path
-//   connects the interfaces), so that the lane is also a synthesis top of its own.
+//   connects the interfaces), so that the lane is also a synthesis top of its own; so are
+//   the block hold (blk_*), the history's debug window (win_*) and the debug events (evt_*).
 module amp_inf_lane
   import amp_inf_pkg::*;
 #(
-    parameter int unsigned DataW = 256
+    parameter int unsigned DataW    = 256,
+    parameter int unsigned RdChunks = 4
 ) (
     // Clock and synchronous active-low reset
-    input  logic                                             clk_i,
-    input  logic                                             rst_ni,
+    input  logic                                                clk_i,
+    input  logic                                                rst_ni,
     // Job from the dispatcher
-    input  logic                                             job_valid_i,
-    output logic                                             job_ready_o,
-    input  amp_pkg::amp_desc_t                               job_desc_i,
-    input  amp_pkg::amp_job_tag_t                            job_tag_i,
-    input  logic                                             abort_i,
+    input  logic                                                job_valid_i,
+    output logic                                                job_ready_o,
+    input  amp_pkg::amp_desc_t                                  job_desc_i,
+    input  amp_pkg::amp_job_tag_t                               job_tag_i,
+    input  logic                                                abort_i,
     // Result
-    output logic                                             done_valid_o,
-    input  logic                                             done_ready_i,
-    output amp_pkg::amp_job_tag_t                            done_tag_o,
-    output amp_pkg::amp_job_result_t                         done_result_o,
+    output logic                                                done_valid_o,
+    input  logic                                                done_ready_i,
+    output amp_pkg::amp_job_tag_t                               done_tag_o,
+    output amp_pkg::amp_job_result_t                            done_result_o,
     // Status; the context record of the stateful job the lane holds (job order of a stream)
-    output logic                                             busy_o,
-    output logic                                             ctx_busy_o,
-    output logic                     [                 47:0] ctx_addr_o,
+    output logic                                                busy_o,
+    output logic                                                ctx_busy_o,
+    output logic                     [                    47:0] ctx_addr_o,
     // Source reads (read-DMA requester, amp_rd_if signals)
-    output logic                                             rd_req_valid_o,
-    input  logic                                             rd_req_ready_i,
-    output logic                     [                 47:0] rd_req_addr_o,
-    output logic                     [                 31:0] rd_req_len_o,
-    input  logic                                             rd_rsp_valid_i,
-    output logic                                             rd_rsp_ready_o,
-    input  logic                     [            DataW-1:0] rd_rsp_data_i,
-    input  logic                     [$clog2(DataW/8+1)-1:0] rd_rsp_bytes_i,
-    input  logic                                             rd_rsp_last_i,
-    input  logic                     [                  1:0] rd_rsp_err_i,
-    output logic                                             rd_abort_o,
-    input  logic                                             rd_idle_i,
+    output logic                                                rd_req_valid_o,
+    input  logic                                                rd_req_ready_i,
+    output logic                     [                    47:0] rd_req_addr_o,
+    output logic                     [                    31:0] rd_req_len_o,
+    input  logic                                                rd_rsp_valid_i,
+    output logic                                                rd_rsp_ready_o,
+    input  logic                     [               DataW-1:0] rd_rsp_data_i,
+    input  logic                     [   $clog2(DataW/8+1)-1:0] rd_rsp_bytes_i,
+    input  logic                                                rd_rsp_last_i,
+    input  logic                     [                     1:0] rd_rsp_err_i,
+    output logic                                                rd_abort_o,
+    input  logic                                                rd_idle_i,
     // Destination writes (write-DMA requester, amp_wr_if signals)
-    output logic                                             wr_cmd_valid_o,
-    input  logic                                             wr_cmd_ready_i,
-    output logic                     [                 47:0] wr_cmd_addr_o,
-    output logic                     [                 31:0] wr_cmd_cap_o,
-    output logic                                             wr_dat_valid_o,
-    input  logic                                             wr_dat_ready_i,
-    output logic                     [            DataW-1:0] wr_dat_data_o,
-    output logic                     [$clog2(DataW/8+1)-1:0] wr_dat_bytes_o,
-    output logic                                             wr_dat_last_o,
-    input  logic                                             wr_done_valid_i,
-    output logic                                             wr_done_ready_o,
-    input  amp_pkg::amp_err_e                                wr_done_err_i,
-    input  logic                     [                 31:0] wr_done_bytes_i
+    output logic                                                wr_cmd_valid_o,
+    input  logic                                                wr_cmd_ready_i,
+    output logic                     [                    47:0] wr_cmd_addr_o,
+    output logic                     [                    31:0] wr_cmd_cap_o,
+    output logic                                                wr_dat_valid_o,
+    input  logic                                                wr_dat_ready_i,
+    output logic                     [               DataW-1:0] wr_dat_data_o,
+    output logic                     [   $clog2(DataW/8+1)-1:0] wr_dat_bytes_o,
+    output logic                                                wr_dat_last_o,
+    input  logic                                                wr_done_valid_i,
+    output logic                                                wr_done_ready_o,
+    input  amp_pkg::amp_err_e                                   wr_done_err_i,
+    input  logic                     [                    31:0] wr_done_bytes_i,
+    // Block-boundary hold and step (amp_dbg_blk_if.lane signals)
+    input  logic                                                blk_hold_i,
+    input  logic                                                blk_step_i,
+    output logic                                                blk_held_o,
+    // Debug window into the copy engine's history (amp_dbg_win_if.tgt signals)
+    input  logic                                                win_req_valid_i,
+    output logic                                                win_req_ready_o,
+    input  logic                     [amp_pkg::DbgWinAddrW-1:0] win_req_addr_i,
+    output logic                                                win_rsp_valid_o,
+    output logic                                                win_rsp_err_o,
+    output logic                     [                    31:0] win_rsp_data_o,
+    // Debug events: literal/length symbols, block end, decode held by the copy engine
+    output logic                     [                     1:0] evt_symbols_o,
+    output logic                                                evt_block_end_o,
+    output logic                                                evt_stall_decode_o
 );
 
   localparam int unsigned AvailW = $clog2(2 * DataW + 1);
@@ -67,151 +84,163 @@ module amp_inf_lane
   localparam logic [CmdLevelW-1:0] CmdRoomLevel = CmdLevelW'(CmdDepth - 4);
 
   // Bit buffer
-  logic                                     bb_clear;
-  logic                  [        WinW-1:0] win;
-  logic                  [           127:0] bb_bytes;
-  logic                  [      AvailW-1:0] avail;
-  logic                                     in_end;
-  logic                  [            31:0] abs_pos;
-  logic                  [             1:0] rd_err;
-  logic                  [             7:0] adv;
-  logic                  [             7:0] ctrl_adv;
-  logic                  [             7:0] hdr_adv;
-  logic                  [             7:0] dec_adv;
-  logic                  [             7:0] dyn_adv;
+  logic                                           bb_clear;
+  logic                  [              WinW-1:0] win;
+  logic                  [                 127:0] bb_bytes;
+  logic                  [            AvailW-1:0] avail;
+  logic                                           in_end;
+  logic                  [                  31:0] abs_pos;
+  logic                  [                   1:0] rd_err;
+  logic                  [                   7:0] adv;
+  logic                  [                   7:0] ctrl_adv;
+  logic                  [                   7:0] hdr_adv;
+  logic                  [                   7:0] dec_adv;
+  logic                  [                   7:0] dyn_adv;
   // Header parser
-  logic                                     hdr_start;
-  logic                                     hdr_done;
-  logic                                     hdr_err;
-  amp_pkg::amp_err_e                        hdr_err_code;
-  logic                  [            31:0] hdr_err_off;
+  logic                                           hdr_start;
+  logic                                           hdr_done;
+  logic                                           hdr_err;
+  amp_pkg::amp_err_e                              hdr_err_code;
+  logic                  [                  31:0] hdr_err_off;
   // Dynamic header
-  logic                                     dyn_start;
-  logic                                     dyn_done;
-  logic                                     dyn_err;
-  amp_pkg::amp_err_e                        dyn_err_code;
-  logic                  [            31:0] dyn_err_off;
-  logic                  [     LenIdxW-1:0] dyn_nlen;
-  logic                  [     LenIdxW-1:0] dyn_ndist;
-  amp_inf_next_t                            dyn_lit_next;
-  amp_inf_next_t                            dyn_dist_next;
-  logic                                     dyn_lit_single;
-  logic                  [             3:0] dyn_lit_len;
-  logic                  [             3:0] dyn_dist_len;
+  logic                                           dyn_start;
+  logic                                           dyn_done;
+  logic                                           dyn_err;
+  amp_pkg::amp_err_e                              dyn_err_code;
+  logic                  [                  31:0] dyn_err_off;
+  logic                  [           LenIdxW-1:0] dyn_nlen;
+  logic                  [           LenIdxW-1:0] dyn_ndist;
+  amp_inf_next_t                                  dyn_lit_next;
+  amp_inf_next_t                                  dyn_dist_next;
+  logic                                           dyn_lit_single;
+  logic                  [                   3:0] dyn_lit_len;
+  logic                  [                   3:0] dyn_dist_len;
   // Table fill
-  logic                                     fill_start;
-  logic                                     fill_fixed;
-  logic                                     fill_clear;
-  logic                                     fill_done;
-  logic                                     fill_fixed_q;
-  logic                                     lit_fill_busy;
-  logic                                     lit_fill_done;
-  logic                                     lit_fill_done_q;
-  logic                  [     LenIdxW-1:0] lit_fill_sym;
-  logic                  [             3:0] lit_fill_len;
-  logic                                     lit_root_we;
-  logic                  [ LitRootBits-1:0] lit_root_idx;
-  logic                  [             3:0] lit_root_len;
-  logic                                     lit_sub_we;
-  logic                  [    LitAddrW-1:0] lit_sub_addr;
-  amp_inf_entry_t                           lit_data;
-  logic                                     dist_fill_busy;
-  logic                                     dist_fill_done;
-  logic                                     dist_fill_done_q;
-  logic                  [     LenIdxW-1:0] dist_fill_sym;
-  logic                  [             3:0] dist_fill_len;
-  logic                                     dist_root_we;
-  logic                  [DistRootBits-1:0] dist_root_idx;
-  logic                  [             3:0] dist_root_len;
-  logic                                     dist_sub_we;
-  logic                  [   DistAddrW-1:0] dist_sub_addr;
-  amp_inf_entry_t                           dist_data;
+  logic                                           fill_start;
+  logic                                           fill_fixed;
+  logic                                           fill_clear;
+  logic                                           fill_done;
+  logic                                           fill_fixed_q;
+  logic                                           lit_fill_busy;
+  logic                                           lit_fill_done;
+  logic                                           lit_fill_done_q;
+  logic                  [           LenIdxW-1:0] lit_fill_sym;
+  logic                  [           LenGrpW-1:0] lit_fill_grp;
+  logic                  [        LenGrpSyms-1:0] lit_fill_nz;
+  logic                  [        LenGrpSyms-1:0] dyn_lit_nz;
+  logic                  [           LenGrpW-1:0] dist_fill_grp;
+  logic                  [                   3:0] lit_fill_len;
+  logic                                           lit_root_we;
+  logic                  [       LitRootBits-1:0] lit_root_idx;
+  logic                  [                   3:0] lit_root_len;
+  logic                                           lit_sub_we;
+  logic                  [          LitAddrW-1:0] lit_sub_addr;
+  amp_inf_entry_t                                 lit_data;
+  logic                                           dist_fill_busy;
+  logic                                           dist_fill_done;
+  logic                                           dist_fill_done_q;
+  logic                  [           LenIdxW-1:0] dist_fill_sym;
+  logic                  [                   3:0] dist_fill_len;
+  logic                                           dist_root_we;
+  logic                  [      DistRootBits-1:0] dist_root_idx;
+  logic                  [                   3:0] dist_root_len;
+  logic                                           dist_sub_we;
+  logic                  [         DistAddrW-1:0] dist_sub_addr;
+  amp_inf_entry_t                                 dist_data;
   // Decode
-  logic                                     dec_job_start;
-  logic                                     dec_start;
-  logic                                     dec_stop;
-  logic                                     dec_busy;
-  logic                                     dec_eob;
-  logic                                     dec_err;
-  amp_pkg::amp_err_e                        dec_err_code;
-  logic                  [            31:0] dec_err_off;
-  logic                  [            31:0] produced;
-  logic                  [            31:0] room;
-  logic                                     chunk_valid;
-  amp_copy_op_e                             chunk_op;
-  amp_copy_mode_e                           chunk_mode;
-  logic                  [    CopyCntW-1:0] chunk_bytes;
-  logic                  [ CopyBytes*8-1:0] chunk_data;
-  logic                                     end_push;
-  logic                                     cmd_push;
-  amp_copy_cmd_t                            cmd_wdata;
-  logic                                     cmd_room;
-  logic                                     cmdq_empty;
-  logic                                     cmdq_valid;
-  logic                                     cmdq_ready;
-  amp_copy_cmd_t                            cmdq_rdata;
-  logic                  [   CmdLevelW-1:0] cmdq_level;
-  logic                                     unused_cmdq_wready;
+  logic                                           dec_job_start;
+  logic                                           dec_start;
+  logic                                           dec_stop;
+  logic                                           dec_busy;
+  logic                                           dec_eob;
+  logic                                           dec_err;
+  amp_pkg::amp_err_e                              dec_err_code;
+  logic                  [                  31:0] dec_err_off;
+  logic                  [                  31:0] produced;
+  logic                  [                  31:0] room;
+  logic                                           chunk_valid;
+  amp_copy_op_e                                   chunk_op;
+  amp_copy_mode_e                                 chunk_mode;
+  logic                  [          CopyCntW-1:0] chunk_bytes;
+  logic                  [       CopyBytes*8-1:0] chunk_data;
+  logic                                           end_push;
+  logic                                           cmd_push;
+  amp_copy_cmd_t                                  cmd_wdata;
+  logic                                           cmd_room;
+  logic                                           cmdq_empty;
+  logic                                           cmdq_valid;
+  logic                                           cmdq_ready;
+  amp_copy_cmd_t                                  cmdq_rdata;
+  logic                  [         CmdLevelW-1:0] cmdq_level;
+  logic                                           unused_cmdq_wready;
   // Copy engine
-  logic                                     copy_start;
-  logic                                     copy_idle;
-  logic                  [            31:0] out_crc;
-  logic                  [            31:0] out_adler;
-  logic                                     ck_busy;
-  logic                                     copy_done;
-  amp_pkg::amp_err_e                        copy_done_err;
-  logic                  [            31:0] copy_done_bytes;
+  logic                                           copy_start;
+  logic                                           copy_idle;
+  logic                  [                  31:0] out_crc;
+  logic                  [                  31:0] out_adler;
+  logic                                           ck_busy;
+  logic                                           copy_done;
+  amp_pkg::amp_err_e                              copy_done_err;
+  logic                  [                  31:0] copy_done_bytes;
   // Job
-  amp_pkg::amp_desc_t                       desc_q;
-  amp_pkg::amp_job_tag_t                    tag_q;
-  logic                                     job_take;
+  amp_pkg::amp_desc_t                             desc_q;
+  amp_pkg::amp_job_tag_t                          tag_q;
+  logic                                           job_take;
   // Stateful jobs
-  logic                                     rd_rec;
-  logic                                     rec_open_q;
-  logic                                     bb_in_last;
-  logic                                     beat_take;
-  logic                                     ctrl_chunk_valid;
-  amp_copy_mode_e                           ctrl_chunk_mode;
-  logic                  [    CopyCntW-1:0] ctrl_chunk_bytes;
-  logic                  [ CopyBytes*8-1:0] ctrl_chunk_data;
-  logic                                     ctrl_end;
-  logic                                     ctx_cmd_valid;
-  amp_copy_op_e                             ctx_cmd_op;
-  logic                  [    CopyCntW-1:0] ctx_cmd_bytes;
-  logic                  [ CopyBytes*8-1:0] ctx_cmd_data;
-  logic                                     ctx_end;
-  logic                                     ck_load;
-  logic                  [            16:0] dec_hist;
-  logic                                     fld_we;
-  logic                                     rec_ok;
-  logic                  [             2:0] rec_resume;
-  logic                                     rec_bfinal;
-  logic                  [            15:0] rec_tail_bytes;
-  logic                  [             7:0] rec_tail_lead;
-  logic                  [            15:0] rec_srem;
-  logic                  [             7:0] rec_replay_lead;
-  logic                  [            16:0] rec_hist;
-  logic                  [            31:0] rec_total;
-  logic                  [            31:0] rec_cksum;
-  logic                                     dyn_begin;
-  logic                  [            31:0] dyn_begin_abs;
-  logic                                     dyn_end;
-  logic                                     save_start;
-  logic                                     save_open;
-  logic                  [             2:0] sv_resume;
-  logic                                     sv_bfinal;
-  logic                  [            15:0] sv_srem;
-  logic                  [            31:0] sv_rp;
-  logic                  [            31:0] sv_end_bytes;
-  logic                  [            31:0] sv_total;
-  logic                                     tail_fits;
-  logic                  [            31:0] sv_cksum;
-  logic                                     save_busy;
-  logic                                     save_done;
-  amp_pkg::amp_err_e                        save_err;
-  logic                                     wopen;
-  logic                  [            47:0] wopen_addr;
-  logic                  [            31:0] wopen_cap;
+  logic                                           rd_rec;
+  logic                                           rng_valid;
+  logic                                           rng_ready;
+  logic                  [                  47:0] rng_addr;
+  logic                  [                  31:0] rng_len;
+  logic                                           rd_run;
+  logic                  [$clog2(RdChunks+1)-1:0] rd_credits;
+  logic                                           bb_in_last;
+  logic                                           beat_take;
+  logic                                           ctrl_chunk_valid;
+  amp_copy_mode_e                                 ctrl_chunk_mode;
+  logic                  [          CopyCntW-1:0] ctrl_chunk_bytes;
+  logic                  [       CopyBytes*8-1:0] ctrl_chunk_data;
+  logic                                           ctrl_end;
+  logic                                           ctx_cmd_valid;
+  amp_copy_op_e                                   ctx_cmd_op;
+  logic                  [          CopyCntW-1:0] ctx_cmd_bytes;
+  logic                  [       CopyBytes*8-1:0] ctx_cmd_data;
+  logic                                           ctx_end;
+  logic                                           ck_load;
+  logic                  [                  16:0] dec_hist;
+  logic                                           fld_we;
+  logic                                           rec_ok;
+  logic                  [                   2:0] rec_resume;
+  logic                                           rec_bfinal;
+  logic                  [                  15:0] rec_tail_bytes;
+  logic                  [                   7:0] rec_tail_lead;
+  logic                  [                  15:0] rec_srem;
+  logic                  [                   7:0] rec_replay_lead;
+  logic                  [                  16:0] rec_hist;
+  logic                  [                  31:0] rec_total;
+  logic                  [                  31:0] rec_cksum;
+  logic                                           dyn_begin;
+  logic                  [                  31:0] dyn_begin_abs;
+  logic                                           dyn_end;
+  logic                                           save_start;
+  logic                                           save_open;
+  logic                  [                   2:0] sv_resume;
+  logic                                           sv_bfinal;
+  logic                  [                  15:0] sv_srem;
+  logic                  [                  31:0] sv_rp;
+  logic                  [                  31:0] sv_end_bytes;
+  logic                  [                  31:0] sv_total;
+  logic                                           tail_fits;
+  logic                  [                  31:0] sv_cksum;
+  logic                                           save_busy;
+  logic                                           save_done;
+  amp_pkg::amp_err_e                              save_err;
+  logic                                           wopen;
+  logic                  [                  47:0] wopen_addr;
+  logic                  [                  31:0] wopen_cap;
+  // Debug: stored block end, end-of-block code
+  logic                                           stored_end;
+  logic                                           dec_evt_eob;
 
   always_comb begin
     job_take   = job_valid_i && job_ready_o;
@@ -228,22 +257,36 @@ module amp_inf_lane
   end
 
   assign done_tag_o = tag_q;
-  // Source range, or the context record's range in front of it (a middle or last job)
-  assign rd_req_addr_o = rd_rec ? desc_q.ctx_addr[47:0] : desc_q.src_addr[47:0];
-  assign rd_req_len_o = rd_rec ? 32'(CtxRecordBytes) : desc_q.src_len;
-
-  // The record's range is not the end of the bit stream: its last beat does not set in_end
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni || bb_clear) begin
-      rec_open_q <= 1'b0;
-    end else if (rd_req_valid_o && rd_req_ready_i && rd_rec) begin
-      rec_open_q <= 1'b1;
-    end else if (rd_rsp_valid_i && rd_rsp_ready_o && rd_rsp_last_i) begin
-      rec_open_q <= 1'b0;
-    end
+  // Source range, or the context record's range in front of it (a middle or last job),
+  // requested in chunks under the lane's read cap. Only the source's last chunk ends the
+  // bit stream.
+  always_comb begin
+    rng_addr = rd_rec ? desc_q.ctx_addr[47:0] : desc_q.src_addr[47:0];
+    rng_len  = rd_rec ? 32'(CtxRecordBytes) : desc_q.src_len;
   end
 
-  assign bb_in_last = rd_rsp_last_i && !rec_open_q;
+  amp_inf_rdreq #(
+      .DataW (DataW),
+      .Chunks(RdChunks)
+  ) u_rdreq (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .clear_i    (bb_clear),
+      .run_i      (rd_run),
+      .rng_valid_i(rng_valid),
+      .rng_ready_o(rng_ready),
+      .rng_rec_i  (rd_rec),
+      .rng_addr_i (rng_addr),
+      .rng_len_i  (rng_len),
+      .req_valid_o(rd_req_valid_o),
+      .req_ready_i(rd_req_ready_i),
+      .req_addr_o (rd_req_addr_o),
+      .req_len_o  (rd_req_len_o),
+      .rsp_take_i (rd_rsp_valid_i && rd_rsp_ready_o),
+      .rsp_last_i (rd_rsp_last_i),
+      .in_last_o  (bb_in_last),
+      .credits_o  (rd_credits)
+  );
   assign sv_cksum = (desc_q.format == amp_pkg::FmtZlib) ? out_adler : out_crc;
   assign beat_take = rd_rsp_valid_i && rd_rsp_ready_o && (rd_rsp_err_i == 2'b00);
 
@@ -276,9 +319,11 @@ module amp_inf_lane
       .done_ready_i     (done_ready_i),
       .result_o         (done_result_o),
       .busy_o           (busy_o),
-      .rd_req_valid_o   (rd_req_valid_o),
+      .rd_req_valid_o   (rng_valid),
       .rd_req_rec_o     (rd_rec),
-      .rd_req_ready_i   (rd_req_ready_i),
+      .rd_req_ready_i   (rng_ready),
+      .rd_run_o         (rd_run),
+      .rd_req_pend_i    (rd_req_valid_o),
       .rd_abort_o       (rd_abort_o),
       .rd_idle_i        (rd_idle_i),
       .bb_clear_o       (bb_clear),
@@ -352,7 +397,11 @@ module amp_inf_lane
       .sv_total_o       (sv_total),
       .tail_fits_i      (tail_fits),
       .save_done_i      (save_done),
-      .save_err_i       (save_err)
+      .save_err_i       (save_err),
+      .hold_i           (blk_hold_i),
+      .step_i           (blk_step_i),
+      .held_o           (blk_held_o),
+      .stored_end_o     (stored_end)
   );
 
   amp_inf_ctx #(
@@ -471,6 +520,8 @@ module amp_inf_lane
       .dist_next_o (dyn_dist_next),
       .lit_single_o(dyn_lit_single),
       .lit_idx_i   (lit_fill_sym),
+      .lit_grp_i   (lit_fill_grp),
+      .lit_nz_o    (dyn_lit_nz),
       .lit_len_o   (dyn_lit_len),
       .dist_idx_i  (dyn_nlen + dist_fill_sym),
       .dist_len_o  (dyn_dist_len)
@@ -482,6 +533,8 @@ module amp_inf_lane
   end
 
   always_comb begin
+    // Every length of the fixed code is non-zero
+    lit_fill_nz   = fill_fixed_q ? '1 : dyn_lit_nz;
     lit_fill_len  = fill_fixed_q ? fixed_lit_len(lit_fill_sym) : dyn_lit_len;
     dist_fill_len = fill_fixed_q ? 4'd5 : dyn_dist_len;
   end
@@ -503,6 +556,8 @@ module amp_inf_lane
       .done_o    (lit_fill_done),
       .sym_o     (lit_fill_sym),
       .len_i     (lit_fill_len),
+      .grp_o     (lit_fill_grp),
+      .nz_i      (lit_fill_nz),
       .root_we_o (lit_root_we),
       .root_idx_o(lit_root_idx),
       .root_len_o(lit_root_len),
@@ -528,6 +583,8 @@ module amp_inf_lane
       .done_o    (dist_fill_done),
       .sym_o     (dist_fill_sym),
       .len_i     (dist_fill_len),
+      .grp_o     (dist_fill_grp),
+      .nz_i      ('1),
       .root_we_o (dist_root_we),
       .root_idx_o(dist_root_idx),
       .root_len_o(dist_root_len),
@@ -593,8 +650,13 @@ module amp_inf_lane
       .hist_o         (dec_hist),
       .err_valid_o    (dec_err),
       .err_code_o     (dec_err_code),
-      .err_off_o      (dec_err_off)
+      .err_off_o      (dec_err_off),
+      .evt_symbols_o  (evt_symbols_o),
+      .evt_eob_o      (dec_evt_eob),
+      .evt_stall_o    (evt_stall_decode_o)
   );
+
+  assign evt_block_end_o = dec_evt_eob || stored_end;
 
   amp_fifo_sync #(
       .Width(CopyCmdW),
@@ -647,11 +709,20 @@ module amp_inf_lane
       .wr_done_valid_i(wr_done_valid_i),
       .wr_done_ready_o(wr_done_ready_o),
       .wr_done_err_i  (wr_done_err_i),
-      .wr_done_bytes_i(wr_done_bytes_i)
+      .wr_done_bytes_i(wr_done_bytes_i),
+      .win_en_i       (blk_held_o),
+      .win_req_valid_i(win_req_valid_i),
+      .win_req_ready_o(win_req_ready_o),
+      .win_req_addr_i (win_req_addr_i),
+      .win_rsp_valid_o(win_rsp_valid_o),
+      .win_rsp_err_o  (win_rsp_err_o),
+      .win_rsp_data_o (win_rsp_data_o)
   );
 
   // Fill status (the controller waits for done) and descriptor fields the lane does not use
   logic unused_lane;
-  assign unused_lane = ^{lit_fill_busy, dist_fill_busy, desc_q, save_busy};
+  assign unused_lane = ^{
+      lit_fill_busy, dist_fill_busy, desc_q, save_busy, rd_credits, dist_fill_grp
+  };
 
 endmodule

@@ -48,15 +48,18 @@ module amp_inf_path #(
   logic                     [NumLanes-1:0] done_grant;
   logic                     [LaneIdxW-1:0] done_idx;
   logic                                    done_any;
-  amp_pkg::amp_job_tag_t                   done_tag       [NumLanes];
-  amp_pkg::amp_job_result_t                done_result    [NumLanes];
+  amp_pkg::amp_job_tag_t                   done_tag         [NumLanes];
+  amp_pkg::amp_job_result_t                done_result      [NumLanes];
   logic                     [NumLanes-1:0] lane_busy;
   logic                     [NumLanes-1:0] lane_queue_hit;
   logic                     [NumLanes-1:0] lane_ctx_busy;
-  logic                     [        47:0] lane_ctx_addr  [NumLanes];
+  logic                     [        47:0] lane_ctx_addr    [NumLanes];
   logic                     [NumLanes-1:0] ctx_hit;
   logic                                    req_reads_ctx;
   logic                                    req_hold;
+  logic                     [         1:0] evt_symbols      [NumLanes];
+  logic                     [NumLanes-1:0] evt_block_end;
+  logic                     [NumLanes-1:0] evt_stall_decode;
 
   // A job that reads a record (middle or last) must not pass the job that writes it
   always_comb begin
@@ -87,47 +90,60 @@ module amp_inf_path #(
 
   for (genvar i = 0; i < NumLanes; i++) begin : gen_lane
     amp_inf_lane #(
-        .DataW(DataW)
+        .DataW   (DataW),
+        .RdChunks(amp_cfg_pkg::inf_rd_chunks(Config))
     ) u_lane (
-        .clk_i          (clk_i),
-        .rst_ni         (rst_ni),
-        .job_valid_i    (lane_valid[i]),
-        .job_ready_o    (lane_ready[i]),
-        .job_desc_i     (job.req_desc),
-        .job_tag_i      (job.req_tag),
-        .abort_i        (lane_abort[i]),
-        .done_valid_o   (done_valid[i]),
-        .done_ready_i   (done_ready[i]),
-        .done_tag_o     (done_tag[i]),
-        .done_result_o  (done_result[i]),
-        .busy_o         (lane_busy[i]),
-        .ctx_busy_o     (lane_ctx_busy[i]),
-        .ctx_addr_o     (lane_ctx_addr[i]),
-        .rd_req_valid_o (rd[i].req_valid),
-        .rd_req_ready_i (rd[i].req_ready),
-        .rd_req_addr_o  (rd[i].req_addr),
-        .rd_req_len_o   (rd[i].req_len),
-        .rd_rsp_valid_i (rd[i].rsp_valid),
-        .rd_rsp_ready_o (rd[i].rsp_ready),
-        .rd_rsp_data_i  (rd[i].rsp_data),
-        .rd_rsp_bytes_i (rd[i].rsp_bytes),
-        .rd_rsp_last_i  (rd[i].rsp_last),
-        .rd_rsp_err_i   (rd[i].rsp_err),
-        .rd_abort_o     (rd[i].abort),
-        .rd_idle_i      (rd[i].idle),
-        .wr_cmd_valid_o (wr[i].cmd_valid),
-        .wr_cmd_ready_i (wr[i].cmd_ready),
-        .wr_cmd_addr_o  (wr[i].cmd_addr),
-        .wr_cmd_cap_o   (wr[i].cmd_cap),
-        .wr_dat_valid_o (wr[i].dat_valid),
-        .wr_dat_ready_i (wr[i].dat_ready),
-        .wr_dat_data_o  (wr[i].dat_data),
-        .wr_dat_bytes_o (wr[i].dat_bytes),
-        .wr_dat_last_o  (wr[i].dat_last),
-        .wr_done_valid_i(wr[i].done_valid),
-        .wr_done_ready_o(wr[i].done_ready),
-        .wr_done_err_i  (wr[i].done_err),
-        .wr_done_bytes_i(wr[i].done_bytes)
+        .clk_i             (clk_i),
+        .rst_ni            (rst_ni),
+        .job_valid_i       (lane_valid[i]),
+        .job_ready_o       (lane_ready[i]),
+        .job_desc_i        (job.req_desc),
+        .job_tag_i         (job.req_tag),
+        .abort_i           (lane_abort[i]),
+        .done_valid_o      (done_valid[i]),
+        .done_ready_i      (done_ready[i]),
+        .done_tag_o        (done_tag[i]),
+        .done_result_o     (done_result[i]),
+        .busy_o            (lane_busy[i]),
+        .ctx_busy_o        (lane_ctx_busy[i]),
+        .ctx_addr_o        (lane_ctx_addr[i]),
+        .rd_req_valid_o    (rd[i].req_valid),
+        .rd_req_ready_i    (rd[i].req_ready),
+        .rd_req_addr_o     (rd[i].req_addr),
+        .rd_req_len_o      (rd[i].req_len),
+        .rd_rsp_valid_i    (rd[i].rsp_valid),
+        .rd_rsp_ready_o    (rd[i].rsp_ready),
+        .rd_rsp_data_i     (rd[i].rsp_data),
+        .rd_rsp_bytes_i    (rd[i].rsp_bytes),
+        .rd_rsp_last_i     (rd[i].rsp_last),
+        .rd_rsp_err_i      (rd[i].rsp_err),
+        .rd_abort_o        (rd[i].abort),
+        .rd_idle_i         (rd[i].idle),
+        .wr_cmd_valid_o    (wr[i].cmd_valid),
+        .wr_cmd_ready_i    (wr[i].cmd_ready),
+        .wr_cmd_addr_o     (wr[i].cmd_addr),
+        .wr_cmd_cap_o      (wr[i].cmd_cap),
+        .wr_dat_valid_o    (wr[i].dat_valid),
+        .wr_dat_ready_i    (wr[i].dat_ready),
+        .wr_dat_data_o     (wr[i].dat_data),
+        .wr_dat_bytes_o    (wr[i].dat_bytes),
+        .wr_dat_last_o     (wr[i].dat_last),
+        .wr_done_valid_i   (wr[i].done_valid),
+        .wr_done_ready_o   (wr[i].done_ready),
+        .wr_done_err_i     (wr[i].done_err),
+        .wr_done_bytes_i   (wr[i].done_bytes),
+        .blk_hold_i        (blk[i].hold),
+        .blk_step_i        (blk[i].step),
+        .blk_held_o        (blk[i].held),
+        .win_req_valid_i   (win_hist[i].req_valid),
+        .win_req_ready_o   (win_hist[i].req_ready),
+        .win_req_addr_i    (win_hist[i].req_addr),
+        .win_rsp_valid_o   (win_hist[i].rsp_valid),
+        .win_rsp_err_o     (win_hist[i].rsp_err),
+        .win_rsp_data_o    (win_hist[i].rsp_data),
+        .evt_symbols_o     (evt_symbols[i]),
+        .evt_block_end_o   (evt_block_end[i]),
+        .evt_stall_decode_o(evt_stall_decode[i])
     );
   end
 
@@ -182,7 +198,10 @@ module amp_inf_path #(
         if (wr[i].dat_valid && wr[i].dat_ready) begin
           evt_d.bytes_out = amp_pkg::EvtBytesW'(wr[i].dat_bytes);
         end
-        evt_d.stall_copy = wr[i].dat_valid && !wr[i].dat_ready;
+        evt_d.stall_copy   = wr[i].dat_valid && !wr[i].dat_ready;
+        evt_d.symbols      = amp_pkg::EvtInfSymW'(evt_symbols[i]);
+        evt_d.block_end    = evt_block_end[i];
+        evt_d.stall_decode = evt_stall_decode[i];
       end
 
       always_ff @(posedge clk_i) begin
@@ -198,17 +217,8 @@ module amp_inf_path #(
   end
 
   // -------------------------------------------------------------------------------------------
-  // Debug window and block hold: a history without a read port answers past-the-end; a lane
-  // without a block hold never reports itself held.
+  // Debug window and block hold: each lane answers win_hist[i] from its copy engine's history
+  // and takes blk[i] (connected at the lane instance above).
   // -------------------------------------------------------------------------------------------
-  for (genvar i = 0; i < NumLanes; i++) begin : gen_dbg
-    amp_dbg_win_none u_win_hist_none (
-        .clk_i (clk_i),
-        .rst_ni(rst_ni),
-        .win   (win_hist[i])
-    );
-
-    assign blk[i].held = 1'b0;
-  end
 
 endmodule

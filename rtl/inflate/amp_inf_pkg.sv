@@ -27,6 +27,10 @@ package amp_inf_pkg;
   localparam int unsigned MaxDistSyms = 30;
   localparam int unsigned MaxLens = MaxLitSyms + MaxDistSyms;
   localparam int unsigned LenIdxW = 9;
+  // Table fill: symbols in groups of 16 for the zero-length skip
+  localparam int unsigned LenGrpBits = 4;
+  localparam int unsigned LenGrpSyms = 1 << LenGrpBits;
+  localparam int unsigned LenGrpW = LenIdxW - LenGrpBits;
   // Fixed code: 288 literal/length and 32 distance symbols
   localparam int unsigned FixedLitSyms = 288;
   localparam int unsigned FixedDistSyms = 32;
@@ -74,6 +78,26 @@ package amp_inf_pkg;
   // byte offset of the end of the history field (the replay field's start)
   localparam int unsigned CtxRecordBytes = 34880;
   localparam int unsigned CtxHistEnd = 32832;
+
+  // Resume point codes of the context record (doc/descriptors.rst, "Context record")
+  localparam logic [2:0] ResumeHeader = 3'd0;
+  localparam logic [2:0] ResumeBlock = 3'd1;
+  localparam logic [2:0] ResumeStored = 3'd2;
+  localparam logic [2:0] ResumeFixed = 3'd3;
+  localparam logic [2:0] ResumeDynamic = 3'd4;
+  localparam logic [2:0] ResumeTrailer = 3'd5;
+
+  // Where a restore goes on (amp_inf_restore to the lane controller): the state of the
+  // resume point, or first the tables of its block (a replayed dynamic header, the fixed code)
+  typedef enum logic [2:0] {
+    RsNextHeader,
+    RsNextBlock,
+    RsNextStored,
+    RsNextDecode,
+    RsNextTrailer,
+    RsNextReplay,
+    RsNextFixedFill
+  } amp_inf_rs_next_e;
 
   // Command modes (doc/units/copy_engine.rst, "Context record"): OUT writes the history and
   // the output (the normal mode), HIST only the history (a restore), RAW only the output and

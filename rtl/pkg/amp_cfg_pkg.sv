@@ -95,6 +95,12 @@ package amp_cfg_pkg;
     return (cfg == ConfigBringup) ? 256 : 512;
   endfunction
 
+  // Inflate lane read cap: chunks of one 8-beat burst in flight per lane (1 KiB in both
+  // configurations; doc/units/inflate_lane.rst, "Source reads and their cap").
+  function automatic int unsigned inf_rd_chunks(int unsigned cfg);
+    return (cfg == ConfigBringup) ? 8 : 4;
+  endfunction
+
   // Read-DMA requesters: descriptor fetch, one feeder per compression lane, one per inflate lane,
   // then one encoder per compression lane (source re-read of blocks stored under huff=auto),
   // then the segment scheduler's output mover.

@@ -9,7 +9,8 @@ from unit_clock import cycle
 
 
 class InfSrcMem(uvm_component):
-    """Serves each requested range from ``image`` (address -> bytes, set by the test): the
+    """Serves each requested range from ``image`` (address -> bytes, set by the test; a range
+    may start anywhere inside a stored region, as the lane's chunks of a source do): the
     first beat ``latency`` cycles after the request, then one beat a cycle, each beat held
     back with chance ``gap``. Beats carry DataW/8 bytes from the range's first byte, the last
     one the rest, with ``rsp_last``. An abort pulse drops the ranges in hand; ``idle`` is low
@@ -31,8 +32,12 @@ class InfSrcMem(uvm_component):
         self.bus_bytes = ConfigDB().get(self, "", "BUS_BYTES")
 
     def beats(self, addr, length):
-        data = self.image.get(addr)
-        if data is None or length > len(data):
+        data = None
+        for base, stored in self.image.items():
+            if base <= addr and addr + length <= base + len(stored):
+                data = stored[addr - base:]
+                break
+        if data is None:
             self.errors.append(f"cycle {cycle()}: read of {length} bytes at 0x{addr:x} that "
                                f"the test did not store")
             data = bytes(length)

@@ -1,0 +1,117 @@
+// amp_inf_rdreq: read requests of an inflate lane, capped to what the lane needs.
+// Function: takes the controller's byte ranges (the context record, then the source) one at a
+//   time and requests each as chunks of ChunkBytes (one 8-beat burst), counted from the range's
+//   start, so every chunk but a range's last is whole beats. A chunk is requested only while
+//   fewer than Chunks chunks are outstanding: a credit is taken at the request handshake and
+//   returned when the lane takes the chunk's last beat. The source's last chunk's last beat
+//   is the end of the lane's input (in_last_o). doc/units/inflate_lane.rst, "Source reads".
+// Latency: a range is accepted when the previous one is fully requested; its first chunk is
+//   requested in the next cycle, then one chunk per request handshake while credits last.
+// Handshakes: rng_valid_i/rng_ready_o and req_valid_o/req_ready_i AXI-style; run_i low stops
+//   new requests (job ended, failed or aborted), a request already raised stays until taken;
+//   clear_i (job start) empties the unit.
+module amp_inf_rdreq #(
+    parameter int unsigned DataW  = 256,
+    parameter int unsigned Chunks = 4
+) (
+    // Clock and synchronous active-low reset
+    input  logic                        clk_i,
+    input  logic                        rst_ni,
+    // Job start (clears the ranges and credits), requests allowed
+    input  logic                        clear_i,
+    input  logic                        run_i,
+    // Ranges from the lane controller: record (rec) or source
+    input  logic                        rng_valid_i,
+    output logic                        rng_ready_o,
+    input  logic                        rng_rec_i,
+    input  logic [                47:0] rng_addr_i,
+    input  logic [                31:0] rng_len_i,
+    // Chunk requests to the read DMA (amp_rd_if request signals)
+    output logic                        req_valid_o,
+    input  logic                        req_ready_i,
+    output logic [                47:0] req_addr_o,
+    output logic [                31:0] req_len_o,
+    // Beats taken by the lane; end of the source
+    input  logic                        rsp_take_i,
+    input  logic                        rsp_last_i,
+    output logic                        in_last_o,
+    // Credits in use (chunks requested whose last beat is not taken)
+    output logic [$clog2(Chunks+1)-1:0] credits_o
+);
+
+  localparam int unsigned ChunkBytes = DataW;  // 8 beats of DataW/8 bytes
+  localparam int unsigned CntW = $clog2(Chunks + 1);
+
+  if (Chunks < 1 || Chunks > 64) begin : gen_check_chunks
+    $fatal(1, "amp_inf_rdreq: Chunks must be 1 to 64");
+  end
+  if (DataW != 128 && DataW != 256) begin : gen_check_data
+    $fatal(1, "amp_inf_rdreq: DataW must be 128 or 256");
+  end
+
+  logic [    47:0] addr_q;
+  logic [    31:0] left_q;
+  logic            src_q;
+  logic [CntW-1:0] cnt_q;
+  logic            issue;
+  logic            chunk_ret;
+  logic            rng_take;
+  logic            pend_q;
+
+  always_comb begin
+    // A request once raised is held until taken, even when run_i falls (the controller
+    // cancels with abort only after it is taken)
+    req_valid_o = pend_q || (run_i && (left_q != '0) && (cnt_q < CntW'(Chunks)));
+    req_addr_o  = addr_q;
+    req_len_o   = (left_q > 32'(ChunkBytes)) ? 32'(ChunkBytes) : left_q;
+    issue       = req_valid_o && req_ready_i;
+    chunk_ret   = rsp_take_i && rsp_last_i;
+    rng_ready_o = (left_q == '0);
+    rng_take    = rng_valid_i && rng_ready_o;
+    // Only the source's last chunk is outstanding: its last beat ends the input
+    in_last_o   = rsp_last_i && src_q && (left_q == '0) && (cnt_q == CntW'(1));
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || clear_i) begin
+      pend_q <= 1'b0;
+    end else begin
+      pend_q <= req_valid_o && !req_ready_i;
+    end
+  end
+
+  // Range being requested: next chunk address, bytes left, source or record
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || clear_i) begin
+      left_q <= '0;
+      src_q  <= 1'b0;
+    end else if (rng_take) begin
+      left_q <= rng_len_i;
+      src_q  <= !rng_rec_i;
+    end else if (issue) begin
+      left_q <= left_q - req_len_o;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rng_take) begin
+      addr_q <= rng_addr_i;
+    end else if (issue) begin
+      addr_q <= addr_q + 48'(ChunkBytes);
+    end
+  end
+
+  // Credits: taken at the request, returned at the chunk's last beat
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || clear_i) begin
+      cnt_q <= '0;
+    end else if (issue && !chunk_ret) begin
+      cnt_q <= cnt_q + CntW'(1);
+    end else if (chunk_ret && !issue) begin
+      cnt_q <= cnt_q - CntW'(1);
+    end
+  end
+
+  assign credits_o = cnt_q;
+
+endmodule
