@@ -289,7 +289,10 @@ book1, geo, obj2 and paper1 compressed by zlib at level 6, the litlen symbol cyc
 are 97 to 284 (mean 166) against ``N`` = 270 to 286 (mean 276) without the skip, a saving of
 2 to 178 cycles (mean 111) of the 380 to 402 litlen fill cycles computed below (computed from
 the blocks' code lengths with these formulas, not measured; ``E`` counted over all groups,
-an upper bound).
+an upper bound). Measured from the header's first bit to the decode start over the 63 dynamic
+blocks of the lane's unit test (zlib levels 6 and 9; ``make test``, ``test_inflate_lane``,
+``inf_test_tables``, both configurations): worst 298 cycles, mean 243.1 (462 and 423 without
+the skip).
 
 Computed with these formulas (not measured; the lane's unit test measures them) for the 19
 blocks of the Calgary corpus files book1, geo, obj2 and paper1 compressed by zlib at level 6:
@@ -487,8 +490,9 @@ Rules (tested at the top level by counting each lane's outstanding reads):
   not taken;
 * chunk ``j`` of a range starts at byte ``j * K`` of the range and is ``K`` bytes long, the
   last one the rest;
-* the controller's range request is accepted when the previous range has been fully requested
-  (its last chunk issued): the record's chunks precede the source's;
+* the controller's ranges pass through a one-entry queue: the source's range is accepted
+  while the record's is still being requested (the record is consumed meanwhile), and becomes
+  current when the record's last chunk is issued, so the record's chunks precede the source's;
 * only the source's last chunk ends the input (``in_end``); the lane stops requesting when the
   job ends, fails or is aborted, and cancels what is in flight with ``abort``.
 

@@ -5,8 +5,10 @@
 //   fewer than Chunks chunks are outstanding: a credit is taken at the request handshake and
 //   returned when the lane takes the chunk's last beat. The source's last chunk's last beat
 //   is the end of the lane's input (in_last_o). doc/units/inflate_lane.rst, "Source reads".
-// Latency: a range is accepted when the previous one is fully requested; its first chunk is
-//   requested in the next cycle, then one chunk per request handshake while credits last.
+// Latency: a range is accepted into a one-entry queue behind the range being requested (the
+//   record's range, then the source's, without waiting: the record is consumed while the
+//   source is queued); it becomes current when the previous one is fully requested; then one
+//   chunk per request handshake while credits last.
 // Handshakes: rng_valid_i/rng_ready_o and req_valid_o/req_ready_i AXI-style; run_i low stops
 //   new requests (job ended, failed or aborted), a request already raised stays until taken;
 //   clear_i (job start) empties the unit.
@@ -57,6 +59,12 @@ module amp_inf_rdreq #(
   logic            chunk_ret;
   logic            rng_take;
   logic            pend_q;
+  // Queued range
+  logic            nvld_q;
+  logic            nrec_q;
+  logic [    47:0] naddr_q;
+  logic [    31:0] nlen_q;
+  logic            advance;
 
   always_comb begin
     // A request once raised is held until taken, even when run_i falls (the controller
@@ -66,10 +74,12 @@ module amp_inf_rdreq #(
     req_len_o   = (left_q > 32'(ChunkBytes)) ? 32'(ChunkBytes) : left_q;
     issue       = req_valid_o && req_ready_i;
     chunk_ret   = rsp_take_i && rsp_last_i;
-    rng_ready_o = (left_q == '0);
+    rng_ready_o = !nvld_q;
     rng_take    = rng_valid_i && rng_ready_o;
+    // The queued range becomes current once the current one is fully requested
+    advance     = nvld_q && (left_q == '0) && !pend_q;
     // Only the source's last chunk is outstanding: its last beat ends the input
-    in_last_o   = rsp_last_i && src_q && (left_q == '0) && (cnt_q == CntW'(1));
+    in_last_o   = rsp_last_i && src_q && (left_q == '0) && !nvld_q && (cnt_q == CntW'(1));
   end
 
   always_ff @(posedge clk_i) begin
@@ -80,22 +90,41 @@ module amp_inf_rdreq #(
     end
   end
 
+  // Queued range
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || clear_i) begin
+      nvld_q <= 1'b0;
+    end else if (rng_take) begin
+      nvld_q <= 1'b1;
+    end else if (advance) begin
+      nvld_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rng_take) begin
+      nrec_q  <= rng_rec_i;
+      naddr_q <= rng_addr_i;
+      nlen_q  <= rng_len_i;
+    end
+  end
+
   // Range being requested: next chunk address, bytes left, source or record
   always_ff @(posedge clk_i) begin
     if (!rst_ni || clear_i) begin
       left_q <= '0;
       src_q  <= 1'b0;
-    end else if (rng_take) begin
-      left_q <= rng_len_i;
-      src_q  <= !rng_rec_i;
+    end else if (advance) begin
+      left_q <= nlen_q;
+      src_q  <= !nrec_q;
     end else if (issue) begin
       left_q <= left_q - req_len_o;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (rng_take) begin
-      addr_q <= rng_addr_i;
+    if (advance) begin
+      addr_q <= naddr_q;
     end else if (issue) begin
       addr_q <= addr_q + 48'(ChunkBytes);
     end

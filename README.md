@@ -132,7 +132,7 @@ before the last timing change of that unit (`doc/known_issues.rst`).
 | inflate, both lanes busy, zlib level-6 streams of the mix, 200-cycle reads | 3.10 B/cycle per lane | 3 | `make test` (test_top_inflate_perf[cfg0-l6]) |
 | inflate, one lane alone, the same streams | 3.67 B/cycle (bring-up 2.39) | 3 (both lanes busy) | `make test` (test_top_inflate_perf) |
 | inflate, one lane, literal-heavy level-6 streams (1.28 B a symbol) | 1.18 B/cycle | none | `make test` (test_top_inflate_perf[cfg0-literal]) |
-| inflate lane, dynamic block header and table build, worst / mean of 63 blocks | 462 / 423 cycles | none | `make test` (test_inflate_lane) |
+| inflate lane, dynamic block header and table build (zero code lengths skipped), worst / mean of 63 blocks | 298 / 243.1 cycles (462 / 423 before the skip) | none | `make test` (test_inflate_lane) |
 | stateful inflate, restore of a context with 32 KiB of history (middle job, fixed block), 200-cycle memory, from the record's first read to its first write | 2,647 cycles (dynamic block: 3,084) | none (design bound about 2,400) | `make test` (test_top_inflate_state_figure) |
 | stateful inflate, save of the same context, from the record's first write to the last write response | 6,422 cycles (dynamic block: 7,096) | none (design bound about 3,000) | `make test` (test_top_inflate_state_figure) |
 | Huffman table builder, first histogram beat to last result beat, 128-bin block / worst case | 847 / 1,553 cycles | none | `make test` (test_huff, hb_test_latency) |
