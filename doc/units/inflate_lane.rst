@@ -514,10 +514,10 @@ Field            Counts, per cycle
                  literal, 2 for a literal pair, 1 for a length (its distance symbol is not
                  counted), 1 for an end-of-block code (INF_SYMBOLS); 0 to 2. A symbol that
                  ends the job with an error is not counted
-``block_end``    1 in the cycle a Deflate block ends: the end-of-block code is consumed, or
-                 the last byte of a stored block is passed (an empty stored block: its
-                 ``LEN``/``NLEN`` cycle) (INF_BLOCKS); a block that ends in an error is not
-                 counted
+``block_end``    1 in one cycle per Deflate block that ends: the end-of-block code passes
+                 T2, or the controller finds a stored block's bytes all passed (the cycle
+                 after its last chunk, or after ``LEN``/``NLEN`` for an empty block)
+                 (INF_BLOCKS); a block that ends in an error is not counted
 ``stall_decode`` 1 while the decode loop holds a valid entry that it would consume but the
                  command FIFO to the copy engine has no room (STALL SUB 6)
 ``stall_copy``   1 while the copy engine's write data is valid and not ready (STALL SUB 7)

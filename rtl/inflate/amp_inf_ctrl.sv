@@ -36,6 +36,7 @@ module amp_inf_ctrl
     output logic                                       rd_req_rec_o,
     input  logic                                       rd_req_ready_i,
     output logic                                       rd_run_o,
+    output logic                                       rd_sink_o,
     input  logic                                       rd_req_pend_i,
     output logic                                       rd_abort_o,
     input  logic                                       rd_idle_i,
@@ -737,6 +738,10 @@ module amp_inf_ctrl
   assign chunk_bytes_o = (state_q == StRestore) ? rs_hist_bytes : CopyCntW'(s_n);
   assign chunk_data_o = bytes_i;
   assign rd_run_o = job_run;
+  // While the job's reads drain, beats are taken and dropped, so that a chunk request still
+  // waiting for the read DMA is taken (the DMA frees IDs only as beats leave it) before the
+  // cancel
+  assign rd_sink_o = (state_q == StRdDrain);
   // The cancel waits for a chunk request still waiting for the read DMA
   assign rd_abort_o    = (state_q == StRdDrain) && rd_issued_q && !in_end_i && !abort_sent_q &&
       !rd_req_pend_i;

@@ -13,7 +13,8 @@ module amp_inf_lane
   import amp_inf_pkg::*;
 #(
     parameter int unsigned DataW    = 256,
-    parameter int unsigned RdChunks = 4
+    parameter int unsigned RdChunks = 4,
+    parameter int unsigned RdChunkBeats = 8
 ) (
     // Clock and synchronous active-low reset
     input  logic                                                clk_i,
@@ -193,6 +194,8 @@ module amp_inf_lane
   logic                  [                  47:0] rng_addr;
   logic                  [                  31:0] rng_len;
   logic                                           rd_run;
+  logic                                           rd_sink;
+  logic                                           bb_in_ready;
   logic                  [$clog2(RdChunks+1)-1:0] rd_credits;
   logic                                           bb_in_last;
   logic                                           beat_take;
@@ -265,9 +268,13 @@ module amp_inf_lane
     rng_len  = rd_rec ? 32'(CtxRecordBytes) : desc_q.src_len;
   end
 
+  // Beats go to the bit buffer, or are dropped while the job's reads drain
+  assign rd_rsp_ready_o = bb_in_ready || rd_sink;
+
   amp_inf_rdreq #(
-      .DataW (DataW),
-      .Chunks(RdChunks)
+      .DataW(DataW),
+      .Chunks(RdChunks),
+      .ChunkBeats(RdChunkBeats)
   ) u_rdreq (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
@@ -323,6 +330,7 @@ module amp_inf_lane
       .rd_req_rec_o     (rd_rec),
       .rd_req_ready_i   (rng_ready),
       .rd_run_o         (rd_run),
+      .rd_sink_o        (rd_sink),
       .rd_req_pend_i    (rd_req_valid_o),
       .rd_abort_o       (rd_abort_o),
       .rd_idle_i        (rd_idle_i),
@@ -465,7 +473,7 @@ module amp_inf_lane
       .rst_ni    (rst_ni),
       .clear_i   (bb_clear),
       .in_valid_i(rd_rsp_valid_i),
-      .in_ready_o(rd_rsp_ready_o),
+      .in_ready_o(bb_in_ready),
       .in_data_i (rd_rsp_data_i),
       .in_bytes_i(rd_rsp_bytes_i),
       .in_last_i (bb_in_last),

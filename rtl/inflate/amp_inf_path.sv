@@ -91,7 +91,8 @@ module amp_inf_path #(
   for (genvar i = 0; i < NumLanes; i++) begin : gen_lane
     amp_inf_lane #(
         .DataW   (DataW),
-        .RdChunks(amp_cfg_pkg::inf_rd_chunks(Config))
+        .RdChunks(amp_cfg_pkg::inf_rd_chunks(Config)),
+        .RdChunkBeats(amp_cfg_pkg::inf_rd_chunk_beats(Config))
     ) u_lane (
         .clk_i             (clk_i),
         .rst_ni            (rst_ni),

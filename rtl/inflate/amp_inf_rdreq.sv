@@ -1,7 +1,7 @@
 // amp_inf_rdreq: read requests of an inflate lane, capped to what the lane needs.
 // Function: takes the controller's byte ranges (the context record, then the source) one at a
-//   time and requests each as chunks of ChunkBytes (one 8-beat burst), counted from the range's
-//   start, so every chunk but a range's last is whole beats. A chunk is requested only while
+//   time and requests each as chunks of ChunkBeats beats (whole 8-beat bursts), counted from
+//   the range's start, so every chunk but a range's last is whole beats. A chunk is requested only while
 //   fewer than Chunks chunks are outstanding: a credit is taken at the request handshake and
 //   returned when the lane takes the chunk's last beat. The source's last chunk's last beat
 //   is the end of the lane's input (in_last_o). doc/units/inflate_lane.rst, "Source reads".
@@ -13,8 +13,9 @@
 //   new requests (job ended, failed or aborted), a request already raised stays until taken;
 //   clear_i (job start) empties the unit.
 module amp_inf_rdreq #(
-    parameter int unsigned DataW  = 256,
-    parameter int unsigned Chunks = 4
+    parameter int unsigned DataW      = 256,
+    parameter int unsigned Chunks     = 4,
+    parameter int unsigned ChunkBeats = 8
 ) (
     // Clock and synchronous active-low reset
     input  logic                        clk_i,
@@ -41,11 +42,14 @@ module amp_inf_rdreq #(
     output logic [$clog2(Chunks+1)-1:0] credits_o
 );
 
-  localparam int unsigned ChunkBytes = DataW;  // 8 beats of DataW/8 bytes
+  localparam int unsigned ChunkBytes = ChunkBeats * DataW / 8;
   localparam int unsigned CntW = $clog2(Chunks + 1);
 
   if (Chunks < 1 || Chunks > 64) begin : gen_check_chunks
     $fatal(1, "amp_inf_rdreq: Chunks must be 1 to 64");
+  end
+  if (ChunkBeats < 8 || ChunkBeats > 64 || ChunkBeats % 8 != 0) begin : gen_check_beats
+    $fatal(1, "amp_inf_rdreq: ChunkBeats must be a multiple of 8 from 8 to 64");
   end
   if (DataW != 128 && DataW != 256) begin : gen_check_data
     $fatal(1, "amp_inf_rdreq: DataW must be 128 or 256");

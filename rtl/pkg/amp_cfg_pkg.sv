@@ -95,10 +95,14 @@ package amp_cfg_pkg;
     return (cfg == ConfigBringup) ? 256 : 512;
   endfunction
 
-  // Inflate lane read cap: chunks of one 8-beat burst in flight per lane (1 KiB in both
-  // configurations; doc/units/inflate_lane.rst, "Source reads and their cap").
+  // Inflate lane read cap: chunk requests in flight per lane and beats per chunk (1 KiB in
+  // both configurations; doc/units/inflate_lane.rst, "Source reads and their cap").
   function automatic int unsigned inf_rd_chunks(int unsigned cfg);
-    return (cfg == ConfigBringup) ? 8 : 4;
+    return (cfg == ConfigBringup) ? 2 : 4;
+  endfunction
+
+  function automatic int unsigned inf_rd_chunk_beats(int unsigned cfg);
+    return (cfg == ConfigBringup) ? 32 : 8;
   endfunction
 
   // Read-DMA requesters: descriptor fetch, one feeder per compression lane, one per inflate lane,
