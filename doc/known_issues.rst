@@ -42,6 +42,16 @@ Inflate read cap and stored blocks          A lane keeps at most 1 KiB of chunk 
                                             reads"): at 200-cycle reads a stored block passes
                                             at about 3.8 bytes a cycle, not 16; a source at an
                                             unaligned address costs one more burst a chunk.
+Inflate read cap, bring-up literal rate     Bring-up inflate of literal-heavy level-6 streams
+                                            fell from 1.106 to 1.046 bytes a cycle with the
+                                            cap (``test_top_inflate_perf[cfg1-literal]``; 8-beat
+                                            chunks gave 0.878): the read DMA splits each chunk
+                                            at 8-beat aligned blocks, so an unaligned chunk
+                                            takes one more of the 4 IDs a bring-up requester
+                                            may hold. Chunk ends on the source's block
+                                            boundaries (with a bit buffer that takes a partial
+                                            beat inside the stream) would remove the loss; not
+                                            built. The other inflate rates did not fall.
 Source gather                               Specified in ``doc/descriptors.rst``; a descriptor
                                             with ``flags.gather`` completes with
                                             ``UNSUPPORTED``.
@@ -62,11 +72,21 @@ Stateful jobs: restore cost                 A restore always reads the whole 34,
 Stateful jobs: save writes                  The four writes of a save (history, replay, tail,
                                             header) are sequential, each waiting for its
                                             write responses; the replay and tail beats take
-                                            ``D / 128 + 2`` cycles each. Measured save of a
-                                            full history: 7,090 cycles against a bound of
-                                            about 2,300 plus four write latencies
-                                            (``test_top_inflate_state_figure``), cause not
-                                            analysed.
+                                            ``D / 128 + 2`` cycles each. The save figure of
+                                            ``test_top_inflate_state_figure`` (12,332 cycles,
+                                            7,090 before the read cap) spans the next job's
+                                            restore and closing header write too (its window
+                                            ends at the stream's last record write), so the
+                                            save alone is not measured; by difference it was
+                                            about 3,800 cycles before the cap.
+Stateful jobs: restore under the read cap   The context record (34,880 bytes) is read under
+                                            the lane's 1 KiB read cap: a full restore takes
+                                            8,097 to 8,319 cycles at 200-cycle reads
+                                            (``test_top_inflate_state_figure``), 2,647 to
+                                            3,083 before the cap. A larger cap for the
+                                            record's range (it is consumed at 16 bytes a
+                                            cycle) would restore the earlier figure; not
+                                            built.
 Stateful jobs: dispatch hold                A middle or last job whose record is in use by a
                                             running job holds the inflate path's job input,
                                             so a job of another queue behind it waits too.
@@ -158,19 +178,21 @@ Target (server configuration)               State
 Inflate of zlib level-6 streams at >= 3     Met in the server configuration (``make test``,
 B/cycle per lane, both lanes busy           ``test_top_inflate_perf[cfg0-l6]``, two 16 KiB
                                             streams of the mix, 200-cycle reads): both lanes
-                                            busy 3.10 B/cycle per lane, the same two streams
-                                            on one lane alone 3.67. Each job's own rate is
+                                            busy 3.16 B/cycle per lane, the same two streams
+                                            on one lane alone 3.76, with the 1 KiB read cap
+                                            per lane (3.10 and 3.67 before it). Each job's own rate is
                                             within 3% of its rate alone (4.34 and 3.11 against
                                             4.34 and 3.18): the two-lane figure is set by the
                                             slower stream. The earlier two-lane figure (1.55)
                                             compared other streams than the one-lane figure.
-                                            Bring-up's one lane (8 KiB streams): 2.39 B/cycle,
-                                            down from 2.81 before the output mover and the
+                                            Bring-up's one lane (8 KiB streams): 2.47 B/cycle
+                                            with the read cap (2.39 before it; 2.81
+                                            before the output mover and the
                                             trace ring took their requesters: its 8 reads in
                                             flight are shared by more requesters, each with
                                             its guaranteed ID (a one-requester read there
                                             fell from 1.80 to 1.20 B/cycle,
-                                            ``test_rdma_rate``); not analysed further.
+                                            ``test_rdma_rate``)); not analysed further.
 Inflate of literal-heavy streams            Measured, no target of its own: zlib level 6 on
                                             data of 1.28 bytes a symbol, 1.18 B/cycle on one
                                             lane, 0.92 literal/length symbols a cycle from

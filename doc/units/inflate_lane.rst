@@ -462,29 +462,42 @@ Source reads and their cap (``amp_inf_rdreq``)
 
 A lane keeps only the reads it needs in flight, so that a lane that stalls (an output
 back-pressured by the write DMA, a long table fill) holds few of the read DMA's IDs and
-little of its reorder buffer. Each range the controller asks for is cut into chunks of ``K =
-8 * D / 8`` bytes (one 8-beat burst: 256 bytes server, 128 bring-up), counted from the range's
-start, so every chunk but the range's last is a whole number of beats and the bit buffer
-sees the same beat stream as from one range. A chunk is requested (``req_valid``) only while
-the lane's credit count is below the cap ``C = amp_cfg_pkg::inf_rd_chunks(Config)``; a
-credit is taken at the request handshake and returned when the bit buffer takes the chunk's
-last beat (``rsp_last``, an error beat included). The bytes requested and not yet taken by
-the lane are therefore at most ``C * K``.
+little of its reorder buffer. Each range the controller asks for is cut into chunks of ``K``
+bytes (whole 8-beat bursts: ``amp_cfg_pkg::inf_rd_chunk_beats(Config)`` beats of ``D / 8``
+bytes), counted from the range's start, so every chunk but the range's last is a whole number
+of beats and the bit buffer sees the same beat stream as from one range. A chunk is requested
+(``req_valid``) only while the lane's credit count is below the cap ``C =
+amp_cfg_pkg::inf_rd_chunks(Config)``; a credit is taken at the request handshake and returned
+when the lane takes the chunk's last beat (``rsp_last``, an error beat included). The bytes
+requested and not yet taken by the lane are therefore at most ``C * K``.
 
-========== ===== ======= ================ ==============================================
-Config     ``K`` ``C``   ``C * K`` bytes  Reason
-========== ===== ======= ================ ==============================================
-server     256   4       1,024            ``(C - 1) * K = 768`` bytes are always ahead of
-                                          the chunk being consumed: at 200-cycle reads
-                                          3.8 bytes a cycle of source, above the decode
-                                          loop's source rate on compressed data (about 1
-                                          to 2 bytes a cycle); stored blocks pass at that
-                                          rate instead of 16 bytes a cycle
-bring-up   128   8       1,024            the same bytes ahead as server, in the narrower
-                                          bursts of its 128-bit port
-========== ===== ======= ================ ==============================================
+========== ========= ======= ================ ==============================================
+Config     ``K``     ``C``   ``C * K`` bytes  Reason
+========== ========= ======= ================ ==============================================
+server     256       4       1,024            ``(C - 1) * K = 768`` bytes are always ahead of
+           (8 x 32)                           the chunk being consumed: at 200-cycle reads
+                                              3.8 bytes a cycle of source, above the decode
+                                              loop's source rate on compressed data (about 1
+                                              to 2 bytes a cycle); stored blocks pass at that
+                                              rate instead of 16 bytes a cycle
+bring-up   512       2       1,024            the same bytes in flight; longer chunks because
+           (32 x 16)                          the read DMA splits a range at 8-beat aligned
+                                              blocks: a chunk at an unaligned source address
+                                              costs one burst (one of the 4 IDs a bring-up
+                                              requester may hold) more than its whole
+                                              blocks, and with 8-beat chunks that halved the
+                                              bytes per ID (literal-heavy inflate fell from
+                                              1.106 to 0.878 bytes a cycle; with 32-beat
+                                              chunks 1.046, a loss still listed in the
+                                              known issues)
+========== ========= ======= ================ ==============================================
 
-Rules (tested at the top level by counting each lane's outstanding reads):
+While the job's reads drain (the job has ended before its source's last chunk), the lane takes
+and drops the beats that still arrive: a chunk request that is still waiting for the read DMA
+is then taken (the DMA frees an ID only when its beats leave), and the cancel (``abort``)
+follows it.
+
+Rules (for a top-level test that counts each lane's outstanding reads; no such test yet):
 
 * at no time does a lane have more than ``C`` chunk requests accepted whose last beat it has
   not taken;
@@ -618,7 +631,10 @@ beat a cycle (``H = hist_valid``; the tests measure them):
 * restore: ``8 + 1`` header cycles, ``2048`` cycles of history skip and load (16 bytes a
   cycle whatever ``H``), up to ``2 * 1024 / 16 = 128`` cycles of replay and tail skip, plus for
   resume 4 the dynamic header parse and table fill of ``doc/units/inflate_lane.rst`` above;
-  about 2,200 cycles, plus the read latency of the record's first beat;
+  about 2,200 cycles, plus the read latency of the record's first beat, when the record
+  arrives at a beat a cycle. Under the lane's read cap (section "Source reads and their cap")
+  the record arrives at about ``C * K`` bytes per read latency: at 200-cycle reads about
+  ``34880 / 1024 * 200 = 6,800`` cycles, which then bounds the restore;
 * save: ``ceil(H / 16)`` cycles of history read-back (at most 2048); for the replay and the
   tail ``D / 128 + 2`` cycles per beat of ``D`` bits (a buffer read, its load, one command per
   16 bytes: at most 128 cycles each, server and bring-up alike), 4 header cycles, plus four
@@ -626,10 +642,15 @@ beat a cycle (``H = hist_valid``; the tests measure them):
   latencies.
 
 Measured (``make test``, ``test_top_inflate_state_figure``: a middle job, 32,768 history
-bytes, resume 4, 200-cycle memory, server configuration): restore 3,083 cycles, save 7,090
-cycles. The save is far above the bound: its writes ran at about 5 bytes a cycle, which is
-not analysed yet (the write DMA's outstanding writes per requester at 200-cycle responses
-are the likely limit).
+bytes, 200-cycle memory, server configuration), with the read cap: restore 8,097 cycles
+(resume 3, fixed block) and 8,319 (resume 4, dynamic), against 2,647 and 3,083 before the
+cap; the "save" figure 11,875 and 12,332 cycles (6,422 and 7,090 before). The test's save
+window runs from the middle job's first record write to the last record write's response
+of the whole stream, so it also holds the last job's restore and its closing header write:
+the save figure rose by the same 5,450 cycles as the restore. The save alone (history,
+replay, tail and header writes of the middle job) is therefore about 6,422 - 2,647 = 3,800
+cycles before the cap less the last job's header write, near the bound of about 2,300
+plus four write latencies; it is not measured on its own.
 
 Verification status
 -------------------

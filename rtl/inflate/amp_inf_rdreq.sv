@@ -1,10 +1,11 @@
 // amp_inf_rdreq: read requests of an inflate lane, capped to what the lane needs.
 // Function: takes the controller's byte ranges (the context record, then the source) one at a
 //   time and requests each as chunks of ChunkBeats beats (whole 8-beat bursts), counted from
-//   the range's start, so every chunk but a range's last is whole beats. A chunk is requested only while
-//   fewer than Chunks chunks are outstanding: a credit is taken at the request handshake and
-//   returned when the lane takes the chunk's last beat. The source's last chunk's last beat
-//   is the end of the lane's input (in_last_o). doc/units/inflate_lane.rst, "Source reads".
+//   the range's start, so every chunk but a range's last is whole beats. A chunk is requested
+//   only while fewer than Chunks chunks are outstanding: a credit is taken at the request
+//   handshake and returned when the lane takes the chunk's last beat. The last beat of the
+//   source's last chunk is the end of the lane's input (in_last_o); doc/units/inflate_lane.rst,
+//   "Source reads and their cap".
 // Latency: a range is accepted into a one-entry queue behind the range being requested (the
 //   record's range, then the source's, without waiting: the record is consumed while the
 //   source is queued); it becomes current when the previous one is fully requested; then one

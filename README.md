@@ -129,12 +129,12 @@ before the last timing change of that unit (`doc/known_issues.rst`).
 | compressed size, huff=fixed, lanes=1, Calgary corpus, share of zlib level 1 with Z_FIXED | fast 107.3%, default 99.8% (bring-up 122.4%, 124.0%) | design aims 100%, 95% | `make ratio CORPUS=<folder> HUFF=fixed` (`CONFIG=1`) |
 | the same on the project's generated cases | fast 106.1%, default 100.1% (bring-up 114.1%, 113.0%) | design aims 100%, 95% | `make ratio HUFF=fixed` (`CONFIG=1`) |
 | compressed size, lanes=4 and prime 32 KiB against lanes=1, level fast, huff=auto, Calgary corpus (same run) | 100.0% (1,328,715 B against 1,328,830 B) | within 3% | `make ratio CORPUS=<folder> SEGMENTS=1` |
-| inflate, both lanes busy, zlib level-6 streams of the mix, 200-cycle reads | 3.10 B/cycle per lane | 3 | `make test` (test_top_inflate_perf[cfg0-l6]) |
-| inflate, one lane alone, the same streams | 3.67 B/cycle (bring-up 2.39) | 3 (both lanes busy) | `make test` (test_top_inflate_perf) |
-| inflate, one lane, literal-heavy level-6 streams (1.28 B a symbol) | 1.18 B/cycle | none | `make test` (test_top_inflate_perf[cfg0-literal]) |
+| inflate, both lanes busy, zlib level-6 streams of the mix, 200-cycle reads, 1 KiB read cap per lane | 3.16 B/cycle per lane (3.10 uncapped, same run set-up) | 3 | `make test` (test_top_inflate_perf[cfg0-l6]) |
+| inflate, one lane alone, the same streams | 3.76 B/cycle (bring-up 2.47; uncapped 3.67 and 2.39) | 3 (both lanes busy) | `make test` (test_top_inflate_perf) |
+| inflate, one lane, literal-heavy level-6 streams (1.28 B a symbol) | 1.18 B/cycle (bring-up 1.05, down from 1.11 uncapped: `doc/known_issues.rst`; server uncapped 1.18) | none | `make test` (test_top_inflate_perf[cfg0-literal]) |
 | inflate lane, dynamic block header and table build (zero code lengths skipped), worst / mean of 63 blocks | 298 / 243.1 cycles (462 / 423 before the skip) | none | `make test` (test_inflate_lane) |
-| stateful inflate, restore of a context with 32 KiB of history (middle job, fixed block), 200-cycle memory, from the record's first read to its first write | 2,647 cycles (dynamic block: 3,084) | none (design bound about 2,400) | `make test` (test_top_inflate_state_figure) |
-| stateful inflate, save of the same context, from the record's first write to the last write response | 6,422 cycles (dynamic block: 7,096) | none (design bound about 3,000) | `make test` (test_top_inflate_state_figure) |
+| stateful inflate, restore of a context with 32 KiB of history (middle job, fixed block), 200-cycle memory, from the record's first read to its first write | 8,097 cycles (dynamic block: 8,319), under the 1 KiB read cap; 2,647 (3,084) before it | none (design bound about 6,800 under the cap) | `make test` (test_top_inflate_state_figure) |
+| stateful inflate, save of the same context, from the record's first write to the stream's last record write response (the window also holds the last job's restore) | 11,875 cycles (dynamic block: 12,332); 6,422 (7,096) before the read cap | none (design bound about 3,000 for the save alone) | `make test` (test_top_inflate_state_figure) |
 | Huffman table builder, first histogram beat to last result beat, 128-bin block / worst case | 847 / 1,553 cycles | none | `make test` (test_huff, hb_test_latency) |
 | Huffman table builder, issue interval, all lanes back to back, 128-bin blocks | 222.8 cycles a table | none | `make test` (test_huff, hb_test_latency) |
 | match-search lane input rate, text-and-binary mix | 8.0 B/cycle (bring-up 4.0) | 8 (4) | `make test` (test_match_lane) |
