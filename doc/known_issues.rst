@@ -125,6 +125,17 @@ Inflate block hold and the packer           While an inflate lane is held at a b
 Inflate history window: bytes never written The history RAMs are not cleared, so a debug-window
                                             read of history bytes that no job has written
                                             answers what the RAMs hold, not 0.
+Inflate hold, window and events untested    No project test drives the inflate lanes' block
+                                            hold and step, reads their history window or
+                                            checks the symbols, block-end and decode-stall
+                                            events yet: the debug unit does not connect them
+                                            on this branch (``test_top_dbg`` stays expected
+                                            to fail there).
+Inflate lane timing after the read cap,     Not synthesized again: the fill's find-first-set
+fill skip and window                        before the length read, the window's address
+                                            multiplexer on the history read address (the copy
+                                            engine's worst path) and the read-request unit
+                                            are new logic on paths that had little margin.
 Counter sources not tapped                  INF_SYMBOLS, INF_BLOCKS, STALL stage 1 (match
                                             search) and stage 6 (inflate decode) count 0: the
                                             match-search lane has no event port yet, and the
