@@ -83,6 +83,37 @@ Source gather: model and tests              The reference model has no ``GATHER_
                                             test (``test_top_queues``, ``desc_errors``)
                                             still expects ``UNSUPPORTED`` for its gather
                                             descriptor.
+Multi-segment moves in series               A staged segment is moved only after its
+                                            predecessor is final, so the moves run one after
+                                            another at the end of a side-by-side job (worst
+                                            case about 1.75 times the job's time on
+                                            incompressible data on four lanes, computed in
+                                            the unit page, not measured).
+Inflate table fill: distance zero lengths   The litlen fill skips zero lengths; the distance
+                                            fill still takes every one of its at most 30
+                                            symbols a cycle (it runs beside the longer litlen
+                                            fill, so the block start rarely waits for it).
+Inflate: literal pairs                      Only a second literal code of at most 6 bits is
+                                            paired, never at input end, and never in a fixed
+                                            block (whose literal codes have 8 or 9 bits).
+Inflate read cap and stored blocks          A lane keeps at most 1 KiB of chunk reads in
+                                            flight (``doc/units/inflate_lane.rst``, "Source
+                                            reads"): at 200-cycle reads a stored block passes
+                                            at about 3.8 bytes a cycle, not 16; a source at an
+                                            unaligned address costs one more burst a chunk.
+Inflate read cap, bring-up literal rate     Bring-up inflate of literal-heavy level-6 streams
+                                            fell from 1.106 to 1.046 bytes a cycle with the
+                                            cap (``test_top_inflate_perf[cfg1-literal]``; 8-beat
+                                            chunks gave 0.878): the read DMA splits each chunk
+                                            at 8-beat aligned blocks, so an unaligned chunk
+                                            takes one more of the 4 IDs a bring-up requester
+                                            may hold. Chunk ends on the source's block
+                                            boundaries (with a bit buffer that takes a partial
+                                            beat inside the stream) would remove the loss; not
+                                            built. The other inflate rates did not fall.
+Source gather                               Specified in ``doc/descriptors.rst``; a descriptor
+                                            with ``flags.gather`` completes with
+                                            ``UNSUPPORTED``.
 Stateful jobs: stream header over 1 KiB     A first or middle job whose source ends inside a
                                             zlib or gzip header (``FEXTRA``, ``FNAME``,
                                             ``FCOMMENT``) whose tail would pass the record's
@@ -100,11 +131,21 @@ Stateful jobs: restore cost                 A restore always reads the whole 34,
 Stateful jobs: save writes                  The four writes of a save (history, replay, tail,
                                             header) are sequential, each waiting for its
                                             write responses; the replay and tail beats take
-                                            ``D / 128 + 2`` cycles each. Measured save of a
-                                            full history: 7,090 cycles against a bound of
-                                            about 2,300 plus four write latencies
-                                            (``test_top_inflate_state_figure``), cause not
-                                            analysed.
+                                            ``D / 128 + 2`` cycles each. The save figure of
+                                            ``test_top_inflate_state_figure`` (12,332 cycles,
+                                            7,090 before the read cap) spans the next job's
+                                            restore and closing header write too (its window
+                                            ends at the stream's last record write), so the
+                                            save alone is not measured; by difference it was
+                                            about 3,800 cycles before the cap.
+Stateful jobs: restore under the read cap   The context record (34,880 bytes) is read under
+                                            the lane's 1 KiB read cap: a full restore takes
+                                            8,097 to 8,319 cycles at 200-cycle reads
+                                            (``test_top_inflate_state_figure``), 2,647 to
+                                            3,083 before the cap. A larger cap for the
+                                            record's range (it is consumed at 16 bytes a
+                                            cycle) would restore the earlier figure; not
+                                            built.
 Stateful jobs: dispatch hold                A middle or last job whose record is in use by a
                                             running job holds the inflate path's job input,
                                             so a job of another queue behind it waits too.
@@ -158,6 +199,50 @@ Counter sources driven 0                    INF_SYMBOLS, INF_BLOCKS, STALL stage
                                             ``block_end`` and ``stall_decode`` and the
                                             compression path's ``stall[1]`` are driven 0 until
                                             those lanes drive them, so the counts are 0.
+Inflate controller size                     The restore sequence (record header, check,
+                                            skips, history load) is in ``amp_inf_restore``;
+                                            ``amp_inf_ctrl`` still has about 650 lines of
+                                            logic (900 with ports and declarations), with the
+                                            block hold: past the coding standard's 600. The
+                                            save decision and the result are the next parts
+                                            to move out.
+Debug window                                Not built: the read ports into the hash tables,
+                                            histograms and code tables, and the debug unit's
+                                            side; every DBG_WIN_DATA read answers SLVERR
+                                            (``doc/units/debug_perf.rst``). The inflate
+                                            history's read port is built (``win_hist[i]`` of
+                                            ``amp_inf_path``, ``doc/units/copy_engine.rst``).
+Halt at a block boundary, block step        Not built in the debug unit: HALT_BLOCK halts at
+                                            the next job boundary like HALT_JOB (WHERE reads
+                                            WHERE_JOB), and DBG_STEP lets one job go. The
+                                            inflate lanes take their block hold and step
+                                            (``blk[i]`` of ``amp_inf_path``); the debug unit
+                                            does not drive them yet.
+Inflate block hold and the packer           While an inflate lane is held at a block boundary
+                                            the copy engine's packer keeps the block's last
+                                            partial beat (up to ``D/8 + 15`` bytes), because
+                                            every beat but a write's last must be full; those
+                                            bytes reach memory only after the hold ends.
+Inflate history window: bytes never written The history RAMs are not cleared, so a debug-window
+                                            read of history bytes that no job has written
+                                            answers what the RAMs hold, not 0.
+Inflate hold, window and events untested    No project test drives the inflate lanes' block
+                                            hold and step, reads their history window or
+                                            checks the symbols, block-end and decode-stall
+                                            events yet: the debug unit does not connect them
+                                            on this branch (``test_top_dbg`` stays expected
+                                            to fail there).
+Inflate lane timing after the read cap,     Not synthesized again: the fill's find-first-set
+fill skip and window                        before the length read, the window's address
+                                            multiplexer on the history read address (the copy
+                                            engine's worst path) and the read-request unit
+                                            are new logic on paths that had little margin.
+Counter sources not tapped                  INF_SYMBOLS, INF_BLOCKS, STALL stage 1 (match
+                                            search) and stage 6 (inflate decode) count 0: the
+                                            match-search lane has no event port yet, and the
+                                            debug unit does not yet count the inflate path's
+                                            ``symbols``, ``block_end`` and ``stall_decode``
+                                            event fields, which the lanes now drive.
 Blocks by coding                            BLOCKS_STORED, _FIXED and _DYNAMIC count the table
                                             builder's answers, so blocks of segments whose
                                             coding the descriptor fixes (huff stored or fixed)
@@ -256,19 +341,21 @@ Target (server configuration)               State
 Inflate of zlib level-6 streams at >= 3     Met in the server configuration (``make test``,
 B/cycle per lane, both lanes busy           ``test_top_inflate_perf[cfg0-l6]``, two 16 KiB
                                             streams of the mix, 200-cycle reads): both lanes
-                                            busy 3.10 B/cycle per lane, the same two streams
-                                            on one lane alone 3.67. Each job's own rate is
+                                            busy 3.16 B/cycle per lane, the same two streams
+                                            on one lane alone 3.76, with the 1 KiB read cap
+                                            per lane (3.10 and 3.67 before it). Each job's own rate is
                                             within 3% of its rate alone (4.34 and 3.11 against
                                             4.34 and 3.18): the two-lane figure is set by the
                                             slower stream. The earlier two-lane figure (1.55)
                                             compared other streams than the one-lane figure.
-                                            Bring-up's one lane (8 KiB streams): 2.39 B/cycle,
-                                            down from 2.81 before the output mover and the
+                                            Bring-up's one lane (8 KiB streams): 2.47 B/cycle
+                                            with the read cap (2.39 before it; 2.81
+                                            before the output mover and the
                                             trace ring took their requesters: its 8 reads in
                                             flight are shared by more requesters, each with
                                             its guaranteed ID (a one-requester read there
                                             fell from 1.80 to 1.20 B/cycle,
-                                            ``test_rdma_rate``); not analysed further.
+                                            ``test_rdma_rate``)); not analysed further.
 Inflate of literal-heavy streams            Measured, no target of its own: zlib level 6 on
                                             data of 1.28 bytes a symbol, 1.18 B/cycle on one
                                             lane, 0.92 literal/length symbols a cycle from

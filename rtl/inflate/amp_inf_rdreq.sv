@@ -1,0 +1,151 @@
+// amp_inf_rdreq: read requests of an inflate lane, capped to what the lane needs.
+// Function: takes the controller's byte ranges (the context record, then the source) one at a
+//   time and requests each as chunks of ChunkBeats beats (whole 8-beat bursts), counted from
+//   the range's start, so every chunk but a range's last is whole beats. A chunk is requested
+//   only while fewer than Chunks chunks are outstanding: a credit is taken at the request
+//   handshake and returned when the lane takes the chunk's last beat. The last beat of the
+//   source's last chunk is the end of the lane's input (in_last_o); doc/units/inflate_lane.rst,
+//   "Source reads and their cap".
+// Latency: a range is accepted into a one-entry queue behind the range being requested (the
+//   record's range, then the source's, without waiting: the record is consumed while the
+//   source is queued); it becomes current when the previous one is fully requested; then one
+//   chunk per request handshake while credits last.
+// Handshakes: rng_valid_i/rng_ready_o and req_valid_o/req_ready_i AXI-style; run_i low stops
+//   new requests (job ended, failed or aborted), a request already raised stays until taken;
+//   clear_i (job start) empties the unit.
+module amp_inf_rdreq #(
+    parameter int unsigned DataW      = 256,
+    parameter int unsigned Chunks     = 4,
+    parameter int unsigned ChunkBeats = 8
+) (
+    // Clock and synchronous active-low reset
+    input  logic                        clk_i,
+    input  logic                        rst_ni,
+    // Job start (clears the ranges and credits), requests allowed
+    input  logic                        clear_i,
+    input  logic                        run_i,
+    // Ranges from the lane controller: record (rec) or source
+    input  logic                        rng_valid_i,
+    output logic                        rng_ready_o,
+    input  logic                        rng_rec_i,
+    input  logic [                47:0] rng_addr_i,
+    input  logic [                31:0] rng_len_i,
+    // Chunk requests to the read DMA (amp_rd_if request signals)
+    output logic                        req_valid_o,
+    input  logic                        req_ready_i,
+    output logic [                47:0] req_addr_o,
+    output logic [                31:0] req_len_o,
+    // Beats taken by the lane; end of the source
+    input  logic                        rsp_take_i,
+    input  logic                        rsp_last_i,
+    output logic                        in_last_o,
+    // Credits in use (chunks requested whose last beat is not taken)
+    output logic [$clog2(Chunks+1)-1:0] credits_o
+);
+
+  localparam int unsigned ChunkBytes = ChunkBeats * DataW / 8;
+  localparam int unsigned CntW = $clog2(Chunks + 1);
+
+  if (Chunks < 1 || Chunks > 64) begin : gen_check_chunks
+    $fatal(1, "amp_inf_rdreq: Chunks must be 1 to 64");
+  end
+  if (ChunkBeats < 8 || ChunkBeats > 64 || ChunkBeats % 8 != 0) begin : gen_check_beats
+    $fatal(1, "amp_inf_rdreq: ChunkBeats must be a multiple of 8 from 8 to 64");
+  end
+  if (DataW != 128 && DataW != 256) begin : gen_check_data
+    $fatal(1, "amp_inf_rdreq: DataW must be 128 or 256");
+  end
+
+  logic [    47:0] addr_q;
+  logic [    31:0] left_q;
+  logic            src_q;
+  logic [CntW-1:0] cnt_q;
+  logic            issue;
+  logic            chunk_ret;
+  logic            rng_take;
+  logic            pend_q;
+  // Queued range
+  logic            nvld_q;
+  logic            nrec_q;
+  logic [    47:0] naddr_q;
+  logic [    31:0] nlen_q;
+  logic            advance;
+
+  always_comb begin
+    // A request once raised is held until taken, even when run_i falls (the controller
+    // cancels with abort only after it is taken)
+    req_valid_o = pend_q || (run_i && (left_q != '0) && (cnt_q < CntW'(Chunks)));
+    req_addr_o  = addr_q;
+    req_len_o   = (left_q > 32'(ChunkBytes)) ? 32'(ChunkBytes) : left_q;
+    issue       = req_valid_o && req_ready_i;
+    chunk_ret   = rsp_take_i && rsp_last_i;
+    rng_ready_o = !nvld_q;
+    rng_take    = rng_valid_i && rng_ready_o;
+    // The queued range becomes current once the current one is fully requested
+    advance     = nvld_q && (left_q == '0) && !pend_q;
+    // Only the source's last chunk is outstanding: its last beat ends the input
+    in_last_o   = rsp_last_i && src_q && (left_q == '0) && !nvld_q && (cnt_q == CntW'(1));
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || clear_i) begin
+      pend_q <= 1'b0;
+    end else begin
+      pend_q <= req_valid_o && !req_ready_i;
+    end
+  end
+
+  // Queued range
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || clear_i) begin
+      nvld_q <= 1'b0;
+    end else if (rng_take) begin
+      nvld_q <= 1'b1;
+    end else if (advance) begin
+      nvld_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rng_take) begin
+      nrec_q  <= rng_rec_i;
+      naddr_q <= rng_addr_i;
+      nlen_q  <= rng_len_i;
+    end
+  end
+
+  // Range being requested: next chunk address, bytes left, source or record
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || clear_i) begin
+      left_q <= '0;
+      src_q  <= 1'b0;
+    end else if (advance) begin
+      left_q <= nlen_q;
+      src_q  <= !nrec_q;
+    end else if (issue) begin
+      left_q <= left_q - req_len_o;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (advance) begin
+      addr_q <= naddr_q;
+    end else if (issue) begin
+      addr_q <= addr_q + 48'(ChunkBytes);
+    end
+  end
+
+  // Credits: taken at the request, returned at the chunk's last beat
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || clear_i) begin
+      cnt_q <= '0;
+    end else if (issue && !chunk_ret) begin
+      cnt_q <= cnt_q + CntW'(1);
+    end else if (chunk_ret && !issue) begin
+      cnt_q <= cnt_q - CntW'(1);
+    end
+  end
+
+  assign credits_o = cnt_q;
+
+endmodule
