@@ -474,12 +474,12 @@ requested and not yet taken by the lane are therefore at most ``C * K``.
 ========== ========= ======= ================ ==============================================
 Config     ``K``     ``C``   ``C * K`` bytes  Reason
 ========== ========= ======= ================ ==============================================
-server     256       4       1,024            ``(C - 1) * K = 768`` bytes are always ahead of
-           (8 x 32)                           the chunk being consumed: at 200-cycle reads
-                                              3.8 bytes a cycle of source, above the decode
-                                              loop's source rate on compressed data (about 1
-                                              to 2 bytes a cycle); stored blocks pass at that
-                                              rate instead of 16 bytes a cycle
+server     256       16      4,096            ``(C - 1) * K = 3,840`` bytes are always ahead
+           (8 x 32)                           of the chunk being consumed: at 200-cycle reads
+                                              19.2 bytes a cycle of source, above the copy
+                                              engine's 16 bytes a cycle, so stored blocks and
+                                              the context record pass at the output rate; 16
+                                              of the read DMA's 64 IDs per lane
 bring-up   512       2       1,024            the same bytes in flight; longer chunks because
            (32 x 16)                          the read DMA splits a range at 8-beat aligned
                                               blocks: a chunk at an unaligned source address

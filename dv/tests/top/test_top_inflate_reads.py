@@ -3,9 +3,10 @@ cap"), sources at a 4 KiB boundary and at an odd offset: every inflate lane busy
 200-cycle reads and write back-pressure, each job's read bursts in flight counted on the AXI
 port against the page's cap (tc_inf_reads.TcInfReads).
 
-Server configuration only: in bring-up the page's cap (8 chunks of one 128-byte burst) equals
-the configuration's 8 reads outstanding on the whole port, so no lane can pass it on the bus
-whether it is capped or not, and the test could not fail there (doc/known_issues.rst)."""
+Server configuration only: in bring-up the page's cap (2 chunks of 512 bytes, 8 bursts of 128
+bytes) equals the configuration's 8 reads outstanding on the whole port, so no lane can pass it
+on the bus whether it is capped or not, and the test could not fail there
+(doc/known_issues.rst)."""
 
 import pytest
 

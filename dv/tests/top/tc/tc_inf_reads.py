@@ -12,8 +12,8 @@ from amp_base_test import AmpBaseTest
 from amp_job import AmpJob
 
 # From the page: chunk bytes K and cap C (chunks a lane has requested and not fully taken).
-CHUNK_BYTES = {0: 256, 1: 128}
-CAP = {0: 4, 1: 8}
+CHUNK_BYTES = {0: 256, 1: 512}
+CAP = {0: 16, 1: 2}
 
 
 @pyuvm.test()
