@@ -80,7 +80,7 @@ rtl/qm/amp_qm.sv
 rtl/qm/amp_qm_cache.sv
 rtl/qm/amp_qm_check.sv
 rtl/qm/amp_qm_cmpl.sv
-rtl/qm/amp_qm_cnt.sv
+rtl/qm/amp_qm_msi.sv
 rtl/qm/amp_qm_dispatch.sv
 rtl/qm/amp_qm_fetch.sv
 rtl/qm/amp_qm_regs.sv

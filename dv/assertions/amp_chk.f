@@ -9,6 +9,7 @@ dv/assertions/amp_sync_handshake_chk.sv
 dv/assertions/amp_common_bind.sv
 dv/assertions/amp_qm_cache_chk.sv
 dv/assertions/amp_qm_fetch_chk.sv
+dv/assertions/amp_qm_ring_chk.sv
 dv/assertions/amp_qm_bind.sv
 dv/assertions/amp_rdma_rob_chk.sv
 dv/assertions/amp_rdma_bind.sv

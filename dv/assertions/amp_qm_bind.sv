@@ -1,5 +1,6 @@
-// amp_qm_bind: binds the queue-manager checkers to amp_qm_cache and amp_qm_fetch, by module
-// name, on their internal state (slot flags, fence depths, rounds, slot counts, credits).
+// amp_qm_bind: binds the queue-manager checkers to amp_qm_cache, amp_qm_fetch and
+// amp_qm_ring, by module name, on their internal state (slot flags, fence depths, rounds, slot
+// counts, credits, the ring-word port).
 
 bind amp_qm_cache amp_qm_cache_chk #(
     .NumQueues(NumQueues),
@@ -39,4 +40,38 @@ bind amp_qm_fetch amp_qm_fetch_chk #(
     .f2_issue (f2_issue),
     .f2_hi_q  (f2_hi_q),
     .f2_count (f2_count)
+);
+
+bind amp_qm_ring amp_qm_ring_chk #(
+    .NumQueues(NumQueues),
+    .QIdxW    (QIdxW),
+    .WordW    (WordW)
+) u_amp_qm_ring_chk (
+    .clk_i              (clk_i),
+    .rst_ni             (rst_ni),
+    .init_i             (init_i),
+    .rew_gnt            (rew_gnt),
+    .adv_gnt            (adv_gnt),
+    .fetch_gnt          (fetch_gnt),
+    .reg_gnt            (reg_gnt),
+    .adv_pend_q         (adv_pend_q),
+    .adv_valid_i        (adv_valid_i),
+    .o1_op_q            (o1_op_q),
+    .o1_queue_q         (o1_queue_q),
+    .o1_word            (o1_word),
+    .wr_en              (wr_en),
+    .wr_addr            (wr_addr),
+    .wr_word            (wr_word),
+    .reg_wr_base_lo_i   (reg_wr_base_lo_i),
+    .reg_wr_base_hi_i   (reg_wr_base_hi_i),
+    .reg_wr_size_i      (reg_wr_size_i),
+    .db_valid_i         (db_valid_i),
+    .db_queue_i         (db_queue_i),
+    .abort_start_valid_i(abort_start_valid_i),
+    .abort_start_queue_i(abort_start_queue_i),
+    .fetch_req_i        (fetch_req_i),
+    .fetch_queue_i      (fetch_queue_i),
+    .reg_req_i          (reg_req_i),
+    .reg_queue_i        (reg_queue_i),
+    .nonempty_q         (nonempty_q)
 );

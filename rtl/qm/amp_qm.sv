@@ -65,106 +65,116 @@ module amp_qm #(
   end
 
   // Queue state
-  logic                     [                    NumQueues-1:0]       q_enable;
-  logic                     [                    NumQueues-1:0]       q_prio;
-  logic                     [                    NumQueues-1:0][ 3:0] q_weight;
-  logic                     [                    NumQueues-1:0][ 3:0] q_size;
-  logic                     [                    NumQueues-1:0]       q_msi_en;
-  logic                     [                    NumQueues-1:0]       q_fault;
-  logic                     [                    NumQueues-1:0]       q_abort_busy;
-  logic                     [                    NumQueues-1:0]       q_abort_pend;
-  logic                     [                    NumQueues-1:0][14:0] head;
-  logic                     [                    NumQueues-1:0][14:0] tail;
-  logic                     [                    NumQueues-1:0]       fetch_busy;
-  logic                     [                    NumQueues-1:0]       list_busy;
-  logic                     [                    NumQueues-1:0]       cmpl_busy;
+  logic                     [                    NumQueues-1:0]      q_enable;
+  logic                     [                    NumQueues-1:0]      q_prio;
+  logic                     [                    NumQueues-1:0][3:0] q_weight;
+  logic                     [                    NumQueues-1:0]      q_msi_en;
+  logic                     [                    NumQueues-1:0]      q_fault;
+  logic                     [                    NumQueues-1:0]      q_abort_busy;
+  logic                     [                    NumQueues-1:0]      q_abort_pend;
+  logic                     [                    NumQueues-1:0]      q_nonempty;
+  logic                     [                    NumQueues-1:0]      fetch_busy;
+  logic                     [                    NumQueues-1:0]      list_busy;
+  logic                     [                    NumQueues-1:0]      cmpl_busy;
   // Doorbells and aborts
-  logic                                                               db_valid;
-  logic                     [                        QIdxW-1:0]       db_queue;
-  logic                     [                             31:0]       db_value;
-  logic                     [                             31:0]       db_stamp;
-  logic                                                               db_ovf_valid;
-  logic                     [                        QIdxW-1:0]       db_ovf_queue;
-  logic                                                               abort_start_valid;
-  logic                     [                        QIdxW-1:0]       abort_start_queue;
-  logic                                                               abort_sent_valid;
-  logic                     [                        QIdxW-1:0]       abort_sent_queue;
+  logic                                                              db_valid;
+  logic                     [                        QIdxW-1:0]      db_queue;
+  logic                     [                             31:0]      db_value;
+  logic                     [                             31:0]      db_stamp;
+  logic                                                              db_ovf_valid;
+  logic                     [                        QIdxW-1:0]      db_ovf_queue;
+  logic                                                              abort_start_valid;
+  logic                     [                        QIdxW-1:0]      abort_start_queue;
+  logic                                                              abort_sent_valid;
+  logic                     [                        QIdxW-1:0]      abort_sent_queue;
   // Faults and counts
-  logic                                                               fetch_fault_valid;
-  logic                     [                        QIdxW-1:0]       fetch_fault_queue;
-  logic                                                               cmpl_fault_valid;
-  logic                     [                        QIdxW-1:0]       cmpl_fault_queue;
-  logic                                                               cnt_inc_valid;
-  logic                     [                        QIdxW-1:0]       cnt_inc_queue;
+  logic                                                              fetch_fault_valid;
+  logic                     [                        QIdxW-1:0]      fetch_fault_queue;
+  logic                                                              cmpl_fault_valid;
+  logic                     [                        QIdxW-1:0]      cmpl_fault_queue;
+  logic                                                              cnt_inc_valid;
+  logic                     [                        QIdxW-1:0]      cnt_inc_queue;
   // RAM read ports of the register block
-  logic                                                               ring_rd_en;
-  logic                     [                        QIdxW-1:0]       ring_rd_queue;
-  logic                     [                             41:0]       ring_base;
-  logic                                                               msi_rd_en;
-  logic                     [                        QIdxW-1:0]       msi_rd_queue;
-  logic                     [                             45:0]       msi_addr;
-  logic                     [                             31:0]       msi_data;
+  logic                                                              init;
+  logic                     [                        QIdxW-1:0]      init_idx;
+  logic                                                              reg_ring_req;
+  logic                     [                        QIdxW-1:0]      reg_ring_queue;
+  logic                                                              reg_ring_gnt;
+  logic                                                              reg_wr_base_lo;
+  logic                                                              reg_wr_base_hi;
+  logic                                                              reg_wr_size;
+  logic                     [                             31:0]      reg_wr_value;
+  logic                                                              fetch_ring_req;
+  logic                     [                        QIdxW-1:0]      fetch_ring_queue;
+  logic                                                              fetch_ring_gnt;
+  logic                     [                             41:0]      ring_base;
+  logic                     [                              3:0]      ring_size;
+  logic                     [                             14:0]      ring_head;
+  logic                     [                             14:0]      ring_tail;
+  logic                                                              adv_busy;
+  logic                                                              msi_rd_en;
+  logic                     [                        QIdxW-1:0]      msi_rd_queue;
+  logic                     [                             45:0]      msi_addr;
+  logic                     [                             31:0]      msi_data;
   // Scheduler and ring
-  logic                                                               grant_valid;
-  logic                     [                        QIdxW-1:0]       grant_queue;
-  logic                                                               grant_accept;
-  logic                                                               grant_hi;
-  logic                     [                    NumQueues-1:0][ 4:0] q_slots;
-  logic                     [                    NumQueues-1:0]       q_full;
-  logic                                                               rec_rd_en;
-  logic                     [                        QIdxW-1:0]       rec_rd_queue;
-  logic                                                               rec_valid;
-  logic                     [                             14:0]       rec_tail;
-  logic                     [                             31:0]       rec_stamp;
-  logic                                                               adv_valid;
-  logic                     [                        QIdxW-1:0]       adv_queue;
-  logic                     [                             14:0]       adv_head;
-  logic                                                               rew_valid;
-  logic                     [                        QIdxW-1:0]       rew_queue;
-  logic                     [                             14:0]       rew_head;
-  logic                                                               pop_rec_valid;
-  logic                     [                        QIdxW-1:0]       pop_rec_queue;
+  logic                                                              grant_valid;
+  logic                     [                        QIdxW-1:0]      grant_queue;
+  logic                                                              grant_accept;
+  logic                                                              grant_hi;
+  logic                     [                    NumQueues-1:0][4:0] q_slots;
+  logic                     [                    NumQueues-1:0]      q_full;
+  logic                                                              rec_valid;
+  logic                     [                             14:0]      rec_tail;
+  logic                     [                             31:0]      rec_stamp;
+  logic                                                              adv_valid;
+  logic                     [                        QIdxW-1:0]      adv_queue;
+  logic                     [                             14:0]      adv_head;
+  logic                                                              rew_valid;
+  logic                     [                        QIdxW-1:0]      rew_queue;
+  logic                     [                             14:0]      rew_head;
+  logic                                                              pop_rec_valid;
+  logic                     [                        QIdxW-1:0]      pop_rec_queue;
   // Cache
-  logic                                                               alloc_valid;
-  logic                     [                        QIdxW-1:0]       alloc_queue;
-  amp_pkg::amp_desc_t                                                 alloc_desc;
-  logic                     [                             31:0]       alloc_stamp;
-  logic                                                               alloc_done;
-  amp_pkg::amp_err_e                                                  alloc_err;
-  logic                     [amp_cfg_pkg::DescCacheEntries-1:0]       sel_cmp;
-  logic                     [amp_cfg_pkg::DescCacheEntries-1:0]       sel_inf;
-  logic                     [amp_cfg_pkg::DescCacheEntries-1:0]       cmpl_cand;
-  logic                                                               disp_valid;
-  logic                     [          amp_pkg::CacheSlotW-1:0]       disp_slot;
-  amp_pkg::amp_desc_t                                                 disp_desc;
-  logic                     [                        QIdxW-1:0]       disp_queue;
-  logic                                                               done_valid;
-  logic                     [          amp_pkg::CacheSlotW-1:0]       done_slot;
-  amp_pkg::amp_job_result_t                                           done_result;
-  logic                                                               pop_valid;
-  logic                     [          amp_pkg::CacheSlotW-1:0]       pop_slot;
-  logic                     [                             47:5]       pop_cmpl_addr;
-  logic                     [                             31:0]       pop_job_id;
-  logic                                                               pop_irq;
-  logic                     [                             31:0]       pop_stamp;
-  amp_pkg::amp_job_result_t                                           pop_result;
-  logic                                                               pop_local;
-  logic                                                               pop_nop;
-  logic                                                               start_valid;
-  logic                     [                        QIdxW-1:0]       start_queue;
-  logic                                                               undisp_free;
-  logic                     [                    NumQueues-1:0]       q_short;
-  logic                                                               grant_short;
-  logic                                                               nop_done_valid;
-  logic                     [                        QIdxW-1:0]       nop_done_queue;
-  amp_pkg::amp_err_e                                                  pop_local_err;
-  logic                     [                        QIdxW-1:0]       pop_queue;
-  logic                                                               disp_idle;
+  logic                                                              alloc_valid;
+  logic                     [                        QIdxW-1:0]      alloc_queue;
+  amp_pkg::amp_desc_t                                                alloc_desc;
+  logic                     [                             31:0]      alloc_stamp;
+  logic                                                              alloc_done;
+  amp_pkg::amp_err_e                                                 alloc_err;
+  logic                     [amp_cfg_pkg::DescCacheEntries-1:0]      sel_cmp;
+  logic                     [amp_cfg_pkg::DescCacheEntries-1:0]      sel_inf;
+  logic                     [amp_cfg_pkg::DescCacheEntries-1:0]      cmpl_cand;
+  logic                                                              disp_valid;
+  logic                     [          amp_pkg::CacheSlotW-1:0]      disp_slot;
+  amp_pkg::amp_desc_t                                                disp_desc;
+  logic                     [                        QIdxW-1:0]      disp_queue;
+  logic                                                              done_valid;
+  logic                     [          amp_pkg::CacheSlotW-1:0]      done_slot;
+  amp_pkg::amp_job_result_t                                          done_result;
+  logic                                                              pop_valid;
+  logic                     [          amp_pkg::CacheSlotW-1:0]      pop_slot;
+  logic                     [                             47:5]      pop_cmpl_addr;
+  logic                     [                             31:0]      pop_job_id;
+  logic                                                              pop_irq;
+  logic                     [                             31:0]      pop_stamp;
+  amp_pkg::amp_job_result_t                                          pop_result;
+  logic                                                              pop_local;
+  logic                                                              pop_nop;
+  logic                                                              start_valid;
+  logic                     [                        QIdxW-1:0]      start_queue;
+  logic                                                              undisp_free;
+  logic                     [                    NumQueues-1:0]      q_short;
+  logic                                                              grant_short;
+  logic                                                              nop_done_valid;
+  logic                     [                        QIdxW-1:0]      nop_done_queue;
+  amp_pkg::amp_err_e                                                 pop_local_err;
+  logic                     [                        QIdxW-1:0]      pop_queue;
+  logic                                                              disp_idle;
 
-  logic                     [                    NumQueues-1:0]       q_run;
-  logic                     [                        QIdxW-1:0]       job_err_queue;
-  logic                     [                        QIdxW-1:0]       irq_queue;
-  logic                                                               busy_q;
+  logic                     [                    NumQueues-1:0]      q_run;
+  logic                     [                        QIdxW-1:0]      job_err_queue;
+  logic                     [                        QIdxW-1:0]      irq_queue;
+  logic                                                              busy_q;
 
   // A queue fetches only while it and the block are enabled. CTRL.ENABLE comes from a register
   // of the register block; its fan-out to the queue vector is one AND gate per queue.
@@ -209,13 +219,24 @@ module amp_qm #(
       .q_enable_o         (q_enable),
       .q_prio_o           (q_prio),
       .q_weight_o         (q_weight),
-      .q_size_o           (q_size),
       .q_msi_en_o         (q_msi_en),
       .q_fault_o          (q_fault),
       .q_abort_busy_o     (q_abort_busy),
       .q_abort_pend_o     (q_abort_pend),
-      .head_i             (head),
-      .tail_i             (tail),
+      .init_o             (init),
+      .init_idx_o         (init_idx),
+      .ring_req_o         (reg_ring_req),
+      .ring_queue_o       (reg_ring_queue),
+      .ring_gnt_i         (reg_ring_gnt),
+      .ring_base_i        (ring_base),
+      .ring_size_i        (ring_size),
+      .ring_head_i        (ring_head),
+      .ring_tail_i        (ring_tail),
+      .ring_wr_base_lo_o  (reg_wr_base_lo),
+      .ring_wr_base_hi_o  (reg_wr_base_hi),
+      .ring_wr_size_o     (reg_wr_size),
+      .ring_wr_value_o    (reg_wr_value),
+      .q_nonempty_i       (q_nonempty),
       .db_valid_o         (db_valid),
       .db_queue_o         (db_queue),
       .db_value_o         (db_value),
@@ -234,9 +255,6 @@ module amp_qm #(
       .fetch_fault_queue_i(fetch_fault_queue),
       .cmpl_fault_valid_i (cmpl_fault_valid),
       .cmpl_fault_queue_i (cmpl_fault_queue),
-      .ring_rd_en_i       (ring_rd_en),
-      .ring_rd_queue_i    (ring_rd_queue),
-      .ring_base_o        (ring_base),
       .msi_rd_en_i        (msi_rd_en),
       .msi_rd_queue_i     (msi_rd_queue),
       .msi_addr_o         (msi_addr),
@@ -252,31 +270,44 @@ module amp_qm #(
   ) u_ring (
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),
+      .init_i             (init),
+      .init_idx_i         (init_idx),
+      .reg_req_i          (reg_ring_req),
+      .reg_queue_i        (reg_ring_queue),
+      .reg_gnt_o          (reg_ring_gnt),
+      .reg_wr_base_lo_i   (reg_wr_base_lo),
+      .reg_wr_base_hi_i   (reg_wr_base_hi),
+      .reg_wr_size_i      (reg_wr_size),
+      .reg_wr_value_i     (reg_wr_value),
       .db_valid_i         (db_valid),
       .db_queue_i         (db_queue),
       .db_value_i         (db_value),
       .db_stamp_i         (db_stamp),
       .db_ovf_valid_o     (db_ovf_valid),
       .db_ovf_queue_o     (db_ovf_queue),
-      .q_size_i           (q_size),
-      .q_abort_busy_i     (q_abort_busy),
       .abort_start_valid_i(abort_start_valid),
       .abort_start_queue_i(abort_start_queue),
-      .rec_rd_en_i        (rec_rd_en),
-      .rec_rd_queue_i     (rec_rd_queue),
+      .q_abort_busy_i     (q_abort_busy),
+      .fetch_req_i        (fetch_ring_req),
+      .fetch_queue_i      (fetch_ring_queue),
+      .fetch_gnt_o        (fetch_ring_gnt),
+      .base_o             (ring_base),
+      .size_o             (ring_size),
+      .head_o             (ring_head),
+      .tail_o             (ring_tail),
       .rec_valid_o        (rec_valid),
       .rec_tail_o         (rec_tail),
       .rec_stamp_o        (rec_stamp),
       .adv_valid_i        (adv_valid),
       .adv_queue_i        (adv_queue),
       .adv_head_i         (adv_head),
+      .adv_busy_o         (adv_busy),
       .rew_valid_i        (rew_valid),
       .rew_queue_i        (rew_queue),
       .rew_head_i         (rew_head),
       .pop_valid_i        (pop_rec_valid),
       .pop_queue_i        (pop_rec_queue),
-      .head_o             (head),
-      .tail_o             (tail)
+      .q_nonempty_o       (q_nonempty)
   );
 
   amp_qm_sched #(
@@ -288,8 +319,7 @@ module amp_qm #(
       .q_fault_i     (q_fault),
       .q_abort_busy_i(q_abort_busy),
       .q_prio_i      (q_prio),
-      .head_i        (head),
-      .tail_i        (tail),
+      .q_nonempty_i  (q_nonempty),
       .fetch_busy_i  (fetch_busy),
       .q_full_i      (q_full),
       .q_short_i     (q_short),
@@ -308,55 +338,55 @@ module amp_qm #(
       .SlotCap    (QueueSlotCap),
       .HiReserved (HiReservedSlots)
   ) u_fetch (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .grant_valid_i  (grant_valid),
-      .grant_queue_i  (grant_queue),
-      .grant_hi_i     (grant_hi),
-      .grant_short_i  (grant_short),
-      .accept_o       (grant_accept),
-      .q_enable_i     (q_run),
-      .q_fault_i      (q_fault),
-      .q_abort_busy_i (q_abort_busy),
-      .q_size_i       (q_size),
-      .q_weight_i     (q_weight),
-      .head_i         (head),
-      .tail_i         (tail),
-      .ring_rd_en_o   (ring_rd_en),
-      .ring_rd_queue_o(ring_rd_queue),
-      .ring_base_i    (ring_base),
-      .rec_rd_en_o    (rec_rd_en),
-      .rec_rd_queue_o (rec_rd_queue),
-      .rec_valid_i    (rec_valid),
-      .rec_tail_i     (rec_tail),
-      .rec_stamp_i    (rec_stamp),
-      .adv_valid_o    (adv_valid),
-      .adv_queue_o    (adv_queue),
-      .adv_head_o     (adv_head),
-      .rew_valid_o    (rew_valid),
-      .rew_queue_o    (rew_queue),
-      .rew_head_o     (rew_head),
-      .pop_valid_o    (pop_rec_valid),
-      .pop_queue_o    (pop_rec_queue),
-      .desc_rd        (desc_rd),
-      .fetch_busy_o   (fetch_busy),
-      .fault_valid_o  (fetch_fault_valid),
-      .fault_queue_o  (fetch_fault_queue),
-      .alloc_valid_o  (alloc_valid),
-      .alloc_queue_o  (alloc_queue),
-      .alloc_desc_o   (alloc_desc),
-      .alloc_stamp_o  (alloc_stamp),
-      .alloc_done_o   (alloc_done),
-      .alloc_err_o    (alloc_err),
-      .slot_free_i    (pop_valid),
-      .free_queue_i   (pop_queue),
-      .start_valid_i  (start_valid),
-      .start_queue_i  (start_queue),
-      .undisp_free_i  (undisp_free),
-      .undisp_queue_i (pop_queue),
-      .q_short_o      (q_short),
-      .q_slots_o      (q_slots),
-      .q_full_o       (q_full)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .grant_valid_i (grant_valid),
+      .grant_queue_i (grant_queue),
+      .grant_hi_i    (grant_hi),
+      .grant_short_i (grant_short),
+      .accept_o      (grant_accept),
+      .q_enable_i    (q_run),
+      .q_fault_i     (q_fault),
+      .q_abort_busy_i(q_abort_busy),
+      .q_weight_i    (q_weight),
+      .ring_req_o    (fetch_ring_req),
+      .ring_queue_o  (fetch_ring_queue),
+      .ring_gnt_i    (fetch_ring_gnt),
+      .ring_base_i   (ring_base),
+      .ring_size_i   (ring_size),
+      .ring_head_i   (ring_head),
+      .ring_tail_i   (ring_tail),
+      .rec_valid_i   (rec_valid),
+      .rec_tail_i    (rec_tail),
+      .rec_stamp_i   (rec_stamp),
+      .adv_valid_o   (adv_valid),
+      .adv_queue_o   (adv_queue),
+      .adv_head_o    (adv_head),
+      .adv_busy_i    (adv_busy),
+      .rew_valid_o   (rew_valid),
+      .rew_queue_o   (rew_queue),
+      .rew_head_o    (rew_head),
+      .pop_valid_o   (pop_rec_valid),
+      .pop_queue_o   (pop_rec_queue),
+      .desc_rd       (desc_rd),
+      .fetch_busy_o  (fetch_busy),
+      .fault_valid_o (fetch_fault_valid),
+      .fault_queue_o (fetch_fault_queue),
+      .alloc_valid_o (alloc_valid),
+      .alloc_queue_o (alloc_queue),
+      .alloc_desc_o  (alloc_desc),
+      .alloc_stamp_o (alloc_stamp),
+      .alloc_done_o  (alloc_done),
+      .alloc_err_o   (alloc_err),
+      .slot_free_i   (pop_valid),
+      .free_queue_i  (pop_queue),
+      .start_valid_i (start_valid),
+      .start_queue_i (start_queue),
+      .undisp_free_i (undisp_free),
+      .undisp_queue_i(pop_queue),
+      .q_short_o     (q_short),
+      .q_slots_o     (q_slots),
+      .q_full_o      (q_full)
   );
 
   amp_qm_cache #(

@@ -11,7 +11,8 @@
 // Latency: pop (C0) to cmd_valid: 3 cycles; record done to MSI cmd_valid: 3 cycles; record
 //   done to irq_job_err_o: 0 cycles (same cycle as the done handshake).
 // Handshakes: cmpl_wr cmd then data, AXI-style; at most DoneDepth commands wait for their done
-//   report. done_ready is low only while the MSI FIFO is full.
+//   report. done_ready is low only while the MSI FIFO is full and in the cycle of an MSI word
+//   read (M0), which shares its RAM port with the QDONE_COUNT increment of a done.
 module amp_qm_cmpl #(
     parameter int unsigned NumQueues = 64,
     parameter int unsigned DataW     = 256
@@ -148,7 +149,7 @@ module amp_qm_cmpl #(
   end
 
   // -----------------------------------------------------------------------------------------
-  // MSI: M0 reads the MSI RAM, M1 registers the write
+  // MSI: M0 reads the MSI word (amp_qm_msi), M1 registers the write
   // -----------------------------------------------------------------------------------------
   logic [$clog2(DoneDepth+1)-1:0] unused_msi_level;
   logic                           msi_fifo_wr_valid;
@@ -180,7 +181,9 @@ module amp_qm_cmpl #(
       .level_o   (unused_msi_level)
   );
 
-  // M1 always moves into the MSI register: M0 starts only when both are empty.
+  // M1 always moves into the MSI register: M0 starts only when both are empty. The MSI word
+  // RAM port is shared with the QDONE_COUNT increment of a record done: done_ready is low in
+  // the cycle of an M0 read (once per MSI), so the two never meet.
   always_comb begin
     m0_go          = msi_fifo_rd_valid && !m1_valid_q && !msi_valid_q;
     msi_rd_en_o    = m0_go;
@@ -361,7 +364,7 @@ module amp_qm_cmpl #(
 
   always_comb begin
     logic ok;
-    cmpl_wr.done_ready = msi_fifo_wr_ready;
+    cmpl_wr.done_ready = msi_fifo_wr_ready && !m0_go;
     done_fire          = cmpl_wr.done_valid && cmpl_wr.done_ready;
     ok                 = (cmpl_wr.done_err == amp_pkg::ErrNone);
     msi_fifo_wr_valid  = done_fire && !pend_rd_ent.is_msi && pend_rd_ent.msi_need && ok;

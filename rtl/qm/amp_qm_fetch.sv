@@ -1,19 +1,20 @@
 // amp_qm_fetch: descriptor fetch, arrival and checks of the queue manager.
-// Function: takes a scheduler grant, reads the queue's ring base and oldest doorbell record,
-//   and requests k contiguous descriptors through desc_rd (k the least of posted, up to the
-//   wrap, up to the record's tail, the queue's room under its slot cap, for a queue short of
-//   waiting descriptors its room under twice its weight, and the free credits of its class: a
-//   class-0 fetch leaves HiReserved credits free). Credits reserve cache slots at issue, so
-//   the return stream is never stalled. Slots held and waiting (undispatched) descriptors are
-//   counted per queue; a queue at its cap is not ready, one below its weight is short. Arriving
-//   beats are collected into
-//   descriptors, checked (amp_qm_check) and handed to the cache with their start stamp and,
-//   for a nop, a failed check or an aborting queue, a local result. A read error or an
-//   unusable completion address ends the fetch: the head is set back to the first descriptor
-//   not taken, the unused credits return and the queue takes a fault.
-// Latency: issue F0 (grant) to F3 (req_valid): 4 cycles (G registers the grant and reads the
-//   RAMs); one fetch in the issue stages at a time. Arrival: A0 collects beats, A1 checks, A2
-//   allocates (last beat of a descriptor to the cache write: 2 cycles).
+// Function: takes a scheduler grant, reads the queue's ring word (amp_qm_ring: base, size,
+//   head, tail) and oldest doorbell record, and requests k contiguous descriptors through
+//   desc_rd (k the least of posted, up to the wrap, up to the record's tail, the queue's room
+//   under its slot cap, for a queue short of waiting descriptors its room under twice its
+//   weight, and the free credits of its class: a class-0 fetch leaves HiReserved credits
+//   free). Credits reserve cache slots at issue, so the return stream is never stalled. Slots
+//   held and waiting (undispatched) descriptors are counted per queue; a queue at its cap is
+//   not ready, one below its weight is short. Arriving beats are collected into descriptors,
+//   checked (amp_qm_check) and handed to the cache with their start stamp and, for a nop, a
+//   failed check or an aborting queue, a local result. A read error or an unusable completion
+//   address ends the fetch: the head is set back to the first descriptor not taken, the
+//   unused credits return and the queue takes a fault.
+// Latency: issue F0 (grant) to F3 (req_valid): 4 cycles (G holds the grant until the ring
+//   port takes its read); one fetch in the issue stages at a time, and none while the ring
+//   holds the last issue's head advance. Arrival: A0 collects beats, A1 checks, A2 allocates
+//   (last beat of a descriptor to the cache write: 2 cycles).
 // Handshakes: desc_rd req AXI-style; rsp_ready is constant 1; up to FetchDepth fetches
 //   outstanding, in the fetch FIFO in request order (the read DMA returns in order).
 module amp_qm_fetch #(
@@ -25,68 +26,68 @@ module amp_qm_fetch #(
     parameter int unsigned HiReserved  = 4
 ) (
     // Clock and synchronous active-low reset
-    input  logic                                                                   clk_i,
-    input  logic                                                                   rst_ni,
+    input  logic                                                                  clk_i,
+    input  logic                                                                  rst_ni,
     // Scheduler grant
-    input  logic                                                                   grant_valid_i,
-    input  logic               [(NumQueues > 1 ? $clog2(NumQueues) : 1)-1:0]       grant_queue_i,
-    input  logic                                                                   grant_hi_i,
-    input  logic                                                                   grant_short_i,
-    output logic                                                                   accept_o,
+    input  logic                                                                  grant_valid_i,
+    input  logic               [(NumQueues > 1 ? $clog2(NumQueues) : 1)-1:0]      grant_queue_i,
+    input  logic                                                                  grant_hi_i,
+    input  logic                                                                  grant_short_i,
+    output logic                                                                  accept_o,
     // Queue state
-    input  logic               [                              NumQueues-1:0]       q_enable_i,
-    input  logic               [                              NumQueues-1:0]       q_fault_i,
-    input  logic               [                              NumQueues-1:0]       q_abort_busy_i,
-    input  logic               [                              NumQueues-1:0][ 3:0] q_size_i,
-    input  logic               [                              NumQueues-1:0][ 3:0] q_weight_i,
-    input  logic               [                              NumQueues-1:0][14:0] head_i,
-    input  logic               [                              NumQueues-1:0][14:0] tail_i,
-    // Ring-base RAM read (data in the next cycle): base bits 47..6
-    output logic                                                                   ring_rd_en_o,
-    output logic               [(NumQueues > 1 ? $clog2(NumQueues) : 1)-1:0]       ring_rd_queue_o,
-    input  logic               [                                       41:0]       ring_base_i,
-    // Oldest doorbell record read (data in the next cycle)
-    output logic                                                                   rec_rd_en_o,
-    output logic               [(NumQueues > 1 ? $clog2(NumQueues) : 1)-1:0]       rec_rd_queue_o,
-    input  logic                                                                   rec_valid_i,
-    input  logic               [                                       14:0]       rec_tail_i,
-    input  logic               [                                       31:0]       rec_stamp_i,
+    input  logic               [                              NumQueues-1:0]      q_enable_i,
+    input  logic               [                              NumQueues-1:0]      q_fault_i,
+    input  logic               [                              NumQueues-1:0]      q_abort_busy_i,
+    input  logic               [                              NumQueues-1:0][3:0] q_weight_i,
+    // Ring word read (request held until granted, word in the next cycle) and the queue's
+    // oldest doorbell record, read with it
+    output logic                                                                  ring_req_o,
+    output logic               [(NumQueues > 1 ? $clog2(NumQueues) : 1)-1:0]      ring_queue_o,
+    input  logic                                                                  ring_gnt_i,
+    input  logic               [                                       41:0]      ring_base_i,
+    input  logic               [                                        3:0]      ring_size_i,
+    input  logic               [                                       14:0]      ring_head_i,
+    input  logic               [                                       14:0]      ring_tail_i,
+    input  logic                                                                  rec_valid_i,
+    input  logic               [                                       14:0]      rec_tail_i,
+    input  logic               [                                       31:0]      rec_stamp_i,
     // Head updates and record pop
-    output logic                                                                   adv_valid_o,
-    output logic               [(NumQueues > 1 ? $clog2(NumQueues) : 1)-1:0]       adv_queue_o,
-    output logic               [                                       14:0]       adv_head_o,
-    output logic                                                                   rew_valid_o,
-    output logic               [(NumQueues > 1 ? $clog2(NumQueues) : 1)-1:0]       rew_queue_o,
-    output logic               [                                       14:0]       rew_head_o,
-    output logic                                                                   pop_valid_o,
-    output logic               [(NumQueues > 1 ? $clog2(NumQueues) : 1)-1:0]       pop_queue_o,
+    output logic                                                                  adv_valid_o,
+    output logic               [(NumQueues > 1 ? $clog2(NumQueues) : 1)-1:0]      adv_queue_o,
+    output logic               [                                       14:0]      adv_head_o,
+    input  logic                                                                  adv_busy_i,
+    output logic                                                                  rew_valid_o,
+    output logic               [(NumQueues > 1 ? $clog2(NumQueues) : 1)-1:0]      rew_queue_o,
+    output logic               [                                       14:0]      rew_head_o,
+    output logic                                                                  pop_valid_o,
+    output logic               [(NumQueues > 1 ? $clog2(NumQueues) : 1)-1:0]      pop_queue_o,
     // Descriptor read requester
-           amp_rd_if.requester                                                     desc_rd,
+           amp_rd_if.requester                                                    desc_rd,
     // A fetch of the queue is in progress (issue stages or outstanding)
-    output logic               [                              NumQueues-1:0]       fetch_busy_o,
+    output logic               [                              NumQueues-1:0]      fetch_busy_o,
     // Fault event: read error or unusable completion address
-    output logic                                                                   fault_valid_o,
-    output logic               [(NumQueues > 1 ? $clog2(NumQueues) : 1)-1:0]       fault_queue_o,
+    output logic                                                                  fault_valid_o,
+    output logic               [(NumQueues > 1 ? $clog2(NumQueues) : 1)-1:0]      fault_queue_o,
     // Descriptor to the cache; done_o marks a local result (nop, failed check, abort)
-    output logic                                                                   alloc_valid_o,
-    output logic               [(NumQueues > 1 ? $clog2(NumQueues) : 1)-1:0]       alloc_queue_o,
-    output amp_pkg::amp_desc_t                                                     alloc_desc_o,
-    output logic               [                                       31:0]       alloc_stamp_o,
-    output logic                                                                   alloc_done_o,
-    output amp_pkg::amp_err_e                                                      alloc_err_o,
+    output logic                                                                  alloc_valid_o,
+    output logic               [(NumQueues > 1 ? $clog2(NumQueues) : 1)-1:0]      alloc_queue_o,
+    output amp_pkg::amp_desc_t                                                    alloc_desc_o,
+    output logic               [                                       31:0]      alloc_stamp_o,
+    output logic                                                                  alloc_done_o,
+    output amp_pkg::amp_err_e                                                     alloc_err_o,
     // A cache slot was freed (credit return); its queue in the next cycle
-    input  logic                                                                   slot_free_i,
-    input  logic               [(NumQueues > 1 ? $clog2(NumQueues) : 1)-1:0]       free_queue_i,
+    input  logic                                                                  slot_free_i,
+    input  logic               [(NumQueues > 1 ? $clog2(NumQueues) : 1)-1:0]      free_queue_i,
     // A slot of the queue left the waiting state: dispatched, or freed undispatched
-    input  logic                                                                   start_valid_i,
-    input  logic               [(NumQueues > 1 ? $clog2(NumQueues) : 1)-1:0]       start_queue_i,
-    input  logic                                                                   undisp_free_i,
-    input  logic               [(NumQueues > 1 ? $clog2(NumQueues) : 1)-1:0]       undisp_queue_i,
+    input  logic                                                                  start_valid_i,
+    input  logic               [(NumQueues > 1 ? $clog2(NumQueues) : 1)-1:0]      start_queue_i,
+    input  logic                                                                  undisp_free_i,
+    input  logic               [(NumQueues > 1 ? $clog2(NumQueues) : 1)-1:0]      undisp_queue_i,
     // Queues holding fewer waiting descriptors than their weight (fetched first)
-    output logic               [                              NumQueues-1:0]       q_short_o,
+    output logic               [                              NumQueues-1:0]      q_short_o,
     // Slots held per queue (QSTATUS.SLOTS), and queues at their cap
-    output logic               [                              NumQueues-1:0][ 4:0] q_slots_o,
-    output logic               [                              NumQueues-1:0]       q_full_o
+    output logic               [                              NumQueues-1:0][4:0] q_slots_o,
+    output logic               [                              NumQueues-1:0]      q_full_o
 );
 
   localparam int unsigned QIdxW = (NumQueues > 1) ? $clog2(NumQueues) : 1;
@@ -161,11 +162,10 @@ module amp_qm_fetch #(
   logic       [           NumQueues-1:0][QSlotW-1:0] qslots_q;
   logic       [           NumQueues-1:0][QSlotW-1:0] qslots_d;
   logic                                              freed_q;
+  logic                                              g_gnt;
   logic                                              f1_valid_q;
   logic       [               QIdxW-1:0]             f1_queue_q;
-  logic       [                IdxW-1:0]             f1_head_q;
-  logic       [                IdxW-1:0]             f1_tail_q;
-  logic       [                IdxW-1:0]             f1_mask_q;
+  logic       [                IdxW-1:0]             f1_mask;
   logic                                              f2_valid_q;
   logic       [               QIdxW-1:0]             f2_queue_q;
   logic       [                IdxW-1:0]             f2_head_q;
@@ -192,7 +192,8 @@ module amp_qm_fetch #(
   logic       [                IdxW-1:0]             f3_new_head;
   logic                                              f3_fire;
 
-  // One fetch in the issue stages at a time; a fetch needs a credit and a fetch FIFO entry.
+  // One fetch in the issue stages at a time; a fetch needs a credit and a fetch FIFO entry,
+  // and the ring must have applied the previous issue's head advance (its one-entry hold).
   // The grant is registered (G) before its queue indexes the RAMs and the per-queue muxes, so
   // the 64-input arbiter and the 64-input muxes sit in different cycles.
   // A class-0 grant is taken only while more than HiReserved credits are free, so class 1
@@ -200,13 +201,12 @@ module amp_qm_fetch #(
   always_comb begin
     f0_class_ok = grant_hi_i ? (credits_q != '0) : (credits_q > CredW'(HiReserved));
     f0_go           = grant_valid_i && !g_valid_q && !f1_valid_q && !f2_valid_q &&
-                      !f3_valid_q && f0_class_ok &&
+                      !f3_valid_q && !adv_busy_i && f0_class_ok &&
                       (fifo_level < ($clog2(FetchDepth + 1))'(FetchDepth));
     accept_o = f0_go;
-    ring_rd_en_o = g_valid_q;
-    ring_rd_queue_o = g_queue_q;
-    rec_rd_en_o = g_valid_q;
-    rec_rd_queue_o = g_queue_q;
+    ring_req_o = g_valid_q;
+    ring_queue_o = g_queue_q;
+    g_gnt = g_valid_q && ring_gnt_i;
   end
 
   always_ff @(posedge clk_i) begin
@@ -215,8 +215,8 @@ module amp_qm_fetch #(
       f1_valid_q <= 1'b0;
       f2_valid_q <= 1'b0;
     end else begin
-      g_valid_q  <= f0_go;
-      f1_valid_q <= g_valid_q;
+      if (f0_go || g_gnt) g_valid_q <= f0_go;
+      f1_valid_q <= g_gnt;
       f2_valid_q <= f1_valid_q;
     end
   end
@@ -230,11 +230,8 @@ module amp_qm_fetch #(
   end
 
   always_ff @(posedge clk_i) begin
-    if (g_valid_q) begin
+    if (g_gnt) begin
       f1_queue_q <= g_queue_q;
-      f1_head_q <= head_i[g_queue_q];
-      f1_tail_q <= tail_i[g_queue_q];
-      f1_mask_q <= IdxW'((16'd1 << q_size_i[g_queue_q]) - 16'd1);
       f1_hi_q <= g_hi_q;
       // The queue's own fetch is the only one that adds to its counts, and none is
       // outstanding: the room can only grow until F2.
@@ -253,17 +250,22 @@ module amp_qm_fetch #(
   end
 
   // F1: posted descriptors, descriptors before the wrap, descriptors up to the record's tail
-  // (all of the posted ones when no record is held), and the fetch address base + 64 * head.
+  // (all of the posted ones when no record is held), and the fetch address base + 64 * head,
+  // from the ring word read in G.
+  always_comb begin
+    f1_mask = IdxW'((16'd1 << ring_size_i) - 16'd1);
+  end
+
   always_ff @(posedge clk_i) begin
     if (f1_valid_q) begin
       f2_queue_q <= f1_queue_q;
-      f2_head_q <= f1_head_q;
-      f2_mask_q <= f1_mask_q;
-      f2_avail_q <= {1'b0, (f1_tail_q - f1_head_q) & f1_mask_q};
-      f2_to_wrap_q <= {1'b0, f1_mask_q - f1_head_q} + 1'b1;
-      f2_rec_left_q  <= rec_valid_i ? {1'b0, (rec_tail_i - f1_head_q) & f1_mask_q} :
-                                      {1'b0, (f1_tail_q - f1_head_q) & f1_mask_q};
-      f2_addr_q <= ring_base_i + 42'(f1_head_q);
+      f2_head_q <= ring_head_i;
+      f2_mask_q <= f1_mask;
+      f2_avail_q <= {1'b0, (ring_tail_i - ring_head_i) & f1_mask};
+      f2_to_wrap_q <= {1'b0, f1_mask - ring_head_i} + 1'b1;
+      f2_rec_left_q  <= rec_valid_i ? {1'b0, (rec_tail_i - ring_head_i) & f1_mask} :
+                                      {1'b0, (ring_tail_i - ring_head_i) & f1_mask};
+      f2_addr_q <= ring_base_i + 42'(ring_head_i);
       f2_stamp_q <= rec_stamp_i;
       f2_rec_valid_q <= rec_valid_i;
       f2_rec_tail_q <= rec_tail_i;

@@ -1,82 +1,90 @@
 // amp_qm_regs: queue registers of the queue manager, per-queue control and status flops, the
-//   RAM-held registers (ring base, MSI address and data, QDONE_COUNT) and abort sequencing.
+//   RAM-held MSI registers and QDONE_COUNT, and abort sequencing.
 // Function: decodes register accesses at RegQueueBase + 64 B per queue, applies writes with
 //   their byte strobes, turns QTAIL writes into doorbell events and QCTRL.abort into an abort
 //   start, keeps the sticky status bits, counts records written per queue, and lends the read
-//   ports of the ring-base and MSI RAMs to the fetch and completion stages.
+//   port of the MSI RAM to the completion stage. RING_BASE, RING_SIZE, QHEAD and QTAIL live in
+//   the ring word of amp_qm_ring, reached through its register port (as are QTAIL and QCTRL
+//   writes, which act on the word).
 // Latency: register access accepted in cycle n (S0), RAM read or flop select in S1 (n+1, later
-//   while a datapath read holds the RAM port), write and response in S2. Ring-base and MSI
-//   reads: data in the cycle after the read enable. QDONE_COUNT increments: read, add, write.
+//   while a datapath user holds the RAM port), write and response in S2. MSI reads: data in
+//   the cycle after the read enable. QDONE_COUNT increments: read, add, write.
 // Handshakes: one register access at a time (req_valid held until rsp_valid). Datapath RAM
-//   reads have priority over register reads; none repeats every cycle. After reset a sweep of
-//   NumQueues cycles clears the RAM-held registers; register accesses wait for it.
+//   users have priority over register accesses; none repeats every cycle. After reset a sweep
+//   of NumQueues cycles clears the RAM-held registers; register accesses wait for it.
 module amp_qm_regs #(
     parameter int unsigned NumQueues = 64
 ) (
     // Clock and synchronous active-low reset
-    input  logic                                                               clk_i,
-    input  logic                                                               rst_ni,
+    input  logic                                                              clk_i,
+    input  logic                                                              rst_ni,
     // Register bus
-           amp_csr_if.unit                                                     csr,
+           amp_csr_if.unit                                                    csr,
     // Cycle stamp for doorbells (cycle counter bits 31..0)
-    input  logic           [                                       31:0]       stamp_i,
+    input  logic           [                                       31:0]      stamp_i,
     // Per-queue configuration and status
-    output logic           [                              NumQueues-1:0]       q_enable_o,
-    output logic           [                              NumQueues-1:0]       q_prio_o,
-    output logic           [                              NumQueues-1:0][ 3:0] q_weight_o,
-    output logic           [                              NumQueues-1:0][ 3:0] q_size_o,
-    output logic           [                              NumQueues-1:0]       q_msi_en_o,
-    output logic           [                              NumQueues-1:0]       q_fault_o,
-    output logic           [                              NumQueues-1:0]       q_abort_busy_o,
-    output logic           [                              NumQueues-1:0]       q_abort_pend_o,
-    // Ring indices, for QHEAD, QTAIL and the idle status
-    input  logic           [                              NumQueues-1:0][14:0] head_i,
-    input  logic           [                              NumQueues-1:0][14:0] tail_i,
+    output logic           [                              NumQueues-1:0]      q_enable_o,
+    output logic           [                              NumQueues-1:0]      q_prio_o,
+    output logic           [                              NumQueues-1:0][3:0] q_weight_o,
+    output logic           [                              NumQueues-1:0]      q_msi_en_o,
+    output logic           [                              NumQueues-1:0]      q_fault_o,
+    output logic           [                              NumQueues-1:0]      q_abort_busy_o,
+    output logic           [                              NumQueues-1:0]      q_abort_pend_o,
+    // Reset sweep of the RAM-held registers, also of the ring words
+    output logic                                                              init_o,
+    output logic           [(NumQueues > 1 ? $clog2(NumQueues) : 1)-1:0]      init_idx_o,
+    // Ring word port (amp_qm_ring): request and grant in S1, fields and writes in S2
+    output logic                                                              ring_req_o,
+    output logic           [(NumQueues > 1 ? $clog2(NumQueues) : 1)-1:0]      ring_queue_o,
+    input  logic                                                              ring_gnt_i,
+    input  logic           [                                       41:0]      ring_base_i,
+    input  logic           [                                        3:0]      ring_size_i,
+    input  logic           [                                       14:0]      ring_head_i,
+    input  logic           [                                       14:0]      ring_tail_i,
+    output logic                                                              ring_wr_base_lo_o,
+    output logic                                                              ring_wr_base_hi_o,
+    output logic                                                              ring_wr_size_o,
+    output logic           [                                       31:0]      ring_wr_value_o,
+    // Queues whose head differs from their tail (idle status)
+    input  logic           [                              NumQueues-1:0]      q_nonempty_i,
     // Doorbell events to the ring state, overflow reports back
-    output logic                                                               db_valid_o,
-    output logic           [(NumQueues > 1 ? $clog2(NumQueues) : 1)-1:0]       db_queue_o,
-    output logic           [                                       31:0]       db_value_o,
-    output logic           [                                       31:0]       db_stamp_o,
-    input  logic                                                               db_ovf_valid_i,
-    input  logic           [(NumQueues > 1 ? $clog2(NumQueues) : 1)-1:0]       db_ovf_queue_i,
+    output logic                                                              db_valid_o,
+    output logic           [(NumQueues > 1 ? $clog2(NumQueues) : 1)-1:0]      db_queue_o,
+    output logic           [                                       31:0]      db_value_o,
+    output logic           [                                       31:0]      db_stamp_o,
+    input  logic                                                              db_ovf_valid_i,
+    input  logic           [(NumQueues > 1 ? $clog2(NumQueues) : 1)-1:0]      db_ovf_queue_i,
     // Abort start (to ring, cache, fetch) and abort pulse sent (from dispatch)
-    output logic                                                               abort_start_valid_o,
-    output logic           [(NumQueues > 1 ? $clog2(NumQueues) : 1)-1:0]       abort_start_queue_o,
-    input  logic                                                               abort_sent_valid_i,
-    input  logic           [(NumQueues > 1 ? $clog2(NumQueues) : 1)-1:0]       abort_sent_queue_i,
+    output logic                                                              abort_start_valid_o,
+    output logic           [(NumQueues > 1 ? $clog2(NumQueues) : 1)-1:0]      abort_start_queue_o,
+    input  logic                                                              abort_sent_valid_i,
+    input  logic           [(NumQueues > 1 ? $clog2(NumQueues) : 1)-1:0]      abort_sent_queue_i,
     // Activity of each queue in the other stages
-    input  logic           [                              NumQueues-1:0]       fetch_busy_i,
-    input  logic           [                              NumQueues-1:0]       list_busy_i,
-    input  logic           [                              NumQueues-1:0]       cmpl_busy_i,
+    input  logic           [                              NumQueues-1:0]      fetch_busy_i,
+    input  logic           [                              NumQueues-1:0]      list_busy_i,
+    input  logic           [                              NumQueues-1:0]      cmpl_busy_i,
     // Cache slots held per queue (QSTATUS.SLOTS)
-    input  logic           [                              NumQueues-1:0][ 4:0] q_slots_i,
+    input  logic           [                              NumQueues-1:0][4:0] q_slots_i,
     // Fault events
-    input  logic                                                               fetch_fault_valid_i,
-    input  logic           [(NumQueues > 1 ? $clog2(NumQueues) : 1)-1:0]       fetch_fault_queue_i,
-    input  logic                                                               cmpl_fault_valid_i,
-    input  logic           [(NumQueues > 1 ? $clog2(NumQueues) : 1)-1:0]       cmpl_fault_queue_i,
-    // Ring-base RAM read port (fetch): base bits 47..6
-    input  logic                                                               ring_rd_en_i,
-    input  logic           [(NumQueues > 1 ? $clog2(NumQueues) : 1)-1:0]       ring_rd_queue_i,
-    output logic           [                                       41:0]       ring_base_o,
+    input  logic                                                              fetch_fault_valid_i,
+    input  logic           [(NumQueues > 1 ? $clog2(NumQueues) : 1)-1:0]      fetch_fault_queue_i,
+    input  logic                                                              cmpl_fault_valid_i,
+    input  logic           [(NumQueues > 1 ? $clog2(NumQueues) : 1)-1:0]      cmpl_fault_queue_i,
     // MSI RAM read port (completion): address bits 47..2 and data
-    input  logic                                                               msi_rd_en_i,
-    input  logic           [(NumQueues > 1 ? $clog2(NumQueues) : 1)-1:0]       msi_rd_queue_i,
-    output logic           [                                       45:0]       msi_addr_o,
-    output logic           [                                       31:0]       msi_data_o,
+    input  logic                                                              msi_rd_en_i,
+    input  logic           [(NumQueues > 1 ? $clog2(NumQueues) : 1)-1:0]      msi_rd_queue_i,
+    output logic           [                                       45:0]      msi_addr_o,
+    output logic           [                                       31:0]      msi_data_o,
     // Record written without error: QDONE_COUNT increment
-    input  logic                                                               cnt_inc_valid_i,
-    input  logic           [(NumQueues > 1 ? $clog2(NumQueues) : 1)-1:0]       cnt_inc_queue_i,
+    input  logic                                                              cnt_inc_valid_i,
+    input  logic           [(NumQueues > 1 ? $clog2(NumQueues) : 1)-1:0]      cnt_inc_queue_i,
     // Interrupt pulses
-    output logic                                                               irq_fault_o,
-    output logic                                                               irq_db_ovf_o
+    output logic                                                              irq_fault_o,
+    output logic                                                              irq_db_ovf_o
 );
 
   localparam int unsigned QIdxW = (NumQueues > 1) ? $clog2(NumQueues) : 1;
   localparam int unsigned CsrAddrW = amp_pkg::CsrAddrW;
-  localparam int unsigned RingRamW = 42;
-  localparam int unsigned MsiRamW = 78;
-  localparam int unsigned CntW = 32;
   localparam logic [CsrAddrW-1:0] RegionBytes = CsrAddrW'(NumQueues * amp_pkg::RegQueueStride);
 
   // Register index: byte offset bits 5..2 within a queue's 64-byte block.
@@ -166,7 +174,6 @@ module amp_qm_regs #(
   logic                   s1_adv;
   logic                   s1_needs_ring;
   logic                   s1_needs_msi;
-  logic                   s1_needs_cnt;
   logic                   s1_port_free;
   logic    [        31:0] s1_flop_rdata;
 
@@ -206,15 +213,19 @@ module amp_qm_regs #(
     end
   end
 
-  // S1 leaves when its RAM port is free this cycle (datapath reads first).
+  // S1 leaves when its RAM port is free this cycle (datapath users first). QCTRL writes take
+  // the ring port because an abort start sets the head to the tail in the ring word.
   always_comb begin
-    s1_needs_ring = (s1_reg_q == RegRingBaseLo) || (s1_reg_q == RegRingBaseHi);
+    s1_needs_ring = (s1_reg_q == RegRingBaseLo) || (s1_reg_q == RegRingBaseHi) ||
+                    (s1_reg_q == RegRingSize) || (s1_reg_q == RegQHead) ||
+                    (s1_reg_q == RegQTail) || (s1_write_q && (s1_reg_q == RegQCtrl));
     s1_needs_msi  = (s1_reg_q == RegMsiAddrLo) || (s1_reg_q == RegMsiAddrHi) ||
-                    (s1_reg_q == RegMsiData);
-    s1_needs_cnt = (s1_reg_q == RegQDoneCount);
-    s1_port_free  = !(s1_needs_ring && ring_rd_en_i) && !(s1_needs_msi && msi_rd_en_i) &&
-                    !(s1_needs_cnt && cnt_inc_valid_i);
+                    (s1_reg_q == RegMsiData) || (s1_reg_q == RegQDoneCount);
+    s1_port_free  = !(s1_needs_ring && !ring_gnt_i) &&
+                    !(s1_needs_msi && (msi_rd_en_i || cnt_inc_valid_i));
     s1_adv = s1_valid_q && (s1_error_q || s1_port_free);
+    ring_req_o = s1_valid_q && !s1_error_q && s1_needs_ring;
+    ring_queue_o = s1_queue_q;
   end
 
   always_ff @(posedge clk_i) begin
@@ -269,8 +280,6 @@ module amp_qm_regs #(
   logic [NumQueues-1:0]      prio_d;
   logic [NumQueues-1:0][3:0] weight_q;
   logic [NumQueues-1:0][3:0] weight_d;
-  logic [NumQueues-1:0][3:0] size_q;
-  logic [NumQueues-1:0][3:0] size_d;
   logic [NumQueues-1:0]      msi_en_q;
   logic [NumQueues-1:0]      msi_en_d;
   logic [NumQueues-1:0]      fault_q;
@@ -312,13 +321,12 @@ module amp_qm_regs #(
     s2_set    = s2_wdata_q & s2_mask;
   end
 
-  // Configuration fields written through QCTRL, RING_SIZE and MSI_CTRL.
+  // Configuration fields written through QCTRL and MSI_CTRL.
   always_comb begin
     enable_d = enable_q;
     drain_d  = drain_q;
     prio_d   = prio_q;
     weight_d = weight_q;
-    size_d   = size_q;
     msi_en_d = msi_en_q;
     for (int unsigned q = 0; q < NumQueues; q++) begin
       if (s2_wr && s2_sel[q] && (s2_reg_q == RegQCtrl)) begin
@@ -326,9 +334,6 @@ module amp_qm_regs #(
         drain_d[q]  = s2_merged[CtrlDrainBit];
         prio_d[q]   = s2_merged[CtrlPrioBit];
         weight_d[q] = s2_merged[CtrlWeightLsb+:4];
-      end
-      if (s2_wr && s2_sel[q] && (s2_reg_q == RegRingSize)) begin
-        size_d[q] = (s2_merged[3:0] == 4'd0) ? 4'd1 : s2_merged[3:0];
       end
       if (s2_wr && s2_sel[q] && (s2_reg_q == RegMsiCtrl)) begin
         msi_en_d[q] = s2_merged[0];
@@ -389,7 +394,6 @@ module amp_qm_regs #(
       drain_q      <= '0;
       prio_q       <= '0;
       weight_q     <= '0;
-      size_q       <= {NumQueues{4'd1}};
       msi_en_q     <= '0;
       fault_q      <= '0;
       aborted_q    <= '0;
@@ -402,7 +406,6 @@ module amp_qm_regs #(
       drain_q      <= drain_d;
       prio_q       <= prio_d;
       weight_q     <= weight_d;
-      size_q       <= size_d;
       msi_en_q     <= msi_en_d;
       fault_q      <= fault_d;
       aborted_q    <= aborted_d;
@@ -417,7 +420,6 @@ module amp_qm_regs #(
     q_enable_o     = enable_q;
     q_prio_o       = prio_q;
     q_weight_o     = weight_q;
-    q_size_o       = size_q;
     q_msi_en_o     = msi_en_q;
     q_fault_o      = fault_q;
     q_abort_busy_o = abort_busy_q;
@@ -429,7 +431,7 @@ module amp_qm_regs #(
   always_comb begin
     db_write = s2_wr && (s2_reg_q == RegQTail);
     db_dropped = db_write && (drain_q[s2_queue_q] || abort_busy_q[s2_queue_q]) &&
-                 (s2_merged[14:0] != tail_i[s2_queue_q]);
+                 (s2_merged[14:0] != ring_tail_i);
     db_valid_o = db_write && !drain_q[s2_queue_q] && !abort_busy_q[s2_queue_q];
     db_queue_o = s2_queue_q;
     db_value_o = s2_merged;
@@ -447,7 +449,7 @@ module amp_qm_regs #(
     logic        busy;
     logic        idle;
     busy                    = busy_vec[s1_queue_q];
-    idle                    = !busy && (head_i[s1_queue_q] == tail_i[s1_queue_q]);
+    idle                    = !busy && !q_nonempty_i[s1_queue_q];
     status                  = '0;
     status[StatBusyBit]     = busy;
     status[StatIdleBit]     = idle;
@@ -459,124 +461,80 @@ module amp_qm_regs #(
     status[StatSlotsLsb+:5] = q_slots_i[s1_queue_q];
     s1_flop_rdata           = '0;
     unique case (s1_reg_q)
-      RegRingSize: s1_flop_rdata[3:0] = size_q[s1_queue_q];
-      RegQHead:    s1_flop_rdata[14:0] = head_i[s1_queue_q];
-      RegQTail:    s1_flop_rdata[14:0] = tail_i[s1_queue_q];
       RegQCtrl: begin
         s1_flop_rdata[CtrlEnableBit]    = enable_q[s1_queue_q];
         s1_flop_rdata[CtrlDrainBit]     = drain_q[s1_queue_q];
         s1_flop_rdata[CtrlPrioBit]      = prio_q[s1_queue_q];
         s1_flop_rdata[CtrlWeightLsb+:4] = weight_q[s1_queue_q];
       end
-      RegQStatus:  s1_flop_rdata = status;
-      RegMsiCtrl:  s1_flop_rdata[0] = msi_en_q[s1_queue_q];
-      default:     s1_flop_rdata = '0;
+      RegQStatus: s1_flop_rdata = status;
+      RegMsiCtrl: s1_flop_rdata[0] = msi_en_q[s1_queue_q];
+      default:    s1_flop_rdata = '0;
     endcase
   end
 
   // -----------------------------------------------------------------------------------------
   // RAM-held registers
   // -----------------------------------------------------------------------------------------
-  logic                ring_rd_en;
-  logic [   QIdxW-1:0] ring_rd_addr;
-  logic [RingRamW-1:0] ring_rd_data;
-  logic                ring_wr_en;
-  logic [   QIdxW-1:0] ring_wr_addr;
-  logic [RingRamW-1:0] ring_wr_data;
-  logic                msi_rd_en;
-  logic [   QIdxW-1:0] msi_rd_addr;
-  logic [ MsiRamW-1:0] msi_rd_data;
-  logic                msi_wr_en;
-  logic [   QIdxW-1:0] msi_wr_addr;
-  logic [ MsiRamW-1:0] msi_wr_data;
-  logic [    CntW-1:0] cnt_rd_data;
-  logic                s1_ram_rd;
+  logic [45:0] msi_word_addr;
+  logic [31:0] msi_word_data;
+  logic [31:0] msi_word_count;
+  logic        s1_msi_rd;
 
-  // Read ports: the datapath user first, the register access when the port is free.
+  // MSI and QDONE_COUNT word: the register access reads it in S1 when the completion stage
+  // leaves the port free (s1_port_free), and finds the fields in S2.
   always_comb begin
-    s1_ram_rd    = s1_adv && !s1_error_q;
-    ring_rd_en   = ring_rd_en_i || (s1_ram_rd && s1_needs_ring);
-    ring_rd_addr = ring_rd_en_i ? ring_rd_queue_i : s1_queue_q;
-    msi_rd_en    = msi_rd_en_i || (s1_ram_rd && s1_needs_msi);
-    msi_rd_addr  = msi_rd_en_i ? msi_rd_queue_i : s1_queue_q;
-    ring_base_o  = ring_rd_data;
-    msi_addr_o   = msi_rd_data[77:32];
-    msi_data_o   = msi_rd_data[31:0];
+    s1_msi_rd  = s1_adv && !s1_error_q && s1_needs_msi;
+    msi_addr_o = msi_word_addr;
+    msi_data_o = msi_word_data;
   end
 
   // Current value of the S2 register: RAM word or flop value.
   always_comb begin
     unique case (s2_reg_q)
-      RegRingBaseLo: s2_cur = {ring_rd_data[25:0], 6'd0};
-      RegRingBaseHi: s2_cur = {16'd0, ring_rd_data[41:26]};
-      RegMsiAddrLo:  s2_cur = {msi_rd_data[61:32], 2'd0};
-      RegMsiAddrHi:  s2_cur = {16'd0, msi_rd_data[77:62]};
-      RegMsiData:    s2_cur = msi_rd_data[31:0];
-      RegQDoneCount: s2_cur = cnt_rd_data;
+      RegRingBaseLo: s2_cur = {ring_base_i[25:0], 6'd0};
+      RegRingBaseHi: s2_cur = {16'd0, ring_base_i[41:26]};
+      RegRingSize:   s2_cur = {28'd0, ring_size_i};
+      RegQHead:      s2_cur = {17'd0, ring_head_i};
+      RegQTail:      s2_cur = {17'd0, ring_tail_i};
+      RegMsiAddrLo:  s2_cur = {msi_word_addr[29:0], 2'd0};
+      RegMsiAddrHi:  s2_cur = {16'd0, msi_word_addr[45:30]};
+      RegMsiData:    s2_cur = msi_word_data;
+      RegQDoneCount: s2_cur = msi_word_count;
       default:       s2_cur = s2_flop_rdata_q;
     endcase
   end
 
-  // RAM writes: the reset sweep, else a register write merged into the word read in S1.
+  // Ring-word writes of S2: the ring applies them to the word it read for this access.
   always_comb begin
-    ring_wr_en = init_q || (s2_wr && ((s2_reg_q == RegRingBaseLo) || (s2_reg_q == RegRingBaseHi)));
-    ring_wr_addr = init_q ? init_idx_q : s2_queue_q;
-    ring_wr_data = ring_rd_data;
-    if (s2_reg_q == RegRingBaseLo) ring_wr_data[25:0] = s2_merged[31:6];
-    if (s2_reg_q == RegRingBaseHi) ring_wr_data[41:26] = s2_merged[15:0];
-    if (init_q) ring_wr_data = '0;
+    ring_wr_base_lo_o = s2_wr && (s2_reg_q == RegRingBaseLo);
+    ring_wr_base_hi_o = s2_wr && (s2_reg_q == RegRingBaseHi);
+    ring_wr_size_o    = s2_wr && (s2_reg_q == RegRingSize);
+    ring_wr_value_o   = s2_merged;
+    init_o            = init_q;
+    init_idx_o        = init_idx_q;
   end
 
-  always_comb begin
-    msi_wr_en   = init_q || (s2_wr && ((s2_reg_q == RegMsiAddrLo) ||
-                                       (s2_reg_q == RegMsiAddrHi) || (s2_reg_q == RegMsiData)));
-    msi_wr_addr = init_q ? init_idx_q : s2_queue_q;
-    msi_wr_data = msi_rd_data;
-    if (s2_reg_q == RegMsiAddrLo) msi_wr_data[61:32] = s2_merged[31:2];
-    if (s2_reg_q == RegMsiAddrHi) msi_wr_data[77:62] = s2_merged[15:0];
-    if (s2_reg_q == RegMsiData) msi_wr_data[31:0] = s2_merged;
-    if (init_q) msi_wr_data = '0;
-  end
-
-  amp_ram_2p #(
-      .Words(NumQueues),
-      .DataW(RingRamW)
-  ) u_ring_ram (
-      .clk_i    (clk_i),
-      .rd_en_i  (ring_rd_en),
-      .rd_addr_i(ring_rd_addr),
-      .rd_data_o(ring_rd_data),
-      .wr_en_i  (ring_wr_en),
-      .wr_addr_i(ring_wr_addr),
-      .wr_data_i(ring_wr_data)
-  );
-
-  amp_ram_2p #(
-      .Words(NumQueues),
-      .DataW(MsiRamW)
-  ) u_msi_ram (
-      .clk_i    (clk_i),
-      .rd_en_i  (msi_rd_en),
-      .rd_addr_i(msi_rd_addr),
-      .rd_data_o(msi_rd_data),
-      .wr_en_i  (msi_wr_en),
-      .wr_addr_i(msi_wr_addr),
-      .wr_data_i(msi_wr_data)
-  );
-
-  // QDONE_COUNT: the register read takes the RAM port in a cycle without an increment.
-  amp_qm_cnt #(
+  amp_qm_msi #(
       .NumQueues(NumQueues)
-  ) u_cnt (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .init_i     (init_q),
-      .init_idx_i (init_idx_q),
-      .inc_valid_i(cnt_inc_valid_i),
-      .inc_queue_i(cnt_inc_queue_i),
-      .rd_en_i    (s1_ram_rd && s1_needs_cnt),
-      .rd_queue_i (s1_queue_q),
-      .rd_data_o  (cnt_rd_data)
+  ) u_msi (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .init_i          (init_q),
+      .init_idx_i      (init_idx_q),
+      .inc_valid_i     (cnt_inc_valid_i),
+      .inc_queue_i     (cnt_inc_queue_i),
+      .msi_rd_en_i     (msi_rd_en_i),
+      .msi_rd_queue_i  (msi_rd_queue_i),
+      .reg_rd_en_i     (s1_msi_rd),
+      .reg_queue_i     (s1_queue_q),
+      .reg_wr_addr_lo_i(s2_wr && (s2_reg_q == RegMsiAddrLo)),
+      .reg_wr_addr_hi_i(s2_wr && (s2_reg_q == RegMsiAddrHi)),
+      .reg_wr_data_i   (s2_wr && (s2_reg_q == RegMsiData)),
+      .reg_wr_value_i  (s2_merged),
+      .msi_addr_o      (msi_word_addr),
+      .msi_data_o      (msi_word_data),
+      .count_o         (msi_word_count)
   );
 
   // -----------------------------------------------------------------------------------------

@@ -14,24 +14,23 @@ module amp_qm_sched #(
     parameter int unsigned NumQueues = 64
 ) (
     // Clock and synchronous active-low reset
-    input  logic                                                     clk_i,
-    input  logic                                                     rst_ni,
+    input  logic                                               clk_i,
+    input  logic                                               rst_ni,
     // Queue state
-    input  logic [                              NumQueues-1:0]       q_enable_i,
-    input  logic [                              NumQueues-1:0]       q_fault_i,
-    input  logic [                              NumQueues-1:0]       q_abort_busy_i,
-    input  logic [                              NumQueues-1:0]       q_prio_i,
-    input  logic [                              NumQueues-1:0][14:0] head_i,
-    input  logic [                              NumQueues-1:0][14:0] tail_i,
-    input  logic [                              NumQueues-1:0]       fetch_busy_i,
-    input  logic [                              NumQueues-1:0]       q_full_i,
-    input  logic [                              NumQueues-1:0]       q_short_i,
+    input  logic [                              NumQueues-1:0] q_enable_i,
+    input  logic [                              NumQueues-1:0] q_fault_i,
+    input  logic [                              NumQueues-1:0] q_abort_busy_i,
+    input  logic [                              NumQueues-1:0] q_prio_i,
+    input  logic [                              NumQueues-1:0] q_nonempty_i,
+    input  logic [                              NumQueues-1:0] fetch_busy_i,
+    input  logic [                              NumQueues-1:0] q_full_i,
+    input  logic [                              NumQueues-1:0] q_short_i,
     // Grant to the fetch issue stage, and its class (1: high)
-    output logic                                                     grant_valid_o,
-    output logic [(NumQueues > 1 ? $clog2(NumQueues) : 1)-1:0]       grant_queue_o,
-    output logic                                                     grant_hi_o,
-    output logic                                                     grant_short_o,
-    input  logic                                                     accept_i
+    output logic                                               grant_valid_o,
+    output logic [(NumQueues > 1 ? $clog2(NumQueues) : 1)-1:0] grant_queue_o,
+    output logic                                               grant_hi_o,
+    output logic                                               grant_short_o,
+    input  logic                                               accept_i
 );
 
   localparam int unsigned QIdxW = (NumQueues > 1) ? $clog2(NumQueues) : 1;
@@ -55,7 +54,7 @@ module amp_qm_sched #(
   always_comb begin
     for (int unsigned q = 0; q < NumQueues; q++) begin
       ready[q] = q_enable_i[q] && !q_fault_i[q] && !q_abort_busy_i[q] && !fetch_busy_i[q] &&
-                 !q_full_i[q] && (head_i[q] != tail_i[q]);
+                 !q_full_i[q] && q_nonempty_i[q];
     end
     ready_hi = ready & q_prio_i;
     ready_lo = ready & ~q_prio_i;
