@@ -401,11 +401,20 @@ Structure found in review
   the old word; ``amp_ram_2p`` leaves that word undefined (the macros do), so the header
   should say that the reader never uses it. The match-lane tests pass on the macro branch.
 * ``HASH_BANK_DROP`` counts in 32 bits and wraps.
-* The queue manager keeps its per-queue state (head, tail, size, class, weight, enables, sticky
-  status, list tails, slot and round counts) in flops, and several arrays under 4,096 bits
-  behind ``amp_ram_2p`` (ring base, done count, doorbell tails, cache info and result) map to
-  flops too; moving the per-queue state into RAM (with a per-queue ready bit kept in flops for
-  the scheduler) is not done.
+* The queue manager's ring base, size, head and tail, its MSI address and data with
+  QDONE_COUNT, and its doorbell records are RAM words (``doc/units/queue_manager.rst``,
+  *Per-queue state*); what the scheduler and the dispatch see for all queues at once (enable,
+  class, fault, abort, non-empty, slot, waiting and round counts, weights, pending nops, list
+  tails, record pointers) stays in flops, about 55 a queue, and the cache's completion-info and
+  result arrays (16 x 108 and 16 x 136 bits) are below the macro threshold and map to flops.
+  The server configuration has not been synthesized since the change (only the Yosys
+  elaboration count, 25,031 to 14,344 flop bits, and the bring-up synthesis of the unit page).
+* The ring word's doorbell check runs in one cycle after the RAM read (forward select, mask
+  decode, two 15-bit subtracts, a compare and the tail select into the RAM's write data);
+  its slack at 2 ns is not known until the server configuration is synthesized.
+* A register access to the ring registers, ``QTAIL`` or ``QCTRL`` waits for the ring port
+  behind fetch set-backs, head advances and fetch reads; the bound of 24 cycles is asserted by
+  ``amp_qm_ring_chk`` in the tests, not proved.
 * The write DMA's staging is one RAM shared by all requesters (``doc/units/write_dma.rst``):
   its cells, flops and macros have not been measured with ``make synth`` since the change
   (server 144 x 288 bits and bring-up 96 x 144 bits with the mover and the trace ring, tiled

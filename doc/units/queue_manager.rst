@@ -102,21 +102,51 @@ Doorbells
   in RAM). Each descriptor's start stamp is the cycle of the record that covers it: the cycle
   the register access reached the queue manager. With the record FIFO full, the newest record's
   tail is extended and its stamp kept, so descriptors posted by that doorbell carry the earlier
-  doorbell's stamp (their latency reads longer, never shorter).
+  doorbell's stamp (their latency reads longer, never shorter); the doorbell's register access
+  reads the newest record with the ring word, so that the extension rewrites the record with
+  its own stamp. The check and the tail write happen in the access's S2, on the ring word read
+  in S1 (*Ring-word port*): register accesses are taken one at a time and in order, so
+  doorbells reach the ring word in the order of their register writes, and none is lost (a
+  doorbell waits in S1, holding the register bus, until the ring port takes it).
+
+Ring-word port
+  The ring base, ``RING_SIZE``, head and tail of a queue are one RAM word (``amp_qm_ring``).
+  Every use goes through one read-modify-write port: an op is granted in O0, where the RAM is
+  read, and sees the word in O1, where it writes it back changed (the word read in O0 misses at
+  most the write made in that same cycle, which is forwarded). One op is granted a cycle, in
+  fixed priority:
+
+  1. set-back of the head after a fetch error (from arrival stage A2, which cannot wait:
+     always granted in its cycle);
+  2. head advance of a fetch issue (held in a one-entry register from the request handshake
+     until granted; no new fetch is taken while it is held);
+  3. fetch issue read (stage G waits for the grant; it is not granted in the cycle after a
+     register op, so that the doorbell record read with it sees that op's doorbell or abort);
+  4. register access (S1 waits for the grant): ``RING_BASE_LO/HI``, ``RING_SIZE``, ``QHEAD``,
+     ``QTAIL`` reads and writes (the doorbell), and ``QCTRL`` writes (an abort start sets
+     head = tail in the word).
+
+  A register access never starves: set-backs come at most one per fetch end (at most 8
+  fetches outstanding), an advance and a fetch read at most once per fetch issue (at least 5
+  cycles apart), so a waiting register access is granted within a bounded number of cycles
+  (the checker ``amp_qm_ring_chk`` asserts 24). Without competing ops it is granted at once and
+  the register response keeps its 3 cycles. Head writes of an aborting queue are ignored
+  (an advance or set-back granted after the abort start cannot undo head = tail).
 
 Scheduler
   A queue is ready when it and the block (``ctrl_enable_i``) are enabled, without fault or
-  abort, head differs from tail, no fetch of the queue is in progress and it holds fewer than
-  ``QueueSlotCap`` (8) cache slots. A queue is *short* when it holds fewer waiting
-  descriptors (reserved for its fetch or in the cache, not yet dispatched) than its weight
-  ``w_q``. Two ``amp_arb_rr`` arbiters, one per priority class, take the ready queues of their
-  class, only the short ones when any ready queue of the class is short; class 1 is granted
-  strictly before class 0. A grant is taken only when the fetch issue stage is empty and the
-  fetch FIFO has room, a class-1 grant when a cache slot is unreserved, a class-0 grant when
-  more than ``HiReservedSlots`` (4) are. So the fetch follows the weights: a queue that the
-  dispatch drains by ``w_q`` a round gets the freed slots before queues that already hold a
-  round's worth, and a queue of weight 1 cannot keep most of its class's slots while a queue
-  of weight 4 runs dry. A granted queue is not ready again until its fetch has returned.
+  abort, head differs from tail (its non-empty flag, *Per-queue state*), no fetch of the queue
+  is in progress and it holds fewer than ``QueueSlotCap`` (8) cache slots. A queue is *short*
+  when it holds fewer waiting descriptors (reserved for its fetch or in the cache, not yet
+  dispatched) than its weight ``w_q``. Two ``amp_arb_rr`` arbiters, one per priority class, take
+  the ready queues of their class, only the short ones when any ready queue of the class is
+  short; class 1 is granted strictly before class 0. A grant is taken only when the fetch issue
+  stage is empty and the fetch FIFO has room, a class-1 grant when a cache slot is unreserved, a
+  class-0 grant when more than ``HiReservedSlots`` (4) are. So the fetch follows the weights: a
+  queue that the dispatch drains by ``w_q`` a round gets the freed slots before queues that
+  already hold a round's worth, and a queue of weight 1 cannot keep most of its class's slots
+  while a queue of weight 4 runs dry. A granted queue is not ready again until its fetch has
+  returned.
 
 Fetch
   One read through ``desc_rd`` fetches k contiguous descriptors, k the least of: descriptors
@@ -285,15 +315,23 @@ Fetch issue (one fetch in the issue stage at a time):
 
 * F0: short-first selects and arbiters grant; the grant (queue number, short flag) is
   registered.
-* G: ring-base RAM and doorbell-record RAMs read at the registered queue; head, tail and size
-  muxed.
-* F1: ``(T - H) & M``, ``2**size - H``, ``(record tail - H) & M`` (16-bit subtracts) and the
-  fetch address ``base + 64 * H`` (42-bit add) registered.
+* G: the ring word (ring port, when granted) and the oldest doorbell record read at the
+  registered queue; G holds the grant until the ring port takes the read.
+* F1: the word's mask ``M`` decoded from the size; ``(T - H) & M``, ``2**size - H``,
+  ``(record tail - H) & M`` (16-bit subtracts) and the fetch address ``base + 64 * H`` (42-bit
+  add) registered.
 * F2: each count saturated to 16, the least of them, the room under the cap (or under the
   short queue's ``2 * w_q``, chosen in G) and the free credits; enable, fault and abort
   checked again.
-* F3: request register (``req_valid``); on the handshake the head moves and the fetch is pushed
-  into the fetch FIFO.
+* F3: request register (``req_valid``); on the handshake the fetch is pushed into the fetch
+  FIFO and the head advance is handed to the ring port (written one or more cycles later; F0
+  takes no grant until it is).
+
+Ring word: O0 grants one op and reads the RAM; O1 forwards the previous cycle's write, runs
+the op's change (for a doorbell: mask decode, two 15-bit subtracts and a compare, then the tail
+select) and writes the word back. The doorbell's overflow report is registered. The non-empty
+flag of the queue is written from the word, with an accepted doorbell setting it without the
+compare chain.
 
 Arrival: A0 collects the beats of a descriptor (2 at 256 bits, 4 at 128 bits); A1 runs the
 checks on the registered descriptor and registers one flag per code; A2 picks the first code,
@@ -306,8 +344,11 @@ the descriptor RAM; D1 loads the request register, and the cache charges the pic
 count). No pick in D1. Done: one register stage into the result RAM and done bit.
 
 Completion: C0 picks and frees a slot and reads its RAMs; C1 forms the record; the output stage
-sends command and data. MSI: M0 reads the MSI RAM, M1 forms the command and has priority over
-records at the output stage.
+sends command and data. MSI: M0 reads the MSI word, M1 forms the command and has priority over
+records at the output stage. MSI word (``amp_qm_msi``): the QDONE_COUNT increment of a record
+done reads the word in O0 and writes it back with the count plus one in O1; M0 and the register
+access use the same port (the write DMA's ``done_ready`` is low in an M0 cycle, so an increment
+and M0 never meet; a register access takes a cycle with neither).
 
 No stage holds more than a 42-bit add, a 64-input arbiter with its muxes, or a RAM read and a
 small mux.
@@ -317,8 +358,9 @@ Latency
 
 Counted in core cycles at the queue manager's ports, with no back-pressure:
 
-* doorbell register write to fetch ``req_valid``: 8 cycles (3 register-access stages, F0, G,
-  F1 to F3);
+* doorbell register write to fetch ``req_valid``: 7 cycles from the access's S0 (S0, S1 with
+  the ring port granted, S2 writing the tail and the non-empty flag, then F0, G, F1, F2 and
+  ``req_valid`` from F3), more while the ring port serves higher-priority ops;
 * last beat of a descriptor to the cache: 3 cycles; to a path's ``req_valid``: 5 cycles (the
   path's engine ready);
 * a path's ``req_ready`` rising with its request register empty (a lane freed) to
@@ -347,22 +389,31 @@ All valid/ready pairs are AXI-style: a valid once raised stays until its handsha
 payload does not change meanwhile; no ready depends combinationally on the valid of the same
 channel, except ``done_ready`` of the two paths, which alternate when both are valid. The
 register bus takes one access at a time; the response follows the request by 3 cycles, more
-while a RAM read port is in use by the datapath (datapath reads have priority; each takes one
-cycle and none repeats every cycle).
+while the RAM port the access needs is in use by the datapath (datapath users have priority;
+each takes one cycle and none repeats every cycle, *Ring-word port*): the ring word's port for
+the ring registers, ``QTAIL`` and ``QCTRL`` writes, the MSI word's port for ``MSI_ADDR_LO/HI``,
+``MSI_DATA`` and ``QDONE_COUNT``.
 
 Hazards
 -------
 
 * List append and completion of the same queue in one cycle: when the completing slot is the
   queue's only slot, the appended slot becomes the list head directly.
-* Head writes: fetch advance, fetch rewind (error) and abort never target one queue in the
-  same cycle except abort, which wins (a queue has one fetch at a time).
+* Head writes: fetch advance, fetch rewind (error) and abort are ops of the ring port, one a
+  cycle; a head op of an aborting queue is ignored, so an abort wins whatever the order (a
+  queue has one fetch at a time, so advance and rewind of one queue never both wait).
+* Ring word read during its write: every ring op writes in the cycle after its read, so the
+  word read in O0 can miss only the write of that cycle, which O1 forwards. The checker keeps
+  a copy of every word and compares the word each op sees.
+* Fetch read against a doorbell: the fetch read is not granted in the cycle after a register
+  op, so the tail in its word and the record FIFO state read with it agree (a doorbell's tail
+  and its record are written in the same cycle).
 * Doorbell records are popped when a fetch ends without error, not at issue, so a rewind finds
   its record; the fetch reading the oldest record never races a doorbell that extends a
   record, because a record is extended only when the FIFO is full (the newest record is then
   not the oldest).
-* RAM read during write returns the old word: the ``QDONE_COUNT`` read-modify-write forwards
-  the value written in the previous cycle to a second increment of the same queue.
+* RAM read during write is undefined: the MSI word's read-modify-write (count increments,
+  register writes of the MSI fields) forwards the word written in the previous cycle.
 * A slot freed in C0 may be re-allocated in the next cycle: C0 has read its RAMs, and the RAM
   output holds until the next read.
 * An abort never cancels a raised ``req_valid`` (fetch or job): a fetch in F3 completes and its
@@ -374,24 +425,62 @@ RAMs
 
 All through ``amp_ram_2p`` (one read, one write port; one-cycle read):
 
-================== ============================ =========== ==========================
-RAM                Contents                     Words       Width (bits)
-================== ============================ =========== ==========================
-ring base          ring base bits 47..6         NumQueues   42
-MSI                MSI address 47..2, data      NumQueues   78
-done count         QDONE_COUNT                  NumQueues   32
-doorbell tail      record tail index            NumQueues*4 15
-doorbell stamp     record cycle stamp           NumQueues*4 32
-descriptor         descriptor                   16          512
-completion info    cmpl_addr 47..5, job_id,     16          108
+================== ============================ =========== ============ ==========================
+RAM                Contents                     Words       Width (bits) Server configuration
+================== ============================ =========== ============ ==========================
+ring word          ring base bits 47..6,        NumQueues   76           4 ``fakeregfile_32x46``
+                   RING_SIZE, head, tail
+MSI word           MSI address 47..2, MSI data, NumQueues   110          2 ``fakeregfile_64x64``
+                   QDONE_COUNT
+doorbell record    record tail index, cycle     NumQueues*4 47           2 ``fakeregfile_128x64``
+                   stamp
+descriptor         descriptor                   16          512          12 ``fakeregfile_32x46``
+completion info    cmpl_addr 47..5, job_id,     16          108          flops (1,728 bits)
                    irq flag, start stamp
-result             ``amp_job_result_t``         16          136
-================== ============================ =========== ==========================
+result             ``amp_job_result_t``         16          136          flops (2,176 bits)
+================== ============================ =========== ============ ==========================
 
-Head, tail, enable, drain, class, weight, size, MSI enable, the sticky status bits, the
-per-queue list pointers, the per-queue slot counts and waiting counts (5 bits each), short
-flags, round counts (4 bits) and pending-nop counts (5 bits) are flops (about 5,300 flops with
-64 queues).
+The macro column is the choice of ``amp_ram_2p`` (least macro area) with ``AMP_ASAP7_MACROS``;
+arrays of 4,096 bits or less are flops. In the bring-up configuration (4 queues) every
+per-queue RAM is below the threshold and is flops; only the descriptor RAM is a macro.
+
+Per-queue state
+---------------
+
+The per-queue fields that are read for one queue at a time (by a register access, a doorbell,
+a fetch issue or a completion) are in the RAM words above. What stays in flops is what some
+stage must see for all queues in the same cycle, or what several events of different queues
+change in one cycle:
+
+=========================== ====== ===============================================================
+Flops per queue             Bits   Why not in RAM
+=========================== ====== ===============================================================
+enable, class, fault,       5      the scheduler forms the ready vector of all queues every cycle
+abort running, non-empty           (``amp_qm_sched``); non-empty is written with each ring word
+fetch in progress           1      scheduler, every cycle; set at a grant and cleared at the end of
+                                   a fetch of another queue in the same cycle
+slots held, waiting, short  11     cap (``q_full``) and short flags for the scheduler every cycle;
+(5, 5 and 1)                       changed by an issue, a fetch end, a dispatch and a free of up to
+                                   four queues in one cycle
+weight                      4      a new round loads every queue's count from its weight at once
+round count                 4      the dispatch pick sees every queue's count every cycle
+pending nops                5      every slot's fence depth follows its queue's count
+list tail slot, list flags  5      a list append and a completion of different queues in one cycle
+drain, MSI enable           2      read at S2 and at a record pop; 64 bits, below any macro
+sticky status (aborted,     4      set by events of different queues in one cycle
+doorbell overflow and
+drop), abort pulse pending
+record FIFO pointers and    7      the fetch grant indexes the record RAM with the read pointer in
+count                              the cycle of the grant; pushes and pops of different queues in
+                                   one cycle
+=========================== ====== ===============================================================
+
+About 55 flops per queue, 3,500 with 64 queues. Elaborated in Yosys (``read_slang``, ``proc``,
+``memory_collect``; flop bits plus the bits of the memories of 4,096 bits or less, which the
+flow turns into flops), ``amp_qm_flat`` in the server configuration holds 25,031 flop bits
+before this change and 14,344 after (the ring base, size, head and tail, the doorbell record
+tails and QDONE_COUNT left the flops; 2,688 + 1,920 + 256 + 3,840 + 2,048 bits). This is an
+elaboration count, not synthesis: the synthesized figures are below.
 
 Synthesis
 ---------
