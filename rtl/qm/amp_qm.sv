@@ -5,7 +5,7 @@
 //   dispatch to the compression and inflate paths (amp_qm_dispatch), and completion records
 //   written in descriptor order per queue, each followed by the queue's MSI where requested
 //   (amp_qm_cmpl). doc/units/queue_manager.rst describes the pipeline, hazards and RAMs.
-// Latency: doorbell register write to the fetch request 8 cycles; last descriptor beat to a
+// Latency: doorbell register write to the fetch request 7 cycles; last descriptor beat to a
 //   path's req_valid 5 cycles; engine done to the record command 5 cycles.
 // Handshakes: csr one access at a time; desc_rd, cmpl_wr and the job interfaces AXI-style;
 //   abort_valid one-cycle pulses; irq_* one-cycle pulses, irq_queue_o valid with them.
