@@ -408,10 +408,16 @@ Structure found in review
   tails, record pointers) stays in flops, about 55 a queue, and the cache's completion-info and
   result arrays (16 x 108 and 16 x 136 bits) are below the macro threshold and map to flops.
   The server configuration has not been synthesized since the change (only the Yosys
-  elaboration count, 25,031 to 14,344 flop bits, and the bring-up synthesis of the unit page).
+  elaboration count, 25,031 to 14,344 flop bits, and the bring-up synthesis of the unit page,
+  56,694 cells and 12,181 flops, ``make synth SYNTH_TOP=amp_qm_flat CONFIG=1``).
 * The ring word's doorbell check runs in one cycle after the RAM read (forward select, mask
   decode, two 15-bit subtracts, a compare and the tail select into the RAM's write data);
   its slack at 2 ns is not known until the server configuration is synthesized.
+* The ring word's forwarding (an op that reads the word written in the same cycle) is not
+  known to be reached by a test: with the forward removed from ``amp_qm_ring``, the six
+  bring-up cases of ``test_top_jobpath_qm`` still passed. The checker's shadow compare
+  (``WordSeen_A``) would catch a wrong word when it happens; a directed test of a doorbell
+  during its queue's fetch issue (the case that needs the forward) is not written.
 * A register access to the ring registers, ``QTAIL`` or ``QCTRL`` waits for the ring port
   behind fetch set-backs, head advances and fetch reads; the bound of 24 cycles is asserted by
   ``amp_qm_ring_chk`` in the tests, not proved.

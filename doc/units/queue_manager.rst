@@ -497,6 +497,27 @@ before the fairness rework        136,475      23,179     2 ``fakeregfile_128x64
 with caps, reserve, rounds, fence 148,039      23,930     the same macros; +465.8 ps
 ================================= ============ ========== ======================================
 
-The worst path now runs from a slot's fence depth through the dispatch pick (class, round and
-age-matrix select), the picked slot's index and its queue select into the register that
-charges the pick to the queue's round. The bring-up configuration was not synthesized alone.
+The worst path (caps, reserve, rounds, fence) runs from a slot's fence depth through the
+dispatch pick (class, round and age-matrix select), the picked slot's index and its queue
+select into the register that charges the pick to the queue's round.
+
+The per-queue RAM words (ring word, MSI word, one doorbell-record RAM) have not been
+synthesized in the server configuration yet. Their effect there, counted at elaboration
+(Yosys ``read_slang``, ``proc``, ``memory_collect`` on ``amp_qm_flat``: flop bits plus the bits
+of memories of 4,096 bits or less, which the flow makes flops), is 25,031 flop bits before and
+14,344 after, with the macro bits from 21,376 to 32,128 (16 ``fakeregfile_32x46``, 2
+``fakeregfile_64x64`` and 2 ``fakeregfile_128x64`` by the wrapper's choice). In the bring-up
+configuration (4 queues) every per-queue array stays below the macro threshold, so the change
+is neutral there: 12,300 flop bits before and 12,297 after at elaboration, and
+
+================================= ============ ========== ======================================
+Bring-up (``CONFIG=1``)           Cells        Flops      Macros; worst setup slack
+================================= ============ ========== ======================================
+with the per-queue RAM words      56,694       12,181     12 ``fakeregfile_32x46`` (descriptor
+                                                          RAM); +270.1 ps
+================================= ============ ========== ======================================
+
+from ``make synth SYNTH_TOP=amp_qm_flat CONFIG=1`` (the bring-up configuration was not
+synthesized alone before the change, so it has no row before it). Its worst path runs in the
+cache, from a slot's fence depth to a slot's local result code; the ring-word and MSI-word
+pipelines are not among the worst paths there (4 queues).
