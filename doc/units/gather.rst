@@ -44,8 +44,10 @@ logical offsets unchanged. The path gives its units the descriptor with the gath
 cleared (the translators have taken it), so the units treat the job as a contiguous one.
 
 An inflate job that reads a context record (a middle or last job of a stateful stream) asks
-first for the record's range at ``ctx_addr``: that first range of the job passes through
-untranslated; every later range of the job is a source range.
+first for the record at ``ctx_addr``, in as many ranges as the lane cuts it into (its read
+chunks, ``doc/units/inflate_lane.rst``): the job's ranges pass through untranslated until they
+have asked for the record's 34,880 bytes; every later range of the job is a source range. The
+record's ranges all come before the source's (the inflate lane's rule).
 
 Job information
 ---------------

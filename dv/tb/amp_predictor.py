@@ -3,7 +3,7 @@
 import ampmodel
 from ampmodel.compress import completion
 from ampmodel.job import run_job
-from ampmodel.records import (FLAG_GATHER, FLAG_IRQ, ErrCode, Format, Opcode, make_desc,
+from ampmodel.records import (FLAG_IRQ, ErrCode, Format, Opcode, make_desc,
                               stateful_position, validate_desc)
 
 from amp_expect import STATUS_FIELDS, AmpExpect
@@ -12,10 +12,11 @@ ZLIB_WBITS = {Format.RAW: -15, Format.ZLIB: 15, Format.GZIP: 31}
 
 
 def unsupported(desc: dict, cfg=None) -> bool:
-    """Descriptor features the build does not implement yet (doc/units/queue_manager.rst,
-    descriptor checks; doc/units/segment_scheduler.rst): gather. A stateful compress job is
+    """Descriptor features the build does not implement (doc/units/queue_manager.rst,
+    descriptor checks): none since source gather is built. A stateful compress job is
     UNSUPPORTED by the descriptor checks of the model itself."""
-    return bool(desc["flags"] & FLAG_GATHER)
+    del desc, cfg
+    return False
 
 
 def cmpl_addr_unusable(desc: dict) -> bool:

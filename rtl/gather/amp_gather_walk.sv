@@ -92,7 +92,8 @@ module amp_gather_walk #(
   // Job information
   logic              [             AddrW-1:0] base_q;
   logic              [       EntryCountW-1:0] count_q;
-  logic                                       pass_pend_q;
+  logic                                       pass_pend;
+  logic              [                  31:0] pass_left_q;
   // List fetch
   logic                                       fetch_on_q;
   logic              [       EntryCountW-1:0] fetch_left_q;
@@ -249,7 +250,7 @@ module amp_gather_walk #(
       StIdle: begin
         if (req_fire) begin
           if (err_q) state_d = StErr;
-          else if (pass_pend_q) state_d = StIssue;
+          else if (pass_pend) state_d = StIssue;
           else state_d = StEnd;
         end
       end
@@ -312,15 +313,24 @@ module amp_gather_walk #(
     end
   end
 
+  // The context record of a middle or last job comes first, in as many ranges as the inflate
+  // lane cuts it into (its read chunks): ranges pass untranslated until the record's bytes
+  // have been asked for.
+  localparam logic [31:0] RecordBytes = 32'(amp_inf_pkg::CtxRecordBytes);
+
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      pass_pend_q <= 1'b0;
+      pass_left_q <= '0;
     end else if (load_i) begin
-      pass_pend_q <= cfg_i.gather && cfg_i.pass_first;
-    end else if (abort_i || req_fire) begin
-      pass_pend_q <= 1'b0;
+      pass_left_q <= (cfg_i.gather && cfg_i.pass_first) ? RecordBytes : '0;
+    end else if (abort_i) begin
+      pass_left_q <= '0;
+    end else if (req_fire && pass_pend) begin
+      pass_left_q <= (req_len_i >= pass_left_q) ? '0 : pass_left_q - req_len_i;
     end
   end
+
+  assign pass_pend = (pass_left_q != '0);
 
   // Reads of the list start with the job's first source range (a job that reads nothing
   // issues no list read, so no list read outlives two job loads: see the generation rule).
@@ -338,7 +348,7 @@ module amp_gather_walk #(
       fetch_left_q <= count_q;
       list_addr_q  <= base_q;
     end else begin
-      if (req_fire && !pass_pend_q) fetch_on_q <= 1'b1;
+      if (req_fire && !pass_pend) fetch_on_q <= 1'b1;
       if (list_grant_i) begin
         fetch_left_q <= fetch_left_q - chunk_entries;
         list_addr_q  <= list_addr_q + AddrW'({chunk_entries, EntryShift'(0)});
@@ -428,7 +438,7 @@ module amp_gather_walk #(
 
   // Piece: element address plus offset, the smaller remainder; or the passing range itself.
   always_ff @(posedge clk_i) begin
-    if (req_fire && pass_pend_q) begin
+    if (req_fire && pass_pend) begin
       pa_q     <= req_addr_i;
       plen_q   <= req_len_i;
       plast_q  <= 1'b1;
@@ -445,7 +455,7 @@ module amp_gather_walk #(
     if (!rst_ni) begin
       pass_q <= 1'b0;
     end else if (req_fire) begin
-      pass_q <= pass_pend_q;
+      pass_q <= pass_pend;
     end
   end
 

@@ -17,7 +17,8 @@ import amp_sim
 # Added to every seed: AMP_SEED_OFFSET=n reruns the same tests on other seeds.
 SEED_OFFSET = int(os.environ.get("AMP_SEED_OFFSET", "0"))
 CONFIGS = [pytest.param(c, id=f"cfg{c}") for c in (0, 1)]
-# Events the unit page lists as not tapped yet: counted 0 (doc/known_issues.rst).
+# Events whose mismatches are collected apart from the others (the inflate lane's own taps);
+# since they are tapped, a mismatch of theirs fails the test like any other.
 UNTAPPED_EVENTS = ("INF_SYMBOLS", "INF_BLOCKS")
 RESP_OKAY = 0
 
@@ -40,8 +41,7 @@ def test_top_dbg_counts(top_build, config, job):
                  "result_file": str(result)},
                 seed=SEED_OFFSET + 301 + config + 2 * (job == "inflate"), name=label)
     misses = json.loads(result.read_text())["untapped_misses"]
-    if misses:
-        pytest.xfail(f"events not counted yet: {misses}")
+    assert not misses, f"events not counted: {misses}"
 
 
 @pytest.mark.parametrize("config", CONFIGS)
@@ -78,9 +78,8 @@ def _halt(top_build, config, job, where):
                 {"config": config, "job": job, "where": where, "result_file": str(result)},
                 seed=SEED_OFFSET + 341 + config + 2 * (job == "inflate"), name=label)
     window = json.loads(result.read_text())["window"]
-    if window.get("halted") != RESP_OKAY:
-        pytest.xfail(f"debug window reads while halted answer {window.get('halted')}, not "
-                     f"OKAY: window read ports not built")
+    assert window.get("halted") == RESP_OKAY, \
+        f"debug window reads while halted answer {window.get('halted')}, not OKAY"
 
 
 @pytest.mark.parametrize("job", ("compress", "inflate"))
@@ -88,8 +87,6 @@ def test_top_dbg_halt_job(top_build, job):
     _halt(top_build, 0, job, "job")
 
 
-@pytest.mark.xfail(strict=False, reason="HALT_BLOCK is not built: it acts as HALT_JOB "
-                   "(doc/units/debug_perf.rst, doc/known_issues.rst)")
 @pytest.mark.parametrize("job", ("compress", "inflate"))
 def test_top_dbg_halt_block(top_build, job):
     _halt(top_build, 1, job, "block")
@@ -101,9 +98,6 @@ def test_top_dbg_cost(top_build):
                 seed=SEED_OFFSET + 351, name="dbg_cost_cfg0")
 
 
-@pytest.mark.xfail(strict=False, reason="the debug window's read ports into the inflate history "
-                   "and the code tables are not built: every window read answers SLVERR "
-                   "(doc/known_issues.rst)")
 @pytest.mark.parametrize("job", ("inflate", "compress"))
 @pytest.mark.parametrize("config", CONFIGS)
 def test_top_dbg_halt_window(top_build, config, job):
@@ -115,8 +109,6 @@ def test_top_dbg_halt_window(top_build, config, job):
                 name=f"dbg_halt_window_{job}_cfg{config}")
 
 
-@pytest.mark.xfail(strict=False, reason="HALT_BLOCK and the histogram and code-table windows are "
-                   "not built or not connected to the debug unit (doc/known_issues.rst)")
 @pytest.mark.parametrize("config", CONFIGS)
 def test_top_dbg_halt_block_window(top_build, config):
     """Histograms and code tables of each closed block at the block boundaries of a compress

@@ -38,8 +38,6 @@ def test_top_driver(top_build, driver_lib, config):
                 seed=81 + config, name=f"driver_cfg{config}")
 
 
-@pytest.mark.xfail(strict=False, reason="source gather is not built: a gather descriptor "
-                   "completes with UNSUPPORTED (doc/known_issues.rst)")
 @pytest.mark.parametrize("config", CONFIGS)
 def test_top_driver_gather(top_build, driver_lib, config):
     amp_sim.run(top_build(config), "tc_driver", "TcDriver",

@@ -17,10 +17,6 @@ import pytest
 
 import amp_sim
 
-xfail_gather = pytest.mark.xfail(
-    strict=False,
-    reason="source gather is not built: a gather descriptor completes with UNSUPPORTED "
-           "(doc/known_issues.rst)")
 
 ONE_LANE = [
     {"op": "compress", "input": "text:3000", "fmt": "zlib", "huff": "fixed", "pieces": [-1]},
@@ -59,7 +55,6 @@ GROUPS = {"one_lane": ONE_LANE, "segments": SEGMENTS, "decompress": DECOMPRESS,
           "faults": FAULTS}
 
 
-@xfail_gather
 @pytest.mark.parametrize("group", sorted(GROUPS))
 @pytest.mark.parametrize("config", (0, 1), ids=("cfg0", "cfg1"))
 def test_top_gather(top_build, config, group):

@@ -13,8 +13,6 @@ import pytest
 import amp_sim
 
 
-@pytest.mark.xfail(strict=False, reason="the inflate lane's read cap is not built: a lane asks "
-                   "for its whole source range at once (doc/known_issues.rst)")
 @pytest.mark.parametrize("offset", (0, 37), ids=("aligned", "odd"))
 @pytest.mark.parametrize("config", (0,), ids=("cfg0",))
 def test_top_inflate_reads(top_build, config, offset):

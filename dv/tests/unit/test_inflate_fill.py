@@ -38,8 +38,6 @@ def test_inflate_fill(config):
     over = [r for r in rows if r["measured"] > r["bound"]]
     if over:
         worst = max(over, key=lambda r: r["measured"] - r["bound"])
-        # The skip is not merged yet (doc/known_issues.rst); once it is, this becomes a
-        # failure.
-        pytest.xfail(f"zero-length skip: {len(over)} of {len(rows)} headers above the bound "
+        raise AssertionError(f"zero-length skip: {len(over)} of {len(rows)} headers above the bound "
                      f"with the skip, e.g. {worst['job']} block {worst['block']}: "
                      f"{worst['measured']} cycles, bound {worst['bound']}")

@@ -39,7 +39,7 @@ class TcDescErrors(AmpBaseTest):
             ("BAD_FLAGS", AmpJob("bad_flags", flags=0x10, **c)),
             ("BAD_FLAGS", AmpJob("bad_reserved", reserved=b"\x00" * 9 + b"\x01", **c)),
             ("BAD_FLAGS", AmpJob("bad_nop_reserved", op="nop", reserved=b"\x01" + b"\x00" * 9)),
-            ("UNSUPPORTED", AmpJob("gather", flags=FLAG_GATHER, gather_count=1, **c)),
+            ("BAD_LENGTH", AmpJob("gather_empty", flags=FLAG_GATHER, gather_count=0, **c)),
             ("UNSUPPORTED", AmpJob("first", flags=FLAG_FIRST, ctx_addr=0x45_0000_0000, **c)),
             ("CTX_INVALID", self.stateful(AmpJob("last_d", op="decompress", fmt="raw",
                                                  src=b"\x03\x00", flags=FLAG_LAST,
