@@ -33,7 +33,7 @@ package amp_cfg_pkg;
 
   // Compression (match-search) lanes.
   function automatic int unsigned num_cmp_lanes(int unsigned cfg);
-    return (cfg == ConfigBringup) ? 2 : 16;
+    return (cfg == ConfigBringup) ? 2 : 4;
   endfunction
 
   // Input bytes per cycle of one match-search lane (the window width W).
@@ -95,8 +95,8 @@ package amp_cfg_pkg;
     return (cfg == ConfigBringup) ? 256 : 512;
   endfunction
 
-  // Inflate lane read cap: chunk requests in flight per lane and beats per chunk (1 KiB in
-  // both configurations; doc/units/inflate_lane.rst, "Source reads and their cap").
+  // Inflate lane read cap: chunk requests in flight per lane and beats per chunk (server 4 KiB,
+  // bring-up 1 KiB; doc/units/inflate_lane.rst, "Source reads and their cap").
   function automatic int unsigned inf_rd_chunks(int unsigned cfg);
     return (cfg == ConfigBringup) ? 2 : 16;
   endfunction
