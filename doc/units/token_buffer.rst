@@ -7,12 +7,14 @@ the lane's tokens into rows of ``W`` tokens, holds them in two halves of ``TB`` 
 tokens as ``doc/compressed_output.rst`` requires, and tells the encoder, for each block, whether
 it is the segment's last block and how many source bytes it covers. For dynamic and auto
 segments it counts each block's literal/length and distance histograms and streams them, once
-the block has closed, to the Huffman table builder. Submodules: ``amp_tok_hist`` (histograms:
-counting, block lock, read-out) and ``amp_tok_hist_slot`` (one sub-histogram RAM with its
-read-modify-write pipeline).
+the block has closed, to the Huffman table builder. Submodules: ``amp_tok_row_store`` (row
+storage: packing, the two single-port halves, the read-out to the encoder), ``amp_tok_hist``
+(histograms: counting, block lock, read-out) and ``amp_tok_hist_slot`` (one sub-histogram RAM
+with its read-modify-write pipeline).
 
 Notation: ``W`` tokens per beat (8, 4), ``TB`` tokens per half (16384 server, 4096 bring-up),
-``R = TB / W`` rows per half (2048, 1024), token width 26 bits (``amp_pkg::amp_tok_t``), ``K``
+``R = TB / W`` rows per half (2048, 1024), token width 26 bits at the ports
+(``amp_pkg::amp_tok_t``) and 24 bits in storage (below), ``K``
 histogram bins a read-out beat (``amp_cfg_pkg::hist_bins_per_beat``, 8), ``NB = 40`` read-out
 beats (316 bins in ``ceil(316 / K)`` beats).
 
@@ -88,21 +90,31 @@ write   the beat's tokens join the 0 to ``W-1`` tokens left from earlier beats (
         multiplexer per row position); a full row, or the last partial row of a block, is
         loaded into the write register with its count, flags and half; the rest stays
         staged
-wram    the write register writes the row into its half's RAM (the RAM ports see registers
+pair    the chosen row, packed, is loaded into its half of the pair register (rows ``2p``
+        and ``2p + 1`` make pair ``p``); when it completes the pair (an odd row, or a block's
+        last row), the half's port register is set for a write
+wram    the pair register writes the pair into its half's RAM (the RAM ports see registers
         only: every port fans out to all macros of a half); the histogram unit decodes the
         row's symbols from the same register
-choose  a row is chosen for reading when the row count shows one and the output FIFO has
-        room for it and the rows in flight; the read register takes its address and half
-rram    the read register reads the RAM (``amp_ram_2p``, data the next cycle)
-out     a four-entry output FIFO of rows (two rows in the read stages, one row of margin),
-        so one row a cycle flows without the encoder's ready in the read choice
+choose  a pair is chosen for reading when the pair count shows one, the output FIFO has room
+        for it and the pairs in flight, and no pair is written to the same half in the same
+        cycle; the half's port register takes its address
+rram    the port register reads the RAM (``amp_ram_1p``, data the next cycle)
+out     a three-entry output FIFO of pairs (two pairs in the read stages, one of margin), so
+        one pair every two cycles flows without the encoder's ready in the read choice; rows
+        leave it one a cycle, unpacked
 ======= ==================================================================================
 
-Latency: a row completed in cycle ``n`` is at the encoder input in cycle ``n + 4``. Tokens of a
-partial row wait in the staging register until the row fills or its block ends.
+Latency: a pair completed in cycle ``n`` (its second row chosen, or a block's last row) has its
+first row at the encoder input in cycle ``n + 4``. The first row of a pair waits for the second
+(at most one row time at the full rate); tokens of a partial row wait in the staging register
+until the row fills or its block ends.
 
-Throughput: one beat of up to ``W`` tokens a cycle in, one row of ``W`` tokens a cycle out.
-The writer stalls (``tok_ready_o`` low) when both halves are full, in the ``NB`` cycles in which
+Throughput: one beat of up to ``W`` tokens a cycle in, one row of ``W`` tokens a cycle out,
+also when the encoder reads the half that the lane writes (a cut-through block, or the start
+of block ``k + 2`` while the end of block ``k`` is still read): a pair is written at most once
+every two cycles (twice in a row only at a segment's flush), and a pair read delivers two rows,
+so the one port of a half serves both. The writer stalls (``tok_ready_o`` low) when both halves are full, in the ``NB`` cycles in which
 the histogram read-out of a dynamic or auto block takes the sub-histogram RAM ports (below),
 and when a dynamic or auto block would close while the previous block's histogram is still
 locked.
@@ -191,13 +203,20 @@ Handshakes and hazards
 ----------------------
 
 * ``tok_*``/``lit_*``: AXI-style; a beat is taken only when the row it may complete can be
-  written (row count below ``2 R``), its block record can be pushed, the read-out does not take
-  the cycle, and, when the row would close a dynamic or auto block, no block is locked. Ready
-  depends on state only, never on the input.
-* The row counter counts a row from its entry into the write register (end of cycle ``n``) to
-  its choice for reading. The RAM write is at the end of cycle ``n + 1`` and the earliest read
-  at the end of cycle ``n + 2``, so a row is never read in the cycle it is written. A slot
-  freed by a read choice is written at the earliest two cycles later, after that read.
+  written (a pair slot free if the row starts a pair: pair slots in use below ``R``), its
+  block record can be pushed, the read-out does not take the cycle, and, when the row would
+  close a dynamic or auto block, no block is locked. Ready depends on state only, never on
+  the input.
+* Pair slots count from the choice of a pair's first row to the choice of the pair's read;
+  the pair count (pairs readable) from the pair's completion (cycle ``n``) to its read
+  choice. The pair is written at the end of cycle ``n + 1`` and read at the earliest at the
+  end of cycle ``n + 2``. A slot freed by a read choice in cycle ``c`` is read at the end of
+  ``c + 1``; the earliest rewrite of that pair is at the end of ``c + 2`` (a block's last row
+  chosen in ``c + 1``), after the read.
+* One port a half: the write of a completed pair is never delayed; a read choice of the same
+  half waits for the next cycle. The choice is made a cycle ahead, so the port's request,
+  write enable and address are registers. No pair is ever read and written at once, and the
+  read-during-write behaviour of the macros never matters.
 * Block records go through a two-entry FIFO (at most one per half), their byte counts through a
   second two-entry FIFO filled at the segment command (cut-through), three cycles after the
   close (fixed) or when the histogram request is first offered (dynamic, auto); a record
@@ -217,16 +236,43 @@ is never written when full.
 RAMs and ASAP7 mapping
 ----------------------
 
-Each half is one ``amp_ram_2p`` of ``R`` rows of ``W * 26 + CountW + 2`` bits (tokens, count,
-block end, segment end): server 2048 x 214, bring-up 1024 x 109. With ``AMP_ASAP7_MACROS`` the
-wrapper tiles them from ``fakeregfile_128x64``: 16 x 4 = 64 macros per half in the server
-configuration (the wrapper's limit), 8 x 2 = 16 per half in bring-up. Two ports are needed
-because a cut-through block is written and read in the same half at once.
+Tokens are packed into 24 bits for storage: the match flag, 8 bits of length or literal, 15
+bits of distance. A length of 256 to 258 is stored as its low 8 bits (0 to 2, which no length
+takes) and a distance of 32768 as 0 (which no distance takes), so packing is wiring and
+unpacking is a compare and a zero test per token. A row is ``W * 24 + CountW + 2`` bits
+(tokens, count, block end, segment end; the count and flags ride in the word, in bits that the
+macro width leaves free anyway): 198 server, 101 bring-up.
+
+Each half is one single-port ``amp_ram_1p`` of ``R / 2`` words, a word being a pair of rows
+(396 bits server, 202 bring-up) padded to a multiple of 256 bits: server 1024 x 512, bring-up
+512 x 256. The wrapper picks the macro shape of least area; at a width of a multiple of 256
+the ``fakeram7_256x256`` ties in area with the narrower shapes and wins on count, so with
+``AMP_ASAP7_MACROS`` a half is 4 x 2 = 8 ``fakeram7_256x256`` in the server configuration and
+2 x 1 = 2 in bring-up (at the unpadded width the wrapper would pick 48 ``fakeram7_256x34`` a
+server half). The padding bits are constants and cost no flop. Row storage: 16 macros server
+(was 128 ``fakeregfile_128x64``), 4 bring-up (was 32), counted from the wrapper's shape choice
+as above; the synthesis figures below are from the earlier two-port organisation and were not
+measured again.
+
+Why pairs in one word and not one row a word on one port: a half can be written and read at
+once (a cut-through block; the first rows of block ``k + 2`` while the last rows of block ``k``
+are read), which one port serves at one row a cycle each way only when an access moves two
+rows. The same pairing keeps the count and flags in the RAM word: count and flags in flops
+beside the RAM, one set a half, would not do, since a half can hold the tail of block ``k`` and
+the head of block ``k + 2`` at once.
 
 Each literal/length sub-histogram is one ``amp_ram_2p`` of 128 words (two sets of 64 word
 addresses, 40 used) of ``K * SW`` bits: 128 x 96 server, 128 x 88 bring-up, each two
 ``fakeregfile_128x64``: 16 macros in the server configuration, 8 in bring-up. Two ports are
 needed because a read-modify-write reads one word and writes another in the same cycle.
+
+Macros of the unit, counted from the wrappers' tiling as above: server 16 ``fakeram7_256x256``
+and 16 ``fakeregfile_128x64``, 32 in all (144 before the single-port halves); bring-up 4 and 8,
+12 in all (40 before). The same counts come from the elaborated unit (Yosys ``read_slang``
+with ``AMP_ASAP7_MACROS`` and the macros as black boxes, ``hierarchy`` and ``stat`` on
+``amp_tok_buf_flat``), not from a synthesis report; register bits counted the same way (after
+``proc``, ``stat -width``): 6,601 server and 3,802 bring-up, against 5,748 and 3,350 before,
+the RAM wrappers' capture registers included.
 
 Synthesis figures
 -----------------

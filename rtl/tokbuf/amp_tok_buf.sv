@@ -1,15 +1,14 @@
 // amp_tok_buf: token buffer of one compression lane (doc/units/token_buffer.rst).
 // Function: packs the segment's tokens (from the match-search lane, or the feeder's literal
-//   tokens for a stored segment) into rows of W tokens in two halves of TB tokens, one
-//   amp_ram_2p each; block k of the segment fills half k mod 2 from its first row. One block
+//   tokens for a stored segment) into rows of W tokens in two halves of TB tokens on
+//   single-port RAMs (amp_tok_row_store); block k of the segment fills half k mod 2. One block
 //   record per fixed, dynamic or auto block tells whether the block is the segment's last and
 //   its source bytes: at the segment command for a fixed segment with seg_len <= TB (its
 //   tokens then cut through), else once the block has closed (its TB-th token, or the segment
 //   end) and, for dynamic and auto blocks, its histogram request is offered on hist
 //   (amp_tok_hist). Rows carry their count, block end and segment end; the segment's last row
 //   is written one cycle after the lane's last beat (its count may be 0).
-// Latency: a row completed in cycle n is at row_valid_o in cycle n+4 (register stages on both
-//   RAM ports, then the output FIFO).
+// Latency: a pair of rows completed in cycle n has its first row at row_valid_o in n+4.
 // Throughput: one beat of up to W tokens in and one row out a cycle; the input stalls when
 //   both halves are full, the block-record FIFO is full, the histogram read-out takes the
 //   cycle, or a dynamic or auto block would close while the previous one is locked.
@@ -66,11 +65,6 @@ module amp_tok_buf #(
   localparam int unsigned TB = amp_cfg_pkg::tok_buf_tokens(Config);
   localparam int unsigned Rows = TB / W;
   localparam int unsigned RowAW = $clog2(Rows);
-  localparam int unsigned PtrW = RowAW + 1;
-  localparam int unsigned CntW = PtrW + 1;
-  localparam int unsigned RowW = W * TokW + CountW + 2;
-  localparam int unsigned BufDepth = 4;
-  localparam int unsigned BufLevelW = $clog2(BufDepth + 1);
 
   if (!amp_cfg_pkg::config_valid(Config)) begin : gen_check_config
     $fatal(1, "amp_tok_buf: unknown Config");
@@ -110,9 +104,8 @@ module amp_tok_buf #(
   amp_tok_t      [       W-1:0] stg_d;
   logic          [  CountW-1:0] stg_cnt_q;
   logic          [  CountW-1:0] stg_cnt_d;
-  logic          [    PtrW-1:0] wr_ptr_q;
-  logic          [    PtrW-1:0] rd_ptr_q;
-  logic          [    CntW-1:0] row_cnt_q;
+  logic                         wr_half;
+  logic                         store_ready;
   logic                         seg_fire;
   logic                         seg_end_out;
 
@@ -157,13 +150,11 @@ module amp_tok_buf #(
     end
     row_full  = (total >= (CountW + 1)'(W));
     rest_cnt  = row_full ? total - (CountW + 1)'(W) : total;
-    half_end  = (wr_ptr_q[RowAW-1:0] == RowAW'(Rows - 1));
     more      = (rest_cnt != '0);
     final_blk = !more && (in_last || (32'(in_bytes) == remain_q));
   end
 
   logic rec_ready;
-  logic row_cnt_full;
   logic hist_take;
   logic hist_ready;
   logic hist_lock;
@@ -174,10 +165,9 @@ module amp_tok_buf #(
   // cycle, and a dynamic or auto block may close (no block locked) if the row is a half's last.
   // It depends on state, never on the input.
   always_comb begin
-    row_cnt_full = (row_cnt_q == CntW'(2 * Rows));
-    close_wait   = hist_on_q && hist_lock;
+    close_wait = hist_on_q && hist_lock;
     unique case (state_q)
-      WrRun:      in_ready = !row_cnt_full && rec_ready && !hist_take && !(half_end && close_wait);
+      WrRun:      in_ready = store_ready && rec_ready && !hist_take && !(half_end && close_wait);
       WrWaitLast: in_ready = 1'b1;
       default:    in_ready = 1'b0;
     endcase
@@ -250,7 +240,7 @@ module amp_tok_buf #(
         ram_wr_row.blk_end = 1'b1;
         ram_wr_row.seg_end = 1'b1;
         rec_seg_end        = 1'b1;
-        if (!row_cnt_full && rec_ready && !hist_take && !close_wait) begin
+        if (store_ready && rec_ready && !hist_take && !close_wait) begin
           ram_wr_en = 1'b1;
           // The record of a block other than an early block 0 goes out when the block closes.
           rec_push  = !stored_q && !(blk0_q && early_q);
@@ -370,11 +360,13 @@ module amp_tok_buf #(
   // Histograms of dynamic and auto blocks, counted from the rows in the write register. A
   // block closes (and its histograms lock) when its last row is chosen; its byte count is
   // summed for every block with a record decided at its close.
-  logic     [1:0] ram_wr_en_q;
-  amp_row_t       ram_wr_row_q;
-  logic           wr_bytes_en;
-  logic           wr_bytes_en_q;
-  logic           hist_close;
+  logic     [       1:0] ram_wr_en_q;
+  amp_tok_t [     W-1:0] wr_reg_tok;
+  logic     [CountW-1:0] wr_reg_count;
+  logic                  wr_reg_blk_end;
+  logic                  wr_bytes_en;
+  logic                  wr_bytes_en_q;
+  logic                  hist_close;
 
   always_comb begin
     wr_bytes_en = !stored_q && !(blk0_q && early_q);
@@ -392,14 +384,14 @@ module amp_tok_buf #(
       .rst_ni        (rst_ni),
       .seg_start_i   (seg_fire),
       .close_i       (hist_close),
-      .close_set_i   (wr_ptr_q[RowAW]),
+      .close_set_i   (wr_half),
       .close_first_i (blk0_q),
       .close_mode_i  (mode_q),
       .row_valid_i   (ram_wr_en_q != '0),
-      .row_tok_i     (ram_wr_row_q.tok),
-      .row_count_i   (ram_wr_row_q.count),
+      .row_tok_i     (wr_reg_tok),
+      .row_count_i   (wr_reg_count),
       .row_set_i     (ram_wr_en_q[1]),
-      .row_blk_end_i (ram_wr_row_q.blk_end),
+      .row_blk_end_i (wr_reg_blk_end),
       .row_count_en_i(hist_on_q),
       .row_bytes_en_i(wr_bytes_en_q),
       .take_o        (hist_take),
@@ -411,123 +403,40 @@ module amp_tok_buf #(
   );
 
   // ---------------------------------------------------------------------------------------------
-  // Row storage: two halves, with a register stage on each side of the RAMs.
-  //
-  // The RAM ports fan out to every macro of a half, so they are driven from registers only:
-  // a row chosen for writing in cycle n (ram_wr_en) is written from the write register at the
-  // end of cycle n+1; a row chosen for reading in cycle c (ram_rd_issue) is read from the
-  // read register at the end of cycle c+1 and enters the output FIFO in cycle c+2. The row
-  // counter counts a row from its choice for writing (end of n) to its choice for reading,
-  // so a row is read at the earliest at the end of cycle n+2, one cycle after its write:
-  // never in the cycle it is written. A freed slot is chosen for writing at the earliest in
-  // the cycle after its read was chosen and written one cycle later still, after its read.
-  // The output FIFO has room for the two rows in the read pipeline and one row more, which
-  // keeps one row a cycle flowing without looking at the encoder's ready.
+  // Row storage: two halves of pairs of rows on single-port RAMs (amp_tok_row_store).
   // ---------------------------------------------------------------------------------------------
-  logic                           ram_rd_issue;
-  logic [          1:0]           ram_rd_en_q;
-  logic [    RowAW-1:0]           ram_rd_addr_q;
-  logic                           ram_rd_half_q;
-  logic                           rd_data_valid_q;
-  logic                           rd_data_half_q;
-  logic [    RowAW-1:0]           ram_wr_addr_q;
-  logic [          1:0][RowW-1:0] ram_rd_data;
-  logic [BufLevelW-1:0]           buf_level;
-  logic [  BufLevelW:0]           buf_used;
-  logic                           unused_buf_ready;
+  logic store_empty;
 
-  for (genvar h = 0; h < 2; h++) begin : gen_half
-    amp_ram_2p #(
-        .Words(Rows),
-        .DataW(RowW)
-    ) u_ram (
-        .clk_i    (clk_i),
-        .rd_en_i  (ram_rd_en_q[h]),
-        .rd_addr_i(ram_rd_addr_q),
-        .rd_data_o(ram_rd_data[h]),
-        .wr_en_i  (ram_wr_en_q[h]),
-        .wr_addr_i(ram_wr_addr_q),
-        .wr_data_i(ram_wr_row_q)
-    );
-  end
-
-  // Read choice: a row is counted, and the FIFO has room for it and the rows in flight.
-  always_comb begin
-    buf_used = (BufLevelW + 1)'(buf_level) + (BufLevelW + 1)'(ram_rd_en_q != '0) +
-        (BufLevelW + 1)'(rd_data_valid_q);
-    ram_rd_issue = (row_cnt_q != '0) && (buf_used < (BufLevelW + 1)'(BufDepth));
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      wr_ptr_q        <= '0;
-      rd_ptr_q        <= '0;
-      row_cnt_q       <= '0;
-      ram_wr_en_q     <= '0;
-      ram_rd_en_q     <= '0;
-      rd_data_valid_q <= 1'b0;
-    end else begin
-      ram_wr_en_q[0]  <= ram_wr_en && !wr_ptr_q[RowAW];
-      ram_wr_en_q[1]  <= ram_wr_en && wr_ptr_q[RowAW];
-      ram_rd_en_q[0]  <= ram_rd_issue && !rd_ptr_q[RowAW];
-      ram_rd_en_q[1]  <= ram_rd_issue && rd_ptr_q[RowAW];
-      rd_data_valid_q <= (ram_rd_en_q != '0);
-      if (seg_fire) begin
-        wr_ptr_q <= '0;
-        rd_ptr_q <= '0;
-      end else begin
-        if (ram_wr_en) wr_ptr_q <= wr_ptr_q + 1'b1;
-        if (ram_rd_issue) rd_ptr_q <= rd_ptr_q + 1'b1;
-      end
-      if (ram_wr_en && !ram_rd_issue) begin
-        row_cnt_q <= row_cnt_q + 1'b1;
-      end else if (ram_rd_issue && !ram_wr_en) begin
-        row_cnt_q <= row_cnt_q - 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (ram_wr_en) begin
-      ram_wr_addr_q <= wr_ptr_q[RowAW-1:0];
-      ram_wr_row_q  <= ram_wr_row;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (ram_rd_issue) begin
-      ram_rd_addr_q <= rd_ptr_q[RowAW-1:0];
-      ram_rd_half_q <= rd_ptr_q[RowAW];
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (ram_rd_en_q != '0) rd_data_half_q <= ram_rd_half_q;
-  end
-
-  amp_row_t out_row;
-
-  amp_fifo_sync #(
-      .Width(RowW),
-      .Depth(BufDepth)
-  ) u_out_buf (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .wr_valid_i(rd_data_valid_q),
-      .wr_ready_o(unused_buf_ready),
-      .wr_data_i (ram_rd_data[rd_data_half_q]),
-      .rd_valid_o(row_valid_o),
-      .rd_ready_i(row_ready_i),
-      .rd_data_o (out_row),
-      .level_o   (buf_level)
+  amp_tok_row_store #(
+      .Config(Config)
+  ) u_store (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .seg_start_i  (seg_fire),
+      .wr_ready_o   (store_ready),
+      .wr_en_i      (ram_wr_en),
+      .wr_tok_i     (ram_wr_row.tok),
+      .wr_count_i   (ram_wr_row.count),
+      .wr_blk_end_i (ram_wr_row.blk_end),
+      .wr_seg_end_i (ram_wr_row.seg_end),
+      .wr_half_o    (wr_half),
+      .wr_half_end_o(half_end),
+      .reg_valid_o  (ram_wr_en_q),
+      .reg_tok_o    (wr_reg_tok),
+      .reg_count_o  (wr_reg_count),
+      .reg_blk_end_o(wr_reg_blk_end),
+      .row_valid_o  (row_valid_o),
+      .row_ready_i  (row_ready_i),
+      .row_tok_o    (row_tok_o),
+      .row_count_o  (row_count_o),
+      .row_blk_end_o(row_blk_end_o),
+      .row_seg_end_o(row_seg_end_o),
+      .empty_o      (store_empty)
   );
 
-  always_comb begin
-    row_tok_o     = out_row.tok;
-    row_count_o   = out_row.count;
-    row_blk_end_o = out_row.blk_end;
-    row_seg_end_o = out_row.seg_end;
-    busy_o        = (state_q != WrIdle);
-  end
+  logic unused_store_empty;
+
+  assign unused_store_empty = store_empty;
+  assign busy_o = (state_q != WrIdle);
 
 endmodule
