@@ -83,13 +83,16 @@ Inflate controller size                     ``amp_inf_ctrl`` has grown to about 
                                             600 lines of logic; the restore sequence is to
                                             move into a module of its own.
 Debug window                                Not built: the read ports into the hash tables,
-                                            histograms, code tables and inflate history; every
+                                            code tables and inflate history; every
                                             DBG_WIN_DATA read answers SLVERR
-                                            (``doc/units/debug_perf.rst``).
+                                            (``doc/units/debug_perf.rst``). The histogram
+                                            port is built in the token buffer, not yet
+                                            connected to the debug unit.
 Halt at a block boundary, block step        Not built: HALT_BLOCK halts at the next job
                                             boundary like HALT_JOB (WHERE reads WHERE_JOB), and
-                                            DBG_STEP lets one job go; the lanes have no block
-                                            hold.
+                                            DBG_STEP lets one job go; the compression lanes'
+                                            token buffers have the block hold, not yet driven
+                                            by the debug unit; the inflate lanes have none.
 Counter sources not tapped                  INF_SYMBOLS, INF_BLOCKS, STALL stage 1 (match
                                             search) and stage 6 (inflate decode) count 0: their
                                             handshakes are inside the match-search and inflate
@@ -287,6 +290,12 @@ Verification and build
 * The token buffer's histograms have no unit test of their own: a wrong count changes the
   dynamic codes, which the top-level dynamic and auto tests compare byte for byte with the
   reference model, so they are covered there, not in isolation.
+* The token buffer's block hold and histogram window (``doc/units/token_buffer.rst``) are
+  exercised by no test in the repository: the top drives ``hold``, ``step`` and the window's
+  requests to 0 until the debug unit's wiring lands (the HALT_BLOCK and window tests of
+  ``test_top_dbg`` stay xfail until then). Their bound checks (``amp_tok_buf_chk``: held only
+  while hold, a block starts from a held stop only after a step, one window read outstanding,
+  each answered once) run in every top-level test but see only the tied-off values there.
 * The top-level Verilator build exhausts memory in the bring-up configuration when every
   variable of ``amp_cde_top`` is public to VPI; the build exposes only the top ports
   (``dv/tests/top/amp_top_public.vlt``).
@@ -383,6 +392,22 @@ Structure found in review
   the same way (after ``proc``, ``stat -width``): 13,080 a server lane, 31,173 before. The lane's cells, flops
   and timing after the bucket rows, epochs, shared reads and one-byte slot extension have not
   been measured (``make synth`` not run); the figures in its unit pages are older.
+* Token buffer, block hold and window: the window reads the literal/length counts of the last
+  dynamic or auto block only when it closed while ``hold`` was high (its read-out then keeps
+  them); for a block that closed without hold they read 0, since the read-out clears them for
+  the next block of the set. A stored segment stops only at segment commands, not between its
+  stored blocks (the encoder cuts those, the buffer does not see them). After a block closed
+  under hold, its set is cleared before the next block of that set counts: 64 cycles of the
+  writer a block while stepping.
+* Token buffer rows: each half's ``amp_ram_1p`` keeps a capture register of its whole word
+  (512 bits server, the padding included, which synthesis removes) that the buffer does not
+  need, since it takes the read data in the cycle after the read; the wrapper has no option
+  without it. The wrapper picks macros by area alone, so the buffer pads its 396-bit word to
+  512 bits to get 8 ``fakeram7_256x256`` a server half instead of 48 ``fakeram7_256x34``. The
+  write of a completed pair takes its half's port ahead of a read, so the read choice depends
+  on the lane's ``tok_valid`` and count in the same cycle; that path and the unpacking on
+  ``row_tok_o`` into the encoder are not timed (``make synth`` not run on the buffer since the
+  change; the synthesis figures of its unit page are of the earlier two-port organisation).
 * The selector's history read for the first window of an extended match takes its address
   from the loop's choice of exit (RAM data, extension compare, entry choice, address), since a
   slot holds only ``W + 1`` bytes; the path is not timed.

@@ -36,14 +36,20 @@ Port                Meaning
                     a block), ``row_seg_end_o`` (last row of the segment)
 ``hist``            ``amp_hist_if.src #(K)``: histogram read-out of a closed dynamic or auto
                     block to the Huffman table builder
+``dbg_blk``         ``amp_dbg_blk_if.lane``: block-boundary hold and step from the debug unit
+                    (``amp_cmp_path`` port ``blk[l]``)
+``win_hist``        ``amp_dbg_win_if.tgt``: debug window on the histograms
+                    (``amp_cmp_path`` port ``win_hist[l]``)
 ``busy_o``          a segment is open
 =================== ====================================================================
 
-The ports other than ``hist`` are flat signals named after the interface they carry;
-``amp_cmp_path`` connects them to the interface instances. ``amp_tok_buf_flat`` gives ``hist``
-flat ports too (``hist_valid_o``, ``hist_ready_i``, ``hist_freq_o``, ``hist_last_o``,
-``hist_mode_o``, ``hist_blk_first_o``, ``hist_blk_bytes_o``), so that the buffer can be
-synthesized and timed alone. The token input is taken from ``tok_*`` for fixed, dynamic and
+The ports other than ``hist``, ``dbg_blk`` and ``win_hist`` are flat signals named after the
+interface they carry; ``amp_cmp_path`` connects them to the interface instances.
+``amp_tok_buf_flat`` gives the three interfaces flat ports too (``hist_valid_o``,
+``hist_ready_i``, ``hist_freq_o``, ``hist_last_o``, ``hist_mode_o``, ``hist_blk_first_o``,
+``hist_blk_bytes_o``; ``dbg_hold_i``, ``dbg_step_i``, ``dbg_held_o``; ``win_req_valid_i``,
+``win_req_ready_o``, ``win_req_addr_i``, ``win_rsp_valid_o``, ``win_rsp_err_o``,
+``win_rsp_data_o``), so that the buffer can be synthesized and timed alone. The token input is taken from ``tok_*`` for fixed, dynamic and
 auto segments and from ``lit_*`` for stored segments; the other input is held not ready.
 
 ``blk_bytes_o`` is the sum of the lengths of the block's tokens (1 for a literal, the length
@@ -199,6 +205,63 @@ Reset. The sub-histogram RAMs are not reset: after reset the unit writes zeros t
 words (128 cycles, one word of every sub-histogram a cycle, through the same pipeline), and the
 first segment command is taken after that.
 
+Block-boundary hold
+-------------------
+
+``dbg_blk`` (``rtl/if/amp_dbg_blk_if.sv``) stops the buffer between two Deflate blocks, so
+that the lane's match search, behind it, stops too (the buffer holds ``tok_ready_o`` low).
+
+* Where it stops. A fixed, dynamic or auto block closes at its last row; when the segment goes
+  on, the next token written starts the next block (tokens of the closing beat past the
+  block's end wait in the staging register, not yet in any half). If ``hold`` was high when the
+  block closed, the writer takes no further beat (and writes no flush row) until a step or until
+  ``hold`` falls. At a segment command the writer takes no command while ``hold`` is high. A
+  stored segment stops only at segment commands: its halves are not Deflate blocks (the encoder
+  cuts stored blocks itself).
+* ``held`` is high while ``hold`` is high, no step is pending, the writer stands at one of these
+  points (or is idle, waiting for a segment command), and the closed block is handed on: its
+  rows have all left the output FIFO to the encoder, its record has been taken, and its
+  histogram read-out has been taken by the builder to the last beat (no block locked).
+* ``step``: a pulse while ``held`` lets one block start (the credit is used by the next beat
+  taken at the stop, its flush row, or the next segment command); ``held`` falls in the next
+  cycle and rises again when that block has closed and been handed on. ``hold`` low resumes.
+* Output. Holding changes only when tokens are taken, never which tokens form a block or what
+  is counted, so the encoder's output is that of an unheld run.
+* Counts kept for the window. A dynamic or auto block that closes while ``hold`` is high has
+  its literal/length counts written back unchanged by the read-out (not cleared), so that the
+  window can read them while held. Its set is then marked dirty, and before a block counts
+  into a dirty set (the next segment command, or the first beat of a block of that set) the
+  set is cleared: ``2 ** (AddrW - 1)`` = 64 cycles in which the writer waits. This costs time
+  only after a block closed under ``hold``.
+
+Debug window
+------------
+
+``win_hist`` (``rtl/if/amp_dbg_win_if.sv``) reads the histograms of the last dynamic or auto
+block that closed, as its read-out gave them to the builder. Word layout, one 32-bit word a
+bin, the count in bits 14:0 and bits 31:15 zero:
+
+========= ===============================================================================
+Address   Word
+========= ===============================================================================
+0..285    literal/length bin ``a`` (bin 256, the end-of-block code, reads 1)
+286..315  distance bin ``a - 286``
+316 up    ``rsp_err`` (past the end)
+========= ===============================================================================
+
+* Which block: the last closed dynamic or auto block. Its literal/length counts are exact only
+  when it closed while ``hold`` was high (above); a block that closed without ``hold`` had its
+  counts cleared by its read-out, and its literal/length words read 0 (bin 256 reads 1), while
+  its distance words still read its counts. Fixed and stored blocks are not counted and do not
+  change what the window reads. Before the first dynamic or auto block after reset every word
+  reads 0.
+* When: a read is accepted (``req_ready``) only while the writer is idle or held, no block is
+  locked, and no read-out or clearing runs; in that cycle the writer chooses no row, so the
+  read has the sub-histogram pipeline to itself. It is a read-out of one word of the block's
+  set, written back unchanged, summed by the same adder tree; the response comes
+  ``4 + log2 W`` cycles after the acceptance (7 server, 6 bring-up). One read is outstanding
+  at a time. An address past the end is answered in the next cycle with ``rsp_err``.
+
 Handshakes and hazards
 ----------------------
 
@@ -231,7 +294,12 @@ handshake (valid held, beat and request fields stable, ``NB`` beats with ``last`
 one, no beat while unlocked), the lock (no block closes while one is locked, no counted row
 enters the locked set after its closing row, the request fields do not change while locked),
 that the read-out never takes a cycle in which a row is written, and that the byte-count FIFO
-is never written when full.
+is never written when full. It also checks the row storage (pair slots at most ``R``,
+readable pairs at most the slots in use, no read choice of the half a pair is written to in
+the same cycle, the pair FIFO never written when full), the block hold (``held`` only while
+``hold``, a block starts from a held stop only after a step, ``held`` low after a block
+starts) and the window (one read outstanding, each answered once, ``rsp_err`` exactly for an
+address past the last bin).
 
 RAMs and ASAP7 mapping
 ----------------------

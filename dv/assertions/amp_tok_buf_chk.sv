@@ -5,7 +5,11 @@
 // dynamic or auto block closes while one is locked, no counted row enters the locked set after
 // the closing row until the release. Checks that the read-out never takes a cycle in which a row
 // is chosen, that the read-out FIFO and the byte-count FIFO are never written when full, and
-// that one byte count is pushed at a time. Inputs only.
+// that one byte count is pushed at a time. Row storage: pair slots and readable pairs within
+// bounds, never a read choice and a pair write of one half in the same cycle, the pair FIFO
+// never written when full. Block hold: held only while hold, a block starts from a held stop
+// only after a step, held falls when a block starts. Histogram window: one read outstanding,
+// exactly one response a read, rsp_err exactly for an address past the last bin. Inputs only.
 module amp_tok_buf_chk #(
     parameter  int unsigned Config   = amp_cfg_pkg::ConfigServer,
     localparam int unsigned K        = amp_cfg_pkg::hist_bins_per_beat(Config),
@@ -37,8 +41,34 @@ module amp_tok_buf_chk #(
     input logic                                          rdo_fifo_ready,
     input logic                                          seg_bytes_push,
     input logic                                          hist_bytes_push,
-    input logic                                          bytes_fifo_ready
+    input logic                                          bytes_fifo_ready,
+    // Row storage
+    input logic               [                    31:0] store_slots,
+    input logic               [                    31:0] store_pairs,
+    input logic                                          store_rd_issue,
+    input logic                                          store_rd_half,
+    input logic                                          store_pair_done,
+    input logic                                          store_pair_half,
+    input logic                                          store_buf_wr,
+    input logic                                          store_buf_ready,
+    // Block hold
+    input logic                                          hold,
+    input logic                                          step,
+    input logic                                          held,
+    input logic                                          blk_start,
+    // Histogram window
+    input logic                                          win_req_valid,
+    input logic                                          win_req_ready,
+    input logic               [amp_pkg::DbgWinAddrW-1:0] win_req_addr,
+    input logic                                          win_rsp_valid,
+    input logic                                          win_rsp_err
 );
+
+  localparam int unsigned Rows = amp_cfg_pkg::tok_buf_tokens(
+      Config
+  ) / amp_cfg_pkg::lane_bytes(
+      Config
+  );
 
   // Checks start once the checker has seen its reset low at a clock edge (see
   // amp_credit_cnt_chk). Verification code only: the armed flag is set by an initial block.
@@ -119,9 +149,85 @@ module amp_tok_buf_chk #(
   BytesRoom_A :
   assert property (@(posedge clk_i) disable iff (chk_off)
     seg_bytes_push || hist_bytes_push |-> bytes_fifo_ready);
+  StoreSlots_A :
+  assert property (@(posedge clk_i) disable iff (chk_off)
+    store_slots <= Rows && store_pairs <= store_slots);
+  StorePort_A :
+  assert property (@(posedge clk_i) disable iff (chk_off)
+    store_rd_issue && store_pair_done |-> store_rd_half != store_pair_half);
+  StoreBufRoom_A :
+  assert property (@(posedge clk_i) disable iff (chk_off) store_buf_wr |-> store_buf_ready);
+
+  // Block hold: stopped_q from a held cycle to the next block start (or hold low); stepped_q
+  // from a step while held to the next block start.
+  logic stopped_q;
+  logic stepped_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      stopped_q <= 1'b0;
+      stepped_q <= 1'b0;
+    end else begin
+      if (!hold || blk_start) begin
+        stopped_q <= 1'b0;
+        stepped_q <= 1'b0;
+      end else begin
+        if (held) stopped_q <= 1'b1;
+        if (held && step) stepped_q <= 1'b1;
+      end
+    end
+  end
+
+  HeldHold_A :
+  assert property (@(posedge clk_i) disable iff (chk_off) held |-> hold);
+  HoldStep_A :
+  assert property (@(posedge clk_i) disable iff (chk_off)
+    blk_start && hold && stopped_q |-> stepped_q);
+  HeldFalls_A :
+  assert property (@(posedge clk_i) disable iff (chk_off) blk_start |=> !held);
+
+  // Histogram window: one read outstanding, answered once; rsp_err past the last bin.
+  logic win_out_q;
+  logic win_far_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      win_out_q <= 1'b0;
+    end else if (win_req_valid && win_req_ready) begin
+      win_out_q <= 1'b1;
+    end else if (win_rsp_valid) begin
+      win_out_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (win_req_valid && win_req_ready) win_far_q <= (win_req_addr >= 286 + 30);
+  end
+
+  WinOne_A :
+  assert property (@(posedge clk_i) disable iff (chk_off) win_req_ready |-> !win_out_q);
+  WinRsp_A :
+  assert property (@(posedge clk_i) disable iff (chk_off) win_rsp_valid |-> win_out_q);
+  WinErr_A :
+  assert property (@(posedge clk_i) disable iff (chk_off)
+    win_rsp_valid |-> win_rsp_err == win_far_q);
+
   Known_A :
   assert property (@(posedge clk_i) disable iff (chk_off) !$isunknown(
-      {hist_valid, hist_ready, lock, close, take, row_choose, row_valid}
+      {
+        hist_valid,
+        hist_ready,
+        lock,
+        close,
+        take,
+        row_choose,
+        row_valid,
+        held,
+        win_req_ready,
+        win_rsp_valid,
+        store_rd_issue,
+        store_pair_done
+      }
   ));
 
 endmodule

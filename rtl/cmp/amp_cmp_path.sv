@@ -312,6 +312,8 @@ module amp_cmp_path #(
         .row_blk_end_o (row_blk_end),
         .row_seg_end_o (row_seg_end),
         .hist          (hist[l]),
+        .dbg_blk       (blk[l]),
+        .win_hist      (win_hist[l]),
         .busy_o        (tb_busy)
     );
 
@@ -399,8 +401,8 @@ module amp_cmp_path #(
   end
 
   // -------------------------------------------------------------------------------------------
-  // Debug window and block hold: storages without a read port answer past-the-end; a lane
-  // without a block hold never reports itself held.
+  // Debug window: storages without a read port answer past-the-end (the histogram window and
+  // the block hold are ports of the token buffer).
   // -------------------------------------------------------------------------------------------
   for (genvar l = 0; l < NumLanes; l++) begin : gen_dbg
     amp_dbg_win_none u_win_hash_none (
@@ -409,19 +411,11 @@ module amp_cmp_path #(
         .win   (win_hash[l])
     );
 
-    amp_dbg_win_none u_win_hist_none (
-        .clk_i (clk_i),
-        .rst_ni(rst_ni),
-        .win   (win_hist[l])
-    );
-
     amp_dbg_win_none u_win_codes_none (
         .clk_i (clk_i),
         .rst_ni(rst_ni),
         .win   (win_codes[l])
     );
-
-    assign blk[l].held = 1'b0;
   end
 
 endmodule

@@ -4,17 +4,17 @@
 //   single-port RAMs (amp_tok_row_store); block k of the segment fills half k mod 2. One block
 //   record per fixed, dynamic or auto block tells whether the block is the segment's last and
 //   its source bytes: at the segment command for a fixed segment with seg_len <= TB (its
-//   tokens then cut through), else once the block has closed (its TB-th token, or the segment
-//   end) and, for dynamic and auto blocks, its histogram request is offered on hist
-//   (amp_tok_hist). Rows carry their count, block end and segment end; the segment's last row
-//   is written one cycle after the lane's last beat (its count may be 0).
+//   tokens then cut through), else once the block has closed and, for dynamic and auto
+//   blocks, its histogram request is offered on hist (amp_tok_hist). Block-boundary hold and
+//   step on dbg_blk; the histogram window on win_hist, served while idle or held.
 // Latency: a pair of rows completed in cycle n has its first row at row_valid_o in n+4.
 // Throughput: one beat of up to W tokens in and one row out a cycle; the input stalls when
-//   both halves are full, the block-record FIFO is full, the histogram read-out takes the
-//   cycle, or a dynamic or auto block would close while the previous one is locked.
-// Handshakes: seg_*, tok_*, lit_*, blk_*, row_* and hist are AXI-style. The next segment
-//   command is taken only after the row with row_seg_end_o has been taken and no histogram is
-//   locked.
+//   both halves are full, the block-record FIFO is full, the histogram read-out or a clearing
+//   takes the cycle, a dynamic or auto block would close while the previous one is locked, or
+//   the writer is held at a block boundary.
+// Handshakes: seg_*, tok_*, lit_*, blk_*, row_* and hist are AXI-style; dbg_blk and win_hist
+//   as their interfaces say. The next segment command is taken only after the row with
+//   row_seg_end_o has been taken and no histogram is locked.
 module amp_tok_buf #(
     parameter  int unsigned Config   = amp_cfg_pkg::ConfigServer,
     localparam int unsigned W        = amp_cfg_pkg::lane_bytes(Config),
@@ -22,42 +22,46 @@ module amp_tok_buf #(
     localparam int unsigned InBytesW = $clog2(W * amp_pkg::MatchLenMax + 1)
 ) (
     // Clock and synchronous active-low reset
-    input  logic                                         clk_i,
-    input  logic                                         rst_ni,
+    input  logic                                          clk_i,
+    input  logic                                          rst_ni,
     // Segment command
-    input  logic                                         seg_valid_i,
-    output logic                                         seg_ready_o,
-    input  amp_pkg::amp_seg_t                            seg_i,
+    input  logic                                          seg_valid_i,
+    output logic                                          seg_ready_o,
+    input  amp_pkg::amp_seg_t                             seg_i,
     // Tokens of the match-search lane (amp_tok_if, W tokens a beat)
-    input  logic                                         tok_valid_i,
-    output logic                                         tok_ready_o,
-    input  amp_pkg::amp_tok_t [                   W-1:0] tok_i,
-    input  logic              [              CountW-1:0] tok_count_i,
-    input  logic              [            InBytesW-1:0] tok_in_bytes_i,
-    input  logic                                         tok_last_i,
+    input  logic                                          tok_valid_i,
+    output logic                                          tok_ready_o,
+    input  amp_pkg::amp_tok_t  [                   W-1:0] tok_i,
+    input  logic               [              CountW-1:0] tok_count_i,
+    input  logic               [            InBytesW-1:0] tok_in_bytes_i,
+    input  logic                                          tok_last_i,
     // Literal tokens of a stored segment from the feeder (amp_tok_if, W tokens a beat)
-    input  logic                                         lit_valid_i,
-    output logic                                         lit_ready_o,
-    input  amp_pkg::amp_tok_t [                   W-1:0] lit_tok_i,
-    input  logic              [              CountW-1:0] lit_count_i,
-    input  logic              [            InBytesW-1:0] lit_in_bytes_i,
-    input  logic                                         lit_last_i,
+    input  logic                                          lit_valid_i,
+    output logic                                          lit_ready_o,
+    input  amp_pkg::amp_tok_t  [                   W-1:0] lit_tok_i,
+    input  logic               [              CountW-1:0] lit_count_i,
+    input  logic               [            InBytesW-1:0] lit_in_bytes_i,
+    input  logic                                          lit_last_i,
     // Block records to the encoder
-    output logic                                         blk_valid_o,
-    input  logic                                         blk_ready_i,
-    output logic                                         blk_seg_end_o,
-    output logic              [amp_pkg::BlockBytesW-1:0] blk_bytes_o,
+    output logic                                          blk_valid_o,
+    input  logic                                          blk_ready_i,
+    output logic                                          blk_seg_end_o,
+    output logic               [amp_pkg::BlockBytesW-1:0] blk_bytes_o,
     // Token rows to the encoder
-    output logic                                         row_valid_o,
-    input  logic                                         row_ready_i,
-    output amp_pkg::amp_tok_t [                   W-1:0] row_tok_o,
-    output logic              [              CountW-1:0] row_count_o,
-    output logic                                         row_blk_end_o,
-    output logic                                         row_seg_end_o,
+    output logic                                          row_valid_o,
+    input  logic                                          row_ready_i,
+    output amp_pkg::amp_tok_t  [                   W-1:0] row_tok_o,
+    output logic               [              CountW-1:0] row_count_o,
+    output logic                                          row_blk_end_o,
+    output logic                                          row_seg_end_o,
     // Histogram read-out of closed dynamic and auto blocks to the Huffman table builder
-           amp_hist_if.src                               hist,
+           amp_hist_if.src                                hist,
+    // Block-boundary hold and step from the debug unit
+           amp_dbg_blk_if.lane                            dbg_blk,
+    // Debug window on the histograms of the last closed dynamic or auto block
+           amp_dbg_win_if.tgt                             win_hist,
     // Status
-    output logic                                         busy_o
+    output logic                                          busy_o
 );
 
   import amp_pkg::*;
@@ -154,11 +158,48 @@ module amp_tok_buf #(
     final_blk = !more && (in_last || (32'(in_bytes) == remain_q));
   end
 
-  logic rec_ready;
-  logic hist_take;
-  logic hist_ready;
-  logic hist_lock;
-  logic close_wait;
+  logic       rec_ready;
+  logic       rec_valid;
+  logic       hist_take;
+  logic       hist_ready;
+  logic       hist_lock;
+  logic [1:0] hist_dirty;
+  logic       close_wait;
+  logic       store_empty;
+
+  // ---------------------------------------------------------------------------------------------
+  // Block-boundary hold. bnd_q: a fixed, dynamic or auto block has closed and the segment goes
+  // on, so the next token written starts a block (the tokens of the closing beat past its end
+  // wait in the staging register). The writer stops there when the block closed while hold was
+  // high (bnd_hold_q), and at the segment command; a step lets one block start. held: stopped
+  // with the closed block handed on (rows taken by the encoder, record taken, histograms taken
+  // by the builder), or idle. A set whose counts were kept for the window is cleared before a
+  // block counts into it. Stored segments stop only at segment commands.
+  // ---------------------------------------------------------------------------------------------
+  logic       bnd_q;
+  logic       bnd_hold_q;
+  logic       step_q;
+  logic       gate_closed;
+  logic       bnd_stop;
+  logic       next_dirty;
+  logic       blk_start;
+  logic       clean_req;
+  logic       clean_set;
+  logic       held;
+  logic       win_ok;
+
+  always_comb begin
+    gate_closed = dbg_blk.hold && !step_q;
+    next_dirty = hist_on_q && hist_dirty[wr_half];
+    bnd_stop = bnd_q && ((bnd_hold_q && gate_closed) || next_dirty);
+    clean_req   = (bnd_q && !(bnd_hold_q && gate_closed) && next_dirty) ||
+        (state_q == WrIdle && !gate_closed && hist_dirty[0]);
+    clean_set = (state_q == WrIdle) ? 1'b0 : wr_half;
+    held        = dbg_blk.hold && !step_q && store_empty && !rec_valid && !hist_lock &&
+        ((state_q == WrIdle) || (bnd_q && bnd_hold_q));
+    win_ok = (state_q == WrIdle) || held;
+    dbg_blk.held = held;
+  end
 
   // Input ready: a beat may complete a row (and close a block), so it is taken only when the
   // row can be written and a block record pushed, the histogram read-out does not take the
@@ -167,7 +208,9 @@ module amp_tok_buf #(
   always_comb begin
     close_wait = hist_on_q && hist_lock;
     unique case (state_q)
-      WrRun:      in_ready = store_ready && rec_ready && !hist_take && !(half_end && close_wait);
+      WrRun: begin
+        in_ready = store_ready && rec_ready && !hist_take && !(half_end && close_wait) && !bnd_stop;
+      end
       WrWaitLast: in_ready = 1'b1;
       default:    in_ready = 1'b0;
     endcase
@@ -195,7 +238,7 @@ module amp_tok_buf #(
       // Wait for a segment command; block 0's record of a fixed segment goes out at once when
       // it is the last (cut-through). Dynamic and auto blocks wait for their histograms.
       WrIdle: begin
-        seg_ready_o = rec_ready && hist_ready && !hist_lock;
+        seg_ready_o = rec_ready && hist_ready && !hist_lock && !gate_closed && !hist_dirty[0];
         if (seg_valid_i && seg_ready_o) begin
           early_d   = (seg_i.huff == HuffFixed) && (seg_i.seg_len <= 32'(TB));
           blk0_d    = 1'b1;
@@ -240,7 +283,7 @@ module amp_tok_buf #(
         ram_wr_row.blk_end = 1'b1;
         ram_wr_row.seg_end = 1'b1;
         rec_seg_end        = 1'b1;
-        if (store_ready && rec_ready && !hist_take && !close_wait) begin
+        if (store_ready && rec_ready && !hist_take && !close_wait && !bnd_stop) begin
           ram_wr_en = 1'b1;
           // The record of a block other than an early block 0 goes out when the block closes.
           rec_push  = !stored_q && !(blk0_q && early_q);
@@ -267,6 +310,29 @@ module amp_tok_buf #(
   always_comb begin
     seg_fire    = seg_valid_i && seg_ready_o;
     seg_end_out = row_valid_o && row_ready_i && row_seg_end_o;
+    blk_start   = seg_fire || (bnd_q && ((state_q == WrRun && in_fire) || ram_wr_en));
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      bnd_q  <= 1'b0;
+      step_q <= 1'b0;
+    end else begin
+      if (seg_fire || blk_start) begin
+        bnd_q <= 1'b0;
+      end else if (state_q == WrRun && in_fire) begin
+        bnd_q <= row_full && half_end && !final_blk && !stored_q;
+      end
+      if (!dbg_blk.hold || blk_start) begin
+        step_q <= 1'b0;
+      end else if (dbg_blk.step && held) begin
+        step_q <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (state_q == WrRun && in_fire && row_full && half_end) bnd_hold_q <= dbg_blk.hold;
   end
 
   always_ff @(posedge clk_i) begin
@@ -304,7 +370,6 @@ module amp_tok_buf #(
   // command (cut-through block 0: seg_len), when the closed block's count is summed (fixed), or
   // when the block's histogram request is first offered (dynamic, auto). Counts never outrun
   // records, so the count FIFO always has room; a record leaves when both are there.
-  logic                   rec_valid;
   logic                   rec_seg_end_q;
   logic [            1:0] rec_level;
   logic                   bytes_valid;
@@ -387,6 +452,10 @@ module amp_tok_buf #(
       .close_set_i   (wr_half),
       .close_first_i (blk0_q),
       .close_mode_i  (mode_q),
+      .close_keep_i  (dbg_blk.hold),
+      .clean_i       (clean_req),
+      .clean_set_i   (clean_set),
+      .dirty_o       (hist_dirty),
       .row_valid_i   (ram_wr_en_q != '0),
       .row_tok_i     (wr_reg_tok),
       .row_count_i   (wr_reg_count),
@@ -399,14 +468,14 @@ module amp_tok_buf #(
       .lock_o        (hist_lock),
       .bytes_valid_o (hist_bytes_valid),
       .bytes_o       (hist_bytes),
-      .hist          (hist)
+      .hist          (hist),
+      .win_ok_i      (win_ok),
+      .win           (win_hist)
   );
 
   // ---------------------------------------------------------------------------------------------
   // Row storage: two halves of pairs of rows on single-port RAMs (amp_tok_row_store).
   // ---------------------------------------------------------------------------------------------
-  logic store_empty;
-
   amp_tok_row_store #(
       .Config(Config)
   ) u_store (
@@ -434,9 +503,6 @@ module amp_tok_buf #(
       .empty_o      (store_empty)
   );
 
-  logic unused_store_empty;
-
-  assign unused_store_empty = store_empty;
   assign busy_o = (state_q != WrIdle);
 
 endmodule

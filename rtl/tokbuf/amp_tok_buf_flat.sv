@@ -1,8 +1,9 @@
 // amp_tok_buf_flat: amp_tok_buf with flat ports, for unit synthesis and timing and for
 //   integrations that do not use SystemVerilog interfaces.
 // Function: instantiates the token buffer of configuration Config; the histogram read-out
-//   interface (amp_hist_if) becomes the hist_* ports, named after its signals; every other port
-//   is amp_tok_buf's, unchanged.
+//   interface (amp_hist_if) becomes the hist_* ports, the block hold (amp_dbg_blk_if) the dbg_*
+//   ports and the histogram window (amp_dbg_win_if) the win_* ports, named after their
+//   signals; every other port is amp_tok_buf's, unchanged.
 // Latency: none added (wires only).
 // Handshakes: those of amp_tok_buf, unchanged.
 module amp_tok_buf_flat #(
@@ -53,6 +54,17 @@ module amp_tok_buf_flat #(
     output amp_pkg::amp_huff_e                                                    hist_mode_o,
     output logic                                                                  hist_blk_first_o,
     output logic               [amp_pkg::BlockBytesW-1:0]                         hist_blk_bytes_o,
+    // Block-boundary hold and step (amp_dbg_blk_if)
+    input  logic                                                                  dbg_hold_i,
+    input  logic                                                                  dbg_step_i,
+    output logic                                                                  dbg_held_o,
+    // Debug window on the histograms (amp_dbg_win_if)
+    input  logic                                                                  win_req_valid_i,
+    output logic                                                                  win_req_ready_o,
+    input  logic               [amp_pkg::DbgWinAddrW-1:0]                         win_req_addr_i,
+    output logic                                                                  win_rsp_valid_o,
+    output logic                                                                  win_rsp_err_o,
+    output logic               [                    31:0]                         win_rsp_data_o,
     // Status
     output logic                                                                  busy_o
 );
@@ -60,6 +72,16 @@ module amp_tok_buf_flat #(
   amp_hist_if #(
       .K(K)
   ) hist_if (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni)
+  );
+
+  amp_dbg_blk_if dbg_blk_if (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni)
+  );
+
+  amp_dbg_win_if win_if (
       .clk_i (clk_i),
       .rst_ni(rst_ni)
   );
@@ -95,6 +117,8 @@ module amp_tok_buf_flat #(
       .row_blk_end_o (row_blk_end_o),
       .row_seg_end_o (row_seg_end_o),
       .hist          (hist_if),
+      .dbg_blk       (dbg_blk_if),
+      .win_hist      (win_if),
       .busy_o        (busy_o)
   );
 
@@ -106,6 +130,15 @@ module amp_tok_buf_flat #(
     hist_mode_o      = hist_if.mode;
     hist_blk_first_o = hist_if.blk_first;
     hist_blk_bytes_o = hist_if.blk_bytes;
+    dbg_blk_if.hold  = dbg_hold_i;
+    dbg_blk_if.step  = dbg_step_i;
+    dbg_held_o       = dbg_blk_if.held;
+    win_if.req_valid = win_req_valid_i;
+    win_req_ready_o  = win_if.req_ready;
+    win_if.req_addr  = win_req_addr_i;
+    win_rsp_valid_o  = win_if.rsp_valid;
+    win_rsp_err_o    = win_if.rsp_err;
+    win_rsp_data_o   = win_if.rsp_data;
   end
 
 endmodule

@@ -4,17 +4,18 @@
 //   sub-histograms (amp_tok_hist_slot, one per row position, two sets: block k in set k mod 2),
 //   distance in one flop counting set with same-bin collisions of a row merged, copied into a
 //   snapshot when the block closes. Sums each block's token lengths (its source bytes). A
-//   closed dynamic or auto block is locked (close_i) until the last beat of its histogram has
-//   been taken; meanwhile its read-out takes cycles from the writer (take_o), one word index a
-//   cycle against the credits of the output FIFO, reads and clears word {set, index} of all
-//   sub-histograms, sums them in a pipelined adder tree, adds the distance snapshot (bins 286
-//   to 315) and bin 256 = 1, and offers the beat on hist (doc/units/token_buffer.rst).
+//   closed block is locked (close_i) until the last beat of its histogram has been taken; its
+//   read-out takes cycles from the writer (take_o), one word index a cycle against the output
+//   FIFO's credits, reads word {set, index} of all sub-histograms and clears it (or keeps it,
+//   close_keep_i, then the set is dirty until clean_i), sums them in a pipelined adder tree,
+//   adds the distance snapshot and bin 256 = 1, and offers the beat on hist. The debug window
+//   reads one bin of the last closed block down the same path (doc/units/token_buffer.rst).
 // Latency: row in the write register in cycle n+1 (chosen in n): sub-histogram read n+2,
-//   update n+3, write n+4; distance counters and byte count at n+3. Read-out word issued in
-//   cycle n: beat offered in n+4+Levels (log2 W adder levels). After reset, 2**AddrW cycles
-//   of RAM clearing (ready_o low).
-// Handshakes: hist is AXI-style; take_o depends on registers only; close_i is only raised
-//   while lock_o is low; bytes_o is a push (the record FIFO always has room for it).
+//   update n+3, write n+4. Read-out word or window read issued in cycle n: beat offered, or
+//   window response, in n+4+Levels (log2 W adder levels). After reset 2**AddrW cycles of RAM
+//   clearing (ready_o low), after clean_i 2**BeatW cycles.
+// Handshakes: hist is AXI-style; take_o depends on registers only; close_i only while lock_o
+//   is low; win per amp_dbg_win_if, accepted only with win_ok_i (the writer chooses no row).
 module amp_tok_hist #(
     parameter  int unsigned Config = amp_cfg_pkg::ConfigServer,
     localparam int unsigned W      = amp_cfg_pkg::lane_bytes(Config),
@@ -25,11 +26,17 @@ module amp_tok_hist #(
     input  logic                                          rst_ni,
     // Segment start: clears the distance counters and the byte count
     input  logic                                          seg_start_i,
-    // Close of a dynamic or auto block: its last row is chosen for writing this cycle
+    // Close of a dynamic or auto block: its last row is chosen for writing this cycle;
+    // close_keep_i: keep its literal/length counts after the read-out (block hold)
     input  logic                                          close_i,
     input  logic                                          close_set_i,
     input  logic                                          close_first_i,
     input  amp_pkg::amp_huff_e                            close_mode_i,
+    input  logic                                          close_keep_i,
+    // Clearing of a set whose counts were kept, before a block counts into it
+    input  logic                                          clean_i,
+    input  logic                                          clean_set_i,
+    output logic               [                     1:0] dirty_o,
     // Row in the buffer's write register
     input  logic                                          row_valid_i,
     input  amp_pkg::amp_tok_t  [                   W-1:0] row_tok_i,
@@ -47,7 +54,11 @@ module amp_tok_hist #(
     output logic                                          bytes_valid_o,
     output logic               [amp_pkg::BlockBytesW-1:0] bytes_o,
     // Histogram read-out to the Huffman table builder
-           amp_hist_if.src                                hist
+           amp_hist_if.src                                hist,
+    // Debug window on the histograms of the last closed block; win_ok_i: the writer chooses no
+    // row in this cycle (idle, or held at a block boundary)
+    input  logic                                          win_ok_i,
+           amp_dbg_win_if.tgt                             win
 );
 
   import amp_pkg::*;
@@ -71,6 +82,7 @@ module amp_tok_hist #(
   localparam int unsigned FifoDepth = 8;
   localparam int unsigned CredW = $clog2(FifoDepth + 1);
   localparam int unsigned BeatBits = K * HistFreqW + 1;
+  localparam int unsigned WinAddrW = amp_pkg::DbgWinAddrW;
 
   if (!amp_cfg_pkg::config_valid(Config)) begin : gen_check_config
     $fatal(1, "amp_tok_hist: unknown Config");
@@ -129,7 +141,15 @@ module amp_tok_hist #(
   logic      [      BeatW-1:0] rdo_beat_q;
   logic      [      CredW-1:0] cred_q;
   logic                        clr_busy_q;
+  logic                        clr_all_q;
   logic      [      AddrW-1:0] clr_addr_q;
+  logic                        clr_end;
+  logic                        clean_start;
+  logic                        keep_q;
+  logic      [            1:0] dirty_q;
+  logic                        snap_valid_q;
+  logic                        win_issue;
+  logic                        op_load;
   logic                        rdo_issue;
   logic                        hist_pop;
   logic                        release_lock;
@@ -142,17 +162,25 @@ module amp_tok_hist #(
     take_o       = rdo_issue || clr_busy_q;
     ready_o      = !clr_busy_q;
     lock_o       = lock_q;
+    dirty_o      = dirty_q;
+    op_load      = take_o || win_issue;
+    // Set clearing: 2**BeatW words of one set; after reset all 2**AddrW words.
+    clr_end      = (clr_addr_q[BeatW-1:0] == '1) && (!clr_all_q || clr_addr_q[AddrW-1]);
+    clean_start  = clean_i && !clr_busy_q && !lock_q && dirty_q[clean_set_i];
   end
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      lock_q     <= 1'b0;
-      offered_q  <= 1'b0;
-      rdo_busy_q <= 1'b0;
-      rdo_beat_q <= '0;
-      cred_q     <= CredW'(FifoDepth);
-      clr_busy_q <= 1'b1;
-      clr_addr_q <= '0;
+      lock_q       <= 1'b0;
+      offered_q    <= 1'b0;
+      rdo_busy_q   <= 1'b0;
+      rdo_beat_q   <= '0;
+      cred_q       <= CredW'(FifoDepth);
+      clr_busy_q   <= 1'b1;
+      clr_all_q    <= 1'b1;
+      clr_addr_q   <= '0;
+      dirty_q      <= '0;
+      snap_valid_q <= 1'b0;
     end else begin
       if (close_i) begin
         lock_q     <= 1'b1;
@@ -173,7 +201,19 @@ module amp_tok_hist #(
       cred_q <= cred_q - CredW'(rdo_issue) + CredW'(hist_pop);
       if (clr_busy_q) begin
         clr_addr_q <= clr_addr_q + 1'b1;
-        if (clr_addr_q == '1) clr_busy_q <= 1'b0;
+        if (clr_end) clr_busy_q <= 1'b0;
+      end else if (clean_start) begin
+        clr_busy_q <= 1'b1;
+        clr_all_q  <= 1'b0;
+        clr_addr_q <= {clean_set_i, BeatW'(0)};
+      end
+      // A set whose counts a read-out keeps is dirty until cleared; one that the read-out
+      // clears is clean again at the release.
+      if (close_i) begin
+        dirty_q[close_set_i] <= close_keep_i;
+        snap_valid_q         <= 1'b1;
+      end else if (clean_start) begin
+        dirty_q[clean_set_i] <= 1'b0;
       end
     end
   end
@@ -183,13 +223,67 @@ module amp_tok_hist #(
       req_set_q   <= close_set_i;
       req_first_q <= close_first_i;
       req_mode_q  <= close_mode_i;
+      keep_q      <= close_keep_i;
     end
   end
 
-  // Operation register: the word issued in the previous cycle (read-out or clearing). Its
-  // cycle carries no row, so it has the slot pipeline to itself.
+  // ---------------------------------------------------------------------------------------------
+  // Debug window: word a < 316 is bin a of the last closed dynamic or auto block (as its
+  // read-out gave it to the builder); a window read goes down the read-out path as one word of
+  // the block's set that is written back unchanged. It is issued only in a cycle in which the
+  // writer chooses no row and neither the read-out nor a clearing runs, so it has the slot
+  // pipeline to itself, and one read is outstanding at a time. Past the last bin: rsp_err.
+  // ---------------------------------------------------------------------------------------------
+  logic            win_busy_q;
+  logic            win_err_q;
+  logic [BinW-1:0] win_bin_q;
+  logic            win_fire;
+  logic            win_in_range;
+  logic            win_done;
+  logic [    31:0] win_data_q;
+  logic            win_rsp_q;
+
+  always_comb begin
+    win.req_ready = win_ok_i && !win_busy_q && !lock_q && !rdo_busy_q && !clr_busy_q;
+    win_fire      = win.req_valid && win.req_ready;
+    win_in_range  = (win.req_addr < WinAddrW'(NumBins));
+    win_issue     = win_fire && win_in_range;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      win_busy_q <= 1'b0;
+      win_rsp_q  <= 1'b0;
+      win_err_q  <= 1'b0;
+    end else begin
+      win_rsp_q <= win_done || (win_fire && !win_in_range);
+      win_err_q <= win_fire && !win_in_range;
+      if (win_issue) begin
+        win_busy_q <= 1'b1;
+      end else if (win_done) begin
+        win_busy_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (win_issue) begin
+      win_bin_q <= BinW'(win.req_addr);
+    end
+  end
+
+  always_comb begin
+    win.rsp_valid = win_rsp_q;
+    win.rsp_err   = win_err_q;
+    win.rsp_data  = win_data_q;
+  end
+
+  // Operation register: the word issued in the previous cycle (read-out, window read or
+  // clearing). Its cycle carries no row, so it has the slot pipeline to itself.
   logic             op_valid_q;
   logic             op_rdo_q;
+  logic             op_win_q;
+  logic             op_keep_q;
   logic [AddrW-1:0] op_addr_q;
   logic             op_last_q;
   logic [BeatW-1:0] op_beat_q;
@@ -198,15 +292,18 @@ module amp_tok_hist #(
     if (!rst_ni) begin
       op_valid_q <= 1'b0;
     end else begin
-      op_valid_q <= take_o;
+      op_valid_q <= op_load;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (take_o) begin
-      op_rdo_q  <= rdo_issue;
-      op_addr_q <= rdo_issue ? {req_set_q, rdo_beat_q} : clr_addr_q;
-      op_beat_q <= rdo_beat_q;
+    if (op_load) begin
+      op_rdo_q <= rdo_issue;
+      op_win_q <= win_issue;
+      op_keep_q <= win_issue || (rdo_issue && keep_q);
+      op_addr_q <= rdo_issue ? {req_set_q, rdo_beat_q} :
+          win_issue ? {req_set_q, BeatW'(win.req_addr >> BinW)} : clr_addr_q;
+      op_beat_q <= win_issue ? BeatW'(win.req_addr >> BinW) : rdo_beat_q;
       op_last_q <= (rdo_beat_q == BeatW'(NumBeats - 1));
     end
   end
@@ -242,6 +339,7 @@ module amp_tok_hist #(
         .rst_ni      (rst_ni),
         .op_valid_i  (slot_valid[i]),
         .op_inc_i    (!op_valid_q),
+        .op_keep_i   (op_keep_q),
         .op_addr_i   (slot_addr[i]),
         .op_bin_i    (slot_bin[i]),
         .word_valid_o(word_valid[i]),
@@ -252,6 +350,8 @@ module amp_tok_hist #(
   // The read-out word of the operation register reaches the slots' M stage two cycles later.
   logic             cap_a_valid_q;
   logic             cap_m_valid_q;
+  logic             cap_a_win_q;
+  logic             cap_m_win_q;
   logic [BeatW-1:0] cap_a_beat_q;
   logic [BeatW-1:0] cap_m_beat_q;
   logic             cap_a_last_q;
@@ -262,7 +362,7 @@ module amp_tok_hist #(
       cap_a_valid_q <= 1'b0;
       cap_m_valid_q <= 1'b0;
     end else begin
-      cap_a_valid_q <= op_valid_q && op_rdo_q;
+      cap_a_valid_q <= op_valid_q && (op_rdo_q || op_win_q);
       cap_m_valid_q <= cap_a_valid_q;
     end
   end
@@ -271,6 +371,7 @@ module amp_tok_hist #(
     if (op_valid_q) begin
       cap_a_beat_q <= op_beat_q;
       cap_a_last_q <= op_last_q;
+      cap_a_win_q  <= op_win_q;
     end
   end
 
@@ -278,6 +379,7 @@ module amp_tok_hist #(
     if (cap_a_valid_q) begin
       cap_m_beat_q <= cap_a_beat_q;
       cap_m_last_q <= cap_a_last_q;
+      cap_m_win_q  <= cap_a_win_q;
     end
   end
 
@@ -441,22 +543,27 @@ module amp_tok_hist #(
   logic                            root_valid;
   logic [BeatW-1:0]                root_beat;
   logic                            root_last;
+  logic                            root_win;
+  logic                            fifo_wr;
 
   for (genvar l = 1; l <= Levels; l++) begin : gen_level
     localparam int unsigned Nodes = W >> l;
     logic                                   valid_q;
     logic [BeatW-1:0]                       beat_q;
     logic                                   last_q;
+    logic                                   win_q;
     logic [Nodes-1:0][K-1:0][HistFreqW-1:0] sum_q;
     logic [Nodes-1:0][K-1:0][HistFreqW-1:0] sum_d;
     logic                                   in_valid;
     logic [BeatW-1:0]                       in_beat;
     logic                                   in_last;
+    logic                                   in_win;
 
     if (l == 1) begin : gen_first
       assign in_valid = cap_m_valid_q;
       assign in_beat  = cap_m_beat_q;
       assign in_last  = cap_m_last_q;
+      assign in_win   = cap_m_win_q;
       always_comb begin
         for (int unsigned p = 0; p < Nodes; p++) begin
           for (int unsigned b = 0; b < K; b++) begin
@@ -469,6 +576,7 @@ module amp_tok_hist #(
       assign in_valid = gen_level[l-1].valid_q;
       assign in_beat  = gen_level[l-1].beat_q;
       assign in_last  = gen_level[l-1].last_q;
+      assign in_win   = gen_level[l-1].win_q;
       always_comb begin
         for (int unsigned p = 0; p < Nodes; p++) begin
           for (int unsigned b = 0; b < K; b++) begin
@@ -490,6 +598,7 @@ module amp_tok_hist #(
       if (in_valid) begin
         beat_q <= in_beat;
         last_q <= in_last;
+        win_q  <= in_win;
         sum_q  <= sum_d;
       end
     end
@@ -498,6 +607,9 @@ module amp_tok_hist #(
   assign root_valid = gen_level[Levels].valid_q;
   assign root_beat  = gen_level[Levels].beat_q;
   assign root_last  = gen_level[Levels].last_q;
+  assign root_win   = gen_level[Levels].win_q;
+  assign fifo_wr    = root_valid && !root_win;
+  assign win_done   = root_valid && root_win;
   assign root_sum   = gen_level[Levels].sum_q[0];
 
   // Bin beat * K + b of the beat: literal/length sum, 1 for end of block, distance snapshot,
@@ -521,6 +633,14 @@ module amp_tok_hist #(
     end
   end
 
+  // The window's word: the bin of the beat; before the first close the distance snapshot
+  // holds no block, and every bin reads 0.
+  always_ff @(posedge clk_i) begin
+    if (win_done) begin
+      win_data_q <= snap_valid_q ? 32'(beat_freq[win_bin_q]) : '0;
+    end
+  end
+
   logic                                          fifo_wr_ready;
   logic [           BeatBits-1:0]                fifo_rd_data;
   logic [                  K-1:0][HistFreqW-1:0] fifo_rd_freq;
@@ -533,7 +653,7 @@ module amp_tok_hist #(
   ) u_out_fifo (
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
-      .wr_valid_i(root_valid),
+      .wr_valid_i(fifo_wr),
       .wr_ready_o(fifo_wr_ready),
       .wr_data_i ({root_last, beat_freq}),
       .rd_valid_o(hist.valid),

@@ -1,7 +1,8 @@
 // amp_tok_hist_slot: one literal/length sub-histogram of the token buffer (one row position).
 // Function: an amp_ram_2p of 2**AddrW words of K bins of SubW bits, updated by one operation
 //   a cycle: an increment of one bin (op_inc_i, bin op_bin_i of word op_addr_i), or a read
-//   and clear of a word (op_inc_i low: the word is shown on word_o and written back as zero).
+//   of a word (op_inc_i low: the word is shown on word_o and written back as zero, or
+//   unchanged with op_keep_i).
 //   Every operation is a read-modify-write: read (A stage), add (M stage), write (W stage).
 //   The two operations ahead of a read may hit its word before their writes reach the RAM
 //   (the one ahead writes a cycle after the read, the one two ahead in the cycle of the read,
@@ -24,6 +25,7 @@ module amp_tok_hist_slot #(
     // Operation
     input  logic             op_valid_i,
     input  logic             op_inc_i,
+    input  logic             op_keep_i,
     input  logic [AddrW-1:0] op_addr_i,
     input  logic [ BinW-1:0] op_bin_i,
     // Word of the operation in its M stage (before the update)
@@ -41,11 +43,13 @@ module amp_tok_hist_slot #(
   // A stage: the operation register drives the RAM read port.
   logic             a_valid_q;
   logic             a_inc_q;
+  logic             a_keep_q;
   logic [AddrW-1:0] a_addr_q;
   logic [ BinW-1:0] a_bin_q;
   // M stage: RAM data, forwarding, update.
   logic             m_valid_q;
   logic             m_inc_q;
+  logic             m_keep_q;
   logic [AddrW-1:0] m_addr_q;
   logic [ BinW-1:0] m_bin_q;
   logic             m_fwd_w_q;
@@ -98,6 +102,8 @@ module amp_tok_hist_slot #(
       for (int unsigned b = 0; b < K; b++) begin
         upd[b*SubW+:SubW] = base[b*SubW+:SubW] + SubW'(m_bin_q == BinW'(b));
       end
+    end else if (m_keep_q) begin
+      upd = base;
     end
   end
 
@@ -116,6 +122,7 @@ module amp_tok_hist_slot #(
   always_ff @(posedge clk_i) begin
     if (op_valid_i) begin
       a_inc_q  <= op_inc_i;
+      a_keep_q <= op_keep_i;
       a_addr_q <= op_addr_i;
       a_bin_q  <= op_bin_i;
     end
@@ -124,6 +131,7 @@ module amp_tok_hist_slot #(
   always_ff @(posedge clk_i) begin
     if (a_valid_q) begin
       m_inc_q   <= a_inc_q;
+      m_keep_q  <= a_keep_q;
       m_addr_q  <= a_addr_q;
       m_bin_q   <= a_bin_q;
       m_fwd_w_q <= fwd_w_d;
