@@ -258,9 +258,10 @@ module amp_tok_hist #(
     end else begin
       win_rsp_q <= win_done || (win_fire && !win_in_range);
       win_err_q <= win_fire && !win_in_range;
-      if (win_issue) begin
+      // Busy from the acceptance through the response cycle: one read outstanding.
+      if (win_fire) begin
         win_busy_q <= 1'b1;
-      end else if (win_done) begin
+      end else if (win_rsp_q) begin
         win_busy_q <= 1'b0;
       end
     end
