@@ -345,6 +345,10 @@ the RAM wrappers' capture registers included.
 Synthesis figures
 -----------------
 
+The figures of this section were measured on the two-port row storage, before the
+single-port halves, the block hold and the window; ``make synth`` has not been run on the unit
+since.
+
 Synthesis of the unit alone, slow corner, 2 ns clock with 20% of the period as input and output
 delay (``syn/unit.sdc``), measured with
 
@@ -397,3 +401,19 @@ the row RAMs' read address register, which drives every macro of a half, back th
 load enable (before placement that net is not buffered). In bring-up the worst paths are port
 paths that the I/O delays of ``syn/unit.sdc`` dominate, for example ``blk_ready_i`` through the
 record FIFO's full-and-read ready to ``tok_ready_o``.
+
+Tests run
+---------
+
+The unit has no testbench of its own. With the single-port halves, the block hold and the
+window in place, the top-level compress tests passed in both configurations: ``make test``'s
+``test_top_compress``, ``test_top_compress_dyn``, ``test_top_compress_sizes``,
+``test_top_compress_cross``, ``test_top_compress_file``, ``test_top_compress_unsupported``
+and ``test_top_compress_figures``, and the compress jobs of ``test_top_macros`` (the macro
+models of the ``fakeram7_256x256`` halves), every output byte for byte against the reference
+model and inflated by Python's zlib, with the bound checkers on. The last change (the
+window's ready held low through its response cycle) came after those builds; it is reachable
+only through the window, which the top does not drive. The 4 KiB latency figures are unchanged
+(``test_top_compress_latency_4k``: 934 cycles fixed, 1,605 dynamic). The block hold and the
+window are not exercised by any test in the repository: the top drives them to 0 until the
+debug unit is connected (``doc/known_issues.rst``).
