@@ -106,12 +106,12 @@ rtl/regs/amp_regs.sv
 rtl/regs/amp_regs_global.sv
 rtl/tokbuf/amp_tok_hist_slot.sv
 rtl/tokbuf/amp_tok_hist.sv
+rtl/tokbuf/amp_tok_row_store.sv
 rtl/tokbuf/amp_tok_buf.sv
 rtl/wdma/amp_wdma.sv
 rtl/wdma/amp_wdma_stage.sv
 rtl/wdma/amp_wdma_pack.sv
 rtl/wdma/amp_wdma_resp.sv
-rtl/dbg/amp_dbg_win_none.sv
 rtl/dbg/amp_dbg_win.sv
 rtl/dbg/amp_dbg_halt.sv
 rtl/dbg/amp_dbg_events.sv

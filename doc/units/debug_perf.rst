@@ -31,8 +31,6 @@ Module               Function
                      DBG_STATUS (HALTED, WHERE)
 ``amp_dbg_win``      debug window: target select, one read at a time through the selected
                      target's read port, the answer for DBG_WIN_DATA
-``amp_dbg_win_none`` window target of a storage without a read port: answers every read with
-                     ``rsp_err``
 ==================== ======================================================================
 
 Interfaces
@@ -306,8 +304,10 @@ next access is not taken before the window's answer). The answer time is the tar
 register router's time-out (256 core cycles) answers SLVERR for a target that takes longer,
 and the unit still takes the late answer before it takes another access, so a late answer is
 never given to a later read. A target serves reads only while its owner is idle or held; it may
-hold ``req_ready`` low while its own traffic needs the storage. A target whose read port is not
-built is answered by ``amp_dbg_win_none`` inside its path (SLVERR for every word).
+hold ``req_ready`` low while its own traffic needs the storage.
+Every target of the register map has its read port: the hash table in the match-search lane,
+the histograms in the token buffer, the code tables in the encoder and the history in the copy
+engine (their word layouts are in those units' pages).
 
 Register answers
 ----------------

@@ -7,12 +7,14 @@ the lane's tokens into rows of ``W`` tokens, holds them in two halves of ``TB`` 
 tokens as ``doc/compressed_output.rst`` requires, and tells the encoder, for each block, whether
 it is the segment's last block and how many source bytes it covers. For dynamic and auto
 segments it counts each block's literal/length and distance histograms and streams them, once
-the block has closed, to the Huffman table builder. Submodules: ``amp_tok_hist`` (histograms:
-counting, block lock, read-out) and ``amp_tok_hist_slot`` (one sub-histogram RAM with its
-read-modify-write pipeline).
+the block has closed, to the Huffman table builder. Submodules: ``amp_tok_row_store`` (row
+storage: packing, the two single-port halves, the read-out to the encoder), ``amp_tok_hist``
+(histograms: counting, block lock, read-out) and ``amp_tok_hist_slot`` (one sub-histogram RAM
+with its read-modify-write pipeline).
 
 Notation: ``W`` tokens per beat (8, 4), ``TB`` tokens per half (16384 server, 4096 bring-up),
-``R = TB / W`` rows per half (2048, 1024), token width 26 bits (``amp_pkg::amp_tok_t``), ``K``
+``R = TB / W`` rows per half (2048, 1024), token width 26 bits at the ports
+(``amp_pkg::amp_tok_t``) and 24 bits in storage (below), ``K``
 histogram bins a read-out beat (``amp_cfg_pkg::hist_bins_per_beat``, 8), ``NB = 40`` read-out
 beats (316 bins in ``ceil(316 / K)`` beats).
 
@@ -34,14 +36,20 @@ Port                Meaning
                     a block), ``row_seg_end_o`` (last row of the segment)
 ``hist``            ``amp_hist_if.src #(K)``: histogram read-out of a closed dynamic or auto
                     block to the Huffman table builder
+``dbg_blk``         ``amp_dbg_blk_if.lane``: block-boundary hold and step from the debug unit
+                    (``amp_cmp_path`` port ``blk[l]``)
+``win_hist``        ``amp_dbg_win_if.tgt``: debug window on the histograms
+                    (``amp_cmp_path`` port ``win_hist[l]``)
 ``busy_o``          a segment is open
 =================== ====================================================================
 
-The ports other than ``hist`` are flat signals named after the interface they carry;
-``amp_cmp_path`` connects them to the interface instances. ``amp_tok_buf_flat`` gives ``hist``
-flat ports too (``hist_valid_o``, ``hist_ready_i``, ``hist_freq_o``, ``hist_last_o``,
-``hist_mode_o``, ``hist_blk_first_o``, ``hist_blk_bytes_o``), so that the buffer can be
-synthesized and timed alone. The token input is taken from ``tok_*`` for fixed, dynamic and
+The ports other than ``hist``, ``dbg_blk`` and ``win_hist`` are flat signals named after the
+interface they carry; ``amp_cmp_path`` connects them to the interface instances.
+``amp_tok_buf_flat`` gives the three interfaces flat ports too (``hist_valid_o``,
+``hist_ready_i``, ``hist_freq_o``, ``hist_last_o``, ``hist_mode_o``, ``hist_blk_first_o``,
+``hist_blk_bytes_o``; ``dbg_hold_i``, ``dbg_step_i``, ``dbg_held_o``; ``win_req_valid_i``,
+``win_req_ready_o``, ``win_req_addr_i``, ``win_rsp_valid_o``, ``win_rsp_err_o``,
+``win_rsp_data_o``), so that the buffer can be synthesized and timed alone. The token input is taken from ``tok_*`` for fixed, dynamic and
 auto segments and from ``lit_*`` for stored segments; the other input is held not ready.
 
 ``blk_bytes_o`` is the sum of the lengths of the block's tokens (1 for a literal, the length
@@ -88,21 +96,31 @@ write   the beat's tokens join the 0 to ``W-1`` tokens left from earlier beats (
         multiplexer per row position); a full row, or the last partial row of a block, is
         loaded into the write register with its count, flags and half; the rest stays
         staged
-wram    the write register writes the row into its half's RAM (the RAM ports see registers
+pair    the chosen row, packed, is loaded into its half of the pair register (rows ``2p``
+        and ``2p + 1`` make pair ``p``); when it completes the pair (an odd row, or a block's
+        last row), the half's port register is set for a write
+wram    the pair register writes the pair into its half's RAM (the RAM ports see registers
         only: every port fans out to all macros of a half); the histogram unit decodes the
         row's symbols from the same register
-choose  a row is chosen for reading when the row count shows one and the output FIFO has
-        room for it and the rows in flight; the read register takes its address and half
-rram    the read register reads the RAM (``amp_ram_2p``, data the next cycle)
-out     a four-entry output FIFO of rows (two rows in the read stages, one row of margin),
-        so one row a cycle flows without the encoder's ready in the read choice
+choose  a pair is chosen for reading when the pair count shows one, the output FIFO has room
+        for it and the pairs in flight, and no pair is written to the same half in the same
+        cycle; the half's port register takes its address
+rram    the port register reads the RAM (``amp_ram_1p``, data the next cycle)
+out     a three-entry output FIFO of pairs (two pairs in the read stages, one of margin), so
+        one pair every two cycles flows without the encoder's ready in the read choice; rows
+        leave it one a cycle, unpacked
 ======= ==================================================================================
 
-Latency: a row completed in cycle ``n`` is at the encoder input in cycle ``n + 4``. Tokens of a
-partial row wait in the staging register until the row fills or its block ends.
+Latency: a pair completed in cycle ``n`` (its second row chosen, or a block's last row) has its
+first row at the encoder input in cycle ``n + 4``. The first row of a pair waits for the second
+(at most one row time at the full rate); tokens of a partial row wait in the staging register
+until the row fills or its block ends.
 
-Throughput: one beat of up to ``W`` tokens a cycle in, one row of ``W`` tokens a cycle out.
-The writer stalls (``tok_ready_o`` low) when both halves are full, in the ``NB`` cycles in which
+Throughput: one beat of up to ``W`` tokens a cycle in, one row of ``W`` tokens a cycle out,
+also when the encoder reads the half that the lane writes (a cut-through block, or the start
+of block ``k + 2`` while the end of block ``k`` is still read): a pair is written at most once
+every two cycles (twice in a row only at a segment's flush), and a pair read delivers two rows,
+so the one port of a half serves both. The writer stalls (``tok_ready_o`` low) when both halves are full, in the ``NB`` cycles in which
 the histogram read-out of a dynamic or auto block takes the sub-histogram RAM ports (below),
 and when a dynamic or auto block would close while the previous block's histogram is still
 locked.
@@ -187,17 +205,81 @@ Reset. The sub-histogram RAMs are not reset: after reset the unit writes zeros t
 words (128 cycles, one word of every sub-histogram a cycle, through the same pipeline), and the
 first segment command is taken after that.
 
+Block-boundary hold
+-------------------
+
+``dbg_blk`` (``rtl/if/amp_dbg_blk_if.sv``) stops the buffer between two Deflate blocks, so
+that the lane's match search, behind it, stops too (the buffer holds ``tok_ready_o`` low).
+
+* Where it stops. A fixed, dynamic or auto block closes at its last row; when the segment goes
+  on, the next token written starts the next block (tokens of the closing beat past the
+  block's end wait in the staging register, not yet in any half). If ``hold`` was high when the
+  block closed, the writer takes no further beat (and writes no flush row) until a step or until
+  ``hold`` falls. At a segment command the writer takes no command while ``hold`` is high. A
+  stored segment stops only at segment commands: its halves are not Deflate blocks (the encoder
+  cuts stored blocks itself).
+* ``held`` is high while ``hold`` is high, no step is pending, the writer stands at one of these
+  points (or is idle, waiting for a segment command), and the closed block is handed on: its
+  rows have all left the output FIFO to the encoder, its record has been taken, and its
+  histogram read-out has been taken by the builder to the last beat (no block locked).
+* ``step``: a pulse while ``held`` lets one block start (the credit is used by the next beat
+  taken at the stop, its flush row, or the next segment command); ``held`` falls in the next
+  cycle and rises again when that block has closed and been handed on. ``hold`` low resumes.
+* Output. Holding changes only when tokens are taken, never which tokens form a block or what
+  is counted, so the encoder's output is that of an unheld run.
+* Counts kept for the window. A dynamic or auto block that closes while ``hold`` is high has
+  its literal/length counts written back unchanged by the read-out (not cleared), so that the
+  window can read them while held. Its set is then marked dirty, and before a block counts
+  into a dirty set (the next segment command, or the first beat of a block of that set) the
+  set is cleared: ``2 ** (AddrW - 1)`` = 64 cycles in which the writer waits. This costs time
+  only after a block closed under ``hold``.
+
+Debug window
+------------
+
+``win_hist`` (``rtl/if/amp_dbg_win_if.sv``) reads the histograms of the last dynamic or auto
+block that closed, as its read-out gave them to the builder. Word layout, one 32-bit word a
+bin, the count in bits 14:0 and bits 31:15 zero:
+
+========= ===============================================================================
+Address   Word
+========= ===============================================================================
+0..285    literal/length bin ``a`` (bin 256, the end-of-block code, reads 1)
+286..315  distance bin ``a - 286``
+316 up    ``rsp_err`` (past the end)
+========= ===============================================================================
+
+* Which block: the last closed dynamic or auto block. Its literal/length counts are exact only
+  when it closed while ``hold`` was high (above); a block that closed without ``hold`` had its
+  counts cleared by its read-out, and its literal/length words read 0 (bin 256 reads 1), while
+  its distance words still read its counts. Fixed and stored blocks are not counted and do not
+  change what the window reads. Before the first dynamic or auto block after reset every word
+  reads 0.
+* When: a read is accepted (``req_ready``) only while the writer is idle or held, no block is
+  locked, and no read-out or clearing runs; in that cycle the writer chooses no row, so the
+  read has the sub-histogram pipeline to itself. It is a read-out of one word of the block's
+  set, written back unchanged, summed by the same adder tree; the response comes
+  ``4 + log2 W`` cycles after the acceptance (7 server, 6 bring-up). One read is outstanding
+  at a time. An address past the end is answered in the next cycle with ``rsp_err``.
+
 Handshakes and hazards
 ----------------------
 
 * ``tok_*``/``lit_*``: AXI-style; a beat is taken only when the row it may complete can be
-  written (row count below ``2 R``), its block record can be pushed, the read-out does not take
-  the cycle, and, when the row would close a dynamic or auto block, no block is locked. Ready
-  depends on state only, never on the input.
-* The row counter counts a row from its entry into the write register (end of cycle ``n``) to
-  its choice for reading. The RAM write is at the end of cycle ``n + 1`` and the earliest read
-  at the end of cycle ``n + 2``, so a row is never read in the cycle it is written. A slot
-  freed by a read choice is written at the earliest two cycles later, after that read.
+  written (a pair slot free if the row starts a pair: pair slots in use below ``R``), its
+  block record can be pushed, the read-out does not take the cycle, and, when the row would
+  close a dynamic or auto block, no block is locked. Ready depends on state only, never on
+  the input.
+* Pair slots count from the choice of a pair's first row to the choice of the pair's read;
+  the pair count (pairs readable) from the pair's completion (cycle ``n``) to its read
+  choice. The pair is written at the end of cycle ``n + 1`` and read at the earliest at the
+  end of cycle ``n + 2``. A slot freed by a read choice in cycle ``c`` is read at the end of
+  ``c + 1``; the earliest rewrite of that pair is at the end of ``c + 2`` (a block's last row
+  chosen in ``c + 1``), after the read.
+* One port a half: the write of a completed pair is never delayed; a read choice of the same
+  half waits for the next cycle. The choice is made a cycle ahead, so the port's request,
+  write enable and address are registers. No pair is ever read and written at once, and the
+  read-during-write behaviour of the macros never matters.
 * Block records go through a two-entry FIFO (at most one per half), their byte counts through a
   second two-entry FIFO filled at the segment command (cut-through), three cycles after the
   close (fixed) or when the histogram request is first offered (dynamic, auto); a record
@@ -212,24 +294,60 @@ handshake (valid held, beat and request fields stable, ``NB`` beats with ``last`
 one, no beat while unlocked), the lock (no block closes while one is locked, no counted row
 enters the locked set after its closing row, the request fields do not change while locked),
 that the read-out never takes a cycle in which a row is written, and that the byte-count FIFO
-is never written when full.
+is never written when full. It also checks the row storage (pair slots at most ``R``,
+readable pairs at most the slots in use, no read choice of the half a pair is written to in
+the same cycle, the pair FIFO never written when full), the block hold (``held`` only while
+``hold``, a block starts from a held stop only after a step, ``held`` low after a block
+starts) and the window (one read outstanding, each answered once, ``rsp_err`` exactly for an
+address past the last bin).
 
 RAMs and ASAP7 mapping
 ----------------------
 
-Each half is one ``amp_ram_2p`` of ``R`` rows of ``W * 26 + CountW + 2`` bits (tokens, count,
-block end, segment end): server 2048 x 214, bring-up 1024 x 109. With ``AMP_ASAP7_MACROS`` the
-wrapper tiles them from ``fakeregfile_128x64``: 16 x 4 = 64 macros per half in the server
-configuration (the wrapper's limit), 8 x 2 = 16 per half in bring-up. Two ports are needed
-because a cut-through block is written and read in the same half at once.
+Tokens are packed into 24 bits for storage: the match flag, 8 bits of length or literal, 15
+bits of distance. A length of 256 to 258 is stored as its low 8 bits (0 to 2, which no length
+takes) and a distance of 32768 as 0 (which no distance takes), so packing is wiring and
+unpacking is a compare and a zero test per token. A row is ``W * 24 + CountW + 2`` bits
+(tokens, count, block end, segment end; the count and flags ride in the word, in bits that the
+macro width leaves free anyway): 198 server, 101 bring-up.
+
+Each half is one single-port ``amp_ram_1p`` of ``R / 2`` words, a word being a pair of rows
+(396 bits server, 202 bring-up) padded to a multiple of 256 bits: server 1024 x 512, bring-up
+512 x 256. The wrapper picks the macro shape of least area; at a width of a multiple of 256
+the ``fakeram7_256x256`` ties in area with the narrower shapes and wins on count, so with
+``AMP_ASAP7_MACROS`` a half is 4 x 2 = 8 ``fakeram7_256x256`` in the server configuration and
+2 x 1 = 2 in bring-up (at the unpadded width the wrapper would pick 48 ``fakeram7_256x34`` a
+server half). The padding bits are constants and cost no flop. Row storage: 16 macros server
+(was 128 ``fakeregfile_128x64``), 4 bring-up (was 32), counted from the wrapper's shape choice
+as above; the synthesis figures below are from the earlier two-port organisation and were not
+measured again.
+
+Why pairs in one word and not one row a word on one port: a half can be written and read at
+once (a cut-through block; the first rows of block ``k + 2`` while the last rows of block ``k``
+are read), which one port serves at one row a cycle each way only when an access moves two
+rows. The same pairing keeps the count and flags in the RAM word: count and flags in flops
+beside the RAM, one set a half, would not do, since a half can hold the tail of block ``k`` and
+the head of block ``k + 2`` at once.
 
 Each literal/length sub-histogram is one ``amp_ram_2p`` of 128 words (two sets of 64 word
 addresses, 40 used) of ``K * SW`` bits: 128 x 96 server, 128 x 88 bring-up, each two
 ``fakeregfile_128x64``: 16 macros in the server configuration, 8 in bring-up. Two ports are
 needed because a read-modify-write reads one word and writes another in the same cycle.
 
+Macros of the unit, counted from the wrappers' tiling as above: server 16 ``fakeram7_256x256``
+and 16 ``fakeregfile_128x64``, 32 in all (144 before the single-port halves); bring-up 4 and 8,
+12 in all (40 before). The same counts come from the elaborated unit (Yosys ``read_slang``
+with ``AMP_ASAP7_MACROS`` and the macros as black boxes, ``hierarchy`` and ``stat`` on
+``amp_tok_buf_flat``), not from a synthesis report; register bits counted the same way (after
+``proc``, ``stat -width``): 6,601 server and 3,802 bring-up, against 5,748 and 3,350 before,
+the RAM wrappers' capture registers included.
+
 Synthesis figures
 -----------------
+
+The figures of this section were measured on the two-port row storage, before the
+single-port halves, the block hold and the window; ``make synth`` has not been run on the unit
+since.
 
 Synthesis of the unit alone, slow corner, 2 ns clock with 20% of the period as input and output
 delay (``syn/unit.sdc``), measured with
@@ -283,3 +401,19 @@ the row RAMs' read address register, which drives every macro of a half, back th
 load enable (before placement that net is not buffered). In bring-up the worst paths are port
 paths that the I/O delays of ``syn/unit.sdc`` dominate, for example ``blk_ready_i`` through the
 record FIFO's full-and-read ready to ``tok_ready_o``.
+
+Tests run
+---------
+
+The unit has no testbench of its own. With the single-port halves, the block hold and the
+window in place, the top-level compress tests passed in both configurations: ``make test``'s
+``test_top_compress``, ``test_top_compress_dyn``, ``test_top_compress_sizes``,
+``test_top_compress_cross``, ``test_top_compress_file``, ``test_top_compress_unsupported``
+and ``test_top_compress_figures``, and the compress jobs of ``test_top_macros`` (the macro
+models of the ``fakeram7_256x256`` halves), every output byte for byte against the reference
+model and inflated by Python's zlib, with the bound checkers on. The last change (the
+window's ready held low through its response cycle) came after those builds; it is reachable
+only through the window, which the top does not drive. The 4 KiB latency figures are unchanged
+(``test_top_compress_latency_4k``: 934 cycles fixed, 1,605 dynamic). The block hold and the
+window are not exercised by any test in the repository: the top drives them to 0 until the
+debug unit is connected (``doc/known_issues.rst``).

@@ -337,6 +337,8 @@ module amp_cmp_path #(
         .row_blk_end_o (row_blk_end),
         .row_seg_end_o (row_seg_end),
         .hist          (hist[l]),
+        .dbg_blk       (blk[l]),
+        .win_hist      (win_hist[l]),
         .busy_o        (tb_busy)
     );
 
@@ -476,21 +478,6 @@ module amp_cmp_path #(
         .dn          (reread_dma[l]),
         .gather_err_o(gth_err[NumLanes+l])
     );
-  end
-
-  // -------------------------------------------------------------------------------------------
-  // Debug window and block hold: storages without a read port answer past-the-end; a lane
-  // without a block hold never reports itself held.
-  // -------------------------------------------------------------------------------------------
-  for (genvar l = 0; l < NumLanes; l++) begin : gen_dbg
-    // win_hash[l] is served by the match-search lane (gen_lane[l].u_lane).
-    amp_dbg_win_none u_win_hist_none (
-        .clk_i (clk_i),
-        .rst_ni(rst_ni),
-        .win   (win_hist[l])
-    );
-
-    assign blk[l].held = 1'b0;
   end
 
 endmodule

@@ -1,21 +1,20 @@
 // amp_tok_buf: token buffer of one compression lane (doc/units/token_buffer.rst).
 // Function: packs the segment's tokens (from the match-search lane, or the feeder's literal
-//   tokens for a stored segment) into rows of W tokens in two halves of TB tokens, one
-//   amp_ram_2p each; block k of the segment fills half k mod 2 from its first row. One block
+//   tokens for a stored segment) into rows of W tokens in two halves of TB tokens on
+//   single-port RAMs (amp_tok_row_store); block k of the segment fills half k mod 2. One block
 //   record per fixed, dynamic or auto block tells whether the block is the segment's last and
 //   its source bytes: at the segment command for a fixed segment with seg_len <= TB (its
-//   tokens then cut through), else once the block has closed (its TB-th token, or the segment
-//   end) and, for dynamic and auto blocks, its histogram request is offered on hist
-//   (amp_tok_hist). Rows carry their count, block end and segment end; the segment's last row
-//   is written one cycle after the lane's last beat (its count may be 0).
-// Latency: a row completed in cycle n is at row_valid_o in cycle n+4 (register stages on both
-//   RAM ports, then the output FIFO).
+//   tokens then cut through), else once the block has closed and, for dynamic and auto
+//   blocks, its histogram request is offered on hist (amp_tok_hist). Block-boundary hold and
+//   step on dbg_blk; the histogram window on win_hist, served while idle or held.
+// Latency: a pair of rows completed in cycle n has its first row at row_valid_o in n+4.
 // Throughput: one beat of up to W tokens in and one row out a cycle; the input stalls when
-//   both halves are full, the block-record FIFO is full, the histogram read-out takes the
-//   cycle, or a dynamic or auto block would close while the previous one is locked.
-// Handshakes: seg_*, tok_*, lit_*, blk_*, row_* and hist are AXI-style. The next segment
-//   command is taken only after the row with row_seg_end_o has been taken and no histogram is
-//   locked.
+//   both halves are full, the block-record FIFO is full, the histogram read-out or a clearing
+//   takes the cycle, a dynamic or auto block would close while the previous one is locked, or
+//   the writer is held at a block boundary.
+// Handshakes: seg_*, tok_*, lit_*, blk_*, row_* and hist are AXI-style; dbg_blk and win_hist
+//   as their interfaces say. The next segment command is taken only after the row with
+//   row_seg_end_o has been taken and no histogram is locked.
 module amp_tok_buf #(
     parameter  int unsigned Config   = amp_cfg_pkg::ConfigServer,
     localparam int unsigned W        = amp_cfg_pkg::lane_bytes(Config),
@@ -23,42 +22,46 @@ module amp_tok_buf #(
     localparam int unsigned InBytesW = $clog2(W * amp_pkg::MatchLenMax + 1)
 ) (
     // Clock and synchronous active-low reset
-    input  logic                                         clk_i,
-    input  logic                                         rst_ni,
+    input  logic                                          clk_i,
+    input  logic                                          rst_ni,
     // Segment command
-    input  logic                                         seg_valid_i,
-    output logic                                         seg_ready_o,
-    input  amp_pkg::amp_seg_t                            seg_i,
+    input  logic                                          seg_valid_i,
+    output logic                                          seg_ready_o,
+    input  amp_pkg::amp_seg_t                             seg_i,
     // Tokens of the match-search lane (amp_tok_if, W tokens a beat)
-    input  logic                                         tok_valid_i,
-    output logic                                         tok_ready_o,
-    input  amp_pkg::amp_tok_t [                   W-1:0] tok_i,
-    input  logic              [              CountW-1:0] tok_count_i,
-    input  logic              [            InBytesW-1:0] tok_in_bytes_i,
-    input  logic                                         tok_last_i,
+    input  logic                                          tok_valid_i,
+    output logic                                          tok_ready_o,
+    input  amp_pkg::amp_tok_t  [                   W-1:0] tok_i,
+    input  logic               [              CountW-1:0] tok_count_i,
+    input  logic               [            InBytesW-1:0] tok_in_bytes_i,
+    input  logic                                          tok_last_i,
     // Literal tokens of a stored segment from the feeder (amp_tok_if, W tokens a beat)
-    input  logic                                         lit_valid_i,
-    output logic                                         lit_ready_o,
-    input  amp_pkg::amp_tok_t [                   W-1:0] lit_tok_i,
-    input  logic              [              CountW-1:0] lit_count_i,
-    input  logic              [            InBytesW-1:0] lit_in_bytes_i,
-    input  logic                                         lit_last_i,
+    input  logic                                          lit_valid_i,
+    output logic                                          lit_ready_o,
+    input  amp_pkg::amp_tok_t  [                   W-1:0] lit_tok_i,
+    input  logic               [              CountW-1:0] lit_count_i,
+    input  logic               [            InBytesW-1:0] lit_in_bytes_i,
+    input  logic                                          lit_last_i,
     // Block records to the encoder
-    output logic                                         blk_valid_o,
-    input  logic                                         blk_ready_i,
-    output logic                                         blk_seg_end_o,
-    output logic              [amp_pkg::BlockBytesW-1:0] blk_bytes_o,
+    output logic                                          blk_valid_o,
+    input  logic                                          blk_ready_i,
+    output logic                                          blk_seg_end_o,
+    output logic               [amp_pkg::BlockBytesW-1:0] blk_bytes_o,
     // Token rows to the encoder
-    output logic                                         row_valid_o,
-    input  logic                                         row_ready_i,
-    output amp_pkg::amp_tok_t [                   W-1:0] row_tok_o,
-    output logic              [              CountW-1:0] row_count_o,
-    output logic                                         row_blk_end_o,
-    output logic                                         row_seg_end_o,
+    output logic                                          row_valid_o,
+    input  logic                                          row_ready_i,
+    output amp_pkg::amp_tok_t  [                   W-1:0] row_tok_o,
+    output logic               [              CountW-1:0] row_count_o,
+    output logic                                          row_blk_end_o,
+    output logic                                          row_seg_end_o,
     // Histogram read-out of closed dynamic and auto blocks to the Huffman table builder
-           amp_hist_if.src                               hist,
+           amp_hist_if.src                                hist,
+    // Block-boundary hold and step from the debug unit
+           amp_dbg_blk_if.lane                            dbg_blk,
+    // Debug window on the histograms of the last closed dynamic or auto block
+           amp_dbg_win_if.tgt                             win_hist,
     // Status
-    output logic                                         busy_o
+    output logic                                          busy_o
 );
 
   import amp_pkg::*;
@@ -66,11 +69,6 @@ module amp_tok_buf #(
   localparam int unsigned TB = amp_cfg_pkg::tok_buf_tokens(Config);
   localparam int unsigned Rows = TB / W;
   localparam int unsigned RowAW = $clog2(Rows);
-  localparam int unsigned PtrW = RowAW + 1;
-  localparam int unsigned CntW = PtrW + 1;
-  localparam int unsigned RowW = W * TokW + CountW + 2;
-  localparam int unsigned BufDepth = 4;
-  localparam int unsigned BufLevelW = $clog2(BufDepth + 1);
 
   if (!amp_cfg_pkg::config_valid(Config)) begin : gen_check_config
     $fatal(1, "amp_tok_buf: unknown Config");
@@ -110,9 +108,8 @@ module amp_tok_buf #(
   amp_tok_t      [       W-1:0] stg_d;
   logic          [  CountW-1:0] stg_cnt_q;
   logic          [  CountW-1:0] stg_cnt_d;
-  logic          [    PtrW-1:0] wr_ptr_q;
-  logic          [    PtrW-1:0] rd_ptr_q;
-  logic          [    CntW-1:0] row_cnt_q;
+  logic                         wr_half;
+  logic                         store_ready;
   logic                         seg_fire;
   logic                         seg_end_out;
 
@@ -157,27 +154,63 @@ module amp_tok_buf #(
     end
     row_full  = (total >= (CountW + 1)'(W));
     rest_cnt  = row_full ? total - (CountW + 1)'(W) : total;
-    half_end  = (wr_ptr_q[RowAW-1:0] == RowAW'(Rows - 1));
     more      = (rest_cnt != '0);
     final_blk = !more && (in_last || (32'(in_bytes) == remain_q));
   end
 
-  logic rec_ready;
-  logic row_cnt_full;
-  logic hist_take;
-  logic hist_ready;
-  logic hist_lock;
-  logic close_wait;
+  logic       rec_ready;
+  logic       rec_valid;
+  logic       hist_take;
+  logic       hist_ready;
+  logic       hist_lock;
+  logic [1:0] hist_dirty;
+  logic       close_wait;
+  logic       store_empty;
+
+  // ---------------------------------------------------------------------------------------------
+  // Block-boundary hold. bnd_q: a fixed, dynamic or auto block has closed and the segment goes
+  // on, so the next token written starts a block (the tokens of the closing beat past its end
+  // wait in the staging register). The writer stops there when the block closed while hold was
+  // high (bnd_hold_q), and at the segment command; a step lets one block start. held: stopped
+  // with the closed block handed on (rows taken by the encoder, record taken, histograms taken
+  // by the builder), or idle. A set whose counts were kept for the window is cleared before a
+  // block counts into it. Stored segments stop only at segment commands.
+  // ---------------------------------------------------------------------------------------------
+  logic       bnd_q;
+  logic       bnd_hold_q;
+  logic       step_q;
+  logic       gate_closed;
+  logic       bnd_stop;
+  logic       next_dirty;
+  logic       blk_start;
+  logic       clean_req;
+  logic       clean_set;
+  logic       held;
+  logic       win_ok;
+
+  always_comb begin
+    gate_closed = dbg_blk.hold && !step_q;
+    next_dirty = hist_on_q && hist_dirty[wr_half];
+    bnd_stop = bnd_q && ((bnd_hold_q && gate_closed) || next_dirty);
+    clean_req   = (bnd_q && !(bnd_hold_q && gate_closed) && next_dirty) ||
+        (state_q == WrIdle && !gate_closed && hist_dirty[0]);
+    clean_set = (state_q == WrIdle) ? 1'b0 : wr_half;
+    held        = dbg_blk.hold && !step_q && store_empty && !rec_valid && !hist_lock &&
+        ((state_q == WrIdle) || (bnd_q && bnd_hold_q));
+    win_ok = (state_q == WrIdle) || held;
+    dbg_blk.held = held;
+  end
 
   // Input ready: a beat may complete a row (and close a block), so it is taken only when the
   // row can be written and a block record pushed, the histogram read-out does not take the
   // cycle, and a dynamic or auto block may close (no block locked) if the row is a half's last.
   // It depends on state, never on the input.
   always_comb begin
-    row_cnt_full = (row_cnt_q == CntW'(2 * Rows));
-    close_wait   = hist_on_q && hist_lock;
+    close_wait = hist_on_q && hist_lock;
     unique case (state_q)
-      WrRun:      in_ready = !row_cnt_full && rec_ready && !hist_take && !(half_end && close_wait);
+      WrRun: begin
+        in_ready = store_ready && rec_ready && !hist_take && !(half_end && close_wait) && !bnd_stop;
+      end
       WrWaitLast: in_ready = 1'b1;
       default:    in_ready = 1'b0;
     endcase
@@ -205,7 +238,7 @@ module amp_tok_buf #(
       // Wait for a segment command; block 0's record of a fixed segment goes out at once when
       // it is the last (cut-through). Dynamic and auto blocks wait for their histograms.
       WrIdle: begin
-        seg_ready_o = rec_ready && hist_ready && !hist_lock;
+        seg_ready_o = rec_ready && hist_ready && !hist_lock && !gate_closed && !hist_dirty[0];
         if (seg_valid_i && seg_ready_o) begin
           early_d   = (seg_i.huff == HuffFixed) && (seg_i.seg_len <= 32'(TB));
           blk0_d    = 1'b1;
@@ -250,7 +283,7 @@ module amp_tok_buf #(
         ram_wr_row.blk_end = 1'b1;
         ram_wr_row.seg_end = 1'b1;
         rec_seg_end        = 1'b1;
-        if (!row_cnt_full && rec_ready && !hist_take && !close_wait) begin
+        if (store_ready && rec_ready && !hist_take && !close_wait && !bnd_stop) begin
           ram_wr_en = 1'b1;
           // The record of a block other than an early block 0 goes out when the block closes.
           rec_push  = !stored_q && !(blk0_q && early_q);
@@ -277,6 +310,29 @@ module amp_tok_buf #(
   always_comb begin
     seg_fire    = seg_valid_i && seg_ready_o;
     seg_end_out = row_valid_o && row_ready_i && row_seg_end_o;
+    blk_start   = seg_fire || (bnd_q && ((state_q == WrRun && in_fire) || ram_wr_en));
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      bnd_q  <= 1'b0;
+      step_q <= 1'b0;
+    end else begin
+      if (seg_fire || blk_start) begin
+        bnd_q <= 1'b0;
+      end else if (state_q == WrRun && in_fire) begin
+        bnd_q <= row_full && half_end && !final_blk && !stored_q;
+      end
+      if (!dbg_blk.hold || blk_start) begin
+        step_q <= 1'b0;
+      end else if (dbg_blk.step && held) begin
+        step_q <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (state_q == WrRun && in_fire && row_full && half_end) bnd_hold_q <= dbg_blk.hold;
   end
 
   always_ff @(posedge clk_i) begin
@@ -314,7 +370,6 @@ module amp_tok_buf #(
   // command (cut-through block 0: seg_len), when the closed block's count is summed (fixed), or
   // when the block's histogram request is first offered (dynamic, auto). Counts never outrun
   // records, so the count FIFO always has room; a record leaves when both are there.
-  logic                   rec_valid;
   logic                   rec_seg_end_q;
   logic [            1:0] rec_level;
   logic                   bytes_valid;
@@ -370,11 +425,13 @@ module amp_tok_buf #(
   // Histograms of dynamic and auto blocks, counted from the rows in the write register. A
   // block closes (and its histograms lock) when its last row is chosen; its byte count is
   // summed for every block with a record decided at its close.
-  logic     [1:0] ram_wr_en_q;
-  amp_row_t       ram_wr_row_q;
-  logic           wr_bytes_en;
-  logic           wr_bytes_en_q;
-  logic           hist_close;
+  logic     [       1:0] ram_wr_en_q;
+  amp_tok_t [     W-1:0] wr_reg_tok;
+  logic     [CountW-1:0] wr_reg_count;
+  logic                  wr_reg_blk_end;
+  logic                  wr_bytes_en;
+  logic                  wr_bytes_en_q;
+  logic                  hist_close;
 
   always_comb begin
     wr_bytes_en = !stored_q && !(blk0_q && early_q);
@@ -392,14 +449,18 @@ module amp_tok_buf #(
       .rst_ni        (rst_ni),
       .seg_start_i   (seg_fire),
       .close_i       (hist_close),
-      .close_set_i   (wr_ptr_q[RowAW]),
+      .close_set_i   (wr_half),
       .close_first_i (blk0_q),
       .close_mode_i  (mode_q),
+      .close_keep_i  (dbg_blk.hold),
+      .clean_i       (clean_req),
+      .clean_set_i   (clean_set),
+      .dirty_o       (hist_dirty),
       .row_valid_i   (ram_wr_en_q != '0),
-      .row_tok_i     (ram_wr_row_q.tok),
-      .row_count_i   (ram_wr_row_q.count),
+      .row_tok_i     (wr_reg_tok),
+      .row_count_i   (wr_reg_count),
       .row_set_i     (ram_wr_en_q[1]),
-      .row_blk_end_i (ram_wr_row_q.blk_end),
+      .row_blk_end_i (wr_reg_blk_end),
       .row_count_en_i(hist_on_q),
       .row_bytes_en_i(wr_bytes_en_q),
       .take_o        (hist_take),
@@ -407,127 +468,41 @@ module amp_tok_buf #(
       .lock_o        (hist_lock),
       .bytes_valid_o (hist_bytes_valid),
       .bytes_o       (hist_bytes),
-      .hist          (hist)
+      .hist          (hist),
+      .win_ok_i      (win_ok),
+      .win           (win_hist)
   );
 
   // ---------------------------------------------------------------------------------------------
-  // Row storage: two halves, with a register stage on each side of the RAMs.
-  //
-  // The RAM ports fan out to every macro of a half, so they are driven from registers only:
-  // a row chosen for writing in cycle n (ram_wr_en) is written from the write register at the
-  // end of cycle n+1; a row chosen for reading in cycle c (ram_rd_issue) is read from the
-  // read register at the end of cycle c+1 and enters the output FIFO in cycle c+2. The row
-  // counter counts a row from its choice for writing (end of n) to its choice for reading,
-  // so a row is read at the earliest at the end of cycle n+2, one cycle after its write:
-  // never in the cycle it is written. A freed slot is chosen for writing at the earliest in
-  // the cycle after its read was chosen and written one cycle later still, after its read.
-  // The output FIFO has room for the two rows in the read pipeline and one row more, which
-  // keeps one row a cycle flowing without looking at the encoder's ready.
+  // Row storage: two halves of pairs of rows on single-port RAMs (amp_tok_row_store).
   // ---------------------------------------------------------------------------------------------
-  logic                           ram_rd_issue;
-  logic [          1:0]           ram_rd_en_q;
-  logic [    RowAW-1:0]           ram_rd_addr_q;
-  logic                           ram_rd_half_q;
-  logic                           rd_data_valid_q;
-  logic                           rd_data_half_q;
-  logic [    RowAW-1:0]           ram_wr_addr_q;
-  logic [          1:0][RowW-1:0] ram_rd_data;
-  logic [BufLevelW-1:0]           buf_level;
-  logic [  BufLevelW:0]           buf_used;
-  logic                           unused_buf_ready;
-
-  for (genvar h = 0; h < 2; h++) begin : gen_half
-    amp_ram_2p #(
-        .Words(Rows),
-        .DataW(RowW)
-    ) u_ram (
-        .clk_i    (clk_i),
-        .rd_en_i  (ram_rd_en_q[h]),
-        .rd_addr_i(ram_rd_addr_q),
-        .rd_data_o(ram_rd_data[h]),
-        .wr_en_i  (ram_wr_en_q[h]),
-        .wr_addr_i(ram_wr_addr_q),
-        .wr_data_i(ram_wr_row_q)
-    );
-  end
-
-  // Read choice: a row is counted, and the FIFO has room for it and the rows in flight.
-  always_comb begin
-    buf_used = (BufLevelW + 1)'(buf_level) + (BufLevelW + 1)'(ram_rd_en_q != '0) +
-        (BufLevelW + 1)'(rd_data_valid_q);
-    ram_rd_issue = (row_cnt_q != '0) && (buf_used < (BufLevelW + 1)'(BufDepth));
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      wr_ptr_q        <= '0;
-      rd_ptr_q        <= '0;
-      row_cnt_q       <= '0;
-      ram_wr_en_q     <= '0;
-      ram_rd_en_q     <= '0;
-      rd_data_valid_q <= 1'b0;
-    end else begin
-      ram_wr_en_q[0]  <= ram_wr_en && !wr_ptr_q[RowAW];
-      ram_wr_en_q[1]  <= ram_wr_en && wr_ptr_q[RowAW];
-      ram_rd_en_q[0]  <= ram_rd_issue && !rd_ptr_q[RowAW];
-      ram_rd_en_q[1]  <= ram_rd_issue && rd_ptr_q[RowAW];
-      rd_data_valid_q <= (ram_rd_en_q != '0);
-      if (seg_fire) begin
-        wr_ptr_q <= '0;
-        rd_ptr_q <= '0;
-      end else begin
-        if (ram_wr_en) wr_ptr_q <= wr_ptr_q + 1'b1;
-        if (ram_rd_issue) rd_ptr_q <= rd_ptr_q + 1'b1;
-      end
-      if (ram_wr_en && !ram_rd_issue) begin
-        row_cnt_q <= row_cnt_q + 1'b1;
-      end else if (ram_rd_issue && !ram_wr_en) begin
-        row_cnt_q <= row_cnt_q - 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (ram_wr_en) begin
-      ram_wr_addr_q <= wr_ptr_q[RowAW-1:0];
-      ram_wr_row_q  <= ram_wr_row;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (ram_rd_issue) begin
-      ram_rd_addr_q <= rd_ptr_q[RowAW-1:0];
-      ram_rd_half_q <= rd_ptr_q[RowAW];
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (ram_rd_en_q != '0) rd_data_half_q <= ram_rd_half_q;
-  end
-
-  amp_row_t out_row;
-
-  amp_fifo_sync #(
-      .Width(RowW),
-      .Depth(BufDepth)
-  ) u_out_buf (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .wr_valid_i(rd_data_valid_q),
-      .wr_ready_o(unused_buf_ready),
-      .wr_data_i (ram_rd_data[rd_data_half_q]),
-      .rd_valid_o(row_valid_o),
-      .rd_ready_i(row_ready_i),
-      .rd_data_o (out_row),
-      .level_o   (buf_level)
+  amp_tok_row_store #(
+      .Config(Config)
+  ) u_store (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .seg_start_i  (seg_fire),
+      .wr_ready_o   (store_ready),
+      .wr_en_i      (ram_wr_en),
+      .wr_tok_i     (ram_wr_row.tok),
+      .wr_count_i   (ram_wr_row.count),
+      .wr_blk_end_i (ram_wr_row.blk_end),
+      .wr_seg_end_i (ram_wr_row.seg_end),
+      .wr_half_o    (wr_half),
+      .wr_half_end_o(half_end),
+      .reg_valid_o  (ram_wr_en_q),
+      .reg_tok_o    (wr_reg_tok),
+      .reg_count_o  (wr_reg_count),
+      .reg_blk_end_o(wr_reg_blk_end),
+      .row_valid_o  (row_valid_o),
+      .row_ready_i  (row_ready_i),
+      .row_tok_o    (row_tok_o),
+      .row_count_o  (row_count_o),
+      .row_blk_end_o(row_blk_end_o),
+      .row_seg_end_o(row_seg_end_o),
+      .empty_o      (store_empty)
   );
 
-  always_comb begin
-    row_tok_o     = out_row.tok;
-    row_count_o   = out_row.count;
-    row_blk_end_o = out_row.blk_end;
-    row_seg_end_o = out_row.seg_end;
-    busy_o        = (state_q != WrIdle);
-  end
+  assign busy_o = (state_q != WrIdle);
 
 endmodule
