@@ -453,8 +453,9 @@ Timing and layout
   gives -54.6 ps, next item). Neither is fixed yet; the run was not repeated on this
   release's RTL, which does not fit the build time available.
 * The inflate lane misses 2 ns before placement: worst slack -54.6 ps, total -582.2 ps
-  (``make synth SYNTH_TOP=amp_inf_lane CONFIG=0``), on paths that start at the bit buffer's
-  window: the dynamic header's next state, the decode loop's stop (``run_q``) and the wrap
+  (``make synth SYNTH_TOP=amp_inf_lane CONFIG=0``, with the lane's flat ports of then; the
+  synthesis top is now ``amp_inf_lane_flat``, not yet run), on paths that start at the bit
+  buffer's window: the dynamic header's next state, the decode loop's stop (``run_q``) and the wrap
   count. A second attempt built the three changes of ``doc/units/inflate_lane.rst`` (section
   "Timing": the header loop stopped on a registered count, the input-end checks registered, a
   second window for the decode loop): those three paths then passed, but the worst slack
@@ -462,7 +463,8 @@ Timing and layout
   off the header's late advance, so it was not taken; -54.6 ps is the best figure. The lane
   still needs its advance decided from registers.
 * The copy engine's assembly path, formerly the least margin (+38.2 ps), has +410.0 ps alone
-  since C0 computes its per-byte selects (``make synth SYNTH_TOP=amp_copy_engine CONFIG=0``,
+  since C0 computes its per-byte selects (``make synth SYNTH_TOP=amp_copy_engine CONFIG=0``;
+  the synthesis top is now ``amp_copy_engine_flat``, not run again;
   ``doc/units/copy_engine.rst``); the bring-up top's figure (+112.2 ps on that path) is from
   before the change and was not run again.
 * The clock-gate wrapper maps to the ASAP7 ICG cell, which the platform marks don't-use for

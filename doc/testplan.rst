@@ -305,7 +305,8 @@ Test                                   Stimulus and checks                      
 Inflate-lane unit test
 ----------------------
 
-``tb_inf_lane`` (``dv/tests/unit/inflate``) drives one ``amp_inf_lane`` at the bus width of the
+``tb_inf_lane`` (``dv/tests/unit/inflate``) drives one ``amp_inf_lane`` (through
+``amp_inf_lane_flat``, with a read cap of 4 chunks of 8 beats) at the bus width of the
 configuration (256 bits server, 128 bring-up) with decompress jobs, one at a time. The
 source memory (``inf_src_mem.py``) serves the lane's read range (a first-beat latency, idle
 beats, abort); the destination (``inf_dst_sink.py``) takes the write command and data as the

@@ -127,3 +127,5 @@ rtl/lane/amp_match_lane_flat.sv
 rtl/enc/amp_encoder_flat.sv
 rtl/huff/amp_huff_builder_flat.sv
 rtl/tokbuf/amp_tok_buf_flat.sv
+rtl/copy/amp_copy_engine_flat.sv
+rtl/inflate/amp_inf_lane_flat.sv

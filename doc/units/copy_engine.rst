@@ -22,23 +22,25 @@ configurations (``amp_cfg_pkg::InflateHistBytes``).
 Interfaces
 ----------
 
-================== ====================== ==================================================
-Port               Type                   Use
-================== ====================== ==================================================
-``clk_i, rst_ni``  in                     clock, synchronous active-low reset
-``start_i``        in                     new job: output position 0, checksum cleared
-``dst_addr_i``     in                     destination address (with ``start_i``)
-``dst_cap_i``      in                     destination capacity (with ``start_i``)
-``wopen_*``        in                     a further write (context record): address, capacity
-``ck_load_*``      in                     checksum state load: CRC-32 and Adler-32 so far
-``cmd_*``          valid/ready            commands from the lane's FIFO (kind, mode, data)
-``idle_o``         out                    no command in the pipeline or the packer
-``crc_o``          out                    CRC-32 of the output so far
-``adler_o``        out                    Adler-32 of the output so far
-``ck_busy_o``      out                    checksum not final
-``done_*``         valid (pulse)          write finished: error and bytes written
-``wr_*``           out/in                 destination writes: the signals of ``amp_wr_if``
-================== ====================== ==================================================
+================== ======================== ==================================================
+Port               Type                     Use
+================== ======================== ==================================================
+``clk_i, rst_ni``  in                       clock, synchronous active-low reset
+``start_i``        in                       new job: output position 0, checksum cleared
+``dst_addr_i``     in                       destination address (with ``start_i``)
+``dst_cap_i``      in                       destination capacity (with ``start_i``)
+``wopen_*``        in                       a further write (context record): address, capacity
+``ck_load_*``      in                       checksum state load: CRC-32 and Adler-32 so far
+``cmd_*``          valid/ready              commands from the lane's FIFO (kind, mode, data)
+``idle_o``         out                      no command in the pipeline or the packer
+``crc_o``          out                      CRC-32 of the output so far
+``adler_o``        out                      Adler-32 of the output so far
+``ck_busy_o``      out                      checksum not final
+``done_*``         valid (pulse)            write finished: error and bytes written
+``wr``             ``amp_wr_if.requester``  destination writes (the job's output, the record)
+``win_en_i``       in                       debug-window reads allowed (lane idle or held)
+``win``            ``amp_dbg_win_if.tgt``   debug-window reads of the history
+================== ======================== ==================================================
 
 Pipeline
 --------
@@ -143,6 +145,9 @@ Pre-placement timing at the slow corner and 500 MHz, 20% of the period of delay 
 of the engine alone::
 
    make synth SYNTH_TOP=amp_copy_engine CONFIG=0 MACROS="fakeregfile_128x64"
+
+(the engine then had flat ports; ``amp_copy_engine_flat #(Config)`` now gives it flat ports
+for unit synthesis, ``SYNTH_TOP=amp_copy_engine_flat``, not run yet)
 
 and inside the lane (``doc/units/inflate_lane.rst``, section "Timing"), in both runs with
 ``syn/unit.sdc`` (every input and output has 20% of the period of delay).

@@ -45,6 +45,8 @@ Port                 Type                        Use
 ``job``              ``amp_job_if.engine``       decompress jobs, results, queue abort
 ``rd[N]``            ``amp_rd_if.requester``     source reads, one per lane (``DataW = D``)
 ``wr[N]``            ``amp_wr_if.requester``     destination writes, one per lane
+``win_hist[N]``      ``amp_dbg_win_if.tgt``      debug-window reads of each lane's history
+``blk[N]``           ``amp_dbg_blk_if.lane``     block-boundary hold and step of each lane
 ``lane_busy_o``      out ``[N-1:0]``             a lane holds a job (status, counters)
 ``lane_last_err_o``  out ``[N-1:0][7:0]``        error code of the lane's last job that ended
                                                  in error (``INF_STATUS.LAST_ERR``), 0 after reset
@@ -52,11 +54,32 @@ Port                 Type                        Use
 
 ``N = num_inf_lanes(Config)``; ``D = axi_data_w(Config)``.
 
-``amp_inf_lane #(DataW)`` and ``amp_copy_engine #(DataW)`` carry the requester sides of
-``amp_rd_if`` and ``amp_wr_if`` as flat ports (``rd_req_*``, ``rd_rsp_*``, ``rd_abort_o``,
-``rd_idle_i``; ``wr_cmd_*``, ``wr_dat_*``, ``wr_done_*``), which ``amp_inf_path`` connects to
-the interfaces: a lane is then also a synthesis top of its own (``make synth
-SYNTH_TOP=amp_inf_lane``, with the default ``DataW = 256`` of the server configuration).
+``amp_inf_lane #(DataW, RdChunks, RdChunkBeats)`` (one lane with its copy engine):
+
+======================== =========================== ==============================================
+Port                     Type                        Use
+======================== =========================== ==============================================
+``clk_i``, ``rst_ni``    in                          core clock, synchronous active-low reset
+``job_*``, ``abort_i``   valid/ready, in             the job from the dispatcher (descriptor, tag),
+                                                     abort of the lane's job (one cycle)
+``done_*``               valid/ready                 result: tag and result fields
+``busy_o``               out                         the lane holds a job
+``ctx_*``                out                         a stateful job runs on the lane, and its
+                                                     context record's address
+``rd``                   ``amp_rd_if.requester``     source and context-record reads
+``wr``                   ``amp_wr_if.requester``     destination and context-record writes
+``blk``                  ``amp_dbg_blk_if.lane``     block-boundary hold and step
+``win_hist``             ``amp_dbg_win_if.tgt``      debug-window reads of the history
+``evt_*``                out                         debug events: symbols, block end, decode stall
+======================== =========================== ==============================================
+
+The interfaces' ``DataW`` must equal the lane's (checked at elaboration). ``amp_copy_engine``
+takes ``wr`` and its window ``win`` the same way (``doc/units/copy_engine.rst``).
+``amp_inf_lane_flat #(Config)`` gives the lane flat ports for unit synthesis (``make synth
+SYNTH_TOP=amp_inf_lane_flat``, one of the units of ``make pnr``): ``rd_req_*``, ``rd_rsp_*``,
+``rd_abort_o``, ``rd_idle_i``; ``wr_cmd_*``, ``wr_dat_*``, ``wr_done_*``; ``blk_*``; ``win_*``;
+its bus width and read cap are the configuration's (the read cap can be overridden: the unit
+bench runs 4 chunks of 8 beats). It adds no logic.
 
 Dispatch: ``job.req_ready`` is high while some lane is idle (and the job is not a middle or
 last job whose context record a lane's running job uses: ``ctx_busy_o``, ``ctx_addr_o`` of
@@ -382,7 +405,9 @@ the period of delay on every port, measured by::
 
    make synth SYNTH_TOP=amp_inf_lane CONFIG=0 MACROS="fakeram7_256x32 fakeregfile_128x64"
 
-(the two macros the lane's RAM wrappers use), on the RTL with the dynamic header, the table
+(the two macros the lane's RAM wrappers use; the lane then had flat ports, ``DataW = 256`` and
+the default read cap of 4 chunks of 8 beats; its synthesis top is now ``amp_inf_lane_flat``,
+whose server read cap is 16 chunks of 8 beats, and that run has not been made), on the RTL with the dynamic header, the table
 fills, the literal pairs and the copy engine's C0 selects: **worst slack -54.6 ps, total
 negative slack -582.2 ps** (the specification's 2 ns are not met yet); 149,767 cells (29,392
 um2 with the macros), 12,575 flops, 8 ``fakeram7_256x32`` (the four litlen banks and the

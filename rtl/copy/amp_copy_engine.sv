@@ -15,7 +15,7 @@
 // Handshakes: cmd_valid_i/cmd_ready_o AXI-style (first-word fall-through FIFO in front);
 //   C0 issues only while the chunk FIFO has room for the chunk in C1 and its own, so C1 never
 //   stalls. done_valid_o is a one-cycle pulse after the end command's write has completed.
-//   wr_* is the requester side of amp_wr_if as flat ports. win_* (debug window): a request is
+//   wr is an amp_wr_if requester. win (amp_dbg_win_if target, debug window): a request is
 //   taken in a cycle with win_en_i and no C0 history read, answered one cycle later.
 module amp_copy_engine
   import amp_inf_pkg::*;
@@ -23,56 +23,39 @@ module amp_copy_engine
     parameter int unsigned DataW = 256
 ) (
     // Clock and synchronous active-low reset
-    input  logic                                         clk_i,
-    input  logic                                         rst_ni,
+    input  logic                      clk_i,
+    input  logic                      rst_ni,
     // Job start: output position 0, checksum cleared, destination for the write
-    input  logic                                         start_i,
-    input  logic              [                    47:0] dst_addr_i,
-    input  logic              [                    31:0] dst_cap_i,
+    input  logic                      start_i,
+    input  logic               [47:0] dst_addr_i,
+    input  logic               [31:0] dst_cap_i,
     // Further write on the same requester (history, position and checksum kept)
-    input  logic                                         wopen_i,
-    input  logic              [                    47:0] wopen_addr_i,
-    input  logic              [                    31:0] wopen_cap_i,
+    input  logic                      wopen_i,
+    input  logic               [47:0] wopen_addr_i,
+    input  logic               [31:0] wopen_cap_i,
     // Checksum state load (continued stream), with no chunk in flight
-    input  logic                                         ck_load_i,
-    input  logic              [                    31:0] ck_load_crc_i,
-    input  logic              [                    31:0] ck_load_adler_i,
+    input  logic                      ck_load_i,
+    input  logic               [31:0] ck_load_crc_i,
+    input  logic               [31:0] ck_load_adler_i,
     // Commands
-    input  logic                                         cmd_valid_i,
-    output logic                                         cmd_ready_o,
-    input  amp_copy_cmd_t                                cmd_i,
+    input  logic                      cmd_valid_i,
+    output logic                      cmd_ready_o,
+    input  amp_copy_cmd_t             cmd_i,
     // Status and output checksum
-    output logic                                         idle_o,
-    output logic              [                    31:0] crc_o,
-    output logic              [                    31:0] adler_o,
-    output logic                                         ck_busy_o,
+    output logic                      idle_o,
+    output logic               [31:0] crc_o,
+    output logic               [31:0] adler_o,
+    output logic                      ck_busy_o,
     // End of the job's write
-    output logic                                         done_valid_o,
-    output amp_pkg::amp_err_e                            done_err_o,
-    output logic              [                    31:0] done_bytes_o,
-    // Destination writes (write-DMA requester, amp_wr_if signals)
-    output logic                                         wr_cmd_valid_o,
-    input  logic                                         wr_cmd_ready_i,
-    output logic              [                    47:0] wr_cmd_addr_o,
-    output logic              [                    31:0] wr_cmd_cap_o,
-    output logic                                         wr_dat_valid_o,
-    input  logic                                         wr_dat_ready_i,
-    output logic              [               DataW-1:0] wr_dat_data_o,
-    output logic              [   $clog2(DataW/8+1)-1:0] wr_dat_bytes_o,
-    output logic                                         wr_dat_last_o,
-    input  logic                                         wr_done_valid_i,
-    output logic                                         wr_done_ready_o,
-    input  amp_pkg::amp_err_e                            wr_done_err_i,
-    input  logic              [                    31:0] wr_done_bytes_i,
-    // Debug window into the history (amp_dbg_win_if target signals), served while the lane
-    // allows it (win_en_i: idle or held at a block boundary)
-    input  logic                                         win_en_i,
-    input  logic                                         win_req_valid_i,
-    output logic                                         win_req_ready_o,
-    input  logic              [amp_pkg::DbgWinAddrW-1:0] win_req_addr_i,
-    output logic                                         win_rsp_valid_o,
-    output logic                                         win_rsp_err_o,
-    output logic              [                    31:0] win_rsp_data_o
+    output logic                      done_valid_o,
+    output amp_pkg::amp_err_e         done_err_o,
+    output logic               [31:0] done_bytes_o,
+    // Destination writes (write-DMA requester)
+           amp_wr_if.requester        wr,
+    // Debug window into the history, served while the lane allows it (win_en_i: idle or held
+    // at a block boundary)
+    input  logic                      win_en_i,
+           amp_dbg_win_if.tgt         win
 );
 
   localparam int unsigned HistBytes = amp_cfg_pkg::InflateHistBytes;
@@ -89,6 +72,10 @@ module amp_copy_engine
 
   if (HistBytes != 32768 || CopyBytes != 16) begin : gen_check_sizes
     $fatal(1, "amp_copy_engine: built for a 32 KiB history and 16-byte chunks");
+  end
+
+  if (wr.DataW != DataW) begin : gen_check_wr_width
+    $fatal(1, "amp_copy_engine: the write interface's DataW differs from DataW");
   end
 
   // C0 state
@@ -223,10 +210,10 @@ module amp_copy_engine
   // bank first). The bytes of the partial word below P are still in the assembly register.
   // ---------------------------------------------------------------------------------------
   always_comb begin
-    win_req_ready_o = win_en_i && !(c0_issue && c0_copy);
-    win_take        = win_req_valid_i && win_req_ready_o;
-    win_hit         = (win_req_addr_i < amp_pkg::DbgWinAddrW'(WinWords));
-    win_idx         = win_req_addr_i[WinIdxW-1:0];
+    win.req_ready = win_en_i && !(c0_issue && c0_copy);
+    win_take      = win.req_valid && win.req_ready;
+    win_hit       = (win.req_addr < amp_pkg::DbgWinAddrW'(WinWords));
+    win_idx       = win.req_addr[WinIdxW-1:0];
     for (int unsigned b = 0; b < 4; b++) begin
       win_keep[b] = (win_idx[WinIdxW-1:2] == pos_q[PosW-1:4]) &&
                     ({win_idx[1:0], 2'(b)} < pos_q[3:0]);
@@ -254,12 +241,12 @@ module amp_copy_engine
     logic [CopyBytes*8-1:0] word;
     word = win_bank_q ? rd_odd : rd_even;
     for (int unsigned b = 0; b < 4; b++) begin
-      win_rsp_data_o[b*8+:8] = win_keep_q[b] ? asm_q[(4*win_lane_q+b)*8+:8] :
+      win.rsp_data[b*8+:8] = win_keep_q[b] ? asm_q[(4*win_lane_q+b)*8+:8] :
                                                word[(4*win_lane_q+b)*8+:8];
     end
-    if (win_err_q) win_rsp_data_o = '0;
-    win_rsp_valid_o = win_vld_q;
-    win_rsp_err_o   = win_vld_q && win_err_q;
+    if (win_err_q) win.rsp_data = '0;
+    win.rsp_valid = win_vld_q;
+    win.rsp_err   = win_vld_q && win_err_q;
   end
 
   // Bypass: lane k takes the tail byte when its source is at most 32 bytes back; a distance
@@ -495,33 +482,21 @@ module amp_copy_engine
   amp_copy_pack #(
       .DataW(DataW)
   ) u_pack (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .start_i        (pack_start),
-      .dst_addr_i     (waddr_q),
-      .dst_cap_i      (wcap_q),
-      .chunk_valid_i  (chf_valid),
-      .chunk_ready_o  (chf_ready),
-      .chunk_end_i    (chf_rdata[ChunkW-1]),
-      .chunk_bytes_i  (chf_rdata[ChunkW-2-:CopyCntW]),
-      .chunk_data_i   (chf_rdata[CopyBytes*8-1:0]),
-      .idle_o         (pack_idle),
-      .done_valid_o   (done_valid_o),
-      .done_err_o     (done_err_o),
-      .done_bytes_o   (done_bytes_o),
-      .wr_cmd_valid_o (wr_cmd_valid_o),
-      .wr_cmd_ready_i (wr_cmd_ready_i),
-      .wr_cmd_addr_o  (wr_cmd_addr_o),
-      .wr_cmd_cap_o   (wr_cmd_cap_o),
-      .wr_dat_valid_o (wr_dat_valid_o),
-      .wr_dat_ready_i (wr_dat_ready_i),
-      .wr_dat_data_o  (wr_dat_data_o),
-      .wr_dat_bytes_o (wr_dat_bytes_o),
-      .wr_dat_last_o  (wr_dat_last_o),
-      .wr_done_valid_i(wr_done_valid_i),
-      .wr_done_ready_o(wr_done_ready_o),
-      .wr_done_err_i  (wr_done_err_i),
-      .wr_done_bytes_i(wr_done_bytes_i)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .start_i      (pack_start),
+      .dst_addr_i   (waddr_q),
+      .dst_cap_i    (wcap_q),
+      .chunk_valid_i(chf_valid),
+      .chunk_ready_o(chf_ready),
+      .chunk_end_i  (chf_rdata[ChunkW-1]),
+      .chunk_bytes_i(chf_rdata[ChunkW-2-:CopyCntW]),
+      .chunk_data_i (chf_rdata[CopyBytes*8-1:0]),
+      .idle_o       (pack_idle),
+      .done_valid_o (done_valid_o),
+      .done_err_o   (done_err_o),
+      .done_bytes_o (done_bytes_o),
+      .wr           (wr)
   );
 
   amp_cksum #(

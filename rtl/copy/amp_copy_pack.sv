@@ -8,44 +8,32 @@
 // Latency: a chunk taken in cycle n can leave in a beat in cycle n+1 (output register slice
 //   adds one more cycle before dat_valid).
 // Handshakes: chunk_valid_i/chunk_ready_o AXI-style; wr.cmd_*, wr.dat_* AXI-style, wr.dat_*
-//   from an amp_reg_slice; wr_done_ready_o is held high.
+//   from an amp_reg_slice; wr.done_ready is held high.
 module amp_copy_pack
   import amp_inf_pkg::*;
 #(
     parameter int unsigned DataW = 256
 ) (
     // Clock and synchronous active-low reset
-    input  logic                                      clk_i,
-    input  logic                                      rst_ni,
+    input  logic                                 clk_i,
+    input  logic                                 rst_ni,
     // Job start and destination
-    input  logic                                      start_i,
-    input  logic              [                 47:0] dst_addr_i,
-    input  logic              [                 31:0] dst_cap_i,
+    input  logic                                 start_i,
+    input  logic               [           47:0] dst_addr_i,
+    input  logic               [           31:0] dst_cap_i,
     // Chunks from the copy engine
-    input  logic                                      chunk_valid_i,
-    output logic                                      chunk_ready_o,
-    input  logic                                      chunk_end_i,
-    input  logic              [         CopyCntW-1:0] chunk_bytes_i,
-    input  logic              [      CopyBytes*8-1:0] chunk_data_i,
+    input  logic                                 chunk_valid_i,
+    output logic                                 chunk_ready_o,
+    input  logic                                 chunk_end_i,
+    input  logic               [   CopyCntW-1:0] chunk_bytes_i,
+    input  logic               [CopyBytes*8-1:0] chunk_data_i,
     // Status and end of the write
-    output logic                                      idle_o,
-    output logic                                      done_valid_o,
-    output amp_pkg::amp_err_e                         done_err_o,
-    output logic              [                 31:0] done_bytes_o,
+    output logic                                 idle_o,
+    output logic                                 done_valid_o,
+    output amp_pkg::amp_err_e                    done_err_o,
+    output logic               [           31:0] done_bytes_o,
     // Destination writes (write-DMA requester)
-    output logic                                      wr_cmd_valid_o,
-    input  logic                                      wr_cmd_ready_i,
-    output logic              [                 47:0] wr_cmd_addr_o,
-    output logic              [                 31:0] wr_cmd_cap_o,
-    output logic                                      wr_dat_valid_o,
-    input  logic                                      wr_dat_ready_i,
-    output logic              [            DataW-1:0] wr_dat_data_o,
-    output logic              [$clog2(DataW/8+1)-1:0] wr_dat_bytes_o,
-    output logic                                      wr_dat_last_o,
-    input  logic                                      wr_done_valid_i,
-    output logic                                      wr_done_ready_o,
-    input  amp_pkg::amp_err_e                         wr_done_err_i,
-    input  logic              [                 31:0] wr_done_bytes_i
+           amp_wr_if.requester                   wr
 );
 
   localparam int unsigned BeatBytes = DataW / 8;
@@ -121,7 +109,7 @@ module amp_copy_pack
       end
       // Waiting for the write DMA's done
       StWait: begin
-        if (wr_done_valid_i) state_d = StIdle;
+        if (wr.done_valid) state_d = StIdle;
       end
       default: state_d = StIdle;
     endcase
@@ -144,7 +132,7 @@ module amp_copy_pack
     end else begin
       fill_q <= fill_d;
       if (take && chunk_end_i) end_q <= 1'b1;
-      if (wr_cmd_valid_o && wr_cmd_ready_i) cmd_sent_q <= 1'b1;
+      if (wr.cmd_valid && wr.cmd_ready) cmd_sent_q <= 1'b1;
     end
   end
 
@@ -154,10 +142,10 @@ module amp_copy_pack
 
   // Command before the first beat
   always_comb begin
-    wr_cmd_valid_o  = (state_q == StData) && !cmd_sent_q && (fill_q != '0);
-    wr_cmd_addr_o   = dst_addr_i;
-    wr_cmd_cap_o    = dst_cap_i;
-    wr_done_ready_o = 1'b1;
+    wr.cmd_valid  = (state_q == StData) && !cmd_sent_q && (fill_q != '0);
+    wr.cmd_addr   = dst_addr_i;
+    wr.cmd_cap    = dst_cap_i;
+    wr.done_ready = 1'b1;
   end
 
   amp_reg_slice #(
@@ -168,24 +156,24 @@ module amp_copy_pack
       .in_valid_i (emit),
       .in_ready_o (slice_ready),
       .in_data_i  (slice_in),
-      .out_valid_o(wr_dat_valid_o),
-      .out_ready_i(wr_dat_ready_i),
+      .out_valid_o(wr.dat_valid),
+      .out_ready_i(wr.dat_ready),
       .out_data_o (slice_out)
   );
 
-  assign wr_dat_last_o  = slice_out[BeatW-1];
-  assign wr_dat_bytes_o = slice_out[DataW+:BeatBytesW];
-  assign wr_dat_data_o  = slice_out[DataW-1:0];
+  assign wr.dat_last  = slice_out[BeatW-1];
+  assign wr.dat_bytes = slice_out[DataW+:BeatBytesW];
+  assign wr.dat_data  = slice_out[DataW-1:0];
 
   // Done: the write DMA's report, or at once when nothing was written
   always_comb begin
     done_valid_o = 1'b0;
     done_err_o   = amp_pkg::ErrNone;
     done_bytes_o = '0;
-    if (state_q == StWait && wr_done_valid_i) begin
+    if (state_q == StWait && wr.done_valid) begin
       done_valid_o = 1'b1;
-      done_err_o   = wr_done_err_i;
-      done_bytes_o = wr_done_bytes_i;
+      done_err_o   = wr.done_err;
+      done_bytes_o = wr.done_bytes;
     end else if (state_q == StData && end_q && fill_q == '0 && !cmd_sent_q) begin
       done_valid_o = 1'b1;
     end

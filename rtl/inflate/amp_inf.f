@@ -12,4 +12,6 @@ rtl/inflate/amp_inf_ctx.sv
 rtl/copy/amp_copy_pack.sv
 rtl/copy/amp_copy_engine.sv
 rtl/inflate/amp_inf_lane.sv
+rtl/copy/amp_copy_engine_flat.sv
+rtl/inflate/amp_inf_lane_flat.sv
 rtl/inflate/amp_inf_path.sv

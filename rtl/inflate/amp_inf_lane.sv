@@ -5,10 +5,10 @@
 // Latency: see the units: block header 1 cycle, one symbol (with its distance) per cycle in
 //   Huffman blocks, 16 bytes per cycle in stored blocks.
 // Handshakes: job_valid_i/job_ready_o and done_valid_o/done_ready_i AXI-style; abort_i is a
-//   one-cycle pulse already matched against the lane's job (by the dispatcher). rd_* and wr_*
-//   are the requester sides of amp_rd_if and amp_wr_if as flat ports (the inflate path
-//   connects the interfaces), so that the lane is also a synthesis top of its own; so are
-//   the block hold (blk_*), the history's debug window (win_*) and the debug events (evt_*).
+//   one-cycle pulse already matched against the lane's job (by the dispatcher). rd and wr are
+//   amp_rd_if and amp_wr_if requesters, blk the amp_dbg_blk_if lane side, win_hist the
+//   amp_dbg_win_if target of the history; amp_inf_lane_flat gives them flat ports for unit
+//   synthesis.
 module amp_inf_lane
   import amp_inf_pkg::*;
 #(
@@ -17,65 +17,35 @@ module amp_inf_lane
     parameter int unsigned RdChunkBeats = 8
 ) (
     // Clock and synchronous active-low reset
-    input  logic                                                clk_i,
-    input  logic                                                rst_ni,
+    input  logic                            clk_i,
+    input  logic                            rst_ni,
     // Job from the dispatcher
-    input  logic                                                job_valid_i,
-    output logic                                                job_ready_o,
-    input  amp_pkg::amp_desc_t                                  job_desc_i,
-    input  amp_pkg::amp_job_tag_t                               job_tag_i,
-    input  logic                                                abort_i,
+    input  logic                            job_valid_i,
+    output logic                            job_ready_o,
+    input  amp_pkg::amp_desc_t              job_desc_i,
+    input  amp_pkg::amp_job_tag_t           job_tag_i,
+    input  logic                            abort_i,
     // Result
-    output logic                                                done_valid_o,
-    input  logic                                                done_ready_i,
-    output amp_pkg::amp_job_tag_t                               done_tag_o,
-    output amp_pkg::amp_job_result_t                            done_result_o,
+    output logic                            done_valid_o,
+    input  logic                            done_ready_i,
+    output amp_pkg::amp_job_tag_t           done_tag_o,
+    output amp_pkg::amp_job_result_t        done_result_o,
     // Status; the context record of the stateful job the lane holds (job order of a stream)
-    output logic                                                busy_o,
-    output logic                                                ctx_busy_o,
-    output logic                     [                    47:0] ctx_addr_o,
-    // Source reads (read-DMA requester, amp_rd_if signals)
-    output logic                                                rd_req_valid_o,
-    input  logic                                                rd_req_ready_i,
-    output logic                     [                    47:0] rd_req_addr_o,
-    output logic                     [                    31:0] rd_req_len_o,
-    input  logic                                                rd_rsp_valid_i,
-    output logic                                                rd_rsp_ready_o,
-    input  logic                     [               DataW-1:0] rd_rsp_data_i,
-    input  logic                     [   $clog2(DataW/8+1)-1:0] rd_rsp_bytes_i,
-    input  logic                                                rd_rsp_last_i,
-    input  logic                     [                     1:0] rd_rsp_err_i,
-    output logic                                                rd_abort_o,
-    input  logic                                                rd_idle_i,
-    // Destination writes (write-DMA requester, amp_wr_if signals)
-    output logic                                                wr_cmd_valid_o,
-    input  logic                                                wr_cmd_ready_i,
-    output logic                     [                    47:0] wr_cmd_addr_o,
-    output logic                     [                    31:0] wr_cmd_cap_o,
-    output logic                                                wr_dat_valid_o,
-    input  logic                                                wr_dat_ready_i,
-    output logic                     [               DataW-1:0] wr_dat_data_o,
-    output logic                     [   $clog2(DataW/8+1)-1:0] wr_dat_bytes_o,
-    output logic                                                wr_dat_last_o,
-    input  logic                                                wr_done_valid_i,
-    output logic                                                wr_done_ready_o,
-    input  amp_pkg::amp_err_e                                   wr_done_err_i,
-    input  logic                     [                    31:0] wr_done_bytes_i,
-    // Block-boundary hold and step (amp_dbg_blk_if.lane signals)
-    input  logic                                                blk_hold_i,
-    input  logic                                                blk_step_i,
-    output logic                                                blk_held_o,
-    // Debug window into the copy engine's history (amp_dbg_win_if.tgt signals)
-    input  logic                                                win_req_valid_i,
-    output logic                                                win_req_ready_o,
-    input  logic                     [amp_pkg::DbgWinAddrW-1:0] win_req_addr_i,
-    output logic                                                win_rsp_valid_o,
-    output logic                                                win_rsp_err_o,
-    output logic                     [                    31:0] win_rsp_data_o,
+    output logic                            busy_o,
+    output logic                            ctx_busy_o,
+    output logic                     [47:0] ctx_addr_o,
+    // Source reads (read-DMA requester)
+           amp_rd_if.requester              rd,
+    // Destination writes (write-DMA requester)
+           amp_wr_if.requester              wr,
+    // Block-boundary hold and step
+           amp_dbg_blk_if.lane              blk,
+    // Debug window into the copy engine's history
+           amp_dbg_win_if.tgt               win_hist,
     // Debug events: literal/length symbols, block end, decode held by the copy engine
-    output logic                     [                     1:0] evt_symbols_o,
-    output logic                                                evt_block_end_o,
-    output logic                                                evt_stall_decode_o
+    output logic                     [ 1:0] evt_symbols_o,
+    output logic                            evt_block_end_o,
+    output logic                            evt_stall_decode_o
 );
 
   localparam int unsigned AvailW = $clog2(2 * DataW + 1);
@@ -83,6 +53,10 @@ module amp_inf_lane
   localparam int unsigned CmdLevelW = $clog2(CmdDepth + 1);
   // Room for the tokens that can still be in the decode loop's T1 and T2 stages
   localparam logic [CmdLevelW-1:0] CmdRoomLevel = CmdLevelW'(CmdDepth - 4);
+
+  if (rd.DataW != DataW || wr.DataW != DataW) begin : gen_check_if_width
+    $fatal(1, "amp_inf_lane: the read or write interface's DataW differs from DataW");
+  end
 
   // Bit buffer
   logic                                           bb_clear;
@@ -269,7 +243,7 @@ module amp_inf_lane
   end
 
   // Beats go to the bit buffer, or are dropped while the job's reads drain
-  assign rd_rsp_ready_o = bb_in_ready || rd_sink;
+  assign rd.rsp_ready = bb_in_ready || rd_sink;
 
   amp_inf_rdreq #(
       .DataW(DataW),
@@ -285,17 +259,17 @@ module amp_inf_lane
       .rng_rec_i  (rd_rec),
       .rng_addr_i (rng_addr),
       .rng_len_i  (rng_len),
-      .req_valid_o(rd_req_valid_o),
-      .req_ready_i(rd_req_ready_i),
-      .req_addr_o (rd_req_addr_o),
-      .req_len_o  (rd_req_len_o),
-      .rsp_take_i (rd_rsp_valid_i && rd_rsp_ready_o),
-      .rsp_last_i (rd_rsp_last_i),
+      .req_valid_o(rd.req_valid),
+      .req_ready_i(rd.req_ready),
+      .req_addr_o (rd.req_addr),
+      .req_len_o  (rd.req_len),
+      .rsp_take_i (rd.rsp_valid && rd.rsp_ready),
+      .rsp_last_i (rd.rsp_last),
       .in_last_o  (bb_in_last),
       .credits_o  (rd_credits)
   );
   assign sv_cksum = (desc_q.format == amp_pkg::FmtZlib) ? out_adler : out_crc;
-  assign beat_take = rd_rsp_valid_i && rd_rsp_ready_o && (rd_rsp_err_i == 2'b00);
+  assign beat_take = rd.rsp_valid && rd.rsp_ready && (rd.rsp_err == 2'b00);
 
   // A stateful job on this lane: a middle or last job of the same record waits for its end
   assign ctx_busy_o = busy_o && (desc_q.flags[amp_pkg::FlagFirstBit] !=
@@ -331,9 +305,9 @@ module amp_inf_lane
       .rd_req_ready_i   (rng_ready),
       .rd_run_o         (rd_run),
       .rd_sink_o        (rd_sink),
-      .rd_req_pend_i    (rd_req_valid_o),
-      .rd_abort_o       (rd_abort_o),
-      .rd_idle_i        (rd_idle_i),
+      .rd_req_pend_i    (rd.req_valid),
+      .rd_abort_o       (rd.abort),
+      .rd_idle_i        (rd.idle),
       .bb_clear_o       (bb_clear),
       .win_i            (win),
       .bytes_i          (bb_bytes),
@@ -406,9 +380,9 @@ module amp_inf_lane
       .tail_fits_i      (tail_fits),
       .save_done_i      (save_done),
       .save_err_i       (save_err),
-      .hold_i           (blk_hold_i),
-      .step_i           (blk_step_i),
-      .held_o           (blk_held_o),
+      .hold_i           (blk.hold),
+      .step_i           (blk.step),
+      .held_o           (blk.held),
       .stored_end_o     (stored_end)
   );
 
@@ -422,7 +396,7 @@ module amp_inf_lane
       .queue_i          (8'(tag_q.queue)),
       .ctx_addr_i       (desc_q.ctx_addr[47:0]),
       .beat_valid_i     (beat_take),
-      .beat_data_i      (rd_rsp_data_i),
+      .beat_data_i      (rd.rsp_data),
       .dyn_begin_i      (dyn_begin),
       .dyn_begin_abs_i  (dyn_begin_abs),
       .dyn_end_i        (dyn_end),
@@ -472,12 +446,12 @@ module amp_inf_lane
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
       .clear_i   (bb_clear),
-      .in_valid_i(rd_rsp_valid_i),
+      .in_valid_i(rd.rsp_valid),
       .in_ready_o(bb_in_ready),
-      .in_data_i (rd_rsp_data_i),
-      .in_bytes_i(rd_rsp_bytes_i),
+      .in_data_i (rd.rsp_data),
+      .in_bytes_i(rd.rsp_bytes),
       .in_last_i (bb_in_last),
-      .in_err_i  (rd_rsp_err_i),
+      .in_err_i  (rd.rsp_err),
       .win_o     (win),
       .bytes_o   (bb_bytes),
       .avail_o   (avail),
@@ -705,26 +679,9 @@ module amp_inf_lane
       .done_valid_o   (copy_done),
       .done_err_o     (copy_done_err),
       .done_bytes_o   (copy_done_bytes),
-      .wr_cmd_valid_o (wr_cmd_valid_o),
-      .wr_cmd_ready_i (wr_cmd_ready_i),
-      .wr_cmd_addr_o  (wr_cmd_addr_o),
-      .wr_cmd_cap_o   (wr_cmd_cap_o),
-      .wr_dat_valid_o (wr_dat_valid_o),
-      .wr_dat_ready_i (wr_dat_ready_i),
-      .wr_dat_data_o  (wr_dat_data_o),
-      .wr_dat_bytes_o (wr_dat_bytes_o),
-      .wr_dat_last_o  (wr_dat_last_o),
-      .wr_done_valid_i(wr_done_valid_i),
-      .wr_done_ready_o(wr_done_ready_o),
-      .wr_done_err_i  (wr_done_err_i),
-      .wr_done_bytes_i(wr_done_bytes_i),
-      .win_en_i       (blk_held_o),
-      .win_req_valid_i(win_req_valid_i),
-      .win_req_ready_o(win_req_ready_o),
-      .win_req_addr_i (win_req_addr_i),
-      .win_rsp_valid_o(win_rsp_valid_o),
-      .win_rsp_err_o  (win_rsp_err_o),
-      .win_rsp_data_o (win_rsp_data_o)
+      .wr             (wr),
+      .win_en_i       (blk.held),
+      .win            (win_hist)
   );
 
   // Fill status (the controller waits for done) and descriptor fields the lane does not use

@@ -20,6 +20,8 @@ CASES_DIR = unit_sim.REPO / "dv" / "tests" / "cases"
 MODULES = ("inf_test_streams", "inf_test_stall", "inf_test_tables")
 SEEDS = {0: 21, 1: 22}
 LANE_DIRS = ("rtl/inflate/", "rtl/copy/", "rtl/feed/amp_cksum.sv")
+# The lane's interface ports: read and write requesters, block hold, debug window
+LANE_IFS = ("amp_rd_if.sv", "amp_wr_if.sv", "amp_dbg_blk_if.sv", "amp_dbg_win_if.sv")
 
 
 def sources():
@@ -28,6 +30,7 @@ def sources():
             if str(p.relative_to(r)).startswith(LANE_DIRS) and p.name != "amp_inf_path.sv"]
     return ([r / "rtl/pkg/amp_cfg_pkg.sv", r / "rtl/pkg/amp_pkg.sv"]
             + unit_sim.file_list("rtl/common/amp_common.f")
+            + [r / "rtl/if" / f for f in LANE_IFS]
             + [p for p in lane if p.name.endswith("_pkg.sv")]
             + [p for p in lane if not p.name.endswith("_pkg.sv")]
             + unit_sim.file_list("dv/assertions/amp_common_chk.f")

@@ -1,5 +1,6 @@
 // tb_inf_lane: unit-test harness of amp_inf_lane (with its copy engine) with flat ports.
-// Function: instantiates one inflate lane of the bus width of configuration Config and
+// Function: instantiates one inflate lane (amp_inf_lane_flat, which connects the lane's
+//   interfaces to flat ports) of the bus width of configuration Config and
 //   connects its job, result, read-requester and write-requester ports to flat ports that the
 //   cocotb testbench drives and samples. The descriptor carries only the fields the lane
 //   uses (opcode, format, flags, src_addr, src_len, dst_addr, dst_cap); the others are zero.
@@ -101,8 +102,11 @@ module tb_inf_lane #(
   assign done_checksum_o       = result.checksum;
   assign done_err_bit_offset_o = result.err_bit_offset;
 
-  amp_inf_lane #(
-      .DataW(DataW)
+  // Read cap of the bench: 4 chunks of 8 beats (the lane's defaults), not the configuration's
+  amp_inf_lane_flat #(
+      .Config      (Config),
+      .RdChunks    (4),
+      .RdChunkBeats(8)
   ) u_lane (
       .clk_i             (clk_i),
       .rst_ni            (dut_rst_n),
@@ -116,6 +120,8 @@ module tb_inf_lane #(
       .done_tag_o        (done_tag),
       .done_result_o     (result),
       .busy_o            (busy_o),
+      .ctx_busy_o        (),
+      .ctx_addr_o        (),
       .rd_req_valid_o    (rd_req_valid_o),
       .rd_req_ready_i    (rd_req_ready_i),
       .rd_req_addr_o     (rd_req_addr_o),
@@ -158,7 +164,7 @@ module tb_inf_lane #(
 
   // Probes (testbench only): the input buffer's absolute bit position and the decode loop's
   // start, from which the tests time each block's header and table build.
-  assign probe_bit_pos_o   = u_lane.abs_pos;
-  assign probe_dec_start_o = u_lane.dec_start;
+  assign probe_bit_pos_o   = u_lane.u_lane.abs_pos;
+  assign probe_dec_start_o = u_lane.u_lane.dec_start;
 
 endmodule
