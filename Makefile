@@ -127,7 +127,7 @@ synth:
 # The bring-up configuration, unit by unit from one config.mk and unit.sdc (a repeated unit
 # once); the register block, the segment scheduler and the two path wrappers have interface
 # ports and no flat wrapper yet, so they are not laid out (doc/known_issues.rst).
-PNR_UNITS ?= amp_qm_flat amp_rdma_flat amp_wdma_flat amp_feeder amp_match_lane_flat \
+PNR_UNITS ?= amp_qm_flat amp_rdma_flat amp_wdma_flat amp_feeder_flat amp_match_lane_flat \
              amp_tok_buf_flat amp_huff_builder_flat amp_encoder_flat amp_inf_lane
 pnr:
 	@set -e; for u in $(PNR_UNITS); do \

@@ -579,14 +579,17 @@ Verification and build
 Structure found in review
 -------------------------
 
-* The feeder, token buffer, inflate lane and copy engine take their DMA and stream
-  connections as flat ports (wired to the interfaces inside ``amp_cmp_path`` and
+* The inflate lane and copy engine take their DMA and stream
+  connections as flat ports (wired to the interfaces inside
   ``amp_inf_path``), because a unit synthesized alone cannot have interface ports. The queue
-  manager, the DMAs and the match lane keep interface ports and have flat-port wrappers
-  (``*_flat.sv``) for synthesis instead; the units are to be brought to the second form.
-* The encoder takes the token buffer's rows and the trailer values, and gives its result, as
-  flat ports (its segment, code-table, re-read and write ports are interfaces, flat in
-  ``amp_encoder_flat``).
+  manager, the DMAs, the feeder, the match lane and the token buffer keep interface ports and
+  have flat-port wrappers (``*_flat.sv``) for synthesis instead; the units are to be brought
+  to the second form.
+* The encoder takes the trailer values, and gives its result, as flat ports (its segment,
+  token-row, code-table, re-read and write ports are interfaces, flat in ``amp_encoder_flat``).
+* Inside ``amp_tok_buf`` the interface signals are renamed to the former port names
+  (``seg_valid_i``, ``row_valid_o`` and so on) by wires, so that the logic kept its text; the
+  suffixes ``_i``/``_o`` there name internal nets, not ports.
 * ``amp_rd_if_chk`` checks from the first cycle its reset input is high; inside the top that
   reset comes from a synchronizer, which out of random initial state may read high before its
   first clock edge, so the checker fired at time 0 when bound to the encoder's re-read port.

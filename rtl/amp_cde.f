@@ -15,6 +15,7 @@ rtl/if/amp_rd_if.sv
 rtl/if/amp_seg_if.sv
 rtl/if/amp_strm_if.sv
 rtl/if/amp_tok_if.sv
+rtl/if/amp_tok_row_if.sv
 rtl/if/amp_wr_if.sv
 rtl/common/amp_sync_2ff.sv
 rtl/common/amp_rst_sync.sv
@@ -127,3 +128,4 @@ rtl/lane/amp_match_lane_flat.sv
 rtl/enc/amp_encoder_flat.sv
 rtl/huff/amp_huff_builder_flat.sv
 rtl/tokbuf/amp_tok_buf_flat.sv
+rtl/feed/amp_feeder_flat.sv

@@ -18,7 +18,8 @@ Module               Function
 ``amp_enc_code``     code and extra-bit look-up, three stages
 ``amp_enc_merge``    one level of the bit-field merge tree
 ``amp_enc_pack``     bit accumulator, output beats, output FIFO
-``amp_encoder_flat`` the encoder with flat ports (``htab_*``), for unit synthesis only
+``amp_encoder_flat`` the encoder with flat ports (``seg_*``, ``blk_*``, ``row_*``, ``htab_*``,
+                     ``rd_*``, ``wr_*``, ``win_*``), for unit synthesis only
 ==================== =========================================================================
 
 Notation: ``W`` tokens per row (8, 4), ``D`` AXI data width in bits (256, 128), ``K`` code-table
@@ -33,11 +34,10 @@ Port                   Meaning
 ``seg``                ``amp_seg_if.dst``: segment command, ``amp_seg_t`` (format, level,
                        huff, first, last, prime_len, seg_len, src_addr, dst_addr,
                        dst_cap)
-``blk_*``              block records from the token buffer: ``blk_seg_end_i`` (the
-                       segment's last block), ``blk_bytes_i`` (source bytes of the
-                       block; used for blocks stored under auto)
-``row_*``              token rows from the token buffer: ``W`` tokens, count, block end,
-                       segment end
+``rows``               ``amp_tok_row_if.dst #(W)`` from the token buffer: block records
+                       (``blk_seg_end``: the segment's last block, ``blk_bytes``: source
+                       bytes of the block; used for blocks stored under auto) and token
+                       rows (``W`` tokens, count, block end, segment end)
 ``htab``               ``amp_htab_if.dst #(K)``: the builder's result for each block of a
                        dynamic or auto segment, in block order
 ``rd``                 ``amp_rd_if.requester``, data width ``D``: source re-read
@@ -50,8 +50,9 @@ Port                   Meaning
 ``win``                ``amp_dbg_win_if.tgt``: debug-window reads of the code tables
 ====================== ==============================================================
 
-The token buffer's block records and rows, the trailer values and the segment result are flat
-signals (the token buffer and the scheduler have flat ports). ``amp_encoder_flat`` gives every
+The token buffer's block records and rows come on ``rows`` (``amp_tok_row_if``, the interface
+the token buffer drives); the trailer values and the segment result are flat signals (the
+scheduler has flat ports for them). ``amp_encoder_flat`` gives every
 interface port as flat signals named after the interface's (``wr_cmd_valid_o`` is ``cmd_valid``
 of ``amp_wr_if``), for unit synthesis.
 ``done_err_o`` is the first read error of a re-read (``ErrRdSlverr``, ``ErrRdDecerr``) if there

@@ -310,17 +310,21 @@ Port                      Meaning                                               
 ``abort_o[l]``            lane l's job is aborted or stopped (level until free)       out
 ``trl_*[l]``              trailer level, checksum and ISIZE for lane l's encoder      out
 ``mv_rd``, ``mv_wr``      ``amp_rd_if`` / ``amp_wr_if`` requesters of the mover       sched
-``seg_*``                 segment command (valid, ready, ``amp_seg_t``)              feeder
-``rd_*``                  signals of ``amp_rd_if.requester``, AXI data width          feeder
-``strm_*``                signals of ``amp_strm_if.src #(W)`` to the match-search     feeder
-                          lane
-``lit_*``                 signals of ``amp_tok_if.src #(W)``: literal tokens of a     feeder
-                          stored segment
+``seg``                   ``amp_seg_if.dst``: segment command (``amp_seg_t``)         feeder
+``rd``                    ``amp_rd_if.requester``, AXI data width                     feeder
+``strm``                  ``amp_strm_if.src #(W)`` to the match-search lane           feeder
+                          (``user[0]``: the beat holds a priming byte)
+``lit``                   ``amp_tok_if.src #(W)``: literal tokens of a stored         feeder
+                          segment, to the token buffer
+``abort_i``, ``done_*``   abort level in; segment status out (error, CRC-32,          feeder
+                          Adler-32, bytes)
 ========================= ========================================================== ========
 
-The feeder's ports are flat signals named after the interface they carry (``rd_req_valid_o``
-is ``req_valid`` of ``amp_rd_if``), so that the feeder can be synthesized and timed alone;
-``amp_cmp_path`` connects them to the interface instances.
+The feeder takes its command, read requester and outputs as interface ports; ``amp_cmp_path``
+connects them to the lane's interface instances. ``amp_feeder_flat`` gives each interface flat
+ports named after its signals (``seg_valid_i``, ``seg_ready_o``, ``seg_i``; ``rd_req_valid_o``
+is ``req_valid`` of ``amp_rd_if``; ``strm_*``, ``lit_*``), wires only, so that the feeder can
+be synthesized and timed alone (``make synth SYNTH_TOP=amp_feeder_flat``).
 
 Pipeline, latency and throughput at 2 ns
 ----------------------------------------
@@ -363,7 +367,8 @@ Synthesis and pre-placement timing of the unit alone, server configuration, slow
 
 gives the feeder (with its checksum unit) a worst setup slack of +465.9 ps, no failing path.
 The worst path is the segment range's start address (``src_addr + prime_len``, 48 bits) to
-``rd_req_addr_o``. The scheduler was not synthesized alone (its ``job`` port is an interface).
+``rd_req_addr_o``. That run was made before the feeder took interface ports; the same logic
+is now synthesized as ``amp_feeder_flat`` (not rerun). The scheduler was not synthesized alone (its ``job`` port is an interface).
 
 Hazards and ordering
 --------------------

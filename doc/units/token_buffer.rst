@@ -24,16 +24,17 @@ Interfaces
 =================== ====================================================================
 Port                Meaning
 =================== ====================================================================
-``seg_*``           the lane's segment command: valid, ready, ``amp_seg_t`` (huff, seg_len)
-``tok_*``           signals of ``amp_tok_if.dst #(W)``: tokens of the match-search lane
-``lit_*``           signals of ``amp_tok_if.dst #(W)``: literal tokens from the feeder (stored
+``seg``             ``amp_seg_if.dst``: the lane's segment command, ``amp_seg_t`` (huff,
+                    seg_len)
+``tok``             ``amp_tok_if.dst #(W)``: tokens of the match-search lane
+``lit``             ``amp_tok_if.dst #(W)``: literal tokens from the feeder (stored
                     segments)
-``blk_*``           block record to the encoder: ``blk_valid_o``, ``blk_ready_i``,
-                    ``blk_seg_end_o`` (this block is the segment's last), ``blk_bytes_o``
-                    (source bytes covered by the block's tokens)
-``row_*``           token rows to the encoder: ``row_valid_o``, ``row_ready_i``,
-                    ``row_tok_o[W]``, ``row_count_o`` (0 to W), ``row_blk_end_o`` (last row of
-                    a block), ``row_seg_end_o`` (last row of the segment)
+``rows``            ``amp_tok_row_if.src #(W)`` to the encoder: block records
+                    (``blk_valid``, ``blk_ready``, ``blk_seg_end``: this block is the
+                    segment's last, ``blk_bytes``: source bytes covered by the block's
+                    tokens) and token rows (``row_valid``, ``row_ready``, ``row_tok[W]``,
+                    ``row_count`` (0 to W), ``row_blk_end`` (last row of a block),
+                    ``row_seg_end`` (last row of the segment)), two independent handshakes
 ``hist``            ``amp_hist_if.src #(K)``: histogram read-out of a closed dynamic or auto
                     block to the Huffman table builder
 ``dbg_blk``         ``amp_dbg_blk_if.lane``: block-boundary hold and step from the debug unit
@@ -43,16 +44,20 @@ Port                Meaning
 ``busy_o``          a segment is open
 =================== ====================================================================
 
-The ports other than ``hist``, ``dbg_blk`` and ``win_hist`` are flat signals named after the
-interface they carry; ``amp_cmp_path`` connects them to the interface instances.
-``amp_tok_buf_flat`` gives the three interfaces flat ports too (``hist_valid_o``,
+Every port but the clock, reset and ``busy_o`` is an interface port; ``amp_cmp_path``
+connects them to the lane's interface instances. ``amp_tok_buf_flat`` gives each interface flat
+ports named after its signals (``seg_valid_i``, ``seg_ready_o``, ``seg_i``; ``tok_*`` and
+``lit_*``; ``blk_valid_o``, ``blk_ready_i``, ``blk_seg_end_o``, ``blk_bytes_o``;
+``row_valid_o``, ``row_ready_i``, ``row_tok_o``, ``row_count_o``, ``row_blk_end_o``,
+``row_seg_end_o``; ``hist_valid_o``,
 ``hist_ready_i``, ``hist_freq_o``, ``hist_last_o``, ``hist_mode_o``, ``hist_blk_first_o``,
 ``hist_blk_bytes_o``; ``dbg_hold_i``, ``dbg_step_i``, ``dbg_held_o``; ``win_req_valid_i``,
 ``win_req_ready_o``, ``win_req_addr_i``, ``win_rsp_valid_o``, ``win_rsp_err_o``,
-``win_rsp_data_o``), so that the buffer can be synthesized and timed alone. The token input is taken from ``tok_*`` for fixed, dynamic and
-auto segments and from ``lit_*`` for stored segments; the other input is held not ready.
+``win_rsp_data_o``), so that the buffer can be synthesized and timed alone. The token input
+is taken from ``tok`` for fixed, dynamic and auto segments and from ``lit`` for stored
+segments; the other input is held not ready.
 
-``blk_bytes_o`` is the sum of the lengths of the block's tokens (1 for a literal, the length
+``rows.blk_bytes`` is the sum of the lengths of the block's tokens (1 for a literal, the length
 for a match), so the encoder can re-read the bytes of a block chosen stored under auto. For the
 cut-through block 0 of a fixed segment (below) the record leaves before the tokens and carries
 ``seg_len``.

@@ -17,7 +17,7 @@ bind amp_encoder amp_enc_chk #(
     .htab_hdr_bits (htab.hdr_bits),
     .htab_hdr_nbits(htab.hdr_nbits),
     .htab_last     (htab.last),
-    .blk_fire      (blk_valid_i && blk_ready_o),
+    .blk_fire      (rows.blk_valid && rows.blk_ready),
     .info_fire     (info_valid && info_ready),
     .seg_huff      (u_seq.seg_q.huff),
     .rd_req_valid  (rd.req_valid),

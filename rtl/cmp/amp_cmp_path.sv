@@ -55,7 +55,6 @@ module amp_cmp_path #(
   localparam int unsigned UnitTokBuf = 2;
   localparam int unsigned UnitEncoder = 3;
   localparam int unsigned CountW = $clog2(W + 1);
-  localparam int unsigned InBytesW = $clog2(W * MatchLenMax + 1);
 
   if (!amp_cfg_pkg::config_valid(Config)) begin : gen_check_config
     $fatal(1, "amp_cmp_path: unknown Config");
@@ -205,13 +204,20 @@ module amp_cmp_path #(
         .rst_ni(rst_ni)
     );
 
-    // Literal tokens of a stored segment, feeder to token buffer (amp_tok_if signals).
-    logic                    lit_valid;
-    logic                    lit_ready;
-    amp_tok_t [       W-1:0] lit_tok;
-    logic     [  CountW-1:0] lit_count;
-    logic     [InBytesW-1:0] lit_in_bytes;
-    logic                    lit_last;
+    // Literal tokens of a stored segment, feeder to token buffer.
+    amp_tok_if #(
+        .N(W)
+    ) lit_tok (
+        .clk_i (clk_i),
+        .rst_ni(rst_ni)
+    );
+    // Token rows and block records, token buffer to encoder.
+    amp_tok_row_if #(
+        .N(W)
+    ) tb_rows (
+        .clk_i (clk_i),
+        .rst_ni(rst_ni)
+    );
 
     // Command fork: one copy of the lane's command per unit.
     assign seg_fd.valid              = seg_valid[l][UnitFeeder];
@@ -241,42 +247,19 @@ module amp_cmp_path #(
     amp_feeder #(
         .Config(Config)
     ) u_feeder (
-        .clk_i         (clk_i),
-        .rst_ni        (rst_ni),
-        .seg_valid_i   (seg_fd.valid),
-        .seg_ready_o   (seg_fd.ready),
-        .seg_i         (seg_fd.seg),
-        .abort_i       (lane_abort[l]),
-        .rd_req_valid_o(rd[l].req_valid),
-        .rd_req_ready_i(rd[l].req_ready),
-        .rd_req_addr_o (rd[l].req_addr),
-        .rd_req_len_o  (rd[l].req_len),
-        .rd_rsp_valid_i(rd[l].rsp_valid),
-        .rd_rsp_ready_o(rd[l].rsp_ready),
-        .rd_rsp_data_i (rd[l].rsp_data),
-        .rd_rsp_bytes_i(rd[l].rsp_bytes),
-        .rd_rsp_last_i (rd[l].rsp_last),
-        .rd_rsp_err_i  (rd[l].rsp_err),
-        .rd_abort_o    (rd[l].abort),
-        .rd_idle_i     (rd[l].idle),
-        .strm_valid_o  (lane_in.valid),
-        .strm_ready_i  (lane_in.ready),
-        .strm_data_o   (lane_in.data),
-        .strm_bytes_o  (lane_in.bytes),
-        .strm_last_o   (lane_in.last),
-        .strm_user_o   (lane_in.user),
-        .lit_valid_o   (lit_valid),
-        .lit_ready_i   (lit_ready),
-        .lit_tok_o     (lit_tok),
-        .lit_count_o   (lit_count),
-        .lit_in_bytes_o(lit_in_bytes),
-        .lit_last_o    (lit_last),
-        .done_o        (fd_done[l]),
-        .done_err_o    (fd_err[l]),
-        .crc_o         (fd_crc[l]),
-        .adler_o       (fd_adler[l]),
-        .bytes_o       (fd_bytes[l]),
-        .busy_o        (fd_busy)
+        .clk_i     (clk_i),
+        .rst_ni    (rst_ni),
+        .seg       (seg_fd),
+        .abort_i   (lane_abort[l]),
+        .rd        (rd[l]),
+        .strm      (lane_in),
+        .lit       (lit_tok),
+        .done_o    (fd_done[l]),
+        .done_err_o(fd_err[l]),
+        .crc_o     (fd_crc[l]),
+        .adler_o   (fd_adler[l]),
+        .bytes_o   (fd_bytes[l]),
+        .busy_o    (fd_busy)
     );
 
     amp_match_lane #(
@@ -294,52 +277,19 @@ module amp_cmp_path #(
         .win_hash    (win_hash[l])
     );
 
-    logic                           blk_valid;
-    logic                           blk_ready;
-    logic                           blk_seg_end;
-    logic                           row_valid;
-    logic                           row_ready;
-    amp_pkg::amp_tok_t [     W-1:0] row_tok;
-    logic              [CountW-1:0] row_count;
-    logic                           row_blk_end;
-    logic                           row_seg_end;
-    logic              [      31:0] blk_bytes;
-
-
     amp_tok_buf #(
         .Config(Config)
     ) u_tok_buf (
-        .clk_i         (clk_i),
-        .rst_ni        (rst_ni),
-        .seg_valid_i   (seg_tb.valid),
-        .seg_ready_o   (seg_tb.ready),
-        .seg_i         (seg_tb.seg),
-        .tok_valid_i   (lane_tok.valid),
-        .tok_ready_o   (lane_tok.ready),
-        .tok_i         (lane_tok.tok),
-        .tok_count_i   (lane_tok.count),
-        .tok_in_bytes_i(lane_tok.in_bytes),
-        .tok_last_i    (lane_tok.last),
-        .lit_valid_i   (lit_valid),
-        .lit_ready_o   (lit_ready),
-        .lit_tok_i     (lit_tok),
-        .lit_count_i   (lit_count),
-        .lit_in_bytes_i(lit_in_bytes),
-        .lit_last_i    (lit_last),
-        .blk_valid_o   (blk_valid),
-        .blk_ready_i   (blk_ready),
-        .blk_seg_end_o (blk_seg_end),
-        .blk_bytes_o   (blk_bytes),
-        .row_valid_o   (row_valid),
-        .row_ready_i   (row_ready),
-        .row_tok_o     (row_tok),
-        .row_count_o   (row_count),
-        .row_blk_end_o (row_blk_end),
-        .row_seg_end_o (row_seg_end),
-        .hist          (hist[l]),
-        .dbg_blk       (blk[l]),
-        .win_hist      (win_hist[l]),
-        .busy_o        (tb_busy)
+        .clk_i   (clk_i),
+        .rst_ni  (rst_ni),
+        .seg     (seg_tb),
+        .tok     (lane_tok),
+        .lit     (lit_tok),
+        .rows    (tb_rows),
+        .hist    (hist[l]),
+        .dbg_blk (blk[l]),
+        .win_hist(win_hist[l]),
+        .busy_o  (tb_busy)
     );
 
     // Trailer: the scheduler's values for the lane (the feeder's checksums for a whole job,
@@ -351,16 +301,7 @@ module amp_cmp_path #(
         .clk_i         (clk_i),
         .rst_ni        (rst_ni),
         .seg           (seg_enc),
-        .blk_valid_i   (blk_valid),
-        .blk_ready_o   (blk_ready),
-        .blk_seg_end_i (blk_seg_end),
-        .blk_bytes_i   (blk_bytes),
-        .row_valid_i   (row_valid),
-        .row_ready_o   (row_ready),
-        .row_tok_i     (row_tok),
-        .row_count_i   (row_count),
-        .row_blk_end_i (row_blk_end),
-        .row_seg_end_i (row_seg_end),
+        .rows          (tb_rows),
         .htab          (htab[l]),
         .rd            (rd_reread[l]),
         .trl_valid_i   (trl_valid[l]),
@@ -407,7 +348,7 @@ module amp_cmp_path #(
       evt_d.stall[0] = lane_in.valid && !lane_in.ready;
       evt_d.stall[1] = lane_stall;
       evt_d.stall[2] = lane_tok.valid && !lane_tok.ready;
-      evt_d.stall[3] = row_valid && !row_ready;
+      evt_d.stall[3] = tb_rows.row_valid && !tb_rows.row_ready;
       evt_d.stall[4] = htab[l].valid && !htab[l].ready;
       evt_d.stall[5] = wr[l].dat_valid && !wr[l].dat_ready;
     end

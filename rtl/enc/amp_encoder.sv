@@ -10,7 +10,7 @@
 // Latency: a token row reaches the write data port 8 + log2(W) cycles after it is taken.
 // Throughput: one row of W tokens a cycle (fixed, dynamic), W bytes (stored segment) or one
 //   read beat (stored under auto); output one DataW-bit beat a cycle.
-// Handshakes: seg, blk_*, row_*, htab, rd (amp_rd_if), wr (amp_wr_if) and done_* are
+// Handshakes: seg, rows (blk_* and row_*), htab, rd (amp_rd_if), wr (amp_wr_if) and done_* are
 //   AXI-style; trl_valid_i is a level that stays high once the trailer values are final.
 module amp_encoder #(
     parameter  int unsigned Config = amp_cfg_pkg::ConfigServer,
@@ -19,41 +19,31 @@ module amp_encoder #(
     localparam int unsigned DataW  = amp_cfg_pkg::axi_data_w(Config)
 ) (
     // Clock and synchronous active-low reset
-    input  logic                            clk_i,
-    input  logic                            rst_ni,
+    input  logic                      clk_i,
+    input  logic                      rst_ni,
     // Segment command
-           amp_seg_if.dst                   seg,
-    // Block records from the token buffer
-    input  logic                            blk_valid_i,
-    output logic                            blk_ready_o,
-    input  logic                            blk_seg_end_i,
-    input  logic               [      31:0] blk_bytes_i,
-    // Token rows from the token buffer
-    input  logic                            row_valid_i,
-    output logic                            row_ready_o,
-    input  amp_pkg::amp_tok_t  [     W-1:0] row_tok_i,
-    input  logic               [CountW-1:0] row_count_i,
-    input  logic                            row_blk_end_i,
-    input  logic                            row_seg_end_i,
+           amp_seg_if.dst             seg,
+    // Block records and token rows from the token buffer (amp_tok_row_if)
+           amp_tok_row_if.dst         rows,
     // Code-table results of the Huffman table builder
-           amp_htab_if.dst                  htab,
+           amp_htab_if.dst            htab,
     // Read-DMA requester of the source re-read
-           amp_rd_if.requester              rd,
+           amp_rd_if.requester        rd,
     // Trailer values: Adler-32 (zlib) or CRC-32 (gzip), source length modulo 2**32
-    input  logic                            trl_valid_i,
-    input  logic               [      31:0] trl_checksum_i,
-    input  logic               [      31:0] trl_isize_i,
+    input  logic                      trl_valid_i,
+    input  logic               [31:0] trl_checksum_i,
+    input  logic               [31:0] trl_isize_i,
     // Write-DMA requester: command, data, completion
-           amp_wr_if.requester              wr,
+           amp_wr_if.requester        wr,
     // Segment result
-    output logic                            done_valid_o,
-    input  logic                            done_ready_i,
-    output amp_pkg::amp_err_e               done_err_o,
-    output logic               [      31:0] done_bytes_o,
+    output logic                      done_valid_o,
+    input  logic                      done_ready_i,
+    output amp_pkg::amp_err_e         done_err_o,
+    output logic               [31:0] done_bytes_o,
     // Status
-    output logic                            busy_o,
+    output logic                      busy_o,
     // Code-table window (debug reads)
-           amp_dbg_win_if.tgt               win
+           amp_dbg_win_if.tgt         win
 );
 
   import amp_enc_pkg::*;
@@ -168,16 +158,16 @@ module amp_encoder #(
       .seg_valid_i     (seg.valid),
       .seg_ready_o     (seg.ready),
       .seg_i           (seg.seg),
-      .blk_valid_i     (blk_valid_i),
-      .blk_ready_o     (blk_ready_o),
-      .blk_seg_end_i   (blk_seg_end_i),
-      .blk_bytes_i     (blk_bytes_i),
-      .row_valid_i     (row_valid_i),
-      .row_ready_o     (row_ready_o),
-      .row_tok_i       (row_tok_i),
-      .row_count_i     (row_count_i),
-      .row_blk_end_i   (row_blk_end_i),
-      .row_seg_end_i   (row_seg_end_i),
+      .blk_valid_i     (rows.blk_valid),
+      .blk_ready_o     (rows.blk_ready),
+      .blk_seg_end_i   (rows.blk_seg_end),
+      .blk_bytes_i     (rows.blk_bytes),
+      .row_valid_i     (rows.row_valid),
+      .row_ready_o     (rows.row_ready),
+      .row_tok_i       (rows.row_tok),
+      .row_count_i     (rows.row_count),
+      .row_blk_end_i   (rows.row_blk_end),
+      .row_seg_end_i   (rows.row_seg_end),
       .info_valid_i    (info_valid),
       .info_ready_o    (info_ready),
       .info_choice_i   (info_choice),

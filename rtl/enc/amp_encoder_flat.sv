@@ -1,9 +1,9 @@
 // amp_encoder_flat: amp_encoder with flat ports, for unit synthesis and timing and for
 //   integrations that do not use SystemVerilog interfaces.
 // Function: instantiates the encoder of configuration Config; each interface port becomes a
-//   group of ports named after its signals: seg_* (amp_seg_if), htab_* (amp_htab_if), rd_*
-//   (amp_rd_if, requester side) and wr_* (amp_wr_if, requester side); the other ports are
-//   those of amp_encoder.
+//   group of ports named after its signals: seg_* (amp_seg_if), blk_* and row_*
+//   (amp_tok_row_if), htab_* (amp_htab_if), rd_* (amp_rd_if, requester side), wr_* (amp_wr_if,
+//   requester side) and win_* (amp_dbg_win_if); the other ports are those of amp_encoder.
 // Latency: none added (wires only).
 // Handshakes: those of amp_encoder and amp_htab_if, unchanged.
 module amp_encoder_flat #(
@@ -21,12 +21,12 @@ module amp_encoder_flat #(
     input logic seg_valid_i,
     output logic seg_ready_o,
     input amp_pkg::amp_seg_t seg_i,
-    // Block records from the token buffer
+    // Block records from the token buffer (amp_tok_row_if, blk_*)
     input logic blk_valid_i,
     output logic blk_ready_o,
     input logic blk_seg_end_i,
     input logic [31:0] blk_bytes_i,
-    // Token rows from the token buffer
+    // Token rows from the token buffer (amp_tok_row_if, row_*)
     input logic row_valid_i,
     output logic row_ready_o,
     input amp_pkg::amp_tok_t [W-1:0] row_tok_i,
@@ -130,6 +130,24 @@ module amp_encoder_flat #(
   assign seg_ready_o  = seg_if.ready;
   assign seg_if.seg   = seg_i;
 
+  amp_tok_row_if #(
+      .N(W)
+  ) rows_if (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni)
+  );
+
+  assign rows_if.blk_valid   = blk_valid_i;
+  assign blk_ready_o         = rows_if.blk_ready;
+  assign rows_if.blk_seg_end = blk_seg_end_i;
+  assign rows_if.blk_bytes   = blk_bytes_i;
+  assign rows_if.row_valid   = row_valid_i;
+  assign row_ready_o         = rows_if.row_ready;
+  assign rows_if.row_tok     = row_tok_i;
+  assign rows_if.row_count   = row_count_i;
+  assign rows_if.row_blk_end = row_blk_end_i;
+  assign rows_if.row_seg_end = row_seg_end_i;
+
   amp_rd_if #(
       .DataW(DataW)
   ) rd_if (
@@ -177,16 +195,7 @@ module amp_encoder_flat #(
       .clk_i(clk_i),
       .rst_ni(rst_ni),
       .seg(seg_if),
-      .blk_valid_i(blk_valid_i),
-      .blk_ready_o(blk_ready_o),
-      .blk_seg_end_i(blk_seg_end_i),
-      .blk_bytes_i(blk_bytes_i),
-      .row_valid_i(row_valid_i),
-      .row_ready_o(row_ready_o),
-      .row_tok_i(row_tok_i),
-      .row_count_i(row_count_i),
-      .row_blk_end_i(row_blk_end_i),
-      .row_seg_end_i(row_seg_end_i),
+      .rows(rows_if),
       .htab(htab_if),
       .win(win_if),
       .rd(rd_if),

@@ -6,64 +6,40 @@
 //   priming byte), or, for a stored segment, as literal tokens to the token buffer. The
 //   segment range's beats also go to the CRC-32/Adler-32 unit. The beat that holds the last
 //   byte has `last`; an empty segment, or one ended by abort_i or a read error, ends with a
-//   last beat of 0 or more bytes. On abort_i or a read error the feeder pulses rd_abort_o and
-//   waits for rd_idle_i before it ends the lane input.
+//   last beat of 0 or more bytes. On abort_i or a read error the feeder pulses rd.abort and
+//   waits for rd.idle before it ends the lane input.
 // Latency: a read beat's bytes leave on the lane port from the next cycle on.
 // Throughput: W bytes a cycle; a read beat is taken while the accumulator holds at most
 //   DataW/8 bytes.
-// Handshakes: seg_*, rd_* (amp_rd_if), strm_* and lit_* are AXI-style. abort_i is a level
-//   (held by the scheduler until the job completes). done_o is a level from the end of the
-//   segment until the next command, with the checksums final.
+// Handshakes: seg (amp_seg_if), rd (amp_rd_if), strm (amp_strm_if) and lit (amp_tok_if) are
+//   AXI-style. abort_i is a level (held by the scheduler until the job completes). done_o is
+//   a level from the end of the segment until the next command, with the checksums final.
 module amp_feeder #(
     parameter  int unsigned Config     = amp_cfg_pkg::ConfigServer,
     localparam int unsigned W          = amp_cfg_pkg::lane_bytes(Config),
     localparam int unsigned DataW      = amp_cfg_pkg::axi_data_w(Config),
-    localparam int unsigned DBytesW    = $clog2(DataW / 8 + 1),
     localparam int unsigned LaneBytesW = $clog2(W + 1),
     localparam int unsigned InBytesW   = $clog2(W * amp_pkg::MatchLenMax + 1)
 ) (
     // Clock and synchronous active-low reset
-    input  logic                                          clk_i,
-    input  logic                                          rst_ni,
-    // Segment command and abort
-    input  logic                                          seg_valid_i,
-    output logic                                          seg_ready_o,
-    input  amp_pkg::amp_seg_t                             seg_i,
-    input  logic                                          abort_i,
-    // Read-DMA requester (amp_rd_if): request, data return, cancellation
-    output logic                                          rd_req_valid_o,
-    input  logic                                          rd_req_ready_i,
-    output logic              [amp_cfg_pkg::AxiAddrW-1:0] rd_req_addr_o,
-    output logic              [                     31:0] rd_req_len_o,
-    input  logic                                          rd_rsp_valid_i,
-    output logic                                          rd_rsp_ready_o,
-    input  logic              [                DataW-1:0] rd_rsp_data_i,
-    input  logic              [              DBytesW-1:0] rd_rsp_bytes_i,
-    input  logic                                          rd_rsp_last_i,
-    input  logic              [                      1:0] rd_rsp_err_i,
-    output logic                                          rd_abort_o,
-    input  logic                                          rd_idle_i,
+    input  logic                      clk_i,
+    input  logic                      rst_ni,
+    // Segment command (amp_seg_if) and abort
+           amp_seg_if.dst             seg,
+    input  logic                      abort_i,
+    // Read-DMA requester (amp_rd_if, DataW bits): request, data return, cancellation
+           amp_rd_if.requester        rd,
     // Lane bytes to the match-search lane (amp_strm_if, W bytes, user[0]: priming)
-    output logic                                          strm_valid_o,
-    input  logic                                          strm_ready_i,
-    output logic              [                  W*8-1:0] strm_data_o,
-    output logic              [           LaneBytesW-1:0] strm_bytes_o,
-    output logic                                          strm_last_o,
-    output logic                                          strm_user_o,
+           amp_strm_if.src            strm,
     // Literal tokens of a stored segment (amp_tok_if, W tokens)
-    output logic                                          lit_valid_o,
-    input  logic                                          lit_ready_i,
-    output amp_pkg::amp_tok_t [                    W-1:0] lit_tok_o,
-    output logic              [           LaneBytesW-1:0] lit_count_o,
-    output logic              [             InBytesW-1:0] lit_in_bytes_o,
-    output logic                                          lit_last_o,
+           amp_tok_if.src             lit,
     // Segment status
-    output logic                                          done_o,
-    output amp_pkg::amp_err_e                             done_err_o,
-    output logic              [                     31:0] crc_o,
-    output logic              [                     31:0] adler_o,
-    output logic              [                     31:0] bytes_o,
-    output logic                                          busy_o
+    output logic                      done_o,
+    output amp_pkg::amp_err_e         done_err_o,
+    output logic               [31:0] crc_o,
+    output logic               [31:0] adler_o,
+    output logic               [31:0] bytes_o,
+    output logic                      busy_o
 );
 
   import amp_pkg::*;
@@ -132,9 +108,9 @@ module amp_feeder #(
   logic                           in_done;
 
   always_comb begin
-    seg_fire  = seg_valid_i && seg_ready_o;
-    rsp_fire  = rd_rsp_valid_i && rd_rsp_ready_o;
-    rsp_bad   = (rd_rsp_err_i != RespOkay);
+    seg_fire  = seg.valid && seg.ready;
+    rsp_fire  = rd.rsp_valid && rd.rsp_ready;
+    rsp_bad   = (rd.rsp_err != RespOkay);
     rsp_take  = rsp_fire && !rsp_bad && (state_q == FdReq || state_q == FdData);
     rsp_space = (fill_q <= FillW'(DB));
     in_done   = (state_q == FdTail);
@@ -142,14 +118,14 @@ module amp_feeder #(
 
   // Requests: the priming range first, then the segment range.
   always_comb begin
-    rd_req_valid_o = (state_q == FdReq) && (need_prime_q || need_seg_q);
-    rd_req_addr_o  = need_prime_q ? seg_q.src_addr[amp_cfg_pkg::AxiAddrW-1:0] :
+    rd.req_valid = (state_q == FdReq) && (need_prime_q || need_seg_q);
+    rd.req_addr  = need_prime_q ? seg_q.src_addr[amp_cfg_pkg::AxiAddrW-1:0] :
                                   seg_q.src_addr[amp_cfg_pkg::AxiAddrW-1:0] +
                                   amp_cfg_pkg::AxiAddrW'(seg_q.prime_len);
-    rd_req_len_o = need_prime_q ? 32'(seg_q.prime_len) : seg_q.seg_len;
-    rd_rsp_ready_o = ((state_q == FdReq || state_q == FdData) && rsp_space) ||
+    rd.req_len = need_prime_q ? 32'(seg_q.prime_len) : seg_q.seg_len;
+    rd.rsp_ready = ((state_q == FdReq || state_q == FdData) && rsp_space) ||
                    (state_q == FdCancel) || (state_q == FdWaitIdle);
-    rd_abort_o = (state_q == FdCancel);
+    rd.abort = (state_q == FdCancel);
   end
 
   // Segment FSM.
@@ -161,8 +137,8 @@ module amp_feeder #(
     prime_open_d = prime_open_q;
     err_d        = err_q;
     done_d       = done_q;
-    seg_ready_o  = (state_q == FdIdle);
-    if (rd_req_valid_o && rd_req_ready_i) begin
+    seg.ready    = (state_q == FdIdle);
+    if (rd.req_valid && rd.req_ready) begin
       ranges_d = ranges_d + 2'd1;
       if (need_prime_q) begin
         need_prime_d = 1'b0;
@@ -171,19 +147,19 @@ module amp_feeder #(
         need_seg_d = 1'b0;
       end
     end
-    if (rsp_fire && rd_rsp_last_i && (state_q == FdReq || state_q == FdData)) begin
+    if (rsp_fire && rd.rsp_last && (state_q == FdReq || state_q == FdData)) begin
       ranges_d     = ranges_d - 2'd1;
       prime_open_d = 1'b0;
     end
     if (rsp_fire && rsp_bad && (err_q == ErrNone)) begin
-      err_d = (rd_rsp_err_i == RespDecerr) ? ErrRdDecerr : ErrRdSlverr;
+      err_d = (rd.rsp_err == RespDecerr) ? ErrRdDecerr : ErrRdSlverr;
     end
     unique case (state_q)
       // Wait for a segment command.
       FdIdle: begin
-        if (seg_valid_i) begin
-          need_prime_d = (seg_i.huff != HuffStored) && (seg_i.prime_len != '0);
-          need_seg_d   = (seg_i.seg_len != '0);
+        if (seg.valid) begin
+          need_prime_d = (seg.seg.huff != HuffStored) && (seg.seg.prime_len != '0);
+          need_seg_d   = (seg.seg.seg_len != '0);
           ranges_d     = '0;
           prime_open_d = 1'b0;
           err_d        = ErrNone;
@@ -209,7 +185,7 @@ module amp_feeder #(
       end
       // No beat of a cancelled range arrives after the DMA reports idle.
       FdWaitIdle: begin
-        if (rd_idle_i) state_d = FdTail;
+        if (rd.idle) state_d = FdTail;
       end
       // Send the rest and the last beat.
       FdTail: begin
@@ -248,8 +224,8 @@ module amp_feeder #(
 
   always_ff @(posedge clk_i) begin
     if (seg_fire) begin
-      seg_q    <= seg_i;
-      stored_q <= (seg_i.huff == HuffStored);
+      seg_q    <= seg.seg;
+      stored_q <= (seg.seg.huff == HuffStored);
     end
   end
 
@@ -263,23 +239,23 @@ module amp_feeder #(
 
   // The beat's valid never depends on the consumer's ready.
   always_comb begin
-    out_ready = stored_q ? lit_ready_i : strm_ready_i;
+    out_ready = stored_q ? lit.ready : strm.ready;
     out_fire  = out_valid && out_ready;
   end
 
   always_comb begin
-    strm_valid_o = out_valid && !stored_q;
-    strm_data_o = acc_q[W*8-1:0];
-    strm_bytes_o = out_bytes;
-    strm_last_o = out_last;
-    strm_user_o = (pos_q < 32'(seg_q.prime_len));
-    lit_valid_o = out_valid && stored_q;
-    lit_count_o = out_bytes;
-    lit_in_bytes_o = InBytesW'(out_bytes);
-    lit_last_o = out_last;
+    strm.valid = out_valid && !stored_q;
+    strm.data = acc_q[W*8-1:0];
+    strm.bytes = out_bytes;
+    strm.last = out_last;
+    strm.user = (pos_q < 32'(seg_q.prime_len));
+    lit.valid = out_valid && stored_q;
+    lit.count = out_bytes;
+    lit.in_bytes = InBytesW'(out_bytes);
+    lit.last = out_last;
     for (int unsigned j = 0; j < W; j++) begin
-      lit_tok_o[j]         = '0;
-      lit_tok_o[j].len_lit = TokLenW'(acc_q[j*8+:8]);
+      lit.tok[j]         = '0;
+      lit.tok[j].len_lit = TokLenW'(acc_q[j*8+:8]);
     end
   end
 
@@ -294,13 +270,13 @@ module amp_feeder #(
       fill_shift = (fill_q > FillW'(W)) ? fill_q - FillW'(W) : '0;
     end
     for (int unsigned j = 0; j < DB; j++) begin
-      rsp_masked[j*8+:8] = (DbW'(j) < DbW'(rd_rsp_bytes_i)) ? rd_rsp_data_i[j*8+:8] : 8'h00;
+      rsp_masked[j*8+:8] = (DbW'(j) < DbW'(rd.rsp_bytes)) ? rd.rsp_data[j*8+:8] : 8'h00;
     end
     acc_d  = acc_shift;
     fill_d = fill_shift;
     if (rsp_take) begin
       acc_d  = acc_shift | ((AccBytes * 8)'(rsp_masked) << {fill_shift, 3'b000});
-      fill_d = fill_shift + FillW'(rd_rsp_bytes_i);
+      fill_d = fill_shift + FillW'(rd.rsp_bytes);
     end
   end
 
@@ -319,7 +295,7 @@ module amp_feeder #(
       end else begin
         if (out_fire && out_last) last_sent_q <= 1'b1;
         if (out_fire) pos_q <= pos_q + 32'(out_bytes);
-        if (rsp_take && !prime_open_q) bytes_q <= bytes_q + 32'(rd_rsp_bytes_i);
+        if (rsp_take && !prime_open_q) bytes_q <= bytes_q + 32'(rd.rsp_bytes);
       end
     end
   end
@@ -337,7 +313,7 @@ module amp_feeder #(
       .clear_i   (seg_fire),
       .in_valid_i(rsp_take && !prime_open_q),
       .in_data_i (rsp_masked),
-      .in_bytes_i(rd_rsp_bytes_i),
+      .in_bytes_i(rd.rsp_bytes),
       .crc_o     (crc_o),
       .adler_o   (adler_o),
       .busy_o    (ck_busy)

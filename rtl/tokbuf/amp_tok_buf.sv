@@ -12,9 +12,9 @@
 //   both halves are full, the block-record FIFO is full, the histogram read-out or a clearing
 //   takes the cycle, a dynamic or auto block would close while the previous one is locked, or
 //   the writer is held at a block boundary.
-// Handshakes: seg_*, tok_*, lit_*, blk_*, row_* and hist are AXI-style; dbg_blk and win_hist
+// Handshakes: seg, tok, lit, rows (blk_* and row_*) and hist are AXI-style; dbg_blk and win_hist
 //   as their interfaces say. The next segment command is taken only after the row with
-//   row_seg_end_o has been taken and no histogram is locked.
+//   rows.row_seg_end has been taken and no histogram is locked.
 module amp_tok_buf #(
     parameter  int unsigned Config   = amp_cfg_pkg::ConfigServer,
     localparam int unsigned W        = amp_cfg_pkg::lane_bytes(Config),
@@ -22,49 +22,80 @@ module amp_tok_buf #(
     localparam int unsigned InBytesW = $clog2(W * amp_pkg::MatchLenMax + 1)
 ) (
     // Clock and synchronous active-low reset
-    input  logic                                          clk_i,
-    input  logic                                          rst_ni,
-    // Segment command
-    input  logic                                          seg_valid_i,
-    output logic                                          seg_ready_o,
-    input  amp_pkg::amp_seg_t                             seg_i,
+    input  logic               clk_i,
+    input  logic               rst_ni,
+    // Segment command (amp_seg_if)
+           amp_seg_if.dst      seg,
     // Tokens of the match-search lane (amp_tok_if, W tokens a beat)
-    input  logic                                          tok_valid_i,
-    output logic                                          tok_ready_o,
-    input  amp_pkg::amp_tok_t  [                   W-1:0] tok_i,
-    input  logic               [              CountW-1:0] tok_count_i,
-    input  logic               [            InBytesW-1:0] tok_in_bytes_i,
-    input  logic                                          tok_last_i,
+           amp_tok_if.dst      tok,
     // Literal tokens of a stored segment from the feeder (amp_tok_if, W tokens a beat)
-    input  logic                                          lit_valid_i,
-    output logic                                          lit_ready_o,
-    input  amp_pkg::amp_tok_t  [                   W-1:0] lit_tok_i,
-    input  logic               [              CountW-1:0] lit_count_i,
-    input  logic               [            InBytesW-1:0] lit_in_bytes_i,
-    input  logic                                          lit_last_i,
-    // Block records to the encoder
-    output logic                                          blk_valid_o,
-    input  logic                                          blk_ready_i,
-    output logic                                          blk_seg_end_o,
-    output logic               [amp_pkg::BlockBytesW-1:0] blk_bytes_o,
-    // Token rows to the encoder
-    output logic                                          row_valid_o,
-    input  logic                                          row_ready_i,
-    output amp_pkg::amp_tok_t  [                   W-1:0] row_tok_o,
-    output logic               [              CountW-1:0] row_count_o,
-    output logic                                          row_blk_end_o,
-    output logic                                          row_seg_end_o,
+           amp_tok_if.dst      lit,
+    // Block records and token rows to the encoder (amp_tok_row_if, W tokens a row)
+           amp_tok_row_if.src  rows,
     // Histogram read-out of closed dynamic and auto blocks to the Huffman table builder
-           amp_hist_if.src                                hist,
+           amp_hist_if.src     hist,
     // Block-boundary hold and step from the debug unit
-           amp_dbg_blk_if.lane                            dbg_blk,
+           amp_dbg_blk_if.lane dbg_blk,
     // Debug window on the histograms of the last closed dynamic or auto block
-           amp_dbg_win_if.tgt                             win_hist,
+           amp_dbg_win_if.tgt  win_hist,
     // Status
-    output logic                                          busy_o
+    output logic               busy_o
 );
 
   import amp_pkg::*;
+
+  // Interface signals under the names the logic below uses (wires only).
+  logic                       seg_valid_i;
+  logic                       seg_ready_o;
+  amp_seg_t                   seg_i;
+  logic                       tok_valid_i;
+  logic                       tok_ready_o;
+  amp_tok_t [          W-1:0] tok_i;
+  logic     [     CountW-1:0] tok_count_i;
+  logic     [   InBytesW-1:0] tok_in_bytes_i;
+  logic                       tok_last_i;
+  logic                       lit_valid_i;
+  logic                       lit_ready_o;
+  amp_tok_t [          W-1:0] lit_tok_i;
+  logic     [     CountW-1:0] lit_count_i;
+  logic     [   InBytesW-1:0] lit_in_bytes_i;
+  logic                       lit_last_i;
+  logic                       blk_valid_o;
+  logic                       blk_ready_i;
+  logic                       blk_seg_end_o;
+  logic     [BlockBytesW-1:0] blk_bytes_o;
+  logic                       row_valid_o;
+  logic                       row_ready_i;
+  amp_tok_t [          W-1:0] row_tok_o;
+  logic     [     CountW-1:0] row_count_o;
+  logic                       row_blk_end_o;
+  logic                       row_seg_end_o;
+
+  assign seg_valid_i      = seg.valid;
+  assign seg.ready        = seg_ready_o;
+  assign seg_i            = seg.seg;
+  assign tok_valid_i      = tok.valid;
+  assign tok.ready        = tok_ready_o;
+  assign tok_i            = tok.tok;
+  assign tok_count_i      = tok.count;
+  assign tok_in_bytes_i   = tok.in_bytes;
+  assign tok_last_i       = tok.last;
+  assign lit_valid_i      = lit.valid;
+  assign lit.ready        = lit_ready_o;
+  assign lit_tok_i        = lit.tok;
+  assign lit_count_i      = lit.count;
+  assign lit_in_bytes_i   = lit.in_bytes;
+  assign lit_last_i       = lit.last;
+  assign rows.blk_valid   = blk_valid_o;
+  assign blk_ready_i      = rows.blk_ready;
+  assign rows.blk_seg_end = blk_seg_end_o;
+  assign rows.blk_bytes   = blk_bytes_o;
+  assign rows.row_valid   = row_valid_o;
+  assign row_ready_i      = rows.row_ready;
+  assign rows.row_tok     = row_tok_o;
+  assign rows.row_count   = row_count_o;
+  assign rows.row_blk_end = row_blk_end_o;
+  assign rows.row_seg_end = row_seg_end_o;
 
   localparam int unsigned TB = amp_cfg_pkg::tok_buf_tokens(Config);
   localparam int unsigned Rows = TB / W;

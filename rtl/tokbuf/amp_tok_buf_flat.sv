@@ -1,9 +1,9 @@
 // amp_tok_buf_flat: amp_tok_buf with flat ports, for unit synthesis and timing and for
 //   integrations that do not use SystemVerilog interfaces.
-// Function: instantiates the token buffer of configuration Config; the histogram read-out
-//   interface (amp_hist_if) becomes the hist_* ports, the block hold (amp_dbg_blk_if) the dbg_*
-//   ports and the histogram window (amp_dbg_win_if) the win_* ports, named after their
-//   signals; every other port is amp_tok_buf's, unchanged.
+// Function: instantiates the token buffer of configuration Config; each interface port becomes
+//   a group of ports named after its signals: seg_* (amp_seg_if), tok_* and lit_* (amp_tok_if),
+//   blk_* and row_* (amp_tok_row_if), hist_* (amp_hist_if), dbg_* (amp_dbg_blk_if) and win_*
+//   (amp_dbg_win_if); busy_o is amp_tok_buf's.
 // Latency: none added (wires only).
 // Handshakes: those of amp_tok_buf, unchanged.
 module amp_tok_buf_flat #(
@@ -16,30 +16,30 @@ module amp_tok_buf_flat #(
     // Clock and synchronous active-low reset
     input  logic                                                                  clk_i,
     input  logic                                                                  rst_ni,
-    // Segment command
+    // Segment command (amp_seg_if)
     input  logic                                                                  seg_valid_i,
     output logic                                                                  seg_ready_o,
     input  amp_pkg::amp_seg_t                                                     seg_i,
-    // Tokens of the match-search lane
+    // Tokens of the match-search lane (amp_tok_if)
     input  logic                                                                  tok_valid_i,
     output logic                                                                  tok_ready_o,
     input  amp_pkg::amp_tok_t  [                   W-1:0]                         tok_i,
     input  logic               [              CountW-1:0]                         tok_count_i,
     input  logic               [            InBytesW-1:0]                         tok_in_bytes_i,
     input  logic                                                                  tok_last_i,
-    // Literal tokens of a stored segment from the feeder
+    // Literal tokens of a stored segment from the feeder (amp_tok_if)
     input  logic                                                                  lit_valid_i,
     output logic                                                                  lit_ready_o,
     input  amp_pkg::amp_tok_t  [                   W-1:0]                         lit_tok_i,
     input  logic               [              CountW-1:0]                         lit_count_i,
     input  logic               [            InBytesW-1:0]                         lit_in_bytes_i,
     input  logic                                                                  lit_last_i,
-    // Block records to the encoder
+    // Block records to the encoder (amp_tok_row_if, blk_*)
     output logic                                                                  blk_valid_o,
     input  logic                                                                  blk_ready_i,
     output logic                                                                  blk_seg_end_o,
     output logic               [amp_pkg::BlockBytesW-1:0]                         blk_bytes_o,
-    // Token rows to the encoder
+    // Token rows to the encoder (amp_tok_row_if, row_*)
     output logic                                                                  row_valid_o,
     input  logic                                                                  row_ready_i,
     output amp_pkg::amp_tok_t  [                   W-1:0]                         row_tok_o,
@@ -69,6 +69,61 @@ module amp_tok_buf_flat #(
     output logic                                                                  busy_o
 );
 
+  amp_seg_if seg_if (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni)
+  );
+
+  amp_tok_if #(
+      .N(W)
+  ) tok_if (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni)
+  );
+
+  amp_tok_if #(
+      .N(W)
+  ) lit_if (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni)
+  );
+
+  amp_tok_row_if #(
+      .N(W)
+  ) rows_if (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni)
+  );
+
+  assign seg_if.valid      = seg_valid_i;
+  assign seg_ready_o       = seg_if.ready;
+  assign seg_if.seg        = seg_i;
+
+  assign tok_if.valid      = tok_valid_i;
+  assign tok_ready_o       = tok_if.ready;
+  assign tok_if.tok        = tok_i;
+  assign tok_if.count      = tok_count_i;
+  assign tok_if.in_bytes   = tok_in_bytes_i;
+  assign tok_if.last       = tok_last_i;
+
+  assign lit_if.valid      = lit_valid_i;
+  assign lit_ready_o       = lit_if.ready;
+  assign lit_if.tok        = lit_tok_i;
+  assign lit_if.count      = lit_count_i;
+  assign lit_if.in_bytes   = lit_in_bytes_i;
+  assign lit_if.last       = lit_last_i;
+
+  assign blk_valid_o       = rows_if.blk_valid;
+  assign rows_if.blk_ready = blk_ready_i;
+  assign blk_seg_end_o     = rows_if.blk_seg_end;
+  assign blk_bytes_o       = rows_if.blk_bytes;
+  assign row_valid_o       = rows_if.row_valid;
+  assign rows_if.row_ready = row_ready_i;
+  assign row_tok_o         = rows_if.row_tok;
+  assign row_count_o       = rows_if.row_count;
+  assign row_blk_end_o     = rows_if.row_blk_end;
+  assign row_seg_end_o     = rows_if.row_seg_end;
+
   amp_hist_if #(
       .K(K)
   ) hist_if (
@@ -89,37 +144,16 @@ module amp_tok_buf_flat #(
   amp_tok_buf #(
       .Config(Config)
   ) u_tok_buf (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .seg_valid_i   (seg_valid_i),
-      .seg_ready_o   (seg_ready_o),
-      .seg_i         (seg_i),
-      .tok_valid_i   (tok_valid_i),
-      .tok_ready_o   (tok_ready_o),
-      .tok_i         (tok_i),
-      .tok_count_i   (tok_count_i),
-      .tok_in_bytes_i(tok_in_bytes_i),
-      .tok_last_i    (tok_last_i),
-      .lit_valid_i   (lit_valid_i),
-      .lit_ready_o   (lit_ready_o),
-      .lit_tok_i     (lit_tok_i),
-      .lit_count_i   (lit_count_i),
-      .lit_in_bytes_i(lit_in_bytes_i),
-      .lit_last_i    (lit_last_i),
-      .blk_valid_o   (blk_valid_o),
-      .blk_ready_i   (blk_ready_i),
-      .blk_seg_end_o (blk_seg_end_o),
-      .blk_bytes_o   (blk_bytes_o),
-      .row_valid_o   (row_valid_o),
-      .row_ready_i   (row_ready_i),
-      .row_tok_o     (row_tok_o),
-      .row_count_o   (row_count_o),
-      .row_blk_end_o (row_blk_end_o),
-      .row_seg_end_o (row_seg_end_o),
-      .hist          (hist_if),
-      .dbg_blk       (dbg_blk_if),
-      .win_hist      (win_if),
-      .busy_o        (busy_o)
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .seg     (seg_if),
+      .tok     (tok_if),
+      .lit     (lit_if),
+      .rows    (rows_if),
+      .hist    (hist_if),
+      .dbg_blk (dbg_blk_if),
+      .win_hist(win_if),
+      .busy_o  (busy_o)
   );
 
   always_comb begin
