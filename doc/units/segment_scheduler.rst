@@ -367,8 +367,9 @@ Synthesis and pre-placement timing of the unit alone, server configuration, slow
 
 gives the feeder (with its checksum unit) a worst setup slack of +465.9 ps, no failing path.
 The worst path is the segment range's start address (``src_addr + prime_len``, 48 bits) to
-``rd_req_addr_o``. That run was made before the feeder took interface ports; the same logic
-is now synthesized as ``amp_feeder_flat`` (not rerun). The scheduler was not synthesized alone (its ``job`` port is an interface).
+``rd_req_addr_o``. The figure is of the feeder with flat ports; the same logic is now
+synthesized as ``amp_feeder_flat``, which was not run. The scheduler was not synthesized
+alone (its ``job`` port is an interface).
 
 Hazards and ordering
 --------------------
