@@ -294,6 +294,9 @@ Handshakes and hazards
   record and coding taken together, re-read requests (pieces of 1 to 65535 bytes) and beats,
   write beats, writes only into free table sets, releases of full sets, dynamic groups only
   with their set loaded.
+* ``dv/assertions/amp_tok_row_chk.sv`` (bound to the ``rows`` port by
+  ``amp_tok_row_bind.sv``): on the block records and on the token rows, valid held until
+  ready with the payload stable, a row count of at most ``W``, valid and ready known.
 
 RAMs
 ----
