@@ -3,18 +3,20 @@ Known issues
 
 Features of the specification that this release does not have yet, tests that fail, targets
 that are missed or not measured, and weaknesses found by review. One line and a reason each.
-Figures name the make target that measured them; the README's results table carries the same
-figures.
+Figures name the make target or test that measured them; the README's results table carries
+the same figures. Figures marked "measured with the 1 KiB cap, before the server cap of 4 KiB"
+were taken while the server configuration's inflate read cap was 1 KiB a lane; they have not
+been measured again under the server cap of 4 KiB.
 
-Features not built
-------------------
+Features not built and limits of built features
+-----------------------------------------------
 
 =========================================== ==================================================
 Feature                                     State and reason
 =========================================== ==================================================
-Multi-lane segmenting with priming          Built (``doc/units/segment_scheduler.rst``): split,
-                                            priming, staging and moves, checksum combine,
-                                            tested by ``test_top_segments``. One
+Multi-lane segmenting with priming          Built (``doc/units/segment_scheduler.rst``):
+                                            split, priming, staging and moves, checksum
+                                            combine, tested by ``test_top_segments``. One
                                             multi-segment job runs at a time: a second one,
                                             and the jobs behind it in dispatch order, wait for
                                             its result (a one-entry job table).
@@ -22,73 +24,26 @@ Multi-segment output share                  A segment may only write up to the n
                                             staging base (``cap * start / N``): a job whose
                                             stream fits in ``cap`` can still end with
                                             ``ErrOutOverflow`` when one segment exceeds its
-                                            share (incompressible input with ``cap`` close
-                                            to the stored size).
-Multi-segment moves: lanes' tail            The moves of a side-by-side job start only once
-                                            segments 0 and 1 have both ended (their final
-                                            ends are not known before) and then run at the
-                                            read port's rate; the port idles for the 4,400
-                                            cycles of the lanes' last blocks before that.
-                                            Moving the acknowledged part of a running segment
-                                            needs a per-requester count of acknowledged bytes
-                                            from the write DMA (not built).
-Sequential segments staged                  With more segments than lanes, the next segment
-                                            is offered in the cycle after a lane of the job
+                                            share (incompressible input with ``cap`` close to
+                                            the stored size).
+Multi-segment moves: lanes' tail            Moves run several at a time at the read port's
+                                            rate, but none starts before segments 0 and 1 have
+                                            both ended (their final ends are not known
+                                            before): the port idles for the 4,400 cycles of
+                                            the lanes' last blocks (table builder, encoder)
+                                            before the first move. Moving the acknowledged
+                                            part of a running segment needs a per-requester
+                                            count of acknowledged bytes from the write DMA
+                                            (not built). Worst case, incompressible data on
+                                            four lanes, the moves make a job about 1.75 times
+                                            as long (computed in the unit page, not measured).
+Sequential segments staged                  With more segments than lanes, the next segment is
+                                            offered in the cycle after a lane of the job
                                             frees, before the ended segment is placed and
-                                            final (two to three cycles later), so it is
-                                            staged and moved (up to 512 KiB each) where it
-                                            could have written in place; found by reading
-                                            the RTL, not measured.
-Inflate table fill: zero lengths            The fill takes one symbol a cycle, those of length
-                                            0 too (about 150 of a text block's 286): a
-                                            find-first-set over a mask of the non-zero lengths
-                                            would halve a typical fill.
-Inflate: literal pairs                      Only a second literal code of at most 6 bits is
-                                            paired, never at input end, and never in a fixed
-                                            block (whose literal codes have 8 or 9 bits).
-Inflate read requests per lane              Not capped to what the lane needs: a lane asks for
-                                            its whole source range and its bit buffer takes
-                                            two beats, so the read DMA's per-requester ID cap
-                                            alone bounds its outstanding reads.
-Source gather: list start                   Built (``doc/units/gather.rst``). A translator
-                                            reads the list only from the job's first source
-                                            range on, so every gather job, and every segment
-                                            of a multi-segment one, waits one read latency
-                                            for its first entries; a read at job load would
-                                            need a longer walk generation than one bit.
-Source gather: segments walk from entry 0   Each segment of a multi-segment gather job, and
-                                            each encoder re-read port, walks the list from
-                                            its first entry: a later segment reads the list
-                                            entries before its start and passes over them
-                                            at 2 cycles each (not measured).
-Source gather: short elements               The walker takes about 4 cycles per element (2
-                                            per element passed over) and list reads share
-                                            the response stream: elements shorter than about
-                                            four data beats read below one beat a cycle (not
-                                            measured).
-Source gather: element end past 2**48       An element whose address plus length passes
-                                            2**48 is not rejected; its reads wrap.
-Source gather: inflate last error           ``INF_STATUS.LAST_ERR`` shows ``RD_SLVERR`` for
-                                            a job that completes with ``GATHER_LIST``: the
-                                            lane's own result, before the path replaces
-                                            the code.
-Source gather: flops                        About 2,400 flops a translator in the server
-                                            configuration (entry buffer, re-packer hold and
-                                            response register), ten translators; not
-                                            synthesized yet.
-Source gather: model and tests              The reference model has no ``GATHER_LIST`` code,
-                                            no ``BAD_LENGTH`` check of an empty list and
-                                            still calls a gather job ``UNSUPPORTED`` (the
-                                            predictor's build limits); the descriptor-check
-                                            test (``test_top_queues``, ``desc_errors``)
-                                            still expects ``UNSUPPORTED`` for its gather
-                                            descriptor.
-Multi-segment moves in series               A staged segment is moved only after its
-                                            predecessor is final, so the moves run one after
-                                            another at the end of a side-by-side job (worst
-                                            case about 1.75 times the job's time on
-                                            incompressible data on four lanes, computed in
-                                            the unit page, not measured).
+                                            final (two to three cycles later), so it is staged
+                                            and moved (up to 512 KiB each) where it could have
+                                            written in place; found by reading the RTL, not
+                                            measured.
 Inflate table fill: distance zero lengths   The litlen fill skips zero lengths; the distance
                                             fill still takes every one of its at most 30
                                             symbols a cycle (it runs beside the longer litlen
@@ -96,24 +51,62 @@ Inflate table fill: distance zero lengths   The litlen fill skips zero lengths; 
 Inflate: literal pairs                      Only a second literal code of at most 6 bits is
                                             paired, never at input end, and never in a fixed
                                             block (whose literal codes have 8 or 9 bits).
-Inflate read cap and stored blocks          A lane keeps at most 1 KiB of chunk reads in
-                                            flight (``doc/units/inflate_lane.rst``, "Source
-                                            reads"): at 200-cycle reads a stored block passes
-                                            at about 3.8 bytes a cycle, not 16; a source at an
-                                            unaligned address costs one more burst a chunk.
+Inflate read cap, bring-up stored blocks    The bring-up cap stays 2 chunks of 512 bytes (1
+                                            KiB, ``doc/units/inflate_lane.rst``, "Source reads
+                                            and their cap"): by the page's rule ``(C - 1) *
+                                            K`` = 512 bytes ahead at 200-cycle reads, about
+                                            2.6 bytes a cycle of source, below the copy
+                                            engine's 16, so a bring-up stored block or context
+                                            record passes at that rate (computed, not
+                                            measured). A source at an unaligned address costs
+                                            one more burst a chunk in both configurations.
 Inflate read cap, bring-up literal rate     Bring-up inflate of literal-heavy level-6 streams
                                             fell from 1.106 to 1.046 bytes a cycle with the
-                                            cap (``test_top_inflate_perf[cfg1-literal]``; 8-beat
-                                            chunks gave 0.878): the read DMA splits each chunk
-                                            at 8-beat aligned blocks, so an unaligned chunk
-                                            takes one more of the 4 IDs a bring-up requester
-                                            may hold. Chunk ends on the source's block
-                                            boundaries (with a bit buffer that takes a partial
-                                            beat inside the stream) would remove the loss; not
-                                            built. The other inflate rates did not fall.
-Source gather                               Specified in ``doc/descriptors.rst``; a descriptor
-                                            with ``flags.gather`` completes with
-                                            ``UNSUPPORTED``.
+                                            cap (``test_top_inflate_perf[cfg1-literal]``;
+                                            8-beat chunks gave 0.878): the read DMA splits
+                                            each chunk at 8-beat aligned blocks, so an
+                                            unaligned chunk takes one more of the 4 IDs a
+                                            bring-up requester may hold. Chunk ends on the
+                                            source's block boundaries (with a bit buffer that
+                                            takes a partial beat inside the stream) would
+                                            remove the loss; not built. The other inflate
+                                            rates did not fall.
+Source gather: list start                   Built (``doc/units/gather.rst``). A translator
+                                            reads the list only from the job's first source
+                                            range on, so every gather job, and every segment
+                                            of a multi-segment one, waits one read latency for
+                                            its first entries; a read at job load would need a
+                                            longer walk generation than one bit.
+Source gather: segments walk from entry 0   Each segment of a multi-segment gather job, and
+                                            each encoder re-read port, walks the list from its
+                                            first entry: a later segment reads the list
+                                            entries before its start and passes over them at 2
+                                            cycles each (not measured).
+Source gather: short elements               The walker takes about 4 cycles per element (2 per
+                                            element passed over) and list reads share the
+                                            response stream: elements shorter than about four
+                                            data beats read below one beat a cycle (not
+                                            measured).
+Source gather: element end past 2**48       An element whose address plus length passes 2**48
+                                            is not rejected; its reads wrap.
+Source gather: inflate last error           ``INF_STATUS.LAST_ERR`` shows ``RD_SLVERR`` for a
+                                            job that completes with ``GATHER_LIST``: the
+                                            lane's own result, before the path replaces the
+                                            code.
+Source gather: flops                        About 2,400 flops a translator in the server
+                                            configuration (entry buffer, re-packer hold and
+                                            response register), ten translators; not
+                                            synthesized.
+Source gather: re-read order                A translator continues from its current element
+                                            for a range that starts at or after it (the
+                                            encoder's block re-reads in increasing order among
+                                            them) and re-walks the list from entry 0 otherwise
+                                            (one read latency more). That the encoder's
+                                            re-reads come in increasing order is assumed from
+                                            its page, not checked by a bound checker.
+Source gather: order FIFO ready             The order FIFO's write ready is combinational from
+                                            its pop in the same cycle (a path from the
+                                            response side into the request side), not timed.
 Stateful jobs: stream header over 1 KiB     A first or middle job whose source ends inside a
                                             zlib or gzip header (``FEXTRA``, ``FNAME``,
                                             ``FCOMMENT``) whose tail would pass the record's
@@ -129,201 +122,99 @@ Stateful jobs: restore cost                 A restore always reads the whole 34,
                                             ``hist_valid``; reading only the valid history
                                             would make early jobs of a stream cheaper.
 Stateful jobs: save writes                  The four writes of a save (history, replay, tail,
-                                            header) are sequential, each waiting for its
-                                            write responses; the replay and tail beats take
-                                            ``D / 128 + 2`` cycles each. The save figure of
+                                            header) are sequential, each waiting for its write
+                                            responses; the replay and tail beats take ``D /
+                                            128 + 2`` cycles each. The save figure of
                                             ``test_top_inflate_state_figure`` (12,332 cycles,
-                                            7,090 before the read cap) spans the next job's
-                                            restore and closing header write too (its window
-                                            ends at the stream's last record write), so the
-                                            save alone is not measured; by difference it was
-                                            about 3,800 cycles before the cap.
-Stateful jobs: restore under the read cap   The context record (34,880 bytes) is read under
-                                            the lane's 1 KiB read cap: a full restore takes
-                                            8,097 to 8,319 cycles at 200-cycle reads
-                                            (``test_top_inflate_state_figure``), 2,647 to
-                                            3,083 before the cap. A larger cap for the
-                                            record's range (it is consumed at 16 bytes a
-                                            cycle) would restore the earlier figure; not
-                                            built.
+                                            measured with the 1 KiB cap, before the server cap
+                                            of 4 KiB; 7,090 before any read cap) spans the
+                                            next job's restore and closing header write too
+                                            (its window ends at the stream's last record
+                                            write), so the save alone is not measured; by
+                                            difference it was about 3,800 cycles before the
+                                            cap.
+Stateful jobs: restore and the read cap     The context record (34,880 bytes) is read under
+                                            the lane's read cap: a full restore took 8,097 to
+                                            8,319 cycles at 200-cycle reads
+                                            (``test_top_inflate_state_figure``, measured with
+                                            the 1 KiB cap, before the server cap of 4 KiB),
+                                            2,647 to 3,083 before any cap. The server cap of 4
+                                            KiB is meant to pass the record at the copy
+                                            engine's 16 bytes a cycle; its restore figure is
+                                            not in this file yet. The bring-up cap stays 1
+                                            KiB.
 Stateful jobs: dispatch hold                A middle or last job whose record is in use by a
-                                            running job holds the inflate path's job input,
-                                            so a job of another queue behind it waits too.
+                                            running job holds the inflate path's job input, so
+                                            a job of another queue behind it waits too.
 Stateful jobs: aborted job                  An aborted stateful job writes no record: the
                                             record stays as the previous job left it (open),
-                                            and software that goes on with the stream after
-                                            an abort gets output without the aborted part.
+                                            and software that goes on with the stream after an
+                                            abort gets output without the aborted part.
 Stateful jobs: bit offsets near 512 MiB     A restored job counts stream bits from the
                                             record's first byte in a 32-bit offset: a source
                                             within 34,880 bytes of the 2**29-byte limit would
                                             wrap it.
-Inflate controller size                     ``amp_inf_ctrl`` has grown to about 890 lines
-                                            with the restore states (record header, skips,
-                                            history load, replay): past the coding standard's
-                                            600 lines of logic; the restore sequence is to
-                                            move into a module of its own.
-Debug window targets                        The debug unit's window requester and the
-                                            encoder's code-table target (WIN_CODES) are built;
-                                            the hash-table, histogram and inflate-history read
-                                            ports are not, and their paths answer every read
-                                            with ``rsp_err`` (``amp_dbg_win_none``), so
-                                            DBG_WIN_DATA of WIN_HASH, WIN_HIST and WIN_INF_HIST
-                                            answers SLVERR.
-WIN_CODES not tested                        No test reads the code-table window: the halt tests
-                                            read WIN_HASH and WIN_INF_HIST only. Its word layout
-                                            (``doc/units/encoder.rst``) is checked by lint and
-                                            elaboration, not by simulation.
-Halt at a block boundary, lane side         The debug unit drives every lane's hold and step
-                                            and reads held, but no lane has a block hold yet:
-                                            both paths tie held to 0, so HALT_BLOCK never reads
-                                            HALTED and no block is stepped. The lint waiver for
-                                            ``hold`` and ``step`` of ``amp_dbg_blk_if`` stays
-                                            until the lanes read them.
+Inflate controller size                     The restore sequence (record header, check, skips,
+                                            history load) is in ``amp_inf_restore``;
+                                            ``amp_inf_ctrl`` still has about 650 lines of
+                                            logic (900 with ports and declarations), with the
+                                            block hold: past the coding standard's 600. The
+                                            save decision and the result are the next parts to
+                                            move out.
 HALT_BLOCK leaves dispatch running          A job the queue manager dispatches while the block
-                                            is halted at block boundaries drops HALTED until it
-                                            stands before its first block; a window read of its
-                                            lane may wait for that lane's ``req_ready``.
+                                            is halted at block boundaries drops HALTED until
+                                            it stands before its first block; a window read of
+                                            its lane may wait for that lane's ``req_ready``.
 Block step kept by idle lanes               A step reaches every held lane, idle ones too; an
                                             idle lane keeps it for the first block of its next
                                             job until hold drops, so such a job's first block
                                             runs without a step of its own.
+HALT_BLOCK after one step                   In a test run with the debug unit's block halt and
+                                            the token buffer's block hold both merged,
+                                            HALT_BLOCK was seen not to halt again after the
+                                            first step; the cause is not analysed in this
+                                            file, and whether this tree still shows it was not
+                                            checked here (the block-halt tests,
+                                            ``test_top_dbg_halt_block`` and
+                                            ``test_top_dbg_halt_block_window``, carry no
+                                            expected-failure mark).
 Window read held past the router time-out   A target that keeps ``req_ready`` low (its owner
                                             busy, e.g. after HALT_NONE while the read waits)
                                             gets the read answered SLVERR by the router after
                                             256 cycles; the debug unit stays busy, and the
                                             router answers its other registers SLVERR, until
                                             the target has answered.
-Counter sources driven 0                    INF_SYMBOLS, INF_BLOCKS, STALL stage 1 (match
-                                            search) and stage 6 (inflate decode) are tapped in
-                                            the debug unit, but the inflate lane's ``symbols``,
-                                            ``block_end`` and ``stall_decode`` and the
-                                            compression path's ``stall[1]`` are driven 0 until
-                                            those lanes drive them, so the counts are 0.
-Inflate controller size                     The restore sequence (record header, check,
-                                            skips, history load) is in ``amp_inf_restore``;
-                                            ``amp_inf_ctrl`` still has about 650 lines of
-                                            logic (900 with ports and declarations), with the
-                                            block hold: past the coding standard's 600. The
-                                            save decision and the result are the next parts
-                                            to move out.
-Debug window                                Not built: the read ports into the hash tables,
-                                            histograms and code tables, and the debug unit's
-                                            side; every DBG_WIN_DATA read answers SLVERR
-                                            (``doc/units/debug_perf.rst``). The inflate
-                                            history's read port is built (``win_hist[i]`` of
-                                            ``amp_inf_path``, ``doc/units/copy_engine.rst``).
-Halt at a block boundary, block step        Not built in the debug unit: HALT_BLOCK halts at
-                                            the next job boundary like HALT_JOB (WHERE reads
-                                            WHERE_JOB), and DBG_STEP lets one job go. The
-                                            inflate lanes take their block hold and step
-                                            (``blk[i]`` of ``amp_inf_path``); the debug unit
-                                            does not drive them yet.
 Inflate block hold and the packer           While an inflate lane is held at a block boundary
                                             the copy engine's packer keeps the block's last
                                             partial beat (up to ``D/8 + 15`` bytes), because
                                             every beat but a write's last must be full; those
                                             bytes reach memory only after the hold ends.
-Inflate history window: bytes never written The history RAMs are not cleared, so a debug-window
-                                            read of history bytes that no job has written
-                                            answers what the RAMs hold, not 0.
-Inflate hold, window and events untested    No project test drives the inflate lanes' block
-                                            hold and step, reads their history window or
-                                            checks the symbols, block-end and decode-stall
-                                            events yet: the debug unit does not connect them
-                                            on this branch (``test_top_dbg`` stays expected
-                                            to fail there).
-Inflate lane timing after the read cap,     Not synthesized again: the fill's find-first-set
-fill skip and window                        before the length read, the window's address
-                                            multiplexer on the history read address (the copy
-                                            engine's worst path) and the read-request unit
-                                            are new logic on paths that had little margin.
-                                            code tables and inflate history; every
-                                            DBG_WIN_DATA read answers SLVERR
-                                            (``doc/units/debug_perf.rst``). The histogram
-                                            port is built in the token buffer, not yet
-                                            connected to the debug unit.
-Halt at a block boundary, block step        Not built: HALT_BLOCK halts at the next job
-                                            boundary like HALT_JOB (WHERE reads WHERE_JOB), and
-                                            DBG_STEP lets one job go; the compression lanes'
-                                            token buffers have the block hold, not yet driven
-                                            by the debug unit; the inflate lanes have none.
-Counter sources not tapped                  INF_SYMBOLS, INF_BLOCKS, STALL stage 1 (match
-                                            search) and stage 6 (inflate decode) count 0: the
-                                            match-search lane has no event port yet, and the
-                                            debug unit does not yet count the inflate path's
-                                            ``symbols``, ``block_end`` and ``stall_decode``
-                                            event fields, which the lanes now drive.
-Blocks by coding                            BLOCKS_STORED, _FIXED and _DYNAMIC count the table
-                                            builder's answers, so blocks of segments whose
-                                            coding the descriptor fixes (huff stored or fixed)
-                                            are not counted.
+Inflate history window: bytes never written The history RAMs are not cleared, so a
+                                            debug-window read of history bytes that no job has
+                                            written answers what the RAMs hold, not 0.
+Blocks by coding                            Not built: BLOCKS_STORED, _FIXED and _DYNAMIC
+                                            count the table builder's answers, so blocks of
+                                            segments whose coding the descriptor fixes (huff
+                                            stored or fixed) are not counted.
 Trace ring record opcode                    The queue manager keeps no opcode for a job ended
                                             before dispatch: its record says 0xFF.
 Counter select area                         Each of the 48 counters has its own 128-to-1
                                             multiplexer of 6-bit increments (about 36,000
-                                            two-input multiplexers); not synthesized yet.
+                                            two-input multiplexers); not synthesized.
 =========================================== ==================================================
 
 Tests that fail or are expected to fail
 ---------------------------------------
 
-=================================================== ===========================================
-Test                                                Reason
-=================================================== ===========================================
-``test_top_dbg_counts[cfg0-inflate]``,              xfail: INF_SYMBOLS and INF_BLOCKS count 0
-``[cfg1-inflate]``                                  (tapped, but driven 0 by the lane); the
-                                                    model counts 786 symbols and 3 blocks of
-                                                    the known job, the counters 0. Every other
-                                                    inflate and bus count matches.
-``test_top_dbg_halt_job[compress]``, ``[inflate]``  xfail: DBG_WIN_DATA answers SLVERR while
-                                                    halted (the WIN_HASH and WIN_INF_HIST read
-                                                    ports are not built). Halt, step and resume pass, with
-                                                    outputs equal to the unhalted run's.
-``test_top_dbg_halt_block[compress]``,              xfail: the lanes have no block hold yet
-``[inflate]``                                       (held tied to 0), so DBG_STATUS never reads
-                                                    WHERE_BLOCK and no block is stepped. Once
-                                                    the lanes hold: after the last step the
-                                                    test polls DBG_STATUS while the last block
-                                                    runs, and a lane that has gone idle is held,
-                                                    so the poll can see HALTED after the record
-                                                    and report it as written while halted when
-                                                    that block takes longer than the 200 cycles
-                                                    the test waits.
-``test_top_gather[*]`` (8),                         xfail: source gather is not built; every
-``test_top_driver_gather[cfg0]``, ``[cfg1]``        gather descriptor completes with
-                                                    UNSUPPORTED (tests written from
-                                                    ``doc/descriptors.rst`` and
-                                                    ``doc/units/gather.rst``).
-``test_top_inflate_reads[cfg0-*]`` (2)              xfail: the read cap of
-                                                    ``doc/units/inflate_lane.rst`` is not
-                                                    built; a stored-block job was seen with 9
-                                                    bursts (4,096 bytes) in flight against a
-                                                    cap of 4 (1,152 bytes).
-``test_inflate_fill[0]``, ``[1]``                   xfail (from the test itself): the
-                                                    zero-length skip is not built; all 39
-                                                    headers are above the page's bound with
-                                                    the skip (for example 426 cycles against
-                                                    197), every one within the bound without
-                                                    it. Once the skip lands, the xfail branch
-                                                    of the test is to become a failure.
-``test_top_dbg_halt_window[*]`` (4),                xfail: the window's read ports into the
-``test_top_dbg_halt_block_window[*]`` (2)           inflate history, histograms and code
-                                                    tables answer SLVERR (tie-offs); HALT_BLOCK
-                                                    acts as HALT_JOB.
-``test_top_dbg_halt_block[compress]``,              xfail: HALT_BLOCK is not built; it acts as
-``[inflate]``                                       HALT_JOB, so DBG_STATUS never reads
-                                                    WHERE_BLOCK and no block is stepped.
-``test_top_queues[desc_errors-0]``, ``[-1]``        fail: its gather descriptor (flags.gather,
-                                                    ``gather_count`` 1, ``src_addr`` at
-                                                    source bytes, not a list) is expected to
-                                                    complete ``UNSUPPORTED`` (the predictor's
-                                                    build limits); gather is now built, so the
-                                                    block reads those bytes as a list entry and
-                                                    completes ``GATHER_LIST``. Every other
-                                                    descriptor check of the test matches. The
-                                                    expectation and the model are to follow
-                                                    ``doc/descriptors.rst``, "Gather list".
-=================================================== ===========================================
+No test of this release carries an expected-failure mark for this build. The remaining marks
+are conditional and do not apply here: ``xfail_unbuilt`` of the compress and multi-segment
+tests (taken only when the testbench's statement of the build lists the feature as missing),
+the checksum-combine bench's mark (taken only without ``rtl/feed/amp_cksum_comb.sv``) and the
+inflate tests' expected failure for streams answered ``UNSUPPORTED`` (their list,
+``DYNAMIC_PENDING``, is empty).
+The gather, driver-gather, inflate read-cap, fill-bound, debug-window, HALT_BLOCK and inflate
+counter tests had such marks before the units they test were merged; the marks were removed
+with the merge. A full ``make test`` run of the merged tree is not recorded in this file.
 
 Targets
 -------
@@ -331,53 +222,56 @@ Targets
 =========================================== ==================================================
 Target (server configuration)               State
 =========================================== ==================================================
-512 KiB compress at >= 27 B/cycle           Missed: 17.22 B/cycle in the target's set-up
-(lanes = 4, dynamic, prime 8 KiB)           (lanes = 4, dynamic, fast, prime 8 KiB, gzip,
-                                            200-cycle reads out of order across IDs,
-                                            30,439 cycles from doorbell to record;
+512 KiB compress, lanes 4, >= 27 B/cycle    Missed after two attempts: best 17.22 B/cycle in
+                                            the target's set-up (lanes = 4, dynamic, fast,
+                                            prime 8 KiB, gzip, 200-cycle reads out of order
+                                            across IDs, 30,439 cycles from doorbell to record;
                                             ``make test``, ``test_top_segments_rate_512k``;
-                                            16.55 before the moves overlapped). Cause
+                                            16.55 B/cycle and 31,673 cycles before the moves
+                                            overlapped). Cause
                                             (``doc/units/segment_scheduler.rst``, "Cycle
-                                            budget of the four-lane job"): the source,
-                                            priming and the 239,362 moved bytes all cross
-                                            the 32 B/cycle read port, a bound of 24,633
-                                            cycles (21.3 B/cycle) for this scheme; the rest
-                                            is the 4,400-cycle tail of the lanes' last
-                                            blocks (table builder, encoder at 8 tokens a
-                                            cycle) before the moves can start. 27 B/cycle
-                                            needs at most 72,512 moved bytes (a quarter of
-                                            the output). Lanes = 1, fixed, prime 0:
-                                            7.71 B/cycle (``test_top_compress_rate_mix512k``).
-Inflate of zlib level-6 streams at >= 3     Met in the server configuration (``make test``,
-B/cycle per lane, both lanes busy           ``test_top_inflate_perf[cfg0-l6]``, two 16 KiB
-                                            streams of the mix, 200-cycle reads): both lanes
-                                            busy 3.16 B/cycle per lane, the same two streams
-                                            on one lane alone 3.76, with the 1 KiB read cap
-                                            per lane (3.10 and 3.67 before it). Each job's own rate is
+                                            budget of the four-lane job"): the source, priming
+                                            and moved bytes all cross the 32 B/cycle read
+                                            port, (524,288 + 24,576 + 239,362) / 32 = 24,633
+                                            cycles, a bound of 21.3 B/cycle for this scheme;
+                                            27 B/cycle would allow at most 72,512 moved bytes,
+                                            and the job moves 239,362 (81% of its 295,079-byte
+                                            output). The rest is the 4,400-cycle tail of the
+                                            lanes' last blocks (table builder, encoder at 8
+                                            tokens a cycle) before the moves can start. Lanes
+                                            = 1, fixed, prime 0: 7.71 B/cycle
+                                            (``test_top_compress_rate_mix512k``).
+Inflate level 6, 2 lanes, >= 3 B/cycle each Met in the server configuration, measured with the
+                                            1 KiB cap, before the server cap of 4 KiB (``make
+                                            test``, ``test_top_inflate_perf[cfg0-l6]``, two 16
+                                            KiB streams of the mix, 200-cycle reads): both
+                                            lanes busy 3.16 B/cycle per lane, the same two
+                                            streams on one lane alone 3.76 (3.10 and 3.67
+                                            before any read cap). Each job's own rate is
                                             within 3% of its rate alone (4.34 and 3.11 against
                                             4.34 and 3.18): the two-lane figure is set by the
-                                            slower stream. The earlier two-lane figure (1.55)
-                                            compared other streams than the one-lane figure.
-                                            Bring-up's one lane (8 KiB streams): 2.47 B/cycle
-                                            with the read cap (2.39 before it; 2.81
-                                            before the output mover and the
-                                            trace ring took their requesters: its 8 reads in
-                                            flight are shared by more requesters, each with
-                                            its guaranteed ID (a one-requester read there
-                                            fell from 1.80 to 1.20 B/cycle,
-                                            ``test_rdma_rate``)); not analysed further.
+                                            slower stream. Bring-up's one lane (8 KiB streams,
+                                            its cap of 1 KiB unchanged): 2.47 B/cycle (2.39
+                                            before the cap; 2.81 before the output mover and
+                                            the trace ring took their requesters: its 8 reads
+                                            in flight are shared by more requesters, each with
+                                            its guaranteed ID (a one-requester read there fell
+                                            from 1.80 to 1.20 B/cycle, ``test_rdma_rate``));
+                                            not analysed further.
 Inflate of literal-heavy streams            Measured, no target of its own: zlib level 6 on
                                             data of 1.28 bytes a symbol, 1.18 B/cycle on one
                                             lane, 0.92 literal/length symbols a cycle from
                                             doorbell to record (``make test``,
-                                            ``test_top_inflate_perf[cfg0-literal]``); its
-                                            literals' codes are mostly longer than the 6 bits
-                                            that the lane pairs.
-4 KiB compress, lanes = 1, 100-cycle        Fixed: met (README, ``test_top_compress_latency_4k``).
-memory                                      Dynamic: 1,605 cycles, met (target 2,400;
-                                            ``make test``,
-                                            ``test_top_compress_latency_4k_dynamic``; fixed 934
-                                            in the same run).
+                                            ``test_top_inflate_perf[cfg0-literal]``, measured
+                                            with the 1 KiB cap, before the server cap of 4
+                                            KiB); its literals' codes are mostly longer than
+                                            the 6 bits that the lane pairs.
+4 KiB compress, lanes 1, 100-cycle memory   Met: fixed 935 cycles (target 1,200; ``make
+                                            test``, ``test_top_compress_latency_4k``), dynamic
+                                            1,606 cycles (target 2,400;
+                                            ``test_top_compress_latency_4k_dynamic``), with
+                                            the match lane's bank request registers (one cycle
+                                            more latency).
 Compressed size, ``huff = auto`` (design    On the model (``make ratio``), with the hash
 aims: level fast at most 105% of zlib       width by level and shared reads of
 level 1, level default at most zlib level   ``doc/compressed_output.rst``: on the Calgary
@@ -413,13 +307,28 @@ within 3% of lanes = 1                      matches byte for byte: on the Calgar
 Counters and trace under 1% loss            Met on smaller jobs than the benchmarks: with
                                             every counter selected and enabled, the on-chip
                                             trace recording and the trace ring written,
-                                            against both off in the same run, 0.017% more
+                                            against both off in the same run, 0.016% more
                                             cycles for a 64 KiB compress of the mix (lanes 1,
-                                            fast, dynamic) and 0.055% for a 32 KiB zlib
+                                            fast, dynamic) and 0.042% for a 32 KiB zlib
                                             level-6 inflate, 200-cycle memory (``make test``,
-                                            ``test_top_dbg_cost``). The 512 KiB compress and
-                                            the two-lane inflate benchmarks are not run with
-                                            them on.
+                                            ``test_top_dbg_cost``, the run of the README's
+                                            table; an earlier run gave 0.017% and 0.055%). The
+                                            512 KiB compress and the two-lane inflate
+                                            benchmarks are not run with them on.
+Lane and token buffer RAM macros (aim 100)  Design aim of about 100 macros for a server match
+                                            lane with its token buffer, missed after two
+                                            attempts: 160 (128 for the lane: 96
+                                            ``fakeregfile_128x64`` for the hash table, 32 for
+                                            the history; 32 for the token buffer: 16
+                                            ``fakeram7_256x256`` and 16
+                                            ``fakeregfile_128x64``), counted on the elaborated
+                                            units (Yosys ``read_slang`` with
+                                            ``AMP_ASAP7_MACROS``, ``hierarchy`` and ``stat``),
+                                            not from a synthesis report. The first attempt
+                                            took the lane from 224 to 128, the second the
+                                            token buffer from 144 to 32 (bring-up buffer 40 to
+                                            12). The hash table's 16 banks of 256 x 192 bits
+                                            and the history now set the count.
 =========================================== ==================================================
 
 Timing and layout
@@ -459,8 +368,21 @@ Timing and layout
   "Timing": the header loop stopped on a registered count, the input-end checks registered, a
   second window for the decode loop): those three paths then passed, but the worst slack
   became -90.8 ps (total -2,771 ps) on the bit buffer's ``avail`` count and pointers, which hang
-  off the header's late advance, so it was not taken; -54.6 ps is the best figure. The lane
-  still needs its advance decided from registers.
+  off the header's late advance, so it was not taken; -54.6 ps is the best figure after two
+  attempts. The lane still needs its advance decided from registers. It was not synthesized
+  again after this release's changes to it: the fill's find-first-set before the length
+  read, the history window's address multiplexer on the history read address (the copy
+  engine's worst path) and the read-request unit (``amp_inf_rdreq``) are new logic on paths
+  that had little margin.
+* The match selector's history read data are not registered before its S3 loop
+  (``doc/units/match_selector.rst``, "Why the read data are not registered before the loop":
+  a register would need a second read port per possible entry, a bubble in S3, or other
+  selection rules): RAM data, rotation, extension compare, stop, entry choice, the exit's
+  word and the next read's address or enable are one cycle. The bring-up lane passes with
+  +632.2 ps on that path (``make synth SYNTH_TOP=amp_match_lane_flat CONFIG=1``: 41,085
+  cells, 6,293 flops, 16 macros); the server lane, whose ``W = 8`` makes the loop longer, was
+  not synthesized on this release's RTL, so its slack is not known (the selector alone gave
+  +320.6 ps before the first window's read came from the loop).
 * The copy engine's assembly path, formerly the least margin (+38.2 ps), has +410.0 ps alone
   since C0 computes its per-byte selects (``make synth SYNTH_TOP=amp_copy_engine CONFIG=0``,
   ``doc/units/copy_engine.rst``); the bring-up top's figure (+112.2 ps on that path) is from
@@ -487,8 +409,9 @@ Verification and build
   they also differ for stored blocks split at 65,535 bytes and for the empty stored block that
   closes a segment. The counter tests use one dynamic segment, where both agree, so the
   difference is not tested.
-* ``make test`` is far over the ten minutes CI aims at: in ``.ci/run`` on an 8-core machine
-  its 691 tests took 29 minutes 41 seconds (126 minutes of CPU; the whole run 34 minutes
+* ``make test`` is far over the ten minutes CI aims at: in ``.ci/run`` on an 8-core machine,
+  in a run before the last merges of this release (the tests added since are not in its
+  count), its 691 tests took 29 minutes 41 seconds (126 minutes of CPU; the whole run 34 minutes
   28 seconds). On a 2-core machine the run is estimated, not measured, at about 70 to 80
   minutes (the CPU time over two cores plus the top-level builds, which then run side by
   side with fewer tests), inside CI's 120 minutes with little margin. The largest parts are
@@ -500,11 +423,10 @@ Verification and build
   dynamic codes, which the top-level dynamic and auto tests compare byte for byte with the
   reference model, so they are covered there, not in isolation.
 * The token buffer's block hold and histogram window (``doc/units/token_buffer.rst``) are
-  exercised by no test in the repository: the top drives ``hold``, ``step`` and the window's
-  requests to 0 until the debug unit's wiring lands (the HALT_BLOCK and window tests of
-  ``test_top_dbg`` stay xfail until then). Their bound checks (``amp_tok_buf_chk``: held only
-  while hold, a block starts from a held stop only after a step, one window read outstanding,
-  each answered once) run in every top-level test but see only the tied-off values there.
+  exercised only through the debug unit at the top level (``test_top_dbg_halt_block[compress]``
+  and ``test_top_dbg_halt_block_window``); there is no unit test of them. Their bound checks
+  (``amp_tok_buf_chk``: held only while hold, a block starts from a held stop only after a
+  step, one window read outstanding, each answered once) run in every top-level test.
 * The top-level Verilator build exhausts memory in the bring-up configuration when every
   variable of ``amp_cde_top`` is public to VPI; the build exposes only the top ports
   (``dv/tests/top/amp_top_public.vlt``).
@@ -567,10 +489,10 @@ Verification and build
   exercised there and in ``test_top_inflate_state_lanes`` only.
 * A stateful job whose tail would exceed 1,024 bytes (a gzip header of over about 1,000
   bytes cut by a job) is specified to complete ``UNSUPPORTED``; no test posts one.
-* Saving a context with 32 KiB of history took 6,419 cycles with 200-cycle memory
-  (``test_top_inflate_state_figure[fixed]``), about twice the design bound of the inflate-lane
-  page (about 2,200 cycles plus four write latencies); restoring it took 2,646 cycles (bound
-  about 2,400 plus the decode of the job's source). Not analysed.
+* Before the inflate read cap, saving a context with 32 KiB of history took 6,419 cycles with
+  200-cycle memory (``test_top_inflate_state_figure[fixed]``), about twice the design bound of
+  the inflate-lane page (about 2,200 cycles plus four write latencies); restoring it took 2,646
+  cycles (bound about 2,400 plus the decode of the job's source). Not analysed.
 * The save and restore figures are measured from the host side: restore from the middle job's
   first read of its record to its first write of the record (this includes decoding the job's
   4 source bytes and its destination write), save from that write to the last record write's
@@ -599,11 +521,13 @@ Structure found in review
 * A server match lane has 128 ``fakeregfile_128x64`` macros (96 for the hash table: 16 rows of
   256 x 192 bits; 32 for the history), bring-up 16 (8 and 8), counted on the elaborated lane
   (Yosys ``read_slang`` with ``AMP_ASAP7_MACROS`` and the macros as black boxes, then
-  ``hierarchy`` and ``stat`` on ``amp_match_lane_flat``), not from a synthesis report; with
-  its token buffer a lane is still over the aim of about 100 macros. Register bits counted
-  the same way (after ``proc``, ``stat -width``): 13,080 a server lane, 31,173 before. The lane's cells, flops
-  and timing after the bucket rows, epochs, shared reads and one-byte slot extension have not
-  been measured (``make synth`` not run); the figures in its unit pages are older.
+  ``hierarchy`` and ``stat`` on ``amp_match_lane_flat``), not from a synthesis report; with its
+  token buffer (32 macros) a server lane has 160, over the aim of about 100 ("Targets").
+  Register bits counted the same way (after ``proc``, ``stat -width``): 13,080 a server lane,
+  31,173 before. The bring-up lane was synthesized on this release's RTL ("Timing and layout");
+  the server lane was not, and the server figures of its unit pages are older. Its output FIFO
+  (17 beats of 225 bits, 3,825 bits) is below the macro threshold and maps to flops in each of
+  the four server lanes.
 * Token buffer, block hold and window: the window reads the literal/length counts of the last
   dynamic or auto block only when it closed while ``hold`` was high (its read-out then keeps
   them); for a block that closed without hold they read 0, since the read-out clears them for
@@ -620,9 +544,6 @@ Structure found in review
   on the lane's ``tok_valid`` and count in the same cycle; that path and the unpacking on
   ``row_tok_o`` into the encoder are not timed (``make synth`` not run on the buffer since the
   change; the synthesis figures of its unit page are of the earlier two-port organisation).
-* The selector's history read for the first window of an extended match takes its address
-  from the loop's choice of exit (RAM data, extension compare, entry choice, address), since a
-  slot holds only ``W + 1`` bytes; the path is not timed.
 * The hash table sweeps itself (writes every row empty) for 256 cycles (128 in bring-up) after
   reset and after every 127 segments, with ``seg.ready`` low.
 * At level default (four-byte hash) no position gets a match of length 3
@@ -632,8 +553,6 @@ Structure found in review
 * The level-fast figures of the rules test's three-byte repeats are loose: about half of the
   planted repeats are found (the others are dropped by bank conflicts), and the test asks for a
   quarter.
-* The position width of the match lane (20 bits) is a literal in four files with no check
-  against the segment length; it is safe for segments of up to 512 KiB plus priming only.
 * ``amp_lane_history``'s header says that a read and a write of one word in one cycle return
   the old word; ``amp_ram_2p`` leaves that word undefined (the macros do), so the header
   should say that the reader never uses it. The match-lane tests pass on the macro branch.
@@ -668,8 +587,8 @@ Structure found in review
   path can restart the round of queues whose jobs go to the other (they then get more than
   their weight, never less); the weight bound of ``doc/units/queue_manager.rst`` holds for
   queues whose jobs go to one path. One dispatch every other cycle over both paths.
-* The selector's extension loop (``amp_match_sel``) is a one-cycle recurrence with about
-  +320 ps before placement; the distance decode could be registered one-hot to shorten it.
+* The selector's S3 loop (above, "Timing and layout") could be shortened by a distance
+  decode registered one-hot; not built.
 * Huffman table builder (``doc/units/huffman_builder.rst``):
 
   * Its issue interval is 222.8 cycles a table for 128-bin blocks (``make test``,
@@ -680,14 +599,14 @@ Structure found in review
     2,900 (full blocks) instead of the 1,100 that the 27 B/cycle budget of
     ``doc/architecture.rst`` assumed, which puts that budget about 1% over its target. A
     sorter that gives out two keys a cycle would bring the tree stage to ``m`` cycles.
-  * Its area, 194,928 cells with 30,187 flops and 19 register-file macros
-    (``make synth SYNTH_TOP=amp_huff_builder_flat CONFIG=0``, +459.5 ps before placement),
-    is far over the 40,000 cells past which the specification lays a design out unit by
-    unit, and too large to route on this machine. The 316-cell insertion sorter is the largest part (about 75,000 generic gates
-    alone); the four per-lane output stages, the stage record FIFOs and the flop arrays of
-    the tree and the length buffer make most of the rest. A smaller sorter (runs of 64 keys
-    merged), a sorter without symbol numbers (symbols found from the histogram by rank), and
-    output stages that share their packer would shrink it; none is built.
+  * Its area, 194,928 cells with 30,187 flops and 19 register-file macros (``make synth
+    SYNTH_TOP=amp_huff_builder_flat CONFIG=0``, +459.5 ps before placement), is far over the
+    40,000 cells past which the specification lays a design out unit by unit, and too large to
+    route on this machine. The 316-cell insertion sorter is the largest part (about 75,000
+    generic gates alone); the four per-lane output stages, the stage record FIFOs and the flop
+    arrays of the tree and the length buffer make most of the rest. A smaller sorter (runs of 64
+    keys merged), a sorter without symbol numbers (symbols found from the histogram by rank),
+    and output stages that share their packer would shrink it; none is built.
   * Results of one lane pass another lane's held result port only while each lane has at most
     two results in the builder (its two result slots); a lane's token buffer, with two halves,
     cannot close a third block before its encoder takes the first, so the limit is not
@@ -709,19 +628,16 @@ Verification of the driver, gather, inflate reads and debug window
   lasts until the lane takes the chunk's last beat from the read DMA, later, so the test checks
   a necessary condition of the cap, not the lane's credit count itself. Reads are told apart
   by the job's source and context-record address ranges. It runs in the server configuration
-  only: the bring-up cap (8 chunks of one burst) equals that configuration's 8 reads
+  only: the bring-up cap (2 chunks of 512 bytes, 8 bursts) equals that configuration's 8 reads
   outstanding on the whole port, so the bus cannot show a lane passing it (a first run on the
   uncapped lane passed there, which is why it was taken out).
 * The fill-bound test computes the page's per-header bound in the test (``inf_fill_bound``)
-  from the header's fields; against the current lane (no skip) it was exact on some headers
+  from the header's fields, so the bound and the lane share the page as their only source; on
+  the lane without the zero-length skip the bound without the skip was exact on some headers
   and never below the measurement (0 to 53 cycles above).
 * The window tests pick the lane that ran a one-lane job by its contents (which lane takes a
   job is not specified); WIN_HIST is checked only at block boundaries reached under
   HALT_BLOCK, where the token buffer's page says its counts are exact. WIN_HASH is not tested.
-* Gather with a stateful middle or last job: the gather page lets the job's first read range
-  (the context record) pass untranslated and translates every later range, while the inflate
-  lane's page requests the record in chunks of one burst, so all chunks of the record but the
-  first would be taken as source ranges. ``test_top_driver_gather`` posts such jobs.
 * Gather: a decompress whose list is shorter than ``src_len`` but whose stream ends before the
   missing bytes is not tested (whether the lane reads the missing part is timing-dependent),
   nor DECERR on a list, an abort during a gather job, or the rate with short elements.
