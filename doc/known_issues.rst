@@ -327,8 +327,8 @@ Lane and token buffer RAM macros (aim 100)  Design aim of about 100 macros for a
                                             not from a synthesis report. The first attempt
                                             took the lane from 224 to 128, the second the
                                             token buffer from 144 to 32 (bring-up buffer 40 to
-                                            12). The hash table's 16 banks of 256 x 192 bits
-                                            and the history now set the count.
+                                            12). The lane's hash table (96) and history (32)
+                                            now set the count.
 =========================================== ==================================================
 
 Timing and layout

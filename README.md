@@ -33,7 +33,7 @@ write. The top module is `amp_cde_top` (`rtl/top/amp_cde_top.sv`).
             v             v                    v             v
   +--------------------------------+  +------------------------------+
   | read DMA: bursts, 4 KiB split, |  | write DMA: packing, WSTRB,   |
-  | ID reorder buffer, credits     |  | capacity, responses          |
+  | ID reorder, credits, gather    |  | capacity, responses          |
   +---------------+----------------+  +--------------+---------------+
                   +-----------------+-----------------+
                                     v
@@ -53,6 +53,9 @@ write. The top module is `amp_cde_top` (`rtl/top/amp_cde_top.sv`).
 | queues | 64 | 4 |
 | AXI data width | 256 | 128 |
 | reads / writes outstanding | 64 / 32 | 8 / 4 |
+| token buffer per lane | 2 x 16K tokens | 2 x 4K tokens |
+| inflate read cap per lane | 16 x 256 B (4 KiB) | 2 x 512 B (1 KiB) |
+| performance counters / on-chip trace entries of 64 bits | 48 / 512 (4 KiB) | 8 / 256 |
 
 Features of this release: raw Deflate, zlib and gzip in both directions; compression with
 stored, fixed, dynamic and auto coding (the cheapest of the three by exact bit cost, block by
@@ -66,10 +69,12 @@ descriptors, per-queue cache caps, nop fences, enable, drain and abort; message-
 completions after the last write response; stateful decompress (first, middle and last jobs
 through a context record in host memory); the debug and performance unit (counters with event
 select, snapshot and freeze, the job trace ring, the on-chip event trace with triggers, halt
-and step at job boundaries, the block-boundary hold and step of every lane and the debug
-window's requester, with the encoder's code tables readable). Not built yet: gather, the
-lanes' block holds and the window's hash-table, histogram and history targets
-(`doc/known_issues.rst`).
+and step at job and block boundaries, and reads of the hash tables, histograms, code tables
+and inflate history through the debug window while halted); source gather (a translator per
+source requester walks the descriptor's gather list); per-queue ring, doorbell and MSI state
+in RAM words; a read cap per inflate lane; a C driver (`sw/`), which the driver tests run as a
+client of the simulated block. Not built: the counting of blocks by coding for segments whose
+coding the descriptor fixes (`doc/known_issues.rst`, "Blocks by coding").
 
 What the block does, unit by unit, is in `doc/architecture.rst` and `doc/units/`; the
 descriptor and completion record in `doc/descriptors.rst`; the register map in
@@ -116,9 +121,11 @@ compressed sizes beside Python's zlib levels 1 and 6, measured in the same run),
 ## Measured results
 
 Each figure names the make target that measured it; targets are the specification's. Cycle
-figures are from the `make test` run of this release's `.ci/run` (its figure report: 685
-passed, 6 expected failures, the debug unit's parts not built); the inflate-lane slack is from
-before the last timing change of that unit (`doc/known_issues.rst`).
+figures are from `make test` runs before the last merges of this release (the `.ci/run` figure
+report of that earlier build: 685 passed, 6 expected failures); a full `make test` run of the
+merged tree is not recorded here. The server inflate rates and the stateful restore and save
+cycles were measured with the 1 KiB cap, before the server cap of 4 KiB. The inflate-lane
+slack is from before this release's changes to that unit (`doc/known_issues.rst`).
 
 | figure (server configuration unless named) | measured | target | make target |
 |---|---|---|---|
@@ -131,18 +138,21 @@ before the last timing change of that unit (`doc/known_issues.rst`).
 | compressed size, huff=fixed, lanes=1, Calgary corpus, share of zlib level 1 with Z_FIXED | fast 107.3%, default 99.8% (bring-up 122.4%, 124.0%) | design aims 100%, 95% | `make ratio CORPUS=<folder> HUFF=fixed` (`CONFIG=1`) |
 | the same on the project's generated cases | fast 106.1%, default 100.1% (bring-up 114.1%, 113.0%) | design aims 100%, 95% | `make ratio HUFF=fixed` (`CONFIG=1`) |
 | compressed size, lanes=4 and prime 32 KiB against lanes=1, level fast, huff=auto, Calgary corpus (same run) | 100.0% (1,328,715 B against 1,328,830 B) | within 3% | `make ratio CORPUS=<folder> SEGMENTS=1` |
-| inflate, both lanes busy, zlib level-6 streams of the mix, 200-cycle reads, 1 KiB read cap per lane | 3.16 B/cycle per lane (3.10 uncapped, same run set-up) | 3 | `make test` (test_top_inflate_perf[cfg0-l6]) |
-| inflate, one lane alone, the same streams | 3.76 B/cycle (bring-up 2.47; uncapped 3.67 and 2.39) | 3 (both lanes busy) | `make test` (test_top_inflate_perf) |
-| inflate, one lane, literal-heavy level-6 streams (1.28 B a symbol) | 1.18 B/cycle (bring-up 1.05, down from 1.11 uncapped: `doc/known_issues.rst`; server uncapped 1.18) | none | `make test` (test_top_inflate_perf[cfg0-literal]) |
+| inflate, both lanes busy, zlib level-6 streams of the mix, 200-cycle reads | 3.16 B/cycle per lane, measured with the 1 KiB cap, before the server cap of 4 KiB (3.10 uncapped, same run set-up) | 3 | `make test` (test_top_inflate_perf[cfg0-l6]) |
+| inflate, one lane alone, the same streams | 3.76 B/cycle, measured with the 1 KiB cap, before the server cap of 4 KiB (bring-up 2.47 with its 1 KiB cap; uncapped 3.67 and 2.39) | 3 (both lanes busy) | `make test` (test_top_inflate_perf) |
+| inflate, one lane, literal-heavy level-6 streams (1.28 B a symbol) | 1.18 B/cycle, measured with the 1 KiB cap, before the server cap of 4 KiB (bring-up 1.05, down from 1.11 uncapped: `doc/known_issues.rst`; server uncapped 1.18) | none | `make test` (test_top_inflate_perf[cfg0-literal]) |
 | inflate lane, dynamic block header and table build (zero code lengths skipped), worst / mean of 63 blocks | 298 / 243.1 cycles (462 / 423 before the skip) | none | `make test` (test_inflate_lane) |
-| stateful inflate, restore of a context with 32 KiB of history (middle job, fixed block), 200-cycle memory, from the record's first read to its first write | 8,097 cycles (dynamic block: 8,319), under the 1 KiB read cap; 2,647 (3,084) before it | none (design bound about 6,800 under the cap) | `make test` (test_top_inflate_state_figure) |
-| stateful inflate, save of the same context, from the record's first write to the stream's last record write response (the window also holds the last job's restore) | 11,875 cycles (dynamic block: 12,332); 6,422 (7,096) before the read cap | none (design bound about 3,000 for the save alone) | `make test` (test_top_inflate_state_figure) |
+| stateful inflate, restore of a context with 32 KiB of history (middle job, fixed block), 200-cycle memory, from the record's first read to its first write | 8,097 cycles (dynamic block: 8,319), measured with the 1 KiB cap, before the server cap of 4 KiB; 2,647 (3,084) before any cap | none (design bound about 6,800 under the 1 KiB cap) | `make test` (test_top_inflate_state_figure) |
+| stateful inflate, save of the same context, from the record's first write to the stream's last record write response (the window also holds the last job's restore) | 11,875 cycles (dynamic block: 12,332), measured with the 1 KiB cap, before the server cap of 4 KiB; 6,422 (7,096) before any cap | none (design bound about 3,000 for the save alone) | `make test` (test_top_inflate_state_figure) |
 | Huffman table builder, first histogram beat to last result beat, 128-bin block / worst case | 847 / 1,553 cycles | none | `make test` (test_huff, hb_test_latency) |
 | Huffman table builder, issue interval, all lanes back to back, 128-bin blocks | 222.8 cycles a table | none | `make test` (test_huff, hb_test_latency) |
 | match-search lane input rate, text-and-binary mix | 8.0 B/cycle (bring-up 4.0) | 8 (4) | `make test` (test_match_lane) |
 | counters and trace on against off, same run: 64 KiB compress (lanes=1, fast, dynamic) / 32 KiB zlib level-6 inflate of the mix, 200-cycle memory | +0.016% / +0.042% cycles | under 1% loss | `make test` (test_top_dbg_cost) |
 | nop, doorbell to completion record, 100-cycle memory | 149 cycles (bring-up 152) | none | `make test` (test_top_nop) |
-| server units, worst setup slack before placement, 500 MHz, slow corner | -54.6 ps (inflate lane) to +918.8 ps (checksum); each unit page | 0 | `make synth SYNTH_TOP=<unit> CONFIG=0` |
+| server units, worst setup slack before placement, 500 MHz, slow corner | -54.6 ps (inflate lane, best of two attempts, not synthesized again after this release's changes) to +918.8 ps (checksum); each unit page | 0 | `make synth SYNTH_TOP=<unit> CONFIG=0` |
+| bring-up match lane, synthesis before placement | 41,085 cells, 6,293 flops, 16 RAM macros, worst setup slack +632.2 ps (server lane not synthesized) | 0 | `make synth SYNTH_TOP=amp_match_lane_flat CONFIG=1` |
+| bring-up queue manager, synthesis before placement | 56,694 cells, 12,181 flops, worst setup slack +270.1 ps | 0 | `make synth SYNTH_TOP=amp_qm_flat CONFIG=1` |
+| server match lane plus its token buffer, RAM macros counted on the elaborated units (Yosys `read_slang`, `hierarchy`, `stat`; not a synthesis report) | 160 (lane 128, token buffer 32) | design aim about 100, missed after two attempts (`doc/known_issues.rst`) | no make target: Yosys on the elaborated units (`doc/units/match_search_lane.rst`, `doc/units/token_buffer.rst`) |
 | server top as a whole, hierarchical synthesis, RTL before this release's lane, scheduler, write-DMA, stateful and debug changes | 2,559,586 cells, 1,686 RAM macros, 792,255 um2; worst setup slack -1,761.5 ps (core reset fanout, unbuffered before placement), worst core-clock data path -756.6 ps (inflate lane) | 0 | `make synth SYNTH_TOP=amp_cde_top CONFIG=0` with `SYNTH_HIERARCHICAL=1` |
 | copy engine, bring-up, placed and globally routed (earlier revision of the unit) | setup +66.7 ps, no hold violation; detailed routing not finished | 0 | `make -C syn pnr DESIGN=amp_copy_engine CONFIG=1` |
 
