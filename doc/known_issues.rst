@@ -214,7 +214,23 @@ inflate tests' expected failure for streams answered ``UNSUPPORTED`` (their list
 ``DYNAMIC_PENDING``, is empty).
 The gather, driver-gather, inflate read-cap, fill-bound, debug-window, HALT_BLOCK and inflate
 counter tests had such marks before the units they test were merged; the marks were removed
-with the merge. A full ``make test`` run of the merged tree is not recorded in this file.
+with the merge. A full ``make test`` run of the merged tree is not recorded in this file; of
+those tests only the fill-bound test was run on it for this list:
+
+=================================================== ===========================================
+Test                                                Reason
+=================================================== ===========================================
+``test_inflate_fill[0]``, ``[1]``                   fail (run on the merged tree, both
+                                                    configurations): 10 of 39 dynamic headers
+                                                    take longer than the inflate-lane page's
+                                                    per-header bound with the zero-length
+                                                    skip, for example ``literal3k_l6_mem2``
+                                                    block 1: 286 cycles against a bound of
+                                                    283. Either the lane's fill or the page's
+                                                    bound is off by a few cycles on those
+                                                    headers; not analysed. The test has no
+                                                    expected-failure mark.
+=================================================== ===========================================
 
 Targets
 -------
