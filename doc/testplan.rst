@@ -4,9 +4,12 @@ Test plan
 This plan lists the features of Amphora-CDE against the tests and cover points that check
 them, and the specification's verification corner cases against the tests that reach them.
 A feature with no test is marked *not yet covered*. The "Status" column says what was seen
-in the ``make test`` run of ``.ci/run`` for this release: *pass* for tests that were run and
-passed in both configurations, *xfail* for the expected failures that
-``doc/known_issues.rst`` lists; "(unit)" marks a result of the unit test only.
+in the last ``make test`` run of ``.ci/run``, made before the last merges of this release:
+*pass* for tests that were run and passed in both configurations, *xfail* for the expected
+failures that ``doc/known_issues.rst`` lists; "(unit)" marks a result of the unit test only.
+Two statuses are of the merged tree: *fail* for a test run on it that failed (also listed in
+``doc/known_issues.rst``), and *not run* for a test whose expected-failure mark was removed
+when the unit it tests was merged and whose result on the merged tree is not recorded here.
 
 Environment
 -----------
@@ -387,7 +390,7 @@ Figure: ``cmp_512k_mix_rate_lanes4_server`` (``test_top_segments_rate_512k``): 5
 mix, lanes=4, level fast, huff dynamic, prime 8 KiB, gzip, input bytes per cycle from the
 doorbell to the completion record (target 27); 200-cycle reads returned out of order across
 IDs with at most 64 in flight, 200-cycle write responses. Measured: 17.22 B/cycle (30,439
-cycles), target missed.
+cycles), target missed after two attempts (``doc/known_issues.rst``, "Targets").
 
 Host memory and read-DMA rate
 -----------------------------
@@ -616,7 +619,7 @@ Test                                     Checks                                 
                                          JOBS_DONE 2, JOB_ERRORS 1; AXI_RD_BEATS, AXI_WR_BEATS and
                                          the eight AXI_RD_LAT_BIN bins against the port's own
                                          handshakes; no AXI error; stalls at most CYCLES
-``test_top_dbg_counts[*-inflate]``       the same for the inflate-lane events on a zlib level-6       xfail
+``test_top_dbg_counts[*-inflate]``       the same for the inflate-lane events on a zlib level-6       not run
                                          stream with a full flush (INF_SYMBOLS and INF_BLOCKS are
                                          compared, and reported, apart)
 ``test_top_dbg_controls``                ENABLE, snapshot (held until the next), FREEZE over a job,   pass
@@ -638,22 +641,27 @@ Test                                     Checks                                 
                                          jobs in order; TRACE_RD_DATA_HI latch rule; restart
 ``test_top_dbg_trace[none]``             bring-up: nops until the 256 entries wrap; neither           pass
                                          triggered nor stopped; the newest 256 events in order
-``test_top_dbg_halt_job[compress]``,     HALT_JOB while idle (DBG_STATUS, STATUS.HALTED); two jobs    xfail
+``test_top_dbg_halt_job[compress]``,     HALT_JOB while idle (DBG_STATUS, STATUS.HALTED); two jobs    not run
 ``[inflate]``                            held; DBG_STEP releases exactly one; halted again; resume;
                                          both outputs equal the unhalted run's; DBG_WIN_DATA read
-                                         while halted (OKAY by the map; SLVERR in this build) and
-                                         SLVERR while running
-``test_top_dbg_halt_block[compress]``,   HALT_BLOCK on a job of three or more blocks: WHERE_BLOCK,    xfail
+                                         while halted OKAY and SLVERR while running
+``test_top_dbg_halt_block[compress]``,   HALT_BLOCK on a job of three or more blocks: WHERE_BLOCK,    not run
 ``[inflate]``                            one block a DBG_STEP, output equal to the unhalted run's
 ``test_top_dbg_cost``                    the figure below                                             pass
-``test_top_dbg_halt_window[*-inflate]``  HALT_JOB after a job: WIN_INF_HIST of the lane that ran a     xfail
+``test_top_dbg_halt_window[*-inflate]``  HALT_JOB after a job: WIN_INF_HIST of the lane that ran a     not run
                                          7,001-byte inflate holds its last 4 KiB of output (ring
                                          position ``n mod 32768``, the partial newest word too);
                                          word 8192 SLVERR; SLVERR after HALT_NONE; a second run
-``test_top_dbg_halt_window[*-compress]`` the same for WIN_CODES after a raw dynamic compress: words   xfail
+``test_top_dbg_halt_window[*-compress]`` the same for WIN_CODES after a raw dynamic compress: words   not run
                                          0 to 315 equal the canonical codes and lengths of the
                                          model's last dynamic block (parsed by
                                          ``amp_stream_parse``); word 316 SLVERR
+``test_top_dbg_halt_block_window[*]``    HALT_BLOCK on a raw dynamic compress of three token blocks   not run
+                                         of literals: at each block boundary after the first,
+                                         WIN_HIST of the lane holds the last closed block's
+                                         literal/length and distance counts and WIN_CODES its
+                                         codes (the model's blocks, parsed by
+                                         ``amp_stream_parse``); one block a DBG_STEP
 ``test_top_regs[PERF-*]``,               every register of the regions; counters 8 to 47 of           pass
 ``[TRACE-*]``, ``[DBG-*]``               bring-up answer SLVERR; PERF_CNT writes (preload) and the
                                          trace read-back tested above
@@ -694,10 +702,10 @@ Test                                   Checks                                   
                                        compress bytes in, inflate bytes in and out, summed over
                                        lanes) against the model; one trace-ring record per job;
                                        the job_id 0x2a trigger
-``test_top_driver_gather[cfg*]``       the same with gather lists written by                        xfail
+``test_top_driver_gather[cfg*]``       the same with gather lists written by                        not run
                                        ``amp_cde_desc_gather`` for a compress, a decompress and
                                        each job of the stateful stream
-``test_top_gather[cfg*-*]``            one element, 7 elements of 1 to 4,097 bytes with zero-length  xfail
+``test_top_gather[cfg*-*]``            one element, 7 elements of 1 to 4,097 bytes with zero-length  not run
                                        ones, 100 elements with zero-length first, middle and last,
                                        entries past the last byte used (one with a bad address);
                                        compress one lane (fixed, dynamic, auto) and two lanes in
@@ -706,12 +714,12 @@ Test                                   Checks                                   
                                        (compress and decompress: GATHER_LIST), an entry address
                                        with bit 48 (GATHER_LIST), gather_count 0 (BAD_LENGTH),
                                        each followed by the good job
-``test_top_inflate_reads[cfg0-*]``     server: every inflate lane busy, 200-cycle reads, write      xfail
+``test_top_inflate_reads[cfg0-*]``     server: every inflate lane busy, 200-cycle reads, write      not run
                                        back-pressure, a stateful last job reading its record:
                                        each job's bursts in flight on the AXI port at most the
                                        page's cap C (2 C at odd source offsets), its bytes at
                                        most C (K + one beat)
-``test_inflate_fill[0]``, ``[1]``      unit: dynamic headers with mostly zero litlen lengths        xfail
+``test_inflate_fill[0]``, ``[1]``      unit: dynamic headers with mostly zero litlen lengths        fail
                                        (text, digits, four letters) and almost none (the mix,
                                        literal-heavy data): cycles from the header to the decode
                                        start at most the page's bound for that header (parse
@@ -734,17 +742,20 @@ Read DMA: unaligned        ``test_rdma`` (five modules; ID cap and guaranteed mi
 ranges, 4 KiB splits,      ``rd_test_idcap``)
 reorder, ID caps, errors,
 abort
-Source gather              top level, compress and decompress, both configurations: 1 to    not yet
-                           many elements, odd alignments and lengths, zero-length elements,
-                           a list that is too short, a bad entry address, a list read error
-                           (``doc/units/gather.rst``; tests to be written)
+Source gather              ``test_top_gather``, ``test_top_driver_gather`` (section         not run
+                           "Driver, gather and inflate read tests"); model:
+                           ``ampmodel.gather``; empty list: ``test_top_queues``
+                           (``desc_errors``, BAD_LENGTH)
 Write DMA                  top-level compress and inflate tests; W before AW:               pass
                            ``test_top_jobpath_aw_hold``
 Segment split, priming     model: ``dv/tests/model/test_segment.py``; top level:            pass
                            ``test_top_segments*``
 Match search, bank drops,  ``test_match_lane``; top: ``test_top_compress_sizes``            pass
 selection (fast, default)                                                                   (unit)
-Token buffer, histograms   top-level compress tests only; histograms not yet covered        pass
+Token buffer, histograms   top-level compress tests (histograms through the dynamic         pass,
+                           codes); block hold and histogram window:                         not run
+                           ``test_top_dbg_halt_block[compress]``,
+                           ``test_top_dbg_halt_block_window``
 Huffman table builder,     top: ``test_top_compress_cross``, ``test_top_compress_dyn``      pass
 dynamic blocks, auto       model: ``test_huffman.py``
 Encoder, framing (raw,     ``test_top_compress`` (fixed, stored) and                        pass
@@ -764,7 +775,7 @@ Queue QoS, drain, abort    abort: ``test_top_errors_abort``; cap, drain, ring wr
                            class-1 latency, weights, nop fence timing:
                            ``test_top_jobpath_qm``
 Debug, counters, trace,    ``test_top_dbg``, ``test_top_regs`` (above); model:              pass,
-halt                       ``test_perf.py``                                                 xfail
+halt                       ``test_perf.py``                                                 not run
 Reset under traffic        ``test_top_reset``; either domain alone under register traffic:  pass
                            ``test_top_jobpath_reg_reset``
 Error interrupt order      ``test_top_jobpath_irq_order``                                   pass
@@ -821,7 +832,8 @@ Test                                  Stimulus                                  
 ``test_top_queues[desc_errors-*]``    the descriptor checks of the stateful flags: the    pass
                                       middle bit with first, on a nop, a misaligned
                                       ``ctx_addr``, a compress job with first or last, a
-                                      last job on a record never written (CTX_INVALID)
+                                      last job on a record never written (CTX_INVALID);
+                                      an empty gather list (BAD_LENGTH)
 ===================================== =================================================== ========
 
 The statuses of this section are those of the ``make test`` run on the integrated build (the
@@ -892,7 +904,8 @@ Not yet covered
 
 * Histograms of the token buffer (no unit test; the top level checks them only through the
   output).
-* Debug-window reads of the hash tables, histograms and history (their read ports are not
-  built: the tests are xfail), of the code tables (built, not read by any test), and halt at a
-  block boundary (the lanes have no block hold yet: the tests are xfail).
+* Debug-window reads of the hash tables (WIN_HASH): no test compares their words.
+* The driver's memory-mapped hooks (``amp_cde_mmio_bus()``): compiled, run by no test; no
+  test waits on the MSI through the driver.
+* Gather: DECERR on a list, an abort during a gather job, and the rate with short elements.
 * Collected coverage of the checkers' cover properties and of the RTL lines and branches.
