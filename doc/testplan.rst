@@ -829,7 +829,7 @@ Test                                  Stimulus                                  
 (``fixed``, ``default``)              history, 200-cycle memory (figures
                                       ``inflate_ctx_restore_cycles_<strategy>``,
                                       ``inflate_ctx_save_cycles_<strategy>``)
-``test_top_queues[desc_errors-*]``    the descriptor checks of the stateful flags: the    pass
+``test_top_queues[desc_errors-*]``    the descriptor checks of the stateful flags: the    not run
                                       middle bit with first, on a nop, a misaligned
                                       ``ctx_addr``, a compress job with first or last, a
                                       last job on a record never written (CTX_INVALID);
