@@ -654,6 +654,10 @@ Verification of the driver, gather, inflate reads and debug window
 * The window tests pick the lane that ran a one-lane job by its contents (which lane takes a
   job is not specified); WIN_HIST is checked only at block boundaries reached under
   HALT_BLOCK, where the token buffer's page says its counts are exact. WIN_HASH is not tested.
+* ``test_top_dbg_halt_block``: after the last step the test polls DBG_STATUS while the last
+  block runs, and a lane that has gone idle is held, so the poll can see HALTED after the
+  record and report it as written while halted when that block takes longer than the 200
+  cycles the test waits (found in review; not checked against the merged tree).
 * Gather: a decompress whose list is shorter than ``src_len`` but whose stream ends before the
   missing bytes is not tested (whether the lane reads the missing part is timing-dependent),
   nor DECERR on a list, an abort during a gather job, or the rate with short elements.
