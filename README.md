@@ -74,7 +74,8 @@ and inflate history through the debug window while halted); source gather (a tra
 source requester walks the descriptor's gather list); per-queue ring, doorbell and MSI state
 in RAM words; a read cap per inflate lane; a C driver (`sw/`), which the driver tests run as a
 client of the simulated block. Not built: the counting of blocks by coding for segments whose
-coding the descriptor fixes (`doc/known_issues.rst`, "Blocks by coding").
+coding the descriptor fixes, and interface ports on the feeder, token buffer, inflate lane and
+copy engine, which take flat ports (`doc/known_issues.rst`).
 
 What the block does, unit by unit, is in `doc/architecture.rst` and `doc/units/`; the
 descriptor and completion record in `doc/descriptors.rst`; the register map in
