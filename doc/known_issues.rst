@@ -169,15 +169,17 @@ Block step kept by idle lanes               A step reaches every held lane, idle
                                             idle lane keeps it for the first block of its next
                                             job until hold drops, so such a job's first block
                                             runs without a step of its own.
-HALT_BLOCK after one step                   In a test run with the debug unit's block halt and
-                                            the token buffer's block hold both merged,
-                                            HALT_BLOCK was seen not to halt again after the
-                                            first step; the cause is not analysed in this
-                                            file, and whether this tree still shows it was not
-                                            checked here (the block-halt tests,
-                                            ``test_top_dbg_halt_block`` and
-                                            ``test_top_dbg_halt_block_window``, carry no
-                                            expected-failure mark).
+HALT_BLOCK after one step                   Run on the merged tree in the bring-up
+                                            configuration
+                                            (``test_top_dbg_halt_block[compress]`` and
+                                            ``[inflate]``, both fail): after the first
+                                            DBG_STEP the block does not halt again at the next
+                                            block boundary (DBG_STATUS reads HALTED 0, WHERE 0
+                                            for 200 polls). The compress and the inflate job
+                                            both show it; not analysed.
+                                            Block-by-block stepping therefore does not work in
+                                            this tree; the halt at the first block boundary
+                                            does.
 Window read held past the router time-out   A target that keeps ``req_ready`` low (its owner
                                             busy, e.g. after HALT_NONE while the read waits)
                                             gets the read answered SLVERR by the router after
@@ -215,11 +217,19 @@ inflate tests' expected failure for streams answered ``UNSUPPORTED`` (their list
 The gather, driver-gather, inflate read-cap, fill-bound, debug-window, HALT_BLOCK and inflate
 counter tests had such marks before the units they test were merged; the marks were removed
 with the merge. A full ``make test`` run of the merged tree is not recorded in this file; of
-those tests only the fill-bound test was run on it for this list:
+those tests the fill-bound test and the block-halt tests were run on it for this list:
 
 =================================================== ===========================================
 Test                                                Reason
 =================================================== ===========================================
+``test_top_dbg_halt_block[compress]``,              fail (run on the merged tree, bring-up
+``[inflate]``                                       configuration): after the first DBG_STEP
+                                                    the block does not halt again at a block
+                                                    boundary (not halted at WHERE_BLOCK after
+                                                    200 polls), on the compress and the inflate
+                                                    job alike ("HALT_BLOCK after one step"
+                                                    above). The test has no expected-failure
+                                                    mark. The server configuration was not run.
 ``test_inflate_fill[0]``, ``[1]``                   fail (run on the merged tree, both
                                                     configurations): 10 of 39 dynamic headers
                                                     take longer than the inflate-lane page's

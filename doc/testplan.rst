@@ -645,7 +645,7 @@ Test                                     Checks                                 
 ``[inflate]``                            held; DBG_STEP releases exactly one; halted again; resume;
                                          both outputs equal the unhalted run's; DBG_WIN_DATA read
                                          while halted OKAY and SLVERR while running
-``test_top_dbg_halt_block[compress]``,   HALT_BLOCK on a job of three or more blocks: WHERE_BLOCK,    not run
+``test_top_dbg_halt_block[compress]``,   HALT_BLOCK on a job of three or more blocks: WHERE_BLOCK,    fail
 ``[inflate]``                            one block a DBG_STEP, output equal to the unhalted run's
 ``test_top_dbg_cost``                    the figure below                                             pass
 ``test_top_dbg_halt_window[*-inflate]``  HALT_JOB after a job: WIN_INF_HIST of the lane that ran a     not run
