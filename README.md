@@ -69,7 +69,8 @@ descriptors, per-queue cache caps, nop fences, enable, drain and abort; message-
 completions after the last write response; stateful decompress (first, middle and last jobs
 through a context record in host memory); the debug and performance unit (counters with event
 select, snapshot and freeze, the job trace ring, the on-chip event trace with triggers, halt
-and step at job and block boundaries, and reads of the hash tables, histograms, code tables
+and step at job and block boundaries (block-by-block stepping fails its test in this tree:
+after the first step the block does not halt again), and reads of the hash tables, histograms, code tables
 and inflate history through the debug window while halted); source gather (a translator per
 source requester walks the descriptor's gather list); per-queue ring, doorbell and MSI state
 in RAM words; a read cap per inflate lane; a C driver (`sw/`), which the driver tests run as a
