@@ -171,8 +171,10 @@ Block step kept by idle lanes               A step reaches every held lane, idle
                                             runs without a step of its own.
 HALT_BLOCK after one step                   Run on the merged tree in the bring-up
                                             configuration
-                                            (``test_top_dbg_halt_block[compress]`` and
-                                            ``[inflate]``, both fail): after the first
+                                            (``test_top_dbg_halt_block[compress]``,
+                                            ``[inflate]`` and
+                                            ``test_top_dbg_halt_block_window[cfg1]`` fail):
+                                            after the first
                                             DBG_STEP the block does not halt again at the next
                                             block boundary (DBG_STATUS reads HALTED 0, WHERE 0
                                             for 200 polls). The compress and the inflate job
@@ -217,7 +219,8 @@ inflate tests' expected failure for streams answered ``UNSUPPORTED`` (their list
 The gather, driver-gather, inflate read-cap, fill-bound, debug-window, HALT_BLOCK and inflate
 counter tests had such marks before the units they test were merged; the marks were removed
 with the merge. A full ``make test`` run of the merged tree is not recorded in this file; of
-those tests the fill-bound test and the block-halt tests were run on it for this list:
+those tests the fill-bound test, the block-halt tests and the bring-up window tests were run on
+it for this list (the window tests at job boundaries passed):
 
 =================================================== ===========================================
 Test                                                Reason
@@ -230,6 +233,15 @@ Test                                                Reason
                                                     job alike ("HALT_BLOCK after one step"
                                                     above). The test has no expected-failure
                                                     mark. The server configuration was not run.
+``test_top_dbg_halt_block_window[cfg1]``            fail (run on the merged tree, bring-up
+                                                    configuration), the same symptom: block
+                                                    boundary 1 not reached (not halted at
+                                                    WHERE_BLOCK after 200 polls), so no window
+                                                    is read there. The job-boundary window
+                                                    tests
+                                                    ``test_top_dbg_halt_window[cfg1-inflate]``
+                                                    and ``[cfg1-compress]`` passed in the same
+                                                    run. The server configuration was not run.
 ``test_inflate_fill[0]``, ``[1]``                   fail (run on the merged tree, both
                                                     configurations): 10 of 39 dynamic headers
                                                     take longer than the inflate-lane page's

@@ -7,8 +7,10 @@ A feature with no test is marked *not yet covered*. The "Status" column says wha
 in the last ``make test`` run of ``.ci/run``, made before the last merges of this release:
 *pass* for tests that were run and passed in both configurations, *xfail* for the expected
 failures that ``doc/known_issues.rst`` lists; "(unit)" marks a result of the unit test only.
-Two statuses are of the merged tree: *fail* for a test run on it that failed (also listed in
-``doc/known_issues.rst``), and *not run* for a test whose expected-failure mark was removed
+Three statuses are of the merged tree: *fail* for a test run on it that failed (also listed in
+``doc/known_issues.rst``); *pass* for the job-boundary window tests
+(``test_top_dbg_halt_window``), which were run on it in the bring-up configuration only; and
+*not run* for a test whose expected-failure mark was removed
 when the unit it tests was merged and whose result on the merged tree is not recorded here.
 
 Environment
@@ -648,15 +650,15 @@ Test                                     Checks                                 
 ``test_top_dbg_halt_block[compress]``,   HALT_BLOCK on a job of three or more blocks: WHERE_BLOCK,    fail
 ``[inflate]``                            one block a DBG_STEP, output equal to the unhalted run's
 ``test_top_dbg_cost``                    the figure below                                             pass
-``test_top_dbg_halt_window[*-inflate]``  HALT_JOB after a job: WIN_INF_HIST of the lane that ran a     not run
+``test_top_dbg_halt_window[*-inflate]``  HALT_JOB after a job: WIN_INF_HIST of the lane that ran a     pass
                                          7,001-byte inflate holds its last 4 KiB of output (ring
                                          position ``n mod 32768``, the partial newest word too);
                                          word 8192 SLVERR; SLVERR after HALT_NONE; a second run
-``test_top_dbg_halt_window[*-compress]`` the same for WIN_CODES after a raw dynamic compress: words   not run
+``test_top_dbg_halt_window[*-compress]`` the same for WIN_CODES after a raw dynamic compress: words   pass
                                          0 to 315 equal the canonical codes and lengths of the
                                          model's last dynamic block (parsed by
                                          ``amp_stream_parse``); word 316 SLVERR
-``test_top_dbg_halt_block_window[*]``    HALT_BLOCK on a raw dynamic compress of three token blocks   not run
+``test_top_dbg_halt_block_window[*]``    HALT_BLOCK on a raw dynamic compress of three token blocks   fail
                                          of literals: at each block boundary after the first,
                                          WIN_HIST of the lane holds the last closed block's
                                          literal/length and distance counts and WIN_CODES its
