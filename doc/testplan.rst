@@ -777,7 +777,8 @@ Queue QoS, drain, abort    abort: ``test_top_errors_abort``; cap, drain, ring wr
                            class-1 latency, weights, nop fence timing:
                            ``test_top_jobpath_qm``
 Debug, counters, trace,    ``test_top_dbg``, ``test_top_regs`` (above); model:              pass,
-halt                       ``test_perf.py``                                                 not run
+halt                       ``test_perf.py``; block halt fails (``doc/known_issues.rst``)    fail,
+                                                                                            not run
 Reset under traffic        ``test_top_reset``; either domain alone under register traffic:  pass
                            ``test_top_jobpath_reg_reset``
 Error interrupt order      ``test_top_jobpath_irq_order``                                   pass
