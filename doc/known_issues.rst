@@ -219,8 +219,9 @@ inflate tests' expected failure for streams answered ``UNSUPPORTED`` (their list
 The gather, driver-gather, inflate read-cap, fill-bound, debug-window, HALT_BLOCK and inflate
 counter tests had such marks before the units they test were merged; the marks were removed
 with the merge. A full ``make test`` run of the merged tree is not recorded in this file; of
-those tests the fill-bound test, the block-halt tests and the bring-up window tests were run on
-it for this list (the window tests at job boundaries passed):
+those tests the fill-bound test, the block-halt tests, the bring-up window tests and three of
+the bring-up gather tests were run on it for this list (the window tests at job boundaries
+and two gather tests passed):
 
 =================================================== ===========================================
 Test                                                Reason
@@ -242,6 +243,21 @@ Test                                                Reason
                                                     ``test_top_dbg_halt_window[cfg1-inflate]``
                                                     and ``[cfg1-compress]`` passed in the same
                                                     run. The server configuration was not run.
+``test_top_gather[cfg1-faults]``                    fail (run on the merged tree, bring-up
+                                                    configuration): in the decompress job with
+                                                    a data-element SLVERR
+                                                    (``g1_decompress_text:8000_data_slverr``),
+                                                    the inflate lane's read-cap checker fires
+                                                    (``amp_inf_rdreq_chk``, ``a_return_taken``:
+                                                    a chunk's last beat taken with no credit
+                                                    held, at 3,107,000 ps) and the simulation
+                                                    stops: the gather translator's error beat
+                                                    and the lane's chunk credits disagree on
+                                                    which beat ends a chunk. Not analysed.
+                                                    ``test_top_gather[cfg1-one_lane]`` and
+                                                    ``[cfg1-decompress]`` passed in the same
+                                                    run; the server configuration and
+                                                    ``[cfg1-segments]`` were not run.
 ``test_inflate_fill[0]``, ``[1]``                   fail (run on the merged tree, both
                                                     configurations): 10 of 39 dynamic headers
                                                     take longer than the inflate-lane page's

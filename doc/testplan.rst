@@ -707,7 +707,7 @@ Test                                   Checks                                   
 ``test_top_driver_gather[cfg*]``       the same with gather lists written by                        not run
                                        ``amp_cde_desc_gather`` for a compress, a decompress and
                                        each job of the stateful stream
-``test_top_gather[cfg*-*]``            one element, 7 elements of 1 to 4,097 bytes with zero-length  not run
+``test_top_gather[cfg*-*]``            one element, 7 elements of 1 to 4,097 bytes with zero-length  fail
                                        ones, 100 elements with zero-length first, middle and last,
                                        entries past the last byte used (one with a bad address);
                                        compress one lane (fixed, dynamic, auto) and two lanes in
@@ -715,7 +715,10 @@ Test                                   Checks                                   
                                        list SLVERR, element SLVERR, a list short of the source
                                        (compress and decompress: GATHER_LIST), an entry address
                                        with bit 48 (GATHER_LIST), gather_count 0 (BAD_LENGTH),
-                                       each followed by the good job
+                                       each followed by the good job; on the merged tree
+                                       ``[cfg1-faults]`` fails (``doc/known_issues.rst``),
+                                       ``[cfg1-one_lane]`` and ``[cfg1-decompress]`` pass, the
+                                       others not run
 ``test_top_inflate_reads[cfg0-*]``     server: every inflate lane busy, 200-cycle reads, write      not run
                                        back-pressure, a stateful last job reading its record:
                                        each job's bursts in flight on the AXI port at most the
@@ -744,8 +747,8 @@ Read DMA: unaligned        ``test_rdma`` (five modules; ID cap and guaranteed mi
 ranges, 4 KiB splits,      ``rd_test_idcap``)
 reorder, ID caps, errors,
 abort
-Source gather              ``test_top_gather``, ``test_top_driver_gather`` (section         not run
-                           "Driver, gather and inflate read tests"); model:
+Source gather              ``test_top_gather``, ``test_top_driver_gather`` (section         fail,
+                           "Driver, gather and inflate read tests"); model:                 not run
                            ``ampmodel.gather``; empty list: ``test_top_queues``
                            (``desc_errors``, BAD_LENGTH)
 Write DMA                  top-level compress and inflate tests; W before AW:               pass

@@ -72,7 +72,8 @@ select, snapshot and freeze, the job trace ring, the on-chip event trace with tr
 and step at job and block boundaries (block-by-block stepping fails its test in this tree:
 after the first step the block does not halt again), and reads of the hash tables, histograms, code tables
 and inflate history through the debug window while halted); source gather (a translator per
-source requester walks the descriptor's gather list); per-queue ring, doorbell and MSI state
+source requester walks the descriptor's gather list; a data-element read error on a decompress
+job trips the inflate lane's read-cap checker in this tree: `doc/known_issues.rst`); per-queue ring, doorbell and MSI state
 in RAM words; a read cap per inflate lane; a C driver (`sw/`), which the driver tests run as a
 client of the simulated block. Not built: the counting of blocks by coding for segments whose
 coding the descriptor fixes, and interface ports on the feeder, token buffer, inflate lane and
