@@ -557,12 +557,10 @@ Verification and build
 Structure found in review
 -------------------------
 
-* The inflate lane and copy engine take their DMA and stream
-  connections as flat ports (wired to the interfaces inside
-  ``amp_inf_path``), because a unit synthesized alone cannot have interface ports. The queue
-  manager, the DMAs, the feeder, the match lane and the token buffer keep interface ports and
-  have flat-port wrappers (``*_flat.sv``) for synthesis instead; the units are to be brought
-  to the second form.
+* The queue manager, the DMAs, the feeder, the match lane, the token buffer, the inflate lane
+  and the copy engine take interface ports and have flat-port wrappers (``*_flat.sv``) for
+  unit synthesis; the wrappers of the feeder, inflate lane and copy engine are new and have
+  not been synthesized (their pages' synthesis figures are of the former flat-port units).
 * The encoder takes the trailer values, and gives its result, as flat ports (its segment,
   token-row, code-table, re-read and write ports are interfaces, flat in ``amp_encoder_flat``).
 * Inside ``amp_tok_buf`` the interface signals are renamed to the former port names
