@@ -186,7 +186,16 @@ HALT_BLOCK leaves dispatch running          A job the queue manager dispatches w
 Block step kept by idle lanes               A step reaches every held lane, idle ones too; an
                                             idle lane keeps it for the first block of its next
                                             job until hold drops, so such a job's first block
-                                            runs without a step of its own.
+                                            runs without a step of its own. An idle lane reads
+                                            held while it keeps the step; an idle compression
+                                            lane clears the histograms it kept for the window
+                                            at the step, so its WIN_HIST then reads 0.
+HALTED before a compress job's end          A compression lane's held is its token buffer's:
+                                            after the step of a job's last block, HALTED
+                                            returns once the encoder has taken the last row,
+                                            while the encoder, the write DMA and the completion
+                                            record still finish the job (the token buffer does
+                                            not see the encoder's idle).
 Window read held past the router time-out   A target that keeps ``req_ready`` low (its owner
                                             busy, e.g. after HALT_NONE while the read waits)
                                             gets the read answered SLVERR by the router after
@@ -279,16 +288,17 @@ Test                                                Reason
                                                     halted (the WIN_HASH and WIN_INF_HIST read
                                                     ports are not built). Halt, step and resume pass, with
                                                     outputs equal to the unhalted run's.
-``test_top_dbg_halt_block[compress]``,              xfail: the lanes have no block hold yet
-``[inflate]``                                       (held tied to 0), so DBG_STATUS never reads
-                                                    WHERE_BLOCK and no block is stepped. Once
-                                                    the lanes hold: after the last step the
-                                                    test polls DBG_STATUS while the last block
-                                                    runs, and a lane that has gone idle is held,
-                                                    so the poll can see HALTED after the record
-                                                    and report it as written while halted when
-                                                    that block takes longer than the 200 cycles
-                                                    the test waits.
+``test_top_dbg_halt_block[compress]``,              fail (bring-up configuration): halt, 3
+``[inflate]``                                       steps for the 3 blocks and the output pass;
+                                                    then, after the last step, the test polls
+                                                    DBG_STATUS while the last block runs, and
+                                                    by ``doc/units/debug_perf.rst`` a lane with
+                                                    no job is held, so HALTED returns once the
+                                                    job has ended and the test reports its
+                                                    record as "written while halted". The test
+                                                    contradicts the page there (the last block
+                                                    takes far longer than the 200 cycles it
+                                                    waits).
 ``test_top_gather[*]`` (8),                         xfail: source gather is not built; every
 ``test_top_driver_gather[cfg0]``, ``[cfg1]``        gather descriptor completes with
                                                     UNSUPPORTED (tests written from
@@ -310,9 +320,6 @@ Test                                                Reason
 ``test_top_dbg_halt_block_window[*]`` (2)           inflate history, histograms and code
                                                     tables answer SLVERR (tie-offs); HALT_BLOCK
                                                     acts as HALT_JOB.
-``test_top_dbg_halt_block[compress]``,              xfail: HALT_BLOCK is not built; it acts as
-``[inflate]``                                       HALT_JOB, so DBG_STATUS never reads
-                                                    WHERE_BLOCK and no block is stepped.
 ``test_top_queues[desc_errors-0]``, ``[-1]``        fail: its gather descriptor (flags.gather,
                                                     ``gather_count`` 1, ``src_addr`` at
                                                     source bytes, not a list) is expected to

@@ -265,6 +265,16 @@ lane with no job keeps the step for the first block of its next job; dropping ``
 a step not yet used. A lane still running its block when the step comes gets none. A step
 written while MODE is HALT_NONE does nothing.
 
+Held of a lane with no job: such a lane's ``held`` is 1 whether or not it keeps a step, so
+that a step does not keep HALTED from returning; a further step that reaches it while it keeps
+one adds nothing (its next job still runs one block before it holds). The job's first block is
+run by the kept step, whether the job reached the lane before or after the step. A compression
+lane has no job once its token buffer is idle (the encoder has taken the job's last row); an
+inflate lane once its controller is idle (the job's result handed on). After the step that
+runs a job's last block, HALTED therefore returns once that block has left the token buffer
+or the inflate lane: for a compression job the encoder, the write DMA and the completion
+record may still be under way when HALTED reads 1.
+
 HALTED is computed from the condition above for its mode, required in 4 cycles in a row, and
 restarts its count at every step, so that a lane's ``held`` has up to 3 cycles to fall after a
 step and a job in its hand-over between the dispatch and an engine never shows as a halt.
@@ -365,3 +375,7 @@ configuration the same two files: 15 passed, 3 xfail (the inflate counter test, 
 halt-at-job tests, whose window reads of WIN_HASH and WIN_INF_HIST answer SLVERR). The window's behaviour with a real target
 of a lane (hash table, histograms, history) and HALT_BLOCK with lanes that hold have not been
 simulated: those units' ports are tied off on this side.
+With the lanes' block holds connected: ``test_top_dbg_halt_block_window`` passes in the bring-up configuration, and
+``test_top_dbg_halt_block[compress]`` and ``[inflate]`` there halt, take 3 steps for their 3
+blocks and give the unhalted output, then fail on the poll after the last step
+(``doc/known_issues.rst``).

@@ -330,8 +330,11 @@ module amp_inf_ctrl
     s_n = 5'(n);
   end
 
-  // Block-boundary hold: after a block end the next header waits while hold is set and no
-  // step is pending; held once every command of the ended block is through the copy engine
+  // Block-boundary hold: after a block end, and before the first block of a job, the next
+  // header waits while hold is set and no step is pending; held once every command of the
+  // ended block is through the copy engine. An idle lane is held; a step it gets is kept for
+  // the first block of its next job (so a job that reaches it runs one block), and a step
+  // still unused when hold falls is dropped.
   always_comb begin
     bnd_wait     = bnd_q && hold_i && !step_q;
     held_o       = (state_q == StIdle) || (state_q == StBhdr && bnd_wait && drained);
@@ -339,16 +342,28 @@ module amp_inf_ctrl
   end
 
   always_ff @(posedge clk_i) begin
-    if (!rst_ni || state_q == StIdle) begin
+    if (!rst_ni) begin
       bnd_q  <= 1'b0;
       step_q <= 1'b0;
+    end else if (state_q == StIdle) begin
+      // The next job starts at a block boundary
+      bnd_q <= 1'b1;
+      if (!hold_i) begin
+        step_q <= 1'b0;
+      end else if (step_i) begin
+        step_q <= 1'b1;
+      end
     end else if (state_q == StBhdr && !bnd_wait) begin
       // The header is parsed from this cycle on (or the job ends): the step is used
       bnd_q  <= 1'b0;
       step_q <= 1'b0;
     end else begin
       if (bnd_set) bnd_q <= 1'b1;
-      if (step_i && held_o && state_q == StBhdr) step_q <= 1'b1;
+      if (!hold_i) begin
+        step_q <= 1'b0;
+      end else if (step_i && held_o && state_q == StBhdr) begin
+        step_q <= 1'b1;
+      end
     end
   end
 

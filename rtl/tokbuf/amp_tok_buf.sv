@@ -173,8 +173,10 @@ module amp_tok_buf #(
   // wait in the staging register). The writer stops there when the block closed while hold was
   // high (bnd_hold_q), and at the segment command; a step lets one block start. held: stopped
   // with the closed block handed on (rows taken by the encoder, record taken, histograms taken
-  // by the builder), or idle. A set whose counts were kept for the window is cleared before a
-  // block counts into it. Stored segments stop only at segment commands.
+  // by the builder), or idle. An idle writer reads held even while it keeps a step for the
+  // first block of its next segment: otherwise a lane without a job would keep the debug unit
+  // from ever reporting HALTED again after a step. A set whose counts were kept for the window
+  // is cleared before a block counts into it. Stored segments stop only at segment commands.
   // ---------------------------------------------------------------------------------------------
   logic       bnd_q;
   logic       bnd_hold_q;
@@ -195,8 +197,8 @@ module amp_tok_buf #(
     clean_req   = (bnd_q && !(bnd_hold_q && gate_closed) && next_dirty) ||
         (state_q == WrIdle && !gate_closed && hist_dirty[0]);
     clean_set = (state_q == WrIdle) ? 1'b0 : wr_half;
-    held        = dbg_blk.hold && !step_q && store_empty && !rec_valid && !hist_lock &&
-        ((state_q == WrIdle) || (bnd_q && bnd_hold_q));
+    held        = dbg_blk.hold && store_empty && !rec_valid && !hist_lock &&
+        ((state_q == WrIdle) || (bnd_q && bnd_hold_q && !step_q));
     win_ok = (state_q == WrIdle) || held;
     dbg_blk.held = held;
   end
