@@ -316,8 +316,8 @@ Test                                                Reason
                                                     197), every one within the bound without
                                                     it. Once the skip lands, the xfail branch
                                                     of the test is to become a failure.
-``test_top_dbg_halt_window[*]`` (4),                xfail: the window's read ports into the
-``test_top_dbg_halt_block_window[*]`` (2)           inflate history, histograms and code
+``test_top_dbg_halt_window[*]`` (4)                 xfail: the window's read ports into the
+                                                    inflate history, histograms and code
                                                     tables answer SLVERR (tie-offs); HALT_BLOCK
                                                     acts as HALT_JOB.
 ``test_top_queues[desc_errors-0]``, ``[-1]``        fail: its gather descriptor (flags.gather,

@@ -375,7 +375,7 @@ configuration the same two files: 15 passed, 3 xfail (the inflate counter test, 
 halt-at-job tests, whose window reads of WIN_HASH and WIN_INF_HIST answer SLVERR). The window's behaviour with a real target
 of a lane (hash table, histograms, history) and HALT_BLOCK with lanes that hold have not been
 simulated: those units' ports are tied off on this side.
-With the lanes' block holds connected: ``test_top_dbg_halt_block_window`` passes in the bring-up configuration, and
+With the lanes' block holds connected: ``test_top_dbg_halt_block_window`` passes in both configurations, and
 ``test_top_dbg_halt_block[compress]`` and ``[inflate]`` there halt, take 3 steps for their 3
 blocks and give the unhalted output, then fail on the poll after the last step
 (``doc/known_issues.rst``).
