@@ -168,20 +168,16 @@ HALT_BLOCK leaves dispatch running          A job the queue manager dispatches w
 Block step kept by idle lanes               A step reaches every held lane, idle ones too; an
                                             idle lane keeps it for the first block of its next
                                             job until hold drops, so such a job's first block
-                                            runs without a step of its own.
-HALT_BLOCK after one step                   Run on the merged tree in the bring-up
-                                            configuration
-                                            (``test_top_dbg_halt_block[compress]``,
-                                            ``[inflate]`` and
-                                            ``test_top_dbg_halt_block_window[cfg1]`` fail):
-                                            after the first
-                                            DBG_STEP the block does not halt again at the next
-                                            block boundary (DBG_STATUS reads HALTED 0, WHERE 0
-                                            for 200 polls). The compress and the inflate job
-                                            both show it; not analysed.
-                                            Block-by-block stepping therefore does not work in
-                                            this tree; the halt at the first block boundary
-                                            does.
+                                            runs without a step of its own. An idle lane reads
+                                            held while it keeps the step; an idle compression
+                                            lane clears the histograms it kept for the window
+                                            at the step, so its WIN_HIST then reads 0.
+HALTED before a compress job's end          A compression lane's held is its token buffer's:
+                                            after the step of a job's last block, HALTED
+                                            returns once the encoder has taken the last row,
+                                            while the encoder, the write DMA and the completion
+                                            record still finish the job (the token buffer does
+                                            not see the encoder's idle).
 Window read held past the router time-out   A target that keeps ``req_ready`` low (its owner
                                             busy, e.g. after HALT_NONE while the read waits)
                                             gets the read answered SLVERR by the router after
@@ -226,23 +222,6 @@ and two gather tests passed):
 =================================================== ===========================================
 Test                                                Reason
 =================================================== ===========================================
-``test_top_dbg_halt_block[compress]``,              fail (run on the merged tree, bring-up
-``[inflate]``                                       configuration): after the first DBG_STEP
-                                                    the block does not halt again at a block
-                                                    boundary (not halted at WHERE_BLOCK after
-                                                    200 polls), on the compress and the inflate
-                                                    job alike ("HALT_BLOCK after one step"
-                                                    above). The test has no expected-failure
-                                                    mark. The server configuration was not run.
-``test_top_dbg_halt_block_window[cfg1]``            fail (run on the merged tree, bring-up
-                                                    configuration), the same symptom: block
-                                                    boundary 1 not reached (not halted at
-                                                    WHERE_BLOCK after 200 polls), so no window
-                                                    is read there. The job-boundary window
-                                                    tests
-                                                    ``test_top_dbg_halt_window[cfg1-inflate]``
-                                                    and ``[cfg1-compress]`` passed in the same
-                                                    run. The server configuration was not run.
 ``test_top_gather[cfg1-faults]``                    fail (run on the merged tree, bring-up
                                                     configuration): in the decompress job with
                                                     a data-element SLVERR
