@@ -246,9 +246,19 @@ symbol that does not fit is decoded again the next cycle as the first of its cyc
 bit count is compared with the bits left; a symbol decoded from bits beyond the end is longer
 than the bits left, because the code is prefix-free).
 
-Cycles from the block header to the fill start: ``22 + ceil(S / 2)`` with ``S`` the number
-of code-length symbols (at most 316), while the bit buffer holds 28 bits or the input has
-ended.
+Cycles from the controller's block-header cycle (the one that reads ``BFINAL`` and ``BTYPE``
+and starts the parser) to the fill start: ``22 + ceil(S / 2)`` with ``S`` the number of
+code-length symbols (at most 316), while the bit buffer holds 28 bits or the input has ended.
+
+Hand-over to the block header: the bit position reaches a block's first bit before the
+controller reaches its block-header cycle. After a Huffman block, the end-of-block code is
+consumed, the token stages T1 and T2 drain (the end-of-block stop waits for them, section
+"Decode loop at 2 ns") and the controller leaves the decode state: 3 cycles. After the zlib or
+gzip header the controller changes state one cycle after the position: 1 cycle. At a raw
+stream's start the position is at the header from the job's start and the lane waits for the
+first source beat, which is not counted here. A block-boundary hold adds its held cycles. The
+bound per block header below counts the worst of these, 3 cycles, from the header's first
+bit (from the cycle after the first source beat at a raw stream's start).
 
 Table fill (``amp_inf_fill``)
 -----------------------------
@@ -304,9 +314,11 @@ second-level entries and one ``SUB`` entry per second-level table); distance: ``
 + 4``, in parallel. The fixed code takes 298 cycles (every code 7 to 9 bits: one cycle each),
 once: the tables keep it across blocks and jobs until a dynamic block's fill starts.
 
-Per block header (the header parse, then both fills in parallel; the block's decode starts
-when the longer fill ends): worst ``22 + ceil(316 / 2) + 700 + 1 = 881`` cycles (316
-code-length symbols, every litlen length non-zero, the longest second-level tables); a typical
+Per block header, from the header's first bit (the hand-over, the header parse, then both
+fills in parallel; the block's decode starts one cycle after the longer fill ends): ``3 + 22 +
+ceil(S / 2) + max(litlen fill, distance fill) + 1``, worst ``3 + 22 + ceil(316 / 2) + 700 + 1
+= 884`` cycles (316 code-length symbols, every litlen length non-zero, the longest
+second-level tables); a typical
 block saves the zero lengths' cycles: for the 19 dynamic blocks of the Calgary corpus files
 book1, geo, obj2 and paper1 compressed by zlib at level 6, the litlen symbol cycles ``Z + E``
 are 97 to 284 (mean 166) against ``N`` = 270 to 286 (mean 276) without the skip, a saving of

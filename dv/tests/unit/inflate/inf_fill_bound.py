@@ -11,12 +11,15 @@ DIST_ROOT = 6
 LITLEN_SETUP = 6
 DIST_SETUP = 9
 PIPE = 4
+# From the header's first bit to the controller's block-header cycle, the worst case: after a
+# Huffman block's end-of-block code, the token stages' drain and the state change.
+HANDOVER = 3
 HEADER_BASE = 22
 GROUP = 16
 SINGLE_CODE_BAD = 64
 # Root words per bank of the litlen table: a code of at most 7 bits writes four banks a cycle.
 BANKED_BITS = 7
-WORST = 881
+WORST = 884
 
 
 class Bits:
@@ -152,12 +155,13 @@ def dist_fill(lens) -> int:
 
 
 def header_bound(stream: bytes, start_bit: int, skip_zeros: bool = True) -> dict:
-    """The page's cycles from the block header's first bit to the decode start: the header
-    parse ``22 + ceil(S / 2)``, then the longer of the two fills, plus one."""
+    """The page's cycles from the block header's first bit to the decode start: the hand-over
+    (3), the header parse ``22 + ceil(S / 2)``, then the longer of the two fills, plus one."""
     h = parse_header(stream, start_bit)
     parse = HEADER_BASE + (h["S"] + 1) // 2
     lit = litlen_fill(h["lit"], skip_zeros)
     dist = dist_fill(h["dist"])
     zeros = sum(1 for n in h["lit"] if n == 0)
-    return {"bound": parse + max(lit, dist) + 1, "parse": parse, "litlen": lit, "dist": dist,
+    return {"bound": HANDOVER + parse + max(lit, dist) + 1, "parse": parse, "litlen": lit,
+            "dist": dist,
             "litlen_zeros": zeros, "litlen_symbols": len(h["lit"])}
