@@ -299,11 +299,6 @@ Test                                                Reason
                                                     built; a stored-block job was seen with 9
                                                     bursts (4,096 bytes) in flight against a
                                                     cap of 4 (1,152 bytes).
-``test_inflate_fill[0]``, ``[1]``                   fail: with the zero-length skip, 10 of
-                                                    the 39 headers are still above the page's
-                                                    bound with the skip (for example 286
-                                                    cycles against 283), in both
-                                                    configurations.
 ``test_top_dbg_halt_window[*]`` (4),                xfail: the window's read ports into the
 ``test_top_dbg_halt_block_window[*]`` (2)           inflate history, histograms and code
                                                     tables answer SLVERR (tie-offs); HALT_BLOCK

@@ -712,12 +712,12 @@ Test                                   Checks                                   
                                        each job's bursts in flight on the AXI port at most the
                                        page's cap C (2 C at odd source offsets), its bytes at
                                        most C (K + one beat)
-``test_inflate_fill[0]``, ``[1]``      unit: dynamic headers with mostly zero litlen lengths        xfail
+``test_inflate_fill[0]``, ``[1]``      unit: dynamic headers with mostly zero litlen lengths        pass
                                        (text, digits, four letters) and almost none (the mix,
                                        literal-heavy data): cycles from the header to the decode
-                                       start at most the page's bound for that header (parse
-                                       ``22 + ceil(S / 2)``, the longer fill with the zero-length
-                                       skip, plus one) and at most 881
+                                       start at most the page's bound for that header (hand-over
+                                       3, parse ``22 + ceil(S / 2)``, the longer fill with the
+                                       zero-length skip, plus one) and at most 884
 ====================================== ============================================================ ======
 
 Features
