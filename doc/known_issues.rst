@@ -237,16 +237,6 @@ Test                                                Reason
                                                     ``[cfg1-decompress]`` passed in the same
                                                     run; the server configuration and
                                                     ``[cfg1-segments]`` were not run.
-``test_inflate_fill[0]``, ``[1]``                   fail (run on the merged tree, both
-                                                    configurations): 10 of 39 dynamic headers
-                                                    take longer than the inflate-lane page's
-                                                    per-header bound with the zero-length
-                                                    skip, for example ``literal3k_l6_mem2``
-                                                    block 1: 286 cycles against a bound of
-                                                    283. Either the lane's fill or the page's
-                                                    bound is off by a few cycles on those
-                                                    headers; not analysed. The test has no
-                                                    expected-failure mark.
 =================================================== ===========================================
 
 Targets

@@ -32,7 +32,8 @@ class TcDbgHalt(AmpDbgTest):
     Block boundary: a job of B >= 3 Deflate blocks (compress: BLOCKS token blocks of literals;
     inflate: a zlib stream with a full flush; B from the model) with HALT_BLOCK set before its
     doorbell; the block must halt with WHERE_BLOCK, each DBG_STEP runs one more block, and the
-    job completes after B - 1 to B steps, its record never written while halted; the output
+    job completes after B - 1 to B steps, its record never written while halted before the
+    step of its last block (after it, the idle lanes read held again: the page); the output
     equals the unhalted reference run's."""
 
     def make_job(self, name):
@@ -127,7 +128,11 @@ class TcDbgHalt(AmpDbgTest):
                 break
             halted_once = True
             if job.expect.done.is_set():
-                self.fail(f"record written while halted at a block boundary ({steps} steps)")
+                # The page: a lane with no job is held, so HALTED returns once the job has
+                # ended. The record may only be written after the step of its last block:
+                # the step count below is checked.
+                if steps < self.blocks - 1:
+                    self.fail(f"record written while halted at a block boundary ({steps} steps)")
                 break
             if steps == 0:
                 await self.read_window("halted")
