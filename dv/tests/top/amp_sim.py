@@ -35,6 +35,10 @@ MACRO_MODELS_F = REPO / "dv" / "models" / "amp_macro_models.f"
 
 # Random initial state: every undefined bit and every initial value random per run.
 X_ARGS = ["--x-assign", "unique", "--x-initial", "unique"]
+# The server top makes one sequential-update function of about 18,000 lines, which gcc at -Os
+# took over 20 minutes to compile on a loaded machine; with functions split, the whole server
+# build and one test took under 10 minutes on the same machine (the model is the same).
+SPLIT_ARGS = ["--output-split-cfuncs", "1000"]
 WARN_ARGS = ["-Wno-fatal", "-Wno-lint", "-Wno-style", "-Wno-SYMRSVDWORD"]
 
 
@@ -111,7 +115,7 @@ def build(config: int, asserts: bool = True, macros=None) -> Path:
         entries += read_filelist(MACRO_MODELS_F) + ["+define+AMP_ASAP7_MACROS"]
     sources = [e for e in entries if not e.startswith(("+", "-"))]
     opts = [e for e in entries if e.startswith(("+", "-"))]
-    args = X_ARGS + WARN_ARGS + opts + ([] if asserts else ["--no-assert"])
+    args = X_ARGS + SPLIT_ARGS + WARN_ARGS + opts + ([] if asserts else ["--no-assert"])
     sources = [str(PUBLIC_VLT)] + sources
     stamp = _stamp(sources + args + [str(config), sys.version])
     with open(bdir / ".lock", "w") as lock:
