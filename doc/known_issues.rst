@@ -370,20 +370,22 @@ Timing and layout
   route on this machine as they are. The register block, the segment scheduler and the two
   path wrappers have interface ports and no flat wrapper, so ``make pnr`` does not lay them
   out, and the netlist and Icarus checks of the release sign-off are not set up.
-* The server top was synthesized once as a whole (``make synth SYNTH_TOP=amp_cde_top
-  CONFIG=0`` with ``SYNTH_HIERARCHICAL=1`` in the environment, about 3 hours 10 minutes on 8
-  cores), on the RTL as it stood before this release's changes to the match-search lane, the
-  segment scheduler, the write DMA, the stateful inflate and the debug unit, so its figures
-  are not those of this release: 2,559,586 cells, 792,255 um2 (16% in sequential cells), 1,686
-  RAM macros (1,605 ``fakeregfile_128x64``, 65 ``fakeregfile_32x46``, 16 ``fakeram7_256x32``).
-  Worst setup slack before placement -1,761.5 ps, total -9,993,064 ps: the worst path is the
-  core reset synchronizer's output, whose fanout of 911 is not buffered before placement,
-  into the register crossing's synchronizer under its 400 ps bound, and most of the total is
-  that reset's fanout; the worst core-clock data paths (-756.6 ps, -744.5 ps, -743.1 ps) run
-  from the inflate lane's bit-buffer pointer through the decoder back into its wrap count,
-  across the module boundaries that hierarchical synthesis keeps (flattened, the lane alone
-  gives -54.6 ps, next item). Neither is fixed yet; the run was not repeated on this
-  release's RTL, which does not fit the build time available.
+* The server top was synthesized as a whole twice (``make synth SYNTH_TOP=amp_cde_top
+  CONFIG=0`` with ``SYNTH_HIERARCHICAL=1`` in the environment, about 3 hours on 8 cores each),
+  neither time on this release's RTL. The later run took the RTL before this release's last
+  changes (the match lane's free-running pipeline, the token buffer's single-port storage,
+  gather, the queue manager's per-queue RAM, the debug window and block hold, the inflate read
+  cap and the interface ports): 2,452,941 cells, 665,339 um2, 1,287 RAM macros (1,235
+  ``fakeregfile_128x64``, 28 ``fakeregfile_32x46``, 16 ``fakeram7_256x32``, 8
+  ``fakeregfile_64x64``). Worst setup slack before placement -1,688.6 ps, total -5,147,536 ps:
+  the worst path is again the core reset synchronizer's output, whose fanout is not buffered
+  before placement, into the register crossing's synchronizer under its 400 ps bound, and most
+  of the total is that reset's fanout; the worst core-clock data path (-846.6 ps) runs from the
+  inflate lane's bit-buffer pointer through the decoder back into its wrap count, across the
+  module boundaries that hierarchical synthesis keeps (flattened, the lane alone gives -54.6
+  ps, next item). The run before it, on older RTL, gave 2,559,586 cells, 1,686 macros and
+  -756.6 ps on the same inflate path. Neither path is fixed; the token buffer's new storage
+  (32 macros a lane instead of 144) is not in either figure.
 * The inflate lane misses 2 ns before placement: worst slack -54.6 ps, total -582.2 ps
   (``make synth SYNTH_TOP=amp_inf_lane CONFIG=0``, with the lane's flat ports of then; the
   synthesis top is now ``amp_inf_lane_flat``, not yet run), on paths that start at the bit

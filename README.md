@@ -156,7 +156,7 @@ slack is from before this release's changes to that unit (`doc/known_issues.rst`
 | bring-up match lane, synthesis before placement | 41,085 cells, 6,293 flops, 16 RAM macros, worst setup slack +632.2 ps (server lane not synthesized) | 0 | `make synth SYNTH_TOP=amp_match_lane_flat CONFIG=1` |
 | bring-up queue manager, synthesis before placement | 56,694 cells, 12,181 flops, worst setup slack +270.1 ps | 0 | `make synth SYNTH_TOP=amp_qm_flat CONFIG=1` |
 | server match lane plus its token buffer, RAM macros counted on the elaborated units (Yosys `read_slang`, `hierarchy`, `stat`; not a synthesis report) | 160 (lane 128, token buffer 32) | design aim about 100, missed after two attempts (`doc/known_issues.rst`) | no make target: Yosys on the elaborated units (`doc/units/match_search_lane.rst`, `doc/units/token_buffer.rst`) |
-| server top as a whole, hierarchical synthesis, RTL before this release's lane, scheduler, write-DMA, stateful and debug changes | 2,559,586 cells, 1,686 RAM macros, 792,255 um2; worst setup slack -1,761.5 ps (core reset fanout, unbuffered before placement), worst core-clock data path -756.6 ps (inflate lane) | 0 | `make synth SYNTH_TOP=amp_cde_top CONFIG=0` with `SYNTH_HIERARCHICAL=1` |
+| server top as a whole, hierarchical synthesis, RTL before this release's last changes (lane pipeline, token-buffer storage, gather, queue-manager RAM, debug window and block hold, inflate read cap and port forms) | 2,452,941 cells, 1,287 RAM macros (1,235 `fakeregfile_128x64`, 28 `fakeregfile_32x46`, 16 `fakeram7_256x32`, 8 `fakeregfile_64x64`), 665,339 um2; worst setup slack -1,688.6 ps (core reset synchronizer fanout, unbuffered before placement), worst core-clock data path -846.6 ps (inflate lane bit buffer pointer to its wrap count) | 0 | `make synth SYNTH_TOP=amp_cde_top CONFIG=0` with `SYNTH_HIERARCHICAL=1` |
 | copy engine, bring-up, placed and globally routed (earlier revision of the unit) | setup +66.7 ps, no hold violation; detailed routing not finished | 0 | `make -C syn pnr DESIGN=amp_copy_engine CONFIG=1` |
 
 Missed and unmeasured targets are listed in `doc/known_issues.rst`. Slack figures are before
