@@ -474,7 +474,9 @@ Handshakes and hazards
   buffer's registered free-slot count. Bytes after the stream's end are not needed: when the
   job ends before the last chunk's last beat arrived, the lane stops requesting, pulses
   ``abort`` and waits for ``idle`` before it reports.
-* An ``rsp_err`` beat ends the job with ``RD_SLVERR``/``RD_DECERR`` (offset 0).
+* An ``rsp_err`` beat ends the job with ``RD_SLVERR``/``RD_DECERR`` (offset 0). It ends only
+  its own chunk: later chunks still requested or in flight are cancelled with ``abort`` in
+  the read drain, as for a job that ends early (section "Source reads and their cap").
 * The loop's prefetched read is correct because the loop only advances when at least 9 valid
   bits stay beyond the symbol; at input end the bits beyond are not valid, and a symbol is only
   accepted when its ``total`` fits in ``avail``.
@@ -520,7 +522,9 @@ bring-up   512       2       1,024            the same bytes in flight; longer c
 While the job's reads drain (the job has ended before its source's last chunk), the lane takes
 and drops the beats that still arrive: a chunk request that is still waiting for the read DMA
 is then taken (the DMA frees an ID only when its beats leave), and the cancel (``abort``)
-follows it.
+follows it. The cancel is left out only when the source's last beat itself was taken (no
+chunk is then outstanding); an error beat, which also ends the bit buffer's input, does not
+count as that end.
 
 Rules (for a top-level test that counts each lane's outstanding reads; no such test yet):
 
@@ -532,7 +536,10 @@ Rules (for a top-level test that counts each lane's outstanding reads; no such t
   while the record's is still being requested (the record is consumed meanwhile), and becomes
   current when the record's last chunk is issued, so the record's chunks precede the source's;
 * only the source's last chunk ends the input (``in_end``); the lane stops requesting when the
-  job ends, fails or is aborted, and cancels what is in flight with ``abort``.
+  job ends, fails or is aborted, and cancels what is in flight with ``abort``;
+* no chunk is requested in the cycle that starts a job (the unit's clear): the range and
+  credits then still hold the ended job's state, which a job that ended early leaves with
+  bytes unrequested.
 
 The inflate rate with the cap, against the uncapped lane (``make test``,
 ``test_top_inflate_perf``, both configurations) is in the project's README.

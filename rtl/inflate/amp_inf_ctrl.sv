@@ -192,6 +192,7 @@ module amp_inf_ctrl
   logic               [  AvailW-4:0] avail_bytes;
   logic               [         4:0] s_n;
   logic                              drained;
+  logic                              src_end;
   logic               [        31:0] adler_be;
   // Stateful jobs
   logic                              st_first;
@@ -242,6 +243,9 @@ module amp_inf_ctrl
     pad_bits    = 3'(4'd8 - 4'(abs_i[2:0]));
     avail_bytes = avail_i[AvailW-1:3];
     drained     = cmdq_empty_i && copy_idle_i && !ck_busy_i && !dec_busy_i;
+    // The source's last beat is in the bit buffer. An error beat also ends the bit buffer's
+    // input, but later chunks may still be requested or in flight: those are cancelled.
+    src_end     = in_end_i && (rd_err_i == amp_pkg::RespOkay);
     adler_be    = {win_i[7:0], win_i[15:8], win_i[23:16], win_i[31:24]};
   end
 
@@ -690,7 +694,7 @@ module amp_inf_ctrl
       end
       // Bytes of the range that were not needed: cancel and wait for the DMA's idle
       StRdDrain: begin
-        if (!rd_issued_q || (abort_sent_q && rd_idle_i) || (in_end_i && rd_idle_i)) begin
+        if (!rd_issued_q || (abort_sent_q && rd_idle_i) || (src_end && rd_idle_i)) begin
           state_d = StCkWait;
         end
       end
@@ -743,7 +747,7 @@ module amp_inf_ctrl
   // cancel
   assign rd_sink_o = (state_q == StRdDrain);
   // The cancel waits for a chunk request still waiting for the read DMA
-  assign rd_abort_o    = (state_q == StRdDrain) && rd_issued_q && !in_end_i && !abort_sent_q &&
+  assign rd_abort_o    = (state_q == StRdDrain) && rd_issued_q && !src_end && !abort_sent_q &&
       !rd_req_pend_i;
 
   always_ff @(posedge clk_i) begin

@@ -73,8 +73,9 @@ module amp_inf_rdreq #(
 
   always_comb begin
     // A request once raised is held until taken, even when run_i falls (the controller
-    // cancels with abort only after it is taken)
-    req_valid_o = pend_q || (run_i && (left_q != '0) && (cnt_q < CntW'(Chunks)));
+    // cancels with abort only after it is taken). None in the cycle of clear_i: the range
+    // and credits are still the ended job's (a job that ended early leaves bytes unrequested)
+    req_valid_o = pend_q || (run_i && !clear_i && (left_q != '0) && (cnt_q < CntW'(Chunks)));
     req_addr_o  = addr_q;
     req_len_o   = (left_q > 32'(ChunkBytes)) ? 32'(ChunkBytes) : left_q;
     issue       = req_valid_o && req_ready_i;
