@@ -321,6 +321,10 @@ Test                                                Reason
                                                     descriptor check of the test matches. The
                                                     expectation and the model are to follow
                                                     ``doc/descriptors.rst``, "Gather list".
+``test_top_errors_axi[cfg1-src-DECERR-mixed]``      fail: the test's own precondition, another
+                                                    read burst in flight when the source's
+                                                    error is answered, is not met (seed 62);
+                                                    cause not yet found.
 =================================================== ===========================================
 
 Targets
