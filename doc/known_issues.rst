@@ -222,21 +222,10 @@ and two gather tests passed):
 =================================================== ===========================================
 Test                                                Reason
 =================================================== ===========================================
-``test_top_gather[cfg1-faults]``                    fail (run on the merged tree, bring-up
-                                                    configuration): in the decompress job with
-                                                    a data-element SLVERR
-                                                    (``g1_decompress_text:8000_data_slverr``),
-                                                    the inflate lane's read-cap checker fires
-                                                    (``amp_inf_rdreq_chk``, ``a_return_taken``:
-                                                    a chunk's last beat taken with no credit
-                                                    held, at 3,107,000 ps) and the simulation
-                                                    stops: the gather translator's error beat
-                                                    and the lane's chunk credits disagree on
-                                                    which beat ends a chunk. Not analysed.
-                                                    ``test_top_gather[cfg1-one_lane]`` and
-                                                    ``[cfg1-decompress]`` passed in the same
-                                                    run; the server configuration and
-                                                    ``[cfg1-segments]`` were not run.
+``test_top_errors_axi[cfg1-src-DECERR-mixed]``      fail: the test's own precondition, another
+                                                    read burst in flight when the source's
+                                                    error is answered, is not met (seed 62);
+                                                    cause not yet found.
 =================================================== ===========================================
 
 Targets
