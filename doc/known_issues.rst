@@ -222,10 +222,14 @@ and two gather tests passed):
 =================================================== ===========================================
 Test                                                Reason
 =================================================== ===========================================
-``test_top_errors_axi[cfg1-src-DECERR-mixed]``      fail: the test's own precondition, another
+``test_top_errors_axi[cfg1-src-DECERR-mixed]``      xfail: the test's own precondition, another
                                                     read burst in flight when the source's
-                                                    error is answered, is not met (seed 62);
-                                                    cause not yet found.
+                                                    error is answered, is not met (seed 62)
+                                                    since the inflate lane's read cap; it
+                                                    passed before the cap. The scenario (an
+                                                    error while other reads return) is no
+                                                    longer reached in bring-up by this test;
+                                                    cause not analysed.
 =================================================== ===========================================
 
 Targets
