@@ -12,7 +12,8 @@ against Python's zlib. For every job it prints the completion record as the bloc
 (status, error code and bit offset, consumed, produced, checksum; the model's value beside a
 field that differs), the bytes written (a failed job's partial output), the core cycles from
 the doorbell write to the completion record and the consumed and produced bytes per cycle,
-then the totals and every problem the checks found. A job that fails, answers UNSUPPORTED or
+then the totals, the block's own counters over the jobs (read through the register port) and
+every problem the checks found. A job that fails, answers UNSUPPORTED or
 differs from the model is reported like any other; the exit status is then 1. An input named
 like a generated case (dv/tests/cases/gen_cases.py) that does not exist yet is generated first.
 """
@@ -124,6 +125,11 @@ def report(res: dict, out: Path, op: str) -> int:
         else:
             print(f"run: ratio {consumed / produced:.4f} (consumed / output bytes)")
     print(f"run: wrote {res['out_bytes']} B to {out}")
+    counters = res.get("counters") or {}
+    if counters:
+        print("run: counters read through the register port (PERF_SEL, PERF_CNT), over all jobs:")
+    for name, value in counters.items():
+        print(f"  {name:24s} {value}")
     for text in res["problems"]:
         print(f"run: check: {text}")
     failed = len(recs) < len(jobs) or any(r["status"] for r in recs)

@@ -14,6 +14,14 @@ from ampmodel.context import CTX_BYTES, StreamState
 from ampmodel.records import stateful_flags
 
 ZLIB_WBITS = {"raw": -15, "zlib": 15, "gzip": 31}
+# Counters make run selects (PERF_SEL: event, lane), as many as the configuration has: the
+# block-wide ones, then each lane's of the job's kind, lane 0 first.
+RUN_EVENTS_COMMON = (("CYCLES", 0), ("JOBS_DONE", 0), ("AXI_RD_BEATS", 0), ("AXI_WR_BEATS", 0))
+RUN_EVENTS_LANE = {
+    "compress": ("CMP_BYTES_IN", "CMP_BYTES_OUT", "TOKENS_LIT", "TOKENS_MATCH",
+                 "HASH_BANK_DROP", "BLOCKS_STORED", "BLOCKS_FIXED", "BLOCKS_DYNAMIC"),
+    "decompress": ("INF_BYTES_IN", "INF_BYTES_OUT", "INF_SYMBOLS", "INF_BLOCKS"),
+}
 
 
 @pyuvm.test()
@@ -29,7 +37,10 @@ class TcCmpRun(AmpBaseTest):
     the outcome (a job that fails, answers UNSUPPORTED, differs from the model or never
     completes), ``summary`` (JSON) receives each job's record as the block wrote it (or None),
     its cycles, the bytes it wrote, and the problems found; the destination bytes go to
-    ``out``. The test itself fails on any problem, as every test does."""
+    ``out``. The job's counters (RUN_EVENTS_*), selected and enabled before the first job
+    and read through the register port after the last, go to ``summary`` too.
+
+    The test itself fails on any problem, as every test does."""
 
     max_cycles = 20_000_000
 
@@ -41,6 +52,8 @@ class TcCmpRun(AmpBaseTest):
         self.guard = AmpDstGuard(self.env.host)
         self.jobs = []
         self.extra = []
+        self.counters = {}
+        await self.start_counters(p["op"])
         try:
             if p["op"] == "compress":
                 await self.run_one(self.compress_job(p, data))
@@ -49,11 +62,38 @@ class TcCmpRun(AmpBaseTest):
             else:
                 await self.run_one(AmpJob("run", op="decompress", src=data, fmt=p["fmt"],
                                           irq=False, **self.cap_kwargs(p)))
+            await self.read_counters()
         except Exception as exc:  # reported in the summary, then by the base test
             self.extra.append(f"{type(exc).__name__}: {exc}")
             raise
         finally:
             self.write_summary(p, data)
+
+    async def start_counters(self, op: str):
+        """Selects the run's counters (which clears them) and enables them."""
+        cfg = self.env.cfg
+        lanes = cfg.num_cmp_lanes if op == "compress" else cfg.num_inf_lanes
+        events = list(RUN_EVENTS_COMMON)
+        events += [(e, lane) for lane in range(lanes) for e in RUN_EVENTS_LANE[op]]
+        self.selected = events[:cfg.num_perf_counters]
+        regs = self.env.regs
+        for n, (event, lane) in enumerate(self.selected):
+            value = regs.map.pack("PERF_SEL[n]", EVENT=regs.map.enums["amp_perf_event_e"][event],
+                                  LANE=lane, SUB=0)
+            await regs.write("PERF_SEL[n]", value, n)
+        await regs.write("PERF_CTRL", regs.map.pack("PERF_CTRL", ENABLE=1, FREEZE=0, SNAPSHOT=0,
+                                                    CLEAR=0))
+
+    async def read_counters(self):
+        """Stops the counters, takes a snapshot and reads it (PERF_CNT, low half first)."""
+        regs = self.env.regs
+        await regs.write("PERF_CTRL", regs.map.pack("PERF_CTRL", ENABLE=0, FREEZE=0, SNAPSHOT=1,
+                                                    CLEAR=0))
+        for n, (event, lane) in enumerate(self.selected):
+            lo = await regs.read("PERF.PERF_CNT[n].LO", n)
+            hi = await regs.read("PERF.PERF_CNT[n].HI", n)
+            common = (event, lane) in RUN_EVENTS_COMMON
+            self.counters[event if common else f"{event}.lane{lane}"] = hi << 32 | lo
 
     @staticmethod
     def cap_kwargs(p):
@@ -132,5 +172,5 @@ class TcCmpRun(AmpBaseTest):
             problems.append(self.env.watchdog.reason)
         problems += [t for t in self.extra if t not in problems]
         summary = {"jobs": jobs, "in_bytes": len(data), "out_bytes": sum(map(len, outputs)),
-                   "problems": problems}
+                   "counters": self.counters, "problems": problems}
         Path(p["summary"]).write_text(json.dumps(summary, indent=1))
