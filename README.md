@@ -105,7 +105,9 @@ last jobs on one context record, each after the one before) and checks their out
 concatenated, against Python's zlib. For every job `make run` prints the completion record as
 the block wrote it (status, error code and bit offset, consumed, produced, checksum), the bytes
 it wrote (a failed job's partial output), the cycles from its doorbell write to its completion
-record and its consumed and produced bytes per cycle; then the totals, and every difference
+record and its consumed and produced bytes per cycle; then the totals, the block's own
+counters over the jobs as read through the register port (cycles, jobs, AXI beats, and each
+lane's bytes, tokens, bank drops and blocks, or symbols and blocks), and every difference
 from the reference model or zlib that the checks found, beside the model's value. A job that
 fails, answers `UNSUPPORTED` or differs from the model is reported in the same way (the exit
 status is then 1); `OUT` holds the bytes the jobs wrote.
