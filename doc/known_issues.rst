@@ -4,9 +4,8 @@ Known issues
 Features of the specification that this release does not have yet, tests that fail, targets
 that are missed or not measured, and weaknesses found by review. One line and a reason each.
 Figures name the make target or test that measured them; the README's results table carries
-the same figures. Figures marked "measured with the 1 KiB cap, before the server cap of 4 KiB"
-were taken while the server configuration's inflate read cap was 1 KiB a lane; they have not
-been measured again under the server cap of 4 KiB.
+the same figures; cycle figures are from the ``.ci/run`` of this release's tree unless they
+name an earlier run.
 
 Features not built and limits of built features
 -----------------------------------------------
@@ -125,24 +124,23 @@ Stateful jobs: save writes                  The four writes of a save (history, 
                                             header) are sequential, each waiting for its write
                                             responses; the replay and tail beats take ``D /
                                             128 + 2`` cycles each. The save figure of
-                                            ``test_top_inflate_state_figure`` (12,332 cycles,
-                                            measured with the 1 KiB cap, before the server cap
-                                            of 4 KiB; 7,090 before any read cap) spans the
-                                            next job's restore and closing header write too
-                                            (its window ends at the stream's last record
-                                            write), so the save alone is not measured; by
-                                            difference it was about 3,800 cycles before the
-                                            cap.
+                                            ``test_top_inflate_state_figure`` (8,351 cycles
+                                            under the 4 KiB read cap; 7,096 without a cap, an
+                                            earlier run) spans the next job's restore and
+                                            closing header write too (its window ends at the
+                                            stream's last record write), so the save alone is
+                                            not measured; by difference it was about 3,800
+                                            cycles before the cap.
 Stateful jobs: restore and the read cap     The context record (34,880 bytes) is read under
-                                            the lane's read cap: a full restore took 8,097 to
-                                            8,319 cycles at 200-cycle reads
-                                            (``test_top_inflate_state_figure``, measured with
-                                            the 1 KiB cap, before the server cap of 4 KiB),
-                                            2,647 to 3,083 before any cap. The server cap of 4
-                                            KiB is meant to pass the record at the copy
-                                            engine's 16 bytes a cycle; its restore figure is
-                                            not in this file yet. The bring-up cap stays 1
-                                            KiB.
+                                            the lane's read cap: a full restore takes 4,118 to
+                                            4,339 cycles at 200-cycle reads under the server
+                                            cap of 4 KiB (``test_top_inflate_state_figure``),
+                                            against 2,647 to 3,083 without a cap and 8,097 to
+                                            8,319 under a 1 KiB cap (earlier runs). The 4 KiB
+                                            cap was to pass the record at the copy engine's
+                                            16 bytes a cycle; it does not (about 8.5 bytes a
+                                            cycle), cause not analysed. The bring-up cap
+                                            stays 1 KiB.
 Stateful jobs: dispatch hold                A middle or last job whose record is in use by a
                                             running job holds the inflate path's job input, so
                                             a job of another queue behind it waits too.
@@ -206,18 +204,16 @@ Counter select area                         Each of the 48 counters has its own 
 Tests that fail or are expected to fail
 ---------------------------------------
 
-No test of this release carries an expected-failure mark for this build. The remaining marks
-are conditional and do not apply here: ``xfail_unbuilt`` of the compress and multi-segment
-tests (taken only when the testbench's statement of the build lists the feature as missing),
-the checksum-combine bench's mark (taken only without ``rtl/feed/amp_cksum_comb.sv``) and the
-inflate tests' expected failure for streams answered ``UNSUPPORTED`` (their list,
-``DYNAMIC_PENDING``, is empty).
-The gather, driver-gather, inflate read-cap, fill-bound, debug-window, HALT_BLOCK and inflate
-counter tests had such marks before the units they test were merged; the marks were removed
-with the merge. A full ``make test`` run of the merged tree is not recorded in this file; of
-those tests the fill-bound test, the block-halt tests, the bring-up window tests and three of
-the bring-up gather tests were run on it for this list (the window tests at job boundaries
-and two gather tests passed):
+One test of this release carries an expected-failure mark for this build (below). The other
+marks are conditional and do not apply here: ``xfail_unbuilt`` of the compress and
+multi-segment tests (taken only when the testbench's statement of the build lists the feature
+as missing), the checksum-combine bench's mark (taken only without
+``rtl/feed/amp_cksum_comb.sv``) and the inflate tests' expected failure for streams answered
+``UNSUPPORTED`` (their list, ``DYNAMIC_PENDING``, is empty). The gather, driver-gather, inflate
+read-cap, fill-bound, debug-window, HALT_BLOCK and inflate counter tests had such marks before
+the units they test were merged; the marks were removed with the merge, and every one of
+those tests passed in ``.ci/run`` of this release's tree (717 passed, 1 expected failure, 0
+failed).
 
 =================================================== ===========================================
 Test                                                Reason
@@ -257,13 +253,13 @@ Target (server configuration)               State
                                             tokens a cycle) before the moves can start. Lanes
                                             = 1, fixed, prime 0: 7.71 B/cycle
                                             (``test_top_compress_rate_mix512k``).
-Inflate level 6, 2 lanes, >= 3 B/cycle each Met in the server configuration, measured with the
-                                            1 KiB cap, before the server cap of 4 KiB (``make
-                                            test``, ``test_top_inflate_perf[cfg0-l6]``, two 16
-                                            KiB streams of the mix, 200-cycle reads): both
-                                            lanes busy 3.16 B/cycle per lane, the same two
-                                            streams on one lane alone 3.76 (3.10 and 3.67
-                                            before any read cap). Each job's own rate is
+Inflate level 6, 2 lanes, >= 3 B/cycle each Met in the server configuration, 4 KiB read cap
+                                            (``make test``,
+                                            ``test_top_inflate_perf[cfg0-l6]``, two 16 KiB
+                                            streams of the mix, 200-cycle reads): both lanes
+                                            busy 3.14 B/cycle per lane, the same two streams
+                                            on one lane alone 3.76 (3.10 and 3.67 without a
+                                            cap, an earlier run). Each job's own rate is
                                             within 3% of its rate alone (4.34 and 3.11 against
                                             4.34 and 3.18): the two-lane figure is set by the
                                             slower stream. Bring-up's one lane (8 KiB streams,
@@ -278,13 +274,12 @@ Inflate of literal-heavy streams            Measured, no target of its own: zlib
                                             data of 1.28 bytes a symbol, 1.18 B/cycle on one
                                             lane, 0.92 literal/length symbols a cycle from
                                             doorbell to record (``make test``,
-                                            ``test_top_inflate_perf[cfg0-literal]``, measured
-                                            with the 1 KiB cap, before the server cap of 4
-                                            KiB); its literals' codes are mostly longer than
-                                            the 6 bits that the lane pairs.
-4 KiB compress, lanes 1, 100-cycle memory   Met: fixed 935 cycles (target 1,200; ``make
+                                            ``test_top_inflate_perf[cfg0-literal]``); its
+                                            literals' codes are mostly longer than the 6 bits
+                                            that the lane pairs.
+4 KiB compress, lanes 1, 100-cycle memory   Met: fixed 933 cycles (target 1,200; ``make
                                             test``, ``test_top_compress_latency_4k``), dynamic
-                                            1,606 cycles (target 2,400;
+                                            1,604 cycles (target 2,400;
                                             ``test_top_compress_latency_4k_dynamic``), with
                                             the match lane's bank request registers (one cycle
                                             more latency).
@@ -429,16 +424,16 @@ Verification and build
   they also differ for stored blocks split at 65,535 bytes and for the empty stored block that
   closes a segment. The counter tests use one dynamic segment, where both agree, so the
   difference is not tested.
-* ``make test`` is far over the ten minutes CI aims at: in ``.ci/run`` on an 8-core machine,
-  in a run before the last merges of this release (the tests added since are not in its
-  count), its 691 tests took 29 minutes 41 seconds (126 minutes of CPU; the whole run 34 minutes
-  28 seconds). On a 2-core machine the run is estimated, not measured, at about 70 to 80
-  minutes (the CPU time over two cores plus the top-level builds, which then run side by
-  side with fewer tests), inside CI's 120 minutes with little margin. The largest parts are
-  the four top-level builds (both configurations, with and without the macro models), the
-  multi-segment tests (``test_top_segments``, about 1,400 s of simulation on a loaded
-  machine), the stateful tests and the debug-unit tests. The top-level simulation of the whole
-  block in Verilator with cocotb runs at a few thousand cycles a second.
+* ``make test`` is over the ten minutes CI aims at: in ``.ci/run`` of this release's tree on an
+  8-core machine (another simulation job running beside it for part of the time) its 718
+  tests took 19 minutes 19 seconds, the whole run 24 minutes 58 seconds. The top-level builds
+  split Verilator's generated functions (``--output-split-cfuncs``, ``dv/tests/top/amp_sim.py``):
+  before that the server top's sequential-update function alone took gcc over 20 minutes. On a
+  2-core machine the run is estimated, not measured, at about 60 to 75 minutes, inside CI's 120
+  minutes. The largest parts are the four top-level builds (both configurations, with and
+  without the macro models), the multi-segment tests, the stateful tests and the debug-unit
+  tests; the top-level simulation of the whole block in Verilator with cocotb runs at a few
+  thousand cycles a second.
 * The token buffer's histograms have no unit test of their own: a wrong count changes the
   dynamic codes, which the top-level dynamic and auto tests compare byte for byte with the
   reference model, so they are covered there, not in isolation.
@@ -659,10 +654,11 @@ Verification of the driver, gather, inflate reads and debug window
 * The window tests pick the lane that ran a one-lane job by its contents (which lane takes a
   job is not specified); WIN_HIST is checked only at block boundaries reached under
   HALT_BLOCK, where the token buffer's page says its counts are exact. WIN_HASH is not tested.
-* ``test_top_dbg_halt_block``: after the last step the test polls DBG_STATUS while the last
-  block runs, and a lane that has gone idle is held, so the poll can see HALTED after the
-  record and report it as written while halted when that block takes longer than the 200
-  cycles the test waits (found in review; not checked against the merged tree).
+* ``test_top_dbg_halt_block``: after the step of the job's last block the lanes go idle and
+  read held, so HALTED returns once the record is written (``doc/units/debug_perf.rst``); the
+  test ends its step loop there and fails only for a record written before that step. It
+  cannot tell a record written while the last block was still held from one written after
+  it ran (it polls every 50 cycles).
 * Gather: a decompress whose list is shorter than ``src_len`` but whose stream ends before the
   missing bytes is not tested (whether the lane reads the missing part is timing-dependent),
   nor DECERR on a list, an abort during a gather job, or the rate with short elements.

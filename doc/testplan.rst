@@ -4,14 +4,9 @@ Test plan
 This plan lists the features of Amphora-CDE against the tests and cover points that check
 them, and the specification's verification corner cases against the tests that reach them.
 A feature with no test is marked *not yet covered*. The "Status" column says what was seen
-in the last ``make test`` run of ``.ci/run``, made before the last merges of this release:
-*pass* for tests that were run and passed in both configurations, *xfail* for the expected
-failures that ``doc/known_issues.rst`` lists; "(unit)" marks a result of the unit test only.
-Three statuses are of the merged tree: *fail* for a test run on it that failed (also listed in
-``doc/known_issues.rst``); *pass* for the job-boundary window tests
-(``test_top_dbg_halt_window``), which were run on it in the bring-up configuration only; and
-*not run* for a test whose expected-failure mark was removed
-when the unit it tests was merged and whose result on the merged tree is not recorded here.
+in the ``make test`` run of ``.ci/run`` on this release's tree: *pass* for tests that were run
+and passed in both configurations, *xfail* for the expected failures that
+``doc/known_issues.rst`` lists; "(unit)" marks a result of the unit test only.
 
 Environment
 -----------
@@ -622,7 +617,7 @@ Test                                     Checks                                 
                                          JOBS_DONE 2, JOB_ERRORS 1; AXI_RD_BEATS, AXI_WR_BEATS and
                                          the eight AXI_RD_LAT_BIN bins against the port's own
                                          handshakes; no AXI error; stalls at most CYCLES
-``test_top_dbg_counts[*-inflate]``       the same for the inflate-lane events on a zlib level-6       not run
+``test_top_dbg_counts[*-inflate]``       the same for the inflate-lane events on a zlib level-6       pass
                                          stream with a full flush (INF_SYMBOLS and INF_BLOCKS are
                                          compared, and reported, apart)
 ``test_top_dbg_controls``                ENABLE, snapshot (held until the next), FREEZE over a job,   pass
@@ -644,11 +639,11 @@ Test                                     Checks                                 
                                          jobs in order; TRACE_RD_DATA_HI latch rule; restart
 ``test_top_dbg_trace[none]``             bring-up: nops until the 256 entries wrap; neither           pass
                                          triggered nor stopped; the newest 256 events in order
-``test_top_dbg_halt_job[compress]``,     HALT_JOB while idle (DBG_STATUS, STATUS.HALTED); two jobs    not run
+``test_top_dbg_halt_job[compress]``,     HALT_JOB while idle (DBG_STATUS, STATUS.HALTED); two jobs    pass
 ``[inflate]``                            held; DBG_STEP releases exactly one; halted again; resume;
                                          both outputs equal the unhalted run's; DBG_WIN_DATA read
                                          while halted OKAY and SLVERR while running
-``test_top_dbg_halt_block[compress]``,   HALT_BLOCK on a job of three or more blocks: WHERE_BLOCK,    fail
+``test_top_dbg_halt_block[compress]``,   HALT_BLOCK on a job of three or more blocks: WHERE_BLOCK,    pass
 ``[inflate]``                            one block a DBG_STEP, output equal to the unhalted run's
 ``test_top_dbg_cost``                    the figure below                                             pass
 ``test_top_dbg_halt_window[*-inflate]``  HALT_JOB after a job: WIN_INF_HIST of the lane that ran a     pass
@@ -659,7 +654,7 @@ Test                                     Checks                                 
                                          0 to 315 equal the canonical codes and lengths of the
                                          model's last dynamic block (parsed by
                                          ``amp_stream_parse``); word 316 SLVERR
-``test_top_dbg_halt_block_window[*]``    HALT_BLOCK on a raw dynamic compress of three token blocks   fail
+``test_top_dbg_halt_block_window[*]``    HALT_BLOCK on a raw dynamic compress of three token blocks   pass
                                          of literals: at each block boundary after the first,
                                          WIN_HIST of the lane holds the last closed block's
                                          literal/length and distance counts and WIN_CODES its
@@ -705,10 +700,10 @@ Test                                   Checks                                   
                                        compress bytes in, inflate bytes in and out, summed over
                                        lanes) against the model; one trace-ring record per job;
                                        the job_id 0x2a trigger
-``test_top_driver_gather[cfg*]``       the same with gather lists written by                        not run
+``test_top_driver_gather[cfg*]``       the same with gather lists written by                        pass
                                        ``amp_cde_desc_gather`` for a compress, a decompress and
                                        each job of the stateful stream
-``test_top_gather[cfg*-*]``            one element, 7 elements of 1 to 4,097 bytes with zero-length  fail
+``test_top_gather[cfg*-*]``            one element, 7 elements of 1 to 4,097 bytes with zero-length  pass
                                        ones, 100 elements with zero-length first, middle and last,
                                        entries past the last byte used (one with a bad address);
                                        compress one lane (fixed, dynamic, auto) and two lanes in
@@ -716,11 +711,8 @@ Test                                   Checks                                   
                                        list SLVERR, element SLVERR, a list short of the source
                                        (compress and decompress: GATHER_LIST), an entry address
                                        with bit 48 (GATHER_LIST), gather_count 0 (BAD_LENGTH),
-                                       each followed by the good job; on the merged tree
-                                       ``[cfg1-faults]`` fails (``doc/known_issues.rst``),
-                                       ``[cfg1-one_lane]`` and ``[cfg1-decompress]`` pass, the
-                                       others not run
-``test_top_inflate_reads[cfg0-*]``     server: every inflate lane busy, 200-cycle reads, write      not run
+                                       each followed by the good job
+``test_top_inflate_reads[cfg0-*]``     server: every inflate lane busy, 200-cycle reads, write      pass
                                        back-pressure, a stateful last job reading its record:
                                        each job's bursts in flight on the AXI port at most the
                                        page's cap C (2 C at odd source offsets), its bytes at
@@ -748,8 +740,8 @@ Read DMA: unaligned        ``test_rdma`` (five modules; ID cap and guaranteed mi
 ranges, 4 KiB splits,      ``rd_test_idcap``)
 reorder, ID caps, errors,
 abort
-Source gather              ``test_top_gather``, ``test_top_driver_gather`` (section         fail,
-                           "Driver, gather and inflate read tests"); model:                 not run
+Source gather              ``test_top_gather``, ``test_top_driver_gather`` (section         pass
+                           "Driver, gather and inflate read tests"); model:
                            ``ampmodel.gather``; empty list: ``test_top_queues``
                            (``desc_errors``, BAD_LENGTH)
 Write DMA                  top-level compress and inflate tests; W before AW:               pass
@@ -758,8 +750,8 @@ Segment split, priming     model: ``dv/tests/model/test_segment.py``; top level:
                            ``test_top_segments*``
 Match search, bank drops,  ``test_match_lane``; top: ``test_top_compress_sizes``            pass
 selection (fast, default)                                                                   (unit)
-Token buffer, histograms   top-level compress tests (histograms through the dynamic         pass,
-                           codes); block hold and histogram window:                         not run
+Token buffer, histograms   top-level compress tests (histograms through the dynamic         pass
+                           codes); block hold and histogram window:
                            ``test_top_dbg_halt_block[compress]``,
                            ``test_top_dbg_halt_block_window``
 Huffman table builder,     top: ``test_top_compress_cross``, ``test_top_compress_dyn``      pass
@@ -780,9 +772,8 @@ and restore                ``test_top_inflate_state`` (section "Stateful decompr
 Queue QoS, drain, abort    abort: ``test_top_errors_abort``; cap, drain, ring wrap,         pass
                            class-1 latency, weights, nop fence timing:
                            ``test_top_jobpath_qm``
-Debug, counters, trace,    ``test_top_dbg``, ``test_top_regs`` (above); model:              pass,
-halt                       ``test_perf.py``; block halt fails (``doc/known_issues.rst``)    fail,
-                                                                                            not run
+Debug, counters, trace,    ``test_top_dbg``, ``test_top_regs`` (above); model:              pass
+halt                       ``test_perf.py``; block halt: ``test_top_dbg_halt_block*``
 Reset under traffic        ``test_top_reset``; either domain alone under register traffic:  pass
                            ``test_top_jobpath_reg_reset``
 Error interrupt order      ``test_top_jobpath_irq_order``                                   pass
@@ -836,7 +827,7 @@ Test                                  Stimulus                                  
 (``fixed``, ``default``)              history, 200-cycle memory (figures
                                       ``inflate_ctx_restore_cycles_<strategy>``,
                                       ``inflate_ctx_save_cycles_<strategy>``)
-``test_top_queues[desc_errors-*]``    the descriptor checks of the stateful flags: the    not run
+``test_top_queues[desc_errors-*]``    the descriptor checks of the stateful flags: the    pass
                                       middle bit with first, on a nop, a misaligned
                                       ``ctx_addr``, a compress job with first or last, a
                                       last job on a record never written (CTX_INVALID);

@@ -126,29 +126,27 @@ compressed sizes beside Python's zlib levels 1 and 6, measured in the same run),
 ## Measured results
 
 Each figure names the make target that measured it; targets are the specification's. Cycle
-figures are from `make test` runs before the last merges of this release (the `.ci/run` figure
-report of that earlier build: 685 passed, 6 expected failures); a full `make test` run of the
-merged tree is not recorded here. The server inflate rates and the stateful restore and save
-cycles were measured with the 1 KiB cap, before the server cap of 4 KiB. The inflate-lane
-slack is from before this release's changes to that unit (`doc/known_issues.rst`).
+figures are from the `.ci/run` of this release's tree (make test: 717 passed, 1 expected
+failure, 0 failed); the synthesis figures name their runs and say which RTL they took
+(`doc/known_issues.rst`).
 
 | figure (server configuration unless named) | measured | target | make target |
 |---|---|---|---|
-| 4 KiB compress, lanes=1, fixed, 100-cycle memory, doorbell to completion | 935 cycles | 1,200 | `make test` (test_top_compress_latency_4k) |
-| 4 KiB compress, lanes=1, dynamic, same run and memory | 1,606 cycles | 2,400 | `make test` (test_top_compress_latency_4k_dynamic) |
+| 4 KiB compress, lanes=1, fixed, 100-cycle memory, doorbell to completion | 933 cycles | 1,200 | `make test` (test_top_compress_latency_4k) |
+| 4 KiB compress, lanes=1, dynamic, same run and memory | 1,604 cycles | 2,400 | `make test` (test_top_compress_latency_4k_dynamic) |
 | 512 KiB mix compress, lanes=1, fixed, fast, prime 0, 200-cycle reads | 7.71 B/cycle | 27 (lanes=4, dynamic, prime 8K) | `make test` (test_top_compress_rate_mix512k) |
-| 512 KiB mix compress, lanes=4, dynamic, fast, prime 8K, gzip, 200-cycle reads out of order | 17.22 B/cycle | 27 | `make test` (test_top_segments_rate_512k) |
+| 512 KiB mix compress, lanes=4, dynamic, fast, prime 8K, gzip, 200-cycle reads out of order | 17.22 B/cycle (30,456 cycles; missed after two attempts, read-port bound of this job 21.3: `doc/known_issues.rst`) | 27 | `make test` (test_top_segments_rate_512k) |
 | compressed size, huff=auto, lanes=1, Calgary corpus (18 files, 3,251,493 B, not part of the project), share of zlib level 1 | fast 106.7%, default 98.7% (bring-up 116.4%, 112.5%) | design aims 105%, 100% | `make ratio CORPUS=<folder>` (`CONFIG=1`) |
 | the same on the project's generated cases | fast 102.6%, default 98.3% (bring-up 105.6%, 102.9%) | design aims 105%, 100% | `make ratio` (`CONFIG=1`) |
 | compressed size, huff=fixed, lanes=1, Calgary corpus, share of zlib level 1 with Z_FIXED | fast 107.3%, default 99.8% (bring-up 122.4%, 124.0%) | design aims 100%, 95% | `make ratio CORPUS=<folder> HUFF=fixed` (`CONFIG=1`) |
 | the same on the project's generated cases | fast 106.1%, default 100.1% (bring-up 114.1%, 113.0%) | design aims 100%, 95% | `make ratio HUFF=fixed` (`CONFIG=1`) |
 | compressed size, lanes=4 and prime 32 KiB against lanes=1, level fast, huff=auto, Calgary corpus (same run) | 100.0% (1,328,715 B against 1,328,830 B) | within 3% | `make ratio CORPUS=<folder> SEGMENTS=1` |
-| inflate, both lanes busy, zlib level-6 streams of the mix, 200-cycle reads | 3.16 B/cycle per lane, measured with the 1 KiB cap, before the server cap of 4 KiB (3.10 uncapped, same run set-up) | 3 | `make test` (test_top_inflate_perf[cfg0-l6]) |
-| inflate, one lane alone, the same streams | 3.76 B/cycle, measured with the 1 KiB cap, before the server cap of 4 KiB (bring-up 2.47 with its 1 KiB cap; uncapped 3.67 and 2.39) | 3 (both lanes busy) | `make test` (test_top_inflate_perf) |
-| inflate, one lane, literal-heavy level-6 streams (1.28 B a symbol) | 1.18 B/cycle, measured with the 1 KiB cap, before the server cap of 4 KiB (bring-up 1.05, down from 1.11 uncapped: `doc/known_issues.rst`; server uncapped 1.18) | none | `make test` (test_top_inflate_perf[cfg0-literal]) |
+| inflate, both lanes busy, zlib level-6 streams of the mix, 200-cycle reads, 4 KiB read cap per lane | 3.14 B/cycle per lane (3.10 without a cap, an earlier run of the same set-up) | 3 | `make test` (test_top_inflate_perf[cfg0-l6]) |
+| inflate, one lane alone, the same streams | 3.76 B/cycle (bring-up 2.47 with its 1 KiB cap; 3.67 and 2.39 without a cap, an earlier run) | 3 (both lanes busy) | `make test` (test_top_inflate_perf) |
+| inflate, one lane, literal-heavy level-6 streams (1.28 B a symbol) | 1.18 B/cycle, both lanes busy 1.16 per lane (bring-up 1.05, down from 1.11 without a cap: `doc/known_issues.rst`) | none | `make test` (test_top_inflate_perf[cfg0-literal]) |
 | inflate lane, dynamic block header and table build (zero code lengths skipped), worst / mean of 63 blocks | 298 / 243.1 cycles (462 / 423 before the skip) | none | `make test` (test_inflate_lane) |
-| stateful inflate, restore of a context with 32 KiB of history (middle job, fixed block), 200-cycle memory, from the record's first read to its first write | 8,097 cycles (dynamic block: 8,319), measured with the 1 KiB cap, before the server cap of 4 KiB; 2,647 (3,084) before any cap | none (design bound about 6,800 under the 1 KiB cap) | `make test` (test_top_inflate_state_figure) |
-| stateful inflate, save of the same context, from the record's first write to the stream's last record write response (the window also holds the last job's restore) | 11,875 cycles (dynamic block: 12,332), measured with the 1 KiB cap, before the server cap of 4 KiB; 6,422 (7,096) before any cap | none (design bound about 3,000 for the save alone) | `make test` (test_top_inflate_state_figure) |
+| stateful inflate, restore of a context with 32 KiB of history (middle job, fixed block), 200-cycle memory, from the record's first read to its first write | 4,118 cycles (dynamic block: 4,339) under the 4 KiB read cap; 8,097 (8,319) under a 1 KiB cap and 2,647 (3,084) without a cap, earlier runs | none | `make test` (test_top_inflate_state_figure) |
+| stateful inflate, save of the same context, from the record's first write to the stream's last record write response (the window also holds the last job's restore) | 7,895 cycles (dynamic block: 8,351) under the 4 KiB read cap; 6,422 (7,096) without a cap, an earlier run | none (design bound about 3,000 for the save alone) | `make test` (test_top_inflate_state_figure) |
 | Huffman table builder, first histogram beat to last result beat, 128-bin block / worst case | 847 / 1,553 cycles | none | `make test` (test_huff, hb_test_latency) |
 | Huffman table builder, issue interval, all lanes back to back, 128-bin blocks | 222.8 cycles a table | none | `make test` (test_huff, hb_test_latency) |
 | match-search lane input rate, text-and-binary mix | 8.0 B/cycle (bring-up 4.0) | 8 (4) | `make test` (test_match_lane) |
