@@ -63,11 +63,11 @@ module amp_gather_jobs #(
     in_slot = job_in.req_tag.slot;
   end
 
-  // A job that reads a context record (middle, or last alone) asks for the record's range
-  // first: that range is not a source range.
+  // A job that reads a context record (middle, or last alone) asks for the record first, in
+  // one or more ranges: they are not source ranges.
   always_comb begin
     in_cfg.gather = job_in.req_desc.flags[amp_pkg::FlagGatherBit];
-    in_cfg.pass_first = job_in.req_desc.flags[amp_pkg::FlagMiddleBit] ||
+    in_cfg.pass_record = job_in.req_desc.flags[amp_pkg::FlagMiddleBit] ||
                         (job_in.req_desc.flags[amp_pkg::FlagLastBit] &&
                          !job_in.req_desc.flags[amp_pkg::FlagFirstBit]);
     in_cfg.list_addr = job_in.req_desc.src_addr[AddrW-1:0];

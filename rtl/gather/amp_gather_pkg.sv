@@ -11,10 +11,10 @@ package amp_gather_pkg;
 
   // Job information loaded by a translator when its requester takes a job or segment.
   typedef struct packed {
-    logic                   gather;      // the job's source is a gather list
-    logic                   pass_first;  // the job's first range is not a source range
-    logic [AddrW-1:0]       list_addr;   // descriptor src_addr: the list, and the logical base
-    logic [EntryCountW-1:0] count;       // gather_count
+    logic                   gather;       // the job's source is a gather list
+    logic                   pass_record;  // the job's first ranges are its context record
+    logic [AddrW-1:0]       list_addr;    // descriptor src_addr: the list, and the logical base
+    logic [EntryCountW-1:0] count;        // gather_count
   } amp_gather_cfg_t;
 
   // One gather-list entry as kept in the entry buffer (the reserved word is not kept).

@@ -246,7 +246,7 @@ module amp_gather_walk #(
   always_comb begin
     state_d = state_q;
     unique case (state_q)
-      // Waiting for a range: the job's first range passes untranslated when so marked
+      // Waiting for a range: the context record's ranges pass untranslated
       StIdle: begin
         if (req_fire) begin
           if (err_q) state_d = StErr;
@@ -322,7 +322,7 @@ module amp_gather_walk #(
     if (!rst_ni) begin
       pass_left_q <= '0;
     end else if (load_i) begin
-      pass_left_q <= (cfg_i.gather && cfg_i.pass_first) ? RecordBytes : '0;
+      pass_left_q <= (cfg_i.gather && cfg_i.pass_record) ? RecordBytes : '0;
     end else if (abort_i) begin
       pass_left_q <= '0;
     end else if (req_fire && pass_pend) begin
