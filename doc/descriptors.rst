@@ -31,7 +31,8 @@ Descriptor (64 bytes)
 Offset Bytes Field          Meaning
 ====== ===== ============== ===========================================================
 0      1     opcode         0 nop, 1 compress, 2 decompress
-1      1     format         0 raw Deflate, 1 zlib, 2 gzip
+1      1     format         0 raw Deflate, 1 zlib, 2 gzip, 3 Zstandard frames (decompress
+                            only, section "Zstandard frames")
 2      1     level          compress: 0 fast (greedy), 1 default (one-position lazy)
 3      1     huff           compress: 0 stored, 1 fixed, 2 dynamic, 3 auto (cheapest)
 4      1     lanes          compress: match-search lanes, 1 to the configuration's count;
@@ -130,6 +131,78 @@ job's source and destination only (an error in source bits that an earlier job p
 through the record reports offset 0); ``checksum`` is the running checksum of the whole
 stream's output so far.
 
+Zstandard frames
+----------------
+
+A decompress job with ``format = 3`` takes a source of one or more Zstandard frames and
+skippable frames, back to back, as "Zstandard Compression Format" (version 0.4.3, sections
+"Zstandard frames" and "Skippable frames") defines them, and writes the content of every
+Zstandard frame, in order, to the destination. Skippable frames (magic ``0x184D2A50`` to
+``0x184D2A5F``) are passed over. The job ends at the end of the source: ``consumed`` is
+``src_len`` when every frame is complete. It runs on either inflate lane, statelessly only. The
+limits of this block:
+
+* window: a frame whose window size (``Window_Descriptor``, or the frame content size of a
+  single-segment frame) is over 8 MiB ends the job with ``ZSTD_WINDOW``; history beyond the
+  lane's 32 KiB is read back from the job's own destination;
+* dictionaries: a ``Dictionary_ID`` other than 0 ends the job with ``ZSTD_DICT``;
+* block maximum: a block whose ``Block_Size`` (or, for an RLE block, regenerated size) is over
+  ``min(Window_Size, 131072)`` is ``ZSTD_BLOCK_SIZE``;
+* content checksum: when the frame header's ``Content_Checksum_flag`` is set, the 4-byte
+  checksum after the last block is checked against the low 32 bits of XXH64 (seed 0) of the
+  frame's content; the record's ``checksum`` holds that value of the last frame whether or not
+  the frame carries one.
+
+Errors of Zstandard jobs. The offset field counts bits from bit 0 of the first source byte as
+for Deflate; here it is always eight times the byte offset of the first byte of the field
+named (for a bitstream, of its first byte in memory). The first error in stream order is
+reported; the output written before it stays written (``produced`` counts it).
+
+====== =================== =============================================== ===================
+Code   Name                Condition                                        Offset: first byte
+                                                                            of
+====== =================== =============================================== ===================
+0x40   ZSTD_MAGIC          a frame does not start with ``0xFD2FB528`` or a  the magic number
+                           skippable magic
+0x41   ZSTD_RESERVED       frame header descriptor bit 3 set                the descriptor byte
+0x42   ZSTD_WINDOW         window size over 8 MiB                           the window
+                                                                            descriptor, or the
+                                                                            content size field
+0x43   ZSTD_DICT           ``Dictionary_ID`` other than 0                   the dictionary id
+0x44   ZSTD_BLOCK_TYPE     ``Block_Type`` 3 (reserved)                      the block header
+0x45   ZSTD_BLOCK_SIZE     block over the block maximum, or a compressed    the block header
+                           block's sections larger than its ``Block_Size``
+0x46   ZSTD_LITERALS       literals section header: sizes over the block    the literals
+                           maximum or past the block, a four-stream jump    section header
+                           table past the section
+0x47   ZSTD_HUF_TREE       Huffman tree description: weights that do not   the tree
+                           form a complete code, a maximum code length      description
+                           over 11, an FSE-coded weight stream that does
+                           not end exactly
+0x48   ZSTD_HUF_STREAM     a Huffman literal stream that does not end on    the stream
+                           its padding with its regenerated count
+0x49   ZSTD_TREELESS       treeless literals (type 3) with no earlier       the literals
+                           Huffman table in the frame                       section header
+0x4A   ZSTD_FSE_TABLE      an FSE table description: accuracy log over the  the table
+                           format's maximum, counts past the table,         description
+                           a description past the block
+0x4B   ZSTD_SEQ_HEADER     sequences section header: reserved bits set, a   the sequences
+                           repeat mode with no earlier table                section header
+0x4C   ZSTD_SEQ_STREAM     the sequence bitstream: no padding bit in its    the bitstream
+                           last byte, or bits left or missing after the
+                           last sequence
+0x4D   ZSTD_LIT_OVERRUN    sequences' literal lengths past the literals    the bitstream
+0x4E   ZSTD_OFFSET         a match offset before the frame's first byte or  the bitstream
+                           past the window
+0x4F   ZSTD_BLOCK_OUTPUT   a block that regenerates more than the block     the block header
+                           maximum
+0x50   ZSTD_CHECKSUM       content checksum mismatch                        the checksum field
+0x51   ZSTD_CONTENT_SIZE   the frame's content differs from its            the frame's last
+                           ``Frame_Content_Size``                           block header
+0x33   INPUT_END           the source ends inside a frame                   ``src_len``
+0x19   OUT_OVERFLOW        output would pass ``dst_cap``                    the block header
+====== =================== =============================================== ===================
+
 Descriptor checks
 -----------------
 
@@ -140,7 +213,7 @@ once with the first matching code below and the queue goes on with the next desc
 Code                        Condition
 =========================== ================================================================
 ``0x01 BAD_OPCODE``         opcode above 2
-``0x02 BAD_FORMAT``         format above 2
+``0x02 BAD_FORMAT``         format above 3
 ``0x03 BAD_LEVEL``          compress: level above 1
 ``0x04 BAD_HUFF``           compress: huff above 3
 ``0x05 BAD_LANES``          compress: lanes above the configuration's lane count
@@ -154,7 +227,8 @@ Code                        Condition
                             last, the middle bit on a compress job or a nop, or reserved
                             bytes not zero
 ``0x0A UNSUPPORTED``        a defined feature that this build does not implement yet: first
-                            or last alone on a compress job
+                            or last alone on a compress job; format 3 on a compress job; format
+                            3 with any of first, last and middle (stateful Zstandard)
 =========================== ================================================================
 
 A descriptor whose cmpl_addr itself is unusable cannot report: the queue stops, its status shows
@@ -174,7 +248,8 @@ Offset Bytes Field            Meaning
 8      4     consumed         source bytes consumed
 12     4     produced         destination bytes written
 16     4     checksum         compress: Adler-32 (zlib) or CRC-32 (raw, gzip) of the source;
-                              decompress: the same of the output
+                              decompress: the same of the output; Zstandard: the low 32 bits
+                              of XXH64 (seed 0) of the content of the job's last frame
 20     4     err_bit_offset   decompress errors: bit offset in the source (table below)
 24     4     start_stamp      core cycle counter when the doorbell was seen
 28     4     end_stamp        core cycle counter when the record write was issued
