@@ -6,7 +6,8 @@
 //   (amp_lane_compare), selection with lazy evaluation and extension through the history
 //   (amp_match_sel, amp_lane_history). A segment's first window starts its table epoch.
 // Latency: window k's tokens are on tok 16 cycles after the beat of window k+2 is taken; the
-//   last window's tokens 18 cycles after the last beat is taken (three drain steps).
+//   last window's tokens 18 cycles after the last beat is taken (three drain steps); two
+//   cycles more where the output FIFO is in RAM (server lanes).
 // Throughput: one window a cycle. Handshakes: seg, strm and tok are AXI-style. The pipeline
 //   never stalls: a window leaves the input register only with a credit of the output FIFO,
 //   which holds a beat for every window in flight, so tok.ready only delays the tokens. seg is
@@ -56,9 +57,14 @@ module amp_match_lane #(
   // Credit loop of the output FIFO, in cycles from the shift that makes a window a job to the
   // cycle its returned credit can be taken again: the credit register (1), job register to
   // the selector's input (H1, H2, A, B, C1, C2, C3: 7, and the compare's output register: 1),
-  // the selector's wait for the next window (1), S0 to S5 (5), the FIFO (1) and the credit
-  // register again (1). A FIFO of that depth takes one window every cycle.
-  localparam int unsigned FifoDepth = 1 + 7 + 1 + 1 + 5 + 1 + 1;
+  // the selector's wait for the next window (1), S0 to S5 (5), the FIFO from write to read
+  // (FifoLatency) and the credit register again (1). A FIFO of that depth takes one window
+  // every cycle. Storage past amp_pkg::FlopArrayMaxBits goes into a RAM (amp_fifo_ram, three
+  // cycles from write to read, server lanes); below it the FIFO is flops (one cycle).
+  localparam int unsigned FifoLoopCycles = 1 + 7 + 1 + 1 + 5 + 1;
+  localparam bit FifoInRam = ((FifoLoopCycles + 3) * BeatW > amp_pkg::FlopArrayMaxBits);
+  localparam int unsigned FifoLatency = FifoInRam ? 3 : 1;
+  localparam int unsigned FifoDepth = FifoLoopCycles + FifoLatency;
   localparam int unsigned FifoLevelW = $clog2(FifoDepth + 1);
   localparam int unsigned SlotW = 1 + PosW + SlotBytes * 8;
   // Segments in flight at once: one in the input register, the others in the pipeline behind
@@ -104,20 +110,37 @@ module amp_match_lane #(
   logic                               credit_avail;
   logic              [FifoLevelW-1:0] credit_count;
 
-  amp_fifo_sync #(
-      .Width(BeatW),
-      .Depth(FifoDepth)
-  ) u_out_fifo (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .wr_valid_i(beat_valid),
-      .wr_ready_o(fifo_wr_ready),
-      .wr_data_i ({beat_last, beat_in_bytes, beat_count, beat_tok}),
-      .rd_valid_o(fifo_rd_valid),
-      .rd_ready_i(fifo_rd_ready),
-      .rd_data_o (fifo_rd_data),
-      .level_o   (fifo_level)
-  );
+  if (FifoInRam) begin : gen_fifo_ram
+    amp_fifo_ram #(
+        .Width(BeatW),
+        .Depth(FifoDepth)
+    ) u_out_fifo (
+        .clk_i     (clk_i),
+        .rst_ni    (rst_ni),
+        .wr_valid_i(beat_valid),
+        .wr_ready_o(fifo_wr_ready),
+        .wr_data_i ({beat_last, beat_in_bytes, beat_count, beat_tok}),
+        .rd_valid_o(fifo_rd_valid),
+        .rd_ready_i(fifo_rd_ready),
+        .rd_data_o (fifo_rd_data),
+        .level_o   (fifo_level)
+    );
+  end else begin : gen_fifo_flop
+    amp_fifo_sync #(
+        .Width(BeatW),
+        .Depth(FifoDepth)
+    ) u_out_fifo (
+        .clk_i     (clk_i),
+        .rst_ni    (rst_ni),
+        .wr_valid_i(beat_valid),
+        .wr_ready_o(fifo_wr_ready),
+        .wr_data_i ({beat_last, beat_in_bytes, beat_count, beat_tok}),
+        .rd_valid_o(fifo_rd_valid),
+        .rd_ready_i(fifo_rd_ready),
+        .rd_data_o (fifo_rd_data),
+        .level_o   (fifo_level)
+    );
+  end
 
   assign {tok.last, tok.in_bytes, tok.count, tok.tok} = fifo_rd_data;
 

@@ -25,6 +25,9 @@ package amp_pkg;
   // (checked at elaboration in amp_match_lane).
   localparam int unsigned SegBytesMax = 524288;
   localparam int unsigned LanePosW = 20;
+  // Largest array kept in flops; a larger one goes behind the RAM wrappers (the physical flow
+  // takes no larger flop memory; amp_ram_1p and amp_ram_2p map by the same limit).
+  localparam int unsigned FlopArrayMaxBits = 4096;
 
   typedef enum logic [7:0] {
     OpNop        = 8'd0,
