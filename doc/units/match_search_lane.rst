@@ -74,7 +74,8 @@ stage waits for another, and each stage's registers load when a window enters th
 valid bit), so no enable reaches more than one stage. A stage that holds no window carries a
 cleared valid bit.
 
-Credits. The output FIFO (``amp_fifo_sync``, ``FifoDepth`` = 17 beats) has a credit per beat
+Credits. The output FIFO (``FifoDepth`` beats: server 19 in ``amp_fifo_ram``, bring-up 17 in
+``amp_fifo_sync``) has a credit per beat
 (``amp_credit_cnt``). A window takes a credit when it leaves F as a job (the shift that makes
 window ``k + 1`` the next job, on an input beat or a drain step); the end marker takes none.
 Every window pushes exactly one beat at S5, also one with no token, so the FIFO always has
@@ -83,8 +84,8 @@ last, without showing them on ``tok``, and each beat that leaves (shown or dropp
 its credit. ``strm.ready`` and the drain steps wait only for a credit, from registers, so
 ``tok.ready`` has no combinational path into the lane. The depth is the credit loop: the
 credit register, job register to the selector's input (H1, H2, A, B, C1, C2, C3 and the
-compare's output: 8), the selector's wait for the next window (1), S0 to S5 (5), the FIFO (1)
-and the credit register again (1); with fewer beats the lane would not take a window every
+compare's output: 8), the selector's wait for the next window (1), S0 to S5 (5), the FIFO
+from write to read (1 in flops, 3 in RAM) and the credit register again (1); with fewer beats the lane would not take a window every
 cycle. ``stall_o`` is high while a window waits on ``strm`` for a credit during a segment.
 
 .. code-block:: text
@@ -143,7 +144,8 @@ after the beat of window ``k+2`` is taken (the hash needs ``W + 3`` bytes from e
 its results leave C3 8 cycles later; the selector holds it one more cycle for window ``k+1``
 and adds 5 stages and the output FIFO (``match_selector.rst``). So the tokens of window ``k``
 are on ``tok`` 16 cycles after the beat of window ``k+2`` is taken, and the tokens of the
-segment's last window 18 cycles after the ``last`` beat is taken (three drain steps).
+segment's last window 18 cycles after the ``last`` beat is taken (three drain steps); a
+server lane, whose FIFO is in RAM, adds two cycles to both.
 
 Throughput: one window (``W`` bytes) a cycle whenever ``strm.valid`` is high and ``tok`` is not
 back-pressured for long enough to use up the 17 credits; no stage ever holds back a window for
@@ -287,8 +289,12 @@ RAMs and ASAP7 mapping
   bits used): 8 macros.
 * Per bank registers: the request (B), the pending write's row and owner offset, the
   forwarding flag and one forwarded row (192 bits server, 128 bring-up).
-* Output FIFO: 17 beats of ``W`` tokens with count, input bytes and last (225 bits server, 3,825
-  bits; 119 bits bring-up, 2,023 bits), flops (below the macro threshold of 4,096 bits).
+* Output FIFO: beats of ``W`` tokens with count, input bytes and last. Server: 19 beats of 225
+  bits (4,275 bits, past the flop limit ``amp_pkg::FlopArrayMaxBits`` of 4,096), an
+  ``amp_fifo_ram`` whose RAM the wrapper maps to macros; its two more cycles from write to read
+  are in the credit loop. Bring-up: 17 beats of 119 bits (2,023 bits), flops. (A 17-beat flop
+  FIFO in the server lane, 3,825 bits, was refused by the flow, which counts the array at 32
+  words: 7,200 bits.)
 
 Counted on the elaborated lane, not from a synthesis report: Yosys ``read_slang
 --ignore-assertions -D AMP_ASAP7_MACROS`` of ``amp_match_lane_flat`` with the register-file
