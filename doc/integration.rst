@@ -69,7 +69,9 @@ Software flow
 type, gather lists, stateful streams, the counters, the trace and the debug registers, over
 platform hooks (``struct amp_cde_bus``: register reads and writes, device-memory reads and
 writes, a wait); ``amp_cde_mmio_bus()`` gives the hooks of a memory-mapped window with memory
-coherent with the block. ``sw/amp_cde_regs.h`` is generated from the register description.
+coherent with the block. ``sw/amp_cde_regs.h`` is generated from the register description,
+and so is ``rtl/regs/amp_cde_regs.xml``, the map in IP-XACT (IEEE 1685-2014) for SoC register
+tools (``make regs``, ``doc/registers.rst``).
 ``make test`` compiles the driver with ``-std=c11 -Wall -Wextra -Werror`` and runs it against
 the simulated block (``test_top_driver``).
 

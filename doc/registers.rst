@@ -3,10 +3,12 @@ Registers
 
 Software reaches Amphora-CDE through a 32-bit AXI4-Lite subordinate port (``s_axil_*``) with a
 16-bit byte address, clocked by ``reg_clk_i`` (200 MHz). The map is written in SystemRDL in
-``rtl/regs/amp_cde_regs.rdl``; the register tables below, the C header ``sw/amp_cde_regs.h``
-and the Python register dictionary ``dv/model/ampregs.py`` are generated from it by
-``make regs`` (``rtl/regs/gen_regs_doc.py``, using systemrdl-compiler and peakrdl-cheader at
-the versions pinned in ``dv/requirements-regs.txt``). The register block RTL is hand-written.
+``rtl/regs/amp_cde_regs.rdl``; the register tables below, the C header ``sw/amp_cde_regs.h``,
+the IP-XACT description ``rtl/regs/amp_cde_regs.xml`` (IEEE 1685-2014, component
+``amp_cde_regs``, for SoC register tools) and the Python register dictionary
+``dv/model/ampregs.py`` are generated from it by ``make regs`` (``rtl/regs/gen_regs_doc.py``,
+using systemrdl-compiler, peakrdl-cheader and peakrdl-ipxact at the versions pinned in
+``dv/requirements.txt``). The register block RTL is hand-written.
 
 Regions
 -------

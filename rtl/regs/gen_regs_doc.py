@@ -1,7 +1,8 @@
-"""Generate the register header, tables and Python register dictionary from the SystemRDL map.
+"""Generate the register header, IP-XACT, tables and Python register dictionary from the map.
 
 Usage: gen_regs_doc.py rtl/regs/amp_cde_regs.rdl   (run from the repository root: make regs)
-Writes sw/amp_cde_regs.h (peakrdl-cheader), doc/registers_map.rst and dv/model/ampregs.py.
+Writes sw/amp_cde_regs.h (peakrdl-cheader), rtl/regs/amp_cde_regs.xml (IP-XACT 1685-2014,
+peakrdl-ipxact), doc/registers_map.rst and dv/model/ampregs.py.
 """
 import pprint
 import sys
@@ -9,6 +10,7 @@ from pathlib import Path
 
 from peakrdl_cheader.c_standards import CStandard
 from peakrdl_cheader.exporter import CHeaderExporter
+from peakrdl_ipxact import IPXACTExporter, Standard
 from systemrdl import RDLCompiler
 from systemrdl.node import AddressableNode, AddrmapNode, FieldNode, RegNode
 from systemrdl.rdltypes import OnWriteType
@@ -93,6 +95,12 @@ def main(rdl):
     head, tail = hdr.read_text().rsplit("\n#ifdef __cplusplus", 1)
     hdr.write_text(f"// {BANNER} Do not edit.\n{head}\n// Field encodings\n{defs}"
                    f"\n#ifdef __cplusplus{tail}")
+    xml = root / "rtl" / "regs" / "amp_cde_regs.xml"
+    IPXACTExporter(vendor="amphora", library="cde", version="1.0",
+                   standard=Standard.IEEE_1685_2014).export(top, str(xml),
+                                                            component_name="amp_cde_regs")
+    decl, body_xml = xml.read_text().split("\n", 1)
+    xml.write_text(f"{decl}\n<!-- {BANNER} Do not edit. -->\n{body_xml}")
     rst = [f".. {BANNER} Do not edit.", ""]
     for amap in top.children():
         rst += rst_region(amap, regs)
