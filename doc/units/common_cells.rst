@@ -175,6 +175,12 @@ Widths: ``LevelW = $clog2(Depth+1)``, ``IdxW = $clog2(N)`` (1 when ``N`` is 1),
    with ``rst_ni`` without a clock and rises ``Stages`` clock edges after ``rst_ni`` rises.
    This is the only cell with an asynchronous reset.
 
+Synchronizer chains in synthesis. The chain register of ``amp_sync_2ff`` and ``amp_rst_sync``
+is ``sync_q``, a name no other register uses, which the timing constraints match; its process
+carries the ``keep`` attribute, so that synthesis neither merges two chains that sample the
+same signal nor moves logic into a chain (checked with Yosys: two such chains stay four flops
+with it and become two without it).
+
 ``amp_ram_1p``
    ``clk_i``, ``req_i``, ``we_i``, ``addr_i[AddrW]``, ``wdata_i[DataW]``, ``rdata_o[DataW]``.
    ``req_i`` with ``we_i`` writes; ``req_i`` without ``we_i`` reads; ``rdata_o`` shows the read

@@ -8,7 +8,8 @@
 //   stopped, and its release must be synchronous so that all flops leave reset in one cycle.
 //   The first flop can go metastable on release; the later flops resolve it.
 // Naming: the chain register is sync_q, a name no other register uses: the timing constraints
-//   find the synchronizer flops by it.
+//   find the synchronizer flops by it; its process carries keep, so synthesis keeps every
+//   chain flop as written.
 module amp_rst_sync #(
     parameter int unsigned Stages = 2
 ) (
@@ -26,6 +27,9 @@ module amp_rst_sync #(
 
   logic [Stages-1:0] sync_q;
 
+  // keep: synthesis must neither merge this chain with another that samples the same signal
+  // nor move logic into it (the chain's flops stay the ones the timing constraints name).
+  (* keep *)
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       sync_q <= '0;

@@ -8,7 +8,8 @@
 //   settle. d_i must come straight from a flop of the source domain (no logic in front), and
 //   the layout keeps the chain flops next to each other.
 // Naming: the chain register is sync_q, a name no other register uses: the timing constraints
-//   find the synchronizer flops by it.
+//   find the synchronizer flops by it; its process carries keep, so synthesis keeps every
+//   chain flop as written.
 module amp_sync_2ff #(
     parameter int unsigned Width  = 1,
     parameter int unsigned Stages = 2
@@ -30,6 +31,9 @@ module amp_sync_2ff #(
 
   logic [Stages-1:0][Width-1:0] sync_q;
 
+  // keep: synthesis must neither merge this chain with another that samples the same signal
+  // nor move logic into it (the chain's flops stay the ones the timing constraints name).
+  (* keep *)
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       sync_q <= '0;
