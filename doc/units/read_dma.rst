@@ -107,24 +107,42 @@ requester's share of the buffer is the IDs it holds. Two limits apply per reques
 
 * Cap: a requester holds at most ``IdCap = MO / 2`` IDs (32 server, 4 bring-up); its burst
   order FIFO has as many entries.
-* Guaranteed minimum: every requester may always hold ``IdMin = MO / (2 N)`` IDs, bounded to
-  1 .. 4 (4 server with 7 requesters, 2 with 11; 1 bring-up), checked at elaboration
-  (``N * IdMin <= MO``). The IDs owed are ``sum over r of max(0, IdMin - held[r])``. A
-  requester below ``IdMin`` may take any free ID; one at or above ``IdMin`` may take one only
-  while the free IDs outnumber the IDs owed. Since every other take leaves ``free >= owed``,
-  a requester below its minimum always finds a free ID.
+* Guaranteed minimum: every requester with a burst waiting (its splitter offers a burst,
+  ``wait_i`` of ``amp_rdma_rob``) may always hold ``IdMin = MO / (2 N)`` IDs, bounded to
+  1 .. 4 (2 server with 12 requesters; 1 bring-up with 7), checked at elaboration
+  (``N * IdMin <= MO``). The guarantee is counted in full only for requesters with a burst
+  waiting; the requesters with no burst waiting share a reserve of at most ``MO - IdCap`` IDs.
+  The IDs owed are
 
-So k requesters that stop draining hold together at most ``MO - (N - k) * IdMin`` IDs, each
-at most ``IdCap``: with the server's 7 requesters two stalled ones hold at most
-``64 - 5 * 4 = 44`` IDs (before, 59), and every other requester keeps at least 4 IDs (32 beats)
-in flight. The rule depends only on ``MO`` and ``N``
-(``NumReq``), so it follows a change of the requester count.
+  ``owed = sum over waiting r of max(0, IdMin - held[r])
+  + min(MO - IdCap, sum over not waiting r of max(0, IdMin - held[r]))``.
+
+  A waiting requester below ``IdMin`` may take any free ID; one at or above ``IdMin`` may take
+  one only while the free IDs outnumber the IDs owed (``free > owed``). A requester that starts
+  to wait below ``IdMin`` moves its share from the reserve into the waiting sum, so from that
+  cycle the requesters at or above ``IdMin`` take no ID until ``free > owed`` again, and the
+  IDs released go to the requesters below ``IdMin`` first.
+
+So one requester alone (every other requester idle) holds ``min(IdCap, MO - min(MO - IdCap,
+(N - 1) * IdMin))`` IDs, which is ``IdCap``: 32 of 64 in the server configuration, and 4 of 8
+in the bring-up configuration (where the idle requesters' minimums, 6, used to be reserved in
+full and left 2). Requesters that stop draining (``rsp_ready`` low) while the others are idle
+hold together at most ``MO - min(MO - IdCap, (N - k) * IdMin)`` IDs, plus the IDs a stalled
+requester below ``IdMin`` takes of the reserve, each at most ``IdCap``: in the server
+configuration two stalled requesters hold at most ``64 - 20 = 44`` IDs and every other
+requester finds its ``IdMin`` (2) when it starts; in the bring-up configuration the reserve is
+4, so two stalled requesters may hold 5 of the 8 IDs and the five others share the remaining 3
+(each gets its 1 in turn as IDs are released). The rule depends only on ``MO`` and ``N``
+(``NumReq``), so it follows a change of the requester count. Asserted by ``amp_rdma_rob_chk``:
+no requester above ``IdCap``; a take at or above ``IdMin`` only with ``free > owed``; a waiting
+requester below ``IdMin`` has ``alloc_ok`` whenever an ID is free; held and free IDs add up to
+``MO``.
 
 The per-requester beat credits of earlier releases are gone: they were sized at the burst
 order FIFO's capacity (``MO / 2`` full bursts) and so never limited anything; the ID cap is the
 share. Observable: ``arid`` values in flight per requester (each requester's bursts can be told
 by address) never exceed ``IdCap``; with two requesters back-pressured (``rsp_ready`` low) the
-others still have at least ``IdMin`` bursts outstanding each and complete their ranges.
+others still complete their ranges, and a requester alone reaches ``IdCap`` IDs.
 
 Throughput check, server, one active requester, memory returning a beat every cycle after 200
 cycles: a burst holds its ID for about 200 + 8 cycles (AR slice, R register, reorder buffer

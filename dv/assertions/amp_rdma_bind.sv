@@ -1,5 +1,5 @@
 // amp_rdma_bind: binds the ID-rule checker to amp_rdma_rob, by module name, on its internal
-// state (IDs held per requester, free IDs, IDs owed to requesters below their minimum).
+// state (IDs held per requester, free IDs, IDs owed to waiting requesters below their minimum).
 
 bind amp_rdma_rob amp_rdma_rob_chk #(
     .NumReq (NumReq),
@@ -16,5 +16,6 @@ bind amp_rdma_rob amp_rdma_rob_chk #(
     .owed       (owed),
     .alloc_i    (alloc_i),
     .alloc_req_i(alloc_req_i),
+    .wait_i     (wait_i),
     .alloc_ok_o (alloc_ok_o)
 );

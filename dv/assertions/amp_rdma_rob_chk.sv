@@ -1,8 +1,9 @@
 // amp_rdma_rob_chk: checker for the ID cap and the guaranteed IDs of amp_rdma_rob, bound by
-// module name to its internal signals. No requester holds more than IdCap IDs; the free IDs
-// never fall below the IDs still owed to requesters below IdMin (so a requester below IdMin
-// always finds a free ID, and may take it); an ID is allocated only to a requester whose alloc_ok_o is high;
-// the held counts and the free count add up to MaxOut. Inputs only.
+// module name to its internal signals. No requester holds more than IdCap IDs; a requester at
+// or above IdMin takes an ID only while the free IDs outnumber the IDs owed (to waiting
+// requesters below IdMin, plus the reserve for a requester that does not wait); a waiting
+// requester below IdMin may take any free ID; an ID is allocated only to a requester whose
+// alloc_ok_o is high; the held counts and the free count add up to MaxOut. Inputs only.
 module amp_rdma_rob_chk #(
     parameter int unsigned NumReq  = 7,
     parameter int unsigned MaxOut  = 64,
@@ -18,6 +19,7 @@ module amp_rdma_rob_chk #(
     input logic [  HeldW-1:0] owed,
     input logic               alloc_i,
     input logic [ReqIdxW-1:0] alloc_req_i,
+    input logic [ NumReq-1:0] wait_i,
     input logic [ NumReq-1:0] alloc_ok_o
 );
 
@@ -44,15 +46,16 @@ module amp_rdma_rob_chk #(
     for (int unsigned r = 0; r < NumReq; r++) begin
       cap_ok[r] = (32'(held_q[r]) <= IdCap);
       cap_at[r] = (32'(held_q[r]) == IdCap);
-      min_ok[r] = (32'(held_q[r]) >= IdMin) || alloc_ok_o[r];
+      min_ok[r] = !wait_i[r] || (32'(held_q[r]) >= IdMin) || (free_cnt_q == '0) || alloc_ok_o[r];
       held_sum  = held_sum + 32'(held_q[r]);
     end
   end
 
   IdCap_A :
   assert property (@(posedge clk_i) disable iff (chk_off) &cap_ok);
-  FreeCoversOwed_A :
-  assert property (@(posedge clk_i) disable iff (chk_off) free_cnt_q >= owed);
+  AboveMinLeavesOwed_A :
+  assert property (@(posedge clk_i) disable iff (chk_off)
+                   alloc_i && (32'(held_q[alloc_req_i]) >= IdMin) |-> free_cnt_q > owed);
   MinGuaranteed_A :
   assert property (@(posedge clk_i) disable iff (chk_off) &min_ok);
   AllocOk_A :
@@ -64,5 +67,7 @@ module amp_rdma_rob_chk #(
   cover property (@(posedge clk_i) disable iff (chk_off) |cap_at);
   OwedLimits_C :
   cover property (@(posedge clk_i) disable iff (chk_off) free_cnt_q == owed && owed != '0);
+  OwedAboveFree_C :
+  cover property (@(posedge clk_i) disable iff (chk_off) free_cnt_q < owed);
 
 endmodule

@@ -300,6 +300,7 @@ module amp_rdma #(
       .rlast_i    (axi.rlast),
       .alloc_i    (ar_gnt_valid),
       .alloc_req_i(ar_gnt_idx),
+      .wait_i     (bst_valid),
       .alloc_id_o (alloc_id),
       .alloc_ok_o (alloc_ok),
       .pop_i      (pop),

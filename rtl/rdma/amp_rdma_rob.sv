@@ -4,8 +4,10 @@
 //   order logic done, owner, and the burst's first error (RRESP and beat index). Offers the
 //   lowest free ID; releases one finished ID a cycle (RLAST seen and order logic done). Counts
 //   the IDs each requester holds and applies the ID rule: a requester holds at most IdCap IDs;
-//   each is guaranteed IdMin: one below IdMin may take any free ID, one at or above it only
-//   while the free IDs outnumber the IDs still owed to the requesters below IdMin.
+//   each with a burst waiting (wait_i) is guaranteed IdMin: one below IdMin may take any free
+//   ID, one at or above it only while the free IDs outnumber the IDs owed: those still owed to
+//   waiting requesters below IdMin, plus those of the requesters with no burst waiting but at
+//   most MaxOut - IdCap of them, so that one requester alone always reaches IdCap.
 // Latency: R beat registered in cycle n, written in n+1 and counted from n+2.
 // Handshakes: alloc_i only when the granted requester's alloc_ok_o is high; pop_i once per
 //   burst; rd_en_i reads the RAM (data in the next cycle).
@@ -34,6 +36,8 @@ module amp_rdma_rob #(
     // ID allocation at the AR grant
     input  logic                 alloc_i,
     input  logic [  ReqIdxW-1:0] alloc_req_i,
+    // Requesters with a burst waiting for an ID (the guarantee counts only these)
+    input  logic [   NumReq-1:0] wait_i,
     output logic [     IdxW-1:0] alloc_id_o,
     output logic [   NumReq-1:0] alloc_ok_o,
     // Bursts finished by the order logic of each requester
@@ -290,14 +294,29 @@ module amp_rdma_rob #(
     assign held_zero_o[r] = (held_q[r] == '0);
   end
 
-  // ID rule. owed: IDs the requesters below IdMin may still claim. Invariant: free >= owed
-  // (a requester at or above IdMin takes only while free > owed; one below takes one of its
-  // own owed IDs), so a requester below IdMin always finds a free ID.
+  // ID rule. owed: IDs the waiting requesters below IdMin may still claim, plus the reserve
+  // of the requesters with no burst waiting, their minimums but at most IdleReserve (so one
+  // requester alone reaches IdCap, and requesters stalled at their cap still leave that
+  // reserve to the ones that start later). A requester at or above IdMin takes only while
+  // free > owed; one below takes any free ID. A requester that starts to wait raises owed, so
+  // the others at or above IdMin take no ID until the free IDs exceed it again: IDs released
+  // go to the requesters below IdMin first.
+  localparam int unsigned IdleReserve = MaxOut - IdCap;
+
+  logic [HeldW-1:0] owed_wait;
+  logic [HeldW-1:0] owed_idle;
+
   always_comb begin
-    owed = '0;
+    owed_wait = '0;
+    owed_idle = '0;
     for (int unsigned r = 0; r < NumReq; r++) begin
-      if (held_q[r] < HeldW'(IdMin)) owed = owed + (HeldW'(IdMin) - held_q[r]);
+      if (held_q[r] < HeldW'(IdMin)) begin
+        if (wait_i[r]) owed_wait = owed_wait + (HeldW'(IdMin) - held_q[r]);
+        else owed_idle = owed_idle + (HeldW'(IdMin) - held_q[r]);
+      end
     end
+    if (owed_idle > HeldW'(IdleReserve)) owed_idle = HeldW'(IdleReserve);
+    owed = owed_wait + owed_idle;
     for (int unsigned r = 0; r < NumReq; r++) begin
       alloc_ok_o[r] = (free_cnt_q != '0) && (held_q[r] < HeldW'(IdCap)) &&
                       ((held_q[r] < HeldW'(IdMin)) || (free_cnt_q > owed));
