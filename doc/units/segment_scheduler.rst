@@ -245,6 +245,14 @@ Scheduler function
    command to the lane's feeder, match-search lane, token buffer and encoder, each on its own
    ``amp_seg_if`` (valid held until that unit's ready; a unit that has taken it is not offered
    it again). With ``huff = stored`` the match-search lane gets no command (see the feeder).
+   The choice follows the segment the lane takes: a segment of the job layer's running job
+   uses that job's ``huff``, a whole job its own descriptor's, never the descriptor of a job
+   waiting in ``job.req_*`` at the same time. So the match-search lane of a stored segment
+   never sees a command, and the match-search lane of every other segment gets exactly one
+   (a stored multi-segment job with a dynamic job behind it, or a dynamic multi-segment job
+   with a stored job behind it, runs every segment to its end). Asserted by
+   ``amp_seg_sched_chk``: the lane's command is offered, at the take, exactly when the taken
+   segment's ``huff`` is not stored.
 #. Completion: a lane's segment is complete when its encoder reports done (the write DMA's
    done for the segment, after the last write response) and its feeder reports its input ended
    and the checksum final. The lane's result goes to a pending-result register. A whole job's

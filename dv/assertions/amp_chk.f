@@ -32,6 +32,7 @@ dv/assertions/amp_enc_tab_chk.sv
 dv/assertions/amp_enc_bind.sv
 dv/assertions/amp_tok_row_chk.sv
 dv/assertions/amp_tok_row_bind.sv
+dv/assertions/amp_seg_sched_chk.sv
 dv/assertions/amp_seg_job_chk.sv
 dv/assertions/amp_cksum_comb_chk.sv
 dv/assertions/amp_seg_bind.sv

@@ -1,6 +1,19 @@
-// amp_seg_bind: binds the segment scheduler's job-layer checkers by module name:
-// amp_seg_job_chk to amp_seg_job, amp_cksum_comb_chk to amp_cksum_comb. The bind directives
-// sit at compilation-unit scope, so they apply whatever the top module.
+// amp_seg_bind: binds the segment scheduler's checkers by module name: amp_seg_sched_chk to
+// amp_seg_sched, amp_seg_job_chk to amp_seg_job, amp_cksum_comb_chk to amp_cksum_comb. The
+// bind directives sit at compilation-unit scope, so they apply whatever the top module.
+
+bind amp_seg_sched amp_seg_sched_chk #(
+    .NumLanes(NumLanes),
+    .NumUnits(NumUnits),
+    .UnitLane(UnitLane)
+) u_amp_seg_sched_chk (
+    .clk_i    (clk_i),
+    .rst_ni   (rst_ni),
+    .lane_take(lane_take),
+    .fork_q   (fork_q),
+    .seg_ready(seg_ready_i),
+    .seg_q    (seg_q)
+);
 
 bind amp_seg_job amp_seg_job_chk #(
     .IdxW  (IdxW),

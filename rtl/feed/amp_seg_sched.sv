@@ -4,7 +4,8 @@
 //   layer (amp_seg_job), whose segment commands have priority on free lanes; any other job
 //   goes whole to the lowest-numbered free lane as one segment command. A fork offers each
 //   lane's command to each unit of the lane on its own valid/ready pair (the match-search lane
-//   gets no command for a stored job). A lane's segment ends when its encoder reports done and
+//   gets no command for a stored segment: the coding of the segment taken, never of another
+//   job's pending request). A lane's segment ends when its encoder reports done and
 //   its feeder reports its input ended; a whole job's result, the job layer's results and the
 //   immediate results go through a round-robin arbiter into the registered done output.
 // Abort: a queue abort marks the lanes (and an immediate result) of that queue, and the job
@@ -178,7 +179,10 @@ module amp_seg_sched #(
                      (free_idx == LaneW'(l));
       fork_new = '0;
       fork_new[UnitFeeder] = 1'b1;
-      fork_new[UnitLane] = (job.req_desc.huff != HuffStored);
+      // The lane's command follows the segment it takes: a job-layer segment carries the
+      // running job's coding, the pending request's descriptor may be another job's.
+      fork_new[UnitLane] = jb_seg_fire ? (jb_seg.huff != HuffStored) :
+                                         (job.req_desc.huff != HuffStored);
       fork_new[UnitTokBuf] = 1'b1;
       fork_new[UnitEncoder] = 1'b1;
       abort_hit = job.abort_valid && lane_busy_q[l] && (seg_q[l].tag.queue == job.abort_queue);
