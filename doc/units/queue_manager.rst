@@ -210,6 +210,18 @@ Dispatch
   picked while ``ctrl_enable_i`` is low; a request already in a request register stays there
   until its handshake.
 
+  A faulted queue dispatches nothing: no slot of a queue whose ``QSTATUS.fault`` is set is
+  picked, whatever raised the fault (descriptor-fetch error, unusable ``cmpl_addr``, a
+  completion-record or MSI write error). The pick reads the fault flag as it is in the pick's
+  cycle, so the first cycle in which the flag reads 1 is also the first in which no slot of the
+  queue is picked; a slot picked before that (in the descriptor read stage or a request
+  register, at most 3 cycles ahead of the engine) still goes to its engine. The queue's slots
+  stay in the cache, undispatched, until software clears the fault (``QSTATUS``, write 1 to
+  ``fault``: dispatch resumes in queue order) or aborts the queue (every undispatched slot
+  completes with ABORTED). Completion is not held by the fault: records of slots already done
+  are still written in queue order. Asserted by ``amp_qm_cache_chk`` (no dispatch pick of a
+  slot whose queue's fault flag is set).
+
 Nop fence
   Nops are marked done at arrival and never dispatched; their place in the queue's list makes
   them complete after every earlier descriptor of the queue. A nop is complete when its
@@ -222,6 +234,17 @@ Nop fence
   response). Observable at the top: the first source read of a job posted behind a nop comes
   after the write of the nop's completion record (after its B response, so after the AW to
   its ``cmpl_addr``), and after the records of all earlier jobs of the queue.
+
+  A nop whose record write fails (SLVERR or DECERR on its B response) does not release the
+  jobs behind it. Its ``done`` report faults the queue as any record write error does
+  (``QSTATUS.fault``, ``IRQ_STATUS.DESC_FAULT``, ``irq_fault_o``; no MSI; ``QDONE_COUNT``
+  unchanged), and in the same cycle lowers the fence depths (so that the counts stay those of
+  the nops still unwritten); the fault flag, set in that cycle, keeps every slot of the queue
+  from dispatch (*Dispatch*). Observable at the top: after the failed B response of the nop's
+  record no source read of a job posted behind the nop on that queue is issued while
+  ``QSTATUS.fault`` reads 1. Clearing the fault (write 1) is the release: the jobs behind then
+  run in order. An abort instead completes them with ABORTED. Jobs of other queues are not
+  affected.
 
 Done
   ``done_*`` of both paths are taken one per cycle (the two alternate when both are valid) and

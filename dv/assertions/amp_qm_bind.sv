@@ -19,6 +19,7 @@ bind amp_qm_cache amp_qm_cache_chk #(
     .elig_q      (elig_q),
     .rem_q       (rem_q),
     .q_prio_i    (q_prio_i),
+    .q_fault_i   (q_fault_i),
     .nop_pend_q  (nop_pend_q),
     .disp_valid_i(disp_valid_i),
     .disp_slot_i (disp_slot_i),

@@ -4,7 +4,8 @@
 // whose records are being written (pending nops not in the cache), and no fenced slot is
 // dispatched. Round: a dispatch never follows in the cycle its predecessor is charged, the
 // dispatches left per queue never exceed 15, and a slot's eligibility equals its queue having
-// dispatches left (while the queue's class is the slot's). Inputs only.
+// dispatches left (while the queue's class is the slot's). Fault: no slot of a queue whose
+// fault flag is set is picked for dispatch. Inputs only.
 module amp_qm_cache_chk #(
     parameter int unsigned NumQueues = 64,
     parameter int unsigned Slots     = 16,
@@ -22,6 +23,7 @@ module amp_qm_cache_chk #(
     input logic [    Slots-1:0]            elig_q,
     input logic [NumQueues-1:0][      3:0] rem_q,
     input logic [NumQueues-1:0]            q_prio_i,
+    input logic [NumQueues-1:0]            q_fault_i,
     input logic [NumQueues-1:0][  SlotW:0] nop_pend_q,
     input logic                            disp_valid_i,
     input logic [    SlotW-1:0]            disp_slot_i,
@@ -68,6 +70,9 @@ module amp_qm_cache_chk #(
   NoFencedDispatch_A :
   assert property (@(posedge clk_i) disable iff (chk_off)
     disp_valid_i |-> valid_q[disp_slot_i] && fence_q[disp_slot_i] == '0);
+  NoFaultedDispatch_A :
+  assert property (@(posedge clk_i) disable iff (chk_off)
+    disp_valid_i |-> !q_fault_i[queue_q[disp_slot_i]]);
   NoDispatchWhileCharged_A :
   assert property (@(posedge clk_i) disable iff (chk_off) disp_valid_i |-> !ev_valid_q);
   Eligible_A :

@@ -402,6 +402,7 @@ module amp_qm #(
       .alloc_err_i        (alloc_err),
       .q_prio_i           (q_prio),
       .q_weight_i         (q_weight),
+      .q_fault_i          (q_fault),
       .abort_start_valid_i(abort_start_valid),
       .abort_start_queue_i(abort_start_queue),
       .sel_cmp_o          (sel_cmp),

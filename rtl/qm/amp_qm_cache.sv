@@ -5,7 +5,8 @@
 //   path it offers the oldest dispatchable slot, class 1 first; inside a class, slots of
 //   queues with dispatches left in the current round (deficit, in descriptors, refilled to
 //   the QCTRL weights when no offered slot has any) come first. A slot behind a nop of its
-//   queue is not dispatchable until that nop's record has been written (fence). It marks
+//   queue is not dispatchable until that nop's record has been written (fence), nor any slot
+//   of a queue whose fault flag is set. It marks
 //   slots done and marks undispatched slots of an aborting queue done with ABORTED. A slot may
 //   complete when valid, done and the head of its queue's list; a pop frees it.
 // Latency: allocation, done and pop take effect at the end of their cycle; a dispatch charges
@@ -29,6 +30,8 @@ module amp_qm_cache #(
     input amp_pkg::amp_err_e alloc_err_i,
     input logic [NumQueues-1:0] q_prio_i,
     input logic [NumQueues-1:0][3:0] q_weight_i,
+    // Queue fault flags (QSTATUS.fault): no slot of a faulted queue is offered for dispatch
+    input logic [NumQueues-1:0] q_fault_i,
     // Abort start: sweep of the queue's undispatched slots
     input logic abort_start_valid_i,
     input logic [(NumQueues > 1 ? $clog2(NumQueues) : 1)-1:0] abort_start_queue_i,
@@ -411,9 +414,21 @@ module amp_qm_cache #(
     return sel;
   endfunction
 
+  // A slot whose queue has its fault flag set is not offered: the flag is read live, so a
+  // fence released by the failed write of a nop's record (the same done report sets the
+  // fault) never lets the job behind the nop through. The flag's clear (QSTATUS.fault, write
+  // 1) or an abort of the queue is what lets the slots behind go on.
+  logic [Slots-1:0] q_faulted;
+
+  always_comb begin
+    for (int unsigned s = 0; s < Slots; s++) begin
+      q_faulted[s] = q_fault_i[queue_q[s]];
+    end
+  end
+
   always_comb begin
     logic [Slots-1:0] open;
-    open        = valid_q & ~done_q & ~disp_q & ~fenced;
+    open        = valid_q & ~done_q & ~disp_q & ~fenced & ~q_faulted;
     sel_cmp_o   = oldest(open & is_cmp_q, prio_q, elig_q, older_q);
     sel_inf_o   = oldest(open & is_inf_q, prio_q, elig_q, older_q);
     cmpl_cand_o = valid_q & done_q & is_head_q;

@@ -47,7 +47,8 @@ module amp_qm_cmpl #(
     output logic                                                                   fault_valid_o,
     output logic                     [(NumQueues > 1 ? $clog2(NumQueues) : 1)-1:0] fault_queue_o,
     output logic                     [                              NumQueues-1:0] cmpl_busy_o,
-    // A nop's record was written (done report, with or without error): releases its fence
+    // A nop's record done report (with or without error): lowers its fence depths; a failed
+    // write also faults the queue, whose fault flag then holds the slots behind (cache)
     output logic                                                                   nop_done_valid_o,
     output logic                     [(NumQueues > 1 ? $clog2(NumQueues) : 1)-1:0] nop_done_queue_o,
     // Write requester
