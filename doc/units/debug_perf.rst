@@ -127,8 +127,13 @@ AXI_WR_ERRORS          B responses SLVERR or DECERR                             
 Read latency: the AR handshake writes the low 16 bits of the cycle counter into a 64 x 16 RAM
 at ARID; the first R beat of a burst (the first beat of its ID after the previous RLAST of that
 ID) reads the stamp, and the difference picks the bin one cycle later. The read DMA never has
-two bursts of one ID outstanding, so one stamp per ID suffices; a latency of 65,536 cycles or
-more wraps and lands in a lower bin.
+two bursts of one ID outstanding, so one stamp per ID suffices. A latency of 65,536 cycles or
+more, which the 16-bit difference cannot hold, saturates into the last bin (4,096 cycles or
+more): each ID keeps a 2-bit age, cleared at its AR and raised (up to 2) at every cycle whose
+counter bits 14:0 are 0; at the first R beat an age of 2 (at least 32,768 cycles since the AR)
+selects the last bin, an age below 2 (less than 65,536 cycles) leaves the 16-bit difference
+exact. So every read burst counts in exactly one bin, and one slower than 4,095 cycles always
+in the last.
 
 Counting. A counter counts its source while PERF_CTRL.ENABLE is 1 and FREEZE is 0; the
 increments of each cycle are summed without back-pressure (nothing is sampled, nothing waits).
@@ -199,7 +204,8 @@ TRACE_CTRL.ENABLE is 1. Events: doorbells, dispatches (each path), completions t
 record, AXI4 error responses, halts and steps. Each event is captured into a holding register
 of its kind; one entry is written a cycle, the kinds in fixed priority (AXI error, completion,
 dispatch to compression, dispatch to inflate, doorbell, debug). An event that finds its holding
-register still full is lost and counted in TRACE_STATUS.DROPS (saturating at 255).
+register still full is lost and counted in TRACE_STATUS.DROPS (every lost event counts, several
+in one cycle add up; saturating at 255).
 
 Entry format (bit ranges of the 64-bit entry):
 
@@ -217,15 +223,31 @@ Bits     Field   Meaning
 19:0     stamp   cycle counter bits 19:0 when the event was seen by the unit
 ======== ======= ======================================================================
 
-Trigger (TRACE_TRIG): TRIG_NONE records continuously, overwriting the oldest entries, and never
-stops. TRIG_QUEUE fires on a doorbell of queue VALUE[5:0], TRIG_JOB_ID on the dispatch of a job
-whose job_id bits 23:0 equal VALUE, TRIG_ERROR on a completion with error code VALUE[7:0] (any
-error code when VALUE is 0). Before the trigger the trace records continuously; the trigger
-entry is marked, TRACE_STATUS.TRIGGERED is set, and after TRACE_CTRL.POST_DEPTH more entries the
-trace stops (TRACE_STATUS.STOPPED). The RAM then holds the trigger entry, POST_DEPTH entries after
-it and up to ``T - 1 - POST_DEPTH`` entries before it (the pre-trigger depth); a POST_DEPTH of
-``T - 1`` or more leaves no pre-trigger entry. Writing TRACE_CTRL with ENABLE going from 0 to 1
-restarts the trace: WR_IDX, WRAPPED, TRIGGERED, STOPPED and DROPS return to 0.
+Trigger (TRACE_TRIG, TRACE_TRIG_HI): TRIG_NONE records continuously, overwriting the oldest
+entries, and never stops. The other kinds match every entry that carries the field they compare:
+
+* TRIG_QUEUE: the queue index equals VALUE[5:0] (bring-up: VALUE[1:0]), on doorbell, dispatch
+  (either path) and completion entries;
+* TRIG_JOB_ID: the whole 32-bit job_id of the event equals ``{TRACE_TRIG_HI.JOB_ID_HI,
+  TRACE_TRIG.VALUE}``, on dispatch (either path) and completion entries (the entry's value
+  field keeps job_id bits 23:0; the compare uses the event's full job_id);
+* TRIG_ERROR: with VALUE[7:0] = 0 any error, else that error code: a completion whose error
+  code is not NONE and matches; an AXI4 error entry, whose response gives the code RD_SLVERR,
+  RD_DECERR (read, RRESP 2 or 3), WR_SLVERR or WR_DECERR (write, BRESP 2 or 3).
+
+Before the trigger the trace records continuously; the first matching event after ENABLE is
+set fires the trigger: its entry is marked, TRACE_STATUS.TRIGGERED is set, and after
+POST_DEPTH more entries the trace stops (TRACE_STATUS.STOPPED). When two matching events arrive
+in one cycle the one of the lowest holding-register index (the priority order above) is
+marked. A matching event that is lost because its holding register is full still fires the
+trigger: it is counted in DROPS, TRIGGERED is set in the cycle it is lost, no entry is marked,
+and the POST_DEPTH entries are the next ones written (with POST_DEPTH 0 the trace stops at
+once). POST_DEPTH is clamped to ``T - 1`` (511 server, 255 bring-up): a larger value acts as
+``T - 1`` and TRACE_CTRL reads back the value written. The RAM then holds the trigger entry,
+POST_DEPTH entries after it and up to ``T - 1 - POST_DEPTH`` entries before it (the pre-trigger
+depth); a POST_DEPTH of ``T - 1`` or more leaves no pre-trigger entry, and the trigger entry is
+never overwritten. Writing TRACE_CTRL with ENABLE going from 0 to 1 restarts the trace: WR_IDX,
+WRAPPED, TRIGGERED, STOPPED and DROPS return to 0.
 
 Read-back: a read of TRACE_RD_DATA_LO reads entry TRACE_RD_IDX (modulo T) from the RAM and
 latches bits 63:32 for TRACE_RD_DATA_HI. An entry not written since reset or the last restart
@@ -250,30 +272,51 @@ credit in ``amp_qm_dispatch`` that the next pick consumes); HALTED drops while t
 returns when it has ended. A step while no job is ready waits for the next one.
 
 DBG_HALT.MODE = HALT_BLOCK: ``hold`` is 1 on every compression lane (held at its token buffer:
-no token of the next block is taken) and every inflate lane (no next block header is parsed).
-Each lane finishes the Deflate block it is in and stands before its next block; a lane with no
-job is held, and a job that reaches a held lane stands before its first block. The queue
-manager's dispatch is not halted by HALT_BLOCK, so that a job posted while HALT_BLOCK is set
-reaches its lane; DBG_STATUS.HALTED (WHERE = WHERE_BLOCK) and STATUS.HALTED are 1 once every
-lane's ``held`` is 1 and the dispatch holds no job in hand-over (nothing between the descriptor
-cache and the engines, the ``disp_idle`` event of ``amp_qm``). A job that the queue manager
-dispatches while the block is halted drops HALTED until it stands before its first block.
+no token of the next block is taken) and every inflate lane (no next block header is parsed),
+and the queue manager's dispatch is halted as under HALT_JOB (``halt_o``): no job is loaded
+into a request register. Each lane finishes the Deflate block it is in and stands before its
+next block; a lane with no job is held. A job already between the descriptor cache and an
+engine when HALT_BLOCK is written still reaches its lane and stands before its first block.
+DBG_STATUS.HALTED (WHERE = WHERE_BLOCK) and STATUS.HALTED are 1 once every lane's ``held`` is
+1, the dispatch holds no job in hand-over (nothing between the descriptor cache and the
+engines, the ``disp_idle`` event of ``amp_qm``) and no step is kept (below). So while HALTED
+reads 1 under HALT_BLOCK no lane moves and no job is dispatched; doorbells, descriptor fetches
+and completion records go on.
 
-DBG_STEP (written 1 while MODE is HALT_BLOCK) sends a one-cycle ``step`` to every lane whose
-``held`` is 1 in that cycle; each such lane runs one more block and holds again at its end. A
-lane with no job keeps the step for the first block of its next job; dropping ``hold`` clears
-a step not yet used. A lane still running its block when the step comes gets none. A step
-written while MODE is HALT_NONE does nothing.
+Each lane reports ``busy`` on its ``amp_dbg_blk_if``: it has a job, running or standing before
+one of its blocks (a compression lane from the segment command offered to its token buffer
+until the token buffer is idle again; an inflate lane from its intake to its result). A lane
+*stands* when ``held`` and ``busy`` are both 1. DBG_STEP (written 1 while MODE is HALT_BLOCK)
+is taken by exactly one lane's next block:
 
-Held of a lane with no job: such a lane's ``held`` is 1 whether or not it keeps a step, so
-that a step does not keep HALTED from returning; a further step that reaches it while it keeps
-one adds nothing (its next job still runs one block before it holds). The job's first block is
-run by the kept step, whether the job reached the lane before or after the step. A compression
-lane has no job once its token buffer is idle (the encoder has taken the job's last row); an
-inflate lane once its controller is idle (the job's result handed on). After the step that
-runs a job's last block, HALTED therefore returns once that block has left the token buffer
-or the inflate lane: for a compression job the encoder, the write DMA and the completion
-record may still be under way when HALTED reads 1.
+* when some lane stands, the step goes, as a one-cycle ``step`` in the cycle after the write,
+  to the lowest-numbered standing lane (compression lanes 0 .. L-1 first, then the inflate
+  lanes); that lane runs its next block and holds again at its end; no other lane moves and
+  no job is dispatched;
+* when no lane stands, the step dispatches one job (a job step to ``amp_qm_dispatch``, as
+  under HALT_JOB) and is kept; the first cycle in which a lane stands (the job has reached it
+  and stands before its first block), the kept step goes to the lowest-numbered standing
+  lane, which runs that block. A job that reaches no lane (one the engine ends at once) leaves
+  the step kept for the next job that does. A step while no job is ready waits for the next
+  one, and HALTED reads 0 while a step is kept. A DBG_STEP written while a step is kept adds
+  nothing.
+
+A lane that is running its block when the step comes is not a target. Dropping ``hold``
+(writing HALT_NONE or HALT_JOB) drops a kept step. A step written while MODE is HALT_NONE does
+nothing. Asserted by ``amp_dbg_halt_chk``: a block step goes to one lane at most, and only to a
+lane that stood in the cycle before; the block hold always comes with the dispatch halt; HALTED
+only while the dispatch is halted.
+
+A lane itself still keeps a step that reaches it while it has no job (its ``held`` is 1
+whether or not it keeps one); since the debug unit steps only standing lanes, that happens only
+when a job leaves a lane in the cycle its step arrives, and such a step is dropped with
+``hold``. A compression lane has no job once its token buffer is idle (the encoder has taken
+the job's last row); an inflate lane once its controller is idle (the job's result handed
+on). After the step that runs a job's last block, HALTED therefore returns once that block has
+left the token buffer or the inflate lane: for a compression job the encoder, the write DMA and
+the completion record may still be under way when HALTED reads 1. A multi-segment compression
+job stands on each of its lanes in turn: each step runs one block of the lowest-numbered lane
+that stands.
 
 HALTED is computed from the condition above for its mode, required in 4 cycles in a row, and
 restarts its count at every step, so that a lane's ``held`` has up to 3 cycles to fall after a
@@ -282,8 +325,9 @@ Writing HALT_NONE resumes: ``halt_o`` and every ``hold`` fall in the cycle after
 Halting does not change what a job computes: the output of a halted and resumed run equals
 that of an unhalted run; only the stamps move.
 
-Trace entries: kind 5 when HALTED rises, kind 6 for each step; the ``code`` field holds the
-mode (1 job, 2 block).
+Trace entries: kind 5 when HALTED rises, kind 6 for each DBG_STEP written while MODE is
+HALT_JOB or HALT_BLOCK (one entry per step, whether it went to a lane, dispatched a job or was
+kept); the ``code`` field holds the mode (1 job, 2 block).
 
 Debug window
 ------------
@@ -340,7 +384,7 @@ counters, snapshots             48 x 64 and 48 x 65 bits; 8 x 64,     flops (eac
 source indices, PERF_SEL words  48 x 7, 48 x 16 bits                  flops
 source vector                   128 x 6 bits                          flops (fan-in register)
 on-chip trace                   512 x 64 bits (4 KiB); 256 x 64       ``amp_ram_2p`` (macro)
-read-latency stamps             64 x 16 bits                          ``amp_ram_2p`` (flops)
+read-latency stamps             64 x 16 bits, 64 x 2 bits of age      ``amp_ram_2p`` (flops); flops
 ring FIFO                       4 x 256 bits                          ``amp_fifo_sync`` flops
 per-slot dispatch table         16 x 40 bits                          flops
 =============================== ===================================== =======================

@@ -39,5 +39,7 @@ bind amp_dbg_halt amp_dbg_halt_chk #(
     .step_o    (step_o),
     .blk_hold_o(blk_hold_o),
     .blk_step_o(blk_step_o),
+    .blk_held_i(blk_held_i),
+    .blk_busy_i(blk_busy_i),
     .halted_o  (halted_o)
 );

@@ -76,6 +76,7 @@ module amp_dbg #(
   localparam logic [10:0] TraceRdLo = 11'h01c;
   localparam logic [10:0] TraceRdHi = 11'h020;
   localparam logic [10:0] TraceStatus = 11'h024;
+  localparam logic [10:0] TraceTrigHi = 11'h028;
   localparam logic [11:0] DbgHalt = 12'h000;
   localparam logic [11:0] DbgStep = 12'h004;
   localparam logic [11:0] DbgStatus = 12'h008;
@@ -145,7 +146,7 @@ module amp_dbg #(
       hit = (perf_off == PerfCtrl) || (perf_off == PerfOvf0) || (perf_off == PerfOvf1) ||
           sel_hit || cnt_hit;
     end
-    if (in_trace) hit = (trace_off <= TraceStatus);
+    if (in_trace) hit = (trace_off <= TraceTrigHi);
     if (in_debug) hit = (debug_off <= DbgWinData);
   end
 
@@ -159,6 +160,7 @@ module amp_dbg #(
   logic [ 9:0] post_depth_q;
   logic [ 1:0] trig_kind_q;
   logic [23:0] trig_value_q;
+  logic [ 7:0] trig_job_hi_q;
   logic [47:6] ring_base_q;
   logic [ 4:0] ring_log2_q;
   logic [ 9:0] trace_rd_idx_q;
@@ -177,6 +179,7 @@ module amp_dbg #(
       unique case (trace_off)
         TraceCtrl:   old = {6'b0, post_depth_q, 14'b0, ring_en_q, trace_en_q};
         TraceTrig:   old = {trig_value_q, 6'b0, trig_kind_q};
+        TraceTrigHi: old = {24'b0, trig_job_hi_q};
         TraceBaseLo: old = {ring_base_q[31:6], 6'b0};
         TraceBaseHi: old = {16'b0, ring_base_q[47:32]};
         TraceSize:   old = {27'b0, ring_log2_q};
@@ -198,6 +201,7 @@ module amp_dbg #(
   logic wr_perf_ctrl;
   logic wr_trace_ctrl;
   logic wr_trace_trig;
+  logic wr_trace_trig_hi;
   logic wr_base_lo;
   logic wr_base_hi;
   logic wr_size;
@@ -208,17 +212,18 @@ module amp_dbg #(
   logic wr_win_addr;
 
   always_comb begin
-    wr_perf_ctrl  = wr && in_perf && perf_off == PerfCtrl;
-    wr_trace_ctrl = wr && in_trace && trace_off == TraceCtrl;
-    wr_trace_trig = wr && in_trace && trace_off == TraceTrig;
-    wr_base_lo    = wr && in_trace && trace_off == TraceBaseLo;
-    wr_base_hi    = wr && in_trace && trace_off == TraceBaseHi;
-    wr_size       = wr && in_trace && trace_off == TraceSize;
-    wr_rd_idx     = wr && in_trace && trace_off == TraceRdIdx;
-    wr_halt       = wr && in_debug && debug_off == DbgHalt;
-    wr_step       = wr && in_debug && debug_off == DbgStep;
-    wr_win_sel    = wr && in_debug && debug_off == DbgWinSel;
-    wr_win_addr   = wr && in_debug && debug_off == DbgWinAddr;
+    wr_perf_ctrl     = wr && in_perf && perf_off == PerfCtrl;
+    wr_trace_ctrl    = wr && in_trace && trace_off == TraceCtrl;
+    wr_trace_trig    = wr && in_trace && trace_off == TraceTrig;
+    wr_trace_trig_hi = wr && in_trace && trace_off == TraceTrigHi;
+    wr_base_lo       = wr && in_trace && trace_off == TraceBaseLo;
+    wr_base_hi       = wr && in_trace && trace_off == TraceBaseHi;
+    wr_size          = wr && in_trace && trace_off == TraceSize;
+    wr_rd_idx        = wr && in_trace && trace_off == TraceRdIdx;
+    wr_halt          = wr && in_debug && debug_off == DbgHalt;
+    wr_step          = wr && in_debug && debug_off == DbgStep;
+    wr_win_sel       = wr && in_debug && debug_off == DbgWinSel;
+    wr_win_addr      = wr && in_debug && debug_off == DbgWinAddr;
   end
 
   always_ff @(posedge clk_i) begin
@@ -230,6 +235,7 @@ module amp_dbg #(
       post_depth_q   <= '0;
       trig_kind_q    <= '0;
       trig_value_q   <= '0;
+      trig_job_hi_q  <= '0;
       ring_base_q    <= '0;
       ring_log2_q    <= '0;
       trace_rd_idx_q <= '0;
@@ -251,6 +257,7 @@ module amp_dbg #(
         trig_kind_q  <= ctrl_new[1:0];
         trig_value_q <= ctrl_new[31:8];
       end
+      if (wr_trace_trig_hi) trig_job_hi_q <= ctrl_new[7:0];
       if (wr_base_lo) ring_base_q[31:6] <= ctrl_new[31:6];
       if (wr_base_hi) ring_base_q[47:32] <= ctrl_new[15:0];
       if (wr_size) ring_log2_q <= ctrl_new[4:0];
@@ -420,6 +427,7 @@ module amp_dbg #(
       .restart_i    (trace_restart_q),
       .trig_kind_i  (trig_kind_q),
       .trig_value_i (trig_value_q),
+      .trig_job_hi_i(trig_job_hi_q),
       .post_depth_i (post_depth_q),
       .qm_evt_i     (qm_evt),
       .rd_err_i     (rd_err),
@@ -461,6 +469,7 @@ module amp_dbg #(
   // Halt and step (amp_dbg_halt): the dispatch halt, the lanes' block holds and steps
   // -------------------------------------------------------------------------------------------
   logic [NumBlkLanes-1:0] blk_held;
+  logic [NumBlkLanes-1:0] blk_busy;
   logic [NumBlkLanes-1:0] blk_step;
   logic                   blk_hold;
   logic [            1:0] halt_where;
@@ -469,12 +478,14 @@ module amp_dbg #(
     assign blk_cmp[l].hold = blk_hold;
     assign blk_cmp[l].step = blk_step[l];
     assign blk_held[l]     = blk_cmp[l].held;
+    assign blk_busy[l]     = blk_cmp[l].busy;
   end
 
   for (genvar i = 0; i < NumInfLanes; i++) begin : gen_blk_inf
     assign blk_inf[i].hold         = blk_hold;
     assign blk_inf[i].step         = blk_step[NumCmpLanes+i];
     assign blk_held[NumCmpLanes+i] = blk_inf[i].held;
+    assign blk_busy[NumCmpLanes+i] = blk_inf[i].busy;
   end
 
   amp_dbg_halt #(
@@ -491,6 +502,7 @@ module amp_dbg #(
       .blk_hold_o    (blk_hold),
       .blk_step_o    (blk_step),
       .blk_held_i    (blk_held),
+      .blk_busy_i    (blk_busy),
       .halted_o      (halted_q),
       .where_o       (halt_where),
       .halted_rise_o (halted_rise),
@@ -573,6 +585,7 @@ module amp_dbg #(
         TraceHead:   a_word = {ring_drops, ring_head};
         TraceRdIdx:  a_word = {22'b0, trace_rd_idx_q};
         TraceRdHi:   a_word = trace_hi_q;
+        TraceTrigHi: a_word = {24'b0, trig_job_hi_q};
         TraceStatus: begin
           a_word = {
             trace_drops,

@@ -5,6 +5,7 @@
 //   doc/units/debug_perf.rst (index map below, also used by amp_dbg_cnt's select).
 // Latency: unit event register to src_inc_o: 1 cycle (read-latency bins: 3 cycles from the
 //   first R beat); the registered AXI4 taps and the unit events are also given to the trace.
+//   A latency of 65,536 cycles or more (past the 16-bit stamp) saturates into the last bin.
 // Handshakes: none; every input is sampled every cycle, nothing is ever stalled.
 // Assumption: the read DMA never has two bursts of one ID outstanding (one stamp per ID).
 module amp_dbg_events #(
@@ -40,6 +41,9 @@ module amp_dbg_events #(
   localparam int unsigned LatStampW = 16;
   localparam int unsigned NumIds = 1 << AxiIdW;
   localparam int unsigned LatBins = amp_pkg::EvtLenBins;
+  // Stamp epochs: a pulse every 2**(LatStampW - 1) cycles; an ID that has seen two of them
+  // since its AR is at least that old, one that has seen fewer is younger than 2**LatStampW.
+  localparam int unsigned EpochW = LatStampW - 1;
 
   import amp_dbg_pkg::*;
 
@@ -100,6 +104,9 @@ module amp_dbg_events #(
   logic [LatStampW-1:0] lat_cycles;
   logic [  LatBins-1:0] lat_bin_q;
   logic [  LatBins-1:0] lat_bin_d;
+  logic                 epoch;
+  logic [          1:0] lat_age_q  [NumIds];
+  logic                 lat_old_q;
 
   always_comb begin
     first_beat = r_fire_q && !in_burst_q[r_id_q];
@@ -125,6 +132,26 @@ module amp_dbg_events #(
     if (first_beat) lat_now_q <= cycle_i[LatStampW-1:0];
   end
 
+  // Age of each ID's stamp in epochs, 0 to 2 (saturating): cleared at the ID's AR.
+  assign epoch = (cycle_i[EpochW-1:0] == '0);
+
+  for (genvar i = 0; i < NumIds; i++) begin : gen_lat_age
+    always_ff @(posedge clk_i) begin
+      if (!rst_ni) begin
+        lat_age_q[i] <= '0;
+      end else if (ar_fire_q && (ar_id_q == AxiIdW'(i))) begin
+        lat_age_q[i] <= '0;
+      end else if (epoch && (lat_age_q[i] != 2'd2)) begin
+        lat_age_q[i] <= lat_age_q[i] + 2'd1;
+      end
+    end
+  end
+
+  // Read with the stamp RAM: the age of the first beat's ID.
+  always_ff @(posedge clk_i) begin
+    if (first_beat) lat_old_q <= (lat_age_q[r_id_q] == 2'd2);
+  end
+
   amp_ram_2p #(
       .Words(NumIds),
       .DataW(LatStampW)
@@ -138,7 +165,8 @@ module amp_dbg_events #(
       .wr_data_i(cycle_i[LatStampW-1:0])
   );
 
-  // Bin 0 below 64 cycles, bin k (1 to 6) from 2**(k+5) to 2**(k+6)-1, bin 7 4096 or more.
+  // Bin 0 below 64 cycles, bin k (1 to 6) from 2**(k+5) to 2**(k+6)-1, bin 7 4096 or more
+  // (and every latency the 16-bit difference cannot hold).
   always_comb begin
     logic [$clog2(LatBins)-1:0] bin;
     lat_cycles = lat_now_q - lat_stamp;
@@ -146,6 +174,7 @@ module amp_dbg_events #(
     for (int unsigned k = 1; k < LatBins; k++) begin
       if (lat_cycles >= LatStampW'(32 << k)) bin = $clog2(LatBins)'(k);
     end
+    if (lat_old_q) bin = $clog2(LatBins)'(LatBins - 1);
     lat_bin_d = '0;
     if (lat_rd_q) lat_bin_d[bin] = 1'b1;
   end

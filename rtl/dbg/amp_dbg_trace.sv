@@ -2,9 +2,11 @@
 // Function: while enabled, formats events (doorbells, dispatches of each path, completions,
 //   AXI4 read and write error responses, halts and steps) into 64-bit entries
 //   (doc/units/debug_perf.rst), holds each kind in a one-entry holding register and writes one
-//   entry a cycle, in fixed priority, into an Entries x 64 RAM that wraps. The trigger (queue,
-//   job ID or error) marks its entry; POST_DEPTH entries later the trace stops. An event whose
-//   holding register is full is counted as dropped.
+//   entry a cycle, in fixed priority, into an Entries x 64 RAM that wraps. The trigger (queue:
+//   doorbell, dispatch and completion entries; whole 32-bit job ID: dispatch and completion
+//   entries; error: completions with an error code and AXI4 error entries) marks its entry;
+//   POST_DEPTH entries later (clamped to Entries - 1) the trace stops. An event whose holding
+//   register is full is counted as dropped; a matching one fires the trigger all the same.
 // Latency: event to its RAM write: 1 cycle when its holding register wins; rd_en_i to
 //   rd_data_o: 1 cycle.
 // Handshakes: none; events are never stalled. restart_i (one cycle) empties the trace.
@@ -25,6 +27,7 @@ module amp_dbg_trace #(
     input  logic                              restart_i,
     input  logic                 [       1:0] trig_kind_i,
     input  logic                 [      23:0] trig_value_i,
+    input  logic                 [       7:0] trig_job_hi_i,
     input  logic                 [       9:0] post_depth_i,
     // Events
     input  amp_pkg::amp_qm_evt_t              qm_evt_i,
@@ -70,6 +73,9 @@ module amp_dbg_trace #(
   localparam int unsigned HoldDebug = 6;
   localparam int unsigned NumHold = 7;
   localparam int unsigned PostW = 10;
+  localparam int unsigned DropW = $clog2(NumHold + 1);
+  // POST_DEPTH is clamped to the entries after the trigger entry that the RAM holds.
+  localparam logic [PostW-1:0] PostMax = PostW'(Entries - 1);
 
   if (Entries < 2 || (Entries & (Entries - 1)) != 0 || Entries > 1024) begin : gen_check_entries
     $fatal(1, "amp_dbg_trace: Entries must be a power of two from 2 to 1024");
@@ -88,10 +94,36 @@ module amp_dbg_trace #(
   // -------------------------------------------------------------------------------------------
   // Event formatting and trigger match
   // -------------------------------------------------------------------------------------------
-  trace_entry_t [NumHold-1:0] ev_entry;
-  logic         [NumHold-1:0] ev_valid;
-  logic         [NumHold-1:0] ev_match;
-  logic                       capture_en;
+  trace_entry_t [           NumHold-1:0] ev_entry;
+  logic         [           NumHold-1:0] ev_valid;
+  logic         [           NumHold-1:0] ev_match;
+  logic                                  capture_en;
+
+  logic         [                  31:0] trig_job_id;
+  logic         [                   7:0] trig_code;
+  logic         [amp_pkg::QueueIdxW-1:0] trig_queue;
+  logic                                  trig_on_queue;
+  logic                                  trig_on_job;
+  logic                                  trig_on_error;
+
+  // Trigger operands: the queue index (VALUE's low bits), the whole job ID (TRACE_TRIG_HI's
+  // bits 31:24 above VALUE) and the error code (VALUE's low byte, 0 for any error).
+  always_comb begin
+    trig_job_id   = {trig_job_hi_i, trig_value_i};
+    trig_code     = trig_value_i[7:0];
+    trig_queue    = trig_value_i[amp_pkg::QueueIdxW-1:0];
+    trig_on_queue = (trig_kind_i == TrigQueue);
+    trig_on_job   = (trig_kind_i == TrigJobId);
+    trig_on_error = (trig_kind_i == TrigError);
+  end
+
+  // The job error code an AXI4 error response gives (doc/descriptors.rst), for the trigger.
+  function automatic logic [7:0] axi_err_code(input logic write, input logic [1:0] resp);
+    logic decerr;
+    decerr = (resp == amp_pkg::RespDecerr);
+    if (write) return decerr ? 8'(amp_pkg::ErrWrDecerr) : 8'(amp_pkg::ErrWrSlverr);
+    return decerr ? 8'(amp_pkg::ErrRdDecerr) : 8'(amp_pkg::ErrRdSlverr);
+  endfunction
 
   always_comb begin
     ev_entry = '0;
@@ -103,43 +135,47 @@ module amp_dbg_trace #(
     ev_entry[HoldRdErr].kind = KindAxiErr;
     ev_entry[HoldRdErr].code = 8'(rd_err_resp_i);
     ev_entry[HoldRdErr].value = 24'(rd_err_id_i);
+    ev_match[HoldRdErr] = trig_on_error &&
+        (trig_code == 8'd0 || trig_code == axi_err_code(1'b0, rd_err_resp_i));
     ev_valid[HoldWrErr] = wr_err_i;
     ev_entry[HoldWrErr].kind = KindAxiErr;
     ev_entry[HoldWrErr].path = 1'b1;
     ev_entry[HoldWrErr].code = 8'(wr_err_resp_i);
     ev_entry[HoldWrErr].value = 24'(wr_err_id_i);
+    ev_match[HoldWrErr] = trig_on_error &&
+        (trig_code == 8'd0 || trig_code == axi_err_code(1'b1, wr_err_resp_i));
     // Completions
     ev_valid[HoldCmpl] = qm_evt_i.cmpl_valid;
     ev_entry[HoldCmpl].kind = KindCmpl;
     ev_entry[HoldCmpl].queue_idx = qm_evt_i.cmpl_queue;
     ev_entry[HoldCmpl].code = 8'(qm_evt_i.cmpl_err);
     ev_entry[HoldCmpl].value = qm_evt_i.cmpl_job_id[23:0];
-    ev_match[HoldCmpl]           = (trig_kind_i == TrigError) &&
-        (qm_evt_i.cmpl_err != amp_pkg::ErrNone) &&
-        (trig_value_i[7:0] == 8'd0 || trig_value_i[7:0] == 8'(qm_evt_i.cmpl_err));
+    ev_match[HoldCmpl] = (trig_on_error && (qm_evt_i.cmpl_err != amp_pkg::ErrNone) &&
+                          (trig_code == 8'd0 || trig_code == 8'(qm_evt_i.cmpl_err))) ||
+                         (trig_on_queue && (qm_evt_i.cmpl_queue == trig_queue)) ||
+                         (trig_on_job && (qm_evt_i.cmpl_job_id == trig_job_id));
     // Dispatches
     ev_valid[HoldDispCmp] = qm_evt_i.disp_cmp.valid;
     ev_entry[HoldDispCmp].kind = KindDispatch;
     ev_entry[HoldDispCmp].queue_idx = qm_evt_i.disp_cmp.tag.queue;
     ev_entry[HoldDispCmp].code = 8'(qm_evt_i.disp_cmp.opcode);
     ev_entry[HoldDispCmp].value = qm_evt_i.disp_cmp.job_id[23:0];
-    ev_match[HoldDispCmp]        = (trig_kind_i == TrigJobId) &&
-        (qm_evt_i.disp_cmp.job_id[23:0] == trig_value_i);
+    ev_match[HoldDispCmp] = (trig_on_queue && (qm_evt_i.disp_cmp.tag.queue == trig_queue)) ||
+                            (trig_on_job && (qm_evt_i.disp_cmp.job_id == trig_job_id));
     ev_valid[HoldDispInf] = qm_evt_i.disp_inf.valid;
     ev_entry[HoldDispInf].kind = KindDispatch;
     ev_entry[HoldDispInf].path = 1'b1;
     ev_entry[HoldDispInf].queue_idx = qm_evt_i.disp_inf.tag.queue;
     ev_entry[HoldDispInf].code = 8'(qm_evt_i.disp_inf.opcode);
     ev_entry[HoldDispInf].value = qm_evt_i.disp_inf.job_id[23:0];
-    ev_match[HoldDispInf]        = (trig_kind_i == TrigJobId) &&
-        (qm_evt_i.disp_inf.job_id[23:0] == trig_value_i);
+    ev_match[HoldDispInf] = (trig_on_queue && (qm_evt_i.disp_inf.tag.queue == trig_queue)) ||
+                            (trig_on_job && (qm_evt_i.disp_inf.job_id == trig_job_id));
     // Doorbells
     ev_valid[HoldDoorbell] = qm_evt_i.db_valid;
     ev_entry[HoldDoorbell].kind = KindDoorbell;
     ev_entry[HoldDoorbell].queue_idx = qm_evt_i.db_queue;
     ev_entry[HoldDoorbell].value = qm_evt_i.db_tail;
-    ev_match[HoldDoorbell]       = (trig_kind_i == TrigQueue) &&
-        (qm_evt_i.db_queue == trig_value_i[amp_pkg::QueueIdxW-1:0]);
+    ev_match[HoldDoorbell] = trig_on_queue && (qm_evt_i.db_queue == trig_queue);
     // Halt and step
     ev_valid[HoldDebug] = halted_i || step_i;
     ev_entry[HoldDebug].kind = step_i ? KindStep : KindHalted;
@@ -158,7 +194,8 @@ module amp_dbg_trace #(
   logic                       armed_q;
   logic                       wr_en;
   trace_entry_t               wr_entry;
-  logic                       drop;
+  logic         [  DropW-1:0] drop_cnt;
+  logic                       drop_trig;
 
   assign capture_en = enable_i && !stopped_o && !restart_i;
 
@@ -177,13 +214,18 @@ module amp_dbg_trace #(
 
   // A holding register takes its event when it is empty or written in this cycle. The trigger
   // marks the first matching event captured since the trace was armed; the lowest index wins
-  // when two match in one cycle.
+  // when two match in one cycle. A matching event that finds its holding register full is
+  // dropped (and counted) but still fires the trigger when no captured event marks it in that
+  // cycle: the trace is then triggered with no marked entry, and the post-trigger count runs
+  // from the next entry written.
   always_comb begin
     logic taken;
-    taken     = 1'b0;
-    hold_load = '0;
-    trig_set  = '0;
-    drop      = 1'b0;
+    logic drop_match;
+    taken      = 1'b0;
+    drop_match = 1'b0;
+    hold_load  = '0;
+    trig_set   = '0;
+    drop_cnt   = '0;
     for (int unsigned h = 0; h < NumHold; h++) begin
       if (capture_en && ev_valid[h]) begin
         if (!hold_valid_q[h] || pick[h]) begin
@@ -191,10 +233,12 @@ module amp_dbg_trace #(
           trig_set[h]  = armed_q && ev_match[h] && !taken;
           taken        = taken || trig_set[h];
         end else begin
-          drop = 1'b1;
+          drop_cnt   = drop_cnt + 1'b1;
+          drop_match = drop_match || ev_match[h];
         end
       end
     end
+    drop_trig = armed_q && drop_match && !taken;
     hold_valid_d = (hold_valid_q & ~pick) | hold_load;
     if (restart_i) hold_valid_d = '0;
   end
@@ -205,7 +249,7 @@ module amp_dbg_trace #(
       armed_q      <= 1'b0;
     end else begin
       hold_valid_q <= hold_valid_d;
-      if (restart_i || |trig_set) armed_q <= restart_i;
+      if (restart_i || |trig_set || drop_trig) armed_q <= restart_i;
     end
   end
 
@@ -227,11 +271,18 @@ module amp_dbg_trace #(
   logic             stopped_q;
   logic [PostW-1:0] post_left_q;
   logic [      7:0] drops_q;
+  logic [      8:0] drops_sum;
   logic             post_done;
+  logic [PostW-1:0] post_eff;
 
-  // The trigger entry with POST_DEPTH 0, or the last post-trigger entry, stops the trace.
-  assign post_done = wr_en && (wr_entry.trig ? (post_depth_i == '0) :
-                               (triggered_q && post_left_q == PostW'(1)));
+  assign post_eff = (post_depth_i > PostMax) ? PostMax : post_depth_i;
+  assign drops_sum = 9'(drops_q) + 9'(drop_cnt);
+
+  // The trigger entry with POST_DEPTH 0, or the last post-trigger entry, stops the trace. A
+  // trigger fired by a dropped event with POST_DEPTH 0 stops it at once.
+  assign post_done = (drop_trig && (post_eff == '0)) ||
+                     (wr_en && (wr_entry.trig ? (post_eff == '0) :
+                               (triggered_q && post_left_q == PostW'(1))));
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni || restart_i) begin
@@ -247,13 +298,18 @@ module amp_dbg_trace #(
         if (wr_idx_q == '1) wrapped_q <= 1'b1;
         if (wr_entry.trig) begin
           triggered_q <= 1'b1;
-          post_left_q <= post_depth_i;
+          post_left_q <= post_eff;
         end else if (triggered_q) begin
           post_left_q <= post_left_q - 1'b1;
         end
       end
+      // A dropped trigger event: no entry is marked; the next entries written count down.
+      if (drop_trig) begin
+        triggered_q <= 1'b1;
+        post_left_q <= post_eff;
+      end
       if (post_done) stopped_q <= 1'b1;
-      if (drop && drops_q != '1) drops_q <= drops_q + 1'b1;
+      drops_q <= drops_sum[8] ? 8'hFF : drops_sum[7:0];
     end
   end
 

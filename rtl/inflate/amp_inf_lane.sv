@@ -272,6 +272,9 @@ module amp_inf_lane
   assign beat_take = rd.rsp_valid && rd.rsp_ready && (rd.rsp_err == 2'b00);
 
   // A stateful job on this lane: a middle or last job of the same record waits for its end
+  // The lane has a job from its intake to its result (block-boundary step target).
+  assign blk.busy = busy_o;
+
   assign ctx_busy_o = busy_o && (desc_q.flags[amp_pkg::FlagFirstBit] !=
                                  desc_q.flags[amp_pkg::FlagLastBit] ||
                                  desc_q.flags[amp_pkg::FlagMiddleBit]);

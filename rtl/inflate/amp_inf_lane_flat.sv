@@ -66,6 +66,7 @@ module amp_inf_lane_flat #(
     input  logic                                    blk_hold_i,
     input  logic                                    blk_step_i,
     output logic                                    blk_held_o,
+    output logic                                    blk_busy_o,
     // Debug window into the history (amp_dbg_win_if target)
     input  logic                                    win_req_valid_i,
     output logic                                    win_req_ready_o,
@@ -137,6 +138,7 @@ module amp_inf_lane_flat #(
   assign blk_if.hold      = blk_hold_i;
   assign blk_if.step      = blk_step_i;
   assign blk_held_o       = blk_if.held;
+  assign blk_busy_o       = blk_if.busy;
 
   assign win_if.req_valid = win_req_valid_i;
   assign win_req_ready_o  = win_if.req_ready;

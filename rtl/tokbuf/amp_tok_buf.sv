@@ -232,6 +232,8 @@ module amp_tok_buf #(
         ((state_q == WrIdle) || (bnd_q && bnd_hold_q && !step_q));
     win_ok = (state_q == WrIdle) || held;
     dbg_blk.held = held;
+    // A segment command waiting at an idle writer is a job standing before its first block.
+    dbg_blk.busy = (state_q != WrIdle) || seg_valid_i;
   end
 
   // Input ready: a beat may complete a row (and close a block), so it is taken only when the

@@ -58,6 +58,7 @@ module amp_tok_buf_flat #(
     input  logic                                                                  dbg_hold_i,
     input  logic                                                                  dbg_step_i,
     output logic                                                                  dbg_held_o,
+    output logic                                                                  dbg_busy_o,
     // Debug window on the histograms (amp_dbg_win_if)
     input  logic                                                                  win_req_valid_i,
     output logic                                                                  win_req_ready_o,
@@ -167,6 +168,7 @@ module amp_tok_buf_flat #(
     dbg_blk_if.hold  = dbg_hold_i;
     dbg_blk_if.step  = dbg_step_i;
     dbg_held_o       = dbg_blk_if.held;
+    dbg_busy_o       = dbg_blk_if.busy;
     win_if.req_valid = win_req_valid_i;
     win_req_ready_o  = win_if.req_ready;
     win_if.req_addr  = win_req_addr_i;
