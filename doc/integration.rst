@@ -23,7 +23,9 @@ Port group               Clock  Notes
 
 Port names follow the AMBA specifications, so that bus models and interconnect generators bind
 them by prefix. The AXI4 manager issues ``AxCACHE = 0011`` (normal, bufferable, non-cacheable)
-and ``AxPROT = 000``, never locked or exclusive accesses, and ``AxSIZE`` of the full bus width.
+and ``AxPROT = 000`` out of reset, settable per channel through the AXI_ATTR register
+(``doc/registers.rst``, *AXI4 manager attributes*), never locked or exclusive accesses, and
+``AxSIZE`` of the full bus width.
 
 Resets
 ------

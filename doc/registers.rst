@@ -127,6 +127,31 @@ message-signaled write (MSI_ADDR, MSI_DATA, MSI_CTRL), not by ``irq_o``.
 CYCLE_LO and CYCLE_HI read a free-running 64-bit count of core clock cycles from reset; the
 queue manager stamps completion records with the lower 32 bits of the same counter.
 
+AXI4 manager attributes
+-----------------------
+
+AXI_ATTR (``GLOBAL`` + 0x2C, RW) sets AxCACHE and AxPROT of the AXI4 manager port: ARCACHE
+(bits 3:0) and ARPROT (bits 10:8) on every AR, AWCACHE (bits 7:4) and AWPROT (bits 14:12) on
+every AW, for all traffic (descriptors, sources, destinations, records, MSI and trace writes).
+Reset value 0x0000_0033: AxCACHE ``0011`` (normal, non-cacheable, bufferable) and AxPROT
+``000`` (unprivileged, secure, data), the defaults of ``doc/integration.rst``. Bits 7:0 take
+WSTRB[0], bits 14:8 WSTRB[1]; bits 11, 15 and 31:16 are reserved (read 0). A write takes effect
+on the AR (AW) channel in the second core cycle after it reaches the register block, at the
+first cycle in which no address of that channel waits for its ready: an AR or AW already
+presented keeps the attributes it was presented with until its handshake (AXI's rule that the
+payload is stable while VALID is high). Observable: after a write of AXI_ATTR and its BRESP,
+every AR and AW issued later carries the new values.
+
+On-chip trace limits
+--------------------
+
+TRACE_CTRL.POST_DEPTH (10 bits) is clamped by the trace, not limited by the register: a value
+above the trace size less one (511 server, 255 bring-up; CAPS1.TRACE_ENTRIES_LOG2) acts as that
+value, so the trigger entry is never overwritten; TRACE_CTRL reads back the value written.
+TRACE_TRIG_HI (``TRACE`` + 0x28, RW, bits 7:0) holds job_id bits 31:24 of the job-ID trigger,
+which compares the whole job_id ``{TRACE_TRIG_HI.JOB_ID_HI, TRACE_TRIG.VALUE}``
+(``doc/units/debug_perf.rst``, *On-chip event trace*).
+
 Units and their registers
 -------------------------
 

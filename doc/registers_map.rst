@@ -249,6 +249,36 @@ Identification, configuration, interrupt and cycle counter registers. Implemente
      - RO
      - 0x0
      - -
+   * - 0x002C
+     - **AXI_ATTR**
+     - 31:0
+     - RW
+     - 0x00000033
+     - AXI4 manager attributes: AxCACHE and AxPROT of every read (AR) and write (AW) burst. A new value applies from the next address that is not already waiting for its ready. The reset values are the integration guide's defaults: normal non-cacheable bufferable, unprivileged, secure, data. Implemented by the register block.
+   * -
+     - ARCACHE
+     - 3:0
+     - RW
+     - 0x3
+     - ARCACHE of every read burst.
+   * -
+     - AWCACHE
+     - 7:4
+     - RW
+     - 0x3
+     - AWCACHE of every write burst.
+   * -
+     - ARPROT
+     - 10:8
+     - RW
+     - 0x0
+     - ARPROT of every read burst.
+   * -
+     - AWPROT
+     - 14:12
+     - RW
+     - 0x0
+     - AWPROT of every write burst.
 
 Compression path registers (``CMP``, 0x0100)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -694,7 +724,7 @@ Per-job trace records written to a ring in host memory, and the on-chip event tr
      - 25:16
      - RW
      - 0x0
-     - Entries the on-chip trace writes after the trigger entry before it stops; the entries before them are the pre-trigger depth.
+     - Entries the on-chip trace writes after the trigger entry before it stops; the entries before them are the pre-trigger depth. A value above the trace entries less one (511; bring-up: 255) acts as that value (clamped); it reads back as written.
    * - 0x2804
      - **TRACE_TRIG**
      - 31:0
@@ -712,7 +742,7 @@ Per-job trace records written to a ring in host memory, and the on-chip event tr
      - 31:8
      - RW
      - 0x0
-     - Queue index, job_id bits 23:0 or error code, as KIND says.
+     - Queue index (low bits), job_id bits 23:0 (bits 31:24 in TRACE_TRIG_HI) or error code (low byte; 0 any error), as KIND says.
    * - 0x2808
      - **TRACE_RING_BASE_LO**
      - 31:0
@@ -845,6 +875,18 @@ Per-job trace records written to a ring in host memory, and the on-chip event tr
      - RO
      - 0x0
      - Events lost because their holding register was full (saturates).
+   * - 0x2828
+     - **TRACE_TRIG_HI**
+     - 31:0
+     - RW
+     - 0x00000000
+     - On-chip event trace trigger, job ID bits 31:24: with KIND = TRIG_JOB_ID the whole 32-bit job_id {JOB_ID_HI, TRACE_TRIG.VALUE} is compared. Implemented by the performance and debug unit.
+   * -
+     - JOB_ID_HI
+     - 7:0
+     - RW
+     - 0x0
+     - job_id bits 31:24 of the job-ID trigger.
 
 Debug (``DBG``, 0x3000)
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -884,7 +926,7 @@ Halt at a job or block boundary, single-block step, and reads of internal memori
      - 0:0
      - W1P
      - 0x0
-     - Write 1 while halted: at a job boundary, dispatch one more job, then halt again; at a block boundary, run one more Deflate block in each halted lane, then halt again.
+     - Write 1 while halted: at a job boundary, dispatch one more job, then halt again; at a block boundary, run the next block of exactly one lane (the lowest-numbered lane that stands before a block of its job; with none, dispatch one job and run its first block), then halt again.
    * - 0x3008
      - **DBG_STATUS**
      - 31:0

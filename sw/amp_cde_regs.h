@@ -145,6 +145,24 @@ extern "C" {
 #define AMP_GLOBAL_REGS__CYCLE_HI__CNT_bw 32
 #define AMP_GLOBAL_REGS__CYCLE_HI__CNT_reset 0x0
 
+// reg - amp_global_regs::AXI_ATTR
+#define AMP_GLOBAL_REGS__AXI_ATTR__ARCACHE_bm 0xf
+#define AMP_GLOBAL_REGS__AXI_ATTR__ARCACHE_bp 0
+#define AMP_GLOBAL_REGS__AXI_ATTR__ARCACHE_bw 4
+#define AMP_GLOBAL_REGS__AXI_ATTR__ARCACHE_reset 0x3
+#define AMP_GLOBAL_REGS__AXI_ATTR__AWCACHE_bm 0xf0
+#define AMP_GLOBAL_REGS__AXI_ATTR__AWCACHE_bp 4
+#define AMP_GLOBAL_REGS__AXI_ATTR__AWCACHE_bw 4
+#define AMP_GLOBAL_REGS__AXI_ATTR__AWCACHE_reset 0x3
+#define AMP_GLOBAL_REGS__AXI_ATTR__ARPROT_bm 0x700
+#define AMP_GLOBAL_REGS__AXI_ATTR__ARPROT_bp 8
+#define AMP_GLOBAL_REGS__AXI_ATTR__ARPROT_bw 3
+#define AMP_GLOBAL_REGS__AXI_ATTR__ARPROT_reset 0x0
+#define AMP_GLOBAL_REGS__AXI_ATTR__AWPROT_bm 0x7000
+#define AMP_GLOBAL_REGS__AXI_ATTR__AWPROT_bp 12
+#define AMP_GLOBAL_REGS__AXI_ATTR__AWPROT_bw 3
+#define AMP_GLOBAL_REGS__AXI_ATTR__AWPROT_reset 0x0
+
 // addrmap - amp_global_regs
 typedef struct __attribute__ ((__packed__)) {
     uint32_t ID;
@@ -158,6 +176,7 @@ typedef struct __attribute__ ((__packed__)) {
     uint32_t IRQ_ERR_QUEUE;
     uint32_t CYCLE_LO;
     uint32_t CYCLE_HI;
+    uint32_t AXI_ATTR;
 } amp_global_regs_t;
 
 // reg - amp_cmp_regs::HASH_BANK_DROP
@@ -494,6 +513,12 @@ typedef struct __attribute__ ((__packed__)) {
 #define AMP_TRACE_REGS__TRACE_STATUS__DROPS_bw 8
 #define AMP_TRACE_REGS__TRACE_STATUS__DROPS_reset 0x0
 
+// reg - amp_trace_regs::TRACE_TRIG_HI
+#define AMP_TRACE_REGS__TRACE_TRIG_HI__JOB_ID_HI_bm 0xff
+#define AMP_TRACE_REGS__TRACE_TRIG_HI__JOB_ID_HI_bp 0
+#define AMP_TRACE_REGS__TRACE_TRIG_HI__JOB_ID_HI_bw 8
+#define AMP_TRACE_REGS__TRACE_TRIG_HI__JOB_ID_HI_reset 0x0
+
 // addrmap - amp_trace_regs
 typedef struct __attribute__ ((__packed__)) {
     uint32_t TRACE_CTRL;
@@ -506,6 +531,7 @@ typedef struct __attribute__ ((__packed__)) {
     uint32_t TRACE_RD_DATA_LO;
     uint32_t TRACE_RD_DATA_HI;
     uint32_t TRACE_STATUS;
+    uint32_t TRACE_TRIG_HI;
 } amp_trace_regs_t;
 
 // reg - amp_dbg_regs::DBG_HALT
@@ -565,7 +591,7 @@ typedef struct __attribute__ ((__packed__)) {
 // addrmap - amp_cde_regs
 typedef struct __attribute__ ((__packed__)) {
     amp_global_regs_t GLOBAL;
-    uint8_t RESERVED_2c_ff[0xd4];
+    uint8_t RESERVED_30_ff[0xd0];
     amp_cmp_regs_t CMP;
     uint8_t RESERVED_110_1ff[0xf0];
     amp_inf_regs_t INF;
@@ -574,7 +600,7 @@ typedef struct __attribute__ ((__packed__)) {
     amp_perf_regs_t PERF;
     uint8_t RESERVED_2380_27ff[0x480];
     amp_trace_regs_t TRACE;
-    uint8_t RESERVED_2828_2fff[0x7d8];
+    uint8_t RESERVED_282c_2fff[0x7d4];
     amp_dbg_regs_t DBG;
 } amp_cde_regs_t;
 

@@ -1,21 +1,24 @@
 // amp_axi4_mgr_chk: AXI4 protocol checker of the amp_cde_top manager port (m_axi_*), bound by
 // module name. Manager side: valid held until ready and payload stable while stalled on AW, W
-// and AR; INCR bursts of 1 to 8 beats of the full bus width that never cross 4 KiB; the
-// AxCACHE, AxPROT and AxLOCK values of the integration guide; WLAST on the last beat of each
-// burst and only there (W beats per burst equal to AWLEN + 1, W may lead AW); reads and writes
-// outstanding within the configuration's limits; no valid while reset is held. Subordinate
-// side: R and B only for IDs in flight, RLAST on the last beat of the oldest burst of its ID,
-// valid held and payload stable on R and B. Read IDs: the read DMA takes each AR's ID from a
-// free list, so no AR carries an ID whose previous burst has not had its last beat. Inputs
-// only.
+// and AR; INCR bursts of 1 to 8 beats of the full bus width that never cross 4 KiB; AxLOCK
+// never set, and with FixedAttr the AxCACHE and AxPROT defaults of the integration guide (the
+// DMAs alone; at the top they follow AXI_ATTR, held stable with the payload); WLAST on the
+// last beat of each burst and only there (W beats per burst equal to AWLEN + 1, W may lead
+// AW); reads and writes outstanding within the configuration's limits; no valid while reset is
+// held. Subordinate side: R and B only for IDs in flight, RLAST on the last beat of the oldest
+// burst of its ID, valid held and payload stable on R and B. Read IDs: the read DMA takes each
+// AR's ID from a free list, so no AR carries an ID whose previous burst has not had its last
+// beat. Inputs only.
 module amp_axi4_mgr_chk #(
-    parameter  int unsigned Config   = amp_cfg_pkg::ConfigServer,
-    localparam int unsigned DataW    = amp_cfg_pkg::axi_data_w(Config),
-    localparam int unsigned AddrW    = amp_cfg_pkg::AxiAddrW,
-    localparam int unsigned IdW      = amp_cfg_pkg::AxiIdW,
-    localparam int unsigned MaxRd    = amp_cfg_pkg::max_rd_outstanding(Config),
-    localparam int unsigned MaxWr    = amp_cfg_pkg::max_wr_outstanding(Config),
-    localparam int unsigned MaxBeats = amp_cfg_pkg::AxiMaxBurstBeats
+    parameter  int unsigned Config    = amp_cfg_pkg::ConfigServer,
+    // 1: AxCACHE and AxPROT must be the integration guide's defaults (0011, 000)
+    parameter  bit          FixedAttr = 1'b1,
+    localparam int unsigned DataW     = amp_cfg_pkg::axi_data_w(Config),
+    localparam int unsigned AddrW     = amp_cfg_pkg::AxiAddrW,
+    localparam int unsigned IdW       = amp_cfg_pkg::AxiIdW,
+    localparam int unsigned MaxRd     = amp_cfg_pkg::max_rd_outstanding(Config),
+    localparam int unsigned MaxWr     = amp_cfg_pkg::max_wr_outstanding(Config),
+    localparam int unsigned MaxBeats  = amp_cfg_pkg::AxiMaxBurstBeats
 ) (
     input logic               clk_i,
     input logic               rst_ni,
@@ -310,10 +313,12 @@ module amp_axi4_mgr_chk #(
   ));
   AwAttr_A :
   assert property (@(posedge clk_i) disable iff (chk_off)
-    m_axi_awvalid |-> !m_axi_awlock && m_axi_awcache == CacheNormal && m_axi_awprot == 3'b000);
+    m_axi_awvalid |-> !m_axi_awlock &&
+                      (!FixedAttr || (m_axi_awcache == CacheNormal && m_axi_awprot == 3'b000)));
   ArAttr_A :
   assert property (@(posedge clk_i) disable iff (chk_off)
-    m_axi_arvalid |-> !m_axi_arlock && m_axi_arcache == CacheNormal && m_axi_arprot == 3'b000);
+    m_axi_arvalid |-> !m_axi_arlock &&
+                      (!FixedAttr || (m_axi_arcache == CacheNormal && m_axi_arprot == 3'b000)));
 
   // Manager side: W bursts
   WLastPlace_A :

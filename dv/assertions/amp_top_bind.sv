@@ -3,7 +3,8 @@
 // clock). The bind directives sit at compilation-unit scope, so they apply whatever the top.
 
 bind amp_cde_top amp_axi4_mgr_chk #(
-    .Config(Config)
+    .Config   (Config),
+    .FixedAttr(1'b0)
 ) u_amp_axi4_mgr_chk (
     .clk_i        (clk_i),
     .rst_ni       (rst_ni),

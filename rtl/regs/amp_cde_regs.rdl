@@ -208,6 +208,21 @@ addrmap amp_global_regs {
       register block.";
     sts_f CNT[31:0] = 0;
   } CYCLE_HI @ 0x28;
+
+  reg {
+    desc = "AXI4 manager attributes: AxCACHE and AxPROT of every read (AR) and write (AW)
+      burst. A new value applies from the next address that is not already waiting for its
+      ready. The reset values are the integration guide's defaults: normal non-cacheable
+      bufferable, unprivileged, secure, data. Implemented by the register block.";
+    ctl_f ARCACHE[3:0] = 3;
+    ARCACHE->desc = "ARCACHE of every read burst.";
+    ctl_f AWCACHE[7:4] = 3;
+    AWCACHE->desc = "AWCACHE of every write burst.";
+    ctl_f ARPROT[10:8] = 0;
+    ARPROT->desc = "ARPROT of every read burst.";
+    ctl_f AWPROT[14:12] = 0;
+    AWPROT->desc = "AWPROT of every write burst.";
+  } AXI_ATTR @ 0x2C;
 };
 
 // ---------------------------------------------------------------------------------------------
@@ -450,7 +465,9 @@ addrmap amp_trace_regs {
       ring in host memory.";
     ctl_f POST_DEPTH[25:16] = 0;
     POST_DEPTH->desc = "Entries the on-chip trace writes after the trigger
-      entry before it stops; the entries before them are the pre-trigger depth.";
+      entry before it stops; the entries before them are the pre-trigger depth. A value above
+      the trace entries less one (511; bring-up: 255) acts as that value (clamped); it reads
+      back as written.";
   } TRACE_CTRL @ 0x00;
 
   reg {
@@ -459,8 +476,8 @@ addrmap amp_trace_regs {
     KIND->desc = "Trigger
       kind.";
     ctl_f VALUE[31:8] = 0;
-    VALUE->desc = "Queue index, job_id bits 23:0 or error code, as KIND
-      says.";
+    VALUE->desc = "Queue index (low bits), job_id bits 23:0 (bits 31:24 in
+      TRACE_TRIG_HI) or error code (low byte; 0 any error), as KIND says.";
   } TRACE_TRIG @ 0x04;
 
   reg {
@@ -526,6 +543,14 @@ addrmap amp_trace_regs {
     DROPS->desc = "Events lost because their holding register was full
       (saturates).";
   } TRACE_STATUS @ 0x24;
+
+  reg {
+    desc = "On-chip event trace trigger, job ID bits 31:24: with KIND = TRIG_JOB_ID the whole
+      32-bit job_id {JOB_ID_HI, TRACE_TRIG.VALUE} is compared. Implemented by the performance
+      and debug unit.";
+    ctl_f JOB_ID_HI[7:0] = 0;
+    JOB_ID_HI->desc = "job_id bits 31:24 of the job-ID trigger.";
+  } TRACE_TRIG_HI @ 0x28;
 };
 
 // ---------------------------------------------------------------------------------------------
@@ -548,8 +573,9 @@ addrmap amp_dbg_regs {
     desc = "Single step. Implemented by the performance and debug unit.";
     cmd_f STEP[0:0] = 0;
     STEP->desc = "Write 1 while halted: at a job boundary, dispatch one more
-      job, then halt again; at a block boundary, run one more Deflate block in each halted
-      lane, then halt again.";
+      job, then halt again; at a block boundary, run the next block of exactly one lane (the
+      lowest-numbered lane that stands before a block of its job; with none, dispatch one
+      job and run its first block), then halt again.";
   } DBG_STEP @ 0x04;
 
   reg {

@@ -1,6 +1,6 @@
 // amp_regs_global: the global registers (ID, VERSION, CAPS0/1, CTRL, STATUS, IRQ_STATUS,
-//   IRQ_MASK, IRQ_ERR_QUEUE, CYCLE_LO/HI), the free-running 64-bit cycle counter and the
-//   wired interrupt.
+//   IRQ_MASK, IRQ_ERR_QUEUE, CYCLE_LO/HI, AXI_ATTR), the free-running 64-bit cycle counter
+//   and the wired interrupt.
 // Function: answers register accesses of the global region; offsets without a register get
 //   rsp.error (SLVERR); writes to read-only registers are dropped. IRQ_STATUS bits are set by
 //   irq_set_i (set wins over a simultaneous write-1-to-clear) and irq_o is high while a set bit
@@ -33,6 +33,11 @@ module amp_regs_global #(
     input  logic                                    status_halted_i,
     // CTRL outputs
     output logic                                    ctrl_enable_o,
+    // AXI_ATTR outputs: AxCACHE and AxPROT of the AXI4 manager's reads and writes
+    output logic           [                   3:0] axi_arcache_o,
+    output logic           [                   3:0] axi_awcache_o,
+    output logic           [                   2:0] axi_arprot_o,
+    output logic           [                   2:0] axi_awprot_o,
     // Wired interrupt, level
     output logic                                    irq_o
 );
@@ -67,8 +72,29 @@ module amp_regs_global #(
     WordIrqMask     = 6'h07,
     WordIrqErrQueue = 6'h08,
     WordCycleLo     = 6'h09,
-    WordCycleHi     = 6'h0a
+    WordCycleHi     = 6'h0a,
+    WordAxiAttr     = 6'h0b
   } word_e;
+
+  // AXI_ATTR fields and reset values (integration guide: AxCACHE normal, non-cacheable,
+  // bufferable; AxPROT unprivileged, secure, data)
+  typedef struct packed {
+    logic       reserved1;
+    logic [2:0] awprot;
+    logic       reserved0;
+    logic [2:0] arprot;
+    logic [3:0] awcache;
+    logic [3:0] arcache;
+  } axi_attr_t;
+
+  localparam axi_attr_t AxiAttrReset = '{
+      reserved1: 1'b0,
+      awprot: 3'b000,
+      reserved0: 1'b0,
+      arprot: 3'b000,
+      awcache: 4'b0011,
+      arcache: 4'b0011
+  };
 
   // CAPS0 and CAPS1 fields
   typedef struct packed {
@@ -123,6 +149,9 @@ module amp_regs_global #(
   logic                                     rd_access;
   logic                  [    WordIdxW-1:0] word_idx;
   logic                                     byte0_en;
+  logic                                     byte1_en;
+  axi_attr_t                                axi_attr_q;
+  axi_attr_t                                axi_attr_d;
   logic                  [       DataW-1:0] rdata;
   logic                                     rerror;
   logic                                     rsp_valid_q;
@@ -151,9 +180,9 @@ module amp_regs_global #(
   logic                                     unused_req;
 
   // Byte offset bits and upper address bits are fixed by the router's region decode; strobes
-  // of bytes 1 to 3 select no writable field.
+  // of bytes 2 and 3 select no writable field.
   assign unused_req = ^{csr.req.addr[amp_pkg::CsrAddrW-1:WordIdxW+2], csr.req.addr[1:0],
-                        csr.req.wstrb[StrbW-1:1]};
+                        csr.req.wstrb[StrbW-1:2]};
 
   // ---------------------------------------------------------------------------------------------
   // Access decode
@@ -163,9 +192,36 @@ module amp_regs_global #(
     wr_access = access && csr.req.write;
     rd_access = access && !csr.req.write;
     word_idx  = csr.req.addr[WordIdxW+1:2];
-    // Every writable field of the region lies in byte 0.
+    // Every writable field of the region lies in byte 0, AXI_ATTR's in bytes 0 and 1.
     byte0_en  = csr.req.wstrb[0];
+    byte1_en  = csr.req.wstrb[1];
   end
+
+  // ---------------------------------------------------------------------------------------------
+  // AXI_ATTR
+  // ---------------------------------------------------------------------------------------------
+  always_comb begin
+    axi_attr_d = axi_attr_q;
+    if (wr_access && word_idx == WordAxiAttr) begin
+      if (byte0_en) axi_attr_d[7:0] = csr.req.wdata[7:0];
+      if (byte1_en) axi_attr_d[15:8] = csr.req.wdata[15:8];
+    end
+    axi_attr_d.reserved0 = 1'b0;
+    axi_attr_d.reserved1 = 1'b0;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      axi_attr_q <= AxiAttrReset;
+    end else begin
+      axi_attr_q <= axi_attr_d;
+    end
+  end
+
+  assign axi_arcache_o = axi_attr_q.arcache;
+  assign axi_awcache_o = axi_attr_q.awcache;
+  assign axi_arprot_o  = axi_attr_q.arprot;
+  assign axi_awprot_o  = axi_attr_q.awprot;
 
   // ---------------------------------------------------------------------------------------------
   // CTRL and IRQ_MASK
@@ -283,6 +339,7 @@ module amp_regs_global #(
       end
       WordCycleLo:   rdata = cycle_lo_q;
       WordCycleHi:   rdata = cycle_hi_latch_q;
+      WordAxiAttr:   rdata = DataW'(axi_attr_q);
       default:       rerror = 1'b1;
     endcase
   end

@@ -114,6 +114,10 @@ module amp_cde_top #(
   localparam int unsigned IrqCounterOvf = 2;
   localparam int unsigned IrqDoorbellOvf = 3;
   localparam int unsigned NumIrqCauses = 4;
+  // AxCACHE and AxPROT out of reset (AXI_ATTR's reset value): normal, non-cacheable,
+  // bufferable; unprivileged, secure, data.
+  localparam logic [3:0] AxCacheReset = 4'b0011;
+  localparam logic [2:0] AxProtReset = 3'b000;
 
   if (!amp_cfg_pkg::config_valid(Config)) begin : gen_check_config
     $fatal(1, "amp_cde_top: Config must be 0 (server) or 1 (bring-up)");
@@ -205,6 +209,10 @@ module amp_cde_top #(
   logic                                                 irq_fault;
   logic                                                 irq_db_ovf;
   logic                                                 ctrl_enable;
+  logic                  [                   3:0]       attr_arcache;
+  logic                  [                   3:0]       attr_awcache;
+  logic                  [                   2:0]       attr_arprot;
+  logic                  [                   2:0]       attr_awprot;
   logic                                                 cmp_busy;
   logic                                                 qm_busy;
   logic                  [amp_pkg::QueueIdxW-1:0]       irq_queue;
@@ -299,6 +307,10 @@ module amp_cde_top #(
       .status_busy_i  (qm_busy || cmp_busy || (|inf_lane_busy)),
       .status_halted_i(dbg_halted),
       .ctrl_enable_o  (ctrl_enable),
+      .axi_arcache_o  (attr_arcache),
+      .axi_awcache_o  (attr_awcache),
+      .axi_arprot_o   (attr_arprot),
+      .axi_awprot_o   (attr_awprot),
       .irq_o          (irq_o)
   );
 
@@ -442,15 +454,45 @@ module amp_cde_top #(
       .axi   (u_axi_wr)
   );
 
-  // The manager never locks; every other field comes from the DMAs.
+  // AXI_ATTR reaches AxCACHE and AxPROT only while no address waits for its ready on that
+  // channel, so a register write never changes the payload of a pending AR or AW.
+  logic [3:0] ar_cache_q;
+  logic [3:0] aw_cache_q;
+  logic [2:0] ar_prot_q;
+  logic [2:0] aw_prot_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_n) begin
+      ar_cache_q <= AxCacheReset;
+      ar_prot_q  <= AxProtReset;
+    end else if (!(m_axi_arvalid && !m_axi_arready)) begin
+      ar_cache_q <= attr_arcache;
+      ar_prot_q  <= attr_arprot;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_n) begin
+      aw_cache_q <= AxCacheReset;
+      aw_prot_q  <= AxProtReset;
+    end else if (!(m_axi_awvalid && !m_axi_awready)) begin
+      aw_cache_q <= attr_awcache;
+      aw_prot_q  <= attr_awprot;
+    end
+  end
+
+  // The manager never locks; AxCACHE and AxPROT come from AXI_ATTR, every other field from
+  // the DMAs (whose own attribute outputs are unused here).
+  logic unused_dma_attr;
+  assign unused_dma_attr  = ^{u_axi_rd.arcache, u_axi_rd.arprot, u_axi_wr.awcache, u_axi_wr.awprot};
   assign m_axi_awid       = u_axi_wr.awid;
   assign m_axi_awaddr     = u_axi_wr.awaddr;
   assign m_axi_awlen      = u_axi_wr.awlen;
   assign m_axi_awsize     = u_axi_wr.awsize;
   assign m_axi_awburst    = u_axi_wr.awburst;
   assign m_axi_awlock     = 1'b0;
-  assign m_axi_awcache    = u_axi_wr.awcache;
-  assign m_axi_awprot     = u_axi_wr.awprot;
+  assign m_axi_awcache    = aw_cache_q;
+  assign m_axi_awprot     = aw_prot_q;
   assign m_axi_awvalid    = u_axi_wr.awvalid;
   assign u_axi_wr.awready = m_axi_awready;
   assign m_axi_wdata      = u_axi_wr.wdata;
@@ -469,8 +511,8 @@ module amp_cde_top #(
   assign m_axi_arsize     = u_axi_rd.arsize;
   assign m_axi_arburst    = u_axi_rd.arburst;
   assign m_axi_arlock     = 1'b0;
-  assign m_axi_arcache    = u_axi_rd.arcache;
-  assign m_axi_arprot     = u_axi_rd.arprot;
+  assign m_axi_arcache    = ar_cache_q;
+  assign m_axi_arprot     = ar_prot_q;
   assign m_axi_arvalid    = u_axi_rd.arvalid;
   assign u_axi_rd.arready = m_axi_arready;
   assign u_axi_rd.rid     = m_axi_rid;
