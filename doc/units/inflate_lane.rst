@@ -154,6 +154,14 @@ the window. A mismatch gives ``DATA_CHECK`` or ``LENGTH_CHECK`` at the field's o
 that ends before the trailer or before the final block gives ``INPUT_END`` (offset
 ``8 * src_len``).
 
+Empty source: a job with ``src_len = 0`` reaches the lane only when the queue manager's
+``BAD_LENGTH`` check is bypassed (the lane's own bench, or a future path that skips the
+check). The lane reads nothing, so no beat could end its input: it ends the job at its
+intake (the check stage after it takes the job) with ``INPUT_END`` at bit offset 0,
+consumed 0 and produced 0, and it neither reads nor saves a context record whatever the job's
+stream flags. Observable: the lane's result for such a job is ``INPUT_END`` with
+``err_bit_offset = 0`` and no read request on its port; the next job runs normally.
+
 Two-level lookup tables
 -----------------------
 
@@ -409,6 +417,17 @@ Errors found in the loop (``LITLEN_CODE`` at the symbol, ``DIST_CODE`` at the di
 ``INPUT_END``) travel through T1 and T2 as a token, so the first error in stream order is the
 one reported. After an error nothing more is pushed.
 
+Command push contracts. The command output has one slot a cycle, taken by a T2 token first,
+then a stored or context chunk, then the end marker; the lower ones are not held. The
+controller offers chunks and the end marker only while the loop and T1 and T2 are idle (a
+stored block starts after the block header, the end marker after the trailer), so none of
+them meets another: asserted by ``amp_inf_decode_chk`` (at most one of T2 push, chunk, end
+marker in a cycle). The command FIFO (8 entries) and the copy engine's chunk FIFO are written
+without looking at their write ready: the decode loop advances only while the registered room
+compare leaves room for the tokens still in T1 and T2, and the copy engine's C0 takes a command
+only while its chunk FIFO holds 2 entries or fewer. Asserted by ``amp_inf_push_chk`` on both:
+no push while the FIFO is full, so no command or chunk is lost.
+
 Timing
 ------
 
@@ -510,6 +529,20 @@ amp_cfg_pkg::inf_rd_chunks(Config)``; a credit is taken at the request handshake
 when the lane takes the chunk's last beat (``rsp_last``, an error beat included). The bytes
 requested and not yet taken by the lane are therefore at most ``C * K``.
 
+The read DMA cuts each chunk at 8-beat aligned blocks (``D`` bytes: 256 server, 128 bring-up),
+so a chunk at an unaligned address costs one AXI burst, and one ID, more than an aligned one.
+The lane therefore also counts bursts: a chunk at address ``a`` of ``n`` bytes costs
+``b = 1 + floor(((a mod D) + n - 1) / D)`` bursts (1 or 2 server, 4 or 5 bring-up for a whole
+chunk), and it is requested only while the bursts of the chunks outstanding plus ``b`` stay
+within the burst cap ``B = (C + 1) * K / D`` (the bursts of ``C`` aligned chunks plus one
+chunk's worth: 17 server, 12 bring-up). The bursts are taken with the chunk's credit and
+returned with it (at its last beat; a FIFO keeps each outstanding chunk's ``b``). So a lane
+never has more than ``B`` of the read DMA's IDs in use for its chunks: two server lanes at most
+34 of the 64 IDs whatever the source's alignment (before, unaligned chunks of two lanes could
+take all 64). With an unaligned source a server lane keeps 8 chunks (2,048 bytes) in flight
+instead of 16; a bring-up lane still keeps its 2. Asserted by ``amp_inf_rdreq_chk`` (the
+outstanding bursts never exceed ``B``).
+
 ========== ========= ======= ================ ==============================================
 Config     ``K``     ``C``   ``C * K`` bytes  Reason
 ========== ========= ======= ================ ==============================================
@@ -541,7 +574,7 @@ count as that end.
 Rules (for a top-level test that counts each lane's outstanding reads; no such test yet):
 
 * at no time does a lane have more than ``C`` chunk requests accepted whose last beat it has
-  not taken;
+  not taken, nor more than ``B`` AXI bursts (``arid`` values) for them in flight;
 * chunk ``j`` of a range starts at byte ``j * K`` of the range and is ``K`` bytes long, the
   last one the rest;
 * the controller's ranges pass through a one-entry queue: the source's range is accepted
@@ -700,6 +733,13 @@ Verification status
 -------------------
 
 What was run on this RTL is listed in the project's known-issues list and test plan; the unit
-tests are written from this page by another engineer. The stateful jobs' cycle costs above are
+tests are written from this page by another engineer.
+
+Reset: every register that steers a sequence is reset synchronously: besides the state
+machines, the restore's next step, skip kind and history count (``amp_inf_restore``), the
+header parser's field counter, extra length and flags (``amp_inf_hdr``), the context unit's
+copy counters, save sequencer counters and open flag (``amp_inf_ctx``) and the table fill's
+width step and group walk (``amp_inf_fill``). Datapath registers (addresses, checksums, data)
+load before use and are not reset. The stateful jobs' cycle costs above are
 the design's bounds; the top-level stateful tests measure them (``make test``,
 ``test_top_inflate_state_figure``).

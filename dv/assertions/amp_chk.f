@@ -20,6 +20,8 @@ dv/assertions/amp_axil_sub_chk.sv
 dv/assertions/amp_inf_fill_chk.sv
 dv/assertions/amp_inf_dyn_hdr_chk.sv
 dv/assertions/amp_inf_rdreq_chk.sv
+dv/assertions/amp_inf_decode_chk.sv
+dv/assertions/amp_inf_push_chk.sv
 dv/assertions/amp_inf_bind.sv
 dv/assertions/amp_top_bind.sv
 dv/assertions/amp_huff_chk.sv

@@ -1,5 +1,6 @@
 // amp_inf_bind: binds the inflate lane's checkers (amp_inf_fill_chk, amp_inf_dyn_hdr_chk,
-// amp_inf_rdreq_chk) to every instance, by module name.
+// amp_inf_rdreq_chk, amp_inf_decode_chk, amp_inf_push_chk on the command and chunk FIFOs) to
+// every instance, by module name.
 
 bind amp_inf_fill amp_inf_fill_chk #(
     .RootBits(RootBits),
@@ -30,7 +31,9 @@ bind amp_inf_dyn_hdr amp_inf_dyn_hdr_chk #(
 );
 
 bind amp_inf_rdreq amp_inf_rdreq_chk #(
-    .Chunks(Chunks)
+    .Chunks  (Chunks),
+    .BurstCap(BurstCap),
+    .BcntW   (BcntW)
 ) u_amp_inf_rdreq_chk (
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
@@ -42,5 +45,28 @@ bind amp_inf_rdreq amp_inf_rdreq_chk #(
     .rsp_take_i (rsp_take_i),
     .rsp_last_i (rsp_last_i),
     .in_last_o  (in_last_o),
-    .credits_o  (credits_o)
+    .credits_o  (credits_o),
+    .bursts     (bcnt_q)
+);
+
+bind amp_inf_decode amp_inf_decode_chk u_amp_inf_decode_chk (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .t2_push    (t2_push),
+    .chunk_valid(chunk_valid_i),
+    .end_valid  (end_i)
+);
+
+bind amp_inf_lane amp_inf_push_chk u_amp_inf_cmd_push_chk (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni && !copy_start),
+    .push  (cmd_push),
+    .ready (unused_cmdq_wready)
+);
+
+bind amp_copy_engine amp_inf_push_chk u_amp_inf_chunk_push_chk (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni && !start_i),
+    .push  (chf_push),
+    .ready (unused_chf_wready)
 );

@@ -2,9 +2,12 @@
 // module name (amp_inf_bind.sv). Inputs only. The credit count stays within the cap, a chunk
 // is requested only with a credit free, a returned chunk was requested, a request is held
 // until taken with its payload stable, and the end of the input comes with the last credit.
+// The AXI bursts of the outstanding chunks stay within the lane's burst cap.
 
 module amp_inf_rdreq_chk #(
-    parameter int unsigned Chunks = 4
+    parameter int unsigned Chunks   = 4,
+    parameter int unsigned BurstCap = 5,
+    parameter int unsigned BcntW    = 3
 ) (
     input logic                        clk_i,
     input logic                        rst_ni,
@@ -16,7 +19,8 @@ module amp_inf_rdreq_chk #(
     input logic                        rsp_take_i,
     input logic                        rsp_last_i,
     input logic                        in_last_o,
-    input logic [$clog2(Chunks+1)-1:0] credits_o
+    input logic [$clog2(Chunks+1)-1:0] credits_o,
+    input logic [           BcntW-1:0] bursts
 );
 
   // Checks start once the checker has seen its reset low at a clock edge (random initial
@@ -57,5 +61,8 @@ module amp_inf_rdreq_chk #(
 
   a_end_last_credit :
   assert property (@(posedge clk_i) disable iff (chk_off) in_last_o |-> credits_o == 1);
+
+  BurstCap_A :
+  assert property (@(posedge clk_i) disable iff (chk_off) 32'(bursts) <= BurstCap);
 
 endmodule

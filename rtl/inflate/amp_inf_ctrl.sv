@@ -425,6 +425,12 @@ module amp_inf_ctrl
         if (desc_q.flags[amp_pkg::FlagGatherBit]) begin
           fail      = 1'b1;
           fail_code = amp_pkg::ErrUnsupported;
+        end else if (desc_q.src_len == '0) begin
+          // An empty source (possible only with the queue manager's length check bypassed):
+          // nothing is read, so no beat could ever end the input. The job ends at once with
+          // INPUT_END at bit offset 0; no context record is read or saved.
+          fail      = 1'b1;
+          fail_code = amp_pkg::ErrInputEnd;
         end else begin
           state_d = restore ? StRecReq : StStart;
         end
@@ -743,7 +749,8 @@ module amp_inf_ctrl
     end
     // A first or middle job whose source ends inside the stream saves the record instead
     // (not while a restore is still rebuilding the state)
-    save_now = fail && (fail_code == amp_pkg::ErrInputEnd) && save_ok && !rs_pend_q;
+    save_now = fail && (fail_code == amp_pkg::ErrInputEnd) && save_ok && !rs_pend_q &&
+               (state_q != StCheck);
     if (fail) begin
       state_d = StFinish;
       if (fail_code == amp_pkg::ErrInputEnd) fail_off = {desc_q.src_len[28:0], 3'b000};

@@ -186,8 +186,15 @@ module amp_inf_ctx
     end
   end
 
+  // Copy counters: control state (they end the copy), reset.
   always_ff @(posedge clk_i) begin
-    if (dyn_end_i) begin
+    if (!rst_ni) begin
+      cp_idx_q    <= '0;
+      cp_wr_q     <= '0;
+      cp_left_q   <= '0;
+      rep_words_q <= '0;
+      rep_lead_q  <= '0;
+    end else if (dyn_end_i) begin
       cp_idx_q    <= hs_beat[CapIdxW-1:0];
       cp_wr_q     <= '0;
       cp_left_q   <= (RepIdxW + 1)'(hdr_words);
@@ -297,8 +304,15 @@ module amp_inf_ctx
   end
 
   always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      open_q <= 1'b0;
+    end else if (save_start_i) begin
+      open_q <= save_open_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
     if (save_start_i) begin
-      open_q       <= save_open_i;
       resume_q     <= sv_resume_i;
       bfinal_q     <= sv_bfinal_i;
       srem_q       <= sv_srem_i;
@@ -479,9 +493,12 @@ module amp_inf_ctx
     end
   end
 
-  // Sequencer registers: history distance, header piece
+  // Sequencer registers: history distance, header piece (control state, reset)
   always_ff @(posedge clk_i) begin
-    if (save_start_i) begin
+    if (!rst_ni) begin
+      dist_q   <= '0;
+      hpiece_q <= '0;
+    end else if (save_start_i) begin
       dist_q   <= save_open_i ? sv_hist_i : '0;
       hpiece_q <= '0;
     end else begin
@@ -492,9 +509,13 @@ module amp_inf_ctx
     end
   end
 
-  // Beat writes: source, next word, bytes left (set when the write opens)
+  // Beat writes: source, next word, bytes left (set when the write opens; control state, reset)
   always_ff @(posedge clk_i) begin
-    if (sv_q == SvRepOpen) begin
+    if (!rst_ni) begin
+      bsrc_tail_q <= 1'b0;
+      bidx_q      <= '0;
+      bleft_q     <= '0;
+    end else if (sv_q == SvRepOpen) begin
       bsrc_tail_q <= 1'b0;
       bidx_q      <= '0;
       bleft_q     <= rep_bytes;
@@ -509,8 +530,13 @@ module amp_inf_ctx
   end
 
   always_ff @(posedge clk_i) begin
-    if (sv_q == SvBeatLoad) begin
-      beat_q  <= bsrc_tail_q ? cap_rd_data : rep_rd_data;
+    if (sv_q == SvBeatLoad) beat_q <= bsrc_tail_q ? cap_rd_data : rep_rd_data;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      piece_q <= '0;
+    end else if (sv_q == SvBeatLoad) begin
       piece_q <= '0;
     end else if (sv_q == SvBeatCmd && cmd_valid_o) begin
       piece_q <= piece_q + PieceW'(1);

@@ -148,9 +148,19 @@ module amp_inf_fill
     end
   end
 
+  // The width step ends the base phase: control state, reset.
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      wstep_q <= '0;
+    end else if (start_i) begin
+      wstep_q <= SubW'(MaxSub);
+    end else if (state_q == StBase) begin
+      wstep_q <= wstep_q - SubW'(1);
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (start_i) begin
-      wstep_q  <= SubW'(MaxSub);
       acc_q    <= '0;
       next_q   <= next_i;
       nsym_q   <= nsym_i;
@@ -164,7 +174,6 @@ module amp_inf_fill
       // Tables of width w: prefixes first .. lim-1, ending where the wider ones begin
       base_q[wstep_q] <= SubAddrW'(0) - acc_q - SubAddrW'(32'(lim) << wstep_q);
       acc_q           <= acc_q + SubAddrW'(32'(lim - first) << wstep_q);
-      wstep_q         <= wstep_q - SubW'(1);
     end else if (s1_vld_q && s2_free) begin
       next_q[s1_len_q] <= next_q[s1_len_q] + NextCodeW'(1);
     end
@@ -194,8 +203,16 @@ module amp_inf_fill
     s0_sym = take_phantom ? nsym_q : {grp_q, pend_first};
   end
 
+  // Group walk: control state, reset.
   always_ff @(posedge clk_i) begin
-    if (start_i) begin
+    if (!rst_ni) begin
+      pend_q     <= '0;
+      gnext_q    <= '0;
+      grp_q      <= '0;
+      grp_end_q  <= 1'b0;
+      phantom_q  <= 1'b0;
+      last_grp_q <= '0;
+    end else if (start_i) begin
       pend_q     <= '0;
       gnext_q    <= '0;
       grp_end_q  <= 1'b0;

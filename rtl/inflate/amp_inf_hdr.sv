@@ -269,13 +269,22 @@ module amp_inf_hdr #(
   // Parser registers load while a header is being read
   assign hdr_en = start_i || (state_q != StIdle && state_q != StDone);
 
+  // Field counter, extra-field length and flags steer the parse: control state, reset. The
+  // header CRC is datapath.
   always_ff @(posedge clk_i) begin
-    if (hdr_en) begin
+    if (!rst_ni) begin
+      cnt_q  <= '0;
+      xlen_q <= '0;
+      flg_q  <= '0;
+    end else if (hdr_en) begin
       cnt_q  <= cnt_d;
       xlen_q <= xlen_d;
       flg_q  <= flg_d;
-      crc_q  <= crc_d;
     end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (hdr_en) crc_q <= crc_d;
   end
 
   logic unused_win;

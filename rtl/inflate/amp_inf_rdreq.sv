@@ -2,8 +2,10 @@
 // Function: takes the controller's byte ranges (the context record, then the source) one at a
 //   time and requests each as chunks of ChunkBeats beats (whole 8-beat bursts), counted from
 //   the range's start, so every chunk but a range's last is whole beats. A chunk is requested
-//   only while fewer than Chunks chunks are outstanding: a credit is taken at the request
-//   handshake and returned when the lane takes the chunk's last beat. The last beat of the
+//   only while fewer than Chunks chunks are outstanding and its AXI bursts (the 8-beat aligned
+//   blocks it touches, as the read DMA splits it) fit under BurstCap with those outstanding:
+//   chunk and burst credits are taken at the request handshake and returned when the lane
+//   takes the chunk's last beat (a FIFO keeps each chunk's burst count). The last beat of the
 //   source's last chunk is the end of the lane's input (in_last_o); doc/units/inflate_lane.rst,
 //   "Source reads and their cap".
 // Latency: a range is accepted into a one-entry queue behind the range being requested (the
@@ -45,6 +47,16 @@ module amp_inf_rdreq #(
 
   localparam int unsigned ChunkBytes = ChunkBeats * DataW / 8;
   localparam int unsigned CntW = $clog2(Chunks + 1);
+  // AXI bursts: the read DMA cuts a request at 8-beat aligned blocks of DataW bytes (4 KiB is
+  // a whole number of blocks). A chunk touches at most ChunkBeats / 8 + 1 blocks; the cap is
+  // the bursts of Chunks + 1 aligned chunks, so unaligned sources keep the lane's IDs in flight
+  // near those of aligned ones (server: 17 of the read DMA's 64).
+  localparam int unsigned BlockShift = $clog2(DataW);
+  localparam int unsigned ChunkBursts = ChunkBeats / 8;
+  localparam int unsigned BurstCap = (Chunks + 1) * ChunkBursts;
+  localparam int unsigned NbW = $clog2(ChunkBursts + 2);
+  localparam int unsigned BcntW = $clog2(BurstCap + 1);
+  localparam int unsigned OffW = $clog2(ChunkBytes) + 1;
 
   if (Chunks < 1 || Chunks > 64) begin : gen_check_chunks
     $fatal(1, "amp_inf_rdreq: Chunks must be 1 to 64");
@@ -56,36 +68,53 @@ module amp_inf_rdreq #(
     $fatal(1, "amp_inf_rdreq: DataW must be 128 or 256");
   end
 
-  logic [    47:0] addr_q;
-  logic [    31:0] left_q;
-  logic            src_q;
-  logic [CntW-1:0] cnt_q;
-  logic            issue;
-  logic            chunk_ret;
-  logic            rng_take;
-  logic            pend_q;
+  logic [                47:0] addr_q;
+  logic [                31:0] left_q;
+  logic                        src_q;
+  logic [            CntW-1:0] cnt_q;
+  logic                        issue;
+  logic                        chunk_ret;
+  logic                        rng_take;
+  logic                        pend_q;
   // Queued range
-  logic            nvld_q;
-  logic            nrec_q;
-  logic [    47:0] naddr_q;
-  logic [    31:0] nlen_q;
-  logic            advance;
+  logic                        nvld_q;
+  logic                        nrec_q;
+  logic [                47:0] naddr_q;
+  logic [                31:0] nlen_q;
+  logic                        advance;
+  // Burst credits
+  logic [           BcntW-1:0] bcnt_q;
+  logic [             NbW-1:0] nb;
+  logic [             NbW-1:0] nb_ret;
+  logic [            OffW-1:0] blk_end;
+  logic                        burst_ok;
+  logic                        nbq_valid;
+  logic                        unused_nbq;
+  logic [$clog2(Chunks+1)-1:0] unused_nb_level;
+
+  // Bursts of the next chunk: 1 + the blocks crossed from its first to its last byte.
+  always_comb begin
+    blk_end  = OffW'(addr_q[BlockShift-1:0]) + OffW'(req_len_o) - OffW'(1);
+    nb       = NbW'(1) + NbW'(blk_end >> BlockShift);
+    burst_ok = (32'(bcnt_q) + 32'(nb)) <= BurstCap;
+  end
 
   always_comb begin
     // A request once raised is held until taken, even when run_i falls (the controller
     // cancels with abort only after it is taken). None in the cycle of clear_i: the range
     // and credits are still the ended job's (a job that ended early leaves bytes unrequested)
-    req_valid_o = pend_q || (run_i && !clear_i && (left_q != '0) && (cnt_q < CntW'(Chunks)));
-    req_addr_o  = addr_q;
-    req_len_o   = (left_q > 32'(ChunkBytes)) ? 32'(ChunkBytes) : left_q;
-    issue       = req_valid_o && req_ready_i;
-    chunk_ret   = rsp_take_i && rsp_last_i;
+    req_valid_o = pend_q || (run_i && !clear_i && (left_q != '0) && (cnt_q < CntW'(Chunks)) &&
+                             burst_ok);
+    req_addr_o = addr_q;
+    req_len_o = (left_q > 32'(ChunkBytes)) ? 32'(ChunkBytes) : left_q;
+    issue = req_valid_o && req_ready_i;
+    chunk_ret = rsp_take_i && rsp_last_i;
     rng_ready_o = !nvld_q;
-    rng_take    = rng_valid_i && rng_ready_o;
+    rng_take = rng_valid_i && rng_ready_o;
     // The queued range becomes current once the current one is fully requested
-    advance     = nvld_q && (left_q == '0) && !pend_q;
+    advance = nvld_q && (left_q == '0) && !pend_q;
     // Only the source's last chunk is outstanding: its last beat ends the input
-    in_last_o   = rsp_last_i && src_q && (left_q == '0) && !nvld_q && (cnt_q == CntW'(1));
+    in_last_o = rsp_last_i && src_q && (left_q == '0) && !nvld_q && (cnt_q == CntW'(1));
   end
 
   always_ff @(posedge clk_i) begin
@@ -144,6 +173,30 @@ module amp_inf_rdreq #(
       cnt_q <= cnt_q + CntW'(1);
     end else if (chunk_ret && !issue) begin
       cnt_q <= cnt_q - CntW'(1);
+    end
+  end
+
+  // Burst credits: each outstanding chunk's count waits in order for its last beat.
+  amp_fifo_sync #(
+      .Width(NbW),
+      .Depth(Chunks)
+  ) u_nb_fifo (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni && !clear_i),
+      .wr_valid_i(issue),
+      .wr_ready_o(unused_nbq),
+      .wr_data_i (nb),
+      .rd_valid_o(nbq_valid),
+      .rd_ready_i(chunk_ret),
+      .rd_data_o (nb_ret),
+      .level_o   (unused_nb_level)
+  );
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || clear_i) begin
+      bcnt_q <= '0;
+    end else begin
+      bcnt_q <= bcnt_q + BcntW'(issue ? nb : '0) - BcntW'((chunk_ret && nbq_valid) ? nb_ret : '0);
     end
   end
 

@@ -223,16 +223,28 @@ module amp_inf_restore
     end
   end
 
+  // Control state (the step after the restore, the skip's end and kind, the history bytes
+  // left) is reset; the skip target is loaded before it is used.
   always_ff @(posedge clk_i) begin
-    if (skip_set || (state_q == RsHload && done_o)) begin
-      skip_to_q   <= skip_to_d;
+    if (!rst_ni) begin
+      skip_hist_q <= 1'b0;
+      next_q      <= RsNextBlock;
+    end else if (skip_set || (state_q == RsHload && done_o)) begin
       skip_hist_q <= skip_hist_d;
       next_q      <= next_d;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (run_i) hleft_q <= hleft_d;
+    if (skip_set || (state_q == RsHload && done_o)) skip_to_q <= skip_to_d;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      hleft_q <= '0;
+    end else if (run_i) begin
+      hleft_q <= hleft_d;
+    end
   end
 
 endmodule
