@@ -130,7 +130,7 @@ queue manager stamps completion records with the lower 32 bits of the same count
 AXI4 manager attributes
 -----------------------
 
-AXI_ATTR (``GLOBAL`` + 0x2C, RW) sets AxCACHE and AxPROT of the AXI4 manager port: ARCACHE
+AXI_ATTR (``GLOBAL`` + 0x40, RW) sets AxCACHE and AxPROT of the AXI4 manager port: ARCACHE
 (bits 3:0) and ARPROT (bits 10:8) on every AR, AWCACHE (bits 7:4) and AWPROT (bits 14:12) on
 every AW, for all traffic (descriptors, sources, destinations, records, MSI and trace writes).
 Reset value 0x0000_0033: AxCACHE ``0011`` (normal, non-cacheable, bufferable) and AxPROT

@@ -249,7 +249,7 @@ Identification, configuration, interrupt and cycle counter registers. Implemente
      - RO
      - 0x0
      - -
-   * - 0x002C
+   * - 0x0040
      - **AXI_ATTR**
      - 31:0
      - RW

@@ -176,6 +176,7 @@ typedef struct __attribute__ ((__packed__)) {
     uint32_t IRQ_ERR_QUEUE;
     uint32_t CYCLE_LO;
     uint32_t CYCLE_HI;
+    uint8_t RESERVED_2c_3f[0x14];
     uint32_t AXI_ATTR;
 } amp_global_regs_t;
 
@@ -591,7 +592,7 @@ typedef struct __attribute__ ((__packed__)) {
 // addrmap - amp_cde_regs
 typedef struct __attribute__ ((__packed__)) {
     amp_global_regs_t GLOBAL;
-    uint8_t RESERVED_30_ff[0xd0];
+    uint8_t RESERVED_44_ff[0xbc];
     amp_cmp_regs_t CMP;
     uint8_t RESERVED_110_1ff[0xf0];
     amp_inf_regs_t INF;

@@ -222,7 +222,7 @@ addrmap amp_global_regs {
     ARPROT->desc = "ARPROT of every read burst.";
     ctl_f AWPROT[14:12] = 0;
     AWPROT->desc = "AWPROT of every write burst.";
-  } AXI_ATTR @ 0x2C;
+  } AXI_ATTR @ 0x40;
 };
 
 // ---------------------------------------------------------------------------------------------

@@ -73,7 +73,7 @@ module amp_regs_global #(
     WordIrqErrQueue = 6'h08,
     WordCycleLo     = 6'h09,
     WordCycleHi     = 6'h0a,
-    WordAxiAttr     = 6'h0b
+    WordAxiAttr     = 6'h10
   } word_e;
 
   // AXI_ATTR fields and reset values (integration guide: AxCACHE normal, non-cacheable,
