@@ -42,24 +42,15 @@ Summary
    * - ``amp_arb_rr``
      - ``N`` (4)
      - Round-robin arbiter; grant combinational, pointer moves on accept.
-   * - ``amp_arb_wrr``
-     - ``N`` (4), ``WeightW`` (4)
-     - Weighted round robin: up to ``weight_i[i]`` consecutive grants (0 counts as 1).
    * - ``amp_credit_cnt``
      - ``MaxCredits`` (8)
      - Credit counter, starts full. Count registered (1 cycle).
    * - ``amp_sync_2ff``
      - ``Width`` (1), ``Stages`` (2)
      - Per-bit flop synchronizer. ``Stages`` to ``Stages`` + 1 destination cycles.
-   * - ``amp_sync_pulse``
-     - none
-     - Toggle pulse synchronizer. 2 to 3 destination cycles.
    * - ``amp_sync_handshake``
      - ``ReqWidth`` (32), ``RspWidth`` (32)
      - Four-phase request/response crossing, one transfer at a time.
-   * - ``amp_fifo_async``
-     - ``Width`` (8), ``Depth`` (8, power of two >= 2)
-     - Gray-pointer asynchronous FIFO. 2 to 3 read-clock cycles from write to read port.
    * - ``amp_rst_sync``
      - ``Stages`` (2)
      - Reset synchronizer: asynchronous assertion, synchronous deassertion after ``Stages``
@@ -111,15 +102,6 @@ Widths: ``LevelW = $clog2(Depth+1)``, ``IdxW = $clog2(N)`` (1 when ``N`` is 1),
    moves strictly above the granted index. A grant may change while not accepted. A requester
    holding its request waits for at most ``N`` - 1 accepted grants to others.
 
-``amp_arb_wrr``
-   As ``amp_arb_rr`` plus ``weight_i[N][WeightW]`` (packed). The requester at the pointer keeps
-   it for up to its weight of consecutive accepted grants, then the pointer moves past it; a
-   requester that drops its request ends its turn. For each requester a flag, computed from
-   registers and ``weight_i`` only, says whether a grant now would leave it more turns; the
-   grant meets these flags in one AND-OR on the way into the registers, and none of this is
-   on the grant path. A requester holding its request waits for at most
-   (``N`` - 1) x (``2**WeightW`` - 1) accepted grants to others.
-
 ``amp_credit_cnt``
    ``clk_i``, ``rst_ni``, ``take_i`` (consume one), ``give_i`` (return one), ``avail_o``
    (count > 0), ``count_o[CountW]``. Reset value ``MaxCredits``. Take and give together leave
@@ -130,12 +112,6 @@ Widths: ``LevelW = $clog2(Depth+1)``, ``IdxW = $clog2(N)`` (1 when ``N`` is 1),
    ``clk_i``, ``rst_ni`` (destination domain), ``d_i[Width]``, ``q_o[Width]`` (reset 0).
    Each bit is synchronized on its own: only for single bits, Gray-coded buses, or
    quasi-static buses read after a synchronized qualifier. ``d_i`` comes straight from a flop.
-
-``amp_sync_pulse``
-   ``src_clk_i``, ``src_rst_ni``, ``src_pulse_i``; ``dst_clk_i``, ``dst_rst_ni``,
-   ``dst_pulse_o``. Each source pulse toggles a flop; each toggle edge seen in the destination
-   gives one pulse. Pulses must be at least three destination cycles plus one source cycle
-   apart.
 
 ``amp_sync_handshake``
    Source: ``src_clk_i``, ``src_rst_ni``, ``src_req_valid_i``, ``src_req_ready_o``,
@@ -159,16 +135,6 @@ Widths: ``LevelW = $clog2(Depth+1)``, ``IdxW = $clog2(N)`` (1 when ``N`` is 1),
    request; a request that falls while the consumer holds it (source reset) is orphaned: its
    answer is dropped and no request is presented until it has come. So every response is its
    own request's, or an abort.
-
-``amp_fifo_async``
-   Write: ``wr_clk_i``, ``wr_rst_ni``, ``wr_valid_i``, ``wr_ready_o``, ``wr_data_i[Width]``.
-   Read: ``rd_clk_i``, ``rd_rst_ni``, ``rd_valid_o``, ``rd_ready_i``, ``rd_data_o[Width]``.
-   Pointers are one bit wider than the address, Gray-coded, and cross through
-   ``amp_sync_2ff``. Full and empty use the synchronized (older) pointer of the other side
-   and so are conservative. Storage is in flops, written in the write domain and read in the
-   read domain. The timing constraints must bound the skew between the bits of each Gray
-   pointer, and the delay of the storage read paths, to less than one period of the receiving
-   clock.
 
 ``amp_rst_sync``
    ``clk_i``, ``rst_ni`` (raw, asynchronous), ``rst_no`` (synchronized). ``rst_no`` falls
@@ -288,15 +254,11 @@ Checker modules in ``dv/assertions/`` (inputs only, concurrent SVA, ``disable if
   read equal to the head of a scoreboard of the words written (no word lost, duplicated or
   changed); for ``amp_fifo_ram`` also the prefetch latency.
 * ``amp_reg_slice_chk``: the same for the slice, with an occupancy of at most two words.
-* ``amp_arb_rr_chk``, ``amp_arb_wrr_chk``: grant one-hot and only to a requester, index and
-  valid consistent with the grant, accept only with a grant, the wait bounds given above;
-  for ``amp_arb_rr`` the accepted requester is not granted next cycle while another requests;
-  for ``amp_arb_wrr`` consecutive accepted grants to one requester, with another requesting,
-  stay within its weight.
+* ``amp_arb_rr_chk``: grant one-hot and only to a requester, index and valid consistent with
+  the grant, accept only with a grant, the wait bound given above; the accepted requester is
+  not granted next cycle while another requests.
 * ``amp_credit_cnt_chk``: no take when empty, no give when full, count bound, ``avail_o``
   against the count, count against a reference count that starts full.
-* ``amp_fifo_async_chk``: valid held and data stable on both ports, no overflow or underflow,
-  and the scoreboard check across the two clocks (simulation only).
 * ``amp_sync_handshake_chk``: request held until accepted, one transfer outstanding, one
   response pulse per request, a response without abort equal to the destination's answer to
   that same request, destination request held until the response (unless the source has
@@ -305,11 +267,21 @@ Checker modules in ``dv/assertions/`` (inputs only, concurrent SVA, ``disable if
   the sides are cleared only by a reset of both).
 
 SymbiYosys proofs in ``dv/formal/`` (engine ``abc pdr``, unbounded) cover ``amp_fifo_sync``
-(``Depth`` 1, 3 and 4), ``amp_arb_rr`` (``N`` 1, 4 and 5), ``amp_arb_wrr`` (``N``/``WeightW``
-4/2, 3/2 and 2/3) and ``amp_credit_cnt`` (``MaxCredits`` 1, 5 and 8). Each proved property is
+(``Depth`` 1, 3 and 4), ``amp_arb_rr`` (``N`` 1, 4 and 5) and ``amp_credit_cnt``
+(``MaxCredits`` 1, 5 and 8). Each proved property is
 also a concurrent assertion in the checker of the cell; the checkers' environment rules
 (accept only with a grant; no take when empty, no give when full) are assumptions in the
 proofs. The ``.sby`` files name their sources through the ``AMP_ROOT`` environment variable,
 the repository root, so that they run from any build folder::
 
    AMP_ROOT=$(pwd) sby -f --prefix <build>/amp_arb_rr dv/formal/amp_arb_rr.sby
+
+Cells not provided
+------------------
+
+The common cells hold no weighted round-robin arbiter, asynchronous FIFO or pulse
+synchronizer, because no unit needs one. The queue manager's weights act at dispatch as a
+deficit round robin counted in descriptors (``amp_qm_cache``), which picks the oldest slot among
+the queues with dispatches left rather than giving one requester consecutive grants, and its
+fetch scheduler is a plain round robin (``amp_qm_sched``). The only clock crossing is the
+register access, one transfer at a time through ``amp_sync_handshake``.

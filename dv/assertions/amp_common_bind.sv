@@ -56,20 +56,6 @@ bind amp_arb_rr amp_arb_rr_chk #(
     .accept_i     (accept_i)
 );
 
-bind amp_arb_wrr amp_arb_wrr_chk #(
-    .N      (N),
-    .WeightW(WeightW)
-) u_amp_arb_wrr_chk (
-    .clk_i        (clk_i),
-    .rst_ni       (rst_ni),
-    .req_i        (req_i),
-    .weight_i     (weight_i),
-    .grant_o      (grant_o),
-    .grant_idx_o  (grant_idx_o),
-    .grant_valid_o(grant_valid_o),
-    .accept_i     (accept_i)
-);
-
 bind amp_credit_cnt amp_credit_cnt_chk #(
     .MaxCredits(MaxCredits)
 ) u_amp_credit_cnt_chk (
@@ -79,22 +65,6 @@ bind amp_credit_cnt amp_credit_cnt_chk #(
     .give_i (give_i),
     .avail_o(avail_o),
     .count_o(count_o)
-);
-
-bind amp_fifo_async amp_fifo_async_chk #(
-    .Width(Width),
-    .Depth(Depth)
-) u_amp_fifo_async_chk (
-    .wr_clk_i  (wr_clk_i),
-    .wr_rst_ni (wr_rst_ni),
-    .wr_valid_i(wr_valid_i),
-    .wr_ready_o(wr_ready_o),
-    .wr_data_i (wr_data_i),
-    .rd_clk_i  (rd_clk_i),
-    .rd_rst_ni (rd_rst_ni),
-    .rd_valid_o(rd_valid_o),
-    .rd_ready_i(rd_ready_i),
-    .rd_data_o (rd_data_o)
 );
 
 bind amp_sync_handshake amp_sync_handshake_chk #(
