@@ -53,7 +53,8 @@ bind amp_arb_rr amp_arb_rr_chk #(
     .grant_o      (grant_o),
     .grant_idx_o  (grant_idx_o),
     .grant_valid_o(grant_valid_o),
-    .accept_i     (accept_i)
+    .accept_i     (accept_i),
+    .mask_q       (mask_q)
 );
 
 bind amp_credit_cnt amp_credit_cnt_chk #(
