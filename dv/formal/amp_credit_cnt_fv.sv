@@ -1,7 +1,8 @@
 // amp_credit_cnt_fv: formal harness for amp_credit_cnt (SymbiYosys).
-// take_i and give_i are free apart from the protocol rules that amp_credit_cnt_chk checks
-// (no take without a credit, no give with all credits present), assumed here. The
-// properties are those of amp_credit_cnt_chk, written as immediate assertions.
+// take_i and give_i are free apart from the protocol rules of the user (no take without a
+// credit, no give with all credits present), which amp_credit_cnt_chk states and, instanced
+// here with EnvAssume, assumes; its properties and reference count are the proof's. The run
+// starts in reset.
 module amp_credit_cnt_fv #(
     parameter int unsigned MaxCredits = 5
 ) (
@@ -27,38 +28,27 @@ module amp_credit_cnt_fv #(
       .count_o(count_o)
   );
 
+  amp_credit_cnt_chk #(
+      .MaxCredits(MaxCredits),
+      .EnvAssume (1'b1)
+  ) u_chk (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .take_i (take_i),
+      .give_i (give_i),
+      .avail_o(avail_o),
+      .count_o(count_o)
+  );
+
 `ifdef FORMAL
-  logic              init_q = 1'b1;
-  logic [CountW+1:0] ref_count_q;
+  logic init_q = 1'b1;
 
   always_ff @(posedge clk_i) begin
     init_q <= 1'b0;
   end
 
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      ref_count_q <= (CountW + 2)'(MaxCredits);
-    end else if (take_i && !give_i) begin
-      ref_count_q <= ref_count_q - 1'b1;
-    end else if (give_i && !take_i) begin
-      ref_count_q <= ref_count_q + 1'b1;
-    end
-  end
-
   always_comb begin
     if (init_q) assume (!rst_ni);
-    if (rst_ni) begin
-      NoTakeEmpty_M : assume (!take_i || avail_o);
-      NoGiveFull_M : assume (!give_i || 32'(count_o) != MaxCredits);
-    end
-  end
-
-  always_comb begin
-    if (rst_ni && !init_q) begin
-      CountMax_A : assert (32'(count_o) <= MaxCredits);
-      Avail_A : assert (avail_o == (count_o != '0));
-      CountModel_A : assert ((CountW + 2)'(count_o) == ref_count_q);
-    end
   end
 `endif
 
