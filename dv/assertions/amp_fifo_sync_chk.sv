@@ -1,10 +1,14 @@
 // amp_fifo_sync_chk: protocol and data checker for amp_fifo_sync, bound by module name.
 // Checks the valid/ready rules on both ports, the level against a reference count, the
 // ready/valid flags against the level, and the order and value of every word read against a
-// scoreboard of the words written (no word lost, duplicated or changed). Inputs only.
+// scoreboard of the words written (no word lost, duplicated or changed). Each property is
+// one expression, so the SymbiYosys harness reads this same checker; EnvFree = 1 (formal
+// harness) leaves out the write-port rules of the producer, whose inputs the proof leaves
+// free. Inputs only.
 module amp_fifo_sync_chk #(
-    parameter int unsigned Width = 8,
-    parameter int unsigned Depth = 4
+    parameter int unsigned Width   = 8,
+    parameter int unsigned Depth   = 4,
+    parameter bit          EnvFree = 1'b0
 ) (
     input logic                       clk_i,
     input logic                       rst_ni,
@@ -45,6 +49,16 @@ module amp_fifo_sync_chk #(
   logic [  Width-1:0] sb_mem_q    [SbDepth];
   logic [  Width-1:0] sb_head;
 
+  logic               was_full_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      was_full_q <= 1'b0;
+    end else if (32'(level_o) == Depth) begin
+      was_full_q <= 1'b1;
+    end
+  end
+
   assign wr_fire = wr_valid_i && wr_ready_o;
   assign rd_fire = rd_valid_o && rd_ready_i;
   assign sb_head = sb_mem_q[sb_rd_ptr_q];
@@ -65,21 +79,34 @@ module amp_fifo_sync_chk #(
     if (wr_fire) sb_mem_q[sb_wr_ptr_q] <= wr_data_i;
   end
 
+  // One cycle back: a stalled port (valid without ready) and its data
+  logic             past_wr_stall_q;
+  logic             past_rd_stall_q;
+  logic [Width-1:0] past_wr_data_q;
+  logic [Width-1:0] past_rd_data_q;
+
+  always_ff @(posedge clk_i) begin
+    past_wr_stall_q <= wr_valid_i && !wr_ready_o && !chk_off;
+    past_rd_stall_q <= rd_valid_o && !rd_ready_i && !chk_off;
+    past_wr_data_q  <= wr_data_i;
+    past_rd_data_q  <= rd_data_o;
+  end
+
   // Write port: the producer holds valid and data until accepted
-  WrValidHeld_A :
-  assert property (@(posedge clk_i) disable iff (chk_off) wr_valid_i && !wr_ready_o |=> wr_valid_i);
-  WrDataStable_A :
-  assert property (@(posedge clk_i) disable iff (chk_off) wr_valid_i && !wr_ready_o |=> $stable(
-      wr_data_i
-  ));
+  if (!EnvFree) begin : gen_env_assert
+    WrValidHeld_A :
+    assert property (@(posedge clk_i) disable iff (chk_off) !past_wr_stall_q || wr_valid_i);
+    WrDataStable_A :
+    assert property (@(posedge clk_i) disable iff (chk_off)
+        !past_wr_stall_q || wr_data_i == past_wr_data_q);
+  end
 
   // Read port: the FIFO holds valid and data until taken
   RdValidHeld_A :
-  assert property (@(posedge clk_i) disable iff (chk_off) rd_valid_o && !rd_ready_i |=> rd_valid_o);
+  assert property (@(posedge clk_i) disable iff (chk_off) !past_rd_stall_q || rd_valid_o);
   RdDataStable_A :
-  assert property (@(posedge clk_i) disable iff (chk_off) rd_valid_o && !rd_ready_i |=> $stable(
-      rd_data_o
-  ));
+  assert property (@(posedge clk_i) disable iff (chk_off)
+      !past_rd_stall_q || rd_data_o == past_rd_data_q);
 
   // Level and flags
   LevelMax_A :
@@ -94,6 +121,15 @@ module amp_fifo_sync_chk #(
 
   // Data: every word read is the oldest word written and not yet read
   RdDataOrder_A :
-  assert property (@(posedge clk_i) disable iff (chk_off) rd_valid_o |-> rd_data_o == sb_head);
+  assert property (@(posedge clk_i) disable iff (chk_off) !rd_valid_o || rd_data_o == sb_head);
+
+  // Full; a write and a read in one cycle while full; drained after being full
+  Full_C :
+  cover property (@(posedge clk_i) disable iff (chk_off) 32'(level_o) == Depth);
+  FullPass_C :
+  cover property (@(posedge clk_i) disable iff (chk_off)
+      32'(level_o) == Depth && wr_fire && rd_fire);
+  DrainedAfterFull_C :
+  cover property (@(posedge clk_i) disable iff (chk_off) was_full_q && level_o == '0);
 
 endmodule
