@@ -245,6 +245,37 @@ for an ID that is not busy; landing FIFO never written when full. Bound now:
 ``IdCap``, free IDs never below the IDs owed, a requester below ``IdMin`` always allowed an ID,
 allocation only when allowed, held and free IDs adding up to ``MO``.
 
+``amp_rdma_id_chk`` (bound to ``amp_rdma``) checks the ID rule from the AR issue: a
+requester is *waiting* when its splitter offers a burst and its burst order FIFO has room
+(``bst_valid && bst_room``). From the grants (``ar_gnt_valid``, ``ar_gnt_idx``,
+``alloc_id``), the R channel and the order logic's pops it keeps a reference of the IDs in use,
+as stated above (busy from the grant until RLAST has been received through the R input
+register and the burst is finished, then released one a cycle, lowest first), and checks:
+
+* every grant takes an ID that is not in use, so at most ``MO`` IDs are in use, each once;
+* no requester holds more than ``IdCap`` IDs;
+* a requester that is waiting and holds fewer than ``IdMin`` IDs is granted within ``N - 1``
+  grants to other requesters, that is within ``N`` cycles in which the AR slice takes a
+  burst. The bound is worded on waiting requesters, so it holds whether or not idle
+  requesters keep their ``IdMin`` reserved.
+
+Covers: the most IDs one requester can hold (``IdCap`` in the server configuration; 2 in the
+bring-up one, where the 6 other requesters keep 1 each reserved), every ID in use, the wait of
+``N - 1`` grants reached, a requester at its minimum refused by the rule while IDs are free,
+an ID reused after its release.
+
+Proof (``make formal``, ``dv/formal/amp_rdma_ids.sby``): the harness ``amp_rdma_ids_fv``
+instances ``amp_rdma_rob`` on its ports (``rvalid_i``, ``rid_i``, ``rdata_i``, ``rresp_i``,
+``rlast_i``, ``alloc_i``, ``alloc_req_i``, ``alloc_id_o``, ``alloc_ok_o``, ``pop_i``,
+``pop_id_i``; the RAM read port tied off) and the AR arbiter as ``amp_rdma`` wires it (a
+requester is arbitrated when waiting, its ``alloc_ok_o`` is high and the AR slice is ready;
+``alloc_i`` is the grant), with the R channel, the pops, the waiting flags and the slice's
+ready free, and instances ``amp_rdma_id_chk`` and ``amp_arb_rr_chk`` on them. Lemmas tie the
+allocator's registers (busy, RLAST-seen and finished flags, owners, held and free counts) and
+the arbiter's mask to the checkers' references, with proof-only counts per group of 8 IDs, so
+that k-induction closes in both configurations; they are proved with the properties. The
+cover tasks reach every cover of both checkers.
+
 Timing
 ------
 
