@@ -273,8 +273,14 @@ requester is arbitrated when waiting, its ``alloc_ok_o`` is high and the AR slic
 ready free, and instances ``amp_rdma_id_chk`` and ``amp_arb_rr_chk`` on them. Lemmas tie the
 allocator's registers (busy, RLAST-seen and finished flags, owners, held and free counts) and
 the arbiter's mask to the checkers' references, with proof-only counts per group of 8 IDs, so
-that k-induction closes in both configurations; they are proved with the properties. The
-cover tasks reach every cover of both checkers.
+that k-induction closes; they are proved with the properties. ``make formal`` runs the
+bring-up configuration (7 requesters, 8 IDs): the proof (``prove_cfg1``) and the cover task
+(``cover_cfg1``), which reaches every cover of both checkers. The server configuration (12
+requesters, 64 IDs; ``-G Config=0``) elaborates in the same harness, but its induction step
+was not decided within 4 to 8 minutes by bitwuzla, yices or boolector, nor by ``abc pdr``
+(the per-requester counts over 64 IDs), so it is not a task of ``make formal``; there the
+properties are checked in simulation only, by ``amp_rdma_id_chk`` bound in every test of the
+read DMA and the top level.
 
 Timing
 ------
