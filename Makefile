@@ -7,7 +7,7 @@
 #   make ratio   compressed sizes from the reference model beside zlib (CORPUS, HUFF, SEGMENTS)
 #   make synth   ORFS synthesis and pre-placement timing at 500 MHz on ASAP7 (SYNTH_TOP, CONFIG)
 #   make pnr     the stock flow to routed layouts, bring-up units one by one, and the check
-#   make formal  SymbiYosys proofs of the small control blocks
+#   make formal  SymbiYosys proofs and covers of the small control blocks, one line a task
 #   make regs    regenerate the register header, tables and model from the SystemRDL source
 # Everything is built under build/ (override with BUILD=...).
 
@@ -138,16 +138,30 @@ pnr:
 # ---------------------------------------------------------------------------------------------
 # Formal proofs
 # ---------------------------------------------------------------------------------------------
+FORMAL_SBY := $(sort $(wildcard $(ROOT)/dv/formal/*.sby))
+
+# Every task of every dv/formal/*.sby, one line each; a proof or cover that fails, times out
+# (the sby files set a timeout), is undecided or cannot run makes the target fail.
 formal:
 	@mkdir -p $(BUILD)/formal
-	@set -e; for f in $(ROOT)/dv/formal/*.sby; do \
-	  echo "formal: $$(basename $$f)"; \
+	@command -v sby > /dev/null || { echo "formal: FAILED, sby not found"; exit 1; }
+	@[ -n "$(FORMAL_SBY)" ] || { echo "formal: FAILED, no dv/formal/*.sby"; exit 1; }
+	@rc=0; start=$$(date +%s); for f in $(FORMAL_SBY); do \
 	  n=$$(basename $$f .sby); \
-	  (cd $(BUILD)/formal && AMP_ROOT=$(ROOT) sby -f --prefix $(BUILD)/formal/$$n $$f \
-	    > $(BUILD)/formal/$$n.log) || \
-	    { echo "formal: FAILED $$f"; exit 1; }; \
-	done
-	@echo "formal: passed"
+	  tasks=$$(sby --dumptasks $$f) && [ -n "$$tasks" ] || \
+	    { echo "formal: $$n FAILED (no tasks)"; rc=1; continue; }; \
+	  for t in $$tasks; do \
+	    t0=$$(date +%s); dir=$(BUILD)/formal/$${n}_$$t; \
+	    (cd $(BUILD)/formal && AMP_ROOT=$(ROOT) sby -f --prefix $(BUILD)/formal/$$n $$f $$t \
+	      > $$dir.log 2>&1); trc=$$?; \
+	    res=$$(cut -d' ' -f1 $$dir/status 2>/dev/null); res=$${res:-ERROR}; \
+	    [ $$trc -eq 0 ] && [ "$$res" = PASS ] || { rc=1; [ "$$res" = PASS ] && res=ERROR; }; \
+	    printf 'formal: %-16s %-12s %-7s %4ss  %s\n' $$n $$t $$res $$(( $$(date +%s) - t0 )) \
+	      $$dir.log; \
+	  done; \
+	done; \
+	echo "formal: $$(( $$(date +%s) - start ))s in all"; \
+	[ $$rc -eq 0 ] && echo "formal: passed" || { echo "formal: FAILED"; exit 1; }
 
 # ---------------------------------------------------------------------------------------------
 # Register map outputs (generated, committed)

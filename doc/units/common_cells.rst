@@ -247,7 +247,8 @@ branch (2,048 cycles for 16,384 bytes, server; 2,048 for 8,192, bring-up).
 Checkers and proofs
 -------------------
 
-Checker modules in ``dv/assertions/`` (inputs only, concurrent SVA, ``disable iff (!rst_ni)``):
+Checker modules in ``dv/assertions/`` (inputs only, concurrent SVA, ``disable iff`` on the
+reset and on an armed flag set by the first reset seen):
 
 * ``amp_fifo_sync_chk``, ``amp_fifo_ram_chk``: valid held and data stable on both ports, level
   bound and level against a reference count, ready and valid against the level, and every word
@@ -255,10 +256,18 @@ Checker modules in ``dv/assertions/`` (inputs only, concurrent SVA, ``disable if
   changed); for ``amp_fifo_ram`` also the prefetch latency.
 * ``amp_reg_slice_chk``: the same for the slice, with an occupancy of at most two words.
 * ``amp_arb_rr_chk``: grant one-hot and only to a requester, index and valid consistent with
-  the grant, accept only with a grant, the wait bound given above; the accepted requester is
-  not granted next cycle while another requests.
+  the grant, accept only with a grant; the grant equal to that of a reference pointer (index 0
+  after reset, moved to the index after each accepted grant, wrapping, and by nothing else),
+  that is the first requester at or after the pointer, else the lowest; the priority mask
+  equal to the thermometer of that pointer (bound on the arbiter's ``mask_q``); the accepted
+  requester not granted next cycle while another requests; a requester holding its request
+  waits for at most ``N`` - 1 accepted grants to others, with the lemma that this count plus
+  the pointer's distance to the requester never exceeds ``N`` - 1. Covers: the wait of
+  ``N`` - 1 reached by requesters 0 and ``N`` - 1 (the bound is exact), a grant that moves
+  while not accepted, an accept of index ``N`` - 1.
 * ``amp_credit_cnt_chk``: no take when empty, no give when full, count bound, ``avail_o``
-  against the count, count against a reference count that starts full.
+  against the count, count against a reference count that starts full. Covers: empty; full
+  again after empty; a take and a give in one cycle.
 * ``amp_sync_handshake_chk``: request held until accepted, one transfer outstanding, one
   response pulse per request, a response without abort equal to the destination's answer to
   that same request, destination request held until the response (unless the source has
@@ -266,15 +275,37 @@ Checker modules in ``dv/assertions/`` (inputs only, concurrent SVA, ``disable if
   request presented twice, across resets of either side alone (the request numbers linking
   the sides are cleared only by a reset of both).
 
-SymbiYosys proofs in ``dv/formal/`` (engine ``abc pdr``, unbounded) cover ``amp_fifo_sync``
-(``Depth`` 1, 3 and 4), ``amp_arb_rr`` (``N`` 1, 4 and 5) and ``amp_credit_cnt``
-(``MaxCredits`` 1, 5 and 8). Each proved property is
-also a concurrent assertion in the checker of the cell; the checkers' environment rules
-(accept only with a grant; no take when empty, no give when full) are assumptions in the
-proofs. The ``.sby`` files name their sources through the ``AMP_ROOT`` environment variable,
-the repository root, so that they run from any build folder::
+SymbiYosys proofs in ``dv/formal/`` (``make formal``, one line a task; every task has a
+time-out, and a failed, undecided or timed-out task, or one that cannot run, fails the target;
+CI runs it after ``make elab``). The whole run took 268 s on this machine under a load average
+of about 27 on 8 cores (``make formal``):
 
-   AMP_ROOT=$(pwd) sby -f --prefix <build>/amp_arb_rr dv/formal/amp_arb_rr.sby
+================== ============================ ==============================================
+Proof              Sizes                        Engine
+================== ============================ ==============================================
+``amp_arb_rr``     ``N`` 64 (the queue          ``smtbmc bitwuzla``, k-induction (depth 8)
+                   scheduler's arbiters,
+                   ``amp_qm_sched``), 5, 4, 1
+``amp_credit_cnt`` ``MaxCredits`` 32, 17, 4, 3  ``smtbmc bitwuzla``, k-induction (depth 8)
+                   (every size instanced, both
+                   configurations), 8, 5, 1
+``amp_fifo_sync``  ``Depth`` 1, 3, 4            ``abc pdr``
+``amp_rdma_ids``   bring-up configuration       ``smtbmc bitwuzla``, k-induction; see
+                                                ``doc/units/read_dma.rst``
+================== ============================ ==============================================
+
+Each proof has a ``prove_*`` task (unbounded) and a ``cover_*`` task that must reach every
+cover of the checkers it instances, so that no proof holds vacuously. The harnesses
+(``*_fv.sv``) instance the cell and its checker: the properties exist once, in the checker, as
+one-expression concurrent assertions that both Verilator (bound by module name in simulation)
+and SymbiYosys (through ``read_slang``) read. The checkers' environment rules (accept only with
+a grant; no take when empty, no give when full) are assertions in simulation and, with the
+checker parameter ``EnvAssume``, assumptions in the proofs; the FIFO's harness leaves its
+inputs free (``EnvFree`` drops the producer's rules). The ``.sby`` files name their sources
+through the ``AMP_ROOT`` environment variable, the repository root, so that they run from any
+build folder::
+
+   AMP_ROOT=$(pwd) sby -f --prefix <build>/amp_arb_rr dv/formal/amp_arb_rr.sby prove_n64
 
 Cells not provided
 ------------------
