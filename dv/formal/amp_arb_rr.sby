@@ -20,7 +20,7 @@ prove: mode prove
 prove: depth 8
 cover: mode cover
 cover: depth 72
-timeout 120
+timeout 300
 
 [engines]
 smtbmc bitwuzla

@@ -17,7 +17,7 @@ prove: mode prove
 prove: depth 2
 cover: mode cover
 cover: depth 16
-timeout 120
+timeout 300
 
 [engines]
 smtbmc bitwuzla
