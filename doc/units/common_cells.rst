@@ -295,7 +295,12 @@ Proof              Sizes                        Engine
 ================== ============================ ==============================================
 
 Each proof has a ``prove_*`` task (unbounded) and a ``cover_*`` task that must reach every
-cover of the checkers it instances, so that no proof holds vacuously. The harnesses
+cover of the checkers it instances, so that no proof holds vacuously. In simulation the same
+checkers are shown to fire by the planted-fault harnesses of ``dv/tests/unit/chk``
+(``test_chk_faults.py``): a kept grant, a second grant bit, a wrong index, an accept without
+a grant, a frozen mask and a fixed priority for the arbiter; a take when empty, a give when
+full, a wrong flag and a wrong count for the credit counter; each must stop the run with the
+named assertion, and the legal traffic of each harness must end clean. The harnesses
 (``*_fv.sv``) instance the cell and its checker: the properties exist once, in the checker, as
 one-expression concurrent assertions that both Verilator (bound by module name in simulation)
 and SymbiYosys (through ``read_slang``) read. The checkers' environment rules (accept only with

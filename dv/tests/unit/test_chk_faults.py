@@ -1,6 +1,8 @@
-"""Planted-fault tests of the bus protocol checkers (dv/assertions): each fault of the
-harnesses in dv/tests/unit/chk breaks one rule and must make the named assertion fire and stop
-the run; the legal traffic of each harness must run to its end with no assertion."""
+"""Planted-fault tests of checkers in dv/assertions (the bus protocol checkers, and the checkers
+whose properties the SymbiYosys proofs also prove: round-robin arbiter, credit counter, read-DMA
+ID rule): each fault of the harnesses in dv/tests/unit/chk breaks one rule and must make the
+named assertion fire and stop the run; the legal traffic of each harness must run to its end
+with no assertion."""
 
 import fcntl
 import os
@@ -16,8 +18,13 @@ RUN_TIMEOUT = 60
 BUILD_TIMEOUT = 900
 
 HARNESSES = {
-    "tb_axi4_mgr_chk_fault": ("dv/assertions/amp_axi4_mgr_chk.sv", (0, 1)),
-    "tb_axil_sub_chk_fault": ("dv/assertions/amp_axil_sub_chk.sv", (None,)),
+    "tb_axi4_mgr_chk_fault": ("dv/assertions/amp_axi4_mgr_chk.sv", (0, 1), ()),
+    "tb_axil_sub_chk_fault": ("dv/assertions/amp_axil_sub_chk.sv", (None,), ()),
+    "tb_arb_rr_chk_fault": ("dv/assertions/amp_arb_rr_chk.sv", (None,),
+                            ("rtl/common/amp_arb_rr.sv",)),
+    "tb_credit_cnt_chk_fault": ("dv/assertions/amp_credit_cnt_chk.sv", (None,),
+                                ("rtl/common/amp_credit_cnt.sv",)),
+    "tb_rdma_id_chk_fault": ("dv/assertions/amp_rdma_id_chk.sv", (None,), ()),
 }
 
 AXI4_FAULTS = {
@@ -46,6 +53,28 @@ AXI4_FAULTS = {
     "b_stray": "BIdInFlight_A",
 }
 
+ARB_FAULTS = {
+    "sticky": "GrantModel_A",
+    "two_hot": "GrantOneHot_A",
+    "idx": "GrantIdx_A",
+    "accept_idle": "AcceptWithGrant_A",
+    "mask_frozen": "MaskModel_A",
+    "fixed_prio": "GrantModel_A",
+}
+
+CREDIT_FAULTS = {
+    "take_empty": "NoTakeEmpty_A",
+    "give_full": "NoGiveFull_A",
+    "avail": "Avail_A",
+    "count": "CountModel_A",
+}
+
+RDMA_ID_FAULTS = {
+    "busy_id": "AllocFree_A",
+    "over_cap": "IdCap_A",
+    "starve": "MinGranted_A",
+}
+
 AXIL_FAULTS = {
     "valid_in_reset": "IdleInReset_A",
     "aw_drop": "AwValidHeld_A",
@@ -63,7 +92,7 @@ AXIL_FAULTS = {
 
 def build(harness: str, config) -> Path:
     """Verilator --binary build of one harness (assertions on), once per test run."""
-    checker, _configs = HARNESSES[harness]
+    checker, _configs, extra = HARNESSES[harness]
     tag = "" if config is None else f"_cfg{config}"
     out = unit_sim.build_root() / f"chk_{harness}{tag}"
     out.mkdir(parents=True, exist_ok=True)
@@ -79,8 +108,9 @@ def build(harness: str, config) -> Path:
                "-Mdir", str(out / "obj")]
         if config is not None:
             cmd.append(f"-GConfig={config}")
-        cmd += [str(unit_sim.REPO / "rtl/pkg/amp_cfg_pkg.sv"), str(unit_sim.REPO / checker),
-                str(CHK_DIR / f"{harness}.sv")]
+        cmd += [str(unit_sim.REPO / "rtl/pkg/amp_cfg_pkg.sv")]
+        cmd += [str(unit_sim.REPO / path) for path in extra]
+        cmd += [str(unit_sim.REPO / checker), str(CHK_DIR / f"{harness}.sv")]
         res = subprocess.run(cmd, capture_output=True, text=True, timeout=BUILD_TIMEOUT,
                              check=False)
         (out / "build.log").write_text(res.stdout + res.stderr)
@@ -99,7 +129,10 @@ def run(exe: Path, fault: str):
 def cases():
     out = []
     for harness, faults in (("tb_axi4_mgr_chk_fault", AXI4_FAULTS),
-                            ("tb_axil_sub_chk_fault", AXIL_FAULTS)):
+                            ("tb_axil_sub_chk_fault", AXIL_FAULTS),
+                            ("tb_arb_rr_chk_fault", ARB_FAULTS),
+                            ("tb_credit_cnt_chk_fault", CREDIT_FAULTS),
+                            ("tb_rdma_id_chk_fault", RDMA_ID_FAULTS)):
         for config in HARNESSES[harness][1]:
             out.append((harness, config, "none", None))
             for f, a in faults.items():
