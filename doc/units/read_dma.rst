@@ -281,6 +281,10 @@ was not decided within 4 to 8 minutes by bitwuzla, yices or boolector, nor by ``
 (the per-requester counts over 64 IDs), so it is not a task of ``make formal``; there the
 properties are checked in simulation only, by ``amp_rdma_id_chk`` bound in every test of the
 read DMA and the top level.
+A planted-fault harness (``dv/tests/unit/chk/tb_rdma_id_chk_fault.sv``, run by
+``test_chk_faults.py``) shows each of the three assertions fire in Verilator: an ID granted
+while in use, a fifth ID held by one requester in the bring-up sizes, a waiting requester
+with no ID passed over by 7 grants to others.
 
 Timing
 ------
