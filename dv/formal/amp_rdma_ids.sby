@@ -34,6 +34,7 @@ ${AMP_ROOT}/rtl/common/amp_arb_rr.sv
 ${AMP_ROOT}/rtl/rdma/amp_rdma_rob.sv
 ${AMP_ROOT}/dv/assertions/amp_arb_rr_chk.sv
 ${AMP_ROOT}/dv/assertions/amp_rdma_id_chk.sv
+${AMP_ROOT}/dv/formal/amp_rdma_ids_pack.sv
 ${AMP_ROOT}/dv/formal/amp_rdma_ids_fv.sv
 
 [file files.f]
@@ -44,4 +45,5 @@ amp_arb_rr.sv
 amp_rdma_rob.sv
 amp_arb_rr_chk.sv
 amp_rdma_id_chk.sv
+amp_rdma_ids_pack.sv
 amp_rdma_ids_fv.sv

@@ -221,7 +221,7 @@ module amp_rdma_ids_fv #(
   for (genvar i = 0; i < MaxOut; i++) begin : gen_owner_lemma
     always_comb begin
       if (!lemma_off) begin
-        OwnerRef_L : assert (!u_rob.busy_q[i] || u_rob.u_flat.owner[i] == u_id_chk.owner_q[i]);
+        OwnerRef_L : assert (!u_rob.busy_q[i] || u_rob.u_pack.owner[i] == u_id_chk.owner_q[i]);
       end
     end
   end
@@ -253,7 +253,7 @@ module amp_rdma_ids_fv #(
       ptr_dist = (32'(u_arb_chk.ref_ptr_q) <= r) ? (ReqIdxW + 1)'(r - 32'(u_arb_chk.ref_ptr_q)) :
           (ReqIdxW + 1)'(r + NumReq - 32'(u_arb_chk.ref_ptr_q));
       if (!lemma_off) begin
-        HeldRef_L : assert (u_rob.u_flat.held[r] == HeldW'(u_id_chk.held_q[r]));
+        HeldRef_L : assert (u_rob.u_pack.held[r] == HeldW'(u_id_chk.held_q[r]));
         HeldSum_L : assert (HeldW'(u_id_chk.held_q[r]) == own_sum[r]);
         MinWaitDist_L : assert (32'(u_id_chk.wait_cnt_q[r]) + 32'(ptr_dist) <= NumReq - 1);
       end
@@ -263,35 +263,13 @@ module amp_rdma_ids_fv #(
 
 endmodule
 
-// amp_rdma_ids_flat: the allocator's per-ID owners and per-requester counts as packed
-// vectors, bound into amp_rdma_rob for the lemmas of amp_rdma_ids_fv (the proof tool reads
-// unpacked arrays of another instance only through ports). Inputs only.
-module amp_rdma_ids_flat #(
-    parameter int unsigned NumReq  = 7,
-    parameter int unsigned MaxOut  = 8,
-    parameter int unsigned HeldW   = 4,
-    parameter int unsigned ReqIdxW = 3
-) (
-    input logic [  HeldW-1:0] held_q [NumReq],
-    input logic [ReqIdxW-1:0] owner_q[MaxOut]
-);
-
-  logic [NumReq-1:0][  HeldW-1:0] held;
-  logic [MaxOut-1:0][ReqIdxW-1:0] owner;
-
-  always_comb begin
-    for (int unsigned r = 0; r < NumReq; r++) held[r] = held_q[r];
-    for (int unsigned i = 0; i < MaxOut; i++) owner[i] = owner_q[i];
-  end
-
-endmodule
-
-bind amp_rdma_rob amp_rdma_ids_flat #(
+// The allocator's owners and counts as packed vectors, for the lemmas above
+bind amp_rdma_rob amp_rdma_ids_pack #(
     .NumReq (NumReq),
     .MaxOut (MaxOut),
     .HeldW  (HeldW),
     .ReqIdxW(ReqIdxW)
-) u_flat (
+) u_pack (
     .held_q (held_q),
     .owner_q(owner_q)
 );
