@@ -152,3 +152,15 @@ Register tables
 ---------------
 
 .. include:: registers_map.rst
+
+Flat wrapper and synthesis
+--------------------------
+
+``amp_regs_flat`` is the register block with every unit present and flat ports: each unit
+register port (``amp_csr_if``, host side) becomes ``cmp_csr_*``, ``inf_csr_*``, ``qm_csr_*``
+and ``dbg_csr_*``; the AXI4-Lite subordinate and the core-domain ports keep the names of
+``amp_regs``. Wires only. It has both clocks, so ``make synth SYNTH_TOP=amp_regs_flat`` times
+it with the top's constraints (``syn/constraint.sdc``: 500 MHz core clock, 200 MHz register
+clock, asynchronous, the crossing paths bounded to one core period) rather than
+``syn/unit.sdc``.
+

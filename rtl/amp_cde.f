@@ -128,3 +128,8 @@ rtl/tokbuf/amp_tok_buf_flat.sv
 rtl/copy/amp_copy_engine_flat.sv
 rtl/inflate/amp_inf_lane_flat.sv
 rtl/feed/amp_feeder_flat.sv
+rtl/feed/amp_seg_sched_flat.sv
+rtl/gather/amp_gather_flat.sv
+rtl/gather/amp_gather_jobs_flat.sv
+rtl/dbg/amp_dbg_flat.sv
+rtl/regs/amp_regs_flat.sv

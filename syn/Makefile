@@ -1,7 +1,8 @@
 # Synthesis and layout on ASAP7 through the stock OpenROAD-flow-scripts ($(FLOW_HOME)).
 #   make synth DESIGN=<module> CONFIG=<0|1>   synthesis and pre-placement timing
 #   make pnr   DESIGN=<module> CONFIG=1       the whole flow to a routed design (one unit)
-# A unit synthesized alone uses unit.sdc (one clock); the top uses constraint.sdc.
+# A unit synthesized alone uses unit.sdc (one clock); the top and the register block, which
+# has the register clock too, use constraint.sdc.
 FLOW_HOME ?= /opt/orfs/flow
 DESIGN    ?= amp_cde_top
 CONFIG    ?= 1
@@ -9,7 +10,7 @@ ROOT      := $(abspath ..)
 BUILD     ?= $(ROOT)/build/synth
 WORK      := $(BUILD)/$(DESIGN)_c$(CONFIG)
 NPROC     := $(shell nproc)
-SDC       := $(if $(filter amp_cde_top,$(DESIGN)),constraint.sdc,unit.sdc)
+SDC       := $(if $(filter amp_cde_top amp_regs_flat,$(DESIGN)),constraint.sdc,unit.sdc)
 FILES     := $(shell sed -e 's|^|$(ROOT)/|' $(ROOT)/rtl/amp_cde.f | grep -v '^$(ROOT)/-f')
 # ASAP7 RAM macros given to the flow: by default every macro that the RAM wrappers can
 # instantiate, read from their instances; an unused macro costs nothing.

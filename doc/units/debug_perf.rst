@@ -379,3 +379,14 @@ With the lanes' block holds connected: ``test_top_dbg_halt_block_window`` passes
 ``test_top_dbg_halt_block[compress]`` and ``[inflate]`` there halt, take 3 steps for their 3
 blocks and give the unhalted output, then fail on the poll after the last step
 (``doc/known_issues.rst``).
+
+Flat wrapper and synthesis
+--------------------------
+
+``amp_dbg_flat`` gives each interface port of ``amp_dbg`` flat ports named after its signals:
+``csr_*`` (``amp_csr_if``, unit side), ``axi_*`` (the AXI4 channel signals it observes; the
+address, attribute and data fields are passed to the interface and not read), ``ring_*``
+(``amp_wr_if``), ``blk_cmp_*`` and ``blk_inf_*`` (one bit a lane), ``win_cmp_hash_*``,
+``win_cmp_hist_*``, ``win_cmp_codes_*`` and ``win_inf_hist_*`` (one element a lane); wires
+only, for ``make synth SYNTH_TOP=amp_dbg_flat``.
+

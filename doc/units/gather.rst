@@ -277,3 +277,20 @@ job without gather after them: all passed. The same cases in the server configur
 there a multi-segment compress job (150,000 bytes of text in 40 elements, zlib, fixed codes,
 four lanes, 4 KiB priming): all passed. No throughput figure was measured. Synthesis was not
 run.
+
+Flat wrappers and synthesis
+---------------------------
+
+The translator and the job table take interface ports (``amp_rd_if``, ``amp_job_if``). For
+unit synthesis and for integrations without SystemVerilog interfaces, ``amp_gather_flat``
+(one translator at the AXI data width of ``Config``: ports ``up_*`` towards the requester,
+``dn_*`` towards the read DMA) and ``amp_gather_jobs_flat`` (the compression path's table of
+``2 x num_cmp_lanes`` requesters: ports ``in_*`` from the queue manager, ``out_*`` to the
+engines) give each interface flat ports named after its signals; wires only.
+
+Synthesis and pre-placement timing, bring-up configuration, slow corner, 2 ns clock with 20%
+of the period as input and output delay (``syn/unit.sdc``):
+
+* ``make synth SYNTH_TOP=amp_gather_jobs_flat CONFIG=1``: 12,468 cells, 1,092 flops, no
+  macro; worst setup slack +906.6 ps, total negative slack 0.
+

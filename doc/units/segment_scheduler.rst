@@ -368,8 +368,10 @@ Synthesis and pre-placement timing of the unit alone, server configuration, slow
 gives the feeder (with its checksum unit) a worst setup slack of +465.9 ps, no failing path.
 The worst path is the segment range's start address (``src_addr + prime_len``, 48 bits) to
 ``rd_req_addr_o``. The figure is of the feeder with flat ports; the same logic is now
-synthesized as ``amp_feeder_flat``, which was not run. The scheduler was not synthesized
-alone (its ``job`` port is an interface).
+synthesized as ``amp_feeder_flat``, which was not run. The scheduler with its job layer has
+flat ports in ``amp_seg_sched_flat`` (``job_*`` for ``amp_job_if``, engine side; ``mv_rd_*``
+and ``mv_wr_*`` for the output mover's read and write requesters; the other ports as in
+``amp_seg_sched``), wires only, for ``make synth SYNTH_TOP=amp_seg_sched_flat``.
 
 Hazards and ordering
 --------------------
