@@ -125,8 +125,10 @@ synth:
 	$(MAKE) -C syn synth DESIGN=$(SYNTH_TOP) CONFIG=$(CONFIG) BUILD=$(BUILD)/synth
 
 # The bring-up configuration, unit by unit from one config.mk and unit.sdc (a repeated unit
-# once); the register block, the segment scheduler and the two path wrappers have interface
-# ports and no flat wrapper yet, so they are not laid out (doc/known_issues.rst).
+# once). Not laid out (doc/known_issues.rst): the two path wrappers, which have interface ports
+# and no flat wrapper; the segment scheduler, the gather translator and job table, the debug
+# unit and the register block, whose flat wrappers (amp_*_flat) have not been through make pnr
+# (the register block would also need the two-clock constraints there).
 PNR_UNITS ?= amp_qm_flat amp_rdma_flat amp_wdma_flat amp_feeder_flat amp_match_lane_flat \
              amp_tok_buf_flat amp_huff_builder_flat amp_encoder_flat amp_inf_lane_flat
 pnr:
