@@ -19,16 +19,13 @@ rtl/if/amp_tok_row_if.sv
 rtl/if/amp_wr_if.sv
 rtl/common/amp_sync_2ff.sv
 rtl/common/amp_rst_sync.sv
-rtl/common/amp_sync_pulse.sv
 rtl/common/amp_sync_handshake.sv
-rtl/common/amp_fifo_async.sv
 rtl/common/amp_ram_1p.sv
 rtl/common/amp_ram_2p.sv
 rtl/common/amp_fifo_sync.sv
 rtl/common/amp_fifo_ram.sv
 rtl/common/amp_reg_slice.sv
 rtl/common/amp_arb_rr.sv
-rtl/common/amp_arb_wrr.sv
 rtl/common/amp_credit_cnt.sv
 rtl/common/amp_clk_gate.sv
 rtl/huff/amp_huff_pkg.sv
@@ -131,3 +128,8 @@ rtl/tokbuf/amp_tok_buf_flat.sv
 rtl/copy/amp_copy_engine_flat.sv
 rtl/inflate/amp_inf_lane_flat.sv
 rtl/feed/amp_feeder_flat.sv
+rtl/feed/amp_seg_sched_flat.sv
+rtl/gather/amp_gather_flat.sv
+rtl/gather/amp_gather_jobs_flat.sv
+rtl/dbg/amp_dbg_flat.sv
+rtl/regs/amp_regs_flat.sv

@@ -107,24 +107,42 @@ requester's share of the buffer is the IDs it holds. Two limits apply per reques
 
 * Cap: a requester holds at most ``IdCap = MO / 2`` IDs (32 server, 4 bring-up); its burst
   order FIFO has as many entries.
-* Guaranteed minimum: every requester may always hold ``IdMin = MO / (2 N)`` IDs, bounded to
-  1 .. 4 (4 server with 7 requesters, 2 with 11; 1 bring-up), checked at elaboration
-  (``N * IdMin <= MO``). The IDs owed are ``sum over r of max(0, IdMin - held[r])``. A
-  requester below ``IdMin`` may take any free ID; one at or above ``IdMin`` may take one only
-  while the free IDs outnumber the IDs owed. Since every other take leaves ``free >= owed``,
-  a requester below its minimum always finds a free ID.
+* Guaranteed minimum: every requester with a burst waiting (its splitter offers a burst,
+  ``wait_i`` of ``amp_rdma_rob``) may always hold ``IdMin = MO / (2 N)`` IDs, bounded to
+  1 .. 4 (2 server with 12 requesters; 1 bring-up with 7), checked at elaboration
+  (``N * IdMin <= MO``). The guarantee is counted in full only for requesters with a burst
+  waiting; the requesters with no burst waiting share a reserve of at most ``MO - IdCap`` IDs.
+  The IDs owed are
 
-So k requesters that stop draining hold together at most ``MO - (N - k) * IdMin`` IDs, each
-at most ``IdCap``: with the server's 7 requesters two stalled ones hold at most
-``64 - 5 * 4 = 44`` IDs (before, 59), and every other requester keeps at least 4 IDs (32 beats)
-in flight. The rule depends only on ``MO`` and ``N``
-(``NumReq``), so it follows a change of the requester count.
+  ``owed = sum over waiting r of max(0, IdMin - held[r])
+  + min(MO - IdCap, sum over not waiting r of max(0, IdMin - held[r]))``.
+
+  A waiting requester below ``IdMin`` may take any free ID; one at or above ``IdMin`` may take
+  one only while the free IDs outnumber the IDs owed (``free > owed``). A requester that starts
+  to wait below ``IdMin`` moves its share from the reserve into the waiting sum, so from that
+  cycle the requesters at or above ``IdMin`` take no ID until ``free > owed`` again, and the
+  IDs released go to the requesters below ``IdMin`` first.
+
+So one requester alone (every other requester idle) holds ``min(IdCap, MO - min(MO - IdCap,
+(N - 1) * IdMin))`` IDs, which is ``IdCap``: 32 of 64 in the server configuration, and 4 of 8
+in the bring-up configuration (where the idle requesters' minimums, 6, used to be reserved in
+full and left 2). Requesters that stop draining (``rsp_ready`` low) while the others are idle
+hold together at most ``MO - min(MO - IdCap, (N - k) * IdMin)`` IDs, plus the IDs a stalled
+requester below ``IdMin`` takes of the reserve, each at most ``IdCap``: in the server
+configuration two stalled requesters hold at most ``64 - 20 = 44`` IDs and every other
+requester finds its ``IdMin`` (2) when it starts; in the bring-up configuration the reserve is
+4, so two stalled requesters may hold 5 of the 8 IDs and the five others share the remaining 3
+(each gets its 1 in turn as IDs are released). The rule depends only on ``MO`` and ``N``
+(``NumReq``), so it follows a change of the requester count. Asserted by ``amp_rdma_rob_chk``:
+no requester above ``IdCap``; a take at or above ``IdMin`` only with ``free > owed``; a waiting
+requester below ``IdMin`` has ``alloc_ok`` whenever an ID is free; held and free IDs add up to
+``MO``.
 
 The per-requester beat credits of earlier releases are gone: they were sized at the burst
 order FIFO's capacity (``MO / 2`` full bursts) and so never limited anything; the ID cap is the
 share. Observable: ``arid`` values in flight per requester (each requester's bursts can be told
 by address) never exceed ``IdCap``; with two requesters back-pressured (``rsp_ready`` low) the
-others still have at least ``IdMin`` bursts outstanding each and complete their ranges.
+others still complete their ranges, and a requester alone reaches ``IdCap`` IDs.
 
 Throughput check, server, one active requester, memory returning a beat every cycle after 200
 cycles: a burst holds its ID for about 200 + 8 cycles (AR slice, R register, reorder buffer
@@ -244,6 +262,47 @@ for an ID that is not busy; landing FIFO never written when full. Bound now:
 ``amp_rdma_rob_chk`` (``dv/assertions/amp_rdma_bind.sv``): IDs held per requester within
 ``IdCap``, free IDs never below the IDs owed, a requester below ``IdMin`` always allowed an ID,
 allocation only when allowed, held and free IDs adding up to ``MO``.
+
+``amp_rdma_id_chk`` (bound to ``amp_rdma``) checks the ID rule from the AR issue: a
+requester is *waiting* when its splitter offers a burst and its burst order FIFO has room
+(``bst_valid && bst_room``). From the grants (``ar_gnt_valid``, ``ar_gnt_idx``,
+``alloc_id``), the R channel and the order logic's pops it keeps a reference of the IDs in use,
+as stated above (busy from the grant until RLAST has been received through the R input
+register and the burst is finished, then released one a cycle, lowest first), and checks:
+
+* every grant takes an ID that is not in use, so at most ``MO`` IDs are in use, each once;
+* no requester holds more than ``IdCap`` IDs;
+* a requester that is waiting and holds fewer than ``IdMin`` IDs is granted within ``N - 1``
+  grants to other requesters, that is within ``N`` cycles in which the AR slice takes a
+  burst. The bound is worded on waiting requesters, so it holds whether or not idle
+  requesters keep their ``IdMin`` reserved.
+
+Covers: the most IDs one requester can hold (``IdCap`` in the server configuration; 2 in the
+bring-up one, where the 6 other requesters keep 1 each reserved), every ID in use, the wait of
+``N - 1`` grants reached, a requester at its minimum refused by the rule while IDs are free,
+an ID reused after its release.
+
+Proof (``make formal``, ``dv/formal/amp_rdma_ids.sby``): the harness ``amp_rdma_ids_fv``
+instances ``amp_rdma_rob`` on its ports (``rvalid_i``, ``rid_i``, ``rdata_i``, ``rresp_i``,
+``rlast_i``, ``alloc_i``, ``alloc_req_i``, ``alloc_id_o``, ``alloc_ok_o``, ``pop_i``,
+``pop_id_i``; the RAM read port tied off) and the AR arbiter as ``amp_rdma`` wires it (a
+requester is arbitrated when waiting, its ``alloc_ok_o`` is high and the AR slice is ready;
+``alloc_i`` is the grant), with the R channel, the pops, the waiting flags and the slice's
+ready free, and instances ``amp_rdma_id_chk`` and ``amp_arb_rr_chk`` on them. Lemmas tie the
+allocator's registers (busy, RLAST-seen and finished flags, owners, held and free counts) and
+the arbiter's mask to the checkers' references, with proof-only counts per group of 8 IDs, so
+that k-induction closes; they are proved with the properties. ``make formal`` runs the
+bring-up configuration (7 requesters, 8 IDs): the proof (``prove_cfg1``) and the cover task
+(``cover_cfg1``), which reaches every cover of both checkers. The server configuration (12
+requesters, 64 IDs; ``-G Config=0``) elaborates in the same harness, but its induction step
+was not decided within 4 to 8 minutes by bitwuzla, yices or boolector, nor by ``abc pdr``
+(the per-requester counts over 64 IDs), so it is not a task of ``make formal``; there the
+properties are checked in simulation only, by ``amp_rdma_id_chk`` bound in every test of the
+read DMA and the top level.
+A planted-fault harness (``dv/tests/unit/chk/tb_rdma_id_chk_fault.sv``, run by
+``test_chk_faults.py``) shows each of the three assertions fire in Verilator: an ID granted
+while in use, a fifth ID held by one requester in the bring-up sizes, a waiting requester
+with no ID passed over by 7 grants to others.
 
 Timing
 ------

@@ -2,9 +2,7 @@ dv/assertions/amp_fifo_sync_chk.sv
 dv/assertions/amp_fifo_ram_chk.sv
 dv/assertions/amp_reg_slice_chk.sv
 dv/assertions/amp_arb_rr_chk.sv
-dv/assertions/amp_arb_wrr_chk.sv
 dv/assertions/amp_credit_cnt_chk.sv
-dv/assertions/amp_fifo_async_chk.sv
 dv/assertions/amp_sync_handshake_chk.sv
 dv/assertions/amp_common_bind.sv
 dv/assertions/amp_qm_cache_chk.sv
@@ -12,6 +10,7 @@ dv/assertions/amp_qm_fetch_chk.sv
 dv/assertions/amp_qm_ring_chk.sv
 dv/assertions/amp_qm_bind.sv
 dv/assertions/amp_rdma_rob_chk.sv
+dv/assertions/amp_rdma_id_chk.sv
 dv/assertions/amp_rdma_bind.sv
 dv/assertions/amp_wdma_stage_chk.sv
 dv/assertions/amp_wdma_bind.sv
@@ -20,6 +19,8 @@ dv/assertions/amp_axil_sub_chk.sv
 dv/assertions/amp_inf_fill_chk.sv
 dv/assertions/amp_inf_dyn_hdr_chk.sv
 dv/assertions/amp_inf_rdreq_chk.sv
+dv/assertions/amp_inf_decode_chk.sv
+dv/assertions/amp_inf_push_chk.sv
 dv/assertions/amp_inf_bind.sv
 dv/assertions/amp_top_bind.sv
 dv/assertions/amp_huff_chk.sv
@@ -32,6 +33,7 @@ dv/assertions/amp_enc_tab_chk.sv
 dv/assertions/amp_enc_bind.sv
 dv/assertions/amp_tok_row_chk.sv
 dv/assertions/amp_tok_row_bind.sv
+dv/assertions/amp_seg_sched_chk.sv
 dv/assertions/amp_seg_job_chk.sv
 dv/assertions/amp_cksum_comb_chk.sv
 dv/assertions/amp_seg_bind.sv
