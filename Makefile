@@ -3,6 +3,7 @@
 #   make elab    Yosys reads the design in both configurations: no latch, loop, undriven or
 #                multiply driven net
 #   make test    every self-checking test (model, unit and top level), one summary line
+#   make test-long  the tests too slow for make test (pytest marker long)
 #   make run     put one file through amp_cde_top (see README.md for the options)
 #   make ratio   compressed sizes from the reference model beside zlib (CORPUS, HUFF, SEGMENTS)
 #   make synth   ORFS synthesis and pre-placement timing at 500 MHz on ASAP7 (SYNTH_TOP, CONFIG)
@@ -28,12 +29,12 @@ WAIVERS      := $(ROOT)/lint/verilator_waivers.vlt
 
 export TMPDIR := /tmp
 
-.PHONY: all lint elab test run ratio synth pnr formal regs venv clean help
+.PHONY: all lint elab test test-long run ratio synth pnr formal regs venv clean help
 
 all: lint elab test
 
 help:
-	@sed -n '1,12p' Makefile
+	@sed -n '1,13p' Makefile
 
 # ---------------------------------------------------------------------------------------------
 # Python environment (pinned versions in dv/requirements.txt)
@@ -83,7 +84,15 @@ elab:
 test: venv
 	@mkdir -p $(BUILD)/test
 	cd $(ROOT) && AMP_BUILD=$(BUILD)/test $(PY) -m pytest dv/tests -n $(JOBS) -q \
-	  -p no:cacheprovider --junitxml=$(BUILD)/test/results.xml; rc=$$?; \
+	  -m "not long" -p no:cacheprovider --junitxml=$(BUILD)/test/results.xml; rc=$$?; \
+	  $(PY) $(ROOT)/dv/tests/report_figures.py $(BUILD)/test || rc=1; exit $$rc
+
+# The tests marked long (too slow for make test), in make test's build folder; its summary
+# replaces make test's results.xml.
+test-long: venv
+	@mkdir -p $(BUILD)/test
+	cd $(ROOT) && AMP_BUILD=$(BUILD)/test $(PY) -m pytest dv/tests -n $(JOBS) -q \
+	  -m long -p no:cacheprovider --junitxml=$(BUILD)/test/results.xml; rc=$$?; \
 	  $(PY) $(ROOT)/dv/tests/report_figures.py $(BUILD)/test || rc=1; exit $$rc
 
 # ---------------------------------------------------------------------------------------------

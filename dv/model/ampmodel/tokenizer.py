@@ -69,11 +69,14 @@ def hash_values(buf: bytes, config="server", values=None, *, level: int) -> list
     return [((v & mask) * HASH_MULT & 0xFFFFFFFF) >> shift for v in values[:hashed]]
 
 
-def match_search(buf: bytes, config="server", hashes=None, *, level: int):
+def match_search(buf: bytes, config="server", hashes=None, *, level: int, table=None):
     """Run the hash table over ``buf`` at ``level``; return ``(lens, dists, bank_drops)``.
 
     ``lens`` is a bytearray and ``dists`` a list, both of ``E`` entries; ``lens[q]`` is 0 where
     ``q`` has no match of 3 or more (dropped, not hashed, no candidate, or too short).
+    With ``table`` (a dict), the table as it stands after the segment's last window is put
+    in it: bucket ``h`` -> (slot 0 position, slot 1 position), -1 for an invalid slot, for
+    every bucket with a valid slot 0 (``hash_table``).
     """
     cfg = get_config(config)
     width = cfg.W
@@ -149,7 +152,19 @@ def match_search(buf: bytes, config="server", hashes=None, *, level: int):
             if best >= MIN_MATCH:
                 lens[q] = best
                 dists[q] = best_d
+    if table is not None:
+        table.update((h, (s0_pos[h], s1_pos[h])) for h in range(n_entries) if s0_pos[h] >= 0)
     return lens, dists, drops
+
+
+def hash_table(buf: bytes, config="server", *, level: int) -> dict:
+    """The hash table of one lane after a segment of input ``buf`` (priming bytes first):
+    bucket ``h`` (bank ``h mod NB``, row ``h div NB``) -> (slot 0 position, slot 1 position),
+    -1 for an invalid slot, for every bucket the segment wrote; every other bucket is empty.
+    A slot's bytes are those of ``buf`` from its position (0x00 at or past the end)."""
+    table = {}
+    match_search(buf, config, level=level, table=table)
+    return table
 
 
 def select_tokens(buf: bytes, prime: int, lens, dists, level: int, config="server"):

@@ -116,3 +116,82 @@ def test_top_dbg_halt_block_window(top_build, config):
     amp_sim.run(top_build(config), "tc_dbg_halt_window", "TcDbgHaltWindow",
                 {"config": config, "job": "compress", "where": "block"},
                 seed=SEED_OFFSET + 371 + config, name=f"dbg_halt_block_window_cfg{config}")
+
+
+@pytest.mark.parametrize("config", CONFIGS)
+def test_top_dbg_win_hash(top_build, config):
+    """Hash-table rows through WIN_HASH at a job boundary against the model's table of a
+    level-fast and a level-default job (tc_dbg_win_hash.TcDbgWinHash)."""
+    amp_sim.run(top_build(config), "tc_dbg_win_hash", "TcDbgWinHash", {"config": config},
+                seed=SEED_OFFSET + 381 + config, name=f"dbg_win_hash_cfg{config}")
+
+
+@pytest.mark.long
+def test_top_dbg_cost_bench_compress(top_build):
+    """Counters and trace on against off on the 512 KiB compress benchmark (lanes 4, fast,
+    dynamic, prime 8K, gzip, 200-cycle reads); three 512 KiB jobs, so under the ``long``
+    marker (not in make test)."""
+    amp_sim.run(top_build(0), "tc_dbg_cost_bench", "TcDbgCostBench",
+                {"config": 0, "bench": "compress"}, seed=SEED_OFFSET + 391,
+                name="dbg_cost_bench_compress_cfg0")
+
+
+def test_top_dbg_cost_bench_inflate(top_build):
+    """Counters and trace on against off on the inflate benchmark (zlib level-6 streams of
+    the mix, both lanes busy, 200-cycle reads)."""
+    amp_sim.run(top_build(0), "tc_dbg_cost_bench", "TcDbgCostBench",
+                {"config": 0, "bench": "inflate"}, seed=SEED_OFFSET + 392,
+                name="dbg_cost_bench_inflate_cfg0")
+
+
+# Expected failures of this tree (doc/known_issues.rst), one reason each; the marks go when
+# the trace, histogram and halt changes of the debug unit are merged.
+TRIG_XFAIL = {
+    "queue_dispatch": "the queue trigger matches doorbell entries only: the dispatch of the "
+                      "queue's job does not fire it (TRIGGERED stays 0)",
+    "job_id": "the job-id trigger matches dispatch entries only: the completion of a job that "
+              "never dispatched does not fire it (TRIGGERED stays 0)",
+    "error_axi": "the error trigger matches completion entries only: it fires on the job's "
+                 "completion, not on the AXI error entry before it",
+    "post_depth": "with POST_DEPTH above the trace size the trace never stops and overwrites "
+                  "the trigger entry (STOPPED stays 0)",
+}
+TRIG_CASES = tuple(TRIG_XFAIL)
+
+
+@pytest.mark.parametrize("case", [pytest.param(c, marks=pytest.mark.xfail(
+    strict=True, reason=TRIG_XFAIL[c])) for c in TRIG_CASES])
+def test_top_dbg_trig(top_build, case):
+    """Trace triggers on every entry that carries their field, and a POST_DEPTH above the
+    trace size (tc_dbg_trig.TcDbgTrig); bring-up, whose 256 entries fill in fewer jobs."""
+    amp_sim.run(top_build(1), "tc_dbg_trig", "TcDbgTrig", {"config": 1, "case": case},
+                seed=SEED_OFFSET + 401 + TRIG_CASES.index(case), name=f"dbg_trig_{case}_cfg1")
+
+
+@pytest.mark.xfail(strict=True, reason="a read latency of 65,536 cycles or more wraps the "
+                   "16-bit stamp difference: 65,636-cycle reads count in bin 1, not bin 7")
+def test_top_dbg_lat_wrap(top_build):
+    """Read latencies above 65,536 cycles count in the last AXI_RD_LAT_BIN bin
+    (tc_dbg_lat_wrap.TcDbgLatWrap); bring-up."""
+    amp_sim.run(top_build(1), "tc_dbg_lat_wrap", "TcDbgLatWrap",
+                {"config": 1, "watchdog": 200000}, seed=SEED_OFFSET + 411,
+                name="dbg_lat_wrap_cfg1")
+
+
+STEP_XFAIL = {
+    "step_one": "one DBG_STEP runs a block on every held lane: two blocks with two lanes "
+                "held",
+    "no_dispatch": "HALT_BLOCK leaves dispatch running: a job posted while halted is "
+                   "dispatched, reads its source and drops HALTED",
+}
+STEP_CASES = tuple(STEP_XFAIL)
+
+
+@pytest.mark.parametrize("case", [pytest.param(c, marks=pytest.mark.xfail(
+    strict=True, reason=STEP_XFAIL[c])) for c in STEP_CASES])
+def test_top_dbg_step_one(top_build, case):
+    """One DBG_STEP runs one block on one lane; HALT_BLOCK dispatches no job
+    (tc_dbg_step_one.TcDbgStepOne); bring-up, two compression lanes."""
+    amp_sim.run(top_build(1), "tc_dbg_step_one", "TcDbgStepOne", {"config": 1, "case": case},
+                seed=SEED_OFFSET + 421 + STEP_CASES.index(case),
+                name=f"dbg_step_one_{case}_cfg1")

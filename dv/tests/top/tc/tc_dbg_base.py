@@ -18,6 +18,12 @@ RESP_SLVERR = 2
 # MSI write follows the record; nothing else is in flight after it.
 SETTLE_CYCLES = 300
 HALT_POLLS = 200
+# Events selected round robin over every counter while counters and trace are on
+# (AmpDbgTest.trace_on).
+EVENTS_ON = ("CYCLES", "CMP_BYTES_IN", "CMP_BYTES_OUT", "TOKENS_LIT", "TOKENS_MATCH",
+             "MATCH_LEN_BIN", "HASH_BANK_DROP", "BLOCKS_DYNAMIC", "INF_BYTES_IN",
+             "INF_BYTES_OUT", "STALL", "AXI_RD_BEATS", "AXI_WR_BEATS", "AXI_RD_LAT_BIN",
+             "DOORBELLS", "JOBS_DONE")
 
 
 def known_compress_input(cfg) -> bytes:
@@ -135,6 +141,27 @@ class AmpDbgTest(AmpBaseTest):
                 "dst_cap": len(data) + len(data) // 8 + 4096}
         return perf.compress_counts(desc, data, self.env.cfg)
 
+    # Counters and trace together ------------------------------------------------------------
+    async def trace_on(self, on: bool):
+        """Counters and trace on or off. "On": every counter selected (EVENTS_ON over every
+        lane and sub-select, round robin) and enabled, the on-chip trace enabled with
+        TRIG_NONE, and the job trace ring written (16 entries)."""
+        regs = self.env.regs
+        n = self.env.cfg.num_perf_counters
+        if on:
+            lanes = max(self.env.cfg.num_cmp_lanes, 1)
+            for i in range(n):
+                event = EVENTS_ON[i % len(EVENTS_ON)]
+                await self.select(i, event, lane=(i // len(EVENTS_ON)) % lanes, sub=i % 8)
+            base = self.env.alloc.alloc("trace", 32 * 16, align=64)
+            await regs.write("TRACE_RING_BASE_LO", base & 0xFFFFFFC0)
+            await regs.write("TRACE_RING_BASE_HI", base >> 32)
+            await regs.write("TRACE_RING_SIZE", 4)
+            await regs.write("TRACE_TRIG", 0)
+        await self.perf_ctrl(enable=int(on))
+        await regs.write("TRACE_CTRL", regs.map.pack("TRACE_CTRL", ENABLE=int(on),
+                                                     RING_EN=int(on)))
+
     # Halt -----------------------------------------------------------------------------------
     async def halt_status(self) -> tuple:
         """(DBG_STATUS.HALTED, DBG_STATUS.WHERE, GLOBAL STATUS.HALTED)."""
@@ -163,3 +190,53 @@ class AmpDbgTest(AmpBaseTest):
 
     async def step(self):
         await self.env.regs.write("DBG_STEP", self.env.regs.map.pack("DBG_STEP", STEP=1))
+
+    # Debug window ---------------------------------------------------------------------------
+    async def win_read(self, target: str, lane: int, addr: int, select: bool = True):
+        """(DBG_WIN_DATA, response) of word ``addr`` of ``target`` of ``lane``; with
+        ``select`` False DBG_WIN_SEL is not written (it already names that target and lane)."""
+        regs = self.env.regs
+        if select:
+            await regs.write("DBG_WIN_SEL", regs.map.pack(
+                "DBG_WIN_SEL", TARGET=self.enum("amp_win_target_e", target), LANE=lane))
+        await regs.write("DBG_WIN_ADDR", addr)
+        return await regs.read_addr(regs.map.addr("DBG_WIN_DATA"))
+
+    # On-chip trace ------------------------------------------------------------------------
+    async def trace_status(self) -> dict:
+        regs = self.env.regs
+        value = await regs.read("TRACE_STATUS")
+        return {f: regs.map.field("TRACE_STATUS", f, value)
+                for f in ("WR_IDX", "WRAPPED", "TRIGGERED", "STOPPED", "DROPS")}
+
+    async def trace_start(self, kind: str, value: int, post_depth: int):
+        """Restart the on-chip trace with trigger ``kind`` (an amp_trig_kind_e name) on
+        ``value`` and POST_DEPTH ``post_depth``."""
+        regs = self.env.regs
+        await regs.write("TRACE_TRIG", regs.map.pack(
+            "TRACE_TRIG", KIND=self.enum("amp_trig_kind_e", kind), VALUE=value))
+        await regs.write("TRACE_CTRL", 0)
+        await regs.write("TRACE_CTRL", regs.map.pack("TRACE_CTRL", ENABLE=1,
+                                                     POST_DEPTH=post_depth))
+
+    async def trace_words(self, st: dict) -> list:
+        """Every recorded entry, oldest first: (RAM index, 64-bit word)."""
+        total = self.env.cfg.trace_entries
+        if st["WRAPPED"]:
+            order = [(st["WR_IDX"] + i) % total for i in range(total)]
+        else:
+            order = list(range(st["WR_IDX"]))
+        regs = self.env.regs
+        out = []
+        for idx in order:
+            await regs.write("TRACE_RD_IDX", idx)
+            lo = await regs.read("TRACE_RD_DATA_LO")
+            hi = await regs.read("TRACE_RD_DATA_HI")
+            out.append((idx, hi << 32 | lo))
+        return out
+
+    async def trace_read(self, st: dict) -> list:
+        """Every recorded entry, oldest first, unpacked by the model (perf.unpack_trace_entry)
+        with its RAM index under "index"."""
+        return [dict(perf.unpack_trace_entry(word), index=idx)
+                for idx, word in await self.trace_words(st)]

@@ -10,10 +10,6 @@ from tc_dbg_base import AmpDbgTest
 
 TARGET_LOSS_PCT = 1.0  # the specification's target: under 1% throughput loss
 LATENCY = 200
-EVENTS_ON = ("CYCLES", "CMP_BYTES_IN", "CMP_BYTES_OUT", "TOKENS_LIT", "TOKENS_MATCH",
-             "MATCH_LEN_BIN", "HASH_BANK_DROP", "BLOCKS_DYNAMIC", "INF_BYTES_IN",
-             "INF_BYTES_OUT", "STALL", "AXI_RD_BEATS", "AXI_WR_BEATS", "AXI_RD_LAT_BIN",
-             "DOORBELLS", "JOBS_DONE")
 
 
 @pyuvm.test()
@@ -26,23 +22,6 @@ class TcDbgCost(AmpDbgTest):
     on-chip trace enabled with TRIG_NONE, and the job trace ring written. The loss is the "on"
     run's cycles over the mean of the two "off" runs, minus 1; the spread of the two "off"
     runs is printed beside it. Fails when a loss reaches TARGET_LOSS_PCT."""
-
-    async def trace_on(self, on: bool):
-        regs = self.env.regs
-        n = self.env.cfg.num_perf_counters
-        if on:
-            lanes = max(self.env.cfg.num_cmp_lanes, 1)
-            for i in range(n):
-                event = EVENTS_ON[i % len(EVENTS_ON)]
-                await self.select(i, event, lane=(i // len(EVENTS_ON)) % lanes, sub=i % 8)
-            base = self.env.alloc.alloc("trace", 32 * 16, align=64)
-            await regs.write("TRACE_RING_BASE_LO", base & 0xFFFFFFC0)
-            await regs.write("TRACE_RING_BASE_HI", base >> 32)
-            await regs.write("TRACE_RING_SIZE", 4)
-            await regs.write("TRACE_TRIG", 0)
-        await self.perf_ctrl(enable=int(on))
-        await regs.write("TRACE_CTRL", regs.map.pack("TRACE_CTRL", ENABLE=int(on),
-                                                     RING_EN=int(on)))
 
     async def body(self):
         self.errors = []

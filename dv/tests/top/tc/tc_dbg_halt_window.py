@@ -131,13 +131,6 @@ class TcDbgHaltWindow(AmpDbgTest):
             self.fail("no block boundary of the job was reached with a closed block")
         self.logger.info(f"window checked at {checked} block boundaries, lane {lane}")
 
-    async def win_read(self, target: str, lane: int, addr: int):
-        regs = self.env.regs
-        await regs.write("DBG_WIN_SEL", regs.map.pack(
-            "DBG_WIN_SEL", TARGET=self.enum("amp_win_target_e", target), LANE=lane))
-        await regs.write("DBG_WIN_ADDR", addr)
-        return await regs.read_addr(regs.map.addr("DBG_WIN_DATA"))
-
     async def window_lane(self, target: str, lanes: int, want: dict, masks: dict = None):
         return await self.window_lane_among(target, range(lanes), want, masks)
 

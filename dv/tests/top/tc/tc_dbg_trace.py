@@ -37,18 +37,10 @@ class TcDbgTrace(AmpDbgTest):
     trace: WR_IDX, WRAPPED, TRIGGERED and STOPPED read 0."""
 
     async def status(self) -> dict:
-        regs = self.env.regs
-        value = await regs.read("TRACE_STATUS")
-        return {f: regs.map.field("TRACE_STATUS", f, value)
-                for f in ("WR_IDX", "WRAPPED", "TRIGGERED", "STOPPED", "DROPS")}
+        return await self.trace_status()
 
     async def start_trace(self, kind: str, value: int):
-        regs = self.env.regs
-        await regs.write("TRACE_TRIG", regs.map.pack(
-            "TRACE_TRIG", KIND=self.enum("amp_trig_kind_e", kind), VALUE=value))
-        await regs.write("TRACE_CTRL", 0)
-        await regs.write("TRACE_CTRL", regs.map.pack("TRACE_CTRL", ENABLE=1,
-                                                     POST_DEPTH=POST_DEPTH))
+        await self.trace_start(kind, value, POST_DEPTH)
 
     def job(self, name, queue, kind="compress", **desc):
         data = known_compress_input(self.env.cfg)[:512]
@@ -177,19 +169,7 @@ class TcDbgTrace(AmpDbgTest):
 
     async def read_entries(self, st) -> list:
         """Every recorded entry, oldest first: (index, 64-bit word)."""
-        total = self.env.cfg.trace_entries
-        if st["WRAPPED"]:
-            order = [(st["WR_IDX"] + i) % total for i in range(total)]
-        else:
-            order = list(range(st["WR_IDX"]))
-        regs = self.env.regs
-        out = []
-        for idx in order:
-            await regs.write("TRACE_RD_IDX", idx)
-            lo = await regs.read("TRACE_RD_DATA_LO")
-            hi = await regs.read("TRACE_RD_DATA_HI")
-            out.append((idx, hi << 32 | lo))
-        return out
+        return await self.trace_words(st)
 
     def compare(self, entries, expected, trigger_at):
         got = [perf.unpack_trace_entry(w) for _, w in entries]
