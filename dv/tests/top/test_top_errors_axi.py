@@ -18,17 +18,11 @@ def _params():
     for where in WHERE:
         for resp in ("SLVERR", "DECERR"):
             out.append(pytest.param(0, where, resp, "inflate", id=f"cfg0-{where}-{resp}"))
-    # The bring-up source case no longer finds another read burst in flight when its error is
-    # answered since the inflate lane's read cap (doc/known_issues.rst): its own precondition
-    # fails, so no design check of it runs.
-    precondition = pytest.mark.xfail(strict=False, reason="precondition not met since the "
-                                     "inflate read cap: no other read burst in flight at the "
-                                     "error (doc/known_issues.rst)")
+    # With one inflate lane (bring-up) the victim runs first on it, beside a longer compress
+    # job whose reads are in flight at the error (tc_err_axi.TcErrAxi.background).
     for where in ("src", "dst"):
         out.append(pytest.param(0, where, "SLVERR", "mixed", id=f"cfg0-{where}-SLVERR-mixed"))
-        marks = (precondition,) if where == "src" else ()
-        out.append(pytest.param(1, where, "DECERR", "mixed", marks=marks,
-                                id=f"cfg1-{where}-DECERR-mixed"))
+        out.append(pytest.param(1, where, "DECERR", "mixed", id=f"cfg1-{where}-DECERR-mixed"))
     return out
 
 

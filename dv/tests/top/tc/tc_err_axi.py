@@ -15,6 +15,10 @@ RESPS = {"SLVERR": RESP_SLVERR, "DECERR": RESP_DECERR}
 JOB_CODE = {("src", RESP_SLVERR): ErrCode.RD_SLVERR, ("src", RESP_DECERR): ErrCode.RD_DECERR,
             ("dst", RESP_SLVERR): ErrCode.WR_SLVERR, ("dst", RESP_DECERR): ErrCode.WR_DECERR}
 
+# Bytes of the "mixed" background compress job: with two or more inflate lanes, and with one.
+MIXED_CMP_BYTES = 4000
+MIXED_CMP_BYTES_ONE_LANE = 16000
+
 
 @pyuvm.test()
 class TcErrAxi(AmpBaseTest):
@@ -46,14 +50,20 @@ class TcErrAxi(AmpBaseTest):
 
     def background(self, queues, round_no):
         """A long stored-block job (its source reads run through the victim's error) and a
-        fixed-Huffman job, or with ``bg`` "mixed" a compress job in its place."""
+        fixed-Huffman job, or with ``bg`` "mixed" a compress job in its place. With one
+        inflate lane the long job cannot run beside the victim (it runs before or after it),
+        so the compress job is the one whose reads are in flight at the error: it is made
+        long enough (MIXED_CMP_BYTES_ONE_LANE) to read through the victim's first 3,000
+        source bytes."""
         text = gen_inf_cases.case("text100000.txt")
         start = 10000 * round_no
         jobs = [self.source_job(f"bg_long_{round_no}", queues[0],
                                 gen_inf_cases.text_binary_mix(40000, 50000 * round_no), "raw")]
         if self.params.get("bg", "inflate") == "mixed":
+            size = MIXED_CMP_BYTES if self.env.cfg.num_inf_lanes > 1 \
+                else MIXED_CMP_BYTES_ONE_LANE
             jobs.append(AmpJob(f"bg_cmp_{round_no}", op="compress", queue=queues[1],
-                               src=text[start + 20000:start + 24000], fmt="raw"))
+                               src=text[start + 20000:start + 20000 + size], fmt="raw"))
         else:
             jobs.append(self.source_job(f"bg_fixed_{round_no}", queues[1],
                                         text[start:start + 4000], "zlib", 6, "fixed"))
@@ -101,7 +111,10 @@ class TcErrAxi(AmpBaseTest):
             raise ValueError(f"where = {where}")
         bg = self.background([qb, qc], 0)
         guard.watch([victim] + bg)
-        await self.post(bg[:1] + [victim] + bg[1:], together=True)
+        if env.cfg.num_inf_lanes > 1:
+            await self.post(bg[:1] + [victim] + bg[1:], together=True)
+        else:  # the victim first on the one inflate lane, beside the compress job
+            await self.post([victim] + bg[::-1], together=True)
         self.logger.info(f"victim source 0x{src:x}, error range 0x{err.lo:x}..0x{err.hi:x}")
         if where in ("desc", "cmpl"):
             await self.fault_and_clear(qa, victim, err)
