@@ -118,14 +118,19 @@ class RrRateTest(uvm_test):
                                 f"out of order ({out_of_order} of {len(seqs)} out of AR order);"
                                 f" the {self.db}-byte data bus bounds it at {self.db} B/cycle")
 
-    async def body(self):
+    def make_host(self) -> AmpHostMem:
+        """The host memory of the class text, holding READ_BYTES of random data at BASE."""
         dut = self.dut
         host = AmpHostMem(dut, dut.clk_i, dut.rst_ni, seed=self.params.seed, read_only=True)
         host.set_read_latency(LATENCY)
         host.set_read_reorder(True)
         host.set_max_reads(self.cfg.max_rd_outstanding)
+        host.write(BASE, self.params.rng.randbytes(READ_BYTES[self.params.config]))
+        return host
+
+    async def body(self):
+        host = self.make_host()
         size = READ_BYTES[self.params.config]
-        host.write(BASE, self.params.rng.randbytes(size))
         await self.measure(host, "one_requester", {0: (BASE, size)})
         quarter = SHARED_BYTES[self.params.config] // 4
         lanes = min(4, self.n)
