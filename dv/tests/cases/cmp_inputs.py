@@ -23,7 +23,15 @@ name:
   ``deep_cl_code``);
 * ``three_codings`` or ``three_codings:default``: one segment of three token blocks for which
   ``huff = auto`` picks dynamic, stored and fixed coding in turn at level fast, or at level
-  default (see ``three_codings``).
+  default (see ``three_codings``);
+* ``adler_edge:N``: N bytes (at least 1 KiB) whose Adler-32 sums reach exactly 65521 before
+  their reduction: the second sum at a short prefix, the first sum at the end of a 32-byte
+  beat and again inside a beat, then a stretch where the first sum stays 0 (see
+  ``adler_edge``);
+* ``adler_s1_zero:N:C``: N bytes of text whose first C bytes have an Adler-32 first sum of 0
+  (see ``adler_s1_zero``);
+* ``auto_tie``: one token block at level fast whose fixed and dynamic codings cost the same
+  number of bits, both below stored, for the configuration (see ``auto_tie``).
 
 Every byte comes from gen_cases's fixed xorshift64* sequence, so inputs do not depend on the
 Python version. Sizes may be written with a K suffix (1024 bytes).
@@ -270,6 +278,103 @@ def three_codings(config, level: int = 0) -> bytes:
     raise RuntimeError("three_codings: the second block cut does not meet the tail")
 
 
+ADLER_BASE = 65521
+ADLER_BEAT = 32
+
+
+def _fill_to(total: int, count: int, rng) -> bytes:
+    """``count`` bytes that sum to ``total`` (0 <= total <= 255 * count), spread evenly with
+    small random deviations."""
+    out = bytearray()
+    for left in range(count, 0, -1):
+        lo = max(0, total - 255 * (left - 1))
+        hi = min(255, total)
+        mean = total // left
+        b = min(hi, max(lo, mean + rng.below(9) - 4))
+        out.append(b)
+        total -= b
+    return bytes(out)
+
+
+def adler_edge(size: int) -> bytes:
+    """Bytes whose Adler-32 sums (ZLIB specification, section 8.2) reach exactly 65521 before
+    their reduction: the second sum ``s2 = sum of s1`` after a prefix of 24 bytes, the first
+    sum ``s1 = 1 + sum of bytes`` after byte 288 (the end of a 32-byte beat) and, counted
+    from 0 after that reduction, again after byte 288 + 261 (inside a beat); then zero bytes
+    (``s1`` stays 0 and ``s2`` does not move) and text to ``size`` bytes."""
+    if size < 1024:
+        raise ValueError("adler_edge needs at least 1024 bytes")
+    rng = gen_cases._Xorshift(ADLER_BASE)
+    n = 24
+    # s2 after n bytes = n + sum((n - i) * b[i]): pick bytes from the heaviest weight down.
+    need = ADLER_BASE - n
+    prefix = bytearray(n)
+    for i in range(n):
+        weight = n - i
+        rest = sum(range(1, weight)) * 255
+        b = min(255, need // weight)
+        while need - b * weight > rest:
+            b += 1
+        prefix[i] = b
+        need -= b * weight
+    if need:
+        raise RuntimeError("adler_edge: the prefix does not reach 65521")
+    first = 288
+    body = _fill_to(ADLER_BASE - 1 - sum(prefix), first - n, rng)
+    second = _fill_to(ADLER_BASE, 261, rng)
+    data = bytes(prefix) + body + second + bytes(96)
+    tail = gen_cases._text(gen_cases._Xorshift(size), size)
+    return (data + tail)[:size]
+
+
+def adler_s1_zero(size: int, cut: int) -> bytes:
+    """Text of ``size`` bytes whose first ``cut`` bytes have the Adler-32 first sum
+    ``s1 = (1 + sum of bytes) mod 65521`` equal to 0: the last bytes before ``cut`` are
+    changed to make the sum a multiple of 65521 less 1 (they stay printable where they can)."""
+    data = bytearray(gen_cases._text(gen_cases._Xorshift(size + 19), size))
+    if not 64 <= cut <= size:
+        raise ValueError("adler_s1_zero: the cut must lie in 64 .. size")
+    short = (-(1 + sum(data[:cut]))) % ADLER_BASE
+    # Raise bytes before the cut (to at most 0x7E) until the sum is one below a multiple.
+    i = cut - 1
+    while short:
+        room = min(0x7E - data[i], short) if data[i] < 0x7E else 0
+        data[i] += room
+        short -= room
+        i -= 1
+        if i < 0:
+            raise RuntimeError("adler_s1_zero: no room to raise the sum")
+    return bytes(data)
+
+
+TIE_WORDS = (b"tie ", b"cost ", b"fixed ", b"dynamic ", b"bits ", b"block ", b"auto ")
+
+
+def auto_tie(config, tries: int = 100000) -> bytes:
+    """The first of a fixed sequence of short texts (40 to 400 bytes of a few words and
+    letters, one token block) whose fixed and dynamic bit costs at level fast are equal and
+    below the stored cost, by the reference model's tokenizer and costs
+    (doc/compressed_output.rst, "Block cost and the auto choice")."""
+    from ampmodel import huffman
+    from ampmodel.tokenizer import tokenize_segment
+    for k in range(1, tries):
+        rng = gen_cases._Xorshift(k + 23)
+        n = 40 + rng.below(360)
+        data = bytearray()
+        while len(data) < n:
+            if rng.below(10) < 7:
+                data += TIE_WORDS[rng.below(len(TIE_WORDS))]
+            else:
+                data.append(97 + rng.below(26))
+        data = bytes(data[:n])
+        tok_len, tok_val, _ = tokenize_segment(data, 0, 0, config)
+        flit, fdist = huffman.block_histograms(tok_len, tok_val)
+        fixed = huffman.fixed_cost(flit, fdist)
+        if fixed == huffman.dynamic_cost(flit, fdist) and huffman.stored_cost(n, 0) > fixed:
+            return data
+    raise RuntimeError("auto_tie: no tie in the sequence")
+
+
 def make_input(spec: str, config) -> bytes:
     """The bytes of one input spec (module docstring) for a configuration (ampmodel Config)."""
     kind, _, rest = spec.partition(":")
@@ -312,6 +417,13 @@ def make_input(spec: str, config) -> bytes:
         return deep_code()
     if kind == "deep_cl_code":
         return deep_cl_code(*(int(x) for x in rest.split(":") if x))
+    if kind == "auto_tie":
+        return auto_tie(config)
+    if kind == "adler_s1_zero":
+        size, _, cut = rest.partition(":")
+        return adler_s1_zero(_size(size), _size(cut))
+    if kind == "adler_edge":
+        return adler_edge(_size(rest))
     if kind == "three_codings":
         return three_codings(config, {"": 0, "default": 1}[rest])
     raise ValueError(f"unknown input spec {spec!r}")

@@ -174,3 +174,33 @@ def test_top_segments_rate_512k(top_build):
     200-cycle reads out of order across IDs; written to the figure report."""
     amp_sim.run(top_build(0), "tc_seg_rate", "TcSegRate", {"config": 0}, seed=199,
                 name="seg_rate_512k_cfg0")
+
+
+# A multi-segment job with jobs behind it in dispatch order (all posted at once on one queue,
+# and on two): (name, the multi-segment job's coding, the codings of the small jobs behind it).
+SEG_BEHIND = (("stored_then_all", "stored", ("stored", "fixed", "dynamic", "auto")),
+              ("dynamic_then_stored", "dynamic", ("stored",)))
+
+
+# (configuration, lanes of the multi-segment job): two segments in both configurations, and
+# four (every lane) in the server configuration.
+SEG_BEHIND_LANES = ((0, 2), (1, 2), (0, 4))
+
+
+@pytest.mark.parametrize("queues", (1, 2))
+@pytest.mark.parametrize("name,first,behind", [pytest.param(*c, id=c[0]) for c in SEG_BEHIND])
+@pytest.mark.parametrize("config,lanes", [pytest.param(c, n, id=f"{c}" if n == 2 else f"{c}-l{n}")
+                                          for c, n in SEG_BEHIND_LANES])
+def test_top_segments_jobs_behind(top_build, config, lanes, name, first, behind, queues):
+    """A job of ``lanes`` segments of 64 KiB (prime 4K) with small jobs of the named codings
+    posted behind it at once: every job completes and every output equals the model's (the
+    scoreboards; a hang is caught by the cycle watchdog)."""
+    jobs = [{"input": f"text:{64 * lanes}K", "fmt": "zlib", "huff": first, "lanes": lanes,
+             "prime": 4096, "queue": 0}]
+    jobs += [{"input": f"text:{3 + i}K", "fmt": "raw", "huff": huff, "level": "default",
+              "queue": (i + 1) % queues} for i, huff in enumerate(behind)]
+    amp_sim.run(top_build(config), "tc_cmp_jobs", "TcCmpJobs",
+                {"config": config, "jobs": jobs, "together": True, "queues": queues},
+                seed=441 + config + 2 * queues + (lanes - 2),
+                name=f"seg_behind_{name}{'' if lanes == 2 else f'_l{lanes}'}_q{queues}"
+                     f"_cfg{config}")

@@ -18,7 +18,10 @@ class TcJpAwHold(AmpBaseTest):
     "Ordering AW/W"). Compress jobs in the three framings, decompress jobs and nops on two
     queues, with unaligned destinations and outputs of several bursts, must complete with
     every record, MSI and output checked against the model; the write channels must have
-    carried W ahead of AW. ``hold`` "none" runs the same jobs under the plain memory. A write DMA whose W waits for AWREADY makes no progress here and
+    carried W ahead of AW. ``hold`` "none" runs the same jobs under the plain memory.
+    ``wr_latency_range`` ([lo, hi], default [2, 20]) sets the write-response latency: a long
+    one keeps the writes outstanding at the configuration's limit, so that the write DMA has
+    W to offer with no room for its AW. A write DMA whose W waits for AWREADY makes no progress here and
     the cycle watchdog ends the test."""
 
     max_cycles = 300000
@@ -28,7 +31,7 @@ class TcJpAwHold(AmpBaseTest):
         env = self.env
         mode = self.params.get("hold", "wvalid")
         hold = env.host.set_aw_hold(mode) if mode != "none" else None
-        env.host.set_write_latency(2, 20)
+        env.host.set_write_latency(*self.params.get("wr_latency_range", (2, 20)))
         qa, qb = self.queues(2)
         await self.setup([qa, qb], ring_log2=4)
         text = gen_inf_cases.case("text100000.txt")
