@@ -379,3 +379,29 @@ With the lanes' block holds connected: ``test_top_dbg_halt_block_window`` passes
 ``test_top_dbg_halt_block[compress]`` and ``[inflate]`` there halt, take 3 steps for their 3
 blocks and give the unhalted output, then fail on the poll after the last step
 (``doc/known_issues.rst``).
+
+Tests of the debug window's hash table, the counters' wrap, the cost and the rules under
+review (the testers' tests, written from this page, ``doc/registers.rst`` and the lane pages):
+
+- ``test_top_dbg_win_hash`` (both configurations): at a job boundary after a level-fast and a
+  level-default one-lane job, WIN_HASH rows against the reference model's hash table of the
+  job's input (``ampmodel.tokenizer.hash_table``): every written row current with the
+  model's slot positions and bytes, sampled empty rows and the previous job's rows not
+  current, one table epoch; passes in both configurations.
+- ``test_dbg_cnt_wrap`` (unit bench of ``amp_dbg_cnt``, both configurations' counter
+  counts): a snapshot in every cycle around the wrap of the low half and of the whole
+  counter reads a whole number of counted cycles (the carry pending between the halves is
+  copied), the overflow flag is set exactly when the counter wraps; passes, and fails with
+  the snapshot's copy of the pending carry removed (tried on a copy of the RTL).
+- ``test_top_dbg_cost_bench_inflate`` (make test) and ``test_top_dbg_cost_bench_compress``
+  (pytest marker ``long``, ``make test-long``): counters and trace on against off on the
+  specification's benchmarks, in one run.
+- Rules that this page does not state yet, each tested by an expected failure of this tree:
+  the queue trigger fires on every entry carrying a queue, the job-id trigger compares 24
+  bits on every entry carrying a job id, the error trigger fires on AXI error entries, a
+  POST_DEPTH of ``T - 1`` or more stops the trace with the trigger entry kept as the oldest
+  and ``T - 1`` entries after it (``test_top_dbg_trig``); a read latency of 65,536 cycles
+  or more counts in the last AXI_RD_LAT_BIN bin (``test_top_dbg_lat_wrap``); one DBG_STEP
+  runs one block on one lane, and HALT_BLOCK dispatches no job while HALTED means no lane
+  moves (``test_top_dbg_step_one``). Not tested: a matching event dropped by a full holding
+  register (no stimulus found that fills a holding register on demand).

@@ -273,7 +273,10 @@ rest    0 (words 9 to 15 server, 7 bring-up)
 What was run: the bound checker (``dv/assertions/amp_lane_chk.sv``: one answer per taken
 request, none without, the request held with its address until taken, the debug read only in
 a cycle without a bank request, row write or sweep) in the lane's unit tests, which make no
-debug read. No test reads the window yet (``doc/known_issues.rst``).
+debug read; at the top level ``test_top_dbg_win_hash`` reads the rows of one level-fast and
+one level-default job at a job boundary in both configurations and compares them with the
+reference model's table (positions, bytes, slot 1 valid, current and epoch fields; the
+unused words on eight rows) and passes.
 
 RAMs and ASAP7 mapping
 ----------------------
