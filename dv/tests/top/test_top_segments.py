@@ -204,3 +204,15 @@ def test_top_segments_jobs_behind(top_build, config, lanes, name, first, behind,
                 seed=441 + config + 2 * queues + (lanes - 2),
                 name=f"seg_behind_{name}{'' if lanes == 2 else f'_l{lanes}'}_q{queues}"
                      f"_cfg{config}")
+
+
+@pytest.mark.parametrize("first", ("stored", "dynamic"))
+@pytest.mark.parametrize("config,lanes", [pytest.param(1, 2, id="cfg1"),
+                                          pytest.param(0, 4, id="cfg0-l4")])
+def test_top_segments_behind_delays(top_build, config, lanes, first):
+    """Jobs behind a multi-segment job posted at several moments of its run
+    (tc_seg_behind.TcSegBehind): all complete with the model's output."""
+    amp_sim.run(top_build(config), "tc_seg_behind", "TcSegBehind",
+                {"config": config, "first": first, "lanes": lanes},
+                seed=471 + config + 2 * (first == "dynamic"),
+                name=f"seg_behind_delays_{first}_cfg{config}")
