@@ -404,4 +404,6 @@ review (the testers' tests, written from this page, ``doc/registers.rst`` and th
   or more counts in the last AXI_RD_LAT_BIN bin (``test_top_dbg_lat_wrap``); one DBG_STEP
   runs one block on one lane, and HALT_BLOCK dispatches no job while HALTED means no lane
   moves (``test_top_dbg_step_one``). Not tested: a matching event dropped by a full holding
-  register (no stimulus found that fills a holding register on demand).
+  register (no stimulus found that fills a holding register on demand: an inflate job whose
+  every source beat answered SLVERR, with two doorbells written at twelve offsets around its
+  first error beat, gave 16 to 24 trace entries and no drop in bring-up).

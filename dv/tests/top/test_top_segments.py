@@ -178,8 +178,12 @@ def test_top_segments_rate_512k(top_build):
 
 # A multi-segment job with jobs behind it in dispatch order (all posted at once on one queue,
 # and on two): (name, the multi-segment job's coding, the codings of the small jobs behind it).
+# A coding with "@n" is a job of n segments (64 KiB each) behind the first, waiting for its
+# result (one multi-segment job at a time).
 SEG_BEHIND = (("stored_then_all", "stored", ("stored", "fixed", "dynamic", "auto")),
-              ("dynamic_then_stored", "dynamic", ("stored",)))
+              ("dynamic_then_stored", "dynamic", ("stored",)),
+              ("stored_then_multi", "stored", ("fixed@2", "stored", "dynamic@2", "auto@2",
+                                               "stored@2")))
 
 
 # (configuration, lanes of the multi-segment job): two segments in both configurations, and
@@ -197,8 +201,14 @@ def test_top_segments_jobs_behind(top_build, config, lanes, name, first, behind,
     scoreboards; a hang is caught by the cycle watchdog)."""
     jobs = [{"input": f"text:{64 * lanes}K", "fmt": "zlib", "huff": first, "lanes": lanes,
              "prime": 4096, "queue": 0}]
-    jobs += [{"input": f"text:{3 + i}K", "fmt": "raw", "huff": huff, "level": "default",
-              "queue": (i + 1) % queues} for i, huff in enumerate(behind)]
+    for i, coding in enumerate(behind):
+        huff, _, segs = coding.partition("@")
+        segs = int(segs or 1)
+        size = 64 * segs if segs > 1 else 3 + i
+        fmt = "raw" if segs == 1 else ("zlib", "gzip")[i % 2]
+        jobs.append({"input": f"text:{size}K", "fmt": fmt, "huff": huff,
+                     "level": "default", "lanes": segs, "prime": 1024 if segs > 1 else 0,
+                     "queue": (i + 1) % queues})
     amp_sim.run(top_build(config), "tc_cmp_jobs", "TcCmpJobs",
                 {"config": config, "jobs": jobs, "together": True, "queues": queues},
                 seed=441 + config + 2 * queues + (lanes - 2),
