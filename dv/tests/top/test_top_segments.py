@@ -174,3 +174,55 @@ def test_top_segments_rate_512k(top_build):
     200-cycle reads out of order across IDs; written to the figure report."""
     amp_sim.run(top_build(0), "tc_seg_rate", "TcSegRate", {"config": 0}, seed=199,
                 name="seg_rate_512k_cfg0")
+
+
+# A multi-segment job with jobs behind it in dispatch order (all posted at once on one queue,
+# and on two): (name, the multi-segment job's coding, the codings of the small jobs behind it).
+# A coding with "@n" is a job of n segments (64 KiB each) behind the first, waiting for its
+# result (one multi-segment job at a time).
+SEG_BEHIND = (("stored_then_all", "stored", ("stored", "fixed", "dynamic", "auto")),
+              ("dynamic_then_stored", "dynamic", ("stored",)),
+              ("stored_then_multi", "stored", ("fixed@2", "stored", "dynamic@2", "auto@2",
+                                               "stored@2")))
+
+
+# (configuration, lanes of the multi-segment job): two segments in both configurations, and
+# four (every lane) in the server configuration.
+SEG_BEHIND_LANES = ((0, 2), (1, 2), (0, 4))
+
+
+@pytest.mark.parametrize("queues", (1, 2))
+@pytest.mark.parametrize("name,first,behind", [pytest.param(*c, id=c[0]) for c in SEG_BEHIND])
+@pytest.mark.parametrize("config,lanes", [pytest.param(c, n, id=f"{c}" if n == 2 else f"{c}-l{n}")
+                                          for c, n in SEG_BEHIND_LANES])
+def test_top_segments_jobs_behind(top_build, config, lanes, name, first, behind, queues):
+    """A job of ``lanes`` segments of 64 KiB (prime 4K) with small jobs of the named codings
+    posted behind it at once: every job completes and every output equals the model's (the
+    scoreboards; a hang is caught by the cycle watchdog)."""
+    jobs = [{"input": f"text:{64 * lanes}K", "fmt": "zlib", "huff": first, "lanes": lanes,
+             "prime": 4096, "queue": 0}]
+    for i, coding in enumerate(behind):
+        huff, _, segs = coding.partition("@")
+        segs = int(segs or 1)
+        size = 64 * segs if segs > 1 else 3 + i
+        fmt = "raw" if segs == 1 else ("zlib", "gzip")[i % 2]
+        jobs.append({"input": f"text:{size}K", "fmt": fmt, "huff": huff,
+                     "level": "default", "lanes": segs, "prime": 1024 if segs > 1 else 0,
+                     "queue": (i + 1) % queues})
+    amp_sim.run(top_build(config), "tc_cmp_jobs", "TcCmpJobs",
+                {"config": config, "jobs": jobs, "together": True, "queues": queues},
+                seed=441 + config + 2 * queues + (lanes - 2),
+                name=f"seg_behind_{name}{'' if lanes == 2 else f'_l{lanes}'}_q{queues}"
+                     f"_cfg{config}")
+
+
+@pytest.mark.parametrize("first", ("stored", "dynamic"))
+@pytest.mark.parametrize("config,lanes", [pytest.param(1, 2, id="cfg1"),
+                                          pytest.param(0, 4, id="cfg0-l4")])
+def test_top_segments_behind_delays(top_build, config, lanes, first):
+    """Jobs behind a multi-segment job posted at several moments of its run
+    (tc_seg_behind.TcSegBehind): all complete with the model's output."""
+    amp_sim.run(top_build(config), "tc_seg_behind", "TcSegBehind",
+                {"config": config, "first": first, "lanes": lanes},
+                seed=471 + config + 2 * (first == "dynamic"),
+                name=f"seg_behind_delays_{first}_cfg{config}")
