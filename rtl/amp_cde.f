@@ -34,6 +34,8 @@ rtl/common/amp_clk_gate.sv
 rtl/huff/amp_huff_pkg.sv
 rtl/dbg/amp_dbg_pkg.sv
 rtl/huff/amp_huff_sort.sv
+rtl/huff/amp_huff_merge.sv
+rtl/huff/amp_huff_runsort.sv
 rtl/huff/amp_huff_tree.sv
 rtl/huff/amp_huff_limit.sv
 rtl/huff/amp_huff_readout.sv

@@ -4,8 +4,8 @@
 //   costs, the coding (dynamic, or the cheapest under huff = auto) and, for a dynamic block,
 //   the code table and the header bits after BTYPE (doc/compressed_output.rst, "Dynamic
 //   codes" and "Block cost and the auto choice"). Five stages, each serving one request while
-//   the others serve others: S1 arbiter, read-out and insertion sorter (amp_huff_readout,
-//   amp_huff_sort); S2 tree and level counts (amp_huff_tree); S3 length limit and lengths
+//   the others serve others: S1 arbiter, read-out and run sorter (amp_huff_readout,
+//   amp_huff_runsort); S2 tree and level counts (amp_huff_tree); S3 length limit and lengths
 //   (amp_huff_lengths); S4 code table, run-length coding, code-length code and costs
 //   (amp_huff_codes); S5 result beats (amp_huff_out). Between stages, request records wait
 //   in two-entry FIFOs and per-symbol data in two-slot buffers; a stage starts a request only
@@ -154,10 +154,14 @@ module amp_huff_builder
       .out_data_o (ks_data)
   );
 
-  amp_huff_sort #(
-      .Cells(NumBins),
-      .FreqW(FreqW),
-      .SymW (BinW)
+  amp_huff_runsort #(
+      .MaxLit  (LitBins),
+      .MaxDist (NumBins - LitBins),
+      .RunKeys (RunKeys),
+      .RunCells(RunCells),
+      .FreqW   (FreqW),
+      .SymW    (BinW),
+      .CountW  (CountW)
   ) u_sort (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),

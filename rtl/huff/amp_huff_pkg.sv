@@ -29,6 +29,11 @@ package amp_huff_pkg;
   localparam int unsigned RleEntryW = ClSymW + RleExtraW;
   localparam int unsigned HdrFixedBits = 17;  // BTYPE header 3 + HLIT 5 + HDIST 5 + HCLEN 4
   localparam int unsigned LaneW = 2;  // up to four compression lanes
+  // Run sorter (amp_huff_runsort): keys are sorted in runs of RunKeys by a RunCells-cell
+  // insertion sorter, the runs kept in a RAM and merged. RunCells leaves two cells past a full
+  // run so that a run's insertion never waits for the previous run's drain.
+  localparam int unsigned RunKeys = 32;
+  localparam int unsigned RunCells = RunKeys + 2;
 
   // Level counts of one code: bits[d] is the number of leaves at depth d.
   typedef logic [NumDepths-1:0][CountW-1:0] amp_huff_bits_t;
