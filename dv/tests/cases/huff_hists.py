@@ -47,6 +47,22 @@ def all_equal(value=1):
     return [value] * BINS
 
 
+def all_bins_random(rng, tokens=16384):
+    """A full block that uses every bin: all 286 literal/length symbols and all 30 distance
+    symbols at least once, the rest of ``tokens`` tokens spread at random (a third of them
+    matches), end-of-block 1."""
+    hist = [1] * BINS
+    matches = max(0, tokens // 3 - DIST)
+    rest = tokens - (LIT - 1) - matches
+    for sym in rng.choices(range(EOB), k=max(0, rest)):
+        hist[sym] += 1
+    for sym in rng.choices(range(EOB + 1, LIT), k=matches):
+        hist[sym] += 1
+    for sym in rng.choices(range(DIST), k=matches + (LIT - EOB - 1) - DIST):
+        hist[LIT + sym] += 1
+    return hist
+
+
 def fibonacci_litlen(count=21, tb=16384, matches=True):
     """Literal/length frequencies 1, 1, 2, 3, 5, ...: the first 1 on bin 256, the second on
     length symbol 257 (one match, at distance symbol 0) with ``matches`` or else on literal 0,

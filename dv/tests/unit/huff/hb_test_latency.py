@@ -13,6 +13,7 @@ from hb_seq import HbReqSeq
 from hb_test_base import HbBaseTest
 
 BACK_TO_BACK = 6  # requests per lane in the interval measurement
+BACK_TO_BACK_FULL = 4  # full-block requests per lane in the second interval measurement
 
 
 @pyuvm.test()
@@ -24,8 +25,10 @@ class HbLatencyTest(HbBaseTest):
     128-bin block's (dynamic), builder_latency_worst the largest seen. Phase 2: every lane
     sends BACK_TO_BACK 128-bin blocks back to back; builder_issue_interval is the cycles
     between the first and the last result's final beats over the number of results less
-    one. All results are checked against the model as in every test. The specification
-    gives no target for these figures (they feed the compress latency targets)."""
+    one. Phase 3: the same with BACK_TO_BACK_FULL full token blocks a lane that use every
+    bin (all 286 literal/length and all 30 distance symbols); builder_issue_interval_full.
+    All results are checked against the model as in every test. The specification gives no
+    target for these figures (they feed the compress latency targets)."""
 
     def cases(self):
         rng = self.rng
@@ -47,7 +50,13 @@ class HbLatencyTest(HbBaseTest):
             for i in range(BACK_TO_BACK):
                 self.burst.append(HbReq(f"l{lane}b{i}", lane, hb_cases.block_of_128_symbols(rng),
                                         hb_cases.DYN, int(i == 0), 2500, label="128 bins burst"))
-        return self.single + self.burst
+        self.full = []
+        for lane in range(self.lanes):
+            for i in range(BACK_TO_BACK_FULL):
+                hist = hh.all_bins_random(rng, tb)
+                self.full.append(HbReq(f"l{lane}f{i}", lane, hist, hb_cases.DYN, int(i == 0),
+                                       hh.block_bytes(hist), label="full block burst"))
+        return self.single + self.burst + self.full
 
     async def body(self):
         await self.reset()
@@ -61,6 +70,14 @@ class HbLatencyTest(HbBaseTest):
                 await RisingEdge(self.dut.clk_i)
         tasks = [cocotb.start_soon(HbReqSeq(f"burst{lane}", [i for i in self.burst
                                                               if i.lane == lane])
+                                   .start(self.env.seqr[lane]))
+                 for lane in range(self.lanes)]
+        for task in tasks:
+            await task
+        while sb.checked < len(self.single) + len(self.burst):
+            await RisingEdge(self.dut.clk_i)
+        tasks = [cocotb.start_soon(HbReqSeq(f"full{lane}", [i for i in self.full
+                                                             if i.lane == lane])
                                    .start(self.env.seqr[lane]))
                  for lane in range(self.lanes)]
         for task in tasks:
@@ -85,6 +102,8 @@ class HbLatencyTest(HbBaseTest):
             self.logger.info(f"latency {cycles} cycles: {item} ({len(act['beats'])} beats)")
         done = sorted(recs[id(i)]["cycles"][-1] for i in self.burst)
         interval = round((done[-1] - done[0]) / (len(done) - 1), 1)
+        done_full = sorted(recs[id(i)]["cycles"][-1] for i in self.full)
+        interval_full = round((done_full[-1] - done_full[0]) / (len(done_full) - 1), 1)
         figs = AmpFigures(self.params.build)
         note = (f"Huffman table builder unit test, {name} configuration, htab.ready high "
                 f"(make test)")
@@ -97,4 +116,7 @@ class HbLatencyTest(HbBaseTest):
         figs.write(f"builder_issue_interval_{name}", interval, "cycles",
                    note=f"{note}: {self.lanes} lanes x {BACK_TO_BACK} 128-bin blocks back to "
                         f"back, cycles between results")
+        figs.write(f"builder_issue_interval_full_{name}", interval_full, "cycles",
+                   note=f"{note}: {self.lanes} lanes x {BACK_TO_BACK_FULL} full token blocks "
+                        f"with every bin used, back to back, cycles between results")
         return []
