@@ -43,6 +43,7 @@ rtl/huff/amp_huff_lengths.sv
 rtl/huff/amp_huff_rle.sv
 rtl/huff/amp_huff_clbuild.sv
 rtl/huff/amp_huff_codes.sv
+rtl/huff/amp_huff_pack.sv
 rtl/huff/amp_huff_out.sv
 rtl/huff/amp_huff_builder.sv
 rtl/cmp/amp_cmp_path.sv

@@ -1,6 +1,7 @@
 // amp_huff_chk: checker for amp_huff_builder, bound by module name (amp_huff_bind.sv).
 // Checks that histogram ready goes to one lane at a time; that each RAM shared by the lanes'
-// output stages grants one read a cycle, only to a requester; that the sorter never drains a
+// output stages grants one read a cycle, only to a requester; that the header packer's field
+// FIFO, written on room counted ahead, is never written full; that the sorter never drains a
 // key of the open segment and never inserts into a full array; and that the tree's node
 // queue stays within its array. The result port of each lane is checked by amp_huff_out_chk.
 // Inputs only.
@@ -13,8 +14,11 @@ module amp_huff_chk #(
     input logic [NumLanes-1:0] hist_ready,
     input logic [NumLanes-1:0] code_rd_req,
     input logic [NumLanes-1:0] code_rd_gnt,
-    input logic [NumLanes-1:0] rle_rd_req,
-    input logic [NumLanes-1:0] rle_rd_gnt,
+    input logic [NumLanes-1:0] hdr_rd_req,
+    input logic [NumLanes-1:0] hdr_rd_gnt,
+    // Header packer's field FIFO
+    input logic                pack_field_wr_valid,
+    input logic                pack_field_wr_ready,
     // Sorter head and last cell
     input logic                sort_out_valid,
     input logic                sort_head_valid,
@@ -48,10 +52,13 @@ module amp_huff_chk #(
   assert property (@(posedge clk_i) disable iff (chk_off) $onehot0(
       code_rd_gnt
   ) && ((code_rd_gnt & ~code_rd_req) == '0));
-  RleGrant_A :
+  HdrGrant_A :
   assert property (@(posedge clk_i) disable iff (chk_off) $onehot0(
-      rle_rd_gnt
-  ) && ((rle_rd_gnt & ~rle_rd_req) == '0));
+      hdr_rd_gnt
+  ) && ((hdr_rd_gnt & ~hdr_rd_req) == '0));
+  PackFieldRoom_A :
+  assert property (@(posedge clk_i) disable iff (chk_off)
+      pack_field_wr_valid |-> pack_field_wr_ready);
   SortDrainClosed_A :
   assert property (@(posedge clk_i) disable iff (chk_off)
       sort_out_valid |-> sort_head_valid && (sort_head_seg != sort_open_seg));

@@ -2,8 +2,9 @@
 // (amp_huff_bind.sv). Checks that a beat is held while not taken, and that each result is
 // framed as amp_htab_if defines it: HtabInfo first, with last unless the choice is dynamic;
 // for a dynamic choice exactly NumWords HtabCode beats, then HtabHdr beats of 32 bits but the
-// last, which has 1 to 32 bits and last. Also that the beat and field FIFOs, written on room
-// counted ahead rather than on their ready, are never written full. Inputs only.
+// last, which has 1 to 32 bits and last. Also that the beat FIFO, written on room counted
+// ahead rather than on its ready, is never written full (the packer's field FIFO is checked
+// by amp_huff_chk). Inputs only.
 module amp_huff_out_chk #(
     parameter int unsigned K = 8
 ) (
@@ -22,9 +23,7 @@ module amp_huff_out_chk #(
     input logic                               out_last_o,
     // FIFO writes
     input logic                               beat_wr_valid,
-    input logic                               beat_wr_ready,
-    input logic                               field_wr_valid,
-    input logic                               field_wr_ready
+    input logic                               beat_wr_ready
 );
 
   localparam int unsigned NumWords = (amp_pkg::HistBins + K - 1) / K;
@@ -96,7 +95,5 @@ module amp_huff_out_chk #(
   assert property (@(posedge clk_i) disable iff (chk_off) out_valid_o && pos_q != 0 |-> dyn_q);
   BeatRoom_A :
   assert property (@(posedge clk_i) disable iff (chk_off) beat_wr_valid |-> beat_wr_ready);
-  FieldRoom_A :
-  assert property (@(posedge clk_i) disable iff (chk_off) field_wr_valid |-> field_wr_ready);
 
 endmodule

@@ -37,6 +37,7 @@ module amp_huff_builder
   localparam int unsigned SlAddrW = $clog2(2 * NumBins);
   localparam int unsigned CodeAddrW = $clog2(2 * NumLanes * NumWords);
   localparam int unsigned RleAddrW = $clog2(2 * NumLanes * RleWords);
+  localparam int unsigned HdrAddrW = $clog2(2 * NumLanes * HdrWords);
   localparam int unsigned KeyW = 1 + FreqW + BinW;
   localparam int unsigned LaneIdxW = (NumLanes > 1) ? $clog2(NumLanes) : 1;
 
@@ -470,17 +471,31 @@ module amp_huff_builder
   logic          [   NumLanes-1:0]                res_wr_ready;
   logic          [   NumLanes-1:0]                res_valid;
   logic          [   NumLanes-1:0]                res_ready;
-  amp_huff_res_t [   NumLanes-1:0]                res_data;
+  amp_huff_rec_t [   NumLanes-1:0]                res_data;
+  logic                                           pk_valid;
+  logic                                           pk_ready;
+  amp_huff_rec_t                                  pk_rec;
+  logic                                           pk_busy;
+  logic          [   LaneIdxW-1:0]                pk_lane;
+  logic                                           pk_rle_rd_en;
+  logic                                           pk_rle_rd_slot;
+  logic          [   RleWordW-1:0]                pk_rle_rd_word;
+  logic                                           hdr_we;
+  logic                                           hdr_wr_slot;
+  logic          [HdrWordIdxW-1:0]                hdr_wr_word;
+  logic          [   HdrWordW-1:0]                hdr_wr_data;
+  logic          [RleWordSyms-1:0][RleEntryW-1:0] rle_rd_data;
   logic          [   NumLanes-1:0][          1:0] res_level;
   logic          [   NumLanes-1:0]                wr_slot_q;  // code/run-length slot S4 writes
   logic          [   NumLanes-1:0]                rd_slot_q;  // slot the lane's output reads
 
   // A request starts only while its lane has a free result slot. Each lane has two: the
   // result being sent and the next one (a lane may send a histogram before its previous
-  // result has left), counting a result of the lane in part B of the stage; a lane's token
-  // buffer closes no third block before its encoder takes the first, so at the top a lane
-  // never waits for a slot.
+  // result has left), counting a result of the lane in part B of the stage (which holds it
+  // until the packer has packed it); a lane's token buffer closes no third block before its
+  // encoder takes the first, so at the top a lane never waits for a slot.
   assign next_lane = LaneIdxW'(m3_data.req.lane);
+  assign pk_lane = LaneIdxW'(s4_out.lane);
   assign s4_in_valid = m3_valid && (32'(res_level[next_lane]) +
                                     32'(s4_b_valid && (s4_b_lane == next_lane)) < 2);
   assign m3_ready = s4_in_ready;
@@ -521,7 +536,6 @@ module amp_huff_builder
   // A configuration with fewer than four lanes leaves the upper lane bits unused.
   logic unused_b_lane;
   assign unused_b_lane = ^s4_b_lane_full;
-  assign s4_out_ready  = res_wr_ready[s4_b_lane];
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) s4_slot_q <= 1'b0;
@@ -541,16 +555,42 @@ module amp_huff_builder
     end
   end
 
+  // Header packer, shared by the lanes: the header bits of each dynamic result into its
+  // lane's header slot, then a short record to the lane.
+  amp_huff_pack #(
+      .NumLanes(NumLanes)
+  ) u_pack (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .in_valid_i   (s4_out_valid),
+      .in_ready_o   (s4_out_ready),
+      .in_res_i     (s4_out),
+      .rle_rd_en_o  (pk_rle_rd_en),
+      .rle_rd_slot_o(pk_rle_rd_slot),
+      .rle_rd_word_o(pk_rle_rd_word),
+      .rle_rd_data_i(rle_rd_data),
+      .hdr_wr_en_o  (hdr_we),
+      .hdr_wr_slot_o(hdr_wr_slot),
+      .hdr_wr_word_o(hdr_wr_word),
+      .hdr_wr_data_o(hdr_wr_data),
+      .out_valid_o  (pk_valid),
+      .out_ready_i  (pk_ready),
+      .out_rec_o    (pk_rec),
+      .busy_o       (pk_busy)
+  );
+
+  assign pk_ready = res_wr_ready[LaneIdxW'(pk_rec.lane)];
+
   for (genvar l = 0; l < NumLanes; l++) begin : gen_res
     amp_fifo_sync #(
-        .Width($bits(amp_huff_res_t)),
+        .Width($bits(amp_huff_rec_t)),
         .Depth(2)
     ) u_res (
         .clk_i     (clk_i),
         .rst_ni    (rst_ni),
-        .wr_valid_i(s4_out_valid && (s4_b_lane == LaneIdxW'(l))),
+        .wr_valid_i(pk_valid && (LaneIdxW'(pk_rec.lane) == LaneIdxW'(l))),
         .wr_ready_o(res_wr_ready[l]),
-        .wr_data_i (s4_out),
+        .wr_data_i (pk_rec),
         .rd_valid_o(res_valid[l]),
         .rd_ready_i(res_ready[l]),
         .rd_data_o (res_data[l]),
@@ -570,19 +610,24 @@ module amp_huff_builder
     return RleAddrW'({lane, slot}) * RleAddrW'(RleWords) + RleAddrW'(word);
   endfunction
 
-  logic [   NumLanes-1:0]                code_rd_req;
-  logic [   NumLanes-1:0]                code_rd_gnt;
-  logic [   LaneIdxW-1:0]                code_rd_lane;
-  logic                                  code_rd_any;
-  logic [   NumLanes-1:0][    WordW-1:0] code_rd_word;
-  logic [          K-1:0][   EntryW-1:0] code_rd_data;
-  logic [   NumLanes-1:0]                rle_rd_req;
-  logic [   NumLanes-1:0]                rle_rd_gnt;
-  logic [   LaneIdxW-1:0]                rle_rd_lane;
-  logic                                  rle_rd_any;
-  logic [   NumLanes-1:0][ RleWordW-1:0] rle_rd_word;
-  logic [RleWordSyms-1:0][RleEntryW-1:0] rle_rd_data;
-  logic [   NumLanes-1:0]                s5_busy;
+  function automatic logic [HdrAddrW-1:0] hdr_addr(
+      input logic [LaneIdxW-1:0] lane, input logic slot, input logic [HdrWordIdxW-1:0] word);
+    return HdrAddrW'({lane, slot}) * HdrAddrW'(HdrWords) + HdrAddrW'(word);
+  endfunction
+
+  logic [NumLanes-1:0]                  code_rd_req;
+  logic [NumLanes-1:0]                  code_rd_gnt;
+  logic [LaneIdxW-1:0]                  code_rd_lane;
+  logic                                 code_rd_any;
+  logic [NumLanes-1:0][      WordW-1:0] code_rd_word;
+  logic [       K-1:0][     EntryW-1:0] code_rd_data;
+  logic [NumLanes-1:0]                  hdr_rd_req;
+  logic [NumLanes-1:0]                  hdr_rd_gnt;
+  logic [LaneIdxW-1:0]                  hdr_rd_lane;
+  logic                                 hdr_rd_any;
+  logic [NumLanes-1:0][HdrWordIdxW-1:0] hdr_rd_word;
+  logic [HdrWordW-1:0]                  hdr_rd_data;
+  logic [NumLanes-1:0]                  s5_busy;
 
   // One read a cycle per RAM, round robin over the lanes' output stages.
   amp_arb_rr #(
@@ -599,14 +644,14 @@ module amp_huff_builder
 
   amp_arb_rr #(
       .N(NumLanes)
-  ) u_rle_arb (
+  ) u_hdr_arb (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
-      .req_i        (rle_rd_req),
-      .grant_o      (rle_rd_gnt),
-      .grant_idx_o  (rle_rd_lane),
-      .grant_valid_o(rle_rd_any),
-      .accept_i     (rle_rd_any)
+      .req_i        (hdr_rd_req),
+      .grant_o      (hdr_rd_gnt),
+      .grant_idx_o  (hdr_rd_lane),
+      .grant_valid_o(hdr_rd_any),
+      .accept_i     (hdr_rd_any)
   );
 
   amp_ram_2p #(
@@ -627,12 +672,26 @@ module amp_huff_builder
       .DataW(RleWordSyms * RleEntryW)
   ) u_rle_ram (
       .clk_i    (clk_i),
-      .rd_en_i  (rle_rd_any),
-      .rd_addr_i(rle_addr(rle_rd_lane, rd_slot_q[rle_rd_lane], rle_rd_word[rle_rd_lane])),
+      .rd_en_i  (pk_rle_rd_en),
+      .rd_addr_i(rle_addr(pk_lane, pk_rle_rd_slot, pk_rle_rd_word)),
       .rd_data_o(rle_rd_data),
       .wr_en_i  (rle_we),
       .wr_addr_i(rle_addr(s4_lane, wr_slot_q[s4_lane], rle_wr_word)),
       .wr_data_i(rle_wr_data)
+  );
+
+  // Header RAM: written by the packer, read by the lanes' output stages.
+  amp_ram_2p #(
+      .Words(2 * NumLanes * HdrWords),
+      .DataW(HdrWordW)
+  ) u_hdr_ram (
+      .clk_i    (clk_i),
+      .rd_en_i  (hdr_rd_any),
+      .rd_addr_i(hdr_addr(hdr_rd_lane, rd_slot_q[hdr_rd_lane], hdr_rd_word[hdr_rd_lane])),
+      .rd_data_o(hdr_rd_data),
+      .wr_en_i  (hdr_we),
+      .wr_addr_i(hdr_addr(pk_lane, hdr_wr_slot, hdr_wr_word)),
+      .wr_data_i(hdr_wr_data)
   );
 
   // ---------------------------------------------------------------------------------------
@@ -651,10 +710,10 @@ module amp_huff_builder
         .code_rd_gnt_i  (code_rd_gnt[l]),
         .code_rd_addr_o (code_rd_word[l]),
         .code_rd_data_i (code_rd_data),
-        .rle_rd_en_o    (rle_rd_req[l]),
-        .rle_rd_gnt_i   (rle_rd_gnt[l]),
-        .rle_rd_word_o  (rle_rd_word[l]),
-        .rle_rd_data_i  (rle_rd_data),
+        .hdr_rd_en_o    (hdr_rd_req[l]),
+        .hdr_rd_gnt_i   (hdr_rd_gnt[l]),
+        .hdr_rd_word_o  (hdr_rd_word[l]),
+        .hdr_rd_data_i  (hdr_rd_data),
         .out_valid_o    (htab_valid[l]),
         .out_ready_i    (htab_ready[l]),
         .out_kind_o     (out_kind[l]),
@@ -671,6 +730,6 @@ module amp_huff_builder
 
   assign busy_o = readout_busy || ks_valid || sort_busy || (m1_level != '0) || tree_busy ||
                   (m2l_level != '0) || (m2d_level != '0) || s3_busy || (m3_level != '0) ||
-                  s4_busy || (s4_out_valid) || (res_valid != '0) || (s5_busy != '0);
+                  s4_busy || (s4_out_valid) || pk_busy || (res_valid != '0) || (s5_busy != '0);
 
 endmodule

@@ -50,6 +50,15 @@ package amp_huff_pkg;
     logic [BinW-1:0]   ndist;       // 2..30
   } amp_huff_req_t;
 
+  // Header bits after BTYPE, packed by the shared packer (amp_huff_pack) 64 bits a word: at
+  // most HLIT, HDIST and HCLEN, 19 code-length code lengths, and MaxRle run-length symbols of
+  // a 7-bit code and 7 extra bits each.
+  localparam int unsigned HdrWordW = 64;
+  localparam int unsigned HdrMaxBits = 14 + 3 * ClSyms + MaxRle * (ClMaxLen + RleExtraW);
+  localparam int unsigned HdrWords = (HdrMaxBits + HdrWordW - 1) / HdrWordW;
+  localparam int unsigned HdrWordIdxW = $clog2(HdrWords);
+  localparam int unsigned HdrBitsW = $clog2(HdrWords * HdrWordW + 1);
+
   // Result of the code stage: coding, cost and what the output stage needs for the header.
   typedef struct packed {
     logic [LaneW-1:0]                lane;
@@ -62,6 +71,14 @@ package amp_huff_pkg;
     logic [ClSyms-1:0][ClMaxLen-1:0] cl_code_rev;
     logic [RleIdxW-1:0]              rle_count;
   } amp_huff_res_t;
+
+  // Result of the packer, to a lane's output stage: coding, cost, header bits in the header RAM.
+  typedef struct packed {
+    logic [LaneW-1:0]    lane;
+    amp_pkg::amp_huff_e  choice;
+    logic [CostW-1:0]    cost;
+    logic [HdrBitsW-1:0] hdr_bits;
+  } amp_huff_rec_t;
 
   // Extra bits of a bin: length symbols 265..284, distance symbols 4..29 (Deflate
   // specification, section 3.2.5). Shifts only: the bin is a signal.
