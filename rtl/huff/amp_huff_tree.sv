@@ -1,20 +1,23 @@
 // amp_huff_tree: Huffman tree of one code by the two-queue method, and its level counts.
 // Function: leaves arrive in ascending (freq, sym) order (queue A, a four-entry leaf FIFO);
-//   internal nodes are appended to queue B (a register array) in the order they are made. One
-//   node a cycle: the lighter of the fronts of A and B, a leaf on equal weight, twice; the
-//   new node weighs their sum. For node j, C[j] counts the B nodes taken before node j was
-//   made. Nodes leave B in the order they were made, so the reverse order of making is
-//   breadth first and the internal nodes of one depth are a contiguous range in it; the level
-//   walk then takes one cycle a depth: with e_d the internal nodes at depths up to d and
-//   n = m - 1 internal nodes, e_0 = 1, e_{d+1} = n - C[n - e_d], and the leaves at depth d + 1
-//   are 2 (e_d - e_{d-1}) - (e_{d+1} - e_d). The walk ends when e_{d+1} = e_d.
-//   Every leaf taken in is also given out on sl_* with its position in the sorted order.
+//   internal nodes form queue B in the order they are made. One node a cycle: the lighter of
+//   the fronts of A and B, a leaf on equal weight, twice; the new node weighs their sum. For
+//   node j, C[j] counts the B nodes taken before node j was made. Node j's weight and C[j]
+//   go to a node RAM, two nodes a word (an even node waits in a register for its odd
+//   partner); the front of B is a six-entry window of weights, refilled from the RAM (one
+//   word, up to two nodes, a cycle), from the waiting even node, or by the new node itself
+//   when every older node is in the window. Nodes leave B in the order they were made, so the
+//   reverse order of making is breadth first and the internal nodes of one depth are a
+//   contiguous range in it; the level walk then takes one cycle a depth: with e_d the
+//   internal nodes at depths up to d and n = m - 1 internal nodes, e_0 = 1,
+//   e_{d+1} = n - C[n - e_d], and the leaves at depth d + 1 are
+//   2 (e_d - e_{d-1}) - (e_{d+1} - e_d). The walk ends when e_{d+1} = e_d. The node read for
+//   depth d + 1 is n - e_{d+1} = C[n - e_d], the word just read: the RAM's data is its next
+//   address. Every leaf taken in is also given out on sl_* with its position in sorted order.
 // Latency: a tree of m leaves takes about m - 1 cycles after its leaves arrive, plus one
-//   cycle a depth and two cycles of result hand-over.
+//   cycle a depth, two for the walk's first read and two of result hand-over.
 // Handshakes: leaf_* valid/ready (a tree's leaves end with leaf_last_i; the next tree's leaves
 //   are taken after its result is accepted); res_* valid/ready; sl_* is a write strobe.
-// Assumes at least two leaves per tree and a total weight below 2**WeightW with no leaf deeper
-//   than NumDepths - 1 (doc/compressed_output.rst: at most 16,385 symbols a block).
 module amp_huff_tree #(
     parameter int unsigned MaxLeaves = 286,
     parameter int unsigned FreqW     = 15,
@@ -47,12 +50,18 @@ module amp_huff_tree #(
 );
 
   localparam int unsigned NodeW = $clog2(MaxLeaves);
-  localparam int unsigned BDepth = MaxLeaves / 2 + 1;
-  localparam int unsigned BPtrW = $clog2(BDepth);
+  localparam int unsigned NumNodes = MaxLeaves - 1;
+  localparam int unsigned PairWords = (NumNodes + 1) / 2;
+  localparam int unsigned PairAddrW = (PairWords > 1) ? $clog2(PairWords) : 1;
+  localparam int unsigned BDepth = MaxLeaves / 2 + 1;  // nodes held in B at most
   localparam int unsigned BCntW = $clog2(BDepth + 1);
   localparam int unsigned DepthW = $clog2(NumDepths);
   localparam int unsigned AFifoDepth = 4;
+  localparam int unsigned WinDepth = 6;
+  localparam int unsigned WinCntW = $clog2(WinDepth + 1);
 
+  // Assumes at least two leaves per tree and a total weight below 2**WeightW with no leaf
+  // deeper than NumDepths - 1 (doc/compressed_output.rst: at most 16,385 symbols a block).
   if (MaxLeaves < 2 || CountW < $clog2(MaxLeaves + 1)) begin : gen_check_size
     $fatal(1, "amp_huff_tree: MaxLeaves must be at least 2 and fit CountW bits");
   end
@@ -66,6 +75,12 @@ module amp_huff_tree #(
     StResult  // level counts held until accepted
   } state_e;
 
+  // A node in the node RAM: its weight and C[j].
+  typedef struct packed {
+    logic [WeightW-1:0] w;
+    logic [CountW-1:0]  c;
+  } node_t;
+
   state_e state_q;
   state_e state_d;
 
@@ -77,22 +92,27 @@ module amp_huff_tree #(
   logic a_last_q;  // the tree's last leaf is in the FIFO or taken
   logic [CountW-1:0] leaves_q;  // leaves received
 
-  // Queue B: node weights, circular.
-  logic [WeightW-1:0] b_w_q[BDepth];
-  logic [BPtrW-1:0] b_rd_q;
-  logic [BPtrW-1:0] b_wr_q;
-  logic [BCntW-1:0] b_cnt_q;
-  logic [BPtrW-1:0] b_rd_next;
-  logic [BPtrW-1:0] b_rd_plus2;
-  logic [BPtrW-1:0] b_wr_next;
-
-  // Nodes made and B nodes taken before each.
-  logic [CountW-1:0] c_q[MaxLeaves-1];
+  // Queue B: nodes made, nodes taken, and the window of weights at its front (entry 0 is
+  // node b_taken_q); fetch_q is the next node to enter the window.
   logic [NodeW-1:0] node_q;
   logic [CountW-1:0] b_taken_q;
+  logic [BCntW-1:0] b_cnt_q;
+  logic [NodeW-1:0] fetch_q;
+  logic [WinDepth-1:0][WeightW-1:0] win_q;
+  logic [WinDepth-1:0][WeightW-1:0] win_d;
+  logic [WinCntW-1:0] win_cnt_q;
+  logic [WinCntW-1:0] win_cnt_d;
+  node_t pend_q;  // even node waiting for its odd partner (node_q odd)
+  // Window read in flight: its node count and whether it starts at an odd node.
+  logic rd_pend_q;
+  logic [1:0] rd_n_q;
+  logic rd_odd_q;
 
   // Level walk.
   logic [CountW-1:0] n_int_q;
+  logic [NodeW-1:0] root_q;
+  logic walk_pend_q;
+  logic walk_half_q;
   logic [CountW-1:0] e_prev_q;
   logic [CountW-1:0] e_cur_q;
   logic [DepthW-1:0] depth_q;
@@ -103,6 +123,7 @@ module amp_huff_tree #(
   logic a_known;
   logic [1:0] a_n;
   logic [1:0] b_n;
+  logic win_ok;
   logic step;
   logic pick1_leaf;
   logic pick2_leaf;
@@ -116,18 +137,34 @@ module amp_huff_tree #(
   logic [WeightW-1:0] fb_w;
   logic [WeightW-1:0] w1;
   logic [WeightW-1:0] w2;
+  logic [WeightW-1:0] w_new;
   logic [1:0] leaves_used;
   logic [1:0] nodes_used;
   logic is_root;
-  logic [CountW-1:0] walk_addr;
+  node_t node_new;
+
+  // Fetch and RAM signals.
+  logic [WinCntW-1:0] arr_n;
+  logic [WinCntW-1:0] room;
+  logic fetch_made;
+  logic fetch_in_ram;
+  logic fetch_pair;
+  logic [1:0] rd_n;
+  logic byp;
+  logic direct;
+  logic ram_rd_en;
+  logic [PairAddrW-1:0] ram_rd_addr;
+  logic [1:0][$bits(node_t)-1:0] ram_rd_data;
+  logic ram_wr_en;
+  logic [PairAddrW-1:0] ram_wr_addr;
+  logic [1:0][$bits(node_t)-1:0] ram_wr_data;
+  node_t rd_lo;
+  node_t rd_hi;
   logic [CountW-1:0] walk_c;
   logic [CountW-1:0] e_next;
   logic [CountW-1:0] walk_leaves;
   logic walk_end;
-
-  function automatic logic [BPtrW-1:0] b_inc(input logic [BPtrW-1:0] ptr);
-    return (ptr == BPtrW'(BDepth - 1)) ? '0 : ptr + 1'b1;
-  endfunction
+  logic walk_issue;
 
   // Leaf input: the FIFO takes leaves of the current tree only.
   always_comb begin
@@ -139,19 +176,18 @@ module amp_huff_tree #(
     sl_sym_o     = leaf_sym_i;
   end
 
-  // Fronts of the two queues.
+  // Fronts of the two queues. A step waits until the window holds the front nodes of B that
+  // a pick may need (two, or all of B when it holds fewer).
   always_comb begin
-    a0_w       = a_w_q[0];
-    a1_w       = a_w_q[1];
-    b_rd_next  = b_inc(b_rd_q);
-    b_rd_plus2 = b_inc(b_rd_next);
-    b_wr_next  = b_inc(b_wr_q);
-    b0_w       = b_w_q[b_rd_q];
-    b1_w       = b_w_q[b_rd_next];
-    a_known    = (a_cnt_q >= 2) || a_last_q;
-    a_n        = (a_cnt_q >= 2) ? 2'd2 : 2'(a_cnt_q);
-    b_n        = (b_cnt_q >= 2) ? 2'd2 : 2'(b_cnt_q);
-    step       = (state_q == StBuild) && a_known && (({1'b0, a_n} + {1'b0, b_n}) >= 3'd2);
+    a0_w    = a_w_q[0];
+    a1_w    = a_w_q[1];
+    b0_w    = win_q[0];
+    b1_w    = win_q[1];
+    a_known = (a_cnt_q >= 2) || a_last_q;
+    a_n     = (a_cnt_q >= 2) ? 2'd2 : 2'(a_cnt_q);
+    b_n     = (b_cnt_q >= 2) ? 2'd2 : 2'(b_cnt_q);
+    win_ok  = (32'(win_cnt_q) >= 32'(b_n));
+    step    = (state_q == StBuild) && a_known && win_ok && (({1'b0, a_n} + {1'b0, b_n}) >= 3'd2);
   end
 
   // Two picks: a leaf when its weight is at most the node's; an empty queue is never taken.
@@ -171,9 +207,12 @@ module amp_huff_tree #(
     pick2_leaf  = fa_avail && (!fb_avail || (fa_w <= fb_w));
     w1          = pick1_leaf ? a0_w : b0_w;
     w2          = pick2_leaf ? fa_w : fb_w;
+    w_new       = w1 + w2;
     leaves_used = 2'(pick1_leaf) + 2'(pick2_leaf);
     nodes_used  = 2'd2 - leaves_used;
     is_root     = a_last_q && (a_cnt_q == 3'(leaves_used)) && (b_cnt_q == BCntW'(nodes_used));
+    node_new.w  = w_new;
+    node_new.c  = b_taken_q;
   end
 
   // Leaf FIFO: pop the leaves taken, push the arriving leaf behind the rest.
@@ -192,14 +231,101 @@ module amp_huff_tree #(
     a_cnt_d = kept + 3'(leaf_fire);
   end
 
-  // Level walk: internal nodes at depths up to d + 1, and the leaves at depth d + 1.
+  // Window fetch, in node order: a RAM word (an odd node alone, or an even node and its
+  // partner), else the waiting even node, then the node made this cycle when every older node
+  // is in the window. Room is counted without this cycle's picks, so the picks stay off the RAM
+  // address.
   always_comb begin
-    walk_addr   = n_int_q - e_cur_q;
-    walk_c      = c_q[walk_addr[NodeW-1:0]];
+    arr_n        = rd_pend_q ? WinCntW'(rd_n_q) : '0;
+    room         = WinCntW'(WinDepth) - win_cnt_q - arr_n;
+    fetch_made   = (fetch_q < node_q);
+    fetch_pair   = !fetch_q[0] && (NodeW'(fetch_q + 1'b1) < node_q);
+    fetch_in_ram = fetch_made && (fetch_q[0] || fetch_pair);
+    rd_n         = '0;
+    if ((state_q == StBuild) && fetch_in_ram && room != '0) begin
+      rd_n = (fetch_pair && room >= WinCntW'(2)) ? 2'd2 : 2'd1;
+    end
+    byp = (state_q == StBuild) && fetch_made && !fetch_in_ram && (room != '0);
+    // Not with a read issued: its nodes, older than the new one, arrive only next cycle.
+    direct = step && (rd_n == '0) && ((fetch_q + NodeW'(byp)) == node_q) &&
+             ((32'(room) - 32'(byp)) >= 1);
+  end
+
+  // Window: the picked nodes leave the front; fetched nodes join the back in node order.
+  always_comb begin
+    logic [WinCntW-1:0] cnt;
+    win_d = win_q;
+    cnt   = win_cnt_q;
+    if (step) begin
+      cnt = win_cnt_q - WinCntW'(nodes_used);
+      for (int unsigned i = 0; i < WinDepth; i++) begin
+        if (nodes_used == 2'd2) win_d[i] = (i + 2 < WinDepth) ? win_q[i+2] : '0;
+        else if (nodes_used == 2'd1) win_d[i] = (i + 1 < WinDepth) ? win_q[i+1] : '0;
+      end
+    end
+    if (rd_pend_q) begin
+      if (rd_odd_q) begin
+        win_d[cnt] = rd_hi.w;
+        cnt        = cnt + 1'b1;
+      end else begin
+        win_d[cnt] = rd_lo.w;
+        cnt        = cnt + 1'b1;
+        if (rd_n_q == 2'd2) begin
+          win_d[cnt] = rd_hi.w;
+          cnt        = cnt + 1'b1;
+        end
+      end
+    end
+    if (byp) begin
+      win_d[cnt] = pend_q.w;
+      cnt        = cnt + 1'b1;
+    end
+    if (direct) begin
+      win_d[cnt] = w_new;
+      cnt        = cnt + 1'b1;
+    end
+    win_cnt_d = cnt;
+  end
+
+  // Node RAM: an odd node is written with its waiting even partner; the root also alone.
+  always_comb begin
+    ram_wr_en      = step && (node_q[0] || is_root);
+    ram_wr_addr    = PairAddrW'(node_q >> 1);
+    ram_wr_data[0] = node_q[0] ? pend_q : node_new;
+    ram_wr_data[1] = node_new;
+    rd_lo          = ram_rd_data[0];
+    rd_hi          = ram_rd_data[1];
+  end
+
+  // Level walk: the node read for this depth, internal nodes at depths up to d + 1, and the
+  // leaves at depth d + 1; the read for the next depth is at the C value just read.
+  always_comb begin
+    walk_c      = walk_half_q ? rd_hi.c : rd_lo.c;
     e_next      = n_int_q - walk_c;
     walk_leaves = ((e_cur_q - e_prev_q) << 1) - (e_next - e_cur_q);
-    walk_end    = (e_next == e_cur_q);
+    walk_end    = walk_pend_q && (e_next == e_cur_q);
+    walk_issue  = (state_q == StWalk) && (!walk_pend_q || !walk_end);
+    if (state_q == StWalk) begin
+      ram_rd_en   = walk_issue;
+      ram_rd_addr = walk_pend_q ? PairAddrW'(walk_c >> 1) : PairAddrW'(root_q >> 1);
+    end else begin
+      ram_rd_en   = (rd_n != '0);
+      ram_rd_addr = PairAddrW'(fetch_q >> 1);
+    end
   end
+
+  amp_ram_2p #(
+      .Words(PairWords),
+      .DataW(2 * $bits(node_t))
+  ) u_node_ram (
+      .clk_i    (clk_i),
+      .rd_en_i  (ram_rd_en),
+      .rd_addr_i(ram_rd_addr),
+      .rd_data_o(ram_rd_data),
+      .wr_en_i  (ram_wr_en),
+      .wr_addr_i(ram_wr_addr),
+      .wr_data_i(ram_wr_data)
+  );
 
   always_comb begin
     state_d = state_q;
@@ -213,38 +339,41 @@ module amp_huff_tree #(
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      state_q   <= StBuild;
-      a_cnt_q   <= '0;
-      a_last_q  <= 1'b0;
-      leaves_q  <= '0;
-      b_rd_q    <= '0;
-      b_wr_q    <= '0;
-      b_cnt_q   <= '0;
-      node_q    <= '0;
-      b_taken_q <= '0;
+      state_q     <= StBuild;
+      a_cnt_q     <= '0;
+      a_last_q    <= 1'b0;
+      leaves_q    <= '0;
+      node_q      <= '0;
+      b_taken_q   <= '0;
+      b_cnt_q     <= '0;
+      fetch_q     <= '0;
+      win_cnt_q   <= '0;
+      rd_pend_q   <= 1'b0;
+      walk_pend_q <= 1'b0;
     end else begin
-      state_q <= state_d;
-      a_cnt_q <= a_cnt_d;
+      state_q     <= state_d;
+      a_cnt_q     <= a_cnt_d;
+      rd_pend_q   <= (state_q == StBuild) && (rd_n != '0);
+      walk_pend_q <= walk_issue;
       if (state_q == StResult && res_ready_i) begin
         a_last_q  <= 1'b0;
         leaves_q  <= '0;
-        b_rd_q    <= '0;
-        b_wr_q    <= '0;
-        b_cnt_q   <= '0;
         node_q    <= '0;
         b_taken_q <= '0;
+        b_cnt_q   <= '0;
+        fetch_q   <= '0;
+        win_cnt_q <= '0;
       end else begin
         if (leaf_fire) begin
           leaves_q <= leaves_q + 1'b1;
           if (leaf_last_i) a_last_q <= 1'b1;
         end
+        win_cnt_q <= win_cnt_d;
+        fetch_q   <= fetch_q + NodeW'(rd_n) + NodeW'(byp) + NodeW'(direct);
         if (step) begin
           node_q    <= node_q + 1'b1;
           b_taken_q <= b_taken_q + CountW'(nodes_used);
-          b_wr_q    <= b_wr_next;
           b_cnt_q   <= b_cnt_q + 1'b1 - BCntW'(nodes_used);
-          if (nodes_used == 2'd1) b_rd_q <= b_rd_next;
-          else if (nodes_used == 2'd2) b_rd_q <= b_rd_plus2;
         end
       end
     end
@@ -252,24 +381,29 @@ module amp_huff_tree #(
 
   always_ff @(posedge clk_i) begin
     a_w_q <= a_w_d;
+    win_q <= win_d;
   end
 
   always_ff @(posedge clk_i) begin
-    if (step) begin
-      b_w_q[b_wr_q] <= w1 + w2;
-      c_q[node_q]   <= b_taken_q;
+    if (rd_n != '0) begin
+      rd_n_q   <= rd_n;
+      rd_odd_q <= fetch_q[0];
     end
+    if (step && !node_q[0]) pend_q <= node_new;
+    if (walk_issue) walk_half_q <= walk_pend_q ? walk_c[0] : root_q[0];
   end
 
-  // Walk registers: loaded when the root is made, stepped one depth a cycle.
+  // Walk registers: loaded when the root is made, stepped one depth a cycle once the first
+  // read is back.
   always_ff @(posedge clk_i) begin
     if (step && is_root) begin
       n_int_q  <= CountW'(node_q) + 1'b1;
+      root_q   <= node_q;
       e_prev_q <= '0;
       e_cur_q  <= CountW'(1);
       depth_q  <= '0;
       bits_q   <= '0;
-    end else if (state_q == StWalk) begin
+    end else if (state_q == StWalk && walk_pend_q) begin
       bits_q[depth_q+1'b1] <= walk_leaves;
       if (!walk_end) begin
         e_prev_q <= e_cur_q;
