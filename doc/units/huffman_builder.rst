@@ -14,7 +14,9 @@ Notation: ``NL`` compression lanes (4 server, 2 bring-up), ``K`` bins a beat (8 
 (``m_lit + m_dist``), ``R`` run-length symbols of a block.
 
 Files: ``amp_huff_pkg`` (widths, request records, bin constants), ``amp_huff_readout`` (S1
-arbiter and read-out), ``amp_huff_sort`` (insertion sorter), ``amp_huff_tree`` (S2),
+arbiter and read-out), ``amp_huff_runsort`` (S1 run sorter, its writer and run RAM),
+``amp_huff_sort`` (insertion sorter of the runs and of the code-length code),
+``amp_huff_merge`` (merge of the runs), ``amp_huff_tree`` (S2),
 ``amp_huff_limit`` (length limit), ``amp_huff_lengths`` (S3), ``amp_huff_rle``,
 ``amp_huff_clbuild`` and ``amp_huff_codes`` (S4), ``amp_huff_out`` (S5, one per lane),
 ``amp_huff_builder`` (stages, buffers, RAMs), ``amp_huff_builder_flat`` (flat ports, unit
@@ -74,27 +76,55 @@ S1 read-out round-robin arbiter over the lanes with a request (``amp_arb_rr``; h
             Each taken key ``(f, s)`` goes through a register slice to the sorter; the fixed cost
             and the extra bits ``X`` are accumulated from the same keys (``f`` times a constant
             of the bin, one product a cycle, then a 32-bit add).
-S1 sorter   ``amp_huff_sort``: 316 cells, kept in ascending order of ``(f, s)``. The key is
-            broadcast to all cells; each cell compares it with its own key (15-bit
+S1 sorter   ``amp_huff_runsort``: sorted runs merged from a RAM. A close is put in front of
+            every key that would make a run of a code longer than ``RunKeys = 32`` keys (one
+            cycle each), so a ``RunCells = 34``-cell insertion sorter (``amp_huff_sort``)
+            gives out runs of at most 32 keys in ascending ``(f, s)`` order. In that sorter
+            the key is broadcast to all cells; each cell compares it with its own key (15-bit
             ``f_new < f_cell``: keys enter in ascending symbol order, so equal frequencies keep
-            arrival order, which is the ``s`` tie rule) and takes its left neighbour, the new key
-            or its own key; the compare results form a thermometer, so the key is inserted in
-            one cycle without any priority search. Each code is a segment; closed segments
-            drain from cell 0, one key a cycle, while the next segment is inserted behind them
-            (a two-bit segment number in each cell keeps older keys in front; up to three
-            segments are held, so the next request's literal/length keys enter while the
-            previous request drains).
+            arrival order, which is the ``s`` tie rule) and takes its left neighbour, the new
+            key or its own key; the compare results form a thermometer, so the key is inserted
+            in one cycle without any priority search. Closed runs drain from cell 0, one key a
+            cycle, while the next run is inserted behind them (a two-bit segment number in
+            each cell keeps older keys in front; up to three runs are held); two cells past a
+            full run keep an insertion from waiting for the previous run's drain. A writer
+            puts run ``r`` of a code at word ``{base + r, slot, index}`` of a 640 x 24-bit run
+            RAM (``amp_ram_2p``; literal/length runs from base 0, the distance run at base 9;
+            the slot is the request number mod 2) and, at the code's last key, the code's key
+            count into a four-entry record FIFO; the writer waits while four codes are held,
+            so it never writes a region that is still being merged. The merger
+            (``amp_huff_merge``) takes a record, keeps a three-entry head queue per run, and
+            reads one key a cycle into the queue of the lowest-numbered run with keys left in
+            the RAM and room for the read in flight (the read does not wait for the pick, so
+            a run that is picked every cycle is refilled every cycle). A key leaves while
+            every run with keys left shows its head: the least head by a tournament over the
+            nine runs (four levels; on equal ``f`` the left, lower-numbered run). Runs hold
+            ascending symbol ranges, so the merged order is exactly the ``(f, s)`` order of
+            one sorter over the whole code: on equal ``f`` the lower run's symbols are lower,
+            and within a run the insertion sorter keeps symbol order. A register slice on the
+            merger's output keeps the tree's ready off the pick.
 S2 tree     ``amp_huff_tree``: the two-queue tree, one node a cycle (queue A: the sorted leaves
-            in a four-entry FIFO, queue B: a 144-entry register array of node weights; the
+            in a four-entry FIFO, queue B: the internal nodes in the order they are made; the
             lighter two of the fronts, a leaf on equal weight). For every node it records
-            ``C[j]``, the nodes of queue B taken before node ``j`` was made. Depth counts then
+            ``C[j]``, the nodes of queue B taken before node ``j`` was made. Node weights and
+            ``C[j]`` go to a node RAM (``amp_ram_2p``, two nodes a word: an even node waits in
+            a register for its odd partner); the front of queue B is an eight-entry window of
+            weights, filled in node order from the RAM (one word, up to two nodes, a cycle),
+            from a register holding the newest node, or directly by the new node when every
+            older node is in the window. A step waits until the window holds the two front
+            nodes of B (or all of B). The room for a read is counted without the cycle's picks
+            (so the picks stay off the RAM address); with six entries that margin cost about
+            20 cycles a full request in stalls, with eight the tree keeps the pace of a
+            register-array queue B (``hb_test_latency``, full blocks). Depth counts then
             take one cycle a tree level, not one a node: nodes leave queue B in the order they
             were made, so the reverse order of making is breadth first and the internal nodes
             of one depth are a contiguous range in it; with ``e_d`` the internal nodes at
             depths up to ``d`` and ``n = m - 1``, ``e_0 = 1``, ``e_{d+1} = n - C[n - e_d]`` and
-            ``bits[d+1] = 2 (e_d - e_{d-1}) - (e_{d+1} - e_d)``. The sorted leaves ``(s, f)`` go
-            to a two-slot RAM for S3. The literal/length counts go on as soon as that tree is
-            done, so S3 starts while S2 builds the distance tree.
+            ``bits[d+1] = 2 (e_d - e_{d-1}) - (e_{d+1} - e_d)``. The node read for depth
+            ``d + 1``, ``n - e_{d+1}``, is ``C[n - e_d]`` itself, so the RAM's read data is its
+            next read address and the walk keeps one level a cycle. The sorted leaves
+            ``(s, f)`` go to a two-slot RAM for S3. The literal/length counts go on as soon as
+            that tree is done, so S3 starts while S2 builds the distance tree.
 S3 lengths  ``amp_huff_lengths``: the length limit (``amp_huff_limit``, one step a cycle: the
             deepest non-zero level ``i`` is a register that moves up when ``bits[i]`` reaches 0,
             and ``j`` is a priority encoder over the 32 level counts below ``i - 1``), then the
@@ -114,19 +144,30 @@ S4 codes    two parts, each serving a different request. Part A, ``amp_huff_rle`
             19-cell sorter, a tree and a limit of the same modules, ``Lmax = 7``, then its
             lengths, its codes in symbol order and ``ncl``), adds the costs in four register
             stages, chooses, and advances the lane's ``p``.
-S5 output   ``amp_huff_out``, one per lane, each with two result slots in the code and
-            run-length RAMs and a two-entry record FIFO: the ``HtabInfo`` beat, then for a
-            dynamic block the code words, then the header: HLIT, HDIST, HCLEN (14 bits), the
-            code-length code lengths (two fields), and one field per run-length RAM word (four
-            symbols' codes and extra bits joined, at most 56 bits) through a four-entry field
-            FIFO into a 96-bit accumulator that gives out a 32-bit beat whenever it holds more
-            than 32 bits. The lanes' RAM reads are arbitrated round robin, one a cycle per RAM.
+S4 packer   ``amp_huff_pack``, one for all lanes, between part B and the lanes' output stages
+            (part B holds a result until the packer has taken it): for a dynamic block the
+            header bits after BTYPE, HLIT, HDIST, HCLEN (14 bits), the code-length code
+            lengths in transmission order (two fields) and one field per run-length RAM word
+            (four symbols' codes and extra bits joined, at most 56 bits), through a two-entry
+            field FIFO into a 128-bit accumulator that writes a 64-bit word into the result's
+            header RAM slot whenever it holds 64 bits, then the rest as a last word; then a
+            short record (coding, cost, header bit count) to the lane's two-entry record FIFO.
+            Another coding passes in one cycle. Each lane has two header slots, alternating
+            per result of the lane as its code and run-length slots do.
+S5 output   ``amp_huff_out``, one per lane: the ``HtabInfo`` beat, then for a dynamic block the
+            code words from the code RAM, then the header words from the header RAM, each word
+            giving out its low 32 bits, then the rest (every beat but the last has 32 bits),
+            through a two-entry beat FIFO whose head is the lane's result port. The lanes'
+            reads of the two RAMs are arbitrated round robin, one a cycle per RAM.
 =========== =====================================================================================
 
 Timing at 2 ns: no stage holds more than one 15- or 16-bit compare before a small multiplexer
 (sorter cells, tree picks), one 16-bit add (node weight), a register-array read and two 9-bit
-subtracts (level walk), a 32-input priority encoder (limit), or a 32-bit add (costs, read-out
-sums). The sorter's key is registered before its broadcast to the 316 cells.
+subtracts (level walk), a 32-input priority encoder (limit), a 32-bit add (costs, read-out
+sums), or the merger's four-level tournament of 15-bit compares before its queue update. The
+sorter's key is registered before its broadcast to the 34 cells; the merger's RAM read
+address comes from its queue levels and pointers only (a nine-input priority encoder), not
+from the pick.
 
 Stage times (cycles a request)
 ------------------------------
@@ -136,15 +177,19 @@ Cycle counts of each stage, by construction (``W`` words with no taken symbol):
 ============ =================================================== ==============================
 Stage        Time                                                Worst histogram (316 bins)
 ============ =================================================== ==============================
-S1           ``max(ceil(316/K), U) + pads + 2 closes + 3``       about 320
-S2           ``m`` to ``1.5 m`` a code (leaves arrive one a      about 450
+S1           read-out ``max(ceil(316/K), U) + pads + 2 closes    about 330 (read-out), about
+             + 3`` and one cycle a run close; merge ``m + 3 x     350 (merge)
+             runs + 3`` a code, overlapping the read-out of
+             the next request
+S2           ``m`` to ``1.5 m`` a code (leaves arrive one a      about 480
              cycle; merges of two leaves wait for them), plus
-             one cycle a depth and 3 a code
+             one cycle a depth and 5 a code
 S3           a code: limit steps + 3, then ``max(m, 15) + 3``    about 340
 S4           part A ``max(U + W, R) + 4``; part B about 80       about 330
              (code-length code, costs), overlapping the next
              request's part A
-S5           ``2 + ceil(316/K) + header beats + 3``              about 120
+S4 packer    ``4 + run-length words + 3`` (dynamic), 1 otherwise     about 90
+S5           ``2 + ceil(316/K) + header beats + 2``              about 190
 ============ =================================================== ==============================
 
 The issue interval is the slowest stage's time: S2 for a histogram with every bin used.
@@ -178,12 +223,18 @@ Storage
 ========================= =============================== ===============================
 Array                     Size                            Implementation
 ========================= =============================== ===============================
-sorter cells              316 x (15 + 9 + 2 + 1) bits     flops (a shift array)
-queue B, ``C[j]``         144 x 16, 285 x 9 bits          flops
+run sorter cells          34 x (15 + 9 + 2 + 1) bits      flops (a shift array)
+run RAM                   2 x 10 x 32 x 24 bits           ``amp_ram_2p`` (macros)
+merger head queues        9 x 3 x 24 bits                 flops
+node RAM (weights,         143 x 2 x (16 + 9) bits         ``amp_ram_2p`` (macros)
+``C[j]``)
+queue B window            8 x 16 bits                     flops
 sorted leaves (S2 to S3)  2 x 316 x 24 bits               ``amp_ram_2p`` (macros)
 length buffer (S3 to S4)  2 x 40 x 32 bits                flops
 code table (S4 to S5)     2 x NL x 40 x (K x 19) bits     ``amp_ram_2p`` (macros)
 run-length symbols        2 x NL x 80 x (4 x 12) bits     ``amp_ram_2p`` (macros)
+header words (packer to   2 x NL x 72 x 64 bits           ``amp_ram_2p`` (macros)
+S5)
 code-length code          19-cell sorter, 19 leaves       flops
 ========================= =============================== ===============================
 
@@ -224,12 +275,18 @@ Hazards
 * Slots: a stage writes request ``k``'s per-symbol data into slot ``k mod 2`` of its output
   buffer only when the next stage has released request ``k - 2`` (the record FIFO between
   them holds fewer than two records); the code and run-length slots are per lane, and S4's
-  part A starts a request only while its lane has fewer than two results in part B and in its
-  output stage's record FIFO together.
+  part A starts a request only while its lane has fewer than two results in part B (with the
+  packer) and in its output stage's record FIFO together.
 * The RAMs are never read at an address written in the same cycle (a slot is read only after
   its writer has finished it), so their read-during-write behaviour does not matter.
-* S5 issues a RAM read only when the FIFO it feeds has room for what it returns, counting the
-  read in flight; the beat and field FIFOs are therefore never written full (checked).
+* S5 and the packer issue a RAM read only when the FIFO it feeds has room for what it
+  returns, counting the read in flight; the beat and field FIFOs are therefore never written
+  full (checked).
+* Header slots: the packer writes a lane's slot for result ``k`` while that lane's output
+  stage may still read the other slot (result ``k - 1``); result ``k - 2`` has left, since
+  part A started request ``k`` only with fewer than two results of the lane in part B and the
+  lane's record FIFO (and part B holds a result through its packing). A record enters the
+  lane's FIFO only after its last header word is written.
 
 Ambiguities and readings
 ------------------------

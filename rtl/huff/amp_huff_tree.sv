@@ -4,9 +4,9 @@
 //   the fronts of A and B, a leaf on equal weight, twice; the new node weighs their sum. For
 //   node j, C[j] counts the B nodes taken before node j was made. Node j's weight and C[j]
 //   go to a node RAM, two nodes a word (an even node waits in a register for its odd
-//   partner); the front of B is a six-entry window of weights, refilled from the RAM (one
-//   word, up to two nodes, a cycle), from the waiting even node, or by the new node itself
-//   when every older node is in the window. Nodes leave B in the order they were made, so the
+//   partner); the front of B is a eight-entry window of weights, refilled from the RAM (one
+//   word, up to two nodes, a cycle), from a register holding the newest node, or by the new
+//   node itself when every older node is in the window. Nodes leave B in the order they were made, so the
 //   reverse order of making is breadth first and the internal nodes of one depth are a
 //   contiguous range in it; the level walk then takes one cycle a depth: with e_d the
 //   internal nodes at depths up to d and n = m - 1 internal nodes, e_0 = 1,
@@ -57,7 +57,7 @@ module amp_huff_tree #(
   localparam int unsigned BCntW = $clog2(BDepth + 1);
   localparam int unsigned DepthW = $clog2(NumDepths);
   localparam int unsigned AFifoDepth = 4;
-  localparam int unsigned WinDepth = 6;
+  localparam int unsigned WinDepth = 8;
   localparam int unsigned WinCntW = $clog2(WinDepth + 1);
 
   // Assumes at least two leaves per tree and a total weight below 2**WeightW with no leaf
@@ -103,6 +103,7 @@ module amp_huff_tree #(
   logic [WinCntW-1:0] win_cnt_q;
   logic [WinCntW-1:0] win_cnt_d;
   node_t pend_q;  // even node waiting for its odd partner (node_q odd)
+  logic [WeightW-1:0] last_w_q;  // weight of the newest node
   // Window read in flight: its node count and whether it starts at an odd node.
   logic rd_pend_q;
   logic [1:0] rd_n_q;
@@ -146,9 +147,8 @@ module amp_huff_tree #(
   // Fetch and RAM signals.
   logic [WinCntW-1:0] arr_n;
   logic [WinCntW-1:0] room;
-  logic fetch_made;
+  logic fetch_newest;
   logic fetch_in_ram;
-  logic fetch_pair;
   logic [1:0] rd_n;
   logic byp;
   logic direct;
@@ -232,20 +232,21 @@ module amp_huff_tree #(
   end
 
   // Window fetch, in node order: a RAM word (an odd node alone, or an even node and its
-  // partner), else the waiting even node, then the node made this cycle when every older node
-  // is in the window. Room is counted without this cycle's picks, so the picks stay off the RAM
-  // address.
+  // partner), else the newest node from its register, then the node made this cycle when
+  // every older node is in the window. Room is counted without this cycle's picks, so the
+  // picks stay off the RAM address.
   always_comb begin
     arr_n        = rd_pend_q ? WinCntW'(rd_n_q) : '0;
     room         = WinCntW'(WinDepth) - win_cnt_q - arr_n;
-    fetch_made   = (fetch_q < node_q);
-    fetch_pair   = !fetch_q[0] && (NodeW'(fetch_q + 1'b1) < node_q);
-    fetch_in_ram = fetch_made && (fetch_q[0] || fetch_pair);
+    // An older node is in the RAM (an even one with its partner, since a newer node exists);
+    // the newest node is taken from its register.
+    fetch_newest = (NodeW'(fetch_q + 1'b1) == node_q);
+    fetch_in_ram = (NodeW'(fetch_q + 1'b1) < node_q);
     rd_n         = '0;
     if ((state_q == StBuild) && fetch_in_ram && room != '0) begin
-      rd_n = (fetch_pair && room >= WinCntW'(2)) ? 2'd2 : 2'd1;
+      rd_n = (!fetch_q[0] && room >= WinCntW'(2)) ? 2'd2 : 2'd1;
     end
-    byp = (state_q == StBuild) && fetch_made && !fetch_in_ram && (room != '0);
+    byp = (state_q == StBuild) && fetch_newest && (room != '0);
     // Not with a read issued: its nodes, older than the new one, arrive only next cycle.
     direct = step && (rd_n == '0) && ((fetch_q + NodeW'(byp)) == node_q) &&
              ((32'(room) - 32'(byp)) >= 1);
@@ -277,7 +278,7 @@ module amp_huff_tree #(
       end
     end
     if (byp) begin
-      win_d[cnt] = pend_q.w;
+      win_d[cnt] = last_w_q;
       cnt        = cnt + 1'b1;
     end
     if (direct) begin
@@ -390,6 +391,7 @@ module amp_huff_tree #(
       rd_odd_q <= fetch_q[0];
     end
     if (step && !node_q[0]) pend_q <= node_new;
+    if (step) last_w_q <= w_new;
     if (walk_issue) walk_half_q <= walk_pend_q ? walk_c[0] : root_q[0];
   end
 
