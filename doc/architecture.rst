@@ -204,11 +204,11 @@ Dispatch, segment split, first source data     ~215     200-cycle latency, burst
 Search: (512 KiB + 3 x 8 KiB) / 32 B a cycle   16,768   balanced segments: every lane does
                                                         16,768 cycles of 8-byte windows; the
                                                         read channel carries 32 B a cycle
-Last blocks: 4 table builds                    ~1,520   builder latency 847, then a new table
+Last blocks: 4 table builds                    ~1,640   builder latency 967, then a new table
                                                         every 223 (128-bin blocks, measured
                                                         by the builder's unit test); blocks
-                                                        with every bin used: latency 1,526,
-                                                        a table every ~455 (~2,900)
+                                                        with every bin used: latency 1,632,
+                                                        a table every ~484 (~3,080)
 Last block encode (8 tokens a cycle)           ~600     about 4K tokens in a last block
 Moves of segments 1 to 3, back to back         ~7,500   about 3/4 of the output (239,362 B
                                                         at level fast, dynamic) read and
@@ -250,12 +250,12 @@ Search, 4096 bytes at 8 a cycle                512      512         one lane
 Token buffer                                   streamed buffered    fixed codes need no
                                                                     table; dynamic waits for
                                                                     the block
-Table build                                    0        ~850        builder latency, measured
+Table build                                    0        ~970        builder latency, measured
                                                                     (128-bin block)
 Encode                                         overlap  ~200        8 tokens a cycle
 Last write responses                           ~110     ~110        100-cycle write response
 Completion record                              ~110     ~110        issued after the last B
-Total                                          ~960     ~2,010
+Total                                          ~960     ~2,130
 ============================================== ======== =========== ==========================
 
 **Output size, lanes = 4 with prime 32 KiB, within 3% of lanes = 1.** Each later segment

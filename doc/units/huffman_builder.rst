@@ -18,7 +18,8 @@ arbiter and read-out), ``amp_huff_runsort`` (S1 run sorter, its writer and run R
 ``amp_huff_sort`` (insertion sorter of the runs and of the code-length code),
 ``amp_huff_merge`` (merge of the runs), ``amp_huff_tree`` (S2),
 ``amp_huff_limit`` (length limit), ``amp_huff_lengths`` (S3), ``amp_huff_rle``,
-``amp_huff_clbuild`` and ``amp_huff_codes`` (S4), ``amp_huff_out`` (S5, one per lane),
+``amp_huff_clbuild`` and ``amp_huff_codes`` (S4), ``amp_huff_pack`` (header packer, shared),
+``amp_huff_out`` (S5, one per lane),
 ``amp_huff_builder`` (stages, buffers, RAMs), ``amp_huff_builder_flat`` (flat ports, unit
 synthesis only). Checkers: ``dv/assertions/amp_huff_chk.sv`` and ``amp_huff_out_chk.sv``,
 bound from ``amp_huff_bind.sv``.
@@ -56,6 +57,46 @@ block, in the order of the lane's histograms. Only ``p mod 8`` enters a cost (th
 padding), so three bits a lane suffice. Frequencies are assumed to describe a block of the
 specification (at most 16,385 symbols a code): node weights are 16 bits and tree depths at
 most 31.
+
+Design choices
+--------------
+
+The lanes' and encoders' interfaces above are unchanged by the three choices below; the codes,
+costs and header bits are bit for bit those of ``doc/compressed_output.rst``, including the
+``(f, s)`` sort order and its ties.
+
+* Sorting by runs merged from a RAM (S1): a 34-cell insertion sorter makes runs of 32 keys and
+  a nine-run merge gives them out one key a cycle, instead of one insertion cell per bin.
+* Queue B and ``C[j]`` of the tree in a node RAM (S2), with a small window of weights at the
+  front of queue B, instead of register arrays read at any entry.
+* One header packer for all lanes (after S4), writing packed header words into per-lane
+  slots of a header RAM, instead of a field FIFO and an accumulator in every lane's output
+  stage; each lane keeps its own output stage, so a held result port still stalls only its
+  lane.
+
+Cycle budget of a full block (286 literal/length and 30 distance symbols taken, ``K = 8``),
+cycles a request in each stage, by construction, against the aim of one table every 250
+cycles with all lanes back to back:
+
+========================= ======== ====================================================
+Stage                     Cycles   Basis
+========================= ======== ====================================================
+S1 read-out               ~330     one taken bin a cycle (316), 8 run closes, pads and
+                                   code closes, the record
+S1 merge                  ~350     one key a cycle (316), and per code a fill of about
+                                   three cycles a run (9 runs, then 1) and its record
+S2 tree                   ~480     ``m`` to ``1.5 m`` a code (one leaf a cycle), one
+                                   cycle a depth, 5 a code
+S3 lengths                ~340     limit steps, then one leaf a cycle per code
+S4 part A                 ~330     one taken symbol a cycle (316) plus empty words
+S4 part B and packer      ~170     code-length code and costs (about 80), then the
+                                   header words (one run-length word a cycle)
+S5 (per lane)             ~190     info, 40 code beats, up to about 140 header beats
+========================= ======== ====================================================
+
+S1 to S4 each take about one cycle a symbol, so the aim of 250 is missed by about a factor of
+two (``doc/known_issues.rst``): it needs two symbols a cycle through the read-out, the sort,
+the tree, the lengths walk and the code scan, which is not built.
 
 Pipeline
 --------
@@ -203,19 +244,28 @@ through ``make test``; all twelve tests of that file pass), ``htab.ready`` high:
 ======================================================== =============== ===============
 Figure                                                   server          bring-up
 ======================================================== =============== ===============
-latency, first histogram beat to last result beat, one   847 cycles      844 cycles
+latency, first histogram beat to last result beat, one   967 cycles      963 cycles
 block of about 128 used bins on an idle builder
-largest latency of its eight single hard cases (a        1,553 cycles    1,560 cycles
-code-length code past 7 bits; all 316 bins used: 1,526)
-issue interval, every lane sending 128-bin blocks back   222.8 cycles    222.7 cycles
+largest latency of its eight single hard cases (a        1,720 cycles    1,723 cycles
+code-length code past 7 bits)
+issue interval, every lane sending 128-bin blocks back   222.8 cycles    222.8 cycles
 to back (cycles between results)
+issue interval, every lane sending four full token       484.1 cycles    481.4 cycles
+blocks that use all 316 bins back to back
 ======================================================== =============== ===============
 
-The 128-bin latency is within the 1,000 cycles that the 4 KiB dynamic compress target needs.
-The issue interval for the worst histogram (all 316 bins used, every lane back to back) is not
-measured by the unit testbench; a probe outside the project (the same RTL, 24 such requests on
-four lanes) measured 449 to 462 cycles between requests, within the specification's 500; the
-tree stage is then the slowest.
+The design's aim for the builder is a table at least every 250 cycles for a full block with
+all lanes back to back, so that four last-block builds fit the 27 B/cycle budget of
+``doc/architecture.rst``; it is missed by about a factor of two (``doc/known_issues.rst``).
+The full-block interval is set by the tree stage (``m`` to ``1.5 m`` a code with one leaf a
+cycle) and, close behind, by the read-out, the lengths walk and the code scan, each one
+symbol a cycle: reaching 250 needs two symbols a cycle through S1 to S4, not only in the
+tree. The same test on the design before the run sorter, the node RAM and the packer
+measured 847 / 844, 1,553 / 1,560, 222.8 / 222.7 and 477.2 / 474.3 cycles (server /
+bring-up). The run sorter adds its merge to the latency (about ``3 x runs + 3`` cycles a code
+before the first leaf) and the packer puts the header packing (about 40 cycles for a 128-bin
+block) ahead of the lane's beats instead of beside them; the 128-bin latency stays within the
+1,000 cycles that the 4 KiB dynamic compress target assumes.
 
 Storage
 -------
@@ -241,33 +291,40 @@ code-length code          19-cell sorter, 19 leaves       flops
 Synthesis
 ---------
 
-Synthesis and pre-placement timing of the unit alone, server configuration, slow corner, 2 ns
-clock with 20% of the period as input and output delay (``syn/unit.sdc``), measured with
+Synthesis and pre-placement timing of the unit alone, slow corner, 2 ns clock with 20% of the
+period as input and output delay (``syn/unit.sdc``), measured with
+``make synth SYNTH_TOP=amp_huff_builder_flat CONFIG=0`` (server) and ``CONFIG=1``
+(bring-up), every macro of the RAM wrappers given to the flow:
 
-.. code-block:: text
+======================== ===================================== ============================
+Figure                   server                                bring-up
+======================== ===================================== ============================
+cells                    102,496 (area 22,257 square              BRINGUP_CELLS
+                         micrometres, macros included)
+flops                    15,175                                BRINGUP_FLOPS
+macros                   31 fakeregfile_128x64 (code table 9,  BRINGUP_MACROS
+                         sorted leaves 5, run RAM 5, run-
+                         length symbols 5, header words 5,
+                         node RAM 2); 8,530 square
+                         micrometres
+worst setup slack        +236.8 ps, no failing path (the       BRINGUP_SLACK
+                         merger's tournament to its head
+                         queues)
+======================== ===================================== ============================
 
-   make synth SYNTH_TOP=amp_huff_builder_flat CONFIG=0 \
-     MACROS="fakeram7_128x64 fakeram7_2048x39 fakeram7_256x256 fakeram7_256x32 fakeram7_256x34 \
-     fakeram7_64x21 fakeram7_64x25 fakeram7_64x256 fakeram7_64x28 fakeregfile_128x64 \
-     fakeregfile_32x46 fakeregfile_64x64"
-
-======================== ==========================================================
-Figure                   Value
-======================== ==========================================================
-cells                    194,928 (area 32,025 square micrometres, macros included)
-flops                    30,187
-macros                   19 fakeregfile_128x64 (sorted leaves 5, code table 9,
-                         run-length symbols 5); area 5,230 square micrometres
-worst setup slack        +459.5 ps, no failing path (ends in the tree's node queue:
-                         the two picks, the 16-bit add of the new node's weight)
-======================== ==========================================================
-
-This is far over the specification's aim for a unit laid out on its own (well under 60,000
-cells): see ``doc/known_issues.rst``. The 316-cell sorter is the largest part (a generic Yosys
-mapping of ``amp_huff_sort`` alone has 75,407 gates, 8,500 of them flops); the four per-lane
-output stages, the two-entry record FIFOs between the stages and the flop arrays of the tree
-and the length buffer make most of the rest. The same flow on the design with one shared
-output stage and an undivided code stage gave 158,040 cells and +391.7 ps.
+Before the run sorter, the node RAM and the shared packer the same flow gave 194,928 cells,
+30,187 flops, 19 macros and +459.5 ps (server); with the run sorter and the packer but the
+register-array queue B, 127,229 cells, 19,596 flops, 29 macros and +241.1 ps. The server
+figure is still over the 60,000 cells aimed at for a unit laid out on its own (see
+``doc/known_issues.rst``). Of the flops that remain (by instance name in the netlist), the
+length buffer holds 2,560, the code stage about 3,050 (the code-length code's 19-cell sorter,
+leaves and counts, the scanner's next codes and the run-length words), the stage record
+FIFOs about 2,900 (level counts and next codes), the lanes' output stages 1,360, the run
+sorter's cells 950 and the merger's queues 850. Each of these arrays is under the 4,096 bits
+above which the RAM wrapper maps an array to a macro, so moving one alone into an
+``amp_ram_2p`` keeps it in flops; the length buffer, written one length a cycle at any bin and
+read eight lengths a word, would also need a read-modify-write port of its own in a macro
+without a write mask.
 
 Hazards
 -------
