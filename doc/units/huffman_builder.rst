@@ -299,16 +299,18 @@ period as input and output delay (``syn/unit.sdc``), measured with
 ======================== ===================================== ============================
 Figure                   server                                bring-up
 ======================== ===================================== ============================
-cells                    102,496 (area 22,257 square              BRINGUP_CELLS
-                         micrometres, macros included)
-flops                    15,175                                BRINGUP_FLOPS
-macros                   31 fakeregfile_128x64 (code table 9,  BRINGUP_MACROS
-                         sorted leaves 5, run RAM 5, run-
-                         length symbols 5, header words 5,
-                         node RAM 2); 8,530 square
-                         micrometres
-worst setup slack        +236.8 ps, no failing path (the       BRINGUP_SLACK
-                         merger's tournament to its head
+cells                    102,496 (area 22,257 square           95,991 (area 19,431 square
+                         micrometres, macros included)         micrometres)
+flops                    15,175                                14,266
+macros                   31 fakeregfile_128x64 (code table 9,  38: 20 fakeregfile_32x46
+                         sorted leaves 5, run RAM 5, run-      (code table), 18
+                         length symbols 5, header words 5,     fakeregfile_128x64 (sorted
+                         node RAM 2); 8,530 square             leaves 5, run RAM 5, run-
+                         micrometres                           length symbols 3, header
+                                                               words 3, node RAM 2); 6,598
+                                                               square micrometres
+worst setup slack        +236.8 ps, no failing path (the       +286.6 ps, no failing path
+                         merger's tournament to its head       (the merger's tournament)
                          queues)
 ======================== ===================================== ============================
 
