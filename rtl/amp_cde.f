@@ -31,6 +31,8 @@ rtl/common/amp_clk_gate.sv
 rtl/huff/amp_huff_pkg.sv
 rtl/dbg/amp_dbg_pkg.sv
 rtl/huff/amp_huff_sort.sv
+rtl/huff/amp_huff_merge.sv
+rtl/huff/amp_huff_runsort.sv
 rtl/huff/amp_huff_tree.sv
 rtl/huff/amp_huff_limit.sv
 rtl/huff/amp_huff_readout.sv
@@ -38,6 +40,7 @@ rtl/huff/amp_huff_lengths.sv
 rtl/huff/amp_huff_rle.sv
 rtl/huff/amp_huff_clbuild.sv
 rtl/huff/amp_huff_codes.sv
+rtl/huff/amp_huff_pack.sv
 rtl/huff/amp_huff_out.sv
 rtl/huff/amp_huff_builder.sv
 rtl/cmp/amp_cmp_path.sv
