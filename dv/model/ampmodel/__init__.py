@@ -4,13 +4,15 @@ The model is the executable form of doc/compressed_output.rst and doc/descriptor
 descriptors and completion records (records), segment split (segment), match search and
 selection (tokenizer), block encoding and framing (deflate_enc), dynamic codes, block costs,
 the auto choice and the table builder's result beats (huffman), compress jobs (compress),
-inflate with error codes and bit offsets (inflate), checksums (checksum).
+inflate with error codes and bit offsets (inflate), checksums (checksum), and Zstandard frame
+decompression for format-3 jobs (zstd, with its entropy decoders in zstd_fse).
 """
 
 from .compress import compress
 from .config import BRINGUP, CONFIGS, SERVER, get_config
 from .inflate import inflate
 from .records import ErrCode, Format, Huff, Level, Opcode
+from .zstd import zstd_decompress
 
 __all__ = ["compress", "inflate", "get_config", "SERVER", "BRINGUP", "CONFIGS", "ErrCode",
-           "Format", "Huff", "Level", "Opcode"]
+           "Format", "Huff", "Level", "Opcode", "zstd_decompress"]

@@ -5,8 +5,9 @@ from .compress import completion, compress
 from .config import get_config
 from .context import StreamState, stateful_job
 from .inflate import inflate
-from .records import ErrCode, Opcode, desc_defaults, is_stateful, stateful_position
+from .records import ErrCode, Format, Opcode, desc_defaults, is_stateful, stateful_position
 from .records import validate_desc
+from .zstd import zstd_decompress
 
 
 def run_job(desc_fields: dict, source: bytes, config="server", queue: int = 0,
@@ -17,6 +18,7 @@ def run_job(desc_fields: dict, source: bytes, config="server", queue: int = 0,
     for a decompress job the inflate result without its output. A stateful decompress job
     (first, middle or last) needs ``stream``, the model's state of its stream, which the job
     advances; a middle or last job on a stream that is not open completes with CTX_INVALID.
+    A format-3 decompress job runs the Zstandard frame decoder (zstd.py).
     """
     cfg = get_config(config)
     desc = desc_defaults()
@@ -41,6 +43,8 @@ def run_job(desc_fields: dict, source: bytes, config="server", queue: int = 0,
         elif not stream.open or stream.fmt != desc["format"] or stream.queue != queue:
             return b"", completion(desc, ErrCode.CTX_INVALID, queue=queue), {}
         result = stateful_job(stream, source, position == "last", desc["dst_cap"])
+    elif desc["format"] == Format.ZSTD:
+        result = zstd_decompress(source, desc["dst_cap"])
     else:
         result = inflate(source, desc["format"], desc["dst_cap"])
     cmpl = completion(desc, result["err_code"], consumed=result["consumed"],

@@ -11,7 +11,7 @@ from enum import IntEnum
 from .config import Config, get_config
 
 Opcode = IntEnum("Opcode", {"NOP": 0, "COMPRESS": 1, "DECOMPRESS": 2})
-Format = IntEnum("Format", {"RAW": 0, "ZLIB": 1, "GZIP": 2})
+Format = IntEnum("Format", {"RAW": 0, "ZLIB": 1, "GZIP": 2, "ZSTD": 3})
 Level = IntEnum("Level", {"FAST": 0, "DEFAULT": 1})
 Huff = IntEnum("Huff", {"STORED": 0, "FIXED": 1, "DYNAMIC": 2, "AUTO": 3})
 CmplStatus = IntEnum("CmplStatus", {"OK": 0, "ERROR": 1})
@@ -73,6 +73,24 @@ ErrCode = IntEnum(
         "LENGTH_CHECK": 0x32,
         "INPUT_END": 0x33,
         "CTX_INVALID": 0x34,
+        "ZSTD_MAGIC": 0x40,
+        "ZSTD_RESERVED": 0x41,
+        "ZSTD_WINDOW": 0x42,
+        "ZSTD_DICT": 0x43,
+        "ZSTD_BLOCK_TYPE": 0x44,
+        "ZSTD_BLOCK_SIZE": 0x45,
+        "ZSTD_LITERALS": 0x46,
+        "ZSTD_HUF_TREE": 0x47,
+        "ZSTD_HUF_STREAM": 0x48,
+        "ZSTD_TREELESS": 0x49,
+        "ZSTD_FSE_TABLE": 0x4A,
+        "ZSTD_SEQ_HEADER": 0x4B,
+        "ZSTD_SEQ_STREAM": 0x4C,
+        "ZSTD_LIT_OVERRUN": 0x4D,
+        "ZSTD_OFFSET": 0x4E,
+        "ZSTD_BLOCK_OUTPUT": 0x4F,
+        "ZSTD_CHECKSUM": 0x50,
+        "ZSTD_CONTENT_SIZE": 0x51,
     },
 )
 
@@ -117,6 +135,24 @@ SV_ERR_NAME = {
     0x32: "ErrLengthCheck",
     0x33: "ErrInputEnd",
     0x34: "ErrCtxInvalid",
+    0x40: "ErrZstdMagic",
+    0x41: "ErrZstdReserved",
+    0x42: "ErrZstdWindow",
+    0x43: "ErrZstdDict",
+    0x44: "ErrZstdBlockType",
+    0x45: "ErrZstdBlockSize",
+    0x46: "ErrZstdLiterals",
+    0x47: "ErrZstdHufTree",
+    0x48: "ErrZstdHufStream",
+    0x49: "ErrZstdTreeless",
+    0x4A: "ErrZstdFseTable",
+    0x4B: "ErrZstdSeqHeader",
+    0x4C: "ErrZstdSeqStream",
+    0x4D: "ErrZstdLitOverrun",
+    0x4E: "ErrZstdOffset",
+    0x4F: "ErrZstdBlockOutput",
+    0x50: "ErrZstdChecksum",
+    0x51: "ErrZstdContentSize",
 }
 
 DESC_BYTES = 64
@@ -254,7 +290,7 @@ def validate_desc(fields: dict, config="server", unsupported=None) -> int:
         return ErrCode.BAD_OPCODE
     is_nop = opcode == Opcode.NOP
     is_cmp = opcode == Opcode.COMPRESS
-    if not is_nop and full["format"] > Format.GZIP:
+    if not is_nop and full["format"] > Format.ZSTD:
         return ErrCode.BAD_FORMAT
     if is_cmp:
         if full["level"] > Level.DEFAULT:
@@ -288,6 +324,8 @@ def validate_desc(fields: dict, config="server", unsupported=None) -> int:
     if any(bytes(full["reserved"])):
         return ErrCode.BAD_FLAGS
     if is_cmp and position in ("first", "last"):
+        return ErrCode.UNSUPPORTED
+    if not is_nop and full["format"] == Format.ZSTD and (is_cmp or position != "whole"):
         return ErrCode.UNSUPPORTED
     if unsupported is not None and unsupported(full):
         return ErrCode.UNSUPPORTED

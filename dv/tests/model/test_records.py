@@ -55,7 +55,13 @@ def test_error_code_values():
               "CL_SET": 0x29, "BL_REPEAT": 0x2A, "MISSING_EOB": 0x2B, "LITLEN_SET": 0x2C,
               "DIST_SET": 0x2D, "LITLEN_CODE": 0x2E, "DIST_CODE": 0x2F, "DIST_TOO_FAR": 0x30,
               "DATA_CHECK": 0x31, "LENGTH_CHECK": 0x32, "INPUT_END": 0x33,
-              "CTX_INVALID": 0x34}
+              "CTX_INVALID": 0x34, "ZSTD_MAGIC": 0x40, "ZSTD_RESERVED": 0x41,
+              "ZSTD_WINDOW": 0x42, "ZSTD_DICT": 0x43, "ZSTD_BLOCK_TYPE": 0x44,
+              "ZSTD_BLOCK_SIZE": 0x45, "ZSTD_LITERALS": 0x46, "ZSTD_HUF_TREE": 0x47,
+              "ZSTD_HUF_STREAM": 0x48, "ZSTD_TREELESS": 0x49, "ZSTD_FSE_TABLE": 0x4A,
+              "ZSTD_SEQ_HEADER": 0x4B, "ZSTD_SEQ_STREAM": 0x4C, "ZSTD_LIT_OVERRUN": 0x4D,
+              "ZSTD_OFFSET": 0x4E, "ZSTD_BLOCK_OUTPUT": 0x4F, "ZSTD_CHECKSUM": 0x50,
+              "ZSTD_CONTENT_SIZE": 0x51}
     for name, value in expect.items():
         assert ErrCode[name] == value
         assert records.SV_ERR_NAME[value].startswith("Err")
@@ -70,8 +76,10 @@ GOOD_CMP = dict(opcode=1, format=1, level=1, huff=1, lanes=1, prime_len=0, src_l
     ({}, 0),
     ({"opcode": 3}, ErrCode.BAD_OPCODE),
     ({"opcode": 3, "format": 9}, ErrCode.BAD_OPCODE),
-    ({"format": 3}, ErrCode.BAD_FORMAT),
-    ({"format": 3, "level": 2}, ErrCode.BAD_FORMAT),
+    ({"format": 4}, ErrCode.BAD_FORMAT),
+    ({"format": 4, "level": 2}, ErrCode.BAD_FORMAT),
+    ({"format": 3}, ErrCode.UNSUPPORTED),
+    ({"format": 3, "level": 2}, ErrCode.BAD_LEVEL),
     ({"level": 2}, ErrCode.BAD_LEVEL),
     ({"level": 2, "huff": 4}, ErrCode.BAD_LEVEL),
     ({"huff": 4}, ErrCode.BAD_HUFF),
@@ -110,7 +118,8 @@ def test_decompress_checks():
     # Compress-only fields are not checked for a decompress job.
     assert validate_desc(make_desc(**good)) == 0
     assert validate_desc(make_desc(**{**good, "src_len": 0})) == ErrCode.BAD_LENGTH
-    assert validate_desc(make_desc(**{**good, "format": 3})) == ErrCode.BAD_FORMAT
+    assert validate_desc(make_desc(**{**good, "format": 4})) == ErrCode.BAD_FORMAT
+    assert validate_desc(make_desc(**{**good, "format": 3})) == 0
 
 
 def test_bringup_limits():
