@@ -89,6 +89,7 @@ test: venv
 # ---------------------------------------------------------------------------------------------
 # The main job: one file through amp_cde_top
 # ---------------------------------------------------------------------------------------------
+# FMT: raw, zlib, gzip, or zstd (Zstandard frames, OP=decompress only)
 OP     ?= compress
 FMT    ?= gzip
 LEVEL  ?= fast

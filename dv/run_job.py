@@ -8,7 +8,9 @@ through the top-level testbench (host memory, register agent, the scoreboards th
 against the reference model and Python's zlib) and writes the destination bytes to OUT. With
 --chunk n a decompress input goes as stateful jobs of n source bytes on one context record
 (first, middle, last), each after the one before, and their outputs, concatenated, are checked
-against Python's zlib. For every job it prints the completion record as the block wrote it
+against Python's zlib. With --fmt zstd (decompress) the input is Zstandard frames, and the
+output of a job that completes is also compared with the zstandard package's. For every job it
+prints the completion record as the block wrote it
 (status, error code and bit offset, consumed, produced, checksum; the model's value beside a
 field that differs), the bytes written (a failed job's partial output), the core cycles from
 the doorbell write to the completion record and the consumed and produced bytes per cycle,

@@ -5,6 +5,7 @@ from pyuvm import ConfigDB, uvm_analysis_port, uvm_driver
 from ampmodel.records import Opcode, make_desc, pack_desc
 from amp_doorbell import AmpDoorbell
 from amp_job import AmpJob
+from amp_predictor import decompress
 from amp_queue_setup import AmpQueueSetup
 from amp_queue_state import AmpQueueState
 
@@ -97,8 +98,7 @@ class AmpDriver(uvm_driver):
         desc = self._fill(job)
         if desc["opcode"] == Opcode.DECOMPRESS and desc.get("dst_cap", 0) == 0 \
                 and job.dst_cap is None and "dst_cap" not in job.desc:
-            import ampmodel
-            res = ampmodel.inflate(job.src, desc.get("format", 0), None)
+            res = decompress(job.src, desc.get("format", 0), None)
             desc["dst_cap"] = max(64, res["produced"] + 256)
         if "dst_addr" not in desc:
             cap = desc.get("dst_cap", 0)

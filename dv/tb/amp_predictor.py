@@ -19,6 +19,14 @@ def unsupported(desc: dict, cfg=None) -> bool:
     return False
 
 
+def decompress(src: bytes, fmt: int, dst_cap=None) -> dict:
+    """The model's result of a stateless decompress job: Zstandard frames (format 3) or a
+    Deflate, zlib or gzip stream."""
+    if fmt == Format.ZSTD:
+        return ampmodel.zstd_decompress(src, dst_cap)
+    return ampmodel.inflate(src, fmt, dst_cap)
+
+
 def cmpl_addr_unusable(desc: dict) -> bool:
     return bool(desc["cmpl_addr"] >> 48) or desc["cmpl_addr"] % 32 != 0
 
@@ -61,7 +69,7 @@ class AmpPredictor:
         elif stateful_position(full["flags"]) != "whole" and job.expect_err is None:
             exp.output, exp.record = self.stateful(job, full)
         else:
-            res = ampmodel.inflate(job.src, full["format"], full["dst_cap"])
+            res = decompress(job.src, full["format"], full["dst_cap"])
             exp.record = completion(full, res["err_code"], consumed=res["consumed"],
                                     produced=res["produced"], checksum=res["checksum"],
                                     err_bit_offset=res["err_bit_offset"], queue=job.queue)

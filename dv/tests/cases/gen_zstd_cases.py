@@ -78,6 +78,22 @@ def package_decompress(frames: bytes) -> bytes:
     return dctx.decompressobj(read_across_frames=True).decompress(frames)
 
 
+def package_content(frames: bytes):
+    """The package's content of a source, frame by frame: ``(content, complete)``, where
+    ``complete`` says that the source ends at the end of a frame. Raises zstandard.ZstdError
+    on a frame the package rejects."""
+    dctx = zstandard.ZstdDecompressor(max_window_size=1 << 31)
+    content = bytearray()
+    rest = frames
+    while rest:
+        dobj = dctx.decompressobj()
+        content += dobj.decompress(rest)
+        if not dobj.eof:
+            return bytes(content), False
+        rest = dobj.unused_data
+    return bytes(content), True
+
+
 def tool_frame(data: bytes, args, workdir: Path) -> bytes:
     """A frame from the ``zstd`` program with ``args`` (e.g. ``["-19"]``, ``["--fast=5"]``).
     A missing program raises FileNotFoundError: the test fails, it is not skipped."""
@@ -695,6 +711,52 @@ def error_set():
         cases.append(_err(f"cap{cap}_package", frame, "OUT_OVERFLOW", single_block_at(frame),
                           sample, cap=cap, package_rejects=False, prefix=True))
     return cases
+
+
+def walk_to_compressed(source: bytes):
+    """Walk a source's frames by their structural fields alone (magic numbers, the header's
+    flags, block headers, skippable sizes) to the first compressed block whose header is whole
+    in the source. Returns ``(offset, content, last)``: the block header's offset (None when
+    the walk meets no such block), the content of the raw and RLE blocks before it, and the
+    content of the last frame whose blocks all came before it (None when there is none)."""
+    size = len(source)
+    pos = 0
+    content = bytearray()
+    last = None
+    while pos + 5 <= size:
+        magic = int.from_bytes(source[pos:pos + 4], "little")
+        if magic & 0xFFFFFFF0 == SKIPPABLE_MAGIC:
+            if pos + 8 > size:
+                break
+            pos += 8 + int.from_bytes(source[pos + 4:pos + 8], "little")
+            continue
+        if magic != ZSTD_MAGIC:
+            break
+        fhd = source[pos + 4]
+        single = (fhd >> 5) & 1
+        pos += 5 + (1 - single) + (0, 1, 2, 4)[fhd & 3] + (single, 2, 4, 8)[fhd >> 6]
+        start = len(content)
+        while pos + 3 <= size:
+            header = int.from_bytes(source[pos:pos + 3], "little")
+            block_type = (header >> 1) & 3
+            block_size = header >> 3
+            if block_type == BLOCK_COMPRESSED:
+                return pos, bytes(content), last
+            if block_type == BLOCK_RESERVED or pos + 4 > size:
+                return None, bytes(content), last
+            if block_type == BLOCK_RAW:
+                content += source[pos + 3:pos + 3 + block_size]
+                pos += 3 + block_size
+            else:
+                content += source[pos + 3:pos + 4] * block_size
+                pos += 4
+            if header & 1:
+                last = bytes(content[start:])
+                pos += 4 if fhd & 0x04 else 0
+                break
+        else:
+            break
+    return None, bytes(content), last
 
 
 def single_block_at(frame: bytes) -> int:

@@ -6,7 +6,9 @@ import zlib
 from pathlib import Path
 
 import pyuvm
+import zstandard
 
+import gen_zstd_cases
 from amp_base_test import AmpBaseTest
 from amp_dst_guard import AmpDstGuard
 from amp_job import FORMATS, AmpJob
@@ -14,6 +16,22 @@ from ampmodel.context import CTX_BYTES, StreamState
 from ampmodel.records import stateful_flags
 
 ZLIB_WBITS = {"raw": -15, "zlib": 15, "gzip": 31}
+
+
+def reference_output(fmt: str, data: bytes):
+    """The content of a decompress input by an independent implementation (Python's zlib, or
+    the zstandard package for Zstandard frames): ``(content, None)``, or ``(None, reason)``
+    when it rejects the input."""
+    try:
+        if fmt == "zstd":
+            content, complete = gen_zstd_cases.package_content(data)
+            if not complete:
+                return None, "the zstandard package finds the source's last frame incomplete"
+            return content, None
+        return zlib.decompress(data, ZLIB_WBITS[fmt]), None
+    except (zlib.error, zstandard.ZstdError) as err:
+        name = "the zstandard package" if fmt == "zstd" else "Python's zlib"
+        return None, f"{name} cannot decompress the input: {err}"
 # Counters make run selects (PERF_SEL: event, lane), as many as the configuration has: the
 # block-wide ones, then each lane's of the job's kind, lane 0 first.
 RUN_EVENTS_COMMON = (("CYCLES", 0), ("JOBS_DONE", 0), ("AXI_RD_BEATS", 0), ("AXI_WR_BEATS", 0))
@@ -31,7 +49,8 @@ class TcCmpRun(AmpBaseTest):
     ``prime``, ``dst_cap``), with ``latency``-cycle memory. With ``chunk`` (decompress only)
     the source goes as stateful jobs of ``chunk`` bytes (first, middle, last) on one context
     record, each posted after the record of the one before; their outputs, concatenated, are
-    checked against Python's zlib.
+    checked against Python's zlib. A Zstandard job (``fmt`` zstd) that completes is checked
+    against the zstandard package as well.
 
     The scoreboards check every job against the reference model as in every test. Whatever
     the outcome (a job that fails, answers UNSUPPORTED, differs from the model or never
@@ -62,6 +81,8 @@ class TcCmpRun(AmpBaseTest):
             else:
                 await self.run_one(AmpJob("run", op="decompress", src=data, fmt=p["fmt"],
                                           irq=False, **self.cap_kwargs(p)))
+                if p["fmt"] == "zstd":
+                    self.check_zstd(data)
             await self.read_counters()
         except Exception as exc:  # reported in the summary, then by the base test
             self.extra.append(f"{type(exc).__name__}: {exc}")
@@ -117,11 +138,9 @@ class TcCmpRun(AmpBaseTest):
         parts = [data[i:i + chunk] for i in range(0, len(data), chunk)] or [b""]
         ctx = self.env.alloc.alloc("ctx", CTX_BYTES, 64)
         state = StreamState(FORMATS[p["fmt"]])
-        try:
-            want = zlib.decompress(data, ZLIB_WBITS[p["fmt"]])
-        except zlib.error as err:
-            want = None
-            self.extra.append(f"Python's zlib cannot inflate the input: {err}")
+        want, reason = reference_output(p["fmt"], data)
+        if reason:
+            self.extra.append(reason)
         # Each job's capacity: the whole stream's output (any job's output is part of it).
         cap = int(p["dst_cap"]) if p.get("dst_cap") is not None else (
             len(want) + 64 if want is not None else 8 * chunk + 4096)
@@ -141,6 +160,29 @@ class TcCmpRun(AmpBaseTest):
             self.extra.append(f"the jobs' outputs, {len(got)} bytes, differ from Python's zlib's"
                               f" {len(want)} at byte {first}")
             self.env.data_sb.error(self.extra[-1])
+
+    def check_zstd(self, data: bytes):
+        """A Zstandard job's output against the zstandard package: equal when the block
+        completed it; a job that the block completes and the package rejects is a problem."""
+        job = self.jobs[-1]
+        rec = job.expect.observed
+        want, reason = reference_output("zstd", data)
+        if rec is None or rec["status"]:
+            if reason:
+                self.logger.info(f"{reason} (the block reported an error too)")
+            return
+        got = self.output_of(job)
+        if want is None:
+            self.extra.append(f"the block completed the job, but {reason}")
+            self.env.data_sb.error(self.extra[-1])
+        elif got != want:
+            first = next((i for i, (a, b) in enumerate(zip(got, want)) if a != b),
+                         min(len(got), len(want)))
+            self.extra.append(f"the output, {len(got)} bytes, differs from the zstandard "
+                              f"package's {len(want)} at byte {first}")
+            self.env.data_sb.error(self.extra[-1])
+        else:
+            self.logger.info(f"the output equals the zstandard package's ({len(want)} bytes)")
 
     def output_of(self, job) -> bytes:
         """The bytes a job wrote: its record's produced bytes, or, without a record, up to the

@@ -31,9 +31,15 @@ def check_unsupported(env, job, fmt: str):
     want = zlib.adler32(got) if fmt == "zlib" else zlib.crc32(got)
     if rec["checksum"] != want:
         problems.append(f"checksum 0x{rec['checksum']:08x}, of the bytes written 0x{want:08x}")
+    take_back(env, name)
+    for text in problems:
+        env.cmpl_sb.error(f"{name}: UNSUPPORTED answer: {text}")
+
+
+def take_back(env, name: str):
+    """Removes the scoreboards' errors about job ``name``'s output and the record fields that
+    an UNSUPPORTED answer changes (UNSUPPORTED_FIELDS), once the answer has been checked."""
     for sb in (env.cmpl_sb, env.data_sb):
         sb.errors[:] = [t for t in sb.errors if not (
             t.startswith(f"{name}: output of ")
             or any(t.startswith(f"{name}: completion {k} = ") for k in UNSUPPORTED_FIELDS))]
-    for text in problems:
-        env.cmpl_sb.error(f"{name}: UNSUPPORTED answer: {text}")
