@@ -328,6 +328,12 @@ def handmade_valid():
     fb.raw(data[:64], last=True)
     cases.append(("window_8m_dict_id_0", fb.end(), bytes(fb.content)))
 
+    # Unused_bit (descriptor bit 4) is not interpreted.
+    fb = FrameBuilder(checksum=True)
+    fb.out[fb.layout["descriptor"]] |= 0x10
+    fb.raw(data[:30]).rle(0x2E, 20, last=True)
+    cases.append(("unused_bit_set", fb.end(), bytes(fb.content)))
+
     lits = data[:40]
     fb = FrameBuilder()
     fb.compressed(raw_literals_header(len(lits)) + lits + b"\x00", lits, last=True)
@@ -377,7 +383,7 @@ def package_valid():
     skippable frames."""
     cases = []
     sample = mix(96 * 1024, 12345)
-    for level in (-7, -1, 1, 2, 3, 5, 7, 9, 12, 15, 17, 19):
+    for level in (-7, -3, -1) + tuple(range(1, 20)):
         cases.append((f"level{level}", package_frame(sample, level), sample))
     words = text(60000)
     for level in (1, 3, 19):
@@ -391,6 +397,9 @@ def package_valid():
     cases.append(("empty", package_frame(b""), b""))
     cases.append(("one_byte", package_frame(b"A"), b"A"))
     cases.append(("zeros", package_frame(bytes(70000), 3), bytes(70000)))
+    # Blocks after the first that hold one byte value are RLE blocks.
+    runs = bytes(300 * 1024)
+    cases.append(("rle_blocks", package_frame(runs, 3), runs))
     noise = gen_cases._Xorshift(77).raw(20000)
     cases.append(("random", package_frame(noise, 3), noise))
     for window_log in range(10, 24):
