@@ -125,3 +125,43 @@ def test_truncation_package_frames():
         assert res["err_code"] == ErrCode.INPUT_END
         assert res["err_bit_offset"] == 8 * (len(frame) + len(tail))
         assert res["output"] == data
+
+
+# Codes for frames that the package decodes but the format or this block rejects: the
+# block's window limit, offsets past the window inside the frame's content, a compressed
+# block with no literals section header, and a Huffman stream with bits left after its
+# count (section "Huffman-coded Streams": the stream must be consumed exactly; the package's
+# four-stream decoder was seen to check each stream's count of literals only).
+PACKAGE_LENIENT = (ErrCode.ZSTD_WINDOW, ErrCode.ZSTD_OFFSET, ErrCode.ZSTD_LITERALS,
+                   ErrCode.ZSTD_HUF_STREAM)
+
+
+@pytest.mark.parametrize("checksum", [False, True])
+def test_random_corruption_agrees_with_package(checksum):
+    """Frames with one to three bits flipped at random (a fixed seed): the model never fails
+    other than with an error code; when it completes a source the package gives the same
+    content, and when the package completes one the model does too (but for the limits of
+    PACKAGE_LENIENT)."""
+    import random
+    rng = random.Random(2026 + checksum)
+    sources = [cases.package_frame(cases.mix(5000, 700 * i), level, checksum=checksum)
+               for i, level in enumerate((1, 3, 9, 19, -3))]
+    sources.append(cases.package_frame(cases.text(4000), 19, checksum=checksum))
+    codes = set()
+    for _ in range(500):
+        frame = bytearray(rng.choice(sources))
+        for _ in range(rng.choice((1, 1, 2, 3))):
+            frame[rng.randrange(4, len(frame))] ^= 1 << rng.randrange(8)
+        frame = bytes(frame)
+        res = zstd_decompress(frame)
+        codes.add(res["err_code"])
+        try:
+            content, complete = cases.package_content(frame)
+        except zstandard.ZstdError:
+            content, complete = None, False
+        if not res["err_code"]:
+            assert complete and content == res["output"], frame.hex()
+        elif complete:
+            assert res["err_code"] in PACKAGE_LENIENT, (hex(res["err_code"]), frame.hex())
+    # The flips reach the literals and sequences sections, not only the checksum.
+    assert len(codes) >= 6, codes
