@@ -164,8 +164,11 @@ def source_set(name: str, config: int) -> tuple:
     return tuple(out)
 
 
-SETS = ("raw_rle", "raw_rle_errors", "compressed", "compressed_errors", "large")
+SETS = ("raw_rle", "raw_rle_errors", "compressed", "compressed_errors", "large", "raw_rle_stall")
 PENDING = ("compressed", "compressed_errors", "large")
+# Sets run again under memory stalls: (the set whose sources they take, test parameters).
+STALLED = {"raw_rle_stall": ("raw_rle", {"latency": 150, "wr_latency": 40,
+                                         "backpressure": 0.3})}
 
 
 def _params():
@@ -203,6 +206,10 @@ def run_set(top_build, config: int, name: str, items, seed: int, **params):
 
 @pytest.mark.parametrize("config,name", _params())
 def test_top_zstd(top_build, config, name):
+    """One set; a set of STALLED runs its sources with 150-cycle reads, 40-cycle write
+    responses and 30% paused cycles on every AXI channel."""
+    label = name
+    name, params = STALLED.get(label, (label, {}))
     items = source_set(name, config)
     if not items:
         raise AssertionError(f"source set {name}: empty")
@@ -211,8 +218,8 @@ def test_top_zstd(top_build, config, name):
     if name in PENDING and not all(i["unsupported"] for i in items):
         raise AssertionError(f"source set {name} has a source without a compressed block "
                              f"reached: {[i['name'] for i in items if not i['unsupported']]}")
-    seed = SEED_OFFSET + 301 + config + 2 * SETS.index(name)
-    run_set(top_build, config, name, items, seed=seed)
+    seed = SEED_OFFSET + 301 + config + 2 * SETS.index(label)
+    run_set(top_build, config, label, items, seed=seed, **params)
 
 
 @COMPRESSED_PENDING
