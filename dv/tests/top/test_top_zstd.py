@@ -150,6 +150,24 @@ def source_set(name: str, config: int) -> tuple:
             entry = item(err["name"], err["frames"], None, err["cap"])
             if entry["unsupported"] is not None:
                 out.append(entry)
+    elif name == "mixed_formats":
+        # Zstandard jobs between zlib and gzip jobs, so that each lane changes format from
+        # one job to the next, errors included.
+        errors = {e["name"]: e for e in cases.error_set()}
+        text = cases.text(3000)
+        for i in range(4 if config == 0 else 2):
+            piece = noise[1000 * i:1000 * i + 2500]
+            out.append(item(f"zstd_{i}", cases.package_frame(piece, 3), piece))
+            deflate = {"name": f"zlib_{i}", "fmt": "zlib", "unsupported": None,
+                       "stream": gen_inf_cases.zlib_stream(text, 6, "default", "zlib"),
+                       "data": text}
+            out.append(deflate)
+            err = errors[("checksum_mismatch_raw", "content_size_larger", "dict_id_2",
+                          "cap120_handmade")[i % 4]]
+            out.append(item(f"zstd_err_{err['name']}", err["frames"], None, err["cap"]))
+            out.append({"name": f"gzip_{i}", "fmt": "gzip", "unsupported": None,
+                        "stream": gen_inf_cases.zlib_stream(text[i:], 1, "fixed", "gzip"),
+                        "data": text[i:]})
     elif name == "large":
         far = cases.far_match_input()
         out.append(item("far_matches", cases.package_frame(far, 3, window_log=20), far))
@@ -158,13 +176,14 @@ def source_set(name: str, config: int) -> tuple:
     else:
         raise KeyError(name)
     for entry in out:
-        if entry["data"] is not None and cases.package_decompress(entry["stream"]) != entry[
-                "data"]:
+        if entry["fmt"] == "zstd" and entry["data"] is not None and cases.package_decompress(
+                entry["stream"]) != entry["data"]:
             raise AssertionError(f"{name}/{entry['name']}: the package's content differs")
     return tuple(out)
 
 
-SETS = ("raw_rle", "raw_rle_errors", "compressed", "compressed_errors", "large", "raw_rle_stall")
+SETS = ("raw_rle", "raw_rle_errors", "compressed", "compressed_errors", "large", "raw_rle_stall",
+        "mixed_formats")
 PENDING = ("compressed", "compressed_errors", "large")
 # Sets run again under memory stalls: (the set whose sources they take, test parameters).
 STALLED = {"raw_rle_stall": ("raw_rle", {"latency": 150, "wr_latency": 40,

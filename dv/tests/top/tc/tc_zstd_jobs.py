@@ -20,8 +20,9 @@ DESIGN_AIM_BYTES_PER_CYCLE = 4
 
 @pyuvm.test()
 class TcZstdJobs(AmpBaseTest):
-    """Posts one format-3 decompress job per source of the set in ``set_file`` (written by
-    test_top_zstd with gen_inf_cases.save_set: ``name``, ``stream`` (the frames), ``data``
+    """Posts one decompress job per source of the set in ``set_file`` (written by
+    test_top_zstd with gen_inf_cases.save_set: ``name``, ``fmt`` ("zstd" for format 3, or a
+    Deflate format between them), ``stream`` (the frames or stream), ``data``
     (the content of a valid source, else None), ``dst_cap`` (optional) and ``unsupported``
     (this build's answer when the source has a compressed block: its offset, the content
     before it as hex, the checksum; or None)), spread over two queues at unaligned source and
@@ -57,7 +58,8 @@ class TcZstdJobs(AmpBaseTest):
             part = []
             for i, item in enumerate(chunk):
                 part.append(AmpJob(item["name"], op="decompress", queue=queues[i % len(queues)],
-                                   fmt="zstd", src=item["stream"], dst_cap=item.get("dst_cap"),
+                                   fmt=item.get("fmt", "zstd"), src=item["stream"],
+                                   dst_cap=item.get("dst_cap"),
                                    src_offset=rng.randrange(64), dst_offset=rng.randrange(64)))
             guard.watch(part)
             await self.post(part, together=bool(figure))
