@@ -252,3 +252,22 @@ def test_top_zstd_rate(top_build):
     run_set(top_build, 0, "rate", items, seed=SEED_OFFSET + 331, latency=200, wr_latency=2,
             figure="zstd_rate_l3_2lanes_server", lanes=2,
             note=f"zstd level 3 of the 512 KiB mix ({len(frame)} B a frame), 200-cycle reads")
+
+
+# Format-3 jobs whose source is a gather list (tc_gather): frames of random bytes, so raw blocks,
+# in many elements with zero-length ones, entries past the last byte used, and a list short of
+# the source (GATHER_LIST).
+GATHER_JOBS = [
+    {"op": "decompress", "input": "random:6000", "fmt": "zstd",
+     "pieces": {"count": 30, "zeros": [0, 12, 30]}, "tail": 2},
+    {"op": "decompress", "input": "random:3000", "fmt": "zstd", "pieces": [5, 0, 1, -1]},
+    {"op": "decompress", "input": "random:4000", "fmt": "zstd", "fault": "short",
+     "pieces": {"count": 3}},
+]
+
+
+@pytest.mark.parametrize("config", (0, 1), ids=("cfg0", "cfg1"))
+def test_top_zstd_gather(top_build, config):
+    amp_sim.run(top_build(config), "tc_gather", "TcGather", {"config": config,
+                                                             "jobs": GATHER_JOBS},
+                seed=SEED_OFFSET + 341 + config, name=f"zstd_gather_cfg{config}")

@@ -6,6 +6,7 @@ import pyuvm
 
 import cmp_inputs
 import gen_inf_cases
+import gen_zstd_cases
 from ampmodel.gather import gather_desc_fields, gather_source, pack_gather_list
 from ampmodel.records import FLAG_IRQ, ErrCode
 from ampmodel.segment import segment_count
@@ -45,7 +46,7 @@ class TcGather(AmpBaseTest):
 
     A job is a dict: ``op`` (compress or decompress), ``input`` (a cmp_inputs spec: the source
     of a compress job, the original of a decompress job, which is compressed by Python's zlib
-    at ``zlevel`` in ``fmt``), ``fmt``, ``huff``, ``level``, ``lanes``, ``prime``,
+    at ``zlevel`` in ``fmt``, or by the zstandard package for ``fmt`` zstd), ``fmt``, ``huff``, ``level``, ``lanes``, ``prime``,
     ``pieces`` (see piece_lengths). Each element lies at its own address, 0 to 63 bytes past
     a 64-byte boundary, with gaps between the elements; the list lies at any byte offset
     (doc/descriptors.rst: the list may have any byte alignment). ``tail`` entries more
@@ -111,6 +112,9 @@ class TcGather(AmpBaseTest):
             src = data
             kwargs = {"huff": spec.get("huff", "fixed"), "level": spec.get("level", "fast"),
                       "lanes": spec.get("lanes", 1), "prime": spec.get("prime", 0)}
+        elif fmt == "zstd":
+            src = gen_zstd_cases.package_frame(data, int(spec.get("zlevel", 3)))
+            kwargs = {}
         else:
             src = gen_inf_cases.zlib_stream(data, int(spec.get("zlevel", 6)),
                                             spec.get("strategy", "default"), fmt)
