@@ -46,9 +46,10 @@ class TcGather(AmpBaseTest):
 
     A job is a dict: ``op`` (compress or decompress), ``input`` (a cmp_inputs spec: the source
     of a compress job, the original of a decompress job, which is compressed by Python's zlib
-    at ``zlevel`` in ``fmt``, or by the zstandard package for ``fmt`` zstd), ``fmt``, ``huff``, ``level``, ``lanes``, ``prime``,
-    ``pieces`` (see piece_lengths). Each element lies at its own address, 0 to 63 bytes past
-    a 64-byte boundary, with gaps between the elements; the list lies at any byte offset
+    at ``zlevel`` in ``fmt``, or by the zstandard package for ``fmt`` zstd), ``fmt``,
+    ``huff``, ``level``, ``lanes``, ``prime``, ``pieces`` (see piece_lengths). Each element
+    lies at its own address, 0 to 63 bytes past a 64-byte boundary, with gaps between the
+    elements; the list lies at any byte offset
     (doc/descriptors.rst: the list may have any byte alignment). ``tail`` entries more
     follow the last byte used, the first of them with address bits 63..48 set: entries past
     the last byte used are ignored. ``fault`` makes the job fail on purpose (the expected
