@@ -153,6 +153,29 @@ limits of this block:
   frame's content; the record's ``checksum`` holds that value of the last frame whether or not
   the frame carries one.
 
+Rules of the frame walk that the tables below rely on:
+
+* Fields are judged in stream order, each when all its bytes are in the source: a field that
+  passes the source's end gives ``INPUT_END`` before its value is judged (an error of an earlier
+  field still wins). The source ending exactly at a frame's end (after its last block, or its
+  checksum field when it has one) or at a skippable frame's end is the job's end; 1 to 3 bytes
+  left where a magic number would start give ``INPUT_END``.
+* Frame header, in stream order: the reserved bit (``ZSTD_RESERVED``), the
+  ``Window_Descriptor`` (``ZSTD_WINDOW``), the ``Dictionary_ID`` (``ZSTD_DICT``), and in a
+  single-segment frame the ``Frame_Content_Size`` as the window (``ZSTD_WINDOW`` at that
+  field). ``Unused_bit`` is not interpreted.
+* Block header, in this order, all at the block header: ``Block_Type`` 3
+  (``ZSTD_BLOCK_TYPE``); ``Block_Size`` over the block maximum (``ZSTD_BLOCK_SIZE``); then the
+  block's regenerated size (raw and RLE blocks: ``Block_Size``) over the destination's room
+  left (``OUT_OVERFLOW``): nothing of that block is written.
+* The content size (``ZSTD_CONTENT_SIZE``) is judged after the frame's last block has been
+  regenerated, before its checksum field; errors inside the last block come first.
+* ``consumed`` of a failed job is ``err_bit_offset / 8``, as for Deflate. The record's
+  ``checksum`` is that of the last Zstandard frame whose content was complete (all its blocks
+  regenerated), also when a later frame fails; ``0x51D8E999`` (the low 32 bits of XXH64 of no
+  bytes) when no frame's content was complete (a job of skippable frames only, or an error in
+  the first frame).
+
 Errors of Zstandard jobs. The offset field counts bits from bit 0 of the first source byte as
 for Deflate; here it is always eight times the byte offset of the first byte of the field
 named (for a bitstream, of its first byte in memory). The first error in stream order is
