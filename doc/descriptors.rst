@@ -148,6 +148,11 @@ limits of this block:
 * dictionaries: a ``Dictionary_ID`` other than 0 ends the job with ``ZSTD_DICT``;
 * block maximum: a block whose ``Block_Size`` (or, for an RLE block, regenerated size) is over
   ``min(Window_Size, 131072)`` is ``ZSTD_BLOCK_SIZE``;
+* compressed blocks (this build): the literals and sequences sections are not built yet; a
+  block with ``Block_Type`` 2 ends the job with status 1 and ``UNSUPPORTED`` (``0x0A``) at the
+  block header's offset, after the block header's ``ZSTD_BLOCK_SIZE`` check and before its
+  ``OUT_OVERFLOW`` check (the output of the earlier blocks stays written), so the codes of
+  the literals and sequences sections are not raised;
 * content checksum: when the frame header's ``Content_Checksum_flag`` is set, the 4-byte
   checksum after the last block is checked against the low 32 bits of XXH64 (seed 0) of the
   frame's content; the record's ``checksum`` holds that value of the last frame whether or not
@@ -165,7 +170,8 @@ Rules of the frame walk that the tables below rely on:
   single-segment frame the ``Frame_Content_Size`` as the window (``ZSTD_WINDOW`` at that
   field). ``Unused_bit`` is not interpreted.
 * Block header, in this order, all at the block header: ``Block_Type`` 3
-  (``ZSTD_BLOCK_TYPE``); ``Block_Size`` over the block maximum (``ZSTD_BLOCK_SIZE``); then the
+  (``ZSTD_BLOCK_TYPE``); ``Block_Size`` over the block maximum (``ZSTD_BLOCK_SIZE``); in this
+  build ``Block_Type`` 2 (``UNSUPPORTED``, above); then the
   block's regenerated size (raw and RLE blocks: ``Block_Size``) over the destination's room
   left (``OUT_OVERFLOW``): nothing of that block is written.
 * The content size (``ZSTD_CONTENT_SIZE``) is judged after the frame's last block has been
@@ -339,7 +345,8 @@ Code   Name                Condition (zlib's message, where one)    Bit offset r
                            queue or format); nothing is written
 ====== =================== ======================================= ==========================
 
-Codes 0x01 to 0x0A are the descriptor checks above (offset 0). Inflate follows zlib's rules:
+Codes 0x01 to 0x0A are the descriptor checks above (offset 0), except ``UNSUPPORTED`` for a
+Zstandard compressed block (section "Zstandard frames"), at the block header. Inflate follows zlib's rules:
 an incomplete literal/length or distance code is accepted only when it is a single code of
 length 1, and an all-zero distance code is accepted (a block with no matches); bytes after the
 end of a zlib stream or the gzip trailer are not an error and are not counted as consumed.

@@ -1,0 +1,222 @@
+Zstandard decoder
+=================
+
+``rtl/zstd/`` holds the Zstandard frame decoder of the inflate lanes: ``amp_zstd_frame`` (the
+frame walk: frame and skippable-frame headers, block headers, raw and RLE blocks, the content
+size and content checksum checks) and ``amp_zstd_xxh64`` with ``amp_zstd_xxh_fin`` and
+``amp_zstd_mul64`` (the XXH64 content checksum). Every inflate lane has one of each; the
+server configuration has two lanes, bring-up one. The job format, the record and the error
+codes are in ``doc/descriptors.rst`` (section "Zstandard frames"); the format is "Zstandard
+Compression Format", version 0.4.3.
+
+Function
+--------
+
+A decompress job with ``format = 3`` runs on an inflate lane like a Deflate job: the queue
+manager checks the descriptor (``amp_qm_check``: format 3 is accepted for decompress; a
+compress job with format 3, and a decompress job with format 3 and any of first, last and
+middle, complete with ``UNSUPPORTED``), ``amp_inf_path`` gives it to a free lane, and the
+lane's controller ``amp_inf_ctrl`` starts the source read and, instead of the zlib or gzip
+header parser, hands the bit buffer and the lane's command path to ``amp_zstd_frame`` until the
+frame walk ends. The controller then ends the job as it ends a Deflate job (end marker to the
+copy engine, write done, read drain, result).
+
+What the Zstandard decoder shares with the Deflate decoder of the same lane:
+
+* the source reads: the lane's read-DMA requester (``amp_rd_if.requester``), the chunking
+  and read cap of ``amp_inf_rdreq`` (``doc/units/inflate_lane.rst``, "Source reads and their
+  cap"), unchanged;
+* the input bit buffer ``amp_inf_bitbuf``: the frame walk is byte-aligned and reads the 16-byte
+  view ``bytes_o`` at the bit pointer and ``avail``, ``in_end`` and the absolute bit offset;
+  it advances the buffer by up to 128 bits a cycle;
+* the copy engine (``doc/units/copy_engine.rst``): raw and RLE block bytes go to it as
+  ``LIT`` commands of up to 16 bytes in ``OUT`` mode, so they enter the 32 KiB history (for the
+  sequences of later blocks) and the output, at 16 bytes a cycle; the copy engine's ``COPY``
+  commands (16 bytes a cycle, replicated below distance 16) will carry the sequences' matches;
+* the command FIFO and its accounting in ``amp_inf_decode`` (``produced``, ``room``), which
+  the controller's stored-block path already uses;
+* the write requester (``amp_wr_if.requester``) through the copy engine's packer.
+
+The Deflate header parser, dynamic header parser, table fills and decode loop are idle during
+a Zstandard job.
+
+Interfaces
+----------
+
+The lane's interfaces do not change (``doc/units/inflate_lane.rst``, "Interfaces"):
+``job`` (``amp_job_if.engine``) at ``amp_inf_path``, and per lane ``rd``
+(``amp_rd_if.requester``), ``wr`` (``amp_wr_if.requester``), ``blk``
+(``amp_dbg_blk_if.lane``) and ``win_hist`` (``amp_dbg_win_if.tgt``). Inside the lane the
+Zstandard units have flat ports, as the lane's other sub-units do:
+
+``amp_zstd_frame #(AvailW)``:
+
+====================== ============== ======================================================
+Port                   Direction      Use
+====================== ============== ======================================================
+``clk_i``, ``rst_ni``  in             core clock, synchronous active-low reset
+``start_i``            in             one cycle: the controller enters its Zstandard state
+``run_i``              in             the job runs (no read error, no abort this cycle)
+``bytes_i``            in [127:0]     16 source bytes from the bit pointer (byte-aligned)
+``avail_i``            in             valid source bits from the bit pointer
+``in_end_i``           in             the source's last beat is in the bit buffer
+``abs_i``              in [31:0]      absolute bit offset of the bit pointer
+``adv_o``              out [7:0]      bit-buffer advance (a multiple of 8, at most 128)
+``chunk_valid_o``      out            a ``LIT`` command of ``chunk_bytes_o`` bytes in ``OUT`` mode
+``chunk_bytes_o``      out            1 to 16
+``chunk_data_o``       out [127:0]    the bytes, from bit 0
+``cmd_room_i``         in             the command FIFO has room for a command
+``room_i``             in [31:0]      ``dst_cap`` minus the bytes pushed so far
+``drained_i``          in             every pushed command is through the copy engine
+``xxh_clear_o``        out            one cycle: a Zstandard frame starts (checksum state reset)
+``xxh_final_o``        out            one cycle: the frame's content is all through the copy
+                                      engine; the checksum unit finalizes
+``xxh_done_i``         in             one cycle: ``xxh_value_i`` is final
+``xxh_value_i``        in [63:0]      XXH64 of the frame's content
+``done_o``             out            one cycle: the source ended at a frame boundary
+``fail_o``             out            one cycle: an error; ``fail_code_o``, ``fail_off_o``
+``checksum_o``         out [31:0]     the record's checksum (below)
+====================== ============== ======================================================
+
+``amp_zstd_xxh64``: ``clear_i`` (new stream, no bytes in flight), ``in_valid_i``,
+``in_data_i`` (16 bytes), ``in_bytes_i`` (1 to 16) from the copy engine's checksum feed (the
+bytes of ``OUT`` commands, in output order, the same beats ``amp_cksum`` takes), ``final_i``,
+``done_o``, ``value_o``, ``busy_o``. It takes a beat every cycle (no ready).
+
+Frame walk
+----------
+
+States of ``amp_zstd_frame`` (one field a cycle; every field's bytes must be in the bit buffer,
+or the source must have ended, before it is judged):
+
+============== ===========================================================================
+State          Work
+============== ===========================================================================
+``ZsMagic``    At a frame boundary: with no source byte left (``in_end`` and ``avail`` 0) the
+               job ends (``done_o``); 1 to 3 bytes left give ``INPUT_END``. Else the 4-byte
+               magic: ``0xFD2FB528`` to ``ZsFhd``, ``0x184D2A50`` to ``0x184D2A5F`` to
+               ``ZsSkipLen``, anything else ``ZSTD_MAGIC``
+``ZsSkipLen``  ``Frame_Size`` (4 bytes, little-endian)
+``ZsSkip``     the skippable frame's bytes passed over, 16 a cycle
+``ZsFhd``      the frame header in one cycle from the 16-byte view: ``Frame_Header_Descriptor``
+               and the optional ``Window_Descriptor``, ``Dictionary_ID`` and
+               ``Frame_Content_Size`` at offsets given by the descriptor's flags (at most 14
+               bytes); checks in stream order (below); ``Window_Size`` and the block maximum
+               ``min(Window_Size, 131072)`` registered; ``xxh_clear_o``
+``ZsBhdr``     ``Block_Header`` (3 bytes): ``Last_Block``, ``Block_Type``, ``Block_Size``; checks
+``ZsRaw``      raw block: ``Block_Size`` source bytes as ``LIT`` commands, up to 16 a cycle
+               (the block's rest, the bytes in the bit buffer, one command a cycle while the
+               FIFO has room)
+``ZsRleByte``  RLE block: the one source byte, registered
+``ZsRle``      the byte replicated as ``LIT`` commands of up to 16 bytes until ``Block_Size``
+               bytes are pushed
+``ZsDrain``    after the last block: every command through the copy engine (``drained_i``,
+               three cycles settled), then ``xxh_final_o``
+``ZsFinal``    waits for ``xxh_done_i``; the content size check
+``ZsCsum``     ``Content_Checksum`` (4 bytes, little-endian) against the low 32 bits of XXH64;
+               then ``ZsMagic``
+============== ===========================================================================
+
+Frame header checks, in stream order, each at the first byte of its field:
+``Reserved_bit`` set (``ZSTD_RESERVED``); ``Window_Descriptor`` with a window over 8 MiB
+(exponent above 13, or 13 with a non-zero mantissa: ``ZSTD_WINDOW``); ``Dictionary_ID`` not
+zero (``ZSTD_DICT``); in a single-segment frame, ``Frame_Content_Size`` (the window) over
+8,388,608 (``ZSTD_WINDOW`` at the content size field). ``Unused_bit`` is not interpreted. A
+field that passes the source's end gives ``INPUT_END`` before its value is judged (a check
+of an earlier field still wins). ``Frame_Content_Size`` of flag 1 is the 2-byte value plus
+256. A ``Frame_Content_Size`` above ``2**32 - 1`` is kept as "over" (the frame's content
+can never reach it: ``ZSTD_CONTENT_SIZE``, or an ``OUT_OVERFLOW`` first).
+
+Block header checks, in this order, at the block header's first byte: ``Block_Type`` 3
+(``ZSTD_BLOCK_TYPE``); ``Block_Size`` over the block maximum (``ZSTD_BLOCK_SIZE``; for an RLE
+block ``Block_Size`` is the regenerated size); ``Block_Type`` 2, a compressed block
+(``UNSUPPORTED``, a limit of this build: section "Not built yet"); the block's regenerated size
+(raw and RLE: ``Block_Size``) over ``room`` (``OUT_OVERFLOW``: nothing of the block is
+written). A raw block whose bytes pass the source's end gives ``INPUT_END`` after the bytes
+before the end have been written.
+
+After the last block: the frame's content (the bytes regenerated by its blocks, a 32-bit count)
+against ``Frame_Content_Size`` when the header has one (``ZSTD_CONTENT_SIZE`` at the last block
+header), then, when ``Content_Checksum_flag`` is set, the checksum field (``ZSTD_CHECKSUM`` at
+its first byte; a field cut by the source's end is ``INPUT_END``).
+
+Result fields:
+
+* ``consumed``: ``src_len`` when the job ends at a frame boundary; on an error
+  ``err_bit_offset / 8``;
+* ``produced``: destination bytes written (the write DMA's count);
+* ``checksum``: the low 32 bits of XXH64 (seed 0) of the content of the last Zstandard frame
+  whose walk reached ``ZsFinal``, whether or not it carries a checksum; ``0x51D8E999`` (XXH64 of
+  no bytes) when no frame got there (only skippable frames, or an error in the first frame);
+* ``err_code``, ``err_bit_offset``: the first error in stream order and eight times the byte
+  offset of the field named in ``doc/descriptors.rst``; read errors, aborts and write errors as
+  for Deflate jobs.
+
+Content checksum (``amp_zstd_xxh64``)
+-------------------------------------
+
+XXH64 with seed 0 ("Zstandard Compression Format", section "Content_Checksum", which names
+XXH64) of each frame's content, taken from the copy engine's output at up to 16 bytes a cycle,
+so that sequences' copies are covered when they are built. Every beat is taken (no ready).
+
+* Stripe packer: a 32-byte stripe register and a fill count ``f`` (0 to 31). A beat of ``k``
+  bytes is placed at byte ``f`` (a byte rotation of 48 bytes); when ``f + k >= 32`` the low 32
+  bytes leave as a stripe and the rest stays with ``f + k - 32``. Since ``k <= 16``, stripes
+  leave at least two cycles apart.
+* Input multiply, per stripe, the four 8-byte lanes ``x_i`` (little-endian) times ``PRIME64_2``
+  in two stages (``amp_zstd_mul64``: sixteen-by-sixteen partial products, then their sum): ``m_i
+  = x_i * PRIME64_2 mod 2**64``. Not in a loop.
+* Round loop, two cycles a stripe for the four lanes in parallel, on ``u_i = acc_i + m_i`` (the
+  next stripe's ``m_i`` already added): cycle B registers the partial products of
+  ``rotl(u_i, 31) * PRIME64_1``; cycle C sums them with the next stripe's ``m_i`` into the new
+  ``u_i``. Folding the add of the next input into the product sum keeps one carry-propagate
+  add in the loop; a round waits in B until the next stripe's ``m_i`` is there or the frame's
+  end is given, and the last round sums without an ``m_i`` into the final ``acc_i``. The first
+  stripe's C cycle adds ``m_i`` to the seed values. One stripe per two cycles is 16 bytes a
+  cycle, the copy engine's rate.
+* Finalizer (``amp_zstd_xxh_fin``), after ``final_i`` with the stripes through the loop: the
+  convergence of the four lanes and four merges (frames of 32 bytes or more) or
+  ``PRIME64_5``, the length, the 0 to 31 bytes left in the packer (8-byte lanes, one 4-byte
+  word, single bytes) and the avalanche, one operation at a time on one two-stage
+  ``amp_zstd_mul64``: at most about 80 cycles a frame.
+
+Stages at 500 MHz: ``amp_zstd_mul64`` stage 1 is one 16x16 multiply (the partial products of
+``i + j <= 3``; those of ``i + j = 3`` only to 16 bits), stage 2 an 11-term sum to 64 bits
+(a compressor tree and one 64-bit carry-propagate add). The 64-bit add is longer than the
+32-bit add of the project's stage budget; it has not been timed (section "Verification
+status").
+
+Latency and throughput
+----------------------
+
+* Frame header: 1 cycle for the magic, 1 for the header; a skippable frame 2 cycles plus
+  ``ceil(Frame_Size / 16)``.
+* Block header: 1 cycle. Raw block: 1 cycle per 16 bytes (the copy engine's rate and the
+  source's: under the lane's read cap the source arrives at about 19 bytes a cycle in the
+  server configuration at 200-cycle reads, ``doc/units/inflate_lane.rst``). RLE block: 1 cycle
+  for the byte, then 1 cycle per 16 bytes.
+* Frame end: the drain of the copy engine (a few cycles after the last command), the XXH64
+  finalizer (up to about 80 cycles) and 1 cycle for the checksum field, per frame.
+
+These are design figures from the pipeline above, not measured.
+
+Not built yet
+-------------
+
+* Compressed blocks (``Block_Type`` 2): the literals section (raw, RLE, Huffman-coded with
+  the tree description and the one- and four-stream decoders, treeless), the sequences section
+  (FSE tables, the sequence bitstream, repeat offsets) and sequence execution through the
+  copy engine. In this build a compressed block ends the job with status 1 and
+  ``UNSUPPORTED`` (``0x0A``) at the block header's offset, after the checks of its block
+  header listed above; the codes ``0x46`` to ``0x4F`` other than ``0x45`` are not raised.
+* History beyond the lane's 32 KiB (read back from the destination) is needed only by
+  sequences and is not built.
+* The lane's debug events count no Zstandard symbols; a Zstandard block end does not raise
+  ``block_end``, and the block-boundary hold does not stop between Zstandard blocks.
+
+Verification status
+-------------------
+
+The tests of this unit are written from this page and ``doc/descriptors.rst`` by another
+engineer; what was run is in the project's known-issues list and test plan. Timing and area
+of the new logic have not been measured yet.
