@@ -35,7 +35,8 @@ package amp_pkg;
   typedef enum logic [7:0] {
     FmtRaw  = 8'd0,
     FmtZlib = 8'd1,
-    FmtGzip = 8'd2
+    FmtGzip = 8'd2,
+    FmtZstd = 8'd3   // Zstandard frames, decompress only
   } amp_format_e;
 
   typedef enum logic [7:0] {
@@ -84,52 +85,73 @@ package amp_pkg;
   // the bit offset that the completion reports with it.
   // ---------------------------------------------------------------------------------------------
   typedef enum logic [7:0] {
-    ErrNone        = 8'h00,
+    ErrNone            = 8'h00,
     // Descriptor field errors.
-    ErrBadOpcode   = 8'h01,
-    ErrBadFormat   = 8'h02,
-    ErrBadLevel    = 8'h03,
-    ErrBadHuff     = 8'h04,
-    ErrBadLanes    = 8'h05,
-    ErrBadPrime    = 8'h06,
-    ErrBadLength   = 8'h07,
-    ErrBadAddr     = 8'h08,
-    ErrBadFlags    = 8'h09,
-    ErrUnsupported = 8'h0a,
+    ErrBadOpcode       = 8'h01,
+    ErrBadFormat       = 8'h02,
+    ErrBadLevel        = 8'h03,
+    ErrBadHuff         = 8'h04,
+    ErrBadLanes        = 8'h05,
+    ErrBadPrime        = 8'h06,
+    ErrBadLength       = 8'h07,
+    ErrBadAddr         = 8'h08,
+    ErrBadFlags        = 8'h09,
+    ErrUnsupported     = 8'h0a,
     // Memory errors.
-    ErrRdSlverr    = 8'h10,
-    ErrRdDecerr    = 8'h11,
-    ErrWrSlverr    = 8'h12,
-    ErrWrDecerr    = 8'h13,
-    ErrGatherList  = 8'h14,  // gather job: read past the list's elements, or a bad entry
+    ErrRdSlverr        = 8'h10,
+    ErrRdDecerr        = 8'h11,
+    ErrWrSlverr        = 8'h12,
+    ErrWrDecerr        = 8'h13,
+    ErrGatherList      = 8'h14,  // gather job: read past the list's elements, or a bad entry
     // Job control.
-    ErrAborted     = 8'h18,
-    ErrOutOverflow = 8'h19,
+    ErrAborted         = 8'h18,
+    ErrOutOverflow     = 8'h19,
     // Inflate: zlib and gzip wrappers.
-    ErrHdrCheck    = 8'h20,
-    ErrHdrMethod   = 8'h21,
-    ErrHdrWindow   = 8'h22,
-    ErrHdrFlags    = 8'h23,
-    ErrHdrCrc      = 8'h24,
-    ErrHdrDict     = 8'h25,
+    ErrHdrCheck        = 8'h20,
+    ErrHdrMethod       = 8'h21,
+    ErrHdrWindow       = 8'h22,
+    ErrHdrFlags        = 8'h23,
+    ErrHdrCrc          = 8'h24,
+    ErrHdrDict         = 8'h25,
     // Inflate: block layer.
-    ErrBlockType   = 8'h26,
-    ErrStoredLen   = 8'h27,
-    ErrTooManySyms = 8'h28,
-    ErrClSet       = 8'h29,
-    ErrBlRepeat    = 8'h2a,
-    ErrMissingEob  = 8'h2b,
-    ErrLitLenSet   = 8'h2c,
-    ErrDistSet     = 8'h2d,
-    ErrLitLenCode  = 8'h2e,
-    ErrDistCode    = 8'h2f,
-    ErrDistTooFar  = 8'h30,
+    ErrBlockType       = 8'h26,
+    ErrStoredLen       = 8'h27,
+    ErrTooManySyms     = 8'h28,
+    ErrClSet           = 8'h29,
+    ErrBlRepeat        = 8'h2a,
+    ErrMissingEob      = 8'h2b,
+    ErrLitLenSet       = 8'h2c,
+    ErrDistSet         = 8'h2d,
+    ErrLitLenCode      = 8'h2e,
+    ErrDistCode        = 8'h2f,
+    ErrDistTooFar      = 8'h30,
     // Inflate: trailer and input.
-    ErrDataCheck   = 8'h31,
-    ErrLengthCheck = 8'h32,
-    ErrInputEnd    = 8'h33,
+    ErrDataCheck       = 8'h31,
+    ErrLengthCheck     = 8'h32,
+    ErrInputEnd        = 8'h33,
     // Inflate: stateful jobs.
-    ErrCtxInvalid  = 8'h34
+    ErrCtxInvalid      = 8'h34,
+    // Zstandard frames: frame and block layer.
+    ErrZstdMagic       = 8'h40,
+    ErrZstdReserved    = 8'h41,
+    ErrZstdWindow      = 8'h42,
+    ErrZstdDict        = 8'h43,
+    ErrZstdBlockType   = 8'h44,
+    ErrZstdBlockSize   = 8'h45,
+    // Zstandard frames: literals and sequences sections.
+    ErrZstdLiterals    = 8'h46,
+    ErrZstdHufTree     = 8'h47,
+    ErrZstdHufStream   = 8'h48,
+    ErrZstdTreeless    = 8'h49,
+    ErrZstdFseTable    = 8'h4a,
+    ErrZstdSeqHeader   = 8'h4b,
+    ErrZstdSeqStream   = 8'h4c,
+    ErrZstdLitOverrun  = 8'h4d,
+    ErrZstdOffset      = 8'h4e,
+    ErrZstdBlockOutput = 8'h4f,
+    // Zstandard frames: frame end.
+    ErrZstdChecksum    = 8'h50,
+    ErrZstdContentSize = 8'h51
   } amp_err_e;
 
   typedef enum logic [7:0] {

@@ -4,8 +4,10 @@
 //   address is unusable (no record can be written: the queue takes a fault instead). A nop is
 //   checked only for its flags, reserved bytes and completion address. Stateful jobs (first,
 //   middle or last) need a usable ctx_addr; the middle flag is defined for
-//   decompress only. A gather job needs a non-empty list (BAD_LENGTH otherwise). This build
-//   reports UNSUPPORTED for first or last alone on a compress job.
+//   decompress only. A gather job needs a non-empty list (BAD_LENGTH otherwise). Format 3
+//   (Zstandard frames) is decompress-only and stateless. This build reports UNSUPPORTED for
+//   first or last alone on a compress job, format 3 on a compress job, and format 3 on a
+//   stateful decompress job.
 // Latency: combinational; the fetch registers the flags (stage A1) and picks the first (A2).
 // Handshakes: none.
 module amp_qm_check #(
@@ -42,6 +44,7 @@ module amp_qm_check #(
   logic       is_cmp;
   logic       is_dec;
   logic       is_job;
+  logic       is_zstd;
   logic       first;
   logic       last;
   logic       middle;
@@ -59,6 +62,7 @@ module amp_qm_check #(
     is_dec     = (opcode == 8'(amp_pkg::OpDecompress));
     is_job     = is_cmp || is_dec;
     is_nop_o   = (opcode == 8'(amp_pkg::OpNop));
+    is_zstd    = (format == 8'(amp_pkg::FmtZstd));
     first      = desc_i.flags[amp_pkg::FlagFirstBit];
     last       = desc_i.flags[amp_pkg::FlagLastBit];
     middle     = desc_i.flags[amp_pkg::FlagMiddleBit];
@@ -73,7 +77,7 @@ module amp_qm_check #(
   always_comb begin
     err_flags_o = '0;
     err_flags_o[ChkOpcode] = (opcode > 8'd2);
-    err_flags_o[ChkFormat] = is_job && (format > 8'd2);
+    err_flags_o[ChkFormat] = is_job && (format > 8'(amp_pkg::FmtZstd));
     err_flags_o[ChkLevel] = is_cmp && (level > 8'd1);
     err_flags_o[ChkHuff] = is_cmp && (huff > 8'd3);
     err_flags_o[ChkLanes] = is_cmp && (32'(desc_i.lanes) > NumCmpLanes);
@@ -89,7 +93,8 @@ module amp_qm_check #(
     err_flags_o[ChkFlags]  = ((desc_i.flags & ~amp_pkg::FlagsDefinedMask) != '0) || bad_middle ||
                              (desc_i.reserved0 != '0) || (desc_i.reserved1 != '0) ||
                              (desc_i.reserved2 != '0);
-    err_flags_o[ChkUnsupported] = is_job && is_cmp && stateful;
+    err_flags_o[ChkUnsupported] = (is_cmp && (stateful || is_zstd)) ||
+                                  (is_dec && is_zstd && stateful);
     cmpl_bad_o = cmpl_bad;
   end
 
