@@ -85,6 +85,9 @@ Encoder, bit packer (x4)    code look-up and packing of 8 tokens a cycle, block 
                             and gzip headers and trailers (``encoder.rst``)
 Inflate lane (x2)           headers, two-level decode tables, one symbol a cycle, stored blocks,
                             error detection with bit offsets (``inflate_lane.rst``)
+Zstandard decoder (x2)      in each inflate lane: frame walk, skippable frames, raw and RLE
+                            blocks, content size, XXH64 content checksum at 16 B a cycle;
+                            compressed blocks not built yet (``zstd_decoder.rst``)
 Copy engine (x2)            32 KiB history, 16 B a cycle copies with replication and bypass,
                             context save and restore (``copy_engine.rst``)
 Debug and performance       48 counters over events of every unit, job trace ring, 4 KiB event

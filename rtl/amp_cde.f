@@ -44,6 +44,10 @@ rtl/huff/amp_huff_codes.sv
 rtl/huff/amp_huff_out.sv
 rtl/huff/amp_huff_builder.sv
 rtl/cmp/amp_cmp_path.sv
+rtl/inflate/amp_zstd_mul64.sv
+rtl/inflate/amp_zstd_xxh_fin.sv
+rtl/inflate/amp_zstd_xxh64.sv
+rtl/inflate/amp_zstd_frame.sv
 rtl/copy/amp_copy_engine.sv
 rtl/copy/amp_copy_pack.sv
 rtl/enc/amp_enc_tab.sv

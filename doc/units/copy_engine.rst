@@ -16,7 +16,8 @@ The engine takes the lane's commands in order and turns them into the output byt
 * ``END``: the end of the job's output; the packer sends the last beat.
 
 The stream goes to the lane's ``amp_wr_if`` at the AXI width, and 16 bytes a cycle to the
-checksum unit ``amp_cksum #(.Bytes(16))``. The history is 32 KiB per lane in both
+checksum unit ``amp_cksum #(.Bytes(16))`` and to the XXH64 unit ``amp_zstd_xxh64`` of Zstandard
+frames (``doc/units/zstd_decoder.rst``). The history is 32 KiB per lane in both
 configurations (``amp_cfg_pkg::InflateHistBytes``).
 
 Interfaces
@@ -36,6 +37,11 @@ Port               Type                     Use
 ``crc_o``          out                      CRC-32 of the output so far
 ``adler_o``        out                      Adler-32 of the output so far
 ``ck_busy_o``      out                      checksum not final
+``xxh_clear_i``    in                       XXH64 state reset (a Zstandard frame starts; also
+                                            with ``start_i``)
+``xxh_final_i``    in                       XXH64 of the bytes so far wanted (the engine idle)
+``xxh_done_o``     out                      one cycle: ``xxh_value_o`` final
+``xxh_value_o``    out                      XXH64 (seed 0) of the output since the clear
 ``done_*``         valid (pulse)            write finished: error and bytes written
 ``wr``             ``amp_wr_if.requester``  destination writes (the job's output, the record)
 ``win_en_i``       in                       debug-window reads allowed (lane idle or held)

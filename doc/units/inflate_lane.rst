@@ -28,6 +28,11 @@ Block types:
   ``amp_inf_fill`` units (literal/length and distance, in parallel); then the block is decoded
   as a fixed one.
 
+Zstandard frames (``format = 3``): after the source range request the controller hands the bit
+buffer and the command path to the frame walk ``amp_zstd_frame`` (state ``StZstd``) instead of
+the header parser and the block layer, and ends the job as for Deflate when the walk ends
+(``doc/units/zstd_decoder.rst``).
+
 Jobs with ``flags.gather`` set complete with ``UNSUPPORTED`` (offset 0). Stateful jobs (first,
 middle and last jobs of one stream, ``doc/descriptors.rst``) save and restore the stream's state
 through the context record (section "Stateful jobs" below).
@@ -115,7 +120,9 @@ Lane structure
                                           │ commands (FIFO, 8 entries)
                                           v
                                      amp_copy_engine ──> wr (destination, context record)
-                                          └──> amp_cksum (output checksum)
+                                          └──> amp_cksum (output checksum), amp_zstd_xxh64
+                                └──> amp_zstd_frame (Zstandard frames, raw and RLE blocks)
+                                          │ LIT commands into the same FIFO
    rd beats ──> amp_inf_ctx (capture and replay buffers, record header, save writes)
    amp_inf_rdreq: the source and record reads in chunks under the read cap
 

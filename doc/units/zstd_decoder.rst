@@ -1,13 +1,14 @@
 Zstandard decoder
 =================
 
-``rtl/zstd/`` holds the Zstandard frame decoder of the inflate lanes: ``amp_zstd_frame`` (the
-frame walk: frame and skippable-frame headers, block headers, raw and RLE blocks, the content
-size and content checksum checks) and ``amp_zstd_xxh64`` with ``amp_zstd_xxh_fin`` and
-``amp_zstd_mul64`` (the XXH64 content checksum). Every inflate lane has one of each; the
-server configuration has two lanes, bring-up one. The job format, the record and the error
-codes are in ``doc/descriptors.rst`` (section "Zstandard frames"); the format is "Zstandard
-Compression Format", version 0.4.3.
+The ``amp_zstd_*`` files of ``rtl/inflate/`` hold the Zstandard frame decoder of the inflate
+lanes (part of the lane, as its other sub-units): ``amp_zstd_frame`` (the frame walk: frame and
+skippable-frame headers, block headers, raw and RLE blocks, the content size and content
+checksum checks) and ``amp_zstd_xxh64`` with ``amp_zstd_xxh_fin`` and ``amp_zstd_mul64`` (the
+XXH64 content checksum). Every inflate lane has one of each; the server configuration has two
+lanes, bring-up one. The job format, the record and the error codes are in
+``doc/descriptors.rst`` (section "Zstandard frames"); the format is "Zstandard Compression
+Format", version 0.4.3.
 
 Function
 --------
@@ -72,7 +73,7 @@ Port                   Direction      Use
 ``xxh_final_o``        out            one cycle: the frame's content is all through the copy
                                       engine; the checksum unit finalizes
 ``xxh_done_i``         in             one cycle: ``xxh_value_i`` is final
-``xxh_value_i``        in [63:0]      XXH64 of the frame's content
+``xxh_value_i``        in [31:0]      low 32 bits of XXH64 of the frame's content
 ``done_o``             out            one cycle: the source ended at a frame boundary
 ``fail_o``             out            one cycle: an error; ``fail_code_o``, ``fail_off_o``
 ``checksum_o``         out [31:0]     the record's checksum (below)
@@ -81,7 +82,9 @@ Port                   Direction      Use
 ``amp_zstd_xxh64``: ``clear_i`` (new stream, no bytes in flight), ``in_valid_i``,
 ``in_data_i`` (16 bytes), ``in_bytes_i`` (1 to 16) from the copy engine's checksum feed (the
 bytes of ``OUT`` commands, in output order, the same beats ``amp_cksum`` takes), ``final_i``,
-``done_o``, ``value_o``, ``busy_o``. It takes a beat every cycle (no ready).
+``done_o``, ``value_o`` (64 bits). It takes a beat every cycle (no ready). It sits in the copy
+engine (``amp_copy_engine`` ports ``xxh_clear_i``, ``xxh_final_i``, ``xxh_done_o``,
+``xxh_value_o``, also on ``amp_copy_engine_flat``), beside ``amp_cksum``, on the same beats.
 
 Frame walk
 ----------
@@ -98,11 +101,12 @@ State          Work
                ``ZsSkipLen``, anything else ``ZSTD_MAGIC``
 ``ZsSkipLen``  ``Frame_Size`` (4 bytes, little-endian)
 ``ZsSkip``     the skippable frame's bytes passed over, 16 a cycle
-``ZsFhd``      the frame header in one cycle from the 16-byte view: ``Frame_Header_Descriptor``
-               and the optional ``Window_Descriptor``, ``Dictionary_ID`` and
-               ``Frame_Content_Size`` at offsets given by the descriptor's flags (at most 14
-               bytes); checks in stream order (below); ``Window_Size`` and the block maximum
-               ``min(Window_Size, 131072)`` registered; ``xxh_clear_o``
+``ZsFhd``      ``Frame_Header_Descriptor``: the reserved bit; the sizes and offsets of the
+               fields after it registered (one cycle)
+``ZsFields``   ``Window_Descriptor``, ``Dictionary_ID`` and ``Frame_Content_Size`` in one cycle
+               from the 16-byte view, at the registered offsets (at most 13 bytes); checks in
+               stream order (below); ``Window_Size`` and the block maximum ``min(Window_Size,
+               131072)`` registered; ``xxh_clear_o``
 ``ZsBhdr``     ``Block_Header`` (3 bytes): ``Last_Block``, ``Block_Type``, ``Block_Size``; checks
 ``ZsRaw``      raw block: ``Block_Size`` source bytes as ``LIT`` commands, up to 16 a cycle
                (the block's rest, the bytes in the bit buffer, one command a cycle while the
@@ -110,8 +114,9 @@ State          Work
 ``ZsRleByte``  RLE block: the one source byte, registered
 ``ZsRle``      the byte replicated as ``LIT`` commands of up to 16 bytes until ``Block_Size``
                bytes are pushed
-``ZsDrain``    after the last block: every command through the copy engine (``drained_i``,
-               three cycles settled), then ``xxh_final_o``
+``ZsDrain``    after the last block: every command through the copy engine (``drained_i``:
+               command FIFO empty, copy engine idle, so every byte has entered the XXH64
+               unit), then ``xxh_final_o``
 ``ZsFinal``    waits for ``xxh_done_i``; the content size check
 ``ZsCsum``     ``Content_Checksum`` (4 bytes, little-endian) against the low 32 bits of XXH64;
                then ``ZsMagic``
@@ -159,6 +164,7 @@ XXH64 with seed 0 ("Zstandard Compression Format", section "Content_Checksum", w
 XXH64) of each frame's content, taken from the copy engine's output at up to 16 bytes a cycle,
 so that sequences' copies are covered when they are built. Every beat is taken (no ready).
 
+* Input register: the beat, with the bytes above its count zeroed.
 * Stripe packer: a 32-byte stripe register and a fill count ``f`` (0 to 31). A beat of ``k``
   bytes is placed at byte ``f`` (a byte rotation of 48 bytes); when ``f + k >= 32`` the low 32
   bytes leave as a stripe and the rest stays with ``f + k - 32``. Since ``k <= 16``, stripes
@@ -170,10 +176,15 @@ so that sequences' copies are covered when they are built. Every beat is taken (
   next stripe's ``m_i`` already added): cycle B registers the partial products of
   ``rotl(u_i, 31) * PRIME64_1``; cycle C sums them with the next stripe's ``m_i`` into the new
   ``u_i``. Folding the add of the next input into the product sum keeps one carry-propagate
-  add in the loop; a round waits in B until the next stripe's ``m_i`` is there or the frame's
-  end is given, and the last round sums without an ``m_i`` into the final ``acc_i``. The first
-  stripe's C cycle adds ``m_i`` to the seed values. One stripe per two cycles is 16 bytes a
-  cycle, the copy engine's rate.
+  add in the loop; a stripe's round starts (cycle B) only once the next stripe's ``m_i`` is
+  there or the frame's end is given, and the last round sums without an ``m_i`` into the final
+  ``acc_i``. The first stripe's ``m_i`` is added to the seed values by a separate 64-bit
+  add. One stripe per two cycles is 16 bytes a cycle, the copy engine's rate; a stripe leaves
+  the packer at least two cycles after the one before (a beat holds at most 16 bytes), so a
+  lane product is never overwritten before its round (both checked by
+  ``amp_zstd_xxh64_chk``).
+* The unit is cleared at each frame's header (``xxh_clear``) and at every job's start; it
+  also takes the output of Deflate jobs, whose value is not used.
 * Finalizer (``amp_zstd_xxh_fin``), after ``final_i`` with the stripes through the loop: the
   convergence of the four lanes and four merges (frames of 32 bytes or more) or
   ``PRIME64_5``, the length, the 0 to 31 bytes left in the packer (8-byte lanes, one 4-byte
@@ -189,7 +200,7 @@ status").
 Latency and throughput
 ----------------------
 
-* Frame header: 1 cycle for the magic, 1 for the header; a skippable frame 2 cycles plus
+* Frame header: 1 cycle for the magic, 1 for the descriptor, 1 for its fields; a skippable frame 2 cycles plus
   ``ceil(Frame_Size / 16)``.
 * Block header: 1 cycle. Raw block: 1 cycle per 16 bytes (the copy engine's rate and the
   source's: under the lane's read cap the source arrives at about 19 bytes a cycle in the

@@ -21,6 +21,9 @@ dv/assertions/amp_inf_fill_chk.sv
 dv/assertions/amp_inf_dyn_hdr_chk.sv
 dv/assertions/amp_inf_rdreq_chk.sv
 dv/assertions/amp_inf_bind.sv
+dv/assertions/amp_zstd_chk.sv
+dv/assertions/amp_zstd_xxh64_chk.sv
+dv/assertions/amp_zstd_bind.sv
 dv/assertions/amp_top_bind.sv
 dv/assertions/amp_huff_chk.sv
 dv/assertions/amp_huff_out_chk.sv

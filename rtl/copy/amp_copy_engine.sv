@@ -6,7 +6,8 @@
 //   amounts C0 computed, and the tail register, which covers the bytes not yet visible in the
 //   RAM (the assembly register and the word written in the read's cycle) and replicates copies
 //   with a distance below 16. C1 writes whole aligned 16-byte words to two history banks (even
-//   and odd words, 32 KiB in all), feeds the checksum unit and the chunk FIFO; amp_copy_pack
+//   and odd words, 32 KiB in all), feeds the checksum units (CRC-32 and Adler-32 in amp_cksum,
+//   XXH64 of Zstandard frames in amp_zstd_xxh64) and the chunk FIFO; amp_copy_pack
 //   packs the chunks to AXI width. Command modes: OUT (history and output), HIST (history
 //   only: a context restore), RAW (output only, history and position unchanged: the writes of
 //   a context save, a RAW copy reads the history back). wopen_i opens a further write (the
@@ -46,6 +47,12 @@ module amp_copy_engine
     output logic               [31:0] crc_o,
     output logic               [31:0] adler_o,
     output logic                      ck_busy_o,
+    // XXH64 of the output (a Zstandard frame's content): clear at a frame start, final at its
+    // end once the engine is idle; done pulses with the value
+    input  logic                      xxh_clear_i,
+    input  logic                      xxh_final_i,
+    output logic                      xxh_done_o,
+    output logic               [63:0] xxh_value_o,
     // End of the job's write
     output logic                      done_valid_o,
     output amp_pkg::amp_err_e         done_err_o,
@@ -514,6 +521,18 @@ module amp_copy_engine
       .crc_o       (crc_o),
       .adler_o     (adler_o),
       .busy_o      (ck_busy_o)
+  );
+
+  amp_zstd_xxh64 u_xxh64 (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .clear_i   (xxh_clear_i || start_i),
+      .in_valid_i(c1_data && c1_mode_q == ModeOut),
+      .in_data_i (chunk),
+      .in_bytes_i(c1_n_q),
+      .final_i   (xxh_final_i),
+      .done_o    (xxh_done_o),
+      .value_o   (xxh_value_o)
   );
 
   // Idle: no command being cut, no chunk in C1 (the packer may still hold bytes)

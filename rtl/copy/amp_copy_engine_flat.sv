@@ -36,6 +36,11 @@ module amp_copy_engine_flat
     output logic              [        31:0] crc_o,
     output logic              [        31:0] adler_o,
     output logic                             ck_busy_o,
+    // XXH64 of the output (Zstandard frames)
+    input  logic                             xxh_clear_i,
+    input  logic                             xxh_final_i,
+    output logic                             xxh_done_o,
+    output logic              [        63:0] xxh_value_o,
     // End of the job's write
     output logic                             done_valid_o,
     output amp_pkg::amp_err_e                done_err_o,
@@ -122,6 +127,10 @@ module amp_copy_engine_flat
       .crc_o          (crc_o),
       .adler_o        (adler_o),
       .ck_busy_o      (ck_busy_o),
+      .xxh_clear_i    (xxh_clear_i),
+      .xxh_final_i    (xxh_final_i),
+      .xxh_done_o     (xxh_done_o),
+      .xxh_value_o    (xxh_value_o),
       .done_valid_o   (done_valid_o),
       .done_err_o     (done_err_o),
       .done_bytes_o   (done_bytes_o),

@@ -9,6 +9,10 @@ rtl/inflate/amp_inf_rdreq.sv
 rtl/inflate/amp_inf_restore.sv
 rtl/inflate/amp_inf_ctrl.sv
 rtl/inflate/amp_inf_ctx.sv
+rtl/inflate/amp_zstd_mul64.sv
+rtl/inflate/amp_zstd_xxh_fin.sv
+rtl/inflate/amp_zstd_xxh64.sv
+rtl/inflate/amp_zstd_frame.sv
 rtl/copy/amp_copy_pack.sv
 rtl/copy/amp_copy_engine.sv
 rtl/inflate/amp_inf_lane.sv

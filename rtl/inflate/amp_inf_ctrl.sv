@@ -8,7 +8,8 @@
 //   offset. Stateful jobs: a middle or last job reads the context record in front of its
 //   source (header, history to the copy engine, replay of a dynamic header, skip to the
 //   resume point); a first or middle job whose source ends inside the stream saves the
-//   record through amp_inf_ctx. Gather lists complete with ErrUnsupported.
+//   record through amp_inf_ctx. A Zstandard job (format 3) hands the bit buffer and the
+//   command path to amp_zstd_frame instead of the header parser and the block layer.
 // Latency: block header 1 cycle; stored block 2 cycles + 1 per 16 bytes; trailer after the
 //   copy engine and the checksum are idle (3 cycles of settle) + 1 cycle per field.
 // Handshakes: job_valid_i/job_ready_o and done_valid_o/done_ready_i AXI-style; rd_req_valid_o
@@ -123,7 +124,15 @@ module amp_inf_ctrl
     input  logic                                       hold_i,
     input  logic                                       step_i,
     output logic                                       held_o,
-    output logic                                       stored_end_o
+    output logic                                       stored_end_o,
+    // Zstandard frame walk (format 3): start, enable, end, first error, record checksum
+    output logic                                       zs_start_o,
+    output logic                                       zs_run_o,
+    input  logic                                       zs_done_i,
+    input  logic                                       zs_fail_i,
+    input  amp_pkg::amp_err_e                          zs_fail_code_i,
+    input  logic                     [           31:0] zs_fail_off_i,
+    input  logic                     [           31:0] zs_checksum_i
 );
 
   typedef enum logic [4:0] {
@@ -135,6 +144,7 @@ module amp_inf_ctrl
     StReplay,
     StHdrGo,
     StHdr,
+    StZstd,
     StBhdr,
     StSalign,
     StSlen,
@@ -199,6 +209,7 @@ module amp_inf_ctrl
   logic                              st_middle;
   logic                              st_last;
   logic                              stateful;
+  logic                              zstd;
   logic                              restore;
   logic                              save_ok;
   logic                              save_now;
@@ -258,6 +269,8 @@ module amp_inf_ctrl
     stateful  = st_first || st_middle || st_last;
     restore   = st_middle || st_last;
     save_ok   = st_first || st_middle;
+    // Zstandard frames: stateless only (the queue manager rejects the stateful kinds)
+    zstd      = (desc_q.format == amp_pkg::FmtZstd);
   end
 
   // Restore of a middle or last job: record header, history, skips (the controller's restore
@@ -403,6 +416,7 @@ module amp_inf_ctrl
     late_code       = amp_pkg::ErrNone;
     bnd_set         = 1'b0;
     fill_clear_o    = 1'b0;
+    zs_start_o      = 1'b0;
     dyn_start_o     = 1'b0;
     dec_job_start_o = 1'b0;
     dec_start_o     = 1'b0;
@@ -439,9 +453,10 @@ module amp_inf_ctrl
       StStart: begin
         rd_req_valid_o = 1'b1;
         if (rd_req_ready_i) begin
-          hdr_start_o = !restore;
+          hdr_start_o = !restore && !zstd;
+          zs_start_o  = zstd;
           rs_start    = restore;
-          state_d     = restore ? StRestore : StHdr;
+          state_d     = restore ? StRestore : (zstd ? StZstd : StHdr);
         end
       end
       // Restore: record header, checks, history, skip to the resume point (amp_inf_restore);
@@ -501,6 +516,18 @@ module amp_inf_ctrl
           fail_off  = hdr_err_off_i;
         end else if (hdr_done_i) begin
           state_d = StBhdr;
+        end
+      end
+      // Zstandard frames (amp_zstd_frame drives the bit buffer and the commands)
+      StZstd: begin
+        if (zs_fail_i) begin
+          fail      = 1'b1;
+          fail_code = zs_fail_code_i;
+          fail_off  = zs_fail_off_i;
+        end else if (zs_done_i) begin
+          consumed_en = 1'b1;
+          consumed_d  = desc_q.src_len;
+          state_d     = StFinish;
         end
       end
       // Block header: BFINAL and BTYPE (after a block end, not while held)
@@ -757,6 +784,8 @@ module amp_inf_ctrl
   assign chunk_bytes_o = (state_q == StRestore) ? rs_hist_bytes : CopyCntW'(s_n);
   assign chunk_data_o = bytes_i;
   assign rd_run_o = job_run;
+  // The frame walk moves only in its state, with no read error and no abort this cycle
+  assign zs_run_o = (state_q == StZstd) && (rd_err_i == 2'b00) && !abort_i;
   // While the job's reads drain, beats are taken and dropped, so that a chunk request still
   // waiting for the read DMA is taken (the DMA frees IDs only as beats leave it) before the
   // cancel
@@ -910,13 +939,14 @@ module amp_inf_ctrl
     end
     if (restore) used = (consumed_q > RecordBytes) ? (consumed_q - RecordBytes) : '0;
     if (save_pend_q) used = desc_q.src_len;
-    result_o.err_code       = failed ? err_code_q : amp_pkg::ErrNone;
+    result_o.err_code = failed ? err_code_q : amp_pkg::ErrNone;
     result_o.err_bit_offset = failed ? off : '0;
-    result_o.consumed       = failed ? (off >> 3) : used;
-    result_o.produced       = written_q;
-    result_o.checksum       = (desc_q.format == amp_pkg::FmtZlib) ? adler_i : crc_i;
-    done_valid_o            = (state_q == StReport);
-    busy_o                  = (state_q != StIdle);
+    result_o.consumed = failed ? (off >> 3) : used;
+    result_o.produced = written_q;
+    result_o.checksum       = zstd ? zs_checksum_i :
+                              ((desc_q.format == amp_pkg::FmtZlib) ? adler_i : crc_i);
+    done_valid_o = (state_q == StReport);
+    busy_o = (state_q != StIdle);
   end
 
 endmodule

@@ -1,7 +1,8 @@
 // amp_inf_lane: one inflate lane with its copy engine.
 // Function: the lane controller, input bit buffer, header parser, dynamic block header parser,
-//   table fills (litlen, distance), decode loop, an 8-entry command FIFO, the copy engine and
-//   the context record unit (stateful jobs). One job at a time; doc/units/inflate_lane.rst.
+//   table fills (litlen, distance), decode loop, an 8-entry command FIFO, the copy engine, the
+//   context record unit (stateful jobs) and the Zstandard frame walk (format 3). One job at a
+//   time; doc/units/inflate_lane.rst, doc/units/zstd_decoder.rst.
 // Latency: see the units: block header 1 cycle, one symbol (with its distance) per cycle in
 //   Huffman blocks, 16 bytes per cycle in stored blocks.
 // Handshakes: job_valid_i/job_ready_o and done_valid_o/done_ready_i AXI-style; abort_i is a
@@ -215,13 +216,29 @@ module amp_inf_lane
   logic                                           wopen;
   logic                  [                  47:0] wopen_addr;
   logic                  [                  31:0] wopen_cap;
+  // Zstandard frame walk and its content checksum
+  logic                                           zs_start;
+  logic                                           zs_run;
+  logic                  [                   7:0] zs_adv;
+  logic                                           zs_chunk_valid;
+  logic                  [          CopyCntW-1:0] zs_chunk_bytes;
+  logic                  [       CopyBytes*8-1:0] zs_chunk_data;
+  logic                                           zs_done;
+  logic                                           zs_fail;
+  amp_pkg::amp_err_e                              zs_fail_code;
+  logic                  [                  31:0] zs_fail_off;
+  logic                  [                  31:0] zs_checksum;
+  logic                                           xxh_clear;
+  logic                                           xxh_final;
+  logic                                           xxh_done;
+  logic                  [                  63:0] xxh_value;
   // Debug: stored block end, end-of-block code
   logic                                           stored_end;
   logic                                           dec_evt_eob;
 
   always_comb begin
     job_take   = job_valid_i && job_ready_o;
-    adv        = ctrl_adv | hdr_adv | dyn_adv | dec_adv;
+    adv        = ctrl_adv | hdr_adv | dyn_adv | dec_adv | zs_adv;
     cmd_room   = (cmdq_level <= CmdRoomLevel);
     cmdq_empty = (cmdq_level == '0);
   end
@@ -277,15 +294,47 @@ module amp_inf_lane
                                  desc_q.flags[amp_pkg::FlagMiddleBit]);
   assign ctx_addr_o = desc_q.ctx_addr[47:0];
 
-  // Commands: the controller's stored data and history, or the record unit's save writes
+  // Commands: the controller's stored data and history, the Zstandard frame walk's block data,
+  // or the record unit's save writes (one source at a time)
   always_comb begin
-    chunk_valid = ctrl_chunk_valid || ctx_cmd_valid;
-    chunk_op    = ctx_cmd_valid ? ctx_cmd_op : CmdLit;
-    chunk_mode  = ctx_cmd_valid ? ModeRaw : ctrl_chunk_mode;
-    chunk_bytes = ctx_cmd_valid ? ctx_cmd_bytes : ctrl_chunk_bytes;
-    chunk_data  = ctx_cmd_valid ? ctx_cmd_data : ctrl_chunk_data;
-    end_push    = ctrl_end || ctx_end;
+    chunk_valid = ctrl_chunk_valid || ctx_cmd_valid || zs_chunk_valid;
+    chunk_op = ctx_cmd_valid ? ctx_cmd_op : CmdLit;
+    chunk_mode = ctx_cmd_valid ? ModeRaw : (zs_chunk_valid ? ModeOut : ctrl_chunk_mode);
+    chunk_bytes = ctx_cmd_valid ? ctx_cmd_bytes : (zs_chunk_valid ? zs_chunk_bytes :
+                                                   ctrl_chunk_bytes);
+    chunk_data = ctx_cmd_valid ? ctx_cmd_data : (zs_chunk_valid ? zs_chunk_data : ctrl_chunk_data);
+    end_push = ctrl_end || ctx_end;
   end
+
+  amp_zstd_frame #(
+      .AvailW(AvailW)
+  ) u_zstd (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .clear_i      (bb_clear),
+      .start_i      (zs_start),
+      .run_i        (zs_run),
+      .bytes_i      (bb_bytes),
+      .avail_i      (avail),
+      .in_end_i     (in_end),
+      .abs_i        (abs_pos),
+      .adv_o        (zs_adv),
+      .chunk_valid_o(zs_chunk_valid),
+      .chunk_bytes_o(zs_chunk_bytes),
+      .chunk_data_o (zs_chunk_data),
+      .cmd_room_i   (cmd_room),
+      .room_i       (room),
+      .drained_i    (cmdq_empty && copy_idle),
+      .xxh_clear_o  (xxh_clear),
+      .xxh_final_o  (xxh_final),
+      .xxh_done_i   (xxh_done),
+      .xxh_value_i  (xxh_value[31:0]),
+      .done_o       (zs_done),
+      .fail_o       (zs_fail),
+      .fail_code_o  (zs_fail_code),
+      .fail_off_o   (zs_fail_off),
+      .checksum_o   (zs_checksum)
+  );
 
   amp_inf_ctrl #(
       .AvailW(AvailW)
@@ -383,7 +432,14 @@ module amp_inf_lane
       .hold_i           (blk.hold),
       .step_i           (blk.step),
       .held_o           (blk.held),
-      .stored_end_o     (stored_end)
+      .stored_end_o     (stored_end),
+      .zs_start_o       (zs_start),
+      .zs_run_o         (zs_run),
+      .zs_done_i        (zs_done),
+      .zs_fail_i        (zs_fail),
+      .zs_fail_code_i   (zs_fail_code),
+      .zs_fail_off_i    (zs_fail_off),
+      .zs_checksum_i    (zs_checksum)
   );
 
   amp_inf_ctx #(
@@ -676,6 +732,10 @@ module amp_inf_lane
       .crc_o          (out_crc),
       .adler_o        (out_adler),
       .ck_busy_o      (ck_busy),
+      .xxh_clear_i    (xxh_clear),
+      .xxh_final_i    (xxh_final),
+      .xxh_done_o     (xxh_done),
+      .xxh_value_o    (xxh_value),
       .done_valid_o   (copy_done),
       .done_err_o     (copy_done_err),
       .done_bytes_o   (copy_done_bytes),
@@ -687,7 +747,8 @@ module amp_inf_lane
   // Fill status (the controller waits for done) and descriptor fields the lane does not use
   logic unused_lane;
   assign unused_lane = ^{
-      lit_fill_busy, dist_fill_busy, desc_q, save_busy, rd_credits, dist_fill_grp
+      lit_fill_busy, dist_fill_busy, desc_q, save_busy, rd_credits, dist_fill_grp,
+      xxh_value[63:32]
   };
 
 endmodule

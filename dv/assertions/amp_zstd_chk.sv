@@ -1,0 +1,54 @@
+// amp_zstd_chk: checker of the Zstandard frame walk (amp_zstd_frame), bound by module name
+// (amp_zstd_bind.sv). Inputs only. Done and fail exclusive; the bit-buffer advance is whole
+// bytes, at most 16, never past the bytes held; a command only with room in the FIFO and of
+// 1 to 16 bytes; nothing moves while the walk is held.
+
+module amp_zstd_chk #(
+    parameter int unsigned AvailW = 10
+) (
+    input logic              clk_i,
+    input logic              rst_ni,
+    input logic              run_i,
+    input logic [AvailW-1:0] avail_i,
+    input logic [       7:0] adv_o,
+    input logic              chunk_valid_o,
+    input logic [       4:0] chunk_bytes_o,
+    input logic              cmd_room_i,
+    input logic              done_o,
+    input logic              fail_o
+);
+
+  // Checks start once the checker has seen its reset low at a clock edge (random initial
+  // state; the armed flag is the one value set by an initial block)
+  logic chk_armed_q;
+  logic chk_off;
+
+  initial chk_armed_q = 1'b0;
+
+  always @(posedge clk_i) begin
+    if (!rst_ni) chk_armed_q <= 1'b1;
+  end
+
+  assign chk_off = !rst_ni || !chk_armed_q;
+
+  a_done_fail_excl :
+  assert property (@(posedge clk_i) disable iff (chk_off) !(done_o && fail_o));
+
+  a_adv_bytes :
+  assert property (@(posedge clk_i) disable iff (chk_off) adv_o[2:0] == 3'd0 && adv_o <= 8'd128);
+
+  a_adv_held :
+  assert property (@(posedge clk_i) disable iff (chk_off) AvailW'(adv_o) <= avail_i);
+
+  a_chunk_room :
+  assert property (@(posedge clk_i) disable iff (chk_off) chunk_valid_o |-> cmd_room_i);
+
+  a_chunk_bytes :
+  assert property (@(posedge clk_i) disable iff (chk_off)
+                   chunk_valid_o |-> chunk_bytes_o != 5'd0 && chunk_bytes_o <= 5'd16);
+
+  a_held_quiet :
+  assert property (@(posedge clk_i) disable iff (chk_off)
+                   !run_i |-> adv_o == 8'd0 && !chunk_valid_o && !done_o && !fail_o);
+
+endmodule
