@@ -9,6 +9,11 @@ ends without a passing result (crash, $stop, time-out) fails.
 Macro branch: with ``macros`` (default: the environment variable AMP_MACROS=1) the build
 defines AMP_ASAP7_MACROS, so that RAM wrappers over 4,096 bits tile the ASAP7 macros, and adds
 their simulation models (dv/models/amp_macro_models.f); its folder name ends in _macros.
+
+Coverage: with AMP_COVERAGE=1 (set by make test) the build also counts lines, branches and
+the cover properties and covergroups (COVERAGE_ARGS); its folder name ends in _cov, and each
+run writes coverage.dat into its run folder, which make coverage merges. A coverage run that
+writes no coverage.dat fails.
 """
 
 import fcntl
@@ -40,6 +45,11 @@ X_ARGS = ["--x-assign", "unique", "--x-initial", "unique"]
 # build and one test took under 10 minutes on the same machine (the model is the same).
 SPLIT_ARGS = ["--output-split-cfuncs", "1000"]
 WARN_ARGS = ["-Wno-fatal", "-Wno-lint", "-Wno-style", "-Wno-SYMRSVDWORD"]
+# Line and branch coverage (Verilator's line coverage counts both) and the cover properties
+# and covergroups of the checkers (user coverage). Toggle coverage is not collected: the
+# requirement is lines and branches.
+COVERAGE_ARGS = ["--coverage-line", "--coverage-user"]
+COVERAGE_FILE = "coverage.dat"
 
 
 class PortsOnlyVerilator(cocotb_runner.Verilator):
@@ -99,13 +109,21 @@ def macros_default(macros=None) -> bool:
     return os.environ.get("AMP_MACROS", "0") == "1" if macros is None else bool(macros)
 
 
-def build(config: int, asserts: bool = True, macros=None) -> Path:
+def coverage_default(coverage=None) -> bool:
+    """``coverage`` if given, otherwise whether the environment asks for coverage builds."""
+    return os.environ.get("AMP_COVERAGE", "0") == "1" if coverage is None else bool(coverage)
+
+
+def build(config: int, asserts: bool = True, macros=None, coverage=None) -> Path:
     """Build (or reuse) the simulation of amp_cde_top for one configuration; returns its
     folder. With ``asserts`` the protocol checkers of amp_chk.f are bound and assertions on;
-    with ``macros`` (see the module text) the RAM wrappers take their macro branch."""
+    with ``macros`` (see the module text) the RAM wrappers take their macro branch; with
+    ``coverage`` (default: AMP_COVERAGE=1) the build counts coverage."""
     macros = macros_default(macros)
+    coverage = coverage_default(coverage)
     name = f"top_cfg{config}_{'assert' if asserts else 'noassert'}"
     name += "_macros" if macros else ""
+    name += "_cov" if coverage else ""
     bdir = build_root() / name
     bdir.mkdir(parents=True, exist_ok=True)
     entries = read_filelist(RTL_F)
@@ -116,6 +134,7 @@ def build(config: int, asserts: bool = True, macros=None) -> Path:
     sources = [e for e in entries if not e.startswith(("+", "-"))]
     opts = [e for e in entries if e.startswith(("+", "-"))]
     args = X_ARGS + SPLIT_ARGS + WARN_ARGS + opts + ([] if asserts else ["--no-assert"])
+    args += COVERAGE_ARGS if coverage else []
     sources = [str(PUBLIC_VLT)] + sources
     stamp = _stamp(sources + args + [str(config), sys.version])
     with open(bdir / ".lock", "w") as lock:
@@ -150,8 +169,10 @@ def run(bdir: Path, module: str, testcase: str, params: dict, seed: int,
     tdir = bdir / "runs" / _safe(label)
     tdir.mkdir(parents=True, exist_ok=True)
     results = (tdir / "results.xml").resolve()
-    if results.exists():
-        results.unlink()
+    cov_file = (tdir / COVERAGE_FILE).resolve()
+    for stale in (results, cov_file):
+        if stale.exists():
+            stale.unlink()
     env = {
         "AMP_PARAMS": json.dumps(dict(params, seed=seed)),
         "AMP_BUILD": str(build_root()),
@@ -159,6 +180,9 @@ def run(bdir: Path, module: str, testcase: str, params: dict, seed: int,
     }
     runner = get_runner("verilator")
     plusargs = ["+verilator+rand+reset+2", f"+verilator+seed+{seed}"]
+    coverage = bdir.name.endswith("_cov")
+    if coverage:
+        plusargs.append(f"+verilator+coverage+file+{cov_file}")
     try:
         runner.test(
             test_module=module,
@@ -182,6 +206,8 @@ def run(bdir: Path, module: str, testcase: str, params: dict, seed: int,
     if total < 1 or failed:
         raise AssertionError(f"{label}: {failed} of {total} cocotb tests failed; seed {seed}, "
                              f"parameters {params}; log in {tdir}")
+    if coverage and not cov_file.is_file():
+        raise AssertionError(f"{label}: coverage build wrote no {COVERAGE_FILE}; log in {tdir}")
     return {"dir": tdir, "results": results}
 
 

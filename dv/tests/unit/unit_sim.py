@@ -9,6 +9,11 @@ writes no result, or whose log shows an assertion or error message, fails too.
 Macro branch: with ``macros`` (default: the environment variable AMP_MACROS=1) the build
 defines AMP_ASAP7_MACROS, so that RAM wrappers over 4,096 bits tile the ASAP7 macros, and adds
 their simulation models (dv/models/amp_macro_models.f); it lives in <bench>_cfg<n>_macros.
+
+Coverage: with AMP_COVERAGE=1 (set by make test) the build also counts lines, branches and
+user cover points (COVERAGE_ARGS, marked by the file coverage.on in the build folder), and
+each test module's run writes coverage_<module>.dat there, which make coverage merges. A
+coverage run that writes no coverage file fails.
 """
 
 import fcntl
@@ -25,6 +30,10 @@ REPO = UNIT.parents[2]
 BUILD_JOBS = 2
 FAIL_PATTERNS = re.compile(r"(%Error|Assertion failed|%Fatal| ERROR )")
 MACRO_MODELS_F = "dv/models/amp_macro_models.f"
+# Line and branch coverage (Verilator's line coverage counts both) and cover properties and
+# covergroups (user coverage); no toggle coverage (the requirement is lines and branches).
+COVERAGE_ARGS = ["--coverage-line", "--coverage-user"]
+COVERAGE_MARK = "coverage.on"
 
 
 def build_root() -> Path:
@@ -34,6 +43,11 @@ def build_root() -> Path:
 def macros_default(macros=None) -> bool:
     """``macros`` if given, otherwise whether the environment asks for the macro branch."""
     return os.environ.get("AMP_MACROS", "0") == "1" if macros is None else bool(macros)
+
+
+def coverage_default() -> bool:
+    """Whether the environment asks for coverage builds (AMP_COVERAGE=1)."""
+    return os.environ.get("AMP_COVERAGE", "0") == "1"
 
 
 def build_dir(bench: str, config: int, macros=None) -> Path:
@@ -66,10 +80,10 @@ def build(bench: str, top: str, sources: list, config: int, macros=None) -> Path
     ``macros`` (see the module text) on the macro branch of the RAM wrappers."""
     macros = macros_default(macros)
     out = build_dir(bench, config, macros)
-    defines = []
+    defines = COVERAGE_ARGS if coverage_default() else []
     if macros:
         sources = list(sources) + file_list(MACRO_MODELS_F)
-        defines = ["+define+AMP_ASAP7_MACROS"]
+        defines = defines + ["+define+AMP_ASAP7_MACROS"]
     out.mkdir(parents=True, exist_ok=True)
     run_id = os.environ.get("PYTEST_XDIST_TESTRUNUID", f"pid{os.getpid()}")
     stamp = out / "built.stamp"
@@ -77,8 +91,9 @@ def build(bench: str, top: str, sources: list, config: int, macros=None) -> Path
         fcntl.flock(lock, fcntl.LOCK_EX)
         if stamp.exists() and stamp.read_text() == run_id:
             return out
-        if stamp.exists():
-            stamp.unlink()
+        for old in (stamp, out / COVERAGE_MARK):
+            if old.exists():
+                old.unlink()
         cocotb_runner.MAX_PARALLEL_BUILD_JOBS = BUILD_JOBS
         runner = cocotb_runner.get_runner("verilator")
         runner.build(
@@ -90,6 +105,8 @@ def build(bench: str, top: str, sources: list, config: int, macros=None) -> Path
                         "-Wno-fatal", "-Wno-lint", "-Wno-style", "-Wno-MULTITOP"] + defines,
             log_file=str(out / "build.log"),
         )
+        if coverage_default():
+            (out / COVERAGE_MARK).write_text(" ".join(COVERAGE_ARGS))
         stamp.write_text(run_id)
     return out
 
@@ -103,21 +120,29 @@ def run(bench: str, top: str, bench_dir: Path, config: int, module: str, seed: i
     out = build_dir(bench, config, macros)
     results = out / f"results_{module}.xml"
     log = out / f"{module}.log"
-    for path in (results, log):
+    coverage = (out / COVERAGE_MARK).is_file()
+    cov_file = out / f"coverage_{module}.dat"
+    for path in (results, log, cov_file):
         if path.exists():
             path.unlink()
     runner = cocotb_runner.get_runner("verilator")
     try:
-        _run_test(runner, module, top, out, results, seed, config, log)
+        _run_test(runner, module, top, out, results, seed, config, log,
+                  cov_file if coverage else None)
     except RuntimeError as exc:  # the simulator exited with an error: report its messages
         text = log.read_text(errors="replace") if log.exists() else ""
         bad = [ln for ln in text.splitlines() if FAIL_PATTERNS.search(ln)]
         raise AssertionError(f"{module}, config {config}, seed {seed} (log {log}): {exc}\n"
                              + "\n".join(bad[:20])) from None
     _check(module, config, seed, results, log)
+    if coverage and not cov_file.is_file():
+        raise AssertionError(f"{module}, config {config}: coverage build wrote no {cov_file}")
 
 
-def _run_test(runner, module, top, out, results, seed, config, log):
+def _run_test(runner, module, top, out, results, seed, config, log, cov_file):
+    plusargs = ["+verilator+rand+reset+2", f"+verilator+seed+{seed}"]
+    if cov_file is not None:
+        plusargs.append(f"+verilator+coverage+file+{cov_file}")
     runner.test(
         test_module=module,
         hdl_toplevel=top,
@@ -126,7 +151,7 @@ def _run_test(runner, module, top, out, results, seed, config, log):
         test_dir=str(out),
         results_xml=str(results),
         seed=seed,
-        plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}"],
+        plusargs=plusargs,
         extra_env={"AMP_CONFIG": str(config), "AMP_SEED": str(seed),
                    "AMP_BUILD": str(build_root().parent)},
         log_file=str(log),

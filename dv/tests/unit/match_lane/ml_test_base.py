@@ -1,5 +1,6 @@
 """Base of the lane tests: environment, clock and reset, stimulus, cycle watchdog, end checks."""
 
+import json
 import traceback
 
 import cocotb
@@ -72,8 +73,16 @@ class MlBaseTest(uvm_test):
         return []
 
     def cover_missing(self, cover, points, cases):
-        """A problem for each of ``points`` that ``cover`` (counted over ``cases``) lacks."""
+        """A problem for each of ``points`` that ``cover`` (counted over ``cases``) lacks.
+        The counts of ``points`` are also written to BUILD/cover/<test>_cfg<n>.json for the
+        cover-point list of make coverage."""
         self.logger.info(f"hash-table cover points of the {cases}: {cover}")
+        name = type(self).__name__
+        record = {"test": f"{name} ({cases})", "config": self.params.config,
+                  "points": {p: cover.get(p, 0) for p in points}}
+        out = self.params.build / "cover"
+        out.mkdir(parents=True, exist_ok=True)
+        (out / f"{name}_cfg{self.params.config}.json").write_text(json.dumps(record))
         return [f"cover point {name} not reached by the {cases}"
                 for name in points if not cover.get(name)]
 
