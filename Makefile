@@ -2,7 +2,10 @@
 #   make lint    Verilator -Wall and slang on both configurations, Verible format and syntax
 #   make elab    Yosys reads the design in both configurations: no latch, loop, undriven or
 #                multiply driven net
-#   make test    every self-checking test (model, unit and top level), one summary line
+#   make test    every self-checking test (model, unit and top level), one summary line;
+#                its simulations are coverage builds (COVERAGE=0 builds without coverage)
+#   make coverage  line and branch coverage of rtl/ and the cover points, from make test's
+#                coverage data (runs make test first when there is none); fails below 90%
 #   make run     put one file through amp_cde_top (see README.md for the options)
 #   make ratio   compressed sizes from the reference model beside zlib (CORPUS, HUFF, SEGMENTS)
 #   make synth   ORFS synthesis and pre-placement timing at 500 MHz on ASAP7 (SYNTH_TOP, CONFIG)
@@ -28,12 +31,12 @@ WAIVERS      := $(ROOT)/lint/verilator_waivers.vlt
 
 export TMPDIR := /tmp
 
-.PHONY: all lint elab test run ratio synth pnr formal regs venv clean help
+.PHONY: all lint elab test coverage run ratio synth pnr formal regs venv clean help
 
 all: lint elab test
 
 help:
-	@sed -n '1,12p' Makefile
+	@sed -n '1,15p' Makefile
 
 # ---------------------------------------------------------------------------------------------
 # Python environment (pinned versions in dv/requirements.txt)
@@ -80,11 +83,26 @@ elab:
 # ---------------------------------------------------------------------------------------------
 # Tests
 # ---------------------------------------------------------------------------------------------
+COVERAGE ?= 1
+
 test: venv
 	@mkdir -p $(BUILD)/test
-	cd $(ROOT) && AMP_BUILD=$(BUILD)/test $(PY) -m pytest dv/tests -n $(JOBS) -q \
+	cd $(ROOT) && AMP_BUILD=$(BUILD)/test AMP_COVERAGE=$(COVERAGE) \
+	  $(PY) -m pytest dv/tests -n $(JOBS) -q \
 	  -p no:cacheprovider --junitxml=$(BUILD)/test/results.xml; rc=$$?; \
 	  $(PY) $(ROOT)/dv/tests/report_figures.py $(BUILD)/test || rc=1; exit $$rc
+
+# ---------------------------------------------------------------------------------------------
+# Coverage: merges the coverage data of make test's runs (build/test) into build/coverage
+# (report.txt, merged.dat, merged.info, annotated/); exclusions and listed cover misses, each
+# with its reason, in dv/coverage/exclusions.txt
+# ---------------------------------------------------------------------------------------------
+coverage: venv
+	@if ! find $(BUILD)/test -name 'coverage*.dat' 2>/dev/null | grep -q .; then \
+	  echo "coverage: no coverage data in $(BUILD)/test, running make test"; \
+	  $(MAKE) test COVERAGE=1; \
+	fi
+	$(PY) $(ROOT)/dv/coverage/amp_coverage.py $(BUILD)/test $(BUILD)/coverage
 
 # ---------------------------------------------------------------------------------------------
 # The main job: one file through amp_cde_top
