@@ -7,6 +7,12 @@ testbench's AmpFigures): name, value, unit, the specification's target and met o
 Then one closing line 'N passed, N failed' (with expected failures and skips) read from
 BUILD_TEST_DIR/results.xml. Exits non-zero when results.xml is missing or cannot be parsed,
 holds no test, or counts a failure or error, and when a figure file cannot be parsed.
+
+Then one line per performance target of the specification (spec_targets.py): the figure
+against the specification's value (not the target the test wrote). Fails when a target that
+this release meets is missed (a regression), when a target's figure was not written in this
+run, or when a test wrote a different target for it; a target listed as missed is reported
+and does not fail.
 """
 
 import datetime
@@ -14,6 +20,8 @@ import json
 import sys
 import xml.etree.ElementTree as ET
 from pathlib import Path
+
+from spec_targets import SPEC_TARGETS, meets
 
 
 def read_results(path: Path):
@@ -81,6 +89,34 @@ def figure_line(fig: dict) -> str:
     return line
 
 
+def check_targets(figures) -> int:
+    """Lines of the specification's targets against this run's figures; 1 on a regression,
+    a figure not written, or a test's target that differs from the specification's."""
+    by_name = {fig["name"]: fig for fig in figures}
+    status = 0
+    for name, target, op, text, release in SPEC_TARGETS:
+        fig = by_name.get(name)
+        if fig is None:
+            print(f"target {name}: FAIL, no figure written in this run ({text})")
+            status = 1
+            continue
+        value = float(fig["value"])
+        ok = meets(value, target, op)
+        if fig.get("target") is not None and float(fig["target"]) != float(target):
+            print(f"target {name}: FAIL, the test's target {fig['target']} is not the "
+                  f"specification's {target}")
+            status = 1
+        if ok:
+            state = "met" if release == "met" else "met (listed as missed: update the list)"
+        elif release == "met":
+            state = "REGRESSION: FAIL (met in this release)"
+            status = 1
+        else:
+            state = "missed (listed in doc/known_issues.rst)"
+        print(f"target {name:36s} {fig['value']:>12} {op} {target:<8} {state}")
+    return status
+
+
 def main(argv) -> int:
     if len(argv) != 2:
         print("usage: report_figures.py BUILD_TEST_DIR", file=sys.stderr)
@@ -100,6 +136,8 @@ def main(argv) -> int:
         print(figure_line(fig))
     for text in bad:
         print(f"report: {text}")
+        status = 1
+    if check_targets(figures):
         status = 1
     if status == 0 and passed + failed + xfailed == 0:
         print(f"report: {results} counts no test")
