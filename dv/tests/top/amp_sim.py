@@ -14,13 +14,19 @@ Coverage: with AMP_COVERAGE=1 (set by make test) the build also counts lines, br
 the cover properties and covergroups (COVERAGE_ARGS); its folder name ends in _cov, and each
 run writes coverage.dat into its run folder, which make coverage merges. A coverage run that
 writes no coverage.dat fails.
+
+Run as a script with ``--prebuild``, it makes the top-level builds of make test (both
+configurations, behavioural RAMs and macro branch) at once, in parallel processes, so that no
+test worker waits for a build that starts only when its first test is reached.
 """
 
+import argparse
 import fcntl
 import hashlib
 import json
 import os
 import sys
+from concurrent.futures import ProcessPoolExecutor
 from pathlib import Path
 
 import cocotb_tools.runner as cocotb_runner
@@ -213,3 +219,30 @@ def run(bdir: Path, module: str, testcase: str, params: dict, seed: int,
 
 def _safe(text: str) -> str:
     return "".join(c if c.isalnum() or c in "-_." else "_" for c in text)[:120]
+
+
+# The top-level builds that make test uses: (configuration, macro branch), assertions on.
+PREBUILDS = ((0, False), (1, False), (0, True), (1, True))
+
+
+def _prebuild(item) -> str:
+    config, macros = item
+    return str(build(config, True, macros=macros))
+
+
+def main(argv) -> int:
+    parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
+    parser.add_argument("--prebuild", action="store_true",
+                        help="make every top-level build of make test, in parallel")
+    args = parser.parse_args(argv)
+    if not args.prebuild:
+        parser.print_usage()
+        return 2
+    with ProcessPoolExecutor(max_workers=len(PREBUILDS)) as pool:
+        for item, folder in zip(PREBUILDS, pool.map(_prebuild, PREBUILDS)):
+            print(f"prebuild: Config={item[0]} macros={int(item[1])}: {folder}")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main(sys.argv[1:]))
