@@ -134,8 +134,10 @@ def rel(path: str) -> str:
 
 
 def read_exclusions(path: Path):
-    """(exclude rules, miss reasons, problems). Lines: ``exclude | GLOB | REGEX | reason`` or
-    ``miss | NAME | reason``; ``#`` starts a comment line."""
+    """(exclude rules, miss reasons, problems). Fields are separated by `` | `` (a bar with a
+    space on each side). Lines: ``exclude | GLOB | REGEX | reason``
+    (points whose source line matches), ``function | GLOB | NAME REGEX | reason`` (points
+    inside a function of that name) or ``miss | NAME | reason``; ``#`` starts a comment."""
     excludes, misses, problems = [], {}, []
     if not path.is_file():
         return excludes, misses, [f"{path} not found"]
@@ -143,9 +145,9 @@ def read_exclusions(path: Path):
         line = raw.strip()
         if not line or line.startswith("#"):
             continue
-        parts = [p.strip() for p in line.split("|")]
-        if parts[0] == "exclude" and len(parts) == 4 and parts[3]:
-            excludes.append({"glob": parts[1], "regex": re.compile(parts[2]),
+        parts = [p.strip() for p in re.split(r"\s\|\s", line)]
+        if parts[0] in ("exclude", "function") and len(parts) == 4 and parts[3]:
+            excludes.append({"kind": parts[0], "glob": parts[1], "regex": re.compile(parts[2]),
                              "reason": parts[3], "line": num, "points": 0})
         elif parts[0] == "miss" and len(parts) == 3 and parts[2]:
             misses[parts[1]] = parts[2]
@@ -166,6 +168,18 @@ class Sources:
             self.cache[path] = f.read_text(errors="replace").splitlines() if f.is_file() else []
         lines = self.cache[path]
         return lines[num - 1] if 0 < num <= len(lines) else ""
+
+    def function_at(self, path: str, num: int) -> str:
+        """Name of the function whose body holds line ``num`` ('' outside functions)."""
+        self.line(path, num)
+        lines = self.cache[path]
+        for k in range(min(num, len(lines)) - 1, -1, -1):
+            if re.match(r"\s*endfunction\b", lines[k]) and k != num - 1:
+                return ""
+            m = re.match(r"\s*function\b.*?(\w+)\s*\(", lines[k])
+            if m:
+                return m.group(1)
+        return ""
 
     def label_before(self, path: str, num: int) -> str:
         """The ``Name_C :`` label of a cover property on its line or the two above it."""
@@ -203,7 +217,8 @@ def rtl_table(points, excludes, src: Sources):
     for (path, num, col, kind, comment), count in sorted(merged.items()):
         text = src.line(path, num)
         rule = next((r for r in excludes if fnmatch.fnmatch(path, r["glob"])
-                     and r["regex"].search(text)), None)
+                     and r["regex"].search(text if r["kind"] == "exclude"
+                                           else src.function_at(path, num))), None)
         if rule is not None:
             rule["points"] += 1
             excluded.append((path, num, kind, comment, count, rule))
@@ -308,7 +323,8 @@ def report(build: Path, out: Path) -> int:
     say("")
     say(f"excluded points ({len(excluded)}), by rule of {EXCLUSIONS.name}:")
     for rule in excludes:
-        say(f"  {rule['points']:5d}  {rule['glob']} /{rule['regex'].pattern}/: {rule['reason']}")
+        say(f"  {rule['points']:5d}  {rule['kind']} {rule['glob']} /{rule['regex'].pattern}/: "
+            f"{rule['reason']}")
         if rule["points"] == 0 and points:
             problems.append(f"{EXCLUSIONS.name}:{rule['line']}: exclusion matches no point")
     unbuilt = rtl_files_unbuilt(built) if points else []
