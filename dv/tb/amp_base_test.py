@@ -46,6 +46,17 @@ class AmpBaseTest(uvm_test):
             return [0]
         return sorted({round(i * (n - 1) / (count - 1)) for i in range(count)})
 
+    async def check_ring_end(self, q: int, index: int, done: int):
+        """Fails unless QHEAD and QTAIL of queue ``q`` read ``index`` and QDONE_COUNT reads
+        ``done`` (after every posted job of the queue has completed)."""
+        regs = self.env.regs
+        head = await regs.read("QHEAD", q)
+        tail = await regs.read("QTAIL", q)
+        count = await regs.read("QDONE_COUNT", q)
+        if head != index or tail != index or count != done:
+            raise AssertionError(f"queue {q}: QHEAD {head}, QTAIL {tail}, QDONE_COUNT "
+                                 f"{count}; want {index}, {index}, {done}")
+
     async def setup(self, queues, ring_log2=4, msi=True, prio=None, weight=1):
         await AmpSetupSeq("setup", queues, ring_log2, msi, prio, weight).start(self.env.seqr)
 

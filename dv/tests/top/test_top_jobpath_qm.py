@@ -1,5 +1,5 @@
 """Queue manager at the top level: weights, priority, per-queue cap, nop fence, drain, ring
-wrap."""
+wrap, QHEAD reads during fetches."""
 
 import pytest
 
@@ -10,7 +10,8 @@ TESTS = {"weights": ("tc_jp_qm_weights", "TcJpQmWeights"),
          "cap": ("tc_jp_qm_cap", "TcJpQmCap"),
          "fence": ("tc_jp_qm_fence", "TcJpQmFence"),
          "drain": ("tc_jp_qm_drain", "TcJpQmDrain"),
-         "ring_wrap": ("tc_jp_ring_wrap", "TcJpRingWrap")}
+         "ring_wrap": ("tc_jp_ring_wrap", "TcJpRingWrap"),
+         "head_poll": ("tc_jp_qm_head_poll", "TcJpQmHeadPoll")}
 CASES = [pytest.param(c, n, id=f"{c}-{n}") for c in (1, 0) for n in TESTS]
 
 

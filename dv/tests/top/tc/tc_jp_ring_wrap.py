@@ -54,7 +54,6 @@ class TcJpRingWrap(AmpBaseTest):
     async def body(self):
         import cocotb
         env = self.env
-        regs = env.regs
         rng = random.Random(self.params.seed)
         text = gen_inf_cases.case("text100000.txt")
         queues = self.queues(2)
@@ -66,11 +65,5 @@ class TcJpRingWrap(AmpBaseTest):
             jobs += await task
         await env.wait_jobs(jobs, max_cycles=400000)
         for q in queues:
-            want = JOBS % (1 << RING_LOG2)
-            head = await regs.read("QHEAD", q)
-            tail = await regs.read("QTAIL", q)
-            done = await regs.read("QDONE_COUNT", q)
-            if head != want or tail != want or done != JOBS:
-                raise AssertionError(f"queue {q}: QHEAD {head}, QTAIL {tail}, QDONE_COUNT "
-                                     f"{done}; want {want}, {want}, {JOBS}")
+            await self.check_ring_end(q, JOBS % (1 << RING_LOG2), JOBS)
         self.logger.info(f"{len(jobs)} jobs through 4-entry rings on queues {queues}")
