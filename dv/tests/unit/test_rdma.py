@@ -10,7 +10,7 @@ BENCH = "rdma"
 TOP = "tb_rdma"
 BENCH_DIR = Path(__file__).resolve().parent / BENCH
 MODULES = ("rd_test_random", "rd_test_credit", "rd_test_error", "rd_test_abort",
-           "rd_test_idcap")
+           "rd_test_abort_held", "rd_test_idcap")
 SEEDS = {0: 41, 1: 42}
 
 

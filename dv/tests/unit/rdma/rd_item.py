@@ -11,16 +11,18 @@ KIND_WAIT_ERR = "wait_error"
 
 class RdItem(uvm_sequence_item):
     """``kind`` is one of KIND_*. A range has ``addr`` and ``length`` (bytes, at least 1); a
-    delay has ``cycles``; ``label`` names the range in failure messages. The driver stamps
+    delay has ``cycles``; an abort with ``held`` is pulsed while a beat is offered and held
+    (rsp_ready low); ``label`` names the range in failure messages. The driver stamps
     ``cycle`` when the request is taken (range) or the pulse is driven (abort)."""
 
-    def __init__(self, name, kind, addr=0, length=0, cycles=0, label=""):
+    def __init__(self, name, kind, addr=0, length=0, cycles=0, label="", held=False):
         super().__init__(name)
         self.kind = kind
         self.addr = addr
         self.length = length
         self.cycles = cycles
         self.label = label or name
+        self.held = held
         self.cycle = None
 
     def __str__(self):

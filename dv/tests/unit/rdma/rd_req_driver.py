@@ -10,7 +10,9 @@ from unit_clock import cycle
 class RdReqDriver(uvm_driver):
     """Requester ``index`` (set before the build phase). A range is offered on req_* until
     taken (its beats are first marked readable in the memory model, so an AR outside every
-    requested range is an error); an abort is a one-cycle pulse; wait_idle waits for idle_o;
+    requested range is an error); an abort is a one-cycle pulse (a ``held`` one first holds
+    the monitor's rsp_ready low until a beat is offered, pulses abort while that beat is held,
+    then releases rsp_ready); wait_idle waits for idle_o;
     wait_error waits until the requester's monitor has taken one more error beat than it had
     when the previous wait_error ended (the reaction of a requester whose job failed).
     Every range and abort is written to ``ap`` with the cycle of the clock edge that took it.
@@ -51,6 +53,13 @@ class RdReqDriver(uvm_driver):
                 pins.flush()
                 self.ap.write(item)
             elif item.kind == KIND_ABORT:
+                if item.held:
+                    # Two edges for the monitor to take rsp_ready low, then wait for a beat:
+                    # with rsp_ready low it stays offered into the abort cycle.
+                    self.monitor.hold = True
+                    await ClockCycles(clk, 2)
+                    while not pins.response(i)[0]:
+                        await RisingEdge(clk)
                 pins.abort[i] = 1
                 pins.flush()
                 await RisingEdge(clk)
@@ -58,6 +67,7 @@ class RdReqDriver(uvm_driver):
                 pins.abort_cycle[i] = item.cycle
                 pins.abort[i] = 0
                 pins.flush()
+                self.monitor.hold = False
                 self.ap.write(item)
             elif item.kind == KIND_IDLE:
                 while True:
