@@ -2,7 +2,6 @@
 
 import pyuvm
 
-from rd_item import KIND_ABORT, KIND_IDLE, RdItem
 from rd_test_base import RdBaseTest
 
 
@@ -17,22 +16,7 @@ class RdAbortTest(RdBaseTest):
     jobs = 4
 
     def plan(self):
-        plans = {}
-        for i in range(self.n):
-            if i in (1, 2):
-                items = []
-                for job in range(self.jobs):
-                    base = self.fill(i, job=job)
-                    items += [self.random_range(base, label=f"a{i}.{job}.{k}") for k in range(4)]
-                    if job < self.jobs - 1:
-                        items.append(self.delay(self.rng.randint(0, 300)))
-                        items.append(RdItem("abort", KIND_ABORT))
-                        items.append(RdItem("wait_idle", KIND_IDLE))
-                plans[i] = items
-            else:
-                base = self.fill(i)
-                plans[i] = [self.random_range(base, label=f"req{i}.{k}") for k in range(16)]
-        return plans
+        return self.abort_plan(self.jobs, False, "a")
 
     def final_checks(self):
         sb = self.env.scoreboard

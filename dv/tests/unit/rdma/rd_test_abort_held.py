@@ -2,7 +2,6 @@
 
 import pyuvm
 
-from rd_item import KIND_ABORT, KIND_IDLE, RdItem
 from rd_test_base import RdBaseTest
 
 
@@ -20,21 +19,7 @@ class RdAbortHeldTest(RdBaseTest):
     jobs = 4
 
     def plan(self):
-        plans = {}
-        for i in range(self.n):
-            if i in (1, 2):
-                items = []
-                for job in range(self.jobs):
-                    base = self.fill(i, job=job)
-                    items += [self.random_range(base, label=f"h{i}.{job}.{k}") for k in range(4)]
-                    if job < self.jobs - 1:
-                        items.append(RdItem("abort", KIND_ABORT, held=True))
-                        items.append(RdItem("wait_idle", KIND_IDLE))
-                plans[i] = items
-            else:
-                base = self.fill(i)
-                plans[i] = [self.random_range(base, label=f"req{i}.{k}") for k in range(16)]
-        return plans
+        return self.abort_plan(self.jobs, True, "h")
 
     def final_checks(self):
         sb = self.env.scoreboard

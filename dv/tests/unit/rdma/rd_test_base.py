@@ -10,7 +10,7 @@ from pyuvm import ConfigDB, uvm_test
 
 from ampmodel.config import get_config
 from rd_env import RdEnv
-from rd_item import KIND_DELAY, KIND_RANGE, RdItem
+from rd_item import KIND_ABORT, KIND_DELAY, KIND_IDLE, KIND_RANGE, RdItem
 from rd_mem_image import RdMemImage
 from rd_pins import RdPins
 from rd_seq import RdSeq
@@ -64,6 +64,29 @@ class RdBaseTest(uvm_test):
         base = self.region(req, job)
         self.image.fill(base, size)
         return base
+
+    def abort_plan(self, jobs, held, prefix):
+        """Requesters 1 and 2 run ``jobs`` jobs of four random ranges each in turn, each job
+        but the last ended by an abort (after 0 to 300 cycles, or ``held``: pulsed while a
+        beat is held) and a wait for idle; the other requesters read 16 random ranges."""
+        plans = {}
+        for i in range(self.n):
+            if i not in (1, 2):
+                base = self.fill(i)
+                plans[i] = [self.random_range(base, label=f"req{i}.{k}") for k in range(16)]
+                continue
+            items = []
+            for job in range(jobs):
+                base = self.fill(i, job=job)
+                items += [self.random_range(base, label=f"{prefix}{i}.{job}.{k}")
+                          for k in range(4)]
+                if job < jobs - 1:
+                    if not held:
+                        items.append(self.delay(self.rng.randint(0, 300)))
+                    items.append(RdItem("abort", KIND_ABORT, held=held))
+                    items.append(RdItem("wait_idle", KIND_IDLE))
+            plans[i] = items
+        return plans
 
     def random_range(self, base, size=0x10000, label=""):
         """A range inside [base, base + size): lengths from 1 byte to a few KiB, starts
