@@ -2,8 +2,11 @@
 #   make lint    Verilator -Wall and slang on both configurations, Verible format and syntax
 #   make elab    Yosys reads the design in both configurations: no latch, loop, undriven or
 #                multiply driven net
-#   make test    every self-checking test (model, unit and top level), one summary line
-#   make test-long  the tests too slow for make test (pytest marker long)
+#   make test    every self-checking test (model, unit and top level), one summary line;
+#                its simulations are coverage builds (COVERAGE=0 builds without coverage)
+#   make test-long the long simulations that make test leaves out (marked long)
+#   make coverage  line and branch coverage of rtl/ and the cover points, from make test's
+#                coverage data (runs make test first when there is none); fails below 90%
 #   make run     put one file through amp_cde_top (see README.md for the options)
 #   make ratio   compressed sizes from the reference model beside zlib (CORPUS, HUFF, SEGMENTS)
 #   make synth   ORFS synthesis and pre-placement timing at 500 MHz on ASAP7 (SYNTH_TOP, CONFIG)
@@ -29,12 +32,12 @@ WAIVERS      := $(ROOT)/lint/verilator_waivers.vlt
 
 export TMPDIR := /tmp
 
-.PHONY: all lint elab test test-long run ratio synth pnr formal regs venv clean help
+.PHONY: all lint elab test test-long coverage run ratio synth pnr formal regs venv clean help
 
 all: lint elab test
 
 help:
-	@sed -n '1,13p' Makefile
+	@sed -n '1,16p' Makefile
 
 # ---------------------------------------------------------------------------------------------
 # Python environment (pinned versions in dv/requirements.txt)
@@ -81,19 +84,38 @@ elab:
 # ---------------------------------------------------------------------------------------------
 # Tests
 # ---------------------------------------------------------------------------------------------
+# The top-level builds are made at once in the background (amp_sim.py --prebuild) while the
+# first tests run; workers steal queued tests from each other, so long tests do not pile up on
+# one worker.
+COVERAGE ?= 1
+PYTEST_ARGS := -q -p no:cacheprovider --dist worksteal --durations=25
+
 test: venv
 	@mkdir -p $(BUILD)/test
-	cd $(ROOT) && AMP_BUILD=$(BUILD)/test $(PY) -m pytest dv/tests -n $(JOBS) -q \
-	  -m "not long" -p no:cacheprovider --junitxml=$(BUILD)/test/results.xml; rc=$$?; \
+	cd $(ROOT) && export AMP_BUILD=$(BUILD)/test AMP_COVERAGE=$(COVERAGE); \
+	  $(PY) dv/tests/top/amp_sim.py --prebuild > $(BUILD)/test/prebuild.log 2>&1 & pre=$$!; \
+	  $(PY) -m pytest dv/tests -m "not long" -n $(JOBS) $(PYTEST_ARGS) \
+	  --junitxml=$(BUILD)/test/results.xml; rc=$$?; \
+	  wait $$pre || { echo "test: prebuild failed, log $(BUILD)/test/prebuild.log"; rc=1; }; \
 	  $(PY) $(ROOT)/dv/tests/report_figures.py $(BUILD)/test || rc=1; exit $$rc
 
-# The tests marked long (too slow for make test), in make test's build folder; its summary
-# replaces make test's results.xml.
 test-long: venv
-	@mkdir -p $(BUILD)/test
-	cd $(ROOT) && AMP_BUILD=$(BUILD)/test $(PY) -m pytest dv/tests -n $(JOBS) -q \
-	  -m long -p no:cacheprovider --junitxml=$(BUILD)/test/results.xml; rc=$$?; \
-	  $(PY) $(ROOT)/dv/tests/report_figures.py $(BUILD)/test || rc=1; exit $$rc
+	@mkdir -p $(BUILD)/test-long
+	cd $(ROOT) && AMP_BUILD=$(BUILD)/test-long AMP_COVERAGE=0 \
+	  $(PY) -m pytest dv/tests -m long -n $(JOBS) $(PYTEST_ARGS) \
+	  --junitxml=$(BUILD)/test-long/results.xml
+
+# ---------------------------------------------------------------------------------------------
+# Coverage: merges the coverage data of make test's runs (build/test) into build/coverage
+# (report.txt, merged.dat, merged.info, annotated/); exclusions and listed cover misses, each
+# with its reason, in dv/coverage/exclusions.txt
+# ---------------------------------------------------------------------------------------------
+coverage: venv
+	@if ! find $(BUILD)/test -name 'coverage*.dat' 2>/dev/null | grep -q .; then \
+	  echo "coverage: no coverage data in $(BUILD)/test, running make test"; \
+	  $(MAKE) test COVERAGE=1; \
+	fi
+	$(PY) $(ROOT)/dv/coverage/amp_coverage.py $(BUILD)/test $(BUILD)/coverage
 
 # ---------------------------------------------------------------------------------------------
 # The main job: one file through amp_cde_top

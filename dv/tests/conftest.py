@@ -1,6 +1,7 @@
-"""Markers of the project's tests: ``long`` marks a test too slow for make test (run with
-``pytest -m long``, or ``make test-long``)."""
+"""Marks shared by every test folder: ``long`` selects the tests that make test leaves out for
+its time (CI) and make test-long runs."""
 
 
 def pytest_configure(config):
-    config.addinivalue_line("markers", "long: too slow for make test; run by make test-long")
+    config.addinivalue_line(
+        "markers", "long: a long simulation that make test leaves out and make test-long runs")

@@ -9,13 +9,24 @@ ends without a passing result (crash, $stop, time-out) fails.
 Macro branch: with ``macros`` (default: the environment variable AMP_MACROS=1) the build
 defines AMP_ASAP7_MACROS, so that RAM wrappers over 4,096 bits tile the ASAP7 macros, and adds
 their simulation models (dv/models/amp_macro_models.f); its folder name ends in _macros.
+
+Coverage: with AMP_COVERAGE=1 (set by make test) the build also counts lines, branches and
+the cover properties and covergroups (COVERAGE_ARGS); its folder name ends in _cov, and each
+run writes coverage.dat into its run folder, which make coverage merges. A coverage run that
+writes no coverage.dat fails.
+
+Run as a script with ``--prebuild``, it makes the top-level builds of make test (both
+configurations, behavioural RAMs and macro branch) at once, in parallel processes, so that no
+test worker waits for a build that starts only when its first test is reached.
 """
 
+import argparse
 import fcntl
 import hashlib
 import json
 import os
 import sys
+from concurrent.futures import ProcessPoolExecutor
 from pathlib import Path
 
 import cocotb_tools.runner as cocotb_runner
@@ -40,6 +51,11 @@ X_ARGS = ["--x-assign", "unique", "--x-initial", "unique"]
 # build and one test took under 10 minutes on the same machine (the model is the same).
 SPLIT_ARGS = ["--output-split-cfuncs", "1000"]
 WARN_ARGS = ["-Wno-fatal", "-Wno-lint", "-Wno-style", "-Wno-SYMRSVDWORD"]
+# Line and branch coverage (Verilator's line coverage counts both) and the cover properties
+# and covergroups of the checkers (user coverage). Toggle coverage is not collected: the
+# requirement is lines and branches.
+COVERAGE_ARGS = ["--coverage-line", "--coverage-user"]
+COVERAGE_FILE = "coverage.dat"
 
 
 class PortsOnlyVerilator(cocotb_runner.Verilator):
@@ -99,13 +115,21 @@ def macros_default(macros=None) -> bool:
     return os.environ.get("AMP_MACROS", "0") == "1" if macros is None else bool(macros)
 
 
-def build(config: int, asserts: bool = True, macros=None) -> Path:
+def coverage_default(coverage=None) -> bool:
+    """``coverage`` if given, otherwise whether the environment asks for coverage builds."""
+    return os.environ.get("AMP_COVERAGE", "0") == "1" if coverage is None else bool(coverage)
+
+
+def build(config: int, asserts: bool = True, macros=None, coverage=None) -> Path:
     """Build (or reuse) the simulation of amp_cde_top for one configuration; returns its
     folder. With ``asserts`` the protocol checkers of amp_chk.f are bound and assertions on;
-    with ``macros`` (see the module text) the RAM wrappers take their macro branch."""
+    with ``macros`` (see the module text) the RAM wrappers take their macro branch; with
+    ``coverage`` (default: AMP_COVERAGE=1) the build counts coverage."""
     macros = macros_default(macros)
+    coverage = coverage_default(coverage)
     name = f"top_cfg{config}_{'assert' if asserts else 'noassert'}"
     name += "_macros" if macros else ""
+    name += "_cov" if coverage else ""
     bdir = build_root() / name
     bdir.mkdir(parents=True, exist_ok=True)
     entries = read_filelist(RTL_F)
@@ -116,6 +140,7 @@ def build(config: int, asserts: bool = True, macros=None) -> Path:
     sources = [e for e in entries if not e.startswith(("+", "-"))]
     opts = [e for e in entries if e.startswith(("+", "-"))]
     args = X_ARGS + SPLIT_ARGS + WARN_ARGS + opts + ([] if asserts else ["--no-assert"])
+    args += COVERAGE_ARGS if coverage else []
     sources = [str(PUBLIC_VLT)] + sources
     stamp = _stamp(sources + args + [str(config), sys.version])
     with open(bdir / ".lock", "w") as lock:
@@ -150,8 +175,10 @@ def run(bdir: Path, module: str, testcase: str, params: dict, seed: int,
     tdir = bdir / "runs" / _safe(label)
     tdir.mkdir(parents=True, exist_ok=True)
     results = (tdir / "results.xml").resolve()
-    if results.exists():
-        results.unlink()
+    cov_file = (tdir / COVERAGE_FILE).resolve()
+    for stale in (results, cov_file):
+        if stale.exists():
+            stale.unlink()
     env = {
         "AMP_PARAMS": json.dumps(dict(params, seed=seed)),
         "AMP_BUILD": str(build_root()),
@@ -159,6 +186,9 @@ def run(bdir: Path, module: str, testcase: str, params: dict, seed: int,
     }
     runner = get_runner("verilator")
     plusargs = ["+verilator+rand+reset+2", f"+verilator+seed+{seed}"]
+    coverage = bdir.name.endswith("_cov")
+    if coverage:
+        plusargs.append(f"+verilator+coverage+file+{cov_file}")
     try:
         runner.test(
             test_module=module,
@@ -182,8 +212,37 @@ def run(bdir: Path, module: str, testcase: str, params: dict, seed: int,
     if total < 1 or failed:
         raise AssertionError(f"{label}: {failed} of {total} cocotb tests failed; seed {seed}, "
                              f"parameters {params}; log in {tdir}")
+    if coverage and not cov_file.is_file():
+        raise AssertionError(f"{label}: coverage build wrote no {COVERAGE_FILE}; log in {tdir}")
     return {"dir": tdir, "results": results}
 
 
 def _safe(text: str) -> str:
     return "".join(c if c.isalnum() or c in "-_." else "_" for c in text)[:120]
+
+
+# The top-level builds that make test uses: (configuration, macro branch), assertions on.
+PREBUILDS = ((0, False), (1, False), (0, True), (1, True))
+
+
+def _prebuild(item) -> str:
+    config, macros = item
+    return str(build(config, True, macros=macros))
+
+
+def main(argv) -> int:
+    parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
+    parser.add_argument("--prebuild", action="store_true",
+                        help="make every top-level build of make test, in parallel")
+    args = parser.parse_args(argv)
+    if not args.prebuild:
+        parser.print_usage()
+        return 2
+    with ProcessPoolExecutor(max_workers=len(PREBUILDS)) as pool:
+        for item, folder in zip(PREBUILDS, pool.map(_prebuild, PREBUILDS)):
+            print(f"prebuild: Config={item[0]} macros={int(item[1])}: {folder}")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main(sys.argv[1:]))
