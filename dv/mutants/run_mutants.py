@@ -1,0 +1,367 @@
+"""Mutation run of the RTL: deliberate one-line test bugs, each applied to a copy of the tree.
+
+``candidates`` prints the lines the mutants are drawn from (file:line, tab, text), in file
+order: every line of the simulated RTL in rtl/<unit>/ (not rtl/pkg, rtl/if or the *_flat.sv
+synthesis wrappers) that holds logic, that is without comments, blank lines, declarations,
+module headers, port and parameter connections, enum bodies, elaboration checks ($fatal),
+loop headers, the lint sinks of unused bits (unused_*) and the macro-only branches of the
+RAM wrappers.
+
+``run`` (make mutants) reads dv/mutants/mutants.tsv; for each mutant it copies rtl/, dv/ and
+sw/ into build/mutants/<id>/, checks that the line holds the table's old text exactly,
+replaces it by the new text and runs the table's pytest node in that copy. A mutant is
+killed when its test fails by a concurrent assertion, by a mismatch against the reference
+model or zlib, or by the testbench's cycle watchdog; it survives when the test passes. A
+build error, a wall-clock time-out, a text mismatch or a failure of any other kind is an
+error. Every test named in the table also runs once on an unmutated copy (build/mutants/base)
+and must pass there. The run fails on an error, on a failing base test and on a survivor that
+the table does not mark waived or equivalent (an eqy script per equivalent mutant in
+dv/mutants/eqy/, run here). Mutants run in parallel, nproc / 2 at a time (each build takes
+two jobs).
+"""
+
+import argparse
+import csv
+import os
+import re
+import shutil
+import subprocess
+import sys
+import time
+from concurrent.futures import ThreadPoolExecutor
+from pathlib import Path
+
+REPO = Path(__file__).resolve().parents[2]
+TABLE = REPO / "dv" / "mutants" / "mutants.tsv"
+EQY_DIR = REPO / "dv" / "mutants" / "eqy"
+COPY_DIRS = ("rtl", "dv", "sw")
+RESULTS = ("killed", "survived", "waived", "equivalent")
+TIME_LIMIT = 2400  # wall-clock seconds per test run, build included (a time-out is an error)
+
+# --- candidate lines -----------------------------------------------------------------------
+SKIP_DIRS = ("pkg", "if")
+DECL = re.compile(r"^(module|endmodule|input|output|inout|logic|wire|reg|bit|int|integer|"
+                  r"genvar|localparam|parameter|typedef|import|function|endfunction|task|"
+                  r"endtask|interface|modport|automatic|`)\b")
+TYPED_DECL = re.compile(r"^[A-Za-z_][\w:]*(\s*\[[^\]]*\])*\s+[A-Za-z_]\w*(\s*\[[^\]]*\])*"
+                        r"(\s*,\s*[A-Za-z_]\w*)*\s*;$")
+LOGIC = re.compile(r"(<=|[^=!<>]=[^=]|==|!=|&&|\|\||[!~^&|+\-*<>?])")
+FOR_HEAD = re.compile(r"^(end\s+)?(else\s+)?for\s*\(")
+UNUSED = re.compile(r"^(assign\s+)?unused\w*\s*=")  # lint sinks of unused bits: no function
+MACRO_DEFINES = ("AMP_ASAP7_MACROS", "AMP_ASAP7_CELLS")
+
+
+def candidate_files():
+    files = []
+    for path in sorted((REPO / "rtl").glob("*/*.sv")):
+        if path.parent.name in SKIP_DIRS or path.stem.endswith("_flat"):
+            continue
+        files.append(path)
+    return files
+
+
+def _strip_comments(lines):
+    """Lines without // and /* */ comments (a block comment may span lines)."""
+    out = []
+    in_block = False
+    for raw in lines:
+        text = ""
+        i = 0
+        while i < len(raw):
+            if in_block:
+                end = raw.find("*/", i)
+                if end < 0:
+                    i = len(raw)
+                else:
+                    in_block = False
+                    i = end + 2
+            elif raw.startswith("/*", i):
+                in_block = True
+                i += 2
+            elif raw.startswith("//", i):
+                break
+            elif raw[i] == '"':
+                end = raw.find('"', i + 1)
+                end = len(raw) if end < 0 else end + 1
+                text += raw[i:end]
+                i = end
+            else:
+                text += raw[i]
+                i += 1
+        out.append(text.strip())
+    return out
+
+
+def candidates(path: Path):
+    """(line number, text) of the candidate lines of one file."""
+    raw = path.read_text().splitlines()
+    code = _strip_comments(raw)
+    found = []
+    in_header = False  # module header: from 'module' to the ');' that ends the port list
+    in_decl = False  # a declaration statement that goes on past its first line
+    in_enum = 0  # brace depth inside a typedef body
+    macro_branch = []  # per `ifdef level: True while in a macro-only branch
+    for idx, text in enumerate(code):
+        num = idx + 1
+        if text.startswith("`ifdef") or text.startswith("`ifndef"):
+            name = text.split()[1] if len(text.split()) > 1 else ""
+            is_macro = name in MACRO_DEFINES
+            macro_branch.append(is_macro if text.startswith("`ifdef") else False)
+            continue
+        if text.startswith("`else") and macro_branch:
+            macro_branch[-1] = False
+            continue
+        if text.startswith("`endif") and macro_branch:
+            macro_branch.pop()
+            continue
+        skip = any(macro_branch)
+        if text.startswith("module"):
+            in_header = True
+        if in_header:
+            if re.search(r"\)\s*;$", text):
+                in_header = False
+            continue
+        if in_enum:
+            in_enum += text.count("{") - text.count("}")
+            continue
+        if text.startswith("typedef") and "{" in text:
+            in_enum = text.count("{") - text.count("}")
+            continue
+        if in_decl:
+            if text.endswith(";"):
+                in_decl = False
+            continue
+        if not text:
+            continue
+        if DECL.match(text) or TYPED_DECL.match(text):
+            if not text.endswith(";") and not text.startswith(("`", "endmodule",
+                                                               "endfunction", "endtask")):
+                in_decl = not text.startswith(("function", "task"))
+            continue
+        if skip or text.startswith((".", ")", "#(")) or "$fatal" in text or "$error" in text:
+            continue
+        if FOR_HEAD.match(text) or "gen_check" in text or UNUSED.match(text):
+            continue
+        nxt = next((c for c in code[idx + 1:idx + 4] if c), "")
+        if "$fatal" in nxt:
+            continue
+        if not LOGIC.search(text):
+            continue
+        found.append((num, raw[idx].strip()))
+    return found
+
+
+def cmd_candidates(_args):
+    for path in candidate_files():
+        rel = path.relative_to(REPO)
+        for num, text in candidates(path):
+            print(f"{rel}:{num}\t{text}")
+    return 0
+
+
+# --- the table -------------------------------------------------------------------------------
+def read_table():
+    rows = []
+    with open(TABLE, newline="", encoding="utf-8") as fh:
+        lines = [ln for ln in fh if not ln.startswith("#")]
+    for row in csv.DictReader(lines, delimiter="\t", quoting=csv.QUOTE_NONE):
+        rows.append(row)
+    return rows
+
+
+# --- one run -----------------------------------------------------------------------------
+def make_copy(dest: Path):
+    if dest.exists():
+        shutil.rmtree(dest)
+    dest.mkdir(parents=True)
+    for name in COPY_DIRS:
+        shutil.copytree(REPO / name, dest / name, ignore=shutil.ignore_patterns("__pycache__"))
+
+
+def apply_mutant(dest: Path, row) -> str:
+    """Replaces the table's old text by its new text on the line; '' or the mismatch."""
+    path = dest / row["file"]
+    lines = path.read_text().split("\n")
+    num = int(row["line"])
+    if num < 1 or num > len(lines):
+        return f"{row['file']} has no line {num}"
+    line = lines[num - 1]
+    if line.strip() != row["old"]:
+        return f"{row['file']}:{num} holds '{line.strip()}', not the table's old text"
+    if row["new"] == row["old"]:
+        return "new text equals old text"
+    indent = line[:len(line) - len(line.lstrip())]
+    lines[num - 1] = indent + row["new"]
+    path.write_text("\n".join(lines))
+    return ""
+
+
+ASSERTION = re.compile(r"Assertion failed|%Error: .*\.sv:\d+: .*Assert|_A\b.*failed|"
+                       r"failed assertion", re.IGNORECASE)
+WATCHDOG = re.compile(r"watchdog: (no progress|\d+ cycles, over the limit)")
+MISMATCH = re.compile(r"(AssertionError|assert .* ==|mismatch|differs|want |expected|"
+                      r"zlib|model)", re.IGNORECASE)
+BUILD_FAIL = re.compile(r"(%Error(-[A-Z]+)?: .*\.sv:\d+:(?!.*Assert)|make: \*\*\*|"
+                        r"CalledProcessError|Exiting due to)")
+
+
+def classify(rc: int, log: str, timed_out: bool, built: bool) -> tuple:
+    """(outcome, reason) of one test run: passed, or killed (assertion, mismatch, watchdog),
+    or error (build, time-out, other)."""
+    if timed_out:
+        return "error", "wall-clock time-out"
+    if rc == 0 and re.search(r"\b1 passed\b", log):
+        return "passed", ""
+    if rc == 0:
+        return "error", "pytest passed without one passed test"
+    if not built:
+        return "error", "build failed"
+    if ASSERTION.search(log):
+        return "killed", "assertion"
+    if WATCHDOG.search(log):
+        return "killed", "watchdog"
+    if re.search(r"\b1 failed\b", log) and MISMATCH.search(log):
+        return "killed", "mismatch"
+    return "error", f"test failed for another reason (pytest exit {rc})"
+
+
+def built_ok(build: Path) -> bool:
+    """A simulation executable was linked in the copy's build folder."""
+    for path in build.rglob("*"):
+        if path.is_file() and os.access(path, os.X_OK) and path.parent.name != "bin" \
+                and path.suffix == "" and "venv" not in path.parts:
+            if path.stat().st_size > 100000:
+                return True
+    return False
+
+
+def run_test(dest: Path, node: str, python: str, tag: str) -> tuple:
+    build = dest / "build"
+    build.mkdir(exist_ok=True)
+    log_path = dest / "pytest.log"
+    env = dict(os.environ, AMP_BUILD=str(build), TMPDIR="/tmp")
+    env.pop("PYTEST_XDIST_TESTRUNUID", None)
+    cmd = [python, "-m", "pytest", "-p", "no:cacheprovider", "-q", "-s", "-rA",
+           "--junitxml", str(dest / "results.xml"), node]
+    start = time.time()
+    timed_out = False
+    with open(log_path, "w", encoding="utf-8") as log:
+        proc = subprocess.Popen(cmd, cwd=dest, env=env, stdout=log, stderr=subprocess.STDOUT,
+                                start_new_session=True)
+        try:
+            rc = proc.wait(timeout=TIME_LIMIT)
+        except subprocess.TimeoutExpired:
+            os.killpg(proc.pid, 9)
+            proc.wait()
+            rc, timed_out = -9, True
+    text = log_path.read_text(errors="replace")
+    outcome, reason = classify(rc, text, timed_out, built_ok(build))
+    secs = time.time() - start
+    print(f"mutants: {tag}: {outcome}{' (' + reason + ')' if reason else ''}, {secs:.0f} s, "
+          f"log {log_path}", flush=True)
+    return outcome, reason, secs
+
+
+def run_mutant(row, root: Path, python: str):
+    dest = root / row["id"]
+    make_copy(dest)
+    problem = apply_mutant(dest, row)
+    if problem:
+        print(f"mutants: {row['id']}: error ({problem})", flush=True)
+        return row["id"], "error", problem, 0.0
+    outcome, reason, secs = run_test(dest, row["test"], python, row["id"])
+    if outcome == "passed":
+        outcome = "survived"
+    return row["id"], outcome, reason, secs
+
+
+def run_base(nodes, root: Path, python: str):
+    dest = root / "base"
+    make_copy(dest)
+    results = []
+    for node in nodes:
+        outcome, reason, secs = run_test(dest, node, python, f"base {node}")
+        results.append((node, outcome, reason, secs))
+    return results
+
+
+def run_eqy(row, root: Path) -> bool:
+    script = EQY_DIR / f"{row['id']}.eqy"
+    if not script.is_file():
+        print(f"mutants: {row['id']}: marked equivalent, but {script} is missing")
+        return False
+    dest = root / row["id"] / "eqy"
+    dest.mkdir(parents=True, exist_ok=True)
+    env = dict(os.environ, AMP_ROOT=str(REPO), AMP_MUT=str(root / row["id"]), TMPDIR="/tmp")
+    proc = subprocess.run(["eqy", "-f", "-d", str(dest / "work"), str(script)], cwd=dest,
+                          env=env, capture_output=True, text=True, timeout=TIME_LIMIT)
+    ok = proc.returncode == 0 and "PASS" in proc.stdout
+    print(f"mutants: {row['id']}: eqy {'proved equivalent' if ok else 'did not prove'}")
+    return ok
+
+
+def cmd_run(args):
+    rows = read_table()
+    if args.only:
+        rows = [r for r in rows if r["id"] in args.only.split(",")]
+    if not rows:
+        print("mutants: no mutant in the table")
+        return 1
+    root = Path(args.build).resolve() / "mutants"
+    root.mkdir(parents=True, exist_ok=True)
+    jobs = max(1, args.jobs // 2)
+    nodes = sorted({r["test"] for r in rows})
+    start = time.time()
+    with ThreadPoolExecutor(max_workers=jobs) as pool:
+        base = pool.submit(run_base, nodes, root, args.python) if not args.no_base else None
+        futures = [pool.submit(run_mutant, r, root, args.python) for r in rows]
+        results = {f.result()[0]: f.result()[1:] for f in futures}
+        base_results = base.result() if base else []
+    failed = False
+    print("mutants: summary")
+    for node, outcome, reason, _secs in base_results:
+        if outcome != "passed":
+            failed = True
+            print(f"  base {node}: {outcome} {reason}: a test that fails unmutated kills nothing")
+    counts = {}
+    for row in rows:
+        outcome, reason, secs = results[row["id"]]
+        want = row["result"]
+        verdict = outcome
+        if outcome == "survived" and want == "waived":
+            verdict = "waived"
+        elif outcome == "survived" and want == "equivalent":
+            verdict = "equivalent" if run_eqy(row, root) else "survived"
+        counts[verdict] = counts.get(verdict, 0) + 1
+        bad = verdict in ("survived", "error")
+        failed |= bad
+        print(f"  {row['id']} {row['kind']:8} {row['file']}:{row['line']} {verdict}"
+              f"{' (' + reason + ')' if reason else ''}, {secs:.0f} s, {row['test']}"
+              f"{'  <-- FAIL' if bad else ''}")
+    waived = sum(1 for r in rows if r["result"] == "waived")
+    if waived > 2:
+        print(f"mutants: {waived} mutants marked waived; at most two may be")
+        failed = True
+    total = ", ".join(f"{v} {k}" for k, v in sorted(counts.items()))
+    print(f"mutants: {len(rows)} mutants: {total}; wall time {time.time() - start:.0f} s with "
+          f"{jobs} at a time")
+    print("mutants: FAILED" if failed else "mutants: passed")
+    return 1 if failed else 0
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__.split("\n")[0])
+    sub = parser.add_subparsers(dest="cmd", required=True)
+    sub.add_parser("candidates", help="print the candidate lines")
+    run = sub.add_parser("run", help="run every mutant of the table")
+    run.add_argument("--build", default=str(REPO / "build"))
+    run.add_argument("--python", default=sys.executable)
+    run.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    run.add_argument("--only", default="", help="comma-separated mutant ids")
+    run.add_argument("--no-base", action="store_true", help="skip the unmutated runs")
+    args = parser.parse_args()
+    return cmd_candidates(args) if args.cmd == "candidates" else cmd_run(args)
+
+
+if __name__ == "__main__":
+    sys.exit(main())
