@@ -8,6 +8,7 @@
 #   make synth   ORFS synthesis and pre-placement timing at 500 MHz on ASAP7 (SYNTH_TOP, CONFIG)
 #   make pnr     the stock flow to routed layouts, bring-up units one by one, and the check
 #   make formal  SymbiYosys proofs of the small control blocks
+#   make mutants the deliberate one-line RTL faults of dv/mutants/mutants.tsv, each on a copy
 #   make regs    regenerate the register header, tables and model from the SystemRDL source
 # Everything is built under build/ (override with BUILD=...).
 
@@ -28,12 +29,12 @@ WAIVERS      := $(ROOT)/lint/verilator_waivers.vlt
 
 export TMPDIR := /tmp
 
-.PHONY: all lint elab test run ratio synth pnr formal regs venv clean help
+.PHONY: all lint elab test run ratio synth pnr formal mutants regs venv clean help
 
 all: lint elab test
 
 help:
-	@sed -n '1,12p' Makefile
+	@sed -n '1,13p' Makefile
 
 # ---------------------------------------------------------------------------------------------
 # Python environment (pinned versions in dv/requirements.txt)
@@ -148,6 +149,14 @@ formal:
 	    { echo "formal: FAILED $$f"; exit 1; }; \
 	done
 	@echo "formal: passed"
+
+# ---------------------------------------------------------------------------------------------
+# Mutants: each deliberate test bug of dv/mutants/mutants.tsv on its own copy of rtl/, dv/ and
+# sw/ under build/mutants/, against the test that catches it (killed, or shown equivalent)
+# ---------------------------------------------------------------------------------------------
+mutants: venv
+	cd $(ROOT) && $(PY) dv/mutants/run_mutants.py run --build $(BUILD) --jobs $(JOBS) \
+	  --python $(PY)
 
 # ---------------------------------------------------------------------------------------------
 # Register map outputs (generated, committed)

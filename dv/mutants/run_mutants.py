@@ -14,9 +14,9 @@ killed when its test fails by a concurrent assertion, by a mismatch against the 
 model or zlib, or by the testbench's cycle watchdog; it survives when the test passes. A
 build error, a wall-clock time-out, a text mismatch or a failure of any other kind is an
 error. Every test named in the table also runs once on an unmutated copy (build/mutants/base)
-and must pass there. The run fails on an error, on a failing base test and on a survivor that
-the table does not mark waived or equivalent (an eqy script per equivalent mutant in
-dv/mutants/eqy/, run here). Mutants run in parallel, nproc / 2 at a time (each build takes
+and must pass there, or it would kill nothing. The run fails on an error, on a failing base test and on a survivor that
+the table does not mark waived or equivalent (the eqy scripts dv/mutants/eqy/<id>*.eqy of
+an equivalent mutant run here and must prove it). Mutants run in parallel, nproc / 2 at a time (each build takes
 two jobs).
 """
 
@@ -198,11 +198,13 @@ def apply_mutant(dest: Path, row) -> str:
 
 ASSERTION = re.compile(r"Assertion failed|%Error: .*\.sv:\d+: .*Assert|_A\b.*failed|"
                        r"failed assertion", re.IGNORECASE)
-WATCHDOG = re.compile(r"watchdog: (no progress|\d+ cycles, over the limit)")
-MISMATCH = re.compile(r"(AssertionError|assert .* ==|mismatch|differs|want |expected|"
-                      r"zlib|model)", re.IGNORECASE)
-BUILD_FAIL = re.compile(r"(%Error(-[A-Z]+)?: .*\.sv:\d+:(?!.*Assert)|make: \*\*\*|"
-                        r"CalledProcessError|Exiting due to)")
+WATCHDOG = re.compile(r"watchdog: (no progress|\d+ cycles(, over the limit| passed))")
+CRASH = re.compile(r"(ended without a result|simulation crashed|Segmentation fault|core dumped|"
+                   r"no test ran)")
+# Every bench's check phase reports its scoreboard and checker errors (outputs against the
+# reference model or zlib) under "<test> FAILED at cycle"; a pytest-level check raises
+# AssertionError.
+MISMATCH = re.compile(r"FAILED at cycle|AssertionError")
 
 
 def classify(rc: int, log: str, timed_out: bool, built: bool) -> tuple:
@@ -220,6 +222,8 @@ def classify(rc: int, log: str, timed_out: bool, built: bool) -> tuple:
         return "killed", "assertion"
     if WATCHDOG.search(log):
         return "killed", "watchdog"
+    if CRASH.search(log):
+        return "error", "simulation crashed or wrote no result"
     if re.search(r"\b1 failed\b", log) and MISMATCH.search(log):
         return "killed", "mismatch"
     return "error", f"test failed for another reason (pytest exit {rc})"
@@ -235,14 +239,26 @@ def built_ok(build: Path) -> bool:
     return False
 
 
-def run_test(dest: Path, node: str, python: str, tag: str) -> tuple:
+def sim_logs(build: Path, since: float) -> str:
+    """The simulation logs written under ``build`` since ``since`` (the unit benches write
+    their simulator's output there, not to pytest's)."""
+    texts = []
+    for path in sorted(build.rglob("*.log")):
+        if path.name != "build.log" and path.stat().st_mtime >= since:
+            texts.append(path.read_text(errors="replace"))
+    return "\n".join(texts)
+
+
+def run_test(dest: Path, node: str, python: str, tag: str, run_id: str) -> tuple:
     build = dest / "build"
     build.mkdir(exist_ok=True)
-    log_path = dest / "pytest.log"
+    name = re.sub(r"[^\w.-]+", "_", node.split("::")[-1])[:100]
+    log_path = dest / f"pytest_{name}.log"
     env = dict(os.environ, AMP_BUILD=str(build), TMPDIR="/tmp")
-    env.pop("PYTEST_XDIST_TESTRUNUID", None)
+    # The unit benches rebuild once per test run id: the runs on one copy share their builds.
+    env["PYTEST_XDIST_TESTRUNUID"] = f"mutants-{run_id}"
     cmd = [python, "-m", "pytest", "-p", "no:cacheprovider", "-q", "-s", "-rA",
-           "--junitxml", str(dest / "results.xml"), node]
+           "--junitxml", str(dest / f"results_{name}.xml"), node]
     start = time.time()
     timed_out = False
     with open(log_path, "w", encoding="utf-8") as log:
@@ -254,7 +270,7 @@ def run_test(dest: Path, node: str, python: str, tag: str) -> tuple:
             os.killpg(proc.pid, 9)
             proc.wait()
             rc, timed_out = -9, True
-    text = log_path.read_text(errors="replace")
+    text = log_path.read_text(errors="replace") + sim_logs(build, start)
     outcome, reason = classify(rc, text, timed_out, built_ok(build))
     secs = time.time() - start
     print(f"mutants: {tag}: {outcome}{' (' + reason + ')' if reason else ''}, {secs:.0f} s, "
@@ -269,34 +285,46 @@ def run_mutant(row, root: Path, python: str):
     if problem:
         print(f"mutants: {row['id']}: error ({problem})", flush=True)
         return row["id"], "error", problem, 0.0
-    outcome, reason, secs = run_test(dest, row["test"], python, row["id"])
+    outcome, reason, secs = run_test(dest, row["test"], python, row["id"], row["id"])
     if outcome == "passed":
         outcome = "survived"
+        if row["result"] == "equivalent":
+            outcome = "equivalent" if run_eqy(row, root) else "survived"
     return row["id"], outcome, reason, secs
 
 
-def run_base(nodes, root: Path, python: str):
-    dest = root / "base"
-    make_copy(dest)
-    results = []
-    for node in nodes:
-        outcome, reason, secs = run_test(dest, node, python, f"base {node}")
-        results.append((node, outcome, reason, secs))
-    return results
+def run_base(node: str, dest: Path, python: str):
+    outcome, reason, secs = run_test(dest, node, python, f"base {node}", "base")
+    return node, outcome, reason, secs
 
 
 def run_eqy(row, root: Path) -> bool:
-    script = EQY_DIR / f"{row['id']}.eqy"
-    if not script.is_file():
-        print(f"mutants: {row['id']}: marked equivalent, but {script} is missing")
+    """Runs every dv/mutants/eqy/<id>*.eqy with gold/ linked to the tree and gate/ to the
+    mutated copy; True only if each proves the designs equivalent."""
+    scripts = sorted(EQY_DIR.glob(f"{row['id']}*.eqy"))
+    if not scripts:
+        print(f"mutants: {row['id']}: marked equivalent, but no {EQY_DIR}/{row['id']}*.eqy")
         return False
     dest = root / row["id"] / "eqy"
-    dest.mkdir(parents=True, exist_ok=True)
-    env = dict(os.environ, AMP_ROOT=str(REPO), AMP_MUT=str(root / row["id"]), TMPDIR="/tmp")
-    proc = subprocess.run(["eqy", "-f", "-d", str(dest / "work"), str(script)], cwd=dest,
-                          env=env, capture_output=True, text=True, timeout=TIME_LIMIT)
-    ok = proc.returncode == 0 and "PASS" in proc.stdout
-    print(f"mutants: {row['id']}: eqy {'proved equivalent' if ok else 'did not prove'}")
+    if dest.exists():
+        shutil.rmtree(dest)
+    dest.mkdir(parents=True)
+    (dest / "gold").symlink_to(REPO)
+    (dest / "gate").symlink_to(root / row["id"])
+    env = dict(os.environ, TMPDIR="/tmp")
+    ok = True
+    for script in scripts:
+        work = dest / script.stem
+        try:
+            proc = subprocess.run(["eqy", "-f", "-d", str(work), str(script)], cwd=dest,
+                                  env=env, capture_output=True, text=True, timeout=TIME_LIMIT)
+            (dest / f"{script.stem}.log").write_text(proc.stdout + proc.stderr)
+            proved = proc.returncode == 0 and "DONE (PASS" in proc.stdout
+        except subprocess.TimeoutExpired:
+            proved = False
+        print(f"mutants: {row['id']}: eqy {script.name}: "
+              f"{'proved equivalent' if proved else 'NOT proved'} (log {dest}/{script.stem}.log)")
+        ok &= proved
     return ok
 
 
@@ -312,11 +340,18 @@ def cmd_run(args):
     jobs = max(1, args.jobs // 2)
     nodes = sorted({r["test"] for r in rows})
     start = time.time()
+    if not args.no_base:
+        make_copy(root / "base")
     with ThreadPoolExecutor(max_workers=jobs) as pool:
-        base = pool.submit(run_base, nodes, root, args.python) if not args.no_base else None
-        futures = [pool.submit(run_mutant, r, root, args.python) for r in rows]
+        # Base runs interleaved with the mutants: the base runs of one build wait for it.
+        base, futures = [], []
+        for k in range(max(len(rows), len(nodes))):
+            if k < len(rows):
+                futures.append(pool.submit(run_mutant, rows[k], root, args.python))
+            if k < len(nodes) and not args.no_base:
+                base.append(pool.submit(run_base, nodes[k], root / "base", args.python))
         results = {f.result()[0]: f.result()[1:] for f in futures}
-        base_results = base.result() if base else []
+        base_results = [f.result() for f in base]
     failed = False
     print("mutants: summary")
     for node, outcome, reason, _secs in base_results:
@@ -324,20 +359,21 @@ def cmd_run(args):
             failed = True
             print(f"  base {node}: {outcome} {reason}: a test that fails unmutated kills nothing")
     counts = {}
+    summary = ["id\tverdict\treason\tseconds"]
     for row in rows:
         outcome, reason, secs = results[row["id"]]
         want = row["result"]
         verdict = outcome
         if outcome == "survived" and want == "waived":
             verdict = "waived"
-        elif outcome == "survived" and want == "equivalent":
-            verdict = "equivalent" if run_eqy(row, root) else "survived"
         counts[verdict] = counts.get(verdict, 0) + 1
+        summary.append(f"{row['id']}\t{verdict}\t{reason}\t{secs:.0f}")
         bad = verdict in ("survived", "error")
         failed |= bad
         print(f"  {row['id']} {row['kind']:8} {row['file']}:{row['line']} {verdict}"
               f"{' (' + reason + ')' if reason else ''}, {secs:.0f} s, {row['test']}"
               f"{'  <-- FAIL' if bad else ''}")
+    (root / "results.tsv").write_text("\n".join(summary) + "\n")
     waived = sum(1 for r in rows if r["result"] == "waived")
     if waived > 2:
         print(f"mutants: {waived} mutants marked waived; at most two may be")
