@@ -14,10 +14,10 @@ killed when its test fails by a concurrent assertion, by a mismatch against the 
 model or zlib, or by the testbench's cycle watchdog; it survives when the test passes. A
 build error, a wall-clock time-out, a text mismatch or a failure of any other kind is an
 error. Every test named in the table also runs once on an unmutated copy (build/mutants/base)
-and must pass there, or it would kill nothing. The run fails on an error, on a failing base test and on a survivor that
-the table does not mark waived or equivalent (the eqy scripts dv/mutants/eqy/<id>*.eqy of
-an equivalent mutant run here and must prove it). Mutants run in parallel, nproc / 2 at a time (each build takes
-two jobs).
+and must pass there, or it would kill nothing. The run fails on an error, on a failing base
+test and on a survivor that the table does not mark waived or equivalent (the eqy scripts
+dv/mutants/eqy/<id>*.eqy of an equivalent mutant run here and must prove it). Mutants run in
+parallel, nproc / 2 at a time (each build takes two jobs).
 """
 
 import argparse

@@ -8,13 +8,13 @@
 splitnets on
 
 [gold]
-read_slang --ignore-assertions -G RootBits=9 -G SubAddrW=10 -G IsDist=0 -G Banked=1 --top amp_inf_fill gold/rtl/pkg/amp_cfg_pkg.sv gold/rtl/pkg/amp_pkg.sv gold/rtl/inflate/amp_inf_pkg.sv gold/rtl/inflate/amp_inf_fill.sv
+read_slang --ignore-assertions -F gold/dv/mutants/eqy/amp_inf_fill_lit.f
 prep -top amp_inf_fill
 memory_map
 opt_clean
 
 [gate]
-read_slang --ignore-assertions -G RootBits=9 -G SubAddrW=10 -G IsDist=0 -G Banked=1 --top amp_inf_fill gate/rtl/pkg/amp_cfg_pkg.sv gate/rtl/pkg/amp_pkg.sv gate/rtl/inflate/amp_inf_pkg.sv gate/rtl/inflate/amp_inf_fill.sv
+read_slang --ignore-assertions -F gate/dv/mutants/eqy/amp_inf_fill_lit.f
 prep -top amp_inf_fill
 memory_map
 opt_clean
