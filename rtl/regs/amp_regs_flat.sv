@@ -70,6 +70,11 @@ module amp_regs_flat #(
     input  logic                                                 status_busy_i,
     input  logic                                                 status_halted_i,
     output logic                                                 ctrl_enable_o,
+    // AXI_ATTR: AxCACHE and AxPROT of the AXI4 manager's reads and writes
+    output logic                  [                         3:0] axi_arcache_o,
+    output logic                  [                         3:0] axi_awcache_o,
+    output logic                  [                         2:0] axi_arprot_o,
+    output logic                  [                         2:0] axi_awprot_o,
     // Wired interrupt, level
     output logic                                                 irq_o
 );
@@ -144,6 +149,10 @@ module amp_regs_flat #(
       .status_busy_i  (status_busy_i),
       .status_halted_i(status_halted_i),
       .ctrl_enable_o  (ctrl_enable_o),
+      .axi_arcache_o  (axi_arcache_o),
+      .axi_awcache_o  (axi_awcache_o),
+      .axi_arprot_o   (axi_arprot_o),
+      .axi_awprot_o   (axi_awprot_o),
       .irq_o          (irq_o)
   );
 
