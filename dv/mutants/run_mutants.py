@@ -16,8 +16,10 @@ build error, a wall-clock time-out, a text mismatch or a failure of any other ki
 error. Every test named in the table also runs once on an unmutated copy (build/mutants/base)
 and must pass there, or it would kill nothing. The run fails on an error, on a failing base
 test and on a survivor that the table does not mark waived or equivalent (the eqy scripts
-dv/mutants/eqy/<id>*.eqy of an equivalent mutant run here and must prove it). Mutants run in
-parallel, nproc / 2 at a time (each build takes two jobs).
+dv/mutants/eqy/<id>*.eqy of an equivalent mutant run here and must prove it). The base runs
+come first, then the mutants, nproc / 2 at a time (each build takes two jobs); with ccache on
+PATH the copies' builds share a compiler cache. A drawn line that later edits moved is found
+by its old text, which must then occur exactly once in the file.
 """
 
 import argparse
@@ -183,11 +185,17 @@ def apply_mutant(dest: Path, row) -> str:
     path = dest / row["file"]
     lines = path.read_text().split("\n")
     num = int(row["line"])
-    if num < 1 or num > len(lines):
-        return f"{row['file']} has no line {num}"
+    if not 1 <= num <= len(lines) or lines[num - 1].strip() != row["old"]:
+        # The drawn line moved with later edits of the file: take it where the file holds the
+        # table's old text exactly once; anywhere else, or more than once, is a mismatch.
+        hits = [k + 1 for k, text in enumerate(lines) if text.strip() == row["old"]]
+        if len(hits) != 1:
+            return (f"{row['file']}:{num} does not hold the table's old text, and the file "
+                    f"holds it {len(hits)} times")
+        print(f"mutants: {row['id']}: old text found at {row['file']}:{hits[0]} (table: "
+              f"{num})", flush=True)
+        num = hits[0]
     line = lines[num - 1]
-    if line.strip() != row["old"]:
-        return f"{row['file']}:{num} holds '{line.strip()}', not the table's old text"
     if row["new"] == row["old"]:
         return "new text equals old text"
     indent = line[:len(line) - len(line.lstrip())]
@@ -255,6 +263,12 @@ def run_test(dest: Path, node: str, python: str, tag: str, run_id: str) -> tuple
     name = re.sub(r"[^\w.-]+", "_", node.split("::")[-1])[:100]
     log_path = dest / f"pytest_{name}.log"
     env = dict(os.environ, AMP_BUILD=str(build), TMPDIR="/tmp")
+    if shutil.which("ccache"):
+        # The copies differ from the base copy in one line: Verilator's generated C++ is the
+        # same in most files, so a compiler cache shared by the copies (paths taken relative
+        # to build/mutants) compiles only what the mutant changed.
+        env.update(OBJCACHE="ccache", CCACHE_DIR=str(dest.parent / "ccache"),
+                   CCACHE_BASEDIR=str(dest.parent), CCACHE_NOHASHDIR="1")
     # The unit benches rebuild once per test run id: the runs on one copy share their builds.
     env["PYTEST_XDIST_TESTRUNUID"] = f"mutants-{run_id}"
     cmd = [python, "-m", "pytest", "-p", "no:cacheprovider", "-q", "-s", "-rA",
@@ -343,15 +357,13 @@ def cmd_run(args):
     if not args.no_base:
         make_copy(root / "base")
     with ThreadPoolExecutor(max_workers=jobs) as pool:
-        # Base runs interleaved with the mutants: the base runs of one build wait for it.
-        base, futures = [], []
-        for k in range(max(len(rows), len(nodes))):
-            if k < len(rows):
-                futures.append(pool.submit(run_mutant, rows[k], root, args.python))
-            if k < len(nodes) and not args.no_base:
-                base.append(pool.submit(run_base, nodes[k], root / "base", args.python))
-        results = {f.result()[0]: f.result()[1:] for f in futures}
+        # The base runs first: their builds fill the compiler cache that the mutants' builds
+        # then take most of their objects from.
+        base = [] if args.no_base else [pool.submit(run_base, node, root / "base", args.python)
+                                        for node in nodes]
         base_results = [f.result() for f in base]
+        futures = [pool.submit(run_mutant, row, root, args.python) for row in rows]
+        results = {f.result()[0]: f.result()[1:] for f in futures}
     failed = False
     print("mutants: summary")
     for node, outcome, reason, _secs in base_results:
