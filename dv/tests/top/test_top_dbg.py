@@ -146,21 +146,10 @@ def test_top_dbg_cost_bench_inflate(top_build):
 
 # Expected failures of this tree (doc/known_issues.rst), one reason each; the marks go when
 # the trace, histogram and halt changes of the debug unit are merged.
-TRIG_XFAIL = {
-    "queue_dispatch": "the queue trigger matches doorbell entries only: the dispatch of the "
-                      "queue's job does not fire it (TRIGGERED stays 0)",
-    "job_id": "the job-id trigger matches dispatch entries only: the completion of a job that "
-              "never dispatched does not fire it (TRIGGERED stays 0)",
-    "error_axi": "the error trigger matches completion entries only: it fires on the job's "
-                 "completion, not on the AXI error entry before it",
-    "post_depth": "with POST_DEPTH above the trace size the trace never stops and overwrites "
-                  "the trigger entry (STOPPED stays 0)",
-}
-TRIG_CASES = tuple(TRIG_XFAIL)
+TRIG_CASES = ("queue_dispatch", "job_id", "error_axi", "post_depth")
 
 
-@pytest.mark.parametrize("case", [pytest.param(c, marks=pytest.mark.xfail(
-    strict=True, reason=TRIG_XFAIL[c])) for c in TRIG_CASES])
+@pytest.mark.parametrize("case", TRIG_CASES)
 def test_top_dbg_trig(top_build, case):
     """Trace triggers on every entry that carries their field, and a POST_DEPTH above the
     trace size (tc_dbg_trig.TcDbgTrig); bring-up, whose 256 entries fill in fewer jobs."""
@@ -168,8 +157,6 @@ def test_top_dbg_trig(top_build, case):
                 seed=SEED_OFFSET + 401 + TRIG_CASES.index(case), name=f"dbg_trig_{case}_cfg1")
 
 
-@pytest.mark.xfail(strict=True, reason="a read latency of 65,536 cycles or more wraps the "
-                   "16-bit stamp difference: 65,636-cycle reads count in bin 1, not bin 7")
 def test_top_dbg_lat_wrap(top_build):
     """Read latencies above 65,536 cycles count in the last AXI_RD_LAT_BIN bin
     (tc_dbg_lat_wrap.TcDbgLatWrap); bring-up."""
@@ -178,17 +165,10 @@ def test_top_dbg_lat_wrap(top_build):
                 name="dbg_lat_wrap_cfg1")
 
 
-STEP_XFAIL = {
-    "step_one": "one DBG_STEP runs a block on every held lane: two blocks with two lanes "
-                "held",
-    "no_dispatch": "HALT_BLOCK leaves dispatch running: a job posted while halted is "
-                   "dispatched, reads its source and drops HALTED",
-}
-STEP_CASES = tuple(STEP_XFAIL)
+STEP_CASES = ("step_one", "no_dispatch")
 
 
-@pytest.mark.parametrize("case", [pytest.param(c, marks=pytest.mark.xfail(
-    strict=True, reason=STEP_XFAIL[c])) for c in STEP_CASES])
+@pytest.mark.parametrize("case", STEP_CASES)
 def test_top_dbg_step_one(top_build, case):
     """One DBG_STEP runs one block on one lane; HALT_BLOCK dispatches no job
     (tc_dbg_step_one.TcDbgStepOne); bring-up, two compression lanes."""

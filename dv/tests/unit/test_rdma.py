@@ -25,25 +25,8 @@ def sources():
             + [BENCH_DIR / f"{TOP}.sv"])
 
 
-# rd_test_idcap checks the ID rule that reserved every idle requester's minimum (a requester
-# alone held MO - (N - 1) * IdMin IDs, 2 of 8 in the bring-up configuration). The rule of
-# doc/units/read_dma.rst now counts the idle requesters' minimums only up to MO - IdCap, so in
-# the bring-up configuration a requester alone reaches IdCap (4) and two held requesters may
-# hold 5 IDs: the test's two bring-up bounds no longer follow the page (the server bounds
-# still do). Expected to fail until the test follows the page.
-IDCAP_OLD_RULE = pytest.mark.xfail(strict=True, reason="bounds of the former ID rule: a "
-                                   "requester alone holds 4 IDs, not 2; two held hold 5, "
-                                   "not 3 (doc/units/read_dma.rst)")
-
-
-def _cases():
-    for config in (0, 1):
-        for module in MODULES:
-            marks = IDCAP_OLD_RULE if (config, module) == (1, "rd_test_idcap") else ()
-            yield pytest.param(config, module, marks=marks, id=f"{config}-{module}")
-
-
-@pytest.mark.parametrize("config,module", _cases())
+@pytest.mark.parametrize("module", MODULES)
+@pytest.mark.parametrize("config", (0, 1))
 def test_rdma(config, module):
     unit_sim.build(BENCH, TOP, sources(), config)
     unit_sim.run(BENCH, TOP, BENCH_DIR, config, module, SEEDS[config])

@@ -18,8 +18,6 @@ def test_rdma_rate(config):
                  SEEDS[config])
 
 
-@pytest.mark.xfail(strict=True, reason="in bring-up one requester alone holds at most 2 of "
-                   "the 8 IDs (1.20 B/cycle at 200-cycle reads), not up to its cap of 4")
 def test_rdma_one_requester_ids():
     """Bring-up: one requester alone holds more than two IDs (rr_test_one_ids). The server
     configuration's one-requester read is test_rdma_rate's (32 IDs seen in flight)."""

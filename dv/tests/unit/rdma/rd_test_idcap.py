@@ -31,7 +31,8 @@ class RdIdCapTest(RdBaseTest):
     A held requester takes no beat, so every burst issued for it keeps its ID: its ARs count
     the IDs it holds. Checked (doc/units/read_dma.rst): requester 1 alone reaches exactly
     IdCap IDs (MO / 2) and never more; each held requester stays within IdCap; the two held
-    together within MO - (N - 2) * IdMin; every other requester has at least IdMin bursts in
+    together within MO less the idle requesters' reserve (the page's 44 server, 5 bring-up);
+    every other requester has at least IdMin bursts in
     flight at once and ends all its ranges while the two are held; once released, the two
     receive all their data in order (scoreboard)."""
 
@@ -102,16 +103,22 @@ class RdIdCapTest(RdBaseTest):
     def final_checks(self):
         problems = []
         mo = self.cfg.max_rd_outstanding
-        pair_bound = mo - (self.n - 2) * self.idmin
+        # The page's rule: the idle requesters' minimums are reserved up to MO - IdCap; two
+        # stalled requesters hold at most MO less that reserve, plus one IdMin where the
+        # reserve is smaller than the idle minimums (a stalled requester below IdMin takes it
+        # from the reserve): 64 - 20 = 44 server, 8 - 4 + 1 = 5 bring-up.
+        idle_min = (self.n - 2) * self.idmin
+        reserve = min(mo - self.cap, idle_min)
+        pair_bound = mo - reserve + (self.idmin if idle_min > mo - self.cap else 0)
         self.logger.info(f"IdCap {self.cap}, IdMin {self.idmin}: requester {STALLED[0]} alone "
                          f"held {self.alone_max} IDs; held IDs at most {self.held_max}, the "
                          f"two together {self.pair_max} (bound {pair_bound}); others' bursts "
                          f"in flight at most {self.other_max}; others ended "
                          f"{self.others_done} of {self.others_ranges} ranges in "
                          f"{self.held_cycles} cycles")
-        # Alone, a requester reaches the cap unless the other requesters' guaranteed minimums
-        # leave fewer IDs: MO - (N - 1) * IdMin (bring-up: 8 - 5 * 1 = 3).
-        alone_bound = min(self.cap, mo - (self.n - 1) * self.idmin)
+        # Alone, a requester reaches the cap unless the reserve of the idle requesters'
+        # minimums, at most MO - IdCap, leaves fewer IDs: IdCap in both configurations.
+        alone_bound = min(self.cap, mo - min(mo - self.cap, (self.n - 1) * self.idmin))
         if self.alone_max != alone_bound:
             problems.append(f"requester {STALLED[0]}, held and alone, holds {self.alone_max} "
                             f"IDs; the bound is {alone_bound} (cap {self.cap})")
@@ -121,7 +128,7 @@ class RdIdCapTest(RdBaseTest):
                                 f"{self.cap}")
         if self.pair_max > pair_bound:
             problems.append(f"the two held requesters hold {self.pair_max} IDs, over "
-                            f"MO - (N - 2) * IdMin = {pair_bound}")
+                            f"the page's bound {pair_bound}")
         for i, most in self.other_max.items():
             if most < self.idmin:
                 problems.append(f"requester {i} never had {self.idmin} bursts in flight "
