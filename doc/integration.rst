@@ -27,6 +27,61 @@ and ``AxPROT = 000`` out of reset, settable per channel through the AXI_ATTR reg
 (``doc/registers.rst``, *AXI4 manager attributes*), never locked or exclusive accesses, and
 ``AxSIZE`` of the full bus width.
 
+Configurations
+--------------
+
+================================== ===================== =====================
+                                   server (``Config=0``) bring-up (``Config=1``)
+================================== ===================== =====================
+compression lanes x bytes a cycle  4 x 8                 2 x 4
+inflate lanes (32 KiB history)     2                     1
+queues                             64                    4
+AXI data width                     256                   128
+reads / writes outstanding         64 / 32               8 / 4
+AXI IDs                            6 bits                6 bits (IDs 0 to 7 used)
+performance counters, trace        48, 512 entries       8, 256 entries
+================================== ===================== =====================
+
+``CAPS0`` and ``CAPS1`` (``doc/registers.rst``) report the configuration to software.
+
+Clocks
+------
+
+Two clocks, asynchronous to each other, with no frequency or phase relation required:
+
+* ``clk_i``, the core and AXI4 manager clock, 500 MHz. Every unit but the AXI4-Lite
+  subordinate runs on it, and ``m_axi_*`` and ``irq_o`` are synchronous to it.
+* ``reg_clk_i``, the register clock, 200 MHz. Only the AXI4-Lite subordinate
+  (``amp_axil_sub``) and the source side of the register crossing run on it.
+
+The block has no clock gate, clock divider or generated clock. Both clocks must run for a
+reset to be released (the reset synchronizers count clock edges) and for a register access to
+complete.
+
+Clock-domain crossings
+----------------------
+
+Every signal between the two clocks goes through a cell of ``rtl/common``; there is no other
+path between them:
+
+================================ ================================== ===========================
+Crossing                         Cell                               Timing
+================================ ================================== ===========================
+Register accesses, register to   ``amp_sync_handshake`` in          request and acknowledge
+core and back (address, data,    ``amp_axil_sub``: a request level  levels: two-flop chains;
+strobes, read data, response)    and an acknowledge level through   payloads: held in a source
+                                 ``amp_sync_2ff``, payloads held in register, bounded by
+                                 source registers                   ``set_max_delay`` (below)
+Core reset                       ``amp_rst_sync`` on ``clk_i``      asynchronous assertion,
+                                                                    release after 2 edges
+Register reset                   ``amp_rst_sync`` on ``reg_clk_i``  the same
+================================ ================================== ===========================
+
+The chain register of every synchronizer is named ``sync_q`` (no other register of the design
+is), and its process carries the ``keep`` attribute, so that synthesis neither merges nor
+restructures the chains (``doc/units/common_cells.rst``). A CDC tool can take ``sync_q`` as
+the synchronizer pattern.
+
 Resets
 ------
 
@@ -39,12 +94,52 @@ AXI4 manager idle (no valid asserted) while ``rst_ni`` is low and for the cycles
 the reset synchronizer takes. A reset while jobs run abandons them: outstanding AXI
 transactions must be completed or discarded by the interconnect's own reset.
 
+Reset timing: each raw reset reaches one ``amp_rst_sync`` (two flops, asynchronous assertion,
+synchronous release); every other flop of the block resets synchronously from that
+synchronizer's output, so all units of a domain leave reset in the same cycle, two to three
+cycles after the raw reset rises. The raw reset inputs need no timing relation to their clocks.
+Inside the domain the synchronized reset is a synchronous data input like any other: it is
+timed as a data path from the synchronizer to every flop at one core period, and before
+placement its fanout is unbuffered, so the pre-placement figures of ``make synth`` show it as
+a long path (``doc/known_issues.rst``); placement buffers it.
+
+Power-on sequence
+-----------------
+
+1. Start both clocks; hold ``rst_ni`` and ``reg_rst_ni`` low together for at least 8 cycles of
+   the slower clock, then release them (in any order).
+2. The hash tables sweep themselves for 256 core cycles (128 in bring-up) after reset; jobs
+   posted meanwhile wait, nothing else needs to.
+3. Read ``ID``, ``VERSION``, ``CAPS0`` and ``CAPS1`` (``doc/registers.rst``) to find the
+   configuration.
+4. Set ``AXI_ATTR`` if the system needs other AxCACHE or AxPROT values than ``0011`` and
+   ``000``, ``IRQ_MASK`` for the wired interrupt, and ``CTRL.ENABLE``.
+5. Set up each queue (below, *Software flow*, step 1) and enable it.
+
+Register map
+------------
+
+The AXI4-Lite port decodes a 16-bit byte address into the regions of ``doc/registers.rst``:
+global registers (0x0000), compression-path status (0x0100), inflate-path status (0x0200), 64
+queues of 64 bytes (0x1000), performance counters (0x2000), trace (0x2800) and debug (0x3000);
+an unmapped address, or a queue, lane or counter that the configuration does not have, answers
+SLVERR. The map is the same in both configurations. The tables, the C header
+``sw/amp_cde_regs.h`` and the IP-XACT description ``rtl/regs/amp_cde_regs.xml`` are generated
+from one SystemRDL source (``make regs``).
+
 Memory traffic
 --------------
 
 Everything the block reads or writes goes through ``m_axi``: descriptors, sources, gather lists,
 destinations, completion records, MSI writes, trace records and context records. Read
-responses may return in any order across IDs; the block reorders them. ``RRESP`` or ``BRESP`` of
+responses may return in any order across IDs; the block reorders them. Limits: at most 64
+reads and 32 writes outstanding (8 and 4 in bring-up), INCR bursts of 1 to 8 beats that never
+cross a 4 KiB boundary, one ID per read burst in flight (a read ID is not reused before its
+RLAST), one write ID per write requester (``awid`` is the requester's index, so B responses of
+one ID return in issue order as AXI requires and may return in any order across IDs; ``bready``
+is always high), ``AxSIZE`` the full bus width with
+``WSTRB`` for partial beats. The block never issues a narrow, wrapping, fixed, locked or
+exclusive access. ``RRESP`` or ``BRESP`` of
 SLVERR or DECERR ends the affected job with a status (``doc/descriptors.rst``, error codes) and
 the queue continues.
 
