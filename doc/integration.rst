@@ -89,9 +89,9 @@ Assert both resets together for at least 8 cycles of the slower clock. Either re
 be asserted alone: the register block neither replays nor mismatches a register access across
 a reset of either domain (an access in flight is answered with its own response or SLVERR, and
 is performed at most once; ``doc/registers.rst``, *Resets*). A core reset alone abandons the
-running jobs as below; a register reset alone abandons only the AXI4-Lite transfer in flight. The block holds its
-AXI4 manager idle (no valid asserted) while ``rst_ni`` is low and for the cycles after it that
-the reset synchronizer takes. A reset while jobs run abandons them: outstanding AXI
+running jobs as below; a register reset alone abandons only the AXI4-Lite transfer in flight.
+The block holds its AXI4 manager idle (no valid asserted) while ``rst_ni`` is low and for the
+cycles after it that the reset synchronizer takes. A reset while jobs run abandons them: outstanding AXI
 transactions must be completed or discarded by the interconnect's own reset.
 
 Reset timing: each raw reset reaches one ``amp_rst_sync`` (two flops, asynchronous assertion,
