@@ -199,11 +199,13 @@ module amp_dbg_trace #(
 
   assign capture_en = enable_i && !stopped_o && !restart_i;
 
-  // Fixed priority: the lowest index holding a valid entry is written.
+  // Fixed priority: the lowest index holding a valid entry is written. Once the trace has
+  // stopped nothing more is written: entries still held then stay held until a restart clears
+  // them, so the RAM keeps exactly POST_DEPTH entries after the trigger entry.
   always_comb begin
     pick = '0;
     for (int h = NumHold - 1; h >= 0; h--) begin
-      if (hold_valid_q[h]) pick = NumHold'(1) << h;
+      if (hold_valid_q[h] && !stopped_o) pick = NumHold'(1) << h;
     end
     wr_en    = |pick;
     wr_entry = '0;
