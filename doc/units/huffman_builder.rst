@@ -265,7 +265,9 @@ measured 847 / 844, 1,553 / 1,560, 222.8 / 222.7 and 477.2 / 474.3 cycles (serve
 bring-up). The run sorter adds its merge to the latency (about ``3 x runs + 3`` cycles a code
 before the first leaf) and the packer puts the header packing (about 40 cycles for a 128-bin
 block) ahead of the lane's beats instead of beside them; the 128-bin latency stays within the
-1,000 cycles that the 4 KiB dynamic compress target assumes.
+1,000 cycles that the 4 KiB dynamic compress target assumes, and that job (lanes = 1, 100-cycle
+memory, server) completes in 1,668 cycles against the specification's 2,400
+(``test_top_compress_latency_4k_dynamic``; 1,604 before these changes).
 
 Storage
 -------
