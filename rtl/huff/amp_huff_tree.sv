@@ -382,7 +382,11 @@ module amp_huff_tree #(
 
   always_ff @(posedge clk_i) begin
     a_w_q <= a_w_d;
-    win_q <= win_d;
+  end
+
+  // The window changes only with a pick, an arrival or a fetch from the registers.
+  always_ff @(posedge clk_i) begin
+    if (step || rd_pend_q || byp || direct) win_q <= win_d;
   end
 
   always_ff @(posedge clk_i) begin
