@@ -301,7 +301,7 @@ period as input and output delay (``syn/unit.sdc``), measured with
 ======================== ===================================== ============================
 Figure                   server                                bring-up
 ======================== ===================================== ============================
-cells                    102,496 (area 22,257 square           95,991 (area 19,431 square
+cells                    101,239 (area 22,072 square           96,589 (area 19,489 square
                          micrometres, macros included)         micrometres)
 flops                    15,175                                14,266
 macros                   31 fakeregfile_128x64 (code table 9,  38: 20 fakeregfile_32x46
@@ -311,12 +311,15 @@ macros                   31 fakeregfile_128x64 (code table 9,  38: 20 fakeregfil
                          micrometres                           length symbols 3, header
                                                                words 3, node RAM 2); 6,598
                                                                square micrometres
-worst setup slack        +236.8 ps, no failing path (the       +286.6 ps, no failing path
-                         merger's tournament to its head       (the merger's tournament)
-                         queues)
+worst setup slack        +448.0 ps, no failing path (the       +271.3 ps, no failing path
+                         merger's tournament to its head       (the merger's tournament to
+                         queues)                               its head queues)
 ======================== ===================================== ============================
 
-Before the run sorter, the node RAM and the shared packer the same flow gave 194,928 cells,
+The worst path's slack moves between runs with the mapping of the tournament: the run just
+before the window register's enable (otherwise the same RTL) gave 102,496 cells and
++236.8 ps on that path. Before the run sorter, the node RAM and the shared packer the same
+flow gave 194,928 cells,
 30,187 flops, 19 macros and +459.5 ps (server); with the run sorter and the packer but the
 register-array queue B, 127,229 cells, 19,596 flops, 29 macros and +241.1 ps. The server
 figure is still over the 60,000 cells aimed at for a unit laid out on its own (see
