@@ -265,7 +265,9 @@ measured 847 / 844, 1,553 / 1,560, 222.8 / 222.7 and 477.2 / 474.3 cycles (serve
 bring-up). The run sorter adds its merge to the latency (about ``3 x runs + 3`` cycles a code
 before the first leaf) and the packer puts the header packing (about 40 cycles for a 128-bin
 block) ahead of the lane's beats instead of beside them; the 128-bin latency stays within the
-1,000 cycles that the 4 KiB dynamic compress target assumes.
+1,000 cycles that the 4 KiB dynamic compress target assumes, and that job (lanes = 1, 100-cycle
+memory, server) completes in 1,668 cycles against the specification's 2,400
+(``test_top_compress_latency_4k_dynamic``; 1,604 before these changes).
 
 Storage
 -------
@@ -299,7 +301,7 @@ period as input and output delay (``syn/unit.sdc``), measured with
 ======================== ===================================== ============================
 Figure                   server                                bring-up
 ======================== ===================================== ============================
-cells                    102,496 (area 22,257 square           95,991 (area 19,431 square
+cells                    101,239 (area 22,072 square           96,589 (area 19,489 square
                          micrometres, macros included)         micrometres)
 flops                    15,175                                14,266
 macros                   31 fakeregfile_128x64 (code table 9,  38: 20 fakeregfile_32x46
@@ -309,12 +311,15 @@ macros                   31 fakeregfile_128x64 (code table 9,  38: 20 fakeregfil
                          micrometres                           length symbols 3, header
                                                                words 3, node RAM 2); 6,598
                                                                square micrometres
-worst setup slack        +236.8 ps, no failing path (the       +286.6 ps, no failing path
-                         merger's tournament to its head       (the merger's tournament)
-                         queues)
+worst setup slack        +448.0 ps, no failing path (the       +271.3 ps, no failing path
+                         merger's tournament to its head       (the merger's tournament to
+                         queues)                               its head queues)
 ======================== ===================================== ============================
 
-Before the run sorter, the node RAM and the shared packer the same flow gave 194,928 cells,
+The worst path's slack moves between runs with the mapping of the tournament: the run just
+before the window register's enable (otherwise the same RTL) gave 102,496 cells and
++236.8 ps on that path. Before the run sorter, the node RAM and the shared packer the same
+flow gave 194,928 cells,
 30,187 flops, 19 macros and +459.5 ps (server); with the run sorter and the packer but the
 register-array queue B, 127,229 cells, 19,596 flops, 29 macros and +241.1 ps. The server
 figure is still over the 60,000 cells aimed at for a unit laid out on its own (see
