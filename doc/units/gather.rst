@@ -293,4 +293,8 @@ of the period as input and output delay (``syn/unit.sdc``):
 
 * ``make synth SYNTH_TOP=amp_gather_jobs_flat CONFIG=1``: 12,468 cells, 1,092 flops, no
   macro; worst setup slack +906.6 ps, total negative slack 0.
+* ``make synth SYNTH_TOP=amp_gather_flat CONFIG=1``: 12,571 cells, 1,753 flops, no macro;
+  worst setup slack +844.8 ps, total negative slack 0.
+
+The server configuration of either was not run.
 
