@@ -100,7 +100,9 @@ Widths: ``LevelW = $clog2(Depth+1)``, ``IdxW = $clog2(N)`` (1 when ``N`` is 1),
    bit lies in the lower half whenever a masked request exists. The grant path therefore grows
    with log2(N), not N (intended up to ``N`` = 64 in one 2 ns cycle). On ``accept_i`` the mask
    moves strictly above the granted index. A grant may change while not accepted. A requester
-   holding its request waits for at most ``N`` - 1 accepted grants to others.
+   holding its request waits for at most ``N`` - 1 accepted grants to others, and no smaller
+   bound holds: with all ``N`` requesting, the requester just before the pointer waits
+   exactly ``N`` - 1 (the bound is proved, and a cover reaches it).
 
 ``amp_credit_cnt``
    ``clk_i``, ``rst_ni``, ``take_i`` (consume one), ``give_i`` (return one), ``avail_o``
