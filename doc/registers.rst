@@ -162,5 +162,7 @@ and ``dbg_csr_*``; the AXI4-Lite subordinate and the core-domain ports keep the 
 ``amp_regs``. Wires only. It has both clocks, so ``make synth SYNTH_TOP=amp_regs_flat`` times
 it with the top's constraints (``syn/constraint.sdc``: 500 MHz core clock, 200 MHz register
 clock, asynchronous, the crossing paths bounded to one core period) rather than
-``syn/unit.sdc``.
+``syn/unit.sdc``. ``make synth SYNTH_TOP=amp_regs_flat CONFIG=1`` (bring-up configuration,
+slow corner, 20% of each period as port delay): 2,765 cells, 732 flops, no macro; worst
+setup slack +1,310.2 ps, total negative slack 0.
 

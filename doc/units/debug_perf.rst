@@ -388,5 +388,7 @@ Flat wrapper and synthesis
 address, attribute and data fields are passed to the interface and not read), ``ring_*``
 (``amp_wr_if``), ``blk_cmp_*`` and ``blk_inf_*`` (one bit a lane), ``win_cmp_hash_*``,
 ``win_cmp_hist_*``, ``win_cmp_codes_*`` and ``win_inf_hist_*`` (one element a lane); wires
-only, for ``make synth SYNTH_TOP=amp_dbg_flat``.
+only. ``make synth SYNTH_TOP=amp_dbg_flat CONFIG=1`` (bring-up configuration, slow corner,
+2 ns clock with 20% of the period as port delay, ``syn/unit.sdc``): 34,100 cells, 5,577
+flops, 2 ``fakeregfile_128x64``; worst setup slack +876.6 ps, total negative slack 0.
 

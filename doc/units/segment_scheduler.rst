@@ -371,7 +371,9 @@ The worst path is the segment range's start address (``src_addr + prime_len``, 4
 synthesized as ``amp_feeder_flat``, which was not run. The scheduler with its job layer has
 flat ports in ``amp_seg_sched_flat`` (``job_*`` for ``amp_job_if``, engine side; ``mv_rd_*``
 and ``mv_wr_*`` for the output mover's read and write requesters; the other ports as in
-``amp_seg_sched``), wires only, for ``make synth SYNTH_TOP=amp_seg_sched_flat``.
+``amp_seg_sched``), wires only. ``make synth SYNTH_TOP=amp_seg_sched_flat CONFIG=1``
+(bring-up configuration, same corner and constraints): 21,581 cells, 2,731 flops, no macro;
+worst setup slack +462.1 ps, total negative slack 0.
 
 Hazards and ordering
 --------------------
