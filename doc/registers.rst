@@ -164,5 +164,6 @@ it with the top's constraints (``syn/constraint.sdc``: 500 MHz core clock, 200 M
 clock, asynchronous, the crossing paths bounded to one core period) rather than
 ``syn/unit.sdc``. ``make synth SYNTH_TOP=amp_regs_flat CONFIG=1`` (bring-up configuration,
 slow corner, 20% of each period as port delay): 2,765 cells, 732 flops, no macro; worst
-setup slack +1,310.2 ps, total negative slack 0.
+setup slack +1,310.2 ps, total negative slack 0. ``CONFIG=0`` (server): 2,734 cells, 732
+flops, no macro; worst setup slack +1,273.0 ps, total negative slack 0.
 

@@ -295,6 +295,8 @@ of the period as input and output delay (``syn/unit.sdc``):
   macro; worst setup slack +906.6 ps, total negative slack 0.
 * ``make synth SYNTH_TOP=amp_gather_flat CONFIG=1``: 12,571 cells, 1,753 flops, no macro;
   worst setup slack +844.8 ps, total negative slack 0.
-
-The server configuration of either was not run.
+* ``make synth SYNTH_TOP=amp_gather_jobs_flat CONFIG=0`` (server configuration): 19,692
+  cells, 1,112 flops, no macro; worst setup slack +877.5 ps, total negative slack 0.
+* ``make synth SYNTH_TOP=amp_gather_flat CONFIG=0``: 20,073 cells, 2,676 flops, no macro;
+  worst setup slack +873.9 ps, total negative slack 0.
 
