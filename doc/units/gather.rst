@@ -275,8 +275,8 @@ decompress: ``GATHER_LIST``), an entry with address bit 50 set (``GATHER_LIST``)
 list entry 25 of 30 and on entry 0 (``RD_DECERR``), SLVERR on an element (``RD_SLVERR``), and a
 job without gather after them: all passed. The same cases in the server configuration, and
 there a multi-segment compress job (150,000 bytes of text in 40 elements, zlib, fixed codes,
-four lanes, 4 KiB priming): all passed. No throughput figure was measured. Synthesis was not
-run.
+four lanes, 4 KiB priming): all passed. No throughput figure was measured. Synthesis: see
+below.
 
 Flat wrappers and synthesis
 ---------------------------
