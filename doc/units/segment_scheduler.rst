@@ -373,7 +373,8 @@ flat ports in ``amp_seg_sched_flat`` (``job_*`` for ``amp_job_if``, engine side;
 and ``mv_wr_*`` for the output mover's read and write requesters; the other ports as in
 ``amp_seg_sched``), wires only. ``make synth SYNTH_TOP=amp_seg_sched_flat CONFIG=1``
 (bring-up configuration, same corner and constraints): 21,581 cells, 2,731 flops, no macro;
-worst setup slack +462.1 ps, total negative slack 0.
+worst setup slack +462.1 ps, total negative slack 0; ``CONFIG=0`` (server): 28,585 cells,
+3,818 flops, no macro; worst setup slack +395.8 ps, total negative slack 0.
 
 Hazards and ordering
 --------------------
