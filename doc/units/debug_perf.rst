@@ -391,4 +391,6 @@ address, attribute and data fields are passed to the interface and not read), ``
 only. ``make synth SYNTH_TOP=amp_dbg_flat CONFIG=1`` (bring-up configuration, slow corner,
 2 ns clock with 20% of the period as port delay, ``syn/unit.sdc``): 34,100 cells, 5,577
 flops, 2 ``fakeregfile_128x64``; worst setup slack +876.6 ps, total negative slack 0.
+``CONFIG=0`` (server): 101,531 cells, 12,028 flops, 4 ``fakeregfile_128x64``; worst setup
+slack +929.6 ps, total negative slack 0.
 
