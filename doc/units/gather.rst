@@ -275,8 +275,8 @@ decompress: ``GATHER_LIST``), an entry with address bit 50 set (``GATHER_LIST``)
 list entry 25 of 30 and on entry 0 (``RD_DECERR``), SLVERR on an element (``RD_SLVERR``), and a
 job without gather after them: all passed. The same cases in the server configuration, and
 there a multi-segment compress job (150,000 bytes of text in 40 elements, zlib, fixed codes,
-four lanes, 4 KiB priming): all passed. No throughput figure was measured. Synthesis was not
-run.
+four lanes, 4 KiB priming): all passed. No throughput figure was measured. Synthesis: see
+below.
 
 Flat wrappers and synthesis
 ---------------------------
@@ -293,4 +293,10 @@ of the period as input and output delay (``syn/unit.sdc``):
 
 * ``make synth SYNTH_TOP=amp_gather_jobs_flat CONFIG=1``: 12,468 cells, 1,092 flops, no
   macro; worst setup slack +906.6 ps, total negative slack 0.
+* ``make synth SYNTH_TOP=amp_gather_flat CONFIG=1``: 12,571 cells, 1,753 flops, no macro;
+  worst setup slack +844.8 ps, total negative slack 0.
+* ``make synth SYNTH_TOP=amp_gather_jobs_flat CONFIG=0`` (server configuration): 19,692
+  cells, 1,112 flops, no macro; worst setup slack +877.5 ps, total negative slack 0.
+* ``make synth SYNTH_TOP=amp_gather_flat CONFIG=0``: 20,073 cells, 2,676 flops, no macro;
+  worst setup slack +873.9 ps, total negative slack 0.
 
