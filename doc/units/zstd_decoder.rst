@@ -228,6 +228,10 @@ Not built yet
 Verification status
 -------------------
 
-The tests of this unit are written from this page and ``doc/descriptors.rst`` by another
-engineer; what was run is in the project's known-issues list and test plan. Timing and area
-of the new logic have not been measured yet.
+No test of this unit is in the repository yet: its tests and the reference model's Zstandard
+part are written from this page and ``doc/descriptors.rst`` by another engineer. Run on this
+RTL: ``make lint`` and ``make elab`` (both configurations, with the checkers
+``amp_zstd_chk`` and ``amp_zstd_xxh64_chk`` bound in the lint build), and the existing inflate
+tests (``make test`` subset ``-k inflate`` on bring-up, the lane unit test in both
+configurations, four server cases of ``test_top_inflate``), which pass. The throughput above
+is a design figure: no make target measures it yet.
