@@ -194,14 +194,13 @@ so that sequences' copies are covered when they are built. Every beat is taken (
 Stages at 500 MHz: ``amp_zstd_mul64`` stage 1 is one 16x16 multiply (the partial products of
 ``i + j <= 3``; those of ``i + j = 3`` only to 16 bits), stage 2 an 11-term sum to 64 bits
 (a compressor tree and one 64-bit carry-propagate add). The 64-bit add is longer than the
-32-bit add of the project's stage budget; it has not been timed (section "Verification
-status").
+32-bit add of the project's stage budget; its timing is in section "Timing and area".
 
 Latency and throughput
 ----------------------
 
-* Frame header: 1 cycle for the magic, 1 for the descriptor, 1 for its fields; a skippable frame 2 cycles plus
-  ``ceil(Frame_Size / 16)``.
+* Frame header: 1 cycle for the magic, 1 for the descriptor, 1 for its fields; a skippable
+  frame 2 cycles plus ``ceil(Frame_Size / 16)``.
 * Block header: 1 cycle. Raw block: 1 cycle per 16 bytes (the copy engine's rate and the
   source's: under the lane's read cap the source arrives at about 19 bytes a cycle in the
   server configuration at 200-cycle reads, ``doc/units/inflate_lane.rst``). RLE block: 1 cycle
@@ -224,6 +223,53 @@ Not built yet
   sequences and is not built.
 * The lane's debug events count no Zstandard symbols; a Zstandard block end does not raise
   ``block_end``, and the block-boundary hold does not stop between Zstandard blocks.
+
+Timing and area
+---------------
+
+Pre-placement synthesis of the bring-up lane with its copy engine at the slow corner and
+500 MHz (``syn/unit.sdc``: 20% of the period of delay on every port)::
+
+   make synth SYNTH_TOP=amp_inf_lane_flat CONFIG=1
+
+========================== ================== ==================== ===================
+                           this RTL           before the Zstandard difference
+                                              logic (same target)
+========================== ================== ==================== ===================
+cells                      244,751            158,923              +85,828
+flops (``DFFHQx4``)        17,401             13,658               +3,743
+area with macros (um2)     41,970.2           31,393.8             +10,576.4
+macros                     44                 44                   0
+worst slack (ps)           -138.7             -102.1
+total negative slack (ps)  -11,748.4          -3,294.8
+========================== ================== ==================== ===================
+
+The macros are the same in both (8 ``fakeram7_256x32``, 34 ``fakeregfile_128x64``, 2
+``fakeregfile_64x64``): the new logic has no RAM. The lane's worst path is still the bit
+buffer's pointer to its wrap count, as before the Zstandard logic, 36.6 ps longer in this
+run. Paths into the new registers, from an extra
+``report_checks`` on that run's netlist (OpenSTA, endpoints selected by instance name):
+
+======================================== ========== ===============================
+Endpoints                                Worst (ps) Logic
+======================================== ========== ===============================
+frame walk, 228 registers                +232.4     from the bit buffer's pointer
+XXH64 input multiply, sum stage (``m``)  -94.6      11-term sum, mapped as a chain
+                                                    of carry-propagate adders
+XXH64 round loop, sum stage (``u``)      -90.9      the same sum, in the loop
+XXH64 finalizer, partial products        -79.9      operand multiplexers in front
+                                                    of a 16x16 multiply
+XXH64 packer, stripe register            +373.8,
+                                         +1,281.0
+======================================== ========== ===============================
+
+67 of the XXH64 unit's 3,518 registers have negative slack. The fixes, not made yet: the
+sum stage written as an explicit carry-save tree of 3:2 compressors with one 64-bit add at
+its end (the synthesized sum adds the terms one after the other); a second sum stage in the
+input multiply, which is not in a loop; a register in front of the finalizer's multiplier.
+The area is mostly the nine ``amp_zstd_mul64`` (90 16x16 partial products): the round loop
+uses its four in every other cycle and the input multiply its four once a stripe, so two
+lanes a cycle on shared multipliers would keep the rate with about half of them.
 
 Verification status
 -------------------
