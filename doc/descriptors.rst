@@ -288,6 +288,13 @@ The record is written only after the write responses of all of the job's data wr
 returned; the queue's MSI (when enabled and requested) is written after the record's response.
 Records of one queue are written in descriptor order.
 
+The block writes only inside ``[dst_addr, dst_addr + dst_cap)``. The output is the first
+``produced`` bytes; past them the buffer holds what the job left there: nothing for a
+one-segment job, and for a compress job split into segments on several lanes the staged copies
+of its later segments (staged in the destination and moved into place,
+``doc/units/segment_scheduler.rst``), so software must not expect the space past ``produced``
+untouched after such a job.
+
 Error codes
 -----------
 

@@ -152,24 +152,14 @@ Stateful jobs: bit offsets near 512 MiB     A restored job counts stream bits fr
                                             record's first byte in a 32-bit offset: a source
                                             within 34,880 bytes of the 2**29-byte limit would
                                             wrap it.
-Inflate controller size                     The restore sequence (record header, check, skips,
-                                            history load) is in ``amp_inf_restore``;
-                                            ``amp_inf_ctrl`` still has about 650 lines of
-                                            logic (900 with ports and declarations), with the
-                                            block hold: past the coding standard's 600. The
-                                            save decision and the result are the next parts to
-                                            move out.
-HALT_BLOCK leaves dispatch running          A job the queue manager dispatches while the block
-                                            is halted at block boundaries drops HALTED until
-                                            it stands before its first block; a window read of
-                                            its lane may wait for that lane's ``req_ready``.
-Block step kept by idle lanes               A step reaches every held lane, idle ones too; an
-                                            idle lane keeps it for the first block of its next
-                                            job until hold drops, so such a job's first block
-                                            runs without a step of its own. An idle lane reads
-                                            held while it keeps the step; an idle compression
-                                            lane clears the histograms it kept for the window
-                                            at the step, so its WIN_HIST then reads 0.
+Inflate controller size                     The restore sequence is in ``amp_inf_restore``;
+                                            ``amp_inf_ctrl`` has about 650 lines of logic
+                                            (about 970 with ports, declarations and the
+                                            Zstandard hand-over state), with the block hold:
+                                            past the coding standard's 600. The save decision
+                                            and the result are the next parts to move out.
+                                            ``amp_dbg`` is about 675 lines, also past it (its
+                                            register decode is the part to move out).
 HALTED before a compress job's end          A compression lane's held is its token buffer's:
                                             after the step of a job's last block, HALTED
                                             returns once the encoder has taken the last row,
@@ -190,6 +180,46 @@ Inflate block hold and the packer           While an inflate lane is held at a b
 Inflate history window: bytes never written The history RAMs are not cleared, so a
                                             debug-window read of history bytes that no job has
                                             written answers what the RAMs hold, not 0.
+Zstandard frames: compressed blocks         Built (``doc/units/zstd_decoder.rst``): format-3
+                                            decompress jobs on either inflate lane, the frame
+                                            walk (magic numbers, skippable frames, frame
+                                            header checks, window and dictionary limits, block
+                                            headers, several frames a job), raw and RLE blocks
+                                            through the copy engine at 16 bytes a cycle, the
+                                            content size and the XXH64 content checksum,
+                                            INPUT_END and OUT_OVERFLOW. Not built: the
+                                            literals and sequences sections, so a compressed
+                                            block (type 2), which every real compressor writes
+                                            for compressible data, ends the job with
+                                            UNSUPPORTED at its block header, and the codes
+                                            0x46 to 0x4F are never raised; no history
+                                            read-back past 32 KiB (raw and RLE blocks need
+                                            none). Zstandard jobs raise no symbol or block
+                                            debug events, and the block hold does not stop
+                                            between Zstandard blocks.
+Multi-segment staging bytes                 A multi-segment compress job leaves its staged
+                                            segments' bytes in ``[dst + produced, dst + cap)``
+                                            after the moves (``doc/descriptors.rst`` says so);
+                                            software that expects the space past ``produced``
+                                            untouched must not use multi-segment jobs with
+                                            that buffer. The soak test excepts these jobs from
+                                            its poison check past ``produced``.
+Read DMA ID reserve, bring-up               With the guarantee counted only for waiting
+                                            requesters and the idle requesters' reserve capped
+                                            at ``MO - IdCap`` (``doc/units/read_dma.rst``),
+                                            one bring-up requester alone reaches 4 of the 8
+                                            IDs (2.4 B/cycle, ``test_rdma_rate``), but two
+                                            stalled requesters may hold 5 of the 8 and the
+                                            five others share the remaining 3 (each gets its
+                                            one ID in turn). The server bounds are unchanged
+                                            (two stalled requesters at most 44 of 64).
+Inflate read cap, unaligned server sources  The cap also counts AXI bursts (at most ``(C + 1)
+                                            * K / D``: 17 server, 12 bring-up); an unaligned
+                                            source costs one more burst a chunk, so only 8
+                                            chunks (2 KiB) are in flight instead of 16: stored
+                                            blocks from unaligned sources read more slowly
+                                            (not measured; the level-6 inflate figure did not
+                                            change).
 Blocks by coding                            Not built: BLOCKS_STORED, _FIXED and _DYNAMIC
                                             count the table builder's answers, so blocks of
                                             segments whose coding the descriptor fixes (huff
