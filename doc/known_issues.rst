@@ -637,22 +637,33 @@ Structure found in review
   decode registered one-hot; not built.
 * Huffman table builder (``doc/units/huffman_builder.rst``):
 
-  * Its issue interval is 222.8 cycles a table for 128-bin blocks (``make test``,
-    ``hb_test_latency``) and about 455 for blocks with every bin used (a probe outside the
-    project; the unit test does not measure it). The tree stage receives one sorted leaf a
-    cycle and its merges of two leaves wait for them, so a code of ``m`` symbols takes up to
-    ``1.5 m`` cycles; four last-block builds then take about 1,520 cycles (128-bin blocks) to
-    2,900 (full blocks) instead of the 1,100 that the 27 B/cycle budget of
-    ``doc/architecture.rst`` assumed, which puts that budget about 1% over its target. A
-    sorter that gives out two keys a cycle would bring the tree stage to ``m`` cycles.
-  * Its area, 194,928 cells with 30,187 flops and 19 register-file macros (``make synth
-    SYNTH_TOP=amp_huff_builder_flat CONFIG=0``, +459.5 ps before placement), is far over the
-    40,000 cells past which the specification lays a design out unit by unit, and too large to
-    route on this machine. The 316-cell insertion sorter is the largest part (about 75,000
-    generic gates alone); the four per-lane output stages, the stage record FIFOs and the flop
-    arrays of the tree and the length buffer make most of the rest. A smaller sorter (runs of 64
-    keys merged), a sorter without symbol numbers (symbols found from the histogram by rank),
-    and output stages that share their packer would shrink it; none is built.
+  * Its issue interval misses the design aim of a table every 250 cycles for a full block
+    with all lanes back to back: 484.1 cycles (server) and 481.4 (bring-up) for four full
+    token blocks a lane that use all 316 bins, 222.8 for 128-bin blocks (``make test``,
+    ``hb_test_latency``; 477.2 and 474.3 before this release's builder, measured by the same
+    test on the earlier RTL in a copy). The read-out, the run merge, the tree (``m`` to ``1.5
+    m`` cycles a code with one leaf a cycle), the lengths walk and the code scan each take
+    about one symbol a cycle; 250 needs two symbols a cycle through S1 to S4, which is not
+    built. Four last-block builds take about 1,640 to 3,080 cycles against the 1,100 that the
+    27 B/cycle budget of ``doc/architecture.rst`` assumed. The full-block extension of
+    ``hb_test_latency`` was written with the RTL by its designer, not by a tester.
+  * Its area misses the design aim of 60,000 cells: 101,239 cells, 15,175 flops, 31
+    ``fakeregfile_128x64`` macros in the server configuration, +448.0 ps before placement
+    (``make synth SYNTH_TOP=amp_huff_builder_flat CONFIG=0``; bring-up 96,589 cells, 14,266
+    flops, 38 macros, +271.3 ps), down from 194,928 cells and 30,187 flops with the run sorter
+    (runs of 32 keys merged from a RAM), the tree's node RAM and one header packer shared by
+    the lanes. It is still past the 40,000 cells beyond which a unit is laid out alone. What
+    remains is flop arrays each under the 4,096-bit macro threshold: the length buffer (2,560
+    flops), the code stage (about 3,050), the stage record FIFOs (about 2,900), the lanes'
+    output stages (1,360), the run sorter and merger (about 1,800).
+  * Its latency rose with the merge and the shared header packer ahead of the lanes' beats:
+    967 cycles for a 128-bin block (847 before), 1,720 worst (1,553), within the 4 KiB
+    dynamic compress budget (``test_top_compress_latency_4k_dynamic``).
+  * The tree's window of queue-B weights and the run merger are new and tested through the
+    builder bench and the top-level dynamic tests only; a bug of that kind was caught only by
+    ``hb_test_hold``. With seed 202 instead of its fixed seed, ``hb_test_hold`` fails on this
+    and on the earlier builder alike (lane 1 gets no result during lane 0's hold: the in-order
+    stages queue lane 1's requests behind lane 0's third); the fixed seed passes.
   * Results of one lane pass another lane's held result port only while each lane has at most
     two results in the builder (its two result slots); a lane's token buffer, with two halves,
     cannot close a third block before its encoder takes the first, so the limit is not
