@@ -446,8 +446,14 @@ Verification and build
 * The debug unit's tests (``test_top_dbg.py``): a counter wrap is reached only through the
   preload (a PERF_CNT write), not by counting; the job trace ring is not tested with a full
   record FIFO (DROPS), with a write error on the ring, or with two jobs completing in one
-  cycle; the on-chip trace is not tested with AXI-error, halt and step entries, with
-  TRACE_STATUS.DROPS above 0, or with POST_DEPTH of ``T - 1`` or more; STALL counts are
+  cycle; the on-chip trace is not tested with halt and step entries or with
+  TRACE_STATUS.DROPS above 0, and a matching event lost to a full holding register (which
+  still fires the trigger, ``doc/units/debug_perf.rst``) is not tested: no stimulus was found
+  that fills a holding register on demand (an inflate job whose every source beat answered
+  SLVERR, with doorbells at twelve offsets around its first error beat, gave 16 to 24 entries
+  and no drop in bring-up). WIN_HASH is checked at a job boundary only
+  (``test_top_dbg_win_hash``): at a block boundary the point where the search stops depends
+  on timing. STALL counts are
   checked only against CYCLES of the same run, DESC_CACHE_FULL likewise. The model
   (``ampmodel.perf``) counts BLOCKS_STORED, FIXED and DYNAMIC as the blocks a lane emits (the
   register map's words), the unit as the table builder's answers (above, "Blocks by coding"):
@@ -489,9 +495,35 @@ Verification and build
   data of the moves before it returned (the overlap rule of several moves in flight); that
   rule rests on the read DMA's in-order return per requester, and ``test_top_segments``
   checks its outcome byte for byte.
-* The checkers' cover properties are not collected into a coverage report; the coverage,
-  formal-in-CI and mutant targets of the specification are added once every unit runs at the
-  top level.
+* ``make formal`` (in ``.ci/run``) proves the round-robin arbiter (64, 5, 4 and 1 inputs),
+  the credit counter at every instanced size, the flop FIFO (depths 1, 3, 4) and the read
+  DMA's ID rule, each with a cover task and a time-out that fails. The ID rule is proved in
+  the bring-up configuration only: in the server configuration (12 requesters, 64 IDs) the
+  induction step was not decided in 4 to 10 minutes with bitwuzla, yices, boolector or ``abc
+  pdr``, so there it is checked in simulation by ``amp_rdma_id_chk`` in every test. The ID
+  guarantee is bounded in grants, not cycles (with the AR slice stalled or no ID free no
+  grant happens). The proof's lemmas name internals of ``amp_rdma_rob``.
+* ``make mutants`` (in ``.ci/run``, ``doc/mutants.rst``, ``dv/mutants/mutants.tsv``): of the
+  30 deliberate one-line faults, 27 are killed, one (M29) is proved equivalent by eqy and two
+  are waived: M15 (``amp_gather_walk``, ``list_used_q`` stuck at 1: the extra generation change
+  at a load drops nothing, because a job that issued no list read has none in flight; no port
+  shows the difference and eqy cannot assume the read DMA's ordering that makes it so) and M28
+  (``amp_enc_rrd``, the address of the next stored piece: used only for a block stored under
+  auto with more than 65,535 bytes, which no configuration reaches, since such a block has at
+  most 16,384 tokens whose fixed coding costs at most 507,914 bits, under the stored coding's
+  524,288). A drawn line that later edits moved is found by its exact old text.
+* The top-level soak (``test_top_soak``, three seeds in ``make test``, three longer under
+  ``make test-long``) mixes compress of every coding, level, lane count, prime and format,
+  zlib-stream inflate of every level and strategy in three framings, and nops, over every
+  queue with random classes and weights, random latency, out-of-order reads and back-pressure,
+  with every destination poisoned; it has no stateful chains, gather jobs or aborts, and
+  ``test_top_soak_long`` was run for one seed (s511) of its three.
+* The multi-segment hang that review found (a lane's command taken from the pending job's
+  descriptor) was not reproduced by the 22 jobs-behind cases or the multi-segment soak jobs
+  on the tree before its fix; the fix is asserted by ``amp_seg_sched_chk``, and those cases
+  pass, but they are no proof that the hang was ever reached.
+* ``test_top_jobpath_aw_hold_full`` arranges the writes outstanding at their limit under a
+  memory that holds AWREADY until WVALID, but does not observe the limit directly.
 * The read DMA's rate against the host memory (200-cycle reads, out of order across IDs) is
   measured by ``test_rdma_rate`` with the DMA's unit harness, not at the top level. In the
   bring-up configuration one requester alone reads at 1.20 B/cycle (64 KiB, ``make test``,
