@@ -61,23 +61,26 @@ Features of this release: raw Deflate, zlib and gzip in both directions; compres
 stored, fixed, dynamic and auto coding (the cheapest of the three by exact bit cost, block by
 block), levels fast (greedy) and default (one-position lazy evaluation), jobs over 64 KiB
 split into primed segments on up to four lanes (staged in the destination and moved into
-place, checksums combined in hardware), smaller jobs whole to free lanes; a
-shared Huffman table builder (sort, length-limited canonical codes, code-length run-length
-coding, exact costs); inflate of stored, fixed and dynamic blocks with every error class and
-the bit offset of the first bad symbol; 64 rings in two classes with weighted round robin by
-descriptors, per-queue cache caps, nop fences, enable, drain and abort; message-signaled
+place, checksums combined in hardware), smaller jobs whole to free lanes; a shared Huffman
+table builder (sorted runs merged from a RAM, length-limited canonical codes, code-length
+run-length coding, exact costs); inflate of stored, fixed and dynamic blocks with every error
+class and the bit offset of the first bad symbol; Zstandard frame decompression in part
+(format 3: frames, skippable frames, raw and RLE blocks, the XXH64 content checksum and every
+frame and block header error; a compressed block, which real compressors write for
+compressible data, is answered `UNSUPPORTED`: the literals and sequences sections are not
+built); 64 rings in two classes with weighted round robin by descriptors, per-queue cache
+caps, nop fences, enable, drain and abort, a faulted queue holding its jobs; message-signaled
 completions after the last write response; stateful decompress (first, middle and last jobs
-through a context record in host memory); the debug and performance unit (counters with event
-select, snapshot and freeze, the job trace ring, the on-chip event trace with triggers, halt
-and step at job and block boundaries (block-by-block stepping fails its test in this tree:
-after the first step the block does not halt again), and reads of the hash tables, histograms, code tables
-and inflate history through the debug window while halted); source gather (a translator per
-source requester walks the descriptor's gather list; a data-element read error on a decompress
-job trips the inflate lane's read-cap checker in this tree: `doc/known_issues.rst`); per-queue ring, doorbell and MSI state
-in RAM words; a read cap per inflate lane; a C driver (`sw/`), which the driver tests run as a
-client of the simulated block. Not built: the counting of blocks by coding for segments whose
-coding the descriptor fixes, and interface ports on the feeder, token buffer, inflate lane and
-copy engine, which take flat ports (`doc/known_issues.rst`).
+through a context record in host memory); the debug and performance unit (counters with
+event select, snapshot and freeze, the job trace ring, the on-chip event trace with triggers
+on every entry that carries their field, halt and single-block step at job and block
+boundaries, and reads of the hash tables, histograms, code tables and inflate history through
+the debug window while halted); source gather (a translator per source requester walks the
+descriptor's gather list); per-queue ring, doorbell and MSI state in RAM words; a read cap per
+inflate lane; AxCACHE and AxPROT set by a register; the register map in SystemRDL with the C
+header and IP-XACT generated from it; a C driver (`sw/`), which the driver tests run as a
+client of the simulated block. Not built: Zstandard compressed blocks, and the counting of
+blocks by coding for segments whose coding the descriptor fixes (`doc/known_issues.rst`).
 
 What the block does, unit by unit, is in `doc/architecture.rst` and `doc/units/`; the
 descriptor and completion record in `doc/descriptors.rst`; the register map in
@@ -87,9 +90,11 @@ not have yet, failing tests and missed targets are listed in `doc/known_issues.r
 
 ## Set-up and the two commands
 
-Needs Verilator 5, Yosys with `read_slang`, slang, Verible, Python 3.11 and, for the inflate
-tests, gzip, pigz, zopfli and libdeflate-gzip. `.ci/run` installs the Debian packages and the
-pinned Python packages (`dv/requirements.txt`, into `build/venv`) and runs lint, elab and test.
+Needs Verilator 5, Yosys with `read_slang`, slang, Verible, SymbiYosys and eqy, Python 3.11
+and, for the inflate tests, gzip, pigz, zopfli, libdeflate-gzip and zstd (ccache speeds up the
+mutant builds). `.ci/run` installs the Debian packages and the pinned Python packages
+(`dv/requirements.txt`, into `build/venv`) and runs make lint, elab, formal, test, coverage
+and mutants.
 
 Put one file through the simulated block (the default input is a generated text-and-binary
 case; the result goes to `build/run/`):
@@ -98,6 +103,7 @@ case; the result goes to `build/run/`):
 make run OP=compress FMT=gzip LEVEL=fast HUFF=fixed LANES=1 PRIME=0 IN=myfile OUT=myfile.gz
 make run OP=decompress FMT=zlib IN=myfile.zz OUT=myfile
 make run OP=decompress FMT=zlib IN=myfile.zz OUT=myfile CHUNK=4096
+make run OP=decompress FMT=zstd IN=myfile.zst OUT=myfile
 ```
 
 `CHUNK=n` posts the stream as stateful decompress jobs of `n` source bytes (first, middle and
@@ -118,8 +124,14 @@ Run every test (model, unit and top level) and print the measured figures:
 make test
 ```
 
-Other targets: `make lint`, `make elab`, `make formal`, `make synth SYNTH_TOP=<module>
-CONFIG=<0|1>`, `make pnr`, `make ratio [CORPUS=dir] [HUFF=fixed]` (the reference model's
+`make test` builds its simulations with line, branch and cover-point coverage; `make coverage`
+merges them and fails below 90% of lines or branches. The long simulations that `make test`
+leaves out for CI's time (the 1 MiB one-lane segment job, the counters-and-trace cost on the
+512 KiB benchmark, three long soak seeds) run under `make test-long`, once a release.
+
+Other targets: `make lint`, `make elab`, `make formal` (SymbiYosys proofs and covers, one line
+a task), `make mutants` (the deliberate one-line RTL faults of `dv/mutants/mutants.tsv`, each
+on a copy of the tree), `make synth SYNTH_TOP=<module> CONFIG=<0|1>`, `make pnr`, `make ratio [CORPUS=dir] [HUFF=fixed]` (the reference model's
 compressed sizes beside Python's zlib levels 1 and 6, measured in the same run), `make regs`
 (see the Makefile's header).
 
