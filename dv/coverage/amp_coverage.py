@@ -16,8 +16,9 @@ OUT_DIR/merged.dat (also merged.info for lcov and annotated/ sources), and print
 
 Fails (exit 1) below 90% of lines or of branches, on a missing coverage file of a run that
 passed, when no coverage data is found at all, on an unparsed data line, on an exclusion that
-matches no point or a ``miss`` line whose point was hit, and on a missed cover point without
-a reason. The report is also written to OUT_DIR/report.txt.
+matches no point or a ``miss`` line whose point was hit, on a missed cover point without a
+reason, on a cover property of dv/assertions that no build holds, and on a missing or missed
+test-plan cover point. The report is also written to OUT_DIR/report.txt.
 """
 
 import fnmatch
@@ -34,6 +35,8 @@ EXCLUSIONS = Path(__file__).resolve().parent / "exclusions.txt"
 LINE_TARGET = 90.0
 BRANCH_TARGET = 90.0
 COUNTED_TYPES = ("line", "branch")
+# The match-lane tests that count the test plan's hash-table cover points, per configuration.
+PLAN_RECORDS = ("MlCornerTest_cfg0", "MlCornerTest_cfg1", "MlRulesTest_cfg0", "MlRulesTest_cfg1")
 
 
 def run_passed(results: Path) -> bool:
@@ -249,22 +252,36 @@ def cover_points(points, src: Sources):
             name = f"covergroup {p.get('page', '').split('/')[-1]}.{p.get('h', '')}"
         else:
             continue
-        entry = found.setdefault(name, {"count": 0, "builds": set(), "seen": set()})
+        entry = found.setdefault(name, {"count": 0, "builds": set()})
         entry["count"] += p["count"]
-        entry["seen"].add(build_of(p))
         if p["count"]:
             entry["builds"].add(build_of(p))
     return found
 
 
+def declared_covers(src: Sources) -> list:
+    """Names (CHECKER.LABEL) of every cover property written in dv/assertions."""
+    names = []
+    for f in sorted((REPO / "dv" / "assertions").glob("*.sv")):
+        path = f.relative_to(REPO).as_posix()
+        for num, text in enumerate(f.read_text(errors="replace").splitlines(), 1):
+            if re.match(r"\s*cover property\b", text):
+                names.append(f"{f.stem}.{src.label_before(path, num)}")
+    return names
+
+
 def plan_points(build: Path):
     """The test plan's hash-table cover points recorded by the match-lane unit tests
-    (BUILD/cover/*.json: {"test", "config", "points": {name: count}})."""
-    rows = []
-    for f in sorted((build / "cover").glob("*.json")):
-        rec = json.loads(f.read_text())
-        rows.append(rec)
-    return rows
+    (BUILD/cover/<test>_cfg<n>.json: {"test", "config", "points": {name: count}}), and the
+    problems: a record of PLAN_RECORDS missing or unreadable."""
+    rows, problems = [], []
+    for stem in PLAN_RECORDS:
+        f = build / "cover" / f"{stem}.json"
+        try:
+            rows.append(json.loads(f.read_text()))
+        except (OSError, ValueError) as err:
+            problems.append(f"test plan cover record {f.name} missing or unreadable: {err}")
+    return rows, problems
 
 
 def rtl_files_unbuilt(built: set):
@@ -350,7 +367,12 @@ def report(build: Path, out: Path) -> int:
     for name in sorted(set(misses) - set(covers)):
         if points:
             problems.append(f"{EXCLUSIONS.name}: miss {name} names no cover point")
-    rows = plan_points(build)
+    for name in declared_covers(src):
+        if points and name not in covers:
+            say(f"  ABSENT {name}: in no build")
+            problems.append(f"cover property {name} is in no coverage build (checker not bound)")
+    rows, plan_problems = plan_points(build)
+    problems += plan_problems
     say("")
     say("test plan cover points of the hash table (dv/tests/unit/match_lane/ml_cover.py):")
     if not rows:
