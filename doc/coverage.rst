@@ -111,5 +111,5 @@ one top-level test (pytest, reference model and simulation, ``/usr/bin/time``) g
 (bring-up zlib compress, 2.22 s to 2.56 s), 21% (server dynamic inflate set, 9.34 s to
 11.34 s), 28% (bring-up dynamic inflate set, 6.49 s to 8.30 s) and 50% (two server compress
 sets, 3.0 s to 4.6 s and 3.1 s to 4.8 s). Because ``make test``'s own builds carry the
-coverage, ``make coverage`` adds no simulation of its own: it merges and reports, 15 s for 88
+coverage, ``make coverage`` adds no simulation of its own: it merges and reports, 16 s for 321
 coverage files here.
