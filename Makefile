@@ -4,7 +4,6 @@
 #                multiply driven net
 #   make test    every self-checking test (model, unit and top level), one summary line;
 #                its simulations are coverage builds (COVERAGE=0 builds without coverage)
-#   make test-long the long simulations that make test leaves out (marked long)
 #   make coverage  line and branch coverage of rtl/ and the cover points, from make test's
 #                coverage data (runs make test first when there is none); fails below 90%
 #   make run     put one file through amp_cde_top (see README.md for the options)
@@ -32,12 +31,12 @@ WAIVERS      := $(ROOT)/lint/verilator_waivers.vlt
 
 export TMPDIR := /tmp
 
-.PHONY: all lint elab test test-long coverage run ratio synth pnr formal regs venv clean help
+.PHONY: all lint elab test coverage run ratio synth pnr formal regs venv clean help
 
 all: lint elab test
 
 help:
-	@sed -n '1,16p' Makefile
+	@sed -n '1,15p' Makefile
 
 # ---------------------------------------------------------------------------------------------
 # Python environment (pinned versions in dv/requirements.txt)
@@ -94,16 +93,10 @@ test: venv
 	@mkdir -p $(BUILD)/test
 	cd $(ROOT) && export AMP_BUILD=$(BUILD)/test AMP_COVERAGE=$(COVERAGE); \
 	  $(PY) dv/tests/top/amp_sim.py --prebuild > $(BUILD)/test/prebuild.log 2>&1 & pre=$$!; \
-	  $(PY) -m pytest dv/tests -m "not long" -n $(JOBS) $(PYTEST_ARGS) \
+	  $(PY) -m pytest dv/tests -n $(JOBS) $(PYTEST_ARGS) \
 	  --junitxml=$(BUILD)/test/results.xml; rc=$$?; \
 	  wait $$pre || { echo "test: prebuild failed, log $(BUILD)/test/prebuild.log"; rc=1; }; \
 	  $(PY) $(ROOT)/dv/tests/report_figures.py $(BUILD)/test || rc=1; exit $$rc
-
-test-long: venv
-	@mkdir -p $(BUILD)/test-long
-	cd $(ROOT) && AMP_BUILD=$(BUILD)/test-long AMP_COVERAGE=0 \
-	  $(PY) -m pytest dv/tests -m long -n $(JOBS) $(PYTEST_ARGS) \
-	  --junitxml=$(BUILD)/test-long/results.xml
 
 # ---------------------------------------------------------------------------------------------
 # Coverage: merges the coverage data of make test's runs (build/test) into build/coverage

@@ -119,12 +119,9 @@ def test_top_segments_edges(top_build):
                 name="seg_edges_cfg0")
 
 
-@pytest.mark.long
 @xfail_unbuilt
 def test_top_segments_1m(top_build):
-    """One 1 MiB job on one lane (two 512 KiB segments one after the other), zlib, fixed.
-    Long (make test-long): the two-segment sequence on one lane is also checked in make test
-    by the 524289-byte job of test_top_segments_edges."""
+    """One 1 MiB job on one lane (two 512 KiB segments one after the other), zlib, fixed."""
     jobs = [{"input": "mix:1048576", "lanes": 1, "prime": 8192, "fmt": "zlib"}]
     amp_sim.run(top_build(0), "tc_cmp_jobs", "TcCmpJobs",
                 {"config": 0, "jobs": jobs, "build_limits": False}, seed=182,
