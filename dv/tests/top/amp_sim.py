@@ -221,8 +221,9 @@ def _safe(text: str) -> str:
     return "".join(c if c.isalnum() or c in "-_." else "_" for c in text)[:120]
 
 
-# The top-level builds that make test uses: (configuration, macro branch), assertions on.
-PREBUILDS = ((0, False), (1, False), (0, True), (1, True))
+# The top-level builds that make test uses: (configuration, macro branch), assertions on;
+# None takes the environment's default (AMP_MACROS), as the tests' top_build fixture does.
+PREBUILDS = ((0, None), (1, None), (0, True), (1, True))
 
 
 def _prebuild(item) -> str:
@@ -240,7 +241,7 @@ def main(argv) -> int:
         return 2
     with ProcessPoolExecutor(max_workers=len(PREBUILDS)) as pool:
         for item, folder in zip(PREBUILDS, pool.map(_prebuild, PREBUILDS)):
-            print(f"prebuild: Config={item[0]} macros={int(item[1])}: {folder}")
+            print(f"prebuild: Config={item[0]} macros={int(macros_default(item[1]))}: {folder}")
     return 0
 
 
