@@ -109,7 +109,8 @@ figures are rough. Builds: the bring-up top level took 294 s with coverage again
 without (+34%), the server top level 1,118 s against 922 s (+21%). Simulation: the CPU time of
 one top-level test (pytest, reference model and simulation, ``/usr/bin/time``) grew by 15%
 (bring-up zlib compress, 2.22 s to 2.56 s), 21% (server dynamic inflate set, 9.34 s to
-11.34 s), 28% (bring-up dynamic inflate set, 6.49 s to 8.30 s) and 50% (two server compress
-sets, 3.0 s to 4.6 s and 3.1 s to 4.8 s). Because ``make test``'s own builds carry the
+11.34 s), 20% (server multi-segment jobs of ``test_top_segments_lanes[cfg0-lanes0]``,
+34.6 s to 41.6 s), 28% (bring-up dynamic inflate set, 6.49 s to 8.30 s) and 50% (two short
+server compress sets, 3.0 s to 4.6 s and 3.1 s to 4.8 s). Because ``make test``'s own builds carry the
 coverage, ``make coverage`` adds no simulation of its own: it merges and reports, 16 s for 321
 coverage files here.
