@@ -1,13 +1,14 @@
 // amp_zstd_xxh64: XXH64 (seed 0) of a byte stream of up to 16 bytes a cycle.
 // Function: an input register; a stripe packer (32-byte register, a beat placed at the fill
 //   count by a byte shift; a full stripe leaves, the rest stays); the input multiply of the four
-//   8-byte lanes by PRIME64_2 (amp_zstd_mul64, two stages); the round loop on u = acc + m (the
-//   next stripe's m already added): cycle B loads the partial products of rotl(u, 31) *
-//   PRIME64_1, cycle C sums them with the next stripe's m (or none, for the last round) into
+//   8-byte lanes by PRIME64_2 (amp_zstd_mul64: partial products, carry-save reduction into a
+//   register, then one 64-bit add); the round loop on u = acc + m (the next stripe's m already
+//   added): cycle B loads the partial products of rotl(u, 31) * PRIME64_1, cycle C reduces
+//   them with the next stripe's m (or none, for the last round) and adds the two vectors into
 //   u; then amp_zstd_xxh_fin.
 // Latency: a stripe takes two loop cycles; since a beat holds at most 16 bytes, stripes leave
 //   the packer at least two cycles apart and the loop keeps pace (16 bytes a cycle). From
-//   final_i with the pipeline empty: the last round (2 cycles) and the finalizer (at most 77).
+//   final_i with the pipeline empty: the last round (2 cycles) and the finalizer (at most 108).
 // Handshakes: in_valid_i beats are all taken (no ready). final_i (one cycle, after the
 //   stream's last beat) asks for the value; done_o is a one-cycle pulse with value_o, which
 //   holds until the next clear. clear_i (no beat given in that cycle) starts a new stream and
@@ -52,8 +53,12 @@ module amp_zstd_xxh64 (
   logic                   st_v_q;
   logic [    255:0]       st_q;
   // Input multiply
+  logic                   pp_v_q;
+  logic [Lanes-1:0][63:0] m_sum;
+  logic [Lanes-1:0][63:0] m_carry;
+  logic [Lanes-1:0][63:0] m_sum_q;
+  logic [Lanes-1:0][63:0] m_carry_q;
   logic                   mp_v_q;
-  logic [Lanes-1:0][63:0] m_prod;
   logic [Lanes-1:0][63:0] m_q;
   logic                   m_v_q;
   // Round loop
@@ -61,6 +66,8 @@ module amp_zstd_xxh64 (
   logic                   u_v_q;
   logic                   rc_q;
   logic                   rc_m_q;
+  logic [Lanes-1:0][63:0] r_sum;
+  logic [Lanes-1:0][63:0] r_carry;
   logic [Lanes-1:0][63:0] r_prod;
   logic [Lanes-1:0][63:0] r_add;
   logic                   init_go;
@@ -135,10 +142,12 @@ module amp_zstd_xxh64 (
   always_ff @(posedge clk_i) begin
     if (!rst_ni || clear_i) begin
       st_v_q <= 1'b0;
+      pp_v_q <= 1'b0;
       mp_v_q <= 1'b0;
     end else begin
       st_v_q <= stripe_full;
-      mp_v_q <= st_v_q;
+      pp_v_q <= st_v_q;
+      mp_v_q <= pp_v_q;
     end
   end
 
@@ -147,7 +156,9 @@ module amp_zstd_xxh64 (
   end
 
   // ---------------------------------------------------------------------------------------
-  // Input multiply m = lane * PRIME64_2 (not in a loop), and the round loop's multiplies
+  // Input multiply m = lane * PRIME64_2 (not in a loop) in three stages: partial products
+  // (st_v_q loads them), carry-save reduction (pp_v_q loads the two vectors), the 64-bit add
+  // (mp_v_q loads m). The round loop's multiplies reduce and add in one cycle (cycle C).
   // ---------------------------------------------------------------------------------------
   for (genvar l = 0; l < Lanes; l++) begin : gen_lane
     amp_zstd_mul64 u_m_mul (
@@ -156,7 +167,8 @@ module amp_zstd_xxh64 (
         .a_i     (st_q[64*l+:64]),
         .b_i     (Prime2),
         .addend_i(64'h0),
-        .prod_o  (m_prod[l])
+        .sum_o   (m_sum[l]),
+        .carry_o (m_carry[l])
     );
 
     assign r_add[l] = rc_m_q ? m_q[l] : 64'h0;
@@ -167,19 +179,31 @@ module amp_zstd_xxh64 (
         .a_i     ({u_q[l][32:0], u_q[l][63:33]}),
         .b_i     (Prime1),
         .addend_i(r_add[l]),
-        .prod_o  (r_prod[l])
+        .sum_o   (r_sum[l]),
+        .carry_o (r_carry[l])
     );
+
+    assign r_prod[l] = r_sum[l] + r_carry[l];
   end
 
   always_ff @(posedge clk_i) begin
-    if (mp_v_q) m_q <= m_prod;
+    if (pp_v_q) begin
+      m_sum_q   <= m_sum;
+      m_carry_q <= m_carry;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int l = 0; l < Lanes; l++) begin
+      if (mp_v_q) m_q[l] <= m_sum_q[l] + m_carry_q[l];
+    end
   end
 
   // Loop control. The first stripe's m is added to the start values; each later m starts
   // cycle B of the pending stripe's round and is added in its cycle C; the last round
   // (final_i, everything before it through the loop) adds none.
   always_comb begin
-    empty     = !in_v_q && !st_v_q && !mp_v_q && !m_v_q;
+    empty     = !in_v_q && !st_v_q && !pp_v_q && !mp_v_q && !m_v_q;
     init_go   = m_v_q && !u_v_q && !rc_q;
     b_with_m  = m_v_q;
     b_go      = u_v_q && !rc_q && (m_v_q || (final_q && empty));

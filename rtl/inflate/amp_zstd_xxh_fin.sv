@@ -3,11 +3,12 @@
 //   convergence and the four merges, or PRIME64_5 (shorter streams); then the length, the
 //   0 to 31 bytes left after the last stripe (8-byte lanes, one 4-byte word, single bytes, as
 //   XXH64 takes them) and the avalanche. One operation at a time: each multiply goes through
-//   one amp_zstd_mul64 (issue cycle, then the cycle that writes its result), each add or XOR
-//   takes one cycle.
-// Latency: start_i to done_o at most 77 cycles (a stream of 32 bytes or more with 31 bytes
-//   left: 3 adds, 4 merges of 6, the length, 3 lanes of 7, a word of 5, 3 bytes of 5, the
-//   avalanche), 9 for a stream of no bytes.
+//   one amp_zstd_mul64 in three cycles (the issue cycle registers the operands, FnMul loads
+//   the partial products, FnWait reduces, adds and writes the result); each add or XOR takes
+//   one cycle.
+// Latency: start_i to done_o at most 108 cycles (a stream of 32 bytes or more with 31 bytes
+//   left: 3 adds, 4 merges of 9, the length, 3 lanes of 10, a word of 7, 3 bytes of 7, the
+//   avalanche), 11 for a stream of no bytes.
 // Handshakes: start_i (one cycle, idle unit) with acc_i, len_i, rem_i and rem_n_i held until
 //   done_o; done_o is a one-cycle pulse with value_o, which holds until the next start.
 //   clear_i returns the unit to idle.
@@ -54,6 +55,7 @@ module amp_zstd_xxh_fin (
     FnAval1,
     FnAval2,
     FnAval3,
+    FnMul,
     FnWait,
     FnDone
   } fin_state_e;
@@ -87,7 +89,12 @@ module amp_zstd_xxh_fin (
   logic       [63:0] mul_a;
   logic       [63:0] mul_b;
   logic       [63:0] mul_add;
-  logic       [63:0] mul_add_q;
+  logic       [63:0] op_a_q;
+  logic       [63:0] op_b_q;
+  logic       [63:0] op_add_q;
+  logic              op_load;
+  logic       [63:0] mul_sum;
+  logic       [63:0] mul_carry;
   logic       [63:0] mul_prod;
   logic       [63:0] hx;
 
@@ -151,7 +158,7 @@ module amp_zstd_xxh_fin (
         dst_d   = DstT;
         inc_d   = '0;
         ret_d   = FnMergeB;
-        state_d = FnWait;
+        state_d = FnMul;
       end
       // t = rotl(t, 31) * PRIME64_1
       FnMergeB: begin
@@ -159,7 +166,7 @@ module amp_zstd_xxh_fin (
         mul_a   = rotl64(t_q, 31);
         dst_d   = DstT;
         ret_d   = FnMergeC;
-        state_d = FnWait;
+        state_d = FnMul;
       end
       // h = (h ^ t) * PRIME64_1 + PRIME64_4
       FnMergeC: begin
@@ -169,7 +176,7 @@ module amp_zstd_xxh_fin (
         dst_d   = DstH;
         lane_d  = lane_q + 2'd1;
         ret_d   = (lane_q == 2'd3) ? FnLen : FnMergeA;
-        state_d = FnWait;
+        state_d = FnMul;
       end
       // h += length
       FnLen: begin
@@ -197,7 +204,7 @@ module amp_zstd_xxh_fin (
         dst_d   = DstT;
         inc_d   = '0;
         ret_d   = FnLaneB;
-        state_d = FnWait;
+        state_d = FnMul;
       end
       // t = rotl(t, 31) * PRIME64_1
       FnLaneB: begin
@@ -205,7 +212,7 @@ module amp_zstd_xxh_fin (
         mul_a   = rotl64(t_q, 31);
         dst_d   = DstT;
         ret_d   = FnLaneC;
-        state_d = FnWait;
+        state_d = FnMul;
       end
       // h = rotl(h ^ t, 27) * PRIME64_1 + PRIME64_4
       FnLaneC: begin
@@ -215,7 +222,7 @@ module amp_zstd_xxh_fin (
         dst_d   = DstH;
         inc_d   = 6'd8;
         ret_d   = FnTail;
-        state_d = FnWait;
+        state_d = FnMul;
       end
       // t = word * PRIME64_1
       FnWordA: begin
@@ -224,7 +231,7 @@ module amp_zstd_xxh_fin (
         dst_d   = DstT;
         inc_d   = '0;
         ret_d   = FnWordB;
-        state_d = FnWait;
+        state_d = FnMul;
       end
       // h = rotl(h ^ t, 23) * PRIME64_2 + PRIME64_3
       FnWordB: begin
@@ -235,7 +242,7 @@ module amp_zstd_xxh_fin (
         dst_d   = DstH;
         inc_d   = 6'd4;
         ret_d   = FnTail;
-        state_d = FnWait;
+        state_d = FnMul;
       end
       // t = byte * PRIME64_5
       FnByteA: begin
@@ -245,7 +252,7 @@ module amp_zstd_xxh_fin (
         dst_d   = DstT;
         inc_d   = '0;
         ret_d   = FnByteB;
-        state_d = FnWait;
+        state_d = FnMul;
       end
       // h = rotl(h ^ t, 11) * PRIME64_1
       FnByteB: begin
@@ -254,7 +261,7 @@ module amp_zstd_xxh_fin (
         dst_d   = DstH;
         inc_d   = 6'd1;
         ret_d   = FnTail;
-        state_d = FnWait;
+        state_d = FnMul;
       end
       // Avalanche: h = (h ^ h >> 33) * PRIME64_2
       FnAval1: begin
@@ -264,7 +271,7 @@ module amp_zstd_xxh_fin (
         dst_d   = DstH;
         inc_d   = '0;
         ret_d   = FnAval2;
-        state_d = FnWait;
+        state_d = FnMul;
       end
       // h = (h ^ h >> 29) * PRIME64_3
       FnAval2: begin
@@ -273,13 +280,17 @@ module amp_zstd_xxh_fin (
         mul_b   = Prime3;
         dst_d   = DstH;
         ret_d   = FnAval3;
-        state_d = FnWait;
+        state_d = FnMul;
       end
       // h ^= h >> 32
       FnAval3: begin
         h_en    = 1'b1;
         h_d     = h_q ^ (h_q >> 32);
         state_d = FnDone;
+      end
+      // The registered operands load the partial products
+      FnMul: begin
+        state_d = FnWait;
       end
       // The multiply's result into h or t; the position moves past the bytes used
       FnWait: begin
@@ -299,19 +310,30 @@ module amp_zstd_xxh_fin (
 
   assign t_en = (state_q == FnWait) && (dst_q == DstT);
 
-  // The addend belongs to the sum stage, one cycle after the issue
+  // Operand register in front of the multiplier: the operand multiplexers (state, rotations,
+  // the byte shift of the rest) take the issue cycle, the 16 x 16 multiplies all of FnMul.
+  // The addend is used in FnWait; no operation issues before that, so it holds.
+  assign op_load = (state_q == FnMul);
+
   always_ff @(posedge clk_i) begin
-    if (mul_en) mul_add_q <= mul_add;
+    if (mul_en) begin
+      op_a_q   <= mul_a;
+      op_b_q   <= mul_b;
+      op_add_q <= mul_add;
+    end
   end
 
   amp_zstd_mul64 u_mul (
       .clk_i   (clk_i),
-      .en_i    (mul_en),
-      .a_i     (mul_a),
-      .b_i     (mul_b),
-      .addend_i(mul_add_q),
-      .prod_o  (mul_prod)
+      .en_i    (op_load),
+      .a_i     (op_a_q),
+      .b_i     (op_b_q),
+      .addend_i(op_add_q),
+      .sum_o   (mul_sum),
+      .carry_o (mul_carry)
   );
+
+  assign mul_prod = mul_sum + mul_carry;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
