@@ -170,15 +170,16 @@ so that sequences' copies are covered when they are built. Every beat is taken (
   bytes leave as a stripe and the rest stays with ``f + k - 32``. Since ``k <= 16``, stripes
   leave at least two cycles apart.
 * Input multiply, per stripe, the four 8-byte lanes ``x_i`` (little-endian) times ``PRIME64_2``
-  in two stages (``amp_zstd_mul64``: sixteen-by-sixteen partial products, then their sum): ``m_i
-  = x_i * PRIME64_2 mod 2**64``. Not in a loop.
+  in three stages: ``amp_zstd_mul64``'s sixteen-by-sixteen partial products, its carry-save
+  reduction into a sum and a carry register, then their 64-bit add: ``m_i = x_i * PRIME64_2
+  mod 2**64``. Not in a loop: the third stage adds a cycle of latency and no cycle a stripe.
 * Round loop, two cycles a stripe for the four lanes in parallel, on ``u_i = acc_i + m_i`` (the
   next stripe's ``m_i`` already added): cycle B registers the partial products of
-  ``rotl(u_i, 31) * PRIME64_1``; cycle C sums them with the next stripe's ``m_i`` into the new
-  ``u_i``. Folding the add of the next input into the product sum keeps one carry-propagate
-  add in the loop; a stripe's round starts (cycle B) only once the next stripe's ``m_i`` is
-  there or the frame's end is given, and the last round sums without an ``m_i`` into the final
-  ``acc_i``. The first stripe's ``m_i`` is added to the seed values by a separate 64-bit
+  ``rotl(u_i, 31) * PRIME64_1``; cycle C reduces them with the next stripe's ``m_i`` (carry-save)
+  and adds the two vectors into the new ``u_i``. Folding the add of the next input into the
+  product's reduction keeps one carry-propagate add in the loop; a stripe's round starts
+  (cycle B) only once the next stripe's ``m_i`` is there or the frame's end is given, and the
+  last round sums without an ``m_i`` into the final ``acc_i``. The first stripe's ``m_i`` is added to the seed values by a separate 64-bit
   add. One stripe per two cycles is 16 bytes a cycle, the copy engine's rate; a stripe leaves
   the packer at least two cycles after the one before (a beat holds at most 16 bytes), so a
   lane product is never overwritten before its round (both checked by
@@ -188,13 +189,37 @@ so that sequences' copies are covered when they are built. Every beat is taken (
 * Finalizer (``amp_zstd_xxh_fin``), after ``final_i`` with the stripes through the loop: the
   convergence of the four lanes and four merges (frames of 32 bytes or more) or
   ``PRIME64_5``, the length, the 0 to 31 bytes left in the packer (8-byte lanes, one 4-byte
-  word, single bytes) and the avalanche, one operation at a time on one two-stage
-  ``amp_zstd_mul64``: at most about 80 cycles a frame.
+  word, single bytes) and the avalanche, one operation at a time on one ``amp_zstd_mul64``.
+  A multiply takes three cycles: the issue cycle selects the operands (state, rotations, the
+  byte shift of the packer's rest) into an operand register, ``FnMul`` loads the partial
+  products, ``FnWait`` reduces and adds them and writes ``h`` or ``t``. At most 108 cycles
+  from the start to ``done_o`` (a frame of 32 bytes or more with 31 bytes left), 11 for a frame
+  of no bytes.
 
-Stages at 500 MHz: ``amp_zstd_mul64`` stage 1 is one 16x16 multiply (the partial products of
-``i + j <= 3``; those of ``i + j = 3`` only to 16 bits), stage 2 an 11-term sum to 64 bits
-(a compressor tree and one 64-bit carry-propagate add). The 64-bit add is longer than the
-32-bit add of the project's stage budget; its timing is in section "Timing and area".
+Stages at 500 MHz:
+
+============================== ==========================================================
+Stage                          Logic
+============================== ==========================================================
+input register, packer         byte mask; 48-byte rotation by the fill count
+partial products               one 16x16 multiply (``amp_zstd_mul64`` stage 1: the partial
+                               products of ``i + j <= 3``, those of ``i + j = 3`` only to 16
+                               bits)
+input multiply, reduction      eleven terms (at most eight a column) through five levels of
+                               3:2 compressors into the sum and carry registers
+input multiply, add            one 64-bit carry-propagate add into ``m``
+round loop, cycle B            the rotation (wiring) and the 16x16 multiplies
+round loop, cycle C            the addend select (``m`` or 0), the five compressor levels,
+                               one 64-bit carry-propagate add, the select into ``u``
+finalizer, issue               operand multiplexers into the operand register
+finalizer, ``FnMul``           the 16x16 multiplies
+finalizer, ``FnWait``          the five compressor levels, one 64-bit add, ``h`` or ``t``
+============================== ==========================================================
+
+``amp_zstd_mul64`` has no carry-propagate add: it gives the product as a sum and a carry
+vector, which its user adds, after a register (input multiply) or in the same cycle (round
+loop, finalizer). The 64-bit add is longer than the 32-bit add of the project's stage budget;
+its timing is in section "Timing and area".
 
 Latency and throughput
 ----------------------
@@ -205,8 +230,9 @@ Latency and throughput
   source's: under the lane's read cap the source arrives at about 19 bytes a cycle in the
   server configuration at 200-cycle reads, ``doc/units/inflate_lane.rst``). RLE block: 1 cycle
   for the byte, then 1 cycle per 16 bytes.
-* Frame end: the drain of the copy engine (a few cycles after the last command), the XXH64
-  finalizer (up to about 80 cycles) and 1 cycle for the checksum field, per frame.
+* Frame end: the drain of the copy engine (a few cycles after the last command), the last
+  stripe's input multiply (3 cycles) and round (2), the XXH64 finalizer (up to 108 cycles) and
+  1 cycle for the checksum field, per frame.
 
 These are design figures from the pipeline above, not measured.
 
@@ -233,8 +259,8 @@ Pre-placement synthesis of the bring-up lane with its copy engine at the slow co
    make synth SYNTH_TOP=amp_inf_lane_flat CONFIG=1
 
 ========================== ================== ==================== ===================
-                           this RTL           before the Zstandard difference
-                                              logic (same target)
+                           first Zstandard    before the Zstandard difference
+                           RTL                logic (same target)
 ========================== ================== ==================== ===================
 cells                      244,751            158,923              +85,828
 flops (``DFFHQx4``)        17,401             13,658               +3,743
@@ -245,10 +271,10 @@ total negative slack (ps)  -11,748.4          -3,294.8
 ========================== ================== ==================== ===================
 
 The macros are the same in both (8 ``fakeram7_256x32``, 34 ``fakeregfile_128x64``, 2
-``fakeregfile_64x64``): the new logic has no RAM. The lane's worst path is still the bit
-buffer's pointer to its wrap count, as before the Zstandard logic, 36.6 ps longer in this
-run. Paths into the new registers, from an extra
-``report_checks`` on that run's netlist (OpenSTA, endpoints selected by instance name):
+``fakeregfile_64x64``): the new logic has no RAM. The lane's worst path was the bit buffer's
+pointer to its wrap count in both. Paths into the new registers, from an extra
+``report_checks`` on that run's netlist (OpenSTA, endpoints selected by instance name), before
+the XXH64 stages of this page:
 
 ======================================== ========== ===============================
 Endpoints                                Worst (ps) Logic
@@ -263,21 +289,56 @@ XXH64 packer, stripe register            +373.8,
                                          +1,281.0
 ======================================== ========== ===============================
 
-67 of the XXH64 unit's 3,518 registers have negative slack. The fixes, not made yet: the
-sum stage written as an explicit carry-save tree of 3:2 compressors with one 64-bit add at
-its end (the synthesized sum adds the terms one after the other); a second sum stage in the
-input multiply, which is not in a loop; a register in front of the finalizer's multiplier.
+67 of the XXH64 unit's 3,518 registers had negative slack then.
+
+With the stages of this page (the carry-save reduction of ``amp_zstd_mul64`` with one 64-bit
+add at its user, the third input-multiply stage, the finalizer's operand register), the same
+target on the same flow gives, per group of the XXH64 unit's registers (data input ``D``,
+slack at the slow corner, pre-placement, from the same kind of extra ``report_checks`` on the
+netlist)::
+
+   make synth SYNTH_TOP=amp_inf_lane_flat CONFIG=1
+
+========================================== ========= ========= ===========
+Endpoints (``u_xxh64``)                    registers negative  worst (ps)
+========================================== ========= ========= ===========
+input register and packer                  645       0         +323.1
+input multiply, partial products           936       0         +307.9
+input multiply, carry-save registers       436       0         +1,419.5
+input multiply, ``m`` (64-bit add)         256       0         +185.9
+round loop, partial products (cycle B)     972       0         +327.3
+round loop, ``u`` (cycle C)                256       0         +208.7
+finalizer, operand register                80        0         +800.5
+finalizer, partial products                254       0         +237.4
+finalizer, ``t``                           64        0         +488.7
+the whole unit                             4,032     0         +185.9
+========================================== ========= ========= ===========
+
+No register of the XXH64 unit has negative slack (the counts are of the flops left after
+synthesis removed the constant bits; ``h`` is the register named ``value_o``, in the last
+row). The whole lane in that run: 249,596 cells, 17,930 flops, 42,469.3 um2 with the same 44
+macros, worst slack -223.4 ps and total negative slack -12,663.2 ps, on paths outside the
+Zstandard logic: the worst from the bit buffer's pointer to the literal/length table RAMs of
+the decoder (the lane's RTL outside the XXH64 unit has also changed since the first table).
+The new registers are the carry-save pair of the input multiply (436 flops) and the
+finalizer's operands (80).
+
 The area is mostly the nine ``amp_zstd_mul64`` (90 16x16 partial products): the round loop
 uses its four in every other cycle and the input multiply its four once a stripe, so two
-lanes a cycle on shared multipliers would keep the rate with about half of them.
+lanes a cycle on shared multipliers would keep the rate with about half of them. That
+sharing is not built.
 
 Verification status
 -------------------
 
-No test of this unit is in the repository yet: its tests and the reference model's Zstandard
-part are written from this page and ``doc/descriptors.rst`` by another engineer. Run on this
-RTL: ``make lint`` and ``make elab`` (both configurations, with the checkers
-``amp_zstd_chk`` and ``amp_zstd_xxh64_chk`` bound in the lint build), and the existing inflate
-tests (``make test`` subset ``-k inflate`` on bring-up, the lane unit test in both
-configurations, four server cases of ``test_top_inflate``), which pass. The throughput above
-is a design figure: no make target measures it yet.
+The tests of this unit (``dv/tests/top/test_top_zstd.py``) and the reference model's
+Zstandard part are written from this page and ``doc/descriptors.rst`` by another engineer.
+Run on the RTL with the XXH64 stages of this page: ``make lint`` and ``make elab`` (both
+configurations, with the checkers ``amp_zstd_chk`` and ``amp_zstd_xxh64_chk`` bound in the
+lint build), which pass; ``test_top_zstd.py`` in bring-up (``-k cfg1``: 5 passed, 2 expected
+failures) and in the server configuration (5 passed, 4 expected failures), the expected
+failures being the sets with compressed blocks (section "Not built yet") and
+``test_top_zstd_rate``, whose frames have compressed blocks; and the inflate lane bench
+``dv/tests/unit/test_inflate_lane.py`` (6 passed). The rest of ``make test`` was not run on
+this RTL. The throughput above is a design figure: the rate test that would measure it is one
+of the expected failures.
