@@ -179,11 +179,11 @@ so that sequences' copies are covered when they are built. Every beat is taken (
   and adds the two vectors into the new ``u_i``. Folding the add of the next input into the
   product's reduction keeps one carry-propagate add in the loop; a stripe's round starts
   (cycle B) only once the next stripe's ``m_i`` is there or the frame's end is given, and the
-  last round sums without an ``m_i`` into the final ``acc_i``. The first stripe's ``m_i`` is added to the seed values by a separate 64-bit
-  add. One stripe per two cycles is 16 bytes a cycle, the copy engine's rate; a stripe leaves
-  the packer at least two cycles after the one before (a beat holds at most 16 bytes), so a
-  lane product is never overwritten before its round (both checked by
-  ``amp_zstd_xxh64_chk``).
+  last round sums without an ``m_i`` into the final ``acc_i``. The first stripe's ``m_i`` is
+  added to the seed values by a separate 64-bit add. One stripe per two cycles is 16 bytes a
+  cycle, the copy engine's rate; a stripe leaves the packer at least two cycles after the one
+  before (a beat holds at most 16 bytes), so a lane product is never overwritten before its
+  round (both checked by ``amp_zstd_xxh64_chk``).
 * The unit is cleared at each frame's header (``xxh_clear``) and at every job's start; it
   also takes the output of Deflate jobs, whose value is not used.
 * Finalizer (``amp_zstd_xxh_fin``), after ``final_i`` with the stripes through the loop: the
