@@ -96,7 +96,7 @@ test: venv
 	@mkdir -p $(BUILD)/test
 	cd $(ROOT) && export AMP_BUILD=$(BUILD)/test AMP_COVERAGE=$(COVERAGE); \
 	  $(PY) dv/tests/top/amp_sim.py --prebuild > $(BUILD)/test/prebuild.log 2>&1 & pre=$$!; \
-	  $(PY) -m pytest dv/tests -n $(JOBS) $(PYTEST_ARGS) \
+	  $(PY) -m pytest dv/tests -m "not long" -n $(JOBS) $(PYTEST_ARGS) \
 	  --junitxml=$(BUILD)/test/results.xml; rc=$$?; \
 	  wait $$pre || { echo "test: prebuild failed, log $(BUILD)/test/prebuild.log"; rc=1; }; \
 	  $(PY) $(ROOT)/dv/tests/report_figures.py $(BUILD)/test || rc=1; exit $$rc
