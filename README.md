@@ -138,37 +138,46 @@ compressed sizes beside Python's zlib levels 1 and 6, measured in the same run),
 ## Measured results
 
 Each figure names the make target that measured it; targets are the specification's. Cycle
-figures are from the `.ci/run` of this release's tree (make test: 717 passed, 1 expected
-failure, 0 failed); the synthesis figures name their runs and say which RTL they took
-(`doc/known_issues.rst`).
+figures are from the `.ci/run` of this release's tree (CI_SUMMARY); the synthesis figures name
+their runs and say which RTL they took (`doc/known_issues.rst`).
 
 | figure (server configuration unless named) | measured | target | make target |
 |---|---|---|---|
-| 4 KiB compress, lanes=1, fixed, 100-cycle memory, doorbell to completion | 933 cycles | 1,200 | `make test` (test_top_compress_latency_4k) |
-| 4 KiB compress, lanes=1, dynamic, same run and memory | 1,604 cycles | 2,400 | `make test` (test_top_compress_latency_4k_dynamic) |
+| 4 KiB compress, lanes=1, fixed, 100-cycle memory, doorbell to completion | 935 cycles | 1,200 | `make test` (test_top_compress_latency_4k) |
+| 4 KiB compress, lanes=1, dynamic, same run and memory | 1,670 cycles | 2,400 | `make test` (test_top_compress_latency_4k_dynamic) |
 | 512 KiB mix compress, lanes=1, fixed, fast, prime 0, 200-cycle reads | 7.71 B/cycle | 27 (lanes=4, dynamic, prime 8K) | `make test` (test_top_compress_rate_mix512k) |
-| 512 KiB mix compress, lanes=4, dynamic, fast, prime 8K, gzip, 200-cycle reads out of order | 17.22 B/cycle (30,456 cycles; missed after two attempts, read-port bound of this job 21.3: `doc/known_issues.rst`) | 27 | `make test` (test_top_segments_rate_512k) |
+| 512 KiB mix compress, lanes=4, dynamic, fast, prime 8K, gzip, 200-cycle reads out of order | 17.17 B/cycle (30,537 cycles; missed after two attempts, read-port bound of this job 21.3: `doc/known_issues.rst`) | 27 | `make test` (test_top_segments_rate_512k) |
 | compressed size, huff=auto, lanes=1, Calgary corpus (18 files, 3,251,493 B, not part of the project), share of zlib level 1 | fast 106.7%, default 98.7% (bring-up 116.4%, 112.5%) | design aims 105%, 100% | `make ratio CORPUS=<folder>` (`CONFIG=1`) |
 | the same on the project's generated cases | fast 102.6%, default 98.3% (bring-up 105.6%, 102.9%) | design aims 105%, 100% | `make ratio` (`CONFIG=1`) |
 | compressed size, huff=fixed, lanes=1, Calgary corpus, share of zlib level 1 with Z_FIXED | fast 107.3%, default 99.8% (bring-up 122.4%, 124.0%) | design aims 100%, 95% | `make ratio CORPUS=<folder> HUFF=fixed` (`CONFIG=1`) |
 | the same on the project's generated cases | fast 106.1%, default 100.1% (bring-up 114.1%, 113.0%) | design aims 100%, 95% | `make ratio HUFF=fixed` (`CONFIG=1`) |
 | compressed size, lanes=4 and prime 32 KiB against lanes=1, level fast, huff=auto, Calgary corpus (same run) | 100.0% (1,328,715 B against 1,328,830 B) | within 3% | `make ratio CORPUS=<folder> SEGMENTS=1` |
-| inflate, both lanes busy, zlib level-6 streams of the mix, 200-cycle reads, 4 KiB read cap per lane | 3.14 B/cycle per lane (3.10 without a cap, an earlier run of the same set-up) | 3 | `make test` (test_top_inflate_perf[cfg0-l6]) |
-| inflate, one lane alone, the same streams | 3.76 B/cycle (bring-up 2.47 with its 1 KiB cap; 3.67 and 2.39 without a cap, an earlier run) | 3 (both lanes busy) | `make test` (test_top_inflate_perf) |
-| inflate, one lane, literal-heavy level-6 streams (1.28 B a symbol) | 1.18 B/cycle, both lanes busy 1.16 per lane (bring-up 1.05, down from 1.11 without a cap: `doc/known_issues.rst`) | none | `make test` (test_top_inflate_perf[cfg0-literal]) |
-| inflate lane, dynamic block header and table build (zero code lengths skipped), worst / mean of 63 blocks | 298 / 243.1 cycles (462 / 423 before the skip) | none | `make test` (test_inflate_lane) |
-| stateful inflate, restore of a context with 32 KiB of history (middle job, fixed block), 200-cycle memory, from the record's first read to its first write | 4,118 cycles (dynamic block: 4,339) under the 4 KiB read cap; 8,097 (8,319) under a 1 KiB cap and 2,647 (3,084) without a cap, earlier runs | none | `make test` (test_top_inflate_state_figure) |
-| stateful inflate, save of the same context, from the record's first write to the stream's last record write response (the window also holds the last job's restore) | 7,895 cycles (dynamic block: 8,351) under the 4 KiB read cap; 6,422 (7,096) without a cap, an earlier run | none (design bound about 3,000 for the save alone) | `make test` (test_top_inflate_state_figure) |
-| Huffman table builder, first histogram beat to last result beat, 128-bin block / worst case | 847 / 1,553 cycles | none | `make test` (test_huff, hb_test_latency) |
-| Huffman table builder, issue interval, all lanes back to back, 128-bin blocks | 222.8 cycles a table | none | `make test` (test_huff, hb_test_latency) |
+| inflate, both lanes busy, zlib level-6 streams of the mix, 200-cycle reads, 4 KiB read cap per lane | 3.14 B/cycle per lane | 3 | `make test` (test_top_inflate_perf[cfg0-l6]) |
+| inflate, one lane alone, the same streams | 3.76 B/cycle (bring-up 2.92 with its 1 KiB cap) | 3 (both lanes busy) | `make test` (test_top_inflate_perf) |
+| inflate, one lane, literal-heavy level-6 streams (1.28 B a symbol) | 1.18 B/cycle, both lanes busy 1.16 per lane (bring-up 1.12) | none | `make test` (test_top_inflate_perf[cfg0-literal]) |
+| inflate lane, dynamic block header and table build (zero code lengths skipped), worst / mean of 63 blocks | 298 / 243.1 cycles | none | `make test` (test_inflate_lane) |
+| stateful inflate, restore of a context with 32 KiB of history (middle job, fixed block), 200-cycle memory, from the record's first read to its first write | 4,118 cycles (dynamic block: 4,339) under the 4 KiB read cap | none | `make test` (test_top_inflate_state_figure) |
+| stateful inflate, save of the same context, from the record's first write to the stream's last record write response (the window also holds the last job's restore) | 7,895 cycles (dynamic block: 8,351) under the 4 KiB read cap | none (design bound about 3,000 for the save alone) | `make test` (test_top_inflate_state_figure) |
+| Zstandard decompress, zstd level 3 of the 512 KiB mix, both lanes busy | not measured: compressed blocks are not built (the test is an expected failure) | design aim 4 B/cycle per lane | `make test` (test_top_zstd_rate) |
+| Huffman table builder, first histogram beat to last result beat, 128-bin block / worst case | 967 / 1,720 cycles | none | `make test` (test_huff, hb_test_latency) |
+| Huffman table builder, issue interval, all lanes back to back, 128-bin blocks / full blocks using all 316 bins | 222.8 / 484.1 cycles a table | design aim 250 (full blocks), missed (`doc/known_issues.rst`) | `make test` (test_huff, hb_test_latency) |
 | match-search lane input rate, text-and-binary mix | 8.0 B/cycle (bring-up 4.0) | 8 (4) | `make test` (test_match_lane) |
-| counters and trace on against off, same run: 64 KiB compress (lanes=1, fast, dynamic) / 32 KiB zlib level-6 inflate of the mix, 200-cycle memory | +0.016% / +0.042% cycles | under 1% loss | `make test` (test_top_dbg_cost) |
-| nop, doorbell to completion record, 100-cycle memory | 149 cycles (bring-up 152) | none | `make test` (test_top_nop) |
-| server units, worst setup slack before placement, 500 MHz, slow corner | -54.6 ps (inflate lane, best of two attempts, not synthesized again after this release's changes) to +918.8 ps (checksum); each unit page | 0 | `make synth SYNTH_TOP=<unit> CONFIG=0` |
-| bring-up match lane, synthesis before placement | 41,085 cells, 6,293 flops, 16 RAM macros, worst setup slack +632.2 ps (server lane not synthesized) | 0 | `make synth SYNTH_TOP=amp_match_lane_flat CONFIG=1` |
-| bring-up queue manager, synthesis before placement | 56,694 cells, 12,181 flops, worst setup slack +270.1 ps | 0 | `make synth SYNTH_TOP=amp_qm_flat CONFIG=1` |
-| server match lane plus its token buffer, RAM macros counted on the elaborated units (Yosys `read_slang`, `hierarchy`, `stat`; not a synthesis report) | 160 (lane 128, token buffer 32) | design aim about 100, missed after two attempts (`doc/known_issues.rst`) | no make target: Yosys on the elaborated units (`doc/units/match_search_lane.rst`, `doc/units/token_buffer.rst`) |
-| server top as a whole, hierarchical synthesis, RTL before this release's last changes (lane pipeline, token-buffer storage, gather, queue-manager RAM, debug window and block hold, inflate read cap and port forms) | 2,452,941 cells, 1,287 RAM macros (1,235 `fakeregfile_128x64`, 28 `fakeregfile_32x46`, 16 `fakeram7_256x32`, 8 `fakeregfile_64x64`), 665,339 um2; worst setup slack -1,688.6 ps (core reset synchronizer fanout, unbuffered before placement), worst core-clock data path -846.6 ps (inflate lane bit buffer pointer to its wrap count) | 0 | `make synth SYNTH_TOP=amp_cde_top CONFIG=0` with `SYNTH_HIERARCHICAL=1` |
+| read DMA, one requester alone, 200-cycle reads | 31.26 B/cycle (bring-up 2.40, 4 of its 8 IDs) | none | `make test` (test_rdma_rate) |
+| counters and trace on against off, same run: 512 KiB compress benchmark (lanes=4, fast, dynamic, prime 8K, gzip, 200-cycle reads out of order) | +0.145% cycles (30,634 on; 30,610 and 30,569 off) | under 1% loss | `make test-long` (test_top_dbg_cost_bench_compress) |
+| the same: inflate benchmark (zlib level-6 streams of the mix, both lanes busy, 200-cycle reads) | +0.096% cycles (5,214 on; 5,208 and 5,210 off) | under 1% loss | `make test` (test_top_dbg_cost_bench_inflate) |
+| the same: 64 KiB compress (lanes=1, fast, dynamic) / 32 KiB zlib level-6 inflate of the mix, 200-cycle memory | +0.016% / +0.057% cycles | under 1% loss | `make test` (test_top_dbg_cost) |
+| nop, doorbell to completion record, 100-cycle memory | 147 cycles (bring-up 151) | none | `make test` (test_top_nop) |
+| RTL line and branch coverage (`rtl/`, Verilator's points), checker cover properties | COVERAGE_FIGURE | 90% of each | `make coverage` |
+| formal proofs with cover tasks: round-robin arbiter (64, 5, 4, 1 inputs), credit counter (every instanced size), flop FIFO, read-DMA ID rule (bring-up) | FORMAL_FIGURE | every proof and cover passes | `make formal` |
+| mutants: 30 one-line RTL faults (15 control, 15 datapath), deliberate test bugs on copies | MUTANTS_FIGURE | each killed, or equivalent, at most two waived | `make mutants` |
+| Huffman table builder, synthesis before placement | 101,239 cells, 15,175 flops, 31 RAM macros, +448.0 ps (bring-up 96,589 cells, 14,266 flops, 38 macros, +271.3 ps) | design aim 60,000 cells, missed | `make synth SYNTH_TOP=amp_huff_builder_flat CONFIG=0` (`CONFIG=1`) |
+| segment scheduler, gather translator, gather job table, debug unit, register block, synthesis before placement (server) | 28,585 cells +395.8 ps; 20,073 cells +873.9 ps; 19,692 cells +877.5 ps; 101,531 cells (4 macros) +929.6 ps; 2,734 cells +1,273.0 ps | 0 | `make synth SYNTH_TOP=amp_seg_sched_flat` (`amp_gather_flat`, `amp_gather_jobs_flat`, `amp_dbg_flat`, `amp_regs_flat`) `CONFIG=0` |
+| bring-up inflate lane with the Zstandard frame layer, synthesis before placement | 249,596 cells, 17,930 flops, 44 macros; worst setup slack -223.4 ps (bit-buffer pointer to the literal/length table RAMs); the XXH64 unit alone +185.9 ps | 0 | `make synth SYNTH_TOP=amp_inf_lane_flat CONFIG=1` |
+| server units, worst setup slack before placement, 500 MHz, slow corner | -54.6 ps (inflate lane, an earlier RTL) to +918.8 ps (checksum); each unit page | 0 | `make synth SYNTH_TOP=<unit> CONFIG=0` |
+| bring-up match lane, synthesis before placement | 41,085 cells, 6,293 flops, 16 RAM macros, worst setup slack +632.2 ps | 0 | `make synth SYNTH_TOP=amp_match_lane_flat CONFIG=1` |
+| bring-up queue manager, synthesis before placement | 56,694 cells, 12,181 flops, worst setup slack +270.1 ps (before the fault check at its dispatch pick) | 0 | `make synth SYNTH_TOP=amp_qm_flat CONFIG=1` |
+| server match lane plus its token buffer, RAM macros counted on the elaborated units (Yosys `read_slang`, `hierarchy`, `stat`; not a synthesis report) | 160 (lane 128, token buffer 32), before the lane's output FIFO moved into RAM | design aim about 100, missed after two attempts (`doc/known_issues.rst`) | no make target: Yosys on the elaborated units (`doc/units/match_search_lane.rst`, `doc/units/token_buffer.rst`) |
+| server top as a whole, hierarchical synthesis | TOP_SYNTH_FIGURE | 0 | `make synth SYNTH_TOP=amp_cde_top CONFIG=0` with `SYNTH_HIERARCHICAL=1` |
 | copy engine, bring-up, placed and globally routed (earlier revision of the unit) | setup +66.7 ps, no hold violation; detailed routing not finished | 0 | `make -C syn pnr DESIGN=amp_copy_engine CONFIG=1` |
 
 Missed and unmeasured targets are listed in `doc/known_issues.rst`. Slack figures are before
