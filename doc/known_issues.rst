@@ -61,15 +61,15 @@ Inflate read cap, bring-up stored blocks    The bring-up cap stays 2 chunks of 5
                                             one more burst a chunk in both configurations.
 Inflate read cap, bring-up literal rate     Bring-up inflate of literal-heavy level-6 streams
                                             fell from 1.106 to 1.046 bytes a cycle with the
-                                            cap (``test_top_inflate_perf[cfg1-literal]``;
-                                            8-beat chunks gave 0.878): the read DMA splits
-                                            each chunk at 8-beat aligned blocks, so an
-                                            unaligned chunk takes one more of the 4 IDs a
-                                            bring-up requester may hold. Chunk ends on the
-                                            source's block boundaries (with a bit buffer that
-                                            takes a partial beat inside the stream) would
-                                            remove the loss; not built. The other inflate
-                                            rates did not fall.
+                                            cap in the release before this one, and is 1.117
+                                            in this tree
+                                            (``test_top_inflate_perf[cfg1-literal]``), since a
+                                            bring-up requester alone may hold 4 of the 8 IDs
+                                            (the read DMA's reserve rule). An unaligned chunk
+                                            still takes one more burst, and so one more of a
+                                            requester's IDs; chunk ends on the source's 8-beat
+                                            blocks (with a bit buffer that takes a partial
+                                            beat inside the stream) are not built.
 Source gather: list start                   Built (``doc/units/gather.rst``). A translator
                                             reads the list only from the job's first source
                                             range on, so every gather job, and every segment
