@@ -234,28 +234,35 @@ Counter select area                         Each of the 48 counters has its own 
 Tests that fail or are expected to fail
 ---------------------------------------
 
-One test of this release carries an expected-failure mark for this build (below). The other
-marks are conditional and do not apply here: ``xfail_unbuilt`` of the compress and
-multi-segment tests (taken only when the testbench's statement of the build lists the feature
-as missing), the checksum-combine bench's mark (taken only without
-``rtl/feed/amp_cksum_comb.sv``) and the inflate tests' expected failure for streams answered
-``UNSUPPORTED`` (their list, ``DYNAMIC_PENDING``, is empty). The gather, driver-gather, inflate
-read-cap, fill-bound, debug-window, HALT_BLOCK and inflate counter tests had such marks before
-the units they test were merged; the marks were removed with the merge, and every one of
-those tests passed in ``.ci/run`` of this release's tree (717 passed, 1 expected failure, 0
-failed).
+Six tests of this release carry an expected-failure mark for this build (below), all of them
+Zstandard sets that need compressed blocks, which this build answers ``UNSUPPORTED`` at the
+block header: each such job's answer (status, code, offset, consumed, produced, bytes written,
+checksum) is still checked against the model before the mark applies. The other marks are
+conditional and do not apply here: ``xfail_unbuilt`` of the compress and multi-segment tests
+(taken only when the testbench's statement of the build lists the feature as missing), the
+checksum-combine bench's mark (taken only without ``rtl/feed/amp_cksum_comb.sv``) and the
+inflate tests' expected failure for streams answered ``UNSUPPORTED`` (their list,
+``DYNAMIC_PENDING``, is empty). The trace-trigger, latency-bin, block-step, queue-fault and
+one-requester ID tests were written as expected failures of the defects they test; the marks
+were removed with the fixes, and the bring-up source DECERR case of ``test_top_errors_axi``
+meets its precondition again (a longer compress job beside it) and lost its mark.
 
 =================================================== ===========================================
 Test                                                Reason
 =================================================== ===========================================
-``test_top_errors_axi[cfg1-src-DECERR-mixed]``      xfail: the test's own precondition, another
-                                                    read burst in flight when the source's
-                                                    error is answered, is not met (seed 62)
-                                                    since the inflate lane's read cap; it
-                                                    passed before the cap. The scenario (an
-                                                    error while other reads return) is no
-                                                    longer reached in bring-up by this test;
-                                                    cause not analysed.
+``test_top_zstd[cfg0-compressed]``, ``cfg1``        xfail: frames of the zstandard package and
+                                                    the zstd tool at levels -7 to 19 hold
+                                                    compressed blocks; answered UNSUPPORTED
+                                                    (literals and sequences not built).
+``test_top_zstd[cfg0-compressed_errors]``, cfg1     xfail: the error classes inside compressed
+                                                    blocks (codes 0x46 to 0x4F); answered
+                                                    UNSUPPORTED at the block header.
+``test_top_zstd[cfg0-large]``                       xfail: far matches past 32 KiB need
+                                                    compressed blocks and the history
+                                                    read-back; answered UNSUPPORTED.
+``test_top_zstd_rate``                              xfail: the rate figure (zstd level 3 of the
+                                                    512 KiB mix, both lanes busy, design aim 4
+                                                    B/cycle per lane) needs compressed blocks.
 =================================================== ===========================================
 
 Targets
