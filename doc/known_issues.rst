@@ -274,7 +274,9 @@ Target (server configuration)               State
 512 KiB compress, lanes 4, >= 27 B/cycle    Missed after two attempts: best 17.22 B/cycle in
                                             the target's set-up (lanes = 4, dynamic, fast,
                                             prime 8 KiB, gzip, 200-cycle reads out of order
-                                            across IDs, 30,439 cycles from doorbell to record;
+                                            across IDs, 30,439 cycles from doorbell to record
+                                            in the release before this one, 17.17 and 30,537
+                                            in this tree;
                                             ``make test``, ``test_top_segments_rate_512k``;
                                             16.55 B/cycle and 31,673 cycles before the moves
                                             overlapped). Cause
@@ -300,13 +302,12 @@ Inflate level 6, 2 lanes, >= 3 B/cycle each Met in the server configuration, 4 K
                                             within 3% of its rate alone (4.34 and 3.11 against
                                             4.34 and 3.18): the two-lane figure is set by the
                                             slower stream. Bring-up's one lane (8 KiB streams,
-                                            its cap of 1 KiB unchanged): 2.47 B/cycle (2.39
-                                            before the cap; 2.81 before the output mover and
-                                            the trace ring took their requesters: its 8 reads
-                                            in flight are shared by more requesters, each with
-                                            its guaranteed ID (a one-requester read there fell
-                                            from 1.80 to 1.20 B/cycle, ``test_rdma_rate``));
-                                            not analysed further.
+                                            its cap of 1 KiB unchanged): 2.92 B/cycle, up from
+                                            2.47 in the release before this one, since a
+                                            requester alone may hold 4 of the 8 IDs (a
+                                            one-requester read there went from 1.20 to 2.40
+                                            B/cycle, ``test_rdma_rate``); the specification's
+                                            target is for the server configuration.
 Inflate of literal-heavy streams            Measured, no target of its own: zlib level 6 on
                                             data of 1.28 bytes a symbol, 1.18 B/cycle on one
                                             lane, 0.92 literal/length symbols a cycle from
@@ -314,12 +315,14 @@ Inflate of literal-heavy streams            Measured, no target of its own: zlib
                                             ``test_top_inflate_perf[cfg0-literal]``); its
                                             literals' codes are mostly longer than the 6 bits
                                             that the lane pairs.
-4 KiB compress, lanes 1, 100-cycle memory   Met: fixed 933 cycles (target 1,200; ``make
+4 KiB compress, lanes 1, 100-cycle memory   Met: fixed 935 cycles (target 1,200; ``make
                                             test``, ``test_top_compress_latency_4k``), dynamic
-                                            1,604 cycles (target 2,400;
-                                            ``test_top_compress_latency_4k_dynamic``), with
-                                            the match lane's bank request registers (one cycle
-                                            more latency).
+                                            1,670 cycles (target 2,400;
+                                            ``test_top_compress_latency_4k_dynamic``); the
+                                            dynamic job takes 66 cycles more than in the
+                                            release before this one, from the table builder's
+                                            merge and shared header packer, the fixed job 2
+                                            from the server lane's output FIFO in RAM.
 Compressed size, ``huff = auto`` (design    On the model (``make ratio``), with the hash
 aims: level fast at most 105% of zlib       width by level and shared reads of
 level 1, level default at most zlib level   ``doc/compressed_output.rst``: on the Calgary
@@ -352,17 +355,20 @@ within 3% of lanes = 1                      matches byte for byte: on the Calgar
                                             in the same run (100.0%, every file within
                                             0.2%; ``make ratio CORPUS=<folder> SEGMENTS=1``).
                                             No top-level run compares the two.
-Counters and trace under 1% loss            Met on smaller jobs than the benchmarks: with
-                                            every counter selected and enabled, the on-chip
-                                            trace recording and the trace ring written,
-                                            against both off in the same run, 0.016% more
-                                            cycles for a 64 KiB compress of the mix (lanes 1,
-                                            fast, dynamic) and 0.042% for a 32 KiB zlib
-                                            level-6 inflate, 200-cycle memory (``make test``,
-                                            ``test_top_dbg_cost``, the run of the README's
-                                            table; an earlier run gave 0.017% and 0.055%). The
-                                            512 KiB compress and the two-lane inflate
-                                            benchmarks are not run with them on.
+Counters and trace under 1% loss            Met on the specification's benchmarks, with every
+                                            counter selected and enabled, the on-chip trace
+                                            recording and the trace ring written, against both
+                                            off in the same run: +0.145% cycles for the 512
+                                            KiB compress benchmark (lanes 4, fast, dynamic,
+                                            prime 8K, gzip, 200-cycle reads out of order;
+                                            30,634 cycles on, 30,610 and 30,569 off; ``make
+                                            test-long``, ``test_top_dbg_cost_bench_compress``)
+                                            and +0.096% for the inflate benchmark (zlib
+                                            level-6 streams of the mix, both lanes busy;
+                                            ``make test``,
+                                            ``test_top_dbg_cost_bench_inflate``). The smaller
+                                            jobs of ``test_top_dbg_cost`` give +0.016% and
+                                            +0.057%.
 Lane and token buffer RAM macros (aim 100)  Design aim of about 100 macros for a server match
                                             lane with its token buffer, missed after two
                                             attempts: 160 (128 for the lane: 96
