@@ -398,9 +398,35 @@ Timing and layout
   10% after 40 minutes, when it held 12.5 GB of memory on a machine shared with other builds.
   Units over 40,000 cells (the Huffman table builder, the match lane, the inflate lane, the
   encoder, the queue manager and both DMAs in the server configuration) are not expected to
-  route on this machine as they are. The register block, the segment scheduler and the two
-  path wrappers have interface ports and no flat wrapper, so ``make pnr`` does not lay them
-  out, and the netlist and Icarus checks of the release sign-off are not set up.
+  route on this machine as they are. The segment scheduler, the gather translator and job
+  table, the debug unit and the register block have flat wrappers now (``amp_*_flat``,
+  synthesized alone, next items) but are not in ``make pnr``'s list (the register block would
+  also need the two-clock constraints there); the two path wrappers have interface ports and no
+  flat wrapper. The netlist and Icarus checks of the release sign-off are not set up.
+* Units synthesized alone on this tree (``make synth SYNTH_TOP=<wrapper> CONFIG=<0|1>``,
+  before placement, server / bring-up): segment scheduler with its job layer
+  (``amp_seg_sched_flat``) 28,585 cells, 3,818 flops, +395.8 ps / 21,581 cells, +462.1 ps;
+  gather translator (``amp_gather_flat``) 20,073 cells, 2,676 flops, +873.9 ps / 12,571 cells,
+  +844.8 ps; gather job table (``amp_gather_jobs_flat``) 19,692 cells, +877.5 ps / 12,468
+  cells, +906.6 ps; debug unit (``amp_dbg_flat``) 101,531 cells, 12,028 flops, 4
+  ``fakeregfile_128x64``, +929.6 ps / 34,100 cells, 2 macros, +876.6 ps; register block
+  (``amp_regs_flat``, timed with ``constraint.sdc``'s two clocks) 2,734 cells, +1,273.0 ps /
+  2,765 cells, +1,310.2 ps. The debug unit's server figure is past the 40,000 cells a unit
+  should stay under for layout: its 48 counters' private 128-to-1 event selects (below).
+* The bring-up inflate lane, with the Zstandard frame layer and its XXH64 unit, misses 2 ns:
+  249,596 cells, 17,930 flops, 44 macros, worst setup slack -223.4 ps, total -12,663.2 ps
+  (``make synth SYNTH_TOP=amp_inf_lane_flat CONFIG=1``), from the bit buffer's pointer
+  (``u_bitbuf.ptr_q``) to the decoder's literal/length table RAMs; before the Zstandard logic
+  the same target gave 158,923 cells and -102.1 ps on the bit buffer's pointer path. The XXH64
+  unit alone passes (+185.9 ps, no failing register of its 4,032, with its multiplier sums
+  reduced carry-save and one more stage) and adds about 86,000 cells a lane (nine 64-bit
+  multipliers; sharing them between the lanes is not built). Its finalizer takes up to 108
+  cycles at each frame's end. The server lane was not synthesized on this tree.
+* The server match lane's output FIFO (19 beats of 225 bits) is an ``amp_fifo_ram``, so plain
+  ``make synth`` takes the server lane again (the flow refused the 17-beat flop FIFO, which it
+  counts as 32 x 225 = 7,200 bits); the server lane itself was not synthesized on this tree.
+* The queue manager was not synthesized after the fault check was added to its dispatch pick
+  (a 64-to-1 choice of the fault flags; the bring-up unit had +270.1 ps before it).
 * The server top was synthesized as a whole twice (``make synth SYNTH_TOP=amp_cde_top
   CONFIG=0`` with ``SYNTH_HIERARCHICAL=1`` in the environment, about 3 hours on 8 cores each),
   neither time on this release's RTL. The later run took the RTL before this release's last
@@ -498,11 +524,10 @@ Verification and build
   checkers yet; the AXI4, AXI4-Lite, common-cell, token-buffer read-out, table-builder and
   encoder (code-table results, table sets, re-read, write data) checkers are bound.
 * The segment scheduler's job layer (``amp_seg_job``, ``amp_seg_split``, ``amp_seg_mover``,
-  ``amp_cksum_comb``) was not synthesized or timed. The segment command's address adds now end
-  in the job layer's own command register; likely long paths left: the CRC-32 combine step (a
-  32:1 choice of a constant, a carry-less 32x32 product and its reduction) is one cycle, and
-  the mover's command addresses (``dst`` plus a slot's base or the final offset, 48-bit adds
-  after a 4:1 slot choice) go into its request registers in the same cycle.
+  ``amp_cksum_comb``) was synthesized inside ``amp_seg_sched_flat`` (above: +395.8 ps server);
+  the CRC-32 combine step (a 32:1 choice of a constant, a carry-less 32x32 product and its
+  reduction in one cycle) and the mover's command adds were feared long paths and are not the
+  worst there.
 * The job layer's checkers (destination bounds of every segment and move, index order,
   result and combine handshakes) do not check that a move's write starts only after the read
   data of the moves before it returned (the overlap rule of several moves in flight); that
