@@ -525,9 +525,9 @@ Verification and build
   encoder (code-table results, table sets, re-read, write data) checkers are bound.
 * The segment scheduler's job layer (``amp_seg_job``, ``amp_seg_split``, ``amp_seg_mover``,
   ``amp_cksum_comb``) was synthesized inside ``amp_seg_sched_flat`` (above: +395.8 ps server);
-  the CRC-32 combine step (a 32:1 choice of a constant, a carry-less 32x32 product and its
-  reduction in one cycle) and the mover's command adds were feared long paths and are not the
-  worst there.
+  no path of it fails, the CRC-32 combine step (a 32:1 choice of a constant, a carry-less
+  32x32 product and its reduction in one cycle) and the mover's command adds included; which
+  path sets its worst slack was not read from the report.
 * The job layer's checkers (destination bounds of every segment and move, index order,
   result and combine handshakes) do not check that a move's write starts only after the read
   data of the moves before it returned (the overlap rule of several moves in flight); that
