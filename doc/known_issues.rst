@@ -533,6 +533,22 @@ Verification and build
   data of the moves before it returned (the overlap rule of several moves in flight); that
   rule rests on the read DMA's in-order return per requester, and ``test_top_segments``
   checks its outcome byte for byte.
+* ``make coverage`` (in ``.ci/run``, ``doc/coverage.rst``) counts Verilator's line and branch
+  points of ``rtl/`` over every run of ``make test`` (its builds carry coverage), the checkers'
+  cover properties and the match lane's cover points. Verilator 5.052 does not count an ``if``
+  arm or ``case`` item of a function that ends in ``return`` (seen on a small example: points of
+  ``amp_tok_hist``'s ``litlen_sym`` and ``dist_sym`` and ``amp_inf_restore``'s ``resume_next``
+  stay unhit although the code runs; they are not excluded), and its line coverage skips
+  ``assign`` statements, so structural files (``amp_encoder``, ``amp_regs``) have no points and
+  their assign logic is not measured. The flat wrappers made for unit synthesis are built by no
+  test and not counted. Cover points are a union over the configurations (``WrLimit_C``, 32
+  writes outstanding, is reached in bring-up only). Points left unhit
+  (``build/coverage/unhit.txt``) include 13 ``default`` arms, the encoder's re-read SLVERR and
+  DECERR, the feeder's DECERR, the register router's time-out, a queue abort during a cache
+  allocation and the trace ring's drop-counter saturation; no directed test was written for
+  them. Coverage builds cost about 21% (server) and 34% (bring-up) more build time and 15% to
+  50% more simulation time. The lanes = 4, prime 32 KiB output-size target is measured by
+  ``make ratio`` only, so ``make test`` does not catch its regression.
 * ``make formal`` (in ``.ci/run``) proves the round-robin arbiter (64, 5, 4 and 1 inputs),
   the credit counter at every instanced size, the flop FIFO (depths 1, 3, 4) and the read
   DMA's ID rule, each with a cover task and a time-out that fails. The ID rule is proved in
