@@ -725,6 +725,103 @@ Test                                   Checks                                   
                                        zero-length skip, plus one) and at most 884
 ====================================== ============================================================ ======
 
+Zstandard tests
+---------------
+
+``dv/tests/model/test_zstd_*.py`` (the model against the zstandard package and the zstd tool)
+and ``dv/tests/top/test_top_zstd.py`` (tests in ``dv/tests/top/tc/tc_zstd_*.py``), from
+``doc/descriptors.rst`` ("Zstandard frames") and the Zstandard format; frames are written at
+test time by ``dv/tests/cases/gen_zstd_cases.py``. Expected records and outputs come from the
+model (``ampmodel.zstd``), whose valid outputs equal the package's.
+
+======================================== ============================================================ ======
+Test                                     Checks                                                       Status
+======================================== ============================================================ ======
+``test_zstd_model``                      package levels -7 to 19 and the zstd tool's levels, with and pass
+                                         without checksum and content size, empty and one-byte
+                                         content, RLE blocks, windows 1 KiB to 8 MiB, far matches
+                                         past 32 KiB, several and skippable frames: model output
+                                         equals the package's; every literals type, stream count,
+                                         tree form, sequence mode and repeat-offset case reached; the
+                                         format's own FSE, Huffman and repeat-offset examples
+``test_zstd_errors``                     68 frames corrupted at a known field, each with the code,    pass
+                                         offset and surviving output worked out from the frame's
+                                         layout; truncation at every byte and field; 1,000 random bit
+                                         flips against the package
+``test_zstd_job``                        format-3 descriptor checks (compress and stateful            pass
+                                         UNSUPPORTED, format 4 BAD_FORMAT) and the record fields of a
+                                         format-3 job
+``test_top_zstd[*-raw_rle*]``            raw and RLE frames through the block in both configurations, pass
+                                         also under memory stalls, and their frame and block header
+                                         errors and truncations: records and outputs against the
+                                         model
+``test_top_zstd[*-mixed_formats]``       Zstandard jobs among zlib and gzip jobs                      pass
+``test_top_zstd_gather``                 a format-3 job whose source is a gather list                 pass
+``test_top_zstd[*-compressed*]``         frames with compressed blocks and their errors: each job's   xfail
+                                         UNSUPPORTED answer checked in full
+``test_top_zstd[cfg0-large]``            far matches past 32 KiB (compressed blocks)                  xfail
+``test_top_zstd_rate``                   output bytes a cycle per lane, zstd level 3 of the 512 KiB   xfail
+                                         mix, both lanes busy (design aim 4)
+======================================== ============================================================ ======
+
+Review findings, soak and sign-off
+----------------------------------
+
+Tests written from the pages and the specification for the defects and holes that review
+found, the top-level soak, and the sign-off targets.
+
+======================================== ============================================================ ======
+Test                                     Checks                                                       Status
+======================================== ============================================================ ======
+``test_dbg_cnt_wrap[*]``                 unit bench of amp_dbg_cnt: a snapshot in every cycle around  pass
+                                         the wrap of the low half and of the whole counter reads a
+                                         whole number of counted cycles; the overflow flag set
+                                         exactly at the wrap, and its clear
+``test_top_dbg_win_hash[*]``             WIN_HASH rows at a job boundary after a level-fast and a     pass
+                                         level-default job against the model's hash table (positions,
+                                         W + 1 bytes, slot valid, current flag, epochs)
+``test_top_dbg_cost_bench_*``            counters and trace on against off in one run on the 512 KiB  pass
+                                         compress benchmark (make test-long) and the two-lane inflate
+                                         benchmark
+``test_top_dbg_trig[*]``                 queue trigger on dispatch entries, job-id trigger on a       pass
+                                         completion, error trigger on the AXI error entry, POST_DEPTH
+                                         above the trace size
+``test_top_dbg_lat_wrap``                a read latency of 65,536 cycles or more counts in the last   pass
+                                         bin
+``test_top_dbg_step_one[*]``             one DBG_STEP runs one block on one lane with two lanes held; pass
+                                         no dispatch under HALT_BLOCK
+``test_top_qm_fault_holds[*]``           a faulted queue dispatches nothing more, also behind a nop   pass
+                                         whose record write failed
+``test_rdma_one_requester_ids``          one bring-up requester alone holds more than 2 of the 8 IDs  pass
+                                         (its cap of 4)
+``test_top_adler_edge_*``                Adler-32 sums reaching exactly 65521 in compress and inflate pass
+                                         jobs
+``test_top_cksum_combine_s1_zero``       the two-segment checksum combine with a first-part s1 of 0   pass
+``test_top_compress_auto_tie``           huff=auto on a block whose fixed and dynamic costs are       pass
+                                         equal: the choice and the size against the model
+``test_top_jobpath_aw_hold_full``        AWREADY held until WVALID with the writes outstanding at     pass
+                                         their limit: no deadlock
+``test_top_segments_jobs_behind``        multi-segment jobs with jobs of every coding behind them,    pass
+                                         posted at once and at six delays, two and four lanes
+``test_top_jobpath_qm[*-head_poll]``     QHEAD read back to back during four queues' fetches: never   pass
+                                         back, never past the posted jobs
+``test_top_jobpath_reg_pair``            a register write and read issued in the same cycle, each     pass
+                                         answered with its own value
+``test_rdma[*-rd_test_abort_held]``      an abort while a beat is held: no beat of an aborted range   pass
+                                         after it
+``test_top_soak[*]``                     seeded random mix over every queue with random classes and   pass
+                                         weights, latency, out-of-order reads and back-pressure,
+                                         poisoned destinations; three seeds (three longer under make
+                                         test-long)
+``make formal``                          the arbiter, credit-counter, FIFO and read-DMA ID proofs     pass
+                                         with their covers and time-outs; ``test_chk_faults`` shows
+                                         the same properties fire in simulation
+``make mutants``                         30 deliberate one-line faults, each on a copy, against its   pass
+                                         catching test (``dv/mutants/mutants.tsv``)
+``make coverage``                        90% of rtl/ lines and branches, every checker cover property pass
+                                         hit, the lane's cover points
+======================================== ============================================================ ======
+
 Features
 --------
 
@@ -902,8 +999,8 @@ Not yet covered
 
 * Histograms of the token buffer (no unit test; the top level checks them only through the
   output).
-* Debug-window reads of the hash tables (WIN_HASH): no test compares their words.
 * The driver's memory-mapped hooks (``amp_cde_mmio_bus()``): compiled, run by no test; no
   test waits on the MSI through the driver.
 * Gather: DECERR on a list, an abort during a gather job, and the rate with short elements.
-* Collected coverage of the checkers' cover properties and of the RTL lines and branches.
+* The Zstandard frame walk's compressed blocks (not built), the soak's stateful chains, gather
+  jobs and aborts, and a trace event lost to a full holding register.
