@@ -7,9 +7,11 @@
 // takes an ID not in use (so at most MaxOut IDs are ever in use, each once), that no
 // requester holds more than IdCap = MaxOut / 2 IDs, and that a requester with a request
 // waiting and fewer than its guaranteed IdMin IDs (MaxOut / (2 NumReq), 1 to 4) is granted
-// within NumReq - 1 grants to others (so within NumReq cycles in which the AR slice is ready).
-// The guarantee holds whether idle requesters reserve their IdMin or not. Each property is
-// one expression, so the SymbiYosys harness reads this same checker. Inputs only.
+// within NumReq - 1 grants to others (so within NumReq cycles in which the AR slice takes a
+// burst; with no ID free no one is granted, and the bring-up configuration can leave a
+// waiting requester with none free while others hold theirs). The guarantee holds whether
+// idle requesters reserve their IdMin or not. Each property is one expression, so the
+// SymbiYosys harness reads this same checker. Inputs only.
 module amp_rdma_id_chk #(
     parameter  int unsigned NumReq  = 12,
     parameter  int unsigned MaxOut  = 64,
@@ -41,9 +43,13 @@ module amp_rdma_id_chk #(
   localparam int unsigned IdMinRaw = MaxOut / (2 * NumReq);
   localparam int unsigned IdMin = (IdMinRaw < 1) ? 1 : ((IdMinRaw > 4) ? 4 : IdMinRaw);
   localparam int unsigned WaitW = $clog2(NumReq + 1) + 1;
-  // The most IDs one requester can hold while every other one keeps IdMin reserved: IdCap
-  // in the server configuration, fewer in the bring-up one
-  localparam int unsigned HeldMostRaw = MaxOut - (NumReq - 1) * IdMin;
+  // The most IDs one requester can hold: the others, with no burst waiting, reserve at most
+  // MaxOut - IdCap of their minimums, so one requester alone reaches IdCap in every
+  // configuration
+  localparam int unsigned IdleReserve = MaxOut - IdCap;
+  localparam int unsigned IdleMin = ((NumReq - 1) * IdMin < IdleReserve) ? (NumReq - 1) * IdMin :
+      IdleReserve;
+  localparam int unsigned HeldMostRaw = MaxOut - IdleMin;
   localparam int unsigned HeldMost = (HeldMostRaw < IdCap) ? HeldMostRaw : IdCap;
 
   // Checks start once the checker has seen its reset low at a clock edge (random initial

@@ -1,11 +1,13 @@
 # Proof of the read DMA's ID allocation: amp_rdma_rob with the AR arbiter of amp_rdma, with the
 # properties of amp_rdma_id_chk (every grant takes a free ID, no requester above IdCap, a
 # requester with a request waiting below IdMin granted within NumReq - 1 other grants) and of
-# amp_arb_rr_chk, in the bring-up configuration (cfg1: 7 requesters, 8 IDs). prove_*:
-# k-induction, unbounded; cover_*: every cover of the checkers reached, so the proof is not
-# vacuous. A time-out fails. The harness also elaborates the server configuration (Config=0:
-# 12 requesters, 64 IDs), but its induction is not decided within the time-out, so it is not a
-# task here (doc/units/read_dma.rst). Sources are named through AMP_ROOT:
+# amp_arb_rr_chk, and the ID rule's lemmas of the harness, in the bring-up configuration (cfg1:
+# 7 requesters, 8 IDs). prove_*: k-induction, unbounded; cover_*: every cover of the checkers
+# and the harness reached, so the proof is not vacuous. A time-out fails, and so does an
+# undriven or multiply driven net (check -assert: an allocator input left unconnected). The
+# harness also elaborates the server configuration (Config=0: 12 requesters, 64 IDs), but its
+# induction is not decided within the time-out, so it is not a task here
+# (doc/units/read_dma.rst). Sources are named through AMP_ROOT:
 #   AMP_ROOT=<repo> sby -f --prefix <build>/amp_rdma_ids <repo>/dv/formal/amp_rdma_ids.sby
 
 [tasks]
@@ -25,6 +27,7 @@ smtbmc bitwuzla
 [script]
 cfg1: read_slang -D FORMAL -G Config=1 --top amp_rdma_ids_fv -f files.f
 prep -top amp_rdma_ids_fv
+check -assert
 
 [files]
 ${AMP_ROOT}/rtl/pkg/amp_cfg_pkg.sv

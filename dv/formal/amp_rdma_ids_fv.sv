@@ -1,12 +1,13 @@
 // amp_rdma_ids_fv: formal harness for the read DMA's ID allocation (SymbiYosys).
 // Binds amp_rdma_rob (the ID free list, the per-requester counts and the ID rule) on its ports,
 // with the AR arbiter of amp_rdma (amp_arb_rr over the requesters) wired as amp_rdma wires it:
-// a requester is arbitrated when a burst is waiting with order room (want_i), its alloc_ok_o
-// is high and the AR slice is ready; the grant is alloc_i with the requester's index. The R
-// channel, the burst pops and want_i are free. The properties are those of amp_rdma_id_chk and
-// amp_arb_rr_chk. The lemmas below tie the allocator's registers to the checker's reference,
-// so that the proof closes by induction; they are proved with the properties. The run starts
-// in reset.
+// a requester is arbitrated when its splitter offers a burst (bst_valid_i), its order FIFO has
+// room (bst_room_i), its alloc_ok_o is high and the AR slice is ready; the grant is alloc_i
+// with the requester's index; wait_i is the splitters' offer, bst_valid_i. The R channel, the
+// burst pops, the offers and the room are free. The properties are those of amp_rdma_id_chk
+// and amp_arb_rr_chk. The lemmas below tie the allocator's registers to the checker's
+// reference and state the ID rule's invariants, so that the proof closes by induction; they
+// are proved with the properties. The run starts in reset.
 module amp_rdma_ids_fv #(
     parameter  int unsigned Config  = amp_cfg_pkg::ConfigBringup,
     localparam int unsigned NumReq  = amp_cfg_pkg::num_rd_requesters(Config),
@@ -18,7 +19,8 @@ module amp_rdma_ids_fv #(
 ) (
     input logic              clk_i,
     input logic              rst_ni,
-    input logic [NumReq-1:0] want_i,
+    input logic [NumReq-1:0] bst_valid_i,
+    input logic [NumReq-1:0] bst_room_i,
     input logic              ar_ready_i,
     input logic              rvalid_i,
     input logic [   IdW-1:0] rid_i,
@@ -26,7 +28,7 @@ module amp_rdma_ids_fv #(
     input logic [       1:0] rresp_i,
     input logic              rlast_i,
     input logic [NumReq-1:0] pop_i,
-    input logic [  IdxW-1:0] pop_id_i  [NumReq]
+    input logic [  IdxW-1:0] pop_id_i   [NumReq]
 );
 
   localparam int unsigned BurstBeats = amp_cfg_pkg::AxiMaxBurstBeats;
@@ -34,6 +36,7 @@ module amp_rdma_ids_fv #(
   localparam int unsigned CntW = $clog2(BurstBeats + 1);
   localparam int unsigned RobAddrW = IdxW + BurstLenW;
 
+  logic [   NumReq-1:0] want;
   logic [   NumReq-1:0] ar_req;
   logic [   NumReq-1:0] ar_gnt;
   logic [  ReqIdxW-1:0] ar_gnt_idx;
@@ -48,7 +51,8 @@ module amp_rdma_ids_fv #(
 
   always_comb begin
     for (int unsigned r = 0; r < NumReq; r++) begin
-      ar_req[r] = want_i[r] && alloc_ok[r] && ar_ready_i;
+      want[r]   = bst_valid_i[r] && bst_room_i[r];
+      ar_req[r] = want[r] && alloc_ok[r] && ar_ready_i;
     end
   end
 
@@ -77,6 +81,7 @@ module amp_rdma_ids_fv #(
       .rlast_i    (rlast_i),
       .alloc_i    (ar_gnt_valid),
       .alloc_req_i(ar_gnt_idx),
+      .wait_i     (bst_valid_i),
       .alloc_id_o (alloc_id),
       .alloc_ok_o (alloc_ok),
       .pop_i      (pop_i),
@@ -97,7 +102,7 @@ module amp_rdma_ids_fv #(
   ) u_id_chk (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .want_i     (want_i),
+      .want_i     (want),
       .ar_ready_i (ar_ready_i),
       .alloc_ok_i (alloc_ok),
       .alloc_i    (ar_gnt_valid),
@@ -125,6 +130,16 @@ module amp_rdma_ids_fv #(
 
 `ifdef FORMAL
   localparam int unsigned HeldW = $clog2(MaxOut + 1);
+  // The ID rule's sizes, as the unit page states them: the cap, the guaranteed minimum, the
+  // reserve shared by the requesters with no burst waiting, and the IDs by which the free IDs
+  // may fall short of all requesters' missing minimums (the others' minimums beyond that
+  // reserve: 0 in the server configuration, 6 - 4 = 2 in the bring-up one)
+  localparam int unsigned IdCap = MaxOut / 2;
+  localparam int unsigned IdMinRaw = MaxOut / (2 * NumReq);
+  localparam int unsigned IdMin = (IdMinRaw < 1) ? 1 : ((IdMinRaw > 4) ? 4 : IdMinRaw);
+  localparam int unsigned IdleReserve = MaxOut - IdCap;
+  localparam int unsigned OthersMin = (NumReq - 1) * IdMin;
+  localparam int unsigned FreeShort = (OthersMin > IdleReserve) ? OthersMin - IdleReserve : 0;
   // Proof-only counts per group of 8 IDs (8-bit population counts are cheap for the solver,
   // the 64-bit ones of the server configuration are not)
   localparam int unsigned GrpIds = 8;
@@ -213,8 +228,81 @@ module amp_rdma_ids_fv #(
       RIdRef_L :
       assert (!u_rob.r_valid_q ||
               (u_rob.r_id_q == u_id_chk.r_id_q && u_rob.r_last_q == u_id_chk.r_last_q));
-      FreeCoversOwed_L : assert (u_rob.free_cnt_q >= u_rob.owed);
       MaskRef_L : assert (u_arb_chk.mask_ok);
+    end
+  end
+
+  // The ID rule from the unit page, on the allocator's counts: the IDs missing below IdMin,
+  // of the requesters with a burst waiting (in full) and of the others (at most IdleReserve);
+  // the IDs owed; the IDs missing below IdMin over all requesters; the IDs held in all.
+  logic        [ HeldW-1:0] held_rob       [NumReq];
+  int unsigned              miss_wait;
+  int unsigned              miss_idle;
+  int unsigned              owed_rule;
+  int unsigned              miss_all;
+  int unsigned              held_all;
+  logic        [NumReq-1:0] below_min;
+  logic                     take_above_min;
+
+  always_comb begin
+    miss_wait = 0;
+    miss_idle = 0;
+    held_all  = 0;
+    for (int unsigned r = 0; r < NumReq; r++) begin
+      held_rob[r] = u_rob.u_pack.held[r];
+      held_all = held_all + 32'(held_rob[r]);
+      below_min[r] = (32'(held_rob[r]) < IdMin);
+      if (32'(held_rob[r]) < IdMin) begin
+        if (bst_valid_i[r]) miss_wait = miss_wait + (IdMin - 32'(held_rob[r]));
+        else miss_idle = miss_idle + (IdMin - 32'(held_rob[r]));
+      end
+    end
+    miss_all = miss_wait + miss_idle;
+    owed_rule = miss_wait + ((miss_idle > IdleReserve) ? IdleReserve : miss_idle);
+    take_above_min = ar_gnt_valid && (32'(held_rob[ar_gnt_idx]) >= IdMin);
+  end
+
+  // Invariants of the ID rule (the forms of amp_rdma_rob_chk, and the one that replaces "the
+  // free IDs cover the IDs owed", which no longer holds once a requester starts to wait): the
+  // allocator's IDs owed are the page's; a take at or above IdMin leaves free > owed; every
+  // grant has alloc_ok_o; the held and free IDs add up to MaxOut; the free IDs fall short of
+  // all requesters' missing minimums by at most FreeShort. The last holds at reset (free
+  // MaxOut, missing NumReq * IdMin) and by each step: a take below IdMin lowers both sides by
+  // one, a release raises the free side by one and the missing side by at most one, and a
+  // take at or above IdMin needs free > owed >= min(IdleReserve, missing), where the missing
+  // IDs are the others' (at most OthersMin), so afterwards free + FreeShort >= missing.
+  always_comb begin
+    if (!lemma_off) begin
+      OwedRule_L : assert (32'(u_rob.owed) == owed_rule);
+      AboveMinOwed_L : assert (!take_above_min || 32'(u_rob.free_cnt_q) > owed_rule);
+      AllocOk_L : assert (!ar_gnt_valid || alloc_ok[ar_gnt_idx]);
+      IdsAddUp_L : assert (held_all + 32'(u_rob.free_cnt_q) == MaxOut);
+      FreeShort_L : assert (32'(u_rob.free_cnt_q) + FreeShort >= miss_all);
+    end
+  end
+
+  // Per requester: one with a burst waiting below IdMin has alloc_ok_o whenever an ID is free
+  // (the form of MinGuaranteed_A of amp_rdma_rob_chk)
+  for (genvar r = 0; r < NumReq; r++) begin : gen_min_lemma
+    always_comb begin
+      if (!lemma_off) begin
+        MinOk_L :
+        assert (!bst_valid_i[r] || 32'(held_rob[r]) >= IdMin || u_rob.free_cnt_q == '0 ||
+                alloc_ok[r]);
+      end
+    end
+  end
+
+  // Covers of the rule's new cases, so that the lemmas above are not vacuous: the free IDs
+  // exactly FreeShort below the missing minimums (the bound of FreeShort_L reached: in the
+  // bring-up configuration, e.g. one requester at IdCap and the others idle);
+  // a requester waiting below IdMin with no ID free (the bring-up configuration: the reserve
+  // is used up by requesters that hold their IDs); a take at or above IdMin with IDs owed.
+  always_comb begin
+    if (!lemma_off) begin
+      FreeShortAt_C : cover (miss_all != 0 && 32'(u_rob.free_cnt_q) + FreeShort == miss_all);
+      MinNoFree_C : cover ((want & below_min) != '0 && u_rob.free_cnt_q == '0);
+      AboveMinOwed_C : cover (take_above_min && owed_rule != 0);
     end
   end
 
