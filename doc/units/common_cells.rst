@@ -285,8 +285,8 @@ reset and on an armed flag set by the first reset seen):
 
 SymbiYosys proofs in ``dv/formal/`` (``make formal``, one line a task; every task has a
 time-out, and a failed, undecided or timed-out task, or one that cannot run, fails the target;
-CI runs it after ``make elab``). The whole run took 268 s on this machine under a load average
-of about 27 on 8 cores (``make formal``):
+CI runs it after ``make elab``). The whole run took 135 s on this machine under a load average
+of about 12 on 8 cores (``make formal``):
 
 ================== ============================ ==============================================
 Proof              Sizes                        Engine

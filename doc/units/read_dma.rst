@@ -260,8 +260,9 @@ The bound checker (``dv/assertions``) is to cover: ``amp_rd_if`` and AXI handsha
 credit counters within their range; one-hot grants; no AR with an ID already busy; no R beat
 for an ID that is not busy; landing FIFO never written when full. Bound now:
 ``amp_rdma_rob_chk`` (``dv/assertions/amp_rdma_bind.sv``): IDs held per requester within
-``IdCap``, free IDs never below the IDs owed, a requester below ``IdMin`` always allowed an ID,
-allocation only when allowed, held and free IDs adding up to ``MO``.
+``IdCap``, a take at or above ``IdMin`` only while the free IDs outnumber the IDs owed, a
+waiting requester below ``IdMin`` allowed an ID whenever one is free, allocation only when
+allowed, held and free IDs adding up to ``MO``.
 
 ``amp_rdma_id_chk`` (bound to ``amp_rdma``) checks the ID rule from the AR issue: a
 requester is *waiting* when its splitter offers a burst and its burst order FIFO has room
@@ -275,25 +276,48 @@ register and the burst is finished, then released one a cycle, lowest first), an
 * a requester that is waiting and holds fewer than ``IdMin`` IDs is granted within ``N - 1``
   grants to other requesters, that is within ``N`` cycles in which the AR slice takes a
   burst. The bound is worded on waiting requesters, so it holds whether or not idle
-  requesters keep their ``IdMin`` reserved.
+  requesters keep their ``IdMin`` reserved. It counts grants, not cycles: with no ID free no
+  requester is granted, and in the bring-up configuration a waiting requester below ``IdMin``
+  can find no ID free while others hold theirs (the reserve of the idle requesters is 4, less
+  than their 6 minimums), so there it waits until an ID is released.
 
-Covers: the most IDs one requester can hold (``IdCap`` in the server configuration; 2 in the
-bring-up one, where the 6 other requesters keep 1 each reserved), every ID in use, the wait of
+Covers: the most IDs one requester can hold (``IdCap`` in both configurations, since the
+requesters with no burst waiting reserve at most ``MO - IdCap``), every ID in use, the wait of
 ``N - 1`` grants reached, a requester at its minimum refused by the rule while IDs are free,
 an ID reused after its release.
 
 Proof (``make formal``, ``dv/formal/amp_rdma_ids.sby``): the harness ``amp_rdma_ids_fv``
 instances ``amp_rdma_rob`` on its ports (``rvalid_i``, ``rid_i``, ``rdata_i``, ``rresp_i``,
-``rlast_i``, ``alloc_i``, ``alloc_req_i``, ``alloc_id_o``, ``alloc_ok_o``, ``pop_i``,
-``pop_id_i``; the RAM read port tied off) and the AR arbiter as ``amp_rdma`` wires it (a
-requester is arbitrated when waiting, its ``alloc_ok_o`` is high and the AR slice is ready;
-``alloc_i`` is the grant), with the R channel, the pops, the waiting flags and the slice's
-ready free, and instances ``amp_rdma_id_chk`` and ``amp_arb_rr_chk`` on them. Lemmas tie the
+``rlast_i``, ``alloc_i``, ``alloc_req_i``, ``wait_i``, ``alloc_id_o``, ``alloc_ok_o``,
+``pop_i``, ``pop_id_i``; the RAM read port tied off) and the AR arbiter as ``amp_rdma`` wires
+it (a requester is arbitrated when its splitter offers a burst, its order FIFO has room, its
+``alloc_ok_o`` is high and the AR slice is ready; ``alloc_i`` is the grant; ``wait_i`` is the
+offer alone), with the R channel, the pops, the offers, the order room and the slice's ready
+free, and instances ``amp_rdma_id_chk`` and ``amp_arb_rr_chk`` on them. Lemmas tie the
 allocator's registers (busy, RLAST-seen and finished flags, owners, held and free counts) and
 the arbiter's mask to the checkers' references, with proof-only counts per group of 8 IDs, so
-that k-induction closes; they are proved with the properties. ``make formal`` runs the
-bring-up configuration (7 requesters, 8 IDs): the proof (``prove_cfg1``) and the cover task
-(``cover_cfg1``), which reaches every cover of both checkers. The server configuration (12
+that k-induction closes; they are proved with the properties. Further lemmas state the ID
+rule: the allocator's IDs owed equal the formula above; a take at or above ``IdMin`` leaves
+``free > owed``; every grant has ``alloc_ok_o``; a waiting requester below ``IdMin`` has
+``alloc_ok_o`` whenever an ID is free; held and free IDs add up to ``MO``; and the free IDs
+fall short of all requesters' missing minimums (``sum over r of max(0, IdMin - held[r])``) by at
+most ``max(0, (N - 1) * IdMin - (MO - IdCap))``, 0 in the server configuration and 2 in the
+bring-up one. The last replaces "the free IDs cover the IDs owed", which no longer holds: a
+requester that starts to wait moves its missing minimum from the capped reserve into the
+waiting sum, so ``owed`` can rise above ``free``. It holds at reset and by each step (a take
+below ``IdMin`` lowers both sides by one, a release raises the free IDs by one and the missing
+ones by at most one, a take at or above ``IdMin`` needs ``free > owed``, and ``owed`` is at
+least ``min(MO - IdCap, missing)``). ``make formal`` runs the bring-up configuration (7
+requesters, 8 IDs): the proof (``prove_cfg1``) and the cover task (``cover_cfg1``), which
+reaches every cover of both checkers and three of the harness: the free IDs exactly 2 short of
+the missing minimums (one requester at ``IdCap``), a waiting requester below ``IdMin`` with no
+ID free, and a take at or above ``IdMin`` with IDs owed. The ``.sby`` script ends with Yosys's
+``check -assert``, so an input of the allocator left unconnected in the harness fails the
+task. In the last ``make formal`` run (load average about 12 on 8 cores) ``prove_cfg1`` took
+73 s and ``cover_cfg1`` 13 s, against the time-out of 300 s each. Three faults planted in
+copies of the sources were each seen to fail ``prove_cfg1``: ``free_cnt_q >= owed`` for
+``free_cnt_q > owed`` in the rule (``AboveMinOwed_L``), a reserve of ``MO - IdCap - 1``
+(``OwedRule_L``), and ``wait_i`` left unconnected (``check -assert``). The server configuration (12
 requesters, 64 IDs; ``-G Config=0``) elaborates in the same harness, but its induction step
 was not decided within 4 to 8 minutes by bitwuzla, yices or boolector, nor by ``abc pdr``
 (the per-requester counts over 64 IDs), so it is not a task of ``make formal``; there the
