@@ -554,9 +554,13 @@ Verification and build
   DMA's ID rule, each with a cover task and a time-out that fails. The ID rule is proved in
   the bring-up configuration only: in the server configuration (12 requesters, 64 IDs) the
   induction step was not decided in 4 to 10 minutes with bitwuzla, yices, boolector or ``abc
-  pdr``, so there it is checked in simulation by ``amp_rdma_id_chk`` in every test. The ID
-  guarantee is bounded in grants, not cycles (with the AR slice stalled or no ID free no
-  grant happens). The proof's lemmas name internals of ``amp_rdma_rob``.
+  pdr``, nor in 420 seconds with the lemmas of the reserve rule, so there it is checked in
+  simulation by ``amp_rdma_id_chk`` in every test. The ID guarantee is bounded in grants, not
+  cycles: in bring-up the idle requesters' reserve (4) is smaller than their minimums (6), so a
+  waiting requester below its minimum can find no ID free while stalled requesters hold theirs
+  and waits for a release (``MinNoFree_C`` reaches it); in the server configuration the free
+  IDs always cover every missing minimum, which is argued in the harness, not proved. The
+  proof's lemmas name internals of ``amp_rdma_rob``.
 * ``make mutants`` (in ``.ci/run``, ``doc/mutants.rst``, ``dv/mutants/mutants.tsv``): of the
   30 deliberate one-line faults, 27 are killed, one (M29) is proved equivalent by eqy and two
   are waived: M15 (``amp_gather_walk``, ``list_used_q`` stuck at 1: the extra generation change
