@@ -62,7 +62,8 @@ Port                     Meaning
 ``win_inf_hist[I]``      ``amp_dbg_win_if.req``: window read port into inflate lane i's history
                          (WIN_INF_HIST)
 ``blk_cmp[L]``,          ``amp_dbg_blk_if.ctrl``: block-boundary hold and step of each
-``blk_inf[I]``           compression lane (at its token buffer) and each inflate lane
+``blk_inf[I]``           compression lane (at its token buffer, held once its encoder has
+                         finished every block it has taken) and each inflate lane
 ``halted_o``             DBG_STATUS.HALTED, also STATUS.HALTED of the global registers
 ``cnt_ovf_o``            level: some PERF_OVF bit is set (IRQ_STATUS.CNT_OVF cause)
 ======================== ======================================================================
@@ -312,11 +313,29 @@ whether or not it keeps one); since the debug unit steps only standing lanes, th
 when a job leaves a lane in the cycle its step arrives, and such a step is dropped with
 ``hold``. A compression lane has no job once its token buffer is idle (the encoder has taken
 the job's last row); an inflate lane once its controller is idle (the job's result handed
-on). After the step that runs a job's last block, HALTED therefore returns once that block has
-left the token buffer or the inflate lane: for a compression job the encoder, the write DMA and
-the completion record may still be under way when HALTED reads 1. A multi-segment compression
-job stands on each of its lanes in turn: each step runs one block of the lowest-numbered lane
-that stands.
+on).
+
+A compression lane's ``held`` is the AND of two conditions, combined in ``amp_cmp_path``: its
+token buffer stands at the boundary (or is idle) with the closed block handed on, and its
+encoder has finished every block it has taken (``amp_enc_seq``'s ``blk_wait_o``: idle with no
+segment command, waiting for the next block's record, or a stored segment waiting for its first
+row). The token buffer alone stands as soon as the encoder has taken the block's last row and
+its record, while the encoder still codes and writes that block; the encoder condition keeps
+HALTED at 0 until then. A lane held mid-job still reads held, since its encoder waits for the
+next block's record there, so HALTED is reached at every boundary. After the step that runs a
+job's last block, HALTED returns once the encoder is idle again: the block, the trailer and the
+flush are written (the write DMA has reported the segment's writes done) and the segment's
+result is handed to the scheduler; the completion record follows through the queue manager.
+The groups of the last block before a mid-job boundary are issued when the encoder waits; they
+may still be in the encoder's code and packing pipeline (8 + log2(W) cycles while the write
+port takes beats) when ``held`` rises, and the packer keeps the bits short of a whole beat until
+the next block's bits come. The token buffer keeps its own ``held`` for its step gate, its
+histogram window and its checker; ``busy`` is the token buffer's. Asserted by
+``amp_tok_row_chk``: while ``blk_wait_o`` is 1 the encoder takes no block record and no token
+row.
+
+A multi-segment compression job stands on each of its lanes in turn: each step runs one block
+of the lowest-numbered lane that stands.
 
 HALTED is computed from the condition above for its mode, required in 4 cycles in a row, and
 restarts its count at every step, so that a lane's ``held`` has up to 3 cycles to fall after a

@@ -47,6 +47,10 @@ Port                   Meaning
 ``done_*``             segment result: ``done_valid_o``, ``done_ready_i``, ``done_err_o``,
                        ``done_bytes_o`` (bytes written, from the write DMA)
 ``busy_o``             a segment is open
+``blk_wait_o``         standing between blocks (the debug unit's block hold): idle
+                       with no segment command, waiting for the next block's record,
+                       or a stored segment waiting for its first row (debug_perf.rst,
+                       "Halt and step")
 ``win``                ``amp_dbg_win_if.tgt``: debug-window reads of the code tables
 ====================== ==============================================================
 
@@ -296,7 +300,8 @@ Handshakes and hazards
   with their set loaded.
 * ``dv/assertions/amp_tok_row_chk.sv`` (bound to the ``rows`` port by
   ``amp_tok_row_bind.sv``): on the block records and on the token rows, valid held until
-  ready with the payload stable, a row count of at most ``W``, valid and ready known.
+  ready with the payload stable, a row count of at most ``W``, valid and ready known; while
+  ``blk_wait_o`` is 1 no block record and no token row is taken.
 
 RAMs
 ----

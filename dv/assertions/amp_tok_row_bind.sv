@@ -16,5 +16,6 @@ bind amp_encoder amp_tok_row_chk #(
     .row_tok    (rows.row_tok),
     .row_count  (rows.row_count),
     .row_blk_end(rows.row_blk_end),
-    .row_seg_end(rows.row_seg_end)
+    .row_seg_end(rows.row_seg_end),
+    .blk_wait   (blk_wait_o)
 );

@@ -1,7 +1,8 @@
 // amp_tok_row_chk: protocol checker of the token buffer's block records and token rows
 // (amp_tok_row_if), bound to amp_encoder's rows port by amp_tok_row_bind. On each of the two
 // handshakes: valid held until ready with the payload stable; the row count at most N; valid
-// and ready known out of reset. Inputs only.
+// and ready known out of reset. While the encoder reports standing between blocks (blk_wait,
+// the debug unit's block hold) it takes no block record and no token row. Inputs only.
 module amp_tok_row_chk #(
     parameter  int unsigned N      = 8,
     localparam int unsigned CountW = $clog2(N + 1)
@@ -19,7 +20,9 @@ module amp_tok_row_chk #(
     input amp_pkg::amp_tok_t [                   N-1:0] row_tok,
     input logic              [              CountW-1:0] row_count,
     input logic                                         row_blk_end,
-    input logic                                         row_seg_end
+    input logic                                         row_seg_end,
+    // Encoder standing between blocks
+    input logic                                         blk_wait
 );
 
   // Checks start once the checker has seen its reset low at a clock edge (random initial
@@ -49,6 +52,9 @@ module amp_tok_row_chk #(
   ));
   RowCount_A :
   assert property (@(posedge clk_i) disable iff (chk_off) row_valid |-> 32'(row_count) <= N);
+  WaitTakesNothing_A :
+  assert property (@(posedge clk_i) disable iff (chk_off) blk_wait |-> !(blk_valid && blk_ready)
+      && !(row_valid && row_ready));
   Known_A :
   assert property (@(posedge clk_i) disable iff (chk_off) !$isunknown(
       {blk_valid, blk_ready, row_valid, row_ready}

@@ -244,6 +244,23 @@ module amp_cmp_path #(
     // Unit status outputs kept for the debug unit; not used in the path itself.
     assign unused_lane_status = ^{fd_busy, lane_busy, tb_busy, enc_busy};
 
+    // Block-boundary hold of the lane. The token buffer stops at the boundary; the lane reads
+    // held only once its encoder has also finished every block it has taken (idle, or waiting
+    // for the next block's record or a stored segment's first row): otherwise HALTED would
+    // rise while the encoder still codes and writes the block before the boundary, and after
+    // the step of a job's last block before its result is reported. The token buffer keeps its
+    // own held for its step gate, histogram window and checker; busy is the token buffer's.
+    amp_dbg_blk_if tb_blk (
+        .clk_i (clk_i),
+        .rst_ni(rst_ni)
+    );
+    logic enc_blk_wait;
+
+    assign tb_blk.hold = blk[l].hold;
+    assign tb_blk.step = blk[l].step;
+    assign blk[l].held = tb_blk.held && enc_blk_wait;
+    assign blk[l].busy = tb_blk.busy;
+
     amp_feeder #(
         .Config(Config)
     ) u_feeder (
@@ -287,7 +304,7 @@ module amp_cmp_path #(
         .lit     (lit_tok),
         .rows    (tb_rows),
         .hist    (hist[l]),
-        .dbg_blk (blk[l]),
+        .dbg_blk (tb_blk),
         .win_hist(win_hist[l]),
         .busy_o  (tb_busy)
     );
@@ -313,6 +330,7 @@ module amp_cmp_path #(
         .done_err_o    (enc_done_err[l]),
         .done_bytes_o  (enc_done_bytes[l]),
         .busy_o        (enc_busy),
+        .blk_wait_o    (enc_blk_wait),
         .win           (win_codes[l])
     );
 

@@ -14,7 +14,8 @@
 //   cut short (abort, read error) still ends the segment.
 // Latency: a row taken in cycle n is in the group register in cycle n+1.
 // Handshakes: seg, blk, row, info, hdr, rr_cmd, rr_rsp, cmd, wdone and done are AXI-style; a
-//   group is issued only in a cycle with adv_i high. trl_valid_i is a level.
+//   group is issued only in a cycle with adv_i high. trl_valid_i is a level. blk_wait_o: idle,
+//   or waiting for the next block's record or a stored segment's first row (a level).
 module amp_enc_seq #(
     parameter  int unsigned Config  = amp_cfg_pkg::ConfigServer,
     localparam int unsigned W       = amp_cfg_pkg::lane_bytes(Config),
@@ -94,8 +95,9 @@ module amp_enc_seq #(
     input logic done_ready_i,
     output amp_pkg::amp_err_e done_err_o,
     output logic [31:0] done_bytes_o,
-    // Status
-    output logic busy_o
+    // Status: a segment is taken; standing between blocks (for the debug unit's block hold)
+    output logic busy_o,
+    output logic blk_wait_o
 );
 
   import amp_pkg::*;
@@ -617,6 +619,19 @@ module amp_enc_seq #(
     done_err_o   = (rd_err_q != ErrNone) ? rd_err_q : err_q;
     done_bytes_o = bytes_q;
     busy_o       = (state_q != StIdle);
+  end
+
+  // Standing between blocks: idle with no segment command, waiting for the next block's record,
+  // or a stored segment waiting for its first row (nothing of the segment taken yet). Every
+  // block taken before has been issued; its last groups may still be in the code and packing
+  // pipeline (fixed latency while the write port takes beats).
+  always_comb begin
+    unique case (state_q)
+      StIdle:   blk_wait_o = !seg_valid_i;
+      StBlk:    blk_wait_o = !blk_valid_i;
+      StStData: blk_wait_o = (seg_rem_q == seg_q.seg_len) && (blk_rem_q != '0) && !row_valid_i;
+      default:  blk_wait_o = 1'b0;
+    endcase
   end
 
 endmodule

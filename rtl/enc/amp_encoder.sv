@@ -40,8 +40,9 @@ module amp_encoder #(
     input  logic                      done_ready_i,
     output amp_pkg::amp_err_e         done_err_o,
     output logic               [31:0] done_bytes_o,
-    // Status
+    // Status: a segment is taken; standing between blocks (amp_enc_seq, debug block hold)
     output logic                      busy_o,
+    output logic                      blk_wait_o,
     // Code-table window (debug reads)
            amp_dbg_win_if.tgt         win
 );
@@ -213,7 +214,8 @@ module amp_encoder #(
       .done_ready_i    (done_ready_i),
       .done_err_o      (done_err_o),
       .done_bytes_o    (done_bytes_o),
-      .busy_o          (busy_o)
+      .busy_o          (busy_o),
+      .blk_wait_o      (blk_wait_o)
   );
 
   // Code look-up

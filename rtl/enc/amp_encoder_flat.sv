@@ -82,6 +82,7 @@ module amp_encoder_flat #(
     output logic [31:0] done_bytes_o,
     // Status
     output logic busy_o,
+    output logic blk_wait_o,
     // Code-table window (amp_dbg_win_if)
     input logic win_req_valid_i,
     output logic win_req_ready_o,
@@ -207,7 +208,8 @@ module amp_encoder_flat #(
       .done_ready_i(done_ready_i),
       .done_err_o(done_err_o),
       .done_bytes_o(done_bytes_o),
-      .busy_o(busy_o)
+      .busy_o(busy_o),
+      .blk_wait_o(blk_wait_o)
   );
 
 endmodule
