@@ -549,6 +549,15 @@ Verification and build
   them. Coverage builds cost about 21% (server) and 34% (bring-up) more build time and 15% to
   50% more simulation time. The lanes = 4, prime 32 KiB output-size target is measured by
   ``make ratio`` only, so ``make test`` does not catch its regression.
+* Block halt of a compression lane (``doc/units/debug_perf.rst``): the lane reads held once its
+  token buffer stands at the boundary and its encoder stands between blocks, so the encoder has
+  issued every group of the block before; those last groups can still be in its code and packing
+  pipeline (8 + log2(W) cycles while the write port takes beats), and the packer keeps the bits
+  short of a whole beat until the next block's bits arrive, so the last bytes of the block may
+  reach memory after HALTED reads 1 or after the next step. After a job's last block HALTED
+  returns once the encoder is idle; the completion record, written by the queue manager after
+  that, can land a few cycles after HALTED reads 1. No block-halt test runs a stored segment
+  (whose first-row wait the rule covers).
 * ``make formal`` (in ``.ci/run``) proves the round-robin arbiter (64, 5, 4 and 1 inputs),
   the credit counter at every instanced size, the flop FIFO (depths 1, 3, 4) and the read
   DMA's ID rule, each with a cover task and a time-out that fails. The ID rule is proved in
@@ -569,7 +578,11 @@ Verification and build
   (``amp_enc_rrd``, the address of the next stored piece: used only for a block stored under
   auto with more than 65,535 bytes, which no configuration reaches, since such a block has at
   most 16,384 tokens whose fixed coding costs at most 507,914 bits, under the stored coding's
-  524,288). A drawn line that later edits moved is found by its exact old text.
+  524,288). A drawn line that later edits moved is found by its exact old text. The base
+  copy's builds fill a compiler cache (ccache) that the mutants' copies share: the run took
+  447 seconds with four at a time on 8 cores beside other builds (31 minutes without the
+  cache, an earlier run); on 2 cores it runs one at a time, estimated, not measured, at 15 to
+  30 minutes.
 * The top-level soak (``test_top_soak``, three seeds in ``make test``, three longer under
   ``make test-long``) mixes compress of every coding, level, lane count, prime and format,
   zlib-stream inflate of every level and strategy in three framings, and nops, over every
