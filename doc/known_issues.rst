@@ -427,22 +427,26 @@ Timing and layout
   counts as 32 x 225 = 7,200 bits); the server lane itself was not synthesized on this tree.
 * The queue manager was not synthesized after the fault check was added to its dispatch pick
   (a 64-to-1 choice of the fault flags; the bring-up unit had +270.1 ps before it).
-* The server top was synthesized as a whole twice (``make synth SYNTH_TOP=amp_cde_top
-  CONFIG=0`` with ``SYNTH_HIERARCHICAL=1`` in the environment, about 3 hours on 8 cores each),
-  neither time on this release's RTL. The later run took the RTL before this release's last
-  changes (the match lane's free-running pipeline, the token buffer's single-port storage,
-  gather, the queue manager's per-queue RAM, the debug window and block hold, the inflate read
-  cap and the interface ports): 2,452,941 cells, 665,339 um2, 1,287 RAM macros (1,235
-  ``fakeregfile_128x64``, 28 ``fakeregfile_32x46``, 16 ``fakeram7_256x32``, 8
-  ``fakeregfile_64x64``). Worst setup slack before placement -1,688.6 ps, total -5,147,536 ps:
-  the worst path is again the core reset synchronizer's output, whose fanout is not buffered
-  before placement, into the register crossing's synchronizer under its 400 ps bound, and most
-  of the total is that reset's fanout; the worst core-clock data path (-846.6 ps) runs from the
-  inflate lane's bit-buffer pointer through the decoder back into its wrap count, across the
-  module boundaries that hierarchical synthesis keeps (flattened, the lane alone gives -54.6
-  ps, next item). The run before it, on older RTL, gave 2,559,586 cells, 1,686 macros and
-  -756.6 ps on the same inflate path. Neither path is fixed; the token buffer's new storage
-  (32 macros a lane instead of 144) is not in either figure.
+* The server top was synthesized as a whole a third time (``make synth SYNTH_TOP=amp_cde_top
+  CONFIG=0`` with ``SYNTH_HIERARCHICAL=1`` in the environment, about 2 hours 20 minutes on a
+  shared 8-core machine), on the RTL of the release before this one with only the server
+  lane's output FIFO moved into RAM (the flow refused the server lane otherwise), so not on
+  this release's other changes (the table builder, Zstandard, the defect fixes): 2,706,842
+  cells, 733,205 um2, 861 RAM macros (723 ``fakeregfile_128x64``, 64 ``fakeram7_256x256``, 48
+  ``fakeregfile_32x46``, 16 ``fakeram7_256x32``, 10 ``fakeregfile_64x64``; 1,287 in the run
+  before, the token buffer's single-port storage making the difference), over the design aims
+  of 1,200,000 cells and 800 macros. Worst setup slack before placement -1,911.1 ps, total
+  -12,142,518 ps: the core reset synchronizer's output, whose fanout is not buffered before
+  placement, into the register crossing's synchronizer under the 400 ps bound that the SDC
+  sets between ``sync_q`` flops (the reset synchronizer's chain is also named ``sync_q``, so
+  the bound meant for the stages of one chain also covers this path), and most of the total
+  is that reset's fanout. With the two reset synchronizers' outputs set apart (an extra OpenSTA
+  run on the same netlist, ``set_false_path`` from them; not a make target), the worst data
+  path is -772.3 ps, total -1,017,292 ps, from the inflate lane's bit-buffer pointer through
+  the decoder back into its wrap count (the five worst paths all end in ``wraps_q``), across
+  the module boundaries that hierarchical synthesis keeps. The reset distribution is not
+  registered per unit, and neither path is fixed. The run before it, on older RTL, gave
+  2,452,941 cells, 1,287 macros, -1,688.6 ps and -846.6 ps on the same two paths.
 * The inflate lane misses 2 ns before placement: worst slack -54.6 ps, total -582.2 ps
   (``make synth SYNTH_TOP=amp_inf_lane CONFIG=0``, with the lane's flat ports of then; the
   synthesis top is now ``amp_inf_lane_flat``, not yet run), on paths that start at the bit

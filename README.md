@@ -177,7 +177,7 @@ their runs and say which RTL they took (`doc/known_issues.rst`).
 | bring-up match lane, synthesis before placement | 41,085 cells, 6,293 flops, 16 RAM macros, worst setup slack +632.2 ps | 0 | `make synth SYNTH_TOP=amp_match_lane_flat CONFIG=1` |
 | bring-up queue manager, synthesis before placement | 56,694 cells, 12,181 flops, worst setup slack +270.1 ps (before the fault check at its dispatch pick) | 0 | `make synth SYNTH_TOP=amp_qm_flat CONFIG=1` |
 | server match lane plus its token buffer, RAM macros counted on the elaborated units (Yosys `read_slang`, `hierarchy`, `stat`; not a synthesis report) | 160 (lane 128, token buffer 32), before the lane's output FIFO moved into RAM | design aim about 100, missed after two attempts (`doc/known_issues.rst`) | no make target: Yosys on the elaborated units (`doc/units/match_search_lane.rst`, `doc/units/token_buffer.rst`) |
-| server top as a whole, hierarchical synthesis | running on this tree at the time of writing; the last figures, on the RTL of the release before this one: 2,452,941 cells, 1,287 RAM macros, worst setup slack -1,688.6 ps (reset fanout, unbuffered before placement), core-clock data path -846.6 ps (`doc/known_issues.rst`) | 0 | `make synth SYNTH_TOP=amp_cde_top CONFIG=0` with `SYNTH_HIERARCHICAL=1` |
+| server top as a whole, hierarchical synthesis, on the RTL of the release before this one with the server lane's output FIFO in RAM (not this release's other changes) | 2,706,842 cells, 861 RAM macros (723 `fakeregfile_128x64`, 64 `fakeram7_256x256`, 48 `fakeregfile_32x46`, 16 `fakeram7_256x32`, 10 `fakeregfile_64x64`), 733,205 um2; worst setup slack -1,911.1 ps (core reset synchronizer into the register crossing's synchronizer under its 400 ps bound, unbuffered before placement); with the reset synchronizers' outputs set apart, worst data path -772.3 ps (inflate lane bit-buffer pointer to its wrap count; the five worst paths all there), total -1,017,292 ps | 0; design aims 1,200,000 cells and 800 macros | `make synth SYNTH_TOP=amp_cde_top CONFIG=0` with `SYNTH_HIERARCHICAL=1` |
 | copy engine, bring-up, placed and globally routed (earlier revision of the unit) | setup +66.7 ps, no hold violation; detailed routing not finished | 0 | `make -C syn pnr DESIGN=amp_copy_engine CONFIG=1` |
 
 Missed and unmeasured targets are listed in `doc/known_issues.rst`. Slack figures are before
