@@ -503,16 +503,15 @@ Verification and build
   they also differ for stored blocks split at 65,535 bytes and for the empty stored block that
   closes a segment. The counter tests use one dynamic segment, where both agree, so the
   difference is not tested.
-* ``make test`` is over the ten minutes CI aims at: in ``.ci/run`` of this release's tree on an
-  8-core machine (another simulation job running beside it for part of the time) its 718
-  tests took 19 minutes 19 seconds, the whole run 24 minutes 58 seconds. The top-level builds
-  split Verilator's generated functions (``--output-split-cfuncs``, ``dv/tests/top/amp_sim.py``):
-  before that the server top's sequential-update function alone took gcc over 20 minutes. On a
-  2-core machine the run is estimated, not measured, at about 60 to 75 minutes, inside CI's 120
-  minutes. The largest parts are the four top-level builds (both configurations, with and
-  without the macro models), the multi-segment tests, the stateful tests and the debug-unit
-  tests; the top-level simulation of the whole block in Verilator with cocotb runs at a few
-  thousand cycles a second.
+* CI time: in the ``.ci/run`` of this release's tree on a fresh clone with an empty HOME, on an
+  otherwise idle 8-core machine, ``make test`` (983 tests, coverage builds, the top-level
+  builds made at once in the background, work stealing between workers) took 14 minutes 20
+  seconds and the whole run 24 minutes 2 seconds (lint, elab, formal, test, coverage, and
+  mutants in 327 seconds), inside the half hour CI aims at. On a 2-core machine the run is
+  estimated, not measured: make test at about 60 to 80 minutes and the rest at about 30, which
+  may not finish well inside CI's 120 minutes. The top-level builds split Verilator's generated
+  functions (``--output-split-cfuncs``, ``dv/tests/top/amp_sim.py``); the top-level simulation
+  of the whole block in Verilator with cocotb runs at a few thousand cycles a second.
 * The token buffer's histograms have no unit test of their own: a wrong count changes the
   dynamic codes, which the top-level dynamic and auto tests compare byte for byte with the
   reference model, so they are covered there, not in isolation.
@@ -584,9 +583,9 @@ Verification and build
   most 16,384 tokens whose fixed coding costs at most 507,914 bits, under the stored coding's
   524,288). A drawn line that later edits moved is found by its exact old text. The base
   copy's builds fill a compiler cache (ccache) that the mutants' copies share: the run took
-  447 seconds with four at a time on 8 cores beside other builds (31 minutes without the
-  cache, an earlier run); on 2 cores it runs one at a time, estimated, not measured, at 15 to
-  30 minutes.
+  327 seconds with four at a time in the ``.ci/run`` of this release (447 beside other
+  builds; 31 minutes without the cache, an earlier run); on 2 cores it runs one at a time,
+  estimated, not measured, at 15 to 30 minutes.
 * The top-level soak (``test_top_soak``, three seeds in ``make test``, three longer under
   ``make test-long``) mixes compress of every coding, level, lane count, prime and format,
   zlib-stream inflate of every level and strategy in three framings, and nops, over every
@@ -607,9 +606,9 @@ Verification and build
   what the other requesters' guaranteed IDs leave. The server figure is 31.26 B/cycle of 32.
 * The host memory's out-of-order return happens only while more read bursts are due than the
   R channel sends; with few bursts in flight (bring-up, one requester) they return in order.
-* The multi-segment tests (``test_top_segments*``) add about 23 minutes of simulation on a
-  loaded 8-core machine (the 1 MiB and split-edge jobs the longest), far past what
-  ``make test`` can carry in its ten-minute aim; they are not yet trimmed.
+* The multi-segment tests (``test_top_segments*``) are not trimmed; with the top-level builds
+  made in the background and work stealing they no longer pile up on one worker, and the 1 MiB
+  one-lane job takes about a minute.
 * Staging slots (``dv/model/ampmodel/segment.py``): slot ``i`` starts at
   ``dst + floor(cap * start_i / N)`` with the offset rounded down to 32 bytes. Whether the
   rounding is of the offset or of the address is not yet written in the segment scheduler's

@@ -28,8 +28,10 @@ re-drawn.
 Run
 ---
 
-For each mutant the runner checks that the table's old text is on the line exactly (a
-mismatch is an error), writes the new text and runs the table's pytest node in the copy, in
+For each mutant the runner checks that the table's old text is on the line exactly; where a
+later edit moved the line, it takes the one line of the file that holds that text exactly
+(none, or more than one, is an error, and the table's line is then corrected to the drawn
+line), writes the new text and runs the table's pytest node in the copy, in
 the bring-up configuration (every line of the table is in it): the unit benches of
 ``dv/tests/unit`` where the line's unit has one (match-search lane, Huffman table builder,
 inflate lane with its copy engine, read DMA), otherwise a short top-level test of
@@ -46,5 +48,9 @@ table marks it waived (at most two, each with a reason) or equivalent; an equiva
 has eqy scripts ``dv/mutants/eqy/<id>*.eqy`` that the runner runs against the tree (``gold/``)
 and the mutated copy (``gate/``), and that must prove the two equivalent.
 
-The runner takes ``nproc / 2`` tests at a time (each build uses two compile jobs) and writes
-``build/mutants/results.tsv`` and one pytest log per test.
+The runner runs the base tests first, then the mutants, ``nproc / 2`` tests at a time (each
+build uses two compile jobs), and writes ``build/mutants/results.tsv`` and one pytest log per
+test. With ccache on PATH (``.ci/run`` installs it) every copy's build shares one compiler
+cache: a copy differs from the base copy in one line, so most of Verilator's generated C++ is
+taken from the cache. The whole run took 335 to 447 seconds on 8 cores with the cache, and 31
+minutes without it (``make mutants``).

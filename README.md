@@ -126,8 +126,8 @@ make test
 
 `make test` builds its simulations with line, branch and cover-point coverage; `make coverage`
 merges them and fails below 90% of lines or branches. The long simulations that `make test`
-leaves out for CI's time (the 1 MiB one-lane segment job, the counters-and-trace cost on the
-512 KiB benchmark, three long soak seeds) run under `make test-long`, once a release.
+leaves out for CI's time (the counters-and-trace cost on the 512 KiB benchmark and three long
+soak seeds) run under `make test-long`, once a release.
 
 Other targets: `make lint`, `make elab`, `make formal` (SymbiYosys proofs and covers, one line
 a task), `make mutants` (the deliberate one-line RTL faults of `dv/mutants/mutants.tsv`, each
@@ -138,7 +138,8 @@ compressed sizes beside Python's zlib levels 1 and 6, measured in the same run),
 ## Measured results
 
 Each figure names the make target that measured it; targets are the specification's. Cycle
-figures are from the `.ci/run` of this release's tree (make test: 973 passed, 6 expected failures, in the run on the merged tree before this release's last fixes; the `.ci/run` of the release is named in `doc/known_issues.rst`); the synthesis figures name
+figures are from the `.ci/run` of this release's tree (make test: 977 passed, 6 expected failures, 0 failed; the whole `.ci/run` in 24 minutes on 8
+cores); the synthesis figures name
 their runs and say which RTL they took (`doc/known_issues.rst`).
 
 | figure (server configuration unless named) | measured | target | make target |
@@ -167,9 +168,9 @@ their runs and say which RTL they took (`doc/known_issues.rst`).
 | the same: inflate benchmark (zlib level-6 streams of the mix, both lanes busy, 200-cycle reads) | +0.096% cycles (5,214 on; 5,208 and 5,210 off) | under 1% loss | `make test` (test_top_dbg_cost_bench_inflate) |
 | the same: 64 KiB compress (lanes=1, fast, dynamic) / 32 KiB zlib level-6 inflate of the mix, 200-cycle memory | +0.016% / +0.057% cycles | under 1% loss | `make test` (test_top_dbg_cost) |
 | nop, doorbell to completion record, 100-cycle memory | 147 cycles (bring-up 151) | none | `make test` (test_top_nop) |
-| RTL line and branch coverage (`rtl/`, Verilator's points), checker cover properties | lines 98.2%, branches 97.9% (2,535 of 2,582 and 3,606 of 3,682); 26 of 26 cover properties hit | 90% of each | `make coverage` |
-| formal proofs with cover tasks: round-robin arbiter (64, 5, 4, 1 inputs), credit counter (every instanced size), flop FIFO, read-DMA ID rule (bring-up) | 4 proofs, 30 tasks (15 prove, 15 cover) pass, 135 s | every proof and cover passes | `make formal` |
-| mutants: 30 one-line RTL faults (15 control, 15 datapath), deliberate test bugs on copies | 27 killed, 1 equivalent (eqy), 2 waived; 447 s with a shared compiler cache | each killed, or equivalent, at most two waived | `make mutants` |
+| RTL line and branch coverage (`rtl/`, Verilator's points), checker cover properties | lines 98.2%, branches 97.9% (2,548 of 2,595 and 3,608 of 3,684); 26 of 26 cover properties hit | 90% of each | `make coverage` |
+| formal proofs with cover tasks: round-robin arbiter (64, 5, 4, 1 inputs), credit counter (every instanced size), flop FIFO, read-DMA ID rule (bring-up) | 4 proofs, 30 tasks (15 prove, 15 cover) pass | every proof and cover passes | `make formal` |
+| mutants: 30 one-line RTL faults (15 control, 15 datapath), deliberate test bugs on copies | 27 killed, 1 equivalent (eqy), 2 waived; 327 s with a shared compiler cache | each killed, or equivalent, at most two waived | `make mutants` |
 | Huffman table builder, synthesis before placement | 101,239 cells, 15,175 flops, 31 RAM macros, +448.0 ps (bring-up 96,589 cells, 14,266 flops, 38 macros, +271.3 ps) | design aim 60,000 cells, missed | `make synth SYNTH_TOP=amp_huff_builder_flat CONFIG=0` (`CONFIG=1`) |
 | segment scheduler, gather translator, gather job table, debug unit, register block, synthesis before placement (server) | 28,585 cells +395.8 ps; 20,073 cells +873.9 ps; 19,692 cells +877.5 ps; 101,531 cells (4 macros) +929.6 ps; 2,734 cells +1,273.0 ps | 0 | `make synth SYNTH_TOP=amp_seg_sched_flat` (`amp_gather_flat`, `amp_gather_jobs_flat`, `amp_dbg_flat`, `amp_regs_flat`) `CONFIG=0` |
 | bring-up inflate lane with the Zstandard frame layer, synthesis before placement | 249,596 cells, 17,930 flops, 44 macros; worst setup slack -223.4 ps (bit-buffer pointer to the literal/length table RAMs); the XXH64 unit alone +185.9 ps | 0 | `make synth SYNTH_TOP=amp_inf_lane_flat CONFIG=1` |
