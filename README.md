@@ -131,15 +131,15 @@ soak seeds) run under `make test-long`, once a release.
 
 Other targets: `make lint`, `make elab`, `make formal` (SymbiYosys proofs and covers, one line
 a task), `make mutants` (the deliberate one-line RTL faults of `dv/mutants/mutants.tsv`, each
-on a copy of the tree), `make synth SYNTH_TOP=<module> CONFIG=<0|1>`, `make pnr`, `make ratio [CORPUS=dir] [HUFF=fixed]` (the reference model's
-compressed sizes beside Python's zlib levels 1 and 6, measured in the same run), `make regs`
-(see the Makefile's header).
+on a copy of the tree), `make synth SYNTH_TOP=<module> CONFIG=<0|1>`, `make pnr`, `make ratio
+[CORPUS=dir] [HUFF=fixed]` (the reference model's compressed sizes beside Python's zlib levels
+1 and 6, measured in the same run), `make regs` (see the Makefile's header).
 
 ## Measured results
 
 Each figure names the make target that measured it; targets are the specification's. Cycle
-figures are from the `.ci/run` of this release's tree (make test: 977 passed, 6 expected failures, 0 failed; the whole `.ci/run` in 24 minutes on 8
-cores); the synthesis figures name
+figures are from the `.ci/run` of this release's tree (make test: 977 passed, 6 expected
+failures, 0 failed; the whole `.ci/run` in 24 minutes on 8 cores); the synthesis figures name
 their runs and say which RTL they took (`doc/known_issues.rst`).
 
 | figure (server configuration unless named) | measured | target | make target |
