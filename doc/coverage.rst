@@ -70,7 +70,7 @@ Measured
 
 Not measured by one ``make test``: on this machine, shared with other jobs, the data came from
 coverage runs of ``pytest -n 2`` in four parts over every test of ``make test`` into one
-``build/test`` (``AMP_COVERAGE=1``; the new ``rd_test_abort_held`` ran in a separate session of
+``build/test`` (``AMP_COVERAGE=1``; the new ``rd_test_abort_held`` ran in a separate pytest run on
 the same tree and its two coverage files were added), then ``make coverage``. Not in the
 data: ``test_top_inflate[cfg0-tools-static]`` (pigz, zopfli and libdeflate-gzip are not
 installed here; ``.ci/run`` installs them) and ``test_chk_faults`` (checker harnesses, no RTL).

@@ -752,7 +752,7 @@ Structure found in review
     about one symbol a cycle; 250 needs two symbols a cycle through S1 to S4, which is not
     built. Four last-block builds take about 1,640 to 3,080 cycles against the 1,100 that the
     27 B/cycle budget of ``doc/architecture.rst`` assumed. The full-block extension of
-    ``hb_test_latency`` was written with the RTL by its designer, not by a tester.
+    ``hb_test_latency`` was written together with the RTL, not apart from it.
   * Its area misses the design aim of 60,000 cells: 101,239 cells, 15,175 flops, 31
     ``fakeregfile_128x64`` macros in the server configuration, +448.0 ps before placement
     (``make synth SYNTH_TOP=amp_huff_builder_flat CONFIG=0``; bring-up 96,589 cells, 14,266

@@ -458,7 +458,7 @@ flops, 2 ``fakeregfile_128x64``; worst setup slack +876.6 ps, total negative sla
 slack +929.6 ps, total negative slack 0.
 
 Tests of the debug window's hash table, the counters' wrap, the cost and the rules under
-review (the testers' tests, written from this page, ``doc/registers.rst`` and the lane pages):
+review (written from this page, ``doc/registers.rst`` and the lane pages, apart from the RTL):
 
 - ``test_top_dbg_win_hash`` (both configurations): at a job boundary after a level-fast and a
   level-default one-lane job, WIN_HASH rows against the reference model's hash table of the
