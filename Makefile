@@ -11,6 +11,7 @@
 #   make ratio   compressed sizes from the reference model beside zlib (CORPUS, HUFF, SEGMENTS)
 #   make synth   ORFS synthesis and pre-placement timing at 500 MHz on ASAP7 (SYNTH_TOP, CONFIG)
 #   make pnr     the stock flow to routed layouts, bring-up units one by one, and the check
+#   make netlist the synthesized bring-up netlist: X-start in Icarus, one top-level test
 #   make formal  SymbiYosys proofs and covers of the small control blocks, one line a task
 #   make mutants the deliberate one-line RTL faults of dv/mutants/mutants.tsv, each on a copy
 #   make regs    regenerate the register header, tables and model from the SystemRDL source
@@ -28,12 +29,12 @@ PYTHON       ?= python3.11
 VENV         := $(BUILD)/venv
 PY           := $(VENV)/bin/python
 REQS         := $(ROOT)/dv/requirements.txt
-SV_FILES     := $(shell find rtl dv/assertions dv/formal dv/models dv/tb dv/tests -name '*.sv' 2>/dev/null | sort)
+SV_FILES     := $(shell find rtl dv/assertions dv/formal dv/models dv/netlist dv/tb dv/tests -name '*.sv' 2>/dev/null | sort)
 WAIVERS      := $(ROOT)/lint/verilator_waivers.vlt
 
 export TMPDIR := /tmp
 
-.PHONY: all lint elab test test-long coverage run ratio synth pnr formal mutants regs venv clean \
+.PHONY: all lint elab test test-long coverage run ratio synth pnr netlist formal mutants regs venv clean \
         help
 
 all: lint elab test
@@ -170,6 +171,29 @@ pnr:
 	  $(MAKE) -C syn pnr DESIGN=$$u CONFIG=1 BUILD=$(BUILD)/pnr; \
 	done
 	python3 $(ROOT)/syn/pnr_check.py $(BUILD)/pnr 1 $(PNR_UNITS)
+
+# Netlist checks of the bring-up configuration (outside CI, with make pnr): the netlist of
+# make synth SYNTH_TOP=amp_cde_top CONFIG=1, with the platform's standard-cell Verilog views
+# and the project's macro models. Icarus, from X: every control output known after the reset
+# (dv/netlist/amp_xstart_tb.sv); Verilator: one top-level test (dv/netlist/test_netlist_top.py).
+FLOW_HOME   ?= /opt/orfs/flow
+NETLIST     ?= $(BUILD)/synth/$(TOP)_c1/results/asap7/$(TOP)_c1/base/1_2_yosys.v
+CELL_DIR    := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+CELL_MODELS := $(sort $(wildcard $(CELL_DIR)/*RVT*.v)) $(wildcard $(CELL_DIR)/empty.v)
+MACRO_SIMS  := $(addprefix $(ROOT)/,$(shell grep -v '^\s*$$' $(ROOT)/dv/models/amp_macro_models.f))
+netlist: venv
+	@test -f $(NETLIST) || { echo "netlist: FAILED, no netlist $(NETLIST)" \
+	  "(make synth SYNTH_TOP=$(TOP) CONFIG=1 writes it)"; exit 1; }
+	@test -n "$(filter %empty.v,$(CELL_MODELS))" || { echo "netlist: FAILED, no cell models" \
+	  "in $(CELL_DIR)"; exit 1; }
+	@mkdir -p $(BUILD)/netlist
+	iverilog -g2012 -gno-specify -o $(BUILD)/netlist/xstart.vvp -s amp_xstart_tb \
+	  $(ROOT)/dv/netlist/amp_xstart_tb.sv $(CELL_MODELS) $(MACRO_SIMS) $(NETLIST)
+	vvp -n $(BUILD)/netlist/xstart.vvp > $(BUILD)/netlist/xstart.log 2>&1; \
+	  grep "^xstart:" $(BUILD)/netlist/xstart.log; grep -q "^xstart: PASS" $(BUILD)/netlist/xstart.log
+	cd $(ROOT) && AMP_BUILD=$(BUILD)/netlist AMP_NETLIST=$(NETLIST) \
+	  AMP_CELLS="$(subst $(eval) ,:,$(strip $(CELL_MODELS)))" \
+	  $(PY) -m pytest dv/netlist $(PYTEST_ARGS) --junitxml=$(BUILD)/netlist/results.xml
 
 # ---------------------------------------------------------------------------------------------
 # Formal proofs

@@ -164,6 +164,44 @@ def build(config: int, asserts: bool = True, macros=None, coverage=None) -> Path
     return bdir
 
 
+def build_netlist(netlist: Path, cells: list) -> Path:
+    """Build (or reuse) the simulation of a synthesized amp_cde_top netlist (one
+    configuration, elaborated by synthesis, so no parameter): the netlist, the standard-cell
+    models ``cells`` (the platform's Verilog views) and the project's macro models
+    (dv/models). No protocol checker is bound (they name RTL signals); random initial state as
+    in the RTL builds, so every flop starts at a random value."""
+    netlist = Path(netlist)
+    if not netlist.is_file():
+        raise FileNotFoundError(f"netlist {netlist} not found (make synth SYNTH_TOP={TOP} "
+                                f"CONFIG=1 writes it)")
+    if not cells:
+        raise FileNotFoundError("no standard-cell models given")
+    bdir = build_root() / "netlist"
+    bdir.mkdir(parents=True, exist_ok=True)
+    macros = [e for e in read_filelist(MACRO_MODELS_F) if not e.startswith(("+", "-"))]
+    sources = [str(PUBLIC_VLT)] + [str(c) for c in cells] + macros + [str(netlist)]
+    args = X_ARGS + SPLIT_ARGS + WARN_ARGS + ["-Wno-SPECIFYIGN", "--no-assert"]
+    stamp = _stamp(sources + args + [sys.version])
+    with open(bdir / ".lock", "w") as lock:
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        stamp_file = bdir / ".stamp"
+        if stamp_file.is_file() and stamp_file.read_text() == stamp \
+                and (bdir / TOP).is_file():
+            return bdir
+        cocotb_runner.MAX_PARALLEL_BUILD_JOBS = int(os.environ.get("AMP_NETLIST_JOBS", "4"))
+        runner = get_runner("verilator")
+        runner.build(
+            sources=sources,
+            hdl_toplevel=TOP,
+            build_args=args,
+            build_dir=str(bdir),
+            timescale=("1ns", "1ps"),
+            always=True,
+        )
+        stamp_file.write_text(stamp)
+    return bdir
+
+
 def run(bdir: Path, module: str, testcase: str, params: dict, seed: int,
         name: str = None) -> dict:
     """Run one cocotb test (``testcase``, a pyuvm test class in dv/tests/top/tc/<module>.py)
