@@ -122,23 +122,31 @@ coverage: venv
 # ---------------------------------------------------------------------------------------------
 # The main job: one file through amp_cde_top
 # ---------------------------------------------------------------------------------------------
-# FMT: raw, zlib, gzip, or zstd (Zstandard frames, OP=decompress only)
-OP     ?= compress
-FMT    ?= gzip
-LEVEL  ?= fast
-HUFF   ?= fixed
-LANES  ?= 1
-PRIME  ?= 0
-CONFIG ?= 0
-CHUNK  ?=
-IN     ?= $(BUILD)/run/cases/text100000.txt
-OUT    ?= $(BUILD)/run/out.$(subst gzip,gz,$(FMT))
+# OP compress or decompress; FMT raw, zlib, gzip, or zstd (Zstandard frames, OP=decompress
+# only); LEVEL fast or default; HUFF auto, dynamic, fixed or stored; LANES, PRIME, CONFIG as in
+# the descriptor; LATENCY memory read latency in cycles (200 for the specification's figures);
+# CHUNK n: decompress as stateful jobs of n source bytes; IN the input (default: a generated
+# text case); RUN the run's folder name under build/run (default: named from the job), which
+# holds the summary, the simulator's log and, unless OUT names another file, the output.
+OP      ?= compress
+FMT     ?= gzip
+LEVEL   ?= fast
+HUFF    ?= auto
+LANES   ?= 1
+PRIME   ?= 0
+CONFIG  ?= 0
+LATENCY ?= 100
+CHUNK   ?=
+RUN     ?=
+IN      ?=
+OUT     ?=
 
 run: venv
 	@mkdir -p $(BUILD)/run
-	cd $(ROOT) && AMP_BUILD=$(BUILD)/run $(PY) dv/run_job.py --op $(OP) --fmt $(FMT) \
+	@cd $(ROOT) && AMP_BUILD=$(BUILD)/run $(PY) dv/run_job.py --op $(OP) --fmt $(FMT) \
 	  --level $(LEVEL) --huff $(HUFF) --lanes $(LANES) --prime $(PRIME) --config $(CONFIG) \
-	  --in $(IN) --out $(OUT) $(if $(CHUNK),--chunk $(CHUNK))
+	  --latency $(LATENCY) $(if $(IN),--in $(IN)) $(if $(OUT),--out $(OUT)) \
+	  $(if $(CHUNK),--chunk $(CHUNK)) $(if $(RUN),--run $(RUN))
 
 # ---------------------------------------------------------------------------------------------
 # Compression ratio from the reference model: CORPUS (files or folders, default the generated
