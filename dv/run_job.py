@@ -26,7 +26,9 @@ block's own counters over the jobs that counted (read through the register port;
 that stayed at zero are counted, not listed), every problem the checks found and where the
 log is. A job that fails, answers UNSUPPORTED or differs from the model is reported like any
 other; the exit status is then 1. An input named like a generated case
-(dv/tests/cases/gen_cases.py) that does not exist yet is generated first.
+(dv/tests/cases/gen_cases.py) that does not exist yet is generated first; a bare case name
+(``--in mix512k.bin``, the specification's benchmark input) is taken from, or generated into,
+$AMP_BUILD/cases.
 """
 
 import argparse
@@ -79,6 +81,9 @@ def parse(argv):
 
 def input_path(arg, build: Path) -> Path:
     path = Path(arg) if arg else build / "cases" / DEFAULT_CASE
+    if not path.is_file() and path.name in gen_cases.CASES:
+        if path.parent == Path("."):  # a bare case name: the generated cases' folder
+            path = build / "cases" / path.name
     if not path.is_file() and path.name in gen_cases.CASES:
         path.parent.mkdir(parents=True, exist_ok=True)
         # Written under a name of this process and renamed, so that a second run started at
