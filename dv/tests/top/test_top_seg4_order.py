@@ -50,12 +50,14 @@ def behind(codings: tuple, queues: int) -> list:
 
 EVERY_CODING = ("stored", "fixed", "dynamic", "auto", "stored@2", "dynamic@4", "auto@2",
                 "fixed@3")
-# (name, the first job, the codings behind it)
+# (the first job, the codings behind it); the huff=stored case is marked long (make test-long):
+# make test runs the auto one, whose blocks are stored too, and test_top_segments.py runs
+# huff=stored multi-segment jobs with jobs behind them.
 ORDER_CASES = [
     pytest.param({"input": "random:256K", "huff": "auto", "stream": {"all": "stored"}},
                  EVERY_CODING, id="auto_random_then_every"),
     pytest.param({"input": "random:256K", "huff": "stored"}, EVERY_CODING,
-                 id="stored_random_then_every"),
+                 marks=pytest.mark.long, id="stored_random_then_every"),
     pytest.param({"input": "mix:262144", "huff": "dynamic"}, ("stored", "stored@4", "stored"),
                  id="dynamic_then_stored"),
 ]

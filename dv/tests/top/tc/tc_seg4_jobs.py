@@ -66,7 +66,8 @@ class TcSeg4Jobs(AmpBaseTest):
     A job with ``figure`` writes its rate (source bytes / cycles from the doorbell to the
     record) as that figure, against ``target`` when one is given. ``aggregate`` names a figure
     of all jobs' source bytes over the cycles from the first doorbell to the last record.
-    ``summary`` (a path) receives every job's record, cycles and guard result."""
+    ``summary`` (a path) receives every job's record counts, cycles, guard result and the
+    cycles of its doorbell, first and last source reads and record (how jobs overlap)."""
 
     max_cycles = 6_000_000
 
@@ -206,7 +207,9 @@ class TcSeg4Jobs(AmpBaseTest):
                "produced": rec["produced"], "err_code": rec["err_code"],
                "cycles": exp.latency, "dst_cap": desc["dst_cap"],
                "highest_written": None if high is None else high - desc["dst_addr"],
-               "past_produced": past}
+               "past_produced": past, "doorbell_cycle": exp.doorbell_cycle,
+               "source_reads": self.read_span.get(id(job)),
+               "record_cycle": exp.record_txn.w_cycle}
         self.logger.info(f"{job.get_name()}: {len(job.src)} B on {job.segments} segments -> "
                          f"{rec['produced']} B in {exp.latency} cycles, highest byte written "
                          f"{row['highest_written']} of cap {desc['dst_cap']}")
