@@ -32,14 +32,14 @@ def test_top_seg4_back_to_back(top_build):
 
 
 def behind(codings: tuple, queues: int) -> list:
-    """Jobs behind the first: ``huff`` or ``huff@lanes`` (a multi-segment job of 64 KiB of
-    text a lane, prime 1K), the small ones 3 to 7 KiB of text on one lane; alternately on the
-    test's queues."""
+    """Jobs behind the first: ``huff`` or ``huff@lanes`` (a multi-segment job of text, 4 KiB
+    more than the least that gives ``lanes`` segments, prime 1K), the small ones 3 to 10 KiB
+    of text on one lane; alternately on the test's queues."""
     jobs = []
     for i, coding in enumerate(codings):
         huff, _, lanes = coding.partition("@")
         lanes = int(lanes or 1)
-        size = f"{64 * lanes}K" if lanes > 1 else f"{3 + i}K"
+        size = f"{64 * (lanes - 1) + 4}K" if lanes > 1 else f"{3 + i}K"
         jobs.append({"name": f"behind{i}_{huff}_l{lanes}", "input": f"text:{size}",
                      "huff": huff, "lanes": lanes, "prime": 1024 if lanes > 1 else 0,
                      "fmt": ("raw", "zlib", "gzip")[i % 3],
