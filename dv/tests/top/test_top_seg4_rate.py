@@ -70,7 +70,8 @@ def test_top_seg4_random(top_build, size):
                  prime=8192, min_segments=4, stream={"all": "stored"},
                  figure=f"seg4_random_{size // 1024}k")]
     seg4_checks.run_jobs(top_build, 0, {"jobs": jobs, "memory": "bench"},
-                         seed=1711 + size // 65536, name=f"seg4_random_{size // 1024}k_cfg0", past_check=False)
+                         seed=1711 + size // 65536, name=f"seg4_random_{size // 1024}k_cfg0",
+                         past_check=False)
 
 
 # (configuration, input, lanes, prime, huff, least output of each later segment, memory): each
@@ -97,4 +98,5 @@ def test_top_seg4_held_overflow(top_build, config, data, lanes, prime, huff, lea
                  min_segments=lanes, min_later_out=least,
                  figure=f"seg4_held_overflow_{size}k")]
     seg4_checks.run_jobs(top_build, config, dict(memory, jobs=jobs),
-                         seed=1721 + config, name=f"seg4_overflow_{size}k_cfg{config}", past_check=False)
+                         seed=1721 + config, name=f"seg4_overflow_{size}k_cfg{config}",
+                         past_check=False)

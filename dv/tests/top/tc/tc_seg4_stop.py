@@ -255,11 +255,37 @@ class TcSeg4Stop(AmpBaseTest):
             if back != data[:len(back)]:
                 problems.append(f"the produced bytes inflate to {len(back)} bytes that are not "
                                 f"a prefix of the source")
+        lo = desc["dst_addr"]
+        spans = sorted((a - lo, b - lo) for _, a, b in self.dst_writes.writes
+                       if lo <= a < lo + desc["dst_cap"])
+        front = 0
+        for a, b in spans:
+            if a > front:
+                break
+            front = max(front, b)
         self.logger.info(f"stopped job: err 0x{rec['err_code']:02x}, consumed "
                          f"{rec['consumed']}, produced {rec['produced']}, inflating to "
-                         f"{len(back)} source bytes")
+                         f"{len(back)} source bytes; it wrote {len(spans)} runs into its "
+                         f"buffer, contiguous from dst to byte {front} "
+                         f"({self.describe_front(lo, front, header, data)}), the highest at "
+                         f"{max((b for _, b in spans), default=0)}")
         for text in problems:
             self.env.data_sb.error(f"{victim.get_name()}: {text}")
+
+    def describe_front(self, dst: int, front: int, header: bytes, data: bytes) -> str:
+        """What the ``front`` bytes written contiguously from ``dst`` are, for the log (the
+        shortened stream of segment 0 inflates to a prefix of the source)."""
+        got = bytes(self.env.host.read(dst, front))
+        if front <= len(header):
+            return "no Deflate bytes"
+        inflater = zlib.decompressobj(-15)
+        try:
+            back = inflater.decompress(got[len(header):])
+        except zlib.error as err:
+            return f"not a valid Deflate stream: {err}"
+        prefix = back == data[:len(back)]
+        return (f"inflating to {len(back)} bytes, {'a' if prefix else 'not a'} prefix of the "
+                f"source{', to its end' if inflater.eof else ''}")
 
     def header_of(self, fmt: str, level: int) -> bytes:
         """The model's zlib or gzip header (none for raw)."""
