@@ -30,7 +30,8 @@ class AmpHostMem(AxiRam):
     AR sequence number) of every burst in the order its R beats start.
 
     ``set_read_reorder`` returns due bursts of different IDs in random order, also at a fixed
-    latency; ``set_max_reads`` holds ARREADY low while that many bursts are in flight. With
+    latency; ``set_read_interleave`` interleaves the R beats of bursts of different IDs;
+    ``set_max_reads`` holds ARREADY low while that many bursts are in flight. With
     ``read_only`` only the AR and R channels are connected (a bench without write channels).
     """
 
@@ -51,8 +52,8 @@ class AmpHostMem(AxiRam):
         self.max_burst_len = 8
         self.ar_log = []
         self.r_log = []
-        self._wr_burst_errs = set()
         self.read_reorder = False
+        self.read_interleave = 0
         self.max_reads = None
         self._ar_random = None
         if read_only:
@@ -90,6 +91,14 @@ class AmpHostMem(AxiRam):
         beat every cycle while bursts are due."""
         self.read_reorder = on
         self.read_if.r_channel.queue_occupancy_limit = 2 if on else -1
+
+    def set_read_interleave(self, count: int = 4):
+        """Send the R beats of up to ``count`` due bursts of different IDs interleaved, the
+        burst of each beat picked at random (0: each burst's beats back to back). Bursts of
+        one ID are never interleaved and keep their order. Also queues at most two beats
+        ahead on the R channel, as ``set_read_reorder`` does."""
+        self.read_interleave = count
+        self.read_if.r_channel.queue_occupancy_limit = 2 if count or self.read_reorder else -1
 
     def set_max_reads(self, count: int = None):
         """Hold ARREADY low while ``count`` read bursts are in flight (None: no limit)."""
@@ -149,9 +158,9 @@ class AmpHostMem(AxiRam):
 
     # Error responses -----------------------------------------------------------------------
     def add_error(self, lo: int, hi: int, resp: int, channel: str = "read", beats=None,
-                  count=None) -> AmpMemError:
+                  count=None, position: str = None, skip: int = 0) -> AmpMemError:
         err = AmpMemError(lo, hi, resp, channel,
-                          None if beats is None else frozenset(beats), count)
+                          None if beats is None else frozenset(beats), count, position, skip)
         self.errors.append(err)
         return err
 
@@ -164,35 +173,39 @@ class AmpHostMem(AxiRam):
         lanes = self.read_if.byte_lanes
         base = (burst["addr"] // lanes) * lanes
         for err in self.errors:
-            hit = False
-            for n in range(burst["len"]):
-                if err.matches("read", base + n * lanes, n, hit):
-                    resps[n] = err.resp
-                    hit = True
-            if hit:
-                err.hits += 1
-                err.cycles.append(burst["cycle"])
-                err.ids.append(burst["id"])
-                err.in_flight.append([b["addr"] for b in self.reads_in_flight.values()
-                                      if b is not burst])
+            picked = [n for n in range(burst["len"])
+                      if err.selects("read", base + n * lanes, n, burst["len"])]
+            if not picked or err.pass_burst():
+                continue
+            if err.count is not None and err.hits >= err.count:
+                continue
+            for n in picked:
+                resps[n] = err.resp
+            err.hits += 1
+            err.cycles.append(burst["cycle"])
+            err.ids.append(burst["id"])
+            err.in_flight.append([b["addr"] for b in self.reads_in_flight.values()
+                                  if b is not burst])
         return resps
 
-    def write_resp(self, word_addr: int, beat: int, awid: int = None) -> int:
-        """BRESP share of one W beat (beat 0 starts a burst); an error counts once a burst."""
-        if beat == 0:
-            self._wr_burst_errs = set()
+    def write_resp(self, word_addrs: list, awid: int = None) -> int:
+        """BRESP of one write burst from the word address of each of its beats; an error
+        counts once a burst."""
         resp = RESP_OKAY
+        beats = len(word_addrs)
         for err in self.errors:
-            counted = id(err) in self._wr_burst_errs
-            if err.matches("write", word_addr, beat, counted):
-                if not counted:
-                    err.hits += 1
-                    err.cycles.append(AmpClocks.cycle())
-                    err.ids.append(awid)
-                    err.in_flight.append([b["addr"] for b in self.reads_in_flight.values()])
-                    self._wr_burst_errs.add(id(err))
-                if resp == RESP_OKAY:
-                    resp = err.resp
+            picked = [n for n, addr in enumerate(word_addrs)
+                      if err.selects("write", addr, n, beats)]
+            if not picked or err.pass_burst():
+                continue
+            if err.count is not None and err.hits >= err.count:
+                continue
+            err.hits += 1
+            err.cycles.append(AmpClocks.cycle())
+            err.ids.append(awid)
+            err.in_flight.append([b["addr"] for b in self.reads_in_flight.values()])
+            if resp == RESP_OKAY:
+                resp = err.resp
         return resp
 
     # Observation ---------------------------------------------------------------------------

@@ -20,7 +20,8 @@ class AmpMemRead(AxiRamRead):
     handshake. Bursts of one ID keep their order; bursts of different IDs return in order of
     their due cycles, so a random latency returns them out of order across IDs; with the host
     memory's ``read_reorder`` the due bursts of different IDs leave in random order (see
-    AmpHostMem.set_read_reorder).
+    AmpHostMem.set_read_reorder), and with its ``read_interleave`` (a count) the beats of up
+    to that many due bursts of different IDs are sent interleaved, a random one each beat.
     """
 
     def __init__(self, bus, clock, reset, reset_active_level, mem, host):
@@ -68,13 +69,19 @@ class AmpMemRead(AxiRamRead):
             self._wake.set()
 
     async def _respond(self):
+        active = []  # interleave: bursts whose beats are being sent, [entry, next beat, resps]
         while True:
+            now = AmpClocks.cycle()
+            if self.host.read_interleave:
+                self._fill_active(active, now)
+                if active:
+                    await self._send_interleaved(active)
+                    continue
             if not self._pending:
                 self._wake.clear()
                 await self._wake.wait()
                 continue
             due = self._pending[0][0]
-            now = AmpClocks.cycle()
             if now < due:
                 self._wake.clear()
                 await First(ClockCycles(self.clock, due - now), self._wake.wait())
@@ -90,6 +97,59 @@ class AmpMemRead(AxiRamRead):
             await self._send_burst(burst)
             self.host.reads_in_flight.pop(seq, None)
 
+    def _fill_active(self, active, now: int):
+        """Interleave: take due bursts, the oldest of an ID not already being sent, up to
+        the host memory's ``read_interleave`` count."""
+        busy = {a[0][2]["id"] for a in active}
+        while len(active) < self.host.read_interleave and self._pending:
+            oldest = {}
+            for entry in self._pending:
+                burst_id = entry[2]["id"]
+                if burst_id in busy:
+                    continue
+                if burst_id not in oldest or entry[1] < oldest[burst_id][1]:
+                    oldest[burst_id] = entry
+            due = sorted(e for e in oldest.values() if e[0] <= now)
+            if not due:
+                return
+            entry = due[self.host.rng.randrange(len(due))]
+            self._pending.remove(entry)
+            heapq.heapify(self._pending)
+            burst = entry[2]
+            self.host.r_log.append((now, burst["id"], entry[1]))
+            active.append([entry, 0, self.host.read_resps(burst)])
+            busy.add(burst["id"])
+
+    async def _send_interleaved(self, active):
+        """One beat of a burst picked at random among the active ones (AXI4 lets R beats of
+        different IDs interleave; beats of one ID stay in order)."""
+        item = active[self.host.rng.randrange(len(active))]
+        entry, n, resps = item
+        burst = entry[2]
+        await self._send_beat(burst, n, resps[n])
+        item[1] += 1
+        if item[1] == burst["len"]:
+            active.remove(item)
+            self.host.reads_in_flight.pop(entry[1], None)
+
+    async def _send_beat(self, burst, n: int, resp: int):
+        num_bytes = 2 ** burst["size"]
+        addr = (burst["addr"] // num_bytes) * num_bytes
+        if burst["burst"] != AxiBurstType.FIXED:
+            addr += n * num_bytes
+        word_addr = (addr // self.byte_lanes) * self.byte_lanes
+        r = self.r_channel._transaction_obj()
+        r.rid = burst["id"]
+        r.rlast = n == burst["len"] - 1
+        r.rresp = resp
+        if resp == RESP_OKAY:
+            data = self.mem[word_addr % self.size:word_addr % self.size + self.byte_lanes]
+        else:
+            data = bytes(self.byte_lanes)
+        r.rdata = int.from_bytes(data, "little")
+        await self.r_channel.send(r)
+        self.host.progress()
+
     def _pick_due(self, now: int):
         """A random due burst among those that are the oldest pending burst of their ID."""
         oldest = {}
@@ -101,21 +161,6 @@ class AmpMemRead(AxiRamRead):
         return due[self.host.rng.randrange(len(due))]
 
     async def _send_burst(self, burst):
-        num_bytes = 2 ** burst["size"]
-        addr = (burst["addr"] // num_bytes) * num_bytes
         resps = self.host.read_resps(burst)
         for n in range(burst["len"]):
-            word_addr = (addr // self.byte_lanes) * self.byte_lanes
-            r = self.r_channel._transaction_obj()
-            r.rid = burst["id"]
-            r.rlast = n == burst["len"] - 1
-            r.rresp = resps[n]
-            if resps[n] == RESP_OKAY:
-                data = self.mem[word_addr % self.size:word_addr % self.size + self.byte_lanes]
-            else:
-                data = bytes(self.byte_lanes)
-            r.rdata = int.from_bytes(data, "little")
-            await self.r_channel.send(r)
-            self.host.progress()
-            if burst["burst"] != AxiBurstType.FIXED:
-                addr += num_bytes
+            await self._send_beat(burst, n, resps[n])

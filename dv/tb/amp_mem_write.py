@@ -58,7 +58,7 @@ class AmpMemWrite(AxiRamWrite):
             self.host.progress()
             num_bytes = 2 ** txn.size
             cur = (txn.addr // num_bytes) * num_bytes
-            resp = RESP_OKAY
+            word_addrs = []
             for n in range(txn.beats):
                 w = await self.w_channel.recv()
                 self.host.progress()
@@ -75,12 +75,11 @@ class AmpMemWrite(AxiRamWrite):
                     elif not on and run_start is not None:
                         txn.ops.append((word_addr + run_start, data[run_start:i]))
                         run_start = None
-                beat_resp = self.host.write_resp(word_addr, n, txn.awid)
-                if beat_resp != RESP_OKAY:
-                    resp = beat_resp
+                word_addrs.append(word_addr)
                 if txn.burst != AxiBurstType.FIXED:
                     cur += num_bytes
             txn.w_cycle = AmpClocks.cycle()
+            resp = self.host.write_resp(word_addrs, txn.awid)
             txn.bresp = resp
             if resp == RESP_OKAY:
                 for addr, chunk in txn.ops:
