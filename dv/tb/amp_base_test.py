@@ -57,6 +57,23 @@ class AmpBaseTest(uvm_test):
             raise AssertionError(f"queue {q}: QHEAD {head}, QTAIL {tail}, QDONE_COUNT "
                                  f"{count}; want {index}, {index}, {done}")
 
+    async def wait_qstatus(self, q: int, field: str, what: str, polls: int = 400):
+        """Poll QSTATUS of queue ``q`` every 100 cycles until ``field`` reads 1; fails after
+        ``polls`` reads, naming ``what`` it waited for."""
+        regs = self.env.regs
+        for _ in range(polls):
+            status = await regs.read("QSTATUS", q)
+            if regs.map.field("QSTATUS", field, status):
+                return
+            await self.env.clocks.cycles(100)
+        raise AssertionError(f"queue {q}: QSTATUS.{field} not set after {what}")
+
+    async def abort_queue(self, q: int):
+        """Set QCTRL.ABORT of queue ``q`` (its other QCTRL fields kept)."""
+        regs = self.env.regs
+        qctrl = await regs.read("QCTRL", q)
+        await regs.write("QCTRL", qctrl | regs.map.pack("QCTRL", ABORT=1), q)
+
     async def setup(self, queues, ring_log2=4, msi=True, prio=None, weight=1):
         await AmpSetupSeq("setup", queues, ring_log2, msi, prio, weight).start(self.env.seqr)
 
@@ -82,6 +99,8 @@ class AmpBaseTest(uvm_test):
     async def run_phase(self):
         self.raise_objection()
         try:
+            if self.params.get("axi_limits"):
+                self.env.watch_axi_limits()
             self.apply_memory_params()
             await self.env.start(self.enable_dispatch)
             await self.body()
@@ -97,6 +116,9 @@ class AmpBaseTest(uvm_test):
             problems.append(self.failure)
         problems += self.env.cmpl_sb.errors
         problems += self.env.data_sb.errors
+        problems += [f"host-memory guard: {e}" for e in self.env.mem_guard.errors]
+        if self.env.axi_limits is not None:
+            problems += [f"AXI limits: {e}" for e in self.env.axi_limits.errors]
         problems += [f"host memory: {v}" for v in self.env.host.violations]
         if self.env.watchdog.fired.is_set():
             problems.append(self.env.watchdog.reason)

@@ -86,6 +86,8 @@ class AmpDataScoreboard(uvm_scoreboard):
             self.error(f"{exp.describe()}: record written at cycle {txn.aw_cycle}, before the "
                        f"last data write response at {self.last_b[exp.cmpl_addr]}")
         self._end_stamp(exp, txn)
+        if exp.partial is not None:
+            self._partial(exp, unpack_cmpl(txn.data()))
         if exp.output is None:
             return
         rec = unpack_cmpl(txn.data())
@@ -105,6 +107,20 @@ class AmpDataScoreboard(uvm_scoreboard):
             if back != exp.inflate_to:
                 self.error(f"{exp.describe()}: Python's zlib inflates the output to "
                            f"{len(back)} bytes that are not the source")
+
+    def _partial(self, exp, rec):
+        """A job ended early (AmpPartial): its counts, checksum and bytes against the
+        model's whole-job answer."""
+        dst = exp.dst_addr
+        got = bytes(self.env.host.read(dst, min(rec["produced"], exp.dst_cap)))
+        gjob = getattr(exp.job, "guard", None)
+        runs = gjob.err_writes if gjob is not None else []
+
+        def skipped(i):
+            return any(lo <= dst + i < hi for lo, hi in runs)
+        self.checked += 1
+        for text in exp.partial.problems(rec, got, skipped):
+            self.error(f"{exp.describe()}: {text}")
 
     def _end_stamp(self, exp, txn):
         """The end stamp (the record's command handshake) comes after the job's last data

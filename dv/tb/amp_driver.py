@@ -33,6 +33,7 @@ class AmpDriver(uvm_driver):
         self.alloc = env.alloc
         self.predictor = env.predictor
         self.rng = env.rng
+        self.guard = env.mem_guard
 
     async def run_phase(self):
         while True:
@@ -116,6 +117,7 @@ class AmpDriver(uvm_driver):
         state.posted += 1
         job.expect = exp
         job.final_desc = full
+        self.guard.posted(job, full)
         self.exp_ap.write(exp)
         slot = state.tail % state.ring_entries
         self.host.write(state.ring_base + 64 * slot, pack_desc(full))

@@ -6,12 +6,14 @@ from cocotb.triggers import Event, First, RisingEdge
 from pyuvm import ConfigDB, uvm_env, uvm_sequencer
 
 import ampmodel
+from amp_axi_limits import AmpAxiLimits
 from amp_clocks import AmpClocks
 from amp_cmpl_scoreboard import AmpCmplScoreboard
 from amp_data_scoreboard import AmpDataScoreboard
 from amp_driver import AmpDriver
 from amp_host_mem import AmpHostMem
 from amp_mem_alloc import AmpMemAlloc
+from amp_mem_guard import AmpMemGuard
 from amp_predictor import AmpPredictor
 from amp_reg_agent import AmpRegAgent
 from amp_watchdog import AmpWatchdog
@@ -20,7 +22,8 @@ from amp_write_monitor import AmpWriteMonitor
 
 class AmpEnv(uvm_env):
     """Host memory (AxiRam) on m_axi, register agent on s_axil, driver and sequencer, write
-    monitor, completion and data scoreboards, cycle watchdog.
+    monitor, completion and data scoreboards, the host-memory guard (AmpMemGuard: poisoned
+    destinations, every write against its job's buffers), cycle watchdog.
 
     ConfigDB: "DUT" (the cocotb handle) and "PARAMS" (AmpParams) come from the test; the env
     puts itself under "ENV" for its children."""
@@ -37,6 +40,7 @@ class AmpEnv(uvm_env):
                                seed=self.params.seed)
         self.host.max_burst_len = self.cfg.axi_max_burst_beats
         self.alloc = AmpMemAlloc(self.rng)
+        self.mem_guard = AmpMemGuard(self)
         self.predictor = AmpPredictor(self.cfg)
         self.regs = AmpRegAgent("regs", self)
         self.seqr = uvm_sequencer("seqr", self)
@@ -49,6 +53,15 @@ class AmpEnv(uvm_env):
         self.finish_event = Event()
         # Testbench cycle minus the block's cycle counter, as a range (calibrate_stamps).
         self.stamp_offset = None
+        self.axi_limits = None
+
+    def watch_axi_limits(self) -> AmpAxiLimits:
+        """Count reads and writes outstanding at m_axi from here on (AmpAxiLimits); the base
+        test fails on a count past the configuration's limits."""
+        if self.axi_limits is None:
+            self.axi_limits = AmpAxiLimits(self.dut, self.cfg.max_rd_outstanding,
+                                           self.cfg.max_wr_outstanding).start()
+        return self.axi_limits
 
     def connect_phase(self):
         self.driver.seq_item_port.connect(self.seqr.seq_item_export)
@@ -57,6 +70,7 @@ class AmpEnv(uvm_env):
         self.monitor.ap.connect(self.cmpl_sb.wr_fifo.analysis_export)
         self.monitor.ap.connect(self.data_sb.wr_fifo.analysis_export)
         self.regs.watchdog = self.watchdog
+        self.regs.write_listeners.append(self.mem_guard.reg_write)
 
     def job_finished(self, exp):
         self.finished.append(exp)

@@ -6,7 +6,9 @@ from ampmodel.job import run_job
 from ampmodel.records import (FLAG_IRQ, ErrCode, Format, Opcode, make_desc,
                               stateful_position, validate_desc)
 
+from ampmodel.segment import split_segments
 from amp_expect import STATUS_FIELDS, AmpExpect
+from amp_partial import AmpPartial
 
 ZLIB_WBITS = {Format.RAW: -15, Format.ZLIB: 15, Format.GZIP: 31}
 
@@ -66,19 +68,27 @@ class AmpPredictor:
             if not rec["err_code"]:
                 exp.inflate_to = job.src
                 exp.inflate_wbits = ZLIB_WBITS[Format(full["format"])]
+        elif stateful_position(full["flags"]) != "whole" and job.check == "partial":
+            exp.partial = self.stateful_partial(job, full)
         elif stateful_position(full["flags"]) != "whole" and job.expect_err is None:
             exp.output, exp.record = self.stateful(job, full)
+            exp.ctx_saves = job.stream.open
         else:
             res = decompress(job.src, full["format"], full["dst_cap"])
             exp.record = completion(full, res["err_code"], consumed=res["consumed"],
                                     produced=res["produced"], checksum=res["checksum"],
                                     err_bit_offset=res["err_bit_offset"], queue=job.queue)
             exp.output = res["output"]
+        if job.check == "partial" and exp.partial is None and not err \
+                and full["opcode"] != Opcode.NOP:
+            out = exp.output if exp.output is not None else b""
+            exp.partial = AmpPartial(job.expect_err, full, job.src, out, b"",
+                                     self.multi_segment(full))
         if job.expect_err is not None:
             exp.record = completion(full, job.expect_err, queue=job.queue)
             exp.output = None
             exp.inflate_to = None
-        if job.check == "status":
+        if job.check in ("status", "partial"):
             exp.fields = STATUS_FIELDS + ("err_bit_offset",)
             exp.output = None
             exp.inflate_to = None
@@ -86,7 +96,32 @@ class AmpPredictor:
             exp.msi = (queue_msi[0], queue_msi[1])
         if exp.record["err_code"] == ErrCode.NONE and full["opcode"] == Opcode.NOP:
             exp.output = None
+        if exp.record["err_code"] == ErrCode.CTX_INVALID:
+            # doc/descriptors.rst gives CTX_INVALID's offset, consumed and produced (0), not
+            # its checksum.
+            exp.fields = tuple(f for f in exp.fields if f != "checksum")
         return exp
+
+    def multi_segment(self, desc: dict) -> bool:
+        if desc["opcode"] != Opcode.COMPRESS:
+            return False
+        return len(split_segments(desc["src_len"], desc["lanes"], desc["prime_len"],
+                                  self.cfg)) > 1
+
+    def stateful_partial(self, job, desc: dict) -> AmpPartial:
+        """A stateful job that a test ends early (``expect_err``): the model runs the job
+        whole for its output; then the stream stays as the job before left it after an abort
+        (an aborted job writes no record) and is closed after any other error
+        (doc/descriptors.rst, "Context record")."""
+        state = job.stream
+        saved = (state.source, state.output, state.run, state.jobs, state.open)
+        out, _ = self.stateful(job, desc)
+        partial = AmpPartial(job.expect_err, desc, job.src, out, saved[1], False)
+        if job.expect_err == ErrCode.ABORTED:
+            state.source, state.output, state.run, state.jobs, state.open = saved
+        else:
+            state.open = False
+        return partial
 
     def stateful(self, job, desc: dict):
         """A stateful decompress job: the model's state of its stream (``job.stream``, an

@@ -27,6 +27,8 @@ class AmpRegAgent(uvm_component):
             part.log.setLevel(logging.WARNING)
         self.accesses = 0
         self.last_doorbell_done = None
+        # Called with (address, value) after each whole-word write answered OKAY.
+        self.write_listeners = []
 
     def _progress(self):
         self.accesses += 1
@@ -50,6 +52,9 @@ class AmpRegAgent(uvm_component):
             data = int(value & 0xFFFFFFFF).to_bytes(4, "little")[lo:hi]
             rsp = await self.master.write(addr + lo, data)
         self._progress()
+        if strb == 0xF and not int(rsp.resp):
+            for listener in self.write_listeners:
+                listener(addr, int(value) & 0xFFFFFFFF)
         return int(rsp.resp)
 
     async def read(self, name: str, *index, allow_err=False) -> int:
