@@ -1,6 +1,8 @@
-"""Top-level random soak (tc_soak.TcSoak): a seeded mix of compress, decompress and nop jobs
-over every queue under random memory timing, every destination byte checked. A few seeds of
-a hundred-odd jobs in make test, longer runs under the ``long`` marker."""
+"""Top-level random soak (tc_soak.TcSoak): a seeded mix of compress, decompress, stateful
+chains, gather jobs, nops and aborts over every queue in both classes with weights, under
+random memory timing with out-of-order and interleaved read data and back-pressure, every
+record, output and destination byte checked. A few seeds of a hundred-odd jobs in make test;
+make test-long runs about 2,000 jobs a seed on four seeds (the ``long`` marker)."""
 
 import os
 
@@ -12,7 +14,7 @@ SEED_OFFSET = int(os.environ.get("AMP_SEED_OFFSET", "0"))
 # (configuration, seed, jobs) of make test.
 SHORT = ((1, 501, 120), (1, 502, 120), (0, 503, 60))
 # (configuration, seed, jobs) of make test-long.
-LONG = ((1, 511, 600), (1, 512, 600), (0, 513, 300))
+LONG = ((1, 511, 2000), (1, 512, 2000), (0, 513, 2000), (0, 514, 2000))
 
 
 @pytest.mark.parametrize("config,seed,jobs", [pytest.param(*c, id=f"cfg{c[0]}-s{c[1]}")
