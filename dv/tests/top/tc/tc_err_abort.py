@@ -42,7 +42,7 @@ class TcErrAbort(AmpBaseTest):
         src = env.alloc.alloc("src", len(stream), 64, rng.randrange(64))
         host.write(src, stream)
         victim = AmpJob("victim", op="decompress", queue=qa, fmt="raw", src=stream, src_addr=src,
-                        check="status", expect_err=ErrCode.ABORTED)
+                        check="partial", expect_err=ErrCode.ABORTED)
         side = [AmpJob(f"side_{i}", op="decompress", queue=qb, fmt="zlib",
                        src=gen_inf_cases.zlib_stream(text[50000 + 4000 * i:54000 + 4000 * i], 6,
                                                      "fixed", "zlib")) for i in range(3)]

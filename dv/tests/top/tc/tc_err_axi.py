@@ -89,7 +89,7 @@ class TcErrAxi(AmpBaseTest):
         if where == "src":
             lo = (src + 3000) // block * block
             err = host.add_error(lo, lo + block, resp, "read", beats={2}, count=1)
-            victim.check = "status"
+            victim.check = "partial"
             victim.expect_err = JOB_CODE[(where, resp)]
         elif where == "dst":
             dst = env.alloc.alloc("dst", len(data) + 256, 64, self.rng.randrange(64))
@@ -97,7 +97,7 @@ class TcErrAxi(AmpBaseTest):
             victim.dst_cap = len(data) + 256
             lo = (dst + 2000) // block * block
             err = host.add_error(lo, lo + block, resp, "write", count=1)
-            victim.check = "status"
+            victim.check = "partial"
             victim.expect_err = JOB_CODE[(where, resp)]
         elif where == "desc":
             state = env.driver.queues[qa]

@@ -141,7 +141,9 @@ class TcGather(AmpBaseTest):
             self.env.host.add_error(addr, addr + length, RESP_SLVERR)
         if fault:
             job.expect_err = want
-            job.check = "status"
+            # Counts and checksum under the model's rules (AmpPartial); a descriptor check
+            # (count0) has no counts to check.
+            job.check = "partial"
         return job
 
     def segmented(self, job) -> bool:

@@ -79,7 +79,7 @@ class TcSegErrors(AmpBaseTest):
         regs = env.regs
         size = int(self.params.get("size", 266240))
         data = cmp_inputs.make_input(f"mix:{size}", env.cfg)
-        victim = self.job("victim", data, qa, check="status")
+        victim = self.job("victim", data, qa, check="partial")
         segs = split_segments(size, victim.desc["lanes"], victim.desc["prime_len"], env.cfg)
         err_seg = int(self.params.get("err_seg", 2))
         if len(segs) <= max(err_seg, 2 if case == "abort" else 1):
