@@ -10,7 +10,7 @@ class AmpDstGuard:
     The data scoreboard already flags a write outside every destination buffer; this adds the
     bound inside the buffer: ``check(job)`` reports a write at or past ``dst_addr + produced``,
     with ``produced`` the model's count (or the record's, for jobs whose count depends on
-    timing). ``data_writes`` counts the bursts into the destination region."""
+    timing: checks "status" and "partial"). ``data_writes`` counts the bursts into the destination region."""
 
     def __init__(self, host):
         self.host = host
@@ -49,7 +49,7 @@ class AmpDstGuard:
         desc = job.final_desc
         if produced is None:
             produced = job.expect.record["produced"]
-            if job.check == "status" and job.expect.observed is not None:
+            if job.check in ("status", "partial") and job.expect.observed is not None:
                 produced = job.expect.observed["produced"]
         high = self.high.get(id(job))
         if high is not None and high > desc["dst_addr"] + produced:
