@@ -1,9 +1,10 @@
 """AXI error matrix and abort matrix at the top level (tc_err_matrix.TcErrMatrix).
 
-Errors: every requester (compress source and its re-read, destination, context restore and
-save, MSI, trace ring, gather list, segment move, descriptor fetch, completion record) x
-SLVERR and DECERR x the first, middle and last beat of a burst, both configurations; a
-requester whose bursts have fewer beats runs the positions that exist. Aborts: every job kind
+Errors: every requester (compress source and its re-read, destination of compress and of
+decompress, context restore and save, MSI, trace ring, gather list, segment move, descriptor
+fetch, completion record) x SLVERR and DECERR x the first, middle and last beat of a burst,
+both configurations; a requester whose bursts have fewer beats runs the positions that
+exist. Aborts: every job kind
 (compress, two-segment compress, decompress, stateful middle job, gather) at every phase
 (fetched but not dispatched, reads in flight, writes waiting for responses, a move's reads
 in flight, not yet fetched).
@@ -20,7 +21,7 @@ import amp_sim
 SEED_OFFSET = int(os.environ.get("AMP_SEED_OFFSET", "0"))
 # The requesters (``where`` of TcErrMatrix), job kinds and abort phases.
 REQUESTERS = ("cmp_src", "cmp_reread", "dst", "ctx_restore", "ctx_save", "msi", "trace",
-              "gather_list", "move", "desc", "cmpl")
+              "gather_list", "move", "desc", "cmpl", "inf_dst")
 KINDS = ("compress", "multi", "decompress", "stateful", "gather")
 PHASES = ("queued", "reads", "writes", "move", "unfetched")
 BEATS = ("first", "middle", "last")
@@ -40,6 +41,8 @@ XFAIL = {
                   "as after a read error",
     "msi": "an MSI write error sets QSTATUS.FAULT and the queue stops (the integration "
            "guide: the queue continues)",
+    "inf_dst": "after a destination write error an inflate job's checksum is that of its "
+               "whole output, not of the bytes produced",
 }
 
 

@@ -97,7 +97,9 @@ class TcErrAxi(AmpBaseTest):
             victim.dst_cap = len(data) + 256
             lo = (dst + 2000) // block * block
             err = host.add_error(lo, lo + block, resp, "write", count=1)
-            victim.check = "partial"
+            # Status fields only: the counts under the model's rules are checked by
+            # test_top_err_matrix's inf_dst cases.
+            victim.check = "status"
             victim.expect_err = JOB_CODE[(where, resp)]
         elif where == "desc":
             state = env.driver.queues[qa]

@@ -31,8 +31,8 @@ class TcErrMatrix(AmpBaseTest):
 
     * ``cmp_src``: a compress job's source read; ``cmp_reread``: the encoder's second read of
       an incompressible source under ``huff = auto`` (the first read of the burst passes);
-      ``dst``: a compress job's destination write: the job ends with RD_* or WR_*, its counts
-      and checksum under the model's rules (AmpPartial);
+      ``dst``: a compress job's destination write, ``inf_dst`` a decompress job's: the job
+      ends with RD_* or WR_*, its counts and checksum under the model's rules (AmpPartial);
     * ``ctx_restore``: a middle job's read of its context record (RD_*), ``ctx_save``: a first
       job's write of its record (WR_*); the stream is then closed: the next job of the stream
       completes with CTX_INVALID;
@@ -205,6 +205,19 @@ class TcErrMatrix(AmpBaseTest):
         self.err = self.host.add_error(lo, lo + self.block, resp, "write", **self.err_args)
         self.partial(job, WR_CODE[resp])
         return [job], [self.cmp_job("follow", self.qa, self.data(2000), huff="dynamic")]
+
+    async def axi_inf_dst(self, resp):
+        src = self.data(6000)
+        job = AmpJob("victim", op="decompress", queue=self.qa, fmt="gzip",
+                     src=gen_inf_cases.zlib_stream(src, 0, "default", "gzip"))
+        cap = len(src) + 256
+        dst = self.env.alloc.alloc("dst", cap, 64, self.rng.randrange(64))
+        job.desc["dst_addr"] = dst
+        job.dst_cap = cap
+        lo = self.block_at(dst + 2000)
+        self.err = self.host.add_error(lo, lo + self.block, resp, "write", **self.err_args)
+        self.partial(job, WR_CODE[resp])
+        return [job], [self.dec_job("follow", self.qa)]
 
     async def axi_ctx_restore(self, resp):
         jobs, ctx = self.stream_jobs(self.qa)
