@@ -194,29 +194,27 @@ class TcErrMatrix(AmpBaseTest):
         self.partial(job, RD_CODE[resp])
         return [job], [self.cmp_job("follow", self.qa, self.data(2000), huff="auto")]
 
-    async def axi_dst(self, resp):
-        src = self.data(6000)
-        job = self.cmp_job("victim", self.qa, src, huff="fixed", fmt="zlib")
-        cap = len(src) + 4096
+    def dst_error(self, job, cap: int, at: int, resp):
+        """Give ``job`` a destination of ``cap`` bytes whose burst at byte ``at`` answers
+        ``resp``; the job ends with WR_* under the model's rules."""
         dst = self.env.alloc.alloc("dst", cap, 64, self.rng.randrange(64))
         job.desc["dst_addr"] = dst
         job.dst_cap = cap
-        lo = self.block_at(dst + 768)
+        lo = self.block_at(dst + at)
         self.err = self.host.add_error(lo, lo + self.block, resp, "write", **self.err_args)
         self.partial(job, WR_CODE[resp])
+
+    async def axi_dst(self, resp):
+        src = self.data(6000)
+        job = self.cmp_job("victim", self.qa, src, huff="fixed", fmt="zlib")
+        self.dst_error(job, len(src) + 4096, 768, resp)
         return [job], [self.cmp_job("follow", self.qa, self.data(2000), huff="dynamic")]
 
     async def axi_inf_dst(self, resp):
         src = self.data(6000)
         job = AmpJob("victim", op="decompress", queue=self.qa, fmt="gzip",
                      src=gen_inf_cases.zlib_stream(src, 0, "default", "gzip"))
-        cap = len(src) + 256
-        dst = self.env.alloc.alloc("dst", cap, 64, self.rng.randrange(64))
-        job.desc["dst_addr"] = dst
-        job.dst_cap = cap
-        lo = self.block_at(dst + 2000)
-        self.err = self.host.add_error(lo, lo + self.block, resp, "write", **self.err_args)
-        self.partial(job, WR_CODE[resp])
+        self.dst_error(job, len(src) + 256, 2000, resp)
         return [job], [self.dec_job("follow", self.qa)]
 
     async def axi_ctx_restore(self, resp):
