@@ -36,6 +36,7 @@ class AmpGuardJob:
         self.ctx_writes = []  # (aw_cycle, lo, hi) offsets inside the context record
         self.record_aw = None
         self.tracked = False
+        self.ctx_head_done = False
 
     def __str__(self):
         return str(self.job.expect.describe() if self.job.expect else self.job)
@@ -174,7 +175,10 @@ class AmpMemGuard:
             owner = None
             for ctx, jobs in self.by_ctx.items():
                 if ctx <= addr < ctx + CTX_BYTES:
-                    running = [g for g in jobs if g.record_aw is None]
+                    # The jobs of one record run one after the other, and a job writes the
+                    # header last: the next job may start (and write) before the record of
+                    # the one before it is written, but not before that job's header.
+                    running = [g for g in jobs if g.record_aw is None and not g.ctx_head_done]
                     owner = running[0] if running else False
                     if end > ctx + CTX_BYTES:
                         self.error(f"context write 0x{addr:x}..0x{end:x} passes the end of the "
@@ -188,6 +192,8 @@ class AmpMemGuard:
                            f"(after the record of its last job): {txn}")
             else:
                 owner.ctx_writes.append((txn.aw_cycle, addr - owner.ctx, end - owner.ctx))
+                if addr - owner.ctx < CTX_HEAD_BYTES:
+                    owner.ctx_head_done = True
 
     def _trace(self, txn):
         span = txn.byte_span()
