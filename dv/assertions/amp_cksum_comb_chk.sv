@@ -1,6 +1,6 @@
 // amp_cksum_comb_chk: checker for amp_cksum_comb, bound by module name (amp_seg_bind.sv).
 // Checks the request and result handshakes of doc/units/checksum.rst: one combine in flight,
-// the result 33 cycles after its request unless cleared, and held stable until taken.
+// the result 65 cycles after its request unless cleared, and held stable until taken.
 // Inputs only.
 module amp_cksum_comb_chk (
     input logic        clk_i,
@@ -35,7 +35,7 @@ module amp_cksum_comb_chk (
   assert property (@(posedge clk_i) disable iff (chk_off) res_valid_o |-> !req_ready_o);
   Latency_A :
   assert property (@(posedge clk_i) disable iff (chk_off)
-                   req_fire ##1 (!clear_i [* 32]) |=> res_valid_o);
+                   req_fire ##1 (!clear_i [* 64]) |=> res_valid_o);
   ResHold_A :
   assert property (@(posedge clk_i) disable iff (chk_off)
                    res_valid_o && !res_ready_i && !clear_i |=>

@@ -5,7 +5,7 @@ from pyuvm import ConfigDB, uvm_analysis_port, uvm_component
 
 from unit_clock import cycle
 
-LATENCY = 33  # request taken in cycle t: res_valid_o high from t + 33 (the unit page)
+LATENCY = 65  # request taken in cycle t: res_valid_o high from t + 65 (the unit page)
 
 
 class CcMonitor(uvm_component):

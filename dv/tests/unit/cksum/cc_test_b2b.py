@@ -6,7 +6,7 @@ import pyuvm
 from cc_cases import random_cases
 from cc_test_base import CcBaseTest
 
-ISSUE_INTERVAL = 34  # one combine per 34 cycles when results are taken at once
+ISSUE_INTERVAL = 66  # one combine per 66 cycles when results are taken at once
 
 
 @pyuvm.test()
