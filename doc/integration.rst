@@ -72,9 +72,11 @@ core and back (address, data,    ``amp_axil_sub``: a request level  levels: two-
 strobes, read data, response)    and an acknowledge level through   payloads: held in a source
                                  ``amp_sync_2ff``, payloads held in register, bounded by
                                  source registers                   ``set_max_delay`` (below)
-Core reset                       ``amp_rst_sync`` on ``clk_i``      asynchronous assertion,
-                                                                    release after 2 edges
-Register reset                   ``amp_rst_sync`` on ``reg_clk_i``  the same
+Core reset                       ``amp_rst_sync`` on ``clk_i``,     asynchronous assertion,
+                                 then one ``amp_rst_pipe`` (2       release after 2 + 2 edges
+                                 flops) per unit
+Register reset                   ``amp_rst_sync`` on ``reg_clk_i``, asynchronous assertion,
+                                 then one ``amp_rst_pipe`` (1 flop) release after 2 + 1 edges
 ================================ ================================== ===========================
 
 The chain register of every synchronizer is named ``sync_q`` (no other register of the design
@@ -91,17 +93,45 @@ a reset of either domain (an access in flight is answered with its own response 
 is performed at most once; ``doc/registers.rst``, *Resets*). A core reset alone abandons the
 running jobs as below; a register reset alone abandons only the AXI4-Lite transfer in flight.
 The block holds its AXI4 manager idle (no valid asserted) while ``rst_ni`` is low and for the
-cycles after it that the reset synchronizer takes. A reset while jobs run abandons them: outstanding AXI
+cycles after it that the reset synchronizer and the reset stages take. A reset while jobs run abandons them: outstanding AXI
 transactions must be completed or discarded by the interconnect's own reset.
 
-Reset timing: each raw reset reaches one ``amp_rst_sync`` (two flops, asynchronous assertion,
-synchronous release); every other flop of the block resets synchronously from that
-synchronizer's output, so all units of a domain leave reset in the same cycle, two to three
-cycles after the raw reset rises. The raw reset inputs need no timing relation to their clocks.
-Inside the domain the synchronized reset is a synchronous data input like any other: it is
-timed as a data path from the synchronizer to every flop at one core period, and before
-placement its fanout is unbuffered, so the pre-placement figures of ``make synth`` show it as
-a long path (``doc/known_issues.rst``); placement buffers it.
+Reset timing and distribution (``rtl/top/amp_cde_top.sv``, ``doc/units/common_cells.rst``):
+
+* Each raw reset reaches one ``amp_rst_sync`` (two flops, asynchronous assertion, synchronous
+  release). Its output goes only to the reset stages (``amp_rst_pipe``) of its domain, one
+  stage per unit, so it drives a few flops and no unit hangs on it.
+* Core domain: eight stages of two flops each, one for the register block's core side
+  (whose crossing synchronizers take their reset from it), the queue manager, the
+  compression path, the inflate path, the debug unit, the read DMA, the write DMA, and the
+  top's own registers (AXI_ATTR's AxCACHE and AxPROT registers, the status blocks; the unit
+  interfaces take this reset too, for their bound checkers only). Register domain: one
+  stage of one flop for the AXI4-Lite subordinate and the source side of the crossing (a few
+  hundred flops). No synchronizer chain (``sync_q``) takes its reset from another
+  synchronizer's chain: the ``set_max_delay`` between ``sync_q`` flops (below) bounds only
+  the stages of one chain.
+* Assertion: a stage clears with the raw reset, asynchronously, as the synchronizer does, so
+  every unit is in reset from the first clock edge after the raw reset falls, as before the
+  stages were added; the AXI4 valids are also gated with the read and write DMAs' own reset.
+* Release: a stage's data input is the synchronized reset, so release is synchronous. The
+  core units leave reset 4 to 5 ``clk_i`` cycles after ``rst_ni`` rises (2 synchronizer edges,
+  2 stage edges), all in the same cycle, since every core stage has the same depth; the
+  register domain 3 to 4 ``reg_clk_i`` cycles after ``reg_rst_ni`` rises. Nothing in the
+  design depends on units leaving reset in different cycles, and the equal depth keeps the
+  same-cycle release that the units were verified with; no unit is claimed to tolerate a
+  release skewed by a cycle against its neighbours.
+* Timing: inside the domain each stage output is a synchronous data input of its unit's flops,
+  timed as a data path at one core period from a flop that drives one unit only. Before
+  placement the flow does not buffer that fanout, so the largest units' stage outputs can
+  still show as long paths in ``make synth``'s pre-placement report; placement buffers them
+  (``repair_design``), and the stage's second flop gives the net from the synchronizer to the
+  unit a cycle of its own. The raw reset inputs need no timing relation to their clocks;
+  their asynchronous paths end on the synchronizers' and stages' clear pins.
+
+What was run: ``dv/tests/top/test_top_reset.py`` (reset under traffic, both configurations)
+passed with the stages. The server top was not synthesized with them (``make synth`` of the
+whole top was not run), so the removal of the reset path from the top's worst paths is not
+measured.
 
 Power-on sequence
 -----------------

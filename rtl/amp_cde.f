@@ -19,6 +19,7 @@ rtl/if/amp_tok_row_if.sv
 rtl/if/amp_wr_if.sv
 rtl/common/amp_sync_2ff.sv
 rtl/common/amp_rst_sync.sv
+rtl/common/amp_rst_pipe.sv
 rtl/common/amp_sync_handshake.sv
 rtl/common/amp_ram_1p.sv
 rtl/common/amp_ram_2p.sv

@@ -10,8 +10,8 @@ and bound by module name from ``dv/assertions/amp_common_bind.sv``.
 Conventions
 -----------
 
-* Clock ``clk_i``; synchronous active-low reset ``rst_ni``. The only asynchronous reset is
-  the raw reset input of ``amp_rst_sync``.
+* Clock ``clk_i``; synchronous active-low reset ``rst_ni``. The only asynchronous resets are
+  the raw reset inputs of ``amp_rst_sync`` and ``amp_rst_pipe``.
 * Valid/ready channels: a transfer happens in a cycle where valid and ready are both high.
   A producer keeps valid high and the payload stable until the transfer; the checkers assert
   this on both sides of every cell.
@@ -55,6 +55,10 @@ Summary
      - ``Stages`` (2)
      - Reset synchronizer: asynchronous assertion, synchronous deassertion after ``Stages``
        cycles.
+   * - ``amp_rst_pipe``
+     - ``Stages`` (2, >= 1)
+     - Reset stage of one unit behind ``amp_rst_sync``: asynchronous assertion with the raw
+       reset, release ``Stages`` cycles after the synchronized reset.
    * - ``amp_ram_1p``
      - ``Words`` (256), ``DataW`` (32)
      - One read/write port RAM, read latency 1.
@@ -142,6 +146,14 @@ Widths: ``LevelW = $clog2(Depth+1)``, ``IdxW = $clog2(N)`` (1 when ``N`` is 1),
    ``clk_i``, ``rst_ni`` (raw, asynchronous), ``rst_no`` (synchronized). ``rst_no`` falls
    with ``rst_ni`` without a clock and rises ``Stages`` clock edges after ``rst_ni`` rises.
    This is the only cell with an asynchronous reset.
+
+``amp_rst_pipe``
+   ``clk_i``, ``rst_ni`` (raw, asynchronous), ``sync_rst_ni`` (the domain's ``amp_rst_sync``
+   output), ``rst_no`` (one unit's reset). ``rst_no`` falls with ``rst_ni`` without a clock
+   and rises ``Stages`` clock edges after ``sync_rst_ni`` rises. The register is ``pipe_q``
+   (not ``sync_q``: the paths into and out of it are timed at one period), and its process
+   carries ``keep``, so that synthesis does not merge the stages of different units, which
+   have the same inputs. ``doc/integration.rst`` (*Resets*) gives the distribution.
 
 Synchronizer chains in synthesis. The chain register of ``amp_sync_2ff`` and ``amp_rst_sync``
 is ``sync_q``, a name no other register uses, which the timing constraints match; its process

@@ -1,5 +1,6 @@
 rtl/common/amp_sync_2ff.sv
 rtl/common/amp_rst_sync.sv
+rtl/common/amp_rst_pipe.sv
 rtl/common/amp_sync_handshake.sv
 rtl/common/amp_ram_1p.sv
 rtl/common/amp_ram_2p.sv

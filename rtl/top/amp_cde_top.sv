@@ -7,8 +7,9 @@
 //   doc/architecture.rst.
 // Config: 0 server, 1 bring-up (rtl/pkg/amp_cfg_pkg.sv); it sets every size below.
 // Clocks: clk_i (500 MHz) for the core and the AXI4 manager; reg_clk_i (200 MHz, asynchronous)
-//   for the AXI4-Lite subordinate. Each reset is synchronized to its clock here; the only
-//   crossing is the register access inside amp_regs.
+//   for the AXI4-Lite subordinate. Each reset is synchronized to its clock here and reaches
+//   each unit through its own reset stage (doc/integration.rst, Resets); the only crossing is
+//   the register access inside amp_regs.
 // Handshakes: AXI4 and AXI4-Lite (AMBA names, flat ports); irq_o is a level.
 module amp_cde_top #(
     parameter int unsigned Config = amp_cfg_pkg::ConfigServer,
@@ -129,20 +130,63 @@ module amp_cde_top #(
   // -------------------------------------------------------------------------------------------
   // Resets
   // -------------------------------------------------------------------------------------------
-  logic rst_n;
-  logic reg_rst_n;
+  // Each raw reset reaches one amp_rst_sync; its output goes only to the reset stages
+  // (amp_rst_pipe) of the units of its domain, one stage per unit, so that no unit and no
+  // synchronizer chain of the register crossing hangs on the synchronizer's output. All stages
+  // of a domain have the same depth: every unit of the domain leaves reset in the same cycle.
+  // RstTop serves the top's own registers, the status blocks and the interfaces (whose reset
+  // only arms the bound checkers).
+  localparam int unsigned CoreRstStages = 2;
+  localparam int unsigned RegRstStages = 1;
+  localparam int unsigned RstRegs = 0;
+  localparam int unsigned RstQm = 1;
+  localparam int unsigned RstCmp = 2;
+  localparam int unsigned RstInf = 3;
+  localparam int unsigned RstDbg = 4;
+  localparam int unsigned RstRdma = 5;
+  localparam int unsigned RstWdma = 6;
+  localparam int unsigned RstTop = 7;
+  localparam int unsigned NumCoreRst = 8;
+
+  logic                  core_rst_sync_n;
+  logic                  reg_rst_sync_n;
+  logic [NumCoreRst-1:0] unit_rst_n;
+  logic                  rst_n;
+  logic                  reg_rst_n;
 
   amp_rst_sync u_rst_sync_core (
       .clk_i (clk_i),
       .rst_ni(rst_ni),
-      .rst_no(rst_n)
+      .rst_no(core_rst_sync_n)
   );
 
   amp_rst_sync u_rst_sync_reg (
       .clk_i (reg_clk_i),
       .rst_ni(reg_rst_ni),
-      .rst_no(reg_rst_n)
+      .rst_no(reg_rst_sync_n)
   );
+
+  for (genvar unit = 0; unit < NumCoreRst; unit++) begin : gen_core_rst
+    amp_rst_pipe #(
+        .Stages(CoreRstStages)
+    ) u_rst_pipe (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .sync_rst_ni(core_rst_sync_n),
+        .rst_no     (unit_rst_n[unit])
+    );
+  end
+
+  amp_rst_pipe #(
+      .Stages(RegRstStages)
+  ) u_rst_pipe_reg (
+      .clk_i      (reg_clk_i),
+      .rst_ni     (reg_rst_ni),
+      .sync_rst_ni(reg_rst_sync_n),
+      .rst_no     (reg_rst_n)
+  );
+
+  assign rst_n = unit_rst_n[RstTop];
 
   // -------------------------------------------------------------------------------------------
   // Unit interfaces
@@ -296,7 +340,7 @@ module amp_cde_top #(
       .s_axil_rvalid  (s_axil_rvalid),
       .s_axil_rready  (s_axil_rready),
       .clk_i          (clk_i),
-      .rst_ni         (rst_n),
+      .rst_ni         (unit_rst_n[RstRegs]),
       .cmp_csr        (u_cmp_csr),
       .inf_csr        (u_inf_csr),
       .qm_csr         (u_qm_csr),
@@ -348,7 +392,7 @@ module amp_cde_top #(
       .Config(Config)
   ) u_qm (
       .clk_i        (clk_i),
-      .rst_ni       (rst_n),
+      .rst_ni       (unit_rst_n[RstQm]),
       .csr          (u_qm_csr),
       .cycle_i      (cycle),
       .desc_rd      (u_rd[0]),
@@ -373,7 +417,7 @@ module amp_cde_top #(
       .Config(Config)
   ) u_cmp_path (
       .clk_i       (clk_i),
-      .rst_ni      (rst_n),
+      .rst_ni      (unit_rst_n[RstCmp]),
       .job_qm      (u_cmp_job),
       .rd_dma      (u_rd[ReqCmpFirst:ReqCmpLast]),
       .reread_dma  (u_rd[ReqRereadFirst:ReqRereadLast]),
@@ -393,7 +437,7 @@ module amp_cde_top #(
       .Config(Config)
   ) u_inf_path (
       .clk_i          (clk_i),
-      .rst_ni         (rst_n),
+      .rst_ni         (unit_rst_n[RstInf]),
       .job_qm         (u_inf_job),
       .rd_dma         (u_rd[ReqInfFirst:ReqInfLast]),
       .wr             (u_wr[ReqInfFirst:ReqInfLast]),
@@ -411,7 +455,7 @@ module amp_cde_top #(
       .Config(Config)
   ) u_dbg (
       .clk_i         (clk_i),
-      .rst_ni        (rst_n),
+      .rst_ni        (unit_rst_n[RstDbg]),
       .csr           (u_dbg_csr),
       .cycle_i       (cycle),
       .qm_evt_i      (qm_evt),
@@ -440,7 +484,7 @@ module amp_cde_top #(
       .Config(Config)
   ) u_rdma (
       .clk_i (clk_i),
-      .rst_ni(rst_n),
+      .rst_ni(unit_rst_n[RstRdma]),
       .rd    (u_rd),
       .axi   (u_axi_rd)
   );
@@ -449,7 +493,7 @@ module amp_cde_top #(
       .Config(Config)
   ) u_wdma (
       .clk_i (clk_i),
-      .rst_ni(rst_n),
+      .rst_ni(unit_rst_n[RstWdma]),
       .wr    (u_wr),
       .axi   (u_axi_wr)
   );
