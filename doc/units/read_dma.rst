@@ -46,13 +46,14 @@ Modules
 Module             Function
 ================== =====================================================================
 ``amp_rdma``       top: requester slices, AR arbiter and register slice, reorder-buffer read
-                   arbiter, idle
+                   arbiter, read-grant register, shared byte rotation, idle
 ``amp_rdma_split`` per requester: request FIFO, length stage, burst splitter, range FIFO
 ``amp_rdma_rob``   R input register, reorder-buffer RAM, per-ID state, ID free list,
                    ID release, per-requester ID counts, the ID cap and the guaranteed IDs
 ``amp_rdma_order`` per requester: burst order FIFO, reorder-buffer read requests in order,
                    error and abort drop
-``amp_rdma_align`` per requester: landing FIFO, realigner, response register
+``amp_rdma_align`` per requester: landing FIFO (bypassed when empty), merge of rotated beats,
+                   response register
 ``amp_rdma_flat``  ``amp_rdma`` with flat ports (requester signals as vectors indexed by
                    requester, AXI channels ``m_axi_*``), for unit synthesis and timing and
                    for integrations without SystemVerilog interfaces; wires only
@@ -173,24 +174,32 @@ Stage   Work
 ======= ==================================================================================
 D0      each requester's order logic (``amp_rdma_order``) offers its next beat when the
         head burst's beat has been received (``received[id] > beat``), it holds a landing
-        credit and it is not dropping; ``amp_arb_rr`` picks one requester; the RAM read
-        starts at ``{id, beat}`` and the beat's record (first and last of the range, error,
-        offset, tail, spill) is registered for that requester
-D1      RAM data out; the data and the record are written into the requester's landing FIFO
-        (``amp_fifo_sync``, 3 entries)
-D2      realigner (``amp_rdma_align``): rotation right by the offset (a 5-level byte
-        rotation network) and a one-level merge with the held previous rotated beat; the
+        credit and it is not dropping; ``amp_arb_rr`` picks one requester, which takes a
+        landing credit; the grant, the beat's RAM address ``{id, beat}`` and its record
+        (first and last of the range, error, offset, tail, spill) are registered
+D1      RAM read at the registered address (one register drives the address pins of all the
+        reorder-buffer macros); the record moves on with the read
+D2      RAM data out, rotated right by the beat's offset (a 5-level byte rotation network,
+        one for all requesters), lands at the granted requester's realigner
+        (``amp_rdma_align``): taken directly when its landing FIFO (``amp_fifo_sync``,
+        3 entries) is empty and the realigner can take it, written into the FIFO otherwise;
+        the realigner merges it with the held previous rotated beat (one level) and the
         response register loads ``rsp_data``, ``rsp_bytes``, ``rsp_last``, ``rsp_err``
 ======= ==================================================================================
 
-A beat written in R1 is visible to D0 in the next cycle (the received count is a register), so
-the RAM is never read at the address written in the same cycle.
+A beat written in R1 is visible to D0 in the next cycle (the received count is a register) and
+read in D1 a cycle later, so the RAM is never read at the address written in the same cycle.
+The order logic finishes with a burst at the grant of its last beat (D0), so its ID is released
+at the earliest in the next cycle, while that beat's read happens in D1; the ID's next burst can
+be granted only after that and its first beat written cycles later (AR slice, the memory, R0),
+so a read always precedes the next write at its address.
 
 Landing credits: a requester holds 3 credits, one per landing FIFO entry; a credit is taken at
-the D0 grant and returned when the realigner pops the FIFO. Take-to-reuse is 3 cycles, so one
-requester can take the RAM read port every cycle while its ``rsp_ready`` stays high; a requester
-that stops draining stops after 3 beats and never holds the read port, so the others' returns
-continue.
+the D0 grant and returned when the realigner takes the beat, from the FIFO or directly at D2.
+Take-to-reuse is 3 cycles (grant in D0, beat taken in D2, credit visible in the next cycle),
+so one requester can take the RAM read port every cycle while its ``rsp_ready`` stays high; a
+requester that stops draining stops after 3 beats and never holds the read port, so the
+others' returns continue.
 
 From ``rvalid`` of a beat to ``rsp_valid``: 5 cycles when the range is aligned (R0, R1, D0, D1,
 D2), one beat more for the first beat of an unaligned range (the realigner needs its next beat).
@@ -200,7 +209,8 @@ Realigner
 
 With offset ``o = addr mod DB``, input beat ``I_j`` rotated right by ``o`` bytes is ``R_j``; output
 beat ``k`` is ``R_k`` in bytes ``0 .. DB - o - 1`` and ``R_{k+1}`` in bytes ``DB - o .. DB - 1``.
-With ``o = 0`` the beats pass through. Otherwise the first beat of the range is only held, and
+With ``o = 0`` the beats pass through. The rotation is done once, on the shared read path (D2),
+before the beat lands; each requester keeps only the held rotated beat and the merge. Otherwise the first beat of the range is only held, and
 every later beat emits one output. A range has ``n`` input beats and ``m = ceil(len / DB)``
 outputs; ``n = m + 1`` exactly when ``o + tail > DB`` (spill): the last input then emits the
 last output. Without spill (and ``n > 1``) the last output comes from the held beat alone in one
@@ -250,8 +260,9 @@ reorder buffer    512 x 256 (131072 b)  16 x ``fakeregfile_128x64`` (4 rows, 4 c
 ================= ===================== =================================================
 
 All other storage is in flops: per requester the request FIFO (2 x 80 bits), range FIFO
-(8 x 16), burst order FIFO (32 x 14), landing FIFO (3 x ``D + 16``), held beat and response
-register (``D`` each); per ID about 16 bits of state.
+(8 x 16), burst order FIFO (32 x 14), landing FIFO (3 x ``D + 12``), held beat and response
+register (``D`` each); per ID about 16 bits of state; the read path's grant, address and record
+registers (shared).
 
 Checks
 ------

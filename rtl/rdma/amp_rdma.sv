@@ -2,7 +2,9 @@
 // Function: per requester a request queue and burst splitter (amp_rdma_split), issue-order
 //   logic (amp_rdma_order) and a realigner (amp_rdma_align); shared: one AR a
 //   cycle by round robin with IDs from a free list, an ID-keyed reorder buffer (amp_rdma_rob)
-//   read one beat a cycle by round robin among requesters that can take it. Each requester
+//   read one beat a cycle by round robin among requesters that can take it: the grant is
+//   registered before the RAM read, and the read data is rotated to the range's byte offset
+//   on the shared path before it lands in the requester's realigner. Each requester
 //   holds at most IdCap IDs and is guaranteed IdMin of them (amp_rdma_rob). Bursts are INCR,
 //   at most 8 beats, bus-aligned, inside one 8-beat aligned block (so never across 4 KiB).
 //   abort drains a requester: queued ranges dropped, bursts in flight drained; idle follows.
@@ -99,9 +101,29 @@ module amp_rdma #(
   logic [  ReqIdxW-1:0] rob_gnt_idx;
   logic                 rob_gnt_valid;
   logic [    DataW-1:0] rob_rd_data;
-  logic [     CntW-1:0] rcv_cnt       [MaxOut];
-  logic [          1:0] err_resp      [MaxOut];
-  logic [BurstLenW-1:0] err_beat      [MaxOut];
+  // Reorder-buffer read path: D0 grant, D1 RAM read (registered grant), D2 RAM data rotated
+  // and landed in the granted requester's realigner.
+  typedef struct packed {
+    logic             first;
+    logic             last;
+    logic [1:0]       err;
+    logic [OffW-1:0]  off;
+    logic [TailW-1:0] tail;
+    logic             spill;
+  } rd_meta_t;
+
+  rd_meta_t                 gnt_meta;
+  logic                     rd1_valid_q;
+  logic     [ RobAddrW-1:0] rd1_addr_q;
+  logic     [  ReqIdxW-1:0] rd1_idx_q;
+  rd_meta_t                 rd1_meta_q;
+  logic                     rd2_valid_q;
+  logic     [  ReqIdxW-1:0] rd2_idx_q;
+  rd_meta_t                 rd2_meta_q;
+  logic     [    DataW-1:0] rd2_rot;
+  logic     [     CntW-1:0] rcv_cnt     [MaxOut];
+  logic     [          1:0] err_resp    [MaxOut];
+  logic     [BurstLenW-1:0] err_beat    [MaxOut];
 
   for (genvar r = 0; r < NumReq; r++) begin : gen_req
     // Abort state: from the pulse until everything of the requester has drained
@@ -197,14 +219,15 @@ module amp_rdma #(
         .rst_ni      (rst_ni),
         .flush_i     (flush[r]),
         .grant_i     (rd_grant[r]),
-        .beat_first_i(beat_first[r]),
-        .beat_last_i (beat_last[r]),
-        .beat_err_i  (beat_err[r]),
-        .beat_off_i  (beat_off[r]),
-        .beat_tail_i (beat_tail[r]),
-        .beat_spill_i(beat_spill[r]),
         .land_ok_o   (land_ok[r]),
-        .ram_data_i  (rob_rd_data),
+        .land_valid_i(rd2_valid_q && (rd2_idx_q == ReqIdxW'(r))),
+        .land_first_i(rd2_meta_q.first),
+        .land_last_i (rd2_meta_q.last),
+        .land_err_i  (rd2_meta_q.err),
+        .land_off_i  (rd2_meta_q.off),
+        .land_tail_i (rd2_meta_q.tail),
+        .land_spill_i(rd2_meta_q.spill),
+        .land_data_i (rd2_rot),
         .rsp_valid_o (rd[r].rsp_valid),
         .rsp_ready_i (rd[r].rsp_ready),
         .rsp_data_o  (rd[r].rsp_data),
@@ -287,6 +310,57 @@ module amp_rdma #(
 
   assign rd_grant = rob_gnt & {NumReq{rob_gnt_valid}};
 
+  // D0 -> D1: the grant, its RAM address and the beat's record are registered, so the
+  // requesters' order logic and the read arbiter do not reach the address pins of the RAM
+  // macros in one cycle. The read follows its grant by one cycle: the burst's ID, whose order
+  // logic finished with it at the grant, is released at the earliest in the cycle after and
+  // reused by a new burst whose beats arrive cycles later, so the RAM read always precedes
+  // the next write at that address.
+  always_comb begin
+    gnt_meta.first = beat_first[rob_gnt_idx];
+    gnt_meta.last  = beat_last[rob_gnt_idx];
+    gnt_meta.err   = beat_err[rob_gnt_idx];
+    gnt_meta.off   = beat_off[rob_gnt_idx];
+    gnt_meta.tail  = beat_tail[rob_gnt_idx];
+    gnt_meta.spill = beat_spill[rob_gnt_idx];
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      rd1_valid_q <= 1'b0;
+      rd2_valid_q <= 1'b0;
+    end else begin
+      rd1_valid_q <= rob_gnt_valid;
+      rd2_valid_q <= rd1_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rob_gnt_valid) begin
+      rd1_addr_q <= rd_addr[rob_gnt_idx];
+      rd1_idx_q  <= rob_gnt_idx;
+      rd1_meta_q <= gnt_meta;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rd1_valid_q) begin
+      rd2_idx_q  <= rd1_idx_q;
+      rd2_meta_q <= rd1_meta_q;
+    end
+  end
+
+  // D2: byte rotation right by the range's offset (one level per offset bit), shared by all
+  // requesters; each realigner merges rotated beats.
+  always_comb begin
+    rd2_rot = rob_rd_data;
+    for (int unsigned k = 0; k < OffW; k++) begin
+      if (rd2_meta_q.off[k]) begin
+        rd2_rot = (rd2_rot >> (8 * (1 << k))) | (rd2_rot << (DataW - 8 * (1 << k)));
+      end
+    end
+  end
+
   amp_rdma_rob #(
       .Config(Config),
       .NumReq(NumReq)
@@ -308,8 +382,8 @@ module amp_rdma #(
       .rcv_cnt_o  (rcv_cnt),
       .err_resp_o (err_resp),
       .err_beat_o (err_beat),
-      .rd_en_i    (rob_gnt_valid),
-      .rd_addr_i  (rd_addr[rob_gnt_idx]),
+      .rd_en_i    (rd1_valid_q),
+      .rd_addr_i  (rd1_addr_q),
       .rd_data_o  (rob_rd_data),
       .held_zero_o(held_zero)
   );

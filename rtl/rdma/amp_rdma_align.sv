@@ -1,11 +1,15 @@
 // amp_rdma_align: landing FIFO, realigner and response register of one read-DMA requester.
-// Function: a beat granted by the reorder-buffer read arbiter lands here one cycle later (RAM
-//   data with the beat's registered record) in a 3-entry FIFO covered by 3 landing credits.
-//   The realigner rotates each beat right by the range's byte offset and merges it with the
-//   previous rotated beat, so byte 0 of the range leaves at bit 0; a range without spill ends
-//   with one beat from the held beat alone. An error beat leaves as one beat with rsp_err,
-//   rsp_last and no bytes.
-// Latency: RAM read cycle n, landing n+1, response register loaded in n+2 (visible n+3).
+// Function: a beat granted by the reorder-buffer read arbiter lands here two cycles later
+//   (RAM data already rotated right by the range's byte offset on the shared read path, with
+//   the beat's record) in a LandDepth-entry FIFO covered by as many landing credits, taken at
+//   the grant; with the FIFO empty the realigner takes the landing beat directly, and the
+//   FIFO is written only when it does not. The realigner merges each rotated beat with the
+//   previous one, so byte 0 of the range leaves at bit 0; a range without spill ends with one
+//   beat from the held beat alone. An error beat leaves as one beat with rsp_err, rsp_last
+//   and no bytes.
+// Latency: grant cycle n, RAM read n+1, landing n+2, response register loaded at the end of
+//   n+2 when the FIFO is empty (visible n+3). Credit take to reuse: 3 cycles (the credit of a
+//   beat taken directly returns at n+2), so LandDepth = 3 keeps one beat a cycle.
 // Handshakes: grant_i only while land_ok_o; rsp_* AXI-style from registers. flush_i clears the
 //   response register and the held state and discards landing beats, returning their credits.
 module amp_rdma_align #(
@@ -21,17 +25,19 @@ module amp_rdma_align #(
     input  logic              rst_ni,
     // Abort in progress
     input  logic              flush_i,
-    // Reorder-buffer read granted for this requester, with the beat's record
+    // Reorder-buffer read granted for this requester (takes a landing credit)
     input  logic              grant_i,
-    input  logic              beat_first_i,
-    input  logic              beat_last_i,
-    input  logic [       1:0] beat_err_i,
-    input  logic [  OffW-1:0] beat_off_i,
-    input  logic [ TailW-1:0] beat_tail_i,
-    input  logic              beat_spill_i,
     output logic              land_ok_o,
-    // Reorder-buffer read data (valid in the cycle after the grant)
-    input  logic [ DataW-1:0] ram_data_i,
+    // Landing beat: rotated reorder-buffer data with the beat's record, two cycles after the
+    // grant
+    input  logic              land_valid_i,
+    input  logic              land_first_i,
+    input  logic              land_last_i,
+    input  logic [       1:0] land_err_i,
+    input  logic [  OffW-1:0] land_off_i,
+    input  logic [ TailW-1:0] land_tail_i,
+    input  logic              land_spill_i,
+    input  logic [ DataW-1:0] land_data_i,
     // Response to the requester
     output logic              rsp_valid_o,
     input  logic              rsp_ready_i,
@@ -63,15 +69,15 @@ module amp_rdma_align #(
     $fatal(1, "amp_rdma_align: record width mismatch");
   end
 
-  logic                                 land_v_q;
-  beat_meta_t                           land_meta_q;
-  beat_meta_t                           grant_meta;
+  beat_meta_t                           land_meta;
   logic                                 lf_rd_valid;
   logic                                 lf_rd_ready;
   logic       [              LandW-1:0] lf_rd_data;
   logic                                 unused_lf_wr_ready;
   logic       [$clog2(LandDepth+1)-1:0] unused_lf_level;
   logic       [$clog2(LandDepth+1)-1:0] crd_count;
+  logic                                 lf_wr_valid;
+  logic                                 in_valid;
   beat_meta_t                           in_meta;
   logic       [              DataW-1:0] in_data;
 
@@ -99,26 +105,13 @@ module amp_rdma_align #(
   logic       [                    1:0] o_err_d;
   logic       [                    1:0] o_err_q;
 
-  // Stage D0 -> D1: the granted beat's record waits one cycle for the RAM data
   always_comb begin
-    grant_meta.first = beat_first_i;
-    grant_meta.last  = beat_last_i;
-    grant_meta.err   = beat_err_i;
-    grant_meta.off   = beat_off_i;
-    grant_meta.tail  = beat_tail_i;
-    grant_meta.spill = beat_spill_i;
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      land_v_q <= 1'b0;
-    end else begin
-      land_v_q <= grant_i;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (grant_i) land_meta_q <= grant_meta;
+    land_meta.first = land_first_i;
+    land_meta.last  = land_last_i;
+    land_meta.err   = land_err_i;
+    land_meta.off   = land_off_i;
+    land_meta.tail  = land_tail_i;
+    land_meta.spill = land_spill_i;
   end
 
   // Landing FIFO: credits equal its depth, so a landing beat always finds room.
@@ -128,9 +121,9 @@ module amp_rdma_align #(
   ) u_land_fifo (
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
-      .wr_valid_i(land_v_q),
+      .wr_valid_i(lf_wr_valid),
       .wr_ready_o(unused_lf_wr_ready),
-      .wr_data_i ({land_meta_q, ram_data_i}),
+      .wr_data_i ({land_meta, land_data_i}),
       .rd_valid_o(lf_rd_valid),
       .rd_ready_i(lf_rd_ready),
       .rd_data_o (lf_rd_data),
@@ -143,25 +136,26 @@ module amp_rdma_align #(
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .take_i (grant_i),
-      .give_i (lf_rd_valid && lf_rd_ready),
+      .give_i (pop),
       .avail_o(land_ok_o),
       .count_o(crd_count)
   );
 
+  // Input of the realigner: the FIFO's head, or with the FIFO empty the landing beat itself,
+  // which is then written into the FIFO only if it is not taken. The FIFO is never written
+  // when full: the credits cover every beat held or on its way.
   always_comb begin
-    in_meta = beat_meta_t'(lf_rd_data[LandW-1:DataW]);
-    in_data = lf_rd_data[DataW-1:0];
+    in_valid    = lf_rd_valid || land_valid_i;
+    in_meta     = lf_rd_valid ? beat_meta_t'(lf_rd_data[LandW-1:DataW]) : land_meta;
+    in_data     = lf_rd_valid ? lf_rd_data[DataW-1:0] : land_data_i;
+    lf_rd_ready = pop && lf_rd_valid;
+    lf_wr_valid = land_valid_i && !(pop && !lf_rd_valid);
   end
 
-  // Extraction network: byte rotation right by the offset (one level per offset bit), then a
-  // merge that takes bytes 0 .. DB-off-1 from the held beat and the rest from this one.
+  // Merge: bytes 0 .. DB-off-1 from the held rotated beat, the rest from this one (rotated on
+  // the shared read path, amp_rdma).
   always_comb begin
-    rot = in_data;
-    for (int unsigned k = 0; k < OffW; k++) begin
-      if (in_meta.off[k]) begin
-        rot = (rot >> (8 * (1 << k))) | (rot << (DataW - 8 * (1 << k)));
-      end
-    end
+    rot       = in_data;
     low_bytes = {DataBytes{1'b1}} >> in_meta.off;
     for (int unsigned b = 0; b < DataBytes; b++) begin
       low_bits[8*b+:8] = {8{low_bytes[b]}};
@@ -181,7 +175,7 @@ module amp_rdma_align #(
     o_last_d   = 1'b0;
     o_err_d    = amp_pkg::RespOkay;
     if (flush_i) begin
-      pop        = lf_rd_valid;
+      pop        = in_valid;
       tailbeat_d = 1'b0;
     end else if (tailbeat_q) begin
       // Last beat of a range without spill: from the held beat alone; no input taken
@@ -192,7 +186,7 @@ module amp_rdma_align #(
         o_last_d   = 1'b1;
         tailbeat_d = 1'b0;
       end
-    end else if (lf_rd_valid) begin
+    end else if (in_valid) begin
       if (in_meta.err != amp_pkg::RespOkay) begin
         // Error beat: ends the range, no bytes
         if (o_free) begin
@@ -233,7 +227,6 @@ module amp_rdma_align #(
         tailbeat_d = in_meta.last && !in_meta.spill;
       end
     end
-    lf_rd_ready = pop;
   end
 
   always_comb begin
