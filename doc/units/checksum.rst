@@ -4,8 +4,9 @@ CRC-32 and Adler-32 unit
 ``rtl/feed/amp_cksum.sv`` computes the CRC-32 (gzip specification, section 8: reflected generator
 0xEDB88320, initial value and final XOR 0xFFFFFFFF) and the Adler-32 (zlib specification, section 8.2:
 modulus 65521, ``s1`` starting at 1, ``s2`` at 0, value ``s2 * 65536 + s1``) of one byte
-stream, taking up to ``Bytes`` bytes a cycle. The compression feeder uses ``Bytes = D/8``
-(32 in the server configuration, 16 in bring-up); the inflate path uses ``Bytes = 16``.
+stream, taking up to ``Bytes`` bytes a cycle. The compression feeder uses ``Bytes = W``, its
+lane's width (8 in the server configuration, 4 in bring-up), and takes the lane beats' segment
+bytes (``doc/units/segment_scheduler.rst``); the inflate path uses ``Bytes = 16``.
 
 Ports
 -----
@@ -163,13 +164,13 @@ Handshake and latency
 * ``req_ready_o`` is high when no combine is in progress and no result is held, and low from
   the cycle after a request is taken until the cycle after its result is taken. One combine is
   in flight at a time.
-* A request taken in cycle ``t`` gives ``res_valid_o`` high from cycle ``t + 33`` on, for every
+* A request taken in cycle ``t`` gives ``res_valid_o`` high from cycle ``t + 65`` on, for every
   length and value (fixed latency). ``res_crc_o`` and ``res_adler_o`` are stable while
   ``res_valid_o`` is high. The result is taken in a cycle with ``res_valid_o`` and
   ``res_ready_i`` both high; ``res_valid_o`` is low in the next cycle and ``req_ready_o`` high.
 * ``clear_i`` returns the unit to idle in the next cycle (``req_ready_o`` high, ``res_valid_o``
   low); a request offered together with ``clear_i`` is not taken.
-* Throughput: one combine per 34 cycles when results are taken at once. A job needs one combine
+* Throughput: one combine per 66 cycles when results are taken at once. A job needs one combine
   per segment after the first, and segments are at least 64 KiB apart, so the unit is never the
   limit.
 
@@ -177,18 +178,22 @@ Method and pipeline at 2 ns
 ---------------------------
 
 * CRC-32: a constant table ``T[k] = x**(8 * 2**k) mod P`` for ``k = 0 .. 31``, computed at
-  elaboration by a constant function (repeated squaring from ``x**8``). Over 32 cycles the
-  accumulator, loaded with ``crc(A)``, is multiplied by ``T[k]`` in cycle ``k`` when bit ``k`` of
-  ``n`` is set, and kept otherwise. Each step is one carry-less 32x32 product and its reduction
-  modulo ``P`` (an AND plane and two XOR trees of about 6 levels each). ``crc(B)`` is XORed in
-  at the output.
-* Adler-32, in the same 32 cycles: ``r`` by folding ``n`` twice (``2**16 = 15 mod 65521``) and
-  one conditional subtraction; ``s1a - 1`` modulo 65521; the 16x16 product ``r * (s1a - 1)`` in
-  its own stage; two folds and a conditional subtraction of the product; the sums of the halves,
-  each reduced by conditional subtractions. No ``%`` or ``/`` operator.
+  elaboration by a constant function (repeated squaring from ``x**8``). Over 32 steps of two
+  cycles the accumulator, loaded with ``crc(A)``, is multiplied by ``T[k]`` in step ``k`` when
+  bit ``k`` of ``n`` is set, and kept otherwise. The first cycle of a step registers the
+  carry-less 32x32 product (an AND plane and an XOR tree of about 5 levels) of the accumulator
+  and ``T[k]``, itself registered a step ahead so that no table select precedes the AND
+  plane; the second reduces the 63-bit product modulo ``P`` (an XOR tree of about 5 levels over
+  constant masks) and writes it back when the low bit of ``n``, shifted right once a step, is
+  set. ``crc(B)`` is XORed in at the output.
+* Adler-32, in the first 10 of those 64 cycles: ``r`` by folding ``n`` twice (``2**16 = 15 mod
+  65521``) and one conditional subtraction; ``s1a - 1`` modulo 65521; the 16x16 product
+  ``r * (s1a - 1)`` as two 16x8 partial products in one cycle and their sum in the next; two
+  folds and a conditional subtraction of the product; the sums of the halves, each reduced by
+  conditional subtractions. No ``%`` or ``/`` operator.
 
-Storage: flops only (about 300: the request fields, the accumulator, the Adler stages and a
-5-bit step counter). No RAM.
+Storage: flops only (about 420: the request fields, ``T[k]``, the 63-bit product, the
+accumulator, the Adler stages and a 6-bit cycle counter). No RAM.
 
 Use in the segment scheduler
 ----------------------------
@@ -203,5 +208,8 @@ What was run: the combine unit was checked on a bench outside the project agains
 zlib (CRC-32 and Adler-32 of 60 concatenations of random bytes, and 200 random checksum pairs
 with lengths up to ``2**32 - 1`` against a software combine), latency 33 cycles on every
 request; and inside the top level by the multi-segment jobs listed in
-``doc/units/segment_scheduler.rst`` ("What was run"). It has no committed test yet and was not
-synthesized.
+``doc/units/segment_scheduler.rst`` ("What was run"). With the two-cycle steps (latency 65) the
+unit bench ``dv/tests/unit/test_cksum_comb.py`` (13 tests: values, back-to-back requests with
+and without result back-pressure, clear) passed; its latency and issue interval follow this
+page. The unit was not synthesized alone; it is inside ``amp_seg_sched_flat``, which was not
+synthesized again after the change.

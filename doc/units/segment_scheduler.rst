@@ -294,8 +294,12 @@ beat full but the range's last.
 * End: ``last`` is set on the beat that holds position ``P + S - 1``, with its byte count. An
   empty segment (``S = 0``) is one beat with ``bytes = 0`` and ``last = 1``; the same beat ends
   the input after an abort or a read error.
-* Checksum: the segment range's read beats go straight to the checksum unit (``Bytes = D/8``),
-  packed from byte 0, so the checksum sees only segment bytes at the read rate.
+* Checksum: the checksum unit is sized to the lane (``Bytes = W``) and takes the lane beats
+  as they leave (lane or literal port), without their priming bytes: a down-counter of the
+  priming bytes not yet sent (loaded with ``P``, 0 for a stored segment; a register, so the
+  skip is a compare with ``W``) gives the beat that holds position ``P - 1`` to the unit with
+  its priming bytes removed and the rest moved down to byte 0 (a ``W``-to-1 byte select). The
+  checksums are final 9 cycles after the last lane beat; the feeder's status waits for them.
 * Stored segments (``huff = stored``): the feeder reads only the segment range and sends the
   lane-width beats as literal tokens (``count = bytes``, ``in_bytes = bytes``) on its token
   output to the token buffer, which takes them instead of the match-search lane's tokens. The

@@ -4,7 +4,8 @@
 //   the returned beats back to back in a byte accumulator of 2 * DataW/8 bytes and sends them
 //   on as lane beats of W bytes: to the match-search lane (user[0] set on a beat that holds a
 //   priming byte), or, for a stored segment, as literal tokens to the token buffer. The
-//   segment range's beats also go to the CRC-32/Adler-32 unit. The beat that holds the last
+//   lane beats' segment bytes also go to the CRC-32/Adler-32 unit, which takes W bytes a
+//   cycle (the lane's rate, not the read DMA's). The beat that holds the last
 //   byte has `last`; an empty segment, or one ended by abort_i or a read error, ends with a
 //   last beat of 0 or more bytes. On abort_i or a read error the feeder pulses rd.abort and
 //   waits for rd.idle before it ends the lane input.
@@ -95,6 +96,11 @@ module amp_feeder #(
   logic                           out_last;
   logic          [LaneBytesW-1:0] out_bytes;
   logic                           ck_busy;
+  // Checksum input: the lane beat without its priming bytes
+  logic          [          15:0] prime_left_q;
+  logic          [LaneBytesW-1:0] ck_skip;
+  logic          [LaneBytesW-1:0] ck_bytes;
+  logic          [       W*8-1:0] ck_data;
   logic                           rsp_space;
 
   // Accumulator
@@ -304,16 +310,36 @@ module amp_feeder #(
     if (out_fire || rsp_take) acc_q <= acc_d;
   end
 
-  // Checksums of the segment range's bytes (the priming range is open until its last beat).
+  // Checksums of the segment range's bytes. The lane beats carry the priming bytes first:
+  // prime_left_q counts those not yet sent (none for a stored segment, which reads no priming
+  // range), so the beat that holds the last priming bytes gives the checksum unit only the
+  // bytes above them, moved down to byte 0. The count is a register, so the skip is a compare
+  // with W and the move a W-to-1 byte select.
+  always_comb begin
+    ck_skip  = (prime_left_q >= 16'(W)) ? LaneBytesW'(W) : LaneBytesW'(prime_left_q);
+    ck_bytes = (out_bytes > ck_skip) ? out_bytes - ck_skip : '0;
+    ck_data  = acc_q[W*8-1:0] >> {ck_skip, 3'b000};
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      prime_left_q <= '0;
+    end else if (seg_fire) begin
+      prime_left_q <= (seg.seg.huff == HuffStored) ? '0 : seg.seg.prime_len;
+    end else if (out_fire) begin
+      prime_left_q <= prime_left_q - 16'((out_bytes > ck_skip) ? ck_skip : out_bytes);
+    end
+  end
+
   amp_cksum #(
-      .Bytes(DB)
+      .Bytes(W)
   ) u_cksum (
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
       .clear_i   (seg_fire),
-      .in_valid_i(rsp_take && !prime_open_q),
-      .in_data_i (rsp_masked),
-      .in_bytes_i(rd.rsp_bytes),
+      .in_valid_i(out_fire),
+      .in_data_i (ck_data),
+      .in_bytes_i(ck_bytes),
       .crc_o     (crc_o),
       .adler_o   (adler_o),
       .busy_o    (ck_busy)
