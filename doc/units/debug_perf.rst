@@ -139,11 +139,28 @@ in the last.
 Counting. A counter counts its source while PERF_CTRL.ENABLE is 1 and FREEZE is 0; the
 increments of each cycle are summed without back-pressure (nothing is sampled, nothing waits).
 Pipeline from the event to the count: the source unit's register, the fan-in register, the
-select register (one per counter, a multiplexer over the source vector by the stored index),
+select register (one per counter, a multiplexer over the source vector by the stored index,
+split by increment bit below),
 the low-half add (32 bits plus the increment, carry registered) and the high-half add of the
 carry in the next cycle. An event is therefore in the counter 5 cycles after its handshake;
 ENABLE, FREEZE and CLEAR act on the select stage, so an event within 3 cycles of a change of
 ENABLE or FREEZE can fall on either side of it.
+
+Select by increment bit. Most sources carry one bit a cycle; only the token counts (4 bits),
+the inflate symbols (2 bits) and the byte counts (6 bits) carry more. ``amp_dbg_cnt`` takes
+the bits each source can carry from ``amp_dbg_pkg::src_mask`` (by the source map and the
+configuration's lanes) and builds at elaboration two compact lists: the sources that carry
+bit 1 (58 in the server configuration) and those that carry bit 4 (the 12 byte counts). A
+counter selects bit 0 of its increment over all 128 sources, bits 1 to 3 over the first list
+and bits 4 and 5 over the second; a PERF_SEL write stores the source index and its places in
+the two lists (looked up once, for all counters, from constant tables), so each counter's
+select over the upper bits spans only the sources that have them. The counts are the same
+as with a full 6-bit select of every source (a source's bits outside its width are 0).
+
+Lane events. Each compression lane's token counts (TOKENS_LIT, TOKENS_MATCH and the eight
+MATCH_LEN_BIN bins, ``rtl/cmp/amp_cmp_path.sv``) are popcounts of one-hot vectors over the
+beat's tokens (taken, a match, the match's bin), each a balanced adder tree of ``log2(W)``
+levels, not a chain of ``W`` conditional increments per bin.
 
 Snapshot. PERF_CTRL.SNAPSHOT copies every counter (both halves and the pending carry) in the
 same cycle into its snapshot; PERF_CNT[n].LO and HI read the snapshot (HI adds the copied
@@ -400,7 +417,7 @@ Array                           Size (server; bring-up)               Kind
 =============================== ===================================== =======================
 counters, snapshots             48 x 64 and 48 x 65 bits; 8 x 64,     flops (each array below
                                 8 x 65                                the macro threshold)
-source indices, PERF_SEL words  48 x 7, 48 x 16 bits                  flops
+source indices, PERF_SEL words  48 x (7 + 6 + 4), 48 x 16 bits        flops
 source vector                   128 x 6 bits                          flops (fan-in register)
 on-chip trace                   512 x 64 bits (4 KiB); 256 x 64       ``amp_ram_2p`` (macro)
 read-latency stamps             64 x 16 bits, 64 x 2 bits of age      ``amp_ram_2p`` (flops); flops
@@ -455,7 +472,14 @@ only. ``make synth SYNTH_TOP=amp_dbg_flat CONFIG=1`` (bring-up configuration, sl
 2 ns clock with 20% of the period as port delay, ``syn/unit.sdc``): 34,100 cells, 5,577
 flops, 2 ``fakeregfile_128x64``; worst setup slack +876.6 ps, total negative slack 0.
 ``CONFIG=0`` (server): 101,531 cells, 12,028 flops, 4 ``fakeregfile_128x64``; worst setup
-slack +929.6 ps, total negative slack 0.
+slack +929.6 ps, total negative slack 0. Those figures are of the counters' full selects (48
+selects of 128 sources of 6 bits). A first attempt at narrowing them ANDed each source with
+its constant bit mask in front of the same selects: ``make synth SYNTH_TOP=amp_dbg_flat
+CONFIG=0`` then gave 104,309 cells, 12,179 flops, 4 ``fakeregfile_128x64``, +922.9 ps (the
+flow does not fold the constant leaves out of the select trees). The selects by increment
+bit with compact lists (above) replace it; they were not synthesized (the run was stopped on
+a machine short of memory), so this page has no figure for the current counters, in either
+configuration.
 
 Tests of the debug window's hash table, the counters' wrap, the cost and the rules under
 review (written from this page, ``doc/registers.rst`` and the lane pages, apart from the RTL):

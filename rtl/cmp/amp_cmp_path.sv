@@ -77,6 +77,21 @@ module amp_cmp_path #(
     return bin;
   endfunction
 
+  // Tokens of a beat that are set in v, as a balanced adder tree (log2(W) levels), not a
+  // chain of W conditional increments.
+  localparam int unsigned PopLeaves = 1 << $clog2(W);
+
+  function automatic logic [EvtTokW-1:0] popcount(input logic [W-1:0] v);
+    logic [2*PopLeaves-1:1][EvtTokW-1:0] node;
+    for (int unsigned i = 0; i < PopLeaves; i++) begin
+      node[PopLeaves+i] = (i < W) ? EvtTokW'(v[i]) : '0;
+    end
+    for (int unsigned i = PopLeaves - 1; i >= 1; i--) begin
+      node[i] = node[2*i] + node[2*i+1];
+    end
+    return node[1];
+  endfunction
+
   logic     [NumLanes-1:0][NumUnits-1:0] seg_valid;
   logic     [NumLanes-1:0][NumUnits-1:0] seg_ready;
   amp_seg_t [NumLanes-1:0]               seg_cmd;
@@ -338,24 +353,33 @@ module amp_cmp_path #(
     amp_cmp_lane_evt_t evt_d;
     amp_cmp_lane_evt_t evt_q;
 
+    // Per token of the beat: taken, a match, and the match's length bin (one-hot); each count
+    // is a popcount of one of these vectors.
+    logic [W-1:0] tok_take;
+    logic [W-1:0] tok_is_match;
+    logic [W-1:0] tok_is_lit;
+    logic [EvtLenBins-1:0][W-1:0] tok_in_bin;
+
     always_comb begin
-      logic tok_fire;
-      tok_fire = lane_tok.valid && lane_tok.ready;
-      evt_d    = '0;
+      tok_in_bin = '0;
+      for (int unsigned t = 0; t < W; t++) begin
+        tok_take[t] = lane_tok.valid && lane_tok.ready && (CountW'(t) < lane_tok.count);
+        tok_is_match[t] = tok_take[t] && lane_tok.tok[t].is_match;
+        tok_is_lit[t] = tok_take[t] && !lane_tok.tok[t].is_match;
+        tok_in_bin[len_bin(lane_tok.tok[t].len_lit)][t] = tok_is_match[t];
+      end
+    end
+
+    always_comb begin
+      evt_d = '0;
       if (lane_in.valid && lane_in.ready && !lane_in.user[0]) begin
         evt_d.bytes_in = EvtBytesW'(lane_in.bytes);
       end
       if (wr[l].dat_valid && wr[l].dat_ready) evt_d.bytes_out = EvtBytesW'(wr[l].dat_bytes);
-      for (int unsigned t = 0; t < W; t++) begin
-        if (tok_fire && CountW'(t) < lane_tok.count) begin
-          if (lane_tok.tok[t].is_match) begin
-            evt_d.tok_match = evt_d.tok_match + 1'b1;
-            evt_d.len_bin[len_bin(lane_tok.tok[t].len_lit)] =
-                evt_d.len_bin[len_bin(lane_tok.tok[t].len_lit)] + 1'b1;
-          end else begin
-            evt_d.tok_lit = evt_d.tok_lit + 1'b1;
-          end
-        end
+      evt_d.tok_match = popcount(tok_is_match);
+      evt_d.tok_lit   = popcount(tok_is_lit);
+      for (int unsigned b = 0; b < EvtLenBins; b++) begin
+        evt_d.len_bin[b] = popcount(tok_in_bin[b]);
       end
       evt_d.bank_drops = EvtTokW'(lane_drops);
       if (htab[l].valid && htab[l].ready && htab[l].kind == HtabInfo) begin

@@ -390,9 +390,10 @@ module amp_dbg #(
   assign cnt_rd_en = rd && cnt_hit;
 
   amp_dbg_cnt #(
-      .NumCnt(NumCnt),
-      .NumSrc(NumSrc),
-      .IncW  (IncW)
+      .NumCnt (NumCnt),
+      .NumSrc (NumSrc),
+      .IncW   (IncW),
+      .SrcMask(amp_dbg_pkg::src_mask(Config))
   ) u_cnt (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),

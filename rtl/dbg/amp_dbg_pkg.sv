@@ -42,6 +42,56 @@ package amp_dbg_pkg;
   localparam int unsigned InfStallDecode = 4;
   localparam int unsigned InfStallCopy = 5;
 
+  // Increment bits each source can carry, by the map above (a byte count EvtBytesW bits, a
+  // token count EvtTokW, a symbol count EvtInfSymW, every other event 1; an unused index and
+  // a lane that configuration cfg lacks, none). The counters' source selects are built only
+  // over these bits: a bit no source at that place carries is a constant 0 there, which
+  // synthesis removes from every counter's select.
+  localparam int unsigned MaskW = amp_pkg::EvtBytesW;
+
+  typedef logic [NumSrc-1:0][MaskW-1:0] src_mask_t;
+
+  function automatic logic [MaskW-1:0] bits_mask(input int unsigned bits);
+    return MaskW'((1 << bits) - 1);
+  endfunction
+
+  function automatic src_mask_t src_mask(input int unsigned cfg);
+    src_mask_t   mask;
+    int unsigned lane;
+    int unsigned off;
+    for (int unsigned s = 0; s < NumSrc; s++) begin
+      mask[s] = '0;
+      if (s >= SrcCycles && s <= SrcWrErrors) begin
+        mask[s] = bits_mask(1);
+      end else if (s >= SrcCmpBase && s < SrcInfBase) begin
+        lane = (s - SrcCmpBase) / SrcCmpStride;
+        off  = s - SrcCmpBase - lane * SrcCmpStride;
+        if (lane < amp_cfg_pkg::num_cmp_lanes(cfg)) begin
+          if (off == CmpBytesIn || off == CmpBytesOut) begin
+            mask[s] = bits_mask(amp_pkg::EvtBytesW);
+          end else if (off < CmpBlkStored) begin
+            mask[s] = bits_mask(amp_pkg::EvtTokW);
+          end else if (off < CmpStall + amp_pkg::EvtCmpStalls) begin
+            mask[s] = bits_mask(1);
+          end
+        end
+      end else if (s >= SrcInfBase) begin
+        lane = (s - SrcInfBase) / SrcInfStride;
+        off  = s - SrcInfBase - lane * SrcInfStride;
+        if (lane < amp_cfg_pkg::num_inf_lanes(cfg)) begin
+          if (off == InfBytesIn || off == InfBytesOut) begin
+            mask[s] = bits_mask(amp_pkg::EvtBytesW);
+          end else if (off == InfSymbols) begin
+            mask[s] = bits_mask(amp_pkg::EvtInfSymW);
+          end else begin
+            mask[s] = bits_mask(1);
+          end
+        end
+      end
+    end
+    return mask;
+  endfunction
+
   // PERF_SEL.EVENT encodings (register map, amp_perf_event_e)
   typedef enum logic [7:0] {
     EvNone          = 8'h00,
