@@ -354,6 +354,19 @@ Pre-placement timing at the slow corner, 500 MHz, with 400 ps of delay on every 
   lookup of its head burst, the read arbiter and the read-address multiplexer into the address
   pins of the 16 reorder-buffer macros; about 540 ps of it is the unbuffered 16-macro fan-out of
   the address, which placement buffers.
+* Later, with 12 requesters (the encoders' re-read and the output mover added), the same target
+  gave 191,501 cells (24,384 flops, most of them the requesters' FIFOs and registers) and a
+  worst slack of -192.5 ps on that read path: a requester's burst order FIFO head, the 64-entry
+  received-count lookup, the 12-way read arbiter and the address select into the 16 macros in
+  one cycle. The read grant is now registered before the RAM read (D0/D1 above) and the byte
+  rotation is shared, one network instead of twelve. ``make synth SYNTH_TOP=amp_rdma_flat
+  CONFIG=0`` was started on this RTL but had not finished its technology mapping after more
+  than an hour on a machine shared by many builds (load above 40 on 8 cores, memory nearly
+  exhausted), so there is no figure for it yet, nor for ``CONFIG=1``. By the flop count the
+  change saves the eleven extra rotation networks (about 1,280 multiplexers each) and adds
+  about 300 flops of read-path registers: the unit stays far above the 117,000 cells of its
+  11-requester figure; the per-requester FIFOs and registers (landing FIFO, held beat,
+  response register, burst order FIFO) are still in flops.
 * The write DMA (``amp_wdma_flat``) was not synthesized for this release.
 
 The bring-up configuration was not synthesized alone.
