@@ -364,8 +364,8 @@ Pre-placement timing at the slow corner, 500 MHz, with 400 ps of delay on every 
   than an hour on a machine shared by many builds (load above 40 on 8 cores, memory nearly
   exhausted), so there is no figure for it yet, nor for ``CONFIG=1``. By the flop count the
   change saves the eleven extra rotation networks (about 1,280 multiplexers each) and adds
-  about 300 flops of read-path registers: the unit stays far above the 117,000 cells of its
-  11-requester figure; the per-requester FIFOs and registers (landing FIFO, held beat,
+  about 300 flops of read-path registers: the unit is expected to stay far above the 117,000
+  cells of the earlier figure; the per-requester FIFOs and registers (landing FIFO, held beat,
   response register, burst order FIFO) are still in flops.
 * The write DMA (``amp_wdma_flat``) was not synthesized for this release.
 
