@@ -363,8 +363,9 @@ Pre-placement timing at the slow corner, 500 MHz, with 400 ps of delay on every 
   CONFIG=0`` was started on this RTL but had not finished its technology mapping after more
   than an hour on a machine shared by many builds (load above 40 on 8 cores, memory nearly
   exhausted), so there is no figure for it yet, nor for ``CONFIG=1``. By the flop count the
-  change saves the eleven extra rotation networks (about 1,280 multiplexers each) and adds
-  about 300 flops of read-path registers: the unit is expected to stay far above the 117,000
+  change saves the eleven extra rotation networks (about 1,280 multiplexers each) and the
+  requesters' landing-record registers (13 flops each), and adds about 45 flops of shared
+  read-path registers: the unit is expected to stay far above the 117,000
   cells of the earlier figure; the per-requester FIFOs and registers (landing FIFO, held beat,
   response register, burst order FIFO) are still in flops.
 * The write DMA (``amp_wdma_flat``) was not synthesized for this release.
