@@ -34,7 +34,16 @@ module amp_huff_builder
   localparam int unsigned NumWords = (NumBins + K - 1) / K;
   localparam int unsigned WordW = $clog2(NumWords);
   localparam int unsigned EntryW = CodeW + LenW;
-  localparam int unsigned SlAddrW = $clog2(2 * NumBins);
+  // Sorted-leaf RAM: leaf pairs, a slot of LitBins / 2 literal/length and (NumBins - LitBins)
+  // / 2 distance pairs per request.
+  localparam int unsigned SlLitPairs = LitBins / 2;
+  localparam int unsigned SlSlotPairs = SlLitPairs + (NumBins - LitBins) / 2;
+  localparam int unsigned SlAddrW = $clog2(2 * SlSlotPairs);
+  localparam int unsigned LeafW = FreqW + BinW;
+  // Leaf pairs between the merger and the tree: a whole request's pairs and more, so the
+  // merger runs ahead into the next request while the tree finishes one.
+  localparam int unsigned PairDepth = 256;
+  localparam int unsigned PairW = 2 + 2 * LeafW;
   localparam int unsigned CodeAddrW = $clog2(2 * NumLanes * NumWords);
   localparam int unsigned RleAddrW = $clog2(2 * NumLanes * RleWords);
   localparam int unsigned HdrAddrW = $clog2(2 * NumLanes * HdrWords);
@@ -43,6 +52,9 @@ module amp_huff_builder
 
   if (!amp_cfg_pkg::config_valid(Config)) begin : gen_check_config
     $fatal(1, "amp_huff_builder: unknown Config %0d", Config);
+  end
+  if ((LitBins % 2) != 0 || ((NumBins - LitBins) % 2) != 0) begin : gen_check_pairs
+    $fatal(1, "amp_huff_builder: the sorted-leaf pairs need even code sizes");
   end
   if (NumLanes > (1 << LaneW)) begin : gen_check_lanes
     $fatal(1, "amp_huff_builder: at most %0d lanes", 1 << LaneW);
@@ -208,40 +220,97 @@ module amp_huff_builder
     logic [CountW-1:0] m;
   } m2d_t;
 
-  logic                         tree_leaf_valid;
-  logic                         tree_leaf_ready;
-  logic                         sl_wr;
-  logic           [ CountW-1:0] sl_wr_idx;
-  logic           [  FreqW-1:0] sl_wr_freq;
-  logic           [   BinW-1:0] sl_wr_sym;
-  logic                         tree_res_valid;
-  logic                         tree_res_ready;
-  amp_huff_bits_t               tree_bits;
-  logic           [ CountW-1:0] tree_leaves;
-  logic                         tree_busy;
-  logic                         s2_code_q;  // tree in progress: 0 literal/length, 1 distance
-  logic                         s2_slot_q;
-  logic                         leaf_hold;
-  logic                         m2l_wr_valid;
-  logic                         m2l_wr_ready;
-  m2l_t                         m2l_wr_data;
-  logic                         m2l_valid;
-  m2l_t                         m2l_data;
-  logic           [        1:0] m2l_level;
-  logic                         m2d_wr_valid;
-  logic                         m2d_wr_ready;
-  m2d_t                         m2d_wr_data;
-  logic                         m2d_valid;
-  m2d_t                         m2d_data;
-  logic           [        1:0] m2d_level;
-  logic                         m2_ready;
-  logic           [SlAddrW-1:0] sl_wr_addr;
+  logic tree_leaf_valid;
+  logic tree_leaf_ready;
+  logic sl_wr;
+  logic sl_wr_two;
+  logic [CountW-1:0] sl_wr_idx;
+  logic [1:0][FreqW-1:0] sl_wr_freq;
+  logic [1:0][BinW-1:0] sl_wr_sym;
+  logic hold_valid_q;  // leaf 0 of a pair, waiting for leaf 1
+  logic [FreqW-1:0] hold_freq_q;
+  logic [BinW-1:0] hold_sym_q;
+  logic pf_wr_valid;
+  logic pf_wr_ready;
+  logic [PairW-1:0] pf_wr_data;
+  logic pf_valid;
+  logic pf_ready;
+  logic [PairW-1:0] pf_data;
+  logic [$clog2(PairDepth+1)-1:0] pf_level;
+  logic pf_last;
+  logic pf_two;
+  logic [1:0][FreqW-1:0] pf_freq;
+  logic [1:0][BinW-1:0] pf_sym;
+  logic tree_res_valid;
+  logic tree_res_ready;
+  amp_huff_bits_t tree_bits;
+  logic [CountW-1:0] tree_leaves;
+  logic tree_busy;
+  logic s2_code_q;  // tree in progress: 0 literal/length, 1 distance
+  logic s2_slot_q;
+  logic leaf_hold;
+  logic m2l_wr_valid;
+  logic m2l_wr_ready;
+  m2l_t m2l_wr_data;
+  logic m2l_valid;
+  m2l_t m2l_data;
+  logic [1:0] m2l_level;
+  logic m2d_wr_valid;
+  logic m2d_wr_ready;
+  m2d_t m2d_wr_data;
+  logic m2d_valid;
+  m2d_t m2d_data;
+  logic [1:0] m2d_level;
+  logic m2_ready;
+  logic [SlAddrW-1:0] sl_wr_addr;
+
+  // Leaf pairs: the merger's leaves, two a word (a code's last word may hold one), into a
+  // RAM FIFO that holds more than a request, so the merger goes on with the next request
+  // while the tree, which takes up to two leaves a cycle, is still on this one.
+  always_comb begin
+    pf_wr_valid = leaf_valid && (hold_valid_q || leaf_last);
+    leaf_ready = pf_wr_ready || (!hold_valid_q && !leaf_last);
+    pf_wr_data  = hold_valid_q ? {leaf_last, 1'b1, leaf_freq, leaf_sym, hold_freq_q, hold_sym_q}
+                               : {leaf_last, 1'b0, {LeafW{1'b0}}, leaf_freq, leaf_sym};
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      hold_valid_q <= 1'b0;
+    end else if (leaf_valid && leaf_ready) begin
+      hold_valid_q <= !hold_valid_q && !leaf_last;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (leaf_valid && leaf_ready && !hold_valid_q) begin
+      hold_freq_q <= leaf_freq;
+      hold_sym_q  <= leaf_sym;
+    end
+  end
+
+  amp_fifo_ram #(
+      .Width(PairW),
+      .Depth(PairDepth)
+  ) u_pair_fifo (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .wr_valid_i(pf_wr_valid),
+      .wr_ready_o(pf_wr_ready),
+      .wr_data_i (pf_wr_data),
+      .rd_valid_o(pf_valid),
+      .rd_ready_i(pf_ready),
+      .rd_data_o (pf_data),
+      .level_o   (pf_level)
+  );
+
+  assign {pf_last, pf_two, pf_freq[1], pf_sym[1], pf_freq[0], pf_sym[0]} = pf_data;
 
   // A request's leaves enter only while its leaf-RAM slot is free: the lengths stage has
   // released the request two back (two literal/length results held means it has not).
-  assign leaf_hold       = !s2_code_q && (m2l_level == 2'd2);
-  assign tree_leaf_valid = leaf_valid && !leaf_hold;
-  assign leaf_ready      = tree_leaf_ready && !leaf_hold;
+  assign leaf_hold = !s2_code_q && (m2l_level == 2'd2);
+  assign tree_leaf_valid = pf_valid && !leaf_hold;
+  assign pf_ready = tree_leaf_ready && !leaf_hold;
 
   amp_huff_tree #(
       .MaxLeaves(LitBins),
@@ -255,10 +324,12 @@ module amp_huff_builder
       .rst_ni      (rst_ni),
       .leaf_valid_i(tree_leaf_valid),
       .leaf_ready_o(tree_leaf_ready),
-      .leaf_freq_i (leaf_freq),
-      .leaf_sym_i  (leaf_sym),
-      .leaf_last_i (leaf_last),
+      .leaf_two_i  (pf_two),
+      .leaf_freq_i (pf_freq),
+      .leaf_sym_i  (pf_sym),
+      .leaf_last_i (pf_last),
       .sl_valid_o  (sl_wr),
+      .sl_two_o    (sl_wr_two),
       .sl_idx_o    (sl_wr_idx),
       .sl_freq_o   (sl_wr_freq),
       .sl_sym_o    (sl_wr_sym),
@@ -323,33 +394,47 @@ module amp_huff_builder
       .level_o   (m2d_level)
   );
 
-  // Sorted-leaf RAM: two request slots, each with the literal/length leaves at 0 and the
-  // distance leaves at 286.
+  // Sorted-leaf RAM: two request slots, each with the literal/length leaf pairs at 0 and the
+  // distance leaf pairs at SlLitPairs. Every pair the tree takes but a code's last starts at
+  // an even position, so a pair is one word (leaf 0 in the low half); a code's last single
+  // leaf leaves the high half unused.
   function automatic logic [SlAddrW-1:0] sl_addr(input logic slot, input logic is_dist,
                                                  input logic [CountW-1:0] idx);
-    return (slot ? SlAddrW'(NumBins) : '0) + (is_dist ? SlAddrW'(LitBins) : '0) + SlAddrW'(idx);
+    return (slot ? SlAddrW'(SlSlotPairs) : '0) + (is_dist ? SlAddrW'(SlLitPairs) : '0) +
+           SlAddrW'(idx >> 1);
   endfunction
 
-  logic                  sl_rd_en;
-  logic                  sl_rd_dist;
-  logic [    CountW-1:0] sl_rd_idx;
-  logic [FreqW+BinW-1:0] sl_rd_data;
-  logic                  s3_slot_q;
+  logic                         sl_rd_en;
+  logic                         sl_rd_dist;
+  logic [CountW-1:0]            sl_rd_idx;
+  logic [       1:0][LeafW-1:0] sl_rd_pair;
+  logic                         sl_rd_half_q;
+  logic [ LeafW-1:0]            sl_rd_data;
+  logic                         s3_slot_q;
+  logic                         unused_sl_two;
 
-  assign sl_wr_addr = sl_addr(s2_slot_q, s2_code_q, sl_wr_idx);
+  assign sl_wr_addr    = sl_addr(s2_slot_q, s2_code_q, sl_wr_idx);
+  assign unused_sl_two = sl_wr_two;
 
   amp_ram_2p #(
-      .Words(2 * NumBins),
-      .DataW(FreqW + BinW)
+      .Words(2 * SlSlotPairs),
+      .DataW(2 * LeafW)
   ) u_sl_ram (
       .clk_i    (clk_i),
       .rd_en_i  (sl_rd_en),
       .rd_addr_i(sl_addr(s3_slot_q, sl_rd_dist, sl_rd_idx)),
-      .rd_data_o(sl_rd_data),
+      .rd_data_o(sl_rd_pair),
       .wr_en_i  (sl_wr),
       .wr_addr_i(sl_wr_addr),
-      .wr_data_i({sl_wr_freq, sl_wr_sym})
+      .wr_data_i({sl_wr_freq[1], sl_wr_sym[1], sl_wr_freq[0], sl_wr_sym[0]})
   );
+
+  // The half of the pair word that the lengths stage asked for, chosen after the read.
+  always_ff @(posedge clk_i) begin
+    if (sl_rd_en) sl_rd_half_q <= sl_rd_idx[0];
+  end
+
+  assign sl_rd_data = sl_rd_pair[sl_rd_half_q];
 
   // ---------------------------------------------------------------------------------------
   // S3: length limit and lengths into the length buffer
@@ -358,25 +443,25 @@ module amp_huff_builder
     amp_huff_req_t req;
     logic [CostW-1:0] data_cost;
     logic [1:0][MaxLen:1][CodeW-1:0] next_code;
-  } m3_t;
+  } s3_out_t;
 
-  logic            s3_lit_valid;
-  logic            s3_dist_valid;
-  logic            s3_in_ready;
-  logic            len_we;
-  logic [BinW-1:0] len_bin;
-  logic [LenW-1:0] len_val;
-  logic            s3_out_valid;
-  logic            s3_out_ready;
-  m3_t             s3_out;
-  logic            s3_busy;
-  logic            m3_valid;
-  logic            m3_ready;
-  m3_t             m3_data;
-  logic [     1:0] m3_level;
+  logic               s3_lit_valid;
+  logic               s3_dist_valid;
+  logic               s3_in_ready;
+  logic               len_we;
+  logic    [BinW-1:0] len_bin;
+  logic    [LenW-1:0] len_val;
+  logic               s3_out_valid;
+  logic               s3_out_ready;
+  s3_out_t            s3_out;
+  logic               s3_busy;
 
-  // A request starts only while its length-buffer slot is free.
-  assign s3_lit_valid  = m2l_valid && (m3_level != 2'd2);
+  // Length-buffer slots: the lengths stage writes request k + 1's slot while the code stage
+  // reads request k's. The code stage takes a request from the lengths stage's output
+  // registers when its part A starts on it, so the lengths stage holds k + 1 there until part
+  // A has handed k on (releasing its slot) and started k + 1, and starts k + 2, which reuses
+  // k's slot, only after that: no record FIFO and no level check are needed.
+  assign s3_lit_valid  = m2l_valid;
   assign s3_dist_valid = m2d_valid;
   assign m2_ready      = s3_in_ready;
 
@@ -411,21 +496,6 @@ module amp_huff_builder
     if (!rst_ni) s3_slot_q <= 1'b0;
     else if (s3_out_valid && s3_out_ready) s3_slot_q <= !s3_slot_q;
   end
-
-  amp_fifo_sync #(
-      .Width($bits(m3_t)),
-      .Depth(2)
-  ) u_m3 (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .wr_valid_i(s3_out_valid),
-      .wr_ready_o(s3_out_ready),
-      .wr_data_i (s3_out),
-      .rd_valid_o(m3_valid),
-      .rd_ready_i(m3_ready),
-      .rd_data_o (m3_data),
-      .level_o   (m3_level)
-  );
 
   // Length buffer: two slots of NumWords words of K lengths (flops). A slot is cleared when
   // the code stage releases it, so lengths of symbols not taken read as zero.
@@ -463,6 +533,7 @@ module amp_huff_builder
   amp_huff_res_t                                  s4_out;
   logic                                           s4_busy;
   logic          [   LaneIdxW-1:0]                s4_lane;
+  logic          [      LaneW-1:0]                s4_a_lane_full;
   logic          [   LaneIdxW-1:0]                s4_b_lane;
   logic          [      LaneW-1:0]                s4_b_lane_full;
   logic                                           s4_a_done;
@@ -494,12 +565,12 @@ module amp_huff_builder
   // result has left), counting a result of the lane in part B of the stage (which holds it
   // until the packer has packed it); a lane's token buffer closes no third block before its
   // encoder takes the first, so at the top a lane never waits for a slot.
-  assign next_lane = LaneIdxW'(m3_data.req.lane);
+  assign next_lane = LaneIdxW'(s3_out.req.lane);
   assign pk_lane = LaneIdxW'(s4_out.lane);
-  assign s4_in_valid = m3_valid && (32'(res_level[next_lane]) +
-                                    32'(s4_b_valid && (s4_b_lane == next_lane)) < 2);
-  assign m3_ready = s4_in_ready;
-  assign s4_release = s4_in_ready;
+  assign s4_in_valid = s3_out_valid && (32'(res_level[next_lane]) +
+                                        32'(s4_b_valid && (s4_b_lane == next_lane)) < 2);
+  assign s3_out_ready = s4_in_ready;
+  assign s4_release = s4_a_done;
 
   amp_huff_codes #(
       .NumLanes(NumLanes),
@@ -509,9 +580,9 @@ module amp_huff_builder
       .rst_ni        (rst_ni),
       .in_valid_i    (s4_in_valid),
       .in_ready_o    (s4_in_ready),
-      .in_req_i      (m3_data.req),
-      .in_data_cost_i(m3_data.data_cost),
-      .in_next_code_i(m3_data.next_code),
+      .in_req_i      (s3_out.req),
+      .in_data_cost_i(s3_out.data_cost),
+      .in_next_code_i(s3_out.next_code),
       .len_rd_word_o (len_rd_word),
       .len_rd_data_i (len_rd_data),
       .code_we_o     (code_we),
@@ -520,6 +591,7 @@ module amp_huff_builder
       .rle_we_o      (rle_we),
       .rle_word_o    (rle_wr_word),
       .rle_data_o    (rle_wr_data),
+      .a_lane_o      (s4_a_lane_full),
       .a_done_o      (s4_a_done),
       .b_valid_o     (s4_b_valid),
       .b_lane_o      (s4_b_lane_full),
@@ -529,13 +601,13 @@ module amp_huff_builder
       .busy_o        (s4_busy)
   );
 
-  // Part A of S4 writes the RAMs for the request at the head of the record FIFO; part B
-  // holds the request before it.
-  assign s4_lane   = LaneIdxW'(m3_data.req.lane);
+  // Part A of S4 writes the RAMs for the request it registered at its start; part B holds
+  // the request before it.
+  assign s4_lane   = LaneIdxW'(s4_a_lane_full);
   assign s4_b_lane = LaneIdxW'(s4_b_lane_full);
   // A configuration with fewer than four lanes leaves the upper lane bits unused.
   logic unused_b_lane;
-  assign unused_b_lane = ^s4_b_lane_full;
+  assign unused_b_lane = (^s4_b_lane_full) ^ (^s4_a_lane_full);
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) s4_slot_q <= 1'b0;
@@ -728,8 +800,9 @@ module amp_huff_builder
     );
   end
 
-  assign busy_o = readout_busy || ks_valid || sort_busy || (m1_level != '0) || tree_busy ||
-                  (m2l_level != '0) || (m2d_level != '0) || s3_busy || (m3_level != '0) ||
+  assign busy_o = readout_busy || ks_valid || sort_busy || hold_valid_q || (pf_level != '0) ||
+                  (m1_level != '0) || tree_busy ||
+                  (m2l_level != '0) || (m2d_level != '0) || s3_busy ||
                   s4_busy || (s4_out_valid) || pk_busy || (res_valid != '0) || (s5_busy != '0);
 
 endmodule

@@ -29,6 +29,8 @@ module amp_huff_clbuild
 
   localparam int unsigned ClCountW = $clog2(ClSyms + 1);
   localparam int unsigned ClWeightW = ClFreqW + 1;
+  // A tree of ClSyms leaves is at most ClSyms - 1 deep: depths 0 .. ClSyms - 1 suffice.
+  localparam int unsigned ClDepths = ClSyms;
 
   typedef enum logic [2:0] {
     StIdle,    // waiting for a start
@@ -41,57 +43,58 @@ module amp_huff_clbuild
     StDone     // ncl registered, done
   } state_e;
 
-  state_e                               state_q;
-  logic   [   ClSyms-1:0][ ClFreqW-1:0] fcl_q;  // counts taken at the start
-  state_e                               state_d;
-  logic   [   ClSymW-1:0]               sym_q;  // symbol offered (insert) or coded (codes)
-  logic   [ ClCountW-1:0]               taken_q;
-  logic                                 sym0_q;  // symbol 0 taken
-  logic   [          1:0]               pad_q;  // pads sent
-  logic   [          1:0]               pads_needed;
-  logic                                 in_valid;
-  logic                                 in_ready;
-  logic                                 in_close;
-  logic   [  ClFreqW-1:0]               in_freq;
-  logic   [   ClSymW-1:0]               in_sym;
-  logic                                 leaf_valid;
-  logic                                 leaf_ready;
-  logic   [  ClFreqW-1:0]               leaf_freq;
-  logic   [   ClSymW-1:0]               leaf_sym;
-  logic                                 leaf_last;
-  logic                                 sl_valid;
-  logic   [ ClCountW-1:0]               sl_idx;
-  logic   [  ClFreqW-1:0]               sl_freq;
-  logic   [   ClSymW-1:0]               sl_sym;
-  logic   [  ClFreqW-1:0]               sl_freq_q                                          [ClSyms];
-  logic   [   ClSymW-1:0]               sl_sym_q                                           [ClSyms];
-  logic                                 tree_valid;
-  logic   [NumDepths-1:0][ClCountW-1:0] tree_bits;
-  logic   [ ClCountW-1:0]               tree_leaves;
-  logic   [ ClCountW-1:0]               m_q;
-  logic                                 lim_done;
-  logic   [NumDepths-1:0][ClCountW-1:0] lim_bits;
-  logic   [   ClMaxLen:0][ClCountW-1:0] lb_q;
-  logic   [ ClCountW-1:0]               pos_q;
-  logic   [          2:0]               cur_len_q;
-  logic   [ ClCountW-1:0]               cur_left_q;
-  logic   [          2:0]               first_len;
-  logic   [          2:0]               next_len;
-  logic   [   ClMaxLen:1][ClMaxLen-1:0] nc_q;
-  logic   [   ClMaxLen:0]               nc_code_q;
-  logic   [          2:0]               nc_len_q;
-  logic   [   ClSyms-1:0][         2:0] len_q;
-  logic   [   ClSyms-1:0][ClMaxLen-1:0] code_q;
-  logic   [    CostW-1:0]               cost_q;
-  logic   [   ClSymW-1:0]               ncl_q;
-  logic   [   ClSymW-1:0]               ncl_d;
-  logic                                 walk_last;
-  logic                                 walk_act_q;
-  logic                                 nc_act_q;
-  logic   [   ClMaxLen:0]               nc_code_d;
-  logic                                 sort_busy;
-  logic                                 tree_busy;
-  logic                                 lim_busy;
+  state_e                              state_q;
+  logic   [  ClSyms-1:0][ ClFreqW-1:0] fcl_q;  // counts taken at the start
+  state_e                              state_d;
+  logic   [  ClSymW-1:0]               sym_q;  // symbol offered (insert) or coded (codes)
+  logic   [ClCountW-1:0]               taken_q;
+  logic                                sym0_q;  // symbol 0 taken
+  logic   [         1:0]               pad_q;  // pads sent
+  logic   [         1:0]               pads_needed;
+  logic                                in_valid;
+  logic                                in_ready;
+  logic                                in_close;
+  logic   [ ClFreqW-1:0]               in_freq;
+  logic   [  ClSymW-1:0]               in_sym;
+  logic                                leaf_valid;
+  logic                                leaf_ready;
+  logic   [ ClFreqW-1:0]               leaf_freq;
+  logic   [  ClSymW-1:0]               leaf_sym;
+  logic                                leaf_last;
+  logic                                sl_valid;
+  logic                                sl_two;
+  logic   [ClCountW-1:0]               sl_idx;
+  logic   [         1:0][ ClFreqW-1:0] sl_freq;
+  logic   [         1:0][  ClSymW-1:0] sl_sym;
+  logic   [ ClFreqW-1:0]               sl_freq_q                                          [ClSyms];
+  logic   [  ClSymW-1:0]               sl_sym_q                                           [ClSyms];
+  logic                                tree_valid;
+  logic   [ClDepths-1:0][ClCountW-1:0] tree_bits;
+  logic   [ClCountW-1:0]               tree_leaves;
+  logic   [ClCountW-1:0]               m_q;
+  logic                                lim_done;
+  logic   [ClDepths-1:0][ClCountW-1:0] lim_bits;
+  logic   [  ClMaxLen:0][ClCountW-1:0] lb_q;
+  logic   [ClCountW-1:0]               pos_q;
+  logic   [         2:0]               cur_len_q;
+  logic   [ClCountW-1:0]               cur_left_q;
+  logic   [         2:0]               first_len;
+  logic   [         2:0]               next_len;
+  logic   [  ClMaxLen:1][ClMaxLen-1:0] nc_q;
+  logic   [  ClMaxLen:0]               nc_code_q;
+  logic   [         2:0]               nc_len_q;
+  logic   [  ClSyms-1:0][         2:0] len_q;
+  logic   [  ClSyms-1:0][ClMaxLen-1:0] code_q;
+  logic   [   CostW-1:0]               cost_q;
+  logic   [  ClSymW-1:0]               ncl_q;
+  logic   [  ClSymW-1:0]               ncl_d;
+  logic                                walk_last;
+  logic                                walk_act_q;
+  logic                                nc_act_q;
+  logic   [  ClMaxLen:0]               nc_code_d;
+  logic                                sort_busy;
+  logic                                tree_busy;
+  logic                                lim_busy;
 
   // Sorter input: symbols in order, then pads (frequency 0), then the close.
   always_comb begin
@@ -140,17 +143,19 @@ module amp_huff_clbuild
       .FreqW    (ClFreqW),
       .SymW     (ClSymW),
       .WeightW  (ClWeightW),
-      .NumDepths(NumDepths),
+      .NumDepths(ClDepths),
       .CountW   (ClCountW)
   ) u_tree (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .leaf_valid_i(leaf_valid),
       .leaf_ready_o(leaf_ready),
-      .leaf_freq_i (leaf_freq),
-      .leaf_sym_i  (leaf_sym),
+      .leaf_two_i  (1'b0),
+      .leaf_freq_i ({{ClFreqW{1'b0}}, leaf_freq}),
+      .leaf_sym_i  ({{ClSymW{1'b0}}, leaf_sym}),
       .leaf_last_i (leaf_last),
       .sl_valid_o  (sl_valid),
+      .sl_two_o    (sl_two),
       .sl_idx_o    (sl_idx),
       .sl_freq_o   (sl_freq),
       .sl_sym_o    (sl_sym),
@@ -162,7 +167,7 @@ module amp_huff_clbuild
   );
 
   amp_huff_limit #(
-      .NumDepths(NumDepths),
+      .NumDepths(ClDepths),
       .CountW   (ClCountW),
       .Lmax     (ClMaxLen)
   ) u_limit (
@@ -175,12 +180,16 @@ module amp_huff_clbuild
       .busy_o (lim_busy)
   );
 
+  // The sorter gives one leaf a transfer (leaf_two_i low), so only leaf 0 is captured.
   always_ff @(posedge clk_i) begin
     if (sl_valid) begin
-      sl_freq_q[sl_idx] <= sl_freq;
-      sl_sym_q[sl_idx]  <= sl_sym;
+      sl_freq_q[sl_idx] <= sl_freq[0];
+      sl_sym_q[sl_idx]  <= sl_sym[0];
     end
   end
+
+  logic unused_sl;
+  assign unused_sl = sl_two ^ (^sl_freq[1]) ^ (^sl_sym[1]);
 
   // Shortest length in use, and the next longer one after cur_len_q.
   always_comb begin

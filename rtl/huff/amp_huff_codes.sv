@@ -16,8 +16,9 @@
 //   segment's first block and advances by the chosen cost, in request order (part B serves
 //   requests in order).
 // Latency: part A the code walk; part B the code-length code, then 5 cycles.
-// Handshakes: in_* valid/ready (the input, with its length-buffer slot, is released when part
-//   A hands the request on; a_done_o marks that cycle and a_lane_o its lane); out_*
+// Handshakes: in_* valid/ready: part A takes the request when it starts on it (its fields are
+//   registered then); its length-buffer slot is released when part A hands the request on to
+//   part B (a_done_o marks that cycle; a_lane_o is part A's lane throughout); out_*
 //   valid/ready. b_valid_o and b_lane_o show the request held in part B.
 module amp_huff_codes
   import amp_huff_pkg::*;
@@ -45,7 +46,8 @@ module amp_huff_codes
     output logic                                                                   rle_we_o,
     output logic          [               RleWordW-1:0]                            rle_word_o,
     output logic          [            RleWordSyms-1:0][ RleEntryW-1:0]            rle_data_o,
-    // Part A done with a request (its RAM slot is written), and part B's request
+    // Part A's request lane, part A done with it (its RAM slot is written), part B's request
+    output logic          [                  LaneW-1:0]                            a_lane_o,
     output logic                                                                   a_done_o,
     output logic                                                                   b_valid_o,
     output logic          [                  LaneW-1:0]                            b_lane_o,
@@ -81,6 +83,10 @@ module amp_huff_codes
   b_state_e                                        b_state_q;
   b_state_e                                        b_state_d;
   logic                                            hand;
+  logic                                            a_start;
+  // Part A's request, registered at its start.
+  amp_huff_req_t                                   a_req_q;
+  logic               [   CostW-1:0]               a_data_cost_q;
   logic                                            rle_done;
   logic                                            rle_busy;
   logic               [  ClSyms-1:0][ ClFreqW-1:0] fcl;
@@ -121,7 +127,7 @@ module amp_huff_codes
   ) u_rle (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
-      .start_i         (a_state_q == AIdle && in_valid_i),
+      .start_i         (a_start),
       .nlit_i          (in_req_i.nlit),
       .next_code_i     (in_next_code_i),
       .len_rd_word_o   (len_rd_word_o),
@@ -140,7 +146,15 @@ module amp_huff_codes
   );
 
   // The request moves to part B when the walk is done and part B is free.
+  assign a_start = (a_state_q == AIdle) && in_valid_i;
   assign hand = (a_state_q == AHand || (a_state_q == ARle && rle_done)) && (b_state_q == BIdle);
+
+  always_ff @(posedge clk_i) begin
+    if (a_start) begin
+      a_req_q       <= in_req_i;
+      a_data_cost_q <= in_data_cost_i;
+    end
+  end
 
   always_comb begin
     a_state_d = a_state_q;
@@ -175,8 +189,8 @@ module amp_huff_codes
 
   always_ff @(posedge clk_i) begin
     if (hand) begin
-      b_req_q       <= in_req_i;
-      b_data_cost_q <= in_data_cost_i;
+      b_req_q       <= a_req_q;
+      b_data_cost_q <= a_data_cost_q;
       b_rle_count_q <= rle_count;
       b_rle_extra_q <= rle_extra_bits;
     end
@@ -277,7 +291,8 @@ module amp_huff_codes
   end
 
   assign out_valid_o = (b_state_q == BOut);
-  assign in_ready_o  = hand;
+  assign in_ready_o  = a_start;
+  assign a_lane_o    = a_req_q.lane;
   assign a_done_o    = hand;
   assign b_valid_o   = (b_state_q != BIdle);
   assign b_lane_o    = b_req_q.lane;

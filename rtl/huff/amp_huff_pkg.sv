@@ -18,7 +18,12 @@ package amp_huff_pkg;
   localparam int unsigned ClSyms = 19;  // code-length alphabet
   localparam int unsigned ClSymW = 5;
   localparam int unsigned ClFreqW = 9;  // at most 316 run-length symbols
-  localparam int unsigned NumDepths = 32;  // tree depths 0..31
+  // Tree depths 0 .. NumDepths - 1. In a Huffman tree whose leaves weigh at least 1, the
+  // ancestors of the deepest leaf, from the leaf up, weigh at least 1, 2, 3, 5, 8, ...
+  // (each at least the sum of the two below it), so a leaf at depth d needs a root weight of
+  // at least Fibonacci(d + 2); node weights below 2**16 (WeightW) keep d at most 22. Leaves of
+  // weight 0 (pads) occur only in codes of two leaves.
+  localparam int unsigned NumDepths = 24;
   localparam int unsigned CountW = 9;  // symbols of one code, up to 316
   localparam int unsigned RleExtraW = 7;  // extra bits of a run-length symbol (18: 7 bits)
   localparam int unsigned MaxRle = 320;  // run-length symbols of a block (at most 316)

@@ -1,23 +1,22 @@
 // amp_huff_tree: Huffman tree of one code by the two-queue method, and its level counts.
-// Function: leaves arrive in ascending (freq, sym) order (queue A, a four-entry leaf FIFO);
-//   internal nodes form queue B in the order they are made. One node a cycle: the lighter of
-//   the fronts of A and B, a leaf on equal weight, twice; the new node weighs their sum. For
-//   node j, C[j] counts the B nodes taken before node j was made. Node j's weight and C[j]
-//   go to a node RAM, two nodes a word (an even node waits in a register for its odd
-//   partner); the front of B is a eight-entry window of weights, refilled from the RAM (one
-//   word, up to two nodes, a cycle), from a register holding the newest node, or by the new
-//   node itself when every older node is in the window. Nodes leave B in the order they were made, so the
-//   reverse order of making is breadth first and the internal nodes of one depth are a
-//   contiguous range in it; the level walk then takes one cycle a depth: with e_d the
-//   internal nodes at depths up to d and n = m - 1 internal nodes, e_0 = 1,
-//   e_{d+1} = n - C[n - e_d], and the leaves at depth d + 1 are
-//   2 (e_d - e_{d-1}) - (e_{d+1} - e_d). The walk ends when e_{d+1} = e_d. The node read for
-//   depth d + 1 is n - e_{d+1} = C[n - e_d], the word just read: the RAM's data is its next
-//   address. Every leaf taken in is also given out on sl_* with its position in sorted order.
-// Latency: a tree of m leaves takes about m - 1 cycles after its leaves arrive, plus one
-//   cycle a depth, two for the walk's first read and two of result hand-over.
-// Handshakes: leaf_* valid/ready (a tree's leaves end with leaf_last_i; the next tree's leaves
-//   are taken after its result is accepted); res_* valid/ready; sl_* is a write strobe.
+// Function: leaves arrive in ascending (freq, sym) order, one or two a cycle, into queue A
+//   (a six-entry leaf FIFO); internal nodes form queue B in the order they are made. One node
+//   a cycle: the lighter of the fronts of A and B, a leaf on equal weight, twice; the new node
+//   weighs their sum. For node j, C[j] counts the B nodes taken before node j was made. Node
+//   weights and C[j] go to a node RAM, two nodes a word; the front of B is an eight-entry
+//   window of weights refilled from the RAM, from the newest node's register or by the new
+//   node itself. Nodes leave B in the order they were made, so the internal nodes of one
+//   depth are a contiguous range of it and the level walk takes one cycle a depth: with e_d
+//   the internal nodes at depths up to d and n = m - 1, e_0 = 1, e_{d+1} = n - C[n - e_d],
+//   and the leaves at depth d + 1 are 2 (e_d - e_{d-1}) - (e_{d+1} - e_d); the node read for
+//   depth d + 1 is C[n - e_d], the word just read. Every leaf taken in is also given out on
+//   sl_* with its position in sorted order (two leaves: positions idx and idx + 1).
+// Latency: a tree of m leaves takes about m - 1 cycles once its leaves are available two a
+//   cycle, plus one cycle a depth, two for the walk's first read and two of result hand-over.
+// Handshakes: leaf_* valid/ready, one or two leaves a transfer (leaf_two_i), ready from
+//   registers only (a transfer needs room for two); a tree's leaves end with leaf_last_i, and
+//   the next tree's leaves are taken after its result is accepted; res_* valid/ready; sl_* is
+//   a write strobe.
 module amp_huff_tree #(
     parameter int unsigned MaxLeaves = 286,
     parameter int unsigned FreqW     = 15,
@@ -29,17 +28,19 @@ module amp_huff_tree #(
     // Clock and synchronous active-low reset
     input  logic                             clk_i,
     input  logic                             rst_ni,
-    // Sorted leaves of one code
+    // Sorted leaves of one code, one or two a transfer (leaf 0 first)
     input  logic                             leaf_valid_i,
     output logic                             leaf_ready_o,
-    input  logic [    FreqW-1:0]             leaf_freq_i,
-    input  logic [     SymW-1:0]             leaf_sym_i,
+    input  logic                             leaf_two_i,
+    input  logic [          1:0][ FreqW-1:0] leaf_freq_i,
+    input  logic [          1:0][  SymW-1:0] leaf_sym_i,
     input  logic                             leaf_last_i,
-    // Sorted leaves given out, position a[idx]
+    // Sorted leaves given out, positions a[idx] and, with sl_two_o, a[idx + 1]
     output logic                             sl_valid_o,
+    output logic                             sl_two_o,
     output logic [   CountW-1:0]             sl_idx_o,
-    output logic [    FreqW-1:0]             sl_freq_o,
-    output logic [     SymW-1:0]             sl_sym_o,
+    output logic [          1:0][ FreqW-1:0] sl_freq_o,
+    output logic [          1:0][  SymW-1:0] sl_sym_o,
     // Level counts of the finished tree and its leaf count
     output logic                             res_valid_o,
     input  logic                             res_ready_i,
@@ -56,12 +57,15 @@ module amp_huff_tree #(
   localparam int unsigned BDepth = MaxLeaves / 2 + 1;  // nodes held in B at most
   localparam int unsigned BCntW = $clog2(BDepth + 1);
   localparam int unsigned DepthW = $clog2(NumDepths);
-  localparam int unsigned AFifoDepth = 4;
+  // Room for two arrivals on top of the four entries that two picks a cycle can need.
+  localparam int unsigned AFifoDepth = 6;
+  localparam int unsigned ACntW = $clog2(AFifoDepth + 1);
   localparam int unsigned WinDepth = 8;
   localparam int unsigned WinCntW = $clog2(WinDepth + 1);
 
-  // Assumes at least two leaves per tree and a total weight below 2**WeightW with no leaf
-  // deeper than NumDepths - 1 (doc/compressed_output.rst: at most 16,385 symbols a block).
+  // Assumes at least two leaves per tree and a total weight below 2**WeightW, so that no leaf
+  // is deeper than NumDepths - 1 (amp_huff_pkg::NumDepths; doc/compressed_output.rst: at most
+  // 16,385 symbols a block).
   if (MaxLeaves < 2 || CountW < $clog2(MaxLeaves + 1)) begin : gen_check_size
     $fatal(1, "amp_huff_tree: MaxLeaves must be at least 2 and fit CountW bits");
   end
@@ -87,8 +91,8 @@ module amp_huff_tree #(
   // Queue A: leaf FIFO (weights only), entry 0 is the front.
   logic [AFifoDepth-1:0][WeightW-1:0] a_w_q;
   logic [AFifoDepth-1:0][WeightW-1:0] a_w_d;
-  logic [$clog2(AFifoDepth+1)-1:0] a_cnt_q;
-  logic [$clog2(AFifoDepth+1)-1:0] a_cnt_d;
+  logic [ACntW-1:0] a_cnt_q;
+  logic [ACntW-1:0] a_cnt_d;
   logic a_last_q;  // the tree's last leaf is in the FIFO or taken
   logic [CountW-1:0] leaves_q;  // leaves received
 
@@ -166,11 +170,14 @@ module amp_huff_tree #(
   logic walk_end;
   logic walk_issue;
 
-  // Leaf input: the FIFO takes leaves of the current tree only.
+  // Leaf input: the FIFO takes leaves of the current tree only, a transfer when two more fit
+  // beside the entries held (counted before this cycle's picks, so ready is a register
+  // compare).
   always_comb begin
-    leaf_ready_o = (state_q == StBuild) && !a_last_q && (32'(a_cnt_q) < AFifoDepth);
+    leaf_ready_o = (state_q == StBuild) && !a_last_q && (32'(a_cnt_q) + 2 <= AFifoDepth);
     leaf_fire    = leaf_valid_i && leaf_ready_o;
     sl_valid_o   = leaf_fire;
+    sl_two_o     = leaf_two_i;
     sl_idx_o     = leaves_q;
     sl_freq_o    = leaf_freq_i;
     sl_sym_o     = leaf_sym_i;
@@ -210,25 +217,29 @@ module amp_huff_tree #(
     w_new       = w1 + w2;
     leaves_used = 2'(pick1_leaf) + 2'(pick2_leaf);
     nodes_used  = 2'd2 - leaves_used;
-    is_root     = a_last_q && (a_cnt_q == 3'(leaves_used)) && (b_cnt_q == BCntW'(nodes_used));
+    is_root     = a_last_q && (a_cnt_q == ACntW'(leaves_used)) && (b_cnt_q == BCntW'(nodes_used));
     node_new.w  = w_new;
     node_new.c  = b_taken_q;
   end
 
-  // Leaf FIFO: pop the leaves taken, push the arriving leaf behind the rest.
+  // Leaf FIFO: pop the leaves taken, push the arriving leaves behind the rest (at most four
+  // are kept when a transfer is taken, so both fit).
   always_comb begin
-    logic [$clog2(AFifoDepth+1)-1:0] kept;
+    logic [ACntW-1:0] kept;
     a_w_d = a_w_q;
     kept  = a_cnt_q;
     if (step) begin
-      kept = a_cnt_q - 3'(leaves_used);
+      kept = a_cnt_q - ACntW'(leaves_used);
       for (int unsigned i = 0; i < AFifoDepth; i++) begin
         if (leaves_used == 2'd2) a_w_d[i] = (i + 2 < AFifoDepth) ? a_w_q[i+2] : '0;
         else if (leaves_used == 2'd1) a_w_d[i] = (i + 1 < AFifoDepth) ? a_w_q[i+1] : '0;
       end
     end
-    if (leaf_fire) a_w_d[kept[1:0]] = WeightW'(leaf_freq_i);
-    a_cnt_d = kept + 3'(leaf_fire);
+    if (leaf_fire) begin
+      a_w_d[kept] = WeightW'(leaf_freq_i[0]);
+      if (leaf_two_i) a_w_d[kept+1'b1] = WeightW'(leaf_freq_i[1]);
+    end
+    a_cnt_d = kept + (leaf_fire ? (leaf_two_i ? ACntW'(2) : ACntW'(1)) : '0);
   end
 
   // Window fetch, in node order: a RAM word (an odd node alone, or an even node and its
@@ -366,7 +377,7 @@ module amp_huff_tree #(
         win_cnt_q <= '0;
       end else begin
         if (leaf_fire) begin
-          leaves_q <= leaves_q + 1'b1;
+          leaves_q <= leaves_q + (leaf_two_i ? CountW'(2) : CountW'(1));
           if (leaf_last_i) a_last_q <= 1'b1;
         end
         win_cnt_q <= win_cnt_d;
