@@ -7,10 +7,11 @@
 //   the others serve others: S1 arbiter, read-out and run sorter (amp_huff_readout,
 //   amp_huff_runsort); S2 tree and level counts (amp_huff_tree); S3 length limit and lengths
 //   (amp_huff_lengths); S4 code table, run-length coding, code-length code and costs
-//   (amp_huff_codes); S5 result beats (amp_huff_out). Between stages, request records wait
-//   in two-entry FIFOs and per-symbol data in two-slot buffers; a stage starts a request only
-//   when the next buffer has a free slot. Requests pass every stage in arrival order, so each
-//   lane's results leave in the order of its histograms.
+//   (amp_huff_codes); S5 result beats (amp_huff_out). Sorted leaves pass from S1 to S2 two
+//   a word through a RAM FIFO; further on, request records wait in two-entry FIFOs (S4 takes
+//   S3's from its output registers) and per-symbol data in two-slot buffers; a stage starts a
+//   request only when the next buffer has a free slot. Requests pass every stage in arrival
+//   order, so each lane's results leave in the order of its histograms.
 // Latency and throughput: doc/units/huffman_builder.rst.
 // Handshakes: amp_hist_if and amp_htab_if, AXI-style valid/ready.
 module amp_huff_builder
@@ -44,6 +45,7 @@ module amp_huff_builder
   // merger runs ahead into the next request while the tree finishes one.
   localparam int unsigned PairDepth = 256;
   localparam int unsigned PairW = 2 + 2 * LeafW;
+  localparam int unsigned PairLevelW = $clog2(PairDepth + 1);
   localparam int unsigned CodeAddrW = $clog2(2 * NumLanes * NumWords);
   localparam int unsigned RleAddrW = $clog2(2 * NumLanes * RleWords);
   localparam int unsigned HdrAddrW = $clog2(2 * NumLanes * HdrWords);
@@ -236,7 +238,7 @@ module amp_huff_builder
   logic pf_valid;
   logic pf_ready;
   logic [PairW-1:0] pf_data;
-  logic [$clog2(PairDepth+1)-1:0] pf_level;
+  logic [PairLevelW-1:0] pf_level;
   logic pf_last;
   logic pf_two;
   logic [1:0][FreqW-1:0] pf_freq;

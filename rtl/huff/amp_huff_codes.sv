@@ -1,11 +1,9 @@
 // amp_huff_codes: stage S4 of the Huffman table builder: code table, run-length coding, the
-//   code-length code, the three block costs and the choice; two parts, each serving a
-//   different request.
-// Function: part A runs amp_huff_rle, which writes the request's code words and run-length
-//   symbols and counts fcl, and then hands the request to part B and takes the next one.
-//   Part B builds the code-length code (amp_huff_clbuild) and the costs
-//   (doc/compressed_output.rst, "Block cost and the auto choice"), in four register stages of
-//   at most one 32-bit add each:
+//   code-length code, the block costs and the choice; two parts serving different requests.
+// Function: part A runs amp_huff_rle (code words, run-length symbols, fcl), then hands the
+//   request to part B and takes the next one. Part B builds the code-length code
+//   (amp_huff_clbuild) and the costs (doc/compressed_output.rst, "Block cost and the auto
+//   choice"), in four register stages of at most one 32-bit add each:
 //     dynamic = 17 + 3 ncl + sum fcl * cl_len + extra bits of the run-length symbols
 //               + sum f * len + X
 //     fixed   = 3 + sum f * (fixed length + extra bits)          (from the read-out)
