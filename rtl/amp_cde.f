@@ -66,6 +66,9 @@ rtl/feed/amp_seg_mover.sv
 rtl/feed/amp_seg_job.sv
 rtl/feed/amp_seg_sched.sv
 rtl/inflate/amp_inf_bitbuf.sv
+rtl/inflate/amp_inf_job_result.sv
+rtl/inflate/amp_inf_save_point.sv
+rtl/inflate/amp_inf_block_hold.sv
 rtl/inflate/amp_inf_ctrl.sv
 rtl/inflate/amp_inf_rdreq.sv
 rtl/inflate/amp_inf_restore.sv

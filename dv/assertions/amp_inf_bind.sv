@@ -1,6 +1,6 @@
 // amp_inf_bind: binds the inflate lane's checkers (amp_inf_fill_chk, amp_inf_dyn_hdr_chk,
-// amp_inf_rdreq_chk, amp_inf_decode_chk, amp_inf_push_chk on the command and chunk FIFOs) to
-// every instance, by module name.
+// amp_inf_rdreq_chk, amp_inf_decode_chk, amp_inf_push_chk on the command and chunk FIFOs,
+// amp_inf_adv_chk on the bit-buffer advance) to every instance, by module name.
 
 bind amp_inf_fill amp_inf_fill_chk #(
     .RootBits(RootBits),
@@ -62,6 +62,18 @@ bind amp_inf_lane amp_inf_push_chk u_amp_inf_cmd_push_chk (
     .rst_ni(rst_ni && !copy_start),
     .push  (cmd_push),
     .ready (unused_cmdq_wready)
+);
+
+bind amp_inf_lane amp_inf_adv_chk #(
+    .AvailW(AvailW),
+    .Owners(amp_inf_pkg::AdvOwners)
+) u_amp_inf_adv_chk (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .owner (adv_owner),
+    .adv   (adv),
+    .avail (avail),
+    .in_end(in_end)
 );
 
 bind amp_copy_engine amp_inf_push_chk u_amp_inf_chunk_push_chk (

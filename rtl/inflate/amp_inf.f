@@ -7,6 +7,9 @@ rtl/inflate/amp_inf_fill.sv
 rtl/inflate/amp_inf_decode.sv
 rtl/inflate/amp_inf_rdreq.sv
 rtl/inflate/amp_inf_restore.sv
+rtl/inflate/amp_inf_job_result.sv
+rtl/inflate/amp_inf_save_point.sv
+rtl/inflate/amp_inf_block_hold.sv
 rtl/inflate/amp_inf_ctrl.sv
 rtl/inflate/amp_inf_ctx.sv
 rtl/inflate/amp_zstd_mul64.sv

@@ -9,7 +9,9 @@
 //   source (header, history to the copy engine, replay of a dynamic header, skip to the
 //   resume point); a first or middle job whose source ends inside the stream saves the
 //   record through amp_inf_ctx. A Zstandard job (format 3) hands the bit buffer and the
-//   command path to amp_zstd_frame instead of the header parser and the block layer.
+//   command path to amp_zstd_frame instead of the header parser and the block layer. Units:
+//   amp_inf_restore (record read), amp_inf_job_result (first error, result),
+//   amp_inf_save_point (stateful-job state), amp_inf_block_hold (block-boundary hold).
 // Latency: block header 1 cycle; stored block 2 cycles + 1 per 16 bytes; trailer after the
 //   copy engine and the checksum are idle (3 cycles of settle) + 1 cycle per field.
 // Handshakes: job_valid_i/job_ready_o and done_valid_o/done_ready_i AXI-style; rd_req_valid_o
@@ -47,9 +49,11 @@ module amp_inf_ctrl
     input  logic                     [          127:0] bytes_i,
     input  logic                     [     AvailW-1:0] avail_i,
     input  logic                                       in_end_i,
+    input  logic                                       src_end_i,
     input  logic                     [           31:0] abs_i,
     input  logic                     [            1:0] rd_err_i,
     output logic                     [            7:0] adv_o,
+    output logic                     [  AdvOwners-1:0] adv_owner_o,
     // Header parser
     output logic                                       hdr_start_o,
     input  logic                                       hdr_done_i,
@@ -169,11 +173,6 @@ module amp_inf_ctrl
   localparam logic [1:0] BtypeStored = 2'd0;
   localparam logic [1:0] BtypeFixed = 2'd1;
   localparam logic [1:0] BtypeDynamic = 2'd2;
-  // Context record (doc/descriptors.rst): size, stream bit offset of the source in a restored
-  // job
-  localparam logic [31:0] RecordBytes = 32'(CtxRecordBytes);
-  localparam logic [31:0] PrefixBits = RecordBytes << 3;
-
   state_e                            state_q;
   state_e                            state_d;
   amp_pkg::amp_desc_t                desc_q;
@@ -187,16 +186,12 @@ module amp_inf_ctrl
   logic                              rd_issued_q;
   logic                              abort_sent_q;
   logic                              err_q;
-  amp_pkg::amp_err_e                 err_code_q;
-  logic               [        31:0] err_off_q;
+  logic                              wr_ok;
   logic                              fail;
   amp_pkg::amp_err_e                 fail_code;
   logic               [        31:0] fail_off;
-  logic               [        31:0] consumed_q;
   logic                              consumed_en;
   logic               [        31:0] consumed_d;
-  logic               [        31:0] written_q;
-  amp_pkg::amp_err_e                 wr_err_q;
   logic                              job_run;
   logic               [         2:0] pad_bits;
   logic               [  AvailW-4:0] avail_bytes;
@@ -213,15 +208,9 @@ module amp_inf_ctrl
   logic                              restore;
   logic                              save_ok;
   logic                              save_now;
-  logic                              save_pend_q;
-  logic                              ctx_bad_q;
-  logic                              aborted_q;
-  logic               [         2:0] resume_now;
-  logic               [        31:0] rp_now;
-  logic               [         2:0] sv_resume_q;
-  logic               [        31:0] sv_rp_q;
-  logic               [        31:0] rp_hdr_q;
-  logic               [        31:0] bh_abs_q;
+  logic                              save_pend;
+  logic                              ctx_bad;
+  logic                              aborted;
   logic                              btype_dyn_q;
   logic                              btype_dyn_d;
   logic                              rs_pend_q;
@@ -239,14 +228,11 @@ module amp_inf_ctrl
   logic                              rs_fail;
   logic                              rs_done;
   amp_inf_rs_next_e                  rs_next;
-  logic               [        31:0] total_base_q;
-  logic                              dyn_done_q;
+  logic               [        31:0] total_base;
   logic                              late_err;
   amp_pkg::amp_err_e                 late_code;
-  // Block-boundary hold: at a block end, a step pending, waiting for the hold
-  logic                              bnd_q;
+  // Block-boundary hold: a block ended, the next header waits
   logic                              bnd_set;
-  logic                              step_q;
   logic                              bnd_wait;
 
   always_comb begin
@@ -256,7 +242,7 @@ module amp_inf_ctrl
     drained     = cmdq_empty_i && copy_idle_i && !ck_busy_i && !dec_busy_i;
     // The source's last beat is in the bit buffer. An error beat also ends the bit buffer's
     // input, but later chunks may still be requested or in flight: those are cancelled.
-    src_end     = in_end_i && (rd_err_i == amp_pkg::RespOkay);
+    src_end     = src_end_i && (rd_err_i == amp_pkg::RespOkay);
     adler_be    = {win_i[7:0], win_i[15:8], win_i[23:16], win_i[31:24]};
   end
 
@@ -307,82 +293,34 @@ module amp_inf_ctrl
       .next_o           (rs_next)
   );
 
-  // Resume point and state of a source that ends inside the stream: the start of the unit
-  // that the source does not complete (doc/descriptors.rst, "Context record")
+  // Stored bytes this cycle: the least of 16, the block's rest, the bytes held and the room,
+  // each first limited to 16 by a test of its high bits (no wide compare on the advance)
   always_comb begin
-    resume_now = ResumeBlock;
-    rp_now     = bh_abs_q;
-    unique case (state_q)
-      StBhdr:  rp_now = abs_i;
-      StHdr: begin
-        resume_now = ResumeHeader;
-        rp_now     = rp_hdr_q;
-      end
-      StScopy: begin
-        resume_now = ResumeStored;
-        rp_now     = abs_i;
-      end
-      StDec: begin
-        resume_now = btype_dyn_q ? ResumeDynamic : ResumeFixed;
-        rp_now     = dec_err_off_i;
-      end
-      StTrail1: begin
-        resume_now = ResumeTrailer;
-        rp_now     = abs_i;
-      end
-      StTrail2: begin
-        resume_now = ResumeTrailer;
-        rp_now     = abs_i - 32'd32;
-      end
-      default: ;
-    endcase
+    logic [4:0] rest16;
+    logic [4:0] held16;
+    logic [4:0] room16;
+    rest16 = (srem_q[15:4] != '0) ? 5'd16 : 5'(srem_q[3:0]);
+    held16 = (avail_bytes[AvailW-4:4] != '0) ? 5'd16 : 5'(avail_bytes[3:0]);
+    room16 = (room_i[31:4] != '0) ? 5'd16 : 5'(room_i[3:0]);
+    s_n    = (rest16 < held16) ? rest16 : held16;
+    if (room16 < s_n) s_n = room16;
   end
 
-  // Stored bytes this cycle: up to 16, the block's rest, the bytes held and the room
-  always_comb begin
-    logic [15:0] n;
-    n = (srem_q > 16'd16) ? 16'd16 : srem_q;
-    if (16'(avail_bytes) < n) n = 16'(avail_bytes);
-    if (room_i < 32'(n)) n = 16'(room_i);
-    s_n = 5'(n);
-  end
+  // Block-boundary hold and step
+  amp_inf_block_hold u_hold (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .idle_i     (state_q == StIdle),
+      .at_header_i(state_q == StBhdr),
+      .block_end_i(bnd_set),
+      .drained_i  (drained),
+      .hold_i     (hold_i),
+      .step_i     (step_i),
+      .held_o     (held_o),
+      .wait_o     (bnd_wait)
+  );
 
-  // Block-boundary hold: after a block end, and before the first block of a job, the next
-  // header waits while hold is set and no step is pending; held once every command of the
-  // ended block is through the copy engine. An idle lane is held; a step it gets is kept for
-  // the first block of its next job (so a job that reaches it runs one block), and a step
-  // still unused when hold falls is dropped.
-  always_comb begin
-    bnd_wait     = bnd_q && hold_i && !step_q;
-    held_o       = (state_q == StIdle) || (state_q == StBhdr && bnd_wait && drained);
-    stored_end_o = (state_q == StScopy) && (srem_q == 16'd0);
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      bnd_q  <= 1'b0;
-      step_q <= 1'b0;
-    end else if (state_q == StIdle) begin
-      // The next job starts at a block boundary
-      bnd_q <= 1'b1;
-      if (!hold_i) begin
-        step_q <= 1'b0;
-      end else if (step_i) begin
-        step_q <= 1'b1;
-      end
-    end else if (state_q == StBhdr && !bnd_wait) begin
-      // The header is parsed from this cycle on (or the job ends): the step is used
-      bnd_q  <= 1'b0;
-      step_q <= 1'b0;
-    end else begin
-      if (bnd_set) bnd_q <= 1'b1;
-      if (!hold_i) begin
-        step_q <= 1'b0;
-      end else if (step_i && held_o && state_q == StBhdr) begin
-        step_q <= 1'b1;
-      end
-    end
-  end
+  assign stored_end_o = (state_q == StScopy) && (srem_q == 16'd0);
 
   // Next state, the first error of the job, and the bit buffer advance
   always_comb begin
@@ -692,7 +630,7 @@ module amp_inf_ctrl
       StTrail2: begin
         if (avail_i >= AvailW'(32)) begin
           adv_o = 8'd32;
-          if (win_i[31:0] != total_base_q + produced_i) begin
+          if (win_i[31:0] != total_base + produced_i) begin
             fail      = 1'b1;
             fail_code = amp_pkg::ErrLengthCheck;
             fail_off  = abs_i;
@@ -717,7 +655,7 @@ module amp_inf_ctrl
       // Write done (immediate when nothing was written); a stateful job then writes its
       // record (not after CTX_INVALID or an abort)
       StWdone: begin
-        if (copy_done_i) state_d = (stateful && !ctx_bad_q && !aborted_q) ? StSaveGo : StRdDrain;
+        if (copy_done_i) state_d = (stateful && !ctx_bad && !aborted) ? StSaveGo : StRdDrain;
       end
       // Open record when the source ended inside the stream and the tail fits; closed record
       // otherwise
@@ -725,7 +663,7 @@ module amp_inf_ctrl
         if (!ck_busy_i) begin
           save_start_o = 1'b1;
           state_d      = StSaveWait;
-          if (save_pend_q && !tail_fits_i) begin
+          if (save_pend && !tail_fits_i) begin
             late_err  = 1'b1;
             late_code = amp_pkg::ErrUnsupported;
           end
@@ -809,6 +747,22 @@ module amp_inf_ctrl
     end
   end
 
+  // Owner of the bit buffer's advance in the next cycle, from the next state: the lane selects
+  // that unit's advance (a registered one-hot select instead of an OR of every unit's)
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      adv_owner_o <= AdvOwners'(1) << AdvByCtrl;
+    end else begin
+      unique case (state_d)
+        StHdr:   adv_owner_o <= AdvOwners'(1) << AdvByHdr;
+        StDyn:   adv_owner_o <= AdvOwners'(1) << AdvByDyn;
+        StDec:   adv_owner_o <= AdvOwners'(1) << AdvByDec;
+        StZstd:  adv_owner_o <= AdvOwners'(1) << AdvByZstd;
+        default: adv_owner_o <= AdvOwners'(1) << AdvByCtrl;
+      endcase
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (state_q == StIdle && job_valid_i) desc_q <= job_desc_i;
   end
@@ -855,47 +809,54 @@ module amp_inf_ctrl
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni || state_q == StIdle) begin
-      err_q <= 1'b0;
-    end else if ((fail && !save_now) || late_err) begin
-      err_q <= 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (fail && !save_now && !err_q) begin
-      err_code_q <= fail_code;
-      err_off_q  <= fail_off;
-    end else if (state_q == StWdone && copy_done_i && !err_q &&
-                 copy_done_err_i != amp_pkg::ErrNone) begin
-      err_code_q <= copy_done_err_i;
-      err_off_q  <= '0;
-    end else if (late_err && !err_q && wr_err_q == amp_pkg::ErrNone) begin
-      err_code_q <= late_code;
-      err_off_q  <= '0;
-    end
-  end
-
-  // Stateful job state: record header count, skips, history bytes left, restore pending,
-  // block type, stream output before this job, resume points, save decision
+  // A restore still rebuilding the lane's state (its tables, the skip to the resume point)
   always_ff @(posedge clk_i) begin
     if (!rst_ni || state_q == StCheck) begin
-      rs_pend_q    <= 1'b0;
-      save_pend_q  <= 1'b0;
-      ctx_bad_q    <= 1'b0;
-      aborted_q    <= 1'b0;
-      total_base_q <= '0;
-      dyn_done_q   <= 1'b0;
+      rs_pend_q <= 1'b0;
     end else begin
-      rs_pend_q  <= rs_pend_d;
-      dyn_done_q <= (state_q == StDyn) && dyn_done_i && !dyn_err_i;
-      if (save_now && !err_q) save_pend_q <= 1'b1;
-      if (fail && !save_now && !err_q && fail_code == amp_pkg::ErrCtxInvalid) ctx_bad_q <= 1'b1;
-      if (fail && fail_code == amp_pkg::ErrAborted) aborted_q <= 1'b1;
-      if (state_q == StRestore && rs_chk_ok) total_base_q <= rec_total_i;
+      rs_pend_q <= rs_pend_d;
     end
   end
+
+  // Stateful-job state: save decision and resume point, flags, the stream's output before
+  // this job
+  amp_inf_save_point u_save_point (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .clear_i       (state_q == StCheck),
+      .fail_i        (fail),
+      .fail_code_i   (fail_code),
+      .save_now_i    (save_now),
+      .err_i         (err_q),
+      .at_block_i    (state_q == StBhdr),
+      .at_header_i   (state_q == StHdr),
+      .at_stored_i   (state_q == StScopy),
+      .at_decode_i   (state_q == StDec),
+      .at_check_i    (state_q == StTrail1),
+      .at_isize_i    (state_q == StTrail2),
+      .dynamic_i     (btype_dyn_q),
+      .hdr_start_i   (hdr_start_o),
+      .abs_i         (abs_i),
+      .dec_off_i     (dec_err_off_i),
+      .rec_load_i    (state_q == StRestore && rs_chk_ok),
+      .rec_total_i   (rec_total_i),
+      .dyn_done_i    ((state_q == StDyn) && dyn_done_i && !dyn_err_i),
+      .restore_i     (restore),
+      .src_len_i     (desc_q.src_len),
+      .produced_i    (produced_i),
+      .tail_fits_i   (tail_fits_i),
+      .wr_ok_i       (wr_ok),
+      .save_pend_o   (save_pend),
+      .ctx_bad_o     (ctx_bad),
+      .aborted_o     (aborted),
+      .total_base_o  (total_base),
+      .dyn_end_o     (dyn_end_o),
+      .save_open_o   (save_open_o),
+      .sv_resume_o   (sv_resume_o),
+      .sv_rp_o       (sv_rp_o),
+      .sv_end_bytes_o(sv_end_bytes_o),
+      .sv_total_o    (sv_total_o)
+  );
 
   always_ff @(posedge clk_i) begin
     if (job_run) begin
@@ -903,57 +864,39 @@ module amp_inf_ctrl
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (hdr_start_o) rp_hdr_q <= abs_i;
-    if (state_q == StBhdr) bh_abs_q <= abs_i;
-    if (save_now && !err_q) begin
-      sv_resume_q <= resume_now;
-      sv_rp_q     <= rp_now;
-    end
-  end
+  assign sv_bfinal_o = bfinal_q;
+  assign sv_srem_o   = srem_q;
 
-  assign dyn_end_o      = dyn_done_q;
-  assign save_open_o    = save_pend_q && tail_fits_i && !err_q && (wr_err_q == amp_pkg::ErrNone);
-  assign sv_resume_o    = sv_resume_q;
-  assign sv_bfinal_o    = bfinal_q;
-  assign sv_srem_o      = srem_q;
-  assign sv_rp_o        = sv_rp_q;
-  assign sv_end_bytes_o = (restore ? RecordBytes : 32'd0) + desc_q.src_len;
-  assign sv_total_o     = total_base_q + produced_i;
+  // First error, bytes consumed and written, result record
+  amp_inf_job_result u_result (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .job_idle_i   (state_q == StIdle),
+      .restore_i    (restore),
+      .zstd_i       (zstd),
+      .format_i     (desc_q.format),
+      .src_len_i    (desc_q.src_len),
+      .fail_i       (fail),
+      .save_now_i   (save_now),
+      .fail_code_i  (fail_code),
+      .fail_off_i   (fail_off),
+      .late_err_i   (late_err),
+      .late_code_i  (late_code),
+      .consumed_en_i(consumed_en),
+      .consumed_i   (consumed_d),
+      .wr_done_i    (state_q == StWdone && copy_done_i),
+      .wr_err_i     (copy_done_err_i),
+      .wr_bytes_i   (copy_done_bytes_i),
+      .save_pend_i  (save_pend),
+      .crc_i        (crc_i),
+      .adler_i      (adler_i),
+      .zs_checksum_i(zs_checksum_i),
+      .err_o        (err_q),
+      .wr_ok_o      (wr_ok),
+      .result_o     (result_o)
+  );
 
-  always_ff @(posedge clk_i) begin
-    if (consumed_en) consumed_q <= consumed_d;
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (state_q == StWdone && copy_done_i) begin
-      written_q <= copy_done_bytes_i;
-      wr_err_q  <= copy_done_err_i;
-    end
-  end
-
-  // Result. A restored job counts offsets from its own source: the record's bits in front of
-  // it are taken off (an error in them reports offset 0).
-  always_comb begin
-    logic        failed;
-    logic [31:0] off;
-    logic [31:0] used;
-    failed = err_q || (wr_err_q != amp_pkg::ErrNone);
-    off    = err_off_q;
-    used   = consumed_q;
-    if (restore && err_code_q != amp_pkg::ErrInputEnd) begin
-      off = (err_off_q > PrefixBits) ? (err_off_q - PrefixBits) : '0;
-    end
-    if (restore) used = (consumed_q > RecordBytes) ? (consumed_q - RecordBytes) : '0;
-    if (save_pend_q) used = desc_q.src_len;
-    result_o.err_code = failed ? err_code_q : amp_pkg::ErrNone;
-    result_o.err_bit_offset = failed ? off : '0;
-    result_o.consumed = failed ? (off >> 3) : used;
-    result_o.produced = written_q;
-    result_o.checksum       = zstd ? zs_checksum_i :
-                              ((desc_q.format == amp_pkg::FmtZlib) ? adler_i : crc_i);
-    done_valid_o = (state_q == StReport);
-    busy_o = (state_q != StIdle);
-  end
+  assign done_valid_o = (state_q == StReport);
+  assign busy_o       = (state_q != StIdle);
 
 endmodule

@@ -65,6 +65,7 @@ module amp_inf_lane
   logic                  [                 127:0] bb_bytes;
   logic                  [            AvailW-1:0] avail;
   logic                                           in_end;
+  logic                                           src_end;
   logic                  [                  31:0] abs_pos;
   logic                  [                   1:0] rd_err;
   logic                  [                   7:0] adv;
@@ -72,6 +73,7 @@ module amp_inf_lane
   logic                  [                   7:0] hdr_adv;
   logic                  [                   7:0] dec_adv;
   logic                  [                   7:0] dyn_adv;
+  logic                  [         AdvOwners-1:0] adv_owner;
   // Header parser
   logic                                           hdr_start;
   logic                                           hdr_done;
@@ -238,10 +240,15 @@ module amp_inf_lane
 
   always_comb begin
     job_take   = job_valid_i && job_ready_o;
-    adv        = ctrl_adv | hdr_adv | dyn_adv | dec_adv | zs_adv;
     cmd_room   = (cmdq_level <= CmdRoomLevel);
     cmdq_empty = (cmdq_level == '0);
   end
+
+  // The advance of the unit that owns the bit buffer this cycle (the controller's registered
+  // one-hot select, amp_inf_adv_chk)
+  assign adv = ({8{adv_owner[AdvByCtrl]}} & ctrl_adv) | ({8{adv_owner[AdvByHdr]}} & hdr_adv) |
+      ({8{adv_owner[AdvByDyn]}} & dyn_adv) | ({8{adv_owner[AdvByDec]}} & dec_adv) |
+      ({8{adv_owner[AdvByZstd]}} & zs_adv);
 
   always_ff @(posedge clk_i) begin
     if (job_take) begin
@@ -365,9 +372,11 @@ module amp_inf_lane
       .bytes_i          (bb_bytes),
       .avail_i          (avail),
       .in_end_i         (in_end),
+      .src_end_i        (src_end),
       .abs_i            (abs_pos),
       .rd_err_i         (rd_err),
       .adv_o            (ctrl_adv),
+      .adv_owner_o      (adv_owner),
       .hdr_start_o      (hdr_start),
       .hdr_done_i       (hdr_done),
       .hdr_err_i        (hdr_err),
@@ -515,6 +524,7 @@ module amp_inf_lane
       .bytes_o   (bb_bytes),
       .avail_o   (avail),
       .in_end_o  (in_end),
+      .src_end_o (src_end),
       .abs_o     (abs_pos),
       .rd_err_o  (rd_err),
       .adv_i     (adv)

@@ -44,6 +44,16 @@ package amp_inf_pkg;
   localparam int unsigned LoopMinAvail = MaxTokenBits + LitRootBits;
   localparam int unsigned WinW = 64;
 
+  // Owner of the bit buffer's advance (one-hot, registered by the lane controller from its next
+  // state): the controller (block headers, stored data, trailer, restore), the zlib/gzip header
+  // parser, the dynamic header parser, the decode loop, the Zstandard frame walk
+  localparam int unsigned AdvByCtrl = 0;
+  localparam int unsigned AdvByHdr = 1;
+  localparam int unsigned AdvByDyn = 2;
+  localparam int unsigned AdvByDec = 3;
+  localparam int unsigned AdvByZstd = 4;
+  localparam int unsigned AdvOwners = 5;
+
   typedef enum logic [2:0] {
     KindLit  = 3'd0,
     KindLen  = 3'd1,
