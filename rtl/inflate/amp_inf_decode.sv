@@ -7,6 +7,8 @@
 //   marker, so that every output byte is counted in one place (a chunk's mode says whether it
 //   counts as output, as history only, or neither: doc/units/copy_engine.rst). First error
 //   is kept.
+//   The loop's advance and next table address are selected by the entry's bit count from
+//   values computed for every possible count beside the table read.
 // Latency: start_i to the first lookup 1 cycle (with enough bits), lookup 1 cycle, T1 and T2
 //   one cycle each: a symbol is pushed 3 cycles after its entry is on the RAM output.
 // Handshakes: the loop advances only while cmd_room_i (a registered FIFO level compare) is
@@ -77,6 +79,14 @@ module amp_inf_decode
 );
 
   localparam logic [16:0] HistMax = 17'(amp_cfg_pkg::InflateHistBytes);
+  // Bit counts of a litlen entry (code and extra bits) that a literal or a length can have,
+  // and the entries' total field width
+  localparam int unsigned LitTotalMax = MaxCodeBits + 5;
+  localparam int unsigned Totals = 32;
+  // Output counters: low bits that take a push (at most 258 bytes, one carry or borrow a
+  // cycle) and the high bits, which take the registered carry or borrow in the next cycle
+  localparam int unsigned CntLoW = 10;
+  localparam int unsigned CntHiW = 32 - CntLoW;
 
   typedef enum logic [1:0] {
     TokLit  = 2'd0,
@@ -86,44 +96,56 @@ module amp_inf_decode
   } tok_e;
 
   // Loop state
-  logic                                 run_q;
-  logic                                 run_d;
-  logic                                 ent_vld_q;
-  logic                                 ent_vld_d;
-  logic                                 sub_pend_q;
-  logic              [             9:0] sub_base_q;
-  logic              [             3:0] sub_bits_q;
-  logic              [             5:0] sub_mask;
-  logic              [             5:0] sub_idx;
-  amp_inf_entry_t                       ent;
-  amp_inf_entry_t                       dent;
-  amp_inf_entry_t                       dist_root_q [DistRootWords];
-  logic              [DistRootBits-1:0] dist_idx;
-  logic              [             5:0] tok_bits;
-  logic                                 avail_ok;
-  logic                                 fit_lit;
-  logic                                 fit_dcode;
-  logic                                 fit_all;
-  logic                                 go;
-  logic                                 consume;
-  logic                                 tok_emit;
-  logic                                 tok_stop;
-  logic                                 t2_push;
-  logic              [        WinW-1:0] win_t1;
-  logic              [ LitRootBits-1:0] win_next;
-  tok_e                                 tok_kind;
-  amp_pkg::amp_err_e                    tok_err;
-  logic                                 lookup_root;
-  logic                                 lookup_next;
-  logic                                 lookup_sub;
-  logic              [    LitAddrW-1:0] ram_addr;
-  logic                                 ram_req;
-  logic              [      EntryW-1:0] ram_rdata;
-  logic              [    LitBanks-1:0] bank_we;
-  logic              [LitBankAddrW-1:0] bank_waddr;
-  logic              [LitBankAddrW-1:0] bank_addr;
-  logic              [      EntryW-1:0] bank_rdata  [     LitBanks];
-  logic              [             1:0] rd_bank_q;
+  logic                                                  run_q;
+  logic                                                  run_d;
+  logic                                                  ent_vld_q;
+  logic                                                  ent_vld_d;
+  logic                                                  sub_pend_q;
+  logic              [             9:0]                  sub_base_q;
+  logic              [             3:0]                  sub_bits_q;
+  logic              [             5:0]                  sub_mask;
+  logic              [             5:0]                  sub_idx;
+  amp_inf_entry_t                                        ent;
+  amp_inf_entry_t                                        dent;
+  amp_inf_entry_t                                        dist_root_q  [DistRootWords];
+  logic              [DistRootBits-1:0]                  dist_idx;
+  logic              [             5:0]                  tok_bits;
+  logic                                                  avail_ok;
+  logic                                                  fit_lit;
+  logic                                                  fit_dcode;
+  logic                                                  fit_all;
+  logic                                                  go;
+  logic                                                  consume;
+  logic                                                  tok_emit;
+  logic                                                  tok_stop;
+  logic                                                  t2_push;
+  logic              [DistRootBits+8:0]                  win_t1;
+  tok_e                                                  tok_kind;
+  amp_pkg::amp_err_e                                     tok_err;
+  logic                                                  lookup_root;
+  logic                                                  lookup_next;
+  logic                                                  lookup_sub;
+  logic              [    LitAddrW-1:0]                  ram_addr;
+  // Per possible litlen bit count t (index), from the window beside the table read: a
+  // length's bits with its distance root code and the next root index after them; a
+  // literal's bits with a paired short literal and the next root index after them
+  logic              [      Totals-1:0][            5:0] len_tok;
+  logic              [      Totals-1:0][LitRootBits-1:0] len_nxt;
+  logic              [      Totals-1:0]                  len_dist;
+  logic              [      Totals-1:0][            5:0] lit_tok;
+  logic              [      Totals-1:0][LitRootBits-1:0] lit_nxt;
+  // Selected by the entry's total (or from the distance second-level entry)
+  logic              [             5:0]                  sel_len_tok;
+  logic              [ LitRootBits-1:0]                  sel_len_nxt;
+  logic                                                  sel_len_dist;
+  logic              [             5:0]                  sub_tok;
+  logic                                                  ram_req;
+  logic              [      EntryW-1:0]                  ram_rdata;
+  logic              [    LitBanks-1:0]                  bank_we;
+  logic              [LitBankAddrW-1:0]                  bank_waddr;
+  logic              [LitBankAddrW-1:0]                  bank_addr;
+  logic              [      EntryW-1:0]                  bank_rdata   [     LitBanks];
+  logic              [             1:0]                  rd_bank_q;
   // Second literal: short litlen codes (at most 6 bits) in registers, read like the
   // distance root
   typedef struct packed {
@@ -131,7 +153,7 @@ module amp_inf_decode
     logic [2:0] len;
     logic [7:0] lit;
   } short_lit_t;
-  short_lit_t                        lit_short_q  [DistRootWords];
+  short_lit_t                        lit_short_q   [DistRootWords];
   short_lit_t                        lshort;
   logic                              pair;
   logic              [          4:0] second_bits;
@@ -146,6 +168,7 @@ module amp_inf_decode
   logic              [DistAddrW-1:0] dsub_addr;
   logic                              dsub_req;
   logic              [   EntryW-1:0] dsub_rdata;
+  amp_inf_entry_t                    dsub_ent;
 
   // T1 and T2 registers
   logic                              t1_vld_q;
@@ -173,8 +196,19 @@ module amp_inf_decode
   logic              [         31:0] t2_dabs_q;
 
   // Counters and error
-  logic              [         31:0] produced_q;
-  logic              [         31:0] room_q;
+  logic              [   CntLoW-1:0] prod_lo_q;
+  logic              [   CntHiW-1:0] prod_hi_q;
+  logic              [   CntHiW-1:0] prod_hi_inc_q;
+  logic                              prod_carry_q;
+  logic              [   CntHiW-1:0] prod_hi;
+  logic              [   CntLoW-1:0] room_lo_q;
+  logic              [   CntHiW-1:0] room_hi_q;
+  logic              [   CntHiW-1:0] room_hi_dec_q;
+  logic                              room_borrow_q;
+  logic              [   CntHiW-1:0] room_hi;
+  logic                              room_small;
+  logic                              room_zero;
+  logic              [          8:0] push_n;
   logic              [         16:0] hist_q;
   logic                              err_q;
   amp_pkg::amp_err_e                 err_code_q;
@@ -304,21 +338,70 @@ module amp_inf_decode
   // ---------------------------------------------------------------------------------------
   // Decode loop (one cycle): entry -> distance root -> bits of the token -> next index
   // ---------------------------------------------------------------------------------------
+  // Beside the table read, for every bit count t that a literal or length entry can have:
+  // the distance root and short-literal reads at window bit t, the token's bits and the next
+  // root index. After the read the entry's total selects one of them: the RAM output passes
+  // a 21:1 select, not the window shift and the 64:1 reads.
+  for (genvar t = 0; t < Totals; t++) begin : gen_total
+    if (t <= LitTotalMax) begin : gen_used
+      logic [DistRootBits-1:0] idx;
+      logic [             4:0] root_total;
+      logic                    root_is_dist;
+      logic [             2:0] short_bits;
+      logic [        WinW-1:0] after;
+      always_comb begin
+        idx          = win_i[t+:DistRootBits];
+        root_total   = dist_root_q[idx].total;
+        root_is_dist = (dist_root_q[idx].kind == KindDist);
+        // A short literal pairs only before the input's end (as in the loop below)
+        short_bits   = (lit_short_q[idx].vld && !in_end_i) ? lit_short_q[idx].len : 3'd0;
+        after        = win_i >> t;
+        len_tok[t]   = 6'(t) + 6'(root_total);
+        len_nxt[t]   = LitRootBits'(after >> root_total);
+        len_dist[t]  = root_is_dist;
+        lit_tok[t]   = 6'(t) + 6'(short_bits);
+        lit_nxt[t]   = LitRootBits'(after >> short_bits);
+      end
+    end else begin : gen_none
+      assign len_tok[t]  = '0;
+      assign len_nxt[t]  = '0;
+      assign len_dist[t] = 1'b0;
+      assign lit_tok[t]  = '0;
+      assign lit_nxt[t]  = '0;
+    end
+  end
+
+  // The length's distance entry: the root entry precomputed at its total, or the second-level
+  // entry read for it (one add and shift from the held entries)
+  assign dsub_ent = amp_inf_entry_t'(dsub_rdata);
+
+  always_comb begin
+    sub_tok = 6'(ent.total) + 6'(dsub_ent.total);
+    if (dsub_vld_q) begin
+      sel_len_tok  = sub_tok;
+      sel_len_nxt  = LitRootBits'(win_i >> sub_tok);
+      sel_len_dist = (dsub_ent.kind == KindDist);
+    end else begin
+      sel_len_tok  = len_tok[ent.total];
+      sel_len_nxt  = len_nxt[ent.total];
+      sel_len_dist = len_dist[ent.total];
+    end
+  end
+
   always_comb begin
     ent         = amp_inf_entry_t'(ram_rdata);
     // The window after the litlen symbol (and its extra bits) is shifted once and then again
     // by the distance bits: no adder between the RAM output and the next RAM address.
-    win_t1      = win_i >> ent.total;
+    win_t1      = (DistRootBits + 9)'(win_i >> ent.total);
     dist_idx    = win_t1[DistRootBits-1:0];
     droot       = dist_root_q[dist_idx];
     lshort      = lit_short_q[dist_idx];
-    dent        = dsub_vld_q ? amp_inf_entry_t'(dsub_rdata) : droot;
+    dent        = dsub_vld_q ? dsub_ent : droot;
     // A literal followed by a short literal code is taken as a pair (not at input end, where
     // the pair's bits are not checked against the bits left)
     pair        = (ent.kind == KindLit) && lshort.vld && !in_end_i;
     second_bits = (ent.kind == KindLen) ? dent.total : pair ? 5'(lshort.len) : 5'd0;
     tok_bits    = 6'(ent.total) + 6'(second_bits);
-    win_next    = LitRootBits'(win_t1 >> second_bits);
   end
 
   // Bits available: enough for the longest token and the prefetched index, or input ended.
@@ -334,11 +417,12 @@ module amp_inf_decode
   // Advance: a literal, or a length with a distance root entry, moves the pointer by the
   // token's bits; an end of block by its code. This path does not wait for the input-end
   // checks: a token that does not fit in the bits left becomes an ErrInputEnd token and the
-  // job ends, so the pointer's value after it is never used.
+  // job ends, so the pointer's value after it is never used. The bits are the precomputed
+  // ones selected by the entry's total (equal to tok_bits).
   always_comb begin
-    consume = go && ((ent.kind == KindLit) || (ent.kind == KindLen && dent.kind == KindDist));
+    consume = go && ((ent.kind == KindLit) || (ent.kind == KindLen && sel_len_dist));
     if (consume) begin
-      adv_o = 8'(tok_bits);
+      adv_o = (ent.kind == KindLen) ? 8'(sel_len_tok) : 8'(lit_tok[ent.total]);
     end else if (go && ent.kind == KindEob) begin
       adv_o = 8'(ent.code_len);
     end else begin
@@ -392,7 +476,7 @@ module amp_inf_decode
     if (sub_pend_q) begin
       ram_addr = sub_base_q | LitAddrW'(sub_idx);
     end else if (lookup_next) begin
-      ram_addr = LitAddrW'(win_next[LitRootBits-1:0]);
+      ram_addr = LitAddrW'((ent.kind == KindLen) ? sel_len_nxt : lit_nxt[ent.total]);
     end else begin
       ram_addr = LitAddrW'(win_i[LitRootBits-1:0]);
     end
@@ -471,18 +555,18 @@ module amp_inf_decode
     end
   end
 
+  // T1 data are captured every cycle (the emit decision comes late); only the valid bit takes
+  // it
   always_ff @(posedge clk_i) begin
-    if (tok_emit) begin
-      t1_kind_q  <= tok_kind;
-      t1_err_q   <= tok_err;
-      t1_ent_q   <= ent;
-      t1_dent_q  <= dent;
-      t1_win_q   <= win_i;
-      t1_abs_q   <= abs_i;
-      t1_lbits_q <= ent.total;
-      t1_pair_q  <= pair;
-      t1_lit2_q  <= lshort.lit;
-    end
+    t1_kind_q  <= tok_kind;
+    t1_err_q   <= tok_err;
+    t1_ent_q   <= ent;
+    t1_dent_q  <= dent;
+    t1_win_q   <= win_i;
+    t1_abs_q   <= abs_i;
+    t1_lbits_q <= ent.total;
+    t1_pair_q  <= pair;
+    t1_lit2_q  <= lshort.lit;
   end
 
   always_comb begin
@@ -516,9 +600,17 @@ module amp_inf_decode
   // ---------------------------------------------------------------------------------------
   // T2: checks against the output count, command push
   // ---------------------------------------------------------------------------------------
+  // Room: {high, low} with the low part's borrow folded into the high part a cycle later. The
+  // room is below a push (at most 258 bytes) only when its high part is 0.
+  always_comb begin
+    room_hi    = room_borrow_q ? room_hi_dec_q : room_hi_q;
+    room_small = (room_hi == '0);
+    room_zero  = room_small && (room_lo_q == '0);
+  end
+
   always_comb begin
     push_len = (t2_kind_q == TokCopy) ? t2_len_q : t2_pair_q ? 9'd2 : 9'd1;
-    t2_over = (room_q < 32'(push_len));
+    t2_over = room_small && (room_lo_q < CntLoW'(push_len));
     t2_far = (t2_dist_q > hist_q);
     t2_fail = 1'b0;
     t2_fail_code = t2_err_q;
@@ -545,7 +637,7 @@ module amp_inf_decode
           if (t2_over) begin
             t2_fail      = 1'b1;
             t2_fail_code = amp_pkg::ErrOutOverflow;
-            if (room_q != '0) t2_fail_off = t2_dabs_q;
+            if (!room_zero) t2_fail_off = t2_dabs_q;
           end
         end
         default: ;
@@ -562,13 +654,13 @@ module amp_inf_decode
     // A copy that passes the capacity is cut to the room left (its bytes up to the capacity
     // are output, as zlib writes them before it reports the overflow)
     t2_push = t2_vld_q && !stop_i && !err_q &&
-              ((t2_kind_q == TokLit && room_q != '0) ||
-               (t2_kind_q == TokCopy && !t2_far && room_q != '0));
+              ((t2_kind_q == TokLit && !room_zero) ||
+               (t2_kind_q == TokCopy && !t2_far && !room_zero));
     if (t2_push) begin
       push = 1'b1;
       if (t2_kind_q == TokCopy) begin
         cmd_o.op          = CmdCopy;
-        cmd_o.data[8:0]   = t2_over ? room_q[8:0] : t2_len_q;
+        cmd_o.data[8:0]   = t2_over ? room_lo_q[8:0] : t2_len_q;
         cmd_o.data[31:16] = t2_dist_q[15:0];
       end else begin
         cmd_o.bytes      = (t2_pair_q && !t2_over) ? CopyCntW'(2) : CopyCntW'(1);
@@ -591,20 +683,32 @@ module amp_inf_decode
   // Output count: produced, room left (OUT commands), history bytes (OUT and HIST commands,
   // saturating at the history size)
   always_comb begin
-    logic [8:0] n;
-    n = (cmd_o.op == CmdCopy) ? cmd_o.data[8:0] : 9'(cmd_o.bytes);
-    if (cmd_o.op == CmdEnd) n = 9'd0;
-    hist_sum = hist_q + 17'(n);
+    push_n = (cmd_o.op == CmdCopy) ? cmd_o.data[8:0] : 9'(cmd_o.bytes);
+    if (cmd_o.op == CmdEnd) push_n = 9'd0;
+    hist_sum = hist_q + 17'(push_n);
     if (hist_sum > HistMax) hist_sum = HistMax;
     push_out  = push && (cmd_o.mode == ModeOut);
     push_hist = push && (cmd_o.mode != ModeRaw);
   end
 
+  // Produced: the low part takes the push, its carry goes into the high part a cycle later
+  // (produced_o uses the incremented high part kept ready in a register)
+  assign prod_hi = prod_carry_q ? prod_hi_inc_q : prod_hi_q;
+
   always_ff @(posedge clk_i) begin
     if (!rst_ni || job_start_i) begin
-      produced_q <= '0;
-    end else if (push_out) begin
-      produced_q <= produced_q + ((cmd_o.op == CmdCopy) ? 32'(cmd_o.data[8:0]) : 32'(cmd_o.bytes));
+      prod_lo_q     <= '0;
+      prod_carry_q  <= 1'b0;
+      prod_hi_q     <= '0;
+      prod_hi_inc_q <= CntHiW'(1);
+    end else begin
+      if (push_out) begin
+        {prod_carry_q, prod_lo_q} <= {1'b0, prod_lo_q} + (CntLoW + 1)'(push_n);
+      end else begin
+        prod_carry_q <= 1'b0;
+      end
+      prod_hi_q     <= prod_hi;
+      prod_hi_inc_q <= prod_hi + CntHiW'(1);
     end
   end
 
@@ -616,13 +720,27 @@ module amp_inf_decode
     end
   end
 
+  // Room left: the low part takes the push (a copy is cut to the room, so it never passes 0),
+  // its borrow goes into the high part a cycle later (decremented value kept ready)
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      room_q <= '0;
+      room_lo_q     <= '0;
+      room_borrow_q <= 1'b0;
+      room_hi_q     <= '0;
+      room_hi_dec_q <= '1;
     end else if (job_start_i) begin
-      room_q <= dst_cap_i;
-    end else if (push_out) begin
-      room_q <= room_q - ((cmd_o.op == CmdCopy) ? 32'(cmd_o.data[8:0]) : 32'(cmd_o.bytes));
+      room_lo_q     <= dst_cap_i[CntLoW-1:0];
+      room_borrow_q <= 1'b0;
+      room_hi_q     <= dst_cap_i[31:CntLoW];
+      room_hi_dec_q <= dst_cap_i[31:CntLoW] - CntHiW'(1);
+    end else begin
+      if (push_out) begin
+        {room_borrow_q, room_lo_q} <= {1'b0, room_lo_q} - (CntLoW + 1)'(push_n);
+      end else begin
+        room_borrow_q <= 1'b0;
+      end
+      room_hi_q     <= room_hi;
+      room_hi_dec_q <= room_hi - CntHiW'(1);
     end
   end
 
@@ -669,8 +787,8 @@ module amp_inf_decode
 
   assign busy_o = run_q || t1_vld_q || t2_vld_q || sub_pend_q || dsub_pend_q;
   assign eob_o = eob_q;
-  assign produced_o = produced_q;
-  assign room_o = room_q;
+  assign produced_o = {prod_hi, prod_lo_q};
+  assign room_o = {room_hi, room_lo_q};
   assign hist_o = hist_q;
   assign err_valid_o = err_q;
   assign err_code_o = err_code_q;
