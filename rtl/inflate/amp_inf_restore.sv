@@ -6,8 +6,9 @@
 //   header and hands over (next_o = RsNextReplay) until the tables are built (tail_i); for a
 //   fixed block whose tables do not hold the fixed code it asks for the fixed fill first.
 //   doc/units/inflate_lane.rst, "Stateful jobs".
-// Latency: 8 header cycles, 1 check cycle, skips of up to 128 bits a cycle, one history
-//   command a cycle while the command FIFO has room.
+// Latency: 8 header cycles, 1 check cycle, skips of up to 128 bits a cycle (a down-counter of
+//   the bits left, loaded with the target's distance from the pointer when the skip is set),
+//   one history command a cycle while the command FIFO has room.
 // Handshakes: start_i and tail_i are one-cycle pulses from the lane controller; the unit
 //   advances only while run_i (the controller is in its restore state and no read error or
 //   abort ends the job); chk_ok_o, done_o and fail_o are one-cycle results; clear_i (job
@@ -67,14 +68,17 @@ module amp_inf_restore
   rs_state_e                     state_q;
   rs_state_e                     state_d;
   logic             [       3:0] fld_cnt_q;
-  logic             [      31:0] skip_to_q;
   logic             [      31:0] skip_to_d;
+  logic             [      31:0] skip_left_q;
+  logic             [      31:0] skip_left_d;
+  logic                          skip_behind_q;
+  logic                          skip_behind_d;
   logic                          skip_hist_q;
   logic                          skip_hist_d;
   amp_inf_rs_next_e              next_q;
   amp_inf_rs_next_e              next_d;
   logic                          skip_set;
-  logic             [      31:0] skip_rem;
+  logic             [      31:0] skip_count;
   logic             [      31:0] tail_abs;
   logic             [      16:0] hleft_q;
   logic             [      16:0] hleft_d;
@@ -85,7 +89,6 @@ module amp_inf_restore
     avail_bytes = avail_i[AvailW-1:3];
     // Resume point of the tail: the bit offset in the stream where the record's tail starts
     tail_abs    = ((RecordBytes - 32'(rec_tail_bytes_i)) << 3) + 32'(rec_tail_lead_i);
-    skip_rem    = skip_to_q - abs_i;
   end
 
   // History bytes to the copy engine this cycle: up to 16, the rest, the bytes held
@@ -118,7 +121,8 @@ module amp_inf_restore
     fail_o       = 1'b0;
     done_o       = 1'b0;
     skip_set     = 1'b0;
-    skip_to_d    = skip_to_q;
+    skip_to_d    = '0;
+    skip_count   = skip_left_q;
     skip_hist_d  = skip_hist_q;
     next_d       = next_q;
     hleft_d      = hleft_q;
@@ -155,9 +159,9 @@ module amp_inf_restore
       // put it behind the pointer is not decoded)
       RsSkip: begin
         if (run_i) begin
-          if (abs_i > skip_to_q) begin
+          if (skip_behind_q) begin
             fail_o = 1'b1;
-          end else if (skip_rem == 32'd0) begin
+          end else if (skip_left_q == 32'd0) begin
             if (skip_hist_q) begin
               state_d = RsHload;
             end else begin
@@ -165,8 +169,9 @@ module amp_inf_restore
               state_d = (next_q == RsNextReplay) ? RsTables : RsIdle;
             end
           end else begin
-            adv_o = (skip_rem > 32'd128) ? 8'd128 : 8'(skip_rem);
+            adv_o = (skip_left_q > 32'd128) ? 8'd128 : 8'(skip_left_q);
             if (AvailW'(adv_o) > avail_i) adv_o = 8'(avail_i);
+            skip_count = skip_left_q - 32'(adv_o);
           end
         end
       end
@@ -235,8 +240,26 @@ module amp_inf_restore
     end
   end
 
+  // Skip: the bits from the pointer to the target, set where the pointer stands still (the
+  // check, the history's end, the tables' end: no advance in those cycles), then counted down
+  // by the skip's advance; a target behind the pointer fails the record
+  always_comb begin
+    if (skip_set) begin
+      {skip_behind_d, skip_left_d} = {1'b0, skip_to_d} - {1'b0, abs_i};
+    end else begin
+      skip_behind_d = skip_behind_q;
+      skip_left_d   = skip_count;
+    end
+  end
+
   always_ff @(posedge clk_i) begin
-    if (skip_set || (state_q == RsHload && done_o)) skip_to_q <= skip_to_d;
+    if (!rst_ni) begin
+      skip_behind_q <= 1'b0;
+      skip_left_q   <= '0;
+    end else if (run_i || skip_set) begin
+      skip_behind_q <= skip_behind_d;
+      skip_left_q   <= skip_left_d;
+    end
   end
 
   always_ff @(posedge clk_i) begin
