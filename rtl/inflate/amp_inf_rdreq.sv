@@ -8,6 +8,9 @@
 //   takes the chunk's last beat (a FIFO keeps each chunk's burst count). The last beat of the
 //   source's last chunk is the end of the lane's input (in_last_o); doc/units/inflate_lane.rst,
 //   "Source reads and their cap".
+//   The range is held as whole chunks left and the bytes of its last partial chunk, with both
+//   chunk kinds' burst counts registered when the range becomes current: a request's length
+//   and bursts are selects of registers, and a request only decrements the chunk count.
 // Latency: a range is accepted into a one-entry queue behind the range being requested (the
 //   record's range, then the source's, without waiting: the record is consumed while the
 //   source is queued); it becomes current when the previous one is fully requested; then one
@@ -57,6 +60,8 @@ module amp_inf_rdreq #(
   localparam int unsigned NbW = $clog2(ChunkBursts + 2);
   localparam int unsigned BcntW = $clog2(BurstCap + 1);
   localparam int unsigned OffW = $clog2(ChunkBytes) + 1;
+  localparam int unsigned ChunkShift = $clog2(ChunkBytes);
+  localparam int unsigned WholeW = 32 - ChunkShift;
 
   if (Chunks < 1 || Chunks > 64) begin : gen_check_chunks
     $fatal(1, "amp_inf_rdreq: Chunks must be 1 to 64");
@@ -69,7 +74,9 @@ module amp_inf_rdreq #(
   end
 
   logic [                47:0] addr_q;
-  logic [                31:0] left_q;
+  logic [          WholeW-1:0] whole_q;
+  logic [      ChunkShift-1:0] part_q;
+  logic                        left_nz;
   logic                        src_q;
   logic [            CntW-1:0] cnt_q;
   logic                        issue;
@@ -86,16 +93,27 @@ module amp_inf_rdreq #(
   logic [           BcntW-1:0] bcnt_q;
   logic [             NbW-1:0] nb;
   logic [             NbW-1:0] nb_ret;
-  logic [            OffW-1:0] blk_end;
+  logic [             NbW-1:0] nb_whole_q;
+  logic [             NbW-1:0] nb_part_q;
   logic                        burst_ok;
   logic                        nbq_valid;
   logic                        unused_nbq;
   logic [$clog2(Chunks+1)-1:0] unused_nb_level;
 
-  // Bursts of the next chunk: 1 + the blocks crossed from its first to its last byte.
+  // Bursts of a chunk of n bytes at an address with block offset off: 1 + the blocks crossed
+  // from its first to its last byte. Every chunk of a range has its range's block offset
+  // (ChunkBytes is a whole number of blocks).
+  function automatic logic [NbW-1:0] chunk_bursts(input logic [BlockShift-1:0] off,
+                                                  input logic [OffW-1:0] n);
+    logic [OffW-1:0] blk_end;
+    blk_end = OffW'(off) + n - OffW'(1);
+    return NbW'(1) + NbW'(blk_end >> BlockShift);
+  endfunction
+
+  // The next chunk: a whole one while any is left, else the range's partial last chunk
   always_comb begin
-    blk_end  = OffW'(addr_q[BlockShift-1:0]) + OffW'(req_len_o) - OffW'(1);
-    nb       = NbW'(1) + NbW'(blk_end >> BlockShift);
+    left_nz  = (whole_q != '0) || (part_q != '0);
+    nb       = (whole_q != '0) ? nb_whole_q : nb_part_q;
     burst_ok = (32'(bcnt_q) + 32'(nb)) <= BurstCap;
   end
 
@@ -103,18 +121,17 @@ module amp_inf_rdreq #(
     // A request once raised is held until taken, even when run_i falls (the controller
     // cancels with abort only after it is taken). None in the cycle of clear_i: the range
     // and credits are still the ended job's (a job that ended early leaves bytes unrequested)
-    req_valid_o = pend_q || (run_i && !clear_i && (left_q != '0) && (cnt_q < CntW'(Chunks)) &&
-                             burst_ok);
+    req_valid_o = pend_q || (run_i && !clear_i && left_nz && (cnt_q < CntW'(Chunks)) && burst_ok);
     req_addr_o = addr_q;
-    req_len_o = (left_q > 32'(ChunkBytes)) ? 32'(ChunkBytes) : left_q;
+    req_len_o = (whole_q != '0) ? 32'(ChunkBytes) : 32'(part_q);
     issue = req_valid_o && req_ready_i;
     chunk_ret = rsp_take_i && rsp_last_i;
     rng_ready_o = !nvld_q;
     rng_take = rng_valid_i && rng_ready_o;
     // The queued range becomes current once the current one is fully requested
-    advance = nvld_q && (left_q == '0) && !pend_q;
+    advance = nvld_q && !left_nz && !pend_q;
     // Only the source's last chunk is outstanding: its last beat ends the input
-    in_last_o = rsp_last_i && src_q && (left_q == '0) && !nvld_q && (cnt_q == CntW'(1));
+    in_last_o = rsp_last_i && src_q && !left_nz && !nvld_q && (cnt_q == CntW'(1));
   end
 
   always_ff @(posedge clk_i) begin
@@ -144,16 +161,30 @@ module amp_inf_rdreq #(
     end
   end
 
-  // Range being requested: next chunk address, bytes left, source or record
+  // Range being requested: whole chunks and partial bytes left, source or record
   always_ff @(posedge clk_i) begin
     if (!rst_ni || clear_i) begin
-      left_q <= '0;
-      src_q  <= 1'b0;
+      whole_q <= '0;
+      part_q  <= '0;
+      src_q   <= 1'b0;
     end else if (advance) begin
-      left_q <= nlen_q;
-      src_q  <= !nrec_q;
+      whole_q <= nlen_q[31:ChunkShift];
+      part_q  <= nlen_q[ChunkShift-1:0];
+      src_q   <= !nrec_q;
     end else if (issue) begin
-      left_q <= left_q - req_len_o;
+      if (whole_q != '0) begin
+        whole_q <= whole_q - WholeW'(1);
+      end else begin
+        part_q <= '0;
+      end
+    end
+  end
+
+  // Bursts of the range's whole chunks and of its partial last chunk
+  always_ff @(posedge clk_i) begin
+    if (advance) begin
+      nb_whole_q <= chunk_bursts(naddr_q[BlockShift-1:0], OffW'(ChunkBytes));
+      nb_part_q  <= chunk_bursts(naddr_q[BlockShift-1:0], OffW'(nlen_q[ChunkShift-1:0]));
     end
   end
 
