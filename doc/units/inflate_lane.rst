@@ -110,8 +110,12 @@ Lane structure
 ::
 
    rd ──> amp_inf_bitbuf ──window──> amp_inf_hdr (zlib/gzip header, byte-serial)
-            (ring of 2 beats)   └──> amp_inf_ctrl (block headers, stored, trailer, job FSM)
+        (ring of 2 beats,      └──> amp_inf_ctrl (block headers, stored, trailer, job FSM,
+         window register)                         owner of the bit-buffer advance)
                                           +-- amp_inf_restore (record header, history, skips)
+                                          +-- amp_inf_job_result (first error, result)
+                                          +-- amp_inf_save_point (resume point, save fields)
+                                          +-- amp_inf_block_hold (block-boundary hold, step)
                                 └──> amp_inf_dyn_hdr (dynamic header, code lengths, checks)
                                           │ lengths, first codes
                                           v
@@ -129,16 +133,43 @@ Lane structure
 Input bit buffer (``amp_inf_bitbuf``)
 -------------------------------------
 
-A ring of two beat slots (``2 * D`` bits: 512 in the server configuration). A beat is written
-into the free slot as a whole; the ring pointer ``p`` (bit index, ``log2(2 * D)`` bits) and the
-count of valid bits ahead of it (``avail``) are registers. The window is the 64 bits from ``p``
-on, built as a 9-byte rotation selected by ``p / 8`` (6 multiplexer levels) followed by a bit
-shift by ``p mod 8`` (3 levels); a 16-byte view from the byte pointer serves stored blocks.
-A slot becomes free when ``p`` leaves it; ``rsp_ready`` is high while a slot is free, a
-registered condition. The absolute bit offset of ``p`` is ``{wraps, p}``, where ``wraps``
-counts ring wraps (the carry of the pointer add): no wide adder on the pointer path.
-``in_end`` is set once the range's last beat is in the ring: from then on ``avail`` is the
-exact number of source bits left.
+A ring of two beat slots (``2 * D`` bits: 512 in the server configuration) and a look-ahead
+window register. A beat is written into the free slot as a whole. The window register holds up
+to 256 source bits from the bit pointer ``p``, and the 7 bits before ``p`` for the byte view;
+``avail`` is the number of valid bits in it, a register, and the bits at and above that level
+are zero. Each cycle the window takes from the ring as many bits as it has room for, at most
+128: they come from the ring's read position (a register; 9 multiplexer levels of rotation
+from it), are masked to the bits taken and are ORed in at the window's registered level. The
+result is then shifted once by the cycle's advance (at most 128 bits), and the level becomes
+``avail + taken - advance``. Every step before the shift is made from registers, so the
+advance passes one 263-bit shifter (8 levels) and the level's subtractor, and the window
+``win`` (64 bits from ``p``) is the register's output: the decode loop, the header parsers and
+the controller see it with no logic before them. A 16-byte view from the byte that holds ``p``
+(an 8:1 select by ``p mod 8`` from the register) serves stored blocks, the record's history
+and the Zstandard walk, which read it at byte-aligned positions.
+
+A slot becomes free when the window has taken its last bit; ``rsp_ready`` is high while a slot
+is free, a registered condition. With 128 ring bits a cycle into a window of 256, the window
+holds at least 128 bits whenever the ring has them, so stored data (16 bytes a cycle) keep
+their rate; a beat reaches the window two cycles after its handshake (one more than the ring
+alone took). The absolute bit offset of ``p`` is ``{wraps, low}``: the 8 low bits take the
+advance, their carry is registered and added into ``wraps`` in the next cycle, and a copy of
+``wraps + 1`` is kept in a register, so the offset's upper bits are one 2:1 select from
+registers and the advance meets no wide adder. ``in_end`` is set once the range's last beat is
+in and every ring bit is in the window: from then on ``avail`` is the exact number of source
+bits left. ``src_end`` (the range's last beat, or an error beat, has been taken) tells the
+controller's read drain that no chunk is outstanding, whatever the window still holds.
+
+The advance comes from one unit a cycle: the controller keeps a registered one-hot owner
+(``AdvBy*`` in ``amp_inf_pkg``), set from its next state, and the lane selects that unit's
+advance: the decode loop in the decode state, the dynamic header parser in its state, the
+zlib/gzip header parser in the header state, the Zstandard walk in its state, and otherwise
+the controller itself (block headers, stored data, trailer, the restore's header words,
+history and skips). ``amp_inf_adv_chk`` asserts that the owner is one-hot and that the
+advance taken is at most 128 and, before input end, at most ``avail`` (at input end a token
+that does not fit still advances, and the job ends with ``INPUT_END``). A unit that still
+advances after its state has ended (the decode loop or the header parser in the cycle an
+abort ends the job) is not selected; the pointer after an error is not used.
 
 Wrapper parser (``amp_inf_hdr``) and trailer
 --------------------------------------------
@@ -362,24 +393,37 @@ literal too. The work per cycle, from the registers at its start:
 1. The litlen entry ``E`` for position ``p`` is on the RAM output (``clk-to-q`` 218 ps for
    ``fakeram7_256x32``, then the 4:1 bank multiplexer). It was read in the previous cycle: the
    table is read one symbol ahead (prefetch).
-2. In parallel, the window ``win = bits[p .. p+63]`` comes from the ring pointer register
-   (9 multiplexer levels, no dependency on the RAM).
-3. ``T1 = E.total`` (a field, no add). The index ``win[T1 +: 6]`` (a 21:1 multiplexer on 6
-   bits, 5 levels) reads two register arrays of 64 entries (64:1, 6 levels): the distance
-   root (``D.kind``, ``D.total``) and the short-literal table ``S`` (the litlen codes of at
-   most 6 bits: valid for a literal, its byte and code length).
-4. ``T = T1 + (E.kind == LEN ? D.total : pair ? S.len : 0)`` (6-bit add), where ``pair =
-   E.kind == LIT and S.valid`` (not at input end, where a pair's bits would need a check
-   against the bits left).
-5. The next litlen root index ``win[T +: 9]`` (49:1, 6 levels) is the RAM address for the
-   next symbol; ``p + T`` is the next pointer (9-bit add, in parallel with step 5).
+2. In parallel, the window ``win = bits[p .. p+63]`` is the bit buffer's window register
+   (no logic after the flops, no dependency on the RAM).
+3. Also in parallel with the RAM access, for every bit count ``t`` that a literal or length
+   entry can have (0 to 20: a 15-bit code and 5 extra bits), from the window alone: the
+   distance root (``D.kind``, ``D.total``) and the short-literal table ``S`` (the litlen codes
+   of at most 6 bits: valid for a literal, its code length) are read at ``win[t +: 6]``
+   (64:1, 6 levels), and from them the token's bits ``t + D.total`` (a length) and ``t +
+   (pair ? S.len : 0)`` (a literal, ``pair = S.valid`` and not at input end, where a pair's
+   bits would need a check against the bits left), and the next root index after each
+   (``win[t + ... +: 9]``). 21 copies of these look-ups and small adds, about 10 bits each.
+4. After the RAM, ``T1 = E.total`` (a field, no add) selects one of the 21 results (21:1, 5
+   levels) and ``E.kind`` the length's or the literal's: the advance ``T`` and the RAM address
+   for the next symbol. A length whose distance code comes from the second level (the cycle
+   after its read) takes ``T1 + D.total`` and ``win[T +: 9]`` from the held entries instead.
+5. The advance goes to the bit buffer: one shift of the refilled window and the level's
+   subtract, and ``low + T`` of the position (8 bits, the carry registered).
+
+The distance and short-literal entries at ``win[T1 +: 6]`` are also read the direct way (the
+window shifted by ``T1``, then the 64:1 reads) for the token stages, the second-level start
+and the input-end checks, whose results go into registers and not into the advance.
 
 What keeps it within 2 ns: the code length and the extra-bit count are pre-added in the entry
-(``total``), so the loop has one small add; the window is made from registers in parallel with
-the RAM access; the distance root is in flops, so only one RAM read sits in the loop; the RAM
-address is taken straight from the window without an add (roots at offset 0); the wide adds
-(32-bit absolute bit offset, extra-bit values, length and distance values) and every check of
-the output count are in the token stages after the loop.
+(``total``); the window is a register, and everything that depends on the window alone (the
+distance and short-literal look-ups, the token's bits, the next index) is computed for every
+possible ``T1`` beside the RAM read, so the RAM output passes only a 21:1 select and the kind
+select before the RAM address and the advance; the distance root is in flops, so only one RAM
+read sits in the loop; the RAM address is taken from the window without an add (roots at offset
+0); the wide adds (32-bit absolute bit offset, extra-bit values, length and distance values)
+and every check of the output count are in the token stages after the loop. T1's data
+registers load every cycle (only T1's valid bit takes the loop's emit decision, which comes
+late).
 
 The loop advances only when all of these hold; otherwise the RAM is not read and its output
 keeps the entry (the wrappers hold ``rdata`` while not reading):
@@ -417,7 +461,11 @@ T2    checks against registers: ``distance > min(produced, 32768)`` gives ``DIST
       (first), ``len > room`` (``room = dst_cap - produced``) gives ``OUT_OVERFLOW``; push of
       the command (a copy that passes the capacity is cut to ``room`` bytes, none when
       ``room`` is 0; a literal pair with room for one writes the first, and the overflow is at
-      the second's offset); ``room`` and ``produced`` update
+      the second's offset); ``room`` and ``produced`` update. Both are kept as 10 low bits,
+      which take the push (at most 258 bytes), and 22 high bits, which take the low part's
+      registered borrow or carry in the next cycle (a decremented or incremented copy kept in
+      a register): the room compare is the high part's zero test and a 10-bit compare, and
+      no 32-bit add follows the compare in one cycle
 ===== =====================================================================================
 
 Errors found in the loop (``LITLEN_CODE`` at the symbol, ``DIST_CODE`` at the distance symbol,
@@ -438,56 +486,76 @@ no push while the FIFO is full, so no command or chunk is lost.
 Timing
 ------
 
-Pre-placement timing of the lane (with its copy engine) at the slow corner and 500 MHz, 20% of
-the period of delay on every port, measured by::
+Pre-placement timing of the lane (with its copy engine and the Zstandard frame layer) at the
+slow corner and 500 MHz, 20% of the period of delay on every port, by ``make synth
+SYNTH_TOP=amp_inf_lane_flat CONFIG=<0|1>``.
 
-   make synth SYNTH_TOP=amp_inf_lane CONFIG=0 MACROS="fakeram7_256x32 fakeregfile_128x64"
+Before the changes below (the RTL of the release before this page's last change): the
+bring-up lane missed by -223.4 ps, total -12,663.2 ps (249,596 cells, 17,930 flops, 44
+macros), from the bit buffer's pointer to the literal/length table RAMs; in the server top's
+hierarchical synthesis the worst data path was -772.3 ps, from the bit buffer's pointer
+through the decode loop into the wrap count. The paths ran from the ring pointer through the
+512-bit rotation (9 levels), the entry's shift, the 64:1 reads of the distance root and the
+short literals, the OR of the four units' advances and the pointer add into the wrap count:
+about 40 levels in one cycle.
 
-(the two macros the lane's RAM wrappers use; the lane then had flat ports, ``DataW = 256`` and
-the default read cap of 4 chunks of 8 beats; its synthesis top is now ``amp_inf_lane_flat``,
-whose server read cap is 16 chunks of 8 beats, and that run has not been made), on the RTL with the dynamic header, the table
-fills, the literal pairs and the copy engine's C0 selects: **worst slack -54.6 ps, total
-negative slack -582.2 ps** (the specification's 2 ns are not met yet); 149,767 cells (29,392
-um2 with the macros), 12,575 flops, 8 ``fakeram7_256x32`` (the four litlen banks and the
-distance second level) and 32 ``fakeregfile_128x64`` (the history). By unit, the worst
-endpoint:
+What was changed for them:
 
-============================================== ========== ==================================
-Path                                           Slack (ps) Logic
-============================================== ========== ==================================
-dynamic header: window to the parser state     -54.6      decode of the first length symbol,
-                                                          its count against the lengths
-                                                          left, the repeat checks, next state
-decode loop: window and table output to        -39.7      entry, window shift, distance root
-``run_q`` (and ``ent_vld_q`` -0.8, T1 token               and short literal, the input-end
-kind +10.2)                                               fit compares, token kind, stop
-bit buffer: window to the wrap count            -35.0     the advance of the header parser
-                                                          through the pointer add and carry
-decode loop: table output to the table          +33.7     entry, shift by ``total``, distance
-address (the prefetch)                                    root or short literal, second
-                                                          shift, address multiplexer
-copy engine C1 (assembly register)             +345.7     one rotation and two selects
-============================================== ========== ==================================
+* bit buffer: the window is a register, refilled from registers before one shift by the
+  advance (section "Input bit buffer"); the carry into the wrap count is registered;
+* decode loop: the distance-root and short-literal reads, the token's bits and the next
+  root index are computed for every possible ``T1`` from the window register beside the
+  table read, and selected by ``T1`` after it (section "Decode loop at 2 ns"); T1's data
+  registers load every cycle, only its valid bit is enabled;
+* the advance: a registered one-hot owner selects one unit's advance (asserted by
+  ``amp_inf_adv_chk``) instead of an OR of all of them;
+* T2: the room and produced counters take a push in 10 low bits and the borrow or carry in
+  the high bits a cycle later;
+* restore: the record skip is a down-counter (section "Stateful jobs");
+* stored blocks: each limit of the chunk size is reduced to 16 by a test of its high bits
+  before the minimum;
+* read requests: whole chunks and the partial last chunk in registers, with their burst
+  counts (section "Source reads and their cap").
 
-The controller, wrapper parser, table fills, packer and checksum unit have more than 240 ps of
-slack. The window (9 multiplexer levels from the ring pointer) arrives at about 500 ps, later
-than the table output, and now feeds the 15 code-length decoders as well, so the paths that
-start at the window are the long ones. The changes to make, none of them run yet:
+The dynamic header's two-symbol advance is unchanged: it now starts at the window register
+(no rotation before its decoders), which was the long part of its path.
 
-* dynamic header: stop the loop on a registered "no lengths left" (the last cycle's count
-  of lengths left, compared in the next cycle), and register the repeat errors one cycle
-  before they change the state (the loop does not advance while one is pending); one cycle
-  more per header;
-* decode loop: take the input-end fit compares out of the one-cycle stop decision (below
-  57 bits at input end, decide a symbol in two cycles); keep the stop of an end-of-block or
-  invalid code in the cycle;
-* bit buffer: a second copy of the window for the decode loop and the header parser, so that
-  the fan-out of one does not load the other.
+Not measured yet: ``make synth SYNTH_TOP=amp_inf_lane_flat`` on this RTL was started for both
+configurations but had not finished when this page was written (the synthesis of a 250,000-cell
+lane ran for more than an hour on a shared machine), so the lane's slack after these changes
+is not known; it is listed in the project's known issues until it is measured. Run on this RTL: the lane's
+unit tests (``test_inflate_lane``, ``test_inflate_fill``, both configurations) and a Yosys
+elaboration of ``amp_inf_lane_flat`` (``read_slang``, ``proc``, the latch select and ``check
+-assert`` of ``syn/elab.ys``, bring-up configuration; not a make target, which reads the whole
+top).
 
-The distance root look-up is not precomputed per code length: the index ``win[T1 +: 6]``
-is made from the window, and the window arrives after the table output, so selecting among
-lookups precomputed from the window for each ``T1`` leaves the window's path as long as it
-is (window, 64:1 look-up, select) while it costs 21 look-ups of the 64-entry arrays.
+Cycle cost: none in the decode loop (one literal/length symbol, with its distance or a paired
+literal, a cycle, as before); a beat reaches the window one cycle later than it reached the
+ring's window before, once per beat and overlapped with the decoding of earlier bits. The
+decode rate, measured by ``test_top_inflate_perf`` (``make test``; 200-cycle reads, server
+16 KiB and bring-up 8 KiB streams of the mix), before and after these changes, in output
+bytes a cycle:
+
+=================================== ============== ==============
+Streams, configuration, lanes busy  Before         After
+=================================== ============== ==============
+level 6, server, both lanes         3.142 per lane not run
+level 6, server, one lane           3.76           not run
+level 6 fixed, server, both lanes   4.05 per lane  not run
+level 6 fixed, server, one lane     4.469          not run
+literal-heavy, server, both lanes   1.155 per lane not run
+literal-heavy, server, one lane     1.176          not run
+level 6, bring-up, one lane         2.92           not run
+level 6 fixed, bring-up             3.382          not run
+literal-heavy, bring-up             1.117          not run
+=================================== ============== ==============
+
+The target is 3 bytes a cycle per lane with both lanes busy (level 6, server). The "before"
+figures were measured on this page's RTL before the changes (``test_top_inflate_perf``, all
+six cases); the "after" column was not run to completion when this page was written (the
+top-level builds for it were still compiling on a shared machine). No change adds a cycle to
+the decode loop, so the rate is expected to stay within a few cycles per job of the "before"
+figures; that is not a measurement.
 
 Latency and throughput
 ----------------------
@@ -498,7 +566,9 @@ Latency and throughput
 * Block start: 3 cycles for the block header; a fixed block: 298 cycles of table fill unless
   the tables hold the fixed code (from an earlier block or job); a dynamic block: header and
   fill as in the sections above; about 4 cycles from the loop start to the first command.
-* Stored data: 16 bytes a cycle. A stored block stops with ``OUT_OVERFLOW`` (at the offset of
+* Stored data: 16 bytes a cycle (the chunk is the least of 16, the block's bytes left, the
+  bytes in the window and the room, each first limited to 16 by a test of its high bits, so
+  the stored advance has no wide compare). A stored block stops with ``OUT_OVERFLOW`` (at the offset of
   the first byte that does not fit) only when the room is 0 and a byte of the block is held;
   a source that ends there gives ``INPUT_END``, as in zlib.
 * Command FIFO to the copy engine: 8 entries; the loop stops at 4 (the level is registered and
@@ -534,7 +604,12 @@ of beats and the bit buffer sees the same beat stream as from one range. A chunk
 (``req_valid``) only while the lane's credit count is below the cap ``C =
 amp_cfg_pkg::inf_rd_chunks(Config)``; a credit is taken at the request handshake and returned
 when the lane takes the chunk's last beat (``rsp_last``, an error beat included). The bytes
-requested and not yet taken by the lane are therefore at most ``C * K``.
+requested and not yet taken by the lane are therefore at most ``C * K``. The range being requested
+is held as the number of whole chunks left and the bytes of its partial last chunk (0 when it
+has none), and the burst counts of both chunk kinds are registered when the range becomes
+current (every chunk of a range has the range's offset in the 8-beat blocks, since ``K`` is a
+whole number of blocks): a request's length and bursts are selects of registers and a request
+only decrements the chunk count, with no 32-bit compare or subtract before the request.
 
 The read DMA cuts each chunk at 8-beat aligned blocks (``D`` bytes: 256 server, 128 bring-up),
 so a chunk at an unaligned address costs one AXI burst, and one ID, more than an aligned one.
@@ -673,7 +748,11 @@ path while the controller is in its restore state):
    ``stored_left`` bytes left and BFINAL (2), the decode loop with BFINAL (3, 4), the trailer
    at a byte boundary (5). Decoding continues from the tail into the job's source.
 
-A skip advances the bit buffer by up to 128 bits a cycle.
+A skip advances the bit buffer by up to 128 bits a cycle. Its length is set once, where the
+pointer stands still (the record check, the history's end, the tables' end), as the target's
+distance from the pointer (one 32-bit subtract; a target behind the pointer fails the record
+with ``CTX_INVALID``), and counted down by each cycle's advance: the advance is the least of
+the count, 128 and ``avail``, with no subtract of the pointer before it.
 
 Source capture. Every beat that the bit buffer takes is also written, at its stream beat
 index, into a capture buffer of 2 KiB (``amp_ram_2p``, ``16384 / D`` words of ``D`` bits).
