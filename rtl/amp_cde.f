@@ -2,6 +2,7 @@ rtl/pkg/amp_cfg_pkg.sv
 rtl/pkg/amp_pkg.sv
 rtl/enc/amp_enc_pkg.sv
 rtl/inflate/amp_inf_pkg.sv
+rtl/inflate/amp_zstd_pkg.sv
 rtl/gather/amp_gather_pkg.sv
 rtl/if/amp_axi_rd_if.sv
 rtl/if/amp_axi_wr_if.sv
@@ -48,6 +49,8 @@ rtl/inflate/amp_zstd_mul64.sv
 rtl/inflate/amp_zstd_xxh_fin.sv
 rtl/inflate/amp_zstd_xxh64.sv
 rtl/inflate/amp_zstd_frame.sv
+rtl/inflate/amp_zstd_fse_tab.sv
+rtl/inflate/amp_zstd_huf_tab.sv
 rtl/copy/amp_copy_engine.sv
 rtl/copy/amp_copy_pack.sv
 rtl/enc/amp_enc_tab.sv

@@ -1,4 +1,5 @@
 rtl/inflate/amp_inf_pkg.sv
+rtl/inflate/amp_zstd_pkg.sv
 rtl/inflate/amp_inf_bitbuf.sv
 rtl/inflate/amp_inf_hdr.sv
 rtl/inflate/amp_inf_cl_dec.sv
@@ -13,6 +14,8 @@ rtl/inflate/amp_zstd_mul64.sv
 rtl/inflate/amp_zstd_xxh_fin.sv
 rtl/inflate/amp_zstd_xxh64.sv
 rtl/inflate/amp_zstd_frame.sv
+rtl/inflate/amp_zstd_fse_tab.sv
+rtl/inflate/amp_zstd_huf_tab.sv
 rtl/copy/amp_copy_pack.sv
 rtl/copy/amp_copy_engine.sv
 rtl/inflate/amp_inf_lane.sv
