@@ -3,6 +3,7 @@ rtl/pkg/amp_pkg.sv
 rtl/enc/amp_enc_pkg.sv
 rtl/inflate/amp_inf_pkg.sv
 rtl/inflate/amp_zstd_pkg.sv
+rtl/inflate/amp_zstd_blk_pkg.sv
 rtl/gather/amp_gather_pkg.sv
 rtl/if/amp_axi_rd_if.sv
 rtl/if/amp_axi_wr_if.sv
@@ -48,6 +49,13 @@ rtl/cmp/amp_cmp_path.sv
 rtl/inflate/amp_zstd_mul64.sv
 rtl/inflate/amp_zstd_xxh_fin.sv
 rtl/inflate/amp_zstd_xxh64.sv
+rtl/inflate/amp_zstd_fwd.sv
+rtl/inflate/amp_zstd_bwd.sv
+rtl/inflate/amp_zstd_huf_dec.sv
+rtl/inflate/amp_zstd_wdec.sv
+rtl/inflate/amp_zstd_seq.sv
+rtl/inflate/amp_zstd_exec.sv
+rtl/inflate/amp_zstd_blk.sv
 rtl/inflate/amp_zstd_frame.sv
 rtl/inflate/amp_zstd_fse_tab.sv
 rtl/inflate/amp_zstd_huf_tab.sv

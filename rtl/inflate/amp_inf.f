@@ -1,5 +1,6 @@
 rtl/inflate/amp_inf_pkg.sv
 rtl/inflate/amp_zstd_pkg.sv
+rtl/inflate/amp_zstd_blk_pkg.sv
 rtl/inflate/amp_inf_bitbuf.sv
 rtl/inflate/amp_inf_hdr.sv
 rtl/inflate/amp_inf_cl_dec.sv
@@ -13,6 +14,13 @@ rtl/inflate/amp_inf_ctx.sv
 rtl/inflate/amp_zstd_mul64.sv
 rtl/inflate/amp_zstd_xxh_fin.sv
 rtl/inflate/amp_zstd_xxh64.sv
+rtl/inflate/amp_zstd_fwd.sv
+rtl/inflate/amp_zstd_bwd.sv
+rtl/inflate/amp_zstd_huf_dec.sv
+rtl/inflate/amp_zstd_wdec.sv
+rtl/inflate/amp_zstd_seq.sv
+rtl/inflate/amp_zstd_exec.sv
+rtl/inflate/amp_zstd_blk.sv
 rtl/inflate/amp_zstd_frame.sv
 rtl/inflate/amp_zstd_fse_tab.sv
 rtl/inflate/amp_zstd_huf_tab.sv

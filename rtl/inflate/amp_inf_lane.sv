@@ -221,6 +221,7 @@ module amp_inf_lane
   logic                                           zs_run;
   logic                  [                   7:0] zs_adv;
   logic                                           zs_chunk_valid;
+  amp_copy_op_e                                   zs_chunk_op;
   logic                  [          CopyCntW-1:0] zs_chunk_bytes;
   logic                  [       CopyBytes*8-1:0] zs_chunk_data;
   logic                                           zs_done;
@@ -301,7 +302,7 @@ module amp_inf_lane
   // or the record unit's save writes (one source at a time)
   always_comb begin
     chunk_valid = ctrl_chunk_valid || ctx_cmd_valid || zs_chunk_valid;
-    chunk_op = ctx_cmd_valid ? ctx_cmd_op : CmdLit;
+    chunk_op = ctx_cmd_valid ? ctx_cmd_op : (zs_chunk_valid ? zs_chunk_op : CmdLit);
     chunk_mode = ctx_cmd_valid ? ModeRaw : (zs_chunk_valid ? ModeOut : ctrl_chunk_mode);
     chunk_bytes = ctx_cmd_valid ? ctx_cmd_bytes : (zs_chunk_valid ? zs_chunk_bytes :
                                                    ctrl_chunk_bytes);
@@ -323,6 +324,7 @@ module amp_inf_lane
       .abs_i        (abs_pos),
       .adv_o        (zs_adv),
       .chunk_valid_o(zs_chunk_valid),
+      .chunk_op_o   (zs_chunk_op),
       .chunk_bytes_o(zs_chunk_bytes),
       .chunk_data_o (zs_chunk_data),
       .cmd_room_i   (cmd_room),

@@ -5,7 +5,8 @@
 //   maximum), block headers (type, size, block maximum, room), raw blocks and RLE blocks as LIT
 //   commands of up to 16 bytes to the copy engine, the content size and the content checksum
 //   (XXH64 from amp_zstd_xxh64 after the frame's bytes are through the copy engine). Keeps
-//   the record's checksum. A compressed block ends the job with ErrUnsupported (this build).
+//   the record's checksum. A compressed block is decoded by amp_zstd_blk, which takes the
+//   buffer's advance and the commands (LIT and COPY) until its end.
 // Latency: one field a cycle (the frame header two); raw and RLE data 16 bytes a cycle; a
 //   frame's end waits for the copy engine's drain and the XXH64 value.
 // Handshakes: start_i (one cycle, idle unit) begins the walk; it moves only while run_i is
@@ -32,6 +33,7 @@ module amp_zstd_frame
     output logic              [            7:0] adv_o,
     // Commands to the copy engine (LIT, OUT mode)
     output logic                                chunk_valid_o,
+    output amp_copy_op_e                        chunk_op_o,
     output logic              [   CopyCntW-1:0] chunk_bytes_o,
     output logic              [CopyBytes*8-1:0] chunk_data_o,
     input  logic                                cmd_room_i,
@@ -76,6 +78,7 @@ module amp_zstd_frame
     ZsRaw,
     ZsRleByte,
     ZsRle,
+    ZsBlk,
     ZsDrain,
     ZsFinal,
     ZsCsum
@@ -127,6 +130,21 @@ module amp_zstd_frame
   logic      [          4:0] n_rle;
   logic      [          4:0] n_skip;
   logic      [         31:0] cksum_q;
+  // Window size (at most 8 MiB) and the compressed-block decoder
+  logic      [         23:0] win_d;
+  logic      [         23:0] win_q;
+  logic                      blk_start;
+  logic      [          7:0] blk_adv;
+  logic                      blk_cmd_valid;
+  amp_copy_op_e              blk_cmd_op;
+  logic      [ CopyCntW-1:0] blk_cmd_bytes;
+  logic      [CopyBytes*8-1:0] blk_cmd_data;
+  logic                      blk_done;
+  logic      [BlockMaxW-1:0] blk_out;
+  logic                      blk_fail;
+  amp_pkg::amp_err_e         blk_fail_code;
+  logic      [         31:0] blk_fail_off;
+  logic                      blk_end;
 
   assign nb = 8'(avail_i >> 3);
 
@@ -187,6 +205,12 @@ module amp_zstd_frame
     end else begin
       bmax_d = BlockMaxW'((17'd8 + 17'(wd_mant)) << (5'd7 + wd_exp));
     end
+    // Window_Size = (8 + mantissa) << (7 + exponent), at most 8 MiB here (checked before use)
+    if (ss_q) begin
+      win_d = 24'(fcs_val);
+    end else begin
+      win_d = 24'((24'd8 + 24'(wd_mant)) << (5'd7 + wd_exp));
+    end
   end
 
   assign bsz = bytes_i[23:3];
@@ -196,6 +220,9 @@ module amp_zstd_frame
     state_d       = state_q;
     adv_o         = 8'd0;
     chunk_valid_o = 1'b0;
+    chunk_op_o    = CmdLit;
+    blk_start     = 1'b0;
+    blk_end       = 1'b0;
     chunk_bytes_o = CopyCntW'(n_raw);
     chunk_data_o  = bytes_i;
     xxh_clear_o   = 1'b0;
@@ -310,9 +337,11 @@ module amp_zstd_frame
           fail_o      = 1'b1;
           fail_code_o = amp_pkg::ErrZstdBlockSize;
         end else if (bytes_i[2:1] == BlockCompressed) begin
-          // Literals and sequences sections: not in this build
-          fail_o      = 1'b1;
-          fail_code_o = amp_pkg::ErrUnsupported;
+          // Literals and sequences sections: amp_zstd_blk (the room is its per sequence)
+          adv_o     = 8'd24;
+          bhdr_en   = 1'b1;
+          blk_start = 1'b1;
+          state_d   = ZsBlk;
         end else if (32'(bsz) > room_i) begin
           fail_o      = 1'b1;
           fail_code_o = amp_pkg::ErrOutOverflow;
@@ -359,6 +388,22 @@ module amp_zstd_frame
         end else if (cmd_room_i) begin
           chunk_valid_o = 1'b1;
           rem_en        = 1'b1;
+        end
+      end
+      // Compressed block: amp_zstd_blk has the buffer and the commands
+      ZsBlk: begin
+        adv_o         = blk_adv;
+        chunk_valid_o = blk_cmd_valid;
+        chunk_op_o    = blk_cmd_op;
+        chunk_bytes_o = blk_cmd_bytes;
+        chunk_data_o  = blk_cmd_data;
+        if (blk_fail) begin
+          fail_o      = 1'b1;
+          fail_code_o = blk_fail_code;
+          fail_off_o  = blk_fail_off;
+        end else if (blk_done) begin
+          blk_end = 1'b1;
+          state_d = last_q ? ZsDrain : ZsBhdr;
         end
       end
       // Frame end: every byte through the copy engine, then the XXH64 value
@@ -417,6 +462,8 @@ module amp_zstd_frame
       rem_en        = 1'b0;
       rle_en        = 1'b0;
       skip_en       = 1'b0;
+      blk_start     = 1'b0;
+      blk_end       = 1'b0;
     end
   end
 
@@ -446,6 +493,7 @@ module amp_zstd_frame
       fcs_over_q <= (fcs_val[63:32] != '0);
       fcs_q      <= fcs_val[31:0];
       bmax_q     <= bmax_d;
+      win_q      <= win_d;
     end
   end
 
@@ -453,8 +501,10 @@ module amp_zstd_frame
   always_ff @(posedge clk_i) begin
     if (fields_en) begin
       content_q <= '0;
-    end else if (bhdr_en) begin
+    end else if (bhdr_en && bytes_i[2:1] != BlockCompressed) begin
       content_q <= content_q + 32'(bsz);
+    end else if (blk_end) begin
+      content_q <= content_q + 32'(blk_out);
     end
   end
 
@@ -478,6 +528,35 @@ module amp_zstd_frame
   end
 
   assign checksum_o = cksum_q;
+
+  amp_zstd_blk u_blk (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .clear_i      (clear_i),
+      .frame_start_i(fields_en),
+      .start_i      (blk_start),
+      .bsz_i        (BlockMaxW'(bsz)),
+      .hdr_abs_i    (abs_i),
+      .bmax_i       (bmax_q),
+      .window_i     (win_q),
+      .frame_bytes_i(content_q),
+      .room_i       (room_i),
+      .bytes_i      (bytes_i),
+      .nb_i         (nb),
+      .in_end_i     (in_end_i),
+      .abs_i        (abs_i),
+      .adv_o        (blk_adv),
+      .cmd_valid_o  (blk_cmd_valid),
+      .cmd_op_o     (blk_cmd_op),
+      .cmd_bytes_o  (blk_cmd_bytes),
+      .cmd_data_o   (blk_cmd_data),
+      .cmd_room_i   (cmd_room_i),
+      .done_o       (blk_done),
+      .out_bytes_o  (blk_out),
+      .fail_o       (blk_fail),
+      .fail_code_o  (blk_fail_code),
+      .fail_off_o   (blk_fail_off)
+  );
 
   // Unused_bit of the descriptor: not interpreted (the format's rule)
   logic unused_fhd;

@@ -154,7 +154,9 @@ package amp_pkg;
     ErrZstdBlockOutput = 8'h4f,
     // Zstandard frames: frame end.
     ErrZstdChecksum    = 8'h50,
-    ErrZstdContentSize = 8'h51
+    ErrZstdContentSize = 8'h51,
+    // Zstandard compressed blocks: a match offset past the lane's 32 KiB history (this build).
+    ErrZstdHistory     = 8'h52
   } amp_err_e;
 
   typedef enum logic [7:0] {
