@@ -148,11 +148,11 @@ limits of this block:
 * dictionaries: a ``Dictionary_ID`` other than 0 ends the job with ``ZSTD_DICT``;
 * block maximum: a block whose ``Block_Size`` (or, for an RLE block, regenerated size) is over
   ``min(Window_Size, 131072)`` is ``ZSTD_BLOCK_SIZE``;
-* compressed blocks (this build): the literals and sequences sections are not built yet; a
-  block with ``Block_Type`` 2 ends the job with status 1 and ``UNSUPPORTED`` (``0x0A``) at the
-  block header's offset, after the block header's ``ZSTD_BLOCK_SIZE`` check and before its
-  ``OUT_OVERFLOW`` check (the output of the earlier blocks stays written), so the codes of
-  the literals and sequences sections are not raised;
+* compressed blocks: decoded whole (literals section, sequences section, sequence execution,
+  ``doc/units/zstd_decoder.rst``, section "Compressed blocks"); in this build a match whose
+  offset reaches back more than 32 KiB (the lane's on-chip history) ends the job with
+  ``ZSTD_HISTORY`` (``0x52``) before any byte of that sequence is written: history beyond
+  32 KiB is not yet read back from the destination;
 * content checksum: when the frame header's ``Content_Checksum_flag`` is set, the 4-byte
   checksum after the last block is checked against the low 32 bits of XXH64 (seed 0) of the
   frame's content; the record's ``checksum`` holds that value of the last frame whether or not
@@ -170,10 +170,17 @@ Rules of the frame walk that the tables below rely on:
   single-segment frame the ``Frame_Content_Size`` as the window (``ZSTD_WINDOW`` at that
   field). ``Unused_bit`` is not interpreted.
 * Block header, in this order, all at the block header: ``Block_Type`` 3
-  (``ZSTD_BLOCK_TYPE``); ``Block_Size`` over the block maximum (``ZSTD_BLOCK_SIZE``); in this
-  build ``Block_Type`` 2 (``UNSUPPORTED``, above); then the
-  block's regenerated size (raw and RLE blocks: ``Block_Size``) over the destination's room
-  left (``OUT_OVERFLOW``): nothing of that block is written.
+  (``ZSTD_BLOCK_TYPE``); ``Block_Size`` over the block maximum (``ZSTD_BLOCK_SIZE``); then, for
+  raw and RLE blocks, ``Block_Size`` over the destination's room left (``OUT_OVERFLOW``):
+  nothing of that block is written.
+* A compressed block is decoded only when all its ``Block_Size`` bytes are in the source
+  (else ``INPUT_END``, nothing of the block written). Its literals are decoded whole before
+  any sequence runs; each sequence is checked (literals past the section, its offset, the
+  block maximum, the history limit of this build, the room) and executed before the next, so
+  a sequence with a bad field writes nothing and those before it stay written; the room
+  (``OUT_OVERFLOW`` at the block header) is judged per sequence and for the block's last
+  literals; the sequence bitstream's end is checked after the last sequence, before the
+  block's last literals.
 * The content size (``ZSTD_CONTENT_SIZE``) is judged after the frame's last block has been
   regenerated, before its checksum field; errors inside the last block come first.
 * ``consumed`` of a failed job is ``err_bit_offset / 8``, as for Deflate. The record's
@@ -228,6 +235,8 @@ Code   Name                Condition                                        Offs
 0x50   ZSTD_CHECKSUM       content checksum mismatch                        the checksum field
 0x51   ZSTD_CONTENT_SIZE   the frame's content differs from its            the frame's last
                            ``Frame_Content_Size``                           block header
+0x52   ZSTD_HISTORY        a match offset past the lane's 32 KiB history   the bitstream
+                           (valid in the format; a limit of this build)
 0x33   INPUT_END           the source ends inside a frame                   ``src_len``
 0x19   OUT_OVERFLOW        output would pass ``dst_cap``                    the block header
 ====== =================== =============================================== ===================

@@ -18,36 +18,36 @@ module amp_zstd_blk
   import amp_zstd_blk_pkg::*;
 (
     // Clock, synchronous active-low reset, job start
-    input  logic                          clk_i,
-    input  logic                          rst_ni,
-    input  logic                          clear_i,
+    input  logic                                clk_i,
+    input  logic                                rst_ni,
+    input  logic                                clear_i,
     // Frame and block start
-    input  logic                          frame_start_i,
-    input  logic                          start_i,
-    input  logic         [  BlkByteW-1:0] bsz_i,
-    input  logic         [          31:0] hdr_abs_i,
-    input  logic         [  BlkByteW-1:0] bmax_i,
-    input  logic         [          23:0] window_i,
-    input  logic         [          31:0] frame_bytes_i,
-    input  logic         [          31:0] room_i,
+    input  logic                                frame_start_i,
+    input  logic                                start_i,
+    input  logic              [   BlkByteW-1:0] bsz_i,
+    input  logic              [           31:0] hdr_abs_i,
+    input  logic              [   BlkByteW-1:0] bmax_i,
+    input  logic              [           23:0] window_i,
+    input  logic              [           31:0] frame_bytes_i,
+    input  logic              [           31:0] room_i,
     // Bit buffer (byte-aligned view at the pointer)
-    input  logic         [         127:0] bytes_i,
-    input  logic         [           7:0] nb_i,
-    input  logic                          in_end_i,
-    input  logic         [          31:0] abs_i,
-    output logic         [           7:0] adv_o,
+    input  logic              [          127:0] bytes_i,
+    input  logic              [            7:0] nb_i,
+    input  logic                                in_end_i,
+    input  logic              [           31:0] abs_i,
+    output logic              [            7:0] adv_o,
     // Commands to the copy engine
-    output logic                          cmd_valid_o,
-    output amp_copy_op_e                  cmd_op_o,
-    output logic         [  CopyCntW-1:0] cmd_bytes_o,
-    output logic         [CopyBytes*8-1:0] cmd_data_o,
-    input  logic                          cmd_room_i,
+    output logic                                cmd_valid_o,
+    output amp_copy_op_e                        cmd_op_o,
+    output logic              [   CopyCntW-1:0] cmd_bytes_o,
+    output logic              [CopyBytes*8-1:0] cmd_data_o,
+    input  logic                                cmd_room_i,
     // End of the block
-    output logic                          done_o,
-    output logic         [  BlkByteW-1:0] out_bytes_o,
-    output logic                          fail_o,
-    output amp_pkg::amp_err_e             fail_code_o,
-    output logic         [          31:0] fail_off_o
+    output logic                                done_o,
+    output logic              [   BlkByteW-1:0] out_bytes_o,
+    output logic                                fail_o,
+    output amp_pkg::amp_err_e                   fail_code_o,
+    output logic              [           31:0] fail_off_o
 );
 
   localparam int unsigned Streams = 4;
@@ -74,196 +74,196 @@ module amp_zstd_blk
     BkExec
   } bk_state_e;
 
-  logic                    srst_n;
-  bk_state_e               state_q;
-  bk_state_e               state_d;
+  logic                               srst_n;
+  bk_state_e                          state_q;
+  bk_state_e                          state_d;
   // Block
-  logic [    BlkByteW-1:0] bsz_q;
-  logic [            31:0] hdr_abs_q;
-  logic [    BlkByteW-1:0] bmax_q;
-  logic [            23:0] window_q;
-  logic [            31:0] fbytes_q;
-  logic [            31:0] room_q;
-  logic [    BlkByteW-1:0] rem_q;
-  logic [    BlkByteW-1:0] rem_d;
-  logic [    BlkWordW-1:0] cap_q;
-  logic                    cap_we;
+  logic              [  BlkByteW-1:0] bsz_q;
+  logic              [          31:0] hdr_abs_q;
+  logic              [  BlkByteW-1:0] bmax_q;
+  logic              [          23:0] window_q;
+  logic              [          31:0] fbytes_q;
+  logic              [          31:0] room_q;
+  logic              [  BlkByteW-1:0] rem_q;
+  logic              [  BlkByteW-1:0] rem_d;
+  logic              [  BlkWordW-1:0] cap_q;
+  logic                               cap_we;
   // Literals section
-  logic                    lit_en;
-  lit_src_e                lsrc_q;
-  lit_src_e                lsrc_d;
-  logic                    four_q;
-  logic                    four_d;
-  logic [    BlkByteW-1:0] regen_q;
-  logic [    BlkByteW-1:0] regen_d;
-  logic [    BlkByteW-1:0] lbase_q;
-  logic [    BlkByteW-1:0] lbase_d;
-  logic [             7:0] rle_q;
-  logic [             7:0] rle_d;
-  logic [        PosW-1:0] send_q;
-  logic [        PosW-1:0] send_d;
+  logic                               lit_en;
+  lit_src_e                           lsrc_q;
+  lit_src_e                           lsrc_d;
+  logic                               four_q;
+  logic                               four_d;
+  logic              [  BlkByteW-1:0] regen_q;
+  logic              [  BlkByteW-1:0] regen_d;
+  logic              [  BlkByteW-1:0] lbase_q;
+  logic              [  BlkByteW-1:0] lbase_d;
+  logic              [           7:0] rle_q;
+  logic              [           7:0] rle_d;
+  logic              [      PosW-1:0] send_q;
+  logic              [      PosW-1:0] send_d;
   // Walk position (bytes of the block), tree start, tree end
-  logic [        PosW-1:0] pos_q;
-  logic [        PosW-1:0] pos_d;
-  logic [        PosW-1:0] tree_q;
-  logic [        PosW-1:0] tree_d;
-  logic [        PosW-1:0] tend_q;
-  logic [        PosW-1:0] tend_d;
-  logic                    pos_en;
+  logic              [      PosW-1:0] pos_q;
+  logic              [      PosW-1:0] pos_d;
+  logic              [      PosW-1:0] tree_q;
+  logic              [      PosW-1:0] tree_d;
+  logic              [      PosW-1:0] tend_q;
+  logic              [      PosW-1:0] tend_d;
+  logic                               pos_en;
   // Direct weights
-  logic [             7:0] wcnt_q;
-  logic [             7:0] wcnt_d;
-  logic [             7:0] widx_q;
-  logic [             7:0] widx_d;
+  logic              [           7:0] wcnt_q;
+  logic              [           7:0] wcnt_d;
+  logic              [           7:0] widx_q;
+  logic              [           7:0] widx_d;
   // Stream bounds
-  logic [    BlkByteW-1:0] sb_q      [Streams+1];
-  logic [    BlkByteW-1:0] sb_d      [Streams+1];
-  logic                    sb_en;
+  logic              [  BlkByteW-1:0] sb_q           [Streams+1];
+  logic              [  BlkByteW-1:0] sb_d           [Streams+1];
+  logic                               sb_en;
   // Sequences
-  logic [            16:0] nseq_q;
-  logic [            16:0] nseq_d;
-  logic [             1:0] mode_q    [3];
-  logic [             1:0] mode_d    [3];
-  logic [             1:0] kidx_q;
-  logic [             1:0] kidx_d;
-  logic                    seq_en;
+  logic              [          16:0] nseq_q;
+  logic              [          16:0] nseq_d;
+  logic              [           1:0] mode_q         [        3];
+  logic              [           1:0] mode_d         [        3];
+  logic              [           1:0] kidx_q;
+  logic              [           1:0] kidx_d;
+  logic                               seq_en;
   // Frame state: a Huffman table, the three sequence tables, their logs
-  logic                    huf_ok_q;
-  logic [             3:0] maxb_q;
-  logic [             2:0] tab_ok_q;
-  logic [     FseLogW-1:0] log_q     [3];
-  logic                    huf_done_en;
-  logic                    tab_done_en;
+  logic                               huf_ok_q;
+  logic              [           3:0] maxb_q;
+  logic              [           2:0] tab_ok_q;
+  logic              [   FseLogW-1:0] log_q          [        3];
+  logic                               huf_done_en;
+  logic                               tab_done_en;
   // Block RAM and its port
-  logic                    bram_req;
-  logic [    BlkWordW-1:0] bram_addr;
-  logic [    BlkDataW-1:0] bram_rdata;
-  logic [         Req-1:0] rq;
-  logic [    BlkWordW-1:0] rq_addr   [Req];
-  logic [         Req-1:0] gnt;
-  logic [         Req-1:0] rvalid_q;
+  logic                               bram_req;
+  logic              [  BlkWordW-1:0] bram_addr;
+  logic              [  BlkDataW-1:0] bram_rdata;
+  logic              [       Req-1:0] rq;
+  logic              [  BlkWordW-1:0] rq_addr        [      Req];
+  logic              [       Req-1:0] gnt;
+  logic              [       Req-1:0] rvalid_q;
   // Literal RAM
-  logic                    lram_req;
-  logic                    lram_we;
-  logic [    BlkWordW-1:0] lram_addr;
-  logic [    BlkDataW-1:0] lram_wdata;
-  logic [    BlkDataW-1:0] lram_rdata;
-  logic [     Streams-1:0] lw_req;
-  logic [    BlkWordW-1:0] lw_addr   [Streams];
-  logic [    BlkDataW-1:0] lw_data   [Streams];
-  logic [     Streams-1:0] lw_gnt;
+  logic                               lram_req;
+  logic                               lram_we;
+  logic              [  BlkWordW-1:0] lram_addr;
+  logic              [  BlkDataW-1:0] lram_wdata;
+  logic              [  BlkDataW-1:0] lram_rdata;
+  logic              [   Streams-1:0] lw_req;
+  logic              [  BlkWordW-1:0] lw_addr        [  Streams];
+  logic              [  BlkDataW-1:0] lw_data        [  Streams];
+  logic              [   Streams-1:0] lw_gnt;
   // Forward window
-  logic                    fwd_seek;
-  logic [    BlkByteW-1:0] fwd_seek_byte;
-  logic                    fwd_adv;
-  logic [             6:0] fwd_adv_n;
-  logic                    fwd_valid;
-  logic [            63:0] fwd_view;
-  logic [     BlkBitW-1:0] fwd_pos;
+  logic                               fwd_seek;
+  logic              [  BlkByteW-1:0] fwd_seek_byte;
+  logic                               fwd_adv;
+  logic              [           6:0] fwd_adv_n;
+  logic                               fwd_valid;
+  logic              [          63:0] fwd_view;
+  logic              [   BlkBitW-1:0] fwd_pos;
   // Backward windows
-  logic [     Streams-1:0] bw_load;
-  logic [    BlkByteW-1:0] bw_start  [Streams];
-  logic [    BlkByteW-1:0] bw_end    [Streams];
-  logic [     Streams-1:0] bw_ready;
-  logic [     Streams-1:0] bw_nopad;
-  logic [     Streams-1:0] bw_valid;
-  logic [            63:0] bw_win    [Streams];
-  logic signed [BwdLeftW-1:0] bw_left [Streams];
-  logic [     Streams-1:0] bw_take;
-  logic [             6:0] bw_take_n [Streams];
+  logic              [   Streams-1:0] bw_load;
+  logic              [  BlkByteW-1:0] bw_start       [  Streams];
+  logic              [  BlkByteW-1:0] bw_end         [  Streams];
+  logic              [   Streams-1:0] bw_ready;
+  logic              [   Streams-1:0] bw_nopad;
+  logic              [   Streams-1:0] bw_valid;
+  logic              [          63:0] bw_win         [  Streams];
+  logic signed       [  BwdLeftW-1:0] bw_left        [  Streams];
+  logic              [   Streams-1:0] bw_take;
+  logic              [           6:0] bw_take_n      [  Streams];
   // Huffman stream decoders
-  logic                    hd_start;
-  logic [     Streams-1:0] hd_take;
-  logic [             6:0] hd_take_n [Streams];
-  logic [     Streams-1:0] hd_done;
-  logic [     Streams-1:0] hd_err;
-  logic [    BlkByteW-1:0] hd_count  [Streams];
+  logic                               hd_start;
+  logic              [   Streams-1:0] hd_take;
+  logic              [           6:0] hd_take_n      [  Streams];
+  logic              [   Streams-1:0] hd_done;
+  logic              [   Streams-1:0] hd_err;
+  logic              [  BlkByteW-1:0] hd_count       [  Streams];
   // Table units
-  logic                    ft_start;
-  fse_kind_e               ft_kind_q;
-  fse_kind_e               ft_kind_d;
-  fse_mode_e               ft_mode_q;
-  fse_mode_e               ft_mode_d;
-  logic [     FseSymW-1:0] ft_rle_q;
-  logic [     FseSymW-1:0] ft_rle_d;
-  logic                    ft_en;
-  logic [     BlkBitW-1:0] ft_lim_q;
-  logic [     BlkBitW-1:0] ft_lim_d;
-  logic [             5:0] ft_avail;
-  logic [             5:0] ft_adv;
-  logic                    ft_wr;
-  logic [    FseAddrW-1:0] ft_waddr;
-  fse_entry_t              ft_wentry;
-  logic                    ft_done;
-  logic [     FseLogW-1:0] ft_log;
-  logic [             7:0] ft_bytes;
-  logic                    ft_err;
-  logic                    ht_start;
-  logic                    ht_w_valid;
-  logic                    ht_w_ready;
-  logic [  HufWeightW-1:0] ht_w;
-  logic                    ht_w_last;
-  logic                    ht_wr;
-  logic [    HufAddrW-1:0] ht_waddr;
-  huf_entry_t              ht_wentry;
-  logic                    ht_done;
-  logic [             3:0] ht_maxb;
-  logic                    ht_err;
+  logic                               ft_start;
+  fse_kind_e                          ft_kind_q;
+  fse_kind_e                          ft_kind_d;
+  fse_mode_e                          ft_mode_q;
+  fse_mode_e                          ft_mode_d;
+  logic              [   FseSymW-1:0] ft_rle_q;
+  logic              [   FseSymW-1:0] ft_rle_d;
+  logic                               ft_en;
+  logic              [   BlkBitW-1:0] ft_lim_q;
+  logic              [   BlkBitW-1:0] ft_lim_d;
+  logic              [           5:0] ft_avail;
+  logic              [           5:0] ft_adv;
+  logic                               ft_wr;
+  logic              [  FseAddrW-1:0] ft_waddr;
+  fse_entry_t                         ft_wentry;
+  logic                               ft_done;
+  logic              [   FseLogW-1:0] ft_log;
+  logic              [           7:0] ft_bytes;
+  logic                               ft_err;
+  logic                               ht_start;
+  logic                               ht_w_valid;
+  logic                               ht_w_ready;
+  logic              [HufWeightW-1:0] ht_w;
+  logic                               ht_w_last;
+  logic                               ht_wr;
+  logic              [  HufAddrW-1:0] ht_waddr;
+  huf_entry_t                         ht_wentry;
+  logic                               ht_done;
+  logic              [           3:0] ht_maxb;
+  logic                               ht_err;
   // Weights decoder
-  logic                    wd_start;
-  logic                    wd_take;
-  logic [             6:0] wd_take_n;
-  logic                    wd_w_valid;
-  logic [  HufWeightW-1:0] wd_w;
-  logic                    wd_w_last;
-  logic                    wd_done;
-  logic                    wd_err;
-  logic                    dw_valid;
-  logic                    dw_last;
-  logic [  HufWeightW-1:0] dw_w;
-  logic                    in_wdec_q;
+  logic                               wd_start;
+  logic                               wd_take;
+  logic              [           6:0] wd_take_n;
+  logic                               wd_w_valid;
+  logic              [HufWeightW-1:0] wd_w;
+  logic                               wd_w_last;
+  logic                               wd_done;
+  logic                               wd_err;
+  logic                               dw_valid;
+  logic                               dw_last;
+  logic              [HufWeightW-1:0] dw_w;
+  logic                               in_wdec_q;
   // Sequences and execution
-  logic                    sq_start;
-  logic                    sq_take;
-  logic [             6:0] sq_take_n;
-  logic                    sq_tok_valid;
-  logic                    sq_tok_ready;
-  seq_tok_t                sq_tok;
-  logic                    sq_busy;
-  logic                    ex_start;
-  logic                    ex_end_tok;
-  logic                    ex_tok_valid;
-  logic                    ex_tok_ready;
-  seq_tok_t                ex_tok;
-  logic                    ex_blk_req;
-  logic [    BlkWordW-1:0] ex_blk_addr;
-  logic                    ex_lit_req;
-  logic [    BlkWordW-1:0] ex_lit_addr;
-  logic                    ex_done;
-  logic                    ex_fail;
-  amp_pkg::amp_err_e       ex_fail_code;
-  logic                    ex_fail_stream;
-  logic                    in_seq_q;
-  logic                    ex_start_q;
-  logic                    hd_start_q;
-  fse_kind_e               ft_kind;
-  fse_mode_e               ft_mode;
-  logic [     FseSymW-1:0] ft_rle;
+  logic                               sq_start;
+  logic                               sq_take;
+  logic              [           6:0] sq_take_n;
+  logic                               sq_tok_valid;
+  logic                               sq_tok_ready;
+  seq_tok_t                           sq_tok;
+  logic                               sq_busy;
+  logic                               ex_start;
+  logic                               ex_end_tok;
+  logic                               ex_tok_valid;
+  logic                               ex_tok_ready;
+  seq_tok_t                           ex_tok;
+  logic                               ex_blk_req;
+  logic              [  BlkWordW-1:0] ex_blk_addr;
+  logic                               ex_lit_req;
+  logic              [  BlkWordW-1:0] ex_lit_addr;
+  logic                               ex_done;
+  logic                               ex_fail;
+  amp_pkg::amp_err_e                  ex_fail_code;
+  logic                               ex_fail_stream;
+  logic                               in_seq_q;
+  logic                               ex_start_q;
+  logic                               hd_start_q;
+  fse_kind_e                          ft_kind;
+  fse_mode_e                          ft_mode;
+  logic              [   FseSymW-1:0] ft_rle;
   // Errors
-  logic                    fail;
-  amp_pkg::amp_err_e       fcode;
-  logic [        PosW-1:0] fat;
-  logic                    fat_hdr;
-  logic                    fat_src_end;
+  logic                               fail;
+  amp_pkg::amp_err_e                  fcode;
+  logic              [      PosW-1:0] fat;
+  logic                               fat_hdr;
+  logic                               fat_src_end;
   // Header fields (forward view at the walk position)
-  logic [             7:0] v_b0;
-  logic [             1:0] l_type;
-  logic [             1:0] l_sf;
-  logic [        PosW-1:0] l_hb;
-  logic [        PosW-1:0] l_regen;
-  logic [        PosW-1:0] l_csize;
-  logic [        PosW-1:0] sum3;
-  logic [        PosW-1:0] first;
+  logic              [           7:0] v_b0;
+  logic              [           1:0] l_type;
+  logic              [           1:0] l_sf;
+  logic              [      PosW-1:0] l_hb;
+  logic              [      PosW-1:0] l_regen;
+  logic              [      PosW-1:0] l_csize;
+  logic              [      PosW-1:0] sum3;
+  logic              [      PosW-1:0] first;
 
   // Sub-units restart at each job
   assign srst_n = rst_ni && !clear_i;
@@ -521,9 +521,9 @@ module amp_zstd_blk
 
   // The executor's tokens: the sequences', or the end of a block without sequences
   always_comb begin
-    ex_tok_valid      = sq_tok_valid || ex_end_tok;
-    ex_tok            = sq_tok;
-    sq_tok_ready      = ex_tok_ready;
+    ex_tok_valid = sq_tok_valid || ex_end_tok;
+    ex_tok       = sq_tok;
+    sq_tok_ready = ex_tok_ready;
     if (ex_end_tok) begin
       ex_tok      = '0;
       ex_tok.kind = TokEnd;
@@ -649,8 +649,8 @@ module amp_zstd_blk
   // The block walk
   always_comb begin
     logic [PosW-1:0] cnt_bytes;
-    logic [7:0]      b1;
-    logic [7:0]      b2;
+    logic [     7:0] b1;
+    logic [     7:0] b2;
     state_d       = state_q;
     adv_o         = 8'd0;
     cap_we        = 1'b0;
@@ -706,7 +706,7 @@ module amp_zstd_blk
     b2            = fwd_view[23:16];
     cnt_bytes     = '0;
     unique case (state_q)
-      BkIdle: ;
+      BkIdle:  ;
       // The block's bytes into the block RAM, a word a cycle
       BkCopy: begin
         if (rem_q == '0) begin
@@ -956,14 +956,14 @@ module amp_zstd_blk
         end else if (mode_q[kidx_q] == 2'd3) begin
           kidx_d = kidx_q + 2'd1;
         end else begin
-          fwd_seek      = 1'b1;
+          fwd_seek = 1'b1;
           fwd_seek_byte = BlkByteW'(pos_q);
-          ft_en         = 1'b1;
-          ft_kind_d     = (kidx_q == 2'd0) ? FSE_LL : ((kidx_q == 2'd1) ? FSE_OF : FSE_ML);
+          ft_en = 1'b1;
+          ft_kind_d = (kidx_q == 2'd0) ? FSE_LL : ((kidx_q == 2'd1) ? FSE_OF : FSE_ML);
           ft_mode_d     = (mode_q[kidx_q] == 2'd0) ? FSE_PREDEF :
                           ((mode_q[kidx_q] == 2'd1) ? FSE_RLE : FSE_COMPRESSED);
-          ft_lim_d      = BlkBitW'({bsz_q, 3'b000});
-          state_d       = BkTabGo;
+          ft_lim_d = BlkBitW'({bsz_q, 3'b000});
+          state_d = BkTabGo;
         end
       end
       // Its description: predefined, RLE (the symbol byte) or FSE

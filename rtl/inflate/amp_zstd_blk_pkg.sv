@@ -21,23 +21,23 @@ package amp_zstd_blk_pkg;
 
   // Sequence token kinds
   typedef enum logic [1:0] {
-    TokSeq,   // one sequence
-    TokEnd,   // the bitstream ended exactly after the last sequence (or no sequences)
-    TokErr    // the bitstream failed (ZSTD_SEQ_STREAM) before the next sequence
+    TokSeq,  // one sequence
+    TokEnd,  // the bitstream ended exactly after the last sequence (or no sequences)
+    TokErr   // the bitstream failed (ZSTD_SEQ_STREAM) before the next sequence
   } tok_kind_e;
 
   typedef struct packed {
     tok_kind_e   kind;
-    logic [31:0] offset_value;   // Offset_Value: 1..3 repeat offsets, else offset + 3
-    logic [16:0] match_len;      // 3 .. 131074
-    logic [16:0] lit_len;        // 0 .. 131071
+    logic [31:0] offset_value;  // Offset_Value: 1..3 repeat offsets, else offset + 3
+    logic [16:0] match_len;     // 3 .. 131074
+    logic [16:0] lit_len;       // 0 .. 131071
   } seq_tok_t;
 
   // Where a block's literals are
   typedef enum logic [1:0] {
-    LitSrcBlk,   // raw literals in the block RAM
-    LitSrcRle,   // one byte repeated
-    LitSrcRam    // decoded literals in the literal RAM
+    LitSrcBlk,  // raw literals in the block RAM
+    LitSrcRle,  // one byte repeated
+    LitSrcRam   // decoded literals in the literal RAM
   } lit_src_e;
 
   // Literal length code: baseline (codes 0..35)

@@ -42,48 +42,48 @@ module amp_zstd_bwd
     BwRun
   } bw_state_e;
 
-  bw_state_e                   state_q;
-  bw_state_e                   state_d;
-  logic        [ BlkBitW-1:0]  start_bit_q;
-  logic        [BlkWordW-1:0]  start_word_q;
-  logic        [BlkByteW-1:0]  last_byte_q;
+  bw_state_e                  state_q;
+  bw_state_e                  state_d;
+  logic        [ BlkBitW-1:0] start_bit_q;
+  logic        [BlkWordW-1:0] start_word_q;
+  logic        [BlkByteW-1:0] last_byte_q;
   // Read position (bit address of the first bit not to read, clamped at the start) and the
   // word index of the upper buffered word
-  logic        [ BlkBitW-1:0]  pos_q;
-  logic        [ BlkBitW-1:0]  pos_d;
-  logic signed [BwdLeftW-1:0]  left_q;
-  logic signed [BwdLeftW-1:0]  left_d;
-  logic        [BlkWordW-1:0]  wh_q;
-  logic        [BlkWordW-1:0]  wh_d;
-  logic        [BlkDataW-1:0]  hi_q;
-  logic        [BlkDataW-1:0]  hi_d;
-  logic        [BlkDataW-1:0]  lo_q;
-  logic        [BlkDataW-1:0]  lo_d;
-  logic                        lo_ok_q;
-  logic                        lo_ok_d;
-  logic                        req_q;
-  logic                        req_d;
-  logic        [BlkWordW-1:0]  req_addr_q;
-  logic        [BlkWordW-1:0]  req_addr_d;
-  logic                        nopad_q;
-  logic                        nopad_d;
-  logic        [ BlkBitW+1:0]  rel;
-  logic        [ BlkBitW+1:0]  rel_next;
-  logic        [         7:0]  last_byte;
-  logic        [         2:0]  pad_bit;
-  logic        [       255:0]  pair;
-  logic        [        63:0]  raw_win;
-  logic        [        63:0]  keep_mask;
+  logic        [ BlkBitW-1:0] pos_q;
+  logic        [ BlkBitW-1:0] pos_d;
+  logic signed [BwdLeftW-1:0] left_q;
+  logic signed [BwdLeftW-1:0] left_d;
+  logic        [BlkWordW-1:0] wh_q;
+  logic        [BlkWordW-1:0] wh_d;
+  logic        [BlkDataW-1:0] hi_q;
+  logic        [BlkDataW-1:0] hi_d;
+  logic        [BlkDataW-1:0] lo_q;
+  logic        [BlkDataW-1:0] lo_d;
+  logic                       lo_ok_q;
+  logic                       lo_ok_d;
+  logic                       req_q;
+  logic                       req_d;
+  logic        [BlkWordW-1:0] req_addr_q;
+  logic        [BlkWordW-1:0] req_addr_d;
+  logic                       nopad_q;
+  logic                       nopad_d;
+  logic        [ BlkBitW+1:0] rel;
+  logic        [ BlkBitW+1:0] rel_next;
+  logic        [         7:0] last_byte;
+  logic        [         2:0] pad_bit;
+  logic        [       255:0] pair;
+  logic        [        63:0] raw_win;
+  logic        [        63:0] keep_mask;
   // A word granted in the cycle of a load belongs to the previous stream: dropped
-  logic                        drop_q;
-  logic                        rvalid;
+  logic                       drop_q;
+  logic                       rvalid;
 
   assign rvalid = ram_rvalid_i && !drop_q;
 
   // Offset of the read position inside the two buffered words: rel = pos - 128 * (wh - 1),
   // kept between 64 and 256 (the shift below keeps it there)
   always_comb begin
-    rel      = (BlkBitW + 2)'(pos_q) + (BlkBitW + 2)'(128) - (BlkBitW + 2)'({wh_q, 7'b0});
+    rel = (BlkBitW + 2)'(pos_q) + (BlkBitW + 2)'(128) - (BlkBitW + 2)'({wh_q, 7'b0});
   end
 
   // The padding bit: the highest set bit of the stream's last byte
@@ -132,7 +132,7 @@ module amp_zstd_bwd
     nopad_d    = nopad_q;
     rel_next   = rel;
     unique case (state_q)
-      BwIdle: ;
+      BwIdle:  ;
       // The word of the last byte
       BwFetchHi: begin
         if (rvalid) begin
@@ -187,11 +187,11 @@ module amp_zstd_bwd
       default: state_d = BwIdle;
     endcase
     if (load_i) begin
-      nopad_d        = (end_i <= start_i);
-      state_d        = (end_i <= start_i) ? BwIdle : BwFetchHi;
-      req_d          = (end_i > start_i);
-      req_addr_d     = BlkWordW'((end_i - BlkByteW'(1)) >> 4);
-      lo_ok_d        = 1'b0;
+      nopad_d    = (end_i <= start_i);
+      state_d    = (end_i <= start_i) ? BwIdle : BwFetchHi;
+      req_d      = (end_i > start_i);
+      req_addr_d = BlkWordW'((end_i - BlkByteW'(1)) >> 4);
+      lo_ok_d    = 1'b0;
     end
   end
 

@@ -18,46 +18,46 @@ module amp_zstd_exec
   import amp_zstd_blk_pkg::*;
 (
     // Clock and synchronous active-low reset
-    input  logic                         clk_i,
-    input  logic                         rst_ni,
+    input  logic                                clk_i,
+    input  logic                                rst_ni,
     // Frame start (repeat offsets 1, 4, 8), block start and its limits
-    input  logic                         frame_start_i,
-    input  logic                         start_i,
-    input  lit_src_e                     lit_src_i,
-    input  logic                         lit_four_i,
-    input  logic        [  BlkByteW-1:0] lit_total_i,
-    input  logic        [  BlkByteW-1:0] lit_each_i,
-    input  logic        [  BlkByteW-1:0] lit_base_i,
-    input  logic        [           7:0] rle_byte_i,
-    input  logic        [  BlkByteW-1:0] block_max_i,
-    input  logic        [          23:0] window_i,
-    input  logic        [          31:0] frame_bytes_i,
-    input  logic        [          31:0] room_i,
+    input  logic                                frame_start_i,
+    input  logic                                start_i,
+    input  lit_src_e                            lit_src_i,
+    input  logic                                lit_four_i,
+    input  logic              [   BlkByteW-1:0] lit_total_i,
+    input  logic              [   BlkByteW-1:0] lit_each_i,
+    input  logic              [   BlkByteW-1:0] lit_base_i,
+    input  logic              [            7:0] rle_byte_i,
+    input  logic              [   BlkByteW-1:0] block_max_i,
+    input  logic              [           23:0] window_i,
+    input  logic              [           31:0] frame_bytes_i,
+    input  logic              [           31:0] room_i,
     // Tokens from amp_zstd_seq
-    input  logic                         tok_valid_i,
-    output logic                         tok_ready_o,
-    input  seq_tok_t                     tok_i,
+    input  logic                                tok_valid_i,
+    output logic                                tok_ready_o,
+    input  seq_tok_t                            tok_i,
     // Block RAM reads (raw literals)
-    output logic                         blk_req_o,
-    output logic        [  BlkWordW-1:0] blk_addr_o,
-    input  logic                         blk_gnt_i,
-    input  logic        [  BlkDataW-1:0] blk_rdata_i,
+    output logic                                blk_req_o,
+    output logic              [   BlkWordW-1:0] blk_addr_o,
+    input  logic                                blk_gnt_i,
+    input  logic              [   BlkDataW-1:0] blk_rdata_i,
     // Literal RAM reads (read data in the next cycle)
-    output logic                         lit_req_o,
-    output logic        [  BlkWordW-1:0] lit_addr_o,
-    input  logic        [  BlkDataW-1:0] lit_rdata_i,
+    output logic                                lit_req_o,
+    output logic              [   BlkWordW-1:0] lit_addr_o,
+    input  logic              [   BlkDataW-1:0] lit_rdata_i,
     // Commands to the copy engine
-    output logic                         cmd_valid_o,
-    output amp_copy_op_e                 cmd_op_o,
-    output logic        [  CopyCntW-1:0] cmd_bytes_o,
-    output logic        [CopyBytes*8-1:0] cmd_data_o,
-    input  logic                         cmd_room_i,
+    output logic                                cmd_valid_o,
+    output amp_copy_op_e                        cmd_op_o,
+    output logic              [   CopyCntW-1:0] cmd_bytes_o,
+    output logic              [CopyBytes*8-1:0] cmd_data_o,
+    input  logic                                cmd_room_i,
     // Result
-    output logic                         done_o,
-    output logic        [  BlkByteW-1:0] out_bytes_o,
-    output logic                         fail_o,
-    output amp_pkg::amp_err_e            fail_code_o,
-    output logic                         fail_at_stream_o
+    output logic                                done_o,
+    output logic              [   BlkByteW-1:0] out_bytes_o,
+    output logic                                fail_o,
+    output amp_pkg::amp_err_e                   fail_code_o,
+    output logic                                fail_at_stream_o
 );
 
   localparam logic [31:0] HistBytes = 32'd32768;
@@ -72,72 +72,72 @@ module amp_zstd_exec
     ExFail
   } ex_state_e;
 
-  ex_state_e                       state_q;
-  ex_state_e                       state_d;
+  ex_state_e                        state_q;
+  ex_state_e                        state_d;
   // Token FIFO
-  logic                            fifo_valid;
-  logic                            fifo_pop;
-  seq_tok_t                        tok;
+  logic                             fifo_valid;
+  logic                             fifo_pop;
+  seq_tok_t                         tok;
   // Block state
-  lit_src_e                        src_q;
-  logic                            four_q;
-  logic             [BlkByteW-1:0] total_q;
-  logic             [BlkByteW-1:0] each_q;
-  logic             [         7:0] rle_q;
-  logic             [BlkByteW-1:0] bmax_q;
-  logic             [        23:0] window_q;
-  logic             [        31:0] fbytes_q;
-  logic             [        31:0] room_q;
-  logic             [BlkByteW-1:0] lit_pos_q;
-  logic             [BlkByteW-1:0] lit_pos_d;
-  logic             [BlkByteW-1:0] out_q;
-  logic             [BlkByteW-1:0] out_d;
-  logic                            final_q;
-  logic                            final_d;
+  lit_src_e                         src_q;
+  logic                             four_q;
+  logic              [BlkByteW-1:0] total_q;
+  logic              [BlkByteW-1:0] each_q;
+  logic              [         7:0] rle_q;
+  logic              [BlkByteW-1:0] bmax_q;
+  logic              [        23:0] window_q;
+  logic              [        31:0] fbytes_q;
+  logic              [        31:0] room_q;
+  logic              [BlkByteW-1:0] lit_pos_q;
+  logic              [BlkByteW-1:0] lit_pos_d;
+  logic              [BlkByteW-1:0] out_q;
+  logic              [BlkByteW-1:0] out_d;
+  logic                             final_q;
+  logic                             final_d;
   // The literal cursor: byte address in its RAM, bytes left in its stream, stream index
-  logic             [BlkByteW-1:0] addr_q;
-  logic             [BlkByteW-1:0] addr_d;
-  logic             [BlkByteW-1:0] seg_rem_q;
-  logic             [BlkByteW-1:0] seg_rem_d;
-  logic             [         1:0] seg_q;
-  logic             [         1:0] seg_d;
+  logic              [BlkByteW-1:0] addr_q;
+  logic              [BlkByteW-1:0] addr_d;
+  logic              [BlkByteW-1:0] seg_rem_q;
+  logic              [BlkByteW-1:0] seg_rem_d;
+  logic              [         1:0] seg_q;
+  logic              [         1:0] seg_d;
   // The current sequence's work
-  logic             [        16:0] lit_rem_q;
-  logic             [        16:0] lit_rem_d;
-  logic             [        16:0] mat_rem_q;
-  logic             [        16:0] mat_rem_d;
-  logic             [        15:0] dist_q;
-  logic             [        15:0] dist_d;
+  logic              [        16:0] lit_rem_q;
+  logic              [        16:0] lit_rem_d;
+  logic              [        16:0] mat_rem_q;
+  logic              [        16:0] mat_rem_d;
+  logic              [        15:0] dist_q;
+  logic              [        15:0] dist_d;
   // Repeat offsets
-  logic             [        31:0] rep_q     [3];
-  logic             [        31:0] rep_d     [3];
-  logic                            rep_en;
+  logic              [        31:0] rep_q       [3];
+  logic              [        31:0] rep_d       [3];
+  logic                             rep_en;
   // Checks of the token at the FIFO's head
-  logic             [        31:0] offset;
-  logic                            bad_lit;
-  logic                            bad_off;
-  logic                            bad_max;
-  logic                            bad_far;
-  logic                            bad_room;
-  logic             [        31:0] room_left;
-  logic             [BlkByteW-1:0] rest;
+  logic              [        31:0] offset;
+  logic                             bad_lit;
+  logic                             bad_off;
+  logic                             bad_max;
+  logic                             bad_far;
+  logic                             bad_room;
+  logic              [        31:0] room_left;
+  logic              [BlkByteW-1:0] rest;
   // Literal chunk of this cycle
-  logic             [         4:0] n;
+  logic              [         4:0] n;
   // Output stage
-  logic                            b_valid_q;
-  logic                            b_valid_d;
-  logic                            b_copy_q;
-  logic                            b_copy_d;
-  lit_src_e                        b_src_q;
-  logic             [         3:0] b_off_q;
-  logic             [         4:0] b_n_q;
-  logic             [         4:0] b_n_d;
-  logic             [        16:0] b_len_q;
-  logic             [        16:0] b_len_d;
-  logic             [        15:0] b_dist_q;
-  logic             [BlkDataW-1:0] b_word;
-  amp_pkg::amp_err_e               fail_code_q;
-  logic             [         2:0] fifo_level;
+  logic                             b_valid_q;
+  logic                             b_valid_d;
+  logic                             b_copy_q;
+  logic                             b_copy_d;
+  lit_src_e                         b_src_q;
+  logic              [         3:0] b_off_q;
+  logic              [         4:0] b_n_q;
+  logic              [         4:0] b_n_d;
+  logic              [        16:0] b_len_q;
+  logic              [        16:0] b_len_d;
+  logic              [        15:0] b_dist_q;
+  logic              [BlkDataW-1:0] b_word;
+  amp_pkg::amp_err_e                fail_code_q;
+  logic              [         2:0] fifo_level;
 
   amp_fifo_sync #(
       .Width($bits(seq_tok_t)),
@@ -191,13 +191,13 @@ module amp_zstd_exec
   // Checks, in the order of doc/units/zstd_decoder.rst
   always_comb begin
     room_left = room_q - 32'(out_q);
-    rest      = total_q - lit_pos_q;
-    bad_lit   = (19'(lit_pos_q) + 19'(tok.lit_len)) > 19'(total_q);
+    rest = total_q - lit_pos_q;
+    bad_lit = (19'(lit_pos_q) + 19'(tok.lit_len)) > 19'(total_q);
     bad_off   = (offset == '0) || (offset > fbytes_q + 32'(out_q) + 32'(tok.lit_len)) ||
                 (offset > 32'(window_q));
-    bad_max   = (19'(out_q) + 19'(tok.lit_len) + 19'(tok.match_len)) > 19'(bmax_q);
-    bad_far   = (offset > HistBytes);
-    bad_room  = (32'(tok.lit_len) + 32'(tok.match_len)) > room_left;
+    bad_max = (19'(out_q) + 19'(tok.lit_len) + 19'(tok.match_len)) > 19'(bmax_q);
+    bad_far = (offset > HistBytes);
+    bad_room = (32'(tok.lit_len) + 32'(tok.match_len)) > room_left;
   end
 
   // The literal chunk: up to the end of its RAM word, its stream and the sequence's literals
@@ -211,30 +211,30 @@ module amp_zstd_exec
   end
 
   always_comb begin
-    state_d     = state_q;
-    fifo_pop    = 1'b0;
-    lit_pos_d   = lit_pos_q;
-    out_d       = out_q;
-    final_d     = final_q;
-    addr_d      = addr_q;
-    seg_rem_d   = seg_rem_q;
-    seg_d       = seg_q;
-    lit_rem_d   = lit_rem_q;
-    mat_rem_d   = mat_rem_q;
-    dist_d      = dist_q;
-    rep_en      = 1'b0;
-    blk_req_o   = 1'b0;
-    lit_req_o   = 1'b0;
-    b_valid_d   = 1'b0;
-    b_copy_d    = 1'b0;
-    b_n_d       = n;
-    b_len_d     = (mat_rem_q > CopyPiece) ? CopyPiece : mat_rem_q;
-    done_o      = 1'b0;
-    fail_o      = 1'b0;
-    fail_code_o = amp_pkg::ErrZstdSeqStream;
+    state_d          = state_q;
+    fifo_pop         = 1'b0;
+    lit_pos_d        = lit_pos_q;
+    out_d            = out_q;
+    final_d          = final_q;
+    addr_d           = addr_q;
+    seg_rem_d        = seg_rem_q;
+    seg_d            = seg_q;
+    lit_rem_d        = lit_rem_q;
+    mat_rem_d        = mat_rem_q;
+    dist_d           = dist_q;
+    rep_en           = 1'b0;
+    blk_req_o        = 1'b0;
+    lit_req_o        = 1'b0;
+    b_valid_d        = 1'b0;
+    b_copy_d         = 1'b0;
+    b_n_d            = n;
+    b_len_d          = (mat_rem_q > CopyPiece) ? CopyPiece : mat_rem_q;
+    done_o           = 1'b0;
+    fail_o           = 1'b0;
+    fail_code_o      = amp_pkg::ErrZstdSeqStream;
     fail_at_stream_o = 1'b1;
     unique case (state_q)
-      ExIdle: ;
+      ExIdle:  ;
       // The next token: checks, then its work
       ExTok: begin
         if (fifo_valid) begin
@@ -328,11 +328,11 @@ module amp_zstd_exec
       // The first failure, once the commands before it are pushed
       ExFail: begin
         if (!b_valid_q) begin
-          fail_o           = 1'b1;
-          fail_code_o      = fail_code_q;
+          fail_o = 1'b1;
+          fail_code_o = fail_code_q;
           fail_at_stream_o = (fail_code_q != amp_pkg::ErrZstdBlockOutput) &&
                              (fail_code_q != amp_pkg::ErrOutOverflow);
-          state_d          = ExIdle;
+          state_d = ExIdle;
         end
       end
       default: state_d = ExIdle;

@@ -50,11 +50,11 @@ module amp_zstd_fwd
   logic                rvalid;
   logic [BlkWordW-1:0] w0_idx;
 
-  assign w0_idx = BlkWordW'(pos_q >> 7);
-  assign rvalid = ram_rvalid_i && !drop_q;
+  assign w0_idx  = BlkWordW'(pos_q >> 7);
+  assign rvalid  = ram_rvalid_i && !drop_q;
   assign valid_o = ok0_q && ok1_q;
-  assign view_o = 64'({w1_q, w0_q} >> pos_q[6:0]);
-  assign pos_o = pos_q;
+  assign view_o  = 64'({w1_q, w0_q} >> pos_q[6:0]);
+  assign pos_o   = pos_q;
 
   // One request at a time: the word of the position first, then the next
   always_comb begin

@@ -55,20 +55,20 @@ module amp_zstd_huf_dec
     HdErr
   } hd_state_e;
 
-  hd_state_e                state_q;
-  hd_state_e                state_d;
-  logic      [BlkByteW-1:0] cnt_q;
-  logic      [BlkByteW-1:0] cnt_d;
-  logic      [         4:0] fill_q;
-  logic      [         4:0] fill_d;
-  logic      [BlkWordW-1:0] word_q;
-  logic      [BlkWordW-1:0] word_d;
-  logic      [BlkDataW-1:0] acc_q;
-  logic                     acc_en;
-  logic                     tab_rd;
-  logic      [HufAddrW-1:0] tab_idx;
-  logic      [        11:0] tab_rdata;
-  huf_entry_t               entry;
+  hd_state_e                 state_q;
+  hd_state_e                 state_d;
+  logic       [BlkByteW-1:0] cnt_q;
+  logic       [BlkByteW-1:0] cnt_d;
+  logic       [         4:0] fill_q;
+  logic       [         4:0] fill_d;
+  logic       [BlkWordW-1:0] word_q;
+  logic       [BlkWordW-1:0] word_d;
+  logic       [BlkDataW-1:0] acc_q;
+  logic                      acc_en;
+  logic                      tab_rd;
+  logic       [HufAddrW-1:0] tab_idx;
+  logic       [        11:0] tab_rdata;
+  huf_entry_t                entry;
 
   // Table index: the top max_bits of the window (0 once the stream has no bit left)
   always_comb begin

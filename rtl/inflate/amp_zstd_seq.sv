@@ -58,35 +58,35 @@ module amp_zstd_seq
     SqFail
   } sq_state_e;
 
-  sq_state_e                  state_q;
-  sq_state_e                  state_d;
-  logic       [         16:0] cnt_q;
-  logic       [         16:0] cnt_d;
-  logic       [ FseAddrW-1:0] ll_st;
-  logic       [ FseAddrW-1:0] ml_st;
-  logic       [  OfAddrW-1:0] of_st;
-  logic                       rd;
-  logic       [   EntryW-1:0] ll_rdata;
-  logic       [   EntryW-1:0] ml_rdata;
-  logic       [   EntryW-1:0] of_rdata;
-  fse_entry_t                 ll_e;
-  fse_entry_t                 ml_e;
-  fse_entry_t                 of_e;
-  logic       [          4:0] of_code;
-  logic       [          4:0] ml_nb;
-  logic       [          4:0] ll_nb;
-  logic       [          6:0] extra_n;
-  logic       [          5:0] upd_n;
-  logic       [         31:0] x_of;
-  logic       [         16:0] x_ml;
-  logic       [         16:0] x_ll;
-  logic       [ FseAddrW-1:0] u_ll;
-  logic       [ FseAddrW-1:0] u_ml;
-  logic       [ FseAddrW-1:0] u_of;
-  logic       [ FseAddrW-1:0] i_ll;
-  logic       [  OfAddrW-1:0] i_of;
-  logic       [ FseAddrW-1:0] i_ml;
-  logic       [          5:0] init_n;
+  sq_state_e                 state_q;
+  sq_state_e                 state_d;
+  logic       [        16:0] cnt_q;
+  logic       [        16:0] cnt_d;
+  logic       [FseAddrW-1:0] ll_st;
+  logic       [FseAddrW-1:0] ml_st;
+  logic       [ OfAddrW-1:0] of_st;
+  logic                      rd;
+  logic       [  EntryW-1:0] ll_rdata;
+  logic       [  EntryW-1:0] ml_rdata;
+  logic       [  EntryW-1:0] of_rdata;
+  fse_entry_t                ll_e;
+  fse_entry_t                ml_e;
+  fse_entry_t                of_e;
+  logic       [         4:0] of_code;
+  logic       [         4:0] ml_nb;
+  logic       [         4:0] ll_nb;
+  logic       [         6:0] extra_n;
+  logic       [         5:0] upd_n;
+  logic       [        31:0] x_of;
+  logic       [        16:0] x_ml;
+  logic       [        16:0] x_ll;
+  logic       [FseAddrW-1:0] u_ll;
+  logic       [FseAddrW-1:0] u_ml;
+  logic       [FseAddrW-1:0] u_of;
+  logic       [FseAddrW-1:0] i_ll;
+  logic       [ OfAddrW-1:0] i_of;
+  logic       [FseAddrW-1:0] i_ml;
+  logic       [         5:0] init_n;
 
   assign ll_e = fse_entry_t'(ll_rdata);
   assign ml_e = fse_entry_t'(ml_rdata);
@@ -165,21 +165,21 @@ module amp_zstd_seq
   end
 
   always_comb begin
-    state_d                  = state_q;
-    cnt_d                    = cnt_q;
-    rd                       = 1'b0;
-    ll_st                    = i_ll;
-    of_st                    = i_of;
-    ml_st                    = i_ml;
-    take_o                   = 1'b0;
-    take_n_o                 = 7'(init_n);
-    tok_valid_o              = 1'b0;
-    tok_o.kind               = TokSeq;
-    tok_o.offset_value       = (32'd1 << of_code) + 32'(x_of);
-    tok_o.match_len          = ml_base(ml_e.sym) + 17'(x_ml);
-    tok_o.lit_len            = ll_base(ll_e.sym) + 17'(x_ll);
+    state_d            = state_q;
+    cnt_d              = cnt_q;
+    rd                 = 1'b0;
+    ll_st              = i_ll;
+    of_st              = i_of;
+    ml_st              = i_ml;
+    take_o             = 1'b0;
+    take_n_o           = 7'(init_n);
+    tok_valid_o        = 1'b0;
+    tok_o.kind         = TokSeq;
+    tok_o.offset_value = (32'd1 << of_code) + 32'(x_of);
+    tok_o.match_len    = ml_base(ml_e.sym) + 17'(x_ml);
+    tok_o.lit_len      = ll_base(ll_e.sym) + 17'(x_ll);
     unique case (state_q)
-      SqIdle: ;
+      SqIdle:  ;
       SqWait: begin
         if (bwd_nopad_i) begin
           state_d = SqFail;

@@ -53,17 +53,17 @@ module amp_zstd_wdec
     WdErr
   } wd_state_e;
 
-  wd_state_e                state_q;
-  wd_state_e                state_d;
-  fse_entry_t               tab_q    [Cells];
-  logic      [         5:0] st_q     [2];
-  logic      [         5:0] st_d     [2];
-  logic                     turn_q;
-  logic                     turn_d;
-  logic      [         8:0] cnt_q;
-  logic      [         8:0] cnt_d;
-  fse_entry_t               cur;
-  logic      [         5:0] upd;
+  wd_state_e        state_q;
+  wd_state_e        state_d;
+  fse_entry_t       tab_q   [Cells];
+  logic       [5:0] st_q    [    2];
+  logic       [5:0] st_d    [    2];
+  logic             turn_q;
+  logic             turn_d;
+  logic       [8:0] cnt_q;
+  logic       [8:0] cnt_d;
+  fse_entry_t       cur;
+  logic       [5:0] upd;
 
   always_ff @(posedge clk_i) begin
     if (tab_we_i) tab_q[tab_addr_i] <= tab_entry_i;
@@ -93,7 +93,7 @@ module amp_zstd_wdec
     s0        = 6'(win_i >> (7'd64 - 7'(log_i)));
     s1        = 6'((win_i << log_i) >> (7'd64 - 7'(log_i)));
     unique case (state_q)
-      WdIdle: ;
+      WdIdle:        ;
       WdWait: begin
         if (bwd_nopad_i) begin
           state_d = WdErr;
@@ -141,7 +141,7 @@ module amp_zstd_wdec
         end
       end
       WdDone, WdErr: ;
-      default: state_d = WdIdle;
+      default:       state_d = WdIdle;
     endcase
     if (start_i) state_d = WdWait;
   end
