@@ -164,11 +164,13 @@ predefined distribution) and an RLE symbol over the kind's largest symbol are er
 block decoder checks the two upper bits of an RLE symbol byte, which ``rle_sym_i`` does not
 carry.
 
-Cycle bound, from ``start_i`` to ``done_o`` (design figures from the pipeline, counted from
-the RTL, not measured): ``FSE_COMPRESSED`` ``1 + S + F + N + 8`` cycles with the window valid
-throughout (a cycle without ``win_valid_i`` adds one); ``FSE_PREDEF`` ``nsym + N + 8`` (108,
-125 and 69 cycles for literal lengths, match lengths and offsets); ``FSE_RLE`` 2 cycles. An
-error ends the build in the cycle after the field that fails.
+Cycle bound, from the cycle of ``start_i`` to the cycle of ``done_o``: ``FSE_COMPRESSED``
+``S + F + N + 8`` cycles with the window valid throughout (each cycle without ``win_valid_i``
+adds one); ``FSE_PREDEF`` ``nsym + N + 7`` (107, 124 and 68 cycles for literal lengths, match
+lengths and offsets); ``FSE_RLE`` 1 cycle (the cell and ``done_o`` in the cycle after
+``start_i``). An error ends the build in the cycle after the field that fails (``err_o`` one
+cycle after ``start_i`` for a bad mode or RLE symbol). A new ``start_i`` may come in the cycle
+of ``done_o`` or ``err_o``.
 
 Storage (flops): per symbol (53) a 10-bit counter, a 10-bit running sum and a present flag;
 per "less than 1" entry (53) a 6-bit symbol and a 9-bit step index; the parser's registers.

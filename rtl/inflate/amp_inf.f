@@ -14,6 +14,8 @@ rtl/inflate/amp_zstd_mul64.sv
 rtl/inflate/amp_zstd_xxh_fin.sv
 rtl/inflate/amp_zstd_xxh64.sv
 rtl/inflate/amp_zstd_frame.sv
+rtl/inflate/amp_zstd_ncount.sv
+rtl/inflate/amp_zstd_fse_spread.sv
 rtl/inflate/amp_zstd_fse_tab.sv
 rtl/inflate/amp_zstd_huf_tab.sv
 rtl/copy/amp_copy_pack.sv
