@@ -57,6 +57,8 @@ rtl/inflate/amp_zstd_seq.sv
 rtl/inflate/amp_zstd_exec.sv
 rtl/inflate/amp_zstd_blk.sv
 rtl/inflate/amp_zstd_frame.sv
+rtl/inflate/amp_zstd_ncount.sv
+rtl/inflate/amp_zstd_fse_spread.sv
 rtl/inflate/amp_zstd_fse_tab.sv
 rtl/inflate/amp_zstd_huf_tab.sv
 rtl/copy/amp_copy_engine.sv
