@@ -10,6 +10,8 @@ bind amp_zstd_frame amp_zstd_chk #(
     .avail_i      (avail_i),
     .adv_o        (adv_o),
     .chunk_valid_o(chunk_valid_o),
+    .chunk_op_o   (chunk_op_o),
+    .chunk_data_o (chunk_data_o),
     .chunk_bytes_o(chunk_bytes_o),
     .cmd_room_i   (cmd_room_i),
     .done_o       (done_o),

@@ -136,6 +136,9 @@ module amp_zstd_exec
   logic              [        16:0] b_len_d;
   logic              [        15:0] b_dist_q;
   logic              [BlkDataW-1:0] b_word;
+  logic              [BlkDataW-1:0] b_hold_q;
+  logic                             b_fresh_q;
+  logic                             b_free;
   amp_pkg::amp_err_e                fail_code_q;
   logic              [         2:0] fifo_level;
 
@@ -200,6 +203,9 @@ module amp_zstd_exec
     bad_room = (32'(tok.lit_len) + 32'(tok.match_len)) > room_left;
   end
 
+  // The output stage takes a command when it is empty or pushes its own this cycle
+  assign b_free = !b_valid_q || cmd_room_i;
+
   // The literal chunk: up to the end of its RAM word, its stream and the sequence's literals
   always_comb begin
     logic [4:0] to_word;
@@ -263,7 +269,7 @@ module amp_zstd_exec
                 dist_d    = 16'(offset);
                 lit_pos_d = lit_pos_q + BlkByteW'(tok.lit_len);
                 out_d     = out_q + BlkByteW'(tok.lit_len) + BlkByteW'(tok.match_len);
-                state_d   = ExLit;
+                state_d   = (tok.lit_len == '0) ? ExMatch : ExLit;
               end
             end
             TokEnd: begin
@@ -280,7 +286,7 @@ module amp_zstd_exec
                 lit_pos_d = total_q;
                 out_d     = out_q + rest;
                 final_d   = 1'b1;
-                state_d   = ExLit;
+                state_d   = (rest == '0) ? ExDone : ExLit;
               end
             end
             default: begin
@@ -292,13 +298,15 @@ module amp_zstd_exec
       end
       // Literal chunks, one a cycle
       ExLit: begin
-        blk_req_o = cmd_room_i && (src_q == LitSrcBlk) && (lit_rem_q != '0);
+        blk_req_o = b_free && (src_q == LitSrcBlk) && (lit_rem_q != '0);
         if (lit_rem_q == '0) begin
           state_d = ExMatch;
-        end else if (cmd_room_i && (src_q != LitSrcBlk || blk_gnt_i)) begin
+        end else if (b_free && (src_q != LitSrcBlk || blk_gnt_i)) begin
           lit_req_o = (src_q == LitSrcRam);
           b_valid_d = 1'b1;
           lit_rem_d = lit_rem_q - 17'(n);
+          if (lit_rem_q == 17'(n))
+            state_d = (mat_rem_q != '0) ? ExMatch : (final_q ? ExDone : ExTok);
           addr_d    = addr_q + BlkByteW'(n);
           seg_rem_d = seg_rem_q - BlkByteW'(n);
           if (four_q && seg_rem_q == BlkByteW'(n) && seg_q != 2'd3) begin
@@ -312,10 +320,11 @@ module amp_zstd_exec
       ExMatch: begin
         if (mat_rem_q == '0) begin
           state_d = final_q ? ExDone : ExTok;
-        end else if (cmd_room_i) begin
+        end else if (b_free) begin
           b_valid_d = 1'b1;
           b_copy_d  = 1'b1;
           mat_rem_d = mat_rem_q - b_len_d;
+          if (mat_rem_q == b_len_d) state_d = final_q ? ExDone : ExTok;
         end
       end
       // The block's output is all pushed
@@ -363,7 +372,9 @@ module amp_zstd_exec
       LitSrcRam: b_word = lit_rdata_i >> {b_off_q, 3'b000};
       default:   b_word = {BlkWordBytes{rle_q}};
     endcase
-    cmd_valid_o = b_valid_q;
+    // A command held for room keeps the word read for it (the block RAM serves others)
+    if (!b_fresh_q) b_word = b_hold_q;
+    cmd_valid_o = b_valid_q && cmd_room_i;
     cmd_op_o    = b_copy_q ? CmdCopy : CmdLit;
     cmd_bytes_o = CopyCntW'(b_n_q);
     cmd_data_o  = b_word;
@@ -384,9 +395,15 @@ module amp_zstd_exec
     if (!rst_ni) begin
       state_q   <= ExIdle;
       b_valid_q <= 1'b0;
+      b_fresh_q <= 1'b0;
     end else begin
-      state_q   <= state_d;
-      b_valid_q <= b_valid_d;
+      state_q <= state_d;
+      if (b_free) begin
+        b_valid_q <= b_valid_d;
+        b_fresh_q <= b_valid_d;
+      end else begin
+        b_fresh_q <= 1'b0;
+      end
     end
   end
 
@@ -421,6 +438,7 @@ module amp_zstd_exec
     lit_rem_q <= lit_rem_d;
     mat_rem_q <= mat_rem_d;
     dist_q    <= dist_d;
+    if (b_valid_q && b_fresh_q) b_hold_q <= b_word;
     if (b_valid_d) begin
       b_copy_q <= b_copy_d;
       b_src_q  <= src_q;
