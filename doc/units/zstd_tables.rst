@@ -21,7 +21,8 @@ Files: ``rtl/inflate/amp_zstd_pkg.sv`` (kinds, modes, entry formats),
 ``amp_zstd_fse_tab.sv`` (mode control, predefined distributions, RLE),
 ``amp_zstd_ncount.sv`` (the description parser), ``amp_zstd_fse_spread.sv`` (the symbol
 store and the state pass), ``amp_zstd_huf_tab.sv``. Flat ports; clock ``clk_i``, reset
-``rst_ni`` (synchronous, active low).
+``rst_ni`` (synchronous, active low). Checkers: ``dv/assertions/amp_zstd_fse_tab_chk.sv`` and
+``amp_zstd_huf_tab_chk.sv``, bound from ``amp_zstd_tab_bind.sv``.
 
 Types (``amp_zstd_pkg``)
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -164,7 +165,9 @@ predefined distribution) and an RLE symbol over the kind's largest symbol are er
 block decoder checks the two upper bits of an RLE symbol byte, which ``rle_sym_i`` does not
 carry.
 
-Cycle bound, from the cycle of ``start_i`` to the cycle of ``done_o``: ``FSE_COMPRESSED``
+Cycle bound, from the cycle of ``start_i`` to the cycle of ``done_o`` (the pipeline's figures,
+which the design harness of section "Verification status" saw exactly; no make target measures
+them): ``FSE_COMPRESSED``
 ``S + F + N + 8`` cycles with the window valid throughout (each cycle without ``win_valid_i``
 adds one); ``FSE_PREDEF`` ``nsym + N + 7`` (107, 124 and 68 cycles for literal lengths, match
 lengths and offsets); ``FSE_RLE`` 1 cycle (the cell and ``done_o`` in the cycle after
@@ -186,7 +189,9 @@ given weight:
 
 * ``Max_Number_of_Bits`` is the bit length of the sum, the rest ``2**max_bits - sum`` must be a
   power of two, and the implied weight of the last symbol (index = weights given) is the rest's
-  bit length; it is stored and added to the rank starts like the others (two cycles);
+  bit length; it is stored and added to the rank starts like the others (three cycles:
+  ``max_bits``; the rest and the implied weight; the checks, the list write and the rank
+  update);
 * fill: the list is read in symbol order, and a symbol of weight ``w`` writes ``2**(w-1)``
   consecutive entries ``{sym, max_bits + 1 - w}`` from the rank pointer of ``w``, which then
   moves by ``2**(w-1)``. Within a weight, symbols are thus in natural order, and weights are
@@ -199,9 +204,10 @@ weight over 11; no weight over 0; ``Max_Number_of_Bits`` over 11; a rest that is
 of two; no weight of 1 (the format's rule, counting the implied weight); more than 255 given
 weights.
 
-Cycle bound, from ``start_i`` to ``done_o``: ``1 + n + 3 + 2**max_bits + 2`` cycles for ``n``
-given weights taken one a cycle (each cycle without a weight adds one); design figures from the
-pipeline, not measured.
+Cycle bound, from the cycle of ``start_i`` to the cycle of ``done_o``: ``n + 2**max_bits + 6``
+cycles for ``n`` given weights taken one a cycle (each cycle without a weight adds one);
+``err_o`` comes ``n + 4`` cycles after ``start_i``. These are the pipeline's figures, which the
+design harness (section "Verification status") saw exactly; no make target measures them.
 
 Storage: the list RAM (3,072 bits; behind ``amp_ram_2p``, flops in both configurations as it
 is below the wrapper's macro threshold), the weight sum (19 bits), eleven rank pointers of 12
@@ -210,11 +216,53 @@ bits.
 Timing and area
 ~~~~~~~~~~~~~~~
 
-Not yet measured (``make synth SYNTH_TOP=amp_zstd_fse_tab CONFIG=1`` and
-``SYNTH_TOP=amp_zstd_huf_tab``).
+Pre-placement synthesis of each unit alone, flat ports, at the slow corner and 500 MHz
+(``syn/unit.sdc``: 20% of the period of delay on every port). The units have no configuration
+parameter: both configurations instance the same logic, so the bring-up run stands for both::
+
+   make synth SYNTH_TOP=amp_zstd_fse_tab CONFIG=1
+   make synth SYNTH_TOP=amp_zstd_huf_tab CONFIG=1
+
+=========================== ======================== ========================
+\                            ``amp_zstd_fse_tab``     ``amp_zstd_huf_tab``
+=========================== ======================== ========================
+cells                       12,908                   20,022
+flops (``DFFHQx4``)         2,218                    3,308
+area (um2)                  1,808.4                  2,664.8
+macros                      0                        0
+worst slack (ps)            +380.7                   +1,002.6
+total negative slack (ps)   0.0                      0.0
+=========================== ======================== ========================
+
+The worst path of ``amp_zstd_fse_tab`` is the port path from ``win_i`` through the probability
+decode to ``adv_o`` (about 820 ps of logic between the two 400 ps port delays): the block
+decoder's window feeder sees ``adv_o`` that late in the cycle. Paths by kind, from an extra
+``report_checks`` (OpenSTA) on the same netlists:
+
+=========================== ======================== ========================
+Paths                       ``amp_zstd_fse_tab``     ``amp_zstd_huf_tab``
+=========================== ======================== ========================
+register to register        +820.5 (step index to    +1,313.0 (weight sum to
+                            the "less than 1" count) the list RAM)
+input to register           +559.2 (``win_i`` to the +1,002.6 (``w_i`` to a
+                            bit count)               rank pointer)
+register to output          +666.6 (``nb`` to        +1,467.5
+                            ``adv_o``)
+=========================== ======================== ========================
+
+The Huffman unit's area is mostly its list RAM (3,072 bits, in flops behind ``amp_ram_2p``).
 
 Verification status
 ~~~~~~~~~~~~~~~~~~~
 
-The units are exercised by the block decoder's tests and the top-level Zstandard tests, written
-from this page by other engineers; no test of this repository runs them yet.
+The units are to be exercised by the block decoder's tests and the top-level Zstandard tests,
+written from this page by other engineers; no test of this repository runs them yet, and the
+top level does not instance them yet. Run on this RTL: ``make lint`` (both configurations,
+which read the files but do not elaborate the units, as the top does not instance them),
+Verilator ``-Wall`` and slang on each unit as top with its checker bound (clean), the
+``syn/elab.ys`` checks in Yosys on each unit as top (no latch, loop, undriven or multiply
+driven net), and the two syntheses above. During the design the units were compared with the
+reference model's table builds (``dv/model/ampmodel/zstd_fse.py``) on random and malformed
+descriptions and weight lists, with the checkers bound and from random initial state, by a
+harness that is not part of the repository; that is not a test of this repository.
+

@@ -48,3 +48,6 @@ dv/assertions/amp_lane_chk.sv
 dv/assertions/amp_lane_bind.sv
 dv/assertions/amp_gather_chk.sv
 dv/assertions/amp_gather_bind.sv
+dv/assertions/amp_zstd_fse_tab_chk.sv
+dv/assertions/amp_zstd_huf_tab_chk.sv
+dv/assertions/amp_zstd_tab_bind.sv
