@@ -181,37 +181,42 @@ per "less than 1" entry (53) a 6-bit symbol and a 9-bit step index; the parser's
 Huffman table build
 ~~~~~~~~~~~~~~~~~~~
 
-``amp_zstd_huf_tab`` takes the weights one a cycle. For each weight ``w > 0`` of symbol ``n``
-it stores ``(n, w)`` in the list RAM (``amp_ram_2p``, 256 words of 12 bits, in symbol order),
-adds ``2**(w-1)`` to the weight sum and to the rank start of every weight above ``w``
-(eleven 12-bit registers, eleven parallel adds), and counts the weights of 1. After the last
-given weight:
+``amp_zstd_huf_tab`` takes the weights one a cycle. It keeps every weight in the weight RAM
+(``amp_ram_2p``, 64 words of four 4-bit weights: symbol ``4 * word + lane``; a staging register
+collects a word, which is written when its fourth weight is taken), adds ``2**(w-1)`` for each
+weight ``w > 0`` to the weight sum and to the rank start of every weight above ``w`` (eleven
+12-bit registers, eleven parallel adds), and notes a weight of 1. After the last given weight:
 
 * ``Max_Number_of_Bits`` is the bit length of the sum, the rest ``2**max_bits - sum`` must be a
   power of two, and the implied weight of the last symbol (index = weights given) is the rest's
-  bit length; it is stored and added to the rank starts like the others (three cycles:
-  ``max_bits``; the rest and the implied weight; the checks, the list write and the rank
-  update);
-* fill: the list is read in symbol order, and a symbol of weight ``w`` writes ``2**(w-1)``
+  bit length; it goes into the staging word, which is written, and is added to the rank
+  starts like the others (three cycles: ``max_bits``; the rest and the implied weight; the
+  checks, the RAM write and the rank update);
+* fill: the words are read in order into a word register with the lanes of weight above 0
+  still pending; the lowest pending lane's symbol, of weight ``w``, writes ``2**(w-1)``
   consecutive entries ``{sym, max_bits + 1 - w}`` from the rank pointer of ``w``, which then
   moves by ``2**(w-1)``. Within a weight, symbols are thus in natural order, and weights are
   in ascending order from index 0, as the format's prefix codes are assigned (the table index
-  is the next ``max_bits`` bits of the stream, highest first). A one-entry read-ahead on the
-  list RAM gives one entry a cycle.
+  is the next ``max_bits`` bits of the stream, highest first). The next symbol is loaded in
+  the cycle of the current one's last entry, and a word whose lanes are all taken is replaced
+  from the RAM's output register (one word of read-ahead), so the entries leave one a cycle;
+  a word of four zero weights costs one cycle when no entries are pending then.
 
 Errors (``err_o``, after ``w_last_i``; weights are taken to the last even after an error): a
 weight over 11; no weight over 0; ``Max_Number_of_Bits`` over 11; a rest that is not a power
 of two; no weight of 1 (the format's rule, counting the implied weight); more than 255 given
 weights.
 
-Cycle bound, from the cycle of ``start_i`` to the cycle of ``done_o``: ``n + 2**max_bits + 6``
-cycles for ``n`` given weights taken one a cycle (each cycle without a weight adds one);
+Cycle bound, from the cycle of ``start_i`` to the cycle of ``done_o``: ``n + 2**max_bits + 7 +
+E`` cycles for ``n`` given weights taken one a cycle (each cycle without a weight adds one),
+``E`` the words of the weight RAM (four symbols each, the implied one included) whose weights
+are all 0 (at most 63);
 ``err_o`` comes ``n + 4`` cycles after ``start_i``. These are the pipeline's figures, which the
 design harness (section "Verification status") saw exactly; no make target measures them.
 
-Storage: the list RAM (3,072 bits; behind ``amp_ram_2p``, flops in both configurations as it
-is below the wrapper's macro threshold), the weight sum (19 bits), eleven rank pointers of 12
-bits.
+Storage: the weight RAM (1,024 bits; behind ``amp_ram_2p``, flops in both configurations as it
+is below the wrapper's macro threshold), the staging and word registers (16 bits each), the
+weight sum (19 bits), eleven rank pointers of 12 bits.
 
 Timing and area
 ~~~~~~~~~~~~~~~
@@ -226,11 +231,11 @@ parameter: both configurations instance the same logic, so the bring-up run stan
 =========================== ======================== ========================
 \                            ``amp_zstd_fse_tab``     ``amp_zstd_huf_tab``
 =========================== ======================== ========================
-cells                       12,908                   20,022
-flops (``DFFHQx4``)         2,218                    3,308
-area (um2)                  1,808.4                  2,664.8
+cells                       12,908                   8,516
+flops (``DFFHQx4``)         2,218                    1,301
+area (um2)                  1,808.4                  1,117.6
 macros                      0                        0
-worst slack (ps)            +380.7                   +1,002.6
+worst slack (ps)            +380.7                   +949.9
 total negative slack (ps)   0.0                      0.0
 =========================== ======================== ========================
 
@@ -242,15 +247,17 @@ decoder's window feeder sees ``adv_o`` that late in the cycle. Paths by kind, fr
 =========================== ======================== ========================
 Paths                       ``amp_zstd_fse_tab``     ``amp_zstd_huf_tab``
 =========================== ======================== ========================
-register to register        +820.5 (step index to    +1,313.0 (weight sum to
-                            the "less than 1" count) the list RAM)
-input to register           +559.2 (``win_i`` to the +1,002.6 (``w_i`` to a
+register to register        +820.5 (step index to    +1,272.0 (``max_bits``
+                            the "less than 1" count) to the rest check)
+input to register           +559.2 (``win_i`` to the +949.9 (``w_i`` to a
                             bit count)               rank pointer)
-register to output          +666.6 (``nb`` to        +1,467.5
+register to output          +666.6 (``nb`` to        +1,463.8
                             ``adv_o``)
 =========================== ======================== ========================
 
-The Huffman unit's area is mostly its list RAM (3,072 bits, in flops behind ``amp_ram_2p``).
+A list of (symbol, weight) pairs of the symbols of weight above 0 in place of the weight RAM
+(3,072 bits of flops) saves the ``E`` cycles of the bound at 20,022 cells and 3,308 flops on
+the same target (synthesized during the design): the weight RAM is the smaller choice.
 
 Verification status
 ~~~~~~~~~~~~~~~~~~~

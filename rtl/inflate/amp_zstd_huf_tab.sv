@@ -1,8 +1,8 @@
 // amp_zstd_huf_tab: Huffman decoding table from a list of weights ("Zstandard Compression
 //   Format", sections "Huffman Tree Description" and "Conversion from weights to Huffman
 //   prefix codes").
-// Function: takes the weights of symbols 0, 1, 2, ... and keeps the symbols of weight above 0
-//   in a list RAM, the weight sum and the rank start of each weight; completes the last
+// Function: takes the weights of symbols 0, 1, 2, ... and keeps them in a weight RAM (four a
+//   word), the weight sum and the rank start of each weight; completes the last
 //   symbol's weight to the next power of two (Max_Number_of_Bits from the sum), then writes
 //   the 2**max_bits entries: a symbol of weight w fills 2**(w-1) consecutive entries
 //   {sym, max_bits + 1 - w} from its weight's rank pointer (weights ascending from entry 0,
@@ -10,8 +10,8 @@
 //   weights, no weight above 0, max_bits over 11, a rest that is not a power of two, no
 //   weight of 1.
 // Latency: one weight a cycle; three cycles to complete the weights, then one entry a cycle
-//   after two cycles of list read: n + 2**max_bits + 6 cycles from start_i to done_o for n
-//   weights given without gaps.
+//   after three cycles of RAM read: n + 2**max_bits + 7 + E cycles from start_i to done_o for
+//   n weights given without gaps, E the RAM words whose four weights are all 0.
 // Handshakes: start_i (one cycle, idle unit, or in the cycle of done_o or err_o) begins a list;
 //   w_ready_o is high from the next cycle until w_last_i is taken. wr_valid_o writes one
 //   entry; done_o (the cycle after the last entry) or err_o (one cycle, instead, after the
@@ -40,13 +40,15 @@ module amp_zstd_huf_tab
 );
 
   // Widths: weights given (up to 256, the count saturates there), the weight sum (255 weights
-  // of 2**10 at most), table entries and rank pointers (up to 2**11), list entries.
+  // of 2**10 at most), table entries and rank pointers (up to 2**11).
   localparam int unsigned CountW = 9;
   localparam int unsigned SumW = 19;
   localparam int unsigned PtrW = HufAddrW + 1;
-  localparam int unsigned ListWords = HufMaxSyms;
-  localparam int unsigned ListAddrW = 8;
-  localparam int unsigned ListW = 8 + HufWeightW;
+  // Weight RAM geometry: four weights (lanes) a word, 64 words
+  localparam int unsigned Lanes = 4;
+  localparam int unsigned WordW = Lanes * HufWeightW;
+  localparam int unsigned RamWords = HufMaxSyms / Lanes;
+  localparam int unsigned WordAddrW = $clog2(RamWords);
   localparam logic [CountW-1:0] CountCap = CountW'(HufMaxSyms);
   localparam logic [CountW-1:0] CountMax = CountW'(HufMaxSyms - 1);
 
@@ -172,97 +174,151 @@ module amp_zstd_huf_tab
   end
 
   // ---------------------------------------------------------------------------------------
-  // List RAM: (symbol, weight) of the symbols of weight above 0, in symbol order; the implied
-  // last symbol is written in HtCheck. The fill reads it with one entry of read-ahead.
+  // Weight RAM: four weights a word, symbol 4 * word + lane in lane order; a staging register
+  // collects a word, written when its fourth weight is taken; the implied last weight goes
+  // into the staging word in HtCheck, which is written then. The fill reads the words with
+  // one word of read-ahead.
   // ---------------------------------------------------------------------------------------
-  logic [CountW-1:0] len_q;
-  logic list_we;
-  logic [ListAddrW-1:0] list_waddr;
-  logic [ListW-1:0] list_wdata;
-  logic list_re;
-  logic [CountW-1:0] rp_q;
-  logic [ListW-1:0] list_rdata;
+  logic [WordW-1:0] stg_q;
+  logic [WordW-1:0] stg_nx;
+  logic [1:0] lane_in;
+  logic ram_we;
+  logic [WordAddrW-1:0] ram_waddr;
+  logic ram_re;
+  logic [WordAddrW:0] rp_q;
+  logic [WordAddrW-1:0] last_word;
+  logic [WordW-1:0] ram_rdata;
   logic ram_v_q;
 
+  assign lane_in   = cnt_q[1:0];
+  assign last_word = cnt_q[WordAddrW+1:2];
+
+  // The word being collected with the weight of this cycle in its lane (a weight over 11 is
+  // kept as 0: the build ends with err_o)
   always_comb begin
-    list_we    = 1'b0;
-    list_waddr = len_q[ListAddrW-1:0];
-    list_wdata = {cnt_q[7:0], w_i};
-    if (take && w_ok && cnt_q != CountCap) begin
-      list_we = 1'b1;
+    logic [HufWeightW-1:0] w_in;
+    w_in = (st_q == HtCheck) ? last_w_q : (w_ok ? w_i : '0);
+    stg_nx = (lane_in == 2'd0) ? '0 : stg_q;
+    stg_nx[HufWeightW*lane_in+:HufWeightW] = w_in;
+  end
+
+  always_comb begin
+    ram_we    = 1'b0;
+    ram_waddr = last_word;
+    if (take && lane_in == 2'd3 && cnt_q < CountCap) begin
+      ram_we = 1'b1;
     end else if (st_q == HtCheck && !build_bad) begin
-      list_we    = 1'b1;
-      list_wdata = {cnt_q[7:0], last_w_q};
+      ram_we = 1'b1;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (start_i && can_start) begin
-      len_q <= '0;
-    end else if (list_we) begin
-      len_q <= len_q + CountW'(1);
-    end
+    if (take) stg_q <= stg_nx;
   end
 
   amp_ram_2p #(
-      .Words(ListWords),
-      .DataW(ListW)
-  ) u_list (
+      .Words(RamWords),
+      .DataW(WordW)
+  ) u_weights (
       .clk_i    (clk_i),
-      .rd_en_i  (list_re),
-      .rd_addr_i(rp_q[ListAddrW-1:0]),
-      .rd_data_o(list_rdata),
-      .wr_en_i  (list_we),
-      .wr_addr_i(list_waddr),
-      .wr_data_i(list_wdata)
+      .rd_en_i  (ram_re),
+      .rd_addr_i(rp_q[WordAddrW-1:0]),
+      .rd_data_o(ram_rdata),
+      .wr_en_i  (ram_we),
+      .wr_addr_i(ram_waddr),
+      .wr_data_i(stg_nx)
   );
 
+  // The last word of the fill, registered in HtCheck
+  logic [WordAddrW-1:0] fill_last_q;
+
+  always_ff @(posedge clk_i) begin
+    if (st_q == HtCheck) fill_last_q <= last_word;
+  end
+
   // ---------------------------------------------------------------------------------------
-  // Fill: the current symbol writes one entry a cycle; when it has one left, the next list
-  // entry (in the RAM's output register) is loaded
+  // Fill: the word register holds the word being read out and the lanes of weight above 0
+  // not yet taken; the current symbol writes one entry a cycle and, when it has one left,
+  // the lowest pending lane is loaded. A word with no lane left is replaced by the RAM's
+  // output register.
   // ---------------------------------------------------------------------------------------
+  logic [WordW-1:0] wd_q;
+  logic [Lanes-1:0] wd_pend_q;
+  logic [WordAddrW-1:0] wd_idx_q;
   logic cur_v_q;
   logic [7:0] cur_sym_q;
   logic [3:0] cur_nb_q;
   logic [PtrW-1:0] cur_addr_q;
   logic [PtrW-1:0] cur_left_q;
   logic cur_free;
-  logic list_more;
+  logic [1:0] lane_sel;
+  logic [Lanes-1:0] pend_left;
+  logic word_swap;
+  logic ram_more;
+  logic [Lanes-1:0] rd_pend;
+
+  always_comb begin
+    lane_sel = 2'd0;
+    for (int l = Lanes - 1; l >= 0; l--) begin
+      if (wd_pend_q[l]) lane_sel = 2'(l);
+    end
+    for (int l = 0; l < Lanes; l++) begin
+      rd_pend[l] = ram_rdata[HufWeightW*l+:HufWeightW] != '0;
+    end
+  end
 
   assign cur_free  = !cur_v_q || cur_left_q == PtrW'(1);
-  assign list_more = rp_q != len_q;
-  assign fill_w    = list_rdata[HufWeightW-1:0];
+  assign fill_load = st_q == HtFill && cur_free && wd_pend_q != '0;
+  assign fill_w    = wd_q[HufWeightW*lane_sel+:HufWeightW];
   assign fill_span = PtrW'(1) << (fill_w - HufWeightW'(1));
-  assign fill_load = st_q == HtFill && cur_free && ram_v_q;
-  assign list_re   = st_q == HtFill && list_more && (!ram_v_q || fill_load);
-  assign fill_end  = st_q == HtFill && cur_free && !ram_v_q && !list_more;
+  assign pend_left = fill_load ? wd_pend_q & ~(Lanes'(1) << lane_sel) : wd_pend_q;
+  assign word_swap = st_q == HtFill && pend_left == '0 && ram_v_q;
+  assign ram_more  = rp_q <= {1'b0, fill_last_q};
+  assign ram_re    = st_q == HtFill && ram_more && (!ram_v_q || word_swap);
+  assign fill_end  = st_q == HtFill && cur_free && wd_pend_q == '0 && !ram_v_q && !ram_more;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      ram_v_q <= 1'b0;
-      cur_v_q <= 1'b0;
+      ram_v_q   <= 1'b0;
+      cur_v_q   <= 1'b0;
+      wd_pend_q <= '0;
     end else if (st_q != HtFill) begin
-      ram_v_q <= 1'b0;
-      cur_v_q <= 1'b0;
+      ram_v_q   <= 1'b0;
+      cur_v_q   <= 1'b0;
+      wd_pend_q <= '0;
     end else begin
-      if (list_re) ram_v_q <= 1'b1;
-      else if (fill_load) ram_v_q <= 1'b0;
+      if (ram_re) ram_v_q <= 1'b1;
+      else if (word_swap) ram_v_q <= 1'b0;
       if (fill_load) cur_v_q <= 1'b1;
       else if (cur_free) cur_v_q <= 1'b0;
+      wd_pend_q <= word_swap ? rd_pend : pend_left;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (st_q != HtFill) begin
       rp_q <= '0;
-    end else if (list_re) begin
-      rp_q <= rp_q + CountW'(1);
+    end else if (ram_re) begin
+      rp_q <= rp_q + (WordAddrW + 1)'(1);
+    end
+  end
+
+  // Word index of the word register: the first swap brings word 0
+  always_ff @(posedge clk_i) begin
+    if (st_q != HtFill) begin
+      wd_idx_q <= '1;
+    end else if (word_swap) begin
+      wd_idx_q <= wd_idx_q + WordAddrW'(1);
     end
   end
 
   always_ff @(posedge clk_i) begin
+    if (word_swap) wd_q <= ram_rdata;
+  end
+
+  always_ff @(posedge clk_i) begin
     if (fill_load) begin
-      cur_sym_q  <= list_rdata[ListW-1:HufWeightW];
+      cur_sym_q  <= {wd_idx_q, lane_sel};
       cur_nb_q   <= 4'(mb_q + 5'd1 - 5'(fill_w));
       cur_addr_q <= rank_q[fill_w];
       cur_left_q <= fill_span;
@@ -288,7 +344,7 @@ module amp_zstd_huf_tab
       HtLog:   st_d = HtRest;
       // The rest and the implied weight
       HtRest:  st_d = HtCheck;
-      // Checks; the implied weight into the list and the rank pointers
+      // Checks; the implied weight into the weight RAM and the rank pointers
       HtCheck: st_d = build_bad ? HtIdle : HtFill;
       // Entries
       HtFill: begin
