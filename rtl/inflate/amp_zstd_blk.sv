@@ -587,8 +587,9 @@ module amp_zstd_blk
       hd_count[3] = '0;
     end
     for (int s = 0; s < Streams; s++) begin
-      bw_start[s] = sb_q[s];
-      bw_end[s]   = sb_q[s+1];
+      // The bounds are registered in the cycle of the loads: taken from their next value
+      bw_start[s] = sb_en ? sb_d[s] : sb_q[s];
+      bw_end[s]   = sb_en ? sb_d[s+1] : sb_q[s+1];
     end
     if (state_q == BkFseW) begin
       bw_start[0] = BlkByteW'(tree_q + PosW'(1) + PosW'(ft_bytes));
