@@ -4,12 +4,12 @@ trimmed to what simulation carries, and the error set, each frame corrupted at a
 Expected records and output come from the reference model (ampmodel.zstd), whose content of a
 valid frame is checked to be the original.
 
-This build decodes raw and RLE blocks and answers UNSUPPORTED at the header of a compressed
-block (doc/units/zstd_decoder.rst, "Not built yet"). Sets whose sources have only raw and RLE
-blocks must match the model. Sets with compressed blocks are expected failures (strict): each
-UNSUPPORTED answer is checked in full (tc_zstd_unsupported), and the test then raises
-CompressedBlockUnsupported; any other difference from the model fails the test, and a build
-that decodes them passes it, which strict marking reports.
+Every set must match the model, compressed blocks included. A build that answers UNSUPPORTED
+at a compressed block has each such answer checked in full (tc_zstd_unsupported) and the test
+then raises CompressedBlockUnsupported. This build ends a job whose match reaches back more
+than 32 KiB with ZSTD_HISTORY (doc/units/zstd_decoder.rst, "Not built yet"): the sets with
+such matches are expected failures (strict), and a build that decodes them passes them, which
+strict marking reports.
 """
 
 import json
@@ -41,10 +41,11 @@ class CompressedBlockUnsupported(AssertionError):
     """Jobs answered UNSUPPORTED at a compressed block, as this build documents (checked)."""
 
 
-COMPRESSED_PENDING = pytest.mark.xfail(
-    strict=True, raises=CompressedBlockUnsupported,
-    reason="compressed Zstandard blocks are not built: UNSUPPORTED at the block header "
-           "(doc/units/zstd_decoder.rst, Not built yet)")
+HISTORY_PENDING = pytest.mark.xfail(
+    strict=True,
+    reason="matches past the lane's 32 KiB history end the job with ZSTD_HISTORY: history "
+           "read back from the destination is not built (doc/units/zstd_decoder.rst, "
+           "Not built yet)")
 
 
 def tools_dir() -> Path:
@@ -184,7 +185,9 @@ def source_set(name: str, config: int) -> tuple:
 
 SETS = ("raw_rle", "raw_rle_errors", "compressed", "compressed_errors", "large", "raw_rle_stall",
         "mixed_formats")
-PENDING = ("compressed", "compressed_errors", "large")
+# Sets whose sources reach a compressed block, and those that wait for far history.
+COMPRESSED = ("compressed", "compressed_errors", "large")
+PENDING = ("large",)
 # Sets run again under memory stalls: (the set whose sources they take, test parameters).
 STALLED = {"raw_rle_stall": ("raw_rle", {"latency": 150, "wr_latency": 40,
                                          "backpressure": 0.3})}
@@ -196,7 +199,7 @@ def _params():
         for name in SETS:
             if name == "large" and config == 1:
                 continue
-            marks = [COMPRESSED_PENDING] if name in PENDING else []
+            marks = [HISTORY_PENDING] if name in PENDING else []
             out.append(pytest.param(config, name, id=f"cfg{config}-{name}", marks=marks))
     return out
 
@@ -232,16 +235,16 @@ def test_top_zstd(top_build, config, name):
     items = source_set(name, config)
     if not items:
         raise AssertionError(f"source set {name}: empty")
-    if name not in PENDING and any(i["unsupported"] for i in items):
+    if name not in COMPRESSED and any(i["unsupported"] for i in items):
         raise AssertionError(f"source set {name} has a compressed block")
-    if name in PENDING and not all(i["unsupported"] for i in items):
+    if name in COMPRESSED and not all(i["unsupported"] for i in items):
         raise AssertionError(f"source set {name} has a source without a compressed block "
                              f"reached: {[i['name'] for i in items if not i['unsupported']]}")
     seed = SEED_OFFSET + 301 + config + 2 * SETS.index(label)
     run_set(top_build, config, label, items, seed=seed, **params)
 
 
-@COMPRESSED_PENDING
+@HISTORY_PENDING
 def test_top_zstd_rate(top_build):
     """Output bytes a cycle per lane with both lanes busy: two jobs at once, each zstd level 3
     (the zstandard package) of the 512 KiB text-and-binary mix, 200-cycle reads, server
