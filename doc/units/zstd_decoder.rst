@@ -354,8 +354,10 @@ Latency and throughput (design figures from the state machines, not measured):
 * direct weights: one a cycle; FSE weights: the table build (``doc/units/zstd_tables.rst``),
   then one weight a cycle;
 * Huffman table: ``amp_zstd_huf_tab``'s bound (``doc/units/zstd_tables.rst``);
-* literal streams: two cycles a literal per stream, four streams side by side: up to two
-  literals a cycle (four-stream literals), one every two cycles (one stream);
+* literal streams: one literal a cycle per stream (the cycle that takes a code reads the next
+  table entry at the window after it), two more cycles per 16 literals (the word written and
+  the next read), and a wait while a backward window refills; four streams side by side: up
+  to four literals a cycle (four-stream literals), one (one stream);
 * sequence decoding: two cycles a sequence (table read, then the extra bits and the state
   update), ahead of the execution through the token FIFO; execution: one cycle of checks, then
   one command a cycle (literal chunks of up to 16 bytes that do not cross a 16-byte word of

@@ -6,7 +6,8 @@
 //   the literals are packed 16 to a word into the literal RAM from base_word_i. The stream
 //   fails (err_o) on a missing padding bit, a code longer than the bits left, or bits left
 //   after the count.
-// Latency: two cycles a literal (table read, then the entry), one more per word written.
+// Latency: one literal a cycle (each entry's cycle reads the next entry at the window after
+//   its code), two more cycles per word of 16 literals written.
 // Handshakes: tab_we_i writes the table (between streams). start_i (one cycle) begins a stream
 //   (its window loaded in the same cycle); done_o or err_o is held from the stream's end to
 //   the next start_i. wr_req_o with wr_addr_o/wr_data_o is held until wr_gnt_i.
@@ -70,10 +71,15 @@ module amp_zstd_huf_dec
   logic       [        11:0] tab_rdata;
   huf_entry_t                entry;
 
-  // Table index: the top max_bits of the window (0 once the stream has no bit left)
+  // Table index: the top max_bits of the window (0 once the stream has no bit left: the
+  // window is 0 there), or, in the cycle a code is taken, of the window after that code
   always_comb begin
-    tab_idx = HufAddrW'(win_i[63-:HufMaxBits] >> (4'(HufMaxBits) - max_bits_i));
-    if (left_i <= 0) tab_idx = '0;
+    logic [HufMaxBits-1:0] win_next;
+    win_next = HufMaxBits'((win_i << entry.nb_bits) >> (64 - HufMaxBits));
+    tab_idx  = HufAddrW'(win_i[63-:HufMaxBits] >> (4'(HufMaxBits) - max_bits_i));
+    if (state_q == HdUse) begin
+      tab_idx = HufAddrW'(win_next >> (4'(HufMaxBits) - max_bits_i));
+    end
   end
 
   amp_ram_1p #(
@@ -120,15 +126,21 @@ module amp_zstd_huf_dec
         end
       end
       // Its entry: the code's bits taken, the literal packed
+      // The next literal's table read from the window after this code, so one literal a
+      // cycle while the window is valid and the word has room
       HdUse: begin
         if ($signed(BwdLeftW'(entry.nb_bits)) > left_i) begin
           state_d = HdErr;
-        end else begin
-          take_o  = 1'b1;
-          acc_en  = 1'b1;
-          fill_d  = fill_q + 5'd1;
-          cnt_d   = cnt_q - BlkByteW'(1);
-          state_d = (fill_q == 5'd15 || cnt_q == BlkByteW'(1)) ? HdFlush : HdLook;
+        end else if (win_valid_i) begin
+          take_o = 1'b1;
+          acc_en = 1'b1;
+          fill_d = fill_q + 5'd1;
+          cnt_d  = cnt_q - BlkByteW'(1);
+          if (fill_q == 5'd15 || cnt_q == BlkByteW'(1)) begin
+            state_d = HdFlush;
+          end else begin
+            tab_rd = 1'b1;
+          end
         end
       end
       // A word of literals to the literal RAM
