@@ -463,12 +463,16 @@ Verification status
 
 The tests of this unit (``dv/tests/top/test_top_zstd.py``) and the reference model's
 Zstandard part are written from this page and ``doc/descriptors.rst`` by another engineer.
-Run on the RTL with the XXH64 stages of this page: ``make lint`` and ``make elab`` (both
-configurations, with the checkers ``amp_zstd_chk`` and ``amp_zstd_xxh64_chk`` bound in the
-lint build), which pass; ``test_top_zstd.py`` in bring-up (``-k cfg1``: 5 passed, 2 expected
-failures) and in the server configuration (5 passed, 4 expected failures), the expected
-failures being the sets with compressed blocks (section "Not built yet") and
-``test_top_zstd_rate``, whose frames have compressed blocks; and the inflate lane bench
-``dv/tests/unit/test_inflate_lane.py`` (6 passed). The rest of ``make test`` was not run on
-this RTL. The throughput above is a design figure: the rate test that would measure it is one
-of the expected failures.
+Run on the RTL with the compressed-block decoder of section "Compressed blocks":
+``verilator --lint-only -Wall`` and ``slang`` on both configurations (with the checkers bound),
+which pass; ``test_top_zstd.py -k cfg1`` (bring-up): the raw and RLE sets, their error and
+stall sets, the mixed-format set, and the compressed-block sets ``compressed`` (frames of the
+zstandard package at levels 1 and 19, text, zeros, the zstd tool at level 3, the hand-made
+literal-only, Huffman one- and four-stream, treeless, RLE-mode and window-edge frames) and
+``compressed_errors`` (every error class of the literals and sequences sections, the
+checksum, the room), all passing. The server configuration's sets were not run on this RTL:
+the server build did not finish on the shared machine in the time given, so they stand
+unverified here (the decoder is the same module in both configurations). The sets ``large``
+and ``test_top_zstd_rate`` are expected failures: their frames have matches more than 32 KiB
+back (section "Not built yet"), so the rate figure of the requirements is not measured.
+``make elab``, the rest of ``make test`` and ``make coverage`` were not run on this RTL.
