@@ -293,6 +293,14 @@ offsets             256 x 19       FSE decoding table                           
 weights table       64 x 19        FSE table of the Huffman weights (1,216 bits)    flops
 =================== ============== ================================================ ==========
 
+With ``AMP_ASAP7_MACROS`` the RAM wrapper's shape rule (least macro area within 64 tiles)
+maps the block RAM and the literal RAM to 16 ``fakeram7_2048x39`` each, each Huffman table to
+32 ``fakeram7_64x21`` (128 for the four copies), the literal and match length tables to 8
+``fakeram7_64x21`` each and the offset table to 4: 180 macros a lane, worked out from the
+wrapper's shape table, not from a synthesis run. The Huffman tables' count is a weakness for
+placement (a table would fit one ``fakeram7_2048x39`` at about half again the area); the
+wrapper has no per-instance shape choice.
+
 Raw literals are not copied: the executor reads them from the block RAM. RLE literals are the
 one byte. The block RAM is written only while the block is copied in and read afterwards; its
 one port is shared by the forward window, the four backward windows and the executor's raw
@@ -458,6 +466,15 @@ uses its four in every other cycle and the input multiply its four once a stripe
 lanes a cycle on shared multipliers would keep the rate with about half of them. That
 sharing is not built.
 
+The tables above predate the compressed-block decoder. Its synthesis (the same target, on
+the RTL before the Huffman decoders took a literal a cycle) was started and had not finished
+on the shared machine when this page was written: its cells, flops, macros and slack are not
+known. Paths expected to need a second look at 500 MHz, from the logic as written (not
+measured): the Huffman decoder's table output through the code length, the window shift and
+the next table address; the sequence decoder's three chained extra-bit fields and their
+baseline adds into the token; the executor's one-cycle checks (adds and compares of up to 32
+bits in series); the backward window's 256-to-64-bit shift by a computed offset.
+
 Verification status
 -------------------
 
@@ -475,4 +492,8 @@ the server build did not finish on the shared machine in the time given, so they
 unverified here (the decoder is the same module in both configurations). The sets ``large``
 and ``test_top_zstd_rate`` are expected failures: their frames have matches more than 32 KiB
 back (section "Not built yet"), so the rate figure of the requirements is not measured.
-``make elab``, the rest of ``make test`` and ``make coverage`` were not run on this RTL.
+The Deflate inflate tests in bring-up (``test_top_inflate.py``, ``test_top_inflate_mem.py``,
+``test_top_inflate_perf.py``, ``test_top_inflate_state.py``, ``-k cfg1``: 17 passed) and the
+elaboration check of ``make elab`` for both configurations (Yosys, 0 problems each) were run
+on this RTL. The rest of ``make test`` and ``make coverage`` were not.
+
