@@ -1,4 +1,6 @@
 rtl/inflate/amp_inf_pkg.sv
+rtl/inflate/amp_zstd_pkg.sv
+rtl/inflate/amp_zstd_blk_pkg.sv
 rtl/inflate/amp_inf_bitbuf.sv
 rtl/inflate/amp_inf_hdr.sv
 rtl/inflate/amp_inf_cl_dec.sv
@@ -15,7 +17,18 @@ rtl/inflate/amp_inf_ctx.sv
 rtl/inflate/amp_zstd_mul64.sv
 rtl/inflate/amp_zstd_xxh_fin.sv
 rtl/inflate/amp_zstd_xxh64.sv
+rtl/inflate/amp_zstd_fwd.sv
+rtl/inflate/amp_zstd_bwd.sv
+rtl/inflate/amp_zstd_huf_dec.sv
+rtl/inflate/amp_zstd_wdec.sv
+rtl/inflate/amp_zstd_seq.sv
+rtl/inflate/amp_zstd_exec.sv
+rtl/inflate/amp_zstd_blk.sv
 rtl/inflate/amp_zstd_frame.sv
+rtl/inflate/amp_zstd_ncount.sv
+rtl/inflate/amp_zstd_fse_spread.sv
+rtl/inflate/amp_zstd_fse_tab.sv
+rtl/inflate/amp_zstd_huf_tab.sv
 rtl/copy/amp_copy_pack.sv
 rtl/copy/amp_copy_engine.sv
 rtl/inflate/amp_inf_lane.sv
