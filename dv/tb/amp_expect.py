@@ -35,7 +35,6 @@ class AmpExpect(uvm_object):
         self.stamp_floor = None  # earliest cycle the start stamp may name
         self.observed = None
         self.partial = None  # AmpPartial of a job ended early (check "partial")
-        self.ctx_saves = None  # stateful job: the model leaves its stream open
         self.record_txn = None
         self.msi_txn = None
         self.done = Event()

@@ -3,19 +3,14 @@ every write the block makes checked against the buffers of the jobs it belongs t
 
 import bisect
 
-from ampmodel.context import CTX_BYTES, CTX_HEAD_BYTES
-from ampmodel.records import (ADDR_HIGH_MASK, ErrCode, Format, Opcode, stateful_position,
-                              unpack_cmpl)
+from ampmodel.context import CTX_BYTES
+from ampmodel.records import ADDR_HIGH_MASK, Opcode, stateful_position, unpack_cmpl
 from ampmodel.segment import split_segments
 from amp_mem_alloc import AmpMemAlloc
 from amp_mem_error import RESP_OKAY
 
 POISON = 0x5A
 TRACE_RECORD_BYTES = 32
-# Codes of the descriptor checks (doc/descriptors.rst): the job reached no engine.
-DESC_CHECK_LAST = 0x0A
-# A stateful job that ends with one of these writes no context record.
-NO_CTX_WRITE = (ErrCode.CTX_INVALID, ErrCode.ABORTED)
 
 
 class AmpGuardJob:
@@ -33,10 +28,8 @@ class AmpGuardJob:
         self.written = []  # (lo, hi) byte runs written with an OKAY response
         self.err_writes = []  # (lo, hi) byte runs of bursts that took an error response
         self.high = None
-        self.ctx_writes = []  # (aw_cycle, lo, hi) offsets inside the context record
         self.record_aw = None
         self.tracked = False
-        self.ctx_head_done = False
 
     def __str__(self):
         return str(self.job.expect.describe() if self.job.expect else self.job)
@@ -58,11 +51,9 @@ class AmpMemGuard:
       (doc/descriptors.rst, "Completion record"): for it only the first rule and the buffer
       bound hold.
     * Context records: a write into the context region must lie inside the record of a
-      stateful job that is running (posted, record not yet written). At the job's record: a
-      job that ended with CTX_INVALID, ABORTED or a descriptor check wrote nothing there;
-      any other wrote the record's header, after every other part of it; a job that reached
-      the end of its stream without error (the model's stream state) wrote the 64-byte
-      header only (doc/descriptors.rst, "Context record").
+      posted stateful job, while a job of that record is running (posted, its completion
+      record not yet written). The record's contents after each job are the stateful tests'
+      check (ampmodel.context.expected_record).
     * Trace ring: a write into the trace region must lie inside a ring that TRACE_RING_BASE
       and TRACE_RING_SIZE named since reset, on a 32-byte record slot.
 
@@ -175,11 +166,9 @@ class AmpMemGuard:
             owner = None
             for ctx, jobs in self.by_ctx.items():
                 if ctx <= addr < ctx + CTX_BYTES:
-                    # The jobs of one record run one after the other, and a job writes the
-                    # header last: the next job may start (and write) before the record of
-                    # the one before it is written, but not before that job's header.
-                    running = [g for g in jobs if g.record_aw is None and not g.ctx_head_done]
-                    owner = running[0] if running else False
+                    # Which of the record's jobs made the write is not decided here: the
+                    # next job may start before the record of the one before it is written.
+                    owner = any(g.record_aw is None for g in jobs)
                     if end > ctx + CTX_BYTES:
                         self.error(f"context write 0x{addr:x}..0x{end:x} passes the end of the "
                                    f"record at 0x{ctx:x}")
@@ -187,13 +176,9 @@ class AmpMemGuard:
             if owner is None:
                 self.error(f"context-region write of {len(chunk)} bytes at 0x{addr:x} outside "
                            f"every posted context record: {txn}")
-            elif owner is False:
+            elif not owner:
                 self.error(f"context write at 0x{addr:x} while no job of that record runs "
                            f"(after the record of its last job): {txn}")
-            else:
-                owner.ctx_writes.append((txn.aw_cycle, addr - owner.ctx, end - owner.ctx))
-                if addr - owner.ctx < CTX_HEAD_BYTES:
-                    owner.ctx_head_done = True
 
     def _trace(self, txn):
         span = txn.byte_span()
@@ -221,8 +206,6 @@ class AmpMemGuard:
         rec = unpack_cmpl(txn.data())
         self.checked += 1
         self._check_dst(gjob, rec)
-        if gjob.stateful:
-            self._check_ctx(gjob, rec)
         gjob.written = []
 
     def _check_dst(self, gjob, rec: dict):
@@ -257,33 +240,3 @@ class AmpMemGuard:
             if pos >= hi:
                 return None
         return pos if pos < hi else None
-
-    def _check_ctx(self, gjob, rec: dict):
-        code = rec["err_code"]
-        writes = gjob.ctx_writes
-        exp = gjob.job.expect
-        # UNSUPPORTED of a decompress Deflate job is the long-header case (it closes the
-        # record); of a Zstandard job it is a descriptor check.
-        desc_check = 0 < code <= DESC_CHECK_LAST and not (
-            code == ErrCode.UNSUPPORTED and gjob.desc.get("format") != Format.ZSTD)
-        if code in NO_CTX_WRITE or desc_check:
-            if writes:
-                self.error(f"{gjob}: ended with 0x{code:02x} but wrote {len(writes)} runs of its "
-                           f"context record (the first at byte {writes[0][1]})")
-            return
-        if not writes:
-            self.error(f"{gjob}: completed (0x{code:02x}) without writing its context record "
-                       f"header")
-            return
-        head = [w for w in writes if w[1] < CTX_HEAD_BYTES]
-        if not head:
-            self.error(f"{gjob}: completed (0x{code:02x}) without writing its context record "
-                       f"header")
-        elif any(w[0] > head[-1][0] for w in writes if w[1] >= CTX_HEAD_BYTES):
-            self.error(f"{gjob}: a context write after the record header (the header is "
-                       f"written last)")
-        if code == 0 and not getattr(exp, "ctx_saves", False):
-            past = [w for w in writes if w[2] > CTX_HEAD_BYTES]
-            if past:
-                self.error(f"{gjob}: ended its stream but wrote context bytes "
-                           f"{past[0][1]}..{past[0][2]} beyond the 64-byte header")

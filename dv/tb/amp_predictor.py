@@ -72,7 +72,6 @@ class AmpPredictor:
             exp.partial = self.stateful_partial(job, full)
         elif stateful_position(full["flags"]) != "whole" and job.expect_err is None:
             exp.output, exp.record = self.stateful(job, full)
-            exp.ctx_saves = job.stream.open
         else:
             res = decompress(job.src, full["format"], full["dst_cap"])
             exp.record = completion(full, res["err_code"], consumed=res["consumed"],
