@@ -123,6 +123,8 @@ class AmpCDriver:
             fn.restype = None if name in _VOID else ctypes.c_int
         self.regs = regs
         self.host = host
+        # Jobs posted by the driver are not known to the environment's host-memory guard.
+        host.foreign_jobs = True
         self.clock = clock
         self.cycle = cycle
         self.on_reg_write = None

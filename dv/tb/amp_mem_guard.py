@@ -52,7 +52,8 @@ class AmpMemGuard:
       bound hold.
     * Context records: a write into the context region must lie inside the record of a
       posted stateful job, while a job of that record is running (posted, its completion
-      record not yet written). The record's contents after each job are the stateful tests'
+      record not yet written); not checked once jobs are posted around the driver
+      (``host.foreign_jobs``, the C driver's tests). The record's contents after each job are the stateful tests'
       check (ampmodel.context.expected_record).
     * Trace ring: a write into the trace region must lie inside a ring that TRACE_RING_BASE
       and TRACE_RING_SIZE named since reset, on a 32-byte record slot.
@@ -174,8 +175,9 @@ class AmpMemGuard:
                                    f"record at 0x{ctx:x}")
                     break
             if owner is None:
-                self.error(f"context-region write of {len(chunk)} bytes at 0x{addr:x} outside "
-                           f"every posted context record: {txn}")
+                if not getattr(self.host, "foreign_jobs", False):
+                    self.error(f"context-region write of {len(chunk)} bytes at 0x{addr:x} "
+                               f"outside every posted context record: {txn}")
             elif not owner:
                 self.error(f"context write at 0x{addr:x} while no job of that record runs "
                            f"(after the record of its last job): {txn}")
