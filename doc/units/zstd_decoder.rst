@@ -493,7 +493,8 @@ unverified here (the decoder is the same module in both configurations). The set
 and ``test_top_zstd_rate`` are expected failures: their frames have matches more than 32 KiB
 back (section "Not built yet"), so the rate figure of the requirements is not measured.
 The Deflate inflate tests in bring-up (``test_top_inflate.py``, ``test_top_inflate_mem.py``,
-``test_top_inflate_perf.py``, ``test_top_inflate_state.py``, ``-k cfg1``: 17 passed) and the
+``test_top_inflate_perf.py``, ``test_top_inflate_state.py``, ``-k cfg1``: 17 passed), the
+inflate lane bench ``dv/tests/unit/test_inflate_lane.py`` (6 passed) and the
 elaboration check of ``make elab`` for both configurations (Yosys, 0 problems each) were run
 on this RTL. The rest of ``make test`` and ``make coverage`` were not.
 
