@@ -467,9 +467,9 @@ lanes a cycle on shared multipliers would keep the rate with about half of them.
 sharing is not built.
 
 The tables above predate the compressed-block decoder. Its synthesis (the same target, on
-the RTL before the Huffman decoders took a literal a cycle) was started and had not finished
-on the shared machine when this page was written: its cells, flops, macros and slack are not
-known. Paths expected to need a second look at 500 MHz, from the logic as written (not
+the RTL before the Huffman decoders took a literal a cycle) was started and stopped unfinished
+after about 100 minutes in ABC's technology mapping on the shared, loaded machine: its cells,
+flops, macros and slack are not known. Paths expected to need a second look at 500 MHz, from the logic as written (not
 measured): the Huffman decoder's table output through the code length, the window shift and
 the next table address; the sequence decoder's three chained extra-bit fields and their
 baseline adds into the token; the executor's one-cycle checks (adds and compares of up to 32
