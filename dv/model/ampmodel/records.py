@@ -91,6 +91,7 @@ ErrCode = IntEnum(
         "ZSTD_BLOCK_OUTPUT": 0x4F,
         "ZSTD_CHECKSUM": 0x50,
         "ZSTD_CONTENT_SIZE": 0x51,
+        "ZSTD_HISTORY": 0x52,
     },
 )
 
@@ -153,6 +154,7 @@ SV_ERR_NAME = {
     0x4F: "ErrZstdBlockOutput",
     0x50: "ErrZstdChecksum",
     0x51: "ErrZstdContentSize",
+    0x52: "ErrZstdHistory",
 }
 
 DESC_BYTES = 64

@@ -61,7 +61,7 @@ def test_error_code_values():
               "ZSTD_HUF_STREAM": 0x48, "ZSTD_TREELESS": 0x49, "ZSTD_FSE_TABLE": 0x4A,
               "ZSTD_SEQ_HEADER": 0x4B, "ZSTD_SEQ_STREAM": 0x4C, "ZSTD_LIT_OVERRUN": 0x4D,
               "ZSTD_OFFSET": 0x4E, "ZSTD_BLOCK_OUTPUT": 0x4F, "ZSTD_CHECKSUM": 0x50,
-              "ZSTD_CONTENT_SIZE": 0x51}
+              "ZSTD_CONTENT_SIZE": 0x51, "ZSTD_HISTORY": 0x52}
     for name, value in expect.items():
         assert ErrCode[name] == value
         assert records.SV_ERR_NAME[value].startswith("Err")
