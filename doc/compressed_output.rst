@@ -27,12 +27,22 @@ segments:
 * Segment ``i`` is primed with ``P_i = min(prime_len, start_i)`` bytes that precede it in the
   source (segment 0 has ``P_0 = 0``). Priming bytes enter the hash table and history but produce
   no tokens.
-* When ``n`` is at most the lane count, the segments run side by side and are balanced so
-  that every lane does the same work, priming included:
-  ``U = 4096 * ceil((N + (n - 1) * p) / (4096 * n))`` with ``p = prime_len``; segment 0 holds
-  ``U`` bytes, segments ``1 .. n-2`` hold ``U - p`` bytes each, and the last segment holds the
-  rest. (With ``n > 1`` every segment starts at least 32 KiB into the source, so ``P_i = p`` for
-  ``i >= 1``.)
+* When ``n`` is at most the lane count, the segments run side by side, and earlier segments
+  get less work than later ones, so that their output sizes become known one after another
+  while the later segments still run (``doc/units/segment_scheduler.rst``, "Output
+  placement"). Segment ``i`` has the weight ``w_i = 9 - n + i`` (5, 6, 7, 8 for four
+  segments; 6, 7, 8 for three; 7, 8 for two); ``C_k = w_0 + ... + w_{k-1}`` and
+  ``C_n = n * (17 - n) / 2`` is the sum of all weights. With ``p = prime_len`` and
+  ``M = ceil((N + (n - 1) * p) / 4096)`` (the work, priming included, in 4 KiB units), the
+  work boundary ``k`` (``1 <= k <= n - 1``) is ``b_k = 4096 * ceil(C_k * M / C_n)`` and
+  segment ``k`` starts at ``start_k = b_k - (k - 1) * p``; segment 0 starts at 0 and the last
+  segment holds the rest, up to ``N``. So a segment's work, its priming and its own bytes,
+  is about ``w_i / C_n`` of the whole, each boundary rounded up to 4 KiB of work. Examples:
+  ``N = 524288``, four lanes, ``p = 8192``: ``M = 134``, sizes 106496, 118784, 139264 and
+  159744; ``p = 32768``: 122880, 110592, 135168 and 155648. (With ``n > 1`` every segment
+  but the first starts at least 32 KiB into the source, so ``P_i = p`` for ``i >= 1``; a side
+  by side segment may hold more than 524288 bytes, at most ``16 / (17 - n)`` times that, and
+  its priming and own bytes stay within the hash table's 20-bit positions.)
 * When ``n`` is above the lane count, the segments run one after another: every segment but
   the last holds 524288 bytes and the last holds the rest.
 * An empty job is one empty segment.

@@ -65,6 +65,8 @@ rtl/feed/amp_seg_split.sv
 rtl/feed/amp_seg_mover.sv
 rtl/feed/amp_seg_job.sv
 rtl/feed/amp_seg_sched.sv
+rtl/feed/amp_seg_hold_fifo.sv
+rtl/feed/amp_seg_hold.sv
 rtl/inflate/amp_inf_bitbuf.sv
 rtl/inflate/amp_inf_ctrl.sv
 rtl/inflate/amp_inf_rdreq.sv

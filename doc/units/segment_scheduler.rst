@@ -22,11 +22,15 @@ For a job of ``N`` source bytes, ``L`` lanes (descriptor ``lanes``; 0 is ``NL``)
 
 * ``n = min(L, max(1, ceil(N / 65536)))``; when ``ceil(N / n) > 524288`` (that is,
   ``N > n * 524288``), ``n = ceil(N / 524288)`` and the segments are *sequential*.
-* Side by side (``n <= L``): ``U = 4096 * ceil((N + (n - 1) * p) / (4096 * n))``; segment 0
-  holds ``U`` bytes, segments ``1 .. n-2`` hold ``U - p`` bytes, the last segment the rest.
+* Side by side (``n <= L``): weights ``w_i = 9 - n + i``, ``C_k = w_0 + ... + w_{k-1}``,
+  ``C_n = n * (17 - n) / 2``, ``M = ceil((N + (n - 1) * p) / 4096)``; segment ``k >= 1``
+  starts at ``start_k = 4096 * ceil(C_k * M / C_n) - (k - 1) * p``, the last segment holds
+  the rest. Earlier segments are shorter (for the 512 KiB benchmark with ``p = 8192``:
+  106,496, 118,784, 139,264 and 159,744 bytes), so that their sizes become known in stream
+  order while later segments still run ("Output placement").
 * Sequential (``n > L``): every segment but the last holds 524288 bytes, the last the rest.
-* ``start_i`` is the sum of the lengths before segment ``i``; segment ``i`` is primed with
-  ``P_i = min(p, start_i)`` bytes (``P_0 = 0``).
+* ``start_i`` is as above (``k * 524288`` for sequential segments); segment ``i`` is primed
+  with ``P_i = min(p, start_i)`` bytes (``P_0 = 0``).
 
 A job with ``n = 1`` (at most 65536 bytes, or one lane and at most 524288 bytes) goes whole to
 one free lane, as one segment command with ``first = last = 1`` and ``prime_len = 0``. A job
@@ -34,11 +38,14 @@ with ``n >= 2`` goes to the job layer. A job is completed at once, without readi
 with ``ErrUnsupported`` (0x0A) only when ``flags.gather`` is set (the feeder does not read
 gather lists yet).
 
-The split is computed once per job by ``rtl/feed/amp_seg_split.sv`` without a divider
-operator: ``ceil(N / 65536)`` and ``ceil(N / 524288)`` are shifts, ``N > n * 524288`` a
-compare with a shifted ``n``, ``(n - 1) * p`` a 3-bit by 16-bit product, and
-``ceil(M / n)`` with ``M = ceil((N + (n - 1) * p) / 4096)`` (below ``2**21``) a restoring
-divider that produces one quotient bit a cycle (21 cycles). The split takes 26 cycles.
+The split is computed by ``rtl/feed/amp_seg_split.sv`` without a divider operator:
+``ceil(N / 65536)`` and ``ceil(N / 524288)`` are shifts, ``N > n * 524288`` a compare with a
+shifted ``n``, ``(n - 1) * p`` a 3-bit by 16-bit product and ``M`` a shift (4 cycles). The
+start of segment ``k`` is computed when the job layer asks for it, one segment ahead of its
+dispatch: ``C_k`` and ``C_n`` are small products of ``n`` and ``k`` (at most 7), ``C_k * M`` a
+shift-add over the 6 bits of ``C_k`` (one 28-bit add a cycle), ``ceil(C_k * M / C_n)`` a
+restoring divider with one quotient bit a cycle (28 cycles), then ``* 4096 - (k - 1) * p``:
+38 cycles a start (2 for a sequential segment).
 
 Each segment command (``amp_pkg::amp_seg_t``) carries the job tag, format, level, huff,
 ``first`` (segment 0: the zlib or gzip header), ``last`` (segment ``n-1``: BFINAL and the
@@ -60,12 +67,15 @@ it in the queue manager's dispatch order wait with it.
   so segments are not starved by small jobs. A segment is offered when fewer than ``L`` lanes
   run segments of the job, its write limit is known (below), and it is fewer than ``NL``
   segments past the oldest segment that is not yet final and combined. Side-by-side segments
-  thus start on ``n`` lanes about 70 cycles apart (one placement computation each), and
-  sequential segments start whenever a lane of the job frees.
+  thus start on ``n`` lanes about 110 cycles apart (the next segment's start and its staging
+  base, 38 + 65 cycles, computed while a segment is offered), and sequential segments start
+  whenever a lane of the job frees. The segment command carries ``seg_hold_o`` (not in
+  place: the lane's output hold keeps its stream until the release).
 * Segment slots. Segment ``i`` holds slot ``i mod NL`` (``NL`` is 4 or 2, a power of two)
-  from its dispatch until it is final and its checksum is combined. A slot holds: staged or in
-  place, the staging base, ``seg_len``, the bytes written, the CRC-32 and Adler-32 of the
-  segment and the segment index (about 200 flops a slot).
+  from its dispatch until it is final and its checksum is combined. A slot holds: held or in
+  place, released, the staging base, the write limit ``B_{i+1}``, ``seg_len``, the bytes
+  written, the CRC-32 and Adler-32 of the segment and the segment index (about 240 flops a
+  slot).
 * Checksums. When the feeder of a lane that runs slot ``s`` shows its done level (only after
   that feeder took the command, so a level left from its previous segment is never taken), its
   CRC-32 and Adler-32 are copied into the slot. The combine unit
@@ -96,25 +106,40 @@ Output placement
 ----------------
 
 Segments run side by side but must land contiguously, and a segment's output size is known only
-when it ends. The scheme uses the destination buffer itself for staging, so it needs no on-chip
-staging RAM, and a move in memory where a segment could not start in place:
+when it ends. A segment whose offset is not yet known keeps its output on chip, in its lane's
+output hold, and writes it at its final address once the sizes before it are known; only what
+does not fit in the hold goes through a staging area in the destination and a move:
 
 * Staging bases: ``B_0 = dst``, ``B_i = dst + floor(cap * start_i / N)`` rounded down to 32
   bytes for ``i >= 1``, and ``B_n = dst + cap``. Segment ``i``'s write limit is ``B_{i+1}``.
   The bases are computed by ``amp_seg_split`` one at a time, a shift-add multiply and a
-  restoring divide of 32 steps each (65 cycles), while the previous segment is offered.
+  restoring divide of 32 steps each (65 cycles), after the segment's start (38 cycles), while
+  the previous segment is offered.
 * Final ends: ``F_0 = dst``; ``F_{i+1} = F_i + size_i``, known as soon as segments ``0 .. i``
   have ended (their sizes are known), whether or not their moves are done.
 * In place: a segment whose predecessors are all final when it is dispatched (segment 0
   always) writes at ``F_i`` with capacity ``B_{i+1} - F_i``; it is final when it ends.
-* Staged: any other segment writes at ``B_i`` with capacity ``B_{i+1} - B_i``. Once segment
-  ``i`` and every segment before it have ended, so that ``F_i`` is known, the mover
-  (``rtl/feed/amp_seg_mover.sv``, one read requester and one write requester of its own, the
-  last ones of the DMAs' lists) is given the move of ``[B_i, B_i + size_i)`` to ``F_i``; it
-  does not wait for the moves of earlier segments. The segment is final when its move is done.
-  Since ``F_i <= B_i`` and the copy runs in increasing address order with every write beat
-  formed from read data that has already returned, no byte of a move is overwritten before it
-  was read.
+* Held: any other segment's command carries ``B_i`` and ``B_{i+1} - B_i``, and the lane's
+  output hold (``rtl/feed/amp_seg_hold.sv``, below) keeps the command and the encoder's stream
+  on chip. When every segment before it is final (``fin_idx = i``: their sizes are known and
+  every earlier move is done, so no staged byte below ``F_i`` is still unread), the job layer
+  releases it: the hold sends the command to the write DMA at ``F_i`` with the capacity of
+  its staging slot, ``B_{i+1} - B_i`` (so a segment overflows exactly when it would staged,
+  whether or not it fitted its hold, and its writes stay below ``F_i + B_{i+1} - B_i <=
+  B_{i+1}``), drains what it holds and passes the rest of the stream on. The segment is then
+  final when it ends, as in place.
+* Spilled: when the stream needs more room than the hold has before the release, or the job
+  stops, or the lane's own feeder ends its input with a read error (so that the segment ends
+  and its error stops the job's other lanes at once, not after the release), the hold sends
+  the command at its own address ``B_i`` (capacity ``B_{i+1} - B_i``)
+  and drains to the staging area instead; the segment ends unreleased and is moved as before:
+  once segment ``i`` and every segment before it have ended, so that ``F_i`` is known, the
+  mover (``rtl/feed/amp_seg_mover.sv``, one read requester and one write requester of its
+  own, the last ones of the DMAs' lists) is given the move of ``[B_i, B_i + size_i)`` to
+  ``F_i``; it does not wait for the moves of earlier segments. The segment is final when its
+  move is done. Since ``F_i <= B_i`` and the copy runs in increasing address order with every
+  write beat formed from read data that has already returned, no byte of a move is
+  overwritten before it was read.
 * Several moves in flight: the mover takes a new move once both DMAs took the previous one's
   read range and write command (up to ``NL`` moves), so the read DMA keeps the mover's
   bursts back to back across moves (up to its per-requester ID limit in flight) and the
@@ -125,21 +150,71 @@ staging RAM, and a move in memory where a segment could not start in place:
   move ``i`` has returned, and every write beat of move ``i + 1`` is formed from its own read
   data: no byte of move ``i`` is overwritten before it was read. The moves write
   ``[F_i, F_{i+1})``, below the staging slot ``[B_{i+1}, ...)`` of any segment still running,
-  and read only slots of ended segments, so they never meet a lane's writes.
-* Bounds: every write of a segment lies in ``[F_i or B_i, B_{i+1})`` and every move in
+  and read only slots of ended segments, so they never meet a lane's writes. A released
+  segment writes ``[F_i, B_{i+1})`` only after every earlier move is done, and a later move
+  starts only after the released segment has ended: releases and moves never overlap.
+* Bounds: every write of a segment lies in ``[F_i or B_i, B_{i+1})`` (a released one in
+  ``[F_i, F_i + B_{i+1} - B_i)``) and every move in
   ``[F_i, B_{i+1})``, so nothing is written outside ``[dst, dst + cap)``. A segment that
   exceeds its limit ends with ErrOutOverflow (the write DMA's capacity clip) and the job with
   it. A job whose output would fit in ``cap`` as a whole can still overflow when one segment
   exceeds its share ``B_{i+1} - B_i`` (about ``cap * len_i / N``, less up to 31 bytes of
   rounding). Incompressible input therefore needs ``cap`` above its stored size by a margin for
   every segment (its block headers, the 5-byte empty stored block and 32 bytes of rounding),
-  not only for the stream as a whole; this is listed in ``doc/known_issues.rst``.
+  not only for the stream as a whole; this is listed in ``doc/known_issues.rst``. The limits
+  are those of the staging scheme whether a segment is held or spilled, so the output bytes,
+  the error and the bytes written do not depend on whether a segment fitted its hold.
 
-Storage: no RAM. The job entry (descriptor fields, split, dispatch and final registers, about
-400 flops), ``NL`` slots of about 200 flops, the combine unit (about 300 flops) and the mover
-(about 150 flops).
+Output hold
+-----------
 
-Cycle cost of the moves. A move of ``b`` bytes takes about ``b / (D/8)`` cycles after the
+``rtl/feed/amp_seg_hold.sv``, one per compression lane in ``amp_cmp_path``, sits on the
+encoder's write requester before the write DMA. The scheduler's ``hold_o[l]`` is high while
+lane ``l`` runs a held segment (set when the lane takes the segment, from the job layer's
+``seg_hold_o``); the hold samples it when it takes the encoder's command.
+
+========== ================================================================================
+State      Behaviour
+========== ================================================================================
+Idle       next command: with ``hold`` low it passes to the write DMA in the same cycle
+           (Pass); with ``hold`` high it is taken and kept (Hold)
+Pass       the stream passes through (wires: whole jobs and in-place segments see no added
+           cycle); back to Idle after the last beat
+Hold       the stream enters the hold FIFO; the release (``rel_valid``, taken only here:
+           ``rel_ready = held``) replaces the kept address by ``F_i`` (the capacity stays
+           ``B_{i+1} - B_i``); a beat that finds the FIFO full, the lane's abort level
+           (the job stopped) or the lane's feeder done with a read error spills instead
+           (the kept command is used)
+Issue      the command goes to the write DMA; the FIFO keeps taking the stream
+Drain      FIFO to write DMA, one beat a cycle when the port is free, the rest of the stream
+           through the FIFO; back to Idle after the command's last beat
+========== ================================================================================
+
+Storage: the hold FIFO (``rtl/feed/amp_seg_hold_fifo.sv``) is one ``amp_ram_1p`` of
+``4096 x 256`` bits a lane in the server configuration (128 KiB: 16 ``fakeram7_256x256``
+macros a lane, 64 for the four lanes, about 44,000 square micrometres a lane by the macro
+table of the RAM wrapper) and ``1024 x 128`` bits in bring-up (16 KiB, the macros the wrapper
+picks for that shape). A write DMA stream has full beats but its last, so the FIFO keeps data
+only; the last beat's byte count is a register. The one port writes the input register's beat
+when the RAM has room and otherwise reads ahead into a two-entry output buffer: a held stream
+is never slowed by the draining (writes first), and the drain takes every cycle without a
+write, at least ``1 - 1/4`` of the write channel at the encoder's top rate of stored data
+(8 bytes a cycle into 32-byte beats).
+
+Worst case. Incompressible data (stored blocks, about 1.0003 times the input) fills the 128 KiB
+hold after about 128 KiB of a segment's input; a held segment longer than that spills, and is
+staged and moved as in the scheme without a hold. A segment spills at most once and then
+drains the whole of its hold into its staging area; every input completes either way, and the
+spill costs only time (the move). The hold cannot deadlock: a held lane waits only for the
+segments before it, which never wait for a later one; the table builder never waits for a
+held lane (a lane closes no third block before its encoder takes the first, so at most two of
+its requests are in the builder, each with a result slot).
+
+Storage of the job layer: flops only. The job entry (descriptor fields, split, dispatch and
+final registers, about 450 flops), ``NL`` slots of about 240 flops (with the write limit and
+the release flag), the combine unit (about 300 flops) and the mover (about 150 flops).
+
+Cycle cost of the moves (spilled segments only). A move of ``b`` bytes takes about ``b / (D/8)`` cycles after the
 read latency (the read and write channels run together, one beat each a cycle). The moves of
 a side-by-side job start once segment 0 and segment 1 have both ended and then run back to
 back. Worst case, incompressible data on four lanes (stored output about the size of the
@@ -154,18 +229,55 @@ Cycle budget of the four-lane job
 The specification's figure: 512 KiB of the mix (``mix512k.bin``), ``lanes = 4``, level fast,
 ``huff = dynamic``, prime 8 KiB, gzip, 200-cycle reads returned out of order across IDs,
 200-cycle write responses; cycles from the doorbell write to the completion record's last
-beat (``test_top_segments_rate_512k``). The split gives segments of 139,264, 131,072, 131,072
-and 122,880 bytes, the last three primed with 8,192 bytes; the model's output is 295,079
-bytes, of which segments 1 to 3 (239,362 bytes, 81%) are staged and moved. The timeline below
-was taken from the host memory's read and write logs of that run (a monitor in a bench of
-its own, not part of the project); cycles from the doorbell.
+beat (``test_top_segments_rate_512k``). The split gives segments of 106,496, 118,784,
+139,264 and 159,744 bytes, the last three primed with 8,192 bytes; the model's output is
+297,175 bytes (segments 42,194, 88,912, 62,771 and 103,298 bytes: ratios 0.40, 0.75, 0.45
+and 0.65; with the equal split of before, 295,079 bytes).
 
-Bound. Every source and priming byte and every staged byte moved crosses the 32 B a cycle
-read port once: ``(524,288 + 3 * 8,192 + 239,362) / 32 = 24,633`` cycles, 21.3 B/cycle, before
-any latency. The target, 27 B/cycle (19,418 cycles), leaves room on the read port for at most
-``19,418 * 32 - 548,864 = 72,512`` moved bytes, a quarter of this job's output: with three of
-four segments staged in memory the target cannot be met by this placement scheme, whatever
-the timing of the moves.
+Bound. With nothing staged, every source and priming byte crosses the 32 B a cycle read port
+once: ``548,864 / 32 = 17,152`` cycles (30.6 B/cycle). With the hold, a segment's bytes reach
+their final address only once the sizes of all segments before it are known, and every byte
+still held then must cross the 32 B a cycle write channel. Computed on the model's output of
+this job (each segment's output produced evenly over its own input bytes, every lane at 8 B a
+cycle from cycle 0, a size known the moment its segment's search ends, the held bytes written
+at once at the write channel's rate; no start, table-build, encoding or write-response cost;
+a short script over the model's segment statistics, not part of the project):
+
+================================================ =========== ============ ===============
+Split (source bytes of segments 0 to 3)          cycles      B/cycle      held at most
+================================================ =========== ============ ===============
+equal work: 139,264, 131,072, 131,072, 122,880   24,888      21.1         93 KB (segment 1)
+this page's rule: 106,496, 118,784, 139,264,     21,660      24.2         90 KB (segment 3)
+159,744
+best on a 4 KiB grid (coordinate search from     21,504      24.4         87 KB (segment 3)
+the rule's split): 106,496, 118,784, 135,168,
+163,840
+================================================ =========== ============ ===============
+
+With four lanes of 8 B a cycle the specification's 27 B/cycle (19,418 cycles) cannot be met
+by any split on this job: the last segment's search alone takes ``(S_3 + 8,192) / 8``
+cycles, and the earlier segments must end early enough for its held bytes to be written
+behind them, which leaves too little work for them (a split whose searches all end by
+19,418 cycles and whose releases keep up with the write channel covers at most about 515,000
+of the 548,864 bytes of work). The estimate of about 26 B/cycle for an ideal split assumed
+one ratio (0.56) for the whole job; the mix's segments differ (0.40 to 0.75), and the
+segment with the most output (segment 1 here) sets the holding and the releases.
+
+Measured (``test_top_segments_rate_512k``, seed 199, server configuration, the figure
+report): with the hold and this page's split, 27,780 cycles, 18.87 B/cycle, output 297,175
+bytes equal to the model's; before (staging and moves, equal split) 30,439 cycles, 17.22
+B/cycle. Against the bound of this split (21,660 cycles) about 6,100 cycles remain: the
+start (descriptor fetch, split and the first start and staging base, about 450 cycles, and
+about 110 cycles between the segments' dispatches), each lane's last blocks after its search
+(the shared table builder and the encoder at 8 tokens a cycle: a last full block of 16,384
+tokens alone takes 2,048 cycles), and the release chain (segment ``i`` is released only
+after segment ``i - 1``'s last write response). Not built: last blocks that close short of
+``TB`` near a segment's end (a change of the block rule of ``doc/compressed_output.rst``
+and of the token buffer), sizes known from the table builder's block costs before the
+encoder has written a segment, and moves started for the part of a segment whose write
+responses have returned.
+
+Timeline of the staging scheme (before the hold: equal split, segments 1 to 3 staged and moved)
 
 ============================================ ============= ============= =======================
 Phase                                        before        after         Basis
@@ -317,6 +429,9 @@ Port                      Meaning                                               
 ``fd_done_*[l]``          feeder's input ended, its error, CRC-32, Adler-32, bytes    in
 ``abort_o[l]``            lane l's job is aborted or stopped (level until free)       out
 ``trl_*[l]``              trailer level, checksum and ISIZE for lane l's encoder      out
+``hold_o[l]``             lane l runs a held segment (level until the lane is free)   sched
+``rel_valid/ready[l]``,   release of lane l's held command: final address ``F_i``,     sched
+``rel_addr``, ``rel_cap``  capacity ``B_{i+1} - B_i``
 ``mv_rd``, ``mv_wr``      ``amp_rd_if`` / ``amp_wr_if`` requesters of the mover       sched
 ``seg``                   ``amp_seg_if.dst``: segment command (``amp_seg_t``)         feeder
 ``rd``                    ``amp_rd_if.requester``, AXI data width                     feeder

@@ -5,8 +5,9 @@
 // Function: takes compress jobs on `job_qm`, reads each segment's source through the lane's
 //   read requester rd_dma[l], re-reads the source of blocks stored under huff=auto through
 //   reread_dma[l] (each through a gather translator, doc/units/gather.rst) and writes its
-//   compressed stream through the lane's write requester wr[l]; the scheduler moves staged
-//   segment output through rd_move and wr_move (doc/units/segment_scheduler.rst). Results:
+//   compressed stream through the lane's output hold (amp_seg_hold: a held segment's stream
+//   waits on chip for its final address) to the write requester wr[l]; the scheduler moves
+//   spilled segment output through rd_move and wr_move (doc/units/segment_scheduler.rst). Results:
 //   err_code (abort, read error, bad gather list, write error or ErrUnsupported), consumed
 //   (src_len unless aborted or a read failed), produced (final stream length), checksum
 //   (Adler-32 for zlib, CRC-32 otherwise). bank_drops_o[l]: lane l's hash-bank drops.
@@ -77,27 +78,35 @@ module amp_cmp_path #(
     return bin;
   endfunction
 
-  logic     [NumLanes-1:0][NumUnits-1:0] seg_valid;
-  logic     [NumLanes-1:0][NumUnits-1:0] seg_ready;
-  amp_seg_t [NumLanes-1:0]               seg_cmd;
-  logic     [NumLanes-1:0]               lane_abort;
-  logic     [NumLanes-1:0]               enc_done_valid;
-  logic     [NumLanes-1:0]               enc_done_ready;
-  amp_err_e [NumLanes-1:0]               enc_done_err;
-  logic     [NumLanes-1:0][        31:0] enc_done_bytes;
-  logic     [NumLanes-1:0]               fd_done;
-  amp_err_e [NumLanes-1:0]               fd_err;
-  logic     [NumLanes-1:0][        31:0] fd_crc;
-  logic     [NumLanes-1:0][        31:0] fd_adler;
-  logic     [NumLanes-1:0][        31:0] fd_bytes;
-  logic     [NumLanes-1:0]               trl_valid;
-  logic     [NumLanes-1:0][        31:0] trl_checksum;
-  logic     [NumLanes-1:0][        31:0] trl_isize;
-  logic                                  sched_busy;
+  logic     [             NumLanes-1:0][NumUnits-1:0] seg_valid;
+  logic     [             NumLanes-1:0][NumUnits-1:0] seg_ready;
+  amp_seg_t [             NumLanes-1:0]               seg_cmd;
+  logic     [             NumLanes-1:0]               lane_abort;
+  logic     [             NumLanes-1:0]               enc_done_valid;
+  logic     [             NumLanes-1:0]               enc_done_ready;
+  amp_err_e [             NumLanes-1:0]               enc_done_err;
+  logic     [             NumLanes-1:0][        31:0] enc_done_bytes;
+  logic     [             NumLanes-1:0]               fd_done;
+  amp_err_e [             NumLanes-1:0]               fd_err;
+  logic     [             NumLanes-1:0][        31:0] fd_crc;
+  logic     [             NumLanes-1:0][        31:0] fd_adler;
+  logic     [             NumLanes-1:0][        31:0] fd_bytes;
+  logic     [             NumLanes-1:0]               trl_valid;
+  logic     [             NumLanes-1:0][        31:0] trl_checksum;
+  logic     [             NumLanes-1:0][        31:0] trl_isize;
+  logic                                               sched_busy;
+  logic     [             NumLanes-1:0]               hold;
+  logic     [             NumLanes-1:0]               rel_valid;
+  logic     [             NumLanes-1:0]               rel_ready;
+  logic     [amp_cfg_pkg::AxiAddrW-1:0]               rel_addr;
+  logic     [                     31:0]               rel_cap;
 
   // Source gather (doc/units/gather.rst): the jobs as the units see them (gather flag taken
   // off), and the feeders' and encoders' read ports before their gather translators.
   localparam int unsigned DataW = amp_cfg_pkg::axi_data_w(Config);
+  // Output hold per lane (doc/units/segment_scheduler.rst, "Output hold"): 128 KiB (4096 beats
+  // of 256 bits) server, 16 KiB (1024 beats of 128 bits) bring-up.
+  localparam int unsigned HoldBeats = (Config == amp_cfg_pkg::ConfigServer) ? 4096 : 1024;
 
   amp_job_if job (
       .clk_i (clk_i),
@@ -138,6 +147,11 @@ module amp_cmp_path #(
       .trl_valid_o     (trl_valid),
       .trl_checksum_o  (trl_checksum),
       .trl_isize_o     (trl_isize),
+      .hold_o          (hold),
+      .rel_valid_o     (rel_valid),
+      .rel_ready_i     (rel_ready),
+      .rel_addr_o      (rel_addr),
+      .rel_cap_o       (rel_cap),
       .mv_rd           (rd_move),
       .mv_wr           (wr_move),
       .busy_o          (sched_busy)
@@ -244,6 +258,16 @@ module amp_cmp_path #(
     // Unit status outputs kept for the debug unit; not used in the path itself.
     assign unused_lane_status = ^{fd_busy, lane_busy, tb_busy, enc_busy};
 
+    // The encoder's write requester, before the output hold.
+    amp_wr_if #(
+        .DataW(DataW)
+    ) enc_wr (
+        .clk_i (clk_i),
+        .rst_ni(rst_ni)
+    );
+    logic hold_held;
+    logic hold_spill;
+
     // Block-boundary hold of the lane. The token buffer stops at the boundary; the lane reads
     // held only once its encoder has also finished every block it has taken (idle, or waiting
     // for the next block's record or a stored segment's first row): otherwise HALTED would
@@ -324,7 +348,7 @@ module amp_cmp_path #(
         .trl_valid_i   (trl_valid[l]),
         .trl_checksum_i(trl_checksum[l]),
         .trl_isize_i   (trl_isize[l]),
-        .wr            (wr[l]),
+        .wr            (enc_wr),
         .done_valid_o  (enc_done_valid[l]),
         .done_ready_i  (enc_done_ready[l]),
         .done_err_o    (enc_done_err[l]),
@@ -333,6 +357,35 @@ module amp_cmp_path #(
         .blk_wait_o    (enc_blk_wait),
         .win           (win_codes[l])
     );
+
+    // Output hold (doc/units/segment_scheduler.rst, "Output hold"): a segment whose offset is
+    // not yet known keeps its stream on chip until the release. A read error of the lane's own
+    // segment spills it at once, so that the segment ends and the job layer stops the job's
+    // other lanes without waiting for the release.
+    logic unused_hold_status;
+    logic hold_abort;
+
+    assign hold_abort = lane_abort[l] || (fd_done[l] && (fd_err[l] != ErrNone));
+
+    amp_seg_hold #(
+        .DataW(DataW),
+        .Depth(HoldBeats)
+    ) u_hold (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .up         (enc_wr),
+        .dn         (wr[l]),
+        .hold_i     (hold[l]),
+        .abort_i    (hold_abort),
+        .rel_valid_i(rel_valid[l]),
+        .rel_ready_o(rel_ready[l]),
+        .rel_addr_i (rel_addr),
+        .rel_cap_i  (rel_cap),
+        .held_o     (hold_held),
+        .spill_o    (hold_spill)
+    );
+
+    assign unused_hold_status = ^{hold_held, hold_spill};
 
     // Debug events of the lane, from the handshakes between its units (debug_perf.rst).
     amp_cmp_lane_evt_t evt_d;

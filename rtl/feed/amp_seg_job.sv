@@ -1,18 +1,19 @@
 // amp_seg_job: job layer of the segment scheduler: one multi-segment compress job at a time
 //   (doc/units/segment_scheduler.rst, "Job layer" and "Output placement").
-// Function: splits the job (amp_seg_split), offers its segments in order to the lane layer
-//   (at most L lanes of the job at once and NumLanes segments between the oldest one not yet
-//   final and the next), places each segment's output in place or in a staging area, moves
-//   staged output down behind its predecessor as soon as every earlier segment has ended
-//   (amp_seg_mover, several moves in flight), combines the segments' checksums in segment
-//   order (amp_cksum_comb) for the last segment's trailer, and reports the job's result:
-//   consumed, produced (final stream length), the first error in stream order, or ErrAborted.
-//   An error or an abort stops the job's lanes (stop_o) and waits until they and the mover
-//   are idle before the result.
-// Latency: job to first segment offer 33 + 65 + 2 cycles (split, first staging limit, command
-//   register).
-// Handshakes: new_*, seg_*, res_* are AXI-style; fin_valid_i is always taken; lane status
-//   inputs and trl_* are levels.
+// Function: splits the job (amp_seg_split: count, then each segment's start one ahead of its
+//   dispatch), offers its segments in order to the lane layer (at most L lanes of the job at
+//   once, NumLanes segments between the oldest one not yet final and the next), writes a
+//   segment in place when its predecessors are final and otherwise holds it in its lane's
+//   output hold (seg_hold_o), releases a held segment at its final address once every
+//   segment before it is final (rel_*), moves a segment that spilled from its hold to its
+//   staging area down behind its predecessor (amp_seg_mover), combines the checksums in
+//   segment order (amp_cksum_comb) for the trailer, and reports the job's result: consumed,
+//   produced (final stream length), the first error in stream order, or ErrAborted. An error
+//   or an abort stops the job's lanes (stop_o) and waits until they and the mover are idle.
+// Latency: job to first segment offer 6 + 38 + 65 + 2 cycles (split, start of segment 1, its
+//   staging base, command register).
+// Handshakes: new_*, seg_*, rel_*, res_* are AXI-style (rel_valid_o falls without a take when
+//   the held segment ends, spilled); fin_valid_i is always taken; lane inputs, trl_* levels.
 module amp_seg_job #(
     parameter  int unsigned Config   = amp_cfg_pkg::ConfigServer,
     localparam int unsigned NumLanes = amp_cfg_pkg::num_cmp_lanes(Config),
@@ -36,6 +37,7 @@ module amp_seg_job #(
     input  logic                                                         seg_ready_i,
     output amp_pkg::amp_seg_t                                            seg_o,
     output logic                     [             SlotW-1:0]            seg_slot_o,
+    output logic                                                         seg_hold_o,
     // Lane status: lane runs a segment of the job (its feeder took the command), slot, feeder
     input  logic                     [          NumLanes-1:0]            lane_job_i,
     input  logic                     [          NumLanes-1:0][SlotW-1:0] lane_slot_i,
@@ -47,6 +49,12 @@ module amp_seg_job #(
     input  logic                     [             SlotW-1:0]            fin_slot_i,
     input  amp_pkg::amp_err_e                                            fin_err_i,
     input  logic                     [                  31:0]            fin_bytes_i,
+    // Release of a held segment: its slot, final address and capacity
+    output logic                                                         rel_valid_o,
+    input  logic                                                         rel_ready_i,
+    output logic                     [             SlotW-1:0]            rel_slot_o,
+    output logic                     [             AddrW-1:0]            rel_addr_o,
+    output logic                     [                  31:0]            rel_cap_o,
     // Stop of the job's lanes (level)
     output logic                                                         stop_o,
     // Trailer values for the last segment (level once final)
@@ -69,7 +77,6 @@ module amp_seg_job #(
 
   localparam int unsigned IdxW = 14;
   localparam int unsigned LanesW = $clog2(NumLanes + 1);
-  localparam logic [31:0] SeqSegBytes = 32'd524288;
 
   if (!amp_cfg_pkg::config_valid(Config)) begin : gen_check_config
     $fatal(1, "amp_seg_job: unknown Config");
@@ -102,8 +109,6 @@ module amp_seg_job #(
   logic                       split_busy;
   logic                       split_done;
   logic          [  IdxW-1:0] count;
-  logic                       seq;
-  logic          [      31:0] unit;
   logic                       run_start;
   logic                       split_started_q;
   logic                       job_end;
@@ -164,6 +169,12 @@ module amp_seg_job #(
     end
   end
 
+  logic        st_pend_q;
+  logic        st_wait_q;
+  logic [13:0] st_idx_q;
+  logic        start_req_ready;
+  logic        start_valid;
+  logic [31:0] start_value;
   logic        place_req_valid;
   logic        place_req_ready;
   logic [31:0] place_start;
@@ -182,8 +193,11 @@ module amp_seg_job #(
       .split_busy_o     (split_busy),
       .split_done_o     (split_done),
       .split_count_o    (count),
-      .split_seq_o      (seq),
-      .split_unit_o     (unit),
+      .start_req_valid_i(st_pend_q),
+      .start_req_ready_o(start_req_ready),
+      .start_idx_i      (st_idx_q),
+      .start_valid_o    (start_valid),
+      .start_o          (start_value),
       .place_req_valid_i(place_req_valid),
       .place_req_ready_o(place_req_ready),
       .place_start_i    (place_start),
@@ -259,7 +273,14 @@ module amp_seg_job #(
   logic                  disp_last;
   logic                  disp_in_place;
   logic     [  IdxW-1:0] retire_idx;
-  logic     [      31:0] next_size;
+  logic                  st_capture;
+  logic     [      15:0] disp_prime_q;
+  logic     [ AddrW-1:0] disp_src_q;
+  logic     [      15:0] lim_prime_q;
+  logic     [      31:0] lim_off_q;
+  logic     [ AddrW-1:0] lim_src_q;
+  logic                  lim_off_en_q;
+  logic                  lim_src_en_q;
   logic     [      31:0] disp_size;
   logic                  place_capture;
   logic                  lane_end;
@@ -269,18 +290,18 @@ module amp_seg_job #(
     disp_first = (disp_idx_q == '0);
     disp_last = (disp_idx_q == count - 1'b1);
     disp_in_place = (disp_idx_q == fin_idx_q);
-    // Size of a segment that is not the last: U for segment 0 and U - p after it (side by
-    // side), 512 KiB each (sequential).
-    next_size = seq ? SeqSegBytes : unit - 32'(prime_q);
-    disp_size = disp_last ? len_q - disp_start_q : (disp_first || seq) ? unit : next_size;
+    // Size of a segment that is not the last: up to the next segment's start.
+    disp_size = disp_last ? len_q - disp_start_q : lim_start_q - disp_start_q;
     seg_offer = (state_q == JbRun) && !stop_o && (disp_idx_q < count) && lim_valid_q &&
                 (active_q < lanes_q) && (disp_idx_q < retire_idx + IdxW'(NumLanes));
     seg_valid_o = seg_offer && seg_cur_q;
     seg_fire = seg_valid_o && seg_ready_i;
     seg_slot_o = disp_idx_q[SlotW-1:0];
+    seg_hold_o = !disp_in_place;
     place_req_valid = place_pend_q;
     place_start = lim_start_q;
-    place_capture = place_wait_q && !place_pend_q && place_valid;
+    st_capture = st_wait_q && !st_pend_q && start_valid;
+    place_capture = place_wait_q && !st_wait_q && !place_pend_q && place_valid;
     lane_end = fin_valid_i;
   end
 
@@ -295,9 +316,9 @@ module amp_seg_job #(
     seg_d.huff      = huff_q;
     seg_d.first     = disp_first;
     seg_d.last      = disp_last;
-    seg_d.prime_len = (32'(prime_q) < disp_start_q) ? prime_q : disp_start_q[15:0];
+    seg_d.prime_len = disp_prime_q;
     seg_d.seg_len   = disp_size;
-    seg_d.src_addr  = 64'(src_q) + 64'(disp_start_q) - 64'(seg_d.prime_len);
+    seg_d.src_addr  = 64'(disp_src_q);
     if (disp_in_place) begin
       seg_d.dst_addr = 64'(dst_q) + 64'(plc_off_q);
       seg_d.dst_cap  = lim_q - plc_off_q;
@@ -307,7 +328,8 @@ module amp_seg_job #(
     end
   end
 
-  assign seg_change = new_fire || run_start || seg_fire || place_capture || plc_step || fin_step;
+  assign seg_change = new_fire || run_start || seg_fire || st_capture || place_capture ||
+                      plc_step || fin_step;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -326,17 +348,26 @@ module amp_seg_job #(
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       lim_valid_q  <= 1'b0;
+      st_pend_q    <= 1'b0;
+      st_wait_q    <= 1'b0;
       place_pend_q <= 1'b0;
       place_wait_q <= 1'b0;
       active_q     <= '0;
     end else if (run_start) begin
-      // Segment 0's limit is the staging base of segment 1.
+      // Segment 0's limit is the staging base of segment 1, at segment 1's start.
       lim_valid_q  <= 1'b0;
-      place_pend_q <= 1'b1;
+      st_pend_q    <= 1'b1;
+      st_wait_q    <= 1'b1;
+      place_pend_q <= 1'b0;
       place_wait_q <= 1'b1;
       active_q     <= '0;
     end else begin
       active_q <= active_q + LanesW'(seg_fire) - LanesW'(lane_end);
+      if (st_pend_q && start_req_ready) st_pend_q <= 1'b0;
+      if (st_capture) begin
+        st_wait_q    <= 1'b0;
+        place_pend_q <= 1'b1;
+      end
       if (place_req_valid && place_req_ready) place_pend_q <= 1'b0;
       if (place_capture) begin
         place_wait_q <= 1'b0;
@@ -345,7 +376,8 @@ module amp_seg_job #(
       if (seg_fire) begin
         if (disp_idx_q + IdxW'(2) < count) begin
           lim_valid_q  <= 1'b0;
-          place_pend_q <= 1'b1;
+          st_pend_q    <= 1'b1;
+          st_wait_q    <= 1'b1;
           place_wait_q <= 1'b1;
         end else begin
           lim_valid_q <= 1'b1;
@@ -358,18 +390,44 @@ module amp_seg_job #(
     if (run_start) begin
       disp_idx_q   <= '0;
       disp_start_q <= '0;
+      disp_prime_q <= '0;
+      disp_src_q   <= src_q;
       base_q       <= '0;
-      lim_start_q  <= unit;
+      st_idx_q     <= 14'd1;
     end else begin
+      if (st_capture) lim_start_q <= start_value;
       if (place_capture) lim_q <= place_offset;
       if (seg_fire) begin
         disp_idx_q   <= disp_idx_q + 1'b1;
         disp_start_q <= lim_start_q;
+        disp_prime_q <= lim_prime_q;
+        disp_src_q   <= lim_src_q;
         base_q       <= lim_q;
-        lim_start_q  <= lim_start_q + next_size;
+        st_idx_q     <= disp_idx_q + IdxW'(2);
         if (!(disp_idx_q + IdxW'(2) < count)) lim_q <= cap_q;
       end
     end
+  end
+
+  // The next segment's priming P = min(p, start) and first source byte src + start - P, in
+  // two stages after its start is known (a 32-bit compare and subtract, then a 48-bit add),
+  // long before its staging base: the command register sees no three-operand add.
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      lim_off_en_q <= 1'b0;
+      lim_src_en_q <= 1'b0;
+    end else begin
+      lim_off_en_q <= st_capture;
+      lim_src_en_q <= lim_off_en_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (lim_off_en_q) begin
+      lim_prime_q <= (32'(prime_q) < lim_start_q) ? prime_q : lim_start_q[15:0];
+      lim_off_q   <= lim_start_q - ((32'(prime_q) < lim_start_q) ? 32'(prime_q) : lim_start_q);
+    end
+    if (lim_src_en_q) lim_src_q <= src_q + AddrW'(lim_off_q);
   end
 
   // ---------------------------------------------------------------------------------------------
@@ -377,7 +435,9 @@ module amp_seg_job #(
   // its checksum combined (retire_idx passes it)
   // ---------------------------------------------------------------------------------------------
   logic [NumLanes-1:0]           sl_staged_q;
+  logic [NumLanes-1:0]           sl_rel_q;
   logic [NumLanes-1:0][    31:0] sl_base_q;
+  logic [NumLanes-1:0][    31:0] sl_lim_q;
   logic [NumLanes-1:0][    31:0] sl_len_q;
   logic [NumLanes-1:0]           sl_done_q;
   logic [NumLanes-1:0][    31:0] sl_bytes_q;
@@ -408,19 +468,24 @@ module amp_seg_job #(
   for (genvar s = 0; s < NumLanes; s++) begin : gen_slot
     logic disp_here;
     logic fin_here;
+    logic rel_here;
 
     assign disp_here = seg_fire && (seg_slot_o == SlotW'(s));
+    assign rel_here  = rel_valid_o && rel_ready_i && (rel_slot_o == SlotW'(s));
     assign fin_here  = fin_valid_i && (fin_slot_i == SlotW'(s));
 
     always_ff @(posedge clk_i) begin
       if (!rst_ni) begin
         sl_done_q[s] <= 1'b0;
         sl_ck_q[s]   <= 1'b0;
+        sl_rel_q[s]  <= 1'b0;
       end else if (disp_here) begin
         sl_done_q[s] <= 1'b0;
         sl_ck_q[s]   <= 1'b0;
+        sl_rel_q[s]  <= 1'b0;
       end else begin
         if (fin_here) sl_done_q[s] <= 1'b1;
+        if (rel_here) sl_rel_q[s] <= 1'b1;
         if (sl_ck_take[s]) sl_ck_q[s] <= 1'b1;
       end
     end
@@ -429,6 +494,7 @@ module amp_seg_job #(
       if (disp_here) begin
         sl_staged_q[s] <= !disp_in_place;
         sl_base_q[s]   <= base_q;
+        sl_lim_q[s]    <= lim_q;
         sl_len_q[s]    <= disp_size;
         sl_idx_q[s]    <= disp_idx_q;
       end
@@ -519,16 +585,30 @@ module amp_seg_job #(
   always_comb begin
     plc_slot = plc_idx_q[SlotW-1:0];
     plc_ready = (state_q == JbRun) && !stop_o && (plc_idx_q < disp_idx_q) && sl_done_q[plc_slot];
-    plc_direct = !sl_staged_q[plc_slot] || (sl_bytes_q[plc_slot] == '0);
+    plc_direct = !sl_staged_q[plc_slot] || sl_rel_q[plc_slot] || (sl_bytes_q[plc_slot] == '0);
     mv_cmd_valid = plc_ready && !plc_direct;
     plc_step = plc_ready && (plc_direct || mv_cmd_ready);
     fin_slot = fin_idx_q[SlotW-1:0];
-    fin_direct = !sl_staged_q[fin_slot] || (sl_bytes_q[fin_slot] == '0);
+    fin_direct = !sl_staged_q[fin_slot] || sl_rel_q[fin_slot] || (sl_bytes_q[fin_slot] == '0);
     // After a stop the results of the moves still in flight are drained, whatever fin_idx.
     mv_done_ready = stop_o || ((fin_idx_q < plc_idx_q) && !fin_direct);
     mv_done_fire = mv_done_valid && mv_done_ready;
     fin_step      = ((fin_idx_q < plc_idx_q) && fin_direct && !stop_o) ||
                     (mv_done_fire && (mv_done_err == ErrNone));
+  end
+
+  // Release: once every segment before fin_idx is final (their sizes known and every move
+  // done, so no staged byte below is still unread), a held segment fin_idx that has not ended
+  // writes at F = plc_off with the capacity of its staging slot, B_{i+1} - B_i (F <= B_i, so
+  // it stays below B_{i+1}, and it overflows exactly when it would staged, whatever the
+  // timing); a segment that ends unreleased spilled and is moved as staged.
+  always_comb begin
+    rel_valid_o = (state_q == JbRun) && !stop_o && (fin_idx_q < disp_idx_q) &&
+                  (plc_idx_q == fin_idx_q) && sl_staged_q[fin_slot] && !sl_rel_q[fin_slot] &&
+                  !sl_done_q[fin_slot];
+    rel_slot_o = fin_slot;
+    rel_addr_o = dst_q + AddrW'(plc_off_q);
+    rel_cap_o = sl_lim_q[fin_slot] - sl_base_q[fin_slot];
   end
 
   amp_seg_mover #(

@@ -8,6 +8,8 @@
 //   job's pending request). A lane's segment ends when its encoder reports done and
 //   its feeder reports its input ended; a whole job's result, the job layer's results and the
 //   immediate results go through a round-robin arbiter into the registered done output.
+// Output hold: hold_o[l] is high while lane l runs a segment the job layer holds; the job
+//   layer's release goes to the lane whose segment holds the released slot (rel_*).
 // Abort: a queue abort marks the lanes (and an immediate result) of that queue, and the job
 //   layer's stop marks its lanes; the mark is the lane's abort_o level until the lane is free.
 // Latency: job accepted to command valid 1 cycle; lane done to job.done_valid 2 cycles.
@@ -19,36 +21,43 @@ module amp_seg_sched #(
     localparam int unsigned NumUnits = 4
 ) (
     // Clock and synchronous active-low reset
-    input  logic                                            clk_i,
-    input  logic                                            rst_ni,
+    input  logic                                                         clk_i,
+    input  logic                                                         rst_ni,
     // Jobs from the queue manager
-           amp_job_if.engine                                job,
+           amp_job_if.engine                                             job,
     // Segment commands, per lane and unit (unit order: feeder, lane, token buffer, encoder)
-    output logic               [NumLanes-1:0][NumUnits-1:0] seg_valid_o,
-    input  logic               [NumLanes-1:0][NumUnits-1:0] seg_ready_i,
-    output amp_pkg::amp_seg_t  [NumLanes-1:0]               seg_o,
+    output logic               [             NumLanes-1:0][NumUnits-1:0] seg_valid_o,
+    input  logic               [             NumLanes-1:0][NumUnits-1:0] seg_ready_i,
+    output amp_pkg::amp_seg_t  [             NumLanes-1:0]               seg_o,
     // Abort mark per lane
-    output logic               [NumLanes-1:0]               abort_o,
+    output logic               [             NumLanes-1:0]               abort_o,
     // Encoder results per lane
-    input  logic               [NumLanes-1:0]               enc_done_valid_i,
-    output logic               [NumLanes-1:0]               enc_done_ready_o,
-    input  amp_pkg::amp_err_e  [NumLanes-1:0]               enc_done_err_i,
-    input  logic               [NumLanes-1:0][        31:0] enc_done_bytes_i,
+    input  logic               [             NumLanes-1:0]               enc_done_valid_i,
+    output logic               [             NumLanes-1:0]               enc_done_ready_o,
+    input  amp_pkg::amp_err_e  [             NumLanes-1:0]               enc_done_err_i,
+    input  logic               [             NumLanes-1:0][        31:0] enc_done_bytes_i,
     // Feeder status per lane
-    input  logic               [NumLanes-1:0]               fd_done_i,
-    input  amp_pkg::amp_err_e  [NumLanes-1:0]               fd_err_i,
-    input  logic               [NumLanes-1:0][        31:0] fd_crc_i,
-    input  logic               [NumLanes-1:0][        31:0] fd_adler_i,
-    input  logic               [NumLanes-1:0][        31:0] fd_bytes_i,
+    input  logic               [             NumLanes-1:0]               fd_done_i,
+    input  amp_pkg::amp_err_e  [             NumLanes-1:0]               fd_err_i,
+    input  logic               [             NumLanes-1:0][        31:0] fd_crc_i,
+    input  logic               [             NumLanes-1:0][        31:0] fd_adler_i,
+    input  logic               [             NumLanes-1:0][        31:0] fd_bytes_i,
     // Trailer values per lane's encoder (level once final)
-    output logic               [NumLanes-1:0]               trl_valid_o,
-    output logic               [NumLanes-1:0][        31:0] trl_checksum_o,
-    output logic               [NumLanes-1:0][        31:0] trl_isize_o,
+    output logic               [             NumLanes-1:0]               trl_valid_o,
+    output logic               [             NumLanes-1:0][        31:0] trl_checksum_o,
+    output logic               [             NumLanes-1:0][        31:0] trl_isize_o,
+    // Output hold per lane: hold the encoder's command (level while the lane's segment is
+    // held), and the release of a held command with its final address and capacity
+    output logic               [             NumLanes-1:0]               hold_o,
+    output logic               [             NumLanes-1:0]               rel_valid_o,
+    input  logic               [             NumLanes-1:0]               rel_ready_i,
+    output logic               [amp_cfg_pkg::AxiAddrW-1:0]               rel_addr_o,
+    output logic               [                     31:0]               rel_cap_o,
     // Output mover's read-DMA and write-DMA requesters
-           amp_rd_if.requester                              mv_rd,
-           amp_wr_if.requester                              mv_wr,
+           amp_rd_if.requester                                           mv_rd,
+           amp_wr_if.requester                                           mv_wr,
     // Status
-    output logic                                            busy_o
+    output logic                                                         busy_o
 );
 
   import amp_pkg::*;
@@ -86,6 +95,10 @@ module amp_seg_sched #(
   logic                        jb_seg_fire;
   amp_seg_t                    jb_seg;
   logic         [   SlotW-1:0] jb_seg_slot;
+  logic                        jb_seg_hold;
+  logic                        jb_rel_valid;
+  logic                        jb_rel_ready;
+  logic         [   SlotW-1:0] jb_rel_slot;
   logic                        imm_valid_q;
   amp_job_tag_t                imm_tag_q;
   amp_err_e                    imm_err_q;
@@ -144,6 +157,7 @@ module amp_seg_sched #(
   logic                                         src_any;
   logic                                         out_load;
   logic            [NumLanes-1:0]               lane_job_q;
+  logic            [NumLanes-1:0]               lane_hold_q;
   logic            [NumLanes-1:0][   SlotW-1:0] lane_slot_q;
   logic            [NumLanes-1:0]               lane_job_run;
   logic            [NumLanes-1:0]               fin_pick;
@@ -199,6 +213,10 @@ module amp_seg_sched #(
       trl_checksum_o[l] = lane_job_q[l] ? jb_trl_checksum :
                           ((seg_q[l].format == FmtZlib) ? fd_adler_i[l] : fd_crc_i[l]);
       trl_isize_o[l] = lane_job_q[l] ? jb_trl_isize : fd_bytes_i[l];
+      // The release goes to the lane that holds the released segment's slot.
+      hold_o[l] = lane_hold_q[l];
+      rel_valid_o[l] = jb_rel_valid && lane_job_q[l] && lane_busy_q[l] &&
+                       (lane_slot_q[l] == jb_rel_slot);
     end
 
     // Result: first error in the order abort, read, write. A segment of a multi-segment job
@@ -227,11 +245,13 @@ module amp_seg_sched #(
         aborted_q[l]   <= 1'b0;
         fork_q[l]      <= '0;
         lane_job_q[l]  <= 1'b0;
+        lane_hold_q[l] <= 1'b0;
       end else begin
         if (lane_take[l]) begin
           lane_busy_q[l] <= 1'b1;
           fork_q[l]      <= fork_new;
           lane_job_q[l]  <= jb_seg_fire;
+          lane_hold_q[l] <= jb_seg_fire && jb_seg_hold;
         end else begin
           fork_q[l] <= fork_q[l] & ~seg_ready_i[l];
           if (res_taken[l]) lane_busy_q[l] <= 1'b0;
@@ -317,6 +337,8 @@ module amp_seg_sched #(
     end
   end
 
+  assign jb_rel_ready = |(rel_valid_o & rel_ready_i);
+
   amp_seg_job #(
       .Config(Config)
   ) u_job (
@@ -333,6 +355,7 @@ module amp_seg_sched #(
       .seg_ready_i   (any_free),
       .seg_o         (jb_seg),
       .seg_slot_o    (jb_seg_slot),
+      .seg_hold_o    (jb_seg_hold),
       .lane_job_i    (lane_job_run),
       .lane_slot_i   (lane_slot_q),
       .fd_done_i     (fd_done_i),
@@ -342,6 +365,11 @@ module amp_seg_sched #(
       .fin_slot_i    (fin_slot),
       .fin_err_i     (fin_err),
       .fin_bytes_i   (fin_bytes),
+      .rel_valid_o   (jb_rel_valid),
+      .rel_ready_i   (jb_rel_ready),
+      .rel_slot_o    (jb_rel_slot),
+      .rel_addr_o    (rel_addr_o),
+      .rel_cap_o     (rel_cap_o),
       .stop_o        (jb_stop),
       .trl_valid_o   (jb_trl_valid),
       .trl_checksum_o(jb_trl_checksum),

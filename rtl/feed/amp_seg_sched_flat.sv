@@ -49,6 +49,12 @@ module amp_seg_sched_flat #(
     output logic                     [          NumLanes-1:0]               trl_valid_o,
     output logic                     [          NumLanes-1:0][        31:0] trl_checksum_o,
     output logic                     [          NumLanes-1:0][        31:0] trl_isize_o,
+    // Output hold per lane and release of a held command
+    output logic                     [          NumLanes-1:0]               hold_o,
+    output logic                     [          NumLanes-1:0]               rel_valid_o,
+    input  logic                     [          NumLanes-1:0]               rel_ready_i,
+    output logic                     [             AddrW-1:0]               rel_addr_o,
+    output logic                     [                  31:0]               rel_cap_o,
     // Output mover's read-DMA requester (amp_rd_if)
     output logic                                                            mv_rd_req_valid_o,
     input  logic                                                            mv_rd_req_ready_i,
@@ -163,6 +169,11 @@ module amp_seg_sched_flat #(
       .trl_valid_o     (trl_valid_o),
       .trl_checksum_o  (trl_checksum_o),
       .trl_isize_o     (trl_isize_o),
+      .hold_o          (hold_o),
+      .rel_valid_o     (rel_valid_o),
+      .rel_ready_i     (rel_ready_i),
+      .rel_addr_o      (rel_addr_o),
+      .rel_cap_o       (rel_cap_o),
       .mv_rd           (mv_rd_if),
       .mv_wr           (mv_wr_if),
       .busy_o          (busy_o)

@@ -1,18 +1,20 @@
 // amp_seg_split: arithmetic of the segment scheduler's job layer (doc/units/segment_scheduler.rst).
-// Function: two sequential calculators that share nothing.
+// Function: three sequential calculators that share nothing.
 //   Split: from a job's length N, lanes L and priming p, the segment count
 //     n = min(L, max(1, ceil(N / 65536))), or ceil(N / 524288) when N > n * 524288 (sequential
-//     segments), and for side-by-side segments the unit U = 4096 * ceil(M / n) with
-//     M = ceil((N + (n - 1) * p) / 4096); ceil(M / n) by a restoring divider, one quotient bit
-//     a cycle (no divide operator).
+//     segments), and M = ceil((N + (n - 1) * p) / 4096).
+//   Start: the first source byte of segment k >= 1: k * 524288 (sequential), or (side by side)
+//     4096 * ceil(C_k * M / C_n) - (k - 1) * p with the weights w_i = 9 - n + i,
+//     C_k = w_0 + .. + w_{k-1}; the product by a shift-add (one 28-bit add a cycle), the
+//     ceiling quotient by a restoring divider (one quotient bit a cycle; no divide operator).
 //   Placement: the staging offset floor(cap * s / N) rounded down to 32 bytes, by a shift-add
 //     multiply (one 33-bit add a cycle) and a restoring divide (one 33-bit compare and subtract
 //     a cycle), 32 cycles each.
-// Latency: split 4 + DivBits cycles from split_start_i to split_done_o; placement 66 cycles
-//   from the taken request to place_valid_o.
+// Latency: split 4 cycles from split_start_i to split_done_o; start 2 (sequential) or 38
+//   cycles from the taken request to start_valid_o; placement 66 cycles.
 // Handshakes: split_start_i is a pulse taken when split_busy_o is low; split results are held
-//   until the next start. place_req_valid_i/place_req_ready_o is AXI-style; place_valid_o is a
-//   level until the next request is taken.
+//   until the next start. start_req_* and place_req_* are valid/ready (AXI-style); start_valid_o
+//   and place_valid_o are levels until the next request is taken.
 module amp_seg_split #(
     parameter int unsigned MaxLanes = 4
 ) (
@@ -27,8 +29,12 @@ module amp_seg_split #(
     output logic                          split_busy_o,
     output logic                          split_done_o,
     output logic [                  13:0] split_count_o,
-    output logic                          split_seq_o,
-    output logic [                  31:0] split_unit_o,
+    // First source byte of segment k (1 .. n - 1) of the job last split
+    input  logic                          start_req_valid_i,
+    output logic                          start_req_ready_o,
+    input  logic [                  13:0] start_idx_i,
+    output logic                          start_valid_o,
+    output logic [                  31:0] start_o,
     // Placement offset of one segment start
     input  logic                          place_req_valid_i,
     output logic                          place_req_ready_o,
@@ -39,10 +45,16 @@ module amp_seg_split #(
     output logic [                  31:0] place_offset_o
 );
 
-  // M below 2**21: (2**32 + 3 * 32768 + 4095) / 4096.
-  localparam int unsigned DivBits = 21;
-  localparam int unsigned DivStepW = $clog2(DivBits + 1);
+  // M below 2**21: (2**32 + 6 * 32768 + 4095) / 4096.
+  localparam int unsigned UnitsW = 21;
   localparam int unsigned LanesW = $clog2(MaxLanes + 1);
+  // Weights: w_i = WeightTop + 1 - n + i, so C_k and C_n stay below 2**WeightSumW.
+  localparam int unsigned WeightTop = 8;
+  localparam int unsigned WeightSumW = 6;
+  localparam int unsigned SmallW = 8;  // width of the weight arithmetic on n and k (n <= 7)
+  localparam int unsigned ProdW = UnitsW + WeightSumW + 1;
+  localparam int unsigned ProdStepW = $clog2(WeightSumW + 1);
+  localparam int unsigned DivStepW = $clog2(ProdW + 1);
   localparam logic [32:0] SplitBytes = 33'd65535;
   localparam logic [32:0] MaxSegRound = 33'd524287;
   localparam logic [32:0] AlignRound = 33'd4095;
@@ -56,49 +68,38 @@ module amp_seg_split #(
   // ---------------------------------------------------------------------------------------------
   // Split
   // ---------------------------------------------------------------------------------------------
-  typedef enum logic [2:0] {
+  typedef enum logic [1:0] {
     SpIdle,
     SpCount,
     SpSeq,
-    SpUnit,
-    SpRound,
-    SpDiv
+    SpUnit
   } amp_split_state_e;
 
-  amp_split_state_e                state_q;
-  amp_split_state_e                state_d;
-  logic             [        31:0] len_q;
-  logic             [        15:0] prime_q;
-  logic             [  LanesW-1:0] lanes_q;
-  logic             [        16:0] ceil64k_q;
-  logic             [        13:0] count_q;
-  logic                            seq_q;
-  logic             [        18:0] prime_sum_q;  // (n - 1) * p
-  logic             [ DivBits-1:0] quot_q;  // dividend, then quotient, shifted in place
-  logic             [    LanesW:0] rem_q;
-  logic             [DivStepW-1:0] div_step_q;
-  logic                            done_q;
-  logic             [        32:0] round_sum;
-  logic             [    LanesW:0] rem_shift;
+  amp_split_state_e              state_q;
+  amp_split_state_e              state_d;
+  logic             [      31:0] len_q;
+  logic             [      15:0] prime_q;
+  logic             [LanesW-1:0] lanes_q;
+  logic             [      16:0] ceil64k_q;
+  logic             [      13:0] count_q;
+  logic                          seq_q;
+  logic             [      18:0] prime_sum_q;  // (n - 1) * p
+  logic             [UnitsW-1:0] units_q;  // M
+  logic                          done_q;
+  logic             [      32:0] round_sum;
 
   always_comb begin
     state_d = state_q;
     unique case (state_q)
       SpIdle:  if (split_start_i) state_d = SpCount;
       SpCount: state_d = SpSeq;
-      SpSeq:   state_d = seq_q ? SpIdle : SpUnit;
-      SpUnit:  state_d = SpRound;
-      SpRound: state_d = SpDiv;
-      SpDiv:   if (div_step_q == DivStepW'(DivBits - 1)) state_d = SpIdle;
+      SpSeq:   state_d = SpUnit;
+      SpUnit:  state_d = SpIdle;
       default: state_d = SpIdle;
     endcase
   end
 
-  // Restoring division by n: the partial remainder takes the dividend's next bit each cycle.
-  always_comb begin
-    rem_shift = {rem_q[LanesW-1:0], quot_q[DivBits-1]};
-    round_sum = 33'(len_q) + 33'(prime_sum_q) + AlignRound;
-  end
+  assign round_sum = 33'(len_q) + 33'(prime_sum_q) + AlignRound;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -108,7 +109,7 @@ module amp_seg_split #(
       state_q <= state_d;
       if (split_start_i && (state_q == SpIdle)) begin
         done_q <= 1'b0;
-      end else if ((state_q == SpSeq && seq_q) || (state_q == SpDiv && state_d == SpIdle)) begin
+      end else if (state_q == SpUnit) begin
         done_q <= 1'b1;
       end
     end
@@ -141,23 +142,7 @@ module amp_seg_split #(
         end
         prime_sum_q <= 19'(prime_q) * 19'(count_q[LanesW-1:0] - 1'b1);
       end
-      SpUnit:  quot_q <= DivBits'(round_sum >> 12);
-      // Dividend M + n - 1 gives the ceiling.
-      SpRound: begin
-        quot_q     <= quot_q + DivBits'(count_q[LanesW-1:0] - 1'b1);
-        rem_q      <= '0;
-        div_step_q <= '0;
-      end
-      SpDiv: begin
-        div_step_q <= div_step_q + 1'b1;
-        if (rem_shift >= {1'b0, count_q[LanesW-1:0]}) begin
-          rem_q  <= rem_shift - {1'b0, count_q[LanesW-1:0]};
-          quot_q <= {quot_q[DivBits-2:0], 1'b1};
-        end else begin
-          rem_q  <= rem_shift;
-          quot_q <= {quot_q[DivBits-2:0], 1'b0};
-        end
-      end
+      SpUnit:  units_q <= UnitsW'(round_sum >> 12);
       default: ;
     endcase
   end
@@ -166,8 +151,124 @@ module amp_seg_split #(
     split_busy_o  = (state_q != SpIdle);
     split_done_o  = done_q;
     split_count_o = count_q;
-    split_seq_o   = seq_q;
-    split_unit_o  = seq_q ? 32'd524288 : {quot_q[19:0], 12'd0};
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Start of segment k: C_k * M by shift-add over the bits of C_k, then the ceiling quotient
+  // by C_n (dividend C_k * M + C_n - 1), then times 4096 less (k - 1) * p
+  // ---------------------------------------------------------------------------------------------
+  typedef enum logic [2:0] {
+    StIdle,
+    StMul,
+    StRound,
+    StDiv,
+    StFix,
+    StDone
+  } amp_start_state_e;
+
+  amp_start_state_e                  st_state_q;
+  amp_start_state_e                  st_state_d;
+  logic             [          13:0] st_idx_q;
+  logic             [WeightSumW-1:0] st_cum_q;  // C_k, shifted right during the product
+  logic             [WeightSumW-1:0] st_total;  // C_n
+  logic             [WeightSumW-1:0] st_cum;
+  logic             [     ProdW-1:0] st_acc_q;  // product, then dividend and quotient
+  logic             [     ProdW-1:0] st_mcand_q;  // M, shifted left during the product
+  logic             [  WeightSumW:0] st_rem_q;
+  logic             [  WeightSumW:0] st_rem_shift;
+  logic             [ ProdStepW-1:0] st_mul_step_q;
+  logic             [  DivStepW-1:0] st_div_step_q;
+  logic             [          32:0] st_prime_off;
+  logic             [          31:0] st_start_q;
+  logic                              st_req_fire;
+  logic             [    SmallW-1:0] st_k;
+  logic             [    SmallW-1:0] st_n;
+
+  // C_k = k * (9 - n) + k * (k - 1) / 2 and C_n = n * (17 - n) / 2: products of two 3-bit
+  // numbers (n <= 7).
+  always_comb begin
+    st_n     = SmallW'(count_q[LanesW-1:0]);
+    st_k     = SmallW'(start_idx_i[LanesW-1:0]);
+    st_cum   = WeightSumW'(st_k * (SmallW'(WeightTop + 1) - st_n) + ((st_k * (st_k - 1'b1)) >> 1));
+    st_total = WeightSumW'((st_n * (SmallW'(2 * WeightTop + 1) - st_n)) >> 1);
+  end
+
+  always_comb begin
+    start_req_ready_o = (st_state_q == StIdle) || (st_state_q == StDone);
+    st_req_fire       = start_req_valid_i && start_req_ready_o;
+    st_rem_shift      = {st_rem_q[WeightSumW-1:0], st_acc_q[ProdW-1]};
+    st_prime_off      = 33'(prime_q) * 33'(st_idx_q[LanesW-1:0] - 1'b1);
+  end
+
+  always_comb begin
+    st_state_d = st_state_q;
+    unique case (st_state_q)
+      StIdle:  if (st_req_fire) st_state_d = seq_q ? StFix : StMul;
+      StMul:   if (st_mul_step_q == ProdStepW'(WeightSumW - 1)) st_state_d = StRound;
+      StRound: st_state_d = StDiv;
+      StDiv:   if (st_div_step_q == DivStepW'(ProdW - 1)) st_state_d = StFix;
+      StFix:   st_state_d = StDone;
+      StDone:  if (st_req_fire) st_state_d = seq_q ? StFix : StMul;
+      default: st_state_d = StIdle;
+    endcase
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      st_state_q <= StIdle;
+    end else begin
+      st_state_q <= st_state_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (st_req_fire) begin
+      st_idx_q      <= start_idx_i;
+      st_cum_q      <= st_cum;
+      st_acc_q      <= '0;
+      st_mcand_q    <= ProdW'(units_q);
+      st_mul_step_q <= '0;
+    end else begin
+      unique case (st_state_q)
+        StMul: begin
+          if (st_cum_q[0]) st_acc_q <= st_acc_q + st_mcand_q;
+          st_cum_q      <= st_cum_q >> 1;
+          st_mcand_q    <= st_mcand_q << 1;
+          st_mul_step_q <= st_mul_step_q + 1'b1;
+        end
+        StRound: begin
+          st_acc_q      <= st_acc_q + ProdW'(st_total - 1'b1);
+          st_rem_q      <= '0;
+          st_div_step_q <= '0;
+          st_cum_q      <= st_total;
+        end
+        // Restoring division by C_n (kept in st_cum_q): the partial remainder takes the
+        // dividend's next bit each cycle, the quotient bit shifts in at the bottom.
+        StDiv: begin
+          st_div_step_q <= st_div_step_q + 1'b1;
+          if (st_rem_shift >= {1'b0, st_cum_q}) begin
+            st_rem_q <= st_rem_shift - {1'b0, st_cum_q};
+            st_acc_q <= {st_acc_q[ProdW-2:0], 1'b1};
+          end else begin
+            st_rem_q <= st_rem_shift;
+            st_acc_q <= {st_acc_q[ProdW-2:0], 1'b0};
+          end
+        end
+        StFix: begin
+          if (seq_q) begin
+            st_start_q <= {st_idx_q[12:0], 19'd0};
+          end else begin
+            st_start_q <= 32'((33'(st_acc_q) << 12) - st_prime_off);
+          end
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  always_comb begin
+    start_valid_o = (st_state_q == StDone);
+    start_o       = st_start_q;
   end
 
   // ---------------------------------------------------------------------------------------------
@@ -253,6 +354,6 @@ module amp_seg_split #(
   end
 
   logic unused_split;
-  assign unused_split = ^{quot_q[DivBits-1:20], rem_q[LanesW], count_q[13:LanesW], pl_hi_q[32]};
+  assign unused_split = ^{count_q[13:LanesW], pl_hi_q[32], st_idx_q[13], st_rem_q[WeightSumW]};
 
 endmodule

@@ -7,6 +7,7 @@ from .config import get_config
 SEG_SPLIT_BYTES = 65536  # a lane per started 64 KiB
 SEG_MAX_BYTES = 524288  # largest segment before more segments than lanes are made
 SEG_ALIGN_BYTES = 4096
+SEG_WEIGHT_TOP = 8  # weight of the last side-by-side segment; each earlier one has one less
 
 
 def _ceil_div(a: int, b: int) -> int:
@@ -39,6 +40,27 @@ def segment_count(n_bytes: int, lanes: int, config="server") -> int:
     return n
 
 
+def segment_weight(index: int, n: int) -> int:
+    """``w_i = 9 - n + i``: the share of the job's work that side-by-side segment ``index`` of
+    ``n`` gets (5, 6, 7, 8 for four segments; 7, 8 for two)."""
+    return SEG_WEIGHT_TOP + 1 - n + index
+
+
+def side_by_side_starts(n_bytes: int, n: int, prime_len: int) -> list:
+    """``start_i`` of the ``n`` side-by-side segments: with ``M = ceil((N + (n - 1) p) /
+    4096)``, ``C_k = w_0 + .. + w_{k-1}`` and ``C_n`` the sum of all weights, work boundary
+    ``b_k = 4096 ceil(C_k M / C_n)`` and ``start_k = b_k - (k - 1) p`` for ``k >= 1``."""
+    m_units = _ceil_div(n_bytes + (n - 1) * prime_len, SEG_ALIGN_BYTES)
+    total = sum(segment_weight(i, n) for i in range(n))
+    starts = [0]
+    cum = 0
+    for k in range(1, n):
+        cum += segment_weight(k - 1, n)
+        bound = SEG_ALIGN_BYTES * _ceil_div(cum * m_units, total)
+        starts.append(bound - (k - 1) * prime_len)
+    return starts
+
+
 def split_segments(n_bytes: int, lanes: int, prime_len: int, config="server") -> list:
     """The job's segments in order, with their priming lengths.
 
@@ -57,11 +79,10 @@ def split_segments(n_bytes: int, lanes: int, prime_len: int, config="server") ->
         sizes = [SEG_MAX_BYTES] * (n - 1)
         sizes.append(n_bytes - sum(sizes))
     else:
-        # Side-by-side segments balanced for priming.
-        p = prime_len
-        unit = SEG_ALIGN_BYTES * _ceil_div(n_bytes + (n - 1) * p, SEG_ALIGN_BYTES * n)
-        sizes = [unit] + [unit - p] * (n - 2)
-        sizes.append(n_bytes - sum(sizes))
+        # Side-by-side segments, earlier ones shorter: work (priming included) in the
+        # proportion of the weights 9 - n + i, boundaries rounded up to 4 KiB.
+        starts = side_by_side_starts(n_bytes, n, prime_len)
+        sizes = [b - a for a, b in zip(starts, starts[1:] + [n_bytes])]
     segments = []
     start = 0
     for index, size in enumerate(sizes):

@@ -156,23 +156,25 @@ def test_descriptor_error():
 
 
 def test_match_258_at_32768_into_primed_history():
-    # Two segments (lanes 2, prime 32 KiB, 131072 bytes): U = 4096 * ceil(163840 / 8192)
-    # = 81920, so segment 1 starts at 81920 with priming 49152 .. 81919. The 300 bytes at
-    # 49152 come again at 81920; the primed bytes between are zeros, so the bucket of
-    # position 49152 keeps it and segment 1 opens with a match (258, 32768).
+    # Two segments (lanes 2, prime 32 KiB, 131072 bytes, weights 7 and 8): M = 163840 / 4096
+    # = 40, b_1 = 4096 * ceil(7 * 40 / 15) = 77824, so segment 1 starts at 77824 with priming
+    # 45056 .. 77823. The 300 bytes at 45056 come again at 77824; the primed bytes between
+    # are zeros, so the bucket of position 45056 keeps it and segment 1 opens with a match
+    # (258, 32768).
     import random
     from ampmodel import tokenizer
     rng = random.Random(12)
+    start_1 = 77824
     data = bytearray(rng.randbytes(131072))
     pattern = rng.randbytes(300)
-    data[49152:49452] = pattern
-    data[49452:81920] = bytes(81920 - 49452)
-    data[81920:82220] = pattern
+    data[start_1 - 32768:start_1 - 32768 + 300] = pattern
+    data[start_1 - 32768 + 300:start_1] = bytes(32768 - 300)
+    data[start_1:start_1 + 300] = pattern
     data = bytes(data)
     out, cmpl, stats = run(data, fmt=1, lanes=2, prime=32768)
-    assert [s["start"] for s in stats["segments"]] == [0, 81920]
+    assert [s["start"] for s in stats["segments"]] == [0, start_1]
     assert zlib.decompress(out, 15) == data
-    seg_buf = data[81920 - 32768:]
+    seg_buf = data[start_1 - 32768:]
     tok_len, tok_val, _ = tokenizer.tokenize_segment(seg_buf, 32768, 0, "server")
     assert (tok_len[0], tok_val[0]) == (258, 32768)
 

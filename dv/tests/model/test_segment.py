@@ -19,23 +19,28 @@ def test_hand_examples():
     assert [(s.start, s.size, s.prime) for s in split_segments(0, 4, 32768)] == [(0, 0, 0)]
     assert sizes(1, 4, 0) == [1]
     assert sizes(65536, 4, 32768) == [65536]
-    # n = 2; U = 4096 * ceil(65537 / 8192) = 36864
-    assert sizes(65537, 4, 0) == [36864, 28673]
-    # U = 4096 * ceil((65537 + 32768) / 8192) = 53248
-    assert sizes(65537, 4, 32768) == [53248, 12289]
+    # Side by side: weights w_i = 9 - n + i, M = ceil((N + (n - 1) p) / 4096),
+    # b_k = 4096 ceil(C_k M / C_n), start_k = b_k - (k - 1) p.
+    # n = 2, weights 7, 8: M = 17, b_1 = 4096 * ceil(7 * 17 / 15) = 32768
+    assert sizes(65537, 4, 0) == [32768, 32769]
+    # M = ceil(98305 / 4096) = 25, b_1 = 4096 * ceil(7 * 25 / 15) = 49152
+    assert sizes(65537, 4, 32768) == [49152, 16385]
     assert primes(65537, 4, 32768) == [0, 32768]
-    # U = 4096 * ceil((524288 + 3 * 32768) / 16384) = 155648, then U - p = 122880
-    assert sizes(524288, 4, 32768) == [155648, 122880, 122880, 122880]
+    # n = 4, weights 5, 6, 7, 8: M = 152; b = 122880, 266240, 434176; starts 122880,
+    # 233472, 368640
+    assert sizes(524288, 4, 32768) == [122880, 110592, 135168, 155648]
     assert primes(524288, 4, 32768) == [0, 32768, 32768, 32768]
-    # lanes 0 means all four; U = 4096 * ceil(548864 / 16384) = 139264
-    assert sizes(524288, 0, 8192) == [139264, 131072, 131072, 122880]
-    assert sizes(524288, 3, 0) == [176128, 176128, 172032]
+    # lanes 0 means all four; M = 134; b = 106496, 233472, 380928; starts 106496, 225280,
+    # 364544
+    assert sizes(524288, 0, 8192) == [106496, 118784, 139264, 159744]
+    # n = 3, weights 6, 7, 8: M = 128; b = 151552, 327680
+    assert sizes(524288, 3, 0) == [151552, 176128, 196608]
     # 3 MiB over 4 lanes: ceil(N / 4) > 512 KiB, so n = 6 segments of 512 KiB
     assert sizes(3 << 20, 4, 0) == [524288] * 6
     # one lane, 1,000,000 bytes: n = 2 segments one after another, the first 512 KiB
     assert sizes(1000000, 1, 0) == [524288, 475712]
-    # bring-up: lanes 0 means two
-    assert sizes(524288, 0, 4096, "bringup") == [266240, 258048]
+    # bring-up: lanes 0 means two; M = 129, b_1 = 4096 * ceil(7 * 129 / 15) = 249856
+    assert sizes(524288, 0, 4096, "bringup") == [249856, 274432]
 
 
 def test_segment_count():
@@ -77,10 +82,10 @@ def test_invariants_sweep():
             assert all(s.size == 524288 for s in segs[:-1])
             assert segs[-1].size <= 524288
         elif len(segs) > 1:
-            # Side by side: segment 0 holds U (a multiple of 4096), the middle ones U - p each.
-            assert segs[0].size % 4096 == 0
-            assert all(s.size == segs[0].size - prime for s in segs[1:-1])
-            assert segs[-1].size <= segs[0].size
+            # Side by side: every work boundary start_k + (k - 1) p is a multiple of 4096, and
+            # a segment's positions (priming and own bytes) fit the 20-bit hash positions.
+            assert all((s.start + (s.index - 1) * prime) % 4096 == 0 for s in segs[1:])
+            assert all(s.prime + s.size <= 1 << 20 for s in segs)
         checked += 1
     assert checked == 3000
 

@@ -30,7 +30,7 @@ ADLER_EDGE = "adler_edge:2K"
 ADLER_BASE = 65521
 # (input spec, prime): the spec's cut is the first segment's length with lanes=2 and that
 # prime (checked against the model's split below).
-S1_ZERO_JOBS = (("adler_s1_zero:128K:65536", 0), ("adler_s1_zero:128K:69632", 4096))
+S1_ZERO_JOBS = (("adler_s1_zero:128K:61440", 0), ("adler_s1_zero:128K:65536", 4096))
 
 
 def adler_edges(data: bytes) -> list:
