@@ -38,6 +38,7 @@ dv/assertions/amp_tok_row_chk.sv
 dv/assertions/amp_tok_row_bind.sv
 dv/assertions/amp_seg_sched_chk.sv
 dv/assertions/amp_seg_job_chk.sv
+dv/assertions/amp_seg_hold_chk.sv
 dv/assertions/amp_cksum_comb_chk.sv
 dv/assertions/amp_seg_bind.sv
 dv/assertions/amp_dbg_chk.sv

@@ -1,5 +1,6 @@
 // amp_seg_bind: binds the segment scheduler's checkers by module name: amp_seg_sched_chk to
-// amp_seg_sched, amp_seg_job_chk to amp_seg_job, amp_cksum_comb_chk to amp_cksum_comb. The
+// amp_seg_sched, amp_seg_job_chk to amp_seg_job, amp_cksum_comb_chk to amp_cksum_comb,
+// amp_seg_hold_chk to amp_seg_hold. The
 // bind directives sit at compilation-unit scope, so they apply whatever the top module.
 
 bind amp_seg_sched amp_seg_sched_chk #(
@@ -54,4 +55,31 @@ bind amp_cksum_comb amp_cksum_comb_chk u_amp_cksum_comb_chk (
     .res_ready_i(res_ready_i),
     .res_crc_o  (res_crc_o),
     .res_adler_o(res_adler_o)
+);
+
+bind amp_seg_hold amp_seg_hold_chk #(
+    .DataW (DataW),
+    .Depth (Depth),
+    .LevelW(LevelW),
+    .AddrW (AddrW)
+) u_amp_seg_hold_chk (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .up_dat_valid(up.dat_valid),
+    .up_dat_ready(up.dat_ready),
+    .up_dat_last (up.dat_last),
+    .up_dat_bytes(up.dat_bytes),
+    .dn_cmd_valid(dn.cmd_valid),
+    .dn_cmd_ready(dn.cmd_ready),
+    .dn_cmd_addr (dn.cmd_addr),
+    .dn_cmd_cap  (dn.cmd_cap),
+    .dn_dat_valid(dn.dat_valid),
+    .dn_dat_ready(dn.dat_ready),
+    .dn_dat_data (dn.dat_data),
+    .dn_dat_last (dn.dat_last),
+    .rel_valid   (rel_valid_i),
+    .rel_ready   (rel_ready_o),
+    .held        (held_o),
+    .issue       (state_q == StIssue),
+    .fifo_level  (fifo_level)
 );
