@@ -265,8 +265,8 @@ segment with the most output (segment 1 here) sets the holding and the releases.
 
 Measured (``test_top_segments_rate_512k``, seed 199, server configuration, the figure
 report): with the hold and this page's split, 27,780 cycles, 18.87 B/cycle, output 297,175
-bytes equal to the model's; before (staging and moves, equal split) 30,439 cycles, 17.22
-B/cycle. Against the bound of this split (21,660 cycles) about 6,100 cycles remain: the
+bytes equal to the model's; before (staging and moves, equal split), the same test and seed
+on the tree without the hold, run beside it: 30,537 cycles, 17.17 B/cycle. Against the bound of this split (21,660 cycles) about 6,100 cycles remain: the
 start (descriptor fetch, split and the first start and staging base, about 450 cycles, and
 about 110 cycles between the segments' dispatches), each lane's last blocks after its search
 (the shared table builder and the encoder at 8 tokens a cycle: a last full block of 16,384
@@ -336,15 +336,29 @@ or a placement that writes most of every segment in place.
 What was run
 ------------
 
-By the multi-segment tests written from this page and the model
-(``dv/tests/top/test_top_segments.py``, ``doc/testplan.rst``): lanes 2, 3, 4 and 0 (server),
-2 and 0 (bring-up), the split edges, 1 MiB on one lane, the far-match corner case in both
-configurations, a read error in a later segment, an abort, staging-slot overflow, and the
-512 KiB rate figure: 17 passed with the moves issued as described above (every output
-compared byte for byte with the model and inflated by Python's zlib). The rate figure before
-this change was 16.553 B/cycle (31,673 cycles), after it 17.224 B/cycle (30,439 cycles), the
-same test and seed. The timeline above comes from one run of the same job with a monitor of
-the host memory's logs that is not part of the project.
+With the hold and the weighted split, by the multi-segment tests written from this page and
+the model (``dv/tests/top/test_top_segments.py``, ``doc/testplan.rst``), every output compared
+byte for byte with the model and inflated by Python's zlib: lanes 2, 3, 4 and 0 (server), 2
+and 0 (bring-up), the split edges, 1 MiB on one lane, the far-match corner case in both
+configurations, the abort, the bring-up read error and staging-slot overflow, the jobs
+behind a multi-segment job and the 512 KiB rate figure passed (34 of the 36 runs that ended
+on the first build; the server runs of jobs behind at several moments had not ended when this
+was written). The server read error (the held segment with the error waited for its release
+before it ended, so the other lanes read on) and the server staging-slot overflow (a
+released segment had the in-place capacity, larger than its slot) failed there; with the
+spill on the lane's own read error and the slot capacity on release, the server read error,
+abort and staging-slot overflow cases passed on the final build. The model's split tests
+(``dv/tests/model``) pass with the new rule. Not run with this change: the other compress
+tests (``test_top_compress*.py``), the soak and the coverage, formal and mutant targets; the
+bring-up hold was not measured.
+
+The rate figure before the hold was 16.553 B/cycle (31,673 cycles) with one move at a time,
+17.224 B/cycle (30,439 cycles) with the moves issued together (17.169 B/cycle, 30,537
+cycles, on the tree just before the hold, run in the same session as the figure after it),
+and is 18.873 B/cycle (27,780 cycles) with the hold and the weighted split, the same test and
+seed. The staging timeline
+above comes from one run of the same job with a monitor of the host memory's logs that is not
+part of the project.
 
 Scheduler function
 ------------------
