@@ -13,29 +13,42 @@ Features not built and limits of built features
 =========================================== ==================================================
 Feature                                     State and reason
 =========================================== ==================================================
-Multi-lane segmenting with priming          Built (``doc/units/segment_scheduler.rst``):
-                                            split, priming, staging and moves, checksum
-                                            combine, tested by ``test_top_segments``. One
+Multi-lane segmenting with priming          Built (``doc/units/segment_scheduler.rst``): the
+                                            weighted split (side-by-side segment i of n weighs
+                                            9 - n + i, ``doc/compressed_output.rst``),
+                                            priming, segment output held on chip in each
+                                            lane's output hold (``amp_seg_hold``: 128 KiB a
+                                            lane in the server configuration, 16 KiB in
+                                            bring-up) and written once at its final address
+                                            when the sizes before it are known, staging and
+                                            moves for a segment whose output outgrows its
+                                            hold, checksum combine; tested by
+                                            ``test_top_segments`` and ``test_top_seg4_*``. One
                                             multi-segment job runs at a time: a second one,
                                             and the jobs behind it in dispatch order, wait for
-                                            its result (a one-entry job table).
+                                            its result (a one-entry job table; the two-entry
+                                            table, so that lanes never idle between jobs, is
+                                            not built).
 Multi-segment output share                  A segment may only write up to the next segment's
                                             staging base (``cap * start / N``): a job whose
                                             stream fits in ``cap`` can still end with
                                             ``ErrOutOverflow`` when one segment exceeds its
                                             share (incompressible input with ``cap`` close to
                                             the stored size).
-Multi-segment moves: lanes' tail            Moves run several at a time at the read port's
-                                            rate, but none starts before segments 0 and 1 have
-                                            both ended (their final ends are not known
-                                            before): the port idles for the 4,400 cycles of
-                                            the lanes' last blocks (table builder, encoder)
-                                            before the first move. Moving the acknowledged
-                                            part of a running segment needs a per-requester
-                                            count of acknowledged bytes from the write DMA
-                                            (not built). Worst case, incompressible data on
-                                            four lanes, the moves make a job about 1.75 times
-                                            as long (computed in the unit page, not measured).
+Multi-segment moves: lanes' tail            A held segment that outgrows its hold spills whole
+                                            to its staging slot and is moved as before (the
+                                            part already held does not stay on chip); in
+                                            bring-up the 16 KiB hold makes most segments
+                                            spill. A segment's last blocks still close at the
+                                            full token-buffer size, so its table build and
+                                            encode (about 2,048 cycles) follow the search;
+                                            sizes are not taken early from the table builder's
+                                            block costs, and releases and moves do not start
+                                            on the acknowledged part of a running segment (not
+                                            built). Worst case, incompressible data on four
+                                            lanes, the moves make a job about 1.75 times as
+                                            long (computed in the unit page before the hold,
+                                            not measured again).
 Sequential segments staged                  With more segments than lanes, the next segment is
                                             offered in the cycle after a lane of the job
                                             frees, before the ended segment is placed and
@@ -43,6 +56,15 @@ Sequential segments staged                  With more segments than lanes, the n
                                             and moved (up to 512 KiB each) where it could have
                                             written in place; found by reading the RTL, not
                                             measured.
+Stored blocks from the lane's history       Not built: a stored block under huff = auto
+                                            re-reads its source through the read port, on
+                                            random data on four lanes a second pass of the
+                                            whole input (10.99 B/cycle for 512 KiB of random
+                                            bytes, measured before the output hold, ``make
+                                            test-long``, ``test_top_seg4_random[512k]``). The
+                                            mover's 48-bit command adds after its 4:1 slot
+                                            choice are not split over two stages (the job
+                                            layer's three-operand source add is).
 Inflate table fill: distance zero lengths   The litlen fill skips zero lengths; the distance
                                             fill still takes every one of its at most 30
                                             symbols a cycle (it runs beside the longer litlen
@@ -180,23 +202,35 @@ Inflate block hold and the packer           While an inflate lane is held at a b
 Inflate history window: bytes never written The history RAMs are not cleared, so a
                                             debug-window read of history bytes that no job has
                                             written answers what the RAMs hold, not 0.
-Zstandard frames: compressed blocks         Built (``doc/units/zstd_decoder.rst``): format-3
-                                            decompress jobs on either inflate lane, the frame
-                                            walk (magic numbers, skippable frames, frame
-                                            header checks, window and dictionary limits, block
-                                            headers, several frames a job), raw and RLE blocks
-                                            through the copy engine at 16 bytes a cycle, the
-                                            content size and the XXH64 content checksum,
-                                            INPUT_END and OUT_OVERFLOW. Not built: the
-                                            literals and sequences sections, so a compressed
-                                            block (type 2), which every real compressor writes
-                                            for compressible data, ends the job with
-                                            UNSUPPORTED at its block header, and the codes
-                                            0x46 to 0x4F are never raised; no history
-                                            read-back past 32 KiB (raw and RLE blocks need
-                                            none). Zstandard jobs raise no symbol or block
-                                            debug events, and the block hold does not stop
-                                            between Zstandard blocks.
+Zstandard frames: compressed blocks         Built (``doc/units/zstd_decoder.rst``,
+                                            ``doc/units/zstd_tables.rst``): the frame walk,
+                                            raw and RLE blocks, and compressed blocks: the
+                                            block copied into a 128 KiB block RAM, literals
+                                            raw, RLE and Huffman-coded in one or four streams
+                                            decoded side by side (direct and FSE-coded
+                                            weights, treeless literals), the sequences section
+                                            with predefined, RLE, FSE-coded and repeat tables
+                                            and three interleaved states, repeat offsets, and
+                                            execution on the copy engine; the content size and
+                                            XXH64 checksum. Not built: reading history back
+                                            from the destination, so a match offset over the
+                                            lane's 32 KiB ends the job with ``ZSTD_HISTORY``
+                                            (0x52): frames with larger windows and far matches
+                                            fail (``test_top_zstd[cfg0-large]``,
+                                            ``test_top_zstd_rate``). An error in the FSE
+                                            description of the Huffman weights is answered
+                                            ``ZSTD_FSE_TABLE`` at the description's byte + 1,
+                                            as the reference model answers it. Storage is 180
+                                            RAM macros a lane by the wrapper's shape rule (128
+                                            of them for the four Huffman table copies, each 32
+                                            ``fakeram7_64x21``), not synthesized.
+                                            ``amp_zstd_blk`` has 1,150 lines, past the coding
+                                            standard's 600: not split yet. A new Huffman table
+                                            takes 2,048 cycles (one entry a cycle); the
+                                            predefined FSE tables 107, 124 and 68 cycles.
+                                            Zstandard jobs raise no symbol or block debug
+                                            events, and the block hold does not stop between
+                                            Zstandard blocks.
 Multi-segment staging bytes                 A multi-segment compress job leaves its staged
                                             segments' bytes in ``[dst + produced, dst + cap)``
                                             after the moves (``doc/descriptors.rst`` says so);
@@ -226,43 +260,90 @@ Blocks by coding                            Not built: BLOCKS_STORED, _FIXED and
                                             stored or fixed) are not counted.
 Trace ring record opcode                    The queue manager keeps no opcode for a job ended
                                             before dispatch: its record says 0xFF.
-Counter select area                         Each of the 48 counters has its own 128-to-1
-                                            multiplexer of 6-bit increments (about 36,000
-                                            two-input multiplexers); not synthesized.
+Counter select area                         Each counter's event select is split by increment
+                                            bit (bit 0 over the 128 sources, bits 1 to 3 over
+                                            the 58 sources that carry them, bits 4 and 5 over
+                                            the 12 byte counts) and the lanes' token and
+                                            length-bin counts are popcount trees; the event
+                                            bus organised per unit with a small select per
+                                            counter is not built, and this select was not
+                                            synthesized (an earlier variant: 104,309 cells,
+                                            server; the unit stays past the 40,000 cells a
+                                            unit should have for layout).
+Read DMA area                               The reorder buffer's read grant, RAM address and
+                                            beat record are registered before the RAM read
+                                            (one more stage), and the byte rotation is shared
+                                            by the requesters; the per-requester landing
+                                            FIFOs, held beats, response registers and
+                                            burst-order FIFOs are still flops, so the unit
+                                            stays above its former 117,000 cells (191,501
+                                            before); not synthesized on this RTL.
 =========================================== ==================================================
 
 Tests that fail or are expected to fail
 ---------------------------------------
 
-Six tests of this release carry an expected-failure mark for this build (below), all of them
-Zstandard sets that need compressed blocks, which this build answers ``UNSUPPORTED`` at the
-block header: each such job's answer (status, code, offset, consumed, produced, bytes written,
-checksum) is still checked against the model before the mark applies. The other marks are
-conditional and do not apply here: ``xfail_unbuilt`` of the compress and multi-segment tests
-(taken only when the testbench's statement of the build lists the feature as missing), the
-checksum-combine bench's mark (taken only without ``rtl/feed/amp_cksum_comb.sv``) and the
-inflate tests' expected failure for streams answered ``UNSUPPORTED`` (their list,
-``DYNAMIC_PENDING``, is empty). The trace-trigger, latency-bin, block-step, queue-fault and
-one-requester ID tests were written as expected failures of the defects they test; the marks
-were removed with the fixes, and the bring-up source DECERR case of ``test_top_errors_axi``
-meets its precondition again (a longer compress job beside it) and lost its mark.
+The tests below carry an expected-failure mark for this build, each strict (a pass fails the
+suite) and naming the failure it expects; each job's answer (status, code, offset, consumed,
+produced, bytes written, checksum) is checked against the model before the mark applies.
+Marks on a ``_long`` variant follow its short case and were not run in this release. The
+Zstandard compressed-block sets (``test_top_zstd[*-compressed]``, ``[*-compressed_errors]``)
+and the four-lane placement tests (``test_top_seg4_bench``, ``test_top_seg4_back_to_back``,
+whose check that nothing is written past ``produced`` failed while later segments were staged
+in the destination) lost their marks with the compressed-block decoder and the output hold.
+The other marks are conditional and do not apply here: ``xfail_unbuilt`` of the compress and
+multi-segment tests (taken only when the testbench's statement of the build lists the feature
+as missing), the checksum-combine bench's mark (taken only without
+``rtl/feed/amp_cksum_comb.sv``) and the inflate tests' mark for streams answered
+``UNSUPPORTED`` (their list, ``DYNAMIC_PENDING``, is empty).
 
 =================================================== ===========================================
 Test                                                Reason
 =================================================== ===========================================
-``test_top_zstd[cfg0-compressed]``, ``cfg1``        xfail: frames of the zstandard package and
-                                                    the zstd tool at levels -7 to 19 hold
-                                                    compressed blocks; answered UNSUPPORTED
-                                                    (literals and sequences not built).
-``test_top_zstd[cfg0-compressed_errors]``, cfg1     xfail: the error classes inside compressed
-                                                    blocks (codes 0x46 to 0x4F); answered
-                                                    UNSUPPORTED at the block header.
-``test_top_zstd[cfg0-large]``                       xfail: far matches past 32 KiB need
-                                                    compressed blocks and the history
-                                                    read-back; answered UNSUPPORTED.
+``test_top_zstd[cfg0-large]``                       xfail: frames with windows past 32 KiB and
+                                                    far matches (offsets up to 245 KiB) end
+                                                    with ZSTD_HISTORY: history read-back from
+                                                    the destination is not built.
 ``test_top_zstd_rate``                              xfail: the rate figure (zstd level 3 of the
                                                     512 KiB mix, both lanes busy, design aim 4
-                                                    B/cycle per lane) needs compressed blocks.
+                                                    B/cycle per lane) has offsets up to 516
+                                                    KiB: ZSTD_HISTORY, so the rate is not
+                                                    measured.
+``test_top_err_matrix[*-ctx_save-*]``               xfail: a first job whose context save takes
+                                                    a write error completes with its WR_*
+                                                    status but leaves its context record open,
+                                                    so the next middle job of the stream
+                                                    decodes instead of being answered
+                                                    CTX_INVALID.
+``test_top_err_matrix[*-move-*]``                   xfail: after a read error on a segment
+                                                    move, the record's produced counts the
+                                                    moved segment's bytes, which were never
+                                                    written.
+``test_top_err_matrix[*-cmp_reread-*]``             xfail: an encoder re-read error (stored
+                                                    block) ends the job RD_* with consumed =
+                                                    src_len, where the segment scheduler's page
+                                                    says 0 after a read error.
+``test_top_err_matrix[*-msi-*]``                    xfail: an MSI write error sets
+                                                    QSTATUS.FAULT and the queue stops; the
+                                                    integration guide says the queue continues
+                                                    (the queue manager's page says nothing of
+                                                    MSI errors).
+``test_top_err_matrix[*-inf_dst-*]``                xfail: after a destination write error an
+                                                    inflate job's checksum is that of its whole
+                                                    output (6,000 bytes), not of the 2,016
+                                                    bytes produced.
+``test_top_axi_limits[*-reads]``                    xfail: at most 54 of 64 reads (server) and
+                                                    7 of 8 (bring-up) in flight, with every
+                                                    requester but the segment mover busy on
+                                                    1,500-cycle reads: the read DMA keeps the
+                                                    minimum IDs of idle requesters in reserve.
+``test_top_inflate_bytes_long[cfg0-*]``            xfail (a premise of the test, not a wrong
+                                                    answer): the two copies of a stream were to
+                                                    alternate between the two inflate lanes,
+                                                    but copy 0's first two jobs both ran on
+                                                    lane 0; every record, output and context
+                                                    record matched the model; cause not
+                                                    analysed.
 =================================================== ===========================================
 
 Targets
@@ -391,18 +472,41 @@ Timing and layout
 * Slack figures are before placement (``make synth``) unless named: no wire delay and ideal
   clocks. ``make pnr`` lays the bring-up units out one by one from one ``config.mk`` and
   ``unit.sdc`` and checks router DRC and setup and hold slack from the flow's metrics
-  (``syn/pnr_check.py``); it has not been run to its end. One unit was taken through the flow
-  alone (``make -C syn pnr DESIGN=amp_copy_engine CONFIG=1``, on the copy engine as it was
-  before its per-byte selects moved a stage earlier): after global routing the worst setup
-  slack was +66.7 ps (fmax 517 MHz) with no hold violation; detailed routing was stopped at
-  10% after 40 minutes, when it held 12.5 GB of memory on a machine shared with other builds.
-  Units over 40,000 cells (the Huffman table builder, the match lane, the inflate lane, the
-  encoder, the queue manager and both DMAs in the server configuration) are not expected to
-  route on this machine as they are. The segment scheduler, the gather translator and job
-  table, the debug unit and the register block have flat wrappers now (``amp_*_flat``,
-  synthesized alone, next items) but are not in ``make pnr``'s list (the register block would
-  also need the two-clock constraints there); the two path wrappers have interface ports and no
-  flat wrapper. The netlist and Icarus checks of the release sign-off are not set up.
+  (``syn/pnr_check.py``); it has not been run to its end. In this release two units went into
+  the flow in the background on a copy of the tree, on a machine shared with other builds
+  (load 40 to 50 on 8 cores): the debug unit (``amp_dbg_flat``, bring-up) was stopped after
+  about 105 minutes in global routing, and the segment scheduler (``amp_seg_sched_flat``,
+  bring-up, on the tree before the output hold) reached detailed routing (worst setup slack
+  +28.5 ps and hold +43.0 ps after global routing, utilisation 41.9%) but had not finished
+  when this release was cut; the gather translator, the gather job table, the register block
+  and the feeder were queued behind it and not reached. An earlier revision of the copy engine
+  was taken through the flow alone (``make -C syn pnr DESIGN=amp_copy_engine CONFIG=1``):
+  after global routing +66.7 ps with no hold violation; detailed routing was stopped at 10%
+  after 40 minutes with 12.5 GB of memory. Units over 40,000 cells (bring-up: the inflate
+  lane, about 250,000 cells with the Zstandard frame layer and more with its block decoder;
+  the Huffman table builder 89,243; the queue manager 56,694; the match lane 41,085; the
+  encoder, the DMAs and the copy engine) are not expected to route on this machine as they
+  are, and ``make pnr``'s list does not yet hold the flat wrappers of the segment scheduler,
+  the gather units, the debug unit and the register block (the register block also needs the
+  two-clock constraints there); the two path wrappers have interface ports and no flat
+  wrapper.
+* ``make netlist`` (the release sign-off's netlist checks: the synthesized bring-up netlist
+  from X in Icarus, every control output known after the reset, and one top-level compress
+  test on it in Verilator with the platform's cell views and the project's macro models) is
+  written but has not been run: the bring-up top's synthesis (``make synth
+  SYNTH_TOP=amp_cde_top CONFIG=1``, hierarchical) was stopped after 75 minutes on the loaded
+  machine, so no netlist exists. Only the Icarus compile of the cell views and macro models
+  with a netlist was tried, on the segment scheduler's (it compiles with ``-gno-specify``,
+  which the target uses).
+* Not synthesized on this release's final RTL, so their slack and cells are those of the
+  release before (below) or unknown: the inflate lane (window register, per-length decode
+  selects, registered advance owner, controller split), the Zstandard block decoder, the read
+  DMA (its added stage), the debug unit (its split select), the segment scheduler with the
+  output hold and the weighted split's start calculator, the checksum combine's two-cycle
+  steps (inside the segment scheduler), and the top with its per-unit reset stages
+  (``amp_rst_pipe``): every such run started during the release did not finish on the loaded
+  machine. The Huffman table builder and the two Zstandard table units were synthesized
+  (``doc/units/huffman_builder.rst``, ``doc/units/zstd_tables.rst``).
 * Units synthesized alone on this tree (``make synth SYNTH_TOP=<wrapper> CONFIG=<0|1>``,
   before placement, server / bring-up): segment scheduler with its job layer
   (``amp_seg_sched_flat``) 28,585 cells, 3,818 flops, +395.8 ps / 21,581 cells, +462.1 ps;
@@ -744,27 +848,27 @@ Structure found in review
 * Huffman table builder (``doc/units/huffman_builder.rst``):
 
   * Its issue interval misses the design aim of a table every 250 cycles for a full block
-    with all lanes back to back: 484.1 cycles (server) and 481.4 (bring-up) for four full
-    token blocks a lane that use all 316 bins, 222.8 for 128-bin blocks (``make test``,
-    ``hb_test_latency``; 477.2 and 474.3 before this release's builder, measured by the same
-    test on the earlier RTL in a copy). The read-out, the run merge, the tree (``m`` to ``1.5
-    m`` cycles a code with one leaf a cycle), the lengths walk and the code scan each take
-    about one symbol a cycle; 250 needs two symbols a cycle through S1 to S4, which is not
-    built. Four last-block builds take about 1,640 to 3,080 cycles against the 1,100 that the
-    27 B/cycle budget of ``doc/architecture.rst`` assumed. The full-block extension of
-    ``hb_test_latency`` was written together with the RTL, not apart from it.
-  * Its area misses the design aim of 60,000 cells: 101,239 cells, 15,175 flops, 31
-    ``fakeregfile_128x64`` macros in the server configuration, +448.0 ps before placement
-    (``make synth SYNTH_TOP=amp_huff_builder_flat CONFIG=0``; bring-up 96,589 cells, 14,266
-    flops, 38 macros, +271.3 ps), down from 194,928 cells and 30,187 flops with the run sorter
-    (runs of 32 keys merged from a RAM), the tree's node RAM and one header packer shared by
-    the lanes. It is still past the 40,000 cells beyond which a unit is laid out alone. What
-    remains is flop arrays each under the 4,096-bit macro threshold: the length buffer (2,560
-    flops), the code stage (about 3,050), the stage record FIFOs (about 2,900), the lanes'
-    output stages (1,360), the run sorter and merger (about 1,800).
+    with all lanes back to back, after two attempts: 345.6 cycles (server) and 346.1
+    (bring-up) for four full token blocks a lane that use all 316 bins, 222.8 for 128-bin
+    blocks (``make test``, ``hb_test_latency``; 484.1 and 481.4 after the first attempt).
+    The second attempt put the merged leaves two to a word into a RAM FIFO and fed the tree
+    one or two leaves a transfer; the read-out, the merge, the tree (314 nodes a request), the
+    lengths walk and the code scan still take one symbol or node a cycle each, and the merge
+    and the tree now set the interval together (about 344 cycles each, read with a probe that
+    is not in the repository). 250 needs two symbols a cycle, or two copies taking turns, in
+    all five stages; not built. The full-block extension of ``hb_test_latency`` was written
+    together with the first attempt's RTL, not apart from it.
+  * Its area misses the design aim of 60,000 cells, after two attempts: 95,360 cells, 13,911
+    flops, 31 ``fakeregfile_128x64`` macros in the server configuration, +336.5 ps before
+    placement (``make synth SYNTH_TOP=amp_huff_builder_flat CONFIG=0``; bring-up 89,243
+    cells, 13,003 flops, 38 macros, +322.6 ps), from 194,928 cells before the first attempt
+    and 101,239 after it. It is still past the 40,000 cells beyond which a unit is laid out
+    alone. What remains is flop arrays each under the 4,096-bit macro threshold: the length
+    buffer (2,560 flops), the request records between S1 and S3 (1,356), the lanes' beat
+    FIFOs (1,240), the first codes (870), the code-length code builder (1,871).
   * Its latency rose with the merge and the shared header packer ahead of the lanes' beats:
-    967 cycles for a 128-bin block (847 before), 1,720 worst (1,553), within the 4 KiB
-    dynamic compress budget (``test_top_compress_latency_4k_dynamic``).
+    969 cycles for a 128-bin block (847 before the first attempt), 1,654 worst (1,553),
+    within the 4 KiB dynamic compress budget (``test_top_compress_latency_4k_dynamic``).
   * The tree's window of queue-B weights and the run merger are new and tested through the
     builder bench and the top-level dynamic tests only; a bug of that kind was caught only by
     ``hb_test_hold``. With seed 202 instead of its fixed seed, ``hb_test_hold`` fails on this

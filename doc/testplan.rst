@@ -757,11 +757,14 @@ Test                                     Checks                                 
                                          model
 ``test_top_zstd[*-mixed_formats]``       Zstandard jobs among zlib and gzip jobs                      pass
 ``test_top_zstd_gather``                 a format-3 job whose source is a gather list                 pass
-``test_top_zstd[*-compressed*]``         frames with compressed blocks and their errors: each job's   xfail
-                                         UNSUPPORTED answer checked in full
-``test_top_zstd[cfg0-large]``            far matches past 32 KiB (compressed blocks)                  xfail
+``test_top_zstd[*-compressed*]``         frames with compressed blocks (package levels, the zstd      pass
+                                         tool, text, zeros, treeless, four-stream and RLE-mode
+                                         frames) and every error class inside them: records and
+                                         outputs against the model
+``test_top_zstd[cfg0-large]``            far matches past 32 KiB: ZSTD_HISTORY (history read-back not xfail
+                                         built)
 ``test_top_zstd_rate``                   output bytes a cycle per lane, zstd level 3 of the 512 KiB   xfail
-                                         mix, both lanes busy (design aim 4)
+                                         mix, both lanes busy (design aim 4): ZSTD_HISTORY
 ======================================== ============================================================ ======
 
 Review findings, soak and sign-off
@@ -809,10 +812,47 @@ Test                                     Checks                                 
                                          answered with its own value
 ``test_rdma[*-rd_test_abort_held]``      an abort while a beat is held: no beat of an aborted range   pass
                                          after it
-``test_top_soak[*]``                     seeded random mix over every queue with random classes and   pass
-                                         weights, latency, out-of-order reads and back-pressure,
-                                         poisoned destinations; three seeds (three longer under make
-                                         test-long)
+``test_top_soak[*]``                     seeded random mix over every queue with classes and weights  pass
+                                         2 to 15: compress of every coding, level, lane count, prime
+                                         and format, decompress, stateful chains, gather lists, nops
+                                         and aborts; latency, out-of-order reads with R beats
+                                         interleaved across IDs, back-pressure; outstanding counts;
+                                         three seeds in make test, four of 2,000 jobs under make
+                                         test-long (not run this release)
+every top-level test                     host-memory guard (dv/tb/amp_mem_guard.py): destination      pass
+                                         poisoned before each job; every byte of [dst, dst +
+                                         produced) written, nothing past produced or after the record
+                                         (multi-segment compress excepted past produced);
+                                         context-record and trace-ring writes inside their own places
+``test_top_err_matrix[*]``               AXI error matrix: twelve requesters x SLVERR/DECERR x first, xfail
+                                         middle and last beat, both configurations; consumed,
+                                         produced and checksum against the model's partial answer;
+                                         one case a requester and configuration in make test, the
+                                         rest under make test-long (not run)
+``test_top_abort_matrix[*]``             aborts of five job kinds in their phases (queued, reads,     pass
+                                         writes, move, unfetched), both configurations; ten in make
+                                         test
+``test_top_axi_limits[*]``               outstanding limits reached and never passed at the AXI port: xfail
+                                         32 writes (server) and 4 (bring-up) pass; reads reach 54 of
+                                         64 and 7 of 8
+``test_top_inflate_bytes[*]``            stateful decompress fed one source byte a job (stored,       pass
+                                         fixed, dynamic streams), two copies in turn; bring-up stored
+                                         in make test, the rest under make test-long
+``test_top_seg4_bench[*]``               the benchmark with, on the same data in one run, lanes=1 and pass
+                                         lanes=4 prime=32K sizes (3% rule); nothing past produced
+``test_top_seg4_random[*]``              random data on four lanes, huff=auto, every block stored,    pass
+                                         rate as a figure
+``test_top_seg4_held_overflow[*]``       compressible head, incompressible tail: later segments       pass
+                                         larger than the on-chip hold
+``test_top_seg4_back_to_back``           two four-lane jobs on one queue posted together; nothing     pass
+                                         past produced
+``test_top_seg4_jobs_behind[*]``         stored or auto-on-random four-lane job with jobs of every    pass
+                                         coding behind it, and a dynamic one with stored jobs behind
+``test_top_seg4_stop[*]``                abort or SLVERR while every lane holds encoded bytes:        pass
+                                         record, a prefix-valid partial stream, reads and writes end,
+                                         IDs reused, the queue continues
+``test_top_seg4_small_jobs[*]``          64 KiB and 4 KiB jobs over 16 queues, four at once:          pass
+                                         aggregate input bytes a cycle (design aim 28) as a figure
 ``make formal``                          the arbiter, credit-counter, FIFO and read-DMA ID proofs     pass
                                          with their covers and time-outs; ``test_chk_faults`` shows
                                          the same properties fire in simulation
@@ -1002,5 +1042,6 @@ Not yet covered
 * The driver's memory-mapped hooks (``amp_cde_mmio_bus()``): compiled, run by no test; no
   test waits on the MSI through the driver.
 * Gather: DECERR on a list, an abort during a gather job, and the rate with short elements.
-* The Zstandard frame walk's compressed blocks (not built), the soak's stateful chains, gather
-  jobs and aborts, and a trace event lost to a full holding register.
+* Zstandard history read-back past 32 KiB (not built); the Zstandard table units and block
+  decoder have no unit bench (the top-level Zstandard sets exercise them); a trace event lost
+  to a full holding register.

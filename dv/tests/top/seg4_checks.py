@@ -3,21 +3,19 @@ check that a multi-segment job writes nothing past its produced bytes.
 
 The destination rule of those tests is the one the four-lane work asks for: nothing written
 outside ``[dst, dst + cap)`` (the data scoreboard and TcSeg4Jobs fail on that in every case),
-and nothing written at or past ``dst + produced``. The second holds for a job of one segment
-in this release (TcSeg4Jobs fails on it), but not for a job of several: the placement of this
-release stages every segment after the first in the destination at its staging base and moves
-it into place (doc/units/segment_scheduler.rst, "Output placement"; doc/descriptors.rst says
-software must not expect the space past produced untouched), so the staged copies stay past
-produced. Held on chip, segment output that fits the lane's storage is written once, at its
-final address; only what does not fit is staged.
+and nothing written at or past ``dst + produced``. Segment output is held on chip
+(doc/units/segment_scheduler.rst, "Output hold"): a later segment's bytes wait in its lane's
+hold and are written once, at their final address, when the sizes before them are known; only
+a segment whose output outgrows the hold is staged in the destination and moved, and its
+staged copy stays past produced (doc/descriptors.rst says software must not expect the space
+past produced untouched).
 
-``STAGED_IN_DST`` states this release's placement. While it is true, a test of a job whose
-segments all fit the on-chip storage runs with ``xfail_staged``: every other check of the run
-must pass, and the test then fails with ``WrotePastProduced`` (its expected failure) when the
-guard saw writes past produced. Once segment output is held on chip it is set to false and the
-same tests must pass; a test that passes while it is still true fails (strict), so the mark
-never outlives the placement. Tests whose later segments overflow the storage (incompressible
-data) do not make this check: their staged bytes are part of the scheme.
+``STAGED_IN_DST`` states the placement: false with the output hold. While it was true (the
+placement before the hold staged every later segment), the tests of jobs whose segments all
+fit on chip ran with ``xfail_staged``: every other check had to pass, and the test then failed
+with ``WrotePastProduced``. With it false the same tests must pass. Tests whose later segments
+overflow the storage (incompressible data) do not make this check: their staged bytes are part
+of the scheme.
 """
 
 import json
@@ -26,7 +24,7 @@ import pytest
 
 import amp_sim
 
-STAGED_IN_DST = True
+STAGED_IN_DST = False
 
 
 class WrotePastProduced(AssertionError):
