@@ -9,7 +9,10 @@ rules of the specification:
   8``, 0 for these codes; ``produced`` at most the model's output; the bytes produced are the
   model's output up to there (bytes of write bursts that took an error response are not in
   memory and are not compared); ``checksum`` is the Adler-32 (zlib) or CRC-32 of the bytes
-  produced, for a stateful job the running checksum of the stream's output so far;
+  produced, for a stateful job the running checksum of the stream's output so far; for a
+  Zstandard job (doc/descriptors.rst, "Zstandard frames") the low 32 bits of XXH64 of the last
+  frame whose content was complete, ``0x51D8E999`` (XXH64 of no bytes) when none was (these
+  tests' Zstandard sources hold one frame, so the whole output when every byte was produced);
 * compress (doc/units/segment_scheduler.rst, "Result fields of a whole job"): ``consumed`` is
   0 after a read error or an abort and ``src_len`` after a write error; after a write error
   the whole source was read, so ``checksum`` is the model's; after a read error or an abort
@@ -23,6 +26,7 @@ import zlib
 
 from ampmodel.checksum import adler32, crc32
 from ampmodel.records import ErrCode, Format, Opcode
+from ampmodel.zstd import content_checksum
 
 READ_CODES = (ErrCode.RD_SLVERR, ErrCode.RD_DECERR, ErrCode.GATHER_LIST, ErrCode.ABORTED)
 WRITE_CODES = (ErrCode.WR_SLVERR, ErrCode.WR_DECERR)
@@ -82,6 +86,15 @@ class AmpPartial:
             if bad is not None:
                 out.append(f"byte {bad} of the {produced} produced is 0x{got[bad]:02x}, the "
                            f"model's 0x{want[bad]:02x}")
+            if fmt == Format.ZSTD:
+                allowed = {content_checksum(b"")}
+                if produced == len(self.model_out):
+                    allowed.add(content_checksum(self.model_out))
+                if not nothing and rec["checksum"] not in allowed:
+                    out.append(f"checksum 0x{rec['checksum']:08x}, want one of "
+                               f"{sorted(hex(c) for c in allowed)} (XXH64 of a complete "
+                               f"frame, or of none)")
+                return out
             cksum = _cksum(fmt, self.prior + want)
             if not nothing and rec["checksum"] != cksum:
                 out.append(f"checksum 0x{rec['checksum']:08x}, want 0x{cksum:08x} (of the "
