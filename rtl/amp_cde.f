@@ -56,6 +56,10 @@ rtl/inflate/amp_zstd_huf_dec.sv
 rtl/inflate/amp_zstd_wdec.sv
 rtl/inflate/amp_zstd_seq.sv
 rtl/inflate/amp_zstd_exec.sv
+rtl/inflate/amp_zstd_blk_ram.sv
+rtl/inflate/amp_zstd_lit_hdr.sv
+rtl/inflate/amp_zstd_blk_walk.sv
+rtl/inflate/amp_zstd_seq_walk.sv
 rtl/inflate/amp_zstd_blk.sv
 rtl/inflate/amp_zstd_frame.sv
 rtl/inflate/amp_zstd_ncount.sv

@@ -255,10 +255,19 @@ Units (``rtl/inflate/``):
 ======================= ===================================================================
 Module                  Work
 ======================= ===================================================================
-``amp_zstd_blk``        block control: the block copied into the block RAM, the literals
+``amp_zstd_blk``        the block decoder's sub-units and their connections: the forward
+                        window and backward window 0 shared by the two walks below
+``amp_zstd_blk_walk``   block walk: the block copied into the block RAM, the literals
                         section header, the tree description's header and direct weights,
-                        the jump table, the sequences section header and modes, the order
-                        of the table builds, the block RAM's port arbiter, the errors
+                        the jump table, the streams' start and end, the hand-off to the
+                        sequences walk, the block's end and errors (the error offset)
+``amp_zstd_lit_hdr``    the literals section header's fields and the jump table's sum at the
+                        forward window's view (combinational)
+``amp_zstd_seq_walk``   sequences walk: the sequences section header and modes, the order of
+                        the table builds and the table unit's request (also taken for the
+                        tree description's FSE-coded weights), the frame's sequence-table
+                        state, the sequence decoder's and executor's start
+``amp_zstd_blk_ram``    the block RAM and the literal RAM with their port arbiters
 ``amp_zstd_fwd``        forward window on the block RAM: 128 bits from any bit position
 ``amp_zstd_bwd``        backward bit window on the block RAM (four: one per literal stream;
                         the first also reads the weight stream and the sequence bitstream)
@@ -324,8 +333,9 @@ may go below 0 (the weights stream's end rule); the window is then 0. ``nopad_o`
 words (256 bits) and asks for the next lower word as soon as the read position enters the
 lower one, so 128 bits are used before a refill is needed.
 
-Block walk (``amp_zstd_blk``), in stream order; each check at the offset given in
-``doc/descriptors.rst``:
+Block walk (``amp_zstd_blk_walk`` for steps 1 to 3, ``amp_zstd_seq_walk`` for steps 4 and 5,
+started in the cycle the literals section ends, so the walk takes the same cycles as one state
+machine), in stream order; each check at the offset given in ``doc/descriptors.rst``:
 
 1. Copy-in: ``Block_Size`` bytes from the bit buffer, one 16-byte word a cycle (``INPUT_END``
    when the source ends first: nothing of the block is written).

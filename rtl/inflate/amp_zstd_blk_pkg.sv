@@ -14,6 +14,8 @@ package amp_zstd_blk_pkg;
   localparam int unsigned BlkWords = 8192;
   localparam int unsigned BlkWordW = 13;
   localparam int unsigned BlkDataW = BlkWordBytes * 8;
+  // A walk position in block bytes, with room for the sums of header fields past the end
+  localparam int unsigned BlkPosW = BlkByteW + 2;
   // Signed bit counts of a backward window (bits left may go a few bits below 0)
   localparam int unsigned BwdLeftW = BlkBitW + 1;
   // Literal RAM: a stream of a four-stream section starts at word 2048 * stream
