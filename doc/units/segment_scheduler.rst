@@ -97,10 +97,10 @@ it in the queue manager's dispatch order wait with it.
   is written after the result. A stopped job's last segment gets its trailer level at once
   (its stream is not valid and the job reports the error).
 * Result. ``err_code``: ErrAborted after a queue abort, else the first error in stream order,
-  else ErrNone. ``consumed``: ``N``, or 0 after an abort or a read error. ``produced``: the
-  final stream length (the sum of the final segments' bytes). ``checksum``: the combined
-  Adler-32 (zlib) or CRC-32 (raw, gzip). The result joins the done arbiter beside the lanes'
-  and the immediate results.
+  else ErrNone. ``consumed``: ``N``, or 0 after an abort or a read error (a segment's or a
+  move's). ``produced``: the final stream length (the sum of the final segments' bytes).
+  ``checksum``: the combined Adler-32 (zlib) or CRC-32 (raw, gzip). The result joins the
+  done arbiter beside the lanes' and the immediate results.
 
 Output placement
 ----------------
@@ -390,8 +390,9 @@ Scheduler function
 Result fields of a whole job: ``err_code`` in priority ErrAborted, the read error (ErrRdSlverr, ErrRdDecerr),
 the write error (ErrOutOverflow, ErrWrSlverr, ErrWrDecerr), else ErrNone; ``consumed`` is
 ``src_len`` (also after a write error or an overflow, which drop output, not input; 0 after an
-abort or a read error); ``produced`` is the write DMA's ``done_bytes``; ``checksum`` is the
-Adler-32 for zlib and the CRC-32 for raw and gzip; ``err_bit_offset`` is 0.
+abort or a read error, whether the feeder's read or the encoder's re-read of a stored block's
+source under ``huff = auto`` took it); ``produced`` is the write DMA's ``done_bytes``;
+``checksum`` is the Adler-32 for zlib and the CRC-32 for raw and gzip; ``err_bit_offset`` is 0.
 
 Abort. ``job.abort_valid`` with queue ``q`` marks every lane whose job belongs to ``q`` as
 aborted (and an immediate result of ``q``). The mark is a level that the lane's feeder sees: it

@@ -147,6 +147,7 @@ module amp_seg_sched #(
   logic            [NumLanes-1:0]               res_valid_q;
   logic            [NumLanes-1:0]               res_taken;
   logic            [NumLanes-1:0]               aborted_q;
+  logic            [NumLanes-1:0]               enc_rd_err;
   logic            [NumLanes-1:0][NumUnits-1:0] fork_q;
   amp_seg_t        [NumLanes-1:0]               seg_q;
   amp_job_result_t [NumLanes-1:0]               res_q;
@@ -234,8 +235,11 @@ module amp_seg_sched #(
         res_d[l].err_code = enc_done_err_i[l];
       end
       // A write error or an overflow drops output, not input: the whole source was read.
-      // An abort or a read error cuts the input short, and then nothing counts as consumed.
-      res_d[l].consumed = (aborted_q[l] || (fd_err_i[l] != ErrNone)) ? '0 : seg_q[l].seg_len;
+      // An abort or a read error (the feeder's, or the encoder's re-read of a stored block)
+      // cuts the input short, and then nothing counts as consumed.
+      enc_rd_err[l] = (enc_done_err_i[l] == ErrRdSlverr) || (enc_done_err_i[l] == ErrRdDecerr);
+      res_d[l].consumed = (aborted_q[l] || (fd_err_i[l] != ErrNone) || enc_rd_err[l]) ?
+                          '0 : seg_q[l].seg_len;
     end
 
     always_ff @(posedge clk_i) begin

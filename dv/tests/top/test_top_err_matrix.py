@@ -35,10 +35,9 @@ SHORT_BURSTS = {"msi": (1, 1), "trace": (1, 2), "cmpl": (1, 2), "desc": (2, 4)}
 XFAIL = {
     "ctx_save": "a first job whose context save takes a write error completes WR_* but leaves "
                 "its record open: the next middle job decodes instead of CTX_INVALID",
-    "move": "after a move's read error the record's produced counts the moved segment's "
-            "bytes, which were never written to the destination",
-    "cmp_reread": "an encoder re-read error ends the job RD_* with consumed = src_len, not 0 "
-                  "as after a read error",
+    "move": "the second segment of the two-segment job fits its lane's output hold and is "
+            "written in place, so no move reads the staging area: the move's read error is "
+            "taken 0 times and the job completes without error",
     "msi": "an MSI write error sets QSTATUS.FAULT and the queue stops (the integration "
            "guide: the queue continues)",
     "inf_dst": "after a destination write error an inflate job's checksum is that of its "
