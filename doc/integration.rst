@@ -216,3 +216,51 @@ path between two stages of a chain is bounded to 20% of the core period. RAMs la
 4,096 bits map to the ASAP7 memory macros through ``amp_ram_1p`` and ``amp_ram_2p`` when
 ``AMP_ASAP7_MACROS`` is defined, as the flow settings do; a simulation of that mapping takes
 the macro models in ``dv/models/amp_macro_models.f`` (``doc/units/common_cells.rst``).
+
+Cells, flops and macros
+-----------------------
+
+The server configuration's last whole synthesis (``make synth SYNTH_TOP=amp_cde_top CONFIG=0``
+with ``SYNTH_HIERARCHICAL=1`` in the environment, before placement, about 2 hours 20 minutes on
+8 cores) per unit instance, standard cells and macros counted apart (``rf`` is
+``fakeregfile_``, ``ram`` is ``fakeram7_``; area includes the macros). It was run on the RTL of
+the release before this one, with the server match lane's output FIFO in RAM; the units changed
+since (the Huffman table builder, the inflate lane, the Zstandard decoder, the output hold, the
+read DMA, the debug unit, the reset stages) have their own figures in their unit pages, or
+none where their synthesis did not finish (``doc/known_issues.rst``, "Timing and layout").
+
+================================== ========= ======= ======== ====================================
+Unit (each instance)               Cells     Flops   um2      Macros
+================================== ========= ======= ======== ====================================
+queue manager                         91,189  13,954   14,633 2 rf128x64, 16 rf32x46, 2 rf64x64
+read DMA                             188,805  29,400   30,329 16 rf128x64
+write DMA                            147,577  24,454   22,957 10 rf128x64
+register block                         2,973     783      494 none
+debug unit                           143,401  12,081   17,659 4 rf128x64
+segment scheduler, job layer          30,196   3,878    4,061 none
+Huffman table builder                207,603  30,411   33,478 19 rf128x64
+match-search lane (x4)               138,326  13,733   52,677 128 rf128x64, 5 rf32x46
+token buffer (x4)                     57,328   8,725   56,313 16 ram256x256, 16 rf128x64
+encoder (x4)                         109,056  11,796   15,583 8 rf128x64
+feeder (x4)                           23,738   1,925    3,213 none
+gather translator, compress (x4)      42,256   5,352    5,515 none
+gather job table, compress            19,696   1,112    2,161 none
+compress path glue                     5,612     252      625 none
+inflate lane, copy engine (x2)       166,872  14,790   33,221 8 ram256x32, 32 rf128x64, 6 rf32x46, 4 rf64x64
+gather translator, inflate (x2)       21,128   2,676    2,757 none
+gather job table, inflate              9,205   1,082    1,121 none
+top glue, reset synchronizers          1,924     398      287 none
+whole top                          2,705,981 318,861  732,949 861
+================================== ========= ======= ======== ====================================
+
+RAM macros of that run by type: 723 ``fakeregfile_128x64``, 64 ``fakeram7_256x256``, 48
+``fakeregfile_32x46``, 16 ``fakeram7_256x32``, 10 ``fakeregfile_64x64`` (861; design aim 800).
+This release adds, counted from the RAM wrapper's shape rule and not from a synthesis report:
+the output holds (16 ``fakeram7_256x256`` a compression lane in the server configuration, 64 in
+all) and the Zstandard block decoder (180 macros an inflate lane, 128 of them ``fakeram7_64x21``
+for the four Huffman table copies). The bring-up configuration has not been synthesized as a
+whole on this release's RTL; its units' figures from ``make synth SYNTH_TOP=<unit> CONFIG=1``
+are in the unit pages (for example the match lane 41,085 cells, the queue manager 56,694, the
+Huffman table builder 89,243, the segment scheduler 21,581, the debug unit 34,100, the gather
+translator 12,571, the register block 2,765), and no unit has been through ``make pnr`` to its
+end (``doc/known_issues.rst``).

@@ -223,14 +223,26 @@ Zstandard frames: compressed blocks         Built (``doc/units/zstd_decoder.rst`
                                             as the reference model answers it. Storage is 180
                                             RAM macros a lane by the wrapper's shape rule (128
                                             of them for the four Huffman table copies, each 32
-                                            ``fakeram7_64x21``), not synthesized.
-                                            ``amp_zstd_blk`` has 1,150 lines, past the coding
-                                            standard's 600: not split yet. A new Huffman table
-                                            takes 2,048 cycles (one entry a cycle); the
-                                            predefined FSE tables 107, 124 and 68 cycles.
-                                            Zstandard jobs raise no symbol or block debug
-                                            events, and the block hold does not stop between
-                                            Zstandard blocks.
+                                            ``fakeram7_64x21``), not synthesized. The block
+                                            decoder is split into ``amp_zstd_blk``
+                                            (connections), ``amp_zstd_blk_walk``,
+                                            ``amp_zstd_seq_walk``, ``amp_zstd_lit_hdr`` and
+                                            ``amp_zstd_blk_ram`` (at most 602 lines a file);
+                                            no equivalence proof against the one-module
+                                            version was run, the top-level Zstandard tests
+                                            give the same results. A new Huffman table takes
+                                            2,048 cycles (one entry a cycle); the predefined
+                                            FSE tables 107, 124 and 68 cycles. Paths that may
+                                            not fit one 500 MHz stage, read from the logic,
+                                            not timed: the Huffman table output through the
+                                            window shift into the next table address, the
+                                            sequence decoder's chained extra-bit fields, the
+                                            executor's one-cycle checks, the backward window's
+                                            256-to-64-bit shift, and the FSE table unit's
+                                            advance from its window (about 820 ps in its own
+                                            synthesis). Zstandard jobs raise no symbol or
+                                            block debug events, and the block hold does not
+                                            stop between Zstandard blocks.
 Multi-segment staging bytes                 A multi-segment compress job leaves its staged
                                             segments' bytes in ``[dst + produced, dst + cap)``
                                             after the moves (``doc/descriptors.rst`` says so);
@@ -315,14 +327,16 @@ Test                                                Reason
                                                     so the next middle job of the stream
                                                     decodes instead of being answered
                                                     CTX_INVALID.
-``test_top_err_matrix[*-move-*]``                   xfail: after a read error on a segment
-                                                    move, the record's produced counts the
-                                                    moved segment's bytes, which were never
-                                                    written.
-``test_top_err_matrix[*-cmp_reread-*]``             xfail: an encoder re-read error (stored
-                                                    block) ends the job RD_* with consumed =
-                                                    src_len, where the segment scheduler's page
-                                                    says 0 after a read error.
+``test_top_err_matrix[*-move-*]``                   xfail (the test no longer reaches its
+                                                    case): with the output hold the two-segment
+                                                    job's second segment fits its hold and is
+                                                    written in place, so no move runs and the
+                                                    move's read error is never taken ("taken 0
+                                                    times"); the test needs a segment that
+                                                    outgrows its hold. The finding it made
+                                                    before the hold still stands, unreached:
+                                                    after a failed move, produced counts bytes
+                                                    that were never written.
 ``test_top_err_matrix[*-msi-*]``                    xfail: an MSI write error sets
                                                     QSTATUS.FAULT and the queue stops; the
                                                     integration guide says the queue continues
@@ -590,6 +604,29 @@ Timing and layout
 Verification and build
 ----------------------
 
+* Tests of this release not yet run: the ``make test-long`` sets added in it (the soak's
+  four seeds of 2,000 jobs, the error and abort matrices' other cases, the every-byte stateful
+  runs of the fixed and dynamic streams, the 512 KiB four-lane benchmark, random-data and
+  overflow runs and the long small-jobs run, on the tree with the output hold). The
+  outstanding-limit counter (``dv/tb/amp_axi_limits.py``) runs in the soak and the limit
+  tests only.
+* The specification gives no checksum for a compress job ended by a read error or an abort:
+  one-segment jobs are checked to carry the checksum of some prefix of the source,
+  multi-segment jobs are not checked; a job aborted before it produced anything and a
+  ``CTX_INVALID`` record have their checksum left uncompared. Which job of a context record made
+  a given record write is not decided by the host-memory guard (the stateful tests check the
+  record's contents).
+* Found by the four-lane stop tests on the tree before the output hold and not checked again
+  after it: a stopped multi-segment job (abort, read error) reported ``produced`` 0 although
+  segment 0 had written a valid partial stream in place (the scheduler page's result rule
+  counts the final segments' bytes; the test accepts both); a read error in one segment did
+  not stop the other lanes, which read on until the failing segment ended (74,688 more source
+  bytes; the page's rule, but wasted reads); lane 3's reads lagged the others' (33 KB of its 57
+  KB when the other three had requested all of theirs).
+* The many-small-jobs aggregate (64 KiB and 4 KiB jobs over 16 queues, lanes = 1, all four
+  lanes busy) misses its design aim of 28 B/cycle: 16.86 B/cycle on 96 jobs (``make
+  test-long``, ``test_top_seg4_small_jobs[long]``) and 14.19 on 40 (``make test``), measured
+  before the output hold; four jobs ran at once for 29% of the cycles.
 * The debug unit's tests (``test_top_dbg.py``): a counter wrap is reached only through the
   preload (a PERF_CNT write), not by counting; the job trace ring is not tested with a full
   record FIFO (DROPS), with a write error on the ring, or with two jobs completing in one

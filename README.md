@@ -60,15 +60,18 @@ write. The top module is `amp_cde_top` (`rtl/top/amp_cde_top.sv`).
 Features of this release: raw Deflate, zlib and gzip in both directions; compression with
 stored, fixed, dynamic and auto coding (the cheapest of the three by exact bit cost, block by
 block), levels fast (greedy) and default (one-position lazy evaluation), jobs over 64 KiB
-split into primed segments on up to four lanes (staged in the destination and moved into
-place, checksums combined in hardware), smaller jobs whole to free lanes; a shared Huffman
+split into primed segments on up to four lanes (a weighted split, each later segment's
+output held on chip in its lane's output hold and written once at its final address, staged
+in the destination and moved only when it outgrows the hold; checksums combined in hardware),
+smaller jobs whole to free lanes; a shared Huffman
 table builder (sorted runs merged from a RAM, length-limited canonical codes, code-length
 run-length coding, exact costs); inflate of stored, fixed and dynamic blocks with every error
-class and the bit offset of the first bad symbol; Zstandard frame decompression in part
-(format 3: frames, skippable frames, raw and RLE blocks, the XXH64 content checksum and every
-frame and block header error; a compressed block, which real compressors write for
-compressible data, is answered `UNSUPPORTED`: the literals and sequences sections are not
-built); 64 rings in two classes with weighted round robin by descriptors, per-queue cache
+class and the bit offset of the first bad symbol; Zstandard frame decompression (format 3:
+frames, skippable frames, raw, RLE and compressed blocks with Huffman literals in one or four
+streams decoded side by side and FSE-coded sequences executed on the copy engine, the XXH64
+content checksum and every frame, block, literals and sequences error; a match offset past
+the lane's 32 KiB history is answered `ZSTD_HISTORY`: reading history back from the
+destination is not built); 64 rings in two classes with weighted round robin by descriptors, per-queue cache
 caps, nop fences, enable, drain and abort, a faulted queue holding its jobs; message-signaled
 completions after the last write response; stateful decompress (first, middle and last jobs
 through a context record in host memory); the debug and performance unit (counters with
@@ -79,8 +82,10 @@ the debug window while halted); source gather (a translator per source requester
 descriptor's gather list); per-queue ring, doorbell and MSI state in RAM words; a read cap per
 inflate lane; AxCACHE and AxPROT set by a register; the register map in SystemRDL with the C
 header and IP-XACT generated from it; a C driver (`sw/`), which the driver tests run as a
-client of the simulated block. Not built: Zstandard compressed blocks, and the counting of
-blocks by coding for segments whose coding the descriptor fixes (`doc/known_issues.rst`).
+client of the simulated block. Not built: Zstandard history past 32 KiB, the table builder's
+two symbols a cycle, the two-entry job table, stored blocks from the lane's history, and the
+counting of blocks by coding for segments whose coding the descriptor fixes
+(`doc/known_issues.rst`).
 
 What the block does, unit by unit, is in `doc/architecture.rst` and `doc/units/`; the
 descriptor and completion record in `doc/descriptors.rst`; the register map in
@@ -96,27 +101,32 @@ mutant builds). `.ci/run` installs the Debian packages and the pinned Python pac
 (`dv/requirements.txt`, into `build/venv`) and runs make lint, elab, formal, test, coverage
 and mutants.
 
-Put one file through the simulated block (the default input is a generated text-and-binary
-case; the result goes to `build/run/`):
+Put one file through the simulated block (a bare `make run` compresses a generated text
+case, gzip, level fast, `huff=auto`, one lane, 100-cycle memory):
 
 ```
-make run OP=compress FMT=gzip LEVEL=fast HUFF=fixed LANES=1 PRIME=0 IN=myfile OUT=myfile.gz
+make run
+make run OP=compress FMT=gzip LEVEL=fast HUFF=auto LANES=1 PRIME=0 IN=myfile OUT=myfile.gz
+make run IN=mix512k.bin LANES=4 PRIME=8192 HUFF=dynamic LATENCY=200 RUN=bench
 make run OP=decompress FMT=zlib IN=myfile.zz OUT=myfile
 make run OP=decompress FMT=zlib IN=myfile.zz OUT=myfile CHUNK=4096
 make run OP=decompress FMT=zstd IN=myfile.zst OUT=myfile
 ```
 
-`CHUNK=n` posts the stream as stateful decompress jobs of `n` source bytes (first, middle and
-last jobs on one context record, each after the one before) and checks their outputs,
-concatenated, against Python's zlib. For every job `make run` prints the completion record as
-the block wrote it (status, error code and bit offset, consumed, produced, checksum), the bytes
-it wrote (a failed job's partial output), the cycles from its doorbell write to its completion
-record and its consumed and produced bytes per cycle; then the totals, the block's own
-counters over the jobs as read through the register port (cycles, jobs, AXI beats, and each
-lane's bytes, tokens, bank drops and blocks, or symbols and blocks), and every difference
-from the reference model or zlib that the checks found, beside the model's value. A job that
-fails, answers `UNSUPPORTED` or differs from the model is reported in the same way (the exit
-status is then 1); `OUT` holds the bytes the jobs wrote.
+Each run has its own folder, `build/run/RUN` (by default named from the job), holding its
+summary, the simulator's log (`sim.log`, whose path it prints) and, unless `OUT` names
+another file, the output; two runs of different jobs or `RUN` names never overwrite each
+other. `LATENCY=n` sets the memory's cycles from a read request to its data and from a write
+to its response. `CHUNK=n` posts the stream as stateful decompress jobs of `n` source bytes
+(first, middle and last jobs on one context record, each after the one before) and checks
+their outputs, concatenated, against Python's zlib. For every job `make run` prints the
+completion record as the block wrote it (status, error code and bit offset, consumed,
+produced, checksum, the model's value beside a field that differs), the cycles from its
+doorbell write to its completion record and its bytes per cycle; then the totals, the block's
+own counters that counted (non-zero), and every difference from the reference model or zlib
+that the checks found. A job that fails, answers `UNSUPPORTED` or differs from the model is
+reported in the same way (the exit status is then 1). A bare case name such as
+`IN=mix512k.bin` (the specification's benchmark input) is generated into `build/run/cases`.
 
 Run every test (model, unit and top level) and print the measured figures:
 
@@ -126,12 +136,14 @@ make test
 
 `make test` builds its simulations with line, branch and cover-point coverage; `make coverage`
 merges them and fails below 90% of lines or branches. The long simulations that `make test`
-leaves out for CI's time (the counters-and-trace cost on the 512 KiB benchmark and three long
-soak seeds) run under `make test-long`, once a release.
+leaves out for CI's time (the 512 KiB four-lane benchmarks, the counters-and-trace cost on
+the 512 KiB benchmark, the long soak seeds of 2,000 jobs, the rest of the error and abort
+matrices) run under `make test-long`, once a release.
 
 Other targets: `make lint`, `make elab`, `make formal` (SymbiYosys proofs and covers, one line
 a task), `make mutants` (the deliberate one-line RTL faults of `dv/mutants/mutants.tsv`, each
-on a copy of the tree), `make synth SYNTH_TOP=<module> CONFIG=<0|1>`, `make pnr`, `make ratio
+on a copy of the tree), `make synth SYNTH_TOP=<module> CONFIG=<0|1>`, `make pnr`, `make netlist`
+(the synthesized bring-up netlist from X in Icarus and one top-level test on it), `make ratio
 [CORPUS=dir] [HUFF=fixed]` (the reference model's compressed sizes beside Python's zlib levels
 1 and 6, measured in the same run), `make regs` (see the Makefile's header).
 
