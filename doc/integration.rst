@@ -182,6 +182,15 @@ whose descriptor requests it, the block writes the queue's ``MSI_DATA`` (4 bytes
 faults, doorbell overflows) and counter overflow; software reads ``IRQ_STATUS``, clears it by
 writing ones, and masks causes in ``IRQ_MASK``.
 
+An MSI write answered with SLVERR or DECERR does not stop its queue: the job's completion
+record was written (and is counted in ``QDONE_COUNT``) before the MSI was issued, and the
+queue continues with its next job. The lost MSI is reported on ``irq_o`` as
+``IRQ_STATUS.JOB_ERR`` with ``IRQ_ERR_QUEUE`` naming the queue; ``QSTATUS.FAULT`` stays 0.
+Software that sees ``JOB_ERR`` reads the queue's completion records (flags byte, bit 7)
+rather than waiting for the MSI; the block does not write the failed MSI again. A failed
+completion-record write, by contrast, faults the queue (``QSTATUS.FAULT``,
+``IRQ_STATUS.DESC_FAULT``; no MSI) until software clears the fault.
+
 Software flow
 -------------
 

@@ -212,7 +212,7 @@ Dispatch
 
   A faulted queue dispatches nothing: no slot of a queue whose ``QSTATUS.fault`` is set is
   picked, whatever raised the fault (descriptor-fetch error, unusable ``cmpl_addr``, a
-  completion-record or MSI write error). The pick reads the fault flag as it is in the pick's
+  completion-record write error; an MSI write error does not fault the queue, *Completion*). The pick reads the fault flag as it is in the pick's
   cycle, so the first cycle in which the flag reads 1 is also the first in which no slot of the
   queue is picked; a slot picked before that (in the descriptor read stage or a request
   register, at most 3 cycles ahead of the engine) still goes to its engine. The queue's slots
@@ -259,6 +259,14 @@ Completion
   and ``MSI_CTRL.enable`` are set, after the record's ``done`` returns without error a second
   command writes the 4 bytes of ``MSI_DATA`` to ``MSI_ADDR``. A record whose ``done`` reports an
   error sets the queue's fault (no MSI); ``QDONE_COUNT`` counts records written without error.
+  An MSI whose write fails (SLVERR or DECERR on its B response) neither faults nor stops the
+  queue: its job's record is already in memory with its status and counted in
+  ``QDONE_COUNT``, so the queue goes on with its next job and its next MSI. Only the
+  notification is lost, and it is reported on the wired interrupt: ``irq_job_err_o`` pulses in
+  the cycle of the MSI's ``done`` handshake with ``irq_queue_o`` naming the queue
+  (``IRQ_STATUS.JOB_ERR``, ``IRQ_ERR_QUEUE``). Software that takes that interrupt polls the
+  queue's records (flags byte, bit 7) instead of waiting for the MSI. The failed MSI is not
+  written again.
   ``irq_job_err_o`` for a record with status error pulses in the cycle of that record's
   ``done`` handshake, when ``done_err`` is OKAY: software that takes the interrupt finds the
   record in memory. A record whose own write fails raises the fault (``irq_fault_o``) instead.

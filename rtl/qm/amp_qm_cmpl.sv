@@ -5,9 +5,10 @@
 //   end_stamp the cycle of the command handshake. Each command's done report (in command
 //   order) is matched in the done FIFO: a record written without error counts in QDONE_COUNT
 //   and, when the descriptor asked for it and the queue's MSI is enabled, queues the MSI (4
-//   bytes of MSI_DATA to MSI_ADDR), which has priority at the output; a write error sets the
-//   queue's fault. The error interrupt of a record with status error pulses at that record's
-//   done report (its last write response, OKAY), never earlier.
+//   bytes of MSI_DATA to MSI_ADDR), which has priority at the output; a record write error
+//   sets the queue's fault, an MSI write error pulses the error interrupt (the queue goes on).
+//   The error interrupt of a record with status error pulses at that record's done report
+//   (its last write response, OKAY), never earlier.
 // Latency: pop (C0) to cmd_valid: 3 cycles; record done to MSI cmd_valid: 3 cycles; record
 //   done to irq_job_err_o: 0 cycles (same cycle as the done handshake).
 // Handshakes: cmpl_wr cmd then data, AXI-style; at most DoneDepth commands wait for their done
@@ -372,13 +373,15 @@ module amp_qm_cmpl #(
     msi_fifo_wr_queue  = pend_rd_ent.qnum;
     cnt_inc_valid_o    = done_fire && !pend_rd_ent.is_msi && ok;
     cnt_inc_queue_o    = pend_rd_ent.qnum;
-    fault_valid_o      = done_fire && !ok;
+    // A failed record write faults the queue. A failed MSI write does not: its record is
+    // already in memory, so the queue goes on and the loss is reported on irq_job_err_o.
+    fault_valid_o      = done_fire && !pend_rd_ent.is_msi && !ok;
     fault_queue_o      = pend_rd_ent.qnum;
     nop_done_valid_o   = done_fire && !pend_rd_ent.is_msi && pend_rd_ent.is_nop;
     nop_done_queue_o   = pend_rd_ent.qnum;
     // The error interrupt waits for the record's write response: software that takes it finds
     // the record in memory. A record whose write fails raises the queue fault instead.
-    irq_job_err_o      = done_fire && !pend_rd_ent.is_msi && pend_rd_ent.job_err && ok;
+    irq_job_err_o      = done_fire && (pend_rd_ent.is_msi ? !ok : (pend_rd_ent.job_err && ok));
     irq_queue_o        = pend_rd_ent.qnum;
   end
 

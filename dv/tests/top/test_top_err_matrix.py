@@ -39,8 +39,6 @@ XFAIL = {
             "bytes, which were never written to the destination",
     "cmp_reread": "an encoder re-read error ends the job RD_* with consumed = src_len, not 0 "
                   "as after a read error",
-    "msi": "an MSI write error sets QSTATUS.FAULT and the queue stops (the integration "
-           "guide: the queue continues)",
     "inf_dst": "after a destination write error an inflate job's checksum is that of its "
                "whole output, not of the bytes produced",
 }
