@@ -775,7 +775,13 @@ states that give ``INPUT_END`` in a stateless job) stops there, without an error
    hist_valid``); for resume 4 the replay buffer's beats (``replay_bytes``, to ``ctx_addr +
    32832``); the capture buffer's beats from the one that holds the resume point to the
    source's last (``tail_bytes``, to ``ctx_addr + R - tail_bytes``); the header (64 bytes, to
-   ``ctx_addr``), last, so the record is open only once the rest is in memory.
+   ``ctx_addr``), last, so the record is open only once the rest is in memory. A write
+   error (SLVERR or DECERR) on the history, replay or tail write closes the record: the
+   header, whose write opens only after the done of every earlier write, is then written
+   with ``open = 0`` and the owner fields alone, the job completes with that write's
+   ``WR_SLVERR`` or ``WR_DECERR``, and the next middle or last job of the stream gets
+   ``CTX_INVALID``. An error on the header write itself leaves the header in memory as it
+   was; the job still completes with ``WR_*``, which tells software that the stream is lost.
 3. The read range is drained, and the result is reported with status 0,
    ``consumed = src_len`` and the bytes written to the destination.
 

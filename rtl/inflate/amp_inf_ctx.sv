@@ -303,11 +303,16 @@ module amp_inf_ctx
     tail_fits_o = (tail_bytes <= MaxFieldBytes);
   end
 
+  // A write error on the history, replay or tail closes the record: the header, written last
+  // and only after the done of every earlier write, then carries open = 0, so the next job of
+  // the stream gets CTX_INVALID rather than decoding from a partly written record.
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       open_q <= 1'b0;
     end else if (save_start_i) begin
       open_q <= save_open_i;
+    end else if (copy_done_i && (sv_q == SvWait) && (copy_done_err_i != amp_pkg::ErrNone)) begin
+      open_q <= 1'b0;
     end
   end
 

@@ -33,8 +33,6 @@ SHORT_BURSTS = {"msi": (1, 1), "trace": (1, 2), "cmpl": (1, 2), "desc": (2, 4)}
 # Requesters whose error cases fail on this build (expected failures, each with the failure
 # that the short case showed; the long variants carry the same mark).
 XFAIL = {
-    "ctx_save": "a first job whose context save takes a write error completes WR_* but leaves "
-                "its record open: the next middle job decodes instead of CTX_INVALID",
     "move": "after a move's read error the record's produced counts the moved segment's "
             "bytes, which were never written to the destination",
     "cmp_reread": "an encoder re-read error ends the job RD_* with consumed = src_len, not 0 "
