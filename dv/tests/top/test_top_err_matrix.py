@@ -33,16 +33,20 @@ SHORT_BURSTS = {"msi": (1, 1), "trace": (1, 2), "cmpl": (1, 2), "desc": (2, 4)}
 # Requesters whose error cases fail on this build (expected failures, each with the failure
 # that the short case showed; the long variants carry the same mark).
 XFAIL = {
-    "ctx_save": "a first job whose context save takes a write error completes WR_* but leaves "
-                "its record open: the next middle job decodes instead of CTX_INVALID",
     "move": "the second segment of the two-segment job fits its lane's output hold and is "
             "written in place, so no move reads the staging area: the move's read error is "
             "taken 0 times and the job completes without error",
-    "msi": "an MSI write error sets QSTATUS.FAULT and the queue stops (the integration "
-           "guide: the queue continues)",
     "inf_dst": "after a destination write error an inflate job's checksum is that of its "
                "whole output, not of the bytes produced",
 }
+
+
+# The abort during a segment move: with the output hold the two-segment job's segments fit
+# on chip, so no move runs and the test's wait for the move's reads ends at the watchdog.
+MOVE_UNREACHED = pytest.mark.xfail(strict=True, raises=AssertionError,
+                                   reason="no move runs: the job's segments fit their lanes' "
+                                          "output holds, so the abort during a move is never "
+                                          "reached (cycle watchdog)")
 
 
 def beats_of(where: str, config: int) -> tuple:
@@ -78,7 +82,9 @@ def _abort_cases():
                 if phase == "move" and kind != "multi" \
                         or phase == "unfetched" and kind != "decompress":
                     continue
-                case = pytest.param(config, kind, phase, id=f"cfg{config}-{kind}-{phase}")
+                marks = [MOVE_UNREACHED] if (kind, phase) == ("multi", "move") else []
+                case = pytest.param(config, kind, phase, marks=marks,
+                                    id=f"cfg{config}-{kind}-{phase}")
                 (short if (config, kind, phase) in short_set else long_).append(case)
     return short, long_
 
