@@ -158,7 +158,7 @@ Identification, configuration, interrupt and cycle counter registers. Implemente
      - 0:0
      - W1C
      - 0x0
-     - A completion record with status error was written.
+     - A completion record with status error was written, or a queue's MSI write took an error response (its queue in IRQ_ERR_QUEUE; the queue continues).
    * -
      - DESC_FAULT
      - 1:1

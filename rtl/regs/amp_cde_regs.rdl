@@ -165,7 +165,8 @@ addrmap amp_global_regs {
       and not masked. Implemented by the register block; the queue manager and the
       performance unit report the events.";
     w1c_f JOB_ERR[0:0] = 0;
-    JOB_ERR->desc = "A completion record with status error was written.";
+    JOB_ERR->desc = "A completion record with status error was written, or a queue's MSI write
+      took an error response (its queue in IRQ_ERR_QUEUE; the queue continues).";
     w1c_f DESC_FAULT[1:1] = 0;
     DESC_FAULT->desc = "A descriptor fetch or completion write failed and its
       queue stopped (QSTATUS.FAULT).";
