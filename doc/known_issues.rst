@@ -321,12 +321,6 @@ Test                                                Reason
                                                     B/cycle per lane) has offsets up to 516
                                                     KiB: ZSTD_HISTORY, so the rate is not
                                                     measured.
-``test_top_err_matrix[*-ctx_save-*]``               xfail: a first job whose context save takes
-                                                    a write error completes with its WR_*
-                                                    status but leaves its context record open,
-                                                    so the next middle job of the stream
-                                                    decodes instead of being answered
-                                                    CTX_INVALID.
 ``test_top_err_matrix[*-move-*]``                   xfail (the test no longer reaches its
                                                     case): with the output hold the two-segment
                                                     job's second segment fits its hold and is
@@ -337,11 +331,12 @@ Test                                                Reason
                                                     before the hold still stands, unreached:
                                                     after a failed move, produced counts bytes
                                                     that were never written.
-``test_top_err_matrix[*-msi-*]``                    xfail: an MSI write error sets
-                                                    QSTATUS.FAULT and the queue stops; the
-                                                    integration guide says the queue continues
-                                                    (the queue manager's page says nothing of
-                                                    MSI errors).
+``test_top_abort_matrix[*-multi-move]``             xfail (the test no longer reaches its
+                                                    case): the abort is to come while a segment
+                                                    move's reads are in flight, but with the
+                                                    output hold the job's segments fit on chip
+                                                    and no move runs; the test waits for the
+                                                    move at the cycle watchdog.
 ``test_top_err_matrix[*-inf_dst-*]``                xfail: after a destination write error an
                                                     inflate job's checksum is that of its whole
                                                     output (6,000 bytes), not of the 2,016
@@ -604,6 +599,17 @@ Timing and layout
 Verification and build
 ----------------------
 
+* Error answers fixed in this release with the error matrix's cases (written before the fixes,
+  apart from the RTL): an MSI write error no longer faults its queue (the record is in memory;
+  the lost interrupt is reported as ``IRQ_STATUS.JOB_ERR`` with its queue in
+  ``IRQ_ERR_QUEUE``, which it shares with error records: there is no field of its own); a
+  context save whose history, replay or tail write fails closes the record, so the next job of
+  the stream is answered ``CTX_INVALID`` (when the header write itself fails, the header in
+  memory stays as it was: a stale open header of an earlier stream at the same address would
+  be taken by the next middle job); an encoder re-read error ends the job with consumed 0.
+  Not fixed: after a destination write error an inflate job's checksum covers its whole output
+  (the copy engine takes it before the write DMA drops the bytes after the error; a fix needs
+  an error indication on the write interface back to the requester).
 * Tests of this release not yet run: the ``make test-long`` sets added in it (the soak's
   four seeds of 2,000 jobs, the error and abort matrices' other cases, the every-byte stateful
   runs of the fixed and dynamic streams, the 512 KiB four-lane benchmark, random-data and

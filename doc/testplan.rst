@@ -829,9 +829,10 @@ every top-level test                     host-memory guard (dv/tb/amp_mem_guard.
                                          produced and checksum against the model's partial answer;
                                          one case a requester and configuration in make test, the
                                          rest under make test-long (not run)
-``test_top_abort_matrix[*]``             aborts of five job kinds in their phases (queued, reads,     pass
+``test_top_abort_matrix[*]``             aborts of five job kinds in their phases (queued, reads,     xfail
                                          writes, move, unfetched), both configurations; ten in make
-                                         test
+                                         test; the abort during a move is not reached with the output
+                                         hold (xfail)
 ``test_top_axi_limits[*]``               outstanding limits reached and never passed at the AXI port: xfail
                                          32 writes (server) and 4 (bring-up) pass; reads reach 54 of
                                          64 and 7 of 8
