@@ -167,13 +167,13 @@ SYNTH_TOP ?= $(TOP)
 synth:
 	$(MAKE) -C syn synth DESIGN=$(SYNTH_TOP) CONFIG=$(CONFIG) BUILD=$(BUILD)/synth
 
-# The bring-up configuration, unit by unit from one config.mk and unit.sdc (a repeated unit
-# once). Not laid out (doc/known_issues.rst): the two path wrappers, which have interface ports
-# and no flat wrapper; the segment scheduler, the gather translator and job table, the debug
-# unit and the register block, whose flat wrappers (amp_*_flat) have not been through make pnr
-# (the register block would also need the two-clock constraints there).
-PNR_UNITS ?= amp_qm_flat amp_rdma_flat amp_wdma_flat amp_feeder_flat amp_match_lane_flat \
-             amp_tok_buf_flat amp_huff_builder_flat amp_encoder_flat amp_inf_lane_flat
+# The bring-up configuration, unit by unit from one config.mk and unit.sdc (the register
+# block with constraint.sdc's two clocks; a repeated unit once), then syn/pnr_check.py's line a
+# unit. Not laid out: the two path wrappers, which have interface ports and no flat wrapper.
+# Runs done and missed are in doc/known_issues.rst ("Timing and layout").
+PNR_UNITS ?= amp_regs_flat amp_gather_flat amp_gather_jobs_flat amp_seg_sched_flat amp_feeder_flat \
+             amp_dbg_flat amp_match_lane_flat amp_qm_flat amp_copy_engine_flat amp_tok_buf_flat \
+             amp_encoder_flat amp_huff_builder_flat amp_rdma_flat amp_wdma_flat amp_inf_lane_flat
 pnr:
 	@set -e; for u in $(PNR_UNITS); do \
 	  $(MAKE) -C syn pnr DESIGN=$$u CONFIG=1 BUILD=$(BUILD)/pnr; \

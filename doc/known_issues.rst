@@ -285,11 +285,16 @@ Counter select area                         Each counter's event select is split
 Read DMA area                               The reorder buffer's read grant, RAM address and
                                             beat record are registered before the RAM read
                                             (one more stage), and the byte rotation is shared
-                                            by the requesters; the per-requester landing
-                                            FIFOs, held beats, response registers and
-                                            burst-order FIFOs are still flops, so the unit
-                                            stays above its former 117,000 cells (191,501
-                                            before); not synthesized on this RTL.
+                                            by the requesters: 162,722 cells, 29,247 flops, 16
+                                            macros (191,501 cells before; ``make synth
+                                            SYNTH_TOP=amp_rdma_flat CONFIG=0``), still above
+                                            the former 117,000, since the per-requester
+                                            landing FIFOs, held beats, response registers and
+                                            burst-order FIFOs are flops. Its timing got worse:
+                                            -521.7 ps (-192.5 before) on a combinational path
+                                            from ``abort_i`` through the held-beat and credit
+                                            logic to ``req_ready_o``; register to register
+                                            -20.0 ps (``doc/units/read_dma.rst``).
 =========================================== ==================================================
 
 Tests that fail or are expected to fail
@@ -509,13 +514,14 @@ Timing and layout
   which the target uses).
 * Not synthesized on this release's final RTL, so their slack and cells are those of the
   release before (below) or unknown: the inflate lane (window register, per-length decode
-  selects, registered advance owner, controller split), the Zstandard block decoder, the read
-  DMA (its added stage), the debug unit (its split select), the segment scheduler with the
-  output hold and the weighted split's start calculator, the checksum combine's two-cycle
-  steps (inside the segment scheduler), and the top with its per-unit reset stages
+  selects, registered advance owner, controller split), the Zstandard block decoder, the debug
+  unit (its split select), the output holds, and the top with its per-unit reset stages
   (``amp_rst_pipe``): every such run started during the release did not finish on the loaded
-  machine. The Huffman table builder and the two Zstandard table units were synthesized
-  (``doc/units/huffman_builder.rst``, ``doc/units/zstd_tables.rst``).
+  machine. Synthesized on it: the Huffman table builder and the two Zstandard table units
+  (``doc/units/huffman_builder.rst``, ``doc/units/zstd_tables.rst``), the read DMA (above,
+  -521.7 ps) and the segment scheduler with the hold's release logic, the weighted split's
+  start calculator and the checksum combine's two-cycle steps (``make synth
+  SYNTH_TOP=amp_seg_sched_flat CONFIG=0``: 31,736 cells, 4,359 flops, +366.5 ps).
 * Units synthesized alone on this tree (``make synth SYNTH_TOP=<wrapper> CONFIG=<0|1>``,
   before placement, server / bring-up): segment scheduler with its job layer
   (``amp_seg_sched_flat``) 28,585 cells, 3,818 flops, +395.8 ps / 21,581 cells, +462.1 ps;

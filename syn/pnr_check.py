@@ -2,13 +2,18 @@
 """Sign-off check of `make pnr`: for each unit laid out by the stock flow, no router DRC
 violation and no negative setup or hold slack (the flow itself stops on an unrouted net).
 
-Reads the flow's metric files (logs/asap7/<design>/base/*.json) under BUILD/<unit>_c<config>.
-A unit whose metrics are missing fails, as does a missing metric.
+Reads the flow's metric files (logs/asap7/<design>/base/*.json) under BUILD/<unit>_c<config>
+and prints a line a unit: cells, area (um2), utilisation, router DRC count, worst setup and
+hold slack (the flow's finish metrics, the worst over its corners: setup at the slow corner
+WC, hold at the fast corner BC, as the finish report's paths show), and the wall time of the
+flow's steps (the sum of their "Elapsed time" lines). A unit whose metrics are missing fails,
+as does a missing metric.
 
 usage: pnr_check.py BUILD CONFIG UNIT [UNIT ...]
 """
 
 import json
+import re
 import sys
 from pathlib import Path
 
@@ -20,6 +25,16 @@ def unit_metrics(work: Path, nick: str) -> dict:
     return merged
 
 
+def wall_minutes(work: Path, nick: str):
+    """Sum of the flow's step times, from the "Elapsed time: [h:]m:s" lines of its logs."""
+    total = 0.0
+    for path in (work / "logs" / "asap7" / nick / "base").glob("*.log"):
+        for m in re.finditer(r"Elapsed time: ([0-9:.]+)\[h:\]min:sec", path.read_text()):
+            parts = [float(x) for x in m.group(1).split(":")]
+            total += sum(v * 60 ** i for i, v in enumerate(reversed(parts)))
+    return total / 60 if total else None
+
+
 def worst(metrics: dict, prefix: str):
     values = [v for k, v in metrics.items() if k.startswith(prefix) and
               isinstance(v, (int, float))]
@@ -29,19 +44,27 @@ def worst(metrics: dict, prefix: str):
 def main(argv) -> int:
     build, config, units = Path(argv[1]), argv[2], argv[3:]
     failed = 0
-    print(f"{'unit':28} {'DRC':>5} {'setup WS (ps)':>14} {'hold WS (ps)':>13}  result")
+    print(f"{'unit':24} {'cells':>8} {'um2':>9} {'util':>6} {'DRC':>4} {'setup ps':>9} "
+          f"{'hold ps':>8} {'minutes':>8}  result")
     for unit in units:
         nick = f"{unit}_c{config}"
         metrics = unit_metrics(build / nick, nick)
         drc = metrics.get("detailedroute__route__drc_errors")
         setup = worst(metrics, "finish__timing__setup__ws")
         hold = worst(metrics, "finish__timing__hold__ws")
+        cells = metrics.get("finish__design__instance__count__stdcell")
+        area = metrics.get("finish__design__instance__area")
+        util = metrics.get("finish__design__instance__utilization")
+        minutes = wall_minutes(build / nick, nick)
         missing = [name for name, v in (("DRC", drc), ("setup", setup), ("hold", hold))
                    if v is None]
         ok = not missing and drc == 0 and setup >= 0 and hold >= 0
         failed += not ok
         note = "pass" if ok else ("FAIL: no metric " + ", ".join(missing) if missing else "FAIL")
-        print(f"{unit:28} {str(drc):>5} {str(setup):>14} {str(hold):>13}  {note}")
+        fmt = lambda v, f: "-" if v is None else format(v, f)  # noqa: E731
+        print(f"{unit:24} {fmt(cells, ',d'):>8} {fmt(area, ',.0f'):>9} {fmt(util, '.1%'):>6} "
+              f"{str(drc):>4} {fmt(setup, '.1f'):>9} {fmt(hold, '.1f'):>8} "
+              f"{fmt(minutes, '.0f'):>8}  {note}")
     print(f"pnr: {len(units) - failed} passed, {failed} failed")
     return 1 if failed else 0
 

@@ -360,14 +360,18 @@ Pre-placement timing at the slow corner, 500 MHz, with 400 ps of delay on every 
   received-count lookup, the 12-way read arbiter and the address select into the 16 macros in
   one cycle. The read grant is now registered before the RAM read (D0/D1 above) and the byte
   rotation is shared, one network instead of twelve. ``make synth SYNTH_TOP=amp_rdma_flat
-  CONFIG=0`` was started on this RTL but had not finished its technology mapping after more
-  than an hour on a machine shared by many builds (load above 40 on 8 cores, memory nearly
-  exhausted), so there is no figure for it yet, nor for ``CONFIG=1``. By the flop count the
-  change saves the eleven extra rotation networks (about 1,280 multiplexers each) and the
-  requesters' landing-record registers (13 flops each), and adds about 45 flops of shared
-  read-path registers: the unit is expected to stay far above the 117,000
-  cells of the earlier figure; the per-requester FIFOs and registers (landing FIFO, held beat,
-  response register, burst order FIFO) are still in flops.
+  CONFIG=0`` on this RTL (run again with the machine less loaded after the first try
+  stalled): 162,722 cells, 29,247 flops, 16 ``fakeregfile_128x64``; worst setup slack
+  -521.7 ps, total -1,495,864.6 ps. The worst paths are combinational through the unit, ``abort_i`` to
+  ``req_ready_o`` (each port with the unit SDC's 400 ps of external delay): the abort reaches
+  the requesters' ready through the held-beat and credit logic, a path the added stage did not
+  cut and that is worse than before. Register to register, an extra OpenSTA run on the same
+  netlist (``report_checks -from [all_registers -clock_pins] -to [all_registers
+  -data_pins]``; not a make target) gives -20.0 ps, from the reorder buffer's held-beat flag
+  (``u_rob.held_q``) to a requester's split address (``bst_addr_o``); input to register
+  -276.1 ps, register to output -265.6 ps. ``CONFIG=1`` was not run. The per-requester FIFOs
+  and registers (landing FIFO, held beat, response register, burst order FIFO) are still in
+  flops, so the unit stays far above the 117,000 cells of the earlier figure.
 * The write DMA (``amp_wdma_flat``) was not synthesized for this release.
 
 The bring-up configuration was not synthesized alone.

@@ -516,7 +516,13 @@ and ``mv_wr_*`` for the output mover's read and write requesters; the other port
 ``amp_seg_sched``), wires only. ``make synth SYNTH_TOP=amp_seg_sched_flat CONFIG=1``
 (bring-up configuration, same corner and constraints): 21,581 cells, 2,731 flops, no macro;
 worst setup slack +462.1 ps, total negative slack 0; ``CONFIG=0`` (server): 28,585 cells,
-3,818 flops, no macro; worst setup slack +395.8 ps, total negative slack 0.
+3,818 flops, no macro; worst setup slack +395.8 ps, total negative slack 0. Both figures are of
+the scheduler before the output hold. With the hold's release logic, the weighted split's
+start calculator and the checksum combine's two-cycle steps, ``CONFIG=0`` gives 31,736 cells,
+4,359 flops, no macro, worst setup slack +366.5 ps (the release address, ``rel_addr_o``, at
+the output port's 20% delay), total negative slack 0; ``CONFIG=1`` was not run again. The
+output holds themselves (``amp_seg_hold``, one a lane in ``amp_cmp_path``) are outside this
+wrapper and were not synthesized.
 
 Hazards and ordering
 --------------------
