@@ -175,8 +175,8 @@ PNR_UNITS ?= amp_regs_flat amp_gather_flat amp_gather_jobs_flat amp_seg_sched_fl
              amp_dbg_flat amp_match_lane_flat amp_qm_flat amp_copy_engine_flat amp_tok_buf_flat \
              amp_encoder_flat amp_huff_builder_flat amp_rdma_flat amp_wdma_flat amp_inf_lane_flat
 pnr:
-	@set -e; for u in $(PNR_UNITS); do \
-	  $(MAKE) -C syn pnr DESIGN=$$u CONFIG=1 BUILD=$(BUILD)/pnr; \
+	@for u in $(PNR_UNITS); do \
+	  $(MAKE) -C syn pnr DESIGN=$$u CONFIG=1 BUILD=$(BUILD)/pnr || echo "pnr: $$u: the flow failed"; \
 	done
 	python3 $(ROOT)/syn/pnr_check.py $(BUILD)/pnr 1 $(PNR_UNITS)
 
