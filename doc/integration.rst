@@ -271,5 +271,7 @@ for the four Huffman table copies). The bring-up configuration has not been synt
 whole on this release's RTL; its units' figures from ``make synth SYNTH_TOP=<unit> CONFIG=1``
 are in the unit pages (for example the match lane 41,085 cells, the queue manager 56,694, the
 Huffman table builder 89,243, the segment scheduler 21,581, the debug unit 34,100, the gather
-translator 12,571, the register block 2,765), and no unit has been through ``make pnr`` to its
-end (``doc/known_issues.rst``).
+translator 12,571, the register block 2,765). Of the bring-up units only the segment
+scheduler has been through ``make pnr`` to its end (routed, no DRC violation, +112.1 ps setup
+at the slow corner, +40.8 ps hold at the fast corner, 23,057 cells, on the scheduler before
+the output hold; ``doc/known_issues.rst``).

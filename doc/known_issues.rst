@@ -486,14 +486,16 @@ Timing and layout
 * Slack figures are before placement (``make synth``) unless named: no wire delay and ideal
   clocks. ``make pnr`` lays the bring-up units out one by one from one ``config.mk`` and
   ``unit.sdc`` and checks router DRC and setup and hold slack from the flow's metrics
-  (``syn/pnr_check.py``); it has not been run to its end. In this release two units went into
-  the flow in the background on a copy of the tree, on a machine shared with other builds
-  (load 40 to 50 on 8 cores): the debug unit (``amp_dbg_flat``, bring-up) was stopped after
-  about 105 minutes in global routing, and the segment scheduler (``amp_seg_sched_flat``,
-  bring-up, on the tree before the output hold) reached detailed routing (worst setup slack
-  +28.5 ps and hold +43.0 ps after global routing, utilisation 41.9%) but had not finished
-  when this release was cut; the gather translator, the gather job table, the register block
-  and the feeder were queued behind it and not reached. An earlier revision of the copy engine
+  (``syn/pnr_check.py``, a line a unit); it has not been run to its end over every unit. In
+  this release the flow ran in the background on a copy of the tree as it was before the
+  output hold, on a machine shared with other builds (load 40 to 50 on 8 cores): the segment
+  scheduler (``amp_seg_sched_flat``, bring-up) routed with no DRC violation, worst setup
+  slack +112.1 ps at the slow corner and hold +40.8 ps at the fast corner, 23,057 cells, 3,091
+  um2, 41.9% utilisation, in 182 minutes (``make pnr PNR_UNITS=amp_seg_sched_flat``; its RTL
+  has since gained the hold's release logic and the weighted split, not laid out); the debug
+  unit (``amp_dbg_flat``, bring-up) was stopped after about 105 minutes in global routing; the
+  gather translator, gather job table, register block and feeder were queued after the
+  scheduler and started too late for this release. An earlier revision of the copy engine
   was taken through the flow alone (``make -C syn pnr DESIGN=amp_copy_engine CONFIG=1``):
   after global routing +66.7 ps with no hold violation; detailed routing was stopped at 10%
   after 40 minutes with 12.5 GB of memory. Units over 40,000 cells (bring-up: the inflate

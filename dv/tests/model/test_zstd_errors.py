@@ -50,6 +50,10 @@ def test_error_case(name):
 def test_every_code_has_a_case():
     codes = {item["code"] for item in ERRORS.values()}
     wanted = {name for name in ErrCode.__members__ if name.startswith("ZSTD_")}
+    # ZSTD_HISTORY is this build's limit (a match offset past the lane's 32 KiB history,
+    # doc/descriptors.rst), not an error of the format: the model decodes such frames, and the
+    # top-level tests of far matches carry its expected failure.
+    wanted.discard("ZSTD_HISTORY")
     wanted.add("OUT_OVERFLOW")
     assert wanted <= codes, sorted(wanted - codes)
 
