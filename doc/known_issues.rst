@@ -220,29 +220,33 @@ Zstandard frames: compressed blocks         Built (``doc/units/zstd_decoder.rst`
                                             ``test_top_zstd_rate``). An error in the FSE
                                             description of the Huffman weights is answered
                                             ``ZSTD_FSE_TABLE`` at the description's byte + 1,
-                                            as the reference model answers it. Storage is 180
-                                            RAM macros a lane by the wrapper's shape rule (128
-                                            of them for the four Huffman table copies, each 32
-                                            ``fakeram7_64x21``), not synthesized. The block
-                                            decoder is split into ``amp_zstd_blk``
-                                            (connections), ``amp_zstd_blk_walk``,
-                                            ``amp_zstd_seq_walk``, ``amp_zstd_lit_hdr`` and
-                                            ``amp_zstd_blk_ram`` (at most 602 lines a file);
-                                            no equivalence proof against the one-module
-                                            version was run, the top-level Zstandard tests
-                                            give the same results. A new Huffman table takes
-                                            2,048 cycles (one entry a cycle); the predefined
-                                            FSE tables 107, 124 and 68 cycles. Paths that may
-                                            not fit one 500 MHz stage, read from the logic,
-                                            not timed: the Huffman table output through the
-                                            window shift into the next table address, the
-                                            sequence decoder's chained extra-bit fields, the
-                                            executor's one-cycle checks, the backward window's
-                                            256-to-64-bit shift, and the FSE table unit's
-                                            advance from its window (about 820 ps in its own
-                                            synthesis). Zstandard jobs raise no symbol or
-                                            block debug events, and the block hold does not
-                                            stop between Zstandard blocks.
+                                            as the reference model answers it. With it the
+                                            inflate lane has 230 RAM macros (server; 148
+                                            ``fakeram7_64x21``, most of them the four Huffman
+                                            table copies, and 32 ``fakeram7_2048x39`` for the
+                                            block and literal RAMs) and 367,646 cells, and
+                                            misses 2 ns by -484.9 ps (bring-up -741.4 ps) on
+                                            the decoder's own paths into those macros (``make
+                                            synth SYNTH_TOP=amp_inf_lane_flat``; below,
+                                            "Timing and layout"). The block decoder is split
+                                            into ``amp_zstd_blk`` (connections),
+                                            ``amp_zstd_blk_walk``, ``amp_zstd_seq_walk``,
+                                            ``amp_zstd_lit_hdr`` and ``amp_zstd_blk_ram`` (at
+                                            most 602 lines a file); no equivalence proof
+                                            against the one-module version was run, the
+                                            top-level Zstandard tests give the same results. A
+                                            new Huffman table takes 2,048 cycles (one entry a
+                                            cycle); the predefined FSE tables 107, 124 and 68
+                                            cycles. Paths that may not fit one 500 MHz stage,
+                                            read from the logic, not timed: the Huffman table
+                                            output through the window shift into the next
+                                            table address, the sequence decoder's chained
+                                            extra-bit fields, the executor's one-cycle checks,
+                                            the backward window's 256-to-64-bit shift, and the
+                                            FSE table unit's advance from its window (about
+                                            820 ps in its own synthesis). Zstandard jobs raise
+                                            no symbol or block debug events, and the block
+                                            hold does not stop between Zstandard blocks.
 Multi-segment staging bytes                 A multi-segment compress job leaves its staged
                                             segments' bytes in ``[dst + produced, dst + cap)``
                                             after the moves (``doc/descriptors.rst`` says so);
@@ -366,26 +370,32 @@ Targets
 =========================================== ==================================================
 Target (server configuration)               State
 =========================================== ==================================================
-512 KiB compress, lanes 4, >= 27 B/cycle    Missed after two attempts: best 17.22 B/cycle in
-                                            the target's set-up (lanes = 4, dynamic, fast,
-                                            prime 8 KiB, gzip, 200-cycle reads out of order
-                                            across IDs, 30,439 cycles from doorbell to record
-                                            in the release before this one, 17.17 and 30,537
-                                            in this tree;
-                                            ``make test``, ``test_top_segments_rate_512k``;
-                                            16.55 B/cycle and 31,673 cycles before the moves
-                                            overlapped). Cause
-                                            (``doc/units/segment_scheduler.rst``, "Cycle
-                                            budget of the four-lane job"): the source, priming
-                                            and moved bytes all cross the 32 B/cycle read
-                                            port, (524,288 + 24,576 + 239,362) / 32 = 24,633
-                                            cycles, a bound of 21.3 B/cycle for this scheme;
-                                            27 B/cycle would allow at most 72,512 moved bytes,
-                                            and the job moves 239,362 (81% of its 295,079-byte
-                                            output). The rest is the 4,400-cycle tail of the
-                                            lanes' last blocks (table builder, encoder at 8
-                                            tokens a cycle) before the moves can start. Lanes
-                                            = 1, fixed, prime 0: 7.71 B/cycle
+512 KiB compress, lanes 4, >= 27 B/cycle    Missed: 18.88 B/cycle in the target's set-up
+                                            (lanes = 4, dynamic, fast, prime 8 KiB, gzip,
+                                            200-cycle reads out of order across IDs; 27,772
+                                            cycles from doorbell to record, ``make test``,
+                                            ``test_top_segments_rate_512k``), with the output
+                                            hold and the weighted split of this release; 17.17
+                                            B/cycle and 30,537 cycles before them, when 81% of
+                                            the output was staged and moved across the read
+                                            port (a bound of 21.3 B/cycle for that scheme).
+                                            The bound of this scheme, worked out on the model
+                                            with this job's segment ratios (0.40 to 0.75) and
+                                            no start, tail or latency cost
+                                            (``doc/units/segment_scheduler.rst``): 24.2
+                                            B/cycle with the weighted split, 24.4 with the
+                                            best split on a 4 KiB grid, 21.1 with the equal
+                                            split; a segment's bytes can reach their final
+                                            address only once the sizes before it are known,
+                                            and what is still unplaced then crosses the 32
+                                            B/cycle write channel. What remains of the gap:
+                                            the last blocks close at the full token-buffer
+                                            size (table build and a 2,048-cycle encode after
+                                            the search), lanes idle between jobs (one-entry
+                                            job table), sizes are not taken early from the
+                                            builder's block costs. 27 is not reachable with
+                                            this scheme on four 8 B/cycle lanes. Lanes = 1,
+                                            fixed, prime 0: 7.71 B/cycle
                                             (``test_top_compress_rate_mix512k``).
 Inflate level 6, 2 lanes, >= 3 B/cycle each Met in the server configuration, 4 KiB read cap
                                             (``make test``,
@@ -448,8 +458,13 @@ within 3% of lanes = 1                      matches byte for byte: on the Calgar
                                             fast, huff = auto, 1,328,715 bytes with lanes = 4
                                             and prime 32 KiB against 1,328,830 with lanes = 1
                                             in the same run (100.0%, every file within
-                                            0.2%; ``make ratio CORPUS=<folder> SEGMENTS=1``).
-                                            No top-level run compares the two.
+                                            0.2%; ``make ratio CORPUS=<folder> SEGMENTS=1``;
+                                            100.0% with the weighted split). At the top level,
+                                            on the same data in one run: 100.18% for 256 KiB
+                                            of the mix (``make test``,
+                                            ``test_top_seg4_bench[256k]``), 99.89% for the 512
+                                            KiB benchmark before the weighted split (``make
+                                            test-long``).
 Counters and trace under 1% loss            Met on the specification's benchmarks, with every
                                             counter selected and enabled, the on-chip trace
                                             recording and the trace ring written, against both
@@ -514,16 +529,25 @@ Timing and layout
   machine, so no netlist exists. Only the Icarus compile of the cell views and macro models
   with a netlist was tried, on the segment scheduler's (it compiles with ``-gno-specify``,
   which the target uses).
-* Not synthesized on this release's final RTL, so their slack and cells are those of the
-  release before (below) or unknown: the inflate lane (window register, per-length decode
-  selects, registered advance owner, controller split), the Zstandard block decoder, the debug
-  unit (its split select), the output holds, and the top with its per-unit reset stages
-  (``amp_rst_pipe``): every such run started during the release did not finish on the loaded
-  machine. Synthesized on it: the Huffman table builder and the two Zstandard table units
-  (``doc/units/huffman_builder.rst``, ``doc/units/zstd_tables.rst``), the read DMA (above,
-  -521.7 ps) and the segment scheduler with the hold's release logic, the weighted split's
-  start calculator and the checksum combine's two-cycle steps (``make synth
-  SYNTH_TOP=amp_seg_sched_flat CONFIG=0``: 31,736 cells, 4,359 flops, +366.5 ps).
+* The inflate lane on this release's RTL (``make synth SYNTH_TOP=amp_inf_lane_flat
+  CONFIG=0`` / ``CONFIG=1``, with the Zstandard compressed-block decoder): 367,646 / 360,111
+  cells, 230 / 224 macros, worst setup slack -484.9 / -741.4 ps, total -518,619.5 /
+  -504,409.9 ps, every worst path in the Zstandard block decoder (its forward window's
+  position into the 32 block-RAM macros; the Huffman table unit's write into a stream's table
+  macros): the decoder misses 2 ns and its 128 KiB block RAM, 128 KiB literal RAM and four
+  Huffman table copies make the lane far too large to lay out (``doc/units/inflate_lane.rst``,
+  "Timing"). The Deflate decode paths that this release restructured now pass in both
+  configurations (from the decode loop +102.8 / +31.7 ps, the controller +60.1 / +116.6 ps,
+  the dynamic header +184.9 / +132.4 ps; an extra OpenSTA run on the same netlists), except
+  the bit buffer's path into the Zstandard frame layer's content count in bring-up (-99.5 ps).
+* Not synthesized on this release's final RTL: the debug unit (its split select), the output
+  holds, and the top with its per-unit reset stages (``amp_rst_pipe``): their runs did not
+  finish on the loaded machine. Synthesized on it: the inflate lane (above), the Huffman table
+  builder and the two Zstandard table units (``doc/units/huffman_builder.rst``,
+  ``doc/units/zstd_tables.rst``), the read DMA (above, -521.7 ps) and the segment scheduler
+  with the hold's release logic, the weighted split's start calculator and the checksum
+  combine's two-cycle steps (``make synth SYNTH_TOP=amp_seg_sched_flat CONFIG=0``: 31,736
+  cells, 4,359 flops, +366.5 ps).
 * Units synthesized alone on this tree (``make synth SYNTH_TOP=<wrapper> CONFIG=<0|1>``,
   before placement, server / bring-up): segment scheduler with its job layer
   (``amp_seg_sched_flat``) 28,585 cells, 3,818 flops, +395.8 ps / 21,581 cells, +462.1 ps;

@@ -520,14 +520,37 @@ What was changed for them:
 The dynamic header's two-symbol advance is unchanged: it now starts at the window register
 (no rotation before its decoders), which was the long part of its path.
 
-Not measured yet: ``make synth SYNTH_TOP=amp_inf_lane_flat`` on this RTL was started for both
-configurations but had not finished when this page was written (the synthesis of a 250,000-cell
-lane ran for more than an hour on a shared machine), so the lane's slack after these changes
-is not known; it is listed in the project's known issues until it is measured. Run on this RTL: the lane's
-unit tests (``test_inflate_lane``, ``test_inflate_fill``, both configurations) and a Yosys
-elaboration of ``amp_inf_lane_flat`` (``read_slang``, ``proc``, the latch select and ``check
--assert`` of ``syn/elab.ys``, bring-up configuration; not a make target, which reads the whole
-top).
+Measured on this RTL, with the Zstandard compressed-block decoder in the lane (``make synth
+SYNTH_TOP=amp_inf_lane_flat CONFIG=0`` and ``CONFIG=1``): the server lane 367,646 cells,
+28,009 flops, 230 macros (32 ``fakeram7_2048x39``, 148 ``fakeram7_64x21``, 32
+``fakeregfile_128x64``, 8 ``fakeram7_256x32``, 6 ``fakeregfile_32x46``, 4
+``fakeregfile_64x64``), worst setup slack -484.9 ps, total -518,619.5 ps; the bring-up lane
+360,111 cells, 26,946 flops, worst -741.4 ps, total -504,409.9 ps. Every one of those worst
+paths is in the Zstandard block decoder (``doc/units/zstd_decoder.rst``): its forward window's
+position into the address pins of the 32 block-RAM macros (server) and the Huffman table
+unit's write into the macros of a stream's table copy (bring-up), the macros' unbuffered
+fan-out before placement. The Deflate paths that these changes were for now meet 2 ns, from an
+extra OpenSTA run on the same netlists (``report_checks -from`` each unit's registers; not a
+make target), worst slack from each unit's registers, server / bring-up:
+
+=================================== ============== ==============
+From                                Server         Bring-up
+=================================== ============== ==============
+bit buffer (``u_bitbuf``)           +47.8 ps       -99.5 ps
+decode loop (``u_decode``)          +102.8 ps      +31.7 ps
+controller (``u_ctrl``)             +60.1 ps       +116.6 ps
+header parser (``u_hdr``)           +1,015.9 ps    +1,142.9 ps
+dynamic header (``u_dyn_hdr``)      +184.9 ps      +132.4 ps
+=================================== ============== ==============
+
+The bit buffer's worst paths end in the Zstandard frame layer's content count
+(``u_zstd.content_q``), in bring-up at -99.5 ps; the run reported only the worst path from
+each unit, so the bit buffer's worst path into the Deflate decoder is not known apart from it.
+Before these changes the bring-up lane's
+worst was -223.4 ps on the bit buffer's pointer into the decoder's table RAMs, and the server
+top's -772.3 ps through the decode loop into the wrap count. Also run on this RTL: the lane's
+unit tests (``test_inflate_lane``, ``test_inflate_fill``, both configurations), make lint and
+make elab, and the whole make test.
 
 Cycle cost: none in the decode loop (one literal/length symbol, with its distance or a paired
 literal, a cycle, as before); a beat reaches the window one cycle later than it reached the
@@ -539,23 +562,21 @@ bytes a cycle:
 =================================== ============== ==============
 Streams, configuration, lanes busy  Before         After
 =================================== ============== ==============
-level 6, server, both lanes         3.142 per lane not run
-level 6, server, one lane           3.76           not run
-level 6 fixed, server, both lanes   4.05 per lane  not run
-level 6 fixed, server, one lane     4.469          not run
-literal-heavy, server, both lanes   1.155 per lane not run
-literal-heavy, server, one lane     1.176          not run
-level 6, bring-up, one lane         2.92           not run
-level 6 fixed, bring-up             3.382          not run
-literal-heavy, bring-up             1.117          not run
+level 6, server, both lanes         3.142 per lane 3.142 per lane
+level 6, server, one lane           3.76           3.759
+level 6 fixed, server, both lanes   4.05 per lane  4.049 per lane
+level 6 fixed, server, one lane     4.469          4.468
+literal-heavy, server, both lanes   1.155 per lane 1.155 per lane
+literal-heavy, server, one lane     1.176          1.177
+level 6, bring-up, one lane         2.92           2.919
+level 6 fixed, bring-up             3.382          3.389
+literal-heavy, bring-up             1.117          1.117
 =================================== ============== ==============
 
 The target is 3 bytes a cycle per lane with both lanes busy (level 6, server). The "before"
 figures were measured on this page's RTL before the changes (``test_top_inflate_perf``, all
-six cases); the "after" column was not run to completion when this page was written (the
-top-level builds for it were still compiling on a shared machine). No change adds a cycle to
-the decode loop, so the rate is expected to stay within a few cycles per job of the "before"
-figures; that is not a measurement.
+six cases); the "after" column is from the release's ``make test`` on this RTL: the rates
+are unchanged to within a few cycles a job.
 
 Latency and throughput
 ----------------------

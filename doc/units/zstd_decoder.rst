@@ -508,3 +508,21 @@ inflate lane bench ``dv/tests/unit/test_inflate_lane.py`` (6 passed) and the
 elaboration check of ``make elab`` for both configurations (Yosys, 0 problems each) were run
 on this RTL. The rest of ``make test`` and ``make coverage`` were not.
 
+Synthesis of the lane with the compressed-block decoder
+-------------------------------------------------------
+
+``make synth SYNTH_TOP=amp_inf_lane_flat CONFIG=0`` (server) and ``CONFIG=1`` (bring-up), slow
+corner, 500 MHz, before placement, on the decoder before its split into five modules (the
+split moves logic between files and changes no path): the lane, with its copy engine, the
+Deflate decoder and this decoder, has 367,646 / 360,111 cells, 28,009 / 26,946 flops and 230 /
+224 RAM macros (server: 32 ``fakeram7_2048x39`` for the block and literal RAMs, 148
+``fakeram7_64x21``, most of them the four Huffman table copies, besides the Deflate decoder's
+macros); the lane before the compressed-block decoder had 249,596 cells and 44 macros
+(bring-up), so the decoder adds about 110,000 cells and 180 macros a lane. Worst setup slack
+-484.9 ps (server, total -518,619.5 ps) and -741.4 ps (bring-up, total -504,409.9 ps), both in
+this decoder: the forward window's position into the address pins of the 32 block-RAM macros
+(server) and the Huffman table unit's write into a stream's table macros (bring-up), through
+the macros' fan-out, unbuffered before placement. Not fixed: the block RAM's address and the
+table copies' writes need a registered stage per macro group, and the Huffman tables a shape
+with fewer, larger macros.
+
