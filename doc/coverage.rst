@@ -77,6 +77,27 @@ installed here; ``.ci/run`` installs them) and ``test_chk_faults`` (checker harn
 The expected failure ``test_top_errors_axi[cfg1-src-DECERR-mixed]`` is counted (its run
 failed on its precondition, the report says so).
 
+The figures of this release's ``make coverage``, on the coverage data of its ``.ci/run``'s
+``make test`` (one clone, 440 coverage files; the make test of that run had one failing
+model test, which writes no RTL coverage, ``doc/known_issues.rst``), with the two rules for
+the debug unit's constant functions added after that run and applied to the same data (the
+run's own report, before them: lines 96.0% and branches 97.8%):
+
+============================= ======================================================
+Figure (``make coverage``)    Value
+============================= ======================================================
+RTL lines (Verilator points)  96.6% (2,996 of 3,103); the debug unit 84.3%, the
+                              lowest folder
+RTL branches                  98.1% (4,298 of 4,380); the debug unit 84.6%
+Excluded points               134 (constant functions, seven rules: the debug
+                              unit's source masks and per-bit source lists added)
+Cover points                  68 of 68 hit (the checkers' cover properties, now
+                              with the Zstandard table units' and the output hold's)
+============================= ======================================================
+
+The figures of the release before this one, from four ``pytest -n 2`` parts into one
+``build/test``:
+
 ============================= ======================================================
 Figure (``make coverage``)    Value
 ============================= ======================================================

@@ -682,15 +682,21 @@ Verification and build
   they also differ for stored blocks split at 65,535 bytes and for the empty stored block that
   closes a segment. The counter tests use one dynamic segment, where both agree, so the
   difference is not tested.
-* CI time: in the ``.ci/run`` of this release's tree on a fresh clone with an empty HOME, on an
-  otherwise idle 8-core machine, ``make test`` (983 tests, coverage builds, the top-level
-  builds made at once in the background, work stealing between workers) took 14 minutes 20
-  seconds and the whole run 24 minutes 2 seconds (lint, elab, formal, test, coverage, and
-  mutants in 327 seconds), inside the half hour CI aims at. On a 2-core machine the run is
-  estimated, not measured: make test at about 60 to 80 minutes and the rest at about 30, which
-  may not finish well inside CI's 120 minutes. The top-level builds split Verilator's generated
-  functions (``--output-split-cfuncs``, ``dv/tests/top/amp_sim.py``); the top-level simulation
-  of the whole block in Verilator with cocotb runs at a few thousand cycles a second.
+* CI time: this release's ``.ci/run`` on a fresh clone with an empty HOME, on the 8-core machine
+  with two unit syntheses and a layout running beside it: lint, elab and formal passed; ``make
+  test`` (1,031 tests, coverage builds) took 33 minutes 27 seconds and failed one test,
+  ``test_zstd_errors::test_every_code_has_a_case`` (the new ``ZSTD_HISTORY`` code, a limit of this
+  build, had no case in the model's error corpus; the test now leaves build limits out), so the
+  run stopped after 39 minutes 17 seconds. That test was then run alone (74 passed), and ``make
+  coverage`` and ``make mutants`` were run in the same clone on its coverage data (coverage
+  passed; mutants passed: 27 killed, 1 equivalent, 2 waived, in 996 seconds), not as one
+  ``.ci/run``. The run's processes took 10,183 CPU seconds (``/usr/bin/time``, lint to test),
+  about 170 CPU minutes: on a 2-core machine CI would take at least about 85 minutes for those
+  targets plus coverage and mutants, so it is not shown to finish well inside CI's 120 minutes
+  there; the 2-core time itself is not measured (a 2-core run was started but stopped, as the
+  machine's load made its time meaningless). The top-level builds split Verilator's generated
+  functions (``--output-split-cfuncs``, ``dv/tests/top/amp_sim.py``); the top-level simulation of
+  the whole block in Verilator with cocotb runs at a few thousand cycles a second.
 * The token buffer's histograms have no unit test of their own: a wrong count changes the
   dynamic codes, which the top-level dynamic and auto tests compare byte for byte with the
   reference model, so they are covered there, not in isolation.

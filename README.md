@@ -150,7 +150,7 @@ on a copy of the tree), `make synth SYNTH_TOP=<module> CONFIG=<0|1>`, `make pnr`
 ## Measured results
 
 Each figure names the make target that measured it; targets are the specification's. Cycle
-figures are from the `.ci/run` of this release's tree (make test: 1,022 tests, 9 expected
+figures are from the `.ci/run` of this release's tree (make test: 1,031 tests, 9 expected
 failures; `doc/known_issues.rst` says how that run went); the synthesis figures name their
 runs and say which RTL they took (`doc/known_issues.rst`).
 
@@ -184,9 +184,9 @@ runs and say which RTL they took (`doc/known_issues.rst`).
 | random data on four lanes, 256 KiB, huff=auto (every block stored) | 10.95 B/cycle | none | `make test` (test_top_seg4_random[256k]) |
 | many small jobs: 40 jobs of 64 KiB and 4 KiB over 16 queues, lanes=1, four at once | 14.23 B/cycle aggregate | design aim 28, missed | `make test` (test_top_seg4_small_jobs[short]) |
 | AXI transactions in flight at most, with every requester busy on 1,500-cycle memory | writes 32 of 32 (bring-up 4 of 4); reads 54 of 64 (bring-up 7 of 8; an expected failure) | the limits reached | `make test` (test_top_axi_limits) |
-| RTL line and branch coverage (`rtl/`, Verilator's points), checker cover properties | lines 98.2%, branches 97.9% (2,548 of 2,595 and 3,608 of 3,684); 26 of 26 cover properties hit | 90% of each | `make coverage` |
+| RTL line and branch coverage (`rtl/`, Verilator's points), checker cover properties and cover points | lines 96.6%, branches 98.1% (2,996 of 3,103 and 4,298 of 4,380); 68 of 68 cover points hit | 90% of each | `make coverage` |
 | formal proofs with cover tasks: round-robin arbiter (64, 5, 4, 1 inputs), credit counter (every instanced size), flop FIFO, read-DMA ID rule (bring-up) | 4 proofs, 30 tasks (15 prove, 15 cover) pass | every proof and cover passes | `make formal` |
-| mutants: 30 one-line RTL faults (15 control, 15 datapath), deliberate test bugs on copies | 27 killed, 1 equivalent (eqy), 2 waived; 327 s with a shared compiler cache | each killed, or equivalent, at most two waived | `make mutants` |
+| mutants: 30 one-line RTL faults (15 control, 15 datapath), deliberate test bugs on copies | 27 killed, 1 equivalent (eqy), 2 waived; 996 s with a shared compiler cache, beside other builds | each killed, or equivalent, at most two waived | `make mutants` |
 | Huffman table builder, synthesis before placement | 95,360 cells, 13,911 flops, 31 RAM macros, +336.5 ps (bring-up 89,243 cells, 13,003 flops, 38 macros, +322.6 ps) | design aim 60,000 cells, missed after two attempts | `make synth SYNTH_TOP=amp_huff_builder_flat CONFIG=0` (`CONFIG=1`) |
 | segment scheduler, gather translator, gather job table, debug unit, register block, synthesis before placement (server) | 31,736 cells +366.5 ps (with the output hold's release logic and the weighted split); 20,073 cells +873.9 ps; 19,692 cells +877.5 ps; 101,531 cells (4 macros) +929.6 ps; 2,734 cells +1,273.0 ps | 0 | `make synth SYNTH_TOP=amp_seg_sched_flat` (`amp_gather_flat`, `amp_gather_jobs_flat`, `amp_dbg_flat`, `amp_regs_flat`) `CONFIG=0` |
 | inflate lane with the Zstandard decoder (frame layer and compressed blocks), synthesis before placement, server / bring-up | 367,646 / 360,111 cells, 230 / 224 RAM macros; worst setup slack -484.9 / -741.4 ps, all in the Zstandard block decoder (paths into its block-RAM and Huffman-table macros); the Deflate decode paths pass (decode loop +102.8 / +31.7 ps; `doc/units/inflate_lane.rst`) | 0 | `make synth SYNTH_TOP=amp_inf_lane_flat CONFIG=0` (`CONFIG=1`) |
