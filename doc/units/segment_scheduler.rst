@@ -354,7 +354,7 @@ bring-up hold was not measured.
 
 The rate figure before the hold was 16.553 B/cycle (31,673 cycles) with one move at a time,
 17.224 B/cycle (30,439 cycles) with the moves issued together (17.169 B/cycle, 30,537
-cycles, on the tree just before the hold, run in the same session as the figure after it),
+cycles, on the tree just before the hold, measured on the same machine as the figure after it),
 and is 18.873 B/cycle (27,780 cycles) with the hold and the weighted split, the same test and
 seed. The staging timeline
 above comes from one run of the same job with a monitor of the host memory's logs that is not

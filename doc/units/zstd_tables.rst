@@ -262,11 +262,10 @@ the same target (synthesized during the design): the weight RAM is the smaller c
 Verification status
 ~~~~~~~~~~~~~~~~~~~
 
-The units are to be exercised by the block decoder's tests and the top-level Zstandard tests,
-written from this page by other engineers; no test of this repository runs them yet, and the
-top level does not instance them yet. Run on this RTL: ``make lint`` (both configurations,
-which read the files but do not elaborate the units, as the top does not instance them),
-Verilator ``-Wall`` and slang on each unit as top with its checker bound (clean), the
+The units have no unit bench of their own: the top-level Zstandard tests
+(``test_top_zstd``, written from the specification apart from the RTL) exercise them through
+the block decoder, whose compressed and compressed-error sets pass in both configurations.
+Run on this RTL: ``make lint`` and ``make elab`` (both configurations), Verilator ``-Wall`` and slang on each unit as top with its checker bound (clean), the
 ``syn/elab.ys`` checks in Yosys on each unit as top (no latch, loop, undriven or multiply
 driven net), and the two syntheses above. During the design the units were compared with the
 reference model's table builds (``dv/model/ampmodel/zstd_fse.py``) on random and malformed
