@@ -34,7 +34,7 @@ For a job of ``N`` source bytes, ``L`` lanes (descriptor ``lanes``; 0 is ``NL``)
 
 A job with ``n = 1`` (at most 65536 bytes, or one lane and at most 524288 bytes) goes whole to
 one free lane, as one segment command with ``first = last = 1`` and ``prime_len = 0``. A job
-with ``n >= 2`` goes to the job layer. A job is completed at once, without reading its source,
+with ``n >= 2`` goes to a free entry of the job table (below). A job is completed at once, without reading its source,
 with ``ErrUnsupported`` (0x0A) only when ``flags.gather`` is set (the feeder does not read
 gather lists yet).
 
@@ -54,22 +54,85 @@ priming byte), and ``dst_addr`` and ``dst_cap`` of the segment's output (below).
 but the last ends with the byte-aligned empty stored block (the encoder's ``last = 0`` path),
 so the segments' outputs concatenate into one stream.
 
+Job table
+---------
+
+The job table has two entries, each an instance of ``rtl/feed/amp_seg_job.sv`` (the job layer
+below) with its own split, segment slots and checksum combine; the two share the output
+mover. A multi-segment job is taken whenever an entry is free, so a second multi-segment job
+starts its split, its segment starts and staging bases and, as lanes free, its segments while
+the first one's last segments, releases, moves and result run; the jobs behind it in the
+queue manager's dispatch order are taken as before. A third multi-segment job waits at the
+intake until an entry's result is taken.
+
+Entry states (``amp_seg_job``, ``state_q``):
+
+========== ================================================================================
+State      Behaviour
+========== ================================================================================
+Idle       ``new_ready`` high; the job is taken into entry 0 when it is idle, else entry 1
+Split      the segment count (4 cycles), then the start and staging base of segment 1
+Run        segments offered, placed, released, moved and combined (below)
+Done       the result waits in the done arbiter; Idle in the cycle after it is taken
+========== ================================================================================
+
+Order of the two entries. ``ent_old`` names the entry of the older job: when a job enters
+one entry while the other is busy, the busy one is older; otherwise the new one is. The
+older job's segment offer, release and move command go first:
+
+* Segments. The younger job's segment is dispatched only while the older job has no segment
+  it could dispatch (``seg_want``: it runs, is not stopped, has segments left, fewer than
+  ``L`` lanes of its own and room in its slot window), so the older job's segments keep their
+  place in dispatch order, and otherwise take free lanes at once.
+* Whole jobs. A segment takes the lowest free lane; a whole job takes the lowest free lane
+  the segment does not take in the same cycle. A whole job therefore waits only while the
+  one free lane goes to a segment, or is kept for a segment that waits only the few cycles
+  of its predecessors' placement (``seg_soon``, "Sequential segments" below). Whole jobs are
+  never held behind the job table otherwise.
+* Releases. One release a cycle (the lanes' holds share ``rel_addr`` and ``rel_cap``): the
+  older entry's when it offers one, else the younger one's, to the lane whose entry and slot
+  match.
+* Moves. One mover for both entries (its read and write requesters are the DMAs' last ones):
+  the older entry's command first. Each command carries its entry's index, which the mover
+  returns with the move's result (results come in command order), so each entry takes only
+  its own results; an entry counts its moves in flight for its stop and its result.
+* Completion order. The two jobs' results, the whole jobs' and the immediate results meet in
+  the done arbiter in any order; the queue manager keeps completion order per queue (it
+  writes a job's result into its descriptor slot and completes slots in queue order,
+  ``doc/units/queue_manager.rst``), so two multi-segment jobs of one queue may finish in
+  either order. The output holds see only their lane's level and release and need no
+  change: a lane runs one segment of one entry at a time.
+
 Job layer
 ---------
 
-``rtl/feed/amp_seg_job.sv`` holds one multi-segment job at a time (the job table has one
-entry; whole jobs run beside it on the other lanes, one per lane, as before). A second
-multi-segment job waits at the intake until the first one's result is taken, and jobs behind
-it in the queue manager's dispatch order wait with it.
+Each entry holds one multi-segment job; whole jobs run beside it on the other lanes, one per
+lane, as before.
 
 * Dispatch. Segments are offered in order, one at a time, to the lane layer, which gives the
-  offer to the lowest-numbered free lane; while a segment is offered, no whole job is taken,
-  so segments are not starved by small jobs. A segment is offered when fewer than ``L`` lanes
-  run segments of the job, its write limit is known (below), and it is fewer than ``NL``
-  segments past the oldest segment that is not yet final and combined. Side-by-side segments
-  thus start on ``n`` lanes about 110 cycles apart (the next segment's start and its staging
-  base, 38 + 65 cycles, computed while a segment is offered), and sequential segments start
-  whenever a lane of the job frees. The segment command carries ``seg_hold_o`` (not in
+  offer to the lowest-numbered free lane (a whole job takes another free lane in the same
+  cycle, so segments are not starved by small jobs and small jobs not held by segments). A
+  segment is offered when fewer than ``L`` lanes run segments of the job, its write limit is
+  known (below), it is fewer than ``NL`` segments past the oldest segment that is not yet
+  final and combined, and it need not wait for its predecessors' placement (below).
+  Segments are prepared ahead of their dispatch: the job's segments' starts, priming, first
+  source bytes and staging bases are computed in order (38 + 65 cycles each, plus the two
+  address stages beside the base) into a FIFO of ``NL - 1`` prepared segments behind the
+  one after the offered segment, whether or not a lane is free. A job that starts on idle
+  lanes thus starts its segments about 105 cycles apart (each one's successor must be
+  prepared, as its staging base is the segment's limit); a job that waited for lanes (the
+  second job of the table) has all its segments prepared, and offers the next one 3 cycles
+  after each dispatch.
+* Sequential segments (and any segment whose predecessors have all ended before it found a
+  lane). When every dispatched segment of the job has ended (no lane runs one) and the next
+  segment's predecessors are not yet all final, the offer waits until they are placed and
+  final, so that the segment is written in place (its command carries ``F_i`` and is not
+  held): the ended segment is placed 1 cycle after its end is taken, final 1 cycle later, and
+  the command register is current 2 cycles after that, so the next segment is offered 4
+  cycles after the end was taken (the lane is free from the cycle after it). While it waits
+  the lowest free lane is kept for it (``seg_soon``). It does not wait for a move: when a
+  predecessor that spilled must be moved first, the segment is offered at once, held, and
+  released behind the move. The segment command carries ``seg_hold_o`` (not in
   place: the lane's output hold keeps its stream until the release).
 * Segment slots. Segment ``i`` holds slot ``i mod NL`` (``NL`` is 4 or 2, a power of two)
   from its dispatch until it is final and its checksum is combined. A slot holds: held or in
@@ -93,9 +156,9 @@ it in the queue manager's dispatch order wait with it.
   path: it cancels its reads, waits for the read DMA's idle and ends the segment early), no
   further segment is dispatched and no move is started. The job keeps the error of the lowest
   segment index (stream order); a lane stopped by the job's stop reports no error of its own.
-  The result waits until no lane runs a segment of the job and the mover is idle, so nothing
-  is written after the result. A stopped job's last segment gets its trailer level at once
-  (its stream is not valid and the job reports the error).
+  The result waits until no lane runs a segment of the job and none of its moves is in the
+  mover, so nothing is written after the result. A stopped job's last segment gets its
+  trailer level at once (its stream is not valid and the job reports the error).
 * Result. ``err_code``: ErrAborted after a queue abort, else the first error in stream order,
   else ErrNone. ``consumed``: ``N``, or 0 after an abort or a read error (a segment's or a
   move's). ``produced``: the final stream length (the sum of the final segments' bytes).
@@ -139,7 +202,13 @@ does not fit in the hold goes through a staging area in the destination and a mo
   ``F_i``; it does not wait for the moves of earlier segments. The segment is final when its
   move is done. Since ``F_i <= B_i`` and the copy runs in increasing address order with every
   write beat formed from read data that has already returned, no byte of a move is
-  overwritten before it was read.
+  overwritten before it was read. The mover's command is formed without an add behind the
+  slot choice: a slot keeps its segment's staging address ``dst + B_i`` and capacity from the
+  registered segment command at dispatch, and the final address ``F_i = dst + plc_off`` is a
+  register of its own, loaded in the cycle after ``plc_off`` changes (one 48-bit add a stage);
+  the move command and the release take these registers through a 4:1 slot choice (2:1 for
+  the entry), and a placement step waits for a current ``F_i``, so the placement walk takes
+  one segment at most every other cycle.
 * Several moves in flight: the mover takes a new move once both DMAs took the previous one's
   read range and write command (up to ``NL`` moves), so the read DMA keeps the mover's
   bursts back to back across moves (up to its per-requester ID limit in flight) and the
@@ -210,9 +279,10 @@ segments before it, which never wait for a later one; the table builder never wa
 held lane (a lane closes no third block before its encoder takes the first, so at most two of
 its requests are in the builder, each with a result slot).
 
-Storage of the job layer: flops only. The job entry (descriptor fields, split, dispatch and
-final registers, about 450 flops), ``NL`` slots of about 240 flops (with the write limit and
-the release flag), the combine unit (about 300 flops) and the mover (about 150 flops).
+Storage of the job table: flops only. Per entry: the job (descriptor fields, split, dispatch
+and final registers, about 500 flops), ``NL`` slots of about 260 flops (with the staging
+address, the capacity and the release flag), the combine unit (about 300 flops); the shared
+mover (about 150 flops and a tag FIFO of ``NL`` bits).
 
 Cycle cost of the moves (spilled segments only). A move of ``b`` bytes takes about ``b / (D/8)`` cycles after the
 read latency (the read and write channels run together, one beat each a cycle). The moves of
@@ -336,6 +406,25 @@ or a placement that writes most of every segment in place.
 What was run
 ------------
 
+With the two-entry job table, the prepared segments, the placement wait of sequential
+segments and the mover's registered command, the existing tests of the scheduler passed
+(``AMP_COVERAGE=0``, server and bring-up builds with assertions, ``-n 2``): every test of
+``test_top_segments.py``, ``test_top_seg4_order.py``, ``test_top_seg4_stop.py``,
+``test_top_seg4_rate.py`` and ``test_top_queues.py`` that ``make test`` runs (not the ``long``
+ones), ``test_top_seg4_small_jobs[short]`` and one soak seed (``test_top_soak[cfg0-s503]``),
+55 tests. Tests written for the new features (two multi-segment jobs checked for overlap,
+sequential segments checked in place, the lane schedule between jobs) are not part of that
+run. Figures of the same runs, the first two against the tree just before the job table,
+run on the same machine with the same data and seed: two four-lane jobs of 256 KiB back to back (``test_top_seg4_back_to_back``)
+35,279 cycles, 14.86 B/cycle, before 36,123 cycles, 14.51 B/cycle (the second job's reads
+now start at cycle 11,137, as the first job's first lane frees, instead of 17,368 after its
+result; it gains less than the overlap because its segments start one by one as the first
+job's lanes free, so its longest segment, the last, starts last); many small jobs
+(``test_top_seg4_small_jobs[short]``) 46,060 cycles, 14.23 B/cycle aggregate, unchanged (no
+multi-segment job in it: each lane waits for its own job's encoder before it takes the
+next); the 512 KiB rate figure (``test_top_segments_rate_512k``) 27,774 cycles, 18.88
+B/cycle (27,780 in the hold's run above, not run again on the tree before).
+
 With the hold and the weighted split, by the multi-segment tests written from this page and
 the model (``dv/tests/top/test_top_segments.py``, ``doc/testplan.rst``), every output compared
 byte for byte with the model and inflated by Python's zlib: lanes 2, 3, 4 and 0 (server), 2
@@ -363,16 +452,19 @@ part of the project.
 Scheduler function
 ------------------
 
-#. Intake: ``job.req_ready`` is high, for a whole job, when a lane is free and the job layer
-   offers no segment; for a multi-segment job, when the job layer is idle; for a job that
+#. Intake: ``job.req_ready`` is high, for a whole job, when a lane is free that no segment
+   takes in this cycle and none keeps (``seg_soon``); for a multi-segment job, when an entry
+   of the job table is idle; for a job that
    completes at once, when the immediate-result register is empty. The checks above are one
    compare level on the descriptor and add no cycle.
-#. Dispatch: the lowest-numbered free lane takes the job layer's segment or the whole job. Its command fork presents the segment
+#. Dispatch: the lowest-numbered free lane takes the job table's segment (the older job's
+   first), the next free lane the whole job, in the same cycle. Its command fork presents the
+   segment
    command to the lane's feeder, match-search lane, token buffer and encoder, each on its own
    ``amp_seg_if`` (valid held until that unit's ready; a unit that has taken it is not offered
    it again). With ``huff = stored`` the match-search lane gets no command (see the feeder).
-   The choice follows the segment the lane takes: a segment of the job layer's running job
-   uses that job's ``huff``, a whole job its own descriptor's, never the descriptor of a job
+   The choice follows the segment the lane takes: a segment of a job-table entry uses that
+   entry's job's ``huff``, a whole job its own descriptor's, never the descriptor of a job
    waiting in ``job.req_*`` at the same time. So the match-search lane of a stored segment
    never sees a command, and the match-search lane of every other segment gets exactly one
    (a stored multi-segment job with a dynamic job behind it, or a dynamic multi-segment job
@@ -382,10 +474,10 @@ Scheduler function
 #. Completion: a lane's segment is complete when its encoder reports done (the write DMA's
    done for the segment, after the last write response) and its feeder reports its input ended
    and the checksum final. The lane's result goes to a pending-result register. A whole job's
-   result, the job layer's result and the immediate-result register meet in a round-robin
+   result, the two entries' results and the immediate-result register meet in a round-robin
    arbiter (``amp_arb_rr``) that loads the registered ``job.done_*`` output; a segment of a
-   multi-segment job goes to the job layer instead (one lane a cycle, lowest first). The lane
-   is free again when its result is taken.
+   multi-segment job goes to its entry instead (one lane a cycle an entry, lowest first). The
+   lane is free again when its result is taken.
 
 Result fields of a whole job: ``err_code`` in priority ErrAborted, the read error (ErrRdSlverr, ErrRdDecerr),
 the write error (ErrOutOverflow, ErrWrSlverr, ErrWrDecerr), else ErrNone; ``consumed`` is
@@ -474,16 +566,36 @@ Pipeline, latency and throughput at 2 ns
 * Scheduler: descriptor to segment command valid 1 cycle (the command is registered in the
   fork); result to ``done_valid`` 2 cycles (pending register, output register). One job is
   accepted per cycle while lanes are free.
-* Job layer: descriptor to the first segment offer about 95 cycles (split 26, first
-  staging limit 65, state changes), then one segment offer per placement computation (65
-  cycles) while lanes are free. The segment command is a register (``seg_q``): it is loaded
+* Job layer: descriptor to the first segment offer about 115 cycles (split 6, start of
+  segment 1 38, its staging base 65, the prepared-segment FIFO and the command register 4),
+  then one segment offer per prepared segment (about 105 cycles each) while lanes are free,
+  or 3 cycles after each dispatch once segments are prepared ahead. The segment command is a register (``seg_q``): it is loaded
   in the cycle after any change of the values it is made of and offered from the cycle after
   that, so the address adds of ``src_addr`` and ``dst_addr`` end in a register of their own,
-  not in the lane layer's fork register. A staged segment's move is given to the mover in the
-  cycle after it and its predecessors have ended (one move a cycle while the mover takes
-  them); a move's result is taken in the cycle its write is done. Each combine takes 33 cycles and runs while the lanes work; the
+  not in the lane layer's fork register. A staged segment's move is given to the mover 2
+  cycles after it and its predecessors have ended (one move every other cycle while the mover
+  takes them); a move's result is taken in the cycle its write is done. Each combine takes 33 cycles and runs while the lanes work; the
   last combine (of the last segment) runs after that segment's feeder ends, before its
   encoder's trailer. The job result is ready 1 cycle after the last segment is final.
+* Job table, schedule between two jobs on one lane (cycles counted from the cycle ``t`` in
+  which a lane's segment end is taken: its encoder's done and its feeder's end are both
+  seen, the lane's result register is loaded at ``t``): the lane is free at ``t + 1``; a
+  segment already offered (the second job's, whose descriptor, split, first start and
+  staging base ran while the first job ran) is taken at ``t + 1``, its command is offered to
+  the feeder at ``t + 2`` and the feeder's first read request follows at ``t + 3``; the
+  first job's other lanes, placement, releases, moves and result go on meanwhile. A whole
+  job waiting in ``job.req_*`` is taken at ``t + 1`` on the same terms. The second job's
+  segments are all prepared by then (once it has been in the table about ``105 n`` cycles),
+  so its next segment is offered 3 cycles after each dispatch: when several of the first
+  job's lanes free together, they take the second job's segments at ``t + 1``, ``t + 4``,
+  ``t + 7`` and ``t + 10``; a lane that frees later takes its segment at its own ``t + 1``.
+  Not built:
+  a lane takes its next segment only once its encoder is done, so its feeder and
+  match-search lane idle during its own segment's last table builds and encoding (about
+  2,000 cycles for a last full block); starting the next segment's reads while the
+  encoder ends the previous one needs two segments per lane in the lane layer (the feeder's
+  status kept for the encoder's trailer, and the token buffer taking the next segment
+  before its last block is read).
 * Each stage of the split, placement, combine and mover logic holds one add, compare or
   subtract of at most 33 bits, or the 16x16 multiply of the Adler-32 combine; the CRC-32
   combine step is one carry-less 32x32 product and its reduction.
@@ -520,7 +632,14 @@ worst setup slack +462.1 ps, total negative slack 0; ``CONFIG=0`` (server): 28,5
 the scheduler before the output hold. With the hold's release logic, the weighted split's
 start calculator and the checksum combine's two-cycle steps, ``CONFIG=0`` gives 31,736 cells,
 4,359 flops, no macro, worst setup slack +366.5 ps (the release address, ``rel_addr_o``, at
-the output port's 20% delay), total negative slack 0; ``CONFIG=1`` was not run again. The
+the output port's 20% delay), total negative slack 0; ``CONFIG=1`` was not run again. With the
+two-entry job table (two job-layer entries, each with its split, slots, prepared-segment FIFO
+and checksum combine, and the shared mover), ``CONFIG=0`` gives 61,625 cells, 8,251 flops, no
+macro, 8,361 square micrometres, worst setup slack +283.0 ps (entry 0's ``fin_idx`` through
+the older job's dispatch check and the whole-job lane choice to ``job_req_ready_o``, at the
+output port's 20% delay), total negative slack 0; ``CONFIG=1`` was not run. Most of the
+doubling is the second entry's split and checksum combine, which a shared split and combine
+would save (not built). The
 output holds themselves (``amp_seg_hold``, one a lane in ``amp_cmp_path``) are outside this
 wrapper and were not synthesized.
 
@@ -539,6 +658,10 @@ Hazards and ordering
   command, because the feeder's done level of its previous segment stays up until then.
 * A slot is reused only after its segment is final and combined, and segments retire in order,
   so a slot's values are never overwritten while a combine or a move reads them.
+* The two entries' moves interleave in the shared mover in command order; each job's own
+  moves keep their order (its placement walk issues them in segment order), so the ordering
+  argument of "Several moves in flight" holds per job, and a result goes only to the entry
+  whose tag it carries.
 * The mover reads ``[B_i, B_i + size_i)`` and writes ``[F_i, F_i + size_i)`` with
   ``F_i <= B_i``; each write beat is the read beat itself, passed on after it returned, so a
   write never reaches a byte that has not been read.
@@ -546,5 +669,6 @@ Hazards and ordering
 RAMs
 ----
 
-None: the accumulator (``2 * D/8`` bytes), the command registers, the job entry and its
-``NL`` slots are flops (see "Output placement" for their size).
+None: the accumulator (``2 * D/8`` bytes), the command registers, the two job-table entries
+with their ``NL`` slots and prepared-segment FIFOs (``amp_fifo_sync``, ``NL - 1`` entries of
+128 bits) are flops (see "Output placement" for their size).
