@@ -3,7 +3,12 @@
 // job's destination [dst, dst + cap), that a move never writes above the bytes it reads, that
 // the job's lane count, dispatch, placement, final and combine indices keep their order, and
 // that the result and the combine's result are held until taken and come with no lane or move
-// active.
+// active. Placement: a move result is taken only with a move of this entry in flight, the
+// registered final address used by moves and releases is current (dst + plc_off) whenever it
+// is used, and a segment dispatched with every earlier one ended and no move pending is
+// written in place. Prepared segments: each one pushed is ahead of the offered segment and
+// before the job's end, and the next segment's values are loaded only while the offered
+// segment is not the last.
 // Inputs only.
 module amp_seg_job_chk #(
     parameter int unsigned IdxW   = 14,
@@ -23,6 +28,15 @@ module amp_seg_job_chk #(
     input logic [ AddrW-1:0] mv_dst,
     input logic [      31:0] mv_len,
     input logic              mv_busy,
+    input logic              mv_done,
+    input logic              plc_addr_ok,
+    input logic              plc_cur,
+    input logic              rel_valid,
+    input logic              place_first,
+    input logic              disp_in_place,
+    input logic              pr_push,
+    input logic [  IdxW-1:0] pr_idx,
+    input logic              lim_load,
     input logic [LanesW-1:0] active,
     input logic [LanesW-1:0] lanes,
     input logic [  IdxW-1:0] disp_idx,
@@ -63,6 +77,19 @@ module amp_seg_job_chk #(
   MoveInDst_A :
   assert property (@(posedge clk_i) disable iff (chk_off)
                    mv_fire |-> (mv_dst >= dst) && (mv_src_end <= dst_end) && (mv_len != '0));
+  MoveDoneOwn_A :
+  assert property (@(posedge clk_i) disable iff (chk_off) mv_done |-> mv_busy);
+  PlcAddrCurrent_A :
+  assert property (@(posedge clk_i) disable iff (chk_off)
+                   (mv_fire || rel_valid) |-> plc_cur && plc_addr_ok);
+  PlacedFirst_A :
+  assert property (@(posedge clk_i) disable iff (chk_off) place_first |-> disp_in_place);
+  PrepAhead_A :
+  assert property (@(posedge clk_i) disable iff (chk_off)
+                   pr_push |-> (pr_idx > disp_idx) && (pr_idx < count));
+  LimLoadNotLast_A :
+  assert property (@(posedge clk_i) disable iff (chk_off)
+                   lim_load |-> (disp_idx + IdxW'(1) < count));
   ActiveMax_A :
   assert property (@(posedge clk_i) disable iff (chk_off) active <= lanes);
   IndexOrder_A :

@@ -2,7 +2,10 @@
 // that a lane's match-search command follows the segment the lane took: in the cycle after the
 // take, the match-search lane's command is pending exactly when the taken segment's coding is
 // not stored (never the coding of another job's pending request), and that the command, once
-// offered, stays offered until the unit takes it.
+// offered, stays offered until the unit takes it. Job table: a new multi-segment job enters
+// one entry only; the younger job's segment is never dispatched while the older job has a
+// segment to dispatch; a whole job is accepted whenever two lanes are free (or one, with no
+// segment offered or about to be); at most one lane takes a release in a cycle.
 // Inputs only.
 module amp_seg_sched_chk #(
     parameter int unsigned NumLanes = 4,
@@ -14,7 +17,16 @@ module amp_seg_sched_chk #(
     input logic              [NumLanes-1:0]               lane_take,
     input logic              [NumLanes-1:0][NumUnits-1:0] fork_q,
     input logic              [NumLanes-1:0][NumUnits-1:0] seg_ready,
-    input amp_pkg::amp_seg_t [NumLanes-1:0]               seg_q
+    input amp_pkg::amp_seg_t [NumLanes-1:0]               seg_q,
+    input logic                                           job_whole_valid,
+    input logic                                           job_ready,
+    input logic              [NumLanes-1:0]               lane_free,
+    input logic                                           seg_soon,
+    input logic                                           seg_fire,
+    input logic                                           seg_young,
+    input logic                                           old_want,
+    input logic              [         1:0]               new_valid,
+    input logic              [NumLanes-1:0]               rel_take
 );
 
   // Checks start once the checker has seen its reset low at a clock edge (random initial
@@ -29,6 +41,21 @@ module amp_seg_sched_chk #(
   end
 
   assign chk_off = !rst_ni || !chk_armed_q;
+
+  NewOneEntry_A :
+  assert property (@(posedge clk_i) disable iff (chk_off) $onehot0(new_valid));
+  OlderFirst_A :
+  assert property (@(posedge clk_i) disable iff (chk_off) seg_young |-> !old_want);
+  WholeNotHeld_A :
+  assert property (@(posedge clk_i) disable iff (chk_off) job_whole_valid && (($countones(
+      lane_free
+  ) >= 2) || ((lane_free != '0) && !seg_fire && !seg_soon)) |-> job_ready);
+  RelOneLane_A :
+  assert property (@(posedge clk_i) disable iff (chk_off) $onehot0(rel_take));
+  TakeOneLane_A :
+  assert property (@(posedge clk_i) disable iff (chk_off) $countones(
+      lane_take
+  ) <= 2 && ((lane_take & ~lane_free) == '0));
 
   for (genvar l = 0; l < NumLanes; l++) begin : gen_lane
     LaneCmdFollowsSeg_A :

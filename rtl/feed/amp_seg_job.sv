@@ -1,19 +1,20 @@
-// amp_seg_job: job layer of the segment scheduler: one multi-segment compress job at a time
-//   (doc/units/segment_scheduler.rst, "Job layer" and "Output placement").
+// amp_seg_job: one entry of the segment scheduler's job table: one multi-segment compress job
+//   (doc/units/segment_scheduler.rst, "Job table", "Job layer" and "Output placement").
 // Function: splits the job (amp_seg_split: count, then each segment's start one ahead of its
 //   dispatch), offers its segments in order to the lane layer (at most L lanes of the job at
 //   once, NumLanes segments between the oldest one not yet final and the next), writes a
 //   segment in place when its predecessors are final and otherwise holds it in its lane's
 //   output hold (seg_hold_o), releases a held segment at its final address once every
-//   segment before it is final (rel_*), moves a segment that spilled from its hold to its
-//   staging area down behind its predecessor (amp_seg_mover), combines the checksums in
-//   segment order (amp_cksum_comb) for the trailer, and reports the job's result: consumed,
-//   produced (final stream length), the first error in stream order, or ErrAborted. An error
-//   or an abort stops the job's lanes (stop_o) and waits until they and the mover are idle.
-// Latency: job to first segment offer 6 + 38 + 65 + 2 cycles (split, start of segment 1, its
-//   staging base, command register).
-// Handshakes: new_*, seg_*, rel_*, res_* are AXI-style (rel_valid_o falls without a take when
-//   the held segment ends, spilled); fin_valid_i is always taken; lane inputs, trl_* levels.
+//   segment before it is final (rel_*), moves a segment that spilled from its hold down behind
+//   its predecessor (mv_*: commands to the shared mover), combines the checksums in segment
+//   order (amp_cksum_comb) for the trailer, and reports the job's result. An error or an abort
+//   stops the job's lanes (stop_o) and waits until they and its moves are idle.
+// Latency: job to first segment offer 6 + 38 + 65 + 4 cycles (split, start of segment 1, its
+//   staging base, prepared-segment FIFO, command register); later segments are prepared ahead
+//   (the successor's offer 3 cycles after a dispatch); a new job in the cycle after the result.
+// Handshakes: new_*, seg_*, rel_*, mv_cmd_*, mv_done_*, res_* are AXI-style (rel_valid_o
+//   falls without a take when the held segment ends, spilled); fin_valid_i is always taken;
+//   lane inputs, trl_* levels.
 module amp_seg_job #(
     parameter  int unsigned Config   = amp_cfg_pkg::ConfigServer,
     localparam int unsigned NumLanes = amp_cfg_pkg::num_cmp_lanes(Config),
@@ -38,6 +39,10 @@ module amp_seg_job #(
     output amp_pkg::amp_seg_t                                            seg_o,
     output logic                     [             SlotW-1:0]            seg_slot_o,
     output logic                                                         seg_hold_o,
+    // The job has a segment to dispatch and room for it (want; soon: within a few cycles,
+    // waiting only for its predecessors' placement)
+    output logic                                                         seg_want_o,
+    output logic                                                         seg_soon_o,
     // Lane status: lane runs a segment of the job (its feeder took the command), slot, feeder
     input  logic                     [          NumLanes-1:0]            lane_job_i,
     input  logic                     [          NumLanes-1:0][SlotW-1:0] lane_slot_i,
@@ -66,9 +71,15 @@ module amp_seg_job #(
     input  logic                                                         res_ready_i,
     output amp_pkg::amp_job_tag_t                                        res_tag_o,
     output amp_pkg::amp_job_result_t                                     res_o,
-    // Mover's read-DMA and write-DMA requesters
-           amp_rd_if.requester                                           mv_rd,
-           amp_wr_if.requester                                           mv_wr,
+    // Moves to the shared output mover: command, and its result in this entry's command order
+    output logic                                                         mv_cmd_valid_o,
+    input  logic                                                         mv_cmd_ready_i,
+    output logic                     [             AddrW-1:0]            mv_cmd_src_o,
+    output logic                     [             AddrW-1:0]            mv_cmd_dst_o,
+    output logic                     [                  31:0]            mv_cmd_len_o,
+    input  logic                                                         mv_done_valid_i,
+    output logic                                                         mv_done_ready_o,
+    input  amp_pkg::amp_err_e                                            mv_done_err_i,
     // Status
     output logic                                                         busy_o
 );
@@ -171,7 +182,7 @@ module amp_seg_job #(
 
   logic        st_pend_q;
   logic        st_wait_q;
-  logic [13:0] st_idx_q;
+  logic [13:0] pr_idx_q;
   logic        start_req_ready;
   logic        start_valid;
   logic [31:0] start_value;
@@ -195,7 +206,7 @@ module amp_seg_job #(
       .split_count_o    (count),
       .start_req_valid_i(st_pend_q),
       .start_req_ready_o(start_req_ready),
-      .start_idx_i      (st_idx_q),
+      .start_idx_i      (pr_idx_q),
       .start_valid_o    (start_valid),
       .start_o          (start_value),
       .place_req_valid_i(place_req_valid),
@@ -246,7 +257,10 @@ module amp_seg_job #(
 
   // ---------------------------------------------------------------------------------------------
   // Dispatch: segment disp_idx starts at disp_start; its staging base is base_q and its write
-  // limit lim_q (offsets from dst). lim_q is computed for the segment after it while it waits.
+  // limit lim_q (offsets from dst), the staging base of the segment after it (lim_*), which is
+  // loaded from the prepared-segment FIFO. The segments' starts and bases are computed ahead
+  // of their dispatch, in order, into that FIFO (below), so a segment's successor is ready
+  // when it is dispatched.
   // ---------------------------------------------------------------------------------------------
   logic     [  IdxW-1:0] disp_idx_q;
   logic     [      31:0] disp_start_q;
@@ -274,16 +288,17 @@ module amp_seg_job #(
   logic                  disp_in_place;
   logic     [  IdxW-1:0] retire_idx;
   logic                  st_capture;
+  logic                  lim_load;
+  logic     [      31:0] pr_start_q;
   logic     [      15:0] disp_prime_q;
   logic     [ AddrW-1:0] disp_src_q;
   logic     [      15:0] lim_prime_q;
-  logic     [      31:0] lim_off_q;
   logic     [ AddrW-1:0] lim_src_q;
-  logic                  lim_off_en_q;
-  logic                  lim_src_en_q;
   logic     [      31:0] disp_size;
   logic                  place_capture;
   logic                  lane_end;
+  logic                  fin_wait_mv;
+  logic                  place_wait;
 
   always_comb begin
     retire_idx = (fin_idx_q < comb_idx_q) ? fin_idx_q : comb_idx_q;
@@ -292,14 +307,21 @@ module amp_seg_job #(
     disp_in_place = (disp_idx_q == fin_idx_q);
     // Size of a segment that is not the last: up to the next segment's start.
     disp_size = disp_last ? len_q - disp_start_q : lim_start_q - disp_start_q;
-    seg_offer = (state_q == JbRun) && !stop_o && (disp_idx_q < count) && lim_valid_q &&
-                (active_q < lanes_q) && (disp_idx_q < retire_idx + IdxW'(NumLanes));
+    // With every dispatched segment ended (sequential segments, or a segment that found no
+    // free lane before its predecessors ended), the next one waits the few cycles until they
+    // are placed and final, so that it is written in place rather than held; it does not wait
+    // for a move (it is held and released behind the move instead).
+    place_wait = (active_q == '0) && !disp_in_place && !fin_wait_mv;
+    seg_want_o = (state_q == JbRun) && !stop_o && (disp_idx_q < count) &&
+                 (active_q < lanes_q) && (disp_idx_q < retire_idx + IdxW'(NumLanes));
+    seg_soon_o = seg_want_o && lim_valid_q && place_wait;
+    seg_offer = seg_want_o && lim_valid_q && !place_wait;
     seg_valid_o = seg_offer && seg_cur_q;
     seg_fire = seg_valid_o && seg_ready_i;
     seg_slot_o = disp_idx_q[SlotW-1:0];
     seg_hold_o = !disp_in_place;
     place_req_valid = place_pend_q;
-    place_start = lim_start_q;
+    place_start = pr_start_q;
     st_capture = st_wait_q && !st_pend_q && start_valid;
     place_capture = place_wait_q && !st_wait_q && !place_pend_q && place_valid;
     lane_end = fin_valid_i;
@@ -328,8 +350,7 @@ module amp_seg_job #(
     end
   end
 
-  assign seg_change = new_fire || run_start || seg_fire || st_capture || place_capture ||
-                      plc_step || fin_step;
+  assign seg_change = new_fire || run_start || seg_fire || lim_load || plc_step || fin_step;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -345,24 +366,51 @@ module amp_seg_job #(
 
   assign seg_o = seg_q;
 
+  // Prepared segments: pr_idx's start (amp_seg_split), then its priming P = min(p, start) and
+  // first source byte src + start - P in two stages (a 32-bit compare and subtract, then a
+  // 48-bit add), beside its staging base; the four values enter the FIFO together, and the
+  // next segment's computation starts once they have. The FIFO holds NumLanes - 1 segments
+  // beyond lim_*, so every segment of a side-by-side job is prepared while the job waits for
+  // lanes. Whatever a stopped job left in it is drained outside Run, before the next job's
+  // first push (the split alone takes longer than the FIFO's depth).
+  localparam int unsigned PrepDepth = NumLanes - 1;
+  localparam int unsigned PrepW = 32 + 16 + AddrW + 32;
+
+  logic                           pr_full_q;
+  logic                           pr_push;
+  logic [                   15:0] pr_prime_q;
+  logic [                   31:0] pr_off_q;
+  logic [              AddrW-1:0] pr_src_q;
+  logic [                   31:0] pr_base_q;
+  logic                           pr_off_en_q;
+  logic                           pr_src_en_q;
+  logic                           pf_wr_ready;
+  logic                           pf_rd_valid;
+  logic                           pf_pop;
+  logic [              PrepW-1:0] pf_rd_data;
+  logic [$clog2(PrepDepth+1)-1:0] pf_level;
+
+  always_comb begin
+    pr_push  = (state_q == JbRun) && pr_full_q && pf_wr_ready;
+    lim_load = (state_q == JbRun) && !lim_valid_q && pf_rd_valid;
+    pf_pop   = lim_load || ((state_q != JbRun) && pf_rd_valid);
+  end
+
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      lim_valid_q  <= 1'b0;
       st_pend_q    <= 1'b0;
       st_wait_q    <= 1'b0;
       place_pend_q <= 1'b0;
       place_wait_q <= 1'b0;
-      active_q     <= '0;
+      pr_full_q    <= 1'b0;
     end else if (run_start) begin
       // Segment 0's limit is the staging base of segment 1, at segment 1's start.
-      lim_valid_q  <= 1'b0;
       st_pend_q    <= 1'b1;
       st_wait_q    <= 1'b1;
       place_pend_q <= 1'b0;
       place_wait_q <= 1'b1;
-      active_q     <= '0;
+      pr_full_q    <= 1'b0;
     end else begin
-      active_q <= active_q + LanesW'(seg_fire) - LanesW'(lane_end);
       if (st_pend_q && start_req_ready) st_pend_q <= 1'b0;
       if (st_capture) begin
         st_wait_q    <= 1'b0;
@@ -371,18 +419,79 @@ module amp_seg_job #(
       if (place_req_valid && place_req_ready) place_pend_q <= 1'b0;
       if (place_capture) begin
         place_wait_q <= 1'b0;
-        lim_valid_q  <= 1'b1;
+        pr_full_q    <= 1'b1;
       end
-      if (seg_fire) begin
-        if (disp_idx_q + IdxW'(2) < count) begin
-          lim_valid_q  <= 1'b0;
+      if (pr_push) begin
+        pr_full_q <= 1'b0;
+        if (pr_idx_q + IdxW'(1) < count) begin
           st_pend_q    <= 1'b1;
           st_wait_q    <= 1'b1;
           place_wait_q <= 1'b1;
-        end else begin
-          lim_valid_q <= 1'b1;
         end
       end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (run_start) begin
+      pr_idx_q <= 14'd1;
+    end else if (pr_push) begin
+      pr_idx_q <= pr_idx_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (st_capture) pr_start_q <= start_value;
+    if (place_capture) pr_base_q <= place_offset;
+  end
+
+  // The base is ready at least 65 cycles after the start, so the two stages of the priming
+  // and source address are done by then.
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      pr_off_en_q <= 1'b0;
+      pr_src_en_q <= 1'b0;
+    end else begin
+      pr_off_en_q <= st_capture;
+      pr_src_en_q <= pr_off_en_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (pr_off_en_q) begin
+      pr_prime_q <= (32'(prime_q) < pr_start_q) ? prime_q : pr_start_q[15:0];
+      pr_off_q   <= pr_start_q - ((32'(prime_q) < pr_start_q) ? 32'(prime_q) : pr_start_q);
+    end
+    if (pr_src_en_q) pr_src_q <= src_q + AddrW'(pr_off_q);
+  end
+
+  amp_fifo_sync #(
+      .Width(PrepW),
+      .Depth(PrepDepth)
+  ) u_prep_fifo (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .wr_valid_i(pr_push),
+      .wr_ready_o(pf_wr_ready),
+      .wr_data_i ({pr_start_q, pr_prime_q, pr_src_q, pr_base_q}),
+      .rd_valid_o(pf_rd_valid),
+      .rd_ready_i(pf_pop),
+      .rd_data_o (pf_rd_data),
+      .level_o   (pf_level)
+  );
+
+  // The segment after disp_idx: loaded from the FIFO, or the job's end after the last one.
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      lim_valid_q <= 1'b0;
+      active_q    <= '0;
+    end else if (run_start) begin
+      lim_valid_q <= 1'b0;
+      active_q    <= '0;
+    end else begin
+      active_q <= active_q + LanesW'(seg_fire) - LanesW'(lane_end);
+      if (lim_load) lim_valid_q <= 1'b1;
+      if (seg_fire) lim_valid_q <= !(disp_idx_q + IdxW'(2) < count);
     end
   end
 
@@ -393,61 +502,37 @@ module amp_seg_job #(
       disp_prime_q <= '0;
       disp_src_q   <= src_q;
       base_q       <= '0;
-      st_idx_q     <= 14'd1;
     end else begin
-      if (st_capture) lim_start_q <= start_value;
-      if (place_capture) lim_q <= place_offset;
+      if (lim_load) {lim_start_q, lim_prime_q, lim_src_q, lim_q} <= pf_rd_data;
       if (seg_fire) begin
         disp_idx_q   <= disp_idx_q + 1'b1;
         disp_start_q <= lim_start_q;
         disp_prime_q <= lim_prime_q;
         disp_src_q   <= lim_src_q;
         base_q       <= lim_q;
-        st_idx_q     <= disp_idx_q + IdxW'(2);
         if (!(disp_idx_q + IdxW'(2) < count)) lim_q <= cap_q;
       end
     end
-  end
-
-  // The next segment's priming P = min(p, start) and first source byte src + start - P, in
-  // two stages after its start is known (a 32-bit compare and subtract, then a 48-bit add),
-  // long before its staging base: the command register sees no three-operand add.
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      lim_off_en_q <= 1'b0;
-      lim_src_en_q <= 1'b0;
-    end else begin
-      lim_off_en_q <= st_capture;
-      lim_src_en_q <= lim_off_en_q;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (lim_off_en_q) begin
-      lim_prime_q <= (32'(prime_q) < lim_start_q) ? prime_q : lim_start_q[15:0];
-      lim_off_q   <= lim_start_q - ((32'(prime_q) < lim_start_q) ? 32'(prime_q) : lim_start_q);
-    end
-    if (lim_src_en_q) lim_src_q <= src_q + AddrW'(lim_off_q);
   end
 
   // ---------------------------------------------------------------------------------------------
   // Segment slots: segment i uses slot i mod NumLanes from its dispatch until it is final and
   // its checksum combined (retire_idx passes it)
   // ---------------------------------------------------------------------------------------------
-  logic [NumLanes-1:0]           sl_staged_q;
-  logic [NumLanes-1:0]           sl_rel_q;
-  logic [NumLanes-1:0][    31:0] sl_base_q;
-  logic [NumLanes-1:0][    31:0] sl_lim_q;
-  logic [NumLanes-1:0][    31:0] sl_len_q;
-  logic [NumLanes-1:0]           sl_done_q;
-  logic [NumLanes-1:0][    31:0] sl_bytes_q;
-  logic [NumLanes-1:0]           sl_ck_q;
-  logic [NumLanes-1:0][    31:0] sl_crc_q;
-  logic [NumLanes-1:0][    31:0] sl_adler_q;
-  logic [NumLanes-1:0][IdxW-1:0] sl_idx_q;
-  logic [NumLanes-1:0]           sl_ck_take;
-  logic [NumLanes-1:0][    31:0] sl_ck_crc;
-  logic [NumLanes-1:0][    31:0] sl_ck_adler;
+  logic [NumLanes-1:0]            sl_staged_q;
+  logic [NumLanes-1:0]            sl_rel_q;
+  logic [NumLanes-1:0][AddrW-1:0] sl_saddr_q;
+  logic [NumLanes-1:0][     31:0] sl_cap_q;
+  logic [NumLanes-1:0][     31:0] sl_len_q;
+  logic [NumLanes-1:0]            sl_done_q;
+  logic [NumLanes-1:0][     31:0] sl_bytes_q;
+  logic [NumLanes-1:0]            sl_ck_q;
+  logic [NumLanes-1:0][     31:0] sl_crc_q;
+  logic [NumLanes-1:0][     31:0] sl_adler_q;
+  logic [NumLanes-1:0][ IdxW-1:0] sl_idx_q;
+  logic [NumLanes-1:0]            sl_ck_take;
+  logic [NumLanes-1:0][     31:0] sl_ck_crc;
+  logic [NumLanes-1:0][     31:0] sl_ck_adler;
 
   // Checksum capture: the lane running the slot's segment has its feeder done level.
   always_comb begin
@@ -493,8 +578,8 @@ module amp_seg_job #(
     always_ff @(posedge clk_i) begin
       if (disp_here) begin
         sl_staged_q[s] <= !disp_in_place;
-        sl_base_q[s]   <= base_q;
-        sl_lim_q[s]    <= lim_q;
+        sl_saddr_q[s]  <= seg_q.dst_addr[AddrW-1:0];
+        sl_cap_q[s]    <= seg_q.dst_cap;
         sl_len_q[s]    <= disp_size;
         sl_idx_q[s]    <= disp_idx_q;
       end
@@ -569,65 +654,79 @@ module amp_seg_job #(
   // flight. fin_idx follows: a segment is final when it ended in place (or empty), or when its
   // move is done (moves finish in order, so the mover's next result is fin_idx's).
   // ---------------------------------------------------------------------------------------------
-  logic     [SlotW-1:0] plc_slot;
-  logic                 plc_ready;
-  logic                 plc_direct;
-  logic     [SlotW-1:0] fin_slot;
-  logic                 fin_direct;
-  logic                 mv_cmd_valid;
-  logic                 mv_cmd_ready;
-  logic                 mv_done_valid;
-  logic                 mv_done_ready;
-  logic                 mv_done_fire;
-  amp_err_e             mv_done_err;
-  logic                 mv_busy;
+  logic [SlotW-1:0] plc_slot;
+  logic             plc_ready;
+  logic             plc_direct;
+  logic [SlotW-1:0] fin_slot;
+  logic             fin_direct;
+  logic             mv_cmd_fire;
+  logic             mv_done_fire;
+  logic             mv_busy;
+  logic [ LanesW:0] mv_out_q;
+  logic             plc_cur_q;
+  logic [AddrW-1:0] plc_addr_q;
 
+  // The final address F = dst + plc_off is a register of its own (plc_addr), loaded in the
+  // cycle after plc_off changes: the mover's command and the release take it, and a staged
+  // segment's staging address (sl_saddr, from its registered command) through a 4:1 slot
+  // choice only, with no 48-bit add behind the choice. A placement step waits for a current
+  // plc_addr, so the walk takes at most one segment every other cycle.
   always_comb begin
     plc_slot = plc_idx_q[SlotW-1:0];
-    plc_ready = (state_q == JbRun) && !stop_o && (plc_idx_q < disp_idx_q) && sl_done_q[plc_slot];
+    plc_ready = (state_q == JbRun) && !stop_o && (plc_idx_q < disp_idx_q) &&
+                sl_done_q[plc_slot] && plc_cur_q;
     plc_direct = !sl_staged_q[plc_slot] || sl_rel_q[plc_slot] || (sl_bytes_q[plc_slot] == '0);
-    mv_cmd_valid = plc_ready && !plc_direct;
-    plc_step = plc_ready && (plc_direct || mv_cmd_ready);
+    mv_cmd_valid_o = plc_ready && !plc_direct;
+    mv_cmd_src_o = sl_saddr_q[plc_slot];
+    mv_cmd_dst_o = plc_addr_q;
+    mv_cmd_len_o = sl_bytes_q[plc_slot];
+    mv_cmd_fire = mv_cmd_valid_o && mv_cmd_ready_i;
+    plc_step = plc_ready && (plc_direct || mv_cmd_ready_i);
     fin_slot = fin_idx_q[SlotW-1:0];
     fin_direct = !sl_staged_q[fin_slot] || sl_rel_q[fin_slot] || (sl_bytes_q[fin_slot] == '0);
+    fin_wait_mv = (fin_idx_q < plc_idx_q) && !fin_direct;
     // After a stop the results of the moves still in flight are drained, whatever fin_idx.
-    mv_done_ready = stop_o || ((fin_idx_q < plc_idx_q) && !fin_direct);
-    mv_done_fire = mv_done_valid && mv_done_ready;
+    mv_done_ready_o = stop_o || fin_wait_mv;
+    mv_done_fire = mv_done_valid_i && mv_done_ready_o;
     fin_step      = ((fin_idx_q < plc_idx_q) && fin_direct && !stop_o) ||
-                    (mv_done_fire && (mv_done_err == ErrNone));
+                    (mv_done_fire && (mv_done_err_i == ErrNone));
+    mv_busy = (mv_out_q != '0);
+  end
+
+  // Moves of this job in the shared mover (taken, result not yet taken).
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      mv_out_q <= '0;
+    end else begin
+      mv_out_q <= mv_out_q + (LanesW + 1)'(mv_cmd_fire) - (LanesW + 1)'(mv_done_fire);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      plc_cur_q <= 1'b0;
+    end else begin
+      plc_cur_q <= !(run_start || plc_step);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!plc_cur_q) plc_addr_q <= dst_q + AddrW'(plc_off_q);
   end
 
   // Release: once every segment before fin_idx is final (their sizes known and every move
   // done, so no staged byte below is still unread), a held segment fin_idx that has not ended
-  // writes at F = plc_off with the capacity of its staging slot, B_{i+1} - B_i (F <= B_i, so
+  // writes at F = plc_addr with the capacity of its staging slot, B_{i+1} - B_i (F <= B_i, so
   // it stays below B_{i+1}, and it overflows exactly when it would staged, whatever the
   // timing); a segment that ends unreleased spilled and is moved as staged.
   always_comb begin
     rel_valid_o = (state_q == JbRun) && !stop_o && (fin_idx_q < disp_idx_q) &&
                   (plc_idx_q == fin_idx_q) && sl_staged_q[fin_slot] && !sl_rel_q[fin_slot] &&
-                  !sl_done_q[fin_slot];
+                  !sl_done_q[fin_slot] && plc_cur_q;
     rel_slot_o = fin_slot;
-    rel_addr_o = dst_q + AddrW'(plc_off_q);
-    rel_cap_o = sl_lim_q[fin_slot] - sl_base_q[fin_slot];
+    rel_addr_o = plc_addr_q;
+    rel_cap_o = sl_cap_q[fin_slot];
   end
-
-  amp_seg_mover #(
-      .MaxMoves(NumLanes)
-  ) u_mover (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .cmd_valid_i (mv_cmd_valid),
-      .cmd_ready_o (mv_cmd_ready),
-      .cmd_src_i   (dst_q + AddrW'(sl_base_q[plc_slot])),
-      .cmd_dst_i   (dst_q + AddrW'(plc_off_q)),
-      .cmd_len_i   (sl_bytes_q[plc_slot]),
-      .done_valid_o(mv_done_valid),
-      .done_ready_i(mv_done_ready),
-      .done_err_o  (mv_done_err),
-      .busy_o      (mv_busy),
-      .rd          (mv_rd),
-      .wr          (mv_wr)
-  );
 
   always_ff @(posedge clk_i) begin
     if (run_start) begin
@@ -652,9 +751,9 @@ module amp_seg_job #(
     err_new      = 1'b0;
     err_new_code = ErrNone;
     err_new_idx  = '0;
-    if (mv_done_fire && (mv_done_err != ErrNone)) begin
+    if (mv_done_fire && (mv_done_err_i != ErrNone)) begin
       err_new      = 1'b1;
-      err_new_code = mv_done_err;
+      err_new_code = mv_done_err_i;
       err_new_idx  = fin_idx_q;
     end else if (fin_valid_i && (fin_err_i != ErrNone)) begin
       err_new      = 1'b1;
@@ -699,7 +798,7 @@ module amp_seg_job #(
   // Descriptor fields the job layer does not use (the lane layer and the queue manager do),
   // and lane counts above the configuration's (rejected by the descriptor check).
   logic unused_job;
-  assign unused_job = ^{comb_req_ready, new_desc_i.reserved2, new_desc_i.reserved1,
+  assign unused_job = ^{comb_req_ready, pf_level, new_desc_i.reserved2, new_desc_i.reserved1,
                         new_desc_i.reserved0, new_desc_i.gather_count, new_desc_i.job_id,
                         new_desc_i.ctx_addr, new_desc_i.cmpl_addr, new_desc_i.flags,
                         new_desc_i.lanes, new_desc_i.opcode, new_desc_i.src_addr[63:AddrW],

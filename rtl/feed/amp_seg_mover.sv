@@ -7,7 +7,8 @@
 //   move writes over the source of the move before it; its write beats are formed from its own
 //   read data, which the read DMA delivers only after every beat of the earlier ranges, so no
 //   byte is overwritten before it was read. A read error ends that move's write with an empty
-//   last beat and the move reports the read error, otherwise its write's result.
+//   last beat and the move reports the read error, otherwise its write's result. Each command
+//   carries a tag (the job-table entry that issued it), returned with its result.
 // Latency: command to read request and write command 1 cycle; the next command is taken once
 //   both DMAs took the previous one; a read beat is offered to the write DMA in the cycle it
 //   arrives; write done to done_valid_o in the same cycle.
@@ -16,6 +17,7 @@
 //   command order.
 module amp_seg_mover #(
     parameter  int unsigned MaxMoves = 4,
+    parameter  int unsigned TagW     = 1,
     localparam int unsigned AddrW    = amp_cfg_pkg::AxiAddrW,
     localparam int unsigned CountW   = $clog2(MaxMoves + 1)
 ) (
@@ -28,10 +30,12 @@ module amp_seg_mover #(
     input  logic               [AddrW-1:0] cmd_src_i,
     input  logic               [AddrW-1:0] cmd_dst_i,
     input  logic               [     31:0] cmd_len_i,
+    input  logic               [ TagW-1:0] cmd_tag_i,
     // Move results, in command order
     output logic                           done_valid_o,
     input  logic                           done_ready_i,
     output amp_pkg::amp_err_e              done_err_o,
+    output logic               [ TagW-1:0] done_tag_o,
     // Moves in flight (taken, result not yet taken)
     output logic                           busy_o,
     // Read-DMA and write-DMA requesters
@@ -43,6 +47,9 @@ module amp_seg_mover #(
 
   if (MaxMoves < 1) begin : gen_check_moves
     $fatal(1, "amp_seg_mover: MaxMoves must be at least 1");
+  end
+  if (TagW < 1) begin : gen_check_tag
+    $fatal(1, "amp_seg_mover: TagW must be at least 1");
   end
 
   logic                  rd_pend_q;
@@ -163,6 +170,27 @@ module amp_seg_mover #(
       .level_o   (ef_level)
   );
 
+  // Tags in command order: a move's result is the oldest one in flight, so the tag FIFO's head
+  // is its tag. The FIFO holds one entry per move in flight, so it never refuses a command.
+  logic                          tf_ready;
+  logic                          tf_valid;
+  logic [$clog2(MaxMoves+1)-1:0] tf_level;
+
+  amp_fifo_sync #(
+      .Width(TagW),
+      .Depth(MaxMoves)
+  ) u_tag_fifo (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .wr_valid_i(cmd_fire),
+      .wr_ready_o(tf_ready),
+      .wr_data_i (cmd_tag_i),
+      .rd_valid_o(tf_valid),
+      .rd_ready_i(done_fire),
+      .rd_data_o (done_tag_o),
+      .level_o   (tf_level)
+  );
+
   always_comb begin
     ef_err        = amp_err_e'(ef_data);
     done_valid_o  = wr.done_valid && ef_valid;
@@ -173,6 +201,6 @@ module amp_seg_mover #(
   end
 
   // The FIFO holds one entry per move in flight, so it never refuses a range end.
-  assign unused_ef = ^{ef_ready, ef_level, wr.done_bytes, rd.idle};
+  assign unused_ef = ^{ef_ready, ef_level, tf_ready, tf_valid, tf_level, wr.done_bytes, rd.idle};
 
 endmodule

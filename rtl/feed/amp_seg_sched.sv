@@ -1,18 +1,20 @@
 // amp_seg_sched: segment scheduler of the compression path (doc/units/segment_scheduler.rst).
 // Function: takes compress jobs from the queue manager. A gather job or a non-compress opcode
-//   completes at once with ErrUnsupported. A job of more than one segment goes to the job
-//   layer (amp_seg_job), whose segment commands have priority on free lanes; any other job
-//   goes whole to the lowest-numbered free lane as one segment command. A fork offers each
+//   completes at once with ErrUnsupported. A job of more than one segment goes to a free entry
+//   of the two-entry job table (amp_seg_job each; the older job's segments first), whose
+//   segment commands take the lowest free lane; any other job goes whole to the lowest free
+//   lane the segment does not take, as one segment command. A fork offers each
 //   lane's command to each unit of the lane on its own valid/ready pair (the match-search lane
 //   gets no command for a stored segment: the coding of the segment taken, never of another
 //   job's pending request). A lane's segment ends when its encoder reports done and
 //   its feeder reports its input ended; a whole job's result, the job layer's results and the
 //   immediate results go through a round-robin arbiter into the registered done output.
-// Output hold: hold_o[l] is high while lane l runs a segment the job layer holds; the job
-//   layer's release goes to the lane whose segment holds the released slot (rel_*).
+// Output hold: hold_o[l] is high while lane l runs a segment the job layer holds; a release
+//   (one a cycle, the older job's first) goes to the lane of the released entry and slot.
 // Abort: a queue abort marks the lanes (and an immediate result) of that queue, and the job
 //   layer's stop marks its lanes; the mark is the lane's abort_o level until the lane is free.
-// Latency: job accepted to command valid 1 cycle; lane done to job.done_valid 2 cycles.
+// Latency: job accepted to command valid 1 cycle; lane done to job.done_valid 2 cycles; a
+//   lane's segment end to its next segment command 2 cycles.
 // Handshakes: job.req/done, seg_valid_o/seg_ready_i (per lane and unit), enc_done_* are
 //   AXI-style; fd_done_i and trl_valid_o are levels.
 module amp_seg_sched #(
@@ -66,7 +68,8 @@ module amp_seg_sched #(
   localparam int unsigned UnitLane = 1;
   localparam int unsigned UnitTokBuf = 2;
   localparam int unsigned UnitEncoder = 3;
-  localparam int unsigned NumSrc = NumLanes + 2;
+  localparam int unsigned NumEntries = 2;
+  localparam int unsigned NumSrc = NumLanes + 1 + NumEntries;
   localparam int unsigned SrcImm = NumLanes;
   localparam int unsigned SrcJob = NumLanes + 1;
   localparam int unsigned SlotW = (NumLanes > 1) ? $clog2(NumLanes) : 1;
@@ -82,27 +85,52 @@ module amp_seg_sched #(
   // ---------------------------------------------------------------------------------------------
   // Intake: classification and lane choice
   // ---------------------------------------------------------------------------------------------
-  logic                        lane_busy_q  [NumLanes];
-  logic         [NumLanes-1:0] lane_free;
-  logic                        any_free;
-  logic         [   LaneW-1:0] free_idx;
-  logic         [         7:0] lanes_eff;
-  logic                        multi_seg;
-  logic                        unsupported;
-  logic                        req_fire;
-  logic                        jb_new_ready;
-  logic                        jb_seg_valid;
-  logic                        jb_seg_fire;
-  amp_seg_t                    jb_seg;
-  logic         [   SlotW-1:0] jb_seg_slot;
-  logic                        jb_seg_hold;
-  logic                        jb_rel_valid;
-  logic                        jb_rel_ready;
-  logic         [   SlotW-1:0] jb_rel_slot;
-  logic                        imm_valid_q;
-  amp_job_tag_t                imm_tag_q;
-  amp_err_e                    imm_err_q;
+  logic                                     lane_busy_q     [  NumLanes];
+  logic         [             NumLanes-1:0] lane_free;
+  logic                                     any_free;
+  logic         [                LaneW-1:0] free_idx;
+  logic         [                      7:0] lanes_eff;
+  logic                                     multi_seg;
+  logic                                     unsupported;
+  logic                                     req_fire;
+  logic         [             NumLanes-1:0] whole_free;
+  logic                                     whole_any;
+  logic         [                LaneW-1:0] whole_idx;
+  logic                                     whole_fire;
+  // Job table: entry e's intake, segment offer and release; ent_old_q is the entry of the
+  // older job while both hold one (its segments, releases and moves go first).
+  logic                                     ent_old_q;
+  logic                                     ent_new;
+  logic                                     seg_ent;
+  logic                                     rel_ent;
+  logic                                     jb_seg_any;
+  logic                                     jb_seg_fire;
+  amp_seg_t                                 jb_seg;
+  logic         [                SlotW-1:0] jb_seg_slot;
+  logic                                     jb_seg_hold;
+  logic                                     jb_rel_fire;
+  logic                                     jb_new_ready    [NumEntries];
+  logic                                     jb_new_valid    [NumEntries];
+  logic                                     jb_seg_valid    [NumEntries];
+  logic                                     jb_seg_ready    [NumEntries];
+  amp_seg_t                                 jb_seg_e        [NumEntries];
+  logic         [                SlotW-1:0] jb_seg_slot_e   [NumEntries];
+  logic                                     jb_seg_hold_e   [NumEntries];
+  logic                                     jb_seg_want     [NumEntries];
+  logic                                     jb_seg_soon     [NumEntries];
+  logic                                     jb_seg_soon_any;
+  logic                                     jb_rel_valid    [NumEntries];
+  logic                                     jb_rel_ready    [NumEntries];
+  logic         [                SlotW-1:0] jb_rel_slot     [NumEntries];
+  logic         [amp_cfg_pkg::AxiAddrW-1:0] jb_rel_addr     [NumEntries];
+  logic         [                     31:0] jb_rel_cap      [NumEntries];
+  logic                                     imm_valid_q;
+  amp_job_tag_t                             imm_tag_q;
+  amp_err_e                                 imm_err_q;
 
+  // A segment takes the lowest free lane; a whole job the lowest free lane the segment does
+  // not take in the same cycle, so whole jobs are never held behind the job table while a
+  // second lane is free.
   always_comb begin
     for (int unsigned l = 0; l < NumLanes; l++) lane_free[l] = !lane_busy_q[l];
     any_free = (lane_free != '0);
@@ -112,9 +140,20 @@ module amp_seg_sched #(
     end
   end
 
+  always_comb begin
+    whole_free = lane_free;
+    if (jb_seg_any || jb_seg_soon_any) whole_free[free_idx] = 1'b0;
+    whole_any = (whole_free != '0);
+    whole_idx = '0;
+    for (int i = NumLanes - 1; i >= 0; i--) begin
+      if (whole_free[i]) whole_idx = LaneW'(i);
+    end
+  end
+
   // Segment count above 1 (doc/compressed_output.rst): n = min(L, max(1, ceil(N / 65536)))
   // exceeds 1 when L >= 2 and N > 65536; with n = 1, ceil(N / n) > 524288 raises it.
-  // A whole job waits while the job layer offers a segment, so that segments are not starved.
+  // A whole job waits while the job table's segment takes the only free lane, so that
+  // segments are not starved.
   always_comb begin
     lanes_eff = (job.req_desc.lanes == '0) ? 8'(NumLanes) : job.req_desc.lanes;
     multi_seg   = ((lanes_eff >= 8'd2) && (job.req_desc.src_len > SegSplitBytes)) ||
@@ -123,12 +162,13 @@ module amp_seg_sched #(
     if (unsupported) begin
       job.req_ready = !imm_valid_q;
     end else if (multi_seg) begin
-      job.req_ready = jb_new_ready;
+      job.req_ready = jb_new_ready[0] || jb_new_ready[1];
     end else begin
-      job.req_ready = any_free && !jb_seg_valid;
+      job.req_ready = whole_any;
     end
     req_fire    = job.req_valid && job.req_ready;
-    jb_seg_fire = jb_seg_valid && any_free;
+    whole_fire  = req_fire && !unsupported && !multi_seg;
+    jb_seg_fire = jb_seg_any && any_free;
   end
 
   // Descriptor fields the path does not use in this build: completion and context addresses,
@@ -158,14 +198,15 @@ module amp_seg_sched #(
   logic                                         src_any;
   logic                                         out_load;
   logic            [NumLanes-1:0]               lane_job_q;
+  logic            [NumLanes-1:0]               lane_ent_q;
   logic            [NumLanes-1:0]               lane_hold_q;
   logic            [NumLanes-1:0][   SlotW-1:0] lane_slot_q;
   logic            [NumLanes-1:0]               lane_job_run;
   logic            [NumLanes-1:0]               fin_pick;
-  logic                                         jb_stop;
-  logic                                         jb_trl_valid;
-  logic            [        31:0]               jb_trl_checksum;
-  logic            [        31:0]               jb_trl_isize;
+  logic                                         jb_stop        [NumEntries];
+  logic                                         jb_trl_valid   [NumEntries];
+  logic            [        31:0]               jb_trl_checksum[NumEntries];
+  logic            [        31:0]               jb_trl_isize   [NumEntries];
 
   // The command of a new job.
   amp_seg_t                                     new_seg;
@@ -188,16 +229,17 @@ module amp_seg_sched #(
   for (genvar l = 0; l < NumLanes; l++) begin : gen_lane
     logic [NumUnits-1:0] fork_new;
     logic                abort_hit;
+    logic                seg_here;
 
     always_comb begin
-      lane_take[l] = ((req_fire && !unsupported && !multi_seg) || jb_seg_fire) &&
-                     (free_idx == LaneW'(l));
+      seg_here = jb_seg_fire && (free_idx == LaneW'(l));
+      lane_take[l] = seg_here || (whole_fire && (whole_idx == LaneW'(l)));
       fork_new = '0;
       fork_new[UnitFeeder] = 1'b1;
-      // The lane's command follows the segment it takes: a job-layer segment carries the
-      // running job's coding, the pending request's descriptor may be another job's.
-      fork_new[UnitLane] = jb_seg_fire ? (jb_seg.huff != HuffStored) :
-                                         (job.req_desc.huff != HuffStored);
+      // The lane's command follows the segment it takes: a job-table segment carries its own
+      // job's coding, the pending request's descriptor may be another job's.
+      fork_new[UnitLane] = seg_here ? (jb_seg.huff != HuffStored) :
+                                      (job.req_desc.huff != HuffStored);
       fork_new[UnitTokBuf] = 1'b1;
       fork_new[UnitEncoder] = 1'b1;
       abort_hit = job.abort_valid && lane_busy_q[l] && (seg_q[l].tag.queue == job.abort_queue);
@@ -207,17 +249,17 @@ module amp_seg_sched #(
       enc_done_ready_o[l] = lane_finish[l];
       seg_valid_o[l] = fork_q[l];
       seg_o[l] = seg_q[l];
-      abort_o[l] = aborted_q[l] || (lane_job_q[l] && lane_busy_q[l] && jb_stop);
+      abort_o[l] = aborted_q[l] || (lane_job_q[l] && lane_busy_q[l] && jb_stop[lane_ent_q[l]]);
       // The feeder's done level belongs to this segment only once the feeder took it.
       lane_job_run[l] = lane_job_q[l] && lane_busy_q[l] && !fork_q[l][UnitFeeder];
-      trl_valid_o[l] = lane_job_q[l] ? jb_trl_valid : fd_done_i[l];
-      trl_checksum_o[l] = lane_job_q[l] ? jb_trl_checksum :
+      trl_valid_o[l] = lane_job_q[l] ? jb_trl_valid[lane_ent_q[l]] : fd_done_i[l];
+      trl_checksum_o[l] = lane_job_q[l] ? jb_trl_checksum[lane_ent_q[l]] :
                           ((seg_q[l].format == FmtZlib) ? fd_adler_i[l] : fd_crc_i[l]);
-      trl_isize_o[l] = lane_job_q[l] ? jb_trl_isize : fd_bytes_i[l];
-      // The release goes to the lane that holds the released segment's slot.
+      trl_isize_o[l] = lane_job_q[l] ? jb_trl_isize[lane_ent_q[l]] : fd_bytes_i[l];
+      // The release goes to the lane that holds the released entry's segment slot.
       hold_o[l] = lane_hold_q[l];
-      rel_valid_o[l] = jb_rel_valid && lane_job_q[l] && lane_busy_q[l] &&
-                       (lane_slot_q[l] == jb_rel_slot);
+      rel_valid_o[l] = jb_rel_valid[rel_ent] && lane_job_q[l] && lane_busy_q[l] &&
+                       (lane_ent_q[l] == rel_ent) && (lane_slot_q[l] == jb_rel_slot[rel_ent]);
     end
 
     // Result: first error in the order abort, read, write. A segment of a multi-segment job
@@ -254,8 +296,8 @@ module amp_seg_sched #(
         if (lane_take[l]) begin
           lane_busy_q[l] <= 1'b1;
           fork_q[l]      <= fork_new;
-          lane_job_q[l]  <= jb_seg_fire;
-          lane_hold_q[l] <= jb_seg_fire && jb_seg_hold;
+          lane_job_q[l]  <= seg_here;
+          lane_hold_q[l] <= seg_here && jb_seg_hold;
         end else begin
           fork_q[l] <= fork_q[l] & ~seg_ready_i[l];
           if (res_taken[l]) lane_busy_q[l] <= 1'b0;
@@ -275,8 +317,9 @@ module amp_seg_sched #(
 
     always_ff @(posedge clk_i) begin
       if (lane_take[l]) begin
-        seg_q[l]       <= jb_seg_fire ? jb_seg : new_seg;
+        seg_q[l]       <= seg_here ? jb_seg : new_seg;
         lane_slot_q[l] <= jb_seg_slot;
+        lane_ent_q[l]  <= seg_ent;
       end
     end
 
@@ -288,11 +331,11 @@ module amp_seg_sched #(
   // ---------------------------------------------------------------------------------------------
   // Immediate results
   // ---------------------------------------------------------------------------------------------
-  logic imm_taken;
-  logic jb_res_valid;
-  logic jb_res_taken;
-  amp_job_tag_t jb_res_tag;
-  amp_job_result_t jb_res;
+  logic                             imm_taken;
+  logic            [NumEntries-1:0] jb_res_valid;
+  logic            [NumEntries-1:0] jb_res_taken;
+  amp_job_tag_t                     jb_res_tag   [NumEntries];
+  amp_job_result_t                  jb_res       [NumEntries];
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -314,77 +357,172 @@ module amp_seg_sched #(
   end
 
   // ---------------------------------------------------------------------------------------------
-  // Job layer: one multi-segment job; its segments' ends are taken one a cycle, lowest lane
-  // first (a lane's end is pending only once per segment, so none waits long)
+  // Job table: two entries (amp_seg_job each). A new multi-segment job goes to entry 0 when it
+  // is free, else to entry 1; the entry already busy then holds the older job. The older
+  // job's segment offer, release and move command go first. Each entry's segment ends are
+  // taken one a cycle, lowest lane first (a lane's end is pending only once per segment, so
+  // none waits long).
   // ---------------------------------------------------------------------------------------------
-  logic                 jb_busy;
-  logic                 fin_valid;
-  logic     [SlotW-1:0] fin_slot;
-  amp_err_e             fin_err;
-  logic     [     31:0] fin_bytes;
+  logic                                               jb_busy      [NumEntries];
+  logic     [           NumEntries-1:0][NumLanes-1:0] ent_pick;
+  logic     [             NumLanes-1:0]               ent_run      [NumEntries];
+  logic                                               fin_valid    [NumEntries];
+  logic     [                SlotW-1:0]               fin_slot     [NumEntries];
+  amp_err_e                                           fin_err      [NumEntries];
+  logic     [                     31:0]               fin_bytes    [NumEntries];
+  logic                                               mv_cmd_valid [NumEntries];
+  logic                                               mv_cmd_ready [NumEntries];
+  logic     [amp_cfg_pkg::AxiAddrW-1:0]               mv_cmd_src   [NumEntries];
+  logic     [amp_cfg_pkg::AxiAddrW-1:0]               mv_cmd_dst   [NumEntries];
+  logic     [                     31:0]               mv_cmd_len   [NumEntries];
+  logic                                               mv_done_valid[NumEntries];
+  logic                                               mv_done_ready[NumEntries];
+  logic                                               mv_ent;
+  logic                                               mv_any;
+  logic                                               mv_ready;
+  logic                                               mv_done_any;
+  logic                                               mv_done_tag;
+  amp_err_e                                           mv_done_err;
+  logic                                               mv_busy;
 
   always_comb begin
-    fin_pick  = '0;
-    fin_valid = 1'b0;
-    fin_slot  = '0;
-    fin_err   = ErrNone;
-    fin_bytes = '0;
-    for (int l = NumLanes - 1; l >= 0; l--) begin
-      if (res_valid_q[l] && lane_job_q[l]) begin
-        fin_pick = '0;
-        fin_pick[l] = 1'b1;
-        fin_valid = 1'b1;
-        fin_slot = lane_slot_q[l];
-        fin_err = res_q[l].err_code;
-        fin_bytes = res_q[l].produced;
-      end
+    ent_new = jb_new_ready[0] ? 1'b0 : 1'b1;
+    seg_ent = jb_seg_valid[ent_old_q] ? ent_old_q : !ent_old_q;
+    // The younger job's segment waits while the older one has a segment to dispatch, so
+    // that the older job's segments keep dispatch order; the lowest free lane is kept for a
+    // segment that only waits the few cycles of its predecessors' placement.
+    jb_seg_any = jb_seg_valid[seg_ent] && ((seg_ent == ent_old_q) || !jb_seg_want[ent_old_q]);
+    jb_seg_soon_any = jb_seg_soon[0] || jb_seg_soon[1];
+    rel_ent = jb_rel_valid[ent_old_q] ? ent_old_q : !ent_old_q;
+    mv_ent = mv_cmd_valid[ent_old_q] ? ent_old_q : !ent_old_q;
+    mv_any = mv_cmd_valid[0] || mv_cmd_valid[1];
+  end
+
+  always_comb begin
+    jb_seg = jb_seg_e[seg_ent];
+    jb_seg_slot = jb_seg_slot_e[seg_ent];
+    jb_seg_hold = jb_seg_hold_e[seg_ent];
+    jb_rel_fire = |(rel_valid_o & rel_ready_i);
+    rel_addr_o = jb_rel_addr[rel_ent];
+    rel_cap_o = jb_rel_cap[rel_ent];
+  end
+
+  always_comb begin
+    for (int unsigned e = 0; e < NumEntries; e++) begin
+      jb_new_valid[e]  = job.req_valid && !unsupported && multi_seg && (ent_new == 1'(e));
+      jb_seg_ready[e]  = any_free && jb_seg_any && (seg_ent == 1'(e));
+      jb_rel_ready[e]  = jb_rel_fire && (rel_ent == 1'(e));
+      mv_cmd_ready[e]  = mv_ready && (mv_ent == 1'(e));
+      mv_done_valid[e] = mv_done_any && (mv_done_tag == 1'(e));
     end
   end
 
-  assign jb_rel_ready = |(rel_valid_o & rel_ready_i);
+  // The older entry: the one already busy when a job enters the other.
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      ent_old_q <= 1'b0;
+    end else if (req_fire && !unsupported && multi_seg) begin
+      ent_old_q <= jb_busy[!ent_new] ? !ent_new : ent_new;
+    end
+  end
 
-  amp_seg_job #(
-      .Config(Config)
-  ) u_job (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .new_valid_i   (job.req_valid && !unsupported && multi_seg),
-      .new_ready_o   (jb_new_ready),
-      .new_tag_i     (job.req_tag),
-      .new_desc_i    (job.req_desc),
-      .new_lanes_i   (lanes_eff),
-      .abort_valid_i (job.abort_valid),
-      .abort_queue_i (job.abort_queue),
-      .seg_valid_o   (jb_seg_valid),
-      .seg_ready_i   (any_free),
-      .seg_o         (jb_seg),
-      .seg_slot_o    (jb_seg_slot),
-      .seg_hold_o    (jb_seg_hold),
-      .lane_job_i    (lane_job_run),
-      .lane_slot_i   (lane_slot_q),
-      .fd_done_i     (fd_done_i),
-      .fd_crc_i      (fd_crc_i),
-      .fd_adler_i    (fd_adler_i),
-      .fin_valid_i   (fin_valid),
-      .fin_slot_i    (fin_slot),
-      .fin_err_i     (fin_err),
-      .fin_bytes_i   (fin_bytes),
-      .rel_valid_o   (jb_rel_valid),
-      .rel_ready_i   (jb_rel_ready),
-      .rel_slot_o    (jb_rel_slot),
-      .rel_addr_o    (rel_addr_o),
-      .rel_cap_o     (rel_cap_o),
-      .stop_o        (jb_stop),
-      .trl_valid_o   (jb_trl_valid),
-      .trl_checksum_o(jb_trl_checksum),
-      .trl_isize_o   (jb_trl_isize),
-      .res_valid_o   (jb_res_valid),
-      .res_ready_i   (jb_res_taken),
-      .res_tag_o     (jb_res_tag),
-      .res_o         (jb_res),
-      .mv_rd         (mv_rd),
-      .mv_wr         (mv_wr),
-      .busy_o        (jb_busy)
+  // Segment ends per entry, lowest lane first.
+  always_comb begin
+    ent_pick = '0;
+    for (int unsigned e = 0; e < NumEntries; e++) begin
+      fin_valid[e] = 1'b0;
+      fin_slot[e]  = '0;
+      fin_err[e]   = ErrNone;
+      fin_bytes[e] = '0;
+      for (int l = NumLanes - 1; l >= 0; l--) begin
+        ent_run[e][l] = lane_job_run[l] && (lane_ent_q[l] == 1'(e));
+        if (res_valid_q[l] && lane_job_q[l] && (lane_ent_q[l] == 1'(e))) begin
+          ent_pick[e]    = '0;
+          ent_pick[e][l] = 1'b1;
+          fin_valid[e]   = 1'b1;
+          fin_slot[e]    = lane_slot_q[l];
+          fin_err[e]     = res_q[l].err_code;
+          fin_bytes[e]   = res_q[l].produced;
+        end
+      end
+    end
+    fin_pick = ent_pick[0] | ent_pick[1];
+  end
+
+  for (genvar e = 0; e < NumEntries; e++) begin : gen_entry
+    amp_seg_job #(
+        .Config(Config)
+    ) u_job (
+        .clk_i          (clk_i),
+        .rst_ni         (rst_ni),
+        .new_valid_i    (jb_new_valid[e]),
+        .new_ready_o    (jb_new_ready[e]),
+        .new_tag_i      (job.req_tag),
+        .new_desc_i     (job.req_desc),
+        .new_lanes_i    (lanes_eff),
+        .abort_valid_i  (job.abort_valid),
+        .abort_queue_i  (job.abort_queue),
+        .seg_valid_o    (jb_seg_valid[e]),
+        .seg_ready_i    (jb_seg_ready[e]),
+        .seg_o          (jb_seg_e[e]),
+        .seg_slot_o     (jb_seg_slot_e[e]),
+        .seg_hold_o     (jb_seg_hold_e[e]),
+        .seg_want_o     (jb_seg_want[e]),
+        .seg_soon_o     (jb_seg_soon[e]),
+        .lane_job_i     (ent_run[e]),
+        .lane_slot_i    (lane_slot_q),
+        .fd_done_i      (fd_done_i),
+        .fd_crc_i       (fd_crc_i),
+        .fd_adler_i     (fd_adler_i),
+        .fin_valid_i    (fin_valid[e]),
+        .fin_slot_i     (fin_slot[e]),
+        .fin_err_i      (fin_err[e]),
+        .fin_bytes_i    (fin_bytes[e]),
+        .rel_valid_o    (jb_rel_valid[e]),
+        .rel_ready_i    (jb_rel_ready[e]),
+        .rel_slot_o     (jb_rel_slot[e]),
+        .rel_addr_o     (jb_rel_addr[e]),
+        .rel_cap_o      (jb_rel_cap[e]),
+        .stop_o         (jb_stop[e]),
+        .trl_valid_o    (jb_trl_valid[e]),
+        .trl_checksum_o (jb_trl_checksum[e]),
+        .trl_isize_o    (jb_trl_isize[e]),
+        .res_valid_o    (jb_res_valid[e]),
+        .res_ready_i    (jb_res_taken[e]),
+        .res_tag_o      (jb_res_tag[e]),
+        .res_o          (jb_res[e]),
+        .mv_cmd_valid_o (mv_cmd_valid[e]),
+        .mv_cmd_ready_i (mv_cmd_ready[e]),
+        .mv_cmd_src_o   (mv_cmd_src[e]),
+        .mv_cmd_dst_o   (mv_cmd_dst[e]),
+        .mv_cmd_len_o   (mv_cmd_len[e]),
+        .mv_done_valid_i(mv_done_valid[e]),
+        .mv_done_ready_o(mv_done_ready[e]),
+        .mv_done_err_i  (mv_done_err),
+        .busy_o         (jb_busy[e])
+    );
+  end
+
+  // One mover for both entries: its results return in command order with the entry's tag.
+  amp_seg_mover #(
+      .MaxMoves(NumLanes),
+      .TagW    (1)
+  ) u_mover (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .cmd_valid_i (mv_any),
+      .cmd_ready_o (mv_ready),
+      .cmd_src_i   (mv_cmd_src[mv_ent]),
+      .cmd_dst_i   (mv_cmd_dst[mv_ent]),
+      .cmd_len_i   (mv_cmd_len[mv_ent]),
+      .cmd_tag_i   (mv_ent),
+      .done_valid_o(mv_done_any),
+      .done_ready_i(mv_done_ready[mv_done_tag]),
+      .done_err_o  (mv_done_err),
+      .done_tag_o  (mv_done_tag),
+      .busy_o      (mv_busy),
+      .rd          (mv_rd),
+      .wr          (mv_wr)
   );
 
   // ---------------------------------------------------------------------------------------------
@@ -403,7 +541,9 @@ module amp_seg_sched #(
       res_taken[l] = (out_load && src_grant[l]) || fin_pick[l];
     end
     imm_taken = out_load && src_grant[SrcImm];
-    jb_res_taken = out_load && src_grant[SrcJob];
+    for (int unsigned e = 0; e < NumEntries; e++) begin
+      jb_res_taken[e] = out_load && src_grant[SrcJob+e];
+    end
   end
 
   amp_arb_rr #(
@@ -428,9 +568,11 @@ module amp_seg_sched #(
         done_res_d = res_q[l];
       end
     end
-    if (src_idx == SrcW'(SrcJob)) begin
-      done_tag_d = jb_res_tag;
-      done_res_d = jb_res;
+    for (int unsigned e = 0; e < NumEntries; e++) begin
+      if (src_idx == SrcW'(SrcJob + e)) begin
+        done_tag_d = jb_res_tag[e];
+        done_res_d = jb_res[e];
+      end
     end
   end
 
@@ -455,7 +597,7 @@ module amp_seg_sched #(
     job.done_valid  = done_valid_q;
     job.done_tag    = done_tag_q;
     job.done_result = done_res_q;
-    busy_o          = imm_valid_q || done_valid_q || jb_busy;
+    busy_o          = imm_valid_q || done_valid_q || jb_busy[0] || jb_busy[1] || mv_busy;
     for (int unsigned l = 0; l < NumLanes; l++) busy_o = busy_o || lane_busy_q[l];
   end
 

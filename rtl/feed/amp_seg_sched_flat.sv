@@ -1,5 +1,6 @@
-// amp_seg_sched_flat: amp_seg_sched (with its job layer, amp_seg_job) with flat ports, for unit
-//   synthesis and timing and for integrations that do not use SystemVerilog interfaces.
+// amp_seg_sched_flat: amp_seg_sched (with its two-entry job table, amp_seg_job each, and the
+//   shared mover) with flat ports, for unit synthesis and timing and for integrations that do
+//   not use SystemVerilog interfaces.
 // Function: instantiates the segment scheduler of configuration Config; each interface port of
 //   amp_seg_sched becomes a group of ports named after its signals: job_* (amp_job_if, engine
 //   side), mv_rd_* (amp_rd_if, requester side) and mv_wr_* (amp_wr_if, requester side); the
