@@ -423,7 +423,14 @@ job's lanes free, so its longest segment, the last, starts last); many small job
 (``test_top_seg4_small_jobs[short]``) 46,060 cycles, 14.23 B/cycle aggregate, unchanged (no
 multi-segment job in it: each lane waits for its own job's encoder before it takes the
 next); the 512 KiB rate figure (``test_top_segments_rate_512k``) 27,774 cycles, 18.88
-B/cycle (27,780 in the hold's run above, not run again on the tree before).
+B/cycle (27,780 in the hold's run above, not run again on the tree before). Sequential
+segments, probed with one job of 614,400 bytes on one lane (two segments one after the
+other, fixed, prime 8 KiB, through the same test class with a probe script that is not part
+of the project): 82,540 cycles, nothing written past the 317,519 produced bytes, before and
+after the change. By the RTL before it (read, not traced), the second segment was
+dispatched held and released a few cycles later, before its first write, so the change
+shows in no figure here; now it is dispatched in place (``PlacedFirst_A`` held in that
+run). ``make lint`` and ``make elab`` pass.
 
 With the hold and the weighted split, by the multi-segment tests written from this page and
 the model (``dv/tests/top/test_top_segments.py``, ``doc/testplan.rst``), every output compared
