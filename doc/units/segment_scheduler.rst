@@ -63,7 +63,8 @@ mover. A multi-segment job is taken whenever an entry is free, so a second multi
 starts its split, its segment starts and staging bases and, as lanes free, its segments while
 the first one's last segments, releases, moves and result run; the jobs behind it in the
 queue manager's dispatch order are taken as before. A third multi-segment job waits at the
-intake until an entry's result is taken.
+intake until an entry's result is taken, and the jobs behind it in dispatch order wait with
+it.
 
 Entry states (``amp_seg_job``, ``state_q``):
 
@@ -71,8 +72,9 @@ Entry states (``amp_seg_job``, ``state_q``):
 State      Behaviour
 ========== ================================================================================
 Idle       ``new_ready`` high; the job is taken into entry 0 when it is idle, else entry 1
-Split      the segment count (4 cycles), then the start and staging base of segment 1
-Run        segments offered, placed, released, moved and combined (below)
+Split      the segment count (4 cycles)
+Run        segments prepared (the first: segment 1's start and staging base), offered,
+           placed, released, moved and combined (below)
 Done       the result waits in the done arbiter; Idle in the cycle after it is taken
 ========== ================================================================================
 
