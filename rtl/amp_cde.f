@@ -120,6 +120,7 @@ rtl/qm/amp_qm_ring.sv
 rtl/qm/amp_qm_sched.sv
 rtl/rdma/amp_rdma.sv
 rtl/rdma/amp_rdma_align.sv
+rtl/rdma/amp_rdma_list.sv
 rtl/rdma/amp_rdma_order.sv
 rtl/rdma/amp_rdma_rob.sv
 rtl/rdma/amp_rdma_split.sv

@@ -45,15 +45,17 @@ Modules
 ================== =====================================================================
 Module             Function
 ================== =====================================================================
-``amp_rdma``       top: requester slices, AR arbiter and register slice, reorder-buffer read
-                   arbiter, read-grant register, shared byte rotation, idle
+``amp_rdma``       top: requester slices, abort registers, AR arbiter and register slice,
+                   reorder-buffer read arbiter, read-grant register, shared byte rotation, idle
 ``amp_rdma_split`` per requester: request FIFO, length stage, burst splitter, range FIFO
+``amp_rdma_list``  shared: the issue order of every requester's bursts, one linked list a
+                   requester through the IDs (per-ID record and next ID)
 ``amp_rdma_rob``   R input register, reorder-buffer RAM, per-ID state, ID free list,
                    ID release, per-requester ID counts, the ID cap and the guaranteed IDs
-``amp_rdma_order`` per requester: burst order FIFO, reorder-buffer read requests in order,
-                   error and abort drop
-``amp_rdma_align`` per requester: landing FIFO (bypassed when empty), merge of rotated beats,
-                   response register
+``amp_rdma_order`` per requester: reorder-buffer read requests in order from the head of its
+                   list, error and abort drop
+``amp_rdma_align`` per requester: replay ring of the beats granted and not yet taken, merge
+                   of rotated beats, response register
 ``amp_rdma_flat``  ``amp_rdma`` with flat ports (requester signals as vectors indexed by
                    requester, AXI channels ``m_axi_*``), for unit synthesis and timing and
                    for integrations without SystemVerilog interfaces; wires only
@@ -73,7 +75,8 @@ Request path and issue, per requester (``amp_rdma_split``):
 ======= ==================================================================================
 Stage   Work (2 ns each)
 ======= ==================================================================================
-Q       request FIFO (``amp_fifo_sync``, 2 entries) takes ``req_addr, req_len``
+Q       request FIFO (``amp_fifo_sync``, 2 entries) takes ``req_addr, req_len``;
+        ``req_ready`` is its level below 2 and no abort state, from registers only
 L       length register: ``len - 1`` (32-bit decrement), offset ``addr mod DB``, tail bytes
         ``((len - 1) mod DB) + 1``, spill flag (carry of ``offset + (len - 1) mod DB``)
 S       splitter load: last beat address ``(addr + len - 1) / DB`` (48-bit add, upper 16 bits
@@ -85,10 +88,12 @@ S       splitter load: last beat address ``(addr + len - 1) / DB`` (48-bit add, 
         loads in the cycle the last burst is granted, so bursts of consecutive ranges issue
         back to back
 A       AR arbitration (``amp_arb_rr``, shared): one grant a cycle among the requesters whose
-        splitter offers a burst and that have room in their burst order FIFO and an ID under
-        the ID rule; the lowest free ID is taken; the AR
-        enters an ``amp_reg_slice``; the burst (ID, beats, sequence number, last of range)
-        enters the requester's burst order FIFO
+        splitter offers a burst and that may take an ID under the ID rule; the lowest free ID
+        is taken; the AR (the granted burst selected by the one-hot grant) enters an
+        ``amp_reg_slice``; the burst (beats, sequence number, last of range) is written at
+        its ID in ``amp_rdma_list`` and the ID linked behind the requester's last burst. The
+        splitter's next state is computed for both outcomes from registers and the grant
+        selects it
 ======= ==================================================================================
 
 From ``req_valid`` to ``arvalid``: 4 cycles (Q, L, S, A). One AR a cycle is sustained, from one
@@ -100,14 +105,16 @@ IDs, the ID cap and the guaranteed IDs
 IDs ``0 .. MO - 1`` are kept as a busy vector; the free list is its complement and the lowest
 free ID is taken at each grant (a parallel-prefix priority pick over ``MO`` bits). An ID is busy
 from its AR grant until both its RLAST has been received and the requester's order logic has
-finished with the burst (read its last beat, or dropped it); then it is released, one ID a
+finished with the burst (its last beat taken by the realigner, or the burst dropped); then it
+is released, one ID a
 cycle (lowest first), which is not slower than one grant a cycle.
 
 The reorder buffer is addressed by ID, ``BB`` beats an ID whatever the burst's length, so a
 requester's share of the buffer is the IDs it holds. Two limits apply per requester:
 
-* Cap: a requester holds at most ``IdCap = MO / 2`` IDs (32 server, 4 bring-up); its burst
-  order FIFO has as many entries.
+* Cap: a requester holds at most ``IdCap = MO / 2`` IDs (32 server, 4 bring-up); its issue
+  order is a list through the IDs it holds (``amp_rdma_list``), so it never runs out of room
+  before the cap.
 * Guaranteed minimum: every requester with a burst waiting (its splitter offers a burst,
   ``wait_i`` of ``amp_rdma_rob``) may always hold ``IdMin = MO / (2 N)`` IDs, bounded to
   1 .. 4 (2 server with 12 requesters; 1 bring-up with 7), checked at elaboration
@@ -139,9 +146,7 @@ no requester above ``IdCap``; a take at or above ``IdMin`` only with ``free > ow
 requester below ``IdMin`` has ``alloc_ok`` whenever an ID is free; held and free IDs add up to
 ``MO``.
 
-The per-requester beat credits of earlier releases are gone: they were sized at the burst
-order FIFO's capacity (``MO / 2`` full bursts) and so never limited anything; the ID cap is the
-share. Observable: ``arid`` values in flight per requester (each requester's bursts can be told
+The ID cap is the share of the reorder buffer; there are no per-requester beat credits. Observable: ``arid`` values in flight per requester (each requester's bursts can be told
 by address) never exceed ``IdCap``; with two requesters back-pressured (``rsp_ready`` low) the
 others still complete their ranges, and a requester alone reaches ``IdCap`` IDs.
 
@@ -173,36 +178,63 @@ Read side, shared by all requesters:
 Stage   Work
 ======= ==================================================================================
 D0      each requester's order logic (``amp_rdma_order``) offers its next beat when the
-        head burst's beat has been received (``received[id] > beat``), it holds a landing
-        credit and it is not dropping; ``amp_arb_rr`` picks one requester, which takes a
-        landing credit; the grant, the beat's RAM address ``{id, beat}`` and its record
-        (first and last of the range, error, offset, tail, spill) are registered
+        head burst's beat has been received (``received[id] > beat``), its replay ring has a
+        free slot and no slot to replay, and it is not dropping; a requester with slots to
+        replay offers those instead (below). ``amp_arb_rr`` picks one requester; the grant,
+        the beat's RAM address ``{id, beat}``, its ring slot and its record (first and last
+        of the range, error, offset, tail, spill, last of the burst), selected by the one-hot
+        grant, are registered
 D1      RAM read at the registered address (one register drives the address pins of all the
         reorder-buffer macros); the record moves on with the read
 D2      RAM data out, rotated right by the beat's offset (a 5-level byte rotation network,
         one for all requesters), lands at the granted requester's realigner
-        (``amp_rdma_align``): taken directly when its landing FIFO (``amp_fifo_sync``,
-        3 entries) is empty and the realigner can take it, written into the FIFO otherwise;
-        the realigner merges it with the held previous rotated beat (one level) and the
-        response register loads ``rsp_data``, ``rsp_bytes``, ``rsp_last``, ``rsp_err``
+        (``amp_rdma_align``). The beat is taken when it is in the ring's head slot and the
+        realigner can take it: it is merged with the held previous rotated beat (one level)
+        and the response register loads ``rsp_data``, ``rsp_bytes``, ``rsp_last``,
+        ``rsp_err``. Otherwise it is dropped (below)
 ======= ==================================================================================
+
+Issue order (``amp_rdma_list``): per ID the burst's record (beats - 1, range sequence number,
+last burst of the range: 8 bits) and the next ID of the same requester (6 bits); per requester
+a valid flag and the first and last ID. The AR grant writes the record at the new ID and links
+it behind the requester's last ID (one push a cycle, so one write of the next pointers; the
+link is registered and written in the next cycle, off the grant's path, and a pop in that
+cycle takes the new ID from the link register); the order logic reads its head's ID and record (a 64:1 select) and pops it at the grant of its
+last beat or when it drops it. A burst is in the list only while its ID is held, so the lists
+never hold more than ``MO`` entries together and no requester more than ``IdCap``.
+
+Replay ring: the beats stay in the reorder buffer until the realigner takes them (the ID is
+released only after the burst's last beat is taken), so a requester keeps no landing buffer.
+Every new beat granted gets a slot of a 4-entry ring of beat records (26 bits), written at the
+grant. A beat landing in the head slot that the realigner takes frees the slot; at the last
+beat of a burst it releases the ID. A head beat the realigner cannot take (``rsp_ready`` low,
+or a tail beat still due) is dropped and the ring's replay pointer goes back to the head: the
+requester then offers its slots again, in order, before any new beat, the head only once its
+response register is empty (so the replayed head is always taken). Beats landing in other
+slots than the head (those granted behind a dropped one) are dropped as well and replayed in
+their turn. A slot is free 3 cycles after its grant (grant D0, taken in D2, pointer visible in
+the next cycle), so 4 slots let one requester take the RAM read port every cycle while its
+``rsp_ready`` stays high; a requester that stops draining stops after 4 beats and never holds
+the read port (it offers nothing while its response register is full), so the others' returns
+continue. After a stall the requester's first beat follows 3 cycles after its response
+register empties. The grant of the last beat of an unaligned range without spill is followed
+by one cycle without an offer, the cycle of the tail beat (Realigner, below).
+
+The requester's ID release port is shared by its realigner (a burst's last beat taken, or a
+slot freed by an abort) and its order logic (a burst dropped unread); the drop waits for a
+cycle in which the realigner may not release (a registered condition).
 
 A beat written in R1 is visible to D0 in the next cycle (the received count is a register) and
 read in D1 a cycle later, so the RAM is never read at the address written in the same cycle.
-The order logic finishes with a burst at the grant of its last beat (D0), so its ID is released
-at the earliest in the next cycle, while that beat's read happens in D1; the ID's next burst can
-be granted only after that and its first beat written cycles later (AR slice, the memory, R0),
-so a read always precedes the next write at its address.
-
-Landing credits: a requester holds 3 credits, one per landing FIFO entry; a credit is taken at
-the D0 grant and returned when the realigner takes the beat, from the FIFO or directly at D2.
-Take-to-reuse is 3 cycles (grant in D0, beat taken in D2, credit visible in the next cycle),
-so one requester can take the RAM read port every cycle while its ``rsp_ready`` stays high; a
-requester that stops draining stops after 3 beats and never holds the read port, so the
-others' returns continue.
+An ID is released at the earliest in the cycle after its last beat was taken in D2 (or after
+its slot was freed by an abort, at least a cycle after the slot's read in D1); the ID's next
+burst can be granted only after that and its first beat written cycles later (AR slice, the
+memory, R0), so every read that is used precedes the next write at its address. A dropped
+beat's read is never used.
 
 From ``rvalid`` of a beat to ``rsp_valid``: 5 cycles when the range is aligned (R0, R1, D0, D1,
 D2), one beat more for the first beat of an unaligned range (the realigner needs its next beat).
+A requester takes one beat a cycle while its ``rsp_ready`` stays high.
 
 Realigner
 ---------
@@ -214,7 +246,8 @@ before the beat lands; each requester keeps only the held rotated beat and the m
 every later beat emits one output. A range has ``n`` input beats and ``m = ceil(len / DB)``
 outputs; ``n = m + 1`` exactly when ``o + tail > DB`` (spill): the last input then emits the
 last output. Without spill (and ``n > 1``) the last output comes from the held beat alone in one
-more cycle, in which the realigner takes no input: one idle input cycle per such range.
+more cycle, in which the realigner takes no input: one idle input cycle per such range (the
+read grant leaves that cycle free, so no beat lands in it).
 ``rsp_bytes`` is ``DB`` on every beat but the last, and the tail on the last.
 
 Errors and abort
@@ -226,15 +259,21 @@ held beat is discarded. The order logic then drops, without reading, every burst
 range (same sequence number) and tells the splitter, which stops issuing the range if it is
 still issuing it; bursts of the range already issued are drained and their IDs released after
 RLAST. Issue stops when the error beat reaches the head of the requester's order, not when it
-arrives.
+arrives; the splitter registers the stop, so it may issue one more burst of the range, which
+the order logic drops.
 
-``abort`` (one cycle) sets the requester's abort state until it is idle: ``req_ready`` is low,
-the request FIFO, length register, splitter and range FIFO are emptied, every burst in the order
-FIFO is dropped (its ID is released once its RLAST has arrived), the landing FIFO is emptied and
-the response register is cleared in the next cycle. A beat accepted (``rsp_valid && rsp_ready``)
-in the cycle of the abort pulse counts as delivered before the abort. ``idle`` is a register:
-high when the requester has no queued request, no range in the splitter, no burst in its order
-FIFO, no ID held, no beat landing and no beat in the response register; it is high out of reset.
+``abort`` (one cycle) is registered where it enters; from the next cycle the requester's abort
+state lasts until it is idle: ``req_ready`` and ``rsp_valid`` are low, the request FIFO, length
+register, splitter and range FIFO are emptied, every burst in its list is dropped (its ID is
+released once its RLAST has arrived), the replay ring is freed one slot a cycle (releasing the
+IDs of the bursts whose last beat it holds), beats landing are dropped, and the response
+register is cleared. Nothing depends on the pulse in its own cycle: a request taken
+(``req_valid && req_ready``) in the cycle of the pulse is dropped with the queued ones, and a
+beat accepted (``rsp_valid && rsp_ready``) then counts as delivered before the abort; no beat
+is offered after it. ``idle`` is a register: high when the requester has no queued request, no
+range in the splitter, no burst in its list, no ID held, no slot in use, no beat being read
+and no beat in the response register; it is low from the cycle after the pulse, and high out
+of reset.
 
 Hazards and ordering
 --------------------
@@ -247,7 +286,14 @@ Hazards and ordering
   record of the burst at its head.
 * The error drop compares 4-bit range sequence numbers; at most 8 ranges are open per
   requester, so two open ranges never share a number. A burst granted in the cycle the splitter
-  is told to stop carries the errored number and is dropped by the order logic.
+  is told to stop, or in the next (the stop is registered), carries the errored number and is
+  dropped by the order logic.
+* A slot's beat is in flight (granted, not landed) for 2 cycles. After a head beat is dropped
+  at cycle ``t`` the head stays until its replay lands (``t + 3`` at the earliest), so every
+  beat granted before the drop lands in another slot than the head and is dropped; a slot
+  index comes back to the head only after 4 takes, later than any beat in flight of it. The
+  abort state ends only when no beat of the requester is in flight, so a beat of an aborted
+  range never lands in a new range's slot.
 
 RAMs and ASAP7 mapping
 ----------------------
@@ -259,25 +305,41 @@ reorder buffer    512 x 256 (131072 b)  16 x ``fakeregfile_128x64`` (4 rows, 4 c
 (bring-up)        64 x 128 (8192 b)     2 x ``fakeregfile_64x64`` (shape picked by area)
 ================= ===================== =================================================
 
-All other storage is in flops: per requester the request FIFO (2 x 80 bits), range FIFO
-(8 x 16), burst order FIFO (32 x 14), landing FIFO (3 x ``D + 12``), held beat and response
-register (``D`` each); per ID about 16 bits of state; the read path's grant, address and record
-registers (shared).
+All other storage is in flops, each array under 4,096 bits. Per requester (server figures):
+request FIFO (2 x 80 bits), length stage (80), splitter (about 100), range FIFO (8 x 12),
+replay ring (4 x 26 and three 3-bit pointers), held beat (``D`` + 6), response register
+(``D`` + 9), order state (about 10), abort and idle (3). Per ID (64): reorder-buffer state
+(about 16 bits) and the issue-order list's record and next ID (14 bits: 896 in all, in place
+of 12 burst order FIFOs of 32 x 14 = 5,376). Shared: the R input register (``D`` + 10), the
+read path's grant, address and record registers (about 60), the AR slice (2 x 57). Beats wait
+for their requester in the reorder buffer (the replay ring holds only their records), in place
+of a landing FIFO of 3 x (``D`` + 12) per requester.
 
 Checks
 ------
 
 The bound checker (``dv/assertions``) is to cover: ``amp_rd_if`` and AXI handshake stability;
-credit counters within their range; one-hot grants; no AR with an ID already busy; no R beat
-for an ID that is not busy; landing FIFO never written when full. Bound now:
+one-hot grants; no AR with an ID already busy; no R beat for an ID that is not busy. Bound
+now:
 ``amp_rdma_rob_chk`` (``dv/assertions/amp_rdma_bind.sv``): IDs held per requester within
 ``IdCap``, a take at or above ``IdMin`` only while the free IDs outnumber the IDs owed, a
 waiting requester below ``IdMin`` allowed an ID whenever one is free, allocation only when
 allowed, held and free IDs adding up to ``MO``.
 
+``amp_rdma_ring_chk`` (bound to each ``amp_rdma_align``): the slots in use never exceed the
+ring, the replay pointer lies between the head and the tail, a read grant only meets an offer,
+a new beat is offered only while allowed, nothing is offered in the abort state, every ID
+release of the realigner is announced by the registered hold of the order logic's drops, and a
+replayed head is granted only with the response register empty and is taken when it lands
+(covers: ring full, a head replayed, a landing beat dropped).
+
+``amp_rdma_list_chk`` (bound to ``amp_rdma_list``): with a reference of the IDs in some list,
+a push takes an ID in no list, every head shown is in a list, and a pop only meets a valid
+head.
+
 ``amp_rdma_id_chk`` (bound to ``amp_rdma``) checks the ID rule from the AR issue: a
-requester is *waiting* when its splitter offers a burst and its burst order FIFO has room
-(``bst_valid && bst_room``). From the grants (``ar_gnt_valid``, ``ar_gnt_idx``,
+requester is *waiting* when its splitter offers a burst (``bst_valid``; its list always has
+room). From the grants (``ar_gnt_valid``, ``ar_gnt_idx``,
 ``alloc_id``), the R channel and the order logic's pops it keeps a reference of the IDs in use,
 as stated above (busy from the grant until RLAST has been received through the R input
 register and the burst is finished, then released one a cycle, lowest first), and checks:
@@ -301,10 +363,9 @@ Proof (``make formal``, ``dv/formal/amp_rdma_ids.sby``): the harness ``amp_rdma_
 instances ``amp_rdma_rob`` on its ports (``rvalid_i``, ``rid_i``, ``rdata_i``, ``rresp_i``,
 ``rlast_i``, ``alloc_i``, ``alloc_req_i``, ``wait_i``, ``alloc_id_o``, ``alloc_ok_o``,
 ``pop_i``, ``pop_id_i``; the RAM read port tied off) and the AR arbiter as ``amp_rdma`` wires
-it (a requester is arbitrated when its splitter offers a burst, its order FIFO has room, its
+it (a requester is arbitrated when its splitter offers a burst, its
 ``alloc_ok_o`` is high and the AR slice is ready; ``alloc_i`` is the grant; ``wait_i`` is the
-offer alone), with the R channel, the pops, the offers, the order room and the slice's ready
-free, and instances ``amp_rdma_id_chk`` and ``amp_arb_rr_chk`` on them. Lemmas tie the
+offer alone), with the R channel, the pops, the offers and the slice's ready free, and instances ``amp_rdma_id_chk`` and ``amp_arb_rr_chk`` on them. Lemmas tie the
 allocator's registers (busy, RLAST-seen and finished flags, owners, held and free counts) and
 the arbiter's mask to the checkers' references, with proof-only counts per group of 8 IDs, so
 that k-induction closes; they are proved with the properties. Further lemmas state the ID

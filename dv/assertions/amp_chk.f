@@ -11,6 +11,8 @@ dv/assertions/amp_qm_ring_chk.sv
 dv/assertions/amp_qm_bind.sv
 dv/assertions/amp_rdma_rob_chk.sv
 dv/assertions/amp_rdma_id_chk.sv
+dv/assertions/amp_rdma_list_chk.sv
+dv/assertions/amp_rdma_ring_chk.sv
 dv/assertions/amp_rdma_bind.sv
 dv/assertions/amp_wdma_stage_chk.sv
 dv/assertions/amp_wdma_bind.sv

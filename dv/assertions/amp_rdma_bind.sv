@@ -1,5 +1,7 @@
-// amp_rdma_bind: binds the ID-rule checker to amp_rdma_rob, by module name, on its internal
-// state (IDs held per requester, free IDs, IDs owed to waiting requesters below their minimum).
+// amp_rdma_bind: binds the read DMA's checkers by module name: the ID-rule checker to
+// amp_rdma_rob on its internal state (IDs held per requester, free IDs, IDs owed to waiting
+// requesters below their minimum), the ID checker to amp_rdma, the ring checker to each
+// amp_rdma_align and the list checker to amp_rdma_list.
 
 bind amp_rdma_rob amp_rdma_rob_chk #(
     .NumReq (NumReq),
@@ -21,7 +23,7 @@ bind amp_rdma_rob amp_rdma_rob_chk #(
 );
 
 // The ID allocation seen from the AR issue of amp_rdma: a requester is waiting when its
-// splitter offers a burst and its order FIFO has room.
+// splitter offers a burst (its issue-order list has room for every ID it may hold).
 bind amp_rdma amp_rdma_id_chk #(
     .NumReq(NumReq),
     .MaxOut(MaxOut),
@@ -29,7 +31,7 @@ bind amp_rdma amp_rdma_id_chk #(
 ) u_amp_rdma_id_chk (
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
-    .want_i     (bst_valid & bst_room),
+    .want_i     (bst_valid),
     .ar_ready_i (ar_in_ready),
     .alloc_ok_i (alloc_ok),
     .alloc_i    (ar_gnt_valid),
@@ -40,4 +42,42 @@ bind amp_rdma amp_rdma_id_chk #(
     .rlast_i    (axi.rlast),
     .pop_i      (pop),
     .pop_id_i   (pop_id)
+);
+
+// The replay ring of each requester's realigner.
+bind amp_rdma_align amp_rdma_ring_chk #(
+    .PtrW     (PtrW),
+    .RingDepth(RingDepth)
+) u_amp_rdma_ring_chk (
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .flush_i   (flush_i),
+    .head_q    (head_q),
+    .tail_q    (tail_q),
+    .replay_q  (replay_q),
+    .new_ok_o  (new_ok_o),
+    .new_req_i (new_req_i),
+    .rd_req_o  (rd_req_o),
+    .rd_grant_i(rd_grant_i),
+    .replaying (replaying),
+    .in_valid  (in_valid),
+    .pop       (pop),
+    .rel_o     (rel_o),
+    .rel_hold_o(rel_hold_o),
+    .o_valid_q (o_valid_q)
+);
+
+// The issue-order lists.
+bind amp_rdma_list amp_rdma_list_chk #(
+    .NumReq(NumReq),
+    .MaxOut(MaxOut),
+    .IdxW  (IdxW)
+) u_amp_rdma_list_chk (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .push_i      (|push_i),
+    .push_id_i   (push_id_i),
+    .head_valid_o(head_valid_o),
+    .head_id_o   (head_id_o),
+    .pop_i       (pop_i)
 );

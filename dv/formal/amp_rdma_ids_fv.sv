@@ -1,10 +1,10 @@
 // amp_rdma_ids_fv: formal harness for the read DMA's ID allocation (SymbiYosys).
 // Binds amp_rdma_rob (the ID free list, the per-requester counts and the ID rule) on its ports,
 // with the AR arbiter of amp_rdma (amp_arb_rr over the requesters) wired as amp_rdma wires it:
-// a requester is arbitrated when its splitter offers a burst (bst_valid_i), its order FIFO has
-// room (bst_room_i), its alloc_ok_o is high and the AR slice is ready; the grant is alloc_i
-// with the requester's index; wait_i is the splitters' offer, bst_valid_i. The R channel, the
-// burst pops, the offers and the room are free. The properties are those of amp_rdma_id_chk
+// a requester is arbitrated when its splitter offers a burst (bst_valid_i), its alloc_ok_o is
+// high and the AR slice is ready (its issue-order list has room for every ID); the grant is
+// alloc_i with the requester's index; wait_i is the splitters' offer, bst_valid_i. The R
+// channel, the burst pops and the offers are free. The properties are those of amp_rdma_id_chk
 // and amp_arb_rr_chk. The lemmas below tie the allocator's registers to the checker's
 // reference and state the ID rule's invariants, so that the proof closes by induction; they
 // are proved with the properties. The run starts in reset.
@@ -20,7 +20,6 @@ module amp_rdma_ids_fv #(
     input logic              clk_i,
     input logic              rst_ni,
     input logic [NumReq-1:0] bst_valid_i,
-    input logic [NumReq-1:0] bst_room_i,
     input logic              ar_ready_i,
     input logic              rvalid_i,
     input logic [   IdW-1:0] rid_i,
@@ -51,7 +50,7 @@ module amp_rdma_ids_fv #(
 
   always_comb begin
     for (int unsigned r = 0; r < NumReq; r++) begin
-      want[r]   = bst_valid_i[r] && bst_room_i[r];
+      want[r]   = bst_valid_i[r];
       ar_req[r] = want[r] && alloc_ok[r] && ar_ready_i;
     end
   end

@@ -1,14 +1,19 @@
 // amp_rdma_order: request-order read-out of one requester's bursts from the reorder buffer.
-// Function: keeps the requester's issued bursts in issue order (burst FIFO; its share of the
-//   reorder buffer is the IDs it holds, capped in amp_rdma_rob). Offers the head burst's next beat for a reorder-buffer read
-//   once the beat has arrived and a landing credit is free, with the beat's record (first and
-//   last beat of the range, error, offset, tail, spill). The first error beat of a burst ends
-//   its range: the remaining bursts of that range (same sequence number) are dropped unread
-//   and the splitter is told to stop the range. flush_i drops every burst, one a cycle.
+// Function: follows the requester's issued bursts in issue order (its list in amp_rdma_list;
+//   its share of the reorder buffer is the IDs it holds, capped in amp_rdma_rob). Offers the
+//   head burst's next
+//   beat for a reorder-buffer read once the beat has arrived and the realigner can take a new
+//   beat (land_ok_i), with the beat's record (first and last beat of the range, error,
+//   offset, tail, spill, last beat of the burst). The first error beat of a burst ends its
+//   range: the remaining bursts of that range (same sequence number) are dropped unread and
+//   the splitter is told to stop the range. flush_i drops every burst, one a cycle.
 // Latency: a beat counted as received in cycle n may be offered in cycle n (the count is a
 //   register written in cycle n-1).
-// Handshakes: rd_req_o is an offer; rd_grant_i takes it (only while rd_req_o is high).
-//   pop_o marks the burst as finished for the ID release (its ID on pop_id_o).
+// Handshakes: rd_req_o is an offer; rd_grant_i takes it (only while rd_req_o is high). The
+//   burst leaves the list (head_pop_o) at the grant of its last beat; its ID is released by
+//   the realigner
+//   once that beat is taken. pop_o marks a dropped burst as finished for the ID release (its
+//   ID on pop_id_o); a drop waits while drop_hold_i (the realigner releases an ID this cycle).
 module amp_rdma_order #(
     parameter int unsigned Config = amp_cfg_pkg::ConfigServer,
     localparam int unsigned DataBytes = amp_cfg_pkg::axi_data_w(Config) / 8,
@@ -27,13 +32,13 @@ module amp_rdma_order #(
     input  logic                 rst_ni,
     // Abort in progress: drop every burst
     input  logic                 flush_i,
-    // Burst issued for this requester (AR grant)
-    input  logic                 bst_push_i,
-    input  logic [     IdxW-1:0] bst_id_i,
-    input  logic [BurstLenW-1:0] bst_nbm1_i,
-    input  logic [     SeqW-1:0] bst_seq_i,
-    input  logic                 bst_last_i,
-    output logic                 bst_room_o,
+    // Oldest burst of the requester (amp_rdma_list), and its removal
+    input  logic                 head_valid_i,
+    input  logic [     IdxW-1:0] head_id_i,
+    input  logic [BurstLenW-1:0] head_nbm1_i,
+    input  logic [     SeqW-1:0] head_seq_i,
+    input  logic                 head_last_i,
+    output logic                 head_pop_o,
     // Range records from the splitter
     input  logic                 rng_valid_i,
     output logic                 rng_ready_o,
@@ -56,7 +61,9 @@ module amp_rdma_order #(
     output logic [     OffW-1:0] beat_off_o,
     output logic [    TailW-1:0] beat_tail_o,
     output logic                 beat_spill_o,
-    // Burst finished (read out or dropped)
+    output logic                 beat_eob_o,
+    // Burst dropped unread, and the hold of drops while the realigner releases an ID
+    input  logic                 drop_hold_i,
     output logic                 pop_o,
     output logic [     IdxW-1:0] pop_id_o,
     // Read error: stop the splitter's range
@@ -66,65 +73,43 @@ module amp_rdma_order #(
     output logic                 empty_o
 );
 
-  localparam int unsigned BurstDepth = MaxOut / 2;
-  localparam int unsigned BstW = IdxW + BurstLenW + SeqW + 1;
-
-  if (BurstDepth < 1) begin : gen_check_depth
-    $fatal(1, "amp_rdma_order: max_rd_outstanding must be at least 2");
+  if (!amp_cfg_pkg::config_valid(Config)) begin : gen_check_cfg
+    $fatal(1, "amp_rdma_order: unknown Config");
   end
 
-  logic                            bf_rd_valid;
-  logic                            bf_rd_ready;
-  logic [                BstW-1:0] bf_rd_data;
-  logic [$clog2(BurstDepth+1)-1:0] bf_level;
-  logic                            unused_bf_wr_ready;
-  logic [                IdxW-1:0] head_id;
-  logic [           BurstLenW-1:0] head_nbm1;
-  logic [                SeqW-1:0] head_seq;
-  logic                            head_last;
+  logic                 bf_rd_valid;
+  logic                 bf_rd_ready;
+  logic [     IdxW-1:0] head_id;
+  logic [BurstLenW-1:0] head_nbm1;
+  logic [     SeqW-1:0] head_seq;
+  logic                 head_last;
 
-  logic [           BurstLenW-1:0] beat_q;
-  logic [           BurstLenW-1:0] beat_d;
-  logic                            beat_en;
-  logic                            rstart_q;
-  logic                            rstart_d;
-  logic                            skip_q;
-  logic                            skip_d;
-  logic [                SeqW-1:0] skip_seq_q;
-  logic                            skip_seq_en;
+  logic [BurstLenW-1:0] beat_q;
+  logic [BurstLenW-1:0] beat_d;
+  logic                 beat_en;
+  logic                 rstart_q;
+  logic                 rstart_d;
+  logic                 skip_q;
+  logic                 skip_d;
+  logic [     SeqW-1:0] skip_seq_q;
+  logic                 skip_seq_en;
 
-  logic [                CntW-1:0] head_rcv;
-  logic                            head_err;
-  logic                            present;
-  logic                            drop_head;
-  logic                            beat_is_last;
-  logic                            end_burst;
-  logic                            range_end;
+  logic [     CntW-1:0] head_rcv;
+  logic                 head_err;
+  logic                 present;
+  logic                 drop_want;
+  logic                 drop_head;
+  logic                 beat_is_last;
+  logic                 end_burst;
+  logic                 range_end;
 
-
-  amp_fifo_sync #(
-      .Width(BstW),
-      .Depth(BurstDepth)
-  ) u_bst_fifo (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .wr_valid_i(bst_push_i),
-      .wr_ready_o(unused_bf_wr_ready),
-      .wr_data_i ({bst_id_i, bst_nbm1_i, bst_seq_i, bst_last_i}),
-      .rd_valid_o(bf_rd_valid),
-      .rd_ready_i(bf_rd_ready),
-      .rd_data_o (bf_rd_data),
-      .level_o   (bf_level)
-  );
-
-  // Room from the level alone, so that the AR grant does not wait for this cycle's read-out
-  assign bst_room_o = (bf_level != ($clog2(BurstDepth + 1))'(BurstDepth));
 
   always_comb begin
-    head_id   = bf_rd_data[BstW-1-:IdxW];
-    head_nbm1 = bf_rd_data[SeqW+BurstLenW:SeqW+1];
-    head_seq  = bf_rd_data[SeqW:1];
-    head_last = bf_rd_data[0];
+    bf_rd_valid = head_valid_i;
+    head_id     = head_id_i;
+    head_nbm1   = head_nbm1_i;
+    head_seq    = head_seq_i;
+    head_last   = head_last_i;
   end
 
   // Head beat state: received yet, and whether it is the burst's first error beat
@@ -136,10 +121,12 @@ module amp_rdma_order #(
                (err_beat_i[head_id] == beat_q);
   end
 
-  // Bursts dropped unread: every burst during an abort, and the rest of an errored range
+  // Bursts dropped unread: every burst during an abort, and the rest of an errored range.
+  // A drop shares the requester's ID release port with the realigner, which goes first.
   always_comb begin
-    drop_head = bf_rd_valid && (flush_i || (skip_q && (head_seq == skip_seq_q)));
-    rd_req_o  = bf_rd_valid && !drop_head && present && land_ok_i && rng_valid_i;
+    drop_want = bf_rd_valid && (flush_i || (skip_q && (head_seq == skip_seq_q)));
+    drop_head = drop_want && !drop_hold_i;
+    rd_req_o  = bf_rd_valid && !drop_want && present && land_ok_i && rng_valid_i;
   end
 
   // Progress of a granted beat
@@ -149,7 +136,8 @@ module amp_rdma_order #(
     range_end    = rd_grant_i && ((beat_is_last && head_last) || head_err);
     bf_rd_ready  = end_burst || drop_head;
     rng_ready_o  = range_end;
-    pop_o        = bf_rd_ready && bf_rd_valid;
+    head_pop_o   = bf_rd_ready && bf_rd_valid;
+    pop_o        = drop_head;
     pop_id_o     = head_id;
   end
 
@@ -220,6 +208,7 @@ module amp_rdma_order #(
     beat_off_o   = rng_off_i;
     beat_tail_o  = rng_tail_i;
     beat_spill_o = rng_spill_i;
+    beat_eob_o   = beat_is_last || head_err;
   end
 
   assign empty_o = !bf_rd_valid;

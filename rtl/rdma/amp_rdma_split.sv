@@ -3,11 +3,14 @@
 //   (offset, tail bytes, spill) and last beat address, and offers the range's INCR bursts one a
 //   cycle: each burst is the part of the range inside one 8-beat aligned block, so no burst
 //   crosses 4 KiB. A range's record enters the range FIFO when the range loads, before its
-//   first burst. cancel_i stops the current range when its sequence number matches.
+//   first burst. cancel_i (registered here) stops the current range when its sequence number
+//   matches.
 // Latency: request to first burst offer 3 cycles (FIFO, length register, splitter load). The
 //   next range loads in the cycle the last burst of the current one is granted.
-// Handshakes: req_* AXI-style; bst_valid_o is held until bst_grant_i (the burst then advances);
-//   rng_* AXI-style. flush_i empties every stage: the request FIFO one entry a cycle.
+// Handshakes: req_* AXI-style, req_ready_o from registers only (request FIFO level, flush_i);
+//   bst_valid_o is held until bst_grant_i (the burst then advances; the grant is the last
+//   select of the splitter's registers); rng_* AXI-style. flush_i (a registered abort state)
+//   empties every stage: the request FIFO one entry a cycle.
 module amp_rdma_split #(
     parameter int unsigned Config = amp_cfg_pkg::ConfigServer,
     localparam int unsigned DataBytes = amp_cfg_pkg::axi_data_w(Config) / 8,
@@ -63,7 +66,8 @@ module amp_rdma_split #(
   end
 
   logic                              rq_wr_valid;
-  logic                              rq_wr_ready;
+  logic                              unused_rq_wr_ready;
+  logic [$clog2(ReqFifoDepth+1)-1:0] rq_level;
   logic                              rq_rd_valid;
   logic                              rq_rd_ready;
   logic [                  ReqW-1:0] rq_rd_data;
@@ -87,8 +91,15 @@ module amp_rdma_split #(
   logic [                  SeqW-1:0] seq_cur_q;
   logic [                  SeqW-1:0] seq_next_q;
   logic                              same_blk;
+  logic                              cancel_q;
+  logic [                  SeqW-1:0] cancel_seq_q;
   logic                              cancel_hit;
+  logic                              load_ok;
+  logic                              s_load_idle;
+  logic                              s_load_gnt;
   logic                              s_load;
+  logic [             BeatAddrW-1:0] cur_idle_d;
+  logic [             BeatAddrW-1:0] cur_gnt_d;
   logic [                 AddrW-1:0] end_addr;
   logic                              unused_end_off;
   logic [                  OffW-1:0] l_off;
@@ -97,17 +108,19 @@ module amp_rdma_split #(
   logic [                    OffW:0] off_sum;
   logic [                  BlkW-1:0] cur_blk_inc;
 
-  logic                              rf_wr_ready;
+  logic                              unused_rf_wr_ready;
+  logic                              rf_room;
   logic                              rf_rd_ready;
   logic [                  RngW-1:0] rf_wr_data;
   logic [                  RngW-1:0] rf_rd_data;
-  logic [$clog2(ReqFifoDepth+1)-1:0] unused_rq_level;
-  logic [  $clog2(RangeDepth+1)-1:0] unused_rf_level;
+  logic [  $clog2(RangeDepth+1)-1:0] rf_level;
 
-  // Request FIFO: closed while an abort drains; emptied one entry a cycle meanwhile
+  // Request FIFO: closed while an abort drains; emptied one entry a cycle meanwhile. Ready
+  // comes from the FIFO's level and the registered flush only, never from this cycle's read
+  // (which depends on the AR grant): no input-to-output path through the unit.
   always_comb begin
-    rq_wr_valid = req_valid_i && !flush_i;
-    req_ready_o = rq_wr_ready && !flush_i;
+    req_ready_o = (rq_level != ($clog2(ReqFifoDepth + 1))'(ReqFifoDepth)) && !flush_i;
+    rq_wr_valid = req_valid_i && req_ready_o;
     rq_addr     = rq_rd_data[ReqW-1:LenW];
     rq_len      = rq_rd_data[LenW-1:0];
   end
@@ -119,12 +132,12 @@ module amp_rdma_split #(
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
       .wr_valid_i(rq_wr_valid),
-      .wr_ready_o(rq_wr_ready),
+      .wr_ready_o(unused_rq_wr_ready),
       .wr_data_i ({req_addr_i, req_len_i}),
       .rd_valid_o(rq_rd_valid),
       .rd_ready_i(rq_rd_ready),
       .rd_data_o (rq_rd_data),
-      .level_o   (unused_rq_level)
+      .level_o   (rq_level)
   );
 
   // Stage L takes the FIFO head when it is empty or hands its range to the splitter now.
@@ -183,11 +196,29 @@ module amp_rdma_split #(
     cur_blk_inc = cur_q[BeatAddrW-1:BurstLenW] + BlkW'(1);
   end
 
+  // Cancel from the order logic, registered: one more burst of the errored range may be
+  // granted meanwhile; the order logic drops it (same sequence number).
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      cancel_q <= 1'b0;
+    end else begin
+      cancel_q <= cancel_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (cancel_i) cancel_seq_q <= cancel_seq_i;
+  end
+
   // The splitter loads a range when idle, when its last burst is granted, or when cancelled.
+  // Both cases are computed from registers; the AR grant, which comes late through the ID rule
+  // and the arbiter, only selects between them.
   always_comb begin
-    cancel_hit = act_q && cancel_i && (cancel_seq_i == seq_cur_q);
-    s_load     = l_valid_q && !flush_i && rf_wr_ready &&
-                 (!act_q || (bst_grant_i && same_blk) || cancel_hit);
+    cancel_hit  = act_q && cancel_q && (cancel_seq_q == seq_cur_q);
+    load_ok     = l_valid_q && !flush_i && rf_room;
+    s_load_idle = load_ok && (!act_q || cancel_hit);
+    s_load_gnt  = load_ok && (same_blk || cancel_hit);
+    s_load      = bst_grant_i ? s_load_gnt : s_load_idle;
   end
 
   always_comb begin
@@ -202,8 +233,10 @@ module amp_rdma_split #(
   end
 
   always_comb begin
-    cur_en = s_load || (bst_grant_i && !same_blk);
-    cur_d  = s_load ? l_addr_q[AddrW-1:OffW] : {cur_blk_inc, {BurstLenW{1'b0}}};
+    cur_idle_d = l_addr_q[AddrW-1:OffW];
+    cur_gnt_d  = s_load_gnt ? l_addr_q[AddrW-1:OffW] : {cur_blk_inc, {BurstLenW{1'b0}}};
+    cur_en     = bst_grant_i || s_load_idle;
+    cur_d      = bst_grant_i ? cur_gnt_d : cur_idle_d;
   end
 
   always_ff @(posedge clk_i) begin
@@ -234,8 +267,10 @@ module amp_rdma_split #(
     end
   end
 
-  // Range FIFO: written at the load, read by the order logic at the end of each range
+  // Range FIFO: written at the load, read by the order logic at the end of each range; its
+  // room comes from the level (registered), not from this cycle's read
   always_comb begin
+    rf_room     = (rf_level != ($clog2(RangeDepth + 1))'(RangeDepth));
     rf_wr_data  = {l_off, l_tail, l_spill};
     rf_rd_ready = rng_ready_i || flush_i;
     rng_off_o   = rf_rd_data[RngW-1:TailW+1];
@@ -250,12 +285,12 @@ module amp_rdma_split #(
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
       .wr_valid_i(s_load),
-      .wr_ready_o(rf_wr_ready),
+      .wr_ready_o(unused_rf_wr_ready),
       .wr_data_i (rf_wr_data),
       .rd_valid_o(rng_valid_o),
       .rd_ready_i(rf_rd_ready),
       .rd_data_o (rf_rd_data),
-      .level_o   (unused_rf_level)
+      .level_o   (rf_level)
   );
 
   assign empty_o = !rq_rd_valid && !l_valid_q && !act_q && !rng_valid_o;
