@@ -75,8 +75,10 @@ Request path and issue, per requester (``amp_rdma_split``):
 ======= ==================================================================================
 Stage   Work (2 ns each)
 ======= ==================================================================================
-Q       request FIFO (``amp_fifo_sync``, 2 entries) takes ``req_addr, req_len``;
-        ``req_ready`` is its level below 2 and no abort state, from registers only
+Q       request FIFO (``amp_fifo_sync``, 1 entry) takes ``req_addr, req_len``;
+        ``req_ready`` is the FIFO empty and no abort state, from registers only, so a
+        requester posts at most one range every other cycle (the length register and the
+        splitter hold two more)
 L       length register: ``len - 1`` (32-bit decrement), offset ``addr mod DB``, tail bytes
         ``((len - 1) mod DB) + 1``, spill flag (carry of ``offset + (len - 1) mod DB``)
 S       splitter load: last beat address ``(addr + len - 1) / DB`` (48-bit add, upper 16 bits
@@ -97,7 +99,7 @@ A       AR arbitration (``amp_arb_rr``, shared): one grant a cycle among the req
 ======= ==================================================================================
 
 From ``req_valid`` to ``arvalid``: 4 cycles (Q, L, S, A). One AR a cycle is sustained, from one
-requester or several.
+requester (ranges of two bursts or more) or several.
 
 IDs, the ID cap and the guaranteed IDs
 --------------------------------------
@@ -151,10 +153,12 @@ by address) never exceed ``IdCap``; with two requesters back-pressured (``rsp_re
 others still complete their ranges, and a requester alone reaches ``IdCap`` IDs.
 
 Throughput check, server, one active requester, memory returning a beat every cycle after 200
-cycles: a burst holds its ID for about 200 + 8 cycles (AR slice, R register, reorder buffer
-write and read), so one beat a cycle needs about 208 beats, 26 full bursts in flight; the
-requester may hold 32 IDs, so the cap is enough. The bring-up configuration, with 8 IDs, is not
-sized for throughput.
+cycles: a burst holds its ID for about 200 + 10 cycles (AR slice, R register, reorder buffer
+write and read, the realigner taking its last beat), so one beat a cycle needs about 210 beats,
+27 full bursts in flight; the requester may hold 32 IDs, so the cap is enough. The bring-up
+configuration, with 8 IDs, is not sized for throughput: there the two cycles an ID is now held
+after its last read (until the realigner takes the beat) cost about 1% (``test_rdma_rate``,
+below).
 
 Reorder buffer (``amp_rdma_rob``)
 ---------------------------------
@@ -306,7 +310,7 @@ reorder buffer    512 x 256 (131072 b)  16 x ``fakeregfile_128x64`` (4 rows, 4 c
 ================= ===================== =================================================
 
 All other storage is in flops, each array under 4,096 bits. Per requester (server figures):
-request FIFO (2 x 80 bits), length stage (80), splitter (about 100), range FIFO (8 x 12),
+request FIFO (1 x 80 bits), length stage (80), splitter (about 100), range FIFO (8 x 12),
 replay ring (4 x 26 and three 3-bit pointers), held beat (``D`` + 6), response register
 (``D`` + 9), order state (about 10), abort and idle (3). Per ID (64): reorder-buffer state
 (about 16 bits) and the issue-order list's record and next ID (14 bits: 896 in all, in place

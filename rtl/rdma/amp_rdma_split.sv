@@ -1,5 +1,5 @@
 // amp_rdma_split: request queue and burst splitter of one read-DMA requester.
-// Function: queues byte ranges (request FIFO of 2), computes each range's length record
+// Function: queues byte ranges (request FIFO of 1), computes each range's length record
 //   (offset, tail bytes, spill) and last beat address, and offers the range's INCR bursts one a
 //   cycle: each burst is the part of the range inside one 8-beat aligned block, so no burst
 //   crosses 4 KiB. A range's record enters the range FIFO when the range loads, before its
@@ -7,7 +7,8 @@
 //   matches.
 // Latency: request to first burst offer 3 cycles (FIFO, length register, splitter load). The
 //   next range loads in the cycle the last burst of the current one is granted.
-// Handshakes: req_* AXI-style, req_ready_o from registers only (request FIFO level, flush_i);
+// Handshakes: req_* AXI-style, req_ready_o from registers only (request FIFO empty, flush_i):
+//   one range taken every other cycle at most;
 //   bst_valid_o is held until bst_grant_i (the burst then advances; the grant is the last
 //   select of the splitter's registers); rng_* AXI-style. flush_i (a registered abort state)
 //   empties every stage: the request FIFO one entry a cycle.
@@ -52,7 +53,7 @@ module amp_rdma_split #(
     output logic                 empty_o
 );
 
-  localparam int unsigned ReqFifoDepth = 2;
+  localparam int unsigned ReqFifoDepth = 1;
   localparam int unsigned RangeDepth = 8;
   localparam int unsigned ReqW = AddrW + LenW;
   localparam int unsigned RngW = OffW + TailW + 1;
