@@ -148,8 +148,9 @@ no requester above ``IdCap``; a take at or above ``IdMin`` only with ``free > ow
 requester below ``IdMin`` has ``alloc_ok`` whenever an ID is free; held and free IDs add up to
 ``MO``.
 
-The ID cap is the share of the reorder buffer; there are no per-requester beat credits. Observable: ``arid`` values in flight per requester (each requester's bursts can be told
-by address) never exceed ``IdCap``; with two requesters back-pressured (``rsp_ready`` low) the
+The ID cap is the share of the reorder buffer; there are no per-requester beat credits.
+Observable: ``arid`` values in flight per requester (each requester's bursts can be told by
+address) never exceed ``IdCap``; with two requesters back-pressured (``rsp_ready`` low) the
 others still complete their ranges, and a requester alone reaches ``IdCap`` IDs.
 
 Throughput check, server, one active requester, memory returning a beat every cycle after 200
@@ -157,8 +158,9 @@ cycles: a burst holds its ID for about 200 + 10 cycles (AR slice, R register, re
 write and read, the realigner taking its last beat), so one beat a cycle needs about 210 beats,
 27 full bursts in flight; the requester may hold 32 IDs, so the cap is enough. The bring-up
 configuration, with 8 IDs, is not sized for throughput: there the two cycles an ID is now held
-after its last read (until the realigner takes the beat) cost about 1% (``test_rdma_rate``,
-below).
+after its last read (until the realigner takes the beat) cost about 1%. ``test_rdma_rate`` on
+this RTL: server 31.26 B/cycle for one requester alone and 28.82 for four requesters together
+(31.26 and 28.77 with the landing FIFOs); bring-up 2.38 and 2.91 (2.40 and 2.94).
 
 Reorder buffer (``amp_rdma_rob``)
 ---------------------------------
@@ -199,13 +201,14 @@ D2      RAM data out, rotated right by the beat's offset (a 5-level byte rotatio
 ======= ==================================================================================
 
 Issue order (``amp_rdma_list``): per ID the burst's record (beats - 1, range sequence number,
-last burst of the range: 8 bits) and the next ID of the same requester (6 bits); per requester
-a valid flag and the first and last ID. The AR grant writes the record at the new ID and links
-it behind the requester's last ID (one push a cycle, so one write of the next pointers; the
-link is registered and written in the next cycle, off the grant's path, and a pop in that
-cycle takes the new ID from the link register); the order logic reads its head's ID and record (a 64:1 select) and pops it at the grant of its
-last beat or when it drops it. A burst is in the list only while its ID is held, so the lists
-never hold more than ``MO`` entries together and no requester more than ``IdCap``.
+last burst of the range: 8 bits) and the next ID of the same requester (6 bits); per requester a
+valid flag and the first and last ID. The AR grant writes the record at the new ID and links it
+behind the requester's last ID (one push a cycle, so one write of the next pointers; the link is
+registered and written in the next cycle, off the grant's path, and a pop in that cycle takes the
+new ID from the link register); the order logic reads its head's ID and record (a 64:1 select)
+and pops it at the grant of its last beat or when it drops it. A burst is in the list only while
+its ID is held, so the lists never hold more than ``MO`` entries together and no requester more
+than ``IdCap``.
 
 Replay ring: the beats stay in the reorder buffer until the realigner takes them (the ID is
 released only after the burst's last beat is taken), so a requester keeps no landing buffer.
@@ -335,7 +338,10 @@ ring, the replay pointer lies between the head and the tail, a read grant only m
 a new beat is offered only while allowed, nothing is offered in the abort state, every ID
 release of the realigner is announced by the registered hold of the order logic's drops, and a
 replayed head is granted only with the response register empty and is taken when it lands
-(covers: ring full, a head replayed, a landing beat dropped).
+(covers: ring full, a head replayed, a landing beat dropped). A fault planted in a copy of
+``amp_rdma_align`` (the head replayed without waiting for an empty response register) was seen
+to fire ``HeadReplayEmpty_A`` in ``test_rdma[1-rd_test_credit]``; no planted-fault harness is
+committed for this checker or the list checker.
 
 ``amp_rdma_list_chk`` (bound to ``amp_rdma_list``): with a reference of the IDs in some list,
 a push takes an ID in no list, every head shown is in a list, and a pop only meets a valid
@@ -365,44 +371,45 @@ an ID reused after its release.
 
 Proof (``make formal``, ``dv/formal/amp_rdma_ids.sby``): the harness ``amp_rdma_ids_fv``
 instances ``amp_rdma_rob`` on its ports (``rvalid_i``, ``rid_i``, ``rdata_i``, ``rresp_i``,
-``rlast_i``, ``alloc_i``, ``alloc_req_i``, ``wait_i``, ``alloc_id_o``, ``alloc_ok_o``,
-``pop_i``, ``pop_id_i``; the RAM read port tied off) and the AR arbiter as ``amp_rdma`` wires
-it (a requester is arbitrated when its splitter offers a burst, its
-``alloc_ok_o`` is high and the AR slice is ready; ``alloc_i`` is the grant; ``wait_i`` is the
-offer alone), with the R channel, the pops, the offers and the slice's ready free, and instances ``amp_rdma_id_chk`` and ``amp_arb_rr_chk`` on them. Lemmas tie the
-allocator's registers (busy, RLAST-seen and finished flags, owners, held and free counts) and
-the arbiter's mask to the checkers' references, with proof-only counts per group of 8 IDs, so
-that k-induction closes; they are proved with the properties. Further lemmas state the ID
-rule: the allocator's IDs owed equal the formula above; a take at or above ``IdMin`` leaves
-``free > owed``; every grant has ``alloc_ok_o``; a waiting requester below ``IdMin`` has
-``alloc_ok_o`` whenever an ID is free; held and free IDs add up to ``MO``; and the free IDs
-fall short of all requesters' missing minimums (``sum over r of max(0, IdMin - held[r])``) by at
-most ``max(0, (N - 1) * IdMin - (MO - IdCap))``, 0 in the server configuration and 2 in the
-bring-up one. The last replaces "the free IDs cover the IDs owed", which no longer holds: a
-requester that starts to wait moves its missing minimum from the capped reserve into the
-waiting sum, so ``owed`` can rise above ``free``. It holds at reset and by each step (a take
-below ``IdMin`` lowers both sides by one, a release raises the free IDs by one and the missing
-ones by at most one, a take at or above ``IdMin`` needs ``free > owed``, and ``owed`` is at
-least ``min(MO - IdCap, missing)``). ``make formal`` runs the bring-up configuration (7
-requesters, 8 IDs): the proof (``prove_cfg1``) and the cover task (``cover_cfg1``), which
-reaches every cover of both checkers and three of the harness: the free IDs exactly 2 short of
-the missing minimums (one requester at ``IdCap``), a waiting requester below ``IdMin`` with no
-ID free, and a take at or above ``IdMin`` with IDs owed. The ``.sby`` script ends with Yosys's
-``check -assert``, so an input of the allocator left unconnected in the harness fails the
-task. In the last ``make formal`` run (load average about 12 on 8 cores) ``prove_cfg1`` took
-73 s and ``cover_cfg1`` 13 s, against the time-out of 300 s each. Three faults planted in
-copies of the sources were each seen to fail ``prove_cfg1``: ``free_cnt_q >= owed`` for
-``free_cnt_q > owed`` in the rule (``AboveMinOwed_L``), a reserve of ``MO - IdCap - 1``
-(``OwedRule_L``), and ``wait_i`` left unconnected (``check -assert``). The server configuration (12
-requesters, 64 IDs; ``-G Config=0``) elaborates in the same harness, but its induction step
-was not decided within 4 to 8 minutes by bitwuzla, yices or boolector, nor by ``abc pdr``
-(the per-requester counts over 64 IDs), so it is not a task of ``make formal``; there the
-properties are checked in simulation only, by ``amp_rdma_id_chk`` bound in every test of the
-read DMA and the top level.
-A planted-fault harness (``dv/tests/unit/chk/tb_rdma_id_chk_fault.sv``, run by
-``test_chk_faults.py``) shows each of the three assertions fire in Verilator: an ID granted
-while in use, a fifth ID held by one requester in the bring-up sizes, a waiting requester
-with no ID passed over by 7 grants to others.
+``rlast_i``, ``alloc_i``, ``alloc_req_i``, ``wait_i``, ``alloc_id_o``, ``alloc_ok_o``, ``pop_i``,
+``pop_id_i``; the RAM read port tied off) and the AR arbiter as ``amp_rdma`` wires it (a
+requester is arbitrated when its splitter offers a burst, its ``alloc_ok_o`` is high and the AR
+slice is ready; ``alloc_i`` is the grant; ``wait_i`` is the offer alone), with the R channel, the
+pops, the offers and the slice's ready free, and instances ``amp_rdma_id_chk`` and
+``amp_arb_rr_chk`` on them. Lemmas tie the allocator's registers (busy, RLAST-seen and finished
+flags, owners, held and free counts) and the arbiter's mask to the checkers' references, with
+proof-only counts per group of 8 IDs, so that k-induction closes; they are proved with the
+properties. Further lemmas state the ID rule: the allocator's IDs owed equal the formula above; a
+take at or above ``IdMin`` leaves ``free > owed``; every grant has ``alloc_ok_o``; a waiting
+requester below ``IdMin`` has ``alloc_ok_o`` whenever an ID is free; held and free IDs add up to
+``MO``; and the free IDs fall short of all requesters' missing minimums (``sum over r of max(0,
+IdMin - held[r])``) by at most ``max(0, (N - 1) * IdMin - (MO - IdCap))``, 0 in the server
+configuration and 2 in the bring-up one. The last replaces "the free IDs cover the IDs owed",
+which no longer holds: a requester that starts to wait moves its missing minimum from the capped
+reserve into the waiting sum, so ``owed`` can rise above ``free``. It holds at reset and by each
+step (a take below ``IdMin`` lowers both sides by one, a release raises the free IDs by one and
+the missing ones by at most one, a take at or above ``IdMin`` needs ``free > owed``, and ``owed``
+is at least ``min(MO - IdCap, missing)``). ``make formal`` runs the bring-up configuration (7
+requesters, 8 IDs): the proof (``prove_cfg1``) and the cover task (``cover_cfg1``), which reaches
+every cover of both checkers and three of the harness: the free IDs exactly 2 short of the
+missing minimums (one requester at ``IdCap``), a waiting requester below ``IdMin`` with no ID
+free, and a take at or above ``IdMin`` with IDs owed. The ``.sby`` script ends with Yosys's
+``check -assert``, so an input of the allocator left unconnected in the harness fails the task.
+In the last run of ``make formal`` restricted to this file (``make formal
+FORMAL_SBY=$PWD/dv/formal/amp_rdma_ids.sby``; load average about 23 on 8 cores) ``prove_cfg1``
+took 240 s and ``cover_cfg1`` 44 s, against the time-out of 300 s each; an earlier run at the
+same load timed out in the induction step (302 s), so on a loaded machine the proof is near its
+time-out. Three faults planted in copies of the sources were each seen to fail ``prove_cfg1``:
+``free_cnt_q >= owed`` for ``free_cnt_q > owed`` in the rule (``AboveMinOwed_L``), a reserve of
+``MO - IdCap - 1`` (``OwedRule_L``), and ``wait_i`` left unconnected (``check -assert``). The
+server configuration (12 requesters, 64 IDs; ``-G Config=0``) elaborates in the same harness, but
+its induction step was not decided within 4 to 8 minutes by bitwuzla, yices or boolector, nor by
+``abc pdr`` (the per-requester counts over 64 IDs), so it is not a task of ``make formal``; there
+the properties are checked in simulation only, by ``amp_rdma_id_chk`` bound in every test of the
+read DMA and the top level. A planted-fault harness
+(``dv/tests/unit/chk/tb_rdma_id_chk_fault.sv``, run by ``test_chk_faults.py``) shows each of the
+three assertions fire in Verilator: an ID granted while in use, a fifth ID held by one requester
+in the bring-up sizes, a waiting requester with no ID passed over by 7 grants to others.
 
 Timing
 ------
@@ -420,23 +427,26 @@ Pre-placement timing at the slow corner, 500 MHz, with 400 ps of delay on every 
   pins of the 16 reorder-buffer macros; about 540 ps of it is the unbuffered 16-macro fan-out of
   the address, which placement buffers.
 * Later, with 12 requesters (the encoders' re-read and the output mover added), the same target
-  gave 191,501 cells (24,384 flops, most of them the requesters' FIFOs and registers) and a
-  worst slack of -192.5 ps on that read path: a requester's burst order FIFO head, the 64-entry
-  received-count lookup, the 12-way read arbiter and the address select into the 16 macros in
-  one cycle. The read grant is now registered before the RAM read (D0/D1 above) and the byte
-  rotation is shared, one network instead of twelve. ``make synth SYNTH_TOP=amp_rdma_flat
-  CONFIG=0`` on this RTL (run again with the machine less loaded after the first try
-  stalled): 162,722 cells, 29,247 flops, 16 ``fakeregfile_128x64``; worst setup slack
-  -521.7 ps, total -1,495,864.6 ps. The worst paths are combinational through the unit, ``abort_i`` to
-  ``req_ready_o`` (each port with the unit SDC's 400 ps of external delay): the abort reaches
-  the requesters' ready through the held-beat and credit logic, a path the added stage did not
-  cut and that is worse than before. Register to register, an extra OpenSTA run on the same
-  netlist (``report_checks -from [all_registers -clock_pins] -to [all_registers
-  -data_pins]``; not a make target) gives -20.0 ps, from the reorder buffer's held-beat flag
-  (``u_rob.held_q``) to a requester's split address (``bst_addr_o``); input to register
-  -276.1 ps, register to output -265.6 ps. ``CONFIG=1`` was not run. The per-requester FIFOs
-  and registers (landing FIFO, held beat, response register, burst order FIFO) are still in
-  flops, so the unit stays far above the 117,000 cells of the earlier figure.
+  gave 191,501 cells (24,384 flops) and a worst slack of -192.5 ps on the read path (a
+  requester's burst order FIFO head, the 64-entry received-count lookup, the 12-way read
+  arbiter and the address select into the 16 macros in one cycle). With the read grant
+  registered before the RAM read and the byte rotation shared: 162,722 cells, 29,247 flops, 16
+  macros, worst slack -521.7 ps on a combinational path from ``abort_i`` to ``req_ready_o``
+  through the AR arbiter and the splitter, register to register -20.0 ps (from
+  ``u_rob.held_q`` through the ID rule and the AR arbiter to a splitter's address).
+* This RTL (abort registered where it enters, ``req_ready`` and ``rsp_valid`` from registers,
+  the splitter's next state selected by the grant, the replay rings in place of the landing
+  FIFOs, the issue-order lists in place of the burst order FIFOs, a request FIFO of one
+  range): ``make synth SYNTH_TOP=amp_rdma_flat CONFIG=0 NPROC=2``: 113,732 cells, 15,214
+  flops, 16 ``fakeregfile_128x64``, area 18,994.9 um2; worst setup slack +8.4 ps, total
+  negative slack 0. The five worst paths all start at a requester's held-ID count
+  (``u_rob.held_q``) and run through the ID rule (the IDs owed, ``free > owed``), the AR
+  arbiter and the one-hot selection of the granted burst into the issue-order list's record
+  of the new ID (``u_list.rec_q[29][5]`` +8.4 ps, ``rec_q[32][5]``, ``rec_q[34][5]`` and
+  ``rec_q[36][5]`` +8.5 ps, ``rec_q[37][5]`` +9.3 ps); the path from ``abort_i`` to
+  ``req_ready_o`` is gone (both ends are registered now), and no port path is among the
+  worst. The same RTL before the request FIFO was cut to one entry gave
+  118,561 cells, 16,222 flops, +23.3 ps (the same path, ending in a splitter's address).
 * The write DMA (``amp_wdma_flat``) was not synthesized for this release.
 
 The bring-up configuration was not synthesized alone.
