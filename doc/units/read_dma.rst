@@ -449,4 +449,8 @@ Pre-placement timing at the slow corner, 500 MHz, with 400 ps of delay on every 
   118,561 cells, 16,222 flops, +23.3 ps (the same path, ending in a splitter's address).
 * The write DMA (``amp_wdma_flat``) was not synthesized for this release.
 
-The bring-up configuration was not synthesized alone.
+Bring-up configuration, this RTL: ``make synth SYNTH_TOP=amp_rdma_flat CONFIG=1 NPROC=2``:
+32,716 cells, 5,868 flops, 2 ``fakeregfile_64x64``, area 5,135.2 um2; worst setup slack
++696.7 ps, total negative slack 0 (the five worst paths from a requester's held-ID count
+through the ID rule and the AR arbiter into a length register, ``gen_req[5].u_split.l_addr_q``).
+Under the 40,000 cells of a unit to be laid out on this machine; ``make pnr`` was not run.
