@@ -152,7 +152,32 @@ Blocks
 
 The tokens of a segment are cut into blocks of at most ``TB`` tokens (the end-of-block code is
 not counted): a block closes after its ``TB``-th token, and the last block of the segment holds
-the rest. ``huff`` chooses each block's coding:
+the rest.
+
+Tail blocks. In a compress job cut into two or more segments (section "Segments"), a segment
+coded with ``huff = dynamic`` or ``huff = auto`` also closes blocks at its tail boundaries, so
+that its last blocks are short. Fixed and stored coding, and a job of one segment, keep the
+rule above alone. Let the segment's own bytes be the source positions ``[P, E)``,
+``G = TB / 8`` bytes (2,048 server, 512 bring-up), and for ``j = 0, 1, 2, 3``
+
+.. code-block:: text
+
+   b_j = P + W * floor((E - P - G * 2**j) / W)
+
+each boundary kept only where ``E - P - G * 2**j >= W`` (so that ``b_j > P``). A block closes
+after its ``TB``-th token, and also before the first token that starts at or after a kept
+boundary, provided the block then holds at least one token. A match that starts before a
+boundary and ends past it stays in its block; the next block begins with the first token that
+starts at or after the boundary. The boundaries are at least ``G`` bytes apart (``b_0 - b_1 =
+G``, ``b_1 - b_2 = 2G``, ``b_2 - b_3 = 4G``), so no match of at most 258 bytes passes two of
+them. The last block of the segment holds the rest. For a long segment the blocks before
+``b_3`` have ``TB`` tokens (the last of them fewer), then come blocks of the bytes
+``[b_3, b_2)``, ``[b_2, b_1)``, ``[b_1, b_0)`` and ``[b_0, E)``: about ``4G``, ``2G``, ``G`` and
+``G`` bytes, each cut again at ``TB`` tokens should it hold more. So the work that follows a
+segment's search (the table build and the encoding of its last block) is about ``G / W``
+cycles of tokens and one table build, not a block of ``TB`` tokens.
+
+``huff`` chooses each block's coding:
 
 * ``fixed``: one fixed-Huffman block (``BTYPE = 01``, Deflate specification, section 3.2.6) per token block.
 * ``stored``: the segment's bytes (not its tokens) in stored blocks of 65535 bytes, the last

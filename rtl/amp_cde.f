@@ -135,6 +135,7 @@ rtl/regs/amp_regs_global.sv
 rtl/tokbuf/amp_tok_hist_slot.sv
 rtl/tokbuf/amp_tok_hist.sv
 rtl/tokbuf/amp_tok_row_store.sv
+rtl/tokbuf/amp_tok_tail.sv
 rtl/tokbuf/amp_tok_buf.sv
 rtl/wdma/amp_wdma.sv
 rtl/wdma/amp_wdma_stage.sv

@@ -41,7 +41,12 @@ Port                Meaning
                     lane counts positions and takes ``P`` from ``prime_len``
 ``tok``             ``amp_tok_if.src #(W)``: the selected tokens in order, ``count`` per beat,
                     ``in_bytes`` (sum of the beat's token lengths, a literal counting 1),
-                    ``last`` on the segment's final beat (it may carry 0 tokens)
+                    ``last`` on the segment's final beat (it may carry 0 tokens). A beat
+                    spans at most about ``258 + 2W`` bytes from its first token's start to
+                    its end (a match extended from earlier windows, then the tokens that
+                    start in its window); the token buffer's tail boundaries rely on that
+                    being below ``TB / 8`` (``doc/units/token_buffer.rst``), and its
+                    checker asserts it
 ``drop_count_o``    positions dropped by bank conflicts in one cycle (0 to ``W - 1``; a
                     position sharing its owner's read is not dropped), registered: it shows
                     the count of the cycle before

@@ -210,6 +210,24 @@ segments before it, which never wait for a later one; the table builder never wa
 held lane (a lane closes no third block before its encoder takes the first, so at most two of
 its requests are in the builder, each with a result slot).
 
+Sizes from the table builder's block costs (not built). A held segment is released when
+every segment before it is final, and a segment is final only when it has ended (its
+encoder's last write response). The size of a dynamic or auto segment is known earlier: when
+the table builder has chosen the coding of its last block, the segment's size is the sum of
+the chosen costs of its blocks (``doc/compressed_output.rst``, "Block cost and the auto
+choice"), plus its zlib or gzip header and trailer, the closing empty stored block and the
+padding to the byte boundary, all known from the segment command. With the tail blocks
+(``doc/compressed_output.rst``, "Blocks") the last block of a segment is about ``G`` bytes,
+so the encoder's write of it after the table build is about ``G / W`` cycles (256 server) plus
+the write latency; releasing the next segment at its predecessor's last table build instead
+of its end would save about that much per release in the chain. It needs the builder's chosen
+cost per lane summed in the job layer (a 32-bit accumulator a lane, from the builder's result
+to the lane's slot), the release condition changed from "ended" to "size known and every
+earlier segment released or final", and the write ordering kept (the released segment's
+writes go to ``[F_i, ...)``, disjoint from its predecessor's, so only the completion record
+waits for both). It was not built: it spans the builder, the job layer and the hold, and the
+job layer is being changed for the two-entry job table at the same time.
+
 Storage of the job layer: flops only. The job entry (descriptor fields, split, dispatch and
 final registers, about 450 flops), ``NL`` slots of about 240 flops (with the write limit and
 the release flag), the combine unit (about 300 flops) and the mover (about 150 flops).
@@ -271,11 +289,21 @@ start (descriptor fetch, split and the first start and staging base, about 450 c
 about 110 cycles between the segments' dispatches), each lane's last blocks after its search
 (the shared table builder and the encoder at 8 tokens a cycle: a last full block of 16,384
 tokens alone takes 2,048 cycles), and the release chain (segment ``i`` is released only
-after segment ``i - 1``'s last write response). Not built: last blocks that close short of
-``TB`` near a segment's end (a change of the block rule of ``doc/compressed_output.rst``
-and of the token buffer), sizes known from the table builder's block costs before the
-encoder has written a segment, and moves started for the part of a segment whose write
-responses have returned.
+after segment ``i - 1``'s last write response). Built since: the tail blocks
+(``doc/compressed_output.rst``, "Blocks"; ``doc/units/token_buffer.rst``), which close a
+dynamic or auto segment's last blocks at about ``4G``, ``2G``, ``G`` and ``G`` bytes
+(``G = 2,048``). Measured with ``test_top_seg4_bench`` (seeds 1709 and 1705, the figure
+report), before and after on the same data and seed: 512 KiB 27,852 to 26,917 cycles (18.82
+to 19.48 B/cycle, output 297,175 to 294,670 bytes), lanes=4 prime=32K 30,174 to 29,284; the
+256 KiB version 16,909 to 17,893 cycles (15.50 to 14.65 B/cycle), lanes=4 prime=32K 19,445 to
+20,260. Where the 256 KiB job loses was not measured. The short blocks cost up to four more
+table builds a lane at the tail, where the lanes' requests meet in the shared builder (about
+345 cycles a full block), and a lane's next block cannot close while the builder has not
+taken the previous one's histogram (one locked set), which holds its search; its segments (57
+to 78 KiB, the first two one block each before) have the least to gain from a shorter last
+block. Not built: sizes known from the table
+builder's block costs before the encoder has written a segment (section "Output hold"), and
+moves started for the part of a segment whose write responses have returned.
 
 Timeline of the staging scheme (before the hold: equal split, segments 1 to 3 staged and moved)
 

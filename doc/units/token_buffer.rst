@@ -4,13 +4,15 @@ Token buffer
 ``rtl/tokbuf/amp_tok_buf.sv`` sits between a lane's match-search unit and its encoder. It packs
 the lane's tokens into rows of ``W`` tokens, holds them in two halves of ``TB`` tokens
 (ping-pong: one half fills while the other is read), cuts the segment's token blocks at ``TB``
-tokens as ``doc/compressed_output.rst`` requires, and tells the encoder, for each block, whether
+tokens and at the segment's tail boundaries as ``doc/compressed_output.rst`` ("Blocks")
+requires, and tells the encoder, for each block, whether
 it is the segment's last block and how many source bytes it covers. For dynamic and auto
 segments it counts each block's literal/length and distance histograms and streams them, once
 the block has closed, to the Huffman table builder. Submodules: ``amp_tok_row_store`` (row
 storage: packing, the two single-port halves, the read-out to the encoder), ``amp_tok_hist``
-(histograms: counting, block lock, read-out) and ``amp_tok_hist_slot`` (one sub-histogram RAM
-with its read-modify-write pipeline).
+(histograms: counting, block lock, read-out), ``amp_tok_hist_slot`` (one sub-histogram RAM
+with its read-modify-write pipeline) and ``amp_tok_tail`` (the tail boundaries of a segment
+of a multi-segment job, below).
 
 Notation: ``W`` tokens per beat (8, 4), ``TB`` tokens per half (16384 server, 4096 bring-up),
 ``R = TB / W`` rows per half (2048, 1024), token width 26 bits at the ports
@@ -25,7 +27,7 @@ Interfaces
 Port                Meaning
 =================== ====================================================================
 ``seg``             ``amp_seg_if.dst``: the lane's segment command, ``amp_seg_t`` (huff,
-                    seg_len)
+                    seg_len; first and last for the tail boundaries)
 ``tok``             ``amp_tok_if.dst #(W)``: tokens of the match-search lane
 ``lit``             ``amp_tok_if.dst #(W)``: literal tokens from the feeder (stored
                     segments)
@@ -65,9 +67,17 @@ cut-through block 0 of a fixed segment (below) the record leaves before the toke
 Blocks and the last-block decision
 ----------------------------------
 
-Block ``k`` of a segment is the tokens ``k * TB .. k * TB + TB - 1``; it fills half ``k mod 2``
-from its first row, so every block starts at a half boundary and every block but the last fills
-its half. The block header carries BFINAL, which depends on whether the block is the segment's
+A block closes after its ``TB``-th token and, in a dynamic or auto segment of a job of two or
+more segments, before the first token that starts at or after one of the segment's tail
+boundaries (section "Tail boundaries" below); the last block holds the rest. A block's rows
+follow the previous block's rows in the row storage, from the next pair of rows: the two halves
+are one ring of ``2R`` rows. Until a segment's first short block (and in every fixed or stored
+segment, and every job of one segment) each block but the last holds ``TB`` tokens, so block
+``k`` fills half ``k mod 2`` from its first row, as ping-pong halves; after a short block the
+next one starts in mid-half and may run on into the other half. A block of ``TB`` tokens and
+the block before it always fit the ring together (a block takes at most ``R`` rows, a short
+one at most ``R`` with its unused odd row). The histograms keep their two sets by block, set
+``k mod 2`` for block ``k``, whatever rows the block takes. The block header carries BFINAL, which depends on whether the block is the segment's
 last, and the encoder sends the header before the block's tokens. The buffer issues the block
 record as soon as that is known and, for dynamic and auto blocks, the block's histograms are
 complete:
@@ -77,8 +87,9 @@ complete:
   encoder as they arrive (cut-through): this is the path of the 4 KiB latency target.
 * Any other block of a fixed segment: when it closes. A block closes at its ``TB``-th token, and
   is then the last when no token follows it in the same beat and the bytes counted so far
-  (``in_bytes``) reach ``seg_len`` or the beat has ``last``; or it closes at the segment end
-  (the lane's ``last`` beat), and is then the last. The record leaves three cycles after the
+  (``in_bytes``) reach ``seg_len`` or the beat has ``last``; or it closes at a tail boundary
+  (dynamic and auto only), and is then not the last; or it closes at the segment end (the
+  lane's ``last`` beat), and is then the last. The record leaves three cycles after the
   close, when the block's byte count is summed. The encoder reads the block after its record;
   meanwhile the next block fills the other half.
 * Every block of a dynamic or auto segment (block 0 included, whatever ``seg_len``): no
@@ -91,12 +102,78 @@ complete:
 * Stored segments use no block records (the encoder cuts stored blocks of 65535 bytes itself);
   their rows flow through both halves in turn.
 
+Tail boundaries
+---------------
+
+``amp_tok_tail`` sits between the lane's ``tok`` port and the writer. At the segment command
+it is on for a dynamic or auto segment that is not both ``first`` and ``last`` (a job of two or
+more segments), with ``G = TB / 8`` (2,048 server, 512 bring-up) and the segment's boundaries
+relative to its first byte, ``r_j = (seg_len & ~(W - 1)) - G * 2**j`` for ``j = 3 .. 0``, kept
+where ``seg_len >= G * 2**j + W`` (``b_j = P + r_j`` of ``doc/compressed_output.rst``; the
+floor to a multiple of ``W`` is a mask, and ``G * 2**j`` is a multiple of ``W``). It keeps one
+boundary at a time: the smallest kept one first, as the bytes from the next beat's first token
+to it (``dist``, 32 bits, never 0 while a boundary is ahead). Consecutive boundaries are
+``G * 2**(j - 1)`` apart, so passing boundary ``j`` adds a constant to ``dist``; after
+``j = 0`` the stage is off until the next segment.
+
+Token ``i`` of a beat starts ``S_i`` bytes after the beat's first token (``S_0 = 0``, ``S_i``
+the sum of the lengths of tokens ``0 .. i-1``). A beat *passes* the boundary when its
+``in_bytes`` reach ``dist``: then the first token that starts at or past the boundary is
+either a later token of the same beat or the first token of the next beat, and the block closes
+after the beat's last token with ``S_i < dist``. ``k``, the number of such tokens, is at least 1
+(token 0 starts before the boundary, since ``dist > 0``).
+
+* ``k`` equal to the beat's count: the beat goes to the writer whole, marked ``close``.
+* ``k`` below the count: the beat goes as two beats, tokens ``0 .. k-1`` marked ``close`` with
+  ``in_bytes = 0`` and no ``last``, then tokens ``k ..`` (moved to index 0) with the beat's
+  ``in_bytes`` and ``last``. The writer counts a segment's bytes only to find its last block,
+  so the split moves the beat's bytes to its second part; the block byte counts come from the
+  tokens.
+
+A beat never passes two boundaries: its bytes from its first token's start to its end are
+below ``G`` (the selector's beat holds at most one match extended from earlier windows and
+the tokens that start in its window, each at most 258 bytes), and the boundaries are at least
+``G`` apart; ``amp_tok_tail_chk`` asserts it. The writer closes the block after a beat marked
+``close`` unless the beat ends the segment's bytes (then it is the last block, as the rule
+says):
+
+* the joined tokens (staged and the beat's) fill less than a row: they are written as a
+  partial row with block end;
+* they fill exactly a row: the row is written with block end;
+* they overfill a row: the full row is written (with block end only if it is the block's
+  ``R``-th row, a close at ``TB`` tokens), and the rest, which starts before the boundary,
+  is written in the next cycle (state ``WrClose``) as the last row of its block. A block then
+  holds the rest alone only when the full row closed a block at ``TB`` tokens, which is the
+  rule's ``TB`` close followed by the boundary close of a block of at least one token.
+
+A block that has just closed at its ``TB``-th token when the boundary's first token arrives is
+empty, and the boundary closes nothing (the rule's "at least one token"): the stage marks the
+beat that reaches the boundary, and the writer's ``TB`` close and the boundary close then fall
+on the same row. The writer counts a block's rows (``R``-th row: close at ``TB`` tokens)
+instead of the half's row pointer, and a block's last row written at an even position ends its
+pair: the next block starts at the next pair (``amp_tok_row_store``), so a pair never holds the
+rows of two blocks.
+
+Cost: two register stages of a beat (``W`` tokens of 26 bits, count, bytes, last), the
+first with the ``W - 1`` prefix sums and the clamped ``dist``, the second with ``k``, and the
+boundary state (``dist``, the boundary index); a cycle for each split beat and each
+``WrClose`` row: at most four boundaries, so at most eight such cycles a segment, and the lane
+keeps ``W`` bytes a cycle. Timing: the prefix sums (``W - 1`` sums of 9-bit lengths, 12 bits
+for ``W = 8``) are registered in the first stage with the beat; the ``W`` compares with
+``dist`` (12 bits, and a flag for a ``dist`` beyond any beat's bytes), the count ``k`` and
+the split are the second stage's; the next ``dist`` is ``dist - in_bytes`` plus one of three
+constants (32 bits), beside the compare of ``in_bytes`` with ``dist``.
+
 Pipeline at 2 ns
 ----------------
 
 ======= ==================================================================================
 Stage   Work
 ======= ==================================================================================
+tail1   (``tok`` only) the lane's beat with the prefix sums of its token lengths and the
+        bytes to the next tail boundary; whether the beat passes it
+tail2   (``tok`` only) the count of tokens that start before the boundary; a passing beat
+        leaves marked ``close``, split in two when later tokens start past the boundary
 write   the beat's tokens join the 0 to ``W-1`` tokens left from earlier beats (a ``W``:1
         multiplexer per row position); a full row, or the last partial row of a block, is
         loaded into the write register with its count, flags and half; the rest stays
@@ -117,7 +194,9 @@ out     a three-entry output FIFO of pairs (two pairs in the read stages, one of
 ======= ==================================================================================
 
 Latency: a pair completed in cycle ``n`` (its second row chosen, or a block's last row) has its
-first row at the encoder input in cycle ``n + 4``. The first row of a pair waits for the second
+first row at the encoder input in cycle ``n + 4``. A lane beat taken on ``tok`` in cycle ``m``
+reaches the writer's join at the earliest in ``m + 2`` (the two stages of ``amp_tok_tail``;
+stored segments' ``lit`` beats go to the writer directly). The first row of a pair waits for the second
 (at most one row time at the full rate); tokens of a partial row wait in the staging register
 until the row fills or its block ends.
 
@@ -285,7 +364,8 @@ Handshakes and hazards
   half waits for the next cycle. The choice is made a cycle ahead, so the port's request,
   write enable and address are registers. No pair is ever read and written at once, and the
   read-during-write behaviour of the macros never matters.
-* Block records go through a two-entry FIFO (at most one per half), their byte counts through a
+* Block records go through a two-entry FIFO (the writer takes no beat that may close a block
+  while it is full), their byte counts through a
   second two-entry FIFO filled at the segment command (cut-through), three cycles after the
   close (fixed) or when the histogram request is first offered (dynamic, auto); a record
   leaves when both are there.
@@ -349,6 +429,14 @@ the RAM wrappers' capture registers included.
 
 Synthesis figures
 -----------------
+
+With the tail stage (this page's organisation: single-port halves, block hold, window, tail
+boundaries), ``make synth SYNTH_TOP=amp_tok_buf_flat CONFIG=0`` (server) with the macro list
+below: 60,386 cells, 9,044 flops, 16 ``fakeram7_256x256`` and 16 ``fakeregfile_128x64``,
+area 56,497 um2, worst setup slack +386.1 ps. The worst paths are the tail stage's prefix
+sums, from the ``tok`` input port (20% of the period as input delay) to the first stage's
+registers of the sums of tokens 0 to 6. The bring-up configuration was not synthesized. The
+table below is older:
 
 The figures of this section were measured on the two-port row storage, before the
 single-port halves, the block hold and the window; ``make synth`` has not been run on the unit

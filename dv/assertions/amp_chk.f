@@ -31,6 +31,7 @@ dv/assertions/amp_huff_chk.sv
 dv/assertions/amp_huff_out_chk.sv
 dv/assertions/amp_huff_bind.sv
 dv/assertions/amp_tok_buf_chk.sv
+dv/assertions/amp_tok_tail_chk.sv
 dv/assertions/amp_tok_buf_bind.sv
 dv/assertions/amp_enc_chk.sv
 dv/assertions/amp_enc_tab_chk.sv

@@ -1,6 +1,6 @@
-// amp_tok_buf_bind: binds the histogram read-out and lock checker to every amp_tok_buf, by
-// module name. The bind directive sits at compilation-unit scope, so it applies whatever the
-// top module.
+// amp_tok_buf_bind: binds the histogram read-out and lock checker to every amp_tok_buf, and the
+// tail-boundary checker to every amp_tok_tail, by module name. The bind directives sit at
+// compilation-unit scope, so they apply whatever the top module.
 
 bind amp_tok_buf amp_tok_buf_chk #(
     .Config(Config)
@@ -16,11 +16,11 @@ bind amp_tok_buf amp_tok_buf_chk #(
     .hist_blk_bytes  (hist.blk_bytes),
     .lock            (hist_lock),
     .close           (hist_close),
-    .close_set       (wr_half),
+    .close_set       (blk_set_q),
     .take            (hist_take),
     .row_choose      (ram_wr_en),
     .row_valid       (ram_wr_en_q != '0),
-    .row_set         (ram_wr_en_q[1]),
+    .row_set         (reg_set_q),
     .row_blk_end     (wr_reg_blk_end),
     .row_count_en    (hist_on_q),
     .rdo_fifo_wr     (u_hist.fifo_wr),
@@ -45,4 +45,25 @@ bind amp_tok_buf amp_tok_buf_chk #(
     .win_req_addr    (win_hist.req_addr),
     .win_rsp_valid   (win_hist.rsp_valid),
     .win_rsp_err     (win_hist.rsp_err)
+);
+
+bind amp_tok_tail amp_tok_tail_chk #(
+    .Config(Config)
+) u_amp_tok_tail_chk (
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .out_valid (out_valid_o),
+    .out_ready (out_ready_i),
+    .out_tok   (out_tok_o),
+    .out_count (out_count_o),
+    .out_bytes (out_bytes_o),
+    .out_last  (out_last_o),
+    .out_close (out_close_o),
+    .in_fire   (in_fire),
+    .in_bytes  (in_bytes_i),
+    .on        (on_q),
+    .pass      (pass),
+    .dist_ahead(dist_q),
+    .gap       (gap),
+    .bnd       (bnd_q)
 );

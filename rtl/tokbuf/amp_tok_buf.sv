@@ -121,7 +121,8 @@ module amp_tok_buf #(
     WrRun,
     WrFlush,
     WrWaitLast,
-    WrDrain
+    WrDrain,
+    WrClose
   } amp_wr_state_e;
 
   amp_wr_state_e                state_q;
@@ -139,29 +140,65 @@ module amp_tok_buf #(
   amp_tok_t      [       W-1:0] stg_d;
   logic          [  CountW-1:0] stg_cnt_q;
   logic          [  CountW-1:0] stg_cnt_d;
-  logic                         wr_half;
+  logic          [   RowAW-1:0] blk_rows_q;
+  logic                         blk_set_q;
+  logic                         reg_set_q;
   logic                         store_ready;
   logic                         seg_fire;
   logic                         seg_end_out;
 
+  // Lane beats through the tail-boundary stage (amp_tok_tail): close marks a beat after whose
+  // tokens a tail boundary closes the block.
+  logic                         tl_valid;
+  logic                         tl_ready;
+  amp_tok_t      [       W-1:0] tl_tok;
+  logic          [  CountW-1:0] tl_count;
+  logic          [InBytesW-1:0] tl_bytes;
+  logic                         tl_last;
+  logic                         tl_close;
+
+  amp_tok_tail #(
+      .Config(Config)
+  ) u_tail (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .seg_start_i(seg_fire),
+      .seg_i      (seg_i),
+      .in_valid_i (tok_valid_i),
+      .in_ready_o (tok_ready_o),
+      .in_tok_i   (tok_i),
+      .in_count_i (tok_count_i),
+      .in_bytes_i (tok_in_bytes_i),
+      .in_last_i  (tok_last_i),
+      .out_valid_o(tl_valid),
+      .out_ready_i(tl_ready),
+      .out_tok_o  (tl_tok),
+      .out_count_o(tl_count),
+      .out_bytes_o(tl_bytes),
+      .out_last_o (tl_last),
+      .out_close_o(tl_close)
+  );
+
   // Selected token input.
-  logic                         in_valid;
-  logic                         in_ready;
-  amp_tok_t      [       W-1:0] in_tok;
-  logic          [  CountW-1:0] in_count;
-  logic          [InBytesW-1:0] in_bytes;
-  logic                         in_last;
-  logic                         in_fire;
+  logic                    in_valid;
+  logic                    in_ready;
+  amp_tok_t [       W-1:0] in_tok;
+  logic     [  CountW-1:0] in_count;
+  logic     [InBytesW-1:0] in_bytes;
+  logic                    in_last;
+  logic                    in_close;
+  logic                    in_fire;
 
   always_comb begin
-    in_valid  = stored_q ? lit_valid_i : tok_valid_i;
-    in_tok    = stored_q ? lit_tok_i : tok_i;
-    in_count  = stored_q ? lit_count_i : tok_count_i;
-    in_bytes  = stored_q ? lit_in_bytes_i : tok_in_bytes_i;
-    in_last   = stored_q ? lit_last_i : tok_last_i;
-    tok_ready_o = !stored_q && in_ready;
+    in_valid    = stored_q ? lit_valid_i : tl_valid;
+    in_tok      = stored_q ? lit_tok_i : tl_tok;
+    in_count    = stored_q ? lit_count_i : tl_count;
+    in_bytes    = stored_q ? lit_in_bytes_i : tl_bytes;
+    in_last     = stored_q ? lit_last_i : tl_last;
+    in_close    = !stored_q && tl_close;
+    tl_ready    = !stored_q && in_ready;
     lit_ready_o = stored_q && in_ready;
-    in_fire   = in_valid && in_ready;
+    in_fire     = in_valid && in_ready;
   end
 
   // Staged tokens followed by the beat's tokens.
@@ -169,9 +206,10 @@ module amp_tok_buf #(
   amp_tok_t [ 2*W-1:0] joined;
   logic                row_full;
   logic     [CountW:0] rest_cnt;
-  logic                half_end;
+  logic                blk_last_row;
   logic                more;
   logic                final_blk;
+  logic                tail_close;
 
   always_comb begin
     total = (CountW + 1)'(stg_cnt_q) + (CountW + 1)'(in_count);
@@ -183,10 +221,16 @@ module amp_tok_buf #(
         joined[i] = in_tok[(CountW+1)'(i)-(CountW+1)'(stg_cnt_q)];
       end
     end
-    row_full  = (total >= (CountW + 1)'(W));
-    rest_cnt  = row_full ? total - (CountW + 1)'(W) : total;
-    more      = (rest_cnt != '0);
-    final_blk = !more && (in_last || (32'(in_bytes) == remain_q));
+    row_full     = (total >= (CountW + 1)'(W));
+    rest_cnt     = row_full ? total - (CountW + 1)'(W) : total;
+    more         = (rest_cnt != '0);
+    final_blk    = !more && (in_last || (32'(in_bytes) == remain_q));
+    // A tail boundary closes the block after this beat's tokens, unless the beat ends the
+    // segment's bytes (the last block holds the rest). The first part of a split beat has
+    // in_bytes 0 and never ends them.
+    tail_close   = in_close && !in_last && (32'(in_bytes) != remain_q);
+    // The next row written is the block's R-th: it ends the block at its TB-th token.
+    blk_last_row = (blk_rows_q == RowAW'(Rows - 1));
   end
 
   logic       rec_ready;
@@ -223,11 +267,11 @@ module amp_tok_buf #(
 
   always_comb begin
     gate_closed = dbg_blk.hold && !step_q;
-    next_dirty = hist_on_q && hist_dirty[wr_half];
+    next_dirty = hist_on_q && hist_dirty[blk_set_q];
     bnd_stop = bnd_q && ((bnd_hold_q && gate_closed) || next_dirty);
     clean_req   = (bnd_q && !(bnd_hold_q && gate_closed) && next_dirty) ||
         (state_q == WrIdle && !gate_closed && hist_dirty[0]);
-    clean_set = (state_q == WrIdle) ? 1'b0 : wr_half;
+    clean_set = (state_q == WrIdle) ? 1'b0 : blk_set_q;
     held        = dbg_blk.hold && store_empty && !rec_valid && !hist_lock &&
         ((state_q == WrIdle) || (bnd_q && bnd_hold_q && !step_q));
     win_ok = (state_q == WrIdle) || held;
@@ -238,13 +282,15 @@ module amp_tok_buf #(
 
   // Input ready: a beat may complete a row (and close a block), so it is taken only when the
   // row can be written and a block record pushed, the histogram read-out does not take the
-  // cycle, and a dynamic or auto block may close (no block locked) if the row is a half's last.
-  // It depends on state, never on the input.
+  // cycle, and a dynamic or auto block may close (no block locked) if the row is the block's
+  // R-th or the beat is marked close. It depends on state (the tail stage's output register
+  // included), never on the input's valid.
   always_comb begin
     close_wait = hist_on_q && hist_lock;
     unique case (state_q)
       WrRun: begin
-        in_ready = store_ready && rec_ready && !hist_take && !(half_end && close_wait) && !bnd_stop;
+        in_ready = store_ready && rec_ready && !hist_take &&
+            !((blk_last_row || in_close) && close_wait) && !bnd_stop;
       end
       WrWaitLast: in_ready = 1'b1;
       default:    in_ready = 1'b0;
@@ -284,31 +330,50 @@ module amp_tok_buf #(
           state_d   = WrRun;
         end
       end
-      // Take beats; write a row whenever W tokens are joined.
+      // Take beats; write a row whenever W tokens are joined, and the joined tokens as a
+      // block's last row (full or not) when a tail boundary closes the block after the beat.
+      // When the joined tokens overfill the row, the rest closes its block in WrClose (it is
+      // a block of its own only when the full row ended a block at its TB-th token).
       WrRun: begin
         ram_wr_row.tok   = joined[W-1:0];
-        ram_wr_row.count = CountW'(W);
+        ram_wr_row.count = row_full ? CountW'(W) : CountW'(total);
         if (in_fire) begin
           remain_d = remain_q - 32'(in_bytes);
           for (int unsigned i = 0; i < W; i++) begin
             stg_d[i] = row_full ? joined[W+i] : joined[i];
           end
           stg_cnt_d = CountW'(rest_cnt);
-          if (row_full) begin
+          if (row_full || tail_close) begin
             ram_wr_en = 1'b1;
-            if (half_end) begin
+            if (!row_full) stg_cnt_d = '0;
+            if (blk_last_row || (tail_close && !(row_full && more))) begin
               ram_wr_row.blk_end = 1'b1;
-              ram_wr_row.seg_end = final_blk;
+              ram_wr_row.seg_end = final_blk && row_full && blk_last_row;
               rec_push           = !stored_q && !(blk0_q && early_q);
-              rec_seg_end        = final_blk;
+              rec_seg_end        = ram_wr_row.seg_end;
               blk0_d             = 1'b0;
             end
           end
-          if (row_full && half_end && final_blk) begin
+          if (row_full && blk_last_row && final_blk) begin
             state_d = in_last ? WrDrain : WrWaitLast;
           end else if (in_last) begin
             state_d = WrFlush;
+          end else if (tail_close && row_full && more) begin
+            state_d = WrClose;
           end
+        end
+      end
+      // The staged rest of a beat marked close: the last row of its block.
+      WrClose: begin
+        ram_wr_row.tok     = stg_q;
+        ram_wr_row.count   = stg_cnt_q;
+        ram_wr_row.blk_end = 1'b1;
+        if (store_ready && rec_ready && !hist_take && !close_wait && !bnd_stop) begin
+          ram_wr_en = 1'b1;
+          rec_push  = !stored_q;
+          blk0_d    = 1'b0;
+          stg_cnt_d = '0;
+          state_d   = WrRun;
         end
       end
       // Last row of the segment (its count may be 0): block end and segment end.
@@ -337,15 +402,19 @@ module amp_tok_buf #(
     endcase
   end
 
-  // The buffer uses only huff and seg_len of the command.
+  // The writer uses only huff and seg_len of the command (the tail stage also first and last).
   logic unused_seg_fields;
   assign unused_seg_fields = ^{seg_i.tag, seg_i.format, seg_i.level, seg_i.first, seg_i.last,
                                seg_i.prime_len, seg_i.src_addr, seg_i.dst_addr, seg_i.dst_cap};
+
+  // close_row: a block closes and the segment goes on (a row with blk_end and not seg_end).
+  logic close_row;
 
   always_comb begin
     seg_fire    = seg_valid_i && seg_ready_o;
     seg_end_out = row_valid_o && row_ready_i && row_seg_end_o;
     blk_start   = seg_fire || (bnd_q && ((state_q == WrRun && in_fire) || ram_wr_en));
+    close_row   = ram_wr_en && ram_wr_row.blk_end && !ram_wr_row.seg_end;
   end
 
   always_ff @(posedge clk_i) begin
@@ -353,10 +422,11 @@ module amp_tok_buf #(
       bnd_q  <= 1'b0;
       step_q <= 1'b0;
     end else begin
-      if (seg_fire || blk_start) begin
+      // A row that starts a block may close it too (a short block): the close wins.
+      if (close_row && !stored_q) begin
+        bnd_q <= 1'b1;
+      end else if (seg_fire || blk_start) begin
         bnd_q <= 1'b0;
-      end else if (state_q == WrRun && in_fire) begin
-        bnd_q <= row_full && half_end && !final_blk && !stored_q;
       end
       if (!dbg_blk.hold || blk_start) begin
         step_q <= 1'b0;
@@ -367,7 +437,31 @@ module amp_tok_buf #(
   end
 
   always_ff @(posedge clk_i) begin
-    if (state_q == WrRun && in_fire && row_full && half_end) bnd_hold_q <= dbg_blk.hold;
+    if (close_row) bnd_hold_q <= dbg_blk.hold;
+  end
+
+  // Rows of the current block and its histogram set (block k of the segment counts into set
+  // k mod 2); reg_set_q: the set of the row in the write register. A block's rows follow the
+  // previous block's in the row storage, from the next pair (amp_tok_row_store).
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      blk_rows_q <= '0;
+      blk_set_q  <= 1'b0;
+    end else if (seg_fire) begin
+      blk_rows_q <= '0;
+      blk_set_q  <= 1'b0;
+    end else if (ram_wr_en) begin
+      blk_rows_q <= ram_wr_row.blk_end ? '0 : blk_rows_q + 1'b1;
+      if (ram_wr_row.blk_end) blk_set_q <= !blk_set_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      reg_set_q <= 1'b0;
+    end else if (ram_wr_en) begin
+      reg_set_q <= blk_set_q;
+    end
   end
 
   always_ff @(posedge clk_i) begin
@@ -484,7 +578,7 @@ module amp_tok_buf #(
       .rst_ni        (rst_ni),
       .seg_start_i   (seg_fire),
       .close_i       (hist_close),
-      .close_set_i   (wr_half),
+      .close_set_i   (blk_set_q),
       .close_first_i (blk0_q),
       .close_mode_i  (mode_q),
       .close_keep_i  (dbg_blk.hold),
@@ -494,7 +588,7 @@ module amp_tok_buf #(
       .row_valid_i   (ram_wr_en_q != '0),
       .row_tok_i     (wr_reg_tok),
       .row_count_i   (wr_reg_count),
-      .row_set_i     (ram_wr_en_q[1]),
+      .row_set_i     (reg_set_q),
       .row_blk_end_i (wr_reg_blk_end),
       .row_count_en_i(hist_on_q),
       .row_bytes_en_i(wr_bytes_en_q),
@@ -523,8 +617,6 @@ module amp_tok_buf #(
       .wr_count_i   (ram_wr_row.count),
       .wr_blk_end_i (ram_wr_row.blk_end),
       .wr_seg_end_i (ram_wr_row.seg_end),
-      .wr_half_o    (wr_half),
-      .wr_half_end_o(half_end),
       .reg_valid_o  (ram_wr_en_q),
       .reg_tok_o    (wr_reg_tok),
       .reg_count_o  (wr_reg_count),

@@ -1,9 +1,10 @@
 // amp_tok_row_store: row storage of the token buffer: two halves of R rows of W tokens, each
 //   half one single-port amp_ram_1p whose word holds a pair of rows (doc/units/token_buffer.rst).
 // Function: takes the rows the writer chooses (wr_en_i, in order from row 0 of half 0 at each
-//   segment start), packs each token into 24 bits, assembles rows 2p and 2p+1 into pair p and
-//   writes the pair in the cycle after its second row, or after a block's last row when that
-//   row is the first of its pair. Reads the pairs in order, unpacks them and delivers one row a
+//   segment start, the two halves used as one ring), packs each token into 24 bits, assembles
+//   rows 2p and 2p+1 into pair p and writes the pair in the cycle after its second row, or
+//   after a block's last row when that row is the first of its pair (the next block then
+//   starts at pair p+1). Reads the pairs in order, unpacks them and delivers one row a
 //   cycle on row_*. A write and a read of one half in the same cycle are not possible on one
 //   port: the write goes first and the read waits a cycle; since a pair is written at most once
 //   every two cycles and a pair read delivers two rows, both sides keep one row a cycle.
@@ -28,9 +29,6 @@ module amp_tok_row_store #(
     input  logic              [CountW-1:0] wr_count_i,
     input  logic                           wr_blk_end_i,
     input  logic                           wr_seg_end_i,
-    // Position of the next row: its half, and whether it is the half's last row
-    output logic                           wr_half_o,
-    output logic                           wr_half_end_o,
     // Row of the previous cycle's choice (write register view), for the histograms
     output logic              [       1:0] reg_valid_o,
     output amp_pkg::amp_tok_t [     W-1:0] reg_tok_o,
@@ -136,10 +134,8 @@ module amp_tok_row_store #(
   logic      [PairAW-1:0] pair_addr;
 
   always_comb begin
-    wr_odd        = wr_ptr_q[0];
-    wr_half_o     = wr_ptr_q[RowAW];
-    wr_half_end_o = (wr_ptr_q[RowAW-1:0] == RowAW'(Rows - 1));
-    wr_ready_o    = wr_odd || (slot_cnt_q != SlotW'(Pairs * 2));
+    wr_odd     = wr_ptr_q[0];
+    wr_ready_o = wr_odd || (slot_cnt_q != SlotW'(Pairs * 2));
     for (int unsigned i = 0; i < W; i++) wr_prow.tok[i] = tok_pack(wr_tok_i[i]);
     wr_prow.count   = wr_count_i;
     wr_prow.blk_end = wr_blk_end_i;
@@ -253,7 +249,9 @@ module amp_tok_row_store #(
         wr_ptr_q <= '0;
         rd_ptr_q <= '0;
       end else begin
-        if (wr_en_i) wr_ptr_q <= wr_ptr_q + 1'b1;
+        // A block's last row that starts a pair ends the pair: the next block starts at the
+        // next pair (the pair's high row is never written nor read).
+        if (wr_en_i) wr_ptr_q <= wr_ptr_q + ((wr_blk_end_i && !wr_odd) ? PtrW'(2) : PtrW'(1));
         if (rd_issue) rd_ptr_q <= rd_ptr_q + 1'b1;
       end
       slot_cnt_q <= slot_cnt_q + SlotW'(wr_en_i && !wr_odd) - SlotW'(rd_issue);
