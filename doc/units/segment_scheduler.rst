@@ -293,15 +293,19 @@ after segment ``i - 1``'s last write response). Built since: the tail blocks
 (``doc/compressed_output.rst``, "Blocks"; ``doc/units/token_buffer.rst``), which close a
 dynamic or auto segment's last blocks at about ``4G``, ``2G``, ``G`` and ``G`` bytes
 (``G = 2,048``). Measured with ``test_top_seg4_bench`` (seeds 1709 and 1705, the figure
-report), before and after on the same data and seed: 512 KiB 27,852 to 26,917 cycles (18.82
-to 19.48 B/cycle, output 297,175 to 294,670 bytes), lanes=4 prime=32K 30,174 to 29,284; the
-256 KiB version 16,909 to 17,893 cycles (15.50 to 14.65 B/cycle), lanes=4 prime=32K 19,445 to
-20,260. Where the 256 KiB job loses was not measured. The short blocks cost up to four more
-table builds a lane at the tail, where the lanes' requests meet in the shared builder (about
-345 cycles a full block), and a lane's next block cannot close while the builder has not
-taken the previous one's histogram (one locked set), which holds its search; its segments (57
-to 78 KiB, the first two one block each before) have the least to gain from a shorter last
-block. Not built: sizes known from the table
+report), before and after on the same data and seed, on the tree with the tail blocks and the
+writer that takes beats on while its block-record FIFO is full: 512 KiB 27,852 to 26,882
+cycles (18.82 to 19.50 B/cycle, output 297,175 to 294,670 bytes), lanes=4 prime=32K 30,174 to
+28,953; the 256 KiB version 16,909 to 17,135 cycles (15.50 to 15.30 B/cycle), lanes=4
+prime=32K 19,445 to 19,493. With the tail blocks alone (the writer stopping at every beat
+while the record FIFO is full) the same runs took 26,917, 29,284, 17,893 and 20,260 cycles.
+Where the 256 KiB job loses was not measured. The short blocks cost up to four more table
+builds a lane at the tail, where the lanes' requests meet in the shared builder (about 345
+cycles a full block); a lane's next block cannot close while the builder has not taken the
+previous one's histogram (one locked set), nor while its encoder has not started the older
+of two closed blocks (the record FIFO), and either holds its search; the 256 KiB job's
+segments (57 to 78 KiB, the first two one block each before) have the least to gain from a
+shorter last block. Not built: sizes known from the table
 builder's block costs before the encoder has written a segment (section "Output hold"), and
 moves started for the part of a segment whose write responses have returned.
 

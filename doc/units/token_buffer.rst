@@ -350,10 +350,12 @@ Handshakes and hazards
 ----------------------
 
 * ``tok_*``/``lit_*``: AXI-style; a beat is taken only when the row it may complete can be
-  written (a pair slot free if the row starts a pair: pair slots in use below ``R``), its
-  block record can be pushed, the read-out does not take the cycle, and, when the row would
-  close a dynamic or auto block, no block is locked. Ready depends on state only, never on
-  the input.
+  written (a pair slot free if the row starts a pair: pair slots in use below ``R``) and the
+  read-out does not take the cycle; a beat that may close a block (its row is the block's
+  ``R``-th, or it is marked ``close``) also needs room for the block record and, for a dynamic
+  or auto block, no block locked. Other beats go on while the record FIFO is full, so a lane
+  whose encoder is still on an earlier block searches on until its next close. Ready depends
+  on state only (the tail stage's output register included), never on the input's valid.
 * Pair slots count from the choice of a pair's first row to the choice of the pair's read;
   the pair count (pairs readable) from the pair's completion (cycle ``n``) to its read
   choice. The pair is written at the end of cycle ``n + 1`` and read at the earliest at the

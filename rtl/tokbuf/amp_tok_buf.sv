@@ -1,17 +1,18 @@
 // amp_tok_buf: token buffer of one compression lane (doc/units/token_buffer.rst).
 // Function: packs the segment's tokens (from the match-search lane, or the feeder's literal
 //   tokens for a stored segment) into rows of W tokens in two halves of TB tokens on
-//   single-port RAMs (amp_tok_row_store); block k of the segment fills half k mod 2. One block
-//   record per fixed, dynamic or auto block tells whether the block is the segment's last and
-//   its source bytes: at the segment command for a fixed segment with seg_len <= TB (its
-//   tokens then cut through), else once the block has closed and, for dynamic and auto
-//   blocks, its histogram request is offered on hist (amp_tok_hist). Block-boundary hold and
-//   step on dbg_blk; the histogram window on win_hist, served while idle or held.
-// Latency: a pair of rows completed in cycle n has its first row at row_valid_o in n+4.
+//   single-port RAMs (amp_tok_row_store), one ring; blocks close at TB tokens and at the tail
+//   boundaries (amp_tok_tail). One block record per fixed, dynamic or auto block tells
+//   whether the block is the segment's last and its source bytes: at the segment command for
+//   a fixed segment with seg_len <= TB (its tokens then cut through), else once the block has
+//   closed and, for dynamic and auto blocks, its histogram request is offered on hist
+//   (amp_tok_hist). Block-boundary hold and step on dbg_blk; the histogram window on win_hist.
+// Latency: tok to the writer 2 cycles; a pair of rows completed in cycle n has its first row
+//   at row_valid_o in n+4.
 // Throughput: one beat of up to W tokens in and one row out a cycle; the input stalls when
-//   both halves are full, the block-record FIFO is full, the histogram read-out or a clearing
-//   takes the cycle, a dynamic or auto block would close while the previous one is locked, or
-//   the writer is held at a block boundary.
+//   both halves are full, the histogram read-out or a clearing takes the cycle, a block would
+//   close while the block-record FIFO is full or (dynamic, auto) the previous block is locked,
+//   or the writer is held at a block boundary.
 // Handshakes: seg, tok, lit, rows (blk_* and row_*) and hist are AXI-style; dbg_blk and win_hist
 //   as their interfaces say. The next segment command is taken only after the row with
 //   rows.row_seg_end has been taken and no histogram is locked.
@@ -280,17 +281,18 @@ module amp_tok_buf #(
     dbg_blk.busy = (state_q != WrIdle) || seg_valid_i;
   end
 
-  // Input ready: a beat may complete a row (and close a block), so it is taken only when the
-  // row can be written and a block record pushed, the histogram read-out does not take the
-  // cycle, and a dynamic or auto block may close (no block locked) if the row is the block's
-  // R-th or the beat is marked close. It depends on state (the tail stage's output register
-  // included), never on the input's valid.
+  // Input ready: a beat may complete a row, so it is taken only when the row can be written
+  // and the histogram read-out does not take the cycle; a beat that may close a block (its row
+  // is the block's R-th, or it is marked close) also needs room for the block record and, for
+  // a dynamic or auto block, no block locked. Other beats go on while the record FIFO is full
+  // (two closed blocks the encoder has not started). It depends on state (the tail stage's
+  // output register included), never on the input's valid.
   always_comb begin
     close_wait = hist_on_q && hist_lock;
     unique case (state_q)
       WrRun: begin
-        in_ready = store_ready && rec_ready && !hist_take &&
-            !((blk_last_row || in_close) && close_wait) && !bnd_stop;
+        in_ready = store_ready && !hist_take && !bnd_stop &&
+            !((blk_last_row || in_close) && (close_wait || !rec_ready));
       end
       WrWaitLast: in_ready = 1'b1;
       default:    in_ready = 1'b0;
