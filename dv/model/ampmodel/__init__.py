@@ -2,10 +2,11 @@
 
 The model is the executable form of doc/compressed_output.rst and doc/descriptors.rst:
 descriptors and completion records (records), segment split (segment), match search and
-selection (tokenizer), block encoding and framing (deflate_enc), dynamic codes, block costs,
-the auto choice and the table builder's result beats (huffman), compress jobs (compress),
-inflate with error codes and bit offsets (inflate), checksums (checksum), and Zstandard frame
-decompression for format-3 jobs (zstd, with its entropy decoders in zstd_fse).
+selection (tokenizer), token blocks and the tail rule of multi-segment jobs (blocks), block
+encoding and framing (deflate_enc), dynamic codes, block costs, the auto choice and the table
+builder's result beats (huffman), compress jobs (compress), inflate with error codes and bit
+offsets (inflate), checksums (checksum), and Zstandard frame decompression for format-3 jobs
+(zstd, with its entropy decoders in zstd_fse).
 """
 
 from .compress import compress

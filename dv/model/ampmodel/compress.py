@@ -2,6 +2,7 @@
 statistics (doc/compressed_output.rst, doc/descriptors.rst)."""
 
 from . import deflate_enc, huffman
+from .blocks import tail_boundaries, uses_tail_rule
 from .bitwriter import BitWriter
 from .checksum import adler32, checksum_for_format, crc32
 from .config import get_config
@@ -59,6 +60,7 @@ def compress(desc_fields: dict, data: bytes, config="server", queue: int = 0):
     elif fmt == Format.GZIP:
         bw.write_bytes(deflate_enc.gzip_header(level))
     seg_stats = []
+    tail_rule = uses_tail_rule(huff, len(segments))
     for seg in segments:
         last = seg.index == len(segments) - 1
         start_bits = bw.bit_length
@@ -74,8 +76,10 @@ def compress(desc_fields: dict, data: bytes, config="server", queue: int = 0):
                 entry["blocks"] = deflate_enc.encode_fixed_segment(bw, tok_len, tok_val, cfg.TB,
                                                                    last)
             else:
+                bounds = tail_boundaries(seg.size, cfg) if tail_rule else ()
                 plans = huffman.encode_huffman_segment(bw, own, tok_len, tok_val, cfg.TB, last,
-                                                       int(huff))
+                                                       int(huff), bounds)
+                entry["tail_boundaries"] = list(bounds)
                 entry["blocks"] = len(plans)
                 entry["block_plans"] = plans
         entry["out_bytes"] = (bw.bit_length - start_bits) // 8

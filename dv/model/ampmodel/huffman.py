@@ -9,6 +9,7 @@ after the length limit, the lengths and the canonical codes.
 
 from dataclasses import dataclass, field
 
+from .blocks import block_cuts
 from .bitwriter import reverse_bits
 from .deflate_enc import (CL_ORDER, DIST_EXTRA, FIXED_LITLEN_LENS, LENGTH_EXTRA, RLE_EXTRA_BITS,
                           canonical_codes, dist_code, length_code, rle_code_lengths)
@@ -372,19 +373,21 @@ def write_planned_block(bw, plan: BlockPlan, tok_len, tok_val, src: bytes, final
 
 
 def encode_huffman_segment(bw, own: bytes, tok_len, tok_val, tb: int, last_segment: bool,
-                           mode: int) -> list:
+                           mode: int, bounds=()) -> list:
     """Blocks of at most ``tb`` tokens coded under ``mode`` (DYNAMIC or AUTO); ``own`` is the
-    segment's bytes. A segment with no tokens (an empty job) is one block of only the
-    end-of-block code. Returns one dict per block: choice, cost, costs, p, bytes, tokens."""
+    segment's bytes and ``bounds`` its tail boundaries (blocks.tail_boundaries; none for a
+    whole job). A segment with no tokens (an empty job) is one block of only the
+    end-of-block code. Returns one dict per block: choice, cost, costs, p, bytes, tokens,
+    first (the index of its first token)."""
     from . import deflate_enc
-    count = len(tok_len)
-    nblocks = max(1, -(-count // tb))
+    cuts = block_cuts(tok_len, tb, bounds)
+    nblocks = len(cuts)
     seg_start = bw.bit_length
     src_pos = 0
     blocks = []
-    for i in range(nblocks):
-        blk_len = tok_len[i * tb:(i + 1) * tb]
-        blk_val = tok_val[i * tb:(i + 1) * tb]
+    for i, (first, end) in enumerate(cuts):
+        blk_len = tok_len[first:end]
+        blk_val = tok_val[first:end]
         blk_bytes = sum(ln if ln else 1 for ln in blk_len)
         flit, fdist = block_histograms(blk_len, blk_val)
         p = bw.bit_length - seg_start
@@ -395,7 +398,7 @@ def encode_huffman_segment(bw, own: bytes, tok_len, tok_val, tb: int, last_segme
             raise AssertionError(f"block {i}: wrote {bw.bit_length - seg_start - p} bits, "
                                  f"cost {plan.cost}")
         blocks.append({"choice": plan.choice, "cost": plan.cost, "costs": plan.costs, "p": p,
-                       "bytes": blk_bytes, "tokens": len(blk_len)})
+                       "bytes": blk_bytes, "tokens": len(blk_len), "first": first})
         src_pos += blk_bytes
     if src_pos != len(own):
         raise AssertionError(f"blocks cover {src_pos} of {len(own)} segment bytes")

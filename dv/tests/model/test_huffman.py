@@ -543,7 +543,9 @@ def test_lane_model_follows_the_job():
             buf = data[seg.start - seg.prime:seg.start + seg.size]
             tok_len, tok_val, _ = tokenizer.tokenize_segment(buf, seg.prime, 0, cfg)
             for i, plan in enumerate(seg_stats["block_plans"]):
-                blk = slice(i * cfg.TB, (i + 1) * cfg.TB)
+                # The blocks of a multi-segment dynamic or auto job follow the tail rule
+                # (blocks.block_cuts): each plan names its first token.
+                blk = slice(plan["first"], plan["first"] + plan["tokens"])
                 flit, fdist = huffman.block_histograms(tok_len[blk], tok_val[blk])
                 beats, lplan = lane.request(flit + fdist, huffman.AUTO, i == 0, plan["bytes"])
                 assert (lplan.choice, lplan.cost, lplan.p) == (plan["choice"], plan["cost"],
