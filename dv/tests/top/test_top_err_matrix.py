@@ -7,7 +7,8 @@ both configurations; a requester whose bursts have fewer beats runs the position
 exist. Aborts: every job kind
 (compress, two-segment compress, decompress, stateful middle job, gather) at every phase
 (fetched but not dispatched, reads in flight, writes waiting for responses, a move's reads
-in flight, not yet fetched).
+in flight, not yet fetched). The move cases take a two-segment job whose second segment
+outgrows its lane's output hold, so that it is staged and moved.
 Each failed job's counts and checksum are checked against the model (AmpPartial).
 
 make test runs one case of each requester and configuration, and a few aborts; make
@@ -33,20 +34,12 @@ SHORT_BURSTS = {"msi": (1, 1), "trace": (1, 2), "cmpl": (1, 2), "desc": (2, 4)}
 # Requesters whose error cases fail on this build (expected failures, each with the failure
 # that the short case showed; the long variants carry the same mark).
 XFAIL = {
-    "move": "the second segment of the two-segment job fits its lane's output hold and is "
-            "written in place, so no move reads the staging area: the move's read error is "
-            "taken 0 times and the job completes without error",
+    "move": "after the move's read error the record's produced still counts the segment whose "
+            "move failed: the bytes from its final address on are never written (host-memory "
+            "guard: a byte of [dst, dst + produced) never written)",
     "inf_dst": "after a destination write error an inflate job's checksum is that of its "
                "whole output, not of the bytes produced",
 }
-
-
-# The abort during a segment move: with the output hold the two-segment job's segments fit
-# on chip, so no move runs and the test's wait for the move's reads ends at the watchdog.
-MOVE_UNREACHED = pytest.mark.xfail(strict=True, raises=AssertionError,
-                                   reason="no move runs: the job's segments fit their lanes' "
-                                          "output holds, so the abort during a move is never "
-                                          "reached (cycle watchdog)")
 
 
 def beats_of(where: str, config: int) -> tuple:
@@ -82,8 +75,7 @@ def _abort_cases():
                 if phase == "move" and kind != "multi" \
                         or phase == "unfetched" and kind != "decompress":
                     continue
-                marks = [MOVE_UNREACHED] if (kind, phase) == ("multi", "move") else []
-                case = pytest.param(config, kind, phase, marks=marks,
+                case = pytest.param(config, kind, phase,
                                     id=f"cfg{config}-{kind}-{phase}")
                 (short if (config, kind, phase) in short_set else long_).append(case)
     return short, long_

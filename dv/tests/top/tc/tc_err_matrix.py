@@ -20,6 +20,10 @@ RESPS = {"SLVERR": RESP_SLVERR, "DECERR": RESP_DECERR}
 RD_CODE = {RESP_SLVERR: ErrCode.RD_SLVERR, RESP_DECERR: ErrCode.RD_DECERR}
 WR_CODE = {RESP_SLVERR: ErrCode.WR_SLVERR, RESP_DECERR: ErrCode.WR_DECERR}
 TRACE_LOG2 = 4
+# The move cases: job size and output hold a lane (doc/units/segment_scheduler.rst, "Output
+# hold"), by configuration name. Server: 320 KiB splits 155,648 + 172,032 (prime 1K).
+SPILL_BYTES = {"server": 327680, "bringup": 65537}
+SPILL_HOLD_BYTES = {"server": 4096 * 32, "bringup": 1024 * 16}
 
 
 @pyuvm.test()
@@ -37,7 +41,8 @@ class TcErrMatrix(AmpBaseTest):
       job's write of its record (WR_*); the stream is then closed: the next job of the stream
       completes with CTX_INVALID;
     * ``gather_list``: a decompress job's read of its gather list (RD_*);
-    * ``move``: the read of a staged segment by the move of a two-segment compress job (RD_*);
+    * ``move``: the read of a staged segment by the move of a two-segment compress job whose
+      second segment outgrows its output hold (``spill_job``) (RD_*);
     * ``msi``: the queue's MSI write: the job's record stands, and the queue goes on with its
       MSI; ``trace``: the job trace ring's first record: jobs complete, the ring's head counts
       every record and the failed slot is not written again;
@@ -49,11 +54,12 @@ class TcErrMatrix(AmpBaseTest):
     multi: two segments on two lanes, decompress, stateful: a middle job, gather: a
     decompress job with a gather list) stands at ``phase``: "queued" (fetched, not
     dispatched: jobs of queue B hold every engine it needs), "reads" (its source reads in
-    flight), "writes" (its destination writes waiting for their responses), "move" (multi: a
-    move's reads in flight). The job completes with ABORTED (AmpPartial: nothing past the
-    model's output, the checksum of what it produced; an aborted stateful job writes no
-    context record; a job aborted before dispatch reads and writes nothing), QSTATUS.ABORTED
-    is set, and after it is cleared a job on queue A completes normally. "unfetched": fetch
+    flight), "writes" (its destination writes waiting for their responses), "move" (multi,
+    the job of ``spill_job``: a move's reads in flight). The job completes with ABORTED
+    (AmpPartial: nothing past the model's output, the checksum of what it produced; an
+    aborted stateful job writes no context record; a job aborted before dispatch reads and
+    writes nothing), QSTATUS.ABORTED is set, and after it is cleared a job on queue A
+    completes normally. "unfetched": fetch
     and dispatch held off by CTRL.ENABLE 0, so the abort skips the descriptor, which gets no
     record (doc/units/queue_manager.rst, "Enable, drain and abort").
 
@@ -242,19 +248,37 @@ class TcErrMatrix(AmpBaseTest):
         self.partial(job, RD_CODE[resp])
         return [job], [self.dec_job("follow", self.qa)]
 
-    async def axi_move(self, resp):
+    def spill_job(self, name):
+        """A two-segment fixed-code job (prime 1K, raw) whose second segment outgrows its
+        lane's output hold (doc/units/segment_scheduler.rst, "Output hold": 128 KiB a lane in
+        the server configuration, 16 KiB in bring-up) before the first segment ends: text in
+        segment 0, random bytes in segment 1 (fixed codes: more output than input), sized so
+        that segment 1 has produced more than its hold by the time segment 0's search ends
+        (both lanes search W bytes a cycle). Segment 1 therefore spills into its staging slot
+        and is moved; the job's cap is the source size plus an eighth plus 4 KiB."""
         cfg = self.env.cfg
-        src = gen_inf_cases.case("mix512k.bin")[:65537]
-        job = self.cmp_job("victim", self.qa, src, huff="fixed", lanes=2, prime=1024,
-                           fmt="raw")
+        size = SPILL_BYTES[cfg.name]
+        segs = split_segments(size, 2, 1024, cfg)
+        if len(segs) != 2:
+            raise AssertionError(f"the move case needs a job of two segments, not {len(segs)}")
+        head = (self.text * (segs[0].size // len(self.text) + 1))[:segs[0].size]
+        src = head + self.rng.randbytes(segs[1].size)
+        # Fixed codes of random bytes take 8 or 9 bits a byte: at least the bytes themselves.
+        if segs[0].size <= SPILL_HOLD_BYTES[cfg.name]:
+            raise AssertionError(f"segment 1 reaches {segs[0].size} bytes of output when "
+                                 f"segment 0 ends, not past the {SPILL_HOLD_BYTES[cfg.name]}-byte "
+                                 f"hold")
+        job = self.cmp_job(name, self.qa, src, huff="fixed", lanes=2, prime=1024, fmt="raw")
         cap = len(src) + len(src) // 8 + 4096
         dst = self.env.alloc.alloc("dst", cap, 64)
         job.desc["dst_addr"] = dst
         job.dst_cap = cap
-        segs = split_segments(len(src), 2, 1024, cfg)
-        if len(segs) < 2:
-            raise AssertionError("the move case needs a job of two segments")
-        slot = staging_slots(len(src), cap, segs)[1][0]
+        return job, segs
+
+    async def axi_move(self, resp):
+        job, segs = self.spill_job("victim")
+        dst = job.desc["dst_addr"]
+        slot = staging_slots(len(job.src), job.dst_cap, segs)[1][0]
         lo = self.block_at(dst + slot + self.block)
         self.err = self.host.add_error(lo, lo + self.block, resp, "read", **self.err_args)
         self.partial(job, RD_CODE[resp])
@@ -347,7 +371,7 @@ class TcErrMatrix(AmpBaseTest):
         host.set_read_latency(300 if phase != "writes" else 40)
         host.set_write_latency(400 if phase == "writes" else 2, 400 if phase == "writes" else 30)
         await self.setup([qa, qb], ring_log2=4)
-        victim = await self.abort_victim(kind)
+        victim = await self.abort_victim(kind, phase)
         self.partial(victim, ErrCode.ABORTED)
         ctx_before = None
         if kind == "stateful":
@@ -408,10 +432,12 @@ class TcErrMatrix(AmpBaseTest):
         if victim.expect.observed is not None:
             raise AssertionError("a record was written for a descriptor that the abort skipped")
 
-    async def abort_victim(self, kind):
+    async def abort_victim(self, kind, phase):
         qa = self.qa
         if kind == "compress":
             return self.cmp_job("victim", qa, self.data(30000), huff="dynamic")
+        if kind == "multi" and phase == "move":
+            return self.spill_job("victim")[0]
         if kind == "multi":
             src = gen_inf_cases.case("mix512k.bin")[:140000]
             return self.cmp_job("victim", qa, src, huff="fixed", lanes=2, prime=1024,
