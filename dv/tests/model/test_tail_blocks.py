@@ -402,3 +402,16 @@ def test_four_lane_size_within_three_percent(huff):
     four, stats = run(data, huff, 4, 32768)
     assert len(stats["segments"]) == 4
     assert len(four) <= 1.03 * len(one), (len(four), len(one))
+
+
+def test_sequential_segments():
+    # One lane and more than 512 KiB: two segments one after the other (n > L), which the
+    # rule covers as any job of two or more segments. The second segment of 5,000 bytes keeps
+    # only b_0 = 2952 and b_1 = 904 (5000 - 8192 < W).
+    data = (case("mix512k.bin") + case("text100000.txt"))[:524288 + 5000]
+    out, stats = run(data, DYNAMIC, 1, 4096)
+    segs, per_seg = check_job_blocks(data, out, DYNAMIC, 1, 4096, "server")
+    assert [s.size for s in segs] == [524288, 5000]
+    assert stats["segments"][1]["tail_boundaries"] == [904, 2952]
+    assert [(lo, hi) for _, lo, hi in per_seg[1]][0][1] <= 904 + MAX_MATCH
+    assert len(per_seg[1]) == 3
