@@ -1,6 +1,7 @@
 """Jobs that overlap at the job layer (doc/units/segment_scheduler.rst, "Job layer" and
 "Scheduler function"; the four-lane rate work: a job table of two entries, lanes that never
-idle between jobs): two multi-segment jobs back to back, on one queue and on two, and a
+idle between jobs): two multi-segment jobs back to back, on one queue and on two (and on one
+queue in bring-up), and a
 multi-segment job with whole small jobs behind it on other queues.
 
 Written from the specification and the segment scheduler's page, not from the RTL. The runs
@@ -87,32 +88,43 @@ TWO_JOBS = [{"name": "first", "input": "slice=0+262144", "lanes": 4, "prime": 81
              "huff": "fixed", "fmt": "gzip", "min_segments": 4, "queue": 0},
             {"name": "second", "input": "slice=262144+262144", "lanes": 4, "prime": 32768,
              "huff": "fixed", "fmt": "zlib", "min_segments": 4}]
+# Bring-up: two jobs of two segments (140,000 bytes each), on 20-cycle memory (with 200-cycle
+# reads its 8 reads in flight, not the job layer, bound the rate).
+TWO_JOBS_BRINGUP = [{"name": "first", "input": "slice=0+140000", "lanes": 2, "prime": 1024,
+                     "huff": "fixed", "fmt": "gzip", "min_segments": 2, "queue": 0},
+                    {"name": "second", "input": "slice=262144+140000", "lanes": 2,
+                     "prime": 4096, "huff": "fixed", "fmt": "zlib", "min_segments": 2}]
+MEMORY = {0: {"memory": "bench"}, 1: {"memory": "plain", "latency": 20}}
 
 
 @pytest.mark.xfail(strict=True, raises=JobsNotOverlapped,
                    reason="the job table holds one job: job 2's first source read comes after "
                           "job 1's record")
-@pytest.mark.parametrize("queues", (1, 2), ids=("q1", "q2"))
-def test_top_seg4_table_back_to_back(top_build, queues):
-    """Two four-lane jobs of 256 KiB (fixed codes, so that the blocks do not depend on the
-    tail rule), the second posted once every segment of the first has read its source, on
-    the first job's queue or on a second queue. With a job table of two entries the second
-    job's search starts while the first one's tail runs: its first source read comes before
-    the first job's completion record (AW). Both outputs equal the model's and inflate."""
-    jobs = [dict(TWO_JOBS[0]), dict(TWO_JOBS[1], queue=queues - 1)]
-    params = {"jobs": jobs, "mode": "together", "after_first": True, "memory": "bench",
-              "queues": queues}
-    name = f"seg4_table_back_to_back_q{queues}_cfg0"
-    rows, failure = run_overlap(top_build, 0, params, seed=1751 + queues, name=name)
+@pytest.mark.parametrize("config,queues", [(0, 1), (0, 2), (1, 1)],
+                         ids=("cfg0-q1", "cfg0-q2", "cfg1-q1"))
+def test_top_seg4_table_back_to_back(top_build, config, queues):
+    """Two multi-segment jobs (server: four-lane jobs of 256 KiB; bring-up: two-lane jobs of
+    140,000 bytes; fixed codes, so that the blocks do not depend on the tail rule), the
+    second posted once every segment of the first has read its source, on the first job's
+    queue or on a second queue. With a job table of two entries the second job's search
+    starts while the first one's tail runs: its first source read comes before the first
+    job's completion record (AW). Both outputs equal the model's and inflate."""
+    two = TWO_JOBS if config == 0 else TWO_JOBS_BRINGUP
+    jobs = [dict(two[0]), dict(two[1], queue=queues - 1)]
+    params = dict(MEMORY[config], jobs=jobs, mode="together", after_first=True, queues=queues)
+    name = f"seg4_table_back_to_back_q{queues}_cfg{config}"
+    rows, failure = run_overlap(top_build, config, params, seed=1751 + queues + 4 * config,
+                                name=name)
     if failure:
         raise failure
     start = first_read(rows["second"])
     record = rows["first"]["record_aw_cycle"]
-    figures().write(f"seg4_table_overlap_q{queues}_server", record - start, "cycles", None,
+    cfg_name = ("server", "bringup")[config]
+    figures().write(f"seg4_table_overlap_q{queues}_{cfg_name}", record - start, "cycles", None,
                     better="high",
                     note="job 1's record AW minus job 2's first source read (positive: job 2 "
-                         "started before job 1 completed); two 256 KiB four-lane fixed jobs, "
-                         "200-cycle memory")
+                         "started before job 1 completed); two multi-segment fixed jobs, "
+                         + ("200-cycle memory" if config == 0 else "20-cycle memory"))
     if start >= record:
         raise JobsNotOverlapped(f"{name}: job 2's first source read at cycle {start}, job 1's "
                                 f"record AW at {record} (W at "
