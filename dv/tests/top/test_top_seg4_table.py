@@ -1,8 +1,7 @@
 """Jobs that overlap at the job layer (doc/units/segment_scheduler.rst, "Job layer" and
 "Scheduler function"; the four-lane rate work: a job table of two entries, lanes that never
 idle between jobs): two multi-segment jobs back to back, on one queue and on two (and on one
-queue in bring-up), and a
-multi-segment job with whole small jobs behind it on other queues.
+queue in bring-up), and a multi-segment job with whole small jobs behind it on other queues.
 
 Written from the specification and the segment scheduler's page, not from the RTL. The runs
 use TcSeg4Overlap (TcSeg4Jobs: every output byte for byte against the model and inflated by
