@@ -239,10 +239,12 @@ module amp_wdma_stage #(
       .level_o   (buf_level)
   );
 
+  // WLAST is qualified by the buffer's valid: the head entry of an empty buffer is never
+  // written after reset, and a control output of the AXI port is known from reset on.
   always_comb begin
     out_data_o = buf_out[BufW-1-:DataW];
     out_strb_o = buf_out[DataBytes:1];
-    out_last_o = buf_out[0];
+    out_last_o = out_valid_o && buf_out[0];
   end
 
 endmodule
