@@ -96,9 +96,6 @@ TWO_JOBS_BRINGUP = [{"name": "first", "input": "slice=0+140000", "lanes": 2, "pr
 MEMORY = {0: {"memory": "bench"}, 1: {"memory": "plain", "latency": 20}}
 
 
-@pytest.mark.xfail(strict=True, raises=JobsNotOverlapped,
-                   reason="the job table holds one job: job 2's first source read comes after "
-                          "job 1's record")
 @pytest.mark.parametrize("config,queues", [(0, 1), (0, 2), (1, 1)],
                          ids=("cfg0-q1", "cfg0-q2", "cfg1-q1"))
 def test_top_seg4_table_back_to_back(top_build, config, queues):
@@ -139,11 +136,11 @@ def small_jobs() -> list:
     return jobs
 
 
-@pytest.mark.xfail(strict=True, raises=AssertionError,
-                   reason="the token buffer closes no tail blocks (the four-lane dynamic "
-                          "job's output differs from the model's), and the whole jobs behind "
-                          "the four-lane job start only at its completion record, so each "
-                          "lane's next source read comes more than 800 cycles after its last")
+@pytest.mark.xfail(strict=True, raises=LanesIdle,
+                   reason="a lane takes its next job only once its own encoder is done (its "
+                          "feeder and match lane idle through the lane's last table builds "
+                          "and encoding), so each lane's next source read comes 2,500 to "
+                          "4,000 cycles after its last, past the 800-cycle bound")
 def test_top_seg4_table_small_behind(top_build):
     """A four-lane dynamic job of 256 KiB (prime 8K, gzip) on queue 0, then, once each of
     its segments has read its source, eight whole 4 KiB jobs (lanes=1) on four other queues:
@@ -170,8 +167,9 @@ def test_top_seg4_table_small_behind(top_build):
     problems = [f"lane freed {k}-th: last read of the four-lane job at {t}, next job's first "
                 f"read at {f} ({f - t} cycles)"
                 for k, (f, t) in enumerate(zip(firsts, lasts)) if f - t > LANE_GAP_BOUND]
-    if problems:
-        raise LanesIdle(f"{name}: " + "; ".join(problems)
-                        + (f"; and the run failed: {failure}" if failure else ""))
+    # A wrong answer fails the test whatever the lanes did (the expected failure is
+    # LanesIdle alone).
     if failure:
         raise failure
+    if problems:
+        raise LanesIdle(f"{name}: " + "; ".join(problems))
