@@ -149,10 +149,10 @@ limits of this block:
 * block maximum: a block whose ``Block_Size`` (or, for an RLE block, regenerated size) is over
   ``min(Window_Size, 131072)`` is ``ZSTD_BLOCK_SIZE``;
 * compressed blocks: decoded whole (literals section, sequences section, sequence execution,
-  ``doc/units/zstd_decoder.rst``, section "Compressed blocks"); in this build a match whose
-  offset reaches back more than 32 KiB (the lane's on-chip history) ends the job with
-  ``ZSTD_HISTORY`` (``0x52``) before any byte of that sequence is written: history beyond
-  32 KiB is not yet read back from the destination;
+  ``doc/units/zstd_decoder.rst``, section "Compressed blocks"); a match whose offset reaches
+  back more than 32 KiB (the lane's on-chip history) reads its bytes back from the
+  destination, except in a gather job, where it ends the job with ``ZSTD_HISTORY``
+  (``0x52``) before any byte of that sequence is written;
 * content checksum: when the frame header's ``Content_Checksum_flag`` is set, the 4-byte
   checksum after the last block is checked against the low 32 bits of XXH64 (seed 0) of the
   frame's content; the record's ``checksum`` holds that value of the last frame whether or not
@@ -236,7 +236,8 @@ Code   Name                Condition                                        Offs
 0x51   ZSTD_CONTENT_SIZE   the frame's content differs from its            the frame's last
                            ``Frame_Content_Size``                           block header
 0x52   ZSTD_HISTORY        a match offset past the lane's 32 KiB history   the bitstream
-                           (valid in the format; a limit of this build)
+                           in a gather job (valid in the format; a limit
+                           of this build)
 0x33   INPUT_END           the source ends inside a frame                   ``src_len``
 0x19   OUT_OVERFLOW        output would pass ``dst_cap``                    the block header
 ====== =================== =============================================== ===================

@@ -692,6 +692,50 @@ Rules (for a top-level test that counts each lane's outstanding reads; no such t
 The inflate rate with the cap, against the uncapped lane (``make test``,
 ``test_top_inflate_perf``, both configurations) is in the project's README.
 
+Far reads (Zstandard history past 32 KiB)
+-----------------------------------------
+
+The Zstandard executor reads history past the copy engine's 32 KiB back from the job's
+destination through the same requester (``doc/units/zstd_decoder.rst``, "History past 32
+KiB"). The read DMA returns a requester's ranges in request order, so a far read's beats come
+after every source chunk requested before it; while the sequences wait on the far read the
+bit buffer takes nothing, so those chunks could never be taken and the far read would never
+return. ``amp_inf_rdreq`` therefore works in a far mode (``far_mode_i``, a level from the
+executor, from a block's first far piece to the block's end):
+
+* no new source chunk is requested (a request already raised is held until taken);
+* every source beat that arrives is dropped (``rsp_drop_o``: the lane takes it with
+  ``rsp_ready`` and gives it neither to the bit buffer nor to the capture buffer), so the
+  outstanding chunks drain at a beat a cycle and return their credits;
+* a far request (``far_valid_i``/``far_ready_o``, one at a time: offset and length from the
+  executor, the address ``dst + offset`` formed in a register when it is taken) is issued
+  once no source chunk is outstanding and none is pending, so it is the only range in
+  flight and its beats (``rsp_far_o``) are the next ones; they go to the executor, whose
+  ready is the lane's ``rsp_ready`` for them. It takes no chunk credit: nothing else is
+  outstanding, and its 1 KiB at most is within the cap ``C * K`` of both configurations
+  (5 bursts server, 9 bring-up at an unaligned address, within ``B``);
+* when far mode ends with beats dropped, the source is requested again (the rewind) as a
+  new range from the first byte the bit buffer did not take (kept as an address, advanced by
+  a beat's bytes at each beat the bit buffer takes; every beat but the source's last is
+  whole) to the source's end (kept when the range became current), once nothing is
+  outstanding. Its chunks are cut from that address, so the bit buffer sees the same byte
+  stream as without the far reads, and only its last beat ends the input. A dropped last
+  beat does not end the input.
+
+Far reads happen only in Zstandard jobs, which have one range (no context record), so the
+rewind never meets a queued range. The read drain at a job's end is unchanged (a far read
+still in flight is cancelled by ``abort`` with the rest). ``amp_inf_far_chk`` asserts the
+order rules (a far read issued only with no chunk outstanding, one at a time, no source
+request in far mode, the rewind only with nothing outstanding); ``amp_zstd_far_chk`` that a
+far request reads only acknowledged bytes that the job has pushed, and is held until taken.
+
+The acknowledged bytes come from the write DMA: ``amp_wr_if.ack_beats``, the beats of the
+open command's bursts whose B has returned (``amp_wdma_resp``: a FIFO of each burst's beat
+count, popped with its B, as the requester's B return in issue order). The lane registers
+``acked = ack_beats * D / 8 - (dst_addr mod D / 8)`` (0 before the first B). The count starts
+at the command's acceptance; the lane opens a job's write command only after the previous
+job's done report, so it counts that job's bursts only.
+
 Debug events
 ------------
 

@@ -38,6 +38,15 @@ so each requester's responses come back in its own burst order and need no reord
 bursts of different requesters complete in any order. The number of bursts awaiting B, over all
 requesters, is held at ``MW`` by a credit counter.
 
+Acknowledged beats (``amp_wr_if.ack_beats``): ``amp_wdma_resp`` keeps each issued burst's beat
+count in a FIFO of ``MW`` entries and, at each B of its requester (in issue order), adds the
+head's count to a 32-bit count cleared when a command is accepted. So the destination from the
+command's address, aligned down to a beat, is acknowledged up to that many beats (OKAY or not):
+every beat but a stream's last is whole and bursts cover the stream's beats in order. The inflate
+lanes read it for Zstandard history read back from the destination; it is meaningful for a
+requester that opens a command only after the previous one's done report. Unread outputs of
+the other requesters are removed by synthesis.
+
 Modules
 -------
 
@@ -50,7 +59,8 @@ Module             Function
                    FIFO, command result FIFO
 ``amp_wdma_stage`` shared: the staging RAM, a region of 16 beats per requester, its write
                    arbiter and its read port with a three-beat output buffer that drives W
-``amp_wdma_resp``  per requester: burst-count records, B counting, error capture, done FIFO
+``amp_wdma_resp``  per requester: burst-count records, B counting, error capture, done FIFO,
+                   acknowledged beats (``ack_beats``)
 ``amp_wdma_flat``  ``amp_wdma`` with flat ports (requester signals as vectors indexed by
                    requester, AXI channels ``m_axi_*``), for unit synthesis and timing and
                    for integrations without SystemVerilog interfaces; wires only

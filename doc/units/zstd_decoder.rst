@@ -26,7 +26,8 @@ What the Zstandard decoder shares with the Deflate decoder of the same lane:
 
 * the source reads: the lane's read-DMA requester (``amp_rd_if.requester``), the chunking
   and read cap of ``amp_inf_rdreq`` (``doc/units/inflate_lane.rst``, "Source reads and their
-  cap"), unchanged;
+  cap"); the same requester also reads history past the lane's 32 KiB back from the job's
+  destination (section "History past 32 KiB");
 * the input bit buffer ``amp_inf_bitbuf``: the frame walk is byte-aligned and reads the 16-byte
   view ``bytes_o`` at the bit pointer and ``avail``, ``in_end`` and the absolute bit offset;
   it advances the buffer by up to 128 bits a cycle;
@@ -50,7 +51,8 @@ The lane's interfaces do not change (``doc/units/inflate_lane.rst``, "Interfaces
 (``amp_dbg_blk_if.lane``) and ``win_hist`` (``amp_dbg_win_if.tgt``). Inside the lane the
 Zstandard units have flat ports, as the lane's other sub-units do:
 
-``amp_zstd_frame #(AvailW)``:
+``amp_zstd_frame #(AvailW, FarDataW)`` (``FarDataW``: the lane's read data width, for the far
+reads' beats):
 
 ====================== ============== ======================================================
 Port                   Direction      Use
@@ -69,6 +71,15 @@ Port                   Direction      Use
 ``cmd_room_i``         in             the command FIFO has room for a command
 ``room_i``             in [31:0]      ``dst_cap`` minus the bytes pushed so far
 ``drained_i``          in             every pushed command is through the copy engine
+``far_ok_i``           in             the job may read its destination back (not a gather job)
+``produced_i``         in [31:0]      bytes pushed so far in the job (the command FIFO's count)
+``acked_i``            in [31:0]      destination bytes whose write responses have returned
+``far_mode_o``         out            far mode: from a block's first far piece to its end
+``far_valid_o``        out            a far read of ``far_len_o`` bytes at destination offset
+``far_ready_i``        in             ``far_off_o`` (valid/ready)
+``far_dvalid_i``       in             a beat of the far read (the read requester's response:
+``far_dready_o``       out            ``far_data_i``, ``far_bytes_i``, ``far_last_i``,
+                                      ``far_err_i``; valid/ready)
 ``xxh_clear_o``        out            one cycle: a Zstandard frame starts (checksum state reset)
 ``xxh_final_o``        out            one cycle: the frame's content is all through the copy
                                       engine; the checksum unit finalizes
@@ -358,11 +369,12 @@ machine), in stream order; each check at the offset given in ``doc/descriptors.r
 Sequence execution checks, per sequence and in this order: literals past the section
 (``ZSTD_LIT_OVERRUN``), the offset after the repeat-offset rules 0, past the frame's bytes so
 far, or past the window (``ZSTD_OFFSET``), the block's output past the block maximum
-(``ZSTD_BLOCK_OUTPUT``), an offset past the lane's 32 KiB history (``ZSTD_HISTORY``, a limit of
-this build, section "Not built yet"), then the room (``OUT_OVERFLOW`` at the block header;
-nothing of the sequence is written). Matches go to the copy engine as ``COPY`` commands of up
-to 256 bytes (distance up to 32768); overlapping copies (offset below the length) are the copy
-engine's replication.
+(``ZSTD_BLOCK_OUTPUT``), in a gather job only, an offset past the lane's 32 KiB history
+(``ZSTD_HISTORY``, section "Not built yet"), then the room (``OUT_OVERFLOW`` at the block
+header; nothing of the sequence is written). Matches of offsets up to 32768 go to the copy
+engine as ``COPY`` commands of up to 256 bytes; overlapping copies (offset below the length)
+are the copy engine's replication. Matches of larger offsets (up to the window's 8 MiB) are
+read back from the destination (section "History past 32 KiB").
 
 Latency and throughput (design figures from the state machines, not measured):
 
@@ -386,15 +398,72 @@ table unit's ``done_o``/``err_o`` or the command FIFO's room, and every loop cou
 length taken from the block (bytes, weights, literals, sequences) that its checks bound by the
 block's size: no state waits on a field's value.
 
+History past 32 KiB (far reads)
+-------------------------------
+
+The copy engine keeps the last 32 KiB of a lane's output. A match whose offset is larger (a
+frame's window may be up to 8 MiB) is a far match: its bytes are read back from the job's own
+destination, which holds every byte the job has produced, through the lane's read requester,
+and enter the output as literal bytes (``LIT`` commands in ``OUT`` mode, so they also enter the
+32 KiB history and the checksums). Let ``Q`` be the destination offset of the match's next
+output byte (``produced`` at the block's start, plus the bytes the executor has pushed in the
+block) and ``S = Q - offset`` that of its source byte; the format's checks (offset within the
+frame's bytes and the window) give ``dst <= dst + S`` and ``S < Q``.
+
+Read-back sequence, one piece of up to 1 KiB at a time (``amp_zstd_exec``, states
+``ExFarPos`` to ``ExFarData``):
+
+1. The executor enters far mode (``far_mode_o``), which it keeps to the block's end. In far
+   mode the read requester issues no new source chunk, and every source beat that arrives is
+   dropped (taken and discarded): the sequences wait on the far read, so the bit buffer takes
+   nothing, and the far read's beats come after the source chunks already requested (the
+   read DMA returns one requester's ranges in request order). Dropping them lets those
+   chunks' credits return; the bit buffer keeps what it has taken.
+2. Three cycles of address arithmetic, one 32-bit add each: ``Q`` and ``offset + match bytes
+   left``, then ``S``, then ``S + n`` with ``n = min(1024, match bytes left)``.
+3. Wait until ``acked >= S + n``: every destination byte the piece reads has had its write
+   response (``acked`` is the write DMA's acknowledged beat count of the job's write command,
+   ``amp_wr_if.ack_beats``, less the bytes before ``dst`` in its first beat, registered in the
+   lane). The read needs only bytes at least ``offset - n >= 31,744`` bytes behind the output;
+   the write path between the executor and memory (command FIFO, copy engine, packers,
+   staging, outstanding bursts) holds far less, and it drains without the lane (the copy
+   engine and write DMA never wait on a read), so the wait always ends. A far match whose
+   source bytes are not yet acknowledged waits; it never reads a byte before its write.
+4. The request (``far_valid_o``) goes to ``amp_inf_rdreq``, which forms the address ``dst +
+   S`` and issues it once no source chunk is outstanding, so its beats are next in the
+   response stream; reads never leave ``[dst, dst + produced)``.
+5. The beats (``rsp_far``) go to the executor, 16 bytes a cycle as ``LIT`` commands through
+   its output stage, under the command FIFO's room. The next piece starts when the last
+   byte of this one is pushed.
+
+At the block's end (``done_o`` or ``fail_o``) far mode ends; if source beats were dropped, the
+read requester requests the source again from the first byte the bit buffer did not take,
+so the frame walk sees the same bytes as without far reads (``doc/units/inflate_lane.rst``,
+"Far reads"). A far read's ``SLVERR`` or ``DECERR`` ends the job with ``RD_SLVERR`` or
+``RD_DECERR`` at the block header's offset (the executor's other errors take the block
+header's or the bitstream's offset; a source read error is at offset 0). Gather jobs (the
+source is a gather list) do not read back: the requester's ranges are then source offsets
+translated by the gather unit, so a far match there ends the job with ``ZSTD_HISTORY``.
+
+Cost of a far match, per piece of ``n`` bytes (design figures from the states, not
+measured): about 6 cycles from the match to the read request (the executor's three address
+cycles and its registered acknowledge compare, the requester's address register), the drain of the
+source chunks already requested (first piece of a block only: up to ``C * K`` bytes of
+source, 4 KiB server, 1 KiB bring-up, at a beat a cycle), the read's latency (the memory's,
+200 cycles in the rate test, plus the read DMA's few cycles), then ``ceil(n / 16)`` cycles of
+output: about ``270`` cycles for a 1 KiB piece at 200-cycle reads, against 64 for the same
+bytes from the on-chip history. A block that used far reads also pays, once, the source's
+re-read (its latency before the next block header can be read, and the dropped bytes read
+twice). The measured figure is in the README (``test_top_zstd_rate``).
+
 Not built yet
 -------------
 
-* History beyond the lane's 32 KiB: a sequence whose offset is over 32768 (valid in a frame
-  whose window is larger) ends the job with ``ZSTD_HISTORY`` (``0x52``, at the sequence
-  bitstream's first byte), after the format's checks of that sequence and before its room
-  check; nothing of it is written. Reading such history back from the job's destination
-  through the read DMA, after the write responses of those bytes, is not built. Frames of
-  windows up to 32 KiB, and larger frames whose matches stay within 32 KiB, decode whole.
+* Far matches in gather jobs: ``ZSTD_HISTORY`` (``0x52``, at the sequence bitstream's first
+  byte), after the format's checks of that sequence and before its room check; nothing of
+  it is written.
+* One far read at a time: a far piece's read latency is not overlapped with the output of
+  the piece before (a second read in flight would halve the cost of long far matches).
 * The lane's debug events count no Zstandard symbols; a Zstandard block end does not raise
   ``block_end``, and the block-boundary hold does not stop between Zstandard blocks.
 
