@@ -11,6 +11,12 @@
 // per command, only after the write response of the command's last data write has returned.
 //
 // Commands may be queued ahead of their data; streams and done reports follow command order.
+// ack_beats counts the beats of the open command's bursts whose write response has returned
+// (OKAY or not), from 0 at the command's acceptance; bursts are issued and answered in stream
+// order, so the destination is acknowledged from the command's address up to the end of that
+// many beats (aligned down at the start). It is meaningful for a requester that opens a command
+// only after the done report of the one before (the inflate lanes: Zstandard history read
+// back from the destination).
 // Handshakes are AXI-style (valid held until ready, payload stable while stalled).
 interface amp_wr_if #(
     parameter int unsigned DataW = 256,
@@ -41,6 +47,8 @@ interface amp_wr_if #(
   logic                           done_ready;
   amp_pkg::amp_err_e              done_err;  // ErrNone, ErrOutOverflow, ErrWrSlverr, ErrWrDecerr
   logic              [  LenW-1:0] done_bytes;  // bytes written to memory
+  // Acknowledged beats of the open command
+  logic              [  LenW-1:0] ack_beats;
 
   modport requester(
       output cmd_valid,
@@ -55,7 +63,8 @@ interface amp_wr_if #(
       input done_valid,
       output done_ready,
       input done_err,
-      input done_bytes
+      input done_bytes,
+      input ack_beats
   );
 
   modport dma(
@@ -71,7 +80,8 @@ interface amp_wr_if #(
       output done_valid,
       input done_ready,
       output done_err,
-      output done_bytes
+      output done_bytes,
+      output ack_beats
   );
 
   modport monitor(
@@ -89,6 +99,7 @@ interface amp_wr_if #(
       input done_valid,
       input done_ready,
       input done_err,
-      input done_bytes
+      input done_bytes,
+      input ack_beats
   );
 endinterface

@@ -148,6 +148,7 @@ module amp_wdma #(
         .cmd_fire_i  (wr[r].cmd_valid && wr[r].cmd_ready),
         .cmd_room_o  (cmd_room[r]),
         .iss_burst_i (iss_burst[r]),
+        .iss_nbm1_i  (bf_nbm1[r]),
         .iss_end_i   (iss_end[r]),
         .rec_room_o  (rec_room[r]),
         .res_valid_i (res_valid[r]),
@@ -161,7 +162,8 @@ module amp_wdma #(
         .done_valid_o(wr[r].done_valid),
         .done_ready_i(wr[r].done_ready),
         .done_err_o  (wr[r].done_err),
-        .done_bytes_o(wr[r].done_bytes)
+        .done_bytes_o(wr[r].done_bytes),
+        .ack_beats_o (wr[r].ack_beats)
     );
   end
 

@@ -5,7 +5,9 @@
 //   error response of its bursts, the overflow flag and the kept bytes from the result FIFO
 //   make the done report, which waits in a 4-entry FIFO for done_ready. A B error is passed to
 //   the packer with the number of the command it belongs to. Commands accepted and not yet
-//   reported are held at 4 by a credit counter (cmd_room_o).
+//   reported are held at 4 by a credit counter (cmd_room_o). The beats of each burst wait in
+//   a FIFO for its B (in issue order): ack_beats_o counts the beats answered since the last
+//   command was accepted.
 // Latency: done enters the done FIFO in the cycle after the command's last B is registered
 //   and is visible one cycle later.
 // Handshakes: done_* valid/ready; iss_*, b_* and cmd_fire_i are single-cycle events.
@@ -14,40 +16,46 @@ module amp_wdma_resp #(
     localparam int unsigned DataBytes = amp_cfg_pkg::axi_data_w(Config) / 8,
     localparam int unsigned OffW = $clog2(DataBytes),
     localparam int unsigned LenW = 32,
-    localparam int unsigned SeqW = 3
+    localparam int unsigned SeqW = 3,
+    localparam int unsigned BurstLenW = $clog2(amp_cfg_pkg::AxiMaxBurstBeats)
 ) (
     // Clock and synchronous active-low reset
-    input  logic                         clk_i,
-    input  logic                         rst_ni,
+    input  logic                              clk_i,
+    input  logic                              rst_ni,
     // Command accepted; room for another command
-    input  logic                         cmd_fire_i,
-    output logic                         cmd_room_o,
+    input  logic                              cmd_fire_i,
+    output logic                              cmd_room_o,
     // Issue events: a burst granted, the end of the command (with or after its last burst)
-    input  logic                         iss_burst_i,
-    input  logic                         iss_end_i,
-    output logic                         rec_room_o,
+    input  logic                              iss_burst_i,
+    input  logic              [BurstLenW-1:0] iss_nbm1_i,
+    input  logic                              iss_end_i,
+    output logic                              rec_room_o,
     // Command results from the packer
-    input  logic                         res_valid_i,
-    output logic                         res_ready_o,
-    input  logic              [LenW-1:0] res_bytes_i,
-    input  logic                         res_ovf_i,
+    input  logic                              res_valid_i,
+    output logic                              res_ready_o,
+    input  logic              [     LenW-1:0] res_bytes_i,
+    input  logic                              res_ovf_i,
     // B response for this requester
-    input  logic                         b_valid_i,
-    input  logic              [     1:0] b_resp_i,
+    input  logic                              b_valid_i,
+    input  logic              [          1:0] b_resp_i,
     // Write error for the packer
-    output logic                         err_drop_o,
-    output logic              [SeqW-1:0] err_seq_o,
+    output logic                              err_drop_o,
+    output logic              [     SeqW-1:0] err_seq_o,
     // Done reports
-    output logic                         done_valid_o,
-    input  logic                         done_ready_i,
-    output amp_pkg::amp_err_e            done_err_o,
-    output logic              [LenW-1:0] done_bytes_o
+    output logic                              done_valid_o,
+    input  logic                              done_ready_i,
+    output amp_pkg::amp_err_e                 done_err_o,
+    output logic              [     LenW-1:0] done_bytes_o,
+    // Beats of the open command whose B has returned
+    output logic              [     LenW-1:0] ack_beats_o
 );
 
   // Bursts of one command: at most one per beat of a 2**32-byte capacity, plus one.
   localparam int unsigned NbW = LenW - OffW + 1;
   localparam int unsigned CmdsInFlight = 4;
   localparam int unsigned DoneW = 8 + LenW;
+  // Bursts of this requester awaiting B: at most the DMA's outstanding writes
+  localparam int unsigned MaxOut = amp_cfg_pkg::max_wr_outstanding(Config);
 
   if (!amp_cfg_pkg::config_valid(Config)) begin : gen_check_cfg
     $fatal(1, "amp_wdma_resp: unknown Config");
@@ -74,6 +82,11 @@ module amp_wdma_resp #(
   logic                                           unused_rec_wr_ready;
   logic              [$clog2(CmdsInFlight+1)-1:0] unused_df_level;
   logic              [$clog2(CmdsInFlight+1)-1:0] unused_crd_count;
+  logic              [             BurstLenW-1:0] ack_nbm1;
+  logic                                           unused_ack_wr_ready;
+  logic                                           unused_ack_valid;
+  logic              [      $clog2(MaxOut+1)-1:0] unused_ack_level;
+  logic              [                  LenW-1:0] ack_q;
 
   amp_credit_cnt #(
       .MaxCredits(CmdsInFlight)
@@ -189,6 +202,33 @@ module amp_wdma_resp #(
       .rd_data_o (df_rd_data),
       .level_o   (unused_df_level)
   );
+
+  // Acknowledged beats: each burst's beat count leaves the FIFO with its B (B of this
+  // requester return in issue order, and never outnumber the bursts issued)
+  amp_fifo_sync #(
+      .Width(BurstLenW),
+      .Depth(MaxOut)
+  ) u_ack_fifo (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .wr_valid_i(iss_burst_i),
+      .wr_ready_o(unused_ack_wr_ready),
+      .wr_data_i (iss_nbm1_i),
+      .rd_valid_o(unused_ack_valid),
+      .rd_ready_i(b_valid_i),
+      .rd_data_o (ack_nbm1),
+      .level_o   (unused_ack_level)
+  );
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || cmd_fire_i) begin
+      ack_q <= '0;
+    end else if (b_valid_i) begin
+      ack_q <= ack_q + LenW'(ack_nbm1) + LenW'(1);
+    end
+  end
+
+  assign ack_beats_o = ack_q;
 
   always_comb begin
     done_err_o   = amp_pkg::amp_err_e'(df_rd_data[DoneW-1-:8]);
