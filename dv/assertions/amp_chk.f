@@ -19,12 +19,14 @@ dv/assertions/amp_axil_sub_chk.sv
 dv/assertions/amp_inf_fill_chk.sv
 dv/assertions/amp_inf_dyn_hdr_chk.sv
 dv/assertions/amp_inf_rdreq_chk.sv
+dv/assertions/amp_inf_far_chk.sv
 dv/assertions/amp_inf_decode_chk.sv
 dv/assertions/amp_inf_push_chk.sv
 dv/assertions/amp_inf_adv_chk.sv
 dv/assertions/amp_inf_bind.sv
 dv/assertions/amp_zstd_chk.sv
 dv/assertions/amp_zstd_xxh64_chk.sv
+dv/assertions/amp_zstd_far_chk.sv
 dv/assertions/amp_zstd_bind.sv
 dv/assertions/amp_top_bind.sv
 dv/assertions/amp_huff_chk.sv

@@ -1,5 +1,5 @@
 // amp_inf_bind: binds the inflate lane's checkers (amp_inf_fill_chk, amp_inf_dyn_hdr_chk,
-// amp_inf_rdreq_chk, amp_inf_decode_chk, amp_inf_push_chk on the command and chunk FIFOs,
+// amp_inf_rdreq_chk, amp_inf_far_chk, amp_inf_decode_chk, amp_inf_push_chk on the command and chunk FIFOs,
 // amp_inf_adv_chk on the bit-buffer advance) to every instance, by module name.
 
 bind amp_inf_fill amp_inf_fill_chk #(
@@ -46,7 +46,30 @@ bind amp_inf_rdreq amp_inf_rdreq_chk #(
     .rsp_last_i (rsp_last_i),
     .in_last_o  (in_last_o),
     .credits_o  (credits_o),
+    .rsp_far_o  (rsp_far_o),
     .bursts     (bcnt_q)
+);
+
+bind amp_inf_rdreq amp_inf_far_chk #(
+    .CntW(CntW)
+) u_amp_inf_far_chk (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .clear_i    (clear_i),
+    .far_mode_i (far_mode_i),
+    .far_valid_i(far_valid_i),
+    .far_ready_o(far_ready_o),
+    .far_req_q  (far_req_q),
+    .far_out_q  (far_out_q),
+    .issue      (issue),
+    .issue_far  (issue_far),
+    .pend_q     (pend_q),
+    .rewind     (rewind),
+    .rsp_far_o  (rsp_far_o),
+    .rsp_drop_o (rsp_drop_o),
+    .rsp_take_i (rsp_take_i),
+    .rsp_last_i (rsp_last_i),
+    .cnt_q      (cnt_q)
 );
 
 bind amp_inf_decode amp_inf_decode_chk u_amp_inf_decode_chk (

@@ -1,7 +1,7 @@
 // amp_inf_rdreq_chk: checker of an inflate lane's read requests (amp_inf_rdreq), bound by
 // module name (amp_inf_bind.sv). Inputs only. The credit count stays within the cap, a chunk
 // is requested only with a credit free, a returned chunk was requested, a request is held
-// until taken with its payload stable, and the end of the input comes with the last credit.
+// until taken with its payload stable (a far read's last beat returns no credit), and the end of the input comes with the last credit.
 // The AXI bursts of the outstanding chunks stay within the lane's burst cap.
 
 module amp_inf_rdreq_chk #(
@@ -20,6 +20,7 @@ module amp_inf_rdreq_chk #(
     input logic                        rsp_last_i,
     input logic                        in_last_o,
     input logic [$clog2(Chunks+1)-1:0] credits_o,
+    input logic                        rsp_far_o,
     input logic [           BcntW-1:0] bursts
 );
 
@@ -44,7 +45,7 @@ module amp_inf_rdreq_chk #(
 
   a_return_taken :
   assert property (@(posedge clk_i) disable iff (chk_off)
-                   rsp_take_i && rsp_last_i && !clear_i |-> credits_o != '0);
+                   rsp_take_i && rsp_last_i && !clear_i && !rsp_far_o |-> credits_o != '0);
 
   a_req_held :
   assert property (@(posedge clk_i) disable iff (chk_off)

@@ -1,5 +1,5 @@
-// amp_zstd_bind: binds the Zstandard decoder's checkers (amp_zstd_chk, amp_zstd_xxh64_chk) to
-// every instance, by module name.
+// amp_zstd_bind: binds the Zstandard decoder's checkers (amp_zstd_chk, amp_zstd_xxh64_chk,
+// amp_zstd_far_chk) to every instance, by module name.
 
 bind amp_zstd_frame amp_zstd_chk #(
     .AvailW(AvailW)
@@ -29,4 +29,19 @@ bind amp_zstd_xxh64 amp_zstd_xxh64_chk u_amp_zstd_xxh64_chk (
     .mp_v_q    (mp_v_q),
     .m_v_q     (m_v_q),
     .m_take    (m_take)
+);
+
+bind amp_zstd_exec amp_zstd_far_chk u_amp_zstd_far_chk (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .far_mode_o  (far_mode_o),
+    .far_valid_o (far_valid_o),
+    .far_ready_i (far_ready_i),
+    .far_off_o   (far_off_o),
+    .far_len_o   (far_len_o),
+    .far_dvalid_i(far_dvalid_i),
+    .far_dready_o(far_dready_o),
+    .acked_i     (acked_i),
+    .prod_q      (prod_q),
+    .out_q       (out_q)
 );

@@ -235,6 +235,18 @@ module amp_inf_lane
   logic                                           xxh_final;
   logic                                           xxh_done;
   logic                  [                  63:0] xxh_value;
+  // Zstandard history read back from the destination: the executor's far reads, the beats
+  // of the response stream that are far data or dropped source beats, acknowledged bytes
+  logic                                           zs_far_mode;
+  logic                                           zs_far_valid;
+  logic                                           zs_far_ready;
+  logic                  [                  31:0] zs_far_off;
+  logic                  [                  31:0] zs_far_len;
+  logic                                           zs_far_dready;
+  logic                                           rsp_far;
+  logic                                           rsp_drop;
+  logic                                           bb_in_valid;
+  logic                  [                  31:0] acked_q;
   // Debug: stored block end, end-of-block code
   logic                                           stored_end;
   logic                                           dec_evt_eob;
@@ -267,8 +279,23 @@ module amp_inf_lane
     rng_len  = rd_rec ? 32'(CtxRecordBytes) : desc_q.src_len;
   end
 
-  // Beats go to the bit buffer, or are dropped while the job's reads drain
-  assign rd.rsp_ready = bb_in_ready || rd_sink;
+  // Beats go to the bit buffer, to the Zstandard executor (far data), or are dropped: while
+  // the job's reads drain, and the source beats that arrive in far mode (requested again)
+  always_comb begin
+    rd.rsp_ready = rd_sink || (rsp_far ? zs_far_dready : (rsp_drop || bb_in_ready));
+    bb_in_valid  = rd.rsp_valid && !rsp_far && !rsp_drop;
+  end
+
+  // Destination bytes acknowledged by the write DMA: its beats from the aligned start, less the
+  // bytes before dst_addr in the first beat (registered; it only grows during a job's
+  // command, and far reads come only after 32 KiB of output, long after the command opened)
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || bb_clear || wr.ack_beats == '0) begin
+      acked_q <= '0;
+    end else begin
+      acked_q <= (wr.ack_beats << $clog2(DataW / 8)) - 32'(desc_q.dst_addr[$clog2(DataW/8)-1:0]);
+    end
+  end
 
   amp_inf_rdreq #(
       .DataW(DataW),
@@ -291,10 +318,18 @@ module amp_inf_lane
       .rsp_take_i (rd.rsp_valid && rd.rsp_ready),
       .rsp_last_i (rd.rsp_last),
       .in_last_o  (bb_in_last),
-      .credits_o  (rd_credits)
+      .credits_o  (rd_credits),
+      .far_mode_i (zs_far_mode),
+      .far_valid_i(zs_far_valid),
+      .far_ready_o(zs_far_ready),
+      .far_base_i (desc_q.dst_addr[47:0]),
+      .far_off_i  (zs_far_off),
+      .far_len_i  (zs_far_len),
+      .rsp_far_o  (rsp_far),
+      .rsp_drop_o (rsp_drop)
   );
   assign sv_cksum = (desc_q.format == amp_pkg::FmtZlib) ? out_adler : out_crc;
-  assign beat_take = rd.rsp_valid && rd.rsp_ready && (rd.rsp_err == 2'b00);
+  assign beat_take = bb_in_valid && rd.rsp_ready && (rd.rsp_err == 2'b00);
 
   // A stateful job on this lane: a middle or last job of the same record waits for its end
   // The lane has a job from its intake to its result (block-boundary step target).
@@ -318,7 +353,8 @@ module amp_inf_lane
   end
 
   amp_zstd_frame #(
-      .AvailW(AvailW)
+      .AvailW  (AvailW),
+      .FarDataW(DataW)
   ) u_zstd (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
@@ -337,6 +373,20 @@ module amp_inf_lane
       .cmd_room_i   (cmd_room),
       .room_i       (room),
       .drained_i    (cmdq_empty && copy_idle),
+      .far_ok_i     (!desc_q.flags[amp_pkg::FlagGatherBit]),
+      .produced_i   (produced),
+      .acked_i      (acked_q),
+      .far_mode_o   (zs_far_mode),
+      .far_valid_o  (zs_far_valid),
+      .far_ready_i  (zs_far_ready),
+      .far_off_o    (zs_far_off),
+      .far_len_o    (zs_far_len),
+      .far_dvalid_i (rd.rsp_valid && rsp_far),
+      .far_dready_o (zs_far_dready),
+      .far_data_i   (rd.rsp_data),
+      .far_bytes_i  (rd.rsp_bytes),
+      .far_last_i   (rd.rsp_last),
+      .far_err_i    (rd.rsp_err),
       .xxh_clear_o  (xxh_clear),
       .xxh_final_o  (xxh_final),
       .xxh_done_i   (xxh_done),
@@ -516,7 +566,7 @@ module amp_inf_lane
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
       .clear_i   (bb_clear),
-      .in_valid_i(rd.rsp_valid),
+      .in_valid_i(bb_in_valid),
       .in_ready_o(bb_in_ready),
       .in_data_i (rd.rsp_data),
       .in_bytes_i(rd.rsp_bytes),

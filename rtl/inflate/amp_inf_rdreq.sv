@@ -1,23 +1,21 @@
 // amp_inf_rdreq: read requests of an inflate lane, capped to what the lane needs.
 // Function: takes the controller's byte ranges (the context record, then the source) one at a
-//   time and requests each as chunks of ChunkBeats beats (whole 8-beat bursts), counted from
-//   the range's start, so every chunk but a range's last is whole beats. A chunk is requested
-//   only while fewer than Chunks chunks are outstanding and its AXI bursts (the 8-beat aligned
-//   blocks it touches, as the read DMA splits it) fit under BurstCap with those outstanding:
-//   chunk and burst credits are taken at the request handshake and returned when the lane
-//   takes the chunk's last beat (a FIFO keeps each chunk's burst count). The last beat of the
-//   source's last chunk is the end of the lane's input (in_last_o); doc/units/inflate_lane.rst,
-//   "Source reads and their cap".
-//   The range is held as whole chunks left and the bytes of its last partial chunk, with both
-//   chunk kinds' burst counts registered when the range becomes current: a request's length
-//   and bursts are selects of registers, and a request only decrements the chunk count.
-// Latency: a range is accepted into a one-entry queue behind the range being requested (the
-//   record's range, then the source's, without waiting: the record is consumed while the
-//   source is queued); it becomes current when the previous one is fully requested; then one
-//   chunk per request handshake while credits last.
-// Handshakes: rng_valid_i/rng_ready_o and req_valid_o/req_ready_i AXI-style; run_i low stops
-//   new requests (job ended, failed or aborted), a request already raised stays until taken;
-//   clear_i (job start) empties the unit.
+//   time and requests each as chunks of ChunkBeats beats (whole 8-beat bursts) from the
+//   range's start. A chunk is requested only while fewer than Chunks chunks are outstanding
+//   and its AXI bursts fit under BurstCap: credits are taken at the request and returned at
+//   the chunk's last beat taken (a FIFO keeps each chunk's burst count). The source's last
+//   beat ends the lane's input (in_last_o). Lengths and burst counts are selects of registers
+//   loaded when a range becomes current. Far reads (Zstandard history from the destination):
+//   far_mode_i holds the source requests and drops the source beats that arrive; a far read
+//   goes once no source chunk is outstanding, so its beats (rsp_far_o) come next; after far
+//   mode a source with dropped beats is requested again from the first byte the bit buffer
+//   did not take. doc/units/inflate_lane.rst, "Source reads and their cap", "Far reads".
+// Latency: a range waits in a one-entry queue behind the current one (the record's range, then
+//   the source's) and becomes current when that one is fully requested; then one chunk per
+//   request handshake while credits last. A far read: address registered, then its request.
+// Handshakes: rng_valid_i/rng_ready_o, far_valid_i/far_ready_o and req_valid_o/req_ready_i
+//   AXI-style; run_i low stops new requests (job ended, failed or aborted), a request already
+//   raised stays until taken; clear_i (job start) empties the unit.
 module amp_inf_rdreq #(
     parameter int unsigned DataW      = 256,
     parameter int unsigned Chunks     = 4,
@@ -45,7 +43,17 @@ module amp_inf_rdreq #(
     input  logic                        rsp_last_i,
     output logic                        in_last_o,
     // Credits in use (chunks requested whose last beat is not taken)
-    output logic [$clog2(Chunks+1)-1:0] credits_o
+    output logic [$clog2(Chunks+1)-1:0] credits_o,
+    // Far reads: mode (level), one request at a time (offset from far_base_i)
+    input  logic                        far_mode_i,
+    input  logic                        far_valid_i,
+    output logic                        far_ready_o,
+    input  logic [                47:0] far_base_i,
+    input  logic [                31:0] far_off_i,
+    input  logic [                31:0] far_len_i,
+    // The beat at the stream's head is far data, or a source beat to drop
+    output logic                        rsp_far_o,
+    output logic                        rsp_drop_o
 );
 
   localparam int unsigned ChunkBytes = ChunkBeats * DataW / 8;
@@ -99,6 +107,21 @@ module amp_inf_rdreq #(
   logic                        nbq_valid;
   logic                        unused_nbq;
   logic [$clog2(Chunks+1)-1:0] unused_nb_level;
+  // Far reads and the source's rewind
+  logic                        far_req_q;
+  logic [                47:0] far_addr_q;
+  logic [                31:0] far_len_q;
+  logic                        far_out_q;
+  logic                        pend_far_q;
+  logic                        far_sel;
+  logic                        src_sel;
+  logic                        issue_far;
+  logic                        far_take;
+  logic                        src_take;
+  logic                        dropped_q;
+  logic                        rewind;
+  logic [                47:0] next_q;
+  logic [                47:0] end_q;
 
   // Bursts of a chunk of n bytes at an address with block offset off: 1 + the blocks crossed
   // from its first to its last byte. Every chunk of a range has its range's block offset
@@ -120,18 +143,88 @@ module amp_inf_rdreq #(
   always_comb begin
     // A request once raised is held until taken, even when run_i falls (the controller
     // cancels with abort only after it is taken). None in the cycle of clear_i: the range
-    // and credits are still the ended job's (a job that ended early leaves bytes unrequested)
-    req_valid_o = pend_q || (run_i && !clear_i && left_nz && (cnt_q < CntW'(Chunks)) && burst_ok);
-    req_addr_o = addr_q;
-    req_len_o = (whole_q != '0) ? 32'(ChunkBytes) : 32'(part_q);
-    issue = req_valid_o && req_ready_i;
-    chunk_ret = rsp_take_i && rsp_last_i;
-    rng_ready_o = !nvld_q;
+    // and credits are still the ended job's (a job that ended early leaves bytes unrequested).
+    // A far read goes once no source chunk is outstanding (its beats are then the next in the
+    // stream); no source chunk is requested in far mode or while a far read is pending.
+    far_sel = far_req_q && (cnt_q == '0) && (pend_far_q || (!pend_q && run_i && !clear_i));
+    src_sel = (pend_q && !pend_far_q) ||
+        (run_i && !clear_i && !far_mode_i && !far_req_q && !far_out_q && !dropped_q &&
+         left_nz && (cnt_q < CntW'(Chunks)) && burst_ok);
+    req_valid_o = far_sel || src_sel;
+    req_addr_o = far_sel ? far_addr_q : addr_q;
+    req_len_o = far_sel ? far_len_q : ((whole_q != '0) ? 32'(ChunkBytes) : 32'(part_q));
+    issue = src_sel && req_ready_i;
+    issue_far = far_sel && req_ready_i;
+    // Head of the response stream: far data while a far read is outstanding, else a source
+    // beat, dropped from far mode until the source is requested again
+    rsp_far_o = far_out_q;
+    rsp_drop_o = (far_mode_i || dropped_q) && !far_out_q;
+    far_take = rsp_take_i && far_out_q;
+    src_take = rsp_take_i && !far_out_q && !rsp_drop_o;
+    chunk_ret = rsp_take_i && rsp_last_i && !far_out_q;
+    far_ready_o = !far_req_q && !far_out_q;
+    rng_ready_o = !nvld_q && !dropped_q;
     rng_take = rng_valid_i && rng_ready_o;
     // The queued range becomes current once the current one is fully requested
     advance = nvld_q && !left_nz && !pend_q;
-    // Only the source's last chunk is outstanding: its last beat ends the input
-    in_last_o = rsp_last_i && src_q && !left_nz && !nvld_q && (cnt_q == CntW'(1));
+    // Only the source's last chunk is outstanding: its last beat ends the input (not when it
+    // is dropped: it is requested again)
+    in_last_o = rsp_last_i && src_q && !left_nz && !nvld_q && (cnt_q == CntW'(1)) && !far_out_q &&
+        !rsp_drop_o;
+    // Far mode over, every dropped chunk returned: the source again from the first byte the
+    // bit buffer did not take, as a new range
+    rewind = dropped_q && !far_mode_i && !far_req_q && !far_out_q && (cnt_q == '0) && !pend_q &&
+        !nvld_q;
+  end
+
+  // Far read: the request (address formed when it is taken from the executor), then its beats
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || clear_i) begin
+      far_req_q  <= 1'b0;
+      far_out_q  <= 1'b0;
+      pend_far_q <= 1'b0;
+    end else begin
+      if (far_valid_i && far_ready_o) begin
+        far_req_q <= 1'b1;
+      end else if (issue_far) begin
+        far_req_q <= 1'b0;
+      end
+      if (issue_far) begin
+        far_out_q <= 1'b1;
+      end else if (far_take && rsp_last_i) begin
+        far_out_q <= 1'b0;
+      end
+      pend_far_q <= far_sel && !req_ready_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (far_valid_i && far_ready_o) begin
+      far_addr_q <= far_base_i + 48'(far_off_i);
+      far_len_q  <= far_len_i;
+    end
+  end
+
+  // Source beats dropped in far mode, until the rewind
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || clear_i) begin
+      dropped_q <= 1'b0;
+    end else if (rsp_take_i && rsp_drop_o) begin
+      dropped_q <= 1'b1;
+    end else if (rewind) begin
+      dropped_q <= 1'b0;
+    end
+  end
+
+  // The next source byte the bit buffer takes (every beat but a range's last is whole) and
+  // the source's end
+  always_ff @(posedge clk_i) begin
+    if (advance) begin
+      next_q <= naddr_q;
+      end_q  <= naddr_q + 48'(nlen_q);
+    end else if (src_take) begin
+      next_q <= next_q + 48'(DataW / 8);
+    end
   end
 
   always_ff @(posedge clk_i) begin
@@ -146,7 +239,7 @@ module amp_inf_rdreq #(
   always_ff @(posedge clk_i) begin
     if (!rst_ni || clear_i) begin
       nvld_q <= 1'b0;
-    end else if (rng_take) begin
+    end else if (rng_take || rewind) begin
       nvld_q <= 1'b1;
     end else if (advance) begin
       nvld_q <= 1'b0;
@@ -154,7 +247,11 @@ module amp_inf_rdreq #(
   end
 
   always_ff @(posedge clk_i) begin
-    if (rng_take) begin
+    if (rewind) begin
+      nrec_q  <= 1'b0;
+      naddr_q <= next_q;
+      nlen_q  <= 32'(end_q - next_q);
+    end else if (rng_take) begin
       nrec_q  <= rng_rec_i;
       naddr_q <= rng_addr_i;
       nlen_q  <= rng_len_i;
@@ -167,6 +264,9 @@ module amp_inf_rdreq #(
       whole_q <= '0;
       part_q  <= '0;
       src_q   <= 1'b0;
+    end else if (rewind) begin
+      whole_q <= '0;
+      part_q  <= '0;
     end else if (advance) begin
       whole_q <= nlen_q[31:ChunkShift];
       part_q  <= nlen_q[ChunkShift-1:0];

@@ -6,7 +6,8 @@
 //   amp_zstd_fse_tab and amp_zstd_wdec) or the frame's last table; jump table; one or four
 //   Huffman streams (amp_zstd_huf_dec, side by side) into the literal RAM. amp_zstd_seq_walk
 //   walks the sequences section header and the three tables; the sequence bitstream
-//   (amp_zstd_seq) is executed by amp_zstd_exec as copy-engine commands.
+//   (amp_zstd_seq) is executed by amp_zstd_exec as copy-engine commands (and far reads of
+//   history past 32 KiB, passed through to the lane).
 // Latency: the copy-in at 16 bytes a cycle, then the section walk (the unit page gives the
 //   cycles of each part).
 // Handshakes: start_i (one cycle, idle unit) with the block's size, offsets and limits;
@@ -17,7 +18,10 @@ module amp_zstd_blk
   import amp_inf_pkg::*;
   import amp_zstd_pkg::*;
   import amp_zstd_blk_pkg::*;
-(
+#(
+    parameter  int unsigned FarDataW  = 256,
+    localparam int unsigned FarBytesW = $clog2(FarDataW / 8 + 1)
+) (
     // Clock, synchronous active-low reset, job start
     input  logic                                clk_i,
     input  logic                                rst_ni,
@@ -43,6 +47,21 @@ module amp_zstd_blk
     output logic              [   CopyCntW-1:0] cmd_bytes_o,
     output logic              [CopyBytes*8-1:0] cmd_data_o,
     input  logic                                cmd_room_i,
+    // Far history read back from the destination (amp_zstd_exec)
+    input  logic                                far_ok_i,
+    input  logic              [           31:0] produced_i,
+    input  logic              [           31:0] acked_i,
+    output logic                                far_mode_o,
+    output logic                                far_valid_o,
+    input  logic                                far_ready_i,
+    output logic              [           31:0] far_off_o,
+    output logic              [           31:0] far_len_o,
+    input  logic                                far_dvalid_i,
+    output logic                                far_dready_o,
+    input  logic              [   FarDataW-1:0] far_data_i,
+    input  logic              [  FarBytesW-1:0] far_bytes_i,
+    input  logic                                far_last_i,
+    input  logic              [            1:0] far_err_i,
     // End of the block
     output logic                                done_o,
     output logic              [   BlkByteW-1:0] out_bytes_o,
@@ -553,7 +572,9 @@ module amp_zstd_blk
     end
   end
 
-  amp_zstd_exec u_exec (
+  amp_zstd_exec #(
+      .FarDataW(FarDataW)
+  ) u_exec (
       .clk_i           (clk_i),
       .rst_ni          (srst_n),
       .frame_start_i   (frame_start_i),
@@ -583,6 +604,20 @@ module amp_zstd_blk
       .cmd_bytes_o     (cmd_bytes_o),
       .cmd_data_o      (cmd_data_o),
       .cmd_room_i      (cmd_room_i),
+      .far_ok_i        (far_ok_i),
+      .produced_i      (produced_i),
+      .acked_i         (acked_i),
+      .far_mode_o      (far_mode_o),
+      .far_valid_o     (far_valid_o),
+      .far_ready_i     (far_ready_i),
+      .far_off_o       (far_off_o),
+      .far_len_o       (far_len_o),
+      .far_dvalid_i    (far_dvalid_i),
+      .far_dready_o    (far_dready_o),
+      .far_data_i      (far_data_i),
+      .far_bytes_i     (far_bytes_i),
+      .far_last_i      (far_last_i),
+      .far_err_i       (far_err_i),
       .done_o          (ex_done),
       .out_bytes_o     (out_bytes_o),
       .fail_o          (ex_fail),

@@ -3,20 +3,27 @@
 //   doc/units/zstd_decoder.rst, "Compressed blocks".
 // Function: takes the tokens of amp_zstd_seq through a four-entry FIFO. A sequence is checked
 //   (literals past the section, the offset after the repeat-offset rules: 0, past the frame's
-//   bytes or the window, the block maximum, the lane's history, the room) and executed: its
-//   literals as LIT commands from the block RAM (raw), the literal RAM (Huffman, one or four
-//   streams) or the RLE byte, then its match as COPY commands of up to 256 bytes. The end
-//   token writes the block's last literals (checked against the block maximum and the room).
+//   bytes or the window, the block maximum, past 32 KiB without far reads, the room) and
+//   executed: its literals as LIT commands from the block RAM (raw), the literal RAM (Huffman)
+//   or the RLE byte, then its match as COPY commands of up to 256 bytes, or, past the lane's
+//   32 KiB history, as far reads of up to 1 KiB from the destination (once acked_i covers
+//   them) whose bytes leave as LIT commands. The end token writes the block's last literals.
 //   Keeps the frame's three repeat offsets.
 // Latency: one cycle of checks a token, then one command a cycle (a literal chunk stays inside
-//   one 16-byte RAM word); a command leaves one cycle after its RAM read.
+//   one 16-byte RAM word); a command leaves one cycle after its RAM read. A far piece: 4 cycles
+//   of address, the wait for acked_i, the read, then 16 bytes a cycle.
 // Handshakes: start_i (one cycle, idle unit) with the block's literal source, sizes and
 //   limits; frame_start_i resets the repeat offsets. Commands are pushed only while
-//   cmd_room_i (cmd_valid_o has no ready). done_o (with out_bytes_o) or fail_o is one cycle.
+//   cmd_room_i (cmd_valid_o has no ready). far_valid_o/far_ready_i and far_dvalid_i/
+//   far_dready_o AXI-style; far_mode_o is high from a block's first far piece to its end.
+//   done_o (with out_bytes_o) or fail_o is one cycle.
 module amp_zstd_exec
   import amp_inf_pkg::*;
   import amp_zstd_blk_pkg::*;
-(
+#(
+    parameter  int unsigned FarDataW  = 256,
+    localparam int unsigned FarBytesW = $clog2(FarDataW / 8 + 1)
+) (
     // Clock and synchronous active-low reset
     input  logic                                clk_i,
     input  logic                                rst_ni,
@@ -33,6 +40,10 @@ module amp_zstd_exec
     input  logic              [           23:0] window_i,
     input  logic              [           31:0] frame_bytes_i,
     input  logic              [           31:0] room_i,
+    // Far history: allowed for the job, bytes pushed before the block, bytes acknowledged
+    input  logic                                far_ok_i,
+    input  logic              [           31:0] produced_i,
+    input  logic              [           31:0] acked_i,
     // Tokens from amp_zstd_seq
     input  logic                                tok_valid_i,
     output logic                                tok_ready_o,
@@ -52,6 +63,18 @@ module amp_zstd_exec
     output logic              [   CopyCntW-1:0] cmd_bytes_o,
     output logic              [CopyBytes*8-1:0] cmd_data_o,
     input  logic                                cmd_room_i,
+    // Far reads: destination offset and length; the read's beats
+    output logic                                far_mode_o,
+    output logic                                far_valid_o,
+    input  logic                                far_ready_i,
+    output logic              [           31:0] far_off_o,
+    output logic              [           31:0] far_len_o,
+    input  logic                                far_dvalid_i,
+    output logic                                far_dready_o,
+    input  logic              [   FarDataW-1:0] far_data_i,
+    input  logic              [  FarBytesW-1:0] far_bytes_i,
+    input  logic                                far_last_i,
+    input  logic              [            1:0] far_err_i,
     // Result
     output logic                                done_o,
     output logic              [   BlkByteW-1:0] out_bytes_o,
@@ -62,85 +85,126 @@ module amp_zstd_exec
 
   localparam logic [31:0] HistBytes = 32'd32768;
   localparam logic [16:0] CopyPiece = 17'd256;
+  // A far read: at most 1 KiB, within both configurations' read caps (doc/units/inflate_lane.rst)
+  localparam logic [16:0] FarPiece = 17'd1024;
 
-  typedef enum logic [2:0] {
+  if (FarDataW != 128 && FarDataW != 256) begin : gen_check_far_w
+    $fatal(1, "amp_zstd_exec: FarDataW must be 128 or 256");
+  end
+
+  typedef enum logic [3:0] {
     ExIdle,
     ExTok,
     ExLit,
     ExMatch,
+    ExFarPos,
+    ExFarSrc,
+    ExFarEnd,
+    ExFarWait,
+    ExFarReq,
+    ExFarData,
     ExDone,
     ExFail
   } ex_state_e;
 
-  ex_state_e                        state_q;
-  ex_state_e                        state_d;
+  ex_state_e                         state_q;
+  ex_state_e                         state_d;
   // Token FIFO
-  logic                             fifo_valid;
-  logic                             fifo_pop;
-  seq_tok_t                         tok;
+  logic                              fifo_valid;
+  logic                              fifo_pop;
+  seq_tok_t                          tok;
   // Block state
-  lit_src_e                         src_q;
-  logic                             four_q;
-  logic              [BlkByteW-1:0] total_q;
-  logic              [BlkByteW-1:0] each_q;
-  logic              [         7:0] rle_q;
-  logic              [BlkByteW-1:0] bmax_q;
-  logic              [        23:0] window_q;
-  logic              [        31:0] fbytes_q;
-  logic              [        31:0] room_q;
-  logic              [BlkByteW-1:0] lit_pos_q;
-  logic              [BlkByteW-1:0] lit_pos_d;
-  logic              [BlkByteW-1:0] out_q;
-  logic              [BlkByteW-1:0] out_d;
-  logic                             final_q;
-  logic                             final_d;
+  lit_src_e                          src_q;
+  logic                              four_q;
+  logic              [ BlkByteW-1:0] total_q;
+  logic              [ BlkByteW-1:0] each_q;
+  logic              [          7:0] rle_q;
+  logic              [ BlkByteW-1:0] bmax_q;
+  logic              [         23:0] window_q;
+  logic              [         31:0] fbytes_q;
+  logic              [         31:0] room_q;
+  logic              [ BlkByteW-1:0] lit_pos_q;
+  logic              [ BlkByteW-1:0] lit_pos_d;
+  logic              [ BlkByteW-1:0] out_q;
+  logic              [ BlkByteW-1:0] out_d;
+  logic                              final_q;
+  logic                              final_d;
   // The literal cursor: byte address in its RAM, bytes left in its stream, stream index
-  logic              [BlkByteW-1:0] addr_q;
-  logic              [BlkByteW-1:0] addr_d;
-  logic              [BlkByteW-1:0] seg_rem_q;
-  logic              [BlkByteW-1:0] seg_rem_d;
-  logic              [         1:0] seg_q;
-  logic              [         1:0] seg_d;
+  logic              [ BlkByteW-1:0] addr_q;
+  logic              [ BlkByteW-1:0] addr_d;
+  logic              [ BlkByteW-1:0] seg_rem_q;
+  logic              [ BlkByteW-1:0] seg_rem_d;
+  logic              [          1:0] seg_q;
+  logic              [          1:0] seg_d;
   // The current sequence's work
-  logic              [        16:0] lit_rem_q;
-  logic              [        16:0] lit_rem_d;
-  logic              [        16:0] mat_rem_q;
-  logic              [        16:0] mat_rem_d;
-  logic              [        15:0] dist_q;
-  logic              [        15:0] dist_d;
+  logic              [         16:0] lit_rem_q;
+  logic              [         16:0] lit_rem_d;
+  logic              [         16:0] mat_rem_q;
+  logic              [         16:0] mat_rem_d;
+  logic              [         15:0] dist_q;
+  logic              [         15:0] dist_d;
+  logic                              far_q;
+  logic                              far_d;
+  logic              [         23:0] foff_q;
+  logic              [         23:0] foff_d;
+  // Far piece: positions (destination offsets), length, bytes left, the beat register
+  logic                              far_mode_q;
+  logic                              far_mode_d;
+  logic              [         31:0] fa_q;
+  logic              [         31:0] fa_d;
+  logic              [         31:0] fb_q;
+  logic              [         31:0] fb_d;
+  logic              [         10:0] flen_q;
+  logic              [         10:0] flen_d;
+  logic              [         10:0] frem_q;
+  logic              [         10:0] frem_d;
+  logic                              fack_q;
+  logic              [         31:0] prod_q;
+  logic                              fv_q;
+  logic                              fv_d;
+  logic              [ FarDataW-1:0] fdat_q;
+  logic              [ FarDataW-1:0] fdat_d;
+  logic              [FarBytesW-1:0] fcnt_q;
+  logic              [FarBytesW-1:0] fcnt_d;
+  logic              [          4:0] fn;
+  logic                              far_take;
+  logic                              fok_q;
   // Repeat offsets
-  logic              [        31:0] rep_q       [3];
-  logic              [        31:0] rep_d       [3];
-  logic                             rep_en;
+  logic              [         31:0] rep_q       [3];
+  logic              [         31:0] rep_d       [3];
+  logic                              rep_en;
   // Checks of the token at the FIFO's head
-  logic              [        31:0] offset;
-  logic                             bad_lit;
-  logic                             bad_off;
-  logic                             bad_max;
-  logic                             bad_far;
-  logic                             bad_room;
-  logic              [        31:0] room_left;
-  logic              [BlkByteW-1:0] rest;
+  logic              [         31:0] offset;
+  logic                              bad_lit;
+  logic                              bad_off;
+  logic                              bad_max;
+  logic                              bad_far;
+  logic                              bad_room;
+  logic              [         31:0] room_left;
+  logic              [ BlkByteW-1:0] rest;
   // Literal chunk of this cycle
-  logic              [         4:0] n;
+  logic              [          4:0] n;
   // Output stage
-  logic                             b_valid_q;
-  logic                             b_valid_d;
-  logic                             b_copy_q;
-  logic                             b_copy_d;
-  lit_src_e                         b_src_q;
-  logic              [         3:0] b_off_q;
-  logic              [         4:0] b_n_q;
-  logic              [         4:0] b_n_d;
-  logic              [        16:0] b_len_q;
-  logic              [        16:0] b_len_d;
-  logic              [        15:0] b_dist_q;
-  logic              [BlkDataW-1:0] b_word;
-  logic              [BlkDataW-1:0] b_hold_q;
-  logic                             b_fresh_q;
-  logic                             b_free;
-  amp_pkg::amp_err_e                fail_code_q;
-  logic              [         2:0] fifo_level;
+  logic                              b_valid_q;
+  logic                              b_valid_d;
+  logic                              b_copy_q;
+  logic                              b_copy_d;
+  lit_src_e                          b_src_q;
+  logic              [          3:0] b_off_q;
+  logic              [          4:0] b_n_q;
+  logic              [          4:0] b_n_d;
+  logic              [         16:0] b_len_q;
+  logic              [         16:0] b_len_d;
+  logic              [         15:0] b_dist_q;
+  logic              [ BlkDataW-1:0] b_word;
+  logic              [ BlkDataW-1:0] b_hold_q;
+  logic                              b_fresh_q;
+  logic                              b_far_q;
+  logic                              b_far_d;
+  logic              [ BlkDataW-1:0] b_fdat_q;
+  logic                              b_free;
+  amp_pkg::amp_err_e                 fail_code_q;
+  logic              [          2:0] fifo_level;
 
   amp_fifo_sync #(
       .Width($bits(seq_tok_t)),
@@ -199,7 +263,7 @@ module amp_zstd_exec
     bad_off   = (offset == '0) || (offset > fbytes_q + 32'(out_q) + 32'(tok.lit_len)) ||
                 (offset > 32'(window_q));
     bad_max = (19'(out_q) + 19'(tok.lit_len) + 19'(tok.match_len)) > 19'(bmax_q);
-    bad_far = (offset > HistBytes);
+    bad_far = (offset > HistBytes) && !fok_q;
     bad_room = (32'(tok.lit_len) + 32'(tok.match_len)) > room_left;
   end
 
@@ -216,6 +280,9 @@ module amp_zstd_exec
     if (17'(n) > lit_rem_q) n = 5'(lit_rem_q);
   end
 
+  // The far beat's next chunk: 16 bytes or the beat's rest
+  assign fn = (32'(fcnt_q) > 32'd16) ? 5'd16 : 5'(fcnt_q);
+
   always_comb begin
     state_d          = state_q;
     fifo_pop         = 1'b0;
@@ -228,6 +295,20 @@ module amp_zstd_exec
     lit_rem_d        = lit_rem_q;
     mat_rem_d        = mat_rem_q;
     dist_d           = dist_q;
+    far_d            = far_q;
+    foff_d           = foff_q;
+    far_mode_d       = far_mode_q;
+    fa_d             = fa_q;
+    fb_d             = fb_q;
+    flen_d           = flen_q;
+    frem_d           = frem_q;
+    fv_d             = fv_q;
+    fdat_d           = fdat_q;
+    fcnt_d           = fcnt_q;
+    far_valid_o      = 1'b0;
+    far_dready_o     = 1'b0;
+    far_take         = 1'b0;
+    b_far_d          = 1'b0;
     rep_en           = 1'b0;
     blk_req_o        = 1'b0;
     lit_req_o        = 1'b0;
@@ -240,7 +321,7 @@ module amp_zstd_exec
     fail_code_o      = amp_pkg::ErrZstdSeqStream;
     fail_at_stream_o = 1'b1;
     unique case (state_q)
-      ExIdle:  ;
+      ExIdle:   ;
       // The next token: checks, then its work
       ExTok: begin
         if (fifo_valid) begin
@@ -267,6 +348,8 @@ module amp_zstd_exec
                 lit_rem_d = tok.lit_len;
                 mat_rem_d = tok.match_len;
                 dist_d    = 16'(offset);
+                far_d     = (offset > HistBytes);
+                foff_d    = 24'(offset);
                 lit_pos_d = lit_pos_q + BlkByteW'(tok.lit_len);
                 out_d     = out_q + BlkByteW'(tok.lit_len) + BlkByteW'(tok.match_len);
                 state_d   = (tok.lit_len == '0) ? ExMatch : ExLit;
@@ -320,11 +403,70 @@ module amp_zstd_exec
       ExMatch: begin
         if (mat_rem_q == '0) begin
           state_d = final_q ? ExDone : ExTok;
+        end else if (far_q) begin
+          // A far piece: Q = produced + out - mat_rem is the destination offset of its first
+          // output byte, S = Q - offset of its source
+          far_mode_d = 1'b1;
+          fa_d       = prod_q + 32'(out_q);
+          fb_d       = 32'(mat_rem_q) + 32'(foff_q);
+          flen_d     = 11'((mat_rem_q > FarPiece) ? FarPiece : mat_rem_q);
+          state_d    = ExFarPos;
         end else if (b_free) begin
           b_valid_d = 1'b1;
           b_copy_d  = 1'b1;
           mat_rem_d = mat_rem_q - b_len_d;
           if (mat_rem_q == b_len_d) state_d = final_q ? ExDone : ExTok;
+        end
+      end
+      ExFarPos: begin
+        fa_d    = fa_q - fb_q;
+        state_d = ExFarSrc;
+      end
+      // fb: the end of the source bytes, which must be acknowledged before they are read
+      ExFarSrc: begin
+        fb_d    = fa_q + 32'(flen_q);
+        state_d = ExFarEnd;
+      end
+      ExFarEnd: state_d = ExFarWait;
+      ExFarWait: begin
+        if (fack_q) state_d = ExFarReq;
+      end
+      ExFarReq: begin
+        far_valid_o = 1'b1;
+        frem_d      = flen_q;
+        fv_d        = 1'b0;
+        if (far_ready_i) state_d = ExFarData;
+      end
+      // The read's beats, 16 bytes a cycle as LIT commands; the next beat is taken in the cycle
+      // the register's last chunk leaves
+      ExFarData: begin
+        if (fv_q && b_free) begin
+          b_valid_d = 1'b1;
+          b_far_d   = 1'b1;
+          b_n_d     = fn;
+          // The register's next 16 bytes (none left in a 16-byte beat)
+          fdat_d    = FarDataW'({128'd0, fdat_q} >> 128);
+          fcnt_d    = fcnt_q - FarBytesW'(fn);
+          frem_d    = frem_q - 11'(fn);
+          if (fcnt_q == FarBytesW'(fn)) fv_d = 1'b0;
+          if (frem_q == 11'(fn)) begin
+            mat_rem_d = mat_rem_q - 17'(flen_q);
+            if (mat_rem_q == 17'(flen_q)) state_d = final_q ? ExDone : ExTok;
+            else state_d = ExMatch;
+          end
+        end
+        far_dready_o = !fv_q || (b_free && (fcnt_q == FarBytesW'(fn)) && (frem_q != 11'(fn)));
+        far_take     = far_dvalid_i && far_dready_o;
+        if (far_take) begin
+          fv_d   = 1'b1;
+          fdat_d = far_data_i;
+          fcnt_d = far_bytes_i;
+          if (far_err_i != 2'b00) begin
+            fv_d = 1'b0;
+            fail_code_o = (far_err_i == amp_pkg::RespSlverr) ? amp_pkg::ErrRdSlverr :
+                                                               amp_pkg::ErrRdDecerr;
+            state_d = ExFail;
+          end
         end
       end
       // The block's output is all pushed
@@ -340,12 +482,16 @@ module amp_zstd_exec
           fail_o = 1'b1;
           fail_code_o = fail_code_q;
           fail_at_stream_o = (fail_code_q != amp_pkg::ErrZstdBlockOutput) &&
-                             (fail_code_q != amp_pkg::ErrOutOverflow);
+                             (fail_code_q != amp_pkg::ErrOutOverflow) &&
+                             (fail_code_q != amp_pkg::ErrRdSlverr) &&
+                             (fail_code_q != amp_pkg::ErrRdDecerr);
           state_d = ExIdle;
         end
       end
-      default: state_d = ExIdle;
+      default:  state_d = ExIdle;
     endcase
+    // Far mode ends with the block
+    if (state_d == ExIdle) far_mode_d = 1'b0;
     if (start_i) begin
       state_d   = ExTok;
       lit_pos_d = '0;
@@ -357,10 +503,15 @@ module amp_zstd_exec
     end
   end
 
-  // The failing check is registered in ExTok; the failure leaves once the output stage is empty
+  // The failing check is registered in ExTok (or a far read's error in ExFarData); the failure
+  // leaves once the output stage is empty
   always_ff @(posedge clk_i) begin
-    if (state_q == ExTok) fail_code_q <= fail_code_o;
+    if (state_q == ExTok || state_q == ExFarData) fail_code_q <= fail_code_o;
   end
+
+  assign far_mode_o = far_mode_q;
+  assign far_off_o  = fa_q;
+  assign far_len_o  = 32'(flen_q);
 
   assign blk_addr_o = BlkWordW'(addr_q >> 4);
   assign lit_addr_o = BlkWordW'(addr_q >> 4);
@@ -378,6 +529,7 @@ module amp_zstd_exec
     cmd_op_o    = b_copy_q ? CmdCopy : CmdLit;
     cmd_bytes_o = CopyCntW'(b_n_q);
     cmd_data_o  = b_word;
+    if (b_far_q) cmd_data_o = b_fdat_q;
     if (b_copy_q) begin
       cmd_data_o        = '0;
       cmd_data_o[8:0]   = 9'(b_len_q);
@@ -389,15 +541,19 @@ module amp_zstd_exec
 
   // Not used: the FIFO's level (tok_ready_o is its room), the piece length's upper bits
   logic unused_exec;
-  assign unused_exec = ^{fifo_level, b_len_q[16:9]};
+  assign unused_exec = ^{fifo_level, b_len_q[16:9], far_last_i};
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      state_q   <= ExIdle;
-      b_valid_q <= 1'b0;
-      b_fresh_q <= 1'b0;
+      state_q    <= ExIdle;
+      b_valid_q  <= 1'b0;
+      b_fresh_q  <= 1'b0;
+      far_mode_q <= 1'b0;
+      fv_q       <= 1'b0;
     end else begin
-      state_q <= state_d;
+      state_q    <= state_d;
+      far_mode_q <= far_mode_d;
+      fv_q       <= fv_d;
       if (b_free) begin
         b_valid_q <= b_valid_d;
         b_fresh_q <= b_valid_d;
@@ -428,6 +584,8 @@ module amp_zstd_exec
       window_q <= window_i;
       fbytes_q <= frame_bytes_i;
       room_q   <= room_i;
+      prod_q   <= produced_i;
+      fok_q    <= far_ok_i;
     end
     lit_pos_q <= lit_pos_d;
     out_q     <= out_d;
@@ -438,6 +596,16 @@ module amp_zstd_exec
     lit_rem_q <= lit_rem_d;
     mat_rem_q <= mat_rem_d;
     dist_q    <= dist_d;
+    far_q     <= far_d;
+    foff_q    <= foff_d;
+    fa_q      <= fa_d;
+    fb_q      <= fb_d;
+    flen_q    <= flen_d;
+    frem_q    <= frem_d;
+    fdat_q    <= fdat_d;
+    fcnt_q    <= fcnt_d;
+    // The wait's compare from registers: acked_i only grows during a job
+    fack_q    <= (acked_i >= fb_q);
     if (b_valid_q && b_fresh_q) b_hold_q <= b_word;
     if (b_valid_d) begin
       b_copy_q <= b_copy_d;
@@ -446,6 +614,8 @@ module amp_zstd_exec
       b_n_q    <= b_n_d;
       b_len_q  <= b_len_d;
       b_dist_q <= dist_q;
+      b_far_q  <= b_far_d;
+      b_fdat_q <= fdat_q[BlkDataW-1:0];
     end
   end
 

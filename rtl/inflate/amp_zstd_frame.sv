@@ -6,7 +6,8 @@
 //   commands of up to 16 bytes to the copy engine, the content size and the content checksum
 //   (XXH64 from amp_zstd_xxh64 after the frame's bytes are through the copy engine). Keeps
 //   the record's checksum. A compressed block is decoded by amp_zstd_blk, which takes the
-//   buffer's advance and the commands (LIT and COPY) until its end.
+//   buffer's advance and the commands (LIT and COPY) until its end; its executor's far reads
+//   (history past 32 KiB, from the destination) pass through to the lane's read requester.
 // Latency: one field a cycle (the frame header two); raw and RLE data 16 bytes a cycle; a
 //   frame's end waits for the copy engine's drain and the XXH64 value.
 // Handshakes: start_i (one cycle, idle unit) begins the walk; it moves only while run_i is
@@ -16,7 +17,9 @@
 module amp_zstd_frame
   import amp_inf_pkg::*;
 #(
-    parameter int unsigned AvailW = 10
+    parameter  int unsigned AvailW    = 10,
+    parameter  int unsigned FarDataW  = 256,
+    localparam int unsigned FarBytesW = $clog2(FarDataW / 8 + 1)
 ) (
     // Clock and synchronous active-low reset
     input  logic                                clk_i,
@@ -39,6 +42,21 @@ module amp_zstd_frame
     input  logic                                cmd_room_i,
     input  logic              [           31:0] room_i,
     input  logic                                drained_i,
+    // Far history read back from the destination (amp_zstd_exec)
+    input  logic                                far_ok_i,
+    input  logic              [           31:0] produced_i,
+    input  logic              [           31:0] acked_i,
+    output logic                                far_mode_o,
+    output logic                                far_valid_o,
+    input  logic                                far_ready_i,
+    output logic              [           31:0] far_off_o,
+    output logic              [           31:0] far_len_o,
+    input  logic                                far_dvalid_i,
+    output logic                                far_dready_o,
+    input  logic              [   FarDataW-1:0] far_data_i,
+    input  logic              [  FarBytesW-1:0] far_bytes_i,
+    input  logic                                far_last_i,
+    input  logic              [            1:0] far_err_i,
     // Content checksum unit
     output logic                                xxh_clear_o,
     output logic                                xxh_final_o,
@@ -529,7 +547,9 @@ module amp_zstd_frame
 
   assign checksum_o = cksum_q;
 
-  amp_zstd_blk u_blk (
+  amp_zstd_blk #(
+      .FarDataW(FarDataW)
+  ) u_blk (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .clear_i      (clear_i),
@@ -551,6 +571,20 @@ module amp_zstd_frame
       .cmd_bytes_o  (blk_cmd_bytes),
       .cmd_data_o   (blk_cmd_data),
       .cmd_room_i   (cmd_room_i),
+      .far_ok_i     (far_ok_i),
+      .produced_i   (produced_i),
+      .acked_i      (acked_i),
+      .far_mode_o   (far_mode_o),
+      .far_valid_o  (far_valid_o),
+      .far_ready_i  (far_ready_i),
+      .far_off_o    (far_off_o),
+      .far_len_o    (far_len_o),
+      .far_dvalid_i (far_dvalid_i),
+      .far_dready_o (far_dready_o),
+      .far_data_i   (far_data_i),
+      .far_bytes_i  (far_bytes_i),
+      .far_last_i   (far_last_i),
+      .far_err_i    (far_err_i),
       .done_o       (blk_done),
       .out_bytes_o  (blk_out),
       .fail_o       (blk_fail),

@@ -1,0 +1,63 @@
+// amp_zstd_far_chk: checker of the far reads of the Zstandard sequence executor
+// (amp_zstd_exec), bound by module name (amp_zstd_bind.sv). Inputs only. A far request is
+// held until taken with its offset and length stable, is 1 to 1,024 bytes, reads only
+// destination bytes that are acknowledged and were pushed by this job, and is raised only in
+// far mode; far data is taken only in far mode.
+
+module amp_zstd_far_chk (
+    input logic        clk_i,
+    input logic        rst_ni,
+    input logic        far_mode_o,
+    input logic        far_valid_o,
+    input logic        far_ready_i,
+    input logic [31:0] far_off_o,
+    input logic [31:0] far_len_o,
+    input logic        far_dvalid_i,
+    input logic        far_dready_o,
+    input logic [31:0] acked_i,
+    input logic [31:0] prod_q,
+    input logic [17:0] out_q
+);
+
+  // Checks start once the checker has seen its reset low at a clock edge (random initial
+  // state; the armed flag is the one value set by an initial block)
+  logic chk_armed_q;
+  logic chk_off;
+
+  initial chk_armed_q = 1'b0;
+
+  always @(posedge clk_i) begin
+    if (!rst_ni) chk_armed_q <= 1'b1;
+  end
+
+  assign chk_off = !rst_ni || !chk_armed_q;
+
+  a_far_held :
+  assert property (@(posedge clk_i) disable iff (chk_off)
+                   far_valid_o && !far_ready_i |=> far_valid_o && $stable(
+      {far_off_o, far_len_o}
+  ));
+
+  a_far_len :
+  assert property (@(posedge clk_i) disable iff (chk_off)
+                   far_valid_o |-> far_len_o != '0 && far_len_o <= 32'd1024);
+
+  a_far_acked :
+  assert property (@(posedge clk_i) disable iff (chk_off)
+                   far_valid_o |-> 33'(far_off_o) + 33'(far_len_o) <= 33'(acked_i));
+
+  a_far_pushed :
+  assert property (@(posedge clk_i) disable iff (chk_off)
+                   far_valid_o |-> 33'(far_off_o) + 33'(far_len_o) <= 33'(prod_q) + 33'(out_q));
+
+  a_far_mode :
+  assert property (@(posedge clk_i) disable iff (chk_off) far_valid_o |-> far_mode_o);
+
+  a_far_data_mode :
+  assert property (@(posedge clk_i) disable iff (chk_off)
+                   far_dvalid_i && far_dready_o |-> far_mode_o);
+
+  c_far_req :
+  cover property (@(posedge clk_i) disable iff (chk_off) far_valid_o && far_ready_i);
+
+endmodule
