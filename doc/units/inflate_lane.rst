@@ -707,13 +707,15 @@ executor, from a block's first far piece to the block's end):
 * every source beat that arrives is dropped (``rsp_drop_o``: the lane takes it with
   ``rsp_ready`` and gives it neither to the bit buffer nor to the capture buffer), so the
   outstanding chunks drain at a beat a cycle and return their credits;
-* a far request (``far_valid_i``/``far_ready_o``, one at a time: offset and length from the
-  executor, the address ``dst + offset`` formed in a register when it is taken) is issued
-  once no source chunk is outstanding and none is pending, so it is the only range in
-  flight and its beats (``rsp_far_o``) are the next ones; they go to the executor, whose
-  ready is the lane's ``rsp_ready`` for them. It takes no chunk credit: nothing else is
-  outstanding, and its 1 KiB at most is within the cap ``C * K`` of both configurations
-  (5 bursts server, 9 bring-up at an unaligned address, within ``B``);
+* a far request (``far_valid_i``/``far_ready_o``: offset and length from the executor, the
+  address ``dst + offset`` formed in a one-entry request register when it is taken) is
+  issued once no source chunk is outstanding, with at most ``FarMax = B / (256 / D + 1)``
+  far reads in flight (8 server, 4 bring-up), counted until their last beats are taken; a
+  far read is at most 256 bytes, so at most ``256 / D + 1`` bursts (2 server, 3 bring-up),
+  and the far reads in flight stay within the burst cap ``B``. With no source chunk
+  outstanding their beats (``rsp_far_o``) are the next ones, in request order; they go to
+  the executor, whose ready is the lane's ``rsp_ready`` for them. They take no chunk
+  credit;
 * when far mode ends with beats dropped, the source is requested again (the rewind) as a
   new range from the first byte the bit buffer did not take (kept as an address, advanced by
   a beat's bytes at each beat the bit buffer takes; every beat but the source's last is
@@ -725,7 +727,7 @@ executor, from a block's first far piece to the block's end):
 Far reads happen only in Zstandard jobs, which have one range (no context record), so the
 rewind never meets a queued range. The read drain at a job's end is unchanged (a far read
 still in flight is cancelled by ``abort`` with the rest). ``amp_inf_far_chk`` asserts the
-order rules (a far read issued only with no chunk outstanding, one at a time, no source
+order rules (a far read issued only with no chunk outstanding, at most ``FarMax``, no source
 request in far mode, the rewind only with nothing outstanding); ``amp_zstd_far_chk`` that a
 far request reads only acknowledged bytes that the job has pushed, and is held until taken.
 

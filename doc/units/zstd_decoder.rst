@@ -410,31 +410,41 @@ output byte (``produced`` at the block's start, plus the bytes the executor has 
 block) and ``S = Q - offset`` that of its source byte; the format's checks (offset within the
 frame's bytes and the window) give ``dst <= dst + S`` and ``S < Q``.
 
-Read-back sequence, one piece of up to 1 KiB at a time (``amp_zstd_exec``, states
-``ExFarPos`` to ``ExFarData``):
+The executor has two stages. The resolve stage takes the sequence decoder's tokens one a
+cycle (the checks, the repeat offsets, the positions) into a four-entry FIFO of resolved
+tokens, and issues a far match's reads; the execute stage takes the resolved tokens in order
+and pushes their commands. So the reads of later far matches are in flight while earlier
+tokens execute.
 
-1. The executor enters far mode (``far_mode_o``), which it keeps to the block's end. In far
-   mode the read requester issues no new source chunk, and every source beat that arrives is
-   dropped (taken and discarded): the sequences wait on the far read, so the bit buffer takes
-   nothing, and the far read's beats come after the source chunks already requested (the
-   read DMA returns one requester's ranges in request order). Dropping them lets those
-   chunks' credits return; the bit buffer keeps what it has taken.
-2. Three cycles of address arithmetic, one 32-bit add each: ``Q`` and ``offset + match bytes
-   left``, then ``S``, then ``S + n`` with ``n = min(1024, match bytes left)``.
-3. Wait until ``acked >= S + n``: every destination byte the piece reads has had its write
-   response (``acked`` is the write DMA's acknowledged beat count of the job's write command,
-   ``amp_wr_if.ack_beats``, less the bytes before ``dst`` in its first beat, registered in the
-   lane). The read needs only bytes at least ``offset - n >= 31,744`` bytes behind the output;
-   the write path between the executor and memory (command FIFO, copy engine, packers,
-   staging, outstanding bursts) holds far less, and it drains without the lane (the copy
-   engine and write DMA never wait on a read), so the wait always ends. A far match whose
-   source bytes are not yet acknowledged waits; it never reads a byte before its write.
+Read-back sequence of a far match (resolve stage states ``RsFarSrc`` to ``RsFarReq``, execute
+stage state ``ExFarData``):
+
+1. With the block's first far match the executor enters far mode (``far_mode_o``), which it
+   keeps to the block's end. In far mode the read requester issues no new source chunk, and
+   every source beat that arrives is dropped (taken and discarded): the sequences wait on the
+   far reads, so the bit buffer takes nothing, and far reads' beats come after the source
+   chunks already requested (the read DMA returns one requester's ranges in request order).
+   Dropping them lets those chunks' credits return; the bit buffer keeps what it has taken.
+2. The match's source, in pieces of up to 256 bytes: ``Q`` (one add, at the token), ``S = Q -
+   offset``, then per piece ``S + n`` with ``n = min(256, bytes left)`` (one 32-bit add a
+   cycle).
+3. Each piece waits until ``acked >= S + n``: every destination byte it reads has had its
+   write response (``acked`` is the write DMA's acknowledged beat count of the job's write
+   command, ``amp_wr_if.ack_beats``, less the bytes before ``dst`` in its first beat,
+   registered in the lane). A piece reads only bytes at least ``offset - 256 >= 32,513`` bytes
+   behind its own output, and the execute stage is behind the resolve stage, so the bytes a
+   piece waits for are either pushed already (the write path between the executor and memory
+   holds far less than 32 KiB and drains without the lane: the copy engine and write DMA never
+   wait on a read) or belong to earlier tokens, which the execute stage pushes without waiting
+   on this piece. A far match whose source bytes are not yet acknowledged waits; no byte is
+   read before its write response.
 4. The request (``far_valid_o``) goes to ``amp_inf_rdreq``, which forms the address ``dst +
-   S`` and issues it once no source chunk is outstanding, so its beats are next in the
-   response stream; reads never leave ``[dst, dst + produced)``.
-5. The beats (``rsp_far``) go to the executor, 16 bytes a cycle as ``LIT`` commands through
-   its output stage, under the command FIFO's room. The next piece starts when the last
-   byte of this one is pushed.
+   S`` and issues it once no source chunk is outstanding, with up to 8 (server) or 4
+   (bring-up) far reads in flight; their beats (``rsp_far``) are then the next in the
+   response stream, in piece order. Reads never leave ``[dst, dst + produced)``.
+5. The execute stage, at the match, takes the far beats of its bytes (the pieces back to back)
+   and pushes them 16 bytes a cycle as ``LIT`` commands through its output stage, under the
+   command FIFO's room.
 
 At the block's end (``done_o`` or ``fail_o``) far mode ends; if source beats were dropped, the
 read requester requests the source again from the first byte the bit buffer did not take,
@@ -445,16 +455,19 @@ header's or the bitstream's offset; a source read error is at offset 0). Gather 
 source is a gather list) do not read back: the requester's ranges are then source offsets
 translated by the gather unit, so a far match there ends the job with ``ZSTD_HISTORY``.
 
-Cost of a far match, per piece of ``n`` bytes (design figures from the states, not
-measured): about 6 cycles from the match to the read request (the executor's three address
-cycles and its registered acknowledge compare, the requester's address register), the drain of the
-source chunks already requested (first piece of a block only: up to ``C * K`` bytes of
-source, 4 KiB server, 1 KiB bring-up, at a beat a cycle), the read's latency (the memory's,
-200 cycles in the rate test, plus the read DMA's few cycles), then ``ceil(n / 16)`` cycles of
-output: about ``270`` cycles for a 1 KiB piece at 200-cycle reads, against 64 for the same
-bytes from the on-chip history. A block that used far reads also pays, once, the source's
-re-read (its latency before the next block header can be read, and the dropped bytes read
-twice). The measured figure is in the README (``test_top_zstd_rate``).
+Cost of a far match (design figures from the states, not measured by a make target): 4
+cycles from its token to the first piece's request and 3 cycles a further piece in the
+resolve stage, 1 in the requester; the read's latency (the memory's, 200 cycles in the rate
+test, plus the read DMA's few cycles), overlapped with the execution of the tokens before it
+and, up to 8 (server) or 4 (bring-up) pieces in flight, with other far reads; then
+``ceil(n / 16)`` cycles of output a piece, as for the same bytes from the on-chip history.
+So far matches that follow each other closely cost about the read latency divided by the
+reads in flight each (about 28 cycles server, 55 bring-up, at 200-cycle reads), more than
+the one or two cycles of a short match from the history. A block that used far reads also
+pays, once, the drain of the source chunks already requested (up to ``C * K`` bytes: 4 KiB
+server, 1 KiB bring-up, at a beat a cycle, dropped and read again) and the source's new
+latency before its next block header. The measured rate is in the README
+(``test_top_zstd_rate``).
 
 Not built yet
 -------------
@@ -462,8 +475,9 @@ Not built yet
 * Far matches in gather jobs: ``ZSTD_HISTORY`` (``0x52``, at the sequence bitstream's first
   byte), after the format's checks of that sequence and before its room check; nothing of
   it is written.
-* One far read at a time: a far piece's read latency is not overlapped with the output of
-  the piece before (a second read in flight would halve the cost of long far matches).
+* Far reads in flight are bounded by the lane's burst cap (8 server, 4 bring-up): a frame
+  with many short far matches runs at about the read latency over that number of cycles a
+  match (section "History past 32 KiB").
 * The lane's debug events count no Zstandard symbols; a Zstandard block end does not raise
   ``block_end``, and the block-boundary hold does not stop between Zstandard blocks.
 

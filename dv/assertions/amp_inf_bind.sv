@@ -51,7 +51,9 @@ bind amp_inf_rdreq amp_inf_rdreq_chk #(
 );
 
 bind amp_inf_rdreq amp_inf_far_chk #(
-    .CntW(CntW)
+    .CntW   (CntW),
+    .FarMax (FarMax),
+    .FarCntW(FarCntW)
 ) u_amp_inf_far_chk (
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
@@ -60,7 +62,7 @@ bind amp_inf_rdreq amp_inf_far_chk #(
     .far_valid_i(far_valid_i),
     .far_ready_o(far_ready_o),
     .far_req_q  (far_req_q),
-    .far_out_q  (far_out_q),
+    .far_cnt_q  (far_cnt_q),
     .issue      (issue),
     .issue_far  (issue_far),
     .pend_q     (pend_q),

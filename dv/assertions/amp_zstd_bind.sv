@@ -42,6 +42,5 @@ bind amp_zstd_exec amp_zstd_far_chk u_amp_zstd_far_chk (
     .far_dvalid_i(far_dvalid_i),
     .far_dready_o(far_dready_o),
     .acked_i     (acked_i),
-    .prod_q      (prod_q),
-    .out_q       (out_q)
+    .pos_q       (pos_q)
 );

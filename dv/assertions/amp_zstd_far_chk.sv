@@ -1,6 +1,6 @@
 // amp_zstd_far_chk: checker of the far reads of the Zstandard sequence executor
 // (amp_zstd_exec), bound by module name (amp_zstd_bind.sv). Inputs only. A far request is
-// held until taken with its offset and length stable, is 1 to 1,024 bytes, reads only
+// held until taken with its offset and length stable, is 1 to 256 bytes, reads only
 // destination bytes that are acknowledged and were pushed by this job, and is raised only in
 // far mode; far data is taken only in far mode.
 
@@ -15,8 +15,7 @@ module amp_zstd_far_chk (
     input logic        far_dvalid_i,
     input logic        far_dready_o,
     input logic [31:0] acked_i,
-    input logic [31:0] prod_q,
-    input logic [17:0] out_q
+    input logic [31:0] pos_q
 );
 
   // Checks start once the checker has seen its reset low at a clock edge (random initial
@@ -40,7 +39,7 @@ module amp_zstd_far_chk (
 
   a_far_len :
   assert property (@(posedge clk_i) disable iff (chk_off)
-                   far_valid_o |-> far_len_o != '0 && far_len_o <= 32'd1024);
+                   far_valid_o |-> far_len_o != '0 && far_len_o <= 32'd256);
 
   a_far_acked :
   assert property (@(posedge clk_i) disable iff (chk_off)
@@ -48,7 +47,7 @@ module amp_zstd_far_chk (
 
   a_far_pushed :
   assert property (@(posedge clk_i) disable iff (chk_off)
-                   far_valid_o |-> 33'(far_off_o) + 33'(far_len_o) <= 33'(prod_q) + 33'(out_q));
+                   far_valid_o |-> 33'(far_off_o) + 33'(far_len_o) <= 33'(pos_q));
 
   a_far_mode :
   assert property (@(posedge clk_i) disable iff (chk_off) far_valid_o |-> far_mode_o);

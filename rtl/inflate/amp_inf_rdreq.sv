@@ -6,10 +6,10 @@
 //   the chunk's last beat taken (a FIFO keeps each chunk's burst count). The source's last
 //   beat ends the lane's input (in_last_o). Lengths and burst counts are selects of registers
 //   loaded when a range becomes current. Far reads (Zstandard history from the destination):
-//   far_mode_i holds the source requests and drops the source beats that arrive; a far read
-//   goes once no source chunk is outstanding, so its beats (rsp_far_o) come next; after far
-//   mode a source with dropped beats is requested again from the first byte the bit buffer
-//   did not take. doc/units/inflate_lane.rst, "Source reads and their cap", "Far reads".
+//   far_mode_i holds the source requests and drops the source beats that arrive; far reads go
+//   once no source chunk is outstanding (FarMax in flight), so their beats (rsp_far_o) come
+//   next; after far mode a source with dropped beats is requested again from the first byte
+//   the bit buffer did not take. doc/units/inflate_lane.rst, "Source reads and their cap".
 // Latency: a range waits in a one-entry queue behind the current one (the record's range, then
 //   the source's) and becomes current when that one is fully requested; then one chunk per
 //   request handshake while credits last. A far read: address registered, then its request.
@@ -70,6 +70,11 @@ module amp_inf_rdreq #(
   localparam int unsigned OffW = $clog2(ChunkBytes) + 1;
   localparam int unsigned ChunkShift = $clog2(ChunkBytes);
   localparam int unsigned WholeW = 32 - ChunkShift;
+  // Far reads of at most 256 bytes touch at most FarBursts aligned blocks; FarMax of them in
+  // flight stay within the burst cap (server 8 of 2 bursts, bring-up 4 of 3)
+  localparam int unsigned FarBursts = 256 / DataW + 1;
+  localparam int unsigned FarMax = BurstCap / FarBursts;
+  localparam int unsigned FarCntW = $clog2(FarMax + 1);
 
   if (Chunks < 1 || Chunks > 64) begin : gen_check_chunks
     $fatal(1, "amp_inf_rdreq: Chunks must be 1 to 64");
@@ -111,7 +116,8 @@ module amp_inf_rdreq #(
   logic                        far_req_q;
   logic [                47:0] far_addr_q;
   logic [                31:0] far_len_q;
-  logic                        far_out_q;
+  logic [         FarCntW-1:0] far_cnt_q;
+  logic                        far_busy;
   logic                        pend_far_q;
   logic                        far_sel;
   logic                        src_sel;
@@ -146,9 +152,11 @@ module amp_inf_rdreq #(
     // and credits are still the ended job's (a job that ended early leaves bytes unrequested).
     // A far read goes once no source chunk is outstanding (its beats are then the next in the
     // stream); no source chunk is requested in far mode or while a far read is pending.
-    far_sel = far_req_q && (cnt_q == '0) && (pend_far_q || (!pend_q && run_i && !clear_i));
+    far_busy = (far_cnt_q != '0);
+    far_sel = far_req_q && (cnt_q == '0) &&
+        (pend_far_q || (!pend_q && run_i && !clear_i && (far_cnt_q < FarCntW'(FarMax))));
     src_sel = (pend_q && !pend_far_q) ||
-        (run_i && !clear_i && !far_mode_i && !far_req_q && !far_out_q && !dropped_q &&
+        (run_i && !clear_i && !far_mode_i && !far_req_q && !far_busy && !dropped_q &&
          left_nz && (cnt_q < CntW'(Chunks)) && burst_ok);
     req_valid_o = far_sel || src_sel;
     req_addr_o = far_sel ? far_addr_q : addr_q;
@@ -157,31 +165,32 @@ module amp_inf_rdreq #(
     issue_far = far_sel && req_ready_i;
     // Head of the response stream: far data while a far read is outstanding, else a source
     // beat, dropped from far mode until the source is requested again
-    rsp_far_o = far_out_q;
-    rsp_drop_o = (far_mode_i || dropped_q) && !far_out_q;
-    far_take = rsp_take_i && far_out_q;
-    src_take = rsp_take_i && !far_out_q && !rsp_drop_o;
-    chunk_ret = rsp_take_i && rsp_last_i && !far_out_q;
-    far_ready_o = !far_req_q && !far_out_q;
+    rsp_far_o = far_busy;
+    rsp_drop_o = (far_mode_i || dropped_q) && !far_busy;
+    far_take = rsp_take_i && far_busy;
+    src_take = rsp_take_i && !far_busy && !rsp_drop_o;
+    chunk_ret = rsp_take_i && rsp_last_i && !far_busy;
+    far_ready_o = !far_req_q;
     rng_ready_o = !nvld_q && !dropped_q;
     rng_take = rng_valid_i && rng_ready_o;
     // The queued range becomes current once the current one is fully requested
     advance = nvld_q && !left_nz && !pend_q;
     // Only the source's last chunk is outstanding: its last beat ends the input (not when it
     // is dropped: it is requested again)
-    in_last_o = rsp_last_i && src_q && !left_nz && !nvld_q && (cnt_q == CntW'(1)) && !far_out_q &&
+    in_last_o = rsp_last_i && src_q && !left_nz && !nvld_q && (cnt_q == CntW'(1)) && !far_busy &&
         !rsp_drop_o;
     // Far mode over, every dropped chunk returned: the source again from the first byte the
     // bit buffer did not take, as a new range
-    rewind = dropped_q && !far_mode_i && !far_req_q && !far_out_q && (cnt_q == '0) && !pend_q &&
+    rewind = dropped_q && !far_mode_i && !far_req_q && !far_busy && (cnt_q == '0) && !pend_q &&
         !nvld_q;
   end
 
-  // Far read: the request (address formed when it is taken from the executor), then its beats
+  // Far reads: the request register (address formed when it is taken from the executor),
+  // then up to FarMax reads in flight, counted until their last beats are taken
   always_ff @(posedge clk_i) begin
     if (!rst_ni || clear_i) begin
       far_req_q  <= 1'b0;
-      far_out_q  <= 1'b0;
+      far_cnt_q  <= '0;
       pend_far_q <= 1'b0;
     end else begin
       if (far_valid_i && far_ready_o) begin
@@ -189,10 +198,10 @@ module amp_inf_rdreq #(
       end else if (issue_far) begin
         far_req_q <= 1'b0;
       end
-      if (issue_far) begin
-        far_out_q <= 1'b1;
-      end else if (far_take && rsp_last_i) begin
-        far_out_q <= 1'b0;
+      if (issue_far && !(far_take && rsp_last_i)) begin
+        far_cnt_q <= far_cnt_q + FarCntW'(1);
+      end else if (!issue_far && far_take && rsp_last_i) begin
+        far_cnt_q <= far_cnt_q - FarCntW'(1);
       end
       pend_far_q <= far_sel && !req_ready_i;
     end

@@ -6,12 +6,12 @@
 //   bytes or the window, the block maximum, past 32 KiB without far reads, the room) and
 //   executed: its literals as LIT commands from the block RAM (raw), the literal RAM (Huffman)
 //   or the RLE byte, then its match as COPY commands of up to 256 bytes, or, past the lane's
-//   32 KiB history, as far reads of up to 1 KiB from the destination (once acked_i covers
-//   them) whose bytes leave as LIT commands. The end token writes the block's last literals.
-//   Keeps the frame's three repeat offsets.
+//   32 KiB history, from far reads of the destination. A resolve stage (checks, repeat offsets,
+//   far reads of up to 256 bytes once acked_i covers them) runs up to four tokens ahead of the
+//   execute stage (commands; far data as LIT commands). The end token writes the last literals.
 // Latency: one cycle of checks a token, then one command a cycle (a literal chunk stays inside
 //   one 16-byte RAM word); a command leaves one cycle after its RAM read. A far piece: 4 cycles
-//   of address, the wait for acked_i, the read, then 16 bytes a cycle.
+//   from the token to its request, then the read; its data 16 bytes a cycle.
 // Handshakes: start_i (one cycle, idle unit) with the block's literal source, sizes and
 //   limits; frame_start_i resets the repeat offsets. Commands are pushed only while
 //   cmd_room_i (cmd_valid_o has no ready). far_valid_o/far_ready_i and far_dvalid_i/
@@ -85,34 +85,69 @@ module amp_zstd_exec
 
   localparam logic [31:0] HistBytes = 32'd32768;
   localparam logic [16:0] CopyPiece = 17'd256;
-  // A far read: at most 1 KiB, within both configurations' read caps (doc/units/inflate_lane.rst)
-  localparam logic [16:0] FarPiece = 17'd1024;
+  // A far read: at most 256 bytes, so at most 3 AXI bursts (doc/units/inflate_lane.rst)
+  localparam logic [16:0] FarPiece = 17'd256;
 
   if (FarDataW != 128 && FarDataW != 256) begin : gen_check_far_w
     $fatal(1, "amp_zstd_exec: FarDataW must be 128 or 256");
   end
 
-  typedef enum logic [3:0] {
+  // A resolved token: its checks, offset and far flag, from the resolve stage to the execute
+  // stage (the end token carries the block's last literals in lit_len)
+  typedef enum logic [1:0] {
+    RsSeq,
+    RsEnd,
+    RsFail
+  } rs_kind_e;
+
+  typedef struct packed {
+    rs_kind_e          kind;
+    logic              is_far;
+    logic [23:0]       offset;
+    logic [16:0]       match_len;
+    logic [16:0]       lit_len;
+    amp_pkg::amp_err_e code;
+  } rs_ent_t;
+
+  // Resolve stage: checks and offsets one token at a time, then a far match's reads
+  typedef enum logic [2:0] {
+    RsIdle,
+    RsTok,
+    RsFarSrc,
+    RsFarEnd,
+    RsFarWait,
+    RsFarReq,
+    RsHold
+  } rs_state_e;
+
+  // Execute stage: the commands of each resolved token
+  typedef enum logic [2:0] {
     ExIdle,
     ExTok,
     ExLit,
     ExMatch,
-    ExFarPos,
-    ExFarSrc,
-    ExFarEnd,
-    ExFarWait,
-    ExFarReq,
     ExFarData,
     ExDone,
     ExFail
   } ex_state_e;
 
+  rs_state_e                         rs_q;
+  rs_state_e                         rs_d;
   ex_state_e                         state_q;
   ex_state_e                         state_d;
   // Token FIFO
   logic                              fifo_valid;
   logic                              fifo_pop;
   seq_tok_t                          tok;
+  logic              [          2:0] fifo_level;
+  // Resolved FIFO
+  logic                              rs_push;
+  rs_ent_t                           rs_ent;
+  logic                              rs_room;
+  logic                              rq_valid;
+  logic                              rq_pop;
+  rs_ent_t                           rq;
+  logic              [          2:0] rq_level;
   // Block state
   lit_src_e                          src_q;
   logic                              four_q;
@@ -123,56 +158,31 @@ module amp_zstd_exec
   logic              [         23:0] window_q;
   logic              [         31:0] fbytes_q;
   logic              [         31:0] room_q;
+  logic                              fok_q;
+  // Resolve stage: literals and output so far, the job position after them, repeat offsets
   logic              [ BlkByteW-1:0] lit_pos_q;
   logic              [ BlkByteW-1:0] lit_pos_d;
   logic              [ BlkByteW-1:0] out_q;
   logic              [ BlkByteW-1:0] out_d;
-  logic                              final_q;
-  logic                              final_d;
-  // The literal cursor: byte address in its RAM, bytes left in its stream, stream index
-  logic              [ BlkByteW-1:0] addr_q;
-  logic              [ BlkByteW-1:0] addr_d;
-  logic              [ BlkByteW-1:0] seg_rem_q;
-  logic              [ BlkByteW-1:0] seg_rem_d;
-  logic              [          1:0] seg_q;
-  logic              [          1:0] seg_d;
-  // The current sequence's work
-  logic              [         16:0] lit_rem_q;
-  logic              [         16:0] lit_rem_d;
-  logic              [         16:0] mat_rem_q;
-  logic              [         16:0] mat_rem_d;
-  logic              [         15:0] dist_q;
-  logic              [         15:0] dist_d;
-  logic                              far_q;
-  logic                              far_d;
-  logic              [         23:0] foff_q;
-  logic              [         23:0] foff_d;
-  // Far piece: positions (destination offsets), length, bytes left, the beat register
-  logic                              far_mode_q;
-  logic                              far_mode_d;
-  logic              [         31:0] fa_q;
-  logic              [         31:0] fa_d;
-  logic              [         31:0] fb_q;
-  logic              [         31:0] fb_d;
-  logic              [         10:0] flen_q;
-  logic              [         10:0] flen_d;
-  logic              [         10:0] frem_q;
-  logic              [         10:0] frem_d;
-  logic                              fack_q;
-  logic              [         31:0] prod_q;
-  logic                              fv_q;
-  logic                              fv_d;
-  logic              [ FarDataW-1:0] fdat_q;
-  logic              [ FarDataW-1:0] fdat_d;
-  logic              [FarBytesW-1:0] fcnt_q;
-  logic              [FarBytesW-1:0] fcnt_d;
-  logic              [          4:0] fn;
-  logic                              far_take;
-  logic                              fok_q;
-  // Repeat offsets
+  logic              [         31:0] pos_q;
+  logic              [         31:0] pos_d;
   logic              [         31:0] rep_q       [3];
   logic              [         31:0] rep_d       [3];
   logic                              rep_en;
+  // Resolve stage, far reads: next piece's source, its end and length, bytes left, offset
+  logic              [         31:0] fs_q;
+  logic              [         31:0] fs_d;
+  logic              [         31:0] fend_q;
+  logic              [         31:0] fend_d;
+  logic              [          8:0] flen_q;
+  logic              [          8:0] flen_d;
+  logic              [         16:0] fleft_q;
+  logic              [         16:0] fleft_d;
+  logic              [         23:0] foff_q;
+  logic              [         23:0] foff_d;
+  logic                              fack_q;
+  logic                              far_mode_q;
+  logic                              far_mode_d;
   // Checks of the token at the FIFO's head
   logic              [         31:0] offset;
   logic                              bad_lit;
@@ -182,6 +192,37 @@ module amp_zstd_exec
   logic                              bad_room;
   logic              [         31:0] room_left;
   logic              [ BlkByteW-1:0] rest;
+  // Execute stage: the literal cursor (byte address in its RAM, bytes left in its stream,
+  // stream index), the current token's work
+  logic                              final_q;
+  logic                              final_d;
+  logic              [ BlkByteW-1:0] addr_q;
+  logic              [ BlkByteW-1:0] addr_d;
+  logic              [ BlkByteW-1:0] seg_rem_q;
+  logic              [ BlkByteW-1:0] seg_rem_d;
+  logic              [          1:0] seg_q;
+  logic              [          1:0] seg_d;
+  logic              [         16:0] lit_rem_q;
+  logic              [         16:0] lit_rem_d;
+  logic              [         16:0] mat_rem_q;
+  logic              [         16:0] mat_rem_d;
+  logic              [         15:0] dist_q;
+  logic              [         15:0] dist_d;
+  logic                              far_q;
+  logic                              far_d;
+  amp_pkg::amp_err_e                 fail_code_q;
+  amp_pkg::amp_err_e                 fail_code_d;
+  // Execute stage, far data: bytes still to take from the stream, the beat register
+  logic              [         16:0] ftake_q;
+  logic              [         16:0] ftake_d;
+  logic                              fv_q;
+  logic                              fv_d;
+  logic              [ FarDataW-1:0] fdat_q;
+  logic              [ FarDataW-1:0] fdat_d;
+  logic              [FarBytesW-1:0] fcnt_q;
+  logic              [FarBytesW-1:0] fcnt_d;
+  logic              [          4:0] fn;
+  logic                              far_take;
   // Literal chunk of this cycle
   logic              [          4:0] n;
   // Output stage
@@ -203,8 +244,6 @@ module amp_zstd_exec
   logic                              b_far_d;
   logic              [ BlkDataW-1:0] b_fdat_q;
   logic                              b_free;
-  amp_pkg::amp_err_e                 fail_code_q;
-  logic              [          2:0] fifo_level;
 
   amp_fifo_sync #(
       .Width($bits(seq_tok_t)),
@@ -219,6 +258,23 @@ module amp_zstd_exec
       .rd_ready_i(fifo_pop),
       .rd_data_o (tok),
       .level_o   (fifo_level)
+  );
+
+  // Resolved tokens: the resolve stage runs up to four tokens (and a far match's reads)
+  // ahead of the execute stage, so far reads are in flight while earlier tokens execute
+  amp_fifo_sync #(
+      .Width($bits(rs_ent_t)),
+      .Depth(4)
+  ) u_rs_fifo (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni && !start_i),
+      .wr_valid_i(rs_push),
+      .wr_ready_o(rs_room),
+      .wr_data_i (rs_ent),
+      .rd_valid_o(rq_valid),
+      .rd_ready_i(rq_pop),
+      .rd_data_o (rq),
+      .level_o   (rq_level)
   );
 
   // Offset of the head token (section "Repeat offsets") and the new repeat offsets
@@ -267,6 +323,119 @@ module amp_zstd_exec
     bad_room = (32'(tok.lit_len) + 32'(tok.match_len)) > room_left;
   end
 
+  // Resolve stage: a token a cycle into the resolved FIFO; a far match then requests its
+  // source in pieces, each once the acknowledged bytes cover it (fack_q, registered)
+  always_comb begin
+    rs_d        = rs_q;
+    fifo_pop    = 1'b0;
+    rs_push     = 1'b0;
+    rs_ent      = '0;
+    rs_ent.kind = RsSeq;
+    rs_ent.code = amp_pkg::ErrZstdSeqStream;
+    lit_pos_d   = lit_pos_q;
+    out_d       = out_q;
+    pos_d       = pos_q;
+    rep_en      = 1'b0;
+    fs_d        = fs_q;
+    fend_d      = fend_q;
+    flen_d      = flen_q;
+    fleft_d     = fleft_q;
+    foff_d      = foff_q;
+    far_mode_d  = far_mode_q;
+    far_valid_o = 1'b0;
+    unique case (rs_q)
+      RsIdle:    ;
+      RsTok: begin
+        if (fifo_valid && rs_room) begin
+          fifo_pop    = 1'b1;
+          rs_push     = 1'b1;
+          rs_d        = RsHold;
+          rs_ent.kind = RsFail;
+          unique case (tok.kind)
+            TokSeq: begin
+              if (bad_lit) begin
+                rs_ent.code = amp_pkg::ErrZstdLitOverrun;
+              end else if (bad_off) begin
+                rs_ent.code = amp_pkg::ErrZstdOffset;
+              end else if (bad_max) begin
+                rs_ent.code = amp_pkg::ErrZstdBlockOutput;
+              end else if (bad_far) begin
+                rs_ent.code = amp_pkg::ErrZstdHistory;
+              end else if (bad_room) begin
+                rs_ent.code = amp_pkg::ErrOutOverflow;
+              end else begin
+                rs_ent.kind      = RsSeq;
+                rs_ent.is_far    = (offset > HistBytes);
+                rs_ent.offset    = 24'(offset);
+                rs_ent.lit_len   = tok.lit_len;
+                rs_ent.match_len = tok.match_len;
+                rep_en           = 1'b1;
+                lit_pos_d        = lit_pos_q + BlkByteW'(tok.lit_len);
+                out_d            = out_q + BlkByteW'(tok.lit_len) + BlkByteW'(tok.match_len);
+                pos_d            = pos_q + 32'(tok.lit_len) + 32'(tok.match_len);
+                rs_d             = RsTok;
+                if (offset > HistBytes) begin
+                  // Q, the destination offset of the match's first byte, then S = Q - offset
+                  far_mode_d = 1'b1;
+                  fs_d       = pos_q + 32'(tok.lit_len);
+                  foff_d     = 24'(offset);
+                  fleft_d    = tok.match_len;
+                  rs_d       = RsFarSrc;
+                end
+              end
+            end
+            TokEnd: begin
+              if (19'(out_q) + 19'(rest) > 19'(bmax_q)) begin
+                rs_ent.code = amp_pkg::ErrZstdBlockOutput;
+              end else if (32'(rest) > room_left) begin
+                rs_ent.code = amp_pkg::ErrOutOverflow;
+              end else begin
+                rs_ent.kind    = RsEnd;
+                rs_ent.lit_len = 17'(rest);
+                lit_pos_d      = total_q;
+                out_d          = out_q + rest;
+              end
+            end
+            default: ;
+          endcase
+        end
+      end
+      RsFarSrc: begin
+        fs_d = fs_q - 32'(foff_q);
+        rs_d = RsFarEnd;
+      end
+      // The piece: at most FarPiece bytes; its end must be acknowledged before it is read
+      RsFarEnd: begin
+        flen_d = 9'((fleft_q > FarPiece) ? FarPiece : fleft_q);
+        fend_d = fs_q + ((fleft_q > FarPiece) ? 32'(FarPiece) : 32'(fleft_q));
+        rs_d   = RsFarWait;
+      end
+      RsFarWait: rs_d = RsFarReq;
+      // fack_q stays high once set (acked_i only grows), so the request is held until taken
+      RsFarReq: begin
+        far_valid_o = fack_q;
+        if (fack_q && far_ready_i) begin
+          fs_d    = fend_q;
+          fleft_d = fleft_q - 17'(flen_q);
+          rs_d    = (fleft_q == 17'(flen_q)) ? RsTok : RsFarEnd;
+        end
+      end
+      RsHold:    ;
+      default:   rs_d = RsIdle;
+    endcase
+    if (start_i) begin
+      rs_d      = RsTok;
+      lit_pos_d = '0;
+      out_d     = '0;
+      pos_d     = produced_i;
+    end
+    // Both stages end with the block; far mode with them
+    if (done_o || fail_o) begin
+      rs_d       = RsIdle;
+      far_mode_d = 1'b0;
+    end
+  end
+
   // The output stage takes a command when it is empty or pushes its own this cycle
   assign b_free = !b_valid_q || cmd_room_i;
 
@@ -283,11 +452,10 @@ module amp_zstd_exec
   // The far beat's next chunk: 16 bytes or the beat's rest
   assign fn = (32'(fcnt_q) > 32'd16) ? 5'd16 : 5'(fcnt_q);
 
+  // Execute stage
   always_comb begin
     state_d          = state_q;
-    fifo_pop         = 1'b0;
-    lit_pos_d        = lit_pos_q;
-    out_d            = out_q;
+    rq_pop           = 1'b0;
     final_d          = final_q;
     addr_d           = addr_q;
     seg_rem_d        = seg_rem_q;
@@ -296,24 +464,18 @@ module amp_zstd_exec
     mat_rem_d        = mat_rem_q;
     dist_d           = dist_q;
     far_d            = far_q;
-    foff_d           = foff_q;
-    far_mode_d       = far_mode_q;
-    fa_d             = fa_q;
-    fb_d             = fb_q;
-    flen_d           = flen_q;
-    frem_d           = frem_q;
+    fail_code_d      = fail_code_q;
+    ftake_d          = ftake_q;
     fv_d             = fv_q;
     fdat_d           = fdat_q;
     fcnt_d           = fcnt_q;
-    far_valid_o      = 1'b0;
     far_dready_o     = 1'b0;
     far_take         = 1'b0;
-    b_far_d          = 1'b0;
-    rep_en           = 1'b0;
     blk_req_o        = 1'b0;
     lit_req_o        = 1'b0;
     b_valid_d        = 1'b0;
     b_copy_d         = 1'b0;
+    b_far_d          = 1'b0;
     b_n_d            = n;
     b_len_d          = (mat_rem_q > CopyPiece) ? CopyPiece : mat_rem_q;
     done_o           = 1'b0;
@@ -321,60 +483,25 @@ module amp_zstd_exec
     fail_code_o      = amp_pkg::ErrZstdSeqStream;
     fail_at_stream_o = 1'b1;
     unique case (state_q)
-      ExIdle:   ;
-      // The next token: checks, then its work
+      ExIdle:  ;
+      // The next resolved token
       ExTok: begin
-        if (fifo_valid) begin
-          unique case (tok.kind)
-            TokSeq: begin
-              fifo_pop = 1'b1;
-              if (bad_lit) begin
-                fail_code_o = amp_pkg::ErrZstdLitOverrun;
-                state_d     = ExFail;
-              end else if (bad_off) begin
-                fail_code_o = amp_pkg::ErrZstdOffset;
-                state_d     = ExFail;
-              end else if (bad_max) begin
-                fail_code_o = amp_pkg::ErrZstdBlockOutput;
-                state_d     = ExFail;
-              end else if (bad_far) begin
-                fail_code_o = amp_pkg::ErrZstdHistory;
-                state_d     = ExFail;
-              end else if (bad_room) begin
-                fail_code_o = amp_pkg::ErrOutOverflow;
-                state_d     = ExFail;
-              end else begin
-                rep_en    = 1'b1;
-                lit_rem_d = tok.lit_len;
-                mat_rem_d = tok.match_len;
-                dist_d    = 16'(offset);
-                far_d     = (offset > HistBytes);
-                foff_d    = 24'(offset);
-                lit_pos_d = lit_pos_q + BlkByteW'(tok.lit_len);
-                out_d     = out_q + BlkByteW'(tok.lit_len) + BlkByteW'(tok.match_len);
-                state_d   = (tok.lit_len == '0) ? ExMatch : ExLit;
-              end
-            end
-            TokEnd: begin
-              fifo_pop = 1'b1;
-              if (19'(out_q) + 19'(rest) > 19'(bmax_q)) begin
-                fail_code_o = amp_pkg::ErrZstdBlockOutput;
-                state_d     = ExFail;
-              end else if (32'(rest) > room_left) begin
-                fail_code_o = amp_pkg::ErrOutOverflow;
-                state_d     = ExFail;
-              end else begin
-                lit_rem_d = 17'(rest);
-                mat_rem_d = '0;
-                lit_pos_d = total_q;
-                out_d     = out_q + rest;
-                final_d   = 1'b1;
-                state_d   = (rest == '0) ? ExDone : ExLit;
-              end
+        if (rq_valid) begin
+          rq_pop    = 1'b1;
+          lit_rem_d = rq.lit_len;
+          mat_rem_d = rq.match_len;
+          dist_d    = 16'(rq.offset);
+          far_d     = rq.is_far;
+          unique case (rq.kind)
+            RsSeq: state_d = (rq.lit_len == '0) ? ExMatch : ExLit;
+            RsEnd: begin
+              mat_rem_d = '0;
+              final_d   = 1'b1;
+              state_d   = (rq.lit_len == '0) ? ExDone : ExLit;
             end
             default: begin
-              fifo_pop = 1'b1;
-              state_d  = ExFail;
+              fail_code_d = rq.code;
+              state_d     = ExFail;
             end
           endcase
         end
@@ -399,18 +526,14 @@ module amp_zstd_exec
           end
         end
       end
-      // The match, in pieces
+      // The match: COPY pieces from the history, or the far data in the response stream
       ExMatch: begin
         if (mat_rem_q == '0) begin
           state_d = final_q ? ExDone : ExTok;
         end else if (far_q) begin
-          // A far piece: Q = produced + out - mat_rem is the destination offset of its first
-          // output byte, S = Q - offset of its source
-          far_mode_d = 1'b1;
-          fa_d       = prod_q + 32'(out_q);
-          fb_d       = 32'(mat_rem_q) + 32'(foff_q);
-          flen_d     = 11'((mat_rem_q > FarPiece) ? FarPiece : mat_rem_q);
-          state_d    = ExFarPos;
+          ftake_d = mat_rem_q;
+          fv_d    = 1'b0;
+          state_d = ExFarData;
         end else if (b_free) begin
           b_valid_d = 1'b1;
           b_copy_d  = 1'b1;
@@ -418,27 +541,8 @@ module amp_zstd_exec
           if (mat_rem_q == b_len_d) state_d = final_q ? ExDone : ExTok;
         end
       end
-      ExFarPos: begin
-        fa_d    = fa_q - fb_q;
-        state_d = ExFarSrc;
-      end
-      // fb: the end of the source bytes, which must be acknowledged before they are read
-      ExFarSrc: begin
-        fb_d    = fa_q + 32'(flen_q);
-        state_d = ExFarEnd;
-      end
-      ExFarEnd: state_d = ExFarWait;
-      ExFarWait: begin
-        if (fack_q) state_d = ExFarReq;
-      end
-      ExFarReq: begin
-        far_valid_o = 1'b1;
-        frem_d      = flen_q;
-        fv_d        = 1'b0;
-        if (far_ready_i) state_d = ExFarData;
-      end
-      // The read's beats, 16 bytes a cycle as LIT commands; the next beat is taken in the cycle
-      // the register's last chunk leaves
+      // The far reads' beats (the match's pieces back to back), 16 bytes a cycle as LIT
+      // commands; the next beat is taken in the cycle the register's last chunk leaves
       ExFarData: begin
         if (fv_q && b_free) begin
           b_valid_d = 1'b1;
@@ -447,23 +551,20 @@ module amp_zstd_exec
           // The register's next 16 bytes (none left in a 16-byte beat)
           fdat_d    = FarDataW'({128'd0, fdat_q} >> 128);
           fcnt_d    = fcnt_q - FarBytesW'(fn);
-          frem_d    = frem_q - 11'(fn);
+          mat_rem_d = mat_rem_q - 17'(fn);
           if (fcnt_q == FarBytesW'(fn)) fv_d = 1'b0;
-          if (frem_q == 11'(fn)) begin
-            mat_rem_d = mat_rem_q - 17'(flen_q);
-            if (mat_rem_q == 17'(flen_q)) state_d = final_q ? ExDone : ExTok;
-            else state_d = ExMatch;
-          end
+          if (mat_rem_q == 17'(fn)) state_d = final_q ? ExDone : ExTok;
         end
-        far_dready_o = !fv_q || (b_free && (fcnt_q == FarBytesW'(fn)) && (frem_q != 11'(fn)));
-        far_take     = far_dvalid_i && far_dready_o;
+        far_dready_o = (ftake_q != '0) && (!fv_q || (b_free && (fcnt_q == FarBytesW'(fn))));
+        far_take = far_dvalid_i && far_dready_o;
         if (far_take) begin
-          fv_d   = 1'b1;
-          fdat_d = far_data_i;
-          fcnt_d = far_bytes_i;
+          fv_d    = 1'b1;
+          fdat_d  = far_data_i;
+          fcnt_d  = far_bytes_i;
+          ftake_d = ftake_q - 17'(far_bytes_i);
           if (far_err_i != 2'b00) begin
             fv_d = 1'b0;
-            fail_code_o = (far_err_i == amp_pkg::RespSlverr) ? amp_pkg::ErrRdSlverr :
+            fail_code_d = (far_err_i == amp_pkg::RespSlverr) ? amp_pkg::ErrRdSlverr :
                                                                amp_pkg::ErrRdDecerr;
             state_d = ExFail;
           end
@@ -488,14 +589,10 @@ module amp_zstd_exec
           state_d = ExIdle;
         end
       end
-      default:  state_d = ExIdle;
+      default: state_d = ExIdle;
     endcase
-    // Far mode ends with the block
-    if (state_d == ExIdle) far_mode_d = 1'b0;
     if (start_i) begin
       state_d   = ExTok;
-      lit_pos_d = '0;
-      out_d     = '0;
       final_d   = 1'b0;
       addr_d    = (lit_src_i == LitSrcBlk) ? lit_base_i : '0;
       seg_rem_d = lit_four_i ? lit_each_i : lit_total_i;
@@ -503,14 +600,8 @@ module amp_zstd_exec
     end
   end
 
-  // The failing check is registered in ExTok (or a far read's error in ExFarData); the failure
-  // leaves once the output stage is empty
-  always_ff @(posedge clk_i) begin
-    if (state_q == ExTok || state_q == ExFarData) fail_code_q <= fail_code_o;
-  end
-
   assign far_mode_o = far_mode_q;
-  assign far_off_o  = fa_q;
+  assign far_off_o  = fs_q;
   assign far_len_o  = 32'(flen_q);
 
   assign blk_addr_o = BlkWordW'(addr_q >> 4);
@@ -539,18 +630,21 @@ module amp_zstd_exec
 
   assign out_bytes_o = out_q;
 
-  // Not used: the FIFO's level (tok_ready_o is its room), the piece length's upper bits
+  // Not used: the FIFOs' levels (their ready is the room), the piece length's upper bits, the
+  // far beats' last flag (the executor counts the bytes of each match)
   logic unused_exec;
-  assign unused_exec = ^{fifo_level, b_len_q[16:9], far_last_i};
+  assign unused_exec = ^{fifo_level, rq_level, b_len_q[16:9], far_last_i};
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
+      rs_q       <= RsIdle;
       state_q    <= ExIdle;
       b_valid_q  <= 1'b0;
       b_fresh_q  <= 1'b0;
       far_mode_q <= 1'b0;
       fv_q       <= 1'b0;
     end else begin
+      rs_q       <= rs_d;
       state_q    <= state_d;
       far_mode_q <= far_mode_d;
       fv_q       <= fv_d;
@@ -584,28 +678,32 @@ module amp_zstd_exec
       window_q <= window_i;
       fbytes_q <= frame_bytes_i;
       room_q   <= room_i;
-      prod_q   <= produced_i;
       fok_q    <= far_ok_i;
     end
-    lit_pos_q <= lit_pos_d;
-    out_q     <= out_d;
-    final_q   <= final_d;
-    addr_q    <= addr_d;
-    seg_rem_q <= seg_rem_d;
-    seg_q     <= seg_d;
-    lit_rem_q <= lit_rem_d;
-    mat_rem_q <= mat_rem_d;
-    dist_q    <= dist_d;
-    far_q     <= far_d;
-    foff_q    <= foff_d;
-    fa_q      <= fa_d;
-    fb_q      <= fb_d;
-    flen_q    <= flen_d;
-    frem_q    <= frem_d;
-    fdat_q    <= fdat_d;
-    fcnt_q    <= fcnt_d;
-    // The wait's compare from registers: acked_i only grows during a job
-    fack_q    <= (acked_i >= fb_q);
+    // Resolve stage
+    lit_pos_q   <= lit_pos_d;
+    out_q       <= out_d;
+    pos_q       <= pos_d;
+    fs_q        <= fs_d;
+    fend_q      <= fend_d;
+    flen_q      <= flen_d;
+    fleft_q     <= fleft_d;
+    foff_q      <= foff_d;
+    // The acknowledge compare from registers: acked_i only grows during a job
+    fack_q      <= (acked_i >= fend_q);
+    // Execute stage
+    final_q     <= final_d;
+    addr_q      <= addr_d;
+    seg_rem_q   <= seg_rem_d;
+    seg_q       <= seg_d;
+    lit_rem_q   <= lit_rem_d;
+    mat_rem_q   <= mat_rem_d;
+    dist_q      <= dist_d;
+    far_q       <= far_d;
+    fail_code_q <= fail_code_d;
+    ftake_q     <= ftake_d;
+    fdat_q      <= fdat_d;
+    fcnt_q      <= fcnt_d;
     if (b_valid_q && b_fresh_q) b_hold_q <= b_word;
     if (b_valid_d) begin
       b_copy_q <= b_copy_d;
