@@ -583,13 +583,22 @@ literal-only, Huffman one- and four-stream, treeless, RLE-mode and window-edge f
 checksum, the room), all passing. The server configuration's sets were not run on this RTL:
 the server build did not finish on the shared machine in the time given, so they stand
 unverified here (the decoder is the same module in both configurations). The sets ``large``
-and ``test_top_zstd_rate`` are expected failures: their frames have matches more than 32 KiB
-back (section "Not built yet"), so the rate figure of the requirements is not measured.
+and ``test_top_zstd_rate`` were expected failures on that RTL (their frames have matches more
+than 32 KiB back, then answered ``ZSTD_HISTORY``).
 The Deflate inflate tests in bring-up (``test_top_inflate.py``, ``test_top_inflate_mem.py``,
 ``test_top_inflate_perf.py``, ``test_top_inflate_state.py``, ``-k cfg1``: 17 passed), the
 inflate lane bench ``dv/tests/unit/test_inflate_lane.py`` (6 passed) and the
 elaboration check of ``make elab`` for both configurations (Yosys, 0 problems each) were run
 on this RTL. The rest of ``make test`` and ``make coverage`` were not.
+
+On the RTL with the far reads (section "History past 32 KiB"), with the checkers bound:
+``verilator --lint-only -Wall`` and ``slang`` on both configurations and ``make elab`` pass;
+``test_top_zstd.py -k cfg1`` (7 sets) and ``-k cfg0`` (the 7 sets, ``large`` included, and
+the gather test) pass; ``test_top_inflate.py -k cfg1`` (4 of its 8 bring-up cases on the
+final requester, all 8 and ``test_top_inflate_state.py -k cfg1`` on the requester before its
+several far reads in flight) and ``dv/tests/unit/test_inflate_lane.py`` (6, on that earlier
+requester) pass. The rest of ``make test``, ``make coverage`` and ``make synth`` were not run
+on it.
 
 Synthesis of the lane with the compressed-block decoder
 -------------------------------------------------------

@@ -6,10 +6,9 @@ valid frame is checked to be the original.
 
 Every set must match the model, compressed blocks included. A build that answers UNSUPPORTED
 at a compressed block has each such answer checked in full (tc_zstd_unsupported) and the test
-then raises CompressedBlockUnsupported. This build ends a job whose match reaches back more
-than 32 KiB with ZSTD_HISTORY (doc/units/zstd_decoder.rst, "Not built yet"): the sets with
-such matches are expected failures (strict), and a build that decodes them passes them, which
-strict marking reports.
+then raises CompressedBlockUnsupported. Matches that reach back more than 32 KiB are read back
+from the destination (doc/units/zstd_decoder.rst, "History past 32 KiB"): the sets with such
+matches (large, rate) must match the model like the others.
 """
 
 import json
@@ -39,13 +38,6 @@ SEED_OFFSET = int(os.environ.get("AMP_SEED_OFFSET", "0"))
 
 class CompressedBlockUnsupported(AssertionError):
     """Jobs answered UNSUPPORTED at a compressed block, as this build documents (checked)."""
-
-
-HISTORY_PENDING = pytest.mark.xfail(
-    strict=True,
-    reason="matches past the lane's 32 KiB history end the job with ZSTD_HISTORY: history "
-           "read back from the destination is not built (doc/units/zstd_decoder.rst, "
-           "Not built yet)")
 
 
 def tools_dir() -> Path:
@@ -185,9 +177,8 @@ def source_set(name: str, config: int) -> tuple:
 
 SETS = ("raw_rle", "raw_rle_errors", "compressed", "compressed_errors", "large", "raw_rle_stall",
         "mixed_formats")
-# Sets whose sources reach a compressed block, and those that wait for far history.
+# Sets whose sources reach a compressed block.
 COMPRESSED = ("compressed", "compressed_errors", "large")
-PENDING = ("large",)
 # Sets run again under memory stalls: (the set whose sources they take, test parameters).
 STALLED = {"raw_rle_stall": ("raw_rle", {"latency": 150, "wr_latency": 40,
                                          "backpressure": 0.3})}
@@ -199,8 +190,7 @@ def _params():
         for name in SETS:
             if name == "large" and config == 1:
                 continue
-            marks = [HISTORY_PENDING] if name in PENDING else []
-            out.append(pytest.param(config, name, id=f"cfg{config}-{name}", marks=marks))
+            out.append(pytest.param(config, name, id=f"cfg{config}-{name}"))
     return out
 
 
@@ -244,7 +234,6 @@ def test_top_zstd(top_build, config, name):
     run_set(top_build, config, label, items, seed=seed, **params)
 
 
-@HISTORY_PENDING
 def test_top_zstd_rate(top_build):
     """Output bytes a cycle per lane with both lanes busy: two jobs at once, each zstd level 3
     (the zstandard package) of the 512 KiB text-and-binary mix, 200-cycle reads, server
