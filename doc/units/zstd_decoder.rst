@@ -411,10 +411,12 @@ block) and ``S = Q - offset`` that of its source byte; the format's checks (offs
 frame's bytes and the window) give ``dst <= dst + S`` and ``S < Q``.
 
 The executor has two stages. The resolve stage takes the sequence decoder's tokens one a
-cycle (the checks, the repeat offsets, the positions) into a four-entry FIFO of resolved
+cycle (the checks, the repeat offsets, the positions) into a 16-entry FIFO of resolved
 tokens, and issues a far match's reads; the execute stage takes the resolved tokens in order
 and pushes their commands. So the reads of later far matches are in flight while earlier
-tokens execute.
+tokens execute. The resolved FIFO is 16 entries of 69 bits (kind, far flag, 24-bit offset,
+both lengths, error code: 1,104 bits of flops); with four entries the rate test's frames,
+whose far matches are a few sequences apart, kept only one or two far reads in flight.
 
 Read-back sequence of a far match (resolve stage states ``RsFarSrc`` to ``RsFarReq``, execute
 stage state ``ExFarData``):
@@ -466,8 +468,9 @@ reads in flight each (about 28 cycles server, 55 bring-up, at 200-cycle reads), 
 the one or two cycles of a short match from the history. A block that used far reads also
 pays, once, the drain of the source chunks already requested (up to ``C * K`` bytes: 4 KiB
 server, 1 KiB bring-up, at a beat a cycle, dropped and read again) and the source's new
-latency before its next block header. The measured rate is in the README
-(``test_top_zstd_rate``).
+latency before its next block header. Measured by ``make test`` (``test_top_zstd_rate``,
+server, both lanes busy, zstd level 3 of the 512 KiB mix: 13,160 far matches a job): 0.973
+output bytes a cycle per lane, against the design aim of 4.
 
 Not built yet
 -------------
@@ -594,11 +597,13 @@ on this RTL. The rest of ``make test`` and ``make coverage`` were not.
 On the RTL with the far reads (section "History past 32 KiB"), with the checkers bound:
 ``verilator --lint-only -Wall`` and ``slang`` on both configurations and ``make elab`` pass;
 ``test_top_zstd.py -k cfg1`` (7 sets) and ``-k cfg0`` (the 7 sets, ``large`` included, and
-the gather test) pass; ``test_top_inflate.py -k cfg1`` (4 of its 8 bring-up cases on the
-final requester, all 8 and ``test_top_inflate_state.py -k cfg1`` on the requester before its
-several far reads in flight) and ``dv/tests/unit/test_inflate_lane.py`` (6, on that earlier
-requester) pass. The rest of ``make test``, ``make coverage`` and ``make synth`` were not run
-on it.
+the gather test) pass, and ``test_top_zstd_rate`` passes with 0.973 output bytes a cycle per
+lane (two 512 KiB jobs, 1,048,576 bytes in 538,783 cycles; the design aim is 4: missed, far
+matches bound it, section "History past 32 KiB"); with a 4-entry resolved FIFO it gave 0.46.
+``test_top_inflate.py -k cfg1`` (4 of its 8 bring-up cases, and the inflate lane bench
+``dv/tests/unit/test_inflate_lane.py``, 6, on the final requester; all 8 and
+``test_top_inflate_state.py -k cfg1`` on the requester before its several far reads in flight)
+pass. The rest of ``make test``, ``make coverage`` and ``make synth`` were not run on it.
 
 Synthesis of the lane with the compressed-block decoder
 -------------------------------------------------------

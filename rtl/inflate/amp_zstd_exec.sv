@@ -7,7 +7,7 @@
 //   executed: its literals as LIT commands from the block RAM (raw), the literal RAM (Huffman)
 //   or the RLE byte, then its match as COPY commands of up to 256 bytes, or, past the lane's
 //   32 KiB history, from far reads of the destination. A resolve stage (checks, repeat offsets,
-//   far reads of up to 256 bytes once acked_i covers them) runs up to four tokens ahead of the
+//   far reads of up to 256 bytes once acked_i covers them) runs up to 16 tokens ahead of the
 //   execute stage (commands; far data as LIT commands). The end token writes the last literals.
 // Latency: one cycle of checks a token, then one command a cycle (a literal chunk stays inside
 //   one 16-byte RAM word); a command leaves one cycle after its RAM read. A far piece: 4 cycles
@@ -87,6 +87,9 @@ module amp_zstd_exec
   localparam logic [16:0] CopyPiece = 17'd256;
   // A far read: at most 256 bytes, so at most 3 AXI bursts (doc/units/inflate_lane.rst)
   localparam logic [16:0] FarPiece = 17'd256;
+  // Resolved tokens ahead of the execute stage: enough to keep the requester's far reads in
+  // flight when far matches are a few tokens apart
+  localparam int unsigned RsDepth = 16;
 
   if (FarDataW != 128 && FarDataW != 256) begin : gen_check_far_w
     $fatal(1, "amp_zstd_exec: FarDataW must be 128 or 256");
@@ -131,119 +134,119 @@ module amp_zstd_exec
     ExFail
   } ex_state_e;
 
-  rs_state_e                         rs_q;
-  rs_state_e                         rs_d;
-  ex_state_e                         state_q;
-  ex_state_e                         state_d;
+  rs_state_e                                 rs_q;
+  rs_state_e                                 rs_d;
+  ex_state_e                                 state_q;
+  ex_state_e                                 state_d;
   // Token FIFO
-  logic                              fifo_valid;
-  logic                              fifo_pop;
-  seq_tok_t                          tok;
-  logic              [          2:0] fifo_level;
+  logic                                      fifo_valid;
+  logic                                      fifo_pop;
+  seq_tok_t                                  tok;
+  logic              [                  2:0] fifo_level;
   // Resolved FIFO
-  logic                              rs_push;
-  rs_ent_t                           rs_ent;
-  logic                              rs_room;
-  logic                              rq_valid;
-  logic                              rq_pop;
-  rs_ent_t                           rq;
-  logic              [          2:0] rq_level;
+  logic                                      rs_push;
+  rs_ent_t                                   rs_ent;
+  logic                                      rs_room;
+  logic                                      rq_valid;
+  logic                                      rq_pop;
+  rs_ent_t                                   rq;
+  logic              [$clog2(RsDepth+1)-1:0] rq_level;
   // Block state
-  lit_src_e                          src_q;
-  logic                              four_q;
-  logic              [ BlkByteW-1:0] total_q;
-  logic              [ BlkByteW-1:0] each_q;
-  logic              [          7:0] rle_q;
-  logic              [ BlkByteW-1:0] bmax_q;
-  logic              [         23:0] window_q;
-  logic              [         31:0] fbytes_q;
-  logic              [         31:0] room_q;
-  logic                              fok_q;
+  lit_src_e                                  src_q;
+  logic                                      four_q;
+  logic              [         BlkByteW-1:0] total_q;
+  logic              [         BlkByteW-1:0] each_q;
+  logic              [                  7:0] rle_q;
+  logic              [         BlkByteW-1:0] bmax_q;
+  logic              [                 23:0] window_q;
+  logic              [                 31:0] fbytes_q;
+  logic              [                 31:0] room_q;
+  logic                                      fok_q;
   // Resolve stage: literals and output so far, the job position after them, repeat offsets
-  logic              [ BlkByteW-1:0] lit_pos_q;
-  logic              [ BlkByteW-1:0] lit_pos_d;
-  logic              [ BlkByteW-1:0] out_q;
-  logic              [ BlkByteW-1:0] out_d;
-  logic              [         31:0] pos_q;
-  logic              [         31:0] pos_d;
-  logic              [         31:0] rep_q       [3];
-  logic              [         31:0] rep_d       [3];
-  logic                              rep_en;
+  logic              [         BlkByteW-1:0] lit_pos_q;
+  logic              [         BlkByteW-1:0] lit_pos_d;
+  logic              [         BlkByteW-1:0] out_q;
+  logic              [         BlkByteW-1:0] out_d;
+  logic              [                 31:0] pos_q;
+  logic              [                 31:0] pos_d;
+  logic              [                 31:0] rep_q       [3];
+  logic              [                 31:0] rep_d       [3];
+  logic                                      rep_en;
   // Resolve stage, far reads: next piece's source, its end and length, bytes left, offset
-  logic              [         31:0] fs_q;
-  logic              [         31:0] fs_d;
-  logic              [         31:0] fend_q;
-  logic              [         31:0] fend_d;
-  logic              [          8:0] flen_q;
-  logic              [          8:0] flen_d;
-  logic              [         16:0] fleft_q;
-  logic              [         16:0] fleft_d;
-  logic              [         23:0] foff_q;
-  logic              [         23:0] foff_d;
-  logic                              fack_q;
-  logic                              far_mode_q;
-  logic                              far_mode_d;
+  logic              [                 31:0] fs_q;
+  logic              [                 31:0] fs_d;
+  logic              [                 31:0] fend_q;
+  logic              [                 31:0] fend_d;
+  logic              [                  8:0] flen_q;
+  logic              [                  8:0] flen_d;
+  logic              [                 16:0] fleft_q;
+  logic              [                 16:0] fleft_d;
+  logic              [                 23:0] foff_q;
+  logic              [                 23:0] foff_d;
+  logic                                      fack_q;
+  logic                                      far_mode_q;
+  logic                                      far_mode_d;
   // Checks of the token at the FIFO's head
-  logic              [         31:0] offset;
-  logic                              bad_lit;
-  logic                              bad_off;
-  logic                              bad_max;
-  logic                              bad_far;
-  logic                              bad_room;
-  logic              [         31:0] room_left;
-  logic              [ BlkByteW-1:0] rest;
+  logic              [                 31:0] offset;
+  logic                                      bad_lit;
+  logic                                      bad_off;
+  logic                                      bad_max;
+  logic                                      bad_far;
+  logic                                      bad_room;
+  logic              [                 31:0] room_left;
+  logic              [         BlkByteW-1:0] rest;
   // Execute stage: the literal cursor (byte address in its RAM, bytes left in its stream,
   // stream index), the current token's work
-  logic                              final_q;
-  logic                              final_d;
-  logic              [ BlkByteW-1:0] addr_q;
-  logic              [ BlkByteW-1:0] addr_d;
-  logic              [ BlkByteW-1:0] seg_rem_q;
-  logic              [ BlkByteW-1:0] seg_rem_d;
-  logic              [          1:0] seg_q;
-  logic              [          1:0] seg_d;
-  logic              [         16:0] lit_rem_q;
-  logic              [         16:0] lit_rem_d;
-  logic              [         16:0] mat_rem_q;
-  logic              [         16:0] mat_rem_d;
-  logic              [         15:0] dist_q;
-  logic              [         15:0] dist_d;
-  logic                              far_q;
-  logic                              far_d;
-  amp_pkg::amp_err_e                 fail_code_q;
-  amp_pkg::amp_err_e                 fail_code_d;
+  logic                                      final_q;
+  logic                                      final_d;
+  logic              [         BlkByteW-1:0] addr_q;
+  logic              [         BlkByteW-1:0] addr_d;
+  logic              [         BlkByteW-1:0] seg_rem_q;
+  logic              [         BlkByteW-1:0] seg_rem_d;
+  logic              [                  1:0] seg_q;
+  logic              [                  1:0] seg_d;
+  logic              [                 16:0] lit_rem_q;
+  logic              [                 16:0] lit_rem_d;
+  logic              [                 16:0] mat_rem_q;
+  logic              [                 16:0] mat_rem_d;
+  logic              [                 15:0] dist_q;
+  logic              [                 15:0] dist_d;
+  logic                                      far_q;
+  logic                                      far_d;
+  amp_pkg::amp_err_e                         fail_code_q;
+  amp_pkg::amp_err_e                         fail_code_d;
   // Execute stage, far data: bytes still to take from the stream, the beat register
-  logic              [         16:0] ftake_q;
-  logic              [         16:0] ftake_d;
-  logic                              fv_q;
-  logic                              fv_d;
-  logic              [ FarDataW-1:0] fdat_q;
-  logic              [ FarDataW-1:0] fdat_d;
-  logic              [FarBytesW-1:0] fcnt_q;
-  logic              [FarBytesW-1:0] fcnt_d;
-  logic              [          4:0] fn;
-  logic                              far_take;
+  logic              [                 16:0] ftake_q;
+  logic              [                 16:0] ftake_d;
+  logic                                      fv_q;
+  logic                                      fv_d;
+  logic              [         FarDataW-1:0] fdat_q;
+  logic              [         FarDataW-1:0] fdat_d;
+  logic              [        FarBytesW-1:0] fcnt_q;
+  logic              [        FarBytesW-1:0] fcnt_d;
+  logic              [                  4:0] fn;
+  logic                                      far_take;
   // Literal chunk of this cycle
-  logic              [          4:0] n;
+  logic              [                  4:0] n;
   // Output stage
-  logic                              b_valid_q;
-  logic                              b_valid_d;
-  logic                              b_copy_q;
-  logic                              b_copy_d;
-  lit_src_e                          b_src_q;
-  logic              [          3:0] b_off_q;
-  logic              [          4:0] b_n_q;
-  logic              [          4:0] b_n_d;
-  logic              [         16:0] b_len_q;
-  logic              [         16:0] b_len_d;
-  logic              [         15:0] b_dist_q;
-  logic              [ BlkDataW-1:0] b_word;
-  logic              [ BlkDataW-1:0] b_hold_q;
-  logic                              b_fresh_q;
-  logic                              b_far_q;
-  logic                              b_far_d;
-  logic              [ BlkDataW-1:0] b_fdat_q;
-  logic                              b_free;
+  logic                                      b_valid_q;
+  logic                                      b_valid_d;
+  logic                                      b_copy_q;
+  logic                                      b_copy_d;
+  lit_src_e                                  b_src_q;
+  logic              [                  3:0] b_off_q;
+  logic              [                  4:0] b_n_q;
+  logic              [                  4:0] b_n_d;
+  logic              [                 16:0] b_len_q;
+  logic              [                 16:0] b_len_d;
+  logic              [                 15:0] b_dist_q;
+  logic              [         BlkDataW-1:0] b_word;
+  logic              [         BlkDataW-1:0] b_hold_q;
+  logic                                      b_fresh_q;
+  logic                                      b_far_q;
+  logic                                      b_far_d;
+  logic              [         BlkDataW-1:0] b_fdat_q;
+  logic                                      b_free;
 
   amp_fifo_sync #(
       .Width($bits(seq_tok_t)),
@@ -260,11 +263,11 @@ module amp_zstd_exec
       .level_o   (fifo_level)
   );
 
-  // Resolved tokens: the resolve stage runs up to four tokens (and a far match's reads)
+  // Resolved tokens: the resolve stage runs up to RsDepth tokens (and a far match's reads)
   // ahead of the execute stage, so far reads are in flight while earlier tokens execute
   amp_fifo_sync #(
       .Width($bits(rs_ent_t)),
-      .Depth(4)
+      .Depth(RsDepth)
   ) u_rs_fifo (
       .clk_i     (clk_i),
       .rst_ni    (rst_ni && !start_i),
