@@ -119,13 +119,36 @@ def test_top_segments_edges(top_build):
                 name="seg_edges_cfg0")
 
 
+# One-lane jobs of two segments one after the other, the second a whole segment primed from
+# the first: (bytes, the segment sizes the model gives). make test runs the second segment at
+# 64 KiB (the same two segments in a row on one lane, the second primed from the first);
+# make test-long runs the 1 MiB job of two 512 KiB segments.
+ONE_LANE_TWO_SEGMENTS = 589824, (524288, 65536)
+ONE_LANE_1M = 1048576, (524288, 524288)
+
+
+def one_lane_two_segments(top_build, case, name):
+    size, segments = case
+    sizes = tuple(s.size for s in split_segments(size, 1, 8192, ampmodel.get_config(0)))
+    if sizes != segments:
+        raise AssertionError(f"{size} bytes on one lane: segments {sizes}, not {segments}")
+    jobs = [{"input": f"mix:{size}", "lanes": 1, "prime": 8192, "fmt": "zlib"}]
+    amp_sim.run(top_build(0), "tc_cmp_jobs", "TcCmpJobs",
+                {"config": 0, "jobs": jobs, "build_limits": False}, seed=182, name=name)
+
+
 @xfail_unbuilt
 def test_top_segments_1m(top_build):
+    """A job of 576 KiB on one lane (a 512 KiB segment, then a 64 KiB one primed with 8 KiB of
+    the first, one after the other), zlib, fixed."""
+    one_lane_two_segments(top_build, ONE_LANE_TWO_SEGMENTS, "seg_576k_cfg0")
+
+
+@pytest.mark.long
+@xfail_unbuilt
+def test_top_segments_1m_long(top_build):
     """One 1 MiB job on one lane (two 512 KiB segments one after the other), zlib, fixed."""
-    jobs = [{"input": "mix:1048576", "lanes": 1, "prime": 8192, "fmt": "zlib"}]
-    amp_sim.run(top_build(0), "tc_cmp_jobs", "TcCmpJobs",
-                {"config": 0, "jobs": jobs, "build_limits": False}, seed=182,
-                name="seg_1m_cfg0")
+    one_lane_two_segments(top_build, ONE_LANE_1M, "seg_1m_cfg0")
 
 
 @xfail_unbuilt
@@ -178,8 +201,8 @@ def test_top_segments_rate_512k(top_build):
 
 # A multi-segment job with jobs behind it in dispatch order (all posted at once on one queue,
 # and on two): (name, the multi-segment job's coding, the codings of the small jobs behind it).
-# A coding with "@n" is a job of n segments (64 KiB each) behind the first, waiting for its
-# result (one multi-segment job at a time).
+# A coding with "@n" is a job of n segments (4 KiB more than the least that gives n) behind
+# the first, waiting for its result (one multi-segment job at a time).
 SEG_BEHIND = (("stored_then_all", "stored", ("stored", "fixed", "dynamic", "auto")),
               ("dynamic_then_stored", "dynamic", ("stored",)),
               ("stored_then_multi", "stored", ("fixed@2", "stored", "dynamic@2", "auto@2",
@@ -196,16 +219,23 @@ SEG_BEHIND_LANES = ((0, 2), (1, 2), (0, 4))
 @pytest.mark.parametrize("config,lanes", [pytest.param(c, n, id=f"{c}" if n == 2 else f"{c}-l{n}")
                                           for c, n in SEG_BEHIND_LANES])
 def test_top_segments_jobs_behind(top_build, config, lanes, name, first, behind, queues):
-    """A job of ``lanes`` segments of 64 KiB (prime 4K) with small jobs of the named codings
-    posted behind it at once: every job completes and every output equals the model's (the
-    scoreboards; a hang is caught by the cycle watchdog)."""
-    jobs = [{"input": f"text:{64 * lanes}K", "fmt": "zlib", "huff": first, "lanes": lanes,
+    """A job of ``lanes`` segments (prime 4K; 4 KiB more than the least that gives ``lanes``
+    segments) with small jobs of the named codings posted behind it at once: every job
+    completes and every output equals the model's (the scoreboards; a hang is caught by the
+    cycle watchdog)."""
+    first_kib = 64 * (lanes - 1) + 4
+    if _segments(config, first_kib * 1024, lanes, 4096) != lanes:
+        raise AssertionError(f"{first_kib} KiB on {lanes} lanes: not {lanes} segments")
+    jobs = [{"input": f"text:{first_kib}K", "fmt": "zlib", "huff": first, "lanes": lanes,
              "prime": 4096, "queue": 0}]
     for i, coding in enumerate(behind):
         huff, _, segs = coding.partition("@")
         segs = int(segs or 1)
-        size = 64 * segs if segs > 1 else 3 + i
+        # A job of several segments: 4 KiB more than the least that gives it ``segs``.
+        size = 64 * (segs - 1) + 4 if segs > 1 else 3 + i
         fmt = "raw" if segs == 1 else ("zlib", "gzip")[i % 2]
+        if segs > 1 and _segments(config, size * 1024, segs, 1024) != segs:
+            raise AssertionError(f"{size} KiB on {segs} lanes: not {segs} segments")
         jobs.append({"input": f"text:{size}K", "fmt": fmt, "huff": huff,
                      "level": "default", "lanes": segs, "prime": 1024 if segs > 1 else 0,
                      "queue": (i + 1) % queues})
