@@ -79,6 +79,8 @@ def test_top_segments_cases():
     for case in LANE_CASES:
         config, lanes, _ = case.values
         lane_jobs(config, lanes)
+    for case in (ONE_LANE_TWO_SEGMENTS, ONE_LANE_1M):
+        check_one_lane(case)
     for config in (0, 1):
         cfg = ampmodel.get_config(config)
         data = seg_cases.boundary_far_match(cfg)
@@ -127,18 +129,23 @@ ONE_LANE_TWO_SEGMENTS = 589824, (524288, 65536)
 ONE_LANE_1M = 1048576, (524288, 524288)
 
 
-def one_lane_two_segments(top_build, case, name):
+def check_one_lane(case):
     size, segments = case
     sizes = tuple(s.size for s in split_segments(size, 1, 8192, ampmodel.get_config(0)))
     if sizes != segments:
         raise AssertionError(f"{size} bytes on one lane: segments {sizes}, not {segments}")
+
+
+def one_lane_two_segments(top_build, case, name):
+    check_one_lane(case)
+    size = case[0]
     jobs = [{"input": f"mix:{size}", "lanes": 1, "prime": 8192, "fmt": "zlib"}]
     amp_sim.run(top_build(0), "tc_cmp_jobs", "TcCmpJobs",
                 {"config": 0, "jobs": jobs, "build_limits": False}, seed=182, name=name)
 
 
 @xfail_unbuilt
-def test_top_segments_1m(top_build):
+def test_top_segments_576k(top_build):
     """A job of 576 KiB on one lane (a 512 KiB segment, then a 64 KiB one primed with 8 KiB of
     the first, one after the other), zlib, fixed."""
     one_lane_two_segments(top_build, ONE_LANE_TWO_SEGMENTS, "seg_576k_cfg0")
@@ -146,8 +153,9 @@ def test_top_segments_1m(top_build):
 
 @pytest.mark.long
 @xfail_unbuilt
-def test_top_segments_1m_long(top_build):
-    """One 1 MiB job on one lane (two 512 KiB segments one after the other), zlib, fixed."""
+def test_top_segments_1m(top_build):
+    """One 1 MiB job on one lane (two 512 KiB segments one after the other), zlib, fixed;
+    make test-long (test_top_segments_576k runs the same sequence in make test)."""
     one_lane_two_segments(top_build, ONE_LANE_1M, "seg_1m_cfg0")
 
 
