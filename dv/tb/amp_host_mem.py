@@ -3,6 +3,7 @@
 import random
 
 import cocotb
+from cocotb.triggers import RisingEdge
 from cocotbext.axi import AxiBus, AxiReadBus
 from cocotbext.axi.axi_ram import AxiRam
 from cocotbext.axi.memory import Memory
@@ -56,6 +57,9 @@ class AmpHostMem(AxiRam):
         self.read_interleave = 0
         self.max_reads = None
         self._ar_random = None
+        self._clock = clock
+        self._pauses_by_channel = {}  # channel -> generator of its pause, one value a cycle
+        self._pause_task = None
         if read_only:
             self.write_if = None
             read_bus = AxiReadBus.from_prefix(dut, prefix)
@@ -119,9 +123,9 @@ class AmpHostMem(AxiRam):
     def _apply_ar_pause(self):
         channel = self.read_if.ar_channel
         if self.max_reads is None and self._ar_random is None:
-            channel.clear_pause_generator()
+            self._set_pauses(channel, None)
         else:
-            channel.set_pause_generator(self._ar_pauses())
+            self._set_pauses(channel, self._ar_pauses())
 
     # Back-pressure -------------------------------------------------------------------------
     def set_backpressure(self, prob: float, seed: int = None, channels=CHANNELS):
@@ -139,9 +143,42 @@ class AmpHostMem(AxiRam):
             elif name not in ports:
                 continue
             elif prob <= 0:
-                ports[name].clear_pause_generator()
+                self._set_pauses(ports[name], None)
             else:
-                ports[name].set_pause_generator(self._pauses(prob, base * 16 + index))
+                self._set_pauses(ports[name], self._pauses(prob, base * 16 + index))
+
+    def _set_pauses(self, channel, generator):
+        """Drive ``channel.pause`` from ``generator``, one value a core cycle, the first at
+        once (as cocotbext-axi's own pause generator does); None removes the pauses and leaves
+        the channel running. One task steps every channel's generator at each rising edge, in
+        the order the channels were given them: one coroutine resumption a cycle in all
+        instead of one a channel (each resumption costs simulation speed)."""
+        channel.clear_pause_generator()
+        self._pauses_by_channel.pop(channel, None)
+        if generator is None:
+            channel.pause = False
+            return
+        value = next(generator, None)
+        if value is None:
+            return
+        channel.pause = value
+        self._pauses_by_channel[channel] = generator
+        if self._pause_task is None:
+            self._pause_task = cocotb.start_soon(self._run_pauses())
+
+    async def _run_pauses(self):
+        edge = RisingEdge(self._clock)
+        try:
+            while self._pauses_by_channel:
+                await edge
+                for channel, generator in list(self._pauses_by_channel.items()):
+                    value = next(generator, None)
+                    if value is None:
+                        del self._pauses_by_channel[channel]
+                    else:
+                        channel.pause = value
+        finally:
+            self._pause_task = None
 
     @staticmethod
     def _pauses(prob: float, seed: int):
