@@ -8,7 +8,7 @@ import subprocess
 from pathlib import Path
 
 from cocotb.task import bridge, resume
-from cocotb.triggers import ClockCycles
+from amp_clocks import CoreCycles
 
 REPO = Path(__file__).resolve().parents[2]
 SW_DIR = REPO / "sw"
@@ -177,7 +177,7 @@ class AmpCDriver:
             self.faults.append(f"wait: {exc!r}")
 
     async def _cycles(self, n):
-        await ClockCycles(self.clock, n)
+        await CoreCycles(self.clock, n)
 
     # Calls (bridge thread) -----------------------------------------------------------------
     def call(self, name, *args, check=True):

@@ -7,7 +7,7 @@ from pyuvm import ConfigDB, uvm_env, uvm_sequencer
 
 import ampmodel
 from amp_axi_limits import AmpAxiLimits
-from amp_clocks import AmpClocks
+from amp_clocks import AmpClocks, CoreCycles
 from amp_cmpl_scoreboard import AmpCmplScoreboard
 from amp_data_scoreboard import AmpDataScoreboard
 from amp_driver import AmpDriver
@@ -122,8 +122,7 @@ class AmpEnv(uvm_env):
         return AmpClocks.cycle() - start
 
     def _cycles(self, n):
-        from cocotb.triggers import ClockCycles
-        return ClockCycles(self.dut.clk_i, n)
+        return CoreCycles(self.dut.clk_i, n)
 
     async def wait_jobs(self, jobs, max_cycles: int = 200000):
         exps = [j.expect for j in jobs]

@@ -4,11 +4,11 @@ import heapq
 import logging
 
 import cocotb
-from cocotb.triggers import ClockCycles, Event, First
+from cocotb.triggers import Event, First
 from cocotbext.axi.axi_ram import AxiRamRead
 from cocotbext.axi.constants import AxiBurstType
 
-from amp_clocks import AmpClocks
+from amp_clocks import AmpClocks, CoreCycles
 from amp_mem_error import RESP_OKAY
 
 
@@ -84,7 +84,7 @@ class AmpMemRead(AxiRamRead):
             due = self._pending[0][0]
             if now < due:
                 self._wake.clear()
-                await First(ClockCycles(self.clock, due - now), self._wake.wait())
+                await First(CoreCycles(self.clock, due - now), self._wake.wait())
                 continue
             if self.host.read_reorder:
                 entry = self._pick_due(now)

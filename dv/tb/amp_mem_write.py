@@ -4,12 +4,12 @@ import heapq
 import logging
 
 import cocotb
-from cocotb.triggers import ClockCycles, Event, First
+from cocotb.triggers import Event, First
 from cocotbext.axi.axi_ram import AxiRamWrite
 from cocotbext.axi.constants import AxiBurstType
 
 from amp_axi_write import AmpAxiWrite
-from amp_clocks import AmpClocks
+from amp_clocks import AmpClocks, CoreCycles
 from amp_mem_error import RESP_OKAY
 
 
@@ -103,7 +103,7 @@ class AmpMemWrite(AxiRamWrite):
             now = AmpClocks.cycle()
             if now < due:
                 self._wake.clear()
-                await First(ClockCycles(self.clock, due - now), self._wake.wait())
+                await First(CoreCycles(self.clock, due - now), self._wake.wait())
                 continue
             _, _, txn = heapq.heappop(self._pending)
             b = self.b_channel._transaction_obj()

@@ -1,9 +1,9 @@
 """Cycle watchdog: fails a test that makes no progress for N core cycles."""
 
-from cocotb.triggers import ClockCycles, Event
+from cocotb.triggers import Event
 from pyuvm import ConfigDB, uvm_component
 
-from amp_clocks import AmpClocks
+from amp_clocks import AmpClocks, CoreCycles
 
 CHECK_EVERY = 500
 
@@ -36,7 +36,7 @@ class AmpWatchdog(uvm_component):
                          f"or {self.max_cycles} cycles in all")
         clk = self.env.dut.clk_i
         while True:
-            await ClockCycles(clk, CHECK_EVERY)
+            await CoreCycles(clk, CHECK_EVERY)
             now = AmpClocks.cycle()
             count = self._count()
             if count != self._last_count:
