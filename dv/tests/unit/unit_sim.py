@@ -34,6 +34,10 @@ MACRO_MODELS_F = "dv/models/amp_macro_models.f"
 # covergroups (user coverage); no toggle coverage (the requirement is lines and branches).
 COVERAGE_ARGS = ["--coverage-line", "--coverage-user"]
 COVERAGE_MARK = "coverage.on"
+# Generated functions split at about 1,000 statements (the model is the same): gcc's time on a
+# function grows faster than its length: the inflate lane's bench (with the Zstandard block
+# decoder) compiles in about two thirds of the processor time it took unsplit.
+SPLIT_ARGS = ["--output-split-cfuncs", "1000"]
 
 
 def build_root() -> Path:
@@ -102,7 +106,8 @@ def build(bench: str, top: str, sources: list, config: int, macros=None) -> Path
             build_dir=str(out),
             parameters={"Config": config},
             build_args=["--assert", "--x-assign", "unique", "--x-initial", "unique",
-                        "-Wno-fatal", "-Wno-lint", "-Wno-style", "-Wno-MULTITOP"] + defines,
+                        "-Wno-fatal", "-Wno-lint", "-Wno-style", "-Wno-MULTITOP"]
+            + SPLIT_ARGS + defines,
             log_file=str(out / "build.log"),
         )
         if coverage_default():
