@@ -106,19 +106,44 @@ EDGE_JOBS = [
     {"input": "mix:65536", "lanes": 2, "prime": 8192, "fmt": "gzip"},
     {"input": "mix:65537", "lanes": 2, "prime": 8192, "fmt": "zlib", "huff": "dynamic"},
     {"input": "mix:131073", "lanes": 3, "prime": 1024, "fmt": "raw", "huff": "auto"},
-    {"input": "mix:524288", "lanes": 1, "prime": 32768, "fmt": "raw", "huff": "fixed"},
     {"input": "mix:524289", "lanes": 1, "prime": 32768, "fmt": "gzip", "huff": "dynamic"},
 ]
+# The one-segment side of the one-lane edge: 524288 bytes, one segment whatever the prime
+# (a job's first segment is never primed). In make test the 512 KiB one-lane job of
+# test_top_compress_rate_mix512k is that segment (prime 0: the same split, checked below);
+# make test-long also runs it with prime 32 KiB.
+EDGE_512K = {"input": "mix:524288", "lanes": 1, "prime": 32768, "fmt": "raw", "huff": "fixed"}
+
+
+def test_top_segments_edge_512k_split():
+    """By the model alone: 524288 bytes on one lane are one unprimed segment with prime 0 and
+    with prime 32 KiB (the rate test's job and EDGE_512K split alike), 524289 are two."""
+    cfg = ampmodel.get_config(0)
+    for prime in (0, EDGE_512K["prime"]):
+        segs = split_segments(524288, 1, prime, cfg)
+        if [(s.size, s.prime) for s in segs] != [(524288, 0)]:
+            raise AssertionError(f"524288 bytes, prime {prime}: segments {segs}")
+    if len(split_segments(524289, 1, EDGE_512K["prime"], cfg)) != 2:
+        raise AssertionError("524289 bytes on one lane: not two segments")
 
 
 @xfail_unbuilt
 def test_top_segments_edges(top_build):
     """Sizes at the split edges (server): 65536 and 65537 bytes on two lanes (one segment,
-    then two), 131073 on three, 524288 and 524289 on one lane (one segment, then two segments
-    one after the other, the second of one byte primed with 32 KiB)."""
+    then two), 131073 on three, 524289 on one lane (two segments one after the other, the
+    second of one byte primed with 32 KiB)."""
     params = {"config": 0, "jobs": EDGE_JOBS, "build_limits": False}
     amp_sim.run(top_build(0), "tc_cmp_jobs", "TcCmpJobs", params, seed=181,
                 name="seg_edges_cfg0")
+
+
+@pytest.mark.long
+@xfail_unbuilt
+def test_top_segments_edge_512k(top_build):
+    """524288 bytes on one lane with prime 32 KiB: one segment (make test-long)."""
+    params = {"config": 0, "jobs": [EDGE_512K], "build_limits": False}
+    amp_sim.run(top_build(0), "tc_cmp_jobs", "TcCmpJobs", params, seed=185,
+                name="seg_edge_512k_cfg0")
 
 
 # One-lane jobs of two segments one after the other, the second a whole segment primed from
