@@ -234,6 +234,9 @@ def test_top_zstd(top_build, config, name):
     run_set(top_build, config, label, items, seed=seed, **params)
 
 
+# Over 500,000 cycles (1 MiB of output at about 1 B a cycle per lane): make test-long. Far
+# matches past 32 KiB are in make test through the large set (test_top_zstd[cfg0-large]).
+@pytest.mark.long
 def test_top_zstd_rate(top_build):
     """Output bytes a cycle per lane with both lanes busy: two jobs at once, each zstd level 3
     (the zstandard package) of the 512 KiB text-and-binary mix, 200-cycle reads, server
