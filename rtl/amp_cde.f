@@ -157,6 +157,7 @@ rtl/huff/amp_huff_builder_flat.sv
 rtl/tokbuf/amp_tok_buf_flat.sv
 rtl/copy/amp_copy_engine_flat.sv
 rtl/inflate/amp_inf_lane_flat.sv
+rtl/inflate/amp_zstd_blk_flat.sv
 rtl/feed/amp_feeder_flat.sv
 rtl/feed/amp_seg_sched_flat.sv
 rtl/gather/amp_gather_flat.sv
