@@ -15,7 +15,8 @@ Description" and "Conversion from weights to Huffman prefix codes"):
 * ``amp_zstd_huf_tab``: the literals' Huffman decoding table from the list of weights.
 
 Both write their table one entry a cycle into the block decoder's table RAMs, which the block
-decoder owns (it may write each entry into several copies); neither holds a table itself.
+decoder owns (it writes the Huffman entries, four to a word, into four copies: section
+"Huffman table storage"); neither holds a table itself.
 
 Files: ``rtl/inflate/amp_zstd_pkg.sv`` (kinds, modes, entry formats),
 ``amp_zstd_fse_tab.sv`` (mode control, predefined distributions, RLE),
@@ -217,6 +218,38 @@ design harness (section "Verification status") saw exactly; no make target measu
 Storage: the weight RAM (1,024 bits; behind ``amp_ram_2p``, flops in both configurations as it
 is below the wrapper's macro threshold), the staging and word registers (16 bits each), the
 weight sum (19 bits), eleven rank pointers of 12 bits.
+
+Huffman table storage
+~~~~~~~~~~~~~~~~~~~~~
+
+The block decoder keeps four copies of the Huffman table, one per stream decoder, as each of
+the four streams reads one entry a cycle. A copy holds four entries a word (entry ``4w + l``
+in bits ``[12l+11:12l]`` of word ``w``, 512 words of 48 bits) behind ``amp_ram_2p``: the
+stream reads its own copy through the read port, and the four copies share one write port,
+so no multiplexer sits on a stream's read address. With ``AMP_ASAP7_MACROS`` a copy is four
+``fakeregfile_128x64`` (48 of 64 bits used), 16 macros for the four copies, in place of 32
+``fakeram7_64x21`` a copy (128) with one entry a word: eight times fewer macros at about 60%
+of the macro area (16 x 275 um2 against 128 x 56 um2), and a read output of four tiles in
+place of 32.
+
+The macros have no write mask, and ``amp_zstd_huf_tab`` writes one entry a cycle, not in
+address order, so ``amp_zstd_huf_pack`` (in the block decoder, between the table unit and the
+copies) merges the entries of a word before it is written: four slots, each a word index, a
+lane mask and the entries so far. An entry joins the slot of its word or takes a free one;
+each entry writes its slot's word as merged so far (unwritten lanes 0), one cycle later
+(registered write port), and a slot with all four lanes is freed. Four slots are enough: a
+symbol of weight ``w`` fills ``2**(w-1)`` consecutive entries aligned to that count (the rank
+start of weight ``w`` is ``2**max_bits`` minus the entries of weights ``w`` and above, all
+multiples of ``2**(w-1)``), so words of weights 3 and up are filled by one symbol in four
+consecutive cycles (one partial word), the weight-1 and weight-2 entries advance one rank
+pointer each (one partial word each), and the one word where the weight-1 entries end and the
+weight-2 entries start may wait for both (one more). A two-entry table (``max_bits`` 1) leaves
+its one word partial; the next build's ``start_i`` empties the slots. The table unit's
+interface, cycle bound and checker are unchanged; the last word is written in the cycle of
+``done_o``, and the first stream read follows the streams' start by at least a window load
+(two block-RAM reads). The merge was compared with the table unit's own entry writes on 1,800
+random complete weight lists (all ``max_bits`` from 1 to 11) by a harness that is not part of
+the repository.
 
 Timing and area
 ~~~~~~~~~~~~~~~

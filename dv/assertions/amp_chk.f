@@ -52,4 +52,5 @@ dv/assertions/amp_gather_chk.sv
 dv/assertions/amp_gather_bind.sv
 dv/assertions/amp_zstd_fse_tab_chk.sv
 dv/assertions/amp_zstd_huf_tab_chk.sv
+dv/assertions/amp_zstd_huf_pack_chk.sv
 dv/assertions/amp_zstd_tab_bind.sv

@@ -19,6 +19,7 @@ rtl/inflate/amp_zstd_xxh_fin.sv
 rtl/inflate/amp_zstd_xxh64.sv
 rtl/inflate/amp_zstd_fwd.sv
 rtl/inflate/amp_zstd_bwd.sv
+rtl/inflate/amp_zstd_huf_pack.sv
 rtl/inflate/amp_zstd_huf_dec.sv
 rtl/inflate/amp_zstd_wdec.sv
 rtl/inflate/amp_zstd_seq.sv

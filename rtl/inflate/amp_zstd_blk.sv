@@ -56,147 +56,150 @@ module amp_zstd_blk
   localparam int unsigned ReqFwd = Streams;
   localparam int unsigned ReqExec = Streams + 1;
 
-  logic                               srst_n;
+  logic                                 srst_n;
   // Block RAM and its port
-  logic                               copy;
-  logic                               cap_we;
-  logic              [  BlkWordW-1:0] cap_addr;
-  logic              [  BlkDataW-1:0] bram_rdata;
-  logic              [       Req-1:0] rq;
-  logic              [  BlkWordW-1:0] rq_addr        [    Req];
-  logic              [       Req-1:0] gnt;
-  logic              [       Req-1:0] rvalid;
+  logic                                 copy;
+  logic                                 cap_we;
+  logic              [    BlkWordW-1:0] cap_addr;
+  logic              [    BlkDataW-1:0] bram_rdata;
+  logic              [         Req-1:0] rq;
+  logic              [    BlkWordW-1:0] rq_addr        [    Req];
+  logic              [         Req-1:0] gnt;
+  logic              [         Req-1:0] rvalid;
   // Literal RAM
-  logic              [  BlkDataW-1:0] lram_rdata;
-  logic              [   Streams-1:0] lw_req;
-  logic              [  BlkWordW-1:0] lw_addr        [Streams];
-  logic              [  BlkDataW-1:0] lw_data        [Streams];
-  logic              [   Streams-1:0] lw_gnt;
+  logic              [    BlkDataW-1:0] lram_rdata;
+  logic              [     Streams-1:0] lw_req;
+  logic              [    BlkWordW-1:0] lw_addr        [Streams];
+  logic              [    BlkDataW-1:0] lw_data        [Streams];
+  logic              [     Streams-1:0] lw_gnt;
   // Forward window: the block walk's and the sequences walk's requests
-  logic                               fwd_seek;
-  logic              [  BlkByteW-1:0] fwd_seek_byte;
-  logic                               fwd_adv;
-  logic              [           6:0] fwd_adv_n;
-  logic                               fwd_valid;
-  logic              [          63:0] fwd_view;
-  logic              [   BlkBitW-1:0] fwd_pos;
-  logic                               bk_seek;
-  logic              [  BlkByteW-1:0] bk_seek_byte;
-  logic                               bk_adv;
-  logic                               sw_seek;
-  logic              [  BlkByteW-1:0] sw_seek_byte;
-  logic                               sw_adv;
+  logic                                 fwd_seek;
+  logic              [    BlkByteW-1:0] fwd_seek_byte;
+  logic                                 fwd_adv;
+  logic              [             6:0] fwd_adv_n;
+  logic                                 fwd_valid;
+  logic              [            63:0] fwd_view;
+  logic              [     BlkBitW-1:0] fwd_pos;
+  logic                                 bk_seek;
+  logic              [    BlkByteW-1:0] bk_seek_byte;
+  logic                                 bk_adv;
+  logic                                 sw_seek;
+  logic              [    BlkByteW-1:0] sw_seek_byte;
+  logic                                 sw_adv;
   // Backward windows
-  logic              [   Streams-1:0] bw_load;
-  logic              [  BlkByteW-1:0] bw_start       [Streams];
-  logic              [  BlkByteW-1:0] bw_end         [Streams];
-  logic              [   Streams-1:0] bk_bw_load;
-  logic              [  BlkByteW-1:0] bk_bw_start    [Streams];
-  logic              [  BlkByteW-1:0] bk_bw_end      [Streams];
-  logic                               sw_bw_load;
-  logic              [  BlkByteW-1:0] sw_bw_start;
-  logic              [  BlkByteW-1:0] sw_bw_end;
-  logic              [   Streams-1:0] bw_ready;
-  logic              [   Streams-1:0] bw_nopad;
-  logic              [   Streams-1:0] bw_valid;
-  logic              [          63:0] bw_win         [Streams];
-  logic signed       [  BwdLeftW-1:0] bw_left        [Streams];
-  logic              [   Streams-1:0] bw_take;
-  logic              [           6:0] bw_take_n      [Streams];
+  logic              [     Streams-1:0] bw_load;
+  logic              [    BlkByteW-1:0] bw_start       [Streams];
+  logic              [    BlkByteW-1:0] bw_end         [Streams];
+  logic              [     Streams-1:0] bk_bw_load;
+  logic              [    BlkByteW-1:0] bk_bw_start    [Streams];
+  logic              [    BlkByteW-1:0] bk_bw_end      [Streams];
+  logic                                 sw_bw_load;
+  logic              [    BlkByteW-1:0] sw_bw_start;
+  logic              [    BlkByteW-1:0] sw_bw_end;
+  logic              [     Streams-1:0] bw_ready;
+  logic              [     Streams-1:0] bw_nopad;
+  logic              [     Streams-1:0] bw_valid;
+  logic              [            63:0] bw_win         [Streams];
+  logic signed       [    BwdLeftW-1:0] bw_left        [Streams];
+  logic              [     Streams-1:0] bw_take;
+  logic              [             6:0] bw_take_n      [Streams];
   // Huffman stream decoders
-  logic                               hd_start;
-  logic              [   Streams-1:0] hd_take;
-  logic              [           6:0] hd_take_n      [Streams];
-  logic              [   Streams-1:0] hd_done;
-  logic              [   Streams-1:0] hd_err;
-  logic              [  BlkByteW-1:0] hd_count       [Streams];
+  logic                                 hd_start;
+  logic              [     Streams-1:0] hd_take;
+  logic              [             6:0] hd_take_n      [Streams];
+  logic              [     Streams-1:0] hd_done;
+  logic              [     Streams-1:0] hd_err;
+  logic              [    BlkByteW-1:0] hd_count       [Streams];
   // FSE table unit
-  logic                               huf_build;
-  logic              [   BlkBitW-1:0] huf_lim;
-  logic                               ft_start;
-  fse_kind_e                          ft_kind;
-  fse_mode_e                          ft_mode;
-  logic              [   FseSymW-1:0] ft_rle;
-  fse_kind_e                          ft_kind_q;
-  logic              [           5:0] ft_avail;
-  logic              [           5:0] ft_adv;
-  logic                               ft_wr;
-  logic              [  FseAddrW-1:0] ft_waddr;
-  fse_entry_t                         ft_wentry;
-  logic                               ft_done;
-  logic              [   FseLogW-1:0] ft_log;
-  logic              [           7:0] ft_bytes;
-  logic                               ft_err;
+  logic                                 huf_build;
+  logic              [     BlkBitW-1:0] huf_lim;
+  logic                                 ft_start;
+  fse_kind_e                            ft_kind;
+  fse_mode_e                            ft_mode;
+  logic              [     FseSymW-1:0] ft_rle;
+  fse_kind_e                            ft_kind_q;
+  logic              [             5:0] ft_avail;
+  logic              [             5:0] ft_adv;
+  logic                                 ft_wr;
+  logic              [    FseAddrW-1:0] ft_waddr;
+  fse_entry_t                           ft_wentry;
+  logic                                 ft_done;
+  logic              [     FseLogW-1:0] ft_log;
+  logic              [             7:0] ft_bytes;
+  logic                                 ft_err;
   // Huffman table unit
-  logic                               ht_start;
-  logic                               ht_w_valid;
-  logic                               ht_w_ready;
-  logic              [HufWeightW-1:0] ht_w;
-  logic                               ht_w_last;
-  logic                               ht_wr;
-  logic              [  HufAddrW-1:0] ht_waddr;
-  huf_entry_t                         ht_wentry;
-  logic                               ht_done;
-  logic              [           3:0] ht_maxb;
-  logic                               ht_err;
-  logic              [           3:0] maxb;
-  logic                               dw_valid;
-  logic                               dw_last;
-  logic              [HufWeightW-1:0] dw_w;
+  logic                                 ht_start;
+  logic                                 ht_w_valid;
+  logic                                 ht_w_ready;
+  logic              [  HufWeightW-1:0] ht_w;
+  logic                                 ht_w_last;
+  logic                                 ht_wr;
+  logic              [    HufAddrW-1:0] ht_waddr;
+  huf_entry_t                           ht_wentry;
+  logic                                 hw_wr;
+  logic              [HufWordAddrW-1:0] hw_waddr;
+  logic              [    HufWordW-1:0] hw_wword;
+  logic                                 ht_done;
+  logic              [             3:0] ht_maxb;
+  logic                                 ht_err;
+  logic              [             3:0] maxb;
+  logic                                 dw_valid;
+  logic                                 dw_last;
+  logic              [  HufWeightW-1:0] dw_w;
   // Weights decoder
-  logic                               wd_start;
-  logic                               wd_take;
-  logic              [           6:0] wd_take_n;
-  logic                               wd_w_valid;
-  logic              [HufWeightW-1:0] wd_w;
-  logic                               wd_w_last;
-  logic                               wd_done;
-  logic                               wd_err;
-  logic                               in_wdec;
+  logic                                 wd_start;
+  logic                                 wd_take;
+  logic              [             6:0] wd_take_n;
+  logic                                 wd_w_valid;
+  logic              [  HufWeightW-1:0] wd_w;
+  logic                                 wd_w_last;
+  logic                                 wd_done;
+  logic                                 wd_err;
+  logic                                 in_wdec;
   // Block parameters and literals section
-  logic              [  BlkByteW-1:0] bsz;
-  logic              [  BlkByteW-1:0] bmax;
-  logic              [          23:0] window;
-  logic              [          31:0] fbytes;
-  logic              [          31:0] room;
-  lit_src_e                           lsrc;
-  logic                               four;
-  logic              [  BlkByteW-1:0] regen;
-  logic              [  BlkByteW-1:0] lbase;
-  logic              [           7:0] rle;
+  logic              [    BlkByteW-1:0] bsz;
+  logic              [    BlkByteW-1:0] bmax;
+  logic              [            23:0] window;
+  logic              [            31:0] fbytes;
+  logic              [            31:0] room;
+  lit_src_e                             lsrc;
+  logic                                 four;
+  logic              [    BlkByteW-1:0] regen;
+  logic              [    BlkByteW-1:0] lbase;
+  logic              [             7:0] rle;
   // Sequences walk
-  logic                               sw_start;
-  logic              [   BlkPosW-1:0] sw_pos;
-  logic                               sw_busy;
-  logic                               sw_done;
-  logic                               sw_fail;
-  amp_pkg::amp_err_e                  sw_fail_code;
-  logic              [   BlkPosW-1:0] sw_fail_at;
-  logic                               sw_fail_hdr;
-  logic              [          16:0] nseq;
-  logic              [   FseLogW-1:0] seq_log        [      3];
-  logic                               in_seq;
+  logic                                 sw_start;
+  logic              [     BlkPosW-1:0] sw_pos;
+  logic                                 sw_busy;
+  logic                                 sw_done;
+  logic                                 sw_fail;
+  amp_pkg::amp_err_e                    sw_fail_code;
+  logic              [     BlkPosW-1:0] sw_fail_at;
+  logic                                 sw_fail_hdr;
+  logic              [            16:0] nseq;
+  logic              [     FseLogW-1:0] seq_log        [      3];
+  logic                                 in_seq;
   // Sequences and execution
-  logic                               sq_start;
-  logic                               sq_take;
-  logic              [           6:0] sq_take_n;
-  logic                               sq_tok_valid;
-  logic                               sq_tok_ready;
-  seq_tok_t                           sq_tok;
-  logic                               sq_busy;
-  logic                               ex_start;
-  logic                               ex_end_tok;
-  logic                               ex_tok_valid;
-  logic                               ex_tok_ready;
-  seq_tok_t                           ex_tok;
-  logic                               ex_blk_req;
-  logic              [  BlkWordW-1:0] ex_blk_addr;
-  logic                               ex_lit_req;
-  logic              [  BlkWordW-1:0] ex_lit_addr;
-  logic                               ex_done;
-  logic                               ex_fail;
-  amp_pkg::amp_err_e                  ex_fail_code;
-  logic                               ex_fail_stream;
+  logic                                 sq_start;
+  logic                                 sq_take;
+  logic              [             6:0] sq_take_n;
+  logic                                 sq_tok_valid;
+  logic                                 sq_tok_ready;
+  seq_tok_t                             sq_tok;
+  logic                                 sq_busy;
+  logic                                 ex_start;
+  logic                                 ex_end_tok;
+  logic                                 ex_tok_valid;
+  logic                                 ex_tok_ready;
+  seq_tok_t                             ex_tok;
+  logic                                 ex_blk_req;
+  logic              [    BlkWordW-1:0] ex_blk_addr;
+  logic                                 ex_lit_req;
+  logic              [    BlkWordW-1:0] ex_lit_addr;
+  logic                                 ex_done;
+  logic                                 ex_fail;
+  amp_pkg::amp_err_e                    ex_fail_code;
+  logic                                 ex_fail_stream;
 
   // Sub-units restart at each job
   assign srst_n = rst_ni && !clear_i;
@@ -412,9 +415,9 @@ module amp_zstd_blk
     amp_zstd_huf_dec u_huf_dec (
         .clk_i      (clk_i),
         .rst_ni     (srst_n),
-        .tab_we_i   (ht_wr),
-        .tab_addr_i (ht_waddr),
-        .tab_entry_i(ht_wentry),
+        .tab_we_i   (hw_wr),
+        .tab_addr_i (hw_waddr),
+        .tab_word_i (hw_wword),
         .max_bits_i (maxb),
         .start_i    (hd_start && (s == 0 || four)),
         .count_i    (hd_count[s]),
@@ -486,6 +489,19 @@ module amp_zstd_blk
       .done_o    (ht_done),
       .max_bits_o(ht_maxb),
       .err_o     (ht_err)
+  );
+
+  // The table's entries packed four a word for the stream decoders' copies
+  amp_zstd_huf_pack u_huf_pack (
+      .clk_i     (clk_i),
+      .rst_ni    (srst_n),
+      .clear_i   (ht_start),
+      .in_valid_i(ht_wr),
+      .in_addr_i (ht_waddr),
+      .in_entry_i(ht_wentry),
+      .wr_valid_o(hw_wr),
+      .wr_addr_o (hw_waddr),
+      .wr_word_o (hw_wword)
   );
 
   always_comb begin

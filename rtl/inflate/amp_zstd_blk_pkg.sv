@@ -21,6 +21,13 @@ package amp_zstd_blk_pkg;
   // Literal RAM: a stream of a four-stream section starts at word 2048 * stream
   localparam int unsigned LitStreamWordW = 11;
 
+  // Huffman table copies: four entries (amp_zstd_pkg::huf_entry_t) a word, entry 4 * word +
+  // lane in lane order, 512 words for the 2**HufAddrW entries
+  localparam int unsigned HufWordLanes = 4;
+  localparam int unsigned HufLaneW = 2;
+  localparam int unsigned HufWordW = HufWordLanes * $bits(amp_zstd_pkg::huf_entry_t);
+  localparam int unsigned HufWordAddrW = amp_zstd_pkg::HufAddrW - HufLaneW;
+
   // Sequence token kinds
   typedef enum logic [1:0] {
     TokSeq,  // one sequence

@@ -8,7 +8,8 @@
 //   after the count.
 // Latency: one literal a cycle (each entry's cycle reads the next entry at the window after
 //   its code), two more cycles per word of 16 literals written.
-// Handshakes: tab_we_i writes the table (between streams). start_i (one cycle) begins a stream
+// Handshakes: tab_we_i writes a table word (between streams; the copy's read port is separate,
+//   amp_ram_2p, so nothing on the read address is shared). start_i (one cycle) begins a stream
 //   (its window loaded in the same cycle); done_o or err_o is held from the stream's end to
 //   the next start_i. wr_req_o with wr_addr_o/wr_data_o is held until wr_gnt_i.
 module amp_zstd_huf_dec
@@ -16,33 +17,33 @@ module amp_zstd_huf_dec
   import amp_zstd_blk_pkg::*;
 (
     // Clock and synchronous active-low reset
-    input  logic                       clk_i,
-    input  logic                       rst_ni,
-    // Decoding table writes (amp_zstd_huf_tab) and its code length
-    input  logic                       tab_we_i,
-    input  logic        [HufAddrW-1:0] tab_addr_i,
-    input  huf_entry_t                 tab_entry_i,
-    input  logic        [         3:0] max_bits_i,
+    input  logic                           clk_i,
+    input  logic                           rst_ni,
+    // Decoding table word writes (amp_zstd_huf_pack) and the table's code length
+    input  logic                           tab_we_i,
+    input  logic        [HufWordAddrW-1:0] tab_addr_i,
+    input  logic        [    HufWordW-1:0] tab_word_i,
+    input  logic        [             3:0] max_bits_i,
     // Stream start
-    input  logic                       start_i,
-    input  logic        [BlkByteW-1:0] count_i,
-    input  logic        [BlkWordW-1:0] base_word_i,
+    input  logic                           start_i,
+    input  logic        [    BlkByteW-1:0] count_i,
+    input  logic        [    BlkWordW-1:0] base_word_i,
     // Backward window
-    input  logic                       bwd_ready_i,
-    input  logic                       bwd_nopad_i,
-    input  logic                       win_valid_i,
-    input  logic        [        63:0] win_i,
-    input  logic signed [BwdLeftW-1:0] left_i,
-    output logic                       take_o,
-    output logic        [         6:0] take_n_o,
+    input  logic                           bwd_ready_i,
+    input  logic                           bwd_nopad_i,
+    input  logic                           win_valid_i,
+    input  logic        [            63:0] win_i,
+    input  logic signed [    BwdLeftW-1:0] left_i,
+    output logic                           take_o,
+    output logic        [             6:0] take_n_o,
     // Literal RAM words
-    output logic                       wr_req_o,
-    output logic        [BlkWordW-1:0] wr_addr_o,
-    output logic        [BlkDataW-1:0] wr_data_o,
-    input  logic                       wr_gnt_i,
+    output logic                           wr_req_o,
+    output logic        [    BlkWordW-1:0] wr_addr_o,
+    output logic        [    BlkDataW-1:0] wr_data_o,
+    input  logic                           wr_gnt_i,
     // Result
-    output logic                       done_o,
-    output logic                       err_o
+    output logic                           done_o,
+    output logic                           err_o
 );
 
   typedef enum logic [2:0] {
@@ -68,33 +69,47 @@ module amp_zstd_huf_dec
   logic                      acc_en;
   logic                      tab_rd;
   logic       [HufAddrW-1:0] tab_idx;
-  logic       [        11:0] tab_rdata;
+  logic       [HufWordW-1:0] tab_rword;
+  logic       [HufLaneW-1:0] lane_q;
   huf_entry_t                entry;
 
   // Table index: the top max_bits of the window (0 once the stream has no bit left: the
-  // window is 0 there), or, in the cycle a code is taken, of the window after that code
+  // window is 0 there), or, in the cycle a code is taken, of the window after that code. The
+  // index after a code of each possible length is formed from the window alone, beside the
+  // table read; the entry's length then only selects among them (the loop from the table's
+  // output to its read address is one multiplexer).
+  logic       [HufAddrW-1:0] idx_after [1 << $bits(entry.nb_bits)];
+
   always_comb begin
-    logic [HufMaxBits-1:0] win_next;
-    win_next = HufMaxBits'((win_i << entry.nb_bits) >> (64 - HufMaxBits));
-    tab_idx  = HufAddrW'(win_i[63-:HufMaxBits] >> (4'(HufMaxBits) - max_bits_i));
-    if (state_q == HdUse) begin
-      tab_idx = HufAddrW'(win_next >> (4'(HufMaxBits) - max_bits_i));
+    for (int n = 0; n < (1 << $bits(entry.nb_bits)); n++) begin
+      logic [HufMaxBits-1:0] top;
+      top          = HufMaxBits'((win_i << n) >> (64 - HufMaxBits));
+      idx_after[n] = HufAddrW'(top >> (4'(HufMaxBits) - max_bits_i));
     end
+    tab_idx = idx_after[0];
+    if (state_q == HdUse) tab_idx = idx_after[entry.nb_bits];
   end
 
-  amp_ram_1p #(
-      .Words(1 << HufAddrW),
-      .DataW($bits(huf_entry_t))
+  // The stream's table copy: four entries a word; the lane of the read is kept for the
+  // output select
+  amp_ram_2p #(
+      .Words(1 << HufWordAddrW),
+      .DataW(HufWordW)
   ) u_tab (
-      .clk_i  (clk_i),
-      .req_i  (tab_we_i || tab_rd),
-      .we_i   (tab_we_i),
-      .addr_i (tab_we_i ? tab_addr_i : tab_idx),
-      .wdata_i(tab_entry_i),
-      .rdata_o(tab_rdata)
+      .clk_i    (clk_i),
+      .rd_en_i  (tab_rd),
+      .rd_addr_i(tab_idx[HufAddrW-1:HufLaneW]),
+      .rd_data_o(tab_rword),
+      .wr_en_i  (tab_we_i),
+      .wr_addr_i(tab_addr_i),
+      .wr_data_i(tab_word_i)
   );
 
-  assign entry = huf_entry_t'(tab_rdata);
+  always_ff @(posedge clk_i) begin
+    if (tab_rd) lane_q <= tab_idx[HufLaneW-1:0];
+  end
+
+  assign entry = huf_entry_t'(tab_rword[$bits(huf_entry_t)*lane_q+:$bits(huf_entry_t)]);
 
   always_comb begin
     state_d  = state_q;
@@ -128,11 +143,13 @@ module amp_zstd_huf_dec
       // Its entry: the code's bits taken, the literal packed
       // The next literal's table read from the window after this code, so one literal a
       // cycle while the window is valid and the word has room
+      // The window advances by the code before the check that enough bits were left (the
+      // take does not wait for the compare); a failing stream ends there (HdErr)
       HdUse: begin
+        if (win_valid_i) take_o = 1'b1;
         if ($signed(BwdLeftW'(entry.nb_bits)) > left_i) begin
           state_d = HdErr;
         end else if (win_valid_i) begin
-          take_o = 1'b1;
           acc_en = 1'b1;
           fill_d = fill_q + 5'd1;
           cnt_d  = cnt_q - BlkByteW'(1);
