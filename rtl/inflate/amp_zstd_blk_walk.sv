@@ -14,7 +14,7 @@
 //   frame_start_i at each frame header. adv_o advances the bit buffer during the copy-in.
 //   seq_start_o (one cycle) starts the sequences walk at seq_pos_o; its seq_done_i or
 //   seq_fail_i ends the block. done_o or fail_o (fail_code_o, fail_off_o: a bit offset in the
-//   source) is one cycle.
+//   source) is one cycle; fail_o comes the cycle after the failing check (registered).
 module amp_zstd_blk_walk
   import amp_zstd_pkg::*;
   import amp_zstd_blk_pkg::*;
@@ -500,15 +500,40 @@ module amp_zstd_blk_walk
     end
   end
 
-  assign fail_o      = fail;
-  assign fail_code_o = fcode;
+  // The failure is registered with the operands of its offset (the walk is idle from the
+  // cycle after), so the offset's add starts from registers: fail_o is one cycle after the
+  // failing check
+  logic                         fail_q;
+  amp_pkg::amp_err_e            fcode_q;
+  logic              [     1:0] fat_kind_q;
+  logic              [    31:0] fat_base_q;
+  logic              [PosW-1:0] fat_q;
+  logic              [     7:0] fat_nb_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) fail_q <= 1'b0;
+    else fail_q <= fail;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (fail) begin
+      fcode_q    <= fcode;
+      fat_kind_q <= {fat_src_end, fat_hdr};
+      fat_base_q <= fat_src_end ? abs_i : hdr_abs_q;
+      fat_q      <= fat;
+      fat_nb_q   <= nb_i;
+    end
+  end
+
+  assign fail_o      = fail_q;
+  assign fail_code_o = fcode_q;
   always_comb begin
-    if (fat_src_end) begin
-      fail_off_o = abs_i + {21'b0, nb_i, 3'b000};
-    end else if (fat_hdr) begin
-      fail_off_o = hdr_abs_q;
+    if (fat_kind_q[1]) begin
+      fail_off_o = fat_base_q + {21'b0, fat_nb_q, 3'b000};
+    end else if (fat_kind_q[0]) begin
+      fail_off_o = fat_base_q;
     end else begin
-      fail_off_o = hdr_abs_q + 32'd24 + {9'b0, fat, 3'b000};
+      fail_off_o = fat_base_q + 32'd24 + {9'b0, fat_q, 3'b000};
     end
   end
 

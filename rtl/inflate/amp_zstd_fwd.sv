@@ -56,9 +56,25 @@ module amp_zstd_fwd
   assign view_o  = 64'({w1_q, w0_q} >> pos_q[6:0]);
   assign pos_o   = pos_q;
 
-  // One request at a time: the word of the position first, then the next
+  // The advance: an add within the word (adv_n_i <= 64 < 128), its carry into the word
+  // index selecting the index or the index plus 1 (formed from the register), so the advance
+  // waits on an 8-bit add, not on the position's full width
+  logic [        7:0] adv_low;
+  logic               adv_carry;
+  logic [BlkBitW-1:0] adv_pos;
+  logic [BlkBitW-8:0] pos_word_next;
+
+  assign pos_word_next = pos_q[BlkBitW-1:7] + (BlkBitW - 7)'(1);
+  assign adv_low       = {1'b0, pos_q[6:0]} + {1'b0, adv_n_i};
+  assign adv_carry     = adv_low[7];
+  assign adv_pos       = {adv_carry ? pos_word_next : pos_q[BlkBitW-1:7], adv_low[6:0]};
+
+  // One request at a time: the word of the position first, then the next. The request is
+  // made from registers only (not held back by a seek in the same cycle, which would put the
+  // walks' logic before the block RAM's arbiter); a word granted in the cycle of a seek is
+  // for the old position and is dropped like one outstanding at the seek.
   always_comb begin
-    ram_req_o  = !busy_q && (!ok0_q || !ok1_q) && !seek_i;
+    ram_req_o  = !busy_q && (!ok0_q || !ok1_q);
     ram_addr_o = ok0_q ? w0_idx + BlkWordW'(1) : w0_idx;
   end
 
@@ -82,8 +98,8 @@ module amp_zstd_fwd
       end
     end
     if (adv_i) begin
-      pos_d = pos_q + BlkBitW'(adv_n_i);
-      if ((pos_d >> 7) != (pos_q >> 7)) begin
+      pos_d = adv_pos;
+      if (adv_carry) begin
         shift = 1'b1;
         ok1_d = 1'b0;
       end
@@ -107,7 +123,7 @@ module amp_zstd_fwd
       ok0_q  <= ok0_d;
       ok1_q  <= ok1_d;
       busy_q <= busy_d;
-      drop_q <= seek_i && busy_q;
+      drop_q <= seek_i && (busy_q || (ram_req_o && ram_gnt_i));
       if (ram_req_o && ram_gnt_i) tgt_q <= ok0_q;
     end
   end

@@ -139,45 +139,88 @@ module amp_zstd_seq
     i_ml   = FseAddrW'(w >> (7'd64 - 7'(ml_log_i)));
   end
 
-  // Extra bits: offset (of_code bits), match length, literal length, in that order
+  // Extra bits: offset (of_code bits), match length, literal length, in that order; each
+  // field taken from the window by one shift (its offset in the window added first)
   always_comb begin
-    logic [63:0] w;
+    logic [6:0] ml_off;
+    logic [6:0] ll_off;
     of_code = of_e.sym[4:0];
     ml_nb   = ml_bits(ml_e.sym);
     ll_nb   = ll_bits(ll_e.sym);
-    extra_n = 7'(of_code) + 7'(ml_nb) + 7'(ll_nb);
+    ml_off  = 7'(of_code);
+    ll_off  = 7'(of_code) + 7'(ml_nb);
+    extra_n = ll_off + 7'(ll_nb);
     x_of    = 32'(win_i >> (7'd64 - 7'(of_code)));
-    w       = win_i << of_code;
-    x_ml    = 17'(w >> (7'd64 - 7'(ml_nb)));
-    w       = w << ml_nb;
-    x_ll    = 17'(w >> (7'd64 - 7'(ll_nb)));
+    x_ml    = 17'((win_i << ml_off) >> (7'd64 - 7'(ml_nb)));
+    x_ll    = 17'((win_i << ll_off) >> (7'd64 - 7'(ll_nb)));
   end
 
-  // State updates: literal length, match length, offset
-  always_comb begin
-    logic [63:0] w;
-    upd_n = 6'(ll_e.nb_bits) + 6'(ml_e.nb_bits) + 6'(of_e.nb_bits);
-    u_ll  = FseAddrW'(win_i >> (7'd64 - 7'(ll_e.nb_bits)));
-    w     = win_i << ll_e.nb_bits;
-    u_ml  = FseAddrW'(w >> (7'd64 - 7'(ml_e.nb_bits)));
-    w     = w << ml_e.nb_bits;
-    u_of  = FseAddrW'(w >> (7'd64 - 7'(of_e.nb_bits)));
+  // State updates (literal length, match length, offset): the entries' fields, registered
+  // while the extra bits are read, so the update cycle starts from registers: each state's
+  // bits are the window shifted right by (64 - the bits before and of the field), masked
+  logic [         6:0] up_sh_ll_q;
+  logic [         6:0] up_sh_ml_q;
+  logic [         6:0] up_sh_of_q;
+  logic [FseAddrW-1:0] up_mask_ll_q;
+  logic [FseAddrW-1:0] up_mask_ml_q;
+  logic [FseAddrW-1:0] up_mask_of_q;
+  logic [FseAddrW-1:0] up_base_ll_q;
+  logic [FseAddrW-1:0] up_base_ml_q;
+  logic [FseAddrW-1:0] up_base_of_q;
+  logic [         5:0] up_n_q;
+
+  always_ff @(posedge clk_i) begin
+    if (state_q == SqExtra) begin
+      up_sh_ll_q   <= 7'd64 - 7'(ll_e.nb_bits);
+      up_sh_ml_q   <= 7'd64 - 7'(ll_e.nb_bits) - 7'(ml_e.nb_bits);
+      up_sh_of_q   <= 7'd64 - 7'(ll_e.nb_bits) - 7'(ml_e.nb_bits) - 7'(of_e.nb_bits);
+      up_mask_ll_q <= ~(FseAddrW'('1) << ll_e.nb_bits);
+      up_mask_ml_q <= ~(FseAddrW'('1) << ml_e.nb_bits);
+      up_mask_of_q <= ~(FseAddrW'('1) << of_e.nb_bits);
+      up_base_ll_q <= ll_e.base;
+      up_base_ml_q <= ml_e.base;
+      up_base_of_q <= of_e.base;
+      up_n_q       <= 6'(ll_e.nb_bits) + 6'(ml_e.nb_bits) + 6'(of_e.nb_bits);
+    end
   end
 
   always_comb begin
-    state_d            = state_q;
-    cnt_d              = cnt_q;
-    rd                 = 1'b0;
-    ll_st              = i_ll;
-    of_st              = i_of;
-    ml_st              = i_ml;
-    take_o             = 1'b0;
-    take_n_o           = 7'(init_n);
-    tok_valid_o        = 1'b0;
-    tok_o.kind         = TokSeq;
-    tok_o.offset_value = (32'd1 << of_code) + 32'(x_of);
-    tok_o.match_len    = ml_base(ml_e.sym) + 17'(x_ml);
-    tok_o.lit_len      = ll_base(ll_e.sym) + 17'(x_ll);
+    upd_n = up_n_q;
+    u_ll  = FseAddrW'(win_i >> up_sh_ll_q) & up_mask_ll_q;
+    u_ml  = FseAddrW'(win_i >> up_sh_ml_q) & up_mask_ml_q;
+    u_of  = FseAddrW'(win_i >> up_sh_of_q) & up_mask_of_q;
+  end
+
+  // Token register: a sequence's fields as read (codes and extra bits), the baseline adds
+  // after the register; the end and error tokens follow the sequences through it
+  logic                    out_v_q;
+  tok_kind_e               out_kind_q;
+  logic      [        4:0] out_of_code_q;
+  logic      [       31:0] out_x_of_q;
+  logic      [FseSymW-1:0] out_ml_sym_q;
+  logic      [       16:0] out_x_ml_q;
+  logic      [FseSymW-1:0] out_ll_sym_q;
+  logic      [       16:0] out_x_ll_q;
+  logic                    out_free;
+  logic                    out_load;
+  tok_kind_e               out_kind_d;
+
+  assign out_free = !out_v_q || tok_ready_i;
+
+  // The window is advanced whenever it is valid in a reading state, before the check that
+  // enough bits are left (the take does not wait for the compare): a failing read leaves the
+  // window past its start, and the stream ends there (SqFail) without another read.
+  always_comb begin
+    state_d    = state_q;
+    cnt_d      = cnt_q;
+    rd         = 1'b0;
+    ll_st      = i_ll;
+    of_st      = i_of;
+    ml_st      = i_ml;
+    take_o     = 1'b0;
+    take_n_o   = 7'(init_n);
+    out_load   = 1'b0;
+    out_kind_d = TokSeq;
     unique case (state_q)
       SqIdle:  ;
       SqWait: begin
@@ -190,40 +233,40 @@ module amp_zstd_seq
       // The initial states, and their entries read
       SqInit: begin
         if (win_valid_i) begin
+          take_o = 1'b1;
           if ($signed(BwdLeftW'(init_n)) > left_i) begin
             state_d = SqFail;
           end else begin
-            take_o  = 1'b1;
             rd      = 1'b1;
             state_d = SqExtra;
           end
         end
       end
-      // A sequence: the extra bits on the entries' baselines
+      // A sequence: the extra bits into the token register
       SqExtra: begin
-        if (win_valid_i && tok_ready_i) begin
+        take_n_o = extra_n;
+        if (win_valid_i && out_free) begin
+          take_o = 1'b1;
           if ($signed(BwdLeftW'(extra_n)) > left_i) begin
             state_d = SqFail;
           end else begin
-            tok_valid_o = 1'b1;
-            take_o      = 1'b1;
-            take_n_o    = extra_n;
-            cnt_d       = cnt_q - 17'd1;
-            state_d     = (cnt_q == 17'd1) ? SqEnd : SqUpd;
+            out_load = 1'b1;
+            cnt_d    = cnt_q - 17'd1;
+            state_d  = (cnt_q == 17'd1) ? SqEnd : SqUpd;
           end
         end
       end
       // The state updates, and the next entries read
       SqUpd: begin
-        ll_st    = ll_e.base + u_ll;
-        ml_st    = ml_e.base + u_ml;
-        of_st    = OfAddrW'(of_e.base + u_of);
+        ll_st    = up_base_ll_q + u_ll;
+        ml_st    = up_base_ml_q + u_ml;
+        of_st    = OfAddrW'(up_base_of_q + u_of);
         take_n_o = 7'(upd_n);
         if (win_valid_i) begin
+          take_o = 1'b1;
           if ($signed(BwdLeftW'(upd_n)) > left_i) begin
             state_d = SqFail;
           end else begin
-            take_o  = 1'b1;
             rd      = 1'b1;
             state_d = SqExtra;
           end
@@ -231,18 +274,18 @@ module amp_zstd_seq
       end
       // After the last sequence no bit may be left
       SqEnd: begin
-        tok_o.kind = (left_i == '0) ? TokEnd : TokErr;
-        if (tok_ready_i) begin
-          tok_valid_o = 1'b1;
-          state_d     = SqIdle;
+        if (out_free) begin
+          out_load   = 1'b1;
+          out_kind_d = (left_i == '0) ? TokEnd : TokErr;
+          state_d    = SqIdle;
         end
       end
       // The stream failed: the error token after the sequences before it
       SqFail: begin
-        tok_o.kind = TokErr;
-        if (tok_ready_i) begin
-          tok_valid_o = 1'b1;
-          state_d     = SqIdle;
+        if (out_free) begin
+          out_load   = 1'b1;
+          out_kind_d = TokErr;
+          state_d    = SqIdle;
         end
       end
       default: state_d = SqIdle;
@@ -253,18 +296,42 @@ module amp_zstd_seq
     end
   end
 
-  assign busy_o = (state_q != SqIdle);
-
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       state_q <= SqIdle;
+      out_v_q <= 1'b0;
     end else begin
       state_q <= state_d;
+      if (out_load) out_v_q <= 1'b1;
+      else if (tok_ready_i) out_v_q <= 1'b0;
     end
   end
 
   always_ff @(posedge clk_i) begin
     cnt_q <= cnt_d;
   end
+
+  always_ff @(posedge clk_i) begin
+    if (out_load) begin
+      out_kind_q    <= out_kind_d;
+      out_of_code_q <= of_code;
+      out_x_of_q    <= x_of;
+      out_ml_sym_q  <= ml_e.sym;
+      out_x_ml_q    <= x_ml;
+      out_ll_sym_q  <= ll_e.sym;
+      out_x_ll_q    <= x_ll;
+    end
+  end
+
+  // The token: the offset's extra bits are below its leading 1, so the offset value is an OR
+  always_comb begin
+    tok_valid_o        = out_v_q;
+    tok_o.kind         = out_kind_q;
+    tok_o.offset_value = (32'd1 << out_of_code_q) | out_x_of_q;
+    tok_o.match_len    = ml_base(out_ml_sym_q) + out_x_ml_q;
+    tok_o.lit_len      = ll_base(out_ll_sym_q) + out_x_ll_q;
+  end
+
+  assign busy_o = (state_q != SqIdle) || out_v_q;
 
 endmodule
