@@ -266,8 +266,10 @@ RAM macros of that run by type: 723 ``fakeregfile_128x64``, 64 ``fakeram7_256x25
 ``fakeregfile_32x46``, 16 ``fakeram7_256x32``, 10 ``fakeregfile_64x64`` (861; design aim 800).
 This release adds, counted from the RAM wrapper's shape rule and not from a synthesis report:
 the output holds (16 ``fakeram7_256x256`` a compression lane in the server configuration, 64 in
-all) and the Zstandard block decoder (180 macros an inflate lane, 128 of them ``fakeram7_64x21``
-for the four Huffman table copies). The bring-up configuration has not been synthesized as a
+all) and the Zstandard block decoder (68 macros an inflate lane, from the lane's synthesis:
+32 ``fakeram7_2048x39`` for its block and literal RAMs, 16 ``fakeregfile_128x64`` for the four
+Huffman table copies, 20 ``fakeram7_64x21`` for the sequence tables;
+``doc/units/zstd_decoder.rst``). The bring-up configuration has not been synthesized as a
 whole on this release's RTL; its units' figures from ``make synth SYNTH_TOP=<unit> CONFIG=1``
 are in the unit pages (for example the match lane 41,085 cells, the queue manager 56,694, the
 Huffman table builder 89,243, the segment scheduler 21,581, the debug unit 34,100, the gather

@@ -552,6 +552,13 @@ top's -772.3 ps through the decode loop into the wrap count. Also run on this RT
 unit tests (``test_inflate_lane``, ``test_inflate_fill``, both configurations), make lint and
 make elab, and the whole make test.
 
+After the Zstandard block decoder's timing and storage changes (``doc/units/zstd_decoder.rst``,
+"Synthesis of the lane with the compressed-block decoder"), the same target gives the server
+lane 374,432 cells, 28,774 flops and 118 macros, worst setup slack +99.4 ps and total 0.0 ps;
+its worst path is the bit buffer's position to its level; the bring-up lane 367,995 cells,
+27,711 flops, 112 macros, worst +62.7 ps (the abort input into the restore counters), total
+0.0 ps.
+
 Cycle cost: none in the decode loop (one literal/length symbol, with its distance or a paired
 literal, a cycle, as before); a beat reaches the window one cycle later than it reached the
 ring's window before, once per beat and overlapped with the decoding of earlier bits. The
