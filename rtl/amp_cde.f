@@ -52,6 +52,7 @@ rtl/inflate/amp_zstd_xxh_fin.sv
 rtl/inflate/amp_zstd_xxh64.sv
 rtl/inflate/amp_zstd_fwd.sv
 rtl/inflate/amp_zstd_bwd.sv
+rtl/inflate/amp_zstd_huf_pack.sv
 rtl/inflate/amp_zstd_huf_dec.sv
 rtl/inflate/amp_zstd_wdec.sv
 rtl/inflate/amp_zstd_seq.sv
@@ -159,6 +160,7 @@ rtl/huff/amp_huff_builder_flat.sv
 rtl/tokbuf/amp_tok_buf_flat.sv
 rtl/copy/amp_copy_engine_flat.sv
 rtl/inflate/amp_inf_lane_flat.sv
+rtl/inflate/amp_zstd_blk_flat.sv
 rtl/feed/amp_feeder_flat.sv
 rtl/feed/amp_seg_sched_flat.sv
 rtl/gather/amp_gather_flat.sv
