@@ -34,9 +34,6 @@ SHORT_BURSTS = {"msi": (1, 1), "trace": (1, 2), "cmpl": (1, 2), "desc": (2, 4)}
 # Requesters whose error cases fail on this build (expected failures, each with the failure
 # that the short case showed; the long variants carry the same mark).
 XFAIL = {
-    "move": "after the move's read error the record's produced still counts the segment whose "
-            "move failed: the bytes from its final address on are never written (host-memory "
-            "guard: a byte of [dst, dst + produced) never written)",
     "inf_dst": "after a destination write error an inflate job's checksum is that of its "
                "whole output, not of the bytes produced",
 }
