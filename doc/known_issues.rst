@@ -16,55 +16,78 @@ Feature                                     State and reason
 Multi-lane segmenting with priming          Built (``doc/units/segment_scheduler.rst``): the
                                             weighted split (side-by-side segment i of n weighs
                                             9 - n + i, ``doc/compressed_output.rst``),
-                                            priming, segment output held on chip in each
-                                            lane's output hold (``amp_seg_hold``: 128 KiB a
-                                            lane in the server configuration, 16 KiB in
-                                            bring-up) and written once at its final address
-                                            when the sizes before it are known, staging and
-                                            moves for a segment whose output outgrows its
-                                            hold, checksum combine; tested by
-                                            ``test_top_segments`` and ``test_top_seg4_*``. One
-                                            multi-segment job runs at a time: a second one,
-                                            and the jobs behind it in dispatch order, wait for
-                                            its result (a one-entry job table; the two-entry
-                                            table, so that lanes never idle between jobs, is
-                                            not built).
+                                            priming, tail blocks (a multi-segment dynamic or
+                                            auto segment's last blocks close at boundaries G,
+                                            2G, 4G and 8G bytes before its end,
+                                            ``doc/compressed_output.rst``, "Blocks"), segment
+                                            output held on chip in each lane's output hold
+                                            (``amp_seg_hold``: 128 KiB a lane in the server
+                                            configuration, 16 KiB in bring-up) and written
+                                            once at its final address when the sizes before it
+                                            are known, staging and moves for a segment whose
+                                            output outgrows its hold, checksum combine, and a
+                                            job table of two entries (a second multi-segment
+                                            job splits and dispatches while the first one's
+                                            tail, releases and moves run; a third waits at the
+                                            intake with the jobs behind it); tested by
+                                            ``test_top_segments``, ``test_top_seg4_*`` and
+                                            ``test_top_seg4_table``.
 Multi-segment output share                  A segment may only write up to the next segment's
                                             staging base (``cap * start / N``): a job whose
                                             stream fits in ``cap`` can still end with
                                             ``ErrOutOverflow`` when one segment exceeds its
                                             share (incompressible input with ``cap`` close to
                                             the stored size).
-Multi-segment moves: lanes' tail            A held segment that outgrows its hold spills whole
+Multi-segment moves and releases            A held segment that outgrows its hold spills whole
                                             to its staging slot and is moved as before (the
                                             part already held does not stay on chip); in
                                             bring-up the 16 KiB hold makes most segments
-                                            spill. A segment's last blocks still close at the
-                                            full token-buffer size, so its table build and
-                                            encode (about 2,048 cycles) follow the search;
-                                            sizes are not taken early from the table builder's
-                                            block costs, and releases and moves do not start
-                                            on the acknowledged part of a running segment (not
-                                            built). Worst case, incompressible data on four
-                                            lanes, the moves make a job about 1.75 times as
-                                            long (computed in the unit page before the hold,
-                                            not measured again).
-Sequential segments staged                  With more segments than lanes, the next segment is
-                                            offered in the cycle after a lane of the job
-                                            frees, before the ended segment is placed and
-                                            final (two to three cycles later), so it is staged
-                                            and moved (up to 512 KiB each) where it could have
-                                            written in place; found by reading the RTL, not
-                                            measured.
+                                            spill. Sizes are not taken early from the table
+                                            builder's block costs (the segment's size is known
+                                            at its last table build, about G / W = 256 cycles
+                                            before its end with the tail blocks; designed in
+                                            the unit page, "Output hold", not built), releases
+                                            go one at a time (a stalled release of the older
+                                            job holds the younger one's back), and releases
+                                            and moves do not start on the acknowledged part of
+                                            a running segment (not built). Worst case,
+                                            incompressible data on four lanes, the moves make
+                                            a job about 1.75 times as long (computed in the
+                                            unit page before the hold, not measured again).
+Lane idle during its own tail               A lane takes its next segment or whole job only
+                                            once its own encoder is done, so its feeder and
+                                            match lane idle through the lane's last table
+                                            builds and encoding: whole small jobs behind a
+                                            four-lane job start 2,500 to 4,000 cycles after
+                                            each lane's last source read (bound from the
+                                            specification's schedule 800,
+                                            ``test_top_seg4_table_small_behind``, an expected
+                                            failure), and the small-job aggregate stays at the
+                                            figure of the Targets table (design aim 28
+                                            B/cycle). Two segments a lane (the feeder's status
+                                            kept for the trailer while the next job starts)
+                                            are not built.
+Second job on staggered lanes               A job waiting for lanes keeps its split's segment
+                                            order, so when the first job's lanes free one by
+                                            one the second job's longest segment starts last:
+                                            two 256 KiB four-lane jobs back to back run at
+                                            14.86 B/cycle (``test_top_seg4_back_to_back``,
+                                            14.51 with the one-entry table).
+Segment scheduler size                      With the two-entry job table the split and the
+                                            checksum combine are one a job entry: the server
+                                            scheduler is 61,625 cells, 8,251 flops, +283.0 ps
+                                            (``make synth SYNTH_TOP=amp_seg_sched_flat
+                                            CONFIG=0``; 31,736 before), past the 40,000 cells
+                                            a unit laid out alone should have (its bring-up
+                                            figure is in "Timing and layout"). ``amp_seg_job``
+                                            is 807 lines (about 600 of logic).
 Stored blocks from the lane's history       Not built: a stored block under huff = auto
                                             re-reads its source through the read port, on
                                             random data on four lanes a second pass of the
                                             whole input (10.99 B/cycle for 512 KiB of random
                                             bytes, measured before the output hold, ``make
-                                            test-long``, ``test_top_seg4_random[512k]``). The
-                                            mover's 48-bit command adds after its 4:1 slot
-                                            choice are not split over two stages (the job
-                                            layer's three-operand source add is).
+                                            test-long``, ``test_top_seg4_random[512k]``; the
+                                            256 KiB case of ``make test`` is in the README).
 Inflate table fill: distance zero lengths   The litlen fill skips zero lengths; the distance
                                             fill still takes every one of its at most 30
                                             symbols a cycle (it runs beside the longer litlen
@@ -210,43 +233,40 @@ Zstandard frames: compressed blocks         Built (``doc/units/zstd_decoder.rst`
                                             decoded side by side (direct and FSE-coded
                                             weights, treeless literals), the sequences section
                                             with predefined, RLE, FSE-coded and repeat tables
-                                            and three interleaved states, repeat offsets, and
-                                            execution on the copy engine; the content size and
-                                            XXH64 checksum. Not built: reading history back
-                                            from the destination, so a match offset over the
-                                            lane's 32 KiB ends the job with ``ZSTD_HISTORY``
-                                            (0x52): frames with larger windows and far matches
-                                            fail (``test_top_zstd[cfg0-large]``,
-                                            ``test_top_zstd_rate``). An error in the FSE
-                                            description of the Huffman weights is answered
-                                            ``ZSTD_FSE_TABLE`` at the description's byte + 1,
-                                            as the reference model answers it. With it the
-                                            inflate lane has 230 RAM macros (server; 148
-                                            ``fakeram7_64x21``, most of them the four Huffman
-                                            table copies, and 32 ``fakeram7_2048x39`` for the
-                                            block and literal RAMs) and 367,646 cells, and
-                                            misses 2 ns by -484.9 ps (bring-up -741.4 ps) on
-                                            the decoder's own paths into those macros (``make
-                                            synth SYNTH_TOP=amp_inf_lane_flat``; below,
-                                            "Timing and layout"). The block decoder is split
-                                            into ``amp_zstd_blk`` (connections),
-                                            ``amp_zstd_blk_walk``, ``amp_zstd_seq_walk``,
-                                            ``amp_zstd_lit_hdr`` and ``amp_zstd_blk_ram`` (at
-                                            most 602 lines a file); no equivalence proof
-                                            against the one-module version was run, the
-                                            top-level Zstandard tests give the same results. A
+                                            and three interleaved states, repeat offsets,
+                                            execution on the copy engine, and history past the
+                                            lane's 32 KiB read back from the job's own
+                                            destination once the write responses of its bytes
+                                            have returned (windows up to 8 MiB); the content
+                                            size and XXH64 checksum. Limits: in a gather job a
+                                            far match (offset over 32 KiB) still ends with
+                                            ``ZSTD_HISTORY`` (0x52), because the gather unit
+                                            translates the requester's ranges as source
+                                            offsets; a far read's SLVERR or DECERR is reported
+                                            at the block header's offset (no test reaches it);
+                                            a block with far matches drops and re-reads up to
+                                            4 KiB of source (1 KiB bring-up) after its far
+                                            reads; the rate is far below its aim (Targets). An
+                                            error in the FSE description of the Huffman
+                                            weights is answered ``ZSTD_FSE_TABLE`` at the
+                                            description's byte + 1, as the reference model
+                                            answers it. The lane with the decoder has 118 /
+                                            112 RAM macros (server / bring-up: 32
+                                            ``fakeram7_2048x39`` for the block and literal
+                                            RAMs, 16 ``fakeregfile_128x64`` for the four
+                                            Huffman table copies at four entries a word, 20
+                                            ``fakeram7_64x21`` for the sequence tables) and
+                                            374,432 / 367,995 cells, worst setup slack +99.4 /
+                                            +62.7 ps, total 0 (``make synth
+                                            SYNTH_TOP=amp_inf_lane_flat``, on the decoder's
+                                            timing RTL before the far reads were merged;
+                                            "Timing and layout"). ``amp_zstd_blk_walk`` is 625
+                                            lines and ``amp_zstd_blk`` 618 (connections). A
                                             new Huffman table takes 2,048 cycles (one entry a
                                             cycle); the predefined FSE tables 107, 124 and 68
-                                            cycles. Paths that may not fit one 500 MHz stage,
-                                            read from the logic, not timed: the Huffman table
-                                            output through the window shift into the next
-                                            table address, the sequence decoder's chained
-                                            extra-bit fields, the executor's one-cycle checks,
-                                            the backward window's 256-to-64-bit shift, and the
-                                            FSE table unit's advance from its window (about
-                                            820 ps in its own synthesis). Zstandard jobs raise
-                                            no symbol or block debug events, and the block
-                                            hold does not stop between Zstandard blocks.
+                                            cycles. Zstandard jobs raise no symbol or block
+                                            debug events, and the block hold does not stop
+                                            between Zstandard blocks.
 Multi-segment staging bytes                 A multi-segment compress job leaves its staged
                                             segments' bytes in ``[dst + produced, dst + cap)``
                                             after the moves (``doc/descriptors.rst`` says so);
@@ -286,19 +306,25 @@ Counter select area                         Each counter's event select is split
                                             synthesized (an earlier variant: 104,309 cells,
                                             server; the unit stays past the 40,000 cells a
                                             unit should have for layout).
-Read DMA area                               The reorder buffer's read grant, RAM address and
-                                            beat record are registered before the RAM read
-                                            (one more stage), and the byte rotation is shared
-                                            by the requesters: 162,722 cells, 29,247 flops, 16
-                                            macros (191,501 cells before; ``make synth
-                                            SYNTH_TOP=amp_rdma_flat CONFIG=0``), still above
-                                            the former 117,000, since the per-requester
-                                            landing FIFOs, held beats, response registers and
-                                            burst-order FIFOs are flops. Its timing got worse:
-                                            -521.7 ps (-192.5 before) on a combinational path
-                                            from ``abort_i`` through the held-beat and credit
-                                            logic to ``req_ready_o``; register to register
-                                            -20.0 ps (``doc/units/read_dma.rst``).
+Read DMA proof time                         The read DMA's ID-rule proof (bring-up, ``make
+                                            formal``) took 240 s of its 300 s time-out at a
+                                            machine load of about 23 (91 s before this
+                                            release's reorder-buffer rework, at a lower load),
+                                            and timed out once at that load: on a loaded
+                                            2-core machine it may time out (a failure, never a
+                                            pass). The server configuration is not proven.
+Read DMA margin                             Met (``make synth SYNTH_TOP=amp_rdma_flat
+                                            CONFIG=0``: 113,732 cells, 15,214 flops, 16
+                                            macros, +8.4 ps, total 0; bring-up 32,716 cells,
+                                            +696.7 ps), with +8.4 ps on a requester's held-ID
+                                            count through the ID rule and the AR arbiter into
+                                            the issue-order list's record write: more
+                                            requesters would break it (registering that write,
+                                            like its next-pointer write, is the fix). A
+                                            request taken in the cycle of its requester's
+                                            abort is dropped with the queued ones, and a
+                                            requester posts at most one range every other
+                                            cycle.
 =========================================== ==================================================
 
 Tests that fail or are expected to fail
@@ -308,10 +334,11 @@ The tests below carry an expected-failure mark for this build, each strict (a pa
 suite) and naming the failure it expects; each job's answer (status, code, offset, consumed,
 produced, bytes written, checksum) is checked against the model before the mark applies.
 Marks on a ``_long`` variant follow its short case and were not run in this release. The
-Zstandard compressed-block sets (``test_top_zstd[*-compressed]``, ``[*-compressed_errors]``)
-and the four-lane placement tests (``test_top_seg4_bench``, ``test_top_seg4_back_to_back``,
-whose check that nothing is written past ``produced`` failed while later segments were staged
-in the destination) lost their marks with the compressed-block decoder and the output hold.
+far-history Zstandard tests (``test_top_zstd[cfg0-large]``, ``test_top_zstd_rate``) lost
+their marks with the read-back of history from the destination, the abort during a move
+(``test_top_err_matrix[*-multi-move]``) passes now that its job's second segment outgrows
+its hold, and the back-to-back job-table test (``test_top_seg4_table_back_to_back``) with the
+two-entry job table.
 The other marks are conditional and do not apply here: ``xfail_unbuilt`` of the compress and
 multi-segment tests (taken only when the testbench's statement of the build lists the feature
 as missing), the checksum-combine bench's mark (taken only without
@@ -321,31 +348,22 @@ as missing), the checksum-combine bench's mark (taken only without
 =================================================== ===========================================
 Test                                                Reason
 =================================================== ===========================================
-``test_top_zstd[cfg0-large]``                       xfail: frames with windows past 32 KiB and
-                                                    far matches (offsets up to 245 KiB) end
-                                                    with ZSTD_HISTORY: history read-back from
-                                                    the destination is not built.
-``test_top_zstd_rate``                              xfail: the rate figure (zstd level 3 of the
-                                                    512 KiB mix, both lanes busy, design aim 4
-                                                    B/cycle per lane) has offsets up to 516
-                                                    KiB: ZSTD_HISTORY, so the rate is not
-                                                    measured.
-``test_top_err_matrix[*-move-*]``                   xfail (the test no longer reaches its
-                                                    case): with the output hold the two-segment
-                                                    job's second segment fits its hold and is
-                                                    written in place, so no move runs and the
-                                                    move's read error is never taken ("taken 0
-                                                    times"); the test needs a segment that
-                                                    outgrows its hold. The finding it made
-                                                    before the hold still stands, unreached:
-                                                    after a failed move, produced counts bytes
-                                                    that were never written.
-``test_top_abort_matrix[*-multi-move]``             xfail (the test no longer reaches its
-                                                    case): the abort is to come while a segment
-                                                    move's reads are in flight, but with the
-                                                    output hold the job's segments fit on chip
-                                                    and no move runs; the test waits for the
-                                                    move at the cycle watchdog.
+``test_top_err_matrix[*-move-*]``                   xfail (a wrong answer, found by the test):
+                                                    the job's second segment (random bytes
+                                                    under fixed codes) outgrows its output
+                                                    hold, so a move runs and its read error is
+                                                    taken; the record's ``produced`` then still
+                                                    counts the segment whose move failed, and
+                                                    its bytes from its final address on are
+                                                    never written (the host-memory guard finds
+                                                    bytes of ``[dst, dst + produced)`` never
+                                                    written).
+``test_top_seg4_table_small_behind``                xfail: a lane takes its next job only once
+                                                    its own encoder is done, so each lane's
+                                                    next source read comes 2,500 to 4,000
+                                                    cycles after its last (bound 800, derived
+                                                    in the test from the specification's
+                                                    schedule); every output equals the model's.
 ``test_top_err_matrix[*-inf_dst-*]``                xfail: after a destination write error an
                                                     inflate job's checksum is that of its whole
                                                     output (6,000 bytes), not of the 2,016
@@ -428,6 +446,22 @@ Inflate of literal-heavy streams            Measured, no target of its own: zlib
                                             release before this one, from the table builder's
                                             merge and shared header packer, the fixed job 2
                                             from the server lane's output FIFO in RAM.
+Zstandard decompress, design aim 4 B/cycle  Missed: 0.973 output bytes a cycle per lane with
+                                            both lanes busy (zstd level 3 of the 512 KiB mix
+                                            from the zstandard package, 200-cycle reads;
+                                            1,048,576 bytes in 538,783 cycles; ``make
+                                            test-long``, ``test_top_zstd_rate``, measured
+                                            before the executor was split into two modules).
+                                            Each job has 13,160 matches more than 32 KiB back,
+                                            each read back from the destination: at 200 cycles
+                                            a read and 8 far reads in flight (server) they
+                                            alone take about 13,160 x 200 / 8 = 329,000 cycles
+                                            a job, a bound of about 1.6 B/cycle for this
+                                            scheme (worked out from the design's figures, not
+                                            on the model); the aim needs far reads that do not
+                                            hold the lane's input (source re-read after each
+                                            far block), more reads in flight, or a larger
+                                            on-chip window.
 Compressed size, ``huff = auto`` (design    On the model (``make ratio``), with the hash
 aims: level fast at most 105% of zlib       width by level and shared reads of
 level 1, level default at most zlib level   ``doc/compressed_output.rst``: on the Calgary
@@ -501,132 +535,67 @@ Timing and layout
 * Slack figures are before placement (``make synth``) unless named: no wire delay and ideal
   clocks. ``make pnr`` lays the bring-up units out one by one from one ``config.mk`` and
   ``unit.sdc`` and checks router DRC and setup and hold slack from the flow's metrics
-  (``syn/pnr_check.py``, a line a unit); it has not been run to its end over every unit. In
-  this release the flow ran in the background on a copy of the tree as it was before the
-  output hold, on a machine shared with other builds (load 40 to 50 on 8 cores): the segment
-  scheduler (``amp_seg_sched_flat``, bring-up) routed with no DRC violation, worst setup
-  slack +112.1 ps at the slow corner and hold +40.8 ps at the fast corner, 23,057 cells, 3,091
-  um2, 41.9% utilisation, in 182 minutes (``make pnr PNR_UNITS=amp_seg_sched_flat``; its RTL
-  has since gained the hold's release logic and the weighted split, not laid out); the debug
-  unit (``amp_dbg_flat``, bring-up) was stopped after about 105 minutes in global routing; the
-  gather translator, gather job table, register block and feeder were queued after the
-  scheduler and started too late for this release. An earlier revision of the copy engine
-  was taken through the flow alone (``make -C syn pnr DESIGN=amp_copy_engine CONFIG=1``):
-  after global routing +66.7 ps with no hold violation; detailed routing was stopped at 10%
-  after 40 minutes with 12.5 GB of memory. Units over 40,000 cells (bring-up: the inflate
-  lane, about 250,000 cells with the Zstandard frame layer and more with its block decoder;
-  the Huffman table builder 89,243; the queue manager 56,694; the match lane 41,085; the
-  encoder, the DMAs and the copy engine) are not expected to route on this machine as they
-  are, and ``make pnr``'s list does not yet hold the flat wrappers of the segment scheduler,
-  the gather units, the debug unit and the register block (the register block also needs the
-  two-clock constraints there); the two path wrappers have interface ports and no flat
-  wrapper.
-* ``make netlist`` (the release sign-off's netlist checks: the synthesized bring-up netlist
-  from X in Icarus, every control output known after the reset, and one top-level compress
-  test on it in Verilator with the platform's cell views and the project's macro models) is
-  written but has not been run: the bring-up top's synthesis (``make synth
-  SYNTH_TOP=amp_cde_top CONFIG=1``, hierarchical) was stopped after 75 minutes on the loaded
-  machine, so no netlist exists. Only the Icarus compile of the cell views and macro models
-  with a netlist was tried, on the segment scheduler's (it compiles with ``-gno-specify``,
-  which the target uses).
-* The inflate lane on this release's RTL (``make synth SYNTH_TOP=amp_inf_lane_flat
-  CONFIG=0`` / ``CONFIG=1``, with the Zstandard compressed-block decoder): 367,646 / 360,111
-  cells, 230 / 224 macros, worst setup slack -484.9 / -741.4 ps, total -518,619.5 /
-  -504,409.9 ps, every worst path in the Zstandard block decoder (its forward window's
-  position into the 32 block-RAM macros; the Huffman table unit's write into a stream's table
-  macros): the decoder misses 2 ns and its 128 KiB block RAM, 128 KiB literal RAM and four
-  Huffman table copies make the lane far too large to lay out (``doc/units/inflate_lane.rst``,
-  "Timing"). The Deflate decode paths that this release restructured now pass in both
-  configurations (from the decode loop +102.8 / +31.7 ps, the controller +60.1 / +116.6 ps,
-  the dynamic header +184.9 / +132.4 ps; an extra OpenSTA run on the same netlists), except
-  the bit buffer's path into the Zstandard frame layer's content count in bring-up (-99.5 ps).
-* Not synthesized on this release's final RTL: the debug unit (its split select), the output
-  holds, and the top with its per-unit reset stages (``amp_rst_pipe``): their runs did not
-  finish on the loaded machine. Synthesized on it: the inflate lane (above), the Huffman table
-  builder and the two Zstandard table units (``doc/units/huffman_builder.rst``,
-  ``doc/units/zstd_tables.rst``), the read DMA (above, -521.7 ps) and the segment scheduler
-  with the hold's release logic, the weighted split's start calculator and the checksum
-  combine's two-cycle steps (``make synth SYNTH_TOP=amp_seg_sched_flat CONFIG=0``: 31,736
-  cells, 4,359 flops, +366.5 ps).
-* Units synthesized alone on this tree (``make synth SYNTH_TOP=<wrapper> CONFIG=<0|1>``,
-  before placement, server / bring-up): segment scheduler with its job layer
-  (``amp_seg_sched_flat``) 28,585 cells, 3,818 flops, +395.8 ps / 21,581 cells, +462.1 ps;
-  gather translator (``amp_gather_flat``) 20,073 cells, 2,676 flops, +873.9 ps / 12,571 cells,
-  +844.8 ps; gather job table (``amp_gather_jobs_flat``) 19,692 cells, +877.5 ps / 12,468
-  cells, +906.6 ps; debug unit (``amp_dbg_flat``) 101,531 cells, 12,028 flops, 4
-  ``fakeregfile_128x64``, +929.6 ps / 34,100 cells, 2 macros, +876.6 ps; register block
-  (``amp_regs_flat``, timed with ``constraint.sdc``'s two clocks) 2,734 cells, +1,273.0 ps /
-  2,765 cells, +1,310.2 ps. The debug unit's server figure is past the 40,000 cells a unit
-  should stay under for layout: its 48 counters' private 128-to-1 event selects (below).
-* The bring-up inflate lane, with the Zstandard frame layer and its XXH64 unit, misses 2 ns:
-  249,596 cells, 17,930 flops, 44 macros, worst setup slack -223.4 ps, total -12,663.2 ps
-  (``make synth SYNTH_TOP=amp_inf_lane_flat CONFIG=1``), from the bit buffer's pointer
-  (``u_bitbuf.ptr_q``) to the decoder's literal/length table RAMs; before the Zstandard logic
-  the same target gave 158,923 cells and -102.1 ps on the bit buffer's pointer path. The XXH64
-  unit alone passes (+185.9 ps, no failing register of its 4,032, with its multiplier sums
-  reduced carry-save and one more stage) and adds about 86,000 cells a lane (nine 64-bit
-  multipliers; sharing them between the lanes is not built). Its finalizer takes up to 108
-  cycles at each frame's end. The server lane was not synthesized on this tree.
-* The server match lane's output FIFO (19 beats of 225 bits) is an ``amp_fifo_ram``, so plain
-  ``make synth`` takes the server lane again (the flow refused the 17-beat flop FIFO, which it
-  counts as 32 x 225 = 7,200 bits); the server lane itself was not synthesized on this tree.
-* The queue manager was not synthesized after the fault check was added to its dispatch pick
-  (a 64-to-1 choice of the fault flags; the bring-up unit had +270.1 ps before it).
-* The server top was synthesized as a whole a third time (``make synth SYNTH_TOP=amp_cde_top
-  CONFIG=0`` with ``SYNTH_HIERARCHICAL=1`` in the environment, about 2 hours 20 minutes on a
-  shared 8-core machine), on the RTL of the release before this one with only the server
-  lane's output FIFO moved into RAM (the flow refused the server lane otherwise), so not on
-  this release's other changes (the table builder, Zstandard, the defect fixes): 2,706,842
-  cells, 733,205 um2, 861 RAM macros (723 ``fakeregfile_128x64``, 64 ``fakeram7_256x256``, 48
-  ``fakeregfile_32x46``, 16 ``fakeram7_256x32``, 10 ``fakeregfile_64x64``; 1,287 in the run
-  before, the token buffer's single-port storage making the difference), over the design aims
-  of 1,200,000 cells and 800 macros. Worst setup slack before placement -1,911.1 ps, total
-  -12,142,518 ps: the core reset synchronizer's output, whose fanout is not buffered before
-  placement, into the register crossing's synchronizer under the 400 ps bound that the SDC
-  sets between ``sync_q`` flops (the reset synchronizer's chain is also named ``sync_q``, so
-  the bound meant for the stages of one chain also covers this path), and most of the total
-  is that reset's fanout. With the two reset synchronizers' outputs set apart (an extra OpenSTA
-  run on the same netlist, ``set_false_path`` from them; not a make target), the worst data
-  path is -772.3 ps, total -1,017,292 ps, from the inflate lane's bit-buffer pointer through
-  the decoder back into its wrap count (the five worst paths all end in ``wraps_q``), across
-  the module boundaries that hierarchical synthesis keeps. The reset distribution is not
-  registered per unit, and neither path is fixed. The run before it, on older RTL, gave
-  2,452,941 cells, 1,287 macros, -1,688.6 ps and -846.6 ps on the same two paths.
-* The inflate lane misses 2 ns before placement: worst slack -54.6 ps, total -582.2 ps
-  (``make synth SYNTH_TOP=amp_inf_lane CONFIG=0``, with the lane's flat ports of then; the
-  synthesis top is now ``amp_inf_lane_flat``, not yet run), on paths that start at the bit
-  buffer's window: the dynamic header's next state, the decode loop's stop (``run_q``) and the wrap
-  count. A second attempt built the three changes of ``doc/units/inflate_lane.rst`` (section
-  "Timing": the header loop stopped on a registered count, the input-end checks registered, a
-  second window for the decode loop): those three paths then passed, but the worst slack
-  became -90.8 ps (total -2,771 ps) on the bit buffer's ``avail`` count and pointers, which hang
-  off the header's late advance, so it was not taken; -54.6 ps is the best figure after two
-  attempts. The lane still needs its advance decided from registers. It was not synthesized
-  again after this release's changes to it: the fill's find-first-set before the length
-  read, the history window's address multiplexer on the history read address (the copy
-  engine's worst path) and the read-request unit (``amp_inf_rdreq``) are new logic on paths
-  that had little margin.
-* The match selector's history read data are not registered before its S3 loop
-  (``doc/units/match_selector.rst``, "Why the read data are not registered before the loop":
-  a register would need a second read port per possible entry, a bubble in S3, or other
-  selection rules): RAM data, rotation, extension compare, stop, entry choice, the exit's
-  word and the next read's address or enable are one cycle. The bring-up lane passes with
-  +632.2 ps on that path (``make synth SYNTH_TOP=amp_match_lane_flat CONFIG=1``: 41,085
-  cells, 6,293 flops, 16 macros); the server lane, whose ``W = 8`` makes the loop longer, was
-  not synthesized on this release's RTL, so its slack is not known (the selector alone gave
-  +320.6 ps before the first window's read came from the loop).
-* The copy engine's assembly path, formerly the least margin (+38.2 ps), has +410.0 ps alone
-  since C0 computes its per-byte selects (``make synth SYNTH_TOP=amp_copy_engine CONFIG=0``;
-  the synthesis top is now ``amp_copy_engine_flat``, not run again;
-  ``doc/units/copy_engine.rst``); the bring-up top's figure (+112.2 ps on that path) is from
-  before the change and was not run again.
+  (``syn/pnr_check.py``, a line a unit); it has not been run to its end over every unit.
+  In this release it ran in the background (2 threads) on a copy of the tree at the start of
+  the release's work, on a machine shared with other builds (load 15 to 27 on 8 cores): the
+  register block (``amp_regs_flat``) routed with no DRC violation, 3,544 cells, 524 um2, 44.5%
+  utilisation, setup +1,177.7 ps at the slow corner and hold +41.9 ps at the fast corner, in
+  39 minutes; the gather job table, gather translator, debug unit, feeder and segment
+  scheduler followed it in that order: LAYOUT_RESULTS. From earlier releases: the
+  segment scheduler before the output hold (23,057 cells, +112.1 ps, +40.8 ps hold, no DRC
+  violation) and the feeder (+414.9 ps, +46.4 ps hold) routed; an earlier copy engine reached
+  global routing (+66.7 ps) and its detailed routing was stopped at 10% after 40 minutes with
+  12.5 GB. Units over 40,000 cells (bring-up, from the whole bring-up synthesis below: the
+  inflate lane with its copy engine and Zstandard decoder, the Huffman table builder, the
+  queue manager, the match lane, the encoder, the DMAs, the segment scheduler with its two job
+  entries, the token buffer) are not expected to route on this machine as they are (about
+  30,000 cells route in an hour here and 60,000 take 18 GB); they are listed, not laid out.
+* The bring-up top as a whole (``make synth SYNTH_TOP=amp_cde_top CONFIG=1`` with
+  ``SYNTH_HIERARCHICAL=1`` in the environment, before placement): BRINGUP_TOP.
+* ``make netlist`` (the release sign-off's netlist checks) on that netlist: NETLIST_RESULTS.
+* The inflate lane with the Zstandard decoder meets 2 ns before placement in both
+  configurations (``make synth SYNTH_TOP=amp_inf_lane_flat CONFIG=0`` / ``CONFIG=1``: 374,432
+  / 367,995 cells, 28,774 / 27,711 flops, 118 / 112 macros, +99.4 / +62.7 ps, total 0; worst
+  paths the bit buffer's position into its level and the frame layer's content count, and in
+  bring-up the abort input into the Deflate controller's restore counters;
+  ``doc/units/zstd_decoder.rst``), on the decoder's timing RTL before the far-history
+  read-back was merged; the merged lane (the executor's resolve stage and far reads, the read
+  requester's far reads) was synthesized only within the bring-up top (above). At about
+  370,000 cells, most of them around the 128 KiB block RAM and 128 KiB literal RAM, the lane
+  is far too large to lay out here.
+* The read DMA meets 2 ns (``make synth SYNTH_TOP=amp_rdma_flat CONFIG=0``: 113,732 cells,
+  15,214 flops, 16 macros, +8.4 ps; bring-up 32,716 cells, +696.7 ps); the token buffer with
+  its tail-block stage +386.1 ps (``amp_tok_buf_flat``, server: 60,386 cells, 9,044 flops, 16
+  ``fakeram7_256x256`` and 16 ``fakeregfile_128x64``); the segment scheduler with the
+  two-entry job table +283.0 ps (``amp_seg_sched_flat``, server: 61,625 cells, 8,251 flops;
+  the worst path from an entry's final index through the dispatch-order check to
+  ``job_req_ready_o``).
+* Units synthesized alone on earlier RTL of this tree (``make synth SYNTH_TOP=<wrapper>
+  CONFIG=<0|1>``, server / bring-up): gather translator (``amp_gather_flat``) 20,073 cells,
+  +873.9 ps / 12,571 cells, +844.8 ps; gather job table (``amp_gather_jobs_flat``) 19,692
+  cells, +877.5 ps / 12,468 cells, +906.6 ps; debug unit (``amp_dbg_flat``) 101,531 cells, 4
+  ``fakeregfile_128x64``, +929.6 ps / 34,100 cells, +876.6 ps (before its split select, not
+  synthesized since); register block (``amp_regs_flat``) 2,734 cells, +1,273.0 ps / 2,765
+  cells, +1,310.2 ps; Huffman table builder 95,360 cells, +336.5 ps / 89,243 cells, +322.6 ps;
+  bring-up match lane 41,085 cells, +632.2 ps; bring-up queue manager 56,694 cells, +270.1 ps
+  (before the fault check at its dispatch pick, not synthesized since). The server match lane
+  (its S3 loop: ``doc/units/match_selector.rst``, "Why the read data are not registered
+  before the loop"), the encoder, the write DMA, the feeder and the copy engine were not
+  synthesized alone on this release's RTL; the server queue manager neither.
+* The server top was last synthesized as a whole on the RTL of an earlier release (``make
+  synth SYNTH_TOP=amp_cde_top CONFIG=0`` with ``SYNTH_HIERARCHICAL=1``, about 2 hours 20
+  minutes on 8 cores): 2,706,842 cells, 733,205 um2, 861 RAM macros, over the design aims of
+  1,200,000 cells and 800 macros; -1,911.1 ps on the core reset synchronizer's unbuffered
+  fanout into the register crossing's synchronizer (the reset now reaches every unit through
+  its own ``amp_rst_pipe`` stage) and -772.3 ps on the inflate lane's bit-buffer pointer
+  (that path now passes in the lane's own synthesis). It was not synthesized on this
+  release's RTL: the server top's timing before placement is not known, and the aims are not
+  shown met.
 * The clock-gate wrapper maps to the ASAP7 ICG cell, which the platform marks don't-use for
   synthesis; no clock gate is instanced yet.
 * The paths between the two clocks are bounded to one core period by ``set_max_delay
   -ignore_clock_latency`` in ``syn/constraint.sdc``, and the stages of each synchronizer to
-  20% of it. The commands were checked with OpenSTA on ``amp_axil_sub`` synthesized alone by
-  Yosys to the ASAP7 slow-corner cells (crossing slack +1,827 ps, stage-to-stage +254 ps),
-  not in a ``make synth`` or ``make pnr`` run of the top.
+  20% of it. The register block's layout above is the first ``make pnr`` run with both clocks.
 
 Verification and build
 ----------------------

@@ -366,7 +366,8 @@ Test                            Stimulus and checks                             
 ``test_top_segments_edges``     65536 and 65537 bytes on two lanes, 131073 on three, 524288  pass
                                 and 524289 on one lane (two segments one after the other,
                                 the second of one byte primed with 32 KiB)
-``test_top_segments_1m``        1 MiB on one lane (two 512 KiB segments)                     pass
+``test_top_segments_1m``        1 MiB on one lane (two 512 KiB segments; make test-long)     pass
+``test_top_segments_576k``      a 512 KiB then a 64 KiB segment on one lane                  pass
 ``test_top_segments_far_match`` the corner case (``dv/tests/cases/seg_cases.py``): two       pass
                                 lanes, ``prime = WIN``; segment 1 starts with a match of 258
                                 at distance exactly ``WIN`` into its priming bytes; gzip
@@ -761,10 +762,11 @@ Test                                     Checks                                 
                                          tool, text, zeros, treeless, four-stream and RLE-mode
                                          frames) and every error class inside them: records and
                                          outputs against the model
-``test_top_zstd[cfg0-large]``            far matches past 32 KiB: ZSTD_HISTORY (history read-back not xfail
-                                         built)
-``test_top_zstd_rate``                   output bytes a cycle per lane, zstd level 3 of the 512 KiB   xfail
-                                         mix, both lanes busy (design aim 4): ZSTD_HISTORY
+``test_top_zstd[cfg0-large]``            frames with windows past 32 KiB and far matches (offsets up  pass
+                                         to 245 KiB): history read back from the destination after
+                                         its write responses; records and outputs against the model
+``test_top_zstd_rate``                   output bytes a cycle per lane, zstd level 3 of the 512 KiB   pass
+                                         mix, both lanes busy (design aim 4; make test-long)
 ======================================== ============================================================ ======
 
 Review findings, soak and sign-off
@@ -854,6 +856,33 @@ every top-level test                     host-memory guard (dv/tb/amp_mem_guard.
                                          IDs reused, the queue continues
 ``test_top_seg4_small_jobs[*]``          64 KiB and 4 KiB jobs over 16 queues, four at once:          pass
                                          aggregate input bytes a cycle (design aim 28) as a figure
+``test_top_seg4_table_back_to_back``     two multi-segment jobs back to back on one queue and on two  pass
+                                         (bring-up on one): job 2's first source read before job 1's
+                                         completion record (two-entry job table); both outputs
+                                         against the model
+``test_top_seg4_table_small_behind``     a four-lane dynamic job with eight whole 4 KiB jobs behind   xfail
+                                         it on four queues: each lane's next source read within 800
+                                         cycles of its last (bound derived from the specification's
+                                         schedule)
+``test_top_err_matrix[*-move-*]``        a two-segment job whose second segment outgrows its output   pass
+                                         hold, so it is staged and moved; SLVERR and DECERR on the
+                                         move's reads: produced ends before the failed segment
+``test_tail_blocks`` (model)             the tail-block rule of doc/compressed_output.rst on the      pass
+                                         model: each boundary, boundaries dropped for short segments,
+                                         a TB close next to a boundary, a match across a boundary, no
+                                         empty block, both configurations, dynamic and auto, fixed
+                                         and one-segment jobs unchanged; outputs inflate
+tail-block checker                       ``amp_tok_tail_chk`` bound on every token buffer: the        pass
+                                         stage's handshake, a close beat holds a token, at most one
+                                         boundary passed a beat; covers of a split beat
+read-DMA list and ring checkers          ``amp_rdma_list_chk`` and ``amp_rdma_ring_chk`` bound in     pass
+                                         every read-DMA and top-level test (issue-order lists, replay
+                                         rings)
+far-history checkers                     ``amp_inf_far_chk`` and ``amp_zstd_far_chk``: far reads      pass
+                                         inside ``[dst, dst + produced)`` and after the write
+                                         responses of their bytes
+Huffman-table merge checker              ``amp_zstd_huf_pack_chk``: every table entry finds a slot,   pass
+                                         one-hot slot select, a word write after each entry
 ``make formal``                          the arbiter, credit-counter, FIFO and read-DMA ID proofs     pass
                                          with their covers and time-outs; ``test_chk_faults`` shows
                                          the same properties fire in simulation

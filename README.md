@@ -60,18 +60,19 @@ write. The top module is `amp_cde_top` (`rtl/top/amp_cde_top.sv`).
 Features of this release: raw Deflate, zlib and gzip in both directions; compression with
 stored, fixed, dynamic and auto coding (the cheapest of the three by exact bit cost, block by
 block), levels fast (greedy) and default (one-position lazy evaluation), jobs over 64 KiB
-split into primed segments on up to four lanes (a weighted split, each later segment's
-output held on chip in its lane's output hold and written once at its final address, staged
-in the destination and moved only when it outgrows the hold; checksums combined in hardware),
-smaller jobs whole to free lanes; a shared Huffman
+split into primed segments on up to four lanes (a weighted split, short tail blocks at each
+segment's end, each later segment's output held on chip in its lane's output hold and written
+once at its final address, staged in the destination and moved only when it outgrows the
+hold; checksums combined in hardware; two such jobs at a time), smaller jobs whole to free
+lanes; a shared Huffman
 table builder (sorted runs merged from a RAM, length-limited canonical codes, code-length
 run-length coding, exact costs); inflate of stored, fixed and dynamic blocks with every error
 class and the bit offset of the first bad symbol; Zstandard frame decompression (format 3:
 frames, skippable frames, raw, RLE and compressed blocks with Huffman literals in one or four
-streams decoded side by side and FSE-coded sequences executed on the copy engine, the XXH64
-content checksum and every frame, block, literals and sequences error; a match offset past
-the lane's 32 KiB history is answered `ZSTD_HISTORY`: reading history back from the
-destination is not built); 64 rings in two classes with weighted round robin by descriptors, per-queue cache
+streams decoded side by side and FSE-coded sequences executed on the copy engine, history
+past the lane's 32 KiB read back from the job's own destination after its write responses,
+windows up to 8 MiB, the XXH64 content checksum and every frame, block, literals and
+sequences error); 64 rings in two classes with weighted round robin by descriptors, per-queue cache
 caps, nop fences, enable, drain and abort, a faulted queue holding its jobs; message-signaled
 completions after the last write response; stateful decompress (first, middle and last jobs
 through a context record in host memory); the debug and performance unit (counters with
@@ -82,9 +83,10 @@ the debug window while halted); source gather (a translator per source requester
 descriptor's gather list); per-queue ring, doorbell and MSI state in RAM words; a read cap per
 inflate lane; AxCACHE and AxPROT set by a register; the register map in SystemRDL with the C
 header and IP-XACT generated from it; a C driver (`sw/`), which the driver tests run as a
-client of the simulated block. Not built: Zstandard history past 32 KiB, the table builder's
-two symbols a cycle, the two-entry job table, stored blocks from the lane's history, and the
-counting of blocks by coding for segments whose coding the descriptor fixes
+client of the simulated block. Not built: the table builder's two symbols a cycle, stored
+blocks from the lane's history, a lane's next job overlapping its own segment's tail,
+segment sizes taken early from the builder's block costs, far history in Zstandard gather
+jobs, and the counting of blocks by coding for segments whose coding the descriptor fixes
 (`doc/known_issues.rst`).
 
 What the block does, unit by unit, is in `doc/architecture.rst` and `doc/units/`; the
@@ -138,7 +140,8 @@ make test
 merges them and fails below 90% of lines or branches. The long simulations that `make test`
 leaves out for CI's time (the 512 KiB four-lane benchmarks, the counters-and-trace cost on
 the 512 KiB benchmark, the long soak seeds of 2,000 jobs, the rest of the error and abort
-matrices) run under `make test-long`, once a release.
+matrices, the Zstandard rate figure, the 1 MiB one-lane segment job and the 512 KiB one-lane
+edge job) run under `make test-long`, once a release.
 
 Other targets: `make lint`, `make elab`, `make formal` (SymbiYosys proofs and covers, one line
 a task), `make mutants` (the deliberate one-line RTL faults of `dv/mutants/mutants.tsv`, each
