@@ -288,8 +288,11 @@ Module                  Work
                         decoding table
 ``amp_zstd_seq``        the sequence bitstream: three FSE tables (literal lengths, offsets,
                         match lengths), three interleaved states, baselines and extra bits
-``amp_zstd_exec``       sequence execution: the checks of each sequence, the repeat offsets,
-                        literal copies and matches as copy-engine commands
+``amp_zstd_exec``       sequence execution, execute stage: literal copies and matches as
+                        copy-engine commands, far data as ``LIT`` commands; instances the
+                        resolve stage
+``amp_zstd_resolve``    sequence execution, resolve stage: the checks of each sequence, the
+                        repeat offsets, the far reads' requests, the resolved FIFO
 ``amp_zstd_fse_tab``    FSE decoding table from a description, a predefined distribution or
                         RLE (the table unit, ``doc/units/zstd_tables.rst``)
 ``amp_zstd_huf_tab``    Huffman decoding table from the weights (the table unit)
@@ -363,8 +366,9 @@ machine), in stream order; each check at the offset given in ``doc/descriptors.r
    (predefined, RLE, FSE description, or repeat: the table RAM keeps the frame's last table
    of that kind, with its accuracy log).
 5. Sequences: ``amp_zstd_seq`` decodes them into a four-entry token FIFO (a sequence, the
-   bitstream's error, or its end), ``amp_zstd_exec`` checks and executes them in order, so a
-   sequence with a bad field writes nothing and those before it stay written.
+   bitstream's error, or its end), the executor (``amp_zstd_resolve``, then
+   ``amp_zstd_exec``) checks and executes them in order, so a sequence with a bad field writes
+   nothing and those before it stay written.
 
 Sequence execution checks, per sequence and in this order: literals past the section
 (``ZSTD_LIT_OVERRUN``), the offset after the repeat-offset rules 0, past the frame's bytes so
@@ -410,13 +414,29 @@ output byte (``produced`` at the block's start, plus the bytes the executor has 
 block) and ``S = Q - offset`` that of its source byte; the format's checks (offset within the
 frame's bytes and the window) give ``dst <= dst + S`` and ``S < Q``.
 
-The executor has two stages. The resolve stage takes the sequence decoder's tokens one a
-cycle (the checks, the repeat offsets, the positions) into a 16-entry FIFO of resolved
-tokens, and issues a far match's reads; the execute stage takes the resolved tokens in order
-and pushes their commands. So the reads of later far matches are in flight while earlier
-tokens execute. The resolved FIFO is 16 entries of 69 bits (kind, far flag, 24-bit offset,
-both lengths, error code: 1,104 bits of flops); with four entries the rate test's frames,
-whose far matches are a few sequences apart, kept only one or two far reads in flight.
+The executor has two stages, each a module: ``amp_zstd_exec`` instances the resolve stage
+(``amp_zstd_resolve``) and holds the execute stage. The resolve stage takes the sequence
+decoder's tokens one a cycle (the checks, the repeat offsets, the positions) into a 16-entry
+FIFO of resolved tokens, and issues a far match's reads; the execute stage takes the resolved
+tokens in order and pushes their commands. So the reads of later far matches are in flight
+while earlier tokens execute. Between the two (ports by name, inside the unit):
+
+* ``rs_valid_o``/``rs_ready_i``/``rs_ent_o``: the resolved FIFO's head, valid/ready, of type
+  ``rs_ent_t`` (``amp_zstd_blk_pkg``): kind (a sequence, the block's end with its last
+  literals, or the first failure with its code), far flag, offset, both lengths, error code;
+* ``end_i``: the execute stage's ``done_o`` or ``fail_o`` (one cycle), which idles the resolve
+  stage and ends far mode;
+* ``out_bytes_o``: the block's output bytes, counted by the resolve stage (final once the end
+  token is resolved, read with ``done_o``).
+
+The far request (``far_valid_o``, ``far_off_o``, ``far_len_o``, ``far_mode_o``) comes from
+the resolve stage, the far data (``far_dvalid_i``/``far_dready_o``) goes to the execute stage;
+both reach the lane through ``amp_zstd_exec``'s ports. Each stage registers the block
+values it uses at ``start_i``; the section's literal total is held in both (18 flops twice).
+
+The resolved FIFO is 16 entries of 69 bits (kind, far flag, 24-bit offset, both lengths,
+error code: 1,104 bits of flops); with four entries the rate test's frames, whose far matches
+are a few sequences apart, kept only one or two far reads in flight.
 
 Read-back sequence of a far match (resolve stage states ``RsFarSrc`` to ``RsFarReq``, execute
 stage state ``ExFarData``):
@@ -604,6 +624,18 @@ matches bound it, section "History past 32 KiB"); with a 4-entry resolved FIFO i
 ``dv/tests/unit/test_inflate_lane.py``, 6, on the final requester; all 8 and
 ``test_top_inflate_state.py -k cfg1`` on the requester before its several far reads in flight)
 pass. The rest of ``make test``, ``make coverage`` and ``make synth`` were not run on it.
+
+On the RTL with the executor split into ``amp_zstd_resolve`` and ``amp_zstd_exec`` (the same
+logic, moved): ``make lint`` and ``make elab`` pass on both configurations, and
+``test_top_zstd.py -m "not long" -k "not rate"`` (15 tests, both configurations) passes, as on
+the RTL before the split. A Yosys equivalence check (``equiv_make``, ``equiv_simple``,
+``equiv_induct``, each design flattened, moved registers matched by name and both copies of
+the literal total to the one before, ``FarDataW`` 128 and 256) proved every output and
+register of the split executor equal to the single module's, cycle for cycle; it is not a
+make target. ``test_top_zstd_rate`` passes with the same figure as before the split (0.973
+output bytes a cycle per lane, 1,048,576 bytes in 538,783 cycles), and the inflate lane bench
+``dv/tests/unit/test_inflate_lane.py`` (6) passes. The rest of ``make test``, ``make
+coverage`` and ``make synth`` were not run on it.
 
 Synthesis of the lane with the compressed-block decoder
 -------------------------------------------------------

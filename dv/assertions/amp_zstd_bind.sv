@@ -31,6 +31,8 @@ bind amp_zstd_xxh64 amp_zstd_xxh64_chk u_amp_zstd_xxh64_chk (
     .m_take    (m_take)
 );
 
+// On the executor, which has both far ports (the requests of its resolve stage and the data of
+// its execute stage); the job position is the resolve stage's
 bind amp_zstd_exec amp_zstd_far_chk u_amp_zstd_far_chk (
     .clk_i       (clk_i),
     .rst_ni      (rst_ni),
@@ -42,5 +44,5 @@ bind amp_zstd_exec amp_zstd_far_chk u_amp_zstd_far_chk (
     .far_dvalid_i(far_dvalid_i),
     .far_dready_o(far_dready_o),
     .acked_i     (acked_i),
-    .pos_q       (pos_q)
+    .pos_q       (u_resolve.pos_q)
 );

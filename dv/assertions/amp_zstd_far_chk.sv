@@ -1,8 +1,8 @@
 // amp_zstd_far_chk: checker of the far reads of the Zstandard sequence executor
-// (amp_zstd_exec), bound by module name (amp_zstd_bind.sv). Inputs only. A far request is
-// held until taken with its offset and length stable, is 1 to 256 bytes, reads only
-// destination bytes that are acknowledged and were pushed by this job, and is raised only in
-// far mode; far data is taken only in far mode.
+// (amp_zstd_exec; pos_q from its resolve stage, amp_zstd_resolve), bound by module name
+// (amp_zstd_bind.sv). Inputs only. A far request is held until taken with its offset and
+// length stable, is 1 to 256 bytes, reads only destination bytes that are acknowledged and were
+// pushed by this job, and is raised only in far mode; far data is taken only in far mode.
 
 module amp_zstd_far_chk (
     input logic        clk_i,

@@ -22,6 +22,7 @@ rtl/inflate/amp_zstd_bwd.sv
 rtl/inflate/amp_zstd_huf_dec.sv
 rtl/inflate/amp_zstd_wdec.sv
 rtl/inflate/amp_zstd_seq.sv
+rtl/inflate/amp_zstd_resolve.sv
 rtl/inflate/amp_zstd_exec.sv
 rtl/inflate/amp_zstd_blk_ram.sv
 rtl/inflate/amp_zstd_lit_hdr.sv

@@ -1,8 +1,9 @@
 // Zstandard compressed-block definitions of the block decoder (amp_zstd_blk and its
 // sub-units): block and word geometry, the sequence token between amp_zstd_seq and
-// amp_zstd_exec, the literal source of a block, and the baselines and extra bits of the
-// literal length and match length codes ("Zstandard Compression Format", section "Sequence
-// codes for lengths and offsets"). doc/units/zstd_decoder.rst, section "Compressed blocks".
+// amp_zstd_resolve, the literal source of a block, the resolved token between amp_zstd_resolve
+// and amp_zstd_exec, and the baselines and extra bits of the literal length and match length
+// codes ("Zstandard Compression Format", section "Sequence codes for lengths and offsets").
+// doc/units/zstd_decoder.rst, section "Compressed blocks".
 package amp_zstd_blk_pkg;
 
   /* verilator lint_off UNUSEDPARAM */
@@ -41,6 +42,26 @@ package amp_zstd_blk_pkg;
     LitSrcRle,  // one byte repeated
     LitSrcRam   // decoded literals in the literal RAM
   } lit_src_e;
+
+  // Resolved token kinds, from the executor's resolve stage (amp_zstd_resolve) to its execute
+  // stage (amp_zstd_exec)
+  typedef enum logic [1:0] {
+    RsSeq,  // a sequence that passed its checks
+    RsEnd,  // the block's end: its last literals
+    RsFail  // the first failure (its code), after the tokens before it
+  } rs_kind_e;
+
+  // A resolved token: the checks' outcome, the offset after the repeat-offset rules and the far
+  // flag (offset past the lane's 32 KiB history); the end token carries the block's last
+  // literals in lit_len
+  typedef struct packed {
+    rs_kind_e          kind;
+    logic              is_far;
+    logic [23:0]       offset;
+    logic [16:0]       match_len;
+    logic [16:0]       lit_len;
+    amp_pkg::amp_err_e code;
+  } rs_ent_t;
 
   // Literal length code: baseline (codes 0..35)
   function automatic logic [16:0] ll_base(input logic [5:0] code);
