@@ -78,24 +78,25 @@ The expected failure ``test_top_errors_axi[cfg1-src-DECERR-mixed]`` is counted (
 failed on its precondition, the report says so).
 
 The figures of this release's ``make coverage``, on the coverage data of its ``.ci/run``'s
-``make test`` (one clone, 440 coverage files; the make test of that run had one failing
-model test, which writes no RTL coverage, ``doc/known_issues.rst``), with the two rules for
-the debug unit's constant functions added after that run and applied to the same data (the
-run's own report, before them: lines 96.0% and branches 97.8%):
+``make test`` (one clone, 443 coverage files, every test passed or failed as its strict mark
+expects), with the read DMA's replay-ring-full cover listed as a miss after that run and the
+report made again from the same data (the run's own report stopped on that unlisted miss):
 
 ============================= ======================================================
 Figure (``make coverage``)    Value
 ============================= ======================================================
-RTL lines (Verilator points)  96.6% (2,996 of 3,103); the debug unit 84.3%, the
-                              lowest folder
-RTL branches                  98.1% (4,298 of 4,380); the debug unit 84.6%
-Excluded points               134 (constant functions, seven rules: the debug
-                              unit's source masks and per-bit source lists added)
-Cover points                  68 of 68 hit (the checkers' cover properties, now
-                              with the Zstandard table units' and the output hold's)
+RTL lines (Verilator points)  96.8% (3,133 of 3,238); the debug unit 84.3%, the
+                              lowest folder, the inflate path 94.3%
+RTL branches                  98.2% (4,509 of 4,590); the debug unit 84.6%
+Excluded points               134 (constant functions, seven rules)
+Cover points                  76 of 77 hit; ``amp_rdma_ring_chk.RingFull_C`` listed
+                              as a miss with its reason (at most three of the
+                              replay ring's four slots are ever in use; argued from
+                              the RTL, not proved)
 ============================= ======================================================
 
-The figures of the release before this one, from four ``pytest -n 2`` parts into one
+The figures of the release before this one (lines 96.6%, 2,996 of 3,103; branches 98.1%,
+4,298 of 4,380; 68 of 68 cover points). Before that, from four ``pytest -n 2`` parts into one
 ``build/test``:
 
 ============================= ======================================================

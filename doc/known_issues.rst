@@ -260,7 +260,8 @@ Zstandard frames: compressed blocks         Built (``doc/units/zstd_decoder.rst`
                                             +62.7 ps, total 0 (``make synth
                                             SYNTH_TOP=amp_inf_lane_flat``, on the decoder's
                                             timing RTL before the far reads were merged;
-                                            "Timing and layout"). ``amp_zstd_blk_walk`` is 625
+                                            the merged server lane: -25.1 ps, "Timing and
+                                            layout"). ``amp_zstd_blk_walk`` is 625
                                             lines and ``amp_zstd_blk`` 618 (connections). A
                                             new Huffman table takes 2,048 cycles (one entry a
                                             cycle); the predefined FSE tables 107, 124 and 68
@@ -307,12 +308,13 @@ Counter select area                         Each counter's event select is split
                                             server; the unit stays past the 40,000 cells a
                                             unit should have for layout).
 Read DMA proof time                         The read DMA's ID-rule proof (bring-up, ``make
-                                            formal``) took 240 s of its 300 s time-out at a
-                                            machine load of about 23 (91 s before this
-                                            release's reorder-buffer rework, at a lower load),
-                                            and timed out once at that load: on a loaded
-                                            2-core machine it may time out (a failure, never a
-                                            pass). The server configuration is not proven.
+                                            formal``) took 60 s of its 300 s time-out in this
+                                            release's ``.ci/run`` (8 cores), but 240 s at a
+                                            machine load of about 23 while the reorder buffer
+                                            was reworked, and timed out once at that load: on
+                                            a loaded 2-core machine it may time out (a
+                                            failure, never a pass). The server configuration
+                                            is not proven.
 Read DMA margin                             Met (``make synth SYNTH_TOP=amp_rdma_flat
                                             CONFIG=0``: 113,732 cells, 15,214 flops, 16
                                             macros, +8.4 ps, total 0; bring-up 32,716 cells,
@@ -559,10 +561,14 @@ Timing and layout
   paths the bit buffer's position into its level and the frame layer's content count, and in
   bring-up the abort input into the Deflate controller's restore counters;
   ``doc/units/zstd_decoder.rst``), on the decoder's timing RTL before the far-history
-  read-back was merged; the merged lane (the executor's resolve stage and far reads, the read
-  requester's far reads) was synthesized only within the bring-up top (above). At about
-  370,000 cells, most of them around the 128 KiB block RAM and 128 KiB literal RAM, the lane
-  is far too large to lay out here.
+  read-back was merged. The merged server lane (with the executor's resolve stage and far
+  reads and the read requester's far reads; ``make synth SYNTH_TOP=amp_inf_lane_flat
+  CONFIG=0`` on this release's tree) misses by -25.1 ps, total -329.6 ps: 383,683 cells,
+  30,471 flops, 118 macros, every failing path from the forward window's position
+  (``u_fwd.pos_o``) into the sequences walk's position and backward window 0's start
+  registers (+112.0 ps on the decoder's own timing RTL: the far-history logic beside it
+  moved the placement-free estimate; not fixed). At about 380,000 cells, most of them around
+  the 128 KiB block RAM and 128 KiB literal RAM, the lane is far too large to lay out here.
 * The read DMA meets 2 ns (``make synth SYNTH_TOP=amp_rdma_flat CONFIG=0``: 113,732 cells,
   15,214 flops, 16 macros, +8.4 ps; bring-up 32,716 cells, +696.7 ps); the token buffer with
   its tail-block stage +386.1 ps (``amp_tok_buf_flat``, server: 60,386 cells, 9,044 flops, 16

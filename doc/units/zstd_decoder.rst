@@ -748,3 +748,12 @@ table's enable in the sequence decoder (+165.6 ps); the lane's 400th worst endpo
 input into the Deflate controller's restore counters (+62.7, +77.1, +106.8, +112.4 ps), the
 fifth backward window 0's registered shift into the sequence decoder's offset-table enable
 (+124.4 ps).
+
+With the far-history read-back merged (the executor's resolve stage, the read requester's far
+reads; section "History past 32 KiB"), the server lane (``make synth
+SYNTH_TOP=amp_inf_lane_flat CONFIG=0`` on the release tree) has 383,683 cells, 30,471 flops and
+the same 118 macros, and misses by -25.1 ps (total -329.6 ps): every failing endpoint is on
+the forward window's position (``u_fwd.pos_o``) through the literals walk into the sequences
+walk's position and backward window 0's start registers, the path at +112.0 ps above. Not
+fixed in this release; registering the walks' view of the forward position (one cycle more
+a section start) is the next step.

@@ -153,16 +153,16 @@ on a copy of the tree), `make synth SYNTH_TOP=<module> CONFIG=<0|1>`, `make pnr`
 ## Measured results
 
 Each figure names the make target that measured it; targets are the specification's. Cycle
-figures are from the `.ci/run` of this release's tree (make test: 1,031 tests, 9 expected
+figures are from the `.ci/run` of this release's tree (make test: 1,062 tests, 5 expected
 failures; `doc/known_issues.rst` says how that run went); the synthesis figures name their
 runs and say which RTL they took (`doc/known_issues.rst`).
 
 | figure (server configuration unless named) | measured | target | make target |
 |---|---|---|---|
-| 4 KiB compress, lanes=1, fixed, 100-cycle memory, doorbell to completion | 935 cycles | 1,200 | `make test` (test_top_compress_latency_4k) |
-| 4 KiB compress, lanes=1, dynamic, same run and memory | 1,673 cycles | 2,400 | `make test` (test_top_compress_latency_4k_dynamic) |
+| 4 KiB compress, lanes=1, fixed, 100-cycle memory, doorbell to completion | 937 cycles | 1,200 | `make test` (test_top_compress_latency_4k) |
+| 4 KiB compress, lanes=1, dynamic, same run and memory | 1,675 cycles | 2,400 | `make test` (test_top_compress_latency_4k_dynamic) |
 | 512 KiB mix compress, lanes=1, fixed, fast, prime 0, 200-cycle reads | 7.71 B/cycle | 27 (lanes=4, dynamic, prime 8K) | `make test` (test_top_compress_rate_mix512k) |
-| 512 KiB mix compress, lanes=4, dynamic, fast, prime 8K, gzip, 200-cycle reads out of order | 18.88 B/cycle (27,772 cycles; with the output hold and the weighted split, 17.17 before; missed, bound of this scheme and split on the model 24.2: `doc/known_issues.rst`) | 27 | `make test` (test_top_segments_rate_512k) |
+| 512 KiB mix compress, lanes=4, dynamic, fast, prime 8K, gzip, 200-cycle reads out of order | 19.53 B/cycle (26,845 cycles; with the tail blocks, 18.88 before them and 17.17 before the output hold; missed after two attempts at the placement scheme, bound of this scheme and split on the model 24.2: `doc/known_issues.rst`) | 27 | `make test` (test_top_segments_rate_512k) |
 | compressed size, huff=auto, lanes=1, Calgary corpus (18 files, 3,251,493 B, not part of the project), share of zlib level 1 | fast 106.7%, default 98.7% (bring-up 116.4%, 112.5%) | design aims 105%, 100% | `make ratio CORPUS=<folder>` (`CONFIG=1`) |
 | the same on the project's generated cases | fast 102.6%, default 98.3% (bring-up 105.6%, 102.9%) | design aims 105%, 100% | `make ratio` (`CONFIG=1`) |
 | compressed size, huff=fixed, lanes=1, Calgary corpus, share of zlib level 1 with Z_FIXED | fast 107.3%, default 99.8% (bring-up 122.4%, 124.0%) | design aims 100%, 95% | `make ratio CORPUS=<folder> HUFF=fixed` (`CONFIG=1`) |
@@ -174,32 +174,36 @@ runs and say which RTL they took (`doc/known_issues.rst`).
 | inflate lane, dynamic block header and table build (zero code lengths skipped), worst / mean of 63 blocks | 298 / 243.1 cycles | none | `make test` (test_inflate_lane) |
 | stateful inflate, restore of a context with 32 KiB of history (middle job, fixed block), 200-cycle memory, from the record's first read to its first write | 4,118 cycles (dynamic block: 4,339) under the 4 KiB read cap | none | `make test` (test_top_inflate_state_figure) |
 | stateful inflate, save of the same context, from the record's first write to the stream's last record write response (the window also holds the last job's restore) | 7,895 cycles (dynamic block: 8,351) under the 4 KiB read cap | none (design bound about 3,000 for the save alone) | `make test` (test_top_inflate_state_figure) |
-| Zstandard decompress, zstd level 3 of the 512 KiB mix, both lanes busy | not measured: its far matches end both jobs with `ZSTD_HISTORY` (history read-back not built; the test is an expected failure) | design aim 4 B/cycle per lane | `make test` (test_top_zstd_rate) |
+| Zstandard decompress, zstd level 3 of the 512 KiB mix, both lanes busy, 200-cycle reads (13,160 matches a job more than 32 KiB back, read back from the destination) | 0.973 B/cycle per lane (1,048,576 B in 538,783 cycles; missed) | design aim 4 B/cycle per lane | `make test-long` (test_top_zstd_rate) |
 | Huffman table builder, first histogram beat to last result beat, 128-bin block / worst case | 969 / 1,654 cycles | none | `make test` (test_huff, hb_test_latency) |
 | Huffman table builder, issue interval, all lanes back to back, 128-bin blocks / full blocks using all 316 bins | 222.8 / 345.6 cycles a table | design aim 250 (full blocks), missed after two attempts (`doc/known_issues.rst`) | `make test` (test_huff, hb_test_latency) |
 | match-search lane input rate, text-and-binary mix | 8.0 B/cycle (bring-up 4.0) | 8 (4) | `make test` (test_match_lane) |
-| read DMA, one requester alone, 200-cycle reads | 31.26 B/cycle (bring-up 2.40, 4 of its 8 IDs) | none | `make test` (test_rdma_rate) |
+| read DMA, one requester alone, 200-cycle reads | 31.26 B/cycle (bring-up 2.38, 4 of its 8 IDs); four requesters 28.82 (bring-up 2.91) | none | `make test` (test_rdma_rate) |
 | counters and trace on against off, same run: 512 KiB compress benchmark (lanes=4, fast, dynamic, prime 8K, gzip, 200-cycle reads out of order) | +0.145% cycles (30,634 on; 30,610 and 30,569 off) | under 1% loss | `make test-long` (test_top_dbg_cost_bench_compress) |
 | the same: inflate benchmark (zlib level-6 streams of the mix, both lanes busy, 200-cycle reads) | +0.096% cycles (5,214 on; 5,208 and 5,210 off) | under 1% loss | `make test` (test_top_dbg_cost_bench_inflate) |
 | the same: 64 KiB compress (lanes=1, fast, dynamic) / 32 KiB zlib level-6 inflate of the mix, 200-cycle memory | +0.016% / +0.043% cycles | under 1% loss | `make test` (test_top_dbg_cost) |
 | nop, doorbell to completion record, 100-cycle memory | 147 cycles (bring-up 151) | none | `make test` (test_top_nop) |
-| 256 KiB of the mix, lanes=4, dynamic, fast, prime 8K, 200-cycle reads; lanes=4 prime=32K against lanes=1 on the same data | 15.50 B/cycle; 100.18% | none; within 3% | `make test` (test_top_seg4_bench[256k]) |
-| random data on four lanes, 256 KiB, huff=auto (every block stored) | 10.95 B/cycle | none | `make test` (test_top_seg4_random[256k]) |
-| many small jobs: 40 jobs of 64 KiB and 4 KiB over 16 queues, lanes=1, four at once | 14.23 B/cycle aggregate | design aim 28, missed | `make test` (test_top_seg4_small_jobs[short]) |
+| 256 KiB of the mix, lanes=4, dynamic, fast, prime 8K, 200-cycle reads; lanes=4 prime=32K against lanes=1 on the same data | 15.29 B/cycle; 99.89% | none; within 3% | `make test` (test_top_seg4_bench[256k]) |
+| random data on four lanes, 256 KiB, huff=auto (every block stored) | 10.71 B/cycle | none | `make test` (test_top_seg4_random[256k]) |
+| many small jobs: 40 jobs of 64 KiB and 4 KiB over 16 queues, lanes=1, four at once | 14.26 B/cycle aggregate | design aim 28, missed (a lane takes its next job only once its own encoder is done) | `make test` (test_top_seg4_small_jobs[short]) |
+| two four-lane 256 KiB jobs back to back (two-entry job table); the second job's first source read before the first job's record | 15.28 B/cycle; 6,084 cycles before it (two queues 6,041; bring-up, two two-lane jobs, 12,110) | none | `make test` (test_top_seg4_back_to_back, test_top_seg4_table_back_to_back) |
 | AXI transactions in flight at most, with every requester busy on 1,500-cycle memory | writes 32 of 32 (bring-up 4 of 4); reads 54 of 64 (bring-up 7 of 8; an expected failure) | the limits reached | `make test` (test_top_axi_limits) |
-| RTL line and branch coverage (`rtl/`, Verilator's points), checker cover properties and cover points | lines 96.6%, branches 98.1% (2,996 of 3,103 and 4,298 of 4,380); 68 of 68 cover points hit | 90% of each | `make coverage` |
+| RTL line and branch coverage (`rtl/`, Verilator's points), checker cover properties and cover points | lines 96.8%, branches 98.2% (3,133 of 3,238 and 4,509 of 4,590); 76 of 77 cover points hit, the read DMA's replay-ring-full cover listed as a miss with its reason (`dv/coverage/exclusions.txt`) | 90% of each | `make coverage` |
 | formal proofs with cover tasks: round-robin arbiter (64, 5, 4, 1 inputs), credit counter (every instanced size), flop FIFO, read-DMA ID rule (bring-up) | 4 proofs, 30 tasks (15 prove, 15 cover) pass | every proof and cover passes | `make formal` |
 | mutants: 30 one-line RTL faults (15 control, 15 datapath), deliberate test bugs on copies | 27 killed, 1 equivalent (eqy), 2 waived; 996 s with a shared compiler cache, beside other builds | each killed, or equivalent, at most two waived | `make mutants` |
 | Huffman table builder, synthesis before placement | 95,360 cells, 13,911 flops, 31 RAM macros, +336.5 ps (bring-up 89,243 cells, 13,003 flops, 38 macros, +322.6 ps) | design aim 60,000 cells, missed after two attempts | `make synth SYNTH_TOP=amp_huff_builder_flat CONFIG=0` (`CONFIG=1`) |
-| segment scheduler, gather translator, gather job table, debug unit, register block, synthesis before placement (server) | 31,736 cells +366.5 ps (with the output hold's release logic and the weighted split); 20,073 cells +873.9 ps; 19,692 cells +877.5 ps; 101,531 cells (4 macros) +929.6 ps; 2,734 cells +1,273.0 ps | 0 | `make synth SYNTH_TOP=amp_seg_sched_flat` (`amp_gather_flat`, `amp_gather_jobs_flat`, `amp_dbg_flat`, `amp_regs_flat`) `CONFIG=0` |
-| inflate lane with the Zstandard decoder (frame layer and compressed blocks), synthesis before placement, server / bring-up | 367,646 / 360,111 cells, 230 / 224 RAM macros; worst setup slack -484.9 / -741.4 ps, all in the Zstandard block decoder (paths into its block-RAM and Huffman-table macros); the Deflate decode paths pass (decode loop +102.8 / +31.7 ps; `doc/units/inflate_lane.rst`) | 0 | `make synth SYNTH_TOP=amp_inf_lane_flat CONFIG=0` (`CONFIG=1`) |
-| server units, worst setup slack before placement, 500 MHz, slow corner | -521.7 ps (read DMA) to +918.8 ps (checksum, an earlier RTL); each unit page | 0 | `make synth SYNTH_TOP=<unit> CONFIG=0` |
+| segment scheduler, gather translator, gather job table, debug unit, register block, synthesis before placement (server) | 61,625 cells +283.0 ps (with the two-entry job table; 31,736 before it); 20,073 cells +873.9 ps; 19,692 cells +877.5 ps; 101,531 cells (4 macros) +929.6 ps; 2,734 cells +1,273.0 ps (the last four on earlier RTL) | 0 | `make synth SYNTH_TOP=amp_seg_sched_flat` (`amp_gather_flat`, `amp_gather_jobs_flat`, `amp_dbg_flat`, `amp_regs_flat`) `CONFIG=0` |
+| inflate lane with the Zstandard decoder (frame layer and compressed blocks), synthesis before placement, server / bring-up, on the decoder's timing RTL before the far-history read-back was merged | 374,432 / 367,995 cells, 118 / 112 RAM macros (the four Huffman table copies at four entries a word in 16 `fakeregfile_128x64`); worst setup slack +99.4 / +62.7 ps, total 0 (`doc/units/zstd_decoder.rst`) | 0 | `make synth SYNTH_TOP=amp_inf_lane_flat CONFIG=0` (`CONFIG=1`) |
+| the same lane on this release's tree (with the far-history read-back), server | 383,683 cells, 30,471 flops, 118 RAM macros; worst setup slack -25.1 ps, total -329.6 ps (the forward window's position into the sequences walk) | 0 | `make synth SYNTH_TOP=amp_inf_lane_flat CONFIG=0` |
+| token buffer with the tail-block stage, synthesis before placement (server) | 60,386 cells, 9,044 flops, 32 RAM macros, +386.1 ps | 0 | `make synth SYNTH_TOP=amp_tok_buf_flat CONFIG=0` |
+| server units, worst setup slack before placement, 500 MHz, slow corner | +8.4 ps (read DMA) to +918.8 ps (checksum, an earlier RTL); each unit page | 0 | `make synth SYNTH_TOP=<unit> CONFIG=0` |
 | bring-up match lane, synthesis before placement | 41,085 cells, 6,293 flops, 16 RAM macros, worst setup slack +632.2 ps | 0 | `make synth SYNTH_TOP=amp_match_lane_flat CONFIG=1` |
 | bring-up queue manager, synthesis before placement | 56,694 cells, 12,181 flops, worst setup slack +270.1 ps (before the fault check at its dispatch pick) | 0 | `make synth SYNTH_TOP=amp_qm_flat CONFIG=1` |
 | server match lane plus its token buffer, RAM macros counted on the elaborated units (Yosys `read_slang`, `hierarchy`, `stat`; not a synthesis report) | 160 (lane 128, token buffer 32), before the lane's output FIFO moved into RAM | design aim about 100, missed after two attempts (`doc/known_issues.rst`) | no make target: Yosys on the elaborated units (`doc/units/match_search_lane.rst`, `doc/units/token_buffer.rst`) |
 | server top as a whole, hierarchical synthesis, on the RTL of an earlier release with the server lane's output FIFO in RAM (not the later changes) | 2,706,842 cells, 861 RAM macros (723 `fakeregfile_128x64`, 64 `fakeram7_256x256`, 48 `fakeregfile_32x46`, 16 `fakeram7_256x32`, 10 `fakeregfile_64x64`), 733,205 um2; worst setup slack -1,911.1 ps (core reset synchronizer into the register crossing's synchronizer under its 400 ps bound, unbuffered before placement); with the reset synchronizers' outputs set apart, worst data path -772.3 ps (inflate lane bit-buffer pointer to its wrap count; the five worst paths all there), total -1,017,292 ps | 0; design aims 1,200,000 cells and 800 macros | `make synth SYNTH_TOP=amp_cde_top CONFIG=0` with `SYNTH_HIERARCHICAL=1` |
-| bring-up segment scheduler, placed and routed (the scheduler before the output hold) | 23,057 cells, 41.9% utilisation, no DRC violation, setup +112.1 ps (slow corner), hold +40.8 ps (fast corner) | 0 | `make pnr PNR_UNITS=amp_seg_sched_flat` |
-| read DMA, synthesis before placement (server, with its added read stage) | 162,722 cells, 29,247 flops, 16 macros; -521.7 ps (abort to ready through the unit), register to register -20.0 ps | 0 | `make synth SYNTH_TOP=amp_rdma_flat CONFIG=0` |
+| bring-up register block and gather job table, placed and routed (this release's RTL at the start of its work) | 3,544 cells, 44.5% utilisation, setup +1,177.7 ps, hold +41.9 ps; 11,954 cells, 39.3%, +346.3 ps, +59.1 ps; no DRC violation (slow corner for setup, fast for hold) | 0 | `make pnr PNR_UNITS="amp_regs_flat amp_gather_jobs_flat"` |
+| bring-up segment scheduler, placed and routed (an earlier release, before the output hold) | 23,057 cells, 41.9% utilisation, no DRC violation, setup +112.1 ps (slow corner), hold +40.8 ps (fast corner) | 0 | `make pnr PNR_UNITS=amp_seg_sched_flat` |
+| read DMA, synthesis before placement (server; issue-order lists and replay rings in place of the burst-order and landing FIFOs) | 113,732 cells, 15,214 flops, 16 macros, +8.4 ps, total 0 (bring-up 32,716 cells, +696.7 ps) | 0; design aim 117,000 cells | `make synth SYNTH_TOP=amp_rdma_flat CONFIG=0` (`CONFIG=1`) |
 | Zstandard FSE and Huffman table units, synthesis before placement (bring-up; the units have no configuration parameter) | 12,908 cells +380.7 ps; 8,516 cells +949.9 ps | 0 | `make synth SYNTH_TOP=amp_zstd_fse_tab` (`amp_zstd_huf_tab`) `CONFIG=1` |
 | copy engine, bring-up, placed and globally routed (earlier revision of the unit) | setup +66.7 ps, no hold violation; detailed routing not finished | 0 | `make -C syn pnr DESIGN=amp_copy_engine CONFIG=1` |
 
