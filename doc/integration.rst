@@ -269,11 +269,39 @@ the output holds (16 ``fakeram7_256x256`` a compression lane in the server confi
 all) and the Zstandard block decoder (68 macros an inflate lane, from the lane's synthesis:
 32 ``fakeram7_2048x39`` for its block and literal RAMs, 16 ``fakeregfile_128x64`` for the four
 Huffman table copies, 20 ``fakeram7_64x21`` for the sequence tables;
-``doc/units/zstd_decoder.rst``). The bring-up configuration has not been synthesized as a
-whole on this release's RTL; its units' figures from ``make synth SYNTH_TOP=<unit> CONFIG=1``
-are in the unit pages (for example the match lane 41,085 cells, the queue manager 56,694, the
-Huffman table builder 89,243, the segment scheduler 21,581, the debug unit 34,100, the gather
-translator 12,571, the register block 2,765). Of the bring-up units only the segment
-scheduler has been through ``make pnr`` to its end (routed, no DRC violation, +112.1 ps setup
-at the slow corner, +40.8 ps hold at the fast corner, 23,057 cells, on the scheduler before
-the output hold; ``doc/known_issues.rst``).
+``doc/units/zstd_decoder.rst``).
+
+The bring-up configuration as a whole (``make synth SYNTH_TOP=amp_cde_top CONFIG=1`` with
+``SYNTH_HIERARCHICAL=1``, before placement), on this release's tree before its last changes
+(the Zstandard executor's split into two modules, the failed-move record fix), per unit
+instance:
+
+================================== ========= ======= ====================================
+Unit (each instance)               Cells     Flops   Macros
+================================== ========= ======= ====================================
+inflate lane, copy engine,           446,448  29,856 50 rf128x64, 32 ram2048x39, 20
+Zstandard decoder (x1)                               ram64x21, 8 ram256x32, 2 rf64x64
+Huffman table builder                 91,573  13,077 18 rf128x64, 20 rf32x46
+write DMA                             70,219  12,456 3 rf128x64
+encoder (x2)                          65,319   8,191 4 rf128x64
+queue manager (six parts)             58,883  11,950 12 rf32x46
+segment scheduler, job table          48,495   6,162 none
+match-search lane (x2)                43,619   6,550 16 rf128x64
+debug unit                            36,672   5,835 2 rf128x64
+token buffer (x2)                     35,631   5,700 8 rf128x64, 4 ram256x256
+read DMA                              31,993   5,896 2 rf64x64
+gather translator, compress (x4)      11,434   1,556 none
+gather translator, inflate (x1)       11,266   1,556 none
+gather job table, compress            12,490   1,092 none
+gather job table, inflate              7,610   1,077 none
+feeder (x2)                            7,335     802 none
+output hold (x2)                       3,869     656 16 ram256x32
+register block                         2,983     797 none
+whole top                          1,186,217 141,259 265 (337,137 um2)
+================================== ========= ======= ====================================
+
+Its worst setup slack is -441.7 ps, on the Zstandard decoder's forward-window advance
+(``doc/known_issues.rst``, "Timing and layout"). Every unit past 40,000 cells is past what
+this machine lays out alone; ``make pnr``'s results per unit are in ``doc/known_issues.rst``
+(this release: the register block, the gather job table and the gather translator routed
+with no DRC violation and positive setup and hold slack).

@@ -542,8 +542,14 @@ Timing and layout
   the release's work, on a machine shared with other builds (load 15 to 27 on 8 cores): the
   register block (``amp_regs_flat``) routed with no DRC violation, 3,544 cells, 524 um2, 44.5%
   utilisation, setup +1,177.7 ps at the slow corner and hold +41.9 ps at the fast corner, in
-  39 minutes; the gather job table, gather translator, debug unit, feeder and segment
-  scheduler followed it in that order: LAYOUT_RESULTS. From earlier releases: the
+  39 minutes; the gather job table (``amp_gather_jobs_flat``: 11,954 cells, 39.3%, +346.3 ps,
+  hold +59.1 ps, 90 minutes) and the gather translator (``amp_gather_flat``: 13,112 cells,
+  41.6%, +509.3 ps, hold +50.1 ps, 62 minutes) routed with no DRC violation as well; the
+  debug unit's run was stopped in placement so that the feeder could run instead, on the
+  release tree (``amp_feeder_flat``: 7,428 cells, 995 um2, 41.9%, no DRC violation, +517.5
+  ps, hold +44.9 ps, 29 minutes), and the segment scheduler (48,495 cells in bring-up with
+  its two job entries) was not started. Not laid out in this release: the debug unit, the
+  segment scheduler and every unit over 40,000 cells. From earlier releases: the
   segment scheduler before the output hold (23,057 cells, +112.1 ps, +40.8 ps hold, no DRC
   violation) and the feeder (+414.9 ps, +46.4 ps hold) routed; an earlier copy engine reached
   global routing (+66.7 ps) and its detailed routing was stopped at 10% after 40 minutes with
@@ -553,8 +559,37 @@ Timing and layout
   entries, the token buffer) are not expected to route on this machine as they are (about
   30,000 cells route in an hour here and 60,000 take 18 GB); they are listed, not laid out.
 * The bring-up top as a whole (``make synth SYNTH_TOP=amp_cde_top CONFIG=1`` with
-  ``SYNTH_HIERARCHICAL=1`` in the environment, before placement): BRINGUP_TOP.
-* ``make netlist`` (the release sign-off's netlist checks) on that netlist: NETLIST_RESULTS.
+  ``SYNTH_HIERARCHICAL=1`` in the environment, before placement, about 80 minutes on the
+  shared machine), on this release's tree before its last changes (the executor's split into
+  two modules, the failed-move record fix and the coverage and documentation commits): 1,186,217
+  cells, 141,259 flops, 265 RAM macros (129 ``fakeregfile_128x64``, 40 ``fakeram7_256x32``, 32
+  ``fakeregfile_32x46``, 32 ``fakeram7_2048x39``, 20 ``fakeram7_64x21``, 8
+  ``fakeram7_256x256``, 4 ``fakeregfile_64x64``; 377 at the start of the release's work, when
+  the Huffman table copies took 148 ``fakeram7_64x21``), 337,137 um2. Worst setup slack
+  -441.7 ps, total -98,901 ps: the Zstandard forward window's position (``u_fwd.pos_o``)
+  through the block walk, the sequences walk and the FSE table unit's normalised-count reader
+  (``u_ncount``) back into the forward window's word register (``u_fwd.w0_q``), one cycle
+  across four modules that hierarchical synthesis keeps apart (the lane synthesized flat
+  misses on the same position by -25.1 ps, above): the advance of the forward window from the
+  table unit is to be registered. The first run of this release (the tree at the start of its
+  work) gave 1,163,700 cells, 377 macros and -842.5 ps on the Huffman table unit's write into
+  the table macros, the path the decoder's storage change removed. Per unit (bring-up,
+  cells a unit instance): encoder 65,319, inflate lane with copy engine and Zstandard decoder
+  446,448, Huffman table builder 91,573, write DMA 70,219, queue manager about 58,900,
+  segment scheduler 48,495, match lane 43,619, debug unit 36,672, token buffer 35,631, read
+  DMA 31,993, gather translator 11,434 (four for compression) and 11,266 (inflate), gather
+  job tables 12,490 and 7,610, feeder
+  7,335, output hold 3,869, register block 2,983 (``doc/integration.rst``).
+* ``make netlist``'s checks on that netlist, run by hand as the target runs them (the target
+  itself was not run as one command): the X-start check in Icarus (``dv/netlist/amp_xstart_tb.sv``
+  with the platform's RVT cell views and the project's macro models, ``-gno-specify``) passes:
+  every one of the 12 control outputs known from the first core cycle after the reset and on
+  each of 256 cycles checked (compile and run about 8 minutes). On the first run's netlist it
+  had failed: ``m_axi_wlast`` was unknown from the write DMA's empty output buffer (WLAST now
+  qualified by the buffer's valid). The Verilator top-level test on the netlist
+  (``dv/netlist/test_netlist_top.py``) was started on the first run's netlist and stopped
+  after 31 minutes still in Verilator's elaboration at 11.5 GB, to leave the memory to CI: it
+  has not run. A unit's netlist instead of the whole, as the sign-off allows, was not tried.
 * The inflate lane with the Zstandard decoder meets 2 ns before placement in both
   configurations (``make synth SYNTH_TOP=amp_inf_lane_flat CONFIG=0`` / ``CONFIG=1``: 374,432
   / 367,995 cells, 28,774 / 27,711 flops, 118 / 112 macros, +99.4 / +62.7 ps, total 0; worst

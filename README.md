@@ -190,7 +190,7 @@ runs and say which RTL they took (`doc/known_issues.rst`).
 | AXI transactions in flight at most, with every requester busy on 1,500-cycle memory | writes 32 of 32 (bring-up 4 of 4); reads 54 of 64 (bring-up 7 of 8; an expected failure) | the limits reached | `make test` (test_top_axi_limits) |
 | RTL line and branch coverage (`rtl/`, Verilator's points), checker cover properties and cover points | lines 96.8%, branches 98.2% (3,133 of 3,238 and 4,509 of 4,590); 76 of 77 cover points hit, the read DMA's replay-ring-full cover listed as a miss with its reason (`dv/coverage/exclusions.txt`) | 90% of each | `make coverage` |
 | formal proofs with cover tasks: round-robin arbiter (64, 5, 4, 1 inputs), credit counter (every instanced size), flop FIFO, read-DMA ID rule (bring-up) | 4 proofs, 30 tasks (15 prove, 15 cover) pass | every proof and cover passes | `make formal` |
-| mutants: 30 one-line RTL faults (15 control, 15 datapath), deliberate test bugs on copies | 27 killed, 1 equivalent (eqy), 2 waived; 996 s with a shared compiler cache, beside other builds | each killed, or equivalent, at most two waived | `make mutants` |
+| mutants: 30 one-line RTL faults (15 control, 15 datapath), deliberate test bugs on copies | 27 killed, 1 equivalent (eqy), 2 waived; 745 s with a shared compiler cache, beside other builds (M11, whose drawn line the two-entry job table rewrote, was an error in that run: its line was followed into the table's new offer and it was run again alone, killed) | each killed, or equivalent, at most two waived | `make mutants` |
 | Huffman table builder, synthesis before placement | 95,360 cells, 13,911 flops, 31 RAM macros, +336.5 ps (bring-up 89,243 cells, 13,003 flops, 38 macros, +322.6 ps) | design aim 60,000 cells, missed after two attempts | `make synth SYNTH_TOP=amp_huff_builder_flat CONFIG=0` (`CONFIG=1`) |
 | segment scheduler, gather translator, gather job table, debug unit, register block, synthesis before placement (server) | 61,625 cells +283.0 ps (with the two-entry job table; 31,736 before it); 20,073 cells +873.9 ps; 19,692 cells +877.5 ps; 101,531 cells (4 macros) +929.6 ps; 2,734 cells +1,273.0 ps (the last four on earlier RTL) | 0 | `make synth SYNTH_TOP=amp_seg_sched_flat` (`amp_gather_flat`, `amp_gather_jobs_flat`, `amp_dbg_flat`, `amp_regs_flat`) `CONFIG=0` |
 | inflate lane with the Zstandard decoder (frame layer and compressed blocks), synthesis before placement, server / bring-up, on the decoder's timing RTL before the far-history read-back was merged | 374,432 / 367,995 cells, 118 / 112 RAM macros (the four Huffman table copies at four entries a word in 16 `fakeregfile_128x64`); worst setup slack +99.4 / +62.7 ps, total 0 (`doc/units/zstd_decoder.rst`) | 0 | `make synth SYNTH_TOP=amp_inf_lane_flat CONFIG=0` (`CONFIG=1`) |
@@ -200,8 +200,10 @@ runs and say which RTL they took (`doc/known_issues.rst`).
 | bring-up match lane, synthesis before placement | 41,085 cells, 6,293 flops, 16 RAM macros, worst setup slack +632.2 ps | 0 | `make synth SYNTH_TOP=amp_match_lane_flat CONFIG=1` |
 | bring-up queue manager, synthesis before placement | 56,694 cells, 12,181 flops, worst setup slack +270.1 ps (before the fault check at its dispatch pick) | 0 | `make synth SYNTH_TOP=amp_qm_flat CONFIG=1` |
 | server match lane plus its token buffer, RAM macros counted on the elaborated units (Yosys `read_slang`, `hierarchy`, `stat`; not a synthesis report) | 160 (lane 128, token buffer 32), before the lane's output FIFO moved into RAM | design aim about 100, missed after two attempts (`doc/known_issues.rst`) | no make target: Yosys on the elaborated units (`doc/units/match_search_lane.rst`, `doc/units/token_buffer.rst`) |
+| bring-up top as a whole, hierarchical synthesis, before placement (release tree before its last changes) | 1,186,217 cells, 141,259 flops, 265 RAM macros, 337,137 um2; worst setup slack -441.7 ps, total -98,901 ps (the Zstandard forward window's advance through the walks and the FSE table unit) | 0 | `make synth SYNTH_TOP=amp_cde_top CONFIG=1` with `SYNTH_HIERARCHICAL=1` |
+| X-start of that netlist in Icarus: every control output known after the reset | pass: 12 of 12 known from the first core cycle after the reset, 256 cycles checked | pass | `make netlist` (its Icarus step) |
 | server top as a whole, hierarchical synthesis, on the RTL of an earlier release with the server lane's output FIFO in RAM (not the later changes) | 2,706,842 cells, 861 RAM macros (723 `fakeregfile_128x64`, 64 `fakeram7_256x256`, 48 `fakeregfile_32x46`, 16 `fakeram7_256x32`, 10 `fakeregfile_64x64`), 733,205 um2; worst setup slack -1,911.1 ps (core reset synchronizer into the register crossing's synchronizer under its 400 ps bound, unbuffered before placement); with the reset synchronizers' outputs set apart, worst data path -772.3 ps (inflate lane bit-buffer pointer to its wrap count; the five worst paths all there), total -1,017,292 ps | 0; design aims 1,200,000 cells and 800 macros | `make synth SYNTH_TOP=amp_cde_top CONFIG=0` with `SYNTH_HIERARCHICAL=1` |
-| bring-up register block and gather job table, placed and routed (this release's RTL at the start of its work) | 3,544 cells, 44.5% utilisation, setup +1,177.7 ps, hold +41.9 ps; 11,954 cells, 39.3%, +346.3 ps, +59.1 ps; no DRC violation (slow corner for setup, fast for hold) | 0 | `make pnr PNR_UNITS="amp_regs_flat amp_gather_jobs_flat"` |
+| bring-up register block, gather job table, gather translator, placed and routed (this release's RTL at the start of its work), and the feeder (release tree) | 3,544 cells, 44.5% utilisation, setup +1,177.7 ps, hold +41.9 ps; 11,954 cells, 39.3%, +346.3 ps, +59.1 ps; 13,112 cells, 41.6%, +509.3 ps, +50.1 ps; 7,428 cells, 41.9%, +517.5 ps, +44.9 ps; no DRC violation (slow corner for setup, fast for hold) | 0 | `make pnr PNR_UNITS="amp_regs_flat amp_gather_jobs_flat amp_gather_flat amp_feeder_flat"` |
 | bring-up segment scheduler, placed and routed (an earlier release, before the output hold) | 23,057 cells, 41.9% utilisation, no DRC violation, setup +112.1 ps (slow corner), hold +40.8 ps (fast corner) | 0 | `make pnr PNR_UNITS=amp_seg_sched_flat` |
 | read DMA, synthesis before placement (server; issue-order lists and replay rings in place of the burst-order and landing FIFOs) | 113,732 cells, 15,214 flops, 16 macros, +8.4 ps, total 0 (bring-up 32,716 cells, +696.7 ps) | 0; design aim 117,000 cells | `make synth SYNTH_TOP=amp_rdma_flat CONFIG=0` (`CONFIG=1`) |
 | Zstandard FSE and Huffman table units, synthesis before placement (bring-up; the units have no configuration parameter) | 12,908 cells +380.7 ps; 8,516 cells +949.9 ps | 0 | `make synth SYNTH_TOP=amp_zstd_fse_tab` (`amp_zstd_huf_tab`) `CONFIG=1` |
@@ -209,7 +211,8 @@ runs and say which RTL they took (`doc/known_issues.rst`).
 
 Missed and unmeasured targets are listed in `doc/known_issues.rst`. Slack figures are before
 placement (no wire delay, ideal clocks) unless named; `make pnr` (the bring-up units one by one)
-has not been run to its end over every unit, and `make netlist` has not been run.
+has not been run to its end over every unit, and of `make netlist` only the Icarus X-start
+step has run (the Verilator test on the netlist has not).
 
 ## Layout
 
