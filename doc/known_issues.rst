@@ -339,8 +339,10 @@ Marks on a ``_long`` variant follow its short case and were not run in this rele
 far-history Zstandard tests (``test_top_zstd[cfg0-large]``, ``test_top_zstd_rate``) lost
 their marks with the read-back of history from the destination, the abort during a move
 (``test_top_err_matrix[*-multi-move]``) passes now that its job's second segment outgrows
-its hold, and the back-to-back job-table test (``test_top_seg4_table_back_to_back``) with the
-two-entry job table.
+its hold, the move's read-error cases (``test_top_err_matrix[*-move-*]``, which then found
+that the record's ``produced`` counted the failed segment and those after it) with the fix of
+that count, and the back-to-back job-table test (``test_top_seg4_table_back_to_back``) with
+the two-entry job table.
 The other marks are conditional and do not apply here: ``xfail_unbuilt`` of the compress and
 multi-segment tests (taken only when the testbench's statement of the build lists the feature
 as missing), the checksum-combine bench's mark (taken only without
@@ -350,16 +352,6 @@ as missing), the checksum-combine bench's mark (taken only without
 =================================================== ===========================================
 Test                                                Reason
 =================================================== ===========================================
-``test_top_err_matrix[*-move-*]``                   xfail (a wrong answer, found by the test):
-                                                    the job's second segment (random bytes
-                                                    under fixed codes) outgrows its output
-                                                    hold, so a move runs and its read error is
-                                                    taken; the record's ``produced`` then still
-                                                    counts the segment whose move failed, and
-                                                    its bytes from its final address on are
-                                                    never written (the host-memory guard finds
-                                                    bytes of ``[dst, dst + produced)`` never
-                                                    written).
 ``test_top_seg4_table_small_behind``                xfail: a lane takes its next job only once
                                                     its own encoder is done, so each lane's
                                                     next source read comes 2,500 to 4,000
@@ -375,7 +367,7 @@ Test                                                Reason
                                                     requester but the segment mover busy on
                                                     1,500-cycle reads: the read DMA keeps the
                                                     minimum IDs of idle requesters in reserve.
-``test_top_inflate_bytes_long[cfg0-*]``            xfail (a premise of the test, not a wrong
+``test_top_inflate_bytes_long[cfg0-*]``             xfail (a premise of the test, not a wrong
                                                     answer): the two copies of a stream were to
                                                     alternate between the two inflate lanes,
                                                     but copy 0's first two jobs both ran on

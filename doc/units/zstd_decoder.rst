@@ -654,7 +654,7 @@ port)::
 
    make synth SYNTH_TOP=amp_zstd_blk_flat CONFIG=0
 
-========================== ==================== =============
+========================== ==================== ====================
 \                          before: one entry    first pass of the
                            a word               changes below
 ========================== ==================== ====================
