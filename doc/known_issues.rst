@@ -684,21 +684,32 @@ Verification and build
   they also differ for stored blocks split at 65,535 bytes and for the empty stored block that
   closes a segment. The counter tests use one dynamic segment, where both agree, so the
   difference is not tested.
-* CI time: this release's ``.ci/run`` on a fresh clone with an empty HOME, on the 8-core machine
-  with two unit syntheses and a layout running beside it: lint, elab and formal passed; ``make
-  test`` (1,031 tests, coverage builds) took 33 minutes 27 seconds and failed one test,
-  ``test_zstd_errors::test_every_code_has_a_case`` (the new ``ZSTD_HISTORY`` code, a limit of this
-  build, had no case in the model's error corpus; the test now leaves build limits out), so the
-  run stopped after 39 minutes 17 seconds. That test was then run alone (74 passed), and ``make
-  coverage`` and ``make mutants`` were run in the same clone on its coverage data (coverage
-  passed; mutants passed: 27 killed, 1 equivalent, 2 waived, in 996 seconds), not as one
-  ``.ci/run``. The run's processes took 10,183 CPU seconds (``/usr/bin/time``, lint to test),
-  about 170 CPU minutes: on a 2-core machine CI would take at least about 85 minutes for those
-  targets plus coverage and mutants, so it is not shown to finish well inside CI's 120 minutes
-  there; the 2-core time itself is not measured (a 2-core run was started but stopped, as the
-  machine's load made its time meaningless). The top-level builds split Verilator's generated
-  functions (``--output-split-cfuncs``, ``dv/tests/top/amp_sim.py``); the top-level simulation of
-  the whole block in Verilator with cocotb runs at a few thousand cycles a second.
+* CI time (the target of CI aiming at 30 minutes on 8 cores and finishing well inside 120
+  minutes on 2: missed, after two attempts at cutting it; best figures here). This release's
+  ``.ci/run`` on fresh clones of the release tree with an empty HOME, two runs at once on the
+  8-core machine beside two syntheses and a layout: the 8-core run took 37 minutes 12 seconds
+  from lint to coverage (``make test``: 1,062 tests, 1,057 passed and 5 expected failures, 29
+  minutes 59 seconds), where ``make coverage`` stopped on one cover point missing without a
+  reason (the read DMA's replay-ring-full cover, listed since with its reason); ``make
+  coverage`` and ``make mutants`` then ran in the same clone on that run's data in 13 minutes
+  8 seconds (coverage passed; mutants 26 killed, 1 equivalent, 2 waived and one error, M11,
+  whose drawn line the two-entry job table had rewritten: followed into the new line and run
+  again alone, killed): about 50 minutes in all, 214 CPU minutes (``time``: 165.9 for lint to
+  coverage, 48.0 for coverage and mutants). The 2-core run (``taskset`` to two cores, ``nproc``
+  2, on the same loaded machine, so a figure from above) took 93 minutes 35 seconds from lint
+  to coverage (``make test`` 85 minutes 30 seconds, the same 1,057 passed and 5 expected
+  failures), then ``make coverage`` and ``make mutants`` in the same clone (with the listed
+  cover miss and the corrected mutant table; coverage passed, mutants 27 killed, 1
+  equivalent, 2 waived) 28 minutes 24 seconds: about 122 minutes in all, past CI's 120
+  minutes. On an idle 2-core machine the 214 CPU minutes alone take at least
+  107 minutes, so CI is not shown well inside 120 minutes there. What the cuts of this release
+  did: per-test CPU seconds in the report, the segment tests' jobs trimmed to 4 KiB past the
+  least size for their segment count, the 1 MiB and 512 KiB one-lane segment jobs moved to
+  ``make test-long`` with shorter variants kept, lighter testbench waits and pauses, unit
+  benches with split functions (an estimated 12 to 16% of make test's CPU); about 85% of a
+  server simulation's CPU is the Verilator model itself. Still to cut: the behind-delays and
+  staging-overflow cases (sizes fixed in their test classes), the four-lane tests and the error
+  matrix.
 * The token buffer's histograms have no unit test of their own: a wrong count changes the
   dynamic codes, which the top-level dynamic and auto tests compare byte for byte with the
   reference model, so they are covered there, not in isolation.
