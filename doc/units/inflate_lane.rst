@@ -899,7 +899,7 @@ Verification status
 -------------------
 
 What was run on this RTL is listed in the project's known-issues list and test plan; the unit
-tests are written from this page by another engineer.
+tests are written from this page, not from the RTL.
 
 Reset: every register that steers a sequence is reset synchronously: besides the state
 machines, the restore's next step, skip kind and history count (``amp_inf_restore``), the

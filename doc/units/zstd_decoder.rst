@@ -607,7 +607,7 @@ Verification status
 -------------------
 
 The tests of this unit (``dv/tests/top/test_top_zstd.py``) and the reference model's
-Zstandard part are written from this page and ``doc/descriptors.rst`` by another engineer.
+Zstandard part are written from this page and ``doc/descriptors.rst``, not from the RTL.
 Run on the RTL with the compressed-block decoder of section "Compressed blocks":
 ``verilator --lint-only -Wall`` and ``slang`` on both configurations (with the checkers bound),
 which pass; ``test_top_zstd.py -k cfg1`` (bring-up): the raw and RLE sets, their error and
