@@ -443,8 +443,8 @@ Latency and throughput
 
 What was run: ``make lint``, ``make elab``, and the existing register and job-path tests
 (``test_top_regs.py``, ``test_top_jobpath_*.py``). The unit's own tests and the throughput
-loss figure are in the test plan, written apart from the RTL. With the window requester, the block hold
-control and the inflate taps: ``make lint`` (Verilator with and without the checkers, slang,
+loss figure are in the test plan, written apart from the RTL. With the window requester, the
+block hold control and the inflate taps: ``make lint`` (Verilator with and without the checkers, slang,
 Verible) and ``make elab`` on both configurations, and ``test_top_dbg.py`` and
 ``test_top_regs.py`` in the bring-up configuration (11 passed; the HALT_BLOCK and inflate
 counter tests xfail, the lanes' side being tied off), and the halt-at-job test case
