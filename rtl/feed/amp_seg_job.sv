@@ -667,7 +667,6 @@ module amp_seg_job #(
   logic [AddrW-1:0] plc_addr_q;
   logic [     31:0] fin_off_q;
   logic             mv_fail_q;
-  logic [     31:0] mv_fail_off_q;
 
   // The final address F = dst + plc_off is a register of its own (plc_addr), loaded in the
   // cycle after plc_off changes: the mover's command and the release take it, and a staged
@@ -744,17 +743,23 @@ module amp_seg_job #(
   always_ff @(posedge clk_i) begin
     if (run_start) begin
       fin_idx_q <= '0;
-      fin_off_q <= '0;
     end else if (fin_step) begin
       fin_idx_q <= fin_idx_q + 1'b1;
-      fin_off_q <= fin_off_q + sl_bytes_q[fin_slot];
     end
   end
 
   // A failed move leaves its segment's final bytes unwritten, while plc_off already counts
-  // them (and the segments placed after it): the job's produced is then the end of the last
-  // final segment before it, taken at the failure (moves still in flight are drained after
-  // the stop and may still finish, behind the gap).
+  // them (and the segments placed after it): the job's produced is then fin_off, the end of
+  // the last final segment before the failure. fin_off stops at the failure (moves still in
+  // flight are drained after the stop and may still finish, behind the gap).
+  always_ff @(posedge clk_i) begin
+    if (run_start) begin
+      fin_off_q <= '0;
+    end else if (fin_step && !mv_fail_q) begin
+      fin_off_q <= fin_off_q + sl_bytes_q[fin_slot];
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       mv_fail_q <= 1'b0;
@@ -763,10 +768,6 @@ module amp_seg_job #(
     end else if (mv_done_fire && (mv_done_err_i != ErrNone)) begin
       mv_fail_q <= 1'b1;
     end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (mv_done_fire && (mv_done_err_i != ErrNone) && !mv_fail_q) mv_fail_off_q <= fin_off_q;
   end
 
   // Errors: a segment's own error at its end, or a failed move of segment fin_idx.
@@ -802,7 +803,7 @@ module amp_seg_job #(
     res_d                = '0;
     res_d.err_code       = aborted_q ? ErrAborted : (err_seen_q ? err_q : ErrNone);
     res_d.consumed       = (aborted_q || read_failed) ? '0 : len_q;
-    res_d.produced       = mv_fail_q ? mv_fail_off_q : plc_off_q;
+    res_d.produced       = mv_fail_q ? fin_off_q : plc_off_q;
     res_d.checksum       = trl_checksum_o;
     res_d.err_bit_offset = '0;
   end
