@@ -168,17 +168,23 @@ synth:
 	$(MAKE) -C syn synth DESIGN=$(SYNTH_TOP) CONFIG=$(CONFIG) BUILD=$(BUILD)/synth
 
 # The bring-up configuration, unit by unit from one config.mk and unit.sdc (the register
-# block with constraint.sdc's two clocks; a repeated unit once), then syn/pnr_check.py's line a
-# unit. Not laid out: the two path wrappers, which have interface ports and no flat wrapper.
+# block with constraint.sdc's two clocks; a repeated unit once), each run from scratch, then
+# syn/pnr_check.py's line a unit on the metrics of those runs. Every unit is tried; the target
+# fails if the flow failed on any unit or the check fails. Not laid out: the two path
+# wrappers, which have interface ports and no flat wrapper.
 # Runs done and missed are in doc/known_issues.rst ("Timing and layout").
 PNR_UNITS ?= amp_regs_flat amp_gather_flat amp_gather_jobs_flat amp_seg_sched_flat amp_feeder_flat \
              amp_dbg_flat amp_match_lane_flat amp_qm_flat amp_copy_engine_flat amp_tok_buf_flat \
              amp_encoder_flat amp_huff_builder_flat amp_rdma_flat amp_wdma_flat amp_inf_lane_flat
 pnr:
-	@for u in $(PNR_UNITS); do \
-	  $(MAKE) -C syn pnr DESIGN=$$u CONFIG=1 BUILD=$(BUILD)/pnr || echo "pnr: $$u: the flow failed"; \
-	done
-	python3 $(ROOT)/syn/pnr_check.py $(BUILD)/pnr 1 $(PNR_UNITS)
+	@failed=""; check=""; \
+	for u in $(PNR_UNITS); do \
+	  $(MAKE) -C syn pnr DESIGN=$$u CONFIG=1 BUILD=$(BUILD)/pnr || \
+	    { echo "pnr: $$u: the flow failed"; failed="$$failed $$u"; }; \
+	done; \
+	python3 $(ROOT)/syn/pnr_check.py $(BUILD)/pnr 1 $(PNR_UNITS) || check=1; \
+	if [ -n "$$failed" ]; then echo "pnr: the flow failed on:$$failed"; fi; \
+	test -z "$$failed" && test -z "$$check"
 
 # Netlist checks of the bring-up configuration (outside CI, with make pnr): the netlist of
 # make synth SYNTH_TOP=amp_cde_top CONFIG=1, with the platform's standard-cell Verilog views

@@ -218,7 +218,8 @@ Synthesis
 the period of input and output delay on every port) and the flow settings (``config.mk``) for
 the stock OpenROAD flow on ASAP7. ``make synth SYNTH_TOP=<module> CONFIG=<0|1>`` synthesizes
 and reports pre-placement timing; ``make pnr`` runs the bring-up configuration to a routed
-design. The paths between the two clocks are bounded by ``set_max_delay -ignore_clock_latency``
+design unit by unit, each run from scratch, and fails if the flow fails on a unit or a unit's
+metrics from that run show a router DRC violation or negative slack, or are missing. The paths between the two clocks are bounded by ``set_max_delay -ignore_clock_latency``
 (one core period); the synchronizer flops are found by name (the chain register of
 ``amp_sync_2ff`` and ``amp_rst_sync`` is ``sync_q``, a name no other register uses) and the
 path between two stages of a chain is bounded to 20% of the core period. RAMs larger than

@@ -530,6 +530,11 @@ Timing and layout
   clocks. ``make pnr`` lays the bring-up units out one by one from one ``config.mk`` and
   ``unit.sdc`` and checks router DRC and setup and hold slack from the flow's metrics
   (``syn/pnr_check.py``, a line a unit); it has not been run to its end over every unit.
+  Each unit's run starts from scratch (its earlier logs, reports and results removed) and the
+  check reads only the metric files written since that run's start, a missing metric failing
+  the unit; every unit is tried and the target fails if the flow failed on any of them or
+  the check fails. That check was changed after the layouts below (then every metric file of
+  the unit's folder was merged, whatever run wrote it); they have not been run again since.
   In this release it ran in the background (2 threads) on a copy of the tree at the start of
   the release's work, on a machine shared with other builds (load 15 to 27 on 8 cores): the
   register block (``amp_regs_flat``) routed with no DRC violation, 3,544 cells, 524 um2, 44.5%

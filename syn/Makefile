@@ -31,6 +31,10 @@ synth:
 	$(FLOW) run RUN_SCRIPT=$(abspath sta.tcl) RUN_LOG_NAME_STEM=sta_synth | tee $(WORK)/sta_synth.txt
 	@grep -E "^worst slack|^tns" $(WORK)/sta_synth.txt
 
+# A run from scratch: the unit's earlier logs, reports, results and objects are removed first,
+# and pnr_check.py reads only metric files written after the start stamp.
 pnr:
+	rm -rf $(WORK)/logs $(WORK)/reports $(WORK)/results $(WORK)/objects
 	mkdir -p $(WORK)
+	touch $(WORK)/pnr_start
 	$(FLOW) finish
