@@ -95,10 +95,11 @@ Resets. ``rst_ni`` (core) and ``reg_rst_ni`` (register) may be asserted apart; t
 block guarantees that no access is performed twice and that every response belongs to its own
 access:
 
-- Core-domain reset while an access is in flight: the access is answered SLVERR (read data 0)
-  and is not performed again after the reset. It may or may not have taken effect before the
-  reset; the reset clears the core-domain registers anyway. An access handed to the crossing
-  while the core domain is in reset is answered SLVERR in the same way.
+- Core-domain reset while an access is in flight: the access is answered SLVERR (read data 0),
+  answered once the core domain has left reset, and is not performed again after the reset. It
+  may or may not have taken effect before the reset; the reset clears the core-domain
+  registers anyway. An access handed to the crossing while the core domain is in reset is
+  answered SLVERR in the same way.
 - Register-domain reset while an access is in flight: the AXI4-Lite transfer is abandoned
   (the subordinate's channels reset); the access in the core domain, if it has started there,
   completes and its answer is dropped. The first access after the reset waits until that

@@ -446,7 +446,7 @@ Queue manager registers (``QM``, 0x1000)
      - 2:2
      - W1P
      - 0x0
-     - Write 1: end the queue's jobs in flight with error ABORTED, discard its fetched descriptors and disable it; QSTATUS.ABORTED is set when done.
+     - Write 1: end the queue's jobs in flight with error ABORTED and discard its fetched descriptors; QSTATUS.ABORTED is set when done. ENABLE takes the value of the same write (write it 0 to disable the queue).
    * -
      - PRIO
      - 8:8
@@ -463,7 +463,7 @@ Queue manager registers (``QM``, 0x1000)
      - **QUEUE[n].QSTATUS**
      - 31:0
      - W1C
-     - 0x00000000
+     - 0x00000002
      - Queue status. Implemented by the queue manager.
    * -
      - BUSY
@@ -475,7 +475,7 @@ Queue manager registers (``QM``, 0x1000)
      - IDLE
      - 1:1
      - RO
-     - 0x0
+     - 0x1
      - BUSY is clear and head equals tail.
    * -
      - DRAINED

@@ -270,7 +270,7 @@ typedef struct __attribute__ ((__packed__)) {
 #define AMP_QUEUE_REGS__QSTATUS__IDLE_bm 0x2
 #define AMP_QUEUE_REGS__QSTATUS__IDLE_bp 1
 #define AMP_QUEUE_REGS__QSTATUS__IDLE_bw 1
-#define AMP_QUEUE_REGS__QSTATUS__IDLE_reset 0x0
+#define AMP_QUEUE_REGS__QSTATUS__IDLE_reset 0x1
 #define AMP_QUEUE_REGS__QSTATUS__DRAINED_bm 0x4
 #define AMP_QUEUE_REGS__QSTATUS__DRAINED_bp 2
 #define AMP_QUEUE_REGS__QSTATUS__DRAINED_bw 1

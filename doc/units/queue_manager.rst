@@ -82,9 +82,9 @@ Offset Name          Access Fields
 
 Offsets 0x30 to 0x3C, queue numbers at or above ``NumQueues`` and addresses outside the queue
 region answer with ``rsp.error``. Writes honour ``wstrb`` per byte. Writes to read-only
-registers are ignored. After reset every queue is disabled, ``RING_SIZE`` is 1 and the other
-registers are zero; the RAM-held registers are cleared by a sweep of ``NumQueues`` cycles after
-reset, during which register accesses wait.
+registers are ignored. After reset every queue is disabled, ``RING_SIZE`` is 1, ``QSTATUS``
+reads 0x2 (idle) and the other registers are zero; the RAM-held registers are cleared by a
+sweep of ``NumQueues`` cycles after reset, during which register accesses wait.
 
 Status definitions: *busy* is set while a fetch of the queue is outstanding, a descriptor of the
 queue is in the cache, a completion write of the queue waits for its response, or an abort of

@@ -313,8 +313,9 @@ regfile amp_queue_regs {
       meanwhile is dropped and sets QSTATUS.DB_DROP); QSTATUS.DRAINED is set when the last one
       has completed.";
     cmd_f ABORT[2:2] = 0;
-    ABORT->desc = "Write 1: end the queue's jobs in flight with error ABORTED,
-      discard its fetched descriptors and disable it; QSTATUS.ABORTED is set when done.";
+    ABORT->desc = "Write 1: end the queue's jobs in flight with error ABORTED and
+      discard its fetched descriptors; QSTATUS.ABORTED is set when done. ENABLE takes the value
+      of the same write (write it 0 to disable the queue).";
     field {sw = rw; hw = r; encode = amp_prio_class_e;} PRIO[8:8] = 0;
     PRIO->desc = "Priority class.";
     ctl_f WEIGHT[19:16] = 0;
@@ -328,7 +329,7 @@ regfile amp_queue_regs {
     BUSY->desc = "A fetch of the queue is outstanding, a descriptor of the queue is in the
       cache, a completion write of the queue waits for its response, or an abort of the queue
       runs.";
-    sts_f IDLE[1:1] = 0;
+    sts_f IDLE[1:1] = 1;
     IDLE->desc = "BUSY is clear and head equals tail.";
     sts_f DRAINED[2:2] = 0;
     DRAINED->desc = "DRAIN and IDLE are both set.";
