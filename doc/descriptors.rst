@@ -58,6 +58,10 @@ dispatched to an engine (and so reads its source) before the nop's completion re
 issued. Its record's stamps measure the queue's latency from the doorbell to the completion
 write.
 
+Jobs of a queue are dispatched in order within each path (compress, inflate); a job may start
+before an earlier job of its queue that waits for the other path (records stay in order; under
+``HALT_JOB`` its record waits for the earlier job's step).
+
 Address fields use 48 bits; bits 63..48 must be zero.
 
 Gather list
@@ -88,8 +92,9 @@ bytes stored contiguously. How the read DMA's requesters walk the list is in
 A gather job ends with an error:
 
 * ``BAD_LENGTH`` (descriptor check): ``gather_count`` is 0;
-* ``RD_SLVERR`` or ``RD_DECERR``: a read of the list or of an element's bytes answered with
-  that response;
+* ``RD_SLVERR`` or ``RD_DECERR``: a read of the list entries that the job uses, or of an
+  element's bytes, answered with that response (a read error on entries past the last byte
+  used is ignored with them);
 * ``GATHER_LIST``: the job reads past the end of the list's elements (the lengths sum to less
   than the bytes read), or an entry that the job reaches has address bits 63..48 set.
 
@@ -172,7 +177,8 @@ Rules of the frame walk that the tables below rely on:
 * Block header, in this order, all at the block header: ``Block_Type`` 3
   (``ZSTD_BLOCK_TYPE``); ``Block_Size`` over the block maximum (``ZSTD_BLOCK_SIZE``); then, for
   raw and RLE blocks, ``Block_Size`` over the destination's room left (``OUT_OVERFLOW``):
-  nothing of that block is written.
+  nothing of that block is written. A raw block cut by the source's end writes its bytes that
+  are in the source, then ``INPUT_END``.
 * A compressed block is decoded only when all its ``Block_Size`` bytes are in the source
   (else ``INPUT_END``, nothing of the block written). Its literals are decoded whole before
   any sequence runs; each sequence is checked (literals past the section, its offset, the
@@ -180,7 +186,9 @@ Rules of the frame walk that the tables below rely on:
   a sequence with a bad field writes nothing and those before it stay written; the room
   (``OUT_OVERFLOW`` at the block header) is judged per sequence and for the block's last
   literals; the sequence bitstream's end is checked after the last sequence, before the
-  block's last literals.
+  block's last literals. A sequence whose fields, or the state update that gives its states,
+  pass the bitstream's start is not executed: ``ZSTD_SEQ_STREAM`` there. Bytes after a
+  sequences section of 0 sequences are passed over.
 * The content size (``ZSTD_CONTENT_SIZE``) is judged after the frame's last block has been
   regenerated, before its checksum field; errors inside the last block come first.
 * ``consumed`` of a failed job is ``err_bit_offset / 8``, as for Deflate. The record's
@@ -214,14 +222,16 @@ Code   Name                Condition                                        Offs
 0x47   ZSTD_HUF_TREE       Huffman tree description: weights that do not   the tree
                            form a complete code, a maximum code length      description
                            over 11, an FSE-coded weight stream that does
-                           not end exactly
+                           not end exactly, an FSE-coded weight stream
+                           too short for its two initial states
 0x48   ZSTD_HUF_STREAM     a Huffman literal stream that does not end on    the stream
                            its padding with its regenerated count
 0x49   ZSTD_TREELESS       treeless literals (type 3) with no earlier       the literals
                            Huffman table in the frame                       section header
 0x4A   ZSTD_FSE_TABLE      an FSE table description: accuracy log over the  the table
                            format's maximum, counts past the table,         description
-                           a description past the block
+                           a description past the block, an RLE symbol
+                           above its code's largest
 0x4B   ZSTD_SEQ_HEADER     sequences section header: reserved bits set, a   the sequences
                            repeat mode with no earlier table                section header
 0x4C   ZSTD_SEQ_STREAM     the sequence bitstream: no padding bit in its    the bitstream
@@ -257,8 +267,8 @@ Code                        Condition
 ``0x04 BAD_HUFF``           compress: huff above 3
 ``0x05 BAD_LANES``          compress: lanes above the configuration's lane count
 ``0x06 BAD_PRIME``          compress: prime_len above 32768, or above the window (bring-up)
-``0x07 BAD_LENGTH``         decompress with src_len 0; src_len of 2**29 or more; a job with
-                            flags.gather and gather_count 0
+``0x07 BAD_LENGTH``         decompress with src_len 0; src_len of 2**29 or more (compress
+                            and decompress); a job with flags.gather and gather_count 0
 ``0x08 BAD_ADDR``           address bits 63..48 set; cmpl_addr not 32-byte aligned; ctx_addr
                             not 64-byte aligned, or its bits 63..48 set, for a job with
                             exactly one of first, last and middle
@@ -267,7 +277,7 @@ Code                        Condition
                             bytes not zero
 ``0x0A UNSUPPORTED``        a defined feature that this build does not implement yet: first
                             or last alone on a compress job; format 3 on a compress job; format
-                            3 with any of first, last and middle (stateful Zstandard)
+                            3 with exactly one of first, last and middle (stateful Zstandard)
 =========================== ================================================================
 
 A descriptor whose cmpl_addr itself is unusable cannot report: the queue stops, its status shows
@@ -290,7 +300,10 @@ Offset Bytes Field            Meaning
                               decompress: the same of the output; Zstandard: the low 32 bits
                               of XXH64 (seed 0) of the content of the job's last frame
 20     4     err_bit_offset   decompress errors: bit offset in the source (table below)
-24     4     start_stamp      core cycle counter when the doorbell was seen
+24     4     start_stamp      core cycle counter when the doorbell that posted it was
+                              seen; while 4 doorbells of the queue wait for their
+                              descriptors' fetch, a later doorbell takes the newest one's
+                              stamp (the latency reads longer)
 28     4     end_stamp        core cycle counter when the record write was issued
 ====== ===== ================ =========================================================
 
@@ -303,7 +316,8 @@ The block writes only inside ``[dst_addr, dst_addr + dst_cap)``. The output is t
 one-segment job, and for a compress job split into segments on several lanes the staged copies
 of its later segments (staged in the destination and moved into place,
 ``doc/units/segment_scheduler.rst``), so software must not expect the space past ``produced``
-untouched after such a job.
+untouched after such a job. After an error or an abort, what a compress job leaves in
+``[dst_addr, dst_addr + dst_cap)`` is not specified.
 
 Error codes
 -----------
@@ -315,10 +329,12 @@ the symbol's first bit.
 ====== =================== ======================================= ==========================
 Code   Name                Condition (zlib's message, where one)    Bit offset reported
 ====== =================== ======================================= ==========================
-0x10   RD_SLVERR           RRESP SLVERR on a source read (or a      0
-                           read of the gather list)
-0x11   RD_DECERR           RRESP DECERR on a source read (or a      0
-                           read of the gather list)
+0x10   RD_SLVERR           RRESP SLVERR on a source read (or a      0; for a Zstandard far
+                           read of the gather list)                 read-back, the block
+                                                                    header
+0x11   RD_DECERR           RRESP DECERR on a source read (or a      0; for a Zstandard far
+                           read of the gather list)                 read-back, the block
+                                                                    header
 0x12   WR_SLVERR           BRESP SLVERR on a destination write      0
 0x13   WR_DECERR           BRESP DECERR on a destination write      0
 0x14   GATHER_LIST         gather job: a read past the end of the   0
@@ -326,7 +342,10 @@ Code   Name                Condition (zlib's message, where one)    Bit offset r
                            with bits 63..48 set (section "Gather
                            list")
 0x18   ABORTED             queue abort while the job ran            0
-0x19   OUT_OVERFLOW        output would pass dst_cap                decompress: the symbol
+0x19   OUT_OVERFLOW        output would pass dst_cap (Deflate       decompress: the symbol
+                           decompress: the bytes of the symbol
+                           that fit are written, produced =
+                           dst_cap)
 0x20   HDR_CHECK           "incorrect header check": zlib FCHECK,   0
                            or gzip magic bytes wrong
 0x21   HDR_METHOD          "unknown compression method": CM != 8    0 (zlib), 16 (gzip)
