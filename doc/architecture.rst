@@ -274,7 +274,7 @@ manager's requester at one 32-byte record per job.
 Limits
 ------
 
-The specification's limits: sources of decompress jobs below 2**29 bytes (bit offsets are 32
-bits), destination capacity and source length below 2**32 bytes, priming up to 32 KiB (up to the
-4 KiB window in bring-up). Preset dictionaries (zlib FDICT) are not supported: such a stream
+The specification's limits: sources below 2**29 bytes (compress and decompress; bit offsets are
+32 bits), destination capacity below 2**32 bytes, priming up to 32 KiB (up to the 4 KiB window
+in bring-up). Preset dictionaries (zlib FDICT) are not supported: such a stream
 completes with HDR_DICT.

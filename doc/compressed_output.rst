@@ -152,7 +152,7 @@ Blocks
 
 The tokens of a segment are cut into blocks of at most ``TB`` tokens (the end-of-block code is
 not counted): a block closes after its ``TB``-th token, and the last block of the segment holds
-the rest.
+the rest (no empty block follows a block that closed at its ``TB``-th token).
 
 Tail blocks. In a compress job cut into two or more segments (section "Segments"), a segment
 coded with ``huff = dynamic`` or ``huff = auto`` also closes blocks at its tail boundaries, so
@@ -181,7 +181,8 @@ cycles of tokens and one table build, not a block of ``TB`` tokens.
 
 * ``fixed``: one fixed-Huffman block (``BTYPE = 01``, Deflate specification, section 3.2.6) per token block.
 * ``stored``: the segment's bytes (not its tokens) in stored blocks of 65535 bytes, the last
-  holding the rest; an empty segment that ends the stream is one empty stored block.
+  holding the rest; an empty segment that ends the stream is one empty stored block. The
+  segment is not searched (no look-ups, insertions or drops).
 * ``dynamic``: one dynamic-Huffman block (``BTYPE = 10``) per token block, with the codes of
   the section "Dynamic codes" below.
 * ``auto``: per token block, the cheapest of a stored, a fixed and a dynamic coding of that

@@ -189,7 +189,8 @@ queue continues with its next job. The lost MSI is reported on ``irq_o`` as
 Software that sees ``JOB_ERR`` reads the queue's completion records (flags byte, bit 7)
 rather than waiting for the MSI; the block does not write the failed MSI again. A failed
 completion-record write, by contrast, faults the queue (``QSTATUS.FAULT``,
-``IRQ_STATUS.DESC_FAULT``; no MSI) until software clears the fault.
+``IRQ_STATUS.DESC_FAULT``; no MSI) until software clears the fault; that record is not written
+again; after the clear the queue goes on with its next job.
 
 Software flow
 -------------
@@ -214,15 +215,18 @@ the simulated block (``test_top_driver``).
 Synthesis
 ---------
 
-``syn/`` holds the constraints (``constraint.sdc``: both clocks as asynchronous groups, 20% of
-the period of input and output delay on every port) and the flow settings (``config.mk``) for
-the stock OpenROAD flow on ASAP7. ``make synth SYNTH_TOP=<module> CONFIG=<0|1>`` synthesizes
-and reports pre-placement timing; ``make pnr`` runs the bring-up configuration to a routed
-design unit by unit, each run from scratch, and fails if the flow fails on a unit or a unit's
-metrics from that run show a router DRC violation or negative slack, or are missing. The paths between the two clocks are bounded by ``set_max_delay -ignore_clock_latency``
-(one core period); the synchronizer flops are found by name (the chain register of
-``amp_sync_2ff`` and ``amp_rst_sync`` is ``sync_q``, a name no other register uses) and the
-path between two stages of a chain is bounded to 20% of the core period. RAMs larger than
+``syn/`` holds the constraints (``constraint.sdc``: 20% of the period of input and output delay
+on every port) and the flow settings (``config.mk``) for the stock OpenROAD flow on ASAP7.
+``make synth SYNTH_TOP=<module> CONFIG=<0|1>`` synthesizes and reports pre-placement timing;
+``make pnr`` runs the bring-up configuration to a routed design unit by unit, each run from
+scratch, and fails if the flow fails on a unit or a unit's metrics from that run show a router
+DRC violation or negative slack, or are missing. ``constraint.sdc`` declares no clock groups:
+it bounds every path between the two clocks by ``set_max_delay -ignore_clock_latency`` (one
+core period; hold is not checked across them). An SoC constraint must keep that bound (the
+crossing's held payloads rely on it) and must not put the two clocks in asynchronous clock
+groups. The synchronizer flops are found by name (the chain register of ``amp_sync_2ff`` and
+``amp_rst_sync`` is ``sync_q``, a name no other register uses) and the path between two stages
+of a chain is bounded to 20% of the core period. RAMs larger than
 4,096 bits map to the ASAP7 memory macros through ``amp_ram_1p`` and ``amp_ram_2p`` when
 ``AMP_ASAP7_MACROS`` is defined, as the flow settings do; a simulation of that mapping takes
 the macro models in ``dv/models/amp_macro_models.f`` (``doc/units/common_cells.rst``).
