@@ -253,12 +253,21 @@ Search, 4096 bytes at 8 a cycle                512      512         one lane
 Token buffer                                   streamed buffered    fixed codes need no
                                                                     table; dynamic waits for
                                                                     the block
-Table build                                    0        ~970        builder latency, measured
-                                                                    (128-bin block)
+Table build                                    0        ~1,654      builder latency, worst
+                                                                    case (a code-length code
+                                                                    past 7 bits), measured by
+                                                                    its unit test; 969 for a
+                                                                    128-bin block
 Encode                                         overlap  ~200        8 tokens a cycle
 Last write responses                           ~110     ~110        100-cycle write response
 Completion record                              ~110     ~110        issued after the last B
-Total                                          ~960     ~2,130
+Total                                          ~960     ~2,810      over 2,400: a block whose
+                                                                    table build takes the
+                                                                    worst case misses the
+                                                                    dynamic target (measured
+                                                                    2,729 on binary records
+                                                                    using 274 bins, see known
+                                                                    issues)
 ============================================== ======== =========== ==========================
 
 **Output size, lanes = 4 with prime 32 KiB, within 3% of lanes = 1.** Each later segment

@@ -367,6 +367,11 @@ Test                                                Reason
                                                     requester but the segment mover busy on
                                                     1,500-cycle reads: the read DMA keeps the
                                                     minimum IDs of idle requesters in reserve.
+``test_top_compress_latency_4k_bins[dynamic]``      xfail (a missed target, the answer checked):
+                                                    4 KiB of binary records using 274
+                                                    literal/length bins, lanes 1, dynamic,
+                                                    100-cycle memory, take 2,729 cycles, over
+                                                    the 2,400 target (Targets).
 ``test_top_inflate_bytes_long[cfg0-*]``             xfail (a premise of the test, not a wrong
                                                     answer): the two copies of a stream were to
                                                     alternate between the two inflate lanes,
@@ -432,10 +437,26 @@ Inflate of literal-heavy streams            Measured, no target of its own: zlib
                                             ``test_top_inflate_perf[cfg0-literal]``); its
                                             literals' codes are mostly longer than the 6 bits
                                             that the lane pairs.
-4 KiB compress, lanes 1, 100-cycle memory   Met: fixed 935 cycles (target 1,200; ``make
-                                            test``, ``test_top_compress_latency_4k``), dynamic
-                                            1,670 cycles (target 2,400;
-                                            ``test_top_compress_latency_4k_dynamic``); the
+4 KiB compress, lanes 1, 100-cycle memory   Missed with huff = dynamic on data that uses most
+                                            bins: 4 KiB of binary records (counters, random
+                                            bytes and runs, ``bin_records`` of
+                                            ``dv/tests/cases/cmp_inputs.py``; 274 of the 286
+                                            literal/length bins) take 2,729 cycles from
+                                            doorbell to record (target 2,400; record stamps
+                                            2,706; ``make test``,
+                                            ``test_top_compress_latency_4k_bins[dynamic]``, an
+                                            expected failure); fixed on the same data 934
+                                            cycles (target 1,200, met,
+                                            ``test_top_compress_latency_4k_bins[fixed]``);
+                                            both from a pytest run of the two tests on this
+                                            tree, not a ``.ci/run``. The dynamic job waits for
+                                            its block's table, and the builder's latency grows
+                                            with the bins used (969 cycles for 128 bins, 1,654
+                                            worst, ``test_huff``): the architecture's budget
+                                            with the worst case is about 2,810 cycles. On text
+                                            (40 bins) both are met: fixed 935 cycles
+                                            (``test_top_compress_latency_4k``), dynamic 1,670
+                                            (``test_top_compress_latency_4k_dynamic``); the
                                             dynamic job takes 66 cycles more than in the
                                             release before this one, from the table builder's
                                             merge and shared header packer, the fixed job 2
@@ -966,8 +987,9 @@ Structure found in review
     buffer (2,560 flops), the request records between S1 and S3 (1,356), the lanes' beat
     FIFOs (1,240), the first codes (870), the code-length code builder (1,871).
   * Its latency rose with the merge and the shared header packer ahead of the lanes' beats:
-    969 cycles for a 128-bin block (847 before the first attempt), 1,654 worst (1,553),
-    within the 4 KiB dynamic compress budget (``test_top_compress_latency_4k_dynamic``).
+    969 cycles for a 128-bin block (847 before the first attempt), 1,654 worst (1,553). The
+    worst case does not fit the 4 KiB dynamic compress budget: a 4 KiB job on data that uses
+    274 bins takes 2,729 cycles against 2,400 (``test_top_compress_latency_4k_bins``, Targets).
   * The tree's window of queue-B weights and the run merger are new and tested through the
     builder bench and the top-level dynamic tests only; a bug of that kind was caught only by
     ``hb_test_hold``. With seed 202 instead of its fixed seed, ``hb_test_hold`` fails on this

@@ -591,7 +591,12 @@ Case                      Stimulus and checks                                   
 
 Figure: ``cmp_4k_dynamic_latency_server`` (``test_top_compress_latency_4k_dynamic``): the
 4 KiB text job of ``cmp_4k_fixed_latency_server`` with ``huff = dynamic``, measured in the same
-``make test`` run (target 2,400 cycles from doorbell to completion; fixed: 1,200).
+``make test`` run (target 2,400 cycles from doorbell to completion; fixed: 1,200). The same
+target on data that uses most bins: ``cmp_4k_fixed_latency_bins_server`` and
+``cmp_4k_dynamic_latency_bins_server`` (``test_top_compress_latency_4k_bins[fixed]``,
+``[dynamic]``), 4 KiB of binary records (``bin_records``: counters, random bytes and runs;
+the test checks that the model's tokens use at least 270 of the 286 literal/length bins); the
+test fails when the figure is over its target, and a wrong answer fails the simulation.
 
 Debug and performance unit tests
 --------------------------------

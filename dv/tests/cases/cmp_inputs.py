@@ -31,7 +31,10 @@ name:
 * ``adler_s1_zero:N:C``: N bytes of text whose first C bytes have an Adler-32 first sum of 0
   (see ``adler_s1_zero``);
 * ``auto_tie``: one token block at level fast whose fixed and dynamic codings cost the same
-  number of bits, both below stored, for the configuration (see ``auto_tie``).
+  number of bits, both below stored, for the configuration (see ``auto_tie``);
+* ``bin_records:N``: binary records of a counter, random bytes and a byte run of a length
+  drawn over every Deflate length code, whose tokens use most literal/length bins (see
+  ``bin_records``).
 
 Every byte comes from gen_cases's fixed xorshift64* sequence, so inputs do not depend on the
 Python version. Sizes may be written with a K suffix (1024 bytes).
@@ -375,6 +378,42 @@ def auto_tie(config, tries: int = 100000) -> bytes:
     raise RuntimeError("auto_tie: no tie in the sequence")
 
 
+def bin_records(size: int, seed: int = 273) -> bytes:
+    """Records of a 4-byte little-endian counter (steps of 1 to 3), 6 to 15 random bytes and a
+    run of one random byte value whose length is drawn from a length code chosen evenly among
+    the 29, then evenly inside that code's range (the run's match is one shorter). At 4 KiB
+    with the default seed, level fast, the server configuration's tokens use 247 literal
+    values, the end-of-block code and 26 of the 29 length codes: 274 of the 286
+    literal/length bins."""
+    from ampmodel.deflate_enc import LENGTH_BASE
+    # The length codes' bases (Deflate specification, section 3.2.5), then one past 258.
+    bases = LENGTH_BASE + (MAX_MATCH + 1,)
+    rng = gen_cases._Xorshift(seed)
+    out = bytearray()
+    count = rng.below(1 << 16)
+    codes = len(LENGTH_BASE)
+    while len(out) < size:
+        count += 1 + rng.below(3)
+        out += (count & 0xFFFFFFFF).to_bytes(4, "little")
+        out += rng.raw(6 + rng.below(10))
+        code = rng.below(codes)
+        run = bases[code] + rng.below(bases[code + 1] - bases[code]) + 1
+        out += bytes((rng.below(256),)) * run
+    return bytes(out[:size])
+
+
+def litlen_bins(data: bytes, level: int, config) -> int:
+    """Literal/length bins (of 286) that the model's tokens of ``data`` as one segment use at
+    ``level`` (0 fast, 1 default), the end-of-block code counted."""
+    from ampmodel.deflate_enc import END_OF_BLOCK, length_code
+    from ampmodel.tokenizer import tokenize_segment
+    tok_len, tok_val, _ = tokenize_segment(data, 0, level, config)
+    used = {END_OF_BLOCK}
+    for length, value in zip(tok_len, tok_val):
+        used.add(length_code(length)[0] if length else value)
+    return len(used)
+
+
 def make_input(spec: str, config) -> bytes:
     """The bytes of one input spec (module docstring) for a configuration (ampmodel Config)."""
     kind, _, rest = spec.partition(":")
@@ -426,4 +465,6 @@ def make_input(spec: str, config) -> bytes:
         return adler_edge(_size(rest))
     if kind == "three_codings":
         return three_codings(config, {"": 0, "default": 1}[rest])
+    if kind == "bin_records":
+        return bin_records(_size(rest))
     raise ValueError(f"unknown input spec {spec!r}")

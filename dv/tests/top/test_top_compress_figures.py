@@ -1,8 +1,29 @@
-"""Measured compress figures: 4 KiB latency (lanes=1, fixed and dynamic, 100-cycle memory) and
-the rate on the 512 KiB mix; the scoreboards' own failure test."""
+"""Measured compress figures: 4 KiB latency (lanes=1, fixed and dynamic, 100-cycle memory) on
+text and on binary records that use most literal/length bins, and the rate on the 512 KiB mix;
+the scoreboards' own failure test."""
+
+import json
+import time
+
+import pytest
 
 import amp_sim
 import cmp_huff
+
+# The binary-records input of the 4 KiB latency target and the bins it must use (of 286).
+BINS_INPUT = "bin_records:4096"
+BINS_MIN = 270
+
+
+class TargetMissed(AssertionError):
+    """A figure of a run whose answer was checked and right is past its target."""
+
+
+DYNAMIC_BINS_MISSED = pytest.mark.xfail(
+    strict=True, raises=TargetMissed,
+    reason="4 KiB dynamic compress of binary records using 274 literal/length bins: 2,729 "
+           "cycles, over the 2,400 target; the table builder's latency grows with the bins "
+           "used (worst case 1,654 cycles against 969 for 128 bins, doc/known_issues.rst)")
 
 
 def test_top_compress_latency_4k(top_build):
@@ -19,6 +40,29 @@ def test_top_compress_latency_4k_dynamic(top_build):
                 name="cmp_latency_4k_dynamic_cfg0")
     if not cmp_huff.DYNAMIC_BUILT:
         raise cmp_huff.FeatureMissing("huff=dynamic answered UNSUPPORTED: no figure")
+
+
+@pytest.mark.parametrize("huff", [
+    pytest.param("fixed", id="fixed"),
+    pytest.param("dynamic", marks=DYNAMIC_BINS_MISSED, id="dynamic")])
+def test_top_compress_latency_4k_bins(top_build, huff):
+    """The 4 KiB target on binary records (counters, random bytes and runs) whose tokens use
+    at least BINS_MIN literal/length bins. A wrong answer fails the simulation (the
+    scoreboards); a right answer whose figure is over the target raises TargetMissed."""
+    params = {"config": 0, "huff": huff, "input": BINS_INPUT, "label": "bins",
+              "min_bins": BINS_MIN}
+    start = time.time()
+    amp_sim.run(top_build(0), "tc_cmp_latency", "TcCmpLatency", params, seed=85,
+                name=f"cmp_latency_4k_bins_{huff}_cfg0")
+    figure = f"cmp_4k_{huff}_latency_bins_server"
+    path = amp_sim.build_root() / "figures" / f"{figure}.jsonl"
+    rows = [json.loads(line) for line in path.read_text().splitlines()] if path.exists() else []
+    rows = [r for r in rows if r["time"] >= start]
+    if not rows:
+        raise AssertionError(f"the run wrote no figure {figure}")
+    if not rows[-1]["met"]:
+        raise TargetMissed(f"{figure}: {rows[-1]['value']} cycles, over the target of "
+                           f"{rows[-1]['target']}")
 
 
 def test_top_compress_rate_mix512k(top_build):
