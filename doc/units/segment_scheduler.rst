@@ -175,8 +175,9 @@ when it ends. A segment whose offset is not yet known keeps its output on chip, 
 output hold, and writes it at its final address once the sizes before it are known; only what
 does not fit in the hold goes through a staging area in the destination and a move:
 
-* Staging bases: ``B_0 = dst``, ``B_i = dst + floor(cap * start_i / N)`` rounded down to 32
-  bytes for ``i >= 1``, and ``B_n = dst + cap``. Segment ``i``'s write limit is ``B_{i+1}``.
+* Staging bases: ``B_0 = dst``, ``B_i = dst + (floor(cap * start_i / N) rounded down to a
+  multiple of 32)`` for ``i >= 1`` (the offset is rounded, not the address), and
+  ``B_n = dst + cap``. Segment ``i``'s write limit is ``B_{i+1}``.
   The bases are computed by ``amp_seg_split`` one at a time, a shift-add multiply and a
   restoring divide of 32 steps each (65 cycles), after the segment's start (38 cycles), while
   the previous segment is offered.

@@ -106,8 +106,8 @@ STAGE_ALIGN_BYTES = 32
 
 def staging_slots(n_bytes: int, dst_cap: int, segments: list) -> list:
     """``(offset, size)`` in the destination buffer of each segment's staging slot
-    ``[B_i, B_{i+1})``, as offsets from dst. The offset is rounded; the unit page does not say
-    whether the offset or the address is, and for a 32-byte aligned dst the two agree."""
+    ``[B_i, B_{i+1})``, as offsets from dst. The offset is rounded, not the address (the unit
+    page, "Output placement"); for a 32-byte aligned dst the two agree."""
     starts = [0]
     for seg in segments[1:]:
         off = dst_cap * seg.start // n_bytes
