@@ -372,6 +372,11 @@ Test                                                Reason
                                                     literal/length bins, lanes 1, dynamic,
                                                     100-cycle memory, take 2,729 cycles, over
                                                     the 2,400 target (Targets).
+``test_top_inflate_perf_mix[sampled]``,             xfail (a missed target, the answers
+``test_top_inflate_perf_mix[whole]`` (long)         checked): zlib level-6 streams over the
+                                                    whole mix, both lanes busy, 200-cycle
+                                                    reads, 2.242 and 2.969 output bytes a
+                                                    cycle per lane, under 3 (Targets).
 ``test_top_inflate_bytes_long[cfg0-*]``             xfail (a premise of the test, not a wrong
                                                     answer): the two copies of a stream were to
                                                     alternate between the two inflate lanes,
@@ -414,10 +419,35 @@ Target (server configuration)               State
                                             this scheme on four 8 B/cycle lanes. Lanes = 1,
                                             fixed, prime 0: 7.71 B/cycle
                                             (``test_top_compress_rate_mix512k``).
-Inflate level 6, 2 lanes, >= 3 B/cycle each Met in the server configuration, 4 KiB read cap
+Inflate level 6, 2 lanes, >= 3 B/cycle each Missed on streams that cover the whole mix
+                                            (server, 4 KiB read cap, 200-cycle reads, both
+                                            lanes busy, two queues, every output equal to
+                                            Python's zlib): the whole 512 KiB mix as eight
+                                            64 KiB level-6 zlib streams (3.58 bytes a symbol)
+                                            2.969 B/cycle per lane, 88,305 cycles from the
+                                            first doorbell to the last record (``make
+                                            test-long``,
+                                            ``test_top_inflate_perf_mix[whole]``); a 16 KiB
+                                            piece from each 64 KiB of it (2.97 bytes a
+                                            symbol) 2.242 B/cycle per lane, 29,230 cycles
                                             (``make test``,
-                                            ``test_top_inflate_perf[cfg0-l6]``, two 16 KiB
-                                            streams of the mix, 200-cycle reads): both lanes
+                                            ``test_top_inflate_perf_mix[sampled]``); both
+                                            expected failures, from a pytest run of the two
+                                            tests on this tree, not a ``.ci/run``. A lane's
+                                            rate follows the stream's bytes a symbol (it
+                                            decodes a little under one symbol a cycle): the
+                                            whole mix's 64 KiB pieces (2.2 to 6.4 bytes a
+                                            symbol) ran at 2.07 to 5.35 B/cycle each, from
+                                            their first read to their last write; of the
+                                            16 KiB pieces, those of record and run data (1.1
+                                            and 1.4 bytes a symbol) at 1.02 and 1.29 (literal
+                                            codes mostly longer than the 6 bits that the lane
+                                            pairs, as for the literal-heavy streams below),
+                                            text at 3.3 to 4.6, a stored (random) piece at
+                                            8.0. On two text-rich 16 KiB slices
+                                            of the mix (``make test``,
+                                            ``test_top_inflate_perf[cfg0-l6]``, offsets
+                                            40,000 and 117,777): both lanes
                                             busy 3.14 B/cycle per lane, the same two streams
                                             on one lane alone 3.76 (3.10 and 3.67 without a
                                             cap, an earlier run). Each job's own rate is

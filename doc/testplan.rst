@@ -1066,7 +1066,13 @@ Other verification requirements:
   streams on one lane alone and on both lanes at once (``inflate_rate_<kind>_1lane_*`` and
   ``_2lanes_*``, kinds ``l6`` the text-and-binary mix with dynamic blocks, the
   specification's case, ``l6fixed`` the same data with fixed blocks, ``literal`` data of under
-  1.5 bytes a symbol), 200-cycle reads, each job's rate in the figure's note; dynamic-block
+  1.5 bytes a symbol), 200-cycle reads, each job's rate in the figure's note;
+  ``test_top_inflate_perf_mix`` (``tc_inf_perf_mix``): the specification's inflate case on
+  streams that cover the whole mix, zlib level-6 streams of pieces of the 512 KiB mix on two
+  queues, both lanes busy, 200-cycle reads, each output compared with Python's zlib
+  (``inflate_rate_mix_sampled_2lanes_server``: a 16 KiB piece from each 64 KiB of the mix,
+  ``make test``; ``inflate_rate_mix_whole_2lanes_server``: the whole mix in eight 64 KiB
+  pieces, ``make test-long``), failing when the figure is under its target; dynamic-block
   header cycles in the inflate-lane unit test.
 
 Not yet covered

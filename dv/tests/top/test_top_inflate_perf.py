@@ -33,3 +33,41 @@ def test_top_inflate_perf(top_build, config, kind):
     result = json.loads(result_file.read_text())
     if result["unsupported"]:
         pytest.xfail(f"{result['unsupported']} answered UNSUPPORTED (checked): no figure")
+
+
+class TargetMissed(AssertionError):
+    """A figure of a run whose answers were checked and right is below its target."""
+
+
+MIX_MISSED = pytest.mark.xfail(
+    strict=True, raises=TargetMissed,
+    reason="inflate of zlib level-6 streams over the whole mix, both lanes busy, 200-cycle "
+           "reads: 2.24 (pieces from every 64 KiB) and 2.97 (the whole mix) output bytes a "
+           "cycle per lane, under 3; a lane decodes under one symbol a cycle and binary "
+           "pieces carry 1.1 to 2.7 bytes a symbol (doc/known_issues.rst)")
+# (mode, piece size): eight 16 KiB pieces, one from each 64 KiB of the mix (make test), and
+# the whole mix in eight 64 KiB pieces (make test-long).
+MIX_RUNS = (pytest.param("sampled", 16384, marks=MIX_MISSED, id="sampled"),
+            pytest.param("whole", 65536, marks=(MIX_MISSED, pytest.mark.long), id="whole"))
+
+
+@pytest.mark.parametrize("mode, size", MIX_RUNS)
+def test_top_inflate_perf_mix(top_build, mode, size):
+    """The inflate target on streams that cover the whole mix (tc_inf_perf_mix.py), server
+    configuration. A wrong answer fails the simulation; a right answer whose figure is under
+    the target raises TargetMissed."""
+    label = f"inflate_perf_mix_{mode}_cfg0"
+    result_file = amp_sim.build_root() / "inf_sets" / f"{label}.result.json"
+    result_file.parent.mkdir(parents=True, exist_ok=True)
+    if result_file.exists():
+        result_file.unlink()
+    amp_sim.run(top_build(0), "tc_inf_perf_mix", "TcInfPerfMix",
+                {"config": 0, "latency": 200, "wr_latency": 2, "mode": mode, "size": size,
+                 "result_file": str(result_file)},
+                seed=SEED_OFFSET + (97 if mode == "sampled" else 98), name=label)
+    if not result_file.exists():
+        raise AssertionError(f"{label}: the run wrote no figure")
+    fig = json.loads(result_file.read_text())
+    if not fig["met"]:
+        raise TargetMissed(f"{label}: {fig['value']} B/cycle per lane, under the target of "
+                           f"{fig['target']}")
