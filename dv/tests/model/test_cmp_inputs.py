@@ -63,6 +63,18 @@ def test_sizes(spec, size):
     assert len(cmp_inputs.make_input(spec, ampmodel.SERVER)) == size
 
 
+def test_bin_records_use_most_bins():
+    """4 KiB of binary records: the model's level-fast tokens use at least 270 of the 286
+    literal/length bins, among them at least 240 literal values and 20 length codes."""
+    data = cmp_inputs.make_input("bin_records:4096", ampmodel.SERVER)
+    assert len(data) == 4096
+    tok_len, tok_val, _ = tokenize_segment(data, 0, 0, ampmodel.SERVER)
+    literals = {v for n, v in zip(tok_len, tok_val) if n == 0}
+    lengths = {ampmodel.deflate_enc.length_code(n)[0] for n in tok_len if n}
+    assert len(literals) >= 240 and len(lengths) >= 20, (len(literals), len(lengths))
+    assert cmp_inputs.litlen_bins(data, 0, ampmodel.SERVER) == len(literals) + len(lengths) + 1
+
+
 def test_unknown_spec_fails():
     with pytest.raises(ValueError):
         cmp_inputs.make_input("nothing:3", ampmodel.SERVER)
