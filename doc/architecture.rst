@@ -253,12 +253,21 @@ Search, 4096 bytes at 8 a cycle                512      512         one lane
 Token buffer                                   streamed buffered    fixed codes need no
                                                                     table; dynamic waits for
                                                                     the block
-Table build                                    0        ~970        builder latency, measured
-                                                                    (128-bin block)
+Table build                                    0        ~1,654      builder latency, worst
+                                                                    case (a code-length code
+                                                                    past 7 bits), measured by
+                                                                    its unit test; 969 for a
+                                                                    128-bin block
 Encode                                         overlap  ~200        8 tokens a cycle
 Last write responses                           ~110     ~110        100-cycle write response
 Completion record                              ~110     ~110        issued after the last B
-Total                                          ~960     ~2,130
+Total                                          ~960     ~2,810      over 2,400: a block whose
+                                                                    table build takes the
+                                                                    worst case misses the
+                                                                    dynamic target (measured
+                                                                    2,729 on binary records
+                                                                    using 274 bins, see known
+                                                                    issues)
 ============================================== ======== =========== ==========================
 
 **Output size, lanes = 4 with prime 32 KiB, within 3% of lanes = 1.** Each later segment
@@ -274,7 +283,7 @@ manager's requester at one 32-byte record per job.
 Limits
 ------
 
-The specification's limits: sources of decompress jobs below 2**29 bytes (bit offsets are 32
-bits), destination capacity and source length below 2**32 bytes, priming up to 32 KiB (up to the
-4 KiB window in bring-up). Preset dictionaries (zlib FDICT) are not supported: such a stream
+The specification's limits: sources below 2**29 bytes (compress and decompress; bit offsets are
+32 bits), destination capacity below 2**32 bytes, priming up to 32 KiB (up to the 4 KiB window
+in bring-up). Preset dictionaries (zlib FDICT) are not supported: such a stream
 completes with HDR_DICT.

@@ -367,6 +367,16 @@ Test                                                Reason
                                                     requester but the segment mover busy on
                                                     1,500-cycle reads: the read DMA keeps the
                                                     minimum IDs of idle requesters in reserve.
+``test_top_compress_latency_4k_bins[dynamic]``      xfail (a missed target, the answer checked):
+                                                    4 KiB of binary records using 274
+                                                    literal/length bins, lanes 1, dynamic,
+                                                    100-cycle memory, take 2,729 cycles, over
+                                                    the 2,400 target (Targets).
+``test_top_inflate_perf_mix[sampled]``,             xfail (a missed target, the answers
+``test_top_inflate_perf_mix[whole]`` (long)         checked): zlib level-6 streams over the
+                                                    whole mix, both lanes busy, 200-cycle
+                                                    reads, 2.242 and 2.969 output bytes a
+                                                    cycle per lane, under 3 (Targets).
 ``test_top_inflate_bytes_long[cfg0-*]``             xfail (a premise of the test, not a wrong
                                                     answer): the two copies of a stream were to
                                                     alternate between the two inflate lanes,
@@ -409,10 +419,35 @@ Target (server configuration)               State
                                             this scheme on four 8 B/cycle lanes. Lanes = 1,
                                             fixed, prime 0: 7.71 B/cycle
                                             (``test_top_compress_rate_mix512k``).
-Inflate level 6, 2 lanes, >= 3 B/cycle each Met in the server configuration, 4 KiB read cap
+Inflate level 6, 2 lanes, >= 3 B/cycle each Missed on streams that cover the whole mix
+                                            (server, 4 KiB read cap, 200-cycle reads, both
+                                            lanes busy, two queues, every output equal to
+                                            Python's zlib): the whole 512 KiB mix as eight
+                                            64 KiB level-6 zlib streams (3.58 bytes a symbol)
+                                            2.969 B/cycle per lane, 88,305 cycles from the
+                                            first doorbell to the last record (``make
+                                            test-long``,
+                                            ``test_top_inflate_perf_mix[whole]``); a 16 KiB
+                                            piece from each 64 KiB of it (2.97 bytes a
+                                            symbol) 2.242 B/cycle per lane, 29,230 cycles
                                             (``make test``,
-                                            ``test_top_inflate_perf[cfg0-l6]``, two 16 KiB
-                                            streams of the mix, 200-cycle reads): both lanes
+                                            ``test_top_inflate_perf_mix[sampled]``); both
+                                            expected failures, from a pytest run of the two
+                                            tests on this tree, not a ``.ci/run``. A lane's
+                                            rate follows the stream's bytes a symbol (it
+                                            decodes a little under one symbol a cycle): the
+                                            whole mix's 64 KiB pieces (2.2 to 6.4 bytes a
+                                            symbol) ran at 2.07 to 5.35 B/cycle each, from
+                                            their first read to their last write; of the
+                                            16 KiB pieces, those of record and run data (1.1
+                                            and 1.4 bytes a symbol) at 1.02 and 1.29 (literal
+                                            codes mostly longer than the 6 bits that the lane
+                                            pairs, as for the literal-heavy streams below),
+                                            text at 3.3 to 4.6, a stored (random) piece at
+                                            8.0. On two text-rich 16 KiB slices
+                                            of the mix (``make test``,
+                                            ``test_top_inflate_perf[cfg0-l6]``, offsets
+                                            40,000 and 117,777): both lanes
                                             busy 3.14 B/cycle per lane, the same two streams
                                             on one lane alone 3.76 (3.10 and 3.67 without a
                                             cap, an earlier run). Each job's own rate is
@@ -432,10 +467,26 @@ Inflate of literal-heavy streams            Measured, no target of its own: zlib
                                             ``test_top_inflate_perf[cfg0-literal]``); its
                                             literals' codes are mostly longer than the 6 bits
                                             that the lane pairs.
-4 KiB compress, lanes 1, 100-cycle memory   Met: fixed 935 cycles (target 1,200; ``make
-                                            test``, ``test_top_compress_latency_4k``), dynamic
-                                            1,670 cycles (target 2,400;
-                                            ``test_top_compress_latency_4k_dynamic``); the
+4 KiB compress, lanes 1, 100-cycle memory   Missed with huff = dynamic on data that uses most
+                                            bins: 4 KiB of binary records (counters, random
+                                            bytes and runs, ``bin_records`` of
+                                            ``dv/tests/cases/cmp_inputs.py``; 274 of the 286
+                                            literal/length bins) take 2,729 cycles from
+                                            doorbell to record (target 2,400; record stamps
+                                            2,706; ``make test``,
+                                            ``test_top_compress_latency_4k_bins[dynamic]``, an
+                                            expected failure); fixed on the same data 934
+                                            cycles (target 1,200, met,
+                                            ``test_top_compress_latency_4k_bins[fixed]``);
+                                            both from a pytest run of the two tests on this
+                                            tree, not a ``.ci/run``. The dynamic job waits for
+                                            its block's table, and the builder's latency grows
+                                            with the bins used (969 cycles for 128 bins, 1,654
+                                            worst, ``test_huff``): the architecture's budget
+                                            with the worst case is about 2,810 cycles. On text
+                                            (40 bins) both are met: fixed 935 cycles
+                                            (``test_top_compress_latency_4k``), dynamic 1,670
+                                            (``test_top_compress_latency_4k_dynamic``); the
                                             dynamic job takes 66 cycles more than in the
                                             release before this one, from the table builder's
                                             merge and shared header packer, the fixed job 2
@@ -530,6 +581,11 @@ Timing and layout
   clocks. ``make pnr`` lays the bring-up units out one by one from one ``config.mk`` and
   ``unit.sdc`` and checks router DRC and setup and hold slack from the flow's metrics
   (``syn/pnr_check.py``, a line a unit); it has not been run to its end over every unit.
+  Each unit's run starts from scratch (its earlier logs, reports and results removed) and the
+  check reads only the metric files written since that run's start, a missing metric failing
+  the unit; every unit is tried and the target fails if the flow failed on any of them or
+  the check fails. That check was changed after the layouts below (then every metric file of
+  the unit's folder was merged, whatever run wrote it); they have not been run again since.
   In this release it ran in the background (2 threads) on a copy of the tree at the start of
   the release's work, on a machine shared with other builds (load 15 to 27 on 8 cores): the
   register block (``amp_regs_flat``) routed with no DRC violation, 3,544 cells, 524 um2, 44.5%
@@ -961,8 +1017,9 @@ Structure found in review
     buffer (2,560 flops), the request records between S1 and S3 (1,356), the lanes' beat
     FIFOs (1,240), the first codes (870), the code-length code builder (1,871).
   * Its latency rose with the merge and the shared header packer ahead of the lanes' beats:
-    969 cycles for a 128-bin block (847 before the first attempt), 1,654 worst (1,553),
-    within the 4 KiB dynamic compress budget (``test_top_compress_latency_4k_dynamic``).
+    969 cycles for a 128-bin block (847 before the first attempt), 1,654 worst (1,553). The
+    worst case does not fit the 4 KiB dynamic compress budget: a 4 KiB job on data that uses
+    274 bins takes 2,729 cycles against 2,400 (``test_top_compress_latency_4k_bins``, Targets).
   * The tree's window of queue-B weights and the run merger are new and tested through the
     builder bench and the top-level dynamic tests only; a bug of that kind was caught only by
     ``hb_test_hold``. With seed 202 instead of its fixed seed, ``hb_test_hold`` fails on this

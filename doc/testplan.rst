@@ -591,7 +591,12 @@ Case                      Stimulus and checks                                   
 
 Figure: ``cmp_4k_dynamic_latency_server`` (``test_top_compress_latency_4k_dynamic``): the
 4 KiB text job of ``cmp_4k_fixed_latency_server`` with ``huff = dynamic``, measured in the same
-``make test`` run (target 2,400 cycles from doorbell to completion; fixed: 1,200).
+``make test`` run (target 2,400 cycles from doorbell to completion; fixed: 1,200). The same
+target on data that uses most bins: ``cmp_4k_fixed_latency_bins_server`` and
+``cmp_4k_dynamic_latency_bins_server`` (``test_top_compress_latency_4k_bins[fixed]``,
+``[dynamic]``), 4 KiB of binary records (``bin_records``: counters, random bytes and runs;
+the test checks that the model's tokens use at least 270 of the 286 literal/length bins); the
+test fails when the figure is over its target, and a wrong answer fails the simulation.
 
 Debug and performance unit tests
 --------------------------------
@@ -1061,7 +1066,13 @@ Other verification requirements:
   streams on one lane alone and on both lanes at once (``inflate_rate_<kind>_1lane_*`` and
   ``_2lanes_*``, kinds ``l6`` the text-and-binary mix with dynamic blocks, the
   specification's case, ``l6fixed`` the same data with fixed blocks, ``literal`` data of under
-  1.5 bytes a symbol), 200-cycle reads, each job's rate in the figure's note; dynamic-block
+  1.5 bytes a symbol), 200-cycle reads, each job's rate in the figure's note;
+  ``test_top_inflate_perf_mix`` (``tc_inf_perf_mix``): the specification's inflate case on
+  streams that cover the whole mix, zlib level-6 streams of pieces of the 512 KiB mix on two
+  queues, both lanes busy, 200-cycle reads, each output compared with Python's zlib
+  (``inflate_rate_mix_sampled_2lanes_server``: a 16 KiB piece from each 64 KiB of the mix,
+  ``make test``; ``inflate_rate_mix_whole_2lanes_server``: the whole mix in eight 64 KiB
+  pieces, ``make test-long``), failing when the figure is under its target; dynamic-block
   header cycles in the inflate-lane unit test.
 
 Not yet covered
