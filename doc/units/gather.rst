@@ -40,8 +40,13 @@ source of ``src_len`` bytes: a requester asks for ``[src_addr + o, src_addr + o 
 ``o`` is the logical offset (0 = the first byte of element 0 that is not skipped). The
 translator subtracts ``src_addr`` (48 bits) from each range's address. No engine changes its
 address arithmetic, and the segment scheduler's split, priming and output placement work on
-logical offsets unchanged. The path gives its units the descriptor with the gather flag
-cleared (the translators have taken it), so the units treat the job as a contiguous one.
+logical offsets unchanged. The path passes the descriptor on unchanged and its units treat the
+job as a contiguous one, but for one decision taken on ``flags.gather``: an inflate lane's
+Zstandard history past 32 KiB would be read back from the destination through the lane's
+read requester, and so through its translator, which would take the destination range for a
+source range. In a gather job far reads are therefore off (the executor's ``far_ok_i`` is
+low) and such a match ends the job with ``ZSTD_HISTORY`` (``doc/descriptors.rst``, section
+"Zstandard frames"): no far range ever reaches a translator.
 
 An inflate job that reads a context record (a middle or last job of a stateful stream) asks
 first for the record at ``ctx_addr``, in as many ranges as the lane cuts it into (its read
@@ -221,8 +226,8 @@ Port                  Meaning
 ===================== ================================================================
 
 ``amp_gather_jobs`` (compression path): ``job_in`` (``amp_job_if.engine``, from the queue
-manager), ``job_out`` (``amp_job_if.manager``, to the segment scheduler: the descriptor with the
-gather flag cleared, and the results with ``GATHER_LIST`` put in), per lane the feeder's and
+manager), ``job_out`` (``amp_job_if.manager``, to the segment scheduler: the descriptor
+unchanged, and the results with ``GATHER_LIST`` put in), per lane the feeder's and
 encoder's command handshakes and slots in, their translators' ``cfg_i`` and gather-error levels.
 
 Modules: ``amp_gather`` (bypass, request register, order FIFO, abort and idle),

@@ -33,7 +33,10 @@ buffer and the command path to the frame walk ``amp_zstd_frame`` (state ``StZstd
 the header parser and the block layer, and ends the job as for Deflate when the walk ends
 (``doc/units/zstd_decoder.rst``).
 
-Jobs with ``flags.gather`` set complete with ``UNSUPPORTED`` (offset 0). Stateful jobs (first,
+A job with ``flags.gather`` set reads its source through the lane's gather translator
+(``doc/units/gather.rst``) and runs as with a contiguous source, except that a Zstandard match
+more than 32 KiB back ends it with ``ZSTD_HISTORY`` (far reads off, section "Far reads" below).
+Stateful jobs (first,
 middle and last jobs of one stream, ``doc/descriptors.rst``) save and restore the stream's state
 through the context record (section "Stateful jobs" below).
 
@@ -731,8 +734,12 @@ executor, from a block's first far piece to the block's end):
   stream as without the far reads, and only its last beat ends the input. A dropped last
   beat does not end the input.
 
-Far reads happen only in Zstandard jobs, which have one range (no context record), so the
-rewind never meets a queued range. The read drain at a job's end is unchanged (a far read
+Far reads happen only in Zstandard jobs without ``flags.gather``, which have one range (no
+context record), so the rewind never meets a queued range. The lane drives the executor's
+``far_ok_i`` from the descriptor's gather flag, which the path's gather table passes on: a far
+read of a gather job would pass the lane's gather translator, which would translate the
+destination range as a source range, so in a gather job a match past 32 KiB ends the job with
+``ZSTD_HISTORY`` instead. The read drain at a job's end is unchanged (a far read
 still in flight is cancelled by ``abort`` with the rest). ``amp_inf_far_chk`` asserts the
 order rules (a far read issued only with no chunk outstanding, at most ``FarMax``, no source
 request in far mode, the rewind only with nothing outstanding); ``amp_zstd_far_chk`` that a

@@ -34,9 +34,10 @@ For a job of ``N`` source bytes, ``L`` lanes (descriptor ``lanes``; 0 is ``NL``)
 
 A job with ``n = 1`` (at most 65536 bytes, or one lane and at most 524288 bytes) goes whole to
 one free lane, as one segment command with ``first = last = 1`` and ``prime_len = 0``. A job
-with ``n >= 2`` goes to a free entry of the job table (below). A job is completed at once, without reading its source,
-with ``ErrUnsupported`` (0x0A) only when ``flags.gather`` is set (the feeder does not read
-gather lists yet).
+with ``n >= 2`` goes to a free entry of the job table (below). A job whose opcode is not
+compress (the queue manager sends none) is completed at once, without reading its source, with
+``ErrUnsupported`` (0x0A). A gather job runs as a contiguous one: its reads pass the lanes'
+gather translators (``doc/units/gather.rst``).
 
 The split is computed by ``rtl/feed/amp_seg_split.sv`` without a divider operator:
 ``ceil(N / 65536)`` and ``ceil(N / 524288)`` are shifts, ``N > n * 524288`` a compare with a

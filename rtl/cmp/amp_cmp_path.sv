@@ -116,8 +116,8 @@ module amp_cmp_path #(
   logic     [amp_cfg_pkg::AxiAddrW-1:0]               rel_addr;
   logic     [                     31:0]               rel_cap;
 
-  // Source gather (doc/units/gather.rst): the jobs as the units see them (gather flag taken
-  // off), and the feeders' and encoders' read ports before their gather translators.
+  // Source gather (doc/units/gather.rst): the jobs past the gather table, and the feeders' and
+  // encoders' read ports before their gather translators.
   localparam int unsigned DataW = amp_cfg_pkg::axi_data_w(Config);
   // Output hold per lane (doc/units/segment_scheduler.rst, "Output hold"): 128 KiB (4096 beats
   // of 256 bits) server, 16 KiB (1024 beats of 128 bits) bring-up.

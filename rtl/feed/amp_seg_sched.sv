@@ -1,6 +1,6 @@
 // amp_seg_sched: segment scheduler of the compression path (doc/units/segment_scheduler.rst).
-// Function: takes compress jobs from the queue manager. A gather job or a non-compress opcode
-//   completes at once with ErrUnsupported. A job of more than one segment goes to a free entry
+// Function: takes compress jobs from the queue manager. A non-compress opcode completes at
+//   once with ErrUnsupported. A job of more than one segment goes to a free entry
 //   of the two-entry job table (amp_seg_job each; the older job's segments first), whose
 //   segment commands take the lowest free lane; any other job goes whole to the lowest free
 //   lane the segment does not take, as one segment command. A fork offers each
@@ -158,7 +158,7 @@ module amp_seg_sched #(
     lanes_eff = (job.req_desc.lanes == '0) ? 8'(NumLanes) : job.req_desc.lanes;
     multi_seg   = ((lanes_eff >= 8'd2) && (job.req_desc.src_len > SegSplitBytes)) ||
                   (job.req_desc.src_len > SegMaxBytes);
-    unsupported = (job.req_desc.opcode != OpCompress) || job.req_desc.flags[FlagGatherBit];
+    unsupported = (job.req_desc.opcode != OpCompress);
     if (unsupported) begin
       job.req_ready = !imm_valid_q;
     end else if (multi_seg) begin
@@ -172,12 +172,13 @@ module amp_seg_sched #(
   end
 
   // Descriptor fields the path does not use in this build: completion and context addresses,
-  // job ID and reserved bytes (queue manager), gather count (gather lists are not read yet).
+  // job ID and reserved bytes (queue manager), flags and gather count (the gather translators
+  // take them).
   // A whole job has no priming (it starts at the job's first byte).
   logic unused_desc;
   assign unused_desc = ^{job.req_desc.reserved2, job.req_desc.reserved1, job.req_desc.reserved0,
-                         job.req_desc.gather_count, job.req_desc.job_id, job.req_desc.ctx_addr,
-                         job.req_desc.cmpl_addr};
+                         job.req_desc.flags, job.req_desc.gather_count, job.req_desc.job_id,
+                         job.req_desc.ctx_addr, job.req_desc.cmpl_addr};
 
   // ---------------------------------------------------------------------------------------------
   // Per-lane job state

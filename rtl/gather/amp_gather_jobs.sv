@@ -5,8 +5,9 @@
 //   count, written when the job is accepted; a requester that takes a segment command of
 //   slot s reads slot s's entry (cfg_o) for its gather translator. A translator's bad-list
 //   level marks its job's slot; the job's result then carries ErrGatherList unless it was
-//   aborted. The engines get the descriptor with the gather flag cleared: the translators
-//   make the job's source look contiguous.
+//   aborted. The engines get the descriptor unchanged: the translators make the job's source
+//   look contiguous, and a unit whose work differs in a gather job (an inflate lane's far
+//   reads of its destination) decides on the gather flag.
 // Latency: none added: requests and results pass combinationally (one slot multiplexer on the
 //   result's error code).
 // Handshakes: job_in and job_out per amp_job_if, connected through. take_i is the requester's
@@ -49,13 +50,12 @@ module amp_gather_jobs #(
   logic            [   SlotW-1:0]            done_slot;
 
   // ------------------------------------------------------------------------------------------
-  // Requests: through, with the gather flag cleared for the scheduler
+  // Requests: through
   // ------------------------------------------------------------------------------------------
   always_comb begin
     job_out.req_valid = job_in.req_valid;
     job_in.req_ready = job_out.req_ready;
     job_out.req_desc = job_in.req_desc;
-    job_out.req_desc.flags[amp_pkg::FlagGatherBit] = 1'b0;
     job_out.req_tag = job_in.req_tag;
     job_out.abort_valid = job_in.abort_valid;
     job_out.abort_queue = job_in.abort_queue;

@@ -368,16 +368,13 @@ module amp_inf_ctrl
         job_ready_o = 1'b1;
         if (job_valid_i) state_d = StCheck;
       end
-      // Features not built yet complete at once; otherwise reset the lane's units
+      // Reset the lane's units; an empty source completes at once
       StCheck: begin
         bb_clear_o      = 1'b1;
         fill_clear_o    = 1'b1;
         dec_job_start_o = 1'b1;
         copy_start_o    = 1'b1;
-        if (desc_q.flags[amp_pkg::FlagGatherBit]) begin
-          fail      = 1'b1;
-          fail_code = amp_pkg::ErrUnsupported;
-        end else if (desc_q.src_len == '0) begin
+        if (desc_q.src_len == '0) begin
           // An empty source (possible only with the queue manager's length check bypassed):
           // nothing is read, so no beat could ever end the input. The job ends at once with
           // INPUT_END at bit offset 0; no context record is read or saved.

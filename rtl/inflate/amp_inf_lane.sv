@@ -352,6 +352,10 @@ module amp_inf_lane
     end_push = ctrl_end || ctx_end;
   end
 
+  // Far reads go out on the lane's read requester, which passes its gather translator: in a
+  // gather job (the descriptor's flag, which the path's gather table passes on) the
+  // translator would take a destination range for a source range, so far reads are off and a
+  // match past the history ends the job (ZSTD_HISTORY).
   amp_zstd_frame #(
       .AvailW  (AvailW),
       .FarDataW(DataW)

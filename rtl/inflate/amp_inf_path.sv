@@ -63,8 +63,9 @@ module amp_inf_path #(
   logic                     [NumLanes-1:0] evt_stall_decode;
 
   // -------------------------------------------------------------------------------------------
-  // Source gather (doc/units/gather.rst): the jobs as the lanes see them (gather flag taken
-  // off); each lane's source reads pass its gather translator, loaded when the lane takes a job.
+  // Source gather (doc/units/gather.rst): the jobs past the gather table (descriptor
+  // unchanged); each lane's source reads pass its gather translator, loaded when the lane takes
+  // a job.
   // -------------------------------------------------------------------------------------------
   amp_job_if job (
       .clk_i (clk_i),
