@@ -89,9 +89,11 @@ SYNTH_TOP=amp_inf_lane_flat``, one of the units of ``make pnr``): ``rd_req_*``, 
 its bus width and read cap are the configuration's (the read cap can be overridden: the unit
 bench runs 4 chunks of 8 beats). It adds no logic.
 
-Dispatch: ``job.req_ready`` is high while some lane is idle (and the job is not a middle or
-last job whose context record a lane's running job uses: ``ctx_busy_o``, ``ctx_addr_o`` of
-each lane); the job goes to the lowest-numbered idle lane. Lanes report done out of order through a round-robin arbiter (``amp_arb_rr``); the
+Dispatch: ``job.req_ready`` is high while a job is presented and some lane is idle (and the
+job is not a middle or last job whose context record a lane's running job uses:
+``ctx_busy_o``, ``ctx_addr_o`` of each lane); the job goes to the lowest-numbered idle lane.
+``job.req_class_ready`` (both classes) is high while some lane is idle, whatever is
+presented: the queue manager picks its next job on it. Lanes report done out of order through a round-robin arbiter (``amp_arb_rr``); the
 queue manager restores per-queue order. ``job.abort_valid`` is given to every lane; a lane whose
 job belongs to ``abort_queue`` ends it with ``ABORTED``.
 

@@ -63,9 +63,9 @@ below) with its own split, segment slots and checksum combine; the two share the
 mover. A multi-segment job is taken whenever an entry is free, so a second multi-segment job
 starts its split, its segment starts and staging bases and, as lanes free, its segments while
 the first one's last segments, releases, moves and result run; the jobs behind it in the
-queue manager's dispatch order are taken as before. A third multi-segment job waits at the
-intake until an entry's result is taken, and the jobs behind it in dispatch order wait with
-it.
+queue manager's dispatch order are taken as before. A third multi-segment job is not picked
+by the queue manager until an entry's result is taken (``JobMulti`` readiness low); the jobs
+of one segment behind it in dispatch order are picked meanwhile.
 
 Entry states (``amp_seg_job``, ``state_q``):
 
@@ -91,7 +91,12 @@ older job's segment offer, release and move command go first:
   the segment does not take in the same cycle. A whole job therefore waits only while the
   one free lane goes to a segment, or is kept for a segment that waits only the few cycles
   of its predecessors' placement (``seg_soon``, "Sequential segments" below). Whole jobs are
-  never held behind the job table otherwise.
+  never held behind the job table otherwise. The intake decodes the descriptor only while
+  the queue manager presents one (``req_ready`` is high only with ``req_valid``). The queue
+  manager picks its next job on ``req_class_ready`` (``doc/units/queue_manager.rst``,
+  "Dispatch"): ``JobWhole`` is high while a free lane is not taken by a segment
+  (``whole_any``), ``JobMulti`` while a job-table entry is free, whatever job is presented,
+  so the class of the job before never holds the next one back.
 * Releases. One release a cycle (the lanes' holds share ``rel_addr`` and ``rel_cap``): the
   older entry's when it offers one, else the younger one's, to the lane whose entry and slot
   match.

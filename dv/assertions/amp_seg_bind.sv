@@ -14,6 +14,7 @@ bind amp_seg_sched amp_seg_sched_chk #(
     .fork_q         (fork_q),
     .seg_ready      (seg_ready_i),
     .seg_q          (seg_q),
+    .whole_ready    (job.req_class_ready[amp_pkg::JobWhole]),
     .job_whole_valid(job.req_valid && !unsupported && !multi_seg),
     .job_ready      (job.req_ready),
     .lane_free      (lane_free),

@@ -5,7 +5,9 @@
 // offered, stays offered until the unit takes it. Job table: a new multi-segment job enters
 // one entry only; the younger job's segment is never dispatched while the older job has a
 // segment to dispatch; a whole job is accepted whenever two lanes are free (or one, with no
-// segment offered or about to be); at most one lane takes a release in a cycle.
+// segment offered or about to be), and the whole-job class readiness that the queue manager
+// picks on is high then too, whether or not a job is presented; at most one lane takes a
+// release in a cycle.
 // Inputs only.
 module amp_seg_sched_chk #(
     parameter int unsigned NumLanes = 4,
@@ -18,6 +20,7 @@ module amp_seg_sched_chk #(
     input logic              [NumLanes-1:0][NumUnits-1:0] fork_q,
     input logic              [NumLanes-1:0][NumUnits-1:0] seg_ready,
     input amp_pkg::amp_seg_t [NumLanes-1:0]               seg_q,
+    input logic                                           whole_ready,
     input logic                                           job_whole_valid,
     input logic                                           job_ready,
     input logic              [NumLanes-1:0]               lane_free,
@@ -50,6 +53,10 @@ module amp_seg_sched_chk #(
   assert property (@(posedge clk_i) disable iff (chk_off) job_whole_valid && (($countones(
       lane_free
   ) >= 2) || ((lane_free != '0) && !seg_fire && !seg_soon)) |-> job_ready);
+  WholeClassReady_A :
+  assert property (@(posedge clk_i) disable iff (chk_off) (($countones(
+      lane_free
+  ) >= 2) || ((lane_free != '0) && !seg_fire && !seg_soon)) |-> whole_ready);
   RelOneLane_A :
   assert property (@(posedge clk_i) disable iff (chk_off) $onehot0(rel_take));
   TakeOneLane_A :

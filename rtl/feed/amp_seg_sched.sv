@@ -75,8 +75,6 @@ module amp_seg_sched #(
   localparam int unsigned SlotW = (NumLanes > 1) ? $clog2(NumLanes) : 1;
   localparam int unsigned SrcW = $clog2(NumSrc);
   localparam int unsigned LaneW = (NumLanes > 1) ? $clog2(NumLanes) : 1;
-  localparam logic [31:0] SegSplitBytes = 32'd65536;
-  localparam logic [31:0] SegMaxBytes = 32'd524288;
 
   if (!amp_cfg_pkg::config_valid(Config)) begin : gen_check_config
     $fatal(1, "amp_seg_sched: unknown Config");
@@ -92,6 +90,7 @@ module amp_seg_sched #(
   logic         [                      7:0] lanes_eff;
   logic                                     multi_seg;
   logic                                     unsupported;
+  logic                                     class_ready;
   logic                                     req_fire;
   logic         [             NumLanes-1:0] whole_free;
   logic                                     whole_any;
@@ -150,22 +149,27 @@ module amp_seg_sched #(
     end
   end
 
-  // Segment count above 1 (doc/compressed_output.rst): n = min(L, max(1, ceil(N / 65536)))
-  // exceeds 1 when L >= 2 and N > 65536; with n = 1, ceil(N / n) > 524288 raises it.
-  // A whole job waits while the job table's segment takes the only free lane, so that
-  // segments are not starved.
+  // Class of the presented job (amp_pkg::cmp_job_class). A whole job waits while the job
+  // table's segment takes the only free lane, so that segments are not starved.
+  // Readiness: req_desc is decoded only while req_valid is high; with req_valid low it is the
+  // dispatcher's previous job, so req_ready is low then. The queue manager picks its next job
+  // on req_class_ready, one level per class that does not look at req_desc (a multi-segment
+  // job: a free job-table entry; a whole job: a free lane the table's segment does not take),
+  // so the class of the previous job never holds the next one back.
   always_comb begin
     lanes_eff = (job.req_desc.lanes == '0) ? 8'(NumLanes) : job.req_desc.lanes;
-    multi_seg   = ((lanes_eff >= 8'd2) && (job.req_desc.src_len > SegSplitBytes)) ||
-                  (job.req_desc.src_len > SegMaxBytes);
+    multi_seg = (cmp_job_class(job.req_desc.lanes, job.req_desc.src_len, 8'(NumLanes)) == JobMulti);
     unsupported = (job.req_desc.opcode != OpCompress);
     if (unsupported) begin
-      job.req_ready = !imm_valid_q;
+      class_ready = !imm_valid_q;
     end else if (multi_seg) begin
-      job.req_ready = jb_new_ready[0] || jb_new_ready[1];
+      class_ready = jb_new_ready[0] || jb_new_ready[1];
     end else begin
-      job.req_ready = whole_any;
+      class_ready = whole_any;
     end
+    job.req_ready = job.req_valid && class_ready;
+    job.req_class_ready[JobWhole] = whole_any;
+    job.req_class_ready[JobMulti] = jb_new_ready[0] || jb_new_ready[1];
     req_fire    = job.req_valid && job.req_ready;
     whole_fire  = req_fire && !unsupported && !multi_seg;
     jb_seg_fire = jb_seg_any && any_free;

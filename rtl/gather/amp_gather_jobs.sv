@@ -55,6 +55,7 @@ module amp_gather_jobs #(
   always_comb begin
     job_out.req_valid = job_in.req_valid;
     job_in.req_ready = job_out.req_ready;
+    job_in.req_class_ready = job_out.req_class_ready;
     job_out.req_desc = job_in.req_desc;
     job_out.req_tag = job_in.req_tag;
     job_out.abort_valid = job_in.abort_valid;

@@ -18,6 +18,7 @@ module amp_gather_jobs_flat #(
     // Jobs from the queue manager (amp_job_if, engine side)
     input logic in_req_valid_i,
     output logic in_req_ready_o,
+    output logic [amp_pkg::NumJobClasses-1:0] in_req_class_ready_o,
     input amp_pkg::amp_desc_t in_req_desc_i,
     input amp_pkg::amp_job_tag_t in_req_tag_i,
     output logic in_done_valid_o,
@@ -29,6 +30,7 @@ module amp_gather_jobs_flat #(
     // Jobs to the path's engines (amp_job_if, manager side)
     output logic out_req_valid_o,
     input logic out_req_ready_i,
+    input logic [amp_pkg::NumJobClasses-1:0] out_req_class_ready_i,
     output amp_pkg::amp_desc_t out_req_desc_o,
     output amp_pkg::amp_job_tag_t out_req_tag_o,
     input logic out_done_valid_i,
@@ -55,27 +57,29 @@ module amp_gather_jobs_flat #(
       .rst_ni(rst_ni)
   );
 
-  assign in_if.req_valid    = in_req_valid_i;
-  assign in_req_ready_o     = in_if.req_ready;
-  assign in_if.req_desc     = in_req_desc_i;
-  assign in_if.req_tag      = in_req_tag_i;
-  assign in_done_valid_o    = in_if.done_valid;
-  assign in_if.done_ready   = in_done_ready_i;
-  assign in_done_tag_o      = in_if.done_tag;
-  assign in_done_result_o   = in_if.done_result;
-  assign in_if.abort_valid  = in_abort_valid_i;
-  assign in_if.abort_queue  = in_abort_queue_i;
+  assign in_if.req_valid        = in_req_valid_i;
+  assign in_req_ready_o         = in_if.req_ready;
+  assign in_req_class_ready_o   = in_if.req_class_ready;
+  assign in_if.req_desc         = in_req_desc_i;
+  assign in_if.req_tag          = in_req_tag_i;
+  assign in_done_valid_o        = in_if.done_valid;
+  assign in_if.done_ready       = in_done_ready_i;
+  assign in_done_tag_o          = in_if.done_tag;
+  assign in_done_result_o       = in_if.done_result;
+  assign in_if.abort_valid      = in_abort_valid_i;
+  assign in_if.abort_queue      = in_abort_queue_i;
 
-  assign out_req_valid_o    = out_if.req_valid;
-  assign out_if.req_ready   = out_req_ready_i;
-  assign out_req_desc_o     = out_if.req_desc;
-  assign out_req_tag_o      = out_if.req_tag;
-  assign out_if.done_valid  = out_done_valid_i;
-  assign out_done_ready_o   = out_if.done_ready;
-  assign out_if.done_tag    = out_done_tag_i;
-  assign out_if.done_result = out_done_result_i;
-  assign out_abort_valid_o  = out_if.abort_valid;
-  assign out_abort_queue_o  = out_if.abort_queue;
+  assign out_req_valid_o        = out_if.req_valid;
+  assign out_if.req_ready       = out_req_ready_i;
+  assign out_if.req_class_ready = out_req_class_ready_i;
+  assign out_req_desc_o         = out_if.req_desc;
+  assign out_req_tag_o          = out_if.req_tag;
+  assign out_if.done_valid      = out_done_valid_i;
+  assign out_done_ready_o       = out_if.done_ready;
+  assign out_if.done_tag        = out_done_tag_i;
+  assign out_if.done_result     = out_done_result_i;
+  assign out_abort_valid_o      = out_if.abort_valid;
+  assign out_abort_queue_o      = out_if.abort_queue;
 
   amp_gather_jobs #(
       .NumReq(NumReq)

@@ -112,7 +112,10 @@ module amp_inf_path #(
     );
   end
 
-  // A job that reads a record (middle or last) must not pass the job that writes it
+  // A job that reads a record (middle or last) must not pass the job that writes it. req_desc
+  // is decoded only while req_valid is high (req_ready is low otherwise); the queue manager
+  // picks its next job on req_class_ready, the lanes' readiness alone (every decompress job
+  // is of class JobWhole).
   always_comb begin
     req_reads_ctx = job.req_desc.flags[amp_pkg::FlagMiddleBit] ||
                     (job.req_desc.flags[amp_pkg::FlagLastBit] &&
@@ -130,7 +133,8 @@ module amp_inf_path #(
       if (lane_ready[i]) lane_sel = NumLanes'(1) << i;
     end
     lane_valid    = lane_sel & {NumLanes{job.req_valid && !req_hold}};
-    job.req_ready = |lane_ready && !req_hold;
+    job.req_ready = job.req_valid && |lane_ready && !req_hold;
+    job.req_class_ready = {amp_pkg::NumJobClasses{|lane_ready}};
   end
 
   // Abort: every lane whose job is of the queue

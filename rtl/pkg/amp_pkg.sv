@@ -201,6 +201,30 @@ package amp_pkg;
     logic [31:0] err_bit_offset;
   } amp_job_result_t;
 
+  // Job classes of a path's intake, each with its own readiness (req_class_ready of
+  // amp_job_if): a compress job of one segment goes whole to a free lane, a job of more than
+  // one segment to a free entry of the segment scheduler's job table. Every decompress job is
+  // of class JobWhole.
+  typedef enum logic {
+    JobWhole = 1'b0,
+    JobMulti = 1'b1
+  } amp_job_class_e;
+  localparam int unsigned NumJobClasses = 2;
+
+  // Segment count above 1 (doc/compressed_output.rst): n = min(L, max(1, ceil(N / 65536)))
+  // exceeds 1 when L >= 2 and N > 65536; with n = 1, ceil(N / n) > 524288 raises it. L is the
+  // descriptor's lanes, 0 meaning all num_lanes lanes of the configuration.
+  localparam logic [31:0] SegSplitBytes = 32'd65536;
+  localparam logic [31:0] SegMaxBytes = 32'd524288;
+
+  function automatic amp_job_class_e cmp_job_class(
+      input logic [7:0] lanes, input logic [31:0] src_len, input logic [7:0] num_lanes);
+    logic [7:0] lanes_eff;
+    lanes_eff = (lanes == '0) ? num_lanes : lanes;
+    return (((lanes_eff >= 8'd2) && (src_len > SegSplitBytes)) || (src_len > SegMaxBytes)) ?
+        JobMulti : JobWhole;
+  endfunction
+
 
   // Segment command: one contiguous piece of a compress job given to one lane. The lane's
   // feeder, match search, token buffer and encoder each take a copy.

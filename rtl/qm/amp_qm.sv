@@ -142,6 +142,7 @@ module amp_qm #(
   logic                                                              alloc_done;
   amp_pkg::amp_err_e                                                 alloc_err;
   logic                     [amp_cfg_pkg::DescCacheEntries-1:0]      sel_cmp;
+  logic                     [       amp_pkg::NumJobClasses-1:0]      cmp_class_ok;
   logic                     [amp_cfg_pkg::DescCacheEntries-1:0]      sel_inf;
   logic                     [amp_cfg_pkg::DescCacheEntries-1:0]      cmpl_cand;
   logic                                                              disp_valid;
@@ -390,7 +391,8 @@ module amp_qm #(
   );
 
   amp_qm_cache #(
-      .NumQueues(NumQueues)
+      .NumCmpLanes(NumCmpLanes),
+      .NumQueues  (NumQueues)
   ) u_cache (
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),
@@ -405,6 +407,7 @@ module amp_qm #(
       .q_fault_i          (q_fault),
       .abort_start_valid_i(abort_start_valid),
       .abort_start_queue_i(abort_start_queue),
+      .cmp_class_ok_i     (cmp_class_ok),
       .sel_cmp_o          (sel_cmp),
       .sel_inf_o          (sel_inf),
       .disp_valid_i       (disp_valid),
@@ -440,6 +443,7 @@ module amp_qm #(
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
       .dispatch_en_i     (ctrl_enable_i),
+      .cmp_class_ok_o    (cmp_class_ok),
       .sel_cmp_i         (sel_cmp),
       .sel_inf_i         (sel_inf),
       .disp_valid_o      (disp_valid),

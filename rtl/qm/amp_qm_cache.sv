@@ -6,7 +6,8 @@
 //   queues with dispatches left in the current round (deficit, in descriptors, refilled to
 //   the QCTRL weights when no offered slot has any) come first. A slot behind a nop of its
 //   queue is not dispatchable until that nop's record has been written (fence), nor any slot
-//   of a queue whose fault flag is set. It marks
+//   of a queue whose fault flag is set, nor a compress slot whose class (one segment or more,
+//   amp_pkg::cmp_job_class) the compression path could not take now (cmp_class_ok_i). It marks
 //   slots done and marks undispatched slots of an aborting queue done with ABORTED. A slot may
 //   complete when valid, done and the head of its queue's list; a pop frees it.
 // Latency: allocation, done and pop take effect at the end of their cycle; a dispatch charges
@@ -16,7 +17,8 @@
 //   Hazard: an append and the pop of the same queue's only slot in one cycle make the
 //   appended slot the list head directly.
 module amp_qm_cache #(
-    parameter int unsigned NumQueues = 64
+    parameter int unsigned NumQueues   = 64,
+    parameter int unsigned NumCmpLanes = 4
 ) (
     // Clock and synchronous active-low reset
     input logic clk_i,
@@ -35,7 +37,9 @@ module amp_qm_cache #(
     // Abort start: sweep of the queue's undispatched slots
     input logic abort_start_valid_i,
     input logic [(NumQueues > 1 ? $clog2(NumQueues) : 1)-1:0] abort_start_queue_i,
-    // Dispatch: oldest candidate per path (one-hot), chosen slot, descriptor and queue
+    // Dispatch: the compression path's readiness per job class (registered), oldest candidate
+    // per path (one-hot), chosen slot, descriptor and queue
+    input logic [amp_pkg::NumJobClasses-1:0] cmp_class_ok_i,
     output logic [amp_cfg_pkg::DescCacheEntries-1:0] sel_cmp_o,
     output logic [amp_cfg_pkg::DescCacheEntries-1:0] sel_inf_o,
     input logic disp_valid_i,
@@ -426,10 +430,33 @@ module amp_qm_cache #(
     end
   end
 
+  // Compress class of each slot, set at allocation. A compress slot is offered only while the
+  // compression path could take a job of its class (cmp_class_ok_i), so a job that could not
+  // be taken never waits in the request register in front of one that could: a whole job is
+  // not held behind a multi-segment job while both job-table entries are busy.
+  logic [Slots-1:0] multi_q;
+  logic             alloc_multi;
+  logic [Slots-1:0] cmp_ok;
+
+  assign alloc_multi = (amp_pkg::cmp_job_class(
+      alloc_desc_i.lanes, alloc_desc_i.src_len, 8'(NumCmpLanes)
+  ) == amp_pkg::JobMulti);
+
+  always_ff @(posedge clk_i) begin
+    if (alloc_valid_i) multi_q[alloc_slot] <= alloc_multi;
+  end
+
+  always_comb begin
+    for (int unsigned s = 0; s < Slots; s++) begin
+      cmp_ok[s] = multi_q[s] ? cmp_class_ok_i[amp_pkg::JobMulti] :
+          cmp_class_ok_i[amp_pkg::JobWhole];
+    end
+  end
+
   always_comb begin
     logic [Slots-1:0] open;
     open        = valid_q & ~done_q & ~disp_q & ~fenced & ~q_faulted;
-    sel_cmp_o   = oldest(open & is_cmp_q, prio_q, elig_q, older_q);
+    sel_cmp_o   = oldest(open & is_cmp_q & cmp_ok, prio_q, elig_q, older_q);
     sel_inf_o   = oldest(open & is_inf_q, prio_q, elig_q, older_q);
     cmpl_cand_o = valid_q & done_q & is_head_q;
     list_busy_o = qbusy_q;

@@ -6,9 +6,9 @@
 //   registers them into the cache. Sends the abort of a pending queue to both paths at once,
 //   and once more after the handshake of a job of that queue that sat in the descriptor read
 //   stage or a request register.
-// Latency: engine req_ready to D0 (slot pick, RAM read): 1 cycle; D0 to req_valid: 2 cycles,
-//   one D0 every other cycle; done handshake to the cache's done bit: 1 cycle; abort pick to
-//   abort_valid: 1 cycle.
+// Latency: engine req_class_ready to D0 (slot pick, RAM read): 1 cycle; D0 to req_valid: 2
+//   cycles, one D0 every other cycle; done handshake to the cache's done bit: 1 cycle; abort
+//   pick to abort_valid: 1 cycle.
 // Debug: halt_i stops the pick (D0); each step_i pulse allows one pick while halted.
 // Handshakes: req and done AXI-style; done_ready of one path is low only while the other path
 //   has a done and the turn. abort_valid is a one-cycle pulse on both paths at once.
@@ -20,7 +20,10 @@ module amp_qm_dispatch #(
     input logic rst_ni,
     // Block dispatch enable: no new request register load while low
     input logic dispatch_en_i,
-    // Cache: candidates, descriptor read and its data in the next cycle
+    // Cache: the compression path's readiness per job class (registered), candidates (the
+    // compress candidate among the slots of a ready class), descriptor read and its data in
+    // the next cycle
+    output logic [amp_pkg::NumJobClasses-1:0] cmp_class_ok_o,
     input logic [amp_cfg_pkg::DescCacheEntries-1:0] sel_cmp_i,
     input logic [amp_cfg_pkg::DescCacheEntries-1:0] sel_inf_i,
     output logic disp_valid_o,
@@ -66,39 +69,40 @@ module amp_qm_dispatch #(
   // -----------------------------------------------------------------------------------------
   // D0: pick a path and its slot; D1: load the path's request register
   // -----------------------------------------------------------------------------------------
-  logic                              out_cmp_valid_q;
-  logic                              out_inf_valid_q;
-  amp_pkg::amp_desc_t                out_cmp_desc_q;
-  amp_pkg::amp_desc_t                out_inf_desc_q;
-  amp_pkg::amp_job_tag_t             out_cmp_tag_q;
-  amp_pkg::amp_job_tag_t             out_inf_tag_q;
-  logic                              d1_valid_q;
-  qm_path_e                          d1_path_q;
-  logic                  [SlotW-1:0] d1_slot_q;
-  qm_path_e                          turn_q;
-  qm_path_e                          turn_d;
-  logic                              want_cmp;
-  logic                              want_inf;
-  logic                              d0_go;
-  qm_path_e                          d0_path;
-  amp_pkg::amp_job_tag_t             d1_tag;
-  logic                              load_cmp;
-  logic                              load_inf;
-  logic                              cmp_fire;
-  logic                              inf_fire;
-  logic                              cmp_ready_q;
-  logic                              inf_ready_q;
+  logic                                               out_cmp_valid_q;
+  logic                                               out_inf_valid_q;
+  amp_pkg::amp_desc_t                                 out_cmp_desc_q;
+  amp_pkg::amp_desc_t                                 out_inf_desc_q;
+  amp_pkg::amp_job_tag_t                              out_cmp_tag_q;
+  amp_pkg::amp_job_tag_t                              out_inf_tag_q;
+  logic                                               d1_valid_q;
+  qm_path_e                                           d1_path_q;
+  logic                  [                 SlotW-1:0] d1_slot_q;
+  qm_path_e                                           turn_q;
+  qm_path_e                                           turn_d;
+  logic                                               want_cmp;
+  logic                                               want_inf;
+  logic                                               d0_go;
+  qm_path_e                                           d0_path;
+  amp_pkg::amp_job_tag_t                              d1_tag;
+  logic                                               load_cmp;
+  logic                                               load_inf;
+  logic                                               cmp_fire;
+  logic                                               inf_fire;
+  logic                  [amp_pkg::NumJobClasses-1:0] cmp_class_ready_q;
+  logic                                               inf_ready_q;
 
   // A path is served when dispatch is enabled, its request register is empty and its engine
-  // showed req_ready in the previous cycle without a handshake: the slot is chosen only when
-  // the engine can take it, so a job of class 1 that arrives while the engines are busy is
-  // not queued behind a class-0 job already waiting in the request register. No slot is
+  // showed req_class_ready in the previous cycle without a handshake (compression path: the
+  // cache offers only slots of a ready class): the slot is chosen only when the engine can
+  // take it, so a job of class 1 that arrives while the engines are busy is not queued behind
+  // a class-0 job already waiting in the request register. No slot is
   // picked while a read is in D1: the cache charges the D1 dispatch to its queue's round in
   // that cycle, and the next pick must see the charge (one dispatch every other cycle).
   // Debug halt: a step grants one pick; the credit is taken by that pick (D0), so a step lets
   // exactly one job through however long it waits for a candidate.
-  logic                              pick_en;
-  logic                              step_credit_q;
+  logic                                               pick_en;
+  logic                                               step_credit_q;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -112,7 +116,7 @@ module amp_qm_dispatch #(
   assign idle_o  = !d1_valid_q && !out_cmp_valid_q && !out_inf_valid_q && !step_credit_q;
 
   always_comb begin
-    want_cmp = pick_en && (sel_cmp_i != '0) && !out_cmp_valid_q && !d1_valid_q && cmp_ready_q;
+    want_cmp = pick_en && (sel_cmp_i != '0) && !out_cmp_valid_q && !d1_valid_q;
     want_inf = pick_en && (sel_inf_i != '0) && !out_inf_valid_q && !d1_valid_q && inf_ready_q;
     d0_go = want_cmp || want_inf;
     d0_path = (want_cmp && (!want_inf || turn_q == PathCmp)) ? PathCmp : PathInf;
@@ -148,18 +152,22 @@ module amp_qm_dispatch #(
     inf_fire     = out_inf_valid_q && inf_job.req_ready;
   end
 
-  // Engine readiness, registered (the engines' req_ready does not depend on req_valid). A
-  // handshake takes the engine's free capacity, so readiness is seen again only from the
-  // cycle after it.
+  // Engine readiness per job class, registered: req_class_ready does not look at req_desc,
+  // which with the request register empty is the previous job's, so the pick never depends
+  // on the job before (req_ready is used only for the handshake). A handshake takes the
+  // engine's free capacity, so readiness is seen again only from the cycle after it. Every
+  // decompress job is of class JobWhole.
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      cmp_ready_q <= 1'b0;
-      inf_ready_q <= 1'b0;
+      cmp_class_ready_q <= '0;
+      inf_ready_q       <= 1'b0;
     end else begin
-      cmp_ready_q <= cmp_job.req_ready && !cmp_fire;
-      inf_ready_q <= inf_job.req_ready && !inf_fire;
+      cmp_class_ready_q <= cmp_job.req_class_ready & {amp_pkg::NumJobClasses{!cmp_fire}};
+      inf_ready_q       <= inf_job.req_class_ready[amp_pkg::JobWhole] && !inf_fire;
     end
   end
+
+  assign cmp_class_ok_o = cmp_class_ready_q;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -315,6 +323,11 @@ module amp_qm_dispatch #(
 
   // The done tag's queue is implied by the slot; the one-hot grant is checked by the checker.
   logic unused_sigs;
-  assign unused_sigs = ^{cmp_job.done_tag.queue, inf_job.done_tag.queue, abort_grant};
+  assign unused_sigs = ^{
+    cmp_job.done_tag.queue,
+    inf_job.done_tag.queue,
+    abort_grant,
+    inf_job.req_class_ready[amp_pkg::JobMulti]
+  };
 
 endmodule
