@@ -32,8 +32,11 @@ Multi-lane segmenting with priming          Built (``doc/units/segment_scheduler
                                             intake with the jobs behind it); tested by
                                             ``test_top_segments``, ``test_top_seg4_*`` and
                                             ``test_top_seg4_table``.
-Multi-segment output share                  A segment may only write up to the next segment's
-                                            staging base (``cap * start / N``): a job whose
+Multi-segment output share                  On two or more lanes every segment after the
+                                            first may write only the size of its staging slot
+                                            (about ``cap * len_i / N``), whether it is written
+                                            in place, held or spilled, so that the output does
+                                            not depend on the lanes' timing: a job whose
                                             stream fits in ``cap`` can still end with
                                             ``ErrOutOverflow`` when one segment exceeds its
                                             share (incompressible input with ``cap`` close to
@@ -818,10 +821,6 @@ Verification and build
 * The checksum-combine unit bench runs one configuration (the unit has no parameter) and
   checks the unit page's fixed cycle counts (33-cycle latency, 34-cycle issue) rather than
   measuring them as a figure.
-* Staging overflow of segments beyond the lane count (jobs over 512 KiB on two or more lanes)
-  depends on timing: such a segment writes in place if its predecessors are final when it is
-  dispatched. The model takes it as staged (the stricter limit); no test has a cap near that
-  limit.
 * The macro-branch tests (``test_match_lane_macros``, ``test_top_macros``) count no cover
   point for a read-during-write collision or a read after an idle cycle in a macro model: they
   show that their job sets pass with the models' unknown words, not that every RAM user's

@@ -188,8 +188,15 @@ does not fit in the hold goes through a staging area in the destination and a mo
   the previous segment is offered.
 * Final ends: ``F_0 = dst``; ``F_{i+1} = F_i + size_i``, known as soon as segments ``0 .. i``
   have ended (their sizes are known), whether or not their moves are done.
+* Write limit: it follows from the descriptor and the source alone, as in the reference
+  model, never from whether a segment is in place (which depends on the lanes' timing).
+  Segment 0, and every segment of a job with ``L = 1``, may write up to ``B_{i+1}``
+  (capacity ``B_{i+1} - F_i``): such a segment is always in place (segment 0 has no
+  predecessor; a one-lane job dispatches a segment only when its predecessor has ended, and
+  then waits until it is final, below). Every other segment has the size of its staging slot,
+  ``B_{i+1} - B_i``, as capacity, wherever it is written.
 * In place: a segment whose predecessors are all final when it is dispatched (segment 0
-  always) writes at ``F_i`` with capacity ``B_{i+1} - F_i``; it is final when it ends.
+  always) writes at ``F_i`` with the capacity above; it is final when it ends.
 * Held: any other segment's command carries ``B_i`` and ``B_{i+1} - B_i``, and the lane's
   output hold (``rtl/feed/amp_seg_hold.sv``, below) keeps the command and the encoder's stream
   on chip. When every segment before it is final (``fin_idx = i``: their sizes are known and
@@ -230,7 +237,8 @@ does not fit in the hold goes through a staging area in the destination and a mo
   and read only slots of ended segments, so they never meet a lane's writes. A released
   segment writes ``[F_i, B_{i+1})`` only after every earlier move is done, and a later move
   starts only after the released segment has ended: releases and moves never overlap.
-* Bounds: every write of a segment lies in ``[F_i or B_i, B_{i+1})`` (a released one in
+* Bounds: every write of a segment lies in ``[F_i or B_i, B_{i+1})`` (a released one, and
+  one in place after segment 0 of a job on two or more lanes, in
   ``[F_i, F_i + B_{i+1} - B_i)``) and every move in
   ``[F_i, B_{i+1})``, so nothing is written outside ``[dst, dst + cap)``. A segment that
   exceeds its limit ends with ErrOutOverflow (the write DMA's capacity clip) and the job with
@@ -239,8 +247,9 @@ does not fit in the hold goes through a staging area in the destination and a mo
   rounding). Incompressible input therefore needs ``cap`` above its stored size by a margin for
   every segment (its block headers, the 5-byte empty stored block and 32 bytes of rounding),
   not only for the stream as a whole; this is listed in ``doc/known_issues.rst``. The limits
-  are those of the staging scheme whether a segment is held or spilled, so the output bytes,
-  the error and the bytes written do not depend on whether a segment fitted its hold.
+  are those of the staging scheme whether a segment is in place, held or spilled, so the
+  output bytes, the error and the bytes written do not depend on the cycle a segment found a
+  lane or on whether it fitted its hold.
 
 Output hold
 -----------

@@ -5,10 +5,10 @@
 // that the result and the combine's result are held until taken and come with no lane or move
 // active. Placement: a move result is taken only with a move of this entry in flight, the
 // registered final address used by moves and releases is current (dst + plc_off) whenever it
-// is used, and a segment dispatched with every earlier one ended and no move pending is
-// written in place. Prepared segments: each one pushed is ahead of the offered segment and
-// before the job's end, and the next segment's values are loaded only while the offered
-// segment is not the last.
+// is used, a segment dispatched with every earlier one ended and no move pending is written
+// in place, and every segment of a one-lane job is written in place. Prepared segments: each
+// one pushed is ahead of the offered segment and before the job's end, and the next segment's
+// values are loaded only while the offered segment is not the last.
 // Inputs only.
 module amp_seg_job_chk #(
     parameter int unsigned IdxW   = 14,
@@ -84,6 +84,9 @@ module amp_seg_job_chk #(
                    (mv_fire || rel_valid) |-> plc_cur && plc_addr_ok);
   PlacedFirst_A :
   assert property (@(posedge clk_i) disable iff (chk_off) place_first |-> disp_in_place);
+  OneLaneInPlace_A :
+  assert property (@(posedge clk_i) disable iff (chk_off)
+                   seg_fire && (lanes == LanesW'(1)) |-> disp_in_place);
   PrepAhead_A :
   assert property (@(posedge clk_i) disable iff (chk_off)
                    pr_push |-> (pr_idx > disp_idx) && (pr_idx < count));

@@ -330,6 +330,11 @@ module amp_seg_job #(
   // The command is registered (its address adds stay out of the lane layer's fork register):
   // seg_q is loaded in every cycle it may be stale, that is after any change of the registers
   // that seg_d depends on, and the offer waits for a current seg_q.
+  // Write limit: it must not depend on whether the segment is in place, which depends on
+  // the lanes' timing. Segment 0, and every segment of a one-lane job (each one waits until
+  // its predecessors are final, so it is always in place), may write up to B_{i+1}: capacity
+  // B_{i+1} - F_i. Any other segment gets the size of its staging slot, B_{i+1} - B_i,
+  // whether it is written in place, held or spilled.
   always_comb begin
     seg_d           = '0;
     seg_d.tag       = tag_q;
@@ -343,10 +348,13 @@ module amp_seg_job #(
     seg_d.src_addr  = 64'(disp_src_q);
     if (disp_in_place) begin
       seg_d.dst_addr = 64'(dst_q) + 64'(plc_off_q);
-      seg_d.dst_cap  = lim_q - plc_off_q;
     end else begin
       seg_d.dst_addr = 64'(dst_q) + 64'(base_q);
-      seg_d.dst_cap  = lim_q - base_q;
+    end
+    if (disp_first || (lanes_q == LanesW'(1))) begin
+      seg_d.dst_cap = lim_q - plc_off_q;
+    end else begin
+      seg_d.dst_cap = lim_q - base_q;
     end
   end
 
