@@ -689,10 +689,12 @@ start calculator and the checksum combine's two-cycle steps, ``CONFIG=0`` gives 
 4,359 flops, no macro, worst setup slack +366.5 ps (the release address, ``rel_addr_o``, at
 the output port's 20% delay), total negative slack 0; ``CONFIG=1`` was not run again. With the
 two-entry job table (two job-layer entries, each with its split, slots, prepared-segment FIFO
-and checksum combine, and the shared mover), ``CONFIG=0`` gives 61,625 cells, 8,251 flops, no
-macro, 8,361 square micrometres, worst setup slack +283.0 ps (entry 0's ``fin_idx`` through
-the older job's dispatch check and the whole-job lane choice to ``job_req_ready_o``, at the
-output port's 20% delay), total negative slack 0; ``CONFIG=1`` was not run. Most of the
+and checksum combine, and the shared mover) and the per-class readiness
+(``job_req_class_ready_o``), ``CONFIG=0`` gives 62,908 cells, 8,317 flops, no macro, 8,490
+square micrometres, worst setup slack +311.8 ps (entry 1's ``fin_idx`` through the older
+job's dispatch check and the whole-job lane choice to ``job_req_ready_o``, at the output
+port's 20% delay; ``job_req_class_ready_o`` +326.2 ps), total negative slack 0; ``CONFIG=1``
+was not run. Most of the
 doubling is the second entry's split and checksum combine, which a shared split and combine
 would save (not built). The
 output holds themselves (``amp_seg_hold``, one a lane in ``amp_cmp_path``) are outside this
