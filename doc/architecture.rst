@@ -101,9 +101,10 @@ The interfaces between units are SystemVerilog interfaces with modports in ``rtl
 ``amp_rd_if`` (read-DMA requester), ``amp_wr_if`` (write-DMA requester), ``amp_strm_if`` (byte
 stream), ``amp_tok_if`` (token stream), ``amp_tok_row_if`` (token rows and block records,
 token buffer to encoder), ``amp_seg_if`` (segment command), ``amp_job_if`` (job
-dispatch, completion and abort), ``amp_csr_if`` (register bus), ``amp_axi_rd_if`` and
-``amp_axi_wr_if`` (AXI4 channels). The top level, ``amp_cde_top``, has flat ports named after
-the AMBA specifications (``m_axi_*``, ``s_axil_*``).
+dispatch with a readiness per job class, completion and abort), ``amp_csr_if`` (register
+bus), ``amp_axi_rd_if`` and ``amp_axi_wr_if`` (AXI4 channels). The top level,
+``amp_cde_top``, has flat ports named after the AMBA specifications (``m_axi_*``,
+``s_axil_*``).
 
 Data flow of a compress job
 ---------------------------

@@ -196,30 +196,29 @@ Descriptor cache
 
 Dispatch
   For each path, a slot is picked among the undispatched, unfenced slots of that path (for the
-  compression path, among those whose job class the path could take now, below): class 1
-  before class 0; inside the class, the slots of queues that have dispatches left in the
-  current round before the others (*Fairness*); among those, the oldest. It is read from the
-  descriptor RAM and loaded into the path's request register (``req_*``). The two paths share
-  the RAM read port and alternate; one slot is picked every other cycle, because the cycle
-  after a pick charges it to its queue's round and the next pick must see the charge. A slot
-  is picked for a path only when its request register is empty and the path's readiness for
-  the job's class was high in the previous cycle without a handshake: the choice is made
-  when the engine can take the job, not ahead of it, so a class-1 job that arrives while the
-  engines are busy is the next one started, rather than waiting behind a class-0 job already
-  held in the request register. The readiness is ``req_class_ready`` of ``amp_job_if``, one
-  level per job class (``amp_pkg::amp_job_class_e``) that does not look at ``req_desc`` (with
-  the request register empty that is the previous job's): compression path, ``JobWhole`` a
-  free lane for a job of one segment and ``JobMulti`` a free job-table entry for a job of more
-  than one (``doc/units/segment_scheduler.rst``); inflate path, a free lane for every job. The
-  cache keeps each compress slot's class (``amp_pkg::cmp_job_class`` of its ``lanes`` and
-  ``src_len``, set at allocation) and offers a compress slot only while its class is ready,
-  so a job of one segment is never held behind a multi-segment job while both job-table
-  entries are busy. A job that the engine still cannot take when it is presented (a whole job
-  whose lane went to a segment in the meantime, a stateful decompress job behind the lane
-  that runs its stream) waits in the request register. The cost is 3 cycles from a free lane
-  to ``req_valid``. No slot is
-  picked while ``ctrl_enable_i`` is low; a request already in a request register stays there
-  until its handshake.
+  compression path, among those whose job class the path could take now, below): class 1 before
+  class 0; inside the class, the slots of queues that have dispatches left in the current round
+  before the others (*Fairness*); among those, the oldest. It is read from the descriptor RAM and
+  loaded into the path's request register (``req_*``). The two paths share the RAM read port and
+  alternate; one slot is picked every other cycle, because the cycle after a pick charges it to
+  its queue's round and the next pick must see the charge. A slot is picked for a path only when
+  its request register is empty and the path's readiness for the job's class was high in the
+  previous cycle without a handshake: the choice is made when the engine can take the job, not
+  ahead of it, so a class-1 job that arrives while the engines are busy is the next one started,
+  rather than waiting behind a class-0 job already held in the request register. The readiness is
+  ``req_class_ready`` of ``amp_job_if``, one level per job class (``amp_pkg::amp_job_class_e``,
+  not the queues' priority classes) that does not look at ``req_desc`` (with the request register
+  empty that is the previous job's): compression path, ``JobWhole`` a free lane for a job of one
+  segment and ``JobMulti`` a free job-table entry for a job of more than one
+  (``doc/units/segment_scheduler.rst``); inflate path, a free lane for every job. The cache keeps
+  each compress slot's class (``amp_pkg::cmp_job_class`` of its ``lanes`` and ``src_len``, set at
+  allocation) and offers a compress slot only while its class is ready, so a job of one segment is
+  never held behind a multi-segment job while both job-table entries are busy. A job that the
+  engine still cannot take when it is presented (a whole job whose lane went to a segment in the
+  meantime, a stateful decompress job behind the lane that runs its stream) waits in the request
+  register. The cost is 3 cycles from a free lane to ``req_valid``. No slot is picked while
+  ``ctrl_enable_i`` is low; a request already in a request register stays there until its
+  handshake.
 
   A faulted queue dispatches nothing: no slot of a queue whose ``QSTATUS.fault`` is set is
   picked, whatever raised the fault (descriptor-fetch error, unusable ``cmpl_addr``, a

@@ -8,22 +8,25 @@ bind amp_qm_cache amp_qm_cache_chk #(
     .SlotW    (SlotW),
     .QIdxW    (QIdxW)
 ) u_amp_qm_cache_chk (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .valid_q     (valid_q),
-    .nop_q       (nop_q),
-    .queue_q     (queue_q),
-    .older_q     (older_q),
-    .fence_q     (fence_q),
-    .prio_q      (prio_q),
-    .elig_q      (elig_q),
-    .rem_q       (rem_q),
-    .q_prio_i    (q_prio_i),
-    .q_fault_i   (q_fault_i),
-    .nop_pend_q  (nop_pend_q),
-    .disp_valid_i(disp_valid_i),
-    .disp_slot_i (disp_slot_i),
-    .ev_valid_q  (ev_valid_q)
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .valid_q       (valid_q),
+    .nop_q         (nop_q),
+    .queue_q       (queue_q),
+    .older_q       (older_q),
+    .fence_q       (fence_q),
+    .prio_q        (prio_q),
+    .elig_q        (elig_q),
+    .rem_q         (rem_q),
+    .q_prio_i      (q_prio_i),
+    .q_fault_i     (q_fault_i),
+    .nop_pend_q    (nop_pend_q),
+    .disp_valid_i  (disp_valid_i),
+    .disp_slot_i   (disp_slot_i),
+    .ev_valid_q    (ev_valid_q),
+    .is_cmp_q      (is_cmp_q),
+    .multi_q       (multi_q),
+    .cmp_class_ok_i(cmp_class_ok_i)
 );
 
 bind amp_qm_fetch amp_qm_fetch_chk #(

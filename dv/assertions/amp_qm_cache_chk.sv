@@ -5,29 +5,33 @@
 // dispatched. Round: a dispatch never follows in the cycle its predecessor is charged, the
 // dispatches left per queue never exceed 15, and a slot's eligibility equals its queue having
 // dispatches left (while the queue's class is the slot's). Fault: no slot of a queue whose
-// fault flag is set is picked for dispatch. Inputs only.
+// fault flag is set is picked for dispatch. Job class: no compress slot is picked while the
+// compression path's readiness for its class (one segment, or more) is low. Inputs only.
 module amp_qm_cache_chk #(
     parameter int unsigned NumQueues = 64,
     parameter int unsigned Slots     = 16,
     parameter int unsigned SlotW     = 4,
     parameter int unsigned QIdxW     = 6
 ) (
-    input logic                            clk_i,
-    input logic                            rst_ni,
-    input logic [    Slots-1:0]            valid_q,
-    input logic [    Slots-1:0]            nop_q,
-    input logic [    Slots-1:0][QIdxW-1:0] queue_q,
-    input logic [    Slots-1:0][Slots-1:0] older_q,
-    input logic [    Slots-1:0][SlotW-1:0] fence_q,
-    input logic [    Slots-1:0]            prio_q,
-    input logic [    Slots-1:0]            elig_q,
-    input logic [NumQueues-1:0][      3:0] rem_q,
-    input logic [NumQueues-1:0]            q_prio_i,
-    input logic [NumQueues-1:0]            q_fault_i,
-    input logic [NumQueues-1:0][  SlotW:0] nop_pend_q,
-    input logic                            disp_valid_i,
-    input logic [    SlotW-1:0]            disp_slot_i,
-    input logic                            ev_valid_q
+    input logic                                         clk_i,
+    input logic                                         rst_ni,
+    input logic [                 Slots-1:0]            valid_q,
+    input logic [                 Slots-1:0]            nop_q,
+    input logic [                 Slots-1:0][QIdxW-1:0] queue_q,
+    input logic [                 Slots-1:0][Slots-1:0] older_q,
+    input logic [                 Slots-1:0][SlotW-1:0] fence_q,
+    input logic [                 Slots-1:0]            prio_q,
+    input logic [                 Slots-1:0]            elig_q,
+    input logic [             NumQueues-1:0][      3:0] rem_q,
+    input logic [             NumQueues-1:0]            q_prio_i,
+    input logic [             NumQueues-1:0]            q_fault_i,
+    input logic [             NumQueues-1:0][  SlotW:0] nop_pend_q,
+    input logic                                         disp_valid_i,
+    input logic [                 SlotW-1:0]            disp_slot_i,
+    input logic                                         ev_valid_q,
+    input logic [                 Slots-1:0]            is_cmp_q,
+    input logic [                 Slots-1:0]            multi_q,
+    input logic [amp_pkg::NumJobClasses-1:0]            cmp_class_ok_i
 );
 
   // Checks start once the checker has seen its reset low at a clock edge (random initial
@@ -73,6 +77,10 @@ module amp_qm_cache_chk #(
   NoFaultedDispatch_A :
   assert property (@(posedge clk_i) disable iff (chk_off)
     disp_valid_i |-> !q_fault_i[queue_q[disp_slot_i]]);
+  ClassReadyDispatch_A :
+  assert property (@(posedge clk_i) disable iff (chk_off)
+    disp_valid_i && is_cmp_q[disp_slot_i] |->
+      cmp_class_ok_i[multi_q[disp_slot_i] ? amp_pkg::JobMulti : amp_pkg::JobWhole]);
   NoDispatchWhileCharged_A :
   assert property (@(posedge clk_i) disable iff (chk_off) disp_valid_i |-> !ev_valid_q);
   Eligible_A :
