@@ -830,13 +830,10 @@ Verification and build
   and waits for a release (``MinNoFree_C`` reaches it); in the server configuration the free
   IDs always cover every missing minimum, which is argued in the harness, not proved. The
   proof's lemmas name internals of ``amp_rdma_rob``.
-* ``make mutants`` (in ``.ci/run``, ``doc/mutants.rst``, ``dv/mutants/mutants.tsv``) fails:
-  M08 (``amp_seg_sched``, the immediate-result branch of a compress-path job whose opcode is
-  not compress) survives ``test_top_compress_unsupported[cfg1]`` (run alone with
-  ``run_mutants.py run --only M08``): the queue manager never sends such a job, and the line
-  was reached before only through the compression path's readiness decoded from the
-  dispatcher's empty request register (its reset value, opcode 0), which is no longer done.
-  It needs a test that reaches the branch (a bench of the scheduler) or a new draw. Of the
+* Mutants (``make mutants``, ``doc/mutants.rst``, ``dv/mutants/mutants.tsv``): M08's drawn line,
+  the segment scheduler's readiness for a compress-path job whose opcode is not compress, went
+  with that unreachable path (only compress jobs reach the compression path; its checker
+  asserts it); the row follows it into the intake's readiness for a multi-segment job. Of the
   other 29 one-line faults, 26 were killed in the last full run (M11 and M17 again, alone,
   on this tree), one (M29) is proved equivalent by eqy and two are waived: M15 (``amp_gather_walk``, ``list_used_q`` stuck at 1: the extra generation change
   at a load drops nothing, because a job that issued no list read has none in flight; no port

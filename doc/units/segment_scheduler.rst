@@ -34,9 +34,8 @@ For a job of ``N`` source bytes, ``L`` lanes (descriptor ``lanes``; 0 is ``NL``)
 
 A job with ``n = 1`` (at most 65536 bytes, or one lane and at most 524288 bytes) goes whole to
 one free lane, as one segment command with ``first = last = 1`` and ``prime_len = 0``. A job
-with ``n >= 2`` goes to a free entry of the job table (below). A job whose opcode is not
-compress (the queue manager sends none) is completed at once, without reading its source, with
-``ErrUnsupported`` (0x0A). A gather job runs as a contiguous one: its reads pass the lanes'
+with ``n >= 2`` goes to a free entry of the job table (below). Only compress jobs come here:
+the queue manager routes by opcode, and ``amp_seg_sched_chk`` asserts it. A gather job runs as a contiguous one: its reads pass the lanes'
 gather translators (``doc/units/gather.rst``).
 
 The split is computed by ``rtl/feed/amp_seg_split.sv`` without a divider operator:
@@ -104,7 +103,7 @@ older job's segment offer, release and move command go first:
   the older entry's command first. Each command carries its entry's index, which the mover
   returns with the move's result (results come in command order), so each entry takes only
   its own results; an entry counts its moves in flight for its stop and its result.
-* Completion order. The two jobs' results, the whole jobs' and the immediate results meet in
+* Completion order. The two jobs' results and the whole jobs' results meet in
   the done arbiter in any order; the queue manager keeps completion order per queue (it
   writes a job's result into its descriptor slot and completes slots in queue order,
   ``doc/units/queue_manager.rst``), so two multi-segment jobs of one queue may finish in
@@ -171,7 +170,7 @@ lane, as before.
   else ErrNone. ``consumed``: ``N``, or 0 after an abort or a read error (a segment's or a
   move's). ``produced``: the final stream length (the sum of the final segments' bytes).
   ``checksum``: the combined Adler-32 (zlib) or CRC-32 (raw, gzip). The result joins the
-  done arbiter beside the lanes' and the immediate results.
+  done arbiter beside the lanes' results.
 
 Output placement
 ----------------
@@ -510,8 +509,7 @@ Scheduler function
 
 #. Intake: ``job.req_ready`` is high, for a whole job, when a lane is free that no segment
    takes in this cycle and none keeps (``seg_soon``); for a multi-segment job, when an entry
-   of the job table is idle; for a job that
-   completes at once, when the immediate-result register is empty. The checks above are one
+   of the job table is idle. The checks above are one
    compare level on the descriptor and add no cycle.
 #. Dispatch: the lowest-numbered free lane takes the job table's segment (the older job's
    first), the next free lane the whole job, in the same cycle. Its command fork presents the
@@ -530,7 +528,7 @@ Scheduler function
 #. Completion: a lane's segment is complete when its encoder reports done (the write DMA's
    done for the segment, after the last write response) and its feeder reports its input ended
    and the checksum final. The lane's result goes to a pending-result register. A whole job's
-   result, the two entries' results and the immediate-result register meet in a round-robin
+   result and the two entries' results meet in a round-robin
    arbiter (``amp_arb_rr``) that loads the registered ``job.done_*`` output; a segment of a
    multi-segment job goes to its entry instead (one lane a cycle an entry, lowest first). The
    lane is free again when its result is taken.
@@ -543,7 +541,7 @@ source under ``huff = auto`` took it); ``produced`` is the write DMA's ``done_by
 ``checksum`` is the Adler-32 for zlib and the CRC-32 for raw and gzip; ``err_bit_offset`` is 0.
 
 Abort. ``job.abort_valid`` with queue ``q`` marks every lane whose job belongs to ``q`` as
-aborted (and an immediate result of ``q``). The mark is a level that the lane's feeder sees: it
+aborted. The mark is a level that the lane's feeder sees: it
 pulses its read requester's ``abort``, waits for ``idle`` (no beat of the cancelled ranges
 reaches it after the abort) and ends the lane's input with a last beat. The match-search lane,
 token buffer and encoder then finish the shortened segment normally, so every unit returns to

@@ -14,22 +14,24 @@ module amp_seg_sched_chk #(
     parameter int unsigned NumUnits = 4,
     parameter int unsigned UnitLane = 1
 ) (
-    input logic                                           clk_i,
-    input logic                                           rst_ni,
-    input logic              [NumLanes-1:0]               lane_take,
-    input logic              [NumLanes-1:0][NumUnits-1:0] fork_q,
-    input logic              [NumLanes-1:0][NumUnits-1:0] seg_ready,
-    input amp_pkg::amp_seg_t [NumLanes-1:0]               seg_q,
-    input logic                                           whole_ready,
-    input logic                                           job_whole_valid,
-    input logic                                           job_ready,
-    input logic              [NumLanes-1:0]               lane_free,
-    input logic                                           seg_soon,
-    input logic                                           seg_fire,
-    input logic                                           seg_young,
-    input logic                                           old_want,
-    input logic              [         1:0]               new_valid,
-    input logic              [NumLanes-1:0]               rel_take
+    input logic                                              clk_i,
+    input logic                                              rst_ni,
+    input logic                 [NumLanes-1:0]               lane_take,
+    input logic                 [NumLanes-1:0][NumUnits-1:0] fork_q,
+    input logic                 [NumLanes-1:0][NumUnits-1:0] seg_ready,
+    input amp_pkg::amp_seg_t    [NumLanes-1:0]               seg_q,
+    input logic                                              whole_ready,
+    input logic                                              job_whole_valid,
+    input logic                                              job_valid,
+    input amp_pkg::amp_opcode_e                              job_opcode,
+    input logic                                              job_ready,
+    input logic                 [NumLanes-1:0]               lane_free,
+    input logic                                              seg_soon,
+    input logic                                              seg_fire,
+    input logic                                              seg_young,
+    input logic                                              old_want,
+    input logic                 [         1:0]               new_valid,
+    input logic                 [NumLanes-1:0]               rel_take
 );
 
   // Checks start once the checker has seen its reset low at a clock edge (random initial
@@ -45,6 +47,10 @@ module amp_seg_sched_chk #(
 
   assign chk_off = !rst_ni || !chk_armed_q;
 
+  // The queue manager routes by opcode: only compress jobs reach the compression path
+  CompressOnly_A :
+  assert property (@(posedge clk_i) disable iff (chk_off)
+                   job_valid |-> job_opcode == amp_pkg::OpCompress);
   NewOneEntry_A :
   assert property (@(posedge clk_i) disable iff (chk_off) $onehot0(new_valid));
   OlderFirst_A :

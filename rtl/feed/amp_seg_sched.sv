@@ -1,17 +1,17 @@
 // amp_seg_sched: segment scheduler of the compression path (doc/units/segment_scheduler.rst).
-// Function: takes compress jobs from the queue manager. A non-compress opcode completes at
-//   once with ErrUnsupported. A job of more than one segment goes to a free entry
-//   of the two-entry job table (amp_seg_job each; the older job's segments first), whose
+// Function: takes compress jobs from the queue manager (which routes by opcode: only compress
+//   jobs come here, as the bound checker asserts). A job of more than one segment goes to a
+//   free entry of the two-entry job table (amp_seg_job each; the older job's segments first), whose
 //   segment commands take the lowest free lane; any other job goes whole to the lowest free
 //   lane the segment does not take, as one segment command. A fork offers each
 //   lane's command to each unit of the lane on its own valid/ready pair (the match-search lane
 //   gets no command for a stored segment: the coding of the segment taken, never of another
 //   job's pending request). A lane's segment ends when its encoder reports done and
-//   its feeder reports its input ended; a whole job's result, the job layer's results and the
-//   immediate results go through a round-robin arbiter into the registered done output.
+//   its feeder reports its input ended; a whole job's result and the job layer's results go
+//   through a round-robin arbiter into the registered done output.
 // Output hold: hold_o[l] is high while lane l runs a segment the job layer holds; a release
 //   (one a cycle, the older job's first) goes to the lane of the released entry and slot.
-// Abort: a queue abort marks the lanes (and an immediate result) of that queue, and the job
+// Abort: a queue abort marks the lanes of that queue, and the job
 //   layer's stop marks its lanes; the mark is the lane's abort_o level until the lane is free.
 // Latency: job accepted to command valid 1 cycle; lane done to job.done_valid 2 cycles; a
 //   lane's segment end to its next segment command 2 cycles.
@@ -69,9 +69,8 @@ module amp_seg_sched #(
   localparam int unsigned UnitTokBuf = 2;
   localparam int unsigned UnitEncoder = 3;
   localparam int unsigned NumEntries = 2;
-  localparam int unsigned NumSrc = NumLanes + 1 + NumEntries;
-  localparam int unsigned SrcImm = NumLanes;
-  localparam int unsigned SrcJob = NumLanes + 1;
+  localparam int unsigned NumSrc = NumLanes + NumEntries;
+  localparam int unsigned SrcJob = NumLanes;
   localparam int unsigned SlotW = (NumLanes > 1) ? $clog2(NumLanes) : 1;
   localparam int unsigned SrcW = $clog2(NumSrc);
   localparam int unsigned LaneW = (NumLanes > 1) ? $clog2(NumLanes) : 1;
@@ -83,49 +82,45 @@ module amp_seg_sched #(
   // ---------------------------------------------------------------------------------------------
   // Intake: classification and lane choice
   // ---------------------------------------------------------------------------------------------
-  logic                                     lane_busy_q     [  NumLanes];
-  logic         [             NumLanes-1:0] lane_free;
-  logic                                     any_free;
-  logic         [                LaneW-1:0] free_idx;
-  logic         [                      7:0] lanes_eff;
-  logic                                     multi_seg;
-  logic                                     unsupported;
-  logic                                     class_ready;
-  logic                                     req_fire;
-  logic         [             NumLanes-1:0] whole_free;
-  logic                                     whole_any;
-  logic         [                LaneW-1:0] whole_idx;
-  logic                                     whole_fire;
+  logic                                 lane_busy_q     [  NumLanes];
+  logic     [             NumLanes-1:0] lane_free;
+  logic                                 any_free;
+  logic     [                LaneW-1:0] free_idx;
+  logic     [                      7:0] lanes_eff;
+  logic                                 multi_seg;
+  logic                                 class_ready;
+  logic                                 req_fire;
+  logic     [             NumLanes-1:0] whole_free;
+  logic                                 whole_any;
+  logic     [                LaneW-1:0] whole_idx;
+  logic                                 whole_fire;
   // Job table: entry e's intake, segment offer and release; ent_old_q is the entry of the
   // older job while both hold one (its segments, releases and moves go first).
-  logic                                     ent_old_q;
-  logic                                     ent_new;
-  logic                                     seg_ent;
-  logic                                     rel_ent;
-  logic                                     jb_seg_any;
-  logic                                     jb_seg_fire;
-  amp_seg_t                                 jb_seg;
-  logic         [                SlotW-1:0] jb_seg_slot;
-  logic                                     jb_seg_hold;
-  logic                                     jb_rel_fire;
-  logic                                     jb_new_ready    [NumEntries];
-  logic                                     jb_new_valid    [NumEntries];
-  logic                                     jb_seg_valid    [NumEntries];
-  logic                                     jb_seg_ready    [NumEntries];
-  amp_seg_t                                 jb_seg_e        [NumEntries];
-  logic         [                SlotW-1:0] jb_seg_slot_e   [NumEntries];
-  logic                                     jb_seg_hold_e   [NumEntries];
-  logic                                     jb_seg_want     [NumEntries];
-  logic                                     jb_seg_soon     [NumEntries];
-  logic                                     jb_seg_soon_any;
-  logic                                     jb_rel_valid    [NumEntries];
-  logic                                     jb_rel_ready    [NumEntries];
-  logic         [                SlotW-1:0] jb_rel_slot     [NumEntries];
-  logic         [amp_cfg_pkg::AxiAddrW-1:0] jb_rel_addr     [NumEntries];
-  logic         [                     31:0] jb_rel_cap      [NumEntries];
-  logic                                     imm_valid_q;
-  amp_job_tag_t                             imm_tag_q;
-  amp_err_e                                 imm_err_q;
+  logic                                 ent_old_q;
+  logic                                 ent_new;
+  logic                                 seg_ent;
+  logic                                 rel_ent;
+  logic                                 jb_seg_any;
+  logic                                 jb_seg_fire;
+  amp_seg_t                             jb_seg;
+  logic     [                SlotW-1:0] jb_seg_slot;
+  logic                                 jb_seg_hold;
+  logic                                 jb_rel_fire;
+  logic                                 jb_new_ready    [NumEntries];
+  logic                                 jb_new_valid    [NumEntries];
+  logic                                 jb_seg_valid    [NumEntries];
+  logic                                 jb_seg_ready    [NumEntries];
+  amp_seg_t                             jb_seg_e        [NumEntries];
+  logic     [                SlotW-1:0] jb_seg_slot_e   [NumEntries];
+  logic                                 jb_seg_hold_e   [NumEntries];
+  logic                                 jb_seg_want     [NumEntries];
+  logic                                 jb_seg_soon     [NumEntries];
+  logic                                 jb_seg_soon_any;
+  logic                                 jb_rel_valid    [NumEntries];
+  logic                                 jb_rel_ready    [NumEntries];
+  logic     [                SlotW-1:0] jb_rel_slot     [NumEntries];
+  logic     [amp_cfg_pkg::AxiAddrW-1:0] jb_rel_addr     [NumEntries];
+  logic     [                     31:0] jb_rel_cap      [NumEntries];
 
   // A segment takes the lowest free lane; a whole job the lowest free lane the segment does
   // not take in the same cycle, so whole jobs are never held behind the job table while a
@@ -159,10 +154,7 @@ module amp_seg_sched #(
   always_comb begin
     lanes_eff = (job.req_desc.lanes == '0) ? 8'(NumLanes) : job.req_desc.lanes;
     multi_seg = (cmp_job_class(job.req_desc.lanes, job.req_desc.src_len, 8'(NumLanes)) == JobMulti);
-    unsupported = (job.req_desc.opcode != OpCompress);
-    if (unsupported) begin
-      class_ready = !imm_valid_q;
-    end else if (multi_seg) begin
+    if (multi_seg) begin
       class_ready = jb_new_ready[0] || jb_new_ready[1];
     end else begin
       class_ready = whole_any;
@@ -171,16 +163,16 @@ module amp_seg_sched #(
     job.req_class_ready[JobWhole] = whole_any;
     job.req_class_ready[JobMulti] = jb_new_ready[0] || jb_new_ready[1];
     req_fire    = job.req_valid && job.req_ready;
-    whole_fire  = req_fire && !unsupported && !multi_seg;
+    whole_fire  = req_fire && !multi_seg;
     jb_seg_fire = jb_seg_any && any_free;
   end
 
-  // Descriptor fields the path does not use in this build: completion and context addresses,
-  // job ID and reserved bytes (queue manager), flags and gather count (the gather translators
-  // take them).
+  // Descriptor fields the path does not use in this build: opcode (always compress here),
+  // completion and context addresses, job ID and reserved bytes (queue manager), flags and
+  // gather count (the gather translators take them).
   // A whole job has no priming (it starts at the job's first byte).
   logic unused_desc;
-  assign unused_desc = ^{job.req_desc.reserved2, job.req_desc.reserved1, job.req_desc.reserved0,
+  assign unused_desc = ^{job.req_desc.opcode, job.req_desc.reserved2, job.req_desc.reserved1, job.req_desc.reserved0,
                          job.req_desc.flags, job.req_desc.gather_count, job.req_desc.job_id,
                          job.req_desc.ctx_addr, job.req_desc.cmpl_addr};
 
@@ -333,33 +325,10 @@ module amp_seg_sched #(
     end
   end
 
-  // ---------------------------------------------------------------------------------------------
-  // Immediate results
-  // ---------------------------------------------------------------------------------------------
-  logic                             imm_taken;
-  logic            [NumEntries-1:0] jb_res_valid;
-  logic            [NumEntries-1:0] jb_res_taken;
-  amp_job_tag_t                     jb_res_tag   [NumEntries];
-  amp_job_result_t                  jb_res       [NumEntries];
-
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      imm_valid_q <= 1'b0;
-    end else if (req_fire && unsupported) begin
-      imm_valid_q <= 1'b1;
-    end else if (imm_taken) begin
-      imm_valid_q <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (req_fire && unsupported) begin
-      imm_tag_q <= job.req_tag;
-      imm_err_q <= ErrUnsupported;
-    end else if (job.abort_valid && imm_valid_q && (imm_tag_q.queue == job.abort_queue)) begin
-      imm_err_q <= ErrAborted;
-    end
-  end
+  logic            [           NumEntries-1:0]               jb_res_valid;
+  logic            [           NumEntries-1:0]               jb_res_taken;
+  amp_job_tag_t                                              jb_res_tag   [NumEntries];
+  amp_job_result_t                                           jb_res       [NumEntries];
 
   // ---------------------------------------------------------------------------------------------
   // Job table: two entries (amp_seg_job each). A new multi-segment job goes to entry 0 when it
@@ -368,27 +337,27 @@ module amp_seg_sched #(
   // taken one a cycle, lowest lane first (a lane's end is pending only once per segment, so
   // none waits long).
   // ---------------------------------------------------------------------------------------------
-  logic                                               jb_busy      [NumEntries];
-  logic     [           NumEntries-1:0][NumLanes-1:0] ent_pick;
-  logic     [             NumLanes-1:0]               ent_run      [NumEntries];
-  logic                                               fin_valid    [NumEntries];
-  logic     [                SlotW-1:0]               fin_slot     [NumEntries];
-  amp_err_e                                           fin_err      [NumEntries];
-  logic     [                     31:0]               fin_bytes    [NumEntries];
-  logic                                               mv_cmd_valid [NumEntries];
-  logic                                               mv_cmd_ready [NumEntries];
-  logic     [amp_cfg_pkg::AxiAddrW-1:0]               mv_cmd_src   [NumEntries];
-  logic     [amp_cfg_pkg::AxiAddrW-1:0]               mv_cmd_dst   [NumEntries];
-  logic     [                     31:0]               mv_cmd_len   [NumEntries];
-  logic                                               mv_done_valid[NumEntries];
-  logic                                               mv_done_ready[NumEntries];
-  logic                                               mv_ent;
-  logic                                               mv_any;
-  logic                                               mv_ready;
-  logic                                               mv_done_any;
-  logic                                               mv_done_tag;
-  amp_err_e                                           mv_done_err;
-  logic                                               mv_busy;
+  logic                                                      jb_busy      [NumEntries];
+  logic            [           NumEntries-1:0][NumLanes-1:0] ent_pick;
+  logic            [             NumLanes-1:0]               ent_run      [NumEntries];
+  logic                                                      fin_valid    [NumEntries];
+  logic            [                SlotW-1:0]               fin_slot     [NumEntries];
+  amp_err_e                                                  fin_err      [NumEntries];
+  logic            [                     31:0]               fin_bytes    [NumEntries];
+  logic                                                      mv_cmd_valid [NumEntries];
+  logic                                                      mv_cmd_ready [NumEntries];
+  logic            [amp_cfg_pkg::AxiAddrW-1:0]               mv_cmd_src   [NumEntries];
+  logic            [amp_cfg_pkg::AxiAddrW-1:0]               mv_cmd_dst   [NumEntries];
+  logic            [                     31:0]               mv_cmd_len   [NumEntries];
+  logic                                                      mv_done_valid[NumEntries];
+  logic                                                      mv_done_ready[NumEntries];
+  logic                                                      mv_ent;
+  logic                                                      mv_any;
+  logic                                                      mv_ready;
+  logic                                                      mv_done_any;
+  logic                                                      mv_done_tag;
+  amp_err_e                                                  mv_done_err;
+  logic                                                      mv_busy;
 
   always_comb begin
     ent_new = jb_new_ready[0] ? 1'b0 : 1'b1;
@@ -414,7 +383,7 @@ module amp_seg_sched #(
 
   always_comb begin
     for (int unsigned e = 0; e < NumEntries; e++) begin
-      jb_new_valid[e]  = job.req_valid && !unsupported && multi_seg && (ent_new == 1'(e));
+      jb_new_valid[e]  = job.req_valid && multi_seg && (ent_new == 1'(e));
       jb_seg_ready[e]  = any_free && jb_seg_any && (seg_ent == 1'(e));
       jb_rel_ready[e]  = jb_rel_fire && (rel_ent == 1'(e));
       mv_cmd_ready[e]  = mv_ready && (mv_ent == 1'(e));
@@ -426,7 +395,7 @@ module amp_seg_sched #(
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       ent_old_q <= 1'b0;
-    end else if (req_fire && !unsupported && multi_seg) begin
+    end else if (req_fire && multi_seg) begin
       ent_old_q <= jb_busy[!ent_new] ? !ent_new : ent_new;
     end
   end
@@ -531,7 +500,7 @@ module amp_seg_sched #(
   );
 
   // ---------------------------------------------------------------------------------------------
-  // Done output: round robin over the lanes and the immediate result
+  // Done output: round robin over the lanes and the job table's entries
   // ---------------------------------------------------------------------------------------------
   logic            done_valid_q;
   amp_job_tag_t    done_tag_q;
@@ -540,12 +509,11 @@ module amp_seg_sched #(
   amp_job_result_t done_res_d;
 
   always_comb begin
-    src_req  = {jb_res_valid, imm_valid_q, res_valid_q & ~lane_job_q};
+    src_req  = {jb_res_valid, res_valid_q & ~lane_job_q};
     out_load = src_any && (!done_valid_q || job.done_ready);
     for (int unsigned l = 0; l < NumLanes; l++) begin
       res_taken[l] = (out_load && src_grant[l]) || fin_pick[l];
     end
-    imm_taken = out_load && src_grant[SrcImm];
     for (int unsigned e = 0; e < NumEntries; e++) begin
       jb_res_taken[e] = out_load && src_grant[SrcJob+e];
     end
@@ -564,9 +532,8 @@ module amp_seg_sched #(
   );
 
   always_comb begin
-    done_tag_d = imm_tag_q;
+    done_tag_d = '0;
     done_res_d = '0;
-    done_res_d.err_code = imm_err_q;
     for (int unsigned l = 0; l < NumLanes; l++) begin
       if (src_idx == SrcW'(l)) begin
         done_tag_d = seg_q[l].tag;
@@ -602,7 +569,7 @@ module amp_seg_sched #(
     job.done_valid  = done_valid_q;
     job.done_tag    = done_tag_q;
     job.done_result = done_res_q;
-    busy_o          = imm_valid_q || done_valid_q || jb_busy[0] || jb_busy[1] || mv_busy;
+    busy_o          = done_valid_q || jb_busy[0] || jb_busy[1] || mv_busy;
     for (int unsigned l = 0; l < NumLanes; l++) busy_o = busy_o || lane_busy_q[l];
   end
 
