@@ -14,7 +14,7 @@ list through the same port and cuts the requester's logical ranges into one rang
 piece; for a job without the flag the translator passes the port through unchanged.
 
 Notation: ``D`` data bits (256 server, 128 bring-up), ``DB = D / 8`` bytes a beat (32, 16),
-``N`` requesters (``num_rd_requesters``: 11, 6), ``MO`` bursts in flight
+``N`` requesters (``num_rd_requesters``: 12, 7), ``MO`` bursts in flight
 (``max_rd_outstanding``: 64, 8), ``BB = 8`` beats a burst at most (``AxiMaxBurstBeats``).
 
 Interfaces
@@ -112,46 +112,51 @@ is released, one ID a
 cycle (lowest first), which is not slower than one grant a cycle.
 
 The reorder buffer is addressed by ID, ``BB`` beats an ID whatever the burst's length, so a
-requester's share of the buffer is the IDs it holds. Two limits apply per requester:
+requester's share of the buffer is the IDs it holds. Two limits apply per requester, and no ID
+is held back for a requester that has no burst waiting:
 
 * Cap: a requester holds at most ``IdCap = MO / 2`` IDs (32 server, 4 bring-up); its issue
   order is a list through the IDs it holds (``amp_rdma_list``), so it never runs out of room
-  before the cap.
-* Guaranteed minimum: every requester with a burst waiting (its splitter offers a burst,
-  ``wait_i`` of ``amp_rdma_rob``) may always hold ``IdMin = MO / (2 N)`` IDs, bounded to
-  1 .. 4 (2 server with 12 requesters; 1 bring-up with 7), checked at elaboration
-  (``N * IdMin <= MO``). The guarantee is counted in full only for requesters with a burst
-  waiting; the requesters with no burst waiting share a reserve of at most ``MO - IdCap`` IDs.
-  The IDs owed are
+  before the cap. The cap is the per-requester credit: a requester that stops draining
+  (``rsp_ready`` low) keeps at most ``IdCap`` IDs, and the other ``MO - IdCap`` keep being
+  released and taken by the other requesters, so one stalled requester cannot block another's
+  returns.
+* Guaranteed minimum: ``IdMin = MO / (2 N)`` IDs, bounded to 1 .. 4 (2 server with 12
+  requesters; 1 bring-up with 7), checked at elaboration (``N * IdMin <= MO``). A requester is
+  *short* when its splitter offers a burst (``wait_i`` of ``amp_rdma_rob``) and it holds fewer
+  than ``IdMin`` IDs. While any requester is short, only short requesters may take an ID; while
+  none is, every requester below ``IdCap`` may take any free ID. A short requester may take
+  any free ID.
 
-  ``owed = sum over waiting r of max(0, IdMin - held[r])
-  + min(MO - IdCap, sum over not waiting r of max(0, IdMin - held[r]))``.
+So the free IDs go to the requesters with a burst waiting, up to ``MO`` in flight: ``k``
+requesters with bursts to issue together reach ``min(MO, k * IdCap)`` IDs, so any two reach
+``MO`` (64, 8), and one requester alone reaches ``IdCap``. The guarantee to a requester that
+starts to wait is a priority, not a reserve: from the cycle it is short, every ID taken, free
+or released later, goes to a short requester, and the AR arbiter's round robin, in which a
+short requester is a candidate whenever an ID is free and the AR slice is ready, grants it
+within ``N - 1`` grants to other requesters. Its wait is therefore bounded by ``N`` ID
+releases (fewer when IDs are free when it starts), one for each grant up to its own. With at
+most one requester stalled, at least ``MO - IdCap`` IDs (32, 4) are free or held by requesters
+that drain, and each is released within one round trip of its burst (the memory's read
+latency, about 10 cycles in the unit, and the time its requester takes to drain the burst's
+beats), so those releases come within a bounded time. Two or more requesters that stop
+draining may hold every ID between them (``IdCap`` each); the others then wait until one of
+them drains again. The rule depends only on ``MO`` and ``N`` (``NumReq``), so it follows a
+change of the requester count.
 
-  A waiting requester below ``IdMin`` may take any free ID; one at or above ``IdMin`` may take
-  one only while the free IDs outnumber the IDs owed (``free > owed``). A requester that starts
-  to wait below ``IdMin`` moves its share from the reserve into the waiting sum, so from that
-  cycle the requesters at or above ``IdMin`` take no ID until ``free > owed`` again, and the
-  IDs released go to the requesters below ``IdMin`` first.
-
-So one requester alone (every other requester idle) holds ``min(IdCap, MO - min(MO - IdCap,
-(N - 1) * IdMin))`` IDs, which is ``IdCap``: 32 of 64 in the server configuration, and 4 of 8
-in the bring-up configuration (where the idle requesters' minimums, 6, used to be reserved in
-full and left 2). Requesters that stop draining (``rsp_ready`` low) while the others are idle
-hold together at most ``MO - min(MO - IdCap, (N - k) * IdMin)`` IDs, plus the IDs a stalled
-requester below ``IdMin`` takes of the reserve, each at most ``IdCap``: in the server
-configuration two stalled requesters hold at most ``64 - 20 = 44`` IDs and every other
-requester finds its ``IdMin`` (2) when it starts; in the bring-up configuration the reserve is
-4, so two stalled requesters may hold 5 of the 8 IDs and the five others share the remaining 3
-(each gets its 1 in turn as IDs are released). The rule depends only on ``MO`` and ``N``
-(``NumReq``), so it follows a change of the requester count. Asserted by ``amp_rdma_rob_chk``:
-no requester above ``IdCap``; a take at or above ``IdMin`` only with ``free > owed``; a waiting
-requester below ``IdMin`` has ``alloc_ok`` whenever an ID is free; held and free IDs add up to
-``MO``.
+The decision is made from registers: per requester a flag of fewer than ``IdMin`` IDs held and
+a flag of fewer than ``IdCap``, and a flag of an ID free, are registered from the counts' next
+values (selected by the grant and the release of the cycle); ``alloc_ok`` is these flags ANDed
+with the splitters' offers and an OR over the requesters (is any short), two gate levels ahead
+of the AR arbiter. Asserted by ``amp_rdma_rob_chk``: no requester above ``IdCap``; the flags
+equal the counts' comparisons; no take at or above ``IdMin`` while a requester is short; a
+short requester has ``alloc_ok`` whenever an ID is free; held and free IDs add up to ``MO``.
 
 The ID cap is the share of the reorder buffer; there are no per-requester beat credits.
 Observable: ``arid`` values in flight per requester (each requester's bursts can be told by
-address) never exceed ``IdCap``; with two requesters back-pressured (``rsp_ready`` low) the
-others still complete their ranges, and a requester alone reaches ``IdCap`` IDs.
+address) never exceed ``IdCap``; with one requester back-pressured (``rsp_ready`` low) the
+others still complete their ranges; a requester alone reaches ``IdCap`` IDs, and requesters
+that together have ``MO`` bursts to issue reach ``MO`` reads in flight.
 
 Throughput check, server, one active requester, memory returning a beat every cycle after 200
 cycles: a burst holds its ID for about 200 + 10 cycles (AR slice, R register, reorder buffer
