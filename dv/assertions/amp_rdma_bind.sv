@@ -1,6 +1,6 @@
 // amp_rdma_bind: binds the read DMA's checkers by module name: the ID-rule checker to
-// amp_rdma_rob on its internal state (IDs held per requester, free IDs, IDs owed to waiting
-// requesters below their minimum), the ID checker to amp_rdma, the ring checker to each
+// amp_rdma_rob on its internal state (IDs held per requester, free IDs, the ID rule's
+// registered flags), the ID checker to amp_rdma, the ring checker to each
 // amp_rdma_align and the list checker to amp_rdma_list.
 
 bind amp_rdma_rob amp_rdma_rob_chk #(
@@ -15,7 +15,9 @@ bind amp_rdma_rob amp_rdma_rob_chk #(
     .rst_ni     (rst_ni),
     .held_q     (held_q),
     .free_cnt_q (free_cnt_q),
-    .owed       (owed),
+    .free_any_q (free_any_q),
+    .below_min_q(below_min_q),
+    .below_cap_q(below_cap_q),
     .alloc_i    (alloc_i),
     .alloc_req_i(alloc_req_i),
     .wait_i     (wait_i),

@@ -5,13 +5,13 @@
 // until its RLAST has been received (R input register, one cycle) and the order logic has
 // finished with the burst, then released one a cycle, lowest first. Checks that every grant
 // takes an ID not in use (so at most MaxOut IDs are ever in use, each once), that no
-// requester holds more than IdCap = MaxOut / 2 IDs, and that a requester with a request
-// waiting and fewer than its guaranteed IdMin IDs (MaxOut / (2 NumReq), 1 to 4) is granted
-// within NumReq - 1 grants to others (so within NumReq cycles in which the AR slice takes a
-// burst; with no ID free no one is granted, and the bring-up configuration can leave a
-// waiting requester with none free while others hold theirs). The guarantee holds whether
-// idle requesters reserve their IdMin or not. Each property is one expression, so the
-// SymbiYosys harness reads this same checker. Inputs only.
+// requester holds more than IdCap = MaxOut / 2 IDs, that no requester at or above its
+// guaranteed IdMin IDs (MaxOut / (2 NumReq), 1 to 4) is granted while a requester with a
+// request waiting holds fewer (it is short), and that a short requester is granted within
+// NumReq - 1 grants to others (so within NumReq cycles in which the AR slice takes a burst;
+// with no ID free no one is granted, and the bound in time is that of the IDs released).
+// Each property is one expression, so the SymbiYosys harness reads this same checker.
+// Inputs only.
 module amp_rdma_id_chk #(
     parameter  int unsigned NumReq  = 12,
     parameter  int unsigned MaxOut  = 64,
@@ -43,14 +43,8 @@ module amp_rdma_id_chk #(
   localparam int unsigned IdMinRaw = MaxOut / (2 * NumReq);
   localparam int unsigned IdMin = (IdMinRaw < 1) ? 1 : ((IdMinRaw > 4) ? 4 : IdMinRaw);
   localparam int unsigned WaitW = $clog2(NumReq + 1) + 1;
-  // The most IDs one requester can hold: the others, with no burst waiting, reserve at most
-  // MaxOut - IdCap of their minimums, so one requester alone reaches IdCap in every
-  // configuration
-  localparam int unsigned IdleReserve = MaxOut - IdCap;
-  localparam int unsigned IdleMin = ((NumReq - 1) * IdMin < IdleReserve) ? (NumReq - 1) * IdMin :
-      IdleReserve;
-  localparam int unsigned HeldMostRaw = MaxOut - IdleMin;
-  localparam int unsigned HeldMost = (HeldMostRaw < IdCap) ? HeldMostRaw : IdCap;
+  // The most IDs one requester can hold: no ID is held back for the others, so the cap
+  localparam int unsigned HeldMost = IdCap;
 
   // Checks start once the checker has seen its reset low at a clock edge (random initial
   // state). Verification code only: the armed flag is the one value set by an initial block.
@@ -83,6 +77,7 @@ module amp_rdma_id_chk #(
   logic [ NumReq-1:0]              cap_ok;
   logic [ NumReq-1:0]              most_at;
   logic [ NumReq-1:0]              waiting;
+  logic                            grant_above;
   logic [ NumReq-1:0]              granted;
   logic [ NumReq-1:0]              wait_ok;
   logic [ NumReq-1:0]              wait_at_max;
@@ -176,6 +171,7 @@ module amp_rdma_id_chk #(
       min_refused[r] = want_i[r] && !alloc_ok_i[r] && (32'(held_q[r]) >= IdMin) &&
           (32'(held_q[r]) < IdCap) && (busy_q != '1);
     end
+    grant_above = alloc_i && (32'(held_q[alloc_req_i]) >= IdMin);
   end
 
   for (genvar r = 0; r < NumReq; r++) begin : gen_wait
@@ -192,10 +188,12 @@ module amp_rdma_id_chk #(
   assert property (@(posedge clk_i) disable iff (chk_off) !alloc_i || !busy_q[alloc_id_i]);
   IdCap_A :
   assert property (@(posedge clk_i) disable iff (chk_off) &cap_ok);
+  ShortFirst_A :
+  assert property (@(posedge clk_i) disable iff (chk_off) !grant_above || waiting == '0);
   MinGranted_A :
   assert property (@(posedge clk_i) disable iff (chk_off) &wait_ok);
 
-  // The most IDs held (the cap, where the guarantees leave room for it); every ID in use; a
+  // The most IDs held (the cap); every ID in use; a
   // requester below IdMin granted after NumReq - 1 grants to others (the bound is reached);
   // the ID rule refusing a requester at its minimum while IDs are free (the guarantee at
   // work); an ID reused after its release

@@ -1,9 +1,10 @@
 // amp_rdma_rob_chk: checker for the ID cap and the guaranteed IDs of amp_rdma_rob, bound by
-// module name to its internal signals. No requester holds more than IdCap IDs; a requester at
-// or above IdMin takes an ID only while the free IDs outnumber the IDs owed (to waiting
-// requesters below IdMin, plus the reserve for a requester that does not wait); a waiting
-// requester below IdMin may take any free ID; an ID is allocated only to a requester whose
-// alloc_ok_o is high; the held counts and the free count add up to MaxOut. Inputs only.
+// module name to its internal signals. No requester holds more than IdCap IDs; the rule's
+// registered flags equal the comparisons of the counts (an ID free, fewer than IdMin, fewer
+// than IdCap); no requester at or above IdMin takes an ID while a requester is short (a burst
+// waiting, fewer than IdMin IDs); a short requester may take any free ID; an ID is allocated
+// only to a requester whose alloc_ok_o is high; the held counts and the free count add up to
+// MaxOut. Inputs only.
 module amp_rdma_rob_chk #(
     parameter int unsigned NumReq  = 7,
     parameter int unsigned MaxOut  = 64,
@@ -16,7 +17,9 @@ module amp_rdma_rob_chk #(
     input logic               rst_ni,
     input logic [  HeldW-1:0] held_q     [NumReq],
     input logic [  HeldW-1:0] free_cnt_q,
-    input logic [  HeldW-1:0] owed,
+    input logic               free_any_q,
+    input logic [ NumReq-1:0] below_min_q,
+    input logic [ NumReq-1:0] below_cap_q,
     input logic               alloc_i,
     input logic [ReqIdxW-1:0] alloc_req_i,
     input logic [ NumReq-1:0] wait_i,
@@ -38,7 +41,11 @@ module amp_rdma_rob_chk #(
 
   logic        [NumReq-1:0] cap_ok;
   logic        [NumReq-1:0] cap_at;
+  logic        [NumReq-1:0] flag_ok;
+  logic        [NumReq-1:0] short_req;
   logic        [NumReq-1:0] min_ok;
+  logic        [NumReq-1:0] held_none;
+  logic        [NumReq-1:0] above_refused;
   int unsigned              held_sum;
 
   always_comb begin
@@ -46,16 +53,25 @@ module amp_rdma_rob_chk #(
     for (int unsigned r = 0; r < NumReq; r++) begin
       cap_ok[r] = (32'(held_q[r]) <= IdCap);
       cap_at[r] = (32'(held_q[r]) == IdCap);
-      min_ok[r] = !wait_i[r] || (32'(held_q[r]) >= IdMin) || (free_cnt_q == '0) || alloc_ok_o[r];
-      held_sum  = held_sum + 32'(held_q[r]);
+      flag_ok[r] = (below_min_q[r] == (32'(held_q[r]) < IdMin)) &&
+          (below_cap_q[r] == (32'(held_q[r]) < IdCap));
+      short_req[r] = wait_i[r] && (32'(held_q[r]) < IdMin);
+      min_ok[r] = !short_req[r] || (free_cnt_q == '0) || alloc_ok_o[r];
+      held_none[r] = !wait_i[r] && (held_q[r] == '0);
+      above_refused[r] = wait_i[r] && !alloc_ok_o[r] && (32'(held_q[r]) >= IdMin) &&
+          (32'(held_q[r]) < IdCap) && (free_cnt_q != '0);
+      held_sum = held_sum + 32'(held_q[r]);
     end
   end
 
   IdCap_A :
   assert property (@(posedge clk_i) disable iff (chk_off) &cap_ok);
-  AboveMinLeavesOwed_A :
+  Flags_A :
   assert property (@(posedge clk_i) disable iff (chk_off)
-                   alloc_i && (32'(held_q[alloc_req_i]) >= IdMin) |-> free_cnt_q > owed);
+                   (&flag_ok) && (free_any_q == (free_cnt_q != '0)));
+  ShortFirst_A :
+  assert property (@(posedge clk_i) disable iff (chk_off)
+                   alloc_i && (32'(held_q[alloc_req_i]) >= IdMin) |-> short_req == '0);
   MinGuaranteed_A :
   assert property (@(posedge clk_i) disable iff (chk_off) &min_ok);
   AllocOk_A :
@@ -63,11 +79,13 @@ module amp_rdma_rob_chk #(
   IdsAddUp_A :
   assert property (@(posedge clk_i) disable iff (chk_off) held_sum + 32'(free_cnt_q) == MaxOut);
 
+  // The cap reached; every ID in use while a requester with no burst waiting holds none (no ID
+  // held back for it); a requester above its minimum refused with IDs free while one is short
   CapReached_C :
   cover property (@(posedge clk_i) disable iff (chk_off) |cap_at);
-  OwedLimits_C :
-  cover property (@(posedge clk_i) disable iff (chk_off) free_cnt_q == owed && owed != '0);
-  OwedAboveFree_C :
-  cover property (@(posedge clk_i) disable iff (chk_off) free_cnt_q < owed);
+  NoneHeldBack_C :
+  cover property (@(posedge clk_i) disable iff (chk_off) free_cnt_q == '0 && |held_none);
+  ShortFirst_C :
+  cover property (@(posedge clk_i) disable iff (chk_off) |above_refused);
 
 endmodule

@@ -4,10 +4,10 @@
 //   order logic done, owner, and the burst's first error (RRESP and beat index). Offers the
 //   lowest free ID; releases one finished ID a cycle (RLAST seen and order logic done). Counts
 //   the IDs each requester holds and applies the ID rule: a requester holds at most IdCap IDs;
-//   each with a burst waiting (wait_i) is guaranteed IdMin: one below IdMin may take any free
-//   ID, one at or above it only while the free IDs outnumber the IDs owed: those still owed to
-//   waiting requesters below IdMin, plus those of the requesters with no burst waiting but at
-//   most MaxOut - IdCap of them, so that one requester alone always reaches IdCap.
+//   one with a burst waiting (wait_i) and fewer than IdMin IDs is short; while a requester is
+//   short only short requesters may take an ID, else any below IdCap may take any free ID (no
+//   ID is held back for a requester with no burst waiting). The rule's flags are registered
+//   from the counts' next values, so alloc_ok_o is two gate levels from registers and wait_i.
 // Latency: R beat registered in cycle n, written in n+1 and counted from n+2.
 // Handshakes: alloc_i only when the granted requester's alloc_ok_o is high; pop_i once per
 //   burst; rd_en_i reads the RAM (data in the next cycle).
@@ -122,7 +122,7 @@ module amp_rdma_rob #(
   logic [    HeldW-1:0] free_cnt_q;
   logic [    HeldW-1:0] free_cnt_d;
   logic [    HeldW-1:0] held_q          [NumReq];
-  logic [    HeldW-1:0] owed;
+  logic                 free_any_q;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -249,6 +249,25 @@ module amp_rdma_rob #(
     assign err_beat_o[i] = err_beat_q[i];
   end
 
+  // ID rule flags: an ID free; per requester fewer than IdMin and fewer than IdCap IDs held.
+  // Each is registered from the next value of its count, taken as a one-step change of the
+  // present count selected by the grant and the release of the cycle, so the compares run in
+  // parallel with the AR arbitration and only a select follows the grant.
+  logic              free_any_d;
+  logic [NumReq-1:0] below_min_q;
+  logic [NumReq-1:0] below_cap_q;
+  logic [NumReq-1:0] short_req;
+  logic              any_short;
+
+  always_comb begin
+    free_any_d = free_any_q;
+    if (alloc_i && !rel_any) begin
+      free_any_d = (free_cnt_q > HeldW'(1));
+    end else if (rel_any && !alloc_i) begin
+      free_any_d = 1'b1;
+    end
+  end
+
   // Free IDs and IDs held per requester
   always_comb begin
     free_cnt_d = free_cnt_q;
@@ -262,8 +281,10 @@ module amp_rdma_rob #(
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       free_cnt_q <= HeldW'(MaxOut);
+      free_any_q <= 1'b1;
     end else begin
       free_cnt_q <= free_cnt_d;
+      free_any_q <= free_any_d;
     end
   end
 
@@ -271,6 +292,10 @@ module amp_rdma_rob #(
     logic             held_inc;
     logic             held_dec;
     logic [HeldW-1:0] held_d;
+    logic             min_q;
+    logic             cap_q;
+    logic             min_d;
+    logic             cap_d;
 
     always_comb begin
       held_inc = alloc_i && (alloc_req_i == ReqIdxW'(r));
@@ -283,43 +308,45 @@ module amp_rdma_rob #(
       end
     end
 
+    always_comb begin
+      min_d = min_q;
+      cap_d = cap_q;
+      if (held_inc && !held_dec) begin
+        min_d = (held_q[r] + HeldW'(1) < HeldW'(IdMin));
+        cap_d = (held_q[r] + HeldW'(1) < HeldW'(IdCap));
+      end else if (held_dec && !held_inc) begin
+        min_d = (held_q[r] <= HeldW'(IdMin));
+        cap_d = (held_q[r] <= HeldW'(IdCap));
+      end
+    end
+
     always_ff @(posedge clk_i) begin
       if (!rst_ni) begin
         held_q[r] <= '0;
+        min_q     <= 1'b1;
+        cap_q     <= 1'b1;
       end else begin
         held_q[r] <= held_d;
+        min_q     <= min_d;
+        cap_q     <= cap_d;
       end
     end
 
+    assign below_min_q[r] = min_q;
+    assign below_cap_q[r] = cap_q;
     assign held_zero_o[r] = (held_q[r] == '0);
   end
 
-  // ID rule. owed: IDs the waiting requesters below IdMin may still claim, plus the reserve
-  // of the requesters with no burst waiting, their minimums but at most IdleReserve (so one
-  // requester alone reaches IdCap, and requesters stalled at their cap still leave that
-  // reserve to the ones that start later). A requester at or above IdMin takes only while
-  // free > owed; one below takes any free ID. A requester that starts to wait raises owed, so
-  // the others at or above IdMin take no ID until the free IDs exceed it again: IDs released
-  // go to the requesters below IdMin first.
-  localparam int unsigned IdleReserve = MaxOut - IdCap;
-
-  logic [HeldW-1:0] owed_wait;
-  logic [HeldW-1:0] owed_idle;
-
+  // ID rule. A short requester (a burst waiting, fewer than IdMin IDs) may take any free ID;
+  // while one is short, the others wait, so every ID taken from the cycle a requester becomes
+  // short, free then or released later, goes to a short requester, and the round robin grants
+  // each short requester within NumReq - 1 grants to others. While none is short, a requester
+  // below IdCap takes any free ID: no ID is held back for requesters with no burst waiting.
   always_comb begin
-    owed_wait = '0;
-    owed_idle = '0;
+    short_req = wait_i & below_min_q;
+    any_short = |short_req;
     for (int unsigned r = 0; r < NumReq; r++) begin
-      if (held_q[r] < HeldW'(IdMin)) begin
-        if (wait_i[r]) owed_wait = owed_wait + (HeldW'(IdMin) - held_q[r]);
-        else owed_idle = owed_idle + (HeldW'(IdMin) - held_q[r]);
-      end
-    end
-    if (owed_idle > HeldW'(IdleReserve)) owed_idle = HeldW'(IdleReserve);
-    owed = owed_wait + owed_idle;
-    for (int unsigned r = 0; r < NumReq; r++) begin
-      alloc_ok_o[r] = (free_cnt_q != '0) && (held_q[r] < HeldW'(IdCap)) &&
-                      ((held_q[r] < HeldW'(IdMin)) || (free_cnt_q > owed));
+      alloc_ok_o[r] = free_any_q && below_cap_q[r] && (below_min_q[r] || !any_short);
     end
   end
 
