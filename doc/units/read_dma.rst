@@ -164,8 +164,9 @@ write and read, the realigner taking its last beat), so one beat a cycle needs a
 27 full bursts in flight; the requester may hold 32 IDs, so the cap is enough. The bring-up
 configuration, with 8 IDs, is not sized for throughput: there the two cycles an ID is now held
 after its last read (until the realigner takes the beat) cost about 1%. ``test_rdma_rate`` on
-this RTL: server 31.26 B/cycle for one requester alone and 28.82 for four requesters together
-(31.26 and 28.77 with the landing FIFOs); bring-up 2.38 and 2.91 (2.40 and 2.94).
+this RTL: server 31.26 B/cycle for one requester alone and 28.28 for four requesters together
+(all 64 IDs in flight among them); bring-up 2.38 (one requester at its cap of 4 IDs) and 4.12
+(four requesters sharing the 8 IDs).
 
 Reorder buffer (``amp_rdma_rob``)
 ---------------------------------
@@ -334,9 +335,12 @@ The bound checker (``dv/assertions``) is to cover: ``amp_rd_if`` and AXI handsha
 one-hot grants; no AR with an ID already busy; no R beat for an ID that is not busy. Bound
 now:
 ``amp_rdma_rob_chk`` (``dv/assertions/amp_rdma_bind.sv``): IDs held per requester within
-``IdCap``, a take at or above ``IdMin`` only while the free IDs outnumber the IDs owed, a
-waiting requester below ``IdMin`` allowed an ID whenever one is free, allocation only when
-allowed, held and free IDs adding up to ``MO``.
+``IdCap``, the rule's registered flags equal to the comparisons of the counts (an ID free,
+fewer than ``IdMin``, fewer than ``IdCap``), no take at or above ``IdMin`` while a requester
+is short, a short requester allowed an ID whenever one is free, allocation only when allowed,
+held and free IDs adding up to ``MO`` (covers: a requester at ``IdCap``, every ID in use while
+a requester with no burst waiting holds none, a requester above its minimum refused with IDs
+free while one is short).
 
 ``amp_rdma_ring_chk`` (bound to each ``amp_rdma_align``): the slots in use never exceed the
 ring, the replay pointer lies between the head and the tail, a read grant only meets an offer,
@@ -361,16 +365,15 @@ register and the burst is finished, then released one a cycle, lowest first), an
 
 * every grant takes an ID that is not in use, so at most ``MO`` IDs are in use, each once;
 * no requester holds more than ``IdCap`` IDs;
-* a requester that is waiting and holds fewer than ``IdMin`` IDs is granted within ``N - 1``
-  grants to other requesters, that is within ``N`` cycles in which the AR slice takes a
-  burst. The bound is worded on waiting requesters, so it holds whether or not idle
-  requesters keep their ``IdMin`` reserved. It counts grants, not cycles: with no ID free no
-  requester is granted, and in the bring-up configuration a waiting requester below ``IdMin``
-  can find no ID free while others hold theirs (the reserve of the idle requesters is 4, less
-  than their 6 minimums), so there it waits until an ID is released.
+* no requester at or above ``IdMin`` is granted while a requester is short (waiting, fewer
+  than ``IdMin`` IDs held): from the cycle a requester is short, the IDs go to the short
+  requesters first;
+* a short requester is granted within ``N - 1`` grants to other requesters, that is within
+  ``N`` cycles in which the AR slice takes a burst. It counts grants, not cycles: with no ID
+  free no requester is granted, so a short requester that finds every ID held waits for
+  releases, at most ``N`` of them (the bound in time stated above).
 
-Covers: the most IDs one requester can hold (``IdCap`` in both configurations, since the
-requesters with no burst waiting reserve at most ``MO - IdCap``), every ID in use, the wait of
+Covers: the most IDs one requester can hold (``IdCap``), every ID in use, the wait of
 ``N - 1`` grants reached, a requester at its minimum refused by the rule while IDs are free,
 an ID reused after its release.
 
@@ -384,37 +387,38 @@ pops, the offers and the slice's ready free, and instances ``amp_rdma_id_chk`` a
 ``amp_arb_rr_chk`` on them. Lemmas tie the allocator's registers (busy, RLAST-seen and finished
 flags, owners, held and free counts) and the arbiter's mask to the checkers' references, with
 proof-only counts per group of 8 IDs, so that k-induction closes; they are proved with the
-properties. Further lemmas state the ID rule: the allocator's IDs owed equal the formula above; a
-take at or above ``IdMin`` leaves ``free > owed``; every grant has ``alloc_ok_o``; a waiting
-requester below ``IdMin`` has ``alloc_ok_o`` whenever an ID is free; held and free IDs add up to
-``MO``; and the free IDs fall short of all requesters' missing minimums (``sum over r of max(0,
-IdMin - held[r])``) by at most ``max(0, (N - 1) * IdMin - (MO - IdCap))``, 0 in the server
-configuration and 2 in the bring-up one. The last replaces "the free IDs cover the IDs owed",
-which no longer holds: a requester that starts to wait moves its missing minimum from the capped
-reserve into the waiting sum, so ``owed`` can rise above ``free``. It holds at reset and by each
-step (a take below ``IdMin`` lowers both sides by one, a release raises the free IDs by one and
-the missing ones by at most one, a take at or above ``IdMin`` needs ``free > owed``, and ``owed``
-is at least ``min(MO - IdCap, missing)``). ``make formal`` runs the bring-up configuration (7
+properties. Further lemmas state the ID rule: the registered flags equal the comparisons of the
+counts (an ID free, fewer than ``IdMin``, fewer than ``IdCap``); no take at or above ``IdMin``
+while a requester is short; every grant has ``alloc_ok_o``; a short requester has
+``alloc_ok_o`` whenever an ID is free; held and free IDs add up to ``MO``. The properties
+proved are thus: never more than ``MO`` IDs in use and an ID never allocated twice
+(``AllocFree_A``, ``IdsAddUp_L``), the cap (``IdCap_A``), and the waiting requester's
+guarantee as two one-expression properties, no grant at or above ``IdMin`` while a requester
+is short (``ShortFirst_A``) and a short requester granted within ``N - 1`` grants to others
+(``MinGranted_A``, with a lemma that its count of grants to others plus the arbiter pointer's
+distance to it stays within ``N - 1``). ``make formal`` runs the bring-up configuration (7
 requesters, 8 IDs): the proof (``prove_cfg1``) and the cover task (``cover_cfg1``), which reaches
-every cover of both checkers and three of the harness: the free IDs exactly 2 short of the
-missing minimums (one requester at ``IdCap``), a waiting requester below ``IdMin`` with no ID
-free, and a take at or above ``IdMin`` with IDs owed. The ``.sby`` script ends with Yosys's
-``check -assert``, so an input of the allocator left unconnected in the harness fails the task.
-In the last run of ``make formal`` restricted to this file (``make formal
-FORMAL_SBY=$PWD/dv/formal/amp_rdma_ids.sby``; load average about 23 on 8 cores) ``prove_cfg1``
-took 240 s and ``cover_cfg1`` 44 s, against the time-out of 300 s each; an earlier run at the
-same load timed out in the induction step (302 s), so on a loaded machine the proof is near its
-time-out. Three faults planted in copies of the sources were each seen to fail ``prove_cfg1``:
-``free_cnt_q >= owed`` for ``free_cnt_q > owed`` in the rule (``AboveMinOwed_L``), a reserve of
-``MO - IdCap - 1`` (``OwedRule_L``), and ``wait_i`` left unconnected (``check -assert``). The
-server configuration (12 requesters, 64 IDs; ``-G Config=0``) elaborates in the same harness, but
-its induction step was not decided within 4 to 8 minutes by bitwuzla, yices or boolector, nor by
-``abc pdr`` (the per-requester counts over 64 IDs), so it is not a task of ``make formal``; there
-the properties are checked in simulation only, by ``amp_rdma_id_chk`` bound in every test of the
-read DMA and the top level. A planted-fault harness
+every cover of both checkers and three of the harness: every ID in use while a requester with
+no burst waiting holds none, a short requester with no ID free, and a grant to a short
+requester while a requester at or above ``IdMin`` waits with IDs free. The ``.sby`` script ends
+with Yosys's ``check -assert``, so an input of the allocator left unconnected in the harness
+fails the task. In the last run of ``make formal`` restricted to this file (``make formal
+FORMAL_SBY=$PWD/dv/formal/amp_rdma_ids.sby``; load average about 17 on 8 cores)
+``prove_cfg1`` took 264 s and ``cover_cfg1`` 187 s, against the time-out of 300 s each (137 s
+and 142 s in a run beside fewer jobs), so on a loaded machine the proof is near its time-out.
+Two faults planted in copies of the sources were each seen to fail ``prove_cfg1`` in its
+induction step and, in a bounded run of 8 steps, with a trace: ``alloc_ok`` without the
+short-requester term (``ShortFirst_L``, step 3) and the below-cap flag left set when a count
+reaches ``IdCap`` (``Flags_L``, step 5). The server configuration (12 requesters, 64 IDs; ``-G Config=0``)
+elaborates in the same harness, but its induction step was not decided within 15 minutes by
+bitwuzla (nor, with the rule before, within 4 to 8 minutes by bitwuzla, yices, boolector or
+``abc pdr``: the per-requester counts over 64 IDs), so it is not a task of ``make formal``;
+there the properties are checked in simulation only, by ``amp_rdma_id_chk`` bound in every test
+of the read DMA and the top level. A planted-fault harness
 (``dv/tests/unit/chk/tb_rdma_id_chk_fault.sv``, run by ``test_chk_faults.py``) shows each of the
-three assertions fire in Verilator: an ID granted while in use, a fifth ID held by one requester
-in the bring-up sizes, a waiting requester with no ID passed over by 7 grants to others.
+four assertions fire in Verilator: an ID granted while in use, a fifth ID held by one requester
+in the bring-up sizes, a grant to a requester at its minimum while another waits with none, a
+waiting requester with no ID passed over by 7 grants to others.
 
 Timing
 ------

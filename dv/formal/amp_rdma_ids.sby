@@ -1,6 +1,7 @@
 # Proof of the read DMA's ID allocation: amp_rdma_rob with the AR arbiter of amp_rdma, with the
-# properties of amp_rdma_id_chk (every grant takes a free ID, no requester above IdCap, a
-# requester with a request waiting below IdMin granted within NumReq - 1 other grants) and of
+# properties of amp_rdma_id_chk (every grant takes a free ID, no requester above IdCap, no grant
+# at or above IdMin while a requester with a request waiting is below it, such a requester
+# granted within NumReq - 1 other grants) and of
 # amp_arb_rr_chk, and the ID rule's lemmas of the harness, in the bring-up configuration (cfg1:
 # 7 requesters, 8 IDs). prove_*: k-induction, unbounded; cover_*: every cover of the checkers
 # and the harness reached, so the proof is not vacuous. A time-out fails, and so does an

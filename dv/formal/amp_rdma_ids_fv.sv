@@ -129,16 +129,10 @@ module amp_rdma_ids_fv #(
 
 `ifdef FORMAL
   localparam int unsigned HeldW = $clog2(MaxOut + 1);
-  // The ID rule's sizes, as the unit page states them: the cap, the guaranteed minimum, the
-  // reserve shared by the requesters with no burst waiting, and the IDs by which the free IDs
-  // may fall short of all requesters' missing minimums (the others' minimums beyond that
-  // reserve: 0 in the server configuration, 6 - 4 = 2 in the bring-up one)
+  // The ID rule's sizes, as the unit page states them: the cap and the guaranteed minimum
   localparam int unsigned IdCap = MaxOut / 2;
   localparam int unsigned IdMinRaw = MaxOut / (2 * NumReq);
   localparam int unsigned IdMin = (IdMinRaw < 1) ? 1 : ((IdMinRaw > 4) ? 4 : IdMinRaw);
-  localparam int unsigned IdleReserve = MaxOut - IdCap;
-  localparam int unsigned OthersMin = (NumReq - 1) * IdMin;
-  localparam int unsigned FreeShort = (OthersMin > IdleReserve) ? OthersMin - IdleReserve : 0;
   // Proof-only counts per group of 8 IDs (8-bit population counts are cheap for the solver,
   // the 64-bit ones of the server configuration are not)
   localparam int unsigned GrpIds = 8;
@@ -213,9 +207,9 @@ module amp_rdma_ids_fv #(
   // The checkers are armed from the step after the first (reset) step on; the allocator's
   // busy, RLAST-seen and finished flags and the owner of each busy ID equal the reference; its
   // counts equal the reference counts, and these the ghost counts, and these the population
-  // counts of the reference flags; the R input register equals the reference's; the free IDs
-  // cover the IDs owed; the arbiter's mask matches the checker's pointer. Immediate
-  // assertions on the present step, so that the induction needs no lag.
+  // counts of the reference flags; the R input register equals the reference's; the arbiter's
+  // mask matches the checker's pointer. Immediate assertions on the present step, so that the
+  // induction needs no lag.
   always_comb begin
     Armed_L : assert (init_q || (u_id_chk.chk_armed_q && u_arb_chk.chk_armed_q));
     if (!lemma_off) begin
@@ -231,57 +225,44 @@ module amp_rdma_ids_fv #(
     end
   end
 
-  // The ID rule from the unit page, on the allocator's counts: the IDs missing below IdMin,
-  // of the requesters with a burst waiting (in full) and of the others (at most IdleReserve);
-  // the IDs owed; the IDs missing below IdMin over all requesters; the IDs held in all.
+  // The ID rule from the unit page, on the allocator's counts: the requesters below IdMin, the
+  // short ones (a burst waiting), a grant at or above IdMin, the IDs held in all.
   logic        [ HeldW-1:0] held_rob       [NumReq];
-  int unsigned              miss_wait;
-  int unsigned              miss_idle;
-  int unsigned              owed_rule;
-  int unsigned              miss_all;
   int unsigned              held_all;
   logic        [NumReq-1:0] below_min;
+  logic        [NumReq-1:0] flag_ok;
+  logic        [NumReq-1:0] idle_none;
+  logic        [NumReq-1:0] above_waits;
   logic                     take_above_min;
 
   always_comb begin
-    miss_wait = 0;
-    miss_idle = 0;
-    held_all  = 0;
+    held_all = 0;
     for (int unsigned r = 0; r < NumReq; r++) begin
       held_rob[r] = u_rob.u_pack.held[r];
       held_all = held_all + 32'(held_rob[r]);
       below_min[r] = (32'(held_rob[r]) < IdMin);
-      if (32'(held_rob[r]) < IdMin) begin
-        if (bst_valid_i[r]) miss_wait = miss_wait + (IdMin - 32'(held_rob[r]));
-        else miss_idle = miss_idle + (IdMin - 32'(held_rob[r]));
-      end
+      flag_ok[r] = (u_rob.below_min_q[r] == below_min[r]) &&
+          (u_rob.below_cap_q[r] == (32'(held_rob[r]) < IdCap));
+      idle_none[r] = !bst_valid_i[r] && (held_rob[r] == '0);
+      above_waits[r] = bst_valid_i[r] && !below_min[r] && (32'(held_rob[r]) < IdCap);
     end
-    miss_all = miss_wait + miss_idle;
-    owed_rule = miss_wait + ((miss_idle > IdleReserve) ? IdleReserve : miss_idle);
     take_above_min = ar_gnt_valid && (32'(held_rob[ar_gnt_idx]) >= IdMin);
   end
 
-  // Invariants of the ID rule (the forms of amp_rdma_rob_chk, and the one that replaces "the
-  // free IDs cover the IDs owed", which no longer holds once a requester starts to wait): the
-  // allocator's IDs owed are the page's; a take at or above IdMin leaves free > owed; every
-  // grant has alloc_ok_o; the held and free IDs add up to MaxOut; the free IDs fall short of
-  // all requesters' missing minimums by at most FreeShort. The last holds at reset (free
-  // MaxOut, missing NumReq * IdMin) and by each step: a take below IdMin lowers both sides by
-  // one, a release raises the free side by one and the missing side by at most one, and a
-  // take at or above IdMin needs free > owed >= min(IdleReserve, missing), where the missing
-  // IDs are the others' (at most OthersMin), so afterwards free + FreeShort >= missing.
+  // Invariants of the ID rule (the forms of amp_rdma_rob_chk): the registered flags equal the
+  // comparisons of the counts; no take at or above IdMin while a requester is short; every
+  // grant has alloc_ok_o; the held and free IDs add up to MaxOut.
   always_comb begin
     if (!lemma_off) begin
-      OwedRule_L : assert (32'(u_rob.owed) == owed_rule);
-      AboveMinOwed_L : assert (!take_above_min || 32'(u_rob.free_cnt_q) > owed_rule);
+      Flags_L : assert (flag_ok == '1 && u_rob.free_any_q == (u_rob.free_cnt_q != '0));
+      ShortFirst_L : assert (!take_above_min || (bst_valid_i & below_min) == '0);
       AllocOk_L : assert (!ar_gnt_valid || alloc_ok[ar_gnt_idx]);
       IdsAddUp_L : assert (held_all + 32'(u_rob.free_cnt_q) == MaxOut);
-      FreeShort_L : assert (32'(u_rob.free_cnt_q) + FreeShort >= miss_all);
     end
   end
 
-  // Per requester: one with a burst waiting below IdMin has alloc_ok_o whenever an ID is free
-  // (the form of MinGuaranteed_A of amp_rdma_rob_chk)
+  // Per requester: a short one (a burst waiting below IdMin) has alloc_ok_o whenever an ID is
+  // free (the form of MinGuaranteed_A of amp_rdma_rob_chk)
   for (genvar r = 0; r < NumReq; r++) begin : gen_min_lemma
     always_comb begin
       if (!lemma_off) begin
@@ -292,16 +273,17 @@ module amp_rdma_ids_fv #(
     end
   end
 
-  // Covers of the rule's new cases, so that the lemmas above are not vacuous: the free IDs
-  // exactly FreeShort below the missing minimums (the bound of FreeShort_L reached: in the
-  // bring-up configuration, e.g. one requester at IdCap and the others idle);
-  // a requester waiting below IdMin with no ID free (the bring-up configuration: the reserve
-  // is used up by requesters that hold their IDs); a take at or above IdMin with IDs owed.
+  // Covers of the rule's cases, so that the lemmas above are not vacuous: every ID in use
+  // while a requester with no burst waiting holds none (no ID held back for it); a short
+  // requester with no ID free (it waits for a release); a grant to a short requester while a
+  // requester at or above IdMin and below IdCap waits with IDs free (the priority at work).
   always_comb begin
     if (!lemma_off) begin
-      FreeShortAt_C : cover (miss_all != 0 && 32'(u_rob.free_cnt_q) + FreeShort == miss_all);
+      NoneHeldBack_C : cover (u_rob.free_cnt_q == '0 && idle_none != '0);
       MinNoFree_C : cover ((want & below_min) != '0 && u_rob.free_cnt_q == '0);
-      AboveMinOwed_C : cover (take_above_min && owed_rule != 0);
+      ShortGrant_C :
+      cover (ar_gnt_valid && below_min[ar_gnt_idx] && above_waits != '0 &&
+             u_rob.free_cnt_q > HeldW'(1));
     end
   end
 

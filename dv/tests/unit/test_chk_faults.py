@@ -73,6 +73,7 @@ RDMA_ID_FAULTS = {
     "busy_id": "AllocFree_A",
     "over_cap": "IdCap_A",
     "starve": "MinGranted_A",
+    "above_first": "ShortFirst_A",
 }
 
 AXIL_FAULTS = {

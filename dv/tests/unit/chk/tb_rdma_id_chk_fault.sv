@@ -4,7 +4,8 @@
 //   waiting requesters and finishes their bursts (RLAST, then the pop) and must end with
 //   CHK_CLEAN; every other name breaks one rule, which the checker must report (Verilator
 //   stops the run): an ID granted while in use, a fifth ID held by one requester, a waiting
-//   requester below its minimum passed over by 7 grants to others.
+//   requester below its minimum passed over by 7 grants to others, or by a grant to a
+//   requester at its minimum.
 // Latency: none. Handshakes: inputs change after the falling edge, the checker samples at the
 //   rising edge.
 module tb_rdma_id_chk_fault;
@@ -127,14 +128,23 @@ module tb_rdma_id_chk_fault;
       "over_cap": for (int i = 0; i < 5; i++) grant(0, i);
       "starve": begin
         // Requester 6 waits with no ID while every other requester is granted, one after
-        // another, and then requester 0 again: the seventh grant to others breaks the bound.
+        // another, and then requester 0 again once its ID is released (below its minimum
+        // again): the seventh grant to others breaks the bound.
         want[6] = 1'b1;
         for (int r = 0; r < 6; r++) begin
           grant(r, r);
           want[6] = 1'b1;
         end
+        finish(0, 0);
         grant(0, 7);
         want[6] = 1'b1;
+        step();
+      end
+      "above_first": begin
+        // Requester 6 waits with no ID while requester 0, at its minimum, is granted.
+        grant(0, 0);
+        want[6] = 1'b1;
+        grant(0, 1);
         step();
       end
       default: $fatal(1, "unknown fault %s", fault);
