@@ -275,15 +275,14 @@ Multi-segment staging bytes                 A multi-segment compress job leaves 
                                             untouched must not use multi-segment jobs with
                                             that buffer. The soak test excepts these jobs from
                                             its poison check past ``produced``.
-Read DMA ID reserve, bring-up               With the guarantee counted only for waiting
-                                            requesters and the idle requesters' reserve capped
-                                            at ``MO - IdCap`` (``doc/units/read_dma.rst``),
-                                            one bring-up requester alone reaches 4 of the 8
-                                            IDs (2.4 B/cycle, ``test_rdma_rate``), but two
-                                            stalled requesters may hold 5 of the 8 and the
-                                            five others share the remaining 3 (each gets its
-                                            one ID in turn). The server bounds are unchanged
-                                            (two stalled requesters at most 44 of 64).
+Read DMA, two stalled requesters            No ID is held back for requesters with no burst
+                                            waiting (``doc/units/read_dma.rst``), so two
+                                            requesters that stop draining (``rsp_ready``
+                                            low) may hold every ID between them (``IdCap``
+                                            each, 32 + 32 of 64, 4 + 4 of 8); the others then
+                                            wait until one of them drains again. One stalled
+                                            requester holds at most ``IdCap`` and blocks no
+                                            other's returns.
 Inflate read cap, unaligned server sources  The cap also counts AXI bursts (at most ``(C + 1)
                                             * K / D``: 17 server, 12 bring-up); an unaligned
                                             source costs one more burst a chunk, so only 8
@@ -764,13 +763,12 @@ Verification and build
   DMA's ID rule, each with a cover task and a time-out that fails. The ID rule is proved in
   the bring-up configuration only: in the server configuration (12 requesters, 64 IDs) the
   induction step was not decided in 4 to 10 minutes with bitwuzla, yices, boolector or ``abc
-  pdr``, nor in 420 seconds with the lemmas of the reserve rule, so there it is checked in
-  simulation by ``amp_rdma_id_chk`` in every test. The ID guarantee is bounded in grants, not
-  cycles: in bring-up the idle requesters' reserve (4) is smaller than their minimums (6), so a
-  waiting requester below its minimum can find no ID free while stalled requesters hold theirs
-  and waits for a release (``MinNoFree_C`` reaches it); in the server configuration the free
-  IDs always cover every missing minimum, which is argued in the harness, not proved. The
-  proof's lemmas name internals of ``amp_rdma_rob``.
+  pdr``, nor in 900 seconds by bitwuzla with the present rule (no IDs held back, short
+  requesters first), so there it is checked in simulation by ``amp_rdma_id_chk`` in every
+  test. The ID guarantee is bounded in grants, not cycles: a requester short of its minimum
+  that finds every ID held waits for releases (``MinNoFree_C`` reaches it), and none comes
+  while two stalled requesters hold every ID; the bound in cycles is argued on the unit page,
+  not proved. The proof's lemmas name internals of ``amp_rdma_rob``.
 * ``make mutants`` (in ``.ci/run``, ``doc/mutants.rst``, ``dv/mutants/mutants.tsv``): of the
   30 deliberate one-line faults, 27 are killed, one (M29) is proved equivalent by eqy and two
   are waived: M15 (``amp_gather_walk``, ``list_used_q`` stuck at 1: the extra generation change
@@ -798,10 +796,9 @@ Verification and build
   memory that holds AWREADY until WVALID, but does not observe the limit directly.
 * The read DMA's rate against the host memory (200-cycle reads, out of order across IDs) is
   measured by ``test_rdma_rate`` with the DMA's unit harness, not at the top level. In the
-  bring-up configuration one requester alone reads at 1.20 B/cycle (64 KiB, ``make test``,
-  ``test_rdma_rate[1]``; 1.80 before the output mover's read requester was added): its share
-  of the eight reads in flight, about two bursts of 128 bytes per 200-cycle round trip, is
-  what the other requesters' guaranteed IDs leave. The server figure is 31.26 B/cycle of 32.
+  bring-up configuration one requester alone reads at 2.38 B/cycle (64 KiB, ``make test``,
+  ``test_rdma_rate[1]``): its cap of 4 of the eight IDs, four bursts of 128 bytes per round
+  trip of about 210 cycles. The server figure is 31.26 B/cycle of 32.
 * The host memory's out-of-order return happens only while more read bursts are due than the
   R channel sends; with few bursts in flight (bring-up, one requester) they return in order.
 * The multi-segment tests (``test_top_segments*``) are not trimmed; with the top-level builds

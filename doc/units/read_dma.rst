@@ -409,12 +409,12 @@ and 142 s in a run beside fewer jobs), so on a loaded machine the proof is near 
 Two faults planted in copies of the sources were each seen to fail ``prove_cfg1`` in its
 induction step and, in a bounded run of 8 steps, with a trace: ``alloc_ok`` without the
 short-requester term (``ShortFirst_L``, step 3) and the below-cap flag left set when a count
-reaches ``IdCap`` (``Flags_L``, step 5). The server configuration (12 requesters, 64 IDs; ``-G Config=0``)
-elaborates in the same harness, but its induction step was not decided within 15 minutes by
-bitwuzla (nor, with the rule before, within 4 to 8 minutes by bitwuzla, yices, boolector or
-``abc pdr``: the per-requester counts over 64 IDs), so it is not a task of ``make formal``;
-there the properties are checked in simulation only, by ``amp_rdma_id_chk`` bound in every test
-of the read DMA and the top level. A planted-fault harness
+reaches ``IdCap`` (``Flags_L``, step 5). The server configuration (12 requesters, 64 IDs;
+``-G Config=0``) elaborates in the same harness, but its induction step was not decided within
+15 minutes by bitwuzla (nor, with the rule before, within 4 to 8 minutes by bitwuzla, yices,
+boolector or ``abc pdr``: the per-requester counts over 64 IDs), so it is not a task of ``make
+formal``; there the properties are checked in simulation only, by ``amp_rdma_id_chk`` bound in
+every test of the read DMA and the top level. A planted-fault harness
 (``dv/tests/unit/chk/tb_rdma_id_chk_fault.sv``, run by ``test_chk_faults.py``) shows each of the
 four assertions fire in Verilator: an ID granted while in use, a fifth ID held by one requester
 in the bring-up sizes, a grant to a requester at its minimum while another waits with none, a
@@ -443,23 +443,27 @@ Pre-placement timing at the slow corner, 500 MHz, with 400 ps of delay on every 
   macros, worst slack -521.7 ps on a combinational path from ``abort_i`` to ``req_ready_o``
   through the AR arbiter and the splitter, register to register -20.0 ps (from
   ``u_rob.held_q`` through the ID rule and the AR arbiter to a splitter's address).
-* This RTL (abort registered where it enters, ``req_ready`` and ``rsp_valid`` from registers,
-  the splitter's next state selected by the grant, the replay rings in place of the landing
-  FIFOs, the issue-order lists in place of the burst order FIFOs, a request FIFO of one
-  range): ``make synth SYNTH_TOP=amp_rdma_flat CONFIG=0 NPROC=2``: 113,732 cells, 15,214
-  flops, 16 ``fakeregfile_128x64``, area 18,994.9 um2; worst setup slack +8.4 ps, total
-  negative slack 0. The five worst paths all start at a requester's held-ID count
-  (``u_rob.held_q``) and run through the ID rule (the IDs owed, ``free > owed``), the AR
-  arbiter and the one-hot selection of the granted burst into the issue-order list's record
-  of the new ID (``u_list.rec_q[29][5]`` +8.4 ps, ``rec_q[32][5]``, ``rec_q[34][5]`` and
-  ``rec_q[36][5]`` +8.5 ps, ``rec_q[37][5]`` +9.3 ps); the path from ``abort_i`` to
-  ``req_ready_o`` is gone (both ends are registered now), and no port path is among the
-  worst. The same RTL before the request FIFO was cut to one entry gave
-  118,561 cells, 16,222 flops, +23.3 ps (the same path, ending in a splitter's address).
+* The RTL before the present ID rule (abort registered where it enters, ``req_ready`` and
+  ``rsp_valid`` from registers, the splitter's next state selected by the grant, the replay
+  rings in place of the landing FIFOs, the issue-order lists in place of the burst order FIFOs,
+  a request FIFO of one range, and the rule of the IDs owed): ``make synth
+  SYNTH_TOP=amp_rdma_flat CONFIG=0 NPROC=2``: 113,732 cells, 15,214 flops, 16
+  ``fakeregfile_128x64``, area 18,994.9 um2; worst setup slack +8.4 ps, total negative slack
+  0. The five worst paths all started at a requester's held-ID count (``u_rob.held_q``) and ran
+  through the sum of the IDs owed and ``free > owed``, the AR arbiter and the one-hot selection
+  of the granted burst into the issue-order list's record of the new ID.
+* This RTL (the ID rule from registered flags, short requesters first):
+  ``nice -n 10 make synth SYNTH_TOP=amp_rdma_flat CONFIG=0 BUILD=$PWD/build``: 112,414 cells,
+  15,239 flops (the 25 flags), 16 ``fakeregfile_128x64``, area 18,937.8 um2; worst setup slack
+  +719.3 ps, total negative slack 0. The AR path through the ID rule is no longer among the
+  five worst: they run from an issue-order list head (``u_list.head_q[1]``) to the same head
+  register (+719.3 to +720.1 ps) and from the busy vector through the release pick to a
+  held-ID count (``u_rob.held_q``, +721.0 ps); no port path is among them.
 * The write DMA (``amp_wdma_flat``) was not synthesized for this release.
 
-Bring-up configuration, this RTL: ``make synth SYNTH_TOP=amp_rdma_flat CONFIG=1 NPROC=2``:
-32,716 cells, 5,868 flops, 2 ``fakeregfile_64x64``, area 5,135.2 um2; worst setup slack
-+696.7 ps, total negative slack 0 (the five worst paths from a requester's held-ID count
-through the ID rule and the AR arbiter into a length register, ``gen_req[5].u_split.l_addr_q``).
+Bring-up configuration, on the RTL before the present ID rule (not run since): ``make synth
+SYNTH_TOP=amp_rdma_flat CONFIG=1 NPROC=2``: 32,716 cells, 5,868 flops, 2 ``fakeregfile_64x64``,
+area 5,135.2 um2; worst setup slack +696.7 ps, total negative slack 0 (the five worst paths from
+a requester's held-ID count through the ID rule and the AR arbiter into a length register,
+``gen_req[5].u_split.l_addr_q``).
 Under the 40,000 cells of a unit to be laid out on this machine; ``make pnr`` was not run.

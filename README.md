@@ -178,7 +178,7 @@ runs and say which RTL they took (`doc/known_issues.rst`).
 | Huffman table builder, first histogram beat to last result beat, 128-bin block / worst case | 969 / 1,654 cycles | none | `make test` (test_huff, hb_test_latency) |
 | Huffman table builder, issue interval, all lanes back to back, 128-bin blocks / full blocks using all 316 bins | 222.8 / 345.6 cycles a table | design aim 250 (full blocks), missed after two attempts (`doc/known_issues.rst`) | `make test` (test_huff, hb_test_latency) |
 | match-search lane input rate, text-and-binary mix | 8.0 B/cycle (bring-up 4.0) | 8 (4) | `make test` (test_match_lane) |
-| read DMA, one requester alone, 200-cycle reads | 31.26 B/cycle (bring-up 2.38, 4 of its 8 IDs); four requesters 28.82 (bring-up 2.91) | none | `make test` (test_rdma_rate) |
+| read DMA, one requester alone, 200-cycle reads | 31.26 B/cycle (bring-up 2.38, 4 of its 8 IDs); four requesters 28.28 (bring-up 4.12) | none | `make test` (test_rdma_rate) |
 | counters and trace on against off, same run: 512 KiB compress benchmark (lanes=4, fast, dynamic, prime 8K, gzip, 200-cycle reads out of order) | +0.145% cycles (30,634 on; 30,610 and 30,569 off) | under 1% loss | `make test-long` (test_top_dbg_cost_bench_compress) |
 | the same: inflate benchmark (zlib level-6 streams of the mix, both lanes busy, 200-cycle reads) | +0.096% cycles (5,214 on; 5,208 and 5,210 off) | under 1% loss | `make test` (test_top_dbg_cost_bench_inflate) |
 | the same: 64 KiB compress (lanes=1, fast, dynamic) / 32 KiB zlib level-6 inflate of the mix, 200-cycle memory | +0.016% / +0.043% cycles | under 1% loss | `make test` (test_top_dbg_cost) |
@@ -196,7 +196,7 @@ runs and say which RTL they took (`doc/known_issues.rst`).
 | inflate lane with the Zstandard decoder (frame layer and compressed blocks), synthesis before placement, server / bring-up, on the decoder's timing RTL before the far-history read-back was merged | 374,432 / 367,995 cells, 118 / 112 RAM macros (the four Huffman table copies at four entries a word in 16 `fakeregfile_128x64`); worst setup slack +99.4 / +62.7 ps, total 0 (`doc/units/zstd_decoder.rst`) | 0 | `make synth SYNTH_TOP=amp_inf_lane_flat CONFIG=0` (`CONFIG=1`) |
 | the same lane on this release's tree (with the far-history read-back), server | 383,683 cells, 30,471 flops, 118 RAM macros; worst setup slack -25.1 ps, total -329.6 ps (the forward window's position into the sequences walk) | 0 | `make synth SYNTH_TOP=amp_inf_lane_flat CONFIG=0` |
 | token buffer with the tail-block stage, synthesis before placement (server) | 60,386 cells, 9,044 flops, 32 RAM macros, +386.1 ps | 0 | `make synth SYNTH_TOP=amp_tok_buf_flat CONFIG=0` |
-| server units, worst setup slack before placement, 500 MHz, slow corner | +8.4 ps (read DMA) to +918.8 ps (checksum, an earlier RTL); each unit page | 0 | `make synth SYNTH_TOP=<unit> CONFIG=0` |
+| server units, worst setup slack before placement, 500 MHz, slow corner | +99.4 ps (inflate lane, an earlier RTL; the release tree's is in the rows above) to +918.8 ps (checksum, an earlier RTL); read DMA +719.3 ps; each unit page | 0 | `make synth SYNTH_TOP=<unit> CONFIG=0` |
 | bring-up match lane, synthesis before placement | 41,085 cells, 6,293 flops, 16 RAM macros, worst setup slack +632.2 ps | 0 | `make synth SYNTH_TOP=amp_match_lane_flat CONFIG=1` |
 | bring-up queue manager, synthesis before placement | 56,694 cells, 12,181 flops, worst setup slack +270.1 ps (before the fault check at its dispatch pick) | 0 | `make synth SYNTH_TOP=amp_qm_flat CONFIG=1` |
 | server match lane plus its token buffer, RAM macros counted on the elaborated units (Yosys `read_slang`, `hierarchy`, `stat`; not a synthesis report) | 160 (lane 128, token buffer 32), before the lane's output FIFO moved into RAM | design aim about 100, missed after two attempts (`doc/known_issues.rst`) | no make target: Yosys on the elaborated units (`doc/units/match_search_lane.rst`, `doc/units/token_buffer.rst`) |
@@ -205,7 +205,7 @@ runs and say which RTL they took (`doc/known_issues.rst`).
 | server top as a whole, hierarchical synthesis, on the RTL of an earlier release with the server lane's output FIFO in RAM (not the later changes) | 2,706,842 cells, 861 RAM macros (723 `fakeregfile_128x64`, 64 `fakeram7_256x256`, 48 `fakeregfile_32x46`, 16 `fakeram7_256x32`, 10 `fakeregfile_64x64`), 733,205 um2; worst setup slack -1,911.1 ps (core reset synchronizer into the register crossing's synchronizer under its 400 ps bound, unbuffered before placement); with the reset synchronizers' outputs set apart, worst data path -772.3 ps (inflate lane bit-buffer pointer to its wrap count; the five worst paths all there), total -1,017,292 ps | 0; design aims 1,200,000 cells and 800 macros | `make synth SYNTH_TOP=amp_cde_top CONFIG=0` with `SYNTH_HIERARCHICAL=1` |
 | bring-up register block, gather job table, gather translator, placed and routed (this release's RTL at the start of its work), and the feeder (release tree) | 3,544 cells, 44.5% utilisation, setup +1,177.7 ps, hold +41.9 ps; 11,954 cells, 39.3%, +346.3 ps, +59.1 ps; 13,112 cells, 41.6%, +509.3 ps, +50.1 ps; 7,428 cells, 41.9%, +517.5 ps, +44.9 ps; no DRC violation (slow corner for setup, fast for hold) | 0 | `make pnr PNR_UNITS="amp_regs_flat amp_gather_jobs_flat amp_gather_flat amp_feeder_flat"` |
 | bring-up segment scheduler, placed and routed (an earlier release, before the output hold) | 23,057 cells, 41.9% utilisation, no DRC violation, setup +112.1 ps (slow corner), hold +40.8 ps (fast corner) | 0 | `make pnr PNR_UNITS=amp_seg_sched_flat` |
-| read DMA, synthesis before placement (server; issue-order lists and replay rings in place of the burst-order and landing FIFOs) | 113,732 cells, 15,214 flops, 16 macros, +8.4 ps, total 0 (bring-up 32,716 cells, +696.7 ps) | 0; design aim 117,000 cells | `make synth SYNTH_TOP=amp_rdma_flat CONFIG=0` (`CONFIG=1`) |
+| read DMA, synthesis before placement (server; issue-order lists and replay rings, the ID rule from registered flags) | 112,414 cells, 15,239 flops, 16 macros, +719.3 ps, total 0 (bring-up, before the present ID rule: 32,716 cells, +696.7 ps) | 0; design aim 117,000 cells | `make synth SYNTH_TOP=amp_rdma_flat CONFIG=0` (`CONFIG=1`) |
 | Zstandard FSE and Huffman table units, synthesis before placement (bring-up; the units have no configuration parameter) | 12,908 cells +380.7 ps; 8,516 cells +949.9 ps | 0 | `make synth SYNTH_TOP=amp_zstd_fse_tab` (`amp_zstd_huf_tab`) `CONFIG=1` |
 | copy engine, bring-up, placed and globally routed (earlier revision of the unit) | setup +66.7 ps, no hold violation; detailed routing not finished | 0 | `make -C syn pnr DESIGN=amp_copy_engine CONFIG=1` |
 
