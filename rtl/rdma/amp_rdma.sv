@@ -317,7 +317,7 @@ module amp_rdma #(
   end
 
   // AR issue: one burst a cycle among requesters with a burst and an ID (under the
-  // per-requester cap and the guaranteed minimum of the others, amp_rdma_rob). The issue-order
+  // per-requester cap, requesters short of their minimum first, amp_rdma_rob). The issue-order
   // lists have room for every ID, so they never hold a grant back.
   always_comb begin
     for (int unsigned r = 0; r < NumReq; r++) begin
