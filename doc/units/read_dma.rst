@@ -147,8 +147,8 @@ change of the requester count.
 The decision is made from registers: per requester a flag of fewer than ``IdMin`` IDs held and
 a flag of fewer than ``IdCap``, and a flag of an ID free, are registered from the counts' next
 values (selected by the grant and the release of the cycle); ``alloc_ok`` is these flags ANDed
-with the splitters' offers and an OR over the requesters (is any short), two gate levels ahead
-of the AR arbiter. Asserted by ``amp_rdma_rob_chk``: no requester above ``IdCap``; the flags
+with the splitters' offers and an OR over the requesters (is any short): an AND-OR ahead of
+the AR arbiter, with no adder or comparator. Asserted by ``amp_rdma_rob_chk``: no requester above ``IdCap``; the flags
 equal the counts' comparisons; no take at or above ``IdMin`` while a requester is short; a
 short requester has ``alloc_ok`` whenever an ID is free; held and free IDs add up to ``MO``.
 

@@ -7,7 +7,7 @@
 //   one with a burst waiting (wait_i) and fewer than IdMin IDs is short; while a requester is
 //   short only short requesters may take an ID, else any below IdCap may take any free ID (no
 //   ID is held back for a requester with no burst waiting). The rule's flags are registered
-//   from the counts' next values, so alloc_ok_o is two gate levels from registers and wait_i.
+//   from the counts' next values, so alloc_ok_o is an AND-OR of those registers and wait_i.
 // Latency: R beat registered in cycle n, written in n+1 and counted from n+2.
 // Handshakes: alloc_i only when the granted requester's alloc_ok_o is high; pop_i once per
 //   burst; rd_en_i reads the RAM (data in the next cycle).
