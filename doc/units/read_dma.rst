@@ -14,7 +14,7 @@ list through the same port and cuts the requester's logical ranges into one rang
 piece; for a job without the flag the translator passes the port through unchanged.
 
 Notation: ``D`` data bits (256 server, 128 bring-up), ``DB = D / 8`` bytes a beat (32, 16),
-``N`` requesters (``num_rd_requesters``: 11, 6), ``MO`` bursts in flight
+``N`` requesters (``num_rd_requesters``: 12, 7), ``MO`` bursts in flight
 (``max_rd_outstanding``: 64, 8), ``BB = 8`` beats a burst at most (``AxiMaxBurstBeats``).
 
 Interfaces
@@ -112,46 +112,51 @@ is released, one ID a
 cycle (lowest first), which is not slower than one grant a cycle.
 
 The reorder buffer is addressed by ID, ``BB`` beats an ID whatever the burst's length, so a
-requester's share of the buffer is the IDs it holds. Two limits apply per requester:
+requester's share of the buffer is the IDs it holds. Two limits apply per requester, and no ID
+is held back for a requester that has no burst waiting:
 
 * Cap: a requester holds at most ``IdCap = MO / 2`` IDs (32 server, 4 bring-up); its issue
   order is a list through the IDs it holds (``amp_rdma_list``), so it never runs out of room
-  before the cap.
-* Guaranteed minimum: every requester with a burst waiting (its splitter offers a burst,
-  ``wait_i`` of ``amp_rdma_rob``) may always hold ``IdMin = MO / (2 N)`` IDs, bounded to
-  1 .. 4 (2 server with 12 requesters; 1 bring-up with 7), checked at elaboration
-  (``N * IdMin <= MO``). The guarantee is counted in full only for requesters with a burst
-  waiting; the requesters with no burst waiting share a reserve of at most ``MO - IdCap`` IDs.
-  The IDs owed are
+  before the cap. The cap is the per-requester credit: a requester that stops draining
+  (``rsp_ready`` low) keeps at most ``IdCap`` IDs, and the other ``MO - IdCap`` keep being
+  released and taken by the other requesters, so one stalled requester cannot block another's
+  returns.
+* Guaranteed minimum: ``IdMin = MO / (2 N)`` IDs, bounded to 1 .. 4 (2 server with 12
+  requesters; 1 bring-up with 7), checked at elaboration (``N * IdMin <= MO``). A requester is
+  *short* when its splitter offers a burst (``wait_i`` of ``amp_rdma_rob``) and it holds fewer
+  than ``IdMin`` IDs. While any requester is short, only short requesters may take an ID; while
+  none is, every requester below ``IdCap`` may take any free ID. A short requester may take
+  any free ID.
 
-  ``owed = sum over waiting r of max(0, IdMin - held[r])
-  + min(MO - IdCap, sum over not waiting r of max(0, IdMin - held[r]))``.
+So the free IDs go to the requesters with a burst waiting, up to ``MO`` in flight: ``k``
+requesters with bursts to issue together reach ``min(MO, k * IdCap)`` IDs, so any two reach
+``MO`` (64, 8), and one requester alone reaches ``IdCap``. The guarantee to a requester that
+starts to wait is a priority, not a reserve: from the cycle it is short, every ID taken, free
+or released later, goes to a short requester, and the AR arbiter's round robin, in which a
+short requester is a candidate whenever an ID is free and the AR slice is ready, grants it
+within ``N - 1`` grants to other requesters. Its wait is therefore bounded by ``N`` ID
+releases (fewer when IDs are free when it starts), one for each grant up to its own. With at
+most one requester stalled, at least ``MO - IdCap`` IDs (32, 4) are free or held by requesters
+that drain, and each is released within one round trip of its burst (the memory's read
+latency, about 10 cycles in the unit, and the time its requester takes to drain the burst's
+beats), so those releases come within a bounded time. Two or more requesters that stop
+draining may hold every ID between them (``IdCap`` each); the others then wait until one of
+them drains again. The rule depends only on ``MO`` and ``N`` (``NumReq``), so it follows a
+change of the requester count.
 
-  A waiting requester below ``IdMin`` may take any free ID; one at or above ``IdMin`` may take
-  one only while the free IDs outnumber the IDs owed (``free > owed``). A requester that starts
-  to wait below ``IdMin`` moves its share from the reserve into the waiting sum, so from that
-  cycle the requesters at or above ``IdMin`` take no ID until ``free > owed`` again, and the
-  IDs released go to the requesters below ``IdMin`` first.
-
-So one requester alone (every other requester idle) holds ``min(IdCap, MO - min(MO - IdCap,
-(N - 1) * IdMin))`` IDs, which is ``IdCap``: 32 of 64 in the server configuration, and 4 of 8
-in the bring-up configuration (where the idle requesters' minimums, 6, used to be reserved in
-full and left 2). Requesters that stop draining (``rsp_ready`` low) while the others are idle
-hold together at most ``MO - min(MO - IdCap, (N - k) * IdMin)`` IDs, plus the IDs a stalled
-requester below ``IdMin`` takes of the reserve, each at most ``IdCap``: in the server
-configuration two stalled requesters hold at most ``64 - 20 = 44`` IDs and every other
-requester finds its ``IdMin`` (2) when it starts; in the bring-up configuration the reserve is
-4, so two stalled requesters may hold 5 of the 8 IDs and the five others share the remaining 3
-(each gets its 1 in turn as IDs are released). The rule depends only on ``MO`` and ``N``
-(``NumReq``), so it follows a change of the requester count. Asserted by ``amp_rdma_rob_chk``:
-no requester above ``IdCap``; a take at or above ``IdMin`` only with ``free > owed``; a waiting
-requester below ``IdMin`` has ``alloc_ok`` whenever an ID is free; held and free IDs add up to
-``MO``.
+The decision is made from registers: per requester a flag of fewer than ``IdMin`` IDs held and
+a flag of fewer than ``IdCap``, and a flag of an ID free, are registered from the counts' next
+values (selected by the grant and the release of the cycle); ``alloc_ok`` is these flags ANDed
+with the splitters' offers and an OR over the requesters (is any short): an AND-OR ahead of
+the AR arbiter, with no adder or comparator. Asserted by ``amp_rdma_rob_chk``: no requester above ``IdCap``; the flags
+equal the counts' comparisons; no take at or above ``IdMin`` while a requester is short; a
+short requester has ``alloc_ok`` whenever an ID is free; held and free IDs add up to ``MO``.
 
 The ID cap is the share of the reorder buffer; there are no per-requester beat credits.
 Observable: ``arid`` values in flight per requester (each requester's bursts can be told by
-address) never exceed ``IdCap``; with two requesters back-pressured (``rsp_ready`` low) the
-others still complete their ranges, and a requester alone reaches ``IdCap`` IDs.
+address) never exceed ``IdCap``; with one requester back-pressured (``rsp_ready`` low) the
+others still complete their ranges; a requester alone reaches ``IdCap`` IDs, and requesters
+that together have ``MO`` bursts to issue reach ``MO`` reads in flight.
 
 Throughput check, server, one active requester, memory returning a beat every cycle after 200
 cycles: a burst holds its ID for about 200 + 10 cycles (AR slice, R register, reorder buffer
@@ -159,8 +164,9 @@ write and read, the realigner taking its last beat), so one beat a cycle needs a
 27 full bursts in flight; the requester may hold 32 IDs, so the cap is enough. The bring-up
 configuration, with 8 IDs, is not sized for throughput: there the two cycles an ID is now held
 after its last read (until the realigner takes the beat) cost about 1%. ``test_rdma_rate`` on
-this RTL: server 31.26 B/cycle for one requester alone and 28.82 for four requesters together
-(31.26 and 28.77 with the landing FIFOs); bring-up 2.38 and 2.91 (2.40 and 2.94).
+this RTL: server 31.26 B/cycle for one requester alone and 28.28 for four requesters together
+(all 64 IDs in flight among them); bring-up 2.38 (one requester at its cap of 4 IDs) and 4.12
+(four requesters sharing the 8 IDs).
 
 Reorder buffer (``amp_rdma_rob``)
 ---------------------------------
@@ -329,9 +335,12 @@ The bound checker (``dv/assertions``) is to cover: ``amp_rd_if`` and AXI handsha
 one-hot grants; no AR with an ID already busy; no R beat for an ID that is not busy. Bound
 now:
 ``amp_rdma_rob_chk`` (``dv/assertions/amp_rdma_bind.sv``): IDs held per requester within
-``IdCap``, a take at or above ``IdMin`` only while the free IDs outnumber the IDs owed, a
-waiting requester below ``IdMin`` allowed an ID whenever one is free, allocation only when
-allowed, held and free IDs adding up to ``MO``.
+``IdCap``, the rule's registered flags equal to the comparisons of the counts (an ID free,
+fewer than ``IdMin``, fewer than ``IdCap``), no take at or above ``IdMin`` while a requester
+is short, a short requester allowed an ID whenever one is free, allocation only when allowed,
+held and free IDs adding up to ``MO`` (covers: a requester at ``IdCap``, every ID in use while
+a requester with no burst waiting holds none, a requester above its minimum refused with IDs
+free while one is short).
 
 ``amp_rdma_ring_chk`` (bound to each ``amp_rdma_align``): the slots in use never exceed the
 ring, the replay pointer lies between the head and the tail, a read grant only meets an offer,
@@ -356,16 +365,15 @@ register and the burst is finished, then released one a cycle, lowest first), an
 
 * every grant takes an ID that is not in use, so at most ``MO`` IDs are in use, each once;
 * no requester holds more than ``IdCap`` IDs;
-* a requester that is waiting and holds fewer than ``IdMin`` IDs is granted within ``N - 1``
-  grants to other requesters, that is within ``N`` cycles in which the AR slice takes a
-  burst. The bound is worded on waiting requesters, so it holds whether or not idle
-  requesters keep their ``IdMin`` reserved. It counts grants, not cycles: with no ID free no
-  requester is granted, and in the bring-up configuration a waiting requester below ``IdMin``
-  can find no ID free while others hold theirs (the reserve of the idle requesters is 4, less
-  than their 6 minimums), so there it waits until an ID is released.
+* no requester at or above ``IdMin`` is granted while a requester is short (waiting, fewer
+  than ``IdMin`` IDs held): from the cycle a requester is short, the IDs go to the short
+  requesters first;
+* a short requester is granted within ``N - 1`` grants to other requesters, that is within
+  ``N`` cycles in which the AR slice takes a burst. It counts grants, not cycles: with no ID
+  free no requester is granted, so a short requester that finds every ID held waits for
+  releases, at most ``N`` of them (the bound in time stated above).
 
-Covers: the most IDs one requester can hold (``IdCap`` in both configurations, since the
-requesters with no burst waiting reserve at most ``MO - IdCap``), every ID in use, the wait of
+Covers: the most IDs one requester can hold (``IdCap``), every ID in use, the wait of
 ``N - 1`` grants reached, a requester at its minimum refused by the rule while IDs are free,
 an ID reused after its release.
 
@@ -379,37 +387,38 @@ pops, the offers and the slice's ready free, and instances ``amp_rdma_id_chk`` a
 ``amp_arb_rr_chk`` on them. Lemmas tie the allocator's registers (busy, RLAST-seen and finished
 flags, owners, held and free counts) and the arbiter's mask to the checkers' references, with
 proof-only counts per group of 8 IDs, so that k-induction closes; they are proved with the
-properties. Further lemmas state the ID rule: the allocator's IDs owed equal the formula above; a
-take at or above ``IdMin`` leaves ``free > owed``; every grant has ``alloc_ok_o``; a waiting
-requester below ``IdMin`` has ``alloc_ok_o`` whenever an ID is free; held and free IDs add up to
-``MO``; and the free IDs fall short of all requesters' missing minimums (``sum over r of max(0,
-IdMin - held[r])``) by at most ``max(0, (N - 1) * IdMin - (MO - IdCap))``, 0 in the server
-configuration and 2 in the bring-up one. The last replaces "the free IDs cover the IDs owed",
-which no longer holds: a requester that starts to wait moves its missing minimum from the capped
-reserve into the waiting sum, so ``owed`` can rise above ``free``. It holds at reset and by each
-step (a take below ``IdMin`` lowers both sides by one, a release raises the free IDs by one and
-the missing ones by at most one, a take at or above ``IdMin`` needs ``free > owed``, and ``owed``
-is at least ``min(MO - IdCap, missing)``). ``make formal`` runs the bring-up configuration (7
+properties. Further lemmas state the ID rule: the registered flags equal the comparisons of the
+counts (an ID free, fewer than ``IdMin``, fewer than ``IdCap``); no take at or above ``IdMin``
+while a requester is short; every grant has ``alloc_ok_o``; a short requester has
+``alloc_ok_o`` whenever an ID is free; held and free IDs add up to ``MO``. The properties
+proved are thus: never more than ``MO`` IDs in use and an ID never allocated twice
+(``AllocFree_A``, ``IdsAddUp_L``), the cap (``IdCap_A``), and the waiting requester's
+guarantee as two one-expression properties, no grant at or above ``IdMin`` while a requester
+is short (``ShortFirst_A``) and a short requester granted within ``N - 1`` grants to others
+(``MinGranted_A``, with a lemma that its count of grants to others plus the arbiter pointer's
+distance to it stays within ``N - 1``). ``make formal`` runs the bring-up configuration (7
 requesters, 8 IDs): the proof (``prove_cfg1``) and the cover task (``cover_cfg1``), which reaches
-every cover of both checkers and three of the harness: the free IDs exactly 2 short of the
-missing minimums (one requester at ``IdCap``), a waiting requester below ``IdMin`` with no ID
-free, and a take at or above ``IdMin`` with IDs owed. The ``.sby`` script ends with Yosys's
-``check -assert``, so an input of the allocator left unconnected in the harness fails the task.
-In the last run of ``make formal`` restricted to this file (``make formal
-FORMAL_SBY=$PWD/dv/formal/amp_rdma_ids.sby``; load average about 23 on 8 cores) ``prove_cfg1``
-took 240 s and ``cover_cfg1`` 44 s, against the time-out of 300 s each; an earlier run at the
-same load timed out in the induction step (302 s), so on a loaded machine the proof is near its
-time-out. Three faults planted in copies of the sources were each seen to fail ``prove_cfg1``:
-``free_cnt_q >= owed`` for ``free_cnt_q > owed`` in the rule (``AboveMinOwed_L``), a reserve of
-``MO - IdCap - 1`` (``OwedRule_L``), and ``wait_i`` left unconnected (``check -assert``). The
-server configuration (12 requesters, 64 IDs; ``-G Config=0``) elaborates in the same harness, but
-its induction step was not decided within 4 to 8 minutes by bitwuzla, yices or boolector, nor by
-``abc pdr`` (the per-requester counts over 64 IDs), so it is not a task of ``make formal``; there
-the properties are checked in simulation only, by ``amp_rdma_id_chk`` bound in every test of the
-read DMA and the top level. A planted-fault harness
+every cover of both checkers and three of the harness: every ID in use while a requester with
+no burst waiting holds none, a short requester with no ID free, and a grant to a short
+requester while a requester at or above ``IdMin`` waits with IDs free. The ``.sby`` script ends
+with Yosys's ``check -assert``, so an input of the allocator left unconnected in the harness
+fails the task. In the last run of ``make formal`` restricted to this file (``make formal
+FORMAL_SBY=$PWD/dv/formal/amp_rdma_ids.sby``; load average about 17 on 8 cores)
+``prove_cfg1`` took 264 s and ``cover_cfg1`` 187 s, against the time-out of 300 s each (137 s
+and 142 s in a run beside fewer jobs), so on a loaded machine the proof is near its time-out.
+Two faults planted in copies of the sources were each seen to fail ``prove_cfg1`` in its
+induction step and, in a bounded run of 8 steps, with a trace: ``alloc_ok`` without the
+short-requester term (``ShortFirst_L``, step 3) and the below-cap flag left set when a count
+reaches ``IdCap`` (``Flags_L``, step 5). The server configuration (12 requesters, 64 IDs;
+``-G Config=0``) elaborates in the same harness, but its induction step was not decided within
+15 minutes by bitwuzla (nor, with the rule before, within 4 to 8 minutes by bitwuzla, yices,
+boolector or ``abc pdr``: the per-requester counts over 64 IDs), so it is not a task of ``make
+formal``; there the properties are checked in simulation only, by ``amp_rdma_id_chk`` bound in
+every test of the read DMA and the top level. A planted-fault harness
 (``dv/tests/unit/chk/tb_rdma_id_chk_fault.sv``, run by ``test_chk_faults.py``) shows each of the
-three assertions fire in Verilator: an ID granted while in use, a fifth ID held by one requester
-in the bring-up sizes, a waiting requester with no ID passed over by 7 grants to others.
+four assertions fire in Verilator: an ID granted while in use, a fifth ID held by one requester
+in the bring-up sizes, a grant to a requester at its minimum while another waits with none, a
+waiting requester with no ID passed over by 7 grants to others.
 
 Timing
 ------
@@ -434,23 +443,27 @@ Pre-placement timing at the slow corner, 500 MHz, with 400 ps of delay on every 
   macros, worst slack -521.7 ps on a combinational path from ``abort_i`` to ``req_ready_o``
   through the AR arbiter and the splitter, register to register -20.0 ps (from
   ``u_rob.held_q`` through the ID rule and the AR arbiter to a splitter's address).
-* This RTL (abort registered where it enters, ``req_ready`` and ``rsp_valid`` from registers,
-  the splitter's next state selected by the grant, the replay rings in place of the landing
-  FIFOs, the issue-order lists in place of the burst order FIFOs, a request FIFO of one
-  range): ``make synth SYNTH_TOP=amp_rdma_flat CONFIG=0 NPROC=2``: 113,732 cells, 15,214
-  flops, 16 ``fakeregfile_128x64``, area 18,994.9 um2; worst setup slack +8.4 ps, total
-  negative slack 0. The five worst paths all start at a requester's held-ID count
-  (``u_rob.held_q``) and run through the ID rule (the IDs owed, ``free > owed``), the AR
-  arbiter and the one-hot selection of the granted burst into the issue-order list's record
-  of the new ID (``u_list.rec_q[29][5]`` +8.4 ps, ``rec_q[32][5]``, ``rec_q[34][5]`` and
-  ``rec_q[36][5]`` +8.5 ps, ``rec_q[37][5]`` +9.3 ps); the path from ``abort_i`` to
-  ``req_ready_o`` is gone (both ends are registered now), and no port path is among the
-  worst. The same RTL before the request FIFO was cut to one entry gave
-  118,561 cells, 16,222 flops, +23.3 ps (the same path, ending in a splitter's address).
+* The RTL before the present ID rule (abort registered where it enters, ``req_ready`` and
+  ``rsp_valid`` from registers, the splitter's next state selected by the grant, the replay
+  rings in place of the landing FIFOs, the issue-order lists in place of the burst order FIFOs,
+  a request FIFO of one range, and the rule of the IDs owed): ``make synth
+  SYNTH_TOP=amp_rdma_flat CONFIG=0 NPROC=2``: 113,732 cells, 15,214 flops, 16
+  ``fakeregfile_128x64``, area 18,994.9 um2; worst setup slack +8.4 ps, total negative slack
+  0. The five worst paths all started at a requester's held-ID count (``u_rob.held_q``) and ran
+  through the sum of the IDs owed and ``free > owed``, the AR arbiter and the one-hot selection
+  of the granted burst into the issue-order list's record of the new ID.
+* This RTL (the ID rule from registered flags, short requesters first):
+  ``nice -n 10 make synth SYNTH_TOP=amp_rdma_flat CONFIG=0 BUILD=$PWD/build``: 112,414 cells,
+  15,239 flops (the 25 flags), 16 ``fakeregfile_128x64``, area 18,937.8 um2; worst setup slack
+  +719.3 ps, total negative slack 0. The AR path through the ID rule is no longer among the
+  five worst: they run from an issue-order list head (``u_list.head_q[1]``) to the same head
+  register (+719.3 to +720.1 ps) and from the busy vector through the release pick to a
+  held-ID count (``u_rob.held_q``, +721.0 ps); no port path is among them.
 * The write DMA (``amp_wdma_flat``) was not synthesized for this release.
 
-Bring-up configuration, this RTL: ``make synth SYNTH_TOP=amp_rdma_flat CONFIG=1 NPROC=2``:
-32,716 cells, 5,868 flops, 2 ``fakeregfile_64x64``, area 5,135.2 um2; worst setup slack
-+696.7 ps, total negative slack 0 (the five worst paths from a requester's held-ID count
-through the ID rule and the AR arbiter into a length register, ``gen_req[5].u_split.l_addr_q``).
+Bring-up configuration, on the RTL before the present ID rule (not run since): ``make synth
+SYNTH_TOP=amp_rdma_flat CONFIG=1 NPROC=2``: 32,716 cells, 5,868 flops, 2 ``fakeregfile_64x64``,
+area 5,135.2 um2; worst setup slack +696.7 ps, total negative slack 0 (the five worst paths from
+a requester's held-ID count through the ID rule and the AR arbiter into a length register,
+``gen_req[5].u_split.l_addr_q``).
 Under the 40,000 cells of a unit to be laid out on this machine; ``make pnr`` was not run.
