@@ -23,6 +23,7 @@ class AmpAxiWrite(uvm_sequence_item):
         self.aw_cycle = 0
         self.w_cycle = 0
         self.b_cycle = 0
+        self.b_hold = 0  # extra B delay the host memory was told to add (hold_write_response)
         self.kind = "data"
 
     def byte_span(self):

@@ -32,7 +32,8 @@ class AmpHostMem(AxiRam):
 
     ``set_read_reorder`` returns due bursts of different IDs in random order, also at a fixed
     latency; ``set_read_interleave`` interleaves the R beats of bursts of different IDs;
-    ``set_max_reads`` holds ARREADY low while that many bursts are in flight. With
+    ``set_max_reads`` holds ARREADY low while that many bursts are in flight;
+    ``hold_write_response`` delays the B of the burst that writes a chosen byte. With
     ``read_only`` only the AR and R channels are connected (a bench without write channels).
     """
 
@@ -56,6 +57,7 @@ class AmpHostMem(AxiRam):
         self.read_reorder = False
         self.read_interleave = 0
         self.max_reads = None
+        self.b_holds = []  # [byte address, extra cycles] not yet met by a write burst
         self._ar_random = None
         self._clock = clock
         self._pauses_by_channel = {}  # channel -> generator of its pause, one value a cycle
@@ -85,6 +87,23 @@ class AmpHostMem(AxiRam):
     def next_write_latency(self) -> int:
         lo, hi = self.write_latency
         return lo if lo == hi else self.rng.randint(lo, hi)
+
+    def hold_write_response(self, addr: int, cycles: int):
+        """The B of the first write burst from now on that writes byte ``addr`` (a strobed
+        byte) comes ``cycles`` later than the write latency gives; later B of the same ID stay
+        behind it, as AXI orders them."""
+        self.b_holds.append([addr, cycles])
+
+    def write_hold(self, txn) -> int:
+        """Extra B delay of burst ``txn`` (AmpAxiWrite) from ``hold_write_response``, each
+        hold taken once; the burst keeps it as ``b_hold``."""
+        for hold in self.b_holds:
+            addr, cycles = hold
+            if any(a <= addr < a + len(d) for a, d in txn.ops):
+                self.b_holds.remove(hold)
+                txn.b_hold = cycles
+                return cycles
+        return 0
 
     # Ordering and reads in flight -----------------------------------------------------------
     def set_read_reorder(self, on: bool = True):
