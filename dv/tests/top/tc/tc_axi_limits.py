@@ -24,11 +24,18 @@ class TcAxiLimits(AmpBaseTest):
     * Writes: reads after 20 cycles, write responses ``wr_latency`` cycles (default 3000)
       after the last W beat; stored-block decompress jobs and a compress job of stored blocks
       write far more bursts within one write latency than the limit allows.
+    * Subset: only some requesters busy (below), reads and write responses after
+      ``rd_latency`` cycles (default 1000) with no back-pressure: each busy requester reads
+      its source as fast as it returns, so together they have more bursts to issue than the
+      read limit, and write more bursts within one write latency than the write limit. The
+      port must reach both limits with these requesters alone (the requirement's figures
+      are the port's, not those of every requester busy at once).
 
     Expected: the reads and writes outstanding never exceed the limits (checked every cycle)
-    and reach them (the most seen equals the limit); every job completes and is checked
-    against the model by the scoreboards. The maximum is written as a figure (no target), with
-    the read bursts in flight by buffer region when the most reads were seen."""
+    and reach them (the most seen equals the limit; both limits in the subset phase); every
+    job completes and is checked against the model by the scoreboards. The maximum is written
+    as a figure (no target), with the read bursts in flight by buffer region when the most
+    reads were seen."""
 
     max_cycles = 3_000_000
 
@@ -41,20 +48,30 @@ class TcAxiLimits(AmpBaseTest):
         queues = self.queues(5)
         await self.setup(queues, ring_log2=4)
         self.text = gen_inf_cases.case("text100000.txt")
+        reads = (self.limits.rd_max, cfg.max_rd_outstanding, "reads")
+        writes = (self.limits.wr_max, cfg.max_wr_outstanding, "writes")
         if phase == "reads":
             await self.reads(queues)
-            got, limit = self.limits.rd_max, cfg.max_rd_outstanding
+            checks = [reads]
+        elif phase == "subset":
+            await self.subset(queues)
+            checks = [reads, writes]
         else:
             await self.writes(queues)
-            got, limit = self.limits.wr_max, cfg.max_wr_outstanding
+            checks = [writes]
         self.logger.info(f"{phase}: {self.limits}; at the most reads: "
                          f"{self.limits.rd_max_what}")
-        self.figures.write(f"axi_{phase}_outstanding_max_{cfg.name}", got, phase,
-                           note=f"limit {limit}")
-        if got != limit:
-            raise AssertionError(f"{phase} outstanding reached {got}, not the limit of {limit}"
-                                 f" ({self.limits}; at the most reads: "
-                                 f"{self.limits.rd_max_what})")
+        short = []
+        for _, limit, kind in checks:
+            got = self.limits.rd_max if kind == "reads" else self.limits.wr_max
+            name = phase if phase == kind else f"{phase}_{kind}"
+            self.figures.write(f"axi_{name}_outstanding_max_{cfg.name}", got, kind,
+                               note=f"limit {limit}")
+            if got != limit:
+                short.append(f"{kind} outstanding reached {got}, not the limit of {limit}")
+        if short:
+            raise AssertionError(f"{phase}: {'; '.join(short)} ({self.limits}; at the most "
+                                 f"reads: {self.limits.rd_max_what})")
 
     def in_flight_by_region(self) -> dict:
         """Read bursts in flight at the host memory, counted by buffer region."""
@@ -112,5 +129,36 @@ class TcAxiLimits(AmpBaseTest):
                 for i in range(cfg.num_inf_lanes)]
         jobs.append(AmpJob("wr_cmp", op="compress", queue=queues[0], src=mix[100000:116000],
                            fmt="zlib", huff="stored"))
+        await self.post(jobs, together=True)
+        await env.wait_jobs(jobs, max_cycles=2_000_000)
+
+    async def subset(self, queues):
+        """Only the inflate lanes and ``cmp_lanes`` compression lanes (default 2, at most the
+        configuration's) busy: compress jobs of one segment with ``huff = stored`` (the feeder
+        reads the whole source as one range and passes it on as literals, so it takes read
+        data as fast as it returns) and decompress jobs of stored-block streams (the inflate
+        lane copies them through at its read rate). Every other requester is idle after the
+        descriptor fetches: no segment mover, no encoder re-read (no ``huff = auto``), no nops.
+        The busy requesters' bursts exceed the read limit (each compression lane's source is
+        several times its share of the reorder buffer); the read DMA's page caps each requester
+        at half the IDs, so at least two requesters are needed."""
+        env = self.env
+        cfg = env.cfg
+        host = env.host
+        latency = int(self.params.get("rd_latency", 1000))
+        host.set_read_latency(latency)
+        host.set_write_latency(int(self.params.get("wr_latency", latency)))
+        lanes = min(int(self.params.get("cmp_lanes", 2)), cfg.num_cmp_lanes)
+        size = int(self.params.get("cmp_bytes", 24576 if cfg.num_cmp_lanes == 4 else 4096))
+        inf_bytes = int(self.params.get("inf_bytes", 16384 if cfg.num_inf_lanes > 1 else 4096))
+        noise = random.Random(self.params.seed).randbytes(size * lanes)
+        jobs = [AmpJob(f"sub_cmp_{i}", op="compress", queue=queues[i % 2],
+                       src=noise[size * i:size * (i + 1)], fmt="raw", huff="stored")
+                for i in range(lanes)]
+        for i in range(cfg.num_inf_lanes):
+            data = self.text[20000 * i:20000 * i + inf_bytes]
+            jobs.append(AmpJob(f"sub_inf_{i}", op="decompress", queue=queues[2 + i % 2],
+                               fmt="raw",
+                               src=gen_inf_cases.zlib_stream(data, 0, "default", "raw")))
         await self.post(jobs, together=True)
         await env.wait_jobs(jobs, max_cycles=2_000_000)
