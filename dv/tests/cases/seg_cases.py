@@ -5,6 +5,8 @@
   that reaches back across the segment boundary into segment 1's priming bytes;
 * ``skewed(size)``: zeros in the first half, random bytes in the second, so that the second
   segment's output is far larger than the first's (for staging-slot overflow);
+* ``mix_then_random(head, tail)``: mix bytes, then random ones (a later segment larger than
+  its share of the capacity, on one lane);
 * ``expect_boundary_match(data, ...)``: checks with the reference model that the first token of
   segment 1 is that match, so the case really holds what it is built for.
 
@@ -57,3 +59,10 @@ def expect_boundary_match(data: bytes, config, lanes: int, prime: int, level: in
 def skewed(size: int) -> bytes:
     half = size // 2
     return bytes(half) + gen_cases._Xorshift(size + 29).raw(size - half)
+
+
+def mix_then_random(head: int, tail: int) -> bytes:
+    """The first ``head`` bytes of mix512k.bin (gen_cases.py), then ``tail`` random bytes: a
+    compressible segment followed by a short incompressible one (on one lane, with ``head``
+    = 524288, two segments one after the other whose second outgrows its share of ``cap``)."""
+    return gen_cases.case_bytes("mix512k.bin")[:head] + gen_cases._Xorshift(tail + 31).raw(tail)

@@ -1,0 +1,31 @@
+"""A segment's write limit follows from the descriptor and the source alone
+(tc_seg_limit_timing.TcSegLimitTiming): one job whose segment 1 needs more than its staging
+slot but not more than the room left after segment 0, run with its segments side by side and
+again with segment 1 behind a busy lane, gives the model's record both times
+(doc/compressed_output.rst: the bytes a job writes never depend on lane assignment or the
+cycle a job starts; doc/units/segment_scheduler.rst, "Output placement")."""
+
+import pytest
+
+import amp_sim
+
+# (case, configuration): a two-lane job in both configurations; the one-lane job of two
+# segments one after the other (its first segment is the 512 KiB that sequential segments
+# hold, whatever the configuration) in the server configuration.
+# Segment 1 that finds a lane only after segment 0 has ended is written in place with the room
+# left after segment 0 as its limit, so the job completes where the model, and the same job
+# with its segments side by side, end with ErrOutOverflow.
+LIMIT_BY_TIMING = pytest.mark.xfail(strict=True, raises=AssertionError,
+                                    reason="segment 1 behind a busy lane gets the in-place "
+                                           "limit: the job completes, the model answers "
+                                           "OUT_OVERFLOW")
+CASES = [pytest.param("two_lane", 0, id="two_lane-cfg0", marks=LIMIT_BY_TIMING),
+         pytest.param("two_lane", 1, id="two_lane-cfg1", marks=LIMIT_BY_TIMING),
+         pytest.param("one_lane", 0, id="one_lane-cfg0")]
+
+
+@pytest.mark.parametrize("case,config", CASES)
+def test_top_seg_limit_timing(top_build, case, config):
+    amp_sim.run(top_build(config), "tc_seg_limit_timing", "TcSegLimitTiming",
+                {"config": config, "case": case}, seed=531 + config,
+                name=f"seg_limit_timing_{case}_cfg{config}")
