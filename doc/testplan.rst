@@ -838,6 +838,10 @@ every top-level test                     host-memory guard (dv/tb/amp_mem_guard.
 ``test_top_axi_limits[*]``               outstanding limits reached and never passed at the AXI port: xfail
                                          32 writes (server) and 4 (bring-up) pass; reads reach 54 of
                                          64 and 7 of 8
+``test_top_axi_limits_subset[*]``        only the inflate lanes and two compression lanes (bring-up:  xfail
+                                         the inflate lane and one) busy on stored-block jobs,
+                                         1,000-cycle reads and write responses: reads reach 64 (8),
+                                         writes 32 (4), never more; outputs against the model
 ``test_top_inflate_bytes[*]``            stateful decompress fed one source byte a job (stored,       pass
                                          fixed, dynamic streams), two copies in turn; bring-up stored
                                          in make test, the rest under make test-long
@@ -864,6 +868,15 @@ every top-level test                     host-memory guard (dv/tb/amp_mem_guard.
                                          it on four queues: each lane's next source read within 800
                                          cycles of its last (bound derived from the specification's
                                          schedule)
+``test_top_seg_whole_free[*]``           two two-lane jobs holding both job-table entries, their last xfail
+                                         write responses held back; a 4 KiB job behind them starts
+                                         within 100 cycles of the first lane no segment wants (bound
+                                         derived in the test) and completes before them
+``test_top_seg_limit_timing[*]``         a job whose segment 1 outgrows its staging slot but fits the xfail
+                                         room after segment 0, run side by side and behind a busy
+                                         lane: the model's record both times (two lanes:
+                                         ``OUT_OVERFLOW``; one lane, two segments one after the other:
+                                         complete, output against the model)
 ``test_top_err_matrix[*-move-*]``        a two-segment job whose second segment outgrows its output   pass
                                          hold, so it is staged and moved; SLVERR and DECERR on the
                                          move's reads: produced ends before the failed segment
