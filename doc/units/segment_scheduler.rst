@@ -34,9 +34,10 @@ For a job of ``N`` source bytes, ``L`` lanes (descriptor ``lanes``; 0 is ``NL``)
 
 A job with ``n = 1`` (at most 65536 bytes, or one lane and at most 524288 bytes) goes whole to
 one free lane, as one segment command with ``first = last = 1`` and ``prime_len = 0``. A job
-with ``n >= 2`` goes to a free entry of the job table (below). A job is completed at once, without reading its source,
-with ``ErrUnsupported`` (0x0A) only when ``flags.gather`` is set (the feeder does not read
-gather lists yet).
+with ``n >= 2`` goes to a free entry of the job table (below). A job whose opcode is not
+compress (the queue manager sends none) is completed at once, without reading its source, with
+``ErrUnsupported`` (0x0A). A gather job runs as a contiguous one: its reads pass the lanes'
+gather translators (``doc/units/gather.rst``).
 
 The split is computed by ``rtl/feed/amp_seg_split.sv`` without a divider operator:
 ``ceil(N / 65536)`` and ``ceil(N / 524288)`` are shifts, ``N > n * 524288`` a compare with a
@@ -62,9 +63,9 @@ below) with its own split, segment slots and checksum combine; the two share the
 mover. A multi-segment job is taken whenever an entry is free, so a second multi-segment job
 starts its split, its segment starts and staging bases and, as lanes free, its segments while
 the first one's last segments, releases, moves and result run; the jobs behind it in the
-queue manager's dispatch order are taken as before. A third multi-segment job waits at the
-intake until an entry's result is taken, and the jobs behind it in dispatch order wait with
-it.
+queue manager's dispatch order are taken as before. A third multi-segment job is not picked
+by the queue manager until an entry's result is taken (``JobMulti`` readiness low); the jobs
+of one segment behind it in dispatch order are picked meanwhile.
 
 Entry states (``amp_seg_job``, ``state_q``):
 
@@ -90,7 +91,12 @@ older job's segment offer, release and move command go first:
   the segment does not take in the same cycle. A whole job therefore waits only while the
   one free lane goes to a segment, or is kept for a segment that waits only the few cycles
   of its predecessors' placement (``seg_soon``, "Sequential segments" below). Whole jobs are
-  never held behind the job table otherwise.
+  never held behind the job table otherwise. The intake decodes the descriptor only while
+  the queue manager presents one (``req_ready`` is high only with ``req_valid``). The queue
+  manager picks its next job on ``req_class_ready`` (``doc/units/queue_manager.rst``,
+  "Dispatch"): ``JobWhole`` is high while a free lane is not taken by a segment
+  (``whole_any``), ``JobMulti`` while a job-table entry is free, whatever job is presented,
+  so the class of the job before never holds the next one back.
 * Releases. One release a cycle (the lanes' holds share ``rel_addr`` and ``rel_cap``): the
   older entry's when it offers one, else the younger one's, to the lane whose entry and slot
   match.
@@ -182,8 +188,15 @@ does not fit in the hold goes through a staging area in the destination and a mo
   the previous segment is offered.
 * Final ends: ``F_0 = dst``; ``F_{i+1} = F_i + size_i``, known as soon as segments ``0 .. i``
   have ended (their sizes are known), whether or not their moves are done.
+* Write limit: it follows from the descriptor and the source alone, as in the reference
+  model, never from whether a segment is in place (which depends on the lanes' timing).
+  Segment 0, and every segment of a job with ``L = 1``, may write up to ``B_{i+1}``
+  (capacity ``B_{i+1} - F_i``): such a segment is always in place (segment 0 has no
+  predecessor; a one-lane job dispatches a segment only when its predecessor has ended, and
+  then waits until it is final, below). Every other segment has the size of its staging slot,
+  ``B_{i+1} - B_i``, as capacity, wherever it is written.
 * In place: a segment whose predecessors are all final when it is dispatched (segment 0
-  always) writes at ``F_i`` with capacity ``B_{i+1} - F_i``; it is final when it ends.
+  always) writes at ``F_i`` with the capacity above; it is final when it ends.
 * Held: any other segment's command carries ``B_i`` and ``B_{i+1} - B_i``, and the lane's
   output hold (``rtl/feed/amp_seg_hold.sv``, below) keeps the command and the encoder's stream
   on chip. When every segment before it is final (``fin_idx = i``: their sizes are known and
@@ -224,7 +237,8 @@ does not fit in the hold goes through a staging area in the destination and a mo
   and read only slots of ended segments, so they never meet a lane's writes. A released
   segment writes ``[F_i, B_{i+1})`` only after every earlier move is done, and a later move
   starts only after the released segment has ended: releases and moves never overlap.
-* Bounds: every write of a segment lies in ``[F_i or B_i, B_{i+1})`` (a released one in
+* Bounds: every write of a segment lies in ``[F_i or B_i, B_{i+1})`` (a released one, and
+  one in place after segment 0 of a job on two or more lanes, in
   ``[F_i, F_i + B_{i+1} - B_i)``) and every move in
   ``[F_i, B_{i+1})``, so nothing is written outside ``[dst, dst + cap)``. A segment that
   exceeds its limit ends with ErrOutOverflow (the write DMA's capacity clip) and the job with
@@ -233,8 +247,9 @@ does not fit in the hold goes through a staging area in the destination and a mo
   rounding). Incompressible input therefore needs ``cap`` above its stored size by a margin for
   every segment (its block headers, the 5-byte empty stored block and 32 bytes of rounding),
   not only for the stream as a whole; this is listed in ``doc/known_issues.rst``. The limits
-  are those of the staging scheme whether a segment is held or spilled, so the output bytes,
-  the error and the bytes written do not depend on whether a segment fitted its hold.
+  are those of the staging scheme whether a segment is in place, held or spilled, so the
+  output bytes, the error and the bytes written do not depend on the cycle a segment found a
+  lane or on whether it fitted its hold.
 
 Output hold
 -----------
