@@ -376,21 +376,6 @@ Test                                                Reason
                                                     reads, at most 48 of 64 reads (server) and 5
                                                     of 8 (bring-up) in flight: the same reserve.
                                                     Writes reach 32 and 4.
-``test_top_seg_whole_free[*]``                      xfail: a 4 KiB whole job behind two two-lane
-                                                    jobs that hold both job-table entries waits
-                                                    for an entry while a lane is free: its first
-                                                    source read 9,033 (server) and 17,110
-                                                    (bring-up) cycles after the first free lane
-                                                    (bound 100, derived in the test from the
-                                                    specification's schedule). Every output
-                                                    equals the model's.
-``test_top_seg_limit_timing[two_lane-*]``           xfail: a two-lane job whose segment 1 needs
-                                                    more than its staging slot but fits the room
-                                                    after segment 0 ends ``OUT_OVERFLOW`` (as the
-                                                    model) with its segments side by side, and
-                                                    completes when segment 1 waits for a busy
-                                                    lane: that segment is given the in-place
-                                                    limit.
 ``test_top_inflate_bytes_long[cfg0-*]``             xfail (a premise of the test, not a wrong
                                                     answer): the two copies of a stream were to
                                                     alternate between the two inflate lanes,

@@ -868,11 +868,11 @@ every top-level test                     host-memory guard (dv/tb/amp_mem_guard.
                                          it on four queues: each lane's next source read within 800
                                          cycles of its last (bound derived from the specification's
                                          schedule)
-``test_top_seg_whole_free[*]``           two two-lane jobs holding both job-table entries, their last xfail
+``test_top_seg_whole_free[*]``           two two-lane jobs holding both job-table entries, their last pass
                                          write responses held back; a 4 KiB job behind them starts
                                          within 100 cycles of the first lane no segment wants (bound
                                          derived in the test) and completes before them
-``test_top_seg_limit_timing[*]``         a job whose segment 1 outgrows its staging slot but fits the xfail
+``test_top_seg_limit_timing[*]``         a job whose segment 1 outgrows its staging slot but fits the pass
                                          room after segment 0, run side by side and behind a busy
                                          lane: the model's record both times (two lanes:
                                          ``OUT_OVERFLOW``; one lane, two segments one after the other:

@@ -12,15 +12,8 @@ import amp_sim
 # (case, configuration): a two-lane job in both configurations; the one-lane job of two
 # segments one after the other (its first segment is the 512 KiB that sequential segments
 # hold, whatever the configuration) in the server configuration.
-# Segment 1 that finds a lane only after segment 0 has ended is written in place with the room
-# left after segment 0 as its limit, so the job completes where the model, and the same job
-# with its segments side by side, end with ErrOutOverflow.
-LIMIT_BY_TIMING = pytest.mark.xfail(strict=True, raises=AssertionError,
-                                    reason="segment 1 behind a busy lane gets the in-place "
-                                           "limit: the job completes, the model answers "
-                                           "OUT_OVERFLOW")
-CASES = [pytest.param("two_lane", 0, id="two_lane-cfg0", marks=LIMIT_BY_TIMING),
-         pytest.param("two_lane", 1, id="two_lane-cfg1", marks=LIMIT_BY_TIMING),
+CASES = [pytest.param("two_lane", 0, id="two_lane-cfg0"),
+         pytest.param("two_lane", 1, id="two_lane-cfg1"),
          pytest.param("one_lane", 0, id="one_lane-cfg0")]
 
 

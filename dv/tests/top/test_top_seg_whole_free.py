@@ -15,15 +15,8 @@ import amp_sim
 # so a lane is free for the whole job only when the second job's first segment ends, about
 # 9,000 cycles (36 KB at 4 B a cycle) after the first job's lanes free; the hold is 20,000
 # cycles there, so that both entries are still taken then.
-# The whole job waits for a job-table entry while a lane is free: its first source read came
-# 9,033 (server) and 17,110 (bring-up) cycles after the first lane that no segment wanted was
-# free, when the first two-lane job's record freed its entry.
-HELD_BEHIND_TABLE = pytest.mark.xfail(strict=True, raises=AssertionError,
-                                      reason="the 4 KiB job waits for a job-table entry while a "
-                                             "lane is free; its record comes after the two-lane "
-                                             "jobs' records")
-CASES = [pytest.param(0, {"hold": 8000}, id="cfg0", marks=HELD_BEHIND_TABLE),
-         pytest.param(1, {"hold": 20000}, id="cfg1", marks=HELD_BEHIND_TABLE)]
+CASES = [pytest.param(0, {"hold": 8000}, id="cfg0"),
+         pytest.param(1, {"hold": 20000}, id="cfg1")]
 
 
 @pytest.mark.parametrize("config,extra", CASES)
