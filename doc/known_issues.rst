@@ -365,17 +365,6 @@ Test                                                Reason
                                                     inflate job's checksum is that of its whole
                                                     output (6,000 bytes), not of the 2,016
                                                     bytes produced.
-``test_top_axi_limits[*-reads]``                    xfail: at most 54 of 64 reads (server) and
-                                                    7 of 8 (bring-up) in flight, with every
-                                                    requester but the segment mover busy on
-                                                    1,500-cycle reads: the read DMA keeps the
-                                                    minimum IDs of idle requesters in reserve.
-``test_top_axi_limits_subset[*]``                   xfail: with only the inflate lanes and two
-                                                    compression lanes busy (bring-up: the inflate
-                                                    lane and one compression lane) on 1,000-cycle
-                                                    reads, at most 48 of 64 reads (server) and 5
-                                                    of 8 (bring-up) in flight: the same reserve.
-                                                    Writes reach 32 and 4.
 ``test_top_inflate_bytes_long[cfg0-*]``             xfail (a premise of the test, not a wrong
                                                     answer): the two copies of a stream were to
                                                     alternate between the two inflate lanes,

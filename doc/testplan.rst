@@ -835,10 +835,10 @@ every top-level test                     host-memory guard (dv/tb/amp_mem_guard.
                                          writes, move, unfetched), both configurations; ten in make
                                          test; the abort during a move is not reached with the output
                                          hold (xfail)
-``test_top_axi_limits[*]``               outstanding limits reached and never passed at the AXI port: xfail
-                                         32 writes (server) and 4 (bring-up) pass; reads reach 54 of
-                                         64 and 7 of 8
-``test_top_axi_limits_subset[*]``        only the inflate lanes and two compression lanes (bring-up:  xfail
+``test_top_axi_limits[*]``               outstanding limits reached and never passed at the AXI port: pass
+                                         every requester busy; 64 reads and 32 writes (server), 8 and
+                                         4 (bring-up)
+``test_top_axi_limits_subset[*]``        only the inflate lanes and two compression lanes (bring-up:  pass
                                          the inflate lane and one) busy on stored-block jobs,
                                          1,000-cycle reads and write responses: reads reach 64 (8),
                                          writes 32 (4), never more; outputs against the model

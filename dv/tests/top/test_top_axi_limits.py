@@ -11,16 +11,7 @@ import pytest
 import amp_sim
 
 SEED_OFFSET = int(os.environ.get("AMP_SEED_OFFSET", "0"))
-
-
-# The read limit is not reached: with every read requester but the segment mover busy at
-# 1,500-cycle reads the port held at most 54 of 64 reads (server) and 7 of 8 (bring-up); the
-# read DMA keeps the minimum IDs of requesters with no burst waiting in reserve
-# (doc/units/read_dma.rst, "IDs, the ID cap and the guaranteed IDs").
-READS_SHORT = pytest.mark.xfail(strict=True, raises=AssertionError,
-                                reason="reads outstanding reached 54 of 64 (server), 7 of 8 "
-                                       "(bring-up), not the limit")
-PHASES = (pytest.param("reads", marks=READS_SHORT), "writes")
+PHASES = ("reads", "writes")
 
 
 @pytest.mark.parametrize("phase", PHASES)
@@ -31,21 +22,13 @@ def test_top_axi_limits(top_build, config, phase):
                 name=f"axi_limits_{phase}_cfg{config}")
 
 
-# Compression lanes busy beside the inflate lanes in the subset run: the fewest that, with the
-# inflate lanes, have more bursts to issue than the read limit (the read DMA caps a requester
-# at half the IDs; an inflate lane reads at most its read cap ahead).
+# Compression lanes busy beside the inflate lanes in the subset run: with the inflate lanes
+# they have more bursts to issue than the read limit (the read DMA caps a requester at half
+# the IDs; an inflate lane reads at most its read cap ahead), and half the compression lanes
+# stay idle.
 SUBSET_CMP_LANES = {0: 2, 1: 1}
 
 
-# With only these requesters busy the port held at most 48 of 64 reads (server) and 5 of 8
-# (bring-up): the read DMA keeps the minimum IDs of the idle requesters in reserve.
-SUBSET_SHORT = pytest.mark.xfail(strict=True, raises=AssertionError,
-                                 reason="with a subset of the requesters busy, reads "
-                                        "outstanding reached 48 of 64 (server), 5 of 8 "
-                                        "(bring-up), not the limit")
-
-
-@SUBSET_SHORT
 @pytest.mark.parametrize("config", (0, 1), ids=("cfg0", "cfg1"))
 def test_top_axi_limits_subset(top_build, config):
     """Only the inflate lanes and two compression lanes (bring-up: the inflate lane and one

@@ -89,8 +89,7 @@ class TcAxiLimits(AmpBaseTest):
         host.set_read_latency(int(self.params.get("rd_latency", 1500)))
         host.set_write_latency(2)
         inf_queue = queues[3] if len(queues) > 4 else queues[1]
-        # Every read requester at once (doc/units/read_dma.rst: the port holds all its IDs
-        # only while every requester has a burst waiting or holds its minimum): a two-segment
+        # Every read requester at once (the subset phase has only some of them): a two-segment
         # job of incompressible bytes under huff = auto (two feeders, two encoder re-reads,
         # then its moves), one-lane jobs of the same kind on the other compression lanes
         # (longer, so that they still read during the moves), a stored-block decompress job

@@ -187,7 +187,7 @@ runs and say which RTL they took (`doc/known_issues.rst`).
 | random data on four lanes, 256 KiB, huff=auto (every block stored) | 10.71 B/cycle | none | `make test` (test_top_seg4_random[256k]) |
 | many small jobs: 40 jobs of 64 KiB and 4 KiB over 16 queues, lanes=1, four at once | 14.26 B/cycle aggregate | design aim 28, missed (a lane takes its next job only once its own encoder is done) | `make test` (test_top_seg4_small_jobs[short]) |
 | two four-lane 256 KiB jobs back to back (two-entry job table); the second job's first source read before the first job's record | 15.28 B/cycle; 6,084 cycles before it (two queues 6,041; bring-up, two two-lane jobs, 12,110) | none | `make test` (test_top_seg4_back_to_back, test_top_seg4_table_back_to_back) |
-| AXI transactions in flight at most, with every requester busy on 1,500-cycle memory | writes 32 of 32 (bring-up 4 of 4); reads 54 of 64 (bring-up 7 of 8; an expected failure) | the limits reached | `make test` (test_top_axi_limits) |
+| AXI transactions in flight at most, with every requester busy on 1,500-cycle memory, and with only the inflate lanes and two compression lanes (bring-up: one) busy on 1,000-cycle memory | writes 32 of 32 (bring-up 4 of 4); reads 64 of 64 (bring-up 8 of 8), both runs | the limits reached | `make test` (test_top_axi_limits, test_top_axi_limits_subset) |
 | RTL line and branch coverage (`rtl/`, Verilator's points), checker cover properties and cover points | lines 96.8%, branches 98.2% (3,133 of 3,238 and 4,509 of 4,590); 76 of 77 cover points hit, the read DMA's replay-ring-full cover listed as a miss with its reason (`dv/coverage/exclusions.txt`) | 90% of each | `make coverage` |
 | formal proofs with cover tasks: round-robin arbiter (64, 5, 4, 1 inputs), credit counter (every instanced size), flop FIFO, read-DMA ID rule (bring-up) | 4 proofs, 30 tasks (15 prove, 15 cover) pass | every proof and cover passes | `make formal` |
 | mutants: 30 one-line RTL faults (15 control, 15 datapath), deliberate test bugs on copies | 27 killed, 1 equivalent (eqy), 2 waived; 745 s with a shared compiler cache, beside other builds (M11, whose drawn line the two-entry job table rewrote, was an error in that run: its line was followed into the table's new offer and it was run again alone, killed) | each killed, or equivalent, at most two waived | `make mutants` |
