@@ -9,16 +9,18 @@ import pytest
 
 import amp_sim
 
-# (case, configuration): a two-lane job in both configurations; the one-lane job of two
-# segments one after the other (its first segment is the 512 KiB that sequential segments
-# hold, whatever the configuration) in the server configuration.
-CASES = [pytest.param("two_lane", 0, id="two_lane-cfg0"),
-         pytest.param("two_lane", 1, id="two_lane-cfg1"),
-         pytest.param("one_lane", 0, id="one_lane-cfg0")]
+# (case, configuration, runs): a two-lane job in both configurations, both runs in one
+# simulation; the one-lane job of two segments one after the other (its first segment is the
+# 512 KiB that sequential segments hold, whatever the configuration) in the server
+# configuration, each run in a simulation of its own (about 70,000 cycles each).
+CASES = [pytest.param("two_lane", 0, "side,behind", id="two_lane-cfg0"),
+         pytest.param("two_lane", 1, "side,behind", id="two_lane-cfg1"),
+         pytest.param("one_lane", 0, "side", id="one_lane-side-cfg0"),
+         pytest.param("one_lane", 0, "behind", id="one_lane-behind-cfg0")]
 
 
-@pytest.mark.parametrize("case,config", CASES)
-def test_top_seg_limit_timing(top_build, case, config):
+@pytest.mark.parametrize("case,config,runs", CASES)
+def test_top_seg_limit_timing(top_build, case, config, runs):
     amp_sim.run(top_build(config), "tc_seg_limit_timing", "TcSegLimitTiming",
-                {"config": config, "case": case}, seed=531 + config,
-                name=f"seg_limit_timing_{case}_cfg{config}")
+                {"config": config, "case": case, "runs": runs}, seed=531 + config,
+                name=f"seg_limit_timing_{case}_{runs.replace(',', '_')}_cfg{config}")

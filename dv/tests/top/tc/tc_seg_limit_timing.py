@@ -37,6 +37,7 @@ class TcSegLimitTiming(AmpBaseTest):
     several lanes every later segment is limited by its slot (ErrOutOverflow here), on one
     lane by the capacity left after its predecessors (no error here).
 
+    Parameter ``runs``: "side,behind" (default, both in one simulation), "side" or "behind".
     Run 1, side by side: the job alone (the other lanes idle). Run 2, behind a busy lane: the
     other ``NL - 1`` lanes each take a whole stored job first (lanes = 1, long enough to
     outlast the job's segment 0; on one lane, posted when segment 0's last source read is
@@ -45,9 +46,9 @@ class TcSegLimitTiming(AmpBaseTest):
     comes before segment 0's last write response in run 1 of the two-lane case, after it in
     run 2, and in run 2 every blocker has read its source and not completed then.
 
-    Expected: both runs give the model's record (the scoreboards: status fields after an
-    overflow, every field and the output otherwise), and the same status, error and bytes
-    consumed (with no error also bytes produced and checksum)."""
+    Expected: each run gives the model's record (the scoreboards: status fields after an
+    overflow, every field and the output otherwise; and here the status, error and bytes
+    consumed, with no error also bytes produced and checksum), so both runs give the same."""
 
     max_cycles = 3_000_000
 
@@ -120,15 +121,35 @@ class TcSegLimitTiming(AmpBaseTest):
         data = make()
         cap, sizes, segs, want = self.model_case(data, lanes)
         self.listen()
-        side = self.job("side_by_side", data, lanes, cap, qa, want)
-        await self.post([side])
-        await env.wait_jobs([side], max_cycles=self.max_cycles)
+        runs = self.params.get("runs", "side,behind").split(",")
         seg1 = (segs[1].start, len(data))
-        side_read, side_end = self.first_read(side, *seg1), self.segment0_end(side, sizes[0])
+        done = []
+        if "side" in runs:
+            side = self.job("side_by_side", data, lanes, cap, qa, want)
+            await self.post([side])
+            await env.wait_jobs([side], max_cycles=self.max_cycles)
+            done.append(side)
+            read, end = self.first_read(side, *seg1), self.segment0_end(side, sizes[0])
+            self.logger.info(f"side by side: segment 1's first read at {read}, segment 0's "
+                             f"last write response at {end}")
+            if lanes > 1 and read >= end:
+                raise AssertionError(f"side by side: segment 1 started at {read}, after "
+                                     f"segment 0's end ({end})")
+        if "behind" in runs:
+            done.append(await self.run_behind(data, lanes, cap, want, segs, sizes, seg1,
+                                              blocker_bytes, (qa, qb)))
+        self.check(done)
+
+    async def run_behind(self, data, lanes, cap, want, segs, sizes, seg1, blocker_bytes,
+                         queues):
+        """The run behind a busy lane (see the class text); returns the job."""
+        env = self.env
+        qa, qb = queues
         behind = self.job("behind_busy", data, lanes, cap, qa, want)
         blockers = [AmpJob(f"blocker{i}", op="compress", queue=qb, fmt="raw", huff="stored",
-                           src=cmp_inputs.make_input(f"text:{blocker_bytes + 4096 * i}", cfg))
-                    for i in range(cfg.num_cmp_lanes - 1)]
+                           src=cmp_inputs.make_input(f"text:{blocker_bytes + 4096 * i}",
+                                                     env.cfg))
+                    for i in range(env.cfg.num_cmp_lanes - 1)]
         if lanes > 1:
             await self.post(blockers, together=True)
             await env.wait_for(lambda: all(getattr(b, "final_desc", None) and self.started(b)
@@ -145,34 +166,35 @@ class TcSegLimitTiming(AmpBaseTest):
             await env.wait_for(seg0_read_all, "segment 0's last source read", 400000)
             await self.post(blockers, together=True)
         await env.wait_jobs([behind] + blockers, max_cycles=self.max_cycles)
-        self.check(side, behind, blockers, sizes, seg1, (side_read, side_end), lanes)
+        read = self.first_read(behind, *seg1)
+        end = self.segment0_end(behind, sizes[0])
+        self.logger.info(f"behind a busy lane: segment 1's first read at {read}, segment 0's "
+                         f"last write response at {end}")
+        problems = []
+        if read <= end:
+            problems.append(f"behind: segment 1 started at {read}, before segment 0's end "
+                            f"({end})")
+        for blocker in blockers:
+            first = self.first_read(blocker, 0, len(blocker.src))
+            done = blocker.expect.record_txn.aw_cycle
+            if not first < read < done:
+                problems.append(f"behind: {blocker.get_name()} read from {first} and "
+                                f"completed at {done}: not busy when segment 1 started at "
+                                f"{read}")
+        if problems:
+            raise AssertionError("; ".join(problems))
+        return behind
 
     def started(self, job) -> bool:
         src = job.final_desc["src_addr"]
         return any(src <= a < src + len(job.src) for a, _ in self.reads)
 
-    def check(self, side, behind, blockers, sizes, seg1, side_times, lanes):
+    def check(self, jobs):
+        """Every run's record equals the model's in the fields the case specifies."""
         problems = []
-        side_read, side_end = side_times
-        read = self.first_read(behind, *seg1)
-        end = self.segment0_end(behind, sizes[0])
-        self.logger.info(f"segment 1's first read, segment 0's last write response: side by "
-                         f"side {side_read}, {side_end}; behind {read}, {end}")
-        if lanes > 1 and side_read >= side_end:
-            problems.append(f"run 1: segment 1 started at {side_read}, after segment 0's end "
-                            f"({side_end}): not side by side")
-        if read <= end:
-            problems.append(f"run 2: segment 1 started at {read}, before segment 0's end "
-                            f"({end}): not behind")
-        for blocker in blockers:
-            first = self.first_read(blocker, 0, len(blocker.src))
-            done = blocker.expect.record_txn.aw_cycle
-            if not first < read < done:
-                problems.append(f"run 2: {blocker.get_name()} read from {first} and completed "
-                                f"at {done}: not busy when segment 1 started at {read}")
-        model = side.expect.record
+        model = jobs[0].expect.record
         fields = DONE_FIELDS if model["err_code"] == ErrCode.NONE else RECORD_FIELDS
-        for job in (side, behind):
+        for job in jobs:
             got = job.expect.observed
             diff = {f: (got[f], model[f]) for f in fields if got[f] != model[f]}
             if diff:
