@@ -78,12 +78,12 @@ Second job on staggered lanes               A job waiting for lanes keeps its sp
                                             14.51 with the one-entry table).
 Segment scheduler size                      With the two-entry job table the split and the
                                             checksum combine are one a job entry: the server
-                                            scheduler is 61,625 cells, 8,251 flops, +283.0 ps
+                                            scheduler is 62,908 cells, 8,317 flops, +311.8 ps
                                             (``make synth SYNTH_TOP=amp_seg_sched_flat
                                             CONFIG=0``; 31,736 before), past the 40,000 cells
                                             a unit laid out alone should have (its bring-up
                                             figure is in "Timing and layout"). ``amp_seg_job``
-                                            is 807 lines (about 600 of logic).
+                                            is 839 lines (about 600 of logic).
 Stored blocks from the lane's history       Not built: a stored block under huff = auto
                                             re-reads its source through the read port, on
                                             random data on four lanes a second pass of the
@@ -597,7 +597,7 @@ Timing and layout
   15,214 flops, 16 macros, +8.4 ps; bring-up 32,716 cells, +696.7 ps); the token buffer with
   its tail-block stage +386.1 ps (``amp_tok_buf_flat``, server: 60,386 cells, 9,044 flops, 16
   ``fakeram7_256x256`` and 16 ``fakeregfile_128x64``); the segment scheduler with the
-  two-entry job table +283.0 ps (``amp_seg_sched_flat``, server: 61,625 cells, 8,251 flops;
+  two-entry job table +311.8 ps (``amp_seg_sched_flat``, server: 62,908 cells, 8,317 flops;
   the worst path from an entry's final index through the dispatch-order check to
   ``job_req_ready_o``).
 * Units synthesized alone on earlier RTL of this tree (``make synth SYNTH_TOP=<wrapper>
@@ -767,9 +767,15 @@ Verification and build
   that finds every ID held waits for releases (``MinNoFree_C`` reaches it), and none comes
   while two stalled requesters hold every ID; the bound in cycles is argued on the unit page,
   not proved. The proof's lemmas name internals of ``amp_rdma_rob``.
-* ``make mutants`` (in ``.ci/run``, ``doc/mutants.rst``, ``dv/mutants/mutants.tsv``): of the
-  30 deliberate one-line faults, 27 are killed, one (M29) is proved equivalent by eqy and two
-  are waived: M15 (``amp_gather_walk``, ``list_used_q`` stuck at 1: the extra generation change
+* ``make mutants`` (in ``.ci/run``, ``doc/mutants.rst``, ``dv/mutants/mutants.tsv``) fails:
+  M08 (``amp_seg_sched``, the immediate-result branch of a compress-path job whose opcode is
+  not compress) survives ``test_top_compress_unsupported[cfg1]`` (run alone with
+  ``run_mutants.py run --only M08``): the queue manager never sends such a job, and the line
+  was reached before only through the compression path's readiness decoded from the
+  dispatcher's empty request register (its reset value, opcode 0), which is no longer done.
+  It needs a test that reaches the branch (a bench of the scheduler) or a new draw. Of the
+  other 29 one-line faults, 26 were killed in the last full run (M11 and M17 again, alone,
+  on this tree), one (M29) is proved equivalent by eqy and two are waived: M15 (``amp_gather_walk``, ``list_used_q`` stuck at 1: the extra generation change
   at a load drops nothing, because a job that issued no list read has none in flight; no port
   shows the difference and eqy cannot assume the read DMA's ordering that makes it so) and M28
   (``amp_enc_rrd``, the address of the next stored piece: used only for a block stored under
