@@ -364,11 +364,6 @@ Test                                                Reason
                                                     inflate job's checksum is that of its whole
                                                     output (6,000 bytes), not of the 2,016
                                                     bytes produced.
-``test_top_axi_limits[*-reads]``                    xfail: at most 54 of 64 reads (server) and
-                                                    7 of 8 (bring-up) in flight, with every
-                                                    requester but the segment mover busy on
-                                                    1,500-cycle reads: the read DMA keeps the
-                                                    minimum IDs of idle requesters in reserve.
 ``test_top_compress_latency_4k_bins[dynamic]``      xfail (a missed target, the answer checked):
                                                     4 KiB of binary records using 274
                                                     literal/length bins, lanes 1, dynamic,
