@@ -310,14 +310,17 @@ def validate_desc(fields: dict, config="server", unsupported=None) -> int:
             return ErrCode.BAD_LENGTH
         if full["flags"] & FLAG_GATHER and full["gather_count"] == 0:
             return ErrCode.BAD_LENGTH
-    addr_fields = ("cmpl_addr",) if is_nop else ("src_addr", "dst_addr", "cmpl_addr", "ctx_addr")
+    addr_fields = ("cmpl_addr",) if is_nop else ("src_addr", "dst_addr", "cmpl_addr")
     for name in addr_fields:
         if full[name] & ADDR_HIGH_MASK:
             return ErrCode.BAD_ADDR
     if full["cmpl_addr"] % 32:
         return ErrCode.BAD_ADDR
+    # ctx_addr is checked only for a job with exactly one of first, last and middle: the
+    # middle bit with first or last falls through to BAD_FLAGS whatever ctx_addr holds.
     position = stateful_position(full["flags"])
-    if not is_nop and position in ("first", "middle", "last") and full["ctx_addr"] % 64:
+    if not is_nop and position in ("first", "middle", "last") and (
+            full["ctx_addr"] % 64 or full["ctx_addr"] & ADDR_HIGH_MASK):
         return ErrCode.BAD_ADDR
     if full["flags"] & ~FLAGS_DEFINED_MASK & 0xFF:
         return ErrCode.BAD_FLAGS

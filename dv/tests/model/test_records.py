@@ -122,6 +122,36 @@ def test_decompress_checks():
     assert validate_desc(make_desc(**{**good, "format": 3})) == 0
 
 
+# The middle bit with first or last is BAD_FLAGS, also when ctx_addr would fail the
+# ctx_addr check of a job with exactly one of first, last and middle (BAD_ADDR comes first in
+# the table, but that check does not apply to these flag combinations).
+BAD_CTX = (1 << 63 | 0x1000, 0x1020)
+MIDDLE_PAIRS = (0x11, 0x12, 0x13)
+
+
+@pytest.mark.parametrize("opcode", (1, 2))
+@pytest.mark.parametrize("flags", MIDDLE_PAIRS)
+@pytest.mark.parametrize("ctx", BAD_CTX)
+def test_middle_pair_bad_ctx(opcode, flags, ctx):
+    desc = make_desc(**{**GOOD_CMP, "opcode": opcode, "flags": flags, "ctx_addr": ctx})
+    assert validate_desc(desc, "server") == ErrCode.BAD_FLAGS
+    assert validate_desc(desc, "bringup") == ErrCode.BAD_FLAGS
+
+
+@pytest.mark.parametrize("ctx", BAD_CTX)
+def test_ctx_addr_checked_for_one_flag(ctx):
+    """ctx_addr's alignment and bits 63..48 count for exactly one of first, last and middle;
+    a stateless job (none, or first and last) does not use ctx_addr."""
+    dec = dict(GOOD_CMP, opcode=2, ctx_addr=ctx)
+    for flags in (0x01, 0x02, 0x10):
+        assert validate_desc(make_desc(**{**dec, "flags": flags})) == ErrCode.BAD_ADDR
+    assert validate_desc(make_desc(**{**GOOD_CMP, "flags": 0x01, "ctx_addr": ctx})) \
+        == ErrCode.BAD_ADDR
+    for flags in (0x00, 0x03):
+        assert validate_desc(make_desc(**{**dec, "flags": flags})) == 0
+        assert validate_desc(make_desc(**{**GOOD_CMP, "flags": flags, "ctx_addr": ctx})) == 0
+
+
 def test_bringup_limits():
     assert validate_desc(make_desc(**{**GOOD_CMP, "lanes": 3}), "bringup") == ErrCode.BAD_LANES
     assert validate_desc(make_desc(**{**GOOD_CMP, "lanes": 2}), "bringup") == 0
