@@ -43,6 +43,7 @@ class AmpHostMem(AxiRam):
         self.seed = seed
         self.read_latency = (2, 2)
         self.write_latency = (2, 2)
+        self.write_latency_ranges = []  # (lo, hi, cycles): set_write_latency_range
         self.errors = []
         self.write_listeners = []
         self.read_listeners = []
@@ -78,11 +79,20 @@ class AmpHostMem(AxiRam):
         """Cycles from the last W beat of a burst to its B response."""
         self.write_latency = (lo, lo if hi is None else hi)
 
+    def set_write_latency_range(self, lo: int, hi: int, cycles: int):
+        """Write bursts that start in ``lo .. hi - 1`` take ``cycles`` from their last W beat
+        to their B response instead of the write latency (B responses of one ID still keep
+        their order)."""
+        self.write_latency_ranges.append((lo, hi, cycles))
+
     def next_read_latency(self) -> int:
         lo, hi = self.read_latency
         return lo if lo == hi else self.rng.randint(lo, hi)
 
-    def next_write_latency(self) -> int:
+    def next_write_latency(self, addr: int = None) -> int:
+        for lo_addr, hi_addr, cycles in self.write_latency_ranges:
+            if addr is not None and lo_addr <= addr < hi_addr:
+                return cycles
         lo, hi = self.write_latency
         return lo if lo == hi else self.rng.randint(lo, hi)
 

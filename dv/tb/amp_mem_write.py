@@ -84,7 +84,7 @@ class AmpMemWrite(AxiRamWrite):
             if resp == RESP_OKAY:
                 for addr, chunk in txn.ops:
                     self.mem[addr % self.size:addr % self.size + len(chunk)] = chunk
-            due = txn.w_cycle + max(1, self.host.next_write_latency()) - 1
+            due = txn.w_cycle + max(1, self.host.next_write_latency(txn.addr)) - 1
             due = max(due, self._last_due.get(txn.awid, 0))
             self._last_due[txn.awid] = due
             txn.b_cycle = due

@@ -35,6 +35,9 @@ class TcDbgRing(AmpDbgTest):
     newest records. With RING_EN cleared a job writes no record and the head stays; set again,
     the ring restarts: the next record goes to slot 0 with seq 1."""
 
+    # Codes of the jobs that the descriptor checks end (opcode 0xFF in their records).
+    checked_out = (ErrCode.BAD_LEVEL,)
+
     def on_write(self, txn):
         if txn.kind == "trace":
             self.ring_writes.append(txn)
@@ -53,21 +56,30 @@ class TcDbgRing(AmpDbgTest):
             self.inflate_job("ring_inf_b", qb, stream, len(inf_data)),
         ]
 
-    async def body(self):
+    def watch_ring(self):
+        """Start the error list and the list of ring writes (host writes of kind "trace")."""
         self.errors = []
-        env = self.env
-        regs = env.regs
         self.ring_writes = []
-        env.host.write_listeners.append(self.on_write)
-        qa, qb = self.queues(2)
-        await self.setup([qa, qb])
-        entries = 1 << RING_LOG2
-        base = env.alloc.alloc("trace", perf.TRACE_RECORD_BYTES * entries, align=64)
-        self.ring = (base, base + perf.TRACE_RECORD_BYTES * entries)
+        self.env.host.write_listeners.append(self.on_write)
+
+    async def enable_ring(self, log2: int):
+        """A ring of 2**log2 records in the "trace" host region (``self.ring``: its bounds),
+        programmed into TRACE_RING_BASE and SIZE, then RING_EN set."""
+        regs = self.env.regs
+        size = perf.TRACE_RECORD_BYTES << log2
+        base = self.env.alloc.alloc("trace", size, align=64)
+        self.ring = (base, base + size)
         await regs.write("TRACE_RING_BASE_LO", base & 0xFFFFFFC0)
         await regs.write("TRACE_RING_BASE_HI", base >> 32)
-        await regs.write("TRACE_RING_SIZE", RING_LOG2)
+        await regs.write("TRACE_RING_SIZE", log2)
         await regs.write("TRACE_CTRL", regs.map.pack("TRACE_CTRL", RING_EN=1))
+
+    async def body(self):
+        env = self.env
+        self.watch_ring()
+        qa, qb = self.queues(2)
+        await self.setup([qa, qb])
+        await self.enable_ring(RING_LOG2)
         jobs = self.make_jobs(qa, qb)
         await self.run_jobs(jobs)
         await env.clocks.cycles(200)
@@ -93,7 +105,7 @@ class TcDbgRing(AmpDbgTest):
     def check_record(self, what, rec, job, seq):
         desc = job.final_desc
         obs = job.expect.observed
-        ran = obs["err_code"] not in (ErrCode.BAD_LEVEL,)
+        ran = obs["err_code"] not in self.checked_out
         opcode = desc["opcode"] if ran else perf.TRACE_OPCODE_NOT_RUN
         want = {"queue": job.queue, "opcode": opcode, "status": obs["status"],
                 "err": obs["err_code"], "job_id": desc["job_id"], "consumed": obs["consumed"],
