@@ -17,13 +17,15 @@ class AmpJob(uvm_sequence_item):
     cmpl_addr, src_len and job_id unless they are given. ``src`` is the source. ``check`` is
     "full" (every completion field and the output against the model) or "status" (status,
     err_code, queue, job_id and flags only: for jobs whose counts depend on timing, such as AXI
-    errors and aborts). ``expect_err`` overrides the model's error code. After the driver has
-    taken the item, ``expect`` is its AmpExpect.
+    errors and aborts). ``expect_err`` overrides the model's error code, with
+    ``expect_offset`` as its err_bit_offset (default 0). After the driver has taken the item,
+    ``expect`` is its AmpExpect.
     """
 
     def __init__(self, name="job", op="nop", queue=0, src=b"", fmt="raw", level="fast",
                  huff="fixed", lanes=1, prime=0, dst_cap=None, irq=True, src_offset=0,
-                 dst_offset=0, doorbell=True, check="full", expect_err=None, **desc):
+                 dst_offset=0, doorbell=True, check="full", expect_err=None, expect_offset=0,
+                 **desc):
         super().__init__(name)
         self.queue = queue
         self.src = bytes(src)
@@ -43,6 +45,7 @@ class AmpJob(uvm_sequence_item):
         self.doorbell = doorbell
         self.check = check
         self.expect_err = expect_err
+        self.expect_offset = expect_offset
         self.expect = None
 
     @property

@@ -84,7 +84,8 @@ class AmpPredictor:
             exp.partial = AmpPartial(job.expect_err, full, job.src, out, b"",
                                      self.multi_segment(full))
         if job.expect_err is not None:
-            exp.record = completion(full, job.expect_err, queue=job.queue)
+            exp.record = completion(full, job.expect_err, queue=job.queue,
+                                    err_bit_offset=getattr(job, "expect_offset", 0))
             exp.output = None
             exp.inflate_to = None
         if job.check in ("status", "partial"):

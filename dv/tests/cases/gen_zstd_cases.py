@@ -429,6 +429,38 @@ def far_match_input() -> bytes:
     return piece + text(60 * 1024) + piece
 
 
+FAR_LITERALS = 33000
+FAR_MATCHES = ((0, 2500), (100, 1000))  # (source position in the literals, length)
+
+
+def far_two_match_frame():
+    """``(frame, content, block_at)``: a frame from the zstandard package (window 128 KiB, no
+    content size) of 33,000 random bytes followed by two copies from their start, a match of
+    2,500 bytes 33,000 back, then one of 1,000 bytes 35,400 back: both reach past the inflate
+    lane's 32 KiB of history. The package writes one compressed block (header at
+    ``block_at``) of raw literals (the random bytes) and two sequences; that layout is
+    checked here, so that a change of the package's choices fails the case, not the test."""
+    lits = gen_cases._Xorshift(3300).raw(FAR_LITERALS)
+    content = lits + b"".join(lits[at:at + n] for at, n in FAR_MATCHES)
+    frame = package_frame(content, 3, window_log=17, content_size=False, streamed=True)
+    block_at = single_block_at(frame)
+    header = int.from_bytes(frame[block_at:block_at + 3], "little")
+    lit_header = int.from_bytes(frame[block_at + 3:block_at + 6], "little")
+    seq_at = block_at + 6 + FAR_LITERALS
+    layout = {"window descriptor": (frame[5], window_descriptor(7)),
+              "block type and last": (header & 7, (BLOCK_COMPRESSED << 1) | 1),
+              "block size": (header >> 3, len(frame) - block_at - 3 - 4),
+              "literals type and size format": (lit_header & 15, 3 << 2),
+              "literals size": (lit_header >> 4, FAR_LITERALS),
+              "sequences": (frame[seq_at], len(FAR_MATCHES))}
+    for what, (got, want) in layout.items():
+        if got != want:
+            raise AssertionError(f"far_two_match_frame: {what} {got}, want {want}")
+    if package_decompress(frame) != content:
+        raise AssertionError("far_two_match_frame: the package's content differs")
+    return frame, content, block_at
+
+
 TOOL_ARGS = (("-1",), ("-3",), ("-9",), ("-19",), ("--fast=1",), ("--fast=5",),
              ("-3", "--no-check"), ("-6", "--no-check", "--no-content-size"))
 
