@@ -141,7 +141,8 @@ Power-on sequence
 2. The hash tables sweep themselves for 256 core cycles (128 in bring-up) after reset; jobs
    posted meanwhile wait, nothing else needs to.
 3. Read ``ID``, ``VERSION``, ``CAPS0`` and ``CAPS1`` (``doc/registers.rst``) to find the
-   configuration.
+   configuration. No wait is needed: an access raised before the register domain has left
+   reset waits on its READY and is then answered.
 4. Set ``AXI_ATTR`` if the system needs other AxCACHE or AxPROT values than ``0011`` and
    ``000``, ``IRQ_MASK`` for the wired interrupt, and ``CTRL.ENABLE``.
 5. Set up each queue (below, *Software flow*, step 1) and enable it.

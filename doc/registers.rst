@@ -104,6 +104,12 @@ access:
   completes and its answer is dropped. The first access after the reset waits until that
   answer is in, then runs normally.
 - Without a reset in flight, an access takes effect exactly once.
+- AWREADY, WREADY and ARREADY are low while the register domain's synchronized reset is
+  active, which ends 3 to 4 ``reg_clk_i`` cycles after ``reg_rst_ni`` rises (after a reset
+  of both domains or of the register domain alone), so a transfer raised in those cycles
+  waits and is then answered; no channel completes a handshake that the reset discards. A
+  transfer taken while only the core domain is in reset is held and answered once the core
+  domain has left reset (SLVERR, as above).
 
 Observable: a test can reset either domain at any point of a register access and check that
 the answer is the access's own (a read of a register just written returns the written value)

@@ -9,11 +9,13 @@
 //   last address or data beat to BVALID or RVALID; the handshake's return to zero adds about
 //   3 cycles of each clock before the next access starts.
 // Handshakes: AXI4-Lite valid/ready on all five channels. AWREADY, WREADY and ARREADY depend
-//   only on their own holding register being empty, never on a valid. Core side:
-//   core_req_valid_o is held with a stable core_req_o until the one-cycle core_rsp_valid_i
-//   (it may fall early after a reset of the register domain; amp_sync_handshake).
+//   only on their own holding register being empty and the reset being released, never on a
+//   valid. Core side: core_req_valid_o is held with a stable core_req_o until the one-cycle
+//   core_rsp_valid_i (it may fall early after a reset of the register domain;
+//   amp_sync_handshake).
 // Resets: reg_rst_ni and rst_ni are synchronous to their clocks and may be asserted apart: an
-//   access is never replayed, and its answer is its own or SLVERR (amp_sync_handshake).
+//   access is never replayed, and its answer is its own or SLVERR (amp_sync_handshake). No
+//   READY is high while reg_rst_ni is low, so no beat is taken that the reset would drop.
 module amp_axil_sub (
     // Register clock domain (200 MHz)
     input  logic                                                 reg_clk_i,
@@ -118,10 +120,14 @@ module amp_axil_sub (
   // ---------------------------------------------------------------------------------------------
   // Holding registers
   // ---------------------------------------------------------------------------------------------
+  // The port's manager may raise a valid at the first edge after the raw reset rises, while
+  // reg_rst_ni (synchronized, later) still clears the holding flags: a beat taken then would be
+  // lost. So every READY is low while reg_rst_ni is low (in amp_cde_top the output of a reset
+  // stage register, so READY stays one gate from registers).
   always_comb begin
-    s_axil_awready = !aw_held_q;
-    s_axil_wready  = !w_held_q;
-    s_axil_arready = !ar_held_q;
+    s_axil_awready = reg_rst_ni && !aw_held_q;
+    s_axil_wready  = reg_rst_ni && !w_held_q;
+    s_axil_arready = reg_rst_ni && !ar_held_q;
     aw_fire        = s_axil_awvalid && s_axil_awready;
     w_fire         = s_axil_wvalid && s_axil_wready;
     ar_fire        = s_axil_arvalid && s_axil_arready;

@@ -10,7 +10,7 @@
 //   until the unit's one-cycle rsp_valid); irq_set_i bits are level or pulse, each cycle high
 //   sets the cause.
 // Resets: reg_rst_ni and rst_ni are already synchronized to their clocks (amp_rst_sync in the
-//   top level) and are asserted together.
+//   top level) and may be asserted apart (doc/registers.rst, "Resets").
 module amp_regs #(
     parameter  int unsigned Config       = amp_cfg_pkg::ConfigServer,
     parameter  bit          CmpPresent   = 1'b1,
