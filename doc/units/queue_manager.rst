@@ -167,12 +167,16 @@ Descriptor checks
   Performed on each arriving descriptor, in the order of ``doc/descriptors.rst``:
   BAD_OPCODE; for compress and decompress BAD_FORMAT; for compress BAD_LEVEL, BAD_HUFF,
   BAD_LANES (above ``num_cmp_lanes``), BAD_PRIME (above 32768 or the configuration's window);
-  BAD_LENGTH (decompress with src_len 0, src_len of 2**29 or more); BAD_ADDR (bits 63..48 of
-  src_addr, dst_addr, cmpl_addr, and of ctx_addr for a stateful job; ctx_addr not 64-byte
-  aligned for a stateful job); BAD_FLAGS (undefined flag bits, the middle bit with first or
-  last or on a compress job or a nop, reserved bytes not zero); UNSUPPORTED (flags.gather,
-  and first or last alone on a compress job; ``doc/descriptors.rst``). A nop is checked only for its flags, reserved bytes and cmpl_addr. A failing
-  descriptor is marked done in the cache with its code and is not dispatched.
+  BAD_LENGTH (decompress with src_len 0, src_len of 2**29 or more, a gather job with
+  gather_count 0); BAD_ADDR (bits 63..48 of src_addr, dst_addr, cmpl_addr; cmpl_addr not
+  32-byte aligned; ctx_addr's bits 63..48 or ctx_addr not 64-byte aligned for a job with
+  exactly one of first, last and middle, so middle with first or last, and all three, go on
+  to BAD_FLAGS whatever ctx_addr holds); BAD_FLAGS (undefined flag bits, the middle bit with
+  first or last or on a compress job or a nop, reserved bytes not zero); UNSUPPORTED (first
+  or last alone on a compress job, format 3 on a compress job or on a decompress job with
+  exactly one of first, last and middle; ``doc/descriptors.rst``). A nop is checked only for
+  its flags, reserved bytes and cmpl_addr. A failing descriptor is marked done in the cache
+  with its code and is not dispatched.
 
 Unusable completion address
   A descriptor with cmpl_addr bits 63..48 set or cmpl_addr not 32-byte aligned cannot report.

@@ -2,9 +2,9 @@
 // Function: evaluates every descriptor check of the specification in parallel and reports
 //   one flag per error code, in the order of their precedence, plus whether the completion
 //   address is unusable (no record can be written: the queue takes a fault instead). A nop is
-//   checked only for its flags, reserved bytes and completion address. Stateful jobs (first,
-//   middle or last) need a usable ctx_addr; the middle flag is defined for
-//   decompress only. A gather job needs a non-empty list (BAD_LENGTH otherwise). Format 3
+//   checked only for its flags, reserved bytes and completion address. Stateful jobs (exactly
+//   one of first, middle and last) need a usable ctx_addr; the middle flag is defined for
+//   decompress only, and alone. A gather job needs a non-empty list (BAD_LENGTH otherwise). Format 3
 //   (Zstandard frames) is decompress-only and stateless. This build reports UNSUPPORTED for
 //   first or last alone on a compress job, format 3 on a compress job, and format 3 on a
 //   stateful decompress job.
@@ -66,8 +66,9 @@ module amp_qm_check #(
     first      = desc_i.flags[amp_pkg::FlagFirstBit];
     last       = desc_i.flags[amp_pkg::FlagLastBit];
     middle     = desc_i.flags[amp_pkg::FlagMiddleBit];
-    // Exactly one of first, last and middle marks a job of a stateful stream
-    stateful   = (first != last) || middle;
+    // Exactly one of first, last and middle marks a job of a stateful stream; middle with
+    // first or last is BAD_FLAGS, so it must not reach the ctx_addr check (BAD_ADDR is first)
+    stateful   = (first ^ last ^ middle) && !(first && last && middle);
     // The middle flag alone, and only on a decompress job
     bad_middle = middle && (first || last || !is_dec);
     gather     = desc_i.flags[amp_pkg::FlagGatherBit];
