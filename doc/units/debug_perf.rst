@@ -208,8 +208,9 @@ Bytes   Field    Meaning
 
 Write path: records wait in a 4-entry FIFO; each goes out as one write command of 32 bytes
 (one beat of 256 bits, or two of 128) on the ring's requester. Completions never wait for the
-ring: when the FIFO is full the record is dropped, TRACE_RING_HEAD.DROPS counts it (saturating
-at 65,535) and ``seq`` shows the gap. A ring write that ends in a write error is not retried.
+ring: a record is written into the FIFO (valid/ready) only in a cycle in which the FIFO can
+take it (not full, or its oldest record leaving); when the FIFO is full the record is
+dropped, TRACE_RING_HEAD.DROPS counts it (saturating at 65,535) and ``seq`` shows the gap. A ring write that ends in a write error is not retried.
 The head advances at each write command; TRACE_RING_BASE and SIZE are sampled when a command
 is issued and should be written while RING_EN is 0. A TRACE_CTRL write that sets RING_EN from 0
 restarts the ring: head, ``seq`` and DROPS return to 0.

@@ -88,6 +88,7 @@ module amp_dbg_ring #(
   // -------------------------------------------------------------------------------------------
   ring_rec_t                          rec;
   logic                               offer;
+  logic                               push;
   logic                               push_ready;
   logic                               fifo_valid;
   logic                               fifo_pop;
@@ -98,6 +99,9 @@ module amp_dbg_ring #(
   logic      [$clog2(RecDepth+1)-1:0] unused_level;
 
   assign offer      = enable_i && qm_evt_i.cmpl_valid;
+  // The completion is a one-cycle event that cannot wait: the FIFO is offered it only when it
+  // can take it (valid/ready, valid never withdrawn), else the record is dropped and counted
+  assign push       = offer && push_ready;
   assign dispatched = !qm_evt_i.cmpl_nop && !qm_evt_i.cmpl_local;
 
   always_comb begin
@@ -134,7 +138,7 @@ module amp_dbg_ring #(
   ) u_rec_fifo (
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
-      .wr_valid_i(offer),
+      .wr_valid_i(push),
       .wr_ready_o(push_ready),
       .wr_data_i (rec),
       .rd_valid_o(fifo_valid),
