@@ -76,7 +76,8 @@ Port                   Direction      Use
 ``acked_i``            in [31:0]      destination bytes whose write responses have returned
 ``far_mode_o``         out            far mode: from a block's first far piece to its end
 ``far_valid_o``        out            a far read of ``far_len_o`` bytes at destination offset
-``far_ready_i``        in             ``far_off_o`` (valid/ready)
+``far_ready_i``        in             ``far_off_o`` (valid/ready; withdrawn untaken at the
+                                      block's end, below)
 ``far_dvalid_i``       in             a beat of the far read (the read requester's response:
 ``far_dready_o``       out            ``far_data_i``, ``far_bytes_i``, ``far_last_i``,
                                       ``far_err_i``; valid/ready)
@@ -443,7 +444,7 @@ while earlier tokens execute. Between the two (ports by name, inside the unit):
   ``rs_ent_t`` (``amp_zstd_blk_pkg``): kind (a sequence, the block's end with its last
   literals, or the first failure with its code), far flag, offset, both lengths, error code;
 * ``end_i``: the execute stage's ``done_o`` or ``fail_o`` (one cycle), which idles the resolve
-  stage and ends far mode;
+  stage, ends far mode and withdraws a far request not yet taken;
 * ``out_bytes_o``: the block's output bytes, counted by the resolve stage (final once the end
   token is resolved, read with ``done_o``).
 
@@ -481,7 +482,14 @@ stage state ``ExFarData``):
 4. The request (``far_valid_o``) goes to ``amp_inf_rdreq``, which forms the address ``dst +
    S`` and issues it once no source chunk is outstanding, with up to 8 (server) or 4
    (bring-up) far reads in flight; their beats (``rsp_far``) are then the next in the
-   response stream, in piece order. Reads never leave ``[dst, dst + produced)``.
+   response stream, in piece order. Reads never leave ``[dst, dst + produced)``. The request
+   is held, stable, until the requester takes it, or until the block's end (``done_o`` or
+   ``fail_o``), which withdraws it: a block that fails on a far read's error response while
+   a later piece waits for ``far_ready_i`` ends with that piece not requested. The requester
+   registers a request only at its handshake, so a withdrawn one leaves nothing in it; a
+   request it has taken goes to the read DMA only while the job runs (``run_i``), or when
+   already raised there (then held until taken), and the next job's start clears it.
+   ``amp_zstd_far_chk`` checks the hold and the withdrawal.
 5. The execute stage, at the match, takes the far beats of its bytes (the pieces back to back)
    and pushes them 16 bytes a cycle as ``LIT`` commands through its output stage, under the
    command FIFO's room.

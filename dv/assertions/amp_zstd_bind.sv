@@ -44,5 +44,7 @@ bind amp_zstd_exec amp_zstd_far_chk u_amp_zstd_far_chk (
     .far_dvalid_i(far_dvalid_i),
     .far_dready_o(far_dready_o),
     .acked_i     (acked_i),
-    .pos_q       (u_resolve.pos_q)
+    .pos_q       (u_resolve.pos_q),
+    .done_o      (done_o),
+    .fail_o      (fail_o)
 );

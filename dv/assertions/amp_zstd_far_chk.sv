@@ -1,8 +1,9 @@
 // amp_zstd_far_chk: checker of the far reads of the Zstandard sequence executor
 // (amp_zstd_exec; pos_q from its resolve stage, amp_zstd_resolve), bound by module name
 // (amp_zstd_bind.sv). Inputs only. A far request is held until taken with its offset and
-// length stable, is 1 to 256 bytes, reads only destination bytes that are acknowledged and were
-// pushed by this job, and is raised only in far mode; far data is taken only in far mode.
+// length stable, or withdrawn by the block's end (done_o or fail_o, which also ends far mode);
+// it is 1 to 256 bytes, reads only destination bytes that are acknowledged and were pushed by
+// this job, and is raised only in far mode; far data is taken only in far mode.
 
 module amp_zstd_far_chk (
     input logic        clk_i,
@@ -15,7 +16,10 @@ module amp_zstd_far_chk (
     input logic        far_dvalid_i,
     input logic        far_dready_o,
     input logic [31:0] acked_i,
-    input logic [31:0] pos_q
+    input logic [31:0] pos_q,
+    // The block's end
+    input logic        done_o,
+    input logic        fail_o
 );
 
   // Checks start once the checker has seen its reset low at a clock edge (random initial
@@ -33,9 +37,13 @@ module amp_zstd_far_chk (
 
   a_far_held :
   assert property (@(posedge clk_i) disable iff (chk_off)
-                   far_valid_o && !far_ready_i |=> far_valid_o && $stable(
+                   far_valid_o && !far_ready_i && !(done_o || fail_o) |=> far_valid_o && $stable(
       {far_off_o, far_len_o}
   ));
+
+  // Withdrawn at the block's end: no request remains after it
+  a_far_end :
+  assert property (@(posedge clk_i) disable iff (chk_off) done_o || fail_o |=> !far_valid_o);
 
   a_far_len :
   assert property (@(posedge clk_i) disable iff (chk_off)
@@ -58,5 +66,9 @@ module amp_zstd_far_chk (
 
   c_far_req :
   cover property (@(posedge clk_i) disable iff (chk_off) far_valid_o && far_ready_i);
+
+  c_far_withdrawn :
+  cover property (@(posedge clk_i) disable iff (chk_off)
+                  far_valid_o && !far_ready_i && (done_o || fail_o));
 
 endmodule

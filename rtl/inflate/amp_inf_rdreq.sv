@@ -15,7 +15,8 @@
 //   request handshake while credits last. A far read: address registered, then its request.
 // Handshakes: rng_valid_i/rng_ready_o, far_valid_i/far_ready_o and req_valid_o/req_ready_i
 //   AXI-style; run_i low stops new requests (job ended, failed or aborted), a request already
-//   raised stays until taken; clear_i (job start) empties the unit.
+//   raised stays until taken; clear_i (job start) empties the unit. far_valid_i may fall
+//   untaken at the executor's block end: only a far_valid_i/far_ready_o handshake loads it.
 module amp_inf_rdreq #(
     parameter int unsigned DataW      = 256,
     parameter int unsigned Chunks     = 4,
@@ -170,6 +171,8 @@ module amp_inf_rdreq #(
     far_take = rsp_take_i && far_busy;
     src_take = rsp_take_i && !far_busy && !rsp_drop_o;
     chunk_ret = rsp_take_i && rsp_last_i && !far_busy;
+    // The far request is registered whole at its handshake and nothing is kept of one that
+    // falls before it (the executor withdraws a request at its block's end)
     far_ready_o = !far_req_q;
     rng_ready_o = !nvld_q && !dropped_q;
     rng_take = rng_valid_i && rng_ready_o;

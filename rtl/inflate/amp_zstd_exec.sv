@@ -14,7 +14,8 @@
 // Handshakes: start_i (one cycle, idle unit) with the block's literal source, sizes and
 //   limits; frame_start_i resets the repeat offsets. Commands are pushed only while
 //   cmd_room_i (cmd_valid_o has no ready). far_valid_o/far_ready_i and far_dvalid_i/
-//   far_dready_o AXI-style; far_mode_o is high from a block's first far piece to its end.
+//   far_dready_o AXI-style, except that the block's end (done_o or fail_o) withdraws a far
+//   request not yet taken; far_mode_o is high from a block's first far piece to its end.
 //   done_o (with out_bytes_o) or fail_o is one cycle.
 module amp_zstd_exec
   import amp_inf_pkg::*;

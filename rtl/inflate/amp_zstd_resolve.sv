@@ -14,8 +14,8 @@
 // Handshakes: start_i (one cycle, idle stage) with the block's limits; frame_start_i resets the
 //   repeat offsets. tok_valid_i/tok_ready_o, rs_valid_o/rs_ready_i, far_valid_o/far_ready_i
 //   valid/ready; far_mode_o is high from a block's first far match to end_i (the execute
-//   stage's done or fail, one cycle), which idles the stage. out_bytes_o: the block's output
-//   bytes, final once the end token is resolved.
+//   stage's done or fail, one cycle), which idles the stage and withdraws a far request not
+//   yet taken. out_bytes_o: the block's output bytes, final once the end token is resolved.
 module amp_zstd_resolve
   import amp_zstd_blk_pkg::*;
 (
@@ -292,6 +292,9 @@ module amp_zstd_resolve
       end
       RsFarWait: rs_d = RsFarReq;
       // fack_q stays high once set (acked_i only grows), so the request is held until taken
+      // or until the block's end (end_i, below), which withdraws it: after a failure (a far
+      // read's error) the requester takes no further far read of the job, and the next job
+      // must not get this one
       RsFarReq: begin
         far_valid_o = fack_q;
         if (fack_q && far_ready_i) begin
@@ -309,7 +312,8 @@ module amp_zstd_resolve
       out_d     = '0;
       pos_d     = produced_i;
     end
-    // The stage ends with the block (the execute stage's end); far mode with it
+    // The stage ends with the block (the execute stage's end); far mode and a far request
+    // not yet taken with it (a request taken in this cycle was taken whole)
     if (end_i) begin
       rs_d       = RsIdle;
       far_mode_d = 1'b0;
