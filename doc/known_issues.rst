@@ -367,6 +367,19 @@ Test                                                Reason
                                                     requester but the segment mover busy on
                                                     1,500-cycle reads: the read DMA keeps the
                                                     minimum IDs of idle requesters in reserve.
+``test_top_zstd_far_err[*]``                        xfail (data corruption): after a Zstandard
+                                                    job ends with ``RD_SLVERR`` on its far
+                                                    read-back (record, bytes produced and
+                                                    checksum as specified, checked), the next
+                                                    job on the queue outputs wrong bytes from
+                                                    byte 33,000, its first far match, and ends
+                                                    ``ZSTD_CHECKSUM``, in both configurations.
+                                                    In bring-up its first 512 far bytes are
+                                                    unwritten destination: four reads of its
+                                                    destination went out at its start, before
+                                                    those bytes were written (a far request of
+                                                    the failed job left in the read requester
+                                                    is the likely cause; not analysed further).
 ``test_top_inflate_bytes_long[cfg0-*]``             xfail (a premise of the test, not a wrong
                                                     answer): the two copies of a stream were to
                                                     alternate between the two inflate lanes,

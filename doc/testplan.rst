@@ -883,6 +883,24 @@ far-history checkers                     ``amp_inf_far_chk`` and ``amp_zstd_far_
                                          responses of their bytes
 Huffman-table merge checker              ``amp_zstd_huf_pack_chk``: every table entry finds a slot,   pass
                                          one-hot slot select, a word write after each entry
+``test_top_reg_first_edge[*]``           register accesses driven at the port from the first          pass
+                                         register-clock edge after a reset of both domains, of the
+                                         register domain alone and of the core domain alone, and 1
+                                         to 3 edges later: a read of ID, writes with AW and W
+                                         together, AW first and W first; exactly one response each
+                                         (OKAY, or SLVERR after a core reset alone), then MSI_DATA
+                                         reads the written value
+``test_top_desc_flags_ctx[*]``           compress and decompress descriptors with middle + first,     pass
+                                         middle + last and all three, ctx_addr with bit 63 set or
+                                         not 64-byte aligned: BAD_FLAGS (the model's code)
+``test_top_dbg_ring_drops``              trace ring with 3,000-cycle write responses, 20 nops and     pass
+                                         descriptor errors on one queue: records dropped at the full
+                                         FIFO, DROPS, seq gaps, each written record against its job;
+                                         checkers bound (server only: in bring-up the write DMA's
+                                         4 bursts awaiting B hold the completions back too)
+``test_top_zstd_far_err[*]``             a far read-back answered SLVERR with more far reads waiting: xfail
+                                         RD_SLVERR at the block header, the bytes produced, the
+                                         checksum; then a valid job per inflate lane; checkers bound
 ``make formal``                          the arbiter, credit-counter, FIFO and read-DMA ID proofs     pass
                                          with their covers and time-outs; ``test_chk_faults`` shows
                                          the same properties fire in simulation

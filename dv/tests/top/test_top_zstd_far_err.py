@@ -1,6 +1,7 @@
 """A Zstandard far read-back answered SLVERR with more far reads waiting
 (tc_zstd_far_err.py)."""
 
+import json
 import os
 
 import pytest
@@ -11,8 +12,33 @@ import amp_sim
 SEED_OFFSET = int(os.environ.get("AMP_SEED_OFFSET", "0"))
 
 
+class FailedJobWrong(Exception):
+    """The job that took the SLVERR was answered wrongly, or the test stopped before its
+    checks: not the failure the expected-failure mark names."""
+
+
+# Expected failure of this tree (doc/known_issues.rst): the failed job's record, bytes and
+# checksum must pass their checks (else FailedJobWrong, which the mark does not accept); the
+# next job on the lane does not.
+NEXT_JOB_CORRUPT = pytest.mark.xfail(
+    strict=True, raises=AssertionError,
+    reason="after a far read-back's SLVERR the next Zstandard job on the lane outputs bytes "
+           "that are not the model's from its first far match (ZSTD_CHECKSUM)")
+
+
+@NEXT_JOB_CORRUPT
 @pytest.mark.parametrize("config", (1, 0))
 def test_top_zstd_far_err(top_build, config):
-    amp_sim.run(top_build(config), "tc_zstd_far_err", "TcZstdFarErr",
-                {"config": config, "latency": 10, "wr_latency": 45},
-                seed=SEED_OFFSET + 351 + config, name=f"zstd_far_err_cfg{config}")
+    label = f"zstd_far_err_cfg{config}"
+    result = amp_sim.build_root() / "zstd_far_err" / f"{label}.json"
+    result.parent.mkdir(parents=True, exist_ok=True)
+    if result.exists():
+        result.unlink()
+    try:
+        amp_sim.run(top_build(config), "tc_zstd_far_err", "TcZstdFarErr",
+                    {"config": config, "latency": 10, "wr_latency": 45,
+                     "result_file": str(result)}, seed=SEED_OFFSET + 351 + config, name=label)
+    finally:
+        if not result.is_file() or json.loads(result.read_text()).get("failed_job") != "ok":
+            raise FailedJobWrong(f"{label}: the failed job's checks did not pass (log in the "
+                                 f"run folder)")

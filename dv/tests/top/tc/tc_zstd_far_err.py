@@ -1,6 +1,9 @@
 """Zstandard far read-back answered SLVERR while later far reads wait: the job ends with
 RD_SLVERR and the queue and lanes go on."""
 
+import json
+from pathlib import Path
+
 import pyuvm
 import xxhash
 
@@ -37,7 +40,8 @@ class TcZstdFarErr(AmpBaseTest):
     frame. Then one valid job of the same frame per inflate lane, posted together on the same
     queue, must complete with the model's record and output (the model's content is checked
     against the zstandard package's). The checkers bound in the build must hold (a failing
-    assertion stops the simulation)."""
+    assertion stops the simulation). ``result_file`` (JSON) records that the failed job's
+    checks passed, for the pytest side."""
 
     max_cycles = 1_000_000
 
@@ -61,6 +65,8 @@ class TcZstdFarErr(AmpBaseTest):
         await self.post([bad])
         await env.wait_jobs([bad], max_cycles=300000)
         self.check_failed(bad, err, content, block_at, dst, guard)
+        if self.params.get("result_file"):
+            Path(self.params.get("result_file")).write_text(json.dumps({"failed_job": "ok"}))
         after = [AmpJob(f"after_{i}", op="decompress", queue=q, fmt="zstd", src=frame)
                  for i in range(env.cfg.num_inf_lanes)]
         await self.post(after, together=True)
