@@ -20,8 +20,8 @@ CHANNELS = ("ar", "r", "aw", "w", "b")
 
 class AmpHostMem(AxiRam):
     """cocotbext-axi AxiRam (2**48 bytes, sparse) with a programmed read latency (fixed or
-    random per burst), a write-response latency, back-pressure on every channel and address
-    ranges that answer SLVERR or DECERR.
+    random per burst), a write-response latency (or one per address range), back-pressure on
+    every channel and address ranges that answer SLVERR or DECERR.
 
     Listeners: ``write_listeners`` get every AmpAxiWrite at its last W beat;
     ``read_listeners`` get every read burst (dict) at its AR. ``violations`` collects protocol
