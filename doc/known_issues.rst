@@ -1021,3 +1021,15 @@ Verification of the driver, gather, inflate reads and debug window
   missing bytes is not tested (whether the lane reads the missing part is timing-dependent),
   nor DECERR on a list, an abort during a gather job, or the rate with short elements.
 
+* Trace ring in bring-up: the write DMA holds 4 bursts awaiting B over all its requesters, so
+  when ring writes answer slowly (3,000 cycles) the ring's 4 writes in flight hold the
+  completion records back as well (their end stamps about 3,000 cycles after the ring
+  records'), against "completions never wait for the ring" (``doc/units/debug_perf.rst``);
+  the record FIFO then never fills there, and ``test_top_dbg_ring_drops`` runs in the server
+  configuration only.
+* The ring record's opcode for a nop that the descriptor checks end (BAD_FLAGS, the middle
+  bit) was 0 in a bring-up run, where the record layout's "0xFF: the job never reached an
+  engine (ended by the descriptor checks ...)" reads as 0xFF; no test checks that case.
+* ``RD_SLVERR`` of a Zstandard far read-back is reported at the block header's offset
+  (``doc/units/zstd_decoder.rst``, as ``test_top_zstd_far_err`` checks); the decompress error
+  table of ``doc/descriptors.rst`` names only source and gather-list reads for that code.
