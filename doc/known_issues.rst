@@ -374,6 +374,19 @@ Test                                                Reason
                                                     whole mix, both lanes busy, 200-cycle
                                                     reads, 2.242 and 2.969 output bytes a
                                                     cycle per lane, under 3 (Targets).
+``test_top_zstd_far_err[*]``                        xfail (data corruption): after a Zstandard
+                                                    job ends with ``RD_SLVERR`` on its far
+                                                    read-back (record, bytes produced and
+                                                    checksum as specified, checked), the next
+                                                    job on the queue outputs wrong bytes from
+                                                    byte 33,000, its first far match, and ends
+                                                    ``ZSTD_CHECKSUM``, in both configurations.
+                                                    In bring-up its first 512 far bytes are
+                                                    unwritten destination: four reads of its
+                                                    destination went out at its start, before
+                                                    those bytes were written (a far request of
+                                                    the failed job left in the read requester
+                                                    is the likely cause; not analysed further).
 ``test_top_inflate_bytes_long[cfg0-*]``             xfail (a premise of the test, not a wrong
                                                     answer): the two copies of a stream were to
                                                     alternate between the two inflate lanes,
@@ -1059,3 +1072,15 @@ Verification of the driver, gather, inflate reads and debug window
   missing bytes is not tested (whether the lane reads the missing part is timing-dependent),
   nor DECERR on a list, an abort during a gather job, or the rate with short elements.
 
+* Trace ring in bring-up: the write DMA holds 4 bursts awaiting B over all its requesters, so
+  when ring writes answer slowly (3,000 cycles) the ring's 4 writes in flight hold the
+  completion records back as well (their end stamps about 3,000 cycles after the ring
+  records'), against "completions never wait for the ring" (``doc/units/debug_perf.rst``);
+  the record FIFO then never fills there, and ``test_top_dbg_ring_drops`` runs in the server
+  configuration only.
+* The ring record's opcode for a nop that the descriptor checks end (BAD_FLAGS, the middle
+  bit) was 0 in a bring-up run, where the record layout's "0xFF: the job never reached an
+  engine (ended by the descriptor checks ...)" reads as 0xFF; no test checks that case.
+* ``RD_SLVERR`` of a Zstandard far read-back is reported at the block header's offset
+  (``doc/units/zstd_decoder.rst``, as ``test_top_zstd_far_err`` checks); the decompress error
+  table of ``doc/descriptors.rst`` names only source and gather-list reads for that code.
