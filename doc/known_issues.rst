@@ -280,9 +280,11 @@ Read DMA, two stalled requesters            No ID is held back for requesters wi
                                             requesters that stop draining (``rsp_ready``
                                             low) may hold every ID between them (``IdCap``
                                             each, 32 + 32 of 64, 4 + 4 of 8); the others then
-                                            wait until one of them drains again. One stalled
-                                            requester holds at most ``IdCap`` and blocks no
-                                            other's returns.
+                                            wait until one of them drains again
+                                            (``test_rdma[*-rd_test_idcap]``, expected to
+                                            fail). One stalled requester holds at most
+                                            ``IdCap`` and blocks no other's returns
+                                            (``test_rdma[*-rd_test_idcap1]``).
 Inflate read cap, unaligned server sources  The cap also counts AXI bursts (at most ``(C + 1)
                                             * K / D``: 17 server, 12 bring-up); an unaligned
                                             source costs one more burst a chunk, so only 8
@@ -366,6 +368,15 @@ Test                                                Reason
                                                     requester but the segment mover busy on
                                                     1,500-cycle reads: the read DMA keeps the
                                                     minimum IDs of idle requesters in reserve.
+``test_rdma[*-rd_test_idcap]``                      xfail: with two read requesters held from
+                                                    the start (``rsp_ready`` low) the others
+                                                    get no ID and end none of their ranges
+                                                    while the two are held: the ID rule that
+                                                    lets any two busy requesters reach the
+                                                    port's 64 (8) reads in flight lets two
+                                                    stalled ones hold every ID (``IdCap``
+                                                    each); the cap, the two's IDs and every
+                                                    requester's data are checked.
 ``test_top_inflate_bytes_long[cfg0-*]``             xfail (a premise of the test, not a wrong
                                                     answer): the two copies of a stream were to
                                                     alternate between the two inflate lanes,

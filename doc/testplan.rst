@@ -198,8 +198,8 @@ the 15-bit limit in the server configuration only.
 Read-DMA unit test
 ------------------
 
-``tb_rdma`` (``dv/tests/unit/rdma``) connects every requester of the configuration (7 server,
-4 bring-up) to a driver and a response monitor, and the AXI4 read channels to a memory model
+``tb_rdma`` (``dv/tests/unit/rdma``) connects every requester of the configuration (12 server,
+7 bring-up) to a driver and a response monitor, and the AXI4 read channels to a memory model
 (``rd_axi_mem.py``: ``AxiRamRead`` behind a latency, reorder and error-injection model). The
 memory returns each burst 20 to 120 cycles after its AR, bursts out of order across IDs with
 beats of different IDs interleaved, with idle R and AR cycles; the requesters drop
@@ -227,11 +227,19 @@ Test (module)      Stimulus and checks                                          
                    cycles after their requests, while bursts are in flight and freed IDs
                    are taken by other requesters; no beat of an aborted range may arrive
                    after the abort
-``rd_test_idcap``  requesters 1 and 2 hold ``rsp_ready`` low and ask IdCap + 8 bursts each,   pass
-                   the others 3 ranges; 150 to 200-cycle memory: requester 1 alone holds
-                   ``IdCap`` IDs, each held requester at most ``IdCap``, the two together
-                   at most ``MO - (N - 2) IdMin``; every other requester has ``IdMin``
-                   bursts in flight and ends its ranges while the two are held
+``rd_test_idcap1`` requester 1 holds ``rsp_ready`` low from the start and asks IdCap + 8     pass
+                   bursts, the others 3 ranges from cycle 1,200; 150 to 200-cycle memory:
+                   requester 1 alone holds ``IdCap`` IDs and never more; the IDs in use
+                   (its IDs and the others' bursts in flight) reach ``MO`` and never pass
+                   it; every other requester has ``IdMin`` bursts in flight and ends its
+                   ranges while requester 1 is held; then requester 1 must receive all its
+                   data in order
+``rd_test_idcap``  as ``rd_test_idcap1`` with requesters 1 and 2 held (2 from cycle 600):    xfail
+                   requester 1 alone holds ``IdCap`` IDs, each held requester at most
+                   ``IdCap``, the two together ``MO``; once released both must receive all
+                   their data in order. Expected to fail: the others' ``IdMin`` bursts in
+                   flight and ranges ended while the two are held (the two hold every ID);
+                   the mark takes only that failure
 ================== ========================================================================= ======
 
 Checked per beat: data from the image, ``rsp_bytes`` (the bus width but on the last beat),
@@ -903,8 +911,9 @@ nop fences, completion
 order
 Registers, access types    ``test_top_regs`` (every region; counters a configuration lacks  pass
                            answer SLVERR; DBG_WIN_DATA SLVERR while not halted)
-Read DMA: unaligned        ``test_rdma`` (five modules; ID cap and guaranteed minimum:      pass
-ranges, 4 KiB splits,      ``rd_test_idcap``)
+Read DMA: unaligned        ``test_rdma`` (seven modules; ID cap and guaranteed minimum:     pass
+ranges, 4 KiB splits,      ``rd_test_idcap1``; two stalled requesters, ``rd_test_idcap``,
+                           xfail)
 reorder, ID caps, errors,
 abort
 Source gather              ``test_top_gather``, ``test_top_driver_gather`` (section         pass

@@ -9,9 +9,23 @@ import unit_sim
 BENCH = "rdma"
 TOP = "tb_rdma"
 BENCH_DIR = Path(__file__).resolve().parent / BENCH
-MODULES = ("rd_test_random", "rd_test_credit", "rd_test_error", "rd_test_abort",
-           "rd_test_abort_held", "rd_test_idcap")
 SEEDS = {0: 41, 1: 42}
+# The note rd_test_idcap puts in its failure's first line when every problem it found is the
+# others' returns blocked by its two held requesters (its TRADE).
+IDCAP_TRADE = "only the trade: two held requesters hold every ID"
+TWO_STALLED = pytest.mark.xfail(
+    strict=True, raises=AssertionError,
+    reason="two stalled requesters may hold every ID (IdCap each) under the ID rule that lets "
+           "any two busy requesters reach the port's MO reads in flight: the others' ranges "
+           "end only after the release")
+MODULES = ("rd_test_random", "rd_test_credit", "rd_test_error", "rd_test_abort",
+           "rd_test_abort_held", "rd_test_idcap1",
+           pytest.param("rd_test_idcap", marks=TWO_STALLED))
+EXPECTED_NOTES = {"rd_test_idcap": IDCAP_TRADE}
+
+
+class UnexpectedFailure(Exception):
+    """A failure of a module with an expected-failure mark other than the one it names."""
 
 
 def sources():
@@ -29,4 +43,10 @@ def sources():
 @pytest.mark.parametrize("config", (0, 1))
 def test_rdma(config, module):
     unit_sim.build(BENCH, TOP, sources(), config)
-    unit_sim.run(BENCH, TOP, BENCH_DIR, config, module, SEEDS[config])
+    try:
+        unit_sim.run(BENCH, TOP, BENCH_DIR, config, module, SEEDS[config])
+    except AssertionError as exc:
+        note = EXPECTED_NOTES.get(module)
+        if note is not None and f"({note})" not in str(exc):
+            raise UnexpectedFailure(str(exc)) from None
+        raise

@@ -4,7 +4,9 @@ One build per testbench and configuration, in $AMP_BUILD/unit/<bench>_cfg<n>, wi
 assertions on and random initial state (--x-assign unique --x-initial unique, run with
 +verilator+rand+reset+2 and a fixed seed). Each test module runs in its own simulator process,
 so a failing concurrent assertion (which stops Verilator) fails exactly that test; a run that
-writes no result, or whose log shows an assertion or error message, fails too.
+writes no result, or whose log shows an assertion or error message, fails too. A failed run
+raises AssertionError with the failed tests and the log's error lines, so that an
+expected-failure mark can tell one failure from another.
 
 Macro branch: with ``macros`` (default: the environment variable AMP_MACROS=1) the build
 defines AMP_ASAP7_MACROS, so that RAM wrappers over 4,096 bits tile the ASAP7 macros, and adds
@@ -139,6 +141,10 @@ def run(bench: str, top: str, bench_dir: Path, config: int, module: str, seed: i
         bad = [ln for ln in text.splitlines() if FAIL_PATTERNS.search(ln)]
         raise AssertionError(f"{module}, config {config}, seed {seed} (log {log}): {exc}\n"
                              + "\n".join(bad[:20])) from None
+    except SystemExit as exc:  # under pytest the runner exits when a test or the simulator failed
+        _check(module, config, seed, results, log)
+        raise AssertionError(f"{module}, config {config}, seed {seed} (log {log}): the runner "
+                             f"exited with {exc.code}") from None
     _check(module, config, seed, results, log)
     if coverage and not cov_file.is_file():
         raise AssertionError(f"{module}, config {config}: coverage build wrote no {cov_file}")

@@ -122,6 +122,11 @@ class RdBaseTest(uvm_test):
     def final_checks(self):
         return []
 
+    def failure_note(self, problems):
+        """A note that opens the failure's first line, given the problems found (None: no
+        note); an expected-failure mark can then take that failure and no other."""
+        return None
+
     # Run ----------------------------------------------------------------------------------
     async def reset(self):
         dut = self.dut
@@ -214,8 +219,9 @@ class RdBaseTest(uvm_test):
                    f"{sb.aborted} cancelled; {mem.ar_count} bursts, at most "
                    f"{mem.max_in_flight} in flight (limit {mem.mo}); {self.params}")
         if problems:
-            head = (f"{type(self).__name__} FAILED at cycle {cycle()}; {len(problems)} problems;"
-                    f" {summary}")
+            note = self.failure_note(problems)
+            name = f"{type(self).__name__} FAILED" + (f" ({note})" if note else "")
+            head = f"{name} at cycle {cycle()}; {len(problems)} problems; {summary}"
             self.logger.error(head)
             for text in problems[:20]:
                 self.logger.error(text)
