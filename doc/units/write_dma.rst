@@ -38,14 +38,18 @@ so each requester's responses come back in its own burst order and need no reord
 bursts of different requesters complete in any order. The number of bursts awaiting B, over all
 requesters, is held at ``MW`` by a credit counter.
 
-Acknowledged beats (``amp_wr_if.ack_beats``): ``amp_wdma_resp`` keeps each issued burst's beat
-count in a FIFO of ``MW`` entries and, at each B of its requester (in issue order), adds the
-head's count to a 32-bit count cleared when a command is accepted. So the destination from the
-command's address, aligned down to a beat, is acknowledged up to that many beats (OKAY or not):
-every beat but a stream's last is whole and bursts cover the stream's beats in order. The inflate
-lanes read it for Zstandard history read back from the destination; it is meaningful for a
-requester that opens a command only after the previous one's done report. Unread outputs of
-the other requesters are removed by synthesis.
+Acknowledged beats (``amp_wr_if.ack_beats``) and the write error (``amp_wr_if.ack_err``):
+``amp_wdma_resp`` keeps each issued burst's beat count in a FIFO of ``MW`` entries and, at each
+OKAY B of its requester (in issue order), adds the head's count to a 32-bit count cleared when
+a command is accepted. The first SLVERR or DECERR B after the acceptance sets ``ack_err`` (a
+register, cleared at the next acceptance) and stops the count. So the destination from the
+command's address, aligned down to a beat, is written up to that many beats: every beat but a
+stream's last is whole and bursts cover the stream's beats in order. The inflate lanes read
+both: the count for Zstandard history read back from the destination and for the checksum of
+the bytes before a failed burst (``doc/units/copy_engine.rst``, "Checksum after a write
+error"), ``ack_err`` to end the job's decoding while it runs (two cycles after the B on the
+bus). They are meaningful for a requester that opens a command only after the previous one's
+done report. Unread outputs of the other requesters are removed by synthesis.
 
 Modules
 -------
@@ -79,8 +83,8 @@ C       capacity clip: at the first beat of a stream the command is loaded (beat
         keeps sets overflow; the beat is the stream's final memory beat when it has
         ``dat_last``, or the capacity reaches 0, or a write error was reported for this command
         (``k`` = 0 from then on); after the final memory beat the stream is accepted and dropped
-        up to ``dat_last``. At ``dat_last`` the command result (kept bytes, overflow) enters the
-        result FIFO.
+        up to ``dat_last``. At ``dat_last`` the command result (kept bytes, the destination's
+        byte offset in its beat, overflow) enters the result FIFO.
 P       packer: rotation left by ``o`` bytes (5-level byte rotation network), merge with the
         held previous rotated beat (bytes ``0 .. o - 1``), WSTRB from two thermometer masks of
         ``o`` and ``o + k``; output register
@@ -169,7 +173,12 @@ command enters that requester's record FIFO (4 entries). B responses with ``bid 
 per requester; when the count equals the head record's burst count, the command is done: the
 worst response of its bursts, the result FIFO head and the record give ``done_err``:
 ``ErrWrSlverr`` or ``ErrWrDecerr`` (first error response of the command) before
-``ErrOutOverflow`` before ``ErrNone``; ``done_bytes`` is the bytes kept. The done report enters a
+``ErrOutOverflow`` before ``ErrNone``; ``done_bytes`` is the bytes kept, and after an error
+response the bytes before the command's first failed burst: a second count adds each OKAY B's
+beats up to the command's first error, and every burst before the failed one ends at an 8-beat
+aligned block, so those bytes are that count of beats less the destination's byte offset in its
+first beat (0 when the first burst failed); the offset comes with the kept bytes in the result
+FIFO. Bursts answered after the failed one, OKAY or not, are not counted. The done report enters a
 4-entry ``amp_fifo_sync`` that drives ``done_*``. A B error is also sent to the packer: if the
 packer is still on that command (3-bit command sequence numbers), the rest of its stream is
 accepted and dropped.

@@ -58,6 +58,7 @@ module amp_wdma #(
   logic [           NumReq-1:0] res_valid;
   logic [           NumReq-1:0] res_ready;
   logic [             LenW-1:0] res_bytes        [NumReq];
+  logic [             OffW-1:0] res_off          [NumReq];
   logic [           NumReq-1:0] res_ovf;
   logic [           NumReq-1:0] sg_valid;
   logic [           NumReq-1:0] sg_ready;
@@ -124,6 +125,7 @@ module amp_wdma #(
         .res_valid_o(res_valid[r]),
         .res_ready_i(res_ready[r]),
         .res_bytes_o(res_bytes[r]),
+        .res_off_o  (res_off[r]),
         .res_ovf_o  (res_ovf[r]),
         .sg_valid_o (sg_valid[r]),
         .sg_ready_i (sg_ready[r]),
@@ -154,6 +156,7 @@ module amp_wdma #(
         .res_valid_i (res_valid[r]),
         .res_ready_o (res_ready[r]),
         .res_bytes_i (res_bytes[r]),
+        .res_off_i   (res_off[r]),
         .res_ovf_i   (res_ovf[r]),
         .b_valid_i   (b_hit[r]),
         .b_resp_i    (b_resp_q),
@@ -163,7 +166,8 @@ module amp_wdma #(
         .done_ready_i(wr[r].done_ready),
         .done_err_o  (wr[r].done_err),
         .done_bytes_o(wr[r].done_bytes),
-        .ack_beats_o (wr[r].ack_beats)
+        .ack_beats_o (wr[r].ack_beats),
+        .ack_err_o   (wr[r].ack_err)
     );
   end
 

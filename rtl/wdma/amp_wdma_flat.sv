@@ -35,6 +35,9 @@ module amp_wdma_flat #(
     input  logic [       NumReq-1:0] done_ready_i,
     output logic [  NumReq*ErrW-1:0] done_err_o,
     output logic [  NumReq*LenW-1:0] done_bytes_o,
+    // Requesters: beats answered OKAY of the open command, its first error response
+    output logic [  NumReq*LenW-1:0] ack_beats_o,
+    output logic [       NumReq-1:0] ack_err_o,
     // AXI4 write channels
     output logic [          IdW-1:0] m_axi_awid,
     output logic [        AddrW-1:0] m_axi_awaddr,
@@ -88,6 +91,8 @@ module amp_wdma_flat #(
     assign u_wr[i].done_ready         = done_ready_i[i];
     assign done_err_o[i*ErrW+:ErrW]   = u_wr[i].done_err;
     assign done_bytes_o[i*LenW+:LenW] = u_wr[i].done_bytes;
+    assign ack_beats_o[i*LenW+:LenW]  = u_wr[i].ack_beats;
+    assign ack_err_o[i]               = u_wr[i].ack_err;
   end
 
   amp_wdma #(

@@ -5,8 +5,8 @@
 //   and computes WSTRB; offers the beats to the shared staging RAM (amp_wdma_stage) and cuts
 //   them into bursts of one 8-beat aligned block at most (never across 4 KiB). Each burst
 //   record, and an end-of-command record, enters the burst FIFO in the cycle its last beat is
-//   taken; the kept bytes and the overflow flag of each command enter the result FIFO at
-//   dat_last.
+//   taken; the kept bytes, the destination's byte offset in its beat and the overflow flag of
+//   each command enter the result FIFO at dat_last.
 // Latency: data input slice 1, clip 1, packer 1: a beat is offered on sg_* 3 cycles after its
 //   dat handshake; the spill beat of a stream's end one cycle later.
 // Handshakes: cmd_*, dat_*, bf_*, res_*, sg_* are valid/ready (AXI-style); sg_valid_o comes
@@ -53,6 +53,7 @@ module amp_wdma_pack #(
     output logic                 res_valid_o,
     input  logic                 res_ready_i,
     output logic [     LenW-1:0] res_bytes_o,
+    output logic [     OffW-1:0] res_off_o,
     output logic                 res_ovf_o,
     // Staged beats
     output logic                 sg_valid_o,
@@ -68,7 +69,7 @@ module amp_wdma_pack #(
   localparam int unsigned BfW = BeatAddrW + BurstLenW + 2;
   localparam int unsigned BfLevelW = $clog2(BurstDepth + 1);
   localparam int unsigned ResDepth = 4;
-  localparam int unsigned ResW = LenW + 1;
+  localparam int unsigned ResW = LenW + OffW + 1;
 
   if (!amp_cfg_pkg::config_valid(Config)) begin : gen_check_cfg
     $fatal(1, "amp_wdma_pack: unknown Config");
@@ -312,10 +313,10 @@ module amp_wdma_pack #(
       .rst_ni    (rst_ni),
       .wr_valid_i(c_fire && in_last),
       .wr_ready_o(res_wr_ready),
-      .wr_data_i ({c_kept_q + LenW'(keep), c_ovf_q || over}),
+      .wr_data_i ({c_kept_q + LenW'(keep), c_off_q, c_ovf_q || over}),
       .rd_valid_o(res_valid_o),
       .rd_ready_i(res_ready_i),
-      .rd_data_o ({res_bytes_o, res_ovf_o}),
+      .rd_data_o ({res_bytes_o, res_off_o, res_ovf_o}),
       .level_o   (unused_res_level)
   );
 

@@ -3,11 +3,12 @@
 //   record FIFO. B responses of the requester (its own AXI ID, so they return in issue order)
 //   are counted; when the count equals the head record's, the command is done: the first
 //   error response of its bursts, the overflow flag and the kept bytes from the result FIFO
-//   make the done report, which waits in a 4-entry FIFO for done_ready. A B error is passed to
-//   the packer with the number of the command it belongs to. Commands accepted and not yet
+//   make the done report, which waits in a 4-entry FIFO for done_ready; after an error
+//   response the bytes reported are those before the first failed burst. A B error is passed
+//   to the packer with the number of the command it belongs to. Commands accepted and not yet
 //   reported are held at 4 by a credit counter (cmd_room_o). The beats of each burst wait in
-//   a FIFO for its B (in issue order): ack_beats_o counts the beats answered since the last
-//   command was accepted.
+//   a FIFO for its B (in issue order): ack_beats_o counts the beats answered OKAY since the
+//   last command was accepted, up to the first error response, which sets ack_err_o.
 // Latency: done enters the done FIFO in the cycle after the command's last B is registered
 //   and is visible one cycle later.
 // Handshakes: done_* valid/ready; iss_*, b_* and cmd_fire_i are single-cycle events.
@@ -34,6 +35,7 @@ module amp_wdma_resp #(
     input  logic                              res_valid_i,
     output logic                              res_ready_o,
     input  logic              [     LenW-1:0] res_bytes_i,
+    input  logic              [     OffW-1:0] res_off_i,
     input  logic                              res_ovf_i,
     // B response for this requester
     input  logic                              b_valid_i,
@@ -46,8 +48,9 @@ module amp_wdma_resp #(
     input  logic                              done_ready_i,
     output amp_pkg::amp_err_e                 done_err_o,
     output logic              [     LenW-1:0] done_bytes_o,
-    // Beats of the open command whose B has returned
-    output logic              [     LenW-1:0] ack_beats_o
+    // Beats of the open command answered OKAY before its first error response; that error
+    output logic              [     LenW-1:0] ack_beats_o,
+    output logic                              ack_err_o
 );
 
   // Bursts of one command: at most one per beat of a 2**32-byte capacity, plus one.
@@ -87,6 +90,11 @@ module amp_wdma_resp #(
   logic                                           unused_ack_valid;
   logic              [      $clog2(MaxOut+1)-1:0] unused_ack_level;
   logic              [                  LenW-1:0] ack_q;
+  logic                                           ack_err_q;
+  logic              [                  LenW-1:0] ack_n;
+  logic              [                  LenW-1:0] good_q;
+  logic              [                  LenW-1:0] good_d;
+  logic              [                  LenW-1:0] done_bytes;
 
   amp_credit_cnt #(
       .MaxCredits(CmdsInFlight)
@@ -185,7 +193,7 @@ module amp_wdma_resp #(
     end else begin
       done_code = amp_pkg::ErrNone;
     end
-    df_wr_data = {done_code, res_bytes_i};
+    df_wr_data = {done_code, done_bytes};
   end
 
   amp_fifo_sync #(
@@ -220,15 +228,58 @@ module amp_wdma_resp #(
       .level_o   (unused_ack_level)
   );
 
+  assign ack_n = LenW'(ack_nbm1) + LenW'(1);
+
+  // The open command's count stops at its first error response: the destination past it is
+  // not known to hold the stream
   always_ff @(posedge clk_i) begin
     if (!rst_ni || cmd_fire_i) begin
-      ack_q <= '0;
-    end else if (b_valid_i) begin
-      ack_q <= ack_q + LenW'(ack_nbm1) + LenW'(1);
+      ack_q     <= '0;
+      ack_err_q <= 1'b0;
+    end else if (b_valid_i && !ack_err_q) begin
+      if (b_bad) begin
+        ack_err_q <= 1'b1;
+      end else begin
+        ack_q <= ack_q + ack_n;
+      end
     end
   end
 
   assign ack_beats_o = ack_q;
+  assign ack_err_o   = ack_err_q;
+
+  // Beats of the head command's bursts answered OKAY before its first error response (a B in
+  // the cycle the command is done belongs to the next one, as for b_cnt_d)
+  always_comb begin
+    if (done_now) begin
+      good_d = (b_valid_i && !b_bad) ? ack_n : '0;
+    end else if (b_valid_i && !b_bad && b_err_q == amp_pkg::RespOkay) begin
+      good_d = good_q + ack_n;
+    end else begin
+      good_d = good_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      good_q <= '0;
+    end else begin
+      good_q <= good_d;
+    end
+  end
+
+  // Bytes reported: after an error response those before the first failed burst. Every burst
+  // before it ends at an 8-beat aligned block and holds whole beats, the first from the
+  // destination's byte offset in its beat: good_q beats less that offset.
+  always_comb begin
+    if (b_err_q == amp_pkg::RespOkay) begin
+      done_bytes = res_bytes_i;
+    end else if (good_q == '0) begin
+      done_bytes = '0;
+    end else begin
+      done_bytes = (good_q << OffW) - LenW'(res_off_i);
+    end
+  end
 
   always_comb begin
     done_err_o   = amp_pkg::amp_err_e'(df_rd_data[DoneW-1-:8]);
