@@ -285,7 +285,8 @@ Offset Bytes Field            Meaning
 3      1     flags            bit 7 set in every record the block writes
 4      4     job_id           from the descriptor
 8      4     consumed         source bytes consumed
-12     4     produced         destination bytes written
+12     4     produced         destination bytes written (after a write error, those before
+                              the first failed burst)
 16     4     checksum         compress: Adler-32 (zlib) or CRC-32 (raw, gzip) of the source;
                               decompress: the same of the output; Zstandard: the low 32 bits
                               of XXH64 (seed 0) of the content of the job's last frame
@@ -303,7 +304,8 @@ The block writes only inside ``[dst_addr, dst_addr + dst_cap)``. The output is t
 one-segment job, and for a compress job split into segments on several lanes the staged copies
 of its later segments (staged in the destination and moved into place,
 ``doc/units/segment_scheduler.rst``), so software must not expect the space past ``produced``
-untouched after such a job.
+untouched after such a job. After a destination write error, bursts issued after the failed
+one may have been written past ``produced``.
 
 Error codes
 -----------
@@ -320,7 +322,9 @@ Code   Name                Condition (zlib's message, where one)    Bit offset r
 0x11   RD_DECERR           RRESP DECERR on a source read (or a      0
                            read of the gather list)
 0x12   WR_SLVERR           BRESP SLVERR on a destination write      0
+                           (first error: below)
 0x13   WR_DECERR           BRESP DECERR on a destination write      0
+                           (first error: below)
 0x14   GATHER_LIST         gather job: a read past the end of the   0
                            list's elements, or an entry address
                            with bits 63..48 set (section "Gather
@@ -363,7 +367,20 @@ Code   Name                Condition (zlib's message, where one)    Bit offset r
 ====== =================== ======================================= ==========================
 
 Codes 0x01 to 0x0A are the descriptor checks above (offset 0), except ``UNSUPPORTED`` for a
-Zstandard compressed block (section "Zstandard frames"), at the block header. Inflate follows zlib's rules:
+Zstandard compressed block (section "Zstandard frames"), at the block header.
+
+First error. A job reports the first error in stream order. A destination write error lies at
+the destination offset ``X`` of the first failed burst's first byte and comes before every
+error of the source whose output would lie at or after ``X``; a decompress job writes only
+output decoded before its first stream error, so any failed write of the job comes first:
+``WR_SLVERR`` or ``WR_DECERR`` is reported whatever the source holds after it, also when the
+lane found that later error before the write response returned (it stops decoding at the
+response). ``produced`` is then ``X`` (the failed burst and those after it are not counted)
+and a decompress job's ``checksum`` is that of those ``X`` bytes (for a Zstandard job, the
+frame rule of section "Zstandard frames"; for a stateful job, the stream's output before
+them).
+
+Inflate follows zlib's rules:
 an incomplete literal/length or distance code is accepted only when it is a single code of
 length 1, and an all-zero distance code is accepted (a block with no matches); bytes after the
 end of a zlib stream or the gzip trailer are not an error and are not counted as consumed.

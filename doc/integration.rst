@@ -171,7 +171,10 @@ is always high), ``AxSIZE`` the full bus width with
 ``WSTRB`` for partial beats. The block never issues a narrow, wrapping, fixed, locked or
 exclusive access. ``RRESP`` or ``BRESP`` of
 SLVERR or DECERR ends the affected job with a status (``doc/descriptors.rst``, error codes) and
-the queue continues.
+the queue continues. After a destination write error the job's ``produced`` counts the bytes
+before the first burst that took the error (bursts already issued after it may still be
+written, and bytes past ``produced`` in the destination are undefined), and a decompress job
+stops decoding at the response.
 
 Interrupts
 ----------

@@ -2,8 +2,9 @@ Copy engine
 ===========
 
 ``rtl/copy/`` holds one copy engine per inflate lane: ``amp_copy_engine`` (history, copy and
-replication, bypass, output checksum) and ``amp_copy_pack`` (packing to AXI width and the
-write-DMA requester).
+replication, bypass), ``amp_copy_cksum`` (output checksum, cut at the write's burst boundaries,
+and the checksum before the first failed burst) and ``amp_copy_pack`` (packing to AXI width and
+the write-DMA requester).
 
 Function
 --------
@@ -15,9 +16,10 @@ The engine takes the lane's commands in order and turns them into the output byt
   destination's room), distance 1 to 32768, from the history of the last 32768 output bytes;
 * ``END``: the end of the job's output; the packer sends the last beat.
 
-The stream goes to the lane's ``amp_wr_if`` at the AXI width, and 16 bytes a cycle to the
-checksum unit ``amp_cksum #(.Bytes(16))`` and to the XXH64 unit ``amp_zstd_xxh64`` of Zstandard
-frames (``doc/units/zstd_decoder.rst``). The history is 32 KiB per lane in both
+The stream goes to the lane's ``amp_wr_if`` at the AXI width, to the checksum unit
+``amp_cksum #(.Bytes(16))`` at the packer's input, and 16 bytes a cycle to the XXH64 unit
+``amp_zstd_xxh64`` of Zstandard frames (``doc/units/zstd_decoder.rst``). The history is 32 KiB
+per lane in both
 configurations (``amp_cfg_pkg::InflateHistBytes``).
 
 Interfaces
@@ -32,17 +34,25 @@ Port               Type                     Use
 ``dst_cap_i``      in                       destination capacity (with ``start_i``)
 ``wopen_*``        in                       a further write (context record): address, capacity
 ``ck_load_*``      in                       checksum state load: CRC-32 and Adler-32 so far
+``ck_adler_i``     in                       the job's checksum is Adler-32 (zlib), else CRC-32
+                                            (for ``ck_snap_o``)
 ``cmd_*``          valid/ready              commands from the lane's FIFO (kind, mode, data)
 ``idle_o``         out                      no command in the pipeline or the packer
 ``crc_o``          out                      CRC-32 of the output so far
 ``adler_o``        out                      Adler-32 of the output so far
-``ck_busy_o``      out                      checksum not final
+``ck_busy_o``      out                      checksums (and ``ck_snap_o``) not final
+``ck_snap_o``      out                      checksum of the output before the first burst not
+                                            answered OKAY (section "Checksum after a write
+                                            error")
 ``xxh_clear_i``    in                       XXH64 state reset (a Zstandard frame starts; also
                                             with ``start_i``)
 ``xxh_final_i``    in                       XXH64 of the bytes so far wanted (the engine idle)
 ``xxh_done_o``     out                      one cycle: ``xxh_value_o`` final
 ``xxh_value_o``    out                      XXH64 (seed 0) of the output since the clear
 ``done_*``         valid (pulse)            write finished: error and bytes written
+``wr_err_o``       out                      a burst of the open write was answered SLVERR or
+                                            DECERR (``amp_wr_if.ack_err`` once the write's
+                                            command was accepted)
 ``wr``             ``amp_wr_if.requester``  destination writes (the job's output, the record)
 ``win_en_i``       in                       debug-window reads allowed (lane idle or held)
 ``win``            ``amp_dbg_win_if.tgt``   debug-window reads of the history
@@ -66,16 +76,22 @@ C1    the RAM pair (32 bytes as read, even word first; a literal in its place) i
       three times, by ``S mod 32`` (the chunk in lane order), ``S mod 32 - P mod 16`` (the
       chunk placed in the assembly word) and ``S mod 32 + n`` (the chunk placed at the end
       of the tail); each produced byte is then one select of kept, tail or rotated byte. The
-      chunk goes to the checksum unit and the chunk FIFO (4 entries), the merged word to the
+      chunk goes to the chunk FIFO (4 entries) and the XXH64 unit, the merged word to the
       history write and the assembly register, the next tail to the tail register
-Pack  the chunk FIFO is packed into beats of ``D/8`` bytes (see below)
+Cut   ``amp_copy_cksum``: the chunk FIFO's head, cut at a burst boundary, enters a register
+      slice; a piece leaving it goes to the packer and, if it is output (OUT), to
+      ``amp_cksum``
+Pack  the pieces are packed into beats of ``D/8`` bytes (see below)
 ===== =====================================================================================
 
 Throughput: one command, or one 16-byte chunk of a copy, per cycle: a literal takes one cycle,
 a copy ``ceil(length / 16)`` cycles. C0 stops while the chunk FIFO level (a register) is above
 1, so the one chunk in C1 always has room; C1 never stalls.
 
-Latency: 2 cycles from a command to the chunk FIFO, one more to the packer. A literal command
+Latency: 2 cycles from a command to the chunk FIFO, two more to the packer (one of them the
+cut's slice); a chunk that crosses a burst boundary leaves the chunk FIFO in two cycles, one
+in every ``B / 16`` chunks of 16 bytes at most (16 server, 8 bring-up; ``B`` below). A literal
+command
 carries 1 to 16 bytes (the lane sends two for a literal pair, up to 16 for stored data), so
 literal runs pass at more than one byte a cycle.
 
@@ -144,6 +160,43 @@ one byte. The write command (``dst_addr``, ``dst_cap``) is sent just before the 
 job that produces no byte sends no command and waits for no done. After ``END`` the engine
 waits for ``done_valid`` and reports ``done_err`` and ``done_bytes`` to the lane.
 
+Checksum after a write error (``amp_copy_cksum``)
+-------------------------------------------------
+
+The completion record's checksum of a decompress job is that of the bytes produced, which after
+a destination write error are the bytes before the first failed burst, while the engine has
+sent the checksum unit every output byte, also those after it. The write DMA cuts a write into
+bursts at 8-beat aligned blocks (``amp_wdma_pack``): every burst but the first starts at a
+block, so, at output offsets, burst ``k >= 1`` starts at ``b_k = k * B - (dst_addr mod B)``
+with ``B = 8 * D/8`` bytes, 8 beats (256 server, 128 bring-up; for an aligned destination
+``b_k = k B``, otherwise the first burst is short).
+
+* Cut: ``dist`` (9 bits) counts the output bytes left to the next boundary, from
+  ``B - (dst_addr mod B)`` at the start; an OUT chunk longer than ``dist`` leaves the chunk
+  FIFO in two pieces, ``dist`` bytes and the rest (a 16-byte right shift by the bytes already
+  sent). A chunk holds at most one boundary (``B > 16``). RAW chunks (the record's writes) and
+  ``END`` pass whole.
+* Snapshots: a piece that ends at a boundary is tagged; its checksum is final in the checksum
+  unit 5 cycles (CRC-32, Adler-32's ``s1``) and 9 cycles (``s2``) later, and enters the
+  snapshot FIFO (16 entries of 32 bits, Adler-32 for a zlib job, else CRC-32; flops,
+  512 bits). Boundaries are at least ``B / 16`` pieces apart, so one held word covers the
+  two capture times. A tagged piece waits while the FIFO holds more than 13 entries (room
+  for the two that can be in capture); the pieces between boundaries pass, so the bursts
+  before the snapshots held complete and their responses free the FIFO.
+* Answers: ``snap`` starts as the job's initial checksum (1 or 0, or the loaded state of a
+  restored job) and is the checksum at the start of the first burst not yet answered OKAY.
+  ``nb``, the first beat of the next burst counted from the write's first beat
+  (``8 - (dst_addr / (D/8)) mod 8``, then plus 8), is compared with ``amp_wr_if.ack_beats``;
+  while ``ack_beats >= nb`` and the FIFO holds a snapshot, its head replaces ``snap``. The
+  write DMA stops ``ack_beats`` at a write's first error response, so ``snap`` ends as the
+  checksum of the bytes before the first failed burst. Only the job's destination write moves
+  it (a further write, the record's, freezes it).
+* ``ck_busy_o`` is high while a chunk waits in the FIFO or the slice, the checksum unit is busy,
+  a snapshot is in capture or a head is due: the lane reads the checksums only after it.
+
+Cost: one cycle in every ``B / 16`` cycles of a lane that writes 16 bytes a cycle (a stored
+block); the inflate lane's decode loop, at 1 to 2 symbols a cycle, does not reach that rate.
+
 Timing
 ------
 
@@ -157,6 +210,11 @@ for unit synthesis, ``SYNTH_TOP=amp_copy_engine_flat``, not run yet)
 
 and inside the lane (``doc/units/inflate_lane.rst``, section "Timing"), in both runs with
 ``syn/unit.sdc`` (every input and output has 20% of the period of delay).
+``amp_copy_cksum`` (the cut at burst boundaries, its slice and the snapshot FIFO) came after
+these runs and has not been synthesized: its longest paths by construction are the cut (a 5-bit
+subtract and a 9-bit compare from the chunk FIFO's head to the slice's valid and the FIFO's
+read) and the snapshot pop (a 32-bit compare of two registers to the FIFO's read and the
+busy output).
 
 Engine alone: worst slack +164.3 ps, total negative slack 0; 67,404 cells (16,162 um2 with
 the macros), 3,442 flops, 32 ``fakeregfile_128x64`` macros (the two history banks). The worst

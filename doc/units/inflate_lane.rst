@@ -99,10 +99,29 @@ Result fields:
   counted. On an error: ``err_bit_offset / 8`` rounded down (0 for the codes with offset 0).
 * ``produced``: destination bytes written (the write DMA's count). On ``OUT_OVERFLOW`` the
   bytes up to the capacity are written, as zlib writes them before it reports the error: a
-  stored block's bytes up to the capacity, and the part of a copy that still fits.
-* ``checksum``: Adler-32 (zlib) or CRC-32 (raw, gzip) of the bytes produced.
+  stored block's bytes up to the capacity, and the part of a copy that still fits. After a
+  destination write error: the bytes before the first failed burst (the write DMA's count).
+* ``checksum``: Adler-32 (zlib) or CRC-32 (raw, gzip) of the bytes produced; after a
+  destination write error that of the bytes before the first failed burst, from the copy
+  engine's snapshot (``doc/units/copy_engine.rst``, "Checksum after a write error"). A
+  Zstandard job's is that of the last frame whose content was complete; after a write error,
+  of the last frame that ends within the bytes before the failed burst: ``amp_zstd_wr_ck``
+  keeps each finished frame's end (the lane's pushed count) and checksum in a FIFO of four
+  and takes the head as the record's value once ``acked`` (below, the bytes answered OKAY,
+  which stop at the first error) reaches its end; a fifth frame pushes the oldest out
+  unconfirmed.
 * ``err_code``, ``err_bit_offset``: the first error and its offset as listed in
   ``doc/descriptors.rst``.
+
+Destination write errors. The write DMA raises ``amp_wr_if.ack_err`` two cycles after the first
+SLVERR or DECERR response to a burst of the job's write; from the cycle the controller sees it
+(through the copy engine, ``wr_err_o``, once the write's command was accepted) the job ends
+as a read error does: nothing more is decoded or started, the end marker follows the commands
+already queued, and the write DMA drops the rest of the stream. The record carries
+``WR_SLVERR`` or ``WR_DECERR`` (the code of the write done), offset 0, consumed 0, whatever
+the controller found in the stream before or after the report (a stream error found before
+the report lies after bytes that the failed burst holds, so the write error is first in
+stream order); Zstandard jobs likewise. A stateful job's record is closed as after any error.
 
 Lane structure
 --------------
@@ -124,9 +143,11 @@ Lane structure
                                           │ commands (FIFO, 8 entries)
                                           v
                                      amp_copy_engine ──> wr (destination, context record)
-                                          └──> amp_cksum (output checksum), amp_zstd_xxh64
+                                          └──> amp_copy_cksum (output checksum, snapshots),
+                                               amp_zstd_xxh64
                                 └──> amp_zstd_frame (Zstandard frames, raw and RLE blocks)
                                           │ LIT commands into the same FIFO
+                                     amp_zstd_wr_ck (frame checksums against acked bytes)
    rd beats ──> amp_inf_ctx (capture and replay buffers, record header, save writes)
    amp_inf_rdreq: the source and record reads in chunks under the read cap
 
@@ -739,8 +760,8 @@ request in far mode, the rewind only with nothing outstanding); ``amp_zstd_far_c
 far request reads only acknowledged bytes that the job has pushed, and is held until taken.
 
 The acknowledged bytes come from the write DMA: ``amp_wr_if.ack_beats``, the beats of the
-open command's bursts whose B has returned (``amp_wdma_resp``: a FIFO of each burst's beat
-count, popped with its B, as the requester's B return in issue order). The lane registers
+open command's bursts answered OKAY up to its first error response (``amp_wdma_resp``: a FIFO
+of each burst's beat count, popped with its B, as the requester's B return in issue order). The lane registers
 ``acked = ack_beats * D / 8 - (dst_addr mod D / 8)`` (0 before the first B). The count starts
 at the command's acceptance; the lane opens a job's write command only after the previous
 job's done report, so it counts that job's bursts only.

@@ -88,11 +88,16 @@ Port                   Direction      Use
 ``done_o``             out            one cycle: the source ended at a frame boundary
 ``fail_o``             out            one cycle: an error; ``fail_code_o``, ``fail_off_o``
 ``checksum_o``         out [31:0]     the record's checksum (below)
+``ck_upd_o``           out            one cycle: ``checksum_o`` takes a frame's value (its
+                                      content complete); ``amp_zstd_wr_ck`` keeps it with the
+                                      frame's end for a job with a write error
+                                      (``doc/units/inflate_lane.rst``, "Result fields")
 ====================== ============== ======================================================
 
 ``amp_zstd_xxh64``: ``clear_i`` (new stream, no bytes in flight), ``in_valid_i``,
 ``in_data_i`` (16 bytes), ``in_bytes_i`` (1 to 16) from the copy engine's checksum feed (the
-bytes of ``OUT`` commands, in output order, the same beats ``amp_cksum`` takes), ``final_i``,
+bytes of ``OUT`` commands, in output order; ``amp_cksum`` takes the same bytes at the packer's
+input), ``final_i``,
 ``done_o``, ``value_o`` (64 bits). It takes a beat every cycle (no ready). It sits in the copy
 engine (``amp_copy_engine`` ports ``xxh_clear_i``, ``xxh_final_i``, ``xxh_done_o``,
 ``xxh_value_o``, also on ``amp_copy_engine_flat``), beside ``amp_cksum``, on the same beats.

@@ -107,3 +107,10 @@ bind amp_copy_engine amp_inf_push_chk u_amp_inf_chunk_push_chk (
     .push  (chf_push),
     .ready (unused_chf_wready)
 );
+
+bind amp_copy_cksum amp_inf_push_chk u_amp_copy_snap_push_chk (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni && !start_i),
+    .push  (sf_push),
+    .ready (unused_sf_wready)
+);

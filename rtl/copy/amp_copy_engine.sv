@@ -6,12 +6,12 @@
 //   amounts C0 computed, and the tail register, which covers the bytes not yet visible in the
 //   RAM (the assembly register and the word written in the read's cycle) and replicates copies
 //   with a distance below 16. C1 writes whole aligned 16-byte words to two history banks (even
-//   and odd words, 32 KiB in all), feeds the checksum units (CRC-32 and Adler-32 in amp_cksum,
-//   XXH64 of Zstandard frames in amp_zstd_xxh64) and the chunk FIFO; amp_copy_pack
-//   packs the chunks to AXI width. Command modes: OUT (history and output), HIST (history
-//   only: a context restore), RAW (output only, history and position unchanged: the writes of
-//   a context save, a RAW copy reads the history back). wopen_i opens a further write (the
-//   context record's) after the previous one's done; ck_load_i loads the checksum state.
+//   and odd words, 32 KiB in all), feeds XXH64 (amp_zstd_xxh64) and the chunk FIFO, whose
+//   chunks amp_copy_cksum cuts at the write's burst boundaries for the packer (amp_copy_pack)
+//   and the checksums (CRC-32, Adler-32, that before the first failed burst). Modes: OUT
+//   (history and output), HIST (history only: a context restore), RAW (output only: the
+//   writes of a context save, a RAW copy reads the history back). wopen_i opens a further
+//   write (the record's) after the previous done; ck_load_i loads the checksum state.
 // Latency: command to chunk FIFO 2 cycles; one command or one copy chunk per cycle.
 // Handshakes: cmd_valid_i/cmd_ready_o AXI-style (first-word fall-through FIFO in front);
 //   C0 issues only while the chunk FIFO has room for the chunk in C1 and its own, so C1 never
@@ -38,6 +38,8 @@ module amp_copy_engine
     input  logic                      ck_load_i,
     input  logic               [31:0] ck_load_crc_i,
     input  logic               [31:0] ck_load_adler_i,
+    // Checksum of the job's format: Adler-32 (zlib), else CRC-32, for ck_snap_o
+    input  logic                      ck_adler_i,
     // Commands
     input  logic                      cmd_valid_i,
     output logic                      cmd_ready_o,
@@ -47,6 +49,9 @@ module amp_copy_engine
     output logic               [31:0] crc_o,
     output logic               [31:0] adler_o,
     output logic                      ck_busy_o,
+    // Checksum of the output before the write's first burst not answered OKAY (after an error
+    // response, of the bytes before the first failed burst), once ck_busy_o is low
+    output logic               [31:0] ck_snap_o,
     // XXH64 of the output (a Zstandard frame's content): clear at a frame start, final at its
     // end once the engine is idle; done pulses with the value
     input  logic                      xxh_clear_i,
@@ -57,6 +62,10 @@ module amp_copy_engine
     output logic                      done_valid_o,
     output amp_pkg::amp_err_e         done_err_o,
     output logic               [31:0] done_bytes_o,
+    // The open write's command accepted (wr.ack_* are then its own); an error response to one
+    // of its bursts (level)
+    output logic                      wr_open_o,
+    output logic                      wr_err_o,
     // Destination writes (write-DMA requester)
            amp_wr_if.requester        wr,
     // Debug window into the history, served while the lane allows it (win_en_i: idle or held
@@ -71,7 +80,7 @@ module amp_copy_engine
   localparam int unsigned BankWords = HistBytes / (2 * WordBytes);
   localparam int unsigned BankAddrW = $clog2(BankWords);
   localparam int unsigned TailBytes = 32;
-  localparam int unsigned ChunkW = CopyBytes * 8 + CopyCntW + 1;
+  localparam int unsigned ChunkW = CopyBytes * 8 + CopyCntW + 2;
   localparam int unsigned ChunkDepth = 4;
   // Debug window: 32-bit words of the history
   localparam int unsigned WinWords = HistBytes / 4;
@@ -160,6 +169,12 @@ module amp_copy_engine
   logic           [              ChunkW-1:0] chf_rdata;
   logic           [$clog2(ChunkDepth+1)-1:0] chf_level;
   logic                                      unused_chf_wready;
+  logic                                      pc_valid;
+  logic                                      pack_open;
+  logic                                      pc_ready;
+  logic                                      pc_end;
+  logic           [            CopyCntW-1:0] pc_bytes;
+  logic           [         CopyBytes*8-1:0] pc_data;
   logic                                      pack_idle;
   logic                                      pack_start;
   logic           [                    47:0] waddr_q;
@@ -457,7 +472,7 @@ module amp_copy_engine
   // ---------------------------------------------------------------------------------------
   always_comb begin
     chf_push  = c1_vld_q && (c1_out || c1_op_q == CmdEnd);
-    chf_wdata = {(c1_op_q == CmdEnd), c1_n_q, chunk};
+    chf_wdata = {(c1_op_q == CmdEnd), (c1_mode_q == ModeOut), c1_n_q, chunk};
   end
 
   amp_fifo_sync #(
@@ -494,32 +509,50 @@ module amp_copy_engine
       .start_i      (pack_start),
       .dst_addr_i   (waddr_q),
       .dst_cap_i    (wcap_q),
-      .chunk_valid_i(chf_valid),
-      .chunk_ready_o(chf_ready),
-      .chunk_end_i  (chf_rdata[ChunkW-1]),
-      .chunk_bytes_i(chf_rdata[ChunkW-2-:CopyCntW]),
-      .chunk_data_i (chf_rdata[CopyBytes*8-1:0]),
+      .chunk_valid_i(pc_valid),
+      .chunk_ready_o(pc_ready),
+      .chunk_end_i  (pc_end),
+      .chunk_bytes_i(pc_bytes),
+      .chunk_data_i (pc_data),
       .idle_o       (pack_idle),
       .done_valid_o (done_valid_o),
       .done_err_o   (done_err_o),
       .done_bytes_o (done_bytes_o),
+      .wr_open_o    (pack_open),
+      .wr_err_o     (wr_err_o),
       .wr           (wr)
   );
 
-  amp_cksum #(
-      .Bytes(CopyBytes)
+  // Checksums at the packer's input, output chunks cut at the write's burst boundaries, with
+  // the checksum at the start of the first burst not answered OKAY
+  amp_copy_cksum #(
+      .DataW(DataW)
   ) u_cksum (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .clear_i     (start_i),
+      .start_i     (start_i),
+      .dst_off_i   (dst_addr_i[$clog2(amp_cfg_pkg::AxiMaxBurstBeats*DataW/8)-1:0]),
+      .wopen_i     (wopen_i),
+      .adler_sel_i (ck_adler_i),
       .load_i      (ck_load_i),
       .load_crc_i  (ck_load_crc_i),
       .load_adler_i(ck_load_adler_i),
-      .in_valid_i  (c1_data && c1_mode_q == ModeOut),
-      .in_data_i   (chunk),
-      .in_bytes_i  (c1_n_q),
+      .in_valid_i  (chf_valid),
+      .in_ready_o  (chf_ready),
+      .in_end_i    (chf_rdata[ChunkW-1]),
+      .in_sum_i    (chf_rdata[ChunkW-2]),
+      .in_bytes_i  (chf_rdata[ChunkW-3-:CopyCntW]),
+      .in_data_i   (chf_rdata[CopyBytes*8-1:0]),
+      .out_valid_o (pc_valid),
+      .out_ready_i (pc_ready),
+      .out_end_o   (pc_end),
+      .out_bytes_o (pc_bytes),
+      .out_data_o  (pc_data),
+      .wr_open_i   (pack_open),
+      .ack_beats_i (wr.ack_beats),
       .crc_o       (crc_o),
       .adler_o     (adler_o),
+      .snap_o      (ck_snap_o),
       .busy_o      (ck_busy_o)
   );
 
@@ -540,5 +573,6 @@ module amp_copy_engine
 
   logic unused_pack_idle;
   assign unused_pack_idle = pack_idle;
+  assign wr_open_o        = pack_open;
 
 endmodule

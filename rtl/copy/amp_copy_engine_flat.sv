@@ -27,6 +27,7 @@ module amp_copy_engine_flat
     input  logic                             ck_load_i,
     input  logic              [        31:0] ck_load_crc_i,
     input  logic              [        31:0] ck_load_adler_i,
+    input  logic                             ck_adler_i,
     // Commands
     input  logic                             cmd_valid_i,
     output logic                             cmd_ready_o,
@@ -36,6 +37,7 @@ module amp_copy_engine_flat
     output logic              [        31:0] crc_o,
     output logic              [        31:0] adler_o,
     output logic                             ck_busy_o,
+    output logic              [        31:0] ck_snap_o,
     // XXH64 of the output (Zstandard frames)
     input  logic                             xxh_clear_i,
     input  logic                             xxh_final_i,
@@ -45,6 +47,8 @@ module amp_copy_engine_flat
     output logic                             done_valid_o,
     output amp_pkg::amp_err_e                done_err_o,
     output logic              [        31:0] done_bytes_o,
+    output logic                             wr_open_o,
+    output logic                             wr_err_o,
     // Destination writes (amp_wr_if requester)
     output logic                             wr_cmd_valid_o,
     input  logic                             wr_cmd_ready_i,
@@ -59,6 +63,8 @@ module amp_copy_engine_flat
     output logic                             wr_done_ready_o,
     input  amp_pkg::amp_err_e                wr_done_err_i,
     input  logic              [        31:0] wr_done_bytes_i,
+    input  logic              [        31:0] wr_ack_beats_i,
+    input  logic                             wr_ack_err_i,
     // Debug window into the history (amp_dbg_win_if target), served while win_en_i is high
     input  logic                             win_en_i,
     input  logic                             win_req_valid_i,
@@ -98,6 +104,8 @@ module amp_copy_engine_flat
   assign wr_done_ready_o  = wr_if.done_ready;
   assign wr_if.done_err   = wr_done_err_i;
   assign wr_if.done_bytes = wr_done_bytes_i;
+  assign wr_if.ack_beats  = wr_ack_beats_i;
+  assign wr_if.ack_err    = wr_ack_err_i;
 
   assign win_if.req_valid = win_req_valid_i;
   assign win_req_ready_o  = win_if.req_ready;
@@ -120,6 +128,7 @@ module amp_copy_engine_flat
       .ck_load_i      (ck_load_i),
       .ck_load_crc_i  (ck_load_crc_i),
       .ck_load_adler_i(ck_load_adler_i),
+      .ck_adler_i     (ck_adler_i),
       .cmd_valid_i    (cmd_valid_i),
       .cmd_ready_o    (cmd_ready_o),
       .cmd_i          (cmd_i),
@@ -127,6 +136,7 @@ module amp_copy_engine_flat
       .crc_o          (crc_o),
       .adler_o        (adler_o),
       .ck_busy_o      (ck_busy_o),
+      .ck_snap_o      (ck_snap_o),
       .xxh_clear_i    (xxh_clear_i),
       .xxh_final_i    (xxh_final_i),
       .xxh_done_o     (xxh_done_o),
@@ -134,6 +144,8 @@ module amp_copy_engine_flat
       .done_valid_o   (done_valid_o),
       .done_err_o     (done_err_o),
       .done_bytes_o   (done_bytes_o),
+      .wr_open_o      (wr_open_o),
+      .wr_err_o       (wr_err_o),
       .wr             (wr_if),
       .win_en_i       (win_en_i),
       .win            (win_if)

@@ -4,7 +4,9 @@
 //   leaves only when more bytes are held behind it or the end chunk has arrived, so the last
 //   beat (dat_last) carries at least one byte. The write command goes out before the first
 //   beat; a job with no output byte sends no command. After the last beat the packer waits for
-//   the write DMA's done and reports it with done_valid_o (one cycle).
+//   the write DMA's done and reports it with done_valid_o (one cycle). wr_open_o: the write's
+//   command was accepted (wr.ack_* are this write's from then on, the previous command's
+//   before); wr_err_o: a burst of this write was answered with an error response.
 // Latency: a chunk taken in cycle n can leave in a beat in cycle n+1 (output register slice
 //   adds one more cycle before dat_valid).
 // Handshakes: chunk_valid_i/chunk_ready_o AXI-style; wr.cmd_*, wr.dat_* AXI-style, wr.dat_*
@@ -32,6 +34,8 @@ module amp_copy_pack
     output logic                                 done_valid_o,
     output amp_pkg::amp_err_e                    done_err_o,
     output logic               [           31:0] done_bytes_o,
+    output logic                                 wr_open_o,
+    output logic                                 wr_err_o,
     // Destination writes (write-DMA requester)
            amp_wr_if.requester                   wr
 );
@@ -180,5 +184,7 @@ module amp_copy_pack
   end
 
   assign idle_o = (state_q == StIdle);
+  assign wr_open_o = cmd_sent_q;
+  assign wr_err_o = cmd_sent_q && wr.ack_err;
 
 endmodule

@@ -31,10 +31,12 @@ rtl/inflate/amp_zstd_blk_walk.sv
 rtl/inflate/amp_zstd_seq_walk.sv
 rtl/inflate/amp_zstd_blk.sv
 rtl/inflate/amp_zstd_frame.sv
+rtl/inflate/amp_zstd_wr_ck.sv
 rtl/inflate/amp_zstd_ncount.sv
 rtl/inflate/amp_zstd_fse_spread.sv
 rtl/inflate/amp_zstd_fse_tab.sv
 rtl/inflate/amp_zstd_huf_tab.sv
+rtl/copy/amp_copy_cksum.sv
 rtl/copy/amp_copy_pack.sv
 rtl/copy/amp_copy_engine.sv
 rtl/inflate/amp_inf_lane.sv

@@ -94,10 +94,12 @@ module amp_inf_ctrl
     input  logic                                       copy_idle_i,
     input  logic                     [           31:0] crc_i,
     input  logic                     [           31:0] adler_i,
+    input  logic                     [           31:0] snap_i,
     input  logic                                       ck_busy_i,
     input  logic                                       copy_done_i,
     input  amp_pkg::amp_err_e                          copy_done_err_i,
     input  logic                     [           31:0] copy_done_bytes_i,
+    input  logic                                       wr_err_i,
     output logic                                       ck_load_o,
     // Context record unit: restore fields, dynamic header capture, save
     output logic                                       fld_we_o,
@@ -136,7 +138,8 @@ module amp_inf_ctrl
     input  logic                                       zs_fail_i,
     input  amp_pkg::amp_err_e                          zs_fail_code_i,
     input  logic                     [           31:0] zs_fail_off_i,
-    input  logic                     [           31:0] zs_checksum_i
+    input  logic                     [           31:0] zs_checksum_i,
+    input  logic                     [           31:0] zs_wr_ck_i
 );
 
   typedef enum logic [4:0] {
@@ -694,9 +697,11 @@ module amp_inf_ctrl
       end
       default: state_d = StIdle;
     endcase
-    // Read errors and aborts end the job from any running state. Every other error comes from
-    // a branch of the case above that starts nothing, so only these two gate the starts and
-    // the stored chunk (the window compares of the other errors stay off those paths).
+    // Read errors, aborts and destination write errors end the job from any running state.
+    // Every other error comes from a branch of the case above that starts nothing, so only
+    // these gate the starts and the stored chunk (the window compares of the other errors stay
+    // off those paths). A write error ends the decoding as soon as the write DMA reports it;
+    // its code (SLVERR or DECERR) is the write done's (amp_inf_job_result).
     if (job_run && state_q != StCheck && rd_err_i != 2'b00) begin
       fail      = 1'b1;
       fail_code = (rd_err_i == amp_pkg::RespDecerr) ? amp_pkg::ErrRdDecerr : amp_pkg::ErrRdSlverr;
@@ -705,8 +710,12 @@ module amp_inf_ctrl
       fail      = 1'b1;
       fail_code = amp_pkg::ErrAborted;
       fail_off  = '0;
+    end else if (job_run && state_q != StCheck && wr_err_i) begin
+      fail      = 1'b1;
+      fail_code = amp_pkg::ErrWrSlverr;
+      fail_off  = '0;
     end
-    if (job_run && (rd_err_i != 2'b00 || abort_i) && state_q != StCheck) begin
+    if (job_run && (rd_err_i != 2'b00 || abort_i || wr_err_i) && state_q != StCheck) begin
       adv_o         = 8'd0;
       chunk_valid_o = 1'b0;
       fill_start_o  = 1'b0;
@@ -729,8 +738,8 @@ module amp_inf_ctrl
   assign chunk_bytes_o = (state_q == StRestore) ? rs_hist_bytes : CopyCntW'(s_n);
   assign chunk_data_o = bytes_i;
   assign rd_run_o = job_run;
-  // The frame walk moves only in its state, with no read error and no abort this cycle
-  assign zs_run_o = (state_q == StZstd) && (rd_err_i == 2'b00) && !abort_i;
+  // The frame walk moves only in its state, with no read error, abort or write error this cycle
+  assign zs_run_o = (state_q == StZstd) && (rd_err_i == 2'b00) && !abort_i && !wr_err_i;
   // While the job's reads drain, beats are taken and dropped, so that a chunk request still
   // waiting for the read DMA is taken (the DMA frees IDs only as beats leave it) before the
   // cancel
@@ -890,7 +899,9 @@ module amp_inf_ctrl
       .save_pend_i  (save_pend),
       .crc_i        (crc_i),
       .adler_i      (adler_i),
+      .snap_i       (snap_i),
       .zs_checksum_i(zs_checksum_i),
+      .zs_wr_ck_i   (zs_wr_ck_i),
       .err_o        (err_q),
       .wr_ok_o      (wr_ok),
       .result_o     (result_o)

@@ -1,10 +1,12 @@
 // amp_inf_job_result: first error and result record of an inflate lane's job.
-// Function: keeps the job's first error and its bit offset (a failure the lane controller
-//   finds, else the write DMA's error at the write done, else a late error of the record
-//   save), the bytes consumed the controller sets and the bytes written at the write done, and
+// Function: keeps the job's first error and its bit offset (a destination write error at the
+//   write done, else a failure the lane controller finds, else the write DMA's overflow at the
+//   write done, else a late error of the record save), the bytes consumed the controller sets
+//   and the bytes written at the write done (before the first failed burst), and
 //   builds the result: a restored job counts offsets and bytes from its own source (the
 //   record's bits in front of it are taken off), a job that saved its record consumed its whole
-//   source, the checksum is Adler-32 (zlib), CRC-32 (raw, gzip) or the Zstandard walk's.
+//   source, the checksum is Adler-32 (zlib), CRC-32 (raw, gzip) or the Zstandard walk's, after
+//   a write error that of the bytes before the first failed burst.
 // Latency: the error and the counts are registered; the result is a function of registers
 //   and of the checksum inputs.
 // Handshakes: none; job_idle_i clears the error flag for the next job, the other registers
@@ -35,10 +37,13 @@ module amp_inf_job_result (
     input  logic                     [31:0] wr_bytes_i,
     // The job saved its record (its source ended inside the stream)
     input  logic                            save_pend_i,
-    // Checksums of the bytes produced
+    // Checksums of the bytes produced; of those before the first failed write (the format's
+    // kind, and the Zstandard frames' that end within them)
     input  logic                     [31:0] crc_i,
     input  logic                     [31:0] adler_i,
+    input  logic                     [31:0] snap_i,
     input  logic                     [31:0] zs_checksum_i,
+    input  logic                     [31:0] zs_wr_ck_i,
     // Error kept, write error seen, result
     output logic                            err_o,
     output logic                            wr_ok_o,
@@ -56,6 +61,9 @@ module amp_inf_job_result (
   logic              [31:0] consumed_q;
   logic              [31:0] written_q;
   amp_pkg::amp_err_e        wr_err_q;
+  logic                     wr_fail;
+
+  assign wr_fail = (wr_err_i == amp_pkg::ErrWrSlverr) || (wr_err_i == amp_pkg::ErrWrDecerr);
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni || job_idle_i) begin
@@ -65,9 +73,16 @@ module amp_inf_job_result (
     end
   end
 
-  // The first error: the controller's, else the write DMA's at the write done, else the save's
+  // The first error in stream order. A failed destination write holds bytes decoded before
+  // any error the controller finds (the write DMA is given only bytes decoded without error),
+  // so it comes first and replaces the controller's: the controller stops at the write
+  // DMA's report, and the stream's later errors it may have found before the report are not
+  // the first. Then the controller's, else the write DMA's overflow, else the save's.
   always_ff @(posedge clk_i) begin
-    if (fail_i && !save_now_i && !err_q) begin
+    if (wr_done_i && wr_fail) begin
+      err_code_q <= wr_err_i;
+      err_off_q  <= '0;
+    end else if (fail_i && !save_now_i && !err_q) begin
       err_code_q <= fail_code_i;
       err_off_q  <= fail_off_i;
     end else if (wr_done_i && !err_q && wr_err_i != amp_pkg::ErrNone) begin
@@ -108,7 +123,16 @@ module amp_inf_job_result (
     result_o.err_bit_offset = failed ? off : '0;
     result_o.consumed = failed ? (off >> 3) : used;
     result_o.produced = written_q;
-    result_o.checksum = zstd_i ? zs_checksum_i : ((format_i == amp_pkg::FmtZlib) ? adler_i : crc_i);
+    // After a failed destination write the checksum is that of the bytes produced, those
+    // before the first failed burst (the checksum units took the bytes after it too); for a
+    // Zstandard job that of the last frame that ends within them
+    if (wr_err_q == amp_pkg::ErrWrSlverr || wr_err_q == amp_pkg::ErrWrDecerr) begin
+      result_o.checksum = zstd_i ? zs_wr_ck_i : snap_i;
+    end else if (zstd_i) begin
+      result_o.checksum = zs_checksum_i;
+    end else begin
+      result_o.checksum = (format_i == amp_pkg::FmtZlib) ? adler_i : crc_i;
+    end
   end
 
   assign err_o   = err_q;

@@ -156,10 +156,16 @@ module amp_inf_lane
   logic                                           copy_idle;
   logic                  [                  31:0] out_crc;
   logic                  [                  31:0] out_adler;
+  logic                  [                  31:0] out_snap;
   logic                                           ck_busy;
   logic                                           copy_done;
   amp_pkg::amp_err_e                              copy_done_err;
   logic                  [                  31:0] copy_done_bytes;
+  logic                                           copy_wr_err;
+  logic                                           copy_wr_open;
+  logic                                           zs_ck_upd;
+  logic                  [                  31:0] zs_wr_ck;
+  logic                                           zs_ck_busy;
   // Job
   amp_pkg::amp_desc_t                             desc_q;
   amp_pkg::amp_job_tag_t                          tag_q;
@@ -395,7 +401,23 @@ module amp_inf_lane
       .fail_o       (zs_fail),
       .fail_code_o  (zs_fail_code),
       .fail_off_o   (zs_fail_off),
-      .checksum_o   (zs_checksum)
+      .checksum_o   (zs_checksum),
+      .ck_upd_o     (zs_ck_upd)
+  );
+
+  // The Zstandard record checksum of the frames that end within the bytes the write DMA has
+  // acknowledged OKAY (the job's checksum after a destination write error)
+  amp_zstd_wr_ck u_zstd_wr_ck (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .clear_i   (copy_start),
+      .upd_i     (zs_ck_upd),
+      .end_i     (produced),
+      .value_i   (xxh_value[31:0]),
+      .open_i    (copy_wr_open),
+      .acked_i   (acked_q),
+      .checksum_o(zs_wr_ck),
+      .busy_o    (zs_ck_busy)
   );
 
   amp_inf_ctrl #(
@@ -464,10 +486,12 @@ module amp_inf_lane
       .copy_idle_i      (copy_idle),
       .crc_i            (out_crc),
       .adler_i          (out_adler),
-      .ck_busy_i        (ck_busy),
+      .snap_i           (out_snap),
+      .ck_busy_i        (ck_busy || zs_ck_busy),
       .copy_done_i      (copy_done),
       .copy_done_err_i  (copy_done_err),
       .copy_done_bytes_i(copy_done_bytes),
+      .wr_err_i         (copy_wr_err),
       .ck_load_o        (ck_load),
       .fld_we_o         (fld_we),
       .rec_ok_i         (rec_ok),
@@ -503,7 +527,8 @@ module amp_inf_lane
       .zs_fail_i        (zs_fail),
       .zs_fail_code_i   (zs_fail_code),
       .zs_fail_off_i    (zs_fail_off),
-      .zs_checksum_i    (zs_checksum)
+      .zs_checksum_i    (zs_checksum),
+      .zs_wr_ck_i       (zs_wr_ck)
   );
 
   amp_inf_ctx #(
@@ -790,6 +815,7 @@ module amp_inf_lane
       .ck_load_i      (ck_load),
       .ck_load_crc_i  (rec_cksum),
       .ck_load_adler_i(rec_cksum),
+      .ck_adler_i     (desc_q.format == amp_pkg::FmtZlib),
       .cmd_valid_i    (cmdq_valid),
       .cmd_ready_o    (cmdq_ready),
       .cmd_i          (cmdq_rdata),
@@ -797,6 +823,7 @@ module amp_inf_lane
       .crc_o          (out_crc),
       .adler_o        (out_adler),
       .ck_busy_o      (ck_busy),
+      .ck_snap_o      (out_snap),
       .xxh_clear_i    (xxh_clear),
       .xxh_final_i    (xxh_final),
       .xxh_done_o     (xxh_done),
@@ -804,6 +831,8 @@ module amp_inf_lane
       .done_valid_o   (copy_done),
       .done_err_o     (copy_done_err),
       .done_bytes_o   (copy_done_bytes),
+      .wr_open_o      (copy_wr_open),
+      .wr_err_o       (copy_wr_err),
       .wr             (wr),
       .win_en_i       (blk.held),
       .win            (win_hist)

@@ -63,6 +63,7 @@ module amp_inf_lane_flat #(
     input  amp_pkg::amp_err_e                       wr_done_err_i,
     input  logic                     [        31:0] wr_done_bytes_i,
     input  logic                     [        31:0] wr_ack_beats_i,
+    input  logic                                    wr_ack_err_i,
     // Block-boundary hold and step (amp_dbg_blk_if lane side)
     input  logic                                    blk_hold_i,
     input  logic                                    blk_step_i,
@@ -136,6 +137,7 @@ module amp_inf_lane_flat #(
   assign wr_if.done_err   = wr_done_err_i;
   assign wr_if.done_bytes = wr_done_bytes_i;
   assign wr_if.ack_beats  = wr_ack_beats_i;
+  assign wr_if.ack_err    = wr_ack_err_i;
 
   assign blk_if.hold      = blk_hold_i;
   assign blk_if.step      = blk_step_i;

@@ -67,7 +67,8 @@ module amp_zstd_frame
     output logic                                fail_o,
     output amp_pkg::amp_err_e                   fail_code_o,
     output logic              [           31:0] fail_off_o,
-    output logic              [           31:0] checksum_o
+    output logic              [           31:0] checksum_o,
+    output logic                                ck_upd_o
 );
 
   // Format constants ("Zstandard Compression Format", sections "Zstandard frames",
@@ -465,7 +466,7 @@ module amp_zstd_frame
       fail_code_o = amp_pkg::ErrInputEnd;
     end
     if (fail_o) state_d = ZsIdle;
-    // Nothing moves while the controller holds the walk (read error, abort)
+    // Nothing moves while the controller holds the walk (read error, abort, write error)
     if (!run_i && state_q != ZsIdle) begin
       state_d       = state_q;
       adv_o         = 8'd0;
@@ -546,6 +547,7 @@ module amp_zstd_frame
   end
 
   assign checksum_o = cksum_q;
+  assign ck_upd_o   = (state_q == ZsFinal) && xxh_done_i && run_i;
 
   amp_zstd_blk #(
       .FarDataW(FarDataW)

@@ -147,6 +147,9 @@ module tb_inf_lane #(
       .wr_done_ready_o   (wr_done_ready_o),
       .wr_done_err_i     (amp_pkg::amp_err_e'(wr_done_err_i)),
       .wr_done_bytes_i   (wr_done_bytes_i),
+      // The bench's write sink answers every burst OKAY and reports no acknowledged beats
+      .wr_ack_beats_i    ('0),
+      .wr_ack_err_i      (1'b0),
       // No block hold, no debug-window reads, events not observed on this bench
       .blk_hold_i        (1'b0),
       .blk_step_i        (1'b0),
