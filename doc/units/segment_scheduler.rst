@@ -163,7 +163,11 @@ lane, as before.
   trailer level at once (its stream is not valid and the job reports the error).
 * Result. ``err_code``: ErrAborted after a queue abort, else the first error in stream order,
   else ErrNone. ``consumed``: ``N``, or 0 after an abort or a read error (a segment's or a
-  move's). ``produced``: the final stream length (the sum of the final segments' bytes).
+  move's). ``produced``: the final stream length (the sum of the final segments' bytes); after
+  a failed move, the end of the last final segment before it; after a destination write error
+  in a segment written at its final address (the first segment, or a released one), the
+  segments placed before it plus its bytes before the first failed burst (the write DMA's
+  ``done_bytes``); a staged segment's bytes are not in place and are not counted.
   ``checksum``: the combined Adler-32 (zlib) or CRC-32 (raw, gzip). The result joins the
   done arbiter beside the lanes' and the immediate results.
 
@@ -523,7 +527,8 @@ Result fields of a whole job: ``err_code`` in priority ErrAborted, the read erro
 the write error (ErrOutOverflow, ErrWrSlverr, ErrWrDecerr), else ErrNone; ``consumed`` is
 ``src_len`` (also after a write error or an overflow, which drop output, not input; 0 after an
 abort or a read error, whether the feeder's read or the encoder's re-read of a stored block's
-source under ``huff = auto`` took it); ``produced`` is the write DMA's ``done_bytes``;
+source under ``huff = auto`` took it); ``produced`` is the write DMA's ``done_bytes`` (after a
+write error, the bytes before the first failed burst);
 ``checksum`` is the Adler-32 for zlib and the CRC-32 for raw and gzip; ``err_bit_offset`` is 0.
 
 Abort. ``job.abort_valid`` with queue ``q`` marks every lane whose job belongs to ``q`` as

@@ -667,6 +667,8 @@ module amp_seg_job #(
   logic [AddrW-1:0] plc_addr_q;
   logic [     31:0] fin_off_q;
   logic             mv_fail_q;
+  logic             wr_fail_here;
+  logic [     31:0] wr_fail_bytes_q;
 
   // The final address F = dst + plc_off is a register of its own (plc_addr), loaded in the
   // cycle after plc_off changes: the mover's command and the release take it, and a staged
@@ -770,6 +772,25 @@ module amp_seg_job #(
     end
   end
 
+  // A segment written at its final address (the first, or a released one: every segment
+  // before it is placed) that ends with a destination write error as the job's first error
+  // holds its bytes before the failed burst (fin_bytes) in place, after plc_off: they are
+  // produced. A staged segment's bytes are not in place.
+  always_comb begin
+    wr_fail_here = fin_valid_i && !err_seen_q && (fin_err_i == ErrWrSlverr ||
+                   fin_err_i == ErrWrDecerr) && !(mv_done_fire && (mv_done_err_i != ErrNone)) &&
+                   (!sl_staged_q[fin_slot_i] || sl_rel_q[fin_slot_i]) &&
+                   (sl_idx_q[fin_slot_i] == plc_idx_q);
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (run_start) begin
+      wr_fail_bytes_q <= '0;
+    end else if (wr_fail_here) begin
+      wr_fail_bytes_q <= fin_bytes_i;
+    end
+  end
+
   // Errors: a segment's own error at its end, or a failed move of segment fin_idx.
   always_comb begin
     err_new      = 1'b0;
@@ -803,7 +824,7 @@ module amp_seg_job #(
     res_d                = '0;
     res_d.err_code       = aborted_q ? ErrAborted : (err_seen_q ? err_q : ErrNone);
     res_d.consumed       = (aborted_q || read_failed) ? '0 : len_q;
-    res_d.produced       = mv_fail_q ? fin_off_q : plc_off_q;
+    res_d.produced       = (mv_fail_q ? fin_off_q : plc_off_q) + wr_fail_bytes_q;
     res_d.checksum       = trl_checksum_o;
     res_d.err_bit_offset = '0;
   end
