@@ -327,6 +327,24 @@ Read DMA margin                             Met (``make synth SYNTH_TOP=amp_rdma
                                             abort is dropped with the queued ones, and a
                                             requester posts at most one range every other
                                             cycle.
+Zstandard checksum after a write error      The frames whose end the write DMA has not yet
+                                            acknowledged wait in a FIFO of four
+                                            (``amp_zstd_wr_ck``); a fifth frame that ends
+                                            before the oldest is acknowledged pushes it out
+                                            unconfirmed, so with more than four frames
+                                            ending within one write round trip the record of
+                                            a job with a write error may name a frame that
+                                            ends past the failed burst. Holding the frame
+                                            walk for room instead can hold the bytes that
+                                            complete the bursts it waits for. Not tested
+                                            with more than one frame.
+Bytes of a failed move                      After a segment move's write error a
+                                            multi-segment compress job's ``produced`` ends at
+                                            the last final segment before the moved one: the
+                                            moved segment's bytes before its failed burst,
+                                            written in place, are not counted (the mover's
+                                            result carries its error only). The first
+                                            ``produced`` bytes are the job's output.
 =========================================== ==================================================
 
 Tests that fail or are expected to fail
@@ -358,10 +376,6 @@ Test                                                Reason
                                                     cycles after its last (bound 800, derived
                                                     in the test from the specification's
                                                     schedule); every output equals the model's.
-``test_top_err_matrix[*-inf_dst-*]``                xfail: after a destination write error an
-                                                    inflate job's checksum is that of its whole
-                                                    output (6,000 bytes), not of the 2,016
-                                                    bytes produced.
 ``test_top_axi_limits[*-reads]``                    xfail: at most 54 of 64 reads (server) and
                                                     7 of 8 (bring-up) in flight, with every
                                                     requester but the segment mover busy on
@@ -641,9 +655,6 @@ Verification and build
   the stream is answered ``CTX_INVALID`` (when the header write itself fails, the header in
   memory stays as it was: a stale open header of an earlier stream at the same address would
   be taken by the next middle job); an encoder re-read error ends the job with consumed 0.
-  Not fixed: after a destination write error an inflate job's checksum covers its whole output
-  (the copy engine takes it before the write DMA drops the bytes after the error; a fix needs
-  an error indication on the write interface back to the requester).
 * Tests of this release not yet run: the ``make test-long`` sets added in it (the soak's
   four seeds of 2,000 jobs, the error and abort matrices' other cases, the every-byte stateful
   runs of the fixed and dynamic streams, the 512 KiB four-lane benchmark, random-data and

@@ -46,7 +46,10 @@ class AmpMemGuard:
       written is reported. At the record (``produced`` from it): every byte of ``[dst, dst +
       produced)`` must have been written by a burst with an OKAY response (unless a burst of
       the job took an error response), no byte at or past ``dst + produced`` may have been
-      written, and every byte of ``[dst + produced, dst + cap)`` must still be POISON. A
+      written, and every byte of ``[dst + produced, dst + cap)`` must still be POISON. After
+      an error response ``produced`` counts the bytes before the first failed burst, and the
+      bursts issued after it may have been written (doc/descriptors.rst, "Completion record"):
+      the last two rules then start at the highest byte written instead. A
       compress job of several segments stages segments in its own buffer
       (doc/descriptors.rst, "Completion record"): for it only the first rule and the buffer
       bound hold.
@@ -221,6 +224,8 @@ class AmpMemGuard:
                            f"produced was never written")
         if gjob.staging:
             return
+        if gjob.err_writes and gjob.high is not None:
+            produced = min(max(produced, gjob.high - gjob.dst), gjob.cap)
         if gjob.high is not None and gjob.high > gjob.dst + produced:
             self.error(f"{gjob}: wrote up to byte {gjob.high - gjob.dst} of its destination, "
                        f"past the {produced} bytes produced (dst_cap {gjob.cap})")

@@ -33,10 +33,7 @@ SHORT_BURSTS = {"msi": (1, 1), "trace": (1, 2), "cmpl": (1, 2), "desc": (2, 4)}
 
 # Requesters whose error cases fail on this build (expected failures, each with the failure
 # that the short case showed; the long variants carry the same mark).
-XFAIL = {
-    "inf_dst": "after a destination write error an inflate job's checksum is that of its "
-               "whole output, not of the bytes produced",
-}
+XFAIL = {}
 
 
 def beats_of(where: str, config: int) -> tuple:
