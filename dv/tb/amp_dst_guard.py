@@ -10,12 +10,16 @@ class AmpDstGuard:
     The data scoreboard already flags a write outside every destination buffer; this adds the
     bound inside the buffer: ``check(job)`` reports a write at or past ``dst_addr + produced``,
     with ``produced`` the model's count (or the record's, for jobs whose count depends on
-    timing: checks "status" and "partial"). ``data_writes`` counts the bursts into the destination region."""
+    timing: checks "status" and "partial"). After a burst of the job took an error response,
+    ``produced`` counts the bytes before the first failed burst and the bursts issued after it
+    may lie past it (doc/descriptors.rst, "Completion record"): such a job is held to its
+    buffer only. ``data_writes`` counts the bursts into the destination region."""
 
     def __init__(self, host):
         self.host = host
         self.jobs = []
         self.high = {}
+        self.failed = set()
         self.data_writes = 0
         host.write_listeners.append(self._on_write)
 
@@ -42,6 +46,8 @@ class AmpDstGuard:
             if job is not None:
                 key = id(job)
                 self.high[key] = max(self.high.get(key, addr), addr + len(chunk))
+                if txn.bresp:
+                    self.failed.add(key)
 
     def check(self, job, produced: int = None) -> list:
         """Problems of one finished job: a write past its produced bytes (a write below its
@@ -52,6 +58,8 @@ class AmpDstGuard:
             if job.check in ("status", "partial") and job.expect.observed is not None:
                 produced = job.expect.observed["produced"]
         high = self.high.get(id(job))
+        if id(job) in self.failed:
+            return []
         if high is not None and high > desc["dst_addr"] + produced:
             return [f"{job}: wrote up to byte {high - desc['dst_addr']} of its destination, "
                     f"past the {produced} bytes produced (dst_cap {desc['dst_cap']})"]
