@@ -178,11 +178,15 @@ with ``B = 8 * D/8`` bytes, 8 beats (256 server, 128 bring-up; for an aligned de
   ``END`` pass whole.
 * Snapshots: a piece that ends at a boundary is tagged; its checksum is final in the checksum
   unit 5 cycles (CRC-32, Adler-32's ``s1``) and 9 cycles (``s2``) later, and enters the
-  snapshot FIFO (16 entries of 32 bits, Adler-32 for a zlib job, else CRC-32; flops,
-  512 bits). Boundaries are at least ``B / 16`` pieces apart, so one held word covers the
-  two capture times. A tagged piece waits while the FIFO holds more than 13 entries (room
-  for the two that can be in capture); the pieces between boundaries pass, so the bursts
-  before the snapshots held complete and their responses free the FIFO.
+  snapshot FIFO (Adler-32 for a zlib job, else CRC-32; flops: ``MW + 8`` entries of 32 bits,
+  1,280 bits server, 384 bring-up). Boundaries are at least ``B / 16`` pieces apart, so one
+  held word covers the two capture times. The snapshots waiting are those of bursts not yet
+  answered: at most the ``MW`` bursts awaiting B, the bursts the write DMA holds before
+  their grant (its 16-beat staging region and packer registers: 3) and those in the packer
+  and in capture, below ``MW + 8``. So the FIFO fills only when responses stop, that is after
+  an error response (the write DMA stops ``ack_beats``), when the later snapshots are no
+  longer wanted: a snapshot that finds it full is dropped. The cut never waits for the FIFO
+  (waiting could hold the bytes that complete the bursts whose responses would free it).
 * Answers: ``snap`` starts as the job's initial checksum (1 or 0, or the loaded state of a
   restored job) and is the checksum at the start of the first burst not yet answered OKAY.
   ``nb``, the first beat of the next burst counted from the write's first beat

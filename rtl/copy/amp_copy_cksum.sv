@@ -4,22 +4,24 @@
 //   burst boundary (output offset k * BurstBytes - dst_addr mod BurstBytes, k >= 1: every burst
 //   but the first starts at an 8-beat aligned block) into two pieces; feeds every output piece
 //   to amp_cksum. The checksum after each boundary's last byte (Adler-32 or CRC-32, adler_sel_i)
-//   enters a FIFO of SnapDepth entries; snap_o holds the checksum at the start of the first
+//   enters a FIFO of MaxWrOut + 8 entries; snap_o holds the checksum at the start of the first
 //   burst not yet answered OKAY: at each burst answered OKAY (ack_beats_i reaching the next
 //   burst's first beat) the FIFO head replaces it. After an error response ack_beats_i stops,
 //   so snap_o ends as the checksum of the bytes before the first failed burst.
 // Latency: one register slice between the chunk FIFO and the packer; a crossing chunk takes two
 //   cycles. A snapshot enters the FIFO 9 cycles after its piece.
-// Handshakes: in_* (chunk FIFO) and out_* (packer) valid/ready; a piece that ends at a boundary
-//   waits while the snapshot FIFO lacks room for it and the two that can be in flight. start_i
-//   clears (job start), wopen_i freezes snap_o (the further write is not the job's output),
-//   load_i sets the continued stream's checksums (no piece in flight).
+// Handshakes: in_* (chunk FIFO) and out_* (packer) valid/ready, never held for a snapshot (one
+//   that finds the FIFO full, only once responses stop, is dropped). start_i clears (job
+//   start), wopen_i freezes snap_o (the further write is not the job's output), load_i sets
+//   the continued stream's checksums (no piece in flight).
 module amp_copy_cksum
   import amp_inf_pkg::*;
 #(
-    parameter  int unsigned DataW = 256,
+    parameter int unsigned DataW = 256,
+    // Write bursts the write DMA keeps awaiting their response (all requesters)
+    parameter int unsigned MaxWrOut = amp_cfg_pkg::max_wr_outstanding(amp_cfg_pkg::ConfigServer),
     // Byte offset in an 8-beat burst block
-    localparam int unsigned BlkW  = $clog2(amp_cfg_pkg::AxiMaxBurstBeats * DataW / 8)
+    localparam int unsigned BlkW = $clog2(amp_cfg_pkg::AxiMaxBurstBeats * DataW / 8)
 ) (
     // Clock and synchronous active-low reset
     input  logic                   clk_i,
@@ -64,7 +66,10 @@ module amp_copy_cksum
   localparam int unsigned OffW = $clog2(CopyBytes);
   localparam int unsigned BeatOffW = $clog2(BeatBytes);
   localparam int unsigned SliceW = 3 + CopyCntW + CopyBytes * 8;
-  localparam int unsigned SnapDepth = 16;
+  // Snapshots of bursts not yet answered: at most the bursts awaiting a response, those the
+  // write DMA holds before their grant (staging region of 16 beats, packer registers) and the
+  // packer's and the capture's: MaxWrOut + 8
+  localparam int unsigned SnapDepth = MaxWrOut + 8;
   localparam int unsigned SnapLevelW = $clog2(SnapDepth + 1);
   // Piece to checksum result: CRC-32 and Adler-32's s1 in 5 cycles, s2 in 9 (amp_cksum)
   localparam int unsigned LoDelay = 5;
@@ -81,7 +86,6 @@ module amp_copy_cksum
   logic                   split;
   logic [   CopyCntW-1:0] p_bytes;
   logic [CopyBytes*8-1:0] p_data;
-  logic                   snap_room;
   logic                   p_valid;
   logic                   s_ready;
   logic                   p_fire;
@@ -99,6 +103,7 @@ module amp_copy_cksum
   logic                   sf_valid;
   logic [           31:0] sf_rdata;
   logic [ SnapLevelW-1:0] sf_level;
+  logic                   sf_full;
   logic                   unused_sf_wready;
   logic                   dwr_q;
   logic [           31:0] nb_q;
@@ -116,8 +121,7 @@ module amp_copy_cksum
     split      = in_sum_i && !in_end_i && (dist_q < DistW'(n_rem));
     p_bytes    = split ? CopyCntW'(dist_q) : n_rem;
     p_data     = in_data_i >> {hoff_q, 3'b000};
-    snap_room  = (sf_level <= SnapLevelW'(SnapDepth - 3));
-    p_valid    = in_valid_i && (!at_bnd || snap_room);
+    p_valid    = in_valid_i;
     p_fire     = p_valid && s_ready;
     in_ready_o = p_fire && !split;
   end
@@ -196,8 +200,12 @@ module amp_copy_cksum
     if (tag_q[LoDelay-1]) lo_q <= adler_sel_i ? {16'h0, adler_o[15:0]} : crc_o;
   end
 
+  // The FIFO fills only when responses stop (after an error response, when the later
+  // snapshots are no longer wanted): a snapshot that finds it full is dropped, and the cut
+  // never waits for room
   always_comb begin
-    sf_push  = tag_q[HiDelay-1];
+    sf_full  = (sf_level == SnapLevelW'(SnapDepth));
+    sf_push  = tag_q[HiDelay-1] && !sf_full;
     sf_wdata = adler_sel_i ? {adler_o[31:16], lo_q[15:0]} : lo_q;
   end
 

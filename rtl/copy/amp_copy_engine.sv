@@ -21,7 +21,9 @@
 module amp_copy_engine
   import amp_inf_pkg::*;
 #(
-    parameter int unsigned DataW = 256
+    parameter int unsigned DataW    = 256,
+    // Write bursts the write DMA keeps awaiting their response (the checksum snapshots)
+    parameter int unsigned MaxWrOut = amp_cfg_pkg::max_wr_outstanding(amp_cfg_pkg::ConfigServer)
 ) (
     // Clock and synchronous active-low reset
     input  logic                      clk_i,
@@ -526,7 +528,8 @@ module amp_copy_engine
   // Checksums at the packer's input, output chunks cut at the write's burst boundaries, with
   // the checksum at the start of the first burst not answered OKAY
   amp_copy_cksum #(
-      .DataW(DataW)
+      .DataW   (DataW),
+      .MaxWrOut(MaxWrOut)
   ) u_cksum (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),

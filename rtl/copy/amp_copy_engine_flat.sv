@@ -115,7 +115,8 @@ module amp_copy_engine_flat
   assign win_rsp_data_o   = win_if.rsp_data;
 
   amp_copy_engine #(
-      .DataW(DataW)
+      .DataW   (DataW),
+      .MaxWrOut(amp_cfg_pkg::max_wr_outstanding(Config))
   ) u_copy (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),

@@ -15,7 +15,9 @@ module amp_inf_lane
 #(
     parameter int unsigned DataW    = 256,
     parameter int unsigned RdChunks = 4,
-    parameter int unsigned RdChunkBeats = 8
+    parameter int unsigned RdChunkBeats = 8,
+    // Write bursts the write DMA keeps awaiting their response
+    parameter int unsigned MaxWrOut = amp_cfg_pkg::max_wr_outstanding(amp_cfg_pkg::ConfigServer)
 ) (
     // Clock and synchronous active-low reset
     input  logic                            clk_i,
@@ -802,7 +804,8 @@ module amp_inf_lane
   );
 
   amp_copy_engine #(
-      .DataW(DataW)
+      .DataW   (DataW),
+      .MaxWrOut(MaxWrOut)
   ) u_copy (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),

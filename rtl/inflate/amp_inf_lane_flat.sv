@@ -154,7 +154,8 @@ module amp_inf_lane_flat #(
   amp_inf_lane #(
       .DataW       (DataW),
       .RdChunks    (RdChunks),
-      .RdChunkBeats(RdChunkBeats)
+      .RdChunkBeats(RdChunkBeats),
+      .MaxWrOut    (amp_cfg_pkg::max_wr_outstanding(Config))
   ) u_lane (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),

@@ -142,7 +142,8 @@ module amp_inf_path #(
     amp_inf_lane #(
         .DataW   (DataW),
         .RdChunks(amp_cfg_pkg::inf_rd_chunks(Config)),
-        .RdChunkBeats(amp_cfg_pkg::inf_rd_chunk_beats(Config))
+        .RdChunkBeats(amp_cfg_pkg::inf_rd_chunk_beats(Config)),
+        .MaxWrOut(amp_cfg_pkg::max_wr_outstanding(Config))
     ) u_lane (
         .clk_i             (clk_i),
         .rst_ni            (rst_ni),
