@@ -540,11 +540,13 @@ Lane and token buffer RAM macros (aim 100)  Design aim of about 100 macros for a
 Timing and layout
 -----------------
 
-* Not synthesized: the checksum snapshots at write-burst boundaries (``amp_copy_cksum``),
-  the Zstandard frame checksums against acknowledged bytes (``amp_zstd_wr_ck``) and the write
-  DMA's count of the bytes before a failed burst (a 32-bit subtract before its done FIFO);
-  the copy engine's, the inflate lane's and the write DMA's synthesis figures (their unit
-  pages, and here) are from the RTL before them.
+* The checksum snapshots at write-burst boundaries (``amp_copy_cksum``) were synthesized
+  with the copy engine in bring-up only (``make synth SYNTH_TOP=amp_copy_engine_flat
+  CONFIG=1``: +207.3 ps, on the engine's earlier worst path, ``doc/units/copy_engine.rst``);
+  not synthesized: the server configuration's engine, the Zstandard frame checksums against
+  acknowledged bytes (``amp_zstd_wr_ck``, in the lane) and the write DMA's count of the bytes
+  before a failed burst (a 32-bit subtract before its done FIFO). The inflate lane's and the
+  write DMA's synthesis figures (their unit pages, and here) are from the RTL before them.
 * Slack figures are before placement (``make synth``) unless named: no wire delay and ideal
   clocks. ``make pnr`` lays the bring-up units out one by one from one ``config.mk`` and
   ``unit.sdc`` and checks router DRC and setup and hold slack from the flow's metrics

@@ -215,10 +215,14 @@ for unit synthesis, ``SYNTH_TOP=amp_copy_engine_flat``, not run yet)
 and inside the lane (``doc/units/inflate_lane.rst``, section "Timing"), in both runs with
 ``syn/unit.sdc`` (every input and output has 20% of the period of delay).
 ``amp_copy_cksum`` (the cut at burst boundaries, its slice and the snapshot FIFO) came after
-these runs and has not been synthesized: its longest paths by construction are the cut (a 5-bit
-subtract and a 9-bit compare from the chunk FIFO's head to the slice's valid and the FIFO's
-read) and the snapshot pop (a 32-bit compare of two registers to the FIFO's read and the
-busy output).
+these runs. The engine with it, bring-up (``make synth SYNTH_TOP=amp_copy_engine_flat
+CONFIG=1``, default macro list, ``syn/unit.sdc``): worst slack +207.3 ps, total negative slack
+0, on the same path as above (the ``cmd_i`` input to a history macro); 166,546 cells, 8,017
+flops, 32 ``fakeregfile_128x64`` (the figures above are of an older engine in the server
+configuration: not comparable cell for cell). The server configuration was not run on it.
+The cut (a 5-bit subtract and a 9-bit compare from the chunk FIFO's head to the slice's valid
+and the FIFO's read) and the snapshot pop (a 32-bit compare of two registers) lie below that
+path.
 
 Engine alone: worst slack +164.3 ps, total negative slack 0; 67,404 cells (16,162 um2 with
 the macros), 3,442 flops, 32 ``fakeregfile_128x64`` macros (the two history banks). The worst
