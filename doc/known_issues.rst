@@ -331,6 +331,24 @@ Read DMA margin                             Met (``make synth SYNTH_TOP=amp_rdma
                                             abort is dropped with the queued ones, and a
                                             requester posts at most one range every other
                                             cycle.
+Zstandard checksum after a write error      The frames whose end the write DMA has not yet
+                                            acknowledged wait in a FIFO of four
+                                            (``amp_zstd_wr_ck``); a fifth frame that ends
+                                            before the oldest is acknowledged pushes it out
+                                            unconfirmed, so with more than four frames
+                                            ending within one write round trip the record of
+                                            a job with a write error may name a frame that
+                                            ends past the failed burst. Holding the frame
+                                            walk for room instead can hold the bytes that
+                                            complete the bursts it waits for. Not tested
+                                            with more than one frame.
+Bytes of a failed move                      After a segment move's write error a
+                                            multi-segment compress job's ``produced`` ends at
+                                            the last final segment before the moved one: the
+                                            moved segment's bytes before its failed burst,
+                                            written in place, are not counted (the mover's
+                                            result carries its error only). The first
+                                            ``produced`` bytes are the job's output.
 =========================================== ==================================================
 
 Tests that fail or are expected to fail
@@ -362,10 +380,6 @@ Test                                                Reason
                                                     cycles after its last (bound 800, derived
                                                     in the test from the specification's
                                                     schedule); every output equals the model's.
-``test_top_err_matrix[*-inf_dst-*]``                xfail: after a destination write error an
-                                                    inflate job's checksum is that of its whole
-                                                    output (6,000 bytes), not of the 2,016
-                                                    bytes produced.
 ``test_top_compress_latency_4k_bins[dynamic]``      xfail (a missed target, the answer checked):
                                                     4 KiB of binary records using 274
                                                     literal/length bins, lanes 1, dynamic,
@@ -598,6 +612,13 @@ Lane and token buffer RAM macros (aim 100)  Design aim of about 100 macros for a
 Timing and layout
 -----------------
 
+* The checksum snapshots at write-burst boundaries (``amp_copy_cksum``) were synthesized
+  with the copy engine in bring-up only (``make synth SYNTH_TOP=amp_copy_engine_flat
+  CONFIG=1``: +207.3 ps, on the engine's earlier worst path, ``doc/units/copy_engine.rst``);
+  not synthesized: the server configuration's engine, the Zstandard frame checksums against
+  acknowledged bytes (``amp_zstd_wr_ck``, in the lane) and the write DMA's count of the bytes
+  before a failed burst (a 32-bit subtract before its done FIFO). The inflate lane's and the
+  write DMA's synthesis figures (their unit pages, and here) are from the RTL before them.
 * Slack figures are before placement (``make synth``) unless named: no wire delay and ideal
   clocks. ``make pnr`` lays the bring-up units out one by one from one ``config.mk`` and
   ``unit.sdc`` and checks router DRC and setup and hold slack from the flow's metrics
@@ -718,9 +739,6 @@ Verification and build
   the stream is answered ``CTX_INVALID`` (when the header write itself fails, the header in
   memory stays as it was: a stale open header of an earlier stream at the same address would
   be taken by the next middle job); an encoder re-read error ends the job with consumed 0.
-  Not fixed: after a destination write error an inflate job's checksum covers its whole output
-  (the copy engine takes it before the write DMA drops the bytes after the error; a fix needs
-  an error indication on the write interface back to the requester).
 * Tests of this release not yet run: the ``make test-long`` sets added in it (the soak's
   four seeds of 2,000 jobs, the error and abort matrices' other cases, the every-byte stateful
   runs of the fixed and dynamic streams, the 512 KiB four-lane benchmark, random-data and
