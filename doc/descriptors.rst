@@ -397,7 +397,8 @@ lane found that later error before the write response returned (it stops decodin
 response). ``produced`` is then ``X`` (the failed burst and those after it are not counted)
 and a decompress job's ``checksum`` is that of those ``X`` bytes (for a Zstandard job, the
 frame rule of section "Zstandard frames"; for a stateful job, the stream's output before
-them).
+them). An abort is no stream error: an aborted job reports ``ABORTED`` also when one of its
+writes failed.
 
 Inflate follows zlib's rules:
 an incomplete literal/length or distance code is accepted only when it is a single code of

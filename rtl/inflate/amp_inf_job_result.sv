@@ -77,9 +77,10 @@ module amp_inf_job_result (
   // any error the controller finds (the write DMA is given only bytes decoded without error),
   // so it comes first and replaces the controller's: the controller stops at the write
   // DMA's report, and the stream's later errors it may have found before the report are not
-  // the first. Then the controller's, else the write DMA's overflow, else the save's.
+  // the first. An abort is no stream error and keeps its code. Then the controller's, else
+  // the write DMA's overflow, else the save's.
   always_ff @(posedge clk_i) begin
-    if (wr_done_i && wr_fail) begin
+    if (wr_done_i && wr_fail && !(err_q && (err_code_q == amp_pkg::ErrAborted))) begin
       err_code_q <= wr_err_i;
       err_off_q  <= '0;
     end else if (fail_i && !save_now_i && !err_q) begin
