@@ -362,6 +362,17 @@ Test                                                Reason
                                                     inflate job's checksum is that of its whole
                                                     output (6,000 bytes), not of the 2,016
                                                     bytes produced.
+``test_top_err_dst_writes[*-inf_*]``                xfail: after a destination write error the
+                                                    inflate lane decodes on: a stream error later
+                                                    in the source (DATA_CHECK, ZSTD_CHECKSUM,
+                                                    ZSTD_MAGIC) replaces WR_SLVERR, and produced
+                                                    and the checksum count the failed burst and
+                                                    the bytes after it.
+``test_top_err_dst_writes[*-zlib6k]``               xfail: as ``[*-inf_*]``, for a clean zlib
+                                                    stream: produced and the checksum count the
+                                                    failed burst and the bytes after it.
+``test_top_err_dst_writes[*-cmp_*]``                xfail: a compress job's produced counts the
+                                                    failed burst and the bursts after it.
 ``test_top_axi_limits[*-reads]``                    xfail: at most 54 of 64 reads (server) and
                                                     7 of 8 (bring-up) in flight, with every
                                                     requester but the segment mover busy on
