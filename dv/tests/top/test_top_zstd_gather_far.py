@@ -1,0 +1,44 @@
+"""Zstandard gather jobs with a match past the inflate lane's 32 KiB of history, both
+configurations, 20-cycle memory (tc_zstd_gather_far.TcZstdGatherFar): the list 100 to 300 bytes
+below the destination, or past its end. doc/descriptors.rst, "Zstandard frames": such a match
+ends a gather job with ZSTD_HISTORY at the sequence bitstream, before any byte of that sequence
+is written; the frames and their layout come from dv/tests/cases/gen_zstd_far.py."""
+
+import os
+
+import pytest
+
+import amp_sim
+
+SEED_OFFSET = int(os.environ.get("AMP_SEED_OFFSET", "0"))
+PLACES = ("below", "above")
+# Cases that fail on this build (expected failures, each with the failure the run showed).
+BELOW = ("the far match is read through the gather translator: status 0, the destination "
+         "holds source bytes at the match")
+XFAIL = {
+    (0, "below"): BELOW,
+    (1, "below"): BELOW,
+    (0, "above"): "the far match's range is read through the gather translator: GATHER_LIST "
+                  "at bit 48",
+    (1, "above"): "the far match's range is read through the gather translator: the "
+                  "simulation stops on amp_zstd_far_chk's a_far_held",
+}
+
+
+def _params():
+    out = []
+    for config in (0, 1):
+        for place in PLACES:
+            reason = XFAIL.get((config, place))
+            marks = [pytest.mark.xfail(strict=True, raises=AssertionError,
+                                       reason=reason)] if reason else []
+            out.append(pytest.param(config, place, marks=marks, id=f"cfg{config}-{place}"))
+    return out
+
+
+@pytest.mark.parametrize("config,place", _params())
+def test_top_zstd_gather_far(top_build, config, place):
+    amp_sim.run(top_build(config), "tc_zstd_gather_far", "TcZstdGatherFar",
+                {"config": config, "place": place, "latency": 20},
+                seed=SEED_OFFSET + 3001 + config + 2 * PLACES.index(place),
+                name=f"zstd_gather_far_{place}_cfg{config}")
