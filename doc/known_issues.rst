@@ -32,8 +32,11 @@ Multi-lane segmenting with priming          Built (``doc/units/segment_scheduler
                                             intake with the jobs behind it); tested by
                                             ``test_top_segments``, ``test_top_seg4_*`` and
                                             ``test_top_seg4_table``.
-Multi-segment output share                  A segment may only write up to the next segment's
-                                            staging base (``cap * start / N``): a job whose
+Multi-segment output share                  On two or more lanes every segment after the
+                                            first may write only the size of its staging slot
+                                            (about ``cap * len_i / N``), whether it is written
+                                            in place, held or spilled, so that the output does
+                                            not depend on the lanes' timing: a job whose
                                             stream fits in ``cap`` can still end with
                                             ``ErrOutOverflow`` when one segment exceeds its
                                             share (incompressible input with ``cap`` close to
@@ -75,12 +78,12 @@ Second job on staggered lanes               A job waiting for lanes keeps its sp
                                             14.51 with the one-entry table).
 Segment scheduler size                      With the two-entry job table the split and the
                                             checksum combine are one a job entry: the server
-                                            scheduler is 61,625 cells, 8,251 flops, +283.0 ps
+                                            scheduler is 62,908 cells, 8,317 flops, +311.8 ps
                                             (``make synth SYNTH_TOP=amp_seg_sched_flat
                                             CONFIG=0``; 31,736 before), past the 40,000 cells
                                             a unit laid out alone should have (its bring-up
                                             figure is in "Timing and layout"). ``amp_seg_job``
-                                            is 807 lines (about 600 of logic).
+                                            is 839 lines (about 600 of logic).
 Stored blocks from the lane's history       Not built: a stored block under huff = auto
                                             re-reads its source through the read port, on
                                             random data on four lanes a second pass of the
@@ -619,7 +622,7 @@ Timing and layout
   15,214 flops, 16 macros, +8.4 ps; bring-up 32,716 cells, +696.7 ps); the token buffer with
   its tail-block stage +386.1 ps (``amp_tok_buf_flat``, server: 60,386 cells, 9,044 flops, 16
   ``fakeram7_256x256`` and 16 ``fakeregfile_128x64``); the segment scheduler with the
-  two-entry job table +283.0 ps (``amp_seg_sched_flat``, server: 61,625 cells, 8,251 flops;
+  two-entry job table +311.8 ps (``amp_seg_sched_flat``, server: 62,908 cells, 8,317 flops;
   the worst path from an entry's final index through the dispatch-order check to
   ``job_req_ready_o``).
 * Units synthesized alone on earlier RTL of this tree (``make synth SYNTH_TOP=<wrapper>
@@ -837,10 +840,6 @@ Verification and build
 * The checksum-combine unit bench runs one configuration (the unit has no parameter) and
   checks the unit page's fixed cycle counts (33-cycle latency, 34-cycle issue) rather than
   measuring them as a figure.
-* Staging overflow of segments beyond the lane count (jobs over 512 KiB on two or more lanes)
-  depends on timing: such a segment writes in place if its predecessors are final when it is
-  dispatched. The model takes it as staged (the stricter limit); no test has a cap near that
-  limit.
 * The macro-branch tests (``test_match_lane_macros``, ``test_top_macros``) count no cover
   point for a read-during-write collision or a read after an idle cycle in a macro model: they
   show that their job sets pass with the models' unknown words, not that every RAM user's

@@ -63,8 +63,9 @@ module amp_inf_path #(
   logic                     [NumLanes-1:0] evt_stall_decode;
 
   // -------------------------------------------------------------------------------------------
-  // Source gather (doc/units/gather.rst): the jobs as the lanes see them (gather flag taken
-  // off); each lane's source reads pass its gather translator, loaded when the lane takes a job.
+  // Source gather (doc/units/gather.rst): the jobs past the gather table (descriptor
+  // unchanged); each lane's source reads pass its gather translator, loaded when the lane takes
+  // a job.
   // -------------------------------------------------------------------------------------------
   amp_job_if job (
       .clk_i (clk_i),
@@ -111,7 +112,10 @@ module amp_inf_path #(
     );
   end
 
-  // A job that reads a record (middle or last) must not pass the job that writes it
+  // A job that reads a record (middle or last) must not pass the job that writes it. req_desc
+  // is decoded only while req_valid is high (req_ready is low otherwise); the queue manager
+  // picks its next job on req_class_ready, the lanes' readiness alone (every decompress job
+  // is of class JobWhole).
   always_comb begin
     req_reads_ctx = job.req_desc.flags[amp_pkg::FlagMiddleBit] ||
                     (job.req_desc.flags[amp_pkg::FlagLastBit] &&
@@ -129,7 +133,8 @@ module amp_inf_path #(
       if (lane_ready[i]) lane_sel = NumLanes'(1) << i;
     end
     lane_valid    = lane_sel & {NumLanes{job.req_valid && !req_hold}};
-    job.req_ready = |lane_ready && !req_hold;
+    job.req_ready = job.req_valid && |lane_ready && !req_hold;
+    job.req_class_ready = {amp_pkg::NumJobClasses{|lane_ready}};
   end
 
   // Abort: every lane whose job is of the queue
