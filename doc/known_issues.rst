@@ -376,14 +376,6 @@ Test                                                Reason
                                                     failed burst and the bytes after it.
 ``test_top_err_dst_writes[*-cmp_*]``                xfail: a compress job's produced counts the
                                                     failed burst and the bursts after it.
-``test_top_zstd_gather_far[*]``                     xfail: a match past 32 KiB in a Zstandard
-                                                    gather job is read through the gather
-                                                    translator, not answered ZSTD_HISTORY:
-                                                    status 0 with source bytes at the match
-                                                    (list below the destination); with the list
-                                                    above it GATHER_LIST at bit 48 (server) or
-                                                    a stop on ``amp_zstd_far_chk``'s
-                                                    ``a_far_held`` (bring-up).
 ``test_top_axi_limits[*-reads]``                    xfail: at most 54 of 64 reads (server) and
                                                     7 of 8 (bring-up) in flight, with every
                                                     requester but the segment mover busy on

@@ -758,7 +758,7 @@ Test                                     Checks                                 
                                          model
 ``test_top_zstd[*-mixed_formats]``       Zstandard jobs among zlib and gzip jobs                      pass
 ``test_top_zstd_gather``                 a format-3 job whose source is a gather list                 pass
-``test_top_zstd_gather_far[*]``          a gather job of one frame whose match reaches 33,000 bytes   xfail
+``test_top_zstd_gather_far[*]``          a gather job of one frame whose match reaches 33,000 bytes   pass
                                          back (in the sequence holding the literals, or after a raw
                                          block), the list below or above the destination, both
                                          configurations: ZSTD_HISTORY at the sequence bitstream,

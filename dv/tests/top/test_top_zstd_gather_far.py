@@ -12,27 +12,13 @@ import amp_sim
 
 SEED_OFFSET = int(os.environ.get("AMP_SEED_OFFSET", "0"))
 PLACES = ("below", "above")
-# Cases that fail on this build (expected failures, each with the failure the run showed).
-BELOW = ("the far match is read through the gather translator: status 0, the destination "
-         "holds source bytes at the match")
-XFAIL = {
-    (0, "below"): BELOW,
-    (1, "below"): BELOW,
-    (0, "above"): "the far match's range is read through the gather translator: GATHER_LIST "
-                  "at bit 48",
-    (1, "above"): "the far match's range is read through the gather translator: the "
-                  "simulation stops on amp_zstd_far_chk's a_far_held",
-}
 
 
 def _params():
     out = []
     for config in (0, 1):
         for place in PLACES:
-            reason = XFAIL.get((config, place))
-            marks = [pytest.mark.xfail(strict=True, raises=AssertionError,
-                                       reason=reason)] if reason else []
-            out.append(pytest.param(config, place, marks=marks, id=f"cfg{config}-{place}"))
+            out.append(pytest.param(config, place, id=f"cfg{config}-{place}"))
     return out
 
 
