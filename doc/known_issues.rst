@@ -379,17 +379,6 @@ Test                                                Reason
                                                     cycles after its last (bound 800, derived
                                                     in the test from the specification's
                                                     schedule); every output equals the model's.
-``test_top_err_dst_writes[*-inf_*]``                xfail: after a destination write error the
-                                                    inflate lane decodes on: a stream error later
-                                                    in the source (DATA_CHECK, ZSTD_CHECKSUM,
-                                                    ZSTD_MAGIC) replaces WR_SLVERR, and produced
-                                                    and the checksum count the failed burst and
-                                                    the bytes after it.
-``test_top_err_dst_writes[*-zlib6k]``               xfail: as ``[*-inf_*]``, for a clean zlib
-                                                    stream: produced and the checksum count the
-                                                    failed burst and the bytes after it.
-``test_top_err_dst_writes[*-cmp_*]``                xfail: a compress job's produced counts the
-                                                    failed burst and the bursts after it.
 ``test_top_axi_limits[*-reads]``                    xfail: at most 54 of 64 reads (server) and
                                                     7 of 8 (bring-up) in flight, with every
                                                     requester but the segment mover busy on

@@ -836,12 +836,13 @@ every top-level test                     host-memory guard (dv/tb/amp_mem_guard.
                                          produced and checksum against the model's partial answer;
                                          one case a requester and configuration in make test, the
                                          rest under make test-long (not run)
-``test_top_err_dst_writes[*]``           the first, second or fourth destination burst answered       xfail
+``test_top_err_dst_writes[*]``           the first, second or fourth destination burst answered       pass
                                          SLVERR (DECERR once): decompress of clean zlib, gzip and
-                                         Zstandard streams and of streams failing later in the
-                                         source, compress of every format and coding on one lane,
-                                         both configurations: WR_* code, produced up to the failed
-                                         burst, those bytes and their checksum; the queue continues
+                                         Zstandard streams (one frame, or frames of 200 bytes) and of
+                                         streams failing later in the source, compress of every
+                                         format and coding on one lane, both configurations: WR_*
+                                         code, produced up to the failed burst, those bytes and
+                                         their checksum; the queue continues
 ``test_top_abort_matrix[*]``             aborts of five job kinds in their phases (queued, reads,     xfail
                                          writes, move, unfetched), both configurations; ten in make
                                          test; the abort during a move is not reached with the output

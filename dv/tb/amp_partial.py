@@ -11,8 +11,9 @@ rules of the specification:
   memory and are not compared); ``checksum`` is the Adler-32 (zlib) or CRC-32 of the bytes
   produced, for a stateful job the running checksum of the stream's output so far; for a
   Zstandard job (doc/descriptors.rst, "Zstandard frames") the low 32 bits of XXH64 of the last
-  frame whose content was complete, ``0x51D8E999`` (XXH64 of no bytes) when none was (these
-  tests' Zstandard sources hold one frame, so the whole output when every byte was produced);
+  frame whose content was complete, ``0x51D8E999`` (XXH64 of no bytes) when none was: the
+  last frame whose content lies whole in the bytes produced (the zstandard package walks the
+  frames), or the whole output's when every byte was produced;
 * compress (doc/units/segment_scheduler.rst, "Result fields of a whole job"): ``consumed`` is
   0 after a read error or an abort and ``src_len`` after a write error; after a write error
   the whole source was read, so ``checksum`` is the model's; after a read error or an abort
@@ -24,16 +25,47 @@ that the specification does not give: it is not compared."""
 
 import zlib
 
+import zstandard
+
 from ampmodel.checksum import adler32, crc32
 from ampmodel.records import ErrCode, Format, Opcode
 from ampmodel.zstd import content_checksum
 
 READ_CODES = (ErrCode.RD_SLVERR, ErrCode.RD_DECERR, ErrCode.GATHER_LIST, ErrCode.ABORTED)
 WRITE_CODES = (ErrCode.WR_SLVERR, ErrCode.WR_DECERR)
+SKIPPABLE_MAGIC = 0x184D2A50
+SKIPPABLE_NIBBLE = 0xF
 
 
 def _cksum(fmt: int, data: bytes) -> int:
     return adler32(data) if fmt == Format.ZLIB else crc32(data)
+
+
+def last_frame_checksum(src: bytes, produced: int) -> int:
+    """XXH64 (low 32 bits) of the content of the last Zstandard frame of ``src`` whose content
+    lies whole in the first ``produced`` output bytes, or of no bytes when none does; frames
+    are walked with the zstandard package, skippable frames passed over, and the walk stops
+    at a frame that the package rejects or that the source does not complete."""
+    dctx = zstandard.ZstdDecompressor(max_window_size=1 << 31)
+    last = b""
+    rest = src
+    pos = 0
+    while len(rest) >= 8:
+        magic = int.from_bytes(rest[:4], "little")
+        if magic & ~SKIPPABLE_NIBBLE == SKIPPABLE_MAGIC:
+            rest = rest[8 + int.from_bytes(rest[4:8], "little"):]
+            continue
+        dobj = dctx.decompressobj()
+        try:
+            content = dobj.decompress(rest)
+        except zstandard.ZstdError:
+            break
+        if not dobj.eof or pos + len(content) > produced:
+            break
+        pos += len(content)
+        last = content
+        rest = dobj.unused_data
+    return content_checksum(last)
 
 
 def _prefix_checksums(fmt: int, data: bytes) -> set:
@@ -87,7 +119,7 @@ class AmpPartial:
                 out.append(f"byte {bad} of the {produced} produced is 0x{got[bad]:02x}, the "
                            f"model's 0x{want[bad]:02x}")
             if fmt == Format.ZSTD:
-                allowed = {content_checksum(b"")}
+                allowed = {content_checksum(b""), last_frame_checksum(self.src, produced)}
                 if produced == len(self.model_out):
                     allowed.add(content_checksum(self.model_out))
                 if not nothing and rec["checksum"] not in allowed:

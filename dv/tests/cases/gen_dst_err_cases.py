@@ -13,7 +13,9 @@ content length of each Zstandard frame, for the record's checksum). Variants:
 * "flip": one bit flipped in the source's last eighth (Deflate: in the compressed data before
   the trailer; Zstandard: in the last block, a raw block of the content's last 1,000 bytes
   after a compressed block of the rest, so the content checksum fails);
-* "magic" (Zstandard): a second frame whose magic number is wrong.
+* "magic" (Zstandard): a second frame whose magic number is wrong;
+* "frames" (Zstandard): the content in frames of 200 bytes (each of the package, content
+  checksum), so that frames end before the failed write and the record names the last of them.
 
 Run ``python gen_dst_err_cases.py OUTDIR`` to write the streams as files for inspection.
 """
@@ -26,13 +28,15 @@ import gen_inf_cases
 import gen_zstd_cases as zc
 
 VARIANTS = {"zlib": ("clean", "check", "flip"), "gzip": ("clean", "check", "flip"),
-            "zstd": ("clean", "check", "flip", "magic")}
+            "zstd": ("clean", "check", "flip", "magic", "frames")}
 WBITS = {"zlib": 15, "gzip": 31}
 # Bytes of the trailer after the Deflate data: Adler-32 (zlib), CRC-32 and ISIZE (gzip).
 TRAILER = {"zlib": 4, "gzip": 8}
 # The check value's offset from the stream's end.
 CHECK_FROM_END = {"zlib": 4, "gzip": 8, "zstd": 4}
 ZSTD_TAIL = 1000
+# Content bytes of each frame of the "frames" variant.
+SMALL_FRAME = 200
 
 
 def text(size: int, start: int = 0) -> bytes:
@@ -86,6 +90,11 @@ def _package_blocks(frame: bytes) -> bytes:
 
 
 def zstd_case(variant: str, content: bytes) -> dict:
+    if variant == "frames":
+        pieces = [content[k:k + SMALL_FRAME] for k in range(0, len(content), SMALL_FRAME)]
+        stream = b"".join(zc.package_frame(piece, 3, checksum=True) for piece in pieces)
+        return {"name": "zstd_frames", "fmt": "zstd", "stream": stream, "content": content,
+                "safe": len(content), "frames": tuple(len(piece) for piece in pieces)}
     if variant == "flip":
         head = content[:-ZSTD_TAIL]
         blocks = bytearray(_package_blocks(zc.package_frame(head, 3, checksum=False,

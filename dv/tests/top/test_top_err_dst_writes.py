@@ -15,24 +15,10 @@ import amp_sim
 
 SEED_OFFSET = int(os.environ.get("AMP_SEED_OFFSET", "0"))
 GROUPS = ("zlib6k", "inf_zlib", "inf_gzip", "inf_zstd", "cmp_raw", "cmp_zlib", "cmp_gzip")
-# Groups whose victims fail on this build (expected failures, each with the failure the run
-# showed), by configuration and group.
-INFLATE_FAIL = ("after a destination write error the inflate lane decodes on: a stream "
-                "error later in the source replaces WR_SLVERR, and produced and the checksum "
-                "count the failed burst and the bytes after it")
-COMPRESS_FAIL = "produced counts the failed burst and the bursts after it"
-XFAIL = {(config, group): INFLATE_FAIL if group.startswith(("zlib", "inf")) else COMPRESS_FAIL
-         for config in (0, 1) for group in GROUPS}
 
 
-def _case(config: int, group: str):
-    reason = XFAIL.get((config, group))
-    mark = pytest.mark.xfail(strict=True, raises=AssertionError, reason=reason)
-    return pytest.param(config, group, marks=(mark,) if reason else (),
-                        id=f"cfg{config}-{group}")
-
-
-@pytest.mark.parametrize("config,group", [_case(c, g) for c in (0, 1) for g in GROUPS])
+@pytest.mark.parametrize("config,group", [pytest.param(c, g, id=f"cfg{c}-{g}")
+                                          for c in (0, 1) for g in GROUPS])
 def test_top_err_dst_writes(top_build, config, group):
     amp_sim.run(top_build(config), "tc_err_dst_writes", "TcErrDstWrites",
                 {"config": config, "group": group, "latency": 20},

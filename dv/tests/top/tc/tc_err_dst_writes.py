@@ -33,8 +33,8 @@ class TcErrDstWrites(AmpBaseTest):
       error at each burst position (SLVERR), and once DECERR at the second;
     * "inf_zlib", "inf_gzip", "inf_zstd": decompress of 5,000 bytes of text
       (gen_dst_err_cases: the clean stream, a wrong check value, a bit flipped late in the
-      source, and for Zstandard a second frame with a bad magic number), each at each burst
-      position;
+      source, and for Zstandard a second frame with a bad magic number, and the content in
+      frames of 200 bytes), each at each burst position;
     * "cmp_raw", "cmp_zlib", "cmp_gzip": compress on one lane, each coding (stored, fixed,
       dynamic, auto), level fast and default in turn, 2,000 to 6,000 bytes of text or of the
       text-and-binary mix, each at each burst position.
