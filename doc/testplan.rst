@@ -771,6 +771,11 @@ Test                                     Checks                                 
                                          model
 ``test_top_zstd[*-mixed_formats]``       Zstandard jobs among zlib and gzip jobs                      pass
 ``test_top_zstd_gather``                 a format-3 job whose source is a gather list                 pass
+``test_top_zstd_gather_far[*]``          a gather job of one frame whose match reaches 33,000 bytes   pass
+                                         back (in the sequence holding the literals, or after a raw
+                                         block), the list below or above the destination, both
+                                         configurations: ZSTD_HISTORY at the sequence bitstream,
+                                         nothing of the sequence written (gen_zstd_far.py)
 ``test_top_zstd[*-compressed*]``         frames with compressed blocks (package levels, the zstd      pass
                                          tool, text, zeros, treeless, four-stream and RLE-mode
                                          frames) and every error class inside them: records and
@@ -844,6 +849,13 @@ every top-level test                     host-memory guard (dv/tb/amp_mem_guard.
                                          produced and checksum against the model's partial answer;
                                          one case a requester and configuration in make test, the
                                          rest under make test-long (not run)
+``test_top_err_dst_writes[*]``           the first, second or fourth destination burst answered       pass
+                                         SLVERR (DECERR once): decompress of clean zlib, gzip and
+                                         Zstandard streams (one frame, or frames of 200 bytes) and of
+                                         streams failing later in the source, compress of every
+                                         format and coding on one lane, both configurations: WR_*
+                                         code, produced up to the failed burst, those bytes and
+                                         their checksum; the queue continues
 ``test_top_abort_matrix[*]``             aborts of five job kinds in their phases (queued, reads,     xfail
                                          writes, move, unfetched), both configurations; ten in make
                                          test; the abort during a move is not reached with the output
