@@ -743,7 +743,12 @@ open command's bursts whose B has returned (``amp_wdma_resp``: a FIFO of each bu
 count, popped with its B, as the requester's B return in issue order). The lane registers
 ``acked = ack_beats * D / 8 - (dst_addr mod D / 8)`` (0 before the first B). The count starts
 at the command's acceptance; the lane opens a job's write command only after the previous
-job's done report, so it counts that job's bursts only.
+job's done report, so it counts that job's bursts only. The copy engine opens the command
+with the job's first output, and until then ``ack_beats`` still holds the previous job's
+count, while the resolve stage may already take a far match of the job's first block (its
+literals not yet pushed): so ``acked`` is 0 from the job's start until the lane has seen its
+own command accepted (``wr_cmd_open_q``), and a far read never takes the previous job's
+acknowledged bytes for its own.
 
 Debug events
 ------------

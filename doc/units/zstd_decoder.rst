@@ -469,16 +469,16 @@ stage state ``ExFarData``):
 2. The match's source, in pieces of up to 256 bytes: ``Q`` (one add, at the token), ``S = Q -
    offset``, then per piece ``S + n`` with ``n = min(256, bytes left)`` (one 32-bit add a
    cycle).
-3. Each piece waits until ``acked >= S + n``: every destination byte it reads has had its
-   write response (``acked`` is the write DMA's acknowledged beat count of the job's write
-   command, ``amp_wr_if.ack_beats``, less the bytes before ``dst`` in its first beat,
-   registered in the lane). A piece reads only bytes at least ``offset - 256 >= 32,513`` bytes
-   behind its own output, and the execute stage is behind the resolve stage, so the bytes a
-   piece waits for are either pushed already (the write path between the executor and memory
-   holds far less than 32 KiB and drains without the lane: the copy engine and write DMA never
-   wait on a read) or belong to earlier tokens, which the execute stage pushes without waiting
-   on this piece. A far match whose source bytes are not yet acknowledged waits; no byte is
-   read before its write response.
+3. Each piece waits until ``acked >= S + n``: every destination byte it reads has had its write
+   response (``acked`` is the write DMA's acknowledged beat count of the job's write command,
+   ``amp_wr_if.ack_beats``, 0 until that command is accepted, less the bytes before ``dst`` in its
+   first beat, registered in the lane). A piece reads only bytes at least ``offset - 256 >= 32,513``
+   bytes behind its own output, and the execute stage is behind the resolve stage, so the bytes a
+   piece waits for are either pushed already (the write path between the executor and memory holds
+   far less than 32 KiB and drains without the lane: the copy engine and write DMA never wait on a
+   read) or belong to earlier tokens, which the execute stage pushes without waiting on this piece.
+   A far match whose source bytes are not yet acknowledged waits; no byte is read before its write
+   response.
 4. The request (``far_valid_o``) goes to ``amp_inf_rdreq``, which forms the address ``dst +
    S`` and issues it once no source chunk is outstanding, with up to 8 (server) or 4
    (bring-up) far reads in flight; their beats (``rsp_far``) are then the next in the

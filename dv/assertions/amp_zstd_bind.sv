@@ -43,6 +43,7 @@ bind amp_zstd_exec amp_zstd_far_chk u_amp_zstd_far_chk (
     .far_len_o   (far_len_o),
     .far_dvalid_i(far_dvalid_i),
     .far_dready_o(far_dready_o),
+    .produced_i  (produced_i),
     .acked_i     (acked_i),
     .pos_q       (u_resolve.pos_q),
     .done_o      (done_o),

@@ -3,7 +3,8 @@
 // (amp_zstd_bind.sv). Inputs only. A far request is held until taken with its offset and
 // length stable, or withdrawn by the block's end (done_o or fail_o, which also ends far mode);
 // it is 1 to 256 bytes, reads only destination bytes that are acknowledged and were pushed by
-// this job, and is raised only in far mode; far data is taken only in far mode.
+// this job, and is raised only in far mode; far data is taken only in far mode. In far mode
+// the acknowledged count never runs ahead of the bytes the job has pushed.
 
 module amp_zstd_far_chk (
     input logic        clk_i,
@@ -15,6 +16,7 @@ module amp_zstd_far_chk (
     input logic [31:0] far_len_o,
     input logic        far_dvalid_i,
     input logic        far_dready_o,
+    input logic [31:0] produced_i,
     input logic [31:0] acked_i,
     input logic [31:0] pos_q,
     // The block's end
@@ -56,6 +58,14 @@ module amp_zstd_far_chk (
   a_far_pushed :
   assert property (@(posedge clk_i) disable iff (chk_off)
                    far_valid_o |-> 33'(far_off_o) + 33'(far_len_o) <= 33'(pos_q));
+
+  // In far mode (a Zstandard job's output command, the only write command of the job) the bytes
+  // acknowledged are bytes this job pushed, up to the padding of the beat that holds its last
+  // pushed byte (at most 31 of a 32-byte beat): a count left from the previous job's write
+  // command breaks it
+  a_acked_pushed :
+  assert property (@(posedge clk_i) disable iff (chk_off)
+                   far_mode_o |-> 33'(acked_i) <= 33'(produced_i) + 33'd31);
 
   a_far_mode :
   assert property (@(posedge clk_i) disable iff (chk_off) far_valid_o |-> far_mode_o);

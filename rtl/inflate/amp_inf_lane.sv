@@ -247,6 +247,7 @@ module amp_inf_lane
   logic                                           rsp_drop;
   logic                                           bb_in_valid;
   logic                  [                  31:0] acked_q;
+  logic                                           wr_cmd_open_q;
   // Debug: stored block end, end-of-block code
   logic                                           stored_end;
   logic                                           dec_evt_eob;
@@ -286,11 +287,23 @@ module amp_inf_lane
     bb_in_valid  = rd.rsp_valid && !rsp_far && !rsp_drop;
   end
 
-  // Destination bytes acknowledged by the write DMA: its beats from the aligned start, less the
-  // bytes before dst_addr in the first beat (registered; it only grows during a job's
-  // command, and far reads come only after 32 KiB of output, long after the command opened)
+  // This job's write command accepted. The copy engine opens the command with its first data,
+  // and until then ack_beats still counts the previous job's command; a far match in a job's
+  // first block is resolved before any of its output is pushed, so that count must not reach
+  // the far reads' acknowledge check.
   always_ff @(posedge clk_i) begin
-    if (!rst_ni || bb_clear || wr.ack_beats == '0) begin
+    if (!rst_ni || bb_clear) begin
+      wr_cmd_open_q <= 1'b0;
+    end else if (wr.cmd_valid && wr.cmd_ready) begin
+      wr_cmd_open_q <= 1'b1;
+    end
+  end
+
+  // Destination bytes acknowledged by the write DMA: its beats from the aligned start, less the
+  // bytes before dst_addr in the first beat (registered; 0 until this job's command is
+  // accepted, then it only grows during the command)
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || bb_clear || !wr_cmd_open_q || wr.ack_beats == '0) begin
       acked_q <= '0;
     end else begin
       acked_q <= (wr.ack_beats << $clog2(DataW / 8)) - 32'(desc_q.dst_addr[$clog2(DataW/8)-1:0]);
