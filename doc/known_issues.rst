@@ -390,19 +390,6 @@ Test                                                Reason
                                                     whole mix, both lanes busy, 200-cycle
                                                     reads, 2.242 and 2.969 output bytes a
                                                     cycle per lane, under 3 (Targets).
-``test_top_zstd_far_err[*]``                        xfail (data corruption): after a Zstandard
-                                                    job ends with ``RD_SLVERR`` on its far
-                                                    read-back (record, bytes produced and
-                                                    checksum as specified, checked), the next
-                                                    job on the queue outputs wrong bytes from
-                                                    byte 33,000, its first far match, and ends
-                                                    ``ZSTD_CHECKSUM``, in both configurations.
-                                                    In bring-up its first 512 far bytes are
-                                                    unwritten destination: four reads of its
-                                                    destination went out at its start, before
-                                                    those bytes were written (a far request of
-                                                    the failed job left in the read requester
-                                                    is the likely cause; not analysed further).
 ``test_rdma[*-rd_test_idcap]``                      xfail: with two read requesters held from
                                                     the start (``rsp_ready`` low) the others
                                                     get no ID and end none of their ranges

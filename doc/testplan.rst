@@ -936,9 +936,10 @@ Huffman-table merge checker              ``amp_zstd_huf_pack_chk``: every table 
                                          FIFO, DROPS, seq gaps, each written record against its job;
                                          checkers bound (server only: in bring-up the write DMA's
                                          4 bursts awaiting B hold the completions back too)
-``test_top_zstd_far_err[*]``             a far read-back answered SLVERR with more far reads waiting: xfail
-                                         RD_SLVERR at the block header, the bytes produced, the
-                                         checksum; then a valid job per inflate lane; checkers bound
+``test_top_zstd_far_err[*]``             a far read-back answered SLVERR with more far reads          pass
+                                         waiting: RD_SLVERR at the block header, the bytes produced,
+                                         the checksum; then a valid job per inflate lane; checkers
+                                         bound
 ``make formal``                          the arbiter, credit-counter, FIFO and read-DMA ID proofs     pass
                                          with their covers and time-outs; ``test_chk_faults`` shows
                                          the same properties fire in simulation

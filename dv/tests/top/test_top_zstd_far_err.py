@@ -12,21 +12,11 @@ import amp_sim
 SEED_OFFSET = int(os.environ.get("AMP_SEED_OFFSET", "0"))
 
 
-class FailedJobWrong(Exception):
+class FailedJobWrong(AssertionError):
     """The job that took the SLVERR was answered wrongly, or the test stopped before its
-    checks: not the failure the expected-failure mark names."""
+    checks."""
 
 
-# Expected failure of this tree (doc/known_issues.rst): the failed job's record, bytes and
-# checksum must pass their checks (else FailedJobWrong, which the mark does not accept); the
-# next job on the lane does not.
-NEXT_JOB_CORRUPT = pytest.mark.xfail(
-    strict=True, raises=AssertionError,
-    reason="after a far read-back's SLVERR the next Zstandard job on the lane outputs bytes "
-           "that are not the model's from its first far match (ZSTD_CHECKSUM)")
-
-
-@NEXT_JOB_CORRUPT
 @pytest.mark.parametrize("config", (1, 0))
 def test_top_zstd_far_err(top_build, config):
     label = f"zstd_far_err_cfg{config}"
