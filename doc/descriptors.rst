@@ -349,7 +349,11 @@ Code   Name                Condition (zlib's message, where one)    Bit offset r
 0x19   OUT_OVERFLOW        output would pass dst_cap (Deflate       decompress: the symbol
                            decompress: the bytes of the symbol
                            that fit are written, produced =
-                           dst_cap)
+                           dst_cap; compress: a destination
+                           write error of the same segment comes
+                           first, and of a job of several
+                           segments the lowest segment's error
+                           is reported)
 0x20   HDR_CHECK           "incorrect header check": zlib FCHECK,   0
                            or gzip magic bytes wrong
 0x21   HDR_METHOD          "unknown compression method": CM != 8    0 (zlib), 16 (gzip)
