@@ -1097,6 +1097,7 @@ Verification of the driver, gather, inflate reads and debug window
 * The ring record's opcode for a nop that the descriptor checks end (BAD_FLAGS, the middle
   bit) was 0 in a bring-up run, where the record layout's "0xFF: the job never reached an
   engine (ended by the descriptor checks ...)" reads as 0xFF; no test checks that case.
-* ``RD_SLVERR`` of a Zstandard far read-back is reported at the block header's offset
-  (``doc/units/zstd_decoder.rst``, as ``test_top_zstd_far_err`` checks); the decompress error
-  table of ``doc/descriptors.rst`` names only source and gather-list reads for that code.
+* Inflate job end, read drain (found by reading the RTL, not seen in a run): the lane
+  controller's drain state ends on the source's end and the read DMA's idle flag, which is
+  registered, without checking for a read request still pending to the DMA, so a far read
+  the DMA takes in that cycle could outlive its job.
