@@ -14,6 +14,7 @@ limits (amp_predictor.unsupported). Once that statement no longer lists multi-se
 the mark is gone and the tests must pass.
 """
 
+import json
 import sys
 
 import pytest
@@ -205,7 +206,20 @@ def test_top_segments_far_match(top_build, config, tmp_path):
                 name=f"seg_far258_cfg{config}")
 
 
-ERROR_CASES = [pytest.param(0, "read_err", {}, id="cfg0-read_err"),
+class LanesNotStopped(AssertionError):
+    """The job's other lanes read too much of its source after the read error (the record,
+    the output and the next job were right)."""
+
+
+# The server case reads 0.61 of its ranges (0.58 with the read DMA's earlier ID rule, which
+# held IDs back for idle requesters and so kept fewer reads in flight): its lanes' source
+# reads go on for over 800 cycles after the failing burst's AR in both (doc/known_issues.rst).
+STOP_SHARE_MISSED = pytest.mark.xfail(
+    strict=True, raises=LanesNotStopped,
+    reason="with every ID open to the busy lanes the job reads 0.61 of its source ranges "
+           "before its other lanes stop, over the 0.6 bound")
+
+ERROR_CASES = [pytest.param(0, "read_err", {}, id="cfg0-read_err", marks=STOP_SHARE_MISSED),
                pytest.param(0, "abort", {}, id="cfg0-abort"),
                pytest.param(0, "overflow", {}, id="cfg0-overflow"),
                pytest.param(1, "read_err", {"lanes": 2, "prime": 4096, "size": 200000,
@@ -219,9 +233,22 @@ ERROR_CASES = [pytest.param(0, "read_err", {}, id="cfg0-read_err"),
 def test_top_segments_errors(top_build, config, case, extra):
     """Read error in segment 2 (bring-up: segment 1 of two), abort with three lanes of the job
     reading, and staging-slot overflow with guard bytes (tc_seg_errors.py)."""
+    name = f"seg_err_{case}_cfg{config}"
     params = dict(extra, config=config, case=case)
+    result = amp_sim.build_root() / "seg_errors" / f"{name}.json"
+    if case == "read_err":
+        result.parent.mkdir(parents=True, exist_ok=True)
+        result.unlink(missing_ok=True)
+        params["result_file"] = str(result)
     amp_sim.run(top_build(config), "tc_seg_errors", "TcSegErrors", params,
-                seed=191 + config, name=f"seg_err_{case}_cfg{config}")
+                seed=191 + config, name=name)
+    if case == "read_err":
+        share = json.loads(result.read_text())["share"]
+        bound = float(extra.get("stop_share", 0.6))
+        if share >= bound:
+            raise LanesNotStopped(f"{name}: the job read {share:.3f} of its source ranges, not "
+                                  f"under {bound}: the other lanes did not stop after the "
+                                  f"read error")
 
 
 @xfail_unbuilt

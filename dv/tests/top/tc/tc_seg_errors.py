@@ -1,7 +1,9 @@
 """Errors and limits of multi-segment compress jobs: a read error inside a later segment, an
 abort while several lanes of one job run, output staging slots too small."""
 
+import json
 import random
+from pathlib import Path
 
 import pyuvm
 
@@ -23,8 +25,9 @@ class TcSegErrors(AmpBaseTest):
     * "read_err": a compress job of ``size`` bytes on ``lanes`` lanes with ``prime`` takes
       SLVERR on one source beat ``err_at`` bytes into segment ``err_seg``'s own bytes (default
       segment 2; not its priming range nor another segment's priming). Expected: the job
-      ends with RD_SLVERR; the other lanes stop (the job reads less than ``stop_share`` of
-      its source ranges); the next job of the queue completes normally (full check).
+      ends with RD_SLVERR; the next job of the queue completes normally (full check); the
+      share of its source ranges that the job read goes to ``result_file`` (JSON), where the
+      pytest side checks that the other lanes stopped (less than ``stop_share``).
     * "abort": the same job without the error; once source bursts of at least three
       segments are in flight, QCTRL.ABORT of its queue is written. Expected: ABORTED,
       QSTATUS.ABORTED set; after it is cleared the next job of the queue completes normally.
@@ -102,9 +105,9 @@ class TcSegErrors(AmpBaseTest):
             self.logger.info(f"read error at source byte {lo - src} (segment {err_seg}), cycle "
                              f"{err.cycles[0]}; the job read {reads['bytes']} source bytes "
                              f"({share:.2f} of its ranges)")
-            if share >= float(self.params.get("stop_share", 0.6)):
-                raise AssertionError(f"the job read {share:.2f} of its source ranges: the other "
-                                     f"lanes did not stop after the read error")
+            # The share is compared with stop_share on the pytest side (result_file), so that
+            # the comparison is told apart from every other failure of the case
+            Path(self.params.get("result_file")).write_text(json.dumps({"share": share}))
         else:
             victim.expect_err = ErrCode.ABORTED
             await self.post([victim] + side, together=True)
