@@ -207,8 +207,10 @@ def apply_mutant(dest: Path, row) -> str:
 ASSERTION = re.compile(r"Assertion failed|%Error: .*\.sv:\d+: .*Assert|_A\b.*failed|"
                        r"failed assertion", re.IGNORECASE)
 WATCHDOG = re.compile(r"watchdog: (no progress|\d+ cycles(, over the limit| passed))")
-CRASH = re.compile(r"(ended without a result|simulation crashed|Segmentation fault|core dumped|"
-                   r"no test ran)")
+# A bench's own "no result" answers are read from pytest's exception lines ("E ..."): pytest
+# also lists the source of the check that raised, which holds the same words.
+CRASH = re.compile(r"^E\s.*(ended without a result|no test ran)|simulation crashed|"
+                   r"Segmentation fault|core dumped", re.MULTILINE)
 # Every bench's check phase reports its scoreboard and checker errors (outputs against the
 # reference model or zlib) under "<test> FAILED at cycle"; a pytest-level check raises
 # AssertionError.
