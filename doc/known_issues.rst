@@ -779,24 +779,18 @@ Verification and build
   difference is not tested.
 * CI time (the target of CI aiming at 30 minutes on 8 cores and finishing well inside 120
   minutes on 2: missed, after two attempts at cutting it; best figures here). This release's
-  ``.ci/run`` on fresh clones of the release tree with an empty HOME, two runs at once on the
-  8-core machine beside two syntheses and a layout: the 8-core run took 37 minutes 12 seconds
-  from lint to coverage (``make test``: 1,062 tests, 1,057 passed and 5 expected failures, 29
-  minutes 59 seconds), where ``make coverage`` stopped on one cover point missing without a
-  reason (the read DMA's replay-ring-full cover, listed since with its reason); ``make
-  coverage`` and ``make mutants`` then ran in the same clone on that run's data in 13 minutes
-  8 seconds (coverage passed; mutants 26 killed, 1 equivalent, 2 waived and one error, M11,
-  whose drawn line the two-entry job table had rewritten: followed into the new line and run
-  again alone, killed): about 50 minutes in all, 214 CPU minutes (``time``: 165.9 for lint to
-  coverage, 48.0 for coverage and mutants). The 2-core run (``taskset`` to two cores, ``nproc``
-  2, on the same loaded machine, so a figure from above) took 93 minutes 35 seconds from lint
-  to coverage (``make test`` 85 minutes 30 seconds, the same 1,057 passed and 5 expected
-  failures), then ``make coverage`` and ``make mutants`` in the same clone (with the listed
-  cover miss and the corrected mutant table; coverage passed, mutants 27 killed, 1
-  equivalent, 2 waived) 28 minutes 24 seconds: about 122 minutes in all, past CI's 120
-  minutes. On an idle 2-core machine the 214 CPU minutes alone take at least
-  107 minutes, so CI is not shown well inside 120 minutes there. What the cuts of this release
-  did: per-test CPU seconds in the report, the segment tests' jobs trimmed to 4 KiB past the
+  ``.ci/run`` on a fresh clone with an empty HOME, on the 8-core machine beside a synthesis of
+  the server top: lint, elab and formal passed, ``make test`` took 32 minutes 35 seconds (1,116
+  tests: 1,110 passed, 5 expected failures and one failure, ``test_top_segments_errors[cfg0-
+  read_err]``, since marked), 229 CPU minutes for lint to test; ``make coverage`` (passed) and
+  ``make mutants`` then ran in the same clone (mutants 22 killed, 1 equivalent, 2 waived and
+  five errors, unit-bench kills that the runner took for crashes and, once it read the bench's
+  no-result words from pytest's exception lines only, killed when run again alone: 27 killed
+  in all). The 2-core figures are the previous release's: 93 minutes 35 seconds from lint to
+  coverage and about 122 minutes in all on a loaded machine, past CI's 120 minutes; on an idle
+  2-core machine its 214 CPU minutes alone take at least 107 minutes, so CI is not shown well
+  inside 120 minutes there, and this release's 229 CPU minutes for lint to test make it
+  longer. What the previous release's cuts did: per-test CPU seconds in the report, the segment tests' jobs trimmed to 4 KiB past the
   least size for their segment count, the 1 MiB and 512 KiB one-lane segment jobs moved to
   ``make test-long`` with shorter variants kept, lighter testbench waits and pauses, unit
   benches with split functions (an estimated 12 to 16% of make test's CPU); about 85% of a
