@@ -399,7 +399,7 @@ Test                                                Reason
 ``test_top_inflate_perf_mix[sampled]``,             xfail (a missed target, the answers
 ``test_top_inflate_perf_mix[whole]`` (long)         checked): zlib level-6 streams over the
                                                     whole mix, both lanes busy, 200-cycle
-                                                    reads, 2.242 and 2.969 output bytes a
+                                                    reads, 2.239 and 2.969 output bytes a
                                                     cycle per lane, under 3 (Targets).
 ``test_rdma[*-rd_test_idcap]``                      xfail: with two read requesters held from
                                                     the start (``rsp_ready`` low) the others
@@ -462,11 +462,12 @@ Inflate level 6, 2 lanes, >= 3 B/cycle each Missed on streams that cover the who
                                             test-long``,
                                             ``test_top_inflate_perf_mix[whole]``); a 16 KiB
                                             piece from each 64 KiB of it (2.97 bytes a
-                                            symbol) 2.242 B/cycle per lane, 29,230 cycles
+                                            symbol) 2.239 B/cycle per lane in this
+                                            release's ``.ci/run`` (2.242 in a pytest run)
                                             (``make test``,
                                             ``test_top_inflate_perf_mix[sampled]``); both
-                                            expected failures, from a pytest run of the two
-                                            tests on this tree, not a ``.ci/run``. A lane's
+                                            expected failures; the whole-mix figure is from
+                                            a pytest run, not a ``.ci/run``. A lane's
                                             rate follows the stream's bytes a symbol (it
                                             decodes a little under one symbol a cycle): the
                                             whole mix's 64 KiB pieces (2.2 to 6.4 bytes a

@@ -163,14 +163,14 @@ runs and say which RTL they took (`doc/known_issues.rst`).
 | 4 KiB compress, lanes=1, dynamic, same run and memory | 1,675 cycles | 2,400 | `make test` (test_top_compress_latency_4k_dynamic) |
 | 4 KiB compress, lanes=1, 100-cycle memory, binary records using 274 of the 286 literal/length bins: fixed / dynamic (a pytest run of the two tests, not the `.ci/run`) | 934 / 2,729 cycles (dynamic missed: the table builder's latency grows with the bins used, `doc/known_issues.rst`) | 1,200 / 2,400 | `make test` (test_top_compress_latency_4k_bins) |
 | 512 KiB mix compress, lanes=1, fixed, fast, prime 0, 200-cycle reads | 7.71 B/cycle | 27 (lanes=4, dynamic, prime 8K) | `make test` (test_top_compress_rate_mix512k) |
-| 512 KiB mix compress, lanes=4, dynamic, fast, prime 8K, gzip, 200-cycle reads out of order | 19.53 B/cycle (26,845 cycles; with the tail blocks, 18.88 before them and 17.17 before the output hold; missed after two attempts at the placement scheme, bound of this scheme and split on the model 24.2: `doc/known_issues.rst`) | 27 | `make test` (test_top_segments_rate_512k) |
+| 512 KiB mix compress, lanes=4, dynamic, fast, prime 8K, gzip, 200-cycle reads out of order | 19.67 B/cycle (26,650 cycles, this release's `.ci/run`; 19.53 in the release before; with the tail blocks, 18.88 before them and 17.17 before the output hold; missed after two attempts at the placement scheme, bound of this scheme and split on the model 24.2: `doc/known_issues.rst`) | 27 | `make test` (test_top_segments_rate_512k) |
 | compressed size, huff=auto, lanes=1, Calgary corpus (18 files, 3,251,493 B, not part of the project), share of zlib level 1 | fast 106.7%, default 98.7% (bring-up 116.4%, 112.5%) | design aims 105%, 100% | `make ratio CORPUS=<folder>` (`CONFIG=1`) |
 | the same on the project's generated cases | fast 102.6%, default 98.3% (bring-up 105.6%, 102.9%) | design aims 105%, 100% | `make ratio` (`CONFIG=1`) |
 | compressed size, huff=fixed, lanes=1, Calgary corpus, share of zlib level 1 with Z_FIXED | fast 107.3%, default 99.8% (bring-up 122.4%, 124.0%) | design aims 100%, 95% | `make ratio CORPUS=<folder> HUFF=fixed` (`CONFIG=1`) |
 | the same on the project's generated cases | fast 106.1%, default 100.1% (bring-up 114.1%, 113.0%) | design aims 100%, 95% | `make ratio HUFF=fixed` (`CONFIG=1`) |
 | compressed size, lanes=4 and prime 32 KiB against lanes=1, level fast, huff=auto, Calgary corpus (same run) | 100.0% (1,328,715 B against 1,328,830 B) | within 3% | `make ratio CORPUS=<folder> SEGMENTS=1` |
 | inflate, both lanes busy, zlib level-6 streams that cover the whole 512 KiB mix (eight 64 KiB pieces on two queues), 200-cycle reads, 4 KiB read cap per lane (a pytest run of the test, not the `.ci/run`) | 2.969 B/cycle per lane (missed: a lane decodes a little under one symbol a cycle, and the mix's streams carry 3.58 bytes a symbol, its record and run pieces 1.1 to 2.7; `doc/known_issues.rst`) | 3 | `make test-long` (test_top_inflate_perf_mix[whole]) |
-| the same, a 16 KiB piece from each 64 KiB of the mix (same run) | 2.242 B/cycle per lane (missed) | 3 | `make test` (test_top_inflate_perf_mix[sampled]) |
+| the same, a 16 KiB piece from each 64 KiB of the mix (same run) | 2.239 B/cycle per lane in this release's `.ci/run` (missed) | 3 | `make test` (test_top_inflate_perf_mix[sampled]) |
 | the same, two text-rich 16 KiB slices of the mix (offsets 40,000 and 117,777) | 3.14 B/cycle per lane | 3 | `make test` (test_top_inflate_perf[cfg0-l6]) |
 | inflate, one lane alone, the same streams | 3.76 B/cycle (bring-up 2.92 with its 1 KiB cap) | 3 (both lanes busy) | `make test` (test_top_inflate_perf) |
 | inflate, one lane, literal-heavy level-6 streams (1.28 B a symbol) | 1.18 B/cycle, both lanes busy 1.16 per lane (bring-up 1.12) | none | `make test` (test_top_inflate_perf[cfg0-literal]) |
