@@ -24,6 +24,7 @@ dv/assertions/amp_inf_rdreq_chk.sv
 dv/assertions/amp_inf_far_chk.sv
 dv/assertions/amp_inf_decode_chk.sv
 dv/assertions/amp_inf_push_chk.sv
+dv/assertions/amp_copy_snap_chk.sv
 dv/assertions/amp_inf_adv_chk.sv
 dv/assertions/amp_inf_bind.sv
 dv/assertions/amp_zstd_chk.sv

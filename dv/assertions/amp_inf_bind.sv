@@ -1,5 +1,6 @@
 // amp_inf_bind: binds the inflate lane's checkers (amp_inf_fill_chk, amp_inf_dyn_hdr_chk,
 // amp_inf_rdreq_chk, amp_inf_far_chk, amp_inf_decode_chk, amp_inf_push_chk on the command and chunk FIFOs,
+// amp_copy_snap_chk on the checksum snapshots,
 // amp_inf_adv_chk on the bit-buffer advance) to every instance, by module name.
 
 bind amp_inf_fill amp_inf_fill_chk #(
@@ -108,9 +109,9 @@ bind amp_copy_engine amp_inf_push_chk u_amp_inf_chunk_push_chk (
     .ready (unused_chf_wready)
 );
 
-bind amp_copy_cksum amp_inf_push_chk u_amp_copy_snap_push_chk (
+bind amp_copy_cksum amp_copy_snap_chk u_amp_copy_snap_chk (
     .clk_i (clk_i),
     .rst_ni(rst_ni && !start_i),
-    .push  (sf_push),
-    .ready (unused_sf_wready)
+    .drop  (tag_q[HiDelay-1] && sf_full),
+    .pop   (pop)
 );

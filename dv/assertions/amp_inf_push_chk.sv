@@ -1,10 +1,9 @@
 // amp_inf_push_chk: checker of a FIFO written without back-pressure, bound by module name
-// (amp_inf_bind.sv) to the inflate lane's command FIFO (amp_inf_lane), the copy engine's
-// chunk FIFO (amp_copy_engine) and its checksum snapshot FIFO (amp_copy_cksum). Their writers
-// push without looking at wr_ready: the decode loop advances only under a registered room
-// compare, the copy engine's C0 only while the chunk FIFO holds 2 entries or fewer, a piece
-// that ends at a burst boundary only while the snapshot FIFO holds 13 or fewer. The contract
-// asserted: no push while the FIFO is full, so no command, chunk or snapshot is ever lost.
+// (amp_inf_bind.sv) to the inflate lane's command FIFO (amp_inf_lane) and the copy engine's
+// chunk FIFO (amp_copy_engine). Their writers push without looking at wr_ready: the decode
+// loop advances only under a registered room compare, the copy engine's C0 only while the
+// chunk FIFO holds 2 entries or fewer. The contract asserted: no push while the FIFO is full,
+// so no command or chunk is ever lost.
 // Inputs only.
 module amp_inf_push_chk (
     input logic clk_i,
