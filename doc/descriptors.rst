@@ -58,9 +58,11 @@ dispatched to an engine (and so reads its source) before the nop's completion re
 issued. Its record's stamps measure the queue's latency from the doorbell to the completion
 write.
 
-Jobs of a queue are dispatched in order within each path (compress, inflate); a job may start
-before an earlier job of its queue that waits for the other path (records stay in order; under
-``HALT_JOB`` its record waits for the earlier job's step).
+Jobs of a queue are dispatched in order within each path (compress, inflate), except that a
+compress job of one segment may start before an earlier multi-segment job of its queue that waits
+for a job-table entry; a job may also start before an earlier job of its queue that waits for the
+other path (records stay in order; under ``HALT_JOB`` its record waits for the earlier job's
+step).
 
 Address fields use 48 bits; bits 63..48 must be zero.
 
