@@ -245,11 +245,14 @@ about 600 cycles per block of typically 16K to 64K symbols, under 5%. Two lanes 
 **4 KiB compress, lanes = 1, 100-cycle memory: within 1,200 cycles with huff = fixed and 2,400
 with huff = dynamic.**
 
+Figures are core cycles from the doorbell write to the completion record's last data beat; the
+record's write response comes one write latency (100 cycles) later.
+
 ============================================== ======== =========== ==========================
 Stage                                          fixed    dynamic     Basis
 ============================================== ======== =========== ==========================
-Doorbell to descriptor in the cache            ~115     ~115        one read, 100 cycles
-Dispatch and first source data                 ~110     ~110        100-cycle latency
+Doorbell to descriptor in the cache            ~125     ~125        one read, 100 cycles
+Dispatch and first source data                 ~120     ~120        100-cycle latency
 Search, 4096 bytes at 8 a cycle                512      512         one lane
 Token buffer                                   streamed buffered    fixed codes need no
                                                                     table; dynamic waits for
@@ -259,16 +262,24 @@ Table build                                    0        ~1,654      builder late
                                                                     past 7 bits), measured by
                                                                     its unit test; 969 for a
                                                                     128-bin block
-Encode                                         overlap  ~200        8 tokens a cycle
-Last write responses                           ~110     ~110        100-cycle write response
-Completion record                              ~110     ~110        issued after the last B
-Total                                          ~960     ~2,810      over 2,400: a block whose
+Encode                                         overlap  ~325        8 tokens a cycle; about
+                                                                    2,600 tokens on field
+                                                                    records, 1,500 on text
+Selector, encoder and write DMA stages         ~60      ~60         end of search or encode
+                                                                    to the last data write,
+                                                                    read from the measured
+                                                                    jobs' AXI4 events with a
+                                                                    probe not in the
+                                                                    repository
+Last write responses                           ~100     ~100        100-cycle write response
+Completion record to its last data beat        ~20      ~20         issued after the last B
+Total                                          ~940     ~2,920      over 2,400: a block whose
                                                                     table build takes the
                                                                     worst case misses the
                                                                     dynamic target (measured
-                                                                    2,729 on binary records
-                                                                    using 274 bins, see known
-                                                                    issues)
+                                                                    worst 2,916, field records
+                                                                    using 274 bins, gzip; see
+                                                                    known issues)
 ============================================== ======== =========== ==========================
 
 **Output size, lanes = 4 with prime 32 KiB, within 3% of lanes = 1.** Each later segment

@@ -391,11 +391,14 @@ Test                                                Reason
                                                     cycles after its last (bound 800, derived
                                                     in the test from the specification's
                                                     schedule); every output equals the model's.
-``test_top_compress_latency_4k_bins[dynamic]``      xfail (a missed target, the answer checked):
-                                                    4 KiB of binary records using 274
-                                                    literal/length bins, lanes 1, dynamic,
-                                                    100-cycle memory, take 2,729 cycles, over
-                                                    the 2,400 target (Targets).
+``test_top_compress_latency_4k_bins[dynamic]``      xfail (a missed target, the answer
+                                                    checked): seven 4 KiB binary-record inputs
+                                                    using 272 to 274 literal/length bins, each
+                                                    raw, zlib and gzip, lanes 1, dynamic,
+                                                    100-cycle memory: worst 2,916 cycles to the
+                                                    completion record's last data beat
+                                                    (``field_records:4096:16``, gzip), over the
+                                                    2,400 target (Targets).
 ``test_top_inflate_perf_mix[sampled]``,             xfail (a missed target, the answers
 ``test_top_inflate_perf_mix[whole]`` (long)         checked): zlib level-6 streams over the
                                                     whole mix, both lanes busy, 200-cycle
@@ -502,23 +505,33 @@ Inflate of literal-heavy streams            Measured, no target of its own: zlib
                                             literals' codes are mostly longer than the 6 bits
                                             that the lane pairs.
 4 KiB compress, lanes 1, 100-cycle memory   Missed with huff = dynamic on data that uses most
-                                            bins: 4 KiB of binary records (counters, random
-                                            bytes and runs, ``bin_records`` of
-                                            ``dv/tests/cases/cmp_inputs.py``; 274 of the 286
-                                            literal/length bins) take 2,729 cycles from
-                                            doorbell to record (target 2,400; record stamps
-                                            2,706; ``make test``,
+                                            bins: seven 4 KiB binary-record inputs of
+                                            ``dv/tests/cases/cmp_inputs.py``
+                                            (``field_records`` of six seeds: a 4-byte counter
+                                            with a flag byte, random 8-byte groups, runs of 1
+                                            to 40 bytes, rising 16-bit values; and
+                                            ``bin_records``: counters, random bytes and runs),
+                                            272 to 274 of the 286 literal/length bins, each
+                                            raw, zlib and gzip, one job at a time on an idle
+                                            block. Worst: 2,916 cycles from the doorbell write
+                                            to the completion record's last data beat, on
+                                            ``field_records:4096:16`` gzip (record stamps end
+                                            minus start 2,894; the record's write response
+                                            comes one write latency, 100 cycles, later),
+                                            target 2,400 (``make test``,
                                             ``test_top_compress_latency_4k_bins[dynamic]``, an
-                                            expected failure); fixed on the same data 934
-                                            cycles (target 1,200, met,
+                                            expected failure); fixed on the same jobs, worst
+                                            938 cycles (target 1,200, met,
                                             ``test_top_compress_latency_4k_bins[fixed]``);
                                             both from a pytest run of the two tests on this
                                             tree, not a ``.ci/run``. The dynamic job waits for
                                             its block's table, and the builder's latency grows
                                             with the bins used (969 cycles for 128 bins, 1,654
-                                            worst, ``test_huff``): the architecture's budget
-                                            with the worst case is about 2,810 cycles. On text
-                                            (40 bins) both are met: fixed 935 cycles
+                                            worst, ``test_huff``); the field records' 2,600
+                                            tokens then take about 325 cycles to encode at 8 a
+                                            cycle: the architecture's budget with the
+                                            builder's worst case comes to about 2,920 cycles.
+                                            On text (40 bins) both are met: fixed 935 cycles
                                             (``test_top_compress_latency_4k``), dynamic 1,670
                                             (``test_top_compress_latency_4k_dynamic``); the
                                             dynamic job takes 66 cycles more than in the
@@ -1047,8 +1060,8 @@ Structure found in review
     FIFOs (1,240), the first codes (870), the code-length code builder (1,871).
   * Its latency rose with the merge and the shared header packer ahead of the lanes' beats:
     969 cycles for a 128-bin block (847 before the first attempt), 1,654 worst (1,553). The
-    worst case does not fit the 4 KiB dynamic compress budget: a 4 KiB job on data that uses
-    274 bins takes 2,729 cycles against 2,400 (``test_top_compress_latency_4k_bins``, Targets).
+    worst case does not fit the 4 KiB dynamic compress budget: the target is missed on data
+    that uses most bins (``test_top_compress_latency_4k_bins``, Targets).
   * The tree's window of queue-B weights and the run merger are new and tested through the
     builder bench and the top-level dynamic tests only; a bug of that kind was caught only by
     ``hb_test_hold``. With seed 202 instead of its fixed seed, ``hb_test_hold`` fails on this

@@ -602,9 +602,13 @@ Figure: ``cmp_4k_dynamic_latency_server`` (``test_top_compress_latency_4k_dynami
 ``make test`` run (target 2,400 cycles from doorbell to completion; fixed: 1,200). The same
 target on data that uses most bins: ``cmp_4k_fixed_latency_bins_server`` and
 ``cmp_4k_dynamic_latency_bins_server`` (``test_top_compress_latency_4k_bins[fixed]``,
-``[dynamic]``), 4 KiB of binary records (``bin_records``: counters, random bytes and runs;
-the test checks that the model's tokens use at least 270 of the 286 literal/length bins); the
-test fails when the figure is over its target, and a wrong answer fails the simulation.
+``[dynamic]``): seven 4 KiB binary-record inputs (``field_records`` of six seeds: a 4-byte
+counter with a flag byte, random 8-byte groups, runs of 1 to 40 bytes, rising 16-bit values;
+and ``bin_records``: counters, random bytes and runs; the test checks that the model's tokens
+of each use at least 272 of the 286 literal/length bins), each raw, zlib and gzip, one job at a
+time on an idle block. The figure is the worst job's cycles from the doorbell write to the
+completion record's last data beat, naming its input and format; the test fails when it is
+over its target, and a wrong answer fails the simulation.
 
 Debug and performance unit tests
 --------------------------------

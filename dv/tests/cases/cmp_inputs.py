@@ -35,6 +35,9 @@ name:
 * ``bin_records:N``: binary records of a counter, random bytes and a byte run of a length
   drawn over every Deflate length code, whose tokens use most literal/length bins (see
   ``bin_records``).
+* ``field_records:N:SEED``: binary records of fields (a 4-byte counter with a flag byte,
+  random 8-byte groups, a run of 1 to 40 bytes, rising 16-bit values), drawn from ``SEED``;
+  their tokens use most literal/length bins (see ``field_records``).
 
 Every byte comes from gen_cases's fixed xorshift64* sequence, so inputs do not depend on the
 Python version. Sizes may be written with a K suffix (1024 bytes).
@@ -402,6 +405,29 @@ def bin_records(size: int, seed: int = 273) -> bytes:
     return bytes(out[:size])
 
 
+def field_records(size: int, seed: int) -> bytes:
+    """Records of fields: a 4-byte little-endian counter (steps of 1 to 3) and a flag byte (two
+    high bits and the low bit drawn), one or two groups of 8 random bytes, a run of 1 to 40
+    bytes of one random value, then 1 to 6 little-endian 16-bit values rising by 1 to 64 from
+    a random start. At 4 KiB with seeds 1 to 20, level fast, the server configuration's tokens
+    use 271 to 274 of the 286 literal/length bins: nearly every literal value and the length
+    codes of matches up to 39 bytes (the runs' matches; none is longer)."""
+    rng = gen_cases._Xorshift(seed)
+    out = bytearray()
+    count = rng.below(1 << 32)
+    while len(out) < size:
+        count = (count + 1 + rng.below(3)) & 0xFFFFFFFF
+        out += count.to_bytes(4, "little")
+        out.append(rng.below(4) << 6 | rng.below(2))
+        out += rng.raw(8 * (1 + rng.below(2)))
+        out += bytes((rng.below(256),)) * (1 + rng.below(40))
+        value = rng.below(1 << 16)
+        for _ in range(1 + rng.below(6)):
+            value = (value + 1 + rng.below(64)) & 0xFFFF
+            out += value.to_bytes(2, "little")
+    return bytes(out[:size])
+
+
 def litlen_bins(data: bytes, level: int, config) -> int:
     """Literal/length bins (of 286) that the model's tokens of ``data`` as one segment use at
     ``level`` (0 fast, 1 default), the end-of-block code counted."""
@@ -467,4 +493,7 @@ def make_input(spec: str, config) -> bytes:
         return three_codings(config, {"": 0, "default": 1}[rest])
     if kind == "bin_records":
         return bin_records(_size(rest))
+    if kind == "field_records":
+        size, _, seed = rest.partition(":")
+        return field_records(_size(size), int(seed))
     raise ValueError(f"unknown input spec {spec!r}")

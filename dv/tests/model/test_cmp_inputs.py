@@ -75,6 +75,17 @@ def test_bin_records_use_most_bins():
     assert cmp_inputs.litlen_bins(data, 0, ampmodel.SERVER) == len(literals) + len(lengths) + 1
 
 
+@pytest.mark.parametrize("seed", range(1, 21))
+def test_field_records_use_most_bins(seed):
+    """4 KiB of field records: the model's level-fast tokens use 271 to 274 of the 286
+    literal/length bins, and no match is longer than a run's 39-byte match."""
+    data = cmp_inputs.make_input(f"field_records:4096:{seed}", ampmodel.SERVER)
+    assert len(data) == 4096
+    tok_len, _, _ = tokenize_segment(data, 0, 0, ampmodel.SERVER)
+    assert 271 <= cmp_inputs.litlen_bins(data, 0, ampmodel.SERVER) <= 274
+    assert max(tok_len) <= 39, max(tok_len)
+
+
 def test_unknown_spec_fails():
     with pytest.raises(ValueError):
         cmp_inputs.make_input("nothing:3", ampmodel.SERVER)

@@ -10,9 +10,13 @@ import pytest
 import amp_sim
 import cmp_huff
 
-# The binary-records input of the 4 KiB latency target and the bins it must use (of 286).
-BINS_INPUT = "bin_records:4096"
-BINS_MIN = 270
+# The binary-records inputs of the 4 KiB latency target, each run in every format of
+# BINS_FMTS, and the literal/length bins (of 286) that each must use: field records of six
+# seeds (272 to 274 bins) and the counter-and-run records (274).
+BINS_INPUTS = tuple(f"field_records:4096:{seed}" for seed in (2, 4, 10, 12, 13, 16)) \
+    + ("bin_records:4096",)
+BINS_FMTS = ("raw", "zlib", "gzip")
+BINS_MIN = 272
 
 
 class TargetMissed(AssertionError):
@@ -21,9 +25,10 @@ class TargetMissed(AssertionError):
 
 DYNAMIC_BINS_MISSED = pytest.mark.xfail(
     strict=True, raises=TargetMissed,
-    reason="4 KiB dynamic compress of binary records using 274 literal/length bins: 2,729 "
-           "cycles, over the 2,400 target; the table builder's latency grows with the bins "
-           "used (worst case 1,654 cycles against 969 for 128 bins, doc/known_issues.rst)")
+    reason="4 KiB dynamic compress of binary records using 272 to 274 literal/length bins: "
+           "worst 2,916 cycles to the completion record's last data beat "
+           "(field_records:4096:16, gzip), over the 2,400 target; the table builder's latency "
+           "grows with the bins used (doc/known_issues.rst)")
 
 
 def test_top_compress_latency_4k(top_build):
@@ -46,11 +51,13 @@ def test_top_compress_latency_4k_dynamic(top_build):
     pytest.param("fixed", id="fixed"),
     pytest.param("dynamic", marks=DYNAMIC_BINS_MISSED, id="dynamic")])
 def test_top_compress_latency_4k_bins(top_build, huff):
-    """The 4 KiB target on binary records (counters, random bytes and runs) whose tokens use
-    at least BINS_MIN literal/length bins. A wrong answer fails the simulation (the
-    scoreboards); a right answer whose figure is over the target raises TargetMissed."""
-    params = {"config": 0, "huff": huff, "input": BINS_INPUT, "label": "bins",
-              "min_bins": BINS_MIN}
+    """The 4 KiB target on binary records (BINS_INPUTS, each using at least BINS_MIN
+    literal/length bins), every input in every format of BINS_FMTS, one job at a time on an
+    idle block. The figure is the worst job's cycles from the doorbell write to the completion
+    record's last data beat, naming its input and format. A wrong answer fails the simulation
+    (the scoreboards); a right answer whose figure is over the target raises TargetMissed."""
+    params = {"config": 0, "huff": huff, "inputs": list(BINS_INPUTS), "fmts": list(BINS_FMTS),
+              "label": "bins", "min_bins": BINS_MIN}
     start = time.time()
     amp_sim.run(top_build(0), "tc_cmp_latency", "TcCmpLatency", params, seed=85,
                 name=f"cmp_latency_4k_bins_{huff}_cfg0")
@@ -62,7 +69,7 @@ def test_top_compress_latency_4k_bins(top_build, huff):
         raise AssertionError(f"the run wrote no figure {figure}")
     if not rows[-1]["met"]:
         raise TargetMissed(f"{figure}: {rows[-1]['value']} cycles, over the target of "
-                           f"{rows[-1]['target']}")
+                           f"{rows[-1]['target']} ({rows[-1]['note']})")
 
 
 def test_top_compress_rate_mix512k(top_build):
