@@ -940,6 +940,12 @@ Huffman-table merge checker              ``amp_zstd_huf_pack_chk``: every table 
                                          waiting: RD_SLVERR at the block header, the bytes produced,
                                          the checksum; then a valid job per inflate lane; checkers
                                          bound
+``test_top_dbg_ring_checked[*]``         the job trace ring's records of 15 jobs, nops, compress and  xfail
+                                         decompress, that run or that the descriptor checks end
+                                         (BAD_FLAGS, BAD_ADDR, BAD_OPCODE, UNSUPPORTED): opcode 0xFF
+                                         and disp 0 for those, every field against the record
+                                         layout and the completion record; nops get opcode 0 (a
+                                         pytest run, not the ``.ci/run``)
 ``make formal``                          the arbiter, credit-counter, FIFO and read-DMA ID proofs     pass
                                          with their covers and time-outs; ``test_chk_faults`` shows
                                          the same properties fire in simulation

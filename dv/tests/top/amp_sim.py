@@ -255,6 +255,16 @@ def run(bdir: Path, module: str, testcase: str, params: dict, seed: int,
     return {"dir": tdir, "results": results}
 
 
+def result_file(folder: str, label: str) -> Path:
+    """``build_root()/folder/label.json``, for a simulation to write its findings to: the
+    folder made, a file left by an earlier run removed."""
+    path = build_root() / folder / f"{label}.json"
+    path.parent.mkdir(parents=True, exist_ok=True)
+    if path.exists():
+        path.unlink()
+    return path
+
+
 def _safe(text: str) -> str:
     return "".join(c if c.isalnum() or c in "-_." else "_" for c in text)[:120]
 
