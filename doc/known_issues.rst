@@ -1118,4 +1118,24 @@ Verification of the driver, gather, inflate reads and debug window
 * Inflate job end, read drain (found by reading the RTL, not seen in a run): the lane
   controller's drain state ends on the source's end and the read DMA's idle flag, which is
   registered, without checking for a read request still pending to the DMA, so a far read
-  the DMA takes in that cycle could outlive its job.
+  the DMA takes in that cycle could outlive its job. ``test_top_inf_far_drain[*]`` tries to
+  make it happen and has not: Zstandard far-match jobs (a short source in flight whole before
+  the match, and a long one whose beats are dropped in far mode) ended by a far read answered
+  SLVERR or DECERR on one of its first 8 far bursts, a destination write answered SLVERR near
+  the match's output or in the bytes it reads, or a queue abort 0 to 60 cycles after the
+  first far AR, each followed at once on the lanes by Deflate and Zstandard jobs, under three
+  memory timing profiles (reads of 2 to 12 cycles; 5 to 60 cycles with 30% pauses on every
+  channel; 10 cycles with 60% AR and 20% R pauses). In the six cases of the test and twelve
+  longer runs of its simulation (``rounds`` 20, seeds 911 and 912, per profile and
+  configuration, started outside pytest): 690 jobs in bring-up, 117 of them far-match jobs
+  ended early, 91 with far reads in flight at the planted error or abort (up to 4), and 1,104
+  in the server configuration, 234 ended early, 163 with far reads in flight (up to 14).
+  Every output, record and offset was right, every
+  read of a job's buffers ended (RLAST) at least 20 cycles before the queue manager took its
+  completion and, in bring-up, at least 22 cycles before the next job's dispatch (a stamp
+  taken as the latest cycle it can name). The test cannot aim at the one cycle from the
+  port. Read again for the test: a far read is raised to the DMA only while the job runs;
+  one raised and not taken means the DMA's one-entry request FIFO is full (its ready comes
+  from that FIFO being empty; the cancel waits for a pending request), so its idle flag is
+  low; and the controller passes at least two states after the job's end before the drain.
+  If that holds, the window does not open; it is not proved.

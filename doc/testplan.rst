@@ -946,6 +946,15 @@ Huffman-table merge checker              ``amp_zstd_huf_pack_chk``: every table 
                                          and disp 0 for those, every field against the record
                                          layout and the completion record; nops get opcode 0 (a
                                          pytest run, not the ``.ci/run``)
+``test_top_inf_far_drain[*]``            Zstandard far-match jobs ended by a far read's SLVERR or     pass
+                                         DECERR, a destination write's SLVERR or a queue abort while
+                                         far reads are in flight, Deflate and Zstandard jobs behind
+                                         them at once on the lanes, three memory timing profiles
+                                         (``ar_stall`` under ``make test-long``): outputs, records
+                                         and offsets; every read of a job's buffers ended before
+                                         its completion is taken and (bring-up) before the next
+                                         dispatch; checkers bound (a pytest run, not the
+                                         ``.ci/run``)
 ``make formal``                          the arbiter, credit-counter, FIFO and read-DMA ID proofs     pass
                                          with their covers and time-outs; ``test_chk_faults`` shows
                                          the same properties fire in simulation

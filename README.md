@@ -140,8 +140,9 @@ make test
 merges them and fails below 90% of lines or branches. The long simulations that `make test`
 leaves out for CI's time (the 512 KiB four-lane benchmarks, the counters-and-trace cost on
 the 512 KiB benchmark, the long soak seeds of 2,000 jobs, the rest of the error and abort
-matrices, the Zstandard rate figure, the inflate figure on the whole mix, the 1 MiB one-lane segment job and the 512 KiB one-lane
-edge job) run under `make test-long`, once a release.
+matrices, the Zstandard rate figure, the inflate figure on the whole mix, the 1 MiB one-lane segment job, the 512 KiB one-lane
+edge job and the AR-stall profile of the far-read drain test) run under `make test-long`, once
+a release.
 
 Other targets: `make lint`, `make elab`, `make formal` (SymbiYosys proofs and covers, one line
 a task), `make mutants` (the deliberate one-line RTL faults of `dv/mutants/mutants.tsv`, each
