@@ -413,6 +413,12 @@ Test                                                Reason
                                                     stalled ones hold every ID (``IdCap``
                                                     each); the cap, the two's IDs and every
                                                     requester's data are checked.
+``test_top_dbg_ring_checked[*]``                    xfail: the job trace ring's record of a nop
+                                                    that the descriptor checks end (BAD_FLAGS)
+                                                    has opcode 0, not the 0xFF of the record
+                                                    layout; every other field of every record
+                                                    (15 jobs, nops, compress and decompress,
+                                                    run or checked out) is checked and passes.
 ``test_top_inflate_bytes_long[cfg0-*]``             xfail (a premise of the test, not a wrong
                                                     answer): the two copies of a stream were to
                                                     alternate between the two inflate lanes,
@@ -1113,10 +1119,36 @@ Verification of the driver, gather, inflate reads and debug window
   records'), against "completions never wait for the ring" (``doc/units/debug_perf.rst``);
   the record FIFO then never fills there, and ``test_top_dbg_ring_drops`` runs in the server
   configuration only.
-* The ring record's opcode for a nop that the descriptor checks end (BAD_FLAGS, the middle
-  bit) was 0 in a bring-up run, where the record layout's "0xFF: the job never reached an
-  engine (ended by the descriptor checks ...)" reads as 0xFF; no test checks that case.
+* The ring record's opcode for a nop that the descriptor checks end is 0, where the record
+  layout (``doc/units/debug_perf.rst``) gives 0xFF ("the job never reached an engine (ended by
+  the descriptor checks or an abort)"): ``test_top_dbg_ring_checked[*]`` (strict xfail, both
+  configurations) saw opcode 0 in the records of all five such nops (the middle bit; middle
+  and first; middle and last; flag bit 5; a reserved byte set; each BAD_FLAGS), with every
+  other field as the page gives it (status 1, err 0x09, disp 0, consumed and produced 0, the
+  stamps and seq). The compress and decompress jobs of the same run that the checks end
+  (BAD_FLAGS with middle and first or middle and last, BAD_ADDR on src_addr bit 48, dst_addr
+  bit 63 or an unaligned ctx_addr of a first job, BAD_OPCODE, UNSUPPORTED) have 0xFF.
 * Inflate job end, read drain (found by reading the RTL, not seen in a run): the lane
   controller's drain state ends on the source's end and the read DMA's idle flag, which is
   registered, without checking for a read request still pending to the DMA, so a far read
-  the DMA takes in that cycle could outlive its job.
+  the DMA takes in that cycle could outlive its job. ``test_top_inf_far_drain[*]`` tries to
+  make it happen and has not: Zstandard far-match jobs (a short source in flight whole before
+  the match, and a long one whose beats are dropped in far mode) ended by a far read answered
+  SLVERR or DECERR on one of its first 8 far bursts, a destination write answered SLVERR near
+  the match's output or in the bytes it reads, or a queue abort 0 to 60 cycles after the
+  first far AR, each followed at once on the lanes by Deflate and Zstandard jobs, under three
+  memory timing profiles (reads of 2 to 12 cycles; 5 to 60 cycles with 30% pauses on every
+  channel; 10 cycles with 60% AR and 20% R pauses). In the six cases of the test and twelve
+  longer runs of its simulation (``rounds`` 20, seeds 911 and 912, per profile and
+  configuration, started outside pytest): 690 jobs in bring-up, 117 of them far-match jobs
+  ended early, 91 with far reads in flight at the planted error or abort (up to 4), and 1,104
+  in the server configuration, 234 ended early, 163 with far reads in flight (up to 14).
+  Every output, record and offset was right, every
+  read of a job's buffers ended (RLAST) at least 20 cycles before the queue manager took its
+  completion and, in bring-up, at least 22 cycles before the next job's dispatch (a stamp
+  taken as the latest cycle it can name). The test cannot aim at the one cycle from the
+  port. Read again for the test: a far read is raised to the DMA only while the job runs;
+  one raised and not taken means the DMA's one-entry request FIFO is full (its ready comes
+  from that FIFO being empty; the cancel waits for a pending request), so its idle flag is
+  low; and the controller passes at least two states after the job's end before the drain.
+  If that holds, the window does not open; it is not proved.
