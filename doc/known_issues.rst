@@ -284,18 +284,7 @@ Read DMA, two stalled requesters            No ID is held back for requesters wi
                                             low) may hold every ID between them (``IdCap``
                                             each, 32 + 32 of 64, 4 + 4 of 8); the others then
                                             wait until one of them drains again
-                                            (``test_top_segments_errors[cfg0-read_err]``         xfail (the record, the output and the
-                                                    next job checked): a four-lane job with a
-                                                    read error in segment 2 reads 0.61 of its
-                                                    source ranges, over the 0.6 bound, before
-                                                    its other lanes stop (0.58 with the read
-                                                    DMA's earlier ID rule, which held IDs back
-                                                    for idle requesters and so kept fewer
-                                                    reads in flight). In both rules the job's
-                                                    source reads go on for over 800 cycles
-                                                    after the failing burst's AR (138 and 144
-                                                    bursts), cause not analysed.
-``test_rdma[*-rd_test_idcap]``, expected to
+                                            (``test_rdma[*-rd_test_idcap]``, expected to
                                             fail). One stalled requester holds at most
                                             ``IdCap`` and blocks no other's returns
                                             (``test_rdma[*-rd_test_idcap1]``).
@@ -413,6 +402,17 @@ Test                                                Reason
                                                     stalled ones hold every ID (``IdCap``
                                                     each); the cap, the two's IDs and every
                                                     requester's data are checked.
+``test_top_segments_errors[cfg0-read_err]``         xfail (the record, the output and the
+                                                    next job checked): a four-lane job with a
+                                                    read error in segment 2 reads 0.61 of its
+                                                    source ranges, over the 0.6 bound, before
+                                                    its other lanes stop (0.58 with the read
+                                                    DMA's earlier ID rule, which held IDs back
+                                                    for idle requesters and so kept fewer
+                                                    reads in flight). In both rules the job's
+                                                    source reads go on for over 800 cycles
+                                                    after the failing burst's AR (138 and 144
+                                                    bursts), cause not analysed.
 ``test_top_dbg_ring_checked[*]``                    xfail: the job trace ring's record of a nop
                                                     that the descriptor checks end (BAD_FLAGS)
                                                     has opcode 0, not the 0xFF of the record

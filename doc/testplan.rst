@@ -904,8 +904,8 @@ every top-level test                     host-memory guard (dv/tb/amp_mem_guard.
 ``test_top_seg_limit_timing[*]``         a job whose segment 1 outgrows its staging slot but fits the pass
                                          room after segment 0, run side by side and behind a busy
                                          lane: the model's record both times (two lanes:
-                                         ``OUT_OVERFLOW``; one lane, two segments one after the other:
-                                         complete, output against the model)
+                                         ``OUT_OVERFLOW``; one lane, two segments one after the
+                                         other: complete, output against the model)
 ``test_top_err_matrix[*-move-*]``        a two-segment job whose second segment outgrows its output   pass
                                          hold, so it is staged and moved; SLVERR and DECERR on the
                                          move's reads: produced ends before the failed segment
