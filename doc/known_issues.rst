@@ -342,17 +342,6 @@ Read DMA margin                             Met (``make synth SYNTH_TOP=amp_rdma
                                             abort is dropped with the queued ones, and a
                                             requester posts at most one range every other
                                             cycle.
-Zstandard checksum after a write error      The frames whose end the write DMA has not yet
-                                            acknowledged wait in a FIFO of four
-                                            (``amp_zstd_wr_ck``); a fifth frame that ends
-                                            before the oldest is acknowledged pushes it out
-                                            unconfirmed, so with more than four frames
-                                            ending within one write round trip the record of
-                                            a job with a write error may name a frame that
-                                            ends past the failed burst. Holding the frame
-                                            walk for room instead can hold the bytes that
-                                            complete the bursts it waits for. Not tested
-                                            with more than one frame.
 Bytes of a failed move                      After a segment move's write error a
                                             multi-segment compress job's ``produced`` ends at
                                             the last final segment before the moved one: the
@@ -614,8 +603,8 @@ Timing and layout
 * The checksum snapshots at write-burst boundaries (``amp_copy_cksum``) were synthesized
   with the copy engine in bring-up only (``make synth SYNTH_TOP=amp_copy_engine_flat
   CONFIG=1``: +207.3 ps, on the engine's earlier worst path, ``doc/units/copy_engine.rst``);
-  not synthesized: the server configuration's engine, the Zstandard frame checksums against
-  acknowledged bytes (``amp_zstd_wr_ck``, in the lane) and the write DMA's count of the bytes
+  not synthesized: the server configuration's engine, the Zstandard frame checksums per write
+  burst (``amp_zstd_wr_ck``, in the lane) and the write DMA's count of the bytes
   before a failed burst (a 32-bit subtract before its done FIFO). The inflate lane's and the
   write DMA's synthesis figures (their unit pages, and here) are from the RTL before them.
 * Slack figures are before placement (``make synth``) unless named: no wire delay and ideal

@@ -919,6 +919,12 @@ read-DMA list and ring checkers          ``amp_rdma_list_chk`` and ``amp_rdma_ri
 far-history checkers                     ``amp_inf_far_chk`` and ``amp_zstd_far_chk``: far reads      pass
                                          inside ``[dst, dst + produced)`` and after the write
                                          responses of their bytes
+Zstandard write-error checksum checker   ``amp_zstd_wr_ck_chk`` on ``amp_zstd_wr_ck`` (every          pass
+                                         top-level build; run in the Zstandard and destination
+                                         write-error tests): the checksum changes only to that of a
+                                         frame whose end the acknowledged bytes reach, in frame
+                                         order; when not busy it is the last such frame's; no change
+                                         after a dropped entry
 Huffman-table merge checker              ``amp_zstd_huf_pack_chk``: every table entry finds a slot,   pass
                                          one-hot slot select, a word write after each entry
 ``test_top_reg_first_edge[*]``           register accesses driven at the port from the first          pass

@@ -110,11 +110,8 @@ Result fields:
   destination write error that of the bytes before the first failed burst, from the copy
   engine's snapshot (``doc/units/copy_engine.rst``, "Checksum after a write error"). A
   Zstandard job's is that of the last frame whose content was complete; after a write error,
-  of the last frame that ends within the bytes before the failed burst: ``amp_zstd_wr_ck``
-  keeps each finished frame's end (the lane's pushed count) and checksum in a FIFO of four
-  and takes the head as the record's value once ``acked`` (below, the bytes answered OKAY,
-  which stop at the first error) reaches its end; a fifth frame pushes the oldest out
-  unconfirmed.
+  of the last frame that ends within the bytes before the failed burst, ``0x51D8E999`` when
+  none does (below, "Zstandard checksum after a write error").
 * ``err_code``, ``err_bit_offset``: the first error and its offset as listed in
   ``doc/descriptors.rst``.
 
@@ -127,6 +124,51 @@ already queued, and the write DMA drops the rest of the stream. The record carri
 the controller found in the stream before or after the report (a stream error found before
 the report lies after bytes that the failed burst holds, so the write error is first in
 stream order); Zstandard jobs likewise. A stateful job's record is closed as after any error.
+
+Zstandard checksum after a write error (``amp_zstd_wr_ck``)
+------------------------------------------------------------
+
+The record's checksum after a write error is that of the last frame whose content is complete
+within the ``X`` bytes before the first failed burst. ``X`` is a burst boundary: the write DMA
+cuts the write into bursts of one 8-beat aligned block at most, so burst ``k >= 1`` ends at
+output offset ``b_k = k * B - (dst_addr mod B)``, ``B = 8 * D/8`` bytes (256 server, 128
+bring-up), as for the copy engine's snapshots (``doc/units/copy_engine.rst``, "Checksum after
+a write error"). A frame that ends at ``e`` is complete within ``X`` exactly when the burst
+that holds its last byte, key ``ceil((e + dst_addr mod B) / B)``, is answered OKAY; of the
+frames that end in one burst only the last can be the record's. ``amp_zstd_wr_ck`` keeps one
+entry, end and checksum, per burst that holds a frame end and is not yet answered:
+
+* Place: the frame walk's ``ck_upd_o`` marks each finished frame (its checksum from
+  ``amp_zstd_xxh64``); its end is the lane's pushed count (``produced``). The frame is
+  registered, its key is computed from registers in the next cycle (a 33-bit add) and
+  compared with the newest entry's in the third: a frame in the same burst replaces the
+  newest entry, a frame in a later burst becomes the newest and the previous newest enters a
+  FIFO of ``MW + 8`` entries of 64 bits (flops: 2,560 bits server, 768 bring-up, per lane),
+  in frame order.
+* Answer: ``acked`` (below, the bytes answered OKAY, which stop at the first error response)
+  is compared with the end of the oldest entry, moved from the FIFO into a head register, and
+  with the newest entry's: an entry whose end ``acked`` reaches becomes the record's value
+  (one a cycle); when the newest does, the older ones, which end at or before it, leave with
+  it. No entry leaves before ``acked`` reaches its end. Before the first frame ends, and when
+  no frame ends within ``X``, the value is ``0x51D8E999`` (XXH64 of no bytes; a frame with no
+  content has the same checksum, so a frame that ends at offset 0 needs no entry of its own).
+* Bound: an entry stands for a burst not yet taken that holds a frame end, whose bytes have
+  passed the copy engine's checksum feed: at most the ``MW`` bursts awaiting B, 5 before their
+  grant (3 in the write DMA's 16-beat staging region and 2 in the bytes ahead of it: the
+  write DMA's packer, the copy engine's packer, its cut slice and chunk FIFO, at most two
+  blocks of bytes in both configurations), and 3 answered and not yet taken (2 cycles from
+  the B to ``acked``, one take a cycle): ``MW + 8``, below the ``MW + 10`` held (FIFO, head,
+  newest). The FIFO is thus found full only once responses have stopped, after an error
+  response; the newest entry is then dropped. That is harmless: it ends past ``acked``, which
+  no longer grows in the job. Holding the frame walk for room instead could hold the bytes
+  that complete the bursts whose responses would free it.
+* ``busy`` (the lane's checksum wait before the result) is high while a frame is being
+  placed, an entry is due or the head is refilled.
+
+``amp_zstd_wr_ck_chk`` keeps every frame of the job, without a bound, and asserts that
+``checksum`` changes only to the checksum of a frame whose end ``acked`` has reached, in frame
+order; that while ``busy`` is low it is the checksum of the last such frame; and that after a
+dropped entry it no longer changes until the job's end.
 
 Lane structure
 --------------
@@ -152,7 +194,7 @@ Lane structure
                                                amp_zstd_xxh64
                                 └──> amp_zstd_frame (Zstandard frames, raw and RLE blocks)
                                           │ LIT commands into the same FIFO
-                                     amp_zstd_wr_ck (frame checksums against acked bytes)
+                                     amp_zstd_wr_ck (frame checksums per write burst)
    rd beats ──> amp_inf_ctx (capture and replay buffers, record header, save writes)
    amp_inf_rdreq: the source and record reads in chunks under the read cap
 

@@ -92,7 +92,8 @@ Port                   Direction      Use
 ``ck_upd_o``           out            one cycle: ``checksum_o`` takes a frame's value (its
                                       content complete); ``amp_zstd_wr_ck`` keeps it with the
                                       frame's end for a job with a write error
-                                      (``doc/units/inflate_lane.rst``, "Result fields")
+                                      (``doc/units/inflate_lane.rst``, "Zstandard checksum
+                                      after a write error")
 ====================== ============== ======================================================
 
 ``amp_zstd_xxh64``: ``clear_i`` (new stream, no bytes in flight), ``in_valid_i``,

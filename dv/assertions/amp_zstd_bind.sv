@@ -1,5 +1,5 @@
 // amp_zstd_bind: binds the Zstandard decoder's checkers (amp_zstd_chk, amp_zstd_xxh64_chk,
-// amp_zstd_far_chk) to every instance, by module name.
+// amp_zstd_far_chk, amp_zstd_wr_ck_chk) to every instance, by module name.
 
 bind amp_zstd_frame amp_zstd_chk #(
     .AvailW(AvailW)
@@ -48,4 +48,19 @@ bind amp_zstd_exec amp_zstd_far_chk u_amp_zstd_far_chk (
     .pos_q       (u_resolve.pos_q),
     .done_o      (done_o),
     .fail_o      (fail_o)
+);
+
+// The record checksum after a write error: a drop is a push of the newest entry at a full FIFO
+bind amp_zstd_wr_ck amp_zstd_wr_ck_chk u_amp_zstd_wr_ck_chk (
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .clear_i   (clear_i),
+    .upd_i     (upd_i),
+    .end_i     (end_i),
+    .value_i   (value_i),
+    .open_i    (open_i),
+    .acked_i   (acked_i),
+    .checksum_o(checksum_o),
+    .busy_o    (busy_o),
+    .drop      (push_req && ff_full)
 );

@@ -52,6 +52,8 @@ module amp_inf_lane
 );
 
   localparam int unsigned AvailW = $clog2(2 * DataW + 1);
+  // Byte offset in an 8-beat burst block (the write DMA's burst boundaries)
+  localparam int unsigned BlkW = $clog2(amp_cfg_pkg::AxiMaxBurstBeats * DataW / 8);
   localparam int unsigned CmdDepth = 8;
   localparam int unsigned CmdLevelW = $clog2(CmdDepth + 1);
   // Room for the tokens that can still be in the decode loop's T1 and T2 stages
@@ -425,11 +427,16 @@ module amp_inf_lane
   );
 
   // The Zstandard record checksum of the frames that end within the bytes the write DMA has
-  // acknowledged OKAY (the job's checksum after a destination write error)
-  amp_zstd_wr_ck u_zstd_wr_ck (
+  // acknowledged OKAY (the job's checksum after a destination write error), kept per write
+  // burst of the destination
+  amp_zstd_wr_ck #(
+      .DataW   (DataW),
+      .MaxWrOut(MaxWrOut)
+  ) u_zstd_wr_ck (
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
       .clear_i   (copy_start),
+      .dst_off_i (desc_q.dst_addr[BlkW-1:0]),
       .upd_i     (zs_ck_upd),
       .end_i     (produced),
       .value_i   (xxh_value[31:0]),
