@@ -856,6 +856,15 @@ every top-level test                     host-memory guard (dv/tb/amp_mem_guard.
                                          format and coding on one lane, both configurations: WR_*
                                          code, produced up to the failed burst, those bytes and
                                          their checksum; the queue continues
+``test_top_zstd_frames_wr_err[*]``       12 to 30 Zstandard frames of 20 to 200 bytes (raw, RLE and   fail
+                                         compressed blocks, with and without the content checksum) in
+                                         one decompress job, reads 10 cycles, write responses 200 to
+                                         650 cycles, the second, third or fourth destination burst
+                                         answered SLVERR, the destination at offsets 0 to 200 of its
+                                         burst block, both configurations: WR_SLVERR, produced the
+                                         failed burst's first byte, the checksum of the last frame
+                                         ending within it (or of none), those bytes; the queue
+                                         continues
 ``test_top_abort_matrix[*]``             aborts of five job kinds in their phases (queued, reads,     xfail
                                          writes, move, unfetched), both configurations; ten in make
                                          test; the abort during a move is not reached with the output
