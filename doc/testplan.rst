@@ -856,7 +856,7 @@ every top-level test                     host-memory guard (dv/tb/amp_mem_guard.
                                          format and coding on one lane, both configurations: WR_*
                                          code, produced up to the failed burst, those bytes and
                                          their checksum; the queue continues
-``test_top_zstd_frames_wr_err[*]``       12 to 30 Zstandard frames of 20 to 200 bytes (raw, RLE and   fail
+``test_top_zstd_frames_wr_err[*]``       12 to 30 Zstandard frames of 20 to 200 bytes (raw, RLE and   pass
                                          compressed blocks, with and without the content checksum) in
                                          one decompress job, reads 10 cycles, write responses 200 to
                                          650 cycles, the second, third or fourth destination burst
