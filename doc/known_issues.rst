@@ -353,13 +353,6 @@ Zstandard checksum after a write error      The frames whose end the write DMA h
                                             walk for room instead can hold the bytes that
                                             complete the bursts it waits for. Not tested
                                             with more than one frame.
-Bytes of a failed move                      After a segment move's write error a
-                                            multi-segment compress job's ``produced`` ends at
-                                            the last final segment before the moved one: the
-                                            moved segment's bytes before its failed burst,
-                                            written in place, are not counted (the mover's
-                                            result carries its error only). The first
-                                            ``produced`` bytes are the job's output.
 =========================================== ==================================================
 
 Tests that fail or are expected to fail
@@ -817,11 +810,11 @@ Verification and build
   no path of it fails, the CRC-32 combine step (a 32:1 choice of a constant, a carry-less
   32x32 product and its reduction in one cycle) and the mover's command adds included; which
   path sets its worst slack was not read from the report.
-* The job layer's checkers (destination bounds of every segment and move, index order,
-  result and combine handshakes) do not check that a move's write starts only after the read
-  data of the moves before it returned (the overlap rule of several moves in flight); that
-  rule rests on the read DMA's in-order return per requester, and ``test_top_segments``
-  checks its outcome byte for byte.
+* The job layer's checkers (destination bounds of every segment and move, a move's kept
+  bytes against its length, index order, result and combine handshakes) do not check that a
+  move's write starts only after the read data of the moves before it returned (the overlap
+  rule of several moves in flight); that rule rests on the read DMA's in-order return per
+  requester, and ``test_top_segments`` checks its outcome byte for byte.
 * ``make coverage`` (in ``.ci/run``, ``doc/coverage.rst``) counts Verilator's line and branch
   points of ``rtl/`` over every run of ``make test`` (its builds carry coverage), the checkers'
   cover properties and the match lane's cover points. Verilator 5.052 does not count an ``if``

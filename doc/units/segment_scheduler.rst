@@ -102,7 +102,11 @@ older job's segment offer, release and move command go first:
 * Moves. One mover for both entries (its read and write requesters are the DMAs' last ones):
   the older entry's command first. Each command carries its entry's index, which the mover
   returns with the move's result (results come in command order), so each entry takes only
-  its own results; an entry counts its moves in flight for its stop and its result.
+  its own results; an entry counts its moves in flight for its stop and its result. A move's
+  result is its first error in stream order (its write's error response, whose burst holds
+  bytes read before any read error of the move, else the read error, else none) and the
+  bytes its write kept (the write DMA's ``done_bytes``: the move's length, or after a write
+  error the bytes before the failed burst, or after a read error the bytes before it).
 * Completion order. The two jobs' results and the whole jobs' results meet in
   the done arbiter in any order; the queue manager keeps completion order per queue (it
   writes a job's result into its descriptor slot and completes slots in queue order,
@@ -168,11 +172,19 @@ lane, as before.
   trailer level at once (its stream is not valid and the job reports the error).
 * Result. ``err_code``: ErrAborted after a queue abort, else the first error in stream order,
   else ErrNone. ``consumed``: ``N``, or 0 after an abort or a read error (a segment's or a
-  move's). ``produced``: the final stream length (the sum of the final segments' bytes); after
-  a failed move, the end of the last final segment before it; after a destination write error
-  in a segment written at its final address (the first segment, or a released one), the
-  segments placed before it plus its bytes before the first failed burst (the write DMA's
-  ``done_bytes``); a staged segment's bytes are not in place and are not counted.
+  move's). ``produced``: the final stream length (the sum of the final segments' bytes).
+  After a destination write error it is ``X``, the offset of the first failed burst's first
+  byte (``doc/descriptors.rst``, "First error"): for a segment written at its final address
+  (the first segment, or a released one), the segments placed before it plus its bytes before
+  the failed burst (the write DMA's ``done_bytes``); for the move of segment ``i``, ``F_i``
+  (every segment before it is final: results come in command order) plus the bytes the
+  move's earlier bursts wrote (the ``done_bytes`` of its result), whether or not later
+  segments were placed or staged; a staged segment's bytes are not in place and are not
+  counted. After a read error or an abort it is the sum of the bytes of the segments that
+  ended before the stop and are final once the moves in flight are done: a segment that
+  ended with a read error, or whose move took one, is not final and adds nothing, nor does
+  any after it, also where its move wrote bytes read before the error, so the produced bytes
+  end at a segment's end (whole blocks and the closing empty stored block).
   ``checksum``: the combined Adler-32 (zlib) or CRC-32 (raw, gzip). The result joins the
   done arbiter beside the lanes' results.
 
@@ -698,7 +710,9 @@ and checksum combine, and the shared mover) and the per-class readiness
 square micrometres, worst setup slack +311.8 ps (entry 1's ``fin_idx`` through the older
 job's dispatch check and the whole-job lane choice to ``job_req_ready_o``, at the output
 port's 20% delay; ``job_req_class_ready_o`` +326.2 ps), total negative slack 0; ``CONFIG=1``
-was not run. Most of the
+was not run. That figure is of the RTL before the mover's result carried its write's kept
+bytes (``done_bytes``, counted by the job layer after a move's write error), which was not
+synthesized. Most of the
 doubling is the second entry's split and checksum combine, which a shared split and combine
 would save (not built). The
 output holds themselves (``amp_seg_hold``, one a lane in ``amp_cmp_path``) are outside this

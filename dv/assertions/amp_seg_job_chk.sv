@@ -3,12 +3,15 @@
 // job's destination [dst, dst + cap), that a move never writes above the bytes it reads, that
 // the job's lane count, dispatch, placement, final and combine indices keep their order, and
 // that the result and the combine's result are held until taken and come with no lane or move
-// active. Placement: a move result is taken only with a move of this entry in flight, the
-// registered final address used by moves and releases is current (dst + plc_off) whenever it
-// is used, a segment dispatched with every earlier one ended and no move pending is written
-// in place, and every segment of a one-lane job is written in place. Prepared segments: each
-// one pushed is ahead of the offered segment and before the job's end, and the next segment's
-// values are loaded only while the offered segment is not the last.
+// active. Placement: a move result is taken only with a move of this entry in flight; until
+// a move fails (fin_idx stays at its segment), the result of segment fin_idx's move carries
+// that move's length as the bytes its write kept when it succeeded, and fewer when it failed
+// (the job counts them after a write error); the registered final address used by moves and
+// releases is current (dst + plc_off) whenever it is used, a segment dispatched with every
+// earlier one ended and no move pending is written in place, and every segment of a one-lane
+// job is written in place. Prepared segments: each one pushed is ahead of the offered segment
+// and before the job's end, and the next segment's values are loaded only while the offered
+// segment is not the last.
 // Inputs only.
 module amp_seg_job_chk #(
     parameter int unsigned IdxW   = 14,
@@ -29,6 +32,10 @@ module amp_seg_job_chk #(
     input logic [      31:0] mv_len,
     input logic              mv_busy,
     input logic              mv_done,
+    input logic              mv_done_own,
+    input logic              mv_done_ok,
+    input logic [      31:0] mv_done_bytes,
+    input logic [      31:0] mv_own_len,
     input logic              plc_addr_ok,
     input logic              plc_cur,
     input logic              rel_valid,
@@ -79,6 +86,12 @@ module amp_seg_job_chk #(
                    mv_fire |-> (mv_dst >= dst) && (mv_src_end <= dst_end) && (mv_len != '0));
   MoveDoneOwn_A :
   assert property (@(posedge clk_i) disable iff (chk_off) mv_done |-> mv_busy);
+  MoveBytesDone_A :
+  assert property (@(posedge clk_i) disable iff (chk_off)
+                   mv_done && mv_done_own && mv_done_ok |-> mv_done_bytes == mv_own_len);
+  MoveBytesFail_A :
+  assert property (@(posedge clk_i) disable iff (chk_off)
+                   mv_done && mv_done_own && !mv_done_ok |-> mv_done_bytes < mv_own_len);
   PlcAddrCurrent_A :
   assert property (@(posedge clk_i) disable iff (chk_off)
                    (mv_fire || rel_valid) |-> plc_cur && plc_addr_ok);

@@ -80,6 +80,7 @@ module amp_seg_job #(
     input  logic                                                         mv_done_valid_i,
     output logic                                                         mv_done_ready_o,
     input  amp_pkg::amp_err_e                                            mv_done_err_i,
+    input  logic                     [                  31:0]            mv_done_bytes_i,
     // Status
     output logic                                                         busy_o
 );
@@ -675,6 +676,9 @@ module amp_seg_job #(
   logic [AddrW-1:0] plc_addr_q;
   logic [     31:0] fin_off_q;
   logic             mv_fail_q;
+  logic             mv_fail_now;
+  logic             mv_fail_first;
+  logic             mv_wr_err;
   logic             wr_fail_here;
   logic [     31:0] wr_fail_bytes_q;
 
@@ -758,10 +762,11 @@ module amp_seg_job #(
     end
   end
 
-  // A failed move leaves its segment's final bytes unwritten, while plc_off already counts
-  // them (and the segments placed after it): the job's produced is then fin_off, the end of
-  // the last final segment before the failure. fin_off stops at the failure (moves still in
-  // flight are drained after the stop and may still finish, behind the gap).
+  // A failed move of segment fin_idx leaves its segment not final, while plc_off already counts
+  // it (and the segments placed after it): the job's produced is then based on fin_off, the
+  // moved segment's final offset F. Results come in command order, so every earlier move's
+  // result was taken before this one and fin_off is F. fin_off stops at the failure (moves
+  // still in flight are drained after the stop and may still finish, behind the gap).
   always_ff @(posedge clk_i) begin
     if (run_start) begin
       fin_off_q <= '0;
@@ -775,18 +780,29 @@ module amp_seg_job #(
       mv_fail_q <= 1'b0;
     end else if (run_start) begin
       mv_fail_q <= 1'b0;
-    end else if (mv_done_fire && (mv_done_err_i != ErrNone)) begin
+    end else if (mv_fail_now) begin
       mv_fail_q <= 1'b1;
     end
   end
 
-  // A segment written at its final address (the first, or a released one: every segment
-  // before it is placed) that ends with a destination write error as the job's first error
-  // holds its bytes before the failed burst (fin_bytes) in place, after plc_off: they are
-  // produced. A staged segment's bytes are not in place.
+  always_comb begin
+    mv_fail_now   = mv_done_fire && (mv_done_err_i != ErrNone);
+    mv_fail_first = mv_fail_now && !mv_fail_q;
+    mv_wr_err     = (mv_done_err_i == ErrWrSlverr) || (mv_done_err_i == ErrWrDecerr);
+  end
+
+  // Bytes in place past the base of produced (plc_off, or fin_off after a failed move) before
+  // a destination write error: a segment written at its final address (the first, or a
+  // released one: every segment before it is placed) that ends with a write error as the
+  // job's first error holds its bytes before the failed burst (fin_bytes) there; a failed
+  // move's write (the mover's done_bytes, counted from F) holds its bytes before the failed
+  // burst, which its earlier bursts wrote. A staged segment's bytes are not in place, and a
+  // move that failed by a read error adds none (its segment is not final). The first failed
+  // move sets the value whatever came before it: it lies lowest in stream order (every
+  // segment before it is final, and no segment after it is in place while it is in flight).
   always_comb begin
     wr_fail_here = fin_valid_i && !err_seen_q && (fin_err_i == ErrWrSlverr ||
-                   fin_err_i == ErrWrDecerr) && !(mv_done_fire && (mv_done_err_i != ErrNone)) &&
+                   fin_err_i == ErrWrDecerr) && !mv_fail_now &&
                    (!sl_staged_q[fin_slot_i] || sl_rel_q[fin_slot_i]) &&
                    (sl_idx_q[fin_slot_i] == plc_idx_q);
   end
@@ -794,6 +810,8 @@ module amp_seg_job #(
   always_ff @(posedge clk_i) begin
     if (run_start) begin
       wr_fail_bytes_q <= '0;
+    end else if (mv_fail_first) begin
+      wr_fail_bytes_q <= mv_wr_err ? mv_done_bytes_i : '0;
     end else if (wr_fail_here) begin
       wr_fail_bytes_q <= fin_bytes_i;
     end
@@ -804,7 +822,7 @@ module amp_seg_job #(
     err_new      = 1'b0;
     err_new_code = ErrNone;
     err_new_idx  = '0;
-    if (mv_done_fire && (mv_done_err_i != ErrNone)) begin
+    if (mv_fail_now) begin
       err_new      = 1'b1;
       err_new_code = mv_done_err_i;
       err_new_idx  = fin_idx_q;

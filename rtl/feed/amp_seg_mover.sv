@@ -7,8 +7,10 @@
 //   move writes over the source of the move before it; its write beats are formed from its own
 //   read data, which the read DMA delivers only after every beat of the earlier ranges, so no
 //   byte is overwritten before it was read. A read error ends that move's write with an empty
-//   last beat and the move reports the read error, otherwise its write's result. Each command
-//   carries a tag (the job-table entry that issued it), returned with its result.
+//   last beat. A move's result is its write's error response if it took one (its bytes lie
+//   before any read error's, first in stream order), else the read error, and the bytes its
+//   write kept (done_bytes: len, or those before the failed burst or the read error). Each
+//   command carries a tag (the job-table entry that issued it), returned with its result.
 // Latency: command to read request and write command 1 cycle; the next command is taken once
 //   both DMAs took the previous one; a read beat is offered to the write DMA in the cycle it
 //   arrives; write done to done_valid_o in the same cycle.
@@ -35,6 +37,7 @@ module amp_seg_mover #(
     output logic                           done_valid_o,
     input  logic                           done_ready_i,
     output amp_pkg::amp_err_e              done_err_o,
+    output logic               [     31:0] done_bytes_o,
     output logic               [ TagW-1:0] done_tag_o,
     // Moves in flight (taken, result not yet taken)
     output logic                           busy_o,
@@ -196,11 +199,14 @@ module amp_seg_mover #(
     done_valid_o  = wr.done_valid && ef_valid;
     wr.done_ready = done_ready_i && ef_valid;
     done_fire     = done_valid_o && done_ready_i;
-    done_err_o    = (ef_err != ErrNone) ? ef_err : wr.done_err;
+    // A write error lies before the read error of the same move (every byte written was read
+    // without error), so it is the move's first error.
+    done_err_o    = (wr.done_err != ErrNone) ? wr.done_err : ef_err;
+    done_bytes_o  = wr.done_bytes;
     busy_o        = (moves_q != '0);
   end
 
   // The FIFO holds one entry per move in flight, so it never refuses a range end.
-  assign unused_ef = ^{ef_ready, ef_level, tf_ready, tf_valid, tf_level, wr.done_bytes, rd.idle};
+  assign unused_ef = ^{ef_ready, ef_level, tf_ready, tf_valid, tf_level, rd.idle};
 
 endmodule

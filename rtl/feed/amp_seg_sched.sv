@@ -327,8 +327,8 @@ module amp_seg_sched #(
 
   logic            [           NumEntries-1:0]               jb_res_valid;
   logic            [           NumEntries-1:0]               jb_res_taken;
-  amp_job_tag_t                                              jb_res_tag   [NumEntries];
-  amp_job_result_t                                           jb_res       [NumEntries];
+  amp_job_tag_t                                              jb_res_tag    [NumEntries];
+  amp_job_result_t                                           jb_res        [NumEntries];
 
   // ---------------------------------------------------------------------------------------------
   // Job table: two entries (amp_seg_job each). A new multi-segment job goes to entry 0 when it
@@ -337,26 +337,27 @@ module amp_seg_sched #(
   // taken one a cycle, lowest lane first (a lane's end is pending only once per segment, so
   // none waits long).
   // ---------------------------------------------------------------------------------------------
-  logic                                                      jb_busy      [NumEntries];
+  logic                                                      jb_busy       [NumEntries];
   logic            [           NumEntries-1:0][NumLanes-1:0] ent_pick;
-  logic            [             NumLanes-1:0]               ent_run      [NumEntries];
-  logic                                                      fin_valid    [NumEntries];
-  logic            [                SlotW-1:0]               fin_slot     [NumEntries];
-  amp_err_e                                                  fin_err      [NumEntries];
-  logic            [                     31:0]               fin_bytes    [NumEntries];
-  logic                                                      mv_cmd_valid [NumEntries];
-  logic                                                      mv_cmd_ready [NumEntries];
-  logic            [amp_cfg_pkg::AxiAddrW-1:0]               mv_cmd_src   [NumEntries];
-  logic            [amp_cfg_pkg::AxiAddrW-1:0]               mv_cmd_dst   [NumEntries];
-  logic            [                     31:0]               mv_cmd_len   [NumEntries];
-  logic                                                      mv_done_valid[NumEntries];
-  logic                                                      mv_done_ready[NumEntries];
+  logic            [             NumLanes-1:0]               ent_run       [NumEntries];
+  logic                                                      fin_valid     [NumEntries];
+  logic            [                SlotW-1:0]               fin_slot      [NumEntries];
+  amp_err_e                                                  fin_err       [NumEntries];
+  logic            [                     31:0]               fin_bytes     [NumEntries];
+  logic                                                      mv_cmd_valid  [NumEntries];
+  logic                                                      mv_cmd_ready  [NumEntries];
+  logic            [amp_cfg_pkg::AxiAddrW-1:0]               mv_cmd_src    [NumEntries];
+  logic            [amp_cfg_pkg::AxiAddrW-1:0]               mv_cmd_dst    [NumEntries];
+  logic            [                     31:0]               mv_cmd_len    [NumEntries];
+  logic                                                      mv_done_valid [NumEntries];
+  logic                                                      mv_done_ready [NumEntries];
   logic                                                      mv_ent;
   logic                                                      mv_any;
   logic                                                      mv_ready;
   logic                                                      mv_done_any;
   logic                                                      mv_done_tag;
   amp_err_e                                                  mv_done_err;
+  logic            [                     31:0]               mv_done_bytes;
   logic                                                      mv_busy;
 
   always_comb begin
@@ -473,6 +474,7 @@ module amp_seg_sched #(
         .mv_done_valid_i(mv_done_valid[e]),
         .mv_done_ready_o(mv_done_ready[e]),
         .mv_done_err_i  (mv_done_err),
+        .mv_done_bytes_i(mv_done_bytes),
         .busy_o         (jb_busy[e])
     );
   end
@@ -493,6 +495,7 @@ module amp_seg_sched #(
       .done_valid_o(mv_done_any),
       .done_ready_i(mv_done_ready[mv_done_tag]),
       .done_err_o  (mv_done_err),
+      .done_bytes_o(mv_done_bytes),
       .done_tag_o  (mv_done_tag),
       .busy_o      (mv_busy),
       .rd          (mv_rd),
