@@ -907,10 +907,11 @@ every top-level test                     host-memory guard (dv/tb/amp_mem_guard.
                                          move's reads: produced ends before the failed segment
 ``test_top_seg_move_err[*]``             a two-segment stored job of random bytes (80 KiB bring-up,   pass
                                          400 KiB server) whose second segment outgrows its output
-                                         hold, is staged and moved; SLVERR on the move's first or
-                                         second write burst, raw, zlib and gzip: WR_SLVERR, produced
-                                         at the failed burst's first byte (the write DMA's burst
-                                         rule), those bytes the model's stream; the queue continues
+                                         hold, is staged and moved; SLVERR on the move's first,
+                                         second or twelfth write burst, raw, zlib and gzip:
+                                         WR_SLVERR, produced at the failed burst's first byte (the
+                                         write DMA's burst rule), those bytes the model's stream; the
+                                         queue continues
 ``test_tail_blocks`` (model)             the tail-block rule of doc/compressed_output.rst on the      pass
                                          model: each boundary, boundaries dropped for short segments,
                                          a TB close next to a boundary, a match across a boundary, no

@@ -20,8 +20,10 @@ from amp_mem_error import RESP_OKAY, RESP_SLVERR
 # 128 KiB in the server configuration) well before the first segment ends.
 SIZES = {"bringup": 80 * 1024, "server": 400 * 1024}
 CAP_MARGIN = 8192  # dst_cap is the stream's size plus this
-# Which write burst of the move takes the error (1 = its first).
-BURSTS = {"first": 1, "second": 2}
+# Which write burst of the move takes the error (1 = its first). The twelfth still starts
+# below B_1: B_1 - F_1 is about 8,192 * start_1 / N (3,800 to 4,100 bytes here), about 15 bursts
+# of 256 bytes or 32 of 128.
+BURSTS = {"first": 1, "second": 2, "later": 12}
 
 
 @pyuvm.test()
@@ -33,18 +35,18 @@ class TcSegMoveErr(AmpBaseTest):
     ampmodel.segment) gives the stream, segment 0's end ``F_1`` (segment 1's first byte in the
     stream) and segment 1's staging base ``B_1`` (doc/units/segment_scheduler.rst, "Output
     placement"); segment 1 outgrows its output hold, so it is staged at ``B_1`` and moved to
-    ``F_1``. The ``burst``-th write burst of the move ("first" or "second": the first or
-    second burst whose first byte lies in ``[F_1, B_1)``) is answered SLVERR, every other
-    burst OKAY.
+    ``F_1``. The ``burst``-th write burst of the move ("first", "second" or "later", the
+    twelfth: that burst among those whose first byte lies in ``[F_1, B_1)``) is answered
+    SLVERR, every other burst OKAY.
 
     The failed burst's first byte ``X`` follows from the write DMA's burst rule
     (doc/units/write_dma.rst: a burst closes at the last beat of an 8-beat aligned block,
     256 B server, 128 B bring-up): ``F_1`` for the first burst, the first block boundary of
-    the bus above ``dst + F_1`` for the second. Expected (doc/descriptors.rst, "First error";
-    doc/units/segment_scheduler.rst, "Result"): status 1, WR_SLVERR at bit offset 0,
-    ``consumed`` = src_len, ``checksum`` that of the source (both segments were read and
-    combined), ``produced`` = ``X``, and destination bytes ``[0, X)`` equal to the model's
-    stream. The test also checks its own premise: segment 1 was staged (writes at or above
+    the bus above ``dst + F_1`` for the second, a block further for each later one.
+    Expected (doc/descriptors.rst, "First error"; doc/units/segment_scheduler.rst,
+    "Result"): status 1, WR_SLVERR at bit offset 0, ``consumed`` = src_len, ``checksum``
+    that of the source (both segments were read and combined), ``produced`` = ``X``, and
+    destination bytes ``[0, X)`` equal to the model's stream. The test also checks its own premise: segment 1 was staged (writes at or above
     ``B_1`` before the move), the move's first burst starts at ``F_1``, the error was taken
     once, by the burst meant. A two-segment job on the same queue follows and must complete
     with the model's record and output (the queue continues)."""
@@ -82,7 +84,7 @@ class TcSegMoveErr(AmpBaseTest):
         dst = env.alloc.alloc("dst", cap, 4096, dst_off)
         src_addr = env.alloc.alloc("src", size, 64, self.rng.randrange(64))
         host.write(src_addr, data)
-        want_x = f1 if nth == 1 else (dst + f1) // block * block + block - dst
+        want_x = f1 if nth == 1 else (dst + f1) // block * block + (nth - 1) * block - dst
         self.logger.info(f"{fmt}, {size} bytes, stream {len(out)} bytes, cap {cap}, dst "
                          f"0x{dst:x}: F_1 {f1}, B_1 {b1}; the move's burst {nth} fails, "
                          f"X = {want_x}")
