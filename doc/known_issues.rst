@@ -300,7 +300,8 @@ Blocks by coding                            Not built: BLOCKS_STORED, _FIXED and
                                             segments whose coding the descriptor fixes (huff
                                             stored or fixed) are not counted.
 Trace ring record opcode                    The queue manager keeps no opcode for a job ended
-                                            before dispatch: its record says 0xFF.
+                                            before dispatch: its record says 0xFF, a nop's too
+                                            when the descriptor checks or an abort end it.
 Counter select area                         Each counter's event select is split by increment
                                             bit (bit 0 over the 128 sources, bits 1 to 3 over
                                             the 58 sources that carry them, bits 4 and 5 over
@@ -402,12 +403,6 @@ Test                                                Reason
                                                     source reads go on for over 800 cycles
                                                     after the failing burst's AR (138 and 144
                                                     bursts), cause not analysed.
-``test_top_dbg_ring_checked[*]``                    xfail: the job trace ring's record of a nop
-                                                    that the descriptor checks end (BAD_FLAGS)
-                                                    has opcode 0, not the 0xFF of the record
-                                                    layout; every other field of every record
-                                                    (15 jobs, nops, compress and decompress,
-                                                    run or checked out) is checked and passes.
 ``test_top_inflate_bytes_long[cfg0-*]``             xfail (a premise of the test, not a wrong
                                                     answer): the two copies of a stream were to
                                                     alternate between the two inflate lanes,
@@ -1108,15 +1103,6 @@ Verification of the driver, gather, inflate reads and debug window
   records'), against "completions never wait for the ring" (``doc/units/debug_perf.rst``);
   the record FIFO then never fills there, and ``test_top_dbg_ring_drops`` runs in the server
   configuration only.
-* The ring record's opcode for a nop that the descriptor checks end is 0, where the record
-  layout (``doc/units/debug_perf.rst``) gives 0xFF ("the job never reached an engine (ended by
-  the descriptor checks or an abort)"): ``test_top_dbg_ring_checked[*]`` (strict xfail, both
-  configurations) saw opcode 0 in the records of all five such nops (the middle bit; middle
-  and first; middle and last; flag bit 5; a reserved byte set; each BAD_FLAGS), with every
-  other field as the page gives it (status 1, err 0x09, disp 0, consumed and produced 0, the
-  stamps and seq). The compress and decompress jobs of the same run that the checks end
-  (BAD_FLAGS with middle and first or middle and last, BAD_ADDR on src_addr bit 48, dst_addr
-  bit 63 or an unaligned ctx_addr of a first job, BAD_OPCODE, UNSUPPORTED) have 0xFF.
 * Inflate job end, read drain (found by reading the RTL, not seen in a run): the lane
   controller's drain state ends on the source's end and the read DMA's idle flag, which is
   registered, without checking for a read request still pending to the DMA, so a far read

@@ -959,12 +959,12 @@ Huffman-table merge checker              ``amp_zstd_huf_pack_chk``: every table 
                                          waiting: RD_SLVERR at the block header, the bytes produced,
                                          the checksum; then a valid job per inflate lane; checkers
                                          bound
-``test_top_dbg_ring_checked[*]``         the job trace ring's records of 15 jobs, nops, compress and  xfail
+``test_top_dbg_ring_checked[*]``         the job trace ring's records of 15 jobs, nops, compress and  pass
                                          decompress, that run or that the descriptor checks end
                                          (BAD_FLAGS, BAD_ADDR, BAD_OPCODE, UNSUPPORTED): opcode 0xFF
-                                         and disp 0 for those, every field against the record
-                                         layout and the completion record; nops get opcode 0 (a
-                                         pytest run, not the ``.ci/run``)
+                                         and disp 0 for those (nops included), every field against
+                                         the record layout and the completion record (a pytest
+                                         run, not the ``.ci/run``)
 ``test_top_inf_far_drain[*]``            Zstandard far-match jobs ended by a far read's SLVERR or     pass
                                          DECERR, a destination write's SLVERR or a queue abort while
                                          far reads are in flight, Deflate and Zstandard jobs behind

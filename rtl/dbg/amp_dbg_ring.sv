@@ -96,19 +96,24 @@ module amp_dbg_ring #(
   logic      [                  31:0] seq_q;
   logic      [             HeadW-1:0] drops_q;
   logic                               dispatched;
+  logic                               ended_local;
   logic      [$clog2(RecDepth+1)-1:0] unused_level;
 
-  assign offer      = enable_i && qm_evt_i.cmpl_valid;
+  assign offer       = enable_i && qm_evt_i.cmpl_valid;
   // The completion is a one-cycle event that cannot wait: the FIFO is offered it only when it
   // can take it (valid/ready, valid never withdrawn), else the record is dropped and counted
-  assign push       = offer && push_ready;
-  assign dispatched = !qm_evt_i.cmpl_nop && !qm_evt_i.cmpl_local;
+  assign push        = offer && push_ready;
+  assign dispatched  = !qm_evt_i.cmpl_nop && !qm_evt_i.cmpl_local;
+  // Ended in the queue manager with an error (descriptor checks or abort), a nop included: the
+  // opcode 0xFF. A nop that passes the checks also ends there, with no error (opcode 0); every
+  // other job that ends there carries its error code.
+  assign ended_local = qm_evt_i.cmpl_local && (qm_evt_i.cmpl_err != amp_pkg::ErrNone);
 
   always_comb begin
     rec = '0;
     rec.queue_idx = 8'(qm_evt_i.cmpl_queue);
-    rec.opcode      = qm_evt_i.cmpl_nop ? 8'(amp_pkg::OpNop) :
-                      (qm_evt_i.cmpl_local ? OpcodeUndispatched :
+    rec.opcode      = ended_local ? OpcodeUndispatched :
+                      (qm_evt_i.cmpl_nop ? 8'(amp_pkg::OpNop) :
                        slot_opcode_q[qm_evt_i.cmpl_slot]);
     rec.status      = (qm_evt_i.cmpl_err == amp_pkg::ErrNone) ? 8'(amp_pkg::CmplOk) :
                       8'(amp_pkg::CmplError);

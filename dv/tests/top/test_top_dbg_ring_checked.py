@@ -3,8 +3,7 @@ in both configurations, with the checkers bound.
 
 The opcode of a nop's record is judged on the pytest side: every other field and record must
 pass in the simulation, and a nop that the checks ended whose record's opcode is not 0xFF
-(doc/units/debug_perf.rst, record layout) then raises NopOpcodeNotFF, an expected failure
-listed in doc/known_issues.rst."""
+(doc/units/debug_perf.rst, record layout) then raises NopOpcodeNotFF."""
 
 import json
 import os
@@ -21,9 +20,6 @@ class NopOpcodeNotFF(AssertionError):
     """A nop that the descriptor checks ended has a ring record whose opcode is not 0xFF."""
 
 
-@pytest.mark.xfail(strict=True, raises=NopOpcodeNotFF,
-                   reason="a nop ended by the descriptor checks gets opcode 0, not 0xFF, in "
-                          "its ring record (doc/known_issues.rst)")
 @pytest.mark.parametrize("config", (1, 0))
 def test_top_dbg_ring_checked(top_build, config):
     label = f"dbg_ring_checked_cfg{config}"
