@@ -860,6 +860,23 @@ every top-level test                     host-memory guard (dv/tb/amp_mem_guard.
                                          format and coding on one lane, both configurations: WR_*
                                          code, produced up to the failed burst, those bytes and
                                          their checksum; the queue continues
+``test_top_seg_wr_err[*]``               multi-segment compress, a write burst of a segment's own     xfail
+                                         answered SLVERR or DECERR: segment 0's first burst, segment
+                                         0's last while segment 1 still reads its source, a burst in
+                                         the middle of a segment written at its final address after
+                                         its release; lanes 2 (both configurations) and 4 (server),
+                                         zlib and gzip, stored, fixed and dynamic: WR_* code,
+                                         produced at the failed burst's first byte, those bytes the
+                                         model's stream, consumed = src_len and the source's
+                                         checksum; the queue's next two-lane job against the model;
+                                         five cases xfail on the checksum alone
+``test_top_seg_table_move_err[*]``       two two-lane stored jobs in both job-table entries, each     pass
+                                         with its segment 1 staged and moved, the second move given
+                                         to the mover while the first runs (server side by side,
+                                         bring-up as the lanes free); SLVERR on the first move's
+                                         next burst or the second move's second: the failing
+                                         record per "First error", the other job's record and output
+                                         the model's, a job on each queue after them
 ``test_top_abort_matrix[*]``             aborts of five job kinds in their phases (queued, reads,     xfail
                                          writes, move, unfetched), both configurations; ten in make
                                          test; the abort during a move is not reached with the output
