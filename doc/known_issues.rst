@@ -78,7 +78,7 @@ Second job on staggered lanes               A job waiting for lanes keeps its sp
                                             14.51 with the one-entry table).
 Segment scheduler size                      With the two-entry job table the split and the
                                             checksum combine are one a job entry: the server
-                                            scheduler is 62,908 cells, 8,317 flops, +311.8 ps
+                                            scheduler is 63,905 cells, 8,367 flops, +279.0 ps
                                             (``make synth SYNTH_TOP=amp_seg_sched_flat
                                             CONFIG=0``; 31,736 before), past the 40,000 cells
                                             a unit laid out alone should have (its bring-up
@@ -705,7 +705,7 @@ Timing and layout
   15,214 flops, 16 macros, +8.4 ps; bring-up 32,716 cells, +696.7 ps); the token buffer with
   its tail-block stage +386.1 ps (``amp_tok_buf_flat``, server: 60,386 cells, 9,044 flops, 16
   ``fakeram7_256x256`` and 16 ``fakeregfile_128x64``); the segment scheduler with the
-  two-entry job table +311.8 ps (``amp_seg_sched_flat``, server: 62,908 cells, 8,317 flops;
+  two-entry job table +279.0 ps (``amp_seg_sched_flat``, server: 63,905 cells, 8,367 flops;
   the worst path from an entry's final index through the dispatch-order check to
   ``job_req_ready_o``).
 * Units synthesized alone on earlier RTL of this tree (``make synth SYNTH_TOP=<wrapper>

@@ -706,13 +706,13 @@ start calculator and the checksum combine's two-cycle steps, ``CONFIG=0`` gives 
 the output port's 20% delay), total negative slack 0; ``CONFIG=1`` was not run again. With the
 two-entry job table (two job-layer entries, each with its split, slots, prepared-segment FIFO
 and checksum combine, and the shared mover) and the per-class readiness
-(``job_req_class_ready_o``), ``CONFIG=0`` gives 62,908 cells, 8,317 flops, no macro, 8,490
-square micrometres, worst setup slack +311.8 ps (entry 1's ``fin_idx`` through the older
-job's dispatch check and the whole-job lane choice to ``job_req_ready_o``, at the output
-port's 20% delay; ``job_req_class_ready_o`` +326.2 ps), total negative slack 0; ``CONFIG=1``
-was not run. That figure is of the RTL before the mover's result carried its write's kept
-bytes (``done_bytes``, counted by the job layer after a move's write error), which was not
-synthesized. Most of the
+(``job_req_class_ready_o``), and the mover's result carrying its write's kept bytes
+(``done_bytes``), ``CONFIG=0`` gives 63,905 cells, 8,367 flops, no macro, worst setup slack
++279.0 ps (an entry's ``fin_idx`` through the older job's dispatch check and the whole-job lane
+choice to ``job_req_ready_o``, at the output port's 20% delay), total negative slack 0, on
+this release's RTL; the tree before the kept bytes gave 63,682 cells and +184.1 ps in the same
+session, on the same path, whose logic the kept bytes do not touch.
+``CONFIG=1`` was not run. Most of the
 doubling is the second entry's split and checksum combine, which a shared split and combine
 would save (not built). The
 output holds themselves (``amp_seg_hold``, one a lane in ``amp_cmp_path``) are outside this
