@@ -180,11 +180,15 @@ lane, as before.
   (every segment before it is final: results come in command order) plus the bytes the
   move's earlier bursts wrote (the ``done_bytes`` of its result), whether or not later
   segments were placed or staged; a staged segment's bytes are not in place and are not
-  counted. After a read error or an abort it is the sum of the bytes of the segments that
-  ended before the stop and are final once the moves in flight are done: a segment that
-  ended with a read error, or whose move took one, is not final and adds nothing, nor does
-  any after it, also where its move wrote bytes read before the error, so the produced bytes
-  end at a segment's end (whole blocks and the closing empty stored block).
+  counted. After a read error or an abort it is the sum of the bytes of the segments that the
+  placement walk reached before the stop (``plc_off``: each ended, was placed in order, and is
+  final once the moves in flight are done); a segment that ended before the stop but was not
+  yet reached by the walk (it takes one segment every other cycle and waits for the mover to
+  take a move) adds nothing, so the count may be lower than the segments that ended. A
+  segment that ended with a read error, or whose move took one, is not final and adds
+  nothing, nor does any after it, also where its move wrote bytes read before the error, so
+  the produced bytes end at a segment's end (whole blocks and the closing empty stored
+  block).
   ``checksum``: the combined Adler-32 (zlib) or CRC-32 (raw, gzip). The result joins the
   done arbiter beside the lanes' results.
 
