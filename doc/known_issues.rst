@@ -1156,3 +1156,11 @@ Verification of the driver, gather, inflate reads and debug window
   from that FIFO being empty; the cancel waits for a pending request), so its idle flag is
   low; and the controller passes at least two states after the job's end before the drain.
   If that holds, the window does not open; it is not proved.
+* Write checksums after a destination write error: the Zstandard unit's burst entries
+  (``amp_zstd_wr_ck``, ``MaxWrOut + 8`` in its FIFO) and the copy engine's snapshots
+  (``amp_copy_cksum``) are dropped only at a full FIFO, which the units' headers argue can
+  happen only once write responses have stopped; the bound is counted by hand from the write
+  DMA's and copy engine's registers, not proved, and no top-level test fills either FIFO, so
+  the checkers' premise (``amp_zstd_wr_ck_chk``, ``amp_copy_snap_chk``: nothing leaves after a
+  drop) is not exercised by the project's tests (``test_top_zstd_frames_wr_err`` ends at most
+  30 frames within the failed job).
