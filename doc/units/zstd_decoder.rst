@@ -165,6 +165,16 @@ against ``Frame_Content_Size`` when the header has one (``ZSTD_CONTENT_SIZE`` at
 header), then, when ``Content_Checksum_flag`` is set, the checksum field (``ZSTD_CHECKSUM`` at
 its first byte; a field cut by the source's end is ``INPUT_END``).
 
+The content count (``content_q``) is cleared at ``ZsFields``. A raw or RLE block's
+``Block_Size`` is added in the cycle after its header (the first cycle of ``ZsRaw`` or
+``ZsRleByte``), from the block's remaining-byte register, which the header loads with the size:
+the 32-bit add starts at registers, not at the bit buffer's 16-byte view. A compressed block's
+byte count is added in its ``done_o`` cycle. The count has two readers: a compressed block's
+start (its offset checks against the frame's bytes so far, sampled at its header) and the
+content size check in ``ZsFinal``. Both come at least one cycle after either add, since
+``ZsRaw`` and ``ZsRleByte`` each last a cycle or more, even for a block of size 0, so the
+count costs no cycle between blocks (checked by ``a_content_pend`` in ``amp_zstd_chk``).
+
 Result fields:
 
 * ``consumed``: ``src_len`` when the job ends at a frame boundary; on an error
@@ -713,7 +723,7 @@ for its five worst endpoints: backward window 0's bounds from the walks' stream 
 ps), its request address (-24.7), its state (-17.1), and the forward window's position and
 word register after an advance from the FSE table unit (-9.5, -8.7). The lane's run below is
 on the final RTL.
-=======
+
 On the RTL with the executor split into ``amp_zstd_resolve`` and ``amp_zstd_exec`` (the same
 logic, moved): ``make lint`` and ``make elab`` pass on both configurations, and
 ``test_top_zstd.py -m "not long" -k "not rate"`` (15 tests, both configurations) passes, as on

@@ -15,7 +15,9 @@ bind amp_zstd_frame amp_zstd_chk #(
     .chunk_bytes_o(chunk_bytes_o),
     .cmd_room_i   (cmd_room_i),
     .done_o       (done_o),
-    .fail_o       (fail_o)
+    .fail_o       (fail_o),
+    .size_pend_q  (size_pend_q),
+    .content_rd   (blk_start || state_q == ZsFinal)
 );
 
 bind amp_zstd_xxh64 amp_zstd_xxh64_chk u_amp_zstd_xxh64_chk (

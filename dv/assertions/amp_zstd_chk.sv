@@ -2,7 +2,8 @@
 // (amp_zstd_bind.sv). Inputs only. Done and fail exclusive; the bit-buffer advance is whole
 // bytes, at most 16, never past the bytes held; a command only with room in the FIFO, a LIT
 // command of 1 to 16 bytes, a COPY command (compressed blocks) of length 1 to 256 and distance
-// 1 to 32768; nothing moves while the walk is held.
+// 1 to 32768; nothing moves while the walk is held; a raw or RLE block's size, added into the
+// frame's content count the cycle after its header, is never pending when the count is read.
 
 module amp_zstd_chk
   import amp_inf_pkg::*;
@@ -20,7 +21,10 @@ module amp_zstd_chk
     input logic         [       4:0] chunk_bytes_o,
     input logic                      cmd_room_i,
     input logic                      done_o,
-    input logic                      fail_o
+    input logic                      fail_o,
+    // Content count: the block size pending, a read (a compressed block's start, the check)
+    input logic                      size_pend_q,
+    input logic                      content_rd
 );
 
   // Checks start once the checker has seen its reset low at a clock edge (random initial
@@ -63,6 +67,9 @@ module amp_zstd_chk
   a_held_quiet :
   assert property (@(posedge clk_i) disable iff (chk_off)
                    !run_i |-> adv_o == 8'd0 && !chunk_valid_o && !done_o && !fail_o);
+
+  a_content_pend :
+  assert property (@(posedge clk_i) disable iff (chk_off) size_pend_q |-> !content_rd);
 
   // Only the COPY fields of the command data are checked here
   logic unused_data;

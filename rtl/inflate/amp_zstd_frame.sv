@@ -132,9 +132,13 @@ module amp_zstd_frame
   logic              [           31:0] fcs_q;
   logic              [  BlockMaxW-1:0] bmax_q;
   logic              [           31:0] content_q;
+  logic              [           31:0] content_d;
+  logic                                content_en;
   // Block state
   logic                                bhdr_en;
   logic              [           20:0] bsz;
+  logic                                size_pend_q;
+  logic                                size_pend_d;
   logic                                last_q;
   logic              [  BlockMaxW-1:0] rem_q;
   logic              [  BlockMaxW-1:0] rem_d;
@@ -516,15 +520,37 @@ module amp_zstd_frame
     end
   end
 
-  // Frame content so far (the room check bounds it by dst_cap)
-  always_ff @(posedge clk_i) begin
+  // Frame content so far (the room check bounds it by dst_cap). A raw or RLE block's size is
+  // added the cycle after its header, from rem_q, so that the add starts at registers: the
+  // header loads rem_q with the size, and rem_q first moves at the end of that next cycle.
+  // Hazard: content_q is read by a compressed block's start (frame_bytes_i, sampled at its
+  // header) and by ZsFinal's content-size check. The cycle of the add is the first of ZsRaw
+  // or ZsRleByte, each of which lasts at least one cycle, so even a block of size 0 (ZsRaw,
+  // then ZsBhdr or ZsDrain) is counted before the next header or the frame's end reads it,
+  // and back-to-back blocks lose no cycle. The add does not wait for run_i: it moves no data.
+  assign size_pend_d = bhdr_en && !blk_start;
+
+  always_comb begin
+    content_en = fields_en || size_pend_q || blk_end;
     if (fields_en) begin
-      content_q <= '0;
-    end else if (bhdr_en && bytes_i[2:1] != BlockCompressed) begin
-      content_q <= content_q + 32'(bsz);
-    end else if (blk_end) begin
-      content_q <= content_q + 32'(blk_out);
+      content_d = '0;
+    end else if (size_pend_q) begin
+      content_d = content_q + 32'(rem_q);
+    end else begin
+      content_d = content_q + 32'(blk_out);
     end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || clear_i) begin
+      size_pend_q <= 1'b0;
+    end else begin
+      size_pend_q <= size_pend_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (content_en) content_q <= content_d;
   end
 
   always_ff @(posedge clk_i) begin
