@@ -789,6 +789,28 @@ Test                                     Checks                                 
                                          its write responses; records and outputs against the model
 ``test_top_zstd_rate``                   output bytes a cycle per lane, zstd level 3 of the 512 KiB   pass
                                          mix, both lanes busy (design aim 4; make test-long)
+``test_top_zstd_block_edges[*]``         the frame layer's block-size and content-size corners,       pass
+                                         both configurations, one queue, each error job followed by
+                                         a valid one (``gen_zstd_block_edges.py``): empty raw and RLE
+                                         blocks first, last, back to back, between others and alone
+                                         (single-segment with a content size of 0 too); RLE blocks
+                                         of 1 byte, 128 KiB and the window (1 KiB, 2,816 bytes, a
+                                         single-segment size), raw blocks of 1 byte and of the
+                                         window; 300 tiny blocks, 40 tiny frames; blocks one over
+                                         the maximum (``ZSTD_BLOCK_SIZE``); ``Frame_Content_Size``
+                                         of 1, 2, 4 and 8 bytes with and without
+                                         ``Single_Segment_Flag`` equal to the content, one over and
+                                         one under after a raw, RLE, compressed (literals only, and
+                                         a sequence) or empty raw or RLE last block, passed before
+                                         the last block, ``2**32 + 5`` against 5 bytes, and in a
+                                         third frame (``ZSTD_CONTENT_SIZE``); the checksum right
+                                         and wrong after an empty last block (``ZSTD_CHECKSUM``);
+                                         frames and skippable frames mixed in one job, a last frame
+                                         of empty blocks; the empty-block and content-size groups
+                                         again under 150-cycle reads, 40-cycle write responses and
+                                         30% paused cycles. Each record field, the output and no
+                                         write past it against the rule's answer (zstandard
+                                         package, xxhash), which the model's must equal
 ======================================== ============================================================ ======
 
 Review findings, soak and sign-off
