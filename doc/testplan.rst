@@ -799,11 +799,13 @@ Test                                     Checks                                 
                                          window; 300 tiny blocks, 40 tiny frames; blocks one over
                                          the maximum (``ZSTD_BLOCK_SIZE``); ``Frame_Content_Size``
                                          of 1, 2, 4 and 8 bytes with and without
-                                         ``Single_Segment_Flag`` equal to the content, one over and
-                                         one under after a raw, RLE, compressed (literals only, and
-                                         a sequence) or empty raw or RLE last block, passed before
-                                         the last block, ``2**32 + 5`` against 5 bytes, and in a
-                                         third frame (``ZSTD_CONTENT_SIZE``); the checksum right
+                                         ``Single_Segment_Flag`` equal to the content (200 tiny
+                                         blocks too), one over and one under after a raw, RLE,
+                                         compressed (literals only, and a sequence) or empty raw or
+                                         RLE last block, after 120 tiny blocks and after a 128 KiB
+                                         block, passed before the last block, ``2**32 + 5`` against
+                                         5 bytes, and in a third frame (``ZSTD_CONTENT_SIZE``, at
+                                         the last block header); the checksum right
                                          and wrong after an empty last block (``ZSTD_CHECKSUM``);
                                          frames and skippable frames mixed in one job, a last frame
                                          of empty blocks; the empty-block and content-size groups

@@ -320,9 +320,9 @@ def block_sizes(rng) -> list:
 
 def content_size(rng) -> list:
     """Frame_Content_Size of every field size, with and without Single_Segment_Flag, equal to
-    the content; then one byte over and one under with the last block raw, RLE, compressed
-    (raw literals alone, and with a sequence) and empty (raw and RLE)."""
-    del rng
+    the content (200 tiny blocks too); then one byte over and one under with the last block
+    raw, RLE, compressed (raw literals alone, and with a sequence) and empty (raw and RLE),
+    after runs of tiny blocks, and after a 128 KiB block."""
     txt = zc.text(3000)
     lits = txt[100:140]
     equal = [
@@ -339,6 +339,8 @@ def content_size(rng) -> list:
         ("fcs8_single_1000", dict(single=True, fcs_bytes=8),
          [("raw", txt[:500]), ("rle", 0x5A, 500)]),
     ]
+    tiny = tiny_plan(random.Random(31), 200)
+    equal.append(("fcs4_200_tiny_blocks", dict(fcs_bytes=4, checksum=True), tiny))
     jobs = []
     for name, kwargs, plan in equal:
         fb = zc.FrameBuilder(content_size=plan_size(plan), **kwargs)
@@ -372,6 +374,14 @@ def content_size(rng) -> list:
                                                               ("raw", txt[:5])],
          ("rle", 0x47, 0), -1),
     ]
+    # Runs of tiny blocks, each header a cycle after the last, and a block of 128 KiB
+    # before an empty last block.
+    plan = tiny_plan(rng, 120)
+    off += [("tiny_blocks", dict(fcs_bytes=2), [("rle", 0x4B, 300)] + plan[:-1], plan[-1], 1),
+            ("tiny_blocks", dict(fcs_bytes=8, checksum=True), [("rle", 0x4C, 300)] + plan,
+             ("raw", b"q"), -1),
+            ("rle_128k_then_empty_rle", dict(fcs_bytes=4, window_desc=WINDOW_128K),
+             [("rle", 0x4D, MAX_BLOCK)], ("rle", 0x4E, 0), 1)]
     for name, kwargs, plan, last, delta in off:
         # The field's value is written once the content is known.
         placeholder = FCS_2_BYTE_BIAS if kwargs["fcs_bytes"] == 2 else 0
