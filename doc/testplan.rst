@@ -808,7 +808,10 @@ Test                                     Checks                                 
                                          the last block header); the checksum right
                                          and wrong after an empty last block (``ZSTD_CHECKSUM``);
                                          frames and skippable frames mixed in one job, a last frame
-                                         of empty blocks; the empty-block and content-size groups
+                                         of empty blocks; a compressed block right after raw, RLE
+                                         and empty blocks whose match reaches to its frame's first
+                                         byte, or one byte before it (``ZSTD_OFFSET``, into the
+                                         frame before); the empty-block and content-size groups
                                          again under 150-cycle reads, 40-cycle write responses and
                                          30% paused cycles. Each record field, the output and no
                                          write past it against the rule's answer (zstandard

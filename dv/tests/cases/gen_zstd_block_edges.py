@@ -426,9 +426,44 @@ def set_content_size(fb, value: int) -> None:
     fb.out[at:at + width] = stored.to_bytes(width, "little")
 
 
+def offset_block(prior: bytes, offset: int):
+    """A compressed block after ``prior`` content bytes of its frame: one sequence of the
+    literal "x" and a match of 3 at ``offset``, then the last literals "yz". Returns (body,
+    content, the sequence bitstream's offset in the body)."""
+    offset_value = offset + 3
+    of_code = offset_value.bit_length() - 1
+    fields = [zc.sequence_fields(of_code, offset_value - (1 << of_code))]
+    lits = b"xyz"
+    body = zc.sequence_block(lits, 1, zc.LL_CODE_1, of_code, zc.ML_CODE_3, fields)
+    out = bytearray(prior + b"x")
+    for _ in range(3):
+        out.append(out[-offset] if offset <= len(out) else 0)
+    stream_at = len(zc.raw_literals_header(len(lits))) + len(lits) + 5
+    return body, bytes(out[len(prior):]) + b"yz", stream_at
+
+
+def offset_to_frame_start(name: str, plan, reach: int, parts_before=()) -> dict:
+    """A frame of the raw and RLE blocks of ``plan`` and a last compressed block whose match
+    offset reaches ``reach`` bytes back from its start: to the frame's first byte with reach
+    0 (valid; the frame's content count read right after the blocks before it), one byte
+    before it with reach 1 (ZSTD_OFFSET at the sequence bitstream, nothing of the sequence
+    written)."""
+    fb = add_blocks(zc.FrameBuilder(checksum=True), plan, last=False)
+    prior = bytes(fb.content)
+    body, content, stream_at = offset_block(prior, len(prior) + 1 + reach)
+    fb.compressed(body, content, last=True)
+    if not reach:
+        return job(name, list(parts_before) + [valid(fb)])
+    at = fb.layout["blocks"][-1] + 3 + stream_at
+    frame = Frame(fb, error=("ZSTD_OFFSET", at), written=prior, complete=False)
+    return job(name, list(parts_before) + [frame])
+
+
 def frames(rng) -> list:
-    """The content checksum right and wrong after an empty last block, and jobs of several
-    frames mixing the cases above with skippable frames between them."""
+    """The content checksum right and wrong after an empty last block, jobs of several
+    frames mixing the cases above with skippable frames between them, and compressed blocks
+    right after raw, RLE and empty blocks whose match reaches to the frame's first byte or
+    one byte before it (the frame's content count as the compressed block starts)."""
     txt = zc.text(5000)
     jobs = [
         job("checksum_bad_after_empty_raw", [bad_checksum(fb_of(
@@ -467,6 +502,18 @@ def frames(rng) -> list:
             valid(fb_of([("raw", txt[:3]), ("rle", 0x24, 0)], checksum=True)),
             Skippable(b"tail", 9)]),
         job("frames_many_tiny", tiny_frames(rng, 30)),
+        offset_to_frame_start("offset_to_frame_start_after_empty_raw",
+                              [("raw", txt[:3]), ("raw", b"")], 0),
+        offset_to_frame_start("offset_to_frame_start_after_empty_rle",
+                              [("rle", 0x30, 2), ("rle", 0x31, 0)], 0),
+        offset_to_frame_start("offset_to_frame_start_after_raw",
+                              [("rle", 0x32, 0), ("raw", txt[:1])], 0),
+        offset_to_frame_start("offset_before_frame_after_empty_raw",
+                              [("raw", txt[:3]), ("raw", b"")], 1,
+                              [valid(fb_of([("raw", txt[:10])]))]),
+        offset_to_frame_start("offset_before_frame_after_rle",
+                              [("raw", b""), ("rle", 0x33, 4)], 1,
+                              [valid(fb_of([("rle", 0x34, 9)], checksum=True))]),
     ]
     return jobs
 
