@@ -263,7 +263,7 @@ Zstandard frames: compressed blocks         Built (``doc/units/zstd_decoder.rst`
                                             +62.7 ps, total 0 (``make synth
                                             SYNTH_TOP=amp_inf_lane_flat``, on the decoder's
                                             timing RTL before the far reads were merged;
-                                            the merged server lane: -25.1 ps, "Timing and
+                                            this release's server lane: +94.9 ps, "Timing and
                                             layout"). ``amp_zstd_blk_walk`` is 625
                                             lines and ``amp_zstd_blk`` 618 (connections). A
                                             new Huffman table takes 2,048 cycles (one entry a
@@ -619,13 +619,13 @@ Lane and token buffer RAM macros (aim 100)  Design aim of about 100 macros for a
 Timing and layout
 -----------------
 
-* The checksum snapshots at write-burst boundaries (``amp_copy_cksum``) were synthesized
-  with the copy engine in bring-up only (``make synth SYNTH_TOP=amp_copy_engine_flat
-  CONFIG=1``: +207.3 ps, on the engine's earlier worst path, ``doc/units/copy_engine.rst``);
-  not synthesized: the server configuration's engine, the Zstandard frame checksums per write
-  burst (``amp_zstd_wr_ck``, in the lane) and the write DMA's count of the bytes
-  before a failed burst (a 32-bit subtract before its done FIFO). The inflate lane's and the
-  write DMA's synthesis figures (their unit pages, and here) are from the RTL before them.
+* The checksum snapshots at write-burst boundaries (``amp_copy_cksum``) and the Zstandard
+  checksum's entries per write burst (``amp_zstd_wr_ck``) are synthesized within the server
+  inflate lane (``make synth SYNTH_TOP=amp_inf_lane_flat CONFIG=0``, this release's RTL,
+  +94.9 ps; the copy engine alone in bring-up, ``amp_copy_engine_flat CONFIG=1``, +207.3 ps,
+  ``doc/units/copy_engine.rst``); the bring-up lane and the write DMA's count of the bytes
+  before a failed burst (a 32-bit subtract before its done FIFO) were not synthesized on this
+  RTL: the write DMA's figures (its unit page, and here) are from the RTL before it.
 * Slack figures are before placement (``make synth``) unless named: no wire delay and ideal
   clocks. ``make pnr`` lays the bring-up units out one by one from one ``config.mk`` and
   ``unit.sdc`` and checks router DRC and setup and hold slack from the flow's metrics
@@ -667,7 +667,7 @@ Timing and layout
   through the block walk, the sequences walk and the FSE table unit's normalised-count reader
   (``u_ncount``) back into the forward window's word register (``u_fwd.w0_q``), one cycle
   across four modules that hierarchical synthesis keeps apart (the lane synthesized flat
-  misses on the same position by -25.1 ps, above): the advance of the forward window from the
+  passes on the same position at +94.9 ps, below): the advance of the forward window from the
   table unit is to be registered. The first run of this release (the tree at the start of its
   work) gave 1,163,700 cells, 377 macros and -842.5 ps on the Huffman table unit's write into
   the table macros, the path the decoder's storage change removed. Per unit (bring-up,
@@ -693,14 +693,14 @@ Timing and layout
   paths the bit buffer's position into its level and the frame layer's content count, and in
   bring-up the abort input into the Deflate controller's restore counters;
   ``doc/units/zstd_decoder.rst``), on the decoder's timing RTL before the far-history
-  read-back was merged. The merged server lane (with the executor's resolve stage and far
-  reads and the read requester's far reads; ``make synth SYNTH_TOP=amp_inf_lane_flat
-  CONFIG=0`` on this release's tree) misses by -25.1 ps, total -329.6 ps: 383,683 cells,
-  30,471 flops, 118 macros, every failing path from the forward window's position
-  (``u_fwd.pos_o``) into the sequences walk's position and backward window 0's start
-  registers (+112.0 ps on the decoder's own timing RTL: the far-history logic beside it
-  moved the placement-free estimate; not fixed). At about 380,000 cells, most of them around
-  the 128 KiB block RAM and 128 KiB literal RAM, the lane is far too large to lay out here.
+  read-back was merged. This release's server lane (far reads, the write checksum's entry
+  per burst, the frame layer's registered block size; ``make synth
+  SYNTH_TOP=amp_inf_lane_flat CONFIG=0``) meets 2 ns: 412,787 cells, 35,140 flops, 118
+  macros, +94.9 ps, total 0, the worst path from the forward window's position
+  (``u_fwd.pos_o``) into the sequences walk's position. That path passes with little margin
+  before placement (-25.1 ps in an earlier run with the far reads alone) and is not
+  registered; the bring-up lane was not synthesized on this RTL. At about 410,000 cells, most
+  of them around the 128 KiB block RAM and 128 KiB literal RAM, the lane is far too large to lay out here.
 * The read DMA meets 2 ns (``make synth SYNTH_TOP=amp_rdma_flat CONFIG=0``: 113,732 cells,
   15,214 flops, 16 macros, +8.4 ps; bring-up 32,716 cells, +696.7 ps); the token buffer with
   its tail-block stage +386.1 ps (``amp_tok_buf_flat``, server: 60,386 cells, 9,044 flops, 16

@@ -625,7 +625,10 @@ After the Zstandard block decoder's timing and storage changes (``doc/units/zstd
 lane 374,432 cells, 28,774 flops and 118 macros, worst setup slack +99.4 ps and total 0.0 ps;
 its worst path is the bit buffer's position to its level; the bring-up lane 367,995 cells,
 27,711 flops, 112 macros, worst +62.7 ps (the abort input into the restore counters), total
-0.0 ps.
+0.0 ps. On this release's RTL (far-history reads, the Zstandard write checksum's entry per
+burst of section "Zstandard checksum after a write error") the server lane gives 412,787
+cells, 35,140 flops, 118 macros, +94.9 ps, total 0 (``doc/units/zstd_decoder.rst``); the
+bring-up lane was not run on it.
 
 Cycle cost: none in the decode loop (one literal/length symbol, with its distance or a paired
 literal, a cycle, as before); a beat reaches the window one cycle later than it reached the

@@ -773,11 +773,14 @@ input into the Deflate controller's restore counters (+62.7, +77.1, +106.8, +112
 fifth backward window 0's registered shift into the sequence decoder's offset-table enable
 (+124.4 ps).
 
-With the far-history read-back merged (the executor's resolve stage, the read requester's far
-reads; section "History past 32 KiB"), the server lane (``make synth
-SYNTH_TOP=amp_inf_lane_flat CONFIG=0`` on the release tree) has 383,683 cells, 30,471 flops and
-the same 118 macros, and misses by -25.1 ps (total -329.6 ps): every failing endpoint is on
-the forward window's position (``u_fwd.pos_o``) through the literals walk into the sequences
-walk's position and backward window 0's start registers, the path at +112.0 ps above. Not
-fixed in this release; registering the walks' view of the forward position (one cycle more
-a section start) is the next step.
+On this release's RTL (the far-history read-back, section "History past 32 KiB"; the write
+checksum's entry per burst, ``doc/units/inflate_lane.rst``; the frame layer's content count
+added from a registered block size), the server lane (``make synth SYNTH_TOP=amp_inf_lane_flat
+CONFIG=0``) has 412,787 cells, 35,140 flops and the same 118 macros, worst setup slack
++94.9 ps, total 0: the worst path is the forward window's position (``u_fwd.pos_o``) into the
+sequences walk's position, the path at +112.0 ps above; the content count's worst input path
+is at +400.9 ps. Before the block size was registered the same target gave 409,271 cells and
+-47.3 ps (total -347.3 ps), every failing endpoint the bit buffer's position through the
+header bytes into the content count; with the far-history read-back alone, 383,683 cells and
+-25.1 ps on the forward window's position. The bring-up lane was not synthesized on this
+RTL.
