@@ -714,8 +714,8 @@ and checksum combine, and the shared mover) and the per-class readiness
 (``done_bytes``), ``CONFIG=0`` gives 63,905 cells, 8,367 flops, no macro, worst setup slack
 +279.0 ps (an entry's ``fin_idx`` through the older job's dispatch check and the whole-job lane
 choice to ``job_req_ready_o``, at the output port's 20% delay), total negative slack 0, on
-this release's RTL; the tree before the kept bytes gave 63,682 cells and +184.1 ps in the same
-session, on the same path, whose logic the kept bytes do not touch.
+this release's RTL; the tree before the kept bytes, synthesized by the same command beside it,
+gave 63,682 cells and +184.1 ps on the same path, whose logic the kept bytes do not touch.
 ``CONFIG=1`` was not run. Most of the
 doubling is the second entry's split and checksum combine, which a shared split and combine
 would save (not built). The
