@@ -268,17 +268,17 @@ Encode                                         overlap  ~325        8 tokens a c
 Selector, encoder and write DMA stages         ~60      ~60         end of search or encode
                                                                     to the last data write,
                                                                     read from the measured
-                                                                    jobs' AXI4 events with a
-                                                                    probe not in the
-                                                                    repository
+                                                                    jobs' AXI4 events (no
+                                                                    make target)
 Last write responses                           ~100     ~100        100-cycle write response
 Completion record to its last data beat        ~20      ~20         issued after the last B
 Total                                          ~940     ~2,920      over 2,400: a block whose
                                                                     table build takes the
                                                                     worst case misses the
                                                                     dynamic target (measured
-                                                                    worst 2,916, field records
-                                                                    using 274 bins, gzip; see
+                                                                    worst 2,916 on field
+                                                                    records using 274 bins,
+                                                                    gzip, ``make test``; see
                                                                     known issues)
 ============================================== ======== =========== ==========================
 

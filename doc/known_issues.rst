@@ -74,16 +74,16 @@ Second job on staggered lanes               A job waiting for lanes keeps its sp
                                             order, so when the first job's lanes free one by
                                             one the second job's longest segment starts last:
                                             two 256 KiB four-lane jobs back to back run at
-                                            14.86 B/cycle (``test_top_seg4_back_to_back``,
-                                            14.51 with the one-entry table).
+                                            15.28 B/cycle (``make test``,
+                                            ``test_top_seg4_back_to_back``).
 Segment scheduler size                      With the two-entry job table the split and the
                                             checksum combine are one a job entry: the server
                                             scheduler is 63,905 cells, 8,367 flops, +279.0 ps
                                             (``make synth SYNTH_TOP=amp_seg_sched_flat
-                                            CONFIG=0``; 31,736 before), past the 40,000 cells
-                                            a unit laid out alone should have (its bring-up
-                                            figure is in "Timing and layout"). ``amp_seg_job``
-                                            is 839 lines (about 600 of logic).
+                                            CONFIG=0``), past the 40,000 cells a unit laid out
+                                            alone should have (its bring-up figure is in
+                                            "Timing and layout"). ``amp_seg_job`` is 839 lines
+                                            (about 600 of logic).
 Stored blocks from the lane's history       Not built: a stored block under huff = auto
                                             re-reads its source through the read port, on
                                             random data on four lanes a second pass of the
@@ -258,19 +258,15 @@ Zstandard frames: compressed blocks         Built (``doc/units/zstd_decoder.rst`
                                             ``fakeram7_2048x39`` for the block and literal
                                             RAMs, 16 ``fakeregfile_128x64`` for the four
                                             Huffman table copies at four entries a word, 20
-                                            ``fakeram7_64x21`` for the sequence tables) and
-                                            374,432 / 367,995 cells, worst setup slack +99.4 /
-                                            +62.7 ps, total 0 (``make synth
-                                            SYNTH_TOP=amp_inf_lane_flat``, on the decoder's
-                                            timing RTL before the far reads were merged;
-                                            this release's server lane: +94.9 ps, "Timing and
-                                            layout"). ``amp_zstd_blk_walk`` is 625
-                                            lines and ``amp_zstd_blk`` 618 (connections). A
-                                            new Huffman table takes 2,048 cycles (one entry a
-                                            cycle); the predefined FSE tables 107, 124 and 68
-                                            cycles. Zstandard jobs raise no symbol or block
-                                            debug events, and the block hold does not stop
-                                            between Zstandard blocks.
+                                            ``fakeram7_64x21`` for the sequence tables); its
+                                            synthesis figures are in "Timing and layout".
+                                            ``amp_zstd_blk_walk`` is 625 lines and
+                                            ``amp_zstd_blk`` 618 (connections). A new Huffman
+                                            table takes 2,048 cycles (one entry a cycle); the
+                                            predefined FSE tables 107, 124 and 68 cycles.
+                                            Zstandard jobs raise no symbol or block debug
+                                            events, and the block hold does not stop between
+                                            Zstandard blocks.
 Multi-segment staging bytes                 A multi-segment compress job leaves its staged
                                             segments' bytes in ``[dst + produced, dst + cap)``
                                             after the moves (``doc/descriptors.rst`` says so);
@@ -321,17 +317,13 @@ Read DMA proof time                         The read DMA's ID-rule proof (bring-
                                             failure, never a pass). The server configuration
                                             is not proven.
 Read DMA margin                             Met (``make synth SYNTH_TOP=amp_rdma_flat
-                                            CONFIG=0``: 113,732 cells, 15,214 flops, 16
-                                            macros, +8.4 ps, total 0; bring-up 32,716 cells,
-                                            +696.7 ps), with +8.4 ps on a requester's held-ID
-                                            count through the ID rule and the AR arbiter into
-                                            the issue-order list's record write: more
-                                            requesters would break it (registering that write,
-                                            like its next-pointer write, is the fix). A
-                                            request taken in the cycle of its requester's
-                                            abort is dropped with the queued ones, and a
-                                            requester posts at most one range every other
-                                            cycle.
+                                            CONFIG=0``: 112,414 cells, 15,239 flops, 16
+                                            macros, +719.3 ps, total 0; bring-up 32,716 cells,
+                                            +696.7 ps on the RTL before the present ID rule,
+                                            ``doc/units/read_dma.rst``). A request taken in
+                                            the cycle of its requester's abort is dropped with
+                                            the queued ones, and a requester posts at most one
+                                            range every other cycle.
 =========================================== ==================================================
 
 Tests that fail or are expected to fail
@@ -340,15 +332,8 @@ Tests that fail or are expected to fail
 The tests below carry an expected-failure mark for this build, each strict (a pass fails the
 suite) and naming the failure it expects; each job's answer (status, code, offset, consumed,
 produced, bytes written, checksum) is checked against the model before the mark applies.
-Marks on a ``_long`` variant follow its short case and were not run in this release. The
-far-history Zstandard tests (``test_top_zstd[cfg0-large]``, ``test_top_zstd_rate``) lost
-their marks with the read-back of history from the destination, the abort during a move
-(``test_top_err_matrix[*-multi-move]``) passes now that its job's second segment outgrows
-its hold, the move's read-error cases (``test_top_err_matrix[*-move-*]``, which then found
-that the record's ``produced`` counted the failed segment and those after it) with the fix of
-that count, and the back-to-back job-table test (``test_top_seg4_table_back_to_back``) with
-the two-entry job table.
-The other marks are conditional and do not apply here: ``xfail_unbuilt`` of the compress and
+Marks on a ``_long`` variant follow its short case and were not run in this release.
+Other marks are conditional and do not apply here: ``xfail_unbuilt`` of the compress and
 multi-segment tests (taken only when the testbench's statement of the build lists the feature
 as missing), the checksum-combine bench's mark (taken only without
 ``rtl/feed/amp_cksum_comb.sv``) and the inflate tests' mark for streams answered
@@ -368,9 +353,10 @@ Test                                                Reason
                                                     using 272 to 274 literal/length bins, each
                                                     raw, zlib and gzip, lanes 1, dynamic,
                                                     100-cycle memory: worst 2,916 cycles to the
-                                                    completion record's last data beat
-                                                    (``field_records:4096:16``, gzip), over the
-                                                    2,400 target (Targets).
+                                                    completion record's last data beat (the
+                                                    record's write response one write latency
+                                                    later; ``field_records:4096:16``, gzip),
+                                                    over the 2,400 target (Targets).
 ``test_top_inflate_perf_mix[sampled]``,             xfail (a missed target, the answers
 ``test_top_inflate_perf_mix[whole]`` (long)         checked): zlib level-6 streams over the
                                                     whole mix, both lanes busy, 200-cycle
@@ -385,17 +371,14 @@ Test                                                Reason
                                                     stalled ones hold every ID (``IdCap``
                                                     each); the cap, the two's IDs and every
                                                     requester's data are checked.
-``test_top_segments_errors[cfg0-read_err]``         xfail (the record, the output and the
-                                                    next job checked): a four-lane job with a
-                                                    read error in segment 2 reads 0.61 of its
-                                                    source ranges, over the 0.6 bound, before
-                                                    its other lanes stop (0.58 with the read
-                                                    DMA's earlier ID rule, which held IDs back
-                                                    for idle requesters and so kept fewer
-                                                    reads in flight). In both rules the job's
-                                                    source reads go on for over 800 cycles
-                                                    after the failing burst's AR (138 and 144
-                                                    bursts), cause not analysed.
+``test_top_segments_errors[cfg0-read_err]``         xfail (the record, the output and the next
+                                                    job checked): a four-lane job with a read
+                                                    error in segment 2 reads 0.61 of its source
+                                                    ranges, over the 0.6 bound, before its
+                                                    other lanes stop: its source reads go on
+                                                    for over 800 cycles (about 140 bursts)
+                                                    after the failing burst's AR, cause not
+                                                    analysed.
 ``test_top_seg_wr_err[*-seg0_last]``,               xfail (status, code, consumed, produced,
 ``test_top_seg_wr_err[cfg0-*-seg0_first]``          the bytes before the failed burst and the
                                                     next job checked and as the rule gives): a
@@ -403,11 +386,11 @@ Test                                                Reason
                                                     takes a destination write error while a
                                                     later segment still reads its source
                                                     carries a checksum other than the source's
-                                                    (doc/descriptors.rst, completion record;
-                                                    after a write error the whole source
-                                                    counts as read): the other lanes stop at
-                                                    the error (five cases; see "Verification
-                                                    and build").
+                                                    (``doc/descriptors.rst``, completion
+                                                    record; after a write error the whole
+                                                    source counts as read): the other lanes
+                                                    stop at the error (five cases; see
+                                                    "Verification and build").
 ``test_top_inflate_bytes_long[cfg0-*]``             xfail (a premise of the test, not a wrong
                                                     answer): the two copies of a stream were to
                                                     alternate between the two inflate lanes,
@@ -423,32 +406,36 @@ Targets
 =========================================== ==================================================
 Target (server configuration)               State
 =========================================== ==================================================
-512 KiB compress, lanes 4, >= 27 B/cycle    Missed: 18.88 B/cycle in the target's set-up
-                                            (lanes = 4, dynamic, fast, prime 8 KiB, gzip,
-                                            200-cycle reads out of order across IDs; 27,772
-                                            cycles from doorbell to record, ``make test``,
-                                            ``test_top_segments_rate_512k``), with the output
-                                            hold and the weighted split of this release; 17.17
-                                            B/cycle and 30,537 cycles before them, when 81% of
-                                            the output was staged and moved across the read
-                                            port (a bound of 21.3 B/cycle for that scheme).
-                                            The bound of this scheme, worked out on the model
-                                            with this job's segment ratios (0.40 to 0.75) and
-                                            no start, tail or latency cost
+512 KiB compress, lanes 4, >= 27 B/cycle    Missed after two attempts at the placement scheme:
+                                            19.67 B/cycle in the target's set-up (lanes = 4,
+                                            dynamic, fast, prime 8 KiB, gzip, 200-cycle reads
+                                            out of order across IDs; 26,650 cycles from
+                                            doorbell to record, ``make test``,
+                                            ``test_top_segments_rate_512k``, this release's
+                                            ``.ci/run``) with the output hold, the weighted
+                                            split and the tail blocks. Figures of the
+                                            attempts: 17.17 B/cycle on the scheme they started
+                                            from (staging and moves across the read port, 81%
+                                            of the output moved; bound 21.3 B/cycle), 18.88
+                                            after the first (the output hold and the weighted
+                                            split). The bound of this scheme, worked out on
+                                            the model with this job's segment ratios (0.40 to
+                                            0.75) and no start, tail or latency cost
                                             (``doc/units/segment_scheduler.rst``): 24.2
                                             B/cycle with the weighted split, 24.4 with the
                                             best split on a 4 KiB grid, 21.1 with the equal
                                             split; a segment's bytes can reach their final
                                             address only once the sizes before it are known,
                                             and what is still unplaced then crosses the 32
-                                            B/cycle write channel. What remains of the gap:
-                                            the last blocks close at the full token-buffer
-                                            size (table build and a 2,048-cycle encode after
-                                            the search), lanes idle between jobs (one-entry
-                                            job table), sizes are not taken early from the
-                                            builder's block costs. 27 is not reachable with
-                                            this scheme on four 8 B/cycle lanes. Lanes = 1,
-                                            fixed, prime 0: 7.71 B/cycle
+                                            B/cycle write channel. What remains of the gap
+                                            (``doc/units/segment_scheduler.rst``, "Cycle
+                                            budget of the four-lane job"): the start, each
+                                            lane's last blocks after its search (the tail
+                                            blocks' short blocks meet in the shared table
+                                            builder), the release chain, and sizes not taken
+                                            early from the builder's block costs. 27 is not
+                                            reachable with this scheme on four 8 B/cycle
+                                            lanes. Lanes = 1, fixed, prime 0: 7.71 B/cycle
                                             (``test_top_compress_rate_mix512k``).
 Inflate level 6, 2 lanes, >= 3 B/cycle each Missed on streams that cover the whole mix
                                             (server, 4 KiB read cap, 200-cycle reads, both
@@ -526,13 +513,10 @@ Inflate of literal-heavy streams            Measured, no target of its own: zlib
                                             tokens then take about 325 cycles to encode at 8 a
                                             cycle: the architecture's budget with the
                                             builder's worst case comes to about 2,920 cycles.
-                                            On text (40 bins) both are met: fixed 935 cycles
-                                            (``test_top_compress_latency_4k``), dynamic 1,670
-                                            (``test_top_compress_latency_4k_dynamic``); the
-                                            dynamic job takes 66 cycles more than in the
-                                            release before this one, from the table builder's
-                                            merge and shared header packer, the fixed job 2
-                                            from the server lane's output FIFO in RAM.
+                                            On text (40 bins) both are met in this release's
+                                            ``.ci/run``: fixed 937 cycles
+                                            (``test_top_compress_latency_4k``), dynamic 1,675
+                                            (``test_top_compress_latency_4k_dynamic``).
 Zstandard decompress, design aim 4 B/cycle  Missed: 0.973 output bytes a cycle per lane with
                                             both lanes busy (zstd level 3 of the 512 KiB mix
                                             from the zstandard package, 200-cycle reads;
@@ -621,11 +605,11 @@ Timing and layout
 
 * The checksum snapshots at write-burst boundaries (``amp_copy_cksum``) and the Zstandard
   checksum's entries per write burst (``amp_zstd_wr_ck``) are synthesized within the server
-  inflate lane (``make synth SYNTH_TOP=amp_inf_lane_flat CONFIG=0``, this release's RTL,
-  +94.9 ps; the copy engine alone in bring-up, ``amp_copy_engine_flat CONFIG=1``, +207.3 ps,
-  ``doc/units/copy_engine.rst``); the bring-up lane and the write DMA's count of the bytes
-  before a failed burst (a 32-bit subtract before its done FIFO) were not synthesized on this
-  RTL: the write DMA's figures (its unit page, and here) are from the RTL before it.
+  inflate lane (below); the copy engine with its snapshots alone in bring-up only (``make
+  synth SYNTH_TOP=amp_copy_engine_flat CONFIG=1``, +207.3 ps, ``doc/units/copy_engine.rst``).
+  Not synthesized on this RTL: the bring-up lane, and the write DMA's count of the bytes
+  before a failed burst (a 32-bit subtract before its done FIFO); the write DMA's figures (its
+  unit page, and the whole bring-up synthesis below) are of earlier RTL without it.
 * Slack figures are before placement (``make synth``) unless named: no wire delay and ideal
   clocks. ``make pnr`` lays the bring-up units out one by one from one ``config.mk`` and
   ``unit.sdc`` and checks router DRC and setup and hold slack from the flow's metrics
@@ -657,57 +641,47 @@ Timing and layout
   30,000 cells route in an hour here and 60,000 take 18 GB); they are listed, not laid out.
 * The bring-up top as a whole (``make synth SYNTH_TOP=amp_cde_top CONFIG=1`` with
   ``SYNTH_HIERARCHICAL=1`` in the environment, before placement, about 80 minutes on the
-  shared machine), on this release's tree before its last changes (the executor's split into
-  two modules, the failed-move record fix and the coverage and documentation commits): 1,186,217
-  cells, 141,259 flops, 265 RAM macros (129 ``fakeregfile_128x64``, 40 ``fakeram7_256x32``, 32
+  shared machine), on earlier RTL of this release (before the executor's split into two
+  modules, the failed-move record fix and the later changes): 1,186,217 cells, 141,259 flops,
+  265 RAM macros (129 ``fakeregfile_128x64``, 40 ``fakeram7_256x32``, 32
   ``fakeregfile_32x46``, 32 ``fakeram7_2048x39``, 20 ``fakeram7_64x21``, 8
-  ``fakeram7_256x256``, 4 ``fakeregfile_64x64``; 377 at the start of the release's work, when
-  the Huffman table copies took 148 ``fakeram7_64x21``), 337,137 um2. Worst setup slack
-  -441.7 ps, total -98,901 ps: the Zstandard forward window's position (``u_fwd.pos_o``)
-  through the block walk, the sequences walk and the FSE table unit's normalised-count reader
+  ``fakeram7_256x256``, 4 ``fakeregfile_64x64``), 337,137 um2. Worst setup slack -441.7 ps,
+  total -98,901 ps: the Zstandard forward window's position (``u_fwd.pos_o``) through the
+  block walk, the sequences walk and the FSE table unit's normalised-count reader
   (``u_ncount``) back into the forward window's word register (``u_fwd.w0_q``), one cycle
   across four modules that hierarchical synthesis keeps apart (the lane synthesized flat
-  passes on the same position at +94.9 ps, below): the advance of the forward window from the
-  table unit is to be registered. The first run of this release (the tree at the start of its
-  work) gave 1,163,700 cells, 377 macros and -842.5 ps on the Huffman table unit's write into
-  the table macros, the path the decoder's storage change removed. Per unit (bring-up,
-  cells a unit instance): encoder 65,319, inflate lane with copy engine and Zstandard decoder
-  446,448, Huffman table builder 91,573, write DMA 70,219, queue manager about 58,900,
-  segment scheduler 48,495, match lane 43,619, debug unit 36,672, token buffer 35,631, read
-  DMA 31,993, gather translator 11,434 (four for compression) and 11,266 (inflate), gather
-  job tables 12,490 and 7,610, feeder
-  7,335, output hold 3,869, register block 2,983 (``doc/integration.rst``).
+  passes on the same position, below): the advance of the forward window from the table unit
+  is to be registered. Per unit (bring-up, cells a unit instance): encoder 65,319, inflate
+  lane with copy engine and Zstandard decoder 446,448, Huffman table builder 91,573, write DMA
+  70,219, queue manager about 58,900, segment scheduler 48,495, match lane 43,619, debug unit
+  36,672, token buffer 35,631, read DMA 31,993, gather translator 11,434 (four for
+  compression) and 11,266 (inflate), gather job tables 12,490 and 7,610, feeder 7,335, output
+  hold 3,869, register block 2,983 (``doc/integration.rst``).
 * ``make netlist``'s checks on that netlist, run by hand as the target runs them (the target
-  itself was not run as one command): the X-start check in Icarus (``dv/netlist/amp_xstart_tb.sv``
-  with the platform's RVT cell views and the project's macro models, ``-gno-specify``) passes:
-  every one of the 12 control outputs known from the first core cycle after the reset and on
-  each of 256 cycles checked (compile and run about 8 minutes). On the first run's netlist it
-  had failed: ``m_axi_wlast`` was unknown from the write DMA's empty output buffer (WLAST now
-  qualified by the buffer's valid). The Verilator top-level test on the netlist
-  (``dv/netlist/test_netlist_top.py``) was started on the first run's netlist and stopped
-  after 31 minutes still in Verilator's elaboration at 11.5 GB, to leave the memory to CI: it
-  has not run. A unit's netlist instead of the whole, as the sign-off allows, was not tried.
-* The inflate lane with the Zstandard decoder meets 2 ns before placement in both
-  configurations (``make synth SYNTH_TOP=amp_inf_lane_flat CONFIG=0`` / ``CONFIG=1``: 374,432
-  / 367,995 cells, 28,774 / 27,711 flops, 118 / 112 macros, +99.4 / +62.7 ps, total 0; worst
-  paths the bit buffer's position into its level and the frame layer's content count, and in
-  bring-up the abort input into the Deflate controller's restore counters;
-  ``doc/units/zstd_decoder.rst``), on the decoder's timing RTL before the far-history
-  read-back was merged. This release's server lane (far reads, the write checksum's entry
-  per burst, the frame layer's registered block size; ``make synth
-  SYNTH_TOP=amp_inf_lane_flat CONFIG=0``) meets 2 ns: 412,787 cells, 35,140 flops, 118
-  macros, +94.9 ps, total 0, the worst path from the forward window's position
-  (``u_fwd.pos_o``) into the sequences walk's position. That path passes with little margin
-  before placement (-25.1 ps in an earlier run with the far reads alone) and is not
-  registered; the bring-up lane was not synthesized on this RTL. At about 410,000 cells, most
-  of them around the 128 KiB block RAM and 128 KiB literal RAM, the lane is far too large to lay out here.
-* The read DMA meets 2 ns (``make synth SYNTH_TOP=amp_rdma_flat CONFIG=0``: 113,732 cells,
-  15,214 flops, 16 macros, +8.4 ps; bring-up 32,716 cells, +696.7 ps); the token buffer with
-  its tail-block stage +386.1 ps (``amp_tok_buf_flat``, server: 60,386 cells, 9,044 flops, 16
-  ``fakeram7_256x256`` and 16 ``fakeregfile_128x64``); the segment scheduler with the
-  two-entry job table +279.0 ps (``amp_seg_sched_flat``, server: 63,905 cells, 8,367 flops;
-  the worst path from an entry's final index through the dispatch-order check to
-  ``job_req_ready_o``).
+  itself was not run as one command): the X-start check in Icarus
+  (``dv/netlist/amp_xstart_tb.sv`` with the platform's RVT cell views and the project's macro
+  models, ``-gno-specify``) passes: every one of the 12 control outputs known from the first
+  core cycle after the reset and on each of 256 cycles checked (compile and run about 8
+  minutes). The Verilator top-level test on the netlist (``dv/netlist/test_netlist_top.py``)
+  has not run: on an earlier netlist it was stopped after 31 minutes still in Verilator's
+  elaboration at 11.5 GB, to leave the memory to CI. A unit's netlist instead of the whole, as
+  the sign-off allows, was not tried.
+* The inflate lane with the Zstandard decoder meets 2 ns before placement on this release's
+  RTL, server (``make synth SYNTH_TOP=amp_inf_lane_flat CONFIG=0``): 412,787 cells, 35,140
+  flops, 118 macros, +94.9 ps, total 0; the worst path, from the forward window's position
+  (``u_fwd.pos_o``) into the sequences walk's position, is not registered
+  (``doc/units/zstd_decoder.rst``). The bring-up lane was not synthesized on this RTL; on
+  earlier RTL (the decoder's timing RTL, without the far-history read-back; ``CONFIG=1``) it
+  gave 367,995 cells, 27,711 flops, 112 macros, +62.7 ps, total 0 (the abort input into the
+  Deflate controller's restore counters). At about 410,000 cells, most of them around the 128
+  KiB block RAM and 128 KiB literal RAM, the lane is far too large to lay out here.
+* The read DMA meets 2 ns (``make synth SYNTH_TOP=amp_rdma_flat CONFIG=0``: 112,414 cells,
+  15,239 flops, 16 macros, +719.3 ps; bring-up, on the RTL before the present ID rule, 32,716
+  cells, +696.7 ps); the token buffer with its tail-block stage +386.1 ps
+  (``amp_tok_buf_flat``, server: 60,386 cells, 9,044 flops, 16 ``fakeram7_256x256`` and 16
+  ``fakeregfile_128x64``); the segment scheduler with the two-entry job table +279.0 ps
+  (``amp_seg_sched_flat``, server: 63,905 cells, 8,367 flops; the worst path from an entry's
+  final index through the dispatch-order check to ``job_req_ready_o``).
 * Units synthesized alone on earlier RTL of this tree (``make synth SYNTH_TOP=<wrapper>
   CONFIG=<0|1>``, server / bring-up): gather translator (``amp_gather_flat``) 20,073 cells,
   +873.9 ps / 12,571 cells, +844.8 ps; gather job table (``amp_gather_jobs_flat``) 19,692
@@ -770,12 +744,12 @@ Verification and build
   the source's.
 * After a segment move's write error the mover still reads the rest of the failed move's
   staged bytes, and writes none of them, before it starts the next move in its queue
-  (``test_top_seg_table_move_err[*-first]``): the other job-table entry's move waited 4,800
+  (``test_top_seg_table_move_err[*-first]``): the other job-table entry's move waits 4,800
   cycles behind it in the server configuration (a 172,032-byte move failed about 10 KiB in)
-  and 10,200 cycles in bring-up (a 262,144-byte move failed about 110 KiB in), and the
-  failing job's record came only after those reads.
-  Both records are right (the failing job's per "First error", the other job's the
-  model's); the specification does not say whether a failed move's reads are cancelled.
+  and 10,200 cycles in bring-up (a 262,144-byte move failed about 110 KiB in), and the failing
+  job's record comes only after those reads. Both records are right (the failing job's per
+  "First error", the other job's the model's); the specification does not say whether a failed
+  move's reads are cancelled.
 * The specification gives no checksum for a compress job ended by a read error or an abort:
   one-segment jobs are checked to carry the checksum of some prefix of the source,
   multi-segment jobs are not checked; a job aborted before it produced anything and a
@@ -845,10 +819,10 @@ Verification and build
   checkers yet; the AXI4, AXI4-Lite, common-cell, token-buffer read-out, table-builder and
   encoder (code-table results, table sets, re-read, write data) checkers are bound.
 * The segment scheduler's job layer (``amp_seg_job``, ``amp_seg_split``, ``amp_seg_mover``,
-  ``amp_cksum_comb``) was synthesized inside ``amp_seg_sched_flat`` (above: +395.8 ps server);
-  no path of it fails, the CRC-32 combine step (a 32:1 choice of a constant, a carry-less
-  32x32 product and its reduction in one cycle) and the mover's command adds included; which
-  path sets its worst slack was not read from the report.
+  ``amp_cksum_comb``) is synthesized inside ``amp_seg_sched_flat`` (above: +279.0 ps server,
+  from an entry's final index); no path of it fails, the CRC-32 combine step (a 32:1 choice of
+  a constant, a carry-less 32x32 product and its reduction in one cycle) and the mover's
+  command adds included.
 * The job layer's checkers (destination bounds of every segment and move, a move's kept
   bytes against its length, index order, result and combine handshakes) do not check that a
   move's write starts only after the read data of the moves before it returned (the overlap
@@ -1134,28 +1108,19 @@ Verification of the driver, gather, inflate reads and debug window
   configuration only.
 * Inflate job end, read drain (found by reading the RTL, not seen in a run): the lane
   controller's drain state ends on the source's end and the read DMA's idle flag, which is
-  registered, without checking for a read request still pending to the DMA, so a far read
-  the DMA takes in that cycle could outlive its job. ``test_top_inf_far_drain[*]`` tries to
-  make it happen and has not: Zstandard far-match jobs (a short source in flight whole before
-  the match, and a long one whose beats are dropped in far mode) ended by a far read answered
-  SLVERR or DECERR on one of its first 8 far bursts, a destination write answered SLVERR near
-  the match's output or in the bytes it reads, or a queue abort 0 to 60 cycles after the
-  first far AR, each followed at once on the lanes by Deflate and Zstandard jobs, under three
-  memory timing profiles (reads of 2 to 12 cycles; 5 to 60 cycles with 30% pauses on every
-  channel; 10 cycles with 60% AR and 20% R pauses). In the six cases of the test and twelve
-  longer runs of its simulation (``rounds`` 20, seeds 911 and 912, per profile and
-  configuration, started outside pytest): 690 jobs in bring-up, 117 of them far-match jobs
-  ended early, 91 with far reads in flight at the planted error or abort (up to 4), and 1,104
-  in the server configuration, 234 ended early, 163 with far reads in flight (up to 14).
-  Every output, record and offset was right, every
-  read of a job's buffers ended (RLAST) at least 20 cycles before the queue manager took its
-  completion and, in bring-up, at least 22 cycles before the next job's dispatch (a stamp
-  taken as the latest cycle it can name). The test cannot aim at the one cycle from the
-  port. Read again for the test: a far read is raised to the DMA only while the job runs;
-  one raised and not taken means the DMA's one-entry request FIFO is full (its ready comes
-  from that FIFO being empty; the cancel waits for a pending request), so its idle flag is
-  low; and the controller passes at least two states after the job's end before the drain.
-  If that holds, the window does not open; it is not proved.
+  registered, without checking for a read request still pending to the DMA, so a far read the
+  DMA takes in that cycle could outlive its job. ``test_top_inf_far_drain[*]`` aims at it
+  (``doc/testplan.rst``) and does not see it: in its six cases and in twelve longer runs of
+  its simulation (20 rounds, two seeds, each profile and configuration, not a make target;
+  1,794 jobs, 254 of them far-match jobs ended with far reads in flight, up to 14) every
+  output, record and offset is right, and every read of a job's buffers ends (RLAST) at least
+  20 cycles before the queue manager takes its completion and, in bring-up, at least 22 cycles
+  before the next job's dispatch (a stamp taken as the latest cycle it can name). The test
+  cannot aim at the one cycle from the port. By the RTL, a far read is raised to the DMA only
+  while the job runs; one raised and not taken means the DMA's one-entry request FIFO is full
+  (its ready comes from that FIFO being empty; the cancel waits for a pending request), so its
+  idle flag is low; and the controller passes at least two states after the job's end before
+  the drain. If that holds, the window does not open; it is not proved.
 * Write checksums after a destination write error: the Zstandard unit's burst entries
   (``amp_zstd_wr_ck``, ``MaxWrOut + 8`` in its FIFO) and the copy engine's snapshots
   (``amp_copy_cksum``) are dropped only at a full FIFO, which the units' headers argue can

@@ -588,18 +588,18 @@ What was changed for them:
 The dynamic header's two-symbol advance is unchanged: it now starts at the window register
 (no rotation before its decoders), which was the long part of its path.
 
-Measured on this RTL, with the Zstandard compressed-block decoder in the lane (``make synth
-SYNTH_TOP=amp_inf_lane_flat CONFIG=0`` and ``CONFIG=1``): the server lane 367,646 cells,
-28,009 flops, 230 macros (32 ``fakeram7_2048x39``, 148 ``fakeram7_64x21``, 32
-``fakeregfile_128x64``, 8 ``fakeram7_256x32``, 6 ``fakeregfile_32x46``, 4
-``fakeregfile_64x64``), worst setup slack -484.9 ps, total -518,619.5 ps; the bring-up lane
-360,111 cells, 26,946 flops, worst -741.4 ps, total -504,409.9 ps. Every one of those worst
-paths is in the Zstandard block decoder (``doc/units/zstd_decoder.rst``): its forward window's
-position into the address pins of the 32 block-RAM macros (server) and the Huffman table
-unit's write into the macros of a stream's table copy (bring-up), the macros' unbuffered
-fan-out before placement. The Deflate paths that these changes were for now meet 2 ns, from an
-extra OpenSTA run on the same netlists (``report_checks -from`` each unit's registers; not a
-make target), worst slack from each unit's registers, server / bring-up:
+Measured on the RTL of these changes, with the Zstandard compressed-block decoder in the lane
+before its own timing changes (``make synth SYNTH_TOP=amp_inf_lane_flat CONFIG=0`` and
+``CONFIG=1``): the server lane 367,646 cells, 28,009 flops, 230 macros (32 ``fakeram7_2048x39``,
+148 ``fakeram7_64x21``, 32 ``fakeregfile_128x64``, 8 ``fakeram7_256x32``, 6
+``fakeregfile_32x46``, 4 ``fakeregfile_64x64``), worst setup slack -484.9 ps, total -518,619.5
+ps; the bring-up lane 360,111 cells, 26,946 flops, worst -741.4 ps, total -504,409.9 ps. Every
+one of those worst paths is in the Zstandard block decoder (``doc/units/zstd_decoder.rst``): its
+forward window's position into the address pins of the 32 block-RAM macros (server) and the
+Huffman table unit's write into the macros of a stream's table copy (bring-up), the macros'
+unbuffered fan-out before placement. The Deflate paths that these changes were for meet 2 ns,
+from an extra OpenSTA run on the same netlists (``report_checks -from`` each unit's registers;
+not a make target), worst slack from each unit's registers, server / bring-up:
 
 =================================== ============== ==============
 From                                Server         Bring-up
@@ -612,26 +612,20 @@ dynamic header (``u_dyn_hdr``)      +184.9 ps      +132.4 ps
 =================================== ============== ==============
 
 The bit buffer's worst paths end in the Zstandard frame layer's content count
-(``u_zstd.content_q``), in bring-up at -99.5 ps; the run reported only the worst path from
-each unit, so the bit buffer's worst path into the Deflate decoder is not known apart from it.
-Before these changes the bring-up lane's
-worst was -223.4 ps on the bit buffer's pointer into the decoder's table RAMs, and the server
-top's -772.3 ps through the decode loop into the wrap count. Also run on this RTL: the lane's
-unit tests (``test_inflate_lane``, ``test_inflate_fill``, both configurations), make lint and
-make elab, and the whole make test.
+(``u_zstd.content_q``), in bring-up at -99.5 ps; the run reported only the worst path from each
+unit, so the bit buffer's worst path into the Deflate decoder is not known apart from it. Also
+run on that RTL: the lane's unit tests (``test_inflate_lane``, ``test_inflate_fill``, both
+configurations), make lint and make elab, and the whole make test.
 
-After the Zstandard block decoder's timing and storage changes (``doc/units/zstd_decoder.rst``,
-"Synthesis of the lane with the compressed-block decoder"), the same target gives the server
-lane 374,432 cells, 28,774 flops and 118 macros, worst setup slack +99.4 ps and total 0.0 ps;
-its worst path is the bit buffer's position to its level; the bring-up lane 367,995 cells,
-27,711 flops, 112 macros, worst +62.7 ps (the abort input into the restore counters), total
-0.0 ps. On this release's RTL (far-history reads, the Zstandard write checksum's entry per
-burst of section "Zstandard checksum after a write error") the server lane gives 412,787
-cells, 35,140 flops, 118 macros, +94.9 ps, total 0 (``doc/units/zstd_decoder.rst``); the
-bring-up lane was not run on it.
+On this release's RTL the server lane (``make synth SYNTH_TOP=amp_inf_lane_flat CONFIG=0``)
+meets 2 ns: 412,787 cells, 35,140 flops, 118 macros, +94.9 ps, total 0. The bring-up lane was
+not synthesized on it; on the Zstandard block decoder's timing RTL, without the far-history
+reads (``CONFIG=1``), it gave 367,995 cells, 27,711 flops, 112 macros, +62.7 ps (the abort
+input into the restore counters), total 0. Paths and macros: ``doc/units/zstd_decoder.rst``,
+"Synthesis of the lane with the compressed-block decoder".
 
 Cycle cost: none in the decode loop (one literal/length symbol, with its distance or a paired
-literal, a cycle, as before); a beat reaches the window one cycle later than it reached the
+literal, a cycle); a beat reaches the window one cycle later than it reached the
 ring's window before, once per beat and overlapped with the decoding of earlier bits. The
 decode rate, measured by ``test_top_inflate_perf`` (``make test``; 200-cycle reads, server
 16 KiB and bring-up 8 KiB streams of the mix), before and after these changes, in output

@@ -217,13 +217,13 @@ Dispatch
   (``doc/units/segment_scheduler.rst``); inflate path, a free lane for every job. The cache keeps
   each compress slot's class (``amp_pkg::cmp_job_class`` of its ``lanes`` and ``src_len``, set at
   allocation) and offers a compress slot only while its class is ready, so a job of one segment is
-  never held behind a multi-segment job while both job-table entries are busy, even an earlier
-  one of its own queue: it is then dispatched first, and the records still come in queue order.
-  A job that the engine still cannot take when it is presented (a whole job whose lane went to a
-  segment in the meantime, a stateful decompress job behind the lane that runs its stream) waits
-  in the request register. The cost is 3 cycles from a free lane to ``req_valid``. No slot is
-  picked while ``ctrl_enable_i`` is low; a request already in a request register stays there
-  until its handshake.
+  never held behind a multi-segment job that waits for a job-table entry, even an earlier one of
+  its own queue: the job of one segment is then dispatched first, and the records still come in
+  queue order (``doc/descriptors.rst``). A job that the engine still cannot take when it is
+  presented (a whole job whose lane went to a segment in the meantime, a stateful decompress job
+  behind the lane that runs its stream) waits in the request register. The cost is 3 cycles from
+  a free lane to ``req_valid``. No slot is picked while ``ctrl_enable_i`` is low; a request
+  already in a request register stays there until its handshake.
 
   A faulted queue dispatches nothing: no slot of a queue whose ``QSTATUS.fault`` is set is
   picked, whatever raised the fault (descriptor-fetch error, unusable ``cmpl_addr``, a

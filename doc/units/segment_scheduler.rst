@@ -118,7 +118,7 @@ Job layer
 ---------
 
 Each entry holds one multi-segment job; whole jobs run beside it on the other lanes, one per
-lane, as before.
+lane.
 
 * Dispatch. Segments are offered in order, one at a time, to the lane layer, which gives the
   offer to the lowest-numbered free lane (a whole job takes another free lane in the same
@@ -694,33 +694,24 @@ Synthesis and pre-placement timing of the unit alone, server configuration, slow
      fakeram7_64x21 fakeram7_64x25 fakeram7_64x256 fakeram7_64x28 fakeregfile_128x64 \
      fakeregfile_32x46 fakeregfile_64x64"
 
-gives the feeder (with its checksum unit) a worst setup slack of +465.9 ps, no failing path.
-The worst path is the segment range's start address (``src_addr + prime_len``, 48 bits) to
-``rd_req_addr_o``. The figure is of the feeder with flat ports; the same logic is now
-synthesized as ``amp_feeder_flat``, which was not run. The scheduler with its job layer has
-flat ports in ``amp_seg_sched_flat`` (``job_*`` for ``amp_job_if``, engine side; ``mv_rd_*``
-and ``mv_wr_*`` for the output mover's read and write requesters; the other ports as in
-``amp_seg_sched``), wires only. ``make synth SYNTH_TOP=amp_seg_sched_flat CONFIG=1``
-(bring-up configuration, same corner and constraints): 21,581 cells, 2,731 flops, no macro;
-worst setup slack +462.1 ps, total negative slack 0; ``CONFIG=0`` (server): 28,585 cells,
-3,818 flops, no macro; worst setup slack +395.8 ps, total negative slack 0. Both figures are of
-the scheduler before the output hold. With the hold's release logic, the weighted split's
-start calculator and the checksum combine's two-cycle steps, ``CONFIG=0`` gives 31,736 cells,
-4,359 flops, no macro, worst setup slack +366.5 ps (the release address, ``rel_addr_o``, at
-the output port's 20% delay), total negative slack 0; ``CONFIG=1`` was not run again. With the
-two-entry job table (two job-layer entries, each with its split, slots, prepared-segment FIFO
-and checksum combine, and the shared mover) and the per-class readiness
-(``job_req_class_ready_o``), and the mover's result carrying its write's kept bytes
-(``done_bytes``), ``CONFIG=0`` gives 63,905 cells, 8,367 flops, no macro, worst setup slack
-+279.0 ps (an entry's ``fin_idx`` through the older job's dispatch check and the whole-job lane
-choice to ``job_req_ready_o``, at the output port's 20% delay), total negative slack 0, on
-this release's RTL; the tree before the kept bytes, synthesized by the same command beside it,
-gave 63,682 cells and +184.1 ps on the same path, whose logic the kept bytes do not touch.
-``CONFIG=1`` was not run. Most of the
-doubling is the second entry's split and checksum combine, which a shared split and combine
-would save (not built). The
-output holds themselves (``amp_seg_hold``, one a lane in ``amp_cmp_path``) are outside this
-wrapper and were not synthesized.
+gives the feeder (with its checksum unit) a worst setup slack of +465.9 ps, no failing path. The
+worst path is the segment range's start address (``src_addr + prime_len``, 48 bits) to
+``rd_req_addr_o``. The figure is of the feeder with flat ports, the logic that
+``amp_feeder_flat`` wraps; ``make synth`` was not run on ``amp_feeder_flat``. The scheduler with
+its job layer has flat ports in ``amp_seg_sched_flat`` (``job_*`` for ``amp_job_if``, engine
+side; ``mv_rd_*`` and ``mv_wr_*`` for the output mover's read and write requesters; the other
+ports as in ``amp_seg_sched``), wires only. On this release's RTL (two job-layer entries, each
+with its split, slots, prepared-segment FIFO and checksum combine; the shared mover, whose
+result carries its write's kept bytes; the per-class readiness ``job_req_class_ready_o``),
+``make synth SYNTH_TOP=amp_seg_sched_flat CONFIG=0`` (server, same corner and constraints) gives
+63,905 cells, 8,367 flops, no macro, worst setup slack +279.0 ps (an entry's ``fin_idx`` through
+the older job's dispatch check and the whole-job lane choice to ``job_req_ready_o``, at the
+output port's 20% delay), total negative slack 0. ``CONFIG=1`` was not run on this RTL (the
+bring-up figure of the whole bring-up synthesis is in ``doc/known_issues.rst``, "Timing and
+layout"). Most of the second entry's cells are its split and checksum combine, which a split and
+combine shared by the entries would save (not built). The output holds themselves
+(``amp_seg_hold``, one a lane in ``amp_cmp_path``) are outside this wrapper and were not
+synthesized.
 
 Hazards and ordering
 --------------------

@@ -721,20 +721,16 @@ The column "first pass" is the run before the last two changes to the windows (t
 backward window's registered bounds and the forward window's carry select), which were made
 for its five worst endpoints: backward window 0's bounds from the walks' stream sums (-33.7
 ps), its request address (-24.7), its state (-17.1), and the forward window's position and
-word register after an advance from the FSE table unit (-9.5, -8.7). The lane's run below is
-on the final RTL.
+word register after an advance from the FSE table unit (-9.5, -8.7). The lane's runs below
+are on the RTL with those two changes.
 
-On the RTL with the executor split into ``amp_zstd_resolve`` and ``amp_zstd_exec`` (the same
-logic, moved): ``make lint`` and ``make elab`` pass on both configurations, and
-``test_top_zstd.py -m "not long" -k "not rate"`` (15 tests, both configurations) passes, as on
-the RTL before the split. A Yosys equivalence check (``equiv_make``, ``equiv_simple``,
-``equiv_induct``, each design flattened, moved registers matched by name and both copies of
-the literal total to the one before, ``FarDataW`` 128 and 256) proved every output and
-register of the split executor equal to the single module's, cycle for cycle; it is not a
-make target. ``test_top_zstd_rate`` passes with the same figure as before the split (0.973
-output bytes a cycle per lane, 1,048,576 bytes in 538,783 cycles), and the inflate lane bench
-``dv/tests/unit/test_inflate_lane.py`` (6) passes. The rest of ``make test``, ``make
-coverage`` and ``make synth`` were not run on it.
+The executor is two modules, ``amp_zstd_resolve`` and ``amp_zstd_exec``, the logic of one
+executor module moved: a Yosys equivalence check against that one module (``equiv_make``,
+``equiv_simple``, ``equiv_induct``, each design flattened, moved registers matched by name and
+both copies of the literal total to the one module's, ``FarDataW`` 128 and 256) proved every
+output and register equal, cycle for cycle (not a make target), and ``test_top_zstd_rate`` gives
+the same figure on both (0.973 output bytes a cycle per lane, 1,048,576 bytes in 538,783
+cycles).
 
 Synthesis of the lane with the compressed-block decoder
 -------------------------------------------------------
@@ -773,14 +769,10 @@ input into the Deflate controller's restore counters (+62.7, +77.1, +106.8, +112
 fifth backward window 0's registered shift into the sequence decoder's offset-table enable
 (+124.4 ps).
 
-On this release's RTL (the far-history read-back, section "History past 32 KiB"; the write
-checksum's entry per burst, ``doc/units/inflate_lane.rst``; the frame layer's content count
-added from a registered block size), the server lane (``make synth SYNTH_TOP=amp_inf_lane_flat
-CONFIG=0``) has 412,787 cells, 35,140 flops and the same 118 macros, worst setup slack
-+94.9 ps, total 0: the worst path is the forward window's position (``u_fwd.pos_o``) into the
-sequences walk's position, the path at +112.0 ps above; the content count's worst input path
-is at +400.9 ps. Before the block size was registered the same target gave 409,271 cells and
--47.3 ps (total -347.3 ps), every failing endpoint the bit buffer's position through the
-header bytes into the content count; with the far-history read-back alone, 383,683 cells and
--25.1 ps on the forward window's position. The bring-up lane was not synthesized on this
-RTL.
+On this release's RTL (with the far-history read-back, section "History past 32 KiB"; the
+write checksum's entry per burst, ``doc/units/inflate_lane.rst``; the frame layer's content
+count added from a registered block size, section "Frame walk"), the server lane (``make synth
+SYNTH_TOP=amp_inf_lane_flat CONFIG=0``) has 412,787 cells, 35,140 flops and the same 118
+macros, worst setup slack +94.9 ps, total 0: the worst path is the forward window's position
+(``u_fwd.pos_o``) into the sequences walk's position (the table's +112.0 ps path); the content
+count's worst input path is at +400.9 ps. The bring-up lane was not synthesized on this RTL.

@@ -140,9 +140,9 @@ make test
 merges them and fails below 90% of lines or branches. The long simulations that `make test`
 leaves out for CI's time (the 512 KiB four-lane benchmarks, the counters-and-trace cost on
 the 512 KiB benchmark, the long soak seeds of 2,000 jobs, the rest of the error and abort
-matrices, the Zstandard rate figure, the inflate figure on the whole mix, the 1 MiB one-lane segment job, the 512 KiB one-lane
-edge job and the AR-stall profile of the far-read drain test) run under `make test-long`, once
-a release.
+matrices, the Zstandard rate figure, the inflate figure on the whole mix, the 1 MiB one-lane
+segment job, the 512 KiB one-lane edge job and the AR-stall profile of the far-read drain test)
+run under `make test-long`, once a release.
 
 Other targets: `make lint`, `make elab`, `make formal` (SymbiYosys proofs and covers, one line
 a task), `make mutants` (the deliberate one-line RTL faults of `dv/mutants/mutants.tsv`, each
@@ -160,11 +160,11 @@ runs and say which RTL they took (`doc/known_issues.rst`).
 
 | figure (server configuration unless named) | measured | target | make target |
 |---|---|---|---|
-| 4 KiB compress of text, lanes=1, fixed, 100-cycle memory, doorbell to completion | 937 cycles | 1,200 | `make test` (test_top_compress_latency_4k) |
+| 4 KiB compress of text, lanes=1, fixed, 100-cycle memory, doorbell to the completion record's last data beat | 937 cycles | 1,200 | `make test` (test_top_compress_latency_4k) |
 | 4 KiB compress, lanes=1, dynamic, same run and memory | 1,675 cycles | 2,400 | `make test` (test_top_compress_latency_4k_dynamic) |
 | 4 KiB compress, lanes=1, 100-cycle memory, binary records using 272 to 274 of the 286 literal/length bins (seven inputs, each raw, zlib and gzip), doorbell to the completion record's last data beat (its write response one write latency later), worst job: fixed / dynamic (a pytest run of the two tests, not the `.ci/run`) | 938 / 2,916 cycles (dynamic on field_records:4096:16, gzip; missed: the table builder's latency grows with the bins used, `doc/known_issues.rst`) | 1,200 / 2,400 | `make test` (test_top_compress_latency_4k_bins) |
 | 512 KiB mix compress, lanes=1, fixed, fast, prime 0, 200-cycle reads | 7.71 B/cycle | 27 (lanes=4, dynamic, prime 8K) | `make test` (test_top_compress_rate_mix512k) |
-| 512 KiB mix compress, lanes=4, dynamic, fast, prime 8K, gzip, 200-cycle reads out of order | 19.67 B/cycle (26,650 cycles, this release's `.ci/run`; 19.53 in the release before; with the tail blocks, 18.88 before them and 17.17 before the output hold; missed after two attempts at the placement scheme, bound of this scheme and split on the model 24.2: `doc/known_issues.rst`) | 27 | `make test` (test_top_segments_rate_512k) |
+| 512 KiB mix compress, lanes=4, dynamic, fast, prime 8K, gzip, 200-cycle reads out of order | 19.67 B/cycle (26,650 cycles, this release's `.ci/run`; missed after two attempts at the placement scheme, bound of this scheme and split on the model 24.2: `doc/known_issues.rst`) | 27 | `make test` (test_top_segments_rate_512k) |
 | compressed size, huff=auto, lanes=1, Calgary corpus (18 files, 3,251,493 B, not part of the project), share of zlib level 1 | fast 106.7%, default 98.7% (bring-up 116.4%, 112.5%) | design aims 105%, 100% | `make ratio CORPUS=<folder>` (`CONFIG=1`) |
 | the same on the project's generated cases | fast 102.6%, default 98.3% (bring-up 105.6%, 102.9%) | design aims 105%, 100% | `make ratio` (`CONFIG=1`) |
 | compressed size, huff=fixed, lanes=1, Calgary corpus, share of zlib level 1 with Z_FIXED | fast 107.3%, default 99.8% (bring-up 122.4%, 124.0%) | design aims 100%, 95% | `make ratio CORPUS=<folder> HUFF=fixed` (`CONFIG=1`) |
@@ -194,11 +194,11 @@ runs and say which RTL they took (`doc/known_issues.rst`).
 | AXI transactions in flight at most, with every requester busy on 1,500-cycle memory, and with only the inflate lanes and two compression lanes (bring-up: one) busy on 1,000-cycle memory | writes 32 of 32 (bring-up 4 of 4); reads 64 of 64 (bring-up 8 of 8), both runs | the limits reached | `make test` (test_top_axi_limits, test_top_axi_limits_subset) |
 | RTL line and branch coverage (`rtl/`, Verilator's points), checker cover properties and cover points | lines 96.8%, branches 98.2% (3,170 of 3,275 and 4,552 of 4,634); 77 of 78 cover points hit, the read DMA's replay-ring-full cover listed as a miss with its reason (`dv/coverage/exclusions.txt`) | 90% of each | `make coverage` |
 | formal proofs with cover tasks: round-robin arbiter (64, 5, 4, 1 inputs), credit counter (every instanced size), flop FIFO, read-DMA ID rule (bring-up) | 4 proofs, 30 tasks (15 prove, 15 cover) pass | every proof and cover passes | `make formal` |
-| mutants: 30 one-line RTL faults (15 control, 15 datapath), deliberate test bugs on copies | 27 killed, 1 equivalent (eqy), 2 waived; 1,100 s with a shared compiler cache, four at a time, beside a synthesis (five unit-bench kills were first taken for crashes by the runner's log reading, mended, and run again alone: killed) | each killed, or equivalent, at most two waived | `make mutants` |
+| mutants: 30 one-line RTL faults (15 control, 15 datapath), deliberate test bugs on copies | 27 killed (five unit-bench kills in runs of their own), 1 equivalent (eqy), 2 waived; 1,100 s with a shared compiler cache, four at a time, beside a synthesis | each killed, or equivalent, at most two waived | `make mutants` |
 | Huffman table builder, synthesis before placement | 95,360 cells, 13,911 flops, 31 RAM macros, +336.5 ps (bring-up 89,243 cells, 13,003 flops, 38 macros, +322.6 ps) | design aim 60,000 cells, missed after two attempts | `make synth SYNTH_TOP=amp_huff_builder_flat CONFIG=0` (`CONFIG=1`) |
-| segment scheduler, gather translator, gather job table, debug unit, register block, synthesis before placement (server) | 63,905 cells +279.0 ps (this release's RTL; 31,736 before the two-entry job table); 20,073 cells +873.9 ps; 19,692 cells +877.5 ps; 101,531 cells (4 macros) +929.6 ps; 2,734 cells +1,273.0 ps (the last four on earlier RTL) | 0 | `make synth SYNTH_TOP=amp_seg_sched_flat` (`amp_gather_flat`, `amp_gather_jobs_flat`, `amp_dbg_flat`, `amp_regs_flat`) `CONFIG=0` |
-| inflate lane with the Zstandard decoder (frame layer and compressed blocks), synthesis before placement, server / bring-up, on the decoder's timing RTL before the far-history read-back was merged | 374,432 / 367,995 cells, 118 / 112 RAM macros (the four Huffman table copies at four entries a word in 16 `fakeregfile_128x64`); worst setup slack +99.4 / +62.7 ps, total 0 (`doc/units/zstd_decoder.rst`) | 0 | `make synth SYNTH_TOP=amp_inf_lane_flat CONFIG=0` (`CONFIG=1`) |
-| the same lane on this release's RTL (far-history read-back, the write checksum's entry per burst, the frame layer's registered block size), server | 412,787 cells, 35,140 flops, 118 RAM macros; worst setup slack +94.9 ps, total 0 (the forward window's position into the sequences walk); bring-up not run on this RTL | 0 | `make synth SYNTH_TOP=amp_inf_lane_flat CONFIG=0` |
+| segment scheduler, gather translator, gather job table, debug unit, register block, synthesis before placement (server) | 63,905 cells +279.0 ps (this release's RTL); 20,073 cells +873.9 ps; 19,692 cells +877.5 ps; 101,531 cells (4 macros) +929.6 ps; 2,734 cells +1,273.0 ps (the last four on earlier RTL) | 0 | `make synth SYNTH_TOP=amp_seg_sched_flat` (`amp_gather_flat`, `amp_gather_jobs_flat`, `amp_dbg_flat`, `amp_regs_flat`) `CONFIG=0` |
+| inflate lane with the Zstandard decoder (frame layer and compressed blocks), synthesis before placement, server, this release's RTL | 412,787 cells, 35,140 flops, 118 RAM macros (the four Huffman table copies at four entries a word in 16 `fakeregfile_128x64`); worst setup slack +94.9 ps, total 0 (the forward window's position into the sequences walk; `doc/units/zstd_decoder.rst`) | 0 | `make synth SYNTH_TOP=amp_inf_lane_flat CONFIG=0` |
+| the same lane, bring-up, on earlier RTL (the decoder's timing RTL, without the far-history read-back; not run on this release's RTL) | 367,995 cells, 112 RAM macros; worst setup slack +62.7 ps, total 0 | 0 | `make synth SYNTH_TOP=amp_inf_lane_flat CONFIG=1` |
 | token buffer with the tail-block stage, synthesis before placement (server) | 60,386 cells, 9,044 flops, 32 RAM macros, +386.1 ps | 0 | `make synth SYNTH_TOP=amp_tok_buf_flat CONFIG=0` |
 | server units, worst setup slack before placement, 500 MHz, slow corner | +94.9 ps (inflate lane, this release's RTL) to +918.8 ps (checksum, an earlier RTL); read DMA +719.3 ps; each unit page | 0 | `make synth SYNTH_TOP=<unit> CONFIG=0` |
 | bring-up match lane, synthesis before placement | 41,085 cells, 6,293 flops, 16 RAM macros, worst setup slack +632.2 ps | 0 | `make synth SYNTH_TOP=amp_match_lane_flat CONFIG=1` |
