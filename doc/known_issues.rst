@@ -385,17 +385,31 @@ Test                                                Reason
                                                     stalled ones hold every ID (``IdCap``
                                                     each); the cap, the two's IDs and every
                                                     requester's data are checked.
-``test_top_segments_errors[cfg0-read_err]``         xfail (the record, the output and the
-                                                    next job checked): a four-lane job with a
-                                                    read error in segment 2 reads 0.61 of its
-                                                    source ranges, over the 0.6 bound, before
-                                                    its other lanes stop (0.58 with the read
-                                                    DMA's earlier ID rule, which held IDs back
-                                                    for idle requesters and so kept fewer
-                                                    reads in flight). In both rules the job's
-                                                    source reads go on for over 800 cycles
-                                                    after the failing burst's AR (138 and 144
-                                                    bursts), cause not analysed.
+``test_top_segments_errors[cfg0-read_err]``         xfail (the record, the output and the next
+                                                    job checked): a four-lane job with a read
+                                                    error in segment 2 reads 0.61 of its source
+                                                    ranges, over the 0.6 bound (the test's own;
+                                                    the scheduler page gives none). The job's
+                                                    stop comes at the failing segment's end
+                                                    ("Segment end" in
+                                                    ``doc/units/segment_scheduler.rst``), 2,127
+                                                    cycles after the error beat reached its
+                                                    feeder (226 after the failing burst's AR):
+                                                    273 until the feeder is done (261 of them
+                                                    waiting for the read DMA's idle), then
+                                                    1,852 for the encoder to code and write the
+                                                    segment's one fixed block, still open at
+                                                    the error (under ``TB`` tokens, so none of
+                                                    it was coded before). Of the job's 236
+                                                    source bursts from the failing AR on, 26
+                                                    were issued before the error response
+                                                    returned, 4 before it reached the feeder
+                                                    and 206 after it, those all by the other
+                                                    three lanes; no segment is dispatched after
+                                                    the error. A stop at the feeder's read
+                                                    error would leave about 0.43 (cycles from
+                                                    this case with a monitor that is not part
+                                                    of the project).
 ``test_top_seg_wr_err[*-seg0_last]``,               xfail (status, code, consumed, produced,
 ``test_top_seg_wr_err[cfg0-*-seg0_first]``          the bytes before the failed burst and the
                                                     next job checked and as the rule gives): a
@@ -785,10 +799,8 @@ Verification and build
 * Found by the four-lane stop tests on the tree before the output hold and not checked again
   after it: a stopped multi-segment job (abort, read error) reported ``produced`` 0 although
   segment 0 had written a valid partial stream in place (the scheduler page's result rule
-  counts the final segments' bytes; the test accepts both); a read error in one segment did
-  not stop the other lanes, which read on until the failing segment ended (74,688 more source
-  bytes; the page's rule, but wasted reads); lane 3's reads lagged the others' (33 KB of its 57
-  KB when the other three had requested all of theirs).
+  counts the final segments' bytes; the test accepts both); lane 3's reads lagged the others'
+  (33 KB of its 57 KB when the other three had requested all of theirs).
 * The many-small-jobs aggregate (64 KiB and 4 KiB jobs over 16 queues, lanes = 1, all four
   lanes busy) misses its design aim of 28 B/cycle: 16.86 B/cycle on 96 jobs (``make
   test-long``, ``test_top_seg4_small_jobs[long]``) and 14.19 on 40 (``make test``), measured
@@ -935,7 +947,9 @@ Verification and build
   staging overflow only the status and error code are specified; the model cuts its output
   at the capacity as for one segment, and the tests check the status only.
 * The abort and read-error tests of multi-segment jobs show that the other lanes stop by the
-  share of the source the job read (under 60%, bring-up 80%), not by a cycle bound.
+  share of the source the job read (under 60%, bring-up 80%), not by a cycle bound. The bounds
+  are the tests' own: the segment scheduler's page gives none, and its stop at the failing
+  segment's end lets the other lanes read while that segment's last block is coded.
 * The checksum-combine unit bench runs one configuration (the unit has no parameter) and
   checks the unit page's fixed cycle counts (33-cycle latency, 34-cycle issue) rather than
   measuring them as a figure.
