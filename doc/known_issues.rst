@@ -776,6 +776,13 @@ Verification and build
   failing job's record came only after those reads.
   Both records are right (the failing job's per "First error", the other job's the
   model's); the specification does not say whether a failed move's reads are cancelled.
+  Within one four-lane job (``test_top_seg_move_err4``, server, 20-cycle memory) the same
+  holds for the job's own next move: after move 2's write error the mover read the rest of
+  move 2's staged bytes (about 6,400 cycles), then ran move 3, which segment 3's end had put
+  in the mover before move 2's result, in full (900 to 946 bursts, 230 to 242 KB written past
+  ``produced``); the record came 13,700 to 14,500 cycles after the failed burst, and 7,100 to
+  7,600 cycles after a failed move 3. The records are right; the specification allows bursts
+  issued after the failed one to be written past ``produced``.
 * The specification gives no checksum for a compress job ended by a read error or an abort:
   one-segment jobs are checked to carry the checksum of some prefix of the source,
   multi-segment jobs are not checked; a job aborted before it produced anything and a

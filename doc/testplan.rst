@@ -969,6 +969,17 @@ every top-level test                     host-memory guard (dv/tb/amp_mem_guard.
                                          WR_SLVERR, produced at the failed burst's first byte (the
                                          write DMA's burst rule), those bytes the model's stream; the
                                          queue continues
+``test_top_seg_move_err4[*]``            four-lane server job of 749,568 bytes (segments of 147,456   pass
+                                         to 229,376 bytes) whose segments 1 to 3 outgrow their
+                                         output holds, so each is staged and moved; fixed and dynamic
+                                         coding of random bytes and of a text or mix head before
+                                         random bytes; SLVERR or DECERR on the second or third move's
+                                         first, second, sixth, ninth or thirtieth write burst (the
+                                         earlier moves OKAY), the destination off word and burst
+                                         boundaries: WR_* code, produced at the failed burst's first
+                                         byte, those bytes the model's stream, consumed = src_len and
+                                         the source's checksum; a four-lane job on the queue after it
+                                         against the model
 ``test_tail_blocks`` (model)             the tail-block rule of doc/compressed_output.rst on the      pass
                                          model: each boundary, boundaries dropped for short segments,
                                          a TB close next to a boundary, a match across a boundary, no
