@@ -80,9 +80,10 @@ Segment scheduler size                      With the two-entry job table the spl
                                             checksum combine are one a job entry: the server
                                             scheduler is 63,905 cells, 8,367 flops, +279.0 ps
                                             (``make synth SYNTH_TOP=amp_seg_sched_flat
-                                            CONFIG=0``; 31,736 before), past the 40,000 cells
-                                            a unit laid out alone should have (its bring-up
-                                            figure is in "Timing and layout"). ``amp_seg_job``
+                                            CONFIG=0``), the bring-up one 48,762 cells, 6,210
+                                            flops, +417.5 ps (``CONFIG=1``), both on this
+                                            release's RTL, past the 40,000 cells a unit laid
+                                            out alone should have. ``amp_seg_job``
                                             is 839 lines (about 600 of logic).
 Stored blocks from the lane's history       Not built: a stored block under huff = auto
                                             re-reads its source through the read port, on
@@ -259,11 +260,10 @@ Zstandard frames: compressed blocks         Built (``doc/units/zstd_decoder.rst`
                                             RAMs, 16 ``fakeregfile_128x64`` for the four
                                             Huffman table copies at four entries a word, 20
                                             ``fakeram7_64x21`` for the sequence tables) and
-                                            374,432 / 367,995 cells, worst setup slack +99.4 /
-                                            +62.7 ps, total 0 (``make synth
-                                            SYNTH_TOP=amp_inf_lane_flat``, on the decoder's
-                                            timing RTL before the far reads were merged;
-                                            this release's server lane: +94.9 ps, "Timing and
+                                            412,787 / 384,654 cells, worst setup slack +94.9 /
+                                            +83.5 ps, total 0 (``make synth
+                                            SYNTH_TOP=amp_inf_lane_flat CONFIG=0`` /
+                                            ``CONFIG=1``, this release's RTL, "Timing and
                                             layout"). ``amp_zstd_blk_walk`` is 625
                                             lines and ``amp_zstd_blk`` 618 (connections). A
                                             new Huffman table takes 2,048 cycles (one entry a
@@ -620,11 +620,11 @@ Timing and layout
 -----------------
 
 * The checksum snapshots at write-burst boundaries (``amp_copy_cksum``) and the Zstandard
-  checksum's entries per write burst (``amp_zstd_wr_ck``) are synthesized within the server
-  inflate lane (``make synth SYNTH_TOP=amp_inf_lane_flat CONFIG=0``, this release's RTL,
-  +94.9 ps; the copy engine alone in bring-up, ``amp_copy_engine_flat CONFIG=1``, +207.3 ps,
-  ``doc/units/copy_engine.rst``); the bring-up lane and the write DMA's count of the bytes
-  before a failed burst (a 32-bit subtract before its done FIFO) were not synthesized on this
+  checksum's entries per write burst (``amp_zstd_wr_ck``) are synthesized within the inflate
+  lane (``make synth SYNTH_TOP=amp_inf_lane_flat CONFIG=0`` / ``CONFIG=1``, this release's
+  RTL, +94.9 / +83.5 ps; the copy engine alone in bring-up, ``amp_copy_engine_flat
+  CONFIG=1``, +207.3 ps, ``doc/units/copy_engine.rst``); the write DMA's count of the bytes
+  before a failed burst (a 32-bit subtract before its done FIFO) was not synthesized on this
   RTL: the write DMA's figures (its unit page, and here) are from the RTL before it.
 * Slack figures are before placement (``make synth``) unless named: no wire delay and ideal
   clocks. ``make pnr`` lays the bring-up units out one by one from one ``config.mk`` and
@@ -688,33 +688,33 @@ Timing and layout
   after 31 minutes still in Verilator's elaboration at 11.5 GB, to leave the memory to CI: it
   has not run. A unit's netlist instead of the whole, as the sign-off allows, was not tried.
 * The inflate lane with the Zstandard decoder meets 2 ns before placement in both
-  configurations (``make synth SYNTH_TOP=amp_inf_lane_flat CONFIG=0`` / ``CONFIG=1``: 374,432
-  / 367,995 cells, 28,774 / 27,711 flops, 118 / 112 macros, +99.4 / +62.7 ps, total 0; worst
-  paths the bit buffer's position into its level and the frame layer's content count, and in
-  bring-up the abort input into the Deflate controller's restore counters;
-  ``doc/units/zstd_decoder.rst``), on the decoder's timing RTL before the far-history
-  read-back was merged. This release's server lane (far reads, the write checksum's entry
-  per burst, the frame layer's registered block size; ``make synth
-  SYNTH_TOP=amp_inf_lane_flat CONFIG=0``) meets 2 ns: 412,787 cells, 35,140 flops, 118
-  macros, +94.9 ps, total 0, the worst path from the forward window's position
-  (``u_fwd.pos_o``) into the sequences walk's position. That path passes with little margin
+  configurations on this release's RTL (far reads, the write checksum's entry per burst, the
+  frame layer's registered block size; ``make synth SYNTH_TOP=amp_inf_lane_flat CONFIG=0`` /
+  ``CONFIG=1``): 412,787 / 384,654 cells, 35,140 / 31,247 flops, 118 / 112 macros, +94.9 /
+  +83.5 ps, total 0 (``doc/units/zstd_decoder.rst``). The server lane's worst path is from
+  the forward window's position (``u_fwd.pos_o``) into the sequences walk's position, the
+  bring-up lane's from the bit buffer's window (``u_bitbuf.win_q``) into the decode loop's
+  entry valid (``u_decode.ent_vld_q``), with the forward window's position into backward
+  window 0's bounds at +87.9 ps. The forward window's path passes with little margin
   before placement (-25.1 ps in an earlier run with the far reads alone) and is not
-  registered; the bring-up lane was not synthesized on this RTL. At about 410,000 cells, most
+  registered. At about 410,000 cells (server; 385,000 bring-up), most
   of them around the 128 KiB block RAM and 128 KiB literal RAM, the lane is far too large to lay out here.
 * The read DMA meets 2 ns (``make synth SYNTH_TOP=amp_rdma_flat CONFIG=0``: 113,732 cells,
   15,214 flops, 16 macros, +8.4 ps; bring-up 32,716 cells, +696.7 ps); the token buffer with
   its tail-block stage +386.1 ps (``amp_tok_buf_flat``, server: 60,386 cells, 9,044 flops, 16
   ``fakeram7_256x256`` and 16 ``fakeregfile_128x64``); the segment scheduler with the
-  two-entry job table +279.0 ps (``amp_seg_sched_flat``, server: 63,905 cells, 8,367 flops;
-  the worst path from an entry's final index through the dispatch-order check to
-  ``job_req_ready_o``).
+  two-entry job table +279.0 ps (``amp_seg_sched_flat``, server: 63,905 cells, 8,367 flops)
+  and +417.5 ps in bring-up (``CONFIG=1``: 48,762 cells, 6,210 flops), this release's RTL;
+  the worst path in both from an entry's final index through the dispatch-order check to
+  ``job_req_ready_o``; the debug unit +868.1 ps server / +935.9 ps bring-up (``make synth
+  SYNTH_TOP=amp_dbg_flat CONFIG=0`` / ``CONFIG=1``, this release's RTL: 104,354 / 33,883
+  cells, 12,659 / 5,698 flops, 4 / 2 ``fakeregfile_128x64``).
 * Units synthesized alone on earlier RTL of this tree (``make synth SYNTH_TOP=<wrapper>
   CONFIG=<0|1>``, server / bring-up): gather translator (``amp_gather_flat``) 20,073 cells,
   +873.9 ps / 12,571 cells, +844.8 ps; gather job table (``amp_gather_jobs_flat``) 19,692
-  cells, +877.5 ps / 12,468 cells, +906.6 ps; debug unit (``amp_dbg_flat``) 101,531 cells, 4
-  ``fakeregfile_128x64``, +929.6 ps / 34,100 cells, +876.6 ps (before its split select, not
-  synthesized since); register block (``amp_regs_flat``) 2,734 cells, +1,273.0 ps / 2,765
-  cells, +1,310.2 ps; Huffman table builder 95,360 cells, +336.5 ps / 89,243 cells, +322.6 ps;
+  cells, +877.5 ps / 12,468 cells, +906.6 ps; register block (``amp_regs_flat``) 2,734
+  cells, +1,273.0 ps / 2,765 cells, +1,310.2 ps; Huffman table builder 95,360 cells,
+  +336.5 ps / 89,243 cells, +322.6 ps;
   bring-up match lane 41,085 cells, +632.2 ps; bring-up queue manager 56,694 cells, +270.1 ps
   (before the fault check at its dispatch pick, not synthesized since). The server match lane
   (its S3 loop: ``doc/units/match_selector.rst``, "Why the read data are not registered
@@ -845,10 +845,11 @@ Verification and build
   checkers yet; the AXI4, AXI4-Lite, common-cell, token-buffer read-out, table-builder and
   encoder (code-table results, table sets, re-read, write data) checkers are bound.
 * The segment scheduler's job layer (``amp_seg_job``, ``amp_seg_split``, ``amp_seg_mover``,
-  ``amp_cksum_comb``) was synthesized inside ``amp_seg_sched_flat`` (above: +395.8 ps server);
-  no path of it fails, the CRC-32 combine step (a 32:1 choice of a constant, a carry-less
-  32x32 product and its reduction in one cycle) and the mover's command adds included; which
-  path sets its worst slack was not read from the report.
+  ``amp_cksum_comb``) was synthesized inside ``amp_seg_sched_flat`` (above: +279.0 ps server,
+  +417.5 ps bring-up, this release's RTL); no path of it fails, the CRC-32 combine step (a
+  32:1 choice of a constant, a carry-less 32x32 product and its reduction in one cycle) and the
+  mover's command adds included; the worst path in both is an entry's ``fin_idx`` to
+  ``job_req_ready_o``.
 * The job layer's checkers (destination bounds of every segment and move, a move's kept
   bytes against its length, index order, result and combine handshakes) do not check that a
   move's write starts only after the read data of the moves before it returned (the overlap

@@ -211,5 +211,5 @@ request; and inside the top level by the multi-segment jobs listed in
 ``doc/units/segment_scheduler.rst`` ("What was run"). With the two-cycle steps (latency 65) the
 unit bench ``dv/tests/unit/test_cksum_comb.py`` (13 tests: values, back-to-back requests with
 and without result back-pressure, clear) passed; its latency and issue interval follow this
-page. The unit was not synthesized alone; it is inside ``amp_seg_sched_flat``, which was not
-synthesized again after the change.
+page. The unit was not synthesized alone; it is inside ``amp_seg_sched_flat``, synthesized on
+this release's RTL in both configurations (``doc/units/segment_scheduler.rst``).

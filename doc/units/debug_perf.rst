@@ -469,18 +469,14 @@ Flat wrapper and synthesis
 address, attribute and data fields are passed to the interface and not read), ``ring_*``
 (``amp_wr_if``), ``blk_cmp_*`` and ``blk_inf_*`` (one bit a lane), ``win_cmp_hash_*``,
 ``win_cmp_hist_*``, ``win_cmp_codes_*`` and ``win_inf_hist_*`` (one element a lane); wires
-only. ``make synth SYNTH_TOP=amp_dbg_flat CONFIG=1`` (bring-up configuration, slow corner,
-2 ns clock with 20% of the period as port delay, ``syn/unit.sdc``): 34,100 cells, 5,577
-flops, 2 ``fakeregfile_128x64``; worst setup slack +876.6 ps, total negative slack 0.
-``CONFIG=0`` (server): 101,531 cells, 12,028 flops, 4 ``fakeregfile_128x64``; worst setup
-slack +929.6 ps, total negative slack 0. Those figures are of the counters' full selects (48
-selects of 128 sources of 6 bits). A first attempt at narrowing them ANDed each source with
-its constant bit mask in front of the same selects: ``make synth SYNTH_TOP=amp_dbg_flat
-CONFIG=0`` then gave 104,309 cells, 12,179 flops, 4 ``fakeregfile_128x64``, +922.9 ps (the
-flow does not fold the constant leaves out of the select trees). The selects by increment
-bit with compact lists (above) replace it; they were not synthesized (the run was stopped on
-a machine short of memory), so this page has no figure for the current counters, in either
-configuration.
+only. On this release's RTL (the counters' selects by increment bit with compact lists,
+above), ``make synth SYNTH_TOP=amp_dbg_flat CONFIG=1`` (bring-up configuration, slow corner,
+2 ns clock with 20% of the period as port delay, ``syn/unit.sdc``) gives 33,883 cells, 5,698
+flops, 2 ``fakeregfile_128x64``; worst setup slack +935.9 ps, total negative slack 0.
+``make synth SYNTH_TOP=amp_dbg_flat CONFIG=0`` (server) gives 104,354 cells, 12,659 flops, 4
+``fakeregfile_128x64``; worst setup slack +868.1 ps, total negative slack 0. The worst path in
+both is the trace ring's size register (``ring_log2_q``) through the ring's write address to
+``ring_cmd_addr_o``, at the output port's 20% delay.
 
 Tests of the debug window's hash table, the counters' wrap, the cost and the rules under
 review (written from this page, ``doc/registers.rst`` and the lane pages, apart from the RTL):

@@ -620,15 +620,15 @@ top's -772.3 ps through the decode loop into the wrap count. Also run on this RT
 unit tests (``test_inflate_lane``, ``test_inflate_fill``, both configurations), make lint and
 make elab, and the whole make test.
 
-After the Zstandard block decoder's timing and storage changes (``doc/units/zstd_decoder.rst``,
-"Synthesis of the lane with the compressed-block decoder"), the same target gives the server
-lane 374,432 cells, 28,774 flops and 118 macros, worst setup slack +99.4 ps and total 0.0 ps;
-its worst path is the bit buffer's position to its level; the bring-up lane 367,995 cells,
-27,711 flops, 112 macros, worst +62.7 ps (the abort input into the restore counters), total
-0.0 ps. On this release's RTL (far-history reads, the Zstandard write checksum's entry per
-burst of section "Zstandard checksum after a write error") the server lane gives 412,787
-cells, 35,140 flops, 118 macros, +94.9 ps, total 0 (``doc/units/zstd_decoder.rst``); the
-bring-up lane was not run on it.
+On this release's RTL (the Zstandard block decoder's timing and storage changes,
+``doc/units/zstd_decoder.rst``, "Synthesis of the lane with the compressed-block decoder";
+far-history reads; the Zstandard write checksum's entry per burst of section "Zstandard
+checksum after a write error"), ``make synth SYNTH_TOP=amp_inf_lane_flat CONFIG=0`` gives the
+server lane 412,787 cells, 35,140 flops, 118 macros, worst setup slack +94.9 ps, total 0 (in
+the Zstandard decoder), and ``make synth SYNTH_TOP=amp_inf_lane_flat CONFIG=1`` the bring-up
+lane 384,654 cells, 31,247 flops, 112 macros, worst setup slack +83.5 ps, total 0, from the
+bit buffer's window register (``u_bitbuf.win_q``) into the decode loop's entry valid
+(``u_decode.ent_vld_q``).
 
 Cycle cost: none in the decode loop (one literal/length symbol, with its distance or a paired
 literal, a cycle, as before); a beat reaches the window one cycle later than it reached the

@@ -700,24 +700,19 @@ The worst path is the segment range's start address (``src_addr + prime_len``, 4
 synthesized as ``amp_feeder_flat``, which was not run. The scheduler with its job layer has
 flat ports in ``amp_seg_sched_flat`` (``job_*`` for ``amp_job_if``, engine side; ``mv_rd_*``
 and ``mv_wr_*`` for the output mover's read and write requesters; the other ports as in
-``amp_seg_sched``), wires only. ``make synth SYNTH_TOP=amp_seg_sched_flat CONFIG=1``
-(bring-up configuration, same corner and constraints): 21,581 cells, 2,731 flops, no macro;
-worst setup slack +462.1 ps, total negative slack 0; ``CONFIG=0`` (server): 28,585 cells,
-3,818 flops, no macro; worst setup slack +395.8 ps, total negative slack 0. Both figures are of
-the scheduler before the output hold. With the hold's release logic, the weighted split's
-start calculator and the checksum combine's two-cycle steps, ``CONFIG=0`` gives 31,736 cells,
-4,359 flops, no macro, worst setup slack +366.5 ps (the release address, ``rel_addr_o``, at
-the output port's 20% delay), total negative slack 0; ``CONFIG=1`` was not run again. With the
-two-entry job table (two job-layer entries, each with its split, slots, prepared-segment FIFO
-and checksum combine, and the shared mover) and the per-class readiness
-(``job_req_class_ready_o``), and the mover's result carrying its write's kept bytes
-(``done_bytes``), ``CONFIG=0`` gives 63,905 cells, 8,367 flops, no macro, worst setup slack
-+279.0 ps (an entry's ``fin_idx`` through the older job's dispatch check and the whole-job lane
-choice to ``job_req_ready_o``, at the output port's 20% delay), total negative slack 0, on
-this release's RTL; the tree before the kept bytes, synthesized by the same command beside it,
+``amp_seg_sched``), wires only. On this release's RTL (the two-entry job table: two job-layer
+entries, each with its split, slots, prepared-segment FIFO and checksum combine, and the shared
+mover; the per-class readiness, ``job_req_class_ready_o``; the mover's result carrying its
+write's kept bytes, ``done_bytes``), same corner and constraints, ``make synth
+SYNTH_TOP=amp_seg_sched_flat CONFIG=0`` (server) gives 63,905 cells, 8,367 flops, no macro,
+worst setup slack +279.0 ps (an entry's ``fin_idx`` through the older job's dispatch check and
+the whole-job lane choice to ``job_req_ready_o``, at the output port's 20% delay), total
+negative slack 0; the tree before the kept bytes, synthesized by the same command beside it,
 gave 63,682 cells and +184.1 ps on the same path, whose logic the kept bytes do not touch.
-``CONFIG=1`` was not run. Most of the
-doubling is the second entry's split and checksum combine, which a shared split and combine
+``make synth SYNTH_TOP=amp_seg_sched_flat CONFIG=1`` (bring-up) gives 48,762 cells, 6,210
+flops, no macro, worst setup slack +417.5 ps on the same path (``gen_entry[1].u_job.fin_idx_q``
+to ``job_req_ready_o``), total negative slack 0. Each entry has its own split and checksum
+combine, which a shared split and combine
 would save (not built). The
 output holds themselves (``amp_seg_hold``, one a lane in ``amp_cmp_path``) are outside this
 wrapper and were not synthesized.

@@ -744,8 +744,8 @@ corner, 500 MHz, before placement: the lane with its copy engine, the Deflate de
 decoder.
 
 ========================== =============== =============== ===============
-\                          one entry a     this page's RTL this page's RTL
-                           word, server    server          bring-up
+\                          one entry a     four entries a  four entries a
+                           word, server    word, server    word, bring-up
 ========================== =============== =============== ===============
 cells                      367,646         374,432         367,995
 flops (``DFFHQx4``)        28,009          28,774          27,711
@@ -756,8 +756,9 @@ total negative slack (ps)  -518,619.5      0.0             0.0
 ========================== =============== =============== ===============
 
 The first column is the run on the decoder before this page's timing and storage changes
-(bring-up then: 360,111 cells, 224 macros, -741.4 ps, total -504,409.9 ps). Server macros on
-this page's RTL: 32 ``fakeram7_2048x39`` (block and literal RAMs), 16 ``fakeregfile_128x64``
+(bring-up then: 360,111 cells, 224 macros, -741.4 ps, total -504,409.9 ps), the other two on
+those changes before the far-history read-back (this release's RTL: below). Server macros there:
+32 ``fakeram7_2048x39`` (block and literal RAMs), 16 ``fakeregfile_128x64``
 (Huffman table copies) and 20 ``fakeram7_64x21`` (sequence tables) of this decoder, and the
 Deflate decoder's and copy engine's 32 ``fakeregfile_128x64``, 8 ``fakeram7_256x32``, 6
 ``fakeregfile_32x46`` and 4 ``fakeregfile_64x64``. The five worst server endpoints (worst path
@@ -782,5 +783,11 @@ sequences walk's position, the path at +112.0 ps above; the content count's wors
 is at +400.9 ps. Before the block size was registered the same target gave 409,271 cells and
 -47.3 ps (total -347.3 ps), every failing endpoint the bit buffer's position through the
 header bytes into the content count; with the far-history read-back alone, 383,683 cells and
--25.1 ps on the forward window's position. The bring-up lane was not synthesized on this
-RTL.
+-25.1 ps on the forward window's position. The bring-up lane (``make synth
+SYNTH_TOP=amp_inf_lane_flat CONFIG=1``, this release's RTL) has 384,654 cells, 31,247 flops,
+171,684.8 um2 with its 112 macros (this decoder's 68, and 34 ``fakeregfile_128x64``, 8
+``fakeram7_256x32`` and 2 ``fakeregfile_64x64``), worst setup slack +83.5 ps, total 0: the
+worst path is the bit buffer's window register (``u_bitbuf.win_q``) into the Deflate decode
+loop's entry valid (``u_decode.ent_vld_q``), outside this decoder; this decoder's worst paths
+are the forward window's position into backward window 0's registered bounds (+87.9 ps) and
+into the sequences walk's state (+90.3 ps).
