@@ -617,12 +617,12 @@ unit, so the bit buffer's worst path into the Deflate decoder is not known apart
 run on that RTL: the lane's unit tests (``test_inflate_lane``, ``test_inflate_fill``, both
 configurations), make lint and make elab, and the whole make test.
 
-On this release's RTL the server lane (``make synth SYNTH_TOP=amp_inf_lane_flat CONFIG=0``)
-meets 2 ns: 412,787 cells, 35,140 flops, 118 macros, +94.9 ps, total 0. The bring-up lane was
-not synthesized on it; on the Zstandard block decoder's timing RTL, without the far-history
-reads (``CONFIG=1``), it gave 367,995 cells, 27,711 flops, 112 macros, +62.7 ps (the abort
-input into the restore counters), total 0. Paths and macros: ``doc/units/zstd_decoder.rst``,
-"Synthesis of the lane with the compressed-block decoder".
+On this release's RTL ``make synth SYNTH_TOP=amp_inf_lane_flat CONFIG=0`` gives the server lane
+412,787 cells, 35,140 flops, 118 macros, worst setup slack +94.9 ps, total 0 (in the Zstandard
+decoder), and ``CONFIG=1`` the bring-up lane 384,654 cells, 31,247 flops, 112 macros, worst
+setup slack +83.5 ps, total 0, from the bit buffer's window register (``u_bitbuf.win_q``) into
+the decode loop's entry valid (``u_decode.ent_vld_q``). Paths and macros:
+``doc/units/zstd_decoder.rst``, "Synthesis of the lane with the compressed-block decoder".
 
 Cycle cost: none in the decode loop (one literal/length symbol, with its distance or a paired
 literal, a cycle); a beat reaches the window one cycle later than it reached the
