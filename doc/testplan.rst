@@ -969,6 +969,20 @@ every top-level test                     host-memory guard (dv/tb/amp_mem_guard.
                                          WR_SLVERR, produced at the failed burst's first byte (the
                                          write DMA's burst rule), those bytes the model's stream; the
                                          queue continues
+``test_top_rev_segmv_queued[*]``         a four-lane stored job of 768 KiB of random bytes (server)   pass
+                                         whose segments 1 to 3 are staged and moved: the move of
+                                         segment 2 or 3 (given to the mover while the one before it
+                                         runs) or a late burst of segment 1's (moves behind it
+                                         drained) takes SLVERR on a write burst, on a read of its
+                                         staging slot, or on both (the write burst first in stream
+                                         order); or segment 2's staged write fails while segment 1's
+                                         move runs, with or without that move failing later; one case
+                                         with ``F_2`` on a burst block boundary: WR_SLVERR and
+                                         produced = X (the move's failed burst), ``F_2`` after the
+                                         staged error alone, RD_SLVERR and produced = ``F_i`` after
+                                         the read error alone, those bytes the model's stream; the
+                                         queue continues; four cases in make test, six under make
+                                         test-long
 ``test_tail_blocks`` (model)             the tail-block rule of doc/compressed_output.rst on the      pass
                                          model: each boundary, boundaries dropped for short segments,
                                          a TB close next to a boundary, a match across a boundary, no
