@@ -969,7 +969,7 @@ every top-level test                     host-memory guard (dv/tb/amp_mem_guard.
                                          WR_SLVERR, produced at the failed burst's first byte (the
                                          write DMA's burst rule), those bytes the model's stream; the
                                          queue continues
-``test_top_rev_segmv_queued[*]``         a four-lane stored job of 768 KiB of random bytes (server)   pass
+``test_top_seg_move_err_queued[*]``      a four-lane stored job of 768 KiB of random bytes (server)   pass
                                          whose segments 1 to 3 are staged and moved: the move of
                                          segment 2 or 3 (given to the mover while the one before it
                                          runs) or a late burst of segment 1's (moves behind it

@@ -20,7 +20,7 @@ CAP_MARGIN = 8192  # dst_cap is the stream's size plus this
 
 
 @pyuvm.test()
-class TcRevSegmvQueued(AmpBaseTest):
+class TcSegMoveErrQueued(AmpBaseTest):
     """One compress job on queue 0: ``input`` (random bytes), ``fmt``, lanes = 4, prime 0,
     huff = stored, level fast, dst_cap the model's stream plus 8 KiB, the destination
     ``dst_off`` bytes past a 4 KiB boundary; reads and write responses after ``latency``

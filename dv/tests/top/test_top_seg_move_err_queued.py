@@ -1,5 +1,5 @@
-"""A failed move beside other moves of its job (tc_rev_segmv_queued.TcRevSegmvQueued), server
-configuration, 20-cycle memory: a four-lane stored compress job of 768 KiB of random bytes
+"""A failed move beside other moves of its job (tc_seg_move_err_queued.TcSegMoveErrQueued),
+server configuration, 20-cycle memory: a four-lane stored compress job of 768 KiB of random bytes
 whose segments 1 to 3 are staged and moved; the move of segment 2 or 3, given to the mover
 while the move before it still runs, or a late burst of the move of segment 1 with the move
 of segment 2 behind it, takes SLVERR on a write burst, on a read of its staging slot, or on
@@ -45,10 +45,10 @@ def param(case: tuple):
 
 
 @pytest.mark.parametrize("case,seg,wr,rd,fmt,dst_off,stage", [param(c) for c in CASES])
-def test_top_rev_segmv_queued(top_build, case, seg, wr, rd, fmt, dst_off, stage):
+def test_top_seg_move_err_queued(top_build, case, seg, wr, rd, fmt, dst_off, stage):
     index = [c[0] for c in CASES].index(case)
     params = {"seg": seg, "wr": wr, "rd": rd, "stage": stage, "fmt": fmt, "latency": 20}
     if dst_off is not None:
         params["dst_off"] = dst_off
-    run_case(top_build, 0, "tc_rev_segmv_queued", "TcRevSegmvQueued", params,
-             seed=SEED_OFFSET + 3551 + 2 * index, name=f"rev_segmv_queued_{case}")
+    run_case(top_build, 0, "tc_seg_move_err_queued", "TcSegMoveErrQueued", params,
+             seed=SEED_OFFSET + 3551 + 2 * index, name=f"seg_move_err_queued_queued_{case}")
