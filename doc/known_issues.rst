@@ -1162,5 +1162,7 @@ Verification of the driver, gather, inflate reads and debug window
   happen only once write responses have stopped; the bound is counted by hand from the write
   DMA's and copy engine's registers, not proved, and no top-level test fills either FIFO, so
   the checkers' premise (``amp_zstd_wr_ck_chk``, ``amp_copy_snap_chk``: nothing leaves after a
-  drop) is not exercised by the project's tests (the jobs of ``test_top_zstd_frames_wr_err``
-  hold at most 30 frames).
+  drop) is not exercised at the top level (the jobs of ``test_top_zstd_frames_wr_err`` hold at
+  most 30 frames). The Zstandard unit's drop is reached only in its unit harness
+  (``test_unit_rev_wrck``: drops after the responses stop, and a planted fault that fires
+  ``NoChangeAfterDrop_A``); the copy engine's is not reached by any test.

@@ -1,0 +1,24 @@
+"""Zstandard decompress jobs with one failed destination write burst at the corners of the
+"First error" rule (doc/descriptors.rst; doc/units/inflate_lane.rst, "Zstandard checksum
+after a write error"): X = 0, a first burst of one byte, empty and skippable frames at X,
+several frames in one burst, fast and slow write responses, many bursts of frame ends
+awaiting their responses, and jobs back to back on one lane (tc_rev_wrck_corners.
+TcRevWrckCorners), both configurations."""
+
+import os
+
+import pytest
+
+import amp_sim
+
+SEED_OFFSET = int(os.environ.get("AMP_SEED_OFFSET", "0"))
+CASES = ("x0", "first1", "empty_at_x", "one_burst", "before_x", "fast", "deep", "b2b")
+
+
+@pytest.mark.parametrize("config,case", [pytest.param(c, k, id=f"cfg{c}-{k}")
+                                         for c in (0, 1) for k in CASES])
+def test_top_rev_wrck_corners(top_build, config, case):
+    amp_sim.run(top_build(config), "tc_rev_wrck_corners", "TcRevWrckCorners",
+                {"config": config, "case": case},
+                seed=SEED_OFFSET + 5101 + config + 2 * CASES.index(case),
+                name=f"rev_wrck_{case}_cfg{config}")
