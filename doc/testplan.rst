@@ -900,9 +900,11 @@ every top-level test                     host-memory guard (dv/tb/amp_mem_guard.
                                          corners, both configurations: the first burst failed (X =
                                          0), a first burst of one byte, empty and skippable frames at
                                          X, six frames ending in one burst, a frame ending one byte
-                                         before X, write responses of 1 to 4 cycles, a failed burst
-                                         past MW + 14 bursts of frame ends, three jobs back to back
-                                         on one lane (offsets 0, B - 8, 11): record, bytes, checksum
+                                         before X, write responses of 1 to 4 cycles, responses 16 *
+                                         MW * B cycles late (the write credits run out) with the
+                                         failed burst past MW + 14 bursts of frame ends, three jobs
+                                         back to back on one lane (offsets 0, B - 8, 11): record,
+                                         bytes, checksum
 ``test_top_seg_wr_err[*]``               multi-segment compress, a write burst of a segment's own     xfail
                                          answered SLVERR or DECERR: segment 0's first burst, segment
                                          0's last while segment 1 still reads its source, a burst in

@@ -1,9 +1,9 @@
 """Zstandard decompress jobs with one failed destination write burst at the corners of the
 "First error" rule (doc/descriptors.rst; doc/units/inflate_lane.rst, "Zstandard checksum
 after a write error"): X = 0, a first burst of one byte, empty and skippable frames at X,
-several frames in one burst, fast and slow write responses, many bursts of frame ends
-awaiting their responses, and jobs back to back on one lane (tc_rev_wrck_corners.
-TcRevWrckCorners), both configurations."""
+several frames in one burst, fast and slow write responses, responses late enough that the
+write credits run out with many bursts of frame ends awaiting them, and jobs back to back on
+one lane (tc_rev_wrck_corners.TcRevWrckCorners), both configurations."""
 
 import os
 

@@ -83,8 +83,7 @@ def plan(case: str, block: int, mw: int):
                 b(3, off), b(4, off) + 3]
         return [(off, 3, FAST, [("z", e) for e in ends])]
     if case == "deep":
-        # Many bursts each holding frame ends while slow responses are awaited; the failed
-        # burst lies beyond MW + 8 bursts of frame ends.
+        # Every burst holds frame ends; the failed burst lies beyond MW + 8 of them.
         off = 5
         fail = mw + 14
         ends = []
@@ -93,7 +92,10 @@ def plan(case: str, block: int, mw: int):
         while pos < b(fail + 2, off):
             pos += rng.randint(20, 70)
             ends.append(pos)
-        return [(off, fail, (650, 650), [("z", e) for e in ends])]
+        # Responses later than the lane takes to produce MW bursts of such frames, so that the
+        # write DMA's credits run out and the lane waits on them.
+        late = 16 * mw * block
+        return [(off, fail, (late, late), [("z", e) for e in ends])]
     if case == "b2b":
         # Jobs back to back on one lane: the first leaves frames past its X in the unit; the
         # second's offset B - 8 makes X = 8 a burst boundary that offset 0 would not give;
@@ -184,6 +186,8 @@ class TcRevWrckCorners(AmpBaseTest):
         problems = []
         for n, (off, burst, latency, items) in enumerate(plan(case, block, mw)):
             host.set_write_latency(*latency)
+            # Nothing moves while every credit waits on a late response
+            env.watchdog.limit = max(env.watchdog.limit, latency[1] + 20_000)
             stream, zframes = build_source(items, self.rng)
             content = b"".join(d for _, d in zframes)
             if zc.package_decompress(stream) != content:
