@@ -1164,5 +1164,5 @@ Verification of the driver, gather, inflate reads and debug window
   the checkers' premise (``amp_zstd_wr_ck_chk``, ``amp_copy_snap_chk``: nothing leaves after a
   drop) is not exercised at the top level (the jobs of ``test_top_zstd_frames_wr_err`` hold at
   most 30 frames). The Zstandard unit's drop is reached only in its unit harness
-  (``test_unit_rev_wrck``: drops after the responses stop, and a planted fault that fires
-  ``NoChangeAfterDrop_A``); the copy engine's is not reached by any test.
+  (``test_unit_zstd_wr_ck``: drops after the responses stop, and a planted fault that fires
+  ``AckedStableAfterDrop_A``); the copy engine's is not reached by any test.

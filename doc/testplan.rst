@@ -896,7 +896,7 @@ every top-level test                     host-memory guard (dv/tb/amp_mem_guard.
                                          failed burst's first byte, the checksum of the last frame
                                          ending within it (or of none), those bytes; the queue
                                          continues
-``test_top_rev_wrck_corners[*]``         Zstandard jobs with one failed write burst at the rule's     pass
+``test_top_zstd_wr_err_corners[*]``      Zstandard jobs with one failed write burst at the rule's     pass
                                          corners, both configurations: the first burst failed (X =
                                          0), a first burst of one byte, empty and skippable frames at
                                          X, six frames ending in one burst, a frame ending one byte
@@ -996,12 +996,14 @@ Zstandard write-error checksum checker   ``amp_zstd_wr_ck_chk`` on ``amp_zstd_wr
                                          top-level build; run in the Zstandard and destination
                                          write-error tests): the checksum changes only to that of a
                                          frame whose end the acknowledged bytes reach, in frame
-                                         order; when not busy it is the last such frame's; no change
-                                         after a dropped entry. ``test_unit_rev_wrck``: the unit in a
+                                         order; when not busy it is the last such frame's; after a
+                                         dropped entry neither the acknowledged bytes nor the
+                                         checksum change. ``test_unit_zstd_wr_ck``: the unit in a
                                          harness (DataW 128, MW 4), 300 random jobs with drops after
                                          the responses stop and a reset in a job, no assertion and
-                                         the spec's checksum at each job's end; a planted fault
-                                         fires each of the three assertions
+                                         the spec's checksum at each job's end; planted testbench
+                                         faults fire ``AckedStableAfterDrop_A``,
+                                         ``CkIsLastAcked_A`` and ``CkFromAckedFrame_A``
 Huffman-table merge checker              ``amp_zstd_huf_pack_chk``: every table entry finds a slot,   pass
                                          one-hot slot select, a word write after each entry
 ``test_top_reg_first_edge[*]``           register accesses driven at the port from the first          pass

@@ -129,8 +129,9 @@ Zstandard checksum after a write error (``amp_zstd_wr_ck``)
 ------------------------------------------------------------
 
 The record's checksum after a write error is that of the last frame whose content is complete
-within the ``X`` bytes before the first failed burst. ``X`` is a burst boundary: the write DMA
-cuts the write into bursts of one 8-beat aligned block at most, so burst ``k >= 1`` ends at
+within the ``X`` bytes before the first failed burst. ``X`` is 0 (the first burst failed) or a
+burst boundary: the write DMA cuts the write into bursts of one 8-beat aligned block at most,
+so burst ``k >= 1`` ends at
 output offset ``b_k = k * B - (dst_addr mod B)``, ``B = 8 * D/8`` bytes (256 server, 128
 bring-up), as for the copy engine's snapshots (``doc/units/copy_engine.rst``, "Checksum after
 a write error"). A frame that ends at ``e`` is complete within ``X`` exactly when the burst
@@ -155,9 +156,10 @@ entry, end and checksum, per burst that holds a frame end and is not yet answere
 * Bound: an entry stands for a burst not yet taken that holds a frame end, whose bytes have
   passed the copy engine's checksum feed: at most the ``MW`` bursts awaiting B, 5 before their
   grant (3 in the write DMA's 16-beat staging region and 2 in the bytes ahead of it: the
-  write DMA's packer, the copy engine's packer, its cut slice and chunk FIFO, at most two
-  blocks of bytes in both configurations), and 3 answered and not yet taken (2 cycles from
-  the B to ``acked``, one take a cycle): ``MW + 8``, below the ``MW + 10`` held (FIFO, head,
+  write DMA's packer, the copy engine's packer, the two packers' input slices, the copy
+  engine's cut slice and chunk FIFO, at most two blocks of bytes in both configurations), and
+  3 answered and not yet taken (2 cycles from the write DMA's registered B, which frees the
+  write credit, to ``acked``; one take a cycle): ``MW + 8``, below the ``MW + 10`` held (FIFO, head,
   newest). The FIFO is thus found full only once responses have stopped, after an error
   response; the newest entry is then dropped. That is harmless: it ends past ``acked``, which
   no longer grows in the job. Holding the frame walk for room instead could hold the bytes

@@ -5,8 +5,9 @@
 //   order than the one before it (no entry leaves before its burst is answered OKAY);
 // - while busy_o is low, checksum_o is the checksum of the last acknowledged frame (XXH64's
 //   of no bytes when none is): the record value of "First error";
-// - after an entry is dropped at a full FIFO, checksum_o no longer changes until the job's end
-//   (the unit's premise: the FIFO fills only once the write responses have stopped).
+// - after an entry is dropped at a full FIFO, acked_i no longer changes until the job's end
+//   (the unit's premise: the FIFO fills only once the write responses have stopped), and
+//   neither does checksum_o.
 // Verification code: the frame lists are queues, searched in loops. Inputs only.
 module amp_zstd_wr_ck_chk (
     input logic        clk_i,
@@ -34,6 +35,8 @@ module amp_zstd_wr_ck_chk (
   logic [31:0] last_acked_q;
   logic [31:0] ck_prev_q;
   logic        dropped_q;
+  logic [31:0] acked_drop_q;
+  logic        ack_after_drop_q;
   logic        bad_change_q;
   logic        bad_value_q;
   logic        change_after_drop_q;
@@ -57,6 +60,7 @@ module amp_zstd_wr_ck_chk (
     bad_change_q        <= 1'b0;
     bad_value_q         <= 1'b0;
     change_after_drop_q <= 1'b0;
+    ack_after_drop_q    <= 1'b0;
     if (!rst_ni || clear_i) begin
       pend_end.delete();
       pend_value.delete();
@@ -82,6 +86,8 @@ module amp_zstd_wr_ck_chk (
       end
       last_acked_q <= last;
       bad_value_q  <= !busy_o && (checksum_o != last);
+      if (drop && !dropped_q) acked_drop_q <= acked_i;
+      ack_after_drop_q <= dropped_q && (acked_i != acked_drop_q);
       if (drop) dropped_q <= 1'b1;
       if (upd_i) begin
         pend_end.push_back(end_i);
@@ -95,6 +101,9 @@ module amp_zstd_wr_ck_chk (
 
   CkIsLastAcked_A :
   assert property (@(posedge clk_i) disable iff (chk_off) !bad_value_q);
+
+  AckedStableAfterDrop_A :
+  assert property (@(posedge clk_i) disable iff (chk_off) !ack_after_drop_q);
 
   NoChangeAfterDrop_A :
   assert property (@(posedge clk_i) disable iff (chk_off) !change_after_drop_q);

@@ -1,19 +1,18 @@
 // amp_zstd_wr_ck: record checksum of a Zstandard job after a destination write error.
 // Function: checksum_o is that of the last frame whose content is complete within the bytes
 //   before the first failed burst (doc/descriptors.rst, "First error"), 0x51D8E999 if none is.
-//   That count is a burst boundary (output offset k * B - dst_off_i, B = 8 beats, k >= 1), so
-//   of the frames that end in one burst only the last matters. A finished frame (upd_i; end_i,
-//   the lane's pushed count; value_i) replaces the newest entry when it ends in the same burst,
-//   else becomes the newest and the previous one enters a FIFO. Entries leave in order into
-//   checksum_o once acked_i (bytes answered OKAY; it stops at the first error response)
-//   reaches their end; the newest leaving takes the older ones with it. Bound: an entry is a
-//   burst not yet taken that holds a frame end: at most MaxWrOut awaiting their response, 5
-//   before their grant (3 in the write DMA's 16-beat staging region, 2 in the bytes ahead of
-//   it: the write DMA's and copy engine's packers, the cut slice, the chunk FIFO) and 3
-//   answered, not yet taken (2 cycles to acked_i, one take a cycle): MaxWrOut + 8, below the
-//   MaxWrOut + 10 held (FIFO of MaxWrOut + 8, head, newest). So the FIFO is found full only
-//   once responses have stopped; the newest entry is then dropped, harmlessly: it ends past
-//   acked_i, which no longer grows in the job. No entry leaves before acked_i reaches its end.
+//   That count is 0 or a burst boundary (output offset k * B - dst_off_i, B = 8 beats,
+//   k >= 1), so of the frames that end in one burst only the last matters. A finished frame
+//   (upd_i; end_i, the lane's pushed count; value_i) replaces the newest entry when it ends in
+//   the same burst, else becomes the newest and the previous one enters a FIFO. Entries leave
+//   in order into checksum_o once acked_i (bytes answered OKAY; it stops at the first error
+//   response) reaches their end; the newest leaving takes the older ones with it.
+// Bound (doc/units/inflate_lane.rst, "Zstandard checksum after a write error"): bursts not yet
+//   taken that hold a frame end are at most MaxWrOut awaiting B, 5 before their grant and 3
+//   answered, not yet taken: MaxWrOut + 8, below the MaxWrOut + 10 held (FIFO of
+//   MaxWrOut + 8, head, newest). So the FIFO is found full only once responses have stopped;
+//   the newest entry is then dropped, harmlessly: it ends past acked_i, which no longer grows
+//   in the job. No entry leaves before acked_i reaches its end.
 // Latency: a frame is placed 3 cycles after upd_i; an entry leaves the cycle after acked_i
 //   reaches its end (a FIFO entry one cycle more), one a cycle.
 // Handshakes: none. clear_i (job start; dst_off_i valid) empties the unit; open_i low (the

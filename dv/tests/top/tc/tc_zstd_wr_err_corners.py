@@ -157,7 +157,7 @@ def expected_checksum(zframes, x: int):
 
 
 @pyuvm.test()
-class TcRevWrckCorners(AmpBaseTest):
+class TcZstdWrErrCorners(AmpBaseTest):
     """doc/descriptors.rst, "First error" and "Zstandard frames"; doc/units/inflate_lane.rst,
     "Zstandard checksum after a write error": after the first failed burst, whose first byte
     lies at destination offset ``X = (k - 1) * B - (dst_addr mod B)`` (0 for the first

@@ -3,7 +3,7 @@
 after a write error"): X = 0, a first burst of one byte, empty and skippable frames at X,
 several frames in one burst, fast and slow write responses, responses late enough that the
 write credits run out with many bursts of frame ends awaiting them, and jobs back to back on
-one lane (tc_rev_wrck_corners.TcRevWrckCorners), both configurations."""
+one lane (tc_zstd_wr_err_corners.TcZstdWrErrCorners), both configurations."""
 
 import os
 
@@ -17,8 +17,8 @@ CASES = ("x0", "first1", "empty_at_x", "one_burst", "before_x", "fast", "deep", 
 
 @pytest.mark.parametrize("config,case", [pytest.param(c, k, id=f"cfg{c}-{k}")
                                          for c in (0, 1) for k in CASES])
-def test_top_rev_wrck_corners(top_build, config, case):
-    amp_sim.run(top_build(config), "tc_rev_wrck_corners", "TcRevWrckCorners",
+def test_top_zstd_wr_err_corners(top_build, config, case):
+    amp_sim.run(top_build(config), "tc_zstd_wr_err_corners", "TcZstdWrErrCorners",
                 {"config": config, "case": case},
                 seed=SEED_OFFSET + 5101 + config + 2 * CASES.index(case),
-                name=f"rev_wrck_{case}_cfg{config}")
+                name=f"zstd_wr_err_corners_{case}_cfg{config}")

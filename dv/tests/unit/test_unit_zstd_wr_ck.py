@@ -17,12 +17,12 @@ chk.HARNESSES[HARNESS] = ("dv/assertions/amp_zstd_wr_ck_chk.sv", (None,),
 
 FAULTS = {
     "none": None,
-    "grow_after_drop": "NoChangeAfterDrop_A",
+    "grow_after_drop": "AckedStableAfterDrop_A",
     "mid_burst_ack": "CkIsLastAcked_A",
     "ck_unacked": "CkFromAckedFrame_A",
 }
 
 
 @pytest.mark.parametrize("fault", list(FAULTS))
-def test_unit_rev_wrck(fault):
+def test_unit_zstd_wr_ck(fault):
     chk.test_chk_fault(HARNESS, None, fault, FAULTS[fault])
