@@ -1162,5 +1162,8 @@ Verification of the driver, gather, inflate reads and debug window
   happen only once write responses have stopped; the bound is counted by hand from the write
   DMA's and copy engine's registers, not proved, and no top-level test fills either FIFO, so
   the checkers' premise (``amp_zstd_wr_ck_chk``, ``amp_copy_snap_chk``: nothing leaves after a
-  drop) is not exercised by the project's tests (the jobs of ``test_top_zstd_frames_wr_err``
-  hold at most 30 frames).
+  drop) is not exercised by the project's tests. The ``late`` and ``last`` cases of
+  ``test_top_zstd_frames_wr_stress`` (frames of 1 to 40 bytes with the configuration's limit
+  of writes awaiting B) hold ``amp_zstd_wr_ck``'s FIFO at ``MaxWrOut`` entries or more (cover
+  ``FifoAtMaxWrOut_C``: 4,110 and 6,675 cycles in the server configuration, about 53,600 and
+  56,100 in bring-up); how much deeper it went is not measured.

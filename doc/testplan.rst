@@ -896,6 +896,22 @@ every top-level test                     host-memory guard (dv/tb/amp_mem_guard.
                                          failed burst's first byte, the checksum of the last frame
                                          ending within it (or of none), those bytes; the queue
                                          continues
+``test_top_zstd_frames_wr_stress[*]``    150 to 450 Zstandard frames of 1 to 40 bytes (raw, RLE and   pass
+                                         compressed blocks, with and without the content checksum,
+                                         skippable frames before one in ten) in one decompress job,
+                                         so that nearly every destination burst holds frame ends;
+                                         write responses 600 to 1,500 cycles, in four cases 6,000
+                                         (bring-up) or 50,000 (server) for the job's bursts so that
+                                         the configuration's 4 or 32 writes await B (the bus count
+                                         must reach the limit); the first burst (X = 0), the second
+                                         (an unaligned head of 1 or 5 bytes), the 20th (server) or
+                                         30th (bring-up) with a frame ending at X (in bring-up then
+                                         an empty frame, whose checksum is the record's), or the
+                                         job's last burst answered SLVERR, both configurations:
+                                         bursts start at their 8-beat blocks, WR_SLVERR, produced X,
+                                         the checksum of the last frame ending within X (or of none),
+                                         those bytes; the next job on the queue completes with the
+                                         model's record
 ``test_top_seg_wr_err[*]``               multi-segment compress, a write burst of a segment's own     xfail
                                          answered SLVERR or DECERR: segment 0's first burst, segment
                                          0's last while segment 1 still reads its source, a burst in
@@ -988,7 +1004,9 @@ Zstandard write-error checksum checker   ``amp_zstd_wr_ck_chk`` on ``amp_zstd_wr
                                          write-error tests): the checksum changes only to that of a
                                          frame whose end the acknowledged bytes reach, in frame
                                          order; when not busy it is the last such frame's; no change
-                                         after a dropped entry
+                                         after a dropped entry; cover ``FifoAtMaxWrOut_C``, the FIFO
+                                         at ``MaxWrOut`` entries or more (reached by
+                                         ``test_top_zstd_frames_wr_stress``, both configurations)
 Huffman-table merge checker              ``amp_zstd_huf_pack_chk``: every table entry finds a slot,   pass
                                          one-hot slot select, a word write after each entry
 ``test_top_reg_first_edge[*]``           register accesses driven at the port from the first          pass

@@ -168,7 +168,8 @@ entry, end and checksum, per burst that holds a frame end and is not yet answere
 ``amp_zstd_wr_ck_chk`` keeps every frame of the job, without a bound, and asserts that
 ``checksum`` changes only to the checksum of a frame whose end ``acked`` has reached, in frame
 order; that while ``busy`` is low it is the checksum of the last such frame; and that after a
-dropped entry it no longer changes until the job's end.
+dropped entry it no longer changes until the job's end. Its cover ``FifoAtMaxWrOut_C`` is the
+FIFO holding ``MW`` entries or more.
 
 Lane structure
 --------------

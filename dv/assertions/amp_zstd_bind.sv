@@ -53,7 +53,9 @@ bind amp_zstd_exec amp_zstd_far_chk u_amp_zstd_far_chk (
 );
 
 // The record checksum after a write error: a drop is a push of the newest entry at a full FIFO
-bind amp_zstd_wr_ck amp_zstd_wr_ck_chk u_amp_zstd_wr_ck_chk (
+bind amp_zstd_wr_ck amp_zstd_wr_ck_chk #(
+    .MaxWrOut(MaxWrOut)
+) u_amp_zstd_wr_ck_chk (
     .clk_i     (clk_i),
     .rst_ni    (rst_ni),
     .clear_i   (clear_i),
@@ -64,5 +66,6 @@ bind amp_zstd_wr_ck amp_zstd_wr_ck_chk u_amp_zstd_wr_ck_chk (
     .acked_i   (acked_i),
     .checksum_o(checksum_o),
     .busy_o    (busy_o),
-    .drop      (push_req && ff_full)
+    .drop      (push_req && ff_full),
+    .level     (ff_level)
 );

@@ -7,19 +7,26 @@
 //   of no bytes when none is): the record value of "First error";
 // - after an entry is dropped at a full FIFO, checksum_o no longer changes until the job's end
 //   (the unit's premise: the FIFO fills only once the write responses have stopped).
+// Covered: the FIFO level (level, of MaxWrOut + 8 entries) at MaxWrOut or above, as many
+// entries as bursts may await B.
 // Verification code: the frame lists are queues, searched in loops. Inputs only.
-module amp_zstd_wr_ck_chk (
-    input logic        clk_i,
-    input logic        rst_ni,
-    input logic        clear_i,
-    input logic        upd_i,
-    input logic [31:0] end_i,
-    input logic [31:0] value_i,
-    input logic        open_i,
-    input logic [31:0] acked_i,
-    input logic [31:0] checksum_o,
-    input logic        busy_o,
-    input logic        drop
+module amp_zstd_wr_ck_chk #(
+    parameter int unsigned MaxWrOut = 32,
+    localparam int unsigned Depth = MaxWrOut + 8,
+    localparam int unsigned LevelW = $clog2(Depth + 1)
+) (
+    input logic              clk_i,
+    input logic              rst_ni,
+    input logic              clear_i,
+    input logic              upd_i,
+    input logic [      31:0] end_i,
+    input logic [      31:0] value_i,
+    input logic              open_i,
+    input logic [      31:0] acked_i,
+    input logic [      31:0] checksum_o,
+    input logic              busy_o,
+    input logic              drop,
+    input logic [LevelW-1:0] level
 );
 
   localparam logic [31:0] XxhEmpty = 32'h51D8_E999;
@@ -98,5 +105,8 @@ module amp_zstd_wr_ck_chk (
 
   NoChangeAfterDrop_A :
   assert property (@(posedge clk_i) disable iff (chk_off) !change_after_drop_q);
+
+  FifoAtMaxWrOut_C :
+  cover property (@(posedge clk_i) disable iff (chk_off) 32'(level) >= MaxWrOut);
 
 endmodule

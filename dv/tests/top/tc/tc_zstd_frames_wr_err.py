@@ -99,23 +99,9 @@ class TcZstdFramesWrErr(AmpBaseTest):
         block = BURST_BEATS * lanes
         fail_at = (burst - 1) * block - offset % block
         item = frames.run(self.sizes(plan, fail_at, block), self.params.seed)
-        missing = frames.check_kinds(item)
-        if missing:
-            raise AssertionError(f"the source lacks blocks of kind and checksum {missing}")
         content = item["content"]
-        queue = self.queues(1)[0]
-        await self.setup([queue], ring_log2=4)
-        writes = []
-        host.write_listeners.append(writes.append)
-        cap = len(content) + 64
-        dst = env.alloc.alloc("dst", cap, block, offset)
-        # From the bus word of the first byte, so that a first burst of one partial beat is
-        # counted.
-        err = host.add_error(dst // lanes * lanes, dst + cap, RESP_SLVERR, "write",
-                             skip=burst - 1, count=1)
-        victim = AmpJob(f"frames_{case}", op="decompress", queue=queue, fmt="zstd",
-                        src=item["stream"], src_offset=self.rng.randrange(64), dst_addr=dst,
-                        dst_cap=cap, check="partial", expect_err=ErrCode.WR_SLVERR)
+        queue, writes = await self.open_queue(item)
+        victim, dst, cap, err = self.victim_job(case, item, queue, block, offset, burst)
         follow_item = frames.run(frames.split(1500, 12, self.rng), self.params.seed + 1)
         follow = AmpJob("follow", op="decompress", queue=queue, fmt="zstd",
                         src=follow_item["stream"], dst_offset=self.rng.randrange(64))
@@ -134,6 +120,37 @@ class TcZstdFramesWrErr(AmpBaseTest):
         problems += self.check_follow(follow, follow_item)
         if problems:
             raise AssertionError(f"{case} (config {config}): " + "; ".join(problems))
+
+    async def open_queue(self, item: dict):
+        """Checks that ``item`` holds raw, RLE and compressed blocks, each with and without
+        the checksum, sets up one queue and keeps every write burst from here on: (queue, the
+        list of bursts)."""
+        missing = frames.check_kinds(item)
+        if missing:
+            raise AssertionError(f"the source lacks blocks of kind and checksum {missing}")
+        queue = self.queues(1)[0]
+        await self.setup([queue], ring_log2=4)
+        writes = []
+        self.env.host.write_listeners.append(writes.append)
+        return queue, writes
+
+    def victim_job(self, case: str, item: dict, queue: int, block: int, offset: int,
+                   burst: int):
+        """The job of ``item``'s frames into a destination of the content plus 64 bytes,
+        ``offset`` bytes past a ``block``-byte boundary, whose ``burst``-th destination burst
+        answers SLVERR: (job, dst, cap, the AmpMemError)."""
+        host = self.env.host
+        lanes = host.read_if.byte_lanes
+        cap = len(item["content"]) + 64
+        dst = self.env.alloc.alloc("dst", cap, block, offset)
+        # From the bus word of the first byte, so that a first burst of one partial beat is
+        # counted.
+        err = host.add_error(dst // lanes * lanes, dst + cap, RESP_SLVERR, "write",
+                             skip=burst - 1, count=1)
+        victim = AmpJob(f"frames_{case}", op="decompress", queue=queue, fmt="zstd",
+                        src=item["stream"], src_offset=self.rng.randrange(64), dst_addr=dst,
+                        dst_cap=cap, check="partial", expect_err=ErrCode.WR_SLVERR)
+        return victim, dst, cap, err
 
     def sizes(self, plan: str, fail_at: int, block: int) -> list:
         """Content lengths of the case's frames: a plan is drawn again until it has 12 to 30
