@@ -58,7 +58,9 @@ module tb_zstd_wr_ck_fault;
 
   assign chk_checksum = bogus_on ? bogus : checksum;
 
-  amp_zstd_wr_ck_chk u_chk (
+  amp_zstd_wr_ck_chk #(
+      .MaxWrOut(MaxWrOut)
+  ) u_chk (
       .clk_i     (clk),
       .rst_ni    (rst_n),
       .clear_i   (clear),
@@ -69,7 +71,8 @@ module tb_zstd_wr_ck_fault;
       .acked_i   (acked),
       .checksum_o(chk_checksum),
       .busy_o    (busy),
-      .drop      (u_dut.push_req && u_dut.ff_full)
+      .drop      (u_dut.push_req && u_dut.ff_full),
+      .level     (u_dut.ff_level)
   );
 
   initial clk = 1'b0;
