@@ -79,8 +79,8 @@ failed on its precondition, the report says so).
 
 The figures of this release's ``make coverage``, on the coverage data of its ``.ci/run``'s
 ``make test`` (one clone, 480 coverage files; one test, ``test_top_segments_errors[cfg0-
-read_err]``, failed there and has carried its strict mark since, and the report was made
-after it had been run again, so its run is not counted):
+read_err]``, failed there (it passes with the job's stop at the failing feeder's read error),
+and the report was made after it had been run again, so its run is not counted):
 
 ============================= ======================================================
 Figure (``make coverage``)    Value

@@ -78,7 +78,7 @@ Second job on staggered lanes               A job waiting for lanes keeps its sp
                                             ``test_top_seg4_back_to_back``).
 Segment scheduler size                      With the two-entry job table the split and the
                                             checksum combine are one a job entry: the server
-                                            scheduler is 63,905 cells, 8,367 flops, +279.0 ps
+                                            scheduler is 63,554 cells, 8,369 flops, +283.1 ps
                                             (``make synth SYNTH_TOP=amp_seg_sched_flat
                                             CONFIG=0``), past the 40,000 cells a unit laid out
                                             alone should have (its bring-up figure is in
@@ -371,31 +371,6 @@ Test                                                Reason
                                                     stalled ones hold every ID (``IdCap``
                                                     each); the cap, the two's IDs and every
                                                     requester's data are checked.
-``test_top_segments_errors[cfg0-read_err]``         xfail (the record, the output and the next
-                                                    job checked): a four-lane job with a read
-                                                    error in segment 2 reads 0.61 of its source
-                                                    ranges, over the 0.6 bound (the test's own;
-                                                    the scheduler page gives none). The job's
-                                                    stop comes at the failing segment's end
-                                                    ("Segment end" in
-                                                    ``doc/units/segment_scheduler.rst``), 2,127
-                                                    cycles after the error beat reached its
-                                                    feeder (226 after the failing burst's AR):
-                                                    273 until the feeder is done (261 of them
-                                                    waiting for the read DMA's idle), then
-                                                    1,852 for the encoder to code and write the
-                                                    segment's one fixed block, still open at
-                                                    the error (under ``TB`` tokens, so none of
-                                                    it was coded before). Of the job's 236
-                                                    source bursts from the failing AR on, 26
-                                                    were issued before the error response
-                                                    returned, 4 before it reached the feeder
-                                                    and 206 after it, those all by the other
-                                                    three lanes; no segment is dispatched after
-                                                    the error. A stop at the feeder's read
-                                                    error would leave about 0.43 (cycles from
-                                                    this case with a monitor that is not part
-                                                    of the project).
 ``test_top_seg_wr_err[*-seg0_last]``,               xfail (status, code, consumed, produced,
 ``test_top_seg_wr_err[cfg0-*-seg0_first]``          the bytes before the failed burst and the
                                                     next job checked and as the rule gives): a
@@ -696,8 +671,8 @@ Timing and layout
   15,239 flops, 16 macros, +719.3 ps; bring-up, on the RTL before the present ID rule, 32,716
   cells, +696.7 ps); the token buffer with its tail-block stage +386.1 ps
   (``amp_tok_buf_flat``, server: 60,386 cells, 9,044 flops, 16 ``fakeram7_256x256`` and 16
-  ``fakeregfile_128x64``); the segment scheduler with the two-entry job table +279.0 ps
-  (``amp_seg_sched_flat``, server: 63,905 cells, 8,367 flops; the worst path from an entry's
+  ``fakeregfile_128x64``); the segment scheduler with the two-entry job table +283.1 ps
+  (``amp_seg_sched_flat``, server: 63,554 cells, 8,369 flops; the worst path from an entry's
   final index through the dispatch-order check to ``job_req_ready_o``).
 * Units synthesized alone on earlier RTL of this tree (``make synth SYNTH_TOP=<wrapper>
   CONFIG=<0|1>``, server / bring-up): gather translator (``amp_gather_flat``) 20,073 cells,
@@ -804,7 +779,8 @@ Verification and build
   ``.ci/run`` on a fresh clone with an empty HOME, on the 8-core machine beside a synthesis of
   the server top: lint, elab and formal passed, ``make test`` took 32 minutes 35 seconds (1,116
   tests: 1,110 passed, 5 expected failures and one failure, ``test_top_segments_errors[cfg0-
-  read_err]``, since marked), 229 CPU minutes for lint to test; ``make coverage`` (passed) and
+  read_err]``, which passes with the job's stop at the failing feeder's read error), 229 CPU
+  minutes for lint to test; ``make coverage`` (passed) and
   ``make mutants`` then ran in the same clone (mutants 22 killed, 1 equivalent, 2 waived and
   five errors, unit-bench kills that the runner took for crashes and, once it read the bench's
   no-result words from pytest's exception lines only, killed when run again alone: 27 killed
@@ -834,7 +810,7 @@ Verification and build
   checkers yet; the AXI4, AXI4-Lite, common-cell, token-buffer read-out, table-builder and
   encoder (code-table results, table sets, re-read, write data) checkers are bound.
 * The segment scheduler's job layer (``amp_seg_job``, ``amp_seg_split``, ``amp_seg_mover``,
-  ``amp_cksum_comb``) is synthesized inside ``amp_seg_sched_flat`` (above: +279.0 ps server,
+  ``amp_cksum_comb``) is synthesized inside ``amp_seg_sched_flat`` (above: +283.1 ps server,
   from an entry's final index); no path of it fails, the CRC-32 combine step (a 32:1 choice of
   a constant, a carry-less 32x32 product and its reduction in one cycle) and the mover's
   command adds included.
@@ -925,8 +901,9 @@ Verification and build
   at the capacity as for one segment, and the tests check the status only.
 * The abort and read-error tests of multi-segment jobs show that the other lanes stop by the
   share of the source the job read (under 60%, bring-up 80%), not by a cycle bound. The bounds
-  are the tests' own: the segment scheduler's page gives none, and its stop at the failing
-  segment's end lets the other lanes read while that segment's last block is coded.
+  are the tests' own: the segment scheduler's page gives none (a read error stops the job's
+  other lanes in the cycle after the failing feeder's error; an abort, as the queue manager
+  passes it on).
 * The checksum-combine unit bench runs one configuration (the unit has no parameter) and
   checks the unit page's fixed cycle counts (33-cycle latency, 34-cycle issue) rather than
   measuring them as a figure.

@@ -162,14 +162,21 @@ lane.
   response) and its feeder's input ended; the lane layer passes the segment's own error (read
   error, else the encoder's write error or overflow) and the bytes written to the job layer,
   one lane a cycle, and frees the lane.
-* Errors and abort. A segment's error, a failed move, or a queue abort of the job's queue sets
-  the job's stop level: the lane layer marks every lane of the job aborted (the feeder's abort
-  path: it cancels its reads, waits for the read DMA's idle and ends the segment early), no
-  further segment is dispatched and no move is started. The job keeps the error of the lowest
-  segment index (stream order); a lane stopped by the job's stop reports no error of its own.
-  The result waits until no lane runs a segment of the job and none of its moves is in the
-  mover, so nothing is written after the result. A stopped job's last segment gets its
-  trailer level at once (its stream is not valid and the job reports the error).
+* Errors and abort. A read error of a segment's feeder, a segment's error at its end, a failed
+  move, or a queue abort of the job's queue sets the job's stop level. A read error sets it in the
+  cycle after the feeder's registered error level rises, while the lane runs a segment of the job,
+  not at that segment's end (``amp_seg_sched_chk`` asserts it): the lane layer marks every lane of
+  the job aborted (the feeder's abort path: it cancels its reads, waits for the read DMA's idle
+  and ends the segment early), no further segment is dispatched, placed or released and no move is
+  started. A feeder's error level counts only once the feeder took the lane's present command (it
+  is cleared then), so an error of the lane's previous segment or job stops no job; an entry sees
+  only the lanes that run its own segments, so its error stops neither the other entry nor a whole
+  job. The error code and its segment index are taken at the segments' ends (the failing segment
+  reports its read error at its end); the job keeps the error of the lowest segment index (stream
+  order); a lane stopped by the job's stop reports no error of its own. The result waits until no
+  lane runs a segment of the job and none of its moves is in the mover, so nothing is written
+  after the result. A stopped job's last segment gets its trailer level at once (its stream is not
+  valid and the job reports the error).
 * Result. ``err_code``: ErrAborted after a queue abort, else the first error in stream order,
   else ErrNone. ``consumed``: ``N``, or 0 after an abort or a read error (a segment's or a
   move's). ``produced``: the final stream length (the sum of the final segments' bytes).
@@ -181,7 +188,8 @@ lane.
   move's earlier bursts wrote (the ``done_bytes`` of its result), whether or not later
   segments were placed or staged; a staged segment's bytes are not in place and are not
   counted. After a read error or an abort it is the sum of the bytes of the segments that the
-  placement walk reached before the stop (``plc_off``: each ended, was placed in order, and is
+  placement walk reached before the stop (a feeder's read error stops the job before its
+  segment ends; ``plc_off``: each ended, was placed in order, and is
   final once the moves in flight are done); a segment that ended before the stop but was not
   yet reached by the walk (it takes one segment every other cycle and waits for the mover to
   take a move) adds nothing, so the count may be lower than the segments that ended. A
@@ -227,8 +235,8 @@ does not fit in the hold goes through a staging area in the destination and a mo
   B_{i+1}``), drains what it holds and passes the rest of the stream on. The segment is then
   final when it ends, as in place.
 * Spilled: when the stream needs more room than the hold has before the release, or the job
-  stops, or the lane's own feeder ends its input with a read error (so that the segment ends
-  and its error stops the job's other lanes at once, not after the release), the hold sends
+  stops, or the lane's own feeder ends its input with a read error (the job is stopped by then
+  and releases none of its segments), the hold sends
   the command at its own address ``B_i`` (capacity ``B_{i+1} - B_i``)
   and drains to the staging area instead; the segment ends unreleased and is moved as before:
   once segment ``i`` and every segment before it have ended, so that ``F_i`` is known, the
@@ -524,6 +532,17 @@ seed. The staging timeline
 above comes from one run of the same job with a monitor of the host memory's logs that is not
 part of the project.
 
+With the job's stop at a feeder's read error (``AMP_COVERAGE=0``, server and bring-up builds
+with assertions, ``-n 4``): the five cases of ``test_top_segments_errors`` passed (the server
+read error's job read 0.43 of its source ranges, 0.61 with the stop at the failing segment's
+end; bring-up 0.21), and the tests of ``test_top_seg4_stop.py``, ``test_top_seg_move_err.py``,
+``test_top_seg_wr_err.py``, ``test_top_seg_table_move_err.py``, ``test_top_errors_axi.py`` and
+``test_top_err_matrix.py`` that ``make test`` runs gave 64 passed and the 5 marked expected
+failures of ``test_top_seg_wr_err``. ``RdErrStop_A`` (``amp_seg_sched_chk``) stopped the
+bring-up read-error case on a copy of the tree whose job layer left the read error out of its
+stop. ``make lint`` passed; the other tests of ``make test`` and the coverage, formal and
+mutant targets were not run with this change.
+
 Scheduler function
 ------------------
 
@@ -702,9 +721,10 @@ its job layer has flat ports in ``amp_seg_sched_flat`` (``job_*`` for ``amp_job_
 side; ``mv_rd_*`` and ``mv_wr_*`` for the output mover's read and write requesters; the other
 ports as in ``amp_seg_sched``), wires only. On this release's RTL (two job-layer entries, each
 with its split, slots, prepared-segment FIFO and checksum combine; the shared mover, whose
-result carries its write's kept bytes; the per-class readiness ``job_req_class_ready_o``),
+result carries its write's kept bytes; the per-class readiness ``job_req_class_ready_o``;
+the job's stop at a feeder's read error),
 ``make synth SYNTH_TOP=amp_seg_sched_flat CONFIG=0`` (server, same corner and constraints) gives
-63,905 cells, 8,367 flops, no macro, worst setup slack +279.0 ps (an entry's ``fin_idx`` through
+63,554 cells, 8,369 flops, no macro, worst setup slack +283.1 ps (an entry's ``fin_idx`` through
 the older job's dispatch check and the whole-job lane choice to ``job_req_ready_o``, at the
 output port's 20% delay), total negative slack 0. ``CONFIG=1`` was not run on this RTL (the
 bring-up figure of the whole bring-up synthesis is in ``doc/known_issues.rst``, "Timing and

@@ -4,9 +4,10 @@
 // bind directives sit at compilation-unit scope, so they apply whatever the top module.
 
 bind amp_seg_sched amp_seg_sched_chk #(
-    .NumLanes(NumLanes),
-    .NumUnits(NumUnits),
-    .UnitLane(UnitLane)
+    .NumLanes  (NumLanes),
+    .NumUnits  (NumUnits),
+    .UnitFeeder(UnitFeeder),
+    .UnitLane  (UnitLane)
 ) u_amp_seg_sched_chk (
     .clk_i          (clk_i),
     .rst_ni         (rst_ni),
@@ -25,7 +26,11 @@ bind amp_seg_sched amp_seg_sched_chk #(
     .seg_young      (jb_seg_fire && (seg_ent != ent_old_q)),
     .old_want       (jb_seg_want[ent_old_q]),
     .new_valid      ({jb_new_valid[1], jb_new_valid[0]}),
-    .rel_take       (rel_valid_o & rel_ready_i)
+    .rel_take       (rel_valid_o & rel_ready_i),
+    .lane_seg       (lane_job_q),
+    .lane_ent       (lane_ent_q),
+    .fd_err         (fd_err_i),
+    .ent_stop       ({jb_stop[1], jb_stop[0]})
 );
 
 bind amp_seg_job amp_seg_job_chk #(
@@ -67,7 +72,9 @@ bind amp_seg_job amp_seg_job_chk #(
     .comb_idx     (comb_idx_q),
     .count        (count),
     .res_valid    (res_valid_o),
-    .res_ready    (res_ready_i)
+    .res_ready    (res_ready_i),
+    .new_fire     (new_fire),
+    .stop         (stop_o)
 );
 
 bind amp_cksum_comb amp_cksum_comb_chk u_amp_cksum_comb_chk (

@@ -11,7 +11,8 @@
 // earlier one ended and no move pending is written in place, and every segment of a one-lane
 // job is written in place. Prepared segments: each one pushed is ahead of the offered segment
 // and before the job's end, and the next segment's values are loaded only while the offered
-// segment is not the last.
+// segment is not the last. The stop is low in the cycle after a new job is taken (no stop of
+// the entry's previous job carries over).
 // Inputs only.
 module amp_seg_job_chk #(
     parameter int unsigned IdxW   = 14,
@@ -52,7 +53,9 @@ module amp_seg_job_chk #(
     input logic [  IdxW-1:0] comb_idx,
     input logic [  IdxW-1:0] count,
     input logic              res_valid,
-    input logic              res_ready
+    input logic              res_ready,
+    input logic              new_fire,
+    input logic              stop
 );
 
   // Checks start once the checker has seen its reset low at a clock edge (random initial
@@ -114,6 +117,8 @@ module amp_seg_job_chk #(
                           (comb_idx <= disp_idx) && (disp_idx <= count));
   ResHold_A :
   assert property (@(posedge clk_i) disable iff (chk_off) res_valid && !res_ready |=> res_valid);
+  StopClearNew_A :
+  assert property (@(posedge clk_i) disable iff (chk_off) new_fire |=> !stop);
   ResIdle_A :
   assert property (@(posedge clk_i) disable iff (chk_off) res_valid |-> (active == '0) && !mv_busy);
 

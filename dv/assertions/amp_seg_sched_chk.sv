@@ -7,12 +7,14 @@
 // segment to dispatch; a whole job is accepted whenever two lanes are free (or one, with no
 // segment offered or about to be), and the whole-job class readiness that the queue manager
 // picks on is high then too, whether or not a job is presented; at most one lane takes a
-// release in a cycle.
+// release in a cycle; a read error of a feeder that took a segment of an entry's job stops
+// that entry's job in the next cycle.
 // Inputs only.
 module amp_seg_sched_chk #(
-    parameter int unsigned NumLanes = 4,
-    parameter int unsigned NumUnits = 4,
-    parameter int unsigned UnitLane = 1
+    parameter int unsigned NumLanes   = 4,
+    parameter int unsigned NumUnits   = 4,
+    parameter int unsigned UnitFeeder = 0,
+    parameter int unsigned UnitLane   = 1
 ) (
     input logic                                              clk_i,
     input logic                                              rst_ni,
@@ -31,7 +33,11 @@ module amp_seg_sched_chk #(
     input logic                                              seg_young,
     input logic                                              old_want,
     input logic                 [         1:0]               new_valid,
-    input logic                 [NumLanes-1:0]               rel_take
+    input logic                 [NumLanes-1:0]               rel_take,
+    input logic                 [NumLanes-1:0]               lane_seg,
+    input logic                 [NumLanes-1:0]               lane_ent,
+    input amp_pkg::amp_err_e    [NumLanes-1:0]               fd_err,
+    input logic                 [         1:0]               ent_stop
 );
 
   // Checks start once the checker has seen its reset low at a clock edge (random initial
@@ -79,6 +85,11 @@ module amp_seg_sched_chk #(
     assert property (@(posedge clk_i) disable iff (chk_off)
                      fork_q[l][UnitLane] && !seg_ready[l][UnitLane] && !lane_take[l] |=>
                      fork_q[l][UnitLane]);
+    // The lane runs a segment of a job-table entry and its feeder has taken the command.
+    RdErrStop_A :
+    assert property (@(posedge clk_i) disable iff (chk_off)
+                     !lane_free[l] && lane_seg[l] && !fork_q[l][UnitFeeder] &&
+                     (fd_err[l] != amp_pkg::ErrNone) |=> ent_stop[lane_ent[l]]);
   end
 
 endmodule

@@ -7,8 +7,9 @@
 //   output hold (seg_hold_o), releases a held segment at its final address once every
 //   segment before it is final (rel_*), moves a segment that spilled from its hold down behind
 //   its predecessor (mv_*: commands to the shared mover), combines the checksums in segment
-//   order (amp_cksum_comb) for the trailer, and reports the job's result. An error or an abort
-//   stops the job's lanes (stop_o) and waits until they and its moves are idle.
+//   order (amp_cksum_comb) for the trailer, and reports the job's result. An error, a feeder's
+//   read error (rd_err_i) or an abort stops the job's lanes (stop_o) and waits until they and
+//   its moves are idle.
 // Latency: job to first segment offer 6 + 38 + 65 + 4 cycles (split, start of segment 1, its
 //   staging base, prepared-segment FIFO, command register); later segments are prepared ahead
 //   (the successor's offer 3 cycles after a dispatch); a new job in the cycle after the result.
@@ -49,6 +50,8 @@ module amp_seg_job #(
     input  logic                     [          NumLanes-1:0]            fd_done_i,
     input  logic                     [          NumLanes-1:0][     31:0] fd_crc_i,
     input  logic                     [          NumLanes-1:0][     31:0] fd_adler_i,
+    // A lane running one of the job's segments has a feeder read error (registered level)
+    input  logic                                                         rd_err_i,
     // Segment end: slot, the segment's own error, bytes written
     input  logic                                                         fin_valid_i,
     input  logic                     [             SlotW-1:0]            fin_slot_i,
@@ -220,10 +223,13 @@ module amp_seg_job #(
   );
 
   // ---------------------------------------------------------------------------------------------
-  // Stop: a queue abort or the first error of a segment or a move
+  // Stop: a queue abort, a feeder's read error or the first error of a segment or a move. A
+  // feeder's read error stops the job's lanes in the next cycle, not at its segment's end; its
+  // code and segment index are taken at that end, as every segment's error (err_new).
   // ---------------------------------------------------------------------------------------------
   logic                aborted_q;
   logic                err_seen_q;
+  logic                rd_stop_q;
   amp_err_e            err_q;
   logic     [IdxW-1:0] err_idx_q;
   logic                err_new;
@@ -234,15 +240,18 @@ module amp_seg_job #(
     if (!rst_ni) begin
       aborted_q  <= 1'b0;
       err_seen_q <= 1'b0;
+      rd_stop_q  <= 1'b0;
     end else if (new_fire) begin
       aborted_q  <= 1'b0;
       err_seen_q <= 1'b0;
+      rd_stop_q  <= 1'b0;
     end else begin
       if (abort_valid_i && (state_q == JbSplit || state_q == JbRun) &&
           (tag_q.queue == abort_queue_i)) begin
         aborted_q <= 1'b1;
       end
       if (err_new) err_seen_q <= 1'b1;
+      if (rd_err_i && (state_q == JbRun)) rd_stop_q <= 1'b1;
     end
   end
 
@@ -254,7 +263,7 @@ module amp_seg_job #(
     end
   end
 
-  assign stop_o = aborted_q || err_seen_q;
+  assign stop_o = aborted_q || err_seen_q || rd_stop_q;
 
   // ---------------------------------------------------------------------------------------------
   // Dispatch: segment disp_idx starts at disp_start; its staging base is base_q and its write

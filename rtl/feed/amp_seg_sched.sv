@@ -340,6 +340,7 @@ module amp_seg_sched #(
   logic                                                      jb_busy       [NumEntries];
   logic            [           NumEntries-1:0][NumLanes-1:0] ent_pick;
   logic            [             NumLanes-1:0]               ent_run       [NumEntries];
+  logic                                                      ent_rd_err    [NumEntries];
   logic                                                      fin_valid     [NumEntries];
   logic            [                SlotW-1:0]               fin_slot      [NumEntries];
   amp_err_e                                                  fin_err       [NumEntries];
@@ -401,16 +402,20 @@ module amp_seg_sched #(
     end
   end
 
-  // Segment ends per entry, lowest lane first.
+  // Segment ends per entry, lowest lane first. A read error of a feeder that took a segment
+  // of the entry (ent_run: its error level of an earlier command is cleared by then) stops
+  // the entry's job in the next cycle; the feeder's error level is a register.
   always_comb begin
     ent_pick = '0;
     for (int unsigned e = 0; e < NumEntries; e++) begin
-      fin_valid[e] = 1'b0;
-      fin_slot[e]  = '0;
-      fin_err[e]   = ErrNone;
-      fin_bytes[e] = '0;
+      fin_valid[e]  = 1'b0;
+      fin_slot[e]   = '0;
+      fin_err[e]    = ErrNone;
+      fin_bytes[e]  = '0;
+      ent_rd_err[e] = 1'b0;
       for (int l = NumLanes - 1; l >= 0; l--) begin
         ent_run[e][l] = lane_job_run[l] && (lane_ent_q[l] == 1'(e));
+        if (ent_run[e][l] && (fd_err_i[l] != ErrNone)) ent_rd_err[e] = 1'b1;
         if (res_valid_q[l] && lane_job_q[l] && (lane_ent_q[l] == 1'(e))) begin
           ent_pick[e]    = '0;
           ent_pick[e][l] = 1'b1;
@@ -449,6 +454,7 @@ module amp_seg_sched #(
         .fd_done_i      (fd_done_i),
         .fd_crc_i       (fd_crc_i),
         .fd_adler_i     (fd_adler_i),
+        .rd_err_i       (ent_rd_err[e]),
         .fin_valid_i    (fin_valid[e]),
         .fin_slot_i     (fin_slot[e]),
         .fin_err_i      (fin_err[e]),

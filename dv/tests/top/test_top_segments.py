@@ -211,15 +211,9 @@ class LanesNotStopped(AssertionError):
     the output and the next job were right)."""
 
 
-# The server case reads 0.61 of its ranges (0.58 with the read DMA's earlier ID rule, which
-# held IDs back for idle requesters and so kept fewer reads in flight): its lanes' source
-# reads go on for over 800 cycles after the failing burst's AR in both (doc/known_issues.rst).
-STOP_SHARE_MISSED = pytest.mark.xfail(
-    strict=True, raises=LanesNotStopped,
-    reason="with every ID open to the busy lanes the job reads 0.61 of its source ranges "
-           "before its other lanes stop, over the 0.6 bound")
-
-ERROR_CASES = [pytest.param(0, "read_err", {}, id="cfg0-read_err", marks=STOP_SHARE_MISSED),
+# The read error's share bounds (0.6, bring-up 0.8) are the test's own: the scheduler page
+# stops the job's other lanes at the failing feeder's read error and gives no bound.
+ERROR_CASES = [pytest.param(0, "read_err", {}, id="cfg0-read_err"),
                pytest.param(0, "abort", {}, id="cfg0-abort"),
                pytest.param(0, "overflow", {}, id="cfg0-overflow"),
                pytest.param(1, "read_err", {"lanes": 2, "prime": 4096, "size": 200000,
