@@ -729,8 +729,8 @@ the job's stop at a feeder's read error),
 ``make synth SYNTH_TOP=amp_seg_sched_flat CONFIG=0`` (server, same corner and constraints) gives
 63,554 cells, 8,369 flops, no macro, worst setup slack +283.1 ps (an entry's ``fin_idx`` through
 the older job's dispatch check and the whole-job lane choice to ``job_req_ready_o``, at the
-output port's 20% delay), total negative slack 0; ``CONFIG=1`` (bring-up) gives 48,762 cells,
-6,210 flops, no macro, +417.5 ps on the same path (``gen_entry[1].u_job.fin_idx_q`` to
+output port's 20% delay), total negative slack 0; ``CONFIG=1`` (bring-up) gives 48,377 cells,
+6,212 flops, no macro, +248.5 ps on the same path (``gen_entry[1].u_job.fin_idx_q`` to
 ``job_req_ready_o``), total 0. Most of the second entry's cells are its split and checksum
 combine, which a split and combine shared by the entries would save (not built). The output
 holds themselves (``amp_seg_hold``, one a lane in ``amp_cmp_path``) are outside this wrapper and
