@@ -539,9 +539,8 @@ end; bring-up 0.21), and the tests of ``test_top_seg4_stop.py``, ``test_top_seg_
 ``test_top_seg_wr_err.py``, ``test_top_seg_table_move_err.py``, ``test_top_errors_axi.py`` and
 ``test_top_err_matrix.py`` that ``make test`` runs gave 64 passed and the 5 marked expected
 failures of ``test_top_seg_wr_err``; the ``long`` tests of ``test_top_err_matrix.py`` gave 120
-passed and 2 failed, ``test_top_abort_matrix_long[cfg0-gather-queued]`` and
-``[cfg1-gather-queued]`` (a decompress job with a gather list, aborted while queued, read its
-source: 27 and 45 bursts, the same on the tree before this change). ``RdErrStop_A``
+passed, and all 34 abort cases of the matrix, both configurations, passed (the gather cases with
+the victim's reads counted over its list and elements). ``RdErrStop_A``
 (``amp_seg_sched_chk``) stopped the bring-up read-error case on a copy of the tree whose job
 layer left the read error out of its stop. ``make lint`` passed; the other tests of ``make
 test`` and the coverage, formal and mutant targets were not run with this change.

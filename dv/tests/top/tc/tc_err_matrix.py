@@ -8,8 +8,9 @@ import pyuvm
 import gen_inf_cases
 from ampmodel import perf
 from ampmodel.context import CTX_BYTES, CTX_HIST_END, StreamState
-from ampmodel.gather import gather_desc_fields, pack_gather_list
-from ampmodel.records import FLAG_IRQ, ErrCode, Format, stateful_flags
+from ampmodel.gather import gather_desc_fields, pack_gather_list, unpack_gather_list
+from ampmodel.records import (FLAG_GATHER, FLAG_IRQ, GATHER_ENTRY_BYTES, ErrCode, Format,
+                              stateful_flags)
 from ampmodel.segment import split_segments, staging_slots
 from amp_base_test import AmpBaseTest
 from amp_job import AmpJob
@@ -454,10 +455,22 @@ class TcErrMatrix(AmpBaseTest):
             return job
         raise ValueError(f"kind {kind}")
 
-    def job_reads(self, job) -> int:
+    def source_ranges(self, job) -> list:
+        """The host-memory ranges ``job`` reads its source from: ``src_len`` bytes at
+        ``src_addr``, or for a gather job its list and the elements it names
+        (doc/descriptors.rst, "Gather list")."""
         desc = job.final_desc
         lo = desc["src_addr"]
-        return sum(1 for _, _, addr in self.host.ar_log if lo - 64 < addr < lo + desc["src_len"])
+        if not desc["flags"] & FLAG_GATHER:
+            return [(lo, lo + desc["src_len"])]
+        size = GATHER_ENTRY_BYTES * desc["gather_count"]
+        entries = unpack_gather_list(bytes(self.host.read(lo, size)))
+        return [(lo, lo + size)] + [(addr, addr + n) for addr, n, _ in entries if n]
+
+    def job_reads(self, job) -> int:
+        ranges = self.source_ranges(job)
+        return sum(1 for _, _, addr in self.host.ar_log
+                   if any(lo - 64 < addr < hi for lo, hi in ranges))
 
     async def reach_phase(self, job, kind, phase):
         env = self.env
@@ -475,8 +488,9 @@ class TcErrMatrix(AmpBaseTest):
             await env.clocks.cycles(400)
             return
         if phase == "reads":
-            lo = desc["src_addr"]
-            await env.wait_for(lambda: host.reads_in_range(lo - 64, lo + desc["src_len"]) > 0,
+            ranges = self.source_ranges(job)
+            await env.wait_for(lambda: any(host.reads_in_range(lo - 64, hi) > 0
+                                           for lo, hi in ranges),
                                "the victim's source reads in flight", 200000)
             return
         if phase == "writes":
