@@ -74,7 +74,7 @@ Second job on staggered lanes               A job waiting for lanes keeps its sp
                                             order, so when the first job's lanes free one by
                                             one the second job's longest segment starts last:
                                             two 256 KiB four-lane jobs back to back run at
-                                            15.28 B/cycle (``make test``,
+                                            15.24 B/cycle (``make test``,
                                             ``test_top_seg4_back_to_back``).
 Segment scheduler size                      With the two-entry job table the split and the
                                             checksum combine are one a job entry: the server
@@ -181,8 +181,8 @@ Stateful jobs: save writes                  The four writes of a save (history, 
                                             not measured; by difference it was about 3,800
                                             cycles before the cap.
 Stateful jobs: restore and the read cap     The context record (34,880 bytes) is read under
-                                            the lane's read cap: a full restore takes 4,118 to
-                                            4,339 cycles at 200-cycle reads under the server
+                                            the lane's read cap: a full restore takes 4,172 to
+                                            4,389 cycles at 200-cycle reads under the server
                                             cap of 4 KiB (``test_top_inflate_state_figure``),
                                             against 2,647 to 3,083 without a cap and 8,097 to
                                             8,319 under a 1 KiB cap (earlier runs). The 4 KiB
@@ -461,10 +461,10 @@ Inflate level 6, 2 lanes, >= 3 B/cycle each Missed on streams that cover the who
                                             ``test_top_inflate_perf[cfg0-l6]``, offsets
                                             40,000 and 117,777): both lanes
                                             busy 3.14 B/cycle per lane, the same two streams
-                                            on one lane alone 3.76 (3.10 and 3.67 without a
+                                            on one lane alone 3.75 (3.10 and 3.67 without a
                                             cap, an earlier run). Each job's own rate is
-                                            within 3% of its rate alone (4.34 and 3.11 against
-                                            4.34 and 3.18): the two-lane figure is set by the
+                                            within 3% of its rate alone (4.57 and 3.16 against
+                                            4.56 and 3.18): the two-lane figure is set by the
                                             slower stream. Bring-up's one lane (8 KiB streams,
                                             its cap of 1 KiB unchanged): 2.92 B/cycle, up from
                                             2.47 in the release before this one, since a
@@ -571,12 +571,12 @@ Counters and trace under 1% loss            Met on the specification's benchmark
                                             prime 8K, gzip, 200-cycle reads out of order;
                                             30,634 cycles on, 30,610 and 30,569 off; ``make
                                             test-long``, ``test_top_dbg_cost_bench_compress``)
-                                            and +0.096% for the inflate benchmark (zlib
+                                            and +0.115% for the inflate benchmark (zlib
                                             level-6 streams of the mix, both lanes busy;
                                             ``make test``,
                                             ``test_top_dbg_cost_bench_inflate``). The smaller
                                             jobs of ``test_top_dbg_cost`` give +0.016% and
-                                            +0.057%.
+                                            +0.071%.
 Lane and token buffer RAM macros (aim 100)  Design aim of about 100 macros for a server match
                                             lane with its token buffer, missed after two
                                             attempts: 160 (128 for the lane: 96
@@ -789,24 +789,20 @@ Verification and build
 * CI time (the target of CI aiming at 30 minutes on 8 cores and finishing well inside 120
   minutes on 2: missed, after two attempts at cutting it; best figures here). This release's
   ``.ci/run`` on a fresh clone with an empty HOME, on the 8-core machine beside a synthesis of
-  the server top: lint, elab and formal passed, ``make test`` took 32 minutes 35 seconds (1,116
-  tests: 1,110 passed, 5 expected failures and one failure, ``test_top_segments_errors[cfg0-
-  read_err]``, which passes with the job's stop at the failing feeder's read error), 229 CPU
-  minutes for lint to test; ``make coverage`` (passed) and
-  ``make mutants`` then ran in the same clone (mutants 22 killed, 1 equivalent, 2 waived and
-  five errors, unit-bench kills that the runner took for crashes and, once it read the bench's
-  no-result words from pytest's exception lines only, killed when run again alone: 27 killed
-  in all). The 2-core figures are the previous release's: 93 minutes 35 seconds from lint to
-  coverage and about 122 minutes in all on a loaded machine, past CI's 120 minutes; on an idle
-  2-core machine its 214 CPU minutes alone take at least 107 minutes, so CI is not shown well
-  inside 120 minutes there, and this release's 229 CPU minutes for lint to test make it
-  longer. What the previous release's cuts did: per-test CPU seconds in the report, the segment tests' jobs trimmed to 4 KiB past the
-  least size for their segment count, the 1 MiB and 512 KiB one-lane segment jobs moved to
-  ``make test-long`` with shorter variants kept, lighter testbench waits and pauses, unit
-  benches with split functions (an estimated 12 to 16% of make test's CPU); about 85% of a
-  server simulation's CPU is the Verilator model itself. Still to cut: the behind-delays and
-  staging-overflow cases (sizes fixed in their test classes), the four-lane tests and the error
-  matrix.
+  the server top, passed in 78 minutes 42 seconds: lint, elab and formal passed; ``make test``
+  took 49 minutes 50 seconds (1,221 tests: 1,211 passed, 10 expected failures) and 259 CPU
+  minutes; ``make coverage`` passed; ``make mutants`` took 1,059 s (27 killed, 1 equivalent,
+  2 waived). Five of that run's cases (about 14 CPU minutes) have run under ``make test-long``
+  since. On a 2-core machine the 259 CPU minutes of ``make test`` alone take at least 130
+  minutes, past CI's 120; no 2-core run of this release was made (the previous release's, on a
+  loaded machine: 93 minutes 35 seconds from lint to coverage, about 122 minutes in all). What
+  the earlier cuts did: per-test CPU seconds in the report, the segment tests' jobs trimmed to
+  4 KiB past the least size for their segment count, the 1 MiB and 512 KiB one-lane segment
+  jobs moved to ``make test-long`` with shorter variants kept, lighter testbench waits and
+  pauses, unit benches with split functions (an estimated 12 to 16% of make test's CPU); about
+  85% of a server simulation's CPU is the Verilator model itself. Still to cut: the
+  behind-delays and staging-overflow cases (sizes fixed in their test classes), the four-lane
+  tests and the error matrix.
 * The token buffer's histograms have no unit test of their own: a wrong count changes the
   dynamic codes, which the top-level dynamic and auto tests compare byte for byte with the
   reference model, so they are covered there, not in isolation.

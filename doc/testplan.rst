@@ -904,7 +904,8 @@ every top-level test                     host-memory guard (dv/tb/amp_mem_guard.
                                          MW * B cycles late (the write credits run out) with the
                                          failed burst past MW + 14 bursts of frame ends, three jobs
                                          back to back on one lane (offsets 0, B - 8, 11): record,
-                                         bytes, checksum
+                                         bytes, checksum; the server's late-response case under make
+                                         test-long
 ``test_top_zstd_frames_wr_stress[*]``    150 to 450 Zstandard frames of 1 to 40 bytes (raw, RLE and   pass
                                          compressed blocks, with and without the content checksum,
                                          skippable frames before one in ten) in one decompress job,
@@ -938,10 +939,11 @@ every top-level test                     host-memory guard (dv/tb/amp_mem_guard.
                                          next burst or the second move's second: the failing
                                          record per "First error", the other job's record and output
                                          the model's, a job on each queue after them
-``test_top_abort_matrix[*]``             aborts of five job kinds in their phases (queued, reads,     xfail
+``test_top_abort_matrix[*]``             aborts of five job kinds in their phases (queued, reads,     pass
                                          writes, move, unfetched), both configurations; ten in make
-                                         test; the abort during a move is not reached with the output
-                                         hold (xfail)
+                                         test, the rest under make test-long; a job aborted before
+                                         dispatch reads none of its source (for a gather job: its
+                                         list and the elements it names)
 ``test_top_axi_limits[*]``               outstanding limits reached and never passed at the AXI port: pass
                                          every requester busy; 64 reads and 32 writes (server), 8 and
                                          4 (bring-up)
@@ -995,16 +997,17 @@ every top-level test                     host-memory guard (dv/tb/amp_mem_guard.
                                          write DMA's burst rule), those bytes the model's stream; the
                                          queue continues
 ``test_top_seg_move_err4[*]``            four-lane server job of 749,568 bytes (segments of 147,456   pass
-                                         to 229,376 bytes) whose segments 1 to 3 outgrow their
-                                         output holds, so each is staged and moved; fixed and dynamic
-                                         coding of random bytes and of a text or mix head before
-                                         random bytes; SLVERR or DECERR on the second or third move's
-                                         first, second, sixth, ninth or thirtieth write burst (the
-                                         earlier moves OKAY), the destination off word and burst
-                                         boundaries: WR_* code, produced at the failed burst's first
-                                         byte, those bytes the model's stream, consumed = src_len and
-                                         the source's checksum; a four-lane job on the queue after it
-                                         against the model
+                                         to 229,376 bytes) whose segments 1 to 3 outgrow their output
+                                         holds, so each is staged and moved; fixed and dynamic coding
+                                         of random bytes and of a text or mix head before random
+                                         bytes; SLVERR or DECERR on the second or third move's first,
+                                         second, sixth, ninth or thirtieth write burst (the earlier
+                                         moves OKAY), the destination off word and burst boundaries:
+                                         WR_* code, produced at the failed burst's first byte, those
+                                         bytes the model's stream, consumed = src_len and the
+                                         source's checksum; a four-lane job on the queue after it
+                                         against the model; two cases in make test, four under make
+                                         test-long
 ``test_top_seg_move_err_queued[*]``      a four-lane stored job of 768 KiB of random bytes (server)   pass
                                          whose segments 1 to 3 are staged and moved: the move of
                                          segment 2 or 3 (given to the mover while the one before it

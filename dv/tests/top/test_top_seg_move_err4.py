@@ -7,7 +7,7 @@ OKAY. Huffman-coded segments (fixed and dynamic) of random bytes, and of a compr
 boundary. The record must follow doc/descriptors.rst, "First error" (produced = X, the failed
 burst's first byte; the bytes before X the model's stream; consumed = src_len and the source's
 checksum); a four-lane job on the same queue then completes with the model's record and
-output."""
+output. Two cases run in make test, the other four under make test-long."""
 
 import os
 
@@ -36,10 +36,19 @@ CASES = [
 ]
 # Cases whose failing record differs from the rule in its checksum alone.
 XFAIL_CHECKSUM = {}
+# Cases of make test (a fixed and a dynamic job, SLVERR and DECERR); the others run under make
+# test-long.
+SHORT = ("fixed-random-move2-first-slverr", "dynamic-mix-move2-second-decerr")
 
 
-@pytest.mark.parametrize("case,spec,fmt,huff,move,burst,resp,dst_off",
-                         [case_param(c, XFAIL_CHECKSUM) for c in CASES])
+def param(case: tuple):
+    base = case_param(case, XFAIL_CHECKSUM)
+    if case[0] in SHORT:
+        return base
+    return pytest.param(*base.values, marks=[*base.marks, pytest.mark.long], id=base.id)
+
+
+@pytest.mark.parametrize("case,spec,fmt,huff,move,burst,resp,dst_off", [param(c) for c in CASES])
 def test_top_seg_move_err4(top_build, case, spec, fmt, huff, move, burst, resp, dst_off):
     index = [c[0] for c in CASES].index(case)
     run_case(top_build, 0, "tc_seg4_move_err", "TcSeg4MoveErr",

@@ -51,4 +51,4 @@ def test_top_seg_move_err_queued(top_build, case, seg, wr, rd, fmt, dst_off, sta
     if dst_off is not None:
         params["dst_off"] = dst_off
     run_case(top_build, 0, "tc_seg_move_err_queued", "TcSegMoveErrQueued", params,
-             seed=SEED_OFFSET + 3551 + 2 * index, name=f"seg_move_err_queued_queued_{case}")
+             seed=SEED_OFFSET + 3551 + 2 * index, name=f"seg_move_err_queued_{case}")

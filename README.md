@@ -141,8 +141,9 @@ merges them and fails below 90% of lines or branches. The long simulations that 
 leaves out for CI's time (the 512 KiB four-lane benchmarks, the counters-and-trace cost on
 the 512 KiB benchmark, the long soak seeds of 2,000 jobs, the rest of the error and abort
 matrices, the Zstandard rate figure, the inflate figure on the whole mix, the 1 MiB one-lane
-segment job, the 512 KiB one-lane edge job and the AR-stall profile of the far-read drain test)
-run under `make test-long`, once a release.
+segment job, the 512 KiB one-lane edge job, the AR-stall profile of the far-read drain test,
+most of the failed-move cases of four-lane jobs and the server's late-response Zstandard
+write-error case) run under `make test-long`, once a release.
 
 Other targets: `make lint`, `make elab`, `make formal` (SymbiYosys proofs and covers, one line
 a task), `make mutants` (the deliberate one-line RTL faults of `dv/mutants/mutants.tsv`, each
@@ -154,8 +155,9 @@ on a copy of the tree), `make synth SYNTH_TOP=<module> CONFIG=<0|1>`, `make pnr`
 ## Measured results
 
 Each figure names the make target that measured it; targets are the specification's. Cycle
-figures are from the `.ci/run` of this release's tree (make test: 1,062 tests, 5 expected
-failures; `doc/known_issues.rst` says how that run went); the synthesis figures name their
+figures are from the `.ci/run` of this release's tree (make test: 1,221 tests, 1,211 passed and
+10 expected failures; five of its passing cases have run under `make test-long` since;
+`doc/known_issues.rst` says how that run went); the synthesis figures name their
 runs and say which RTL they took (`doc/known_issues.rst`).
 
 | figure (server configuration unless named) | measured | target | make target |
@@ -173,28 +175,28 @@ runs and say which RTL they took (`doc/known_issues.rst`).
 | inflate, both lanes busy, zlib level-6 streams that cover the whole 512 KiB mix (eight 64 KiB pieces on two queues), 200-cycle reads, 4 KiB read cap per lane (a pytest run of the test, not the `.ci/run`) | 2.969 B/cycle per lane (missed: a lane decodes a little under one symbol a cycle, and the mix's streams carry 3.58 bytes a symbol, its record and run pieces 1.1 to 2.7; `doc/known_issues.rst`) | 3 | `make test-long` (test_top_inflate_perf_mix[whole]) |
 | the same, a 16 KiB piece from each 64 KiB of the mix (same run) | 2.239 B/cycle per lane in this release's `.ci/run` (missed) | 3 | `make test` (test_top_inflate_perf_mix[sampled]) |
 | the same, two text-rich 16 KiB slices of the mix (offsets 40,000 and 117,777) | 3.14 B/cycle per lane | 3 | `make test` (test_top_inflate_perf[cfg0-l6]) |
-| inflate, one lane alone, the same streams | 3.76 B/cycle (bring-up 2.92 with its 1 KiB cap) | 3 (both lanes busy) | `make test` (test_top_inflate_perf) |
+| inflate, one lane alone, the same streams | 3.75 B/cycle (bring-up 2.91 with its 1 KiB cap) | 3 (both lanes busy) | `make test` (test_top_inflate_perf) |
 | inflate, one lane, literal-heavy level-6 streams (1.28 B a symbol) | 1.18 B/cycle, both lanes busy 1.16 per lane (bring-up 1.12) | none | `make test` (test_top_inflate_perf[cfg0-literal]) |
 | inflate lane, dynamic block header and table build (zero code lengths skipped), worst / mean of 63 blocks | 298 / 243.1 cycles | none | `make test` (test_inflate_lane) |
-| stateful inflate, restore of a context with 32 KiB of history (middle job, fixed block), 200-cycle memory, from the record's first read to its first write | 4,118 cycles (dynamic block: 4,339) under the 4 KiB read cap | none | `make test` (test_top_inflate_state_figure) |
-| stateful inflate, save of the same context, from the record's first write to the stream's last record write response (the window also holds the last job's restore) | 7,895 cycles (dynamic block: 8,351) under the 4 KiB read cap | none (design bound about 3,000 for the save alone) | `make test` (test_top_inflate_state_figure) |
+| stateful inflate, restore of a context with 32 KiB of history (middle job, fixed block), 200-cycle memory, from the record's first read to its first write | 4,172 cycles (dynamic block: 4,389) under the 4 KiB read cap | none | `make test` (test_top_inflate_state_figure) |
+| stateful inflate, save of the same context, from the record's first write to the stream's last record write response (the window also holds the last job's restore) | 7,968 cycles (dynamic block: 8,411) under the 4 KiB read cap | none (design bound about 3,000 for the save alone) | `make test` (test_top_inflate_state_figure) |
 | Zstandard decompress, zstd level 3 of the 512 KiB mix, both lanes busy, 200-cycle reads (13,160 matches a job more than 32 KiB back, read back from the destination) | 0.973 B/cycle per lane (1,048,576 B in 538,783 cycles; missed) | design aim 4 B/cycle per lane | `make test-long` (test_top_zstd_rate) |
 | Huffman table builder, first histogram beat to last result beat, 128-bin block / worst case | 969 / 1,654 cycles | none | `make test` (test_huff, hb_test_latency) |
 | Huffman table builder, issue interval, all lanes back to back, 128-bin blocks / full blocks using all 316 bins | 222.8 / 345.6 cycles a table | design aim 250 (full blocks), missed after two attempts (`doc/known_issues.rst`) | `make test` (test_huff, hb_test_latency) |
 | match-search lane input rate, text-and-binary mix | 8.0 B/cycle (bring-up 4.0) | 8 (4) | `make test` (test_match_lane) |
 | read DMA, one requester alone, 200-cycle reads | 31.26 B/cycle (bring-up 2.38, 4 of its 8 IDs); four requesters 28.28 (bring-up 4.12) | none | `make test` (test_rdma_rate) |
 | counters and trace on against off, same run: 512 KiB compress benchmark (lanes=4, fast, dynamic, prime 8K, gzip, 200-cycle reads out of order) | +0.145% cycles (30,634 on; 30,610 and 30,569 off) | under 1% loss | `make test-long` (test_top_dbg_cost_bench_compress) |
-| the same: inflate benchmark (zlib level-6 streams of the mix, both lanes busy, 200-cycle reads) | +0.096% cycles (5,214 on; 5,208 and 5,210 off) | under 1% loss | `make test` (test_top_dbg_cost_bench_inflate) |
-| the same: 64 KiB compress (lanes=1, fast, dynamic) / 32 KiB zlib level-6 inflate of the mix, 200-cycle memory | +0.016% / +0.043% cycles | under 1% loss | `make test` (test_top_dbg_cost) |
+| the same: inflate benchmark (zlib level-6 streams of the mix, both lanes busy, 200-cycle reads) | +0.115% cycles (5,219 on; 5,212 and 5,214 off) | under 1% loss | `make test` (test_top_dbg_cost_bench_inflate) |
+| the same: 64 KiB compress (lanes=1, fast, dynamic) / 32 KiB zlib level-6 inflate of the mix, 200-cycle memory | +0.016% / +0.071% cycles | under 1% loss | `make test` (test_top_dbg_cost) |
 | nop, doorbell to completion record, 100-cycle memory | 147 cycles (bring-up 151) | none | `make test` (test_top_nop) |
-| 256 KiB of the mix, lanes=4, dynamic, fast, prime 8K, 200-cycle reads; lanes=4 prime=32K against lanes=1 on the same data | 15.29 B/cycle; 99.89% | none; within 3% | `make test` (test_top_seg4_bench[256k]) |
-| random data on four lanes, 256 KiB, huff=auto (every block stored) | 10.71 B/cycle | none | `make test` (test_top_seg4_random[256k]) |
-| many small jobs: 40 jobs of 64 KiB and 4 KiB over 16 queues, lanes=1, four at once | 14.26 B/cycle aggregate | design aim 28, missed (a lane takes its next job only once its own encoder is done) | `make test` (test_top_seg4_small_jobs[short]) |
-| two four-lane 256 KiB jobs back to back (two-entry job table); the second job's first source read before the first job's record | 15.28 B/cycle; 6,084 cycles before it (two queues 6,041; bring-up, two two-lane jobs, 12,110) | none | `make test` (test_top_seg4_back_to_back, test_top_seg4_table_back_to_back) |
+| 256 KiB of the mix, lanes=4, dynamic, fast, prime 8K, 200-cycle reads; lanes=4 prime=32K against lanes=1 on the same data | 15.16 B/cycle; 99.89% | none; within 3% | `make test` (test_top_seg4_bench[256k]) |
+| random data on four lanes, 256 KiB, huff=auto (every block stored) | 10.60 B/cycle | none | `make test` (test_top_seg4_random[256k]) |
+| many small jobs: 40 jobs of 64 KiB and 4 KiB over 16 queues, lanes=1, four at once | 14.12 B/cycle aggregate | design aim 28, missed (a lane takes its next job only once its own encoder is done) | `make test` (test_top_seg4_small_jobs[short]) |
+| two four-lane 256 KiB jobs back to back (two-entry job table); the second job's first source read before the first job's record | 15.24 B/cycle; 6,117 cycles before it (two queues 6,045; bring-up, two two-lane jobs, 10,377) | none | `make test` (test_top_seg4_back_to_back, test_top_seg4_table_back_to_back) |
 | AXI transactions in flight at most, with every requester busy on 1,500-cycle memory, and with only the inflate lanes and two compression lanes (bring-up: one) busy on 1,000-cycle memory | writes 32 of 32 (bring-up 4 of 4); reads 64 of 64 (bring-up 8 of 8), both runs | the limits reached | `make test` (test_top_axi_limits, test_top_axi_limits_subset) |
-| RTL line and branch coverage (`rtl/`, Verilator's points), checker cover properties and cover points | lines 96.8%, branches 98.2% (3,170 of 3,275 and 4,552 of 4,634); 77 of 78 cover points hit, the read DMA's replay-ring-full cover listed as a miss with its reason (`dv/coverage/exclusions.txt`) | 90% of each | `make coverage` |
+| RTL line and branch coverage (`rtl/`, Verilator's points), checker cover properties and cover points | lines 96.8%, branches 98.3% (3,189 of 3,294 and 4,577 of 4,658); 78 of 79 cover points hit, the read DMA's replay-ring-full cover listed as a miss with its reason (`dv/coverage/exclusions.txt`) | 90% of each | `make coverage` |
 | formal proofs with cover tasks: round-robin arbiter (64, 5, 4, 1 inputs), credit counter (every instanced size), flop FIFO, read-DMA ID rule (bring-up) | 4 proofs, 30 tasks (15 prove, 15 cover) pass | every proof and cover passes | `make formal` |
-| mutants: 30 one-line RTL faults (15 control, 15 datapath), deliberate test bugs on copies | 27 killed (five unit-bench kills in runs of their own), 1 equivalent (eqy), 2 waived; 1,100 s with a shared compiler cache, four at a time, beside a synthesis | each killed, or equivalent, at most two waived | `make mutants` |
+| mutants: 30 one-line RTL faults (15 control, 15 datapath), deliberate test bugs on copies | 27 killed, 1 equivalent (eqy), 2 waived; 1,059 s with a shared compiler cache, four at a time, beside a synthesis | each killed, or equivalent, at most two waived | `make mutants` |
 | Huffman table builder, synthesis before placement | 95,360 cells, 13,911 flops, 31 RAM macros, +336.5 ps (bring-up 89,243 cells, 13,003 flops, 38 macros, +322.6 ps) | design aim 60,000 cells, missed after two attempts | `make synth SYNTH_TOP=amp_huff_builder_flat CONFIG=0` (`CONFIG=1`) |
 | segment scheduler, gather translator, gather job table, debug unit, register block, synthesis before placement (server; bring-up where given) | 63,554 cells +283.1 ps (bring-up 48,377 cells +248.5 ps); 20,073 cells +873.9 ps; 19,692 cells +877.5 ps; 104,354 cells (4 macros) +868.1 ps (bring-up 33,883 cells, 2 macros, +935.9 ps); 2,734 cells +1,273.0 ps (the scheduler and the debug unit on this release's RTL, the other three on earlier RTL) | 0 | `make synth SYNTH_TOP=amp_seg_sched_flat` (`amp_gather_flat`, `amp_gather_jobs_flat`, `amp_dbg_flat`, `amp_regs_flat`) `CONFIG=0` (bring-up `CONFIG=1`) |
 | inflate lane with the Zstandard decoder (frame layer and compressed blocks), synthesis before placement, server / bring-up, this release's RTL | 412,787 / 384,654 cells, 35,140 / 31,247 flops, 118 / 112 RAM macros (the four Huffman table copies at four entries a word in 16 `fakeregfile_128x64`); worst setup slack +94.9 / +83.5 ps, total 0 (server: the forward window's position into the sequences walk; bring-up: the bit buffer's window into the decode loop's entry valid; `doc/units/zstd_decoder.rst`) | 0 | `make synth SYNTH_TOP=amp_inf_lane_flat CONFIG=0` (`CONFIG=1`) |
