@@ -698,8 +698,9 @@ Timing and layout
   fanout into the register crossing's synchronizer (the reset now reaches every unit through
   its own ``amp_rst_pipe`` stage) and -772.3 ps on the inflate lane's bit-buffer pointer
   (that path now passes in the lane's own synthesis). It was not synthesized on this
-  release's RTL: the server top's timing before placement is not known, and the aims are not
-  shown met.
+  release's RTL: a run of the same command on it was still in ABC's per-module mapping after 3
+  hours 20 minutes on the 8-core machine shared with CI, so the server top's timing before
+  placement is not known, and the aims are not shown met.
 * The clock-gate wrapper maps to the ASAP7 ICG cell, which the platform marks don't-use for
   synthesis; no clock gate is instanced yet.
 * The paths between the two clocks are bounded to one core period by ``set_max_delay
