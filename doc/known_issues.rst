@@ -1138,4 +1138,10 @@ Verification of the driver, gather, inflate reads and debug window
   56,100 in bring-up); how much deeper it went is not measured. The Zstandard unit's drop is
   reached only in its unit harness (``test_unit_zstd_wr_ck``: drops after the responses stop,
   and a planted fault that fires ``AckedStableAfterDrop_A``); the copy engine's is not reached
-  by any test.
+  by any test. The Zstandard unit's FIFO is flops (2,560 a server lane) for a path taken only
+  after a write error; a RAM FIFO behind its head register would hold it in far fewer cells
+  (not built).
+* ``MoveBytesFail_A`` (``amp_seg_job_chk``) checks only that a failed move's kept bytes are
+  fewer than its length, not that they end on a write burst's block boundary (or are 0): a
+  fault that left the destination's offset out of the write DMA's count of the bytes before a
+  failed burst fired no assertion, and only the move tests' ``produced`` check caught it.

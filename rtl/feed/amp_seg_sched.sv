@@ -172,9 +172,9 @@ module amp_seg_sched #(
   // gather count (the gather translators take them).
   // A whole job has no priming (it starts at the job's first byte).
   logic unused_desc;
-  assign unused_desc = ^{job.req_desc.opcode, job.req_desc.reserved2, job.req_desc.reserved1, job.req_desc.reserved0,
-                         job.req_desc.flags, job.req_desc.gather_count, job.req_desc.job_id,
-                         job.req_desc.ctx_addr, job.req_desc.cmpl_addr};
+  assign unused_desc = ^{job.req_desc.opcode, job.req_desc.reserved2, job.req_desc.reserved1,
+                         job.req_desc.reserved0, job.req_desc.flags, job.req_desc.gather_count,
+                         job.req_desc.job_id, job.req_desc.ctx_addr, job.req_desc.cmpl_addr};
 
   // ---------------------------------------------------------------------------------------------
   // Per-lane job state

@@ -4,10 +4,10 @@
 //   address is unusable (no record can be written: the queue takes a fault instead). A nop is
 //   checked only for its flags, reserved bytes and completion address. Stateful jobs (exactly
 //   one of first, middle and last) need a usable ctx_addr; the middle flag is defined for
-//   decompress only, and alone. A gather job needs a non-empty list (BAD_LENGTH otherwise). Format 3
-//   (Zstandard frames) is decompress-only and stateless. This build reports UNSUPPORTED for
-//   first or last alone on a compress job, format 3 on a compress job, and format 3 on a
-//   stateful decompress job.
+//   decompress only, and alone. A gather job needs a non-empty list (BAD_LENGTH otherwise).
+//   Format 3 (Zstandard frames) is decompress-only and stateless. This build reports
+//   UNSUPPORTED for first or last alone on a compress job, format 3 on a compress job, and
+//   format 3 on a stateful decompress job.
 // Latency: combinational; the fetch registers the flags (stage A1) and picks the first (A2).
 // Handshakes: none.
 module amp_qm_check #(
