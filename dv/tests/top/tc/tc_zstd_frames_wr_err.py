@@ -45,6 +45,25 @@ def frame_ends(sizes) -> list:
     return ends
 
 
+def wr_err_problems(host, job, content: bytes, dst: int, x: int, cksum: int, names) -> list:
+    """The record and destination of ``job`` after a write error at output offset ``x``
+    (doc/descriptors.rst, "First error"): WR_SLVERR, offset 0, consumed 0, produced ``x``,
+    checksum ``cksum``, and the ``x`` bytes before the failed burst those of ``content``.
+    ``names(got)`` tells, for the report, whose checksums ``cksum`` and ``got`` are."""
+    rec = job.expect.observed
+    want = {"status": 1, "err_code": int(ErrCode.WR_SLVERR), "err_bit_offset": 0,
+            "consumed": 0, "produced": x, "checksum": cksum}
+    bad = [f"{k} {rec[k]:#x}, want {v:#x}" for k, v in want.items() if rec[k] != v]
+    if rec["checksum"] != cksum:
+        bad[-1] += f" ({names(rec['checksum'])})"
+    got = bytes(host.read(dst, x))
+    if got != content[:x]:
+        first = next(i for i in range(x) if got[i] != content[i])
+        bad.append(f"destination byte {first} is 0x{got[first]:02x}, want "
+                   f"0x{content[first]:02x}")
+    return [f"{job.get_name()}: " + ", ".join(bad)] if bad else []
+
+
 def expected_checksum(item: dict, produced: int):
     """(checksum, frame index or None): the low 32 bits of XXH64 of the last frame whose
     content ends at or before ``produced`` content bytes, that of no bytes when none does."""
@@ -196,24 +215,15 @@ class TcZstdFramesWrErr(AmpBaseTest):
         return []
 
     def check_victim(self, victim, item: dict, dst: int, fail_at: int) -> list:
-        rec = victim.expect.observed
-        content = item["content"]
         cksum, frame = expected_checksum(item, fail_at)
-        want = {"status": 1, "err_code": int(ErrCode.WR_SLVERR), "err_bit_offset": 0,
-                "consumed": 0, "produced": fail_at, "checksum": cksum}
-        bad = [f"{k} {rec[k]:#x}, want {v:#x}" for k, v in want.items() if rec[k] != v]
-        if rec["checksum"] != cksum:
-            bad[-1] += f" ({self.name_checksum(item, cksum, frame)}; got " \
-                       f"{self.name_checksum(item, rec['checksum'], None)})"
-        got = bytes(self.env.host.read(dst, fail_at))
-        if got != content[:fail_at]:
-            first = next(i for i in range(fail_at) if got[i] != content[i])
-            bad.append(f"destination byte {first} is 0x{got[first]:02x}, want "
-                       f"0x{content[first]:02x}")
+        bad = wr_err_problems(
+            self.env.host, victim, item["content"], dst, fail_at, cksum,
+            lambda got: f"{self.name_checksum(item, cksum, frame)}; got "
+                        f"{self.name_checksum(item, got, None)}")
         if not bad:
             self.logger.info(f"{victim.get_name()}: produced {fail_at}, checksum "
                              f"0x{cksum:08x} ({self.name_checksum(item, cksum, frame)})")
-        return [f"{victim.get_name()}: " + ", ".join(bad)] if bad else []
+        return bad
 
     @staticmethod
     def name_checksum(item: dict, value: int, frame) -> str:

@@ -19,7 +19,7 @@ from amp_mem_error import RESP_SLVERR
 
 # doc/descriptors.rst, "Zstandard frames": the record's checksum when no frame's content is
 # complete is the low 32 bits of XXH64 of no bytes (also that of a frame of no content).
-NO_FRAME_CHECKSUM = xxhash.xxh64_intdigest(b"") & 0xFFFFFFFF
+NO_FRAME_CHECKSUM = frames_wr_err.NO_FRAME_CHECKSUM
 # doc/units/write_dma.rst: a burst closes at the last beat of an 8-beat aligned block.
 BURST_BEATS = 8
 # doc/units/write_dma.rst: MW bursts awaiting B, by configuration (server, bring-up).
@@ -224,24 +224,18 @@ class TcZstdWrErrCorners(AmpBaseTest):
             raise AssertionError(f"{case} (config {config}): " + "; ".join(problems))
 
     def check_err(self, job, zframes, content: bytes, dst: int, x: int) -> list:
-        rec = job.expect.observed
         cksum, frame = expected_checksum(zframes, x)
-        want = {"status": 1, "err_code": int(ErrCode.WR_SLVERR), "err_bit_offset": 0,
-                "consumed": 0, "produced": x, "checksum": cksum}
-        bad = [f"{k} {rec[k]:#x}, want {v:#x}" for k, v in want.items() if rec[k] != v]
-        if rec["checksum"] != cksum:
-            names = [n for n, (_, d) in enumerate(zframes)
-                     if xxhash.xxh64_intdigest(d) & 0xFFFFFFFF == rec["checksum"]]
-            bad[-1] += f" (want frame {frame}; got that of frames {names})"
-        got = bytes(self.env.host.read(dst, x))
-        if got != content[:x]:
-            first = next(i for i in range(x) if got[i] != content[i])
-            bad.append(f"destination byte {first} is 0x{got[first]:02x}, want "
-                       f"0x{content[first]:02x}")
+
+        def names(got: int) -> str:
+            which = [n for n, (_, d) in enumerate(zframes)
+                     if xxhash.xxh64_intdigest(d) & 0xFFFFFFFF == got]
+            return f"want frame {frame}; got that of frames {which}"
+
+        bad = frames_wr_err.wr_err_problems(self.env.host, job, content, dst, x, cksum, names)
         if not bad:
             self.logger.info(f"{job.get_name()}: produced {x}, checksum 0x{cksum:08x} "
                              f"(frame {frame})")
-        return [f"{job.get_name()}: " + ", ".join(bad)] if bad else []
+        return bad
 
     @staticmethod
     def check_ok(job, zframes, content: bytes) -> list:
