@@ -32,7 +32,8 @@ Offset Bytes Field          Meaning
 ====== ===== ============== ===========================================================
 0      1     opcode         0 nop, 1 compress, 2 decompress
 1      1     format         0 raw Deflate, 1 zlib, 2 gzip, 3 Zstandard frames (decompress
-                            only, section "Zstandard frames")
+                            only, section "Zstandard frames"), 4 LZ4 block (decompress
+                            only, section "LZ4 blocks")
 2      1     level          compress: 0 fast (greedy), 1 default (one-position lazy)
 3      1     huff           compress: 0 stored, 1 fixed, 2 dynamic, 3 auto (cheapest)
 4      1     lanes          compress: match-search lanes, 1 to the configuration's count;
@@ -254,6 +255,60 @@ Code   Name                Condition                                        Offs
 0x19   OUT_OVERFLOW        output would pass ``dst_cap``                    the block header
 ====== =================== =============================================== ===================
 
+LZ4 blocks
+----------
+
+A decompress job with ``format = 4`` takes a source of one LZ4 block, as "LZ4 Block Format
+Description" (section "Compressed block format") defines it: ``src_len`` is the block's
+compressed size and ``dst_cap`` a bound of its decompressed size. The job writes the block's
+decompressed bytes to the destination. It runs on either inflate lane, statelessly only; there
+is no dictionary, so a match copies only bytes that the job itself has written.
+
+* Sequences are decoded in order: the token, the literal length's extra bytes (while they are
+  255), the literals, the 2-byte little-endian offset, the match length's extra bytes. The
+  block's last sequence holds literals only: a source that ends right after a sequence's
+  literals ends the job with status 0 and ``consumed = src_len``. A source of the single byte
+  0 is an empty block (``produced`` 0).
+* A source that ends inside a sequence (inside its length bytes, its literals or its offset
+  field), or right after a match (a block must end with literals), ends the job with
+  ``INPUT_END`` at ``8 * src_len``; the literals of a run that the source cuts are written as
+  far as the source holds them.
+* An offset of 0, or one larger than the bytes that the job has written before the match, ends
+  the job with ``LZ4_OFFSET`` (``0x60``) at the offset field; nothing of that match is written.
+* Room: a literal run longer than the destination's room left ends the job with
+  ``OUT_OVERFLOW`` at the sequence's token, and a match longer than the room left with
+  ``OUT_OVERFLOW`` at its offset field; nothing of that run or match is written. Lengths are
+  counted to ``2**32 - 1`` and held there, so a length past it is also ``OUT_OVERFLOW``.
+* A match whose offset reaches back more than 32 KiB (the lane's on-chip history) reads its
+  bytes back from the destination, as a Zstandard far match does, except in a gather job,
+  where it ends the job with ``LZ4_HISTORY`` (``0x61``) at the offset field before any byte of
+  the match is written.
+* The format's end-of-block conditions 2 and 3 (the last 5 bytes are literals; the last match
+  starts at least 12 bytes before the block's end) are not checked: a block that breaks them
+  decodes as its sequences say.
+* ``consumed`` of a failed job is ``err_bit_offset / 8``; the output written before the first
+  error stays written (``produced`` counts it), and a destination write error follows "First
+  error" below. The record's ``checksum`` is the CRC-32 of the output, as for raw Deflate.
+
+Errors of LZ4 jobs (offsets count bits from bit 0 of the first source byte; here always eight
+times the byte offset of the field named):
+
+====== =================== =============================================== ===================
+Code   Name                Condition                                        Offset: first byte
+                                                                            of
+====== =================== =============================================== ===================
+0x60   LZ4_OFFSET          a match offset of 0, or past the bytes the job  the offset field
+                           has written
+0x61   LZ4_HISTORY         a match offset past the lane's 32 KiB history   the offset field
+                           in a gather job (valid in the format; a limit
+                           of this build)
+0x33   INPUT_END           the source ends inside a sequence or right       ``src_len``
+                           after a match
+0x19   OUT_OVERFLOW        a literal run or a match longer than the         the token (a run),
+                           destination's room left                          the offset field
+                                                                            (a match)
+====== =================== =============================================== ===================
+
 Descriptor checks
 -----------------
 
@@ -264,7 +319,7 @@ once with the first matching code below and the queue goes on with the next desc
 Code                        Condition
 =========================== ================================================================
 ``0x01 BAD_OPCODE``         opcode above 2
-``0x02 BAD_FORMAT``         format above 3
+``0x02 BAD_FORMAT``         format above 4
 ``0x03 BAD_LEVEL``          compress: level above 1
 ``0x04 BAD_HUFF``           compress: huff above 3
 ``0x05 BAD_LANES``          compress: lanes above the configuration's lane count
@@ -278,8 +333,9 @@ Code                        Condition
                             last, the middle bit on a compress job or a nop, or reserved
                             bytes not zero
 ``0x0A UNSUPPORTED``        a defined feature that this build does not implement yet: first
-                            or last alone on a compress job; format 3 on a compress job; format
-                            3 with exactly one of first, last and middle (stateful Zstandard)
+                            or last alone on a compress job; format 3 or 4 on a compress job;
+                            format 3 or 4 with exactly one of first, last and middle
+                            (stateful Zstandard or LZ4)
 =========================== ================================================================
 
 A descriptor whose cmpl_addr itself is unusable cannot report: the queue stops, its status shows
@@ -301,7 +357,8 @@ Offset Bytes Field            Meaning
                               the first failed burst)
 16     4     checksum         compress: Adler-32 (zlib) or CRC-32 (raw, gzip) of the source;
                               decompress: the same of the output; Zstandard: the low 32 bits
-                              of XXH64 (seed 0) of the content of the job's last frame
+                              of XXH64 (seed 0) of the content of the job's last frame; LZ4
+                              block: CRC-32 of the output
 20     4     err_bit_offset   decompress errors: bit offset in the source (table below)
 24     4     start_stamp      core cycle counter when the doorbell that posted it was
                               seen; while 4 doorbells of the queue wait for their

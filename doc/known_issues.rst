@@ -229,6 +229,10 @@ Inflate block hold and the packer           While an inflate lane is held at a b
 Inflate history window: bytes never written The history RAMs are not cleared, so a
                                             debug-window read of history bytes that no job has
                                             written answers what the RAMs hold, not 0.
+LZ4 blocks (format 4, decompress)           Not built: specified (``doc/descriptors.rst``,
+                                            "LZ4 blocks"); this build answers ``format = 4``
+                                            with ``BAD_FORMAT``. LZ4 compression (the next
+                                            release's other direction) is not specified yet.
 Zstandard frames: compressed blocks         Built (``doc/units/zstd_decoder.rst``,
                                             ``doc/units/zstd_tables.rst``): the frame walk,
                                             raw and RLE blocks, and compressed blocks: the
