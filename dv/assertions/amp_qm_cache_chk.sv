@@ -19,7 +19,7 @@ module amp_qm_cache_chk #(
     input logic [                 Slots-1:0]            nop_q,
     input logic [                 Slots-1:0][QIdxW-1:0] queue_q,
     input logic [                 Slots-1:0][Slots-1:0] older_q,
-    input logic [                 Slots-1:0][SlotW-1:0] fence_q,
+    input logic [                 Slots-1:0][  SlotW:0] fence_q,
     input logic [                 Slots-1:0]            prio_q,
     input logic [                 Slots-1:0]            elig_q,
     input logic [             NumQueues-1:0][      3:0] rem_q,

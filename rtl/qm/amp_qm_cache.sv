@@ -79,12 +79,13 @@ module amp_qm_cache #(
   localparam int unsigned SlotW = amp_pkg::CacheSlotW;
   localparam int unsigned InfoW = 43 + 32 + 1 + 32;
   localparam int unsigned ResW = $bits(amp_pkg::amp_job_result_t);
-  // Nops ahead of a slot in its queue: at most 7 in the cache (the slot cap) and 8 whose
-  // records are being written (the completion's done FIFO), so 15.
-  localparam int unsigned FenceW = SlotW;
-  localparam int unsigned WeightW = 4;
-  // Nops of a queue not yet written: at most 8 in the cache and 8 being written.
+  // Nops of a queue not yet written: at most 8 in the cache and 8 being written (the
+  // completion's done FIFO), so 16.
   localparam int unsigned NopCntW = SlotW + 1;
+  // Nops ahead of a slot in its queue: the queue's unwritten nops at the slot's allocation,
+  // held as wide as their count so that no bound on the write side can make it wrap.
+  localparam int unsigned FenceW = NopCntW;
+  localparam int unsigned WeightW = 4;
 
   if (Slots != (1 << SlotW)) begin : gen_check_slots
     $fatal(1, "amp_qm_cache: the slot count must be a power of two");
