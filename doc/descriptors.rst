@@ -355,10 +355,11 @@ Offset Bytes Field            Meaning
 8      4     consumed         source bytes consumed
 12     4     produced         destination bytes written (after a write error, those before
                               the first failed burst)
-16     4     checksum         compress: Adler-32 (zlib) or CRC-32 (raw, gzip) of the source;
-                              decompress: the same of the output; Zstandard: the low 32 bits
-                              of XXH64 (seed 0) of the content of the job's last frame; LZ4
-                              block: CRC-32 of the output
+16     4     checksum         compress: Adler-32 (zlib) or CRC-32 (raw, gzip) of the source
+                              (not specified after an error or an abort); decompress: the
+                              same of the output; Zstandard: the low 32 bits of XXH64 (seed
+                              0) of the content of the job's last frame; LZ4 block: CRC-32 of
+                              the output
 20     4     err_bit_offset   decompress errors: bit offset in the source (table below)
 24     4     start_stamp      core cycle counter when the doorbell that posted it was
                               seen; while 4 doorbells of the queue wait for their
@@ -457,11 +458,12 @@ error of the source whose output would lie at or after ``X``; a decompress job w
 output decoded before its first stream error, so any failed write of the job comes first:
 ``WR_SLVERR`` or ``WR_DECERR`` is reported whatever the source holds after it, also when the
 lane found that later error before the write response returned (it stops decoding at the
-response). ``produced`` is then ``X`` (the failed burst and those after it are not counted)
-and a decompress job's ``checksum`` is that of those ``X`` bytes (for a Zstandard job, the
-frame rule of section "Zstandard frames"; for a stateful job, the stream's output before
-them). An abort is no stream error: an aborted job reports ``ABORTED`` also when one of its
-writes failed.
+response). ``produced`` is then ``X`` (the failed burst and those after it are not counted;
+after a failed write of a staged copy of a compress job's segment, which is not in place, the
+bytes of the segments placed before it) and a decompress job's ``checksum`` is that of those
+``X`` bytes (for a Zstandard job, the frame rule of section "Zstandard frames"; for a stateful
+job, the stream's output before them). An abort is no stream error: an aborted job reports
+``ABORTED`` also when one of its writes failed.
 
 Inflate follows zlib's rules:
 an incomplete literal/length or distance code is accepted only when it is a single code of

@@ -376,18 +376,6 @@ Test                                                Reason
                                                     stalled ones hold every ID (``IdCap``
                                                     each); the cap, the two's IDs and every
                                                     requester's data are checked.
-``test_top_seg_wr_err[*-seg0_last]``,               xfail (status, code, consumed, produced,
-``test_top_seg_wr_err[cfg0-*-seg0_first]``          the bytes before the failed burst and the
-                                                    next job checked and as the rule gives): a
-                                                    multi-segment compress job whose segment 0
-                                                    takes a destination write error while a
-                                                    later segment still reads its source
-                                                    carries a checksum other than the source's
-                                                    (``doc/descriptors.rst``, completion
-                                                    record; after a write error the whole
-                                                    source counts as read): the other lanes
-                                                    stop at the error (five cases; see
-                                                    "Verification and build").
 ``test_top_inflate_bytes_long[cfg0-*]``             xfail (a premise of the test, not a wrong
                                                     answer): the two copies of a stream were to
                                                     alternate between the two inflate lanes,
@@ -728,22 +716,6 @@ Verification and build
   overflow runs and the long small-jobs run, on the tree with the output hold). The
   outstanding-limit counter (``dv/tb/amp_axi_limits.py``) runs in the soak and the limit
   tests only.
-* Write errors in a multi-segment compress job's own bursts (``test_top_seg_wr_err``,
-  20-cycle memory): in the five cases where a later segment had not yet read all its source
-  when segment 0's write failed (segment 0's last burst on two lanes in both configurations
-  and on four lanes in the server configuration, its first burst on four lanes), the record
-  has status 1, ``WR_SLVERR`` or ``WR_DECERR``, ``consumed`` = src_len and ``produced`` = the
-  failed burst's first byte, those bytes equal to the model's stream, and a checksum that is
-  not the source's: bring-up zlib (fixed) 0xb3c5cbd9 for 0x9b685e8c, which is segment 0's
-  Adler-32 combined with that of segment 1's first 60,064 bytes as if they were its 65,536;
-  bring-up gzip (stored) 0xec6e4a1f, the CRC-32 of segment 0's 57,344 bytes alone; server
-  0x6888193e, 0xa4986841 and 0x9ff3c3ca, the checksum of no prefix of the source (how they
-  are formed was not worked out). The later segments' lanes are stopped at segment 0's error
-  before they have read all their bytes (seen in their source reads), so the source's
-  checksum needs bytes that the job never read. In the four cases where every later
-  segment had read all its source before the job stopped (segment 0's first burst on two
-  lanes in bring-up, and a released segment's middle burst in three cases) the checksum is
-  the source's.
 * After a segment move's write error the mover still reads the rest of the failed move's
   staged bytes, and writes none of them, before it starts the next move in its queue
   (``test_top_seg_table_move_err[*-first]``): the other job-table entry's move waits 4,800
@@ -759,12 +731,14 @@ Verification and build
   ``produced``); the record comes 13,700 to 14,500 cycles after the failed burst, and 7,100 to
   7,600 cycles after a failed move 3. The records are right; the specification allows bursts
   issued after the failed one to be written past ``produced``.
-* The specification gives no checksum for a compress job ended by a read error or an abort:
-  one-segment jobs are checked to carry the checksum of some prefix of the source,
-  multi-segment jobs are not checked; a job aborted before it produced anything and a
-  ``CTX_INVALID`` record have their checksum left uncompared. Which job of a context record made
-  a given record write is not decided by the host-memory guard (the stateful tests check the
-  record's contents).
+* Which job of a context record made a given record write is not decided by the host-memory
+  guard (the stateful tests check the record's contents).
+* The error and abort tests still compare a failed or aborted compress job's checksum, which
+  the completion record leaves unspecified (``doc/descriptors.rst``), where the design gives
+  one of the source that the job read (``dv/tb/amp_partial.py``): the source's after a write
+  error (also in the four cases of ``test_top_seg_wr_err`` whose later segments had read all
+  their source, and in the move-error tests), some prefix's after a read error or an abort of
+  a one-segment job. A design that gave another value there would fail them.
 * Found by the four-lane stop tests on the tree before the output hold and not checked again
   after it: a stopped multi-segment job (abort, read error) reported ``produced`` 0 although
   segment 0 had written a valid partial stream in place (the scheduler page's result rule

@@ -187,11 +187,12 @@ lane.
   (every segment before it is final: results come in command order) plus the bytes the
   move's earlier bursts wrote (the ``done_bytes`` of its result), whether or not later
   segments were placed or staged; a staged segment's bytes are not in place and are not
-  counted. After a read error or an abort it is the sum of the bytes of the segments that the
-  placement walk reached before the stop (a feeder's read error stops the job before its
-  segment ends; ``plc_off``: each ended, was placed in order, and is
-  final once the moves in flight are done); a segment that ended before the stop but was not
-  yet reached by the walk (it takes one segment every other cycle and waits for the mover to
+  counted, so after a failed write of a segment's staged copy it is the bytes of the segments
+  placed before it. After a read error or an abort it is the sum of the bytes of the
+  segments that the placement walk reached before the stop (a feeder's read error stops the
+  job before its segment ends; ``plc_off``: each ended, was placed in order, and is final once
+  the moves in flight are done); a segment that ended before the stop but was not yet reached
+  by the walk (it takes one segment every other cycle and waits for the mover to
   take a move) adds nothing, so the count may be lower than the segments that ended. A
   segment that ended with a read error, or whose move took one, is not final and adds
   nothing, nor does any after it, also where its move wrote bytes read before the error, so

@@ -1,7 +1,8 @@
 """Runs one simulation of a multi-segment job ended by a destination write error and raises
-what it found: the simulation's own failure (every check but the record's checksum), else a
-ChecksumAfterWriteError when the record's checksum alone differs from the rule, which the
-simulation writes to its result file (key "checksum") instead of failing on it."""
+what it found: the simulation's own failure (every check but the record's checksum), else,
+where the case compares it, a ChecksumAfterWriteError when the record's checksum alone
+differs from the source's, which the simulation writes to its result file (key "checksum")
+instead of failing on it."""
 
 import json
 
@@ -11,13 +12,15 @@ import amp_sim
 
 
 class ChecksumAfterWriteError(AssertionError):
-    """Every check of the run passed but the record's checksum: after a destination write
-    error a compress job's checksum is the source's (doc/descriptors.rst, completion record;
-    dv/tb/amp_partial.py)."""
+    """Every check of the run passed but the record's checksum, which the case compares with
+    the source's (dv/tb/amp_partial.py)."""
 
 
 def run_case(top_build, config: int, module: str, testcase: str, params: dict, seed: int,
-             name: str):
+             name: str, checksum: bool = True):
+    """With ``checksum`` False the record's checksum is not compared: the completion record
+    does not specify it after an error (doc/descriptors.rst); the simulation must still write
+    its entry."""
     result = amp_sim.result_file("seg_wr_err", name)
     amp_sim.run(top_build(config), module, testcase,
                 dict(params, config=config, result_file=str(result)), seed=seed, name=name)
@@ -26,7 +29,7 @@ def run_case(top_build, config: int, module: str, testcase: str, params: dict, s
     found = json.loads(result.read_text())
     if "checksum" not in found:
         raise AssertionError(f"{name}: {result} has no checksum entry: {found}")
-    if found["checksum"]:
+    if checksum and found["checksum"]:
         raise ChecksumAfterWriteError(f"{name}: {found['checksum']} (every other field, the "
                                       f"bytes before the failed burst and the next job as "
                                       f"expected; {found})")

@@ -56,10 +56,11 @@ class SegWrPlan:
         failed write burst starts at destination offset ``fail_at``, and of ``got``, the
         destination's first ``fail_at`` bytes. doc/descriptors.rst, "First error" and the
         completion record: status 1, the write error's code at bit offset 0, ``produced`` =
-        ``fail_at``; compress ``checksum`` is that of the source and, as the testbench reads
-        the rule after a write error (dv/tb/amp_partial.py), the whole source counts as
-        consumed (``consumed`` = src_len) and its checksum is the model's; the first
-        ``fail_at`` bytes are the model's stream."""
+        ``fail_at``; as the testbench reads the rule after a write error
+        (dv/tb/amp_partial.py), the whole source counts as consumed (``consumed`` = src_len);
+        the first ``fail_at`` bytes are the model's stream. The checksum, which the completion
+        record does not specify after an error, is compared with the source's apart, for the
+        caller to use or not."""
         want = {"status": 1, "err_code": int(code), "err_bit_offset": 0,
                 "consumed": len(self.data), "produced": fail_at}
         problems = [f"{k} {rec[k]} (0x{rec[k]:x}), want {v} (0x{v:x})"

@@ -42,13 +42,13 @@ class TcSegWrErr(AmpBaseTest):
 
     Expected (SegWrPlan.record_problems): status 1, WR_SLVERR or WR_DECERR at bit offset 0,
     ``produced`` = ``X``, the failed burst's first byte (taken from the burst the memory
-    answered with the error), ``consumed`` = src_len, ``checksum`` the source's, destination
-    bytes ``[0, X)`` the model's stream; the next job complete, record and output the
-    model's (the completion scoreboard checks its every field). The record's code and status
-    fields are also compared by the completion scoreboard (check "status"). A wrong checksum
-    alone does not fail the simulation: it is written to ``result_file`` (JSON, key
-    "checksum") for the pytest side, which fails on it with an exception of its own; every
-    other problem fails here."""
+    answered with the error), ``consumed`` = src_len, destination bytes ``[0, X)`` the
+    model's stream; the next job complete, record and output the model's (the completion
+    scoreboard checks its every field). The record's code and status fields are also compared
+    by the completion scoreboard (check "status"). The record's checksum is compared with the
+    source's, but a difference does not fail the simulation: it is written to
+    ``result_file`` (JSON, key "checksum") for the pytest side, which fails on it with an
+    exception of its own in the cases that compare it; every other problem fails here."""
 
     max_cycles = 3_000_000
 

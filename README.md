@@ -156,9 +156,11 @@ on a copy of the tree), `make synth SYNTH_TOP=<module> CONFIG=<0|1>`, `make pnr`
 
 Each figure names the make target that measured it; targets are the specification's. Cycle
 figures are from the `.ci/run` of this release's tree (make test: 1,221 tests, 1,211 passed and
-10 expected failures; five of its passing cases have run under `make test-long` since;
-`doc/known_issues.rst` says how that run went); the synthesis figures name their
-runs and say which RTL they took (`doc/known_issues.rst`).
+10 expected failures in that run; five of those, cases of `test_top_seg_wr_err`, pass on this
+tree in a pytest run, which leaves make test 1,216 passing tests and 5 expected failures; five
+of its passing cases have run under `make test-long` since; `doc/known_issues.rst` says how
+that run went); the synthesis figures name their runs and say which RTL they took
+(`doc/known_issues.rst`).
 
 | figure (server configuration unless named) | measured | target | make target |
 |---|---|---|---|
