@@ -262,9 +262,12 @@ Table build                                    0        ~1,654      builder late
                                                                     past 7 bits), measured by
                                                                     its unit test; 969 for a
                                                                     128-bin block
-Encode                                         overlap  ~325        8 tokens a cycle; about
-                                                                    2,600 tokens on field
-                                                                    records, 1,500 on text
+Encode                                         overlap  ~512        8 tokens a cycle; 4,096
+                                                                    tokens (literals) on
+                                                                    random bytes with no
+                                                                    match, about 2,600 on
+                                                                    field records, 1,500 on
+                                                                    text
 Selector, encoder and write DMA stages         ~60      ~60         end of search or encode
                                                                     to the last data write,
                                                                     read from the measured
@@ -272,14 +275,15 @@ Selector, encoder and write DMA stages         ~60      ~60         end of searc
                                                                     make target)
 Last write responses                           ~100     ~100        100-cycle write response
 Completion record to its last data beat        ~20      ~20         issued after the last B
-Total                                          ~940     ~2,920      over 2,400: a block whose
+Total                                          ~940     ~3,100      over 2,400: a block whose
                                                                     table build takes the
                                                                     worst case misses the
                                                                     dynamic target (measured
-                                                                    worst 2,916 on field
-                                                                    records using 274 bins,
-                                                                    gzip, ``make test``; see
-                                                                    known issues)
+                                                                    worst 2,956 on random
+                                                                    bytes with no match,
+                                                                    4,096 literals using 257
+                                                                    bins, raw, ``make test``;
+                                                                    see known issues)
 ============================================== ======== =========== ==========================
 
 **Output size, lanes = 4 with prime 32 KiB, within 3% of lanes = 1.** Each later segment

@@ -354,13 +354,14 @@ Test                                                Reason
                                                     in the test from the specification's
                                                     schedule); every output equals the model's.
 ``test_top_compress_latency_4k_bins[dynamic]``      xfail (a missed target, the answer
-                                                    checked): seven 4 KiB binary-record inputs
-                                                    using 272 to 274 literal/length bins, each
-                                                    raw, zlib and gzip, lanes 1, dynamic,
-                                                    100-cycle memory: worst 2,916 cycles to the
-                                                    completion record's last data beat (the
-                                                    record's write response one write latency
-                                                    later; ``field_records:4096:16``, gzip),
+                                                    checked): fourteen 4 KiB binary-record
+                                                    inputs using 272 to 274 literal/length bins
+                                                    and thirteen of random bytes with no match
+                                                    (257 bins), each raw, zlib and gzip, lanes
+                                                    1, dynamic, 100-cycle memory: worst 2,956
+                                                    cycles to the completion record's last data
+                                                    beat (the record's write response one write
+                                                    latency later; ``literals:4096:10``, raw),
                                                     over the 2,400 target (Targets).
 ``test_top_inflate_perf_mix[sampled]``,             xfail (a missed target, the answers
 ``test_top_inflate_perf_mix[whole]`` (long)         checked): zlib level-6 streams over the
@@ -472,34 +473,41 @@ Inflate of literal-heavy streams            Measured, no target of its own: zlib
                                             literals' codes are mostly longer than the 6 bits
                                             that the lane pairs.
 4 KiB compress, lanes 1, 100-cycle memory   Missed with huff = dynamic on data that uses most
-                                            bins: seven 4 KiB binary-record inputs of
-                                            ``dv/tests/cases/cmp_inputs.py``
-                                            (``field_records`` of six seeds: a 4-byte counter
-                                            with a flag byte, random 8-byte groups, runs of 1
-                                            to 40 bytes, rising 16-bit values; and
-                                            ``bin_records``: counters, random bytes and runs),
-                                            272 to 274 of the 286 literal/length bins, each
-                                            raw, zlib and gzip, one job at a time on an idle
-                                            block. Worst: 2,916 cycles from the doorbell write
-                                            to the completion record's last data beat, on
-                                            ``field_records:4096:16`` gzip (record stamps end
-                                            minus start 2,894; the record's write response
-                                            comes one write latency, 100 cycles, later),
-                                            target 2,400 (``make test``,
+                                            bins: 4 KiB inputs of
+                                            ``dv/tests/cases/cmp_inputs.py``, each raw, zlib
+                                            and gzip, one job at a time on an idle block:
+                                            thirteen of random bytes with no three-byte string
+                                            repeated (``literals`` of thirteen seeds: no
+                                            match, so 4,096 literal tokens, every literal
+                                            value and the end-of-block code, 257 of the 286
+                                            literal/length bins) and fourteen of binary
+                                            records, 272 to 274 bins (``field_records`` of
+                                            thirteen seeds: a 4-byte counter with a flag byte,
+                                            random 8-byte groups, runs of 1 to 40 bytes,
+                                            rising 16-bit values; and ``bin_records``:
+                                            counters, random bytes and runs). Worst: 2,956
+                                            cycles from the doorbell write to the completion
+                                            record's last data beat, on ``literals:4096:10``
+                                            raw (record stamps end minus start 2,934; the
+                                            record's write response comes one write latency,
+                                            100 cycles, later), target 2,400 (``make test``,
                                             ``test_top_compress_latency_4k_bins[dynamic]``, an
-                                            expected failure); fixed on the same jobs, worst
-                                            938 cycles (target 1,200, met,
+                                            expected failure); the random bytes 2,939 to
+                                            2,956, the binary records 2,726 to 2,916. Fixed on
+                                            the same jobs, worst 939 cycles
+                                            (``literals:4096:2``, zlib; target 1,200, met,
                                             ``test_top_compress_latency_4k_bins[fixed]``);
                                             both from a pytest run of the two tests on this
                                             tree, not a ``.ci/run``. The dynamic job waits for
                                             its block's table, and the builder's latency grows
                                             with the bins used (969 cycles for 128 bins, 1,654
-                                            worst, ``test_huff``); the field records' 2,600
-                                            tokens then take about 325 cycles to encode at 8 a
-                                            cycle: the architecture's budget with the
-                                            builder's worst case comes to about 2,920 cycles.
-                                            On text (40 bins) both are met in this release's
-                                            ``.ci/run``: fixed 937 cycles
+                                            worst, ``test_huff``); the block's tokens then
+                                            take up to 512 cycles to encode at 8 a cycle
+                                            (4,096 literals on random bytes, about 2,600
+                                            tokens on the field records): the architecture's
+                                            budget with the builder's worst case comes to
+                                            about 3,100 cycles. On text (40 bins) both are met
+                                            in this release's ``.ci/run``: fixed 937 cycles
                                             (``test_top_compress_latency_4k``), dynamic 1,675
                                             (``test_top_compress_latency_4k_dynamic``).
 Zstandard decompress, design aim 4 B/cycle  Missed: 0.973 output bytes a cycle per lane with

@@ -602,13 +602,16 @@ Figure: ``cmp_4k_dynamic_latency_server`` (``test_top_compress_latency_4k_dynami
 ``make test`` run (target 2,400 cycles from doorbell to completion; fixed: 1,200). The same
 target on data that uses most bins: ``cmp_4k_fixed_latency_bins_server`` and
 ``cmp_4k_dynamic_latency_bins_server`` (``test_top_compress_latency_4k_bins[fixed]``,
-``[dynamic]``): seven 4 KiB binary-record inputs (``field_records`` of six seeds: a 4-byte
-counter with a flag byte, random 8-byte groups, runs of 1 to 40 bytes, rising 16-bit values;
-and ``bin_records``: counters, random bytes and runs; the test checks that the model's tokens
-of each use at least 272 of the 286 literal/length bins), each raw, zlib and gzip, one job at a
-time on an idle block. The figure is the worst job's cycles from the doorbell write to the
-completion record's last data beat, naming its input and format; the test fails when it is
-over its target, and a wrong answer fails the simulation.
+``[dynamic]``): fourteen 4 KiB binary-record inputs (``field_records`` of thirteen seeds: a
+4-byte counter with a flag byte, random 8-byte groups, runs of 1 to 40 bytes, rising 16-bit
+values; and ``bin_records``: counters, random bytes and runs; the test checks that the model's
+tokens of each use at least 272 of the 286 literal/length bins) and thirteen 4 KiB inputs of
+random bytes with no three-byte string repeated (``literals`` of thirteen seeds: no match, so
+4,096 literal tokens; the test checks that each uses all 257 literal and end-of-block bins),
+each raw, zlib and gzip, one job at a time on an idle block, 81 jobs in one simulation. The
+figure is the worst job's cycles from the doorbell write to the completion record's last data
+beat, naming its input and format, with the range of each input kind; the test fails when it
+is over its target, and a wrong answer fails the simulation.
 
 Debug and performance unit tests
 --------------------------------

@@ -7,8 +7,9 @@ name:
   ``runs:N`` (byte runs), ``period:P:N`` (a P-byte pattern repeated to N bytes);
 * ``case:NAME``: a case of gen_cases.py (e.g. ``case:mix512k.bin``);
 * ``file:PATH``: the bytes of a file;
-* ``literals:N``: N bytes in which no three-byte string repeats, so every level gives
-  exactly N literal tokens (block boundaries at the token-buffer size);
+* ``literals:N`` or ``literals:N:SEED``: N random bytes in which no three-byte string
+  repeats, so every level gives exactly N literal tokens (block boundaries at the
+  token-buffer size), drawn from ``SEED`` (default 3);
 * ``far258``: a match of length 258 at distance exactly WIN (the configuration's window) in
   one segment (see ``far_match``);
 * ``bank_updates:N``: windows whose first positions hit one hash bank in consecutive windows,
@@ -464,7 +465,8 @@ def make_input(spec: str, config) -> bytes:
         n = _size(count)
         return (pat * (n // len(pat) + 1))[:n]
     if kind == "literals":
-        return literals(_size(rest))
+        size, _, seed = rest.partition(":")
+        return literals(_size(size), int(seed or 3))
     if kind == "case":
         return gen_cases.case_bytes(rest)
     if kind == "file":

@@ -1,6 +1,6 @@
 """Measured compress figures: 4 KiB latency (lanes=1, fixed and dynamic, 100-cycle memory) on
-text and on binary records that use most literal/length bins, and the rate on the 512 KiB mix;
-the scoreboards' own failure test."""
+text, on binary records that use most literal/length bins and on random bytes that use every
+literal bin; the rate on the 512 KiB mix; the scoreboards' own failure test."""
 
 import json
 import time
@@ -10,13 +10,21 @@ import pytest
 import amp_sim
 import cmp_huff
 
-# The binary-records inputs of the 4 KiB latency target, each run in every format of
-# BINS_FMTS, and the literal/length bins (of 286) that each must use: field records of six
-# seeds (272 to 274 bins) and the counter-and-run records (274).
-BINS_INPUTS = tuple(f"field_records:4096:{seed}" for seed in (2, 4, 10, 12, 13, 16)) \
+# The inputs of the 4 KiB latency target that use most literal/length bins, each run in every
+# format of BINS_FMTS, with the bins (of 286) that each must use. Binary records: field
+# records of thirteen seeds (272 to 274 bins) and the counter-and-run records (274). Random
+# bytes with no three-byte string repeated, of thirteen seeds: no match, so 4,096 literal
+# tokens, and every literal value with the end-of-block code (257 bins).
+RECORD_INPUTS = tuple(f"field_records:4096:{seed}"
+                      for seed in (1, 2, 3, 4, 5, 7, 8, 9, 10, 11, 12, 13, 16)) \
     + ("bin_records:4096",)
+RECORD_MIN_BINS = 272
+RANDOM_INPUTS = tuple(f"literals:4096:{seed}" for seed in range(1, 14))
+RANDOM_MIN_BINS = 257
+BINS_INPUTS = RECORD_INPUTS + RANDOM_INPUTS
+BINS_MIN = dict({spec: RECORD_MIN_BINS for spec in RECORD_INPUTS},
+                **{spec: RANDOM_MIN_BINS for spec in RANDOM_INPUTS})
 BINS_FMTS = ("raw", "zlib", "gzip")
-BINS_MIN = 272
 
 
 class TargetMissed(AssertionError):
@@ -25,10 +33,11 @@ class TargetMissed(AssertionError):
 
 DYNAMIC_BINS_MISSED = pytest.mark.xfail(
     strict=True, raises=TargetMissed,
-    reason="4 KiB dynamic compress of binary records using 272 to 274 literal/length bins: "
-           "worst 2,916 cycles to the completion record's last data beat "
-           "(field_records:4096:16, gzip), over the 2,400 target; the table builder's latency "
-           "grows with the bins used (doc/known_issues.rst)")
+    reason="4 KiB dynamic compress of binary records using 272 to 274 literal/length bins "
+           "and of random bytes with no match (257 bins): worst 2,956 cycles to the completion "
+           "record's last data beat (literals:4096:10, raw), over the 2,400 target; the table "
+           "builder's latency grows with the bins used, and random bytes give 4,096 literal "
+           "tokens to encode (doc/known_issues.rst)")
 
 
 def test_top_compress_latency_4k(top_build):
@@ -51,11 +60,12 @@ def test_top_compress_latency_4k_dynamic(top_build):
     pytest.param("fixed", id="fixed"),
     pytest.param("dynamic", marks=DYNAMIC_BINS_MISSED, id="dynamic")])
 def test_top_compress_latency_4k_bins(top_build, huff):
-    """The 4 KiB target on binary records (BINS_INPUTS, each using at least BINS_MIN
-    literal/length bins), every input in every format of BINS_FMTS, one job at a time on an
-    idle block. The figure is the worst job's cycles from the doorbell write to the completion
-    record's last data beat, naming its input and format. A wrong answer fails the simulation
-    (the scoreboards); a right answer whose figure is over the target raises TargetMissed."""
+    """The 4 KiB target on binary records and random bytes (BINS_INPUTS, each using at least
+    its BINS_MIN literal/length bins), every input in every format of BINS_FMTS, one job at a
+    time on an idle block, all in one simulation. The figure is the worst job's cycles from the
+    doorbell write to the completion record's last data beat, naming its input and format. A
+    wrong answer fails the simulation (the scoreboards); a right answer whose figure is over
+    the target raises TargetMissed."""
     params = {"config": 0, "huff": huff, "inputs": list(BINS_INPUTS), "fmts": list(BINS_FMTS),
               "label": "bins", "min_bins": BINS_MIN}
     start = time.time()

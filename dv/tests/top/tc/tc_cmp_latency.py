@@ -30,7 +30,9 @@ class TcCmpLatency(AmpBaseTest):
     check) ends the test without a figure.
 
     ``label`` names the inputs in the figure's name. ``min_bins``: each input must use at
-    least that many literal/length bins in the model's tokens (checked before its job)."""
+    least that many literal/length bins in the model's tokens (checked before its job); a
+    number for every input, or a map from input to number. The figure's note also gives the
+    range of the jobs' figures by input kind (the spec's name before its first colon)."""
 
     async def body(self):
         latency = int(self.params.get("latency", 100))
@@ -59,9 +61,11 @@ class TcCmpLatency(AmpBaseTest):
 
     def check_bins(self, spec: str, data: bytes) -> int:
         bins = cmp_inputs.litlen_bins(data, 0, self.env.cfg)
-        if bins < int(self.params.get("min_bins", 0)):
+        need = self.params.get("min_bins", 0)
+        need = int(need.get(spec, 0) if isinstance(need, dict) else need)
+        if bins < need:
             raise AssertionError(f"{spec}: {bins} literal/length bins used, not at least "
-                                 f"{self.params.get('min_bins')}")
+                                 f"{need}")
         return bins
 
     async def run_job(self, spec: str, data: bytes, fmt: str, huff: str):
@@ -90,10 +94,18 @@ class TcCmpLatency(AmpBaseTest):
         name = f"cmp_4k_{huff}_latency_{label + '_' if label else ''}{cfg}"
         worst = max(runs, key=lambda r: r["cycles"])
         of_set = f", worst of {len(runs)} jobs" if len(runs) > 1 else ""
+        kinds = {}
+        for run in runs:
+            kinds.setdefault(run["spec"].partition(":")[0], []).append(run)
+        ranges = "; ".join(
+            f"{kind} {len(rs)} jobs {min(r['cycles'] for r in rs)} to "
+            f"{max(r['cycles'] for r in rs)} cycles ({min(r['bins'] for r in rs)} to "
+            f"{max(r['bins'] for r in rs)} bins)" for kind, rs in kinds.items())
         self.figures.write(name, worst["cycles"], "cycles", target,
                            note=f"doorbell write to the completion record's last data beat"
                                 f"{of_set}: {worst['size']} B {worst['spec']} "
                                 f"({worst['bins']} literal/length bins used), "
                                 f"fmt={worst['fmt']} lanes=1 huff={huff} level=fast, "
                                 f"{latency}-cycle memory; record stamps end - start "
-                                f"{worst['stamps']}")
+                                f"{worst['stamps']}"
+                                + (f"; by input kind: {ranges}" if len(runs) > 1 else ""))

@@ -166,7 +166,7 @@ that run went); the synthesis figures name their runs and say which RTL they too
 |---|---|---|---|
 | 4 KiB compress of text, lanes=1, fixed, 100-cycle memory, doorbell to the completion record's last data beat | 937 cycles | 1,200 | `make test` (test_top_compress_latency_4k) |
 | 4 KiB compress, lanes=1, dynamic, same run and memory | 1,675 cycles | 2,400 | `make test` (test_top_compress_latency_4k_dynamic) |
-| 4 KiB compress, lanes=1, 100-cycle memory, binary records using 272 to 274 of the 286 literal/length bins (seven inputs, each raw, zlib and gzip), doorbell to the completion record's last data beat (its write response one write latency later), worst job: fixed / dynamic (a pytest run of the two tests, not the `.ci/run`) | 938 / 2,916 cycles (dynamic on field_records:4096:16, gzip; missed: the table builder's latency grows with the bins used, `doc/known_issues.rst`) | 1,200 / 2,400 | `make test` (test_top_compress_latency_4k_bins) |
+| 4 KiB compress, lanes=1, 100-cycle memory, fourteen binary-record inputs using 272 to 274 of the 286 literal/length bins and thirteen of random bytes with no match (4,096 literals, 257 bins), each raw, zlib and gzip, doorbell to the completion record's last data beat (its write response one write latency later), worst job: fixed / dynamic (a pytest run of the two tests, not the `.ci/run`) | 939 / 2,956 cycles (fixed on literals:4096:2, zlib; dynamic on literals:4096:10, raw; the binary records 938 / 2,916; missed: the table builder's latency grows with the bins used, and random bytes give 4,096 tokens to encode, `doc/known_issues.rst`) | 1,200 / 2,400 | `make test` (test_top_compress_latency_4k_bins) |
 | 512 KiB mix compress, lanes=1, fixed, fast, prime 0, 200-cycle reads | 7.71 B/cycle | 27 (lanes=4, dynamic, prime 8K) | `make test` (test_top_compress_rate_mix512k) |
 | 512 KiB mix compress, lanes=4, dynamic, fast, prime 8K, gzip, 200-cycle reads out of order | 19.67 B/cycle (26,650 cycles, this release's `.ci/run`; missed after two attempts at the placement scheme, bound of this scheme and split on the model 24.2: `doc/known_issues.rst`) | 27 | `make test` (test_top_segments_rate_512k) |
 | compressed size, huff=auto, lanes=1, Calgary corpus (18 files, 3,251,493 B, not part of the project), share of zlib level 1 | fast 106.7%, default 98.7% (bring-up 116.4%, 112.5%) | design aims 105%, 100% | `make ratio CORPUS=<folder>` (`CONFIG=1`) |
