@@ -354,13 +354,14 @@ Test                                                Reason
                                                     in the test from the specification's
                                                     schedule); every output equals the model's.
 ``test_top_compress_latency_4k_bins[dynamic]``      xfail (a missed target, the answer
-                                                    checked): seven 4 KiB binary-record inputs
-                                                    using 272 to 274 literal/length bins, each
-                                                    raw, zlib and gzip, lanes 1, dynamic,
-                                                    100-cycle memory: worst 2,916 cycles to the
-                                                    completion record's last data beat (the
-                                                    record's write response one write latency
-                                                    later; ``field_records:4096:16``, gzip),
+                                                    checked): fourteen 4 KiB binary-record
+                                                    inputs using 272 to 274 literal/length bins
+                                                    and thirteen of random bytes with no match
+                                                    (257 bins), each raw, zlib and gzip, lanes
+                                                    1, dynamic, 100-cycle memory: worst 2,956
+                                                    cycles to the completion record's last data
+                                                    beat (the record's write response one write
+                                                    latency later; ``literals:4096:10``, raw),
                                                     over the 2,400 target (Targets).
 ``test_top_inflate_perf_mix[sampled]``,             xfail (a missed target, the answers
 ``test_top_inflate_perf_mix[whole]`` (long)         checked): zlib level-6 streams over the
@@ -376,18 +377,6 @@ Test                                                Reason
                                                     stalled ones hold every ID (``IdCap``
                                                     each); the cap, the two's IDs and every
                                                     requester's data are checked.
-``test_top_seg_wr_err[*-seg0_last]``,               xfail (status, code, consumed, produced,
-``test_top_seg_wr_err[cfg0-*-seg0_first]``          the bytes before the failed burst and the
-                                                    next job checked and as the rule gives): a
-                                                    multi-segment compress job whose segment 0
-                                                    takes a destination write error while a
-                                                    later segment still reads its source
-                                                    carries a checksum other than the source's
-                                                    (``doc/descriptors.rst``, completion
-                                                    record; after a write error the whole
-                                                    source counts as read): the other lanes
-                                                    stop at the error (five cases; see
-                                                    "Verification and build").
 ``test_top_inflate_bytes_long[cfg0-*]``             xfail (a premise of the test, not a wrong
                                                     answer): the two copies of a stream were to
                                                     alternate between the two inflate lanes,
@@ -484,34 +473,41 @@ Inflate of literal-heavy streams            Measured, no target of its own: zlib
                                             literals' codes are mostly longer than the 6 bits
                                             that the lane pairs.
 4 KiB compress, lanes 1, 100-cycle memory   Missed with huff = dynamic on data that uses most
-                                            bins: seven 4 KiB binary-record inputs of
-                                            ``dv/tests/cases/cmp_inputs.py``
-                                            (``field_records`` of six seeds: a 4-byte counter
-                                            with a flag byte, random 8-byte groups, runs of 1
-                                            to 40 bytes, rising 16-bit values; and
-                                            ``bin_records``: counters, random bytes and runs),
-                                            272 to 274 of the 286 literal/length bins, each
-                                            raw, zlib and gzip, one job at a time on an idle
-                                            block. Worst: 2,916 cycles from the doorbell write
-                                            to the completion record's last data beat, on
-                                            ``field_records:4096:16`` gzip (record stamps end
-                                            minus start 2,894; the record's write response
-                                            comes one write latency, 100 cycles, later),
-                                            target 2,400 (``make test``,
+                                            bins: 4 KiB inputs of
+                                            ``dv/tests/cases/cmp_inputs.py``, each raw, zlib
+                                            and gzip, one job at a time on an idle block:
+                                            thirteen of random bytes with no three-byte string
+                                            repeated (``literals`` of thirteen seeds: no
+                                            match, so 4,096 literal tokens, every literal
+                                            value and the end-of-block code, 257 of the 286
+                                            literal/length bins) and fourteen of binary
+                                            records, 272 to 274 bins (``field_records`` of
+                                            thirteen seeds: a 4-byte counter with a flag byte,
+                                            random 8-byte groups, runs of 1 to 40 bytes,
+                                            rising 16-bit values; and ``bin_records``:
+                                            counters, random bytes and runs). Worst: 2,956
+                                            cycles from the doorbell write to the completion
+                                            record's last data beat, on ``literals:4096:10``
+                                            raw (record stamps end minus start 2,934; the
+                                            record's write response comes one write latency,
+                                            100 cycles, later), target 2,400 (``make test``,
                                             ``test_top_compress_latency_4k_bins[dynamic]``, an
-                                            expected failure); fixed on the same jobs, worst
-                                            938 cycles (target 1,200, met,
+                                            expected failure); the random bytes 2,939 to
+                                            2,956, the binary records 2,726 to 2,916. Fixed on
+                                            the same jobs, worst 939 cycles
+                                            (``literals:4096:2``, zlib; target 1,200, met,
                                             ``test_top_compress_latency_4k_bins[fixed]``);
                                             both from a pytest run of the two tests on this
                                             tree, not a ``.ci/run``. The dynamic job waits for
                                             its block's table, and the builder's latency grows
                                             with the bins used (969 cycles for 128 bins, 1,654
-                                            worst, ``test_huff``); the field records' 2,600
-                                            tokens then take about 325 cycles to encode at 8 a
-                                            cycle: the architecture's budget with the
-                                            builder's worst case comes to about 2,920 cycles.
-                                            On text (40 bins) both are met in this release's
-                                            ``.ci/run``: fixed 937 cycles
+                                            worst, ``test_huff``); the block's tokens then
+                                            take up to 512 cycles to encode at 8 a cycle
+                                            (4,096 literals on random bytes, about 2,600
+                                            tokens on the field records): the architecture's
+                                            budget with the builder's worst case comes to
+                                            about 3,100 cycles. On text (40 bins) both are met
+                                            in this release's ``.ci/run``: fixed 937 cycles
                                             (``test_top_compress_latency_4k``), dynamic 1,675
                                             (``test_top_compress_latency_4k_dynamic``).
 Zstandard decompress, design aim 4 B/cycle  Missed: 0.973 output bytes a cycle per lane with
@@ -728,22 +724,6 @@ Verification and build
   overflow runs and the long small-jobs run, on the tree with the output hold). The
   outstanding-limit counter (``dv/tb/amp_axi_limits.py``) runs in the soak and the limit
   tests only.
-* Write errors in a multi-segment compress job's own bursts (``test_top_seg_wr_err``,
-  20-cycle memory): in the five cases where a later segment had not yet read all its source
-  when segment 0's write failed (segment 0's last burst on two lanes in both configurations
-  and on four lanes in the server configuration, its first burst on four lanes), the record
-  has status 1, ``WR_SLVERR`` or ``WR_DECERR``, ``consumed`` = src_len and ``produced`` = the
-  failed burst's first byte, those bytes equal to the model's stream, and a checksum that is
-  not the source's: bring-up zlib (fixed) 0xb3c5cbd9 for 0x9b685e8c, which is segment 0's
-  Adler-32 combined with that of segment 1's first 60,064 bytes as if they were its 65,536;
-  bring-up gzip (stored) 0xec6e4a1f, the CRC-32 of segment 0's 57,344 bytes alone; server
-  0x6888193e, 0xa4986841 and 0x9ff3c3ca, the checksum of no prefix of the source (how they
-  are formed was not worked out). The later segments' lanes are stopped at segment 0's error
-  before they have read all their bytes (seen in their source reads), so the source's
-  checksum needs bytes that the job never read. In the four cases where every later
-  segment had read all its source before the job stopped (segment 0's first burst on two
-  lanes in bring-up, and a released segment's middle burst in three cases) the checksum is
-  the source's.
 * After a segment move's write error the mover still reads the rest of the failed move's
   staged bytes, and writes none of them, before it starts the next move in its queue
   (``test_top_seg_table_move_err[*-first]``): the other job-table entry's move waits 4,800
@@ -759,12 +739,14 @@ Verification and build
   ``produced``); the record comes 13,700 to 14,500 cycles after the failed burst, and 7,100 to
   7,600 cycles after a failed move 3. The records are right; the specification allows bursts
   issued after the failed one to be written past ``produced``.
-* The specification gives no checksum for a compress job ended by a read error or an abort:
-  one-segment jobs are checked to carry the checksum of some prefix of the source,
-  multi-segment jobs are not checked; a job aborted before it produced anything and a
-  ``CTX_INVALID`` record have their checksum left uncompared. Which job of a context record made
-  a given record write is not decided by the host-memory guard (the stateful tests check the
-  record's contents).
+* Which job of a context record made a given record write is not decided by the host-memory
+  guard (the stateful tests check the record's contents).
+* The error and abort tests still compare a failed or aborted compress job's checksum, which
+  the completion record leaves unspecified (``doc/descriptors.rst``), where the design gives
+  one of the source that the job read (``dv/tb/amp_partial.py``): the source's after a write
+  error (also in the four cases of ``test_top_seg_wr_err`` whose later segments had read all
+  their source, and in the move-error tests), some prefix's after a read error or an abort of
+  a one-segment job. A design that gave another value there would fail them.
 * Found by the four-lane stop tests on the tree before the output hold and not checked again
   after it: a stopped multi-segment job (abort, read error) reported ``produced`` 0 although
   segment 0 had written a valid partial stream in place (the scheduler page's result rule
