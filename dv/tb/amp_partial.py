@@ -15,10 +15,12 @@ rules of the specification:
   last frame whose content lies whole in the bytes produced (the zstandard package walks the
   frames), or the whole output's when every byte was produced;
 * compress (doc/units/segment_scheduler.rst, "Result fields of a whole job"): ``consumed`` is
-  0 after a read error or an abort and ``src_len`` after a write error; after a write error
-  the whole source was read, so ``checksum`` is the model's; after a read error or an abort
-  of a one-segment job it is the checksum of a prefix of the source (where the feeder
-  stopped is timing); ``produced`` at most ``dst_cap``.
+  0 after a read error or an abort and ``src_len`` after a write error; ``produced`` at most
+  ``dst_cap``. The specification leaves a failed compress job's ``checksum`` open
+  (doc/descriptors.rst, completion record); these checks still hold the block to what it
+  gives where the source was read: after a write error the model's (the whole source's),
+  after a read error or an abort of a one-segment job the checksum of a prefix of the source
+  (where the feeder stopped is timing); doc/known_issues.rst lists this.
 
 A job that produced nothing and consumed nothing (an abort before dispatch) has a checksum
 that the specification does not give: it is not compared."""
