@@ -173,8 +173,8 @@ Descriptor checks
   exactly one of first, last and middle, so middle with first or last, and all three, go on
   to BAD_FLAGS whatever ctx_addr holds); BAD_FLAGS (undefined flag bits, the middle bit with
   first or last or on a compress job or a nop, reserved bytes not zero); UNSUPPORTED (first
-  or last alone on a compress job, format 3 on a compress job or on a decompress job with
-  exactly one of first, last and middle; ``doc/descriptors.rst``). A nop is checked only for
+  or last alone on a compress job, format 3 or 4 on a compress job or on a decompress job
+  with exactly one of first, last and middle; ``doc/descriptors.rst``). A nop is checked only for
   its flags, reserved bytes and cmpl_addr. A failing descriptor is marked done in the cache
   with its code and is not dispatched.
 

@@ -39,7 +39,8 @@ package amp_pkg;
     FmtRaw  = 8'd0,
     FmtZlib = 8'd1,
     FmtGzip = 8'd2,
-    FmtZstd = 8'd3   // Zstandard frames, decompress only
+    FmtZstd = 8'd3,  // Zstandard frames, decompress only
+    FmtLz4  = 8'd4   // one LZ4 block, decompress only
   } amp_format_e;
 
   typedef enum logic [7:0] {
@@ -156,7 +157,11 @@ package amp_pkg;
     ErrZstdChecksum    = 8'h50,
     ErrZstdContentSize = 8'h51,
     // Zstandard compressed blocks: a match offset past the lane's 32 KiB history (this build).
-    ErrZstdHistory     = 8'h52
+    ErrZstdHistory     = 8'h52,
+    // LZ4 blocks: a match offset of 0 or past the bytes written; past the lane's 32 KiB
+    // history in a gather job (this build).
+    ErrLz4Offset       = 8'h60,
+    ErrLz4History      = 8'h61
   } amp_err_e;
 
   typedef enum logic [7:0] {

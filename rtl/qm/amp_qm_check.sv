@@ -5,9 +5,9 @@
 //   checked only for its flags, reserved bytes and completion address. Stateful jobs (exactly
 //   one of first, middle and last) need a usable ctx_addr; the middle flag is defined for
 //   decompress only, and alone. A gather job needs a non-empty list (BAD_LENGTH otherwise).
-//   Format 3 (Zstandard frames) is decompress-only and stateless. This build reports
-//   UNSUPPORTED for first or last alone on a compress job, format 3 on a compress job, and
-//   format 3 on a stateful decompress job.
+//   Formats 3 (Zstandard frames) and 4 (an LZ4 block) are decompress-only and stateless. This
+//   build reports UNSUPPORTED for first or last alone on a compress job, format 3 or 4 on a
+//   compress job, and format 3 or 4 on a stateful decompress job.
 // Latency: combinational; the fetch registers the flags (stage A1) and picks the first (A2).
 // Handshakes: none.
 module amp_qm_check #(
@@ -45,6 +45,7 @@ module amp_qm_check #(
   logic       is_dec;
   logic       is_job;
   logic       is_zstd;
+  logic       is_lz4;
   logic       first;
   logic       last;
   logic       middle;
@@ -63,6 +64,7 @@ module amp_qm_check #(
     is_job     = is_cmp || is_dec;
     is_nop_o   = (opcode == 8'(amp_pkg::OpNop));
     is_zstd    = (format == 8'(amp_pkg::FmtZstd));
+    is_lz4     = (format == 8'(amp_pkg::FmtLz4));
     first      = desc_i.flags[amp_pkg::FlagFirstBit];
     last       = desc_i.flags[amp_pkg::FlagLastBit];
     middle     = desc_i.flags[amp_pkg::FlagMiddleBit];
@@ -78,7 +80,7 @@ module amp_qm_check #(
   always_comb begin
     err_flags_o = '0;
     err_flags_o[ChkOpcode] = (opcode > 8'd2);
-    err_flags_o[ChkFormat] = is_job && (format > 8'(amp_pkg::FmtZstd));
+    err_flags_o[ChkFormat] = is_job && (format > 8'(amp_pkg::FmtLz4));
     err_flags_o[ChkLevel] = is_cmp && (level > 8'd1);
     err_flags_o[ChkHuff] = is_cmp && (huff > 8'd3);
     err_flags_o[ChkLanes] = is_cmp && (32'(desc_i.lanes) > NumCmpLanes);
@@ -94,8 +96,8 @@ module amp_qm_check #(
     err_flags_o[ChkFlags]  = ((desc_i.flags & ~amp_pkg::FlagsDefinedMask) != '0) || bad_middle ||
                              (desc_i.reserved0 != '0) || (desc_i.reserved1 != '0) ||
                              (desc_i.reserved2 != '0);
-    err_flags_o[ChkUnsupported] = (is_cmp && (stateful || is_zstd)) ||
-                                  (is_dec && is_zstd && stateful);
+    err_flags_o[ChkUnsupported] = (is_cmp && (stateful || is_zstd || is_lz4)) ||
+                                  (is_dec && (is_zstd || is_lz4) && stateful);
     cmpl_bad_o = cmpl_bad;
   end
 
