@@ -32,6 +32,8 @@ dv/assertions/amp_zstd_xxh64_chk.sv
 dv/assertions/amp_zstd_far_chk.sv
 dv/assertions/amp_zstd_wr_ck_chk.sv
 dv/assertions/amp_zstd_bind.sv
+dv/assertions/amp_lz4_chk.sv
+dv/assertions/amp_lz4_bind.sv
 dv/assertions/amp_top_bind.sv
 dv/assertions/amp_huff_chk.sv
 dv/assertions/amp_huff_out_chk.sv

@@ -31,6 +31,9 @@ rtl/inflate/amp_zstd_blk_walk.sv
 rtl/inflate/amp_zstd_seq_walk.sv
 rtl/inflate/amp_zstd_blk.sv
 rtl/inflate/amp_zstd_frame.sv
+rtl/inflate/amp_lz4_len.sv
+rtl/inflate/amp_lz4_far.sv
+rtl/inflate/amp_lz4_dec.sv
 rtl/inflate/amp_zstd_wr_ck.sv
 rtl/inflate/amp_zstd_ncount.sv
 rtl/inflate/amp_zstd_fse_spread.sv
