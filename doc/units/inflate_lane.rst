@@ -33,6 +33,11 @@ buffer and the command path to the frame walk ``amp_zstd_frame`` (state ``StZstd
 the header parser and the block layer, and ends the job as for Deflate when the walk ends
 (``doc/units/zstd_decoder.rst``).
 
+LZ4 blocks (``format = 4``): the same walk state hands the bit buffer and the command path to
+the LZ4 block decoder ``amp_lz4_dec`` instead (the lane selects the unit by the job's format),
+and the job ends as a Zstandard job does; the record's checksum is the CRC-32 of the output
+(``doc/units/lz4_decoder.rst``).
+
 A job with ``flags.gather`` set reads its source through the lane's gather translator
 (``doc/units/gather.rst``) and runs as with a contiguous source, except that a Zstandard match
 more than 32 KiB back ends it with ``ZSTD_HISTORY`` (far reads off, section "Far reads" below).
@@ -198,6 +203,8 @@ Lane structure
                                 └──> amp_zstd_frame (Zstandard frames, raw and RLE blocks)
                                           │ LIT commands into the same FIFO
                                      amp_zstd_wr_ck (frame checksums per write burst)
+                                └──> amp_lz4_dec (LZ4 blocks; amp_lz4_len, amp_lz4_far)
+                                          │ LIT and COPY commands into the same FIFO
    rd beats ──> amp_inf_ctx (capture and replay buffers, record header, save writes)
    amp_inf_rdreq: the source and record reads in chunks under the read cap
 
@@ -799,8 +806,10 @@ executor, from a block's first far piece to the block's end):
   stream as without the far reads, and only its last beat ends the input. A dropped last
   beat does not end the input.
 
-Far reads happen only in Zstandard jobs without ``flags.gather``, which have one range (no
-context record), so the rewind never meets a queued range. The lane drives the executor's
+Far reads happen only in Zstandard and LZ4 jobs without ``flags.gather``, which have one
+range (no context record), so the rewind never meets a queued range. An LZ4 job raises far
+mode for each far match alone and lowers it after the match's last byte, so each far match
+ends with a rewind (``doc/units/lz4_decoder.rst``); the requester's rules are the same. The lane drives the executor's
 ``far_ok_i`` from the descriptor's gather flag, which the path's gather table passes on: a far
 read of a gather job would pass the lane's gather translator, which would translate the
 destination range as a source range, so in a gather job a match past 32 KiB ends the job with

@@ -18,7 +18,8 @@ compress job with format 4, and a decompress job with format 4 and exactly one o
 and middle, complete with ``UNSUPPORTED``), ``amp_inf_path`` gives it to a free lane, and the
 lane's controller ``amp_inf_ctrl`` starts the source read and hands the bit buffer and the
 command path to ``amp_lz4_dec`` (the controller's walk state ``StZstd``, shared by the two
-formats; the lane selects the unit of the job's format) until the decoder's ``done_o`` or
+formats; the lane selects the unit of the job's format by a flag registered with the
+descriptor) until the decoder's ``done_o`` or
 ``fail_o``. The controller then ends the job as it ends a Deflate job (end marker to the copy
 engine, write done, read drain, result). The record's checksum is the copy engine's CRC-32 of
 the output, as for raw Deflate, and after a destination write error the copy engine's

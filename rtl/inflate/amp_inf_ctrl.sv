@@ -8,8 +8,9 @@
 //   offset. Stateful jobs: a middle or last job reads the context record in front of its
 //   source (header, history to the copy engine, replay of a dynamic header, skip to the
 //   resume point); a first or middle job whose source ends inside the stream saves the
-//   record through amp_inf_ctx. A Zstandard job (format 3) hands the bit buffer and the
-//   command path to amp_zstd_frame instead of the header parser and the block layer. Units:
+//   record through amp_inf_ctx. A Zstandard job (format 3) or an LZ4 job (format 4) hands the
+//   bit buffer and the command path to the lane's walk (amp_zstd_frame or amp_lz4_dec, which
+//   the lane selects by format) instead of the header parser and the block layer. Units:
 //   amp_inf_restore (record read), amp_inf_job_result (first error, result),
 //   amp_inf_save_point (stateful-job state), amp_inf_block_hold (block-boundary hold).
 // Latency: block header 1 cycle; stored block 2 cycles + 1 per 16 bytes; trailer after the
@@ -208,6 +209,7 @@ module amp_inf_ctrl
   logic                              st_last;
   logic                              stateful;
   logic                              zstd;
+  logic                              walk;
   logic                              restore;
   logic                              save_ok;
   logic                              save_now;
@@ -260,6 +262,8 @@ module amp_inf_ctrl
     save_ok   = st_first || st_middle;
     // Zstandard frames: stateless only (the queue manager rejects the stateful kinds)
     zstd      = (desc_q.format == amp_pkg::FmtZstd);
+    // Zstandard frames or an LZ4 block: the walk state (both stateless)
+    walk      = zstd || (desc_q.format == amp_pkg::FmtLz4);
   end
 
   // Restore of a middle or last job: record header, history, skips (the controller's restore
@@ -397,10 +401,10 @@ module amp_inf_ctrl
       StStart: begin
         rd_req_valid_o = 1'b1;
         if (rd_req_ready_i) begin
-          hdr_start_o = !restore && !zstd;
-          zs_start_o  = zstd;
+          hdr_start_o = !restore && !walk;
+          zs_start_o  = walk;
           rs_start    = restore;
-          state_d     = restore ? StRestore : (zstd ? StZstd : StHdr);
+          state_d     = restore ? StRestore : (walk ? StZstd : StHdr);
         end
       end
       // Restore: record header, checks, history, skip to the resume point (amp_inf_restore);
@@ -462,7 +466,8 @@ module amp_inf_ctrl
           state_d = StBhdr;
         end
       end
-      // Zstandard frames (amp_zstd_frame drives the bit buffer and the commands)
+      // Zstandard frames or an LZ4 block (amp_zstd_frame or amp_lz4_dec drives the bit buffer
+      // and the commands)
       StZstd: begin
         if (zs_fail_i) begin
           fail      = 1'b1;

@@ -1,8 +1,9 @@
 // amp_inf_lane: one inflate lane with its copy engine.
 // Function: the lane controller, input bit buffer, header parser, dynamic block header parser,
 //   table fills (litlen, distance), decode loop, an 8-entry command FIFO, the copy engine, the
-//   context record unit (stateful jobs) and the Zstandard frame walk (format 3). One job at a
-//   time; doc/units/inflate_lane.rst, doc/units/zstd_decoder.rst.
+//   context record unit (stateful jobs), the Zstandard frame walk (format 3) and the LZ4 block
+//   decoder (format 4). One job at a time; doc/units/inflate_lane.rst,
+//   doc/units/zstd_decoder.rst, doc/units/lz4_decoder.rst.
 // Latency: see the units: block header 1 cycle, one symbol (with its distance) per cycle in
 //   Huffman blocks, 16 bytes per cycle in stored blocks.
 // Handshakes: job_valid_i/job_ready_o and done_valid_o/done_ready_i AXI-style; abort_i is a
@@ -255,6 +256,36 @@ module amp_inf_lane
   logic                                           zs_far_dready;
   logic                                           rsp_far;
   logic                                           rsp_drop;
+  // The LZ4 block decoder (format 4): it takes the walk's start, enable, advance and end, the
+  // command path and the far reads in place of the Zstandard frame walk
+  logic                                           is_lz4;
+  logic                                           lz_start;
+  logic                                           lz_run;
+  logic                  [                   7:0] lz_adv;
+  logic                                           lz_chunk_valid;
+  amp_copy_op_e                                   lz_chunk_op;
+  logic                  [          CopyCntW-1:0] lz_chunk_bytes;
+  logic                  [       CopyBytes*8-1:0] lz_chunk_data;
+  logic                                           lz_done;
+  logic                                           lz_fail;
+  amp_pkg::amp_err_e                              lz_fail_code;
+  logic                  [                  31:0] lz_fail_off;
+  logic                                           lz_far_mode;
+  logic                                           lz_far_valid;
+  logic                  [                  31:0] lz_far_off;
+  logic                  [                  31:0] lz_far_len;
+  logic                                           lz_far_dready;
+  // The walk of the job's format: its start, enable and end as the controller sees them
+  logic                                           zs_go;
+  logic                                           zs_go_run;
+  logic                                           walk_done;
+  logic                                           walk_fail;
+  amp_pkg::amp_err_e                              walk_fail_code;
+  logic                  [                  31:0] walk_fail_off;
+  logic                                           far_mode;
+  logic                                           far_valid;
+  logic                  [                  31:0] far_off;
+  logic                  [                  31:0] far_len;
   logic                                           bb_in_valid;
   logic                  [                  31:0] acked_q;
   logic                                           wr_cmd_open_q;
@@ -272,12 +303,15 @@ module amp_inf_lane
   // one-hot select, amp_inf_adv_chk)
   assign adv = ({8{adv_owner[AdvByCtrl]}} & ctrl_adv) | ({8{adv_owner[AdvByHdr]}} & hdr_adv) |
       ({8{adv_owner[AdvByDyn]}} & dyn_adv) | ({8{adv_owner[AdvByDec]}} & dec_adv) |
-      ({8{adv_owner[AdvByZstd]}} & zs_adv);
+      ({8{adv_owner[AdvByZstd]}} & (is_lz4 ? lz_adv : zs_adv));
 
+  // The job's format is LZ4 (registered with the descriptor: the select of the walk's advance
+  // and commands is a flop)
   always_ff @(posedge clk_i) begin
     if (job_take) begin
       desc_q <= job_desc_i;
       tag_q  <= job_tag_i;
+      is_lz4 <= (job_desc_i.format == amp_pkg::FmtLz4);
     end
   end
 
@@ -293,8 +327,9 @@ module amp_inf_lane
   // Beats go to the bit buffer, to the Zstandard executor (far data), or are dropped: while
   // the job's reads drain, and the source beats that arrive in far mode (requested again)
   always_comb begin
-    rd.rsp_ready = rd_sink || (rsp_far ? zs_far_dready : (rsp_drop || bb_in_ready));
-    bb_in_valid  = rd.rsp_valid && !rsp_far && !rsp_drop;
+    rd.rsp_ready = rd_sink || (rsp_far ? (is_lz4 ? lz_far_dready : zs_far_dready) :
+                                         (rsp_drop || bb_in_ready));
+    bb_in_valid = rd.rsp_valid && !rsp_far && !rsp_drop;
   end
 
   // This job's write command accepted. The copy engine opens the command with its first data,
@@ -342,12 +377,12 @@ module amp_inf_lane
       .rsp_last_i (rd.rsp_last),
       .in_last_o  (bb_in_last),
       .credits_o  (rd_credits),
-      .far_mode_i (zs_far_mode),
-      .far_valid_i(zs_far_valid),
+      .far_mode_i (far_mode),
+      .far_valid_i(far_valid),
       .far_ready_o(zs_far_ready),
       .far_base_i (desc_q.dst_addr[47:0]),
-      .far_off_i  (zs_far_off),
-      .far_len_i  (zs_far_len),
+      .far_off_i  (far_off),
+      .far_len_i  (far_len),
       .rsp_far_o  (rsp_far),
       .rsp_drop_o (rsp_drop)
   );
@@ -364,15 +399,38 @@ module amp_inf_lane
   assign ctx_addr_o = desc_q.ctx_addr[47:0];
 
   // Commands: the controller's stored data and history, the Zstandard frame walk's block data,
-  // or the record unit's save writes (one source at a time)
+  // the LZ4 decoder's, or the record unit's save writes (one source at a time)
   always_comb begin
-    chunk_valid = ctrl_chunk_valid || ctx_cmd_valid || zs_chunk_valid;
-    chunk_op = ctx_cmd_valid ? ctx_cmd_op : (zs_chunk_valid ? zs_chunk_op : CmdLit);
-    chunk_mode = ctx_cmd_valid ? ModeRaw : (zs_chunk_valid ? ModeOut : ctrl_chunk_mode);
+    chunk_valid = ctrl_chunk_valid || ctx_cmd_valid || zs_chunk_valid || lz_chunk_valid;
+    chunk_op = ctx_cmd_valid ? ctx_cmd_op : (zs_chunk_valid ? zs_chunk_op :
+                                             (lz_chunk_valid ? lz_chunk_op : CmdLit));
+    chunk_mode = (ctx_cmd_valid ? ModeRaw :
+                  ((zs_chunk_valid || lz_chunk_valid) ? ModeOut : ctrl_chunk_mode));
     chunk_bytes = ctx_cmd_valid ? ctx_cmd_bytes : (zs_chunk_valid ? zs_chunk_bytes :
-                                                   ctrl_chunk_bytes);
-    chunk_data = ctx_cmd_valid ? ctx_cmd_data : (zs_chunk_valid ? zs_chunk_data : ctrl_chunk_data);
+                                                   (lz_chunk_valid ? lz_chunk_bytes :
+                                                    ctrl_chunk_bytes));
+    chunk_data = ctx_cmd_valid ? ctx_cmd_data : (zs_chunk_valid ? zs_chunk_data :
+                                                 (lz_chunk_valid ? lz_chunk_data :
+                                                  ctrl_chunk_data));
     end_push = ctrl_end || ctx_end;
+  end
+
+  // The walk of the job's format: the controller's walk state starts and runs the Zstandard
+  // frame walk or the LZ4 decoder, and sees that unit's end; the far reads of the one that
+  // runs go to the read requester
+  always_comb begin
+    zs_go          = zs_start && !is_lz4;
+    zs_go_run      = zs_run && !is_lz4;
+    lz_start       = zs_start && is_lz4;
+    lz_run         = zs_run && is_lz4;
+    walk_done      = is_lz4 ? lz_done : zs_done;
+    walk_fail      = is_lz4 ? lz_fail : zs_fail;
+    walk_fail_code = is_lz4 ? lz_fail_code : zs_fail_code;
+    walk_fail_off  = is_lz4 ? lz_fail_off : zs_fail_off;
+    far_mode       = is_lz4 ? lz_far_mode : zs_far_mode;
+    far_valid      = is_lz4 ? lz_far_valid : zs_far_valid;
+    far_off        = is_lz4 ? lz_far_off : zs_far_off;
+    far_len        = is_lz4 ? lz_far_len : zs_far_len;
   end
 
   // Far reads go out on the lane's read requester, which passes its gather translator: in a
@@ -386,8 +444,8 @@ module amp_inf_lane
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .clear_i      (bb_clear),
-      .start_i      (zs_start),
-      .run_i        (zs_run),
+      .start_i      (zs_go),
+      .run_i        (zs_go_run),
       .bytes_i      (bb_bytes),
       .avail_i      (avail),
       .in_end_i     (in_end),
@@ -408,7 +466,7 @@ module amp_inf_lane
       .far_ready_i  (zs_far_ready),
       .far_off_o    (zs_far_off),
       .far_len_o    (zs_far_len),
-      .far_dvalid_i (rd.rsp_valid && rsp_far),
+      .far_dvalid_i (rd.rsp_valid && rsp_far && !is_lz4),
       .far_dready_o (zs_far_dready),
       .far_data_i   (rd.rsp_data),
       .far_bytes_i  (rd.rsp_bytes),
@@ -444,6 +502,48 @@ module amp_inf_lane
       .acked_i   (acked_q),
       .checksum_o(zs_wr_ck),
       .busy_o    (zs_ck_busy)
+  );
+
+  // The LZ4 block decoder: as the frame walk, on the bit buffer's view and the command path;
+  // its far reads (matches past 32 KiB) are off in a gather job (LZ4_HISTORY)
+  amp_lz4_dec #(
+      .AvailW  (AvailW),
+      .FarDataW(DataW)
+  ) u_lz4 (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .clear_i      (bb_clear),
+      .start_i      (lz_start),
+      .run_i        (lz_run),
+      .src_len_i    (desc_q.src_len),
+      .dst_cap_i    (desc_q.dst_cap),
+      .far_ok_i     (!desc_q.flags[amp_pkg::FlagGatherBit]),
+      .bytes_i      (bb_bytes),
+      .avail_i      (avail),
+      .in_end_i     (in_end),
+      .abs_i        (abs_pos),
+      .adv_o        (lz_adv),
+      .chunk_valid_o(lz_chunk_valid),
+      .chunk_op_o   (lz_chunk_op),
+      .chunk_bytes_o(lz_chunk_bytes),
+      .chunk_data_o (lz_chunk_data),
+      .cmd_room_i   (cmd_room),
+      .acked_i      (acked_q),
+      .far_mode_o   (lz_far_mode),
+      .far_valid_o  (lz_far_valid),
+      .far_ready_i  (zs_far_ready),
+      .far_off_o    (lz_far_off),
+      .far_len_o    (lz_far_len),
+      .far_dvalid_i (rd.rsp_valid && rsp_far && is_lz4),
+      .far_dready_o (lz_far_dready),
+      .far_data_i   (rd.rsp_data),
+      .far_bytes_i  (rd.rsp_bytes),
+      .far_last_i   (rd.rsp_last),
+      .far_err_i    (rd.rsp_err),
+      .done_o       (lz_done),
+      .fail_o       (lz_fail),
+      .fail_code_o  (lz_fail_code),
+      .fail_off_o   (lz_fail_off)
   );
 
   amp_inf_ctrl #(
@@ -549,10 +649,10 @@ module amp_inf_lane
       .stored_end_o     (stored_end),
       .zs_start_o       (zs_start),
       .zs_run_o         (zs_run),
-      .zs_done_i        (zs_done),
-      .zs_fail_i        (zs_fail),
-      .zs_fail_code_i   (zs_fail_code),
-      .zs_fail_off_i    (zs_fail_off),
+      .zs_done_i        (walk_done),
+      .zs_fail_i        (walk_fail),
+      .zs_fail_code_i   (walk_fail_code),
+      .zs_fail_off_i    (walk_fail_off),
       .zs_checksum_i    (zs_checksum),
       .zs_wr_ck_i       (zs_wr_ck)
   );
