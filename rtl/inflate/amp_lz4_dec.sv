@@ -109,6 +109,9 @@ module amp_lz4_dec
   logic              [       IncW-1:0] inc_q;
   logic              [       IncW-1:0] inc_d;
   logic              [           32:0] len_sum;
+  // The length passed 2**32 - 1 (held there): no room takes it
+  logic                                over_q;
+  logic                                over_d;
   logic              [           31:0] len_sat;
   // Room left and bytes written (both changed at each run's and match's check)
   logic              [           31:0] room_q;
@@ -181,7 +184,8 @@ module amp_lz4_dec
       .inc_o  (scan_inc)
   );
 
-  // The length's add, held at 2**32 - 1 (the carry selects all ones)
+  // The length's add, held at 2**32 - 1 (the carry selects all ones and marks the length as
+  // past every room)
   always_comb begin
     len_sum = 33'(len_q) + 33'(inc_q);
     len_sat = len_sum[32] ? '1 : len_sum[31:0];
@@ -201,6 +205,7 @@ module amp_lz4_dec
     is_mat_d    = is_mat_q;
     len_d       = len_q;
     inc_d       = inc_q;
+    over_d      = over_q;
     off_d       = off_q;
     far_d       = far_q;
     tok_off_d   = tok_off_q;
@@ -231,6 +236,7 @@ module amp_lz4_dec
           len_d     = 32'(lfield);
           if (lfield == FieldMore) begin
             inc_d    = '0;
+            over_d   = 1'b0;
             is_mat_d = 1'b0;
             state_d  = LzLen;
           end else if (lit_short_over) begin
@@ -246,8 +252,9 @@ module amp_lz4_dec
       end
       // Extra length bytes, up to 16 a cycle; the previous cycle's sum is added
       LzLen: begin
-        len_d = len_sat;
-        inc_d = '0;
+        len_d  = len_sat;
+        over_d = over_q || len_sum[32];
+        inc_d  = '0;
         if (held == '0) begin
           fail_o = in_end_i;
         end else begin
@@ -259,12 +266,13 @@ module amp_lz4_dec
       // The last sum added
       LzSum: begin
         len_d   = len_sat;
+        over_d  = over_q || len_sum[32];
         inc_d   = '0;
         state_d = is_mat_q ? LzMatChk : LzLitChk;
       end
       // A long run against the room (at the token)
       LzLitChk: begin
-        if (len_q > room_q) begin
+        if (over_q || (len_q > room_q)) begin
           fail_o      = 1'b1;
           fail_code_o = amp_pkg::ErrOutOverflow;
           fail_off_o  = tok_off_q;
@@ -309,6 +317,7 @@ module amp_lz4_dec
           end else if (mfield_q == FieldMore) begin
             len_d    = MatchMore;
             inc_d    = '0;
+            over_d   = 1'b0;
             is_mat_d = 1'b1;
             state_d  = LzLen;
           end else if (mat_short_over) begin
@@ -325,7 +334,7 @@ module amp_lz4_dec
       end
       // A long match against the room (at the offset field)
       LzMatChk: begin
-        if (len_q > room_q) begin
+        if (over_q || (len_q > room_q)) begin
           fail_o      = 1'b1;
           fail_code_o = amp_pkg::ErrOutOverflow;
           fail_off_o  = fld_off_q;
@@ -452,6 +461,7 @@ module amp_lz4_dec
       is_mat_q  <= is_mat_d;
       len_q     <= len_d;
       inc_q     <= inc_d;
+      over_q    <= over_d;
       off_q     <= off_d;
       far_q     <= far_d;
       tok_off_q <= tok_off_d;
