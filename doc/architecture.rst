@@ -88,6 +88,10 @@ Inflate lane (x2)           headers, two-level decode tables, one symbol a cycle
 Zstandard decoder (x2)      in each inflate lane: frame walk, skippable frames, raw and RLE
                             blocks, content size, XXH64 content checksum at 16 B a cycle;
                             compressed blocks not built yet (``zstd_decoder.rst``)
+LZ4 block decoder (x2)      in each inflate lane: one LZ4 block a job, sequences from the bit
+                            buffer, literals at 16 B a cycle, length bytes up to 16 a cycle,
+                            matches on the copy engine, matches past 32 KiB read back from the
+                            destination (``lz4_decoder.rst``)
 Copy engine (x2)            32 KiB history, 16 B a cycle copies with replication and bypass,
                             context save and restore (``copy_engine.rst``)
 Debug and performance       48 counters over events of every unit, job trace ring, 4 KiB event

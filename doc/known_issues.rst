@@ -229,10 +229,30 @@ Inflate block hold and the packer           While an inflate lane is held at a b
 Inflate history window: bytes never written The history RAMs are not cleared, so a
                                             debug-window read of history bytes that no job has
                                             written answers what the RAMs hold, not 0.
-LZ4 blocks (format 4, decompress)           Not built: specified (``doc/descriptors.rst``,
-                                            "LZ4 blocks"); this build answers ``format = 4``
-                                            with ``BAD_FORMAT``. LZ4 compression (the next
-                                            release's other direction) is not specified yet.
+LZ4 blocks (format 4, decompress)           Built (``doc/units/lz4_decoder.rst``): the
+                                            sequence parser on the bit buffer (literals 16
+                                            bytes a cycle, length bytes up to 16 a cycle),
+                                            matches up to 32 KiB back on the copy engine,
+                                            matches further back read from the job's own
+                                            destination, CRC-32 of the output. Limits: in a
+                                            gather job a match more than 32 KiB back ends
+                                            with ``LZ4_HISTORY`` (0x61, the specification's
+                                            limit of this build); each far match raises far
+                                            mode alone, so it pays the drain of the source
+                                            chunks in flight, its read and a new source read
+                                            (about 450 to 600 cycles at 200-cycle reads, a
+                                            design figure, not measured); a far read's
+                                            ``SLVERR`` or ``DECERR`` is reported at the
+                                            match's offset field (the specification names no
+                                            offset for it); the lane's debug events count no
+                                            LZ4 symbols and an LZ4 block does not raise
+                                            ``block_end``. The model's LZ4 part and the LZ4
+                                            tests are not in this tree yet (their run on
+                                            this RTL: ``doc/units/lz4_decoder.rst``,
+                                            "Verification status"). The lane with the decoder
+                                            has not been synthesized. LZ4 compression (the
+                                            next release's other direction) is not specified
+                                            yet.
 Zstandard frames: compressed blocks         Built (``doc/units/zstd_decoder.rst``,
                                             ``doc/units/zstd_tables.rst``): the frame walk,
                                             raw and RLE blocks, and compressed blocks: the

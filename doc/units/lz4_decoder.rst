@@ -135,8 +135,8 @@ and ``pos``, from 0), changed by a run's or a match's length in the cycle of its
 (two 32-bit adders side by side, from registers), so they are exact for the next check,
 which comes at least a cycle later. A check uses them before the run or match is pushed, so
 nothing of a run or match that fails is written. Lengths are held at ``2**32 - 1``: the
-increment's add saturates (the carry out of the 32-bit add selects all ones), and a held
-length is above every room except a ``dst_cap`` of ``2**32 - 1`` with nothing written.
+increment's add saturates (the carry out of the 32-bit add selects all ones and sets a flag),
+and a length that passed it is ``OUT_OVERFLOW`` whatever the room.
 
 Errors, in stream order (each field is judged once its bytes are in the bit buffer; a field
 that the source cuts is ``INPUT_END`` at ``8 * src_len``): the literal length's bytes, the
@@ -246,8 +246,36 @@ and within ``avail`` before the source's end; ``done_o`` and ``fail_o`` one at a
 requests only in far mode, 1 to 256 bytes, within the acknowledged bytes and the bytes
 written, held stable until taken unless the job stops; far data taken only in far mode.
 
+Synthesis
+---------
+
+The decoder alone (``amp_lz4_dec`` with ``amp_lz4_len`` and ``amp_lz4_far``, the server's
+parameters), slow corner, 500 MHz, before placement (``syn/unit.sdc``: 20% of the period of
+delay on every port)::
+
+   make synth SYNTH_TOP=amp_lz4_dec CONFIG=0
+
+5,858 cells, 636 flops, no RAM, worst setup slack +482.1 ps, total 0: the worst path is the
+combinational one from ``avail_i`` to ``adv_o`` (the literal chunk's count), port to port.
+In the lane ``avail`` is a register and the advance goes on through the bit buffer's shifter,
+so that path is the one to watch there; the lane with the decoder (``make synth
+SYNTH_TOP=amp_inf_lane_flat``) has not been synthesized. The run was on the RTL before the
+length-hold flag (``over_q``), one flop more.
+
 Verification status
 -------------------
 
-The tests of this unit and the reference model's LZ4 part are written from
-``doc/descriptors.rst`` by another engineer, not from this page or the RTL.
+The tests of LZ4 jobs and the reference model's LZ4 part are written from
+``doc/descriptors.rst``, not from this page or the RTL; they are not yet in this tree. Run on
+this RTL: their top-level sets in both configurations (lz4.block blocks of every mode and
+size up to 20 KiB with both lanes busy and under memory stalls, the hand-made length,
+offset and invalid blocks, corrupted blocks, far matches read back from the destination,
+mixed with Deflate and Zstandard jobs, write and read errors, gather jobs within and past
+32 KiB, the format-4 descriptor checks): all pass, with ``amp_lz4_chk`` bound. ``make lint``
+and ``make elab`` pass. The inflate and Zstandard top-level tests and the inflate lane bench
+(``test_top_inflate*.py``, ``test_top_zstd*.py``, ``test_top_inf_far_drain.py``,
+``test_top_queues.py``, ``dv/tests/unit/test_inflate_lane.py``, both configurations, without
+the long set) pass on the RTL before the length-hold flag, which changes only the decoder's
+length checks, except ``test_top_inflate[cfg0-tools-static]``, which could not run: the
+machine had no ``pigz``. The rest of ``make test``, ``make coverage`` and the lane's
+synthesis were not run.

@@ -72,7 +72,10 @@ frames, skippable frames, raw, RLE and compressed blocks with Huffman literals i
 streams decoded side by side and FSE-coded sequences executed on the copy engine, history
 past the lane's 32 KiB read back from the job's own destination after its write responses,
 windows up to 8 MiB, the XXH64 content checksum and every frame, block, literals and
-sequences error); 64 rings in two classes with weighted round robin by descriptors, per-queue cache
+sequences error); LZ4 block decompression (format 4: one block a job, literals at 16 bytes
+a cycle, length bytes up to 16 a cycle, matches on the copy engine, matches past the lane's
+32 KiB read back from the job's own destination, the CRC-32 of the output; its tests are not
+in this tree yet, `doc/known_issues.rst`); 64 rings in two classes with weighted round robin by descriptors, per-queue cache
 caps, nop fences, enable, drain and abort, a faulted queue holding its jobs; message-signaled
 completions after the last write response; stateful decompress (first, middle and last jobs
 through a context record in host memory); the debug and performance unit (counters with
@@ -85,8 +88,8 @@ inflate lane; AxCACHE and AxPROT set by a register; the register map in SystemRD
 header and IP-XACT generated from it; a C driver (`sw/`), which the driver tests run as a
 client of the simulated block. Not built: the table builder's two symbols a cycle, stored
 blocks from the lane's history, a lane's next job overlapping its own segment's tail,
-segment sizes taken early from the builder's block costs, far history in Zstandard gather
-jobs, and the counting of blocks by coding for segments whose coding the descriptor fixes
+segment sizes taken early from the builder's block costs, far history in Zstandard and LZ4
+gather jobs, and the counting of blocks by coding for segments whose coding the descriptor fixes
 (`doc/known_issues.rst`).
 
 What the block does, unit by unit, is in `doc/architecture.rst` and `doc/units/`; the
