@@ -271,7 +271,8 @@ this RTL: their top-level sets in both configurations (lz4.block blocks of every
 size up to 20 KiB with both lanes busy and under memory stalls, the hand-made length,
 offset and invalid blocks, corrupted blocks, far matches read back from the destination,
 mixed with Deflate and Zstandard jobs, write and read errors, gather jobs within and past
-32 KiB, the format-4 descriptor checks): all pass, with ``amp_lz4_chk`` bound. ``make lint``
+32 KiB, the format-4 descriptor checks), and their long set of 200 KiB blocks (server):
+all pass, with ``amp_lz4_chk`` bound. ``make lint``
 and ``make elab`` pass. The inflate and Zstandard top-level tests and the inflate lane bench
 (``test_top_inflate*.py``, ``test_top_zstd*.py``, ``test_top_inf_far_drain.py``,
 ``test_top_queues.py``, ``dv/tests/unit/test_inflate_lane.py``, both configurations, without
