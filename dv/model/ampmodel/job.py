@@ -5,8 +5,9 @@ from .compress import completion, compress
 from .config import get_config
 from .context import StreamState, stateful_job
 from .inflate import inflate
-from .records import ErrCode, Format, Opcode, desc_defaults, is_stateful, stateful_position
-from .records import validate_desc
+from .lz4 import lz4_decompress
+from .records import FLAG_GATHER, ErrCode, Format, Opcode, desc_defaults, is_stateful
+from .records import stateful_position, validate_desc
 from .zstd import zstd_decompress
 
 
@@ -18,7 +19,8 @@ def run_job(desc_fields: dict, source: bytes, config="server", queue: int = 0,
     for a decompress job the inflate result without its output. A stateful decompress job
     (first, middle or last) needs ``stream``, the model's state of its stream, which the job
     advances; a middle or last job on a stream that is not open completes with CTX_INVALID.
-    A format-3 decompress job runs the Zstandard frame decoder (zstd.py).
+    A format-3 decompress job runs the Zstandard frame decoder (zstd.py), a format-4 job the
+    LZ4 block decoder (lz4.py), which takes the gather flag for its history limit.
     """
     cfg = get_config(config)
     desc = desc_defaults()
@@ -45,6 +47,8 @@ def run_job(desc_fields: dict, source: bytes, config="server", queue: int = 0,
         result = stateful_job(stream, source, position == "last", desc["dst_cap"])
     elif desc["format"] == Format.ZSTD:
         result = zstd_decompress(source, desc["dst_cap"])
+    elif desc["format"] == Format.LZ4:
+        result = lz4_decompress(source, desc["dst_cap"], bool(desc["flags"] & FLAG_GATHER))
     else:
         result = inflate(source, desc["format"], desc["dst_cap"])
     cmpl = completion(desc, result["err_code"], consumed=result["consumed"],

@@ -11,7 +11,7 @@ from enum import IntEnum
 from .config import Config, get_config
 
 Opcode = IntEnum("Opcode", {"NOP": 0, "COMPRESS": 1, "DECOMPRESS": 2})
-Format = IntEnum("Format", {"RAW": 0, "ZLIB": 1, "GZIP": 2, "ZSTD": 3})
+Format = IntEnum("Format", {"RAW": 0, "ZLIB": 1, "GZIP": 2, "ZSTD": 3, "LZ4": 4})
 Level = IntEnum("Level", {"FAST": 0, "DEFAULT": 1})
 Huff = IntEnum("Huff", {"STORED": 0, "FIXED": 1, "DYNAMIC": 2, "AUTO": 3})
 CmplStatus = IntEnum("CmplStatus", {"OK": 0, "ERROR": 1})
@@ -92,6 +92,8 @@ ErrCode = IntEnum(
         "ZSTD_CHECKSUM": 0x50,
         "ZSTD_CONTENT_SIZE": 0x51,
         "ZSTD_HISTORY": 0x52,
+        "LZ4_OFFSET": 0x60,
+        "LZ4_HISTORY": 0x61,
     },
 )
 
@@ -155,6 +157,8 @@ SV_ERR_NAME = {
     0x50: "ErrZstdChecksum",
     0x51: "ErrZstdContentSize",
     0x52: "ErrZstdHistory",
+    0x60: "ErrLz4Offset",
+    0x61: "ErrLz4History",
 }
 
 DESC_BYTES = 64
@@ -292,7 +296,7 @@ def validate_desc(fields: dict, config="server", unsupported=None) -> int:
         return ErrCode.BAD_OPCODE
     is_nop = opcode == Opcode.NOP
     is_cmp = opcode == Opcode.COMPRESS
-    if not is_nop and full["format"] > Format.ZSTD:
+    if not is_nop and full["format"] > Format.LZ4:
         return ErrCode.BAD_FORMAT
     if is_cmp:
         if full["level"] > Level.DEFAULT:
@@ -330,7 +334,9 @@ def validate_desc(fields: dict, config="server", unsupported=None) -> int:
         return ErrCode.BAD_FLAGS
     if is_cmp and position in ("first", "last"):
         return ErrCode.UNSUPPORTED
-    if not is_nop and full["format"] == Format.ZSTD and (is_cmp or position != "whole"):
+    # Zstandard frames and LZ4 blocks: decompress only, stateless only.
+    if not is_nop and full["format"] in (Format.ZSTD, Format.LZ4) and (
+            is_cmp or position != "whole"):
         return ErrCode.UNSUPPORTED
     if unsupported is not None and unsupported(full):
         return ErrCode.UNSUPPORTED

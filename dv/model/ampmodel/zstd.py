@@ -33,6 +33,7 @@ from collections import Counter
 
 import xxhash
 
+from .errors import FieldError as _Error
 from .errors import InflateError
 from .records import ErrCode
 from .zstd_fse import (MAX_AL_LL, MAX_AL_ML, MAX_AL_OF, MAX_SYM_LL, MAX_SYM_ML, MAX_SYM_OF,
@@ -110,16 +111,6 @@ def resolve_offset(rep: list, offset_value: int, lit_length: int) -> int:
         offset = rep[0] - 1
         rep[:] = [offset, rep[0], rep[1]]
     return offset
-
-
-class _Error(Exception):
-    """An error at byte ``at`` (the record's offset is 8 * at)."""
-
-    def __init__(self, code: int, at: int, detail: str = ""):
-        super().__init__(detail)
-        self.code = int(code)
-        self.at = at
-        self.detail = detail
 
 
 def zstd_decompress(data: bytes, dst_cap=None) -> dict:

@@ -61,7 +61,8 @@ def test_error_code_values():
               "ZSTD_HUF_STREAM": 0x48, "ZSTD_TREELESS": 0x49, "ZSTD_FSE_TABLE": 0x4A,
               "ZSTD_SEQ_HEADER": 0x4B, "ZSTD_SEQ_STREAM": 0x4C, "ZSTD_LIT_OVERRUN": 0x4D,
               "ZSTD_OFFSET": 0x4E, "ZSTD_BLOCK_OUTPUT": 0x4F, "ZSTD_CHECKSUM": 0x50,
-              "ZSTD_CONTENT_SIZE": 0x51, "ZSTD_HISTORY": 0x52}
+              "ZSTD_CONTENT_SIZE": 0x51, "ZSTD_HISTORY": 0x52, "LZ4_OFFSET": 0x60,
+              "LZ4_HISTORY": 0x61}
     for name, value in expect.items():
         assert ErrCode[name] == value
         assert records.SV_ERR_NAME[value].startswith("Err")
@@ -76,8 +77,10 @@ GOOD_CMP = dict(opcode=1, format=1, level=1, huff=1, lanes=1, prime_len=0, src_l
     ({}, 0),
     ({"opcode": 3}, ErrCode.BAD_OPCODE),
     ({"opcode": 3, "format": 9}, ErrCode.BAD_OPCODE),
-    ({"format": 4}, ErrCode.BAD_FORMAT),
-    ({"format": 4, "level": 2}, ErrCode.BAD_FORMAT),
+    ({"format": 5}, ErrCode.BAD_FORMAT),
+    ({"format": 5, "level": 2}, ErrCode.BAD_FORMAT),
+    ({"format": 4}, ErrCode.UNSUPPORTED),
+    ({"format": 4, "level": 2}, ErrCode.BAD_LEVEL),
     ({"format": 3}, ErrCode.UNSUPPORTED),
     ({"format": 3, "level": 2}, ErrCode.BAD_LEVEL),
     ({"level": 2}, ErrCode.BAD_LEVEL),
@@ -118,7 +121,8 @@ def test_decompress_checks():
     # Compress-only fields are not checked for a decompress job.
     assert validate_desc(make_desc(**good)) == 0
     assert validate_desc(make_desc(**{**good, "src_len": 0})) == ErrCode.BAD_LENGTH
-    assert validate_desc(make_desc(**{**good, "format": 4})) == ErrCode.BAD_FORMAT
+    assert validate_desc(make_desc(**{**good, "format": 5})) == ErrCode.BAD_FORMAT
+    assert validate_desc(make_desc(**{**good, "format": 4})) == 0
     assert validate_desc(make_desc(**{**good, "format": 3})) == 0
 
 

@@ -1,5 +1,5 @@
 """Format-3 jobs through the model's job entry (doc/descriptors.rst): the descriptor checks of
-format 3 (compress and stateful Zstandard jobs UNSUPPORTED, a format above 3 BAD_FORMAT, the
+format 3 (compress and stateful Zstandard jobs UNSUPPORTED, a format above 4 BAD_FORMAT, the
 earlier checks first) and a Zstandard decompress job's record fields."""
 
 import pytest
@@ -15,7 +15,7 @@ GOOD = dict(opcode=2, format=3, src_len=100, dst_cap=200, src_addr=0x1000, dst_a
 
 @pytest.mark.parametrize("change, code", [
     ({}, 0),
-    ({"format": 4}, ErrCode.BAD_FORMAT),
+    ({"format": 5}, ErrCode.BAD_FORMAT),
     ({"format": 255}, ErrCode.BAD_FORMAT),
     ({"opcode": 1, "level": 0, "huff": 0, "lanes": 1}, ErrCode.UNSUPPORTED),
     # Compress checks come before UNSUPPORTED.
