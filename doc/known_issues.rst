@@ -233,6 +233,14 @@ LZ4 blocks (format 4, decompress)           Not built: specified (``doc/descript
                                             "LZ4 blocks"); this build answers ``format = 4``
                                             with ``BAD_FORMAT``. LZ4 compression (the next
                                             release's other direction) is not specified yet.
+                                            The reference model decodes LZ4 blocks
+                                            (``ampmodel.lz4``); the testbench's statement
+                                            of the build (``amp_predictor.UNBUILT``) lists
+                                            ``lz4``, so the top-level LZ4 tests are expected
+                                            failures (below). A read error on a far read-back
+                                            of an LZ4 job has no offset in the specification
+                                            (the error table gives one for Zstandard only)
+                                            and is not tested.
 Zstandard frames: compressed blocks         Built (``doc/units/zstd_decoder.rst``,
                                             ``doc/units/zstd_tables.rst``): the frame walk,
                                             raw and RLE blocks, and compressed blocks: the
@@ -388,6 +396,14 @@ Test                                                Reason
                                                     source counts as read): the other lanes
                                                     stop at the error (five cases; see
                                                     "Verification and build").
+``test_top_lz4[*]``, ``test_top_lz4_axi_err[*]``,   xfail (``lz4_top.xfail_unbuilt``, the
+``test_top_lz4_gather[*]``, ``test_top_lz4_desc[*]``  build's answers checked): LZ4 blocks are
+                                                    not built; every format-4 job completes
+                                                    with ``BAD_FORMAT``, as the testbench's
+                                                    statement of the build gives, and each test
+                                                    then raises ``Lz4Unbuilt``. The marks go
+                                                    once ``lz4`` leaves
+                                                    ``amp_predictor.UNBUILT``.
 ``test_top_inflate_bytes_long[cfg0-*]``             xfail (a premise of the test, not a wrong
                                                     answer): the two copies of a stream were to
                                                     alternate between the two inflate lanes,

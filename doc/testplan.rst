@@ -767,7 +767,7 @@ Test                                     Checks                                 
                                          layout; truncation at every byte and field; 1,000 random bit
                                          flips against the package
 ``test_zstd_job``                        format-3 descriptor checks (compress and stateful            pass
-                                         UNSUPPORTED, format 4 BAD_FORMAT) and the record fields of a
+                                         UNSUPPORTED, format 5 BAD_FORMAT) and the record fields of a
                                          format-3 job
 ``test_top_zstd[*-raw_rle*]``            raw and RLE frames through the block in both configurations, pass
                                          also under memory stalls, and their frame and block header
@@ -816,6 +816,69 @@ Test                                     Checks                                 
                                          30% paused cycles. Each record field, the output and no
                                          write past it against the rule's answer (zstandard
                                          package, xxhash), which the model's must equal
+======================================== ============================================================ ======
+
+LZ4 block tests
+---------------
+
+``dv/tests/model/test_lz4_model.py`` (the model against Python's lz4.block and hand-made
+blocks) and ``dv/tests/top/test_top_lz4*.py`` (tests in ``dv/tests/top/tc/tc_lz4_*.py``),
+from ``doc/descriptors.rst`` ("LZ4 blocks", its error table, "Descriptor checks", the record's
+checksum, "First error") and "LZ4 Block Format Description"; blocks are written at test time by
+``dv/tests/cases/gen_lz4_cases.py`` (lz4.block of the project's inputs, and a block writer
+whose invalid blocks carry the code, offset and output worked out from their layout).
+Expected records and outputs come from the model (``ampmodel.lz4``), whose valid outputs
+equal lz4.block's. While the testbench's statement of the build's features
+(``amp_predictor.UNBUILT``) lists ``lz4``, the top-level tests check the build's
+``BAD_FORMAT`` answer to every format-4 job and are strict expected failures
+(``lz4_top.xfail_unbuilt``).
+
+======================================== ============================================================ ======
+Test                                     Checks                                                       Status
+======================================== ============================================================ ======
+``test_lz4_model``                       literal lengths 0 to 15, 15 + 255 k and others, match        pass
+                                         lengths 4 to 19, 19 + 255 k, offsets 1 to 15 overlapping,
+                                         16, 32768, 32769, 40000, 65535, the empty block, a last
+                                         token with its match nibble set; lz4.block of text,
+                                         records, random and runs, 1 B to 64 KiB, in default, fast
+                                         and two high-compression modes, and 200 KiB with offsets
+                                         past 32 KiB: model output equals lz4.block's and the
+                                         input, CRC-32, consumed; 24 invalid blocks (offset 0,
+                                         offsets past the output, the source cut in every field,
+                                         ending after a match, room for literals and for a match,
+                                         a long match length, gather offsets past 32 KiB) each
+                                         against its code, offset and output, and rejected by
+                                         lz4.block where the format rejects it; lengths past
+                                         ``2**32 - 1``; every cut of three blocks; exact room;
+                                         format-4 descriptor checks; the record after a write
+                                         error
+``test_top_lz4[*-package*]``             lz4.block blocks of the project's inputs, 1 B to 20 KiB,     xfail
+                                         both configurations, batches on two queues (the server
+                                         configuration must run two jobs at once), also under
+                                         150-cycle reads, 40-cycle write responses and 30% paused
+                                         cycles: records and outputs against the model
+``test_top_lz4[*-hand]``                 the hand-made blocks of every length class, offsets 1 to 16, xfail
+                                         the edges and blocks that break the end-of-block
+                                         conditions, one with a destination of its exact size
+``test_top_lz4[*-invalid]``              the invalid blocks of jobs without gather                    xfail
+``test_top_lz4[*-far]``                  offsets 32769 and 65535 and lz4.block of 70 KiB with         xfail
+                                         repeats 33,000 to 80,000 bytes back: history read back from
+                                         the destination
+``test_top_lz4[cfg0-large]``             200 KiB of the mix and of the far input, default and level   xfail
+                                         12 (make test-long)
+``test_top_lz4_axi_err[*]``              a destination write burst answered SLVERR or DECERR (the     xfail
+                                         record of ``after_write_error``: produced X, the CRC-32 of
+                                         the X bytes, the failed burst at X) and a source read
+                                         answered SLVERR or DECERR (partial-job rules), each followed
+                                         by a good job
+``test_top_lz4_gather[*]``               gather jobs: offsets 32769 and 65535 (``LZ4_HISTORY``, no    xfail
+                                         byte of the match written), an offset past the output
+                                         (``LZ4_OFFSET``), offset 32768 and a five-element lz4.block
+                                         block (decoded); the 32769 block without gather (decoded)
+``test_top_lz4_desc[*]``                 format 4 on compress jobs and with first, middle or last     xfail
+                                         (``UNSUPPORTED``), a format above 4 (``BAD_FORMAT``),
+                                         middle with last (``BAD_FLAGS``), first with last
+                                         (decoded), each followed by a good LZ4 job
 ======================================== ============================================================ ======
 
 Review findings, soak and sign-off

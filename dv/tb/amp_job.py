@@ -5,7 +5,8 @@ from pyuvm import uvm_sequence_item
 from ampmodel.records import FLAG_IRQ, Format, Huff, Level, Opcode
 
 OPS = {"nop": Opcode.NOP, "compress": Opcode.COMPRESS, "decompress": Opcode.DECOMPRESS}
-FORMATS = {"raw": Format.RAW, "zlib": Format.ZLIB, "gzip": Format.GZIP, "zstd": Format.ZSTD}
+FORMATS = {"raw": Format.RAW, "zlib": Format.ZLIB, "gzip": Format.GZIP, "zstd": Format.ZSTD,
+           "lz4": Format.LZ4}
 LEVELS = {"fast": Level.FAST, "default": Level.DEFAULT}
 HUFFS = {"stored": Huff.STORED, "fixed": Huff.FIXED, "dynamic": Huff.DYNAMIC, "auto": Huff.AUTO}
 

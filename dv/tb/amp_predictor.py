@@ -3,7 +3,7 @@
 import ampmodel
 from ampmodel.compress import completion
 from ampmodel.job import run_job
-from ampmodel.records import (FLAG_IRQ, ErrCode, Format, Opcode, make_desc,
+from ampmodel.records import (FLAG_GATHER, FLAG_IRQ, ErrCode, Format, Opcode, make_desc,
                               stateful_position, validate_desc)
 
 from ampmodel.segment import split_segments
@@ -11,6 +11,29 @@ from amp_expect import STATUS_FIELDS, AmpExpect
 from amp_partial import AmpPartial
 
 ZLIB_WBITS = {Format.RAW: -15, Format.ZLIB: 15, Format.GZIP: 31}
+
+
+# Features of the specification that this build does not have (doc/known_issues.rst), by
+# name. "lz4": LZ4 blocks (format 4); the build's descriptor check answers format 4 as it
+# answers a format above 4, with BAD_FORMAT. Tests of a feature listed here run their jobs
+# against the build's answer and are expected failures; once the feature is built its name
+# leaves the list and the same tests check the specification's results.
+UNBUILT = frozenset({"lz4"})
+# A format above every defined one: the build's answer to a format it lacks.
+UNDEFINED_FORMAT = 0xFF
+
+
+def built(feature: str) -> bool:
+    """Whether the build has ``feature`` (a name of UNBUILT)."""
+    return feature not in UNBUILT
+
+
+def as_built(desc: dict) -> dict:
+    """The descriptor as the build's checks see it: a format-4 job (not a nop, whose format is
+    not read) while LZ4 is not built is checked as a format above every defined one."""
+    if not built("lz4") and desc["opcode"] != Opcode.NOP and desc["format"] == Format.LZ4:
+        return dict(desc, format=UNDEFINED_FORMAT)
+    return desc
 
 
 def unsupported(desc: dict, cfg=None) -> bool:
@@ -21,11 +44,14 @@ def unsupported(desc: dict, cfg=None) -> bool:
     return False
 
 
-def decompress(src: bytes, fmt: int, dst_cap=None) -> dict:
-    """The model's result of a stateless decompress job: Zstandard frames (format 3) or a
-    Deflate, zlib or gzip stream."""
+def decompress(src: bytes, fmt: int, dst_cap=None, gather: bool = False) -> dict:
+    """The model's result of a stateless decompress job: Zstandard frames (format 3), an LZ4
+    block (format 4; ``gather``: the job has flags.gather) or a Deflate, zlib or gzip
+    stream."""
     if fmt == Format.ZSTD:
         return ampmodel.zstd_decompress(src, dst_cap)
+    if fmt == Format.LZ4:
+        return ampmodel.lz4_decompress(src, dst_cap, gather)
     return ampmodel.inflate(src, fmt, dst_cap)
 
 
@@ -56,7 +82,8 @@ class AmpPredictor:
         if cmpl_addr_unusable(full):
             exp.record = None
             return exp
-        err = validate_desc(full, self.cfg, self.unsupported)
+        checked = as_built(full) if self.build_limits else full
+        err = validate_desc(checked, self.cfg, self.unsupported)
         if err:
             exp.record = completion(full, err, queue=job.queue)
         elif full["opcode"] == Opcode.NOP:
@@ -73,7 +100,8 @@ class AmpPredictor:
         elif stateful_position(full["flags"]) != "whole" and job.expect_err is None:
             exp.output, exp.record = self.stateful(job, full)
         else:
-            res = decompress(job.src, full["format"], full["dst_cap"])
+            res = decompress(job.src, full["format"], full["dst_cap"],
+                             bool(full["flags"] & FLAG_GATHER))
             exp.record = completion(full, res["err_code"], consumed=res["consumed"],
                                     produced=res["produced"], checksum=res["checksum"],
                                     err_bit_offset=res["err_bit_offset"], queue=job.queue)

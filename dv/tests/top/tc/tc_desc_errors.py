@@ -24,7 +24,7 @@ class TcDescErrors(AmpBaseTest):
         return [
             ("BAD_OPCODE", AmpJob("bad_opcode", op=3, src=small)),
             ("BAD_OPCODE", AmpJob("bad_opcode_ff", op=0xFF)),
-            ("BAD_FORMAT", AmpJob("bad_format", fmt=4, **c)),
+            ("BAD_FORMAT", AmpJob("bad_format", fmt=5, **c)),
             ("UNSUPPORTED", AmpJob("zstd_compress", fmt="zstd", **c)),
             ("UNSUPPORTED", AmpJob("zstd_first_d", op="decompress", fmt="zstd", src=small,
                                    flags=FLAG_FIRST, ctx_addr=0x45_0000_0080)),
