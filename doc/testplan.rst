@@ -840,10 +840,10 @@ Test                                     Checks                                 
                                          lengths 4 to 19, 19 + 255 k, offsets 1 to 15 overlapping,
                                          16, 32768, 32769, 40000, 65535, the empty block, a last
                                          token with its match nibble set; lz4.block of text,
-                                         records, random and runs, 1 B to 64 KiB, in default, fast
+                                         records, random and runs, 1 B to 65,553 B, in default, fast
                                          and two high-compression modes, and 200 KiB with offsets
                                          past 32 KiB: model output equals lz4.block's and the
-                                         input, CRC-32, consumed; 24 invalid blocks (offset 0,
+                                         input, CRC-32, consumed; 25 invalid blocks (offset 0,
                                          offsets past the output, the source cut in every field,
                                          ending after a match, room for literals and for a match,
                                          a long match length, gather offsets past 32 KiB) each
