@@ -23,6 +23,7 @@ for _d in (amp_sim.TB_DIR, amp_sim.MODEL_DIR, amp_sim.CASES_DIR):
 
 import gen_inf_cases  # noqa: E402
 import gen_lz4_cases as cases  # noqa: E402
+import gen_zstd_cases  # noqa: E402
 from amp_predictor import built  # noqa: E402
 from ampmodel.lz4 import lz4_decompress  # noqa: E402
 
@@ -136,7 +137,29 @@ def large_items(config: int) -> list:
     return out
 
 
-SETS = {"package": package_items, "hand": hand_items, "invalid": invalid_items,
+def mixed_items(config: int) -> list:
+    """LZ4 jobs between zlib, gzip and Zstandard jobs, so that each lane changes format from
+    one job to the next, invalid LZ4 blocks included."""
+    text = cases.inputs("text", 12000, seed=21)
+    invalid = [c for c in cases.invalid_blocks() if not c["gather"]]
+    out = []
+    for i in range(4 if config == 0 else 2):
+        piece = text[2500 * i:2500 * i + 3000]
+        out.append(item(f"lz4_{i}", cases.package_block(piece, ("default", "hc9")[i % 2]),
+                        piece))
+        out.append({"name": f"zlib_{i}", "fmt": "zlib", "data": piece,
+                    "stream": gen_inf_cases.zlib_stream(piece, 6, "default", "zlib")})
+        bad = invalid[(7 * i) % len(invalid)]
+        out.append({"name": f"lz4_{bad['name']}", "fmt": "lz4", "stream": bad["block"],
+                    "data": None, **({"dst_cap": bad["cap"]} if bad["cap"] else {})})
+        out.append({"name": f"zstd_{i}", "fmt": "zstd", "data": piece,
+                    "stream": gen_zstd_cases.package_frame(piece, 3)})
+        out.append({"name": f"gzip_{i}", "fmt": "gzip", "data": piece[i:],
+                    "stream": gen_inf_cases.zlib_stream(piece[i:], 1, "fixed", "gzip")})
+    return out
+
+
+SETS = {"package": package_items, "mixed": mixed_items, "hand": hand_items, "invalid": invalid_items,
         "far": far_items, "large": large_items}
 
 
