@@ -864,7 +864,7 @@ Test                                     Checks                                 
 ``test_top_lz4[*-far]``                  offsets 32769 and 65535 and lz4.block of 70 KiB with         xfail
                                          repeats 33,000 to 80,000 bytes back: history read back from
                                          the destination
-``test_top_lz4[*-mixed]``                LZ4 jobs, valid and invalid, between zlib, gzip and         xfail
+``test_top_lz4[*-mixed]``                LZ4 jobs, valid and invalid, between zlib, gzip and          xfail
                                          Zstandard jobs (each lane changes format from job to job)
 ``test_top_lz4[cfg0-large]``             200 KiB of the mix and of the far input, default and level   xfail
                                          12 (make test-long)
