@@ -861,11 +861,14 @@ Test                                     Checks                                 
                                          the edges and blocks that break the end-of-block
                                          conditions, one with a destination of its exact size
 ``test_top_lz4[*-invalid]``              the invalid blocks of jobs without gather                    xfail
-``test_top_lz4[*-far]``                  offsets 32769 and 65535 and lz4.block of 70 KiB with         xfail
-                                         repeats 33,000 to 80,000 bytes back: history read back from
-                                         the destination
+``test_top_lz4[*-far]``                  offsets 32769 and 65535 (server) and lz4.block of 70 KiB     xfail
+                                         with repeats 33,000 to 80,000 bytes back: history read back
+                                         from the destination
 ``test_top_lz4[*-mixed]``                LZ4 jobs, valid and invalid, between zlib, gzip and          xfail
                                          Zstandard jobs (each lane changes format from job to job)
+``test_top_lz4[*-corrupt]``              40 (bring-up 20) lz4.block blocks with bytes replaced, cut   xfail
+                                         short or given a destination smaller than the output, by a
+                                         fixed seed
 ``test_top_lz4[cfg0-large]``             200 KiB of the mix and of the far input, default and level   xfail
                                          12 (make test-long)
 ``test_top_lz4_axi_err[*]``              a destination write burst answered SLVERR or DECERR (the     xfail
@@ -873,10 +876,10 @@ Test                                     Checks                                 
                                          the X bytes, the failed burst at X) and a source read
                                          answered SLVERR or DECERR (partial-job rules), each followed
                                          by a good job
-``test_top_lz4_gather[*]``               gather jobs: offsets 32769 and 65535 (``LZ4_HISTORY``, no    xfail
-                                         byte of the match written), an offset past the output
+``test_top_lz4_gather[*]``               gather jobs: offset 32769 (``LZ4_HISTORY``, no byte of the   xfail
+                                         match written), an offset past the output
                                          (``LZ4_OFFSET``), offset 32768 and a five-element lz4.block
-                                         block (decoded); the 32769 block without gather (decoded)
+                                         block (decoded)
 ``test_top_lz4_desc[*]``                 format 4 on compress jobs and with first, middle or last     xfail
                                          (``UNSUPPORTED``), a format above 4 (``BAD_FORMAT``),
                                          middle with last (``BAD_FLAGS``), first with last

@@ -311,6 +311,36 @@ def invalid_blocks() -> list:
     return out
 
 
+def corrupt_blocks(count: int, seed: int) -> list:
+    """(name, block, dst_cap) of ``count`` blocks of lz4.block (text and records, 300 to
+    4,000 bytes, default and high compression) each changed at random by a fixed seed: one to
+    three bytes replaced, the block cut short, or a destination smaller than the output, or two
+    of these. Their expected results are the model's (no hand-made expectation): the set
+    reaches the codes at places and in orders that the hand-made blocks do not."""
+    rng = gen_cases._Xorshift(seed)
+    out = []
+    for n in range(count):
+        kind = ("text", "records")[n % 2]
+        data = inputs(kind, 300 + rng.below(3700), seed=seed + n)
+        block = bytearray(package_block(data, ("default", "hc9")[rng.below(2)]))
+        cap = None
+        what = []
+        for change in {rng.below(3), rng.below(3)}:
+            if change == 0:
+                for _ in range(1 + rng.below(3)):
+                    at = rng.below(len(block))
+                    block[at] = rng.below(256)
+                what.append("bytes")
+            elif change == 1:
+                del block[1 + rng.below(len(block) - 1):]
+                what.append("cut")
+            else:
+                cap = rng.below(len(data))
+                what.append(f"cap{cap}")
+        out.append((f"corrupt_{n}_{'_'.join(what)}", bytes(block), cap))
+    return out
+
+
 def saturating_blocks() -> list:
     """Lengths past ``2**32 - 1`` (OUT_OVERFLOW whatever the room): a literal length and a
     match length of 16,843,010 extra bytes of 255 (about 16 MiB each); the model's tests

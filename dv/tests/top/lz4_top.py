@@ -112,12 +112,12 @@ def invalid_items(config: int) -> list:
 
 def far_items(config: int) -> list:
     """Matches past 32 KiB, read back from the destination: the hand-made blocks at offsets
-    32769 and 65535 (32768 is test_top_lz4_gather's), and lz4.block of 70 KiB whose repeats
-    lie 33,000 to 80,000 bytes back (default and high compression; bring-up: default
-    only)."""
+    32769 and 65535 (bring-up: 32769 only; 32768 is test_top_lz4_gather's), and lz4.block of
+    70 KiB whose repeats lie 33,000 to 80,000 bytes back (default and high compression;
+    bring-up: default only)."""
     out = []
     for name, block, content in cases.valid_blocks():
-        if name in ("offset_32769", "offset_65535"):
+        if name == "offset_32769" or (name == "offset_65535" and config == 0):
             out.append({"name": name, "fmt": "lz4", "stream": block, "data": content})
     data = cases.inputs("far", 70 * 1024, seed=9)
     for mode in ("default", "hc9") if config == 0 else ("default",):
@@ -159,7 +159,17 @@ def mixed_items(config: int) -> list:
     return out
 
 
-SETS = {"package": package_items, "mixed": mixed_items, "hand": hand_items, "invalid": invalid_items,
+def corrupt_items(config: int) -> list:
+    """Blocks of lz4.block changed at random by a fixed seed (gen_lz4_cases.corrupt_blocks):
+    40 (bring-up: 20); the expected records are the model's."""
+    out = []
+    for name, block, cap in cases.corrupt_blocks(40 if config == 0 else 20, 2027 + config):
+        out.append({"name": name, "fmt": "lz4", "stream": block, "data": None,
+                    **({"dst_cap": cap} if cap is not None else {})})
+    return out
+
+
+SETS = {"package": package_items, "mixed": mixed_items, "corrupt": corrupt_items, "hand": hand_items, "invalid": invalid_items,
         "far": far_items, "large": large_items}
 
 

@@ -1,8 +1,8 @@
 """LZ4 block decompress jobs (format 4) at the top level, in both configurations
 (tc_lz4_jobs.TcLz4Jobs): blocks of Python's lz4.block from the project's inputs (default,
 fast and high-compression modes, 1 B to 20 KiB), the hand-made blocks of every literal and
-match length class and offset (dv/tests/cases/gen_lz4_cases.py), the invalid blocks,
-matches past 32 KiB read back from the destination, and LZ4 jobs between zlib, gzip and
+match length class and offset (dv/tests/cases/gen_lz4_cases.py), the invalid blocks, blocks
+of lz4.block changed at random by a fixed seed, matches past 32 KiB read back from the destination, and LZ4 jobs between zlib, gzip and
 Zstandard jobs; the package set again under memory stalls. Expected records and output come from the reference model (ampmodel.lz4), whose
 output of each valid block is checked to be the original, as lz4.block's is. In the server
 configuration the package set must run two jobs at once (both inflate lanes). The 200 KiB
@@ -19,7 +19,7 @@ import pytest
 import lz4_top
 
 SEED_OFFSET = int(os.environ.get("AMP_SEED_OFFSET", "0"))
-SETS = ("package", "hand", "invalid", "far", "package_stall", "mixed", "large")
+SETS = ("package", "hand", "invalid", "far", "package_stall", "mixed", "corrupt", "large")
 # Sets run again with other memory timing: (the set whose sources they take, parameters).
 STALLED = {"package_stall": ("package", {"latency": 150, "wr_latency": 40,
                                          "backpressure": 0.3})}

@@ -1,8 +1,7 @@
 """LZ4 block jobs (format 4) with a gather list, both configurations
-(tc_lz4_gather.TcLz4Gather): matches at offsets 32768 (decoded) and 32769 and 65535 (past the
-lane's 32 KiB history: LZ4_HISTORY at the offset field, before any byte of the match is
-written), an offset past the output (LZ4_OFFSET), a block of lz4.block in five elements, and
-the offset-32769 block without gather (decoded, its match read back from the destination).
+(tc_lz4_gather.TcLz4Gather): matches at offsets 32768 (decoded) and 32769 (past the lane's
+32 KiB history: LZ4_HISTORY at the offset field, before any byte of the match is written), an
+offset past the output (LZ4_OFFSET) and a block of lz4.block in five elements.
 Expected records and output from the reference model. An expected failure while the build
 lacks LZ4 (lz4_top)."""
 

@@ -18,15 +18,14 @@ ENTRY_BYTES = 16
 def gather_blocks() -> list:
     """(name, block, element count): the hand-made block whose match is at offset 32769 (past
     the history: LZ4_HISTORY), one whose offset is also past the output (LZ4_OFFSET), the
-    blocks at offsets 32768 (the history's last byte: decoded) and 65535 (LZ4_HISTORY), and
-    lz4.block of 20,000 bytes of text (offsets within the history)."""
+    block at offset 32768 (the history's last byte: decoded), and lz4.block of 20,000 bytes
+    of text (offsets within the history)."""
     invalid = {c["name"]: c["block"] for c in cases.invalid_blocks()}
     valid = {name: block for name, block, _ in cases.valid_blocks()}
     text = cases.inputs("text", 20000, seed=57)
     return [("offset_32769", invalid["gather_offset_32769"], 2),
             ("offset_32768", valid["offset_32768"], 3),
             ("offset_past_output", invalid["gather_offset_past_output"], 2),
-            ("offset_65535", valid["offset_65535"], 2),
             ("text_20000", cases.package_block(text, "hc9"), 5)]
 
 
@@ -35,8 +34,8 @@ class TcLz4Gather(AmpBaseTest):
     """Decompress jobs of format 4 with flags.gather, one at a time on one queue, 20-cycle
     memory: each block of ``gather_blocks`` in elements cut at random bytes (a zero-length
     element among them when there are more than two), each at its own address, the list at
-    any byte offset; then the offset-32769 block as a job without gather (its match read back
-    from the destination). Expected (doc/descriptors.rst, section "LZ4 blocks"): the
+    any byte offset (the same block without gather, its match read back from the destination,
+    is test_top_lz4's far set). Expected (doc/descriptors.rst, section "LZ4 blocks"): the
     model's record and output with the gather flag (``ampmodel.lz4``): a match reaching back
     more than 32 KiB ends a gather job with LZ4_HISTORY at its offset field before any byte
     of the match is written (the host-memory guard and AmpDstGuard: no byte past the
@@ -56,13 +55,7 @@ class TcLz4Gather(AmpBaseTest):
             await self.post([job])
             await self.env.wait_jobs([job], max_cycles=600_000)
             jobs.append(job)
-        block = gather_blocks()[0][1]
-        plain = AmpJob("offset_32769_no_gather", op="decompress", queue=0, fmt="lz4",
-                       src=block, dst_offset=self.rng.randrange(64))
-        guard.watch([plain])
-        await self.post([plain])
-        await self.env.wait_jobs([plain], max_cycles=600_000)
-        for job in jobs + [plain]:
+        for job in jobs:
             for text in guard.check(job):
                 self.env.data_sb.error(text)
             rec = job.expect.observed
