@@ -874,8 +874,9 @@ Test                                     Checks                                 
 ``test_top_lz4_axi_err[*]``              a destination write burst answered SLVERR or DECERR (the     xfail
                                          record of ``after_write_error``: produced X, the CRC-32 of
                                          the X bytes, the failed burst at X) and a source read
-                                         answered SLVERR or DECERR (partial-job rules), each followed
-                                         by a good job
+                                         answered SLVERR or DECERR (partial-job rules), a write error
+                                         38,000 bytes into a block with offsets past 32 KiB, each
+                                         followed by a good job
 ``test_top_lz4_gather[*]``               gather jobs: offset 32769 (``LZ4_HISTORY``, no byte of the   xfail
                                          match written), an offset past the output
                                          (``LZ4_OFFSET``), offset 32768 and a five-element lz4.block

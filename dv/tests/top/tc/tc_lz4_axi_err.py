@@ -18,9 +18,13 @@ RESPS = {"SLVERR": RESP_SLVERR, "DECERR": RESP_DECERR}
 CODES = {("dst", "SLVERR"): ErrCode.WR_SLVERR, ("dst", "DECERR"): ErrCode.WR_DECERR,
          ("src", "SLVERR"): ErrCode.RD_SLVERR, ("src", "DECERR"): ErrCode.RD_DECERR}
 # (where, response, failed burst or the source's share before the failed read, offset of
-# the destination in its burst block): two write cases and two read cases.
-CASES = (("dst", "SLVERR", 3, 37), ("dst", "DECERR", 2, 0), ("src", "SLVERR", 0.5, 0),
-         ("src", "DECERR", 0.25, 5))
+# the destination in its burst block, source): two write cases and two read cases on text,
+# and a write error about 38,000 bytes into the far input (the burst by configuration: 256
+# and 128 bytes a burst), past its first matches read back from the destination.
+CASES = (("dst", "SLVERR", 3, 37, "text"), ("dst", "DECERR", 2, 0, "text"),
+         ("src", "SLVERR", 0.5, 0, "text"), ("src", "DECERR", 0.25, 5, "text"),
+         ("dst", "DECERR", (150, 300), 37, "far"))
+FAR_BYTES = 90000
 RECORD_FIELDS = ("status", "err_code", "err_bit_offset", "consumed", "produced", "checksum")
 SOURCE_BYTES = 12000
 SLOW_WRITES = (200, 650)
@@ -29,8 +33,10 @@ READ_LATENCY = 10
 
 @pyuvm.test()
 class TcLz4AxiErr(AmpBaseTest):
-    """Four decompress jobs of format 4 on one queue, each followed by a good LZ4 job: a
-    block of lz4.block (default mode) of 12,000 bytes of text (a different slice each time).
+    """Five decompress jobs of format 4 on one queue, each followed by a good LZ4 job: a
+    block of lz4.block (default mode) of 12,000 bytes of text (a different slice each time),
+    or of 90,000 bytes of the far input (offsets past 32 KiB) with its write error about
+    38,000 bytes in.
 
     * Destination write error: reads take 10 cycles, write responses 200 to 650 cycles after
       a burst's last W beat; the case's write burst into the destination answers SLVERR or
@@ -48,7 +54,7 @@ class TcLz4AxiErr(AmpBaseTest):
     While the build lacks LZ4, every job is checked against the build's BAD_FORMAT answer
     instead (no source is read and nothing written)."""
 
-    max_cycles = 1_500_000
+    max_cycles = 3_000_000
 
     async def body(self):
         env = self.env
@@ -62,17 +68,21 @@ class TcLz4AxiErr(AmpBaseTest):
         host.write_listeners.append(self.writes.append)
         text = cases.inputs("text", SOURCE_BYTES * (len(CASES) + 1), seed=31)
         problems = []
-        for n, (where, resp, at, offset) in enumerate(CASES):
-            data = text[n * SOURCE_BYTES:(n + 1) * SOURCE_BYTES]
+        for n, (where, resp, at, offset, source) in enumerate(CASES):
+            if source == "far":
+                data = cases.inputs("far", FAR_BYTES, seed=n)
+                at = at[self.params.config]
+            else:
+                data = text[n * SOURCE_BYTES:(n + 1) * SOURCE_BYTES]
             block = cases.package_block(data)
             job, check = self.victim(n, where, resp, at, offset, block, queue)
-            follow_data = text[(n + 1) * SOURCE_BYTES - 3000:(n + 1) * SOURCE_BYTES]
+            follow_data = text[n * SOURCE_BYTES + 9000:(n + 1) * SOURCE_BYTES]
             follow = AmpJob(f"follow_{n}", op="decompress", queue=queue, fmt="lz4",
                             src=cases.package_block(follow_data, "hc9"),
                             dst_offset=self.rng.randrange(64))
             first_write = len(self.writes)
             await self.post([job, follow], together=True)
-            await env.wait_jobs([job, follow], max_cycles=500_000)
+            await env.wait_jobs([job, follow], max_cycles=1_500_000)
             host.clear_errors()
             if check is not None:
                 problems += check(self.writes[first_write:])
