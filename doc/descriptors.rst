@@ -283,6 +283,14 @@ is no dictionary, so a match copies only bytes that the job itself has written.
   bytes back from the destination, as a Zstandard far match does, except in a gather job,
   where it ends the job with ``LZ4_HISTORY`` (``0x61``) at the offset field before any byte of
   the match is written.
+* Fields are judged in stream order, each once all its bytes are in the source: a literal run
+  longer than the room gives ``OUT_OVERFLOW`` at its token also when the source cuts it; the
+  offset (``LZ4_OFFSET``, then ``LZ4_HISTORY``; in a gather job an offset past the bytes
+  written is ``LZ4_OFFSET``) is judged before the match length's extra bytes are read, and
+  the match's room once its length is complete (a source that ends inside those bytes gives
+  ``INPUT_END``).
+* A ``SLVERR`` or ``DECERR`` on a far read-back ends the job with ``RD_SLVERR`` or
+  ``RD_DECERR`` at the match's offset field (a source read error is at offset 0).
 * The format's end-of-block conditions 2 and 3 (the last 5 bytes are literals; the last match
   starts at least 12 bytes before the block's end) are not checked: a block that breaks them
   decodes as its sequences say.

@@ -242,15 +242,12 @@ LZ4 blocks (format 4, decompress)           Built (``doc/units/lz4_decoder.rst``
                                             chunks in flight, its read and a new source read
                                             (about 450 to 600 cycles at 200-cycle reads, a
                                             design figure, not measured); a far read's
-                                            ``SLVERR`` or ``DECERR`` is reported at the
-                                            match's offset field (the specification names no
-                                            offset for it); the lane's debug events count no
+                                            ``SLVERR`` or ``DECERR`` (reported at the
+                                            match's offset field) is not tested; the lane's debug events count no
                                             LZ4 symbols and an LZ4 block does not raise
-                                            ``block_end``. The model's LZ4 part and the LZ4
-                                            tests are not in this tree yet (their run on
-                                            this RTL: ``doc/units/lz4_decoder.rst``,
-                                            "Verification status"). The lane with the decoder
-                                            has not been synthesized. LZ4 compression (the
+                                            ``block_end``.
+                                            The lane with the decoder has not been
+                                            synthesized. LZ4 compression (the
                                             next release's other direction) is not specified
                                             yet.
 Zstandard frames: compressed blocks         Built (``doc/units/zstd_decoder.rst``,
