@@ -85,6 +85,8 @@ rtl/feed/amp_cksum_comb.sv
 rtl/feed/amp_feeder.sv
 rtl/feed/amp_seg_split.sv
 rtl/feed/amp_seg_mover.sv
+rtl/feed/amp_seg_job_prep.sv
+rtl/feed/amp_seg_job_place.sv
 rtl/feed/amp_seg_job.sv
 rtl/feed/amp_seg_sched.sv
 rtl/feed/amp_seg_hold_fifo.sv

@@ -1,7 +1,8 @@
 // amp_seg_bind: binds the segment scheduler's checkers by module name: amp_seg_sched_chk to
-// amp_seg_sched, amp_seg_job_chk to amp_seg_job, amp_cksum_comb_chk to amp_cksum_comb,
-// amp_seg_hold_chk to amp_seg_hold. The
-// bind directives sit at compilation-unit scope, so they apply whatever the top module.
+// amp_seg_sched, amp_seg_job_chk to amp_seg_job (with the registers of its prepared-segment
+// and placement instances, u_prep and u_place, named through them), amp_cksum_comb_chk to
+// amp_cksum_comb, amp_seg_hold_chk to amp_seg_hold. The bind directives sit at
+// compilation-unit scope, so they apply whatever the top module.
 
 bind amp_seg_sched amp_seg_sched_chk #(
     .NumLanes  (NumLanes),
@@ -52,23 +53,23 @@ bind amp_seg_job amp_seg_job_chk #(
     .mv_len       (mv_cmd_len_o),
     .mv_busy      (mv_busy),
     .mv_done      (mv_done_valid_i && mv_done_ready_o),
-    .mv_done_own  (fin_wait_mv && !mv_fail_q),
+    .mv_done_own  (fin_wait_mv && !u_place.mv_fail_q),
     .mv_done_ok   (mv_done_err_i == amp_pkg::ErrNone),
     .mv_done_bytes(mv_done_bytes_i),
-    .mv_own_len   (sl_bytes_q[fin_slot]),
-    .plc_addr_ok  (plc_addr_q == dst_q + AddrW'(plc_off_q)),
-    .plc_cur      (plc_cur_q),
+    .mv_own_len   (u_place.sl_bytes_q[u_place.fin_slot]),
+    .plc_addr_ok  (u_place.plc_addr_q == dst_q + AddrW'(plc_off_q)),
+    .plc_cur      (u_place.plc_cur_q),
     .rel_valid    (rel_valid_o),
     .place_first  (seg_fire && (active_q == '0) && !fin_wait_mv),
     .disp_in_place(disp_in_place),
-    .pr_push      (pr_push),
-    .pr_idx       (pr_idx_q),
+    .pr_push      (u_prep.pr_push),
+    .pr_idx       (u_prep.pr_idx_q),
     .lim_load     (lim_load),
     .active       (active_q),
     .lanes        (lanes_q),
     .disp_idx     (disp_idx_q),
     .fin_idx      (fin_idx_q),
-    .plc_idx      (plc_idx_q),
+    .plc_idx      (u_place.plc_idx_q),
     .comb_idx     (comb_idx_q),
     .count        (count),
     .res_valid    (res_valid_o),

@@ -1,17 +1,18 @@
-// amp_seg_job_chk: checker for amp_seg_job and its checksum combine and mover, bound by module
-// name (amp_seg_bind.sv). Checks that every segment command and every move stays inside the job's
-// destination [dst, dst + cap), that a move never writes above the bytes it reads, that the job's
-// lane count, dispatch, placement, final and combine indices keep their order, and that the result
-// and the combine's result are held until taken and come with no lane or move active. Placement: a
-// move result is taken only with a move of this entry in flight; until a move fails, the result of
-// segment fin_idx's move carries that move's length as the bytes its write kept when it succeeded,
-// and fewer when it failed (the job counts them after a write error; later moves' results then
-// step fin_idx on); the registered final address used by moves and releases is current (dst +
-// plc_off) whenever it is used, a segment dispatched with every earlier one ended and no move
-// pending is written in place, and every segment of a one-lane job is written in place. Prepared
-// segments: each one pushed is ahead of the offered segment and before the job's end, and the next
-// segment's values are loaded only while the offered segment is not the last. The stop is low in
-// the cycle after a new job is taken (no stop of the entry's previous job carries over).
+// amp_seg_job_chk: checker for a job-table entry, amp_seg_job with its amp_seg_job_prep and
+// amp_seg_job_place instances, bound by module name to amp_seg_job (amp_seg_bind.sv). Checks that
+// every segment command and every move stays inside the job's destination [dst, dst + cap), that a
+// move never writes above the bytes it reads, that the job's lane count, dispatch, placement, final
+// and combine indices keep their order, and that the result and the combine's result are held until
+// taken and come with no lane or move active. Placement: a move result is taken only with a move of
+// this entry in flight; until a move fails, the result of segment fin_idx's move carries that
+// move's length as the bytes its write kept when it succeeded, and fewer when it failed (the job
+// counts them after a write error; later moves' results then step fin_idx on); the registered final
+// address used by moves and releases is current (dst + plc_off) whenever it is used, a segment
+// dispatched with every earlier one ended and no move pending is written in place, and every
+// segment of a one-lane job is written in place. Prepared segments: each one pushed is ahead of the
+// offered segment and before the job's end, and the next segment's values are loaded only while the
+// offered segment is not the last. The stop is low in the cycle after a new job is taken (no stop
+// of the entry's previous job carries over).
 // Inputs only.
 module amp_seg_job_chk #(
     parameter int unsigned IdxW   = 14,
