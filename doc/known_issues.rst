@@ -80,11 +80,11 @@ Segment scheduler size                      With the two-entry job table the spl
                                             checksum combine are one a job entry: the server
                                             scheduler is 63,554 cells, 8,369 flops, +283.1 ps
                                             (``make synth SYNTH_TOP=amp_seg_sched_flat
-                                            CONFIG=0``), the bring-up one 48,377 cells, 6,212
-                                            flops, +248.5 ps (``CONFIG=1``), both on this
-                                            release's RTL, past the 40,000 cells a unit laid
-                                            out alone should have. ``amp_seg_job`` is 887
-                                            lines (698 neither blank nor comment).
+                                            CONFIG=0``, before the entry's split into three
+                                            modules), the bring-up one 47,204 cells, 6,212
+                                            flops, +368.5 ps (``CONFIG=1``, after it), past
+                                            the 40,000 cells a unit laid out alone should
+                                            have.
 Stored blocks from the lane's history       Not built: a stored block under huff = auto
                                             re-reads its source through the read port, on
                                             random data on four lanes a second pass of the
@@ -678,12 +678,12 @@ Timing and layout
   cells, +696.7 ps); the token buffer with its tail-block stage +386.1 ps
   (``amp_tok_buf_flat``, server: 60,386 cells, 9,044 flops, 16 ``fakeram7_256x256`` and 16
   ``fakeregfile_128x64``); the segment scheduler with the two-entry job table +283.1 ps
-  (``amp_seg_sched_flat``, server: 63,554 cells, 8,369 flops) and +248.5 ps in bring-up
-  (``CONFIG=1``: 48,377 cells, 6,212 flops), this release's RTL, the worst path in both from
-  an entry's final index through the dispatch-order check to ``job_req_ready_o``; the debug
-  unit +868.1 ps server / +935.9 ps bring-up (``make synth SYNTH_TOP=amp_dbg_flat CONFIG=0`` /
-  ``CONFIG=1``, this release's RTL: 104,354 / 33,883 cells, 12,659 / 5,698 flops, 4 / 2
-  ``fakeregfile_128x64``).
+  (``amp_seg_sched_flat``, server: 63,554 cells, 8,369 flops, before the entry's split into
+  three modules) and +368.5 ps in bring-up (``CONFIG=1``: 47,204 cells, 6,212 flops, after
+  it), the worst path in both from an entry's final index through the dispatch-order check
+  to ``job_req_ready_o``; the debug unit +868.1 ps server / +935.9 ps bring-up (``make synth
+  SYNTH_TOP=amp_dbg_flat CONFIG=0`` / ``CONFIG=1``, this release's RTL: 104,354 / 33,883
+  cells, 12,659 / 5,698 flops, 4 / 2 ``fakeregfile_128x64``).
 * Units synthesized alone on earlier RTL of this tree (``make synth SYNTH_TOP=<wrapper>
   CONFIG=<0|1>``, server / bring-up): gather translator (``amp_gather_flat``) 20,073 cells,
   +873.9 ps / 12,571 cells, +844.8 ps; gather job table (``amp_gather_jobs_flat``) 19,692
@@ -822,9 +822,10 @@ Verification and build
 * The compression path's segment command, token, block and row handshakes carry no bound
   checkers yet; the AXI4, AXI4-Lite, common-cell, token-buffer read-out, table-builder and
   encoder (code-table results, table sets, re-read, write data) checkers are bound.
-* The segment scheduler's job layer (``amp_seg_job``, ``amp_seg_split``, ``amp_seg_mover``,
-  ``amp_cksum_comb``) is synthesized inside ``amp_seg_sched_flat`` (above: +283.1 ps server,
-  +248.5 ps bring-up, this release's RTL); no path of it fails, the CRC-32 combine step (a
+* The segment scheduler's job layer (``amp_seg_job`` with ``amp_seg_job_prep`` and
+  ``amp_seg_job_place``, ``amp_seg_split``, ``amp_seg_mover``, ``amp_cksum_comb``) is
+  synthesized inside ``amp_seg_sched_flat`` (above: +283.1 ps server before the entry's
+  split, +368.5 ps bring-up after it); no path of it fails, the CRC-32 combine step (a
   32:1 choice of a constant, a carry-less 32x32 product and its reduction in one cycle) and the
   mover's command adds included; the worst path in both is an entry's ``fin_idx`` to
   ``job_req_ready_o``.

@@ -59,7 +59,35 @@ Job table
 
 The job table has two entries, each an instance of ``rtl/feed/amp_seg_job.sv`` (the job layer
 below) with its own split, segment slots and checksum combine; the two share the output
-mover. A multi-segment job is taken whenever an entry is free, so a second multi-segment job
+mover (``rtl/feed/amp_seg_mover.sv``). An entry is three modules, connected by name with
+flat ports:
+
+====================== ========================================================================
+Module                 Function
+====================== ========================================================================
+``amp_seg_job``        the entry: job state (``state_q``), the descriptor's fields, stop and
+                       error, the dispatch (segment index, the next segment's values, lanes in
+                       use, the registered segment command ``seg_q`` and its offer) and the
+                       result
+``amp_seg_job_prep``   the split (``amp_seg_split``) and the prepared segments: each later
+                       segment's start, priming, first source byte and staging base, into a
+                       FIFO of ``NL - 1`` entries that the dispatch reads with a valid/ready
+                       handshake
+``amp_seg_job_place``  the segment slots, the checksum combine (``amp_cksum_comb``), the
+                       placement walk (``plc_idx``, ``plc_off``, the final address), the final
+                       index (``fin_idx``), the releases and move commands, the errors of
+                       segment ends and moves, and the produced bytes
+====================== ========================================================================
+
+The dispatch reads the placement's walk state (``fin_idx``, ``comb_idx``, ``plc_off``, their
+steps, and whether the final index waits for a move) and the placement reads the dispatch's
+segment index and, at each dispatch, the segment's slot values. The registers and their
+next-state logic are those of the single module that the three replace (shown equal by eqy,
+"What was run"), so every latency on this page holds unchanged. The entry's checker
+(``amp_seg_job_chk``) is bound to ``amp_seg_job`` and reads the registers of its ``u_prep``
+and ``u_place`` instances through them.
+
+A multi-segment job is taken whenever an entry is free, so a second multi-segment job
 starts its split, its segment starts and staging bases and, as lanes free, its segments while
 the first one's last segments, releases, moves and result run; the jobs behind it in the
 queue manager's dispatch order are taken as before. A third multi-segment job is not picked
@@ -545,6 +573,28 @@ the victim's reads counted over its list and elements). ``RdErrStop_A``
 layer left the read error out of its stop. ``make lint`` passed; the other tests of ``make
 test`` and the coverage, formal and mutant targets were not run with this change.
 
+With each job-table entry split into ``amp_seg_job``, ``amp_seg_job_prep`` and
+``amp_seg_job_place``: eqy, on the entry before the split (the previous tree's
+``amp_seg_job.sv``) as gold and after it as gate, each configuration (``-G Config=0`` and
+``1``), every register and top port matched by name (the gate's registers of ``u_prep`` and
+``u_place`` to the gold's of the same name) and every other net left free, proved the designs
+equivalent (strategy ``sat``, 674 partitions in bring-up; a script in a scratch folder, not
+part of the project). The tests of ``test_top_seg*.py`` (which include
+``test_top_segments.py``) that ``make test`` runs, both configurations (``AMP_COVERAGE=0``,
+builds with assertions, ``-n 3``): 80 passed and the 6 marked expected failures (five of
+``test_top_seg_wr_err``, ``test_top_seg4_table_small_behind``); the scheduler has no unit
+test. ``make lint`` and ``make elab`` passed; ``make synth SYNTH_TOP=amp_seg_sched_flat
+CONFIG=1`` gave the figures of "Timing". ``run_mutants.py run --only M11,M17`` (``make
+mutants`` has no filter; the two mutants of ``amp_seg_job.sv``, whose lines stayed in it, the
+unmutated test not run again there since it passed above) killed both by assertions (M11 by
+``IndexOrder_A``, as on the tree before the split, at the same cycle; M17 by ``SegInDst_A``).
+Two faults planted on copies of the tree, each run with
+``test_top_segments_lanes[cfg1-lanes2]``, fired the properties that read the moved
+registers through the instances: the final address loaded 32 bytes high
+(``PlcAddrCurrent_A``) and the first prepared segment's index 0 (``PrepAhead_A``). Not run
+with this change: the ``long`` tests, the other tests of ``make test``, the other mutants, and
+the coverage and formal targets.
+
 Scheduler function
 ------------------
 
@@ -728,12 +778,18 @@ the job's stop at a feeder's read error),
 ``make synth SYNTH_TOP=amp_seg_sched_flat CONFIG=0`` (server, same corner and constraints) gives
 63,554 cells, 8,369 flops, no macro, worst setup slack +283.1 ps (an entry's ``fin_idx`` through
 the older job's dispatch check and the whole-job lane choice to ``job_req_ready_o``, at the
-output port's 20% delay), total negative slack 0; ``CONFIG=1`` (bring-up) gives 48,377 cells,
-6,212 flops, no macro, +248.5 ps on the same path (``gen_entry[1].u_job.fin_idx_q`` to
-``job_req_ready_o``), total 0. Most of the second entry's cells are its split and checksum
-combine, which a split and combine shared by the entries would save (not built). The output
-holds themselves (``amp_seg_hold``, one a lane in ``amp_cmp_path``) are outside this wrapper and
-were not synthesized.
+output port's 20% delay), total negative slack 0. On the RTL with each entry split into
+``amp_seg_job``, ``amp_seg_job_prep`` and ``amp_seg_job_place`` (the same registers and
+logic), ``CONFIG=1`` (bring-up) gives 47,204 cells, 6,212 flops, no macro, +368.5 ps on the
+same path (``gen_entry[0].u_job.u_place.fin_idx`` to ``job_req_ready_o``), total 0; before
+the split the same target gave 48,377 cells, 6,212 flops and +248.5 ps (path from
+``gen_entry[1].u_job.fin_idx_q``), in a run of this release's earlier tree; with the same
+registers and logic, where the fewer cells and the larger slack come from was not looked into
+(the tree before the split was not synthesized again beside it). The server configuration was
+not synthesized again after the split. Most of the second entry's cells are
+its split and checksum combine, which a split and combine shared by the entries would save (not
+built). The output holds themselves (``amp_seg_hold``, one a lane in ``amp_cmp_path``) are
+outside this wrapper and were not synthesized.
 
 Hazards and ordering
 --------------------
