@@ -15,6 +15,10 @@ the cover properties and covergroups (COVERAGE_ARGS); its folder name ends in _c
 run writes coverage.dat into its run folder, which make coverage merges. A coverage run that
 writes no coverage.dat fails.
 
+Runner: AmpVerilator, cocotb's Verilator runner with the C++ optimisation of MAKE_ARGS and a
+bytecode folder for the simulations' Python under $AMP_BUILD (PYCACHE); the unit benches
+(dv/tests/unit/unit_sim.py) use it too.
+
 Run as a script with ``--prebuild``, it makes the top-level builds of make test (both
 configurations, behavioural RAMs and macro branch) at once, in parallel processes, so that no
 test worker waits for a build that starts only when its first test is reached.
@@ -58,9 +62,48 @@ COVERAGE_ARGS = ["--coverage-line", "--coverage-user"]
 COVERAGE_FILE = "coverage.dat"
 
 
-class PortsOnlyVerilator(cocotb_runner.Verilator):
-    """The cocotb Verilator runner without its ``--public-flat-rw``: amp_top_public.vlt makes
-    only the top-level ports visible to VPI."""
+# C++ optimisation, as make variables of Verilator's verilated.mk. Verilator's runtime library
+# (OPT_GLOBAL: verilated.cpp, its VPI, coverage and assertion-control code; the model asks
+# the assertion control once per assertion evaluated, which at -Os took about 6% of a server
+# simulation's processor time) is compiled at -O3 rather than -Os (a few files: little more
+# build time). The model's own files stay at Verilator's default -Os (OPT_FAST): at -O2 a
+# bring-up simulation was no faster. With PYCACHE below, 28 top-level tests took 21% less
+# processor time in all (doc/known_issues.rst, "Verification and build").
+MAKE_ARGS = ["OPT_GLOBAL=-O3"]
+# Bytecode of the simulations' Python (the testbench, the model, cocotb, pyuvm and the
+# assertion rewriting of cocotb's pytest hook), kept under the build root so that each
+# simulation does not compile it again, even where PYTHONDONTWRITEBYTECODE is set.
+PYCACHE = "pycache"
+
+
+class AmpVerilator(cocotb_runner.Verilator):
+    """The cocotb Verilator runner with the project's C++ optimisation (MAKE_ARGS) and a
+    shared bytecode folder for the simulations (PYCACHE under the build root)."""
+
+    def build(self, *args, build_dir="sim_build", **kwargs):
+        # make keeps objects whose sources did not change: the runtime library's objects of
+        # a folder built with other MAKE_ARGS are removed, so that they are compiled again.
+        marker = Path(build_dir) / "make_args.txt"
+        if not marker.is_file() or marker.read_text() != " ".join(MAKE_ARGS):
+            for obj in Path(build_dir).glob("verilated*.o"):
+                obj.unlink()
+        super().build(*args, build_dir=build_dir, **kwargs)
+        marker.write_text(" ".join(MAKE_ARGS))
+
+    def _build_command(self):
+        cmds = super()._build_command()
+        cmds[1] = cmds[1] + MAKE_ARGS
+        return cmds
+
+    def _set_env_test(self):
+        super()._set_env_test()
+        self.env.pop("PYTHONDONTWRITEBYTECODE", None)
+        self.env["PYTHONPYCACHEPREFIX"] = str(build_root().resolve() / PYCACHE)
+
+
+class PortsOnlyVerilator(AmpVerilator):
+    """The project's Verilator runner without cocotb's ``--public-flat-rw``:
+    amp_top_public.vlt makes only the top-level ports visible to VPI."""
 
     def _build_command(self):
         cmds = super()._build_command()
@@ -142,7 +185,7 @@ def build(config: int, asserts: bool = True, macros=None, coverage=None) -> Path
     args = X_ARGS + SPLIT_ARGS + WARN_ARGS + opts + ([] if asserts else ["--no-assert"])
     args += COVERAGE_ARGS if coverage else []
     sources = [str(PUBLIC_VLT)] + sources
-    stamp = _stamp(sources + args + [str(config), sys.version])
+    stamp = _stamp(sources + args + MAKE_ARGS + [str(config), sys.version])
     with open(bdir / ".lock", "w") as lock:
         fcntl.flock(lock, fcntl.LOCK_EX)
         stamp_file = bdir / ".stamp"
@@ -181,7 +224,7 @@ def build_netlist(netlist: Path, cells: list) -> Path:
     macros = [e for e in read_filelist(MACRO_MODELS_F) if not e.startswith(("+", "-"))]
     sources = [str(PUBLIC_VLT)] + [str(c) for c in cells] + macros + [str(netlist)]
     args = X_ARGS + SPLIT_ARGS + WARN_ARGS + ["-Wno-SPECIFYIGN", "--no-assert"]
-    stamp = _stamp(sources + args + [sys.version])
+    stamp = _stamp(sources + args + MAKE_ARGS + [sys.version])
     with open(bdir / ".lock", "w") as lock:
         fcntl.flock(lock, fcntl.LOCK_EX)
         stamp_file = bdir / ".stamp"

@@ -29,6 +29,11 @@ import cocotb_tools.runner as cocotb_runner
 
 UNIT = Path(__file__).resolve().parent
 REPO = UNIT.parents[2]
+if str(REPO / "dv" / "tests" / "top") not in sys.path:
+    sys.path.insert(0, str(REPO / "dv" / "tests" / "top"))
+
+# The runner of the top-level builds: the same C++ optimisation and bytecode folder.
+from amp_sim import AmpVerilator  # noqa: E402
 BUILD_JOBS = 2
 FAIL_PATTERNS = re.compile(r"(%Error|Assertion failed|%Fatal| ERROR )")
 MACRO_MODELS_F = "dv/models/amp_macro_models.f"
@@ -101,7 +106,7 @@ def build(bench: str, top: str, sources: list, config: int, macros=None) -> Path
             if old.exists():
                 old.unlink()
         cocotb_runner.MAX_PARALLEL_BUILD_JOBS = BUILD_JOBS
-        runner = cocotb_runner.get_runner("verilator")
+        runner = AmpVerilator()
         runner.build(
             sources=[str(s) for s in sources],
             hdl_toplevel=top,
@@ -132,7 +137,7 @@ def run(bench: str, top: str, bench_dir: Path, config: int, module: str, seed: i
     for path in (results, log, cov_file):
         if path.exists():
             path.unlink()
-    runner = cocotb_runner.get_runner("verilator")
+    runner = AmpVerilator()
     try:
         _run_test(runner, module, top, out, results, seed, config, log,
                   cov_file if coverage else None)
