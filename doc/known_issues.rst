@@ -963,6 +963,12 @@ Structure found in review
   first clock edge, so the checker fired at time 0 when bound to the encoder's re-read port.
   It is not bound there: the encoder's own checker (``amp_enc_chk``, armed only after it has
   seen reset) checks the re-read requests and beats.
+* The write-requester and job-interface checkers (``amp_wr_if_chk``, ``amp_job_if_chk``) check
+  safety rules only: neither asserts that every write command or dispatched job is reported in
+  the end (a missing report shows as a later report that does not match its command, or as a
+  test that stalls); two write done reports of equal bytes are not told apart, so their order
+  rests on the tests' record and memory checks; and no bound checker asserts that the write DMA
+  sets no strobe at or past a command's capacity.
 * The encoder's source re-read of a block stored under ``huff = auto`` is not cancelled by a
   job abort: it runs to its end (the segment still ends at the token buffer's last row).
 * The encoder uses only the choice of each builder result, not its cost: no check compares the

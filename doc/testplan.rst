@@ -1030,6 +1030,12 @@ every top-level test                     host-memory guard (dv/tb/amp_mem_guard.
 tail-block checker                       ``amp_tok_tail_chk`` bound on every token buffer: the        pass
                                          stage's handshake, a close beat holds a token, at most one
                                          boundary passed a beat; covers of a split beat
+write-requester and job checkers         ``amp_wr_if_chk`` on every write-DMA requester port and      pass
+                                         ``amp_job_if_chk`` on both job interfaces (every top-level
+                                         build): handshakes, whole beats, dones in command order
+                                         against a model of the commands, the per-requester cap,
+                                         done tags as dispatched, class readiness at dispatch;
+                                         planted faults in the unit pages' "Checks"
 read-DMA list and ring checkers          ``amp_rdma_list_chk`` and ``amp_rdma_ring_chk`` bound in     pass
                                          every read-DMA and top-level test (issue-order lists, replay
                                          rings)

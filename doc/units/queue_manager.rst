@@ -469,6 +469,33 @@ Hazards
   descriptors complete as ABORTED; a job in a request register is at the engine, so the abort
   pulse waits for its handshake.
 
+Checks
+------
+
+``amp_job_if_chk`` (``dv/assertions``), bound to ``amp_qm`` by ``amp_qm_bind.sv`` once on
+``cmp_job`` and once on ``inf_job``, checks the job interface (``rtl/if/amp_job_if.sv``) and
+the handshake rules above in every top-level build with assertions: ``req`` and ``done``
+valid held until ready with a stable payload; ``req_ready`` only with ``req_valid``; a job
+taken only while ``req_class_ready`` shows its class (``amp_pkg::cmp_job_class`` for compress
+jobs, ``JobWhole`` otherwise); no job taken with the slot of a job still at that engine; a
+done only for a slot at the engine, with the queue it was dispatched with (so one done a job);
+queue numbers below ``NumQueues``. Cover properties: a job presented and not taken
+(``ReqWait_C``), a job reported ABORTED (``DoneAborted_C``). It does not assert that every
+dispatched job is reported (a missing done stalls its queue's completions, which every test
+waits for), nor which jobs an abort must end. ``amp_wr_if_chk`` checks ``cmpl_wr``
+(``doc/units/write_dma.rst``, "Checks"). Planted faults, each on a
+copy of the tree and run in ``test_top_inflate[cfg1-copies-static]`` with the checkers bound,
+fired: the inflate path's done queue with bit 0 flipped, and its done slot with bit 0 flipped
+(``DoneQueue_A`` both); the path taking a job while its ``req_class_ready`` is low
+(``ReqClassReady_A``); with the path's ``req_ready`` held low in a job's first presented
+cycle, the request's ``job_id`` changed while it waits (``ReqStable_A``) and ``req_valid``
+withdrawn while it waits (``ReqValidHeld_A``); that stall alone, which let a lane take the job
+without the handshake, gave a done for a job not taken at the interface (``DoneQueue_A``). The
+same payload and valid faults on the compression path's request register, and a whole job
+taking the lane kept for a segment, were not exercised by ``test_top_seg_whole_free[cfg1]``
+(it passed with them). The top-level tests run with the checker bound (the write DMA's page,
+"Checks") passed.
+
 RAMs
 ----
 

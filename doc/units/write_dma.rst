@@ -221,6 +221,54 @@ Other storage is flops: per requester the command FIFO (2 x 80), the clip and pa
 Checks
 ------
 
-The bound checker is to cover: ``amp_wr_if`` and AXI handshake stability; no strobe at or past
-the capacity; W beats per burst equal ``awlen + 1``; outstanding credits within range; one-hot
-grants.
+``amp_wr_if_chk`` (``dv/assertions``) checks each requester port of the unit from the
+interface's definition (``rtl/if/amp_wr_if.sv``). ``amp_wdma_bind.sv`` binds it, by module
+name, to the modules that hold the ports (``amp_qm``: completion records and MSI;
+``amp_seg_hold``: a compression lane's output; ``amp_inf_lane``; ``amp_seg_mover``;
+``amp_dbg_ring``), with ``CmdCap`` 4, in every top-level build with assertions. It asserts:
+
+* ``cmd``, ``dat`` and ``done``: valid held until ready, payload stable while it waits;
+* ``dat_bytes`` equal to ``DB`` on every beat but a stream's last, never above it;
+* done codes only none, output overflow, write SLVERR or DECERR; no done without a command
+  in flight, and none before the last beat of its command's stream; commands accepted and not
+  yet reported at most 4;
+* done reports in command order, one each: a model of the commands in flight keeps each
+  command's capacity and its stream's bytes, and the done at its head must report the stream's
+  bytes when it reports no error (the stream within the capacity), the capacity after an
+  overflow (the stream longer than the capacity), and no more than either after a write error;
+* ``ack_beats`` 0 and ``ack_err`` low in the cycle after a command is accepted, ``ack_beats``
+  never falling until the next acceptance, and both held while ``ack_err`` is high.
+
+Cover properties: a command offered with 4 in flight (``CmdAtCap_C``), a done with a write
+error (``DoneWrErr_C``). It does not assert that every command is eventually reported (a
+missing done shows as a later done that does not match its command, or as a stalled test),
+nor that two dones of equal bytes come in their commands' order.
+
+Other bound checkers of the unit: ``amp_wdma_stage_chk`` (staging, above), ``amp_axi4_mgr_chk``
+on the AXI4 port (AW and W handshakes, W beats per burst equal to ``awlen + 1``, writes
+outstanding), and the common cells' checkers on its arbiters, credit counters, FIFOs and
+register slices (``amp_common_bind.sv``). No bound checker asserts that no strobe is set at or
+past the capacity (``doc/known_issues.rst``).
+
+Planted faults, each on a copy of the tree (never in it) and run in one bring-up top-level
+test with the checkers bound, fired: the done bytes plus one at the DMA's output
+(``DoneBytes_A``, ``test_top_compress[zlib-fixed-fast-cfg1]``), each requester's first done
+presented twice (``DoneCmd_A``, same test), a completion record's first beat with 15 bytes
+(``DatBytes_A``, same test), the acknowledged count not cleared at a command's acceptance
+(``AckClear_A``, same test), a fifth command admitted per requester (``CmdCap_A``,
+``test_top_nop[100-1]``), and, with the completion writer's ``done_ready`` low every other
+cycle, ``done_valid`` withdrawn after a stalled cycle (``DoneValidHeld_A``, the first test).
+With the write DMA's data input stalled every other cycle, a completion-record beat changed
+while it waits (``DatStable_A``, the first test); the same change at a compression lane's
+encoder or output hold was caught first by those units' own checkers (``amp_enc_chk``,
+``amp_seg_hold_chk``). Each requester's first done dropped (its credit returned), and the completion
+writer's alone, were not caught: the test (``test_top_jobpath_irq_order[1]``) stalled at its
+watchdog (above).
+
+Run with the checkers bound (``AMP_COVERAGE=0``, ``pytest -n 3`` or fewer), these top-level
+tests passed: 75 in the bring-up configuration (the error and abort matrices' cases that
+``make test`` runs, the stateful, debug, trace-ring, Zstandard write-error and stress tests,
+compress of one and more segments, inflate, Zstandard, MSI order, AXI errors, class readiness,
+queue caps and fences) and 45 in the server configuration (the same error-matrix cases, abort
+cases, four-lane segment jobs, stateful, trace-ring, Zstandard write-error, compress, inflate,
+MSI order, AXI errors). Not run with it: the rest of ``make test`` and ``make test-long``.

@@ -8,6 +8,7 @@ dv/assertions/amp_common_bind.sv
 dv/assertions/amp_qm_cache_chk.sv
 dv/assertions/amp_qm_fetch_chk.sv
 dv/assertions/amp_qm_ring_chk.sv
+dv/assertions/amp_job_if_chk.sv
 dv/assertions/amp_qm_bind.sv
 dv/assertions/amp_rdma_rob_chk.sv
 dv/assertions/amp_rdma_id_chk.sv
@@ -16,6 +17,7 @@ dv/assertions/amp_rdma_ring_chk.sv
 dv/assertions/amp_rdma_bind.sv
 dv/assertions/amp_wdma_stage_chk.sv
 dv/assertions/amp_wdma_bind.sv
+dv/assertions/amp_wr_if_chk.sv
 dv/assertions/amp_axi4_mgr_chk.sv
 dv/assertions/amp_axil_sub_chk.sv
 dv/assertions/amp_inf_fill_chk.sv

@@ -79,3 +79,42 @@ bind amp_qm_ring amp_qm_ring_chk #(
     .reg_queue_i        (reg_queue_i),
     .nonempty_q         (nonempty_q)
 );
+
+// The job interfaces of both paths, on the queue manager's ports.
+bind amp_qm amp_job_if_chk #(
+    .NumQueues  (NumQueues),
+    .NumCmpLanes(NumCmpLanes)
+) u_amp_job_if_chk_cmp (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .req_valid      (cmp_job.req_valid),
+    .req_ready      (cmp_job.req_ready),
+    .req_class_ready(cmp_job.req_class_ready),
+    .req_desc       (cmp_job.req_desc),
+    .req_tag        (cmp_job.req_tag),
+    .done_valid     (cmp_job.done_valid),
+    .done_ready     (cmp_job.done_ready),
+    .done_tag       (cmp_job.done_tag),
+    .done_result    (cmp_job.done_result),
+    .abort_valid    (cmp_job.abort_valid),
+    .abort_queue    (cmp_job.abort_queue)
+);
+
+bind amp_qm amp_job_if_chk #(
+    .NumQueues  (NumQueues),
+    .NumCmpLanes(NumCmpLanes)
+) u_amp_job_if_chk_inf (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .req_valid      (inf_job.req_valid),
+    .req_ready      (inf_job.req_ready),
+    .req_class_ready(inf_job.req_class_ready),
+    .req_desc       (inf_job.req_desc),
+    .req_tag        (inf_job.req_tag),
+    .done_valid     (inf_job.done_valid),
+    .done_ready     (inf_job.done_ready),
+    .done_tag       (inf_job.done_tag),
+    .done_result    (inf_job.done_result),
+    .abort_valid    (inf_job.abort_valid),
+    .abort_queue    (inf_job.abort_queue)
+);
