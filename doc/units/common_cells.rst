@@ -1,9 +1,12 @@
 Common cells
 ============
 
-The common cells in ``rtl/common/`` are the only place where the design holds FIFOs, pipeline
-registers, arbiters, credit counters, clock-domain and reset crossings, RAMs and clock gates.
-Every unit instantiates them by name with named port connections. The file list is
+The common cells in ``rtl/common/`` are the design's shared FIFOs, pipeline registers,
+arbiters, credit counters, clock-domain and reset crossings, RAMs and clock gates. Every clock or
+reset crossing, RAM and clock gate of the design is one of them; units also keep queues,
+selects and counters of their own in their logic where no common cell fits (for example the
+queue manager's per-queue doorbell-record FIFOs, held in a RAM). Units instantiate the common
+cells by name with named port connections. The file list is
 ``rtl/common/amp_common.f``; the bound checkers are listed in ``dv/assertions/amp_common_chk.f``
 and bound by module name from ``dv/assertions/amp_common_bind.sv``.
 

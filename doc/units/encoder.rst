@@ -181,11 +181,11 @@ the request is taken. Before the lane's first dynamic block since reset the word
 and flops' unwritten contents. Reading changes nothing the encoder codes: the code look-up
 has priority on the shared read port.
 
-What was run: lint and elaboration of both configurations; the existing top-level debug and register
-tests in both configurations (the window is idle in them). No test of the suite reads the
-window (``doc/known_issues.rst``); the designer read all 316 words and word 316 once after a
-dynamic compress job in the bring-up configuration, outside the suite: every code canonical
-for its lengths, both Kraft sums 1, SLVERR past the end.
+Tests: ``test_top_dbg_halt_window[*-compress]`` reads words 0 to 315 of every compression
+lane after a dynamic one-lane job, halted at the job boundary, against the canonical codes
+and lengths of the model's last dynamic block, and word 316 (SLVERR);
+``test_top_dbg_halt_block_window`` reads them at each block boundary of a dynamic job against
+that block's codes. Both run in both configurations.
 
 Code look-up (Deflate spec., sections 3.2.5 to 3.2.7)
 -----------------------------------------------------
@@ -252,7 +252,8 @@ Timing
 
 Synthesis and pre-placement timing of the unit alone (``amp_encoder_flat``, since a synthesis
 top has flat ports), server configuration, slow corner, 2 ns clock with 20% of the period as
-input and output delay (``syn/unit.sdc``), measured with
+input and output delay (``syn/unit.sdc``), on earlier RTL of this tree: the encoder was not
+synthesized alone on this release's RTL (``doc/known_issues.rst``). Measured with
 
 .. code-block:: text
 
@@ -261,7 +262,7 @@ input and output delay (``syn/unit.sdc``), measured with
      fakeram7_64x21 fakeram7_64x25 fakeram7_64x256 fakeram7_64x28 fakeregfile_128x64 \
      fakeregfile_32x46 fakeregfile_64x64"
 
-worst setup slack +819.6 ps, no failing path; 103,243 cells, 11,739 flops, 8 macros
+on that RTL: worst setup slack +819.6 ps, no failing path; 103,243 cells, 11,739 flops, 8 macros
 (``fakeregfile_128x64``, the literal-table copies), cell area 14,903 um2 (macros included). The
 worst path runs from the token buffer's ``row_count_i`` through the stored-row arithmetic of
 the sequencer to ``row_ready_o`` (port to port); the packer's shifts, the merge tree and the

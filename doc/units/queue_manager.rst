@@ -25,7 +25,9 @@ SystemVerilog interfaces; it adds no logic.
 
 Fixed sizes: 16 cache slots (``amp_cfg_pkg::DescCacheEntries``), at most 8 of them held by one
 queue (``QueueSlotCap``), 4 that only class 1 may take (``HiReservedSlots``), 4 doorbell records
-per queue, 8 descriptor fetches outstanding, 8 completion-path writes outstanding.
+per queue, 8 descriptor fetches outstanding, 4 completion-path writes outstanding (the write
+DMA's commands in flight per requester, ``amp_wdma_resp``; the queue manager's own done FIFO
+has 8 entries).
 
 Interfaces
 ----------
@@ -225,17 +227,17 @@ Dispatch
   a free lane to ``req_valid``. No slot is picked while ``ctrl_enable_i`` is low; a request
   already in a request register stays there until its handshake.
 
-  A faulted queue dispatches nothing: no slot of a queue whose ``QSTATUS.fault`` is set is
-  picked, whatever raised the fault (descriptor-fetch error, unusable ``cmpl_addr``, a
-  completion-record write error; an MSI write error does not fault the queue, *Completion*). The pick reads the fault flag as it is in the pick's
-  cycle, so the first cycle in which the flag reads 1 is also the first in which no slot of the
-  queue is picked; a slot picked before that (in the descriptor read stage or a request
-  register, at most 3 cycles ahead of the engine) still goes to its engine. The queue's slots
-  stay in the cache, undispatched, until software clears the fault (``QSTATUS``, write 1 to
-  ``fault``: dispatch resumes in queue order) or aborts the queue (every undispatched slot
-  completes with ABORTED). Completion is not held by the fault: records of slots already done
-  are still written in queue order. Asserted by ``amp_qm_cache_chk`` (no dispatch pick of a
-  slot whose queue's fault flag is set).
+  A faulted queue dispatches nothing: no slot of a queue whose ``QSTATUS.fault`` is set is picked,
+  whatever raised the fault (descriptor-fetch error, unusable ``cmpl_addr``, a completion-record
+  write error; an MSI write error does not fault the queue, *Completion*). The pick reads the fault
+  flag as it is in the pick's cycle, so the first cycle in which the flag reads 1 is also the first
+  in which no slot of the queue is picked; a slot picked before that (in the descriptor read stage
+  or a request register, at most 3 cycles ahead of the engine) still goes to its engine. The queue's
+  slots stay in the cache, undispatched, until software clears the fault (``QSTATUS``, write 1 to
+  ``fault``: dispatch resumes in queue order) or aborts the queue (every undispatched slot completes
+  with ABORTED). Completion is not held by the fault: records of slots already done are still
+  written in queue order. Asserted by ``amp_qm_cache_chk`` (no dispatch pick of a slot whose queue's
+  fault flag is set).
 
 Nop fence
   Nops are marked done at arrival and never dispatched; their place in the queue's list makes
@@ -335,18 +337,17 @@ Weights (deficit round robin, counted in descriptors)
   weight ``w_q`` (``QCTRL.WEIGHT``, 0 counting as 1) and then the pick is charged. Queues with
   nothing to dispatch do not hold a round open.
 
-Bound. Take queues of one class whose jobs go to one path and which stay backlogged at that
-path (at each pick each has an undispatched, unfenced descriptor in the cache). Every round
-then gives each of them exactly ``w_q`` dispatches, so over any stretch of ``D`` dispatches of
-the class, queue q has ``D_q`` with ``|D_q - D * w_q / W| <= 2 * w_q`` (``W`` the sum of their
-weights; at most 30), that is ``w_q / W`` of the class's dispatches to within two rounds' share.
-A queue stays backlogged only if its cap leaves it a waiting descriptor (with 8 slots a queue
-can keep up to 7 jobs at the engines or completing and one waiting) and the class's slots
-hold a round's worth for every queue: the sum of the weights, plus the jobs at the engines
-and completing, within the class's slots (12 for class 0, 16 for class 1). A queue whose jobs also go
-to the other path may see its round restarted by picks of that path, which only adds to its
-dispatches. A weight or class written while a round runs applies from the next round; a class
-change applies to descriptors fetched after it.
+Bound. Take queues of one class whose jobs go to one path and which stay backlogged at that path (at
+each pick each has an undispatched, unfenced descriptor in the cache). Every round then gives each
+of them exactly ``w_q`` dispatches, so over any stretch of ``D`` dispatches of the class, queue q
+has ``D_q`` with ``|D_q - D * w_q / W| <= 2 * w_q`` (``W`` the sum of their weights; at most 30),
+that is ``w_q / W`` of the class's dispatches to within two rounds' share. A queue stays backlogged
+only if its cap leaves it a waiting descriptor (with 8 slots a queue can keep up to 7 jobs at the
+engines or completing and one waiting) and the class's slots hold a round's worth for every queue:
+the sum of the weights, plus the jobs at the engines and completing, within the class's slots (12
+for class 0, 16 for class 1). A queue whose jobs also go to the other path may see its round
+restarted by picks of that path, which only adds to its dispatches. A weight or class written while
+a round runs applies from the next round; a class change applies to descriptors fetched after it.
 
 Observable: with weights 1, 2 and 4 on three backlogged queues of one class and equal jobs,
 their completion counts over a window stand as 1 : 2 : 4 within the bound above (the engines
@@ -425,7 +426,7 @@ Throughput
 One fetch issue every 5 cycles, each of up to 16 descriptors (8 for one queue); descriptor
 arrival at the read DMA's rate (one beat per cycle); one dispatch every 2 cycles over both
 paths; one engine result per
-cycle; one completion every 3 cycles, limited further by the write DMA (8 commands
+cycle; one completion every 3 cycles, limited further by the write DMA (4 commands
 outstanding). Jobs run for hundreds of cycles or more, so none of these limits the engines.
 
 Handshakes

@@ -2,7 +2,8 @@ Read DMA
 ========
 
 ``rtl/rdma/amp_rdma.sv`` serves the byte-range reads of every read requester (descriptor fetch,
-one feeder per compression lane, one inflate lane each) over the AXI4 read channels. It cuts each
+one feeder per compression lane, one inflate lane each, one encoder re-read per compression
+lane, the segment scheduler's output mover) over the AXI4 read channels. It cuts each
 range into INCR bursts, keeps up to ``MO`` bursts in flight under IDs from a free list, puts the
 returning beats into a reorder buffer keyed by ID, and returns each requester's ranges in
 request order as byte streams that start at bit 0 (``amp_rd_if``).
@@ -27,7 +28,8 @@ Port                Meaning
 ``rst_ni``          synchronous reset, active low
 ``rd[N]``           ``amp_rd_if.dma`` array, ``DataW = D``; index 0 queue manager, then the
                     compression feeders, then the inflate lanes, then the encoders' source
-                    re-read (blocks stored under ``huff = auto``), one a compression lane
+                    re-read (blocks stored under ``huff = auto``), one a compression lane,
+                    then the segment scheduler's output mover (``ReqMoveRd``, the last)
 ``axi``             ``amp_axi_rd_if.manager``: AR and R channels, 6-bit IDs, 48-bit address
 =================== ====================================================================
 
@@ -36,8 +38,8 @@ Parameters: ``Config`` (``amp_cfg_pkg``), ``NumReq`` (must equal
 
 AR fields: ``arsize = log2(DB)``, ``arburst = INCR``, ``arcache = 0011`` (normal, non-cacheable,
 bufferable), ``arprot = 000``. ``arvalid`` is the AR slice's valid ANDed with the unit's reset
-(asynchronous assertion), so no AR is taken from the moment reset is asserted. ``rready`` is always high: every beat in flight has its place in
-the reorder buffer from the moment its burst is issued.
+(asynchronous assertion), so no AR is taken from the moment reset is asserted. ``rready`` is always
+high: every beat in flight has its place in the reorder buffer from the moment its burst is issued.
 
 Modules
 -------
@@ -144,12 +146,12 @@ draining may hold every ID between them (``IdCap`` each); the others then wait u
 them drains again. The rule depends only on ``MO`` and ``N`` (``NumReq``), so it follows a
 change of the requester count.
 
-The decision is made from registers: per requester a flag of fewer than ``IdMin`` IDs held and
-a flag of fewer than ``IdCap``, and a flag of an ID free, are registered from the counts' next
-values (selected by the grant and the release of the cycle); ``alloc_ok`` is these flags ANDed
-with the splitters' offers and an OR over the requesters (is any short): an AND-OR ahead of
-the AR arbiter, with no adder or comparator. Asserted by ``amp_rdma_rob_chk``: no requester above ``IdCap``; the flags
-equal the counts' comparisons; no take at or above ``IdMin`` while a requester is short; a
+The decision is made from registers: per requester a flag of fewer than ``IdMin`` IDs held and a
+flag of fewer than ``IdCap``, and a flag of an ID free, are registered from the counts' next values
+(selected by the grant and the release of the cycle); ``alloc_ok`` is these flags ANDed with the
+splitters' offers and an OR over the requesters (is any short): an AND-OR ahead of the AR arbiter,
+with no adder or comparator. Asserted by ``amp_rdma_rob_chk``: no requester above ``IdCap``; the
+flags equal the counts' comparisons; no take at or above ``IdMin`` while a requester is short; a
 short requester has ``alloc_ok`` whenever an ID is free; held and free IDs add up to ``MO``.
 
 The ID cap is the share of the reorder buffer; there are no per-requester beat credits.
@@ -255,13 +257,13 @@ Realigner
 With offset ``o = addr mod DB``, input beat ``I_j`` rotated right by ``o`` bytes is ``R_j``; output
 beat ``k`` is ``R_k`` in bytes ``0 .. DB - o - 1`` and ``R_{k+1}`` in bytes ``DB - o .. DB - 1``.
 With ``o = 0`` the beats pass through. The rotation is done once, on the shared read path (D2),
-before the beat lands; each requester keeps only the held rotated beat and the merge. Otherwise the first beat of the range is only held, and
-every later beat emits one output. A range has ``n`` input beats and ``m = ceil(len / DB)``
-outputs; ``n = m + 1`` exactly when ``o + tail > DB`` (spill): the last input then emits the
-last output. Without spill (and ``n > 1``) the last output comes from the held beat alone in one
-more cycle, in which the realigner takes no input: one idle input cycle per such range (the
-read grant leaves that cycle free, so no beat lands in it).
-``rsp_bytes`` is ``DB`` on every beat but the last, and the tail on the last.
+before the beat lands; each requester keeps only the held rotated beat and the merge. Otherwise the
+first beat of the range is only held, and every later beat emits one output. A range has ``n`` input
+beats and ``m = ceil(len / DB)`` outputs; ``n = m + 1`` exactly when ``o + tail > DB`` (spill): the
+last input then emits the last output. Without spill (and ``n > 1``) the last output comes from the
+held beat alone in one more cycle, in which the realigner takes no input: one idle input cycle per
+such range (the read grant leaves that cycle free, so no beat lands in it). ``rsp_bytes`` is ``DB``
+on every beat but the last, and the tail on the last.
 
 Errors and abort
 ----------------
@@ -426,44 +428,18 @@ Timing
 Pre-placement timing at the slow corner, 500 MHz, with 400 ps of delay on every port
 (``syn/unit.sdc``):
 
-* ``make synth SYNTH_TOP=amp_rdma_flat CONFIG=0 MACROS="<the RAM macros>"`` before the ID
-  cap: 116,932 cells, 17,823 flops, 16 ``fakeregfile_128x64``; worst slack +151.4 ps, total
-  negative slack 0. With the ID cap and minimum and without the beat credits: 115,669 cells,
-  17,760 flops, the same macros; worst slack +186.2 ps (from a requester's held-ID count
-  through the ID rule, the AR arbiter and the splitter's request FIFO to ``req_ready``). In
-  the earlier run the worst path ran from a requester's burst order FIFO through the reorder-buffer state
-  lookup of its head burst, the read arbiter and the read-address multiplexer into the address
-  pins of the 16 reorder-buffer macros; about 540 ps of it is the unbuffered 16-macro fan-out of
-  the address, which placement buffers.
-* Later, with 12 requesters (the encoders' re-read and the output mover added), the same target
-  gave 191,501 cells (24,384 flops) and a worst slack of -192.5 ps on the read path (a
-  requester's burst order FIFO head, the 64-entry received-count lookup, the 12-way read
-  arbiter and the address select into the 16 macros in one cycle). With the read grant
-  registered before the RAM read and the byte rotation shared: 162,722 cells, 29,247 flops, 16
-  macros, worst slack -521.7 ps on a combinational path from ``abort_i`` to ``req_ready_o``
-  through the AR arbiter and the splitter, register to register -20.0 ps (from
-  ``u_rob.held_q`` through the ID rule and the AR arbiter to a splitter's address).
-* The RTL before the present ID rule (abort registered where it enters, ``req_ready`` and
-  ``rsp_valid`` from registers, the splitter's next state selected by the grant, the replay
-  rings in place of the landing FIFOs, the issue-order lists in place of the burst order FIFOs,
-  a request FIFO of one range, and the rule of the IDs owed): ``make synth
-  SYNTH_TOP=amp_rdma_flat CONFIG=0 NPROC=2``: 113,732 cells, 15,214 flops, 16
-  ``fakeregfile_128x64``, area 18,994.9 um2; worst setup slack +8.4 ps, total negative slack
-  0. The five worst paths all started at a requester's held-ID count (``u_rob.held_q``) and ran
-  through the sum of the IDs owed and ``free > owed``, the AR arbiter and the one-hot selection
-  of the granted burst into the issue-order list's record of the new ID.
-* This RTL (the ID rule from registered flags, short requesters first):
-  ``nice -n 10 make synth SYNTH_TOP=amp_rdma_flat CONFIG=0 BUILD=$PWD/build``: 112,414 cells,
-  15,239 flops (the 25 flags), 16 ``fakeregfile_128x64``, area 18,937.8 um2; worst setup slack
-  +719.3 ps, total negative slack 0. The AR path through the ID rule is no longer among the
-  five worst: they run from an issue-order list head (``u_list.head_q[1]``) to the same head
-  register (+719.3 to +720.1 ps) and from the busy vector through the release pick to a
-  held-ID count (``u_rob.held_q``, +721.0 ps); no port path is among them.
+* Server configuration, this RTL (the ID rule from registered flags, short requesters
+  first): ``make synth SYNTH_TOP=amp_rdma_flat CONFIG=0 BUILD=$PWD/build`` (run under ``nice
+  -n 10``): 112,414 cells, 15,239 flops, 16 ``fakeregfile_128x64``, area 18,937.8 um2;
+  worst setup slack +719.3 ps, total negative slack 0. The five worst paths run from an
+  issue-order list head (``u_list.head_q[1]``) to the same head register (+719.3 to +720.1
+  ps) and from the busy vector through the release pick to a held-ID count
+  (``u_rob.held_q``, +721.0 ps); no port path is among them.
+* Bring-up configuration, on earlier RTL (before the present ID rule; not synthesized on this
+  RTL): ``make synth SYNTH_TOP=amp_rdma_flat CONFIG=1 NPROC=2``: 32,716 cells, 5,868 flops, 2
+  ``fakeregfile_64x64``, area 5,135.2 um2; worst setup slack +696.7 ps, total negative slack 0
+  (the five worst paths from a requester's held-ID count through the ID rule and the AR
+  arbiter into a length register, ``gen_req[5].u_split.l_addr_q``).
 * The write DMA (``amp_wdma_flat``) was not synthesized for this release.
 
-Bring-up configuration, on the RTL before the present ID rule (not run since): ``make synth
-SYNTH_TOP=amp_rdma_flat CONFIG=1 NPROC=2``: 32,716 cells, 5,868 flops, 2 ``fakeregfile_64x64``,
-area 5,135.2 um2; worst setup slack +696.7 ps, total negative slack 0 (the five worst paths from
-a requester's held-ID count through the ID rule and the AR arbiter into a length register,
-``gen_req[5].u_split.l_addr_q``).
 Under the 40,000 cells of a unit to be laid out on this machine; ``make pnr`` was not run.

@@ -1,15 +1,15 @@
 Write DMA
 =========
 
-``rtl/wdma/amp_wdma.sv`` writes the byte streams of every write requester (completion records
-and MSI, one encoder per compression lane, one copy engine per inflate lane) over the AXI4 write
-channels. It shifts each stream to its destination's byte offset, clips it at the capacity, cuts
-it into INCR bursts with WSTRB, interleaves the requesters at burst granularity, keeps up to
-``MW`` bursts awaiting B and reports each command once after its last write response
-(``amp_wr_if``).
+``rtl/wdma/amp_wdma.sv`` writes the byte streams of every write requester (completion records and
+MSI, one encoder per compression lane, one copy engine per inflate lane, the segment scheduler's
+output mover, the debug unit's job trace ring) over the AXI4 write channels. It shifts each stream
+to its destination's byte offset, clips it at the capacity, cuts it into INCR bursts with WSTRB,
+interleaves the requesters at burst granularity, keeps up to ``MW`` bursts awaiting B and reports
+each command once after its last write response (``amp_wr_if``).
 
 Notation: ``D`` data bits (256 server, 128 bring-up), ``DB = D / 8`` (32, 16), ``N`` requesters
-(``num_wr_requesters``: 7, 4), ``MW`` bursts awaiting B (``max_wr_outstanding``: 32, 4),
+(``num_wr_requesters``: 9, 6), ``MW`` bursts awaiting B (``max_wr_outstanding``: 32, 4),
 ``BB = 8`` beats a burst at most.
 
 Interfaces
@@ -21,7 +21,9 @@ Port                Meaning
 ``clk_i``           core clock, 500 MHz
 ``rst_ni``          synchronous reset, active low
 ``wr[N]``           ``amp_wr_if.dma`` array, ``DataW = D``; index 0 queue manager, then the
-                    compression encoders, then the inflate lanes
+                    compression encoders, then the inflate lanes, then the segment
+                    scheduler's output mover (``ReqMoveWr``), then the debug unit's job
+                    trace ring (``ReqTraceRing``, the last)
 ``axi``             ``amp_axi_wr_if.manager``: AW, W and B channels
 =================== ====================================================================
 
@@ -89,9 +91,10 @@ P       packer: rotation left by ``o`` bytes (5-level byte rotation network), me
         held previous rotated beat (bytes ``0 .. o - 1``), WSTRB from two thermometer masks of
         ``o`` and ``o + k``; output register
 B       burst builder: the packed beat is offered to the shared staging RAM and taken when
-        its write arbiter grants this requester; the burst closes at the last beat of an 8-beat aligned block (256 B server, 128 B
-        bring-up; so never across 4 KiB) or at the final memory beat, and its record (beat
-        address, beats, end of command) enters the burst FIFO (4 entries)
+        its write arbiter grants this requester; the burst closes at the last beat of an
+        8-beat aligned block (256 B server, 128 B bring-up; so never across 4 KiB) or at the
+        final memory beat, and its record (beat address, beats, end of command) enters the
+        burst FIFO (4 entries)
 ======= ==================================================================================
 
 Packing: output beat ``j`` holds the rotated beat ``j`` in bytes ``o .. DB - 1`` and the rotated
@@ -205,15 +208,11 @@ RAMs and ASAP7 mapping
 ================= ======================== ==============================================
 Array             Size                     Mapping (``amp_ram_2p``)
 ================= ======================== ==============================================
-staging, shared   ``NR x 16`` x ``D + DB`` server (7 requesters) 112 x 288 (32,256 b),
-                  bits                     bring-up (4 requesters) 64 x 144 (9,216 b):
+staging, shared   ``NR x 16`` x ``D + DB`` server (9 requesters) 144 x 288 (41,472 b),
+                  bits                     bring-up (6 requesters) 96 x 144 (13,824 b):
                                            ``fakeregfile`` tiles chosen by the wrapper
                                            (least macro area)
 ================= ======================== ==============================================
-
-Before the staging was shared, each requester had its own 16-beat FIFO: seven macro sets in
-the server configuration and, in bring-up, four 16 x 144 arrays under the 4,096-bit threshold,
-about half of the unit's 100,000 cells in flops.
 
 Other storage is flops: per requester the command FIFO (2 x 80), the clip and packer registers
 (about 3 x ``D``), burst FIFO (4 x 48), result, record and done FIFOs (4 entries each).

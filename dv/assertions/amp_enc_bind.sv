@@ -1,6 +1,6 @@
 // amp_enc_bind: binds the encoder's checkers by module name: amp_enc_chk to amp_encoder,
-// amp_enc_tab_chk to amp_enc_tab and amp_enc_seq. The bind directives sit at compilation-unit scope, so they
-// apply whatever the top module.
+// amp_enc_tab_chk to amp_enc_tab and amp_enc_seq. The bind directives sit at compilation-unit
+// scope, so they apply whatever the top module.
 
 bind amp_encoder amp_enc_chk #(
     .Config(Config)

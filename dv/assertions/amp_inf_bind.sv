@@ -1,7 +1,7 @@
 // amp_inf_bind: binds the inflate lane's checkers (amp_inf_fill_chk, amp_inf_dyn_hdr_chk,
-// amp_inf_rdreq_chk, amp_inf_far_chk, amp_inf_decode_chk, amp_inf_push_chk on the command and chunk FIFOs,
-// amp_copy_snap_chk on the checksum snapshots,
-// amp_inf_adv_chk on the bit-buffer advance) to every instance, by module name.
+// amp_inf_rdreq_chk, amp_inf_far_chk, amp_inf_decode_chk, amp_inf_push_chk on the command and
+// chunk FIFOs, amp_copy_snap_chk on the checksum snapshots, amp_inf_adv_chk on the bit-buffer
+// advance) to every instance, by module name.
 
 bind amp_inf_fill amp_inf_fill_chk #(
     .RootBits(RootBits),

@@ -1,7 +1,8 @@
 // amp_inf_rdreq_chk: checker of an inflate lane's read requests (amp_inf_rdreq), bound by
 // module name (amp_inf_bind.sv). Inputs only. The credit count stays within the cap, a chunk
 // is requested only with a credit free, a returned chunk was requested, a request is held
-// until taken with its payload stable (a far read's last beat returns no credit), and the end of the input comes with the last credit.
+// until taken with its payload stable (a far read's last beat returns no credit), and the end
+// of the input comes with the last credit.
 // The AXI bursts of the outstanding chunks stay within the lane's burst cap.
 
 module amp_inf_rdreq_chk #(

@@ -9,7 +9,7 @@
 //   cycles from dst_rsp_valid_i to src_rsp_valid_o; the return to zero adds 2 to 3 per side.
 // Handshakes: src_req_valid_i/src_req_ready_o valid/ready; src_rsp_valid_o one-cycle pulse,
 //   with src_rsp_abort_o; dst_req_valid_o held until the one-cycle dst_rsp_valid_i, except
-//   after a source reset (below); dst_rsp_valid_i only while dst_req_valid_o is high.
+//   after a source reset, which lowers it: the answer that then still comes is dropped (below).
 // Resets: either side may reset alone. A request that is high when the destination leaves
 //   reset is answered with src_rsp_abort_o and never presented, so a destination reset neither
 //   replays nor answers an access with another's response. After a source reset the source

@@ -20,7 +20,7 @@ module amp_rdma #(
     // Clock and synchronous active-low reset
     input logic                 clk_i,
     input logic                 rst_ni,
-    // Requesters: queue manager, compression feeders, inflate lanes
+    // Requesters: queue manager, compression feeders, inflate lanes, encoder re-reads, mover
           amp_rd_if.dma         rd    [NumReq],
     // AXI4 read channels
           amp_axi_rd_if.manager axi

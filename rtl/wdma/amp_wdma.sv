@@ -17,7 +17,7 @@ module amp_wdma #(
     // Clock and synchronous active-low reset
     input logic                 clk_i,
     input logic                 rst_ni,
-    // Requesters: queue manager, compression encoders, inflate lanes
+    // Requesters: queue manager, compression encoders, inflate lanes, output mover, trace ring
           amp_wr_if.dma         wr    [NumReq],
     // AXI4 write channels
           amp_axi_wr_if.manager axi
