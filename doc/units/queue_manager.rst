@@ -25,7 +25,9 @@ SystemVerilog interfaces; it adds no logic.
 
 Fixed sizes: 16 cache slots (``amp_cfg_pkg::DescCacheEntries``), at most 8 of them held by one
 queue (``QueueSlotCap``), 4 that only class 1 may take (``HiReservedSlots``), 4 doorbell records
-per queue, 8 descriptor fetches outstanding, 8 completion-path writes outstanding.
+per queue, 8 descriptor fetches outstanding, 4 completion-path writes outstanding (the write
+DMA's commands in flight per requester, ``amp_wdma_resp``; the queue manager's own done FIFO
+has 8 entries).
 
 Interfaces
 ----------
@@ -225,17 +227,17 @@ Dispatch
   a free lane to ``req_valid``. No slot is picked while ``ctrl_enable_i`` is low; a request
   already in a request register stays there until its handshake.
 
-  A faulted queue dispatches nothing: no slot of a queue whose ``QSTATUS.fault`` is set is
-  picked, whatever raised the fault (descriptor-fetch error, unusable ``cmpl_addr``, a
-  completion-record write error; an MSI write error does not fault the queue, *Completion*). The pick reads the fault flag as it is in the pick's
-  cycle, so the first cycle in which the flag reads 1 is also the first in which no slot of the
-  queue is picked; a slot picked before that (in the descriptor read stage or a request
-  register, at most 3 cycles ahead of the engine) still goes to its engine. The queue's slots
-  stay in the cache, undispatched, until software clears the fault (``QSTATUS``, write 1 to
-  ``fault``: dispatch resumes in queue order) or aborts the queue (every undispatched slot
-  completes with ABORTED). Completion is not held by the fault: records of slots already done
-  are still written in queue order. Asserted by ``amp_qm_cache_chk`` (no dispatch pick of a
-  slot whose queue's fault flag is set).
+  A faulted queue dispatches nothing: no slot of a queue whose ``QSTATUS.fault`` is set is picked,
+  whatever raised the fault (descriptor-fetch error, unusable ``cmpl_addr``, a completion-record
+  write error; an MSI write error does not fault the queue, *Completion*). The pick reads the fault
+  flag as it is in the pick's cycle, so the first cycle in which the flag reads 1 is also the first
+  in which no slot of the queue is picked; a slot picked before that (in the descriptor read stage
+  or a request register, at most 3 cycles ahead of the engine) still goes to its engine. The queue's
+  slots stay in the cache, undispatched, until software clears the fault (``QSTATUS``, write 1 to
+  ``fault``: dispatch resumes in queue order) or aborts the queue (every undispatched slot completes
+  with ABORTED). Completion is not held by the fault: records of slots already done are still
+  written in queue order. Asserted by ``amp_qm_cache_chk`` (no dispatch pick of a slot whose queue's
+  fault flag is set).
 
 Nop fence
   Nops are marked done at arrival and never dispatched; their place in the queue's list makes
@@ -335,18 +337,17 @@ Weights (deficit round robin, counted in descriptors)
   weight ``w_q`` (``QCTRL.WEIGHT``, 0 counting as 1) and then the pick is charged. Queues with
   nothing to dispatch do not hold a round open.
 
-Bound. Take queues of one class whose jobs go to one path and which stay backlogged at that
-path (at each pick each has an undispatched, unfenced descriptor in the cache). Every round
-then gives each of them exactly ``w_q`` dispatches, so over any stretch of ``D`` dispatches of
-the class, queue q has ``D_q`` with ``|D_q - D * w_q / W| <= 2 * w_q`` (``W`` the sum of their
-weights; at most 30), that is ``w_q / W`` of the class's dispatches to within two rounds' share.
-A queue stays backlogged only if its cap leaves it a waiting descriptor (with 8 slots a queue
-can keep up to 7 jobs at the engines or completing and one waiting) and the class's slots
-hold a round's worth for every queue: the sum of the weights, plus the jobs at the engines
-and completing, within the class's slots (12 for class 0, 16 for class 1). A queue whose jobs also go
-to the other path may see its round restarted by picks of that path, which only adds to its
-dispatches. A weight or class written while a round runs applies from the next round; a class
-change applies to descriptors fetched after it.
+Bound. Take queues of one class whose jobs go to one path and which stay backlogged at that path (at
+each pick each has an undispatched, unfenced descriptor in the cache). Every round then gives each
+of them exactly ``w_q`` dispatches, so over any stretch of ``D`` dispatches of the class, queue q
+has ``D_q`` with ``|D_q - D * w_q / W| <= 2 * w_q`` (``W`` the sum of their weights; at most 30),
+that is ``w_q / W`` of the class's dispatches to within two rounds' share. A queue stays backlogged
+only if its cap leaves it a waiting descriptor (with 8 slots a queue can keep up to 7 jobs at the
+engines or completing and one waiting) and the class's slots hold a round's worth for every queue:
+the sum of the weights, plus the jobs at the engines and completing, within the class's slots (12
+for class 0, 16 for class 1). A queue whose jobs also go to the other path may see its round
+restarted by picks of that path, which only adds to its dispatches. A weight or class written while
+a round runs applies from the next round; a class change applies to descriptors fetched after it.
 
 Observable: with weights 1, 2 and 4 on three backlogged queues of one class and equal jobs,
 their completion counts over a window stand as 1 : 2 : 4 within the bound above (the engines
@@ -425,7 +426,7 @@ Throughput
 One fetch issue every 5 cycles, each of up to 16 descriptors (8 for one queue); descriptor
 arrival at the read DMA's rate (one beat per cycle); one dispatch every 2 cycles over both
 paths; one engine result per
-cycle; one completion every 3 cycles, limited further by the write DMA (8 commands
+cycle; one completion every 3 cycles, limited further by the write DMA (4 commands
 outstanding). Jobs run for hundreds of cycles or more, so none of these limits the engines.
 
 Handshakes
@@ -468,6 +469,33 @@ Hazards
 * An abort never cancels a raised ``req_valid`` (fetch or job): a fetch in F3 completes and its
   descriptors complete as ABORTED; a job in a request register is at the engine, so the abort
   pulse waits for its handshake.
+
+Checks
+------
+
+``amp_job_if_chk`` (``dv/assertions``), bound to ``amp_qm`` by ``amp_qm_bind.sv`` once on
+``cmp_job`` and once on ``inf_job``, checks the job interface (``rtl/if/amp_job_if.sv``) and
+the handshake rules above in every top-level build with assertions: ``req`` and ``done``
+valid held until ready with a stable payload; ``req_ready`` only with ``req_valid``; a job
+taken only while ``req_class_ready`` shows its class (``amp_pkg::cmp_job_class`` for compress
+jobs, ``JobWhole`` otherwise); no job taken with the slot of a job still at that engine; a
+done only for a slot at the engine, with the queue it was dispatched with (so one done a job);
+queue numbers below ``NumQueues``. Cover properties: a job presented and not taken
+(``ReqWait_C``), a job reported ABORTED (``DoneAborted_C``). It does not assert that every
+dispatched job is reported (a missing done stalls its queue's completions, which every test
+waits for), nor which jobs an abort must end. ``amp_wr_if_chk`` checks ``cmpl_wr``
+(``doc/units/write_dma.rst``, "Checks"). Planted faults, each on a
+copy of the tree and run in ``test_top_inflate[cfg1-copies-static]`` with the checkers bound,
+fired: the inflate path's done queue with bit 0 flipped, and its done slot with bit 0 flipped
+(``DoneQueue_A`` both); the path taking a job while its ``req_class_ready`` is low
+(``ReqClassReady_A``); with the path's ``req_ready`` held low in a job's first presented
+cycle, the request's ``job_id`` changed while it waits (``ReqStable_A``) and ``req_valid``
+withdrawn while it waits (``ReqValidHeld_A``); that stall alone, which let a lane take the job
+without the handshake, gave a done for a job not taken at the interface (``DoneQueue_A``). The
+same payload and valid faults on the compression path's request register, and a whole job
+taking the lane kept for a segment, were not exercised by ``test_top_seg_whole_free[cfg1]``
+(it passed with them). The top-level tests run with the checker bound (the write DMA's page,
+"Checks") passed.
 
 RAMs
 ----

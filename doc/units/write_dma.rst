@@ -1,15 +1,15 @@
 Write DMA
 =========
 
-``rtl/wdma/amp_wdma.sv`` writes the byte streams of every write requester (completion records
-and MSI, one encoder per compression lane, one copy engine per inflate lane) over the AXI4 write
-channels. It shifts each stream to its destination's byte offset, clips it at the capacity, cuts
-it into INCR bursts with WSTRB, interleaves the requesters at burst granularity, keeps up to
-``MW`` bursts awaiting B and reports each command once after its last write response
-(``amp_wr_if``).
+``rtl/wdma/amp_wdma.sv`` writes the byte streams of every write requester (completion records and
+MSI, one encoder per compression lane, one copy engine per inflate lane, the segment scheduler's
+output mover, the debug unit's job trace ring) over the AXI4 write channels. It shifts each stream
+to its destination's byte offset, clips it at the capacity, cuts it into INCR bursts with WSTRB,
+interleaves the requesters at burst granularity, keeps up to ``MW`` bursts awaiting B and reports
+each command once after its last write response (``amp_wr_if``).
 
 Notation: ``D`` data bits (256 server, 128 bring-up), ``DB = D / 8`` (32, 16), ``N`` requesters
-(``num_wr_requesters``: 7, 4), ``MW`` bursts awaiting B (``max_wr_outstanding``: 32, 4),
+(``num_wr_requesters``: 9, 6), ``MW`` bursts awaiting B (``max_wr_outstanding``: 32, 4),
 ``BB = 8`` beats a burst at most.
 
 Interfaces
@@ -21,7 +21,9 @@ Port                Meaning
 ``clk_i``           core clock, 500 MHz
 ``rst_ni``          synchronous reset, active low
 ``wr[N]``           ``amp_wr_if.dma`` array, ``DataW = D``; index 0 queue manager, then the
-                    compression encoders, then the inflate lanes
+                    compression encoders, then the inflate lanes, then the segment
+                    scheduler's output mover (``ReqMoveWr``), then the debug unit's job
+                    trace ring (``ReqTraceRing``, the last)
 ``axi``             ``amp_axi_wr_if.manager``: AW, W and B channels
 =================== ====================================================================
 
@@ -89,9 +91,10 @@ P       packer: rotation left by ``o`` bytes (5-level byte rotation network), me
         held previous rotated beat (bytes ``0 .. o - 1``), WSTRB from two thermometer masks of
         ``o`` and ``o + k``; output register
 B       burst builder: the packed beat is offered to the shared staging RAM and taken when
-        its write arbiter grants this requester; the burst closes at the last beat of an 8-beat aligned block (256 B server, 128 B
-        bring-up; so never across 4 KiB) or at the final memory beat, and its record (beat
-        address, beats, end of command) enters the burst FIFO (4 entries)
+        its write arbiter grants this requester; the burst closes at the last beat of an
+        8-beat aligned block (256 B server, 128 B bring-up; so never across 4 KiB) or at the
+        final memory beat, and its record (beat address, beats, end of command) enters the
+        burst FIFO (4 entries)
 ======= ==================================================================================
 
 Packing: output beat ``j`` holds the rotated beat ``j`` in bytes ``o .. DB - 1`` and the rotated
@@ -205,15 +208,11 @@ RAMs and ASAP7 mapping
 ================= ======================== ==============================================
 Array             Size                     Mapping (``amp_ram_2p``)
 ================= ======================== ==============================================
-staging, shared   ``NR x 16`` x ``D + DB`` server (7 requesters) 112 x 288 (32,256 b),
-                  bits                     bring-up (4 requesters) 64 x 144 (9,216 b):
+staging, shared   ``NR x 16`` x ``D + DB`` server (9 requesters) 144 x 288 (41,472 b),
+                  bits                     bring-up (6 requesters) 96 x 144 (13,824 b):
                                            ``fakeregfile`` tiles chosen by the wrapper
                                            (least macro area)
 ================= ======================== ==============================================
-
-Before the staging was shared, each requester had its own 16-beat FIFO: seven macro sets in
-the server configuration and, in bring-up, four 16 x 144 arrays under the 4,096-bit threshold,
-about half of the unit's 100,000 cells in flops.
 
 Other storage is flops: per requester the command FIFO (2 x 80), the clip and packer registers
 (about 3 x ``D``), burst FIFO (4 x 48), result, record and done FIFOs (4 entries each).
@@ -221,6 +220,54 @@ Other storage is flops: per requester the command FIFO (2 x 80), the clip and pa
 Checks
 ------
 
-The bound checker is to cover: ``amp_wr_if`` and AXI handshake stability; no strobe at or past
-the capacity; W beats per burst equal ``awlen + 1``; outstanding credits within range; one-hot
-grants.
+``amp_wr_if_chk`` (``dv/assertions``) checks each requester port of the unit from the
+interface's definition (``rtl/if/amp_wr_if.sv``). ``amp_wdma_bind.sv`` binds it, by module
+name, to the modules that hold the ports (``amp_qm``: completion records and MSI;
+``amp_seg_hold``: a compression lane's output; ``amp_inf_lane``; ``amp_seg_mover``;
+``amp_dbg_ring``), with ``CmdCap`` 4, in every top-level build with assertions. It asserts:
+
+* ``cmd``, ``dat`` and ``done``: valid held until ready, payload stable while it waits;
+* ``dat_bytes`` equal to ``DB`` on every beat but a stream's last, never above it;
+* done codes only none, output overflow, write SLVERR or DECERR; no done without a command
+  in flight, and none before the last beat of its command's stream; commands accepted and not
+  yet reported at most 4;
+* done reports in command order, one each: a model of the commands in flight keeps each
+  command's capacity and its stream's bytes, and the done at its head must report the stream's
+  bytes when it reports no error (the stream within the capacity), the capacity after an
+  overflow (the stream longer than the capacity), and no more than either after a write error;
+* ``ack_beats`` 0 and ``ack_err`` low in the cycle after a command is accepted, ``ack_beats``
+  never falling until the next acceptance, and both held while ``ack_err`` is high.
+
+Cover properties: a command offered with 4 in flight (``CmdAtCap_C``), a done with a write
+error (``DoneWrErr_C``). It does not assert that every command is eventually reported (a
+missing done shows as a later done that does not match its command, or as a stalled test),
+nor that two dones of equal bytes come in their commands' order.
+
+Other bound checkers of the unit: ``amp_wdma_stage_chk`` (staging, above), ``amp_axi4_mgr_chk``
+on the AXI4 port (AW and W handshakes, W beats per burst equal to ``awlen + 1``, writes
+outstanding), and the common cells' checkers on its arbiters, credit counters, FIFOs and
+register slices (``amp_common_bind.sv``). No bound checker asserts that no strobe is set at or
+past the capacity (``doc/known_issues.rst``).
+
+Planted faults, each on a copy of the tree (never in it) and run in one bring-up top-level
+test with the checkers bound, fired: the done bytes plus one at the DMA's output
+(``DoneBytes_A``, ``test_top_compress[zlib-fixed-fast-cfg1]``), each requester's first done
+presented twice (``DoneCmd_A``, same test), a completion record's first beat with 15 bytes
+(``DatBytes_A``, same test), the acknowledged count not cleared at a command's acceptance
+(``AckClear_A``, same test), a fifth command admitted per requester (``CmdCap_A``,
+``test_top_nop[100-1]``), and, with the completion writer's ``done_ready`` low every other
+cycle, ``done_valid`` withdrawn after a stalled cycle (``DoneValidHeld_A``, the first test).
+With the write DMA's data input stalled every other cycle, a completion-record beat changed
+while it waits (``DatStable_A``, the first test); the same change at a compression lane's
+encoder or output hold was caught first by those units' own checkers (``amp_enc_chk``,
+``amp_seg_hold_chk``). Each requester's first done dropped (its credit returned), and the completion
+writer's alone, were not caught: the test (``test_top_jobpath_irq_order[1]``) stalled at its
+watchdog (above).
+
+Run with the checkers bound (``AMP_COVERAGE=0``, ``pytest -n 3`` or fewer), these top-level
+tests passed: 75 in the bring-up configuration (the error and abort matrices' cases that
+``make test`` runs, the stateful, debug, trace-ring, Zstandard write-error and stress tests,
+compress of one and more segments, inflate, Zstandard, MSI order, AXI errors, class readiness,
+queue caps and fences) and 45 in the server configuration (the same error-matrix cases, abort
+cases, four-lane segment jobs, stateful, trace-ring, Zstandard write-error, compress, inflate,
+MSI order, AXI errors). Not run with it: the rest of ``make test`` and ``make test-long``.
