@@ -123,12 +123,14 @@ coverage: venv
 # ---------------------------------------------------------------------------------------------
 # The main job: one file through amp_cde_top
 # ---------------------------------------------------------------------------------------------
-# OP compress or decompress; FMT raw, zlib, gzip, or zstd (Zstandard frames, OP=decompress
-# only); LEVEL fast or default; HUFF auto, dynamic, fixed or stored; LANES, PRIME, CONFIG as in
-# the descriptor; LATENCY memory read latency in cycles (200 for the specification's figures);
-# CHUNK n: decompress as stateful jobs of n source bytes; IN the input (default: a generated
-# text case); RUN the run's folder name under build/run (default: named from the job), which
-# holds the summary, the simulator's log and, unless OUT names another file, the output.
+# OP compress or decompress; FMT raw, zlib, gzip, zstd (Zstandard frames) or lz4 (an LZ4 block;
+# both OP=decompress only); LEVEL fast or default; HUFF auto, dynamic, fixed or stored; LANES,
+# PRIME, CONFIG as in the descriptor; LATENCY memory read latency in cycles (200 for the
+# specification's figures); CHUNK n: decompress as stateful jobs of n source bytes; CAP the
+# descriptor's dst_cap (default: from the sizes, a decompress job's from the model's output);
+# IN the input (default: a generated text case); RUN the run's folder name under build/run
+# (default: named from the job), which holds the summary, the simulator's log and, unless OUT
+# names another file, the output.
 OP      ?= compress
 FMT     ?= gzip
 LEVEL   ?= fast
@@ -138,6 +140,7 @@ PRIME   ?= 0
 CONFIG  ?= 0
 LATENCY ?= 100
 CHUNK   ?=
+CAP     ?=
 RUN     ?=
 IN      ?=
 OUT     ?=
@@ -147,7 +150,7 @@ run: venv
 	@cd $(ROOT) && AMP_BUILD=$(BUILD)/run $(PY) dv/run_job.py --op $(OP) --fmt $(FMT) \
 	  --level $(LEVEL) --huff $(HUFF) --lanes $(LANES) --prime $(PRIME) --config $(CONFIG) \
 	  --latency $(LATENCY) $(if $(IN),--in $(IN)) $(if $(OUT),--out $(OUT)) \
-	  $(if $(CHUNK),--chunk $(CHUNK)) $(if $(RUN),--run $(RUN))
+	  $(if $(CHUNK),--chunk $(CHUNK)) $(if $(CAP),--cap $(CAP)) $(if $(RUN),--run $(RUN))
 
 # ---------------------------------------------------------------------------------------------
 # Compression ratio from the reference model: CORPUS (files or folders, default the generated

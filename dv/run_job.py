@@ -10,7 +10,9 @@ against the reference model and Python's zlib) and writes the destination bytes 
 --chunk n a decompress input goes as stateful jobs of n source bytes on one context record
 (first, middle, last), each after the one before, and their outputs, concatenated, are checked
 against Python's zlib. With --fmt zstd (decompress) the input is Zstandard frames, and the
-output of a job that completes is also compared with the zstandard package's.
+output of a job that completes is also compared with the zstandard package's; with --fmt lz4
+(decompress) it is one LZ4 block (no size header), the output compared with the lz4 package's
+(bounded by dst_cap).
 
 Each run has a folder of its own, $AMP_BUILD/RUN, named by --run or, by default, from the job
 (operation, format, level, coding, lanes, priming, input, latency, configuration): it holds

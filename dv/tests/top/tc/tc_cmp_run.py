@@ -6,6 +6,7 @@ import zlib
 from pathlib import Path
 
 import pyuvm
+import lz4.block
 import zstandard
 
 import gen_zstd_cases
@@ -18,20 +19,26 @@ from ampmodel.records import stateful_flags
 ZLIB_WBITS = {"raw": -15, "zlib": 15, "gzip": 31}
 
 
-def reference_output(fmt: str, data: bytes):
-    """The content of a decompress input by an independent implementation (Python's zlib, or
-    the zstandard package for Zstandard frames): ``(content, None)``, or ``(None, reason)``
-    when it rejects the input."""
+def reference_output(fmt: str, data: bytes, cap: int = 0):
+    """The content of a decompress input by an independent implementation (Python's zlib, the
+    zstandard package for Zstandard frames, or the lz4 package for an LZ4 block, which needs
+    the job's ``dst_cap`` as its bound): ``(content, None)``, or ``(None, reason)`` when it
+    rejects the input."""
+    names = {"zstd": "the zstandard package", "lz4": "the lz4 package"}
+    name = names.get(fmt, "Python's zlib")
     try:
         if fmt == "zstd":
             content, complete = gen_zstd_cases.package_content(data)
             if not complete:
                 return None, "the zstandard package finds the source's last frame incomplete"
             return content, None
+        if fmt == "lz4":
+            return lz4.block.decompress(data, uncompressed_size=cap), None
         return zlib.decompress(data, ZLIB_WBITS[fmt]), None
-    except (zlib.error, zstandard.ZstdError) as err:
-        name = "the zstandard package" if fmt == "zstd" else "Python's zlib"
+    except (zlib.error, zstandard.ZstdError, lz4.block.LZ4BlockError) as err:
         return None, f"{name} cannot decompress the input: {err}"
+
+
 # Counters make run selects (PERF_SEL: event, lane), as many as the configuration has: the
 # block-wide ones, then each lane's of the job's kind, lane 0 first.
 RUN_EVENTS_COMMON = (("CYCLES", 0), ("JOBS_DONE", 0), ("AXI_RD_BEATS", 0), ("AXI_WR_BEATS", 0))
@@ -49,8 +56,8 @@ class TcCmpRun(AmpBaseTest):
     ``prime``, ``dst_cap``), with ``latency``-cycle memory. With ``chunk`` (decompress only)
     the source goes as stateful jobs of ``chunk`` bytes (first, middle, last) on one context
     record, each posted after the record of the one before; their outputs, concatenated, are
-    checked against Python's zlib. A Zstandard job (``fmt`` zstd) that completes is checked
-    against the zstandard package as well.
+    checked against Python's zlib. A Zstandard job (``fmt`` zstd) or LZ4 job (``fmt`` lz4) that
+    completes is checked against the zstandard or lz4 package as well.
 
     The scoreboards check every job against the reference model as in every test. Whatever
     the outcome (a job that fails, answers UNSUPPORTED, differs from the model or never
@@ -81,8 +88,8 @@ class TcCmpRun(AmpBaseTest):
             else:
                 await self.run_one(AmpJob("run", op="decompress", src=data, fmt=p["fmt"],
                                           irq=False, **self.cap_kwargs(p)))
-                if p["fmt"] == "zstd":
-                    self.check_zstd(data)
+                if p["fmt"] in ("zstd", "lz4"):
+                    self.check_package(p["fmt"], data)
             await self.read_counters()
         except Exception as exc:  # reported in the summary, then by the base test
             self.extra.append(f"{type(exc).__name__}: {exc}")
@@ -161,12 +168,14 @@ class TcCmpRun(AmpBaseTest):
                               f" {len(want)} at byte {first}")
             self.env.data_sb.error(self.extra[-1])
 
-    def check_zstd(self, data: bytes):
-        """A Zstandard job's output against the zstandard package: equal when the block
-        completed it; a job that the block completes and the package rejects is a problem."""
+    def check_package(self, fmt: str, data: bytes):
+        """A Zstandard or LZ4 job's output against the zstandard or lz4 package: equal when
+        the block completed it; a job that the block completes and the package rejects is a
+        problem."""
         job = self.jobs[-1]
         rec = job.expect.observed
-        want, reason = reference_output("zstd", data)
+        want, reason = reference_output(fmt, data, job.expect.dst_cap)
+        name = "zstandard" if fmt == "zstd" else "lz4"
         if rec is None or rec["status"]:
             if reason:
                 self.logger.info(f"{reason} (the block reported an error too)")
@@ -178,11 +187,11 @@ class TcCmpRun(AmpBaseTest):
         elif got != want:
             first = next((i for i, (a, b) in enumerate(zip(got, want)) if a != b),
                          min(len(got), len(want)))
-            self.extra.append(f"the output, {len(got)} bytes, differs from the zstandard "
+            self.extra.append(f"the output, {len(got)} bytes, differs from the {name} "
                               f"package's {len(want)} at byte {first}")
             self.env.data_sb.error(self.extra[-1])
         else:
-            self.logger.info(f"the output equals the zstandard package's ({len(want)} bytes)")
+            self.logger.info(f"the output equals the {name} package's ({len(want)} bytes)")
 
     def output_of(self, job) -> bytes:
         """The bytes a job wrote: its record's produced bytes, or, without a record, up to the

@@ -116,6 +116,7 @@ make run IN=mix512k.bin LANES=4 PRIME=8192 HUFF=dynamic LATENCY=200 RUN=bench
 make run OP=decompress FMT=zlib IN=myfile.zz OUT=myfile
 make run OP=decompress FMT=zlib IN=myfile.zz OUT=myfile CHUNK=4096
 make run OP=decompress FMT=zstd IN=myfile.zst OUT=myfile
+make run OP=decompress FMT=lz4 IN=myfile.lz4 OUT=myfile CAP=65536
 ```
 
 Each run has its own folder, `build/run/RUN` (by default named from the job), holding its
