@@ -30,6 +30,7 @@ dv/assertions/amp_inf_bind.sv
 dv/assertions/amp_zstd_chk.sv
 dv/assertions/amp_zstd_xxh64_chk.sv
 dv/assertions/amp_zstd_far_chk.sv
+dv/assertions/amp_zstd_fwd_chk.sv
 dv/assertions/amp_zstd_wr_ck_chk.sv
 dv/assertions/amp_zstd_bind.sv
 dv/assertions/amp_top_bind.sv

@@ -1,5 +1,5 @@
 // amp_zstd_bind: binds the Zstandard decoder's checkers (amp_zstd_chk, amp_zstd_xxh64_chk,
-// amp_zstd_far_chk, amp_zstd_wr_ck_chk) to every instance, by module name.
+// amp_zstd_far_chk, amp_zstd_fwd_chk, amp_zstd_wr_ck_chk) to every instance, by module name.
 
 bind amp_zstd_frame amp_zstd_chk #(
     .AvailW(AvailW)
@@ -50,6 +50,20 @@ bind amp_zstd_exec amp_zstd_far_chk u_amp_zstd_far_chk (
     .pos_q       (u_resolve.pos_q),
     .done_o      (done_o),
     .fail_o      (fail_o)
+);
+
+// The forward window: its registered requests and the position they name
+bind amp_zstd_fwd amp_zstd_fwd_chk u_amp_zstd_fwd_chk (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .seek_i      (seek_i),
+    .seek_byte_i (seek_byte_i),
+    .adv_i       (adv_i),
+    .adv_n_i     (adv_n_i),
+    .ram_rvalid_i(ram_rvalid_i),
+    .valid_o     (valid_o),
+    .pos_o       (pos_o),
+    .busy_q      (busy_q)
 );
 
 // The record checksum after a write error: a drop is a push of the newest entry at a full FIFO

@@ -8,13 +8,16 @@
 //   Hands the sequences section to amp_zstd_seq_walk and ends the block with its end or error.
 //   Holds the block's parameters, the literals section's fields, the stream bounds and the
 //   frame's Huffman table state.
-// Latency: the copy-in at 16 bytes a cycle; a header field a cycle on a valid window; the
-//   table builds and streams as long as their units take.
+// Latency: the copy-in at 16 bytes a cycle; a header (literals, tree, jump table) the cycle
+//   after the window is valid (read from a registered view), a direct weight a cycle on a
+//   valid window; the table builds and streams as long as their units take.
 // Handshakes: start_i (one cycle, idle unit) with the block's size, offsets and limits;
 //   frame_start_i at each frame header. adv_o advances the bit buffer during the copy-in.
-//   seq_start_o (one cycle) starts the sequences walk at seq_pos_o; its seq_done_i or
-//   seq_fail_i ends the block. done_o or fail_o (fail_code_o, fail_off_o: a bit offset in the
-//   source) is one cycle; fail_o comes the cycle after the failing check (registered).
+//   seq_start_o (one cycle, registered: the cycle after the literals section's end) starts
+//   the sequences walk at seq_pos_o; its seq_done_i or seq_fail_i ends the block. The
+//   streams' start (hd_start_o, bw_load_o) is registered too. done_o or fail_o (fail_code_o,
+//   fail_off_o: a bit offset in the source) is one cycle; fail_o comes the cycle after the
+//   failing check (registered).
 module amp_zstd_blk_walk
   import amp_zstd_pkg::*;
   import amp_zstd_blk_pkg::*;
@@ -167,7 +170,10 @@ module amp_zstd_blk_walk
   logic              [BlkByteW-1:0] sb_q        [Streams+1];
   logic              [BlkByteW-1:0] sb_d        [Streams+1];
   logic                             sb_en;
+  logic              [ Streams-1:0] sb_load_q;
+  logic              [ Streams-1:0] sb_load_d;
   logic                             hd_start_q;
+  logic                             hd_start_d;
   // Frame state: a Huffman table
   logic                             huf_ok_q;
   logic              [         3:0] maxb_q;
@@ -181,7 +187,12 @@ module amp_zstd_blk_walk
   logic              [    PosW-1:0] fat;
   logic                             fat_hdr;
   logic                             fat_src_end;
-  // Header fields (forward view at the walk position)
+  // Header fields (forward view at the walk position). The headers are read from a registered
+  // copy of the view (hv_q), valid (hv_ok_q) when the window was valid in the cycle before and
+  // this walk made no request then: their checks start from registers, not from the window's
+  // shift, at one cycle a header
+  logic              [        63:0] hv_q;
+  logic                             hv_ok_q;
   logic              [         7:0] v_b0;
   logic              [         1:0] l_type;
   logic              [         1:0] l_sf;
@@ -208,9 +219,9 @@ module amp_zstd_blk_walk
       hd_count_o[3] = '0;
     end
     for (int s = 0; s < Streams; s++) begin
-      // The bounds are registered in the cycle of the loads: taken from their next value
-      bw_start_o[s] = sb_en ? sb_d[s] : sb_q[s];
-      bw_end_o[s]   = sb_en ? sb_d[s+1] : sb_q[s+1];
+      // The streams' loads come the cycle after their bounds are registered
+      bw_start_o[s] = sb_q[s];
+      bw_end_o[s]   = sb_q[s+1];
     end
     if (state_q == BkFseW) begin
       bw_start_o[0] = BlkByteW'(tree_q + PosW'(1) + PosW'(ft_bytes_i));
@@ -220,7 +231,7 @@ module amp_zstd_blk_walk
 
   // Literals section header fields and the jump table's sum at the view
   amp_zstd_lit_hdr u_lit_hdr (
-      .view_i       (fwd_view_i),
+      .view_i       (hv_q),
       .type_o       (l_type),
       .size_format_o(l_sf),
       .hdr_bytes_o  (l_hb),
@@ -229,7 +240,7 @@ module amp_zstd_blk_walk
       .jump_sum_o   (sum3)
   );
 
-  assign v_b0  = fwd_view_i[7:0];
+  assign v_b0  = hv_q[7:0];
   assign first = pos_q + PosW'(6);
 
   // ---------------------------------------------------------------------------------------
@@ -270,8 +281,9 @@ module amp_zstd_blk_walk
     dw_last_o       = 1'b0;
     dw_w_o          = widx_q[0] ? fwd_view_i[3:0] : fwd_view_i[7:4];
     wd_start_o      = 1'b0;
-    bw_load_o       = '0;
-    hd_start_o      = 1'b0;
+    bw_load_o       = sb_load_q;
+    sb_load_d       = '0;
+    hd_start_d      = 1'b0;
     huf_done_en     = 1'b0;
     done_o          = 1'b0;
     unique case (state_q)
@@ -298,7 +310,7 @@ module amp_zstd_blk_walk
       BkLitHdr: begin
         if (bsz_q == '0) begin
           fail = 1'b1;
-        end else if (fwd_valid_i) begin
+        end else if (hv_ok_q) begin
           if (l_hb > PosW'(bsz_q) || l_regen > PosW'(bmax_q)) begin
             fail = 1'b1;
           end else if (l_type == 2'd0 && l_hb + l_regen > PosW'(bsz_q)) begin
@@ -317,7 +329,7 @@ module amp_zstd_blk_walk
             regen_d = BlkByteW'(l_regen);
             lbase_d = BlkByteW'(l_hb);
             four_d  = l_type[1] && (l_sf != 2'd0);
-            rle_d   = 8'(fwd_view_i >> {l_hb[2:0], 3'b000});
+            rle_d   = 8'(hv_q >> {l_hb[2:0], 3'b000});
             send_d  = l_hb + l_csize;
             pos_en  = 1'b1;
             unique case (l_type)
@@ -354,7 +366,7 @@ module amp_zstd_blk_walk
         fcode = amp_pkg::ErrZstdHufTree;
         if (tree_q >= send_q) begin
           fail = 1'b1;
-        end else if (fwd_valid_i) begin
+        end else if (hv_ok_q) begin
           if (v_b0[7]) begin
             // Direct: (header - 127) weights, two a byte
             wcnt_d = v_b0 - 8'd127;
@@ -432,24 +444,24 @@ module amp_zstd_blk_walk
         sb_d[1] = BlkByteW'(send_q);
         if (!four_q) begin
           sb_en        = 1'b1;
-          hd_start_o   = 1'b1;
-          bw_load_o[0] = 1'b1;
+          hd_start_d   = 1'b1;
+          sb_load_d[0] = 1'b1;
           state_d      = BkStreams;
         end else if (first > send_q) begin
           fail = 1'b1;
-        end else if (fwd_valid_i) begin
+        end else if (hv_ok_q) begin
           sb_d[0] = BlkByteW'(first);
-          sb_d[1] = BlkByteW'(first + PosW'(fwd_view_i[15:0]));
-          sb_d[2] = BlkByteW'(first + PosW'(fwd_view_i[15:0]) + PosW'(fwd_view_i[31:16]));
+          sb_d[1] = BlkByteW'(first + PosW'(hv_q[15:0]));
+          sb_d[2] = BlkByteW'(first + PosW'(hv_q[15:0]) + PosW'(hv_q[31:16]));
           sb_d[3] = BlkByteW'(first + sum3);
           sb_d[4] = BlkByteW'(send_q);
           if (first + sum3 + PosW'(1) > send_q) begin
             fail = 1'b1;
           end else begin
-            sb_en    = 1'b1;
-            hd_start_o = 1'b1;
-            bw_load_o  = '1;
-            state_d  = BkStreams;
+            sb_en      = 1'b1;
+            hd_start_d = 1'b1;
+            sb_load_d  = '1;
+            state_d    = BkStreams;
           end
         end
       end
@@ -487,18 +499,39 @@ module amp_zstd_blk_walk
     if (fail) state_d = BkIdle;
   end
 
-  // The sequences section starts at the walk position the literals section ends at
-  assign seq_start_o = (state_q != BkSeq) && (state_d == BkSeq);
-  assign seq_pos_o   = pos_d;
+  // The sequences section starts at the walk position the literals section ends at. The
+  // entry to BkSeq is decided from the forward window's view (the literals header's checks),
+  // so the start is registered and the position taken from pos_q, which the entry loads: the
+  // sequences walk starts the cycle after (it waits for the window's seek to that position
+  // in any case)
+  logic seq_start_q;
 
-  // A four-stream section's streams: their ends are checked from the cycle after the start
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      seq_start_q <= 1'b0;
+    end else begin
+      seq_start_q <= (state_q != BkSeq) && (state_d == BkSeq) && !start_i;
+    end
+  end
+
+  assign seq_start_o = seq_start_q;
+  assign seq_pos_o   = pos_q;
+
+  // The streams' start and their windows' loads, decided from the view (the jump table), are
+  // registered with the stream bounds (sb_q): the stream decoders and backward windows start
+  // the cycle after the decision. BkStreams waits through the start cycle (the decoders' ends
+  // are the last block's until then)
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       hd_start_q <= 1'b0;
+      sb_load_q  <= '0;
     end else begin
-      hd_start_q <= hd_start_o;
+      hd_start_q <= hd_start_d;
+      sb_load_q  <= sb_load_d;
     end
   end
+
+  assign hd_start_o = hd_start_q;
 
   // The failure is registered with the operands of its offset (the walk is idle from the
   // cycle after), so the offset's add starts from registers: fail_o is one cycle after the
@@ -596,6 +629,19 @@ module amp_zstd_blk_walk
     wcnt_q <= wcnt_d;
     widx_q <= widx_d;
     if (sb_en) sb_q <= sb_d;
+  end
+
+  // The header view: the window's view and whether it stays at the walk position
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      hv_ok_q <= 1'b0;
+    end else begin
+      hv_ok_q <= fwd_valid_i && !fwd_seek_o && !fwd_adv_o;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (fwd_valid_i) hv_q <= fwd_view_i;
   end
 
   // Window 0's user: the weights decoder from its start to the Huffman table's end

@@ -9,9 +9,11 @@
 //   repeat flags. sym_valid_o is registered (the cycle after its field); done_o comes with the
 //   last sym_valid_o, err_o the cycle after the failing field.
 // Handshakes: start_i (one cycle, idle unit) begins a description; max_log_i and max_sym_i are
-//   held until done_o or err_o. adv_o (a function of win_i in the same cycle) tells the feeder
-//   how many bits to drop; it is 0 unless win_valid_i. al_valid_o pulses once the accuracy
-//   log al_o is known (held until the next start_i); desc_bytes_o is valid from done_o on.
+//   taken with it (registered: adv_o does not depend on them in the cycle of a start). adv_o
+//   (a function of win_i, win_valid_i, win_avail_i and registers in the same cycle) tells the
+//   feeder how many bits to drop; it is 0 unless win_valid_i. al_valid_o pulses once the
+//   accuracy log al_o is known (held until the next start_i); desc_bytes_o is valid from
+//   done_o on.
 module amp_zstd_ncount (
     // Clock and synchronous active-low reset
     input  logic        clk_i,
@@ -64,6 +66,10 @@ module amp_zstd_ncount (
   logic [IdxW-1:0] idx_q, idx_d;
   logic [BitsW-1:0] bits_q, bits_d;
   logic [3:0] al_q;
+  // The kind's limits, from start_i: the requester's kind comes late in its cycle (from the
+  // walks' decisions on the forward window) and is kept out of adv_o
+  logic [3:0] max_log_q;
+  logic [5:0] max_sym_q;
   logic al_valid_q;
   logic sym_valid_q;
   logic [5:0] sym_idx_q;
@@ -92,7 +98,7 @@ module amp_zstd_ncount (
   always_comb begin
     log_full = {1'b0, win_i[3:0]} + {1'b0, LogBias};
     log_val  = log_full[3:0];
-    log_over = log_full > {1'b0, max_log_i};
+    log_over = log_full > {1'b0, max_log_q};
   end
 
   // ---------------------------------------------------------------------------------------
@@ -230,7 +236,7 @@ module amp_zstd_ncount (
       // One probability
       NcVal: begin
         if (win_valid_i) begin
-          if (idx_q > {1'b0, max_sym_i} || fld_bits > win_avail_i) begin
+          if (idx_q > {1'b0, max_sym_q} || fld_bits > win_avail_i) begin
             err_d = 1'b1;
             st_d  = NcIdle;
           end else begin
@@ -256,7 +262,7 @@ module amp_zstd_ncount (
       // Repeat flags after a zero probability
       NcRep: begin
         if (win_valid_i) begin
-          if (rep_bits > win_avail_i || rep_idx > {1'b0, max_sym_i}) begin
+          if (rep_bits > win_avail_i || rep_idx > {1'b0, max_sym_q}) begin
             err_d = 1'b1;
             st_d  = NcIdle;
           end else begin
@@ -314,6 +320,13 @@ module amp_zstd_ncount (
 
   always_ff @(posedge clk_i) begin
     if (al_take) al_q <= log_val;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (start_i) begin
+      max_log_q <= max_log_i;
+      max_sym_q <= max_sym_i;
+    end
   end
 
   always_ff @(posedge clk_i) begin

@@ -8,8 +8,9 @@
 //   window 0 (amp_zstd_seq) and the executor (amp_zstd_exec). Holds the table unit's request
 //   (also taken for the tree description's FSE-coded weights, huf_build_i) and the frame's
 //   sequence-table state (which kinds are built, their accuracy logs).
-// Latency: a header field or a table's start a cycle on a valid window; a table build as
-//   long as amp_zstd_fse_tab takes; then the execution to its end.
+// Latency: a header field a cycle on a valid window; a table's request registered, so
+//   amp_zstd_fse_tab starts the cycle after it (also for huf_build_i) and the build takes as
+//   long as the unit takes; then the execution to its end.
 // Handshakes: start_i (one cycle, unit idle); done_o or fail_o (fail_code_o, fail_at_o: a
 //   byte of the block, or fail_hdr_o: the block header's offset) is one cycle and ends the
 //   walk. block_start_i at each block start and frame_start_i at each frame header.
@@ -292,15 +293,24 @@ module amp_zstd_seq_walk
   assign bw_end_o   = bsz_i;
   assign busy_o     = (state_q != SwIdle);
 
-  // The table unit's request: the weights' table of the tree description, or this walk's
-  assign ft_en      = own_ft_en || huf_build_i;
-  assign ft_start_o = own_ft_start || huf_build_i;
+  // The table unit's request: the weights' table of the tree description, or this walk's.
+  // Both are decided from the forward window's view of their cycle, so the request is
+  // registered: the unit starts the cycle after, with the kind, mode and symbol from
+  // registers (no path from the window through this walk into the table unit's start).
+  logic ft_start_q;
 
-  // The build's kind, mode and symbol, valid from its start_i
-  always_comb begin
-    ft_kind_o = ft_en ? ft_kind_d : ft_kind_q;
-    ft_mode_o = ft_en ? ft_mode_d : ft_mode_q;
-    ft_rle_o  = ft_en ? ft_rle_d : ft_rle_q;
+  assign ft_en      = own_ft_en || huf_build_i;
+  assign ft_start_o = ft_start_q;
+  assign ft_kind_o  = ft_kind_q;
+  assign ft_mode_o  = ft_mode_q;
+  assign ft_rle_o   = ft_rle_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      ft_start_q <= 1'b0;
+    end else begin
+      ft_start_q <= own_ft_start || huf_build_i;
+    end
   end
 
   always_comb begin
