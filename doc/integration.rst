@@ -310,7 +310,10 @@ whole top                          1,186,217 141,259 265 (337,137 um2)
 ================================== ========= ======= ====================================
 
 Its worst setup slack is -441.7 ps, on the Zstandard decoder's forward-window advance
-(``doc/known_issues.rst``, "Timing and layout"). Every unit past 40,000 cells is past what
+(``doc/known_issues.rst``, "Timing and layout"); that cycle has since been cut by registers
+and the block decoder alone, synthesized hierarchically, meets 2 ns
+(``doc/units/zstd_decoder.rst``, "Hierarchical synthesis of the block decoder"); the top has
+not been synthesized again. Every unit past 40,000 cells is past what
 this machine lays out alone; ``make pnr``'s results per unit are in ``doc/known_issues.rst``
 (this release: the register block, the gather job table and the gather translator routed
 with no DRC violation and positive setup and hold slack).

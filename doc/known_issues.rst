@@ -265,8 +265,9 @@ Zstandard frames: compressed blocks         Built (``doc/units/zstd_decoder.rst`
                                             Huffman table copies at four entries a word, 20
                                             ``fakeram7_64x21`` for the sequence tables); its
                                             synthesis figures are in "Timing and layout".
-                                            ``amp_zstd_blk_walk`` is 625 lines and
-                                            ``amp_zstd_blk`` 618 (connections). A new Huffman
+                                            ``amp_zstd_blk_walk`` is 671 lines (565 neither
+                                            blank nor comment) and ``amp_zstd_blk`` 653
+                                            (connections). A new Huffman
                                             table takes 2,048 cycles (one entry a cycle); the
                                             predefined FSE tables 107, 124 and 68 cycles.
                                             Zstandard jobs raise no symbol or block debug
@@ -647,8 +648,17 @@ Timing and layout
   block walk, the sequences walk and the FSE table unit's normalised-count reader
   (``u_ncount``) back into the forward window's word register (``u_fwd.w0_q``), one cycle
   across four modules that hierarchical synthesis keeps apart (the lane synthesized flat
-  passes on the same position, below): the advance of the forward window from the table unit
-  is to be registered. Per unit (bring-up, cells a unit instance): encoder 65,319, inflate
+  passes on the same position, below). That cycle is now cut by registers (the forward
+  window's advance and seek at its ports, and the other registers listed in
+  ``doc/units/zstd_decoder.rst``, "Hierarchical synthesis of the block decoder"); the block
+  decoder, the smallest wrapper holding the four modules, synthesized with them kept apart
+  (``SYNTH_HIERARCHICAL=1 make synth SYNTH_TOP=amp_zstd_blk_flat CONFIG=1``, and
+  ``CONFIG=0``) went from -626.9 ps (total -114,310.6 ps; 100,693 cells, 11,013 flops, 68
+  macros) to +130.7 ps, total 0 (100,895 cells, 11,101 flops, 68 macros), and gives +134.8
+  ps, total 0 in the server configuration (101,572 cells, 11,230 flops, 68 macros); the FSE
+  table unit's advance into the forward window's advance register is at +350.9 ps in both.
+  The top has not been synthesized again. Per unit (bring-up, cells a unit instance):
+  encoder 65,319, inflate
   lane with copy engine and Zstandard decoder 446,448, Huffman table builder 91,573, write DMA
   70,219, queue manager about 58,900, segment scheduler 48,495, match lane 43,619, debug unit
   36,672, token buffer 35,631, read DMA 31,993, gather translator 11,434 (four for
@@ -663,16 +673,17 @@ Timing and layout
   has not run: on an earlier netlist it was stopped after 31 minutes still in Verilator's
   elaboration at 11.5 GB, to leave the memory to CI. A unit's netlist instead of the whole, as
   the sign-off allows, was not tried.
-* The inflate lane with the Zstandard decoder meets 2 ns before placement in both
-  configurations on this release's RTL (``make synth SYNTH_TOP=amp_inf_lane_flat CONFIG=0`` /
-  ``CONFIG=1``): 412,787 / 384,654 cells, 35,140 / 31,247 flops, 118 / 112 macros, +94.9 /
-  +83.5 ps, total 0 (``doc/units/zstd_decoder.rst``). The server lane's worst path, from the
-  forward window's position (``u_fwd.pos_o``) into the sequences walk's position, is not
-  registered; the bring-up lane's is from the bit buffer's window (``u_bitbuf.win_q``) into
-  the decode loop's entry valid (``u_decode.ent_vld_q``), with the forward window's position
-  into backward window 0's bounds at +87.9 ps. At about 410,000 cells (server; 385,000
-  bring-up), most of them around the 128 KiB block RAM and 128 KiB literal RAM, the lane is
-  far too large to lay out here.
+* The inflate lane with the Zstandard decoder met 2 ns before placement in both configurations on
+  the release's RTL before those registers (``make synth SYNTH_TOP=amp_inf_lane_flat CONFIG=0`` /
+  ``CONFIG=1``): 412,787 / 384,654 cells, 35,140 / 31,247 flops, 118 / 112 macros, +94.9 / +83.5 ps,
+  total 0 (``doc/units/zstd_decoder.rst``). The server lane's worst path, from the forward window's
+  position (``u_fwd.pos_o``) into the sequences walk's position, is registered since (the sequences
+  walk's start and position, ``doc/units/zstd_decoder.rst``, "Hierarchical synthesis of the block
+  decoder"), and the lane has not been synthesized again; the bring-up lane's is from the bit
+  buffer's window (``u_bitbuf.win_q``) into the decode loop's entry valid (``u_decode.ent_vld_q``),
+  with the forward window's position into backward window 0's bounds at +87.9 ps. At about 410,000
+  cells (server; 385,000 bring-up), most of them around the 128 KiB block RAM and 128 KiB literal
+  RAM, the lane is far too large to lay out here.
 * The read DMA meets 2 ns (``make synth SYNTH_TOP=amp_rdma_flat CONFIG=0``: 112,414 cells,
   15,239 flops, 16 macros, +719.3 ps; bring-up, on the RTL before the present ID rule, 32,716
   cells, +696.7 ps); the token buffer with its tail-block stage +386.1 ps

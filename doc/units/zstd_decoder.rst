@@ -357,6 +357,32 @@ no requester waits on another for long). The literal RAM is written by the strea
 (one 16-byte word a decoder at a time, fixed priority) and read by the executor, in different
 phases of the block.
 
+Forward bit window (``amp_zstd_fwd``): the literals section header, the tree description's
+header and direct weights, the jump table, the sequences section header and the FSE table
+descriptions are read from ``view_o[63:0]``, the 64 block bits from the window's position
+(``view_o[0]`` the bit at it), while ``valid_o``. A user seeks to a byte (``seek_i``) or
+advances by up to 64 bits (``adv_i``, ``adv_n_i``), each decided from the view of the same
+cycle, so the window takes both requests into registers at its ports, with none of its own
+logic behind them: no path runs from the window through a user (the walks, the FSE table
+unit's description parser) and back into the window's position or words in one cycle. Its
+outputs are formed from its registers: the view's position ``pos_o`` is the applied position
+plus the pending advance (a 7-bit add whose carry selects the word index or the index plus 1),
+the view one 256-to-64 shift of its two words by that position. A pending advance that
+carries into the next word shifts the words at the clock edge and requests the new upper
+word in its own cycle; a pending seek requests its word in its own cycle (a word granted
+before it, arriving then, is dropped). So the window shows an advance in the view of the next
+cycle and asks the block RAM for the same words in the same cycles as a window that applied
+its requests at once (the window before the registers, shown equal to it by a check of the
+two modules side by side, section "Hierarchical synthesis of the block decoder"), and
+a user's advance costs no cycle: one field a cycle while the view stays valid. With every
+block-RAM request granted at once, an advance into the next word leaves the view invalid for
+the 2 cycles after it (the new word requested, then arriving), and a seek gives a valid view
+from the fifth cycle after it (the two words read one at a time, each requested the cycle
+after the one before arrives); a backward window's request, which the arbiter takes first,
+delays these. ``amp_zstd_fwd_chk`` (bound) checks that an advance comes only while the view
+is valid and is at most 64 bits, that the position shown while valid is the one the requests
+name, and that a word arrives only for the one read outstanding.
+
 Backward bit window (``amp_zstd_bwd``; the same definition serves every reader of a backward
 stream, "Zstandard Compression Format", section "Bitstream"): a stream occupies bytes
 ``[start, end)`` of the block; its last byte's highest set bit is the padding, and the bits
@@ -413,8 +439,22 @@ read back from the destination (section "History past 32 KiB").
 Latency and throughput (design figures from the state machines, not measured):
 
 * copy-in: ``ceil(Block_Size / 16)`` cycles (the source's rate bounds it);
-* literals section header, tree header, jump table, sequences header: a window seek each
-  (3 cycles) and one cycle;
+* literals section header, tree header, jump table: a window seek each (the view valid from
+  the fifth cycle after the seek, forward bit window above), then the header read the cycle
+  after the view is valid (the block walk reads a registered copy of the view) and checked in
+  one cycle; the sequences header: the seek, then one cycle on the valid view;
+* a forward-window field (a header byte, a direct weight, an FSE description field): one a
+  cycle, the advance registered in the window at no cycle's cost, 2 cycles more where the
+  field's advance crosses into the next 16-byte word;
+* registered starts, each decided from the forward window's view: an FSE table's request
+  (the sequences walk's, and the tree description's weights table) reaches the table unit the
+  cycle after it is decided, the stream decoders and their backward windows start the cycle
+  after the jump table, and the sequences walk the cycle after the literals section's end. A
+  compressed description's parser and the sequences walk wait for the forward window's seek
+  in any case, so those cost no cycle; a predefined or RLE sequence table, the weights table
+  and the streams' start cost one cycle each: with the registered header view (the headers'
+  item above: one cycle each for the literals header, the tree header and the jump table), at
+  most 8 cycles a block, and none a field;
 * direct weights: one a cycle; FSE weights: the table build (``doc/units/zstd_tables.rst``),
   then one weight a cycle;
 * Huffman table: ``amp_zstd_huf_tab``'s bound (``doc/units/zstd_tables.rst``);
@@ -668,6 +708,17 @@ the expected failures above; the rate test's two server jobs took 22,436 cycles,
 on the RTL before), ``make lint`` and ``make elab`` (pass), and the inflate lane bench
 ``dv/tests/unit/test_inflate_lane.py`` (6 passed). The rest of ``make test`` was not run.
 
+On the RTL with the registered requests of section "Hierarchical synthesis of the block
+decoder", with the checkers bound (``amp_zstd_fwd_chk`` among them): ``make lint`` (passes),
+``make elab`` (passes), the Zstandard top-level tests of ``dv/tests/top/test_top_zstd*.py`` in
+both configurations and ``dv/tests/unit/test_unit_zstd_wr_ck.py`` (68 passed, run by pytest
+with 3 workers and coverage off, not by ``make test``; the two long cases,
+``test_top_zstd_rate`` and one of ``test_top_zstd_wr_err_corners``, left out as ``make test``
+leaves them out).
+``test_top_zstd_rate`` (``make test-long``) was not run on it, so its figure is of the RTL
+before; by section "Latency and throughput" the registers add at most 8 cycles a block and none
+a field. The rest of ``make test`` was not run on it.
+
 Synthesis of the compressed-block decoder
 -----------------------------------------
 
@@ -706,8 +757,9 @@ windows' 512 word registers (-205.7 ps). What changed for them:
   the next index after each possible code length formed from the window beside the table read
   (``amp_zstd_huf_dec``): no multiplexer on the read address, a 4-tile read.
 * Forward window: its block-RAM request is made from its registers only (a word granted in a
-  seek's cycle is dropped), and an advance waits on an 8-bit add with a carry select of the word
-  index.
+  seek's cycle is dropped), and an advance waited on an 8-bit add with a carry select of the
+  word index (the window has since registered its users' requests: section "Hierarchical
+  synthesis of the block decoder").
 * Backward window: the shift and the mask of ``win_o`` registered; the refill decision from the
   9-bit offset and the low bits of ``left_o``; the bounds registered at a load (one cycle).
 * Readers of a backward window take their bits before the bits-left check (section
@@ -770,7 +822,8 @@ input into the Deflate controller's restore counters (+62.7, +77.1, +106.8, +112
 fifth backward window 0's registered shift into the sequence decoder's offset-table enable
 (+124.4 ps).
 
-On this release's RTL (with the far-history read-back, section "History past 32 KiB"; the
+On the release's RTL before the registered requests of section "Hierarchical synthesis of
+the block decoder" (with the far-history read-back, section "History past 32 KiB"; the
 write checksum's entry per burst, ``doc/units/inflate_lane.rst``; the frame layer's content
 count added from a registered block size, section "Frame walk"), the server lane (``make synth
 SYNTH_TOP=amp_inf_lane_flat CONFIG=0``) has 412,787 cells, 35,140 flops and the same 118
@@ -783,4 +836,71 @@ SYNTH_TOP=amp_inf_lane_flat CONFIG=1``) has 384,654 cells, 31,247 flops, 171,684
 buffer's window register (``u_bitbuf.win_q``) into the Deflate decode loop's entry valid
 (``u_decode.ent_vld_q``), outside this decoder; this decoder's worst paths are the forward
 window's position into backward window 0's registered bounds (+87.9 ps) and into the sequences
-walk's state (+90.3 ps).
+walk's state (+90.3 ps). The lane has not been synthesized since those registers were added.
+
+Hierarchical synthesis of the block decoder
+-------------------------------------------
+
+The bring-up top synthesized hierarchically (``doc/known_issues.rst``, "Timing and layout")
+failed at -441.7 ps on one cycle through four modules that such a run keeps apart: the
+forward window's position through its view, the block walk, the sequences walk and the FSE
+table unit's description parser, back into the forward window's position and word registers.
+The lane synthesized flat passed on the same cycle, since flattening optimises across the
+boundaries. Its smallest wrapper that holds the four modules is the block decoder's,
+synthesized with the flow's hierarchical option (the flow keeps the larger modules apart, the
+four of that cycle among them, and flattens small ones such as ``amp_zstd_lit_hdr`` into
+their parent; slow corner, 500 MHz, before placement, ``syn/unit.sdc``: 20% of the period on
+every port)::
+
+   SYNTH_HIERARCHICAL=1 make synth SYNTH_TOP=amp_zstd_blk_flat CONFIG=1
+
+The RTL now registers, each where a user's decision from the forward window's view meets
+another module (sections "Compressed blocks" and "Latency and throughput" above give the
+cycles):
+
+* the forward window's requests, advance and seek, at its ports (forward bit window, above);
+* the description parser's limits, taken at its start (``doc/units/zstd_tables.rst``), so
+  its advance does not depend on the requester's kind in the cycle of a start;
+* the FSE table unit's request in the sequences walk (kind, mode, symbol and start from
+  registers);
+* the sequences walk's start and position in the block walk;
+* the streams' start and their backward windows' loads in the block walk, with the stream
+  bounds from their registers;
+* the literals section header, the tree description's header and the jump table, read in the
+  block walk from a registered copy of the view (one cycle a header).
+
+========================== ================ ================ ================
+\                          before, bring-up after, bring-up  after, server
+                           (``CONFIG=1``)   (``CONFIG=1``)   (``CONFIG=0``)
+========================== ================ ================ ================
+cells                      100,693          100,895          101,572
+flops (``DFFHQx4``)        11,013           11,101           11,230
+area with macros (um2)     125,533.5        125,553.0        125,641.4
+RAM macros                 68               68               68
+worst setup slack (ps)     -626.9           +130.7           +134.8
+total negative slack (ps)  -114,310.6       0.0              0.0
+========================== ================ ================ ================
+
+The macros are the decoder's 68 in each run (32 ``fakeram7_2048x39``, 20 ``fakeram7_64x21``,
+16 ``fakeregfile_128x64``). Before: the worst path ran from the forward window's position
+through its view, the block walk's tree-header checks (the table request), the sequences
+walk and the FSE table unit's parser (its advance, then through the kind's limits) back into
+the forward window's word register (-626.9 ps, all 128 bits of ``w0_q`` and the position
+behind it), as in the top; the parser's bit count (-370.0 ps) and the symbol store's
+registers (-294.4 ps) failed on the same cycle. After, bring-up, worst path to each group of
+endpoints (an extra ``report_checks`` on the netlist): backward window 0's offset register
+through the sequence decoder to the offset and match length tables' enables (+130.7 ps, the
+worst path, outside the forward window's cycle); the FSE table unit's advance into the
+forward window's advance register, the loop that failed (+350.9 ps); the parser's bit count
+(+377.5 ps); the block walk's state (+434.1 ps); the sequences walk's position (+688.0 ps);
+the forward window's word register (+1,484.5 ps). The server run gives the same slacks on
+these groups (the logic is the same; the configuration sets only the far data's width), its
+worst path the same backward-window path, to the match length table's enable (+134.8 ps).
+The bring-up area and cell count are within 0.2% of the run before (88 flops more).
+
+The RTL was checked against the forward window before the change by a SymbiYosys run that is
+not a make target: the two modules side by side on the same seeks, advances, grants and
+words (each block-RAM word the cycle after its grant, an advance only while the view is
+valid, a seek after the reset), asserting the same view validity, the same position and
+words while valid, and the same block-RAM requests and addresses, from the third cycle on:
+proved with ``abc pdr`` and passed by ``abc bmc3`` to depth 40.

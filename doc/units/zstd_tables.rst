@@ -99,7 +99,9 @@ probability the description gives (the last one included), ``F`` the cycles of r
 ``L`` the symbols of probability "less than 1" (``-1``), ``step = N/2 + N/8 + 3``.
 
 *Description parser* (``amp_zstd_ncount``, mode ``FSE_COMPRESSED``). One field a cycle from the
-window, in stream order:
+window, in stream order (the kind's largest accuracy log and symbol are registered at the
+start, so the bits taken, ``adv_o``, depend on the window, ``win_avail_i`` and the parser's
+registers only, not on the requester's kind in the cycle it is decided):
 
 * the accuracy log, ``AL = low 4 bits + 5`` (4 bits);
 * one probability a cycle. The parser keeps the points not yet given, ``R`` (from ``N``), and
@@ -274,7 +276,12 @@ total negative slack (ps)   0.0                      0.0
 
 The worst path of ``amp_zstd_fse_tab`` is the port path from ``win_i`` through the probability
 decode to ``adv_o`` (about 820 ps of logic between the two 400 ps port delays): the block
-decoder's window feeder sees ``adv_o`` that late in the cycle. Paths by kind, from an extra
+decoder's forward window sees ``adv_o`` that late in the cycle, and takes it into a register
+at its port (``doc/units/zstd_decoder.rst``, "Compressed blocks", forward bit window; the
+unit's timing inside the block decoder is in that page's section "Hierarchical synthesis of
+the block decoder"). The figures of this section are of the unit before its parser took the
+kind's limits into registers at the start (10 flops more); it has not been synthesized alone
+since. Paths by kind, from an extra
 ``report_checks`` (OpenSTA) on the same netlists:
 
 =========================== ======================== ========================
@@ -300,7 +307,11 @@ The units have no unit bench of their own: the top-level Zstandard tests
 the block decoder, whose compressed and compressed-error sets pass in both configurations.
 Run on this RTL: ``make lint`` and ``make elab`` (both configurations), Verilator ``-Wall`` and slang on each unit as top with its checker bound (clean), the
 ``syn/elab.ys`` checks in Yosys on each unit as top (no latch, loop, undriven or multiply
-driven net), and the two syntheses above. During the design the units were compared with the
+driven net), and the two syntheses above (before the parser's registered limits). On the RTL
+with those limits: Verilator ``-Wall``, slang and the ``syn/elab.ys`` checks on
+``amp_zstd_fse_tab`` as top (with its checker bound for Verilator), which pass, and the runs
+of ``doc/units/zstd_decoder.rst``, "Hierarchical synthesis of the block decoder". During the
+design the units were compared with the
 reference model's table builds (``dv/model/ampmodel/zstd_fse.py``) on random and malformed
 descriptions and weight lists, with the checkers bound and from random initial state, by a
 harness that is not part of the repository; that is not a test of this repository.
