@@ -266,23 +266,23 @@ parameter: both configurations instance the same logic, so the bring-up run stan
 =========================== ======================== ========================
 \                            ``amp_zstd_fse_tab``     ``amp_zstd_huf_tab``
 =========================== ======================== ========================
-cells                       12,908                   8,516
-flops (``DFFHQx4``)         2,218                    1,301
-area (um2)                  1,808.4                  1,117.6
+cells                       12,905                   8,516
+flops (``DFFHQx4``)         2,225                    1,301
+area (um2)                  1,806.4                  1,117.6
 macros                      0                        0
-worst slack (ps)            +380.7                   +949.9
+worst slack (ps)            +420.1                   +949.9
 total negative slack (ps)   0.0                      0.0
 =========================== ======================== ========================
 
 The worst path of ``amp_zstd_fse_tab`` is the port path from ``win_i`` through the probability
-decode to ``adv_o`` (about 820 ps of logic between the two 400 ps port delays): the block
+decode to ``adv_o`` (about 780 ps of logic between the two 400 ps port delays): the block
 decoder's forward window sees ``adv_o`` that late in the cycle, and takes it into a register
 at its port (``doc/units/zstd_decoder.rst``, "Compressed blocks", forward bit window; the
 unit's timing inside the block decoder is in that page's section "Hierarchical synthesis of
-the block decoder"). The figures of this section are of the unit before its parser took the
-kind's limits into registers at the start (10 flops more); it has not been synthesized alone
-since. Paths by kind, from an extra
-``report_checks`` (OpenSTA) on the same netlists:
+the block decoder"). The ``amp_zstd_fse_tab`` column is of the unit with its parser's registered
+limits (+380.7 ps, 12,908 cells and 2,218 flops before them); the table of paths by kind
+below is of the run before them. Paths by kind, from an extra
+``report_checks`` (OpenSTA) on that run's netlists:
 
 =========================== ======================== ========================
 Paths                       ``amp_zstd_fse_tab``     ``amp_zstd_huf_tab``
@@ -307,10 +307,11 @@ The units have no unit bench of their own: the top-level Zstandard tests
 the block decoder, whose compressed and compressed-error sets pass in both configurations.
 Run on this RTL: ``make lint`` and ``make elab`` (both configurations), Verilator ``-Wall`` and slang on each unit as top with its checker bound (clean), the
 ``syn/elab.ys`` checks in Yosys on each unit as top (no latch, loop, undriven or multiply
-driven net), and the two syntheses above (before the parser's registered limits). On the RTL
-with those limits: Verilator ``-Wall``, slang and the ``syn/elab.ys`` checks on
-``amp_zstd_fse_tab`` as top (with its checker bound for Verilator), which pass, and the runs
-of ``doc/units/zstd_decoder.rst``, "Hierarchical synthesis of the block decoder". During the
+driven net), and the two syntheses above (``amp_zstd_huf_tab``'s before the parser's
+registered limits, which do not touch it). On the RTL with those limits: Verilator ``-Wall``,
+slang and the ``syn/elab.ys`` checks on ``amp_zstd_fse_tab`` as top (with its checker bound
+for Verilator), which pass, its synthesis above, and the runs of
+``doc/units/zstd_decoder.rst``, "Hierarchical synthesis of the block decoder". During the
 design the units were compared with the
 reference model's table builds (``dv/model/ampmodel/zstd_fse.py``) on random and malformed
 descriptions and weight lists, with the checkers bound and from random initial state, by a

@@ -212,7 +212,7 @@ runs and say which RTL they took (`doc/known_issues.rst`).
 | bring-up register block, gather job table, gather translator, placed and routed (this release's RTL at the start of its work), and the feeder (release tree) | 3,544 cells, 44.5% utilisation, setup +1,177.7 ps, hold +41.9 ps; 11,954 cells, 39.3%, +346.3 ps, +59.1 ps; 13,112 cells, 41.6%, +509.3 ps, +50.1 ps; 7,428 cells, 41.9%, +517.5 ps, +44.9 ps; no DRC violation (slow corner for setup, fast for hold) | 0 | `make pnr PNR_UNITS="amp_regs_flat amp_gather_jobs_flat amp_gather_flat amp_feeder_flat"` |
 | bring-up segment scheduler, placed and routed (an earlier release, before the output hold) | 23,057 cells, 41.9% utilisation, no DRC violation, setup +112.1 ps (slow corner), hold +40.8 ps (fast corner) | 0 | `make pnr PNR_UNITS=amp_seg_sched_flat` |
 | read DMA, synthesis before placement (server; issue-order lists and replay rings, the ID rule from registered flags) | 112,414 cells, 15,239 flops, 16 macros, +719.3 ps, total 0 (bring-up, before the present ID rule: 32,716 cells, +696.7 ps) | 0; design aim 117,000 cells | `make synth SYNTH_TOP=amp_rdma_flat CONFIG=0` (`CONFIG=1`) |
-| Zstandard FSE and Huffman table units, synthesis before placement (bring-up; the units have no configuration parameter) | 12,908 cells +380.7 ps; 8,516 cells +949.9 ps | 0 | `make synth SYNTH_TOP=amp_zstd_fse_tab` (`amp_zstd_huf_tab`) `CONFIG=1` |
+| Zstandard FSE and Huffman table units, synthesis before placement (bring-up; the units have no configuration parameter) | 12,905 cells +420.1 ps (with the description parser's registered limits); 8,516 cells +949.9 ps | 0 | `make synth SYNTH_TOP=amp_zstd_fse_tab` (`amp_zstd_huf_tab`) `CONFIG=1` |
 | copy engine, bring-up, placed and globally routed (earlier revision of the unit) | setup +66.7 ps, no hold violation; detailed routing not finished | 0 | `make -C syn pnr DESIGN=amp_copy_engine CONFIG=1` |
 
 Missed and unmeasured targets are listed in `doc/known_issues.rst`. Slack figures are before
