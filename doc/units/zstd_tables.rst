@@ -99,7 +99,9 @@ probability the description gives (the last one included), ``F`` the cycles of r
 ``L`` the symbols of probability "less than 1" (``-1``), ``step = N/2 + N/8 + 3``.
 
 *Description parser* (``amp_zstd_ncount``, mode ``FSE_COMPRESSED``). One field a cycle from the
-window, in stream order:
+window, in stream order (the kind's largest accuracy log and symbol are registered at the
+start, so the bits taken, ``adv_o``, depend on the window, ``win_avail_i`` and the parser's
+registers only, not on the requester's kind in the cycle it is decided):
 
 * the accuracy log, ``AL = low 4 bits + 5`` (4 bits);
 * one probability a cycle. The parser keeps the points not yet given, ``R`` (from ``N``), and
@@ -264,18 +266,23 @@ parameter: both configurations instance the same logic, so the bring-up run stan
 =========================== ======================== ========================
 \                            ``amp_zstd_fse_tab``     ``amp_zstd_huf_tab``
 =========================== ======================== ========================
-cells                       12,908                   8,516
-flops (``DFFHQx4``)         2,218                    1,301
-area (um2)                  1,808.4                  1,117.6
+cells                       12,905                   8,516
+flops (``DFFHQx4``)         2,225                    1,301
+area (um2)                  1,806.4                  1,117.6
 macros                      0                        0
-worst slack (ps)            +380.7                   +949.9
+worst slack (ps)            +420.1                   +949.9
 total negative slack (ps)   0.0                      0.0
 =========================== ======================== ========================
 
 The worst path of ``amp_zstd_fse_tab`` is the port path from ``win_i`` through the probability
-decode to ``adv_o`` (about 820 ps of logic between the two 400 ps port delays): the block
-decoder's window feeder sees ``adv_o`` that late in the cycle. Paths by kind, from an extra
-``report_checks`` (OpenSTA) on the same netlists:
+decode to ``adv_o`` (about 780 ps of logic between the two 400 ps port delays): the block
+decoder's forward window sees ``adv_o`` that late in the cycle, and takes it into a register
+at its port (``doc/units/zstd_decoder.rst``, "Compressed blocks", forward bit window; the
+unit's timing inside the block decoder is in that page's section "Hierarchical synthesis of
+the block decoder"). The ``amp_zstd_fse_tab`` column is of the unit with its parser's registered
+limits (+380.7 ps, 12,908 cells and 2,218 flops before them); the table of paths by kind
+below is of the run before them. Paths by kind, from an extra
+``report_checks`` (OpenSTA) on that run's netlists:
 
 =========================== ======================== ========================
 Paths                       ``amp_zstd_fse_tab``     ``amp_zstd_huf_tab``
@@ -300,7 +307,12 @@ The units have no unit bench of their own: the top-level Zstandard tests
 the block decoder, whose compressed and compressed-error sets pass in both configurations.
 Run on this RTL: ``make lint`` and ``make elab`` (both configurations), Verilator ``-Wall`` and slang on each unit as top with its checker bound (clean), the
 ``syn/elab.ys`` checks in Yosys on each unit as top (no latch, loop, undriven or multiply
-driven net), and the two syntheses above. During the design the units were compared with the
+driven net), and the two syntheses above (``amp_zstd_huf_tab``'s before the parser's
+registered limits, which do not touch it). On the RTL with those limits: Verilator ``-Wall``,
+slang and the ``syn/elab.ys`` checks on ``amp_zstd_fse_tab`` as top (with its checker bound
+for Verilator), which pass, its synthesis above, and the runs of
+``doc/units/zstd_decoder.rst``, "Hierarchical synthesis of the block decoder". During the
+design the units were compared with the
 reference model's table builds (``dv/model/ampmodel/zstd_fse.py``) on random and malformed
 descriptions and weight lists, with the checkers bound and from random initial state, by a
 harness that is not part of the repository; that is not a test of this repository.
