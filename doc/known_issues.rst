@@ -651,17 +651,17 @@ Timing and layout
   entries, the token buffer) are not expected to route on this machine as they are (about
   30,000 cells route in an hour here and 60,000 take 18 GB); they are listed, not laid out.
 * The bring-up top as a whole (``make synth SYNTH_TOP=amp_cde_top CONFIG=1`` with
-  ``SYNTH_HIERARCHICAL=1`` in the environment, before placement, about 80 minutes on the
-  shared machine), on earlier RTL of this release (before the executor's split into two
-  modules, the failed-move record fix and the later changes): 1,186,217 cells, 141,259 flops,
-  265 RAM macros (129 ``fakeregfile_128x64``, 40 ``fakeram7_256x32``, 32
-  ``fakeregfile_32x46``, 32 ``fakeram7_2048x39``, 20 ``fakeram7_64x21``, 8
-  ``fakeram7_256x256``, 4 ``fakeregfile_64x64``), 337,137 um2. Worst setup slack -441.7 ps,
-  total -98,901 ps: the Zstandard forward window's position (``u_fwd.pos_o``) through the
-  block walk, the sequences walk and the FSE table unit's normalised-count reader
-  (``u_ncount``) back into the forward window's word register (``u_fwd.w0_q``), one cycle
-  across four modules that hierarchical synthesis keeps apart (the lane synthesized flat
-  passes on the same position, below). That cycle is now cut by registers (the forward
+  ``SYNTH_HIERARCHICAL=1`` in the environment, before placement, about 2 hours on the shared
+  machine), on this release's RTL before the LZ4 decoder, the block decoder's registered
+  forward-window requests and the later changes: 1,202,143 cells, 143,688 flops, 265 RAM
+  macros (129 ``fakeregfile_128x64``, 40 ``fakeram7_256x32``, 32 ``fakeregfile_32x46``, 32
+  ``fakeram7_2048x39``, 20 ``fakeram7_64x21``, 8 ``fakeram7_256x256``, 4
+  ``fakeregfile_64x64``), 339,421 um2. Worst setup slack -447.7 ps, total -87,255 ps: the
+  Zstandard forward window's position (``u_fwd.pos_o``) through the block walk, the sequences
+  walk and the FSE table unit's normalised-count reader (``u_ncount``) back into the forward
+  window's word register (``u_fwd.w0_q``), one cycle across four modules that hierarchical
+  synthesis keeps apart (the lane synthesized flat passes on the same position, below); the
+  five worst paths are all on it. That cycle is now cut by registers (the forward
   window's advance and seek at its ports, and the other registers listed in
   ``doc/units/zstd_decoder.rst``, "Hierarchical synthesis of the block decoder"); the block
   decoder, the smallest wrapper holding the four modules, synthesized with them kept apart
@@ -670,8 +670,8 @@ Timing and layout
   macros) to +130.7 ps, total 0 (100,895 cells, 11,101 flops, 68 macros), and gives +134.8
   ps, total 0 in the server configuration (101,572 cells, 11,230 flops, 68 macros); the FSE
   table unit's advance into the forward window's advance register is at +350.9 ps in both.
-  The top has not been synthesized again. Per unit (bring-up, cells a unit instance):
-  encoder 65,319, inflate
+  The top has not been synthesized on the RTL with the cut. Per unit (bring-up, cells a unit
+  instance, an earlier run of the whole top): encoder 65,319, inflate
   lane with copy engine and Zstandard decoder 446,448, Huffman table builder 91,573, write DMA
   70,219, queue manager about 58,900, segment scheduler 48,495, match lane 43,619, debug unit
   36,672, token buffer 35,631, read DMA 31,993, gather translator 11,434 (four for
