@@ -677,7 +677,7 @@ Timing and layout
   36,672, token buffer 35,631, read DMA 31,993, gather translator 11,434 (four for
   compression) and 11,266 (inflate), gather job tables 12,490 and 7,610, feeder 7,335, output
   hold 3,869, register block 2,983 (``doc/integration.rst``).
-* ``make netlist``'s checks on that netlist, run by hand as the target runs them (the target
+* ``make netlist``'s checks on the earlier netlist of 1,186,217 cells, run by hand as the target runs them (the target
   itself was not run as one command): the X-start check in Icarus
   (``dv/netlist/amp_xstart_tb.sv`` with the platform's RVT cell views and the project's macro
   models, ``-gno-specify``) passes: every one of the 12 control outputs known from the first
