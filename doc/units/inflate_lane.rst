@@ -458,8 +458,9 @@ Decode loop at 2 ns (``amp_inf_decode``)
 ----------------------------------------
 
 The loop decodes per cycle one literal/length symbol and, when it is a length, its distance
-symbol, or when it is a literal and the next code is a literal of at most 6 bits, that second
-literal too. The work per cycle, from the registers at its start:
+symbol, or when it is a literal from the root (a code of at most 9 bits) and the next code is
+a literal of at most 8 bits, that second literal too. The work per cycle, from the registers
+at its start:
 
 1. The litlen entry ``E`` for position ``p`` is on the RAM output (``clk-to-q`` 218 ps for
    ``fakeram7_256x32``, then the 4:1 bank multiplexer). It was read in the previous cycle: the
@@ -468,22 +469,28 @@ literal too. The work per cycle, from the registers at its start:
    (no logic after the flops, no dependency on the RAM).
 3. Also in parallel with the RAM access, for every bit count ``t`` that a literal or length
    entry can have (0 to 20: a 15-bit code and 5 extra bits), from the window alone: the
-   distance root (``D.kind``, ``D.total``) and the short-literal table ``S`` (the litlen codes
-   of at most 6 bits: valid for a literal, its code length) are read at ``win[t +: 6]``
-   (64:1, 6 levels), and from them the token's bits ``t + D.total`` (a length) and ``t +
-   (pair ? S.len : 0)`` (a literal, ``pair = S.valid`` and not at input end, where a pair's
-   bits would need a check against the bits left), and the next root index after each
-   (``win[t + ... +: 9]``). 21 copies of these look-ups and small adds, about 10 bits each.
+   distance root (``D.kind``, ``D.total``) is read at ``win[t +: 6]`` (64:1, 6 levels), and
+   for ``t`` = 1 to 9 (the bit counts of a literal from the root) the short-literal table
+   ``S`` (the litlen codes of at most 8 bits: for a literal its code length, else 0) at
+   ``win[t +: 8]`` (256:1, 8 levels); from them the token's bits ``t + D.total`` (a length)
+   and ``t + S.len`` (a literal; ``S.len`` taken as 0 at input end, where a pair's bits
+   would need a check against the bits left), and the next root index after each
+   (``win[t + ... +: 9]``). 21 copies of the distance look-up and 9 of the short-literal one,
+   with their small adds, about 10 bits each.
 4. After the RAM, ``T1 = E.total`` (a field, no add) selects one of the 21 results (21:1, 5
    levels) and ``E.kind`` the length's or the literal's: the advance ``T`` and the RAM address
    for the next symbol. A length whose distance code comes from the second level (the cycle
    after its read) takes ``T1 + D.total`` and ``win[T +: 9]`` from the held entries instead.
+   A SUB entry instead gives the second-level address (below), a mask and an OR of the
+   entry's fields with the window.
 5. The advance goes to the bit buffer: one shift of the refilled window and the level's
    subtract, and ``low + T`` of the position (8 bits, the carry registered).
 
-The distance and short-literal entries at ``win[T1 +: 6]`` are also read the direct way (the
-window shifted by ``T1``, then the 64:1 reads) for the token stages, the second-level start
-and the input-end checks, whose results go into registers and not into the advance.
+The distance entry at ``win[T1 +: 6]`` and the short-literal entry at ``win[T1 +: 8]`` are
+also read the direct way (the window shifted by ``T1``, then the 64:1 and 256:1 reads) for the
+token stages, the distance second-level read and the input-end checks, whose results go into
+registers and the distance RAM's address, not into the advance. The pair's second literal
+goes only into T1: the input-end check (``tok_bits``) is that of a length and its distance.
 
 What keeps it within 2 ns: the code length and the extra-bit count are pre-added in the entry
 (``total``); the window is a register, and everything that depends on the window alone (the
@@ -494,7 +501,11 @@ read sits in the loop; the RAM address is taken from the window without an add (
 0); the wide adds (32-bit absolute bit offset, extra-bit values, length and distance values)
 and every check of the output count are in the token stages after the loop. T1's data
 registers load every cycle (only T1's valid bit takes the loop's emit decision, which comes
-late).
+late). The short-literal read (256:1) and its shift of the next index are on the data side of
+the 21:1 select, from the window register, beside the RAM's clock-to-output and bank select.
+The second-level reads start from the RAM output: the litlen one through a mask and an OR
+into the litlen RAM's address, the distance one through the window shift by ``T1``, the 64:1
+root read, a mask and an OR into the distance RAM's address (no add in either).
 
 The loop advances only when all of these hold; otherwise the RAM is not read and its output
 keeps the entry (the wrappers hold ``rdata`` while not reading):
@@ -506,19 +517,27 @@ keeps the entry (the wrappers hold ``rdata`` while not reading):
 * the entry kind is LIT, or LEN with a DIST distance entry.
 
 Other kinds stop the loop: EOB (consumes its code and ends the block), SUB (a second-level
-lookup: the address ``offset | win[9 +: width]`` is formed from registers in the next cycle,
-and the entry read then is processed as a root entry: two extra cycles for a long code), BAD,
-and at input end a symbol longer than the bits left (``INPUT_END``). A LEN whose distance root
-entry is SUB (a distance code of 7 to 15 bits) holds the loop for two cycles: the cycle after,
-the distance RAM is read at ``offset | win[T1 + 6 +: width]`` (the index bits registered in the
-first cycle), and in the next the RAM's entry takes the root entry's place in steps 3 to 5.
+lookup: the address ``offset | win[9 +: width]`` is formed in the same cycle from the entry on
+the RAM output, a mask by its width and an OR, shorter than the 21:1 select of the prefetch
+address; the pointer does not move, and the entry read is processed in the next cycle as a
+root entry: one extra cycle for a long code), BAD, and at input end a symbol longer than the
+bits left (``INPUT_END``). A LEN whose distance root entry is SUB (a distance code of 7 to 15
+bits) holds the loop for one cycle: in that cycle the distance RAM is read at ``offset |
+win[T1 + 6 +: width]`` (from the directly read root entry: the window shift by ``T1``, the
+64:1 read, a mask and an OR), and in the next the RAM's entry takes the root entry's place in
+steps 3 to 5 (the RAM holds it until the loop takes it).
 
 The short-literal table is written with the litlen root: every root write of a code of at most
-6 bits also sets its replicas in ``S`` (all in one cycle), and a fill start clears it. This
-pairs two literals without a second pass over the root table (a root entry holding two
-literals would need each root entry and the entry its bits lead to, two reads a root word).
-In text, the most frequent literals have codes of at most 6 bits, so literal runs decode at
-more than one byte a cycle; a fixed block has no such codes and decodes one literal a cycle.
+8 bits also sets its replicas in ``S`` (256 entries of a 4-bit length and the literal, 3,072
+flops; every entry compares its index with the code's low bits, so all replicas in one
+cycle; a code of at most 7 bits, which the root writes once per bank word, sets the same
+replicas each time), and a fill start clears it. This pairs two literals without a second pass
+over the root table (a root entry holding two literals would need each root entry and the
+entry its bits lead to, two reads a root word). Literal runs decode at up to two bytes a
+cycle: in text the most frequent literals have codes of 5 to 8 bits, and in data of nearly
+uniform bytes (the mix's records and runs) most literal codes have 8 bits; a fixed block
+pairs its literals 0 to 143 (8-bit codes), a literal 144 to 255 (9 bits) only as the first of
+a pair.
 
 Token stages (after the loop):
 
@@ -650,15 +669,16 @@ literal-heavy, bring-up             1.117          1.117
 
 The target is 3 bytes a cycle per lane with both lanes busy (level 6, server). The "before"
 figures were measured on this page's RTL before the changes (``test_top_inflate_perf``, all
-six cases); the "after" column is from the release's ``make test`` on this RTL: the rates
-are unchanged to within a few cycles a job.
+six cases); the "after" column is from the release's ``make test`` on that RTL: the rates
+are unchanged to within a few cycles a job. Both columns are before the present literal pairs
+and second-level reads; the present figures are in the project's README.
 
 Latency and throughput
 ----------------------
 
-* Loop: one literal, two literals (the second of at most 6 bits), or one length-distance pair,
-  per cycle; two more cycles for a litlen code longer than 9 bits, two more for a distance
-  code longer than 6 bits (dynamic codes only).
+* Loop: one literal, two literals (the first of at most 9 bits, the second of at most 8), or
+  one length-distance pair, per cycle; one more cycle for a litlen code longer than 9 bits,
+  one more for a distance code longer than 6 bits (dynamic codes only).
 * Block start: 3 cycles for the block header; a fixed block: 298 cycles of table fill unless
   the tables hold the fixed code (from an earlier block or job); a dynamic block: header and
   fill as in the sections above; about 4 cycles from the loop start to the first command.
@@ -669,6 +689,87 @@ Latency and throughput
   a source that ends there gives ``INPUT_END``, as in zlib.
 * Command FIFO to the copy engine: 8 entries; the loop stops at 4 (the level is registered and
   two tokens can be in T1 and T2).
+
+Cycles of the mix's sampled set
+-------------------------------
+
+Where a lane's cycles go on the specification's inflate case as ``make test`` runs it
+(``test_top_inflate_perf_mix[sampled]``: a 16 KiB piece from each 64 KiB of the 512 KiB mix,
+zlib level 6, one dynamic block a piece but the stored one, eight jobs on two queues, both
+lanes, 200-cycle reads, 4 KiB read cap). Measured by a probe bound to each lane in that test's
+simulation (same seed) that counts the controller's states and the decode loop's cycles per
+job; the probe is not part of the repository. Columns: the piece's offset in the mix and its
+bytes a literal/length symbol; the job's cycles from its check to its report; the cycles to
+its first command and, of them, the read latency with the zlib header, the dynamic header and
+the table fill; the decode loop's cycles that consumed a symbol (and of them those with a
+literal pair), its litlen and distance second-level cycles and its other held cycles (FIFO
+room, loop start and end of block); the job's end (trailer, copy engine drain, write done, read
+drain, report). The stored piece's copy cycles are in brackets.
+
+On the RTL before the present loop (a second literal of at most 6 bits, two extra cycles per
+long litlen or distance code):
+
+====== ====== ==== ====== ===== ==== ==== ==== ====== ===== ==== ==== ===== ====
+Piece  B a    Lane Job    First Read Dyn. Fill Symbol Pairs Lit. Dist Stall End
+(KiB)  sym.               out   hdr  hdr       cycles       2nd  2nd
+====== ====== ==== ====== ===== ==== ==== ==== ====== ===== ==== ==== ===== ====
+0      5.27   0    3,632  443   215  60   161  2,939  167   38   154  11    51
+240    4.92   0    3,845  438   215  58   158  3,135  196   24   202  8     42
+416    4.74   0    4,095  515   215  89   204  3,230  224   154  146  11    43
+336    4.71   0    4,763  722   215  159  341  3,377  99    452  158  9     49
+496    1.38   0    12,689 619   215  114  283  11,892 0     52   64   23    43
+160    stored 1    2,078  236   231            (1,799)                       44
+80     4.67   1    5,007  773   218  161  387  3,354  155   740  96   5     43
+256    1.07   1    16,064 586   215  77   287  15,333 0     68   28   5     48
+====== ====== ==== ====== ===== ==== ==== ==== ====== ===== ==== ==== ===== ====
+
+Over the eight jobs 52,173 cycles: the decode loop 45,708 (symbol cycles 43,260, litlen second
+level 1,528, distance second level 848, other 72), start-up 4,278 (read latency and zlib header
+1,739, dynamic headers 718, table fills 1,821), the stored copy 1,799, job ends 363, and 3 to 4
+cycles a job of check, range request and block header; 5 cycles from a report to the lane's
+next job. Lane 0 ran five jobs, from cycle 896 to 29,940; lane 1 three, to 24,059, and was then
+idle: the test's 29,273 cycles from the first doorbell to the last record (2.239 B/cycle per
+lane) are lane 0's.
+
+Bound: 3 bytes a cycle per lane on 131,072 bytes is 21,845 cycles. With the two lanes exactly
+balanced and no start-up at all, the decode loop alone took 22,854 cycles a lane: the target
+needed more bytes per decode cycle before any overlap. The record and run pieces (1.07 and
+1.38 bytes a symbol) held 27,225 of the 43,260 symbol cycles, with literal codes of 7 to 9
+bits (14,286 and 9,050 of them 8 bits) that a second literal of 6 bits never paired, and the
+second levels cost 2,376 cycles more. A second table set would hide nothing here: every
+Huffman piece is one block, and the next block's header can only be parsed after the current
+block's end-of-block code. Start-up is 440 to 770 cycles a dynamic job: 215 of read latency and
+zlib header, then the header parse and the fill, one symbol a cycle.
+
+With the present loop (a second literal of up to 8 bits after a root literal, one extra cycle
+per second-level code), the same probe on the same test:
+
+====== ====== ==== ====== ===== ==== ==== ==== ====== ===== ==== ==== ===== ====
+Piece  B a    Lane Job    First Read Dyn. Fill Symbol Pairs Lit. Dist Stall End
+(KiB)  sym.               out   hdr  hdr       cycles       2nd  2nd
+====== ====== ==== ====== ===== ==== ==== ==== ====== ===== ==== ==== ===== ====
+0      5.27   0    3,473  443   215  60   161  2,868  238   19   77   19    51
+240    4.92   0    3,670  438   215  58   158  3,066  265   12   101  14    43
+416    4.74   0    3,877  515   215  89   204  3,158  296   77   73   14    44
+336    4.71   0    4,301  722   215  159  341  3,214  262   226  79   14    50
+160    stored 1    2,081  236   231            (1,802)                       44
+80     4.67   1    4,447  770   215  161  387  3,212  297   370  48   7     44
+256    1.07   1    8,724  586   215  77   287  8,011  7322  34   14   30    53
+496    1.38   1    7,658  619   215  114  283  6,900  4992  26   32   41    44
+====== ====== ==== ====== ===== ==== ==== ==== ====== ===== ==== ==== ===== ====
+
+Over the eight jobs 38,231 cycles: the decode loop 31,756 (symbol cycles 30,429, second levels
+764 and 424, other 139), start-up 4,275 and job ends 373 as before. The figure is 2.83 B/cycle
+per lane (23,158 cycles; ``make test``, ``test_top_inflate_perf_mix[sampled]``, a pytest run):
+the dispatch (each job to an idle lane, in the queue manager's order) puts the stored, record
+and run pieces on lane 1, which ends at cycle 23,825 after 22,910 cycles of jobs, while lane 0
+ends at 16,232 after 15,321. The jobs' 38,231 cycles balanced would be 19,116 a lane, under the
+21,845 of the target; on lane 1 as dispatched the target needs about 1,300 fewer cycles: its
+four start-ups take 2,211 cycles (876 of them read latency and header), the stored piece passes
+at 9.1 bytes a cycle (its limit not analysed), and the record and run pieces keep 378 and 1,005
+cycles of single literals (9-bit second codes, and the literals before a match). Not built: a
+faster fill (two symbols a cycle), the next job's first read during the current job (the lane
+takes a job only when idle), a 9-bit second literal (a 512-entry table read at nine bit counts).
 
 Handshakes and hazards
 ----------------------

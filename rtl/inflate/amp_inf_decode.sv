@@ -87,6 +87,11 @@ module amp_inf_decode
   // cycle) and the high bits, which take the registered carry or borrow in the next cycle
   localparam int unsigned CntLoW = 10;
   localparam int unsigned CntHiW = 32 - CntLoW;
+  // Second literal of a pair: litlen codes of at most ShortBits bits, in a register array of
+  // ShortWords entries read at every bit count a first literal from the root can have (1 to
+  // the root width)
+  localparam int unsigned ShortBits = 8;
+  localparam int unsigned ShortWords = 1 << ShortBits;
 
   typedef enum logic [1:0] {
     TokLit  = 2'd0,
@@ -100,9 +105,6 @@ module amp_inf_decode
   logic                                                  run_d;
   logic                                                  ent_vld_q;
   logic                                                  ent_vld_d;
-  logic                                                  sub_pend_q;
-  logic              [             9:0]                  sub_base_q;
-  logic              [             3:0]                  sub_bits_q;
   logic              [             5:0]                  sub_mask;
   logic              [             5:0]                  sub_idx;
   amp_inf_entry_t                                        ent;
@@ -146,25 +148,21 @@ module amp_inf_decode
   logic              [LitBankAddrW-1:0]                  bank_addr;
   logic              [      EntryW-1:0]                  bank_rdata   [     LitBanks];
   logic              [             1:0]                  rd_bank_q;
-  // Second literal: short litlen codes (at most 6 bits) in registers, read like the
-  // distance root
+  // Second literal: short litlen codes (at most ShortBits bits) in registers; bits is the
+  // code's length for a literal and 0 for any other kind (no pair)
   typedef struct packed {
-    logic       vld;
-    logic [2:0] len;
+    logic [3:0] bits;
     logic [7:0] lit;
   } short_lit_t;
-  short_lit_t                        lit_short_q   [DistRootWords];
+  short_lit_t                        lit_short_q   [ShortWords];
   short_lit_t                        lshort;
+  logic              [ShortBits-1:0] short_idx;
   logic                              pair;
-  logic              [          4:0] second_bits;
+  logic                              root_lit;
   // Distance second level
   amp_inf_entry_t                    droot;
   logic                              dsub_start;
-  logic                              dsub_pend_q;
   logic                              dsub_vld_q;
-  logic              [DistAddrW-1:0] dsub_base_q;
-  logic              [          3:0] dsub_bits_q;
-  logic              [          8:0] dsub_win_q;
   logic              [DistAddrW-1:0] dsub_addr;
   logic                              dsub_req;
   logic              [   EntryW-1:0] dsub_rdata;
@@ -295,32 +293,35 @@ module amp_inf_decode
     end
   end
 
-  // Short litlen codes: every root write of a code of at most 6 bits also sets its replicas
-  // here (a literal is marked valid; any other kind is not paired)
-  for (genvar i = 0; i < DistRootWords; i++) begin : gen_lit_short
+  // Short litlen codes: every root write of a code of at most ShortBits bits also sets all its
+  // replicas here in one cycle (a literal gets its code length; any other kind 0, not paired).
+  // A code of at most 7 bits is written once per bank word, 2**(7 - len) times: each write
+  // sets the same replicas with the same value.
+  for (genvar i = 0; i < ShortWords; i++) begin : gen_lit_short
     logic short_we;
-    assign short_we = lit_root_we_i && (lit_root_len_i <= 4'(DistRootBits)) &&
-        (((DistRootBits'(i) ^ lit_root_idx_i[DistRootBits-1:0]) &
-          ~(6'h3f << lit_root_len_i)) == '0);
+    assign short_we = lit_root_we_i && (lit_root_len_i <= 4'(ShortBits)) &&
+        (((ShortBits'(i) ^ lit_root_idx_i[ShortBits-1:0]) &
+          ~({ShortBits{1'b1}} << lit_root_len_i)) == '0);
     always_ff @(posedge clk_i) begin
       if (!rst_ni || tbl_clear_i) begin
-        lit_short_q[i].vld <= 1'b0;
+        lit_short_q[i].bits <= '0;
       end else if (short_we) begin
-        lit_short_q[i].vld <= (lit_data_i.kind == KindLit);
+        lit_short_q[i].bits <= (lit_data_i.kind == KindLit) ? lit_data_i.code_len : 4'd0;
       end
     end
     always_ff @(posedge clk_i) begin
       if (short_we) begin
-        lit_short_q[i].len <= lit_data_i.code_len[2:0];
         lit_short_q[i].lit <= lit_data_i.value[7:0];
       end
     end
   end
 
-  // Distance second level: one read per long distance code, two cycles after the root entry
+  // Distance second level: one read per long distance code, in the cycle its SUB root entry
+  // is seen (the root entry's offset ORed with the index bits after the root, no adder)
   always_comb begin
-    dsub_addr = dsub_base_q | DistAddrW'(dsub_win_q & 9'(~(9'h1ff << dsub_bits_q)));
-    dsub_req  = dsub_pend_q || dist_sub_we_i;
+    dsub_addr = droot.value[DistAddrW-1:0] |
+                DistAddrW'(win_t1[DistRootBits+:9] & 9'(~(9'h1ff << droot.extra)));
+    dsub_req = dsub_start || dist_sub_we_i;
   end
 
   amp_ram_1p #(
@@ -339,28 +340,33 @@ module amp_inf_decode
   // Decode loop (one cycle): entry -> distance root -> bits of the token -> next index
   // ---------------------------------------------------------------------------------------
   // Beside the table read, for every bit count t that a literal or length entry can have:
-  // the distance root and short-literal reads at window bit t, the token's bits and the next
-  // root index. After the read the entry's total selects one of them: the RAM output passes
-  // a 21:1 select, not the window shift and the 64:1 reads.
+  // the distance root read at window bit t, the token's bits and the next root index; for
+  // every bit count of a root literal (1 to the root width) also the short-literal read. After
+  // the read the entry's total selects one of them: the RAM output passes a 21:1 select, not
+  // the window shift and the 64:1 and 256:1 reads. A first literal from the second level
+  // (10 to 15 bits) is not paired.
   for (genvar t = 0; t < Totals; t++) begin : gen_total
     if (t <= LitTotalMax) begin : gen_used
       logic [DistRootBits-1:0] idx;
       logic [             4:0] root_total;
       logic                    root_is_dist;
-      logic [             2:0] short_bits;
+      logic [             3:0] short_bits;
       logic [        WinW-1:0] after;
       always_comb begin
         idx          = win_i[t+:DistRootBits];
         root_total   = dist_root_q[idx].total;
         root_is_dist = (dist_root_q[idx].kind == KindDist);
         // A short literal pairs only before the input's end (as in the loop below)
-        short_bits   = (lit_short_q[idx].vld && !in_end_i) ? lit_short_q[idx].len : 3'd0;
-        after        = win_i >> t;
-        len_tok[t]   = 6'(t) + 6'(root_total);
-        len_nxt[t]   = LitRootBits'(after >> root_total);
-        len_dist[t]  = root_is_dist;
-        lit_tok[t]   = 6'(t) + 6'(short_bits);
-        lit_nxt[t]   = LitRootBits'(after >> short_bits);
+        short_bits   = '0;
+        if (t >= 1 && t <= LitRootBits && !in_end_i) begin
+          short_bits = lit_short_q[win_i[t+:ShortBits]].bits;
+        end
+        after       = win_i >> t;
+        len_tok[t]  = 6'(t) + 6'(root_total);
+        len_nxt[t]  = LitRootBits'(after >> root_total);
+        len_dist[t] = root_is_dist;
+        lit_tok[t]  = 6'(t) + 6'(short_bits);
+        lit_nxt[t]  = LitRootBits'(after >> short_bits);
       end
     end else begin : gen_none
       assign len_tok[t]  = '0;
@@ -389,19 +395,22 @@ module amp_inf_decode
   end
 
   always_comb begin
-    ent         = amp_inf_entry_t'(ram_rdata);
+    ent       = amp_inf_entry_t'(ram_rdata);
     // The window after the litlen symbol (and its extra bits) is shifted once and then again
     // by the distance bits: no adder between the RAM output and the next RAM address.
-    win_t1      = (DistRootBits + 9)'(win_i >> ent.total);
-    dist_idx    = win_t1[DistRootBits-1:0];
-    droot       = dist_root_q[dist_idx];
-    lshort      = lit_short_q[dist_idx];
-    dent        = dsub_vld_q ? dsub_ent : droot;
-    // A literal followed by a short literal code is taken as a pair (not at input end, where
-    // the pair's bits are not checked against the bits left)
-    pair        = (ent.kind == KindLit) && lshort.vld && !in_end_i;
-    second_bits = (ent.kind == KindLen) ? dent.total : pair ? 5'(lshort.len) : 5'd0;
-    tok_bits    = 6'(ent.total) + 6'(second_bits);
+    win_t1    = (DistRootBits + 9)'(win_i >> ent.total);
+    dist_idx  = win_t1[DistRootBits-1:0];
+    short_idx = win_t1[ShortBits-1:0];
+    droot     = dist_root_q[dist_idx];
+    lshort    = lit_short_q[short_idx];
+    dent      = dsub_vld_q ? dsub_ent : droot;
+    // An entry of the root (total at most the root width): only such literals are paired
+    root_lit  = (ent.total <= 5'(LitRootBits));
+    // A root literal followed by a short literal code is taken as a pair (not at input end,
+    // where the pair's bits are not checked against the bits left). The pair goes only into
+    // T1: the input-end check below is for a length and its distance alone.
+    pair      = (ent.kind == KindLit) && root_lit && (lshort.bits != '0) && !in_end_i;
+    tok_bits  = 6'(ent.total) + 6'(dent.total);
   end
 
   // Bits available: enough for the longest token and the prefetched index, or input ended.
@@ -411,14 +420,14 @@ module amp_inf_decode
     fit_lit = (AvailW'(ent.total) <= avail_i);
     fit_dcode = (AvailW'(6'(ent.total) + 6'(dent.code_len)) <= avail_i);
     fit_all = (AvailW'(tok_bits) <= avail_i);
-    go = run_q && ent_vld_q && !sub_pend_q && !dsub_pend_q && avail_ok && cmd_room_i && !err_q;
+    go = run_q && ent_vld_q && avail_ok && cmd_room_i && !err_q;
   end
 
   // Advance: a literal, or a length with a distance root entry, moves the pointer by the
   // token's bits; an end of block by its code. This path does not wait for the input-end
   // checks: a token that does not fit in the bits left becomes an ErrInputEnd token and the
   // job ends, so the pointer's value after it is never used. The bits are the precomputed
-  // ones selected by the entry's total (equal to tok_bits).
+  // ones selected by the entry's total (for a length equal to tok_bits).
   always_comb begin
     consume = go && ((ent.kind == KindLit) || (ent.kind == KindLen && sel_len_dist));
     if (consume) begin
@@ -460,21 +469,23 @@ module amp_inf_decode
     tok_stop = tok_emit && (tok_kind == TokEob || tok_kind == TokErr);
   end
 
-  // Second-level index: the bits after the root, as many as the table's width. The table is
-  // aligned to its size, so the index is ORed into its offset (no adder).
+  // Second-level index: the bits after the root, as many as the table's width (the SUB entry's
+  // extra field). The table is aligned to its size, so the index is ORed into its offset (no
+  // adder): from the RAM output a mask and an OR, shorter than the prefetch's 21:1 select.
   always_comb begin
-    sub_mask = ~(6'h3f << sub_bits_q);
+    sub_mask = ~(6'h3f << ent.extra);
     sub_idx  = win_i[LitRootBits+:6] & sub_mask;
   end
 
-  // RAM address: the prefetch for the next symbol, a root lookup at the pointer (block start),
-  // a second-level lookup (offset added from registers), or a table write
+  // RAM address: the prefetch for the next symbol, the second-level entry of a SUB entry on
+  // the RAM output (read in the same cycle; the pointer has not moved), a root lookup at the
+  // pointer (block start), or a table write
   always_comb begin
     lookup_next = consume;
-    lookup_root = run_q && !ent_vld_q && !sub_pend_q && avail_ok && !err_q;
-    ram_req     = lookup_next || lookup_root || sub_pend_q;
-    if (sub_pend_q) begin
-      ram_addr = sub_base_q | LitAddrW'(sub_idx);
+    lookup_root = run_q && !ent_vld_q && avail_ok && !err_q;
+    ram_req     = lookup_next || lookup_root || lookup_sub;
+    if (lookup_sub) begin
+      ram_addr = ent.value[LitAddrW-1:0] | LitAddrW'(sub_idx);
     end else if (lookup_next) begin
       ram_addr = LitAddrW'((ent.kind == KindLen) ? sel_len_nxt : lit_nxt[ent.total]);
     end else begin
@@ -494,53 +505,31 @@ module amp_inf_decode
     end else if (tok_stop) begin
       run_d     = 1'b0;
       ent_vld_d = 1'b0;
-    end else if (lookup_sub) begin
-      ent_vld_d = 1'b0;
-    end else if (lookup_root || sub_pend_q) begin
+    end else if (lookup_root) begin
       ent_vld_d = 1'b1;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      run_q      <= 1'b0;
-      ent_vld_q  <= 1'b0;
-      sub_pend_q <= 1'b0;
+      run_q     <= 1'b0;
+      ent_vld_q <= 1'b0;
     end else begin
-      run_q      <= run_d && !err_q;
-      ent_vld_q  <= ent_vld_d;
-      sub_pend_q <= lookup_sub && !stop_i;
+      run_q     <= run_d && !err_q;
+      ent_vld_q <= ent_vld_d;
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (lookup_sub) begin
-      sub_base_q <= ent.value[9:0];
-      sub_bits_q <= ent.extra;
-    end
-  end
-
-  // Distance second level: the read is issued the cycle after the root entry was seen (from
-  // registers), its entry replaces the root entry the cycle after; the loop holds meanwhile
+  // Distance second level: the read is issued in the cycle the root entry is seen, its entry
+  // replaces the root entry in the next cycle (the RAM holds it until the loop takes it; the
+  // pointer and the litlen entry have not moved)
   always_ff @(posedge clk_i) begin
     if (!rst_ni || stop_i || start_i) begin
-      dsub_pend_q <= 1'b0;
-      dsub_vld_q  <= 1'b0;
-    end else begin
-      dsub_pend_q <= dsub_start;
-      if (dsub_pend_q) begin
-        dsub_vld_q <= 1'b1;
-      end else if (go) begin
-        dsub_vld_q <= 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (dsub_start) begin
-      dsub_base_q <= droot.value[DistAddrW-1:0];
-      dsub_bits_q <= droot.extra;
-      dsub_win_q  <= win_t1[DistRootBits+:9];
+      dsub_vld_q <= 1'b0;
+    end else if (dsub_start) begin
+      dsub_vld_q <= 1'b1;
+    end else if (go) begin
+      dsub_vld_q <= 1'b0;
     end
   end
 
@@ -775,9 +764,8 @@ module amp_inf_decode
     evt_symbols_o = 2'd0;
     if (t2_ok && t2_kind_q == TokLit) evt_symbols_o = t2_pair_q ? 2'd2 : 2'd1;
     if (t2_ok && (t2_kind_q == TokCopy || t2_kind_q == TokEob)) evt_symbols_o = 2'd1;
-    evt_eob_o = t2_ok && (t2_kind_q == TokEob);
-    evt_stall_o = run_q && ent_vld_q && !sub_pend_q && !dsub_pend_q && avail_ok && !err_q &&
-                  !cmd_room_i;
+    evt_eob_o   = t2_ok && (t2_kind_q == TokEob);
+    evt_stall_o = run_q && ent_vld_q && avail_ok && !err_q && !cmd_room_i;
   end
 
   // Fields the token stages do not use (kind, total of the saved entries; value bits above
@@ -785,7 +773,7 @@ module amp_inf_decode
   logic unused_t1;
   assign unused_t1 = ^{t1_ent_q.kind, t1_ent_q.total, t1_dent_q.kind, t1_dent_q.total, t1_ev[15:9]};
 
-  assign busy_o = run_q || t1_vld_q || t2_vld_q || sub_pend_q || dsub_pend_q;
+  assign busy_o = run_q || t1_vld_q || t2_vld_q;
   assign eob_o = eob_q;
   assign produced_o = {prod_hi, prod_lo_q};
   assign room_o = {room_hi, room_lo_q};
