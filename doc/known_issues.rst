@@ -96,9 +96,10 @@ Inflate table fill: distance zero lengths   The litlen fill skips zero lengths; 
                                             fill still takes every one of its at most 30
                                             symbols a cycle (it runs beside the longer litlen
                                             fill, so the block start rarely waits for it).
-Inflate: literal pairs                      Only a second literal code of at most 6 bits is
-                                            paired, never at input end, and never in a fixed
-                                            block (whose literal codes have 8 or 9 bits).
+Inflate: literal pairs                      Only a first literal code of at most 9 bits (a
+                                            root entry) and a second of at most 8 bits are
+                                            paired, never at input end: in a fixed block a
+                                            literal 144 to 255 (9 bits) is never the second.
 Inflate read cap, bring-up stored blocks    The bring-up cap stays 2 chunks of 512 bytes (1
                                             KiB, ``doc/units/inflate_lane.rst``, "Source reads
                                             and their cap"): by the page's rule ``(C - 1) *
@@ -362,11 +363,11 @@ Test                                                Reason
                                                     record's write response one write latency
                                                     later; ``field_records:4096:16``, gzip),
                                                     over the 2,400 target (Targets).
-``test_top_inflate_perf_mix[sampled]``,             xfail (a missed target, the answers
-``test_top_inflate_perf_mix[whole]`` (long)         checked): zlib level-6 streams over the
-                                                    whole mix, both lanes busy, 200-cycle
-                                                    reads, 2.239 and 2.969 output bytes a
-                                                    cycle per lane, under 3 (Targets).
+``test_top_inflate_perf_mix[sampled]``              xfail (a missed target, the answers
+                                                    checked): zlib level-6 streams of a 16 KiB
+                                                    piece from each 64 KiB of the mix, both
+                                                    lanes busy, 200-cycle reads, 2.83 output
+                                                    bytes a cycle per lane, under 3 (Targets).
 ``test_rdma[*-rd_test_idcap]``                      xfail: with two read requesters held from
                                                     the start (``rsp_ready`` low) the others
                                                     get no ID and end none of their ranges
@@ -434,55 +435,50 @@ Target (server configuration)               State
                                             reachable with this scheme on four 8 B/cycle
                                             lanes. Lanes = 1, fixed, prime 0: 7.71 B/cycle
                                             (``test_top_compress_rate_mix512k``).
-Inflate level 6, 2 lanes, >= 3 B/cycle each Missed on streams that cover the whole mix
-                                            (server, 4 KiB read cap, 200-cycle reads, both
-                                            lanes busy, two queues, every output equal to
-                                            Python's zlib): the whole 512 KiB mix as eight
-                                            64 KiB level-6 zlib streams (3.58 bytes a symbol)
-                                            2.969 B/cycle per lane, 88,305 cycles from the
-                                            first doorbell to the last record (``make
-                                            test-long``,
-                                            ``test_top_inflate_perf_mix[whole]``); a 16 KiB
-                                            piece from each 64 KiB of it (2.97 bytes a
-                                            symbol) 2.239 B/cycle per lane in this
-                                            release's ``.ci/run`` (2.242 in a pytest run)
+Inflate level 6, 2 lanes, >= 3 B/cycle each Met on the whole mix, missed on the sampled
+                                            set (server, 4 KiB read cap, 200-cycle reads,
+                                            both lanes busy, two queues, every output equal
+                                            to Python's zlib; pytest runs of the tests, not
+                                            a ``.ci/run``): the whole 512 KiB mix as eight
+                                            64 KiB level-6 zlib streams (3.58 bytes a
+                                            symbol) 3.874 B/cycle per lane, 67,673 cycles
+                                            from the first doorbell to the last record
+                                            (``make test-long``,
+                                            ``test_top_inflate_perf_mix[whole]``; 2.969 and
+                                            88,305 cycles before the 8-bit literal pairs); a
+                                            16 KiB piece from each 64 KiB of it (2.97 bytes
+                                            a symbol) 2.83 B/cycle per lane, 23,158 cycles
                                             (``make test``,
-                                            ``test_top_inflate_perf_mix[sampled]``); both
-                                            expected failures; the whole-mix figure is from
-                                            a pytest run, not a ``.ci/run``. A lane's
-                                            rate follows the stream's bytes a symbol (it
-                                            decodes a little under one symbol a cycle): the
-                                            whole mix's 64 KiB pieces (2.2 to 6.4 bytes a
-                                            symbol) ran at 2.07 to 5.35 B/cycle each, from
-                                            their first read to their last write; of the
-                                            16 KiB pieces, those of record and run data (1.1
-                                            and 1.4 bytes a symbol) at 1.02 and 1.29 (literal
-                                            codes mostly longer than the 6 bits that the lane
-                                            pairs, as for the literal-heavy streams below),
-                                            text at 3.3 to 4.6, a stored (random) piece at
-                                            8.0. On two text-rich 16 KiB slices
-                                            of the mix (``make test``,
+                                            ``test_top_inflate_perf_mix[sampled]``, an
+                                            expected failure; 2.239 before). Where the
+                                            sampled set's cycles go, job by job, and its
+                                            bound: ``doc/units/inflate_lane.rst``, "Cycles
+                                            of the mix's sampled set". What keeps it under
+                                            3: each job's start-up (about 440 to 770 cycles:
+                                            200 of read latency, the zlib and dynamic
+                                            headers, the table fill one symbol a cycle) on
+                                            four jobs a lane, the record and run pieces (1.1
+                                            and 1.4 bytes a symbol, 1.88 and 2.14 B/cycle
+                                            with the pairs), which the dispatch order puts
+                                            on one lane, and the stored piece at about 8
+                                            B/cycle. On two text-rich 16 KiB slices of the
+                                            mix (``make test``,
                                             ``test_top_inflate_perf[cfg0-l6]``, offsets
-                                            40,000 and 117,777): both lanes
-                                            busy 3.14 B/cycle per lane, the same two streams
-                                            on one lane alone 3.75 (3.10 and 3.67 without a
-                                            cap, an earlier run). Each job's own rate is
-                                            within 3% of its rate alone (4.57 and 3.16 against
-                                            4.56 and 3.18): the two-lane figure is set by the
-                                            slower stream. Bring-up's one lane (8 KiB streams,
-                                            its cap of 1 KiB unchanged): 2.92 B/cycle, up from
-                                            2.47 in the release before this one, since a
-                                            requester alone may hold 4 of the 8 IDs (a
-                                            one-requester read there went from 1.20 to 2.40
-                                            B/cycle, ``test_rdma_rate``); the specification's
+                                            40,000 and 117,777): both lanes busy 3.568
+                                            B/cycle per lane (3.14 before), the same two
+                                            streams on one lane alone 4.108 (3.75).
+                                            Bring-up's one lane (8 KiB streams, its cap of 1
+                                            KiB): 3.10 B/cycle (2.92); the specification's
                                             target is for the server configuration.
 Inflate of literal-heavy streams            Measured, no target of its own: zlib level 6 on
-                                            data of 1.28 bytes a symbol, 1.18 B/cycle on one
-                                            lane, 0.92 literal/length symbols a cycle from
-                                            doorbell to record (``make test``,
-                                            ``test_top_inflate_perf[cfg0-literal]``); its
-                                            literals' codes are mostly longer than the 6 bits
-                                            that the lane pairs.
+                                            data of 1.28 bytes a symbol, 1.396 B/cycle on one
+                                            lane (1.18 before the 8-bit pairs), 1.092
+                                            literal/length symbols a cycle from doorbell to
+                                            record (``make test``,
+                                            ``test_top_inflate_perf[cfg0-literal]``, a pytest
+                                            run); both lanes busy 1.377 per lane, bring-up
+                                            1.297. Its literals' codes are mostly 8 bits or
+                                            longer, and a 9-bit second literal is not paired.
 4 KiB compress, lanes 1, 100-cycle memory   Missed with huff = dynamic on data that uses most
                                             bins: seven 4 KiB binary-record inputs of
                                             ``dv/tests/cases/cmp_inputs.py``

@@ -41,14 +41,14 @@ class TargetMissed(AssertionError):
 
 MIX_MISSED = pytest.mark.xfail(
     strict=True, raises=TargetMissed,
-    reason="inflate of zlib level-6 streams over the whole mix, both lanes busy, 200-cycle "
-           "reads: 2.24 (pieces from every 64 KiB) and 2.97 (the whole mix) output bytes a "
-           "cycle per lane, under 3; a lane decodes under one symbol a cycle and binary "
-           "pieces carry 1.1 to 2.7 bytes a symbol (doc/known_issues.rst)")
+    reason="inflate of zlib level-6 streams of a 16 KiB piece from every 64 KiB of the mix, "
+           "both lanes busy, 200-cycle reads: 2.83 output bytes a cycle per lane, under 3; "
+           "each job's start-up (read latency, header, table fill) and the record and run "
+           "pieces (1.1 and 1.4 bytes a symbol) set the busier lane (doc/known_issues.rst)")
 # (mode, piece size): eight 16 KiB pieces, one from each 64 KiB of the mix (make test), and
 # the whole mix in eight 64 KiB pieces (make test-long).
 MIX_RUNS = (pytest.param("sampled", 16384, marks=MIX_MISSED, id="sampled"),
-            pytest.param("whole", 65536, marks=(MIX_MISSED, pytest.mark.long), id="whole"))
+            pytest.param("whole", 65536, marks=pytest.mark.long, id="whole"))
 
 
 @pytest.mark.parametrize("mode, size", MIX_RUNS)

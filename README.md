@@ -172,11 +172,11 @@ runs and say which RTL they took (`doc/known_issues.rst`).
 | compressed size, huff=fixed, lanes=1, Calgary corpus, share of zlib level 1 with Z_FIXED | fast 107.3%, default 99.8% (bring-up 122.4%, 124.0%) | design aims 100%, 95% | `make ratio CORPUS=<folder> HUFF=fixed` (`CONFIG=1`) |
 | the same on the project's generated cases | fast 106.1%, default 100.1% (bring-up 114.1%, 113.0%) | design aims 100%, 95% | `make ratio HUFF=fixed` (`CONFIG=1`) |
 | compressed size, lanes=4 and prime 32 KiB against lanes=1, level fast, huff=auto, Calgary corpus (same run) | 100.0% (1,328,715 B against 1,328,830 B) | within 3% | `make ratio CORPUS=<folder> SEGMENTS=1` |
-| inflate, both lanes busy, zlib level-6 streams that cover the whole 512 KiB mix (eight 64 KiB pieces on two queues), 200-cycle reads, 4 KiB read cap per lane (a pytest run of the test, not the `.ci/run`) | 2.969 B/cycle per lane (missed: a lane decodes a little under one symbol a cycle, and the mix's streams carry 3.58 bytes a symbol, its record and run pieces 1.1 to 2.7; `doc/known_issues.rst`) | 3 | `make test-long` (test_top_inflate_perf_mix[whole]) |
-| the same, a 16 KiB piece from each 64 KiB of the mix (same run) | 2.239 B/cycle per lane in this release's `.ci/run` (missed) | 3 | `make test` (test_top_inflate_perf_mix[sampled]) |
-| the same, two text-rich 16 KiB slices of the mix (offsets 40,000 and 117,777) | 3.14 B/cycle per lane | 3 | `make test` (test_top_inflate_perf[cfg0-l6]) |
-| inflate, one lane alone, the same streams | 3.75 B/cycle (bring-up 2.91 with its 1 KiB cap) | 3 (both lanes busy) | `make test` (test_top_inflate_perf) |
-| inflate, one lane, literal-heavy level-6 streams (1.28 B a symbol) | 1.18 B/cycle, both lanes busy 1.16 per lane (bring-up 1.12) | none | `make test` (test_top_inflate_perf[cfg0-literal]) |
+| inflate, both lanes busy, zlib level-6 streams that cover the whole 512 KiB mix (eight 64 KiB pieces on two queues), 200-cycle reads, 4 KiB read cap per lane (a pytest run of the test, not the `.ci/run`) | 3.874 B/cycle per lane (67,673 cycles from the first doorbell to the last record) | 3 | `make test-long` (test_top_inflate_perf_mix[whole]) |
+| the same, a 16 KiB piece from each 64 KiB of the mix (a pytest run of the test) | 2.83 B/cycle per lane (missed: each job's start-up and the record and run pieces set the busier lane; `doc/known_issues.rst`) | 3 | `make test` (test_top_inflate_perf_mix[sampled]) |
+| the same, two text-rich 16 KiB slices of the mix (offsets 40,000 and 117,777; a pytest run of the tests) | 3.568 B/cycle per lane | 3 | `make test` (test_top_inflate_perf[cfg0-l6]) |
+| inflate, one lane alone, the same streams (same run) | 4.108 B/cycle (bring-up 3.10 with its 1 KiB cap) | 3 (both lanes busy) | `make test` (test_top_inflate_perf) |
+| inflate, one lane, literal-heavy level-6 streams (1.28 B a symbol; same run) | 1.396 B/cycle, both lanes busy 1.377 per lane (bring-up 1.297) | none | `make test` (test_top_inflate_perf[cfg0-literal]) |
 | inflate lane, dynamic block header and table build (zero code lengths skipped), worst / mean of 63 blocks | 298 / 243.1 cycles | none | `make test` (test_inflate_lane) |
 | stateful inflate, restore of a context with 32 KiB of history (middle job, fixed block), 200-cycle memory, from the record's first read to its first write | 4,172 cycles (dynamic block: 4,389) under the 4 KiB read cap | none | `make test` (test_top_inflate_state_figure) |
 | stateful inflate, save of the same context, from the record's first write to the stream's last record write response (the window also holds the last job's restore) | 7,968 cycles (dynamic block: 8,411) under the 4 KiB read cap | none (design bound about 3,000 for the save alone) | `make test` (test_top_inflate_state_figure) |
