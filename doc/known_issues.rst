@@ -659,14 +659,19 @@ Timing and layout
   has not run: on an earlier netlist it was stopped after 31 minutes still in Verilator's
   elaboration at 11.5 GB, to leave the memory to CI. A unit's netlist instead of the whole, as
   the sign-off allows, was not tried.
-* The inflate lane with the Zstandard decoder meets 2 ns before placement in both
-  configurations on this release's RTL (``make synth SYNTH_TOP=amp_inf_lane_flat CONFIG=0`` /
-  ``CONFIG=1``): 412,787 / 384,654 cells, 35,140 / 31,247 flops, 118 / 112 macros, +94.9 /
-  +83.5 ps, total 0 (``doc/units/zstd_decoder.rst``). The server lane's worst path, from the
-  forward window's position (``u_fwd.pos_o``) into the sequences walk's position, is not
-  registered; the bring-up lane's is from the bit buffer's window (``u_bitbuf.win_q``) into
+* The inflate lane with the Zstandard decoder met 2 ns before placement in both
+  configurations on the RTL before the 8-bit literal pairs (``make synth
+  SYNTH_TOP=amp_inf_lane_flat CONFIG=0`` / ``CONFIG=1``): 412,787 / 384,654 cells, 35,140 /
+  31,247 flops, 118 / 112 macros, +94.9 / +83.5 ps, total 0 (``doc/units/zstd_decoder.rst``).
+  On this release's RTL the server lane meets it by +27.4 ps (428,944 cells, 37,405 flops,
+  ``CONFIG=0``), from the bit buffer's window into the litlen table macros' address (the
+  decode loop's prefetch, which now passes the 256:1 short-literal read); the bring-up lane
+  was not synthesized on it (its worst path before, +83.5 ps, ran from the same window into
+  the decode loop). Before the pairs the server lane's worst path, from the forward
+  window's position (``u_fwd.pos_o``) into the sequences walk's position, was not
+  registered; the bring-up lane's was from the bit buffer's window (``u_bitbuf.win_q``) into
   the decode loop's entry valid (``u_decode.ent_vld_q``), with the forward window's position
-  into backward window 0's bounds at +87.9 ps. At about 410,000 cells (server; 385,000
+  into backward window 0's bounds at +87.9 ps. At about 430,000 cells (server; 385,000
   bring-up), most of them around the 128 KiB block RAM and 128 KiB literal RAM, the lane is
   far too large to lay out here.
 * The read DMA meets 2 ns (``make synth SYNTH_TOP=amp_rdma_flat CONFIG=0``: 112,414 cells,

@@ -639,12 +639,17 @@ unit, so the bit buffer's worst path into the Deflate decoder is not known apart
 run on that RTL: the lane's unit tests (``test_inflate_lane``, ``test_inflate_fill``, both
 configurations), make lint and make elab, and the whole make test.
 
-On this release's RTL ``make synth SYNTH_TOP=amp_inf_lane_flat CONFIG=0`` gives the server lane
-412,787 cells, 35,140 flops, 118 macros, worst setup slack +94.9 ps, total 0 (in the Zstandard
-decoder), and ``CONFIG=1`` the bring-up lane 384,654 cells, 31,247 flops, 112 macros, worst
-setup slack +83.5 ps, total 0, from the bit buffer's window register (``u_bitbuf.win_q``) into
-the decode loop's entry valid (``u_decode.ent_vld_q``). Paths and macros:
-``doc/units/zstd_decoder.rst``, "Synthesis of the lane with the compressed-block decoder".
+On the RTL before the present literal pairs and second-level reads, ``make synth
+SYNTH_TOP=amp_inf_lane_flat CONFIG=0`` gave the server lane 412,787 cells, 35,140 flops, 118
+macros, worst setup slack +94.9 ps, total 0 (in the Zstandard decoder), and ``CONFIG=1`` the
+bring-up lane 384,654 cells, 31,247 flops, 112 macros, worst setup slack +83.5 ps, total 0,
+from the bit buffer's window register (``u_bitbuf.win_q``) into the decode loop's entry valid
+(``u_decode.ent_vld_q``). Paths and macros: ``doc/units/zstd_decoder.rst``, "Synthesis of the
+lane with the compressed-block decoder". On this release's RTL (``make synth
+SYNTH_TOP=amp_inf_lane_flat CONFIG=0``) the server lane has 428,944 cells, 37,405 flops and the
+same 118 macros, worst setup slack +27.4 ps, total 0, from the bit buffer's window register
+(``u_bitbuf.win_q``) into the address of the four litlen table macros (the loop's prefetch);
+the bring-up lane has not been synthesized on it.
 
 Cycle cost: none in the decode loop (one literal/length symbol, with its distance or a paired
 literal, a cycle); a beat reaches the window one cycle later than it reached the
