@@ -178,11 +178,11 @@ that run went); the synthesis figures name their runs and say which RTL they too
 | compressed size, huff=fixed, lanes=1, Calgary corpus, share of zlib level 1 with Z_FIXED | fast 107.3%, default 99.8% (bring-up 122.4%, 124.0%) | design aims 100%, 95% | `make ratio CORPUS=<folder> HUFF=fixed` (`CONFIG=1`) |
 | the same on the project's generated cases | fast 106.1%, default 100.1% (bring-up 114.1%, 113.0%) | design aims 100%, 95% | `make ratio HUFF=fixed` (`CONFIG=1`) |
 | compressed size, lanes=4 and prime 32 KiB against lanes=1, level fast, huff=auto, Calgary corpus (same run) | 100.0% (1,328,715 B against 1,328,830 B) | within 3% | `make ratio CORPUS=<folder> SEGMENTS=1` |
-| inflate, both lanes busy, zlib level-6 streams that cover the whole 512 KiB mix (eight 64 KiB pieces on two queues), 200-cycle reads, 4 KiB read cap per lane (a pytest run of the test, not the `.ci/run`) | 2.969 B/cycle per lane (missed: a lane decodes a little under one symbol a cycle, and the mix's streams carry 3.58 bytes a symbol, its record and run pieces 1.1 to 2.7; `doc/known_issues.rst`) | 3 | `make test-long` (test_top_inflate_perf_mix[whole]) |
-| the same, a 16 KiB piece from each 64 KiB of the mix (same run) | 2.239 B/cycle per lane in this release's `.ci/run` (missed) | 3 | `make test` (test_top_inflate_perf_mix[sampled]) |
-| the same, two text-rich 16 KiB slices of the mix (offsets 40,000 and 117,777) | 3.14 B/cycle per lane | 3 | `make test` (test_top_inflate_perf[cfg0-l6]) |
-| inflate, one lane alone, the same streams | 3.75 B/cycle (bring-up 2.91 with its 1 KiB cap) | 3 (both lanes busy) | `make test` (test_top_inflate_perf) |
-| inflate, one lane, literal-heavy level-6 streams (1.28 B a symbol) | 1.18 B/cycle, both lanes busy 1.16 per lane (bring-up 1.12) | none | `make test` (test_top_inflate_perf[cfg0-literal]) |
+| inflate, both lanes busy, zlib level-6 streams that cover the whole 512 KiB mix (eight 64 KiB pieces on two queues), 200-cycle reads, 4 KiB read cap per lane (a pytest run of the test, not the `.ci/run`) | 3.874 B/cycle per lane (67,673 cycles from the first doorbell to the last record) | 3 | `make test-long` (test_top_inflate_perf_mix[whole]) |
+| the same, a 16 KiB piece from each 64 KiB of the mix (a pytest run of the test) | 2.83 B/cycle per lane (missed: each job's start-up and the record and run pieces set the busier lane; `doc/known_issues.rst`) | 3 | `make test` (test_top_inflate_perf_mix[sampled]) |
+| the same, two text-rich 16 KiB slices of the mix (offsets 40,000 and 117,777; a pytest run of the tests) | 3.568 B/cycle per lane | 3 | `make test` (test_top_inflate_perf[cfg0-l6]) |
+| inflate, one lane alone, the same streams (same run) | 4.108 B/cycle (bring-up 3.10 with its 1 KiB cap) | 3 (both lanes busy) | `make test` (test_top_inflate_perf) |
+| inflate, one lane, literal-heavy level-6 streams (1.28 B a symbol; same run) | 1.396 B/cycle, both lanes busy 1.377 per lane (bring-up 1.297) | none | `make test` (test_top_inflate_perf[cfg0-literal]) |
 | inflate lane, dynamic block header and table build (zero code lengths skipped), worst / mean of 63 blocks | 298 / 243.1 cycles | none | `make test` (test_inflate_lane) |
 | stateful inflate, restore of a context with 32 KiB of history (middle job, fixed block), 200-cycle memory, from the record's first read to its first write | 4,172 cycles (dynamic block: 4,389) under the 4 KiB read cap | none | `make test` (test_top_inflate_state_figure) |
 | stateful inflate, save of the same context, from the record's first write to the stream's last record write response (the window also holds the last job's restore) | 7,968 cycles (dynamic block: 8,411) under the 4 KiB read cap | none (design bound about 3,000 for the save alone) | `make test` (test_top_inflate_state_figure) |
@@ -205,10 +205,10 @@ that run went); the synthesis figures name their runs and say which RTL they too
 | mutants: 30 one-line RTL faults (15 control, 15 datapath), deliberate test bugs on copies | 27 killed, 1 equivalent (eqy), 2 waived; 1,059 s with a shared compiler cache, four at a time, beside a synthesis | each killed, or equivalent, at most two waived | `make mutants` |
 | Huffman table builder, synthesis before placement | 95,360 cells, 13,911 flops, 31 RAM macros, +336.5 ps (bring-up 89,243 cells, 13,003 flops, 38 macros, +322.6 ps) | design aim 60,000 cells, missed after two attempts | `make synth SYNTH_TOP=amp_huff_builder_flat CONFIG=0` (`CONFIG=1`) |
 | segment scheduler, gather translator, gather job table, debug unit, register block, synthesis before placement (server; bring-up where given) | 63,554 cells +283.1 ps (bring-up 47,204 cells +368.5 ps); 20,073 cells +873.9 ps; 19,692 cells +877.5 ps; 104,354 cells (4 macros) +868.1 ps (bring-up 33,883 cells, 2 macros, +935.9 ps); 2,734 cells +1,273.0 ps (the scheduler and the debug unit on this release's RTL, the server scheduler before its job-table entry was split into three modules and the bring-up one after; the other three on earlier RTL) | 0 | `make synth SYNTH_TOP=amp_seg_sched_flat` (`amp_gather_flat`, `amp_gather_jobs_flat`, `amp_dbg_flat`, `amp_regs_flat`) `CONFIG=0` (bring-up `CONFIG=1`) |
-| inflate lane with the Zstandard decoder (frame layer and compressed blocks), synthesis before placement, server / bring-up, the release's RTL before the block decoder's registered requests (next row) | 412,787 / 384,654 cells, 35,140 / 31,247 flops, 118 / 112 RAM macros (the four Huffman table copies at four entries a word in 16 `fakeregfile_128x64`); worst setup slack +94.9 / +83.5 ps, total 0 (server: the forward window's position into the sequences walk; bring-up: the bit buffer's window into the decode loop's entry valid; `doc/units/zstd_decoder.rst`) | 0 | `make synth SYNTH_TOP=amp_inf_lane_flat CONFIG=0` (`CONFIG=1`) |
+| inflate lane with the Zstandard decoder (frame layer and compressed blocks), synthesis before placement, server / bring-up (bring-up on the RTL before the 8-bit literal pairs; server on the RTL with them, before the LZ4 decoder and the block decoder's registered requests) | 428,944 / 384,654 cells, 37,405 / 31,247 flops, 118 / 112 RAM macros (the four Huffman table copies at four entries a word in 16 `fakeregfile_128x64`); worst setup slack +27.4 / +83.5 ps, total 0 (server: the bit buffer's window into the litlen table's address, +94.9 ps before the pairs; bring-up: the bit buffer's window into the decode loop's entry valid; `doc/units/inflate_lane.rst`, "Timing") | 0 | `make synth SYNTH_TOP=amp_inf_lane_flat CONFIG=0` (`CONFIG=1`) |
 | Zstandard block decoder alone, synthesis before placement with every module kept apart (the smallest wrapper holding the forward window, the two walks and the FSE table unit), server / bring-up | 101,572 / 100,895 cells, 11,230 / 11,101 flops, 68 RAM macros each; worst setup slack +134.8 / +130.7 ps, total 0 (backward window 0's offset into the sequence tables' enables); the forward window's cycle through the FSE table unit +350.9 ps, from -626.9 ps (bring-up, total -114,310.6 ps) before its requests were registered (`doc/units/zstd_decoder.rst`) | 0 | `SYNTH_HIERARCHICAL=1 make synth SYNTH_TOP=amp_zstd_blk_flat CONFIG=0` (`CONFIG=1`) |
 | token buffer with the tail-block stage, synthesis before placement (server) | 60,386 cells, 9,044 flops, 32 RAM macros, +386.1 ps | 0 | `make synth SYNTH_TOP=amp_tok_buf_flat CONFIG=0` |
-| server units, worst setup slack before placement, 500 MHz, slow corner | +94.9 ps (inflate lane, the release's RTL before the block decoder's registered requests) to +918.8 ps (checksum, an earlier RTL); read DMA +719.3 ps; each unit page | 0 | `make synth SYNTH_TOP=<unit> CONFIG=0` |
+| server units, worst setup slack before placement, 500 MHz, slow corner | +27.4 ps (inflate lane, the RTL with the 8-bit literal pairs before the LZ4 decoder) to +918.8 ps (checksum, an earlier RTL); read DMA +719.3 ps; each unit page | 0 | `make synth SYNTH_TOP=<unit> CONFIG=0` |
 | bring-up match lane, synthesis before placement | 41,085 cells, 6,293 flops, 16 RAM macros, worst setup slack +632.2 ps | 0 | `make synth SYNTH_TOP=amp_match_lane_flat CONFIG=1` |
 | bring-up queue manager, synthesis before placement | 56,694 cells, 12,181 flops, worst setup slack +270.1 ps (before the fault check at its dispatch pick) | 0 | `make synth SYNTH_TOP=amp_qm_flat CONFIG=1` |
 | server match lane plus its token buffer, RAM macros counted on the elaborated units (Yosys `read_slang`, `hierarchy`, `stat`; not a synthesis report) | 160 (lane 128, token buffer 32), before the lane's output FIFO moved into RAM | design aim about 100, missed after two attempts (`doc/known_issues.rst`) | no make target: Yosys on the elaborated units (`doc/units/match_search_lane.rst`, `doc/units/token_buffer.rst`) |
