@@ -1109,6 +1109,29 @@ Structure found in review
     cannot close a third block before its encoder takes the first, so the limit is not
     reached at the top. In the unit test, which sends a lane's requests without that limit,
     the other lanes get two results each during a long hold of lane 0 (``hb_test_hold``).
+* Paths from a valid or payload into a ready, read in a review of the write DMA, queue
+  manager, read DMA, encoder and common cells and not synthesized on this RTL (so whether they
+  fail 2 ns at the top is not known): the encoder's ``row_ready_o`` and ``blk_ready_o`` /
+  ``info_ready_o`` are formed from the token buffer's row valid and count and from the block
+  and info valids (``amp_enc_seq``), so the info FIFO's write ready and the table builder's
+  ``htab.ready`` follow the encoder's block valid (a register slice on the row channel, one
+  cycle, is the smallest change); the write DMA's AW grant waits on the W engine's ready,
+  which comes from the staging read start (``amp_wdma``; a registered level instead costs a
+  bubble when AW runs two bursts ahead); the write DMA packer's input ready includes the
+  response side's done, through a 28-bit compare (``amp_wdma_pack``; the result FIFO cannot
+  fill under the four-command cap); the queue manager's dispatch pick (fault mux, the 16 x 16
+  age matrix, one-hot to index, then the descriptor RAM's address) is one cycle
+  (``amp_qm_cache``, ``amp_qm_dispatch``).
+* Coding-standard points of that review, not mended: widths written as numbers where named
+  widths exist (the queue manager's fetch, ring, registers, completion and MSI ports,
+  ``amp_qm_cache``'s ``InfoW``, the descriptor check's ``opcode > 8'd2``-style limits,
+  ``amp_wdma_resp``'s ``DoneW``, the encoder's sequencer and table unit); no parameter checks
+  in ``amp_qm_sched``, ``amp_qm_dispatch``, ``amp_qm_cache``, ``amp_qm_msi``, ``amp_qm_cmpl``
+  and ``amp_enc_code``; packed records built and sliced by hand rather than as typedef
+  structs (``amp_wdma_pack``, ``amp_wdma``, ``amp_rdma``, ``amp_enc_tab``); names left from
+  an earlier structure in ``amp_rdma_order`` (``bf_*``) and a count named ``ready_q`` in
+  ``amp_wdma_stage``; ``amp_enc_seq`` (637 lines) and ``amp_qm_fetch`` (632) at the size at
+  which a module is split.
 
 Verification of the driver, gather, inflate reads and debug window
 -------------------------------------------------------------------
