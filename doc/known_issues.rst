@@ -246,7 +246,8 @@ LZ4 blocks (format 4, decompress)           Built (``doc/units/lz4_decoder.rst``
                                             ``SLVERR`` or ``DECERR`` (reported at the
                                             match's offset field) is not tested; the lane's debug events count no
                                             LZ4 symbols and an LZ4 block does not raise
-                                            ``block_end``.
+                                            ``block_end``; no test measures the decode
+                                            rate (the specification sets none for LZ4).
                                             The lane with the decoder has not been
                                             synthesized. LZ4 compression (the
                                             next release's other direction) is not specified
