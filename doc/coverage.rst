@@ -57,7 +57,7 @@ the CRC-32 tables of the checksum units, the zlib FLG byte, the configuration fu
 Cover points
 ------------
 
-* The checkers' cover properties (``cover property`` in ``dv/assertions``, 26 in this
+* The checkers' cover properties (``cover property`` in ``dv/assertions``, 61 in this
   release) and any covergroup bins are listed, each hit (with its count and the parameter sets
   of the modules that hit it) or missed. A miss needs a ``miss`` line in
   ``dv/coverage/exclusions.txt`` saying why no test can hit it; a miss without one fails.
@@ -78,23 +78,26 @@ The expected failure ``test_top_errors_axi[cfg1-src-DECERR-mixed]`` is counted (
 failed on its precondition, the report says so).
 
 The figures of this release's ``make coverage``, on the coverage data of its ``.ci/run``'s
-``make test`` (one clone, 562 coverage files):
+``make test`` (one clone, 577 coverage files):
 
 ============================= ======================================================
 Figure (``make coverage``)    Value
 ============================= ======================================================
-RTL lines (Verilator points)  96.8% (3,189 of 3,294); the debug unit 84.3%, the
-                              lowest folder, the inflate path 94.5%
-RTL branches                  98.3% (4,577 of 4,658); the debug unit 84.9%
+RTL lines (Verilator points)  96.9% (3,249 of 3,354); the debug unit 84.3%, the
+                              lowest folder, the inflate path 94.8%
+RTL branches                  98.2% (4,680 of 4,764); the debug unit 84.9%
 Excluded points               134 (constant functions, seven rules)
-Cover points                  78 of 79 hit; ``amp_rdma_ring_chk.RingFull_C`` listed
+Cover points                  86 of 87 hit (60 of the checkers' 61 cover
+                              properties, 26 of 26 test-plan points of the
+                              hash table); ``amp_rdma_ring_chk.RingFull_C`` listed
                               as a miss with its reason (at most three of the
                               replay ring's four slots are ever in use; argued from
                               the RTL, not proved)
 ============================= ======================================================
 
-The figures of the release before this one (lines 96.8%, 3,170 of 3,275; branches 98.2%,
-4,552 of 4,634; 77 of 78 cover points); before that, lines 96.8%, 3,133 of 3,238; branches
+The figures of the release before this one (lines 96.8%, 3,189 of 3,294; branches 98.3%,
+4,577 of 4,658; 78 of 79 cover points); before that, lines 96.8%, 3,170 of 3,275; branches
+98.2%, 4,552 of 4,634; 77 of 78 cover points; before that, lines 96.8%, 3,133 of 3,238; branches
 98.2%, 4,509 of 4,590; 76 of 77 cover points. Before that: lines 96.6%, 2,996 of 3,103; branches
 98.1%, 4,298 of 4,380; 68 of 68 cover points. Before that, from four ``pytest -n 2`` parts
 into one ``build/test``:

@@ -802,42 +802,29 @@ Verification and build
   they also differ for stored blocks split at 65,535 bytes and for the empty stored block that
   closes a segment. The counter tests use one dynamic segment, where both agree, so the
   difference is not tested.
-* CI time (the target of CI aiming at 30 minutes on 8 cores and finishing well inside 120 minutes on
-  2: missed, after three attempts at cutting it; best figures here). This release's ``.ci/run`` on a
-  fresh clone with an empty HOME, on the 8-core machine beside a synthesis of the server top, before
-  the third cut, passed in 78 minutes 42 seconds: lint, elab and formal passed; ``make test`` took
-  49 minutes 50 seconds (1,221 tests: 1,211 passed, 10 expected failures) and 259 CPU minutes;
-  ``make coverage`` passed; ``make mutants`` took 1,059 s (27 killed, 1 equivalent, 2 waived). Five
-  of that run's cases (about 14 CPU minutes) have run under ``make test-long`` since. On a 2-core
-  machine the 259 CPU minutes of ``make test`` alone take at least 130 minutes, past CI's 120; no
-  2-core run of this release was made (the previous release's, on a loaded machine: 93 minutes 35
-  seconds from lint to coverage, about 122 minutes in all). The third cut changes no test, input,
-  check or expected result: the simulations' Python bytecode is kept under the build folder
-  (``PYCACHE`` in ``dv/tests/top/amp_sim.py``), so that no simulation compiles the testbench, the
-  model, cocotb and pyuvm again where ``PYTHONDONTWRITEBYTECODE`` is set (about 1 CPU second a
-  simulation), and Verilator's runtime library is compiled at -O3 instead of -Os (``MAKE_ARGS``; the
-  model's call into its assertion control, once per assertion evaluated, took about 6% of a server
-  simulation's CPU at -Os); the model's own files stay at -Os (a bring-up build at -O2 ran no
-  faster). Measured on the same 28 top-level tests (13 long server tests, bring-up and short ones),
-  one pytest run each with ``-n 3`` on the coverage builds, beside other work on the 8-core machine
-  (``/usr/bin/time -v`` on ``python -m pytest <tests> -n 3 --cpu-durations=40``): 991 CPU seconds
-  before, 782 after (21% less; the tests' own sums; 999 and 791 s for the whole pytest process
-  tree); single tests moved by -46% to +15% in that noise. Every cycle figure these tests wrote was
-  the same in both runs (e.g. 937 and 1,675 cycles for the 4 KiB latency tests, 15.162 B/cycle for
-  the 256 KiB four-lane benchmark). The two coverage builds of the top took 992 CPU seconds against
-  973 (Verilator and compiler, the same command). The whole ``make test`` was not run after the cut:
-  at that share its 259 CPU minutes would come to about 205, still past the aim of 150 and past 120
-  minutes on 2 cores. A profile of ``test_top_seg4_bench[256k]`` (server): 75% of the simulation's
-  CPU in the Verilator model with its runtime, 20% in Python (cocotb's scheduler and cocotbext-axi's
-  channel coroutines, a few per cycle while a channel is busy); of a bring-up one
-  (``test_top_segments_lanes[cfg1-lanes0]``) 65% and 25% (both before the cut). What the earlier
-  cuts did: per-test CPU seconds in the report, the segment tests' jobs trimmed to 4 KiB past the
-  least size for their segment count, the 1 MiB and 512 KiB one-lane segment jobs moved to
-  ``make test-long`` with shorter variants kept, lighter testbench waits and pauses, unit benches
-  with split functions (an estimated 12 to 16% of make test's CPU). Still to cut: the behind-delays
-  and staging-overflow cases (sizes fixed in their test classes), the four-lane tests, the error
-  matrix, the Python channel models of host memory, and the fixed cost of each simulation (about 2.5
-  to 4.5 CPU seconds for a nop test: start-up, coverage database and random initial state).
+* CI time (CI aims at 30 minutes on 8 cores and must finish well inside 120 minutes on 2:
+  the 8-core aim is missed, and the 2-core run is not shown to fit; best figures here). This
+  release's ``.ci/run`` on a fresh clone with an empty HOME, on the 8-core machine beside two
+  syntheses (the bring-up top and the server inflate lane), passed in 47 minutes 33 seconds,
+  243 CPU minutes in all (231 user, 12 system): lint, elab and formal passed; ``make test``
+  took 28 minutes 13 seconds (1,390 tests: 1,385 passed, 5 expected failures) and 157 CPU
+  minutes by the tests' own sums (9,405 CPU seconds); ``make coverage`` passed; ``make
+  mutants`` took 686 s (27 killed, 1 equivalent, 2 waived). The release before took 78
+  minutes 42 seconds and 259 CPU minutes of ``make test`` for 1,221 tests, on a machine more
+  loaded; this release's cut changes no test, input, check or expected result: the
+  simulations' Python bytecode is kept under the build folder (``PYCACHE`` in
+  ``dv/tests/top/amp_sim.py``, about 1 CPU second a simulation where
+  ``PYTHONDONTWRITEBYTECODE`` is set) and Verilator's runtime library is compiled at -O3
+  instead of -Os (``MAKE_ARGS``: the model's call into its assertion control, once per
+  assertion evaluated, took about 6% of a server simulation's CPU at -Os); on the same 28
+  top-level tests, one pytest run each with ``-n 3`` beside other work, 991 CPU seconds
+  before and 782 after, every cycle figure the same. On 2 cores the 243 CPU minutes of the
+  whole run come to at least 122 minutes of wall time, at the limit and not well inside it;
+  no 2-core run was made. A profile of a server four-lane test puts 75% of a simulation's CPU
+  in the Verilator model and its runtime and 20% in Python (cocotb's scheduler and
+  cocotbext-axi's channel coroutines); still to cut: the Python channel models of host memory,
+  the fixed cost of each simulation (about 2.5 to 4.5 CPU seconds for a nop test), the
+  behind-delays and staging-overflow cases, the four-lane tests and the error matrix.
 * The token buffer's histograms have no unit test of their own: a wrong count changes the
   dynamic codes, which the top-level dynamic and auto tests compare byte for byte with the
   reference model, so they are covered there, not in isolation.

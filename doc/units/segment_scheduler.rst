@@ -582,8 +582,9 @@ With each job-table entry split into ``amp_seg_job``, ``amp_seg_job_prep`` and
 equivalent (strategy ``sat``, 674 partitions in bring-up; a script in a scratch folder, not
 part of the project). The tests of ``test_top_seg*.py`` (which include
 ``test_top_segments.py``) that ``make test`` runs, both configurations (``AMP_COVERAGE=0``,
-builds with assertions, ``-n 3``): 80 passed and the 6 marked expected failures (five of
-``test_top_seg_wr_err``, ``test_top_seg4_table_small_behind``); the scheduler has no unit
+builds with assertions, ``-n 3``): 80 passed and the 6 then marked expected failures (five
+of ``test_top_seg_wr_err``, which pass since their failed job's checksum is left uncompared,
+and ``test_top_seg4_table_small_behind``); the scheduler has no unit
 test. ``make lint`` and ``make elab`` passed; ``make synth SYNTH_TOP=amp_seg_sched_flat
 CONFIG=1`` gave the figures of "Timing". ``run_mutants.py run --only M11,M17`` (``make
 mutants`` has no filter; the two mutants of ``amp_seg_job.sv``, whose lines stayed in it, the

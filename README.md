@@ -159,11 +159,8 @@ on a copy of the tree), `make synth SYNTH_TOP=<module> CONFIG=<0|1>`, `make pnr`
 ## Measured results
 
 Each figure names the make target that measured it; targets are the specification's. Cycle
-figures are from the `.ci/run` of this release's tree (make test: 1,221 tests, 1,211 passed and
-10 expected failures in that run; five of those, cases of `test_top_seg_wr_err`, pass on this
-tree in a pytest run, which leaves make test 1,216 passing tests and 5 expected failures; five
-of its passing cases have run under `make test-long` since; `doc/known_issues.rst` says how
-that run went); the synthesis figures name their runs and say which RTL they took
+figures are from the `.ci/run` of this release's tree (make test: 1,390 tests, 1,385 passed and
+5 expected failures; `doc/known_issues.rst` says how that run went); the synthesis figures name their runs and say which RTL they took
 (`doc/known_issues.rst`).
 
 | figure (server configuration unless named) | measured | target | make target |
@@ -200,9 +197,9 @@ that run went); the synthesis figures name their runs and say which RTL they too
 | many small jobs: 40 jobs of 64 KiB and 4 KiB over 16 queues, lanes=1, four at once | 14.12 B/cycle aggregate | design aim 28, missed (a lane takes its next job only once its own encoder is done) | `make test` (test_top_seg4_small_jobs[short]) |
 | two four-lane 256 KiB jobs back to back (two-entry job table); the second job's first source read before the first job's record | 15.24 B/cycle; 6,117 cycles before it (two queues 6,045; bring-up, two two-lane jobs, 10,377) | none | `make test` (test_top_seg4_back_to_back, test_top_seg4_table_back_to_back) |
 | AXI transactions in flight at most, with every requester busy on 1,500-cycle memory, and with only the inflate lanes and two compression lanes (bring-up: one) busy on 1,000-cycle memory | writes 32 of 32 (bring-up 4 of 4); reads 64 of 64 (bring-up 8 of 8), both runs | the limits reached | `make test` (test_top_axi_limits, test_top_axi_limits_subset) |
-| RTL line and branch coverage (`rtl/`, Verilator's points), checker cover properties and cover points | lines 96.8%, branches 98.3% (3,189 of 3,294 and 4,577 of 4,658); 78 of 79 cover points hit, the read DMA's replay-ring-full cover listed as a miss with its reason (`dv/coverage/exclusions.txt`) | 90% of each | `make coverage` |
+| RTL line and branch coverage (`rtl/`, Verilator's points), checker cover properties and cover points | lines 96.9%, branches 98.2% (3,249 of 3,354 and 4,680 of 4,764); 86 of 87 cover points hit, the read DMA's replay-ring-full cover listed as a miss with its reason (`dv/coverage/exclusions.txt`) | 90% of each | `make coverage` |
 | formal proofs with cover tasks: round-robin arbiter (64, 5, 4, 1 inputs), credit counter (every instanced size), flop FIFO, read-DMA ID rule (bring-up) | 4 proofs, 30 tasks (15 prove, 15 cover) pass | every proof and cover passes | `make formal` |
-| mutants: 30 one-line RTL faults (15 control, 15 datapath), deliberate test bugs on copies | 27 killed, 1 equivalent (eqy), 2 waived; 1,059 s with a shared compiler cache, four at a time, beside a synthesis | each killed, or equivalent, at most two waived | `make mutants` |
+| mutants: 30 one-line RTL faults (15 control, 15 datapath), deliberate test bugs on copies | 27 killed, 1 equivalent (eqy), 2 waived; 686 s with a shared compiler cache, four at a time, beside two syntheses | each killed, or equivalent, at most two waived | `make mutants` |
 | Huffman table builder, synthesis before placement | 95,360 cells, 13,911 flops, 31 RAM macros, +336.5 ps (bring-up 89,243 cells, 13,003 flops, 38 macros, +322.6 ps) | design aim 60,000 cells, missed after two attempts | `make synth SYNTH_TOP=amp_huff_builder_flat CONFIG=0` (`CONFIG=1`) |
 | segment scheduler, gather translator, gather job table, debug unit, register block, synthesis before placement (server; bring-up where given) | 63,554 cells +283.1 ps (bring-up 47,204 cells +368.5 ps); 20,073 cells +873.9 ps; 19,692 cells +877.5 ps; 104,354 cells (4 macros) +868.1 ps (bring-up 33,883 cells, 2 macros, +935.9 ps); 2,734 cells +1,273.0 ps (the scheduler and the debug unit on this release's RTL, the server scheduler before its job-table entry was split into three modules and the bring-up one after; the other three on earlier RTL) | 0 | `make synth SYNTH_TOP=amp_seg_sched_flat` (`amp_gather_flat`, `amp_gather_jobs_flat`, `amp_dbg_flat`, `amp_regs_flat`) `CONFIG=0` (bring-up `CONFIG=1`) |
 | inflate lane with the Zstandard decoder (frame layer and compressed blocks), synthesis before placement, server / bring-up (bring-up on the RTL before the 8-bit literal pairs; server on the RTL with them, before the LZ4 decoder and the block decoder's registered requests) | 428,944 / 384,654 cells, 37,405 / 31,247 flops, 118 / 112 RAM macros (the four Huffman table copies at four entries a word in 16 `fakeregfile_128x64`); worst setup slack +27.4 / +83.5 ps, total 0 (server: the bit buffer's window into the litlen table's address, +94.9 ps before the pairs; bring-up: the bit buffer's window into the decode loop's entry valid; `doc/units/inflate_lane.rst`, "Timing") | 0 | `make synth SYNTH_TOP=amp_inf_lane_flat CONFIG=0` (`CONFIG=1`) |
