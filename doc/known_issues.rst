@@ -727,9 +727,14 @@ Timing and layout
   fanout into the register crossing's synchronizer (the reset now reaches every unit through
   its own ``amp_rst_pipe`` stage) and -772.3 ps on the inflate lane's bit-buffer pointer
   (that path now passes in the lane's own synthesis). It was not synthesized on this
-  release's RTL: a run of the same command on it was still in ABC's per-module mapping after 3
-  hours 20 minutes on the 8-core machine shared with CI, so the server top's timing before
-  placement is not known, and the aims are not shown met.
+  release's RTL: two runs of the same command, each on the tree at the start of a release's
+  work, were still in ABC's per-module mapping when they were stopped, after 3 hours 20
+  minutes (the machine shared with CI) and after 2 hours 15 minutes (its 119th module; stopped
+  to leave the memory to CI, at 7.4 GB), so the server top's timing before placement is not
+  known, and the aims are not shown met.
+* The X-start check of ``make netlist`` on the bring-up netlist of this release (1,202,143
+  cells, above) did not finish: Icarus was killed by the machine's out-of-memory killer at
+  12 GB beside CI and two syntheses; the figure of the README is of the earlier netlist.
 * The clock-gate wrapper maps to the ASAP7 ICG cell, which the platform marks don't-use for
   synthesis; no clock gate is instanced yet.
 * The paths between the two clocks are bounded to one core period by ``set_max_delay
