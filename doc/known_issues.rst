@@ -248,9 +248,11 @@ LZ4 blocks (format 4, decompress)           Built (``doc/units/lz4_decoder.rst``
                                             LZ4 symbols and an LZ4 block does not raise
                                             ``block_end``; no test measures the decode
                                             rate (the specification sets none for LZ4).
-                                            The lane with the decoder has not been
-                                            synthesized. LZ4 compression (the
-                                            next release's other direction) is not specified
+                                            The server lane with the decoder meets 2 ns
+                                            before placement by +23.5 ps ("Timing and
+                                            layout"); the bring-up lane with it is not
+                                            synthesized. LZ4 compression (the next
+                                            release's other direction) is not specified
                                             yet.
 Zstandard frames: compressed blocks         Built (``doc/units/zstd_decoder.rst``,
                                             ``doc/units/zstd_tables.rst``): the frame walk,
@@ -687,15 +689,16 @@ Timing and layout
   configurations on the RTL before the 8-bit literal pairs (``make synth
   SYNTH_TOP=amp_inf_lane_flat CONFIG=0`` / ``CONFIG=1``): 412,787 / 384,654 cells, 35,140 /
   31,247 flops, 118 / 112 macros, +94.9 / +83.5 ps, total 0 (``doc/units/zstd_decoder.rst``).
-  With the pairs (before the LZ4 decoder and the block decoder's registered requests) the
-  server lane meets it by +27.4 ps (428,944 cells, 37,405 flops, ``CONFIG=0``), from the bit
+  On this release's RTL (the pairs, the LZ4 decoder and the block decoder's registered
+  requests) the server lane meets it by +23.5 ps, total 0 (432,594 cells, 38,144 flops, 118
+  macros, ``CONFIG=0``; +27.4 ps and 428,944 cells with the pairs alone), from the bit
   buffer's window into the litlen table macros' address (the decode loop's prefetch, which
   now passes the 256:1 short-literal read); the bring-up lane was not synthesized with them
   (its worst path before, +83.5 ps, ran from the same window into the decode loop). Before the
   pairs the server lane's worst path, from the forward window's position (``u_fwd.pos_o``)
   into the sequences walk's position, was not registered; it is since (the sequences walk's
   start and position, ``doc/units/zstd_decoder.rst``, "Hierarchical synthesis of the block
-  decoder"). The lane has not been synthesized with all three changes. At about 430,000
+  decoder"). The bring-up lane has not been synthesized with the three changes. At about 430,000
   cells (server; 385,000 bring-up), most of them around the 128 KiB block RAM and 128 KiB
   literal RAM, the lane is far too large to lay out here.
 * The read DMA meets 2 ns (``make synth SYNTH_TOP=amp_rdma_flat CONFIG=0``: 112,414 cells,

@@ -653,10 +653,11 @@ bring-up lane 384,654 cells, 31,247 flops, 112 macros, worst setup slack +83.5 p
 from the bit buffer's window register (``u_bitbuf.win_q``) into the decode loop's entry valid
 (``u_decode.ent_vld_q``). Paths and macros: ``doc/units/zstd_decoder.rst``, "Synthesis of the
 lane with the compressed-block decoder". On this release's RTL (``make synth
-SYNTH_TOP=amp_inf_lane_flat CONFIG=0``) the server lane has 428,944 cells, 37,405 flops and the
-same 118 macros, worst setup slack +27.4 ps, total 0, from the bit buffer's window register
-(``u_bitbuf.win_q``) into the address of the four litlen table macros (the loop's prefetch);
-the bring-up lane has not been synthesized on it.
+SYNTH_TOP=amp_inf_lane_flat CONFIG=0``, with the 8-bit literal pairs, the LZ4 decoder and the
+block decoder's registered requests) the server lane has 432,594 cells, 38,144 flops and the
+same 118 macros, worst setup slack +23.5 ps, total 0, from the bit buffer's window register
+(``u_bitbuf.win_q``) into the address of the litlen table macros (the loop's prefetch; with
+the pairs alone +27.4 ps, 428,944 cells); the bring-up lane has not been synthesized on it.
 
 Cycle cost: none in the decode loop (one literal/length symbol, with its distance or a paired
 literal, a cycle); a beat reaches the window one cycle later than it reached the
@@ -721,19 +722,19 @@ drain, report). The stored piece's copy cycles are in brackets.
 On the RTL before the present loop (a second literal of at most 6 bits, two extra cycles per
 long litlen or distance code):
 
-====== ====== ==== ====== ===== ==== ==== ==== ====== ===== ==== ==== ===== ====
-Piece  B a    Lane Job    First Read Dyn. Fill Symbol Pairs Lit. Dist Stall End
-(KiB)  sym.               out   hdr  hdr       cycles       2nd  2nd
-====== ====== ==== ====== ===== ==== ==== ==== ====== ===== ==== ==== ===== ====
-0      5.27   0    3,632  443   215  60   161  2,939  167   38   154  11    51
-240    4.92   0    3,845  438   215  58   158  3,135  196   24   202  8     42
-416    4.74   0    4,095  515   215  89   204  3,230  224   154  146  11    43
-336    4.71   0    4,763  722   215  159  341  3,377  99    452  158  9     49
-496    1.38   0    12,689 619   215  114  283  11,892 0     52   64   23    43
+====== ====== ==== ====== ===== ==== ==== ==== ======= ===== ==== ==== ===== ====
+Piece  B a    Lane Job    First Read Dyn. Fill Symbol  Pairs Lit. Dist Stall End
+(KiB)  sym.               out   hdr  hdr       cycles        2nd  2nd
+====== ====== ==== ====== ===== ==== ==== ==== ======= ===== ==== ==== ===== ====
+0      5.27   0    3,632  443   215  60   161  2,939   167   38   154  11    51
+240    4.92   0    3,845  438   215  58   158  3,135   196   24   202  8     42
+416    4.74   0    4,095  515   215  89   204  3,230   224   154  146  11    43
+336    4.71   0    4,763  722   215  159  341  3,377   99    452  158  9     49
+496    1.38   0    12,689 619   215  114  283  11,892  0     52   64   23    43
 160    stored 1    2,078  236   231            (1,799)                       44
-80     4.67   1    5,007  773   218  161  387  3,354  155   740  96   5     43
-256    1.07   1    16,064 586   215  77   287  15,333 0     68   28   5     48
-====== ====== ==== ====== ===== ==== ==== ==== ====== ===== ==== ==== ===== ====
+80     4.67   1    5,007  773   218  161  387  3,354   155   740  96   5     43
+256    1.07   1    16,064 586   215  77   287  15,333  0     68   28   5     48
+====== ====== ==== ====== ===== ==== ==== ==== ======= ===== ==== ==== ===== ====
 
 Over the eight jobs 52,173 cycles: the decode loop 45,708 (symbol cycles 43,260, litlen second
 level 1,528, distance second level 848, other 72), start-up 4,278 (read latency and zlib header
@@ -756,19 +757,19 @@ zlib header, then the header parse and the fill, one symbol a cycle.
 With the present loop (a second literal of up to 8 bits after a root literal, one extra cycle
 per second-level code), the same probe on the same test:
 
-====== ====== ==== ====== ===== ==== ==== ==== ====== ===== ==== ==== ===== ====
-Piece  B a    Lane Job    First Read Dyn. Fill Symbol Pairs Lit. Dist Stall End
-(KiB)  sym.               out   hdr  hdr       cycles       2nd  2nd
-====== ====== ==== ====== ===== ==== ==== ==== ====== ===== ==== ==== ===== ====
-0      5.27   0    3,473  443   215  60   161  2,868  238   19   77   19    51
-240    4.92   0    3,670  438   215  58   158  3,066  265   12   101  14    43
-416    4.74   0    3,877  515   215  89   204  3,158  296   77   73   14    44
-336    4.71   0    4,301  722   215  159  341  3,214  262   226  79   14    50
+====== ====== ==== ====== ===== ==== ==== ==== ======= ===== ==== ==== ===== ====
+Piece  B a    Lane Job    First Read Dyn. Fill Symbol  Pairs Lit. Dist Stall End
+(KiB)  sym.               out   hdr  hdr       cycles        2nd  2nd
+====== ====== ==== ====== ===== ==== ==== ==== ======= ===== ==== ==== ===== ====
+0      5.27   0    3,473  443   215  60   161  2,868   238   19   77   19    51
+240    4.92   0    3,670  438   215  58   158  3,066   265   12   101  14    43
+416    4.74   0    3,877  515   215  89   204  3,158   296   77   73   14    44
+336    4.71   0    4,301  722   215  159  341  3,214   262   226  79   14    50
 160    stored 1    2,081  236   231            (1,802)                       44
-80     4.67   1    4,447  770   215  161  387  3,212  297   370  48   7     44
-256    1.07   1    8,724  586   215  77   287  8,011  7322  34   14   30    53
-496    1.38   1    7,658  619   215  114  283  6,900  4992  26   32   41    44
-====== ====== ==== ====== ===== ==== ==== ==== ====== ===== ==== ==== ===== ====
+80     4.67   1    4,447  770   215  161  387  3,212   297   370  48   7     44
+256    1.07   1    8,724  586   215  77   287  8,011   7322  34   14   30    53
+496    1.38   1    7,658  619   215  114  283  6,900   4992  26   32   41    44
+====== ====== ==== ====== ===== ==== ==== ==== ======= ===== ==== ==== ===== ====
 
 Over the eight jobs 38,231 cycles: the decode loop 31,756 (symbol cycles 30,429, second levels
 764 and 424, other 139), start-up 4,275 and job ends 373 as before. The figure is 2.83 B/cycle

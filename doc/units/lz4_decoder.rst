@@ -258,9 +258,12 @@ delay on every port)::
 5,858 cells, 636 flops, no RAM, worst setup slack +482.1 ps, total 0: the worst path is the
 combinational one from ``avail_i`` to ``adv_o`` (the literal chunk's count), port to port.
 In the lane ``avail`` is a register and the advance goes on through the bit buffer's shifter,
-so that path is the one to watch there; the lane with the decoder (``make synth
-SYNTH_TOP=amp_inf_lane_flat``) has not been synthesized. The run was on the RTL before the
-length-hold flag (``over_q``), one flop more.
+so that path is the one to watch there. The run was on the RTL before the length-hold flag
+(``over_q``), one flop more. The server lane with the decoder (``make synth
+SYNTH_TOP=amp_inf_lane_flat CONFIG=0``, this release's RTL) meets 2 ns by +23.5 ps, total 0
+(432,594 cells, 38,144 flops, 118 macros), its worst path in the Deflate decode loop (the bit
+buffer's window into the litlen table's address), not in this unit; the bring-up lane with it
+is not synthesized.
 
 Verification status
 -------------------

@@ -202,10 +202,10 @@ figures are from the `.ci/run` of this release's tree (make test: 1,390 tests, 1
 | mutants: 30 one-line RTL faults (15 control, 15 datapath), deliberate test bugs on copies | 27 killed, 1 equivalent (eqy), 2 waived; 686 s with a shared compiler cache, four at a time, beside two syntheses | each killed, or equivalent, at most two waived | `make mutants` |
 | Huffman table builder, synthesis before placement | 95,360 cells, 13,911 flops, 31 RAM macros, +336.5 ps (bring-up 89,243 cells, 13,003 flops, 38 macros, +322.6 ps) | design aim 60,000 cells, missed after two attempts | `make synth SYNTH_TOP=amp_huff_builder_flat CONFIG=0` (`CONFIG=1`) |
 | segment scheduler, gather translator, gather job table, debug unit, register block, synthesis before placement (server; bring-up where given) | 63,554 cells +283.1 ps (bring-up 47,204 cells +368.5 ps); 20,073 cells +873.9 ps; 19,692 cells +877.5 ps; 104,354 cells (4 macros) +868.1 ps (bring-up 33,883 cells, 2 macros, +935.9 ps); 2,734 cells +1,273.0 ps (the scheduler and the debug unit on this release's RTL, the server scheduler before its job-table entry was split into three modules and the bring-up one after; the other three on earlier RTL) | 0 | `make synth SYNTH_TOP=amp_seg_sched_flat` (`amp_gather_flat`, `amp_gather_jobs_flat`, `amp_dbg_flat`, `amp_regs_flat`) `CONFIG=0` (bring-up `CONFIG=1`) |
-| inflate lane with the Zstandard decoder (frame layer and compressed blocks), synthesis before placement, server / bring-up (bring-up on the RTL before the 8-bit literal pairs; server on the RTL with them, before the LZ4 decoder and the block decoder's registered requests) | 428,944 / 384,654 cells, 37,405 / 31,247 flops, 118 / 112 RAM macros (the four Huffman table copies at four entries a word in 16 `fakeregfile_128x64`); worst setup slack +27.4 / +83.5 ps, total 0 (server: the bit buffer's window into the litlen table's address, +94.9 ps before the pairs; bring-up: the bit buffer's window into the decode loop's entry valid; `doc/units/inflate_lane.rst`, "Timing") | 0 | `make synth SYNTH_TOP=amp_inf_lane_flat CONFIG=0` (`CONFIG=1`) |
+| inflate lane with the Zstandard and LZ4 decoders, synthesis before placement, server / bring-up (server on this release's RTL; bring-up on the RTL before the 8-bit literal pairs, the LZ4 decoder and the block decoder's registered requests) | 432,594 / 384,654 cells, 38,144 / 31,247 flops, 118 / 112 RAM macros (the four Huffman table copies at four entries a word in 16 `fakeregfile_128x64`); worst setup slack +23.5 / +83.5 ps, total 0 (server: the bit buffer's window into the litlen table's address, +94.9 ps before the pairs; bring-up: the bit buffer's window into the decode loop's entry valid; `doc/units/inflate_lane.rst`, "Timing") | 0 | `make synth SYNTH_TOP=amp_inf_lane_flat CONFIG=0` (`CONFIG=1`) |
 | Zstandard block decoder alone, synthesis before placement with every module kept apart (the smallest wrapper holding the forward window, the two walks and the FSE table unit), server / bring-up | 101,572 / 100,895 cells, 11,230 / 11,101 flops, 68 RAM macros each; worst setup slack +134.8 / +130.7 ps, total 0 (backward window 0's offset into the sequence tables' enables); the forward window's cycle through the FSE table unit +350.9 ps, from -626.9 ps (bring-up, total -114,310.6 ps) before its requests were registered (`doc/units/zstd_decoder.rst`) | 0 | `SYNTH_HIERARCHICAL=1 make synth SYNTH_TOP=amp_zstd_blk_flat CONFIG=0` (`CONFIG=1`) |
 | token buffer with the tail-block stage, synthesis before placement (server) | 60,386 cells, 9,044 flops, 32 RAM macros, +386.1 ps | 0 | `make synth SYNTH_TOP=amp_tok_buf_flat CONFIG=0` |
-| server units, worst setup slack before placement, 500 MHz, slow corner | +27.4 ps (inflate lane, the RTL with the 8-bit literal pairs before the LZ4 decoder) to +918.8 ps (checksum, an earlier RTL); read DMA +719.3 ps; each unit page | 0 | `make synth SYNTH_TOP=<unit> CONFIG=0` |
+| server units, worst setup slack before placement, 500 MHz, slow corner | +23.5 ps (inflate lane, this release's RTL) to +918.8 ps (checksum, an earlier RTL); read DMA +719.3 ps; each unit page | 0 | `make synth SYNTH_TOP=<unit> CONFIG=0` |
 | bring-up match lane, synthesis before placement | 41,085 cells, 6,293 flops, 16 RAM macros, worst setup slack +632.2 ps | 0 | `make synth SYNTH_TOP=amp_match_lane_flat CONFIG=1` |
 | bring-up queue manager, synthesis before placement | 56,694 cells, 12,181 flops, worst setup slack +270.1 ps (before the fault check at its dispatch pick) | 0 | `make synth SYNTH_TOP=amp_qm_flat CONFIG=1` |
 | server match lane plus its token buffer, RAM macros counted on the elaborated units (Yosys `read_slang`, `hierarchy`, `stat`; not a synthesis report) | 160 (lane 128, token buffer 32), before the lane's output FIFO moved into RAM | design aim about 100, missed after two attempts (`doc/known_issues.rst`) | no make target: Yosys on the elaborated units (`doc/units/match_search_lane.rst`, `doc/units/token_buffer.rst`) |
