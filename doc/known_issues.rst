@@ -249,9 +249,10 @@ LZ4 blocks (format 4, decompress)           Built (``doc/units/lz4_decoder.rst``
                                             ``block_end``; no test measures the decode
                                             rate (the specification sets none for LZ4).
                                             The server lane with the decoder meets 2 ns
-                                            before placement by +23.5 ps ("Timing and
-                                            layout"); the bring-up lane with it is not
-                                            synthesized. LZ4 compression (the next
+                                            before placement by +23.5 ps; the bring-up
+                                            lane fails it by 55.6 ps in the decoder's
+                                            room and bytes-written update ("Timing and
+                                            layout"). LZ4 compression (the next
                                             release's other direction) is not specified
                                             yet.
 Zstandard frames: compressed blocks         Built (``doc/units/zstd_decoder.rst``,
@@ -608,6 +609,18 @@ Lane and token buffer RAM macros (aim 100)  Design aim of about 100 macros for a
                                             token buffer from 144 to 32 (bring-up buffer 40 to
                                             12). The lane's hash table (96) and history (32)
                                             now set the count.
+Core clock 500 MHz (2 ns), slow corner,     Missed: the bring-up top, synthesized
+before placement                            hierarchically (``make synth``, ``CONFIG=1``,
+                                            ``SYNTH_HIERARCHICAL=1``, RTL before the 8-bit
+                                            literal pairs), -236.8 ps, total -34,295.5 ps
+                                            (the bit buffer's window through the dynamic
+                                            header's decoder and the lane's advance select);
+                                            the bring-up inflate lane on this release's RTL,
+                                            -55.6 ps (the LZ4 decoder's room and
+                                            bytes-written update); the server top not
+                                            synthesized on this release's RTL; every server
+                                            unit synthesized alone meets it ("Timing and
+                                            layout").
 =========================================== ==================================================
 
 Timing and layout
@@ -669,6 +682,16 @@ Timing and layout
   macros) to +130.7 ps, total 0 (100,895 cells, 11,101 flops, 68 macros), and gives +134.8
   ps, total 0 in the server configuration (101,572 cells, 11,230 flops, 68 macros); the FSE
   table unit's advance into the forward window's advance register is at +350.9 ps in both.
+  The bring-up top synthesized again on the RTL with the cut and the LZ4 decoder (before the
+  8-bit literal pairs; same command, about 80 minutes beside CI): 1,209,173 cells, 144,303
+  flops, 265 RAM macros, 340,254 um2; that cycle is no longer among the worst, but the top
+  still fails 2 ns: worst setup slack -236.8 ps, total -34,295.5 ps, the five worst paths
+  from the bit buffer's window (``u_bitbuf.win_q``) through the dynamic header's code-length
+  decoder (``u_dyn_hdr.gen_dec[0].u_dec``), the lane's select of the advance (the 2:1 choice
+  between the Deflate and the Zstandard/LZ4 walkers that the LZ4 wiring added before the
+  bit buffer's shifter) into the bit buffer's window and valid count. The flat lane passes
+  (below); with the modules kept apart the advance is to be registered or the select moved
+  behind the bit buffer's shifter (not done).
   The top has not been synthesized on the RTL with the cut. Per unit (bring-up, cells a unit
   instance, an earlier run of the whole top): encoder 65,319, inflate
   lane with copy engine and Zstandard decoder 446,448, Huffman table builder 91,573, write DMA
@@ -698,7 +721,14 @@ Timing and layout
   pairs the server lane's worst path, from the forward window's position (``u_fwd.pos_o``)
   into the sequences walk's position, was not registered; it is since (the sequences walk's
   start and position, ``doc/units/zstd_decoder.rst``, "Hierarchical synthesis of the block
-  decoder"). The bring-up lane has not been synthesized with the three changes. At about 430,000
+  decoder"). The bring-up lane with the three changes (``make synth
+  SYNTH_TOP=amp_inf_lane_flat CONFIG=1``, this release's RTL: 408,917 cells, 34,123 flops,
+  112 macros) fails 2 ns: worst setup slack -55.6 ps, total -97.0 ps, four paths, all from the
+  bit buffer's position (``u_bitbuf.pos_q``) through the view and the LZ4 decoder's token
+  check into its bytes-written and room registers (``u_lz4.pos_q``, ``u_lz4.room_q``): the
+  run's length is chosen from the view and added to both in the same cycle. Registering the
+  length and applying it a cycle later (every state that reads the two is at least a cycle
+  after the one that sets them) is the mend; not done in this release. At about 430,000
   cells (server; 385,000 bring-up), most of them around the 128 KiB block RAM and 128 KiB
   literal RAM, the lane is far too large to lay out here.
 * The read DMA meets 2 ns (``make synth SYNTH_TOP=amp_rdma_flat CONFIG=0``: 112,414 cells,

@@ -262,8 +262,11 @@ so that path is the one to watch there. The run was on the RTL before the length
 (``over_q``), one flop more. The server lane with the decoder (``make synth
 SYNTH_TOP=amp_inf_lane_flat CONFIG=0``, this release's RTL) meets 2 ns by +23.5 ps, total 0
 (432,594 cells, 38,144 flops, 118 macros), its worst path in the Deflate decode loop (the bit
-buffer's window into the litlen table's address), not in this unit; the bring-up lane with it
-is not synthesized.
+buffer's window into the litlen table's address), not in this unit. The bring-up lane
+(``CONFIG=1``: 408,917 cells, 34,123 flops, 112 macros) fails it: -55.6 ps, total -97.0 ps,
+from the bit buffer's position through the view and the token check into ``pos_q`` and
+``room_q``, whose update adds the run's length chosen from the view in the same cycle; the
+length is to be registered and applied a cycle later (doc/known_issues.rst).
 
 Verification status
 -------------------

@@ -202,14 +202,14 @@ figures are from the `.ci/run` of this release's tree (make test: 1,390 tests, 1
 | mutants: 30 one-line RTL faults (15 control, 15 datapath), deliberate test bugs on copies | 27 killed, 1 equivalent (eqy), 2 waived; 686 s with a shared compiler cache, four at a time, beside two syntheses | each killed, or equivalent, at most two waived | `make mutants` |
 | Huffman table builder, synthesis before placement | 95,360 cells, 13,911 flops, 31 RAM macros, +336.5 ps (bring-up 89,243 cells, 13,003 flops, 38 macros, +322.6 ps) | design aim 60,000 cells, missed after two attempts | `make synth SYNTH_TOP=amp_huff_builder_flat CONFIG=0` (`CONFIG=1`) |
 | segment scheduler, gather translator, gather job table, debug unit, register block, synthesis before placement (server; bring-up where given) | 63,554 cells +283.1 ps (bring-up 47,204 cells +368.5 ps); 20,073 cells +873.9 ps; 19,692 cells +877.5 ps; 104,354 cells (4 macros) +868.1 ps (bring-up 33,883 cells, 2 macros, +935.9 ps); 2,734 cells +1,273.0 ps (the scheduler and the debug unit on this release's RTL, the server scheduler before its job-table entry was split into three modules and the bring-up one after; the other three on earlier RTL) | 0 | `make synth SYNTH_TOP=amp_seg_sched_flat` (`amp_gather_flat`, `amp_gather_jobs_flat`, `amp_dbg_flat`, `amp_regs_flat`) `CONFIG=0` (bring-up `CONFIG=1`) |
-| inflate lane with the Zstandard and LZ4 decoders, synthesis before placement, server / bring-up (server on this release's RTL; bring-up on the RTL before the 8-bit literal pairs, the LZ4 decoder and the block decoder's registered requests) | 432,594 / 384,654 cells, 38,144 / 31,247 flops, 118 / 112 RAM macros (the four Huffman table copies at four entries a word in 16 `fakeregfile_128x64`); worst setup slack +23.5 / +83.5 ps, total 0 (server: the bit buffer's window into the litlen table's address, +94.9 ps before the pairs; bring-up: the bit buffer's window into the decode loop's entry valid; `doc/units/inflate_lane.rst`, "Timing") | 0 | `make synth SYNTH_TOP=amp_inf_lane_flat CONFIG=0` (`CONFIG=1`) |
+| inflate lane with the Zstandard and LZ4 decoders, synthesis before placement, server / bring-up (this release's RTL) | 432,594 / 408,917 cells, 38,144 / 34,123 flops, 118 / 112 RAM macros (the four Huffman table copies at four entries a word in 16 `fakeregfile_128x64`); server worst setup slack +23.5 ps, total 0 (the bit buffer's window into the litlen table's address; +94.9 ps before the literal pairs); bring-up -55.6 ps, total -97.0 ps (missed: the LZ4 decoder's room and bytes-written update from the view, `doc/known_issues.rst`; +83.5 ps, total 0, before the three changes) | 0 | `make synth SYNTH_TOP=amp_inf_lane_flat CONFIG=0` (`CONFIG=1`) |
 | Zstandard block decoder alone, synthesis before placement with every module kept apart (the smallest wrapper holding the forward window, the two walks and the FSE table unit), server / bring-up | 101,572 / 100,895 cells, 11,230 / 11,101 flops, 68 RAM macros each; worst setup slack +134.8 / +130.7 ps, total 0 (backward window 0's offset into the sequence tables' enables); the forward window's cycle through the FSE table unit +350.9 ps, from -626.9 ps (bring-up, total -114,310.6 ps) before its requests were registered (`doc/units/zstd_decoder.rst`) | 0 | `SYNTH_HIERARCHICAL=1 make synth SYNTH_TOP=amp_zstd_blk_flat CONFIG=0` (`CONFIG=1`) |
 | token buffer with the tail-block stage, synthesis before placement (server) | 60,386 cells, 9,044 flops, 32 RAM macros, +386.1 ps | 0 | `make synth SYNTH_TOP=amp_tok_buf_flat CONFIG=0` |
 | server units, worst setup slack before placement, 500 MHz, slow corner | +23.5 ps (inflate lane, this release's RTL) to +918.8 ps (checksum, an earlier RTL); read DMA +719.3 ps; each unit page | 0 | `make synth SYNTH_TOP=<unit> CONFIG=0` |
 | bring-up match lane, synthesis before placement | 41,085 cells, 6,293 flops, 16 RAM macros, worst setup slack +632.2 ps | 0 | `make synth SYNTH_TOP=amp_match_lane_flat CONFIG=1` |
 | bring-up queue manager, synthesis before placement | 56,694 cells, 12,181 flops, worst setup slack +270.1 ps (before the fault check at its dispatch pick) | 0 | `make synth SYNTH_TOP=amp_qm_flat CONFIG=1` |
 | server match lane plus its token buffer, RAM macros counted on the elaborated units (Yosys `read_slang`, `hierarchy`, `stat`; not a synthesis report) | 160 (lane 128, token buffer 32), before the lane's output FIFO moved into RAM | design aim about 100, missed after two attempts (`doc/known_issues.rst`) | no make target: Yosys on the elaborated units (`doc/units/match_search_lane.rst`, `doc/units/token_buffer.rst`) |
-| bring-up top as a whole, hierarchical synthesis, before placement (this release's RTL before the LZ4 decoder and the block decoder's registered forward-window requests) | 1,202,143 cells, 143,688 flops, 265 RAM macros, 339,421 um2; worst setup slack -447.7 ps, total -87,255 ps (the Zstandard forward window's advance through the walks and the FSE table unit, the cycle that the registered requests cut: next row) | 0 | `make synth SYNTH_TOP=amp_cde_top CONFIG=1` with `SYNTH_HIERARCHICAL=1` |
+| bring-up top as a whole, hierarchical synthesis, before placement (this release's RTL before the 8-bit literal pairs; before the LZ4 decoder and the block decoder's registered forward-window requests in brackets) | 1,209,173 cells, 144,303 flops, 265 RAM macros, 340,254 um2; worst setup slack -236.8 ps, total -34,295.5 ps (missed: the bit buffer's window through the dynamic header's decoder and the lane's advance select back into the bit buffer, `doc/known_issues.rst`) [1,202,143 cells; -447.7 ps, total -87,255 ps on the Zstandard forward window's advance, the cycle that the registered requests cut: next row] | 0 | `make synth SYNTH_TOP=amp_cde_top CONFIG=1` with `SYNTH_HIERARCHICAL=1` |
 | X-start of an earlier bring-up netlist (1,186,217 cells, an earlier tree of this release) in Icarus: every control output known after the reset | pass: 12 of 12 known from the first core cycle after the reset, 256 cycles checked | pass | `make netlist` (its Icarus step) |
 | server top as a whole, hierarchical synthesis, on the RTL of an earlier release with the server lane's output FIFO in RAM (not the later changes) | 2,706,842 cells, 861 RAM macros (723 `fakeregfile_128x64`, 64 `fakeram7_256x256`, 48 `fakeregfile_32x46`, 16 `fakeram7_256x32`, 10 `fakeregfile_64x64`), 733,205 um2; worst setup slack -1,911.1 ps (core reset synchronizer into the register crossing's synchronizer under its 400 ps bound, unbuffered before placement); with the reset synchronizers' outputs set apart, worst data path -772.3 ps (inflate lane bit-buffer pointer to its wrap count; the five worst paths all there), total -1,017,292 ps | 0; design aims 1,200,000 cells and 800 macros | `make synth SYNTH_TOP=amp_cde_top CONFIG=0` with `SYNTH_HIERARCHICAL=1` |
 | bring-up register block, gather job table, gather translator, placed and routed (this release's RTL at the start of its work), and the feeder (release tree) | 3,544 cells, 44.5% utilisation, setup +1,177.7 ps, hold +41.9 ps; 11,954 cells, 39.3%, +346.3 ps, +59.1 ps; 13,112 cells, 41.6%, +509.3 ps, +50.1 ps; 7,428 cells, 41.9%, +517.5 ps, +44.9 ps; no DRC violation (slow corner for setup, fast for hold) | 0 | `make pnr PNR_UNITS="amp_regs_flat amp_gather_jobs_flat amp_gather_flat amp_feeder_flat"` |
