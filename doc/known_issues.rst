@@ -687,13 +687,14 @@ Timing and layout
   flops, 265 RAM macros, 340,254 um2; that cycle is no longer among the worst, but the top
   still fails 2 ns: worst setup slack -236.8 ps, total -34,295.5 ps, the five worst paths
   from the bit buffer's window (``u_bitbuf.win_q``) through the dynamic header's code-length
-  decoder (``u_dyn_hdr.gen_dec[0].u_dec``), the lane's select of the advance (the 2:1 choice
-  between the Deflate and the Zstandard/LZ4 walkers that the LZ4 wiring added before the
-  bit buffer's shifter) into the bit buffer's window and valid count. The flat lane passes
-  (below); with the modules kept apart the advance is to be registered or the select moved
-  behind the bit buffer's shifter (not done).
-  The top has not been synthesized on the RTL with the cut. Per unit (bring-up, cells a unit
-  instance, an earlier run of the whole top): encoder 65,319, inflate
+  decoder (``u_dyn_hdr.gen_dec[0].u_dec``) and the lane's one-hot select of the advance (the
+  AND-OR of the advance owners, the dynamic header's and the controller's inputs, read in the
+  netlist; not the Zstandard/LZ4 choice, which feeds another input) into the bit buffer's
+  window and valid count. Whether this path was there before the cut is not known: the earlier
+  run reports its five worst paths only, all on the Zstandard cycle. With the modules kept
+  apart the dynamic header's advance is to be registered (not done); the flat bring-up lane
+  fails elsewhere (below). Per unit (bring-up, cells a unit instance, an earlier run of the
+  whole top): encoder 65,319, inflate
   lane with copy engine and Zstandard decoder 446,448, Huffman table builder 91,573, write DMA
   70,219, queue manager about 58,900, segment scheduler 48,495, match lane 43,619, debug unit
   36,672, token buffer 35,631, read DMA 31,993, gather translator 11,434 (four for

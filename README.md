@@ -209,7 +209,7 @@ figures are from the `.ci/run` of this release's tree (make test: 1,390 tests, 1
 | bring-up match lane, synthesis before placement | 41,085 cells, 6,293 flops, 16 RAM macros, worst setup slack +632.2 ps | 0 | `make synth SYNTH_TOP=amp_match_lane_flat CONFIG=1` |
 | bring-up queue manager, synthesis before placement | 56,694 cells, 12,181 flops, worst setup slack +270.1 ps (before the fault check at its dispatch pick) | 0 | `make synth SYNTH_TOP=amp_qm_flat CONFIG=1` |
 | server match lane plus its token buffer, RAM macros counted on the elaborated units (Yosys `read_slang`, `hierarchy`, `stat`; not a synthesis report) | 160 (lane 128, token buffer 32), before the lane's output FIFO moved into RAM | design aim about 100, missed after two attempts (`doc/known_issues.rst`) | no make target: Yosys on the elaborated units (`doc/units/match_search_lane.rst`, `doc/units/token_buffer.rst`) |
-| bring-up top as a whole, hierarchical synthesis, before placement (this release's RTL before the 8-bit literal pairs; before the LZ4 decoder and the block decoder's registered forward-window requests in brackets) | 1,209,173 cells, 144,303 flops, 265 RAM macros, 340,254 um2; worst setup slack -236.8 ps, total -34,295.5 ps (missed: the bit buffer's window through the dynamic header's decoder and the lane's advance select back into the bit buffer, `doc/known_issues.rst`) [1,202,143 cells; -447.7 ps, total -87,255 ps on the Zstandard forward window's advance, the cycle that the registered requests cut: next row] | 0 | `make synth SYNTH_TOP=amp_cde_top CONFIG=1` with `SYNTH_HIERARCHICAL=1` |
+| bring-up top as a whole, hierarchical synthesis, before placement (this release's RTL before the 8-bit literal pairs; before the LZ4 decoder and the block decoder's registered forward-window requests in brackets) | 1,209,173 cells, 144,303 flops, 265 RAM macros, 340,254 um2; worst setup slack -236.8 ps, total -34,295.5 ps (missed: the bit buffer's window through the dynamic header's code-length decoder and the lane's one-hot advance select back into the bit buffer, `doc/known_issues.rst`) [1,202,143 cells; -447.7 ps, total -87,255 ps on the Zstandard forward window's advance, the cycle that the registered requests cut: next row] | 0 | `make synth SYNTH_TOP=amp_cde_top CONFIG=1` with `SYNTH_HIERARCHICAL=1` |
 | X-start of an earlier bring-up netlist (1,186,217 cells, an earlier tree of this release) in Icarus: every control output known after the reset | pass: 12 of 12 known from the first core cycle after the reset, 256 cycles checked | pass | `make netlist` (its Icarus step) |
 | server top as a whole, hierarchical synthesis, on the RTL of an earlier release with the server lane's output FIFO in RAM (not the later changes) | 2,706,842 cells, 861 RAM macros (723 `fakeregfile_128x64`, 64 `fakeram7_256x256`, 48 `fakeregfile_32x46`, 16 `fakeram7_256x32`, 10 `fakeregfile_64x64`), 733,205 um2; worst setup slack -1,911.1 ps (core reset synchronizer into the register crossing's synchronizer under its 400 ps bound, unbuffered before placement); with the reset synchronizers' outputs set apart, worst data path -772.3 ps (inflate lane bit-buffer pointer to its wrap count; the five worst paths all there), total -1,017,292 ps | 0; design aims 1,200,000 cells and 800 macros | `make synth SYNTH_TOP=amp_cde_top CONFIG=0` with `SYNTH_HIERARCHICAL=1` |
 | bring-up register block, gather job table, gather translator, placed and routed (this release's RTL at the start of its work), and the feeder (release tree) | 3,544 cells, 44.5% utilisation, setup +1,177.7 ps, hold +41.9 ps; 11,954 cells, 39.3%, +346.3 ps, +59.1 ps; 13,112 cells, 41.6%, +509.3 ps, +50.1 ps; 7,428 cells, 41.9%, +517.5 ps, +44.9 ps; no DRC violation (slow corner for setup, fast for hold) | 0 | `make pnr PNR_UNITS="amp_regs_flat amp_gather_jobs_flat amp_gather_flat amp_feeder_flat"` |
