@@ -3,7 +3,7 @@
 // holds one of the write DMA's requester ports, on that port: amp_qm (completion records and
 // MSI), amp_seg_hold (a compression lane's output), amp_inf_lane, amp_seg_mover (output
 // mover) and amp_dbg_ring (job trace ring). CmdCap is the write DMA's commands in flight per
-// requester (doc/units/write_dma.rst, "Responses").
+// requester (amp_pkg::WrCmdsInFlight).
 
 bind amp_wdma_stage amp_wdma_stage_chk #(
     .NumReq     (NumReq),
@@ -28,7 +28,7 @@ bind amp_wdma_stage amp_wdma_stage_chk #(
 
 bind amp_qm amp_wr_if_chk #(
     .DataW (cmpl_wr.DataW),
-    .CmdCap(4)
+    .CmdCap(amp_pkg::WrCmdsInFlight)
 ) u_amp_wr_if_chk (
     .clk_i(clk_i),
     .rst_ni(rst_ni),
@@ -51,7 +51,7 @@ bind amp_qm amp_wr_if_chk #(
 
 bind amp_seg_hold amp_wr_if_chk #(
     .DataW (dn.DataW),
-    .CmdCap(4)
+    .CmdCap(amp_pkg::WrCmdsInFlight)
 ) u_amp_wr_if_chk (
     .clk_i(clk_i),
     .rst_ni(rst_ni),
@@ -74,7 +74,7 @@ bind amp_seg_hold amp_wr_if_chk #(
 
 bind amp_inf_lane amp_wr_if_chk #(
     .DataW (wr.DataW),
-    .CmdCap(4)
+    .CmdCap(amp_pkg::WrCmdsInFlight)
 ) u_amp_wr_if_chk (
     .clk_i(clk_i),
     .rst_ni(rst_ni),
@@ -97,7 +97,7 @@ bind amp_inf_lane amp_wr_if_chk #(
 
 bind amp_seg_mover amp_wr_if_chk #(
     .DataW (wr.DataW),
-    .CmdCap(4)
+    .CmdCap(amp_pkg::WrCmdsInFlight)
 ) u_amp_wr_if_chk (
     .clk_i(clk_i),
     .rst_ni(rst_ni),
@@ -120,7 +120,7 @@ bind amp_seg_mover amp_wr_if_chk #(
 
 bind amp_dbg_ring amp_wr_if_chk #(
     .DataW (ring_wr.DataW),
-    .CmdCap(4)
+    .CmdCap(amp_pkg::WrCmdsInFlight)
 ) u_amp_wr_if_chk (
     .clk_i(clk_i),
     .rst_ni(rst_ni),

@@ -104,7 +104,8 @@ module amp_lz4_far
   assign fn = (32'(fcnt_q) > 32'(CopyBytes)) ? ChunkW'(CopyBytes) : ChunkW'(fcnt_q);
 
   // Request stage: a piece's end (one add), the registered compare with the acknowledged
-  // bytes, the request. fack_q stays high once set (acked_i only grows in a job).
+  // bytes, the request. fack_q is that compare against the current piece's end, a cycle old:
+  // acked_i only grows in a job, so once high it stays high for that piece.
   always_comb begin
     fr_d        = fr_q;
     fs_d        = fs_q;

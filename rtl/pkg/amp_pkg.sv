@@ -28,6 +28,9 @@ package amp_pkg;
   // Largest array kept in flops; a larger one goes behind the RAM wrappers (the physical flow
   // takes no larger flop memory; amp_ram_1p and amp_ram_2p map by the same limit).
   localparam int unsigned FlopArrayMaxBits = 4096;
+  // Write commands of one write-DMA requester accepted and not yet reported done (the write
+  // DMA's response side holds one record each; doc/units/write_dma.rst, "Responses").
+  localparam int unsigned WrCmdsInFlight = 4;
 
   typedef enum logic [7:0] {
     OpNop        = 8'd0,

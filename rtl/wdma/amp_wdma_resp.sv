@@ -55,7 +55,7 @@ module amp_wdma_resp #(
 
   // Bursts of one command: at most one per beat of a 2**32-byte capacity, plus one.
   localparam int unsigned NbW = LenW - OffW + 1;
-  localparam int unsigned CmdsInFlight = 4;
+  localparam int unsigned CmdsInFlight = amp_pkg::WrCmdsInFlight;
   localparam int unsigned DoneW = 8 + LenW;
   // Bursts of this requester awaiting B: at most the DMA's outstanding writes
   localparam int unsigned MaxOut = amp_cfg_pkg::max_wr_outstanding(Config);
